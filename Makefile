@@ -1,0 +1,39 @@
+# Sinhalite-DEMOD build and test entry points.
+
+SHELL := /bin/bash
+BUILDS := rtl/builds.txt
+BUILD_DIR := build
+
+.PHONY: all lint test elab mutants clean
+
+all: lint test elab
+
+# Verilator -Wall and slang on every shipped build listed in rtl/builds.txt
+lint:
+	@set -e; grep -v '^#' $(BUILDS) | while read -r top flist; do \
+	  [ -n "$$top" ] || continue; \
+	  echo "lint $$top"; \
+	  verilator --lint-only -Wall rtl/lint.vlt -f $$flist --top-module $$top; \
+	  slang --quiet -Weverything -f $$flist --top $$top; \
+	done
+	@echo "lint clean"
+
+test:
+	python3 dv/run_tests.py
+
+# Yosys reads each build whole and rejects latches, loops and bad drivers
+elab:
+	@set -e; mkdir -p $(BUILD_DIR)/elab; grep -v '^#' $(BUILDS) | while read -r top flist; do \
+	  [ -n "$$top" ] || continue; \
+	  echo "elab $$top"; \
+	  ELAB_TOP=$$top ELAB_FLIST=$$flist TMPDIR=/tmp \
+	    yosys -q -l $(BUILD_DIR)/elab/$$top.log -c syn/elab.tcl >/dev/null \
+	    || { tail -20 $(BUILD_DIR)/elab/$$top.log; exit 1; }; \
+	done
+	@echo "elab clean"
+
+mutants:
+	python3 scripts/mutants.py run
+
+clean:
+	rm -rf $(BUILD_DIR)

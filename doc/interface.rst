@@ -1,0 +1,648 @@
+Sinhalite-DEMOD interface specification
+=======================================
+
+The block demodulates 32 single-carrier QAM channels. Samples arrive from the
+channelizer on an AXI4-Stream slave, one channel per transfer, and leave as
+symbol records on an AXI4-Stream master towards the FEC bank. Software
+configures the channels, applies configuration and reads status through an
+APB4 slave, and is told of events by a level interrupt. Everything runs on
+one clock with one synchronous active-low reset.
+
+This document specifies everything that can be seen at the ports. The
+arithmetic behind the records is in the datapath specification
+(``doc/datapath.rst``).
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 8 8 60
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``i_clk``
+     - in
+     - 1
+     - The only clock, 575 MHz.
+   * - ``i_rst_n``
+     - in
+     - 1
+     - Synchronous reset, active low.
+   * - ``i_s_axis_tvalid``
+     - in
+     - 1
+     - Input sample valid.
+   * - ``o_s_axis_tready``
+     - out
+     - 1
+     - High whenever the block is out of reset. Low during reset.
+   * - ``i_s_axis_tdata``
+     - in
+     - 32
+     - I in bits 11:0, Q in bits 27:16, both two's complement. Other bits
+       are ignored.
+   * - ``i_s_axis_tuser``
+     - in
+     - 5
+     - Channel number.
+   * - ``o_m_axis_tvalid``
+     - out
+     - 1
+     - Output record valid.
+   * - ``i_m_axis_tready``
+     - in
+     - 1
+     - Backpressure from the FEC bank.
+   * - ``o_m_axis_tdata``
+     - out
+     - 96
+     - Output record, see below.
+   * - ``i_apb_psel``
+     - in
+     - 1
+     - APB4 select.
+   * - ``i_apb_penable``
+     - in
+     - 1
+     - APB4 enable.
+   * - ``i_apb_pwrite``
+     - in
+     - 1
+     - APB4 write.
+   * - ``i_apb_paddr``
+     - in
+     - 14
+     - Byte address. Bits 1:0 are ignored.
+   * - ``i_apb_pwdata``
+     - in
+     - 32
+     - Write data.
+   * - ``i_apb_pstrb``
+     - in
+     - 4
+     - Byte strobes of a write.
+   * - ``i_apb_pprot``
+     - in
+     - 3
+     - Ignored.
+   * - ``o_apb_pready``
+     - out
+     - 1
+     - Ready. Low during reset.
+   * - ``o_apb_prdata``
+     - out
+     - 32
+     - Read data.
+   * - ``o_apb_pslverr``
+     - out
+     - 1
+     - Error response.
+   * - ``o_irq``
+     - out
+     - 1
+     - Level interrupt, active high.
+
+Input stream
+------------
+
+Each transfer carries one complex sample of the channel named in TUSER.
+Every channel runs at a fixed 14 Msample/s, which is 0.779 transfers per
+clock in aggregate. The channelizer cannot be stalled, so TREADY is high in
+every cycle out of reset and a transfer happens whenever TVALID is high.
+
+A sample is kept only when its channel is active (enabled in the active
+configuration). Samples of other channels are discarded. Each channel has a
+FIFO of 32 samples. When a sample arrives for a full FIFO it is dropped, the
+channel's ``OVERFLOW`` sticky bit is set, and the next sample that is stored
+carries a discontinuity mark. The mark makes the channel's records invalid
+with the gap flag set until the channel has re-acquired (see the event
+table). A channel's FIFO is emptied when the channel is added or removed.
+
+Loss of signal (LOS) is declared for a channel when its short-window input
+power falls below ``LOS.POWER``, or when no sample of the active channel has
+arrived for ``LOS.TIMEOUT`` x 64 cycles. The short window is the mean of
+I^2 + Q^2 over the last 16 samples of the channel, in units of the 12-bit
+input squared and shifted right by 8. The first condition travels in-band
+with the samples. The second sets the channel's ``LOS`` status bit and its
+``LOS`` sticky bit directly, because no sample is there to carry it, and it
+forces the lock bits of the channel's ``STATE`` register to read 0 until a
+sample of the channel arrives again.
+
+Output stream
+-------------
+
+Every T/2 pair of interpolants of an active channel yields exactly one
+record, valid or not. Records of one channel leave in the order of their
+symbols. Records of different channels interleave in no fixed order. The
+master obeys the AXI4-Stream rules: once TVALID is high it stays high, with
+TDATA unchanged, until TREADY is high.
+
+The record is 96 bits.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 16 72
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 15:0
+     - ``EQ_I``
+     - Equalized, derotated in-phase coordinate, signed. Odd level 2k+1 is
+       at (2k+1) x 512.
+   * - 31:16
+     - ``EQ_Q``
+     - Equalized quadrature coordinate, same scale.
+   * - 37:32
+     - ``DEC_I``
+     - Hard decision, in-phase, as the signed odd level (-31 to +31).
+   * - 43:38
+     - ``DEC_Q``
+     - Hard decision, quadrature.
+   * - 59:44
+     - ``ERR_I``
+     - Error ``EQ_I - DEC_I x 512``, signed, saturated to 16 bits.
+   * - 75:60
+     - ``ERR_Q``
+     - Error ``EQ_Q - DEC_Q x 512``.
+   * - 80:76
+     - ``CH``
+     - Channel number.
+   * - 81
+     - ``VALID``
+     - The decision may be used. Set only in TRACK after lock qualification
+       and when no event is flagged on the record or within the hold-back
+       window after it.
+   * - 82
+     - ``CARRIER_LOCK``
+     - Carrier loop in NARROW or TRACK.
+   * - 83
+     - ``TIMING_LOCK``
+     - Timing loop locked (the in-band timing lock flag of the on-time
+       interpolant).
+   * - 84
+     - ``EQ_DD``
+     - The equalizer adapted by DD-LMS on this symbol (0 is CMA or frozen).
+   * - 85
+     - ``GAP``
+     - Set from a discontinuity or LOS until the channel has re-acquired.
+   * - 86
+     - ``CYCLE_SLIP``
+     - A cycle slip was detected on this symbol.
+   * - 87
+     - ``QUAD_JUMP``
+     - A quadrant jump was detected on this symbol.
+   * - 95:88
+     - reserved
+     - Zero.
+
+The decision of a valid record equals the transmitted symbol up to one
+rotation by a multiple of 90 degrees that is fixed for the lock. Resolving
+that rotation is the FEC's job.
+
+Each record is held back by 64 records of its channel before it leaves.
+When an event is detected, every record still held for that channel and the
+records after it up to re-qualification leave with ``VALID`` clear. A
+channel's first 64 records after it is added only fill the hold-back and do
+not leave, so the output of a channel lags its input by 64 symbols plus the
+pipeline latency.
+
+Register access
+---------------
+
+The APB4 slave answers every access with no wait states: ``o_apb_pready``
+is high in the access phase of every transfer once reset has ended.
+Registers are 32 bits wide and word aligned. A write honours the byte
+strobes. An access to an unmapped address, a write to a read-only register
+and a read of a write-only register complete with ``o_apb_pslverr`` high and
+change nothing. Reserved bits read as zero and ignore writes.
+
+Global registers
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 8 64
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+   * - 0x000
+     - ``ID``
+     - RO
+     - Reads 0x5D4D0100.
+   * - 0x004
+     - ``CTRL``
+     - RW
+     - Bit 0 ``IRQ_EN``, the global interrupt enable. Reset 0.
+   * - 0x008
+     - ``CH_ACTIVE``
+     - RO
+     - Bit n is the enable of channel n's active configuration.
+   * - 0x00C
+     - ``APPLY``
+     - WO
+     - Bits 4:0 ``CH``, bit 8 ``RESTART``. Requests that channel CH's
+       pending configuration be copied to its active configuration.
+   * - 0x010
+     - ``APPLY_PENDING``
+     - RO
+     - Bit n is set from an apply request for channel n until the copy is
+       made.
+   * - 0x014
+     - ``IRQ_SUMMARY``
+     - RO
+     - Bit n is set when channel n has a sticky bit set whose event is
+       enabled in ``IRQ_EVENT_EN`` and the channel is enabled in
+       ``IRQ_CH_EN``.
+   * - 0x018
+     - ``IRQ_CH_EN``
+     - RW
+     - Per-channel interrupt enable. Reset 0.
+   * - 0x01C
+     - ``IRQ_EVENT_EN``
+     - RW
+     - Per-event interrupt enable, bits as in the sticky register. Reset 0.
+   * - 0x020
+     - ``PARITY_INJECT``
+     - RW
+     - Bits 4:0 ``CH``, bits 11:8 ``RAM``, bit 16 ``ARM``. While ARM is set,
+       the next write of channel CH's word in context RAM number RAM stores
+       inverted parity, and ARM clears. RAM numbers are listed in the
+       datapath specification.
+   * - 0x024
+     - ``STATS_WINDOW``
+     - RW
+     - Bits 23:0, symbols per detector statistics window. Reset 4096.
+   * - 0x028
+     - ``TIMING_LOOP``
+     - RW
+     - Bits 4:0 ``KP`` and bits 12:8 ``KI`` as right shifts, bits 31:16
+       ``RUNAWAY``, the integrator limit.
+   * - 0x02C
+     - ``EQ_STEP``
+     - RW
+     - Right shifts: bits 3:0 CMA step, 7:4 DD step of the FFE, 11:8 DD step
+       of the DFE, 15:12 leakage. Bits 31:16 ``TAP_BOUND``.
+   * - 0x030
+     - ``EQ_DIVERGE``
+     - RW
+     - Bits 15:0 error power limit, bits 31:16 symbols above it before
+       divergence is declared.
+   * - 0x034
+     - ``AGC_LOOP``
+     - RW
+     - Right shifts: bits 3:0 DC loop, 7:4 I/Q gain loop, 11:8 I/Q phase
+       loop, 15:12 AGC loop.
+   * - 0x038
+     - ``HIT_DETECT``
+     - RW
+     - Bits 7:0 short-window to long-term error power ratio, UQ4.4. Bits
+       15:8 outer-error threshold, UQ3.5 level spacings. Bits 19:16 outer
+       errors needed.
+   * - 0x040 to 0x04C
+     - ``PROFILE0`` to ``PROFILE3``
+     - RW
+     - Carrier loop gains as right shifts: bits 4:0 ACQ Kp, 9:5 ACQ Ki,
+       14:10 NARROW Kp, 19:15 NARROW Ki, 24:20 TRACK Kp, 29:25 TRACK Ki.
+
+Reset values of the global registers not given above are listed in the
+register header ``include/sdm_regs.h`` and the register package
+``rtl/regs/sdm_regs_pkg.sv``, which a test keeps equal.
+
+Sticky status
+~~~~~~~~~~~~~
+
+``STICKY[n]`` at 0x100 + 4n holds channel n's sticky event bits. Writing 1
+to a bit clears it. A bit is set by its event whatever the enables say.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 22 70
+
+   * - Bit
+     - Name
+     - Set when
+   * - 0
+     - ``LOCK``
+     - Lock is qualified and records become valid.
+   * - 1
+     - ``LOSS_OF_LOCK``
+     - MER falls below ``MER_LOSS`` in TRACK.
+   * - 2
+     - ``FALSE_LOCK``
+     - Ring occupancy shows a 45 degree false lock.
+   * - 3
+     - ``PHASE_HIT``
+     - The fast detectors see a phase hit in TRACK.
+   * - 4
+     - ``LOS``
+     - Loss of signal starts.
+   * - 5
+     - ``OVERFLOW``
+     - An input sample is dropped at a full FIFO.
+   * - 6
+     - ``ALIAS``
+     - The loop frequency disagrees with the coarse estimate by more than
+       Rs/8, or lies outside ``FREQ_LIMIT``.
+   * - 7
+     - ``STARVATION``
+     - A detector window passes with no active symbol.
+   * - 8
+     - ``DIVERGENCE``
+     - The equalizer diverges.
+   * - 9
+     - ``RUNAWAY``
+     - The timing integrator reaches its limit.
+   * - 10
+     - ``SAMPLE_PARITY``
+     - A sample-side context word fails parity.
+   * - 11
+     - ``SYMBOL_PARITY``
+     - A symbol-side context word fails parity.
+   * - 12
+     - ``RESTART``
+     - Failed attempts escalate to a full channel restart.
+   * - 13
+     - ``CYCLE_SLIP``
+     - A cycle slip is detected.
+   * - 14
+     - ``QUAD_JUMP``
+     - A quadrant jump is detected.
+
+``o_irq`` is high while ``CTRL.IRQ_EN`` is set and ``IRQ_SUMMARY`` is not
+zero.
+
+Per-channel configuration
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Channel n's pending configuration occupies 0x400 + 0x40n to 0x43C + 0x40n.
+All words are RW and reset to zero unless stated. Software writes the
+pending copy at any time. It has no effect until it is applied.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 14 78
+
+   * - Offset
+     - Name
+     - Fields
+   * - 0x00
+     - ``CFG``
+     - Bit 0 ``ENABLE``. Bits 3:1 ``MOD`` (0 QPSK, 1 16-QAM, 2 32-QAM,
+       3 64-QAM, 4 128-QAM, 5 256-QAM, 6 512-QAM, 7 1024-QAM). Bits 5:4
+       ``RATE_PLAN`` (0 halfband x2, 1 pass-through, 2 halfband /2; 3 is
+       treated as 1). Bits 7:6 ``PROFILE``. Bits 9:8 ``ACQ_DET`` (0 PD,
+       1 CPD, 2 DD; 3 is treated as 0). Bit 10 ``SCURVE``. Bits 12:11
+       ``SCURVE_DET``.
+   * - 0x04
+     - ``NCO_INC``
+     - Nominal timing increment, UQ4.28 input samples per T/4.
+   * - 0x08
+     - ``TAU``
+     - Bits 15:0 ``TAU_ACQ``, bits 31:16 ``TAU_NARROW``, each UQ6.10 in
+       units where the odd levels are 1, 3, 5 and so on. 0 selects the
+       modulation's default.
+   * - 0x0C
+     - ``RING_W``
+     - Eight CPD ring-class weights of 4 bits, UQ1.3, class k in bits
+       4k+3:4k.
+   * - 0x10
+     - ``MER_THR``
+     - Bits 15:0 ``MER_LOCK``, bits 31:16 ``MER_LOSS``, dB in UQ8.8.
+   * - 0x14
+     - ``DWELL``
+     - Bits 15:0 ``DWELL``, symbols above ``MER_LOCK`` to qualify lock.
+       Bits 31:16 ``SETTLE``, symbols in SETTLE.
+   * - 0x18
+     - ``TIMEOUT``
+     - Bits 19:0 first attempt timeout in symbols. Bits 27:24 the most
+       doublings of it. Bits 31:28 failed attempts before a full restart.
+   * - 0x1C
+     - ``FREQ_STEP``
+     - Frequency step between attempts, carrier units.
+   * - 0x20
+     - ``FREQ_WINDOW``
+     - Search window half-width, carrier units.
+   * - 0x24
+     - ``FREQ_LIMIT``
+     - Largest accepted magnitude of the loop frequency, carrier units.
+   * - 0x28
+     - ``SCURVE_PHASE``
+     - Bits 15:0, the fixed phase in S-curve mode, one turn is 2^16.
+   * - 0x2C
+     - ``LOS``
+     - Bits 15:0 ``POWER``, bits 31:16 ``TIMEOUT`` in units of 64 cycles
+       (0 disables the timeout).
+   * - 0x30
+     - ``OCC``
+     - Bits 7:0 ring occupancy radius, UQ3.5 level spacings. Bits 15:8
+       occupancy needed, UQ0.8.
+
+Software computes the timing and carrier words as follows, with the input
+rate Fs = 14 Msample/s and the symbol rate Rs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Symbol rate
+     - Rate plan and increment
+   * - 3.5 < Rs <= 7 Msym/s
+     - ``RATE_PLAN`` 0, ``NCO_INC`` = round(2^28 x 2Fs / 4Rs)
+   * - 1.75 <= Rs <= 3.5 Msym/s
+     - ``RATE_PLAN`` 1, ``NCO_INC`` = round(2^28 x Fs / 4Rs)
+   * - 1 <= Rs < 1.75 Msym/s
+     - ``RATE_PLAN`` 2, ``NCO_INC`` = round(2^28 x Fs / 8Rs)
+
+A frequency f in carrier units is round(2^32 x f / Rs), two's complement,
+which is the phase step per symbol in turns. So ``FREQ_LIMIT`` for
++-300 kHz at 5 Msym/s is 257698038.
+
+Applying configuration
+~~~~~~~~~~~~~~~~~~~~~~
+
+A write to ``APPLY`` sets the channel's ``APPLY_PENDING`` bit. The copy
+from pending to active is made at the first cycle in which the channel has
+no job in flight in either pipeline, which is always within 100 cycles of
+the request while the channel runs at its nominal rate. ``APPLY_PENDING``
+then clears.
+
+* A copy that turns ``ENABLE`` from 0 to 1 adds the channel. Its FIFOs are
+  emptied, every unit of both pipelines starts it from reset values, and
+  its recovery controller starts in INIT.
+* A copy that turns ``ENABLE`` from 1 to 0 removes the channel. Samples for
+  it are discarded from the cycle after the copy, its FIFOs are emptied,
+  and its held records leave as invalid records through free output slots.
+* A copy with ``RESTART`` set restarts the channel as if added.
+* Any other copy changes settings in place. The new values are used from
+  the channel's next job on. A change of ``MOD``, ``RATE_PLAN`` or
+  ``NCO_INC`` without ``RESTART`` is allowed but leaves the loops to pull
+  in from their present state.
+
+Status
+~~~~~~
+
+Channel n's status occupies 0xC00 + 0x40n to 0xC2C + 0x40n, read-only.
+The symbol pipeline writes it as each of the channel's symbols completes.
+An entry that has not been written since reset or since the channel was
+added reads as the reset values (all zero, ``STATE`` INIT).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 16 76
+
+   * - Offset
+     - Name
+     - Fields
+   * - 0x00
+     - ``STATE``
+     - Bits 2:0 state (0 INIT, 1 SETTLE, 2 ACQ, 3 NARROW, 4 TRACK, 5 HOLD,
+       6 RESTART). Bit 3 carrier lock. Bit 4 timing lock. Bit 5 equalizer
+       in DD. Bit 6 records valid. Bit 7 LOS. Bits 15:8 failed attempts
+       since the last lock.
+   * - 0x04
+     - ``MER``
+     - Bits 15:0, MER in dB, UQ8.8.
+   * - 0x08
+     - ``COARSE_FREQ``
+     - Coarse frequency estimate, carrier units.
+   * - 0x0C
+     - ``LOOP_FREQ``
+     - Carrier loop integrator, carrier units.
+   * - 0x10
+     - ``DET_SYMBOLS``
+     - Symbols in the last complete statistics window.
+   * - 0x14
+     - ``DET_ACTIVE``
+     - Of those, symbols on which the detector was active.
+   * - 0x18
+     - ``DET_SUM``
+     - Sum of the detector outputs, signed.
+   * - 0x1C
+     - ``DET_SUMSQ_LO``
+     - Sum of squares of the detector outputs, bits 31:0.
+   * - 0x20
+     - ``DET_SUMSQ_HI``
+     - Bits 63:32.
+   * - 0x24
+     - ``SLIPS``
+     - Bits 15:0 cycle slips, bits 31:16 quadrant jumps, both saturating.
+   * - 0x28
+     - ``RELOCKS``
+     - Bits 15:0 re-acquisitions, bits 31:16 full restarts, both
+       saturating.
+   * - 0x2C
+     - ``OCCUPANCY``
+     - Bits 7:0 ring occupancy of the last window, UQ0.8.
+
+Where requests meet
+-------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Requests
+     - Outcome
+   * - APB write of a pending word and an apply copy of the same channel in
+       the same cycle
+     - The copy takes the value before the write. The write lands in the
+       pending copy only.
+   * - Two ``APPLY`` writes to one channel before the copy
+     - One copy is made. ``RESTART`` is the OR of the two requests.
+   * - Apply copy and a job of the channel
+     - Cannot meet. The copy waits for a cycle with no job in flight and
+       the schedulers issue no job of the channel in that cycle.
+   * - W1C write and a new event on the same bit in the same cycle
+     - The bit stays set. The event wins.
+   * - Status read and a mirror write of the same channel in the same cycle
+     - The read returns the value before the write. Each 32-bit word is
+       read whole, but two words of one channel can come from different
+       symbols.
+   * - Removal and records in flight or held back
+     - Every record in flight for the channel is still produced, marked
+       invalid. Held records leave invalid before any record of a later
+       add of the same channel.
+   * - Input sample and removal in the same cycle
+     - The sample is kept (the copy acts from the next cycle) and then
+       discarded when the FIFO is emptied.
+   * - ``PARITY_INJECT`` armed and no write of that word follows
+     - ARM stays set. Software can clear it by writing 0.
+   * - Sample-side restart from the symbol side and an apply of the same
+       channel
+     - The apply copy happens first when both are due. A restart that is
+       still pending when the channel is removed is dropped.
+
+Reset
+-----
+
+While ``i_rst_n`` is low, ``o_s_axis_tready``, ``o_apb_pready``,
+``o_m_axis_tvalid`` and ``o_irq`` are low, so no port accepts a transfer
+while the logic behind it is in reset. In the first cycle after
+``i_rst_n`` rises every port works. Reset leaves every register at its
+reset value, every channel disabled (pending and active), every FIFO empty
+and every status entry reading its reset values. RAM contents are not
+cleared and are never used before they are written.
+
+A per-channel restart (``APPLY`` with ``RESTART``, or the recovery
+controller escalating after failed attempts) resets every unit of the
+channel in both pipelines at one interpolant boundary. Records of the
+channel that are in flight or held leave invalid.
+
+Events and detection latency
+----------------------------
+
+Each event is detected within the number of symbols below, counted from the
+first symbol it affects, under the stated condition. Every bound is below
+the 64-record hold-back, so no record affected by an event leaves valid.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 16 60
+
+   * - Event
+     - Latency
+     - Condition and action
+   * - LOS by power
+     - 8 symbols
+     - At any rate. HOLD with the loops frozen, then re-acquire with the
+       equalizer and frequency kept.
+   * - LOS by timeout
+     - programmed
+     - ``LOS.TIMEOUT`` x 64 cycles after the last sample. Status and
+       sticky bits only, since no record is produced.
+   * - Overflow (gap)
+     - 1 symbol
+     - Records invalid with ``GAP`` set, re-acquire with the equalizer and
+       frequency kept.
+   * - Phase hit of 45 degrees
+     - 48 symbols
+     - 256-QAM at 30 dB Es/N0 or better, in at least 99.99% of hits.
+       Re-acquire with the equalizer kept.
+   * - Loss of lock, false lock
+     - 48 symbols
+     - Re-acquire at the next frequency step, timeout doubled up to its cap.
+   * - Equalizer divergence
+     - 48 symbols
+     - Reset to the reference tap, CMA, re-acquire.
+   * - Timing runaway
+     - 1 symbol
+     - Sample-side restart, re-acquire.
+   * - Sample-side parity
+     - 1 symbol
+     - Sample-side restart, re-acquire.
+   * - Symbol-side parity
+     - 0 symbols
+     - The record is invalid, the channel's symbol side restarts.
+   * - Frequency alias
+     - at lock qualification
+     - Back to acquisition at the coarse estimate. No record is valid
+       before qualification.
+   * - Cycle slip, quadrant jump
+     - 1 symbol
+     - Flag on the record and a count. No re-acquisition by itself.

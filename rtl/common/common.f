@@ -1,0 +1,1 @@
+rtl/common/sdm_pkg.sv

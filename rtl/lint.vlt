@@ -1,0 +1,2 @@
+`verilator_config
+// Every waiver below names its reason.
