@@ -127,6 +127,37 @@ the job carries the flag. The recovery controller answers it with a
 sample-side restart, so the rest of the sample-side state is reset at a
 point that is fixed in the stream.
 
+Timing NCO
+~~~~~~~~~~
+
+The Farrow input is the output of the rate-plan filters, x[m], numbered per
+channel. A job delivers ``farrow_new`` new Farrow inputs: 2 in the x2 plan,
+1 in pass-through, and in the /2 plan 1 on every second non-repeat job (the
+one that pops the channel's second, fourth, ... sample since add or
+restart) and 0 on the others. A repeat job delivers none.
+
+Each channel's NCO state is the position p of its next T/4 interpolant,
+measured in Farrow input samples from the newest Farrow input, as a signed
+number with 28 fraction bits. The increment ``inc`` is ``NCO_INC`` plus the
+loop output in force (sign extended, in ``NCO_INC`` LSBs), UQ4.28. At issue
+the scheduler does the following for the job.
+
+#. p = p - ``farrow_new``.
+#. While p < -1 and fewer than two interpolants are taken: take one with
+   phase mu = the 28 fraction bits of p and base = -floor(p), then
+   p = p + inc. The interpolant lies between x[N - base] and
+   x[N - base + 1], where N is the newest Farrow input, and the cubic uses
+   x[N - base - 1] to x[N - base + 2]. Base is 2 or 3 and is carried as
+   base - 2. Mu is carried as its top 16 bits (``MU_W``), truncated.
+#. If p < -1 still holds after two, the channel owes a repeat job.
+
+On add and on a sample-side restart p is set to -1 and the loop output in
+force to zero. The T/4 count parity (``t4_phase``) and the T/2 count with
+its mid/on-time position are kept across a restart and cleared on add.
+Every second T/4 interpolant (the one taken when the parity is 1) completes
+a T/2 sample in the decimator. The T/2 samples alternate mid, on-time,
+starting with mid after add.
+
 Restart command
 ~~~~~~~~~~~~~~~
 

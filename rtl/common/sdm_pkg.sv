@@ -115,10 +115,12 @@ package sdm_pkg;
   // TIMING NCO STEP, WORKED OUT AT ISSUE
   typedef struct packed {
     logic [MU_W-1:0] mu1;  // phase of the second interpolant
-    logic [1:0] base1;  // its input sample offset
+    logic [1:0] base1;  // its Farrow input offset, see the timing NCO
     logic [MU_W-1:0] mu0;  // phase of the first interpolant
     logic [1:0] base0;
     logic [1:0] owed;  // T/4 interpolants this job produces, 0 to 2
+    logic t4_phase;  // T/4 count parity before this job
+    logic [1:0] farrow_new;  // new Farrow input samples this job delivers
   } nco_step_t;
 
   // SAMPLE JOB, ISSUED BY THE SAMPLE SCHEDULER
