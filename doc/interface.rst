@@ -123,10 +123,13 @@ table). A channel's FIFO is emptied when the channel is added or removed.
 
 Loss of signal (LOS) is declared for a channel when its short-window input
 power falls below ``LOS.POWER``, or when no sample of the active channel has
-arrived for ``LOS.TIMEOUT`` x 64 cycles. The short window is the mean of
-I^2 + Q^2 over the last 16 samples of the channel, in units of the 12-bit
-input squared and shifted right by 8. The first condition travels in-band
-with the samples. The second sets the channel's ``LOS`` status bit and its
+arrived for ``LOS.TIMEOUT`` x 64 cycles. The short window is a block of
+16 consecutive samples of the channel. At the end of each block the mean
+of I^2 + Q^2 over the block, in units of the 12-bit input squared and
+shifted right by 8, is compared with ``LOS.POWER``. LOS by power starts
+with the first sample stored after a block below the threshold and ends
+with the first sample stored after a block at or above it. It travels
+in-band with the samples. The second sets the channel's ``LOS`` status bit and its
 ``LOS`` sticky bit directly, because no sample is there to carry it, and it
 forces the lock bits of the channel's ``STATE`` register to read 0 until a
 sample of the channel arrives again.
@@ -609,8 +612,8 @@ the 64-record hold-back, so no record affected by an event leaves valid.
      - Latency
      - Condition and action
    * - LOS by power
-     - 8 symbols
-     - At any rate. HOLD with the loops frozen, then re-acquire with the
+     - 16 symbols
+     - At any rate (32 samples at 2 samples per symbol). HOLD with the loops frozen, then re-acquire with the
        equalizer and frequency kept.
    * - LOS by timeout
      - programmed
