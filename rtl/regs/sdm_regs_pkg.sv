@@ -1,0 +1,83 @@
+// Register offsets, fields and reset values seen by software.
+package sdm_regs_pkg;
+
+  localparam int ADDR_W = 14;
+
+  // GLOBAL REGISTERS
+  localparam logic [ADDR_W-1:0] REG_ID = 14'h000;
+  localparam logic [ADDR_W-1:0] REG_CTRL = 14'h004;
+  localparam logic [ADDR_W-1:0] REG_CH_ACTIVE = 14'h008;
+  localparam logic [ADDR_W-1:0] REG_APPLY = 14'h00C;
+  localparam logic [ADDR_W-1:0] REG_APPLY_PENDING = 14'h010;
+  localparam logic [ADDR_W-1:0] REG_IRQ_SUMMARY = 14'h014;
+  localparam logic [ADDR_W-1:0] REG_IRQ_CH_EN = 14'h018;
+  localparam logic [ADDR_W-1:0] REG_IRQ_EVENT_EN = 14'h01C;
+  localparam logic [ADDR_W-1:0] REG_PARITY_INJECT = 14'h020;
+  localparam logic [ADDR_W-1:0] REG_STATS_WINDOW = 14'h024;
+  localparam logic [ADDR_W-1:0] REG_TIMING_LOOP = 14'h028;
+  localparam logic [ADDR_W-1:0] REG_EQ_STEP = 14'h02C;
+  localparam logic [ADDR_W-1:0] REG_EQ_DIVERGE = 14'h030;
+  localparam logic [ADDR_W-1:0] REG_AGC_LOOP = 14'h034;
+  localparam logic [ADDR_W-1:0] REG_HIT_DETECT = 14'h038;
+  localparam logic [ADDR_W-1:0] REG_PROFILE0 = 14'h040;  // four, 4 bytes apart
+
+  // PER-CHANNEL BLOCKS
+  localparam logic [ADDR_W-1:0] REG_STICKY0 = 14'h100;  // 4 bytes per channel
+  localparam logic [ADDR_W-1:0] REG_CH_CFG0 = 14'h400;  // 0x40 per channel
+  localparam logic [ADDR_W-1:0] REG_CH_STATUS0 = 14'hC00;  // 0x40 per channel
+  localparam int CH_STRIDE = 'h40;
+
+  // PER-CHANNEL CONFIGURATION WORDS
+  localparam logic [5:0] CFG_CFG = 6'h00;
+  localparam logic [5:0] CFG_NCO_INC = 6'h04;
+  localparam logic [5:0] CFG_TAU = 6'h08;
+  localparam logic [5:0] CFG_RING_W = 6'h0C;
+  localparam logic [5:0] CFG_MER_THR = 6'h10;
+  localparam logic [5:0] CFG_DWELL = 6'h14;
+  localparam logic [5:0] CFG_TIMEOUT = 6'h18;
+  localparam logic [5:0] CFG_FREQ_STEP = 6'h1C;
+  localparam logic [5:0] CFG_FREQ_WINDOW = 6'h20;
+  localparam logic [5:0] CFG_FREQ_LIMIT = 6'h24;
+  localparam logic [5:0] CFG_SCURVE_PHASE = 6'h28;
+  localparam logic [5:0] CFG_LOS = 6'h2C;
+  localparam logic [5:0] CFG_OCC = 6'h30;
+
+  // PER-CHANNEL STATUS WORDS
+  localparam logic [5:0] STAT_STATE = 6'h00;
+  localparam logic [5:0] STAT_MER = 6'h04;
+  localparam logic [5:0] STAT_COARSE_FREQ = 6'h08;
+  localparam logic [5:0] STAT_LOOP_FREQ = 6'h0C;
+  localparam logic [5:0] STAT_DET_SYMBOLS = 6'h10;
+  localparam logic [5:0] STAT_DET_ACTIVE = 6'h14;
+  localparam logic [5:0] STAT_DET_SUM = 6'h18;
+  localparam logic [5:0] STAT_DET_SUMSQ_LO = 6'h1C;
+  localparam logic [5:0] STAT_DET_SUMSQ_HI = 6'h20;
+  localparam logic [5:0] STAT_SLIPS = 6'h24;
+  localparam logic [5:0] STAT_RELOCKS = 6'h28;
+  localparam logic [5:0] STAT_OCCUPANCY = 6'h2C;
+
+  // FIELDS
+  localparam int APPLY_CH_LSB = 0;
+  localparam int APPLY_RESTART_BIT = 8;
+  localparam int INJECT_CH_LSB = 0;
+  localparam int INJECT_RAM_LSB = 8;
+  localparam int INJECT_ARM_BIT = 16;
+  localparam int CFG_ENABLE_BIT = 0;
+  localparam int CFG_MOD_LSB = 1;
+  localparam int CFG_RATE_PLAN_LSB = 4;
+  localparam int CFG_PROFILE_LSB = 6;
+  localparam int CFG_ACQ_DET_LSB = 8;
+  localparam int CFG_SCURVE_BIT = 10;
+  localparam int CFG_SCURVE_DET_LSB = 11;
+
+  // RESET VALUES
+  localparam logic [31:0] ID_VALUE = 32'h5D4D_0100;
+  localparam logic [31:0] STATS_WINDOW_RESET = 32'd4096;
+  localparam logic [31:0] TIMING_LOOP_RESET = 32'h0100_0C08;  // KP 8, KI 12, RUNAWAY 0x100
+  localparam logic [31:0] EQ_STEP_RESET = 32'h4000_C988;  // CMA 8, DD 8, DFE 9, leak 12
+  localparam logic [31:0] EQ_DIVERGE_RESET = 32'h0100_4000;
+  localparam logic [31:0] AGC_LOOP_RESET = 32'h0000_8666;
+  localparam logic [31:0] HIT_DETECT_RESET = 32'h0004_4060;
+  localparam logic [31:0] PROFILE_RESET = 32'h1E87_2186;  // ACQ 6 12, NARROW 8 14, TRACK 8 15
+
+endpackage
