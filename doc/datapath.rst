@@ -281,3 +281,33 @@ Units
 -----
 
 The sections below give each unit's arithmetic.
+
+.. The unit sections are included below as they are written.
+
+Monitor, recovery and output
+----------------------------
+
+These units are not built yet. The rules below are fixed ahead of their
+RTL, because other units and the tests depend on them. Their arithmetic
+will be added here with the RTL.
+
+* The output unit holds back 64 records per channel (``HOLD_DEPTH``) in a
+  one-port RAM, read and written at the same address on opposite phases.
+  When an event is detected the channel's invalidate count is set to 64,
+  so the held records and the records after them leave invalid until lock
+  is qualified again.
+* The fast detectors (short-window error power against the long-term
+  average, large errors on outer points, the ingest's LOS) use windows of
+  at most 48 symbols. Their thresholds are set from a stated false-alarm
+  rate (at most one per channel-hour at 224 Msym/s in aggregate) and a
+  stated miss rate (at most 1e-4 of 45 degree hits at 30 dB on 256-QAM).
+* The coarse frequency estimate is taken from the FFE outputs y and y_m,
+  so the channel's echoes do not bias it. Lock is refused while the loop
+  frequency is more than Rs/8 from the estimate or beyond ``FREQ_LIMIT``.
+* A re-acquisition that keeps the equalizer passes through SETTLE with the
+  equalizer in CMA and the DFE off before ACQ. The DFE taps are cleared
+  whenever the DFE is switched off.
+* A sample-side parity flag on an interpolant makes the recovery
+  controller send a sample-side restart and re-acquire.
+* While ingest reports LOS by timeout for a channel, the lock bits of its
+  ``STATE`` register read 0.

@@ -1,0 +1,175 @@
+Design review
+=============
+
+The architecture was reviewed twice before and during the RTL work. Each
+finding below has a concrete failing case. The fix is part of the
+specification, and the last column names the test that covers it, or says
+"not yet covered" where that test has not been written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 30 27
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - At 1 Msym/s with a +200 kHz offset and a window of +-100 kHz around
+       zero, the loop settles 50 kHz off, which is 90 degrees of rotation
+       per symbol. The derotated symbols still form a clean constellation,
+       so every lock metric passes and wrong records go out valid.
+     - high
+     - A coarse frequency estimate from the lag-T/2 autocorrelation,
+       unambiguous over +-Rs, centres the first window, and the loop
+       frequency must agree with it within Rs/8 before lock qualifies.
+     - not yet covered
+   * - R2
+     - Four microseconds of full FEC backpressure on a tracking 5 Msym/s
+       channel drops about 7 samples, a 36 degree carrier step. Treating
+       it as one bad record lets later records go out valid with the error.
+     - high
+     - A discontinuity is treated like the end of LOS. Records are invalid
+       with ``GAP`` set, and the channel re-acquires with the equalizer and
+       frequency kept.
+     - not yet covered
+   * - R3
+     - A 45 degree phase hit at 35 dB raises |e|^2 only about 12 times, and
+       a leaky MER average notices it about 110 symbols late. Those records
+       go out valid and wrong.
+     - high
+     - Records are held back per channel and invalidated on detection. Fast
+       detectors bound every detection latency below the hold-back depth
+       (see C4 for the depth).
+     - not yet covered
+   * - R4
+     - A channel re-added while catch-up traffic fills every slot runs its
+       regular jobs on the previous occupant's state, and records go out
+       valid. Hardware restarts land at a load-dependent symbol.
+     - high
+     - No init job. The next job carries a reinit mark and every unit uses
+       reset values in place of its read. FIFOs are emptied on add and
+       remove. Hardware restarts land at a named interpolant count.
+     - sample side: ``sched_reinit_readd``. Symbol side not yet covered.
+   * - R5
+     - A channel moved from 256-QAM to 64-QAM keeps a global tau of 17.9,
+       which selects no 64-QAM point, so it times out forever, and fixing
+       the profile retunes its neighbours.
+     - medium
+     - Tau and ring weights are per-channel settings. Starvation is an
+       event, counts as a failed attempt, and the next attempt uses the
+       modulation's default tau.
+     - not yet covered
+   * - R6
+     - At 4.0 Msym/s the Farrow resamples 14 to 8 Msample/s with no filter
+       ahead, and noise from 5.7 to 7 MHz folds into the band (0.7 to
+       0.85 dB of MER). Some rates fitted no decimation choice.
+     - high
+     - Rate plan of x2, x1 or /2 halfband, a fixed anti-alias lowpass, a
+       Farrow to T/4 and a fixed decimation to T/2, with the in-band error
+       floor at least 45 dB below the signal from 1 to 7 Msym/s.
+     - ``timing_floor_sweep``
+   * - R7
+     - A cubic Farrow at 2.014 samples per symbol (6.952 Msym/s) changes
+       its band-edge response by about 1 dB as its phase sweeps, leaving an
+       error near -38.7 dB. A test at exactly 7.000 Msym/s hides it.
+     - high
+     - The Farrow input is kept at 4 to 8 samples per symbol. MER targets
+       are measured at 6.952 Msym/s with timing drift.
+     - ``timing_floor_sweep`` for the floor. The MER target is not yet
+       covered.
+   * - R8
+     - With one scoreboard over the whole sample pipeline the channel
+       ceiling is 575/L Msample/s, 14.0 at L = 41, so a channel that fell
+       behind never catches up.
+     - medium
+     - The spacing is the longest read-to-write window of any slice, 20
+       cycles on the sample side and 48 on the symbol side.
+     - ``sched_ceiling``
+   * - R9
+     - 200 acquisitions of up to 50,000 symbols take hours in one
+       simulation, and 20 cannot show 98%.
+     - medium
+     - 32 acquisitions per simulation, one per channel. CI runs one batch,
+       ``make targets`` runs seven.
+     - not yet covered
+   * - R10
+     - Tau = 15.4 selects 68 points of 256-QAM, not the 60 of the Korean
+       paper's Table 1, which leaves out the (15,5) family. No tau selects
+       exactly 60.
+     - medium
+     - We specify 68 and do not tune the detector to 60. The README lists
+       the difference from the requirement.
+     - ``detector_tau_counts``
+   * - R11
+     - After a reset in mid-traffic the status mirror, which is not reset,
+       shows the old channel state.
+     - medium
+     - A per-channel valid bit in flops, cleared by reset and removal,
+       makes unwritten entries read as reset values.
+     - not yet covered
+   * - C1
+     - Zero offset and one -10 dB echo T/2 late at 90 degrees, roll-off
+       0.15. The raw lag-T/2 autocorrelation has an angle of 24.4 degrees,
+       read as 0.136 Rs. The true lock then fails the Rs/8 check while the
+       Rs/4 alias, 0.114 Rs away, passes and sends wrong records valid.
+     - high
+     - The coarse estimator works on the FFE's output, on-time and
+       mid-symbol, after CMA has equalized the channel, so an echo no
+       longer biases it. A lock outside ``FREQ_LIMIT`` is also rejected.
+     - not yet covered. The test plan has echoes T/2 late at every phase.
+   * - C2
+     - A repeat job is decided by the NCO about 20 stages after issue. A
+       7 Msym/s channel catching up after a stall issues jobs 20 cycles
+       apart, so the next job pops its sample before the repeat is known.
+       Late restart counts and parity results have the same race, so a
+       reinit lands on different samples alone and among 32 channels.
+     - high
+     - The timing NCO is stepped in the scheduler at issue, so the repeat
+       decision, the interpolant count and the restart landing are known
+       at once. The loop output is applied with a fixed lag of three jobs
+       of the channel. A parity error resets only the unit that found it,
+       and the symbol side answers the in-band flag with a restart at a
+       named count.
+     - ``sched_nco_alone_vs_loaded``, ``sched_restart``
+   * - C3
+     - After long tracking a DFE tap cancels a 0.3 echo at 2T. A phase hit
+       sends the channel back to CMA with the DFE off, the FFE learns the
+       echo, and on TRACK the stale DFE tap returns and adds an echo of
+       its own (-10.5 dB ISI). The channel fails until escalation.
+     - high
+     - DFE taps are cleared whenever the DFE is switched off, and a
+       re-acquisition with the equalizer kept passes through SETTLE with
+       CMA before ACQ.
+     - ``eq_dfe_clear`` for the clearing. Recovery not yet covered.
+   * - C4
+     - 256-QAM at 30 dB. A 16-symbol error-power window set for one false
+       alarm per hour needs a threshold near 0.67, about the error power
+       of in-grid points after a 45 degree hit, and only 12% of symbols
+       give a large outer error. About 3% of hits are missed within 16
+       records and release corrupted records valid.
+     - high
+     - The hold-back is 64 records per channel and the fast detectors use
+       windows of up to 48 symbols, with thresholds set from stated false
+       alarm and miss rates.
+     - not yet covered. The test plan has many hits at 30 dB.
+   * - C5
+     - A sample parity reinit while the interpolant FIFO holds a lone mid
+       sample resets the mid/on-time position, so pairs are formed off by
+       half a symbol or the channel hangs. A reinit also cleared the count
+       at which a pending restart was due.
+     - high
+     - The interpolant count, the mid/on-time position and the pending
+       restart are scheduler flops that no reinit changes. Only add and
+       remove clear them.
+     - ``sched_restart``
+   * - C6
+     - The channelizer stops sending channel 5 while it tracks. LOS by
+       timeout is in-band, but no sample carries it, so no job runs and the
+       status keeps showing lock with no event.
+     - medium
+     - Ingest keeps a per-channel LOS status flop and raises the LOS event
+       directly. The lock bits of ``STATE`` read 0 while it is set.
+     - ``ingest_los_timeout`` for the flop and event. The status read is
+       not yet covered.
