@@ -91,7 +91,7 @@ Ports
    * - ``o_apb_pready``
      - out
      - 1
-     - Ready. Low during reset.
+     - Ready, in the third cycle of the access phase. Low during reset.
    * - ``o_apb_prdata``
      - out
      - 32
@@ -216,8 +216,10 @@ pipeline latency.
 Register access
 ---------------
 
-The APB4 slave answers every access with no wait states: ``o_apb_pready``
-is high in the access phase of every transfer once reset has ended.
+The APB4 slave inserts two wait states in every access, reads and writes
+alike: ``o_apb_pready`` is high in the third cycle of the access phase.
+The status words come from a RAM, and the fixed count keeps every access
+alike.
 Registers are 32 bits wide and word aligned. A write honours the byte
 strobes. An access to an unmapped address, a write to a read-only register
 and a read of a write-only register complete with ``o_apb_pslverr`` high and

@@ -235,6 +235,29 @@ package sdm_pkg;
     logic enable;
   } ch_cfg_t;
 
+  // STATUS MIRROR ENTRY, WRITTEN AS EACH SYMBOL COMPLETES
+  typedef struct packed {
+    logic [7:0] occupancy;
+    logic [15:0] restarts;
+    logic [15:0] relocks;
+    logic [15:0] quad_jumps;
+    logic [15:0] slips;
+    logic [63:0] det_sumsq;
+    logic [31:0] det_sum;
+    logic [31:0] det_active;
+    logic [31:0] det_symbols;
+    logic [PHASE_W-1:0] loop_freq;
+    logic [PHASE_W-1:0] coarse_freq;
+    logic [MER_W-1:0] mer;
+    logic [7:0] attempts;
+    logic los;
+    logic valid;
+    logic eq_dd;
+    logic timing_lock;
+    logic carrier_lock;
+    state_e state;
+  } status_t;
+
   // GLOBAL GAIN PROFILE, LOOP GAINS AS RIGHT SHIFTS
   typedef struct packed {
     logic [4:0] track_ki;
