@@ -276,6 +276,10 @@ below.
      - Recovery
      - one-port
      - symbol side, recovery
+   * - 10
+     - Status mirror
+     - 1R1W
+     - registers, written by the output unit
 
 Units
 -----

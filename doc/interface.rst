@@ -223,7 +223,8 @@ alike.
 Registers are 32 bits wide and word aligned. A write honours the byte
 strobes. An access to an unmapped address, a write to a read-only register
 and a read of a write-only register complete with ``o_apb_pslverr`` high and
-change nothing. Reserved bits read as zero and ignore writes.
+change nothing. A status read whose mirror word fails its parity check also
+completes with ``o_apb_pslverr`` high. Reserved bits read as zero and ignore writes.
 
 Global registers
 ~~~~~~~~~~~~~~~~

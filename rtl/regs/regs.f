@@ -1,0 +1,3 @@
+rtl/common/sdm_pkg.sv
+rtl/regs/sdm_regs_pkg.sv
+rtl/regs/sdm_regs.sv

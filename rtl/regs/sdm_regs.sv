@@ -1,0 +1,559 @@
+// APB4 registers: configuration with apply, sticky status, interrupt and status mirror.
+module sdm_regs
+  import sdm_pkg::*;
+  import sdm_regs_pkg::*;
+(
+  input  logic                      i_clk,
+  input  logic                      i_rst_n,
+
+  input  logic                      i_apb_psel,
+  input  logic                      i_apb_penable,
+  input  logic                      i_apb_pwrite,
+  input  logic [ADDR_W-1:0]         i_apb_paddr,
+  input  logic [31:0]               i_apb_pwdata,
+  input  logic [3:0]                i_apb_pstrb,
+  input  logic [2:0]                i_apb_pprot,
+  output logic                      o_apb_pready,
+  output logic [31:0]               o_apb_prdata,
+  output logic                      o_apb_pslverr,
+  output logic                      o_irq,
+
+  output ch_cfg_t                   o_cfg          [NUM_CH],
+  output logic     [NUM_CH-1:0]     o_active,
+  output gain_profile_t             o_profile      [4],
+  output logic     [23:0]           o_stats_window,
+  output logic     [31:0]           o_timing_loop,
+  output logic     [31:0]           o_eq_step,
+  output logic     [31:0]           o_eq_diverge,
+  output logic     [15:0]           o_agc_loop,
+  output logic     [19:0]           o_hit_detect,
+
+  output logic     [NUM_CH-1:0]     o_hold,
+  input  logic     [NUM_CH-1:0]     i_busy,
+  output logic     [NUM_CH-1:0]     o_add,
+  output logic     [NUM_CH-1:0]     o_remove,
+
+  output logic                      o_inject_arm,
+  output logic     [CH_W-1:0]       o_inject_ch,
+  output logic     [3:0]            o_inject_ram,
+  input  logic                      i_inject_done,
+
+  input  logic     [NUM_CH-1:0]     i_overflow_evt,
+  input  logic     [NUM_CH-1:0]     i_los_evt,
+  input  logic     [NUM_CH-1:0]     i_los_status,
+  input  logic                      i_evt_valid,
+  input  logic     [CH_W-1:0]       i_evt_ch,
+  input  logic     [NUM_EVT-1:0]    i_evt,
+
+  input  logic                      i_mirror_we,
+  input  logic     [CH_W-1:0]       i_mirror_ch,
+  input  status_t                   i_mirror
+);
+
+  localparam logic [3:0] MIRROR_RAM = 4'd10;
+  localparam int STATUS_W = $bits(status_t);
+
+  typedef enum logic [2:0] {
+    AREA_NONE,
+    AREA_GLOBAL,
+    AREA_STICKY,
+    AREA_CFG,
+    AREA_STATUS
+  } area_e;
+
+  // CONFIGURATION WORDS
+  function automatic logic [31:0] cfg_read(input ch_cfg_t cfg, input logic [5:0] offset);
+    logic [31:0] word;
+    word = '0;
+    case (offset)
+      CFG_CFG: begin
+        word[CFG_ENABLE_BIT] = cfg.enable;
+        word[CFG_MOD_LSB+:3] = cfg.modulation;
+        word[CFG_RATE_PLAN_LSB+:2] = cfg.rate_plan;
+        word[CFG_PROFILE_LSB+:2] = cfg.profile;
+        word[CFG_ACQ_DET_LSB+:2] = cfg.acq_det;
+        word[CFG_SCURVE_BIT] = cfg.scurve;
+        word[CFG_SCURVE_DET_LSB+:2] = cfg.scurve_det;
+      end
+      CFG_NCO_INC:      word = cfg.nco_inc;
+      CFG_TAU:          word = {cfg.tau_narrow, cfg.tau_acq};
+      CFG_RING_W:       word = cfg.ring_weight;
+      CFG_MER_THR:      word = {cfg.mer_loss, cfg.mer_lock};
+      CFG_DWELL:        word = {cfg.settle, cfg.dwell};
+      CFG_TIMEOUT:      word = {cfg.max_failures, cfg.max_doublings, 4'd0, cfg.timeout};
+      CFG_FREQ_STEP:    word = cfg.freq_step;
+      CFG_FREQ_WINDOW:  word = cfg.freq_window;
+      CFG_FREQ_LIMIT:   word = cfg.freq_limit;
+      CFG_SCURVE_PHASE: word = {16'd0, cfg.scurve_phase};
+      CFG_LOS:          word = {cfg.los_timeout, cfg.los_power};
+      CFG_OCC:          word = {16'd0, cfg.occ_thresh, cfg.occ_radius};
+      default:          word = '0;
+    endcase
+    return word;
+  endfunction
+
+  function automatic ch_cfg_t cfg_write(input ch_cfg_t cfg, input logic [5:0] offset,
+                                        input logic [31:0] data, input logic [31:0] mask);
+    ch_cfg_t result;
+    logic [31:0] word;
+    result = cfg;
+    word = (cfg_read(cfg, offset) & ~mask) | (data & mask);
+    case (offset)
+      CFG_CFG: begin
+        result.enable = word[CFG_ENABLE_BIT];
+        result.modulation = mod_e'(word[CFG_MOD_LSB+:3]);
+        result.rate_plan = rate_plan_e'(word[CFG_RATE_PLAN_LSB+:2]);
+        result.profile = word[CFG_PROFILE_LSB+:2];
+        result.acq_det = det_e'(word[CFG_ACQ_DET_LSB+:2]);
+        result.scurve = word[CFG_SCURVE_BIT];
+        result.scurve_det = det_e'(word[CFG_SCURVE_DET_LSB+:2]);
+      end
+      CFG_NCO_INC:      result.nco_inc = word;
+      CFG_TAU:          {result.tau_narrow, result.tau_acq} = word;
+      CFG_RING_W:       result.ring_weight = word;
+      CFG_MER_THR:      {result.mer_loss, result.mer_lock} = word;
+      CFG_DWELL:        {result.settle, result.dwell} = word;
+      CFG_TIMEOUT: begin
+        result.timeout = word[19:0];
+        result.max_doublings = word[27:24];
+        result.max_failures = word[31:28];
+      end
+      CFG_FREQ_STEP:    result.freq_step = word;
+      CFG_FREQ_WINDOW:  result.freq_window = word;
+      CFG_FREQ_LIMIT:   result.freq_limit = word;
+      CFG_SCURVE_PHASE: result.scurve_phase = word[15:0];
+      CFG_LOS:          {result.los_timeout, result.los_power} = word;
+      CFG_OCC:          {result.occ_thresh, result.occ_radius} = word[15:0];
+      default:          result = cfg;
+    endcase
+    return result;
+  endfunction
+
+  // Out-of-range codes take their documented meaning in the active copy
+  function automatic ch_cfg_t cfg_normalize(input ch_cfg_t cfg);
+    ch_cfg_t result;
+    result = cfg;
+    if (cfg.rate_plan == rate_plan_e'(2'd3)) result.rate_plan = RATE_BYPASS;
+    if (cfg.acq_det == det_e'(2'd3)) result.acq_det = DET_PD;
+    if (cfg.scurve_det == det_e'(2'd3)) result.scurve_det = DET_PD;
+    return result;
+  endfunction
+
+  // STATUS WORDS
+  function automatic logic [31:0] status_read(input status_t status, input logic [5:0] offset);
+    logic [31:0] word;
+    word = '0;
+    case (offset)
+      STAT_STATE: begin
+        word[2:0] = status.state;
+        word[3] = status.carrier_lock;
+        word[4] = status.timing_lock;
+        word[5] = status.eq_dd;
+        word[6] = status.valid;
+        word[7] = status.los;
+        word[15:8] = status.attempts;
+      end
+      STAT_MER:          word = {16'd0, status.mer};
+      STAT_COARSE_FREQ:  word = status.coarse_freq;
+      STAT_LOOP_FREQ:    word = status.loop_freq;
+      STAT_DET_SYMBOLS:  word = status.det_symbols;
+      STAT_DET_ACTIVE:   word = status.det_active;
+      STAT_DET_SUM:      word = status.det_sum;
+      STAT_DET_SUMSQ_LO: word = status.det_sumsq[31:0];
+      STAT_DET_SUMSQ_HI: word = status.det_sumsq[63:32];
+      STAT_SLIPS:        word = {status.quad_jumps, status.slips};
+      STAT_RELOCKS:      word = {status.restarts, status.relocks};
+      STAT_OCCUPANCY:    word = {24'd0, status.occupancy};
+      default:           word = '0;
+    endcase
+    return word;
+  endfunction
+
+  // ADDRESS DECODE
+  logic [ADDR_W-1:0] addr;
+  logic [CH_W-1:0]   addr_ch;
+  logic [5:0]        addr_word;
+  area_e             area;
+  logic              mapped;
+  logic              writable;
+  logic              readable;
+
+  assign addr = {i_apb_paddr[ADDR_W-1:2], 2'b00};
+  assign addr_word = addr[5:0];
+
+  always_comb begin
+    area = AREA_NONE;
+    addr_ch = '0;
+    if (addr < 14'h050) begin
+      area = (addr == 14'h03C) ? AREA_NONE : AREA_GLOBAL;
+    end else if (addr >= REG_STICKY0 && addr < REG_STICKY0 + 14'h080) begin
+      area = AREA_STICKY;
+      addr_ch = addr[6:2];
+    end else if (addr >= REG_CH_CFG0 && addr < REG_CH_CFG0 + 14'h800) begin
+      area = (addr_word <= CFG_OCC) ? AREA_CFG : AREA_NONE;
+      addr_ch = addr[10:6];
+    end else if (addr >= REG_CH_STATUS0 && addr < REG_CH_STATUS0 + 14'h800) begin
+      area = (addr_word <= STAT_OCCUPANCY) ? AREA_STATUS : AREA_NONE;
+      addr_ch = addr[10:6];
+    end
+  end
+
+  assign mapped = (area != AREA_NONE);
+
+  always_comb begin
+    writable = 1'b0;
+    readable = 1'b1;
+    case (area)
+      AREA_GLOBAL: begin
+        writable = !(addr == REG_ID || addr == REG_CH_ACTIVE || addr == REG_APPLY_PENDING ||
+                     addr == REG_IRQ_SUMMARY);
+        readable = (addr != REG_APPLY);
+      end
+      AREA_STICKY: writable = 1'b1;
+      AREA_CFG:    writable = 1'b1;
+      default:     writable = 1'b0;
+    endcase
+  end
+
+  // ACCESS TIMING
+  // The status RAM is read in the setup phase, so its word is there for the
+  // second access cycle and the response is registered for the third.
+  logic [1:0] wait_r;
+  logic       access;
+  logic       setup;
+  logic       respond;
+  logic       commit;
+  logic       error_nxt;
+  logic [31:0] byte_mask;
+
+  assign setup = i_apb_psel && !i_apb_penable;
+  assign access = i_apb_psel && i_apb_penable;
+  assign respond = access && (wait_r == 2'd2);
+  assign error_nxt = !mapped || (i_apb_pwrite ? !writable : !readable);
+  assign commit = respond && i_apb_pwrite && !o_apb_pslverr;
+  assign byte_mask = {{8{i_apb_pstrb[3]}}, {8{i_apb_pstrb[2]}}, {8{i_apb_pstrb[1]}},
+                      {8{i_apb_pstrb[0]}}};
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wait_r <= '0;
+    end else if (access && !respond) begin
+      wait_r <= wait_r + 2'd1;
+    end else begin
+      wait_r <= '0;
+    end
+  end
+
+  // STATUS MIRROR
+  status_t                mirror_rdata;
+  logic                   mirror_par_err;
+  logic [NUM_CH-1:0]      mirror_valid_r;
+  logic                   mirror_flip;
+
+  assign mirror_flip = o_inject_arm && (o_inject_ram == MIRROR_RAM) && (o_inject_ch == i_mirror_ch);
+
+  sdm_ram_1r1w #(
+    .DEPTH(NUM_CH),
+    .WIDTH(STATUS_W)
+  ) u_mirror (
+    .i_clk       (i_clk),
+    .i_we        (i_mirror_we),
+    .i_waddr     (i_mirror_ch),
+    .i_wdata     (i_mirror),
+    .i_wpar_flip (mirror_flip),
+    .i_re        (setup),
+    .i_raddr     (addr_ch),
+    .o_rdata     (mirror_rdata),
+    .o_rpar_err  (mirror_par_err)
+  );
+
+  // REGISTER STATE
+  ch_cfg_t           pending_r      [NUM_CH];
+  ch_cfg_t           active_r       [NUM_CH];
+  logic              irq_en_r;
+  logic [NUM_CH-1:0] apply_r;
+  logic [NUM_CH-1:0] restart_r;
+  logic [NUM_CH-1:0] irq_ch_en_r;
+  logic [NUM_EVT-1:0] irq_event_en_r;
+  logic [NUM_EVT-1:0] sticky_r      [NUM_CH];
+  logic [NUM_CH-1:0] summary_r;
+  logic [CH_W-1:0]   inject_ch_r;
+  logic [3:0]        inject_ram_r;
+  logic              inject_arm_r;
+  logic [23:0]       stats_window_r;
+  logic [31:0]       timing_loop_r;
+  logic [31:0]       eq_step_r;
+  logic [31:0]       eq_diverge_r;
+  logic [15:0]       agc_loop_r;
+  logic [19:0]       hit_detect_r;
+  logic [29:0]       profile_r      [4];
+  logic [NUM_CH-1:0] copy;
+  logic [NUM_CH-1:0] add_r;
+  logic [NUM_CH-1:0] remove_r;
+
+  // READ DATA
+  logic [31:0] global_word;
+  logic [31:0] status_word;
+  logic [31:0] rdata_nxt;
+  logic [NUM_CH-1:0] active_vector;
+
+  always_comb begin
+    for (int ch = 0; ch < NUM_CH; ch++) active_vector[ch] = active_r[ch].enable;
+  end
+
+  always_comb begin
+    global_word = '0;
+    case (addr)
+      REG_ID:            global_word = ID_VALUE;
+      REG_CTRL:          global_word = {31'd0, irq_en_r};
+      REG_CH_ACTIVE:     global_word = active_vector;
+      REG_APPLY_PENDING: global_word = apply_r;
+      REG_IRQ_SUMMARY:   global_word = summary_r;
+      REG_IRQ_CH_EN:     global_word = irq_ch_en_r;
+      REG_IRQ_EVENT_EN:  global_word = {{(32 - NUM_EVT) {1'b0}}, irq_event_en_r};
+      REG_PARITY_INJECT: global_word = {15'd0, inject_arm_r, 4'd0, inject_ram_r, 3'd0, inject_ch_r};
+      REG_STATS_WINDOW:  global_word = {8'd0, stats_window_r};
+      REG_TIMING_LOOP:   global_word = timing_loop_r;
+      REG_EQ_STEP:       global_word = eq_step_r;
+      REG_EQ_DIVERGE:    global_word = eq_diverge_r;
+      REG_AGC_LOOP:      global_word = {16'd0, agc_loop_r};
+      REG_HIT_DETECT:    global_word = {12'd0, hit_detect_r};
+      default: begin
+        if (addr >= REG_PROFILE0 && addr < REG_PROFILE0 + 14'h010) begin
+          global_word = {2'd0, profile_r[addr[3:2]]};
+        end
+      end
+    endcase
+  end
+
+  // Unwritten entries read as reset values. LOS by timeout hides stale lock bits.
+  always_comb begin
+    status_word = '0;
+    if (mirror_valid_r[addr_ch]) status_word = status_read(mirror_rdata, addr_word);
+    if (addr_word == STAT_STATE && i_los_status[addr_ch]) begin
+      status_word[3] = 1'b0;
+      status_word[4] = 1'b0;
+      status_word[6] = 1'b0;
+      status_word[7] = 1'b1;
+    end
+  end
+
+  always_comb begin
+    case (area)
+      AREA_GLOBAL: rdata_nxt = global_word;
+      AREA_STICKY: rdata_nxt = {{(32 - NUM_EVT) {1'b0}}, sticky_r[addr_ch]};
+      AREA_CFG:    rdata_nxt = cfg_read(pending_r[addr_ch], addr_word);
+      AREA_STATUS: rdata_nxt = status_word;
+      default:     rdata_nxt = '0;
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_apb_prdata <= '0;
+      o_apb_pslverr <= 1'b0;
+      o_apb_pready <= 1'b0;
+    end else begin
+      o_apb_pready <= access && (wait_r == 2'd1);
+      if (access && wait_r == 2'd1) begin
+        o_apb_prdata <= i_apb_pwrite ? 32'd0 : rdata_nxt;
+        o_apb_pslverr <= error_nxt ||
+                         (!i_apb_pwrite && area == AREA_STATUS && mirror_valid_r[addr_ch] &&
+                          mirror_par_err);
+      end else if (!access) begin
+        o_apb_prdata <= '0;
+        o_apb_pslverr <= 1'b0;
+      end
+    end
+  end
+
+  // GLOBAL WRITES
+  logic [31:0] wdata;
+  logic        write_global;
+
+  logic [31:0] inject_word;
+
+  function automatic logic [31:0] merge(input logic [31:0] old, input logic [31:0] data,
+                                        input logic [31:0] mask);
+    return (old & ~mask) | (data & mask);
+  endfunction
+
+  assign wdata = i_apb_pwdata & byte_mask;
+  assign write_global = commit && area == AREA_GLOBAL;
+  assign inject_word = merge({15'd0, inject_arm_r, 4'd0, inject_ram_r, 3'd0, inject_ch_r},
+                             i_apb_pwdata, byte_mask);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      irq_en_r <= 1'b0;
+      irq_ch_en_r <= '0;
+      irq_event_en_r <= '0;
+      inject_ch_r <= '0;
+      inject_ram_r <= '0;
+      inject_arm_r <= 1'b0;
+      stats_window_r <= STATS_WINDOW_RESET[23:0];
+      timing_loop_r <= TIMING_LOOP_RESET;
+      eq_step_r <= EQ_STEP_RESET;
+      eq_diverge_r <= EQ_DIVERGE_RESET;
+      agc_loop_r <= AGC_LOOP_RESET[15:0];
+      hit_detect_r <= HIT_DETECT_RESET[19:0];
+      for (int index = 0; index < 4; index++) profile_r[index] <= PROFILE_RESET[29:0];
+    end else begin
+      if (i_inject_done || mirror_flip && i_mirror_we) inject_arm_r <= 1'b0;
+      if (write_global) begin
+        case (addr)
+          REG_CTRL: irq_en_r <= merge({31'd0, irq_en_r}, i_apb_pwdata, byte_mask) [0];
+          REG_IRQ_CH_EN: irq_ch_en_r <= merge(irq_ch_en_r, i_apb_pwdata, byte_mask);
+          REG_IRQ_EVENT_EN: begin
+            irq_event_en_r <= merge({17'd0, irq_event_en_r}, i_apb_pwdata, byte_mask)
+                              [NUM_EVT-1:0];
+          end
+          REG_PARITY_INJECT: begin
+            inject_arm_r <= inject_word[INJECT_ARM_BIT];
+            inject_ram_r <= inject_word[INJECT_RAM_LSB+:4];
+            inject_ch_r <= inject_word[INJECT_CH_LSB+:CH_W];
+          end
+          REG_STATS_WINDOW: begin
+            stats_window_r <= merge({8'd0, stats_window_r}, i_apb_pwdata, byte_mask)[23:0];
+          end
+          REG_TIMING_LOOP: timing_loop_r <= merge(timing_loop_r, i_apb_pwdata, byte_mask);
+          REG_EQ_STEP: eq_step_r <= merge(eq_step_r, i_apb_pwdata, byte_mask);
+          REG_EQ_DIVERGE: eq_diverge_r <= merge(eq_diverge_r, i_apb_pwdata, byte_mask);
+          REG_AGC_LOOP: agc_loop_r <= merge({16'd0, agc_loop_r}, i_apb_pwdata, byte_mask)[15:0];
+          REG_HIT_DETECT: begin
+            hit_detect_r <= merge({12'd0, hit_detect_r}, i_apb_pwdata, byte_mask)[19:0];
+          end
+          default: begin
+            if (addr >= REG_PROFILE0 && addr < REG_PROFILE0 + 14'h010) begin
+              profile_r[addr[3:2]] <= merge({2'd0, profile_r[addr[3:2]]}, i_apb_pwdata,
+                                            byte_mask)[29:0];
+            end
+          end
+        endcase
+      end
+    end
+  end
+
+  // APPLY
+  // A held channel gets no new job, so the copy waits only for the jobs
+  // already in flight to drain.
+  logic              apply_write;
+  logic [CH_W-1:0]   apply_ch;
+  logic              apply_restart;
+
+  assign apply_write = write_global && addr == REG_APPLY;
+  assign apply_ch = wdata[APPLY_CH_LSB+:CH_W];
+  assign apply_restart = wdata[APPLY_RESTART_BIT];
+  assign copy = apply_r & ~i_busy;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      apply_r <= '0;
+      restart_r <= '0;
+      add_r <= '0;
+      remove_r <= '0;
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        pending_r[ch] <= '0;
+        active_r[ch] <= '0;
+      end
+    end else begin
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        add_r[ch] <= 1'b0;
+        remove_r[ch] <= 1'b0;
+
+        if (copy[ch]) begin
+          active_r[ch] <= cfg_normalize(pending_r[ch]);
+          add_r[ch] <= pending_r[ch].enable && (!active_r[ch].enable || restart_r[ch]);
+          remove_r[ch] <= active_r[ch].enable && !pending_r[ch].enable;
+          apply_r[ch] <= 1'b0;
+          restart_r[ch] <= 1'b0;
+        end
+
+        // A request landing with the copy starts a new apply
+        if (apply_write && apply_ch == CH_W'(ch)) begin
+          apply_r[ch] <= 1'b1;
+          restart_r[ch] <= apply_restart || (restart_r[ch] && !copy[ch]);
+        end
+
+        if (commit && area == AREA_CFG && addr_ch == CH_W'(ch)) begin
+          pending_r[ch] <= cfg_write(pending_r[ch], addr_word, i_apb_pwdata, byte_mask);
+        end
+      end
+    end
+  end
+
+  // STICKY STATUS AND INTERRUPT
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int ch = 0; ch < NUM_CH; ch++) sticky_r[ch] <= '0;
+      summary_r <= '0;
+      o_irq <= 1'b0;
+    end else begin
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        logic [NUM_EVT-1:0] events;
+        logic [NUM_EVT-1:0] clear;
+        events = '0;
+        events[EVT_OVERFLOW] = i_overflow_evt[ch];
+        events[EVT_LOS] = i_los_evt[ch];
+        if (i_evt_valid && i_evt_ch == CH_W'(ch)) events = events | i_evt;
+        clear = '0;
+        if (commit && area == AREA_STICKY && addr_ch == CH_W'(ch)) clear = wdata[NUM_EVT-1:0];
+        sticky_r[ch] <= (sticky_r[ch] & ~clear) | events;
+        summary_r[ch] <= irq_ch_en_r[ch] && |(sticky_r[ch] & irq_event_en_r);
+      end
+      o_irq <= irq_en_r && |summary_r;
+    end
+  end
+
+  // MIRROR VALID BITS
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mirror_valid_r <= '0;
+    end else begin
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        if (add_r[ch] || remove_r[ch]) begin
+          mirror_valid_r[ch] <= 1'b0;
+        end else if (i_mirror_we && i_mirror_ch == CH_W'(ch)) begin
+          mirror_valid_r[ch] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // OUTPUTS
+  always_comb begin
+    for (int ch = 0; ch < NUM_CH; ch++) o_cfg[ch] = active_r[ch];
+    for (int index = 0; index < 4; index++) o_profile[index] = gain_profile_t'(profile_r[index]);
+  end
+
+  assign o_active = active_vector;
+  assign o_hold = apply_r;
+  assign o_add = add_r;
+  assign o_remove = remove_r;
+  assign o_stats_window = stats_window_r;
+  assign o_timing_loop = timing_loop_r;
+  assign o_eq_step = eq_step_r;
+  assign o_eq_diverge = eq_diverge_r;
+  assign o_agc_loop = agc_loop_r;
+  assign o_hit_detect = hit_detect_r;
+  assign o_inject_arm = inject_arm_r;
+  assign o_inject_ch = inject_ch_r;
+  assign o_inject_ram = inject_ram_r;
+
+  // Protection is not checked and the byte lanes of the address are ignored
+  logic unused_apb;
+  assign unused_apb = ^{i_apb_pprot, i_apb_paddr[1:0]};
+
+`ifndef SYNTHESIS
+  // ASSERTIONS
+  a_pready_in_access: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_apb_pready |-> i_apb_psel && i_apb_penable);
+  a_two_wait_states: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_apb_psel && !i_apb_penable ##1 i_apb_psel && i_apb_penable |-> ##2 o_apb_pready);
+  a_copy_when_idle: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (copy != '0) |-> ((copy & i_busy) == '0));
+  a_no_ready_in_reset: assert property (@(posedge i_clk)
+    !i_rst_n |=> !o_apb_pready);
+`endif
+
+endmodule
