@@ -1,0 +1,2 @@
+rtl/common/sdm_pkg.sv
+rtl/output/sdm_output.sv
