@@ -10,11 +10,12 @@ all: lint test elab
 
 # Verilator -Wall and slang on every shipped build listed in rtl/builds.txt
 lint:
-	@set -e; grep -v '^#' $(BUILDS) | while read -r top flist; do \
+	@set -e; grep -v '^#' $(BUILDS) | while read -r top lists; do \
 	  [ -n "$$top" ] || continue; \
+	  args=$$(for list in $$lists; do printf -- '-f %s ' $$list; done); \
 	  echo "lint $$top"; \
-	  verilator --lint-only -Wall rtl/lint.vlt -f $$flist --top-module $$top; \
-	  slang --quiet -Weverything -f $$flist --top $$top; \
+	  verilator --lint-only -Wall rtl/lint.vlt $$args --top-module $$top; \
+	  slang --quiet --error-limit=20 -Werror $$args --top $$top; \
 	done
 	@echo "lint clean"
 
@@ -23,10 +24,10 @@ test:
 
 # Yosys reads each build whole and rejects latches, loops and bad drivers
 elab:
-	@set -e; mkdir -p $(BUILD_DIR)/elab; grep -v '^#' $(BUILDS) | while read -r top flist; do \
+	@set -e; mkdir -p $(BUILD_DIR)/elab; grep -v '^#' $(BUILDS) | while read -r top lists; do \
 	  [ -n "$$top" ] || continue; \
 	  echo "elab $$top"; \
-	  ELAB_TOP=$$top ELAB_FLIST=$$flist TMPDIR=/tmp \
+	  ELAB_TOP=$$top ELAB_FLISTS="$$lists" TMPDIR=/tmp \
 	    yosys -q -l $(BUILD_DIR)/elab/$$top.log -c syn/elab.tcl >/dev/null \
 	    || { tail -20 $(BUILD_DIR)/elab/$$top.log; exit 1; }; \
 	done

@@ -1,0 +1,104 @@
+Registers
+---------
+
+The register unit (``sdm_regs``) decodes APB4 accesses, holds the pending
+and active configuration of every channel in flops, runs the apply
+handshake with the schedulers, keeps the sticky bits and the interrupt, and
+owns the status mirror (RAM 10). Its APB behaviour is specified in the
+interface specification. This section gives its ports towards the rest of
+the block.
+
+Apply handshake
+~~~~~~~~~~~~~~~
+
+An ``APPLY`` write sets the channel's bit of ``o_hold``. The schedulers
+issue no job of a held channel. ``i_busy`` is high for a channel from the
+cycle after one of its jobs issues until the job has left both pipelines,
+and while the output unit is flushing it. The copy is made in the first
+cycle in which the channel is held and not busy. In the cycle after the
+copy, ``o_add`` pulses when the copy adds or restarts the channel and
+``o_remove`` pulses when it removes it, and ``o_hold`` falls. The active
+configuration changes at the same clock edge as the pulses are set.
+
+Events and mirror
+~~~~~~~~~~~~~~~~~
+
+Sticky bits are set from three sources in the same cycle: the ingest's
+per-channel ``i_overflow_evt`` and ``i_los_evt`` vectors, and one channel's
+event vector per cycle from the symbol pipeline (``i_evt_valid``,
+``i_evt_ch``, ``i_evt``). ``IRQ_SUMMARY`` follows the sticky bits one cycle
+later and ``o_irq`` one cycle after that.
+
+The output unit writes the channel's mirror entry (``status_t``) as each
+symbol completes. The entry's valid bit is set by that write and cleared by
+reset and by ``o_add`` or ``o_remove`` of the channel. ``i_los_status``
+comes from the ingest and overrides the lock bits of ``STATE`` as the
+interface specification says. A parity injection for RAM 10 is applied by
+the unit itself on the channel's next mirror write. Injections for the
+other RAMs are applied by their owners, which pulse ``i_inject_done``.
+
+Ports
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 8 18 50
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - APB4 and ``o_irq``
+     - 
+     - 
+     - As in the interface specification.
+   * - ``o_cfg``
+     - out
+     - ``ch_cfg_t`` [32]
+     - Active configuration. ``RATE_PLAN`` 3 is stored as 1, and
+       ``ACQ_DET`` and ``SCURVE_DET`` 3 as 0.
+   * - ``o_active``
+     - out
+     - 32
+     - ``ENABLE`` of each active configuration.
+   * - ``o_profile``
+     - out
+     - ``gain_profile_t`` [4]
+     - ``PROFILE0`` to ``PROFILE3``.
+   * - ``o_stats_window``, ``o_timing_loop``, ``o_eq_step``,
+       ``o_eq_diverge``, ``o_agc_loop``, ``o_hit_detect``
+     - out
+     - 24, 32, 32, 32, 16, 20
+     - The global registers of the same names.
+   * - ``o_hold``
+     - out
+     - 32
+     - Apply pending, issue no job of the channel.
+   * - ``i_busy``
+     - in
+     - 32
+     - Channel has a job in flight or a flush running.
+   * - ``o_add``, ``o_remove``
+     - out
+     - 32 each
+     - One-cycle pulses after the copy.
+   * - ``o_inject_arm``, ``o_inject_ch``, ``o_inject_ram``
+     - out
+     - 1, 5, 4
+     - ``PARITY_INJECT`` fields.
+   * - ``i_inject_done``
+     - in
+     - 1
+     - A unit applied the injection. ``ARM`` clears.
+   * - ``i_overflow_evt``, ``i_los_evt``, ``i_los_status``
+     - in
+     - 32 each
+     - From the ingest.
+   * - ``i_evt_valid``, ``i_evt_ch``, ``i_evt``
+     - in
+     - 1, 5, 15
+     - Events of one channel, bits as in ``STICKY``.
+   * - ``i_mirror_we``, ``i_mirror_ch``, ``i_mirror``
+     - in
+     - 1, 5, ``status_t``
+     - Mirror write.
