@@ -1,0 +1,246 @@
+RAM wrappers
+------------
+
+Every RAM of the block is reached through one of two wrappers.
+``sdm_ram_1r1w`` has one read port and one write port, and ``sdm_ram_1p``
+has one port that either reads or writes in a cycle. Both take the
+parameters ``DEPTH`` (words, 2 or more) and ``WIDTH`` (data bits) and store
+one even parity bit beside every word. The address width is
+``$clog2(DEPTH)``.
+
+A read has a latency of two cycles. The address is given in cycle t, and
+``o_rdata`` and ``o_rpar_err`` are valid in cycle t+2, driven from a
+register. They hold the last word read until the next read returns.
+``o_rpar_err`` is high when the stored word and its
+parity bit disagree. A write with ``i_wpar_flip`` high stores the inverted
+parity bit, so a later read of that word reports a parity error until the
+word is written again normally. This is how parity errors are injected.
+
+Ports
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 8 16 58
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``i_clk``
+     - in
+     - 1
+     - Clock. The wrappers have no reset.
+   * - ``i_we``
+     - in
+     - 1
+     - Write. In ``sdm_ram_1p`` it selects a write when ``i_en`` is high.
+   * - ``i_waddr``
+     - in
+     - address
+     - Write address (1R1W only).
+   * - ``i_wdata``
+     - in
+     - ``WIDTH``
+     - Write data.
+   * - ``i_wpar_flip``
+     - in
+     - 1
+     - Store inverted parity with this write.
+   * - ``i_re``
+     - in
+     - 1
+     - Read (1R1W only).
+   * - ``i_raddr``
+     - in
+     - address
+     - Read address (1R1W only).
+   * - ``i_en``
+     - in
+     - 1
+     - Access enable (one-port only). A read is ``i_en`` with ``i_we`` low.
+   * - ``i_addr``
+     - in
+     - address
+     - Address of the access (one-port only).
+   * - ``o_rdata``
+     - out
+     - ``WIDTH``
+     - Read data, two cycles after the read.
+   * - ``o_rpar_err``
+     - out
+     - 1
+     - Parity error of that read.
+
+Where accesses meet
+~~~~~~~~~~~~~~~~~~~
+
+* In ``sdm_ram_1r1w`` a read of the address that is written in the same
+  cycle returns the old word. A read in the next cycle returns the new word.
+* In ``sdm_ram_1p`` a write in cycle t is returned by a read from cycle t+1.
+* An address at or above ``DEPTH`` is not allowed. An assertion checks it
+  when ``DEPTH`` is not a power of two.
+* The contents are never reset. In simulation they start random (parity bit
+  included), so a read of a word that was never written returns noise and
+  reports a parity error about half of the time.
+
+Flops or macros
+~~~~~~~~~~~~~~~
+
+An array of at most 4,096 bits, counted as DEPTH x (WIDTH + 1), is built
+from flops. Its read register takes the word at the end of the address
+cycle and the wrapper output register one cycle later, so the latency is
+the same as for a macro. A larger array maps to ASAP7 macros, register files for
+``sdm_ram_1r1w`` and single-port SRAMs for ``sdm_ram_1p``. The macro read
+output is registered once more in the wrapper, where the parity is also
+checked. The macros in use are listed below with their LEF outlines.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 16 16 16 22
+
+   * - Macro
+     - Used by
+     - Words
+     - Bits
+     - Outline (um)
+   * - ``fakeregfile_32x46``
+     - 1R1W
+     - 32
+     - 46
+     - 6.08 x 16.80
+   * - ``fakeregfile_64x64``
+     - 1R1W
+     - 64
+     - 64
+     - 8.36 x 28.00
+   * - ``fakeregfile_128x64``
+     - 1R1W
+     - 128
+     - 64
+     - 8.36 x 33.60
+   * - ``fakeram_32x46``
+     - one-port
+     - 32
+     - 46
+     - 6.08 x 11.20
+   * - ``fakeram7_128x64``
+     - one-port
+     - 128
+     - 64
+     - 16.72 x 21.60
+   * - ``fakeram7_256x32``
+     - one-port
+     - 256
+     - 32
+     - 8.36 x 42.00
+   * - ``fakeram7_256x256``
+     - one-port
+     - 256
+     - 256
+     - 33.25 x 84.00
+   * - ``fakeram7_2048x39``
+     - one-port
+     - 2048
+     - 39
+     - 20.33 x 166.60
+
+The wrapper tiles one macro shape in depth and width with a generate
+block. For each shape of the right kind we count the tiles,
+ceil(DEPTH / words) x ceil((WIDTH + 1) / bits), and multiply by the outline
+grown by a 2 um placement halo on every side. The shape with the smallest
+total wins, and a tie goes to the shape listed first. The rule lives in
+``sdm_ram_pkg::pick_shape``. Some examples:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 14 40 26
+
+   * - Wrapper
+     - DEPTH x WIDTH
+     - Macros
+     - Tiles (rows x columns)
+   * - 1R1W
+     - 1024 x 26
+     - ``fakeregfile_128x64``
+     - 8 x 1
+   * - 1R1W
+     - 200 x 70
+     - ``fakeregfile_128x64``
+     - 2 x 2
+   * - 1R1W
+     - 32 x 130
+     - ``fakeregfile_32x46``
+     - 1 x 3
+   * - one-port
+     - 48 x 100
+     - ``fakeram_32x46``
+     - 2 x 3
+   * - one-port
+     - 512 x 31
+     - ``fakeram7_256x32``
+     - 2 x 1
+   * - one-port
+     - 256 x 250
+     - ``fakeram7_256x256``
+     - 1 x 1
+
+The low address bits go to every macro of a row and the high bits pick the
+row. Only the addressed row is enabled. The row of a read is registered
+with the read and selects the row output ahead of the wrapper register.
+Bits above WIDTH + 1 in the last column are written as zero and never
+read. The register-file write mask is held open, because whole words are
+always written.
+
+Timing
+~~~~~~
+
+The parity bit is formed from ``i_wdata`` in the write cycle, ahead of the
+macro or flop input. A wide word adds an XOR tree of log2(WIDTH) levels to
+the write data path, so write data should come from a register or a short
+path. On the read side the macro clock-to-output, the row select and the
+parity tree share one cycle ahead of the wrapper register.
+
+Synthesis and simulation
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Synthesis sees every macro as a black box. ``rtl/macros/stubs.f`` lists
+empty ``(* blackbox *)`` modules with the macro ports, and a synthesis or
+elaboration file list reads it in place of the models. Simulation reads
+``rtl/macros/macros.f``, our own behavioral models. The models start from
+random contents and drive random data on every cycle without a read, so a
+wrapper that used the macro output at the wrong time would fail its test.
+The models are never used for synthesis.
+
+We rely on one behaviour that the LEF and Liberty views do not state. A
+register-file read of the word being written in the same cycle, with both
+clocks tied, returns the old word. Our model does this. It must be
+confirmed for the real register file before tape-out, or the wrappers must
+add a write bypass.
+
+Verification
+~~~~~~~~~~~~
+
+``dv/ram/tb_ram.sv`` runs 15 wrapper instances side by side, each with
+random traffic and a scoreboard that knows every word written. The
+instances cover flops and every macro shape, tiling in depth and in width,
+and depths that are not a power of two. The scoreboard checks every read
+of a written word, including reads in the cycle of a write to the same
+address and in the cycle after it, and reads of words written with
+inverted parity. Reads of words never written are not compared. Their
+parity errors are counted instead, and the test fails if they are all
+clean or all bad, since that would show contents that are not random. The
+test also checks the shape that the tiling rule picks for each instance
+against the examples worked by hand. It fails if any instance sees too few
+cases of each kind.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Checks
+   * - ``ram_random_seed1``
+     - 60,000 cycles of random traffic on all 15 instances, seed 1
+   * - ``ram_random_seed2``
+     - The same on seed 2

@@ -1,0 +1,2 @@
+rtl/ingest/sdm_ingest_pkg.sv
+rtl/ingest/sdm_ingest.sv

@@ -1,0 +1,27 @@
+// Black box of the ASAP7 fakeregfile_32x46 register file for synthesis.
+// The body is empty on purpose, so every port is left unread or undriven.
+// verilator lint_off UNDRIVEN
+// verilator lint_off UNUSEDSIGNAL
+// verilog_format: off
+`pragma diagnostic push
+`pragma diagnostic ignore="-Wunused-port"
+`pragma diagnostic ignore="-Wundriven-port"
+// verilog_format: on
+(* blackbox *)
+module fakeregfile_32x46 (
+    input  logic        rclk,
+    input  logic        ren_in,
+    input  logic [ 4:0] raddr_in,
+    output logic [45:0] rdata_out,
+    input  logic        wclk,
+    input  logic        wen_in,
+    input  logic [ 4:0] waddr_in,
+    input  logic [45:0] wdata_in,
+    input  logic [45:0] wmask_in
+);
+endmodule
+// verilog_format: off
+`pragma diagnostic pop
+// verilog_format: on
+// verilator lint_on UNUSEDSIGNAL
+// verilator lint_on UNDRIVEN
