@@ -1,0 +1,365 @@
+AGC
+---
+
+The AGC (``sdm_agc``) is the first unit of the sample pipeline. It takes
+one sample job per cycle at most and returns every job, in order, exactly
+9 cycles later with a 16-bit sample on the common grid. Three corrections
+are applied in series to the 12-bit ingest sample:
+
+* DC removal, one estimate per axis.
+* I/Q imbalance correction by a 2x2 real matrix. I passes unchanged, and Q
+  has a multiple of I removed (phase) and is then scaled (gain).
+* A common gain that brings the mean output power to the target of the
+  channel's modulation.
+
+Four first-order loops keep the estimates: DC, I/Q gain, I/Q phase and
+AGC. Each loop has its step as a right shift k taken from the global
+``AGC_LOOP`` register, so its step is 2^-k in the normalized units below.
+The I/Q and AGC loops take their errors from the output sample. Once the
+AGC has settled the power there is near the target, and their speed no
+longer depends on the input level. Every loop freezes on a sample marked LOS and on a repeat job.
+
+The per-channel state is one word of RAM 0, a 1R1W context RAM behind
+``sdm_ram_1r1w`` (32 words of 134 bits plus parity). It is read 1 cycle
+after the job enters and written 16 cycles after, so the read-to-write
+window is 15 cycles. A channel's jobs must be at least 16 cycles apart,
+which the sample scheduler's spacing of 20 cycles covers.
+
+Ports
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 8 14 60
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``i_clk``
+     - in
+     - 1
+     - Clock.
+   * - ``i_rst_n``
+     - in
+     - 1
+     - Synchronous reset, active low. Clears the valid pipeline and the
+       parity injection acknowledge. RAM contents are not reset.
+   * - ``i_valid``
+     - in
+     - 1
+     - ``i_job`` holds a job in this cycle.
+   * - ``i_job``
+     - in
+     - ``sample_job_t``
+     - The job. Its word holds the ingest sample and the ``gap`` and
+       ``los`` flags, and is zero on a repeat job.
+   * - ``i_mod``
+     - in
+     - ``mod_e``
+     - Modulation of the job's channel, from the active configuration,
+       valid with ``i_valid``.
+   * - ``i_agc_loop``
+     - in
+     - 16
+     - ``AGC_LOOP`` bits 15:0. Sampled 1 cycle after the job enters.
+   * - ``i_inject_arm``
+     - in
+     - 1
+     - ``PARITY_INJECT.ARM`` is set and ``PARITY_INJECT.RAM`` is 0.
+   * - ``i_inject_ch``
+     - in
+     - 5
+     - ``PARITY_INJECT.CH``.
+   * - ``o_inject_done``
+     - out
+     - 1
+     - Pulses 1 cycle after a write that stored inverted parity, so that
+       the register block can clear ARM.
+   * - ``o_valid``
+     - out
+     - 1
+     - ``o_flow`` holds a job, 9 cycles after ``i_valid``.
+   * - ``o_flow``
+     - out
+     - ``sample_flow_t``
+     - The job with its corrected sample.
+
+Every field of ``o_flow`` except ``i``, ``q`` and ``sparity`` is copied
+from the job (``los`` and ``gap`` from its word). ``sparity`` is set when
+the job's read found bad parity and the job is not marked reinit.
+
+Context word
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 12 18 18 38
+
+   * - Field
+     - Bits
+     - Format
+     - Reset value
+     - Meaning
+   * - ``gain``
+     - 29:0
+     - UQ7.23
+     - 2^23 (1.0)
+     - AGC gain g.
+   * - ``iq_gain``
+     - 57:30
+     - UQ1.27
+     - 2^27 (1.0)
+     - Q gain correction c.
+   * - ``iq_phase``
+     - 85:58
+     - Q0.28
+     - 0
+     - Phase correction p, the part of I removed from Q.
+   * - ``dc_q``
+     - 109:86
+     - Q12.12
+     - 0
+     - Q DC estimate, in input LSBs.
+   * - ``dc_i``
+     - 133:110
+     - Q12.12
+     - 0
+     - I DC estimate.
+
+A job marked reinit uses the reset values in place of its read and ignores
+the read parity. A job that is not marked reinit and reads bad parity also
+uses the reset values, and sets ``sparity``. In both cases the job then
+runs as usual and writes its updated state with good parity. Every job is
+read and written, repeat jobs included, so a reinit or a parity error on a
+repeat job takes effect. The write stores inverted parity when
+``i_inject_arm`` is high and ``i_inject_ch`` equals the job's channel in
+the write cycle.
+
+Arithmetic
+~~~~~~~~~~
+
+The operators ``trunc``, ``rnd`` and ``sat`` are those of the number formats
+section. ``clamp(x, a, b)`` limits x to the range a to b. All fields below
+are integers in the LSBs of the format given. x_i and x_q are the 12-bit
+ingest sample, and (dc_i, dc_q, p, c, g) the state after the reinit and
+parity selection.
+
+DC removal works in sixteenths of an input LSB. The result needs no
+saturation.
+
+::
+
+   d_i = 16 x_i - trunc(dc_i, 8)                      17 bits
+   d_q = 16 x_q - trunc(dc_q, 8)
+
+The I/Q correction uses the top 16 bits of p and c.
+
+::
+
+   p16 = trunc(p, 12)                                 Q0.16, signed
+   c16 = trunc(c, 12)                                 UQ1.15, unsigned
+   u_q = sat(d_q - trunc(d_i * p16, 16), 17)
+   v_q = trunc(u_q * c16, 15)                         18 bits
+
+The gain uses the top 24 bits of g. With g = 1.0 a full-scale input
+reaches full scale at the output.
+
+::
+
+   g24 = trunc(g, 6)                                  UQ7.17
+   y_i = sat(rnd(d_i * g24, 17), 16)
+   y_q = sat(rnd(v_q * g24, 17), 16)
+
+On a repeat job y_i and y_q are 0 and the state is written back
+unchanged. ``o_flow.i`` and ``o_flow.q`` are y_i and y_q.
+
+The loop errors are formed from y_i and y_q and normalized by 2^S, where
+2^S is the power of two just below the target T. The results are Q4.12.
+
+::
+
+   s_ii = y_i * y_i
+   s_qq = y_q * y_q
+   e_agc   = sat(trunc((T - s_ii) - s_qq, S - 12), 16)
+   e_gain  = sat(trunc(s_ii - s_qq, S - 12), 16)
+   e_phase = sat(trunc(y_i * y_q, S - 12), 16)
+
+The target T is the mean symbol energy of the constellation on the common
+grid, in LSB^2 (mean of I^2 + Q^2 over the points, in odd level units,
+times 2^18). An RRC-shaped signal has this mean power at any sampling
+phase, so the FFE starts near unit gain.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 22 22 12 24
+
+   * - Modulation
+     - Mean energy (levels^2)
+     - T (LSB^2)
+     - S
+     - Target RMS (LSB)
+   * - QPSK
+     - 2
+     - 524288
+     - 19
+     - 724.1
+   * - 16-QAM
+     - 10
+     - 2621440
+     - 21
+     - 1619.1
+   * - 32-QAM
+     - 20
+     - 5242880
+     - 22
+     - 2289.7
+   * - 64-QAM
+     - 42
+     - 11010048
+     - 23
+     - 3318.1
+   * - 128-QAM
+     - 82
+     - 21495808
+     - 24
+     - 4636.3
+   * - 256-QAM
+     - 170
+     - 44564480
+     - 25
+     - 6675.6
+   * - 512-QAM
+     - 330
+     - 86507520
+     - 26
+     - 9300.9
+   * - 1024-QAM
+     - 682
+     - 178782208
+     - 27
+     - 13370.9
+
+The loops update only when the job is not a repeat job and its word is not
+marked LOS. Otherwise every field is written back as selected. The shifts
+are the fields of ``AGC_LOOP``: k_dc in bits 3:0, k_gain in bits 7:4,
+k_phase in bits 11:8 and k_agc in bits 15:12.
+
+::
+
+   dc_i' = dc_i + rnd(256 d_i, k_dc)
+   dc_q' = dc_q + rnd(256 d_q, k_dc)
+   p'    = sat(p + sat(trunc(65536 e_phase, k_phase), 29), 28)
+   c'    = clamp(c + sat(trunc(32768 e_gain, k_gain), 29), 0, 2^28 - 1)
+   g'    = clamp(g + sat(trunc(g24 * e_agc, 6 + k_agc), 31), 2^14, 2^30 - 1)
+
+In real terms each loop moves its estimate by 2^-k times its error per
+sample: the DC estimate towards the input, p by the normalized I/Q
+correlation, c by the normalized difference of the I and Q powers, and g
+by g times the normalized power error.
+
+Some limits need a note.
+
+* The DC step is rounded, not truncated. Truncation would leave a bias of
+  about 2^(k_dc - 13) input LSBs on the estimate, which is -26 dB on a
+  16-QAM input 20 dB below nominal at k_dc = 12.
+* The DC estimate needs no saturation. Each update moves it towards
+  4096 x_i plus its own 8 low bits, never past, so it stays within
+  -2^23 to 2^23 - 3841.
+* The inner saturation of each step only acts at shifts too small to be
+  useful. It keeps every update add within 32 bits.
+* The lower limit of g (2^-9) keeps the AGC from sticking at zero gain.
+  Because e_agc is at least -8, g cannot step below zero for k_agc of 3 or
+  more. A k_agc below 3 is not useful.
+
+Loop speed
+~~~~~~~~~~
+
+Near convergence the time constant of the DC loop is 2^k samples. The I/Q
+loops take 1.5 to 2 times 2^k and the AGC 2^k / 2.7 to 2^k / 2, depending
+on T / 2^S (1.0 to 1.33). At 14 Msample/s a shift of 10 gives 73 us for
+the DC loop and 110 to 146 us for the I/Q loops.
+
+The I/Q and DC estimates are blind, so they follow the signal's own
+statistics over their averaging window. At 4 samples per symbol and shifts
+of 14 the model gives an image 41 to 58 dB below the wanted signal and a
+residual DC 32 to 47 dB below the target RMS, over three seeds and four
+modulations. Software is expected to acquire with shifts near 10 and then
+raise the DC and I/Q shifts to 14.
+
+Convergence test
+~~~~~~~~~~~~~~~~
+
+The testbench runs four channels (16, 64, 256 and 1024-QAM) for 100,000
+samples each. The input is an RRC-shaped signal (roll-off 0.15, 4 samples
+per symbol) with a DC offset of (0.25, -0.2) times its RMS, 1 dB I/Q gain
+imbalance, 3 degrees of phase imbalance and a level 20 dB below the one
+that the reset gain maps to the target. ``AGC_LOOP`` is 0xAAAA for the
+first 30% of the samples and 0xAEEE after. A dropout of 3,000 samples
+marked LOS is placed at the middle of the run. The pass limits are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Measure
+     - Limit
+   * - Output power over the last 20% of the samples
+     - Within 0.1 dB of T
+   * - Image over the last 20%, from a least-squares fit to the sent signal
+     - At least 38 dB below the wanted signal (24 dB at the input)
+   * - Residual DC over the last 20%, from the same fit
+     - At least 30 dB below the RMS of T
+   * - Output power over the 1,000 samples after the dropout
+     - Within 0.5 dB of T
+
+Without the LOS freeze the power after the dropout is 4 dB high, so the
+last limit shows the freeze.
+
+Pipeline
+~~~~~~~~
+
+Cycle n is n cycles after the job enters. Every multiply has registered
+inputs and a registered output and nothing else in its stage. The stages
+that shift by a loop or normalizing shift hold a barrel shifter and a
+saturation but no adder.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Cycle
+     - Work
+   * - 0
+     - Inputs are registered.
+   * - 1
+     - Context RAM read. Target, normalizing shift and loop shifts looked
+       up.
+   * - 3
+     - Read data and parity arrive. Reset-value selection and DC removal.
+   * - 4
+     - d_i * p16. DC step shifted.
+   * - 5
+     - u_q. DC estimates updated.
+   * - 6
+     - u_q * c16.
+   * - 7
+     - d_i * g24 and v_q * g24.
+   * - 8
+     - Rounding and saturation to y. Output register loaded.
+   * - 9
+     - Output. Squares and cross product.
+   * - 10
+     - T - s_ii and s_ii - s_qq.
+   * - 11
+     - Power error.
+   * - 12
+     - Normalization of the three errors.
+   * - 13
+     - g24 * e_agc. Phase and gain steps shifted.
+   * - 14
+     - AGC step shifted. p and c updated.
+   * - 15
+     - g updated.
+   * - 16
+     - Context RAM write.

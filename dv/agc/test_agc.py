@@ -1,0 +1,236 @@
+#!/usr/bin/env python3
+import argparse
+import math
+import os
+import random
+import sys
+
+import numpy as np
+
+import agc_model
+from agc_model import TARGET
+from agc_stream import Stream, compare
+
+SPACING = 20
+LIMITS = ["u_q", "y", "e_agc", "e_gain", "e_phase", "p", "p_step", "c", "c_step", "g",
+          "g_step"]
+
+# Convergence limits over the last fifth of the run
+POWER_TOLERANCE_DB = 0.1
+IMAGE_MIN_DB = 38.0
+DC_MAX_DB = -30.0
+RESUME_TOLERANCE_DB = 0.5  # first 1000 samples after the LOS dropout
+
+
+def random_stream(rng, cycles, loop_choices, load=0.85):
+    stream = Stream()
+    channels = range(32)
+    last = {ch: -1000 for ch in channels}
+    started = set()
+    modulation = {ch: rng.randrange(8) for ch in channels}
+    level = {ch: rng.choice([5, 40, 300, 900, 2000]) for ch in channels}
+    dc = {ch: (rng.randint(-200, 200), rng.randint(-200, 200)) for ch in channels}
+    los = {ch: False for ch in channels}
+    seq = {ch: 0 for ch in channels}
+    agc_loop = rng.choice(loop_choices)
+    next_arm = 300
+    counts = {"jobs": 0, "repeat": 0, "los": 0, "reinit": 0, "arm": 0, "spacing20": 0,
+              "spacing16": 0}
+    for cycle in range(cycles):
+        if rng.random() < 0.001:
+            agc_loop = rng.choice(loop_choices)
+        arm, arm_ch = False, 0
+        if cycle >= next_arm:
+            arm, arm_ch = True, rng.randrange(32)
+            next_arm = cycle + rng.randint(400, 900)
+            counts["arm"] += 1
+
+        job = None
+        if rng.random() < load:
+            exact = [ch for ch in channels if cycle - last[ch] == SPACING]
+            short = [ch for ch in channels if 16 <= cycle - last[ch] < SPACING]
+            ready = [ch for ch in channels if cycle - last[ch] >= SPACING]
+            roll = rng.random()
+            if exact and roll < 0.3:
+                ch = rng.choice(exact)
+            elif short and roll < 0.33:
+                ch = rng.choice(short)
+            elif ready:
+                ch = rng.choice(ready)
+            else:
+                ch = None
+            if ch is not None:
+                spacing = cycle - last[ch]
+                counts["spacing20"] += spacing == SPACING
+                counts["spacing16"] += spacing < SPACING
+                last[ch] = cycle
+                if rng.random() < 0.01:
+                    modulation[ch] = rng.randrange(8)
+                if rng.random() < 0.02:
+                    los[ch] = not los[ch]
+                reinit = ch not in started or rng.random() < 0.01
+                started.add(ch)
+                repeat = rng.random() < 0.06
+                if repeat:
+                    x_i = x_q = 0
+                elif rng.random() < 0.01:
+                    x_i, x_q = rng.choice([-2048, 2047]), rng.choice([-2048, 2047])
+                else:
+                    x_i = max(-2048, min(2047, round(rng.gauss(dc[ch][0], level[ch]))))
+                    x_q = max(-2048, min(2047, round(rng.gauss(dc[ch][1], level[ch]))))
+                job = {"ch": ch, "seq": seq[ch], "reinit": int(reinit), "repeat_job": int(repeat),
+                       "restart": int(rng.random() < 0.02), "first_ontime": rng.randrange(2),
+                       "nco": rng.getrandbits(41), "i": x_i, "q": x_q,
+                       "gap": int(rng.random() < 0.02), "los": int(los[ch] and not repeat)}
+                seq[ch] = (seq[ch] + 1) & 3
+                counts["jobs"] += 1
+                counts["repeat"] += repeat
+                counts["los"] += job["los"]
+                counts["reinit"] += reinit
+        stream.add(job, modulation[ch] if job else 0, agc_loop, arm, arm_ch)
+    return stream, counts
+
+
+def test_random(seed, cycles):
+    rng = random.Random(seed)
+    failures = 0
+    # Moderate loop shifts, then small shifts that drive every saturation.
+    cases = [("random_moderate", [0x8AA9, 0x6886, 0xA99A, 0x4444]),
+             ("random_small", [0x3000, 0x3111, 0x4321, 0x5202, 0x3FFF, 0x0000])]
+    for name, loops in cases:
+        stream, counts = random_stream(rng, cycles, loops)
+        errors, got, model = compare(stream, name, seed, "agc-random")
+        flagged = sum(flow["sparity"] for _, flow in got)
+        print(f"{name}: {counts}, outputs {len(got)}, sparity {flagged}, errors {errors}")
+        if flagged == 0 or counts["spacing20"] == 0:
+            print(f"{name}: stream did not reach parity errors or 20-cycle spacing")
+            errors += 1
+    print(f"limits reached: {dict(sorted(agc_model.HITS.items()))}")
+    missing = set(LIMITS) - set(agc_model.HITS)
+    if missing:
+        print(f"limits never reached: {sorted(missing)}")
+        failures += 1
+        failures += errors
+    return failures
+
+
+def rrc_taps(beta, sps, span):
+    t = np.arange(-span * sps, span * sps + 1) / sps
+    taps = np.zeros_like(t)
+    for index, time in enumerate(t):
+        if abs(time) < 1e-12:
+            taps[index] = 1 - beta + 4 * beta / math.pi
+        elif abs(abs(time) - 1 / (4 * beta)) < 1e-9:
+            edge = math.pi / (4 * beta)
+            taps[index] = beta / math.sqrt(2) * ((1 + 2 / math.pi) * math.sin(edge)
+                                                 + (1 - 2 / math.pi) * math.cos(edge))
+        else:
+            taps[index] = (math.sin(math.pi * time * (1 - beta))
+                           + 4 * beta * time * math.cos(math.pi * time * (1 + beta))) \
+                / (math.pi * time * (1 - (4 * beta * time) ** 2))
+    return taps / math.sqrt(np.sum(taps ** 2))
+
+
+def impaired_signal(rng_np, modulation, count, sps=4):
+    levels = {0: 2, 1: 4, 2: 6, 3: 8, 4: 12, 5: 16, 6: 24, 7: 32}[modulation]
+    axis = np.arange(-(levels - 1), levels, 2)
+    grid = np.array([complex(i, q) for i in axis for q in axis])
+    corner = {2: 3, 4: 7, 6: 15}.get(modulation)
+    if corner is not None:
+        grid = grid[~((np.abs(grid.real) > corner) & (np.abs(grid.imag) > corner))]
+    symbols = rng_np.choice(grid, count // sps + 40)
+    upsampled = np.zeros(len(symbols) * sps, dtype=complex)
+    upsampled[::sps] = symbols * math.sqrt(sps)
+    clean = np.convolve(upsampled, rrc_taps(0.15, sps, 10), mode="same")[:count]
+    clean /= math.sqrt(np.mean(np.abs(grid) ** 2))
+
+    # 20 dB below the level that the reset gain maps to the target
+    rms = math.sqrt(TARGET[modulation] / 256 / 100)
+    signal = clean * rms
+    gain_ratio = 10 ** (1 / 20)
+    phase = math.radians(3)
+    rx_i = math.sqrt(gain_ratio) * signal.real
+    rx_q = (signal.imag * math.cos(phase) + signal.real * math.sin(phase)) / math.sqrt(gain_ratio)
+    dc = (0.25 * rms, -0.2 * rms)
+    x_i = np.clip(np.round(rx_i + dc[0]), -2048, 2047).astype(int)
+    x_q = np.clip(np.round(rx_q + dc[1]), -2048, 2047).astype(int)
+    return signal / rms, x_i, x_q
+
+
+def image_suppression(reference, output):
+    basis = np.column_stack([reference, np.conj(reference), np.ones_like(reference)])
+    coeff, *_ = np.linalg.lstsq(basis, output, rcond=None)
+    return 20 * math.log10(abs(coeff[0]) / abs(coeff[1])), coeff
+
+
+def test_converge(seed, samples):
+    rng_np = np.random.default_rng(seed)
+    # Acquire with shifts of 10, then track with 14 for the I/Q and DC loops.
+    acquire_loop, track_loop = 0xAAAA, 0xAEEE
+    acquire = int(os.environ.get("ACQUIRE", samples * 3 // 10))
+    modulations = [1, 3, 5, 7]
+    signals = {}
+    for slot, modulation in enumerate(modulations):
+        signals[slot] = impaired_signal(rng_np, modulation, samples)
+    # A dropout marked LOS, with the input down to quantization noise
+    dropout = range(samples // 2, samples // 2 + 3000)
+    after = range(dropout.stop, dropout.stop + 1000)
+    quiet = rng_np.integers(-1, 2, (2, len(dropout)))
+    stream = Stream()
+    for index in range(samples):
+        agc_loop = acquire_loop if index < acquire else track_loop
+        los = index in dropout
+        for slot, modulation in enumerate(modulations):
+            _, x_i, x_q = signals[slot]
+            sample = (quiet[0][index - dropout.start], quiet[1][index - dropout.start]) if los \
+                else (x_i[index], x_q[index])
+            job = {"ch": 3 + 8 * slot, "seq": index & 3, "reinit": int(index == 0),
+                   "repeat_job": 0, "restart": 0, "first_ontime": 0, "nco": 0,
+                   "i": int(sample[0]), "q": int(sample[1]), "gap": 0, "los": int(los)}
+            stream.add(job, modulation, agc_loop)
+        for _ in range(SPACING - len(modulations)):
+            stream.add(None, 0, agc_loop)
+    errors, got, model = compare(stream, "converge", seed, "agc-converge")
+
+    window = samples // 5
+    for slot, modulation in enumerate(modulations):
+        ch = 3 + 8 * slot
+        output = np.array([complex(flow["i"], flow["q"]) for _, flow in got if flow["ch"] == ch])
+        reference, x_i, x_q = signals[slot]
+        tail = slice(len(output) - window, len(output))
+        power_db = 10 * math.log10(np.mean(np.abs(output[tail]) ** 2) / TARGET[modulation])
+        resume_db = 10 * math.log10(np.mean(np.abs(output[after.start:after.stop]) ** 2)
+                                    / TARGET[modulation])
+        input_irr, _ = image_suppression(reference[tail], (x_i + 1j * x_q)[tail])
+        irr, coeff = image_suppression(reference[tail], output[tail])
+        dc_db = 20 * math.log10(abs(coeff[2]) / math.sqrt(TARGET[modulation]) + 1e-12)
+        state = model.state(ch)
+        ok = (abs(power_db) <= POWER_TOLERANCE_DB and irr >= IMAGE_MIN_DB and dc_db <= DC_MAX_DB
+              and abs(resume_db) <= RESUME_TOLERANCE_DB)
+        print(f"converge mod {modulation}: power {power_db:+.3f} dB, "
+              f"{resume_db:+.3f} dB after LOS, "
+              f"image {input_irr:.1f} dB in, "
+              f"{irr:.1f} dB out, DC {dc_db:.1f} dB, g {state['g'] / 2 ** 23:.3f}, "
+              f"c {state['c'] / 2 ** 27:.4f}, p {state['p'] / 2 ** 28:.4f} "
+              f"{'ok' if ok else 'out of tolerance'}")
+        errors += not ok
+    return errors
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("mode", choices=["random", "converge"])
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--cycles", type=int, default=40000)
+    parser.add_argument("--samples", type=int, default=100000)
+    args = parser.parse_args()
+    if args.mode == "random":
+        failures = test_random(args.seed, args.cycles)
+    else:
+        failures = test_converge(args.seed, args.samples)
+    print("PASS" if failures == 0 else f"FAIL: {failures} errors")
+    sys.exit(1 if failures else 0)
+
+
+if __name__ == "__main__":
+    main()

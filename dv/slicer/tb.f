@@ -1,0 +1,3 @@
+-f rtl/common/common.f
+-f rtl/slicer/slicer.f
+dv/slicer/tb_slicer.sv

@@ -1,0 +1,483 @@
+// DC removal, blind I/Q imbalance correction and digital AGC of the sample pipeline.
+module sdm_agc
+  import sdm_pkg::*;
+  import sdm_agc_pkg::*;
+(
+    input  logic                    i_clk,
+    input  logic                    i_rst_n,
+    input  logic                    i_valid,
+    input  sample_job_t             i_job,
+    input  mod_e                    i_mod,
+    input  logic         [    15:0] i_agc_loop,
+    input  logic                    i_inject_arm,
+    input  logic         [CH_W-1:0] i_inject_ch,
+    output logic                    o_inject_done,
+    output logic                    o_valid,
+    output sample_flow_t            o_flow
+);
+
+  localparam int DATA_STAGE = 3;
+  localparam int OUT_STAGE = 9;
+  localparam int WRITE_STAGE = 16;
+
+  localparam int STEP_W = 29;  // p and c steps
+  localparam int GAIN_STEP_W = 31;
+  localparam int SQUARE_W = 32;
+
+  // VALID PIPELINE
+  logic [WRITE_STAGE:1] valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_r <= '0;
+    end else begin
+      valid_r <= {valid_r[WRITE_STAGE-1:1], i_valid};
+    end
+  end
+
+  // INPUT REGISTERS
+  sample_job_t job1_r;
+  mod_e mod1_r;
+
+  always_ff @(posedge i_clk) begin
+    job1_r <= i_job;
+    mod1_r <= i_mod;
+  end
+
+  // JOB FIELDS CARRIED TO THE WRITE
+  agc_carry_t carry_r[2:WRITE_STAGE];
+  logic rpar_err;
+  logic sparity3;
+
+  assign sparity3 = rpar_err && !carry_r[DATA_STAGE].job.reinit;
+
+  always_ff @(posedge i_clk) begin
+    carry_r[2] <= '{
+        job: job1_r,
+        target: agc_target(mod1_r),
+        norm_shift: agc_norm_shift(mod1_r),
+        loop_shift: agc_loop_t'(i_agc_loop),
+        update: !job1_r.repeat_job && !job1_r.word.los,
+        sparity: 1'b0
+    };
+    for (int stage = 3; stage <= WRITE_STAGE; stage++) begin
+      carry_r[stage] <= carry_r[stage-1];
+    end
+    carry_r[DATA_STAGE+1].sparity <= sparity3;
+  end
+
+  // CONTEXT RAM
+  agc_ctx_t rdata;
+  agc_ctx_t state_r[DATA_STAGE+1:WRITE_STAGE];
+  logic inject;
+
+  assign inject = valid_r[WRITE_STAGE] && i_inject_arm
+      && (i_inject_ch == carry_r[WRITE_STAGE].job.ch);
+
+  sdm_ram_1r1w #(
+      .DEPTH(NUM_CH),
+      .WIDTH(AGC_CTX_W)
+  ) u_ctx_ram (
+      .i_clk      (i_clk),
+      .i_we       (valid_r[WRITE_STAGE]),
+      .i_waddr    (carry_r[WRITE_STAGE].job.ch),
+      .i_wdata    (state_r[WRITE_STAGE]),
+      .i_wpar_flip(inject),
+      .i_re       (valid_r[1]),
+      .i_raddr    (job1_r.ch),
+      .o_rdata    (rdata),
+      .o_rpar_err (rpar_err)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_inject_done <= 1'b0;
+    end else begin
+      o_inject_done <= inject;
+    end
+  end
+
+  // CYCLE 3, RESET SELECTION AND DC REMOVAL
+  agc_ctx_t state3;
+  logic signed [AGC_D_W-1:0] x_i3;
+  logic signed [AGC_D_W-1:0] x_q3;
+  logic signed [AGC_D_W-1:0] d_i_r[4:7];
+  logic signed [AGC_D_W-1:0] d_q_r[4:5];
+
+  always_comb begin
+    state3 = (carry_r[DATA_STAGE].job.reinit || rpar_err) ? AGC_CTX_RESET : rdata;
+    x_i3   = AGC_D_W'(carry_r[DATA_STAGE].job.word.sample.i) <<< 4;
+    x_q3   = AGC_D_W'(carry_r[DATA_STAGE].job.word.sample.q) <<< 4;
+  end
+
+  always_ff @(posedge i_clk) begin
+    state_r[4] <= state3;
+    d_i_r[4]   <= x_i3 - AGC_D_W'(state3.dc_i >>> AGC_DC_FRAC);
+    d_q_r[4]   <= x_q3 - AGC_D_W'(state3.dc_q >>> AGC_DC_FRAC);
+  end
+
+  // CYCLE 4, PHASE PRODUCT AND DC STEP
+  localparam int DC_STEP_W = AGC_D_W + AGC_DC_FRAC;
+  logic signed [AGC_D_W+AGC_COEF_W-1:0] phase_prod5_r;
+  logic signed [DC_STEP_W-1:0] dc_step_i5_r;
+  logic signed [DC_STEP_W-1:0] dc_step_q5_r;
+  logic signed [DC_STEP_W-1:0] dc_scaled_i4;
+  logic signed [DC_STEP_W-1:0] dc_scaled_q4;
+  logic [1:0] dc_round5_r;  // bit k-1 of the scaled steps, I in bit 0
+  logic [DC_STEP_W-1:0] dc_round_mask4;
+
+  always_comb begin
+    dc_scaled_i4 = DC_STEP_W'(d_i_r[4]) <<< AGC_DC_FRAC;
+    dc_scaled_q4 = DC_STEP_W'(d_q_r[4]) <<< AGC_DC_FRAC;
+    dc_round_mask4 = {{(DC_STEP_W - 1) {1'b0}}, carry_r[4].loop_shift.dc != '0}
+        << (carry_r[4].loop_shift.dc - 4'd1);
+  end
+
+  always_ff @(posedge i_clk) begin
+    phase_prod5_r <= (AGC_D_W + AGC_COEF_W)'(d_i_r[4]) * (AGC_D_W + AGC_COEF_W)'($signed(
+        state_r[4].iq_phase[AGC_PHASE_W-1-:AGC_COEF_W]
+    ));
+    if (carry_r[4].update) begin
+      dc_step_i5_r <= dc_scaled_i4 >>> carry_r[4].loop_shift.dc;
+      dc_step_q5_r <= dc_scaled_q4 >>> carry_r[4].loop_shift.dc;
+      dc_round5_r <= {
+        |(unsigned'(dc_scaled_q4) & dc_round_mask4), |(unsigned'(dc_scaled_i4) & dc_round_mask4)
+      };
+    end else begin
+      dc_step_i5_r <= '0;
+      dc_step_q5_r <= '0;
+      dc_round5_r  <= '0;
+    end
+  end
+
+  // CYCLE 5, PHASE CORRECTION AND DC UPDATE
+  localparam logic signed [AGC_D_W:0] D_MAX = (AGC_D_W + 1)'((1 << (AGC_D_W - 1)) - 1);
+  localparam logic signed [AGC_D_W:0] D_MIN = -(AGC_D_W + 1)'(1 << (AGC_D_W - 1));
+
+  logic signed [AGC_D_W:0] u_q5;
+  logic signed [AGC_DC_W-1:0] dc_sum_i5;
+  logic signed [AGC_DC_W-1:0] dc_sum_q5;
+  logic signed [AGC_D_W-1:0] u_q6_r;
+
+  always_comb begin
+    u_q5 = (AGC_D_W + 1)'(d_q_r[5]) - (AGC_D_W + 1)'(phase_prod5_r >>> AGC_PHASE_PROD_SHIFT);
+    // The DC step is rounded through the carry-in, which removes the floor bias of about
+    // 2^(k-13) input LSBs that truncation leaves on the estimate. The estimate only moves
+    // towards 4096 x, so the sum fits 24 bits and the step may be cut to 24 bits.
+    dc_sum_i5 = state_r[5].dc_i + AGC_DC_W'(dc_step_i5_r) +
+        AGC_DC_W'($signed({1'b0, dc_round5_r[0]}));
+    dc_sum_q5 = state_r[5].dc_q + AGC_DC_W'(dc_step_q5_r) +
+        AGC_DC_W'($signed({1'b0, dc_round5_r[1]}));
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (u_q5 > D_MAX) begin
+      u_q6_r <= $signed(D_MAX[AGC_D_W-1:0]);
+    end else if (u_q5 < D_MIN) begin
+      u_q6_r <= $signed(D_MIN[AGC_D_W-1:0]);
+    end else begin
+      u_q6_r <= $signed(u_q5[AGC_D_W-1:0]);
+    end
+  end
+
+  // CYCLE 6, GAIN CORRECTION PRODUCT
+  logic signed [AGC_D_W+AGC_COEF_W:0] iq_gain_prod7_r;
+
+  always_ff @(posedge i_clk) begin
+    iq_gain_prod7_r <= u_q6_r * $signed({1'b0, state_r[6].iq_gain[AGC_IQ_GAIN_W-1-:AGC_COEF_W]});
+  end
+
+  // CYCLE 7, AGC PRODUCTS
+  localparam int GAIN_PROD_W = AGC_VQ_W + AGC_G_W + 1;
+  logic signed [AGC_VQ_W-1:0] v_q7;
+  logic signed [AGC_G_W:0] gain7;
+  logic signed [GAIN_PROD_W-1:0] gain_prod_i8_r;
+  logic signed [GAIN_PROD_W-1:0] gain_prod_q8_r;
+
+  always_comb begin
+    v_q7  = AGC_VQ_W'(iq_gain_prod7_r >>> AGC_IQ_GAIN_PROD_SHIFT);
+    gain7 = $signed({1'b0, state_r[7].gain[AGC_GAIN_W-1-:AGC_G_W]});
+  end
+
+  always_ff @(posedge i_clk) begin
+    gain_prod_i8_r <= GAIN_PROD_W'(d_i_r[7]) * GAIN_PROD_W'(gain7);
+    gain_prod_q8_r <= GAIN_PROD_W'(v_q7) * GAIN_PROD_W'(gain7);
+  end
+
+  // CYCLE 8, ROUNDING TO THE OUTPUT
+  // The half LSB is added after dropping 16 bits, which keeps the adder to 27 bits.
+  localparam int ROUND_W = GAIN_PROD_W - AGC_GAIN_PROD_SHIFT + 1;
+  localparam logic signed [ROUND_W-1:0] Y_MAX = ROUND_W'((1 << (DATA_W - 1)) - 1);
+  localparam logic signed [ROUND_W-1:0] Y_MIN = -ROUND_W'(1 << (DATA_W - 1));
+
+  logic signed [ROUND_W-1:0] y_round_i8;
+  logic signed [ROUND_W-1:0] y_round_q8;
+  logic signed [ DATA_W-1:0] y_i9_r;
+  logic signed [ DATA_W-1:0] y_q9_r;
+
+  always_comb begin
+    y_round_i8 = (ROUND_W'(gain_prod_i8_r >>> (AGC_GAIN_PROD_SHIFT - 1)) + 1) >>> 1;
+    y_round_q8 = (ROUND_W'(gain_prod_q8_r >>> (AGC_GAIN_PROD_SHIFT - 1)) + 1) >>> 1;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (carry_r[8].job.repeat_job) begin
+      y_i9_r <= '0;
+    end else if (y_round_i8 > Y_MAX) begin
+      y_i9_r <= $signed(Y_MAX[DATA_W-1:0]);
+    end else if (y_round_i8 < Y_MIN) begin
+      y_i9_r <= $signed(Y_MIN[DATA_W-1:0]);
+    end else begin
+      y_i9_r <= $signed(y_round_i8[DATA_W-1:0]);
+    end
+
+    if (carry_r[8].job.repeat_job) begin
+      y_q9_r <= '0;
+    end else if (y_round_q8 > Y_MAX) begin
+      y_q9_r <= $signed(Y_MAX[DATA_W-1:0]);
+    end else if (y_round_q8 < Y_MIN) begin
+      y_q9_r <= $signed(Y_MIN[DATA_W-1:0]);
+    end else begin
+      y_q9_r <= $signed(y_round_q8[DATA_W-1:0]);
+    end
+  end
+
+  // OUTPUT
+  assign o_valid = valid_r[OUT_STAGE];
+
+  always_comb begin
+    o_flow.q = y_q9_r;
+    o_flow.i = y_i9_r;
+    o_flow.sparity = carry_r[OUT_STAGE].sparity;
+    o_flow.los = carry_r[OUT_STAGE].job.word.los;
+    o_flow.gap = carry_r[OUT_STAGE].job.word.gap;
+    o_flow.nco = carry_r[OUT_STAGE].job.nco;
+    o_flow.first_ontime = carry_r[OUT_STAGE].job.first_ontime;
+    o_flow.restart = carry_r[OUT_STAGE].job.restart;
+    o_flow.repeat_job = carry_r[OUT_STAGE].job.repeat_job;
+    o_flow.reinit = carry_r[OUT_STAGE].job.reinit;
+    o_flow.seq = carry_r[OUT_STAGE].job.seq;
+    o_flow.ch = carry_r[OUT_STAGE].job.ch;
+  end
+
+  // CYCLES 9 TO 11, POWERS
+  logic signed [SQUARE_W-1:0] square_i10_r;
+  logic signed [SQUARE_W-1:0] square_q_r[10:11];
+  logic signed [SQUARE_W-1:0] cross_r[10:12];
+  logic signed [SQUARE_W-1:0] power_part11_r;
+  logic signed [SQUARE_W-1:0] gain_err_r[11:12];
+  logic signed [SQUARE_W-1:0] power_err12_r;
+
+  always_ff @(posedge i_clk) begin
+    square_i10_r <= y_i9_r * y_i9_r;
+    square_q_r[10] <= y_q9_r * y_q9_r;
+    cross_r[10] <= y_i9_r * y_q9_r;
+
+    power_part11_r <= $signed({4'b0, carry_r[10].target}) - square_i10_r;
+    gain_err_r[11] <= square_i10_r - square_q_r[10];
+    square_q_r[11] <= square_q_r[10];
+    cross_r[11] <= cross_r[10];
+
+    power_err12_r <= power_part11_r - square_q_r[11];
+    gain_err_r[12] <= gain_err_r[11];
+    cross_r[12] <= cross_r[11];
+  end
+
+  // CYCLE 12, NORMALIZATION
+  localparam logic signed [SQUARE_W-1:0] ERR_MAX = (1 << (AGC_ERR_W - 1)) - 1;
+  localparam logic signed [SQUARE_W-1:0] ERR_MIN = -(1 << (AGC_ERR_W - 1));
+
+  function automatic logic signed [AGC_ERR_W-1:0] normalize(input logic signed [SQUARE_W-1:0] value,
+                                                            input logic [3:0] shift);
+    logic signed [SQUARE_W-1:0] shifted;
+    shifted = value >>> shift;
+    if (shifted > ERR_MAX) begin
+      return $signed(ERR_MAX[AGC_ERR_W-1:0]);
+    end else if (shifted < ERR_MIN) begin
+      return $signed(ERR_MIN[AGC_ERR_W-1:0]);
+    end
+    return $signed(shifted[AGC_ERR_W-1:0]);
+  endfunction
+
+  logic signed [AGC_ERR_W-1:0] power_err13_r;
+  logic signed [AGC_ERR_W-1:0] gain_err13_r;
+  logic signed [AGC_ERR_W-1:0] phase_err13_r;
+
+  always_ff @(posedge i_clk) begin
+    power_err13_r <= normalize(power_err12_r, carry_r[12].norm_shift);
+    gain_err13_r  <= normalize(gain_err_r[12], carry_r[12].norm_shift);
+    phase_err13_r <= normalize(cross_r[12], carry_r[12].norm_shift);
+  end
+
+  // CYCLE 13, AGC PRODUCT AND I/Q STEPS
+  localparam int AGC_PROD_W = AGC_G_W + 1 + AGC_ERR_W;
+  localparam logic signed [31:0] STEP_MAX = (1 << (STEP_W - 1)) - 1;
+  localparam logic signed [31:0] STEP_MIN = -(1 << (STEP_W - 1));
+
+  function automatic logic signed [STEP_W-1:0] step_sat(input logic signed [31:0] value);
+    if (value > STEP_MAX) begin
+      return $signed(STEP_MAX[STEP_W-1:0]);
+    end else if (value < STEP_MIN) begin
+      return $signed(STEP_MIN[STEP_W-1:0]);
+    end
+    return $signed(value[STEP_W-1:0]);
+  endfunction
+
+  logic signed [31:0] phase_scaled13;
+  logic signed [31:0] iq_gain_scaled13;
+  logic signed [AGC_PROD_W-1:0] agc_prod14_r;
+  logic signed [STEP_W-1:0] phase_step14_r;
+  logic signed [STEP_W-1:0] iq_gain_step14_r;
+
+  always_comb begin
+    phase_scaled13 = (32'(phase_err13_r) <<< AGC_PHASE_STEP_SHIFT) >>> carry_r[13].loop_shift.phase;
+    iq_gain_scaled13 = (32'(gain_err13_r) <<< AGC_IQ_GAIN_STEP_SHIFT)
+        >>> carry_r[13].loop_shift.gain;
+  end
+
+  always_ff @(posedge i_clk) begin
+    agc_prod14_r <= AGC_PROD_W'($signed(
+        {1'b0, state_r[13].gain[AGC_GAIN_W-1-:AGC_G_W]}
+    )) * AGC_PROD_W'(power_err13_r);
+    if (carry_r[13].update) begin
+      phase_step14_r   <= step_sat(phase_scaled13);
+      iq_gain_step14_r <= step_sat(iq_gain_scaled13);
+    end else begin
+      phase_step14_r   <= '0;
+      iq_gain_step14_r <= '0;
+    end
+  end
+
+  // CYCLE 14, AGC STEP AND I/Q UPDATE
+  localparam int AGC_SHIFTED_W = AGC_PROD_W - AGC_GAIN_STEP_SHIFT;
+  localparam logic signed [AGC_SHIFTED_W-1:0] GAIN_STEP_MAX =
+      AGC_SHIFTED_W'((64'sd1 <<< (GAIN_STEP_W - 1)) - 1);
+  localparam logic signed [AGC_SHIFTED_W-1:0] GAIN_STEP_MIN =
+      -AGC_SHIFTED_W'(64'sd1 <<< (GAIN_STEP_W - 1));
+  localparam int IQ_SUM_W = STEP_W + 1;
+  localparam logic signed [IQ_SUM_W-1:0] PHASE_MAX = IQ_SUM_W'((1 << (AGC_PHASE_W - 1)) - 1);
+  localparam logic signed [IQ_SUM_W-1:0] PHASE_MIN = -IQ_SUM_W'(1 << (AGC_PHASE_W - 1));
+  localparam logic signed [IQ_SUM_W-1:0] IQ_GAIN_MAX = IQ_SUM_W'((1 << AGC_IQ_GAIN_W) - 1);
+
+  logic [4:0] agc_shift14;
+  logic signed [AGC_SHIFTED_W-1:0] agc_shifted14;
+  logic signed [GAIN_STEP_W-1:0] gain_step15_r;
+  logic signed [IQ_SUM_W-1:0] phase_sum14;
+  logic signed [IQ_SUM_W-1:0] iq_gain_sum14;
+
+  always_comb begin
+    agc_shift14   = 5'(unsigned'(AGC_GAIN_STEP_SHIFT)) + 5'(carry_r[14].loop_shift.agc);
+    agc_shifted14 = AGC_SHIFTED_W'(agc_prod14_r >>> agc_shift14);
+    phase_sum14   = IQ_SUM_W'(state_r[14].iq_phase) + IQ_SUM_W'(phase_step14_r);
+    iq_gain_sum14 = $signed(IQ_SUM_W'(state_r[14].iq_gain)) + IQ_SUM_W'(iq_gain_step14_r);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!carry_r[14].update) begin
+      gain_step15_r <= '0;
+    end else if (agc_shifted14 > GAIN_STEP_MAX) begin
+      gain_step15_r <= $signed(GAIN_STEP_MAX[GAIN_STEP_W-1:0]);
+    end else if (agc_shifted14 < GAIN_STEP_MIN) begin
+      gain_step15_r <= $signed(GAIN_STEP_MIN[GAIN_STEP_W-1:0]);
+    end else begin
+      gain_step15_r <= $signed(agc_shifted14[GAIN_STEP_W-1:0]);
+    end
+  end
+
+  // CYCLE 15, AGC UPDATE
+  localparam logic signed [31:0] GAIN_MAX = (1 << AGC_GAIN_W) - 1;
+  localparam logic signed [31:0] GAIN_MIN = 32'(AGC_GAIN_MIN);
+
+  logic signed [31:0] gain_sum15;
+
+  assign gain_sum15 = $signed(32'(state_r[15].gain)) + 32'(gain_step15_r);
+
+  // STATE CARRIED TO THE WRITE
+  always_ff @(posedge i_clk) begin
+    for (int stage = DATA_STAGE + 2; stage <= WRITE_STAGE; stage++) begin
+      state_r[stage] <= state_r[stage-1];
+    end
+
+    d_i_r[5] <= d_i_r[4];
+    d_i_r[6] <= d_i_r[5];
+    d_i_r[7] <= d_i_r[6];
+    d_q_r[5] <= d_q_r[4];
+
+    state_r[6].dc_i <= dc_sum_i5;
+    state_r[6].dc_q <= dc_sum_q5;
+
+    if (phase_sum14 > PHASE_MAX) begin
+      state_r[15].iq_phase <= $signed(PHASE_MAX[AGC_PHASE_W-1:0]);
+    end else if (phase_sum14 < PHASE_MIN) begin
+      state_r[15].iq_phase <= $signed(PHASE_MIN[AGC_PHASE_W-1:0]);
+    end else begin
+      state_r[15].iq_phase <= $signed(phase_sum14[AGC_PHASE_W-1:0]);
+    end
+
+    if (iq_gain_sum14 > IQ_GAIN_MAX) begin
+      state_r[15].iq_gain <= IQ_GAIN_MAX[AGC_IQ_GAIN_W-1:0];
+    end else if (iq_gain_sum14 < 0) begin
+      state_r[15].iq_gain <= '0;
+    end else begin
+      state_r[15].iq_gain <= iq_gain_sum14[AGC_IQ_GAIN_W-1:0];
+    end
+
+    if (gain_sum15 > GAIN_MAX) begin
+      state_r[16].gain <= GAIN_MAX[AGC_GAIN_W-1:0];
+    end else if (gain_sum15 < GAIN_MIN) begin
+      state_r[16].gain <= GAIN_MIN[AGC_GAIN_W-1:0];
+    end else begin
+      state_r[16].gain <= gain_sum15[AGC_GAIN_W-1:0];
+    end
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  logic same_channel_in_window;
+
+  always_comb begin
+    same_channel_in_window = 1'b0;
+    for (int stage = 2; stage <= WRITE_STAGE; stage++) begin
+      if (valid_r[stage] && carry_r[stage].job.ch == job1_r.ch) begin
+        same_channel_in_window = 1'b1;
+      end
+    end
+  end
+
+  // A channel's job must not read before its previous job has written.
+  a_channel_spacing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r[1] |-> !same_channel_in_window);
+
+  a_repeat_zero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_valid && o_flow.repeat_job |-> o_flow.i == '0 && o_flow.q == '0);
+
+  localparam int DC_SUM_W = DC_STEP_W + 2;
+  localparam logic signed [DC_SUM_W-1:0] DC_MAX = DC_SUM_W'((1 << (AGC_DC_W - 1)) - 1);
+  localparam logic signed [DC_SUM_W-1:0] DC_MIN = -DC_SUM_W'(1 << (AGC_DC_W - 1));
+  logic signed [DC_SUM_W-1:0] dc_wide_i5;
+  logic signed [DC_SUM_W-1:0] dc_wide_q5;
+
+  assign dc_wide_i5 = DC_SUM_W'(state_r[5].dc_i) + DC_SUM_W'(dc_step_i5_r) + DC_SUM_W'($signed(
+      {1'b0, dc_round5_r[0]}
+  ));
+  assign dc_wide_q5 = DC_SUM_W'(state_r[5].dc_q) + DC_SUM_W'(dc_step_q5_r) + DC_SUM_W'($signed(
+      {1'b0, dc_round5_r[1]}
+  ));
+
+  a_dc_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      valid_r[5] |-> dc_wide_i5 <= DC_MAX && dc_wide_i5 >= DC_MIN
+      && dc_wide_q5 <= DC_MAX && dc_wide_q5 >= DC_MIN);
+
+  a_gain_floor :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      valid_r[WRITE_STAGE] |-> state_r[WRITE_STAGE].gain >= AGC_GAIN_MIN);
+
+  a_inject_after_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_inject_done |-> $past(
+      valid_r[WRITE_STAGE]
+  ));
+`endif
+
+endmodule

@@ -1,0 +1,99 @@
+// Context word, formats and per-modulation tables of the AGC.
+package sdm_agc_pkg;
+
+  // STATE FORMATS
+  localparam int AGC_DC_W = 24;  // Q12.12 input LSBs
+  localparam int AGC_PHASE_W = 28;  // Q0.28
+  localparam int AGC_IQ_GAIN_W = 28;  // UQ1.27
+  localparam int AGC_GAIN_W = 30;  // UQ7.23
+
+  // SIGNAL PATH WIDTHS
+  localparam int AGC_D_W = 17;  // DC removed, sixteenths of an input LSB
+  localparam int AGC_VQ_W = 18;  // Q after the gain correction
+  localparam int AGC_COEF_W = 16;  // top bits of p and c used by the multipliers
+  localparam int AGC_G_W = 24;  // top bits of g used by the multipliers
+  localparam int AGC_ERR_W = 16;  // normalized loop errors, Q4.12
+  localparam int AGC_TARGET_W = 28;
+
+  // FIXED SHIFTS
+  localparam int AGC_DC_FRAC = 8;  // dc fraction bits beyond those of d
+  localparam int AGC_PHASE_PROD_SHIFT = 16;
+  localparam int AGC_IQ_GAIN_PROD_SHIFT = 15;
+  localparam int AGC_GAIN_PROD_SHIFT = 17;
+  localparam int AGC_PHASE_STEP_SHIFT = 16;  // e_phase to p LSBs
+  localparam int AGC_IQ_GAIN_STEP_SHIFT = 15;  // e_gain to c LSBs
+  localparam int AGC_GAIN_STEP_SHIFT = 6;  // g24 * e_agc to g LSBs, right
+
+  // RESET VALUES AND LIMITS
+  localparam logic [AGC_IQ_GAIN_W-1:0] AGC_IQ_GAIN_ONE = 28'd1 << 27;
+  localparam logic [AGC_GAIN_W-1:0] AGC_GAIN_ONE = 30'd1 << 23;
+  localparam logic [AGC_GAIN_W-1:0] AGC_GAIN_MIN = 30'd1 << 14;
+
+  // CONTEXT WORD, RAM 0
+  typedef struct packed {
+    logic signed [AGC_DC_W-1:0] dc_i;
+    logic signed [AGC_DC_W-1:0] dc_q;
+    logic signed [AGC_PHASE_W-1:0] iq_phase;
+    logic [AGC_IQ_GAIN_W-1:0] iq_gain;
+    logic [AGC_GAIN_W-1:0] gain;
+  } agc_ctx_t;  // 134 bits
+
+  localparam int AGC_CTX_W = $bits(agc_ctx_t);
+
+  localparam agc_ctx_t AGC_CTX_RESET = '{
+      dc_i: '0,
+      dc_q: '0,
+      iq_phase: '0,
+      iq_gain: AGC_IQ_GAIN_ONE,
+      gain: AGC_GAIN_ONE
+  };
+
+  // LOOP SHIFTS FROM AGC_LOOP
+  typedef struct packed {
+    logic [3:0] agc;
+    logic [3:0] phase;
+    logic [3:0] gain;
+    logic [3:0] dc;
+  } agc_loop_t;
+
+  // Mean symbol energy on the common grid, odd levels at (2k+1) * 512.
+  function automatic logic [AGC_TARGET_W-1:0] agc_target(sdm_pkg::mod_e modulation);
+    case (modulation)
+      sdm_pkg::MOD_QPSK:    return 28'd524288;
+      sdm_pkg::MOD_QAM16:   return 28'd2621440;
+      sdm_pkg::MOD_QAM32:   return 28'd5242880;
+      sdm_pkg::MOD_QAM64:   return 28'd11010048;
+      sdm_pkg::MOD_QAM128:  return 28'd21495808;
+      sdm_pkg::MOD_QAM256:  return 28'd44564480;
+      sdm_pkg::MOD_QAM512:  return 28'd86507520;
+      sdm_pkg::MOD_QAM1024: return 28'd178782208;
+      default:              return 28'd178782208;
+    endcase
+  endfunction
+
+  // S - 12, where 2^S is the power of two just below the target
+  function automatic logic [3:0] agc_norm_shift(sdm_pkg::mod_e modulation);
+    case (modulation)
+      sdm_pkg::MOD_QPSK:    return 4'd7;
+      sdm_pkg::MOD_QAM16:   return 4'd9;
+      sdm_pkg::MOD_QAM32:   return 4'd10;
+      sdm_pkg::MOD_QAM64:   return 4'd11;
+      sdm_pkg::MOD_QAM128:  return 4'd12;
+      sdm_pkg::MOD_QAM256:  return 4'd13;
+      sdm_pkg::MOD_QAM512:  return 4'd14;
+      sdm_pkg::MOD_QAM1024: return 4'd15;
+      default:              return 4'd15;
+    endcase
+  endfunction
+
+  // JOB FIELDS CARRIED ALONG THE PIPELINE
+  typedef struct packed {
+    sdm_pkg::sample_job_t job;
+    logic [AGC_TARGET_W-1:0] target;
+    logic [3:0] norm_shift;
+    agc_loop_t loop_shift;
+    logic update;  // not a repeat job and not LOS
+    logic sparity;
+  } agc_carry_t;
+
+endpackage

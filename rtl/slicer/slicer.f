@@ -1,0 +1,1 @@
+rtl/slicer/sdm_slicer.sv
