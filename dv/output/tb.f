@@ -1,3 +1,4 @@
+-f rtl/common/common.f
 -f rtl/common/ram.f
 -f rtl/macros/macros.f
 -f rtl/output/output.f

@@ -1,2 +1,1 @@
-rtl/common/sdm_pkg.sv
 rtl/output/sdm_output.sv

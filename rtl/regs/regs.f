@@ -1,3 +1,2 @@
-rtl/common/sdm_pkg.sv
 rtl/regs/sdm_regs_pkg.sv
 rtl/regs/sdm_regs.sv
