@@ -58,7 +58,7 @@ constellation on this grid at the FFE output when the channel is flat.
    * - 32-QAM
      - 6
      - 5
-     - 4 points, |I| = |Q| = 5
+     - 4 points, ``|I| = |Q| = 5``
    * - 64-QAM
      - 8
      - 7
@@ -66,7 +66,7 @@ constellation on this grid at the FFE output when the channel is flat.
    * - 128-QAM
      - 12
      - 11
-     - 16 points, |I| > 7 and |Q| > 7
+     - 16 points, ``|I| > 7`` and ``|Q| > 7``
    * - 256-QAM
      - 16
      - 15
@@ -74,7 +74,7 @@ constellation on this grid at the FFE output when the channel is flat.
    * - 512-QAM
      - 24
      - 23
-     - 64 points, |I| > 15 and |Q| > 15
+     - 64 points, ``|I| > 15`` and ``|Q| > 15``
    * - 1024-QAM
      - 32
      - 31
@@ -286,7 +286,11 @@ Units
 
 The sections below give each unit's arithmetic.
 
-.. The unit sections are included below as they are written.
+.. include:: datapath/rams.rst
+.. include:: datapath/ingest.rst
+.. include:: datapath/agc.rst
+.. include:: datapath/slicer.rst
+.. include:: datapath/regs.rst
 
 Monitor, recovery and output
 ----------------------------

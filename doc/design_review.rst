@@ -35,7 +35,7 @@ specification, and the last column names the test that covers it, or says
        frequency kept.
      - not yet covered
    * - R3
-     - A 45 degree phase hit at 35 dB raises |e|^2 only about 12 times, and
+     - A 45 degree phase hit at 35 dB raises the error power only about 12 times, and
        a leaky MER average notices it about 110 symbols late. Those records
        go out valid and wrong.
      - high
