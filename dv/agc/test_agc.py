@@ -105,12 +105,12 @@ def test_random(seed, cycles):
         if flagged == 0 or counts["spacing20"] == 0:
             print(f"{name}: stream did not reach parity errors or 20-cycle spacing")
             errors += 1
+        failures += errors
     print(f"limits reached: {dict(sorted(agc_model.HITS.items()))}")
     missing = set(LIMITS) - set(agc_model.HITS)
     if missing:
         print(f"limits never reached: {sorted(missing)}")
         failures += 1
-        failures += errors
     return failures
 
 
