@@ -151,8 +151,17 @@ the scheduler does the following for the job.
    base - 2. Mu is carried as its top 16 bits (``MU_W``), truncated.
 #. If p < -1 still holds after two, the channel owes a repeat job.
 
-On add and on a sample-side restart p is set to -1 and the loop output in
-force to zero. The T/4 count parity (``t4_phase``) and the T/2 count with
+The sum of ``NCO_INC`` and the loop output is clamped to 0 to 2^32 - 1.
+Issue is the cycle in which the scheduler grants the job. A channel's job
+is not granted until the loop output of its job three back has arrived
+(or that job produced none), so a late loop output only slows the channel
+and never changes its sequence.
+
+On add, p is set to -1 and the loop output in force to zero. A restart job
+steps the NCO as usual, and then p is set to -1, the loop output in force
+to zero, loop outputs of earlier jobs still on their way are dropped, and
+the restart job's pop (if it popped a sample) counts as the first pop for
+the /2 plan. The T/4 count parity (``t4_phase``) and the T/2 count with
 its mid/on-time position are kept across a restart and cleared on add.
 Every second T/4 interpolant (the one taken when the parity is 1) completes
 a T/2 sample in the decimator. The T/2 samples alternate mid, on-time,
@@ -241,11 +250,11 @@ below.
      - 1R1W
      - sample side, AGC
    * - 1
-     - Rate-plan filters
+     - Rate-plan filters (two words)
      - 1R1W
      - sample side, timing
    * - 2
-     - Farrow and decimator
+     - Farrow and decimator (two words)
      - 1R1W
      - sample side, timing
    * - 3
@@ -288,7 +297,9 @@ The sections below give each unit's arithmetic.
 
 .. include:: datapath/rams.rst
 .. include:: datapath/ingest.rst
+.. include:: datapath/sched.rst
 .. include:: datapath/agc.rst
+.. include:: datapath/timing.rst
 .. include:: datapath/slicer.rst
 .. include:: datapath/regs.rst
 

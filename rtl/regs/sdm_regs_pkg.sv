@@ -73,7 +73,7 @@ package sdm_regs_pkg;
   // RESET VALUES
   localparam logic [31:0] ID_VALUE = 32'h5D4D_0100;
   localparam logic [31:0] STATS_WINDOW_RESET = 32'd4096;
-  localparam logic [31:0] TIMING_LOOP_RESET = 32'h0100_0C08;  // KP 8, KI 12, RUNAWAY 0x100
+  localparam logic [31:0] TIMING_LOOP_RESET = 32'h0258_1006;  // KP 6, KI 16, RUNAWAY 600
   localparam logic [31:0] EQ_STEP_RESET = 32'h4000_C988;  // CMA 8, DD 8, DFE 9, leak 12
   localparam logic [31:0] EQ_DIVERGE_RESET = 32'h0100_4000;
   localparam logic [31:0] AGC_LOOP_RESET = 32'h0000_8666;

@@ -1,0 +1,444 @@
+Sample scheduler and interpolant FIFOs
+--------------------------------------
+
+The sample scheduler (``sdm_sample_sched``) picks at most one channel per
+cycle and sends its job down the sample pipeline. It steps the channel's
+timing NCO (``sdm_timing_nco``) on the way, so every job leaves with its
+``nco`` field filled and the scheduler knows the channel's next job before
+the current one reaches the AGC. The T/2 samples of the timing unit land in
+the interpolant FIFOs (``sdm_interp_fifo``), which the symbol side empties
+one pair at a time. ``sdm_sample_path`` wires ingest, scheduler, AGC,
+timing and the interpolant FIFOs together.
+
+Issue
+~~~~~
+
+A channel requests a job in a cycle when all of the following hold:
+
+* it is active, it is not held for an apply (``i_hold``) and it is not
+  being added in this cycle,
+* its ingest FIFO has a word or it owes a repeat job,
+* at least ``SAMPLE_SPACING`` (20) cycles have passed since its previous
+  issue,
+* its interpolant FIFO count plus its T/2 samples in flight is at most 7,
+* the loop output of its job k - 3 has arrived, where k is the job to be
+  issued and job k - 3 produced an on-time T/2 sample.
+
+A channel that owes a repeat job gets one before its next pop. The
+arbiter is round-robin over the 32 requests, starting after the channel
+issued last. It is built from two parallel-prefix ORs (the requests above
+the last grant, and all requests), so it takes five OR levels rather than
+a 32-step chain.
+
+We call the cycle in which the arbiter grants a channel the issue cycle
+(cycle 0). The rest of the job follows at fixed offsets.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Cycle
+     - Action
+   * - 0
+     - Grant. The spacing and busy timer of the channel is loaded and one
+       interpolant credit is reserved.
+   * - 1
+     - The channel's flops are read through a one-hot AND-OR mux. The loop
+       output in force and ``farrow_new`` are chosen.
+   * - 2
+     - ``o_pop_valid`` and ``o_pop_ch`` (not on a repeat job). NCO stage A.
+   * - 3
+     - NCO stage B.
+   * - 4
+     - NCO select. The channel's flops are written and the job register is
+       loaded.
+   * - 5
+     - ``o_job_valid`` and ``o_job``. The ingest word of the job arrives in
+       this cycle (ingest pop latency 3).
+
+The credit reserved at issue is returned in cycle 4 if the job produces no
+T/2 sample, and otherwise when the timing unit writes the sample into the
+FIFO. Reserving before the step is known costs nothing, because the channel
+cannot issue again before cycle 20.
+
+``o_busy[c]`` is high from cycle 1 to cycle ``BUSY_CYCLES`` - 1 (64 by
+default) after the last issue of channel c. ``BUSY_CYCLES`` must cover the
+issue-to-write latency of the whole sample pipeline, including the loop
+return. The apply logic can copy a channel's configuration in any cycle in
+which ``i_hold`` is high and ``o_busy`` is low, because a held channel is
+never granted.
+
+Timing NCO
+~~~~~~~~~~
+
+The NCO keeps q = p + 1 instead of p, so "p < -1" becomes a sign test. q
+is a signed Q5.28 number (``NCO_POS_W`` = 33). On add, and after a
+restart job, q is set to zero. Between jobs q lies in [-2, 16), and it is negative only when the
+channel owes a repeat job.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Stage
+     - Work
+   * - A
+     - inc = ``NCO_INC`` + loop output, clamped to [0, 2^32 - 1].
+       q0 = q - ``farrow_new`` (an add on the integer bits only).
+   * - B
+     - q1 = q0 + inc and q2 = q0 + 2 inc.
+   * - select
+     - Take the first interpolant if q0 < 0, the second if also q1 < 0,
+       and owe a repeat job if also q2 < 0. The new q is the last of q0,
+       q1, q2 that was reached.
+
+The adds of stage B are 32-bit adds with a carry out. They are exact where
+they are used: q1 only matters when q0 is in [-2, 0), and q2 only when
+inc < 2. For an interpolant taken at q, mu is q[27:12] and ``base`` - 2 is
+1 when the integer part of q is -2 and 0 when it is -1. Fields of an
+interpolant that is not taken are zero.
+
+The clamp only matters when a negative loop output is larger than
+``NCO_INC``, where it stops the NCO instead of running it backwards, or
+when ``NCO_INC`` is near 2^32.
+
+A job produces a T/2 sample when it takes two interpolants, or one with
+``t4_phase`` = 1. The T/2 count of the channel (``ICOUNT_W`` bits) counts
+those samples from add. Its bit 0 is the mid/on-time position, so
+``first_ontime`` is bit 0 of the count before the job.
+
+Loop outputs
+~~~~~~~~~~~~
+
+The loop output of job j (``i_loop`` with ``seq`` = j) is applied from job
+j + 3 on. Each channel has two pending slots and the value in force. In
+cycle 1 of job k, a pending output with ``seq`` = k - 3 (mod 4) becomes the
+value in force and is used by the job. Otherwise the value in force stays.
+
+Each channel keeps one bit per ``seq`` value for a loop output that is
+owed. The bit is set in cycle 4 of a job that produces an on-time T/2
+sample and cleared when the output arrives. Job k is not issued while the
+bit of job k - 3 is set. So the NCO sequence is right whatever the loop
+latency, and a late loop output only lowers the channel's ceiling. The
+bits of a channel are cleared when its busy timer runs out, so a missing
+loop output stalls the channel for at most ``BUSY_CYCLES``. Assertions
+check that every loop output was owed and that none arrives after that.
+
+A loop output that arrives by cycle 59 after its job issued (54 cycles
+after ``o_job``) never delays job j + 3, which the spacing allows in
+cycle 60 at the earliest. In the sample path the loop returns in cycle
+5 + 9 + ``LAT_LOOP`` of the timing unit. With ``LAT_LOOP`` at 48 that is
+cycle 62, so a channel that is catching up loses up to three cycles on
+some of its jobs.
+
+Restart
+~~~~~~~
+
+A restart command sets the channel's pending restart and its count, unless
+one is pending already. The first job whose step produces the T/2 sample
+with that count is the restart job. It leaves with ``restart`` and
+``reinit`` set. Its own step is the normal one, so its T/2 sample is the
+mid interpolant with the named count.
+
+After the restart job the NCO starts over:
+
+* q = 0 (p = -1), no repeat owed, the loop output in force is zero,
+* loop outputs of jobs before the restart job are dropped, pending or
+  arriving later,
+* a pop by the restart job counts as the first pop since the restart, so
+  in the /2 plan the next pop then has ``farrow_new`` = 1,
+* ``t4_phase`` and the T/2 count are kept.
+
+A pending restart is dropped when the channel is removed or added.
+
+Add and remove
+~~~~~~~~~~~~~~
+
+``i_add[c]`` (with ``i_active[c]`` high) clears the NCO, the repeat owed,
+both parities, the T/2 count, ``seq``, the loop outputs and the pending
+restart, and marks the next job ``reinit``. No job of the channel is
+granted in the cycle of the pulse. A channel with ``i_active`` low is never
+granted. Both FIFOs of the channel must be flushed on add and remove, which
+``sdm_sample_path`` does.
+
+Interpolant FIFOs
+~~~~~~~~~~~~~~~~~
+
+The 32 FIFOs of ``INTERP_DEPTH`` (8) T/2 samples share one
+``sdm_ram_1r1w`` of 256 words of 50 bits, addressed by channel and slot.
+Pointers, counts and a copy of each slot's ``ontime`` bit are flops.
+
+* A write is registered and reaches the RAM one cycle later. The count
+  goes up in that cycle, so ``o_count`` rises two cycles after
+  ``i_wr_valid``. The scheduler returns the credit at the same time.
+* A pop takes one pair. The mid word is read one cycle after
+  ``i_pop_valid`` and the on-time word one cycle after that, so pops must
+  be at least two cycles apart. ``o_pair_valid``, ``o_mid`` and
+  ``o_ontime`` come ``INTERP_POP_LATENCY`` (4) cycles after the pop.
+* ``o_pair_ready[c]`` is a register. It is high when the FIFO holds at
+  least two words and the oldest is a mid word. It drops in the cycle
+  after a pop and rises three cycles after the ``i_wr_valid`` of the word
+  that completes a pair.
+* ``i_flush[c]`` empties the FIFO. No write of the channel may be in
+  flight.
+
+A parity error on a read of this RAM is ORed into the ``sparity`` flag of
+the word, so the symbol side handles it as a sample-side parity error. The
+RAM has no ``PARITY_INJECT`` number.
+
+Ports
+~~~~~
+
+``sdm_sample_sched``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 8 22 46
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``i_active``
+     - in
+     - 32
+     - Channel enables of the active configuration.
+   * - ``i_rate_plan``, ``i_nco_inc``
+     - in
+     - ``rate_plan_e`` [32], 32 [32]
+     - Active ``RATE_PLAN`` and ``NCO_INC``.
+   * - ``i_add``
+     - in
+     - 32
+     - One-cycle pulse when a channel is added or restarted by software.
+   * - ``i_hold``
+     - in
+     - 32
+     - An apply is waiting. The channel is not granted.
+   * - ``o_busy``
+     - out
+     - 32
+     - The channel has a job in the sample pipeline.
+   * - ``i_nonempty``
+     - in
+     - 32
+     - The ingest FIFO has a word.
+   * - ``o_pop_valid``, ``o_pop_ch``
+     - out
+     - 1, 5
+     - Ingest pop, cycle 2.
+   * - ``o_job_valid``, ``o_job``
+     - out
+     - 1, ``sample_job_t``
+     - The job, cycle 5. ``word`` is zero and is filled in by the sample
+       path.
+   * - ``i_loop_valid``, ``i_loop``
+     - in
+     - 1, ``timing_loop_t``
+     - Loop output from the timing unit.
+   * - ``i_restart_valid``, ``i_restart``
+     - in
+     - 1, ``restart_cmd_t``
+     - Sample-side restart from the symbol side.
+   * - ``i_t2_valid``, ``i_t2_ch``
+     - in
+     - 1, 5
+     - The interpolant FIFO write port, for the credits.
+   * - ``i_fifo_count``
+     - in
+     - 4 [32]
+     - ``o_count`` of the interpolant FIFOs.
+
+``sdm_interp_fifo``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 8 22 46
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``i_flush``
+     - in
+     - 32
+     - Empty the channel's FIFO.
+   * - ``i_wr_valid``, ``i_wr_ch``, ``i_wr_data``
+     - in
+     - 1, 5, ``t2_sample_t``
+     - T/2 sample from the timing unit.
+   * - ``o_count``
+     - out
+     - 4 [32]
+     - Words held per channel.
+   * - ``o_pair_ready``
+     - out
+     - 32
+     - A pair can be popped.
+   * - ``i_pop_valid``, ``i_pop_ch``
+     - in
+     - 1, 5
+     - Pop one pair.
+   * - ``o_pair_valid``, ``o_pair_ch``, ``o_mid``, ``o_ontime``
+     - out
+     - 1, 5, ``t2_sample_t`` x 2
+     - The pair, 4 cycles after the pop.
+
+``sdm_sample_path`` has the sample-side ports of the block. Clock and
+reset (``i_clk``, ``i_rst_n``) are as in the interface specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 8 22 46
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``i_s_axis_tvalid``, ``o_s_axis_tready``, ``i_s_axis_tdata``,
+       ``i_s_axis_tuser``
+     - in, out, in, in
+     - 1, 1, 32, 5
+     - The input stream of the interface specification.
+   * - ``i_cfg``
+     - in
+     - ``ch_cfg_t`` [32]
+     - Active configuration. ``enable`` is the channel's active bit.
+   * - ``i_agc_loop``
+     - in
+     - 16
+     - ``AGC_LOOP``.
+   * - ``i_loop_kp``, ``i_loop_ki``, ``i_runaway``
+     - in
+     - 5, 5, 16
+     - ``TIMING_LOOP`` fields.
+   * - ``i_add``, ``i_remove``
+     - in
+     - 32 each
+     - One-cycle pulses in the cycle the active configuration changes.
+       Both flush the channel's FIFOs.
+   * - ``i_hold``, ``o_busy``
+     - in, out
+     - 32 each
+     - Apply handshake, as on the scheduler.
+   * - ``i_inject_arm``, ``i_inject_ch``, ``i_inject_ram``
+     - in
+     - 1, 5, 4
+     - ``PARITY_INJECT`` fields.
+   * - ``o_inject_done``
+     - out
+     - 1
+     - A sample-side injection was applied.
+   * - ``o_overflow_evt``, ``o_los_evt``, ``o_los_status``
+     - out
+     - 32 each
+     - Ingest events and LOS by timeout.
+   * - ``i_restart_valid``, ``i_restart``
+     - in
+     - 1, ``restart_cmd_t``
+     - Sample-side restart.
+   * - ``o_pair_ready``, ``i_pop_valid``, ``i_pop_ch``
+     - out, in, in
+     - 32, 1, 5
+     - Pair pop, as on the interpolant FIFOs.
+   * - ``o_pair_valid``, ``o_pair_ch``, ``o_mid``, ``o_ontime``
+     - out
+     - 1, 5, ``t2_sample_t`` x 2
+     - The pair, 4 cycles after the pop.
+
+Sample path
+~~~~~~~~~~~
+
+The sample path connects the units without registers of its own, so the
+offsets above hold end to end.
+
+* The ingest word of a job arrives in the job's cycle 5 and is put into
+  ``o_job.word``, except on a repeat job, whose word stays zero. A word
+  that the ingest RAM reads with bad parity is passed on with the gap mark,
+  so the symbol side handles it as a discontinuity.
+* The AGC input is the job from cycle 5, and its ``i_mod`` is the active
+  ``MOD`` of the job's channel.
+* ``BUSY_CYCLES`` is 5 + 9 (AGC) + the larger of the timing unit's
+  ``LAT_T2`` and ``LAT_LOOP``, plus 2.
+* ``i_add`` and ``i_remove`` flush the ingest FIFO and the interpolant
+  FIFO of the channel.
+* ``PARITY_INJECT`` reaches the AGC when ``RAM`` is 0 and the timing unit
+  as it is. ``o_inject_done`` is the OR of both.
+
+Verification
+~~~~~~~~~~~~
+
+The testbench ``dv/sched/tb_sched.sv`` runs ``sdm_ingest``, the scheduler,
+the NCO and the interpolant FIFOs with the project's RAM wrapper. A
+stand-in for the AGC and timing units and a symbol-side popper are written
+in the testbench. The stand-in writes each job's T/2 sample 30
+cycles after the job and returns a loop output 50 cycles after the job
+for every on-time sample. Its T/2 sample carries its count and the
+channel's epoch, which changes on every add. Loop outputs are a hash of
+channel, job number and epoch, so a run alone and a run under load see the
+same values.
+
+The testbench checks every job against its own NCO model written from
+the datapath section and the rules above (bit for bit, including repeat
+jobs, ``seq``, ``reinit`` and ``restart``), every ingest word against the
+channel's sample order and the overflow events (a missing sample must be
+counted as dropped, and the next word must carry the gap mark), job
+spacing, pair order, phase, count and epoch, and the restart flag at
+exactly the named count.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 62 20
+
+   * - Test
+     - Scenario
+     - Result
+   * - ``sched_random``
+     - 32 channels at random rates (a quarter at 7 Msym/s, which owe
+       repeat jobs) with bursts, random pauses on the symbol side, random
+       restarts (half of them followed by a second command that must be
+       ignored), four re-adds under load, then a drain that every stored
+       sample must leave.
+     - Pass. 700,000 words, 4,900 repeat jobs, 4,660 restarts.
+   * - ``sched_backpressure``
+     - 32 channels with the symbol side paused 97 % of the time. The
+       interpolant FIFOs must fill to exactly 8 without overflow and the
+       ingest FIFOs must drop samples, each one counted.
+     - Pass.
+   * - ``sched_ceiling``
+     - One channel with a full ingest FIFO, alone and among 31 channels
+       at 14 Msample/s.
+     - 28.75 Msample/s alone, 27.4 Msample/s under load.
+   * - ``sched_overflow``
+     - A held channel receives 37 samples, so 5 are dropped, and exactly
+       one word carries the gap mark.
+     - Pass.
+   * - ``sched_nco``
+     - 400 jobs of one channel at 7 Msym/s with loop outputs of up to
+       +-2^22, which owe repeat jobs, with a restart. First alone, then
+       among 31 loaded channels with bursts and pauses. Both runs must be
+       identical and match the model.
+     - Pass, identical.
+   * - ``sched_readd``
+     - Six removals and re-adds under full load, with nothing of the
+       previous occupant allowed out.
+     - Pass.
+   * - ``sched_late_loop``
+     - As ``sched_random`` with the loop output returned 58 cycles after
+       the job (63 after issue), past the point where it delays job j + 3.
+     - Pass.
+   * - ``sched_sample_path``
+     - ``tb_sample_path.sv``: the sample path with the real AGC and timing
+       units, eight channels from 1 to 7 Msym/s with noise input. Pair
+       phases, no flag other than one restart per channel landing at its
+       named count, and the pair rate within 5 % of the symbol rate.
+     - Pass.
+
+Under load the round robin sometimes delays a channel that is catching up
+by a cycle or two, so the 28 Msample/s of one job every 20 cycles is met
+alone but not among 31 loaded channels. The channel still catches up at
+almost twice its input rate.
+
+The sample path test checks the wiring and the pair rate only. The
+bit-accurate comparison of the sample path with the model is not part of
+these tests.

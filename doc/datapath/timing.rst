@@ -1,0 +1,498 @@
+Timing recovery
+---------------
+
+The timing unit (``sdm_timing``) takes one AGC output sample per job and
+turns the channel's stream into T/2 samples for the interpolant FIFO. A
+rate-plan filter brings the stream to 4 to 8 samples per symbol. Two cubic
+Farrow datapaths then produce the T/4 interpolants that the job owes, at the
+phases the scheduler worked out at issue. A decimating halfband takes the
+T/4 stream to T/2, and a Gardner detector with a PI loop filter closes the
+loop through the scheduler's NCO. Every filter ahead of the T/2 stream has
+constant coefficients. The unit is a fixed-latency pipeline. Every job
+passes every stage, including repeat jobs and jobs that produce nothing.
+
+All arithmetic below is on integers, with ``trunc``, ``rnd`` and ``sat``
+as defined under "Number formats". I and Q are processed alike with the
+same coefficients, so each formula is written once for a real sample.
+
+Halfband
+~~~~~~~~
+
+One halfband design, 19 taps long, is used in four places. Its odd taps
+are the constants ``HB_TAP[0]`` to ``HB_TAP[4]`` (Q0.16, generated into
+``rtl/timing/sdm_timing_coef_pkg.sv`` by ``scripts/gen_timing_coef.py``).
+Its center tap is 1/2 and its other even taps are zero.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 60
+
+   * - Constant
+     - Value
+     - Tap offset from the center
+   * - ``HB_TAP[0]``
+     - 20340
+     - 1
+   * - ``HB_TAP[1]``
+     - -5518
+     - 3
+   * - ``HB_TAP[2]``
+     - 2143
+     - 5
+   * - ``HB_TAP[3]``
+     - -740
+     - 7
+   * - ``HB_TAP[4]``
+     - 175
+     - 9
+
+The pass edge is 0.1565 and the stopband starts at 0.3435 cycles per
+sample, with at least 65 dB of attenuation. At 4 samples per symbol the
+pass edge is 0.625 Rs, which covers roll-off 0.25.
+
+A halfband evaluation takes five sample pairs (a_k, b_k), k = 0 to 4, a
+center sample c and a mode, and returns one 16-bit sample.
+
+#. pre_k = a_k + b_k (17 bits).
+#. prod_k = trunc(``HB_TAP[k]`` x pre_k, 4).
+#. In lowpass mode acc = prod_0 + ... + prod_4 + c x 2^11. In interpolation
+   mode acc = 2 x (prod_0 + ... + prod_4) and c is not used.
+#. y = sat(rnd(acc, 12), 16).
+
+The sums are exact (acc fits in 30 bits), so their order does not matter.
+Lowpass mode has unity gain at DC (to within 0.005 dB). Interpolation mode
+has gain 2 because it makes the odd phase of a x2 interpolator.
+
+For a delay line L[0] to L[18] (L[0] newest) the lowpass evaluation uses
+a_k = L[8 - 2k], b_k = L[10 + 2k] and c = L[9]. This is written
+``lowpass(L)`` below.
+
+Rate-plan filters
+~~~~~~~~~~~~~~~~~
+
+The plan is the channel's active ``RATE_PLAN``, read when the job enters
+the unit. Plan 3 is treated as plan 1. The unit keeps two delay lines per
+channel in RAM 1.
+
+* The input line X[0] to X[18] holds the channel's input samples, X[0]
+  newest. A job that is not a repeat job shifts its sample in at X[0]
+  before the filters below are evaluated. A repeat job leaves the line
+  unchanged.
+* The lowpass line D[0] to D[18] is used in plan 2 only. It shifts in
+  y_A when the plan is 2 and ``farrow_new`` is not 0, before y_B is
+  evaluated. Otherwise it is left unchanged.
+
+Each job evaluates the following on the updated lines.
+
+* y_A. In plan 0 it is the interpolation-mode evaluation with
+  a_k = X[4 - k] and b_k = X[5 + k], the midpoint between X[5] and X[4].
+  In plans 1 and 2 it is lowpass(X).
+* y_B = lowpass(D), used in plan 2.
+
+The job then delivers ``farrow_new`` Farrow inputs, oldest first, taken
+from the values v0 and v1 below. With ``farrow_new`` = 2 it delivers v0
+then v1. With ``farrow_new`` = 1 it delivers v1 only. With 0 it delivers
+none.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 28 28 28
+
+   * - Plan
+     - Meaning
+     - v0
+     - v1
+   * - 0
+     - halfband x2
+     - y_A
+     - X[4]
+   * - 1
+     - pass-through and lowpass
+     - y_A
+     - y_A
+   * - 2
+     - halfband /2 and lowpass
+     - y_B
+     - y_B
+
+In plan 2, y_A is the decimated sample on the jobs where ``farrow_new`` is
+1, and the lowpass line takes it there. In plans 1 and 2 the lowpass
+removes noise between 0.42 and 0.5 of the Farrow input rate, which the
+Farrow would otherwise fold into the band when it runs at close to 8
+samples per symbol. In plan 0 the interpolating halfband's stopband does
+the same job.
+
+Farrow interpolator
+~~~~~~~~~~~~~~~~~~~
+
+The Farrow line F[0] to F[4] (RAM 2) holds the newest five Farrow inputs,
+F[0] newest. The job's Farrow inputs are shifted in first, so F[0] is
+x[N] in the terms of "Timing NCO". Each of the ``owed`` interpolants
+(datapath 0 with ``base0`` and ``mu0``, datapath 1 with ``base1`` and
+``mu1``) then uses the window
+
+* x_m1 = F[b + 3], x_0 = F[b + 2], x_1 = F[b + 1], x_2 = F[b],
+
+where b is the carried field (base - 2, so 0 or 1). The phase mu is the
+16-bit field as an unsigned number (UQ0.16). Datapath 1 is evaluated on
+every job, but its output is used only when ``owed`` is 2. Datapath 0 is
+used when ``owed`` is 1 or 2.
+
+The cubic Lagrange interpolant is evaluated in Horner form with every
+coefficient scaled by 6, so that it needs no division.
+
+#. e = x_2 - x_m1, d = x_1 - x_0, s = x_m1 + x_1.
+#. t = s - 2 x_0.
+#. k3 = e - 3d, k2 = 3t, k1 = 9d - e - k2, k0 = 6 x_0.
+#. h2 = k2 + rnd(k3 x mu, 16).
+#. h1 = k1 + rnd(h2 x mu, 16).
+#. h0 = k0 + rnd(h1 x mu, 16).
+#. y = sat(rnd(h0 x ``FARROW_SIXTH``, 18), 16), with ``FARROW_SIXTH`` =
+   43691, which is 2^18 / 6 rounded.
+
+With mu = 0 the result is x_0 exactly. All intermediate values are exact
+integers that fit in 23 bits, so only the named roundings and the final
+saturation affect the result.
+
+Decimator to T/2
+~~~~~~~~~~~~~~~~
+
+The decimator line T[0] to T[18] (RAM 2) holds the channel's newest T/4
+interpolants, T[0] newest. A job's interpolants are shifted in in the
+order they were taken, the datapath 0 output first. The T/4 interpolant
+taken while the T/4 count parity is 1 completes a T/2 sample. The first
+interpolant of a job has parity ``t4_phase`` and the second has the other
+parity. So a job produces a T/2 sample exactly when ``owed`` is 2, or
+``owed`` is 1 and ``t4_phase`` is 1.
+
+The T/2 sample is lowpass(T) evaluated on the line just after the
+completing interpolant is shifted in. When ``owed`` is 2 and ``t4_phase``
+is 1, this is the line with only the first interpolant shifted in, and the
+second one is shifted in after the evaluation. The line is at rest after
+all of the job's interpolants.
+
+The T/2 sample is on-time when the job's ``first_ontime`` is 1 and mid when
+it is 0.
+
+Gardner detector and loop filter
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The loop state of each channel is held in RAM 3. A job with a mid T/2
+sample stores it as the channel's mid sample M. A job with an on-time T/2
+sample y runs the detector and the loop filter with the previous on-time
+sample P and the stored mid sample M, and then stores y as P.
+
+#. g0 = trunc(M_I x (P_I - y_I), 2) + trunc(M_Q x (P_Q - y_Q), 2). The
+   products are 16 x 17 bits and g0 fits in 32 bits.
+#. g = sat(g0 x 2^S, 32), where S depends on the channel's active ``MOD``
+   as in the table below.
+#. The proportional term is trunc(g, ``KP``).
+#. The integrator I (25 bits) is updated as u = I + trunc(g, ``KI``) and
+   then clamped to the range -R to +R, with R = ``RUNAWAY`` x 2^8.
+   Runaway is flagged when u >= R or u <= -R, so the new I sits at the
+   limit.
+#. The loop output is sat(trunc(g, ``KP``) + I, 24), with I the new value.
+   It is sent to the scheduler in ``NCO_INC`` LSBs (``TLOOP_W``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 30 10
+
+   * - ``MOD``
+     - S
+     - ``MOD``
+     - S
+   * - QPSK
+     - 8
+     - 128-QAM
+     - 3
+   * - 16-QAM
+     - 6
+     - 256-QAM
+     - 2
+   * - 32-QAM
+     - 5
+     - 512-QAM
+     - 1
+   * - 64-QAM
+     - 4
+     - 1024-QAM
+     - 0
+
+The shift S makes up for the mean power of each constellation on the
+common grid, so the detector gain, and with it the loop bandwidth for a
+given ``KP`` and ``KI``, is within 1.3 dB across modulations. An on-time
+sample taken late gives a negative g, which shortens the increment.
+
+``KP``, ``KI`` and ``RUNAWAY`` are the global ``TIMING_LOOP`` fields. Note
+that ``RUNAWAY`` = 0 holds the integrator at zero and flags runaway on
+every on-time sample, so software must program a limit before it enables a
+channel.
+
+Timing lock
+~~~~~~~~~~~
+
+The lock detector compares the mean of the detector output with its mean
+magnitude, both averaged over about 64 on-time samples. In lock the mean
+is close to zero. While the loop slips cycles it is not. Each on-time
+sample updates, with v = trunc(g, 8) (24 bits):
+
+#. m = m + trunc(v - m, 6), the signed mean (24 bits).
+#. a = a + trunc(abs(v) - a, 6), the mean magnitude (24 bits, never
+   negative). Here abs(v) of -2^23 is taken as 2^23 - 1.
+#. The sample is good when 4 x abs(m) < a, with the new m and a (abs(m)
+   taken as for abs(v)).
+#. The count n (8 bits) goes up by 1 on a good sample, to at most 255, and
+   down by 16 on any other, to at least 0.
+#. Lock is set when n reaches 255 and cleared when n reaches 0. Otherwise
+   it keeps its value.
+
+In-band flags and snapshot
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every job's flags are ``gap``, ``los``, ``restart`` and ``sparity``, where
+``sparity`` is the incoming flag ORed with any parity error the timing unit
+finds on the job. A job that produces no T/2 sample adds its flags to the
+channel's pending flags in RAM 3. A job that produces a T/2 sample puts
+the OR of its own and the pending flags on it and clears the pending
+flags. So every flag reaches the next T/2 sample of the channel.
+
+The T/2 sample also carries the loop state as it stood before this job.
+
+* ``timing_lock`` is the stored lock bit.
+* ``tsnap`` bits 10:0 are trunc(I, 14) of the stored integrator.
+* ``tsnap`` bit 11 is set when the stored integrator sits at the runaway
+  limit (the last on-time update flagged runaway). The monitor declares
+  runaway on it.
+
+So the flags of an on-time sample reflect the loop up to the previous
+on-time sample, one symbol behind.
+
+Context words, parity and reinit
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each slice is one word per channel in a 1R1W wrapper. RAMs 1 and 2 are
+each built from two wrappers that are read at different stages. Every job
+reads and writes every word of its channel, so a repeat job or a job with
+nothing owed writes back the state it read.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 12 60
+
+   * - RAM
+     - Word
+     - Bits
+     - Contents
+   * - 1
+     - input line
+     - 608
+     - X[0] to X[18], I and Q
+   * - 1
+     - lowpass line
+     - 608
+     - D[0] to D[18], I and Q
+   * - 2
+     - Farrow line
+     - 160
+     - F[0] to F[4], I and Q
+   * - 2
+     - decimator line
+     - 608
+     - T[0] to T[18], I and Q
+   * - 3
+     - loop
+     - 151
+     - P and M (64), I (25), m (24), a (24), n (8), lock, runaway, pending
+       gap, los, restart and sparity
+
+The reset value of every field is zero. A job with ``reinit`` uses the
+reset values in place of every read and ignores that read's parity. A job
+without ``reinit`` whose read of a word returns bad parity uses the reset
+values for that word, sets ``sparity`` on the job and writes the word back
+with good parity.
+
+``PARITY_INJECT`` reaches the unit as ``i_pinj_arm``, ``i_pinj_ch`` and
+``i_pinj_ram``. When a job of channel ``i_pinj_ch`` enters while the arm is
+set and ``i_pinj_ram`` is 1, 2 or 3, that job writes every word of that RAM
+with inverted parity and ``o_pinj_done`` pulses for one cycle. The unit
+takes no second injection until the arm has been seen low.
+
+Ports
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 22 48
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``i_valid``
+     - in
+     - 1
+     - A job enters.
+   * - ``i_flow``
+     - in
+     - ``sample_flow_t``
+     - The job and its AGC output sample (zero on a repeat job).
+   * - ``i_rate_plan``
+     - in
+     - ``rate_plan_e`` [32]
+     - Active ``RATE_PLAN`` of each channel.
+   * - ``i_modulation``
+     - in
+     - ``mod_e`` [32]
+     - Active ``MOD`` of each channel.
+   * - ``i_loop_kp``, ``i_loop_ki``
+     - in
+     - 5 each
+     - ``TIMING_LOOP.KP`` and ``KI``.
+   * - ``i_runaway``
+     - in
+     - 16
+     - ``TIMING_LOOP.RUNAWAY``.
+   * - ``i_pinj_arm``, ``i_pinj_ch``, ``i_pinj_ram``
+     - in
+     - 1, 5, 4
+     - ``PARITY_INJECT`` fields.
+   * - ``o_pinj_done``
+     - out
+     - 1
+     - An injection was applied. The register clears ``ARM``.
+   * - ``o_t2_valid``
+     - out
+     - 1
+     - A T/2 sample leaves, ``LAT_T2`` cycles after its job entered.
+   * - ``o_t2_ch``
+     - out
+     - 5
+     - Its channel.
+   * - ``o_t2``
+     - out
+     - ``t2_sample_t``
+     - The T/2 sample and its flags.
+   * - ``o_loop_valid``
+     - out
+     - 1
+     - A loop output leaves, ``LAT_LOOP`` cycles after its job entered.
+   * - ``o_loop``
+     - out
+     - ``timing_loop_t``
+     - Loop output with the job's ``seq`` and ``ch``.
+
+The latencies are constants in ``sdm_timing_pkg``. ``LAT_T2`` is 36 and
+``LAT_LOOP`` is 43 cycles. The loop output must reach the scheduler within
+60 cycles of issue, so the path from issue to ``i_valid`` (through the
+AGC) may take at most 17 cycles. The read-to-write windows of the slices
+are 3 cycles for the four line words and 13 cycles for the loop word.
+The configuration inputs are sampled as the job enters (``i_rate_plan``,
+``i_modulation``) or when the job reaches the loop filter (``KP``, ``KI``,
+``RUNAWAY``), so they must not change while a job of the channel is in
+flight.
+
+Error floor
+~~~~~~~~~~~
+
+The float twin (``dv/model/floor_sweep.py``) runs the rate plan, the
+lowpass, the cubic Farrow at the NCO's own phases and the decimator in
+floating point. It compares the T/2 output with the exact band-limited
+resampling of the same signal through the same fixed filters, so a fixed
+passband shape is not counted as error. The floor is the interpolation
+error plus the noise folded into the band, both relative to the signal.
+For the folded part, white noise is added at the channelizer output at
+Es/N0 = 38 dB and only its part outside the signal band is passed through.
+The requirement is -45 dB or lower at every symbol rate from 1 to
+7 Msym/s, for roll-off 0.12 and 0.25.
+
+The sweep covers 1 to 7 Msym/s in steps of 0.25 Msym/s plus 1.75, 3.5,
+3.6, 5.0, 6.952 and 7.0. The worst cases of a run with 1,500 symbols per
+test period are below. CI runs the same sweep with 600 symbols.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 24 20 20 20
+
+   * - Plan
+     - Worst rate and roll-off
+     - Floor
+     - Interpolation
+     - Worst folded noise
+   * - 2
+     - 1.5 Msym/s, 0.25
+     - -57.5 dB
+     - -57.9 dB
+     - -68.0 dB
+   * - 1
+     - 3.25 Msym/s, 0.25
+     - -54.7 dB
+     - -54.8 dB
+     - -66.0 dB
+   * - 0
+     - 6.952 Msym/s, 0.25
+     - -52.7 dB
+     - -52.7 dB
+     - -66.7 dB
+
+The interpolation error of the cubic dominates and is largest near 4
+samples per symbol at the Farrow input. At 1.75, 3.5 and 7.0 Msym/s the
+increment is a whole number of samples, mu stays at zero and only the
+folded noise is left.
+
+Gardner S-curve
+~~~~~~~~~~~~~~~
+
+The T/2 stream is RRC shaped and not matched filtered, because the
+decimator is a plain halfband. The twin measures the mean of
+Re{M x conj(P - y)} divided by the signal power, against the offset of
+the on-time samples from the symbol instants. Near zero the slope is about
+-0.9 per symbol period at roll-off 0.12 and about -1.85 at roll-off 0.25,
+at 1.5, 2.5, 5.0 and 6.952 Msym/s. So the detector gain at roll-off 0.12
+is half of that at 0.25, and ``KP`` can be one step smaller for such a
+channel. In g units (after the trunc by 2 and the shift S) the slope is
+the figure above times 2^S x P / 4 per symbol period, for signal power P.
+
+We did not shape the decimator as an approximate matched filter. The
+self-noise of the detector on the unmatched signal is high, and the loop
+needs a narrow bandwidth (``KP`` = 6 and ``KI`` = 16 in the pull-in test).
+
+Verification
+~~~~~~~~~~~~
+
+The tests are listed in ``dv/timing/tests.txt``. The testbench
+(``dv/timing/tb_timing.sv``) drives jobs with its own scheduler and
+timing NCO written from "Timing NCO", applies the loop outputs from job
+j + 3 on and checks both output latencies. The NumPy model
+(``dv/timing/timing_model.py``) is written from this section.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Test
+     - Checks
+   * - ``timing_bitexact``
+     - Seven channels (plans 0, 1, 2 and 3, seven modulations, one channel
+       above 7 Msym/s so its NCO owes repeat jobs), random drift, in-band
+       flags, sample-side restarts and parity injection into RAMs 1 to 3.
+       Every T/2 sample, flag, snapshot and loop output matches the model
+       bit for bit. The run fails if any of these cases is not hit.
+   * - ``timing_pull_in``
+     - RRC signals with 100 ppm of drift at 5.0, 2.5 and 1.3 Msym/s pull
+       in (mean integrator over the last 1,000 symbols within 20% of the
+       drift, timing lock on 90% of them, no runaway). A channel with
+       2,000 ppm of drift against a 600 x 2^8 limit flags runaway.
+   * - ``timing_floor_sweep``
+     - The float twin's floor is -45 dB or lower at every rate.
+   * - ``timing_coef_generated``
+     - The coefficient package matches its generator.
+
+Known limits:
+
+* The lock detector is loose. On the channel held at the runaway limit,
+  whose phase slips all the time, lock was still set on up to 24% of the
+  last 1,000 symbols (seeds 1 to 3).
+* The integrator overshoots while the loop pulls in from a random phase,
+  to about twice its final value with ``KI`` = ``KP`` + 10 and about 3.5
+  times with ``KP`` + 9. ``RUNAWAY`` must leave room for it.

@@ -1,0 +1,534 @@
+// Sample scheduler: round-robin issue of sample jobs with the timing NCO stepped at issue.
+module sdm_sample_sched
+  import sdm_pkg::*;
+  import sdm_sched_pkg::*;
+#(
+    parameter int BUSY_CYCLES = SCHED_BUSY_CYCLES
+) (
+    input  logic                            i_clk,
+    input  logic                            i_rst_n,
+    // active configuration
+    input  logic         [      NUM_CH-1:0] i_active,
+    input  rate_plan_e                      i_rate_plan    [NUM_CH],
+    input  logic         [      TNCO_W-1:0] i_nco_inc      [NUM_CH],
+    input  logic         [      NUM_CH-1:0] i_add,
+    input  logic         [      NUM_CH-1:0] i_hold,
+    output logic         [      NUM_CH-1:0] o_busy,
+    // ingest FIFOs
+    input  logic         [      NUM_CH-1:0] i_nonempty,
+    output logic                            o_pop_valid,
+    output logic         [        CH_W-1:0] o_pop_ch,
+    // jobs
+    output logic                            o_job_valid,
+    output sample_job_t                     o_job,
+    // timing loop return
+    input  logic                            i_loop_valid,
+    input  timing_loop_t                    i_loop,
+    // restart from the symbol side
+    input  logic                            i_restart_valid,
+    input  restart_cmd_t                    i_restart,
+    // interpolant FIFO writes and fill
+    input  logic                            i_t2_valid,
+    input  logic         [        CH_W-1:0] i_t2_ch,
+    input  logic         [INTERP_CNT_W-1:0] i_fifo_count   [NUM_CH]
+);
+
+  localparam int TIMER_W = $clog2(BUSY_CYCLES);
+  localparam logic [TIMER_W-1:0] TIMER_LOAD = TIMER_W'(BUSY_CYCLES - 1);
+  localparam logic [TIMER_W-1:0] TIMER_SPACED = TIMER_W'(BUSY_CYCLES - SAMPLE_SPACING);
+  localparam int NUM_SLOTS = 2;
+  localparam int SINCE_MAX = 3;
+  localparam int NUM_SEQ = 1 << SEQ_W;
+
+  // PER-CHANNEL STATE
+  logic [TIMER_W-1:0] timer_r[NUM_CH];
+  logic signed [NCO_POS_W-1:0] pos_r[NUM_CH];
+  logic [NUM_CH-1:0] owe_r;  // repeat job owed
+  logic [NUM_CH-1:0] t4_r;  // T/4 count parity
+  logic [ICOUNT_W-1:0] count_r[NUM_CH];  // next T/2, bit 0 is on-time
+  logic [NUM_CH-1:0] half_r;  // pops since add or restart, odd
+  logic [INTERP_CNT_W-1:0] inflight_r[NUM_CH];
+  logic [NUM_CH-1:0] room_r;
+  logic [NUM_CH-1:0] reinit_r;
+  logic [NUM_CH-1:0] restart_pend_r;
+  logic [ICOUNT_W-1:0] restart_count_r[NUM_CH];
+  logic signed [TLOOP_W-1:0] applied_r[NUM_CH];  // loop output in force
+  logic [NUM_SLOTS-1:0] slot_valid_r[NUM_CH];
+  logic [SEQ_W-1:0] slot_seq_r[NUM_CH][NUM_SLOTS];
+  logic signed [TLOOP_W-1:0] slot_value_r[NUM_CH][NUM_SLOTS];
+  logic [SEQ_W-1:0] seq_r[NUM_CH];  // seq of the next job
+  logic [SEQ_W-1:0] since_r[NUM_CH];  // jobs since a restart, saturating
+  logic [NUM_SEQ-1:0] loop_due_r[NUM_CH];  // loop output owed, by seq
+
+  // ROUND-ROBIN ARBITER
+  // Two parallel-prefix ORs, one over the requests above the last grant and
+  // one over all requests, find the next channel in log2(NUM_CH) levels.
+  function automatic logic [NUM_CH-1:0] prefix_or(input logic [NUM_CH-1:0] bits);
+    logic [NUM_CH-1:0] result;
+    result = bits;
+    for (int step = 1; step < NUM_CH; step = step * 2) result = result | (result << step);
+    return result;
+  endfunction
+
+  logic [NUM_CH-1:0] req;
+  logic [NUM_CH-1:0] mask_r;
+  logic [NUM_CH-1:0] prefix_masked;
+  logic [NUM_CH-1:0] prefix_all;
+  logic [NUM_CH-1:0] prefix_sel;
+  logic [NUM_CH-1:0] grant;
+  logic              issue;
+  logic              issue_repeat;
+
+  always_comb begin
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      req[ch] = i_active[ch] && !i_hold[ch] && !i_add[ch] && (i_nonempty[ch] || owe_r[ch]) &&
+          timer_r[ch] <= TIMER_SPACED && room_r[ch] && !loop_due_r[ch][seq_r[ch]+SEQ_W'(1)];
+    end
+  end
+
+  assign prefix_masked = prefix_or(req & mask_r);
+  assign prefix_all = prefix_or(req);
+  assign prefix_sel = prefix_masked[NUM_CH-1] ? prefix_masked : prefix_all;
+  assign grant = prefix_sel & ~(prefix_sel << 1);
+  assign issue = prefix_all[NUM_CH-1];
+  assign issue_repeat = |(grant & owe_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mask_r <= '0;
+    end else if (issue) begin
+      mask_r <= prefix_sel << 1;
+    end
+  end
+
+  // CYCLE 1, CHANNEL STATE READ
+  logic              s1_valid_r;
+  logic              s1_repeat_r;
+  logic [NUM_CH-1:0] s1_grant_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s1_valid_r <= 1'b0;
+      s1_grant_r <= '0;
+    end else begin
+      s1_valid_r <= issue;
+      s1_grant_r <= issue ? grant : '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) s1_repeat_r <= issue_repeat;
+
+  logic        [     CH_W-1:0] s1_ch;
+  logic signed [NCO_POS_W-1:0] s1_pos;
+  logic                        s1_t4;
+  logic        [ ICOUNT_W-1:0] s1_count;
+  logic                        s1_half;
+  logic                        s1_reinit;
+  logic                        s1_restart_pend;
+  logic        [ ICOUNT_W-1:0] s1_restart_count;
+  logic signed [  TLOOP_W-1:0] s1_applied;
+  logic        [NUM_SLOTS-1:0] s1_slot_valid;
+  logic        [    SEQ_W-1:0] s1_slot_seq      [NUM_SLOTS];
+  logic signed [  TLOOP_W-1:0] s1_slot_value    [NUM_SLOTS];
+  logic        [    SEQ_W-1:0] s1_seq;
+  logic        [   TNCO_W-1:0] s1_nco_inc;
+  logic        [          1:0] s1_plan;
+
+  // One-hot AND-OR read of the granted channel
+  always_comb begin
+    s1_ch = '0;
+    s1_pos = '0;
+    s1_t4 = 1'b0;
+    s1_count = '0;
+    s1_half = 1'b0;
+    s1_reinit = 1'b0;
+    s1_restart_pend = 1'b0;
+    s1_restart_count = '0;
+    s1_applied = '0;
+    s1_slot_valid = '0;
+    s1_slot_seq = '{default: '0};
+    s1_slot_value = '{default: '0};
+    s1_seq = '0;
+    s1_nco_inc = '0;
+    s1_plan = '0;
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      if (s1_grant_r[ch]) begin
+        s1_ch = s1_ch | CH_W'(ch);
+        s1_pos = s1_pos | pos_r[ch];
+        s1_t4 = s1_t4 | t4_r[ch];
+        s1_count = s1_count | count_r[ch];
+        s1_half = s1_half | half_r[ch];
+        s1_reinit = s1_reinit | reinit_r[ch];
+        s1_restart_pend = s1_restart_pend | restart_pend_r[ch];
+        s1_restart_count = s1_restart_count | restart_count_r[ch];
+        s1_applied = s1_applied | applied_r[ch];
+        s1_slot_valid = s1_slot_valid | slot_valid_r[ch];
+        for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+          s1_slot_seq[slot]   = s1_slot_seq[slot] | slot_seq_r[ch][slot];
+          s1_slot_value[slot] = s1_slot_value[slot] | slot_value_r[ch][slot];
+        end
+        s1_seq = s1_seq | seq_r[ch];
+        s1_nco_inc = s1_nco_inc | i_nco_inc[ch];
+        s1_plan = s1_plan | i_rate_plan[ch];
+      end
+    end
+  end
+
+  // Loop output in force, the pending one of job seq - 3 or else the last applied
+  logic        [    SEQ_W-1:0] s1_due_seq;
+  logic        [NUM_SLOTS-1:0] s1_due;
+  logic signed [  TLOOP_W-1:0] s1_loop;
+
+  assign s1_due_seq = s1_seq + SEQ_W'(1);
+
+  always_comb begin
+    s1_loop = s1_applied;
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      s1_due[slot] = s1_slot_valid[slot] && s1_slot_seq[slot] == s1_due_seq;
+    end
+    if (s1_due[0]) s1_loop = s1_slot_value[0];
+    else if (s1_due[1]) s1_loop = s1_slot_value[1];
+  end
+
+  // New Farrow inputs of this job
+  logic [1:0] s1_farrow_new;
+
+  always_comb begin
+    if (s1_repeat_r) s1_farrow_new = 2'd0;
+    else if (s1_plan == RATE_UP2) s1_farrow_new = 2'd2;
+    else if (s1_plan == RATE_DOWN2) s1_farrow_new = {1'b0, s1_half};
+    else s1_farrow_new = 2'd1;
+  end
+
+  // Ingest pop
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_pop_valid <= 1'b0;
+    end else begin
+      o_pop_valid <= s1_valid_r && !s1_repeat_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) o_pop_ch <= s1_ch;
+
+  // CYCLES 2 TO 4, NCO STEP WITH THE JOB SIDEBAND ALONGSIDE
+  typedef struct packed {
+    logic [CH_W-1:0]     ch;
+    logic [SEQ_W-1:0]    seq;
+    logic                repeat_job;
+    logic                reinit;
+    logic [ICOUNT_W-1:0] count;
+    logic                restart_due;  // pending restart names this job's T/2
+  } sideband_t;
+
+  logic                        s2_valid_r;
+  logic signed [NCO_POS_W-1:0] s2_pos_r;
+  logic        [          1:0] s2_farrow_new_r;
+  logic        [   TNCO_W-1:0] s2_nco_inc_r;
+  logic signed [  TLOOP_W-1:0] s2_loop_r;
+  logic                        s2_t4_r;
+  sideband_t                   side_r          [NCO_LATENCY+1];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s2_valid_r <= 1'b0;
+    end else begin
+      s2_valid_r <= s1_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    s2_pos_r <= s1_pos;
+    s2_farrow_new_r <= s1_farrow_new;
+    s2_nco_inc_r <= s1_nco_inc;
+    s2_loop_r <= s1_loop;
+    s2_t4_r <= s1_t4;
+    side_r[0] <= '{
+        ch: s1_ch,
+        seq: s1_seq,
+        repeat_job: s1_repeat_r,
+        reinit: s1_reinit,
+        count: s1_count,
+        restart_due: s1_restart_pend && s1_restart_count == s1_count
+    };
+    for (int stage = 1; stage <= NCO_LATENCY; stage++) side_r[stage] <= side_r[stage-1];
+  end
+
+  logic                        nco_valid;
+  nco_step_t                   nco_step;
+  logic signed [NCO_POS_W-1:0] nco_pos;
+  logic                        nco_owe;
+  logic                        nco_t2;
+  logic                        nco_t4;
+
+  sdm_timing_nco u_nco (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_valid     (s2_valid_r),
+      .i_pos       (s2_pos_r),
+      .i_farrow_new(s2_farrow_new_r),
+      .i_nco_inc   (s2_nco_inc_r),
+      .i_loop      (s2_loop_r),
+      .i_t4_phase  (s2_t4_r),
+      .o_valid     (nco_valid),
+      .o_step      (nco_step),
+      .o_pos       (nco_pos),
+      .o_owe_repeat(nco_owe),
+      .o_t2        (nco_t2),
+      .o_t4_phase  (nco_t4)
+  );
+
+  sideband_t wb_side;
+  logic      wb_restart;
+
+  assign wb_side = side_r[NCO_LATENCY];
+  assign wb_restart = nco_t2 && wb_side.restart_due;
+
+  // JOB OUTPUT
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_job_valid <= 1'b0;
+    end else begin
+      o_job_valid <= nco_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    o_job <= '0;
+    o_job.nco <= nco_step;
+    o_job.first_ontime <= wb_side.count[0];
+    o_job.restart <= wb_restart;
+    o_job.repeat_job <= wb_side.repeat_job;
+    o_job.reinit <= wb_side.reinit || wb_restart;
+    o_job.seq <= wb_side.seq;
+    o_job.ch <= wb_side.ch;
+  end
+
+  // CHANNEL STATE UPDATE
+  logic            t2_valid_r;
+  logic [CH_W-1:0] t2_ch_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      t2_valid_r <= 1'b0;
+    end else begin
+      t2_valid_r <= i_t2_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) t2_ch_r <= i_t2_ch;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        timer_r[ch] <= '0;
+        pos_r[ch] <= '0;
+        count_r[ch] <= '0;
+        inflight_r[ch] <= '0;
+        restart_count_r[ch] <= '0;
+        applied_r[ch] <= '0;
+        slot_valid_r[ch] <= '0;
+        slot_seq_r[ch] <= '{default: '0};
+        slot_value_r[ch] <= '{default: '0};
+        seq_r[ch] <= '0;
+        since_r[ch] <= SEQ_W'(SINCE_MAX);
+        loop_due_r[ch] <= '0;
+      end
+      owe_r <= '0;
+      t4_r <= '0;
+      half_r <= '0;
+      room_r <= '0;
+      reinit_r <= '0;
+      restart_pend_r <= '0;
+    end else begin
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        logic                    consume;
+        logic                    writeback;
+        logic                    written;
+        logic                    arrive;
+        logic [       SEQ_W-1:0] age;
+        logic [   NUM_SLOTS-1:0] used;
+        logic [   NUM_SLOTS-1:0] fill;
+        logic [INTERP_CNT_W-1:0] inflight;
+
+        consume   = s1_grant_r[ch];
+        writeback = nco_valid && wb_side.ch == CH_W'(ch);
+        written   = t2_valid_r && t2_ch_r == CH_W'(ch);
+
+        // Spacing and busy timer
+        if (grant[ch] && issue) timer_r[ch] <= TIMER_LOAD;
+        else if (timer_r[ch] != '0) timer_r[ch] <= timer_r[ch] - TIMER_W'(1);
+
+        // Interpolant credits, one reserved per job until its step is known
+        inflight = inflight_r[ch];
+        if (grant[ch] && issue) inflight = inflight + INTERP_CNT_W'(1);
+        if (writeback && !nco_t2) inflight = inflight - INTERP_CNT_W'(1);
+        if (written) inflight = inflight - INTERP_CNT_W'(1);
+        inflight_r[ch] <= inflight;
+        room_r[ch] <= {1'b0, i_fifo_count[ch]} + {1'b0, inflight_r[ch]} < (INTERP_CNT_W + 1)'(INTERP_DEPTH);
+
+        // Loop output in force moves at the read of the job it is due for
+        used = '0;
+        if (consume) begin
+          used = s1_due;
+          applied_r[ch] <= s1_loop;
+        end
+
+        // Loop outputs of jobs older than a restart are dropped
+        age = seq_r[ch] - SEQ_W'(1) - i_loop.seq;
+        arrive = i_loop_valid && i_loop.ch == CH_W'(ch) && age <= since_r[ch];
+        fill = '0;
+        if (arrive) begin
+          if (!slot_valid_r[ch][0] || used[0]) fill[0] = 1'b1;
+          else fill[1] = 1'b1;
+        end
+        for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+          if (fill[slot]) begin
+            slot_valid_r[ch][slot] <= 1'b1;
+            slot_seq_r[ch][slot]   <= i_loop.seq;
+            slot_value_r[ch][slot] <= i_loop.value;
+          end else if (used[slot]) begin
+            slot_valid_r[ch][slot] <= 1'b0;
+          end
+        end
+
+        // Loop outputs owed by on-time jobs. Job k waits for the one of job
+        // k - 3, so the NCO sequence holds even if the timing unit is late. A
+        // channel with nothing in flight owes none.
+        if (timer_r[ch] == '0) begin
+          loop_due_r[ch] <= '0;
+        end else begin
+          for (int seq = 0; seq < NUM_SEQ; seq++) begin
+            if (i_loop_valid && i_loop.ch == CH_W'(ch) && i_loop.seq == SEQ_W'(seq)) begin
+              loop_due_r[ch][seq] <= 1'b0;
+            end
+            if (writeback && nco_t2 && wb_side.count[0] && wb_side.seq == SEQ_W'(seq)) begin
+              loop_due_r[ch][seq] <= 1'b1;
+            end
+          end
+        end
+
+        // Restart command, the earlier one wins
+        if (!i_active[ch]) begin
+          restart_pend_r[ch] <= 1'b0;
+        end else if (i_restart_valid && i_restart.ch == CH_W'(ch) && !restart_pend_r[ch]) begin
+          restart_pend_r[ch]  <= 1'b1;
+          restart_count_r[ch] <= i_restart.count;
+        end
+
+        // Step result
+        if (writeback) begin
+          t4_r[ch] <= nco_t4;
+          count_r[ch] <= count_r[ch] + ICOUNT_W'(nco_t2);
+          seq_r[ch] <= seq_r[ch] + SEQ_W'(1);
+          reinit_r[ch] <= 1'b0;
+          // The restart job's own pop is the first one since the restart
+          if (wb_restart) begin
+            pos_r[ch] <= '0;
+            owe_r[ch] <= 1'b0;
+            half_r[ch] <= !wb_side.repeat_job;
+            restart_pend_r[ch] <= 1'b0;
+            applied_r[ch] <= '0;
+            slot_valid_r[ch] <= '0;
+            since_r[ch] <= '0;
+          end else begin
+            pos_r[ch]  <= nco_pos;
+            owe_r[ch]  <= nco_owe;
+            half_r[ch] <= half_r[ch] ^ !wb_side.repeat_job;
+            if (since_r[ch] != SEQ_W'(SINCE_MAX)) since_r[ch] <= since_r[ch] + SEQ_W'(1);
+          end
+        end
+
+        // Add clears the channel
+        if (i_add[ch]) begin
+          pos_r[ch] <= '0;
+          owe_r[ch] <= 1'b0;
+          t4_r[ch] <= 1'b0;
+          count_r[ch] <= '0;
+          half_r[ch] <= 1'b0;
+          inflight_r[ch] <= '0;
+          reinit_r[ch] <= 1'b1;
+          restart_pend_r[ch] <= 1'b0;
+          applied_r[ch] <= '0;
+          slot_valid_r[ch] <= '0;
+          seq_r[ch] <= '0;
+          since_r[ch] <= SEQ_W'(SINCE_MAX);
+          loop_due_r[ch] <= '0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int ch = 0; ch < NUM_CH; ch++) o_busy[ch] = timer_r[ch] != '0;
+  end
+
+`ifndef SYNTHESIS
+  // ASSERTION SUPPORT
+  // Cycles since each channel's last grant, counted apart from the timer
+  int unsigned since_grant[NUM_CH];
+
+  always_ff @(posedge i_clk) begin
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      if (!i_rst_n || i_add[ch]) since_grant[ch] <= SAMPLE_SPACING;
+      else if (issue && grant[ch]) since_grant[ch] <= 1;
+      else if (since_grant[ch] < SAMPLE_SPACING) since_grant[ch] <= since_grant[ch] + 1;
+    end
+  end
+
+  logic [NUM_CH-1:0] slot_full;
+  logic [NUM_CH-1:0] slot_late;
+
+  always_comb begin
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      slot_full[ch] = &slot_valid_r[ch] && !(s1_grant_r[ch] && |s1_due);
+      slot_late[ch] = loop_due_r[ch][seq_r[ch]+SEQ_W'(1)];
+    end
+  end
+
+  // ASSERTIONS
+  a_grant_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(grant));
+
+  a_spacing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue |-> since_grant[grant_index(
+      grant
+  )] >= SAMPLE_SPACING);
+
+  a_grant_requested :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue |-> (grant & req) == grant);
+
+  a_pop_nonempty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s1_valid_r && !s1_repeat_r |-> |(s1_grant_r & i_nonempty));
+
+  a_loop_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_loop_valid |-> loop_due_r[i_loop.ch][i_loop.seq]);
+
+  a_loop_slot_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_loop_valid |-> !slot_full[i_loop.ch]);
+
+  a_loop_in_time :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s1_valid_r |-> !(|(s1_grant_r & slot_late)));
+
+  a_credit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      issue |-> {1'b0, i_fifo_count[grant_index(
+      grant
+  )]} + {1'b0, inflight_r[grant_index(
+      grant
+  )]} < (INTERP_CNT_W + 1)'(INTERP_DEPTH));
+
+  a_t2_inflight :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      t2_valid_r |-> inflight_r[t2_ch_r] != '0);
+
+  function automatic int grant_index(input logic [NUM_CH-1:0] bits);
+    for (int ch = 0; ch < NUM_CH; ch++) if (bits[ch]) return ch;
+    return 0;
+  endfunction
+`endif
+
+endmodule

@@ -1,0 +1,192 @@
+// Rate-plan filters: x2 interpolating halfband, pass-through or /2 halfband, then the lowpass.
+module sdm_timing_rate
+  import sdm_pkg::*;
+  import sdm_timing_pkg::*;
+(
+    input  logic i_clk,
+    input  logic i_rst_n,
+    input  logic i_valid,
+    input  job_t i_job,
+    input  iq_t  i_sample,
+    output logic o_valid,        // job, RATE_JOB_LAT cycles after i_valid
+    output job_t o_job,
+    output iq_t  o_farrow_in[2]  // v0 and v1, two cycles after o_valid
+);
+
+  localparam int PAIRS = sdm_timing_coef_pkg::HB_PAIRS;
+  localparam int LINE_BITS = $bits(hb_line_t);
+  localparam int INPUT_LINE = 3;
+  localparam int HB_A_OUT = INPUT_LINE + HB_LAT;
+  localparam int LOWPASS_LINE = HB_A_OUT + 1;
+  localparam int LOWPASS_READ = LOWPASS_LINE - 3;  // so its data meets y_A
+  localparam int HB_B_OUT = LOWPASS_LINE + HB_LAT;
+  localparam int LAST = HB_B_OUT;  // the Farrow input mux needs the job one cycle more
+
+  logic                      valid_r        [               1:LAST];
+  job_t                      job_r          [               1:LAST];
+  iq_t                       sample_r       [                  1:2];
+
+  logic      [LINE_BITS-1:0] input_rdata;
+  logic                      input_perr;
+  hb_line_t                  input_old;
+  hb_line_t                  input_line_r;
+  logic      [LINE_BITS-1:0] lowpass_rdata;
+  logic                      lowpass_perr;
+  hb_line_t                  lowpass_old;
+  hb_line_t                  lowpass_line_r;
+
+  hb_pairs_t                 pair_a;
+  hb_pairs_t                 pair_b;
+  iq_t                       y_a;
+  iq_t                       y_b;
+  iq_t                       x4_r           [INPUT_LINE+1:HB_B_OUT];
+  iq_t                       y_a_r          [  HB_A_OUT+1:HB_B_OUT];
+  iq_t                       farrow_in_r    [                    2];
+
+  // JOB PIPELINE
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int n = 1; n <= LAST; n++) valid_r[n] <= 1'b0;
+    end else begin
+      valid_r[1] <= i_valid;
+      for (int n = 2; n <= LAST; n++) valid_r[n] <= valid_r[n-1];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    job_r[1] <= i_job;
+    for (int n = 2; n <= LAST; n++) job_r[n] <= job_r[n-1];
+    sample_r[1] <= i_sample;
+    sample_r[2] <= sample_r[1];
+
+    // Parity errors join the job where they are found
+    job_r[INPUT_LINE].flags.sparity <= job_r[INPUT_LINE-1].flags.sparity
+        | (input_perr & ~job_r[INPUT_LINE-1].reinit);
+    job_r[LOWPASS_LINE].flags.sparity <= job_r[LOWPASS_LINE-1].flags.sparity
+        | (lowpass_perr & ~job_r[LOWPASS_LINE-1].reinit);
+  end
+
+  // INPUT LINE
+  sdm_ram_1r1w #(
+      .DEPTH(NUM_CH),
+      .WIDTH(LINE_BITS)
+  ) u_input_ram (
+      .i_clk      (i_clk),
+      .i_we       (valid_r[INPUT_LINE]),
+      .i_waddr    (job_r[INPUT_LINE].ch),
+      .i_wdata    (input_line_r),
+      .i_wpar_flip(job_r[INPUT_LINE].flip.rate),
+      .i_re       (i_valid),
+      .i_raddr    (i_job.ch),
+      .o_rdata    (input_rdata),
+      .o_rpar_err (input_perr)
+  );
+
+  assign input_old = (job_r[INPUT_LINE-1].reinit || input_perr) ? '0 : hb_line_t'(input_rdata);
+
+  always_ff @(posedge i_clk) begin
+    if (job_r[INPUT_LINE-1].repeat_job) input_line_r <= input_old;
+    else input_line_r <= {input_old[HB_LEN-2:0], sample_r[INPUT_LINE-1]};
+  end
+
+  // HALFBAND A
+  always_comb begin
+    for (int k = 0; k < PAIRS; k++) begin
+      if (job_r[INPUT_LINE].plan == RATE_UP2) begin
+        pair_a[k] = input_line_r[4-k];
+        pair_b[k] = input_line_r[5+k];
+      end else begin
+        pair_a[k] = input_line_r[HB_CENTER-1-2*k];
+        pair_b[k] = input_line_r[HB_CENTER+1+2*k];
+      end
+    end
+  end
+
+  sdm_timing_hb u_halfband_a (
+      .i_clk   (i_clk),
+      .i_pair_a(pair_a),
+      .i_pair_b(pair_b),
+      .i_center(input_line_r[HB_CENTER]),
+      .i_interp(job_r[INPUT_LINE].plan == RATE_UP2),
+      .o_y     (y_a)
+  );
+
+  // LOWPASS LINE
+  sdm_ram_1r1w #(
+      .DEPTH(NUM_CH),
+      .WIDTH(LINE_BITS)
+  ) u_lowpass_ram (
+      .i_clk      (i_clk),
+      .i_we       (valid_r[LOWPASS_LINE]),
+      .i_waddr    (job_r[LOWPASS_LINE].ch),
+      .i_wdata    (lowpass_line_r),
+      .i_wpar_flip(job_r[LOWPASS_LINE].flip.rate),
+      .i_re       (valid_r[LOWPASS_READ]),
+      .i_raddr    (job_r[LOWPASS_READ].ch),
+      .o_rdata    (lowpass_rdata),
+      .o_rpar_err (lowpass_perr)
+  );
+
+  assign lowpass_old = (job_r[LOWPASS_LINE-1].reinit || lowpass_perr) ? '0
+      : hb_line_t'(lowpass_rdata);
+
+  always_ff @(posedge i_clk) begin
+    if (job_r[LOWPASS_LINE-1].plan == RATE_DOWN2 && job_r[LOWPASS_LINE-1].nco.farrow_new != 2'd0)
+      lowpass_line_r <= {lowpass_old[HB_LEN-2:0], y_a};
+    else lowpass_line_r <= lowpass_old;
+  end
+
+  // HALFBAND B
+  sdm_timing_hb u_halfband_b (
+      .i_clk   (i_clk),
+      .i_pair_a(lowpass_pairs_a(lowpass_line_r)),
+      .i_pair_b(lowpass_pairs_b(lowpass_line_r)),
+      .i_center(lowpass_line_r[HB_CENTER]),
+      .i_interp(1'b0),
+      .o_y     (y_b)
+  );
+
+  function automatic hb_pairs_t lowpass_pairs_a(hb_line_t line);
+    for (int k = 0; k < PAIRS; k++) lowpass_pairs_a[k] = line[HB_CENTER-1-2*k];
+  endfunction
+
+  function automatic hb_pairs_t lowpass_pairs_b(hb_line_t line);
+    for (int k = 0; k < PAIRS; k++) lowpass_pairs_b[k] = line[HB_CENTER+1+2*k];
+  endfunction
+
+  // FARROW INPUTS
+  always_ff @(posedge i_clk) begin
+    x4_r[INPUT_LINE+1] <= input_line_r[4];
+    for (int n = INPUT_LINE + 2; n <= HB_B_OUT; n++) x4_r[n] <= x4_r[n-1];
+    y_a_r[HB_A_OUT+1] <= y_a;
+    for (int n = HB_A_OUT + 2; n <= HB_B_OUT; n++) y_a_r[n] <= y_a_r[n-1];
+  end
+
+  always_ff @(posedge i_clk) begin
+    case (job_r[LAST].plan)
+      RATE_UP2: begin
+        farrow_in_r[0] <= y_a_r[HB_B_OUT];
+        farrow_in_r[1] <= x4_r[HB_B_OUT];
+      end
+      RATE_DOWN2: begin
+        farrow_in_r[0] <= y_b;
+        farrow_in_r[1] <= y_b;
+      end
+      default: begin
+        farrow_in_r[0] <= y_a_r[HB_B_OUT];
+        farrow_in_r[1] <= y_a_r[HB_B_OUT];
+      end
+    endcase
+  end
+
+  assign o_valid = valid_r[RATE_JOB_LAT];
+  assign o_job = job_r[RATE_JOB_LAT];
+  assign o_farrow_in = farrow_in_r;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_plan_mapped :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> i_job.plan != 2'd3);
+`endif
+
+endmodule
