@@ -22,6 +22,9 @@ used throughout.
 * ``trunc(x, s)`` is an arithmetic shift right by s bits (floor).
 * ``rnd(x, s)`` is ``trunc(x + 2^(s-1), s)``, rounding half up. ``rnd(x, 0)``
   is x.
+* ``rnds(x, s)`` rounds half away from zero: ``rnd(x, s)`` for x >= 0 and
+  ``trunc(x + 2^(s-1) - 1, s)`` for x < 0. It is used where a detector's
+  mean must stay exactly zero on a symmetric input.
 * ``sat(x, w)`` clamps x to the range of a w-bit two's complement number,
   -2^(w-1) to 2^(w-1) - 1.
 
@@ -300,6 +303,7 @@ The sections below give each unit's arithmetic.
 .. include:: datapath/sched.rst
 .. include:: datapath/agc.rst
 .. include:: datapath/timing.rst
+.. include:: datapath/carrier.rst
 .. include:: datapath/slicer.rst
 .. include:: datapath/regs.rst
 

@@ -433,7 +433,8 @@ pending copy at any time. It has no effect until it is applied.
      - Frequency step between attempts, carrier units.
    * - 0x20
      - ``FREQ_WINDOW``
-     - Search window half-width, carrier units.
+     - Search window half-width, carrier units. Values above 2^30 (Rs/4)
+       act as 2^30.
    * - 0x24
      - ``FREQ_LIMIT``
      - Largest accepted magnitude of the loop frequency, carrier units.

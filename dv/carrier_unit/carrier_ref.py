@@ -1,0 +1,286 @@
+"""Bit-accurate reference of the carrier unit, written from its datapath section."""
+import math
+
+import numpy as np
+
+# MODULATIONS, CODE: (OUTER LEVEL, CORNER LIMIT OR NONE)
+MODULATIONS = {0: (1, None), 1: (3, None), 2: (5, 3), 3: (7, None),
+               4: (11, 7), 5: (15, None), 6: (23, 15), 7: (31, None)}
+DEFAULT_TAU = {0: (1024, 1024), 1: (3791, 3791), 2: (5596, 5596), 3: (8304, 9473),
+               4: (12024, 12024), 5: (17194, 18369), 6: (23927, 25040), 7: (34604, 36492)}
+GEAR_ACQ, GEAR_NARROW, GEAR_TRACK = 0, 1, 2
+DET_PD, DET_CPD, DET_DD = 0, 1, 2
+
+
+def trunc(x, s):
+    return x >> s
+
+
+def rnd(x, s):
+    return x if s == 0 else (x + (1 << (s - 1))) >> s
+
+
+def rnds(x, s):
+    return rnd(x, s) if x >= 0 else (x + (1 << (s - 1)) - 1) >> s
+
+
+def sat(x, w):
+    return max(-(1 << (w - 1)), min((1 << (w - 1)) - 1, x))
+
+
+def wrap(x, w):
+    half = 1 << (w - 1)
+    return ((x + half) & ((1 << w) - 1)) - half
+
+
+def points(mod):
+    outer, corner = MODULATIONS[mod]
+    axis = range(-outer, outer + 1, 2)
+    return [(i, q) for i in axis for q in axis
+            if corner is None or not (abs(i) > corner and abs(q) > corner)]
+
+
+def slicer(q_i, q_q, mod):
+    """Nearest odd level per axis, then the nearest valid point of a cross constellation."""
+    outer, corner = MODULATIONS[mod]
+
+    def axis(value):
+        level = 2 * math.floor(value / 1024) + 1
+        return max(-outer, min(outer, level))
+
+    dec_i, dec_q = axis(q_i), axis(q_q)
+    if corner is not None and abs(dec_i) > corner and abs(dec_q) > corner:
+        # move along the axis that is farther inside the corner
+        if abs(q_i) - corner * 512 < abs(q_q) - corner * 512:
+            dec_i = corner if dec_i > 0 else -corner
+        else:
+            dec_q = corner if dec_q > 0 else -corner
+    return dec_i, dec_q
+
+
+# DETECTORS
+def pd_gain(mod):
+    outer = MODULATIONS[mod][0]
+    return ((1 << 16) + outer) // (2 * outer)
+
+
+def pd_detector(q_i, q_q, tau, mod):
+    power = q_i * q_i + q_q * q_q
+    active = power > trunc(tau * tau, 2)
+    sign_i = -1 if q_i < 0 else 1
+    sign_q = -1 if q_q < 0 else 1
+    cross = sign_i * q_q - sign_q * q_i
+    err = sat(rnds(cross * pd_gain(mod), 12), 16)
+    return active, err if active else 0
+
+
+def recip_entry(mag_i, mag_q):
+    norm = mag_i * mag_i + mag_q * mag_q
+    exponent = (norm - 1).bit_length()
+    return ((1 << (16 + exponent)) + norm) // (2 * norm), exponent
+
+
+def dd_fold(level):
+    mag = abs(level)
+    if mag == 0:
+        return 1
+    return mag if mag & 1 else mag - 1
+
+
+def dd_detector(q_i, q_q, dec_i, dec_q):
+    cross = q_q * dec_i - q_i * dec_q
+    mantissa, exponent = recip_entry(dd_fold(dec_i), dd_fold(dec_q))
+    return sat(rnd(cross * mantissa, 11 + exponent), 16)
+
+
+# SIN/COS AND ROTATOR
+TRIG_POINTS = 4096
+
+
+def trig_table(k):
+    angle = 2 * math.pi * k / TRIG_POINTS
+    return math.floor(16384 * math.sin(angle) + 0.5), math.floor(16384 * math.cos(angle) + 0.5)
+
+
+TRIG = [trig_table(k) for k in range(TRIG_POINTS // 8 + 1)]
+
+
+def sincos(phase):
+    """(sin, cos) in Q2.14 for a 32-bit phase, one turn is 2^32."""
+    index = ((phase >> 19) + 1) >> 1 & (TRIG_POINTS - 1)
+    quadrant, position = index >> 10, index & 1023
+    if position <= 512:
+        first_sin, first_cos = TRIG[position]
+    else:
+        first_cos, first_sin = TRIG[1024 - position]
+    return [(first_sin, first_cos), (first_cos, -first_sin),
+            (-first_sin, -first_cos), (-first_cos, first_sin)][quadrant]
+
+
+def derotate(x_i, x_q, sin, cos):
+    return sat(rnd(x_i * cos + x_q * sin, 14), 16), sat(rnd(x_q * cos - x_i * sin, 14), 16)
+
+
+def rotate(x_i, x_q, sin, cos):
+    return sat(rnd(x_i * cos - x_q * sin, 14), 16), sat(rnd(x_q * cos + x_i * sin, 14), 16)
+
+
+# COARSE FREQUENCY
+COARSE_SHIFT = 10
+ATAN = [math.floor(math.atan(2.0 ** -i) / math.pi * 2 ** 32 + 0.5) for i in range(16)]
+
+
+def coarse_update(corr, prev, y, mid):
+    """New leaky lag-T/2 correlation from the old one and the symbol's three samples."""
+    def term(a, b):
+        return (a * b) >> 3
+
+    first_i = term(mid[0], prev[0]) + term(mid[1], prev[1])
+    first_q = term(mid[1], prev[0]) - term(mid[0], prev[1])
+    second_i = term(y[0], mid[0]) + term(y[1], mid[1])
+    second_q = term(y[1], mid[0]) - term(y[0], mid[1])
+    sample = (first_i + second_i, first_q + second_q)
+    return tuple(old + ((new - old) >> COARSE_SHIFT) for old, new in zip(corr, sample))
+
+
+def cordic_freq(corr):
+    """Twice the angle of the correlation, one turn per symbol is 2^32, as an unsigned word."""
+    x, y = corr
+    if x < 0:
+        x, y = -x, -y
+    x, y, z = x >> 1, y >> 1, 0
+    for step in range(16):
+        if y >= 0:
+            x, y, z = x + (y >> step), y - (x >> step), z + ATAN[step]
+        else:
+            x, y, z = x - (y >> step), y + (x >> step), z - ATAN[step]
+    return z & 0xFFFFFFFF
+
+
+# LOOP
+def loop_update(err, phase, dev, centre, kp, ki, window, freeze, hold):
+    """New (phase, dev, freq) of the second-order loop."""
+    if freeze or hold:
+        err = 0
+    prop = (err << 16) >> kp
+    inc = (err << 28) >> ki
+    width = min(window, 1 << 30)
+    dev = dev + inc
+    if dev >> 16 > width:
+        dev = (width << 16) | 0xFFFF
+    elif dev >> 16 < -width:
+        dev = -width << 16
+    freq = wrap(centre + (dev >> 16), 32)
+    if not hold:
+        phase = (phase + prop + freq) & 0xFFFFFFFF
+    return phase, dev, freq
+
+
+# STATISTICS
+def stats_update(stats, err, active, window):
+    symbols, count, total, squares = stats
+    symbols += 1
+    count += int(active)
+    total = sat(total + err, 32)
+    squares += err * err
+    new = (symbols, count, total, squares)
+    if symbols >= window:
+        return (0, 0, 0, 0), new
+    return new, None
+
+
+def unpack_profile(word):
+    fields = [(word >> (5 * k)) & 31 for k in range(6)]
+    return {"acq": (fields[0], fields[1]), "narrow": (fields[2], fields[3]),
+            "track": (fields[4], fields[5])}
+
+
+class Channel:
+    def __init__(self):
+        self.reset()
+
+    def reset(self):
+        self.phase_top = 0  # rotator slice, phase bits 31:19
+        self.prev = (0, 0)
+        self.corr = (0, 0)
+        self.phase = 0
+        self.dev = 0
+        self.centre = 0
+        self.stats = (0, 0, 0, 0)
+
+
+class CarrierModel:
+    """One carrier unit, many channels, fed job by job in issue order."""
+
+    def __init__(self, profiles, stats_window):
+        self.profiles = [unpack_profile(word) for word in profiles]
+        self.stats_window = stats_window
+        self.channels = {}
+
+    def job(self, job, slicer_fn=None):
+        channel = self.channels.setdefault(job["ch"], Channel())
+        if job["reinit"] or job.get("parity_hit"):
+            channel.reset()
+        mod = job["mod"]
+        gear = job["gear"]
+        scurve = job["scurve"]
+
+        # rotation
+        if scurve:
+            rotate_phase = job["scurve_phase"] << 16
+        else:
+            rotate_phase = channel.phase_top << 19
+        sin, cos = sincos(rotate_phase)
+        z = derotate(job["y"][0], job["y"][1], sin, cos)
+
+        # slicer of the testbench, q = z
+        q = z
+        dec = slicer(q[0], q[1], mod)
+        err_vec = (sat(q[0] - dec[0] * 512, 16), sat(q[1] - dec[1] * 512, 16))
+        err_ffe = rotate(err_vec[0], err_vec[1], sin, cos)
+
+        # coarse estimator
+        channel.corr = coarse_update(channel.corr, channel.prev, job["y"], job["ym"])
+        channel.prev = job["y"]
+        coarse = cordic_freq(channel.corr)
+
+        # detector
+        narrow = not scurve and gear in (GEAR_NARROW, GEAR_TRACK)
+        tau = job["tau_narrow"] if narrow else job["tau_acq"]
+        if tau == 0:
+            tau = DEFAULT_TAU[mod][1 if narrow else 0]
+        if scurve:
+            use_dd = job["scurve_det"] == DET_DD
+        elif gear == GEAR_TRACK:
+            use_dd = True
+        elif gear == GEAR_NARROW:
+            use_dd = False
+        else:
+            use_dd = job["acq_det"] == DET_DD
+        if use_dd:
+            active, err = True, dd_detector(q[0], q[1], dec[0], dec[1])
+        else:
+            active, err = pd_detector(q[0], q[1], tau, mod)
+
+        # loop
+        profile = self.profiles[job["profile"]]
+        kp, ki = profile["track" if gear == GEAR_TRACK else "narrow" if gear == GEAR_NARROW else "acq"]
+        if job["centre_load"]:
+            channel.centre = job["centre"]
+            channel.dev = 0
+        channel.phase, channel.dev, freq = loop_update(
+            err, channel.phase, channel.dev, channel.centre, kp, ki, job["window"],
+            job["freeze"], scurve)
+        channel.phase_top = channel.phase >> 19
+
+        # statistics and agreement
+        channel.stats, window = stats_update(channel.stats, err, active, self.stats_window)
+        diff = wrap(freq - coarse, 32)
+        agree = -(1 << 29) < diff < (1 << 29)
+        within = abs(freq) <= job["limit"]
+        return {"z": z, "err_ffe": err_ffe, "parity": int(bool(job.get("parity_hit")) and not job["reinit"]), "phase": channel.phase, "loop_freq": freq,
+                "coarse": wrap(coarse, 32), "alias": int(not (agree and within)),
+                "det_active": int(active), "det_err": err,
+                "stats_valid": int(window is not None),
+                "stats": window if window is not None else None,
+                "starvation": int(window is not None and window[1] == 0)}

@@ -1,0 +1,13 @@
+rtl/carrier/sdm_carrier_pkg.sv
+rtl/carrier/sdm_sincos_rom.sv
+rtl/carrier/sdm_dd_recip_rom.sv
+rtl/carrier/sdm_pd_detector.sv
+rtl/carrier/sdm_dd_detector.sv
+rtl/carrier/sdm_carrier_delay.sv
+rtl/carrier/sdm_carrier_sincos.sv
+rtl/carrier/sdm_carrier_cmul.sv
+rtl/carrier/sdm_carrier_coarse.sv
+rtl/carrier/sdm_carrier_cordic.sv
+rtl/carrier/sdm_carrier_loop.sv
+rtl/carrier/sdm_carrier_stats.sv
+rtl/carrier/sdm_carrier.sv

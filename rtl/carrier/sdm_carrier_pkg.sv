@@ -1,0 +1,109 @@
+// Widths, tables and interface types of the carrier recovery unit.
+package sdm_carrier_pkg;
+
+  import sdm_pkg::*;
+
+  // DETECTOR AND ROTATOR FORMATS
+  localparam int PERR_W = 16;  // phase error, Q3.13
+  localparam logic signed [PERR_W-1:0] PERR_MAX = 16'sh7fff;
+  localparam logic signed [PERR_W-1:0] PERR_MIN = -16'sh8000;
+  localparam int TRIG_W = 16;  // sin and cos, Q2.14
+  localparam int TRIG_FRAC_W = 14;
+  localparam int TRIG_INDEX_W = 12;  // points per turn are 2^TRIG_INDEX_W
+  localparam int OCTANT_W = TRIG_INDEX_W - 3;
+  localparam int PD_GAIN_W = 16;  // round(2^15 / L)
+  localparam int DD_CROSS_W = 22;  // Im(q conj(a)), grid LSBs times levels
+  localparam int DD_MANT_W = 16;
+  localparam int DD_EXP_W = 4;
+  localparam int RECIP_INDEX_W = 8;  // folded decision, 4 bits per axis
+
+  // LOOP FORMATS
+  localparam int FREQ_FRAC_W = 16;  // integrator fraction below one carrier unit
+  localparam int FREQ_W = PHASE_W + FREQ_FRAC_W;
+  localparam int GAIN_W = 5;  // right shift
+  localparam int PROP_SHIFT = 16;  // proportional term is (err << 16) >>> Kp
+  localparam int INTEG_SHIFT = 28;  // integrator step is (err << 28) >>> Ki, Q32.16
+
+  // COARSE ESTIMATOR
+  localparam int COARSE_PROD_TRUNC = 3;  // each product is truncated by 3 bits
+  localparam int CORR_W = 31;  // lag-T/2 correlation, each part
+  localparam int COARSE_SHIFT = 10;  // leaky average, time constant 2^10 symbols
+  localparam int CORDIC_W = 32;
+  localparam int CORDIC_STEPS = 16;
+
+  // DETECTOR STATISTICS
+  localparam int STATS_COUNT_W = 24;
+  localparam int STATS_SUM_W = 32;  // saturating
+  localparam int STATS_SUMSQ_W = 54;  // cannot overflow within a window
+
+  // EXTERNAL LATENCY DEFAULTS, IN CYCLES
+  localparam int Y_OFFSET_DEFAULT = 14;  // FFE outputs y and y_m after issue
+  localparam int DFE_LATENCY_DEFAULT = 4;  // z to q
+  localparam int SLICER_LATENCY_DEFAULT = 3;  // q to decision and error
+  localparam int CTRL_OFFSET_DEFAULT = 4;  // per-job control and configuration
+
+  // PER-JOB CONFIGURATION FIELDS USED BY THE UNIT
+  typedef struct packed {
+    logic [15:0] scurve_phase;
+    det_e scurve_det;
+    logic scurve;
+    det_e acq_det;
+    logic [1:0] profile;
+    logic [TAU_W-1:0] tau_narrow;
+    logic [TAU_W-1:0] tau_acq;
+    mod_e modulation;
+  } carrier_cfg_t;
+
+  // Window fields are sampled late, where the loop uses them, to save a long delay line.
+  typedef struct packed {
+    logic [PHASE_W-1:0] freq_limit;
+    logic [PHASE_W-1:0] freq_window;
+  } carrier_window_t;
+
+  // PER-JOB CONTROL FROM THE RECOVERY CONTROLLER
+  typedef struct packed {
+    logic signed [PHASE_W-1:0] centre;  // window centre, carrier units
+    logic centre_load;  // move the window and the integrator to centre
+    logic freeze;  // loop update with zero error
+    gear_e gear;
+  } carrier_ctl_t;
+
+  // STATISTICS OF ONE WINDOW
+  typedef struct packed {
+    logic [STATS_SUMSQ_W-1:0] squares;
+    logic signed [STATS_SUM_W-1:0] total;
+    logic [STATS_COUNT_W-1:0] active;
+    logic [STATS_COUNT_W-1:0] symbols;
+  } carrier_stats_t;
+
+  // OUTER ODD LEVEL AND POLARITY GAIN PER MODULATION
+  function automatic logic [PD_GAIN_W-1:0] pd_gain(mod_e modulation);
+    case (modulation)
+      MOD_QPSK: return 16'd32768;
+      MOD_QAM16: return 16'd10923;
+      MOD_QAM32: return 16'd6554;
+      MOD_QAM64: return 16'd4681;
+      MOD_QAM128: return 16'd2979;
+      MOD_QAM256: return 16'd2185;
+      MOD_QAM512: return 16'd1425;
+      MOD_QAM1024: return 16'd1057;
+      default: return 16'd1057;
+    endcase
+  endfunction
+
+  // DEFAULT TAU, UQ6.10, FOR A PROGRAMMED ZERO
+  function automatic logic [TAU_W-1:0] default_tau(mod_e modulation, logic narrow);
+    case (modulation)
+      MOD_QPSK: return 16'd1024;
+      MOD_QAM16: return 16'd3791;
+      MOD_QAM32: return 16'd5596;
+      MOD_QAM64: return narrow ? 16'd9473 : 16'd8304;
+      MOD_QAM128: return 16'd12024;
+      MOD_QAM256: return narrow ? 16'd18369 : 16'd17194;
+      MOD_QAM512: return narrow ? 16'd25040 : 16'd23927;
+      MOD_QAM1024: return narrow ? 16'd36492 : 16'd34604;
+      default: return narrow ? 16'd36492 : 16'd34604;
+    endcase
+  endfunction
+
+endpackage

@@ -1,0 +1,133 @@
+// Decision-directed phase detector normalized by the decision power.
+module sdm_dd_detector
+  import sdm_pkg::*;
+  import sdm_carrier_pkg::*;
+(
+    input  logic                     i_clk,
+    input  logic                     i_rst_n,
+    input  logic                     i_valid,
+    input  logic signed [DATA_W-1:0] i_q_i,
+    input  logic signed [DATA_W-1:0] i_q_q,
+    input  logic signed [ DEC_W-1:0] i_dec_i,
+    input  logic signed [ DEC_W-1:0] i_dec_q,
+    output logic                     o_valid,
+    output logic signed [PERR_W-1:0] o_err
+);
+
+  localparam int LATENCY = 6;
+  localparam int TERM_W = DATA_W + DEC_W;
+  localparam int PRODUCT_W = DD_CROSS_W + DD_MANT_W + 1;
+  localparam int MIN_SHIFT = 12;  // 11 + x with x at least 1
+  localparam int SHIFTED_W = PRODUCT_W - MIN_SHIFT + 2;
+  localparam int FOLD_W = RECIP_INDEX_W / 2;
+
+  logic [LATENCY-1:0] valid_r;
+
+  // Folded table index of one axis. An even magnitude reads the odd level
+  // below it and zero reads level 1.
+  function automatic logic [FOLD_W-1:0] fold(logic signed [DEC_W-1:0] level);
+    logic [FOLD_W:1] below;
+    below = level[FOLD_W:1] - FOLD_W'(!level[0]);
+    if (level[DEC_W-1]) begin
+      return ~level[FOLD_W:1];
+    end else if (level == '0) begin
+      return '0;
+    end else begin
+      return below[FOLD_W:1];
+    end
+  endfunction
+
+  // INPUT REGISTERS
+  logic signed [DATA_W-1:0] q_i_r;
+  logic signed [DATA_W-1:0] q_q_r;
+  logic signed [ DEC_W-1:0] dec_i_r;
+  logic signed [ DEC_W-1:0] dec_q_r;
+
+  always_ff @(posedge i_clk) begin
+    q_i_r   <= i_q_i;
+    q_q_r   <= i_q_q;
+    dec_i_r <= i_dec_i;
+    dec_q_r <= i_dec_q;
+  end
+
+  // CROSS PRODUCTS AND RECIPROCAL LOOKUP
+  logic signed [TERM_W-1:0] term_q_r;  // q_Q a_I
+  logic signed [TERM_W-1:0] term_i_r;  // q_I a_Q
+  logic [DD_MANT_W-1:0] mantissa;
+  logic [DD_EXP_W-1:0] exponent;
+  logic [DD_MANT_W-1:0] mantissa_r;
+  logic [DD_EXP_W-1:0] exponent_r;
+
+  sdm_dd_recip_rom u_recip (
+      .i_index   ({fold(dec_i_r), fold(dec_q_r)}),
+      .o_mantissa(mantissa),
+      .o_exponent(exponent)
+  );
+
+  always_ff @(posedge i_clk) begin
+    term_q_r   <= TERM_W'(q_q_r) * TERM_W'(dec_i_r);
+    term_i_r   <= TERM_W'(q_i_r) * TERM_W'(dec_q_r);
+    mantissa_r <= mantissa;
+    exponent_r <= exponent;
+  end
+
+  // IMAGINARY PART OF Q CONJ(A)
+  logic signed [DD_CROSS_W-1:0] cross_r;
+  logic [DD_MANT_W-1:0] mantissa_d_r;
+  logic [DD_EXP_W-1:0] exponent_d_r;
+
+  always_ff @(posedge i_clk) begin
+    cross_r      <= term_q_r - term_i_r;
+    mantissa_d_r <= mantissa_r;
+    exponent_d_r <= exponent_r;
+  end
+
+  // RECIPROCAL MULTIPLY
+  logic signed [PRODUCT_W-1:0] product_r;
+  logic [DD_EXP_W-1:0] exponent_m_r;
+
+  always_ff @(posedge i_clk) begin
+    product_r    <= PRODUCT_W'(cross_r) * $signed(PRODUCT_W'({1'b0, mantissa_d_r}));
+    exponent_m_r <= exponent_d_r;
+  end
+
+  // SHIFT BY 10 + X, ONE SHORT OF THE ROUNDING SHIFT
+  logic signed [SHIFTED_W-1:0] shifted_r;
+
+  always_ff @(posedge i_clk) begin
+    shifted_r <= SHIFTED_W'(product_r >>> (MIN_SHIFT - 2 + int'(exponent_m_r)));
+  end
+
+  // ROUND AND SATURATE
+  logic signed [SHIFTED_W-1:0] rounded;
+
+  always_comb begin
+    rounded = (shifted_r + SHIFTED_W'(1)) >>> 1;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (rounded > SHIFTED_W'(PERR_MAX)) begin
+      o_err <= PERR_MAX;
+    end else if (rounded < SHIFTED_W'(PERR_MIN)) begin
+      o_err <= PERR_MIN;
+    end else begin
+      o_err <= PERR_W'(rounded);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_r <= '0;
+    end else begin
+      valid_r <= {valid_r[LATENCY-2:0], i_valid};
+    end
+  end
+
+  assign o_valid = valid_r[LATENCY-1];
+
+`ifndef SYNTHESIS
+  fixed_latency :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> ##LATENCY o_valid);
+`endif
+
+endmodule
