@@ -305,6 +305,7 @@ The sections below give each unit's arithmetic.
 .. include:: datapath/timing.rst
 .. include:: datapath/carrier.rst
 .. include:: datapath/slicer.rst
+.. include:: datapath/recovery.rst
 .. include:: datapath/regs.rst
 
 Monitor, recovery and output

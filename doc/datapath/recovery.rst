@@ -1,0 +1,517 @@
+Recovery controller
+-------------------
+
+The recovery controller (``sdm_recovery``) owns each channel's mode. It
+runs one state machine per channel with the states INIT, SETTLE, ACQ,
+NARROW, TRACK, HOLD and RESTART (``sdm_pkg::state_e``). Every job reads the
+channel's control word at issue, which gives the state, gear set,
+equalizer mode and freeze bit of that job. Near the end of the pipeline the
+job collects the events of the symbol from the equalizer, the carrier, the
+monitor and its own pair, decides the next state and writes both context
+words back. The decision of job n is therefore the control of job n+1.
+
+The same decision gives the record's ``VALID`` and ``GAP`` bits, the
+hold-back invalidate, the sticky events, the status counters and, when
+needed, a sample-side restart command.
+
+States and control
+~~~~~~~~~~~~~~~~~~
+
+The job's control follows from its state alone.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 16 16 14 38
+
+   * - State
+     - Gear
+     - Equalizer
+     - Freeze
+     - Purpose
+   * - INIT
+     - ACQ
+     - CMA
+     - 1
+     - First job after a reinit. Always followed by SETTLE.
+   * - SETTLE
+     - ACQ
+     - CMA
+     - 1
+     - Blind equalizer convergence with the DFE off, carrier loop frozen.
+   * - ACQ
+     - ACQ
+     - CMA
+     - 0
+     - Carrier pull-in with the ACQ gear.
+   * - NARROW
+     - NARROW
+     - CMA
+     - 0
+     - Diagonal lock reached, PD with the NARROW gear.
+   * - TRACK
+     - TRACK
+     - DD
+     - 0
+     - Decision-directed tracking, records valid once qualified.
+   * - HOLD
+     - ACQ
+     - FREEZE
+     - 1
+     - Loss of signal. Loops and equalizer held.
+   * - RESTART
+     - ACQ
+     - FREEZE
+     - 1
+     - Waiting for a sample-side restart to land.
+
+Code 7 is decoded as INIT. A frozen carrier loop runs with zero error, so
+its phase keeps advancing at the held frequency. Every path from TRACK back
+to ACQ passes SETTLE, and the equalizer clears the DFE taps on every CMA
+job there.
+
+The control also carries the centre load with its new centre (see
+Frequency search) and the default tau bit. While that bit is set the top
+level gives the carrier ``TAU_ACQ`` and ``TAU_NARROW`` as 0 for the job,
+which selects the modulation's defaults.
+
+Normal operation
+~~~~~~~~~~~~~~~~
+
+A channel is added or restarted by software through a job with ``reinit``
+set, which starts it in INIT. From there the normal sequence is as follows.
+
+* INIT goes to SETTLE on its single job.
+* SETTLE lasts ``SETTLE`` jobs (``DWELL`` bits 31:16, 0 counts as 1). On
+  the last one the next state is ACQ and the next job loads the carrier
+  window centre from the coarse estimate (see Frequency search).
+* ACQ goes to NARROW on diagonal lock. We take diagonal lock to mean that
+  ``LOOP_FREQ`` has stayed steady for ``DWELL`` consecutive ACQ jobs.
+  A job is steady when d = wrap32(``LOOP_FREQ`` - ref) lies in
+  [-2^22, 2^22), which is Rs/1024. The first ACQ job, and every job that
+  is not steady, takes its own ``LOOP_FREQ`` as the new ref and counts as
+  one.
+* NARROW goes to TRACK after ``DWELL`` consecutive jobs on which the
+  monitor reports MER at or above ``MER_LOCK``.
+* In TRACK the count starts again. After ``DWELL`` consecutive jobs with
+  MER at or above ``MER_LOCK`` the job checks the carrier's alias output.
+  If the alias check passes, lock is qualified on that job. The record of
+  that job is the first valid one, ``LOCK`` is raised, and the failed
+  attempt count, the attempt timeout and the frequency search start over.
+
+A ``DWELL`` of 0 behaves like 1. Every count is 16 bits and saturates.
+
+A record is valid only when the job leaves the channel in TRACK with lock
+qualified and raises no event other than ``LOCK``. ``GAP`` is set on every
+record from an overflow or a loss of signal until lock is qualified again.
+``CARRIER_LOCK`` is set when the job itself ran in NARROW or TRACK.
+
+Note that the carrier's coarse estimate needs several thousand symbols
+after a reinit before it means anything, so ``SETTLE`` must be programmed
+long enough for the first centre to be useful.
+
+Frequency search
+~~~~~~~~~~~~~~~~
+
+An attempt runs from ACQ entry until lock is qualified. The window centre
+of attempt k is the coarse estimate plus the offset of the sequence 0,
++df, -df, +2df, -2df and so on, with df = ``FREQ_STEP``. The centre is
+worked out with the ``COARSE_FREQ`` of the last SETTLE job, wraps modulo
+2^32 and is loaded by the first ACQ job. The offset magnitude saturates at
+2^32 - 1.
+
+A failed attempt moves to the next offset and doubles the attempt
+timeout, at most ``TIMEOUT`` bits 27:24 times. The timeout starts at
+``TIMEOUT`` bits 19:0 symbols and saturates at 2^32 - 1. A first timeout
+of 0 turns the timeout off. The timer runs in ACQ, NARROW and TRACK before
+qualification, and expires on the job that completes the timeout.
+
+After ``TIMEOUT`` bits 31:28 failed attempts in a row (K) the controller
+escalates to a full restart. K = 0 turns escalation off. The failed
+attempt count is the 8-bit saturating ``STATE`` bits 15:8.
+
+Events
+~~~~~~
+
+The job takes the events below from its pair and from the other units.
+When several occur on one job the first row that applies decides the next
+state. Every event raised on the job is reported in the sticky vector,
+including those whose action is overruled.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 22 58
+
+   * - Event
+     - Acted on in
+     - Action
+   * - Symbol parity
+     - every state
+     - Full restart. In a full RESTART already, nothing more.
+   * - Restart lands
+     - RESTART
+     - The pair whose mid interpolant carries ``restart``. After a full
+       restart the next state is INIT, after a sample-side one SETTLE with
+       the equalizer and frequency kept.
+   * - Sample parity, runaway
+     - all but RESTART
+     - Sample-side restart, next state RESTART.
+   * - LOS end
+     - HOLD
+     - A pair without LOS. SETTLE with the equalizer and frequency kept.
+   * - LOS start
+     - all but HOLD, RESTART
+     - HOLD. ``GAP`` set.
+   * - Overflow
+     - all but HOLD, RESTART
+     - ``GAP`` set. SETTLE with the equalizer and frequency kept.
+   * - INIT
+     - INIT
+     - SETTLE, with the search at offset 0 and the first timeout.
+   * - Divergence
+     - SETTLE, ACQ, NARROW, TRACK
+     - The equalizer resets itself. SETTLE with the frequency kept.
+   * - SETTLE end
+     - SETTLE
+     - ACQ, with the centre load when one is pending.
+   * - Phase hit
+     - TRACK
+     - SETTLE with the equalizer and frequency kept.
+   * - Starvation
+     - ACQ, NARROW
+     - Failed attempt. The channel uses the default tau until it passes
+       through INIT again.
+   * - False lock
+     - NARROW, TRACK
+     - Failed attempt.
+   * - Loss of lock
+     - TRACK
+     - Failed attempt.
+   * - Diagonal lock, PD lock
+     - ACQ, NARROW
+     - NARROW, TRACK.
+   * - Qualification
+     - TRACK
+     - Lock qualified, or with the alias flag set a failed attempt whose
+       next centre is the coarse estimate with no offset. The search keeps
+       its place.
+   * - Timeout
+     - ACQ, NARROW, TRACK before qualification
+     - Failed attempt.
+   * - Cycle slip, quadrant jump
+     - TRACK
+     - The record is invalid. No change of state.
+
+A failed attempt goes to SETTLE with the next frequency offset and the
+timeout doubled, or escalates when it is the K-th. A SETTLE entered again
+from SETTLE (overflow, divergence) starts its count over and keeps a
+pending centre load. The frequency is kept by leaving the carrier's centre
+alone.
+
+Every re-acquisition passes through SETTLE, so the equalizer is in CMA with
+the DFE off before ACQ. ``RELOCKS`` bits 15:0 count the entries into SETTLE
+from ACQ, NARROW, TRACK, HOLD or a sample-side RESTART. Bits 31:16 count
+escalations.
+
+Sticky events
+~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Bit
+     - Raised by the job when
+   * - ``LOCK``
+     - Lock is qualified.
+   * - ``LOSS_OF_LOCK``
+     - State TRACK and the monitor's MER is below ``MER_LOSS``.
+   * - ``FALSE_LOCK``
+     - State NARROW or TRACK and the monitor reports false lock.
+   * - ``PHASE_HIT``
+     - State TRACK and the monitor reports a phase hit.
+   * - ``LOS``
+     - LOS starts (the job enters HOLD).
+   * - ``OVERFLOW``
+     - Either interpolant carries ``gap``.
+   * - ``ALIAS``
+     - Qualification is refused by the alias check.
+   * - ``STARVATION``
+     - The carrier reports starvation, in any state.
+   * - ``DIVERGENCE``
+     - The equalizer reports divergence, in any state.
+   * - ``RUNAWAY``
+     - The monitor reports runaway, in any state but RESTART.
+   * - ``SAMPLE_PARITY``
+     - Either interpolant carries ``sparity``.
+   * - ``SYMBOL_PARITY``
+     - A symbol-side unit, this one included, reports a parity error.
+   * - ``RESTART``
+     - Failed attempts escalate.
+   * - ``CYCLE_SLIP``, ``QUAD_JUMP``
+     - State TRACK and the monitor reports one.
+
+``o_invalidate`` is raised with every event except ``LOCK``. The output
+unit then marks the held records invalid.
+
+Restarts
+~~~~~~~~
+
+A sample-side restart sends ``restart_cmd_t`` with count = ``icount`` + 16
+(modulo 256), where ``icount`` is the T/2 count of the job's mid
+interpolant. A full restart sends the same command with ``o_restart_full``
+set. In both cases the channel waits in RESTART, with its records invalid
+and its loops frozen, until the flagged pair arrives. In RESTART no new
+command is sent, except that a symbol parity error during a sample-side
+RESTART sends a full one.
+
+For a full restart the symbol scheduler must mark ``reinit`` on the job
+that carries the flagged pair, so that every symbol-side unit starts from
+its reset values. This controller treats such a job (``reinit`` with the
+mid interpolant's ``restart`` set) as a restart of its own and keeps the
+relock and restart counters through it. A job with ``reinit`` and no
+``restart`` flag is an add, which clears everything.
+
+Ports
+~~~~~
+
+Offsets count cycles from issue. An input must be valid in the cycle
+given, and every output is driven from a register in its cycle. ``E`` is
+the parameter ``EVT_OFFSET`` (default 42, even, at most 44). Inputs from
+units that finish earlier must be delayed to ``E`` by the top level.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 6 12 10 44
+
+   * - Port
+     - Dir
+     - Width
+     - Offset
+     - Meaning
+   * - ``i_clk``, ``i_rst_n``
+     - in
+     - 1, 1
+     - any
+     - Clock and synchronous reset (active low). The reset clears the
+       valid pipeline only.
+   * - ``i_job_valid``, ``i_job``
+     - in
+     - 1, ``symbol_job_t``
+     - 0
+     - The job. Only ``ch``, ``reinit`` and the ``restart``, ``sparity``,
+       ``los`` and ``gap`` flags of both interpolants are used.
+   * - ``i_job_icount``
+     - in
+     - 8
+     - 0
+     - T/2 count of the job's mid interpolant.
+   * - ``o_ctl_valid``, ``o_ctl``
+     - out
+     - 1, ``recovery_ctl_t``
+     - 4
+     - The job's control: state, qualified, gear, equalizer mode, freeze,
+       centre load, centre and default tau.
+   * - ``i_cfg``
+     - in
+     - ``recovery_cfg_t``
+     - E
+     - The job channel's active ``SETTLE``, ``DWELL``, ``TIMEOUT`` fields
+       and ``FREQ_STEP``.
+   * - ``i_eq_parity_err``, ``i_eq_diverge``
+     - in
+     - 1, 1
+     - E
+     - Equalizer parity error and divergence of the job.
+   * - ``i_car_parity_err``, ``i_car_alias``, ``i_car_starvation``
+     - in
+     - 1, 1, 1
+     - E
+     - Carrier parity error, alias flag and starvation of the job.
+   * - ``i_car_loop_freq``, ``i_car_coarse_freq``
+     - in
+     - 32, 32
+     - E
+     - ``LOOP_FREQ`` and ``COARSE_FREQ`` after the job's update.
+   * - ``i_mon_parity_err``
+     - in
+     - 1
+     - E
+     - Monitor parity error.
+   * - ``i_mon_mer_ok``
+     - in
+     - 1
+     - E
+     - MER after the job's update is at or above ``MER_LOCK``.
+   * - ``i_mon_mer_loss``
+     - in
+     - 1
+     - E
+     - MER after the job's update is below ``MER_LOSS``.
+   * - ``i_mon_false_lock``, ``i_mon_phase_hit``
+     - in
+     - 1, 1
+     - E
+     - Ring occupancy false lock, fast-detector phase hit.
+   * - ``i_mon_cycle_slip``, ``i_mon_quad_jump``
+     - in
+     - 1, 1
+     - E
+     - Cycle slip and quadrant jump on this symbol.
+   * - ``i_mon_runaway``
+     - in
+     - 1
+     - E
+     - Timing integrator snapshot at its limit.
+   * - ``i_inject_arm``, ``i_inject_ch``
+     - in
+     - 1, 5
+     - any
+     - ``PARITY_INJECT`` for RAM 9.
+   * - ``o_inject_done``
+     - out
+     - 1
+     - E + 3
+     - Clears ``ARM``.
+   * - ``o_out_valid``, ``o_out_ch``
+     - out
+     - 1, 5
+     - E + 3
+     - The outputs below belong to this job.
+   * - ``o_rec_valid``, ``o_rec_gap``, ``o_rec_carrier_lock``
+     - out
+     - 1, 1, 1
+     - E + 3
+     - The record's ``VALID``, ``GAP`` and ``CARRIER_LOCK`` bits.
+   * - ``o_invalidate``
+     - out
+     - 1
+     - E + 3
+     - An event was raised on this record.
+   * - ``o_events``
+     - out
+     - 15
+     - E + 3
+     - Sticky events of the job, bit positions of ``event_e``.
+   * - ``o_status``
+     - out
+     - ``recovery_status_t``
+     - E + 3
+     - State after the job, failed attempts (8 bits), relocks and restarts
+       (16 bits, saturating) and the job's LOS flag.
+   * - ``o_restart_valid``, ``o_restart``, ``o_restart_full``
+     - out
+     - 1, ``restart_cmd_t``, 1
+     - E + 3
+     - Sample-side restart command, and whether it is a full restart.
+
+The monitor needs the job's state and qualified bit (in ``o_ctl`` at
+offset 4) to gate its detectors. Cycle slips and quadrant jumps are
+counted by the monitor, and the record's flags come from it too.
+
+Context
+~~~~~~~
+
+The slice is two one-port RAMs behind ``sdm_ram_1p``, both answering to
+``PARITY_INJECT.RAM`` 9. An armed injection for the job's channel flips the
+parity of both writes. Every reset value is zero, which is INIT.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 48 10 10 16
+
+   * - Word
+     - Contents
+     - Read
+     - Write
+     - Bits
+   * - Control
+     - State, qualified, centre load, centre, default tau
+     - 0
+     - E + 3
+     - 38
+   * - History
+     - State, flags, counts, timeout, search position, steady reference,
+       counters
+     - E - 2
+     - E + 3
+     - 198
+
+A job with ``reinit`` takes reset values for both words and ignores their
+parity. A bad control word gives the job INIT control. A bad history word
+is replaced by reset values, so the relock and restart counters of the
+channel start again from zero. Either raises a symbol parity error for the
+job, which then starts a full restart.
+
+Pipeline
+~~~~~~~~
+
+The control word is read at issue, registered at offset 3, replaced by
+reset values there on a reinit or a parity error, and decoded into
+``o_ctl`` at offset 4. The job's pair flags and interpolant count travel
+along a small delay line to the decision. The history word is read at
+E - 2 and registered with the event inputs at E + 1. Stage E + 1 applies
+the reset values and forms every increment, compare and sum (counts,
+countdown, timeout doubling, search offset, steady drift, centre addend).
+Stage E + 2 takes the decision, adds the centre and assembles both words.
+Both words are written and every output is driven at E + 3, which is odd,
+so the control window is E + 3 cycles and must stay under the 48-cycle
+symbol spacing. Elaboration fails otherwise.
+
+Verification
+~~~~~~~~~~~~
+
+``dv/recovery/test_recovery.py`` builds each channel's jobs closed-loop on
+the job-level reference ``dv/recovery/recovery_ref.py``, which is written
+from this section. It interleaves the channels on two-cycle slots with the
+48-cycle spacing and random idle slots, runs ``tb_recovery`` and compares
+the control and every decision output of every job bit for bit. It also
+checks on the RTL alone that no record is valid outside qualified TRACK or
+with an event, that no record is valid between a blocking event and the
+next ``LOCK``, that ACQ is only entered from SETTLE, that HOLD and RESTART
+freeze the loops, that DD is used in TRACK only and that a restart command
+is only sent into RESTART. Every run starts from random RAM and register
+contents with assertions on.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - Checks
+   * - ``recovery_normal``
+     - The exact state sequence from INIT to qualified lock for three
+       settings, the first valid record and ``LOCK`` on the qualifying
+       job, and the single centre load at ACQ entry.
+   * - ``recovery_steps``
+     - Window centres of five attempts at offsets 0, +df, -df, +2df and
+       -2df from the coarse estimate of the last SETTLE job, attempt
+       lengths 5, 10, 20, 20 and 20 with a cap of two doublings, escalation
+       on the sixth failure with count = ``icount`` + 16 and the full flag,
+       RESTART held until the flagged pair, and the counters kept through
+       the restart.
+   * - ``recovery_events``
+     - One channel per row of the event table, each struck after lock.
+       Checks the next state, the frequency kept or stepped (and the
+       doubled timeout for loss of lock and false lock), ``GAP`` up to
+       re-qualification, HOLD with frozen loops, the landing of sample-side
+       and full restarts, the default tau after starvation, a parity
+       injection, and slips that invalidate one record only.
+   * - ``recovery_random``, ``recovery_random_parity``
+     - Random event streams on 8 and 12 channels (12,000 and 14,400 jobs)
+       with reinits, flagged pairs, LOS bursts, configuration changes and
+       parity errors and injections. Each run must raise every event and
+       visit every state.
+
+All five pass. ``recovery_random_long`` (32 channels) is listed as a long
+test.
+
+Limitations
+~~~~~~~~~~~
+
+* RESTART waits for the flagged pair with no timeout. A restart command
+  that the sample side never carries out would leave the channel there.
+* The full restart relies on the symbol scheduler marking ``reinit`` on
+  the flagged pair. Without it only this controller restarts (through
+  INIT) and the other symbol-side units keep their state.
+* The monitor's detectors and the top-level alignment of the event inputs
+  are not built yet, so the unit is tested only at its own ports.

@@ -1,0 +1,256 @@
+"""Job-level reference of the recovery controller, one object per channel."""
+
+INIT, SETTLE, ACQ, NARROW, TRACK, HOLD, RESTART = range(7)
+STATE_NAMES = ["INIT", "SETTLE", "ACQ", "NARROW", "TRACK", "HOLD", "RESTART"]
+GEAR_ACQ, GEAR_NARROW, GEAR_TRACK = range(3)
+EQ_FREEZE, EQ_CMA, EQ_DD = range(3)
+LOAD_KEEP, LOAD_STEP, LOAD_COARSE = range(3)
+
+(EVT_LOCK, EVT_LOSS_OF_LOCK, EVT_FALSE_LOCK, EVT_PHASE_HIT, EVT_LOS, EVT_OVERFLOW, EVT_ALIAS,
+ EVT_STARVATION, EVT_DIVERGENCE, EVT_RUNAWAY, EVT_SAMPLE_PARITY, EVT_SYMBOL_PARITY,
+ EVT_RESTART, EVT_CYCLE_SLIP, EVT_QUAD_JUMP) = range(15)
+
+MASK32 = (1 << 32) - 1
+STEADY_BAND = 1 << 22
+RESTART_LEAD = 16
+
+CONTROL_RESET = dict(state=INIT, qualified=0, centre_load=0, centre=0, tau_default=0)
+HISTORY_FIELDS = ("state", "qualified", "gap", "full", "tau_default", "load", "count",
+                  "remaining", "limit", "doublings", "attempts", "relocks", "restarts",
+                  "magnitude", "negative", "anchor")
+
+
+def signed32(value):
+    value &= MASK32
+    return value - (1 << 32) if value >> 31 else value
+
+
+def control_of(word):
+    """Gear, equalizer mode and freeze follow from the state alone."""
+    state = word["state"] if word["state"] <= RESTART else INIT
+    gear, eq_mode, freeze = {
+        ACQ: (GEAR_ACQ, EQ_CMA, 0),
+        NARROW: (GEAR_NARROW, EQ_CMA, 0),
+        TRACK: (GEAR_TRACK, EQ_DD, 0),
+        HOLD: (GEAR_ACQ, EQ_FREEZE, 1),
+        RESTART: (GEAR_ACQ, EQ_FREEZE, 1),
+    }.get(state, (GEAR_ACQ, EQ_CMA, 1))
+    return dict(state=state, qualified=word["qualified"], gear=gear, eq_mode=eq_mode,
+                freeze=freeze, centre_load=word["centre_load"], centre=word["centre"] & MASK32,
+                tau_default=word["tau_default"])
+
+
+def init_history(cfg, kept=None):
+    history = {name: 0 for name in HISTORY_FIELDS}
+    history["limit"] = cfg["timeout"]
+    history["load"] = LOAD_STEP
+    if kept is not None:
+        history["relocks"] = kept["relocks"]
+        history["restarts"] = kept["restarts"]
+    return history
+
+
+class Channel:
+    """Both context words of one channel, with the parity state of each."""
+
+    def __init__(self):
+        self.control = None  # never written, random in the RAM
+        self.history = None
+        self.control_bad = True
+        self.history_bad = True
+
+    def job(self, job):
+        """Runs one job. Returns the job's control and its outputs at the decision."""
+        cfg = job["cfg"]
+        reinit = job["reinit"]
+        flagged = job["restart"]
+
+        # Control word at issue
+        if reinit or self.control_bad:
+            control = control_of(CONTROL_RESET)
+        else:
+            control = control_of(self.control)
+        control_err = self.control_bad and not reinit
+
+        # History word and its reset values
+        history_err = self.history_bad and not reinit
+        add = reinit and not flagged
+        raw = self.history
+        raw_state = raw["state"] if raw is not None else INIT
+        if not reinit and not self.history_bad and INIT < raw_state <= RESTART:
+            h = dict(raw)
+        else:
+            kept = raw if (not self.history_bad and not add) else None
+            h = init_history(cfg, kept)
+        symbol_parity = control_err or history_err or job["eq_parity"] or job["car_parity"] \
+            or job["mon_parity"]
+
+        state = h["state"]
+        in_loop = state in (ACQ, NARROW, TRACK)
+        timed = in_loop and not h["qualified"]
+        dwell = max(cfg["dwell"], 1)
+        settle = max(cfg["settle"], 1)
+        count_inc = min(h["count"] + 1, 0xFFFF)
+        drift = signed32(job["loop_freq"] - h["anchor"])
+        steady = h["count"] != 0 and -STEADY_BAND <= drift < STEADY_BAND
+        acq_done = (h["count"] + 1 >= dwell) if steady else dwell == 1
+        mer_done = job["mer_ok"] and h["count"] + 1 >= dwell
+        settle_done = h["count"] + 1 >= settle
+        expired = h["remaining"] == 1
+        escalate = cfg["max_failures"] != 0 and h["attempts"] + 1 >= cfg["max_failures"]
+
+        events = [0] * 15
+        events[EVT_OVERFLOW] = job["gap"]
+        events[EVT_SAMPLE_PARITY] = job["sparity"]
+        events[EVT_SYMBOL_PARITY] = int(bool(symbol_parity))
+        events[EVT_STARVATION] = job["starvation"]
+        events[EVT_DIVERGENCE] = job["diverge"]
+        events[EVT_RUNAWAY] = int(job["runaway"] and state != RESTART)
+        events[EVT_LOSS_OF_LOCK] = int(state == TRACK and job["mer_loss"])
+        events[EVT_FALSE_LOCK] = int(state in (NARROW, TRACK) and job["false_lock"])
+        events[EVT_PHASE_HIT] = int(state == TRACK and job["phase_hit"])
+        events[EVT_CYCLE_SLIP] = int(state == TRACK and job["cycle_slip"])
+        events[EVT_QUAD_JUMP] = int(state == TRACK and job["quad_jump"])
+
+        failure_event = (state in (ACQ, NARROW) and job["starvation"]) \
+            or (state in (NARROW, TRACK) and job["false_lock"]) \
+            or (state == TRACK and job["mer_loss"])
+
+        nxt = state
+        qualify = load_now = fail = fail_coarse = relock = reenter = False
+        command = command_full = False
+
+        # Event table, first row that applies
+        if symbol_parity:
+            if not (state == RESTART and h["full"]):
+                nxt, command, command_full = RESTART, True, True
+        elif state == RESTART:
+            if flagged:
+                nxt = INIT if h["full"] else SETTLE
+                relock = not h["full"]
+        elif job["sparity"] or job["runaway"]:
+            nxt, command = RESTART, True
+        elif state == HOLD:
+            if not job["los"]:
+                nxt, relock = SETTLE, True
+        elif job["los"]:
+            nxt = HOLD
+            events[EVT_LOS] = 1
+        elif job["gap"]:
+            nxt, reenter, relock = SETTLE, True, in_loop
+        elif state == INIT:
+            nxt = SETTLE
+        elif job["diverge"]:
+            nxt, reenter, relock = SETTLE, True, in_loop
+        elif state == SETTLE:
+            if settle_done:
+                nxt, load_now = ACQ, True
+        elif state == TRACK and job["phase_hit"]:
+            nxt, relock = SETTLE, True
+        elif failure_event:
+            fail = True
+        elif state == ACQ and acq_done:
+            nxt = NARROW
+        elif state == NARROW and mer_done:
+            nxt = TRACK
+        elif state == TRACK and not h["qualified"] and mer_done:
+            if job["alias"]:
+                events[EVT_ALIAS] = 1
+                fail = fail_coarse = True
+            else:
+                qualify = True
+                events[EVT_LOCK] = 1
+        elif timed and expired:
+            fail = True
+
+        if fail:
+            relock = not escalate
+            if escalate:
+                nxt, command, command_full = RESTART, True, True
+                events[EVT_RESTART] = 1
+            else:
+                nxt = SETTLE
+
+        # Next history word
+        n = dict(h)
+        n["state"] = nxt
+        if nxt != state or reenter:
+            n["count"] = 0
+        elif state == SETTLE:
+            n["count"] = count_inc
+        elif state == ACQ:
+            n["count"] = count_inc if steady else 1
+        elif timed:
+            n["count"] = count_inc if job["mer_ok"] else 0
+        if state == ACQ and not steady:
+            n["anchor"] = job["loop_freq"] & MASK32
+        if timed and h["remaining"] != 0:
+            n["remaining"] = h["remaining"] - 1
+        if load_now:
+            n["remaining"] = h["limit"]
+            n["load"] = LOAD_KEEP
+        if command:
+            n["full"] = int(command_full)
+        if nxt == HOLD or job["gap"]:
+            n["gap"] = 1
+        if relock:
+            n["relocks"] = min(h["relocks"] + 1, 0xFFFF)
+        if fail:
+            n["attempts"] = min(h["attempts"] + 1, 0xFF)
+            if state != TRACK and job["starvation"]:
+                n["tau_default"] = 1
+            if escalate:
+                n["restarts"] = min(h["restarts"] + 1, 0xFFFF)
+            else:
+                if h["doublings"] < cfg["max_doublings"]:
+                    n["limit"] = min(h["limit"] * 2, MASK32)
+                    n["doublings"] = h["doublings"] + 1
+                if fail_coarse:
+                    n["load"] = LOAD_COARSE
+                else:
+                    n["load"] = LOAD_STEP
+                    if h["negative"] or h["magnitude"] == 0:
+                        n["magnitude"] = min(h["magnitude"] + cfg["freq_step"], MASK32)
+                        n["negative"] = 0
+                    else:
+                        n["negative"] = 1
+        n["qualified"] = int(nxt == TRACK and (h["qualified"] or qualify))
+        if qualify:
+            n.update(attempts=0, limit=cfg["timeout"], doublings=0, magnitude=0, negative=0,
+                     gap=0, load=LOAD_KEEP)
+
+        # Next control word
+        centre_load = int(load_now and h["load"] != LOAD_KEEP)
+        centre = 0
+        if centre_load:
+            offset = 0
+            if h["load"] == LOAD_STEP:
+                offset = -h["magnitude"] if h["negative"] else h["magnitude"]
+            centre = (job["coarse_freq"] + offset) & MASK32
+        control_next = dict(state=nxt, qualified=n["qualified"], centre_load=centre_load,
+                            centre=centre, tau_default=n["tau_default"])
+
+        any_event = any(events[1:])
+        out = dict(
+            rec_valid=int(n["qualified"] and not any_event),
+            gap=n["gap"],
+            carrier_lock=int(state in (NARROW, TRACK)),
+            invalidate=int(any_event),
+            events=sum(bit << k for k, bit in enumerate(events)),
+            state=nxt,
+            attempts=n["attempts"],
+            relocks=n["relocks"],
+            restarts=n["restarts"],
+            los=job["los"],
+            restart_valid=int(command),
+            restart_count=(job["icount"] + RESTART_LEAD) & 0xFF,
+            restart_full=int(command_full),
+            inject_done=job["inject"],
+        )
+
+        # Write-back, with inverted parity when injected
+        self.control = control_next
+        self.history = n
+        self.control_bad = bool(job["inject"])
+        self.history_bad = bool(job["inject"])
+        return control, out

@@ -1,0 +1,555 @@
+#!/usr/bin/env python3
+"""Runs one recovery controller scenario on the RTL and on recovery_ref and checks both."""
+import argparse
+import os
+import random
+import subprocess
+import sys
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import recovery_ref as ref  # noqa: E402
+from recovery_ref import (INIT, SETTLE, ACQ, NARROW, TRACK, HOLD, RESTART,  # noqa: E402
+                          EQ_FREEZE, EQ_DD, MASK32)
+
+ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+BUILD = os.path.join(ROOT, "build", "recovery")
+SPACING_SLOTS = 24  # 48 cycles between jobs of a channel
+INJECT_SLOTS = 24  # one parity injection in flight at a time
+
+JOB_FIELDS = ("ch", "reinit", "restart", "sparity", "los", "gap", "icount", "inject")
+CFG_FIELDS = ("settle", "dwell", "timeout", "max_doublings", "max_failures", "freq_step")
+EVENT_FIELDS = ("eq_parity", "diverge", "car_parity", "alias", "starvation", "loop_freq",
+                "coarse_freq", "mon_parity", "mer_ok", "mer_loss", "false_lock", "phase_hit",
+                "cycle_slip", "quad_jump", "runaway")
+CTL_FIELDS = ("state", "qualified", "gear", "eq_mode", "freeze", "centre_load", "centre",
+              "tau_default")
+OUT_FIELDS = ("ch", "rec_valid", "gap", "carrier_lock", "invalidate", "events", "state",
+              "attempts", "relocks", "restarts", "los", "restart_valid", "restart_count",
+              "restart_full", "inject_done")
+EVENT_MASK = {name: 1 << bit for bit, name in enumerate(
+    ("LOCK", "LOSS_OF_LOCK", "FALSE_LOCK", "PHASE_HIT", "LOS", "OVERFLOW", "ALIAS",
+     "STARVATION", "DIVERGENCE", "RUNAWAY", "SAMPLE_PARITY", "SYMBOL_PARITY", "RESTART",
+     "CYCLE_SLIP", "QUAD_JUMP"))}
+# events after which no record may be valid until the next LOCK
+BLOCKING = sum(mask for name, mask in EVENT_MASK.items()
+               if name not in ("LOCK", "STARVATION", "CYCLE_SLIP", "QUAD_JUMP"))
+
+CFG = dict(settle=4, dwell=3, timeout=12, max_doublings=2, max_failures=5, freq_step=1000000)
+
+failures = []
+
+
+def check(condition, message):
+    if not condition:
+        failures.append(message)
+    return condition
+
+
+# CHANNEL DRIVER
+
+class Driver:
+    """Builds one channel's jobs closed-loop on the reference, so directed steps land where meant."""
+
+    def __init__(self, ch, cfg, rng):
+        self.ch = ch
+        self.cfg = dict(cfg)
+        self.rng = rng
+        self.model = ref.Channel()
+        self.jobs = []
+        self.expected = []
+        self.state = INIT
+        self.icount = rng.randrange(0, 256, 2)
+        self.coarse = rng.randrange(1 << 32)
+        self.freq = rng.randrange(1 << 32)
+
+    def push(self, **fields):
+        job = dict(reinit=0, restart=0, sparity=0, los=0, gap=0, icount=self.icount, inject=0,
+                   cfg=dict(self.cfg), eq_parity=0, diverge=0, car_parity=0, alias=0,
+                   starvation=0, loop_freq=self.freq, coarse_freq=self.coarse, mon_parity=0,
+                   mer_ok=1, mer_loss=0, false_lock=0, phase_hit=0, cycle_slip=0, quad_jump=0,
+                   runaway=0)
+        job.update(fields)
+        self.icount = (self.icount + 2) & 0xFF
+        control, out = self.model.job(job)
+        self.jobs.append(job)
+        self.expected.append((control, out))
+        self.state = out["state"]
+        return out
+
+    def qualified(self):
+        return self.state == TRACK and self.model.history["qualified"]
+
+    def to_lock(self, limit=400, **fields):
+        for _ in range(limit):
+            if self.qualified():
+                return
+            self.push(**fields)
+        check(False, f"ch {self.ch}: no lock within {limit} jobs")
+
+    def until(self, state, limit=400, **fields):
+        for _ in range(limit):
+            if self.state == state:
+                return
+            self.push(**fields)
+        check(False, f"ch {self.ch}: never reached {ref.STATE_NAMES[state]}")
+
+
+# SLOTS AND SIMULATION
+
+def schedule(drivers, rng, idle):
+    pending = {d.ch: list(range(len(d.jobs))) for d in drivers}
+    by_ch = {d.ch: d for d in drivers}
+    last = {ch: -SPACING_SLOTS for ch in pending}
+    last_inject = -INJECT_SLOTS
+    order = sorted(pending)
+    turn = 0
+    slots = []
+    while any(pending.values()):
+        slot = len(slots)
+        chosen = None
+        if rng.random() >= idle:
+            for offset in range(len(order)):
+                ch = order[(turn + offset) % len(order)]
+                if not pending[ch] or slot - last[ch] < SPACING_SLOTS:
+                    continue
+                if by_ch[ch].jobs[pending[ch][0]]["inject"] and slot - last_inject < INJECT_SLOTS:
+                    continue
+                chosen = ch
+                turn = (turn + offset + 1) % len(order)
+                break
+        if chosen is None:
+            slots.append(None)
+            continue
+        index = pending[chosen].pop(0)
+        slots.append((chosen, index))
+        last[chosen] = slot
+        if by_ch[chosen].jobs[index]["inject"]:
+            last_inject = slot
+    return slots
+
+
+def write_slots(path, drivers, slots):
+    by_ch = {d.ch: d for d in drivers}
+    with open(path, "w") as out:
+        for slot in slots:
+            if slot is None:
+                out.write("I\n")
+                continue
+            ch, index = slot
+            job = dict(by_ch[ch].jobs[index], ch=ch)
+            values = [job[name] for name in JOB_FIELDS]
+            values += [job["cfg"][name] for name in CFG_FIELDS]
+            values += [job[name] & MASK32 if name.endswith("freq") else int(job[name])
+                       for name in EVENT_FIELDS]
+            out.write("J " + " ".join(str(int(v)) for v in values) + "\n")
+
+
+def simulate(name, drivers, slots, seed):
+    os.makedirs(BUILD, exist_ok=True)
+    slot_path = os.path.join(BUILD, f"{name}_slots.txt")
+    out_path = os.path.join(BUILD, f"{name}_out.txt")
+    write_slots(slot_path, drivers, slots)
+    if os.path.exists(out_path):
+        os.remove(out_path)
+    result = subprocess.run(
+        ["dv/vsim", "tb_recovery", "dv/recovery/tb.f", BUILD, f"+in={slot_path}",
+         f"+out={out_path}"], cwd=ROOT, env=dict(os.environ, SEED=str(seed)),
+        capture_output=True, text=True)
+    print(result.stdout.strip())
+    if result.returncode != 0 or "FAIL" in result.stdout or "DONE" not in result.stdout:
+        print(result.stderr.strip())
+        check(False, "simulation failed")
+        return None
+    controls, outs = [], []
+    with open(out_path) as handle:
+        for line in handle:
+            kind, *values = line.split()
+            values = [int(v) for v in values]
+            if kind == "C":
+                controls.append(dict(zip(CTL_FIELDS, values)))
+            else:
+                outs.append(dict(zip(OUT_FIELDS, values)))
+    issued = [slot for slot in slots if slot is not None]
+    rtl = {d.ch: [] for d in drivers}
+    for (ch, _), control, out in zip(issued, controls, outs):
+        rtl[ch].append((control, out))
+    return rtl
+
+
+def compare(drivers, rtl):
+    mismatches = 0
+    for d in drivers:
+        check(len(rtl[d.ch]) == len(d.jobs), f"ch {d.ch}: {len(rtl[d.ch])} results for "
+              f"{len(d.jobs)} jobs")
+        for index, ((control, out), (want_control, want_out)) in enumerate(
+                zip(rtl[d.ch], d.expected)):
+            want_out = dict(want_out, ch=d.ch)
+            for name in CTL_FIELDS:
+                if control[name] != want_control[name]:
+                    mismatches += 1
+                    if mismatches <= 10:
+                        print(f"ch {d.ch} job {index}: control {name} {control[name]}, "
+                              f"reference {want_control[name]}")
+            for name in OUT_FIELDS:
+                if out[name] != want_out[name]:
+                    mismatches += 1
+                    if mismatches <= 10:
+                        print(f"ch {d.ch} job {index}: {name} {out[name]}, "
+                              f"reference {want_out[name]}")
+    check(mismatches == 0, f"{mismatches} fields differ from the reference")
+
+
+def invariants(drivers, rtl):
+    """Rules of the specification, checked on the RTL alone."""
+    for d in drivers:
+        blocked = True
+        previous_state = None
+        for index, (control, out) in enumerate(rtl[d.ch]):
+            where = f"ch {d.ch} job {index}"
+            if out["events"] & EVENT_MASK["LOCK"]:
+                blocked = False
+            if out["events"] & BLOCKING:
+                blocked = True
+            if out["rec_valid"]:
+                check(not blocked, f"{where}: valid before lock is qualified again")
+                check(out["state"] == TRACK, f"{where}: valid outside TRACK")
+                check(out["events"] & ~EVENT_MASK["LOCK"] == 0 and not out["invalidate"],
+                      f"{where}: valid with an event flagged")
+                check(not out["gap"], f"{where}: valid with GAP set")
+            check(out["invalidate"] == int(out["events"] & ~EVENT_MASK["LOCK"] != 0),
+                  f"{where}: invalidate does not follow the events")
+            check((control["eq_mode"] == EQ_DD) == (control["state"] == TRACK),
+                  f"{where}: DD outside TRACK")
+            if control["state"] in (HOLD, RESTART):
+                check(control["eq_mode"] == EQ_FREEZE and control["freeze"],
+                      f"{where}: loops not frozen in {ref.STATE_NAMES[control['state']]}")
+            if control["state"] == ACQ and previous_state not in (None, ACQ):
+                check(previous_state == SETTLE, f"{where}: ACQ entered from "
+                      f"{ref.STATE_NAMES[previous_state]}")
+            check(not out["restart_valid"] or out["state"] == RESTART,
+                  f"{where}: restart command outside RESTART")
+            previous_state = control["state"]
+
+
+# SCENARIOS
+
+def random_events(drivers, rng, count, parity):
+    for d in drivers:
+        d.cfg = dict(settle=rng.randrange(0, 7), dwell=rng.randrange(0, 6),
+                     timeout=rng.choice([0, 5, 9, 20, 40]), max_doublings=rng.randrange(0, 4),
+                     max_failures=rng.randrange(0, 7),
+                     freq_step=rng.choice([rng.randrange(1 << 24), rng.randrange(1 << 32)]))
+        los_left = 0
+        d.push(reinit=1)
+        while len(d.jobs) < count:
+            if rng.random() < 0.002:
+                d.cfg["dwell"] = rng.randrange(0, 6)
+            if los_left == 0 and rng.random() < 0.004:
+                los_left = rng.randrange(1, 20)
+            los_left = max(los_left - 1, 0)
+            if rng.random() < 0.05:
+                d.coarse = rng.randrange(1 << 32)
+            if rng.random() < 0.08:
+                d.freq = rng.randrange(1 << 32)
+            jitter = rng.randrange(-(1 << 21), 1 << 21)
+            restart_chance = 0.15 if d.state == RESTART else 0.003
+            flagged = int(rng.random() < restart_chance)
+            d.push(reinit=int(rng.random() < (0.3 if flagged else 0.002)), restart=flagged,
+                   sparity=int(rng.random() < 0.002), los=int(los_left > 0),
+                   gap=int(rng.random() < 0.003), inject=int(rng.random() < parity),
+                   eq_parity=int(rng.random() < parity / 2),
+                   car_parity=int(rng.random() < parity / 2),
+                   mon_parity=int(rng.random() < parity / 2),
+                   diverge=int(rng.random() < 0.003), alias=int(rng.random() < 0.2),
+                   starvation=int(rng.random() < 0.01),
+                   loop_freq=(d.freq + jitter) & MASK32,
+                   mer_ok=int(rng.random() < 0.93), mer_loss=int(rng.random() < 0.008),
+                   false_lock=int(rng.random() < 0.004), phase_hit=int(rng.random() < 0.004),
+                   cycle_slip=int(rng.random() < 0.01), quad_jump=int(rng.random() < 0.01),
+                   runaway=int(rng.random() < 0.002))
+
+
+def scenario_random(rng, args):
+    drivers = [Driver(ch, CFG, rng) for ch in rng.sample(range(32), args.channels)]
+    random_events(drivers, rng, args.jobs, args.parity)
+
+    def checks(rtl):
+        seen = {name: 0 for name in EVENT_MASK}
+        states = [0] * 7
+        valid = commands = 0
+        for d in drivers:
+            for control, out in rtl[d.ch]:
+                for name, mask in EVENT_MASK.items():
+                    seen[name] += bool(out["events"] & mask)
+                states[control["state"]] += 1
+                valid += out["rec_valid"]
+                commands += out["restart_valid"]
+        print("events seen: " + ", ".join(f"{name} {count}" for name, count in seen.items()))
+        print("jobs per state: " + ", ".join(f"{ref.STATE_NAMES[k]} {count}"
+                                             for k, count in enumerate(states)))
+        print(f"valid records {valid}, restart commands {commands}")
+        check(all(seen.values()) and all(states) and valid and commands,
+              "the random stream left an event, a state or a valid record unexercised")
+    return drivers, checks
+
+
+def scenario_normal(rng, args):
+    cases = [(3, dict(CFG)), (17, dict(CFG, settle=0, dwell=0)), (30, dict(CFG, settle=9, dwell=6))]
+    drivers = []
+    for ch, cfg in cases:
+        d = Driver(ch, cfg, rng)
+        d.push(reinit=1)
+        for _ in range(60):
+            d.coarse = (d.coarse + 777) & MASK32
+            d.push()
+        drivers.append(d)
+
+    def checks(rtl):
+        for d in drivers:
+            settle, dwell = max(d.cfg["settle"], 1), max(d.cfg["dwell"], 1)
+            want = [INIT] + [SETTLE] * settle + [ACQ] * dwell + [NARROW] * dwell + [TRACK] * dwell
+            states = [control["state"] for control, _ in rtl[d.ch]]
+            check(states[:len(want)] == want, f"ch {d.ch}: states {states[:len(want)]}")
+            lock = len(want) - 1
+            valid = [out["rec_valid"] for _, out in rtl[d.ch]]
+            check(valid == [0] * lock + [1] * (len(valid) - lock),
+                  f"ch {d.ch}: first valid record at {valid.index(1) if 1 in valid else None}, "
+                  f"expected {lock}")
+            check(rtl[d.ch][lock][1]["events"] == EVENT_MASK["LOCK"], f"ch {d.ch}: LOCK missing")
+            entry = 1 + settle
+            control = rtl[d.ch][entry][0]
+            check(control["centre_load"] == 1 and
+                  control["centre"] == d.jobs[entry - 1]["coarse_freq"],
+                  f"ch {d.ch}: ACQ entry centre {control}")
+            check(all(c["centre_load"] == 0 for i, (c, _) in enumerate(rtl[d.ch]) if i != entry),
+                  f"ch {d.ch}: centre loaded outside ACQ entry")
+    return drivers, checks
+
+
+def scenario_steps(rng, args):
+    cfg = dict(settle=2, dwell=3, timeout=5, max_doublings=2, max_failures=6, freq_step=123456789)
+    d = Driver(9, cfg, rng)
+    d.push(reinit=1)
+    command = None
+    while len(d.jobs) < 400 and command is None:
+        d.coarse = (d.coarse + 1000) & MASK32
+        out = d.push(mer_ok=0)
+        if out["restart_valid"]:
+            command = len(d.jobs) - 1
+    for _ in range(8):
+        d.push(mer_ok=0)
+    d.push(reinit=1, restart=1, mer_ok=0)
+    for _ in range(6):
+        d.push(mer_ok=0)
+
+    def checks(rtl):
+        results = rtl[d.ch]
+        states = [control["state"] for control, _ in results]
+        entries = [i for i in range(1, command) if states[i] == ACQ and states[i - 1] != ACQ]
+        offsets = [0, 1, -1, 2, -2]
+        check(len(entries) == 6, f"{len(entries)} ACQ entries before the restart, expected 6")
+        for attempt, entry in enumerate(entries[:5]):
+            control = results[entry][0]
+            want = (d.jobs[entry - 1]["coarse_freq"] + offsets[attempt] * cfg["freq_step"]) & MASK32
+            check(control["centre_load"] and control["centre"] == want,
+                  f"attempt {attempt}: centre {control['centre']:#x}, expected {want:#x}")
+            length = 0
+            while states[entry + length] in (ACQ, NARROW, TRACK):
+                length += 1
+            want_length = cfg["timeout"] << min(attempt, cfg["max_doublings"])
+            check(length == want_length, f"attempt {attempt}: {length} jobs, "
+                  f"expected {want_length}")
+            check(results[entry + length - 1][1]["attempts"] == attempt + 1,
+                  f"attempt {attempt}: failed attempt count")
+        out = results[command][1]
+        check(out["restart_valid"] and out["restart_full"] and
+              out["restart_count"] == (d.jobs[command]["icount"] + 16) & 0xFF and
+              out["events"] & EVENT_MASK["RESTART"] and out["restarts"] == 1,
+              f"escalation output {out}")
+        check(out["attempts"] == cfg["max_failures"], "escalation not on the K-th failure")
+        check(states[command + 1:command + 9] == [RESTART] * 8, "RESTART not held")
+        after = results[command + 9]
+        check(after[0]["state"] == INIT and after[1]["restarts"] == 1 and
+              after[1]["attempts"] == 0 and after[1]["state"] == SETTLE,
+              f"restart did not land as a full restart: {after}")
+    return [d], checks
+
+
+def scenario_events(rng, args):
+    drivers = []
+    marks = {}
+
+    def new(ch, name, cfg=CFG):
+        d = Driver(ch, cfg, rng)
+        d.push(reinit=1)
+        d.to_lock()
+        for _ in range(3):
+            d.push()
+        marks[name] = (d, len(d.jobs))
+        drivers.append(d)
+        return d
+
+    for ch, (name, fields) in enumerate([
+            ("loss_of_lock", dict(mer_loss=1)), ("false_lock", dict(false_lock=1)),
+            ("phase_hit", dict(phase_hit=1)), ("divergence", dict(diverge=1)),
+            ("overflow", dict(gap=1)), ("runaway", dict(runaway=1)),
+            ("sample_parity", dict(sparity=1)), ("symbol_parity", dict(eq_parity=1)),
+            ("cycle_slip", dict(cycle_slip=1)), ("quad_jump", dict(quad_jump=1))]):
+        d = new(ch, name)
+        d.push(**fields)
+        if name in ("loss_of_lock", "false_lock"):
+            for _ in range(2):
+                d.until(ACQ, mer_ok=0)
+                while d.state == ACQ:
+                    d.push(mer_ok=0, loop_freq=(d.freq + (len(d.jobs) % 2 << 24)) & MASK32)
+        if name in ("runaway", "sample_parity", "symbol_parity"):
+            for _ in range(8):
+                d.push()
+            d.push(restart=1, reinit=int(name == "symbol_parity"))
+        d.freq = (d.freq + (1 << 26)) & MASK32
+        d.to_lock()
+        for _ in range(4):
+            d.push()
+
+    d = new(12, "los")
+    for _ in range(10):
+        d.push(los=1)
+    d.to_lock()
+    d.push()
+
+    d = Driver(13, CFG, rng)
+    d.push(reinit=1)
+    d.until(TRACK)
+    for _ in range(CFG["dwell"] - 1):
+        d.push()
+    marks["alias"] = (d, len(d.jobs))
+    d.push(alias=1)
+    d.to_lock()
+    d.push()
+    drivers.append(d)
+
+    d = Driver(14, CFG, rng)
+    d.push(reinit=1)
+    d.until(ACQ)
+    d.push(mer_ok=0)
+    marks["starvation"] = (d, len(d.jobs))
+    d.push(starvation=1)
+    d.to_lock()
+    d.push()
+    drivers.append(d)
+
+    d = new(15, "inject")
+    d.push(inject=1)
+    for _ in range(9):
+        d.push()
+    d.push(restart=1, reinit=1)
+    d.to_lock()
+    d.push()
+
+    def after_lock_acq_entry(results, start):
+        for i in range(start + 1, len(results)):
+            if results[i][0]["state"] == ACQ and results[i - 1][0]["state"] != ACQ:
+                return i
+        return None
+
+    def checks(rtl):
+        for name, (d, at) in marks.items():
+            results = rtl[d.ch]
+            control, out = results[at]
+            following = results[at + 1][0] if at + 1 < len(results) else None
+            where = f"{name} (ch {d.ch} job {at})"
+            struck = results[at + 1][1] if name == "inject" else out
+            check(not struck["rec_valid"] and struck["invalidate"], f"{where}: record not invalid")
+            entry = after_lock_acq_entry(results, at)
+            if name in ("loss_of_lock", "false_lock"):
+                check(out["state"] == SETTLE and out["attempts"] == 1, f"{where}: {out}")
+                for attempt, sign in ((1, 1), (2, -1)):
+                    want = (d.jobs[entry - 1]["coarse_freq"] + sign * CFG["freq_step"]) & MASK32
+                    check(results[entry][0]["centre"] == want,
+                          f"{where}: attempt {attempt} not at its frequency step")
+                    length = 0
+                    while results[entry + length][0]["state"] == ACQ:
+                        length += 1
+                    check(length == CFG["timeout"] << attempt,
+                          f"{where}: attempt {attempt} lasted {length} jobs")
+                    entry = after_lock_acq_entry(results, entry + length)
+            if name in ("phase_hit", "divergence", "overflow"):
+                check(out["state"] == SETTLE and out["attempts"] == 0, f"{where}: {out}")
+                check(results[entry][0]["centre_load"] == 0, f"{where}: frequency not kept")
+            if name == "overflow":
+                lock = next(i for i in range(at, len(results))
+                            if results[i][1]["events"] & EVENT_MASK["LOCK"])
+                check(all(results[i][1]["gap"] for i in range(at, lock)) and
+                      not results[lock][1]["gap"], f"{where}: GAP not held until lock")
+            if name in ("runaway", "sample_parity"):
+                check(out["state"] == RESTART and out["restart_valid"] and
+                      not out["restart_full"] and
+                      out["restart_count"] == (d.jobs[at]["icount"] + 16) & 0xFF,
+                      f"{where}: {out}")
+                check(results[at + 9][1]["state"] == SETTLE and
+                      results[at + 8][1]["state"] == RESTART, f"{where}: restart landing")
+                check(results[entry][0]["centre_load"] == 0, f"{where}: frequency not kept")
+            if name in ("symbol_parity", "inject"):
+                hit = at + 1 if name == "inject" else at
+                hit_out = results[hit][1]
+                check(hit_out["state"] == RESTART and hit_out["restart_full"] and
+                      hit_out["events"] & EVENT_MASK["SYMBOL_PARITY"], f"{where}: {hit_out}")
+                if name == "inject":
+                    check(out["inject_done"] == 1, f"{where}: injection not taken")
+                    check(results[hit][0]["state"] == INIT, f"{where}: bad control word used")
+            if name in ("cycle_slip", "quad_jump"):
+                check(out["state"] == TRACK and results[at + 1][1]["rec_valid"],
+                      f"{where}: slip changed the state")
+            if name == "los":
+                check(out["state"] == HOLD and out["events"] & EVENT_MASK["LOS"], f"{where}")
+                check(following["state"] == HOLD and following["eq_mode"] == EQ_FREEZE and
+                      following["freeze"], f"{where}: loops not frozen")
+                check(results[at + 10][1]["state"] == SETTLE, f"{where}: no SETTLE after LOS")
+                check(results[entry][0]["centre_load"] == 0, f"{where}: frequency not kept")
+                check(all(results[i][1]["gap"] for i in range(at, entry)), f"{where}: GAP")
+            if name == "alias":
+                check(out["events"] & EVENT_MASK["ALIAS"] and out["state"] == SETTLE,
+                      f"{where}: {out}")
+                check(results[entry][0]["centre_load"] and
+                      results[entry][0]["centre"] == d.jobs[entry - 1]["coarse_freq"],
+                      f"{where}: not back at the coarse estimate")
+            if name == "starvation":
+                check(out["state"] == SETTLE and out["attempts"] == 1 and
+                      following["tau_default"] == 1, f"{where}: {out} {following}")
+    return drivers, checks
+
+
+SCENARIOS = dict(random=scenario_random, normal=scenario_normal, steps=scenario_steps,
+                 events=scenario_events)
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("scenario", choices=sorted(SCENARIOS))
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--channels", type=int, default=8)
+    parser.add_argument("--jobs", type=int, default=1500)
+    parser.add_argument("--parity", type=float, default=0.002)
+    parser.add_argument("--idle", type=float, default=0.2)
+    args = parser.parse_args()
+    rng = random.Random(args.seed)
+
+    drivers, checks = SCENARIOS[args.scenario](rng, args)
+    slots = schedule(drivers, rng, args.idle)
+    rtl = simulate(f"{args.scenario}_{args.seed}", drivers, slots, args.seed)
+    if rtl is not None:
+        compare(drivers, rtl)
+        invariants(drivers, rtl)
+        if checks is not None:
+            checks(rtl)
+    jobs = sum(len(d.jobs) for d in drivers)
+    for message in failures[:20]:
+        print("  " + message)
+    if failures:
+        print(f"FAIL: recovery {args.scenario}, {len(failures)} checks failed over {jobs} jobs")
+        sys.exit(1)
+    print(f"PASS: recovery {args.scenario}, {jobs} jobs on {len(drivers)} channels")
+
+
+if __name__ == "__main__":
+    main()

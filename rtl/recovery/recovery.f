@@ -1,0 +1,2 @@
+rtl/recovery/sdm_recovery_pkg.sv
+rtl/recovery/sdm_recovery.sv

@@ -1,0 +1,126 @@
+// Types and constants of the recovery controller.
+package sdm_recovery_pkg;
+
+  import sdm_pkg::*;
+
+  // WIDTHS AND CONSTANTS
+  localparam int COUNT_W = 16;  // settle, steady and dwell counts
+  localparam int TIMER_W = 32;  // attempt timeout and its countdown
+  localparam int ATTEMPT_W = 8;  // failed attempts since the last lock
+  localparam int COUNTER_W = 16;  // relocks and restarts
+  localparam int DOUBLING_W = 4;
+  localparam int RESTART_LEAD = 16;  // interpolants between the pair in process and a restart
+  localparam int STEADY_SHIFT = 22;  // steady band is [-2^22, 2^22), Rs/1024
+  localparam int EVT_OFFSET_DEFAULT = 42;
+  localparam int CTRL_OFFSET = 4;
+
+  // CENTRE LOAD AT THE NEXT ACQ ENTRY
+  typedef enum logic [1:0] {
+    LOAD_KEEP   = 2'd0,  // no load, the loop keeps its frequency
+    LOAD_STEP   = 2'd1,  // coarse estimate plus the search offset
+    LOAD_COARSE = 2'd2   // coarse estimate alone
+  } load_e;
+
+  // JOB CONTROL, USED BY THE SYMBOL-SIDE UNITS
+  typedef struct packed {
+    logic tau_default;  // programmed tau replaced by the modulation default
+    logic signed [PHASE_W-1:0] centre;
+    logic centre_load;
+    logic freeze;  // carrier loop runs with zero error
+    eq_mode_e eq_mode;
+    gear_e gear;
+    logic qualified;
+    state_e state;
+  } recovery_ctl_t;
+
+  // ACTIVE CONFIGURATION FIELDS USED BY THE CONTROLLER
+  typedef struct packed {
+    logic [PHASE_W-1:0] freq_step;
+    logic [3:0] max_failures;
+    logic [3:0] max_doublings;
+    logic [19:0] timeout;
+    logic [15:0] settle;
+    logic [15:0] dwell;
+  } recovery_cfg_t;
+
+  // STATUS MIRROR FIELDS
+  typedef struct packed {
+    logic [COUNTER_W-1:0] restarts;
+    logic [COUNTER_W-1:0] relocks;
+    logic [ATTEMPT_W-1:0] attempts;
+    logic los;
+    state_e state;
+  } recovery_status_t;
+
+  // CONTEXT WORD READ AT ISSUE
+  typedef struct packed {
+    logic tau_default;
+    logic signed [PHASE_W-1:0] centre;
+    logic centre_load;
+    logic qualified;
+    state_e state;
+  } control_word_t;  // 38 bits
+
+  // CONTEXT WORD READ NEAR THE DECISION
+  typedef struct packed {
+    logic signed [PHASE_W-1:0] anchor;  // frequency the ACQ steady check compares with
+    logic negative;  // sign of the present search offset
+    logic [PHASE_W-1:0] magnitude;  // search offset magnitude
+    logic [COUNTER_W-1:0] restarts;
+    logic [COUNTER_W-1:0] relocks;
+    logic [ATTEMPT_W-1:0] attempts;
+    logic [DOUBLING_W-1:0] doublings;
+    logic [TIMER_W-1:0] limit;  // attempt timeout in force
+    logic [TIMER_W-1:0] remaining;  // symbols left in the attempt, 0 is off
+    logic [COUNT_W-1:0] count;
+    load_e load;
+    logic tau_default;
+    logic full;  // the pending restart is a full one
+    logic gap;
+    logic qualified;
+    state_e state;
+  } history_word_t;  // 198 bits
+
+  // STATE CODE 7 IS TAKEN AS INIT
+  function automatic state_e decode_state(input state_e state);
+    return (state == ST_INIT || state > ST_RESTART) ? ST_INIT : state;
+  endfunction
+
+  function automatic recovery_ctl_t control_of(input control_word_t word);
+    recovery_ctl_t ctl;
+    ctl.state = decode_state(word.state);
+    ctl.qualified = word.qualified;
+    ctl.centre = word.centre;
+    ctl.centre_load = word.centre_load;
+    ctl.tau_default = word.tau_default;
+    case (ctl.state)
+      ST_ACQ: begin
+        ctl.gear = GEAR_ACQ;
+        ctl.eq_mode = EQ_CMA;
+        ctl.freeze = 1'b0;
+      end
+      ST_NARROW: begin
+        ctl.gear = GEAR_NARROW;
+        ctl.eq_mode = EQ_CMA;
+        ctl.freeze = 1'b0;
+      end
+      ST_TRACK: begin
+        ctl.gear = GEAR_TRACK;
+        ctl.eq_mode = EQ_DD;
+        ctl.freeze = 1'b0;
+      end
+      ST_HOLD, ST_RESTART: begin
+        ctl.gear = GEAR_ACQ;
+        ctl.eq_mode = EQ_FREEZE;
+        ctl.freeze = 1'b1;
+      end
+      default: begin
+        ctl.gear = GEAR_ACQ;
+        ctl.eq_mode = EQ_CMA;
+        ctl.freeze = 1'b1;
+      end
+    endcase
+    return ctl;
+  endfunction
+
+endpackage
