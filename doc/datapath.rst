@@ -215,8 +215,9 @@ Order of operations
 
 #. The recovery controller's slice is read at issue and gives the job's
    state, gear set, equalizer mode and freeze bits.
-#. The FFE updates its taps with the error stored by the channel's previous
-   symbol and the regressors before the shift, then filters the new pair.
+#. The FFE and the DFE update their taps with the error stored by the
+   channel's previous symbol and the regressors before the shift, then the
+   FFE filters the new pair.
    It produces the on-time output y and, with the same taps one input
    sample earlier, the mid output y_m.
 #. The coarse frequency estimator takes y and y_m, so its estimate comes
@@ -269,11 +270,11 @@ below.
      - one-port
      - symbol side, equalizer
    * - 5
-     - FFE delay line and stored error
+     - FFE delay line, DFE taps and decisions
      - one-port
      - symbol side, equalizer
    * - 6
-     - DFE taps and decisions
+     - Stored errors, newest decision and divergence count
      - one-port
      - symbol side, equalizer
    * - 7
@@ -303,6 +304,7 @@ The sections below give each unit's arithmetic.
 .. include:: datapath/sched.rst
 .. include:: datapath/agc.rst
 .. include:: datapath/timing.rst
+.. include:: datapath/eq.rst
 .. include:: datapath/carrier.rst
 .. include:: datapath/slicer.rst
 .. include:: datapath/recovery.rst

@@ -3,7 +3,6 @@ rtl/carrier/sdm_sincos_rom.sv
 rtl/carrier/sdm_dd_recip_rom.sv
 rtl/carrier/sdm_pd_detector.sv
 rtl/carrier/sdm_dd_detector.sv
-rtl/carrier/sdm_carrier_delay.sv
 rtl/carrier/sdm_carrier_sincos.sv
 rtl/carrier/sdm_carrier_cmul.sv
 rtl/carrier/sdm_carrier_coarse.sv

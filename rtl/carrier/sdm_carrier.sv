@@ -239,7 +239,7 @@ module sdm_carrier
   loop_late_t loop_set_err;
   logic [PHASE_W-1:0] limit_d;
 
-  sdm_carrier_delay #(
+  sdm_delay #(
       .WIDTH($bits(early_t)),
       .DEPTH(PHASE_READY - CTRL_OFFSET - 1)
   ) u_early_delay (
@@ -248,7 +248,7 @@ module sdm_carrier
       .o_data(early_d)
   );
 
-  sdm_carrier_delay #(
+  sdm_delay #(
       .WIDTH($bits(det_set_t)),
       .DEPTH(A_OFFSET - CTRL_OFFSET - 1)
   ) u_det_delay (
@@ -257,7 +257,7 @@ module sdm_carrier
       .o_data(det_set_d)
   );
 
-  sdm_carrier_delay #(
+  sdm_delay #(
       .WIDTH($bits(loop_set_t)),
       .DEPTH(RD_LOOP + 2 - CTRL_OFFSET - 1)
   ) u_loop_delay (
@@ -273,7 +273,7 @@ module sdm_carrier
           kp: loop_set_d.kp
       };
 
-  sdm_carrier_delay #(
+  sdm_delay #(
       .WIDTH($bits(loop_late_t)),
       .DEPTH(ERR_OFFSET - RD_LOOP - 2)
   ) u_loop_err_delay (
@@ -282,7 +282,7 @@ module sdm_carrier
       .o_data(loop_set_err)
   );
 
-  sdm_carrier_delay #(
+  sdm_delay #(
       .WIDTH(PHASE_W),
       .DEPTH(AGREE_OFFSET - ERR_OFFSET)
   ) u_limit_delay (
@@ -338,7 +338,7 @@ module sdm_carrier
 
   logic [2 * TRIG_W-1:0] trig_y_delay_data;
 
-  sdm_carrier_delay #(
+  sdm_delay #(
       .WIDTH(2 * TRIG_W),
       .DEPTH(TRIG_DELAY)
   ) u_trig_y_delay (
@@ -351,7 +351,7 @@ module sdm_carrier
 
   logic [2 * TRIG_W-1:0] trig_e_delay_data;
 
-  sdm_carrier_delay #(
+  sdm_delay #(
       .WIDTH(2 * TRIG_W),
       .DEPTH(A_OFFSET - Y_OFFSET)
   ) u_trig_e_delay (
@@ -417,7 +417,7 @@ module sdm_carrier
   assign coarse_par_bad = valid_at[RD_COARSE+2] && !reinit_r[RD_COARSE+2] && coarse_par_err;
   assign coarse_ctx = (reinit_r[RD_COARSE+2] || coarse_par_err) ? '0 : coarse_rdata;
 
-  sdm_carrier_delay #(
+  sdm_delay #(
       .WIDTH($bits(coarse_ctx_t)),
       .DEPTH(COARSE_IN_DELAY)
   ) u_coarse_in_delay (
@@ -442,7 +442,7 @@ module sdm_carrier
 
   logic [2 * DATA_W-1:0] y_delay_data;
 
-  sdm_carrier_delay #(
+  sdm_delay #(
       .WIDTH(2 * DATA_W),
       .DEPTH(WR_COARSE - Y_OFFSET)
   ) u_y_delay (
@@ -455,7 +455,7 @@ module sdm_carrier
 
   logic [2 * CORR_W-1:0] corr_delay_data;
 
-  sdm_carrier_delay #(
+  sdm_delay #(
       .WIDTH(2 * CORR_W),
       .DEPTH(WR_COARSE - COARSE_READY)
   ) u_corr_delay (
@@ -478,7 +478,7 @@ module sdm_carrier
       .o_angle(coarse_freq)
   );
 
-  sdm_carrier_delay #(
+  sdm_delay #(
       .WIDTH(PHASE_W),
       .DEPTH(AGREE_OFFSET - CORDIC_READY)
   ) u_coarse_delay (
@@ -504,7 +504,7 @@ module sdm_carrier
 
   logic [2 * DATA_W-1:0] q_delay_data;
 
-  sdm_carrier_delay #(
+  sdm_delay #(
       .WIDTH(2 * DATA_W),
       .DEPTH(SLICER_LATENCY)
   ) u_q_delay (
@@ -517,7 +517,7 @@ module sdm_carrier
 
   logic [2 * DATA_W + $bits(det_set_t)-1:0] pd_in_delay_data;
 
-  sdm_carrier_delay #(
+  sdm_delay #(
       .WIDTH(2 * DATA_W + $bits(det_set_t)),
       .DEPTH(DD_LATENCY - PD_LATENCY)
   ) u_pd_in_delay (
@@ -553,7 +553,7 @@ module sdm_carrier
       .o_err  (dd_err)
   );
 
-  sdm_carrier_delay #(
+  sdm_delay #(
       .WIDTH(1),
       .DEPTH(PD_LATENCY)
   ) u_select_delay (
@@ -613,7 +613,7 @@ module sdm_carrier
     end
   end
 
-  sdm_carrier_delay #(
+  sdm_delay #(
       .WIDTH($bits(loop_ctx_t)),
       .DEPTH(LOOP_IN_DELAY)
   ) u_loop_in_delay (
@@ -650,7 +650,7 @@ module sdm_carrier
       .o_starvation  (starvation)
   );
 
-  sdm_carrier_delay #(
+  sdm_delay #(
       .WIDTH(PHASE_W),
       .DEPTH(WR_OFFSET - ERR_OFFSET)
   ) u_centre_delay (
@@ -659,7 +659,7 @@ module sdm_carrier
       .o_data(centre_wr)
   );
 
-  sdm_carrier_delay #(
+  sdm_delay #(
       .WIDTH($bits(carrier_stats_t)),
       .DEPTH(WR_OFFSET - ERR_OFFSET - STATS_LATENCY)
   ) u_stats_wr_delay (
@@ -672,7 +672,7 @@ module sdm_carrier
 
   logic [PHASE_W + FREQ_W-1:0] loop_wr_delay_data;
 
-  sdm_carrier_delay #(
+  sdm_delay #(
       .WIDTH(PHASE_W + FREQ_W),
       .DEPTH(WR_OFFSET - LOOP_OFFSET)
   ) u_loop_wr_delay (
@@ -690,7 +690,7 @@ module sdm_carrier
   localparam int AGREE_BITS = 3;  // |difference| below 2^29, an eighth of Rs
   logic signed [PHASE_W-1:0] loop_freq_agree;
 
-  sdm_carrier_delay #(
+  sdm_delay #(
       .WIDTH(PHASE_W),
       .DEPTH(AGREE_OFFSET - LOOP_OFFSET)
   ) u_freq_delay (
@@ -723,7 +723,7 @@ module sdm_carrier
   // STATUS
   logic [2 * PHASE_W-1:0] status_freq_delay_data;
 
-  sdm_carrier_delay #(
+  sdm_delay #(
       .WIDTH(2 * PHASE_W),
       .DEPTH(STATUS_OFFSET - AGREE_OFFSET)
   ) u_status_freq_delay (
@@ -734,7 +734,7 @@ module sdm_carrier
 
   assign {o_loop_freq, o_coarse_freq} = status_freq_delay_data;
 
-  sdm_carrier_delay #(
+  sdm_delay #(
       .WIDTH(PHASE_W),
       .DEPTH(STATUS_OFFSET - LOOP_OFFSET)
   ) u_status_phase_delay (
@@ -745,7 +745,7 @@ module sdm_carrier
 
   logic [1 + PERR_W-1:0] status_det_delay_data;
 
-  sdm_carrier_delay #(
+  sdm_delay #(
       .WIDTH(1 + PERR_W),
       .DEPTH(STATUS_OFFSET - ERR_OFFSET)
   ) u_status_det_delay (
@@ -758,7 +758,7 @@ module sdm_carrier
 
   logic [2 + $bits(carrier_stats_t)-1:0] status_stats_delay_data;
 
-  sdm_carrier_delay #(
+  sdm_delay #(
       .WIDTH(2 + $bits(carrier_stats_t)),
       .DEPTH(STATUS_OFFSET - ERR_OFFSET - STATS_LATENCY)
   ) u_status_stats_delay (
@@ -779,7 +779,7 @@ module sdm_carrier
   logic coarse_par_d;
   logic loop_par_d;
 
-  sdm_carrier_delay #(
+  sdm_delay #(
       .WIDTH(1),
       .DEPTH(STATUS_OFFSET - RD_PHASE - 2)
   ) u_phase_par_delay (
@@ -788,7 +788,7 @@ module sdm_carrier
       .o_data(phase_par_d)
   );
 
-  sdm_carrier_delay #(
+  sdm_delay #(
       .WIDTH(1),
       .DEPTH(STATUS_OFFSET - RD_COARSE - 2)
   ) u_coarse_par_delay (
@@ -797,7 +797,7 @@ module sdm_carrier
       .o_data(coarse_par_d)
   );
 
-  sdm_carrier_delay #(
+  sdm_delay #(
       .WIDTH(1),
       .DEPTH(STATUS_OFFSET - RD_LOOP - 2)
   ) u_loop_par_delay (

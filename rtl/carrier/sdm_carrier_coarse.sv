@@ -97,7 +97,7 @@ module sdm_carrier_coarse
   logic signed [  CORR_W-1:0] old_i_r;
   logic signed [  CORR_W-1:0] old_q_r;
 
-  sdm_carrier_delay #(
+  sdm_delay #(
       .WIDTH(2 * CORR_W),
       .DEPTH(CORR_DELAY)
   ) u_corr_delay (

@@ -1,1 +1,3 @@
 rtl/common/sdm_pkg.sv
+rtl/common/sdm_rr_arbiter.sv
+rtl/common/sdm_delay.sv

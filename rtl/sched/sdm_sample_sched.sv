@@ -61,20 +61,7 @@ module sdm_sample_sched
   logic [NUM_SEQ-1:0] loop_due_r[NUM_CH];  // loop output owed, by seq
 
   // ROUND-ROBIN ARBITER
-  // Two parallel-prefix ORs, one over the requests above the last grant and
-  // one over all requests, find the next channel in log2(NUM_CH) levels.
-  function automatic logic [NUM_CH-1:0] prefix_or(input logic [NUM_CH-1:0] bits);
-    logic [NUM_CH-1:0] result;
-    result = bits;
-    for (int step = 1; step < NUM_CH; step = step * 2) result = result | (result << step);
-    return result;
-  endfunction
-
   logic [NUM_CH-1:0] req;
-  logic [NUM_CH-1:0] mask_r;
-  logic [NUM_CH-1:0] prefix_masked;
-  logic [NUM_CH-1:0] prefix_all;
-  logic [NUM_CH-1:0] prefix_sel;
   logic [NUM_CH-1:0] grant;
   logic              issue;
   logic              issue_repeat;
@@ -86,20 +73,17 @@ module sdm_sample_sched
     end
   end
 
-  assign prefix_masked = prefix_or(req & mask_r);
-  assign prefix_all = prefix_or(req);
-  assign prefix_sel = prefix_masked[NUM_CH-1] ? prefix_masked : prefix_all;
-  assign grant = prefix_sel & ~(prefix_sel << 1);
-  assign issue = prefix_all[NUM_CH-1];
-  assign issue_repeat = |(grant & owe_r);
+  sdm_rr_arbiter #(
+      .N(NUM_CH)
+  ) u_arbiter (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_req  (req),
+      .o_grant(grant),
+      .o_any  (issue)
+  );
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      mask_r <= '0;
-    end else if (issue) begin
-      mask_r <= prefix_sel << 1;
-    end
-  end
+  assign issue_repeat = |(grant & owe_r);
 
   // CYCLE 1, CHANNEL STATE READ
   logic              s1_valid_r;

@@ -1,5 +1,5 @@
-// Fixed delay line for data that travels beside the carrier pipeline.
-module sdm_carrier_delay #(
+// Fixed delay line for data that travels beside a pipeline.
+module sdm_delay #(
     parameter int WIDTH = 1,
     parameter int DEPTH = 1
 ) (

@@ -1,0 +1,486 @@
+Equalizer
+---------
+
+The equalizer (``sdm_eq``) is a 16-tap T/2 feedforward equalizer (FFE)
+ahead of the rotator and a 16-tap decision feedback equalizer (DFE) whose
+output is subtracted after it. A job is one T/2 pair, the mid interpolant
+and then the on-time interpolant of ``sdm_pkg::symbol_job_t``. The job
+issues in phase 0 of its slot, and every port and RAM access sits at a
+fixed offset from that cycle. The multipliers handle 8 taps per cycle, so
+each filter and each update works on taps 0 to 7 in one cycle and taps 8 to
+15 in the next.
+
+For symbol n the unit does the following.
+
+#. It reads its three context words at issue.
+#. It updates the FFE taps with the error stored by symbol n-1 and the FFE
+   delay line as symbol n-1 left it, and the DFE taps with the DFE error
+   stored by symbol n-1 and the decisions symbol n-1 used. This is ordinary
+   LMS with no added delay.
+#. It shifts the new pair into the FFE delay line and the newest decision
+   into the DFE delay line, filters, and writes the taps and delay lines
+   back.
+#. It sends y to the rotator, subtracts the DFE output from the returned z
+   to give the slicer input q, and stores the slicer error and the error
+   rotated back into the FFE frame (or its own CMA error) for symbol n+1.
+
+We keep the taps out of the late part of the pipeline. The taps and delay
+lines are written 11 cycles after issue, and only the stored errors, the
+newest decision and the divergence count are written at the end.
+
+Formats
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 14 60
+
+   * - Value
+     - Format
+     - Notes
+   * - Interpolants x, FFE output y and y_m, z, q, DFE output
+     - Q16.0
+     - Common grid, 16-bit signed I and Q.
+   * - Stored tap, FFE and DFE
+     - Q2.22
+     - 24 bits. 1.0 is 2^22.
+   * - Tap at the multipliers
+     - Q2.14
+     - ``trunc(w, 8)``, the top 16 bits of the stored tap.
+   * - Decision a
+     - 6 bits
+     - Signed odd level per axis.
+   * - Errors e, e_ffe, e_cma
+     - Q16.0
+     - 16-bit signed I and Q on the common grid.
+
+Complex products below are formed from their four real products. For a
+complex u and v, ``u*v`` has real part ``ur*vr - ui*vi`` and imaginary part
+``ur*vi + ui*vr``. Where a product is truncated, each real product is
+truncated before the two are combined.
+
+Filters
+~~~~~~~
+
+The FFE delay line holds the last 16 T/2 interpolants, x[0] the newest.
+When the pair of symbol n arrives the line becomes
+d = (on-time, mid, x[0], ..., x[14]), 17 values, of which the first 16 are
+stored. With the updated taps w (Q2.14 at the multipliers):
+
+* ``y = sat(rnd(sum over k of trunc(w[k]*d[k], 6), 8), 16)``
+* ``y_m = sat(rnd(sum over k of trunc(w[k], 6)*trunc(d[k+1], 4), 4), 16)``
+
+The mid output y_m uses the same taps one input sample earlier. Its
+products are reduced to 10-bit taps and 12-bit samples because it only
+feeds the coarse frequency estimator. The reference tap is tap 8, so a
+flat channel gives y = on-time(n-4) and y_m = mid(n-4).
+
+The DFE delay line holds the last 16 decisions, a[0] the newest. For symbol
+n it is (a(n-1), ..., a(n-16)), assembled from the stored line and the
+newest decision kept in RAM 6. With the updated DFE taps b (Q2.14):
+
+* ``dfe = sat(rnd(sum over k of b[k]*a[k], 5), 16)``
+* ``q = sat(z - dfe, 16)``
+
+A DFE tap of 1.0 therefore removes one full symbol (level 1 is 512).
+
+Tap updates
+~~~~~~~~~~~
+
+Every field of ``EQ_STEP`` and ``EQ_DIVERGE`` is sampled at the job's
+issue. The update of symbol n uses the FFE error s with its step ``mu_s``
+and the DFE error e_d with its step ``mu_d``, all stored by symbol n-1, and
+the regressors of symbol n-1, which are the stored lines before the shift.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Term
+     - Definition
+   * - FFE gradient
+     - ``g[k] = trunc(conj(x[k])*s, 2)``, per real product, so
+       ``g_r = trunc(xr*sr, 2) + trunc(xi*si, 2)`` and
+       ``g_i = trunc(xr*si, 2) - trunc(xi*sr, 2)``.
+   * - FFE step
+     - ``dw[k] = sat(rnd(g[k], 2 + mu_s), 24)``
+   * - DFE gradient
+     - ``h[k] = 16 * conj(a[k])*e_d`` over the stored decisions (a(n-2) to
+       a(n-17)), full precision.
+   * - DFE step
+     - ``db[k] = sat(rnd(h[k], mu_d), 24)``
+   * - Leakage
+     - ``lk(w) = rnd(w, 6 + L)`` with L from ``EQ_STEP`` bits 15:12. L = 0
+       turns leakage off.
+
+The new taps depend on the job's mode (``i_eq_mode``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 42 42
+
+   * - Mode
+     - FFE
+     - DFE
+   * - ``EQ_CMA``
+     - ``w = sat(w - lk(w) - dw, 24)``
+     - 0
+   * - ``EQ_DD``
+     - ``w = sat(w - lk(w) - dw, 24)``
+     - ``b = sat(b - lk(b) + db, 24)``
+   * - ``EQ_FREEZE``
+     - held
+     - held
+
+The DFE is off in CMA. Its taps are cleared and written back as zero on
+every CMA job, so taps from an earlier DD phase never come back after a
+CMA phase. In FREEZE the DFE keeps whatever taps it has, which are zero if
+the previous mode was CMA.
+
+Stored errors
+~~~~~~~~~~~~~
+
+The job stores the errors that symbol n+1 will use.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 21 21 21 21
+
+   * - Mode
+     - s
+     - mu_s
+     - e_d
+     - mu_d
+   * - ``EQ_CMA``
+     - e_cma
+     - bits 3:0
+     - 0
+     - 0
+   * - ``EQ_DD``
+     - e_ffe
+     - bits 7:4
+     - e
+     - bits 11:8
+   * - ``EQ_FREEZE``
+     - 0
+     - 0
+     - 0
+     - 0
+
+Here e = q - 512 a is the slicer error and e_ffe is e rotated back into
+the FFE frame by the carrier unit. The CMA error is computed in the
+equalizer from y, with R and S from the table below for the channel's
+modulation (``sdm_pkg::mod_e``).
+
+* ``p = yr^2 + yi^2``
+* ``u = sat(rnd(p - R, S), 16)``
+* ``e_cma = sat(rnd(y * u, 15), 16)``, per component
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Modulation
+     - R
+     - S
+   * - QPSK
+     - 524288
+     - 6
+   * - 16-QAM
+     - 3460301
+     - 9
+   * - 32-QAM
+     - 6868173
+     - 10
+   * - 64-QAM
+     - 15204352
+     - 11
+   * - 128-QAM
+     - 28861415
+     - 12
+   * - 256-QAM
+     - 62180557
+     - 13
+   * - 512-QAM
+     - 116833609
+     - 14
+   * - 1024-QAM
+     - 250085376
+     - 15
+
+R is round(2^18 E|a|^4 / E|a|^2) over the constellation's points in level
+units, which is the CMA modulus on the common grid. S is round(log2 R) - 13.
+
+Divergence
+~~~~~~~~~~
+
+Divergence is declared on a job when either of the following holds.
+
+* A tap after the update, FFE or DFE, has a real or imaginary part at the
+  multipliers whose magnitude is above ``TAP_BOUND`` (``EQ_STEP`` bits
+  31:16).
+* The error power ``trunc(sr^2 + si^2, 16)`` of the stored error s has been
+  above the limit (``EQ_DIVERGE`` bits 15:0) on N consecutive CMA or DD
+  jobs, N being ``EQ_DIVERGE`` bits 31:16. N = 0 turns this check off. The
+  count saturates at 65535, is cleared by a job at or below the limit, and
+  is held by FREEZE jobs.
+
+The job raises ``o_diverge`` and stores a pending reset in RAM 6. The
+channel's next job then takes the reference taps (tap 8 is 1.0, the others
+0) in place of the FFE taps it reads, zero DFE taps, zero stored errors and
+a zero count. The delay lines are kept. Note that the reference taps are
+leaked once by that job's own update when leakage is on.
+
+Reinit and parity
+~~~~~~~~~~~~~~~~~
+
+A job with ``reinit`` set takes reset values in place of all three reads
+and ignores their parity. Otherwise a read with bad parity is replaced by
+the reset values of that RAM alone, and the job raises ``o_parity_err``.
+The reset values are the reference FFE taps, zero lines, zero DFE taps,
+zero stored errors, a zero count and no pending reset. A pending reset read
+from RAM 6 acts only when RAM 6 itself read good.
+
+While ``i_inject_arm`` is set, the next write of channel ``i_inject_ch``'s
+word in RAM ``i_inject_ram`` stores inverted parity, and ``o_inject_done``
+pulses in the cycle after that write.
+
+Context words
+~~~~~~~~~~~~~
+
+Each RAM is an ``sdm_ram_1p`` of 32 words. Field lists start at bit 0.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 12 78
+
+   * - RAM
+     - Bits
+     - Fields (``sdm_eq_pkg``)
+   * - 4
+     - 768
+     - ``ffe_word_t``: FFE taps 0 to 15, 48 bits each (real part in the low
+       24 bits).
+   * - 5
+     - 1472
+     - ``line_word_t``: FFE delay line x[0] to x[15] (32 bits each, I low),
+       DFE taps 0 to 15 (48 bits each), DFE line a(n-2) to a(n-17) (12 bits
+       each, I low).
+   * - 6
+     - 101
+     - ``err_word_t``: s (32), mu_s (4), e_d (32), mu_d (4), newest decision
+       a(n-1) (12), divergence count (16), pending reset (1).
+
+RAM 5 carries the DFE taps and decision line because they are written
+early with the FFE delay line. RAM 6 carries the stored errors and the
+newest decision because they are known only at the end of the job, and a
+one-port word is written whole.
+
+Ports and stage offsets
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Offsets count cycles from issue. An input must be valid in the cycle
+given, and an output is driven from a register in that cycle. Jobs must
+issue at least two cycles apart, and jobs of one channel at least 48
+cycles apart. Both rules are asserted. The default
+parameters are ``ROT_LAT`` = 6 (y to z), ``SLICE_LAT`` = 3 (q to a and e)
+and ``BACK_LAT`` = 6 (e to e_ffe).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 6 10 12 50
+
+   * - Port
+     - Dir
+     - Width
+     - Offset
+     - Meaning
+   * - ``i_job_valid``, ``i_job``
+     - in
+     - 1, 106
+     - 0
+     - The job. Only ``reinit``, ``ch`` and the I and Q of both
+       interpolants are used.
+   * - ``i_modulation``
+     - in
+     - 3
+     - 0
+     - The channel's ``MOD``.
+   * - ``i_eq_step``, ``i_eq_diverge``
+     - in
+     - 32, 32
+     - 0
+     - The ``EQ_STEP`` and ``EQ_DIVERGE`` registers.
+   * - ``i_eq_mode``
+     - in
+     - 2
+     - 4
+     - Mode from the recovery controller.
+   * - ``o_y_valid``, ``o_y``, ``o_y_mid``
+     - out
+     - 1, 32, 32
+     - 17
+     - y to the rotator, y and y_m to the coarse frequency estimator.
+   * - ``i_z``
+     - in
+     - 32
+     - 17 + ``ROT_LAT``
+     - Derotated y.
+   * - ``o_q_valid``, ``o_q``
+     - out
+     - 1, 32
+     - 18 + ``ROT_LAT``
+     - Slicer input.
+   * - ``i_dec``, ``i_err``
+     - in
+     - 12, 32
+     - Q + ``SLICE_LAT``
+     - Decision and slicer error (Q is the offset of ``o_q``).
+   * - ``i_err_ffe``
+     - in
+     - 32
+     - E + ``BACK_LAT``
+     - The error in the FFE frame (E is the offset of ``i_err``).
+   * - ``o_status_valid``, ``o_eq_dd``, ``o_parity_err``, ``o_diverge``
+     - out
+     - 1 each
+     - W6
+     - ``EQ_DD`` record flag (the job's mode is ``EQ_DD``), parity error
+       on one of the job's reads, divergence event.
+   * - ``i_inject_arm``, ``i_inject_ram``, ``i_inject_ch``
+     - in
+     - 1, 4, 5
+     - any
+     - ``PARITY_INJECT`` fields.
+   * - ``o_inject_done``
+     - out
+     - 1
+     - any
+     - Clears ``ARM``.
+
+Complex ports carry I in the low half. W6 is ``i_err_ffe``'s offset plus 6,
+plus one more when that sum is even.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 14 14 56
+
+   * - RAM
+     - Read
+     - Write
+     - Window with the defaults
+   * - 4
+     - 0
+     - 11
+     - 11 cycles
+   * - 5
+     - 0
+     - 11
+     - 11 cycles
+   * - 6
+     - 0
+     - W6
+     - 39 cycles (W6 = 39)
+
+Every read is at an even offset and every write at an odd one. The RAM 6
+window stays within the 48-cycle symbol spacing as long as
+``ROT_LAT + SLICE_LAT + BACK_LAT`` is at most 23. The CMA error is ready
+in time when that sum is at least 6 and ``BACK_LAT`` is at least 1.
+Elaboration fails outside these limits.
+
+Pipeline notes
+~~~~~~~~~~~~~~
+
+* The update takes six cycles per half (operand registers, products,
+  gradient sum, step rounding, shift and saturation, new tap). The filters
+  take eight (products, four adder levels, half sum, rounding).
+* The variable right shifts of the update, the leakage and the CMA scale
+  sit in a stage of their own, followed only by a saturation. They are a
+  mux tree with no carry chain.
+* The tap bound compares each sign with one add, so no negation sits ahead
+  of a compare.
+* The new delay lines (17 interpolants and 16 decisions) are held for four
+  slots until the write at offset 11. This is about 2,900 flops and is the
+  price of reading RAM 5 once per job.
+
+Verification
+~~~~~~~~~~~~
+
+The testbench (``dv/eq/tb_eq.sv``) closes the loop with behavioural models
+and the NumPy reference (``dv/eq/eq_ref.py``) models the same loop. Each
+channel gets a fixed rotator phase θ, with c = round(2^14 cos θ) and
+s = round(2^14 sin θ).
+
+* Rotator: ``z = sat(rnd(y * (c + js), 14), 16)`` per component.
+* Slicer: each axis takes the odd level ``2 trunc(q, 10) + 1`` clamped to
+  the outer level of the modulation, and ``e = sat(q - 512 a, 16)``. Only
+  square constellations are modelled.
+* Back-rotation: ``e_ffe = sat(rnd(e * (c - js), 14), 16)``.
+
+The latencies are the parameter defaults. The test script builds T/2
+streams of random symbols through a raised-cosine pulse (roll-off 0.25), an
+echo channel (1.0 at phase 0.35 rad, 0.22 at 1.5 symbols, 0.1 at 3 symbols)
+and AWGN, and schedules the jobs round robin with 48 cycles between jobs of
+a channel. Every test compares every record (y, y_m, q, decision, error and
+the three flags) bit for bit with the reference run of each channel alone,
+and then compares the last context words that each channel wrote to RAM 4,
+5 and 6. The RAMs start from random contents and every channel starts with
+a reinit job.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 50 28
+
+   * - Test
+     - Extra checks
+     - Result
+   * - ``eq_converge16``
+     - 4 channels of 16-QAM at 30 dB SNR, 3,000 CMA then 3,000 DD symbols.
+       MER over the last 1,000 symbols of at least 28 dB, and at most one
+       of those decisions differs from the transmitted symbol (best delay
+       and quadrant).
+     - Pass, 29.5 to 29.9 dB, no wrong decision
+   * - ``eq_converge256``
+     - 4 channels of 256-QAM at 36 dB SNR, 3,000 CMA then 4,000 DD symbols.
+       MER of at least 34 dB, decisions checked as above.
+     - Pass, 35.6 to 35.8 dB, no wrong decision
+   * - ``eq_leakage``
+     - 300 symbols of zero input after convergence. The final FFE taps
+       follow ``w = w - rnd(w, 6 + L)`` exactly from the tap values 12 jobs
+       into the window, with L = 8, and do not move with L = 0.
+     - Pass
+   * - ``eq_divergence``
+     - A weak channel whose centre tap rises past ``TAP_BOUND``, a QPSK
+       channel fed lone mid impulses in DD whose odd taps fall below
+       ``-TAP_BOUND``, and a DC step on a converged channel with a power
+       limit of 1 for 5 symbols and a 3-job FREEZE inside the step.
+       Divergence is raised on each, the power one within 48 symbols of the
+       step, and the next job filters with the reference taps and no DFE
+       output (y is the on-time sample of four symbols before).
+     - Pass
+   * - ``eq_dfe_clear``
+     - CMA, DD, 20 CMA, DD, FREEZE, DD. The DFE output is nonzero in DD,
+       zero on every CMA job and on the first DD job after CMA.
+     - Pass
+   * - ``eq_reinit_parity``
+     - Parity injected on RAM 4, 5 and 6 of three channels. The flag is
+       raised on exactly the next job of that channel. A reinit after an
+       injection raises no flag and restarts from cleared lines.
+     - Pass
+   * - ``eq_interleave``
+     - 32 channels (QPSK, 16, 64 and 256-QAM, several step and leakage
+       settings) at one job per slot. Channels 5 and 22 are run again alone
+       and match their shared run.
+     - Pass
+   * - ``eq_interleave_idle``
+     - The same with 30% idle slots. Channel 9 is run again alone.
+     - Pass
+
+All eight run with ``python3 dv/run_tests.py --list dv/eq/tests.txt`` in
+under 25 s each. Five one-line faults, each applied to a copy of the RTL
+(``EQ_FILELIST`` and ``EQ_BUILD`` point the script at it), are caught: the
+leakage rounding, the DFE reset after divergence, the parity flag on
+reinit, the sign of the tap bound and the count held across FREEZE.
+
+Cross constellations, latencies other than the defaults and the
+``EQ_STEP`` fields changing while a job is in flight were not run.

@@ -1,0 +1,244 @@
+import numpy as np
+
+NUM_TAPS = 16
+REF_TAP = 8
+TAP_ONE = 1 << 22
+FREEZE, CMA, DD = 0, 1, 2
+
+CMA_MODULUS = [524288, 3460301, 6868173, 15204352, 28861415, 62180557, 116833609, 250085376]
+CMA_SHIFT = [6, 9, 10, 11, 12, 13, 14, 15]
+LEVELS = [2, 4, 6, 8, 12, 16, 24, 32]
+
+
+def trunc(value, shift):
+    return np.right_shift(value, shift)
+
+
+def rnd(value, shift):
+    if shift == 0:
+        return value
+    return np.right_shift(value + (1 << (shift - 1)), shift)
+
+
+def sat(value, width):
+    return np.clip(value, -(1 << (width - 1)), (1 << (width - 1)) - 1)
+
+
+def field(word, low, width):
+    return (word >> low) & ((1 << width) - 1)
+
+
+class Context:
+    """One channel's three context words, held as arrays."""
+
+    def __init__(self):
+        self.reset()
+
+    def reset(self):
+        self.ffe = np.zeros((NUM_TAPS, 2), dtype=np.int64)
+        self.ffe[REF_TAP, 0] = TAP_ONE
+        self.xline = np.zeros((NUM_TAPS, 2), dtype=np.int64)
+        self.dfe = np.zeros((NUM_TAPS, 2), dtype=np.int64)
+        self.dline = np.zeros((NUM_TAPS, 2), dtype=np.int64)
+        self.ffe_err = np.zeros(2, dtype=np.int64)
+        self.ffe_step = 0
+        self.dfe_err = np.zeros(2, dtype=np.int64)
+        self.dfe_step = 0
+        self.last_dec = np.zeros(2, dtype=np.int64)
+        self.count = 0
+        self.pending = False
+
+
+class Loop:
+    """Behavioural rotator, slicer and back-rotation of the testbench."""
+
+    def __init__(self, cos_value, sin_value, modulation):
+        self.cos = cos_value
+        self.sin = sin_value
+        self.levels = LEVELS[modulation]
+
+    def rotate(self, y):
+        real = sat(rnd(y[0] * self.cos - y[1] * self.sin, 14), 16)
+        imag = sat(rnd(y[0] * self.sin + y[1] * self.cos, 14), 16)
+        return np.array([real, imag], dtype=np.int64)
+
+    def rotate_back(self, e):
+        real = sat(rnd(e[0] * self.cos + e[1] * self.sin, 14), 16)
+        imag = sat(rnd(e[1] * self.cos - e[0] * self.sin, 14), 16)
+        return np.array([real, imag], dtype=np.int64)
+
+    def slice(self, q):
+        top = self.levels - 1
+        dec = np.clip(2 * np.right_shift(q, 10) + 1, -top, top)
+        err = sat(q - 512 * dec, 16)
+        return dec, err
+
+
+def complex_mul_trunc(coef, data, shift):
+    """Real and imaginary parts of coef * data, each real product truncated first."""
+    real = trunc(coef[..., 0] * data[..., 0], shift) - trunc(coef[..., 1] * data[..., 1], shift)
+    imag = trunc(coef[..., 0] * data[..., 1], shift) + trunc(coef[..., 1] * data[..., 0], shift)
+    return real, imag
+
+
+def conj_mul_trunc(regressor, error, shift):
+    """conj(regressor) * error with each real product truncated first."""
+    real = trunc(regressor[..., 0] * error[0], shift) + trunc(regressor[..., 1] * error[1], shift)
+    imag = trunc(regressor[..., 0] * error[1], shift) - trunc(regressor[..., 1] * error[0], shift)
+    return np.stack([real, imag], axis=-1)
+
+
+def leakage(taps, leak):
+    if leak == 0:
+        return np.zeros_like(taps)
+    return rnd(taps, 6 + leak)
+
+
+def bound_hit(taps, bound):
+    return bool(np.any(np.abs(trunc(taps, 8)) > bound))
+
+
+class Equalizer:
+    """The unit for any number of channels. Each job is processed to the end at once."""
+
+    def __init__(self, num_ch=32):
+        self.ctx = [Context() for _ in range(num_ch)]
+        self.parity_bad = [set() for _ in range(num_ch)]
+
+    def inject(self, ch, ram):
+        """The job's write of RAM ram stores bad parity."""
+        self.parity_bad[ch].add(ram)
+
+    def job(self, ch, mid, ontime, reinit, mode, modulation, eq_step, eq_diverge, loop,
+            inject_ram=None):
+        ctx = self.ctx[ch]
+        cma_step = field(eq_step, 0, 4)
+        ffe_dd_step = field(eq_step, 4, 4)
+        dfe_dd_step = field(eq_step, 8, 4)
+        leak = field(eq_step, 12, 4)
+        tap_bound = field(eq_step, 16, 16)
+        limit = field(eq_diverge, 0, 16)
+        symbols = field(eq_diverge, 16, 16)
+
+        # clean reads
+        bad = self.parity_bad[ch]
+        self.parity_bad[ch] = set()
+        parity_err = (not reinit) and bool(bad)
+        if reinit:
+            ctx.reset()
+        else:
+            pending = ctx.pending and 6 not in bad
+            if 4 in bad or pending:
+                ctx.ffe[:] = 0
+                ctx.ffe[REF_TAP, 0] = TAP_ONE
+            if 5 in bad:
+                ctx.xline[:] = 0
+                ctx.dline[:] = 0
+                ctx.dfe[:] = 0
+            if pending:
+                ctx.dfe[:] = 0
+            if 6 in bad or pending:
+                last_dec = ctx.last_dec.copy()
+                ctx.ffe_err[:] = 0
+                ctx.dfe_err[:] = 0
+                ctx.ffe_step = 0
+                ctx.dfe_step = 0
+                ctx.count = 0
+                ctx.pending = False
+                ctx.last_dec = np.zeros(2, dtype=np.int64) if 6 in bad else last_dec
+
+        # tap updates
+        if mode == FREEZE:
+            ffe = ctx.ffe.copy()
+            dfe = ctx.dfe.copy()
+        else:
+            gradient = conj_mul_trunc(ctx.xline, ctx.ffe_err, 2)
+            step = sat(rnd(gradient, 2 + ctx.ffe_step), 24)
+            ffe = sat(ctx.ffe - leakage(ctx.ffe, leak) - step, 24)
+            if mode == CMA:
+                dfe = np.zeros_like(ctx.dfe)
+            else:
+                gradient = 16 * conj_mul_trunc(ctx.dline, ctx.dfe_err, 0)
+                step = sat(rnd(gradient, ctx.dfe_step), 24)
+                dfe = sat(ctx.dfe - leakage(ctx.dfe, leak) + step, 24)
+
+        # filters
+        x_new = np.vstack([ontime, mid, ctx.xline[:NUM_TAPS - 1]])
+        dec_new = np.vstack([ctx.last_dec, ctx.dline[:NUM_TAPS - 1]])
+        coef = trunc(ffe, 8)
+        real, imag = complex_mul_trunc(coef, x_new[:NUM_TAPS], 6)
+        y = sat(rnd(np.array([real.sum(), imag.sum()]), 8), 16)
+        real, imag = complex_mul_trunc(trunc(coef, 6), trunc(x_new[1:], 4), 0)
+        y_mid = sat(rnd(np.array([real.sum(), imag.sum()]), 4), 16)
+        real, imag = complex_mul_trunc(trunc(dfe, 8), dec_new, 0)
+        dfe_out = sat(rnd(np.array([real.sum(), imag.sum()]), 5), 16)
+
+        # loop
+        z = loop.rotate(y)
+        q = sat(z - dfe_out, 16)
+        dec, err = loop.slice(q)
+        err_ffe = loop.rotate_back(err)
+
+        # cma error
+        power = int(y[0]) ** 2 + int(y[1]) ** 2
+        scale = int(sat(rnd(power - CMA_MODULUS[modulation], CMA_SHIFT[modulation]), 16))
+        err_cma = sat(rnd(y * scale, 15), 16)
+
+        # stored errors
+        zero = np.zeros(2, dtype=np.int64)
+        if mode == CMA:
+            ffe_err, ffe_step, dfe_err, dfe_step = err_cma, cma_step, zero, 0
+        elif mode == DD:
+            ffe_err, ffe_step, dfe_err, dfe_step = err_ffe, ffe_dd_step, err, dfe_dd_step
+        else:
+            ffe_err, ffe_step, dfe_err, dfe_step = zero, 0, zero, 0
+
+        # divergence
+        err_power = (int(ffe_err[0]) ** 2 + int(ffe_err[1]) ** 2) >> 16
+        above = err_power > limit
+        count_inc = min(ctx.count + 1, 0xFFFF)
+        if mode == FREEZE:
+            count, reached = ctx.count, False
+        else:
+            count = count_inc if above else 0
+            reached = above and symbols != 0 and count_inc >= symbols
+        diverge = reached or bound_hit(ffe, tap_bound) or bound_hit(dfe, tap_bound)
+
+        # write back
+        ctx.ffe = ffe
+        ctx.dfe = dfe
+        ctx.xline = x_new[:NUM_TAPS].copy()
+        ctx.dline = dec_new.copy()
+        ctx.ffe_err = ffe_err.copy()
+        ctx.ffe_step = ffe_step
+        ctx.dfe_err = dfe_err.copy()
+        ctx.dfe_step = dfe_step
+        ctx.last_dec = dec.copy()
+        ctx.count = count
+        ctx.pending = diverge
+        if inject_ram is not None:
+            self.inject(ch, inject_ram)
+
+        return {
+            "y": y, "y_mid": y_mid, "q": q, "dec": dec, "err": err,
+            "eq_dd": int(mode == DD), "parity": int(parity_err), "diverge": int(diverge),
+        }
+
+    def words(self, ch):
+        """The three context words of a channel as integers, laid out as in the RAMs."""
+        ctx = self.ctx[ch]
+
+        def pack(values, width):
+            word = 0
+            for index, value in enumerate(values):
+                word |= (int(value) & ((1 << width) - 1)) << (index * width)
+            return word
+
+        ffe_word = pack(ctx.ffe.reshape(-1), 24)
+        line_word = (pack(ctx.xline.reshape(-1), 16)
+                     | pack(ctx.dfe.reshape(-1), 24) << 512
+                     | pack(ctx.dline.reshape(-1), 6) << 1280)
+        err_word = (pack(ctx.ffe_err, 16) | ctx.ffe_step << 32
+                    | pack(ctx.dfe_err, 16) << 36 | ctx.dfe_step << 68
+                    | pack(ctx.last_dec, 6) << 72 | ctx.count << 84 | int(ctx.pending) << 100)
+        return ffe_word, line_word, err_word

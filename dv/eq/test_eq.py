@@ -1,0 +1,534 @@
+#!/usr/bin/env python3
+import argparse
+import os
+import subprocess
+import sys
+
+import numpy as np
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import eq_ref  # noqa: E402
+
+ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+BUILD = os.path.join(ROOT, "build", "eq")
+NUM_CH = 32
+SPACING_SLOTS = 24  # 48 cycles
+QAM16, QAM256 = 1, 5
+
+
+def eq_step(cma=0, ffe_dd=0, dfe_dd=0, leak=0, bound=0xFFFF):
+    return cma | ffe_dd << 4 | dfe_dd << 8 | leak << 12 | bound << 16
+
+
+def eq_diverge(limit=0xFFFF, symbols=0):
+    return limit | symbols << 16
+
+
+# CHANNEL
+
+def raised_cosine(rolloff=0.25, span=4):
+    """Raised-cosine pulse sampled at T/2."""
+    time = np.arange(-2 * span, 2 * span + 1) / 2.0
+    denominator = 1.0 - (2.0 * rolloff * time) ** 2
+    singular = np.abs(denominator) < 1e-9
+    pulse = np.sinc(time) * np.cos(np.pi * rolloff * time) / np.where(singular, 1.0, denominator)
+    pulse[singular] = np.pi / 4 * np.sinc(1 / (2 * rolloff))
+    return pulse
+
+
+ECHO = {0: np.exp(0.35j), 3: 0.22 * np.exp(2.0j), 6: -0.1j}
+
+
+def channel_samples(rng, modulation, count, snr_db, echo=ECHO, gain=1.0, symbols_out=None):
+    """T/2 pairs (mid, on-time) of a QAM stream through an echo channel with AWGN."""
+    levels = eq_ref.LEVELS[modulation]
+    symbols = (2 * rng.integers(0, levels, count) - levels + 1
+               + 1j * (2 * rng.integers(0, levels, count) - levels + 1))
+    upsampled = np.zeros(2 * count, dtype=complex)
+    upsampled[0::2] = symbols
+    response = raised_cosine()
+    echo_taps = np.zeros(max(echo) + 1, dtype=complex)
+    for delay, value in echo.items():
+        echo_taps[delay] = value
+    signal = np.convolve(upsampled, np.convolve(response, echo_taps))[:2 * count] * 512 * gain
+    power = np.mean(np.abs(signal[200:]) ** 2)
+    noise = np.sqrt(power / 10 ** (snr_db / 10) / 2) * (rng.standard_normal(2 * count)
+                                                        + 1j * rng.standard_normal(2 * count))
+    samples = signal + noise
+    quantized = np.stack([np.clip(np.round(samples.real), -32768, 32767),
+                          np.clip(np.round(samples.imag), -32768, 32767)], axis=-1)
+    quantized = quantized.astype(np.int64)
+    mid = np.vstack([np.zeros((1, 2), dtype=np.int64), quantized[1:-1:2]])
+    ontime = quantized[0::2]
+    if symbols_out is not None:
+        symbols_out.extend(symbols)
+    return mid, ontime
+
+
+# SCENARIO
+
+class Scenario:
+    """Per-channel job lists, scheduled onto slots and run through both models."""
+
+    def __init__(self):
+        self.loops = {}
+        self.jobs = {}
+
+    def channel(self, ch, modulation, phase=-0.35):
+        cos_value = int(round(np.cos(phase) * 16384))
+        sin_value = int(round(np.sin(phase) * 16384))
+        self.loops[ch] = (cos_value, sin_value, modulation)
+        self.jobs[ch] = []
+
+    def add(self, ch, mid, ontime, mode, step, diverge, reinit=0, inject=0):
+        modulation = self.loops[ch][2]
+        self.jobs[ch].append((reinit, mode, modulation, step, diverge, inject,
+                              int(mid[0]), int(mid[1]), int(ontime[0]), int(ontime[1])))
+
+    def schedule(self, rng, idle=0.0):
+        """Round robin over the channels, one job per slot, 24 slots between jobs of a channel."""
+        pending = {ch: list(jobs) for ch, jobs in self.jobs.items()}
+        last = {ch: -SPACING_SLOTS for ch in pending}
+        slots = []
+        order = sorted(pending)
+        turn = 0
+        while any(pending.values()):
+            slot = len(slots)
+            chosen = None
+            if rng.random() >= idle:
+                for offset in range(len(order)):
+                    ch = order[(turn + offset) % len(order)]
+                    if pending[ch] and slot - last[ch] >= SPACING_SLOTS:
+                        chosen = ch
+                        turn = (turn + offset + 1) % len(order)
+                        break
+            if chosen is None:
+                slots.append(None)
+            else:
+                slots.append((chosen, pending[chosen].pop(0)))
+                last[chosen] = slot
+        return slots
+
+    def write_stimulus(self, path, slots):
+        with open(path, "w") as out:
+            for ch in range(NUM_CH):
+                cos_value, sin_value, modulation = self.loops.get(ch, (16384, 0, 0))
+                out.write(f"C {ch} {cos_value} {sin_value} {eq_ref.LEVELS[modulation]}\n")
+            for slot in slots:
+                if slot is None:
+                    out.write("I\n")
+                    continue
+                ch, (reinit, mode, modulation, step, diverge, inject, *pair) = slot
+                out.write(f"J {ch} {reinit} {mode} {modulation} {step:x} {diverge:x} {inject} "
+                          + " ".join(str(value) for value in pair) + "\n")
+
+    def reference(self):
+        """Each channel alone through eq_ref."""
+        model = eq_ref.Equalizer(NUM_CH)
+        records = {}
+        for ch, jobs in self.jobs.items():
+            loop = eq_ref.Loop(*self.loops[ch])
+            records[ch] = []
+            for reinit, mode, modulation, step, diverge, inject, *pair in jobs:
+                mid = np.array(pair[:2], dtype=np.int64)
+                ontime = np.array(pair[2:], dtype=np.int64)
+                records[ch].append(model.job(ch, mid, ontime, reinit, mode, modulation, step,
+                                             diverge, loop, inject if inject else None))
+        return model, records
+
+
+def run_rtl(scenario, slots, name, seed):
+    os.makedirs(BUILD, exist_ok=True)
+    stim = os.path.join(BUILD, name + ".stim")
+    out = os.path.join(BUILD, name + ".out")
+    scenario.write_stimulus(stim, slots)
+    env = dict(os.environ, SEED=str(seed), OMP_NUM_THREADS="2")
+    # A mutant run points these at a modified copy of the RTL.
+    filelist = os.environ.get("EQ_FILELIST", "dv/eq/tb.f")
+    build = os.environ.get("EQ_BUILD", os.path.join(BUILD, "tb"))
+    command = [os.path.join(ROOT, "dv", "vsim"), "tb_eq", filelist, build,
+               f"+stim={stim}", f"+out={out}", f"+max_cycles={2 * len(slots) + 1000}"]
+    result = subprocess.run(command, cwd=ROOT, env=env, capture_output=True, text=True)
+    sys.stdout.write(result.stdout[-3000:])
+    if result.returncode != 0 or "FAIL" in result.stdout or "%Error" in result.stdout:
+        print(result.stderr[-3000:])
+        return None, None
+    records = {}
+    words = {}
+    with open(out) as handle:
+        for line in handle:
+            fields = line.split()
+            if fields[0] == "R":
+                values = [int(value) for value in fields[1:]]
+                records.setdefault(values[0], []).append(values[1:])
+            elif fields[0] == "W":
+                words[int(fields[1])] = tuple(int(value, 16) for value in fields[2:5])
+    return records, words
+
+
+def compare(reference, model, records, words):
+    """Record by record, then the context words each channel wrote last."""
+    errors = 0
+    for ch, expected in reference.items():
+        got = records.get(ch, [])
+        if len(got) != len(expected):
+            print(f"FAIL: channel {ch} has {len(got)} records, expected {len(expected)}")
+            errors += 1
+            continue
+        for index, (row, want) in enumerate(zip(got, expected)):
+            want_row = [*want["y"], *want["y_mid"], *want["q"], *want["dec"], *want["err"],
+                        want["eq_dd"], want["parity"], want["diverge"]]
+            if [int(value) for value in want_row] != row:
+                print(f"FAIL: channel {ch} record {index}: rtl {row} model {want_row}")
+                errors += 1
+                break
+        if ch not in words:
+            print(f"FAIL: channel {ch} wrote no context")
+            errors += 1
+        elif words[ch] != model.words(ch):
+            names = ("RAM 4", "RAM 5", "RAM 6")
+            bad = [names[i] for i in range(3) if words[ch][i] != model.words(ch)[i]]
+            print(f"FAIL: channel {ch} final context differs in {', '.join(bad)}")
+            errors += 1
+    return errors
+
+
+def mer_db(records, last):
+    dec = np.array([[r["dec"][0], r["dec"][1]] for r in records[-last:]], dtype=float) * 512
+    err = np.array([[r["err"][0], r["err"][1]] for r in records[-last:]], dtype=float)
+    return 10 * np.log10(np.sum(dec ** 2) / np.sum(err ** 2))
+
+
+# SCENARIOS
+
+def as_records(rows):
+    """RTL rows in the reference's record layout."""
+    keys = (("y", 0), ("y_mid", 2), ("q", 4), ("dec", 6), ("err", 8))
+    records = []
+    for row in rows:
+        record = {key: np.array(row[index:index + 2], dtype=np.int64) for key, index in keys}
+        record.update(eq_dd=row[10], parity=row[11], diverge=row[12])
+        records.append(record)
+    return records
+
+
+def symbol_errors(rows, sent, first):
+    """Fewest decision errors over the delay and the four quadrant rotations."""
+    decided = np.array([complex(row["dec"][0], row["dec"][1]) for row in rows])
+    best = (len(rows), 0)
+    for delay in range(0, 16):
+        start = first - delay
+        if start < 0:
+            continue
+        reference = sent[start:start + len(rows)]
+        for turn in (1, 1j, -1, -1j):
+            best = min(best, (int(np.sum(decided != reference * turn)), delay))
+    return best
+
+
+def replay(scenario, ch, count):
+    """The reference context of a channel after its first count jobs."""
+    model = eq_ref.Equalizer(NUM_CH)
+    loop = eq_ref.Loop(*scenario.loops[ch])
+    for reinit, mode, modulation, step, diverge, inject, *pair in scenario.jobs[ch][:count]:
+        model.job(ch, np.array(pair[:2]), np.array(pair[2:]), reinit, mode, modulation, step,
+                  diverge, loop, inject if inject else None)
+    return model.ctx[ch]
+
+
+def unpack_taps(word):
+    taps = []
+    for index in range(2 * eq_ref.NUM_TAPS):
+        value = (word >> (24 * index)) & 0xFFFFFF
+        taps.append(value - (1 << 24) if value >> 23 else value)
+    return np.array(taps, dtype=np.int64).reshape(eq_ref.NUM_TAPS, 2)
+
+
+def mode_plan(phases):
+    """A list of modes from (mode, symbols) phases."""
+    return [mode for mode, count in phases for _ in range(count)]
+
+
+def add_stream(scenario, ch, mid, ontime, modes, step, diverge=None, start_reinit=True):
+    diverge = eq_diverge() if diverge is None else diverge
+    for n, mode in enumerate(modes):
+        scenario.add(ch, mid[n], ontime[n], mode, step, diverge,
+                     reinit=int(start_reinit and n == 0))
+
+
+def converge(rng, modulation, snr_db, cma_symbols, dd_symbols, step, target_db, channels=4):
+    scenario = Scenario()
+    modes = mode_plan([(eq_ref.CMA, cma_symbols), (eq_ref.DD, dd_symbols)])
+    sent = {}
+    for ch in range(channels):
+        scenario.channel(ch, modulation)
+        sent[ch] = []
+        mid, ontime = channel_samples(rng, modulation, len(modes), snr_db, symbols_out=sent[ch])
+        add_stream(scenario, ch, mid, ontime, modes, step)
+
+    def check(records):
+        errors = 0
+        for ch in range(channels):
+            rows = as_records(records[ch])
+            mer = mer_db(rows, 1000)
+            wrong, delay = symbol_errors(rows[-1000:], np.array(sent[ch]), len(rows) - 1000)
+            print(f"channel {ch}: MER {mer:.1f} dB over the last 1000 symbols, target {target_db},"
+                  f" {wrong} wrong decisions at a delay of {delay}")
+            if mer < target_db:
+                print(f"FAIL: channel {ch} MER {mer:.1f} dB below {target_db} dB")
+                errors += 1
+            if wrong > 1:
+                print(f"FAIL: channel {ch} decisions do not follow the transmitted symbols")
+                errors += 1
+        return errors
+
+    return scenario, check
+
+
+def leakage(rng):
+    """Zero input after convergence leaves leakage as the only force on the taps."""
+    scenario = Scenario()
+    train, quiet, settle, leak = 2000, 300, 12, 8
+    modes = mode_plan([(eq_ref.CMA, 1000), (eq_ref.DD, train - 1000), (eq_ref.CMA, quiet)])
+    mid, ontime = channel_samples(rng, QAM16, train, 30.0)
+    mid = np.vstack([mid, np.zeros((quiet, 2), dtype=np.int64)])
+    ontime = np.vstack([ontime, np.zeros((quiet, 2), dtype=np.int64)])
+    for ch, leak_field in ((0, leak), (1, 0)):
+        scenario.channel(ch, QAM16)
+        add_stream(scenario, ch, mid, ontime, modes, eq_step(2, 5, 5, leak_field))
+
+    def check(records):
+        errors = 0
+        for ch, leak_field in ((0, leak), (1, 0)):
+            start = replay(scenario, ch, train + settle).ffe.copy()
+            expected = start.copy()
+            for _ in range(quiet - settle):
+                if leak_field:
+                    expected = expected - np.right_shift(expected + (1 << (5 + leak_field)),
+                                                         6 + leak_field)
+            final = unpack_taps(records["words"][ch][0])
+            print(f"channel {ch}: leakage {leak_field}, centre tap {start[8, 0]} -> {final[8, 0]}")
+            if not np.array_equal(final, expected):
+                print(f"FAIL: channel {ch} taps after the quiet window differ from the leakage law")
+                errors += 1
+            if leak_field and not np.all(np.abs(final) <= np.abs(start)):
+                print(f"FAIL: channel {ch} leakage grew a tap")
+                errors += 1
+            if leak_field and np.array_equal(final, start):
+                print(f"FAIL: channel {ch} taps did not leak")
+                errors += 1
+        return errors
+
+    return scenario, check
+
+
+def check_reset_after(records, scenario, ch, index):
+    """The job after a divergence filters with the reference taps and no DFE."""
+    rows = as_records(records[ch])
+    if index + 1 >= len(rows):
+        return 0
+    job = scenario.jobs[ch][index + 1]
+    if job[1] == eq_ref.FREEZE:
+        return 0
+    ontime_old = scenario.jobs[ch][index + 1 - 4][8:10]
+    mid_old = scenario.jobs[ch][index + 1 - 4][6:8]
+    loop = eq_ref.Loop(*scenario.loops[ch])
+    row = rows[index + 1]
+    want_mid = [16 * (value >> 4) for value in mid_old]
+    if (list(row["y"]) != list(ontime_old) or list(row["y_mid"]) != want_mid
+            or list(row["q"]) != list(loop.rotate(row["y"]))):
+        print(f"FAIL: channel {ch} job {index + 1} after divergence is not the reference tap")
+        return 1
+    return 0
+
+
+def divergence(rng):
+    """Tap bound hits on both signs and an error power burst on a converged channel."""
+    scenario = Scenario()
+    count = 3000
+    modes = mode_plan([(eq_ref.CMA, 1500), (eq_ref.DD, count - 1500)])
+    # channel 0, tap bound: the signal is weak, so CMA raises the centre tap past the bound
+    scenario.channel(0, QAM16)
+    mid, ontime = channel_samples(rng, QAM16, count, 30.0, gain=0.6)
+    add_stream(scenario, 0, mid, ontime, modes, eq_step(2, 5, 5, 0, bound=0x5000))
+    # channel 1, error power: a noise burst in DD
+    burst = 2200
+    scenario.channel(1, QAM16)
+    mid, ontime = channel_samples(rng, QAM16, count, 30.0)
+    # a DC step beyond the outer levels keeps every error large, unlike noise, whose errors
+    # stay within half a level spacing wherever it lands inside the grid
+    mid[burst:burst + 100] += 5000
+    ontime[burst:burst + 100] += 5000
+    # a short FREEZE inside the burst holds the count
+    held = modes[:burst + 5] + [eq_ref.FREEZE] * 3 + modes[burst + 8:]
+    add_stream(scenario, 1, mid, ontime, held, eq_step(2, 5, 5), eq_diverge(limit=1, symbols=5))
+
+    # channel 2, negative tap bound: lone mid impulses in DD pull the odd taps below -TAP_BOUND
+    # while the centre tap stays inside it
+    scenario.channel(2, 0, phase=0.0)
+    impulses = 6400
+    for n in range(impulses):
+        mid_sample = np.array([-300 if n % 8 == 0 else 0, 0])
+        scenario.add(2, mid_sample, np.zeros(2), eq_ref.DD, eq_step(0, 0, 15, 0, bound=0x4400),
+                     eq_diverge(), reinit=int(n == 0))
+
+    def check(records):
+        errors = 0
+        for ch in (0, 1, 2):
+            events = [i for i, row in enumerate(as_records(records[ch])) if row["diverge"]]
+            print(f"channel {ch}: divergence at jobs {events[:8]}{' ...' if len(events) > 8 else ''}")
+            if not events:
+                print(f"FAIL: channel {ch} never diverged")
+                errors += 1
+            for index in events:
+                errors += check_reset_after(records, scenario, ch, index)
+        events = [i for i, row in enumerate(as_records(records[1])) if row["diverge"]]
+        if events and not burst + 5 <= events[0] <= burst + 48:
+            print(f"FAIL: channel 1 first divergence at {events[0]}, burst starts at {burst}")
+            errors += 1
+        return errors
+
+    return scenario, check
+
+
+def dfe_clear(rng):
+    """DD builds DFE taps, a short CMA phase must clear them for good."""
+    scenario = Scenario()
+    phases = [(eq_ref.CMA, 1500), (eq_ref.DD, 1500), (eq_ref.CMA, 20), (eq_ref.DD, 300),
+              (eq_ref.FREEZE, 50), (eq_ref.DD, 100)]
+    modes = mode_plan(phases)
+    scenario.channel(0, QAM16)
+    mid, ontime = channel_samples(rng, QAM16, len(modes), 30.0)
+    add_stream(scenario, 0, mid, ontime, modes, eq_step(2, 5, 5))
+
+    def check(records):
+        errors = 0
+        rows = as_records(records[0])
+        loop = eq_ref.Loop(*scenario.loops[0])
+        dfe_active = sum(1 for n in range(1500, 3000)
+                         if list(rows[n]["q"]) != list(loop.rotate(rows[n]["y"])))
+        print(f"DD phase: DFE output nonzero on {dfe_active} of 1500 symbols")
+        if dfe_active < 100:
+            print("FAIL: the DFE never became active")
+            errors += 1
+        checked = [n for n, mode in enumerate(modes) if mode == eq_ref.CMA] + [3020]
+        for n in checked:
+            if list(rows[n]["q"]) != list(loop.rotate(rows[n]["y"])):
+                print(f"FAIL: job {n} has a DFE output with the DFE off or just cleared")
+                errors += 1
+                break
+        if list(rows[3000]["eq_dd"] for _ in range(1))[0] != 0 or rows[2999]["eq_dd"] != 1:
+            print("FAIL: EQ_DD flag does not follow the mode")
+            errors += 1
+        return errors
+
+    return scenario, check
+
+
+def reinit_parity(rng):
+    """Parity injected into each context RAM of one channel, and a reinit on another."""
+    scenario = Scenario()
+    modes = mode_plan([(eq_ref.CMA, 400), (eq_ref.DD, 400)])
+    # one injection is armed at a time, so the channels take turns
+    at = [500, 520, 540, 560]
+    for ch, ram in ((0, 4), (1, 5), (2, 6), (3, 4)):
+        scenario.channel(ch, QAM16)
+        mid, ontime = channel_samples(rng, QAM16, len(modes), 30.0)
+        for n, mode in enumerate(modes):
+            inject = ram if n == at[ch] else 0
+            reinit = int(n == 0 or (ch == 3 and n == at[ch] + 1))
+            scenario.add(ch, mid[n], ontime[n], mode, eq_step(2, 5, 5), eq_diverge(),
+                         reinit=reinit, inject=inject)
+
+    def check(records):
+        errors = 0
+        for ch in range(4):
+            flagged = [i for i, row in enumerate(as_records(records[ch])) if row["parity"]]
+            want = [] if ch == 3 else [at[ch] + 1]
+            print(f"channel {ch}: parity flags on jobs {flagged}")
+            if flagged != want:
+                print(f"FAIL: channel {ch} parity flags {flagged}, expected {want}")
+                errors += 1
+        row = as_records(records[3])[at[3] + 1]
+        if list(row["y"]) != [0, 0] or list(row["q"]) != [0, 0]:
+            print("FAIL: channel 3 did not restart from cleared lines on reinit")
+            errors += 1
+        return errors
+
+    return scenario, check
+
+
+def interleave(rng):
+    """32 channels at the full job rate, each compared with its reference run alone."""
+    scenario = Scenario()
+    for ch in range(NUM_CH):
+        modulation = (0, QAM16, 3, QAM256)[ch % 4]
+        snr = (25.0, 30.0, 33.0, 36.0)[ch % 4]
+        step = (eq_step(2, 4, 4, ch % 3), eq_step(2, 5, 5, ch % 3), eq_step(4, 6, 6),
+                eq_step(6, 8, 8, 1))[ch % 4]
+        modes = mode_plan([(eq_ref.CMA, 200 + 7 * ch), (eq_ref.DD, 300), (eq_ref.FREEZE, 20),
+                           (eq_ref.DD, 80 - 2 * ch)])
+        scenario.channel(ch, modulation, phase=-0.35 + 0.001 * ch)
+        mid, ontime = channel_samples(rng, modulation, len(modes), snr)
+        add_stream(scenario, ch, mid, ontime, modes, step,
+                   eq_diverge(limit=0x40, symbols=30 + ch))
+
+    def check(records):
+        return 0
+
+    return scenario, check
+
+
+SCENARIOS = {
+    "converge16": lambda rng: converge(rng, QAM16, 30.0, 3000, 3000, eq_step(2, 5, 5), 28.0),
+    "converge256": lambda rng: converge(rng, QAM256, 36.0, 3000, 4000, eq_step(6, 8, 8), 34.0),
+    "leakage": leakage,
+    "divergence": divergence,
+    "dfe_clear": dfe_clear,
+    "reinit_parity": reinit_parity,
+    "interleave": interleave,
+}
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("scenario", choices=sorted(SCENARIOS))
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--idle", type=float, default=0.0, help="share of idle slots")
+    parser.add_argument("--alone", type=int, nargs="*", default=[],
+                        help="channels to run again on their own and compare with the shared run")
+    args = parser.parse_args()
+
+    rng = np.random.default_rng(args.seed)
+    scenario, check = SCENARIOS[args.scenario](rng)
+    slots = scenario.schedule(rng, args.idle)
+    model, reference = scenario.reference()
+    records, words = run_rtl(scenario, slots, f"{args.scenario}_{args.seed}", args.seed)
+    if records is None:
+        print("FAIL: simulation did not finish cleanly")
+        sys.exit(1)
+    errors = compare(reference, model, records, words)
+    print(f"{sum(len(r) for r in reference.values())} records compared bit for bit")
+    records["words"] = words
+    errors += check(records)
+
+    for ch in args.alone:
+        single = Scenario()
+        single.loops[ch] = scenario.loops[ch]
+        single.jobs[ch] = scenario.jobs[ch]
+        alone, _ = run_rtl(single, single.schedule(rng, 0.3), f"{args.scenario}_{args.seed}_{ch}",
+                           args.seed)
+        same = alone is not None and alone.get(ch) == records.get(ch)
+        print(f"channel {ch}: alone {'equal to' if same else 'DIFFERENT from'} the shared run")
+        if not same:
+            print(f"FAIL: channel {ch} alone differs from its result among the others")
+            errors += 1
+
+    if errors:
+        print(f"FAIL: {args.scenario}, {errors} errors")
+        sys.exit(1)
+    print(f"PASS: {args.scenario}")
+
+
+if __name__ == "__main__":
+    main()

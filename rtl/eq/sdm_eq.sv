@@ -1,0 +1,628 @@
+// Equalizer unit: T/2 FFE ahead of the rotator, DFE after it, CMA and DD-LMS.
+module sdm_eq
+  import sdm_pkg::*;
+  import sdm_eq_pkg::*;
+#(
+    parameter int ROT_LAT   = 6,  // y to z
+    parameter int SLICE_LAT = 3,  // q to decision and error
+    parameter int BACK_LAT  = 6   // error to error in the FFE frame
+) (
+    input  logic                   i_clk,
+    input  logic                   i_rst_n,
+    // issue
+    input  logic                   i_job_valid,
+    input  symbol_job_t            i_job,
+    input  mod_e                   i_modulation,
+    input  logic        [    31:0] i_eq_step,
+    input  logic        [    31:0] i_eq_diverge,
+    // issue + MODE_OFFSET
+    input  eq_mode_e               i_eq_mode,
+    // issue + Y_OFFSET
+    output logic                   o_y_valid,
+    output cplx_t                  o_y,
+    output cplx_t                  o_y_mid,
+    // rotator, slicer and back-rotation
+    input  cplx_t                  i_z,
+    output logic                   o_q_valid,
+    output cplx_t                  o_q,
+    input  dec_t                   i_dec,
+    input  cplx_t                  i_err,
+    input  cplx_t                  i_err_ffe,
+    // record flags and event
+    output logic                   o_status_valid,
+    output logic                   o_eq_dd,
+    output logic                   o_parity_err,
+    output logic                   o_diverge,
+    // parity injection
+    input  logic                   i_inject_arm,
+    input  logic        [     3:0] i_inject_ram,
+    input  logic        [CH_W-1:0] i_inject_ch,
+    output logic                   o_inject_done
+);
+
+  // OFFSETS
+  localparam int Z_OFFSET = Y_OFFSET + ROT_LAT;
+  localparam int Q_OFFSET = Z_OFFSET + 1;
+  localparam int DEC_OFFSET = Q_OFFSET + SLICE_LAT;
+  localparam int FFE_ERR_OFFSET = DEC_OFFSET + BACK_LAT;
+  localparam int CMA_OFFSET = Y_OFFSET + 7;
+  localparam int POWER_END = FFE_ERR_OFFSET + 6;
+  localparam int ERR_WRITE_OFFSET = POWER_END + ((POWER_END % 2 == 0) ? 1 : 0);
+  localparam int LAST = ERR_WRITE_OFFSET;
+  localparam int NUM_SLOTS = (LAST + 1) / 2;
+
+  // JOB STATE CARRIED PER SLOT
+  typedef struct packed {
+    logic [CH_W-1:0] ch;
+    logic reinit;
+    mod_e modulation;
+    eq_step_t step;
+    eq_diverge_t diverge;
+    eq_mode_e mode;  // from MODE_OFFSET on
+    logic parity_err;  // from the clean stage on
+    logic [15:0] count;
+    logic tap_bound;  // from TAP_WRITE_OFFSET + 1 on
+  } job_ctl_t;
+
+  // VALID PIPELINE
+  logic [LAST:1] valid_r;
+  logic [LAST:0] valid;  // bit c is the job issued c cycles ago
+
+  assign valid = {valid_r, i_job_valid};
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) valid_r <= '0;
+    else valid_r <= valid[LAST-1:0];
+  end
+
+  // A job in cycle c of its life finds its state in ctl_r[(c - 1) / 2].
+  job_ctl_t ctl_r[NUM_SLOTS];
+  logic tap_bound_job_r;
+  logic parity_err_clean;
+  logic [15:0] count_clean;
+  logic errors_zero_2;
+
+  always_ff @(posedge i_clk) begin
+    if (i_job_valid) begin
+      ctl_r[0].ch <= i_job.ch;
+      ctl_r[0].reinit <= i_job.reinit;
+      ctl_r[0].modulation <= i_modulation;
+      ctl_r[0].step <= i_eq_step;
+      ctl_r[0].diverge <= i_eq_diverge;
+      ctl_r[0].mode <= EQ_FREEZE;
+      ctl_r[0].parity_err <= 1'b0;
+      ctl_r[0].count <= '0;
+      ctl_r[0].tap_bound <= 1'b0;
+    end
+    for (int slot = 1; slot < NUM_SLOTS; slot++) begin
+      if (valid[2*slot]) begin
+        ctl_r[slot] <= ctl_r[slot-1];
+        if (slot == 1) begin
+          ctl_r[slot].parity_err <= parity_err_clean;
+          ctl_r[slot].count <= count_clean;
+        end
+        if (slot == MODE_OFFSET / 2) ctl_r[slot].mode <= i_eq_mode;
+        if (slot == (TAP_WRITE_OFFSET + 1) / 2) ctl_r[slot].tap_bound <= tap_bound_job_r;
+      end
+    end
+  end
+
+  // CONTEXT RAMS
+  ffe_word_t ffe_rdata;
+  line_word_t line_rdata;
+  err_word_t err_rdata;
+  ffe_word_t ffe_wdata;
+  line_word_t line_wdata;
+  err_word_t err_wdata_r;
+  logic ffe_rpar_err;
+  logic line_rpar_err;
+  logic err_rpar_err;
+  logic tap_write;
+  logic err_write;
+  logic [CH_W-1:0] tap_write_ch;
+  logic [CH_W-1:0] err_write_ch;
+  logic ffe_flip;
+  logic line_flip;
+  logic err_flip;
+
+  assign tap_write = valid[TAP_WRITE_OFFSET];
+  assign err_write = valid[ERR_WRITE_OFFSET];
+  assign tap_write_ch = ctl_r[(TAP_WRITE_OFFSET-1)/2].ch;
+  assign err_write_ch = ctl_r[(ERR_WRITE_OFFSET-1)/2].ch;
+  assign ffe_flip = i_inject_arm && i_inject_ram == RAM_FFE && i_inject_ch == tap_write_ch;
+  assign line_flip = i_inject_arm && i_inject_ram == RAM_LINE && i_inject_ch == tap_write_ch;
+  assign err_flip = i_inject_arm && i_inject_ram == RAM_ERR && i_inject_ch == err_write_ch;
+
+  sdm_ram_1p #(
+      .DEPTH(NUM_CH),
+      .WIDTH(FFE_WORD_W)
+  ) u_ffe_ram (
+      .i_clk      (i_clk),
+      .i_en       (i_job_valid | tap_write),
+      .i_we       (tap_write),
+      .i_addr     (tap_write ? tap_write_ch : i_job.ch),
+      .i_wdata    (ffe_wdata),
+      .i_wpar_flip(ffe_flip),
+      .o_rdata    (ffe_rdata),
+      .o_rpar_err (ffe_rpar_err)
+  );
+
+  sdm_ram_1p #(
+      .DEPTH(NUM_CH),
+      .WIDTH(LINE_WORD_W)
+  ) u_line_ram (
+      .i_clk      (i_clk),
+      .i_en       (i_job_valid | tap_write),
+      .i_we       (tap_write),
+      .i_addr     (tap_write ? tap_write_ch : i_job.ch),
+      .i_wdata    (line_wdata),
+      .i_wpar_flip(line_flip),
+      .o_rdata    (line_rdata),
+      .o_rpar_err (line_rpar_err)
+  );
+
+  sdm_ram_1p #(
+      .DEPTH(NUM_CH),
+      .WIDTH(ERR_WORD_W)
+  ) u_err_ram (
+      .i_clk      (i_clk),
+      .i_en       (i_job_valid | err_write),
+      .i_we       (err_write),
+      .i_addr     (err_write ? err_write_ch : i_job.ch),
+      .i_wdata    (err_wdata_r),
+      .i_wpar_flip(err_flip),
+      .o_rdata    (err_rdata),
+      .o_rpar_err (err_rpar_err)
+  );
+
+  logic inject_done_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) inject_done_r <= 1'b0;
+    else inject_done_r <= (tap_write && (ffe_flip || line_flip)) || (err_write && err_flip);
+  end
+
+  assign o_inject_done = inject_done_r;
+
+  // INPUT PAIR
+  cplx_t mid_1_r;
+  cplx_t ontime_1_r;
+  cplx_t mid_3_r;
+  cplx_t ontime_3_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_job_valid) begin
+      mid_1_r.i <= i_job.mid.i;
+      mid_1_r.q <= i_job.mid.q;
+      ontime_1_r.i <= i_job.ontime.i;
+      ontime_1_r.q <= i_job.ontime.q;
+    end
+    if (valid[2]) begin
+      mid_3_r <= mid_1_r;
+      ontime_3_r <= ontime_1_r;
+    end
+  end
+
+  // CLEAN STAGE
+  // Reset values replace a read on reinit, on its own bad parity, and for the taps and errors
+  // after a divergence.
+  ffe_word_t ffe_clean_r;
+  line_word_t line_clean_r;
+  cplx_t ffe_err_clean_r;
+  logic [STEP_W-1:0] ffe_step_clean_r;
+  cplx_t dfe_err_clean_r;
+  logic [STEP_W-1:0] dfe_step_clean_r;
+  dec_t last_dec_clean_r;
+  logic reinit_2;
+  logic pending_2;
+  logic ffe_reset_2;
+  logic line_reset_2;
+  logic err_reset_2;
+
+  assign reinit_2 = ctl_r[0].reinit;
+  assign pending_2 = !reinit_2 && !err_rpar_err && err_rdata.reset_pending;
+  assign ffe_reset_2 = reinit_2 || ffe_rpar_err || pending_2;
+  assign line_reset_2 = reinit_2 || line_rpar_err;
+  assign err_reset_2 = reinit_2 || err_rpar_err;
+  assign parity_err_clean = !reinit_2 && (ffe_rpar_err || line_rpar_err || err_rpar_err);
+  assign errors_zero_2 = err_reset_2 || pending_2;
+  assign count_clean = errors_zero_2 ? '0 : err_rdata.count;
+
+  always_ff @(posedge i_clk) begin
+    if (valid[2]) begin
+      ffe_clean_r  <= ffe_reset_2 ? ffe_reset() : ffe_rdata;
+      line_clean_r <= line_reset_2 ? '0 : line_rdata;
+      if (pending_2) line_clean_r.dfe_taps <= '0;
+      ffe_err_clean_r  <= errors_zero_2 ? '0 : err_rdata.ffe_err;
+      ffe_step_clean_r <= errors_zero_2 ? '0 : err_rdata.ffe_step;
+      dfe_err_clean_r  <= errors_zero_2 ? '0 : err_rdata.dfe_err;
+      dfe_step_clean_r <= errors_zero_2 ? '0 : err_rdata.dfe_step;
+      last_dec_clean_r <= err_reset_2 ? '0 : err_rdata.last_dec;
+    end
+  end
+
+  // NEW DELAY LINES
+  // The DFE line gains the newest decision, which lives in RAM 6.
+  new_line_t new_line_3;
+  new_line_t new_line_5_r;
+  new_line_t new_line_7_r;
+  new_line_t new_line_9_r;
+  new_line_t new_line_11_r;
+
+  always_comb begin
+    new_line_3.x[0] = ontime_3_r;
+    new_line_3.x[1] = mid_3_r;
+    for (int tap = 2; tap <= NUM_TAPS; tap++) new_line_3.x[tap] = line_clean_r.xline[tap-2];
+    new_line_3.dec[0] = last_dec_clean_r;
+    for (int tap = 1; tap < NUM_TAPS; tap++) new_line_3.dec[tap] = line_clean_r.dline[tap-1];
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (valid[4]) new_line_5_r <= new_line_3;
+    if (valid[6]) new_line_7_r <= new_line_5_r;
+    if (valid[8]) new_line_9_r <= new_line_7_r;
+    if (valid[10]) new_line_11_r <= new_line_9_r;
+  end
+
+  // TAP UPDATES
+  logic update_half;
+  logic signed [DATA_W-1:0] ffe_reg_re[HALF_TAPS];
+  logic signed [DATA_W-1:0] ffe_reg_im[HALF_TAPS];
+  logic signed [DEC_W-1:0] dfe_reg_re[HALF_TAPS];
+  logic signed [DEC_W-1:0] dfe_reg_im[HALF_TAPS];
+  tap_t ffe_taps_half[HALF_TAPS];
+  tap_t dfe_taps_half[HALF_TAPS];
+  tap_t ffe_new[HALF_TAPS];
+  tap_t dfe_new[HALF_TAPS];
+  logic update_hold;
+  logic update_clear;
+
+  assign update_half  = valid[UPDATE_OFFSET+1];
+  assign update_hold  = ctl_r[(UPDATE_OFFSET+1)/2].mode == EQ_FREEZE;
+  assign update_clear = ctl_r[(UPDATE_OFFSET+1)/2].mode == EQ_CMA;
+
+  always_comb begin
+    int base;
+    base = update_half ? HALF_TAPS : 0;
+    for (int tap = 0; tap < HALF_TAPS; tap++) begin
+      ffe_reg_re[tap] = line_clean_r.xline[base+tap].i;
+      ffe_reg_im[tap] = line_clean_r.xline[base+tap].q;
+      dfe_reg_re[tap] = line_clean_r.dline[base+tap].i;
+      dfe_reg_im[tap] = line_clean_r.dline[base+tap].q;
+      ffe_taps_half[tap] = ffe_clean_r.taps[base+tap];
+      dfe_taps_half[tap] = line_clean_r.dfe_taps[base+tap];
+    end
+  end
+
+  sdm_eq_update #(
+      .REG_W     (DATA_W),
+      .GRAD_TRUNC(FFE_GRAD_TRUNC),
+      .GRAD_GAIN (0),
+      .SUBTRACT  (1'b1)
+  ) u_ffe_update (
+      .i_clk   (i_clk),
+      .i_reg_re(ffe_reg_re),
+      .i_reg_im(ffe_reg_im),
+      .i_error (ffe_err_clean_r),
+      .i_shift (SHIFT_W'(ffe_step_clean_r) + SHIFT_W'(FFE_STEP_BASE)),
+      .i_leak  (ctl_r[(UPDATE_OFFSET-1)/2].step.leak),
+      .i_taps  (ffe_taps_half),
+      .i_hold  (update_hold),
+      .i_clear (1'b0),
+      .o_taps  (ffe_new)
+  );
+
+  sdm_eq_update #(
+      .REG_W     (DEC_W),
+      .GRAD_TRUNC(0),
+      .GRAD_GAIN (DFE_GRAD_GAIN),
+      .SUBTRACT  (1'b0)
+  ) u_dfe_update (
+      .i_clk   (i_clk),
+      .i_reg_re(dfe_reg_re),
+      .i_reg_im(dfe_reg_im),
+      .i_error (dfe_err_clean_r),
+      .i_shift (SHIFT_W'(dfe_step_clean_r)),
+      .i_leak  (ctl_r[(UPDATE_OFFSET-1)/2].step.leak),
+      .i_taps  (dfe_taps_half),
+      .i_hold  (update_hold),
+      .i_clear (update_clear),
+      .o_taps  (dfe_new)
+  );
+
+  // TAP WRITE-BACK
+  tap_t ffe_low_r [HALF_TAPS];
+  tap_t dfe_low_r [HALF_TAPS];
+  tap_t ffe_high_r[HALF_TAPS];
+  tap_t dfe_high_r[HALF_TAPS];
+
+  always_ff @(posedge i_clk) begin
+    if (valid[FILTER_OFFSET]) begin
+      ffe_low_r <= ffe_new;
+      dfe_low_r <= dfe_new;
+    end
+    if (valid[FILTER_OFFSET+1]) begin
+      ffe_high_r <= ffe_new;
+      dfe_high_r <= dfe_new;
+    end
+  end
+
+  always_comb begin
+    for (int tap = 0; tap < HALF_TAPS; tap++) begin
+      ffe_wdata.taps[tap] = ffe_low_r[tap];
+      ffe_wdata.taps[tap+HALF_TAPS] = ffe_high_r[tap];
+      line_wdata.dfe_taps[tap] = dfe_low_r[tap];
+      line_wdata.dfe_taps[tap+HALF_TAPS] = dfe_high_r[tap];
+    end
+    for (int tap = 0; tap < NUM_TAPS; tap++) begin
+      line_wdata.xline[tap] = new_line_11_r.x[tap];
+      line_wdata.dline[tap] = new_line_11_r.dec[tap];
+    end
+  end
+
+  // TAP BOUND
+  logic bound_half_r;
+  logic bound_first_r;
+  logic [15:0] tap_bound;
+
+  assign tap_bound = ctl_r[(FILTER_OFFSET-1)/2].step.tap_bound;
+
+  // Both signs are tested with one add each, so the stage holds no negation ahead of a compare.
+  function automatic logic above_bound(logic signed [TAP_W-1:0] value, logic [15:0] bound);
+    logic signed [TAP_W+1:0] over;
+    logic signed [TAP_W+1:0] under;
+    over  = $signed({2'b00, bound}) - (TAP_W + 2)'(value);
+    under = $signed({2'b00, bound}) + (TAP_W + 2)'(value);
+    return value[TAP_W-1] ? under[TAP_W+1] : over[TAP_W+1];
+  endfunction
+
+  always_ff @(posedge i_clk) begin
+    bound_half_r <= 1'b0;
+    for (int tap = 0; tap < HALF_TAPS; tap++) begin
+      if (above_bound(
+              ffe_new[tap].re[TAP_ACC_W-1-:TAP_W], tap_bound
+          ) || above_bound(
+              ffe_new[tap].im[TAP_ACC_W-1-:TAP_W], tap_bound
+          ) || above_bound(
+              dfe_new[tap].re[TAP_ACC_W-1-:TAP_W], tap_bound
+          ) || above_bound(
+              dfe_new[tap].im[TAP_ACC_W-1-:TAP_W], tap_bound
+          ))
+        bound_half_r <= 1'b1;
+    end
+    if (valid[FILTER_OFFSET+1]) bound_first_r <= bound_half_r;
+    if (valid[FILTER_OFFSET+2]) tap_bound_job_r <= bound_first_r | bound_half_r;
+  end
+
+  // FILTERS
+  logic  y_valid;
+  cplx_t y;
+  cplx_t y_mid;
+  cplx_t dfe_out;
+
+  sdm_eq_filters u_filters (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_operand_half(valid[FILTER_OFFSET]),
+      .i_line_low    (new_line_7_r),
+      .i_line_high   (new_line_9_r),
+      .i_valid       (valid[FILTER_OFFSET] | valid[FILTER_OFFSET+1]),
+      .i_half        (valid[FILTER_OFFSET+1]),
+      .i_ffe_taps    (ffe_new),
+      .i_dfe_taps    (dfe_new),
+      .o_valid       (y_valid),
+      .o_y           (y),
+      .o_y_mid       (y_mid),
+      .o_dfe         (dfe_out)
+  );
+
+  assign o_y_valid = y_valid;
+  assign o_y = y;
+  assign o_y_mid = y_mid;
+
+  // SLICER INPUT
+  cplx_t dfe_at_z;
+  cplx_t q_r;
+
+  sdm_delay #(
+      .WIDTH($bits(cplx_t)),
+      .DEPTH(ROT_LAT)
+  ) u_dfe_delay (
+      .i_clk (i_clk),
+      .i_data(dfe_out),
+      .o_data(dfe_at_z)
+  );
+
+  function automatic logic signed [DATA_W-1:0] sat_diff(logic signed [DATA_W-1:0] left,
+                                                        logic signed [DATA_W-1:0] right);
+    logic signed [DATA_W:0] diff;
+    diff = (DATA_W + 1)'(left) - (DATA_W + 1)'(right);
+    if (diff > (DATA_W + 1)'((2 ** (DATA_W - 1)) - 1)) return {1'b0, {(DATA_W - 1) {1'b1}}};
+    if (diff < -(DATA_W + 1)'(2 ** (DATA_W - 1))) return {1'b1, {(DATA_W - 1) {1'b0}}};
+    return diff[DATA_W-1:0];
+  endfunction
+
+  always_ff @(posedge i_clk) begin
+    q_r.i <= sat_diff(i_z.i, dfe_at_z.i);
+    q_r.q <= sat_diff(i_z.q, dfe_at_z.q);
+  end
+
+  assign o_q = q_r;
+  assign o_q_valid = valid[Q_OFFSET];
+
+  // CMA ERROR
+  cplx_t cma_error;
+  cplx_t cma_error_at_ffe;
+
+  sdm_eq_cma u_cma (
+      .i_clk       (i_clk),
+      .i_y         (y),
+      .i_modulation(ctl_r[(Y_OFFSET-1)/2].modulation),
+      .o_error     (cma_error)
+  );
+
+  sdm_delay #(
+      .WIDTH($bits(cplx_t)),
+      .DEPTH(FFE_ERR_OFFSET - CMA_OFFSET)
+  ) u_cma_delay (
+      .i_clk (i_clk),
+      .i_data(cma_error),
+      .o_data(cma_error_at_ffe)
+  );
+
+  // SLICER RESULTS
+  typedef struct packed {
+    dec_t  dec;
+    cplx_t err;
+  } slice_t;
+
+  slice_t slice_r;
+  slice_t slice_at_ffe;
+
+  always_ff @(posedge i_clk) begin
+    slice_r.dec <= i_dec;
+    slice_r.err <= i_err;
+  end
+
+  sdm_delay #(
+      .WIDTH($bits(slice_t)),
+      .DEPTH(BACK_LAT - 1)
+  ) u_slice_delay (
+      .i_clk (i_clk),
+      .i_data(slice_r),
+      .o_data(slice_at_ffe)
+  );
+
+  // STORED ERRORS
+  localparam int STORE_SLOT = (FFE_ERR_OFFSET - 1) / 2;
+  localparam int STATUS_SLOT = (POWER_END - 2) / 2;  // cycle POWER_END - 1
+  err_word_t store_r[1:5];  // indexed by cycles after FFE_ERR_OFFSET
+
+  always_ff @(posedge i_clk) begin
+    store_r[1] <= '0;
+    store_r[1].last_dec <= slice_at_ffe.dec;
+    case (ctl_r[STORE_SLOT].mode)
+      EQ_CMA: begin
+        store_r[1].ffe_err  <= cma_error_at_ffe;
+        store_r[1].ffe_step <= ctl_r[STORE_SLOT].step.cma;
+      end
+      EQ_DD: begin
+        store_r[1].ffe_err  <= i_err_ffe;
+        store_r[1].ffe_step <= ctl_r[STORE_SLOT].step.ffe_dd;
+        store_r[1].dfe_err  <= slice_at_ffe.err;
+        store_r[1].dfe_step <= ctl_r[STORE_SLOT].step.dfe_dd;
+      end
+      default: ;
+    endcase
+    for (int stage = 2; stage <= 5; stage++) store_r[stage] <= store_r[stage-1];
+  end
+
+  // ERROR POWER AND DIVERGENCE COUNT
+  localparam int SQUARE_W = 2 * DATA_W;
+  logic [SQUARE_W-1:0] square_re_r;
+  logic [SQUARE_W-1:0] square_im_r;
+  logic [15:0] power_r;
+  logic above_r;
+  logic [16:0] count_inc_r;
+  logic [15:0] count_new_r;
+  logic reached_r;
+  localparam int POWER_SLOT = (FFE_ERR_OFFSET + 2) / 2;  // cycle FFE_ERR_OFFSET + 3
+  localparam int COUNT_SLOT = (FFE_ERR_OFFSET + 3) / 2;
+
+  always_ff @(posedge i_clk) begin
+    square_re_r <= SQUARE_W'(SQUARE_W'(store_r[1].ffe_err.i) * SQUARE_W'(store_r[1].ffe_err.i));
+    square_im_r <= SQUARE_W'(SQUARE_W'(store_r[1].ffe_err.q) * SQUARE_W'(store_r[1].ffe_err.q));
+    power_r <= 16'((square_re_r + square_im_r) >> POWER_SHIFT);
+    above_r <= power_r > ctl_r[POWER_SLOT].diverge.limit;
+    count_inc_r <= (ctl_r[POWER_SLOT].count == 16'hffff) ? 17'h0ffff : 17'(ctl_r[POWER_SLOT].count) + 17'd1;
+    if (ctl_r[COUNT_SLOT].mode == EQ_FREEZE) begin
+      count_new_r <= ctl_r[COUNT_SLOT].count;
+      reached_r   <= 1'b0;
+    end else begin
+      count_new_r <= above_r ? count_inc_r[15:0] : '0;
+      reached_r <= above_r && ctl_r[COUNT_SLOT].diverge.symbols != '0
+                   && count_inc_r >= 17'(ctl_r[COUNT_SLOT].diverge.symbols);
+    end
+  end
+
+  // RAM 6 WORD AND STATUS
+  err_word_t err_word_6;
+  logic diverge_r;
+  logic eq_dd_r;
+
+  always_comb begin
+    err_word_6 = store_r[5];
+    err_word_6.count = count_new_r;
+    err_word_6.reset_pending = reached_r | ctl_r[STATUS_SLOT].tap_bound;
+  end
+
+  if (ERR_WRITE_OFFSET == POWER_END) begin : g_err_word
+    always_ff @(posedge i_clk) begin
+      err_wdata_r <= err_word_6;
+      diverge_r <= err_word_6.reset_pending;
+      eq_dd_r <= ctl_r[STATUS_SLOT].mode == EQ_DD;
+    end
+  end else begin : g_err_word_late
+    err_word_t err_word_7_r;
+    logic eq_dd_7_r;
+
+    always_ff @(posedge i_clk) begin
+      err_word_7_r <= err_word_6;
+      eq_dd_7_r <= ctl_r[STATUS_SLOT].mode == EQ_DD;
+      err_wdata_r <= err_word_7_r;
+      diverge_r <= err_word_7_r.reset_pending;
+      eq_dd_r <= eq_dd_7_r;
+    end
+  end
+
+  assign o_status_valid = valid[ERR_WRITE_OFFSET];
+  assign o_eq_dd = eq_dd_r;
+  assign o_parity_err = ctl_r[(ERR_WRITE_OFFSET-1)/2].parity_err;
+  assign o_diverge = diverge_r & valid[ERR_WRITE_OFFSET];
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  if (ERR_WRITE_OFFSET >= SPACING) begin : g_window_check
+    $error("sdm_eq: RAM 6 read-to-write window exceeds the symbol spacing");
+  end
+
+  if (FFE_ERR_OFFSET < CMA_OFFSET || BACK_LAT < 1) begin : g_latency_check
+    $error("sdm_eq: the error returns before the CMA error is ready");
+  end
+
+  // Cycles since each channel's last job, for the spacing check only
+  int since_issue[NUM_CH];
+
+  always_ff @(posedge i_clk) begin
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      if (!i_rst_n) since_issue[ch] <= SPACING;
+      else if (i_job_valid && i_job.ch == CH_W'(ch)) since_issue[ch] <= 1;
+      else if (since_issue[ch] < SPACING) since_issue[ch] <= since_issue[ch] + 1;
+    end
+  end
+
+  a_channel_spacing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_job_valid |-> since_issue[i_job.ch] >= SPACING);
+
+  a_slot_spacing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_job_valid |=> !i_job_valid);
+
+  a_read_write_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(i_job_valid && (tap_write || err_write)));
+
+  a_mode_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      valid[MODE_OFFSET] |-> i_eq_mode inside {EQ_FREEZE, EQ_CMA, EQ_DD});
+
+  a_y_on_time :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) y_valid == valid[Y_OFFSET]);
+
+
+  a_inject_one_ram :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(tap_write && err_write && (ffe_flip || line_flip) && err_flip));
+`endif
+
+endmodule

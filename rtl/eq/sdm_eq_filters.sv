@@ -1,0 +1,147 @@
+// The on-time, mid and DFE filters with their operand registers.
+module sdm_eq_filters
+  import sdm_pkg::*;
+  import sdm_eq_pkg::*;
+(
+    input  logic      i_clk,
+    input  logic      i_rst_n,
+    // FILTER_OFFSET - 1 and FILTER_OFFSET
+    input  logic      i_operand_half,
+    input  new_line_t i_line_low,
+    input  new_line_t i_line_high,
+    // FILTER_OFFSET and FILTER_OFFSET + 1
+    input  logic      i_valid,
+    input  logic      i_half,
+    input  tap_t      i_ffe_taps    [HALF_TAPS],
+    input  tap_t      i_dfe_taps    [HALF_TAPS],
+    // Y_OFFSET
+    output logic      o_valid,
+    output cplx_t     o_y,
+    output cplx_t     o_y_mid,
+    output cplx_t     o_dfe
+);
+
+  // FILTER OPERANDS
+  logic signed [TAP_W-1:0] ffe_coef_re[HALF_TAPS];
+  logic signed [TAP_W-1:0] ffe_coef_im[HALF_TAPS];
+  logic signed [TAP_W-MID_TAP_TRUNC-1:0] mid_coef_re[HALF_TAPS];
+  logic signed [TAP_W-MID_TAP_TRUNC-1:0] mid_coef_im[HALF_TAPS];
+  logic signed [TAP_W-1:0] dfe_coef_re[HALF_TAPS];
+  logic signed [TAP_W-1:0] dfe_coef_im[HALF_TAPS];
+  logic signed [DATA_W-1:0] ontime_data_re_r[HALF_TAPS];
+  logic signed [DATA_W-1:0] ontime_data_im_r[HALF_TAPS];
+  logic signed [DATA_W-MID_DATA_TRUNC-1:0] mid_data_re_r[HALF_TAPS];
+  logic signed [DATA_W-MID_DATA_TRUNC-1:0] mid_data_im_r[HALF_TAPS];
+  logic signed [DEC_W-1:0] dec_data_re_r[HALF_TAPS];
+  logic signed [DEC_W-1:0] dec_data_im_r[HALF_TAPS];
+  new_line_t operand_line;
+  logic operand_half;
+
+  assign operand_half = i_operand_half;
+  assign operand_line = operand_half ? i_line_high : i_line_low;
+
+  always_comb begin
+    for (int tap = 0; tap < HALF_TAPS; tap++) begin
+      ffe_coef_re[tap] = i_ffe_taps[tap].re[TAP_ACC_W-1-:TAP_W];
+      ffe_coef_im[tap] = i_ffe_taps[tap].im[TAP_ACC_W-1-:TAP_W];
+      mid_coef_re[tap] = i_ffe_taps[tap].re[TAP_ACC_W-1-:TAP_W-MID_TAP_TRUNC];
+      mid_coef_im[tap] = i_ffe_taps[tap].im[TAP_ACC_W-1-:TAP_W-MID_TAP_TRUNC];
+      dfe_coef_re[tap] = i_dfe_taps[tap].re[TAP_ACC_W-1-:TAP_W];
+      dfe_coef_im[tap] = i_dfe_taps[tap].im[TAP_ACC_W-1-:TAP_W];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    int base;
+    base = operand_half ? HALF_TAPS : 0;
+    for (int tap = 0; tap < HALF_TAPS; tap++) begin
+      ontime_data_re_r[tap] <= operand_line.x[base+tap].i;
+      ontime_data_im_r[tap] <= operand_line.x[base+tap].q;
+      mid_data_re_r[tap] <= operand_line.x[base+tap+1].i[DATA_W-1:MID_DATA_TRUNC];
+      mid_data_im_r[tap] <= operand_line.x[base+tap+1].q[DATA_W-1:MID_DATA_TRUNC];
+      dec_data_re_r[tap] <= operand_line.dec[base+tap].i;
+      dec_data_im_r[tap] <= operand_line.dec[base+tap].q;
+    end
+  end
+
+  // FILTERS
+  logic  filter_valid;
+  logic  filter_half;
+  logic  y_valid;
+  logic  mid_valid;
+  logic  dfe_valid;
+  cplx_t y;
+  cplx_t y_mid;
+  cplx_t dfe_out;
+
+  assign filter_valid = i_valid;
+  assign filter_half  = i_half;
+
+  sdm_eq_fir #(
+      .COEF_W       (TAP_W),
+      .DIN_W        (DATA_W),
+      .PRODUCT_TRUNC(FFE_PRODUCT_TRUNC),
+      .OUT_SHIFT    (FFE_OUT_SHIFT)
+  ) u_ontime_fir (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_valid  (filter_valid),
+      .i_half   (filter_half),
+      .i_coef_re(ffe_coef_re),
+      .i_coef_im(ffe_coef_im),
+      .i_data_re(ontime_data_re_r),
+      .i_data_im(ontime_data_im_r),
+      .o_valid  (y_valid),
+      .o_out    (y)
+  );
+
+  sdm_eq_fir #(
+      .COEF_W       (TAP_W - MID_TAP_TRUNC),
+      .DIN_W        (DATA_W - MID_DATA_TRUNC),
+      .PRODUCT_TRUNC(0),
+      .OUT_SHIFT    (MID_OUT_SHIFT)
+  ) u_mid_fir (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_valid  (filter_valid),
+      .i_half   (filter_half),
+      .i_coef_re(mid_coef_re),
+      .i_coef_im(mid_coef_im),
+      .i_data_re(mid_data_re_r),
+      .i_data_im(mid_data_im_r),
+      .o_valid  (mid_valid),
+      .o_out    (y_mid)
+  );
+
+  sdm_eq_fir #(
+      .COEF_W       (TAP_W),
+      .DIN_W        (DEC_W),
+      .PRODUCT_TRUNC(0),
+      .OUT_SHIFT    (DFE_OUT_SHIFT)
+  ) u_dfe_fir (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_valid  (filter_valid),
+      .i_half   (filter_half),
+      .i_coef_re(dfe_coef_re),
+      .i_coef_im(dfe_coef_im),
+      .i_data_re(dec_data_re_r),
+      .i_data_im(dec_data_im_r),
+      .o_valid  (dfe_valid),
+      .o_out    (dfe_out)
+  );
+
+  assign o_valid = y_valid;
+  assign o_y = y;
+  assign o_y_mid = y_mid;
+  assign o_dfe = dfe_out;
+
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_filters_aligned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) y_valid == mid_valid
+      && y_valid == dfe_valid);
+`endif
+
+endmodule

@@ -1,0 +1,132 @@
+// Widths, context words and the CMA table of the equalizer.
+package sdm_eq_pkg;
+
+  import sdm_pkg::*;
+
+  // TAPS AND LINES
+  localparam int NUM_TAPS = 16;
+  localparam int HALF_TAPS = NUM_TAPS / 2;  // taps per cycle
+  localparam int TAP_W = 16;  // Q2.14 at the multipliers
+  localparam int TAP_ACC_W = 24;  // Q2.22 stored
+  localparam int REF_TAP = 8;
+  localparam logic signed [TAP_ACC_W-1:0] TAP_ONE = 24'sd4194304;
+  localparam int STEP_W = 4;
+  localparam int SHIFT_W = 5;
+
+  // ROUNDING OF THE FILTERS AND UPDATES
+  localparam int FFE_PRODUCT_TRUNC = 6;
+  localparam int FFE_OUT_SHIFT = 8;
+  localparam int MID_TAP_TRUNC = 6;  // y_m uses 10-bit taps
+  localparam int MID_DATA_TRUNC = 4;  // and 12-bit samples
+  localparam int MID_OUT_SHIFT = 4;
+  localparam int DFE_OUT_SHIFT = 5;
+  localparam int FFE_GRAD_TRUNC = 2;
+  localparam int FFE_STEP_BASE = 2;
+  localparam int DFE_GRAD_GAIN = 4;
+  localparam int LEAK_BASE = 6;
+  localparam int CMA_OUT_SHIFT = 15;
+  localparam int POWER_SHIFT = 16;
+
+  // STAGE OFFSETS FROM ISSUE
+  localparam int MODE_OFFSET = 4;
+  localparam int UPDATE_OFFSET = 3;  // half 0 leaves the clean word
+  localparam int FILTER_OFFSET = 9;  // half 0 taps at the multipliers
+  localparam int TAP_WRITE_OFFSET = 11;
+  localparam int Y_OFFSET = 17;
+  localparam int SPACING = sdm_pkg::SYMBOL_SPACING;
+
+  // ARITHMETIC TYPES
+  typedef struct packed {
+    logic signed [DATA_W-1:0] q;
+    logic signed [DATA_W-1:0] i;
+  } cplx_t;
+
+  typedef struct packed {
+    logic signed [DEC_W-1:0] q;
+    logic signed [DEC_W-1:0] i;
+  } dec_t;
+
+  typedef struct packed {
+    logic signed [TAP_ACC_W-1:0] im;
+    logic signed [TAP_ACC_W-1:0] re;
+  } tap_t;
+
+  typedef struct packed {
+    logic signed [TAP_W-1:0] im;
+    logic signed [TAP_W-1:0] re;
+  } coef_t;
+
+  // CONTEXT WORDS
+  typedef struct packed {tap_t [NUM_TAPS-1:0] taps;} ffe_word_t;  // RAM 4
+
+  typedef struct packed {
+    dec_t [NUM_TAPS-1:0] dline;  // a(n-2) at index 0
+    tap_t [NUM_TAPS-1:0] dfe_taps;
+    cplx_t [NUM_TAPS-1:0] xline;  // newest at index 0
+  } line_word_t;  // RAM 5
+
+  typedef struct packed {
+    logic reset_pending;
+    logic [15:0] count;
+    dec_t last_dec;
+    logic [STEP_W-1:0] dfe_step;
+    cplx_t dfe_err;
+    logic [STEP_W-1:0] ffe_step;
+    cplx_t ffe_err;
+  } err_word_t;  // RAM 6
+
+  // NEW DELAY LINES, x[0] ON-TIME AND x[1] MID
+  typedef struct packed {
+    dec_t [NUM_TAPS-1:0] dec;
+    cplx_t [NUM_TAPS:0]  x;
+  } new_line_t;
+
+  localparam int FFE_WORD_W = $bits(ffe_word_t);
+  localparam int LINE_WORD_W = $bits(line_word_t);
+  localparam int ERR_WORD_W = $bits(err_word_t);
+
+  // EQ_STEP AND EQ_DIVERGE FIELDS
+  typedef struct packed {
+    logic [15:0] tap_bound;
+    logic [STEP_W-1:0] leak;
+    logic [STEP_W-1:0] dfe_dd;
+    logic [STEP_W-1:0] ffe_dd;
+    logic [STEP_W-1:0] cma;
+  } eq_step_t;
+
+  typedef struct packed {
+    logic [15:0] symbols;
+    logic [15:0] limit;
+  } eq_diverge_t;
+
+  // PARITY_INJECT RAM NUMBERS
+  localparam logic [3:0] RAM_FFE = 4'd4;
+  localparam logic [3:0] RAM_LINE = 4'd5;
+  localparam logic [3:0] RAM_ERR = 4'd6;
+
+  // CMA MODULUS AND SCALE
+  function automatic logic [31:0] cma_modulus(mod_e modulation);
+    case (modulation)
+      MOD_QPSK: return 32'd524288;
+      MOD_QAM16: return 32'd3460301;
+      MOD_QAM32: return 32'd6868173;
+      MOD_QAM64: return 32'd15204352;
+      MOD_QAM128: return 32'd28861415;
+      MOD_QAM256: return 32'd62180557;
+      MOD_QAM512: return 32'd116833609;
+      default: return 32'd250085376;
+    endcase
+  endfunction
+
+  function automatic logic [3:0] cma_shift(mod_e modulation);
+    return 4'd6 + {1'b0, modulation} + (modulation != MOD_QPSK ? 4'd2 : 4'd0);
+  endfunction
+
+  function automatic ffe_word_t ffe_reset();
+    ffe_word_t word;
+    word = '0;
+    word.taps[REF_TAP].re = TAP_ONE;
+    return word;
+  endfunction
+
+endpackage

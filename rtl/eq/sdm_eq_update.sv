@@ -1,0 +1,193 @@
+// LMS update of eight complex taps with leakage, one half of a job per cycle.
+module sdm_eq_update
+  import sdm_pkg::*;
+  import sdm_eq_pkg::*;
+#(
+    parameter int REG_W = 16,  // regressor width
+    parameter int GRAD_TRUNC = 0,  // right shift of each real product
+    parameter int GRAD_GAIN = 0,  // left shift of the combined gradient
+    parameter bit SUBTRACT = 1'b1  // w - step, else w + step
+) (
+    input  logic                      i_clk,
+    // cycle T
+    input  logic signed [  REG_W-1:0] i_reg_re[HALF_TAPS],
+    input  logic signed [  REG_W-1:0] i_reg_im[HALF_TAPS],
+    input  cplx_t                     i_error,
+    input  logic        [SHIFT_W-1:0] i_shift,
+    input  logic        [ STEP_W-1:0] i_leak,
+    input  tap_t                      i_taps  [HALF_TAPS],
+    // cycle T + 2
+    input  logic                      i_hold,               // no step and no leakage
+    input  logic                      i_clear,              // result is zero
+    // cycle T + 6
+    output tap_t                      o_taps  [HALF_TAPS]
+);
+
+  localparam int PROD_W = REG_W + DATA_W + 1 - GRAD_TRUNC;
+  localparam int GRAD_W = 32;
+  localparam int LEAK_W = TAP_ACC_W + 1;
+  localparam int NEW_W = TAP_ACC_W + 2;
+
+  typedef logic signed [PROD_W-1:0] prod_t;
+  typedef logic signed [GRAD_W-1:0] grad_t;
+  typedef logic signed [LEAK_W-1:0] leak_t;
+
+  function automatic prod_t product(logic signed [REG_W-1:0] regressor,
+                                    logic signed [DATA_W-1:0] error);
+    grad_t full;
+    full = GRAD_W'(regressor) * GRAD_W'(error);
+    return prod_t'(full >>> GRAD_TRUNC);
+  endfunction
+
+  function automatic leak_t leak_round(logic signed [TAP_ACC_W-1:0] tap, logic [STEP_W-1:0] leak);
+    leak_t half;
+    half = '0;
+    if (leak != '0) half[LEAK_BASE+int'(leak)-1] = 1'b1;
+    return LEAK_W'(tap) + half;
+  endfunction
+
+  function automatic grad_t step_half(logic [SHIFT_W-1:0] shift);
+    grad_t half;
+    half = '0;
+    if (shift != '0) half[shift-1] = 1'b1;
+    return half;
+  endfunction
+
+  function automatic logic signed [TAP_ACC_W-1:0] sat_step(grad_t value);
+    if (value > GRAD_W'((2 ** (TAP_ACC_W - 1)) - 1)) return {1'b0, {(TAP_ACC_W - 1) {1'b1}}};
+    if (value < -GRAD_W'(2 ** (TAP_ACC_W - 1))) return {1'b1, {(TAP_ACC_W - 1) {1'b0}}};
+    return value[TAP_ACC_W-1:0];
+  endfunction
+
+  function automatic logic signed [TAP_ACC_W-1:0] sat_tap(logic signed [NEW_W-1:0] value);
+    if (value > NEW_W'((2 ** (TAP_ACC_W - 1)) - 1)) return {1'b0, {(TAP_ACC_W - 1) {1'b1}}};
+    if (value < -NEW_W'(2 ** (TAP_ACC_W - 1))) return {1'b1, {(TAP_ACC_W - 1) {1'b0}}};
+    return value[TAP_ACC_W-1:0];
+  endfunction
+
+  // INPUT REGISTERS
+  logic signed [REG_W-1:0] reg_re_r[HALF_TAPS];
+  logic signed [REG_W-1:0] reg_im_r[HALF_TAPS];
+  cplx_t error_r;
+  logic [SHIFT_W-1:0] shift_1_r;
+  logic [STEP_W-1:0] leak_1_r;
+  tap_t taps_1_r[HALF_TAPS];
+
+  always_ff @(posedge i_clk) begin
+    reg_re_r  <= i_reg_re;
+    reg_im_r  <= i_reg_im;
+    error_r   <= i_error;
+    shift_1_r <= i_shift;
+    leak_1_r  <= i_leak;
+    taps_1_r  <= i_taps;
+  end
+
+  // PRODUCTS AND LEAKAGE ROUNDING
+  prod_t rr_r[HALF_TAPS];  // regressor re times error re
+  prod_t ii_r[HALF_TAPS];
+  prod_t ri_r[HALF_TAPS];
+  prod_t ir_r[HALF_TAPS];
+  leak_t leak_sum_r[HALF_TAPS][2];
+  logic [SHIFT_W-1:0] shift_2_r;
+  logic [STEP_W-1:0] leak_2_r;
+  tap_t taps_2_r[HALF_TAPS];
+
+  always_ff @(posedge i_clk) begin
+    for (int tap = 0; tap < HALF_TAPS; tap++) begin
+      rr_r[tap] <= product(reg_re_r[tap], error_r.i);
+      ii_r[tap] <= product(reg_im_r[tap], error_r.q);
+      ri_r[tap] <= product(reg_re_r[tap], error_r.q);
+      ir_r[tap] <= product(reg_im_r[tap], error_r.i);
+      leak_sum_r[tap][0] <= leak_round(taps_1_r[tap].re, leak_1_r);
+      leak_sum_r[tap][1] <= leak_round(taps_1_r[tap].im, leak_1_r);
+    end
+    shift_2_r <= shift_1_r;
+    leak_2_r  <= leak_1_r;
+    taps_2_r  <= taps_1_r;
+  end
+
+  // GRADIENT AND LEAKAGE
+  // The gradient is conj(r) * e, so the imaginary regressor enters with its sign flipped.
+  grad_t grad_re_r[HALF_TAPS];
+  grad_t grad_im_r[HALF_TAPS];
+  leak_t leakage_r[HALF_TAPS][2];
+  logic [SHIFT_W-1:0] shift_3_r;
+  tap_t taps_3_r[HALF_TAPS];
+  logic hold_3_r;
+  logic clear_3_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int tap = 0; tap < HALF_TAPS; tap++) begin
+      grad_re_r[tap] <= (GRAD_W'(rr_r[tap]) + GRAD_W'(ii_r[tap])) <<< GRAD_GAIN;
+      grad_im_r[tap] <= (GRAD_W'(ri_r[tap]) - GRAD_W'(ir_r[tap])) <<< GRAD_GAIN;
+      for (int part = 0; part < 2; part++) begin
+        if (i_hold || leak_2_r == '0) leakage_r[tap][part] <= '0;
+        else leakage_r[tap][part] <= leak_sum_r[tap][part] >>> (LEAK_BASE + int'(leak_2_r));
+      end
+    end
+    shift_3_r <= shift_2_r;
+    taps_3_r  <= taps_2_r;
+    hold_3_r  <= i_hold;
+    clear_3_r <= i_clear;
+  end
+
+  // STEP ROUNDING AND LEAKED TAP
+  grad_t grad_round_re_r[HALF_TAPS];
+  grad_t grad_round_im_r[HALF_TAPS];
+  leak_t leaked_4_r[HALF_TAPS][2];
+  logic [SHIFT_W-1:0] shift_4_r;
+  logic hold_4_r;
+  logic clear_4_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int tap = 0; tap < HALF_TAPS; tap++) begin
+      grad_round_re_r[tap] <= grad_re_r[tap] + step_half(shift_3_r);
+      grad_round_im_r[tap] <= grad_im_r[tap] + step_half(shift_3_r);
+      if (clear_3_r) begin
+        leaked_4_r[tap][0] <= '0;
+        leaked_4_r[tap][1] <= '0;
+      end else begin
+        leaked_4_r[tap][0] <= LEAK_W'(taps_3_r[tap].re) - leakage_r[tap][0];
+        leaked_4_r[tap][1] <= LEAK_W'(taps_3_r[tap].im) - leakage_r[tap][1];
+      end
+    end
+    shift_4_r <= shift_3_r;
+    hold_4_r  <= hold_3_r;
+    clear_4_r <= clear_3_r;
+  end
+
+  // STEP
+  logic signed [TAP_ACC_W-1:0] step_r[HALF_TAPS][2];
+  leak_t leaked_5_r[HALF_TAPS][2];
+
+  always_ff @(posedge i_clk) begin
+    for (int tap = 0; tap < HALF_TAPS; tap++) begin
+      if (hold_4_r || clear_4_r) begin
+        step_r[tap][0] <= '0;
+        step_r[tap][1] <= '0;
+      end else begin
+        step_r[tap][0] <= sat_step(grad_round_re_r[tap] >>> shift_4_r);
+        step_r[tap][1] <= sat_step(grad_round_im_r[tap] >>> shift_4_r);
+      end
+    end
+    leaked_5_r <= leaked_4_r;
+  end
+
+  // NEW TAPS
+  tap_t taps_new_r[HALF_TAPS];
+
+  always_ff @(posedge i_clk) begin
+    for (int tap = 0; tap < HALF_TAPS; tap++) begin
+      if (SUBTRACT) begin
+        taps_new_r[tap].re <= sat_tap(NEW_W'(leaked_5_r[tap][0]) - NEW_W'(step_r[tap][0]));
+        taps_new_r[tap].im <= sat_tap(NEW_W'(leaked_5_r[tap][1]) - NEW_W'(step_r[tap][1]));
+      end else begin
+        taps_new_r[tap].re <= sat_tap(NEW_W'(leaked_5_r[tap][0]) + NEW_W'(step_r[tap][0]));
+        taps_new_r[tap].im <= sat_tap(NEW_W'(leaked_5_r[tap][1]) + NEW_W'(step_r[tap][1]));
+      end
+    end
+  end
+
+  assign o_taps = taps_new_r;
+
+endmodule
