@@ -307,6 +307,7 @@ The sections below give each unit's arithmetic.
 .. include:: datapath/eq.rst
 .. include:: datapath/carrier.rst
 .. include:: datapath/slicer.rst
+.. include:: datapath/monitor.rst
 .. include:: datapath/recovery.rst
 .. include:: datapath/regs.rst
 

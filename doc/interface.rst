@@ -422,7 +422,8 @@ pending copy at any time. It has no effect until it is applied.
      - Bits 15:0 ``MER_LOCK``, bits 31:16 ``MER_LOSS``, dB in UQ8.8.
    * - 0x14
      - ``DWELL``
-     - Bits 15:0 ``DWELL``, symbols above ``MER_LOCK`` to qualify lock.
+     - Bits 15:0 ``DWELL``, symbols at or above ``MER_LOCK`` to qualify
+       lock.
        Bits 31:16 ``SETTLE``, symbols in SETTLE.
    * - 0x18
      - ``TIMEOUT``
@@ -605,8 +606,10 @@ Events and detection latency
 ----------------------------
 
 Each event is detected within the number of symbols below, counted from the
-first symbol it affects, under the stated condition. Every bound is below
-the 64-record hold-back, so no record affected by an event leaves valid.
+first symbol it affects, under the stated condition. The bound of every
+event that invalidates records is below the 64-record hold-back, so no
+record affected by such an event leaves valid. Cycle slips and quadrant
+jumps only flag and count.
 
 .. list-table::
    :header-rows: 1
@@ -650,6 +653,11 @@ the 64-record hold-back, so no record affected by an event leaves valid.
      - at lock qualification
      - Back to acquisition at the coarse estimate. No record is valid
        before qualification.
-   * - Cycle slip, quadrant jump
-     - 1 symbol
-     - Flag on the record and a count. No re-acquisition by itself.
+   * - Cycle slip
+     - 2 symbols
+     - Flag on the channel's next record and a count. No re-acquisition by
+       itself.
+   * - Quadrant jump
+     - 64 symbols
+     - Raised once the loop has settled for 63 symbols at the new quadrant.
+       Flag and count only.

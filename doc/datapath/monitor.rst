@@ -1,0 +1,514 @@
+Lock and quality monitor
+------------------------
+
+The monitor (``sdm_monitor``) watches every symbol job of a channel and
+reports how good the lock is. It takes the slicer decision and error, the
+carrier loop phase and the timing snapshot of the job. It gives the
+recovery controller and the output unit the channel's MER, a lock
+qualification flag, the ring occupancy, the events it has detected and the
+slip counters. The unit keeps no state outside its context RAM, so one
+pipeline serves all channels.
+
+The state of a channel is two words in context RAM 8. The level word holds
+the error power averages, the detector windows, the dwell count and the
+occupancy window. The slip word holds the slip tracker and the carrier
+phase of the channel's previous job. The two words are read at different
+offsets because the carrier phase arrives later than the slicer error.
+
+All arithmetic is on integers. ``>>`` is an arithmetic shift right, and
+``|e|^2`` is e_I^2 + e_Q^2 of the slicer error in grid LSB. L is the outer
+level of the job's modulation (1, 3, 5, 7, 11, 15, 23 or 31).
+
+Error power and MER
+~~~~~~~~~~~~~~~~~~~
+
+Every job forms the error power x = min(``|e|^2``, 2^26 - 1) and updates
+the MER average T (32 bits, 64 times the mean error power).
+
+::
+
+   T = T - (T >> 6) + x                     time constant 64 symbols
+   P = max(T - 32, 0)
+
+The 32 removes the mean offset of +0.5 LSB^2 that the truncation leaves in
+T/64. The MER is then
+
+::
+
+   MER = max(R[MOD] - D(P), 0)              UQ8.8 dB
+
+where D(P) is 10 log10(P) in 1/256 dB, found without a divider.
+
+#. n is the position of the leading one of P (0 for P of 0 or 1).
+#. k = ((P << 7) >> n) mod 128, the seven bits below the leading one.
+#. D(P) = OCT[n] + MAN[k], with OCT[n] = round(2560 log10(2) n) and
+   MAN[k] = round(2560 log10(1 + (k + 0.5) / 128)).
+
+R[MOD] = round(2560 log10(64 Es)), where Es is the mean symbol energy of
+the modulation on the common grid in LSB^2. All three tables round half up
+and are generated into ``rtl/monitor/sdm_monitor_log_pkg.sv`` by
+``scripts/gen_mer_log.py``. The conversion is within 0.021 dB of the exact
+value.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 16 16 16
+
+   * - ``MOD``
+     - Es / 512^2
+     - R
+     - R in dB
+   * - QPSK
+     - 2
+     - 19266
+     - 75.26
+   * - 16-QAM
+     - 10
+     - 21055
+     - 82.25
+   * - 32-QAM
+     - 20
+     - 21826
+     - 85.26
+   * - 64-QAM
+     - 42
+     - 22651
+     - 88.48
+   * - 128-QAM
+     - 82
+     - 23395
+     - 91.39
+   * - 256-QAM
+     - 170
+     - 24205
+     - 94.55
+   * - 512-QAM
+     - 330
+     - 24943
+     - 97.43
+   * - 1024-QAM
+     - 682
+     - 25750
+     - 100.59
+
+With a 64-symbol average a single reading scatters by about 0.4 dB rms on
+Gaussian errors. Software that wants a steadier figure averages the ``MER``
+status word over several reads.
+
+Lock qualification
+~~~~~~~~~~~~~~~~~~
+
+The unit keeps a dwell count and a lock bit per channel. With
+``track`` meaning that the job's state is TRACK, each job does the
+following with the MER after its update.
+
+* ok = MER >= ``MER_LOCK`` and low = MER < ``MER_LOSS``.
+* The count goes up by one (saturating at 65535) when track and ok hold,
+  and is cleared otherwise.
+* ``LOSS_OF_LOCK`` is raised when track holds, the lock bit was set and
+  low holds.
+* The new lock bit is track and ((lock and not low) or (ok and count >=
+  ``DWELL``)), with the new count.
+
+``o_qualified`` is the new lock bit. Between ``MER_LOSS`` and ``MER_LOCK``
+a qualified lock is kept, so the two thresholds act as a hysteresis. A
+``DWELL`` of 0 behaves like 1. Leaving TRACK drops the lock without an
+event. The rule matches the recovery controller's qualification apart from
+its alias check, and the raw ok and low flags are given as ``o_mer_ok`` and
+``o_mer_low``.
+
+Gating ``LOSS_OF_LOCK`` with the lock bit keeps a channel that has just
+entered TRACK, with the DD equalizer still converging, from losing lock
+that it never had.
+
+Ring occupancy
+~~~~~~~~~~~~~~
+
+A job is an outer decision when ``|a_I|`` = L or ``|a_Q|`` = L. Such a job is
+close when x < (32 r)^2, with r the ``OCC`` radius field in UQ3.5 level
+spacings (32 r is the radius in LSB). A window is 32 outer decisions. On
+the job that brings the window to 32, the occupancy becomes
+min(8 c, 255) with c the close count of the window (UQ0.8), the window
+restarts and ``o_occ_update`` is set. ``FALSE_LOCK`` is raised on that job
+when the state is NARROW or TRACK and the occupancy is below the ``OCC``
+threshold field.
+
+At a 45 degree false lock the rotated points rarely land near an outer
+point, while a correct lock puts most of them within a fraction of a
+spacing. We recommend a radius of 0.3125 (10) and a threshold of 0.5
+(128). On 256-QAM at 30 dB these give the following (``test_occupancy``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 20 20
+
+   * - Lock
+     - Windows
+     - Mean occupancy
+     - Worst window
+   * - Correct
+     - 341
+     - 0.899
+     - 0.688
+   * - 45 degree false lock
+     - 440
+     - 0.096
+     - 0.281
+
+A window of 256-QAM spans about 136 symbols in a correct lock and about 107
+in a 45 degree false lock.
+
+Fast detectors
+~~~~~~~~~~~~~~
+
+A phase hit in TRACK leaves the MER average behind for about 100 symbols,
+so two faster detectors run over short windows. Both look at windows of 32
+symbols. Window A ends on jobs where the channel's job count modulo 32 is
+31, and window B where it is 15, so a window ends every 16 symbols and any
+hit is covered by a complete window that ends at most 47 symbols after the
+hit's first symbol. Each window keeps its sum S of x and its count of big
+outer errors, which are outer decisions with x > (32 t)^2, t being the
+``HIT_DETECT`` outer-error threshold (UQ3.5 spacings). The count
+saturates at 15.
+
+The windows are compared with a long-term average A (32 bits, 4096 times
+the mean error power).
+
+::
+
+   not TRACK:  A = min(64 T, 2^32 - 1)      T after this job
+   TRACK:      A = min(A - (A >> 12) + min(x, A >> 10), 2^32 - 1)
+
+So A restarts from the MER average on every entry to TRACK and then
+follows the error power with a time constant of 4096 symbols. Its input is
+clipped at 4 times its mean, so a hit raises it by about 2.5% before the
+window that must catch it ends. With the ratio field q (UQ4.4), a window
+that ends on a job flags a hit when
+
+* q is not 0 and S > (q A) >> 11, which is S / 32 > (q / 16) A / 4096 with
+  A as read for the job, or
+* the needed field m is not 0 and the count is at least m.
+
+``PHASE_HIT`` is raised when a window flags a hit, the job's state is
+TRACK and the lock bit was set before the job. The threshold uses the
+average from before the job. Both windows restart after their last job.
+
+Thresholds
+~~~~~~~~~~
+
+The requirement is 256-QAM at 30 dB Es/N0 in TRACK, at most one false alarm
+per channel-hour at 7 Msym/s, and at least 99.99% of 45 degree hits
+detected within 48 symbols. ``dv/monitor/hit_design.py`` derives the
+thresholds.
+
+* A channel-hour at 7 Msym/s has 1.575e9 window ends, so each window may
+  raise a false alarm with at most 6.3e-10 probability.
+* Without a hit, S over 32 symbols of Gaussian error is Gamma distributed
+  with shape 32. The clip lowers A by 1.8%, and A itself wanders by about
+  1.1%, which the script folds in. Slicer errors are folded at the cell
+  edges and have lighter tails than Gaussian errors, so the bound holds.
+* Big outer errors at 0.75 spacing have a probability of 4.3e-7 per symbol
+  without a hit, and a window needs two of them.
+* The misses are simulated with 45 degree rotated 256-QAM, taking the
+  latest complete window (starting 15 symbols after the hit) and the rise
+  of A during those symbols.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 28 28
+
+   * - Setting
+     - Field value
+     - Result
+   * - Ratio 2.625
+     - q = 42
+     - 8.9e-11 false alarms per window
+   * - Outer error 0.75 spacing, 2 needed
+     - t = 24, m = 2
+     - 8.7e-11 false alarms per window
+   * - Both
+     - ``HIT_DETECT`` = 0x0002182A
+     - 0.28 false alarms per channel-hour, 7.5e-6 of hits missed (400,000
+       simulated)
+
+The ``HIT_DETECT`` reset value should be 0x0002182A. The power ratio does
+nearly all of the detection. The outer-error count alone misses 3% of
+hits, and it is kept because it does not depend on the long-term average.
+
+Cycle slips and quadrant jumps
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The carrier phase of a job arrives after the unit's other results, so it is
+stored in the slip word and judged by the channel's next job. A slip is
+therefore flagged on the job after the one whose phase crossed.
+
+The tracker follows the loop phase with a slow second-order loop of its
+own, which removes the frequency ramp and leaves the deviation d of the
+loop phase from the ramp. Phases are 32 bits with one turn as 2^32. The
+reference frequency f_r is Q32.16 (48 bits). The tracker runs on a job
+when the stored phase came from a TRACK job and the tracker is armed.
+
+::
+
+   d   = wrap32(phase_prev - ref)
+   ref = wrap32(ref + (f_r >> 16) + (d >> 10) + adjust)
+   f_r = wrap48(f_r + (d >> 6))
+
+* A slip up is d >= 2^29 (45 degrees), and a slip down is d < -2^29. Just
+  after a slip up, a slip down needs d < -0x30000000 (67.5 degrees), and
+  just after a slip down, a slip up needs d >= 0x30000000. This holds until
+  the phase settles, to keep jitter at the boundary from counting one
+  crossing many times.
+* adjust is +2^30 on a slip up, -2^30 on a slip down and 0 otherwise, and
+  the quadrant count (2 bits) moves by one with each slip.
+* The phase is settled when -2^27 <= d < 2^27 (11.25 degrees). A count of
+  settled jobs in a row saturates at 63. On the 63rd settled job in a row
+  the settled quadrant takes the quadrant count, and a quadrant jump is
+  raised if that changes it.
+* When the stored phase came from TRACK and the tracker is not armed, the
+  job arms it with ref = phase_prev + freq_prev, f_r = freq_prev x 2^16
+  and the quadrant, settled quadrant, settle count and slip direction at
+  zero. When the stored phase did not come from TRACK, the tracker is
+  disarmed.
+
+``CYCLE_SLIP`` and ``QUAD_JUMP`` are raised on the job that counts them,
+and ``o_slips`` and ``o_quad_jumps`` are the 16-bit saturating counts since
+the channel was added or restarted. With these gains the tracker has a
+natural frequency of 2^-11 rad per symbol and a damping of 1, so a step of
+90 degrees over up to about 300 symbols still crosses 45 degrees. A
+half turn is two slips and one jump. An excursion past 45 degrees that
+comes back is two slips and no jump.
+
+Runaway, reinit and parity
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``RUNAWAY`` is raised on every job whose ``i_runaway`` (``tsnap`` bit 11 of
+the on-time interpolant) is set, in any state.
+
+A job with ``i_job_reinit`` uses reset values (all zero) for both words and
+ignores their parity. A job that reads a word with bad parity uses reset
+values for that word, raises ``SYMBOL_PARITY`` and writes the word back
+with good parity. ``PARITY_INJECT`` for RAM 8 is taken by the job that
+reaches the level write (offset 39) with the arm set and its channel
+named, and both of that job's writes then store inverted parity.
+
+Context
+~~~~~~~
+
+Both words sit in one-port RAMs behind ``sdm_ram_1p``, read at an even
+offset and written at an odd one.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 50 10 10 16
+
+   * - Word
+     - Contents
+     - Read
+     - Write
+     - Bits
+   * - Level
+     - T, A, dwell count, lock bit, job count modulo 32, S and big error
+       count of both windows, occupancy window counts and the last
+       occupancy
+     - 24
+     - 39
+     - 174
+   * - Slip
+     - Previous phase, frequency and TRACK bit, armed bit, ref, f_r,
+       quadrant, settled quadrant, slip direction, settle count, slip and
+       jump counts
+     - 30
+     - 43
+     - 190
+
+Stage offsets and ports
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Offsets count cycles from issue, as in the carrier unit. An input must be
+valid in the cycle given, and an output is driven from a register in that
+cycle. The external offsets are parameters: ``CTRL_OFFSET`` (job control
+and configuration, default 4), ``A_OFFSET`` (slicer decision and error,
+default 25) and ``PHASE_OFFSET`` (carrier loop phase and frequency, the
+carrier unit's status offset, default 42). The outputs leave at
+``OUT_OFFSET`` = ``A_OFFSET`` + 14, which is 39 with the defaults. The
+level word is read at ``A_OFFSET`` - 1 rounded down to even and written at
+``A_OFFSET`` + 13 rounded up to odd. The slip word is read at
+``OUT_OFFSET`` - 8 rounded down to even and written at the later of
+``PHASE_OFFSET`` + 1 and its read + 7, rounded up to odd. Elaboration fails
+when control comes after the slicer error or a window reaches the symbol
+spacing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 6 10 14 44
+
+   * - Port
+     - Dir
+     - Width
+     - Offset
+     - Meaning
+   * - ``i_clk``, ``i_rst_n``
+     - in
+     - 1, 1
+     - any
+     - Clock and synchronous reset, active low. Reset clears the job
+       pipeline only.
+   * - ``i_job_valid``, ``i_job_ch``, ``i_job_reinit``
+     - in
+     - 1, 5, 1
+     - 0
+     - The job, at most one per two-cycle slot.
+   * - ``i_runaway``
+     - in
+     - 1
+     - 0
+     - ``tsnap`` bit 11 of the job's on-time interpolant.
+   * - ``i_state``
+     - in
+     - 3
+     - ``CTRL_OFFSET``
+     - The job's state from the recovery controller (``state_e``).
+   * - ``i_cfg``
+     - in
+     - 67
+     - ``CTRL_OFFSET``
+     - ``monitor_cfg_t``: the channel's active ``MOD``, ``MER_LOCK``,
+       ``MER_LOSS``, ``DWELL`` and the two ``OCC`` fields.
+   * - ``i_hit_detect``
+     - in
+     - 20
+     - ``CTRL_OFFSET``
+     - ``hit_detect_t``: ``HIT_DETECT`` bits 19:0.
+   * - ``i_inject_arm``, ``i_inject_ch``
+     - in
+     - 1, 5
+     - any
+     - ``PARITY_INJECT`` for RAM 8.
+   * - ``o_inject_done``
+     - out
+     - 1
+     - any
+     - An injection was taken. The register clears ``ARM``.
+   * - ``i_dec_i``, ``i_dec_q``, ``i_err_i``, ``i_err_q``
+     - in
+     - 6, 6, 16, 16
+     - ``A_OFFSET``
+     - Slicer decision and error.
+   * - ``i_phase``, ``i_loop_freq``
+     - in
+     - 32, 32
+     - ``PHASE_OFFSET``
+     - Carrier phase after the job's update and ``LOOP_FREQ``.
+   * - ``o_valid``, ``o_ch``
+     - out
+     - 1, 5
+     - ``OUT_OFFSET``
+     - The job's results below are valid.
+   * - ``o_mer``
+     - out
+     - 16
+     - ``OUT_OFFSET``
+     - MER in dB, UQ8.8, after the job's update. The ``MER`` status word.
+   * - ``o_mer_ok``, ``o_mer_low``
+     - out
+     - 1, 1
+     - ``OUT_OFFSET``
+     - MER at or above ``MER_LOCK``, and MER below ``MER_LOSS``, in any
+       state.
+   * - ``o_qualified``
+     - out
+     - 1
+     - ``OUT_OFFSET``
+     - The lock bit after the job.
+   * - ``o_occupancy``, ``o_occ_update``
+     - out
+     - 8, 1
+     - ``OUT_OFFSET``
+     - Ring occupancy of the last complete window, UQ0.8, and a flag that
+       this job ended a window. The ``OCCUPANCY`` status word.
+   * - ``o_events``
+     - out
+     - 15
+     - ``OUT_OFFSET``
+     - Events of this job at the ``STICKY`` bit positions (``event_e``).
+       Only ``LOSS_OF_LOCK``, ``FALSE_LOCK``, ``PHASE_HIT``, ``RUNAWAY``,
+       ``SYMBOL_PARITY``, ``CYCLE_SLIP`` and ``QUAD_JUMP`` are driven. The
+       other bits are zero.
+   * - ``o_slips``, ``o_quad_jumps``
+     - out
+     - 16, 16
+     - ``OUT_OFFSET``
+     - Saturating counts after the job. The ``SLIPS`` status word.
+
+The configuration inputs are sampled once per job at ``CTRL_OFFSET``.
+
+Verification
+~~~~~~~~~~~~
+
+``dv/monitor/monitor_ref.py`` is a job-by-job reference written from this
+section. Every test below drives ``tb_monitor`` with a job file on 32
+channels from random RAM contents, compares every output of every job and
+every injection with the reference, and then checks its own property from
+the stimulus. Each test fails a hang with a cycle watchdog. All CI tests
+pass. Of the long tests, ``monitor_random_long`` (160,000 jobs) and
+``monitor_phase_hit_long`` (4,096 hits, no miss, 37 symbols at most) pass
+too.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 50 28
+
+   * - Test
+     - Checks
+     - Result
+   * - ``monitor_random``
+     - Random states, configurations, error powers, phase tracks, reinit,
+       runaway and parity injection, with every event raised
+     - 22,400 jobs bit exact
+   * - ``monitor_mer``
+     - Slicer errors of every modulation at 10 to 45 dB Es/N0 against the
+       true error power of the stream, and the table conversion against a
+       floating-point one
+     - Mean within 0.071 dB (limit 0.1), rms from 25 dB up at most 0.44 dB
+       (limit 0.5), conversion within 0.021 dB (limit 0.03)
+   * - ``monitor_lock``
+     - Qualification after ``DWELL`` TRACK jobs for eight dwell values,
+       hysteresis, one loss of lock, none outside TRACK
+     - Loss 7 symbols after a step from 32 to 18 dB
+   * - ``monitor_occupancy``
+     - Window ends, values and ``FALSE_LOCK`` against a count from the
+       stream, correct and 45 degree rotated 256-QAM at 30 dB
+     - See the occupancy table
+   * - ``monitor_phase_hit``
+     - 1,024 hits of 45 degrees on 256-QAM at 30 dB, then quiet tracking at
+       a lowered ratio of 1.625 where false alarms are frequent enough to
+       compare with the prediction
+     - No miss, latency 13.9 symbols on average and 43 at most, no false
+       alarm at the reset value, 9 false alarms against 17.5 predicted at
+       the lowered ratio
+   * - ``monitor_slip``
+     - Steady tracks, slips up and down, half turns, excursions to 35 and
+       65 degrees and back, a slip outside TRACK, over 1 to 300 symbols
+     - Counts as expected, first slip 1 to 23 jobs after the true crossing
+   * - ``monitor_hit_design``
+     - The threshold derivation above
+     - Within both rates
+
+Limitations
+~~~~~~~~~~~
+
+* ``|e|^2`` saturates at 2^26 - 1, an error of 8 level spacings. Errors that
+  large only occur far outside the constellation, and none of the MER test
+  streams reached it.
+* A quadrant jump is raised after the loop has been settled for 63 jobs, not
+  within one symbol. The slip that caused it is flagged within one symbol,
+  so the record is marked in time.
+* A half turn slower than about 500 symbols spends more than 63 jobs near
+  the intermediate quadrant and counts as two jumps.
+* The false-alarm rate at the reset value is far too low to measure in
+  simulation. The test checks the statistic at a lowered ratio, where the
+  count came out below the Gaussian prediction, as expected from the
+  lighter tails of slicer errors.
+* The thresholds are derived for AWGN only. Phase jitter of the carrier
+  loop correlates the errors within a window and was not modelled.

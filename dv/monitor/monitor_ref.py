@@ -1,0 +1,254 @@
+import math
+from dataclasses import dataclass, field
+
+MASK32 = (1 << 32) - 1
+MASK48 = (1 << 48) - 1
+POWER_MAX = (1 << 26) - 1
+MER_SHIFT = 6
+LONG_SHIFT = 12
+HIT_WINDOW = 32
+OCC_WINDOW = 32
+
+ST_NARROW = 3
+ST_TRACK = 4
+
+EVT_LOSS_OF_LOCK = 1
+EVT_FALSE_LOCK = 2
+EVT_PHASE_HIT = 3
+EVT_RUNAWAY = 9
+EVT_SYMBOL_PARITY = 11
+EVT_CYCLE_SLIP = 13
+EVT_QUAD_JUMP = 14
+
+# MOD code: (levels per axis, largest level kept on both axes of a cross constellation)
+MODULATIONS = {0: (2, None), 1: (4, None), 2: (6, 3), 3: (8, None),
+               4: (12, 7), 5: (16, None), 6: (24, 15), 7: (32, None)}
+
+
+def outer_level(code):
+    return MODULATIONS[code][0] - 1
+
+
+def mean_energy(code):
+    levels, corner = MODULATIONS[code]
+    axis = range(-(levels - 1), levels, 2)
+    points = [(i, q) for i in axis for q in axis
+              if corner is None or not (abs(i) > corner and abs(q) > corner)]
+    return sum(i * i + q * q for i, q in points) / len(points) * 512 ** 2
+
+
+def half_up(value):
+    return math.floor(value + 0.5)
+
+
+OCTAVE_DB = [half_up(2560 * math.log10(2) * n) for n in range(32)]
+MANTISSA_DB = [half_up(2560 * math.log10(1 + (k + 0.5) / 128)) for k in range(128)]
+REFERENCE_DB = [half_up(2560 * math.log10(64 * mean_energy(code))) for code in range(8)]
+
+
+def signed(value, bits):
+    value &= (1 << bits) - 1
+    return value - (1 << bits) if value >> (bits - 1) else value
+
+
+def mer_db(power, modulation):
+    """MER in 1/256 dB for an average P = 64 x mean |e|^2."""
+    power = max(power, 1)
+    octave = power.bit_length() - 1
+    mantissa = ((power << 7) >> octave) & 127
+    level = OCTAVE_DB[octave] + MANTISSA_DB[mantissa]
+    return max(REFERENCE_DB[modulation] - level, 0)
+
+
+@dataclass
+class Level:
+    mer_avg: int = 0
+    long_avg: int = 0
+    dwell: int = 0
+    locked: int = 0
+    hit_phase: int = 0
+    sum_a: int = 0
+    sum_b: int = 0
+    big_a: int = 0
+    big_b: int = 0
+    occ_outer: int = 0
+    occ_within: int = 0
+    occupancy: int = 0
+
+
+@dataclass
+class Slip:
+    last_phase: int = 0
+    last_freq: int = 0
+    last_track: int = 0
+    armed: int = 0
+    ref_phase: int = 0
+    ref_freq: int = 0  # Q32.16, 48 bits, two's complement
+    quadrant: int = 0
+    settled: int = 0
+    slipped_up: int = 0
+    slipped_down: int = 0
+    settle_count: int = 0
+    slips: int = 0
+    jumps: int = 0
+
+
+@dataclass
+class Config:
+    modulation: int = 5
+    mer_lock: int = 0
+    mer_loss: int = 0
+    dwell: int = 0
+    occ_radius: int = 0
+    occ_thresh: int = 0
+
+
+@dataclass
+class HitDetect:
+    ratio: int = 0
+    outer_thresh: int = 0
+    outer_needed: int = 0
+
+
+@dataclass
+class Result:
+    mer: int
+    mer_ok: int
+    mer_low: int
+    qualified: int
+    occupancy: int
+    occ_update: int
+    events: int
+    slips: int
+    jumps: int
+
+
+@dataclass
+class Channel:
+    level: Level = field(default_factory=Level)
+    slip: Slip = field(default_factory=Slip)
+    bad_parity: bool = False  # both words were last written with inverted parity
+
+
+class MonitorRef:
+    def __init__(self, channels=32):
+        self.channels = [Channel() for _ in range(channels)]
+
+    def job(self, ch, reinit, runaway, state, cfg, hit, dec_i, dec_q, err_i, err_q,
+            phase, loop_freq, inject=False):
+        channel = self.channels[ch]
+        events = 0
+        if reinit:
+            level, slip = Level(), Slip()
+        elif channel.bad_parity:
+            level, slip = Level(), Slip()
+            events |= 1 << EVT_SYMBOL_PARITY
+        else:
+            level, slip = channel.level, channel.slip
+        new_level = Level(**vars(level))
+        track = state == ST_TRACK
+
+        # error power and outer decision
+        power = min(err_i * err_i + err_q * err_q, POWER_MAX)
+        top = outer_level(cfg.modulation)
+        outer = abs(dec_i) == top or abs(dec_q) == top
+
+        # MER average and dB value
+        new_level.mer_avg = level.mer_avg - (level.mer_avg >> MER_SHIFT) + power
+        mer = mer_db(max(new_level.mer_avg - 32, 0), cfg.modulation)
+
+        # long-term average
+        if track:
+            clipped = min(power, level.long_avg >> (LONG_SHIFT - 2))
+            new_level.long_avg = min(level.long_avg - (level.long_avg >> LONG_SHIFT) + clipped,
+                                     MASK32)
+        else:
+            new_level.long_avg = min(new_level.mer_avg << (LONG_SHIFT - MER_SHIFT), MASK32)
+
+        # fast detector windows
+        end_a = level.hit_phase == HIT_WINDOW - 1
+        end_b = level.hit_phase == HIT_WINDOW // 2 - 1
+        new_level.hit_phase = (level.hit_phase + 1) % HIT_WINDOW
+        threshold = (hit.ratio * level.long_avg) >> 11
+        big = outer and power > (hit.outer_thresh * 32) ** 2
+        sum_a = level.sum_a + power
+        sum_b = level.sum_b + power
+        big_a = min(level.big_a + big, 15)
+        big_b = min(level.big_b + big, 15)
+        hit_a = end_a and ((hit.ratio != 0 and sum_a > threshold)
+                           or (hit.outer_needed != 0 and big_a >= hit.outer_needed))
+        hit_b = end_b and ((hit.ratio != 0 and sum_b > threshold)
+                           or (hit.outer_needed != 0 and big_b >= hit.outer_needed))
+        if track and level.locked and (hit_a or hit_b):
+            events |= 1 << EVT_PHASE_HIT
+        new_level.sum_a, new_level.big_a = (0, 0) if end_a else (sum_a, big_a)
+        new_level.sum_b, new_level.big_b = (0, 0) if end_b else (sum_b, big_b)
+
+        # ring occupancy
+        within = outer and power < (cfg.occ_radius * 32) ** 2
+        occ_outer = level.occ_outer + outer
+        occ_within = level.occ_within + within
+        occ_update = occ_outer == OCC_WINDOW
+        if occ_update:
+            new_level.occupancy = min(occ_within * 8, 255)
+            new_level.occ_outer = new_level.occ_within = 0
+            if state in (ST_NARROW, ST_TRACK) and new_level.occupancy < cfg.occ_thresh:
+                events |= 1 << EVT_FALSE_LOCK
+        else:
+            new_level.occ_outer, new_level.occ_within = occ_outer, occ_within
+
+        # qualification
+        above = mer >= cfg.mer_lock
+        below = mer < cfg.mer_loss
+        new_level.dwell = min(level.dwell + 1, 65535) if track and above else 0
+        qualify = track and above and new_level.dwell >= cfg.dwell
+        if track and level.locked and below:
+            events |= 1 << EVT_LOSS_OF_LOCK
+        new_level.locked = int(track and ((level.locked and not below) or qualify))
+
+        # slip tracker on the previous job's phase
+        new_slip = Slip(**vars(slip))
+        slipped = jumped = False
+        if slip.last_track and slip.armed:
+            deviation = signed(slip.last_phase - slip.ref_phase, 32)
+            # a slip back right after a slip needs 67.5 degrees
+            up = deviation >= (0x30000000 if slip.slipped_down else 1 << 29)
+            down = deviation < -(0x30000000 if slip.slipped_up else 1 << 29)
+            settled = -(1 << 27) <= deviation < 1 << 27
+            adjust = (1 << 30) if up else (-(1 << 30) if down else 0)
+            new_slip.ref_phase = (slip.ref_phase + (signed(slip.ref_freq, 48) >> 16)
+                                  + (deviation >> 10) + adjust) & MASK32
+            new_slip.ref_freq = (slip.ref_freq + (deviation >> 6)) & MASK48
+            new_slip.quadrant = (slip.quadrant + up - down) % 4
+            slipped = up or down
+            steady = settled and slip.settle_count >= 62
+            jumped = steady and slip.quadrant != slip.settled
+            if steady:
+                new_slip.settled = slip.quadrant
+            new_slip.settle_count = min(slip.settle_count + 1, 63) if settled else 0
+            new_slip.slipped_up = int(not settled and (up or (slip.slipped_up and not down)))
+            new_slip.slipped_down = int(not settled and (down or (slip.slipped_down and not up)))
+        elif slip.last_track:
+            new_slip.ref_phase = (slip.last_phase + slip.last_freq) & MASK32
+            new_slip.ref_freq = (slip.last_freq << 16) & MASK48
+            new_slip.quadrant = new_slip.settled = new_slip.settle_count = 0
+            new_slip.slipped_up = new_slip.slipped_down = 0
+            new_slip.armed = 1
+        else:
+            new_slip.armed = 0
+        new_slip.slips = min(slip.slips + slipped, 65535)
+        new_slip.jumps = min(slip.jumps + jumped, 65535)
+        if slipped:
+            events |= 1 << EVT_CYCLE_SLIP
+        if jumped:
+            events |= 1 << EVT_QUAD_JUMP
+        new_slip.last_phase = phase & MASK32
+        new_slip.last_freq = loop_freq & MASK32
+        new_slip.last_track = int(track)
+
+        if runaway:
+            events |= 1 << EVT_RUNAWAY
+        channel.level, channel.slip = new_level, new_slip
+        channel.bad_parity = inject
+        return Result(mer, int(above), int(below), new_level.locked, new_level.occupancy, int(occ_update), events,
+                      new_slip.slips, new_slip.jumps)

@@ -1,0 +1,5 @@
+rtl/monitor/sdm_monitor_pkg.sv
+rtl/monitor/sdm_monitor_log_pkg.sv
+rtl/monitor/sdm_monitor_log.sv
+rtl/monitor/sdm_monitor_slip.sv
+rtl/monitor/sdm_monitor.sv

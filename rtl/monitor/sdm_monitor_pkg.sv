@@ -1,0 +1,111 @@
+// Widths, constants and interface types of the lock and quality monitor.
+package sdm_monitor_pkg;
+
+  import sdm_pkg::*;
+
+  // ERROR POWER AND AVERAGES
+  localparam int POWER_W = 26;  // |e|^2 saturates at 2^26 - 1
+  localparam int ACC_W = 32;  // both averages, 2^shift times the mean
+  localparam int MER_SHIFT = 6;  // time constant of the MER average, symbols as a power of two
+  localparam int LONG_SHIFT = 12;  // time constant of the long-term average
+  localparam int CLIP_SHIFT = LONG_SHIFT - 2;  // clip input of the long average at 4x its mean
+  localparam int LONG_COPY_SHIFT = LONG_SHIFT - MER_SHIFT;  // MER scale to long scale
+
+  // FAST DETECTORS
+  localparam int HIT_WINDOW = 32;  // symbols per window, two windows half a window apart
+  localparam int HIT_PHASE_W = 5;  // symbol count modulo the window
+  localparam int HIT_SUM_W = 31;  // window sum of |e|^2
+  localparam int HIT_COUNT_W = 4;  // large outer errors, saturating
+  localparam int HIT_RATIO_SHIFT = 11;  // threshold is trunc(ratio x long, 11)
+  localparam int HIT_PRODUCT_W = 40;
+
+  // RING OCCUPANCY
+  localparam int OCC_WINDOW = 32;  // outer decisions per window
+  localparam int OCC_COUNT_W = 5;
+  localparam int OCC_SCALE_SHIFT = 3;  // count x 8 is UQ0.8
+  localparam int RADIUS_W = 8;  // UQ3.5 level spacings
+  localparam int RADIUS_SQ_W = 26;  // squared radius in LSB^2
+
+  // QUALIFICATION
+  localparam int DWELL_W = 16;
+
+  // SLIP TRACKER
+  localparam int REF_FRAC_W = 16;  // fraction bits of the reference frequency
+  localparam int REF_FREQ_W = PHASE_W + REF_FRAC_W;
+  localparam int REF_PROP_SHIFT = 10;  // reference phase pulls in by d / 2^10
+  localparam int REF_INTEG_SHIFT = 6;  // reference frequency moves by d / 2^22 carrier units
+  localparam int QUADRANT_W = 2;
+  localparam int SETTLE_W = 6;  // a quadrant is settled after 63 jobs within 11.25 degrees
+  localparam int SLIP_COUNT_W = 16;
+
+  // EXTERNAL LATENCY DEFAULTS, IN CYCLES
+  localparam int CTRL_OFFSET_DEFAULT = 4;  // job state and configuration
+  localparam int A_OFFSET_DEFAULT = 25;  // slicer decision and error
+  localparam int PHASE_OFFSET_DEFAULT = 42;  // carrier status
+  localparam int OUT_LATENCY = 14;  // outputs after the slicer error
+
+  // PER-JOB CONFIGURATION FIELDS USED BY THE UNIT
+  typedef struct packed {
+    logic [7:0] occ_thresh;  // UQ0.8
+    logic [RADIUS_W-1:0] occ_radius;
+    logic [DWELL_W-1:0] dwell;
+    logic [MER_W-1:0] mer_loss;
+    logic [MER_W-1:0] mer_lock;
+    mod_e modulation;
+  } monitor_cfg_t;
+
+  // HIT_DETECT BITS 19:0
+  typedef struct packed {
+    logic [HIT_COUNT_W-1:0] outer_needed;
+    logic [RADIUS_W-1:0] outer_thresh;  // UQ3.5 level spacings
+    logic [7:0] ratio;  // UQ4.4
+  } hit_detect_t;
+
+  // CONTEXT SLICES OF ONE CHANNEL, BOTH RAM 8
+  typedef struct packed {
+    logic [7:0] occupancy;  // last complete window
+    logic [OCC_COUNT_W-1:0] occ_within;
+    logic [OCC_COUNT_W-1:0] occ_outer;
+    logic [HIT_COUNT_W-1:0] big_b;
+    logic [HIT_COUNT_W-1:0] big_a;
+    logic [HIT_SUM_W-1:0] sum_b;
+    logic [HIT_SUM_W-1:0] sum_a;
+    logic [HIT_PHASE_W-1:0] hit_phase;
+    logic locked;
+    logic [DWELL_W-1:0] dwell;
+    logic [ACC_W-1:0] long_avg;
+    logic [ACC_W-1:0] mer_avg;
+  } level_ctx_t;  // 174 bits
+
+  typedef struct packed {
+    logic [SLIP_COUNT_W-1:0] jumps;
+    logic [SLIP_COUNT_W-1:0] slips;
+    logic [SETTLE_W-1:0] settle_count;  // jobs in a row within 11.25 degrees, saturating
+    logic slipped_down;  // last slip was down and the phase has not settled since
+    logic slipped_up;
+    logic [QUADRANT_W-1:0] settled;  // quadrant of the last settled lock
+    logic [QUADRANT_W-1:0] quadrant;  // quadrant after the slips so far
+    logic signed [REF_FREQ_W-1:0] ref_freq;
+    logic [PHASE_W-1:0] ref_phase;  // reference for last_phase
+    logic armed;  // the reference is valid
+    logic last_track;  // previous job was in TRACK
+    logic signed [PHASE_W-1:0] last_freq;
+    logic [PHASE_W-1:0] last_phase;
+  } slip_ctx_t;  // 190 bits
+
+  // OUTER ODD LEVEL PER MODULATION
+  function automatic logic [DEC_W-2:0] outer_level(mod_e modulation);
+    case (modulation)
+      MOD_QPSK: return 5'd1;
+      MOD_QAM16: return 5'd3;
+      MOD_QAM32: return 5'd5;
+      MOD_QAM64: return 5'd7;
+      MOD_QAM128: return 5'd11;
+      MOD_QAM256: return 5'd15;
+      MOD_QAM512: return 5'd23;
+      MOD_QAM1024: return 5'd31;
+      default: return 5'd31;
+    endcase
+  endfunction
+
+endpackage
