@@ -11,6 +11,16 @@ def rnd(x, s):
     return (x + (1 << (s - 1))) >> s
 
 
+def rnds(x, s):
+    """Rounds half away from zero."""
+    if s == 0:
+        return x
+    half = 1 << (s - 1)
+    if isinstance(x, np.ndarray):
+        return np.where(x >= 0, (x + half) >> s, (x + half - 1) >> s)
+    return (x + half) >> s if x >= 0 else (x + half - 1) >> s
+
+
 def sat(x, w):
     low = -(1 << (w - 1))
     high = (1 << (w - 1)) - 1

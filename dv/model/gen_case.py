@@ -44,8 +44,12 @@ def rate_words(rs):
 
 
 def synthesize(rs, mod, num_symbols, rolloff=0.15, offset=0.0, phase=0.0, drift_ppm=0.0,
-               esn0=None, level_dbfs=-12.0, delay=0.0, seed=1):
-    """Complex baseband at FS and its symbols, before quantization."""
+               esn0=None, level_dbfs=-12.0, delay=0.0, seed=1, dropout=None):
+    """Complex baseband at FS and its symbols, before quantization.
+
+    A dropout (first sample, length) zeroes the input, noise included, as a
+    loss of signal ahead of the channelizer would.
+    """
     rng = np.random.default_rng(seed)
     grid = points(mod)
     symbols = grid[rng.integers(len(grid), size=num_symbols)]
@@ -77,6 +81,9 @@ def synthesize(rs, mod, num_symbols, rolloff=0.15, offset=0.0, phase=0.0, drift_
         sigma2 = sps / 10 ** (esn0 / 10)  # signal power is 1
         noise = rng.normal(size=(num_samples, 2)) @ np.array([1, 1j]) * np.sqrt(sigma2 / 2)
         signal = signal + noise
+
+    if dropout is not None:
+        signal[dropout[0]:dropout[0] + dropout[1]] = 0
 
     scale = 2 ** (ADC_W - 1) * 10 ** (level_dbfs / 20)
     return signal * scale, symbols, when
@@ -124,13 +131,15 @@ def main():
     parser.add_argument("--esn0", type=float, default=None, help="Es/N0 in dB, none for no noise")
     parser.add_argument("--level", type=float, default=-12.0, help="signal rms, dBFS")
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--dropout", type=int, nargs=2, metavar=("START", "LENGTH"),
+                        help="zero the input from sample START for LENGTH samples")
     args = parser.parse_args()
 
     mod = mod_code(args.mod)
     rs = args.rs * 1e6
     signal, symbols, when = synthesize(rs, mod, args.symbols, args.rolloff, args.offset,
                                        np.radians(args.phase), args.drift, args.esn0,
-                                       args.level, args.delay, args.seed)
+                                       args.level, args.delay, args.seed, args.dropout)
     samples, clipped = quantize(signal)
     plan, inc = rate_words(rs)
     meta = {"rs": rs, "mod": mod, "rolloff": args.rolloff, "offset": args.offset,
@@ -138,7 +147,7 @@ def main():
             "esn0": args.esn0, "level_dbfs": args.level, "seed": args.seed,
             "rate_plan": plan, "nco_inc": inc, "num_samples": len(samples),
             "num_symbols": len(symbols), "first_symbol_time": float(when[0]),
-            "clipped": clipped}
+            "clipped": clipped, "dropout": args.dropout}
     write_case(args.out, samples, symbols, when, meta)
     print(f"{args.out}: {len(samples)} samples, {len(symbols)} symbols, rate plan {plan}, "
           f"NCO_INC {inc:#010x}, {clipped} clipped")

@@ -19,6 +19,7 @@ class TimingNco:
 
     def step(self, farrow_new, inc):
         """Returns ([(mu, base - 2), ...], owes_repeat) for one job."""
+        self.phases = []  # full-precision positions of the interpolants taken, for the twin
         if inc <= 0:
             raise NcoError(f"increment {inc} is not positive")
         self.p -= farrow_new * ONE
@@ -29,5 +30,6 @@ class TimingNco:
                 raise NcoError(f"base {base} out of range at p = {self.p}")
             mu = trunc(self.p & (ONE - 1), FRAC_W - MU_W)
             taken.append((mu, base - 2))
+            self.phases.append(self.p)
             self.p += inc
         return taken, self.p < -ONE

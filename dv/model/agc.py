@@ -1,0 +1,72 @@
+import functools
+
+from model.constellation import points
+from model.fixed import rnd, sat, trunc
+
+G_MIN = 1 << 14
+G_MAX = (1 << 30) - 1
+C_MAX = (1 << 28) - 1
+
+
+@functools.lru_cache(maxsize=None)
+def target(mod):
+    """Target power T in LSB^2 and its normalizing shift S."""
+    grid = points(mod)
+    energy = int((grid ** 2).sum()) // len(grid)
+    power = energy << 18
+    return power, power.bit_length() - 1
+
+
+def clamp(x, low, high):
+    return low if x < low else high if x > high else x
+
+
+class Agc:
+    def __init__(self):
+        self.reset()
+
+    def reset(self):
+        self.gain = 1 << 23
+        self.iq_gain = 1 << 27
+        self.iq_phase = 0
+        self.dc_q = 0
+        self.dc_i = 0
+
+    def step(self, x_i, x_q, mod, agc_loop, repeat=False, los=False, reinit=False):
+        if reinit:
+            self.reset()
+        if repeat:
+            return 0, 0
+
+        # Corrections
+        d_i = 16 * x_i - trunc(self.dc_i, 8)
+        d_q = 16 * x_q - trunc(self.dc_q, 8)
+        p16 = trunc(self.iq_phase, 12)
+        c16 = trunc(self.iq_gain, 12)
+        u_q = sat(d_q - trunc(d_i * p16, 16), 17)
+        v_q = trunc(u_q * c16, 15)
+        g24 = trunc(self.gain, 6)
+        y_i = sat(rnd(d_i * g24, 17), 16)
+        y_q = sat(rnd(v_q * g24, 17), 16)
+        if los:
+            return y_i, y_q
+
+        # Loop errors, Q4.12
+        power, shift = target(mod)
+        s_ii = y_i * y_i
+        s_qq = y_q * y_q
+        e_agc = sat(trunc((power - s_ii) - s_qq, shift - 12), 16)
+        e_gain = sat(trunc(s_ii - s_qq, shift - 12), 16)
+        e_phase = sat(trunc(y_i * y_q, shift - 12), 16)
+
+        # Loop updates
+        k_dc = agc_loop & 0xF
+        k_gain = (agc_loop >> 4) & 0xF
+        k_phase = (agc_loop >> 8) & 0xF
+        k_agc = (agc_loop >> 12) & 0xF
+        self.dc_i = self.dc_i + rnd(256 * d_i, k_dc)
+        self.dc_q = self.dc_q + rnd(256 * d_q, k_dc)
+        self.iq_phase = sat(self.iq_phase + sat(trunc(65536 * e_phase, k_phase), 29), 28)
+        self.iq_gain = clamp(self.iq_gain + sat(trunc(32768 * e_gain, k_gain), 29), 0, C_MAX)
+        self.gain = clamp(self.gain + sat(trunc(g24 * e_agc, 6 + k_agc), 31), G_MIN, G_MAX)
+        return y_i, y_q

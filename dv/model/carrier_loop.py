@@ -1,0 +1,167 @@
+import math
+
+from model.carrier import dd_detector, pd_detector
+from model.fixed import rnd, sat, trunc, wrap
+
+GEAR_ACQ, GEAR_NARROW, GEAR_TRACK = 0, 1, 2
+DET_PD, DET_CPD, DET_DD = 0, 1, 2
+
+# Default tau by MOD, ACQ and NARROW, UQ6.10
+TAU_DEFAULT = ((1024, 1024), (3791, 3791), (5596, 5596), (8304, 9473),
+               (12024, 12024), (17194, 18369), (23927, 25040), (34604, 36492))
+
+CORDIC = (1073741824, 633866811, 334917815, 170009512, 85334662, 42708931, 21359677,
+          10680490, 5340327, 2670173, 1335088, 667544, 333772, 166886, 83443, 41722)
+
+SUMSQ_W = 54
+
+
+def sincos_table():
+    """First octant, S[k] and C[k] for k = 0 to 512, rounded half up."""
+    sine = [math.floor(2**14 * math.sin(2 * math.pi * k / 4096) + 0.5) for k in range(513)]
+    cosine = [math.floor(2**14 * math.cos(2 * math.pi * k / 4096) + 0.5) for k in range(513)]
+    return sine, cosine
+
+
+SINE, COSINE = sincos_table()
+
+
+def sincos(phase):
+    index = trunc((phase & 0xFFFFFFFF) + 2**19, 20) % 4096
+    quadrant, rest = index >> 10, index % 1024
+    if rest <= 512:
+        s0, c0 = SINE[rest], COSINE[rest]
+    else:
+        s0, c0 = COSINE[1024 - rest], SINE[1024 - rest]
+    return ((s0, c0), (c0, -s0), (-s0, -c0), (-c0, s0))[quadrant]
+
+
+def rotate(y, sine, cosine):
+    """Derotation of y by the phase, z = y e^(-j phase)."""
+    return (sat(rnd(y[0] * cosine + y[1] * sine, 14), 16),
+            sat(rnd(y[1] * cosine - y[0] * sine, 14), 16))
+
+
+def rotate_back(e, sine, cosine):
+    return (sat(rnd(e[0] * cosine - e[1] * sine, 14), 16),
+            sat(rnd(e[1] * cosine + e[0] * sine, 14), 16))
+
+
+def cordic_angle(r_i, r_q):
+    """Vectoring CORDIC, the angle of (r_i, r_q) in half turns times 2^32."""
+    x, y = (-r_i, -r_q) if r_i < 0 else (r_i, r_q)
+    x, y, z = trunc(x, 1), trunc(y, 1), 0
+    for step, angle in enumerate(CORDIC):
+        if y >= 0:
+            x, y, z = x + trunc(y, step), y - trunc(x, step), z + angle
+        else:
+            x, y, z = x - trunc(y, step), y + trunc(x, step), z - angle
+    return wrap(z, 32)
+
+
+def profile_gains(profile_word, gear):
+    shift = {GEAR_ACQ: 0, GEAR_NARROW: 10, GEAR_TRACK: 20}[gear]
+    return (profile_word >> shift) & 0x1F, (profile_word >> (shift + 5)) & 0x1F
+
+
+class CarrierLoop:
+    """One channel's rotator, detector choice, loop, coarse estimator and statistics."""
+
+    def __init__(self):
+        self.reset()
+
+    def reset(self):
+        self.phase = 0
+        self.centre = 0
+        self.dev = 0  # Q32.16
+        self.freq = 0
+        self.previous = (0, 0)  # y(n-1)
+        self.average = (0, 0)  # R
+        self.coarse = 0
+        self.symbols = 0
+        self.active = 0
+        self.sum = 0
+        self.sumsq = 0
+
+    def derotate(self, y, y_mid, cfg, reinit=False):
+        """Rotator and coarse estimator of one job. Returns z."""
+        if reinit:
+            self.reset()
+        phase = (cfg["scurve_phase"] << 16) if cfg["scurve"] else self.phase
+        self.sine, self.cosine = sincos(phase)
+
+        # Lag-T/2 autocorrelation
+        (m_i, m_q), (p_i, p_q), (o_i, o_q) = y_mid, self.previous, y
+        r_i = trunc(m_i * p_i, 3) + trunc(m_q * p_q, 3) + trunc(o_i * m_i, 3) + trunc(o_q * m_q, 3)
+        r_q = trunc(m_q * p_i, 3) - trunc(m_i * p_q, 3) + trunc(o_q * m_i, 3) - trunc(o_i * m_q, 3)
+        a_i, a_q = self.average
+        self.average = (a_i + trunc(r_i - a_i, 10), a_q + trunc(r_q - a_q, 10))
+        self.previous = y
+        self.coarse = cordic_angle(*self.average)
+        return rotate(y, self.sine, self.cosine)
+
+    def detector(self, gear, cfg):
+        if cfg["scurve"]:
+            choice = cfg["scurve_det"]
+        elif gear == GEAR_TRACK:
+            choice = DET_DD
+        elif gear == GEAR_NARROW:
+            choice = DET_PD
+        else:
+            choice = cfg["acq_det"]
+        if choice != DET_DD:
+            choice = DET_PD
+        narrow = gear == GEAR_NARROW and not cfg["scurve"]
+        tau = cfg["tau_narrow"] if narrow else cfg["tau_acq"]
+        if tau == 0:
+            tau = TAU_DEFAULT[cfg["mod"]][1 if narrow else 0]
+        return choice, tau
+
+    def update(self, q, decision, err, ctl, cfg, profile_word, stats_window):
+        """Detector, loop, agreement and statistics. Returns a dict of the job's outputs."""
+        gear = ctl["gear"]
+        if gear == 3:
+            gear = GEAR_ACQ
+        choice, tau = self.detector(gear, cfg)
+        if choice == DET_DD:
+            active, det = True, dd_detector(q[0], q[1], decision[0], decision[1])
+        else:
+            active, det = pd_detector(q[0], q[1], tau, cfg["mod"])
+        err_ffe = rotate_back(err, self.sine, self.cosine)
+
+        # Loop
+        loop_err = 0 if (ctl["freeze"] or cfg["scurve"]) else det
+        if ctl["centre_load"]:
+            self.centre = ctl["centre"]
+            self.dev = 0
+        kp, ki = profile_gains(profile_word, gear)
+        prop = trunc(loop_err * 2**16, kp)
+        step = trunc(loop_err * 2**28, ki)
+        window = min(cfg["freq_window"], 2**30)
+        self.dev += step
+        if trunc(self.dev, 16) > window:
+            self.dev = window * 2**16 + 65535
+        elif trunc(self.dev, 16) < -window:
+            self.dev = -window * 2**16
+        self.freq = wrap(self.centre + trunc(self.dev, 16), 32)
+        if not cfg["scurve"]:
+            self.phase = wrap(self.phase + prop + self.freq, 32)
+
+        # Agreement with the coarse estimate
+        difference = wrap(self.freq - self.coarse, 32)
+        agree = -2**29 < difference < 2**29
+        alias = not (agree and abs(self.freq) <= cfg["freq_limit"])
+
+        # Window statistics
+        self.symbols += 1
+        self.active += int(active)
+        self.sum = sat(self.sum + det, 32)
+        self.sumsq += det * det
+        stats = None
+        if self.symbols >= stats_window:
+            stats = {"symbols": self.symbols, "active": self.active, "sum": self.sum,
+                     "sumsq": self.sumsq & ((1 << SUMSQ_W) - 1), "starvation": self.active == 0}
+            self.symbols = self.active = self.sum = self.sumsq = 0
+        return {"err_ffe": err_ffe, "active": active, "det": det, "phase": self.phase,
+                "loop_freq": self.freq, "coarse_freq": self.coarse, "alias": alias,
+                "stats": stats}

@@ -1,0 +1,155 @@
+import math
+
+from model.constellation import points
+from model.fixed import rnd, sat, trunc
+
+TAPS = 16
+REFERENCE = 8
+ONE = 1 << 22  # Q2.22
+COUNT_MAX = 65535
+
+EQ_FREEZE, EQ_CMA, EQ_DD = 0, 1, 2
+
+
+def cma_constants(mod):
+    """CMA modulus R on the common grid and its shift S."""
+    grid = points(mod).astype(float)
+    power = (grid ** 2).sum(axis=1)
+    modulus = round(2**18 * (power ** 2).mean() / power.mean())
+    return modulus, round(math.log2(modulus)) - 13
+
+
+def at_multiplier(tap):
+    return trunc(tap[0], 8), trunc(tap[1], 8)
+
+
+def leak(tap, shift):
+    if shift == 0:
+        return (0, 0)
+    return rnd(tap[0], 6 + shift), rnd(tap[1], 6 + shift)
+
+
+class Equalizer:
+    """One channel's FFE and DFE."""
+
+    def __init__(self):
+        self.reset()
+
+    def reset(self):
+        self.ffe = [(0, 0)] * TAPS
+        self.ffe[REFERENCE] = (ONE, 0)
+        self.line = [(0, 0)] * TAPS  # x[0] newest
+        self.dfe = [(0, 0)] * TAPS
+        self.decisions = [(0, 0)] * TAPS  # a(n-2) to a(n-17)
+        self.newest = (0, 0)  # a(n-1)
+        self.s = (0, 0)
+        self.mu_s = 0
+        self.e_d = (0, 0)
+        self.mu_d = 0
+        self.count = 0
+        self.pending_reset = False
+
+    def filter(self, mid, ontime, mode, eq_step, reinit=False):
+        """Tap update and filters of one job. Returns (y, y_m)."""
+        if reinit:
+            self.reset()
+        if self.pending_reset:
+            self.ffe = [(0, 0)] * TAPS
+            self.ffe[REFERENCE] = (ONE, 0)
+            self.dfe = [(0, 0)] * TAPS
+            self.s = self.e_d = (0, 0)
+            self.mu_s = self.mu_d = 0
+            self.count = 0
+            self.pending_reset = False
+        self.mode = mode
+        self.eq_step = eq_step
+        leakage = (eq_step >> 12) & 0xF
+
+        # Tap updates from the errors and regressors of the previous symbol
+        if mode != EQ_FREEZE:
+            s_r, s_i = self.s
+            for k in range(TAPS):
+                x_r, x_i = self.line[k]
+                g_r = trunc(x_r * s_r, 2) + trunc(x_i * s_i, 2)
+                g_i = trunc(x_r * s_i, 2) - trunc(x_i * s_r, 2)
+                d_r = sat(rnd(g_r, 2 + self.mu_s), 24)
+                d_i = sat(rnd(g_i, 2 + self.mu_s), 24)
+                l_r, l_i = leak(self.ffe[k], leakage)
+                w_r, w_i = self.ffe[k]
+                self.ffe[k] = (sat(w_r - l_r - d_r, 24), sat(w_i - l_i - d_i, 24))
+        if mode == EQ_CMA:
+            self.dfe = [(0, 0)] * TAPS
+        elif mode == EQ_DD:
+            e_r, e_i = self.e_d
+            for k in range(TAPS):
+                a_r, a_i = self.decisions[k]
+                h_r = 16 * (a_r * e_r + a_i * e_i)
+                h_i = 16 * (a_r * e_i - a_i * e_r)
+                l_r, l_i = leak(self.dfe[k], leakage)
+                b_r, b_i = self.dfe[k]
+                self.dfe[k] = (sat(b_r - l_r + sat(rnd(h_r, self.mu_d), 24), 24),
+                               sat(b_i - l_i + sat(rnd(h_i, self.mu_d), 24), 24))
+
+        # Shift in the pair and the newest decision
+        d = [ontime, mid] + self.line[:15]
+        self.line = d[:TAPS]
+        self.dfe_line = [self.newest] + self.decisions[:15]
+        self.decisions = self.dfe_line
+
+        # FFE outputs
+        y_r = y_i = m_r = m_i = 0
+        for k in range(TAPS):
+            w_r, w_i = at_multiplier(self.ffe[k])
+            x_r, x_i = d[k]
+            y_r += trunc(w_r * x_r, 6) - trunc(w_i * x_i, 6)
+            y_i += trunc(w_r * x_i, 6) + trunc(w_i * x_r, 6)
+            c_r, c_i = trunc(w_r, 6), trunc(w_i, 6)
+            x_r, x_i = trunc(d[k + 1][0], 4), trunc(d[k + 1][1], 4)
+            m_r += c_r * x_r - c_i * x_i
+            m_i += c_r * x_i + c_i * x_r
+        self.y = (sat(rnd(y_r, 8), 16), sat(rnd(y_i, 8), 16))
+        return self.y, (sat(rnd(m_r, 4), 16), sat(rnd(m_i, 4), 16))
+
+    def dfe_output(self):
+        acc_r = acc_i = 0
+        for k in range(TAPS):
+            b_r, b_i = at_multiplier(self.dfe[k])
+            a_r, a_i = self.dfe_line[k]
+            acc_r += b_r * a_r - b_i * a_i
+            acc_i += b_r * a_i + b_i * a_r
+        return sat(rnd(acc_r, 5), 16), sat(rnd(acc_i, 5), 16)
+
+    def slicer_input(self, z):
+        dfe = self.dfe_output()
+        return sat(z[0] - dfe[0], 16), sat(z[1] - dfe[1], 16)
+
+    def finish(self, decision, err, err_ffe, mod, eq_diverge):
+        """Stores the errors for the next symbol. Returns True on divergence."""
+        if self.mode == EQ_CMA:
+            modulus, shift = cma_constants(mod)
+            y_r, y_i = self.y
+            u = sat(rnd(y_r * y_r + y_i * y_i - modulus, shift), 16)
+            self.s = (sat(rnd(y_r * u, 15), 16), sat(rnd(y_i * u, 15), 16))
+            self.mu_s = self.eq_step & 0xF
+            self.e_d, self.mu_d = (0, 0), 0
+        elif self.mode == EQ_DD:
+            self.s, self.mu_s = err_ffe, (self.eq_step >> 4) & 0xF
+            self.e_d, self.mu_d = err, (self.eq_step >> 8) & 0xF
+        else:
+            self.s = self.e_d = (0, 0)
+            self.mu_s = self.mu_d = 0
+        self.newest = decision
+        return self.divergence(eq_diverge)
+
+    def divergence(self, eq_diverge):
+        bound = self.eq_step >> 16
+        taps = [at_multiplier(tap) for tap in self.ffe + self.dfe]
+        over = any(abs(part) > bound for tap in taps for part in tap)
+        limit, needed = eq_diverge & 0xFFFF, eq_diverge >> 16
+        if self.mode != EQ_FREEZE:
+            power = trunc(self.s[0] ** 2 + self.s[1] ** 2, 16)
+            self.count = min(COUNT_MAX, self.count + 1) if power > limit else 0
+        diverged = over or (needed != 0 and self.count >= needed)
+        if diverged:
+            self.pending_reset = True
+        return diverged

@@ -1,0 +1,173 @@
+import math
+
+from model.constellation import outer_level, points
+from model.fixed import wrap
+
+ST_NARROW, ST_TRACK = 3, 4
+X_MAX = (1 << 26) - 1
+U32 = (1 << 32) - 1
+HALF_SLIP = 1 << 29  # 45 degrees
+WIDE_SLIP = 0x30000000  # 67.5 degrees
+SETTLED = 1 << 27
+SETTLE_JOBS = 63
+
+
+def round_half_up(value):
+    return math.floor(value + 0.5)
+
+
+OCT = [round_half_up(2560 * math.log10(2) * n) for n in range(64)]
+MAN = [round_half_up(2560 * math.log10(1 + (k + 0.5) / 128)) for k in range(128)]
+
+
+def mer_reference(mod):
+    energy = (points(mod).astype(float) ** 2).sum(axis=1).mean() * 512**2
+    return round_half_up(2560 * math.log10(64 * energy))
+
+
+def decibels(power):
+    """10 log10(power) in 1/256 dB, from the tables."""
+    lead = max(power.bit_length() - 1, 0)
+    fraction = ((power << 7) >> lead) % 128
+    return OCT[lead] + MAN[fraction]
+
+
+class Monitor:
+    """One channel's MER, lock qualification, occupancy, fast detectors and slip tracker."""
+
+    def __init__(self):
+        self.reset()
+
+    def reset(self):
+        # Level word
+        self.average = 0  # T
+        self.long_term = 0  # A
+        self.dwell = 0
+        self.lock = False
+        self.jobs = 0  # modulo 32
+        self.window_sum = [0, 0]  # windows A and B
+        self.window_big = [0, 0]
+        self.outer = 0
+        self.close = 0
+        self.occupancy = 0
+
+        # Slip word
+        self.previous = None  # (phase, frequency, from TRACK)
+        self.armed = False
+        self.ref = 0
+        self.freq_ref = 0  # Q32.16
+        self.quadrant = 0
+        self.settled_quadrant = 0
+        self.direction = 0
+        self.settle_count = 0
+        self.slips = 0
+        self.jumps = 0
+
+    def step(self, decision, err, state, cfg, hit_detect, runaway=False, reinit=False):
+        """Results of one job before its carrier phase is known."""
+        if reinit:
+            self.reset()
+        track = state == ST_TRACK
+        level = outer_level(cfg["mod"])
+        events = set()
+        x = min(err[0] ** 2 + err[1] ** 2, X_MAX)
+
+        # MER
+        self.average = self.average - (self.average >> 6) + x
+        power = max(self.average - 32, 0)
+        mer = max(mer_reference(cfg["mod"]) - decibels(power), 0)
+
+        # Lock qualification
+        ok = mer >= cfg["mer_lock"]
+        low = mer < cfg["mer_loss"]
+        self.dwell = min(self.dwell + 1, 65535) if (track and ok) else 0
+        if track and self.lock and low:
+            events.add("LOSS_OF_LOCK")
+        lock_before = self.lock
+        self.lock = track and ((self.lock and not low) or (ok and self.dwell >= max(cfg["dwell"], 1)))
+
+        # Ring occupancy
+        outer = abs(decision[0]) == level or abs(decision[1]) == level
+        occ_update = False
+        if outer:
+            self.outer += 1
+            self.close += int(x < (32 * cfg["occ_radius"]) ** 2)
+            if self.outer == 32:
+                self.occupancy = min(8 * self.close, 255)
+                self.outer = self.close = 0
+                occ_update = True
+                if state in (ST_NARROW, ST_TRACK) and self.occupancy < cfg["occ_thresh"]:
+                    events.add("FALSE_LOCK")
+
+        # Fast detectors
+        ratio, threshold, needed = hit_detect & 0xFF, (hit_detect >> 8) & 0xFF, (hit_detect >> 16) & 0xF
+        big = outer and x > (32 * threshold) ** 2
+        hit = False
+        for window, end in ((0, 31), (1, 15)):
+            self.window_sum[window] += x
+            self.window_big[window] = min(self.window_big[window] + int(big), 15)
+            if self.jobs == end:
+                if (ratio and self.window_sum[window] > (ratio * self.long_term) >> 11) or \
+                        (needed and self.window_big[window] >= needed):
+                    hit = True
+                self.window_sum[window] = 0
+                self.window_big[window] = 0
+        if hit and track and lock_before:
+            events.add("PHASE_HIT")
+        if track:
+            self.long_term = min(self.long_term - (self.long_term >> 12)
+                                 + min(x, self.long_term >> 10), U32)
+        else:
+            self.long_term = min(64 * self.average, U32)
+        self.jobs = (self.jobs + 1) % 32
+
+        if runaway:
+            events.add("RUNAWAY")
+
+        # Slip tracker on the phase of the previous job
+        if self.previous is not None and self.previous[2]:
+            phase, frequency, _ = self.previous
+            if not self.armed:
+                self.armed = True
+                self.ref = wrap(phase + frequency, 32)
+                self.freq_ref = frequency << 16
+                self.quadrant = self.settled_quadrant = self.direction = self.settle_count = 0
+            else:
+                events |= self.track_slip(phase)
+        else:
+            self.armed = False
+
+        return {"mer": mer, "mer_ok": ok, "mer_low": low, "qualified": self.lock,
+                "occupancy": self.occupancy, "occ_update": occ_update, "events": events,
+                "slips": self.slips, "quad_jumps": self.jumps}
+
+    def track_slip(self, phase):
+        events = set()
+        d = wrap(phase - self.ref, 32)
+        up = d >= (WIDE_SLIP if self.direction < 0 else HALF_SLIP)
+        down = d < -(WIDE_SLIP if self.direction > 0 else HALF_SLIP)
+        adjust = 0
+        if up or down:
+            adjust = (1 << 30) if up else -(1 << 30)
+            self.quadrant = (self.quadrant + (1 if up else -1)) % 4
+            self.direction = 1 if up else -1
+            self.slips = min(self.slips + 1, 65535)
+            events.add("CYCLE_SLIP")
+        self.ref = wrap(self.ref + (self.freq_ref >> 16) + (d >> 10) + adjust, 32)
+        self.freq_ref = wrap(self.freq_ref + (d >> 6), 48)
+
+        if -SETTLED <= d < SETTLED:
+            self.direction = 0
+            before = self.settle_count
+            self.settle_count = min(before + 1, SETTLE_JOBS)
+            if before == SETTLE_JOBS - 1 and self.settled_quadrant != self.quadrant:
+                self.settled_quadrant = self.quadrant
+                self.jumps = min(self.jumps + 1, 65535)
+                events.add("QUAD_JUMP")
+        else:
+            self.settle_count = 0
+        return events
+
+    def carrier(self, phase, frequency, state):
+        """Stores the job's carrier phase and frequency for the next job."""
+        self.previous = (phase, frequency, state == ST_TRACK)

@@ -1,0 +1,455 @@
+#!/usr/bin/env python3
+import argparse
+import math
+import os
+import sys
+
+import numpy as np
+
+sys.path.insert(0, os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+
+from model import gen_case  # noqa: E402
+from model.carrier import dd_detector, pd_detector, pd_gain  # noqa: E402
+from model import carrier_loop, eq, monitor  # noqa: E402
+from model.constellation import outer_level, points  # noqa: E402
+from model.fixed import rnd, rnds, sat, trunc, wrap  # noqa: E402
+from model.nco import TimingNco  # noqa: E402
+from model.slicer import slice_point  # noqa: E402
+
+failures = []
+
+
+def check(condition, text):
+    if not condition:
+        failures.append(text)
+        if len(failures) <= 10:
+            print("mismatch:", text)
+
+
+# FIXED-POINT HELPERS
+
+def test_fixed():
+    cases = [
+        (trunc(-1, 4), -1), (trunc(15, 4), 0), (trunc(-16, 4), -1), (trunc(-17, 4), -2),
+        (rnd(-3, 1), -1), (rnd(3, 1), 2), (rnd(-5, 1), -2), (rnd(5, 1), 3),
+        (rnd(-24, 4), -1), (rnd(-25, 4), -2), (rnd(8, 4), 1), (rnd(7, 4), 0),
+        (rnd(123, 0), 123), (rnd(-123, 0), -123),
+        (rnds(3, 1), 2), (rnds(-3, 1), -2), (rnds(-5, 1), -3), (rnds(-4, 1), -2),
+        (rnds(-24, 4), -2), (rnds(-23, 4), -1), (rnds(24, 4), 2), (rnds(-7, 0), -7),
+        (sat(32768, 16), 32767), (sat(-32769, 16), -32768), (sat(-32768, 16), -32768),
+        (sat(5, 3), 3), (sat(-5, 3), -4), (sat(3, 3), 3),
+        (wrap(2**31, 32), -2**31), (wrap(-2**31 - 1, 32), 2**31 - 1), (wrap(7, 3), -1),
+    ]
+    for number, (seen, expected) in enumerate(cases):
+        check(seen == expected, f"helper case {number}: expected {expected}, seen {seen}")
+
+    # Arrays follow the scalar definition
+    rng = np.random.default_rng(3)
+    values = rng.integers(-2**40, 2**40, size=2000)
+    for shift in (0, 1, 7, 15):
+        check(list(rnd(values, shift)) == [rnd(int(v), shift) for v in values], f"rnd array s={shift}")
+        check(list(rnds(values, shift)) == [rnds(int(v), shift) for v in values], f"rnds array s={shift}")
+        check(list(rnds(values, shift)) == [-rnd(-int(v), shift) if v < 0 else rnd(int(v), shift)
+                                            for v in values], f"rnds symmetry s={shift}")
+        check(list(trunc(values, shift)) == [math.floor(int(v) / 2**shift) for v in values],
+              f"trunc array s={shift}")
+    for width in (16, 24, 33):
+        check(list(sat(values, width)) == [sat(int(v), width) for v in values], f"sat array w={width}")
+
+
+# TIMING NCO AGAINST A FLOATING COMPUTATION
+
+def run_nco(plan_new, inc_of_job, num_jobs):
+    nco = TimingNco()
+    newest = -1
+    taken = []
+    job = 0
+    owes = False
+    while job < num_jobs:
+        farrow_new = 0 if owes else plan_new(job)
+        newest += farrow_new
+        steps, owes = nco.step(farrow_new, inc_of_job(job))
+        taken.extend((job, newest, mu, base + 2, len(steps)) for mu, base in steps)
+        job += 1
+    return taken
+
+
+def test_nco():
+    rng = np.random.default_rng(7)
+    plans = {
+        "x2": lambda job: 2,
+        "bypass": lambda job: 1,
+        "down2": lambda job: 1 if job % 2 else 0,
+    }
+    for name, plan in plans.items():
+        for nominal in (1.0, 1.4142, 1.99, 2.0, 3.97):
+            if name == "x2" and nominal > 2.0:
+                continue
+            inc0 = round(nominal * 2**28)
+            wobble = rng.integers(-2**20, 2**20, size=4000)
+            incs = [inc0 + int(w) for w in wobble]
+            taken = run_nco(plan, lambda job: incs[job], 4000)
+
+            # Interpolant k lies at -2 + sum of the increments in force before it
+            position = -2.0
+            previous_job = -1
+            for k, (job, newest, mu, base, count) in enumerate(taken):
+                frac = position - math.floor(position)
+                ideal_mu = frac * 2**16
+                near_edge = min(frac, 1 - frac) < 1e-6
+                if not near_edge:
+                    check(newest - base == math.floor(position),
+                          f"{name} {nominal}: interpolant {k} left neighbour {newest - base}, "
+                          f"expected {math.floor(position)}")
+                    check(abs(mu - math.floor(ideal_mu)) <= 1,
+                          f"{name} {nominal}: interpolant {k} mu {mu}, expected {ideal_mu:.2f}")
+                check(2 <= base <= 3, f"{name}: base {base}")
+                check(math.floor(position) + 2 <= newest,
+                      f"{name}: interpolant {k} taken before x[{math.floor(position) + 2}] arrived")
+                check(job >= previous_job, f"{name}: order")
+                previous_job = job
+                position += incs[job] / 2**28
+
+            # Every job with data owed takes what it can
+            per_job = {}
+            for job, *_ in taken:
+                per_job[job] = per_job.get(job, 0) + 1
+            check(max(per_job.values()) <= 2, f"{name}: more than two interpolants in one job")
+            inputs = taken[-1][1] + 1
+            expected = inputs / (sum(incs[:taken[-1][0] + 1]) / (taken[-1][0] + 1) / 2**28)
+            check(abs(len(taken) - expected) < 4,
+                  f"{name} {nominal}: {len(taken)} interpolants, expected about {expected:.1f}")
+
+
+# CASE GENERATOR, MATCHED FILTER MER
+
+def test_gen_case():
+    for rs, drift, esn0 in ((5e6, 0.0, 30.0), (1.3e6, 120.0, 25.0), (6.952e6, -80.0, 35.0)):
+        signal, symbols, when = gen_case.synthesize(rs, 5, 1200, rolloff=0.15, drift_ppm=drift,
+                                                    esn0=esn0, level_dbfs=-12.0, seed=11)
+        # Matched filter at each symbol instant
+        first = int(math.ceil(when[0])) + 20
+        last = int(math.floor(when[-1])) - 20
+        kept = np.arange(first, last)
+        outputs = np.array([np.sum(signal * gen_case.rrc(when - k, 0.15)) for k in kept])
+        sent = symbols[kept, 0] + 1j * symbols[kept, 1]
+        gain = np.vdot(sent, outputs) / np.vdot(sent, sent)
+        error = outputs / gain - sent
+        mer = 10 * np.log10(np.mean(np.abs(sent) ** 2) / np.mean(np.abs(error) ** 2))
+        print(f"gen_case rs {rs / 1e6} drift {drift} Es/N0 {esn0}: matched filter MER {mer:.2f} dB")
+        check(abs(mer - esn0) < 0.5, f"gen_case MER {mer:.2f} dB at Es/N0 {esn0}")
+        check(abs(np.angle(gain)) < 0.01, f"gen_case phase {np.angle(gain)}")
+
+
+# PHASE DETECTORS AGAINST COMPLEX DIVISION
+
+def test_detectors():
+    rng = np.random.default_rng(5)
+
+    # Gate point counts of 256-QAM
+    grid = points(5) * 512
+    for tau, expected in ((20.5, 4), (19.2, 12), (17.9, 24), (16.8, 40), (15.4, 68)):
+        tau_word = round(tau * 1024)
+        count = sum(pd_detector(int(i), int(q), tau_word, 5)[0] for i, q in grid)
+        check(count == expected, f"tau {tau}: {count} points active, expected {expected}")
+
+    for mod in range(8):
+        level = outer_level(mod)
+        gain = pd_gain(mod)
+        values = rng.integers(-32768, 32768, size=(3000, 2))
+        for q_i, q_q in values:
+            q_i, q_q = int(q_i), int(q_q)
+            reference = 512 * level * complex(1 if q_i >= 0 else -1, 1 if q_q >= 0 else -1)
+            ideal = (complex(q_i, q_q) / reference).imag * 8192
+            ideal = min(max(ideal, -32768), 32767)
+            active, err = pd_detector(q_i, q_q, 0, mod)
+            check(active == (q_i != 0 or q_q != 0), f"pd active at ({q_i}, {q_q})")
+            check(abs(err - ideal) <= 1 + abs(ideal) * 0.6 / gain,
+                  f"pd mod {mod} ({q_i}, {q_q}): {err}, ideal {ideal:.1f}")
+
+            # Decision near the sample, as the slicer would give it
+            dec_i = max(-level, min(level, 2 * (q_i >> 10) + 1))
+            dec_q = max(-level, min(level, 2 * (q_q >> 10) + 1))
+            ideal = (complex(q_i, q_q) / complex(dec_i * 512, dec_q * 512)).imag * 8192
+            ideal = min(max(ideal, -32768), 32767)
+            err = dd_detector(q_i, q_q, dec_i, dec_q)
+            check(abs(err - ideal) <= 1 + abs(ideal) * 2**-14,
+                  f"dd ({q_i}, {q_q}) on ({dec_i}, {dec_q}): {err}, ideal {ideal:.1f}")
+
+        # Noiseless outer corner gives sin(theta)
+        for degrees in (-30, -5, 0, 2, 17, 44):
+            theta = np.radians(degrees)
+            point = 512 * level * (1 + 1j) * np.exp(1j * theta)
+            active, err = pd_detector(int(round(point.real)), int(round(point.imag)), 1024, mod)
+            check(active and abs(err - 8192 * np.sin(theta)) < 2 + 16 / level + 8192 * 0.6 / gain,
+                  f"pd mod {mod} corner at {degrees} degrees: {err}")
+
+    # Gated off below tau
+    active, err = pd_detector(1000, -1000, 4096, 5)
+    check(not active and err == 0, "pd not gated off inside tau")
+
+
+# SLICER AGAINST A SEARCH OVER EVERY POINT
+
+def nearest(q_i, q_q, grid):
+    """Nearest point, ties to the largest I and then the largest Q."""
+    distance = (grid[:, 0] * 512 - q_i) ** 2 + (grid[:, 1] * 512 - q_q) ** 2
+    best = grid[distance == distance.min()]
+    best = best[best[:, 0] == best[:, 0].max()]
+    return tuple(int(v) for v in best[best[:, 1].argmax()])
+
+
+def test_slicer():
+    rng = np.random.default_rng(9)
+    for mod in range(8):
+        grid = points(mod)
+        level = outer_level(mod)
+        edges = np.arange(-level - 1, level + 2, 2) * 512
+        near = np.concatenate([edges - 1, edges, edges + 1])
+        values = [tuple(v) for v in rng.integers(-32768, 32768, size=(3000, 2))]
+        values += [tuple(v) for v in rng.integers(-(level + 2) * 512, (level + 2) * 512, size=(6000, 2))]
+        values += [(int(a), int(b)) for a in near for b in rng.choice(near, size=4)]
+        values += [(int(s * m), int(t * m)) for m in rng.integers(0, 32768, size=400)
+                   for s in (-1, 1) for t in (-1, 1)]
+        values += [(-32768, -32768), (32767, 32767), (-32768, 32767), (0, 0), (0, -1), (-1, 0)]
+        for q_i, q_q in values:
+            q_i, q_q = int(max(-32768, min(32767, q_i))), int(max(-32768, min(32767, q_q)))
+            decision, error = slice_point(q_i, q_q, mod)
+            expected = nearest(q_i, q_q, grid)
+            check(decision == expected, f"slicer mod {mod} q ({q_i}, {q_q}): {decision}, expected {expected}")
+            check(error == (q_i - 512 * expected[0], q_q - 512 * expected[1]),
+                  f"slicer mod {mod} q ({q_i}, {q_q}) error {error}")
+
+
+# EQUALIZER AGAINST COMPLEX ARITHMETIC
+
+def test_eq():
+    rng = np.random.default_rng(21)
+
+    # Reference taps pass the on-time sample of four symbols back
+    unit = eq.Equalizer()
+    pairs = [tuple(map(int, rng.integers(-20000, 20000, size=2))) for _ in range(40)]
+    for n in range(0, 40, 2):
+        y, y_m = unit.filter(pairs[n], pairs[n + 1], eq.EQ_FREEZE, 0)
+        if n >= 8:
+            check(y == pairs[n - 8 + 1], f"eq flat channel y {y}, expected {pairs[n - 7]}")
+            expected = tuple(16 * (v >> 4) for v in pairs[n - 8])
+            check(y_m == expected, f"eq flat channel y_m {y_m}, expected {expected}")
+
+    for trial in range(200):
+        unit = eq.Equalizer()
+        mod = int(rng.integers(8))
+        unit.ffe = [tuple(int(v) for v in rng.integers(-2**21, 2**21, size=2)) for _ in range(16)]
+        unit.dfe = [tuple(int(v) for v in rng.integers(-2**18, 2**18, size=2)) for _ in range(16)]
+        unit.line = [tuple(int(v) for v in rng.integers(-8000, 8000, size=2)) for _ in range(16)]
+        unit.decisions = [tuple(int(v) for v in 2 * rng.integers(-8, 8, size=2) + 1) for _ in range(16)]
+        unit.newest = (1, -3)
+        unit.s = tuple(int(v) for v in rng.integers(-3000, 3000, size=2))
+        unit.e_d = tuple(int(v) for v in rng.integers(-3000, 3000, size=2))
+        unit.mu_s, unit.mu_d = int(rng.integers(4, 12)), int(rng.integers(4, 12))
+        w0 = np.array([complex(*t) for t in unit.ffe]) / 2**22
+        b0 = np.array([complex(*t) for t in unit.dfe]) / 2**22
+        x0 = np.array([complex(*t) for t in unit.line])
+        a0 = np.array([complex(*t) for t in unit.decisions])
+        s0, e0 = complex(*unit.s), complex(*unit.e_d)
+        mu_s, mu_d = unit.mu_s, unit.mu_d
+        mid = tuple(int(v) for v in rng.integers(-8000, 8000, size=2))
+        ontime = tuple(int(v) for v in rng.integers(-8000, 8000, size=2))
+        y, y_m = unit.filter(mid, ontime, eq.EQ_DD, 0)
+
+        # LMS steps in floating point, stored taps in units of 2^-22
+        w1 = w0 - np.conj(x0) * s0 / 2**(4 + mu_s) / 2**22
+        b1 = b0 + 16 * np.conj(a0) * e0 / 2**mu_d / 2**22
+        w_seen = np.array([complex(*t) for t in unit.ffe]) / 2**22
+        b_seen = np.array([complex(*t) for t in unit.dfe]) / 2**22
+        check(np.max(np.abs(w_seen - w1)) <= 2 / 2**22, f"eq FFE update off by {np.max(np.abs(w_seen - w1)) * 2**22:.1f} LSB")
+        check(np.max(np.abs(b_seen - b1)) <= 2 / 2**22, f"eq DFE update off by {np.max(np.abs(b_seen - b1)) * 2**22:.1f} LSB")
+
+        # Filters with the taps at the multipliers
+        d = np.concatenate([[complex(*ontime), complex(*mid)], x0])
+        w16 = np.array([complex(*eq.at_multiplier(t)) for t in unit.ffe]) / 2**14
+        ideal = np.sum(w16 * d[:16])
+        check(abs(complex(*y) - ideal) <= 1 + 16 * 2 * 2**-8 * 16, f"eq y {y}, ideal {ideal:.1f}")
+        ideal_m = np.sum(w16 * d[1:17])
+        bound = 1 + np.sum(np.abs(d[1:17]) * 2**-8 * 2 + 16 * 2 * np.abs(w16))
+        check(abs(complex(*y_m) - ideal_m) <= bound, f"eq y_m {y_m}, ideal {ideal_m:.1f}")
+        dfe_line = np.concatenate([[complex(1, -3)], a0[:15]])
+        b16 = np.array([complex(*eq.at_multiplier(t)) for t in unit.dfe]) / 2**14
+        dfe_ideal = np.sum(b16 * dfe_line) * 512
+        dfe = complex(*unit.dfe_output())
+        check(abs(dfe - dfe_ideal) <= 1, f"eq DFE output {dfe}, ideal {dfe_ideal:.1f}")
+
+        # CMA error
+        unit.mode = eq.EQ_CMA
+        unit.eq_step = 0
+        unit.finish((1, 1), (0, 0), (0, 0), mod, 0)
+        modulus, shift = eq.cma_constants(mod)
+        power = abs(complex(*y)) ** 2
+        u = min(max((power - modulus) / 2**shift, -32768), 32767)
+        ideal = complex(*y) * u / 2**15
+        if abs(ideal.real) < 32000 and abs(ideal.imag) < 32000:
+            check(abs(complex(*unit.s) - ideal) <= 1 + abs(complex(*y)) / 2**15,
+                  f"eq CMA error {unit.s}, ideal {ideal:.1f}")
+
+
+# CARRIER ROTATOR, CORDIC AND LOOP
+
+def test_carrier():
+    rng = np.random.default_rng(33)
+
+    for _ in range(3000):
+        phase = int(rng.integers(0, 2**32))
+        y = tuple(int(v) for v in rng.integers(-23000, 23000, size=2))
+        sine, cosine = carrier_loop.sincos(phase)
+        angle = phase / 2**32 * 2 * np.pi
+        z = complex(*carrier_loop.rotate(y, sine, cosine))
+        ideal = complex(*y) * np.exp(-1j * angle)
+        check(abs(z - ideal) <= abs(complex(*y)) * np.pi / 4096 + 1.5,
+              f"rotator phase {phase} y {y}: {z}, ideal {ideal:.1f}")
+        back = complex(*carrier_loop.rotate_back(y, sine, cosine))
+        ideal = complex(*y) * np.exp(1j * angle)
+        check(abs(back - ideal) <= abs(complex(*y)) * np.pi / 4096 + 1.5,
+              f"rotation back phase {phase} e {y}: {back}, ideal {ideal:.1f}")
+
+    for _ in range(3000):
+        magnitude = 2 ** rng.uniform(16, 30)
+        angle = rng.uniform(-np.pi, np.pi)
+        r_i, r_q = int(magnitude * np.cos(angle)), int(magnitude * np.sin(angle))
+        folded = np.arctan2(r_q, r_i)
+        if r_i < 0:
+            folded = folded - np.pi if folded > 0 else folded + np.pi
+        ideal = folded / np.pi * 2**32
+        seen = carrier_loop.cordic_angle(r_i, r_q)
+        check(abs(seen - ideal) <= 41722 + 2**32 / np.pi * 24 / magnitude,
+              f"CORDIC ({r_i}, {r_q}): {seen}, ideal {ideal:.0f}")
+
+    # Coarse estimate of a rotating T/2 stream
+    for offset in (-0.45, -0.2, 0.0, 0.1, 0.37):
+        unit = carrier_loop.CarrierLoop()
+        cfg = {"scurve": False, "scurve_phase": 0}
+        step = np.exp(1j * np.pi * offset)
+        value = 9000.0 + 0j
+        for _ in range(6000):
+            mid = value * step
+            ontime = mid * step
+            value = ontime
+            unit.derotate((int(ontime.real), int(ontime.imag)), (int(mid.real), int(mid.imag)), cfg)
+        check(abs(unit.coarse / 2**32 - offset) < 1 / 256,
+              f"coarse estimate {unit.coarse / 2**32:.4f} Rs for {offset} Rs")
+
+    # Constant detector output ramps the integrator up to the window edge
+    unit = carrier_loop.CarrierLoop()
+    cfg = {"scurve": False, "scurve_phase": 0, "acq_det": 2, "tau_acq": 0, "tau_narrow": 0,
+           "mod": 5, "freq_window": 2**24, "freq_limit": 2**31, "scurve_det": 0}
+    ctl = {"gear": carrier_loop.GEAR_TRACK, "freeze": False, "centre_load": False, "centre": 0}
+    profile = (4 << 20) | (1 << 25)
+    phase = 0
+    dev = 0
+    for n in range(400):
+        q = (512 * 15 + 300, 512 * 15)
+        unit.derotate((1000, 0), (1000, 0), cfg)
+        out = unit.update(q, (15, 15), (300, 0), ctl, cfg, profile, 4096)
+        det = carrier_loop.dd_detector(q[0], q[1], 15, 15)
+        dev = max(min(dev + det * 2**28 // 2, 2**24 * 2**16 + 65535), -2**24 * 2**16)
+        freq = dev >> 16
+        phase = (phase + ((det * 2**16) >> 4) + freq) % 2**32
+        check(out["loop_freq"] == freq, f"loop frequency {out['loop_freq']}, expected {freq}")
+        check(out["phase"] % 2**32 == phase, f"loop phase {out['phase']}, expected {phase}")
+    check(unit.freq == -2**24, f"integrator stopped at {unit.freq}, window 2^24")
+
+
+# MONITOR AGAINST EXACT LOGARITHMS AND KNOWN PHASE TRACKS
+
+def monitor_cfg(mod=5):
+    return {"mod": mod, "mer_lock": 25 * 256, "mer_loss": 20 * 256, "dwell": 100,
+            "occ_radius": 10, "occ_thresh": 128}
+
+
+def run_phase_track(offsets):
+    """Slips and jumps counted on a TRACK phase track of the given offsets, in degrees."""
+    unit = monitor.Monitor()
+    cfg = monitor_cfg()
+    frequency = 12345678
+    events = []
+    for n, degrees in enumerate(offsets):
+        out = unit.step((1, 1), (0, 0), monitor.ST_TRACK, cfg, 0)
+        events.append(out["events"])
+        phase = (n * frequency + round(degrees / 360 * 2**32)) % 2**32
+        unit.carrier(phase, frequency, monitor.ST_TRACK)
+    return unit.slips, unit.jumps
+
+
+def test_monitor():
+    rng = np.random.default_rng(41)
+    expected = [19266, 21055, 21826, 22651, 23395, 24205, 24943, 25750]
+    check([monitor.mer_reference(m) for m in range(8)] == expected, "MER references")
+    for power in list(range(2, 3000)) + [int(v) for v in 2 ** rng.uniform(2, 31, size=3000)]:
+        error = abs(monitor.decibels(power) / 256 - 10 * np.log10(power))
+        check(error <= 0.021, f"conversion of {power} off by {error:.3f} dB")
+
+    # MER of Gaussian errors of a known power
+    for mod, target_db in ((5, 30.0), (7, 36.0), (1, 20.0)):
+        unit = monitor.Monitor()
+        energy = (points(mod).astype(float) ** 2).sum(axis=1).mean() * 512**2
+        sigma = np.sqrt(energy / 10 ** (target_db / 10) / 2)
+        readings = []
+        for n in range(20000):
+            err = tuple(int(v) for v in np.round(rng.normal(0, sigma, size=2)))
+            readings.append(unit.step((1, 1), err, 2, monitor_cfg(mod), 0)["mer"] / 256)
+        seen = 10 * np.log10(np.mean(10 ** (np.array(readings[500:]) / 10)))
+        check(abs(seen - target_db) < 0.2, f"MER {seen:.2f} dB for {target_db} dB")
+
+    # Qualification after the dwell, one loss of lock
+    unit = monitor.Monitor()
+    cfg = monitor_cfg()
+    qualified_at = lost = None
+    for n in range(1000):
+        err = (20, 20) if n < 600 else (900, 900)
+        out = unit.step((1, 1), err, monitor.ST_TRACK, cfg, 0)
+        if out["qualified"] and qualified_at is None:
+            qualified_at = n
+        if "LOSS_OF_LOCK" in out["events"]:
+            check(lost is None, "loss of lock raised twice")
+            lost = n
+    check(qualified_at is not None and lost is not None and 600 <= lost < 700,
+          f"qualified at {qualified_at}, lock lost at {lost}")
+
+    # Occupancy of outer decisions, close and far
+    unit = monitor.Monitor()
+    values = []
+    for n in range(64):
+        err = (10, 10) if n < 32 else (400, 400)
+        out = unit.step((15, 3), err, monitor.ST_TRACK, cfg, 0)
+        if out["occ_update"]:
+            values.append((out["occupancy"], "FALSE_LOCK" in out["events"]))
+    check(values == [(255, False), (0, True)], f"occupancy windows {values}")
+
+    # Slip tracker
+    ramp = lambda peak, length: list(np.linspace(0, peak, length)) + [peak] * 200
+    check(run_phase_track([0] * 500) == (0, 0), "steady track slipped")
+    check(run_phase_track([0] * 100 + ramp(180, 100)) == (2, 1), "half turn is not two slips and a jump")
+    back = [0] * 100 + list(np.linspace(0, 65, 60)) + list(np.linspace(65, 0, 60)) + [0] * 200
+    check(run_phase_track(back) == (2, 0), f"excursion to 65 degrees: {run_phase_track(back)}")
+    small = [0] * 100 + list(np.linspace(0, 35, 60)) + list(np.linspace(35, 0, 60)) + [0] * 200
+    check(run_phase_track(small) == (0, 0), "excursion to 35 degrees slipped")
+
+
+TESTS = {"fixed": test_fixed, "nco": test_nco, "gen_case": test_gen_case,
+         "detectors": test_detectors, "slicer": test_slicer, "eq": test_eq,
+         "carrier": test_carrier, "monitor": test_monitor}
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("names", nargs="*", default=sorted(TESTS))
+    args = parser.parse_args()
+    for name in args.names:
+        before = len(failures)
+        TESTS[name]()
+        print(f"{name}: {len(failures) - before} mismatches")
+    print("FAIL" if failures else "PASS")
+    sys.exit(1 if failures else 0)
+
+
+if __name__ == "__main__":
+    main()
