@@ -24,7 +24,8 @@ specification, and the last column names the test that covers it, or says
      - A coarse frequency estimate from the lag-T/2 autocorrelation,
        unambiguous over +-Rs, centres the first window, and the loop
        frequency must agree with it within Rs/8 before lock qualifies.
-     - not yet covered
+     - ``carrier_coarse`` (estimate accuracy) and ``carrier_loop`` (alias
+       and limit flags). The acquisitions at the alias are not yet covered.
    * - R2
      - Four microseconds of full FEC backpressure on a tracking 5 Msym/s
        channel drops about 7 samples, a 36 degree carrier step. Treating
@@ -33,7 +34,8 @@ specification, and the last column names the test that covers it, or says
      - A discontinuity is treated like the end of LOS. Records are invalid
        with ``GAP`` set, and the channel re-acquires with the equalizer and
        frequency kept.
-     - not yet covered
+     - ``ingest_traffic`` and ``samplepath_overflow`` (the gap mark),
+       ``recovery_events`` (the reaction). End to end not yet covered.
    * - R3
      - A 45 degree phase hit at 35 dB raises the error power only about 12 times, and
        a leaky MER average notices it about 110 symbols late. Those records
@@ -42,7 +44,8 @@ specification, and the last column names the test that covers it, or says
      - Records are held back per channel and invalidated on detection. Fast
        detectors bound every detection latency below the hold-back depth
        (see C4 for the depth).
-     - not yet covered
+     - ``output_random_backpressure`` (invalidation of held records),
+       ``monitor_phase_hit`` (latency). End to end not yet covered.
    * - R4
      - A channel re-added while catch-up traffic fills every slot runs its
        regular jobs on the previous occupant's state, and records go out
@@ -51,7 +54,8 @@ specification, and the last column names the test that covers it, or says
      - No init job. The next job carries a reinit mark and every unit uses
        reset values in place of its read. FIFOs are emptied on add and
        remove. Hardware restarts land at a named interpolant count.
-     - sample side: ``sched_reinit_readd``. Symbol side not yet covered.
+     - ``sched_readd`` and ``samplepath_readd`` on the sample side. The
+       symbol side is not yet covered.
    * - R5
      - A channel moved from 256-QAM to 64-QAM keeps a global tau of 17.9,
        which selects no 64-QAM point, so it times out forever, and fixing
@@ -60,7 +64,8 @@ specification, and the last column names the test that covers it, or says
      - Tau and ring weights are per-channel settings. Starvation is an
        event, counts as a failed attempt, and the next attempt uses the
        modulation's default tau.
-     - not yet covered
+     - ``carrier_pd_starvation`` and ``carrier_scurve`` (the event),
+       ``recovery_events`` (the reaction). End to end not yet covered.
    * - R6
      - At 4.0 Msym/s the Farrow resamples 14 to 8 Msample/s with no filter
        ahead, and noise from 5.7 to 7 MHz folds into the band (0.7 to
@@ -101,7 +106,7 @@ specification, and the last column names the test that covers it, or says
      - medium
      - We specify 68 and do not tune the detector to 60. The README lists
        the difference from the requirement.
-     - ``detector_tau_counts``
+     - ``carrier_pd_tau_counts``
    * - R11
      - After a reset in mid-traffic the status mirror, which is not reset,
        shows the old channel state.
@@ -118,7 +123,8 @@ specification, and the last column names the test that covers it, or says
      - The coarse estimator works on the FFE's output, on-time and
        mid-symbol, after CMA has equalized the channel, so an echo no
        longer biases it. A lock outside ``FREQ_LIMIT`` is also rejected.
-     - not yet covered. The test plan has echoes T/2 late at every phase.
+     - ``carrier_coarse`` on an equalized signal. The echo cases need the
+       whole chain and are not yet covered.
    * - C2
      - A repeat job is decided by the NCO about 20 stages after issue. A
        7 Msym/s channel catching up after a stall issues jobs 20 cycles
@@ -132,7 +138,7 @@ specification, and the last column names the test that covers it, or says
        of the channel. A parity error resets only the unit that found it,
        and the symbol side answers the in-band flag with a restart at a
        named count.
-     - ``sched_nco_alone_vs_loaded``, ``sched_restart``
+     - ``sched_nco``, ``sched_late_loop``, ``samplepath_bitexact``
    * - C3
      - After long tracking a DFE tap cancels a 0.3 echo at 2T. A phase hit
        sends the channel back to CMA with the DFE off, the FFE learns the
@@ -142,7 +148,8 @@ specification, and the last column names the test that covers it, or says
      - DFE taps are cleared whenever the DFE is switched off, and a
        re-acquisition with the equalizer kept passes through SETTLE with
        CMA before ACQ.
-     - ``eq_dfe_clear`` for the clearing. Recovery not yet covered.
+     - ``eq_dfe_clear`` and ``recovery_events``. The hit after long
+       tracking with a strong echo is not yet covered.
    * - C4
      - 256-QAM at 30 dB. A 16-symbol error-power window set for one false
        alarm per hour needs a threshold near 0.67, about the error power
@@ -153,7 +160,9 @@ specification, and the last column names the test that covers it, or says
      - The hold-back is 64 records per channel and the fast detectors use
        windows of up to 48 symbols, with thresholds set from stated false
        alarm and miss rates.
-     - not yet covered. The test plan has many hits at 30 dB.
+     - ``monitor_phase_hit`` (1,024 hits at 30 dB, none missed, worst
+       latency 43 symbols) and the ``output`` tests. End to end not yet
+       covered.
    * - C5
      - A sample parity reinit while the interpolant FIFO holds a lone mid
        sample resets the mid/on-time position, so pairs are formed off by
@@ -163,7 +172,8 @@ specification, and the last column names the test that covers it, or says
      - The interpolant count, the mid/on-time position and the pending
        restart are scheduler flops that no reinit changes. Only add and
        remove clear them.
-     - ``sched_restart``
+     - ``sched_random`` and ``samplepath_parity``. Parity with a restart
+       pending is not yet covered.
    * - C6
      - The channelizer stops sending channel 5 while it tracks. LOS by
        timeout is in-band, but no sample carries it, so no job runs and the

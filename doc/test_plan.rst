@@ -67,9 +67,39 @@ Unit tests
      - Hold-back of 64 records with invalidation, flush on removal,
        per-channel order, random and full backpressure, AXI4-Stream rules.
      - ``dv/output``
+   * - Monitor
+     - Bit for bit against the unit reference, MER accuracy from 10 to
+       45 dB, lock qualification and loss, ring occupancy on a 45 degree
+       false lock, 1,024 phase hits at 30 dB all detected within 48
+       symbols, cycle slip and quadrant jump, the threshold derivation.
+     - ``dv/monitor``
+   * - Recovery
+     - Bit for bit against the unit reference on random event streams,
+       every row of the event table, the frequency step order, timeout
+       doubling and escalation, VALID rules, the SETTLE pass before every
+       re-acquisition that keeps the equalizer.
+     - ``dv/recovery``
    * - Registers
-     - C header against the register package.
+     - C header against the register package. Every register's reset value,
+       access rules and PSLVERR cases, wait states, apply handshake, sticky
+       bits and interrupt, status mirror with its valid bits, LOS override
+       and parity, reset in mid-traffic.
      - ``dv/regs``
+   * - Sample path
+     - Every T/2 sample of 32 channels at 1, 1.75, 3.6, 5, 6.952 and 7
+       Msym/s with drift bit for bit against the reference model, with
+       restarts, LOS, parity injection, re-adds and overflow.
+     - ``dv/samplepath``
+   * - Reference model
+     - Each model unit against an independent computation, the model's
+       loss against the float twin, and the modelled chain converging.
+     - ``dv/model``
+   * - Stream BFMs
+     - Exact per-channel sample rate, spectrum, Es/N0, offset, multipath,
+       phase hits, dropouts and phase noise of the source, independence of
+       a channel's stream from the others, and the sink's rule checks
+       catching deliberately broken traffic.
+     - ``dv/bfm``
 
 Top-level tests
 ---------------

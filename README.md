@@ -22,6 +22,44 @@ slice with parity, and a per-channel spacing rule makes each job see the
 state its channel's previous job left, so a channel's output does not depend
 on the other channels.
 
+## Features
+
+Built and tested at unit level (each unit in `rtl/<unit>/`, its tests in
+`dv/<unit>/`):
+
+- Ingest: AXI4-Stream slave, 32 FIFOs of 32 samples in one RAM, overflow
+  with gap marking, LOS by block power (in-band) and by timeout (status flop
+  and event).
+- Sample scheduler: round-robin issue of one job per cycle with a 20-cycle
+  spacing per channel, the timing NCO stepped at issue, repeat jobs,
+  restarts at a named interpolant count, interpolant FIFOs.
+- AGC: DC removal, blind I/Q gain and phase correction, AGC to a
+  per-modulation target.
+- Timing recovery: x2, x1 or /2 halfband rate plan, cubic Farrow with two
+  datapaths, decimating halfband to T/2, Gardner detector and PI loop with
+  a runaway limit, timing lock.
+- Sample path (`sdm_sample_path`): the five units above wired together,
+  bit for bit against the reference model.
+- Equalizer: 16-tap T/2 FFE and 16-tap DFE, CMA then DD-LMS, leakage,
+  divergence detection, DFE taps cleared whenever the DFE is off.
+- Carrier recovery: sin/cos table, rotator, power-gated polarity-decision
+  and decision-directed detectors, second-order loop with gear sets and a
+  saturating integrator, coarse frequency estimator with the Rs/8 and
+  frequency-limit checks, S-curve mode and detector statistics.
+- Slicer for every constellation, including the cross constellations.
+- Monitor: MER, lock qualification, ring occupancy, fast phase-hit
+  detectors, cycle slip and quadrant jump.
+- Recovery controller: the per-channel state machine with frequency steps,
+  timeout doubling, escalation and the sample-side restart command.
+- Output: 64-record hold-back per channel with invalidation, output FIFO
+  and AXI4-Stream master.
+- Registers: APB4 slave, pending and active configuration with apply,
+  sticky status, interrupt, status mirror, parity injection.
+- RAM wrappers with parity, mapping arrays over 4,096 bits to the ASAP7
+  fakeram and fakeregfile macros.
+- Testbench: bit-accurate NumPy model and SciPy float twin (`dv/model`),
+  stream source and sink BFMs (`dv/bfm`, `dv/common`), APB BFM.
+
 ## Documents
 
 - `doc/interface.rst`: ports, output record, register map, ordering rules,
@@ -36,24 +74,77 @@ on the other channels.
 ## Build and test
 
 The checks need Verilator 5.052, slang, Yosys 0.69 with read_slang, GCC and
-Python 3 with NumPy and SciPy.
+Python 3 with NumPy, SciPy and docutils (`dv/requirements.txt`).
 
 | Command | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on every build in `rtl/builds.txt`, waivers in `rtl/lint.vlt` |
-| `make test` | every test in `dv/*/tests.txt`, closing with `N passed, N failed` |
-| `make elab` | Yosys reads every build whole and rejects latches, loops and bad drivers |
-| `make mutants` | the deliberate one-line faults of `dv/mutants/table.tsv`, each on a copy |
+| `make test` | every CI test in `dv/tests.txt` and `dv/*/tests.txt`, closing with `N passed, N failed` |
+| `make elab` | Yosys reads every build whole and rejects latches, loops, undriven and multiply driven nets |
+| `make mutants` | the deliberate one-line faults of `dv/mutants/table.tsv`, each on a copy of the tree |
 | `bash .ci/run` | installs what the checks use, then lint, elab, mutants and test |
 
-## Status
+`python3 dv/run_tests.py --kind long` runs the longer seeds that CI leaves
+out.
 
-The block is being built unit by unit. There is no `sdm_top` yet, so none
-of the customer's end-to-end targets has been measured.
+## Measured results
+
+All figures come from `make test` at unit level.
+
+| Figure | Result | Test |
+|---|---|---|
+| Front-end in-band error floor, 1 to 7 Msym/s, roll-off up to 0.25 (float twin) | -52.1 dB worst, requirement -45 dB | `timing_floor_sweep` |
+| Sample path against the reference model, 32 channels, 1 to 7 Msym/s | bit for bit | `samplepath_bitexact` |
+| Per-channel sample ceiling | 28.75 Msample/s alone, 27.4 among 31 channels at 14 Msample/s | `sched_ceiling` |
+| 256-QAM points selected at tau 20.5, 19.2, 17.9, 16.8, 15.4 | 4, 12, 24, 40, 68 | `carrier_pd_tau_counts` |
+| 45 degree phase hits on 256-QAM at 30 dB detected within 48 symbols | 1,024 of 1,024, worst 43 symbols | `monitor_phase_hit` |
+| Equalizer alone, 256-QAM at 36 dB on an echo channel | MER 35.6 dB or better | `eq_converge256` |
+
+The customer's targets (acquisition, tracking MER, recovery and throughput)
+need the top level and have not been measured.
 
 ## Known issues
 
+- There is no `sdm_top` yet. The symbol-side units have been tested alone
+  at their own ports, and the symbol scheduler and the wiring of the symbol
+  pipeline are not finished, so no record has gone end to end and none of
+  the customer's targets has been measured.
 - The requirements say that tau = 15.4 selects 60 points of 256-QAM, as in
   the Korean paper's Table 1. It selects 68: the paper's count leaves out the
   eight points (+-15, +-5) and (+-5, +-15), and no tau selects exactly 60.
   The detector is specified and tested for 68.
+- The conditional polar (CPD) detector is not built. A channel that selects
+  it runs the polarity-decision detector.
+- A backlogged channel among 31 channels at full rate is served at 27.4
+  Msample/s, below the 28 Msample/s the architecture aims at, because of
+  arbitration conflicts. Alone it reaches 28.75. It still catches up,
+  since its input runs at 14.
+- No synthesis or timing has been run. The stage rules were checked by
+  reading the code only, and a few stages stretch them (33-bit compares in
+  the timing loop, a barrel shift with a saturation in one stage in the AGC
+  and the equalizer, a 3:1 mux on the equalizer's stored error).
+- The unit references of the AGC, timing, equalizer, carrier loop, monitor
+  and recovery testbenches were written by the designers of those units.
+  The independent reference model agrees with the RTL on the whole sample
+  path. Its symbol-side units are checked against independent computations
+  but have not been compared with the RTL.
+- Started from a window centred at zero, the polarity-decision loop can
+  settle on a false lock at offsets of about 0.055 to 0.06 Rs. The design
+  centres the first window on the coarse estimate, which has not yet been
+  tested in a closed chain.
+- The timing lock detector is loose: a channel slipping at its runaway
+  limit still showed lock on up to 24% of its last 1,000 symbols.
+- The blind I/Q estimates leave an image floor of about 40 to 58 dB at
+  loop shifts of 14. The reset value of `AGC_LOOP` uses shifts of 10 and 12.
+- The phase-hit thresholds were derived for AWGN only. Carrier loop jitter
+  was not modelled, and the false-alarm rate at the reset value is too low
+  to measure in simulation, so the test checks the statistic at a lowered
+  ratio.
+- The recovery controller's RESTART state has no timeout, and a parity error
+  in its own RAM loses the relock and restart counters.
+- The 1R1W wrapper's rule that a read in the cycle of a write to the same
+  address returns the old word relies on the register-file macro reading
+  before it writes. The project's macro model does this, and the PDK does
+  not state it.
+- The RAM tiling rule maps wide words to many small macros (a 32 x 1,600-bit
+  RAM becomes 35 register files).
