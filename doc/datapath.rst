@@ -293,6 +293,11 @@ below.
      - Status mirror
      - 1R1W
      - registers, written by the output unit
+   * - none
+     - Detector statistics of the last complete window
+     - one-port
+     - symbol path, read back into every status mirror write. A word with
+       bad parity reads as zero, and ``PARITY_INJECT`` does not reach it.
 
 Units
 -----
@@ -309,14 +314,15 @@ The sections below give each unit's arithmetic.
 .. include:: datapath/slicer.rst
 .. include:: datapath/monitor.rst
 .. include:: datapath/recovery.rst
+.. include:: datapath/symsched.rst
+.. include:: datapath/top.rst
 .. include:: datapath/regs.rst
 
 Monitor, recovery and output
 ----------------------------
 
-These units are not built yet. The rules below are fixed ahead of their
-RTL, because other units and the tests depend on them. Their arithmetic
-will be added here with the RTL.
+The rules below tie the symbol-side units together. Each unit's own
+section gives its arithmetic.
 
 * The output unit holds back 64 records per channel (``HOLD_DEPTH``) in a
   one-port RAM, read and written at the same address on opposite phases.

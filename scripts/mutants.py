@@ -158,9 +158,12 @@ def run_one(row):
     path = os.path.join(tree, row["file"])
     with open(path) as handle:
         lines = handle.read().split("\n")
-    number = int(row["line"]) - 1
-    if number >= len(lines) or lines[number].strip() != row["old"]:
+    # Edits above the line move it, so take the nearest line with the same text
+    recorded = int(row["line"]) - 1
+    matches = [index for index, text in enumerate(lines) if text.strip() == row["old"]]
+    if not matches:
         return row, "line gone", ""
+    number = min(matches, key=lambda index: abs(index - recorded))
     indent = lines[number][: len(lines[number]) - len(lines[number].lstrip())]
     lines[number] = indent + row["new"]
     with open(path, "w") as handle:

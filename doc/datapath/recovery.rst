@@ -298,13 +298,8 @@ units that finish earlier must be delayed to ``E`` by the top level.
      - in
      - 1, ``symbol_job_t``
      - 0
-     - The job. Only ``ch``, ``reinit`` and the ``restart``, ``sparity``,
-       ``los`` and ``gap`` flags of both interpolants are used.
-   * - ``i_job_icount``
-     - in
-     - 8
-     - 0
-     - T/2 count of the job's mid interpolant.
+     - The job. Only ``ch``, ``reinit``, ``icount`` and the ``restart``,
+       ``sparity``, ``los`` and ``gap`` flags of both interpolants are used.
    * - ``o_ctl_valid``, ``o_ctl``
      - out
      - 1, ``recovery_ctl_t``

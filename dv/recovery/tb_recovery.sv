@@ -11,7 +11,6 @@ module tb_recovery;
   logic                            rst_n = 1'b0;
   logic                            job_valid;
   symbol_job_t                     job;
-  logic             [ICOUNT_W-1:0] job_icount;
   logic                            ctl_valid;
   recovery_ctl_t                   ctl;
   recovery_cfg_t                   cfg;
@@ -54,7 +53,6 @@ module tb_recovery;
       .i_rst_n           (rst_n),
       .i_job_valid       (job_valid),
       .i_job             (job),
-      .i_job_icount      (job_icount),
       .o_ctl_valid       (ctl_valid),
       .o_ctl             (ctl),
       .i_cfg             (cfg),
@@ -128,7 +126,7 @@ module tb_recovery;
   task automatic drive_job(input int slot);
     job = '0;
     job_valid = 1'b0;
-    job_icount = '0;
+    
     if (slot < slots.size() && busy[slot]) begin
       job_valid = 1'b1;
       job.ch = CH_W'(slots[slot][0]);
@@ -137,7 +135,7 @@ module tb_recovery;
       job.mid.sparity = slots[slot][3][0];
       job.ontime.los = slots[slot][4][0];
       job.ontime.gap = slots[slot][5][0];
-      job_icount = ICOUNT_W'(slots[slot][6]);
+      job.icount = ICOUNT_W'(slots[slot][6]);
       if (slots[slot][7] != 0) begin
         inject_arm = 1'b1;
         inject_ch  = job.ch;

@@ -181,6 +181,7 @@ package sdm_pkg;
   typedef struct packed {
     t2_sample_t ontime;
     t2_sample_t mid;
+    logic [ICOUNT_W-1:0] icount;  // T/2 count of the mid interpolant
     logic reinit;
     logic [CH_W-1:0] ch;
   } symbol_job_t;

@@ -64,6 +64,10 @@ module sdm_eq
     logic tap_bound;  // from TAP_WRITE_OFFSET + 1 on
   } job_ctl_t;
 
+  // The pair count is used by the recovery controller only
+  logic unused_icount;
+  assign unused_icount = ^i_job.icount;
+
   // VALID PIPELINE
   logic [LAST:1] valid_r;
   logic [LAST:0] valid;  // bit c is the job issued c cycles ago

@@ -10,7 +10,6 @@ module sdm_recovery
     // job, at issue
     input  logic                            i_job_valid,
     input  symbol_job_t                     i_job,
-    input  logic             [ICOUNT_W-1:0] i_job_icount,
     // job control, at CTRL_OFFSET
     output logic                            o_ctl_valid,
     output recovery_ctl_t                   o_ctl,
@@ -96,7 +95,7 @@ module sdm_recovery
     info_r[1].los <= i_job.mid.los | i_job.ontime.los;
     info_r[1].gap <= i_job.mid.gap | i_job.ontime.gap;
     info_r[1].control_err <= 1'b0;
-    info_r[1].icount <= i_job_icount;
+    info_r[1].icount <= i_job.icount;
     for (int k = 2; k <= STAGE1; k++) begin
       info_r[k] <= info_r[k-1];
     end

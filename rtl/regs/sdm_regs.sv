@@ -191,10 +191,10 @@ module sdm_regs
       addr_ch = addr[6:2];
     end else if (addr >= REG_CH_CFG0 && addr < REG_CH_CFG0 + 14'h800) begin
       area = (addr_word <= CFG_OCC) ? AREA_CFG : AREA_NONE;
-      addr_ch = addr[10:6];
+      addr_ch = CH_W'((addr - REG_CH_CFG0) >> 6);
     end else if (addr >= REG_CH_STATUS0 && addr < REG_CH_STATUS0 + 14'h800) begin
       area = (addr_word <= STAT_OCCUPANCY) ? AREA_STATUS : AREA_NONE;
-      addr_ch = addr[10:6];
+      addr_ch = CH_W'((addr - REG_CH_STATUS0) >> 6);
     end
   end
 

@@ -1,0 +1,322 @@
+Top level and symbol path
+-------------------------
+
+``sdm_top`` connects the register unit (``sdm_regs``), the sample path
+(``sdm_sample_path``) and the symbol path (``sdm_symbol_path``) to the
+ports of the interface specification. It has no logic of its own apart
+from two ORs:
+
+* ``i_busy`` of the register unit is the OR of the busy vectors of both
+  paths,
+* ``i_inject_done`` is the OR of both paths' injection acknowledgements.
+
+The ``TIMING_LOOP`` fields go to the sample path as ``KP`` (bits 4:0),
+``KI`` (bits 12:8) and ``RUNAWAY`` (bits 31:16).
+
+The symbol path holds the symbol scheduler, the equalizer, the carrier
+unit, the slicer, the monitor, the recovery controller and the output
+unit. ``sdm_symbol_record`` collects the record and the status mirror
+entry of each job from the units. The symbol path adds only delay
+registers and the per-job configuration selection, so every offset below
+holds end to end.
+
+Stage offsets
+~~~~~~~~~~~~~
+
+Offsets count cycles from issue, the cycle of ``o_job_valid`` of the
+scheduler, which is always phase 0. The unit parameters are set as
+follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Unit
+     - Parameters
+   * - ``sdm_symbol_sched``
+     - ``OUT_OFFSET`` 48, ``LATENCY`` 49
+   * - ``sdm_eq``
+     - ``ROT_LAT`` 4, ``SLICE_LAT`` 3, ``BACK_LAT`` 4
+   * - ``sdm_carrier``
+     - ``Y_OFFSET`` 17, ``DFE_LATENCY`` 1, ``SLICER_LATENCY`` 3,
+       ``CTRL_OFFSET`` 4
+   * - ``sdm_monitor``
+     - ``CTRL_OFFSET`` 4, ``A_OFFSET`` 25, ``PHASE_OFFSET`` 43
+   * - ``sdm_recovery``
+     - ``EVT_OFFSET`` 44
+
+The equalizer fixes y at 17, and the carrier needs four cycles from y to
+z, so z is at 21 and q at 22. Everything after that follows from the unit
+latencies.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 40 50
+
+   * - Offset
+     - Signal
+     - From, to
+   * - 0
+     - Job, ``reinit``, ``icount``, runaway bit
+     - Scheduler to equalizer, carrier, monitor, recovery
+   * - 4
+     - Job control, carrier and monitor configuration
+     - Recovery ``o_ctl`` to equalizer mode, carrier ``i_ctl``, monitor
+       ``i_state``
+   * - 17
+     - y, y_m
+     - Equalizer to carrier
+   * - 21
+     - z
+     - Carrier to equalizer
+   * - 22
+     - q
+     - Equalizer to slicer and carrier
+   * - 25
+     - Decision and error
+     - Slicer to equalizer, carrier and monitor
+   * - 29
+     - Error in the FFE frame
+     - Carrier to equalizer
+   * - 32
+     - ``FREQ_WINDOW``, ``FREQ_LIMIT``
+     - Configuration to carrier
+   * - 35
+     - ``EQ_DD``, equalizer parity and divergence
+     - Equalizer
+   * - 39
+     - MER, events, slip counts, occupancy
+     - Monitor
+   * - 43
+     - Phase, frequencies, alias, starvation, parity, statistics
+     - Carrier to monitor and record
+   * - 44
+     - Every event input and the recovery configuration
+     - Delay registers to recovery
+   * - 47
+     - Record bits, invalidate, events, status, restart command
+     - Recovery to record, register unit, scheduler, sample path
+   * - 48
+     - Record and mirror entry
+     - Record to output unit and register unit
+   * - 49
+     - Hold-back write of the record
+     - Output unit, the job's last write
+
+The recovery events are aligned to 44 with delay registers: 9 cycles for
+the equalizer's flags, 5 for the monitor's and 1 for the carrier's. The
+record and mirror fields are aligned to 48: q by 26 cycles, the decision
+and error by 23, ``EQ_DD`` by 13, the monitor fields by 9, the
+frequencies by 5 and the recovery outputs by 1. The on-time
+interpolant's timing lock flag and the job's reinit are carried from
+issue. The delay lines hold about 3,200 flops, 1,800 of them for q, the
+decision and the error, which wait only because the recovery controller's
+record bits come last.
+
+Configuration selection
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Each unit gets the active configuration of the job's channel. We select
+it with the job's channel from a delay line and register it one cycle
+ahead of its stage, so no unit sees a 32-way mux before its first stage.
+The selections are made at 3 (carrier and monitor fields), 21 (``MOD``
+for the slicer), 31 (window) and 43 (recovery fields). The equalizer takes
+``MOD`` at issue straight from the mux, because it registers it
+itself. A channel's configuration cannot change while one of its jobs is
+in flight, because the apply copy waits for ``o_busy`` to fall.
+
+``TAU_ACQ`` and ``TAU_NARROW`` reach the carrier as zero when the job's
+control asks for the default tau.
+
+Context windows
+~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 12 12 12 30
+
+   * - Slice
+     - Read
+     - Write
+     - Window
+     - Notes
+   * - RAM 4, FFE taps
+     - 0
+     - 11
+     - 11
+     -
+   * - RAM 5, FFE line and DFE
+     - 0
+     - 11
+     - 11
+     -
+   * - RAM 6, stored errors
+     - 0
+     - 35
+     - 35
+     -
+   * - RAM 7, rotator
+     - 8
+     - 39
+     - 31
+     -
+   * - RAM 7, coarse
+     - 14
+     - 23
+     - 9
+     -
+   * - RAM 7, loop
+     - 28
+     - 39
+     - 11
+     -
+   * - RAM 8, level
+     - 24
+     - 39
+     - 15
+     -
+   * - RAM 8, slip
+     - 30
+     - 45
+     - 15
+     -
+   * - RAM 9, control
+     - 0
+     - 47
+     - 47
+     - The longest window
+   * - RAM 9, history
+     - 42
+     - 47
+     - 5
+     -
+   * - Statistics store
+     - 44
+     - 45
+     - 1
+     - See below
+   * - Hold-back
+     - 48
+     - 49
+     - 1
+     - Output unit, own phase
+
+Every read is at an even offset and every write at an odd one, and every
+window is below the 48-cycle spacing. The units check their own windows
+at elaboration, and the symbol path asserts that every unit's result
+appears at the offset above, with the right channel where the unit gives
+one.
+
+Statistics store
+~~~~~~~~~~~~~~~~
+
+The register unit writes the mirror entry whole, but the ``DET_*`` words
+change only on a job that ends a detector window. The symbol path keeps
+the last window of each channel in a one-port RAM of 32 words of 134 bits
+(``sdm_ram_1p``, macros in the wrapper). A job reads its channel's word at
+44, writes the carrier's new totals at 45 when its window ends, and puts
+the new totals or the stored ones into the mirror entry at 48. A word
+that was not written since the channel's last reinit, or that fails
+parity, reads as zero. The store has no ``PARITY_INJECT`` number.
+
+Scheduler and output unit
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The scheduler counts a job against the output FIFO from its grant, six
+cycles before issue, until the record's arrival at 48. At most 27 jobs
+are then in flight, which stays within the 32 that the output unit leaves
+free before it starts a flush. ``o_busy`` of the symbol path is the OR of
+the scheduler's busy vector, which covers a job up to 49, and the output
+unit's flush busy.
+
+The recovery controller's restart command goes to the sample path
+unchanged and to the scheduler, which marks ``reinit`` on the flagged pair
+of a full restart. The symbol parity event of the recovery controller is
+also passed to the scheduler.
+
+Record and mirror fields
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Field
+     - Source
+   * - ``EQ_I``, ``EQ_Q``
+     - Slicer input q
+   * - ``DEC``, ``ERR``
+     - Slicer
+   * - ``CH``, ``VALID``, ``GAP``, ``CARRIER_LOCK``
+     - Recovery controller
+   * - ``TIMING_LOCK``
+     - On-time interpolant of the job
+   * - ``EQ_DD``
+     - Equalizer
+   * - ``CYCLE_SLIP``, ``QUAD_JUMP``
+     - Monitor events
+   * - ``STATE``, attempts, ``RELOCKS``, LOS
+     - Recovery status
+   * - ``MER``, ``SLIPS``, ``OCCUPANCY``
+     - Monitor
+   * - ``COARSE_FREQ``, ``LOOP_FREQ``
+     - Carrier
+   * - ``DET_*``
+     - Statistics store
+
+Sticky events come from the recovery controller's event vector, one
+channel per cycle at 47.
+
+Parity injection
+~~~~~~~~~~~~~~~~
+
+``PARITY_INJECT`` goes to the equalizer when ``RAM`` is 4 to 6, the
+carrier for 7, the monitor for 8 and the recovery controller for 9. The
+sample path and the register unit decode their own numbers.
+
+Smoke test
+~~~~~~~~~~
+
+``dv/top/tb_top.sv`` runs the whole block with the project's stream and
+APB models from ``dv/common``. It checks the following.
+
+* In the first cycle after reset an APB read of ``ID`` starts and returns
+  0x5D4D0100 with ``o_apb_pready`` in the third access cycle, and a
+  transfer for a disabled channel is taken with ``o_s_axis_tready`` high.
+* Channel 5 is configured through its pending copy and ``APPLY`` for
+  256-QAM at 5 Msym/s (``RATE_PLAN`` 0, ``NCO_INC`` 375809638) and shows
+  in ``CH_ACTIVE``.
+* The source sends 5,000 noiseless samples. The records that reach the
+  output unit must number the symbols sent within 2 %.
+* The sink takes records with TREADY low 30 % of the time and checks the
+  AXI4-Stream rules, the channel, the reserved bits, odd decisions on the
+  256-QAM constellation, ``ERR`` = ``EQ`` - ``DEC`` x 512 and the
+  ``VALID`` rules.
+* Every record leaves in the order in which it entered the output unit,
+  equal to it apart from ``VALID``, which may only be cleared. This is
+  checked against the record port inside the symbol path.
+* The channel is then removed, and the 64 held records must leave, so
+  every record that arrived is counted out.
+* A cycle watchdog fails a hang, and every assertion of the design is on.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Test
+     - Result
+   * - ``top_smoke``
+     - Fails at the ``CH_ACTIVE`` check. ``sdm_regs`` decodes the channel
+       of a pending configuration or status address as address bits 10:6,
+       which is the channel plus 16, so the set-up lands in channel 21.
+       With that decode changed to the offset from 0x400 (and 0xC00) in a
+       local copy, the test passes: 1,785 records for 5,000 samples,
+       1,785 out after the removal, ``STATE`` NARROW with carrier and
+       timing lock.
+
+The smoke test shows that the units are connected at consistent offsets
+(a q delay two cycles off fails the ``ERR`` check) and that records flow
+in order under backpressure. It does not compare any record with the
+model, it runs one channel only, and no record became valid in the run,
+so lock qualification, events, restarts, parity injection and the status
+words other than ``STATE`` were not exercised at the top level.

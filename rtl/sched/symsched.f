@@ -1,0 +1,2 @@
+rtl/sched/sdm_symbol_sched_pkg.sv
+rtl/sched/sdm_symbol_sched.sv

@@ -1,0 +1,601 @@
+// Symbol pipeline: scheduler, equalizer, carrier, slicer, monitor, recovery and output.
+module sdm_symbol_path
+  import sdm_pkg::*;
+  import sdm_symbol_sched_pkg::FREE_W;
+(
+    input  logic                            i_clk,
+    input  logic                            i_rst_n,
+    // configuration and apply handshake
+    input  ch_cfg_t                         i_cfg          [NUM_CH],
+    input  logic          [     NUM_CH-1:0] i_active,
+    input  logic          [     NUM_CH-1:0] i_add,
+    input  logic          [     NUM_CH-1:0] i_remove,
+    input  logic          [     NUM_CH-1:0] i_hold,
+    output logic          [     NUM_CH-1:0] o_busy,
+    // global registers
+    input  gain_profile_t                   i_profile      [     4],
+    input  logic          [           23:0] i_stats_window,
+    input  logic          [           31:0] i_eq_step,
+    input  logic          [           31:0] i_eq_diverge,
+    input  logic          [           19:0] i_hit_detect,
+    input  logic                            i_inject_arm,
+    input  logic          [       CH_W-1:0] i_inject_ch,
+    input  logic          [            3:0] i_inject_ram,
+    output logic                            o_inject_done,
+    // interpolant FIFOs and restarts
+    input  logic          [     NUM_CH-1:0] i_pair_ready,
+    output logic                            o_pop_valid,
+    output logic          [       CH_W-1:0] o_pop_ch,
+    input  logic                            i_pair_valid,
+    input  logic          [       CH_W-1:0] i_pair_ch,
+    input  t2_sample_t                      i_mid,
+    input  t2_sample_t                      i_ontime,
+    output logic                            o_restart_valid,
+    output restart_cmd_t                    o_restart,
+    // events and status mirror
+    output logic                            o_evt_valid,
+    output logic          [       CH_W-1:0] o_evt_ch,
+    output logic          [    NUM_EVT-1:0] o_evt,
+    output logic                            o_mirror_we,
+    output logic          [       CH_W-1:0] o_mirror_ch,
+    output status_t                         o_mirror,
+    // output stream
+    output logic                            o_m_axis_tvalid,
+    input  logic                            i_m_axis_tready,
+    output logic          [OUT_TDATA_W-1:0] o_m_axis_tdata
+);
+
+  // STAGE OFFSETS FROM ISSUE
+  localparam int CTRL_AT = 4;  // recovery control
+  localparam int Y_AT = 17;  // FFE outputs
+  localparam int ROT_LATENCY = 4;  // y to z in the carrier
+  localparam int DFE_LATENCY = 1;  // z to q in the equalizer
+  localparam int SLICE_LATENCY = 3;
+  localparam int BACK_LATENCY = 4;  // error to error in the FFE frame
+  localparam int Q_AT = Y_AT + ROT_LATENCY + DFE_LATENCY;  // 22
+  localparam int A_AT = Q_AT + SLICE_LATENCY;  // 25
+  localparam int WINDOW_AT = A_AT + 7;
+  localparam int EQ_STATUS_AT = 35;
+  localparam int MON_AT = A_AT + 14;  // 39
+  localparam int CAR_AT = 43;
+  localparam int EVT_AT = 44;
+  localparam int REC_AT = EVT_AT + 3;  // 47
+  localparam int RECORD_AT = REC_AT + 1;  // 48
+  localparam int LAST_WRITE_AT = RECORD_AT + 1;  // hold-back write in the output unit
+
+  // RAM NUMBERS OF PARITY_INJECT
+  localparam logic [3:0] RAM_FFE = 4'd4;
+  localparam logic [3:0] RAM_ERR = 4'd6;
+  localparam logic [3:0] RAM_CARRIER = 4'd7;
+  localparam logic [3:0] RAM_MONITOR = 4'd8;
+  localparam logic [3:0] RAM_RECOVERY = 4'd9;
+
+  // SCHEDULER
+  logic                       job_valid;
+  symbol_job_t                job;
+  logic        [  NUM_CH-1:0] sched_busy;
+  logic        [  NUM_CH-1:0] output_busy;
+  logic        [  FREE_W-1:0] fifo_free;
+  logic                       rec_out_valid;
+  logic        [    CH_W-1:0] rec_out_ch;
+  logic        [ NUM_EVT-1:0] rec_events;
+  logic                       rec_restart_full;
+
+  sdm_symbol_sched #(
+      .OUT_OFFSET(RECORD_AT),
+      .LATENCY   (LAST_WRITE_AT)
+  ) u_sched (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_active       (i_active),
+      .i_add          (i_add),
+      .i_hold         (i_hold),
+      .o_busy         (sched_busy),
+      .i_pair_ready   (i_pair_ready),
+      .o_pop_valid    (o_pop_valid),
+      .o_pop_ch       (o_pop_ch),
+      .i_pair_valid   (i_pair_valid),
+      .i_pair_ch      (i_pair_ch),
+      .i_mid          (i_mid),
+      .i_ontime       (i_ontime),
+      .i_fifo_free    (fifo_free),
+      .i_restart_valid(o_restart_valid),
+      .i_restart_ch   (o_restart.ch),
+      .i_restart_full (rec_restart_full),
+      .i_parity_valid (rec_out_valid && rec_events[EVT_SYMBOL_PARITY]),
+      .i_parity_ch    (rec_out_ch),
+      .o_job_valid    (job_valid),
+      .o_job          (job)
+  );
+
+  assign o_busy = sched_busy | output_busy;
+
+  // JOB PIPELINE
+  logic [REC_AT:1] valid_r;
+  logic [CH_W-1:0] ch_r[1:REC_AT];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) valid_r <= '0;
+    else valid_r <= {valid_r[REC_AT-1:1], job_valid};
+  end
+
+  always_ff @(posedge i_clk) begin
+    ch_r[1] <= job.ch;
+    for (int stage = 2; stage <= REC_AT; stage++) ch_r[stage] <= ch_r[stage-1];
+  end
+
+  // CONFIGURATION OF THE JOB'S CHANNEL
+  // Each selection is registered in the cycle before its stage, so no unit
+  // sees a 32-way mux ahead of its first stage. The equalizer registers its
+  // modulation at issue itself.
+  sdm_carrier_pkg::carrier_cfg_t    car_cfg_all   [NUM_CH];
+  sdm_carrier_pkg::carrier_window_t car_window_all[NUM_CH];
+  sdm_monitor_pkg::monitor_cfg_t    mon_cfg_all   [NUM_CH];
+  sdm_recovery_pkg::recovery_cfg_t  rec_cfg_all   [NUM_CH];
+  sdm_carrier_pkg::carrier_cfg_t    car_cfg_r;
+  sdm_carrier_pkg::carrier_window_t car_window_r;
+  sdm_monitor_pkg::monitor_cfg_t    mon_cfg_r;
+  sdm_recovery_pkg::recovery_cfg_t  rec_cfg_r;
+  mod_e                             mod_slicer_r;
+
+  always_comb begin
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      car_cfg_all[ch] = '{
+          scurve_phase: i_cfg[ch].scurve_phase,
+          scurve_det: i_cfg[ch].scurve_det,
+          scurve: i_cfg[ch].scurve,
+          acq_det: i_cfg[ch].acq_det,
+          profile: i_cfg[ch].profile,
+          tau_narrow: i_cfg[ch].tau_narrow,
+          tau_acq: i_cfg[ch].tau_acq,
+          modulation: i_cfg[ch].modulation
+      };
+      car_window_all[ch] = '{
+          freq_limit: i_cfg[ch].freq_limit,
+          freq_window: i_cfg[ch].freq_window
+      };
+      mon_cfg_all[ch] = '{
+          occ_thresh: i_cfg[ch].occ_thresh,
+          occ_radius: i_cfg[ch].occ_radius,
+          dwell: i_cfg[ch].dwell,
+          mer_loss: i_cfg[ch].mer_loss,
+          mer_lock: i_cfg[ch].mer_lock,
+          modulation: i_cfg[ch].modulation
+      };
+      rec_cfg_all[ch] = '{
+          freq_step: i_cfg[ch].freq_step,
+          max_failures: i_cfg[ch].max_failures,
+          max_doublings: i_cfg[ch].max_doublings,
+          timeout: i_cfg[ch].timeout,
+          settle: i_cfg[ch].settle,
+          dwell: i_cfg[ch].dwell
+      };
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    car_cfg_r <= car_cfg_all[ch_r[CTRL_AT-1]];
+    mon_cfg_r <= mon_cfg_all[ch_r[CTRL_AT-1]];
+    mod_slicer_r <= i_cfg[ch_r[Q_AT-1]].modulation;
+    car_window_r <= car_window_all[ch_r[WINDOW_AT-1]];
+    rec_cfg_r <= rec_cfg_all[ch_r[EVT_AT-1]];
+  end
+
+  // RECOVERY CONTROLLER
+  logic                                             ctl_valid;
+  sdm_recovery_pkg::recovery_ctl_t                  ctl;
+  sdm_recovery_pkg::recovery_status_t               rec_status;
+  logic                                             rec_valid;
+  logic                                             rec_gap;
+  logic                                             rec_carrier_lock;
+  logic                                             rec_invalidate;
+  logic                                             rec_inject_done;
+
+  // events at EVT_AT
+  logic                                             eq_parity_evt;
+  logic                                             eq_diverge_evt;
+  logic                                             car_parity_evt;
+  logic                                             car_alias_evt;
+  logic                                             car_starvation_evt;
+  logic signed                        [PHASE_W-1:0] car_loop_freq_evt;
+  logic signed                        [PHASE_W-1:0] car_coarse_freq_evt;
+  logic                                             mon_mer_ok_evt;
+  logic                                             mon_mer_low_evt;
+  logic                               [NUM_EVT-1:0] mon_events_evt;
+
+
+  sdm_recovery #(
+      .EVT_OFFSET(EVT_AT)
+  ) u_recovery (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_job_valid       (job_valid),
+      .i_job             (job),
+      .o_ctl_valid       (ctl_valid),
+      .o_ctl             (ctl),
+      .i_cfg             (rec_cfg_r),
+      .i_eq_parity_err   (eq_parity_evt),
+      .i_eq_diverge      (eq_diverge_evt),
+      .i_car_parity_err  (car_parity_evt),
+      .i_car_alias       (car_alias_evt),
+      .i_car_starvation  (car_starvation_evt),
+      .i_car_loop_freq   (car_loop_freq_evt),
+      .i_car_coarse_freq (car_coarse_freq_evt),
+      .i_mon_parity_err  (mon_events_evt[EVT_SYMBOL_PARITY]),
+      .i_mon_mer_ok      (mon_mer_ok_evt),
+      .i_mon_mer_loss    (mon_mer_low_evt),
+      .i_mon_false_lock  (mon_events_evt[EVT_FALSE_LOCK]),
+      .i_mon_phase_hit   (mon_events_evt[EVT_PHASE_HIT]),
+      .i_mon_cycle_slip  (mon_events_evt[EVT_CYCLE_SLIP]),
+      .i_mon_quad_jump   (mon_events_evt[EVT_QUAD_JUMP]),
+      .i_mon_runaway     (mon_events_evt[EVT_RUNAWAY]),
+      .i_inject_arm      (i_inject_arm && i_inject_ram == RAM_RECOVERY),
+      .i_inject_ch       (i_inject_ch),
+      .o_inject_done     (rec_inject_done),
+      .o_out_valid       (rec_out_valid),
+      .o_out_ch          (rec_out_ch),
+      .o_rec_valid       (rec_valid),
+      .o_rec_gap         (rec_gap),
+      .o_rec_carrier_lock(rec_carrier_lock),
+      .o_invalidate      (rec_invalidate),
+      .o_events          (rec_events),
+      .o_status          (rec_status),
+      .o_restart_valid   (o_restart_valid),
+      .o_restart         (o_restart),
+      .o_restart_full    (rec_restart_full)
+  );
+
+  // EQUALIZER
+  logic              y_valid;
+  sdm_eq_pkg::cplx_t y;
+  sdm_eq_pkg::cplx_t y_mid;
+  sdm_eq_pkg::cplx_t z;
+  logic              q_valid;
+  sdm_eq_pkg::cplx_t q;
+  sdm_eq_pkg::dec_t  dec;
+  sdm_eq_pkg::cplx_t err;
+  sdm_eq_pkg::cplx_t err_ffe;
+  logic              eq_status_valid;
+  logic              eq_dd;
+  logic              eq_parity;
+  logic              eq_diverge;
+  logic              eq_inject_done;
+
+  sdm_eq #(
+      .ROT_LAT  (ROT_LATENCY),
+      .SLICE_LAT(SLICE_LATENCY),
+      .BACK_LAT (BACK_LATENCY)
+  ) u_eq (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_job_valid   (job_valid),
+      .i_job         (job),
+      .i_modulation  (i_cfg[job.ch].modulation),
+      .i_eq_step     (i_eq_step),
+      .i_eq_diverge  (i_eq_diverge),
+      .i_eq_mode     (ctl.eq_mode),
+      .o_y_valid     (y_valid),
+      .o_y           (y),
+      .o_y_mid       (y_mid),
+      .i_z           (z),
+      .o_q_valid     (q_valid),
+      .o_q           (q),
+      .i_dec         (dec),
+      .i_err         (err),
+      .i_err_ffe     (err_ffe),
+      .o_status_valid(eq_status_valid),
+      .o_eq_dd       (eq_dd),
+      .o_parity_err  (eq_parity),
+      .o_diverge     (eq_diverge),
+      .i_inject_arm  (i_inject_arm && i_inject_ram >= RAM_FFE && i_inject_ram <= RAM_ERR),
+      .i_inject_ram  (i_inject_ram),
+      .i_inject_ch   (i_inject_ch),
+      .o_inject_done (eq_inject_done)
+  );
+
+  // CARRIER
+  sdm_carrier_pkg::carrier_ctl_t                 car_ctl;
+  sdm_carrier_pkg::carrier_cfg_t                 car_cfg;
+  sdm_carrier_pkg::carrier_stats_t               car_stats;
+  gain_profile_t                   [        3:0] profiles;
+  logic                                          car_status_valid;
+  logic                            [   CH_W-1:0] car_status_ch;
+  logic                                          car_parity;
+  logic                            [PHASE_W-1:0] car_phase;
+  logic signed                     [PHASE_W-1:0] car_loop_freq;
+  logic signed                     [PHASE_W-1:0] car_coarse_freq;
+  logic                                          car_alias;
+  logic                                          car_det_active;
+  logic signed                     [       15:0] car_det_err;
+  logic                                          car_stats_valid;
+  logic                                          car_starvation;
+  logic                                          car_inject_done;
+
+  // The recovery controller asks for the modulation's default tau with zero
+  assign car_ctl = '{
+          centre: ctl.centre,
+          centre_load: ctl.centre_load,
+          freeze: ctl.freeze,
+          gear: ctl.gear
+      };
+  always_comb begin
+    car_cfg = car_cfg_r;
+    if (ctl.tau_default) begin
+      car_cfg.tau_narrow = '0;
+      car_cfg.tau_acq = '0;
+    end
+  end
+
+  always_comb begin
+    for (int index = 0; index < 4; index++) profiles[index] = i_profile[index];
+  end
+
+  sdm_carrier #(
+      .Y_OFFSET      (Y_AT),
+      .DFE_LATENCY   (DFE_LATENCY),
+      .SLICER_LATENCY(SLICE_LATENCY),
+      .CTRL_OFFSET   (CTRL_AT)
+  ) u_carrier (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_job_valid   (job_valid),
+      .i_job_ch      (job.ch),
+      .i_job_reinit  (job.reinit),
+      .i_ctl         (car_ctl),
+      .i_cfg         (car_cfg),
+      .i_window      (car_window_r),
+      .i_profiles    (profiles),
+      .i_stats_window(i_stats_window),
+      .i_inject_arm  (i_inject_arm && i_inject_ram == RAM_CARRIER),
+      .i_inject_ch   (i_inject_ch),
+      .o_inject_done (car_inject_done),
+      .i_y_i         (y.i),
+      .i_y_q         (y.q),
+      .i_ym_i        (y_mid.i),
+      .i_ym_q        (y_mid.q),
+      .o_z_i         (z.i),
+      .o_z_q         (z.q),
+      .i_q_i         (q.i),
+      .i_q_q         (q.q),
+      .i_dec_i       (dec.i),
+      .i_dec_q       (dec.q),
+      .i_err_i       (err.i),
+      .i_err_q       (err.q),
+      .o_err_ffe_i   (err_ffe.i),
+      .o_err_ffe_q   (err_ffe.q),
+      .o_status_valid(car_status_valid),
+      .o_status_ch   (car_status_ch),
+      .o_parity_err  (car_parity),
+      .o_phase       (car_phase),
+      .o_loop_freq   (car_loop_freq),
+      .o_coarse_freq (car_coarse_freq),
+      .o_alias       (car_alias),
+      .o_det_active  (car_det_active),
+      .o_det_err     (car_det_err),
+      .o_stats_valid (car_stats_valid),
+      .o_stats       (car_stats),
+      .o_starvation  (car_starvation)
+  );
+
+  // SLICER
+  logic            slice_valid;
+  logic [CH_W-1:0] slice_ch;
+
+  sdm_slicer #(
+      .TAG_W(CH_W)
+  ) u_slicer (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(q_valid),
+      .i_mod  (mod_slicer_r),
+      .i_q_i  (q.i),
+      .i_q_q  (q.q),
+      .i_tag  (ch_r[Q_AT]),
+      .o_valid(slice_valid),
+      .o_tag  (slice_ch),
+      .o_dec_i(dec.i),
+      .o_dec_q(dec.q),
+      .o_err_i(err.i),
+      .o_err_q(err.q)
+  );
+
+  // MONITOR
+  logic               mon_valid;
+  logic [   CH_W-1:0] mon_ch;
+  logic [  MER_W-1:0] mon_mer;
+  logic               mon_qualified;
+  logic               mon_mer_ok;
+  logic               mon_mer_low;
+  logic [        7:0] mon_occupancy;
+  logic               mon_occ_update;
+  logic [NUM_EVT-1:0] mon_events;
+  logic [       15:0] mon_slips;
+  logic [       15:0] mon_quad_jumps;
+  logic               mon_inject_done;
+
+
+  sdm_monitor #(
+      .CTRL_OFFSET (CTRL_AT),
+      .A_OFFSET    (A_AT),
+      .PHASE_OFFSET(CAR_AT)
+  ) u_monitor (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_job_valid  (job_valid),
+      .i_job_ch     (job.ch),
+      .i_job_reinit (job.reinit),
+      .i_runaway    (job.ontime.tsnap[TSNAP_W-1]),
+      .i_state      (ctl.state),
+      .i_cfg        (mon_cfg_r),
+      .i_hit_detect (sdm_monitor_pkg::hit_detect_t'(i_hit_detect)),
+      .i_inject_arm (i_inject_arm && i_inject_ram == RAM_MONITOR),
+      .i_inject_ch  (i_inject_ch),
+      .o_inject_done(mon_inject_done),
+      .i_dec_i      (dec.i),
+      .i_dec_q      (dec.q),
+      .i_err_i      (err.i),
+      .i_err_q      (err.q),
+      .i_phase      (car_phase),
+      .i_loop_freq  (car_loop_freq),
+      .o_valid      (mon_valid),
+      .o_ch         (mon_ch),
+      .o_mer        (mon_mer),
+      .o_qualified  (mon_qualified),
+      .o_mer_ok     (mon_mer_ok),
+      .o_mer_low    (mon_mer_low),
+      .o_occupancy  (mon_occupancy),
+      .o_occ_update (mon_occ_update),
+      .o_events     (mon_events),
+      .o_slips      (mon_slips),
+      .o_quad_jumps (mon_quad_jumps)
+  );
+
+  assign o_inject_done = rec_inject_done || eq_inject_done || car_inject_done || mon_inject_done;
+
+  // EVENT ALIGNMENT TO EVT_AT
+  sdm_delay #(
+      .WIDTH(2),
+      .DEPTH(EVT_AT - EQ_STATUS_AT)
+  ) u_eq_evt_delay (
+      .i_clk (i_clk),
+      .i_data({eq_parity, eq_diverge}),
+      .o_data({eq_parity_evt, eq_diverge_evt})
+  );
+
+  sdm_delay #(
+      .WIDTH(3 + 2 * PHASE_W),
+      .DEPTH(EVT_AT - CAR_AT)
+  ) u_car_evt_delay (
+      .i_clk(i_clk),
+      .i_data({car_parity, car_alias, car_starvation, car_loop_freq, car_coarse_freq}),
+      .o_data({
+        car_parity_evt, car_alias_evt, car_starvation_evt, car_loop_freq_evt, car_coarse_freq_evt
+      })
+  );
+
+  sdm_delay #(
+      .WIDTH(2 + NUM_EVT),
+      .DEPTH(EVT_AT - MON_AT)
+  ) u_mon_evt_delay (
+      .i_clk (i_clk),
+      .i_data({mon_mer_ok, mon_mer_low, mon_events}),
+      .o_data({mon_mer_ok_evt, mon_mer_low_evt, mon_events_evt})
+  );
+
+  // RECORD AND MIRROR ENTRY
+  logic        record_valid;
+  out_record_t record;
+  logic        record_invalidate;
+
+  sdm_symbol_record #(
+      .Q_AT        (Q_AT),
+      .A_AT        (A_AT),
+      .EQ_STATUS_AT(EQ_STATUS_AT),
+      .MON_AT      (MON_AT),
+      .CAR_AT      (CAR_AT),
+      .REC_AT      (REC_AT)
+  ) u_record (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_job_reinit      (job.reinit),
+      .i_job_timing_lock (job.ontime.timing_lock),
+      .i_q               (q),
+      .i_dec             (dec),
+      .i_err             (err),
+      .i_eq_dd           (eq_dd),
+      .i_mon_cycle_slip  (mon_events[EVT_CYCLE_SLIP]),
+      .i_mon_quad_jump   (mon_events[EVT_QUAD_JUMP]),
+      .i_mon_mer         (mon_mer),
+      .i_mon_occupancy   (mon_occupancy),
+      .i_mon_slips       (mon_slips),
+      .i_mon_quad_jumps  (mon_quad_jumps),
+      .i_car_valid       (car_status_valid),
+      .i_car_ch          (car_status_ch),
+      .i_car_loop_freq   (car_loop_freq),
+      .i_car_coarse_freq (car_coarse_freq),
+      .i_car_stats_valid (car_stats_valid),
+      .i_car_stats       (car_stats),
+      .i_rec_out_valid   (rec_out_valid),
+      .i_rec_out_ch      (rec_out_ch),
+      .i_rec_valid       (rec_valid),
+      .i_rec_gap         (rec_gap),
+      .i_rec_carrier_lock(rec_carrier_lock),
+      .i_rec_invalidate  (rec_invalidate),
+      .i_rec_status      (rec_status),
+      .o_record_valid    (record_valid),
+      .o_record          (record),
+      .o_invalidate      (record_invalidate),
+      .o_mirror_we       (o_mirror_we),
+      .o_mirror_ch       (o_mirror_ch),
+      .o_mirror          (o_mirror)
+  );
+
+  // OUTPUT UNIT
+  sdm_output u_output (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_valid        (record_valid),
+      .i_record       (record),
+      .i_invalidate   (record_invalidate),
+      .i_remove       (i_remove),
+      .o_busy         (output_busy),
+      .o_fifo_free    (fifo_free),
+      .o_m_axis_tvalid(o_m_axis_tvalid),
+      .i_m_axis_tready(i_m_axis_tready),
+      .o_m_axis_tdata (o_m_axis_tdata)
+  );
+
+  assign o_evt_valid = rec_out_valid;
+  assign o_evt_ch = rec_out_ch;
+  assign o_evt = rec_events;
+
+`ifndef SYNTHESIS
+  // ASSERTIONS
+  // Every unit's result must come back at the offset this file was built for
+  a_ctl_offset :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ctl_valid == valid_r[CTRL_AT]);
+
+  a_y_offset :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) y_valid == valid_r[Y_AT]);
+
+  a_q_offset :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) q_valid == valid_r[Q_AT]);
+
+  a_slicer_offset :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      slice_valid == valid_r[A_AT] && (!slice_valid || slice_ch == ch_r[A_AT]));
+
+  a_eq_status_offset :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      eq_status_valid == valid_r[EQ_STATUS_AT]);
+
+  a_monitor_offset :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      mon_valid == valid_r[MON_AT] && (!mon_valid || mon_ch == ch_r[MON_AT]));
+
+  a_carrier_offset :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      car_status_valid == valid_r[CAR_AT] && (!car_status_valid || car_status_ch == ch_r[CAR_AT]));
+
+  a_recovery_offset :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rec_out_valid == valid_r[REC_AT] && (!rec_out_valid || rec_out_ch == ch_r[REC_AT]));
+`endif
+
+  // Status outputs that no register shows yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_status;
+  assign unused_status = ^{
+    car_det_active,
+    car_det_err,
+    mon_qualified,
+    mon_occ_update,
+    ctl.qualified,
+    mon_events_evt[EVT_RESTART],
+    mon_events_evt[EVT_SAMPLE_PARITY],
+    mon_events_evt[EVT_RUNAWAY-1:EVT_LOS],
+    mon_events_evt[EVT_LOSS_OF_LOCK:EVT_LOCK]
+  };
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule

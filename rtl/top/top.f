@@ -1,0 +1,3 @@
+rtl/top/sdm_symbol_record.sv
+rtl/top/sdm_symbol_path.sv
+rtl/top/sdm_top.sv
