@@ -131,8 +131,8 @@ with the first sample stored after a block below the threshold and ends
 with the first sample stored after a block at or above it. It travels
 in-band with the samples. The second sets the channel's ``LOS`` status bit and its
 ``LOS`` sticky bit directly, because no sample is there to carry it, and it
-forces the lock bits of the channel's ``STATE`` register to read 0 until a
-sample of the channel arrives again.
+makes bits 3, 4 and 6 (lock and valid) of the channel's ``STATE`` register
+read 0 and bit 7 (LOS) read 1 until a sample of the channel arrives again.
 
 Output stream
 -------------
@@ -279,7 +279,7 @@ Global registers
      - Bits 4:0 ``CH``, bits 11:8 ``RAM``, bit 16 ``ARM``. While ARM is set,
        the next write of channel CH's word in context RAM number RAM stores
        inverted parity, and ARM clears. RAM numbers are listed in the
-       datapath specification.
+       datapath specification. Reset 0.
    * - 0x024
      - ``STATS_WINDOW``
      - RW
@@ -486,7 +486,8 @@ then clears.
 * A copy that turns ``ENABLE`` from 1 to 0 removes the channel. Samples for
   it are discarded from the cycle after the copy, its FIFOs are emptied,
   and its held records leave as invalid records through free output slots.
-* A copy with ``RESTART`` set restarts the channel as if added.
+* A copy with ``RESTART`` set restarts an enabled channel as if added. It
+  has no effect on a channel that is disabled before and after the copy.
 * Any other copy changes settings in place. The new values are used from
   the channel's next job on. A change of ``MOD``, ``RATE_PLAN`` or
   ``NCO_INC`` without ``RESTART`` is allowed but leaves the loops to pull

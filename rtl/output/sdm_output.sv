@@ -302,7 +302,8 @@ module sdm_output
     endcase
   end
 
-  assign o_m_axis_tvalid = skid_count_r != '0;
+  // Reset masks TVALID in its first cycle, before the count has cleared
+  assign o_m_axis_tvalid = skid_count_r != '0 && i_rst_n;
   assign o_m_axis_tdata = skid_r[0];
 
   // Departures count against the free space from the cycle after their arrival
@@ -314,7 +315,9 @@ module sdm_output
   a_no_overflow: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     push |-> count_r != (FIFO_AW + 1)'(OUT_FIFO_DEPTH) || pop);
   a_tvalid_stable: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_m_axis_tvalid && !i_m_axis_tready |=> o_m_axis_tvalid && $stable(o_m_axis_tdata));
+    o_m_axis_tvalid && !i_m_axis_tready |=> !i_rst_n || o_m_axis_tvalid && $stable(o_m_axis_tdata));
+  a_no_tvalid_in_reset: assert property (@(posedge i_clk)
+    !i_rst_n |-> !o_m_axis_tvalid);
   a_one_per_slot: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_valid |-> !phase_r);
   a_skid_bound: assert property (@(posedge i_clk) disable iff (!i_rst_n)

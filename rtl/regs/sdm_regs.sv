@@ -51,6 +51,7 @@ module sdm_regs
 );
 
   localparam logic [3:0] MIRROR_RAM = 4'd10;
+  localparam logic [31:0] TIMING_LOOP_FIELDS = 32'hFFFF_1F1F;
   localparam int STATUS_W = $bits(status_t);
 
   typedef enum logic [2:0] {
@@ -268,6 +269,8 @@ module sdm_regs
   );
 
   // REGISTER STATE
+  logic              pready_r;
+  logic              irq_r;
   ch_cfg_t           pending_r      [NUM_CH];
   ch_cfg_t           active_r       [NUM_CH];
   logic              irq_en_r;
@@ -327,9 +330,17 @@ module sdm_regs
   end
 
   // Unwritten entries read as reset values. LOS by timeout hides stale lock bits.
+  // The valid bit travels with the RAM read, so a mirror write landing
+  // during the access cannot pair a new valid bit with the old word.
+  logic [1:0] read_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    read_valid_r <= {read_valid_r[0], setup && mirror_valid_r[addr_ch]};
+  end
+
   always_comb begin
     status_word = '0;
-    if (mirror_valid_r[addr_ch]) status_word = status_read(mirror_rdata, addr_word);
+    if (read_valid_r[1]) status_word = status_read(mirror_rdata, addr_word);
     if (addr_word == STAT_STATE && i_los_status[addr_ch]) begin
       status_word[3] = 1'b0;
       status_word[4] = 1'b0;
@@ -352,13 +363,13 @@ module sdm_regs
     if (!i_rst_n) begin
       o_apb_prdata <= '0;
       o_apb_pslverr <= 1'b0;
-      o_apb_pready <= 1'b0;
+      pready_r <= 1'b0;
     end else begin
-      o_apb_pready <= access && (wait_r == 2'd1);
+      pready_r <= access && (wait_r == 2'd1);
       if (access && wait_r == 2'd1) begin
         o_apb_prdata <= i_apb_pwrite ? 32'd0 : rdata_nxt;
         o_apb_pslverr <= error_nxt ||
-                         (!i_apb_pwrite && area == AREA_STATUS && mirror_valid_r[addr_ch] &&
+                         (!i_apb_pwrite && area == AREA_STATUS && read_valid_r[1] &&
                           mirror_par_err);
       end else if (!access) begin
         o_apb_prdata <= '0;
@@ -416,7 +427,9 @@ module sdm_regs
           REG_STATS_WINDOW: begin
             stats_window_r <= merge({8'd0, stats_window_r}, i_apb_pwdata, byte_mask)[23:0];
           end
-          REG_TIMING_LOOP: timing_loop_r <= merge(timing_loop_r, i_apb_pwdata, byte_mask);
+          REG_TIMING_LOOP: begin
+            timing_loop_r <= merge(timing_loop_r, i_apb_pwdata, byte_mask) & TIMING_LOOP_FIELDS;
+          end
           REG_EQ_STEP: eq_step_r <= merge(eq_step_r, i_apb_pwdata, byte_mask);
           REG_EQ_DIVERGE: eq_diverge_r <= merge(eq_diverge_r, i_apb_pwdata, byte_mask);
           REG_AGC_LOOP: agc_loop_r <= merge({16'd0, agc_loop_r}, i_apb_pwdata, byte_mask)[15:0];
@@ -487,7 +500,7 @@ module sdm_regs
     if (!i_rst_n) begin
       for (int ch = 0; ch < NUM_CH; ch++) sticky_r[ch] <= '0;
       summary_r <= '0;
-      o_irq <= 1'b0;
+      irq_r <= 1'b0;
     end else begin
       for (int ch = 0; ch < NUM_CH; ch++) begin
         logic [NUM_EVT-1:0] events;
@@ -501,7 +514,7 @@ module sdm_regs
         sticky_r[ch] <= (sticky_r[ch] & ~clear) | events;
         summary_r[ch] <= irq_ch_en_r[ch] && |(sticky_r[ch] & irq_event_en_r);
       end
-      o_irq <= irq_en_r && |summary_r;
+      irq_r <= irq_en_r && |summary_r;
     end
   end
 
@@ -521,6 +534,11 @@ module sdm_regs
   end
 
   // OUTPUTS
+  // The reset input itself masks the registered outputs, so no transfer
+  // completes and no interrupt shows in the first cycle of a reset.
+  assign o_apb_pready = pready_r && i_rst_n;
+  assign o_irq = irq_r && i_rst_n;
+
   always_comb begin
     for (int ch = 0; ch < NUM_CH; ch++) o_cfg[ch] = active_r[ch];
     for (int index = 0; index < 4; index++) o_profile[index] = gain_profile_t'(profile_r[index]);
@@ -552,8 +570,8 @@ module sdm_regs
     i_apb_psel && !i_apb_penable ##1 i_apb_psel && i_apb_penable |-> ##2 o_apb_pready);
   a_copy_when_idle: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (copy != '0) |-> ((copy & i_busy) == '0));
-  a_no_ready_in_reset: assert property (@(posedge i_clk)
-    !i_rst_n |=> !o_apb_pready);
+  a_quiet_in_reset: assert property (@(posedge i_clk)
+    !i_rst_n |-> !o_apb_pready && !o_irq);
 `endif
 
 endmodule
