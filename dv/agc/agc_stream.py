@@ -4,7 +4,7 @@ import subprocess
 from agc_model import AgcModel, LATENCY, WRITE_DELAY
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
-BUILD_ROOT = os.path.join(ROOT, "build", "agc-slicer")
+BUILD_ROOT = os.path.join(ROOT, "build", "tests", "agc")
 
 # sample_job_t fields, least significant first
 JOB_FIELDS = [("ch", 5), ("seq", 2), ("reinit", 1), ("repeat_job", 1), ("restart", 1),

@@ -245,7 +245,7 @@ def check_dropouts(ch, settings, samples):
 
 
 def run_sim(prefix, cycles, others):
-    command = ["dv/vsim", "tb_axis_source", "dv/bfm/source_tb.f", "build/stream-bfm/source",
+    command = ["dv/vsim", "tb_axis_source", "dv/bfm/source_tb.f", "build/tests/bfm_source",
                "+scenario=analysis", f"+cycles={cycles}", f"+others={others}",
                f"+source_log={prefix}"]
     result = subprocess.run(command, cwd=ROOT, capture_output=True, text=True)
@@ -261,7 +261,7 @@ def main():
     parser.add_argument("--cycles", type=int, default=2000000)
     parser.add_argument("--logs", help="check the logs of an earlier run under this prefix")
     args = parser.parse_args()
-    folder = os.path.join(ROOT, "build", "stream-bfm")
+    folder = os.path.join(ROOT, "build", "tests", "bfm")
     os.makedirs(folder, exist_ok=True)
     crowded = args.logs or os.path.join(folder, "crowded")
     alone = os.path.join(folder, "alone")

@@ -12,7 +12,7 @@ import detector_model as model
 import detector_theory as theory
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
-BUILD = os.path.join(ROOT, "build", "detector-theory")
+BUILD = os.path.join(ROOT, "build", "tests", "detectors")
 FILELIST = "dv/carrier/carrier_tb.f"
 TOP = "tb_carrier_detectors"
 SOURCES = ["rtl/common", "rtl/carrier", "dv/carrier"]

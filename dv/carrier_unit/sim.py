@@ -6,7 +6,7 @@ import sys
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 HERE = os.path.dirname(os.path.abspath(__file__))
-BUILD = os.path.join(ROOT, "build", "carrier")
+BUILD = os.path.join(ROOT, "build", "tests", "carrier")
 JOBS = "2"
 
 

@@ -10,7 +10,7 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import eq_ref  # noqa: E402
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
-BUILD = os.path.join(ROOT, "build", "eq")
+BUILD = os.path.join(ROOT, "build", "tests", "eq")
 NUM_CH = 32
 SPACING_SLOTS = 24  # 48 cycles
 QAM16, QAM256 = 1, 5

@@ -8,7 +8,7 @@ import numpy as np
 from monitor_ref import Config, HitDetect, MonitorRef
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
-BUILD = os.path.join(ROOT, "build", "monitor", "tb")
+BUILD = os.path.join(ROOT, "build", "tests", "monitor")
 OUT_OFFSET = 39  # A_OFFSET + 14
 WRITE_OFFSET = 39  # level slice write, where an armed injection is taken
 SPACING = 48

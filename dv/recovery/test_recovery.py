@@ -12,7 +12,7 @@ from recovery_ref import (INIT, SETTLE, ACQ, NARROW, TRACK, HOLD, RESTART,  # no
                           EQ_FREEZE, EQ_DD, MASK32)
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
-BUILD = os.path.join(ROOT, "build", "recovery")
+BUILD = os.path.join(ROOT, "build", "tests", "recovery")
 SPACING_SLOTS = 24  # 48 cycles between jobs of a channel
 INJECT_SLOTS = 24  # one parity injection in flight at a time
 

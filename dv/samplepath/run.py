@@ -71,7 +71,7 @@ def plan_cases(args, folder):
 # SIMULATION
 
 def simulate(args, folder):
-    obj = os.path.join(ROOT, "build", "model", "samplepath", "obj")
+    obj = os.path.join(ROOT, "build", "tests", "samplepath", "obj")
     binary = os.path.join(obj, "Vtb_sample_path")
     command = ["verilator", "--binary", "--timing", "--assert", "-j", "2",
                "-Wno-fatal", "-Wno-lint", "-Wno-style", "-Wno-DECLFILENAME",
@@ -303,7 +303,7 @@ def main():
     args.inject = sorted((tuple(int(v) for v in part.split(":"))
                           for part in filter(None, args.inject.split(","))), key=lambda item: item[2])
 
-    folder = os.path.join(ROOT, "build", "model", "samplepath", args.name)
+    folder = os.path.join(ROOT, "build", "tests", "samplepath", args.name)
     os.makedirs(folder, exist_ok=True)
     cases = plan_cases(args, folder)
     if args.model_only:

@@ -7,7 +7,7 @@ import sys
 import numpy as np
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
-BUILD = os.path.join(ROOT, "build", "agc-slicer", "slicer")
+BUILD = os.path.join(ROOT, "build", "tests", "slicer")
 LATENCY = 3
 
 # MOD code: (levels per axis, largest level kept on both axes of a cross constellation)

@@ -14,7 +14,7 @@ from timing_model import TimingModel  # noqa: E402
 
 FS = 14e6
 ONE = 1 << 28
-BUILD = os.path.join(ROOT, "build", "timing")
+BUILD = os.path.join(ROOT, "build", "tests", "timing")
 SPAN = 10  # RRC half-length in symbols
 LEVELS_PER_AXIS = [2, 4, 6, 8, 12, 16, 24, 32]
 
