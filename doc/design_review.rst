@@ -113,7 +113,8 @@ specification, and the last column names the test that covers it, or says
      - medium
      - A per-channel valid bit in flops, cleared by reset and removal,
        makes unwritten entries read as reset values.
-     - not yet covered
+     - ``regs_reset_traffic`` and ``regs_mirror`` at the register unit.
+       Through the top level not yet covered.
    * - C1
      - Zero offset and one -10 dB echo T/2 late at 90 degrees, roll-off
        0.15. The raw lag-T/2 autocorrelation has an angle of 24.4 degrees,
@@ -181,5 +182,5 @@ specification, and the last column names the test that covers it, or says
      - medium
      - Ingest keeps a per-channel LOS status flop and raises the LOS event
        directly. The lock bits of ``STATE`` read 0 while it is set.
-     - ``ingest_los_timeout`` for the flop and event. The status read is
-       not yet covered.
+     - ``ingest_los`` for the flop and event, ``regs_mirror`` for the
+       status read. Through the top level not yet covered.
