@@ -833,24 +833,16 @@ module sdm_carrier
   starvation_at_window_end :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_starvation |-> o_stats_valid);
 
-  // A job must not read a slice before the channel's previous job has written it.
-  int cycle_count;
-  int last_issue  [NUM_CH];
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      cycle_count <= 0;
-      for (int ch = 0; ch < NUM_CH; ch++) last_issue[ch] <= -SYMBOL_SPACING;
-    end else begin
-      cycle_count <= cycle_count + 1;
-      if (i_job_valid) begin
-        channel_spacing :
-        assert (cycle_count - last_issue[i_job_ch] >= SYMBOL_SPACING)
-        else $error("sdm_carrier: channel %0d issued within the symbol spacing", i_job_ch);
-        last_issue[i_job_ch] <= cycle_count;
-      end
-    end
-  end
+  // Spacing of the channel's jobs
+  sdm_spacing_check #(
+      .SPACING(SYMBOL_SPACING),
+      .UNIT   ("sdm_carrier")
+  ) u_spacing (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_job_valid),
+      .i_ch   (i_job_ch)
+  );
 `endif
 
 endmodule

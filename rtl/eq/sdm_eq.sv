@@ -594,20 +594,15 @@ module sdm_eq
     $error("sdm_eq: the error returns before the CMA error is ready");
   end
 
-  // Cycles since each channel's last job, for the spacing check only
-  int since_issue[NUM_CH];
-
-  always_ff @(posedge i_clk) begin
-    for (int ch = 0; ch < NUM_CH; ch++) begin
-      if (!i_rst_n) since_issue[ch] <= SPACING;
-      else if (i_job_valid && i_job.ch == CH_W'(ch)) since_issue[ch] <= 1;
-      else if (since_issue[ch] < SPACING) since_issue[ch] <= since_issue[ch] + 1;
-    end
-  end
-
-  a_channel_spacing :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_job_valid |-> since_issue[i_job.ch] >= SPACING);
+  sdm_spacing_check #(
+      .SPACING(SPACING),
+      .UNIT   ("sdm_eq")
+  ) u_spacing (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_job_valid),
+      .i_ch   (i_job.ch)
+  );
 
   a_slot_spacing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_job_valid |=> !i_job_valid);

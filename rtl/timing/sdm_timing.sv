@@ -121,29 +121,15 @@ module sdm_timing
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  logic [31:0] cycle_r;
-  logic [31:0] last_issue_r[NUM_CH];
-  logic        seen_r      [NUM_CH];
-  logic        spacing_ok;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      cycle_r <= '0;
-      for (int ch = 0; ch < NUM_CH; ch++) seen_r[ch] <= 1'b0;
-    end else begin
-      cycle_r <= cycle_r + 1'b1;
-      if (i_valid) begin
-        last_issue_r[i_flow.ch] <= cycle_r;
-        seen_r[i_flow.ch] <= 1'b1;
-      end
-    end
-  end
-
-  assign spacing_ok = !seen_r[i_flow.ch]
-      || cycle_r - last_issue_r[i_flow.ch] >= 32'(SAMPLE_SPACING);
-
-  a_channel_spacing :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> spacing_ok);
+  sdm_spacing_check #(
+      .SPACING(SAMPLE_SPACING),
+      .UNIT   ("sdm_timing")
+  ) u_spacing (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_valid),
+      .i_ch   (i_flow.ch)
+  );
   a_repeat_delivers_nothing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_valid && i_flow.repeat_job |-> i_flow.nco.farrow_new == 2'd0);
