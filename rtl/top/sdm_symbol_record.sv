@@ -73,6 +73,8 @@ module sdm_symbol_record
   logic                                         par_err;
   sdm_carrier_pkg::carrier_stats_t              read_r;
   logic                                         read_par_err_r;
+  logic                                         write_update_r;
+  sdm_carrier_pkg::carrier_stats_t              write_new_r;
   logic                                         hold_valid_r;
   logic                            [  CH_W-1:0] hold_ch_r;
   logic                                         hold_update_r;
@@ -106,8 +108,10 @@ module sdm_symbol_record
     merge_ch_r <= hold_ch_r;
     update_r <= i_car_stats_valid;
     new_r <= i_car_stats;
-    hold_update_r <= update_r;
-    hold_new_r <= new_r;
+    write_update_r <= update_r;
+    write_new_r <= new_r;
+    hold_update_r <= write_update_r;
+    hold_new_r <= write_new_r;
     merge_update_r <= hold_update_r;
     merge_new_r <= hold_new_r;
   end
@@ -117,10 +121,10 @@ module sdm_symbol_record
       .WIDTH(STATS_W)
   ) u_stats (
       .i_clk      (i_clk),
-      .i_en       (read_valid_r || write_valid_r && update_r),
-      .i_we       (write_valid_r && update_r),
+      .i_en       (read_valid_r || write_valid_r && write_update_r),
+      .i_we       (write_valid_r && write_update_r),
       .i_addr     (write_valid_r ? write_ch_r : read_ch_r),
-      .i_wdata    (new_r),
+      .i_wdata    (write_new_r),
       .i_wpar_flip(1'b0),
       .o_rdata    (rdata),
       .o_rpar_err (par_err)
