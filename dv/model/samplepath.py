@@ -4,8 +4,8 @@ from model.sched import SPARITY, SampleScheduler
 from model.timing import Timing
 
 # Register reset values
-AGC_LOOP_RESET = 0x8666
-TIMING_LOOP_RESET = 0x01000C08
+AGC_LOOP_RESET = 0xCEEE
+TIMING_LOOP_RESET = 0x02581006
 
 
 def timing_fields(timing_loop):
