@@ -209,9 +209,9 @@ that rotation is the FEC's job.
 Each record is held back by 64 records of its channel before it leaves.
 When an event is detected, every record still held for that channel and the
 records after it up to re-qualification leave with ``VALID`` clear. A
-channel's first 64 records after it is added only fill the hold-back and do
-not leave, so the output of a channel lags its input by 64 symbols plus the
-pipeline latency.
+record leaves when the channel's 64th later record arrives, or when the
+channel is removed, so every record leaves and the output of a channel lags
+its input by 64 symbols plus the pipeline latency.
 
 Register access
 ---------------

@@ -104,7 +104,10 @@ Unit tests
 Top-level tests
 ---------------
 
-All of these are planned. They need the symbol pipeline and ``sdm_top``.
+``dv/top`` has the first two: ``top_smoke`` (reset, first-cycle accesses,
+one channel's records in order under backpressure, removal) and
+``top_acq`` (the one-channel acquisition below, at +20 kHz in CI and at
+-300 kHz in ``top_acq_long``). The others are planned.
 
 .. list-table::
    :header-rows: 1

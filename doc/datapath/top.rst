@@ -320,3 +320,66 @@ in order under backpressure. It does not compare any record with the
 model, it runs one channel only, and no record became valid in the run,
 so lock qualification, events, restarts, parity injection and the status
 words other than ``STATE`` were not exercised at the top level.
+
+Bring-up test
+~~~~~~~~~~~~~
+
+``dv/top/tb_bringup.sv`` takes one channel from reset to qualified
+tracking. It uses the smoke test's set-up and models, and adds AWGN and a
+carrier offset in the source. Channel 5 carries 256-QAM at 5 Msym/s with
+Es/N0 30 dB and a 5 kHz offset by default (plusargs ``offset``,
+``esn0``, ``samples``). ``MER_LOCK`` is 25 dB, ``MER_LOSS`` 20 dB,
+``DWELL`` 64 and ``TIMEOUT`` 4,000 symbols as in the smoke test.
+``PROFILE0`` is written as 0x12330820 (ACQ 0/1, NARROW 2/6, TRACK 3/9),
+``SETTLE`` is 4,000 symbols so that the first window centre comes from a
+settled coarse estimate, and ``AGC_LOOP`` is 0xCAAA for the first 1,000
+symbols and 0xCEEE after them. At DC and I/Q shifts of 10 the blind loops
+follow the signal's own statistics closely enough to limit the T/2
+interpolants to about 27 dB (the best 16-tap least-squares equalizer
+fitted offline to noiseless interpolants), and at 15 the same fit gives
+37 to 40 dB.
+
+The bench prints every state change of the channel from the recovery
+controller's decisions and polls ``STATE``, ``MER``, ``COARSE_FREQ``,
+``LOOP_FREQ``, ``RELOCKS`` and ``STICKY`` over APB. It keeps the smoke
+test's record order and count checks and the sink's field checks. It
+fails unless the channel reached TRACK, ends in TRACK with records valid,
+and gave at least 2,000 valid records. The decisions of the valid records
+are compared with the transmitted symbols after a delay and a quarter-turn
+rotation found on the first 64 of them, and at most 10 % may differ. A
+wrong rotation or a slip makes nearly all of them differ. With
+``+trace=FILE`` the bench writes the channel's interpolants, y, q,
+decisions and errors for offline analysis.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Run (seed 1)
+     - Result
+   * - ``top_bringup``, 5 kHz, 150,000 samples
+     - Fails. NARROW at MER 24.2 to 24.5 dB times out once, TRACK is
+       entered at symbol 15,931 and qualifies at once. ``LOOP_FREQ`` is
+       5.0 kHz and MER 26.4 to 27.8 dB in TRACK. 25,878 valid records,
+       849 of them (3.3 %) with a wrong decision at rotation 0. At symbol
+       41,937 a phase hit is declared with no hit in the signal, and the
+       next attempt times out in NARROW, so the run ends in SETTLE.
+   * - 50 kHz, 60,000 samples
+     - No TRACK within 21,000 symbols. ``LOOP_FREQ`` settles within 0.2 kHz
+       of 50 kHz in every attempt, and MER in NARROW stays between 23.8
+       and 25.1 dB.
+
+Known limits found with this bench:
+
+* NARROW goes to TRACK on ``MER_LOCK``, but in NARROW the equalizer still
+  runs CMA with the DFE off, which leaves 256-QAM at 30 dB near 24.5 dB.
+  Entry into TRACK is therefore a matter of chance, while in TRACK the DD
+  equalizer reaches 27 dB at once.
+* With random decisions the slicer error of 256-QAM is uniform, which
+  reads as a MER of about 24 dB. A ``MER_LOSS`` of 20 dB cannot detect an
+  unlocked 256-QAM channel, and a ``MER_LOCK`` of 25 dB is only 1 dB above
+  that level.
+* The MER in TRACK is about 3 dB below the input Es/N0. At that level the
+  reset ``HIT_DETECT`` setting (two outer errors beyond 0.75 spacings)
+  can be met by noise alone, which is the likely cause of the false phase
+  hit above. This was not confirmed.

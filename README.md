@@ -24,8 +24,9 @@ on the other channels.
 
 ## Features
 
-Built and tested at unit level (each unit in `rtl/<unit>/`, its tests in
-`dv/<unit>/`):
+Every unit below is built and tested at its own ports (each in
+`rtl/<unit>/`, its tests in `dv/<unit>/`), and all are wired into `sdm_top`
+(`rtl/top/`), where one channel has been taken from reset to tracking:
 
 - Ingest: AXI4-Stream slave, 32 FIFOs of 32 samples in one RAM, overflow
   with gap marking, LOS by block power (in-band) and by timeout (status flop
@@ -53,6 +54,9 @@ Built and tested at unit level (each unit in `rtl/<unit>/`, its tests in
   timeout doubling, escalation and the sample-side restart command.
 - Output: 64-record hold-back per channel with invalidation, output FIFO
   and AXI4-Stream master.
+- Symbol scheduler and symbol path: one job every two cycles with a
+  48-cycle spacing per channel and output FIFO credits, and the alignment
+  of every symbol-side unit.
 - Registers: APB4 slave, pending and active configuration with apply,
   sticky status, interrupt, status mirror, parity injection.
 - RAM wrappers with parity, mapping arrays over 4,096 bits to the ASAP7
@@ -89,26 +93,47 @@ out.
 
 ## Measured results
 
-All figures come from `make test` at unit level.
-
 | Figure | Result | Test |
 |---|---|---|
-| Front-end in-band error floor, 1 to 7 Msym/s, roll-off up to 0.25 (float twin) | -52.1 dB worst, requirement -45 dB | `timing_floor_sweep` |
-| Sample path against the reference model, 32 channels, 1 to 7 Msym/s | bit for bit | `samplepath_bitexact` |
-| Per-channel sample ceiling | 28.75 Msample/s alone, 27.4 among 31 channels at 14 Msample/s | `sched_ceiling` |
-| 256-QAM points selected at tau 20.5, 19.2, 17.9, 16.8, 15.4 | 4, 12, 24, 40, 68 | `carrier_pd_tau_counts` |
-| 45 degree phase hits on 256-QAM at 30 dB detected within 48 symbols | 1,024 of 1,024, worst 43 symbols | `monitor_phase_hit` |
-| Equalizer alone, 256-QAM at 36 dB on an echo channel | MER 35.6 dB or better | `eq_converge256` |
+| One 256-QAM channel at 5 Msym/s, Es/N0 30 dB, +20 kHz, acquisition to qualified tracking | 14,428 symbols, MER 27.2 dB, valid decisions match the sent symbols up to one rotation apart from noise errors | `top_acq` (`make test`) |
+| The same at -300 kHz | 14,237 symbols | `top_acq_long` (`python3 dv/run_tests.py --kind long`) |
+| Front-end in-band error floor, 1 to 7 Msym/s, roll-off up to 0.25 (float twin) | -52.1 dB worst, requirement -45 dB | `timing_floor_sweep` (`make test`) |
+| Sample path against the reference model, 32 channels, 1 to 7 Msym/s | bit for bit | `samplepath_bitexact` (`make test`) |
+| Per-channel sample ceiling | 28.75 Msample/s alone, 27.4 among 31 channels at 14 Msample/s | `sched_ceiling` (`make test`) |
+| 256-QAM points selected at tau 20.5, 19.2, 17.9, 16.8, 15.4 | 4, 12, 24, 40, 68 | `carrier_pd_tau_counts` (`make test`) |
+| 45 degree phase hits on 256-QAM at 30 dB detected within 48 symbols | 1,024 of 1,024, worst 43 symbols | `monitor_phase_hit` (`make test`) |
+| Equalizer alone, 256-QAM at 36 dB on an echo channel | MER 35.6 dB or better | `eq_converge256` (`make test`) |
 
-The customer's targets (acquisition, tracking MER, recovery and throughput)
-need the top level and have not been measured.
+The acquisition runs use per-channel settings written by the test
+(`MER_LOCK` 22 dB, `MER_LOSS` 18 dB, `DWELL` 3,072, `SETTLE` 4,096, `OCC`
+radius 0.5 and 0.19 needed) and one seed each. The customer's targets (98%
+of 200 acquisitions, tracking MER within 1 dB at 35 and 38 dB, recovery
+within 20,000 symbols, 32 channels at 7 Msym/s without overflow) have not
+been measured.
 
 ## Known issues
 
-- There is no `sdm_top` yet. The symbol-side units have been tested alone
-  at their own ports, and the symbol scheduler and the wiring of the symbol
-  pipeline are not finished, so no record has gone end to end and none of
-  the customer's targets has been measured.
+- Only one channel has run through `sdm_top`. The 32-channel comparison with
+  the reference model, the acquisition batches, the recovery, throughput
+  and tracking MER tests are not written, and the reference model has no
+  recovery controller yet.
+- NARROW goes to TRACK on `MER_LOCK`, but in NARROW the equalizer still runs
+  CMA with the DFE off, which leaves 256-QAM at 30 dB near 24.5 dB, so the
+  entry into TRACK depends on a low `MER_LOCK` and a long `DWELL`. TRACK
+  needs a qualification threshold of its own.
+- In TRACK the MER is about 3 dB below the input Es/N0 (27 dB at 30 dB), so
+  3 to 6% of valid 256-QAM decisions at 30 dB are wrong from noise, and the
+  tracking MER target is not expected to be met as the design stands.
+- 256-QAM with random decisions reads about 24 dB of MER, so `MER_LOSS`
+  settings near 20 dB cannot see an unlocked 256-QAM channel.
+- `top_bringup` (a long test) fails: with its settings a phase hit is
+  declared at symbol 41,937 with no hit in the signal, probably the reset
+  `HIT_DETECT` setting meeting noise at a MER 3 dB below Es/N0, and the
+  next attempt times out. With the same settings a 50 kHz offset never
+  reaches TRACK.
+- The acquisition test loosens ring occupancy (radius 0.5 with 0.19 needed)
+  because tighter settings raised FALSE_LOCK in NARROW. That weakens the
+  45 degree false-lock detection.
 - The requirements say that tau = 15.4 selects 60 points of 256-QAM, as in
   the Korean paper's Table 1. It selects 68: the paper's count leaves out the
   eight points (+-15, +-5) and (+-5, +-15), and no tau selects exactly 60.
@@ -134,8 +159,10 @@ need the top level and have not been measured.
   tested in a closed chain.
 - The timing lock detector is loose: a channel slipping at its runaway
   limit still showed lock on up to 24% of its last 1,000 symbols.
-- The blind I/Q estimates leave an image floor of about 40 to 58 dB at
-  loop shifts of 14. The reset value of `AGC_LOOP` uses shifts of 10 and 12.
+- The blind DC and I/Q loops trade speed for accuracy. At shifts of 14 (the
+  reset value of `AGC_LOOP`, 0xCEEE) the image floor is about 40 to 58 dB.
+  At shifts of 10 they follow the signal's own statistics and limit the
+  interpolants to about 27 dB.
 - The phase-hit thresholds were derived for AWGN only. Carrier loop jitter
   was not modelled, and the false-alarm rate at the reset value is too low
   to measure in simulation, so the test checks the statistic at a lowered
