@@ -138,6 +138,11 @@ been measured.
   the Korean paper's Table 1. It selects 68: the paper's count leaves out the
   eight points (+-15, +-5) and (+-5, +-15), and no tau selects exactly 60.
   The detector is specified and tested for 68.
+- Several findings of `doc/design_review.rst` are fixed in the design but
+  not yet tested through the top level: the coarse estimate with an echo T/2
+  late (C1), a phase hit after long tracking with a strong echo (C3), phase
+  hits at 30 dB end to end (C4) and a sample parity error with a restart
+  pending (C5).
 - The conditional polar (CPD) detector is not built. A channel that selects
   it runs the polarity-decision detector.
 - A backlogged channel among 31 channels at full rate is served at 27.4
