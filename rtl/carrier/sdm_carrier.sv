@@ -126,34 +126,29 @@ module sdm_carrier
 
   // JOB PIPELINE
   // Stage k holds the job issued k cycles ago.
-  logic [PIPE_DEPTH-1:1] valid_r;
   logic [CH_W-1:0] ch_r[1:PIPE_DEPTH-1];
   logic reinit_r[1:PIPE_DEPTH-1];
   logic inject_r[1:PIPE_DEPTH-1];
   logic [PIPE_DEPTH-1:0] valid_at;
   logic inject_take;
 
-  assign valid_at = {valid_r, i_job_valid};
-  assign inject_take = valid_at[WR_COARSE] && i_inject_arm && i_inject_ch == ch_r[WR_COARSE];
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      valid_r <= '0;
-    end else begin
-      valid_r <= {valid_r[PIPE_DEPTH-2:1], i_job_valid};
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    ch_r[1]     <= i_job_ch;
-    reinit_r[1] <= i_job_reinit;
-    inject_r[1] <= 1'b0;
-    for (int stage = 2; stage < PIPE_DEPTH; stage++) begin
-      ch_r[stage]     <= ch_r[stage-1];
-      reinit_r[stage] <= reinit_r[stage-1];
-      inject_r[stage] <= (stage - 1 == WR_COARSE) ? inject_take : inject_r[stage-1];
-    end
-  end
+  sdm_job_pipe #(
+      .DEPTH    (PIPE_DEPTH),
+      .INJECT_AT(WR_COARSE)
+  ) u_job_pipe (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_job_valid  (i_job_valid),
+      .i_job_ch     (i_job_ch),
+      .i_job_reinit (i_job_reinit),
+      .i_inject_arm (i_inject_arm),
+      .i_inject_ch  (i_inject_ch),
+      .o_valid_at   (valid_at),
+      .o_ch         (ch_r),
+      .o_reinit     (reinit_r),
+      .o_inject     (inject_r),
+      .o_inject_take(inject_take)
+  );
 
   assign o_inject_done = inject_take;
 
