@@ -3,6 +3,8 @@ rtl/carrier/sdm_sincos_rom.sv
 rtl/carrier/sdm_dd_recip_rom.sv
 rtl/carrier/sdm_pd_detector.sv
 rtl/carrier/sdm_dd_detector.sv
+rtl/carrier/sdm_cpd_rom.sv
+rtl/carrier/sdm_cpd_detector.sv
 rtl/carrier/sdm_carrier_sincos.sv
 rtl/carrier/sdm_carrier_cmul.sv
 rtl/carrier/sdm_carrier_coarse.sv

@@ -16,6 +16,21 @@ package sdm_carrier_pkg;
   localparam int DD_MANT_W = 16;
   localparam int DD_EXP_W = 4;
   localparam int RECIP_INDEX_W = 8;  // folded decision, 4 bits per axis
+  localparam int CPD_CELL_W = 6;  // folded coordinate, quarter level spacings
+  localparam int CPD_INDEX_W = 3 + 2 * CPD_CELL_W;  // modulation, u, v
+  localparam int CPD_ENTRY_W = 5;  // active, negative, ring class
+  localparam int RING_CLASSES = 8;
+  localparam int RING_CLASS_W = 3;
+  localparam int RING_WEIGHT_W = 4;  // UQ1.3
+  localparam int CPD_ONE_SHIFT = 10;  // weight LSB in Q3.13
+
+  typedef logic [RING_CLASSES-1:0][RING_WEIGHT_W-1:0] ring_weights_t;
+
+  typedef struct packed {
+    logic active;
+    logic negative;
+    logic [RING_CLASS_W-1:0] ring_class;
+  } cpd_entry_t;
 
   // LOOP FORMATS
   localparam int FREQ_FRAC_W = 16;  // integrator fraction below one carrier unit
@@ -44,6 +59,7 @@ package sdm_carrier_pkg;
 
   // PER-JOB CONFIGURATION FIELDS USED BY THE UNIT
   typedef struct packed {
+    ring_weights_t ring_weight;
     logic [15:0] scurve_phase;
     det_e scurve_det;
     logic scurve;
@@ -104,6 +120,29 @@ package sdm_carrier_pkg;
       MOD_QAM1024: return narrow ? 16'd36492 : 16'd34604;
       default: return narrow ? 16'd36492 : 16'd34604;
     endcase
+  endfunction
+
+  // LAST CPD CELL PER AXIS, 2L + 1
+  function automatic logic [CPD_CELL_W-1:0] cpd_limit(mod_e modulation);
+    case (modulation)
+      MOD_QPSK: return 6'd3;
+      MOD_QAM16: return 6'd7;
+      MOD_QAM32: return 6'd11;
+      MOD_QAM64: return 6'd15;
+      MOD_QAM128: return 6'd23;
+      MOD_QAM256: return 6'd31;
+      MOD_QAM512: return 6'd47;
+      MOD_QAM1024: return 6'd63;
+      default: return 6'd63;
+    endcase
+  endfunction
+
+  // DEFAULT RING WEIGHTS, FOR A PROGRAMMED ZERO
+  function automatic ring_weights_t default_ring_weight(mod_e modulation);
+    if (modulation == MOD_QAM512) begin
+      return 32'h1111_1118;
+    end
+    return 32'h2222_2228;
   endfunction
 
 endpackage
