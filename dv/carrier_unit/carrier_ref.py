@@ -93,6 +93,59 @@ def dd_detector(q_i, q_q, dec_i, dec_q):
     return sat(rnd(cross * mantissa, 11 + exponent), 16)
 
 
+DEFAULT_RING_W = {mod: 0x11111118 if mod == 6 else 0x22222228 for mod in range(8)}
+CPD_TABLE = {}
+
+
+def cpd_rings(mod):
+    """Squared radii in ascending order and the points of each."""
+    rings = {}
+    for i, q in points(mod):
+        rings.setdefault(i * i + q * q, []).append((i, q))
+    return sorted(rings.items())
+
+
+def cpd_cell(mod, u, v):
+    """(active, negative, ring class) of the folded cell (u, v)."""
+    key = (mod, u, v)
+    if key in CPD_TABLE:
+        return CPD_TABLE[key]
+    rings = cpd_rings(mod)
+    x, y = (2 * u + 1) / 4, (2 * v + 1) / 4
+    radius = math.hypot(x, y)
+    ring = 0
+    while ring + 1 < len(rings) and radius >= (math.sqrt(rings[ring][0]) + math.sqrt(rings[ring + 1][0])) / 2:
+        ring += 1
+    members = rings[ring][1]
+    ring_class = min(sum(1 for i, q in members if i > 0 and q > 0), 8) - 1
+    angle = math.atan2(y, x)
+    offsets = sorted((abs(d), d) for d in
+                     (math.remainder(angle - math.atan2(q, i), 2 * math.pi) for i, q in members))
+    tied = len(offsets) > 1 and offsets[1][0] - offsets[0][0] < 1e-9
+    on_point = any((2 * u + 1) * q == (2 * v + 1) * i for i, q in members if i > 0 and q > 0)
+    if u == v or tied or on_point:
+        entry = (False, False, ring_class)
+    else:
+        entry = (True, offsets[0][1] < 0, ring_class)
+    CPD_TABLE[key] = entry
+    return entry
+
+
+def cpd_detector(q_i, q_q, mod, ring_w):
+    """Conditional polar detector with the eight weights of ring_w (UQ1.3 nibbles) as given."""
+    limit = 2 * MODULATIONS[mod][0] + 1
+    u = min(abs(q_i) >> 8, limit)
+    v = min(abs(q_q) >> 8, limit)
+    flip = (q_i < 0) != (q_q < 0)
+    if v > u:
+        u, v, flip = v, u, not flip
+    active, negative, ring_class = cpd_cell(mod, u, v)
+    weight = (ring_w >> (4 * ring_class)) & 15
+    if not active or weight == 0:
+        return False, 0
+    return True, -(weight << 10) if negative != flip else weight << 10
+
+
 # SIN/COS AND ROTATOR
 TRIG_POINTS = 4096
 
@@ -250,15 +303,18 @@ class CarrierModel:
         if tau == 0:
             tau = DEFAULT_TAU[mod][1 if narrow else 0]
         if scurve:
-            use_dd = job["scurve_det"] == DET_DD
+            detector = job["scurve_det"]
         elif gear == GEAR_TRACK:
-            use_dd = True
+            detector = DET_DD
         elif gear == GEAR_NARROW:
-            use_dd = False
+            detector = DET_CPD if job["acq_det"] == DET_CPD else DET_PD
         else:
-            use_dd = job["acq_det"] == DET_DD
-        if use_dd:
+            detector = job["acq_det"]
+        ring_w = job.get("ring_weight", 0) or DEFAULT_RING_W[mod]
+        if detector == DET_DD:
             active, err = True, dd_detector(q[0], q[1], dec[0], dec[1])
+        elif detector == DET_CPD:
+            active, err = cpd_detector(q[0], q[1], mod, ring_w)
         else:
             active, err = pd_detector(q[0], q[1], tau, mod)
 

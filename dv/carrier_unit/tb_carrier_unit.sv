@@ -54,6 +54,7 @@ module tb_carrier_unit
     int ym_i;
     int ym_q;
     int inject;
+    longint ring_weight;
   } job_t;
 
   job_t jobs[$];
@@ -288,6 +289,7 @@ module tb_carrier_unit
       cfg.scurve_det   = det_e'(jobs[index].scurve_det);
       cfg.scurve_phase = 16'(jobs[index].scurve_phase);
       cfg.profile      = 2'(jobs[index].profile);
+      cfg.ring_weight  = ring_weights_t'(jobs[index].ring_weight);
     end else begin
       ctl = carrier_ctl_t'($bits(carrier_ctl_t)'({$urandom, $urandom}));
       cfg = carrier_cfg_t'($bits(carrier_cfg_t)'({$urandom, $urandom, $urandom, $urandom}));
@@ -361,7 +363,7 @@ module tb_carrier_unit
     string out_name;
     int in_file;
     int code;
-    longint value[21];
+    longint value[22];
     longint profile_word[4];
     longint window_value;
     job_t job;
@@ -392,7 +394,7 @@ module tb_carrier_unit
     ) && jobs.size() < MAX_JOBS) begin
       code = $fscanf(
           in_file,
-          "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d\n",
+          "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d\n",
           value[0],
           value[1],
           value[2],
@@ -413,9 +415,10 @@ module tb_carrier_unit
           value[17],
           value[18],
           value[19],
-          value[20]
+          value[20],
+          value[21]
       );
-      if (code != 21) break;
+      if (code != 22) break;
       job.ch = int'(value[0]);
       job.reinit = int'(value[1]);
       job.gear = int'(value[2]);
@@ -437,6 +440,7 @@ module tb_carrier_unit
       job.ym_i = int'(value[18]);
       job.ym_q = int'(value[19]);
       job.inject = int'(value[20]);
+      job.ring_weight = value[21];
       if (job.inject != 0 && inject_job < 0) inject_job = jobs.size();
       jobs.push_back(job);
       z_i_log.push_back(0);

@@ -1,4 +1,4 @@
-// Open-loop testbench of the two phase detectors, driven from a vector file.
+// Open-loop testbench of the three phase detectors, driven from a vector file.
 module tb_carrier_unit_detectors;
 
   import sdm_pkg::*;
@@ -18,12 +18,16 @@ module tb_carrier_unit_detectors;
   mod_e modulation;
   logic signed [DEC_W-1:0] dec_i;
   logic signed [DEC_W-1:0] dec_q;
+  ring_weights_t weights;
 
   logic pd_valid;
   logic pd_active;
   logic signed [PERR_W-1:0] pd_err;
   logic dd_valid;
   logic signed [PERR_W-1:0] dd_err;
+  logic cpd_valid;
+  logic cpd_active;
+  logic signed [PERR_W-1:0] cpd_err;
 
   sdm_pd_detector u_pd (
       .i_clk   (i_clk),
@@ -50,10 +54,24 @@ module tb_carrier_unit_detectors;
       .o_err  (dd_err)
   );
 
+  sdm_cpd_detector u_cpd (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_valid  (valid),
+      .i_q_i    (q_i),
+      .i_q_q    (q_q),
+      .i_mod    (modulation),
+      .i_weights(weights),
+      .o_valid  (cpd_valid),
+      .o_active (cpd_active),
+      .o_err    (cpd_err)
+  );
+
   // OUTPUT LOG
   int out_file;
   int pd_count = 0;
   int dd_count = 0;
+  int cpd_count = 0;
 
   always @(posedge i_clk) begin
     if (i_rst_n && pd_valid) begin
@@ -63,6 +81,10 @@ module tb_carrier_unit_detectors;
     if (i_rst_n && dd_valid) begin
       $fwrite(out_file, "dd %0d\n", dd_err);
       dd_count++;
+    end
+    if (i_rst_n && cpd_valid) begin
+      $fwrite(out_file, "cpd %0d %0d\n", cpd_active, cpd_err);
+      cpd_count++;
     end
   end
 
@@ -78,6 +100,7 @@ module tb_carrier_unit_detectors;
     int value_mod;
     int value_dec_i;
     int value_dec_q;
+    longint value_weights;
     int jobs;
 
     if (!$value$plusargs("in=%s", in_name) || !$value$plusargs("out=%s", out_name)) begin
@@ -95,15 +118,16 @@ module tb_carrier_unit_detectors;
     )) begin
       code = $fscanf(
           in_file,
-          "%d %d %d %d %d %d\n",
+          "%d %d %d %d %d %d %d\n",
           value_q_i,
           value_q_q,
           value_tau,
           value_mod,
           value_dec_i,
-          value_dec_q
+          value_dec_q,
+          value_weights
       );
-      if (code != 6) break;
+      if (code != 7) break;
       // random idle cycles between jobs
       while ($urandom_range(
           3
@@ -119,14 +143,16 @@ module tb_carrier_unit_detectors;
       modulation <= mod_e'(value_mod);
       dec_i      <= DEC_W'(value_dec_i);
       dec_q      <= DEC_W'(value_dec_q);
+      weights    <= ring_weights_t'(value_weights);
       jobs++;
       @(posedge i_clk);
     end
     valid <= 1'b0;
     repeat (10) @(posedge i_clk);
     $fclose(out_file);
-    if (pd_count != jobs || dd_count != jobs) begin
-      $display("FAIL: %0d jobs, %0d PD and %0d DD outputs", jobs, pd_count, dd_count);
+    if (pd_count != jobs || dd_count != jobs || cpd_count != jobs) begin
+      $display("FAIL: %0d jobs, %0d PD, %0d DD and %0d CPD outputs", jobs, pd_count, dd_count,
+               cpd_count);
     end else begin
       $display("detectors: %0d jobs logged", jobs);
     end

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""PD and DD detectors against the reference, bit for bit, and the tau point counts."""
+"""The three detectors against the reference, bit for bit, and the tau point counts."""
 import os
 import random
 import sys
@@ -34,7 +34,21 @@ def vectors(rng):
     for tau in (20.5, 19.2, 17.9, 16.8, 15.4):
         for dec_i, dec_q in ref.points(5):
             rows.append((dec_i * 512, dec_q * 512, round(tau * 1024), 5, dec_i, dec_q))
-    return rows
+    # every table cell of every modulation once, at random weights or the defaults
+    for mod in range(8):
+        limit = 2 * ref.MODULATIONS[mod][0] + 1
+        for u in range(limit + 2):
+            for v in range(limit + 2):
+                q_i = (u * 256 + rng.randint(0, 255)) * rng.choice([-1, 1])
+                q_q = (v * 256 + rng.randint(0, 255)) * rng.choice([-1, 1])
+                rows.append((q_i, q_q, 0, mod, 1, 1))
+    # tau point counts of 256-QAM, noiseless
+    for tau in (20.5, 19.2, 17.9, 16.8, 15.4):
+        for dec_i, dec_q in ref.points(5):
+            rows.append((dec_i * 512, dec_q * 512, round(tau * 1024), 5, dec_i, dec_q))
+    weights = [rng.choice([ref.DEFAULT_RING_W[row[3]], rng.getrandbits(32), 0x0F0F0F0F & rng.getrandbits(32)])
+               for row in rows]
+    return [row + (weight,) for row, weight in zip(rows, weights)]
 
 
 def main():
@@ -50,26 +64,30 @@ def main():
     binary = sim.build("tb_carrier_unit_detectors", ["dv/carrier_unit/tb_carrier_unit_detectors.sv"])
     sim.run(binary, [f"+in={in_name}", f"+out={out_name}"], seed=SEED)
 
-    pd_out, dd_out = [], []
+    pd_out, dd_out, cpd_out = [], [], []
     with open(out_name) as handle:
         for line in handle:
             fields = line.split()
             if fields[0] == "pd":
                 pd_out.append((bool(int(fields[1])), int(fields[2])))
+            elif fields[0] == "cpd":
+                cpd_out.append((bool(int(fields[1])), int(fields[2])))
             else:
                 dd_out.append(int(fields[1]))
     errors = 0
-    if len(pd_out) != len(rows) or len(dd_out) != len(rows):
-        print(f"FAIL: {len(rows)} jobs, {len(pd_out)} PD and {len(dd_out)} DD results")
+    if not len(pd_out) == len(dd_out) == len(cpd_out) == len(rows):
+        print(f"FAIL: {len(rows)} jobs, {len(pd_out)} PD, {len(dd_out)} DD and {len(cpd_out)} CPD results")
         sys.exit(1)
-    for number, (row, pd, dd) in enumerate(zip(rows, pd_out, dd_out)):
-        q_i, q_q, tau, mod, dec_i, dec_q = row
+    for number, (row, pd, dd, cpd) in enumerate(zip(rows, pd_out, dd_out, cpd_out)):
+        q_i, q_q, tau, mod, dec_i, dec_q, weights = row
         want_pd = ref.pd_detector(q_i, q_q, tau, mod)
         want_dd = ref.dd_detector(q_i, q_q, dec_i, dec_q)
-        if pd != want_pd or dd != want_dd:
+        want_cpd = ref.cpd_detector(q_i, q_q, mod, weights)
+        if pd != want_pd or dd != want_dd or cpd != want_cpd:
             errors += 1
             if errors <= 10:
-                print(f"job {number} {row}: PD {pd} want {want_pd}, DD {dd} want {want_dd}")
+                print(f"job {number} {row}: PD {pd} want {want_pd}, DD {dd} want {want_dd}, "
+                      f"CPD {cpd} want {want_cpd}")
     print(f"{len(rows)} jobs compared, {errors} mismatches")
 
     # point counts from the RTL gate

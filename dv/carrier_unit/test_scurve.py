@@ -12,16 +12,25 @@ import unit_run
 SEED = int(os.environ.get("SEED", "1"))
 WINDOW = 2048
 SYMBOLS = 2 * WINDOW + 100
-# (modulation, detector, tau, phase error in degrees)
-CASES = [(5, 0, 17.9, -40), (5, 0, 17.9, -20), (5, 0, 17.9, -5), (5, 0, 17.9, 0),
-         (5, 0, 17.9, 5), (5, 0, 17.9, 20), (5, 0, 17.9, 40), (5, 0, 15.4, 10),
-         (5, 2, 0, -3), (5, 2, 0, 0), (5, 2, 0, 3), (7, 1, 0, 12), (3, 0, 63.0, 5),
-         (0, 2, 0, -30)]
+# (modulation, detector, tau, phase error in degrees, RING_W)
+CASES = [(5, 0, 17.9, -40, 0), (5, 0, 17.9, -20, 0), (5, 0, 17.9, -5, 0), (5, 0, 17.9, 0, 0),
+         (5, 0, 17.9, 5, 0), (5, 0, 17.9, 20, 0), (5, 0, 17.9, 40, 0), (5, 0, 15.4, 10, 0),
+         (5, 2, 0, -3, 0), (5, 2, 0, 0, 0), (5, 2, 0, 3, 0), (7, 1, 0, 12, 0), (3, 0, 63.0, 5, 0),
+         (0, 2, 0, -30, 0), (1, 1, 0, -10, 0), (3, 1, 0, 20, 0), (5, 1, 0, 0, 0), (5, 1, 0, -5, 0),
+         (6, 1, 0, 30, 0), (5, 1, 0, 8, 0x12345678), (3, 1, 0, -2, 0x00000008)]
 
 
-def float_detector(z, mod, detector, tau):
-    """Detector output in radians from the unit's own z, in floating point."""
+def float_detector(z, mod, detector, tau, ring_w):
+    """Detector output in units of 1.0 from the unit's own z, in floating point.
+
+    The CPD output is a table entry times a weight, with no rounding, so its
+    reference is the table lookup itself.
+    """
     outer = ref.MODULATIONS[mod][0]
+    if detector == 1:
+        pairs = [ref.cpd_detector(int(v.real), int(v.imag), mod, ring_w or ref.DEFAULT_RING_W[mod])
+                 for v in z]
+        return np.array([a for a, _ in pairs]), np.array([e for _, e in pairs]) / 8192
     if detector == 2:
         dec = np.array([complex(*ref.slicer(int(v.real), int(v.imag), mod)) for v in z])
         return np.ones(len(z), bool), np.imag(z / (dec * 512))
@@ -37,22 +46,22 @@ def main():
     profiles = [unit_run.profile_word((1, 4), (3, 9), (4, 11))] * 4
     jobs = []
     streams = [signals.rotated_stream(rng, mod, SYMBOLS, snr_db=40 if det == 2 else None)
-               for mod, det, _, _ in CASES]
+               for mod, det, _, _, _ in CASES]
     for n in range(SYMBOLS):
-        for ch, (mod, det, tau, degrees) in enumerate(CASES):
+        for ch, (mod, det, tau, degrees, ring_w) in enumerate(CASES):
             y, ym = streams[ch]
             jobs.append(unit_run.make_job(
                 ch=ch, reinit=int(n == 0), mod=mod, scurve=1, scurve_det=det,
                 tau_acq=round(tau * 1024), scurve_phase=round(-degrees / 360 * 65536) % 65536,
-                gear=n % 3, y=y[n], ym=ym[n]))
+                gear=n % 3, y=y[n], ym=ym[n], ring_weight=ring_w))
     results = unit_run.run_jobs("scurve", profiles, WINDOW, jobs, seed=SEED)
     errors, _ = unit_run.compare(jobs, results, profiles, WINDOW)
     print(f"{len(jobs)} jobs, {errors} differ from the reference")
 
-    for ch, (mod, det, tau, degrees) in enumerate(CASES):
+    for ch, (mod, det, tau, degrees, ring_w) in enumerate(CASES):
         mine = [(i, results[i]) for i, job in enumerate(jobs) if job["ch"] == ch]
         z = np.array([complex(*result["z"]) for _, result in mine])
-        active, value = float_detector(z, mod, det, tau)
+        active, value = float_detector(z, mod, det, tau, ring_w)
         ends = [k for k, (_, result) in enumerate(mine) if result["stats_valid"]]
         if ends != [WINDOW - 1, 2 * WINDOW - 1]:
             errors += 1

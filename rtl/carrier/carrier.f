@@ -11,4 +11,7 @@ rtl/carrier/sdm_carrier_coarse.sv
 rtl/carrier/sdm_carrier_cordic.sv
 rtl/carrier/sdm_carrier_loop.sv
 rtl/carrier/sdm_carrier_stats.sv
+rtl/carrier/sdm_carrier_detectors.sv
+rtl/carrier/sdm_carrier_coarse_slice.sv
+rtl/carrier/sdm_carrier_loop_slice.sv
 rtl/carrier/sdm_carrier.sv

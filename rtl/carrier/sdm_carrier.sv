@@ -66,13 +66,12 @@ module sdm_carrier
   localparam int COARSE_LATENCY = 6;
   localparam int CORDIC_LATENCY = 17;
   localparam int STATS_LATENCY = 4;
-  localparam int PD_LATENCY = 5;
-  localparam int DD_LATENCY = 6;
+  localparam int DETECTOR_LATENCY = 6;
 
   localparam int Z_OFFSET = Y_OFFSET + CMUL_LATENCY;
   localparam int Q_OFFSET = Z_OFFSET + DFE_LATENCY;
   localparam int A_OFFSET = Q_OFFSET + SLICER_LATENCY;
-  localparam int DET_OFFSET = A_OFFSET + DD_LATENCY;
+  localparam int DET_OFFSET = A_OFFSET + DETECTOR_LATENCY;
   localparam int ERR_OFFSET = DET_OFFSET + 1;
   localparam int LOOP_OFFSET = ERR_OFFSET + LOOP_LATENCY;
   localparam int WR_OFFSET = LOOP_OFFSET + 1 - LOOP_OFFSET % 2;
@@ -84,7 +83,6 @@ module sdm_carrier
 
   // coarse slice
   localparam int RD_COARSE = ((Y_OFFSET - 2) / 2) * 2;
-  localparam int COARSE_IN_DELAY = Y_OFFSET - RD_COARSE - 2;
   localparam int COARSE_READY = Y_OFFSET + COARSE_LATENCY;
   localparam int WR_COARSE = COARSE_READY + 1 - COARSE_READY % 2;
   localparam int CORDIC_READY = COARSE_READY + CORDIC_LATENCY;
@@ -95,7 +93,6 @@ module sdm_carrier
 
   // loop slice
   localparam int RD_LOOP = ((ERR_OFFSET - 3) / 2) * 2;
-  localparam int LOOP_IN_DELAY = ERR_OFFSET - RD_LOOP - 3;
 
   localparam int PIPE_DEPTH = STATUS_OFFSET + 1;
 
@@ -108,21 +105,6 @@ module sdm_carrier
   if (Y_OFFSET < 10) begin : g_offset_check
     $error("sdm_carrier: FFE output offset below 10 cycles");
   end
-
-  // CONTEXT SLICES
-  typedef struct packed {
-    logic signed [CORR_W-1:0] corr_q;
-    logic signed [CORR_W-1:0] corr_i;
-    logic signed [DATA_W-1:0] prev_q;
-    logic signed [DATA_W-1:0] prev_i;
-  } coarse_ctx_t;
-
-  typedef struct packed {
-    carrier_stats_t stats;
-    logic signed [PHASE_W-1:0] centre;
-    logic signed [FREQ_W-1:0] dev;
-    logic [PHASE_W-1:0] phase;
-  } loop_ctx_t;
 
   // JOB PIPELINE
   // Stage k holds the job issued k cycles ago.
@@ -158,39 +140,29 @@ module sdm_carrier
     logic scurve;
   } early_t;
 
-  typedef struct packed {
-    mod_e modulation;
-    logic [TAU_W-1:0] tau;
-    logic use_dd;
-  } det_set_t;
-
-  typedef struct packed {
-    logic signed [PHASE_W-1:0] centre;
-    logic centre_load;
-    logic freeze;
-    logic hold;
-    logic [GAIN_W-1:0] ki;
-    logic [GAIN_W-1:0] kp;
-  } loop_set_t;
-
-  typedef struct packed {
-    logic freeze;
-    logic hold;
-    logic [GAIN_W-1:0] ki;
-    logic [GAIN_W-1:0] kp;
-  } loop_late_t;
-
   early_t early_r;
   det_set_t det_set_r;
   loop_set_t loop_set_r;
   gain_profile_t profile;
   logic use_narrow_tau;
   logic [TAU_W-1:0] tau_given;
+  det_e detector;
 
+  // S-curve mode forces any detector. TRACK runs the DD, and ACQ and NARROW
+  // run the channel's own pick, except that a DD pick leaves NARROW on the PD.
   always_comb begin
     profile = i_profiles[i_cfg.profile];
     use_narrow_tau = !i_cfg.scurve && (i_ctl.gear == GEAR_NARROW || i_ctl.gear == GEAR_TRACK);
     tau_given = use_narrow_tau ? i_cfg.tau_narrow : i_cfg.tau_acq;
+    if (i_cfg.scurve) begin
+      detector = i_cfg.scurve_det;
+    end else if (i_ctl.gear == GEAR_TRACK) begin
+      detector = DET_DD;
+    end else if (i_ctl.gear == GEAR_NARROW && i_cfg.acq_det == DET_DD) begin
+      detector = DET_PD;
+    end else begin
+      detector = i_cfg.acq_det;
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -198,19 +170,13 @@ module sdm_carrier
     early_r.scurve_phase <= i_cfg.scurve_phase;
     det_set_r.modulation <= i_cfg.modulation;
     det_set_r.tau <= tau_given == '0 ? default_tau(i_cfg.modulation, use_narrow_tau) : tau_given;
-    if (i_cfg.scurve) begin
-      det_set_r.use_dd <= i_cfg.scurve_det == DET_DD;
-    end else if (i_ctl.gear == GEAR_TRACK) begin
-      det_set_r.use_dd <= 1'b1;
-    end else if (i_ctl.gear == GEAR_NARROW) begin
-      det_set_r.use_dd <= 1'b0;
-    end else begin
-      det_set_r.use_dd <= i_cfg.acq_det == DET_DD;
-    end
-    loop_set_r.centre      <= i_ctl.centre;
+    det_set_r.ring_weight <= i_cfg.ring_weight == '0 ?
+        default_ring_weight(i_cfg.modulation) : i_cfg.ring_weight;
+    det_set_r.detector <= detector == DET_DD || detector == DET_CPD ? detector : DET_PD;
+    loop_set_r.centre <= i_ctl.centre;
     loop_set_r.centre_load <= i_ctl.centre_load;
-    loop_set_r.freeze      <= i_ctl.freeze;
-    loop_set_r.hold        <= i_cfg.scurve;
+    loop_set_r.freeze <= i_ctl.freeze;
+    loop_set_r.hold <= i_cfg.scurve;
     case (i_ctl.gear)
       GEAR_TRACK: begin
         loop_set_r.kp <= profile.track_kp;
@@ -230,9 +196,6 @@ module sdm_carrier
   early_t early_d;
   det_set_t det_set_d;
   loop_set_t loop_set_d;
-  loop_late_t loop_late;
-  loop_late_t loop_set_err;
-  logic [PHASE_W-1:0] limit_d;
 
   sdm_delay #(
       .WIDTH($bits(early_t)),
@@ -261,34 +224,8 @@ module sdm_carrier
       .o_data(loop_set_d)
   );
 
-  assign loop_late = '{
-          freeze: loop_set_d.freeze,
-          hold: loop_set_d.hold,
-          ki: loop_set_d.ki,
-          kp: loop_set_d.kp
-      };
-
-  sdm_delay #(
-      .WIDTH($bits(loop_late_t)),
-      .DEPTH(ERR_OFFSET - RD_LOOP - 2)
-  ) u_loop_err_delay (
-      .i_clk (i_clk),
-      .i_data(loop_late),
-      .o_data(loop_set_err)
-  );
-
-  sdm_delay #(
-      .WIDTH(PHASE_W),
-      .DEPTH(AGREE_OFFSET - ERR_OFFSET)
-  ) u_limit_delay (
-      .i_clk (i_clk),
-      .i_data(i_window.freq_limit),
-      .o_data(limit_d)
-  );
-
   // PHASE SLICE AND ROTATOR
-  localparam int PHASE_TOP_W = TRIG_INDEX_W + 1;
-  logic [PHASE_W-1:0] phase_wr;
+  logic [PHASE_TOP_W-1:0] phase_wr;
   logic [PHASE_TOP_W-1:0] phase_rdata;
   logic phase_par_err;
   logic phase_par_bad;
@@ -310,7 +247,7 @@ module sdm_carrier
       .i_en       (valid_at[RD_PHASE] || valid_at[WR_OFFSET]),
       .i_we       (valid_at[WR_OFFSET]),
       .i_addr     (valid_at[WR_OFFSET] ? ch_r[WR_OFFSET] : ch_r[RD_PHASE]),
-      .i_wdata    (phase_wr[PHASE_W-1-:PHASE_TOP_W]),
+      .i_wdata    (phase_wr),
       .i_wpar_flip(inject_r[WR_OFFSET]),
       .o_rdata    (phase_rdata),
       .o_rpar_err (phase_par_err)
@@ -382,338 +319,96 @@ module sdm_carrier
   );
 
   // COARSE SLICE AND ESTIMATOR
-  coarse_ctx_t coarse_rdata;
   logic coarse_par_err;
   logic coarse_par_bad;
-  coarse_ctx_t coarse_ctx;
-  coarse_ctx_t coarse_ctx_y;
-  coarse_ctx_t coarse_new;
-  logic signed [CORR_W-1:0] corr_new_i;
-  logic signed [CORR_W-1:0] corr_new_q;
-  logic signed [DATA_W-1:0] y_wr_i;
-  logic signed [DATA_W-1:0] y_wr_q;
-  logic signed [CORR_W-1:0] corr_wr_i;
-  logic signed [CORR_W-1:0] corr_wr_q;
+  logic signed [PHASE_W-1:0] coarse_agree;
 
-  sdm_ram_1p #(
-      .DEPTH(NUM_CH),
-      .WIDTH($bits(coarse_ctx_t))
-  ) u_coarse_ram (
-      .i_clk      (i_clk),
-      .i_en       (valid_at[RD_COARSE] || valid_at[WR_COARSE]),
-      .i_we       (valid_at[WR_COARSE]),
-      .i_addr     (valid_at[WR_COARSE] ? ch_r[WR_COARSE] : ch_r[RD_COARSE]),
-      .i_wdata    (coarse_new),
-      .i_wpar_flip(inject_take),
-      .o_rdata    (coarse_rdata),
-      .o_rpar_err (coarse_par_err)
+  sdm_carrier_coarse_slice #(
+      .Y_OFFSET    (Y_OFFSET),
+      .RD_OFFSET   (RD_COARSE),
+      .WR_OFFSET   (WR_COARSE),
+      .READY_OFFSET(COARSE_READY),
+      .OUT_OFFSET  (AGREE_OFFSET)
+  ) u_coarse_slice (
+      .i_clk       (i_clk),
+      .i_rd_valid  (valid_at[RD_COARSE]),
+      .i_rd_ch     (ch_r[RD_COARSE]),
+      .i_wr_valid  (valid_at[WR_COARSE]),
+      .i_wr_ch     (ch_r[WR_COARSE]),
+      .i_wr_flip   (inject_take),
+      .i_ctx_reinit(reinit_r[RD_COARSE+2]),
+      .o_par_err   (coarse_par_err),
+      .i_y_i       (i_y_i),
+      .i_y_q       (i_y_q),
+      .i_ym_i      (i_ym_i),
+      .i_ym_q      (i_ym_q),
+      .o_freq      (coarse_agree)
   );
 
   assign coarse_par_bad = valid_at[RD_COARSE+2] && !reinit_r[RD_COARSE+2] && coarse_par_err;
-  assign coarse_ctx = (reinit_r[RD_COARSE+2] || coarse_par_err) ? '0 : coarse_rdata;
-
-  sdm_delay #(
-      .WIDTH($bits(coarse_ctx_t)),
-      .DEPTH(COARSE_IN_DELAY)
-  ) u_coarse_in_delay (
-      .i_clk (i_clk),
-      .i_data(coarse_ctx),
-      .o_data(coarse_ctx_y)
-  );
-
-  sdm_carrier_coarse u_coarse (
-      .i_clk   (i_clk),
-      .i_y_i   (i_y_i),
-      .i_y_q   (i_y_q),
-      .i_mid_i (i_ym_i),
-      .i_mid_q (i_ym_q),
-      .i_prev_i(coarse_ctx_y.prev_i),
-      .i_prev_q(coarse_ctx_y.prev_q),
-      .i_corr_i(coarse_ctx_y.corr_i),
-      .i_corr_q(coarse_ctx_y.corr_q),
-      .o_corr_i(corr_new_i),
-      .o_corr_q(corr_new_q)
-  );
-
-  logic [2 * DATA_W-1:0] y_delay_data;
-
-  sdm_delay #(
-      .WIDTH(2 * DATA_W),
-      .DEPTH(WR_COARSE - Y_OFFSET)
-  ) u_y_delay (
-      .i_clk (i_clk),
-      .i_data({i_y_q, i_y_i}),
-      .o_data(y_delay_data)
-  );
-
-  assign {y_wr_q, y_wr_i} = y_delay_data;
-
-  logic [2 * CORR_W-1:0] corr_delay_data;
-
-  sdm_delay #(
-      .WIDTH(2 * CORR_W),
-      .DEPTH(WR_COARSE - COARSE_READY)
-  ) u_corr_delay (
-      .i_clk (i_clk),
-      .i_data({corr_new_q, corr_new_i}),
-      .o_data(corr_delay_data)
-  );
-
-  assign {corr_wr_q, corr_wr_i} = corr_delay_data;
-
-  assign coarse_new = '{corr_q: corr_wr_q, corr_i: corr_wr_i, prev_q: y_wr_q, prev_i: y_wr_i};
-
-  logic [PHASE_W-1:0] coarse_freq;
-  logic signed [PHASE_W-1:0] coarse_agree;
-
-  sdm_carrier_cordic u_cordic (
-      .i_clk  (i_clk),
-      .i_x    (corr_new_i),
-      .i_y    (corr_new_q),
-      .o_angle(coarse_freq)
-  );
-
-  sdm_delay #(
-      .WIDTH(PHASE_W),
-      .DEPTH(AGREE_OFFSET - CORDIC_READY)
-  ) u_coarse_delay (
-      .i_clk (i_clk),
-      .i_data(coarse_freq),
-      .o_data(coarse_agree)
-  );
 
   // PHASE DETECTORS
-  logic signed [DATA_W-1:0] q_dd_i;
-  logic signed [DATA_W-1:0] q_dd_q;
-  logic signed [DATA_W-1:0] q_pd_i;
-  logic signed [DATA_W-1:0] q_pd_q;
-  det_set_t det_set_pd;
-  logic use_dd_out;
-  logic pd_valid;
-  logic pd_active;
-  logic signed [PERR_W-1:0] pd_err;
-  logic dd_valid;
-  logic signed [PERR_W-1:0] dd_err;
+  logic det_valid;
   logic signed [PERR_W-1:0] err_r;
   logic active_r;
 
-  logic [2 * DATA_W-1:0] q_delay_data;
-
-  sdm_delay #(
-      .WIDTH(2 * DATA_W),
-      .DEPTH(SLICER_LATENCY)
-  ) u_q_delay (
-      .i_clk (i_clk),
-      .i_data({i_q_q, i_q_i}),
-      .o_data(q_delay_data)
+  sdm_carrier_detectors #(
+      .SLICER_LATENCY(SLICER_LATENCY)
+  ) u_detectors (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_valid     (valid_at[A_OFFSET]),
+      .i_valid_late(valid_at[A_OFFSET+1]),
+      .i_set       (det_set_d),
+      .i_q_i       (i_q_i),
+      .i_q_q       (i_q_q),
+      .i_dec_i     (i_dec_i),
+      .i_dec_q     (i_dec_q),
+      .o_valid     (det_valid),
+      .o_active    (active_r),
+      .o_err       (err_r)
   );
-
-  assign {q_dd_q, q_dd_i} = q_delay_data;
-
-  logic [2 * DATA_W + $bits(det_set_t)-1:0] pd_in_delay_data;
-
-  sdm_delay #(
-      .WIDTH(2 * DATA_W + $bits(det_set_t)),
-      .DEPTH(DD_LATENCY - PD_LATENCY)
-  ) u_pd_in_delay (
-      .i_clk (i_clk),
-      .i_data({q_dd_q, q_dd_i, det_set_d}),
-      .o_data(pd_in_delay_data)
-  );
-
-  assign {q_pd_q, q_pd_i, det_set_pd} = pd_in_delay_data;
-
-  sdm_pd_detector u_pd (
-      .i_clk   (i_clk),
-      .i_rst_n (i_rst_n),
-      .i_valid (valid_at[DET_OFFSET-PD_LATENCY]),
-      .i_q_i   (q_pd_i),
-      .i_q_q   (q_pd_q),
-      .i_tau   (det_set_pd.tau),
-      .i_mod   (det_set_pd.modulation),
-      .o_valid (pd_valid),
-      .o_active(pd_active),
-      .o_err   (pd_err)
-  );
-
-  sdm_dd_detector u_dd (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(valid_at[A_OFFSET]),
-      .i_q_i  (q_dd_i),
-      .i_q_q  (q_dd_q),
-      .i_dec_i(i_dec_i),
-      .i_dec_q(i_dec_q),
-      .o_valid(dd_valid),
-      .o_err  (dd_err)
-  );
-
-  sdm_delay #(
-      .WIDTH(1),
-      .DEPTH(PD_LATENCY)
-  ) u_select_delay (
-      .i_clk (i_clk),
-      .i_data(det_set_pd.use_dd),
-      .o_data(use_dd_out)
-  );
-
-  always_ff @(posedge i_clk) begin
-    err_r    <= use_dd_out ? dd_err : pd_err;
-    active_r <= use_dd_out ? 1'b1 : pd_active;
-  end
 
   // LOOP SLICE
-  loop_ctx_t loop_rdata;
   logic loop_par_err;
   logic loop_par_bad;
-  loop_ctx_t loop_ctx_r;
-  loop_ctx_t loop_ctx;
-  loop_ctx_t loop_new;
   logic [PHASE_W-1:0] loop_phase;
-  logic signed [FREQ_W-1:0] loop_dev;
-  logic signed [PHASE_W-1:0] loop_freq;
-  logic signed [PHASE_W-1:0] centre_wr;
-  carrier_stats_t stats_next;
-  carrier_stats_t stats_wr;
+  logic signed [PHASE_W-1:0] loop_freq_agree;
+  logic alias_r;
   carrier_stats_t window_stats;
   logic window_end;
   logic starvation;
 
-  sdm_ram_1p #(
-      .DEPTH(NUM_CH),
-      .WIDTH($bits(loop_ctx_t))
-  ) u_loop_ram (
-      .i_clk      (i_clk),
-      .i_en       (valid_at[RD_LOOP] || valid_at[WR_OFFSET]),
-      .i_we       (valid_at[WR_OFFSET]),
-      .i_addr     (valid_at[WR_OFFSET] ? ch_r[WR_OFFSET] : ch_r[RD_LOOP]),
-      .i_wdata    (loop_new),
-      .i_wpar_flip(inject_r[WR_OFFSET]),
-      .o_rdata    (loop_rdata),
-      .o_rpar_err (loop_par_err)
-  );
-
-  assign loop_par_bad = valid_at[RD_LOOP+2] && !reinit_r[RD_LOOP+2] && loop_par_err;
-
-  // A centre load moves the window and restarts the integrator at its centre.
-  always_ff @(posedge i_clk) begin
-    if (reinit_r[RD_LOOP+2] || loop_par_err) begin
-      loop_ctx_r <= '0;
-    end else begin
-      loop_ctx_r <= loop_rdata;
-    end
-    if (loop_set_d.centre_load) begin
-      loop_ctx_r.centre <= loop_set_d.centre;
-      loop_ctx_r.dev    <= '0;
-    end
-  end
-
-  sdm_delay #(
-      .WIDTH($bits(loop_ctx_t)),
-      .DEPTH(LOOP_IN_DELAY)
-  ) u_loop_in_delay (
-      .i_clk (i_clk),
-      .i_data(loop_ctx_r),
-      .o_data(loop_ctx)
-  );
-
-  sdm_carrier_loop u_loop (
-      .i_clk   (i_clk),
-      .i_err   (err_r),
-      .i_freeze(loop_set_err.freeze),
-      .i_hold  (loop_set_err.hold),
-      .i_kp    (loop_set_err.kp),
-      .i_ki    (loop_set_err.ki),
-      .i_phase (loop_ctx.phase),
-      .i_dev   (loop_ctx.dev),
-      .i_centre(loop_ctx.centre),
-      .i_window(i_window.freq_window),
-      .o_phase (loop_phase),
-      .o_dev   (loop_dev),
-      .o_freq  (loop_freq)
-  );
-
-  sdm_carrier_stats u_stats (
+  sdm_carrier_loop_slice #(
+      .RD_OFFSET   (RD_LOOP),
+      .ERR_OFFSET  (ERR_OFFSET),
+      .WR_OFFSET   (WR_OFFSET),
+      .AGREE_OFFSET(AGREE_OFFSET)
+  ) u_loop_slice (
       .i_clk         (i_clk),
+      .i_rd_valid    (valid_at[RD_LOOP]),
+      .i_rd_ch       (ch_r[RD_LOOP]),
+      .i_wr_valid    (valid_at[WR_OFFSET]),
+      .i_wr_ch       (ch_r[WR_OFFSET]),
+      .i_wr_flip     (inject_r[WR_OFFSET]),
+      .i_ctx_reinit  (reinit_r[RD_LOOP+2]),
+      .o_par_err     (loop_par_err),
+      .i_set         (loop_set_d),
       .i_err         (err_r),
       .i_active      (active_r),
-      .i_stats       (loop_ctx.stats),
-      .i_window      (i_stats_window),
-      .o_stats       (stats_next),
+      .i_window      (i_window),
+      .i_stats_window(i_stats_window),
+      .i_coarse_freq (coarse_agree),
+      .o_phase_wr    (phase_wr),
+      .o_phase       (loop_phase),
+      .o_freq        (loop_freq_agree),
+      .o_alias       (alias_r),
       .o_window_stats(window_stats),
       .o_window_end  (window_end),
       .o_starvation  (starvation)
   );
 
-  sdm_delay #(
-      .WIDTH(PHASE_W),
-      .DEPTH(WR_OFFSET - ERR_OFFSET)
-  ) u_centre_delay (
-      .i_clk (i_clk),
-      .i_data(loop_ctx.centre),
-      .o_data(centre_wr)
-  );
-
-  sdm_delay #(
-      .WIDTH($bits(carrier_stats_t)),
-      .DEPTH(WR_OFFSET - ERR_OFFSET - STATS_LATENCY)
-  ) u_stats_wr_delay (
-      .i_clk (i_clk),
-      .i_data(stats_next),
-      .o_data(stats_wr)
-  );
-
-  logic signed [FREQ_W-1:0] dev_wr;
-
-  logic [PHASE_W + FREQ_W-1:0] loop_wr_delay_data;
-
-  sdm_delay #(
-      .WIDTH(PHASE_W + FREQ_W),
-      .DEPTH(WR_OFFSET - LOOP_OFFSET)
-  ) u_loop_wr_delay (
-      .i_clk (i_clk),
-      .i_data({loop_phase, loop_dev}),
-      .o_data(loop_wr_delay_data)
-  );
-
-  assign {phase_wr, dev_wr} = loop_wr_delay_data;
-
-  assign loop_new = '{stats: stats_wr, centre: centre_wr, dev: dev_wr, phase: phase_wr};
-
-  // FREQUENCY AGREEMENT
-  // The difference is taken modulo one turn per symbol, like the frequencies.
-  localparam int AGREE_BITS = 3;  // |difference| below 2^29, an eighth of Rs
-  logic signed [PHASE_W-1:0] loop_freq_agree;
-
-  sdm_delay #(
-      .WIDTH(PHASE_W),
-      .DEPTH(AGREE_OFFSET - LOOP_OFFSET)
-  ) u_freq_delay (
-      .i_clk (i_clk),
-      .i_data(loop_freq),
-      .o_data(loop_freq_agree)
-  );
-
-  logic signed [PHASE_W-1:0] freq_diff_r;
-  logic [PHASE_W-1:0] freq_abs_r;
-  logic [PHASE_W-1:0] limit_r;
-  logic agree_r;
-  logic within_r;
-  logic alias_r;
-
-  always_ff @(posedge i_clk) begin
-    freq_diff_r <= loop_freq_agree - coarse_agree;
-    freq_abs_r <= loop_freq_agree[PHASE_W-1] ? $unsigned(
-        -loop_freq_agree
-    ) : $unsigned(
-        loop_freq_agree
-    );
-    limit_r <= limit_d;
-    agree_r     <= freq_diff_r[PHASE_W-1-:AGREE_BITS] == '0 ||
-        (freq_diff_r[PHASE_W-1-:AGREE_BITS] == '1 && freq_diff_r[PHASE_W-AGREE_BITS-1:0] != '0);
-    within_r <= freq_abs_r <= limit_r;
-    alias_r <= !(agree_r && within_r);
-  end
+  assign loop_par_bad = valid_at[RD_LOOP+2] && !reinit_r[RD_LOOP+2] && loop_par_err;
 
   // STATUS
   logic [2 * PHASE_W-1:0] status_freq_delay_data;
@@ -818,10 +513,8 @@ module sdm_carrier
   loop_ram_port :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !(valid_at[RD_LOOP] && valid_at[WR_OFFSET]));
-  detector_alignment :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) pd_valid == dd_valid);
   detector_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) dd_valid == valid_at[DET_OFFSET]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) det_valid == valid_at[ERR_OFFSET]);
   status_flags :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !o_status_valid |-> !o_stats_valid && !o_starvation && !o_parity_err);

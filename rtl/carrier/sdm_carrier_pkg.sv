@@ -11,6 +11,7 @@ package sdm_carrier_pkg;
   localparam int TRIG_FRAC_W = 14;
   localparam int TRIG_INDEX_W = 12;  // points per turn are 2^TRIG_INDEX_W
   localparam int OCTANT_W = TRIG_INDEX_W - 3;
+  localparam int PHASE_TOP_W = TRIG_INDEX_W + 1;  // phase bits kept for the rotator
   localparam int PD_GAIN_W = 16;  // round(2^15 / L)
   localparam int DD_CROSS_W = 22;  // Im(q conj(a)), grid LSBs times levels
   localparam int DD_MANT_W = 16;
@@ -91,6 +92,23 @@ package sdm_carrier_pkg;
     logic [STATS_COUNT_W-1:0] active;
     logic [STATS_COUNT_W-1:0] symbols;
   } carrier_stats_t;
+
+  // JOB SETTINGS CARRIED TO THE DETECTORS AND THE LOOP
+  typedef struct packed {
+    mod_e modulation;
+    logic [TAU_W-1:0] tau;
+    ring_weights_t ring_weight;
+    det_e detector;
+  } det_set_t;
+
+  typedef struct packed {
+    logic signed [PHASE_W-1:0] centre;
+    logic centre_load;
+    logic freeze;
+    logic hold;
+    logic [GAIN_W-1:0] ki;
+    logic [GAIN_W-1:0] kp;
+  } loop_set_t;
 
   // OUTER ODD LEVEL AND POLARITY GAIN PER MODULATION
   function automatic logic [PD_GAIN_W-1:0] pd_gain(mod_e modulation);

@@ -36,22 +36,21 @@ module sdm_cpd_detector
   end
 
   // MAGNITUDES AND CELLS
-  logic [MAG_W-1:0] mag_i;
-  logic [MAG_W-1:0] mag_q;
+  function automatic logic [RAW_CELL_W-1:0] cell_of(logic signed [DATA_W-1:0] value);
+    logic [MAG_W-1:0] magnitude;
+    magnitude = value[DATA_W-1] ? MAG_W'(-MAG_W'(value)) : MAG_W'(value);
+    return RAW_CELL_W'(magnitude >> CELL_SHIFT);
+  endfunction
+
   logic [RAW_CELL_W-1:0] cell_i_r;
   logic [RAW_CELL_W-1:0] cell_q_r;
   logic flip_cell_r;
   mod_e mod_cell_r;
   ring_weights_t weights_cell_r;
 
-  always_comb begin
-    mag_i = q_i_r[DATA_W-1] ? MAG_W'(-MAG_W'(q_i_r)) : MAG_W'(q_i_r);
-    mag_q = q_q_r[DATA_W-1] ? MAG_W'(-MAG_W'(q_q_r)) : MAG_W'(q_q_r);
-  end
-
   always_ff @(posedge i_clk) begin
-    cell_i_r       <= mag_i[MAG_W-1:CELL_SHIFT];
-    cell_q_r       <= mag_q[MAG_W-1:CELL_SHIFT];
+    cell_i_r       <= cell_of(q_i_r);
+    cell_q_r       <= cell_of(q_q_r);
     flip_cell_r    <= q_i_r[DATA_W-1] ^ q_q_r[DATA_W-1];
     mod_cell_r     <= mod_r;
     weights_cell_r <= weights_r;

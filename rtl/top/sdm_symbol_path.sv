@@ -141,6 +141,7 @@ module sdm_symbol_path
   always_comb begin
     for (int ch = 0; ch < NUM_CH; ch++) begin
       car_cfg_all[ch] = '{
+          ring_weight: i_cfg[ch].ring_weight,
           scurve_phase: i_cfg[ch].scurve_phase,
           scurve_det: i_cfg[ch].scurve_det,
           scurve: i_cfg[ch].scurve,
