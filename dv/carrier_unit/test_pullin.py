@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
 """Closed-loop pull-in of 256-QAM at 30 dB with offsets up to 0.06 Rs (300 kHz at 5 Msym/s)."""
+import argparse
 import os
 import sys
 
@@ -20,22 +21,29 @@ OFFSETS = [0.02, -0.035, 0.06, -0.055]
 CENTRES = [0.0, 0.0, 0.072, -0.045]
 WINDOWS = [0.1, 0.1, 1 / 32, 1 / 32]
 TURN = 2 ** 32
+# The CPD gives a full weight on every active symbol, so it needs smaller shifts than the PD.
+GAINS = {"pd": ((0, 1), (2, 6), (3, 9)), "cpd": ((1, 4), (3, 8), (3, 9))}
+ACQ_DET = {"pd": 0, "cpd": 1}
 
 
 def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--detector", choices=sorted(GAINS), default="pd")
+    args = parser.parse_args()
     rng = np.random.default_rng(SEED)
-    profiles = [unit_run.profile_word((0, 1), (2, 6), (3, 9))] * 4
+    profiles = [unit_run.profile_word(*GAINS[args.detector])] * 4
     streams = [signals.rotated_stream(rng, 5, SYMBOLS, freq=freq, phase0=rng.uniform(0, 6.28),
                                       snr_db=SNR_DB) for freq in OFFSETS]
     jobs = []
     for n in range(SYMBOLS):
         gear = 0 if n < ACQ_END else 1 if n < NARROW_END else 2
         for ch, (y, ym) in enumerate(streams):
-            jobs.append(unit_run.make_job(ch=ch, reinit=int(n == 0), mod=5, gear=gear, y=y[n],
+            jobs.append(unit_run.make_job(ch=ch, reinit=int(n == 0), mod=5, gear=gear,
+                                          acq_det=ACQ_DET[args.detector], y=y[n],
                                           ym=ym[n], window=int(WINDOWS[ch] * TURN),
                                           centre_load=int(n == 0),
                                           centre=int(CENTRES[ch] * TURN)))
-    results = unit_run.run_jobs("pullin", profiles, 4096, jobs, seed=SEED)
+    results = unit_run.run_jobs("pullin_" + args.detector, profiles, 4096, jobs, seed=SEED)
     errors, _ = unit_run.compare(jobs, results, profiles, 4096)
     print(f"{len(jobs)} jobs, {errors} differ from the reference")
 
