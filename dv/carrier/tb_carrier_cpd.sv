@@ -57,7 +57,8 @@ module tb_carrier_cpd;
       cycles_out_of_reset <= cycles_out_of_reset + 1;
       if (cycles_out_of_reset > 0 && cpd_valid !== valid_history[LATENCY-1]) begin
         latency_errors++;
-        if (latency_errors < 5) $display("latency error: o_valid %b at cycle %0d", cpd_valid, cycles);
+        if (latency_errors < 5)
+          $display("latency error: o_valid %b at cycle %0d", cpd_valid, cycles);
       end
       if (cpd_valid === 1'b1) begin
         $fdisplay(out_file, "%0d %0d", cpd_active, cpd_err);
@@ -108,7 +109,9 @@ module tb_carrier_cpd;
         q_q     <= DATA_W'($urandom);
         weights <= $urandom;
       end else begin
-        if ($fscanf(stim_file, "%d %d %d %d\n", field_i, field_q, field_mod, field_weights) != 4) begin
+        if ($fscanf(
+                stim_file, "%d %d %d %d\n", field_i, field_q, field_mod, field_weights
+            ) != 4) begin
           $fatal(1, "FAIL: stimulus line %0d unreadable", jobs + 1);
         end
         valid <= 1'b1;

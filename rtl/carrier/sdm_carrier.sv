@@ -170,8 +170,9 @@ module sdm_carrier
     early_r.scurve_phase <= i_cfg.scurve_phase;
     det_set_r.modulation <= i_cfg.modulation;
     det_set_r.tau <= tau_given == '0 ? default_tau(i_cfg.modulation, use_narrow_tau) : tau_given;
-    det_set_r.ring_weight <= i_cfg.ring_weight == '0 ?
-        default_ring_weight(i_cfg.modulation) : i_cfg.ring_weight;
+    det_set_r.ring_weight <= i_cfg.ring_weight == '0 ? default_ring_weight(
+        i_cfg.modulation
+    ) : i_cfg.ring_weight;
     det_set_r.detector <= detector == DET_DD || detector == DET_CPD ? detector : DET_PD;
     loop_set_r.centre <= i_ctl.centre;
     loop_set_r.centre_load <= i_ctl.centre_load;

@@ -221,12 +221,12 @@ module sdm_carrier_loop_slice
 
   always_ff @(posedge i_clk) begin
     freq_diff_r <= o_freq - i_coarse_freq;
-    freq_abs_r  <= o_freq[PHASE_W-1] ? $unsigned(-o_freq) : $unsigned(o_freq);
-    limit_r     <= limit_d;
+    freq_abs_r <= o_freq[PHASE_W-1] ? $unsigned(-o_freq) : $unsigned(o_freq);
+    limit_r <= limit_d;
     agree_r     <= freq_diff_r[PHASE_W-1-:AGREE_BITS] == '0 ||
         (freq_diff_r[PHASE_W-1-:AGREE_BITS] == '1 && freq_diff_r[PHASE_W-AGREE_BITS-1:0] != '0);
-    within_r    <= freq_abs_r <= limit_r;
-    o_alias     <= !(agree_r && within_r);
+    within_r <= freq_abs_r <= limit_r;
+    o_alias <= !(agree_r && within_r);
   end
 
 endmodule

@@ -3,16 +3,16 @@ module sdm_cpd_detector
   import sdm_pkg::*;
   import sdm_carrier_pkg::*;
 (
-    input  logic                     i_clk,
-    input  logic                     i_rst_n,
-    input  logic                     i_valid,
-    input  logic signed [DATA_W-1:0] i_q_i,
-    input  logic signed [DATA_W-1:0] i_q_q,
-    input  mod_e                     i_mod,
-    input  ring_weights_t            i_weights,
-    output logic                     o_valid,
-    output logic                     o_active,
-    output logic signed [PERR_W-1:0] o_err
+    input  logic                       i_clk,
+    input  logic                       i_rst_n,
+    input  logic                       i_valid,
+    input  logic signed   [DATA_W-1:0] i_q_i,
+    input  logic signed   [DATA_W-1:0] i_q_q,
+    input  mod_e                       i_mod,
+    input  ring_weights_t              i_weights,
+    output logic                       o_valid,
+    output logic                       o_active,
+    output logic signed   [PERR_W-1:0] o_err
 );
 
   localparam int LATENCY = 6;
