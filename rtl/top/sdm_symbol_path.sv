@@ -324,6 +324,7 @@ module sdm_symbol_path
     if (ctl.tau_default) begin
       car_cfg.tau_narrow = '0;
       car_cfg.tau_acq = '0;
+      car_cfg.ring_weight = '0;
     end
   end
 
