@@ -62,11 +62,6 @@ module sdm_carrier
   // STAGE OFFSETS FROM ISSUE
   localparam int CMUL_LATENCY = 4;
   localparam int SINCOS_LATENCY = 4;
-  localparam int LOOP_LATENCY = 7;
-  localparam int COARSE_LATENCY = 6;
-  localparam int CORDIC_LATENCY = 17;
-  localparam int STATS_LATENCY = 4;
-  localparam int DETECTOR_LATENCY = 6;
 
   localparam int Z_OFFSET = Y_OFFSET + CMUL_LATENCY;
   localparam int Q_OFFSET = Z_OFFSET + DFE_LATENCY;

@@ -27,7 +27,6 @@ module sdm_carrier_coarse_slice
     output logic signed [PHASE_W-1:0] o_freq
 );
 
-  localparam int CORDIC_LATENCY = 17;
   localparam int IN_DELAY = Y_OFFSET - RD_OFFSET - 2;
   localparam int CORDIC_READY = READY_OFFSET + CORDIC_LATENCY;
 

@@ -39,8 +39,6 @@ module sdm_carrier_loop_slice
     output logic                                o_starvation
 );
 
-  localparam int LOOP_LATENCY = 7;
-  localparam int STATS_LATENCY = 4;
   localparam int LOOP_OFFSET = ERR_OFFSET + LOOP_LATENCY;
   localparam int IN_DELAY = ERR_OFFSET - RD_OFFSET - 3;
 

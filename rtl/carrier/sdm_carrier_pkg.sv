@@ -52,6 +52,13 @@ package sdm_carrier_pkg;
   localparam int STATS_SUM_W = 32;  // saturating
   localparam int STATS_SUMSQ_W = 54;  // cannot overflow within a window
 
+  // INTERNAL LATENCIES, IN CYCLES
+  localparam int DETECTOR_LATENCY = 6;  // A to the detector outputs
+  localparam int LOOP_LATENCY = 7;  // selected error to the new phase
+  localparam int STATS_LATENCY = 4;
+  localparam int COARSE_LATENCY = 6;  // y to the new correlation
+  localparam int CORDIC_LATENCY = 17;
+
   // EXTERNAL LATENCY DEFAULTS, IN CYCLES
   localparam int Y_OFFSET_DEFAULT = 14;  // FFE outputs y and y_m after issue
   localparam int DFE_LATENCY_DEFAULT = 4;  // z to q
