@@ -149,6 +149,12 @@ def test_command(name):
     return None
 
 
+def proof_test(row):
+    """Name of the test that proves the row equivalent, from a waiver of that form."""
+    match = re.match(r"proved equivalent by (\S+)", row["waiver"])
+    return match.group(1) if match else None
+
+
 def run_one(row):
     tree = os.path.join(WORK, row["id"])
     shutil.rmtree(tree, ignore_errors=True)
@@ -194,15 +200,23 @@ def run(args):
     problems = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for row, outcome, output in pool.map(run_one, rows):
-            waived = outcome == "survived" and row["waiver"]
+            proof = proof_test(row)
+            if outcome == "survived" and proof:
+                if test_command(proof) is None:
+                    outcome = "survived, proof test missing"
+                else:
+                    outcome = "proved equivalent"
+            waived = outcome == "survived" and row["waiver"] and not proof
             label = "survived, waived: " + row["waiver"] if waived else outcome
+            if outcome == "proved equivalent":
+                label = f"survived, proved equivalent by {proof} (run by make test)"
             print(f"mutant {row['id']:>3} {row['unit']:10s} {row['file']}:{row['line']} {label}")
             counts[outcome] = counts.get(outcome, 0) + 1
-            if outcome != "killed" and not waived:
+            if outcome not in ("killed", "proved equivalent") and not waived:
                 problems += 1
                 if output and outcome != "survived":
                     print("\n".join("    " + line for line in output.splitlines()[-10:]))
-    waivers = sum(1 for row in rows if row["waiver"])
+    waivers = sum(1 for row in rows if row["waiver"] and not proof_test(row))
     if waivers > 2:
         print(f"{waivers} waivers, at most 2 allowed")
         problems += 1
