@@ -10,7 +10,8 @@ sys.path.insert(0, os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 
 from model import gen_case  # noqa: E402
 from model.carrier import dd_detector, pd_detector, pd_gain  # noqa: E402
-from model import carrier_loop, eq, monitor  # noqa: E402
+from model import carrier_loop, eq, monitor, recovery  # noqa: E402
+from model.channel import HOLD_DEPTH, hold_back, pack_record, unpack_record  # noqa: E402
 from model.constellation import outer_level, points  # noqa: E402
 from model.fixed import rnd, rnds, sat, trunc, wrap  # noqa: E402
 from model.nco import TimingNco  # noqa: E402
@@ -434,9 +435,163 @@ def test_monitor():
     check(run_phase_track(small) == (0, 0), "excursion to 35 degrees slipped")
 
 
+# RECOVERY CONTROLLER
+
+QUIET = {"symbol_parity": False, "runaway": False, "starvation": False, "diverge": False,
+         "mer_ok": True, "mer_loss": False, "false_lock": False, "phase_hit": False,
+         "cycle_slip": False, "quad_jump": False, "alias": False, "loop_freq": 0,
+         "coarse_freq": 0}
+
+
+def recovery_job(unit, cfg, icount=0, pair=None, reinit=False, **inputs):
+    flags = {"icount": icount, "gap": False, "los": False, "sparity": False, "restart": False}
+    flags.update(pair or {})
+    ctl = unit.control(reinit, flags["restart"])
+    out = unit.decide(flags, dict(QUIET, **inputs), cfg)
+    return ctl, out
+
+
+def test_recovery():
+    R = recovery
+
+    # Normal sequence, SETTLE 5 and DWELL 3, the centre from the last SETTLE job
+    cfg = R.recovery_cfg(settle=5, dwell=3, timeout=0)
+    unit = R.Recovery()
+    states, controls, valid = [], [], []
+    for n in range(16):
+        ctl, out = recovery_job(unit, cfg, reinit=n == 0, coarse_freq=1000 + n, loop_freq=5)
+        states.append(out["state"])
+        controls.append(ctl)
+        valid.append(out["valid"])
+    S, A, N, T = R.ST_SETTLE, R.ST_ACQ, R.ST_NARROW, R.ST_TRACK
+    check(states == [S] * 5 + [A] * 3 + [N] * 3 + [T] * 5, f"normal sequence {states}")
+    check(controls[0]["state"] == R.ST_INIT and controls[0]["freeze"], "first job is not a frozen INIT")
+    loads = [n for n, ctl in enumerate(controls) if ctl["centre_load"]]
+    check(loads == [6] and controls[6]["centre"] == 1005, f"centre loads {loads}")
+    check(valid == [False] * 14 + [True] * 2, f"valid records {valid}")
+    check(controls[12]["eq_mode"] == eq.EQ_DD and controls[10]["eq_mode"] == eq.EQ_CMA,
+          "equalizer mode by state")
+
+    # Five attempts, the timeout doubling twice, escalation on the sixth failure
+    cfg = R.recovery_cfg(settle=1, dwell=1000, timeout=(6 << 28) | (2 << 24) | 5, freq_step=1000)
+    unit = R.Recovery()
+    lengths, centres, command, run = [], [], None, 0
+    for n in range(200):
+        ctl, out = recovery_job(unit, cfg, icount=n % 256, reinit=n == 0, coarse_freq=777,
+                                loop_freq=(n * 2**23) % 2**31)
+        if ctl["centre_load"]:
+            centres.append(ctl["centre"])
+        if ctl["state"] == R.ST_ACQ:
+            run += 1
+        elif run:
+            lengths.append(run)
+            run = 0
+        if out["command"]:
+            command = (n, out["command"], out["events"])
+            break
+    check(lengths == [5, 10, 20, 20, 20], f"attempt lengths {lengths}")
+    check(centres == [777, 1777, -223, 2777, -1223, 3777], f"window centres {centres}")
+    check(command is not None and command[1] == {"count": (command[0] + 16) % 256, "full": True}
+          and "RESTART" in command[2], f"escalation {command}")
+    check(unit.relocks == 5 and unit.restarts == 1, f"relocks {unit.relocks}, restarts {unit.restarts}")
+
+    # RESTART holds until the flagged pair, which the scheduler marks reinit
+    for n in range(3):
+        ctl, out = recovery_job(unit, cfg)
+        check(ctl["state"] == R.ST_RESTART and ctl["eq_mode"] == eq.EQ_FREEZE and not out["valid"],
+              "RESTART does not wait frozen")
+    ctl, out = recovery_job(unit, cfg, pair={"restart": True}, reinit=True)
+    check(ctl["state"] == R.ST_INIT and out["state"] == R.ST_SETTLE, "full restart does not land in INIT")
+    check(out["relocks"] == 5 and out["restarts"] == 1 and out["attempts"] == 0,
+          f"counters through the restart {out['relocks']} {out['restarts']} {out['attempts']}")
+
+    # Alias at qualification, then loss of signal after lock
+    cfg = R.recovery_cfg(settle=2, dwell=2, timeout=0, freq_step=64)
+    unit = R.Recovery()
+    trace = []
+    for n in range(40):
+        inputs = {"coarse_freq": 300, "loop_freq": 9, "alias": n < 12}
+        pair = {"los": 25 <= n < 28}
+        ctl, out = recovery_job(unit, cfg, pair=pair, reinit=n == 0, **inputs)
+        trace.append((ctl, out))
+    events = [sorted(out["events"]) for _, out in trace]
+    alias_jobs = [n for n, names in enumerate(events) if "ALIAS" in names]
+    check(alias_jobs == [8], f"alias refused qualification on jobs {alias_jobs}")
+    centres = [(n, ctl["centre"]) for n, (ctl, _) in enumerate(trace) if ctl["centre_load"]]
+    check(centres == [(3, 300), (11, 300)], f"centres around the alias {centres}")
+    check(events[16] == ["LOCK"] and trace[16][1]["valid"], f"no lock on job 16: {events[16]}")
+    check(events[25] == ["LOS"] and trace[25][1]["state"] == R.ST_HOLD and trace[25][1]["gap"]
+          and trace[25][1]["invalidate"], f"LOS start {events[25]}")
+    check(trace[27][1]["state"] == R.ST_HOLD and trace[28][1]["state"] == R.ST_SETTLE,
+          "HOLD does not end with the signal")
+    check(not any(ctl["centre_load"] for ctl, _ in trace[29:]), "LOS end loaded a centre")
+    gaps = [out["gap"] for _, out in trace]
+    check(all(gaps[25:36]) and not any(gaps[:25]), f"GAP until requalification {gaps}")
+    check(trace[36][1]["valid"] and "LOCK" in trace[36][1]["events"] and not gaps[36],
+          "no requalification after LOS")
+    check(trace[36][1]["relocks"] == 2, f"relocks after alias and LOS {trace[36][1]['relocks']}")
+
+    # Starvation in ACQ is a failed attempt and selects the default tau until INIT
+    cfg = R.recovery_cfg(settle=1, dwell=100, timeout=0, freq_step=8)
+    unit = R.Recovery()
+    for n in range(4):
+        ctl, out = recovery_job(unit, cfg, reinit=n == 0, starvation=n == 3)
+    check(out["state"] == R.ST_SETTLE and out["attempts"] == 1 and "STARVATION" in out["events"],
+          "starvation is not a failed attempt")
+    ctl, out = recovery_job(unit, cfg)
+    check(ctl["tau_default"], "default tau not selected after starvation")
+
+    # A sample parity flag restarts the sample side, which lands on the flagged pair
+    ctl, out = recovery_job(unit, cfg, icount=250, pair={"sparity": True})
+    check(out["state"] == R.ST_RESTART and out["command"] == {"count": 10, "full": False},
+          f"sample-side restart {out['command']}")
+    ctl, out = recovery_job(unit, cfg, pair={"restart": True})
+    check(out["state"] == R.ST_SETTLE and ctl["tau_default"], "sample-side restart did not land")
+
+
+# RECORDS AND HOLD-BACK
+
+def test_output():
+    rng = np.random.default_rng(7)
+
+    # Field positions of the interface table
+    record = {"eq_i": -1, "eq_q": 2, "dec_i": -31, "dec_q": 31, "err_i": -32768, "err_q": 32767,
+              "ch": 21, "valid": 1, "carrier_lock": 0, "timing_lock": 1, "eq_dd": 0, "gap": 1,
+              "cycle_slip": 0, "quad_jump": 1}
+    word = pack_record(record)
+    expected = (0xFFFF | 2 << 16 | 33 << 32 | 31 << 38 | 0x8000 << 44 | 0x7FFF << 60 | 21 << 76
+                | 1 << 81 | 1 << 83 | 1 << 85 | 1 << 87)
+    check(word == expected, f"packed record {word:024x}, expected {expected:024x}")
+    for _ in range(200):
+        fields = {name: int(rng.integers(-2**15, 2**15)) for name in ("eq_i", "eq_q", "err_i", "err_q")}
+        fields.update({name: int(rng.integers(-32, 32)) for name in ("dec_i", "dec_q")})
+        fields["ch"] = int(rng.integers(32))
+        fields.update({name: int(rng.integers(2)) for name in
+                       ("valid", "carrier_lock", "timing_lock", "eq_dd", "gap", "cycle_slip",
+                        "quad_jump")})
+        back = unpack_record(pack_record(fields))
+        check(back["reserved"] == 0 and all(back[name] == fields[name] for name in fields),
+              f"record round trip {fields}")
+
+    # Hold-back against the rule itself: a record leaves valid only when no
+    # record from it to HOLD_DEPTH later raised an invalidate, and the last
+    # HOLD_DEPTH leave invalid at removal
+    for trial in range(20):
+        count = int(rng.integers(1, 400))
+        records = [{"valid": bool(rng.random() < 0.8), "invalidate": bool(rng.random() < 0.01 * trial)}
+                   for _ in range(count)]
+        out = hold_back(records)
+        for n in range(count):
+            window = records[n:n + HOLD_DEPTH + 1]
+            want = records[n]["valid"] and not any(r["invalidate"] for r in window) \
+                and n < count - HOLD_DEPTH
+            check(out[n]["valid"] == want, f"hold-back trial {trial}, record {n}")
+
+
 TESTS = {"fixed": test_fixed, "nco": test_nco, "gen_case": test_gen_case,
          "detectors": test_detectors, "slicer": test_slicer, "eq": test_eq,
-         "carrier": test_carrier, "monitor": test_monitor}
+         "carrier": test_carrier, "monitor": test_monitor,
+         "recovery": test_recovery, "output": test_output}
 
 
 def main():

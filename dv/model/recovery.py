@@ -1,0 +1,267 @@
+from model.carrier_loop import GEAR_ACQ, GEAR_NARROW, GEAR_TRACK
+from model.eq import EQ_CMA, EQ_DD, EQ_FREEZE
+from model.fixed import wrap
+
+ST_INIT, ST_SETTLE, ST_ACQ, ST_NARROW, ST_TRACK, ST_HOLD, ST_RESTART = range(7)
+STATE_NAMES = ("INIT", "SETTLE", "ACQ", "NARROW", "TRACK", "HOLD", "RESTART")
+
+EVENTS = ("LOCK", "LOSS_OF_LOCK", "FALSE_LOCK", "PHASE_HIT", "LOS", "OVERFLOW", "ALIAS",
+          "STARVATION", "DIVERGENCE", "RUNAWAY", "SAMPLE_PARITY", "SYMBOL_PARITY", "RESTART",
+          "CYCLE_SLIP", "QUAD_JUMP")
+EVENT_BIT = {name: bit for bit, name in enumerate(EVENTS)}
+
+# Gear, equalizer mode and freeze by state
+CONTROL = {
+    ST_INIT: (GEAR_ACQ, EQ_CMA, True),
+    ST_SETTLE: (GEAR_ACQ, EQ_CMA, True),
+    ST_ACQ: (GEAR_ACQ, EQ_CMA, False),
+    ST_NARROW: (GEAR_NARROW, EQ_CMA, False),
+    ST_TRACK: (GEAR_TRACK, EQ_DD, False),
+    ST_HOLD: (GEAR_ACQ, EQ_FREEZE, True),
+    ST_RESTART: (GEAR_ACQ, EQ_FREEZE, True),
+}
+
+LOAD_KEEP, LOAD_STEP, LOAD_COARSE = 0, 1, 2
+COUNT_MAX = 65535
+ATTEMPT_MAX = 255
+TIMER_MAX = (1 << 32) - 1
+STEADY = 1 << 22  # Rs/1024
+RESTART_LEAD = 16
+ICOUNT_MOD = 256
+
+
+def recovery_cfg(settle=0, dwell=0, timeout=0, freq_step=0):
+    """The controller's fields of the DWELL, TIMEOUT and FREQ_STEP words."""
+    return {"settle": settle & 0xFFFF, "dwell": dwell & 0xFFFF,
+            "first_timeout": timeout & 0xFFFFF, "max_doublings": (timeout >> 24) & 0xF,
+            "max_failures": (timeout >> 28) & 0xF, "freq_step": freq_step & 0xFFFFFFFF}
+
+
+def search_offset(position, step):
+    """Offset of attempt k in the sequence 0, +df, -df, +2df, -2df."""
+    magnitude = min(((position + 1) // 2) * step, TIMER_MAX)
+    return magnitude if position % 2 else -magnitude
+
+
+class Recovery:
+    """One channel's recovery controller, one decision per symbol job."""
+
+    def __init__(self):
+        self.relocks = 0
+        self.restarts = 0
+        self.reset()
+
+    def reset(self, keep_counters=False):
+        relocks, restarts = self.relocks, self.restarts
+
+        # Control word
+        self.state = ST_INIT
+        self.qualified = False
+        self.load = False
+        self.centre = 0
+        self.tau_default = False
+
+        # History word
+        self.count = 0  # settle, steady or dwell count of the present state
+        self.ref = 0
+        self.coarse = 0  # COARSE_FREQ of the last SETTLE job
+        self.timer = 0
+        self.timeout = 0
+        self.doublings = 0
+        self.attempts = 0
+        self.position = 0
+        self.pending = LOAD_KEEP
+        self.gap = False
+        self.full = False
+        self.relocks = relocks if keep_counters else 0
+        self.restarts = restarts if keep_counters else 0
+
+    def control(self, reinit=False, restart_flag=False):
+        """The job's control, from the state its channel's previous job left."""
+        if reinit:
+            self.reset(keep_counters=restart_flag)
+        gear, eq_mode, freeze = CONTROL[self.state]
+        return {"state": self.state, "qualified": self.qualified, "gear": gear,
+                "eq_mode": eq_mode, "freeze": freeze, "centre_load": self.load,
+                "centre": self.centre, "tau_default": self.tau_default}
+
+    # NEXT-STATE HELPERS
+
+    def enter_settle(self, load=None):
+        """SETTLE with the frequency kept (load None) or a centre load pending."""
+        if self.state in (ST_ACQ, ST_NARROW, ST_TRACK, ST_HOLD) or \
+                (self.state == ST_RESTART and not self.full):
+            self.relocks = min(self.relocks + 1, COUNT_MAX)
+        self.entered = True
+        if load is not None:
+            self.pending = load
+        elif self.state != ST_SETTLE:
+            self.pending = LOAD_KEEP
+        return ST_SETTLE
+
+    def restart(self, pair, full):
+        self.full = full
+        return {"count": (pair["icount"] + RESTART_LEAD) % ICOUNT_MOD, "full": full}
+
+    def failed(self, pair, cfg, events, alias=False):
+        """A failed attempt: the next offset and a doubled timeout, or escalation."""
+        self.attempts = min(self.attempts + 1, ATTEMPT_MAX)
+        if self.doublings < cfg["max_doublings"]:
+            self.timeout = min(2 * self.timeout, TIMER_MAX)
+            self.doublings += 1
+        if cfg["max_failures"] and self.attempts >= cfg["max_failures"]:
+            events.add("RESTART")
+            self.restarts = min(self.restarts + 1, COUNT_MAX)
+            return ST_RESTART, self.restart(pair, True)
+        if alias:
+            return self.enter_settle(LOAD_COARSE), None
+        self.position += 1
+        return self.enter_settle(LOAD_STEP), None
+
+    # DECISION
+
+    def decide(self, pair, inputs, cfg):
+        """Next state and the record bits of one job.
+
+        pair holds icount and the OR of both interpolants' gap, los, sparity
+        flags, and the mid interpolant's restart flag. inputs holds the
+        events and frequencies of the other units for this job.
+        """
+        state = self.state
+        self.entered = False
+        events = set()
+        before = state
+        dwell = max(cfg["dwell"], 1)
+        settle = max(cfg["settle"], 1)
+        mer_ok, mer_loss = inputs["mer_ok"], inputs["mer_loss"]
+        unqualified_search = state in (ST_ACQ, ST_NARROW) or (state == ST_TRACK and not self.qualified)
+
+        # Events raised on the job, whatever decides the next state
+        if inputs["symbol_parity"]:
+            events.add("SYMBOL_PARITY")
+        if pair["sparity"]:
+            events.add("SAMPLE_PARITY")
+        if inputs["runaway"] and state != ST_RESTART:
+            events.add("RUNAWAY")
+        if pair["gap"]:
+            events.add("OVERFLOW")
+        if inputs["starvation"]:
+            events.add("STARVATION")
+        if inputs["diverge"]:
+            events.add("DIVERGENCE")
+        if state == ST_TRACK and mer_loss:
+            events.add("LOSS_OF_LOCK")
+        if state in (ST_NARROW, ST_TRACK) and inputs["false_lock"]:
+            events.add("FALSE_LOCK")
+        if state == ST_TRACK:
+            for name in ("PHASE_HIT", "CYCLE_SLIP", "QUAD_JUMP"):
+                if inputs[name.lower()]:
+                    events.add(name)
+
+        # Counts of the present state
+        if state == ST_SETTLE:
+            self.count = min(self.count + 1, COUNT_MAX)
+        elif state == ST_ACQ:
+            steady = -STEADY <= wrap(inputs["loop_freq"] - self.ref, 32) < STEADY
+            if self.count and steady:
+                self.count = min(self.count + 1, COUNT_MAX)
+            else:
+                self.ref = inputs["loop_freq"]
+                self.count = 1
+        elif state in (ST_NARROW, ST_TRACK):
+            self.count = min(self.count + 1, COUNT_MAX) if mer_ok else 0
+        expired = False
+        if unqualified_search and self.timeout:
+            self.timer = min(self.timer + 1, TIMER_MAX)
+            expired = self.timer == self.timeout
+        if state == ST_SETTLE:
+            self.coarse = inputs["coarse_freq"]
+
+        # Next state, first applicable row
+        command = None
+        qualify = False
+        nxt = state
+        if inputs["symbol_parity"]:
+            if not (state == ST_RESTART and self.full):
+                nxt, command = ST_RESTART, self.restart(pair, True)
+        elif state == ST_RESTART and pair["restart"]:
+            nxt = ST_INIT if self.full else self.enter_settle()
+        elif state != ST_RESTART and (pair["sparity"] or inputs["runaway"]):
+            nxt, command = ST_RESTART, self.restart(pair, False)
+        elif state == ST_HOLD and not pair["los"]:
+            nxt = self.enter_settle()
+        elif state not in (ST_HOLD, ST_RESTART) and pair["los"]:
+            events.add("LOS")
+            self.gap = True
+            nxt = ST_HOLD
+        elif state not in (ST_HOLD, ST_RESTART) and pair["gap"]:
+            self.gap = True
+            nxt = self.enter_settle()
+        elif state == ST_INIT:
+            self.position = 0
+            self.timeout = cfg["first_timeout"]
+            self.doublings = 0
+            self.tau_default = False
+            nxt = self.enter_settle(LOAD_STEP)
+        elif state in (ST_SETTLE, ST_ACQ, ST_NARROW, ST_TRACK) and inputs["diverge"]:
+            nxt = self.enter_settle()
+        elif state == ST_SETTLE and self.count >= settle:
+            nxt = ST_ACQ
+        elif state == ST_TRACK and self.qualified and inputs["phase_hit"]:
+            nxt = self.enter_settle()
+        elif state in (ST_ACQ, ST_NARROW) and inputs["starvation"]:
+            self.tau_default = True
+            nxt, command = self.failed(pair, cfg, events)
+        elif state in (ST_NARROW, ST_TRACK) and inputs["false_lock"]:
+            nxt, command = self.failed(pair, cfg, events)
+        elif state == ST_TRACK and mer_loss:
+            nxt, command = self.failed(pair, cfg, events)
+        elif state in (ST_ACQ, ST_NARROW) and self.count >= dwell:
+            nxt = ST_NARROW if state == ST_ACQ else ST_TRACK
+        elif state == ST_TRACK and not self.qualified and self.count >= dwell:
+            if inputs["alias"]:
+                events.add("ALIAS")
+                nxt, command = self.failed(pair, cfg, events, alias=True)
+            else:
+                qualify = True
+        elif expired:
+            nxt, command = self.failed(pair, cfg, events)
+
+        if qualify:
+            events.add("LOCK")
+            self.qualified = True
+            self.gap = False
+            self.attempts = 0
+            self.timeout = cfg["first_timeout"]
+            self.doublings = 0
+            self.position = 0
+
+        # Control of the next job
+        self.load = False
+        if nxt == ST_ACQ and before == ST_SETTLE:
+            self.timer = 0
+            if self.pending != LOAD_KEEP:
+                offset = search_offset(self.position, cfg["freq_step"]) \
+                    if self.pending == LOAD_STEP else 0
+                self.load = True
+                self.centre = wrap(self.coarse + offset, 32)
+            self.pending = LOAD_KEEP
+        if nxt != ST_TRACK:
+            self.qualified = False
+        if nxt == ST_INIT:
+            self.reset(keep_counters=True)
+        elif nxt != before or self.entered:
+            self.count = 0
+        self.state = nxt
+
+        # Record bits
+        blocking = events - {"LOCK"}
+        return {"valid": nxt == ST_TRACK and self.qualified and not blocking,
+                "gap": self.gap, "carrier_lock": before in (ST_NARROW, ST_TRACK),
+                "invalidate": bool(blocking), "events": events, "command": command,
+                "state": nxt, "attempts": self.attempts, "relocks": self.relocks,
+                "restarts": self.restarts, "los": bool(pair["los"])}
+
+
+def event_word(events):
+    return sum(1 << EVENT_BIT[name] for name in events)
