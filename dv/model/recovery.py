@@ -88,15 +88,18 @@ class Recovery:
     # NEXT-STATE HELPERS
 
     def enter_settle(self, load=None):
-        """SETTLE with the frequency kept (load None) or a centre load pending."""
+        """SETTLE with the frequency kept (load None) or a new centre load pending.
+
+        A kept entry leaves a load that is still pending in place, so a SETTLE
+        that passes through HOLD or a sample-side RESTART before ACQ still
+        loads the centre its attempt was given.
+        """
         if self.state in (ST_ACQ, ST_NARROW, ST_TRACK, ST_HOLD) or \
                 (self.state == ST_RESTART and not self.full):
             self.relocks = min(self.relocks + 1, COUNT_MAX)
         self.entered = True
         if load is not None:
             self.pending = load
-        elif self.state != ST_SETTLE:
-            self.pending = LOAD_KEEP
         return ST_SETTLE
 
     def restart(self, pair, full):

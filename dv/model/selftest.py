@@ -531,6 +531,15 @@ def test_recovery():
           "no requalification after LOS")
     check(trace[36][1]["relocks"] == 2, f"relocks after alias and LOS {trace[36][1]['relocks']}")
 
+    # A pending centre load survives a loss of signal during SETTLE
+    cfg = R.recovery_cfg(settle=4, dwell=100, timeout=0)
+    unit = R.Recovery()
+    loads = []
+    for n in range(20):
+        ctl, out = recovery_job(unit, cfg, pair={"los": 2 <= n < 5}, reinit=n == 0, coarse_freq=n)
+        loads += [(n, ctl["centre"])] if ctl["centre_load"] else []
+    check(loads == [(10, 9)], f"centre loads after LOS in SETTLE {loads}")
+
     # Starvation in ACQ is a failed attempt and selects the default tau until INIT
     cfg = R.recovery_cfg(settle=1, dwell=100, timeout=0, freq_step=8)
     unit = R.Recovery()

@@ -1,0 +1,359 @@
+#!/usr/bin/env python3
+import argparse
+import multiprocessing
+import os
+import random
+import subprocess
+import sys
+import time
+
+ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+sys.path.insert(0, os.path.join(ROOT, "dv"))
+
+from model import gen_case  # noqa: E402
+from model.channel import GLOBAL_RESET, WORDS, Channel, hold_back, pack_record, unpack_record  # noqa: E402
+from model.recovery import EVENTS, STATE_NAMES  # noqa: E402
+
+RATES = (1.0, 1.75, 2.5, 3.6, 5.0, 6.952, 7.0, 4.2)  # Msym/s
+TB_LIST = os.path.join("dv", "topmodel", "tb.f")
+STATUS_NAMES = ("STATE", "MER", "COARSE_FREQ", "LOOP_FREQ", "DET_SYMBOLS", "DET_ACTIVE",
+                "DET_SUM", "DET_SUMSQ_LO", "DET_SUMSQ_HI", "SLIPS", "RELOCKS", "OCCUPANCY")
+STATUS_KEYS = ("state", "mer", "coarse_freq", "loop_freq", "det_symbols", "det_active",
+               "det_sum", "det_sumsq_lo", "det_sumsq_hi", "slips", "relocks", "occupancy")
+FIELDS = ("eq_i", "eq_q", "dec_i", "dec_q", "err_i", "err_q", "ch", "valid", "carrier_lock",
+          "timing_lock", "eq_dd", "gap", "cycle_slip", "quad_jump", "reserved")
+
+
+# CASES
+
+def carrier_units(hz, rs):
+    return round(2**32 * hz / rs) & 0xFFFFFFFF
+
+
+def decibels(db):
+    return round(db * 256) & 0xFFFF
+
+
+def plan_channel(ch, args, rng):
+    """Signal and register words of one channel.
+
+    Short settle, dwell and timeout values make a short run pass through
+    every state, including timeouts, escalations and qualified TRACK.
+    """
+    rs = RATES[ch % len(RATES)] * 1e6
+    mod = (ch + ch // 8) % 8
+    plan, inc = gen_case.rate_words(rs)
+    los = ch in args.los_channels
+    symbols = int(args.samples * rs / gen_case.FS) + 2 * gen_case.SPAN + 4
+    signal, _, _ = gen_case.synthesize(
+        rs, mod, symbols, rolloff=rng.choice((0.12, 0.15, 0.2)),
+        offset=rng.uniform(-0.02, 0.02) * rs, phase=rng.uniform(0, 6.28),
+        drift_ppm=rng.uniform(-100, 100), esn0=rng.uniform(24, 40),
+        level_dbfs=rng.uniform(-15, -10), delay=rng.random(), seed=args.seed * 1000 + ch,
+        dropout=(args.samples // 2, 600) if los else None)
+    samples, _ = gen_case.quantize(signal[:args.samples])
+
+    if args.long:
+        settle, dwell, timeout, failures = 4096, 3072, 40000, 3
+        mer_lock, mer_loss = 22.0, 18.0
+    else:
+        settle = rng.choice((16, 32) if args.early_lock else (64, 128, 200))
+        dwell = rng.choice((4, 16, 64))
+        timeout = rng.choice((150, 400, 1000))
+        failures = rng.choice((0, 2, 3))
+        mer_lock = rng.uniform(8, 26)
+        mer_loss = mer_lock - rng.uniform(2, 8)
+    acq_det = 2 if ch % 5 == 4 else 0
+    tau = 0
+    if ch in args.starve_channels:
+        tau = 0xFFFF  # beyond every point, so the detector starves
+    words = {
+        "cfg": 1 | (mod << 1) | (plan << 4) | ((ch % 4) << 6) | (acq_det << 8),
+        "nco_inc": inc,
+        "tau": tau | (tau << 16),
+        "ring_w": 0,
+        "mer_thr": (decibels(mer_loss) << 16) | decibels(mer_lock),
+        "dwell": (settle << 16) | dwell,
+        "timeout": (failures << 28) | (rng.choice((0, 1, 2)) << 24) | timeout,
+        "freq_step": carrier_units(rs / 64, rs),
+        "freq_window": carrier_units(rs / rng.choice((8, 16, 32)), rs),
+        "freq_limit": carrier_units(350e3, rs),
+        "scurve_phase": 0,
+        "los": 16 if los else 0,
+        "occ": (rng.choice((0, 48, 128)) << 8) | rng.choice((10, 16)),
+    }
+    return {"ch": ch, "words": words, "samples": samples, "rs": rs, "mod": mod}
+
+
+def plan_cases(args, folder):
+    rng = random.Random(args.seed)
+    globals_ = dict(GLOBAL_RESET)
+    globals_["stats_window"] = args.stats_window
+    globals_["profiles"] = (0x12330861, 0x12330820, 0x1A4520C3, 0x12330861)
+    cases = [plan_channel(ch, args, rng) for ch in args.channels]
+    with open(os.path.join(folder, "cases.txt"), "w") as handle:
+        handle.write(" ".join(f"{globals_[name]:08x}" for name in
+                              ("stats_window", "timing_loop", "eq_step", "eq_diverge", "agc_loop",
+                               "hit_detect")))
+        handle.write(" " + " ".join(f"{word:08x}" for word in globals_["profiles"]) + "\n")
+        for case in cases:
+            path = os.path.join(folder, f"ch{case['ch']:02d}.hex")
+            with open(path, "w") as samples:
+                samples.write("\n".join(f"{word:08x}" for word in gen_case.tdata(case["samples"])))
+                samples.write("\n")
+            handle.write(f"{case['ch']} " + " ".join(f"{case['words'][name]:08x}" for name in WORDS)
+                         + f" {path}\n")
+    return cases, globals_
+
+
+def run_filter(cases, channels):
+    return [case for case in cases if case["ch"] in channels]
+
+
+# SIMULATION
+
+def simulate(args, folder, name, cases):
+    """Runs the bench on the cases, returns the sink log and the bench log."""
+    cases_file = os.path.join(folder, f"{name}_cases.txt")
+    with open(os.path.join(folder, "cases.txt")) as handle:
+        lines = handle.readlines()
+    keep = {case["ch"] for case in cases}
+    with open(cases_file, "w") as handle:
+        handle.write(lines[0])
+        handle.writelines(line for line in lines[1:] if int(line.split()[0]) in keep)
+    log = os.path.join(folder, f"{name}.log")
+    sink_log = os.path.join(folder, f"{name}_records.log")
+    build = os.path.join(ROOT, "build", "tests", "topmodel", "obj")
+    command = ["dv/vsim", "tb_topmodel", TB_LIST, build, f"+cases={cases_file}", f"+log={log}",
+               f"+sink_log={sink_log}", f"+ready_low={args.ready_low}",
+               f"+sink_seed={args.seed}", f"+max_cycles={args.max_cycles}"]
+    env = dict(os.environ, SEED=str(args.seed))
+    return subprocess.Popen(command, cwd=ROOT, env=env, stdout=subprocess.PIPE,
+                            stderr=subprocess.STDOUT, text=True), log, sink_log
+
+
+def finish(process, title):
+    output, _ = process.communicate()
+    print(f"--- {title}")
+    print(output.strip())
+    if process.returncode != 0 or "FAIL" in output or "tb_topmodel done" not in output:
+        fail(f"the {title} simulation stopped")
+
+
+def read_logs(log, sink_log):
+    records, status, sticky, delivered = {}, {}, {}, {}
+    with open(sink_log) as handle:
+        for line in handle:
+            parts = line.split()
+            if len(parts) < 2:
+                continue
+            word = int(parts[1], 16)
+            records.setdefault((word >> 76) & 0x1F, []).append(word)
+    with open(log) as handle:
+        for line in handle:
+            parts = line.split()
+            if parts[0] == "T":
+                status.setdefault(int(parts[1]), {})[STATUS_KEYS[int(parts[2])]] = int(parts[3], 16)
+            elif parts[0] == "K":
+                sticky[int(parts[1])] = int(parts[2], 16)
+            elif parts[0] == "D":
+                delivered[int(parts[1])] = int(parts[2])
+    return records, status, sticky, delivered
+
+
+# MODEL
+
+def model_channel(item):
+    case, globals_ = item
+    start = time.time()
+    channel = Channel(case["ch"], case["words"], globals_)
+    channel.run(case["samples"])
+    records = hold_back(channel.records)
+    path, last = [], None
+    for number, (_, after, _) in enumerate(channel.trace):
+        if after != last:
+            path.append((number, after))
+        last = after
+    return {"ch": case["ch"], "records": [pack_record(r) for r in records],
+            "raw_valid": sum(r["valid"] for r in channel.records),
+            "status": channel.status, "sticky": channel.sticky, "path": path,
+            "commands": channel.commands, "seconds": time.time() - start}
+
+
+def run_models(cases, globals_, jobs):
+    with multiprocessing.Pool(jobs) as pool:
+        return {result["ch"]: result for result in
+                pool.imap_unordered(model_channel, [(case, globals_) for case in cases])}
+
+
+# COMPARISON
+
+def first_difference(expected, seen):
+    for index, (want, have) in enumerate(zip(expected, seen)):
+        if want != have:
+            want_fields, have_fields = unpack_record(want), unpack_record(have)
+            for name in FIELDS:
+                if want_fields[name] != have_fields[name]:
+                    return index, name, want_fields[name], have_fields[name]
+    if len(expected) != len(seen):
+        return min(len(expected), len(seen)), "count", len(expected), len(seen)
+    return None
+
+
+def path_text(path, upto=None):
+    steps = [f"{STATE_NAMES[state]}@{number}" for number, state in path
+             if upto is None or number <= upto]
+    return " ".join(steps[-8:])
+
+
+def compare_model(cases, models, records, status, sticky, delivered):
+    errors = 0
+    for case in cases:
+        ch = case["ch"]
+        model = models[ch]
+        seen = records.get(ch, [])
+        expected = model["records"]
+        valid = sum((word >> 81) & 1 for word in seen)
+        print(f"channel {ch:2d}: {case['rs'] / 1e6:.3f} Msym/s, mod {case['mod']}, "
+              f"{delivered.get(ch, 0)} samples, {len(seen)} records ({len(expected)} expected, "
+              f"{valid} valid out, {model['raw_valid']} valid before the hold-back), "
+              f"{len(model['commands'])} restart commands, states {path_text(model['path'])}")
+        if delivered.get(ch) != len(case["samples"]):
+            print(f"    channel {ch}: {delivered.get(ch)} samples delivered, "
+                  f"{len(case['samples'])} in the case")
+            errors += 1
+            continue
+        difference = first_difference(expected, seen)
+        if difference:
+            index, field, want, have = difference
+            print(f"    mismatch: channel {ch}, record {index}, field {field}: expected {want}, "
+                  f"seen {have}; model states up to it {path_text(model['path'], index)}")
+            errors += 1
+            continue
+        for key, name in zip(STATUS_KEYS, STATUS_NAMES):
+            want, have = model["status"][key], status.get(ch, {}).get(key)
+            if want != have:
+                print(f"    mismatch: channel {ch}, status {name}: expected 0x{want:08x}, "
+                      f"seen 0x{have:08x}")
+                errors += 1
+                break
+        else:
+            if model["sticky"] != sticky.get(ch):
+                print(f"    mismatch: channel {ch}, STICKY: expected 0x{model['sticky']:04x} "
+                      f"({event_names(model['sticky'])}), seen 0x{sticky.get(ch, 0):04x} "
+                      f"({event_names(sticky.get(ch, 0))})")
+                errors += 1
+    return errors
+
+
+def event_names(word):
+    return " ".join(name for bit, name in enumerate(EVENTS) if word >> bit & 1) or "none"
+
+
+def compare_alone(channels, records, alone_records):
+    errors = 0
+    for ch in channels:
+        difference = first_difference(records.get(ch, []), alone_records.get(ch, []))
+        if difference:
+            index, field, among, alone = difference
+            print(f"    alone against 32: channel {ch}, record {index}, field {field}: "
+                  f"{among} among 32, {alone} alone")
+            errors += 1
+        else:
+            print(f"channel {ch:2d} alone: {len(alone_records.get(ch, []))} records, "
+                  "bit-identical to the run among 32")
+    return errors
+
+
+def fail(text):
+    print(f"FAIL: {text}")
+    sys.exit(1)
+
+
+def channel_list(text):
+    channels = []
+    for part in filter(None, text.split(",")):
+        first, _, last = part.partition("-")
+        channels += list(range(int(first), int(last or first) + 1))
+    return channels
+
+
+def main():
+    parser = argparse.ArgumentParser(description="sdm_top against the channel model, record by record.")
+    parser.add_argument("--name", default="topmodel")
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--samples", type=int, default=6000, help="input samples per channel")
+    parser.add_argument("--channels", default="0-31")
+    parser.add_argument("--los-channels", default="6,21")
+    parser.add_argument("--starve-channels", default="13")
+    parser.add_argument("--alone", default="", help="channels also run alone, for example 3,17")
+    parser.add_argument("--ready-low", type=float, default=0.0, help="share of cycles with TREADY low")
+    parser.add_argument("--stats-window", type=int, default=256)
+    parser.add_argument("--long", action="store_true", help="acquisition settings of the long run")
+    parser.add_argument("--early-lock", action="store_true",
+                        help="SETTLE short enough to qualify lock within 64 records of the add")
+    parser.add_argument("--model-channels", default=None,
+                        help="channels compared with the model, all by default; the others are "
+                             "simulated and checked by the sink only")
+    parser.add_argument("--jobs", type=int, default=3, help="model processes beside the simulation")
+    parser.add_argument("--max-cycles", type=int, default=20_000_000)
+    parser.add_argument("--model-only", action="store_true",
+                        help="compare the model with a log written by itself, to check the harness")
+    parser.add_argument("--corrupt", action="store_true",
+                        help="with --model-only, change one logged record and expect a mismatch")
+    args = parser.parse_args()
+    args.channels = channel_list(args.channels)
+    args.los_channels = channel_list(args.los_channels)
+    args.starve_channels = channel_list(args.starve_channels)
+    args.alone = channel_list(args.alone)
+    args.model_channels = channel_list(args.model_channels) if args.model_channels else args.channels
+
+    folder = os.path.join(ROOT, "build", "tests", "topmodel", args.name)
+    os.makedirs(folder, exist_ok=True)
+    start = time.time()
+    cases, globals_ = plan_cases(args, folder)
+
+    # The models run while the simulations do
+    simulations = []
+    if not args.model_only:
+        simulations.append(("32 channels", *simulate(args, folder, "all", cases)))
+        if args.alone:
+            simulations.append(("alone", *simulate(args, folder, "alone",
+                                                   run_filter(cases, args.alone))))
+    compared = run_filter(cases, args.model_channels)
+    models = run_models(compared, globals_, args.jobs)
+    print(f"model: {sum(model['seconds'] for model in models.values()):.0f} s over "
+          f"{len(models)} channels")
+
+    if args.model_only:
+        records = {ch: list(model["records"]) for ch, model in models.items()}
+        status = {ch: dict(model["status"]) for ch, model in models.items()}
+        sticky = {ch: model["sticky"] for ch, model in models.items()}
+        delivered = {case["ch"]: len(case["samples"]) for case in compared}
+        if args.corrupt:
+            ch = random.Random(args.seed).choice(sorted(records))
+            index = random.Random(args.seed).randrange(len(records[ch]))
+            records[ch][index] ^= 1 << random.Random(args.seed).randrange(88)
+        errors = compare_model(compared, models, records, status, sticky, delivered)
+        if args.corrupt:
+            if not errors:
+                fail("a corrupted record passed the comparison")
+            print("PASS: the corrupted record was caught")
+            return
+    else:
+        logs = {}
+        for title, process, log, sink_log in simulations:
+            finish(process, title)
+            logs[title] = read_logs(log, sink_log)
+        errors = compare_model(compared, models, *logs["32 channels"])
+        if args.alone:
+            alone_records, _, _, _ = logs["alone"]
+            errors += compare_alone(args.alone, logs["32 channels"][0], alone_records)
+    print(f"wall time {time.time() - start:.0f} s")
+    if errors:
+        fail(f"{errors} differences")
+    print("PASS")
+
+
+if __name__ == "__main__":
+    main()
