@@ -56,8 +56,12 @@ def plan_channel(ch, args, rng):
     if args.long:
         settle, dwell, timeout, failures = 4096, 3072, 40000, 3
         mer_lock, mer_loss = 22.0, 18.0
+    elif args.early_lock:
+        # A starved first attempt raises events and the next one qualifies at once
+        settle, dwell, timeout, failures = 16, 4, 0, 0
+        mer_lock, mer_loss = 6.0, 0.0
     else:
-        settle = rng.choice((16, 32) if args.early_lock else (64, 128, 200))
+        settle = rng.choice((64, 128, 200))
         dwell = rng.choice((4, 16, 64))
         timeout = rng.choice((150, 400, 1000))
         failures = rng.choice((0, 2, 3))
@@ -65,7 +69,7 @@ def plan_channel(ch, args, rng):
         mer_loss = mer_lock - rng.uniform(2, 8)
     acq_det = 2 if ch % 5 == 4 else 0
     tau = 0
-    if ch in args.starve_channels:
+    if ch in args.starve_channels or args.early_lock:
         tau = 0xFFFF  # beyond every point, so the detector starves
     words = {
         "cfg": 1 | (mod << 1) | (plan << 4) | ((ch % 4) << 6) | (acq_det << 8),
