@@ -19,8 +19,8 @@ def carrier_cfg(mod, acq_det=0, tau_acq=0, tau_narrow=0, freq_window=2**30,
 class SymbolPath:
     """Equalizer, rotator, slicer and carrier loop of one channel, one T/2 pair per job.
 
-    The recovery controller is not specified yet, so the caller gives every
-    job's gear, freeze, centre load and equalizer mode.
+    The caller gives every job's gear, freeze, centre load and equalizer
+    mode. channel.py takes them from the recovery controller instead.
     """
 
     def __init__(self, mod, cfg=None, eq_step=EQ_STEP_RESET, eq_diverge=EQ_DIVERGE_RESET,
