@@ -1,0 +1,492 @@
+package top_harness_pkg;
+  import sdm_pkg::*;
+  import sdm_regs_pkg::*;
+  import sdm_tb_pkg::*;
+
+  localparam real TURN = 4294967296.0;  // carrier units per turn
+  localparam real NOMINAL_LEVEL = 400.0;  // source RMS of a unit path, input LSBs
+  localparam int STATUS_WORDS = 12;
+
+  // CHANNEL CONFIGURATION
+  // Register fields in engineering units. The words follow from the rate
+  // and the modulation as the register map describes.
+  typedef struct {
+    bit enable;
+    mod_e modulation;
+    real symbol_rate;
+    int profile;
+    det_e acq_det;
+    bit scurve;
+    int scurve_det;
+    int tau_acq;  // UQ6.10, 0 for the modulation's default
+    int tau_narrow;
+    logic [31:0] ring_w;
+    real mer_lock_db;
+    real mer_loss_db;
+    int dwell;
+    int settle;
+    int timeout;  // first attempt, symbols
+    int doublings;
+    int attempts;  // failed attempts before a full restart
+    real freq_step_hz;
+    real freq_window_hz;
+    real freq_limit_hz;
+    int scurve_phase;
+    int los_power;
+    int los_timeout;  // 64-cycle units
+    int occ_radius;  // UQ3.5 level spacings
+    int occ_needed;  // UQ0.8
+  } channel_cfg_t;
+
+  // Settings of the stream the source sends on one channel
+  typedef struct {
+    longint unsigned seed;
+    real esn0_db;
+    real offset_hz;
+    real drift_ppm;
+    real rolloff;
+  } stream_cfg_t;
+
+  // STATUS OF ONE CHANNEL
+  typedef struct {
+    logic [31:0] word[STATUS_WORDS];
+    logic [31:0] sticky;
+  } channel_status_t;
+
+  // WORD ARITHMETIC
+  function automatic rate_plan_e rate_plan(real symbol_rate);
+    if (symbol_rate > 3.5e6) return RATE_UP2;
+    if (symbol_rate >= 1.75e6) return RATE_BYPASS;
+    return RATE_DOWN2;
+  endfunction
+
+  function automatic logic [31:0] nco_inc(real symbol_rate);
+    real samples_per_quarter;
+    case (rate_plan(
+        symbol_rate
+    ))
+      RATE_UP2: samples_per_quarter = 2.0 * SAMPLE_RATE / (4.0 * symbol_rate);
+      RATE_BYPASS: samples_per_quarter = SAMPLE_RATE / (4.0 * symbol_rate);
+      default: samples_per_quarter = SAMPLE_RATE / (8.0 * symbol_rate);
+    endcase
+    return 32'(longint'($floor(268435456.0 * samples_per_quarter + 0.5)));
+  endfunction
+
+  function automatic logic [31:0] carrier_units(real hz, real symbol_rate);
+    return 32'(longint'($floor(TURN * hz / symbol_rate + 0.5)));
+  endfunction
+
+  function automatic real carrier_hz(logic [31:0] value, real symbol_rate);
+    return real'($signed(value)) * symbol_rate / TURN;
+  endfunction
+
+  function automatic logic [15:0] decibels(real db);
+    return 16'(int'($floor(db * 256.0 + 0.5)));
+  endfunction
+
+  function automatic real mer_db(logic [31:0] value);
+    return real'(value[15:0]) / 256.0;
+  endfunction
+
+  // RECOMMENDED SETTINGS
+  // OCC and FREQ_LIMIT are the values the specification gives. It gives
+  // none for the thresholds, dwell, settle, timeout, search and LOS words,
+  // which reset to zero, so these carry the settings the project documents
+  // for 256-QAM acquisition at the top level, for every modulation.
+  function automatic channel_cfg_t recommended_cfg(mod_e modulation, real symbol_rate);
+    channel_cfg_t cfg;
+    cfg.enable         = 1'b1;
+    cfg.modulation     = modulation;
+    cfg.symbol_rate    = symbol_rate;
+    cfg.profile        = 0;
+    cfg.acq_det        = DET_PD;
+    cfg.scurve         = 1'b0;
+    cfg.scurve_det     = 0;
+    cfg.tau_acq        = 0;
+    cfg.tau_narrow     = 0;
+    cfg.ring_w         = '0;
+    cfg.mer_lock_db    = 22.0;
+    cfg.mer_loss_db    = 18.0;
+    cfg.dwell          = 3072;
+    cfg.settle         = 4096;
+    cfg.timeout        = 40000;
+    cfg.doublings      = 2;
+    cfg.attempts       = 3;
+    cfg.freq_step_hz   = symbol_rate / 64.0;
+    cfg.freq_window_hz = symbol_rate / 32.0;
+    cfg.freq_limit_hz  = 300.0e3;
+    cfg.scurve_phase   = 0;
+    // LOS at 1/16 of the nominal input power, or 16 x 64 cycles without a sample
+    cfg.los_power      = int'(NOMINAL_LEVEL * NOMINAL_LEVEL / 256.0 / 16.0);
+    cfg.los_timeout    = 16;
+    cfg.occ_radius     = 10;
+    cfg.occ_needed     = 128;
+    return cfg;
+  endfunction
+
+  function automatic stream_cfg_t default_stream(longint unsigned seed);
+    stream_cfg_t stream;
+    stream.seed      = seed;
+    stream.esn0_db   = 30.0;
+    stream.offset_hz = 0.0;
+    stream.drift_ppm = 0.0;
+    stream.rolloff   = 0.15;
+    return stream;
+  endfunction
+
+  // Pending words of a configuration, indexed by offset / 4
+  function automatic void channel_words(channel_cfg_t cfg, output logic [31:0] words[13]);
+    foreach (words[n]) words[n] = '0;
+    words[CFG_CFG/4] = (32'(cfg.enable) << CFG_ENABLE_BIT) | (32'(cfg.modulation) << CFG_MOD_LSB)
+        | (32'(rate_plan(cfg.symbol_rate)) << CFG_RATE_PLAN_LSB) |
+        (32'(cfg.profile & 3) << CFG_PROFILE_LSB) | (32'(cfg.acq_det) << CFG_ACQ_DET_LSB) |
+        (32'(cfg.scurve) << CFG_SCURVE_BIT) | (32'(cfg.scurve_det & 3) << CFG_SCURVE_DET_LSB);
+    words[CFG_NCO_INC/4] = nco_inc(cfg.symbol_rate);
+    words[CFG_TAU/4] = {16'(cfg.tau_narrow), 16'(cfg.tau_acq)};
+    words[CFG_RING_W/4] = cfg.ring_w;
+    words[CFG_MER_THR/4] = {decibels(cfg.mer_loss_db), decibels(cfg.mer_lock_db)};
+    words[CFG_DWELL/4] = {16'(cfg.settle), 16'(cfg.dwell)};
+    words[CFG_TIMEOUT/4] = {4'(cfg.attempts), 4'(cfg.doublings), 4'd0, 20'(cfg.timeout)};
+    words[CFG_FREQ_STEP/4] = carrier_units(cfg.freq_step_hz, cfg.symbol_rate);
+    words[CFG_FREQ_WINDOW/4] = carrier_units(cfg.freq_window_hz, cfg.symbol_rate);
+    words[CFG_FREQ_LIMIT/4] = carrier_units(cfg.freq_limit_hz, cfg.symbol_rate);
+    words[CFG_SCURVE_PHASE/4] = 32'(cfg.scurve_phase & 16'hFFFF);
+    words[CFG_LOS/4] = {16'(cfg.los_timeout), 16'(cfg.los_power)};
+    words[CFG_OCC/4] = {16'd0, 8'(cfg.occ_needed), 8'(cfg.occ_radius)};
+  endfunction
+
+  function automatic string state_name(logic [2:0] code);
+    case (code)
+      3'd0: return "INIT";
+      3'd1: return "SETTLE";
+      3'd2: return "ACQ";
+      3'd3: return "NARROW";
+      3'd4: return "TRACK";
+      3'd5: return "HOLD";
+      3'd6: return "RESTART";
+      default: return "INIT(7)";
+    endcase
+  endfunction
+
+  // SYMBOL GEOMETRY
+  // Counter-clockwise by quarter turns
+  function automatic void rotate(int level_i, int level_q, int quarters, output int out_i,
+                                 output int out_q);
+    case (quarters & 3)
+      0: begin
+        out_i = level_i;
+        out_q = level_q;
+      end
+      1: begin
+        out_i = -level_q;
+        out_q = level_i;
+      end
+      2: begin
+        out_i = -level_i;
+        out_q = -level_q;
+      end
+      default: begin
+        out_i = level_q;
+        out_q = -level_i;
+      end
+    endcase
+  endfunction
+
+  function automatic bit neighbour(int a_i, int a_q, int b_i, int b_q);
+    return a_i - b_i <= 2 && b_i - a_i <= 2 && a_q - b_q <= 2 && b_q - a_q <= 2;
+  endfunction
+
+  // DECISIONS AGAINST THE TRANSMITTED SYMBOLS
+  // One per channel, fed with the channel's records in the order they leave.
+  // Record r carries symbol r + delay. The delay and the lock's quarter-turn
+  // rotation are searched on the first valid records of every run of valid
+  // records, so a new lock may bring a new rotation. The transmitted symbols
+  // are drawn again from the stream seed in the source's order.
+  class decision_check;
+    localparam int SEARCH = 256;  // valid records that fix a run's alignment
+    localparam int NEAR_SPAN = 16;  // delay search around the last alignment
+
+    int ch;
+    mod_e modulation;
+    tb_rng rng;
+    int sent_i[$];
+    int sent_q[$];
+    longint sent_base;
+    longint delay_low;
+    longint delay_high;
+
+    // Alignment
+    bit aligned;
+    longint delay;
+    int quarters;
+    record_t pending[$];
+    longint pending_index[$];
+    bit in_run;
+    bit run_fitted;
+
+    // Counts
+    longint records;
+    longint valid;
+    longint checked;
+    longint wrong;
+    longint far;
+    int runs;
+    int delay_changes;
+    int unaligned_runs;
+    longint first_valid;
+    string problems[$];
+
+    // Error power over a window of records
+    longint window_first;
+    longint window_length;
+    longint window_valid;
+    longint window_invalid;
+    longint window_wrong;
+    real window_error;  // against the rotated transmitted symbol
+    real window_decision_error;  // the record's own error field
+
+    function new(int channel, mod_e channel_modulation, longint unsigned seed,
+                 longint symbols_before_add);
+      ch = channel;
+      modulation = channel_modulation;
+      rng = new(seed);
+      sent_base = 0;
+      delay_low = symbols_before_add - 64;
+      delay_high = symbols_before_add + 512;
+      aligned = 1'b0;
+      in_run = 1'b0;
+      run_fitted = 1'b0;
+      records = 0;
+      valid = 0;
+      checked = 0;
+      wrong = 0;
+      far = 0;
+      runs = 0;
+      delay_changes = 0;
+      unaligned_runs = 0;
+      first_valid = -1;
+      window_first = -1;
+      window_length = 0;
+      window_valid = 0;
+      window_invalid = 0;
+      window_wrong = 0;
+      window_error = 0.0;
+      window_decision_error = 0.0;
+    endfunction
+
+    function void note(string text);
+      if (problems.size() < 20) problems.push_back($sformatf("channel %0d: %s", ch, text));
+    endfunction
+
+    function void sent(longint k, output int level_i, output int level_q);
+      int draw_i, draw_q;
+      level_i = 0;
+      level_q = 0;
+      if (k < sent_base) return;
+      while (sent_base + sent_i.size() <= k) begin
+        draw_symbol(rng, modulation, draw_i, draw_q);
+        sent_i.push_back(draw_i);
+        sent_q.push_back(draw_q);
+      end
+      level_i = sent_i[k-sent_base];
+      level_q = sent_q[k-sent_base];
+    endfunction
+
+    // Symbols older than the lowest delay still searched are dropped
+    function void trim(longint oldest);
+      while (sent_i.size() > 0 && sent_base < oldest) begin
+        void'(sent_i.pop_front());
+        void'(sent_q.pop_front());
+        sent_base++;
+      end
+    endfunction
+
+    // Window of records for the error power, from record first on
+    function void set_window(longint first, longint length);
+      window_first  = first;
+      window_length = length;
+    endfunction
+
+    function bit window_done();
+      return window_first >= 0 && records >= window_first + window_length;
+    endfunction
+
+    function int hits_at(longint try_delay, int try_quarters);
+      int hits, level_i, level_q, want_i, want_q;
+      hits = 0;
+      foreach (pending[n]) begin
+        sent(pending_index[n] + try_delay, level_i, level_q);
+        rotate(level_i, level_q, try_quarters, want_i, want_q);
+        if (want_i == pending[n].dec_i && want_q == pending[n].dec_q) hits++;
+      end
+      return hits;
+    endfunction
+
+    // Best delay and rotation over a range, and the hits of the runner-up
+    function void search(longint low, longint high, output longint best_delay,
+                         output int best_quarters, output int best_hits, output int second_hits);
+      int hits;
+      best_hits = -1;
+      second_hits = -1;
+      best_delay = low;
+      best_quarters = 0;
+      for (longint d = low; d <= high; d++) begin
+        for (int r = 0; r < 4; r++) begin
+          hits = hits_at(d, r);
+          if (hits > best_hits) begin
+            second_hits = best_hits;
+            best_hits = hits;
+            best_delay = d;
+            best_quarters = r;
+          end else if (hits > second_hits) begin
+            second_hits = hits;
+          end
+        end
+      end
+    endfunction
+
+    function bit clear_fit(int best_hits, int second_hits, int searched);
+      return best_hits >= searched / 2 && second_hits <= searched / 10;
+    endfunction
+
+    // Alignment of a run from its first valid records
+    function void align();
+      longint best_delay;
+      int best_quarters, best_hits, second_hits, searched;
+      bit found;
+      searched = pending.size();
+      found = 1'b0;
+      if (searched == 0) return;
+      if (aligned) begin
+        search(delay - NEAR_SPAN, delay + NEAR_SPAN, best_delay, best_quarters, best_hits,
+               second_hits);
+        found = clear_fit(best_hits, second_hits, searched);
+      end
+      if (!found) begin
+        search(delay_low, delay_high, best_delay, best_quarters, best_hits, second_hits);
+        found = clear_fit(best_hits, second_hits, searched);
+      end
+      runs++;
+      run_fitted = found;
+      if (!found) begin
+        unaligned_runs++;
+        note($sformatf(
+             "no delay and rotation fit the %0d valid records from record %0d (best %0d, next %0d)",
+             searched,
+             pending_index[0],
+             best_hits,
+             second_hits
+             ));
+      end else begin
+        if (aligned && best_delay != delay) begin
+          delay_changes++;
+          note($sformatf(
+               "record %0d: delay changes from %0d to %0d", pending_index[0], delay, best_delay));
+        end
+        aligned  = 1'b1;
+        delay    = best_delay;
+        quarters = best_quarters;
+      end
+      foreach (pending[n]) judge(pending[n], pending_index[n], found);
+      pending.delete();
+      pending_index.delete();
+      if (aligned) trim(delay - NEAR_SPAN - 1);
+    endfunction
+
+    function void judge(record_t record, longint index, bit fitted);
+      int level_i, level_q, want_i, want_q;
+      bit  in_window;
+      real error;
+      in_window = window_first >= 0 && index >= window_first && index < window_first + window_length;
+      if (!fitted) begin
+        if (in_window) window_wrong++;
+        return;
+      end
+      checked++;
+      sent(index + delay, level_i, level_q);
+      rotate(level_i, level_q, quarters, want_i, want_q);
+      if (want_i != record.dec_i || want_q != record.dec_q) begin
+        wrong++;
+        if (in_window) window_wrong++;
+        if (!neighbour(want_i, want_q, record.dec_i, record.dec_q)) begin
+          far++;
+          note($sformatf(
+               "record %0d: decision %0d %0d, sent %0d %0d rotated",
+               index,
+               record.dec_i,
+               record.dec_q,
+               want_i,
+               want_q
+               ));
+        end
+      end
+      if (in_window) begin
+        error = real'(record.eq_i - want_i * LEVEL_STEP) ** 2 +
+            real'(record.eq_q - want_q * LEVEL_STEP) ** 2;
+        window_error += error;
+        window_decision_error += real'(record.err_i) ** 2 + real'(record.err_q) ** 2;
+      end
+    endfunction
+
+    function void push(record_t record);
+      longint index;
+      bit in_window;
+      index = records;
+      records++;
+      in_window = window_first >= 0 && index >= window_first && index < window_first + window_length;
+      if (record.valid) begin
+        valid++;
+        if (first_valid < 0) first_valid = index;
+        if (in_window) window_valid++;
+        if (!in_run || pending.size() > 0) begin
+          in_run = 1'b1;
+          pending.push_back(record);
+          pending_index.push_back(index);
+          if (pending.size() >= SEARCH) align();
+        end else begin
+          judge(record, index, run_fitted);
+        end
+      end else begin
+        if (in_window) window_invalid++;
+        if (in_run && pending.size() > 0) align();
+        in_run = 1'b0;
+      end
+    endfunction
+
+    // Closes a run cut short by the end of the test
+    function void flush();
+      if (pending.size() > 0) align();
+    endfunction
+
+    // MER of the window against the transmitted symbols, and from the error fields
+    function real window_mer();
+      return 10.0 * $log10(
+          symbol_energy(modulation) * real'(LEVEL_STEP) ** 2 * real'(window_valid) / window_error);
+    endfunction
+
+    function real window_decision_mer();
+      return 10.0 * $log10(
+          symbol_energy(
+              modulation
+          ) * real'(LEVEL_STEP) ** 2 * real'(window_valid) / window_decision_error
+      );
+    endfunction
+
+    function string summary();
+      return $sformatf(
+          "channel %0d: %0d records, %0d valid from record %0d, %0d checked, %0d wrong, %0d not neighbours, %0d runs, delay %0d, rotation %0d degrees",
+          ch,
+          records,
+          valid,
+          first_valid,
+          checked,
+          wrong,
+          far,
+          runs,
+          delay,
+          90 * quarters
+      );
+    endfunction
+  endclass
+
+endpackage
