@@ -5,16 +5,13 @@ module tb_bringup;
 
   // SETTINGS
   localparam int CH = 5;
-  localparam int IDLE_CH = 7;  // receives the transfer of the first cycle
   localparam real SYMBOL_RATE = 5.0e6;
   localparam logic [31:0] NCO_INC = 32'd375809638;  // round(2^28 x 2 x 14 / (4 x 5))
-  localparam logic [31:0] ID_VALUE = 32'h5D4D0100;
   localparam int VALID_BIT = 81;
   localparam int MATCH_WINDOW = 64;  // valid records used to find delay and rotation
   localparam int DELAY_SPAN = 400;  // records either side searched for the delay
 
   // REGISTER MAP
-  localparam logic [13:0] REG_ID = 14'h000;
   localparam logic [13:0] REG_CH_ACTIVE = 14'h008;
   localparam logic [13:0] REG_APPLY = 14'h00C;
   localparam logic [13:0] REG_APPLY_PENDING = 14'h010;
@@ -40,78 +37,11 @@ module tb_bringup;
   logic [31:0] timing_loop;
   logic [31:0] agc_loop;
   int agc_raise;
-  int errors = 0;
 
-  // CLOCK AND RESET
-  logic clk = 1'b0;
-  logic rst_n = 1'b0;
-  longint cycle = 0;
-
-  always #1 clk = ~clk;
-
-  always @(posedge clk) cycle <= cycle + 1;
-
-  // BUS MODELS
-  logic                   source_tvalid;
-  logic [           31:0] source_tdata;
-  logic [       CH_W-1:0] source_tuser;
-  logic                   poke = 1'b0;
-  logic [           31:0] poke_data = '0;
-  logic                   s_tready;
-  logic                   m_tvalid;
-  logic                   m_tready;
-  logic [OUT_TDATA_W-1:0] m_tdata;
-
-  apb_bfm #(
-      .ADDR_W(14)
-  ) apb (
-      .i_clk  (clk),
-      .i_rst_n(rst_n)
-  );
-
-  axis_source source (
-      .i_clk   (clk),
-      .i_rst_n (rst_n),
-      .o_tvalid(source_tvalid),
-      .i_tready(s_tready),
-      .o_tdata (source_tdata),
-      .o_tuser (source_tuser)
-  );
-
-  axis_sink sink (
-      .i_clk   (clk),
-      .i_rst_n (rst_n),
-      .i_tvalid(m_tvalid),
-      .o_tready(m_tready),
-      .i_tdata (m_tdata)
-  );
-
-  sdm_top dut (
-      .i_clk          (clk),
-      .i_rst_n        (rst_n),
-      .i_s_axis_tvalid(source_tvalid || poke),
-      .o_s_axis_tready(s_tready),
-      .i_s_axis_tdata (poke ? poke_data : source_tdata),
-      .i_s_axis_tuser (poke ? CH_W'(IDLE_CH) : source_tuser),
-      .o_m_axis_tvalid(m_tvalid),
-      .i_m_axis_tready(m_tready),
-      .o_m_axis_tdata (m_tdata),
-      .i_apb_psel     (apb.psel),
-      .i_apb_penable  (apb.penable),
-      .i_apb_pwrite   (apb.pwrite),
-      .i_apb_paddr    (apb.paddr),
-      .i_apb_pwdata   (apb.pwdata),
-      .i_apb_pstrb    (apb.pstrb),
-      .i_apb_pprot    (apb.pprot),
-      .o_apb_pready   (apb.pready),
-      .o_apb_prdata   (apb.prdata),
-      .o_apb_pslverr  (apb.pslverr),
-      .o_irq          ()
-  );
+  top_harness harness ();
 
   function automatic void fail(string text);
-    errors++;
-    if (errors <= 10) $display("FAIL: cycle %0d: %s", cycle, text);
+    harness.fail(text);
   endfunction
 
   // TRANSMITTED SYMBOLS
@@ -119,19 +49,19 @@ module tb_bringup;
   int sent_i[$];
   int sent_q[$];
 
-  always @(posedge clk) begin
+  always @(posedge harness.clk) begin
     longint base;
     int held;
-    base = source.generator[CH].symbol_base;
-    held = source.generator[CH].symbol_i.size();
+    base = harness.source.generator[CH].symbol_base;
+    held = harness.source.generator[CH].symbol_i.size();
     while (longint'(sent_i.size()) < base + held) begin
       if (longint'(sent_i.size()) < base) begin
         fail("transmitted symbol dropped before it was copied");
         sent_i.push_back(0);
         sent_q.push_back(0);
       end else begin
-        sent_i.push_back(source.generator[CH].symbol_i[sent_i.size()-base]);
-        sent_q.push_back(source.generator[CH].symbol_q[sent_q.size()-base]);
+        sent_i.push_back(harness.source.generator[CH].symbol_i[sent_i.size()-base]);
+        sent_q.push_back(harness.source.generator[CH].symbol_q[sent_q.size()-base]);
       end
     end
   end
@@ -147,17 +77,17 @@ module tb_bringup;
   int valid_dec_i[$];
   int valid_dec_q[$];
 
-  always @(posedge clk) begin
-    if (rst_n) begin
-      if (dut.u_symbol_path.record_valid) begin
-        arrived.push_back(dut.u_symbol_path.record);
+  always @(posedge harness.clk) begin
+    if (harness.rst_n) begin
+      if (harness.dut.u_symbol_path.record_valid) begin
+        arrived.push_back(harness.dut.u_symbol_path.record);
         arrivals++;
       end
-      if (m_tvalid && m_tready) begin
+      if (harness.m_tvalid && harness.m_tready) begin
         logic [OUT_TDATA_W-1:0] want;
         record_t record;
         departures++;
-        record = decode_record(m_tdata);
+        record = decode_record(harness.m_tdata);
         if (record.valid) begin
           valid_out++;
           valid_index.push_back(departures - 1);
@@ -168,9 +98,10 @@ module tb_bringup;
           fail("record out with none arrived");
         end else begin
           want = arrived.pop_front();
-          if (((m_tdata ^ want) & ~(OUT_TDATA_W'(1) << VALID_BIT)) != '0 ||
-              (m_tdata[VALID_BIT] && !want[VALID_BIT])) begin
-            fail($sformatf("record %0d is %024h, expected %024h", departures, m_tdata, want));
+          if (((harness.m_tdata ^ want) & ~(OUT_TDATA_W'(1) << VALID_BIT)) != '0 ||
+              (harness.m_tdata[VALID_BIT] && !want[VALID_BIT])) begin
+            fail($sformatf("record %0d is %024h, expected %024h", departures, harness.m_tdata, want
+                 ));
           end
         end
       end
@@ -182,13 +113,13 @@ module tb_bringup;
   state_e job_state = ST_INIT;
   bit seen_track = 1'b0;
 
-  always @(posedge clk) begin
-    if (rst_n && dut.u_symbol_path.rec_out_valid && dut.u_symbol_path.rec_out_ch == CH_W'(CH)) begin
+  always @(posedge harness.clk) begin
+    if (harness.rst_n && harness.dut.u_symbol_path.rec_out_valid && harness.dut.u_symbol_path.rec_out_ch == CH_W'(CH)) begin
       state_e next;
-      next = state_e'(dut.u_symbol_path.rec_status.state);
+      next = state_e'(harness.dut.u_symbol_path.rec_status.state);
       if (next != job_state) begin
-        $display("cycle %0d: %s -> %s, %0d symbols sent", cycle, job_state.name(), next.name(),
-                 sent_i.size());
+        $display("cycle %0d: %s -> %s, %0d symbols sent", harness.cycle, job_state.name(),
+                 next.name(), sent_i.size());
         if (next == ST_TRACK) seen_track = 1'b1;
       end
       job_state = next;
@@ -204,84 +135,83 @@ module tb_bringup;
 
   initial if ($value$plusargs("trace=%s", trace_name)) trace_fd = $fopen(trace_name, "w");
 
-  always @(posedge clk) begin
-    if (trace_fd != 0 && rst_n) begin
-      if (dut.u_symbol_path.job_valid && dut.u_symbol_path.job.ch == CH_W'(CH))
+  always @(posedge harness.clk) begin
+    if (trace_fd != 0 && harness.rst_n) begin
+      if (harness.dut.u_symbol_path.job_valid && harness.dut.u_symbol_path.job.ch == CH_W'(CH))
         $fdisplay(
             trace_fd,
             "j %0d %0d %0d %0d %0d %0d %0d %0d",
-            cycle,
+            harness.cycle,
             int'($signed(
-                dut.u_symbol_path.job.mid.i
+                harness.dut.u_symbol_path.job.mid.i
             )),
             int'($signed(
-                dut.u_symbol_path.job.mid.q
+                harness.dut.u_symbol_path.job.mid.q
             )),
             int'($signed(
-                dut.u_symbol_path.job.ontime.i
+                harness.dut.u_symbol_path.job.ontime.i
             )),
             int'($signed(
-                dut.u_symbol_path.job.ontime.q
+                harness.dut.u_symbol_path.job.ontime.q
             )),
-            dut.u_symbol_path.job.mid.ontime,
-            dut.u_symbol_path.job.ontime.ontime,
+            harness.dut.u_symbol_path.job.mid.ontime,
+            harness.dut.u_symbol_path.job.ontime.ontime,
             int'($signed(
-                dut.u_symbol_path.job.ontime.tsnap
+                harness.dut.u_symbol_path.job.ontime.tsnap
             ))
         );
-      if (dut.u_symbol_path.y_valid && dut.u_symbol_path.ch_r[17] == CH_W'(CH))
+      if (harness.dut.u_symbol_path.y_valid && harness.dut.u_symbol_path.ch_r[17] == CH_W'(CH))
         $fdisplay(
             trace_fd,
             "y %0d %0d %0d %0d %0d",
-            cycle,
+            harness.cycle,
             int'($signed(
-                dut.u_symbol_path.y.i
+                harness.dut.u_symbol_path.y.i
             )),
             int'($signed(
-                dut.u_symbol_path.y.q
+                harness.dut.u_symbol_path.y.q
             )),
             int'($signed(
-                dut.u_symbol_path.y_mid.i
+                harness.dut.u_symbol_path.y_mid.i
             )),
             int'($signed(
-                dut.u_symbol_path.y_mid.q
+                harness.dut.u_symbol_path.y_mid.q
             ))
         );
-      if (dut.u_symbol_path.q_valid && dut.u_symbol_path.ch_r[22] == CH_W'(CH))
+      if (harness.dut.u_symbol_path.q_valid && harness.dut.u_symbol_path.ch_r[22] == CH_W'(CH))
         $fdisplay(
             trace_fd,
             "q %0d %0d %0d %0d",
-            cycle,
+            harness.cycle,
             int'($signed(
-                dut.u_symbol_path.q.i
+                harness.dut.u_symbol_path.q.i
             )),
             int'($signed(
-                dut.u_symbol_path.q.q
+                harness.dut.u_symbol_path.q.q
             )),
             job_state
         );
-      if (dut.u_symbol_path.slice_valid && dut.u_symbol_path.slice_ch == CH_W'(CH))
+      if (harness.dut.u_symbol_path.slice_valid && harness.dut.u_symbol_path.slice_ch == CH_W'(CH))
         $fdisplay(
             trace_fd,
             "a %0d %0d %0d %0d %0d",
-            cycle,
+            harness.cycle,
             int'($signed(
-                dut.u_symbol_path.dec.i
+                harness.dut.u_symbol_path.dec.i
             )),
             int'($signed(
-                dut.u_symbol_path.dec.q
+                harness.dut.u_symbol_path.dec.q
             )),
             int'($signed(
-                dut.u_symbol_path.err.i
+                harness.dut.u_symbol_path.err.i
             )),
             int'($signed(
-                dut.u_symbol_path.err.q
+                harness.dut.u_symbol_path.err.q
             ))
         );
     end
   end
 
-  // FIRST CYCLE AFTER RESET
   initial begin
     if (!$value$plusargs("samples=%d", samples)) samples = 150000;
     if (!$value$plusargs("watchdog=%d", watchdog)) watchdog = 60 * samples + 200000;
@@ -299,42 +229,31 @@ module tb_bringup;
     if (!$value$plusargs("timing_loop=%h", timing_loop)) timing_loop = '0;
     if (!$value$plusargs("agc_loop=%h", agc_loop)) agc_loop = 32'h0000_CEEE;
     if (!$value$plusargs("agc_raise=%d", agc_raise)) agc_raise = 1000;
-    repeat (8) @(posedge clk);
-    poke_data = $urandom;
-    rst_n <= 1'b1;
-    poke  <= 1'b1;
-    fork
-      apb.read_check(REG_ID, ID_VALUE);
-      begin
-        @(posedge clk);
-        if (s_tready !== 1'b1) fail("TREADY low in the first cycle after reset");
-        poke <= 1'b0;
-      end
-    join
+    harness.start("tb_bringup", watchdog);
     run();
   end
 
   task automatic apply_and_wait();
-    apb.write(REG_APPLY, 32'(CH));
-    apb.poll(REG_APPLY_PENDING, 32'(1) << CH, '0);
+    harness.apb.write(REG_APPLY, 32'(CH));
+    harness.apb.poll(REG_APPLY_PENDING, 32'(1) << CH, '0);
   endtask
 
   // STATUS OVER APB
   task automatic report_status();
     logic [31:0] state, mer, coarse, loop, sticky, relocks;
     logic error;
-    apb.read(STATUS_BASE, state, error);
-    apb.read(STATUS_BASE + 14'h04, mer, error);
-    apb.read(STATUS_BASE + 14'h08, coarse, error);
-    apb.read(STATUS_BASE + 14'h0C, loop, error);
-    apb.read(STATUS_BASE + 14'h28, relocks, error);
-    apb.read(REG_STICKY, sticky, error);
+    harness.apb.read(STATUS_BASE, state, error);
+    harness.apb.read(STATUS_BASE + 14'h04, mer, error);
+    harness.apb.read(STATUS_BASE + 14'h08, coarse, error);
+    harness.apb.read(STATUS_BASE + 14'h0C, loop, error);
+    harness.apb.read(STATUS_BASE + 14'h28, relocks, error);
+    harness.apb.read(REG_STICKY, sticky, error);
     $display(
         "cycle %0d: STATE 0x%04h (%s) MER %.2f dB COARSE %.0f Hz LOOP %.0f Hz RELOCKS 0x%08h STICKY 0x%04h",
-        cycle, state[15:0], state_e'(state[2:0]), real'(mer[15:0]) / 256.0, real'($signed(coarse)
-        ) * SYMBOL_RATE / 4294967296.0, real'($signed(loop)) * SYMBOL_RATE / 4294967296.0, relocks,
-        sticky[15:0]);
-    apb.write(REG_STICKY, sticky);
+        harness.cycle, state[15:0], state_e'(state[2:0]), real'(mer[15:0]) / 256.0, real'($signed
+        (coarse)) * SYMBOL_RATE / 4294967296.0, real'($signed(loop)) * SYMBOL_RATE / 4294967296.0,
+        relocks, sticky[15:0]);
+    harness.apb.write(REG_STICKY, sticky);
   endtask
 
   // DECISIONS AGAINST THE TRANSMITTED SYMBOLS
@@ -412,72 +331,72 @@ module tb_bringup;
     longint        next_poll;
 
     // Global settings other than the reset values
-    if (profile != '0) apb.write_check(REG_PROFILE0, profile);
-    if (eq_step != '0) apb.write_check(REG_EQ_STEP, eq_step);
-    if (timing_loop != '0) apb.write_check(REG_TIMING_LOOP, timing_loop);
+    if (profile != '0) harness.apb.write_check(REG_PROFILE0, profile);
+    if (eq_step != '0) harness.apb.write_check(REG_EQ_STEP, eq_step);
+    if (timing_loop != '0) harness.apb.write_check(REG_TIMING_LOOP, timing_loop);
 
     // Channel set-up through the pending copy
-    apb.write_check(CFG_BASE + 14'h04, NCO_INC);
-    apb.write_check(CFG_BASE + 14'h10, {16'd5120, 16'(mer_lock)});  // MER_LOSS 20 dB
-    apb.write_check(CFG_BASE + 14'h14, {16'(settle), 16'(dwell)});
-    apb.write_check(CFG_BASE + 14'h18, 32'd4000);
-    apb.write_check(CFG_BASE + 14'h20, 32'd1 << 27);
-    apb.write_check(CFG_BASE + 14'h24, 32'd257698038);
-    apb.write_check(CFG_BASE + 14'h00, {28'd0, 3'(MOD_QAM256), 1'b1});
+    harness.apb.write_check(CFG_BASE + 14'h04, NCO_INC);
+    harness.apb.write_check(CFG_BASE + 14'h10, {16'd5120, 16'(mer_lock)});  // MER_LOSS 20 dB
+    harness.apb.write_check(CFG_BASE + 14'h14, {16'(settle), 16'(dwell)});
+    harness.apb.write_check(CFG_BASE + 14'h18, 32'd4000);
+    harness.apb.write_check(CFG_BASE + 14'h20, 32'd1 << 27);
+    harness.apb.write_check(CFG_BASE + 14'h24, 32'd257698038);
+    harness.apb.write_check(CFG_BASE + 14'h00, {28'd0, 3'(MOD_QAM256), 1'b1});
     apply_and_wait();
-    apb.read_check(REG_CH_ACTIVE, 32'(1) << CH);
+    harness.apb.read_check(REG_CH_ACTIVE, 32'(1) << CH);
 
-    source.set_modulation(CH, MOD_QAM256);
-    source.set_symbol_rate(CH, SYMBOL_RATE);
-    source.set_noise(CH, esn0_db);
-    source.set_carrier(CH, offset_hz);
-    source.set_enable(CH, 1'b1);
-    sink.set_allowed_channels(NUM_CH'(1) << CH);
-    sink.set_modulation(CH, MOD_QAM256);
-    sink.set_random_ready(0.3);
+    harness.source.set_modulation(CH, MOD_QAM256);
+    harness.source.set_symbol_rate(CH, SYMBOL_RATE);
+    harness.source.set_noise(CH, esn0_db);
+    harness.source.set_carrier(CH, offset_hz);
+    harness.source.set_enable(CH, 1'b1);
+    harness.sink.set_allowed_channels(NUM_CH'(1) << CH);
+    harness.sink.set_modulation(CH, MOD_QAM256);
+    harness.sink.set_random_ready(0.3);
     $display("offset %.0f Hz, Es/N0 %.1f dB, %0d samples", offset_hz, esn0_db, samples);
 
     // Traffic with status polling
-    limit = cycle + 60 * samples;
-    next_poll = cycle + poll_cycles;
-    while (source.delivered[CH] < samples && cycle < limit) begin
-      @(posedge clk);
+    limit = harness.cycle + 60 * samples;
+    next_poll = harness.cycle + poll_cycles;
+    while (harness.source.delivered[CH] < samples && harness.cycle < limit) begin
+      @(posedge harness.clk);
 
       // The blind DC and I/Q loops acquire at the reset shifts and must then
       // be slowed, because at shift 10 their own jitter limits 256-QAM to
       // about 27 dB
       if (agc_raise >= 0 && sent_i.size() >= agc_raise) begin
-        apb.write_check(REG_AGC_LOOP, agc_loop);
+        harness.apb.write_check(REG_AGC_LOOP, agc_loop);
         agc_raise = -1;
       end
 
-      if (cycle >= next_poll) begin
+      if (harness.cycle >= next_poll) begin
         report_status();
-        next_poll = cycle + poll_cycles;
+        next_poll = harness.cycle + poll_cycles;
       end
     end
     report_status();
-    apb.read(STATUS_BASE, state, error);
-    source.set_enable(CH, 1'b0);
-    repeat (2000) @(posedge clk);
+    harness.apb.read(STATUS_BASE, state, error);
+    harness.source.set_enable(CH, 1'b0);
+    repeat (2000) @(posedge harness.clk);
 
     // Every symbol of the stream must have reached the output unit
-    expected = int'(real'(source.delivered[CH]) * SYMBOL_RATE / SAMPLE_RATE);
+    expected = int'(real'(harness.source.delivered[CH]) * SYMBOL_RATE / SAMPLE_RATE);
     if (arrivals < expected * 98 / 100 || arrivals > expected * 102 / 100 + 2) begin
       fail($sformatf(
            "%0d records for %0d samples, expected about %0d",
            arrivals,
-           source.delivered[CH],
+           harness.source.delivered[CH],
            expected
            ));
     end
 
     // Removal empties the hold-back through the stream
-    apb.write_check(CFG_BASE + 14'h00, 32'd0);
+    harness.apb.write_check(CFG_BASE + 14'h00, 32'd0);
     apply_and_wait();
-    limit = cycle + 20000;
-    while (departures < arrivals && cycle < limit) @(posedge clk);
-    repeat (200) @(posedge clk);
+    limit = harness.cycle + 20000;
+    while (departures < arrivals && harness.cycle < limit) @(posedge harness.clk);
+    repeat (200) @(posedge harness.clk);
     if (departures != arrivals) fail($sformatf("%0d records out of %0d", departures, arrivals));
 
     // Tracking reached with enough valid records
@@ -488,22 +407,9 @@ module tb_bringup;
       fail($sformatf("%0d valid records, expected %0d", valid_out, min_valid));
     check_decisions();
 
-    errors += apb.errors + source.errors + sink.errors;
-    $display("%0d samples, %0d records, %0d valid, STATE 0x%08h, %0d cycles", source.delivered[CH],
-             departures, valid_out, state, cycle);
-    if (errors == 0) begin
-      $display("PASS tb_bringup");
-      $finish;
-    end else begin
-      $fatal(1, "FAIL tb_bringup: %0d errors", errors);
-    end
+    $display("%0d samples, %0d records, %0d valid, STATE 0x%08h, %0d cycles",
+             harness.source.delivered[CH], departures, valid_out, state, harness.cycle);
+    harness.finish();
   endtask
-
-  // Cycle watchdog
-  initial begin
-    #1;
-    wait (cycle >= watchdog);
-    $fatal(1, "FAIL tb_bringup: watchdog at cycle %0d", cycle);
-  end
 
 endmodule

@@ -4,13 +4,13 @@ module tb_top_acq;
   import sdm_pkg::*;
   import sdm_regs_pkg::*;
   import sdm_tb_pkg::*;
+  import top_harness_pkg::*;
 
   // CHANNEL
   localparam int CH = 9;
   localparam mod_e MODULATION = MOD_QAM256;
   localparam int OUTER_LEVEL = 15;
   localparam real SYMBOL_RATE = 5.0e6;
-  localparam real TURN = 4294967296.0;  // carrier units per turn
   localparam real CYCLES_PER_SYMBOL = real'(CLOCK_KHZ) * 1.0e3 / SYMBOL_RATE;
 
   // DELAY SEARCH
@@ -42,110 +42,23 @@ module tb_top_acq;
   int stats_window;
   longint unsigned stream_seed;
 
-  // CLOCK AND RESET
-  logic clk = 1'b0;
-  logic rst_n = 1'b0;
-  longint cycle = 0;
-  int errors = 0;
-
-  always #1 clk = ~clk;
-
-  always @(posedge clk) cycle <= cycle + 1;
-
-  // BUS MODELS
-  logic                   source_tvalid;
-  logic [           31:0] source_tdata;
-  logic [       CH_W-1:0] source_tuser;
-  logic                   s_tready;
-  logic                   m_tvalid;
-  logic                   m_tready;
-  logic [OUT_TDATA_W-1:0] m_tdata;
-  logic                   irq;
-
-  apb_bfm #(
-      .ADDR_W(ADDR_W)
-  ) apb (
-      .i_clk  (clk),
-      .i_rst_n(rst_n)
-  );
-
-  axis_source source (
-      .i_clk   (clk),
-      .i_rst_n (rst_n),
-      .o_tvalid(source_tvalid),
-      .i_tready(s_tready),
-      .o_tdata (source_tdata),
-      .o_tuser (source_tuser)
-  );
-
-  axis_sink sink (
-      .i_clk   (clk),
-      .i_rst_n (rst_n),
-      .i_tvalid(m_tvalid),
-      .o_tready(m_tready),
-      .i_tdata (m_tdata)
-  );
-
-  sdm_top dut (
-      .i_clk          (clk),
-      .i_rst_n        (rst_n),
-      .i_s_axis_tvalid(source_tvalid),
-      .o_s_axis_tready(s_tready),
-      .i_s_axis_tdata (source_tdata),
-      .i_s_axis_tuser (source_tuser),
-      .o_m_axis_tvalid(m_tvalid),
-      .i_m_axis_tready(m_tready),
-      .o_m_axis_tdata (m_tdata),
-      .i_apb_psel     (apb.psel),
-      .i_apb_penable  (apb.penable),
-      .i_apb_pwrite   (apb.pwrite),
-      .i_apb_paddr    (apb.paddr),
-      .i_apb_pwdata   (apb.pwdata),
-      .i_apb_pstrb    (apb.pstrb),
-      .i_apb_pprot    (apb.pprot),
-      .o_apb_pready   (apb.pready),
-      .o_apb_prdata   (apb.prdata),
-      .o_apb_pslverr  (apb.pslverr),
-      .o_irq          (irq)
-  );
+  top_harness harness ();
 
   function automatic void fail(string text);
-    errors++;
-    if (errors <= 20) $display("FAIL: cycle %0d: %s", cycle, text);
+    harness.fail(text);
   endfunction
 
   // ADDRESSES AND CARRIER UNITS
   function automatic logic [ADDR_W-1:0] cfg_addr(logic [5:0] offset);
-    return REG_CH_CFG0 + ADDR_W'(CH * CH_STRIDE) + ADDR_W'(offset);
+    return harness.cfg_addr(CH, offset);
   endfunction
 
   function automatic logic [ADDR_W-1:0] status_addr(logic [5:0] offset);
-    return REG_CH_STATUS0 + ADDR_W'(CH * CH_STRIDE) + ADDR_W'(offset);
+    return harness.status_addr(CH, offset);
   endfunction
 
-  function automatic logic [31:0] carrier_units(real hz);
-    return 32'(longint'($floor(TURN * hz / SYMBOL_RATE + 0.5)));
-  endfunction
-
-  function automatic real carrier_hz(logic [31:0] value);
-    return real'($signed(value)) * SYMBOL_RATE / TURN;
-  endfunction
-
-  function automatic logic [15:0] decibels(real db);
-    return 16'(int'($floor(db * 256.0 + 0.5)));
-  endfunction
-
-  function automatic string state_name(logic [2:0] code);
-    case (code)
-      3'd0: return "INIT";
-      3'd1: return "SETTLE";
-      3'd2: return "ACQ";
-      3'd3: return "NARROW";
-      3'd4: return "TRACK";
-      3'd5: return "HOLD";
-      3'd6: return "RESTART";
-      default: return "INIT(7)";
-    endcase
+  function automatic real channel_hz(logic [31:0] value);
+    return carrier_hz(value, SYMBOL_RATE);
   endfunction
 
   // TRANSMITTED SYMBOLS
@@ -167,29 +80,6 @@ module tb_top_acq;
     end
     level_i = sent_i[k];
     level_q = sent_q[k];
-  endfunction
-
-  // Counter-clockwise by quarter turns
-  function automatic void rotate(int level_i, int level_q, int quarters, output int out_i,
-                                 output int out_q);
-    case (quarters & 3)
-      0: begin
-        out_i = level_i;
-        out_q = level_q;
-      end
-      1: begin
-        out_i = -level_q;
-        out_q = level_i;
-      end
-      2: begin
-        out_i = -level_i;
-        out_q = -level_q;
-      end
-      default: begin
-        out_i = level_q;
-        out_q = -level_i;
-      end
-    endcase
   endfunction
 
   // Nearest odd level, a boundary goes up, clamped to the outer level
@@ -223,10 +113,10 @@ module tb_top_acq;
   int valid_eq_i[$];
   int valid_eq_q[$];
 
-  always @(negedge clk) begin
-    while (sink.records[CH].size() > 0) begin
+  always @(negedge harness.clk) begin
+    while (harness.sink.records[CH].size() > 0) begin
       record_t record;
-      record = sink.records[CH].pop_front();
+      record = harness.sink.records[CH].pop_front();
       if (record.valid) begin
         if (first_valid < 0) first_valid = records;
         valid_records++;
@@ -252,7 +142,7 @@ module tb_top_acq;
   longint add_cycle;
 
   function automatic longint symbols_since_add();
-    return longint'(real'(cycle - add_cycle) / CYCLES_PER_SYMBOL);
+    return longint'(real'(harness.cycle - add_cycle) / CYCLES_PER_SYMBOL);
   endfunction
 
   logic [31:0] last_sticky = '0;
@@ -261,9 +151,9 @@ module tb_top_acq;
   task automatic poll_state(output logic [31:0] state);
     logic error;
     logic [31:0] sticky;
-    apb.read(status_addr(STAT_STATE), state, error);
+    harness.apb.read(status_addr(STAT_STATE), state, error);
     if (error) fail("STATE read returned PSLVERR");
-    apb.read(REG_STICKY0 + ADDR_W'(4 * CH), sticky, error);
+    harness.apb.read(REG_STICKY0 + ADDR_W'(4 * CH), sticky, error);
     if (sticky != last_sticky)
       $display(
           "symbol %6d: STICKY 0x%04h, state %s", symbols_since_add(), sticky, state_name(state[2:0])
@@ -277,12 +167,12 @@ module tb_top_acq;
       read_word(status_addr(STAT_DET_SYMBOLS), det_symbols);
       $display(
           "symbol %6d: %s MER %0.2f dB, LOOP_FREQ %0.1f Hz, COARSE_FREQ %0.1f Hz, DET_SYMBOLS %0d",
-          symbols_since_add(), state_name(state[2:0]), real'(mer[15:0]) / 256.0, carrier_hz(loop),
-          carrier_hz(coarse), det_symbols);
+          symbols_since_add(), state_name(state[2:0]), real'(mer[15:0]) / 256.0, channel_hz(loop),
+          channel_hz(coarse), det_symbols);
     end
     if (path.size() == 0 || path[$] != state[2:0]) begin
       logic [31:0] mer;
-      apb.read(status_addr(STAT_MER), mer, error);
+      harness.apb.read(status_addr(STAT_MER), mer, error);
       path.push_back(state[2:0]);
       $display("symbol %6d: STATE 0x%08h %s, MER %0.2f dB", symbols_since_add(), state, state_name(
                state[2:0]), real'(mer[15:0]) / 256.0);
@@ -290,9 +180,7 @@ module tb_top_acq;
   endtask
 
   task automatic read_word(input logic [ADDR_W-1:0] addr, output logic [31:0] data);
-    logic error;
-    apb.read(addr, data, error);
-    if (error) fail($sformatf("read 0x%03h returned PSLVERR", addr));
+    harness.read_word(addr, data);
   endtask
 
   // DIAGNOSTICS
@@ -312,7 +200,7 @@ module tb_top_acq;
     $display("  STATE 0x%08h (%s, attempts %0d), MER %0.2f dB, OCCUPANCY %0.3f", state, state_name(
              state[2:0]), state[15:8], real'(mer[15:0]) / 256.0, real'(occupancy[7:0]) / 256.0);
     $display("  LOOP_FREQ %0d (%0.1f Hz), COARSE_FREQ %0d (%0.1f Hz), true %0.1f Hz",
-             $signed(loop), carrier_hz(loop), $signed(coarse), carrier_hz(coarse), offset_hz);
+             $signed(loop), channel_hz(loop), $signed(coarse), channel_hz(coarse), offset_hz);
     $display("  STICKY 0x%04h, RELOCKS 0x%08h, SLIPS 0x%08h, DET_ACTIVE %0d of %0d", sticky,
              relocks, slips, active, symbols);
     $display("  %0d records out, %0d valid, first valid record %0d", records, valid_records,
@@ -320,52 +208,42 @@ module tb_top_acq;
   endtask
 
   // CONFIGURATION
+  channel_cfg_t cfg;
+
   task automatic configure();
-    logic [31:0] words[7'h34];
-    logic [31:0] inc;
+    logic [31:0] words[13];
 
     // Global settings, the rest stay at reset
-    apb.write_check(REG_PROFILE0, profile);
-    apb.read_check(REG_PROFILE0, profile);
-    apb.write_check(REG_EQ_STEP, eq_step);
-    apb.read_check(REG_EQ_STEP, eq_step);
-    apb.write_check(REG_AGC_LOOP, agc_loop);
-    apb.read_check(REG_AGC_LOOP, agc_loop);
-    apb.write_check(REG_HIT_DETECT, hit_detect);
-    apb.read_check(REG_HIT_DETECT, hit_detect);
-    apb.write_check(REG_STATS_WINDOW, 32'(stats_window));
-    apb.read_check(REG_STATS_WINDOW, 32'(stats_window));
+    harness.apb.write_check(REG_PROFILE0, profile);
+    harness.apb.read_check(REG_PROFILE0, profile);
+    harness.apb.write_check(REG_EQ_STEP, eq_step);
+    harness.apb.read_check(REG_EQ_STEP, eq_step);
+    harness.apb.write_check(REG_AGC_LOOP, agc_loop);
+    harness.apb.read_check(REG_AGC_LOOP, agc_loop);
+    harness.apb.write_check(REG_HIT_DETECT, hit_detect);
+    harness.apb.read_check(REG_HIT_DETECT, hit_detect);
+    harness.apb.write_check(REG_STATS_WINDOW, 32'(stats_window));
+    harness.apb.read_check(REG_STATS_WINDOW, 32'(stats_window));
 
-    // 3.5 < Rs <= 7 Msym/s takes the x2 plan
-    inc = 32'(longint'($floor(268435456.0 * 2.0 * SAMPLE_RATE / (4.0 * SYMBOL_RATE) + 0.5)));
-    words = '{default: '0};
-    words[CFG_CFG] = 32'(1) | (32'(MODULATION) << CFG_MOD_LSB) | (32'(RATE_UP2) << CFG_RATE_PLAN_LSB)
-        | (32'(DET_PD) << CFG_ACQ_DET_LSB);
-    words[CFG_NCO_INC] = inc;
-    words[CFG_TAU] = '0;
-    words[CFG_MER_THR] = {decibels(mer_loss_db), decibels(mer_lock_db)};
-    words[CFG_DWELL] = {16'(settle), 16'(dwell)};
-    words[CFG_TIMEOUT] = {4'd3, 4'd2, 4'd0, 20'(timeout)};
-    words[CFG_FREQ_STEP] = carrier_units(step_hz);
-    words[CFG_FREQ_WINDOW] = carrier_units(window_hz);
-    words[CFG_FREQ_LIMIT] = carrier_units(limit_hz);
-    // LOS at 1/16 of the nominal input power, or after 16 x 64 cycles without a sample
-    words[CFG_LOS] = {16'd16, 16'd39};
-    words[CFG_OCC] = 32'((occ_needed << 8) | occ_radius);
-    $display("NCO_INC %0d, MER_THR 0x%08h, DWELL 0x%08h, TIMEOUT 0x%08h", inc, words[CFG_MER_THR],
-             words[CFG_DWELL], words[CFG_TIMEOUT]);
+    cfg = recommended_cfg(MODULATION, SYMBOL_RATE);
+    cfg.mer_lock_db = mer_lock_db;
+    cfg.mer_loss_db = mer_loss_db;
+    cfg.settle = settle;
+    cfg.dwell = dwell;
+    cfg.timeout = timeout;
+    cfg.freq_step_hz = step_hz;
+    cfg.freq_window_hz = window_hz;
+    cfg.freq_limit_hz = limit_hz;
+    cfg.occ_radius = occ_radius;
+    cfg.occ_needed = occ_needed;
+    channel_words(cfg, words);
+    $display("NCO_INC %0d, MER_THR 0x%08h, DWELL 0x%08h, TIMEOUT 0x%08h", words[CFG_NCO_INC/4],
+             words[CFG_MER_THR/4], words[CFG_DWELL/4], words[CFG_TIMEOUT/4]);
     $display(
         "FREQ_STEP %0d, FREQ_WINDOW %0d, FREQ_LIMIT %0d, OCC 0x%04h, PROFILE0 0x%08h, EQ_STEP 0x%08h, AGC_LOOP 0x%04h, HIT_DETECT 0x%05h",
-        words[CFG_FREQ_STEP], words[CFG_FREQ_WINDOW], words[CFG_FREQ_LIMIT], words[CFG_OCC],
-        profile, eq_step, agc_loop, hit_detect);
-
-    // Every word other than CFG, then CFG, each read back
-    for (int offset = 4; offset <= CFG_OCC; offset += 4) begin
-      apb.write_check(cfg_addr(6'(offset)), words[offset]);
-      apb.read_check(cfg_addr(6'(offset)), words[offset]);
-    end
-    apb.write_check(cfg_addr(CFG_CFG), words[CFG_CFG]);
-    apb.read_check(cfg_addr(CFG_CFG), words[CFG_CFG]);
+        words[CFG_FREQ_STEP/4], words[CFG_FREQ_WINDOW/4], words[CFG_FREQ_LIMIT/4],
+        words[CFG_OCC/4], profile, eq_step, agc_loop, hit_detect);
+    harness.write_channel(CH, cfg);
   endtask
 
   // RECORD CHECKS
@@ -501,10 +379,10 @@ module tb_top_acq;
       fail($sformatf("%0d records invalid after the first valid one", invalid_after_lock));
 
     // The source must agree with the symbols drawn here
-    source_base = int'(source.generator[CH].symbol_base);
-    for (int n = 0; n < source.generator[CH].symbol_i.size(); n++) begin
+    source_base = int'(harness.source.generator[CH].symbol_base);
+    for (int n = 0; n < harness.source.generator[CH].symbol_i.size(); n++) begin
       sent_symbol(source_base + n, level_i, level_q);
-      if (level_i != source.generator[CH].symbol_i[n] || level_q != source.generator[CH].symbol_q[n])
+      if (level_i != harness.source.generator[CH].symbol_i[n] || level_q != harness.source.generator[CH].symbol_q[n])
       begin
         fail($sformatf("symbol %0d differs from the source", source_base + n));
         break;
@@ -544,8 +422,8 @@ module tb_top_acq;
     true_units   = TURN * offset_hz / (SYMBOL_RATE * (1.0 + drift_ppm * 1.0e-6));
     loop_error   = real'($signed(loop)) - true_units;
     coarse_error = real'($signed(coarse)) - true_units;
-    $display("LOOP_FREQ %0.1f Hz, COARSE_FREQ %0.1f Hz, true offset %0.1f Hz", carrier_hz(loop),
-             carrier_hz(coarse), offset_hz);
+    $display("LOOP_FREQ %0.1f Hz, COARSE_FREQ %0.1f Hz, true offset %0.1f Hz", channel_hz(loop),
+             channel_hz(coarse), offset_hz);
     if (loop_error > 1.0e-4 * TURN || loop_error < -1.0e-4 * TURN)
       fail("LOOP_FREQ more than 1e-4 Rs from the offset");
     if (coarse_error > TURN / 16.0 || coarse_error < -TURN / 16.0)
@@ -562,30 +440,26 @@ module tb_top_acq;
 
   // RUN
   task automatic run();
+    stream_cfg_t stream;
     logic [31:0] state;
     longint acquired_symbol;
     real record_mer_db;
 
-    source.set_seed(CH, stream_seed);
-    source.set_modulation(CH, MODULATION);
-    source.set_symbol_rate(CH, SYMBOL_RATE);
-    source.set_rolloff(CH, 0.15);
-    source.set_noise(CH, esn0_db);
-    source.set_carrier(CH, offset_hz);
-    source.set_drift(CH, drift_ppm);
-    sink.set_allowed_channels(NUM_CH'(1) << CH);
-    sink.set_modulation(CH, MODULATION);
-    sink.set_random_ready(0.2);
+    harness.sink.set_allowed_channels(NUM_CH'(1) << CH);
+    harness.sink.set_modulation(CH, MODULATION);
+    harness.sink.set_random_ready(0.2);
 
     configure();
 
     // Samples run before the add and are discarded until then
-    source.set_enable(CH, 1'b1);
-    repeat (500) @(posedge clk);
-    apb.write_check(REG_APPLY, 32'(CH));
-    add_cycle = cycle;
-    apb.poll(REG_APPLY_PENDING, 32'(1) << CH, '0);
-    apb.read_check(REG_CH_ACTIVE, 32'(1) << CH);
+    stream = default_stream(stream_seed);
+    stream.esn0_db = esn0_db;
+    stream.offset_hz = offset_hz;
+    stream.drift_ppm = drift_ppm;
+    harness.start_stream(CH, cfg, stream);
+    repeat (500) @(posedge harness.clk);
+    harness.apply(CH);
+    add_cycle = harness.add_cycle[CH];
 
     // Acquisition
     acquired_symbol = -1;
@@ -599,7 +473,7 @@ module tb_top_acq;
              "no TRACK with %0d valid records within %0d symbols", valid_target, max_symbols));
         break;
       end
-      repeat (poll_cycles) @(posedge clk);
+      repeat (poll_cycles) @(posedge harness.clk);
     end
 
     report_status("Status");
@@ -613,13 +487,7 @@ module tb_top_acq;
     check_records(record_mer_db);
     check_status(record_mer_db);
 
-    errors += apb.errors + source.errors + sink.errors;
-    if (errors == 0) begin
-      $display("PASS tb_top_acq");
-      $finish;
-    end else begin
-      $fatal(1, "FAIL tb_top_acq: %0d errors", errors);
-    end
+    harness.finish();
   endtask
 
   initial begin
@@ -662,20 +530,8 @@ module tb_top_acq;
     $display("offset %0.1f Hz, drift %0.1f ppm, Es/N0 %0.1f dB, stream seed %0d", offset_hz,
              drift_ppm, esn0_db, stream_seed);
 
-    repeat (8) @(posedge clk);
-    rst_n <= 1'b1;
-    @(posedge clk);
+    harness.start("tb_top_acq", longint'(real'(max_symbols + 4000) * CYCLES_PER_SYMBOL) + 200000);
     run();
-  end
-
-  // Cycle watchdog, for a hang outside the acquisition loop
-  initial begin
-    longint limit;
-    #1;
-    wait (max_symbols > 0);
-    limit = longint'(real'(max_symbols + 4000) * CYCLES_PER_SYMBOL) + 200000;
-    wait (cycle >= limit);
-    $fatal(1, "FAIL tb_top_acq: watchdog at cycle %0d", cycle);
   end
 
 endmodule
