@@ -127,8 +127,8 @@ def simulate(args, folder, name, cases):
         handle.writelines(line for line in lines[1:] if int(line.split()[0]) in keep)
     log = os.path.join(folder, f"{name}.log")
     sink_log = os.path.join(folder, f"{name}_records.log")
-    build = os.path.join(ROOT, "build", "tests", "topmodel", "obj")
-    command = ["dv/vsim", "tb_topmodel", TB_LIST, build, f"+cases={cases_file}", f"+log={log}",
+    build = os.path.join(ROOT, "build", "tests", "topmodel", "bench")
+    command = ["dv/vsim", "tb_topmodel", TB_LIST, build, f"+cases={cases_file}", f"+status_log={log}",
                f"+sink_log={sink_log}", f"+ready_low={args.ready_low}",
                f"+sink_seed={args.seed}", f"+max_cycles={args.max_cycles}"]
     env = dict(os.environ, SEED=str(args.seed))
@@ -140,7 +140,7 @@ def finish(process, title):
     output, _ = process.communicate()
     print(f"--- {title}")
     print(output.strip())
-    if process.returncode != 0 or "FAIL" in output or "tb_topmodel done" not in output:
+    if process.returncode != 0 or "FAIL" in output or "PASS tb_topmodel" not in output:
         fail(f"the {title} simulation stopped")
 
 

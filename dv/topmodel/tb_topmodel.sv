@@ -1,4 +1,4 @@
-// Plays one recorded case per channel through sdm_top and logs every record and the final status.
+// Plays one recorded case per channel through the top-level harness and logs records and status.
 module tb_topmodel;
 
   import sdm_pkg::*;
@@ -10,68 +10,12 @@ module tb_topmodel;
   localparam int NUM_GLOBALS = 10;
   localparam real CYCLES_PER_SAMPLE = real'(CLOCK_KHZ) * 1.0e3 / SAMPLE_RATE;
 
-  // CLOCK AND RESET
-  logic clk = 1'b0;
-  logic rst_n = 1'b0;
-  longint cycle = 0;
-  int errors = 0;
   longint max_cycles;
 
-  always #1 clk = ~clk;
-
-  always @(posedge clk) cycle <= cycle + 1;
-
-  // BUS MODELS
-  logic                   s_tvalid = 1'b0;
-  logic [           31:0] s_tdata = '0;
-  logic [       CH_W-1:0] s_tuser = '0;
-  logic                   s_tready;
-  logic                   m_tvalid;
-  logic                   m_tready;
-  logic [OUT_TDATA_W-1:0] m_tdata;
-  logic                   irq;
-
-  apb_bfm #(
-      .ADDR_W(ADDR_W)
-  ) apb (
-      .i_clk  (clk),
-      .i_rst_n(rst_n)
-  );
-
-  axis_sink sink (
-      .i_clk   (clk),
-      .i_rst_n (rst_n),
-      .i_tvalid(m_tvalid),
-      .o_tready(m_tready),
-      .i_tdata (m_tdata)
-  );
-
-  sdm_top dut (
-      .i_clk          (clk),
-      .i_rst_n        (rst_n),
-      .i_s_axis_tvalid(s_tvalid),
-      .o_s_axis_tready(s_tready),
-      .i_s_axis_tdata (s_tdata),
-      .i_s_axis_tuser (s_tuser),
-      .o_m_axis_tvalid(m_tvalid),
-      .i_m_axis_tready(m_tready),
-      .o_m_axis_tdata (m_tdata),
-      .i_apb_psel     (apb.psel),
-      .i_apb_penable  (apb.penable),
-      .i_apb_pwrite   (apb.pwrite),
-      .i_apb_paddr    (apb.paddr),
-      .i_apb_pwdata   (apb.pwdata),
-      .i_apb_pstrb    (apb.pstrb),
-      .i_apb_pprot    (apb.pprot),
-      .o_apb_pready   (apb.pready),
-      .o_apb_prdata   (apb.prdata),
-      .o_apb_pslverr  (apb.pslverr),
-      .o_irq          (irq)
-  );
+  top_harness harness ();
 
   function automatic void fail(string text);
-    errors++;
-    if (errors <= 20) $display("FAIL: cycle %0d: %s", cycle, text);
+    harness.fail(text);
   endfunction
 
   // CASES
@@ -104,15 +48,15 @@ module tb_topmodel;
   // CONFIGURATION
   task automatic configure();
     logic [31:0] active;
-    apb.write_check(REG_STATS_WINDOW, globals[0]);
-    apb.write_check(REG_TIMING_LOOP, globals[1]);
-    apb.write_check(REG_EQ_STEP, globals[2]);
-    apb.write_check(REG_EQ_DIVERGE, globals[3]);
-    apb.write_check(REG_AGC_LOOP, globals[4]);
-    apb.write_check(REG_HIT_DETECT, globals[5]);
-    for (int n = 0; n < 4; n++) apb.write_check(REG_PROFILE0 + ADDR_W'(4 * n), globals[6+n]);
+    harness.apb.write_check(REG_STATS_WINDOW, globals[0]);
+    harness.apb.write_check(REG_TIMING_LOOP, globals[1]);
+    harness.apb.write_check(REG_EQ_STEP, globals[2]);
+    harness.apb.write_check(REG_EQ_DIVERGE, globals[3]);
+    harness.apb.write_check(REG_AGC_LOOP, globals[4]);
+    harness.apb.write_check(REG_HIT_DETECT, globals[5]);
+    for (int n = 0; n < 4; n++) harness.apb.write_check(REG_PROFILE0 + ADDR_W'(4 * n), globals[6+n]);
     for (int n = 0; n < NUM_GLOBALS; n++)
-      apb.read_check(n < 6 ? REG_STATS_WINDOW + ADDR_W'(4 * n) : REG_PROFILE0 + ADDR_W'(4 * (n - 6)),
+      harness.apb.read_check(n < 6 ? REG_STATS_WINDOW + ADDR_W'(4 * n) : REG_PROFILE0 + ADDR_W'(4 * (n - 6)),
                      globals[n]);
 
     // Every word other than CFG first, so the channel is added with all of them
@@ -120,14 +64,14 @@ module tb_topmodel;
     for (int ch = 0; ch < NUM_CH; ch++) begin
       if (!used[ch]) continue;
       for (int n = NUM_WORDS - 1; n >= 0; n--) begin
-        apb.write_check(REG_CH_CFG0 + ADDR_W'(ch * CH_STRIDE + 4 * n), words[ch][n]);
-        apb.read_check(REG_CH_CFG0 + ADDR_W'(ch * CH_STRIDE + 4 * n), words[ch][n]);
+        harness.apb.write_check(REG_CH_CFG0 + ADDR_W'(ch * CH_STRIDE + 4 * n), words[ch][n]);
+        harness.apb.read_check(REG_CH_CFG0 + ADDR_W'(ch * CH_STRIDE + 4 * n), words[ch][n]);
       end
-      apb.write_check(REG_APPLY, 32'(ch));
+      harness.apb.write_check(REG_APPLY, 32'(ch));
       active[ch] = 1'b1;
     end
-    apb.poll(REG_APPLY_PENDING, '1, '0);
-    apb.read_check(REG_CH_ACTIVE, active);
+    harness.apb.poll(REG_APPLY_PENDING, '1, '0);
+    harness.apb.read_check(REG_CH_ACTIVE, active);
   endtask
 
   // SAMPLE PLAYER
@@ -135,36 +79,36 @@ module tb_topmodel;
   // channel longest overdue goes first, and the starts are staggered.
   int sent[NUM_CH];
   real due[NUM_CH];
+  bit playing = 1'b0;  // the harness pokes a transfer of its own after reset
 
   task automatic play();
     foreach (due[ch]) begin
       sent[ch] = 0;
-      due[ch]  = real'(cycle) + CYCLES_PER_SAMPLE * real'(ch) / real'(NUM_CH);
+      due[ch]  = real'(harness.cycle) + CYCLES_PER_SAMPLE * real'(ch) / real'(NUM_CH);
     end
+    playing = 1'b1;
     forever begin
       int pick;
       bit left;
-      @(negedge clk);
+      @(negedge harness.clk);
       pick = -1;
       left = 1'b0;
       for (int ch = 0; ch < NUM_CH; ch++) begin
         if (!used[ch] || sent[ch] >= samples[ch].size()) continue;
         left = 1'b1;
-        if (due[ch] <= real'(cycle) && (pick < 0 || due[ch] < due[pick])) pick = ch;
+        if (due[ch] <= real'(harness.cycle) && (pick < 0 || due[ch] < due[pick])) pick = ch;
       end
       if (!left) begin
-        s_tvalid = 1'b0;
+        harness.poke = 1'b0;
+        playing = 1'b0;
         break;
       end
-      s_tvalid = pick >= 0;
+      harness.poke = pick >= 0;
       if (pick >= 0) begin
-        s_tuser = CH_W'(pick);
-        s_tdata = samples[pick][sent[pick]];
+        harness.poke_ch   = CH_W'(pick);
+        harness.poke_data = samples[pick][sent[pick]];
         sent[pick]++;
         due[pick] += CYCLES_PER_SAMPLE;
-      end else begin
-        s_tdata = 32'($urandom);
-        s_tuser = CH_W'($urandom);
       end
     end
   endtask
@@ -173,10 +117,10 @@ module tb_topmodel;
   // The log gives what crossed the port, which the model then plays
   int delivered[NUM_CH] = '{default: 0};
 
-  always @(posedge clk) begin
-    if (rst_n && s_tvalid) begin
-      if (!s_tready) fail("TREADY low under a sample");
-      else delivered[s_tuser]++;
+  always @(posedge harness.clk) begin
+    if (harness.rst_n && harness.poke && playing) begin
+      if (!harness.s_tready) fail("TREADY low under a sample");
+      else delivered[harness.poke_ch]++;
     end
   end
 
@@ -186,10 +130,10 @@ module tb_topmodel;
     last  = -1;
     still = 0;
     while (still < cycles) begin
-      @(posedge clk);
-      if (sink.total == last) still++;
+      @(posedge harness.clk);
+      if (harness.sink.total == last) still++;
       else still = 0;
-      last = sink.total;
+      last = harness.sink.total;
     end
   endtask
 
@@ -200,11 +144,11 @@ module tb_topmodel;
     for (int ch = 0; ch < NUM_CH; ch++) begin
       if (!used[ch]) continue;
       for (int n = 0; n < NUM_STATUS; n++) begin
-        apb.read(REG_CH_STATUS0 + ADDR_W'(ch * CH_STRIDE + 4 * n), value, error);
+        harness.apb.read(REG_CH_STATUS0 + ADDR_W'(ch * CH_STRIDE + 4 * n), value, error);
         if (error) fail($sformatf("status read of channel %0d word %0d returned PSLVERR", ch, n));
         $fdisplay(log_fd, "T %0d %0d %08h", ch, n, value);
       end
-      apb.read(REG_STICKY0 + ADDR_W'(4 * ch), value, error);
+      harness.apb.read(REG_STICKY0 + ADDR_W'(4 * ch), value, error);
       $fdisplay(log_fd, "K %0d %08h", ch, value);
     end
   endtask
@@ -212,11 +156,11 @@ module tb_topmodel;
   task automatic remove_all();
     for (int ch = 0; ch < NUM_CH; ch++) begin
       if (!used[ch]) continue;
-      apb.write_check(REG_CH_CFG0 + ADDR_W'(ch * CH_STRIDE), words[ch][0] & ~32'(1));
-      apb.write_check(REG_APPLY, 32'(ch));
+      harness.apb.write_check(REG_CH_CFG0 + ADDR_W'(ch * CH_STRIDE), words[ch][0] & ~32'(1));
+      harness.apb.write_check(REG_APPLY, 32'(ch));
     end
-    apb.poll(REG_APPLY_PENDING, '1, '0);
-    apb.read_check(REG_CH_ACTIVE, '0);
+    harness.apb.poll(REG_APPLY_PENDING, '1, '0);
+    harness.apb.read_check(REG_CH_ACTIVE, '0);
   endtask
 
   // RUN
@@ -225,7 +169,7 @@ module tb_topmodel;
     real ready_low;
     longint unsigned seed;
     if (!$value$plusargs("cases=%s", cases)) $fatal(1, "FAIL: +cases= missing");
-    if (!$value$plusargs("log=%s", log_name)) $fatal(1, "FAIL: +log= missing");
+    if (!$value$plusargs("status_log=%s", log_name)) $fatal(1, "FAIL: +status_log= missing");
     if (!$value$plusargs("ready_low=%f", ready_low)) ready_low = 0.0;
     if (!$value$plusargs("sink_seed=%d", seed)) seed = 1;
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 10_000_000;
@@ -233,44 +177,29 @@ module tb_topmodel;
     log_fd = $fopen(log_name, "w");
     if (log_fd == 0) $fatal(1, "FAIL: cannot open %s", log_name);
 
-    sink.set_seed(seed);
-    if (ready_low > 0.0) sink.set_random_ready(ready_low);
+    harness.sink.set_seed(seed);
+    if (ready_low > 0.0) harness.sink.set_random_ready(ready_low);
     for (int ch = 0; ch < NUM_CH; ch++)
-      if (used[ch]) sink.set_modulation(ch, mod_e'(words[ch][0][3:1]));
-    sink.set_allowed_channels(NUM_CH'(used));
+      if (used[ch]) harness.sink.set_modulation(ch, mod_e'(words[ch][0][3:1]));
+    harness.sink.set_allowed_channels(NUM_CH'(used));
 
-    repeat (8) @(posedge clk);
-    rst_n <= 1'b1;
-    @(posedge clk);
+    harness.start("tb_topmodel", max_cycles);
     configure();
     play();
-    @(posedge clk);
+    @(posedge harness.clk);
     for (int ch = 0; ch < NUM_CH; ch++)
       if (used[ch]) $fdisplay(log_fd, "D %0d %0d", ch, delivered[ch]);
-    $display("cycle %0d: every sample sent, %0d records out", cycle, sink.total);
+    $display("cycle %0d: every sample sent, %0d records out", harness.cycle, harness.sink.total);
 
     // Records wait in the hold-back, so the output goes quiet once the pipelines drain
     wait_quiet(4000);
     log_status();
     remove_all();
     wait_quiet(4000);
-    $display("cycle %0d: %0d records out, TREADY low in %0d cycles", cycle, sink.total,
-             sink.ready_low_cycles);
+    $display("cycle %0d: %0d records out, TREADY low in %0d cycles", harness.cycle,
+             harness.sink.total, harness.sink.ready_low_cycles);
     $fclose(log_fd);
-    sink.close_log();
-    errors += apb.errors + sink.errors;
-    if (errors == 0) begin
-      $display("tb_topmodel done");
-      $finish;
-    end else begin
-      $fatal(1, "FAIL tb_topmodel: %0d errors", errors);
-    end
-  end
-
-  initial begin
-    #1;
-    wait (max_cycles > 0 && cycle >= max_cycles);
-    $fatal(1, "FAIL tb_topmodel: watchdog at cycle %0d", cycle);
+    harness.finish();
   end
 
 endmodule
