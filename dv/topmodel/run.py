@@ -45,10 +45,10 @@ def plan_channel(ch, args, rng):
     plan, inc = gen_case.rate_words(rs)
     los = ch in args.los_channels
     symbols = int(args.samples * rs / gen_case.FS) + 2 * gen_case.SPAN + 4
+    rolloff, offset = rng.choice((0.12, 0.15, 0.2)), rng.uniform(-0.02, 0.02) * rs
+    phase, drift, esn0 = rng.uniform(0, 6.28), rng.uniform(-100, 100), rng.uniform(24, 40)
     signal, _, _ = gen_case.synthesize(
-        rs, mod, symbols, rolloff=rng.choice((0.12, 0.15, 0.2)),
-        offset=rng.uniform(-0.02, 0.02) * rs, phase=rng.uniform(0, 6.28),
-        drift_ppm=rng.uniform(-100, 100), esn0=rng.uniform(24, 40),
+        rs, mod, symbols, rolloff=rolloff, offset=offset, phase=phase, drift_ppm=drift, esn0=esn0,
         level_dbfs=rng.uniform(-15, -10), delay=rng.random(), seed=args.seed * 1000 + ch,
         dropout=(args.samples // 2, 600) if los else None)
     samples, _ = gen_case.quantize(signal[:args.samples])
@@ -86,7 +86,8 @@ def plan_channel(ch, args, rng):
         "los": 16 if los else 0,
         "occ": (rng.choice((0, 48, 128)) << 8) | rng.choice((10, 16)),
     }
-    return {"ch": ch, "words": words, "samples": samples, "rs": rs, "mod": mod}
+    return {"ch": ch, "words": words, "samples": samples, "rs": rs, "mod": mod, "esn0": esn0,
+            "offset": offset}
 
 
 def plan_cases(args, folder):
@@ -219,6 +220,7 @@ def compare_model(cases, models, records, status, sticky, delivered):
         expected = model["records"]
         valid = sum((word >> 81) & 1 for word in seen)
         print(f"channel {ch:2d}: {case['rs'] / 1e6:.3f} Msym/s, mod {case['mod']}, "
+              f"Es/N0 {case['esn0']:.1f} dB, offset {case['offset'] / 1e3:.1f} kHz, "
               f"{delivered.get(ch, 0)} samples, {len(seen)} records ({len(expected)} expected, "
               f"{valid} valid out, {model['raw_valid']} valid before the hold-back), "
               f"{len(model['commands'])} restart commands, states {path_text(model['path'])}")
