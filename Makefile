@@ -4,7 +4,7 @@ SHELL := /bin/bash
 BUILDS := rtl/builds.txt
 BUILD_DIR := build
 
-.PHONY: all lint test elab mutants clean
+.PHONY: all lint test elab mutants targets clean
 
 all: lint test elab
 
@@ -35,6 +35,16 @@ elab:
 
 mutants:
 	python3 scripts/mutants.py run
+
+# Long runs that measure the requirement targets, outside CI. The first 200
+# acquisitions of the seven batches are counted against the 98% target.
+TARGET_JOBS ?= 2
+targets:
+	@rm -f $(BUILD_DIR)/targets/acq_batch_*.txt
+	@status=0; \
+	python3 dv/run_tests.py --kind target --jobs $(TARGET_JOBS) || status=1; \
+	python3 dv/top/acq_count.py $(foreach n,1 2 3 4 5 6 7,$(BUILD_DIR)/targets/acq_batch_$(n).txt) || status=1; \
+	exit $$status
 
 clean:
 	rm -rf $(BUILD_DIR)

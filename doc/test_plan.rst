@@ -104,10 +104,154 @@ Unit tests
 Top-level tests
 ---------------
 
-``dv/top`` has the first two: ``top_smoke`` (reset, first-cycle accesses,
-one channel's records in order under backpressure, removal) and
-``top_acq`` (the one-channel acquisition below, at +20 kHz in CI and at
--300 kHz in ``top_acq_long``). The others are planned.
+Every top-level bench instantiates one harness (``dv/top/top_harness.sv``)
+that contains the clock, reset, ``sdm_top``, the stream source and sink, the
+APB master and a cycle watchdog. The harness configures channels through
+the register map, reads status, counts and checks the records of every
+channel where they leave the design, and checks that ``o_s_axis_tready``,
+``o_apb_pready``, ``o_m_axis_tvalid`` and ``o_irq`` are low from the second
+edge of a reset on. With ``+log=PREFIX`` it writes per-channel sample,
+symbol and record logs for comparison with the model.
+
+Register settings
+~~~~~~~~~~~~~~~~~
+
+The global registers stay at their reset values. Every channel uses the
+settings below. The specification recommends the ``OCC`` word and gives
+``FREQ_LIMIT`` for +-300 kHz. It gives no value for the other words, which
+reset to zero, so we use those that took one 256-QAM channel to tracking
+in ``top_acq``, for every modulation and rate.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Word
+     - Setting
+   * - ``CFG``
+     - Rate plan and ``NCO_INC`` from the symbol rate, ``PROFILE`` 0,
+       ``ACQ_DET`` PD unless a test selects another detector
+   * - ``TAU``, ``RING_W``
+     - 0 (the modulation's default tau, no ring weights)
+   * - ``MER_THR``
+     - ``MER_LOCK`` 22 dB, ``MER_LOSS`` 18 dB
+   * - ``DWELL``
+     - ``DWELL`` 3,072, ``SETTLE`` 4,096
+   * - ``TIMEOUT``
+     - 40,000 symbols, 2 doublings, 3 attempts before a full restart
+   * - ``FREQ_STEP``, ``FREQ_WINDOW``
+     - Rs/64, Rs/32
+   * - ``FREQ_LIMIT``
+     - 300 kHz
+   * - ``LOS``
+     - ``POWER`` 39 (1/16 of the nominal input power), ``TIMEOUT`` 16
+   * - ``OCC``
+     - Radius 10 (0.3125 spacings), 128 needed (0.5)
+
+``top_acq``, ``top_acq_long`` and ``top_bringup`` predate the harness and
+keep their own settings.
+
+Decisions against the transmitted symbols
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The harness draws each channel's symbols again from the stream seed and
+compares them with the valid records in the order they leave.
+
+* Record r carries symbol r + d. The delay d and the lock's quarter-turn
+  rotation are searched on the first 256 valid records of every run of
+  valid records, so a new lock may bring a new rotation. A fit needs at
+  least half of those records to match, with no other delay and rotation
+  matching more than a tenth.
+* Each valid record is then compared with its rotated symbol. A test fails
+  on a decision that is neither the symbol nor one of its neighbours, on a
+  run that fits no delay and rotation, and on more wrong neighbours than
+  twice the count that Gaussian noise at the measured error power gives,
+  plus four.
+* Where records may not be lost or duplicated, a new delay between runs
+  also fails. Runs shorter than 64 valid records are left unchecked and
+  counted.
+
+Tracking MER
+~~~~~~~~~~~~
+
+Four channels run at once: 256-QAM at 35 dB Es/N0 and 1024-QAM at 38 dB,
+each at 5 and 6.952 Msym/s, with +5 ppm timing drift and a +20 kHz offset.
+For each channel we take the 20,000 records from its first valid record
+on. Every record of that window must be valid. The MER is ::
+
+  MER = 10 log10(N Es / sum |EQ - 512 R(s)|^2)
+
+over the N records of the window, with Es the mean energy of the
+constellation at 512 per level, s the transmitted symbol and R the lock's
+rotation. Measured against the transmitted symbol, a wrong decision counts
+with its full error. The MER of the records' own error fields is printed
+beside it but not judged. The target is Es/N0 - 1 dB.
+
+Tests
+~~~~~
+
+``ci`` tests run in ``make test``, ``xfail`` tests run there outside the
+count, and ``target`` tests run only in ``make targets``, which also counts
+the first 200 acquisitions of the seven batches against the 98% target.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 12 62
+
+   * - Test
+     - Kind
+     - What is shown
+   * - ``top_smoke``
+     - ci
+     - Reset, first-cycle accesses, one channel's records in order under
+       backpressure, removal.
+   * - ``top_acq``, ``top_acq_long``
+     - ci, long
+     - 256-QAM at 5 Msym/s and 30 dB acquires from +20 kHz (-300 kHz in
+       the long run) and reaches DD tracking with valid records that match
+       the transmitted symbols up to one fixed rotation.
+   * - ``top_acq_batch``
+     - xfail
+     - 32 seeded acquisitions of 256-QAM at 5 Msym/s and 30 dB, one per
+       channel with its own seed and offset drawn over +-300 kHz. Each
+       ends at the first ``STATE`` read of TRACK or at 50,000 symbols from
+       the add, misses are printed with seed and offset, and the batch
+       must reach 98% (all 32). ``+det=cpd`` selects the CPD.
+   * - ``top_acq_batch_1`` to ``_7``
+     - target
+     - Seven such batches, whose first 200 acquisitions are counted
+       together by ``dv/top/acq_count.py``.
+   * - ``top_throughput``
+     - ci
+     - 32 channels at 7 Msym/s with TREADY low on 10% of cycles at random
+       for 600,000 cycles. No ``OVERFLOW`` sticky bit, no ``GAP`` record,
+       records per channel within the hold-back of the symbols sent, and
+       the high-water marks of the ingest, interpolant and output FIFOs and
+       the symbol scheduler load printed.
+   * - ``top_throughput_track``, ``top_throughput_drift``
+     - target
+     - The same until every channel has 20,000 valid records, at 7 Msym/s
+       and at 6.952 Msym/s with +-10 ppm drift. Valid decisions are checked
+       in order against the transmitted symbols with a fixed delay.
+   * - ``top_reset``
+     - ci
+     - Reset under full traffic with an APB read in flight and ``o_irq``
+       high, ports low during reset, an APB read and a stream transfer in
+       the first cycle after it, then every status, sticky and pending word
+       of every channel and every global register at its reset value, no
+       record out, and records again after the channels are added back.
+   * - ``top_alias``
+     - target
+     - 256-QAM at 1 Msym/s with offsets of +-200, +-250 and +-300 kHz and
+       at 2 Msym/s with +-250 and +-300 kHz (Rs/4 - 50 kHz lies beyond
+       300 kHz there). Each channel runs to 5,000 valid records or 55,000
+       symbols, and no valid decision may differ from the transmitted
+       symbol beyond one fixed rotation and noise.
+   * - ``top_mer``
+     - target
+     - Tracking MER as above, within 1 dB of Es/N0.
+
+The following are planned.
 
 .. list-table::
    :header-rows: 1
@@ -115,19 +259,9 @@ one channel's records in order under backpressure, removal) and
 
    * - Test
      - What is shown
-   * - One channel
-     - 256-QAM at 5 Msym/s and 30 dB acquires from a carrier offset and
-       reaches DD tracking with valid records that match the transmitted
-       symbols up to one fixed rotation.
    * - 32 channels against the model
      - Mixed modulations and rates, every record bit for bit against the
        NumPy model, alone and among 32, with and without backpressure.
-   * - Acquisition batch
-     - 32 seeded acquisitions per simulation, offsets over +-300 kHz, each
-       ending at DD entry or 50,000 symbols, misses printed.
-   * - Rs/4 alias
-     - 1 and 2 Msym/s with offsets of Rs/4 +- 50 kHz, no valid record with
-       a wrong decision.
    * - Echo at T/2
      - One -10 dB echo T/2 late at phases 0, 45, 90, 135 and 180 degrees,
        roll-off 0.15, zero and +-300 kHz offsets. The coarse estimate stays
@@ -146,13 +280,3 @@ one channel's records in order under backpressure, removal) and
    * - Samples stop
      - A tracking channel's input stops. After the timeout the status reads
        LOS and no lock, the sticky LOS bit and the interrupt are raised.
-   * - Reset in mid-traffic
-     - Reset under full traffic, an APB access and a stream transfer in the
-       first cycle after reset, and a status read of every channel that
-       returns reset values.
-   * - Tracking MER
-     - 256-QAM at 35 dB and 1024-QAM at 38 dB, 5 and 6.952 Msym/s with
-       timing drift, 20,000 symbols, within 1 dB.
-   * - Throughput
-     - 32 channels at 7 Msym/s with 10% random FEC backpressure, no
-       overflow.

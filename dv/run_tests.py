@@ -19,7 +19,7 @@ def read_list(path):
             if not line or line.startswith("#"):
                 continue
             fields = [field.strip() for field in line.split("|")]
-            if len(fields) != 4 or fields[1] not in ("ci", "xfail", "long"):
+            if len(fields) != 4 or fields[1] not in ("ci", "xfail", "long", "target"):
                 sys.exit(f"{path}:{number}: cannot parse '{line}'")
             name, kind, timeout, command = fields
             tests.append((name, kind, int(timeout), command))
@@ -47,7 +47,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--list", action="append",
                         help="test list, default dv/tests.txt and dv/*/tests.txt")
-    parser.add_argument("--kind", default="ci", help="ci or long")
+    parser.add_argument("--kind", default="ci", help="ci, long or target")
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
     parser.add_argument("names", nargs="*")
     args = parser.parse_args()
@@ -55,7 +55,7 @@ def main():
     lists = args.list or ([os.path.join(ROOT, "dv", "tests.txt")]
                           + sorted(glob.glob(os.path.join(ROOT, "dv", "*", "tests.txt"))))
     tests = [test for path in lists for test in read_list(path)]
-    kinds = {"ci": ("ci", "xfail"), "long": ("long",)}[args.kind]
+    kinds = {"ci": ("ci", "xfail"), "long": ("long",), "target": ("target",)}[args.kind]
     tests = [t for t in tests if t[1] in kinds and (not args.names or t[0] in args.names)]
     log_dir = os.path.join(ROOT, "build", "logs")
     os.makedirs(log_dir, exist_ok=True)

@@ -116,9 +116,14 @@ module top_harness;
   end
 
   // RESET
+  // Reset disables every channel, pending and active
   task automatic reset_assert();
     @(posedge clk);
     rst_n <= 1'b0;
+    foreach (active_cfg[c]) begin
+      active_cfg[c].enable  = 1'b0;
+      pending_cfg[c].enable = 1'b0;
+    end
   endtask
 
   // Returns at the edge that starts the first cycle out of reset. With
@@ -392,14 +397,46 @@ module top_harness;
     end
   end
 
-  // Closes open runs and collects the problems the checks found
-  function automatic void close_checks();
-    foreach (check[c]) begin
-      if (check[c] == null) continue;
-      check[c].flush();
-      foreach (check[c].problems[n]) fail(check[c].problems[n]);
-      check[c].problems.delete();
+  // Prints the decision check of a channel and fails on a valid decision
+  // that is not the sent symbol or its neighbour, on a run that fits no
+  // single delay and rotation, and on more wrong neighbours than noise
+  // explains. With fixed_delay set, a new delay between runs also fails,
+  // because a record was lost or duplicated.
+  function automatic void judge_decisions(int ch, bit fixed_delay);
+    if (check[ch] == null) begin
+      fail($sformatf("channel %0d has no decision check", ch));
+      return;
     end
+    check[ch].flush();
+    if (check[ch].checked > 0)
+      $display(
+          "%s, %0.0f wrong allowed, MER %0.2f dB against the sent symbols",
+          check[ch].summary(),
+          check[ch].wrong_allowed(),
+          check[ch].checked_mer()
+      );
+    else $display("%s", check[ch].summary());
+    foreach (check[ch].problems[n]) fail(check[ch].problems[n]);
+    check[ch].problems.delete();
+    if (check[ch].far != 0)
+      fail($sformatf(
+           "channel %0d: %0d valid decisions are not neighbours of the sent symbol",
+           ch,
+           check[ch].far
+           ));
+    if (real'(check[ch].wrong) > check[ch].wrong_allowed())
+      fail($sformatf(
+           "channel %0d: %0d wrong valid decisions, at most %0.0f allowed",
+           ch,
+           check[ch].wrong,
+           check[ch].wrong_allowed()
+           ));
+    if (fixed_delay && check[ch].delay_changes != 0)
+      fail($sformatf(
+           "channel %0d: the delay between records and symbols changed %0d times",
+           ch,
+           check[ch].delay_changes
+           ));
   endfunction
 
   // LOGS

@@ -196,6 +196,16 @@ package top_harness_pkg;
     return a_i - b_i <= 2 && b_i - a_i <= 2 && a_q - b_q <= 2 && b_q - a_q <= 2;
   endfunction
 
+  // Abramowitz and Stegun 7.1.26, absolute error below 1.5e-7
+  function automatic real gauss_tail(real x);
+    real t, poly;
+    if (x < 0.0) return 1.0 - gauss_tail(-x);
+    t = 1.0 / (1.0 + 0.3275911 * x / $sqrt(2.0));
+    poly = t * (0.254829592 + t * (-0.284496736 + t * (1.421413741 + t * (-1.453152027 +
+                                                                          t * 1.061405429))));
+    return 0.5 * poly * $exp(-x * x / 2.0);
+  endfunction
+
   // DECISIONS AGAINST THE TRANSMITTED SYMBOLS
   // One per channel, fed with the channel's records in the order they leave.
   // Record r carries symbol r + delay. The delay and the lock's quarter-turn
@@ -205,6 +215,7 @@ package top_harness_pkg;
   class decision_check;
     localparam int SEARCH = 256;  // valid records that fix a run's alignment
     localparam int NEAR_SPAN = 16;  // delay search around the last alignment
+    localparam int SHORTEST = 64;  // fewest valid records that can fix an alignment
 
     int ch;
     mod_e modulation;
@@ -230,6 +241,7 @@ package top_harness_pkg;
     longint checked;
     longint wrong;
     longint far;
+    longint unchecked;
     int runs;
     int delay_changes;
     int unaligned_runs;
@@ -239,10 +251,12 @@ package top_harness_pkg;
     // Error power over a window of records
     longint window_first;
     longint window_length;
+    longint window_auto;  // window length that starts at the first valid record
     longint window_valid;
     longint window_invalid;
     longint window_wrong;
-    real window_error;  // against the rotated transmitted symbol
+    real total_error;  // every checked record against its rotated symbol
+    real window_error;
     real window_decision_error;  // the record's own error field
 
     function new(int channel, mod_e channel_modulation, longint unsigned seed,
@@ -261,15 +275,18 @@ package top_harness_pkg;
       checked = 0;
       wrong = 0;
       far = 0;
+      unchecked = 0;
       runs = 0;
       delay_changes = 0;
       unaligned_runs = 0;
       first_valid = -1;
       window_first = -1;
       window_length = 0;
+      window_auto = 0;
       window_valid = 0;
       window_invalid = 0;
       window_wrong = 0;
+      total_error = 0.0;
       window_error = 0.0;
       window_decision_error = 0.0;
     endfunction
@@ -420,9 +437,10 @@ package top_harness_pkg;
                ));
         end
       end
+      error = real'(record.eq_i - want_i * LEVEL_STEP) ** 2 +
+          real'(record.eq_q - want_q * LEVEL_STEP) ** 2;
+      total_error += error;
       if (in_window) begin
-        error = real'(record.eq_i - want_i * LEVEL_STEP) ** 2 +
-            real'(record.eq_q - want_q * LEVEL_STEP) ** 2;
         window_error += error;
         window_decision_error += real'(record.err_i) ** 2 + real'(record.err_q) ** 2;
       end
@@ -433,10 +451,13 @@ package top_harness_pkg;
       bit in_window;
       index = records;
       records++;
+      if (record.valid && first_valid < 0) begin
+        first_valid = index;
+        if (window_auto > 0 && window_first < 0) set_window(index, window_auto);
+      end
       in_window = window_first >= 0 && index >= window_first && index < window_first + window_length;
       if (record.valid) begin
         valid++;
-        if (first_valid < 0) first_valid = index;
         if (in_window) window_valid++;
         if (!in_run || pending.size() > 0) begin
           in_run = 1'b1;
@@ -448,14 +469,45 @@ package top_harness_pkg;
         end
       end else begin
         if (in_window) window_invalid++;
-        if (in_run && pending.size() > 0) align();
+        if (in_run && pending.size() > 0) close_run();
         in_run = 1'b0;
+      end
+    endfunction
+
+    // A run too short to fix its alignment is left unchecked
+    function void close_run();
+      if (pending.size() >= SHORTEST) begin
+        align();
+      end else begin
+        unchecked += pending.size();
+        pending.delete();
+        pending_index.delete();
       end
     endfunction
 
     // Closes a run cut short by the end of the test
     function void flush();
-      if (pending.size() > 0) align();
+      close_run();
+    endfunction
+
+    // Wrong decisions that Gaussian noise at the measured error power would
+    // give, doubled, with four more for short runs
+    function real wrong_allowed();
+      real sigma, axis_error, predicted;
+      if (checked == 0) return 4.0;
+      sigma = $sqrt(total_error / real'(checked) / 2.0) + 1.0e-9;
+      axis_error = 2.0 * (1.0 - 1.0 / real'(levels_per_axis(modulation))) *
+          gauss_tail(real'(LEVEL_STEP) / sigma);
+      predicted = 1.0 - (1.0 - axis_error) ** 2;
+      return 2.0 * predicted * real'(checked) + 4.0;
+    endfunction
+
+    function real checked_mer();
+      return 10.0 * $log10(
+          symbol_energy(
+              modulation
+          ) * real'(LEVEL_STEP) ** 2 * real'(checked) / (total_error + 1.0e-9)
+      );
     endfunction
 
     // MER of the window against the transmitted symbols, and from the error fields

@@ -1,0 +1,412 @@
+module tb_top_system;
+
+  import sdm_pkg::*;
+  import sdm_regs_pkg::*;
+  import sdm_tb_pkg::*;
+  import top_harness_pkg::*;
+
+  localparam int ACQ_LIMIT = 50000;  // symbols from the add to TRACK
+  localparam int TARGET_PERCENT = 98;
+
+  top_harness harness ();
+
+  string test;
+  int poll_cycles;
+  bit diagnostic_told = 1'b0;
+
+  function automatic void fail(string text);
+    harness.fail(text);
+  endfunction
+
+  function automatic bit [NUM_CH-1:0] mask_below(int channels);
+    return channels >= NUM_CH ? '1 : (NUM_CH'(1) << channels) - 1;
+  endfunction
+
+  function automatic det_e detector_from_plusarg();
+    string name;
+    if (!$value$plusargs("det=%s", name)) name = "pd";
+    if (name == "pd") return DET_PD;
+    if (name == "cpd") return DET_CPD;
+    if (name == "dd") return DET_DD;
+    fail($sformatf("+det=%s is not pd, cpd or dd", name));
+    return DET_PD;
+  endfunction
+
+  // +occ_radius and +occ_needed are for diagnosis only. A run away from the
+  // recommended OCC word does not measure a target.
+  function automatic void diagnostic_overrides(inout channel_cfg_t cfg);
+    int radius, needed;
+    if ($value$plusargs("occ_radius=%d", radius) && $value$plusargs("occ_needed=%d", needed)) begin
+      cfg.occ_radius = radius;
+      cfg.occ_needed = needed;
+      if (!diagnostic_told)
+        $display(
+            "OCC radius %0d and needed %0d replace the recommended setting, not a target run",
+            radius,
+            needed
+        );
+      diagnostic_told = 1'b1;
+    end
+  endfunction
+
+  // Streams first, so samples run before each add and are discarded until then
+  task automatic start_channels(bit [NUM_CH-1:0] mask, channel_cfg_t cfg[NUM_CH],
+                                stream_cfg_t stream[NUM_CH]);
+    for (int ch = 0; ch < NUM_CH; ch++) if (mask[ch]) harness.start_stream(ch, cfg[ch], stream[ch]);
+    repeat (500) @(posedge harness.clk);
+    for (int ch = 0; ch < NUM_CH; ch++) if (mask[ch]) harness.add_channel(ch, cfg[ch]);
+  endtask
+
+  // ACQUISITION BATCH
+  task automatic run_batch();
+    channel_cfg_t cfg[NUM_CH];
+    stream_cfg_t stream[NUM_CH];
+    bit [NUM_CH-1:0] mask, waiting;
+    int batch, channels, acquired, missed;
+    det_e detector;
+    tb_rng offsets;
+    string results;
+    int results_fd;
+    channel_status_t status;
+
+    if (!$value$plusargs("batch=%d", batch)) batch = 1;
+    if (!$value$plusargs("channels=%d", channels)) channels = NUM_CH;
+    detector = detector_from_plusarg();
+    mask = mask_below(channels);
+    offsets = new(64'(batch) * 64'd1000003 + 64'd17);
+    harness.set_watchdog(longint'(real'(ACQ_LIMIT + 2000) * 115.0) + 400000);
+    harness.sink.keep_records = 1'b0;
+    harness.sink.set_allowed_channels(mask);
+
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      cfg[ch] = recommended_cfg(MOD_QAM256, 5.0e6);
+      cfg[ch].acq_det = detector;
+      diagnostic_overrides(cfg[ch]);
+      stream[ch] = default_stream(64'(batch) * 1000 + 64'(ch) + 1);
+      stream[ch].esn0_db = 30.0;
+      stream[ch].offset_hz = -300.0e3 + 600.0e3 * offsets.uniform();
+    end
+    $display("acquisition batch %0d, %0d channels, detector %s, 256-QAM at 5 Msym/s and 30 dB",
+             batch, channels, detector.name());
+    start_channels(mask, cfg, stream);
+
+    // Every channel ends at its first TRACK read or at the symbol limit
+    waiting = mask;
+    while (waiting != 0) begin
+      harness.poll_states(waiting);
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        if (!waiting[ch]) continue;
+        if (harness.first_track[ch] >= 0 || harness.symbols_since_add(ch) >= ACQ_LIMIT)
+          waiting[ch] = 1'b0;
+      end
+      repeat (poll_cycles) @(posedge harness.clk);
+    end
+
+    // Results
+    if (!$value$plusargs("results=%s", results)) results = "";
+    results_fd = results == "" ? 0 : $fopen(results, "w");
+    if (results != "" && results_fd == 0) fail($sformatf("cannot open %s", results));
+    acquired = 0;
+    missed   = 0;
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      bit hit;
+      if (!mask[ch]) continue;
+      hit = harness.first_track[ch] >= 0 && harness.first_track[ch] <= ACQ_LIMIT;
+      if (hit) begin
+        acquired++;
+        $display("batch %0d channel %2d seed %0d offset %9.1f Hz: TRACK at symbol %0d", batch, ch,
+                 stream[ch].seed, stream[ch].offset_hz, harness.first_track[ch]);
+      end else begin
+        missed++;
+        harness.read_status(ch, status);
+        $display(
+            "MISS batch %0d channel %2d seed %0d offset %9.1f Hz: no TRACK within %0d symbols, %s",
+            batch, ch, stream[ch].seed, stream[ch].offset_hz, ACQ_LIMIT, harness.status_text(
+            ch, status));
+      end
+      if (results_fd != 0)
+        $fdisplay(
+            results_fd,
+            "%0d %0d %0d %0.1f %s %0d",
+            batch,
+            ch,
+            stream[ch].seed,
+            stream[ch].offset_hz,
+            hit ? "track" : "miss",
+            hit ? harness.first_track[ch] : longint'(ACQ_LIMIT)
+        );
+    end
+    if (results_fd != 0) $fclose(results_fd);
+
+    // Valid records so far must carry the sent symbols
+    for (int ch = 0; ch < NUM_CH; ch++) if (mask[ch]) harness.judge_decisions(ch, 1'b0);
+
+    $display("acquired %0d of %0d (%0.1f%%), %0d missed, target %0d%%", acquired, channels,
+             100.0 * real'(acquired) / real'(channels), missed, TARGET_PERCENT);
+
+    // Batches of a longer run are counted together from their result files
+    if ($test$plusargs("count_only")) return;
+    if (acquired * 100 < TARGET_PERCENT * channels)
+      fail($sformatf(
+           "%0d of %0d acquisitions is below the %0d%% target", acquired, channels, TARGET_PERCENT
+           ));
+  endtask
+
+  // RESET IN MID-TRAFFIC
+  task automatic run_reset();
+    channel_cfg_t cfg[NUM_CH];
+    stream_cfg_t stream[NUM_CH];
+    bit [NUM_CH-1:0] mask;
+    int traffic_cycles, records_before, records_after;
+    logic [31:0] value;
+    logic error;
+    bit polling;
+    bit in_flight;
+    tb_rng rng;
+    longint reset_cycle;
+
+    if (!$value$plusargs("traffic=%d", traffic_cycles)) traffic_cycles = 150000;
+    rng = new(64'd77);
+    harness.set_watchdog(4 * traffic_cycles + 400000);
+    harness.sink.keep_records = 1'b0;
+    harness.sink.set_random_ready(0.1);
+
+    // Every channel at 7 Msym/s, channel 31 added without samples so LOS by
+    // timeout raises the interrupt before the reset
+    mask = '1;
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      cfg[ch] = recommended_cfg(MOD_QAM256, 7.0e6);
+      stream[ch] = default_stream(64'd500 + 64'(ch));
+      stream[ch].offset_hz = -20.0e3 + 40.0e3 * rng.uniform();
+    end
+    harness.write_word(REG_IRQ_CH_EN, '1);
+    harness.write_word(REG_IRQ_EVENT_EN, 32'h7FFF);
+    harness.write_word(REG_CTRL, 32'h1);
+    for (int ch = 0; ch < NUM_CH - 1; ch++) harness.start_stream(ch, cfg[ch], stream[ch]);
+    repeat (500) @(posedge harness.clk);
+    for (int ch = 0; ch < NUM_CH; ch++) harness.add_channel(ch, cfg[ch]);
+
+    // Traffic with a status poll running when reset comes
+    repeat (traffic_cycles) @(posedge harness.clk);
+    records_before = harness.sink.total;
+    if (harness.irq !== 1'b1) fail("o_irq low before the reset with LOS raised on channel 31");
+    polling = 1'b1;
+    fork
+      while (polling) begin
+        harness.apb.read(harness.status_addr(int'(rng.below(NUM_CH)), STAT_STATE), value, error);
+      end
+      begin
+        repeat (int'(rng.below(200)) + 50) @(posedge harness.clk);
+        reset_cycle = harness.cycle;
+        harness.reset_assert();
+        in_flight = harness.apb.in_transfer;
+        polling   = 1'b0;
+      end
+    join
+    $display("reset at cycle %0d after %0d records, %0d APB transfers, one in flight %0d",
+             reset_cycle, records_before, harness.apb.transfers, in_flight);
+    if (!in_flight) fail("no APB transfer was in flight when reset came");
+    repeat (15) @(posedge harness.clk);
+
+    // First cycle out of reset: an ID read and a transfer, then every status
+    // word of every channel
+    harness.reset_release(1'b1);
+    records_after = harness.sink.total;
+    for (int ch = 0; ch < NUM_CH; ch++)
+      harness.apb.read_check(harness.status_addr(ch, STAT_STATE), '0);
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      for (int n = 1; n < STATUS_WORDS; n++)
+      harness.apb.read_check(harness.status_addr(ch, 6'(4 * n)), '0);
+      harness.apb.read_check(harness.sticky_addr(ch), '0);
+      for (int n = 0; n < 13; n++) harness.apb.read_check(harness.cfg_addr(ch, 6'(4 * n)), '0);
+    end
+
+    // Global registers at their reset values
+    harness.apb.read_check(REG_CTRL, '0);
+    harness.apb.read_check(REG_CH_ACTIVE, '0);
+    harness.apb.read_check(REG_APPLY_PENDING, '0);
+    harness.apb.read_check(REG_IRQ_SUMMARY, '0);
+    harness.apb.read_check(REG_IRQ_CH_EN, '0);
+    harness.apb.read_check(REG_IRQ_EVENT_EN, '0);
+    harness.apb.read_check(REG_PARITY_INJECT, '0);
+    harness.apb.read_check(REG_STATS_WINDOW, STATS_WINDOW_RESET);
+    harness.apb.read_check(REG_TIMING_LOOP, TIMING_LOOP_RESET);
+    harness.apb.read_check(REG_EQ_STEP, EQ_STEP_RESET);
+    harness.apb.read_check(REG_EQ_DIVERGE, EQ_DIVERGE_RESET);
+    harness.apb.read_check(REG_AGC_LOOP, AGC_LOOP_RESET);
+    harness.apb.read_check(REG_HIT_DETECT, HIT_DETECT_RESET);
+    for (int n = 0; n < 4; n++)
+      harness.apb.read_check(REG_PROFILE0 + ADDR_W'(4 * n), PROFILE_RESET);
+    if (harness.irq !== 1'b0) fail("o_irq high after reset");
+    if (harness.sink.total != records_after)
+      fail($sformatf(
+           "%0d records left the design after reset with every channel disabled",
+           harness.sink.total - records_after
+           ));
+
+    // The channels come back and carry records again
+    for (int ch = 0; ch < NUM_CH - 1; ch++) harness.add_channel(ch, cfg[ch]);
+    repeat (traffic_cycles / 2) @(posedge harness.clk);
+    for (int ch = 0; ch < NUM_CH - 1; ch++) begin
+      int expected;
+      expected = int'(real'(traffic_cycles / 2) / harness.cycles_per_symbol(ch));
+      if (harness.records_out[ch] < expected - 200 || harness.records_out[ch] > expected + 10)
+        fail($sformatf(
+             "channel %0d: %0d records after the re-add, expected about %0d less the hold-back",
+             ch,
+             harness.records_out[ch],
+             expected
+             ));
+    end
+    $display("%0d records after the re-add, %0d cycles", harness.sink.total - records_after,
+             harness.cycle);
+  endtask
+
+  // RS/4 ALIAS
+  // The offsets nearest Rs/4 +- 50 kHz within +-300 kHz, where a loop at
+  // the wrong quarter would rotate every symbol by 90 degrees
+  task automatic run_alias();
+    channel_cfg_t cfg[NUM_CH];
+    stream_cfg_t stream[NUM_CH];
+    bit [NUM_CH-1:0] mask, waiting;
+    real rates[10] = '{1.0e6, 1.0e6, 1.0e6, 1.0e6, 1.0e6, 1.0e6, 2.0e6, 2.0e6, 2.0e6, 2.0e6};
+    real hz[10] = '{
+        200.0e3,
+        250.0e3,
+        300.0e3,
+        -200.0e3,
+        -250.0e3,
+        -300.0e3,
+        250.0e3,
+        300.0e3,
+        -250.0e3,
+        -300.0e3
+    };
+    int valid_needed;
+    channel_status_t status;
+
+    if (!$value$plusargs("valid=%d", valid_needed)) valid_needed = 5000;
+    harness.set_watchdog(longint'(real'(ACQ_LIMIT + valid_needed + 2000) * 575.0) + 400000);
+    harness.sink.keep_records = 1'b0;
+    mask = '0;
+    foreach (rates[n]) begin
+      mask[n] = 1'b1;
+      cfg[n]  = recommended_cfg(MOD_QAM256, rates[n]);
+      diagnostic_overrides(cfg[n]);
+      stream[n] = default_stream(64'd900 + 64'(n));
+      stream[n].offset_hz = hz[n];
+      $display("channel %0d: %0.1f Msym/s, offset %0.1f kHz (%0.3f Rs)", n, rates[n] / 1.0e6,
+               hz[n] / 1.0e3, hz[n] / rates[n]);
+    end
+    harness.sink.set_allowed_channels(mask);
+    start_channels(mask, cfg, stream);
+
+    waiting = mask;
+    while (waiting != 0) begin
+      harness.poll_states(waiting);
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        if (!waiting[ch]) continue;
+        if (harness.valid_out[ch] >= valid_needed || harness.symbols_since_add(
+                ch
+            ) >= ACQ_LIMIT + valid_needed)
+          waiting[ch] = 1'b0;
+      end
+      repeat (poll_cycles) @(posedge harness.clk);
+    end
+
+    foreach (rates[n]) begin
+      harness.read_status(n, status);
+      $display("%s", harness.status_text(n, status));
+      if (harness.valid_out[n] == 0)
+        fail($sformatf("channel %0d gave no valid record to check", n));
+      harness.judge_decisions(n, 1'b0);
+    end
+  endtask
+
+  // TRACKING MER
+  // From the first valid record on, the next 20,000 records of each channel
+  // are measured against the sent symbols at the lock's rotation
+  task automatic run_mer();
+    localparam int CASES = 4;
+    localparam int WINDOW = 20000;
+    channel_cfg_t cfg[NUM_CH];
+    stream_cfg_t stream[NUM_CH];
+    bit [NUM_CH-1:0] mask, waiting;
+    mod_e modulations[CASES] = '{MOD_QAM256, MOD_QAM256, MOD_QAM1024, MOD_QAM1024};
+    real rates[CASES] = '{5.0e6, 6.952e6, 5.0e6, 6.952e6};
+    real esn0[CASES] = '{35.0, 35.0, 38.0, 38.0};
+    real drift;
+    real mer, field_mer;
+    decision_check check;
+
+    if (!$value$plusargs("drift=%f", drift)) drift = 5.0;
+    harness.set_watchdog(longint'(real'(ACQ_LIMIT + WINDOW + 2000) * 115.0) + 400000);
+    harness.sink.keep_records = 1'b0;
+    mask = '0;
+    for (int n = 0; n < CASES; n++) begin
+      mask[n] = 1'b1;
+      cfg[n]  = recommended_cfg(modulations[n], rates[n]);
+      diagnostic_overrides(cfg[n]);
+      stream[n] = default_stream(64'd700 + 64'(n));
+      stream[n].esn0_db = esn0[n];
+      stream[n].offset_hz = 20.0e3;
+      stream[n].drift_ppm = drift;
+    end
+    harness.sink.set_allowed_channels(mask);
+    start_channels(mask, cfg, stream);
+    for (int n = 0; n < CASES; n++) harness.check[n].window_auto = WINDOW;
+
+    waiting = mask;
+    while (waiting != 0) begin
+      harness.poll_states(waiting);
+      for (int n = 0; n < CASES; n++) begin
+        if (!waiting[n]) continue;
+        if (harness.check[n].window_done() || harness.symbols_since_add(n) >= ACQ_LIMIT + WINDOW)
+          waiting[n] = 1'b0;
+      end
+      repeat (poll_cycles) @(posedge harness.clk);
+    end
+
+    for (int n = 0; n < CASES; n++) begin
+      harness.judge_decisions(n, 1'b0);
+      check = harness.check[n];
+      if (!check.window_done()) begin
+        fail($sformatf(
+             "channel %0d: %s at %0.3f Msym/s gave no %0d records after its first valid one",
+             n,
+             modulations[n].name(),
+             rates[n] / 1.0e6,
+             WINDOW
+             ));
+        continue;
+      end
+      mer = check.window_mer();
+      field_mer = check.window_decision_mer();
+      $display(
+          "MER %s at %0.3f Msym/s, %0.1f ppm, Es/N0 %0.1f dB: %0.2f dB against the sent symbols (%0.2f dB from the error fields), target %0.1f dB, records %0d to %0d, %0d invalid, %0d wrong decisions",
+          modulations[n].name(), rates[n] / 1.0e6, drift, esn0[n], mer, field_mer, esn0[n] - 1.0,
+          check.window_first, check.window_first + WINDOW - 1, check.window_invalid,
+          check.window_wrong);
+      if (check.window_invalid != 0)
+        fail($sformatf("channel %0d: %0d invalid records in the window", n, check.window_invalid));
+      if (mer < esn0[n] - 1.0)
+        fail($sformatf(
+             "channel %0d: MER %0.2f dB is more than 1 dB below Es/N0 %0.1f dB", n, mer, esn0[n]));
+    end
+  endtask
+
+  initial begin
+    if (!$value$plusargs("test=%s", test)) test = "";
+    if (!$value$plusargs("poll=%d", poll_cycles)) poll_cycles = 1000;
+    harness.start({"tb_top_system ", test}, 2000000);
+    case (test)
+      "batch": run_batch();
+      "reset": run_reset();
+      "alias": run_alias();
+      "mer":   run_mer();
+      default: fail($sformatf("+test=%s is not batch, reset, alias or mer", test));
+    endcase
+    harness.finish();
+  end
+
+endmodule
