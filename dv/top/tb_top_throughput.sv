@@ -96,6 +96,10 @@ module tb_top_throughput;
     else harness.set_watchdog(run_cycles + 400000);
     harness.sink.keep_records = 1'b0;
     harness.sink.set_random_ready(ready_low);
+    $display("probe widths: ingest count %0d bits, interpolant count %0d bits, output count %0d bits",
+             $bits(harness.dut.u_sample_path.u_ingest.count_r[0]),
+             $bits(harness.dut.u_sample_path.u_fifo.count_r[0]),
+             $bits(harness.dut.u_symbol_path.u_output.count_r));
 
     // Every channel at the same rate, drift alternating in sign
     rng = new(64'd4242);
