@@ -67,6 +67,8 @@ def plan_channel(ch, args, rng):
         failures = rng.choice((0, 2, 3))
         mer_lock = rng.uniform(8, 26)
         mer_loss = mer_lock - rng.uniform(2, 8)
+        if ch % 3 == 0 and args.loss_above_lock:
+            mer_loss = mer_lock + 2.0
     acq_det = 2 if ch % 5 == 4 else 0
     tau = 0
     if ch in args.starve_channels or args.early_lock:
@@ -94,6 +96,8 @@ def plan_cases(args, folder):
     rng = random.Random(args.seed)
     globals_ = dict(GLOBAL_RESET)
     globals_["stats_window"] = args.stats_window
+    if args.eq_diverge is not None:
+        globals_["eq_diverge"] = args.eq_diverge
     globals_["profiles"] = (0x12330861, 0x12330820, 0x1A4520C3, 0x12330861)
     cases = [plan_channel(ch, args, rng) for ch in args.channels]
     with open(os.path.join(folder, "cases.txt"), "w") as handle:
@@ -295,6 +299,10 @@ def main():
     parser.add_argument("--alone", default="", help="channels also run alone, for example 3,17")
     parser.add_argument("--ready-low", type=float, default=0.0, help="share of cycles with TREADY low")
     parser.add_argument("--stats-window", type=int, default=256)
+    parser.add_argument("--eq-diverge", type=lambda text: int(text, 0), default=None,
+                        help="EQ_DIVERGE, the reset value by default")
+    parser.add_argument("--loss-above-lock", action="store_true",
+                        help="MER_LOSS 2 dB above MER_LOCK on every third channel, for loss of lock")
     parser.add_argument("--long", action="store_true", help="acquisition settings of the long run")
     parser.add_argument("--early-lock", action="store_true",
                         help="SETTLE short enough to qualify lock within 64 records of the add")
