@@ -108,7 +108,6 @@ class Channel:
         self.carrier = CarrierLoop()
         self.monitor = Monitor()
         self.recovery = Recovery()
-        self.interpolants = []
         self.used = 0
         self.full_pending = False
         self.records = []  # as they enter the hold-back
