@@ -1,0 +1,2 @@
+-f dv/top/harness.f
+dv/topmodel/tb_topmodel.sv
