@@ -326,9 +326,11 @@ section gives its arithmetic.
 
 * The output unit holds back 64 records per channel (``HOLD_DEPTH``) in a
   one-port RAM, read and written at the same address on opposite phases.
-  When an event is detected the channel's invalidate count is set to 64,
-  so the held records and the records after them leave invalid until lock
-  is qualified again.
+  When an event is detected on a record, the channel's invalidate count is
+  set to the number of its records then held, this one included (64 once
+  the hold-back has filled), so exactly the held records leave invalid.
+  The records after them leave invalid until lock is qualified again,
+  because the recovery controller clears their ``VALID``.
 * The fast detectors (short-window error power against the long-term
   average, large errors on outer points, the ingest's LOS) use windows of
   at most 48 symbols. Their thresholds are set from a stated false-alarm

@@ -63,9 +63,9 @@ module tb_output;
       end
       held[ch]--;
     end
-    if (event_here) inv_count[ch] = HOLD_DEPTH;
     expected[ch].push_back(rec);
     held[ch]++;
+    if (event_here) inv_count[ch] = held[ch];
   endtask
 
   // STIMULUS

@@ -159,8 +159,11 @@ module sdm_output
         if (fill_r[i_record.ch] != (SLOT_W + 1)'(HOLD_DEPTH)) begin
           fill_r[i_record.ch] <= fill_r[i_record.ch] + (SLOT_W + 1)'(1);
         end
+        // Only the records held now leave invalid. Before the ring has
+        // filled that is fewer than HOLD_DEPTH.
         if (i_invalidate) begin
-          invalidate_r[i_record.ch] <= (SLOT_W + 1)'(HOLD_DEPTH);
+          invalidate_r[i_record.ch] <= depart_nxt ? (SLOT_W + 1)'(HOLD_DEPTH)
+                                                  : fill_r[i_record.ch] + (SLOT_W + 1)'(1);
         end else if (depart_nxt && invalidate_r[i_record.ch] != '0) begin
           invalidate_r[i_record.ch] <= invalidate_r[i_record.ch] - (SLOT_W + 1)'(1);
         end
