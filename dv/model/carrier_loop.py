@@ -1,6 +1,6 @@
 import math
 
-from model.carrier import dd_detector, pd_detector
+from model.carrier import cpd_detector, dd_detector, pd_detector, ring_weights_default
 from model.fixed import rnd, sat, trunc, wrap
 
 GEAR_ACQ, GEAR_NARROW, GEAR_TRACK = 0, 1, 2
@@ -106,10 +106,10 @@ class CarrierLoop:
         elif gear == GEAR_TRACK:
             choice = DET_DD
         elif gear == GEAR_NARROW:
-            choice = DET_PD
+            choice = DET_CPD if cfg["acq_det"] == DET_CPD else DET_PD
         else:
             choice = cfg["acq_det"]
-        if choice != DET_DD:
+        if choice not in (DET_CPD, DET_DD):
             choice = DET_PD
         narrow = gear == GEAR_NARROW and not cfg["scurve"]
         tau = cfg["tau_narrow"] if narrow else cfg["tau_acq"]
@@ -125,6 +125,9 @@ class CarrierLoop:
         choice, tau = self.detector(gear, cfg)
         if choice == DET_DD:
             active, det = True, dd_detector(q[0], q[1], decision[0], decision[1])
+        elif choice == DET_CPD:
+            weights = cfg["ring_w"] or ring_weights_default(cfg["mod"])
+            active, det = cpd_detector(q[0], q[1], cfg["mod"], weights)
         else:
             active, det = pd_detector(q[0], q[1], tau, cfg["mod"])
         err_ffe = rotate_back(err, self.sine, self.cosine)

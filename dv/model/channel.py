@@ -30,7 +30,7 @@ def channel_settings(words):
                     "tau_acq": words["tau"] & 0xFFFF, "tau_narrow": words["tau"] >> 16,
                     "freq_window": words["freq_window"], "freq_limit": words["freq_limit"],
                     "scurve": bool((cfg >> 10) & 1), "scurve_det": (cfg >> 11) & 3,
-                    "scurve_phase": words["scurve_phase"] & 0xFFFF},
+                    "scurve_phase": words["scurve_phase"] & 0xFFFF, "ring_w": words["ring_w"]},
         "monitor": {"mod": mod, "mer_lock": words["mer_thr"] & 0xFFFF,
                     "mer_loss": words["mer_thr"] >> 16, "dwell": words["dwell"] & 0xFFFF,
                     "occ_radius": words["occ"] & 0xFF, "occ_thresh": (words["occ"] >> 8) & 0xFF},
@@ -144,7 +144,7 @@ class Channel:
         ctl = self.recovery.control(reinit, restart_flag and not first)
         carrier_cfg = dict(s["carrier"])
         if ctl["tau_default"]:
-            carrier_cfg["tau_acq"] = carrier_cfg["tau_narrow"] = 0
+            carrier_cfg["tau_acq"] = carrier_cfg["tau_narrow"] = carrier_cfg["ring_w"] = 0
         if reinit:
             self.stats = None
 

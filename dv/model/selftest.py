@@ -9,7 +9,8 @@ import numpy as np
 sys.path.insert(0, os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 
 from model import gen_case  # noqa: E402
-from model.carrier import dd_detector, pd_detector, pd_gain  # noqa: E402
+from model.carrier import (cpd_detector, cpd_table, dd_detector, pd_detector, pd_gain,  # noqa: E402
+                           ring_weights_default)
 from model import carrier_loop, eq, monitor, recovery  # noqa: E402
 from model.channel import HOLD_DEPTH, hold_back, pack_record, unpack_record  # noqa: E402
 from model.constellation import outer_level, points  # noqa: E402
@@ -188,6 +189,132 @@ def test_detectors():
     # Gated off below tau
     active, err = pd_detector(1000, -1000, 4096, 5)
     check(not active and err == 0, "pd not gated off inside tau")
+
+
+# CONDITIONAL POLAR DETECTOR AGAINST THE RULE IN FLOATING POINT
+
+def hoffmann_output(point, rings, weights):
+    """w(R) sgn(theta) of a point in level units, None on a tie, by angles in floating point."""
+    radius = abs(point)
+    ring = 0
+    while ring + 1 < len(rings) and radius >= (rings[ring][0] + rings[ring + 1][0]) / 2:
+        ring += 1
+    _, nominal, per_quadrant = rings[ring]
+    offsets = np.angle(point * np.exp(-1j * nominal))
+    order = np.argsort(np.abs(offsets))
+    theta = offsets[order[0]]
+    if abs(theta) < 1e-9 or abs(abs(offsets[order[1]]) - abs(theta)) < 1e-9:
+        return None
+    return weights[min(per_quadrant, 8) - 1] * np.sign(theta)
+
+
+def float_rings(mod):
+    grid = points(mod)
+    squares = grid[:, 0] ** 2 + grid[:, 1] ** 2
+    rings = []
+    for square in np.unique(squares):
+        ring = grid[squares == square]
+        nominal = np.angle(ring[:, 0] + 1j * ring[:, 1])
+        rings.append((np.sqrt(square), nominal, int(np.sum((ring[:, 0] > 0) & (ring[:, 1] > 0)))))
+    return rings
+
+
+def weight_list(word):
+    return [((word >> (4 * k)) & 0xF) / 8 for k in range(8)]
+
+
+def rom_entries(path):
+    entries = {}
+    with open(path) as handle:
+        for line in handle:
+            parts = line.replace(":", " ").replace(";", " ").split()
+            if len(parts) == 4 and parts[0].startswith("15'h") and parts[1] == "o_entry":
+                entries[int(parts[0][4:], 16)] = int(parts[3][3:], 16)
+    return entries
+
+
+def cpd_characteristic(mod, degrees, table_detector=True):
+    """Mean output in units of 1.0 over the noiseless constellation rotated by each phase."""
+    grid = points(mod)
+    rings = float_rings(mod)
+    weights_word = ring_weights_default(mod)
+    weights = weight_list(weights_word)
+    means = []
+    for psi in degrees:
+        rotated = (grid[:, 0] + 1j * grid[:, 1]) * np.exp(1j * np.radians(psi))
+        if table_detector:
+            total = sum(cpd_detector(int(np.floor(512 * p.real + 0.5)), int(np.floor(512 * p.imag + 0.5)),
+                                     mod, weights_word)[1] for p in rotated) / 8192
+        else:
+            total = sum(hoffmann_output(p, rings, weights) or 0 for p in rotated)
+        means.append(total / len(grid))
+    return np.array(means)
+
+
+def test_cpd():
+    rng = np.random.default_rng(41)
+
+    # Random inputs, evaluated at the unfolded cell centre
+    for mod in range(8):
+        top = 2 * outer_level(mod) + 1
+        rings = float_rings(mod)
+        span = 512 * (outer_level(mod) + 3)
+        for trial in range(1500):
+            ring_w = int(rng.integers(0, 2**32)) if trial % 3 else ring_weights_default(mod)
+            q_i, q_q = (int(v) for v in rng.integers(-span, span, size=2))
+            centre = complex(np.sign(q_i + 0.5) * (2 * min(abs(q_i) >> 8, top) + 1) / 4,
+                             np.sign(q_q + 0.5) * (2 * min(abs(q_q) >> 8, top) + 1) / 4)
+            want = None
+            if abs(abs(centre.real) - abs(centre.imag)) > 1e-9:
+                want = hoffmann_output(centre, rings, weight_list(ring_w))
+            active, err = cpd_detector(q_i, q_q, mod, ring_w)
+            want_err = 0 if not want else int(round(want * 8192))
+            check(active == bool(want) and err == want_err,
+                  f"cpd mod {mod} ({q_i}, {q_q}) weights {ring_w:08x}: {active}, {err}, rule {want}")
+
+    # A zero weight removes its class
+    for mod in (1, 5, 7):
+        table = cpd_table(mod)
+        classes = {entry[2] for entry in table.values() if entry[0]}
+        for ring_class in classes:
+            mask = ring_weights_default(mod) & ~(0xF << (4 * ring_class))
+            for (u, v), (active, _, cell_class) in table.items():
+                q = (256 * u + 128, 256 * v + 128)
+                seen = cpd_detector(*q, mod, mask)[0]
+                check(seen == (bool(active) and cell_class != ring_class),
+                      f"cpd mod {mod} class {ring_class} removed, cell ({u}, {v}) active {seen}")
+
+    # The committed ROM holds the same entries
+    rom = rom_entries(os.path.join(os.path.dirname(os.path.dirname(os.path.dirname(
+        os.path.abspath(__file__)))), "rtl", "carrier", "sdm_cpd_rom.sv"))
+    check(len(rom) > 4000, f"{len(rom)} entries read from the ROM")
+    cells = 0
+    for mod in range(8):
+        for (u, v), (active, negative, ring_class) in cpd_table(mod).items():
+            cells += 1
+            word = (16 | (negative << 3) | ring_class) if active else 0
+            seen = rom.get((mod << 12) | (u << 6) | v, 0)
+            check(seen == word, f"ROM mod {mod} cell ({u}, {v}): {seen:02x}, model {word:02x}")
+    check(cells == 4136, f"{cells} cells below the diagonal, expected 4136")
+
+    # One rising zero per period, at zero, and an exact zero sum there
+    steps = np.arange(-45, 45, 0.25)
+    for mod in range(8):
+        curve = cpd_characteristic(mod, steps)
+        signs = np.sign(curve)
+        rising = [steps[k] for k in range(len(steps))
+                  if signs[k - 1] < 0 and (signs[k] > 0 or (signs[k] == 0 and signs[(k + 1) % len(steps)] > 0))]
+        check(rising == [0.0], f"cpd mod {mod}: rising zeros at {rising} degrees")
+        check(curve[180] == 0, f"cpd mod {mod}: mean {curve[180]} at zero phase")
+
+    # Within the stated tolerance of the exact rule
+    degrees = np.arange(-45, 45, 1.0)
+    for mod in (1, 3, 5):
+        difference = cpd_characteristic(mod, degrees) - cpd_characteristic(mod, degrees, False)
+        print(f"cpd mod {mod}: largest difference {np.max(np.abs(difference)):.3f}, "
+              f"mean {np.mean(np.abs(difference)):.3f}")
+        check(np.max(np.abs(difference)) <= 0.15 and np.mean(np.abs(difference)) <= 0.05,
+              f"cpd mod {mod}: characteristic off the rule by up to {np.max(np.abs(difference)):.3f}")
 
 
 # SLICER AGAINST A SEARCH OVER EVERY POINT
@@ -598,7 +725,7 @@ def test_output():
 
 
 TESTS = {"fixed": test_fixed, "nco": test_nco, "gen_case": test_gen_case,
-         "detectors": test_detectors, "slicer": test_slicer, "eq": test_eq,
+         "detectors": test_detectors, "cpd": test_cpd, "slicer": test_slicer, "eq": test_eq,
          "carrier": test_carrier, "monitor": test_monitor,
          "recovery": test_recovery, "output": test_output}
 

@@ -10,10 +10,10 @@ STATS_WINDOW_RESET = 4096
 
 
 def carrier_cfg(mod, acq_det=0, tau_acq=0, tau_narrow=0, freq_window=2**30,
-                freq_limit=2**31, scurve=False, scurve_det=0, scurve_phase=0):
+                freq_limit=2**31, scurve=False, scurve_det=0, scurve_phase=0, ring_w=0):
     return {"mod": mod, "acq_det": acq_det, "tau_acq": tau_acq, "tau_narrow": tau_narrow,
             "freq_window": freq_window, "freq_limit": freq_limit, "scurve": scurve,
-            "scurve_det": scurve_det, "scurve_phase": scurve_phase}
+            "scurve_det": scurve_det, "scurve_phase": scurve_phase, "ring_w": ring_w}
 
 
 class SymbolPath:

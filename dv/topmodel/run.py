@@ -14,6 +14,7 @@ from model import gen_case  # noqa: E402
 from model.channel import GLOBAL_RESET, WORDS, Channel, hold_back, pack_record, unpack_record  # noqa: E402
 from model.recovery import EVENTS, STATE_NAMES  # noqa: E402
 
+CPD_PROFILE = 0x12340C81  # recommended for a CPD channel
 RATES = (1.0, 1.75, 2.5, 3.6, 5.0, 6.952, 7.0, 4.2)  # Msym/s
 TB_LIST = os.path.join("dv", "topmodel", "tb.f")
 STATUS_NAMES = ("STATE", "MER", "COARSE_FREQ", "LOOP_FREQ", "DET_SYMBOLS", "DET_ACTIVE",
@@ -70,14 +71,17 @@ def plan_channel(ch, args, rng):
         if ch % 3 == 0 and args.loss_above_lock:
             mer_loss = mer_lock + 2.0
     acq_det = 2 if ch % 5 == 4 else 0
+    profile = ch % 4
+    if ch in args.cpd_channels:
+        acq_det, profile = 1, 3
     tau = 0
     if ch in args.starve_channels or args.early_lock:
         tau = 0xFFFF  # beyond every point, so the detector starves
     words = {
-        "cfg": 1 | (mod << 1) | (plan << 4) | ((ch % 4) << 6) | (acq_det << 8),
+        "cfg": 1 | (mod << 1) | (plan << 4) | (profile << 6) | (acq_det << 8),
         "nco_inc": inc,
         "tau": tau | (tau << 16),
-        "ring_w": 0,
+        "ring_w": args.ring_w.get(ch, 0),
         "mer_thr": (decibels(mer_loss) << 16) | decibels(mer_lock),
         "dwell": (settle << 16) | dwell,
         "timeout": (failures << 28) | (rng.choice((0, 1, 2)) << 24) | timeout,
@@ -99,6 +103,8 @@ def plan_cases(args, folder):
     if args.eq_diverge is not None:
         globals_["eq_diverge"] = args.eq_diverge
     globals_["profiles"] = (0x12330861, 0x12330820, 0x1A4520C3, 0x12330861)
+    if args.cpd_channels:
+        globals_["profiles"] = globals_["profiles"][:3] + (CPD_PROFILE,)
     cases = [plan_channel(ch, args, rng) for ch in args.channels]
     with open(os.path.join(folder, "cases.txt"), "w") as handle:
         handle.write(" ".join(f"{globals_[name]:08x}" for name in
@@ -296,6 +302,10 @@ def main():
     parser.add_argument("--channels", default="0-31")
     parser.add_argument("--los-channels", default="6,21")
     parser.add_argument("--starve-channels", default="13")
+    parser.add_argument("--cpd-channels", default="",
+                        help="channels that acquire with the CPD, on profile 3 with the CPD gains")
+    parser.add_argument("--ring-w", default="",
+                        help="programmed RING_W words, for example 9:0x70000000,27:0x11224468")
     parser.add_argument("--alone", default="", help="channels also run alone, for example 3,17")
     parser.add_argument("--ready-low", type=float, default=0.0, help="share of cycles with TREADY low")
     parser.add_argument("--stats-window", type=int, default=256)
@@ -320,6 +330,9 @@ def main():
     args.los_channels = channel_list(args.los_channels)
     args.starve_channels = channel_list(args.starve_channels)
     args.alone = channel_list(args.alone)
+    args.cpd_channels = channel_list(args.cpd_channels)
+    args.ring_w = {int(ch): int(word, 0) for ch, word in
+                   (item.split(":") for item in filter(None, args.ring_w.split(",")))}
     args.model_channels = channel_list(args.model_channels) if args.model_channels else args.channels
 
     folder = os.path.join(ROOT, "build", "tests", "topmodel", args.name)
