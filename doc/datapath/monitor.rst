@@ -4,14 +4,14 @@ Lock and quality monitor
 The monitor (``sdm_monitor``) watches every symbol job of a channel and
 reports how good the lock is. It takes the slicer decision and error, the
 carrier loop phase and the timing snapshot of the job. It gives the
-recovery controller and the output unit the channel's MER, a lock
-qualification flag, the ring occupancy, the events it has detected and the
-slip counters. The unit keeps no state outside its context RAM, so one
+recovery controller and the output unit the channel's MER, the verdicts of
+the fourth-power lock detector, a lock qualification flag, the ring
+occupancy, the events it has detected and the slip counters. The unit keeps no state outside its context RAM, so one
 pipeline serves all channels.
 
 The state of a channel is two words in context RAM 8. The level word holds
-the error power averages, the detector windows, the dwell count and the
-occupancy window. The slip word holds the slip tracker and the carrier
+the error power averages, the detector windows, the lock window, the dwell
+count and the occupancy window. The slip word holds the slip tracker and the carrier
 phase of the channel's previous job. The two words are read at different
 offsets because the carrier phase arrives later than the slicer error.
 
@@ -95,20 +95,178 @@ With a 64-symbol average a single reading scatters by about 0.4 dB rms on
 Gaussian errors. Software that wants a steadier figure averages the ``MER``
 status word over several reads.
 
+Fourth-power lock detector
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+MER cannot tell a correct lock from a wrong one near the operating point.
+Random decisions on 256-QAM already read about 24 dB, and in NARROW the
+CMA equalizer leaves a correctly locked 256-QAM channel at 30 dB near the
+same figure. The monitor therefore judges the phase of the lock directly
+with the fourth power of the equalized symbol q. For every constellation of
+the block the mean of Re(a^4) over the symbols is negative, while circular
+noise adds nothing to the mean of q^4. The mean of Re(q^4) is thus c Es^2
+cos(4 phi) at a phase error phi, with c between -1 and -0.18 depending on
+the modulation. It is most negative at a correct lock (phi a multiple of 90
+degrees), about zero on a rotating or unlocked constellation and positive
+at a 45 degree false lock. Phase jitter of rms sigma only scales it by
+exp(-8 sigma^2), which is 0.99 at 2 degrees.
+
+Every job forms its term z from the decision a and the error e.
+
+::
+
+   x  = sat16(512 a_I + e_I)            y = sat16(512 a_Q + e_Q)
+   u  = x^2 - y^2                       v = x y
+   us = sat16(u >> K[MOD])              vs = sat16(v >> (K[MOD] - 1))
+   z  = us^2 - vs^2
+
+sat16 saturates to [-32768, 32767]. z is Re(q^4) / 2^(2 K), and its
+magnitude stays below 2^31. The terms are summed over a lock window of
+2^W[MOD] jobs of the channel.
+
+::
+
+   F = F + (z >> W[MOD])                32 bits, signed
+
+The job count modulo 8192 (13 bits) decides where windows end. A lock
+window ends on a job whose count modulo 2^W is 2^W - 1, and that job's term
+is the last one of the window. The window is clean when every one of its
+jobs ran in NARROW or TRACK. After its last job F restarts from zero and the
+window is clean again. On a clean window's last job, with F after the job's
+term, the verdict is
+
+* pass when F <= -H[MOD],
+* false when F >= H[MOD],
+* fail when F > -H[MOD], which includes false.
+
+A window that is not clean gives no verdict. H[MOD] is half the mean of F
+at a correct lock without noise, round(abs(mean Re(a^4)) x 512^4 / 2^(2K+1))
+with a on the odd-level grid, so a clean window passes when the phase error
+stays within about 15 degrees of a multiple of 90 degrees, and is false
+within about 15 degrees of 45 degrees. The cross constellations have the
+smaller abs(c) (0.18 against 0.60) and therefore get the longer window.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 10 10 20 20
+
+   * - ``MOD``
+     - K
+     - W
+     - mean Re(a^4)
+     - H
+   * - QPSK
+     - 5
+     - 10
+     - -4
+     - 134217728
+   * - 16-QAM
+     - 8
+     - 10
+     - -68
+     - 35651584
+   * - 32-QAM
+     - 9
+     - 13
+     - -76
+     - 9961472
+   * - 64-QAM
+     - 10
+     - 10
+     - -1092
+     - 35782656
+   * - 128-QAM
+     - 11
+     - 13
+     - -1220
+     - 9994240
+   * - 256-QAM
+     - 12
+     - 10
+     - -17476
+     - 35790848
+   * - 512-QAM
+     - 13
+     - 13
+     - -19524
+     - 9996288
+   * - 1024-QAM
+     - 14
+     - 10
+     - -279620
+     - 35791360
+
+K keeps the largest point of each constellation below 2^15 after the
+shift. A pass is reported as ``o_lock_pass`` and a fail as ``o_lock_fail``,
+each on the window's last job. A false verdict raises ``FALSE_LOCK`` (the
+job is in NARROW or TRACK, since the window is clean). The recovery
+controller moves from NARROW to TRACK on a pass and treats a fail in TRACK
+as a loss of lock.
+
+We hold the detector to the following figures, computed by
+``dv/monitor/lock_design.py`` with Gaussian noise at the Es/N0 below, where
+each modulation is expected to track, plus a carrier phase jitter of 2
+degrees rms with a correlation time of 64 symbols. Noise at these levels
+spreads the window mean over far less than the distance from H to the
+lock mean, so a window sum is near Gaussian and its tail is estimated
+from the measured mean and deviation.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Requirement
+     - Locked channel
+     - 45 degree false lock
+   * - Clean window at the Es/N0 floor
+     - fails with at most 4e-8 probability, one false loss of lock per
+       channel-hour at 7 Msym/s
+     - passes with at most 1e-9 probability, and is false with at least
+       0.999 probability
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 16
+
+   * - ``MOD``
+     - Es/N0 floor
+   * - QPSK
+     - 10 dB
+   * - 16-QAM
+     - 17 dB
+   * - 32-QAM
+     - 20 dB
+   * - 64-QAM
+     - 23 dB
+   * - 128-QAM
+     - 26 dB
+   * - 256-QAM
+     - 24 dB
+   * - 512-QAM
+     - 32 dB
+   * - 1024-QAM
+     - 30 dB
+
+The 256-QAM and 1024-QAM floors sit below the SNRs of the tracking targets
+because a CMA equalizer in NARROW or a decision-directed one in TRACK adds
+its own error. 24 dB stands for 256-QAM at 30 dB in NARROW, where the MER
+reads 23.5 to 25 dB, and 30 dB for 1024-QAM at 35 dB.
+
 Lock qualification
 ~~~~~~~~~~~~~~~~~~
 
-The unit keeps a dwell count and a lock bit per channel. With
-``track`` meaning that the job's state is TRACK, each job does the
-following with the MER after its update.
+The unit keeps a dwell count and a lock bit per channel. With ``track``
+meaning that the job's state is TRACK and ``fail`` the lock detector's fail
+verdict on the job, each job does the following with the MER after its
+update.
 
 * ok = MER >= ``MER_LOCK`` and low = MER < ``MER_LOSS``.
-* The count goes up by one (saturating at 65535) when track and ok hold,
-  and is cleared otherwise.
+* The count goes up by one (saturating at 65535) when track and ok hold and
+  fail does not, and is cleared otherwise.
 * ``LOSS_OF_LOCK`` is raised when track holds, the lock bit was set and
-  low holds.
-* The new lock bit is track and ((lock and not low) or (ok and count >=
-  ``DWELL``)), with the new count.
+  low or fail holds.
+* The new lock bit is track and ((lock and not low and not fail) or (ok and
+  not fail and count >= ``DWELL``)), with the new count.
 
 ``o_qualified`` is the new lock bit. Between ``MER_LOSS`` and ``MER_LOCK``
 a qualified lock is kept, so the two thresholds act as a hysteresis. A
@@ -119,7 +277,9 @@ its alias check, and the raw ok and low flags are given as ``o_mer_ok`` and
 
 Gating ``LOSS_OF_LOCK`` with the lock bit keeps a channel that has just
 entered TRACK, with the DD equalizer still converging, from losing lock
-that it never had.
+that it never had. Note that the lock detector, not the MER, is what finds
+a channel whose phase has been lost, because an unlocked 256-QAM or
+1024-QAM channel reads a MER close to that of a locked one.
 
 Ring occupancy
 ~~~~~~~~~~~~~~
@@ -131,12 +291,13 @@ the job that brings the window to 32, the occupancy becomes
 min(8 c, 255) with c the close count of the window (UQ0.8), the window
 restarts and ``o_occ_update`` is set. ``FALSE_LOCK`` is raised on that job
 when the state is NARROW or TRACK and the occupancy is below the ``OCC``
-threshold field.
+threshold field. It is also raised by a false verdict of the lock
+detector, and one job can raise it for both reasons.
 
 At a 45 degree false lock the rotated points rarely land near an outer
 point, while a correct lock puts most of them within a fraction of a
-spacing. We recommend a radius of 0.3125 (10) and a threshold of 0.5
-(128). On 256-QAM at 30 dB these give the following (``test_occupancy``).
+spacing. With a radius of 0.3125 (10) and a threshold of 0.5 (128),
+256-QAM at 30 dB gives the following (``test_occupancy``).
 
 .. list-table::
    :header-rows: 1
@@ -157,6 +318,15 @@ spacing. We recommend a radius of 0.3125 (10) and a threshold of 0.5
 
 A window of 256-QAM spans about 136 symbols in a correct lock and about 107
 in a 45 degree false lock.
+
+In NARROW, however, the CMA equalizer leaves 256-QAM at 30 dB near 24 dB of
+MER, and there a window of 32 outer decisions spreads too widely to
+separate the two locks reliably. The ``OCC`` reset value therefore sets the
+radius to 0.5 (16) and the threshold to 0, which keeps ``OCCUPANCY``
+measured and turns the occupancy check off. The lock detector finds a 45
+degree false lock at every modulation instead. Software can still raise
+the threshold for a channel whose NARROW MER is well above the
+occupancy's own noise.
 
 Fast detectors
 ~~~~~~~~~~~~~~
@@ -308,12 +478,12 @@ offset and written at an odd one.
      - Write
      - Bits
    * - Level
-     - T, A, dwell count, lock bit, job count modulo 32, S and big error
-       count of both windows, occupancy window counts and the last
-       occupancy
+     - T, A, dwell count, lock bit, job count modulo 8192, S and big error
+       count of both windows, lock window sum F and its clean bit,
+       occupancy window counts and the last occupancy
      - 24
      - 39
-     - 174
+     - 215
    * - Slip
      - Previous phase, frequency and TRACK bit, armed bit, ref, f_r,
        quadrant, settled quadrant, slip direction, settle count, slip and
@@ -421,6 +591,11 @@ spacing.
      - 1
      - ``OUT_OFFSET``
      - The lock bit after the job.
+   * - ``o_lock_pass``, ``o_lock_fail``
+     - out
+     - 1, 1
+     - ``OUT_OFFSET``
+     - The job ends a clean lock window with a pass or a fail verdict.
    * - ``o_occupancy``, ``o_occ_update``
      - out
      - 8, 1
