@@ -90,8 +90,12 @@ set, which starts it in INIT. From there the normal sequence is as follows.
   [-2^22, 2^22), which is Rs/1024. The first ACQ job, and every job that
   is not steady, takes its own ``LOOP_FREQ`` as the new ref and counts as
   one.
-* NARROW goes to TRACK after ``DWELL`` consecutive jobs on which the
-  monitor reports MER at or above ``MER_LOCK``.
+* NARROW goes to TRACK on a job that ends a lock window of the monitor's
+  fourth-power lock detector with a pass verdict (``i_mon_lock_pass``). The
+  window must lie wholly in NARROW or TRACK, so the channel spends at least
+  one full window (1,024 symbols, 8,192 for the cross constellations) in
+  NARROW. The MER plays no part here, because the CMA equalizer of NARROW
+  leaves a correctly locked channel near the MER of random decisions.
 * In TRACK the count starts again. After ``DWELL`` consecutive jobs with
   MER at or above ``MER_LOCK`` the job checks the carrier's alias output.
   If the alias check passes, lock is qualified on that job. The record of
@@ -152,6 +156,10 @@ including those whose action is overruled.
      - The pair whose mid interpolant carries ``restart``. After a full
        restart the next state is INIT, after a sample-side one SETTLE with
        the equalizer and frequency kept.
+   * - Restart timeout
+     - RESTART
+     - The 64th job in RESTART without a landing. The command is sent
+       again, of the same kind, and the wait starts over.
    * - Sample parity, runaway
      - all but RESTART
      - Sample-side restart, next state RESTART.
@@ -185,8 +193,9 @@ including those whose action is overruled.
      - Failed attempt.
    * - Loss of lock
      - TRACK
-     - Failed attempt.
-   * - Diagonal lock, PD lock
+     - Failed attempt. The MER is below ``MER_LOSS`` or a lock window
+       fails (``i_mon_lock_fail``).
+   * - Diagonal lock, lock pass
      - ACQ, NARROW
      - NARROW, TRACK.
    * - Qualification
@@ -224,7 +233,8 @@ Sticky events
    * - ``LOCK``
      - Lock is qualified.
    * - ``LOSS_OF_LOCK``
-     - State TRACK and the monitor's MER is below ``MER_LOSS``.
+     - State TRACK and the monitor's MER is below ``MER_LOSS`` or its lock
+       window fails.
    * - ``FALSE_LOCK``
      - State NARROW or TRACK and the monitor reports false lock.
    * - ``PHASE_HIT``
@@ -260,9 +270,22 @@ A sample-side restart sends ``restart_cmd_t`` with count = ``icount`` + 16
 (modulo 256), where ``icount`` is the T/2 count of the job's mid
 interpolant. A full restart sends the same command with ``o_restart_full``
 set. In both cases the channel waits in RESTART, with its records invalid
-and its loops frozen, until the flagged pair arrives. In RESTART no new
-command is sent, except that a symbol parity error during a sample-side
-RESTART sends a full one.
+and its loops frozen, until the flagged pair arrives. That pair is normally
+the eighth job after the command. In RESTART no new command is sent,
+except in two cases.
+
+* A symbol parity error during a sample-side RESTART sends a full one.
+* A command that has not landed by the 64th job in RESTART is sent again.
+  The count goes up by one on every RESTART job that does not end the
+  wait, and the job that finds it at 63 sends the new command (same
+  ``o_restart_full``, count = ``icount`` + 16 of that job) and clears it.
+  No event is raised, and the records stay invalid.
+
+The timeout covers a command that the sample side never carried out. A
+landing that arrives after the command was sent again ends the wait as
+usual, and the later command then lands on a channel that has already left
+RESTART. A late sample-side landing restarts the sample side once more,
+and a late full landing restarts the channel again through INIT.
 
 For a full restart the symbol scheduler must mark ``reinit`` on the job
 that carries the flagged pair, so that every symbol-side unit starts from
@@ -270,6 +293,31 @@ its reset values. This controller treats such a job (``reinit`` with the
 mid interpolant's ``restart`` set) as a restart of its own and keeps the
 relock and restart counters through it. A job with ``reinit`` and no
 ``restart`` flag is an add, which clears everything.
+
+Parity errors in own context
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A parity error in either word of this controller's own slice has one
+outcome, a full restart of the channel with its history cleared.
+
+* A bad control word gives the job INIT control (ACQ gear, CMA, frozen
+  loop, no centre load, programmed tau).
+* A bad history word is replaced by reset values before the decision, so
+  the state, the search, the timeout and the counters (failed attempts,
+  ``RELOCKS`` bits 15:0 and 31:16) all start again from zero. The job
+  does not count the restart it starts.
+* Either error raises ``SYMBOL_PARITY`` and ``o_invalidate`` on the job,
+  makes the record invalid and sends a full restart command (next state
+  RESTART). The one exception is a bad control word during a full RESTART
+  with a good history word, where the wait simply goes on. A bad history
+  word always reads as INIT, so it sends a new full command even during a
+  full RESTART.
+* Both words are written back with good parity by the same job.
+
+The channel then leaves RESTART through INIT when the flagged pair lands,
+and acquires from scratch with the first timeout and the search at offset
+0. The counters are cleared rather than kept because no field of a word
+that fails parity can be trusted.
 
 Ports
 ~~~~~
@@ -342,11 +390,17 @@ units that finish earlier must be delayed to ``E`` by the top level.
      - 1
      - E
      - MER after the job's update is below ``MER_LOSS``.
+   * - ``i_mon_lock_pass``, ``i_mon_lock_fail``
+     - in
+     - 1, 1
+     - E
+     - The job ends a clean lock window with a pass or a fail verdict.
    * - ``i_mon_false_lock``, ``i_mon_phase_hit``
      - in
      - 1, 1
      - E
-     - Ring occupancy false lock, fast-detector phase hit.
+     - False lock (lock detector or ring occupancy), fast-detector phase
+       hit.
    * - ``i_mon_cycle_slip``, ``i_mon_quad_jump``
      - in
      - 1, 1
@@ -432,10 +486,8 @@ parity of both writes. Every reset value is zero, which is INIT.
      - 198
 
 A job with ``reinit`` takes reset values for both words and ignores their
-parity. A bad control word gives the job INIT control. A bad history word
-is replaced by reset values, so the relock and restart counters of the
-channel start again from zero. Either raises a symbol parity error for the
-job, which then starts a full restart.
+parity. A word with bad parity is handled as described under Parity errors
+in own context.
 
 Pipeline
 ~~~~~~~~
@@ -491,20 +543,29 @@ contents with assertions on.
        re-qualification, HOLD with frozen loops, the landing of sample-side
        and full restarts, the default tau after starvation, a parity
        injection, and slips that invalidate one record only.
+   * - ``recovery_parity``
+     - Parity injections into the control word, the history word and both,
+       on channels in TRACK with nonzero counters, in a sample-side RESTART
+       and in a full RESTART. Checks ``SYMBOL_PARITY``, the full command,
+       the counters cleared by a bad history word and kept by a bad
+       control word alone, the landing through INIT and a new acquisition
+       from offset 0 with the first timeout.
+   * - ``recovery_restart_timeout``
+     - Sample-side and full restarts whose flagged pair never comes, then
+       one that lands late. Checks the command sent again on the 64th job
+       in RESTART with the same kind, again 64 jobs later, and the exit
+       when the pair finally arrives.
    * - ``recovery_random``, ``recovery_random_parity``
      - Random event streams on 8 and 12 channels (12,000 and 14,400 jobs)
        with reinits, flagged pairs, LOS bursts, configuration changes and
        parity errors and injections. Each run must raise every event and
        visit every state.
 
-All five pass. ``recovery_random_long`` (32 channels) is listed as a long
-test.
+``recovery_random_long`` (32 channels) is listed as a long test.
 
 Limitations
 ~~~~~~~~~~~
 
-* RESTART waits for the flagged pair with no timeout. A restart command
-  that the sample side never carries out would leave the channel there.
 * The full restart relies on the symbol scheduler marking ``reinit`` on
   the flagged pair. Without it only this controller restarts (through
   INIT) and the other symbol-side units keep their state.
