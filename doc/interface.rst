@@ -338,10 +338,12 @@ to a bit clears it. A bit is set by its event whatever the enables say.
      - Lock is qualified and records become valid.
    * - 1
      - ``LOSS_OF_LOCK``
-     - MER falls below ``MER_LOSS`` in TRACK.
+     - MER falls below ``MER_LOSS`` in TRACK, or a lock window of the
+       fourth-power lock detector fails in TRACK.
    * - 2
      - ``FALSE_LOCK``
-     - Ring occupancy shows a 45 degree false lock.
+     - The lock detector or the ring occupancy shows a 45 degree false
+       lock in NARROW or TRACK.
    * - 3
      - ``PHASE_HIT``
      - The fast detectors see a phase hit in TRACK.
@@ -387,7 +389,9 @@ Per-channel configuration
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Channel n's pending configuration occupies 0x400 + 0x40n to 0x43C + 0x40n.
-All words are RW and reset to zero unless stated. Software writes the
+All words are RW. Their reset values, which are also the recommended
+settings where no symbol rate or input level enters, are listed under
+Recommended settings below. Software writes the
 pending copy at any time. It has no effect until it is applied.
 
 .. list-table::
@@ -449,7 +453,7 @@ pending copy at any time. It has no effect until it is applied.
    * - 0x30
      - ``OCC``
      - Bits 7:0 ring occupancy radius, UQ3.5 level spacings. Bits 15:8
-       occupancy needed, UQ0.8.
+       occupancy needed, UQ0.8 (0 turns the occupancy check off).
 
 Software computes the timing and carrier words as follows, with the input
 rate Fs = 14 Msample/s and the symbol rate Rs.
@@ -470,6 +474,112 @@ rate Fs = 14 Msample/s and the symbol rate Rs.
 A frequency f in carrier units is round(2^32 x f / Rs), two's complement,
 which is the phase step per symbol in turns. So ``FREQ_LIMIT`` for
 +-300 kHz at 5 Msym/s is 257698038.
+
+Recommended settings
+~~~~~~~~~~~~~~~~~~~~
+
+The targets are measured at these settings. Every word that does not
+depend on the symbol rate or on the channelizer's level resets to its
+recommended value, so software only writes ``CFG``, ``NCO_INC``,
+``FREQ_LIMIT`` and ``LOS.POWER``, and ``MER_THR`` for modulations other
+than 256-QAM.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 16 68
+
+   * - Word
+     - Reset
+     - Recommended setting
+   * - ``CFG``
+     - 0x00000000
+     - Enable, modulation and rate plan of the channel. ``ACQ_DET`` PD.
+   * - ``NCO_INC``
+     - 0x00000000
+     - From the symbol rate, see the table above.
+   * - ``TAU``
+     - 0x00000000
+     - The modulation's defaults.
+   * - ``RING_W``
+     - 0x00000000
+     - Used by the CPD detector only.
+   * - ``MER_THR``
+     - 0x16001900
+     - ``MER_LOCK`` = 25 - 3 (8 - log2 M) dB and ``MER_LOSS`` 3 dB lower,
+       for M points. The reset value is the 256-QAM row (25 dB and 22 dB).
+   * - ``DWELL``
+     - 0x10000400
+     - ``DWELL`` 1,024 symbols, ``SETTLE`` 4,096 symbols.
+   * - ``TIMEOUT``
+     - 0x32009C40
+     - First timeout 40,000 symbols, at most 2 doublings, full restart
+       after 3 failed attempts in a row.
+   * - ``FREQ_STEP``
+     - 0x04000000
+     - Rs/64 between attempts.
+   * - ``FREQ_WINDOW``
+     - 0x08000000
+     - Rs/32 either side of the window centre.
+   * - ``FREQ_LIMIT``
+     - 0x00000000
+     - round(2^32 x 350 kHz / Rs), the largest carrier offset (300 kHz)
+       with 50 kHz of margin. A limit left at 0 makes the alias check refuse
+       almost every lock.
+   * - ``SCURVE_PHASE``
+     - 0x00000000
+     - Used in S-curve mode only.
+   * - ``LOS``
+     - 0x00100000
+     - ``TIMEOUT`` 16 (1,024 cycles, about 25 missing samples).
+       ``POWER`` one sixteenth of the block power at the channelizer's
+       nominal level. The reset value 0 turns LOS by power off.
+   * - ``OCC``
+     - 0x00000010
+     - Radius 0.5 spacing, occupancy check off. At the MER of NARROW a
+       window of 32 outer decisions cannot separate a 45 degree false lock
+       from a correct lock, and the fourth-power lock detector finds it
+       instead (datapath specification, lock and quality monitor).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 20 20
+
+   * - Modulation
+     - ``MER_LOCK``
+     - ``MER_LOSS``
+     - ``MER_THR``
+   * - QPSK
+     - 7 dB
+     - 4 dB
+     - 0x04000700
+   * - 16-QAM
+     - 13 dB
+     - 10 dB
+     - 0x0A000D00
+   * - 32-QAM
+     - 16 dB
+     - 13 dB
+     - 0x0D001000
+   * - 64-QAM
+     - 19 dB
+     - 16 dB
+     - 0x10001300
+   * - 128-QAM
+     - 22 dB
+     - 19 dB
+     - 0x13001600
+   * - 256-QAM
+     - 25 dB
+     - 22 dB
+     - 0x16001900
+   * - 512-QAM
+     - 28 dB
+     - 25 dB
+     - 0x19001C00
+   * - 1024-QAM
+     - 31 dB
+     - 28 dB
+     - 0x1C001F00
 
 Applying configuration
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -609,7 +719,9 @@ Events and detection latency
 Each event is detected within the number of symbols below, counted from the
 first symbol it affects, under the stated condition. The bound of every
 event that invalidates records is below the 64-record hold-back, so no
-record affected by such an event leaves valid. Cycle slips and quadrant
+record affected by such an event leaves valid. The lock detector's
+verdicts are the exception, because they judge a whole window. They back
+up the fast detectors against a lock that drifts away slowly. Cycle slips and quadrant
 jumps only flag and count.
 
 .. list-table::
@@ -635,9 +747,16 @@ jumps only flag and count.
      - 48 symbols
      - 256-QAM at 30 dB Es/N0 or better, in at least 99.99% of hits.
        Re-acquire with the equalizer kept.
-   * - Loss of lock, false lock
-     - 48 symbols
-     - Re-acquire at the next frequency step, timeout doubled up to its cap.
+   * - Loss of lock (MER)
+     - 64 symbols
+     - The MER average has a time constant of 64 symbols. Re-acquire at
+       the next frequency step, timeout doubled up to its cap.
+   * - Loss of lock and false lock (lock detector)
+     - 2 lock windows
+     - A phase that leaves the lock for good is judged at the end of the
+       first lock window that it fills, at most 2,047 symbols (16,383 for
+       the cross constellations) after it leaves. Re-acquire as above.
+       A sudden loss is a phase hit and is caught by the fast detectors.
    * - Equalizer divergence
      - 48 symbols
      - Reset to the reference tap, CMA, re-acquire.
