@@ -127,7 +127,10 @@ A failed attempt moves to the next offset and doubles the attempt
 timeout, at most ``TIMEOUT`` bits 27:24 times. The timeout starts at
 ``TIMEOUT`` bits 19:0 symbols and saturates at 2^32 - 1. A first timeout
 of 0 turns the timeout off. The timer runs in ACQ, NARROW and TRACK before
-qualification, and expires on the job that completes the timeout.
+qualification, and expires on the job that completes the timeout. It then
+stays expired until a failed attempt or the next ACQ entry, so a timeout
+whose job is taken by an event of higher priority (a move from NARROW to
+TRACK, for example) acts on the next job instead of being lost.
 
 After ``TIMEOUT`` bits 31:28 failed attempts in a row (K) the controller
 escalates to a full restart. K = 0 turns escalation off. The failed
@@ -274,7 +277,8 @@ and its loops frozen, until the flagged pair arrives. That pair is normally
 the eighth job after the command. In RESTART no new command is sent,
 except in two cases.
 
-* A symbol parity error during a sample-side RESTART sends a full one.
+* A symbol parity error during a sample-side RESTART sends a full one,
+  and the wait starts over.
 * A command that has not landed by the 64th job in RESTART is sent again.
   The count goes up by one on every RESTART job that does not end the
   wait, and the job that finds it at 63 sends the new command (same
