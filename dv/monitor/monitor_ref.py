@@ -8,6 +8,12 @@ MER_SHIFT = 6
 LONG_SHIFT = 12
 HIT_WINDOW = 32
 OCC_WINDOW = 32
+JOB_COUNT = 8192
+
+# Fourth-power lock detector per MOD code: right shift K, log2 window W, threshold H
+QUAD_SHIFT = [5, 8, 9, 10, 11, 12, 13, 14]
+LOCK_WINDOW = [10, 10, 13, 10, 13, 10, 13, 10]
+LOCK_HALF = [134217728, 35651584, 9961472, 35782656, 9994240, 35790848, 9996288, 35791360]
 
 ST_NARROW = 3
 ST_TRACK = 4
@@ -51,6 +57,20 @@ def signed(value, bits):
     return value - (1 << bits) if value >> (bits - 1) else value
 
 
+def sat16(value):
+    return max(-32768, min(32767, value))
+
+
+def quad_term(dec_i, dec_q, err_i, err_q, modulation):
+    """Re(q^4) / 2^(2K) of the equalized symbol, as the unit forms it."""
+    x = sat16(512 * dec_i + err_i)
+    y = sat16(512 * dec_q + err_q)
+    shift = QUAD_SHIFT[modulation]
+    us = sat16((x * x - y * y) >> shift)
+    vs = sat16((x * y) >> (shift - 1))
+    return us * us - vs * vs
+
+
 def mer_db(power, modulation):
     """MER in 1/256 dB for an average P = 64 x mean |e|^2."""
     power = max(power, 1)
@@ -66,7 +86,9 @@ class Level:
     long_avg: int = 0
     dwell: int = 0
     locked: int = 0
-    hit_phase: int = 0
+    job_count: int = 0
+    quad_sum: int = 0
+    quad_mixed: int = 0
     sum_a: int = 0
     sum_b: int = 0
     big_a: int = 0
@@ -121,6 +143,8 @@ class Result:
     events: int
     slips: int
     jumps: int
+    lock_pass: int = 0
+    lock_fail: int = 0
 
 
 @dataclass
@@ -166,9 +190,9 @@ class MonitorRef:
             new_level.long_avg = min(new_level.mer_avg << (LONG_SHIFT - MER_SHIFT), MASK32)
 
         # fast detector windows
-        end_a = level.hit_phase == HIT_WINDOW - 1
-        end_b = level.hit_phase == HIT_WINDOW // 2 - 1
-        new_level.hit_phase = (level.hit_phase + 1) % HIT_WINDOW
+        end_a = level.job_count % HIT_WINDOW == HIT_WINDOW - 1
+        end_b = level.job_count % HIT_WINDOW == HIT_WINDOW // 2 - 1
+        new_level.job_count = (level.job_count + 1) % JOB_COUNT
         threshold = (hit.ratio * level.long_avg) >> 11
         big = outer and power > (hit.outer_thresh * 32) ** 2
         sum_a = level.sum_a + power
@@ -197,14 +221,30 @@ class MonitorRef:
         else:
             new_level.occ_outer, new_level.occ_within = occ_outer, occ_within
 
+        # fourth-power lock window
+        window = 1 << LOCK_WINDOW[cfg.modulation]
+        half = LOCK_HALF[cfg.modulation]
+        quad_sum = level.quad_sum + (quad_term(dec_i, dec_q, err_i, err_q, cfg.modulation)
+                                     >> LOCK_WINDOW[cfg.modulation])
+        mixed = level.quad_mixed or state not in (ST_NARROW, ST_TRACK)
+        lock_end = level.job_count % window == window - 1
+        clean = lock_end and not mixed
+        lock_pass = clean and quad_sum <= -half
+        lock_fail = clean and quad_sum > -half
+        if clean and quad_sum >= half:
+            events |= 1 << EVT_FALSE_LOCK
+        new_level.quad_sum, new_level.quad_mixed = (0, 0) if lock_end else (quad_sum, int(mixed))
+
         # qualification
         above = mer >= cfg.mer_lock
         below = mer < cfg.mer_loss
-        new_level.dwell = min(level.dwell + 1, 65535) if track and above else 0
-        qualify = track and above and new_level.dwell >= cfg.dwell
-        if track and level.locked and below:
+        ok = track and above and not lock_fail
+        new_level.dwell = min(level.dwell + 1, 65535) if ok else 0
+        qualify = ok and new_level.dwell >= cfg.dwell
+        if track and level.locked and (below or lock_fail):
             events |= 1 << EVT_LOSS_OF_LOCK
-        new_level.locked = int(track and ((level.locked and not below) or qualify))
+        new_level.locked = int(track and ((level.locked and not below and not lock_fail)
+                                          or qualify))
 
         # slip tracker on the previous job's phase
         new_slip = Slip(**vars(slip))
@@ -250,5 +290,6 @@ class MonitorRef:
             events |= 1 << EVT_RUNAWAY
         channel.level, channel.slip = new_level, new_slip
         channel.bad_parity = inject
-        return Result(mer, int(above), int(below), new_level.locked, new_level.occupancy, int(occ_update), events,
-                      new_slip.slips, new_slip.jumps)
+        return Result(mer, int(above), int(below), new_level.locked, new_level.occupancy,
+                      int(occ_update), events, new_slip.slips, new_slip.jumps, int(lock_pass),
+                      int(lock_fail))

@@ -101,7 +101,7 @@ def simulate(name, jobs, seed=1):
                 results.append([int(value) for value in fields[1:]])
             elif fields[0] == "I":
                 injections.append(int(fields[1]))
-    return np.array(results, dtype=np.int64).reshape(-1, 11), injections
+    return np.array(results, dtype=np.int64).reshape(-1, len(FIELDS)), injections
 
 
 def run_model(jobs, channels=32):
@@ -113,12 +113,12 @@ def run_model(jobs, channels=32):
                         inject=bool(job.inject))
         expected.append([job.cycle + OUT_OFFSET, job.ch, out.mer, out.qualified, out.occupancy,
                          out.occ_update, out.events, out.slips, out.jumps, out.mer_ok,
-                         out.mer_low])
-    return np.array(expected, dtype=np.int64).reshape(-1, 11)
+                         out.mer_low, out.lock_pass, out.lock_fail])
+    return np.array(expected, dtype=np.int64).reshape(-1, len(FIELDS))
 
 
 FIELDS = ["cycle", "ch", "mer", "qualified", "occupancy", "occ_update", "events", "slips",
-          "jumps", "mer_ok", "mer_low"]
+          "jumps", "mer_ok", "mer_low", "lock_pass", "lock_fail"]
 
 
 def compare(jobs, got, injections):

@@ -32,6 +32,8 @@ module tb_monitor;
   logic qualified;
   logic mer_ok;
   logic mer_low;
+  logic lock_pass;
+  logic lock_fail;
   logic [7:0] occupancy;
   logic occ_update;
   logic [NUM_EVT-1:0] events;
@@ -67,6 +69,8 @@ module tb_monitor;
       .o_ch         (out_ch),
       .o_mer        (mer),
       .o_qualified  (qualified),
+      .o_lock_pass  (lock_pass),
+      .o_lock_fail  (lock_fail),
       .o_mer_ok     (mer_ok),
       .o_mer_low    (mer_low),
       .o_occupancy  (occupancy),
@@ -185,8 +189,9 @@ module tb_monitor;
       if (drop_arm) inject_arm = 1'b0;
       drop_arm = 1'b0;
       if (out_valid) begin
-        $fdisplay(log_file, "R %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d", cycle, out_ch, mer,
-                  qualified, occupancy, occ_update, events, slips, quad_jumps, mer_ok, mer_low);
+        $fdisplay(log_file, "R %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d", cycle, out_ch,
+                  mer, qualified, occupancy, occ_update, events, slips, quad_jumps, mer_ok, mer_low,
+                  lock_pass, lock_fail);
       end
       if (inject_done) begin
         $fdisplay(log_file, "I %0d", cycle);

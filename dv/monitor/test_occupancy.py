@@ -13,9 +13,14 @@ EVT_FALSE_LOCK = 2
 RADIUS = 10  # 0.3125 level spacings
 THRESHOLD = 128  # 0.5
 SYMBOLS = 3000
+LOCK_JOBS = 1024  # lock window of 256-QAM
 ES_N0_DB = 30.0
 CORRECT_LOW = 0.8  # mean occupancy of a correct lock at least this
 ROTATED_HIGH = 0.15  # and of a 45 degree false lock at most this
+
+
+def rotation_of(ch):
+    return 45.0 if ch >= 16 else 0.0
 
 
 def window_occupancy(dec_i, dec_q, err_i, err_q):
@@ -41,7 +46,7 @@ def main():
 
     streams, inputs = {}, {}
     for ch in range(32):
-        rotation = 45.0 if ch >= 16 else 0.0
+        rotation = rotation_of(ch)
         states = rng.choice([ST_ACQ, ST_NARROW, ST_TRACK], SYMBOLS, p=[0.2, 0.4, 0.4])
         states = np.repeat(states[::100], 100)[:SYMBOLS]
         dec_i, dec_q, err_i, err_q = slicer_stream(rng, SYMBOLS, rotation, sigma)
@@ -54,6 +59,7 @@ def main():
     failures, _ = compare(jobs, got, injections)
 
     share = {False: [], True: []}
+    lock_windows = {False: 0, True: 0}
     for ch in range(32):
         states, dec_i, dec_q, err_i, err_q = inputs[ch]
         ends, values = window_occupancy(dec_i, dec_q, err_i, err_q)
@@ -64,15 +70,29 @@ def main():
             failures += 1
         false_lock = np.flatnonzero((mine[:, 6] >> EVT_FALSE_LOCK) & 1)
         want = ends[(values < THRESHOLD) & np.isin(states[ends], [ST_NARROW, ST_TRACK])]
-        if not np.array_equal(false_lock, want):
+        # Clean lock windows end on their own jobs, where the lock detector may add FALSE_LOCK
+        in_loop = np.isin(states, [ST_NARROW, ST_TRACK]).astype(int)
+        filled = np.convolve(in_loop, np.ones(LOCK_JOBS, dtype=int))[:SYMBOLS]
+        clean = np.flatnonzero(filled == LOCK_JOBS)
+        clean = clean[clean % LOCK_JOBS == LOCK_JOBS - 1]
+        other = ~np.isin(false_lock, clean)
+        if not np.array_equal(false_lock[other], want[~np.isin(want, clean)]):
             print(f"ch {ch}: false lock on {false_lock[:5]}, expected {want[:5]}")
             failures += 1
+        for end in clean:
+            raised = end in false_lock
+            if raised != (rotation_of(ch) == 45.0 or end in want):
+                print(f"ch {ch}: FALSE_LOCK {'raised' if raised else 'missing'} at the end of "
+                      f"the clean lock window at job {end}")
+                failures += 1
+        lock_windows[ch >= 16] += len(clean)
         share[ch >= 16].append(values / 256)
     correct, rotated = np.concatenate(share[False]), np.concatenate(share[True])
     print(f"correct lock: {len(correct)} windows, mean occupancy {correct.mean():.3f}, "
           f"lowest {correct.min():.3f}")
     print(f"45 degree false lock: {len(rotated)} windows, mean occupancy {rotated.mean():.3f}, "
           f"highest {rotated.max():.3f}")
+    print(f"clean lock windows: {lock_windows[False]} correct, {lock_windows[True]} rotated")
     failures += int(correct.mean() < CORRECT_LOW or correct.min() < THRESHOLD / 256)
     failures += int(rotated.mean() > ROTATED_HIGH or rotated.max() >= THRESHOLD / 256)
     print("PASS" if failures == 0 else f"FAIL: {failures} errors")

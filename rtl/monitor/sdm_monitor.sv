@@ -35,6 +35,8 @@ module sdm_monitor
     output logic         [        CH_W-1:0] o_ch,
     output logic         [       MER_W-1:0] o_mer,
     output logic                            o_qualified,
+    output logic                            o_lock_pass,
+    output logic                            o_lock_fail,
     output logic                            o_mer_ok,
     output logic                            o_mer_low,
     output logic         [             7:0] o_occupancy,
@@ -190,6 +192,72 @@ module sdm_monitor
     outer_3_r <= outer_2_r;
   end
 
+  // FOURTH POWER OF THE SYMBOL
+  localparam logic signed [QUAD_W-1:0] QUAD_MAX = {1'b0, {(QUAD_W - 1) {1'b1}}};
+  localparam logic signed [QUAD_W-1:0] QUAD_MIN = {1'b1, {(QUAD_W - 1) {1'b0}}};
+  logic signed [QUAD_W:0] symbol_i;
+  logic signed [QUAD_W:0] symbol_q;
+  logic signed [QUAD_W-1:0] quad_x_r;
+  logic signed [QUAD_W-1:0] quad_y_r;
+
+  function automatic logic signed [QUAD_W-1:0] saturate(input logic signed [2*QUAD_W+1:0] value);
+    if (value > (2 * QUAD_W + 2)'(QUAD_MAX)) return QUAD_MAX;
+    if (value < (2 * QUAD_W + 2)'(QUAD_MIN)) return QUAD_MIN;
+    return value[QUAD_W-1:0];
+  endfunction
+
+  assign symbol_i = (QUAD_W + 1)'(i_dec_i) * (QUAD_W + 1)'(2 ** LEVEL_SHIFT) + (QUAD_W + 1)'(i_err_i);
+  assign symbol_q = (QUAD_W + 1)'(i_dec_q) * (QUAD_W + 1)'(2 ** LEVEL_SHIFT) + (QUAD_W + 1)'(i_err_q);
+
+  always_ff @(posedge i_clk) begin
+    quad_x_r <= saturate((2 * QUAD_W + 2)'(symbol_i));
+    quad_y_r <= saturate((2 * QUAD_W + 2)'(symbol_q));
+  end
+
+  logic signed [2*QUAD_W-1:0] square_x_r;
+  logic signed [2*QUAD_W-1:0] square_y_r;
+  logic signed [2*QUAD_W-1:0] cross_r;
+
+  always_ff @(posedge i_clk) begin
+    square_x_r <= quad_x_r * quad_x_r;
+    square_y_r <= quad_y_r * quad_y_r;
+    cross_r <= quad_x_r * quad_y_r;
+  end
+
+  logic signed [2*QUAD_W-1:0] quad_u_r;
+  logic signed [2*QUAD_W-1:0] quad_v_r;
+
+  always_ff @(posedge i_clk) begin
+    quad_u_r <= square_x_r - square_y_r;
+    quad_v_r <= cross_r;
+  end
+
+  // The v shift is one less, which doubles x y
+  logic [3:0] quad_k;
+  logic signed [QUAD_W-1:0] quad_us_r;
+  logic signed [QUAD_W-1:0] quad_vs_r;
+
+  assign quad_k = quad_shift(set_at[3].cfg.modulation);
+
+  always_ff @(posedge i_clk) begin
+    quad_us_r <= saturate((2 * QUAD_W + 2)'(quad_u_r >>> quad_k));
+    quad_vs_r <= saturate((2 * QUAD_W + 2)'(quad_v_r >>> (quad_k - 4'd1)));
+  end
+
+  logic signed [2*QUAD_W-1:0] quad_uu_r;
+  logic signed [2*QUAD_W-1:0] quad_vv_r;
+
+  always_ff @(posedge i_clk) begin
+    quad_uu_r <= quad_us_r * quad_us_r;
+    quad_vv_r <= quad_vs_r * quad_vs_r;
+  end
+
+  logic signed [2*QUAD_W-1:0] quad_z_r;
+
+  always_ff @(posedge i_clk) begin
+    quad_z_r <= quad_uu_r - quad_vv_r;
+  end
+
   // LEVEL SLICE
   level_ctx_t level_rdata;
   logic level_par_err;
@@ -235,7 +303,8 @@ module sdm_monitor
   logic [ACC_W-1:0] long_factor_r;
   logic end_a_3_r;
   logic end_b_3_r;
-  logic [HIT_PHASE_W-1:0] hit_phase_r;
+  logic [JOB_COUNT_W-1:0] job_count_r;
+  logic lock_end_3_r;
   level_ctx_t level_3_r;
 
   always_ff @(posedge i_clk) begin
@@ -244,9 +313,11 @@ module sdm_monitor
     clip_r <= level_ctx.long_avg >> CLIP_SHIFT;
     ratio_r <= set_at[2].hit.ratio;
     long_factor_r <= level_ctx.long_avg;
-    end_a_3_r <= level_ctx.hit_phase == HIT_PHASE_W'(HIT_WINDOW - 1);
-    end_b_3_r <= level_ctx.hit_phase == HIT_PHASE_W'(HIT_WINDOW / 2 - 1);
-    hit_phase_r <= level_ctx.hit_phase + 1'b1;
+    end_a_3_r <= level_ctx.job_count[HIT_PHASE_W-1:0] == HIT_PHASE_W'(HIT_WINDOW - 1);
+    end_b_3_r <= level_ctx.job_count[HIT_PHASE_W-1:0] == HIT_PHASE_W'(HIT_WINDOW / 2 - 1);
+    job_count_r <= level_ctx.job_count + 1'b1;
+    lock_end_3_r <= cross_window(set_at[2].cfg.modulation) ? &level_ctx.job_count[LOCK_LONG-1:0] :
+        &level_ctx.job_count[LOCK_SHORT-1:0];
     level_3_r <= level_ctx;
   end
 
@@ -262,7 +333,8 @@ module sdm_monitor
   logic [ACC_W-1:0] long_keep_4_r;
   logic end_a_4_r;
   logic end_b_4_r;
-  logic [HIT_PHASE_W-1:0] hit_phase_4_r;
+  logic [JOB_COUNT_W-1:0] job_count_4_r;
+  logic lock_end_4_r;
   level_ctx_t level_4_r;
 
   always_ff @(posedge i_clk) begin
@@ -277,7 +349,8 @@ module sdm_monitor
     long_keep_4_r <= long_keep_r;
     end_a_4_r <= end_a_3_r;
     end_b_4_r <= end_b_3_r;
-    hit_phase_4_r <= hit_phase_r;
+    job_count_4_r <= job_count_r;
+    lock_end_4_r <= lock_end_3_r;
     level_4_r <= level_3_r;
   end
 
@@ -319,7 +392,7 @@ module sdm_monitor
     occ_within_r <= occ_within_sum;
     level_5_r <= level_4_r;
     level_5_r.mer_avg <= mer_new_r;
-    level_5_r.hit_phase <= hit_phase_4_r;
+    level_5_r.job_count <= job_count_4_r;
     level_5_r.sum_a <= end_a_4_r ? '0 : sum_a_r;
     level_5_r.sum_b <= end_b_4_r ? '0 : sum_b_r;
     level_5_r.occ_outer <= OCC_COUNT_W'(occ_outer_sum);
@@ -327,10 +400,12 @@ module sdm_monitor
 
   logic end_a_5_r;
   logic end_b_5_r;
+  logic lock_end_5_r;
 
   always_ff @(posedge i_clk) begin
     end_a_5_r <= end_a_4_r;
     end_b_5_r <= end_b_4_r;
+    lock_end_5_r <= lock_end_4_r;
   end
 
   // EVENTS OF THE FAST DETECTORS AND THE RING
@@ -342,6 +417,7 @@ module sdm_monitor
   logic phase_hit_r;
   logic false_lock_r;
   logic occ_update_r;
+  logic lock_end_6_r;
   level_ctx_t level_6_r;
 
   assign track_5 = set_at[5].state == ST_TRACK;
@@ -356,6 +432,7 @@ module sdm_monitor
     false_lock_r <= occ_end_r && (track_5 || set_at[5].state == ST_NARROW) &&
         occupancy_new < set_at[5].cfg.occ_thresh;
     occ_update_r <= occ_end_r;
+    lock_end_6_r <= lock_end_5_r;
     level_6_r <= level_5_r;
     level_6_r.long_avg <= track_5 ? long_track_r : long_copy_r;
     level_6_r.big_a <= end_a_5_r ? '0 : big_a_r;
@@ -379,15 +456,71 @@ module sdm_monitor
       .o_mer       (mer)
   );
 
+  // LOCK WINDOW
+  logic signed [QUAD_SUM_W-1:0] quad_term;
+  logic quad_mixed;
+  logic signed [QUAD_SUM_W-1:0] half_r;
+  logic lock_end_7_r;
+  level_ctx_t level_7_r;
+
+  assign quad_term = cross_window(set_at[6].cfg.modulation) ? quad_z_r >>> LOCK_LONG :
+      quad_z_r >>> LOCK_SHORT;
+  assign quad_mixed = level_6_r.quad_mixed ||
+      !(set_at[6].state == ST_NARROW || set_at[6].state == ST_TRACK);
+
+  always_ff @(posedge i_clk) begin
+    half_r <= $signed(quad_half(set_at[6].cfg.modulation));
+    lock_end_7_r <= lock_end_6_r;
+    level_7_r <= level_6_r;
+    level_7_r.quad_sum <= level_6_r.quad_sum + quad_term;
+    level_7_r.quad_mixed <= quad_mixed;
+  end
+
+  // LOCK VERDICT
+  logic lock_clean;
+  logic lock_below;
+  logic lock_above;
+  logic lock_pass_8_r;
+  logic lock_fail_8_r;
+  logic lock_false_8_r;
+  level_ctx_t level_8_r;
+
+  assign lock_clean = lock_end_7_r && !level_7_r.quad_mixed;
+  assign lock_below = level_7_r.quad_sum <= -half_r;
+  assign lock_above = level_7_r.quad_sum >= half_r;
+
+  always_ff @(posedge i_clk) begin
+    lock_pass_8_r <= lock_clean && lock_below;
+    lock_fail_8_r <= lock_clean && !lock_below;
+    lock_false_8_r <= lock_clean && lock_above;
+    level_8_r <= level_7_r;
+    if (lock_end_7_r) begin
+      level_8_r.quad_sum   <= '0;
+      level_8_r.quad_mixed <= 1'b0;
+    end
+  end
+
   level_ctx_t level_10;
+  logic lock_pass_11;
+  logic lock_fail_11;
+  logic lock_false_11;
 
   sdm_delay #(
       .WIDTH($bits(level_ctx_t)),
-      .DEPTH(LOG_LATENCY - 1)
+      .DEPTH(LOG_LATENCY - 3)
   ) u_level_log_delay (
       .i_clk (i_clk),
-      .i_data(level_6_r),
+      .i_data(level_8_r),
       .o_data(level_10)
+  );
+
+  sdm_delay #(
+      .WIDTH(3),
+      .DEPTH(3)
+  ) u_verdict_delay (
+      .i_clk (i_clk),
+      .i_data({lock_pass_8_r, lock_fail_8_r, lock_false_8_r}),
+      .o_data({lock_pass_11, lock_fail_11, lock_false_11})
   );
 
   // QUALIFICATION
@@ -412,20 +545,28 @@ module sdm_monitor
   level_ctx_t level_12_r;
 
   assign track_11 = set_at[11].state == ST_TRACK;
-  assign qualify  = track_11 && above_r && level_11_r.dwell >= set_at[11].dwell_less;
+  assign qualify = track_11 && above_r && !lock_fail_11 &&
+      level_11_r.dwell >= set_at[11].dwell_less;
+
+  logic lock_pass_12_r;
+  logic lock_fail_12_r;
+  logic lock_false_12_r;
 
   always_ff @(posedge i_clk) begin
-    loss_r <= track_11 && level_11_r.locked && below_r;
+    lock_pass_12_r <= lock_pass_11;
+    lock_fail_12_r <= lock_fail_11;
+    lock_false_12_r <= lock_false_11;
+    loss_r <= track_11 && level_11_r.locked && (below_r || lock_fail_11);
     mer_12_r <= mer_11_r;
     above_12_r <= above_r;
     below_12_r <= below_r;
     level_12_r <= level_11_r;
-    if (!track_11 || !above_r) begin
+    if (!track_11 || !above_r || lock_fail_11) begin
       level_12_r.dwell <= '0;
     end else if (level_11_r.dwell != '1) begin
       level_12_r.dwell <= level_11_r.dwell + 1'b1;
     end
-    level_12_r.locked <= track_11 && ((level_11_r.locked && !below_r) || qualify);
+    level_12_r.locked <= track_11 && ((level_11_r.locked && !below_r && !lock_fail_11) || qualify);
   end
 
   sdm_delay #(
@@ -523,7 +664,7 @@ module sdm_monitor
   logic [2*SLIP_COUNT_W+1:0] slip_out_data;
   logic [1:0] parity_out_data;
   logic runaway_out;
-  logic [MER_W+2+8+1+2+2-1:0] level_out_data;
+  logic [MER_W+2+8+1+2+2+2-1:0] level_out_data;
   logic [MER_W-1:0] mer_out;
   logic qualified_out;
   logic mer_ok_out;
@@ -533,6 +674,8 @@ module sdm_monitor
   logic occ_update_out;
   logic phase_hit_out;
   logic false_lock_out;
+  logic lock_pass_out;
+  logic lock_fail_out;
   logic phase_hit_12;
   logic false_lock_12;
   logic occ_update_12;
@@ -547,7 +690,7 @@ module sdm_monitor
   );
 
   sdm_delay #(
-      .WIDTH(MER_W + 2 + 8 + 1 + 2 + 2),
+      .WIDTH(MER_W + 2 + 8 + 1 + 2 + 2 + 2),
       .DEPTH(OUT_LATENCY - 12)
   ) u_level_out_delay (
       .i_clk(i_clk),
@@ -560,13 +703,15 @@ module sdm_monitor
         level_12_r.occupancy,
         occ_update_12,
         phase_hit_12,
-        false_lock_12
+        false_lock_12 || lock_false_12_r,
+        lock_pass_12_r,
+        lock_fail_12_r
       }),
       .o_data(level_out_data)
   );
 
   assign {mer_out, mer_ok_out, mer_low_out, qualified_out, loss_out, occupancy_out, occ_update_out, phase_hit_out,
-          false_lock_out} = level_out_data;
+          false_lock_out, lock_pass_out, lock_fail_out} = level_out_data;
 
   sdm_delay #(
       .WIDTH(2 * SLIP_COUNT_W + 2),
@@ -620,6 +765,8 @@ module sdm_monitor
   assign o_ch = ch_r[OUT_OFFSET];
   assign o_mer = mer_out;
   assign o_qualified = qualified_out;
+  assign o_lock_pass = valid_at[OUT_OFFSET] && lock_pass_out;
+  assign o_lock_fail = valid_at[OUT_OFFSET] && lock_fail_out;
   assign o_mer_ok = mer_ok_out;
   assign o_mer_low = mer_low_out;
   assign o_occupancy = occupancy_out;
@@ -638,6 +785,8 @@ module sdm_monitor
       !(valid_at[RD_SLIP] && valid_at[WR_SLIP]));
   events_with_job :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_valid |-> o_events == '0);
+  verdict_one_of :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_lock_pass && o_lock_fail));
   occupancy_with_job :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_occ_update |-> o_valid);
   outputs_known :

@@ -13,11 +13,18 @@ package sdm_monitor_pkg;
 
   // FAST DETECTORS
   localparam int HIT_WINDOW = 32;  // symbols per window, two windows half a window apart
-  localparam int HIT_PHASE_W = 5;  // symbol count modulo the window
+  localparam int HIT_PHASE_W = 5;  // low bits of the job count
   localparam int HIT_SUM_W = 31;  // window sum of |e|^2
   localparam int HIT_COUNT_W = 4;  // large outer errors, saturating
   localparam int HIT_RATIO_SHIFT = 11;  // threshold is trunc(ratio x long, 11)
   localparam int HIT_PRODUCT_W = 40;
+
+  // FOURTH-POWER LOCK DETECTOR
+  localparam int JOB_COUNT_W = 13;  // job count modulo the longest lock window
+  localparam int QUAD_W = 16;  // saturated operands of both squarings
+  localparam int QUAD_SUM_W = 32;  // lock window sum, signed
+  localparam int LOCK_SHORT = 10;  // window of QPSK and the square constellations, log2 jobs
+  localparam int LOCK_LONG = JOB_COUNT_W;  // window of the cross constellations
 
   // RING OCCUPANCY
   localparam int OCC_WINDOW = 32;  // outer decisions per window
@@ -70,12 +77,14 @@ package sdm_monitor_pkg;
     logic [HIT_COUNT_W-1:0] big_a;
     logic [HIT_SUM_W-1:0] sum_b;
     logic [HIT_SUM_W-1:0] sum_a;
-    logic [HIT_PHASE_W-1:0] hit_phase;
+    logic signed [QUAD_SUM_W-1:0] quad_sum;
+    logic quad_mixed;  // a job of the lock window ran outside NARROW and TRACK
+    logic [JOB_COUNT_W-1:0] job_count;
     logic locked;
     logic [DWELL_W-1:0] dwell;
     logic [ACC_W-1:0] long_avg;
     logic [ACC_W-1:0] mer_avg;
-  } level_ctx_t;  // 174 bits
+  } level_ctx_t;  // 215 bits
 
   typedef struct packed {
     logic [SLIP_COUNT_W-1:0] jumps;
@@ -105,6 +114,39 @@ package sdm_monitor_pkg;
       MOD_QAM512: return 5'd23;
       MOD_QAM1024: return 5'd31;
       default: return 5'd31;
+    endcase
+  endfunction
+
+  // Right shift that brings the largest point of the constellation below 2^15
+  function automatic logic [3:0] quad_shift(mod_e modulation);
+    case (modulation)
+      MOD_QPSK: return 4'd5;
+      MOD_QAM16: return 4'd8;
+      MOD_QAM32: return 4'd9;
+      MOD_QAM64: return 4'd10;
+      MOD_QAM128: return 4'd11;
+      MOD_QAM256: return 4'd12;
+      MOD_QAM512: return 4'd13;
+      default: return 4'd14;
+    endcase
+  endfunction
+
+  // Cross constellations have a third of the fourth moment, so four times the window
+  function automatic logic cross_window(mod_e modulation);
+    return modulation == MOD_QAM32 || modulation == MOD_QAM128 || modulation == MOD_QAM512;
+  endfunction
+
+  // Half the lock window sum of a noiseless correct lock
+  function automatic logic [QUAD_SUM_W-1:0] quad_half(mod_e modulation);
+    case (modulation)
+      MOD_QPSK: return 32'd134217728;
+      MOD_QAM16: return 32'd35651584;
+      MOD_QAM32: return 32'd9961472;
+      MOD_QAM64: return 32'd35782656;
+      MOD_QAM128: return 32'd9994240;
+      MOD_QAM256: return 32'd35790848;
+      MOD_QAM512: return 32'd9996288;
+      default: return 32'd35791360;
     endcase
   endfunction
 
