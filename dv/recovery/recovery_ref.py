@@ -13,6 +13,7 @@ LOAD_KEEP, LOAD_STEP, LOAD_COARSE = range(3)
 MASK32 = (1 << 32) - 1
 STEADY_BAND = 1 << 22
 RESTART_LEAD = 16
+RESTART_TIMEOUT = 64
 
 CONTROL_RESET = dict(state=INIT, qualified=0, centre_load=0, centre=0, tau_default=0)
 HISTORY_FIELDS = ("state", "qualified", "gap", "full", "tau_default", "load", "count",
@@ -96,6 +97,8 @@ class Channel:
         acq_done = (h["count"] + 1 >= dwell) if steady else dwell == 1
         mer_done = job["mer_ok"] and h["count"] + 1 >= dwell
         settle_done = h["count"] + 1 >= settle
+        restart_due = h["count"] >= RESTART_TIMEOUT - 1
+        lock_lost = job["mer_loss"] or job["lock_fail"]
         expired = h["remaining"] == 1
         escalate = cfg["max_failures"] != 0 and h["attempts"] + 1 >= cfg["max_failures"]
 
@@ -106,7 +109,7 @@ class Channel:
         events[EVT_STARVATION] = job["starvation"]
         events[EVT_DIVERGENCE] = job["diverge"]
         events[EVT_RUNAWAY] = int(job["runaway"] and state != RESTART)
-        events[EVT_LOSS_OF_LOCK] = int(state == TRACK and job["mer_loss"])
+        events[EVT_LOSS_OF_LOCK] = int(state == TRACK and lock_lost)
         events[EVT_FALSE_LOCK] = int(state in (NARROW, TRACK) and job["false_lock"])
         events[EVT_PHASE_HIT] = int(state == TRACK and job["phase_hit"])
         events[EVT_CYCLE_SLIP] = int(state == TRACK and job["cycle_slip"])
@@ -114,7 +117,7 @@ class Channel:
 
         failure_event = (state in (ACQ, NARROW) and job["starvation"]) \
             or (state in (NARROW, TRACK) and job["false_lock"]) \
-            or (state == TRACK and job["mer_loss"])
+            or (state == TRACK and lock_lost)
 
         nxt = state
         qualify = load_now = fail = fail_coarse = relock = reenter = False
@@ -123,11 +126,13 @@ class Channel:
         # Event table, first row that applies
         if symbol_parity:
             if not (state == RESTART and h["full"]):
-                nxt, command, command_full = RESTART, True, True
+                nxt, command, command_full, reenter = RESTART, True, True, True
         elif state == RESTART:
             if flagged:
                 nxt = INIT if h["full"] else SETTLE
                 relock = not h["full"]
+            elif restart_due:
+                reenter, command, command_full = True, True, bool(h["full"])
         elif job["sparity"] or job["runaway"]:
             nxt, command = RESTART, True
         elif state == HOLD:
@@ -151,7 +156,7 @@ class Channel:
             fail = True
         elif state == ACQ and acq_done:
             nxt = NARROW
-        elif state == NARROW and mer_done:
+        elif state == NARROW and job["lock_pass"]:
             nxt = TRACK
         elif state == TRACK and not h["qualified"] and mer_done:
             if job["alias"]:
@@ -176,7 +181,7 @@ class Channel:
         n["state"] = nxt
         if nxt != state or reenter:
             n["count"] = 0
-        elif state == SETTLE:
+        elif state in (SETTLE, RESTART):
             n["count"] = count_inc
         elif state == ACQ:
             n["count"] = count_inc if steady else 1
@@ -184,7 +189,7 @@ class Channel:
             n["count"] = count_inc if job["mer_ok"] else 0
         if state == ACQ and not steady:
             n["anchor"] = job["loop_freq"] & MASK32
-        if timed and h["remaining"] != 0:
+        if timed and h["remaining"] > 1:
             n["remaining"] = h["remaining"] - 1
         if load_now:
             n["remaining"] = h["limit"]

@@ -5,7 +5,7 @@ module tb_recovery;
 
   localparam int EVT_OFFSET = EVT_OFFSET_DEFAULT;
   localparam int EVT_SLOTS = EVT_OFFSET / 2;
-  localparam int FIELDS = 29;
+  localparam int FIELDS = 31;
 
   logic                            clk = 1'b0;
   logic                            rst_n = 1'b0;
@@ -24,6 +24,8 @@ module tb_recovery;
   logic                            mon_parity_err;
   logic                            mon_mer_ok;
   logic                            mon_mer_loss;
+  logic                            mon_lock_pass;
+  logic                            mon_lock_fail;
   logic                            mon_false_lock;
   logic                            mon_phase_hit;
   logic                            mon_cycle_slip;
@@ -66,6 +68,8 @@ module tb_recovery;
       .i_mon_parity_err  (mon_parity_err),
       .i_mon_mer_ok      (mon_mer_ok),
       .i_mon_mer_loss    (mon_mer_loss),
+      .i_mon_lock_pass   (mon_lock_pass),
+      .i_mon_lock_fail   (mon_lock_fail),
       .i_mon_false_lock  (mon_false_lock),
       .i_mon_phase_hit   (mon_phase_hit),
       .i_mon_cycle_slip  (mon_cycle_slip),
@@ -147,7 +151,7 @@ module tb_recovery;
     cfg = '0;
     {eq_parity_err, eq_diverge, car_parity_err, car_alias, car_starvation} = '0;
     {mon_parity_err, mon_mer_ok, mon_mer_loss, mon_false_lock, mon_phase_hit} = '0;
-    {mon_cycle_slip, mon_quad_jump, mon_runaway} = '0;
+    {mon_cycle_slip, mon_quad_jump, mon_runaway, mon_lock_pass, mon_lock_fail} = '0;
     car_loop_freq = '0;
     car_coarse_freq = '0;
     if (slot >= 0 && slot < slots.size() && busy[slot]) begin
@@ -172,6 +176,8 @@ module tb_recovery;
       mon_cycle_slip = slots[slot][26][0];
       mon_quad_jump = slots[slot][27][0];
       mon_runaway = slots[slot][28][0];
+      mon_lock_pass = slots[slot][29][0];
+      mon_lock_fail = slots[slot][30][0];
     end
   endtask
 

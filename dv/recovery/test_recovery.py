@@ -9,7 +9,7 @@ import sys
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import recovery_ref as ref  # noqa: E402
 from recovery_ref import (INIT, SETTLE, ACQ, NARROW, TRACK, HOLD, RESTART,  # noqa: E402
-                          EQ_FREEZE, EQ_DD, MASK32)
+                          EQ_FREEZE, EQ_DD, MASK32, RESTART_TIMEOUT)
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 BUILD = os.path.join(ROOT, "build", "tests", "recovery")
@@ -20,7 +20,7 @@ JOB_FIELDS = ("ch", "reinit", "restart", "sparity", "los", "gap", "icount", "inj
 CFG_FIELDS = ("settle", "dwell", "timeout", "max_doublings", "max_failures", "freq_step")
 EVENT_FIELDS = ("eq_parity", "diverge", "car_parity", "alias", "starvation", "loop_freq",
                 "coarse_freq", "mon_parity", "mer_ok", "mer_loss", "false_lock", "phase_hit",
-                "cycle_slip", "quad_jump", "runaway")
+                "cycle_slip", "quad_jump", "runaway", "lock_pass", "lock_fail")
 CTL_FIELDS = ("state", "qualified", "gear", "eq_mode", "freeze", "centre_load", "centre",
               "tau_default")
 OUT_FIELDS = ("ch", "rec_valid", "gap", "carrier_lock", "invalidate", "events", "state",
@@ -35,6 +35,7 @@ BLOCKING = sum(mask for name, mask in EVENT_MASK.items()
                if name not in ("LOCK", "STARVATION", "CYCLE_SLIP", "QUAD_JUMP"))
 
 CFG = dict(settle=4, dwell=3, timeout=12, max_doublings=2, max_failures=5, freq_step=1000000)
+NARROW_JOBS = 5  # the normal scenario's lock pass comes on the fifth NARROW job
 
 failures = []
 
@@ -67,7 +68,7 @@ class Driver:
                    cfg=dict(self.cfg), eq_parity=0, diverge=0, car_parity=0, alias=0,
                    starvation=0, loop_freq=self.freq, coarse_freq=self.coarse, mon_parity=0,
                    mer_ok=1, mer_loss=0, false_lock=0, phase_hit=0, cycle_slip=0, quad_jump=0,
-                   runaway=0)
+                   runaway=0, lock_pass=0, lock_fail=0)
         job.update(fields)
         self.icount = (self.icount + 2) & 0xFF
         control, out = self.model.job(job)
@@ -80,6 +81,7 @@ class Driver:
         return self.state == TRACK and self.model.history["qualified"]
 
     def to_lock(self, limit=400, **fields):
+        fields.setdefault("lock_pass", 1)
         for _ in range(limit):
             if self.qualified():
                 return
@@ -87,6 +89,7 @@ class Driver:
         check(False, f"ch {self.ch}: no lock within {limit} jobs")
 
     def until(self, state, limit=400, **fields):
+        fields.setdefault("lock_pass", 1)
         for _ in range(limit):
             if self.state == state:
                 return
@@ -266,7 +269,8 @@ def random_events(drivers, rng, count, parity):
                    mer_ok=int(rng.random() < 0.93), mer_loss=int(rng.random() < 0.008),
                    false_lock=int(rng.random() < 0.004), phase_hit=int(rng.random() < 0.004),
                    cycle_slip=int(rng.random() < 0.01), quad_jump=int(rng.random() < 0.01),
-                   runaway=int(rng.random() < 0.002))
+                   runaway=int(rng.random() < 0.002), lock_pass=int(rng.random() < 0.05),
+                   lock_fail=int(rng.random() < 0.004))
 
 
 def scenario_random(rng, args):
@@ -294,20 +298,24 @@ def scenario_random(rng, args):
 
 
 def scenario_normal(rng, args):
-    cases = [(3, dict(CFG)), (17, dict(CFG, settle=0, dwell=0)), (30, dict(CFG, settle=9, dwell=6))]
+    cases = [(3, dict(CFG)), (17, dict(CFG, settle=0, dwell=0)),
+             (30, dict(CFG, settle=9, dwell=6, timeout=40))]
     drivers = []
     for ch, cfg in cases:
         d = Driver(ch, cfg, rng)
         d.push(reinit=1)
+        narrow = 0
         for _ in range(60):
             d.coarse = (d.coarse + 777) & MASK32
-            d.push()
+            narrow += d.state == NARROW
+            d.push(lock_pass=int(narrow >= NARROW_JOBS))
         drivers.append(d)
 
     def checks(rtl):
         for d in drivers:
             settle, dwell = max(d.cfg["settle"], 1), max(d.cfg["dwell"], 1)
-            want = [INIT] + [SETTLE] * settle + [ACQ] * dwell + [NARROW] * dwell + [TRACK] * dwell
+            want = [INIT] + [SETTLE] * settle + [ACQ] * dwell + [NARROW] * NARROW_JOBS + \
+                [TRACK] * dwell
             states = [control["state"] for control, _ in rtl[d.ch]]
             check(states[:len(want)] == want, f"ch {d.ch}: states {states[:len(want)]}")
             lock = len(want) - 1
@@ -391,13 +399,14 @@ def scenario_events(rng, args):
 
     for ch, (name, fields) in enumerate([
             ("loss_of_lock", dict(mer_loss=1)), ("false_lock", dict(false_lock=1)),
+            ("lock_fail", dict(lock_fail=1)),
             ("phase_hit", dict(phase_hit=1)), ("divergence", dict(diverge=1)),
             ("overflow", dict(gap=1)), ("runaway", dict(runaway=1)),
             ("sample_parity", dict(sparity=1)), ("symbol_parity", dict(eq_parity=1)),
             ("cycle_slip", dict(cycle_slip=1)), ("quad_jump", dict(quad_jump=1))]):
         d = new(ch, name)
         d.push(**fields)
-        if name in ("loss_of_lock", "false_lock"):
+        if name in ("loss_of_lock", "false_lock", "lock_fail"):
             for _ in range(2):
                 d.until(ACQ, mer_ok=0)
                 while d.state == ACQ:
@@ -461,8 +470,10 @@ def scenario_events(rng, args):
             struck = results[at + 1][1] if name == "inject" else out
             check(not struck["rec_valid"] and struck["invalidate"], f"{where}: record not invalid")
             entry = after_lock_acq_entry(results, at)
-            if name in ("loss_of_lock", "false_lock"):
+            if name in ("loss_of_lock", "false_lock", "lock_fail"):
                 check(out["state"] == SETTLE and out["attempts"] == 1, f"{where}: {out}")
+                raised = "FALSE_LOCK" if name == "false_lock" else "LOSS_OF_LOCK"
+                check(out["events"] & EVENT_MASK[raised], f"{where}: {raised} not raised")
                 for attempt, sign in ((1, 1), (2, -1)):
                     want = (d.jobs[entry - 1]["coarse_freq"] + sign * CFG["freq_step"]) & MASK32
                     check(results[entry][0]["centre"] == want,
@@ -519,8 +530,158 @@ def scenario_events(rng, args):
     return drivers, checks
 
 
+def commands_of(results):
+    return [i for i, (_, out) in enumerate(results) if out["restart_valid"]]
+
+
+def scenario_parity(rng, args):
+    marks = {}
+    drivers = []
+
+    def tracking(ch):
+        d = Driver(ch, CFG, rng)
+        d.push(reinit=1)
+        d.to_lock()
+        d.push(phase_hit=1)
+        d.to_lock()
+        for _ in range(3):
+            d.push()
+        drivers.append(d)
+        return d
+
+    # Both words bad in TRACK, then a bad word beside other units' parity errors
+    d = tracking(1)
+    d.push(inject=1)
+    marks["history"] = (d, len(d.jobs))
+    for _ in range(8):
+        d.push()
+    d.push(reinit=1, restart=1)
+    d.to_lock()
+    d.push()
+
+    d = tracking(2)
+    marks["other_unit"] = (d, len(d.jobs))
+    d.push(car_parity=1)
+    for _ in range(8):
+        d.push()
+    d.push(reinit=1, restart=1)
+    d.to_lock()
+    d.push()
+
+    # Bad words while a sample-side and a full restart wait
+    d = tracking(3)
+    d.push(runaway=1)
+    d.push()
+    d.push(inject=1)
+    marks["in_sample_restart"] = (d, len(d.jobs))
+    for _ in range(8):
+        d.push()
+    d.push(reinit=1, restart=1)
+    d.to_lock()
+    d.push()
+
+    d = tracking(4)
+    d.push(eq_parity=1)
+    d.push()
+    d.push(inject=1)
+    marks["in_full_restart"] = (d, len(d.jobs))
+    for _ in range(8):
+        d.push()
+    d.push(reinit=1, restart=1)
+    d.to_lock()
+    d.push()
+
+    d = tracking(5)
+    d.push(eq_parity=1)
+    d.push()
+    marks["other_in_full_restart"] = (d, len(d.jobs))
+    d.push(mon_parity=1)
+    for _ in range(7):
+        d.push()
+    d.push(reinit=1, restart=1)
+    d.to_lock()
+    d.push()
+
+    def checks(rtl):
+        for name, (d, at) in marks.items():
+            results = rtl[d.ch]
+            control, out = results[at]
+            before = results[at - 1][1]
+            where = f"{name} (ch {d.ch} job {at})"
+            check(before["relocks"] >= 1, f"{where}: counters not set up")
+            if name == "other_in_full_restart":
+                check(out["events"] & EVENT_MASK["SYMBOL_PARITY"] and not out["restart_valid"] and
+                      out["state"] == RESTART and out["relocks"] == before["relocks"],
+                      f"{where}: a full RESTART was disturbed: {out}")
+                continue
+            check(out["events"] & EVENT_MASK["SYMBOL_PARITY"] and out["invalidate"] and
+                  not out["rec_valid"], f"{where}: parity not raised: {out}")
+            check(out["restart_valid"] and out["restart_full"] and out["state"] == RESTART and
+                  out["restart_count"] == (d.jobs[at]["icount"] + 16) & 0xFF,
+                  f"{where}: no full restart command: {out}")
+            if name == "other_unit":
+                check(out["relocks"] == before["relocks"], f"{where}: counters not kept")
+            else:
+                check(control["state"] == INIT and control["centre_load"] == 0,
+                      f"{where}: control word not replaced: {control}")
+                check(out["relocks"] == 0 and out["restarts"] == 0 and out["attempts"] == 0,
+                      f"{where}: counters not cleared: {out}")
+            # The flagged pair carries reinit, so the landing job itself runs as INIT
+            landing = next((i for i in range(at + 1, len(results)) if d.jobs[i]["restart"]), None)
+            check(landing is not None and results[landing - 1][1]["state"] == RESTART and
+                  results[landing][0]["state"] == INIT and results[landing][1]["state"] == SETTLE,
+                  f"{where}: no landing through INIT")
+            entry = next((i for i in range(at + 1, len(results))
+                          if results[i][0]["state"] == ACQ), None)
+            check(entry is not None and results[entry][0]["centre_load"] and
+                  results[entry][0]["centre"] == d.jobs[entry - 1]["coarse_freq"],
+                  f"{where}: acquisition not restarted at offset 0")
+    return drivers, checks
+
+
+def scenario_restart_timeout(rng, args):
+    drivers = []
+    marks = {}
+    for ch, name, fields in ((6, "sample", dict(runaway=1)), (7, "full", dict(eq_parity=1))):
+        d = Driver(ch, CFG, rng)
+        d.push(reinit=1)
+        d.to_lock()
+        marks[name] = (d, len(d.jobs))
+        d.push(**fields)
+        for _ in range(2 * RESTART_TIMEOUT + 20):
+            d.push()
+        d.push(restart=1, reinit=int(name == "full"))
+        d.to_lock()
+        d.push()
+        drivers.append(d)
+
+    def checks(rtl):
+        for name, (d, at) in marks.items():
+            results = rtl[d.ch]
+            commands = [i for i in commands_of(results) if i >= at]
+            where = f"{name} restart (ch {d.ch})"
+            check(commands == [at, at + RESTART_TIMEOUT, at + 2 * RESTART_TIMEOUT],
+                  f"{where}: commands at {[i - at for i in commands]} jobs after the first")
+            for i in commands:
+                out = results[i][1]
+                check(out["restart_full"] == (name == "full") and
+                      out["restart_count"] == (d.jobs[i]["icount"] + 16) & 0xFF and
+                      out["state"] == RESTART and not out["invalidate"] or i == at,
+                      f"{where}: command at job {i}: {out}")
+            last = at + 2 * RESTART_TIMEOUT + 21
+            check(all(results[i][1]["state"] == RESTART for i in range(at, last)),
+                  f"{where}: left RESTART without a landing")
+            # A full landing carries reinit and runs as INIT, a sample-side one as RESTART
+            want = INIT if name == "full" else RESTART
+            check(results[last][0]["state"] == want and results[last][1]["state"] == SETTLE,
+                  f"{where}: late landing ran as {ref.STATE_NAMES[results[last][0]['state']]} "
+                  f"and went to {ref.STATE_NAMES[results[last][1]['state']]}")
+    return drivers, checks
+
+
 SCENARIOS = dict(random=scenario_random, normal=scenario_normal, steps=scenario_steps,
-                 events=scenario_events)
+                 events=scenario_events, parity=scenario_parity,
+                 restart_timeout=scenario_restart_timeout)
 
 
 def main():

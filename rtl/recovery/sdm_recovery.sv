@@ -25,6 +25,8 @@ module sdm_recovery
     input  logic                            i_mon_parity_err,
     input  logic                            i_mon_mer_ok,
     input  logic                            i_mon_mer_loss,
+    input  logic                            i_mon_lock_pass,
+    input  logic                            i_mon_lock_fail,
     input  logic                            i_mon_false_lock,
     input  logic                            i_mon_phase_hit,
     input  logic                            i_mon_cycle_slip,
@@ -192,6 +194,8 @@ module sdm_recovery
   logic                           mon_parity_r;
   logic                           mer_ok_r;
   logic                           mer_loss_r;
+  logic                           lock_pass_r;
+  logic                           lock_fail_r;
   logic                           false_lock_r;
   logic                           phase_hit_r;
   logic                           cycle_slip_r;
@@ -218,6 +222,8 @@ module sdm_recovery
     mon_parity_r <= i_mon_parity_err;
     mer_ok_r <= i_mon_mer_ok;
     mer_loss_r <= i_mon_mer_loss;
+    lock_pass_r <= i_mon_lock_pass;
+    lock_fail_r <= i_mon_lock_fail;
     false_lock_r <= i_mon_false_lock;
     phase_hit_r <= i_mon_phase_hit;
     cycle_slip_r <= i_mon_cycle_slip;
@@ -264,6 +270,7 @@ module sdm_recovery
   logic                            dwell_done_r;  // count + 1 reaches DWELL
   logic                            dwell_one_r;
   logic                            settle_done_r;
+  logic                            restart_due_r;  // the RESTART wait reaches its timeout
   logic                            steady_r;
   logic                            expired_r;
   logic           [   TIMER_W-1:0] remaining_dec_r;
@@ -285,6 +292,8 @@ module sdm_recovery
   logic signed    [   PHASE_W-1:0] coarse_freq2_r;
   logic                            mer_ok2_r;
   logic                            mer_loss2_r;
+  logic                            lock_pass2_r;
+  logic                            lock_fail2_r;
   logic                            false_lock2_r;
   logic                            phase_hit2_r;
   logic                            cycle_slip2_r;
@@ -314,6 +323,7 @@ module sdm_recovery
     dwell_done_r <= history.count >= dwell_less_r;
     dwell_one_r <= dwell_less_r == '0;
     settle_done_r <= history.count >= settle_less_r;
+    restart_due_r <= history.count >= COUNT_W'(RESTART_TIMEOUT - 1);
     steady_r <= (history.count != '0) && $signed(
         drift
     ) >= -(2 ** STEADY_SHIFT) && $signed(
@@ -354,6 +364,8 @@ module sdm_recovery
     coarse_freq2_r <= coarse_freq_r;
     mer_ok2_r <= mer_ok_r;
     mer_loss2_r <= mer_loss_r;
+    lock_pass2_r <= lock_pass_r;
+    lock_fail2_r <= lock_fail_r;
     false_lock2_r <= false_lock_r;
     phase_hit2_r <= phase_hit_r;
     cycle_slip2_r <= cycle_slip_r;
@@ -369,6 +381,7 @@ module sdm_recovery
   logic                        failure_event;
   logic                        acq_done;
   logic                        mer_done;
+  logic                        lock_lost;
   history_word_t               next;
   state_e                      next_state;
   logic          [NUM_EVT-1:0] events;
@@ -387,9 +400,10 @@ module sdm_recovery
   assign in_loop = state == ST_ACQ || state == ST_NARROW || state == ST_TRACK;
   assign timed = in_loop && !h_r.qualified;
   assign centre_sum = coarse_freq2_r + addend_r + PHASE_W'(carry_r);
+  assign lock_lost = mer_loss2_r || lock_fail2_r;
   assign failure_event = ((state == ST_ACQ || state == ST_NARROW) && car_starvation2_r) ||
       ((state == ST_NARROW || state == ST_TRACK) && false_lock2_r) ||
-      (state == ST_TRACK && mer_loss2_r);
+      (state == ST_TRACK && lock_lost);
   assign acq_done = steady_r ? dwell_done_r : dwell_one_r;
   assign mer_done = mer_ok2_r && dwell_done_r;
 
@@ -402,7 +416,7 @@ module sdm_recovery
     events[EVT_STARVATION] = car_starvation2_r;
     events[EVT_DIVERGENCE] = eq_diverge2_r;
     events[EVT_RUNAWAY] = runaway2_r && state != ST_RESTART;
-    events[EVT_LOSS_OF_LOCK] = state == ST_TRACK && mer_loss2_r;
+    events[EVT_LOSS_OF_LOCK] = state == ST_TRACK && lock_lost;
     events[EVT_FALSE_LOCK] = (state == ST_NARROW || state == ST_TRACK) && false_lock2_r;
     events[EVT_PHASE_HIT] = state == ST_TRACK && phase_hit2_r;
     events[EVT_CYCLE_SLIP] = state == ST_TRACK && cycle_slip2_r;
@@ -422,6 +436,7 @@ module sdm_recovery
     if (symbol_parity_r) begin
       if (!(state == ST_RESTART && h_r.full)) begin
         next_state = ST_RESTART;
+        reenter = 1'b1;
         command = 1'b1;
         command_full = 1'b1;
       end
@@ -429,6 +444,10 @@ module sdm_recovery
       if (job2_r.restart) begin
         next_state = h_r.full ? ST_INIT : ST_SETTLE;
         relock = !h_r.full;
+      end else if (restart_due_r) begin
+        reenter = 1'b1;
+        command = 1'b1;
+        command_full = h_r.full;
       end
     end else if (job2_r.sparity || runaway2_r) begin
       next_state = ST_RESTART;
@@ -463,7 +482,7 @@ module sdm_recovery
       fail = 1'b1;
     end else if (state == ST_ACQ && acq_done) begin
       next_state = ST_NARROW;
-    end else if (state == ST_NARROW && mer_done) begin
+    end else if (state == ST_NARROW && lock_pass2_r) begin
       next_state = ST_TRACK;
     end else if (state == ST_TRACK && !h_r.qualified && mer_done) begin
       if (car_alias2_r) begin
@@ -498,7 +517,7 @@ module sdm_recovery
 
     if (next_state != state || reenter) begin
       next.count = '0;
-    end else if (state == ST_SETTLE) begin
+    end else if (state == ST_SETTLE || state == ST_RESTART) begin
       next.count = count_inc_r;
     end else if (state == ST_ACQ) begin
       next.count = steady_r ? count_inc_r : COUNT_W'(1);
@@ -510,7 +529,8 @@ module sdm_recovery
       next.anchor = loop_freq2_r;
     end
 
-    if (timed && h_r.remaining != '0) begin
+    // The count holds at 1, so a timeout that loses to another event acts on the next job
+    if (timed && h_r.remaining > TIMER_W'(1)) begin
       next.remaining = remaining_dec_r;
     end
 

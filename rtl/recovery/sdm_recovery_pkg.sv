@@ -11,6 +11,7 @@ package sdm_recovery_pkg;
   localparam int DOUBLING_W = 4;
   localparam int RESTART_LEAD = 16;  // interpolants between the pair in process and a restart
   localparam int STEADY_SHIFT = 22;  // steady band is [-2^22, 2^22), Rs/1024
+  localparam int RESTART_TIMEOUT = 64;  // jobs in RESTART before the command is sent again
   localparam int EVT_OFFSET_DEFAULT = 42;
   localparam int CTRL_OFFSET = 4;
 
