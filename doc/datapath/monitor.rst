@@ -369,41 +369,75 @@ Thresholds
 The requirement is 256-QAM at 30 dB Es/N0 in TRACK, at most one false alarm
 per channel-hour at 7 Msym/s, and at least 99.99% of 45 degree hits
 detected within 48 symbols. ``dv/monitor/hit_design.py`` derives the
-thresholds.
+thresholds in two ways, first for Gaussian errors at a MER equal to the
+Es/N0, then (``--loop``) for the errors that a tracking channel really
+shows, carrier loop jitter and the wander of the other loops included.
 
 * A channel-hour at 7 Msym/s has 1.575e9 window ends, so each window may
   raise a false alarm with at most 6.3e-10 probability.
-* Without a hit, S over 32 symbols of Gaussian error is Gamma distributed
-  with shape 32. The clip lowers A by 1.8%, and A itself wanders by about
-  1.1%, which the script folds in. Slicer errors are folded at the cell
-  edges and have lighter tails than Gaussian errors, so the bound holds.
-* Big outer errors at 0.75 spacing have a probability of 4.3e-7 per symbol
-  without a hit, and a window needs two of them.
-* The misses are simulated with 45 degree rotated 256-QAM, taking the
-  latest complete window (starting 15 symbols after the hit) and the rise
-  of A during those symbols.
+* Without a hit and with Gaussian errors, S over 32 symbols is Gamma
+  distributed with shape 32. The clip lowers A by 1.8%, and A itself
+  wanders by about 1.1%, which the script folds in. Slicer errors are
+  folded at the cell edges and have lighter tails than Gaussian errors, so
+  the bound holds.
+* The closed-loop statistics are fitted by ``dv/monitor/hit_loop_fit.py``
+  on a ``tb_bringup`` trace (``+trace=FILE``, 5 kHz offset, 150,000
+  samples, seed 1). Over 1,375 settled TRACK windows the MER was 27.26 dB,
+  not 30 dB, and the window ratio S / (32 A / 4096) had a standard
+  deviation of 0.197 against 0.177 for Gaussian errors. Its tail is
+  exponential, with 1.24% of windows above 1.5 and a mean excess of 0.288
+  above that. The phase error of the loop itself is small (the tangential
+  error exceeds the radial one by about 0.5 degree rms), and most of the
+  excess comes in bursts of tens of symbols that raise the error in every
+  direction. Within a window the errors are taken as Gaussian with the
+  variance scaled by the window's ratio.
+* Outer errors come in pairs within a burst. The trace held 6 outer
+  errors above 0.75 spacing in 5,283 outer decisions, which the model
+  predicts, and two of them in one window raised a false phase hit.
+* The misses are simulated with 45 degree rotated 256-QAM at the MER of
+  each case, taking the latest complete window (starting 15 symbols after
+  the hit) and the rise of A during those symbols.
 
 .. list-table::
    :header-rows: 1
-   :widths: 44 28 28
+   :widths: 34 22 22 22
 
    * - Setting
+     - Gaussian, 30 dB
+     - Closed loop, 27.26 dB
      - Field value
-     - Result
    * - Ratio 2.625
+     - 8.9e-11 per window
+     - 2.5e-4 per window
      - q = 42
-     - 8.9e-11 false alarms per window
    * - Outer error 0.75 spacing, 2 needed
+     - 8.7e-11 per window
+     - 2.0e-4 per window
      - t = 24, m = 2
-     - 8.7e-11 false alarms per window
-   * - Both
-     - ``HIT_DETECT`` = 0x0002182A
-     - 0.28 false alarms per channel-hour, 7.5e-6 of hits missed (400,000
-       simulated)
+   * - Outer error 1.0 spacing, 2 needed
+     - 1e-19 per window
+     - 2.5e-6 per window
+     - t = 32, m = 2
+   * - Ratio 2.625, outer error 1.0 spacing, 2 needed
+     - 0.14 false alarms per channel-hour, no miss in 200,000 hits
+     - 4e5 false alarms per channel-hour, 1.6% of hits missed
+     - ``HIT_DETECT`` = 0x0002202A
 
-The ``HIT_DETECT`` reset value should be 0x0002182A. The power ratio does
-nearly all of the detection. The outer-error count alone misses 3% of
-hits, and it is kept because it does not depend on the long-term average.
+The ``HIT_DETECT`` reset value is 0x0002202A. The outer-error threshold is
+1.0 spacing rather than 0.75, because the bursts put pairs of outer errors
+between 0.75 and 0.89 spacing, which is what raised the false phase hit of
+``top_bringup`` at symbol 41,937. At 1.0 spacing the count costs almost no
+detection.
+
+With the closed-loop errors no setting meets the requirement. A 45 degree
+hit raises the window power by 8.6 times on average, but 1% of hit windows
+stay below 2.48 times the mean at 27.26 dB, so any ratio high enough to clear
+the bursts (about 6) misses most hits. We keep the ratio at 2.625, where
+detection is best, and state the shortfall. The requirement can be met
+once the MER in TRACK reaches the Es/N0 and the bursts are gone, which is
+the tracking accuracy target of the other loops. ``monitor_hit_design``
+checks the Gaussian case and ``monitor_hit_design_loop`` (an expected
+failure) the closed-loop one.
 
 Cycle slips and quadrant jumps
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
