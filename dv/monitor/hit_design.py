@@ -14,6 +14,13 @@ LEVEL = 512  # grid LSB per level unit, the spacing is 1024
 ES_N0_DB = 30.0
 OUTER = 15
 
+# Closed-loop error statistics of 256-QAM tracking at 30 dB, fitted by hit_loop_fit.py on a
+# tb_bringup trace (offset 5 kHz, 150,000 samples, seed 1)
+LOOP_MER_DB = 27.26
+LOOP_TAIL_FROM = 1.5
+LOOP_TAIL_SHARE = 1.2364e-2  # windows whose ratio S / (32 A / 4096) exceeds 1.5
+LOOP_TAIL_SCALE = 0.288  # mean excess of those windows above 1.5
+
 
 def slicer_stream(rng, count, rotation_deg, sigma):
     """Decisions and slicer errors (LSB) of random 256-QAM symbols, sigma per axis in levels."""
@@ -55,6 +62,22 @@ def false_alarm_per_window(ratio, spacing_thresh, needed, sigma_lsb):
     return power, outer
 
 
+def loop_false_alarms(ratio, spacing_thresh, needed, sigma_lsb):
+    """Per-window false alarms with the fitted window wander of a closed-loop channel."""
+    power = LOOP_TAIL_SHARE * np.exp(-(ratio - LOOP_TAIL_FROM) / LOOP_TAIL_SCALE)
+    # Within a window the errors are Gaussian with a variance scaled by the window ratio,
+    # which is near 1 except in the fitted exponential tail.
+    scale = LOOP_TAIL_FROM + np.linspace(0, 12 * LOOP_TAIL_SCALE, 400)
+    weight = LOOP_TAIL_SHARE * np.exp(-(scale - LOOP_TAIL_FROM) / LOOP_TAIL_SCALE)
+    weight *= (scale[1] - scale[0]) / LOOP_TAIL_SCALE
+    scale = np.concatenate([[1.0], scale])
+    weight = np.concatenate([[1 - LOOP_TAIL_SHARE], weight])
+    radius = spacing_thresh * 2 * LEVEL
+    single = 60 / 256 * np.exp(-radius ** 2 / (2 * sigma_lsb ** 2 * scale))
+    outer = float(np.sum(weight * stats.binom.sf(needed - 1, WINDOW, single))) if needed else 0.0
+    return power, outer
+
+
 def miss_rate(rng, ratio, spacing_thresh, needed, sigma, trials, lead):
     """Share of hits that the first complete window after the hit does not flag."""
     count = lead + WINDOW
@@ -78,20 +101,27 @@ def main():
     parser.add_argument("--trials", type=int, default=200000)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--ratio", type=int, default=42, help="HIT_DETECT ratio field, UQ4.4")
-    parser.add_argument("--thresh", type=int, default=24, help="outer-error field, UQ3.5")
+    parser.add_argument("--thresh", type=int, default=32, help="outer-error field, UQ3.5")
     parser.add_argument("--needed", type=int, default=2)
+    parser.add_argument("--loop", action="store_true",
+                        help="use the closed-loop statistics of a tracking channel")
     args = parser.parse_args()
     rng = np.random.default_rng(args.seed)
 
     es = 2 * np.mean(np.arange(-OUTER, OUTER + 1, 2) ** 2)
-    sigma = np.sqrt(es / 10 ** (ES_N0_DB / 10) / 2)  # per axis, level units
+    sigma = np.sqrt(es / 10 ** ((LOOP_MER_DB if args.loop else ES_N0_DB) / 10) / 2)
     windows_per_hour = SYMBOL_RATE * 3600 * 2 / WINDOW
     budget = 1 / windows_per_hour
     print(f"{windows_per_hour:.3e} window ends per channel-hour, budget {budget:.2e} each")
 
     ratio_code, thresh_code, needed = args.ratio, args.thresh, args.needed
     ratio, spacing_thresh = ratio_code / 16, thresh_code / 32
-    power_fa, outer_fa = false_alarm_per_window(ratio, spacing_thresh, needed, sigma * LEVEL)
+    if args.loop:
+        print(f"closed loop: MER {LOOP_MER_DB} dB in TRACK, window ratio tail "
+              f"{LOOP_TAIL_SHARE:.3e} above {LOOP_TAIL_FROM} with scale {LOOP_TAIL_SCALE}")
+        power_fa, outer_fa = loop_false_alarms(ratio, spacing_thresh, needed, sigma * LEVEL)
+    else:
+        power_fa, outer_fa = false_alarm_per_window(ratio, spacing_thresh, needed, sigma * LEVEL)
     per_hour = (power_fa + outer_fa) * windows_per_hour
     print(f"ratio {ratio} (code {ratio_code}): false alarm {power_fa:.2e} per window")
     print(f"outer error above {spacing_thresh} spacing, {needed} needed (code {thresh_code}): "
@@ -102,6 +132,13 @@ def main():
     misses = miss_rate(rng, ratio, spacing_thresh, needed, sigma, args.trials, STAGGER - 1)
     print(f"{args.trials} hits, first complete window after 15 symbols: miss {misses[0]:.2e} "
           f"(power alone {misses[1]:.2e}, outer alone {misses[2]:.2e})")
+    if args.loop:
+        power_h, _ = error_stream(rng, args.trials * WINDOW, 45.0, sigma)
+        mean = 2 * (sigma * LEVEL) ** 2
+        windows = power_h.reshape(-1, WINDOW).mean(axis=1) / mean
+        print(f"45 degree hit windows against the mean error power: mean {windows.mean():.2f}, "
+              f"1% below {np.quantile(windows, 0.01):.2f}, 0.01% below "
+              f"{np.quantile(windows, 1e-4):.2f}")
     hit_detect = ratio_code | thresh_code << 8 | needed << 16
     print(f"HIT_DETECT reset value 0x{hit_detect:08X}")
     ok = per_hour <= 1 and misses[0] <= 1e-4

@@ -49,7 +49,7 @@ def detections(jobs_of_channel, results_of_channel):
 def run_hits(args, rng):
     cfg = Config(modulation=5, mer_lock=20 * 256, mer_loss=10 * 256, dwell=DWELL,
                  occ_radius=10, occ_thresh=0)
-    hit = HitDetect(ratio=args.ratio, outer_thresh=24, outer_needed=2)
+    hit = HitDetect(ratio=args.ratio, outer_thresh=32, outer_needed=2)
     streams, marks = {}, {}
     for ch in range(32):
         streams[ch], marks[ch] = channel_stream(ch, args.hits, rng, cfg, hit)

@@ -1,0 +1,77 @@
+#!/usr/bin/env python3
+import argparse
+import sys
+
+import numpy as np
+
+WINDOW = 32
+STAGGER = 16
+LONG_SHIFT = 12
+OUTER = 15
+ST_TRACK = 4
+SETTLED = 4000  # TRACK jobs before a window counts, so the long average has settled
+TAIL_FROM = 1.5
+
+
+def read_trace(path):
+    """Job states and slicer outputs of the traced channel, in job order."""
+    states, slicer = [], []
+    with open(path) as handle:
+        for line in handle:
+            fields = line.split()
+            if fields[0] == "q":
+                states.append(int(fields[4]))
+            elif fields[0] == "a":
+                slicer.append([int(value) for value in fields[2:6]])
+    count = min(len(states), len(slicer))
+    return np.array(states[:count]), np.array(slicer[:count], dtype=np.int64)
+
+
+def main():
+    parser = argparse.ArgumentParser(
+        description="Fits the error statistics of a tracking channel from a tb_bringup trace")
+    parser.add_argument("trace")
+    args = parser.parse_args()
+    states, slicer = read_trace(args.trace)
+    dec_i, dec_q, err_i, err_q = slicer.T
+    power = np.minimum(err_i ** 2 + err_q ** 2, 2 ** 26 - 1)
+    outer = (np.abs(dec_i) == OUTER) | (np.abs(dec_q) == OUTER)
+    track = states == ST_TRACK
+
+    # Long-term average as the monitor keeps it, restarted from the MER average
+    mer_avg, long_avg = 0, 0
+    before = np.zeros(len(power))
+    for k, value in enumerate(power):
+        mer_avg = mer_avg - (mer_avg >> 6) + int(value)
+        before[k] = long_avg
+        if track[k]:
+            long_avg = min(long_avg - (long_avg >> LONG_SHIFT) +
+                           min(int(value), long_avg >> (LONG_SHIFT - 2)), 2 ** 32 - 1)
+        else:
+            long_avg = min(mer_avg << (LONG_SHIFT - 6), 2 ** 32 - 1)
+
+    settled = np.convolve(track, np.ones(SETTLED, dtype=int))[:len(track)] == SETTLED
+    sums = np.convolve(power, np.ones(WINDOW, dtype=np.int64))[:len(power)]
+    ends = np.arange(WINDOW - 1, len(power), STAGGER)
+    ends = ends[settled[ends]]
+    if len(ends) < 200:
+        print(f"FAIL: only {len(ends)} settled TRACK windows in the trace")
+        sys.exit(1)
+    ratio = sums[ends] / (before[ends] * WINDOW / 2 ** LONG_SHIFT)
+    tail = ratio[ratio > TAIL_FROM] - TAIL_FROM
+
+    symbols = np.flatnonzero(track & settled)
+    mean_power = power[symbols].mean()
+    mer = 10 * np.log10(170 * 512 ** 2 / mean_power)
+    outer_errors = np.sqrt(power[symbols][outer[symbols]]) / 1024
+    print(f"{len(symbols)} settled TRACK symbols, MER {mer:.2f} dB, {len(ends)} windows")
+    print(f"window ratio S / (32 A / 4096): mean {ratio.mean():.3f}, sd {ratio.std():.3f}, "
+          f"largest {ratio.max():.3f}")
+    print(f"share above {TAIL_FROM}: {np.mean(ratio > TAIL_FROM):.4e}, exponential tail scale "
+          f"{tail.mean() if len(tail) else float('nan'):.3f}")
+    print(f"{len(outer_errors)} outer decisions, largest error {outer_errors.max():.3f} spacing, "
+          f"{int(np.sum(outer_errors > 0.75))} above 0.75")
+
+
+if __name__ == "__main__":
+    main()
