@@ -233,6 +233,19 @@ module tb_regs;
     endcase
   endfunction
 
+  function automatic logic [31:0] cfg_reset(int word);
+    case (6'(4 * word))
+      CFG_MER_THR:     return MER_THR_RESET;
+      CFG_DWELL:       return DWELL_RESET;
+      CFG_TIMEOUT:     return TIMEOUT_RESET;
+      CFG_FREQ_STEP:   return FREQ_STEP_RESET;
+      CFG_FREQ_WINDOW: return FREQ_WINDOW_RESET;
+      CFG_LOS:         return LOS_RESET;
+      CFG_OCC:         return OCC_RESET;
+      default:         return 32'h0;
+    endcase
+  endfunction
+
   function automatic logic [31:0] cfg_mask(int word);
     case (6'(4 * word))
       CFG_CFG:          return 32'h0000_1FFF;
@@ -400,7 +413,7 @@ module tb_regs;
     for (int ch = 0; ch < NUM_CH; ch++) begin
       m_sticky[ch] = '0;
       m_active[ch] = '0;
-      for (int word = 0; word < NUM_CFG_WORDS; word++) m_pending[ch][word] = '0;
+      for (int word = 0; word < NUM_CFG_WORDS; word++) m_pending[ch][word] = cfg_reset(word);
     end
     m_summary = '0;
     m_irq = 1'b0;
@@ -917,7 +930,8 @@ module tb_regs;
     end
     for (int ch = 0; ch < NUM_CH; ch++) begin
       apb.read_check(sticky_addr(ch), '0);
-      for (int word = 0; word < NUM_CFG_WORDS; word++) apb.read_check(cfg_addr(ch, word), '0);
+      for (int word = 0; word < NUM_CFG_WORDS; word++)
+        apb.read_check(cfg_addr(ch, word), cfg_reset(word));
     end
   endtask
 
@@ -971,7 +985,7 @@ module tb_regs;
     // Read-write with strobes, then all ones and all zeros for the reserved bits
     for (int word = 0; word < NUM_GLOBAL_WORDS; word++) expected_global[word] = global_reset(word);
     for (int ch = 0; ch < NUM_CH; ch++)
-      for (int word = 0; word < NUM_CFG_WORDS; word++) expected_cfg[ch][word] = '0;
+      for (int word = 0; word < NUM_CFG_WORDS; word++) expected_cfg[ch][word] = cfg_reset(word);
     for (int round = 0; round < 5; round++) begin
       for (int word = 0; word < NUM_GLOBAL_WORDS; word++) begin
         if (!global_rw(word)) continue;

@@ -130,6 +130,34 @@ module sdm_regs
     return result;
   endfunction
 
+  // PER-CHANNEL RESET VALUES
+  localparam logic [5:0] RESET_WORDS[7] = '{
+      CFG_MER_THR,
+      CFG_DWELL,
+      CFG_TIMEOUT,
+      CFG_FREQ_STEP,
+      CFG_FREQ_WINDOW,
+      CFG_LOS,
+      CFG_OCC
+  };
+  localparam logic [31:0] RESET_VALUES[7] = '{
+      MER_THR_RESET,
+      DWELL_RESET,
+      TIMEOUT_RESET,
+      FREQ_STEP_RESET,
+      FREQ_WINDOW_RESET,
+      LOS_RESET,
+      OCC_RESET
+  };
+  ch_cfg_t cfg_reset;
+
+  always_comb begin
+    cfg_reset = '0;
+    for (int index = 0; index < 7; index++) begin
+      cfg_reset = cfg_write(cfg_reset, RESET_WORDS[index], RESET_VALUES[index], '1);
+    end
+  end
+
   // Out-of-range codes take their documented meaning in the active copy
   function automatic ch_cfg_t cfg_normalize(input ch_cfg_t cfg);
     ch_cfg_t result;
@@ -466,7 +494,7 @@ module sdm_regs
       add_r <= '0;
       remove_r <= '0;
       for (int ch = 0; ch < NUM_CH; ch++) begin
-        pending_r[ch] <= '0;
+        pending_r[ch] <= cfg_reset;
         active_r[ch] <= '0;
       end
     end else begin

@@ -77,7 +77,16 @@ package sdm_regs_pkg;
   localparam logic [31:0] EQ_STEP_RESET = 32'h7000_C988;  // CMA 8, DD 8, DFE 9, leak 12, bound 1.75
   localparam logic [31:0] EQ_DIVERGE_RESET = 32'h0100_4000;
   localparam logic [31:0] AGC_LOOP_RESET = 32'h0000_CEEE;  // DC 14, gain 14, phase 14, AGC 12
-  localparam logic [31:0] HIT_DETECT_RESET = 32'h0002_182A;
+  localparam logic [31:0] HIT_DETECT_RESET = 32'h0002_202A;  // ratio 2.625, outer error 1.0, 2 needed
   localparam logic [31:0] PROFILE_RESET = 32'h1233_0861;  // ACQ 1 3, NARROW 2 6, TRACK 3 9
+
+  // PER-CHANNEL RESET VALUES, THE RECOMMENDED SETTINGS
+  localparam logic [31:0] MER_THR_RESET = 32'h1600_1900;  // MER_LOCK 25 dB, MER_LOSS 22 dB
+  localparam logic [31:0] DWELL_RESET = 32'h1000_0400;  // DWELL 1024, SETTLE 4096
+  localparam logic [31:0] TIMEOUT_RESET = 32'h3200_9C40;  // 40,000 symbols, 2 doublings, K 3
+  localparam logic [31:0] FREQ_STEP_RESET = 32'h0400_0000;  // Rs/64
+  localparam logic [31:0] FREQ_WINDOW_RESET = 32'h0800_0000;  // Rs/32
+  localparam logic [31:0] LOS_RESET = 32'h0010_0000;  // TIMEOUT 1,024 cycles, POWER off
+  localparam logic [31:0] OCC_RESET = 32'h0000_0010;  // radius 0.5, check off
 
 endpackage
