@@ -201,6 +201,8 @@ module sdm_symbol_path
   logic signed                        [PHASE_W-1:0] car_coarse_freq_evt;
   logic                                             mon_mer_ok_evt;
   logic                                             mon_mer_low_evt;
+  logic                                             mon_lock_pass_evt;
+  logic                                             mon_lock_fail_evt;
   logic                               [NUM_EVT-1:0] mon_events_evt;
 
 
@@ -224,6 +226,8 @@ module sdm_symbol_path
       .i_mon_parity_err  (mon_events_evt[EVT_SYMBOL_PARITY]),
       .i_mon_mer_ok      (mon_mer_ok_evt),
       .i_mon_mer_loss    (mon_mer_low_evt),
+      .i_mon_lock_pass   (mon_lock_pass_evt),
+      .i_mon_lock_fail   (mon_lock_fail_evt),
       .i_mon_false_lock  (mon_events_evt[EVT_FALSE_LOCK]),
       .i_mon_phase_hit   (mon_events_evt[EVT_PHASE_HIT]),
       .i_mon_cycle_slip  (mon_events_evt[EVT_CYCLE_SLIP]),
@@ -406,6 +410,8 @@ module sdm_symbol_path
   logic               mon_qualified;
   logic               mon_mer_ok;
   logic               mon_mer_low;
+  logic               mon_lock_pass;
+  logic               mon_lock_fail;
   logic [        7:0] mon_occupancy;
   logic               mon_occ_update;
   logic [NUM_EVT-1:0] mon_events;
@@ -441,6 +447,8 @@ module sdm_symbol_path
       .o_ch         (mon_ch),
       .o_mer        (mon_mer),
       .o_qualified  (mon_qualified),
+      .o_lock_pass  (mon_lock_pass),
+      .o_lock_fail  (mon_lock_fail),
       .o_mer_ok     (mon_mer_ok),
       .o_mer_low    (mon_mer_low),
       .o_occupancy  (mon_occupancy),
@@ -474,12 +482,12 @@ module sdm_symbol_path
   );
 
   sdm_delay #(
-      .WIDTH(2 + NUM_EVT),
+      .WIDTH(4 + NUM_EVT),
       .DEPTH(EVT_AT - MON_AT)
   ) u_mon_evt_delay (
       .i_clk (i_clk),
-      .i_data({mon_mer_ok, mon_mer_low, mon_events}),
-      .o_data({mon_mer_ok_evt, mon_mer_low_evt, mon_events_evt})
+      .i_data({mon_mer_ok, mon_mer_low, mon_lock_pass, mon_lock_fail, mon_events}),
+      .o_data({mon_mer_ok_evt, mon_mer_low_evt, mon_lock_pass_evt, mon_lock_fail_evt, mon_events_evt})
   );
 
   // RECORD AND MIRROR ENTRY
