@@ -20,6 +20,10 @@ copy, ``o_add`` pulses when the copy adds or restarts the channel and
 ``o_remove`` pulses when it removes it, and ``o_hold`` falls. The active
 configuration changes at the same clock edge as the pulses are set.
 
+Reset loads every channel's pending copy with the per-channel reset values
+of the interface specification and clears the active copy. A channel's
+active copy is therefore all zero (disabled) until its first apply.
+
 Events and mirror
 ~~~~~~~~~~~~~~~~~
 
