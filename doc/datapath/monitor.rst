@@ -660,9 +660,7 @@ section. Every test below drives ``tb_monitor`` with a job file on 32
 channels from random RAM contents, compares every output of every job and
 every injection with the reference, and then checks its own property from
 the stimulus. Each test fails a hang with a cycle watchdog. All CI tests
-pass. Of the long tests, ``monitor_random_long`` (160,000 jobs) and
-``monitor_phase_hit_long`` (4,096 hits, no miss, 37 symbols at most) pass
-too.
+pass, and ``monitor_hit_design_loop`` fails as expected.
 
 .. list-table::
    :header-rows: 1
@@ -693,16 +691,30 @@ too.
      - 1,024 hits of 45 degrees on 256-QAM at 30 dB, then quiet tracking at
        a lowered ratio of 1.625 where false alarms are frequent enough to
        compare with the prediction
-     - No miss, latency 13.9 symbols on average and 43 at most, no false
+     - No miss, latency 14.0 symbols on average and 43 at most, no false
        alarm at the reset value, 9 false alarms against 17.5 predicted at
        the lowered ratio
    * - ``monitor_slip``
      - Steady tracks, slips up and down, half turns, excursions to 35 and
        65 degrees and back, a slip outside TRACK, over 1 to 300 symbols
      - Counts as expected, first slip 1 to 23 jobs after the true crossing
+   * - ``monitor_lock_detector``
+     - Every modulation at its Es/N0 floor, correctly locked and at 45
+       degrees, 256-QAM whose carrier starts to turn after qualification,
+       and windows with a job outside NARROW and TRACK. Verdicts, events
+       and qualification against the stimulus
+     - 86,976 jobs bit exact. 13 clean windows on correct locks all pass,
+       13 on 45 degree locks are all false, the turning carriers pass then
+       fail with ``LOSS_OF_LOCK``, mixed windows give no verdict
+   * - ``monitor_lock_design``
+     - The lock detector figures above, 400 windows per square case
+     - Within every figure
    * - ``monitor_hit_design``
-     - The threshold derivation above
+     - The threshold derivation above, Gaussian errors at 30 dB
      - Within both rates
+   * - ``monitor_hit_design_loop``
+     - The same with the closed-loop statistics (expected failure)
+     - 4e5 false alarms per channel-hour, 1.6% of hits missed
 
 Limitations
 ~~~~~~~~~~~
@@ -716,8 +728,13 @@ Limitations
 * A half turn slower than about 500 symbols spends more than 63 jobs near
   the intermediate quadrant and counts as two jumps.
 * The false-alarm rate at the reset value is far too low to measure in
-  simulation. The test checks the statistic at a lowered ratio, where the
-  count came out below the Gaussian prediction, as expected from the
-  lighter tails of slicer errors.
-* The thresholds are derived for AWGN only. Phase jitter of the carrier
-  loop correlates the errors within a window and was not modelled.
+  simulation with Gaussian errors. The test checks the statistic at a
+  lowered ratio, where the count came out below the Gaussian prediction, as
+  expected from the lighter tails of slicer errors.
+* At the MER and the error bursts that a tracking channel shows today, the
+  phase-hit detectors cannot meet both the false-alarm and the detection
+  requirement at 30 dB (see Thresholds).
+* The closed-loop statistics come from one top-level trace of one channel
+  at one offset and seed.
+* A lock verdict needs a whole clean window, so a slow loss of lock is
+  judged up to two windows late, beyond the hold-back.

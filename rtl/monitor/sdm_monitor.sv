@@ -460,6 +460,7 @@ module sdm_monitor
   logic signed [QUAD_SUM_W-1:0] quad_term;
   logic quad_mixed;
   logic signed [QUAD_SUM_W-1:0] half_r;
+  logic signed [QUAD_SUM_W-1:0] neg_half_r;
   logic lock_end_7_r;
   level_ctx_t level_7_r;
 
@@ -470,6 +471,7 @@ module sdm_monitor
 
   always_ff @(posedge i_clk) begin
     half_r <= $signed(quad_half(set_at[6].cfg.modulation));
+    neg_half_r <= -$signed(quad_half(set_at[6].cfg.modulation));
     lock_end_7_r <= lock_end_6_r;
     level_7_r <= level_6_r;
     level_7_r.quad_sum <= level_6_r.quad_sum + quad_term;
@@ -486,7 +488,7 @@ module sdm_monitor
   level_ctx_t level_8_r;
 
   assign lock_clean = lock_end_7_r && !level_7_r.quad_mixed;
-  assign lock_below = level_7_r.quad_sum <= -half_r;
+  assign lock_below = level_7_r.quad_sum <= neg_half_r;
   assign lock_above = level_7_r.quad_sum >= half_r;
 
   always_ff @(posedge i_clk) begin
