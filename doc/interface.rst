@@ -748,8 +748,8 @@ jumps only flag and count.
      - 256-QAM at 30 dB Es/N0 or better, in at least 99.99% of hits.
        Re-acquire with the equalizer kept.
    * - Loss of lock (MER)
-     - 64 symbols
-     - The MER average has a time constant of 64 symbols. Re-acquire at
+     - 48 symbols
+     - A MER that falls to 3 dB or more below ``MER_LOSS``. Re-acquire at
        the next frequency step, timeout doubled up to its cap.
    * - Loss of lock and false lock (lock detector)
      - 2 lock windows
