@@ -353,15 +353,23 @@ So A restarts from the MER average on every entry to TRACK and then
 follows the error power with a time constant of 4096 symbols. Its input is
 clipped at 4 times its mean, so a hit raises it by about 2.5% before the
 window that must catch it ends. With the ratio field q (UQ4.4), a window
-that ends on a job flags a hit when
+that ends on a job flags a hit when its fourth-power sum G shows no lock
+and either detector fires.
 
+* G > -(H[MOD] + (H[MOD] >> 1)), where G is the sum of z >> 5 over the
+  window's jobs, with z the lock detector's term.
 * q is not 0 and S > (q A) >> 11, which is S / 32 > (q / 16) A / 4096 with
-  A as read for the job, or
-* the needed field m is not 0 and the count is at least m.
+  A as read for the job, or the needed field m is not 0 and the count is at
+  least m.
 
 ``PHASE_HIT`` is raised when a window flags a hit, the job's state is
 TRACK and the lock bit was set before the job. The threshold uses the
 average from before the job. Both windows restart after their last job.
+
+The mean of G is 2 H cos(4 phi), so it lies below the bound while the
+phase error stays within about 10 degrees of the lock. This veto removes most of the error bursts that the other loops of a
+tracking channel produce with the phase still locked (see Thresholds). A 45
+degree hit drives G to +2 H.
 
 Thresholds
 ~~~~~~~~~~
@@ -382,18 +390,20 @@ shows, carrier loop jitter and the wander of the other loops included.
   the bound holds.
 * The closed-loop statistics are fitted by ``dv/monitor/hit_loop_fit.py``
   on a ``tb_bringup`` trace (``+trace=FILE``, 5 kHz offset, 150,000
-  samples, seed 1). Over 1,375 settled TRACK windows the MER was 27.26 dB,
+  samples, seed 1). Over 2,116 settled TRACK windows the MER was 27.35 dB,
   not 30 dB, and the window ratio S / (32 A / 4096) had a standard
-  deviation of 0.197 against 0.177 for Gaussian errors. Its tail is
-  exponential, with 1.24% of windows above 1.5 and a mean excess of 0.288
+  deviation of 0.235 against 0.177 for Gaussian errors. Its tail is
+  exponential, with 2.3% of windows above 1.5 and a mean excess of 0.380
   above that. The phase error of the loop itself is small (the tangential
   error exceeds the radial one by about 0.5 degree rms), and most of the
-  excess comes in bursts of tens of symbols that raise the error in every
-  direction. Within a window the errors are taken as Gaussian with the
-  variance scaled by the window's ratio.
-* Outer errors come in pairs within a burst. The trace held 6 outer
-  errors above 0.75 spacing in 5,283 outer decisions, which the model
-  predicts, and two of them in one window raised a false phase hit.
+  excess comes in bursts of tens to hundreds of symbols that raise the
+  error in every direction with the phase and gain unchanged. The veto lets
+  33% of the windows above 1.5 through. Within a window the errors are
+  taken as Gaussian with the variance scaled by the window's ratio.
+* Outer errors come in pairs within a burst. A trace of the design without
+  the lock detector held 6 outer errors above 0.75 spacing in 5,283 outer
+  decisions, which the model predicts, and two of them in one window raised
+  the false phase hit of ``top_bringup`` at symbol 41,937.
 * The misses are simulated with 45 degree rotated 256-QAM at the MER of
   each case, taking the latest complete window (starting 15 symbols after
   the hit) and the rise of A during those symbols.
@@ -408,30 +418,28 @@ shows, carrier loop jitter and the wander of the other loops included.
      - Field value
    * - Ratio 2.625
      - 8.9e-11 per window
-     - 2.5e-4 per window
+     - 3.9e-4 per window
      - q = 42
-   * - Outer error 0.75 spacing, 2 needed
-     - 8.7e-11 per window
-     - 2.0e-4 per window
-     - t = 24, m = 2
    * - Outer error 1.0 spacing, 2 needed
      - 1e-19 per window
-     - 2.5e-6 per window
+     - 3.7e-6 per window
      - t = 32, m = 2
-   * - Ratio 2.625, outer error 1.0 spacing, 2 needed
-     - 0.14 false alarms per channel-hour, no miss in 200,000 hits
-     - 4e5 false alarms per channel-hour, 1.6% of hits missed
+   * - Both, with the veto
+     - 0.14 false alarms per channel-hour, 7.5e-6 of hits missed (400,000
+       simulated)
+     - 6e5 false alarms per channel-hour, 1.4% of hits missed
      - ``HIT_DETECT`` = 0x0002202A
 
-The ``HIT_DETECT`` reset value is 0x0002202A. The outer-error threshold is
-1.0 spacing rather than 0.75, because the bursts put pairs of outer errors
-between 0.75 and 0.89 spacing, which is what raised the false phase hit of
-``top_bringup`` at symbol 41,937. At 1.0 spacing the count costs almost no
-detection.
+The Gaussian false-alarm figures leave the veto out, which only removes
+alarms. The ``HIT_DETECT`` reset value is 0x0002202A. The outer-error
+threshold is 1.0 spacing rather than 0.75 because of the pairs of outer
+errors in bursts. At 0.75 spacing the closed-loop model gives 2e-4 false
+alarms per window from the count alone, and at 1.0 spacing the count costs
+almost no detection.
 
 With the closed-loop errors no setting meets the requirement. A 45 degree
-hit raises the window power by 8.6 times on average, but 1% of hit windows
-stay below 2.48 times the mean at 27.26 dB, so any ratio high enough to clear
+hit raises the window power by 8.8 times on average, but 1% of hit windows
+stay below 2.53 times the mean at 27.35 dB, so any ratio high enough to clear
 the bursts (about 6) misses most hits. We keep the ratio at 2.625, where
 detection is best, and state the shortfall. The requirement can be met
 once the MER in TRACK reaches the Es/N0 and the bursts are gone, which is
@@ -512,12 +520,12 @@ offset and written at an odd one.
      - Write
      - Bits
    * - Level
-     - T, A, dwell count, lock bit, job count modulo 8192, S and big error
-       count of both windows, lock window sum F and its clean bit,
+     - T, A, dwell count, lock bit, job count modulo 8192, S, G and big
+       error count of both windows, lock window sum F and its clean bit,
        occupancy window counts and the last occupancy
      - 24
      - 39
-     - 215
+     - 279
    * - Slip
      - Previous phase, frequency and TRACK bit, armed bit, ref, f_r,
        quadrant, settled quadrant, slip direction, settle count, slip and
@@ -691,9 +699,10 @@ pass, and ``monitor_hit_design_loop`` fails as expected.
      - 1,024 hits of 45 degrees on 256-QAM at 30 dB, then quiet tracking at
        a lowered ratio of 1.625 where false alarms are frequent enough to
        compare with the prediction
-     - No miss, latency 14.0 symbols on average and 43 at most, no false
-       alarm at the reset value, 9 false alarms against 17.5 predicted at
-       the lowered ratio
+     - No miss, latency 15.9 symbols on average and 43 at most, no false
+       alarm at the reset value, 20 false alarms against 22.4 predicted at
+       the lowered ratio, where the prediction counts only the windows that
+       the fourth-power sum leaves open
    * - ``monitor_slip``
      - Steady tracks, slips up and down, half turns, excursions to 35 and
        65 degrees and back, a slip outside TRACK, over 1 to 300 symbols
@@ -714,7 +723,7 @@ pass, and ``monitor_hit_design_loop`` fails as expected.
      - Within both rates
    * - ``monitor_hit_design_loop``
      - The same with the closed-loop statistics (expected failure)
-     - 4e5 false alarms per channel-hour, 1.6% of hits missed
+     - 6e5 false alarms per channel-hour, 1.4% of hits missed
 
 Limitations
 ~~~~~~~~~~~
