@@ -16,10 +16,16 @@ OUTER = 15
 
 # Closed-loop error statistics of 256-QAM tracking at 30 dB, fitted by hit_loop_fit.py on a
 # tb_bringup trace (offset 5 kHz, 150,000 samples, seed 1)
-LOOP_MER_DB = 27.26
+LOOP_MER_DB = 27.35
 LOOP_TAIL_FROM = 1.5
-LOOP_TAIL_SHARE = 1.2364e-2  # windows whose ratio S / (32 A / 4096) exceeds 1.5
-LOOP_TAIL_SCALE = 0.288  # mean excess of those windows above 1.5
+LOOP_TAIL_SHARE = 2.3157e-2  # windows whose ratio S / (32 A / 4096) exceeds 1.5
+LOOP_TAIL_SCALE = 0.380  # mean excess of those windows above 1.5
+LOOP_VETO_PASS = 0.327  # share of those windows that the fourth-power veto lets through
+
+# Fourth-power veto of 256-QAM: a window sum at or below -(H + H/2) is no hit
+QUAD_SHIFT = 12
+HALF = 35790848
+VETO = -(HALF + (HALF >> 1))
 
 
 def slicer_stream(rng, count, rotation_deg, sigma):
@@ -34,6 +40,15 @@ def slicer_stream(rng, count, rotation_deg, sigma):
     err_i = grid.real.astype(np.int64) - LEVEL * dec_i
     err_q = grid.imag.astype(np.int64) - LEVEL * dec_q
     return dec_i, dec_q, err_i, err_q
+
+
+def quad_terms(dec_i, dec_q, err_i, err_q):
+    """Fourth-power terms z >> 5 of the hit windows, as the monitor forms them."""
+    x = np.clip(LEVEL * dec_i + err_i, -32768, 32767)
+    y = np.clip(LEVEL * dec_q + err_q, -32768, 32767)
+    us = np.clip((x * x - y * y) >> QUAD_SHIFT, -32768, 32767)
+    vs = np.clip((x * y) >> (QUAD_SHIFT - 1), -32768, 32767)
+    return (us * us - vs * vs) >> 5
 
 
 def error_stream(rng, count, rotation_deg, sigma):
@@ -64,7 +79,7 @@ def false_alarm_per_window(ratio, spacing_thresh, needed, sigma_lsb):
 
 def loop_false_alarms(ratio, spacing_thresh, needed, sigma_lsb):
     """Per-window false alarms with the fitted window wander of a closed-loop channel."""
-    power = LOOP_TAIL_SHARE * np.exp(-(ratio - LOOP_TAIL_FROM) / LOOP_TAIL_SCALE)
+    power = LOOP_VETO_PASS * LOOP_TAIL_SHARE * np.exp(-(ratio - LOOP_TAIL_FROM) / LOOP_TAIL_SCALE)
     # Within a window the errors are Gaussian with a variance scaled by the window ratio,
     # which is near 1 except in the fitted exponential tail.
     scale = LOOP_TAIL_FROM + np.linspace(0, 12 * LOOP_TAIL_SCALE, 400)
@@ -75,13 +90,16 @@ def loop_false_alarms(ratio, spacing_thresh, needed, sigma_lsb):
     radius = spacing_thresh * 2 * LEVEL
     single = 60 / 256 * np.exp(-radius ** 2 / (2 * sigma_lsb ** 2 * scale))
     outer = float(np.sum(weight * stats.binom.sf(needed - 1, WINDOW, single))) if needed else 0.0
-    return power, outer
+    return power, LOOP_VETO_PASS * outer
 
 
 def miss_rate(rng, ratio, spacing_thresh, needed, sigma, trials, lead):
     """Share of hits that the first complete window after the hit does not flag."""
     count = lead + WINDOW
-    power_h, outer_h = error_stream(rng, trials * count, 45.0, sigma)
+    dec_i, dec_q, err_i, err_q = slicer_stream(rng, trials * count, 45.0, sigma)
+    power_h = np.minimum(err_i ** 2 + err_q ** 2, 2 ** 26 - 1).astype(float)
+    outer_h = (np.abs(dec_i) == OUTER) | (np.abs(dec_q) == OUTER)
+    quad = quad_terms(dec_i, dec_q, err_i, err_q).reshape(trials, count)[:, lead:].sum(axis=1)
     power_h = power_h.reshape(trials, count)
     big = (outer_h & (power_h.ravel() > (spacing_thresh * 2 * LEVEL) ** 2)).reshape(trials, count)
     mean = 2 * (sigma * LEVEL) ** 2
@@ -93,7 +111,9 @@ def miss_rate(rng, ratio, spacing_thresh, needed, sigma, trials, lead):
         long_avg += (np.minimum(power_h[:, k], CLIP * long_avg) - long_avg) / 2 ** LONG_SHIFT
     by_power = window_sum > ratio * WINDOW * long_avg
     by_outer = big[:, lead:].sum(axis=1) >= needed
-    return 1 - np.mean(by_power | by_outer), 1 - np.mean(by_power), 1 - np.mean(by_outer)
+    kept = quad > VETO
+    return (1 - np.mean((by_power | by_outer) & kept), 1 - np.mean(by_power), 1 - np.mean(by_outer),
+            1 - np.mean(kept))
 
 
 def main():
@@ -131,7 +151,8 @@ def main():
     # The latest window to start after a hit starts 15 symbols after it and ends 47 after it.
     misses = miss_rate(rng, ratio, spacing_thresh, needed, sigma, args.trials, STAGGER - 1)
     print(f"{args.trials} hits, first complete window after 15 symbols: miss {misses[0]:.2e} "
-          f"(power alone {misses[1]:.2e}, outer alone {misses[2]:.2e})")
+          f"(power alone {misses[1]:.2e}, outer alone {misses[2]:.2e}, vetoed by the "
+          f"fourth-power sum {misses[3]:.2e})")
     if args.loop:
         power_h, _ = error_stream(rng, args.trials * WINDOW, 45.0, sigma)
         mean = 2 * (sigma * LEVEL) ** 2

@@ -4,6 +4,8 @@ import sys
 
 import numpy as np
 
+from monitor_ref import LOCK_HALF, quad_term
+
 WINDOW = 32
 STAGGER = 16
 LONG_SHIFT = 12
@@ -11,6 +13,7 @@ OUTER = 15
 ST_TRACK = 4
 SETTLED = 4000  # TRACK jobs before a window counts, so the long average has settled
 TAIL_FROM = 1.5
+MOD_QAM256 = 5
 
 
 def read_trace(path):
@@ -60,6 +63,14 @@ def main():
     ratio = sums[ends] / (before[ends] * WINDOW / 2 ** LONG_SHIFT)
     tail = ratio[ratio > TAIL_FROM] - TAIL_FROM
 
+    # Fourth-power sums of the same windows against the veto of the phase-hit detector
+    terms = np.array([quad_term(int(a), int(b), int(c), int(d), MOD_QAM256) >> 5
+                      for a, b, c, d in slicer])
+    quad = np.convolve(terms, np.ones(WINDOW, dtype=np.int64))[:len(terms)][ends]
+    half = LOCK_HALF[MOD_QAM256]
+    kept = quad > -(half + (half >> 1))
+    burst = ratio > TAIL_FROM
+
     symbols = np.flatnonzero(track & settled)
     mean_power = power[symbols].mean()
     mer = 10 * np.log10(170 * 512 ** 2 / mean_power)
@@ -69,6 +80,9 @@ def main():
           f"largest {ratio.max():.3f}")
     print(f"share above {TAIL_FROM}: {np.mean(ratio > TAIL_FROM):.4e}, exponential tail scale "
           f"{tail.mean() if len(tail) else float('nan'):.3f}")
+    print(f"fourth-power sum over H: mean {np.mean(quad / half):.2f}, sd {np.std(quad / half):.2f}; "
+          f"windows the veto lets through: {kept.mean():.3f} of all, "
+          f"{kept[burst].mean() if burst.any() else float('nan'):.3f} of those above {TAIL_FROM}")
     print(f"{len(outer_errors)} outer decisions, largest error {outer_errors.max():.3f} spacing, "
           f"{int(np.sum(outer_errors > 0.75))} above 0.75")
 

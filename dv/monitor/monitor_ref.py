@@ -9,6 +9,7 @@ LONG_SHIFT = 12
 HIT_WINDOW = 32
 OCC_WINDOW = 32
 JOB_COUNT = 8192
+HIT_QUAD_SHIFT = 5
 
 # Fourth-power lock detector per MOD code: right shift K, log2 window W, threshold H
 QUAD_SHIFT = [5, 8, 9, 10, 11, 12, 13, 14]
@@ -89,6 +90,8 @@ class Level:
     job_count: int = 0
     quad_sum: int = 0
     quad_mixed: int = 0
+    quad_a: int = 0
+    quad_b: int = 0
     sum_a: int = 0
     sum_b: int = 0
     big_a: int = 0
@@ -199,14 +202,24 @@ class MonitorRef:
         sum_b = level.sum_b + power
         big_a = min(level.big_a + big, 15)
         big_b = min(level.big_b + big, 15)
-        hit_a = end_a and ((hit.ratio != 0 and sum_a > threshold)
-                           or (hit.outer_needed != 0 and big_a >= hit.outer_needed))
-        hit_b = end_b and ((hit.ratio != 0 and sum_b > threshold)
-                           or (hit.outer_needed != 0 and big_b >= hit.outer_needed))
+        # A window whose fourth-power sum still shows the phase locked is not a hit
+        term = quad_term(dec_i, dec_q, err_i, err_q, cfg.modulation)
+        half = LOCK_HALF[cfg.modulation]
+        veto = -(half + (half >> 1))
+        quad_a = level.quad_a + (term >> HIT_QUAD_SHIFT)
+        quad_b = level.quad_b + (term >> HIT_QUAD_SHIFT)
+        hit_a = end_a and quad_a > veto and (
+            (hit.ratio != 0 and sum_a > threshold)
+            or (hit.outer_needed != 0 and big_a >= hit.outer_needed))
+        hit_b = end_b and quad_b > veto and (
+            (hit.ratio != 0 and sum_b > threshold)
+            or (hit.outer_needed != 0 and big_b >= hit.outer_needed))
         if track and level.locked and (hit_a or hit_b):
             events |= 1 << EVT_PHASE_HIT
         new_level.sum_a, new_level.big_a = (0, 0) if end_a else (sum_a, big_a)
         new_level.sum_b, new_level.big_b = (0, 0) if end_b else (sum_b, big_b)
+        new_level.quad_a = 0 if end_a else quad_a
+        new_level.quad_b = 0 if end_b else quad_b
 
         # ring occupancy
         within = outer and power < (cfg.occ_radius * 32) ** 2
@@ -223,9 +236,7 @@ class MonitorRef:
 
         # fourth-power lock window
         window = 1 << LOCK_WINDOW[cfg.modulation]
-        half = LOCK_HALF[cfg.modulation]
-        quad_sum = level.quad_sum + (quad_term(dec_i, dec_q, err_i, err_q, cfg.modulation)
-                                     >> LOCK_WINDOW[cfg.modulation])
+        quad_sum = level.quad_sum + (term >> LOCK_WINDOW[cfg.modulation])
         mixed = level.quad_mixed or state not in (ST_NARROW, ST_TRACK)
         lock_end = level.job_count % window == window - 1
         clean = lock_end and not mixed

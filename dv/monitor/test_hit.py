@@ -5,7 +5,7 @@ import sys
 import numpy as np
 from scipy import stats
 
-from hit_design import ES_N0_DB, LONG_SHIFT, OUTER, WINDOW, slicer_stream
+from hit_design import ES_N0_DB, LONG_SHIFT, OUTER, VETO, WINDOW, quad_terms, slicer_stream
 from monitor_ref import Config, HitDetect
 from monitor_run import Job, compare, schedule, simulate
 
@@ -105,13 +105,22 @@ def run_false_alarms(args, rng):
 
     # Windows that end after qualification and after the long average has had 2^LONG_SHIFT
     # symbols of tracking to leave its start value.
-    count, windows = 0, 0
+    # A window counts only when its fourth-power sum, worked out from the stimulus, lets a
+    # hit through.
+    count, windows, open_windows = 0, 0, 0
     for ch in range(32):
         mine = got[got[:, 1] == ch]
         first = SETTLE + 2 ** LONG_SHIFT
         flagged = detections(streams[ch], mine)
         count += int(np.sum(flagged >= first))
-        windows += (len(mine) - first) * 2 // WINDOW
+        stream = streams[ch]
+        terms = quad_terms(*(np.array([getattr(job, name) for job in stream], dtype=np.int64)
+                             for name in ("dec_i", "dec_q", "err_i", "err_q")))
+        sums = np.convolve(terms, np.ones(WINDOW, dtype=np.int64))[:len(stream)]
+        ends = np.arange(WINDOW - 1, len(mine), WINDOW // 2)
+        ends = ends[ends >= first]
+        windows += len(ends)
+        open_windows += int(np.sum(sums[ends] > VETO))
     # Slicer errors at 30 dB are close to Gaussian, the long average sits 1.8% low from the
     # clip and wanders by about 1/sqrt(2^13).
     spread = 1 / np.sqrt(2 ** (LONG_SHIFT + 1))
@@ -120,10 +129,10 @@ def run_false_alarms(args, rng):
     weight /= weight.sum()
     scale = (1 - np.exp(-4)) * (1 + spread * grid)
     per_window = float(np.sum(weight * stats.gamma.sf(WINDOW * ratio / 16 * scale, WINDOW)))
-    expected = per_window * windows
+    expected = per_window * open_windows
     low, high = stats.poisson.ppf([1e-4, 1 - 1e-4], expected)
-    print(f"ratio {ratio / 16}: {count} false alarms in {windows} windows, predicted "
-          f"{expected:.1f} (accepted {low:.0f} to {high:.0f})")
+    print(f"ratio {ratio / 16}: {count} false alarms in {windows} windows, {open_windows} of "
+          f"them open to a hit, predicted {expected:.1f} (accepted {low:.0f} to {high:.0f})")
     return 0 if low <= count <= high else 1
 
 
@@ -133,7 +142,7 @@ def main():
     parser.add_argument("--hits", type=int, default=32, help="hits per channel")
     parser.add_argument("--ratio", type=int, default=42)
     parser.add_argument("--low-ratio", type=int, default=26)
-    parser.add_argument("--quiet", type=int, default=9000, help="tracking symbols per channel")
+    parser.add_argument("--quiet", type=int, default=24000, help="tracking symbols per channel")
     args = parser.parse_args()
     rng = np.random.default_rng(args.seed)
     failures = run_hits(args, rng)

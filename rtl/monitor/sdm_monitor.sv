@@ -414,7 +414,8 @@ module sdm_monitor
   logic count_b;
   logic [OCC_COUNT_W+OCC_SCALE_SHIFT:0] occ_scaled;
   logic [7:0] occupancy_new;
-  logic phase_hit_r;
+  logic hit_a_r;
+  logic hit_b_r;
   logic false_lock_r;
   logic occ_update_r;
   logic lock_end_6_r;
@@ -427,8 +428,8 @@ module sdm_monitor
   assign occupancy_new = occ_scaled > 'd255 ? 8'd255 : occ_scaled[7:0];
 
   always_ff @(posedge i_clk) begin
-    phase_hit_r <= track_5 && level_5_r.locked &&
-        ((end_a_5_r && (power_a_r || count_a)) || (end_b_5_r && (power_b_r || count_b)));
+    hit_a_r <= track_5 && level_5_r.locked && end_a_5_r && (power_a_r || count_a);
+    hit_b_r <= track_5 && level_5_r.locked && end_b_5_r && (power_b_r || count_b);
     false_lock_r <= occ_end_r && (track_5 || set_at[5].state == ST_NARROW) &&
         occupancy_new < set_at[5].cfg.occ_thresh;
     occ_update_r <= occ_end_r;
@@ -461,20 +462,38 @@ module sdm_monitor
   logic quad_mixed;
   logic signed [QUAD_SUM_W-1:0] half_r;
   logic signed [QUAD_SUM_W-1:0] neg_half_r;
+  logic signed [QUAD_SUM_W-1:0] neg_veto_r;
+  logic signed [QUAD_SUM_W-1:0] hit_term;
   logic lock_end_7_r;
+  logic end_a_6_r;
+  logic end_b_6_r;
+  logic end_a_7_r;
+  logic end_b_7_r;
+  logic hit_a_7_r;
+  logic hit_b_7_r;
   level_ctx_t level_7_r;
 
   assign quad_term = cross_window(set_at[6].cfg.modulation) ? quad_z_r >>> LOCK_LONG :
       quad_z_r >>> LOCK_SHORT;
+  assign hit_term = quad_z_r >>> HIT_QUAD_SHIFT;
   assign quad_mixed = level_6_r.quad_mixed ||
       !(set_at[6].state == ST_NARROW || set_at[6].state == ST_TRACK);
 
   always_ff @(posedge i_clk) begin
     half_r <= $signed(quad_half(set_at[6].cfg.modulation));
     neg_half_r <= -$signed(quad_half(set_at[6].cfg.modulation));
+    neg_veto_r <= -$signed(quad_half(set_at[6].cfg.modulation) + (quad_half(set_at[6].cfg.modulation) >> 1));
     lock_end_7_r <= lock_end_6_r;
+    end_a_6_r <= end_a_5_r;
+    end_b_6_r <= end_b_5_r;
+    end_a_7_r <= end_a_6_r;
+    end_b_7_r <= end_b_6_r;
+    hit_a_7_r <= hit_a_r;
+    hit_b_7_r <= hit_b_r;
     level_7_r <= level_6_r;
     level_7_r.quad_sum <= level_6_r.quad_sum + quad_term;
+    level_7_r.quad_a <= level_6_r.quad_a + hit_term;
+    level_7_r.quad_b <= level_6_r.quad_b + hit_term;
     level_7_r.quad_mixed <= quad_mixed;
   end
 
@@ -485,6 +504,7 @@ module sdm_monitor
   logic lock_pass_8_r;
   logic lock_fail_8_r;
   logic lock_false_8_r;
+  logic phase_hit_8_r;
   level_ctx_t level_8_r;
 
   assign lock_clean = lock_end_7_r && !level_7_r.quad_mixed;
@@ -495,7 +515,11 @@ module sdm_monitor
     lock_pass_8_r <= lock_clean && lock_below;
     lock_fail_8_r <= lock_clean && !lock_below;
     lock_false_8_r <= lock_clean && lock_above;
+    phase_hit_8_r <= (hit_a_7_r && level_7_r.quad_a > neg_veto_r) ||
+        (hit_b_7_r && level_7_r.quad_b > neg_veto_r);
     level_8_r <= level_7_r;
+    if (end_a_7_r) level_8_r.quad_a <= '0;
+    if (end_b_7_r) level_8_r.quad_b <= '0;
     if (lock_end_7_r) begin
       level_8_r.quad_sum   <= '0;
       level_8_r.quad_mixed <= 1'b0;
@@ -516,13 +540,15 @@ module sdm_monitor
       .o_data(level_10)
   );
 
+  logic phase_hit_11;
+
   sdm_delay #(
-      .WIDTH(3),
+      .WIDTH(4),
       .DEPTH(3)
   ) u_verdict_delay (
       .i_clk (i_clk),
-      .i_data({lock_pass_8_r, lock_fail_8_r, lock_false_8_r}),
-      .o_data({lock_pass_11, lock_fail_11, lock_false_11})
+      .i_data({lock_pass_8_r, lock_fail_8_r, lock_false_8_r, phase_hit_8_r}),
+      .o_data({lock_pass_11, lock_fail_11, lock_false_11, phase_hit_11})
   );
 
   // QUALIFICATION
@@ -553,8 +579,10 @@ module sdm_monitor
   logic lock_pass_12_r;
   logic lock_fail_12_r;
   logic lock_false_12_r;
+  logic phase_hit_12_r;
 
   always_ff @(posedge i_clk) begin
+    phase_hit_12_r <= phase_hit_11;
     lock_pass_12_r <= lock_pass_11;
     lock_fail_12_r <= lock_fail_11;
     lock_false_12_r <= lock_false_11;
@@ -678,17 +706,16 @@ module sdm_monitor
   logic false_lock_out;
   logic lock_pass_out;
   logic lock_fail_out;
-  logic phase_hit_12;
   logic false_lock_12;
   logic occ_update_12;
 
   sdm_delay #(
-      .WIDTH(3),
+      .WIDTH(2),
       .DEPTH(6)
   ) u_event_delay (
       .i_clk (i_clk),
-      .i_data({phase_hit_r, false_lock_r, occ_update_r}),
-      .o_data({phase_hit_12, false_lock_12, occ_update_12})
+      .i_data({false_lock_r, occ_update_r}),
+      .o_data({false_lock_12, occ_update_12})
   );
 
   sdm_delay #(
@@ -704,7 +731,7 @@ module sdm_monitor
         loss_r,
         level_12_r.occupancy,
         occ_update_12,
-        phase_hit_12,
+        phase_hit_12_r,
         false_lock_12 || lock_false_12_r,
         lock_pass_12_r,
         lock_fail_12_r

@@ -25,6 +25,7 @@ package sdm_monitor_pkg;
   localparam int QUAD_SUM_W = 32;  // lock window sum, signed
   localparam int LOCK_SHORT = 10;  // window of QPSK and the square constellations, log2 jobs
   localparam int LOCK_LONG = JOB_COUNT_W;  // window of the cross constellations
+  localparam int HIT_QUAD_SHIFT = 5;  // hit window terms, log2 of its length
 
   // RING OCCUPANCY
   localparam int OCC_WINDOW = 32;  // outer decisions per window
@@ -77,6 +78,8 @@ package sdm_monitor_pkg;
     logic [HIT_COUNT_W-1:0] big_a;
     logic [HIT_SUM_W-1:0] sum_b;
     logic [HIT_SUM_W-1:0] sum_a;
+    logic signed [QUAD_SUM_W-1:0] quad_b;  // fourth-power sums of the hit windows
+    logic signed [QUAD_SUM_W-1:0] quad_a;
     logic signed [QUAD_SUM_W-1:0] quad_sum;
     logic quad_mixed;  // a job of the lock window ran outside NARROW and TRACK
     logic [JOB_COUNT_W-1:0] job_count;
@@ -84,7 +87,7 @@ package sdm_monitor_pkg;
     logic [DWELL_W-1:0] dwell;
     logic [ACC_W-1:0] long_avg;
     logic [ACC_W-1:0] mer_avg;
-  } level_ctx_t;  // 215 bits
+  } level_ctx_t;  // 279 bits
 
   typedef struct packed {
     logic [SLIP_COUNT_W-1:0] jumps;
