@@ -565,7 +565,8 @@ contents with assertions on.
        parity errors and injections. Each run must raise every event and
        visit every state.
 
-``recovery_random_long`` (32 channels) is listed as a long test.
+All seven CI tests pass. ``recovery_random_long`` (32 channels) is listed
+as a long test.
 
 Limitations
 ~~~~~~~~~~~
@@ -573,5 +574,7 @@ Limitations
 * The full restart relies on the symbol scheduler marking ``reinit`` on
   the flagged pair. Without it only this controller restarts (through
   INIT) and the other symbol-side units keep their state.
-* The monitor's detectors and the top-level alignment of the event inputs
-  are not built yet, so the unit is tested only at its own ports.
+* The unit's own tests drive its ports directly. Through the top level it
+  has only run the single-channel acquisition and bring-up benches.
+* The random streams rarely hold a RESTART for 64 jobs, so the timeout is
+  covered by ``recovery_restart_timeout`` alone.
