@@ -110,7 +110,8 @@ def schedule(drivers, rng, idle):
     while any(pending.values()):
         slot = len(slots)
         chosen = None
-        if rng.random() >= idle:
+        # Slot 0 always carries a job, in the first cycle after reset
+        if slot == 0 or rng.random() >= idle:
             for offset in range(len(order)):
                 ch = order[(turn + offset) % len(order)]
                 if not pending[ch] or slot - last[ch] < SPACING_SLOTS:
