@@ -390,15 +390,15 @@ shows, carrier loop jitter and the wander of the other loops included.
   the bound holds.
 * The closed-loop statistics are fitted by ``dv/monitor/hit_loop_fit.py``
   on a ``tb_bringup`` trace (``+trace=FILE``, 5 kHz offset, 150,000
-  samples, seed 1). Over 2,116 settled TRACK windows the MER was 27.35 dB,
+  samples, seed 1). Over 2,715 settled TRACK windows the MER was 27.33 dB,
   not 30 dB, and the window ratio S / (32 A / 4096) had a standard
-  deviation of 0.235 against 0.177 for Gaussian errors. Its tail is
-  exponential, with 2.3% of windows above 1.5 and a mean excess of 0.380
+  deviation of 0.233 against 0.177 for Gaussian errors. Its tail is
+  exponential, with 2.6% of windows above 1.5 and a mean excess of 0.344
   above that. The phase error of the loop itself is small (the tangential
   error exceeds the radial one by about 0.5 degree rms), and most of the
   excess comes in bursts of tens to hundreds of symbols that raise the
   error in every direction with the phase and gain unchanged. The veto lets
-  33% of the windows above 1.5 through. Within a window the errors are
+  37% of the windows above 1.5 through. Within a window the errors are
   taken as Gaussian with the variance scaled by the window's ratio.
 * Outer errors come in pairs within a burst. A trace of the design without
   the lock detector held 6 outer errors above 0.75 spacing in 5,283 outer
@@ -414,15 +414,15 @@ shows, carrier loop jitter and the wander of the other loops included.
 
    * - Setting
      - Gaussian, 30 dB
-     - Closed loop, 27.26 dB
+     - Closed loop, 27.33 dB
      - Field value
    * - Ratio 2.625
      - 8.9e-11 per window
-     - 3.9e-4 per window
+     - 3.6e-4 per window
      - q = 42
    * - Outer error 1.0 spacing, 2 needed
      - 1e-19 per window
-     - 3.7e-6 per window
+     - 3.3e-6 per window
      - t = 32, m = 2
    * - Both, with the veto
      - 0.14 false alarms per channel-hour, 7.5e-6 of hits missed (400,000
@@ -439,7 +439,7 @@ almost no detection.
 
 With the closed-loop errors no setting meets the requirement. A 45 degree
 hit raises the window power by 8.8 times on average, but 1% of hit windows
-stay below 2.53 times the mean at 27.35 dB, so any ratio high enough to clear
+stay below 2.52 times the mean at 27.33 dB, so any ratio high enough to clear
 the bursts (about 6) misses most hits. We keep the ratio at 2.625, where
 detection is best, and state the shortfall. The requirement can be met
 once the MER in TRACK reaches the Es/N0 and the bursts are gone, which is
