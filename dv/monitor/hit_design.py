@@ -16,11 +16,11 @@ OUTER = 15
 
 # Closed-loop error statistics of 256-QAM tracking at 30 dB, fitted by hit_loop_fit.py on a
 # tb_bringup trace (offset 5 kHz, 150,000 samples, seed 1)
-LOOP_MER_DB = 27.35
+LOOP_MER_DB = 27.33
 LOOP_TAIL_FROM = 1.5
-LOOP_TAIL_SHARE = 2.3157e-2  # windows whose ratio S / (32 A / 4096) exceeds 1.5
-LOOP_TAIL_SCALE = 0.380  # mean excess of those windows above 1.5
-LOOP_VETO_PASS = 0.327  # share of those windows that the fourth-power veto lets through
+LOOP_TAIL_SHARE = 2.5783e-2  # windows whose ratio S / (32 A / 4096) exceeds 1.5
+LOOP_TAIL_SCALE = 0.344  # mean excess of those windows above 1.5
+LOOP_VETO_PASS = 0.371  # share of those windows that the fourth-power veto lets through
 
 # Fourth-power veto of 256-QAM: a window sum at or below -(H + H/2) is no hit
 QUAD_SHIFT = 12
