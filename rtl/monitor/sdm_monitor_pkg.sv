@@ -134,7 +134,7 @@ package sdm_monitor_pkg;
     endcase
   endfunction
 
-  // Cross constellations have a third of the fourth moment, so four times the window
+  // Cross constellations have a third of the fourth moment, so eight times the window
   function automatic logic cross_window(mod_e modulation);
     return modulation == MOD_QAM32 || modulation == MOD_QAM128 || modulation == MOD_QAM512;
   endfunction
