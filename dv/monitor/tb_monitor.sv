@@ -190,8 +190,8 @@ module tb_monitor;
       drop_arm = 1'b0;
       if (out_valid) begin
         $fdisplay(log_file, "R %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d", cycle, out_ch,
-                  mer, qualified, occupancy, occ_update, events, slips, quad_jumps, mer_ok, mer_low,
-                  lock_pass, lock_fail);
+                  mer, qualified, occupancy, occ_update, events, slips, quad_jumps, mer_ok,
+                  mer_low, lock_pass, lock_fail);
       end
       if (inject_done) begin
         $fdisplay(log_file, "I %0d", cycle);

@@ -195,8 +195,8 @@ module sdm_monitor
   // FOURTH POWER OF THE SYMBOL
   localparam logic signed [QUAD_W-1:0] QUAD_MAX = {1'b0, {(QUAD_W - 1) {1'b1}}};
   localparam logic signed [QUAD_W-1:0] QUAD_MIN = {1'b1, {(QUAD_W - 1) {1'b0}}};
-  logic signed [QUAD_W:0] symbol_i;
-  logic signed [QUAD_W:0] symbol_q;
+  logic signed [  QUAD_W:0] symbol_i;
+  logic signed [  QUAD_W:0] symbol_q;
   logic signed [QUAD_W-1:0] quad_x_r;
   logic signed [QUAD_W-1:0] quad_y_r;
 
@@ -316,8 +316,9 @@ module sdm_monitor
     end_a_3_r <= level_ctx.job_count[HIT_PHASE_W-1:0] == HIT_PHASE_W'(HIT_WINDOW - 1);
     end_b_3_r <= level_ctx.job_count[HIT_PHASE_W-1:0] == HIT_PHASE_W'(HIT_WINDOW / 2 - 1);
     job_count_r <= level_ctx.job_count + 1'b1;
-    lock_end_3_r <= cross_window(set_at[2].cfg.modulation) ? &level_ctx.job_count[LOCK_LONG-1:0] :
-        &level_ctx.job_count[LOCK_SHORT-1:0];
+    lock_end_3_r <= cross_window(
+        set_at[2].cfg.modulation
+    ) ? &level_ctx.job_count[LOCK_LONG-1:0] : &level_ctx.job_count[LOCK_SHORT-1:0];
     level_3_r <= level_ctx;
   end
 
@@ -473,8 +474,9 @@ module sdm_monitor
   logic hit_b_7_r;
   level_ctx_t level_7_r;
 
-  assign quad_term = cross_window(set_at[6].cfg.modulation) ? quad_z_r >>> LOCK_LONG :
-      quad_z_r >>> LOCK_SHORT;
+  assign quad_term = cross_window(
+      set_at[6].cfg.modulation
+  ) ? quad_z_r >>> LOCK_LONG : quad_z_r >>> LOCK_SHORT;
   assign hit_term = quad_z_r >>> HIT_QUAD_SHIFT;
   assign quad_mixed = level_6_r.quad_mixed ||
       !(set_at[6].state == ST_NARROW || set_at[6].state == ST_TRACK);
@@ -482,7 +484,9 @@ module sdm_monitor
   always_ff @(posedge i_clk) begin
     half_r <= $signed(quad_half(set_at[6].cfg.modulation));
     neg_half_r <= -$signed(quad_half(set_at[6].cfg.modulation));
-    neg_veto_r <= -$signed(quad_half(set_at[6].cfg.modulation) + (quad_half(set_at[6].cfg.modulation) >> 1));
+    neg_veto_r <= -$signed(
+        quad_half(set_at[6].cfg.modulation) + (quad_half(set_at[6].cfg.modulation) >> 1)
+    );
     lock_end_7_r <= lock_end_6_r;
     end_a_6_r <= end_a_5_r;
     end_b_6_r <= end_b_5_r;
