@@ -668,7 +668,9 @@ section. Every test below drives ``tb_monitor`` with a job file on 32
 channels from random RAM contents, compares every output of every job and
 every injection with the reference, and then checks its own property from
 the stimulus. Each test fails a hang with a cycle watchdog. All CI tests
-pass, and ``monitor_hit_design_loop`` fails as expected.
+pass, and ``monitor_hit_design_loop`` fails as expected. Of the long tests,
+``monitor_random_long`` (160,000 jobs) and ``monitor_phase_hit_long``
+(4,096 hits) pass too.
 
 .. list-table::
    :header-rows: 1
