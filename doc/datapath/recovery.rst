@@ -216,8 +216,9 @@ including those whose action is overruled.
 A failed attempt goes to SETTLE with the next frequency offset and the
 timeout doubled, or escalates when it is the K-th. A SETTLE entered again
 from SETTLE (overflow, divergence) starts its count over and keeps a
-pending centre load. The frequency is kept by leaving the carrier's centre
-alone.
+pending centre load. A pending centre load also survives a SETTLE left for
+HOLD or for a sample-side RESTART before ACQ is reached. The frequency is
+kept by leaving the carrier's centre alone.
 
 Every re-acquisition passes through SETTLE, so the equalizer is in CMA with
 the DFE off before ACQ. ``RELOCKS`` bits 15:0 count the entries into SETTLE
