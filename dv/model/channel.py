@@ -11,7 +11,7 @@ RUNAWAY_BIT = 1 << 11  # of the on-time tsnap
 
 # Global register reset values
 GLOBAL_RESET = {"stats_window": 4096, "timing_loop": 0x02581006, "eq_step": 0x7000C988,
-                "eq_diverge": 0x01004000, "agc_loop": 0xCEEE, "hit_detect": 0x0002182A,
+                "eq_diverge": 0x01004000, "agc_loop": 0xCEEE, "hit_detect": 0x0002202A,
                 "profiles": (0x12330861,) * 4}
 
 # Per-channel configuration words by offset
@@ -170,6 +170,7 @@ class Channel:
         inputs = {"symbol_parity": False, "runaway": "RUNAWAY" in found,
                   "starvation": bool(loop["stats"] and loop["stats"]["starvation"]),
                   "diverge": diverge, "mer_ok": monitor["mer_ok"], "mer_loss": monitor["mer_low"],
+                  "lock_pass": monitor["lock_pass"], "lock_fail": monitor["lock_fail"],
                   "false_lock": "FALSE_LOCK" in found, "phase_hit": "PHASE_HIT" in found,
                   "cycle_slip": "CYCLE_SLIP" in found, "quad_jump": "QUAD_JUMP" in found,
                   "alias": loop["alias"], "loop_freq": loop["loop_freq"],

@@ -10,6 +10,12 @@ HALF_SLIP = 1 << 29  # 45 degrees
 WIDE_SLIP = 0x30000000  # 67.5 degrees
 SETTLED = 1 << 27
 SETTLE_JOBS = 63
+JOB_COUNT = 8192
+
+# Fourth-power lock detector by MOD: term shift K, window 2^W, threshold H
+LOCK_SHIFT = (5, 8, 9, 10, 11, 12, 13, 14)
+LOCK_WINDOW = (10, 10, 13, 10, 13, 10, 13, 10)
+LOCK_THRESHOLD = (134217728, 35651584, 9961472, 35782656, 9994240, 35790848, 9996288, 35791360)
 
 
 def round_half_up(value):
@@ -23,6 +29,20 @@ MAN = [round_half_up(2560 * math.log10(1 + (k + 0.5) / 128)) for k in range(128)
 def mer_reference(mod):
     energy = (points(mod).astype(float) ** 2).sum(axis=1).mean() * 512**2
     return round_half_up(2560 * math.log10(64 * energy))
+
+
+def sat16(value):
+    return max(-32768, min(32767, value))
+
+
+def lock_term(decision, err, mod):
+    """Re(q^4) / 2^(2K) of one job, q rebuilt from the decision and error."""
+    x = sat16(512 * decision[0] + err[0])
+    y = sat16(512 * decision[1] + err[1])
+    shift = LOCK_SHIFT[mod]
+    u_scaled = sat16((x * x - y * y) >> shift)
+    v_scaled = sat16((x * y) >> (shift - 1))
+    return u_scaled * u_scaled - v_scaled * v_scaled
 
 
 def decibels(power):
@@ -44,9 +64,12 @@ class Monitor:
         self.long_term = 0  # A
         self.dwell = 0
         self.lock = False
-        self.jobs = 0  # modulo 32
+        self.jobs = 0  # modulo JOB_COUNT
         self.window_sum = [0, 0]  # windows A and B
         self.window_big = [0, 0]
+        self.window_fourth = [0, 0]  # G
+        self.lock_sum = 0  # F
+        self.clean = False
         self.outer = 0
         self.close = 0
         self.occupancy = 0
@@ -77,14 +100,31 @@ class Monitor:
         power = max(self.average - 32, 0)
         mer = max(mer_reference(cfg["mod"]) - decibels(power), 0)
 
+        # Fourth-power lock detector
+        mod = cfg["mod"]
+        term = lock_term(decision, err, mod)
+        threshold_lock = LOCK_THRESHOLD[mod]
+        self.lock_sum += term >> LOCK_WINDOW[mod]
+        self.clean = self.clean and state in (ST_NARROW, ST_TRACK)
+        lock_pass = lock_fail = False
+        if self.jobs % (1 << LOCK_WINDOW[mod]) == (1 << LOCK_WINDOW[mod]) - 1:
+            if self.clean:
+                lock_pass = self.lock_sum <= -threshold_lock
+                lock_fail = not lock_pass
+                if self.lock_sum >= threshold_lock:
+                    events.add("FALSE_LOCK")
+            self.lock_sum = 0
+            self.clean = True
+
         # Lock qualification
         ok = mer >= cfg["mer_lock"]
         low = mer < cfg["mer_loss"]
-        self.dwell = min(self.dwell + 1, 65535) if (track and ok) else 0
-        if track and self.lock and low:
+        self.dwell = min(self.dwell + 1, 65535) if (track and ok and not lock_fail) else 0
+        if track and self.lock and (low or lock_fail):
             events.add("LOSS_OF_LOCK")
         lock_before = self.lock
-        self.lock = track and ((self.lock and not low) or (ok and self.dwell >= max(cfg["dwell"], 1)))
+        self.lock = track and ((self.lock and not low and not lock_fail)
+                               or (ok and not lock_fail and self.dwell >= max(cfg["dwell"], 1)))
 
         # Ring occupancy
         outer = abs(decision[0]) == level or abs(decision[1]) == level
@@ -106,12 +146,15 @@ class Monitor:
         for window, end in ((0, 31), (1, 15)):
             self.window_sum[window] += x
             self.window_big[window] = min(self.window_big[window] + int(big), 15)
-            if self.jobs == end:
-                if (ratio and self.window_sum[window] > (ratio * self.long_term) >> 11) or \
-                        (needed and self.window_big[window] >= needed):
+            self.window_fourth[window] += term >> 5
+            if self.jobs % 32 == end:
+                unlocked = self.window_fourth[window] > -(threshold_lock + (threshold_lock >> 1))
+                if unlocked and ((ratio and self.window_sum[window] > (ratio * self.long_term) >> 11)
+                                 or (needed and self.window_big[window] >= needed)):
                     hit = True
                 self.window_sum[window] = 0
                 self.window_big[window] = 0
+                self.window_fourth[window] = 0
         if hit and track and lock_before:
             events.add("PHASE_HIT")
         if track:
@@ -119,7 +162,7 @@ class Monitor:
                                  + min(x, self.long_term >> 10), U32)
         else:
             self.long_term = min(64 * self.average, U32)
-        self.jobs = (self.jobs + 1) % 32
+        self.jobs = (self.jobs + 1) % JOB_COUNT
 
         if runaway:
             events.add("RUNAWAY")
@@ -138,6 +181,7 @@ class Monitor:
             self.armed = False
 
         return {"mer": mer, "mer_ok": ok, "mer_low": low, "qualified": self.lock,
+                "lock_pass": lock_pass, "lock_fail": lock_fail,
                 "occupancy": self.occupancy, "occ_update": occ_update, "events": events,
                 "slips": self.slips, "quad_jumps": self.jumps}
 

@@ -27,6 +27,7 @@ ATTEMPT_MAX = 255
 TIMER_MAX = (1 << 32) - 1
 STEADY = 1 << 22  # Rs/1024
 RESTART_LEAD = 16
+RESTART_WAIT = 63  # count that sends the command again
 ICOUNT_MOD = 256
 
 
@@ -152,7 +153,8 @@ class Recovery:
             events.add("STARVATION")
         if inputs["diverge"]:
             events.add("DIVERGENCE")
-        if state == ST_TRACK and mer_loss:
+        lost = mer_loss or inputs["lock_fail"]
+        if state == ST_TRACK and lost:
             events.add("LOSS_OF_LOCK")
         if state in (ST_NARROW, ST_TRACK) and inputs["false_lock"]:
             events.add("FALSE_LOCK")
@@ -162,6 +164,7 @@ class Recovery:
                     events.add(name)
 
         # Counts of the present state
+        waited = self.count
         if state == ST_SETTLE:
             self.count = min(self.count + 1, COUNT_MAX)
         elif state == ST_ACQ:
@@ -173,10 +176,12 @@ class Recovery:
                 self.count = 1
         elif state in (ST_NARROW, ST_TRACK):
             self.count = min(self.count + 1, COUNT_MAX) if mer_ok else 0
+        elif state == ST_RESTART:
+            self.count = min(self.count + 1, COUNT_MAX)
         expired = False
         if unqualified_search and self.timeout:
             self.timer = min(self.timer + 1, TIMER_MAX)
-            expired = self.timer == self.timeout
+            expired = self.timer >= self.timeout
         if state == ST_SETTLE:
             self.coarse = inputs["coarse_freq"]
 
@@ -187,8 +192,12 @@ class Recovery:
         if inputs["symbol_parity"]:
             if not (state == ST_RESTART and self.full):
                 nxt, command = ST_RESTART, self.restart(pair, True)
+                self.entered = True
         elif state == ST_RESTART and pair["restart"]:
             nxt = ST_INIT if self.full else self.enter_settle()
+        elif state == ST_RESTART and waited >= RESTART_WAIT:
+            command = self.restart(pair, self.full)
+            self.entered = True
         elif state != ST_RESTART and (pair["sparity"] or inputs["runaway"]):
             nxt, command = ST_RESTART, self.restart(pair, False)
         elif state == ST_HOLD and not pair["los"]:
@@ -217,10 +226,12 @@ class Recovery:
             nxt, command = self.failed(pair, cfg, events)
         elif state in (ST_NARROW, ST_TRACK) and inputs["false_lock"]:
             nxt, command = self.failed(pair, cfg, events)
-        elif state == ST_TRACK and mer_loss:
+        elif state == ST_TRACK and lost:
             nxt, command = self.failed(pair, cfg, events)
-        elif state in (ST_ACQ, ST_NARROW) and self.count >= dwell:
-            nxt = ST_NARROW if state == ST_ACQ else ST_TRACK
+        elif state == ST_ACQ and self.count >= dwell:
+            nxt = ST_NARROW
+        elif state == ST_NARROW and inputs["lock_pass"]:
+            nxt = ST_TRACK
         elif state == ST_TRACK and not self.qualified and self.count >= dwell:
             if inputs["alias"]:
                 events.add("ALIAS")

@@ -542,6 +542,53 @@ def test_monitor():
     check(qualified_at is not None and lost is not None and 600 <= lost < 700,
           f"qualified at {qualified_at}, lock lost at {lost}")
 
+    # Lock detector thresholds from the constellations
+    for mod in range(8):
+        grid = points(mod).astype(float)
+        mean = np.mean(np.real((grid[:, 0] + 1j * grid[:, 1]) ** 4))
+        shift = monitor.LOCK_SHIFT[mod]
+        check(monitor.LOCK_THRESHOLD[mod] == round(abs(mean) * 512**4 / 2 ** (2 * shift + 1)),
+              f"lock threshold of mod {mod}")
+
+    # Lock windows: the first is not clean, then pass at lock and false at 45 degrees
+    for mod in (0, 2, 5, 7):
+        length = 1 << monitor.LOCK_WINDOW[mod]
+        for degrees, verdict in ((0, "pass"), (3, "pass"), (45, "false"), (20, None)):
+            unit = monitor.Monitor()
+            verdicts = []
+            grid = points(mod)
+            rotation = np.exp(1j * np.radians(degrees))
+            for n in range(3 * length):
+                point = grid[rng.integers(len(grid))]
+                q = (point[0] + 1j * point[1]) * 512 * rotation
+                q = (int(np.floor(q.real + 0.5)), int(np.floor(q.imag + 0.5)))
+                decision, err = slice_point(q[0], q[1], mod)
+                state = recovery.ST_ACQ if n == length + 5 else monitor.ST_NARROW
+                out = unit.step(decision, err, state, monitor_cfg(mod), 0)
+                if out["lock_pass"] or out["lock_fail"]:
+                    name = "pass" if out["lock_pass"] else \
+                        "false" if "FALSE_LOCK" in out["events"] else "fail"
+                    verdicts.append((n, name))
+            if verdict is None:
+                check(len(verdicts) == 1 and verdicts[0][1] != "pass",
+                      f"lock windows of mod {mod} at {degrees} degrees: {verdicts}")
+            else:
+                check(verdicts == [(3 * length - 1, verdict)],
+                      f"lock windows of mod {mod} at {degrees} degrees: {verdicts}")
+
+    # A failed lock window in TRACK ends a qualified lock
+    unit = monitor.Monitor()
+    cfg = dict(monitor_cfg(), dwell=10, mer_lock=0, mer_loss=0)
+    lost = []
+    for n in range(2048):
+        rotation = 1 if n < 1100 else np.exp(1j * np.radians(30))
+        q = complex(15, 13) * 512 * rotation
+        decision, err = slice_point(int(q.real), int(q.imag), 5)
+        out = unit.step(decision, err, monitor.ST_TRACK, cfg, 0)
+        if "LOSS_OF_LOCK" in out["events"]:
+            lost.append(n)
+    check(lost == [2047] and not out["qualified"], f"loss of lock on a failed window {lost}")
+
     # Occupancy of outer decisions, close and far
     unit = monitor.Monitor()
     values = []
@@ -565,7 +612,8 @@ def test_monitor():
 # RECOVERY CONTROLLER
 
 QUIET = {"symbol_parity": False, "runaway": False, "starvation": False, "diverge": False,
-         "mer_ok": True, "mer_loss": False, "false_lock": False, "phase_hit": False,
+         "mer_ok": True, "mer_loss": False, "lock_pass": False, "lock_fail": False,
+         "false_lock": False, "phase_hit": False,
          "cycle_slip": False, "quad_jump": False, "alias": False, "loop_freq": 0,
          "coarse_freq": 0}
 
@@ -586,7 +634,8 @@ def test_recovery():
     unit = R.Recovery()
     states, controls, valid = [], [], []
     for n in range(16):
-        ctl, out = recovery_job(unit, cfg, reinit=n == 0, coarse_freq=1000 + n, loop_freq=5)
+        ctl, out = recovery_job(unit, cfg, reinit=n == 0, coarse_freq=1000 + n, loop_freq=5,
+                                lock_pass=n in (8, 11))
         states.append(out["state"])
         controls.append(ctl)
         valid.append(out["valid"])
@@ -636,8 +685,10 @@ def test_recovery():
     cfg = R.recovery_cfg(settle=2, dwell=2, timeout=0, freq_step=64)
     unit = R.Recovery()
     trace = []
+    narrow = 0
     for n in range(40):
-        inputs = {"coarse_freq": 300, "loop_freq": 9, "alias": n < 12}
+        narrow = narrow + 1 if unit.state == R.ST_NARROW else 0
+        inputs = {"coarse_freq": 300, "loop_freq": 9, "alias": n < 12, "lock_pass": narrow == 2}
         pair = {"los": 25 <= n < 28}
         ctl, out = recovery_job(unit, cfg, pair=pair, reinit=n == 0, **inputs)
         trace.append((ctl, out))
@@ -683,6 +734,49 @@ def test_recovery():
           f"sample-side restart {out['command']}")
     ctl, out = recovery_job(unit, cfg, pair={"restart": True})
     check(out["state"] == R.ST_SETTLE and ctl["tau_default"], "sample-side restart did not land")
+
+    # A lock window that fails in TRACK is a loss of lock, whatever the MER says
+    cfg = R.recovery_cfg(settle=1, dwell=2, timeout=0, freq_step=8)
+    unit = R.Recovery()
+    states = []
+    for n in range(12):
+        ctl, out = recovery_job(unit, cfg, reinit=n == 0, lock_pass=n == 5, lock_fail=n == 9)
+        states.append(out["state"])
+    check(states[:10] == [S, A, A, N, N, T, T, T, T, S], f"lock pass and fail {states}")
+    check(unit.attempts == 1, f"a failed lock window is not a failed attempt: {unit.attempts}")
+
+    # An expired timer waits for a job that can act on it
+    cfg = R.recovery_cfg(settle=1, dwell=1, timeout=4, freq_step=8)
+    unit = R.Recovery()
+    trace = []
+    for n in range(9):
+        ctl, out = recovery_job(unit, cfg, reinit=n == 0, mer_ok=False, lock_pass=n == 5)
+        trace.append(out)
+    states = [out["state"] for out in trace]
+    check(states == [S, A, N, N, N, T, S, A, N], f"timeout held over a move to TRACK {states}")
+    check(trace[6]["attempts"] == 1, f"held timeout not acted on: {trace[6]['attempts']} attempts")
+
+    # A restart that never lands is sent again on the 64th job in RESTART
+    for full in (False, True):
+        cfg = R.recovery_cfg(settle=1, dwell=1, timeout=(1 << 28) | 3 if full else 0)
+        unit = R.Recovery()
+        commands = []
+        for n in range(200):
+            runaway = not full and n == 3
+            ctl, out = recovery_job(unit, cfg, icount=n % 256, reinit=n == 0, mer_ok=False,
+                                    runaway=runaway, pair={"restart": n == 190})
+            if out["command"] and n < 190:
+                commands.append((n, out["command"]))
+            if n == 189:
+                waiting = out["state"]
+            if n == 190:
+                landed = out["state"]
+        first = commands[0][0] if commands else 0
+        expected = [(first + 64 * k, {"count": (first + 64 * k + 16) % 256, "full": full})
+                    for k in range(3)]
+        check(commands == expected, f"restart sent again (full {full}): {commands}")
+        check(waiting == R.ST_RESTART and landed == (R.ST_INIT if full else R.ST_SETTLE),
+              f"late landing (full {full}) leaves {landed}")
 
 
 # RECORDS AND HOLD-BACK
