@@ -6,6 +6,7 @@ from model.fixed import rnd, sat, trunc
 G_MIN = 1 << 14
 G_MAX = (1 << 30) - 1
 C_MAX = (1 << 28) - 1
+AGE_MAX = (1 << 20) - 1
 
 
 @functools.lru_cache(maxsize=None)
@@ -15,6 +16,11 @@ def target(mod):
     energy = int((grid ** 2).sum()) // len(grid)
     power = energy << 18
     return power, power.bit_length() - 1
+
+
+def geared_shift(field, age, gear):
+    length = age.bit_length()
+    return field if length <= field else min(length, field + gear)
 
 
 def clamp(x, low, high):
@@ -31,6 +37,7 @@ class Agc:
         self.iq_phase = 0
         self.dc_q = 0
         self.dc_i = 0
+        self.age = 0  # loop updates since reinit
 
     def step(self, x_i, x_q, mod, agc_loop, repeat=False, los=False, reinit=False):
         if reinit:
@@ -49,6 +56,7 @@ class Agc:
         y_i = sat(rnd(d_i * g24, 17), 16)
         y_q = sat(rnd(v_q * g24, 17), 16)
         if los:
+            self.age = 0
             return y_i, y_q
 
         # Loop errors, Q4.12
@@ -60,10 +68,10 @@ class Agc:
         e_phase = sat(trunc(y_i * y_q, shift - 12), 16)
 
         # Loop updates
-        k_dc = agc_loop & 0xF
-        k_gain = (agc_loop >> 4) & 0xF
-        k_phase = (agc_loop >> 8) & 0xF
-        k_agc = (agc_loop >> 12) & 0xF
+        gear = (agc_loop >> 16) & 7
+        k_dc, k_gain, k_phase, k_agc = (geared_shift((agc_loop >> (4 * n)) & 0xF, self.age, gear)
+                                        for n in range(4))
+        self.age = min(self.age + 1, AGE_MAX)
         self.dc_i = self.dc_i + rnd(256 * d_i, k_dc)
         self.dc_q = self.dc_q + rnd(256 * d_q, k_dc)
         self.iq_phase = sat(self.iq_phase + sat(trunc(65536 * e_phase, k_phase), 29), 28)

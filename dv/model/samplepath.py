@@ -3,14 +3,16 @@ from model.ingest import Ingest
 from model.sched import SPARITY, SampleScheduler
 from model.timing import Timing
 
-# Register reset values
+# Sample-path bench defaults
+# The bench drives 16 bits of AGC_LOOP and 5-bit KP and KI, so these keep GEAR,
+# KP_TRACK and KI_TRACK at 0. The register reset values are in channel.py.
 AGC_LOOP_RESET = 0xCEEE
 TIMING_LOOP_RESET = 0x02581006
 
 
 def timing_fields(timing_loop):
-    """KP, KI and RUNAWAY of a TIMING_LOOP word."""
-    return timing_loop & 0x1F, (timing_loop >> 8) & 0x1F, (timing_loop >> 16) & 0xFFFF
+    """KP with KP_TRACK, KI with KI_TRACK, and RUNAWAY of a TIMING_LOOP word."""
+    return timing_loop & 0xFF, (timing_loop >> 8) & 0xFF, (timing_loop >> 16) & 0xFFFF
 
 
 class SamplePath:

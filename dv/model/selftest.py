@@ -420,6 +420,20 @@ def test_eq():
                   f"eq CMA error {unit.s}, ideal {ideal:.1f}")
 
 
+# LOOP GEARS
+
+def test_gears():
+    from model.agc import geared_shift
+    for field in (0, 3, 10, 14, 15):
+        for gear in (0, 1, 4, 7):
+            for age in [0, 1, 2, 3] + [2**n + d for n in range(2, 21) for d in (-1, 0, 1)]:
+                age = min(age, 2**20 - 1)
+                length = 0 if age == 0 else math.floor(math.log2(age)) + 1
+                want = field if length <= field else min(length, field + gear)
+                check(geared_shift(field, age, gear) == want,
+                      f"AGC shift of field {field}, gear {gear}, age {age}")
+
+
 # CARRIER ROTATOR, CORDIC AND LOOP
 
 def test_carrier():
@@ -820,7 +834,7 @@ def test_output():
 
 TESTS = {"fixed": test_fixed, "nco": test_nco, "gen_case": test_gen_case,
          "detectors": test_detectors, "cpd": test_cpd, "slicer": test_slicer, "eq": test_eq,
-         "carrier": test_carrier, "monitor": test_monitor,
+         "gears": test_gears, "carrier": test_carrier, "monitor": test_monitor,
          "recovery": test_recovery, "output": test_output}
 
 

@@ -139,17 +139,22 @@ class Timing:
         g0 = trunc(m_i * (p_i - t2[0]), 2) + trunc(m_q * (p_q - t2[1]), 2)
         g = sat(g0 << GARDNER_SHIFT[mod], 32)
         self.previous = t2
+        shift_p, shift_i = kp & 0x1F, ki & 0x1F
+        if self.lock:
+            shift_p = min(shift_p + (kp >> 5), 31)
+            shift_i = min(shift_i + (ki >> 5), 31)
         limit = runaway_limit << 8
-        update = self.integrator + trunc(g, ki)
+        update = self.integrator + trunc(g, shift_i)
         self.runaway = update >= limit or update <= -limit
         self.integrator = max(-limit, min(limit, update))
-        loop = sat(trunc(g, kp) + self.integrator, TLOOP_W)
+        loop = sat(trunc(g, shift_p) + self.integrator, TLOOP_W)
 
         # Lock detector
         v = trunc(g, 8)
         self.mean = self.mean + trunc(v - self.mean, 6)
         self.magnitude = self.magnitude + trunc(min(abs(v), V_MAX) - self.magnitude, 6)
-        if 4 * min(abs(self.mean), V_MAX) < self.magnitude:
+        near_limit = update >= runaway_limit * 224 or update <= -runaway_limit * 224
+        if 4 * min(abs(self.mean), V_MAX) < self.magnitude and not near_limit:
             self.count = min(COUNT_MAX, self.count + 1)
         else:
             self.count = max(0, self.count - 16)

@@ -205,7 +205,7 @@ def main():
         model.trace = []
         model_out = model.run(samples)
         settings = (samples, meta["rate_plan"], meta["nco_inc"], meta["mod"], model.agc_loop,
-                    model.kp, model.ki, model.runaway)
+                    model.kp & 0x1F, model.ki & 0x1F, model.runaway)
         closed = mer_against(model_out, sample_path(*settings), args.skip)
         schedule = [job for job, _, _, _ in model.trace]
         datapath = mer_against(model_out, sample_path(*settings, schedule=schedule), args.skip)
