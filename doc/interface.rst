@@ -287,8 +287,10 @@ Global registers
    * - 0x028
      - ``TIMING_LOOP``
      - RW
-     - Bits 4:0 ``KP`` and bits 12:8 ``KI`` as right shifts, bits 31:16
-       ``RUNAWAY``, the integrator limit.
+     - Bits 4:0 ``KP`` and bits 12:8 ``KI`` as right shifts, bits 7:5
+       ``KP_TRACK`` and bits 15:13 ``KI_TRACK``, the extra shifts used
+       while the channel shows timing lock, bits 31:16 ``RUNAWAY``, the
+       integrator limit.
    * - 0x02C
      - ``EQ_STEP``
      - RW
@@ -303,7 +305,8 @@ Global registers
      - ``AGC_LOOP``
      - RW
      - Right shifts: bits 3:0 DC loop, 7:4 I/Q gain loop, 11:8 I/Q phase
-       loop, 15:12 AGC loop.
+       loop, 15:12 AGC loop. Bits 18:16 ``GEAR``, the most by which each
+       shift grows with the channel's age in samples.
    * - 0x038
      - ``HIT_DETECT``
      - RW

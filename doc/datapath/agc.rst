@@ -19,8 +19,16 @@ The I/Q and AGC loops take their errors from the output sample. Once the
 AGC has settled the power there is near the target, and their speed no
 longer depends on the input level. Every loop freezes on a sample marked LOS and on a repeat job.
 
+Each loop's shift also follows the channel's age, the number of samples
+that have updated its loops since the last reinit. Once the age passes
+2^k for a loop of shift k, the shift grows with the bit length of the
+age, up to ``GEAR`` steps beyond k. The loops therefore acquire at the
+programmed speed and then average over a window that doubles with every
+doubling of the age, which is close to the best a blind estimate of a
+constant can do. Their noise in tracking falls by 3 dB per step.
+
 The per-channel state is one word of RAM 0, a 1R1W context RAM behind
-``sdm_ram_1r1w`` (32 words of 134 bits plus parity). It is read 1 cycle
+``sdm_ram_1r1w`` (32 words of 154 bits plus parity). It is read 1 cycle
 after the job enters and written 16 cycles after, so the read-to-write
 window is 15 cycles. A channel's jobs must be at least 16 cycles apart,
 which the sample scheduler's spacing of 20 cycles covers.
@@ -61,8 +69,8 @@ Ports
        valid with ``i_valid``.
    * - ``i_agc_loop``
      - in
-     - 16
-     - ``AGC_LOOP`` bits 15:0. Sampled 1 cycle after the job enters.
+     - 19
+     - ``AGC_LOOP`` bits 18:0. Sampled 1 cycle after the job enters.
    * - ``i_inject_arm``
      - in
      - 1
@@ -126,6 +134,11 @@ Context word
      - Q12.12
      - 0
      - I DC estimate.
+   * - ``age``
+     - 153:134
+     - unsigned
+     - 0
+     - Samples that have updated the loops, saturating at 2^20 - 1.
 
 A job marked reinit uses the reset values in place of its read and ignores
 the read parity. A job that is not marked reinit and reads bad parity also
@@ -241,9 +254,23 @@ phase, so the FFE starts near unit gain.
      - 13370.9
 
 The loops update only when the job is not a repeat job and its word is not
-marked LOS. Otherwise every field is written back as selected. The shifts
-are the fields of ``AGC_LOOP``: k_dc in bits 3:0, k_gain in bits 7:4,
-k_phase in bits 11:8 and k_agc in bits 15:12.
+marked LOS. Otherwise every field is written back as selected. The
+programmed shifts are the fields of ``AGC_LOOP``: dc in bits 3:0, gain in
+bits 7:4, phase in bits 11:8 and agc in bits 15:12. ``GEAR`` is bits
+18:16. Each loop's shift k comes from its field f and the age as read
+(before this job's update), with L the bit length of the age (0 for an
+age of 0, floor(log2(age)) + 1 otherwise):
+
+::
+
+   k = f                   when L <= f
+   k = min(L, f + GEAR)    otherwise
+
+This gives k_dc, k_gain, k_phase and k_agc, each at most 22. An updating
+job stores age' = min(age + 1, 2^20 - 1). A job whose word is marked LOS
+stores age' = 0, so the loops come back at their programmed speed after a
+loss of signal, when the level may have changed. A repeat job leaves the
+age as it is.
 
 ::
 
@@ -268,6 +295,10 @@ Some limits need a note.
   -2^23 to 2^23 - 3841.
 * The inner saturation of each step only acts at shifts too small to be
   useful. It keeps every update add within 32 bits.
+* The phase, gain and AGC steps truncate. At the largest shifts the gear
+  reaches, the bias this leaves is an I/Q phase error below 0.05 degrees
+  (an image below -65 dB) and a power error below 0.02 dB, both far below
+  the loop noise.
 * The lower limit of g (2^-9) keeps the AGC from sticking at zero gain.
   Because e_agc is at least -8, g cannot step below zero for k_agc of 3 or
   more. A k_agc below 3 is not useful.
@@ -284,8 +315,17 @@ The I/Q and DC estimates are blind, so they follow the signal's own
 statistics over their averaging window. At 4 samples per symbol and shifts
 of 14 the model gives an image 41 to 58 dB below the wanted signal and a
 residual DC 32 to 47 dB below the target RMS, over three seeds and four
-modulations. Software is expected to acquire with shifts near 10 and then
-raise the DC and I/Q shifts to 14.
+modulations. With the reset value of ``AGC_LOOP`` (0x4CEEE) the shifts
+start at 14, 14, 14 and 12, and the gear takes them to 18, 18, 18 and 16
+by an age of 2^18 samples (18.7 ms at 14 Msample/s). The DC and I/Q
+shifts reach 15 at an age of 2^14 samples.
+
+At the programmed shifts the four loops together leave an error about
+37 dB below the signal at the T/2 output, which is the largest term of the
+tracking budget. ``GEAR`` = 0 keeps the programmed shifts. Note that a
+level step without LOS is followed at the geared speed (a time constant
+of about 1.7 ms for the AGC at shift 16), so software should restart a
+channel whose input level it changes.
 
 Convergence test
 ~~~~~~~~~~~~~~~~
@@ -295,7 +335,7 @@ samples each. The input is an RRC-shaped signal (roll-off 0.15, 4 samples
 per symbol) with a DC offset of (0.25, -0.2) times its RMS, 1 dB I/Q gain
 imbalance, 3 degrees of phase imbalance and a level 20 dB below the one
 that the reset gain maps to the target. ``AGC_LOOP`` is 0xAAAA for the
-first 30% of the samples and 0xAEEE after. A dropout of 3,000 samples
+first 30% of the samples and 0xAEEE after, with ``GEAR`` = 0. A dropout of 3,000 samples
 marked LOS is placed at the middle of the run. The pass limits are:
 
 .. list-table::
@@ -333,10 +373,11 @@ saturation but no adder.
    * - 0
      - Inputs are registered.
    * - 1
-     - Context RAM read. Target, normalizing shift and loop shifts looked
-       up.
+     - Context RAM read. Target, normalizing shift and programmed loop
+       shifts looked up.
    * - 3
      - Read data and parity arrive. Reset-value selection and DC removal.
+       Bit length of the age, geared loop shifts and the new age.
    * - 4
      - d_i * p16. DC step shifted.
    * - 5

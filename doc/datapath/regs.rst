@@ -68,7 +68,7 @@ Ports
    * - ``o_stats_window``, ``o_timing_loop``, ``o_eq_step``,
        ``o_eq_diverge``, ``o_agc_loop``, ``o_hit_detect``
      - out
-     - 24, 32, 32, 32, 16, 20
+     - 24, 32, 32, 32, 19, 20
      - The global registers of the same names.
    * - ``o_hold``
      - out

@@ -306,11 +306,11 @@ reset (``i_clk``, ``i_rst_n``) are as in the interface specification.
      - Active configuration. ``enable`` is the channel's active bit.
    * - ``i_agc_loop``
      - in
-     - 16
+     - 19
      - ``AGC_LOOP``.
    * - ``i_loop_kp``, ``i_loop_ki``, ``i_runaway``
      - in
-     - 5, 5, 16
+     - 8, 8, 16
      - ``TIMING_LOOP`` fields.
    * - ``i_add``, ``i_remove``
      - in

@@ -186,12 +186,12 @@ sample P and the stored mid sample M, and then stores y as P.
    products are 16 x 17 bits and g0 fits in 32 bits.
 #. g = sat(g0 x 2^S, 32), where S depends on the channel's active ``MOD``
    as in the table below.
-#. The proportional term is trunc(g, ``KP``).
-#. The integrator I (25 bits) is updated as u = I + trunc(g, ``KI``) and
+#. The proportional term is trunc(g, k_p).
+#. The integrator I (25 bits) is updated as u = I + trunc(g, k_i) and
    then clamped to the range -R to +R, with R = ``RUNAWAY`` x 2^8.
    Runaway is flagged when u >= R or u <= -R, so the new I sits at the
    limit.
-#. The loop output is sat(trunc(g, ``KP``) + I, 24), with I the new value.
+#. The loop output is sat(trunc(g, k_p) + I, 24), with I the new value.
    It is sent to the scheduler in ``NCO_INC`` LSBs (``TLOOP_W``).
 
 .. list-table::
@@ -224,7 +224,23 @@ common grid, so the detector gain, and with it the loop bandwidth for a
 given ``KP`` and ``KI``, is within 1.3 dB across modulations. An on-time
 sample taken late gives a negative g, which shortens the increment.
 
-``KP``, ``KI`` and ``RUNAWAY`` are the global ``TIMING_LOOP`` fields. Note
+The shifts k_p and k_i follow the lock bit as the job reads it, before
+the lock update below. While it is clear, k_p = ``KP`` and k_i = ``KI``.
+While it is set, the loop narrows to
+k_p = min(``KP`` + ``KP_TRACK``, 31) and k_i = min(``KI`` + ``KI_TRACK``,
+31). ``KP_TRACK`` = 0 and ``KI_TRACK`` = 0 keep one gain set. A shift of
+31 leaves trunc(g, 31) at 0 or -1.
+
+We narrow the loop in lock because its jitter is a visible part of the
+tracking MER budget (see "Tracking MER budget"), while pull-in and the
+integrator overshoot need the wide set. The reset values narrow the
+proportional path by 2 shifts and the integrator by 4, which keeps the
+damping of the wide set. The switch happens on one on-time sample with
+the integrator kept, so it leaves no step in the loop output beyond the
+smaller proportional term.
+
+``KP``, ``KI``, ``KP_TRACK``, ``KI_TRACK`` and ``RUNAWAY`` are the global
+``TIMING_LOOP`` fields. Note
 that ``RUNAWAY`` = 0 holds the integrator at zero and flags runaway on
 every on-time sample, so software must program a limit before it enables a
 channel.
@@ -233,19 +249,32 @@ Timing lock
 ~~~~~~~~~~~
 
 The lock detector compares the mean of the detector output with its mean
-magnitude, both averaged over about 64 on-time samples. In lock the mean
-is close to zero. While the loop slips cycles it is not. Each on-time
-sample updates, with v = trunc(g, 8) (24 bits):
+magnitude, both averaged over about 64 on-time samples, and watches the
+integrator. In lock the mean is close to zero and the integrator sits
+well inside its limit. A loop that slips cycles shows a mean away from
+zero, or, when the drift is beyond what the integrator can hold, an
+integrator pinned at the limit while the mean averages out over each
+slip. Each on-time sample updates, with v = trunc(g, 8) (24 bits) and u
+the integrator sum of the loop filter before its clamp:
 
 #. m = m + trunc(v - m, 6), the signed mean (24 bits).
 #. a = a + trunc(abs(v) - a, 6), the mean magnitude (24 bits, never
    negative). Here abs(v) of -2^23 is taken as 2^23 - 1.
+#. The sample is near the limit when u >= R7 or u <= -R7, with
+   R7 = ``RUNAWAY`` x 224, which is 7/8 of R.
 #. The sample is good when 4 x abs(m) < a, with the new m and a (abs(m)
-   taken as for abs(v)).
+   taken as for abs(v)), and it is not near the limit.
 #. The count n (8 bits) goes up by 1 on a good sample, to at most 255, and
    down by 16 on any other, to at least 0.
 #. Lock is set when n reaches 255 and cleared when n reaches 0. Otherwise
    it keeps its value.
+
+A channel whose integrator stays within R/8 of its limit therefore never
+reaches lock, and a locked channel that reaches the limit loses lock
+within 16 on-time samples. The requirement on a channel held beyond its
+runaway limit is that lock is set on at most 1% of its last 1,000
+symbols. A channel that pulls in from any drift inside 7/8 of the limit
+must still show lock on at least 90% of its last 1,000 symbols.
 
 In-band flags and snapshot
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -347,8 +376,9 @@ Ports
      - Active ``MOD`` of each channel.
    * - ``i_loop_kp``, ``i_loop_ki``
      - in
-     - 5 each
-     - ``TIMING_LOOP.KP`` and ``KI``.
+     - 8 each
+     - ``TIMING_LOOP`` bits 7:0 (``KP`` and ``KP_TRACK``) and 15:8 (``KI``
+       and ``KI_TRACK``).
    * - ``i_runaway``
      - in
      - 16
@@ -482,7 +512,10 @@ j + 3 on and checks both output latencies. The NumPy model
      - RRC signals with 100 ppm of drift at 5.0, 2.5 and 1.3 Msym/s pull
        in (mean integrator over the last 1,000 symbols within 20% of the
        drift, timing lock on 90% of them, no runaway). A channel with
-       2,000 ppm of drift against a 600 x 2^8 limit flags runaway.
+       2,000 ppm of drift against a 600 x 2^8 limit flags runaway and
+       shows lock on at most 1% of its last 1,000 symbols. The run uses
+       the ``TIMING_LOOP`` reset value, so the narrow set is in use once
+       lock is reached.
    * - ``timing_floor_sweep``
      - The float twin's floor is -45 dB or lower at every rate.
    * - ``timing_coef_generated``
@@ -490,9 +523,6 @@ j + 3 on and checks both output latencies. The NumPy model
 
 Known limits:
 
-* The lock detector is loose. On the channel held at the runaway limit,
-  whose phase slips all the time, lock was still set on up to 24% of the
-  last 1,000 symbols (seeds 1 to 3).
 * The integrator overshoots while the loop pulls in from a random phase,
   to about twice its final value with ``KI`` = ``KP`` + 10 and about 3.5
   times with ``KP`` + 9. ``RUNAWAY`` must leave room for it.

@@ -10,8 +10,9 @@ from two ORs:
   paths,
 * ``i_inject_done`` is the OR of both paths' injection acknowledgements.
 
-The ``TIMING_LOOP`` fields go to the sample path as ``KP`` (bits 4:0),
-``KI`` (bits 12:8) and ``RUNAWAY`` (bits 31:16).
+The ``TIMING_LOOP`` fields go to the sample path as ``KP`` with
+``KP_TRACK`` (bits 7:0), ``KI`` with ``KI_TRACK`` (bits 15:8) and
+``RUNAWAY`` (bits 31:16).
 
 The symbol path holds the symbol scheduler, the equalizer, the carrier
 unit, the slicer, the monitor, the recovery controller and the output
