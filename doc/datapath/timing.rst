@@ -234,8 +234,10 @@ k_p = min(``KP`` + ``KP_TRACK``, 31) and k_i = min(``KI`` + ``KI_TRACK``,
 We narrow the loop in lock because its jitter is a visible part of the
 tracking MER budget (see "Tracking MER budget"), while pull-in and the
 integrator overshoot need the wide set. The reset values narrow the
-proportional path by 2 shifts and the integrator by 4, which keeps the
-damping of the wide set. The switch happens on one on-time sample with
+proportional path by 1 shift and the integrator by 2, which keeps the
+damping of the wide set and halves the noise bandwidth. Larger steps
+leave the integrator short of its final value for too long, because lock
+is reached well before the integrator has settled. The switch happens on one on-time sample with
 the integrator kept, so it leaves no step in the loop output beyond the
 smaller proportional term.
 
