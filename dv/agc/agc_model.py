@@ -5,7 +5,8 @@ NORM_SHIFT = {0: 7, 1: 9, 2: 10, 3: 11, 4: 12, 5: 13, 6: 14, 7: 15}
 LATENCY = 9
 WRITE_DELAY = 16
 
-RESET_STATE = {"dc_i": 0, "dc_q": 0, "p": 0, "c": 1 << 27, "g": 1 << 23}
+RESET_STATE = {"dc_i": 0, "dc_q": 0, "p": 0, "c": 1 << 27, "g": 1 << 23, "age": 0}
+AGE_MAX = (1 << 20) - 1
 
 
 def trunc(x, s):
@@ -31,14 +32,23 @@ def sat_named(name, x, w):
     return limit(name, x, -(1 << (w - 1)), (1 << (w - 1)) - 1)
 
 
-def loop_shifts(agc_loop):
-    return {"dc": agc_loop & 15, "gain": (agc_loop >> 4) & 15,
-            "phase": (agc_loop >> 8) & 15, "agc": (agc_loop >> 12) & 15}
+def loop_shifts(agc_loop, age=0):
+    """Shifts in use, each raised with the bit length of the age up to GEAR steps."""
+    gear = (agc_loop >> 16) & 7
+    length = age.bit_length()
+    shifts = {}
+    for name, lsb in (("dc", 0), ("gain", 4), ("phase", 8), ("agc", 12)):
+        field = (agc_loop >> lsb) & 15
+        shifts[name] = field if length <= field else min(length, field + gear)
+        if shifts[name] > field:
+            HITS["gear"] = HITS.get("gear", 0) + 1
+    return shifts
 
 
 def step(state, x_i, x_q, modulation, agc_loop, repeat, los):
     """One job on a selected state. Returns (y_i, y_q, next state)."""
-    k = loop_shifts(agc_loop)
+    age = state["age"]
+    k = loop_shifts(agc_loop, age)
     dc_i, dc_q, p, c, g = (state[name] for name in ("dc_i", "dc_q", "p", "c", "g"))
 
     d_i = 16 * x_i - trunc(dc_i, 8)
@@ -62,8 +72,10 @@ def step(state, x_i, x_q, modulation, agc_loop, repeat, los):
     e_gain = sat_named("e_gain", trunc(s_ii - s_qq, shift), 16)
     e_phase = sat_named("e_phase", trunc(y_i * y_q, shift), 16)
 
-    if repeat or los:
+    if repeat:
         return y_i, y_q, dict(state)
+    if los:
+        return y_i, y_q, dict(state, age=0)
     p_step = sat_named("p_step", trunc(65536 * e_phase, k["phase"]), 29)
     c_step = sat_named("c_step", trunc(32768 * e_gain, k["gain"]), 29)
     g_step = sat_named("g_step", trunc(g24 * e_agc, 6 + k["agc"]), 31)
@@ -73,6 +85,7 @@ def step(state, x_i, x_q, modulation, agc_loop, repeat, los):
         "p": sat_named("p", p + p_step, 28),
         "c": limit("c", c + c_step, 0, (1 << 28) - 1),
         "g": limit("g", g + g_step, 1 << 14, (1 << 30) - 1),
+        "age": min(age + 1, AGE_MAX),
     }
 
 

@@ -7,7 +7,7 @@ module tb_agc;
   logic valid;
   sample_job_t job;
   mod_e modulation;
-  logic [15:0] agc_loop;
+  logic [18:0] agc_loop;
   logic inject_arm;
   logic [CH_W-1:0] inject_ch;
   logic inject_done;
@@ -105,7 +105,7 @@ module tb_agc;
         valid = line_valid[0];
         job = line_job;
         modulation = mod_e'(line_mod[2:0]);
-        agc_loop = line_loop[15:0];
+        agc_loop = line_loop[18:0];
         arm_set = line_arm[0];
         arm_ch = line_arm_ch[CH_W-1:0];
       end else begin

@@ -13,7 +13,7 @@ from agc_stream import Stream, compare
 
 SPACING = 20
 LIMITS = ["u_q", "y", "e_agc", "e_gain", "e_phase", "p", "p_step", "c", "c_step", "g",
-          "g_step"]
+          "g_step", "gear"]
 
 # Convergence limits over the last fifth of the run
 POWER_TOLERANCE_DB = 0.1
@@ -96,7 +96,8 @@ def test_random(seed, cycles):
     failures = 0
     # Moderate loop shifts, then small shifts that drive every saturation.
     cases = [("random_moderate", [0x8AA9, 0x6886, 0xA99A, 0x4444]),
-             ("random_small", [0x3000, 0x3111, 0x4321, 0x5202, 0x3FFF, 0x0000])]
+             ("random_small", [0x3000, 0x3111, 0x4321, 0x5202, 0x3FFF, 0x0000]),
+             ("random_gear", [0x48AA9, 0x73444, 0x1A99A, 0x76886])]
     for name, loops in cases:
         stream, counts = random_stream(rng, cycles, loops)
         errors, got, model = compare(stream, name, seed, "agc-random")

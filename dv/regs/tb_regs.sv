@@ -56,7 +56,7 @@ module tb_regs;
   logic          [       31:0] timing_loop;
   logic          [       31:0] eq_step;
   logic          [       31:0] eq_diverge;
-  logic          [       15:0] agc_loop;
+  logic          [       18:0] agc_loop;
   logic          [       19:0] hit_detect;
   logic          [ NUM_CH-1:0] hold;
   logic          [ NUM_CH-1:0] busy = '0;
@@ -206,10 +206,10 @@ module tb_regs;
       W_IRQ_EVENT_EN: return EVT_MASK;
       W_INJECT:       return 32'h0001_0F1F;
       W_STATS:        return 32'h00FF_FFFF;
-      W_TIMING_LOOP:  return 32'hFFFF_1F1F;
+      W_TIMING_LOOP:  return 32'hFFFF_FFFF;
       W_EQ_STEP:      return 32'hFFFF_FFFF;
       W_EQ_DIVERGE:   return 32'hFFFF_FFFF;
-      W_AGC:          return 32'h0000_FFFF;
+      W_AGC:          return 32'h0007_FFFF;
       W_HIT:          return 32'h000F_FFFF;
       default:        return 32'h0;
     endcase
@@ -510,7 +510,7 @@ module tb_regs;
       $display("FAIL: cycle %0d: o_eq_step differs from EQ_STEP", cycle);
     if (eq_diverge !== m_global[W_EQ_DIVERGE] && first_report("o_eq_diverge"))
       $display("FAIL: cycle %0d: o_eq_diverge differs from EQ_DIVERGE", cycle);
-    if (agc_loop !== m_global[W_AGC][15:0] && first_report("o_agc_loop"))
+    if (agc_loop !== m_global[W_AGC][18:0] && first_report("o_agc_loop"))
       $display("FAIL: cycle %0d: o_agc_loop differs from AGC_LOOP", cycle);
     if (hit_detect !== m_global[W_HIT][19:0] && first_report("o_hit_detect"))
       $display("FAIL: cycle %0d: o_hit_detect differs from HIT_DETECT", cycle);

@@ -187,11 +187,15 @@ def bitexact(seed):
                          "inc": inc})
         samples.append(rrc_signal(rng, rs, drift, rng.uniform(0.12, 0.25), modulation, 6000,
                                   rng.uniform(0, 1), 30.0))
-    settings = {"kp": 4, "ki": 11, "runaway": 600, "max_cycles": 400000, "idle": 150,
+    # KP 4 and KI 11, narrowed by 2 and 4 in lock
+    settings = {"kp": 4 | 2 << 5, "ki": 11 | 4 << 5, "runaway": 600, "max_cycles": 400000,
+                "idle": 150,
                 "flags": 3, "restarts": 5, "injects": 3}
     jobs, t2, loop, injects = run_bench("bitexact", settings, channels, samples, seed)
-    mismatches, _ = compare(settings, jobs, t2, loop, injects)
+    mismatches, history = compare(settings, jobs, t2, loop, injects)
     counts = coverage(jobs, injects)
+    counts["timing lock"] = sum(record[0]["timing_lock"] for records in history.values()
+                                for record in records)
     print("jobs", len(jobs), "T/2", len(t2), "loop", len(loop), counts)
     missing = [name for name, count in counts.items() if count == 0]
     if missing:
@@ -205,8 +209,9 @@ def bitexact(seed):
 
 def pull_in(seed):
     rng = np.random.default_rng(seed)
-    settings = {"kp": 6, "ki": 16, "runaway": 600, "max_cycles": 1400000, "idle": 0, "flags": 0,
-                "restarts": 0, "injects": 0}
+    # The TIMING_LOOP reset value
+    settings = {"kp": 6 | 1 << 5, "ki": 16 | 2 << 5, "runaway": 600, "max_cycles": 1400000,
+                "idle": 0, "flags": 0, "restarts": 0, "injects": 0}
     cases = [
         {"ch": 2, "rs": 5.0e6, "drift": 100e-6, "mod": 1, "runaway": False},
         {"ch": 9, "rs": 2.5e6, "drift": -100e-6, "mod": 3, "runaway": False},
@@ -247,13 +252,16 @@ def pull_in(seed):
             if not runaway:
                 print("FAIL: runaway not flagged beyond the limit")
                 failed = True
+            if locked > 0.01:
+                print("FAIL: timing lock shown on more than 1% of the symbols of a slipping channel")
+                failed = True
         else:
             if runaway or abs(integ - expected) > 0.2 * abs(expected) or locked < 0.9:
                 print("FAIL: loop did not pull in")
                 failed = True
     if failed:
         sys.exit(1)
-    print("PASS: loops pulled in and the runaway limit tripped")
+    print("PASS: loops pulled in, the runaway limit tripped and the slipping channel showed no lock")
 
 
 def main():

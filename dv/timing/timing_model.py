@@ -124,10 +124,15 @@ def per_line(function, line):
 
 class TimingModel:
     def __init__(self, kp, ki, runaway):
-        self.kp = kp
+        self.kp = kp  # KP in bits 4:0, KP_TRACK in bits 7:5
         self.ki = ki
         self.limit = runaway << 8
+        self.near = runaway * 224
         self.channels = {}
+
+    @staticmethod
+    def shift(field, lock):
+        return min((field & 0x1F) + ((field >> 5) & 0x7 if lock else 0), 31)
 
     def job(self, job):
         """Runs one job, returns (t2 or None, loop value or None)."""
@@ -203,16 +208,19 @@ class TimingModel:
              + trunc(channel.mid[1] * (channel.ontime[1] - t2[1]), 2))
         g = sat(g << GARDNER_NORM[job["modulation"]], 32)
         channel.ontime = t2
-        u = channel.integ + trunc(g, self.ki)
+        kp = self.shift(self.kp, channel.lock)
+        ki = self.shift(self.ki, channel.lock)
+        u = channel.integ + trunc(g, ki)
         channel.runaway = int(u >= self.limit or u <= -self.limit)
         channel.integ = max(-self.limit, min(self.limit, u))
-        value = sat(trunc(g, self.kp) + channel.integ, TLOOP_W)
+        value = sat(trunc(g, kp) + channel.integ, TLOOP_W)
 
         # Lock
         v = trunc(g, 8)
         channel.mean = channel.mean + trunc(v - channel.mean, 6)
         channel.magnitude = channel.magnitude + trunc(abs_lock(v) - channel.magnitude, 6)
-        good = 4 * abs_lock(channel.mean) < channel.magnitude
+        near = u >= self.near or u <= -self.near
+        good = 4 * abs_lock(channel.mean) < channel.magnitude and not near
         if good:
             channel.count = min(channel.count + 1, 255)
         else:

@@ -8,7 +8,7 @@ module sdm_agc
     input  logic                    i_valid,
     input  sample_job_t             i_job,
     input  mod_e                    i_mod,
-    input  logic         [    15:0] i_agc_loop,
+    input  logic         [    18:0] i_agc_loop,
     input  logic                    i_inject_arm,
     input  logic         [CH_W-1:0] i_inject_ch,
     output logic                    o_inject_done,
@@ -48,6 +48,7 @@ module sdm_agc
   agc_carry_t carry_r[2:WRITE_STAGE];
   logic rpar_err;
   logic sparity3;
+  agc_shift_t shift3;
 
   assign sparity3 = rpar_err && !carry_r[DATA_STAGE].job.reinit;
 
@@ -57,6 +58,7 @@ module sdm_agc
         target: agc_target(mod1_r),
         norm_shift: agc_norm_shift(mod1_r),
         loop_shift: agc_loop_t'(i_agc_loop),
+        shift: '0,
         update: !job1_r.repeat_job && !job1_r.word.los,
         sparity: 1'b0
     };
@@ -64,6 +66,7 @@ module sdm_agc
       carry_r[stage] <= carry_r[stage-1];
     end
     carry_r[DATA_STAGE+1].sparity <= sparity3;
+    carry_r[DATA_STAGE+1].shift <= shift3;
   end
 
   // CONTEXT RAM
@@ -110,10 +113,30 @@ module sdm_agc
     x_q3   = AGC_D_W'(carry_r[DATA_STAGE].job.word.sample.q) <<< 4;
   end
 
+  // Loop gear from the age as read
+  logic [AGC_SHIFT_W-1:0] age_bits3;
+  agc_loop_t loop3;
+
+  always_comb begin
+    loop3 = carry_r[DATA_STAGE].loop_shift;
+    age_bits3 = agc_age_bits(state3.age);
+    shift3 = '{
+        agc: agc_geared(loop3.agc, loop3.gear, age_bits3),
+        phase: agc_geared(loop3.phase, loop3.gear, age_bits3),
+        gain: agc_geared(loop3.gain, loop3.gear, age_bits3),
+        dc: agc_geared(loop3.dc, loop3.gear, age_bits3)
+    };
+  end
+
   always_ff @(posedge i_clk) begin
     state_r[4] <= state3;
-    d_i_r[4]   <= x_i3 - AGC_D_W'(state3.dc_i >>> AGC_DC_FRAC);
-    d_q_r[4]   <= x_q3 - AGC_D_W'(state3.dc_q >>> AGC_DC_FRAC);
+    if (carry_r[DATA_STAGE].update) begin
+      state_r[4].age <= (state3.age == '1) ? state3.age : state3.age + 1'b1;
+    end else if (!carry_r[DATA_STAGE].job.repeat_job) begin
+      state_r[4].age <= '0;
+    end
+    d_i_r[4] <= x_i3 - AGC_D_W'(state3.dc_i >>> AGC_DC_FRAC);
+    d_q_r[4] <= x_q3 - AGC_D_W'(state3.dc_q >>> AGC_DC_FRAC);
   end
 
   // CYCLE 4, PHASE PRODUCT AND DC STEP
@@ -129,8 +152,8 @@ module sdm_agc
   always_comb begin
     dc_scaled_i4 = DC_STEP_W'(d_i_r[4]) <<< AGC_DC_FRAC;
     dc_scaled_q4 = DC_STEP_W'(d_q_r[4]) <<< AGC_DC_FRAC;
-    dc_round_mask4 = {{(DC_STEP_W - 1) {1'b0}}, carry_r[4].loop_shift.dc != '0}
-        << (carry_r[4].loop_shift.dc - 4'd1);
+    dc_round_mask4 = {{(DC_STEP_W - 1) {1'b0}}, carry_r[4].shift.dc != '0}
+        << (carry_r[4].shift.dc - 1'b1);
   end
 
   always_ff @(posedge i_clk) begin
@@ -138,8 +161,8 @@ module sdm_agc
         state_r[4].iq_phase[AGC_PHASE_W-1-:AGC_COEF_W]
     ));
     if (carry_r[4].update) begin
-      dc_step_i5_r <= dc_scaled_i4 >>> carry_r[4].loop_shift.dc;
-      dc_step_q5_r <= dc_scaled_q4 >>> carry_r[4].loop_shift.dc;
+      dc_step_i5_r <= dc_scaled_i4 >>> carry_r[4].shift.dc;
+      dc_step_q5_r <= dc_scaled_q4 >>> carry_r[4].shift.dc;
       dc_round5_r <= {
         |(unsigned'(dc_scaled_q4) & dc_round_mask4), |(unsigned'(dc_scaled_i4) & dc_round_mask4)
       };
@@ -330,9 +353,8 @@ module sdm_agc
   logic signed [STEP_W-1:0] iq_gain_step14_r;
 
   always_comb begin
-    phase_scaled13 = (32'(phase_err13_r) <<< AGC_PHASE_STEP_SHIFT) >>> carry_r[13].loop_shift.phase;
-    iq_gain_scaled13 = (32'(gain_err13_r) <<< AGC_IQ_GAIN_STEP_SHIFT)
-        >>> carry_r[13].loop_shift.gain;
+    phase_scaled13 = (32'(phase_err13_r) <<< AGC_PHASE_STEP_SHIFT) >>> carry_r[13].shift.phase;
+    iq_gain_scaled13 = (32'(gain_err13_r) <<< AGC_IQ_GAIN_STEP_SHIFT) >>> carry_r[13].shift.gain;
   end
 
   always_ff @(posedge i_clk) begin
@@ -366,7 +388,7 @@ module sdm_agc
   logic signed [IQ_SUM_W-1:0] iq_gain_sum14;
 
   always_comb begin
-    agc_shift14   = 5'(unsigned'(AGC_GAIN_STEP_SHIFT)) + 5'(carry_r[14].loop_shift.agc);
+    agc_shift14   = 5'(unsigned'(AGC_GAIN_STEP_SHIFT)) + carry_r[14].shift.agc;
     agc_shifted14 = AGC_SHIFTED_W'(agc_prod14_r >>> agc_shift14);
     phase_sum14   = IQ_SUM_W'(state_r[14].iq_phase) + IQ_SUM_W'(phase_step14_r);
     iq_gain_sum14 = $signed(IQ_SUM_W'(state_r[14].iq_gain)) + IQ_SUM_W'(iq_gain_step14_r);

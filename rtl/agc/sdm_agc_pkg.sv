@@ -6,6 +6,8 @@ package sdm_agc_pkg;
   localparam int AGC_PHASE_W = 28;  // Q0.28
   localparam int AGC_IQ_GAIN_W = 28;  // UQ1.27
   localparam int AGC_GAIN_W = 30;  // UQ7.23
+  localparam int AGC_AGE_W = 20;  // samples that updated the loops, saturating
+  localparam int AGC_SHIFT_W = 5;  // a programmed shift of up to 15 plus a gear of up to 7
 
   // SIGNAL PATH WIDTHS
   localparam int AGC_D_W = 17;  // DC removed, sixteenths of an input LSB
@@ -31,16 +33,18 @@ package sdm_agc_pkg;
 
   // CONTEXT WORD, RAM 0
   typedef struct packed {
+    logic [AGC_AGE_W-1:0] age;
     logic signed [AGC_DC_W-1:0] dc_i;
     logic signed [AGC_DC_W-1:0] dc_q;
     logic signed [AGC_PHASE_W-1:0] iq_phase;
     logic [AGC_IQ_GAIN_W-1:0] iq_gain;
     logic [AGC_GAIN_W-1:0] gain;
-  } agc_ctx_t;  // 134 bits
+  } agc_ctx_t;  // 154 bits
 
   localparam int AGC_CTX_W = $bits(agc_ctx_t);
 
   localparam agc_ctx_t AGC_CTX_RESET = '{
+      age: '0,
       dc_i: '0,
       dc_q: '0,
       iq_phase: '0,
@@ -50,11 +54,37 @@ package sdm_agc_pkg;
 
   // LOOP SHIFTS FROM AGC_LOOP
   typedef struct packed {
+    logic [2:0] gear;
     logic [3:0] agc;
     logic [3:0] phase;
     logic [3:0] gain;
     logic [3:0] dc;
   } agc_loop_t;
+
+  // Shifts in use, after the gear
+  typedef struct packed {
+    logic [AGC_SHIFT_W-1:0] agc;
+    logic [AGC_SHIFT_W-1:0] phase;
+    logic [AGC_SHIFT_W-1:0] gain;
+    logic [AGC_SHIFT_W-1:0] dc;
+  } agc_shift_t;
+
+  // Bit length of the age, 0 for an age of 0
+  function automatic logic [AGC_SHIFT_W-1:0] agc_age_bits(logic [AGC_AGE_W-1:0] age);
+    agc_age_bits = '0;
+    for (int bit_index = 0; bit_index < AGC_AGE_W; bit_index++) begin
+      if (age[bit_index]) agc_age_bits = AGC_SHIFT_W'(bit_index + 1);
+    end
+  endfunction
+
+  // A loop stays at its programmed shift until the age outgrows it
+  function automatic logic [AGC_SHIFT_W-1:0] agc_geared(logic [3:0] shift, logic [2:0] gear,
+                                                        logic [AGC_SHIFT_W-1:0] age_bits);
+    logic [AGC_SHIFT_W-1:0] top;
+    top = AGC_SHIFT_W'(shift) + AGC_SHIFT_W'(gear);
+    if (age_bits <= AGC_SHIFT_W'(shift)) return AGC_SHIFT_W'(shift);
+    return (age_bits < top) ? age_bits : top;
+  endfunction
 
   // Mean symbol energy on the common grid, odd levels at (2k+1) * 512.
   function automatic logic [AGC_TARGET_W-1:0] agc_target(sdm_pkg::mod_e modulation);
@@ -92,6 +122,7 @@ package sdm_agc_pkg;
     logic [AGC_TARGET_W-1:0] target;
     logic [3:0] norm_shift;
     agc_loop_t loop_shift;
+    agc_shift_t shift;  // valid from cycle 4
     logic update;  // not a repeat job and not LOS
     logic sparity;
   } agc_carry_t;

@@ -25,7 +25,7 @@ module sdm_regs
   output logic     [31:0]           o_timing_loop,
   output logic     [31:0]           o_eq_step,
   output logic     [31:0]           o_eq_diverge,
-  output logic     [15:0]           o_agc_loop,
+  output logic     [18:0]           o_agc_loop,
   output logic     [19:0]           o_hit_detect,
 
   output logic     [NUM_CH-1:0]     o_hold,
@@ -51,7 +51,6 @@ module sdm_regs
 );
 
   localparam logic [3:0] MIRROR_RAM = 4'd10;
-  localparam logic [31:0] TIMING_LOOP_FIELDS = 32'hFFFF_1F1F;
   localparam int STATUS_W = $bits(status_t);
 
   typedef enum logic [2:0] {
@@ -287,7 +286,7 @@ module sdm_regs
   logic [31:0]       timing_loop_r;
   logic [31:0]       eq_step_r;
   logic [31:0]       eq_diverge_r;
-  logic [15:0]       agc_loop_r;
+  logic [18:0]       agc_loop_r;
   logic [19:0]       hit_detect_r;
   logic [29:0]       profile_r      [4];
   logic [NUM_CH-1:0] copy;
@@ -319,7 +318,7 @@ module sdm_regs
       REG_TIMING_LOOP:   global_word = timing_loop_r;
       REG_EQ_STEP:       global_word = eq_step_r;
       REG_EQ_DIVERGE:    global_word = eq_diverge_r;
-      REG_AGC_LOOP:      global_word = {16'd0, agc_loop_r};
+      REG_AGC_LOOP:      global_word = {13'd0, agc_loop_r};
       REG_HIT_DETECT:    global_word = {12'd0, hit_detect_r};
       default: begin
         if (addr >= REG_PROFILE0 && addr < REG_PROFILE0 + 14'h010) begin
@@ -406,7 +405,7 @@ module sdm_regs
       timing_loop_r <= TIMING_LOOP_RESET;
       eq_step_r <= EQ_STEP_RESET;
       eq_diverge_r <= EQ_DIVERGE_RESET;
-      agc_loop_r <= AGC_LOOP_RESET[15:0];
+      agc_loop_r <= AGC_LOOP_RESET[18:0];
       hit_detect_r <= HIT_DETECT_RESET[19:0];
       for (int index = 0; index < 4; index++) profile_r[index] <= PROFILE_RESET[29:0];
     end else begin
@@ -427,12 +426,10 @@ module sdm_regs
           REG_STATS_WINDOW: begin
             stats_window_r <= merge({8'd0, stats_window_r}, i_apb_pwdata, byte_mask)[23:0];
           end
-          REG_TIMING_LOOP: begin
-            timing_loop_r <= merge(timing_loop_r, i_apb_pwdata, byte_mask) & TIMING_LOOP_FIELDS;
-          end
+          REG_TIMING_LOOP: timing_loop_r <= merge(timing_loop_r, i_apb_pwdata, byte_mask);
           REG_EQ_STEP: eq_step_r <= merge(eq_step_r, i_apb_pwdata, byte_mask);
           REG_EQ_DIVERGE: eq_diverge_r <= merge(eq_diverge_r, i_apb_pwdata, byte_mask);
-          REG_AGC_LOOP: agc_loop_r <= merge({16'd0, agc_loop_r}, i_apb_pwdata, byte_mask)[15:0];
+          REG_AGC_LOOP: agc_loop_r <= merge({13'd0, agc_loop_r}, i_apb_pwdata, byte_mask)[18:0];
           REG_HIT_DETECT: begin
             hit_detect_r <= merge({12'd0, hit_detect_r}, i_apb_pwdata, byte_mask)[19:0];
           end

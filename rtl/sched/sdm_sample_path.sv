@@ -12,9 +12,9 @@ module sdm_sample_path
     input  logic         [  CH_W-1:0] i_s_axis_tuser,
     // configuration
     input  ch_cfg_t                   i_cfg          [NUM_CH],
-    input  logic         [      15:0] i_agc_loop,
-    input  logic         [       4:0] i_loop_kp,
-    input  logic         [       4:0] i_loop_ki,
+    input  logic         [      18:0] i_agc_loop,
+    input  logic         [       7:0] i_loop_kp,
+    input  logic         [       7:0] i_loop_ki,
     input  logic         [      15:0] i_runaway,
     input  logic         [NUM_CH-1:0] i_add,
     input  logic         [NUM_CH-1:0] i_remove,

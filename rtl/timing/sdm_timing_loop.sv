@@ -8,8 +8,8 @@ module sdm_timing_loop
     input  logic                    i_valid,
     input  job_t                    i_job,
     input  iq_t                     i_t2,          // two cycles after i_valid
-    input  logic         [     4:0] i_loop_kp,
-    input  logic         [     4:0] i_loop_ki,
+    input  logic         [     7:0] i_loop_kp,     // KP and KP_TRACK
+    input  logic         [     7:0] i_loop_ki,     // KI and KI_TRACK
     input  logic         [    15:0] i_runaway,
     output logic                    o_t2_valid,
     output logic         [CH_W-1:0] o_t2_ch,
@@ -68,8 +68,14 @@ module sdm_timing_loop
   logic runaway_r;
   logic [LOCK_COUNT_W-1:0] count_r;
   logic signed [TLOOP_W-1:0] loop_value_r;
+  logic [4:0] kp_shift_r;
+  logic [4:0] ki_shift_r;
+  logic near_above_r;
+  logic near_below_r;
   wide_t limit;
   wide_t limit_neg_r;  // negated once, off the compare path
+  wide_t near_limit_r;  // 7/8 of the limit
+  wide_t near_limit_neg_r;
   t2_sample_t t2_out_r;
   logic t2_valid_r;
   logic loop_valid_r;
@@ -79,7 +85,11 @@ module sdm_timing_loop
 
   assign limit = wide_t'({i_runaway, LIMIT_SHIFT'(0)});
 
-  always_ff @(posedge i_clk) limit_neg_r <= -limit;
+  always_ff @(posedge i_clk) begin
+    limit_neg_r <= -limit;
+    near_limit_r <= limit - (limit >>> 3);
+    near_limit_neg_r <= (limit >>> 3) - limit;
+  end
 
   // JOB PIPELINE
   always_ff @(posedge i_clk) begin
@@ -173,9 +183,13 @@ module sdm_timing_loop
 
   // LOOP FILTER AND LOCK
   always_ff @(posedge i_clk) begin
+    // Gain set from the stored lock
+    kp_shift_r <= geared_shift(i_loop_kp, word_r[6].lock);
+    ki_shift_r <= geared_shift(i_loop_ki, word_r[6].lock);
+
     // Shifts and the lock input
-    prop_r[8] <= norm_r >>> i_loop_kp;
-    integ_step_r <= norm_r >>> i_loop_ki;
+    prop_r[8] <= norm_r >>> kp_shift_r;
+    integ_step_r <= norm_r >>> ki_shift_r;
     mean_step_r <= lock_sum_t'(norm_r >>> LOCK_INPUT_SHIFT) - lock_sum_t'(word_r[7].mean);
     input_abs_r <= abs_lock(LOCK_W'(norm_r >>> LOCK_INPUT_SHIFT));
 
@@ -188,6 +202,8 @@ module sdm_timing_loop
     // Limit compare, the three candidate outputs and the magnitude
     above_r <= integ_sum_r[9] >= limit;
     below_r <= integ_sum_r[9] <= limit_neg_r;
+    near_above_r <= integ_sum_r[9] >= near_limit_r;
+    near_below_r <= integ_sum_r[9] <= near_limit_neg_r;
     integ_sum_r[10] <= integ_sum_r[9];
     out_sum_r <= wide_t'(prop_r[9]) + integ_sum_r[9];
     out_high_r <= wide_t'(prop_r[9]) + limit;
@@ -204,13 +220,21 @@ module sdm_timing_loop
     if (above_r) loop_value_r <= sat_loop(out_high_r);
     else if (below_r) loop_value_r <= sat_loop(out_low_r);
     else loop_value_r <= sat_loop(out_sum_r);
-    good_r <= (wide_t'(mean_abs_r) <<< 2) < wide_t'(magnitude_r[10]);
+    good_r <= (wide_t'(mean_abs_r) <<< 2) < wide_t'(magnitude_r[10]) && !near_above_r
+        && !near_below_r;
     mean_r[11] <= mean_r[10];
     magnitude_r[11] <= magnitude_r[10];
 
     // Lock count
     count_r <= next_count(word_r[11].count, good_r);
   end
+
+  // Low five bits are the shift, the next three the extra shift used in lock
+  function automatic logic [4:0] geared_shift(logic [7:0] field, logic lock);
+    logic [5:0] sum;
+    sum = 6'(field[4:0]) + (lock ? 6'(field[7:5]) : 6'd0);
+    return sum[5] ? 5'd31 : sum[4:0];
+  endfunction
 
   // The most negative value saturates, so its magnitude stays positive
   function automatic logic signed [LOCK_W-1:0] abs_lock(logic signed [LOCK_W-1:0] value);

@@ -35,7 +35,7 @@ module sdm_top
   logic          [       31:0] timing_loop;
   logic          [       31:0] eq_step;
   logic          [       31:0] eq_diverge;
-  logic          [       15:0] agc_loop;
+  logic          [       18:0] agc_loop;
   logic          [       19:0] hit_detect;
   logic          [ NUM_CH-1:0] hold;
   logic          [ NUM_CH-1:0] add;
@@ -119,8 +119,8 @@ module sdm_top
       .i_s_axis_tuser (i_s_axis_tuser),
       .i_cfg          (cfg),
       .i_agc_loop     (agc_loop),
-      .i_loop_kp      (timing_loop[4:0]),
-      .i_loop_ki      (timing_loop[12:8]),
+      .i_loop_kp      (timing_loop[7:0]),
+      .i_loop_ki      (timing_loop[15:8]),
       .i_runaway      (timing_loop[31:16]),
       .i_add          (add),
       .i_remove       (remove),
@@ -182,11 +182,5 @@ module sdm_top
       .i_m_axis_tready(i_m_axis_tready),
       .o_m_axis_tdata (o_m_axis_tdata)
   );
-
-  // Reserved bits of TIMING_LOOP
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic unused_timing_loop;
-  assign unused_timing_loop = ^{timing_loop[15:13], timing_loop[7:5]};
-  /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule
