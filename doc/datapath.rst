@@ -344,3 +344,5 @@ section gives its arithmetic.
   controller send a sample-side restart and re-acquire.
 * While ingest reports LOS by timeout for a channel, the lock bits of its
   ``STATE`` register read 0.
+
+.. include:: datapath/budget.rst
