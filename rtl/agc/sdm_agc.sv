@@ -66,7 +66,7 @@ module sdm_agc
       carry_r[stage] <= carry_r[stage-1];
     end
     carry_r[DATA_STAGE+1].sparity <= sparity3;
-    carry_r[DATA_STAGE+1].shift <= shift3;
+    carry_r[DATA_STAGE+1].shift   <= shift3;
   end
 
   // CONTEXT RAM
@@ -353,7 +353,7 @@ module sdm_agc
   logic signed [STEP_W-1:0] iq_gain_step14_r;
 
   always_comb begin
-    phase_scaled13 = (32'(phase_err13_r) <<< AGC_PHASE_STEP_SHIFT) >>> carry_r[13].shift.phase;
+    phase_scaled13   = (32'(phase_err13_r) <<< AGC_PHASE_STEP_SHIFT) >>> carry_r[13].shift.phase;
     iq_gain_scaled13 = (32'(gain_err13_r) <<< AGC_IQ_GAIN_STEP_SHIFT) >>> carry_r[13].shift.gain;
   end
 
