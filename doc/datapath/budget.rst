@@ -190,8 +190,13 @@ the sent symbols over the valid records.
      - 20,014
      - 32.09 dB
      - 34 dB
+   * - Reset values, Es/N0 30 dB
+     - 2,010
+     - 27.16 dB
+     - none
 
-The requirement is not met. The fixes gain 1.1 dB over the same records,
-and the MER is still rising at the end of the long run (the register reads
-32.71 dB). The equalizer's DD convergence from the CMA state is the next
+The requirement is not met. The fixes gain 1.1 dB over the same records
+at 35 dB, and the MER is still rising at the end of the long run (the
+register reads 32.71 dB). At 30 dB they change nothing that the run can
+show, because the channel noise dominates there. The equalizer's DD convergence from the CMA state is the next
 term to work on, and on 1024-QAM it is the whole shortfall.
