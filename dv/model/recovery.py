@@ -77,10 +77,17 @@ class Recovery:
         self.relocks = relocks if keep_counters else 0
         self.restarts = restarts if keep_counters else 0
 
-    def control(self, reinit=False, restart_flag=False):
-        """The job's control, from the state its channel's previous job left."""
+    def control(self, reinit=False, restart_flag=False, parity=False):
+        """The job's control, from the state its channel's previous job left.
+
+        A control word with bad parity gives INIT control for this job.
+        """
         if reinit:
             self.reset(keep_counters=restart_flag)
+        if parity:
+            gear, eq_mode, freeze = CONTROL[ST_INIT]
+            return {"state": ST_INIT, "qualified": False, "gear": gear, "eq_mode": eq_mode,
+                    "freeze": freeze, "centre_load": False, "centre": 0, "tau_default": False}
         gear, eq_mode, freeze = CONTROL[self.state]
         return {"state": self.state, "qualified": self.qualified, "gear": gear,
                 "eq_mode": eq_mode, "freeze": freeze, "centre_load": self.load,
@@ -131,6 +138,17 @@ class Recovery:
         flags, and the mid interpolant's restart flag. inputs holds the
         events and frequencies of the other units for this job.
         """
+        # Own context parity, each word read as its reset values
+        control_word = (self.qualified, self.load, self.centre, self.tau_default)
+        if inputs.get("control_parity"):
+            control_word = (False, False, 0, False)
+        if inputs.get("history_parity"):
+            self.reset()
+        self.qualified, self.load, self.centre, self.tau_default = control_word
+        own_parity = inputs.get("control_parity") or inputs.get("history_parity")
+        if own_parity:
+            inputs = dict(inputs, symbol_parity=True)
+
         state = self.state
         self.entered = False
         events = set()

@@ -770,6 +770,29 @@ def test_recovery():
     check(states == [S, A, N, N, N, T, S, A, N], f"timeout held over a move to TRACK {states}")
     check(trace[6]["attempts"] == 1, f"held timeout not acted on: {trace[6]['attempts']} attempts")
 
+    # Parity in the controller's own words, in TRACK and in a full RESTART
+    cfg = R.recovery_cfg(settle=1, dwell=1, timeout=(5 << 28) | 50, freq_step=8)
+    for word in ("control_parity", "history_parity"):
+        unit = R.Recovery()
+        for n in range(30):
+            ctl, out = recovery_job(unit, cfg, reinit=n == 0, lock_pass=True, mer_loss=n in (8, 12))
+        counters = (out["attempts"], out["relocks"])
+        ctl = unit.control(parity=word == "control_parity")
+        out = unit.decide({"icount": 7, "gap": False, "los": False, "sparity": False, "restart": False},
+                          dict(QUIET, **{word: True}), cfg)
+        kept = (out["attempts"], out["relocks"]) == counters
+        check(out["command"] == {"count": 23, "full": True} and "SYMBOL_PARITY" in out["events"]
+              and out["invalidate"] and not out["valid"] and out["state"] == R.ST_RESTART,
+              f"{word} in TRACK: {out['command']} {out['events']}")
+        check(counters[1] > 0 and kept == (word == "control_parity"),
+              f"{word}: counters {counters} before, {out['attempts']}, {out['relocks']} after")
+        if word == "control_parity":
+            check(ctl["state"] == R.ST_INIT and ctl["freeze"] and not ctl["centre_load"],
+                  f"control of the job after a bad control word {ctl}")
+        ctl, out = recovery_job(unit, cfg, **{word: True})
+        check((out["command"] is None) == (word == "control_parity") and out["state"] == R.ST_RESTART,
+              f"{word} in a full RESTART: {out['command']}")
+
     # A restart that never lands is sent again on the 64th job in RESTART
     for full in (False, True):
         cfg = R.recovery_cfg(settle=1, dwell=1, timeout=(1 << 28) | 3 if full else 0)

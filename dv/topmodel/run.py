@@ -70,6 +70,8 @@ def plan_channel(ch, args, rng):
         mer_loss = mer_lock - rng.uniform(2, 8)
         if ch % 3 == 0 and args.loss_above_lock:
             mer_loss = mer_lock + 2.0
+    # A lock window must fit wholly in NARROW before TRACK, so these channels run without a timeout
+    first_timeout = 0 if ch in args.track_channels else timeout
     acq_det = 2 if ch % 5 == 4 else 0
     profile = ch % 4
     if ch in args.cpd_channels:
@@ -84,7 +86,7 @@ def plan_channel(ch, args, rng):
         "ring_w": args.ring_w.get(ch, 0),
         "mer_thr": (decibels(mer_loss) << 16) | decibels(mer_lock),
         "dwell": (settle << 16) | dwell,
-        "timeout": (failures << 28) | (rng.choice((0, 1, 2)) << 24) | timeout,
+        "timeout": (failures << 28) | (rng.choice((0, 1, 2)) << 24) | first_timeout,
         "freq_step": carrier_units(rs / 64, rs),
         "freq_window": carrier_units(rs / rng.choice((8, 16, 32)), rs),
         "freq_limit": carrier_units(350e3, rs),
@@ -302,6 +304,8 @@ def main():
     parser.add_argument("--channels", default="0-31")
     parser.add_argument("--los-channels", default="6,21")
     parser.add_argument("--starve-channels", default="13")
+    parser.add_argument("--track-channels", default="",
+                        help="channels with the attempt timeout off, so that they can reach TRACK")
     parser.add_argument("--cpd-channels", default="",
                         help="channels that acquire with the CPD, on profile 3 with the CPD gains")
     parser.add_argument("--ring-w", default="",
@@ -331,6 +335,7 @@ def main():
     args.starve_channels = channel_list(args.starve_channels)
     args.alone = channel_list(args.alone)
     args.cpd_channels = channel_list(args.cpd_channels)
+    args.track_channels = channel_list(args.track_channels)
     args.ring_w = {int(ch): int(word, 0) for ch, word in
                    (item.split(":") for item in filter(None, args.ring_w.split(",")))}
     args.model_channels = channel_list(args.model_channels) if args.model_channels else args.channels
