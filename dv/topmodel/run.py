@@ -70,8 +70,11 @@ def plan_channel(ch, args, rng):
         mer_loss = mer_lock - rng.uniform(2, 8)
         if ch % 3 == 0 and args.loss_above_lock:
             mer_loss = mer_lock + 2.0
-    # A lock window must fit wholly in NARROW before TRACK, so these channels run without a timeout
-    first_timeout = 0 if ch in args.track_channels else timeout
+    # A lock window must fit wholly in NARROW before TRACK, so these channels settle long
+    # enough for the coarse estimate and run without a timeout
+    first_timeout = timeout
+    if ch in args.track_channels:
+        settle, dwell, first_timeout = 1024, 64, 0
     acq_det = 2 if ch % 5 == 4 else 0
     profile = ch % 4
     if ch in args.cpd_channels:
