@@ -12,7 +12,7 @@ sys.path.insert(0, os.path.join(ROOT, "dv"))
 
 from model import gen_case  # noqa: E402
 from model.channel import GLOBAL_RESET, WORDS, Channel, hold_back, pack_record, unpack_record  # noqa: E402
-from model.recovery import EVENTS, STATE_NAMES  # noqa: E402
+from model.recovery import EVENTS, ST_TRACK, STATE_NAMES  # noqa: E402
 
 CPD_PROFILE = 0x12340C81  # recommended for a CPD channel
 RATES = (1.0, 1.75, 2.5, 3.6, 5.0, 6.952, 7.0, 4.2)  # Msym/s
@@ -267,6 +267,16 @@ def compare_model(cases, models, records, status, sticky, delivered):
     return errors
 
 
+def event_summary(models):
+    counts = [sum(1 for model in models.values() if model["sticky"] >> bit & 1)
+              for bit in range(len(EVENTS))]
+    tracking = sum(1 for model in models.values()
+                   if any(state == ST_TRACK for _, state in model["path"]))
+    valid = sum(sum((word >> 81) & 1 for word in model["records"]) for model in models.values())
+    return (f"{tracking} channels reach TRACK, {valid} valid records, sticky events on "
+            + ", ".join(f"{name} {count}" for name, count in zip(EVENTS, counts) if count))
+
+
 def event_names(word):
     return " ".join(name for bit, name in enumerate(EVENTS) if word >> bit & 1) or "none"
 
@@ -384,6 +394,7 @@ def main():
         if args.alone:
             alone_records, _, _, _ = logs["alone"]
             errors += compare_alone(args.alone, logs["32 channels"][0], alone_records)
+    print(event_summary(models))
     print(f"wall time {time.time() - start:.0f} s")
     if errors:
         fail(f"{errors} differences")
