@@ -318,6 +318,9 @@ Global registers
      - RW
      - Carrier loop gains as right shifts: bits 4:0 ACQ Kp, 9:5 ACQ Ki,
        14:10 NARROW Kp, 19:15 NARROW Ki, 24:20 TRACK Kp, 29:25 TRACK Ki.
+       ``PROFILE1`` resets to the gains recommended for channels that
+       acquire with the CPD (0x16440C81), the others to those recommended
+       for the PD (0x16430861).
 
 Reset values of the global registers not given above are listed in the
 register header ``include/sdm_regs.h`` and the register package
@@ -498,7 +501,8 @@ than 256-QAM.
      - Recommended setting
    * - ``CFG``
      - 0x00000000
-     - Enable, modulation and rate plan of the channel. ``ACQ_DET`` PD.
+     - Enable, modulation and rate plan of the channel. ``ACQ_DET`` PD
+       with ``PROFILE`` 0, or CPD with ``PROFILE`` 1.
    * - ``NCO_INC``
      - 0x00000000
      - From the symbol rate, see the table above.
@@ -507,7 +511,7 @@ than 256-QAM.
      - The modulation's defaults.
    * - ``RING_W``
      - 0x00000000
-     - Used by the CPD detector only.
+     - 0, the modulation's default weights. Used by the CPD only.
    * - ``MER_THR``
      - 0x16001900
      - ``MER_LOCK`` = 25 - 3 (8 - log2 M) dB and ``MER_LOSS`` 3 dB lower,

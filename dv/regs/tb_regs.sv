@@ -220,6 +220,7 @@ module tb_regs;
   endfunction
 
   function automatic logic [31:0] global_reset(int word);
+    if (word == W_PROFILE0 + 1) return PROFILE1_RESET;
     if (word >= W_PROFILE0) return PROFILE_RESET;
     case (word)
       W_ID:          return ID_VALUE;

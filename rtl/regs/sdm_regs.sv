@@ -436,6 +436,7 @@ module sdm_regs
       agc_loop_r <= AGC_LOOP_RESET[18:0];
       hit_detect_r <= HIT_DETECT_RESET[19:0];
       for (int index = 0; index < 4; index++) profile_r[index] <= PROFILE_RESET[29:0];
+      profile_r[1] <= PROFILE1_RESET[29:0];
     end else begin
       if (i_inject_done || mirror_flip && i_mirror_we) inject_arm_r <= 1'b0;
       if (write_global) begin
