@@ -153,111 +153,6 @@ module sdm_monitor
     end
   end
 
-  // ERROR POWER AND OUTER DECISION
-  localparam logic [POWER_W-1:0] POWER_MAX = '1;
-  logic signed [ERR_W-1:0] err_i_r;
-  logic signed [ERR_W-1:0] err_q_r;
-  logic outer_1_r;
-  logic signed [DEC_W-1:0] outer_pos;
-  logic signed [DEC_W-1:0] outer_neg;
-
-  assign outer_pos = DEC_W'(outer_level(set_at[0].cfg.modulation));
-  assign outer_neg = -outer_pos;
-
-  always_ff @(posedge i_clk) begin
-    err_i_r <= i_err_i;
-    err_q_r <= i_err_q;
-    outer_1_r <= i_dec_i == outer_pos || i_dec_i == outer_neg ||
-        i_dec_q == outer_pos || i_dec_q == outer_neg;
-  end
-
-  logic [2*ERR_W-1:0] square_i_r;
-  logic [2*ERR_W-1:0] square_q_r;
-  logic outer_2_r;
-
-  always_ff @(posedge i_clk) begin
-    square_i_r <= $unsigned((2 * ERR_W)'(err_i_r) * (2 * ERR_W)'(err_i_r));
-    square_q_r <= $unsigned((2 * ERR_W)'(err_q_r) * (2 * ERR_W)'(err_q_r));
-    outer_2_r  <= outer_1_r;
-  end
-
-  logic [2*ERR_W:0] power_sum;
-  logic [POWER_W-1:0] power_r;
-  logic outer_3_r;
-
-  assign power_sum = {1'b0, square_i_r} + {1'b0, square_q_r};
-
-  always_ff @(posedge i_clk) begin
-    power_r   <= power_sum > (2 * ERR_W + 1)'(POWER_MAX) ? POWER_MAX : POWER_W'(power_sum);
-    outer_3_r <= outer_2_r;
-  end
-
-  // FOURTH POWER OF THE SYMBOL
-  localparam logic signed [QUAD_W-1:0] QUAD_MAX = {1'b0, {(QUAD_W - 1) {1'b1}}};
-  localparam logic signed [QUAD_W-1:0] QUAD_MIN = {1'b1, {(QUAD_W - 1) {1'b0}}};
-  logic signed [  QUAD_W:0] symbol_i;
-  logic signed [  QUAD_W:0] symbol_q;
-  logic signed [QUAD_W-1:0] quad_x_r;
-  logic signed [QUAD_W-1:0] quad_y_r;
-
-  function automatic logic signed [QUAD_W-1:0] saturate(input logic signed [2*QUAD_W+1:0] value);
-    if (value > (2 * QUAD_W + 2)'(QUAD_MAX)) return QUAD_MAX;
-    if (value < (2 * QUAD_W + 2)'(QUAD_MIN)) return QUAD_MIN;
-    return value[QUAD_W-1:0];
-  endfunction
-
-  assign symbol_i = (QUAD_W + 1)'(i_dec_i) * (QUAD_W + 1)'(2 ** LEVEL_SHIFT) + (QUAD_W + 1)'(i_err_i);
-  assign symbol_q = (QUAD_W + 1)'(i_dec_q) * (QUAD_W + 1)'(2 ** LEVEL_SHIFT) + (QUAD_W + 1)'(i_err_q);
-
-  always_ff @(posedge i_clk) begin
-    quad_x_r <= saturate((2 * QUAD_W + 2)'(symbol_i));
-    quad_y_r <= saturate((2 * QUAD_W + 2)'(symbol_q));
-  end
-
-  logic signed [2*QUAD_W-1:0] square_x_r;
-  logic signed [2*QUAD_W-1:0] square_y_r;
-  logic signed [2*QUAD_W-1:0] cross_r;
-
-  always_ff @(posedge i_clk) begin
-    square_x_r <= quad_x_r * quad_x_r;
-    square_y_r <= quad_y_r * quad_y_r;
-    cross_r <= quad_x_r * quad_y_r;
-  end
-
-  logic signed [2*QUAD_W-1:0] quad_u_r;
-  logic signed [2*QUAD_W-1:0] quad_v_r;
-
-  always_ff @(posedge i_clk) begin
-    quad_u_r <= square_x_r - square_y_r;
-    quad_v_r <= cross_r;
-  end
-
-  // The v shift is one less, which doubles x y
-  logic [3:0] quad_k;
-  logic signed [QUAD_W-1:0] quad_us_r;
-  logic signed [QUAD_W-1:0] quad_vs_r;
-
-  assign quad_k = quad_shift(set_at[3].cfg.modulation);
-
-  always_ff @(posedge i_clk) begin
-    quad_us_r <= saturate((2 * QUAD_W + 2)'(quad_u_r >>> quad_k));
-    quad_vs_r <= saturate((2 * QUAD_W + 2)'(quad_v_r >>> (quad_k - 4'd1)));
-  end
-
-  logic signed [2*QUAD_W-1:0] quad_uu_r;
-  logic signed [2*QUAD_W-1:0] quad_vv_r;
-
-  always_ff @(posedge i_clk) begin
-    quad_uu_r <= quad_us_r * quad_us_r;
-    quad_vv_r <= quad_vs_r * quad_vs_r;
-  end
-
-  logic signed [2*QUAD_W-1:0] quad_z_r;
-
-  always_ff @(posedge i_clk) begin
-    quad_z_r <= quad_uu_r - quad_vv_r;
-  end
-
   // LEVEL SLICE
   level_ctx_t level_rdata;
   logic level_par_err;
@@ -295,263 +190,202 @@ module sdm_monitor
       .o_data(level_ctx)
   );
 
-  // AVERAGES AND WINDOWS, FIRST STEP
-  logic [ACC_W-1:0] mer_keep_r;
-  logic [ACC_W-1:0] long_keep_r;
-  logic [ACC_W-1:0] clip_r;
-  logic [7:0] ratio_r;
-  logic [ACC_W-1:0] long_factor_r;
-  logic end_a_3_r;
-  logic end_b_3_r;
+  // JOB COUNT, LOCK BIT AND DWELL
   logic [JOB_COUNT_W-1:0] job_count_r;
-  logic lock_end_3_r;
-  level_ctx_t level_3_r;
+  logic locked_3_r;
+  logic [DWELL_W-1:0] dwell_3_r;
+  logic [JOB_COUNT_W-1:0] job_count_8;
+  logic locked_8;
+  logic [DWELL_W-1:0] dwell_8;
 
   always_ff @(posedge i_clk) begin
-    mer_keep_r <= level_ctx.mer_avg - (level_ctx.mer_avg >> MER_SHIFT);
-    long_keep_r <= level_ctx.long_avg - (level_ctx.long_avg >> LONG_SHIFT);
-    clip_r <= level_ctx.long_avg >> CLIP_SHIFT;
-    ratio_r <= set_at[2].hit.ratio;
-    long_factor_r <= level_ctx.long_avg;
-    end_a_3_r <= level_ctx.job_count[HIT_PHASE_W-1:0] == HIT_PHASE_W'(HIT_WINDOW - 1);
-    end_b_3_r <= level_ctx.job_count[HIT_PHASE_W-1:0] == HIT_PHASE_W'(HIT_WINDOW / 2 - 1);
     job_count_r <= level_ctx.job_count + 1'b1;
-    lock_end_3_r <= cross_window(
-        set_at[2].cfg.modulation
-    ) ? &level_ctx.job_count[LOCK_LONG-1:0] : &level_ctx.job_count[LOCK_SHORT-1:0];
-    level_3_r <= level_ctx;
+    locked_3_r  <= level_ctx.locked;
+    dwell_3_r   <= level_ctx.dwell;
   end
 
-  // AVERAGES AND WINDOWS, ADD THE POWER
-  logic [ACC_W-1:0] mer_new_r;
-  logic [ACC_W-1:0] clipped_r;
-  logic [HIT_PRODUCT_W-1:0] product_r;
-  logic [HIT_SUM_W-1:0] sum_a_r;
-  logic [HIT_SUM_W-1:0] sum_b_r;
-  logic within_r;
-  logic big_r;
-  logic outer_4_r;
-  logic [ACC_W-1:0] long_keep_4_r;
-  logic end_a_4_r;
-  logic end_b_4_r;
-  logic [JOB_COUNT_W-1:0] job_count_4_r;
-  logic lock_end_4_r;
-  level_ctx_t level_4_r;
+  sdm_delay #(
+      .WIDTH(JOB_COUNT_W + 1 + DWELL_W),
+      .DEPTH(5)
+  ) u_count_delay (
+      .i_clk (i_clk),
+      .i_data({job_count_r, locked_3_r, dwell_3_r}),
+      .o_data({job_count_8, locked_8, dwell_8})
+  );
 
-  always_ff @(posedge i_clk) begin
-    mer_new_r <= mer_keep_r + ACC_W'(power_r);
-    clipped_r <= ACC_W'(power_r) < clip_r ? ACC_W'(power_r) : clip_r;
-    product_r <= HIT_PRODUCT_W'(ratio_r) * HIT_PRODUCT_W'(long_factor_r);
-    sum_a_r <= level_3_r.sum_a + HIT_SUM_W'(power_r);
-    sum_b_r <= level_3_r.sum_b + HIT_SUM_W'(power_r);
-    within_r <= outer_3_r && power_r < set_at[3].occ_square;
-    big_r <= outer_3_r && power_r > set_at[3].hit_square;
-    outer_4_r <= outer_3_r;
-    long_keep_4_r <= long_keep_r;
-    end_a_4_r <= end_a_3_r;
-    end_b_4_r <= end_b_3_r;
-    job_count_4_r <= job_count_r;
-    lock_end_4_r <= lock_end_3_r;
-    level_4_r <= level_3_r;
-  end
-
-  // AVERAGES AND WINDOWS, COMPARE AND COUNT
-  localparam logic [ACC_W-1:0] MER_BIAS = ACC_W'(2 ** (MER_SHIFT - 1));
-  localparam logic [ACC_W-1:0] COPY_LIMIT = ACC_W'(2 ** (ACC_W - LONG_COPY_SHIFT));
-  localparam logic [HIT_COUNT_W-1:0] BIG_MAX = '1;
-  logic [ACC_W:0] long_sum;
-  logic [HIT_SUM_W-1:0] threshold;
-  logic [OCC_COUNT_W:0] occ_outer_sum;
-  logic [OCC_COUNT_W:0] occ_within_sum;
-  logic [ACC_W-1:0] power_avg_r;
-  logic [ACC_W-1:0] long_track_r;
-  logic [ACC_W-1:0] long_copy_r;
-  logic power_a_r;
-  logic power_b_r;
-  logic [HIT_COUNT_W-1:0] big_a_r;
-  logic [HIT_COUNT_W-1:0] big_b_r;
-  logic occ_end_r;
-  logic [OCC_COUNT_W:0] occ_within_r;
-  level_ctx_t level_5_r;
-
-  assign long_sum = {1'b0, long_keep_4_r} + {1'b0, clipped_r};
-  assign occ_outer_sum = {1'b0, level_4_r.occ_outer} + (OCC_COUNT_W + 1)'(outer_4_r);
-  assign occ_within_sum = {1'b0, level_4_r.occ_within} + (OCC_COUNT_W + 1)'(within_r);
-
-  // The product stays below 2^40, so the threshold fits the width of a window sum.
-  assign threshold = HIT_SUM_W'(product_r >> HIT_RATIO_SHIFT);
-
-  always_ff @(posedge i_clk) begin
-    power_avg_r <= mer_new_r > MER_BIAS ? mer_new_r - MER_BIAS : '0;
-    long_track_r <= long_sum[ACC_W] ? '1 : long_sum[ACC_W-1:0];
-    long_copy_r <= mer_new_r >= COPY_LIMIT ? '1 : mer_new_r << LONG_COPY_SHIFT;
-    power_a_r <= set_at[4].hit.ratio != '0 && sum_a_r > threshold;
-    power_b_r <= set_at[4].hit.ratio != '0 && sum_b_r > threshold;
-    big_a_r <= level_4_r.big_a == BIG_MAX ? BIG_MAX : level_4_r.big_a + HIT_COUNT_W'(big_r);
-    big_b_r <= level_4_r.big_b == BIG_MAX ? BIG_MAX : level_4_r.big_b + HIT_COUNT_W'(big_r);
-    occ_end_r <= occ_outer_sum == (OCC_COUNT_W + 1)'(OCC_WINDOW);
-    occ_within_r <= occ_within_sum;
-    level_5_r <= level_4_r;
-    level_5_r.mer_avg <= mer_new_r;
-    level_5_r.job_count <= job_count_4_r;
-    level_5_r.sum_a <= end_a_4_r ? '0 : sum_a_r;
-    level_5_r.sum_b <= end_b_4_r ? '0 : sum_b_r;
-    level_5_r.occ_outer <= OCC_COUNT_W'(occ_outer_sum);
-  end
-
-  logic end_a_5_r;
-  logic end_b_5_r;
-  logic lock_end_5_r;
-
-  always_ff @(posedge i_clk) begin
-    end_a_5_r <= end_a_4_r;
-    end_b_5_r <= end_b_4_r;
-    lock_end_5_r <= lock_end_4_r;
-  end
-
-  // EVENTS OF THE FAST DETECTORS AND THE RING
-  logic track_5;
-  logic count_a;
-  logic count_b;
-  logic [OCC_COUNT_W+OCC_SCALE_SHIFT:0] occ_scaled;
-  logic [7:0] occupancy_new;
-  logic hit_a_r;
-  logic hit_b_r;
-  logic false_lock_r;
-  logic occ_update_r;
-  logic lock_end_6_r;
-  level_ctx_t level_6_r;
-
-  assign track_5 = set_at[5].state == ST_TRACK;
-  assign count_a = set_at[5].hit.outer_needed != '0 && big_a_r >= set_at[5].hit.outer_needed;
-  assign count_b = set_at[5].hit.outer_needed != '0 && big_b_r >= set_at[5].hit.outer_needed;
-  assign occ_scaled = {occ_within_r, OCC_SCALE_SHIFT'(0)};
-  assign occupancy_new = occ_scaled > 'd255 ? 8'd255 : occ_scaled[7:0];
-
-  always_ff @(posedge i_clk) begin
-    hit_a_r <= track_5 && level_5_r.locked && end_a_5_r && (power_a_r || count_a);
-    hit_b_r <= track_5 && level_5_r.locked && end_b_5_r && (power_b_r || count_b);
-    false_lock_r <= occ_end_r && (track_5 || set_at[5].state == ST_NARROW) &&
-        occupancy_new < set_at[5].cfg.occ_thresh;
-    occ_update_r <= occ_end_r;
-    lock_end_6_r <= lock_end_5_r;
-    level_6_r <= level_5_r;
-    level_6_r.long_avg <= track_5 ? long_track_r : long_copy_r;
-    level_6_r.big_a <= end_a_5_r ? '0 : big_a_r;
-    level_6_r.big_b <= end_b_5_r ? '0 : big_b_r;
-    if (occ_end_r) begin
-      level_6_r.occupancy  <= occupancy_new;
-      level_6_r.occ_outer  <= '0;
-      level_6_r.occ_within <= '0;
-    end else begin
-      level_6_r.occ_within <= OCC_COUNT_W'(occ_within_r);
-    end
-  end
-
-  // MER
+  // ERROR POWER, AVERAGES AND MER
+  logic [POWER_W-1:0] power_r;
+  logic outer_3_r;
+  logic [ACC_W-1:0] mer_avg_6;
+  logic [ACC_W-1:0] long_avg_6;
   logic [MER_W-1:0] mer;
 
-  sdm_monitor_log u_log (
+  sdm_monitor_average u_average (
       .i_clk       (i_clk),
-      .i_power     (power_avg_r),
-      .i_modulation(set_at[5].cfg.modulation),
+      .i_rst_n     (i_rst_n),
+      .i_dec_i     (i_dec_i),
+      .i_dec_q     (i_dec_q),
+      .i_err_i     (i_err_i),
+      .i_err_q     (i_err_q),
+      .i_modulation(set_at[0].cfg.modulation),
+      .i_mer_avg   (level_ctx.mer_avg),
+      .i_long_avg  (level_ctx.long_avg),
+      .i_state     (set_at[5].state),
+      .o_power     (power_r),
+      .o_outer     (outer_3_r),
+      .o_mer_avg   (mer_avg_6),
+      .o_long_avg  (long_avg_6),
       .o_mer       (mer)
   );
 
-  // LOCK WINDOW
-  logic signed [QUAD_SUM_W-1:0] quad_term;
-  logic quad_mixed;
-  logic signed [QUAD_SUM_W-1:0] half_r;
-  logic signed [QUAD_SUM_W-1:0] neg_half_r;
-  logic signed [QUAD_SUM_W-1:0] neg_veto_r;
-  logic signed [QUAD_SUM_W-1:0] hit_term;
-  logic lock_end_7_r;
-  logic end_a_6_r;
-  logic end_b_6_r;
-  logic end_a_7_r;
-  logic end_b_7_r;
-  logic hit_a_7_r;
-  logic hit_b_7_r;
-  level_ctx_t level_7_r;
+  // RING OCCUPANCY
+  logic [7:0] occupancy_6;
+  logic [OCC_COUNT_W-1:0] occ_outer_6;
+  logic [OCC_COUNT_W-1:0] occ_within_6;
+  logic false_lock_r;
+  logic occ_update_r;
 
-  assign quad_term = cross_window(
-      set_at[6].cfg.modulation
-  ) ? quad_z_r >>> LOCK_LONG : quad_z_r >>> LOCK_SHORT;
-  assign hit_term = quad_z_r >>> HIT_QUAD_SHIFT;
-  assign quad_mixed = level_6_r.quad_mixed ||
-      !(set_at[6].state == ST_NARROW || set_at[6].state == ST_TRACK);
+  sdm_monitor_occupancy u_occupancy (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_occupancy (level_ctx.occupancy),
+      .i_occ_outer (level_ctx.occ_outer),
+      .i_occ_within(level_ctx.occ_within),
+      .i_power     (power_r),
+      .i_outer     (outer_3_r),
+      .i_square    (set_at[3].occ_square),
+      .i_state     (set_at[5].state),
+      .i_thresh    (set_at[5].cfg.occ_thresh),
+      .o_occupancy (occupancy_6),
+      .o_occ_outer (occ_outer_6),
+      .o_occ_within(occ_within_6),
+      .o_false_lock(false_lock_r),
+      .o_update    (occ_update_r)
+  );
 
-  always_ff @(posedge i_clk) begin
-    half_r <= $signed(quad_half(set_at[6].cfg.modulation));
-    neg_half_r <= -$signed(quad_half(set_at[6].cfg.modulation));
-    neg_veto_r <= -$signed(
-        quad_half(set_at[6].cfg.modulation) + (quad_half(set_at[6].cfg.modulation) >> 1)
-    );
-    lock_end_7_r <= lock_end_6_r;
-    end_a_6_r <= end_a_5_r;
-    end_b_6_r <= end_b_5_r;
-    end_a_7_r <= end_a_6_r;
-    end_b_7_r <= end_b_6_r;
-    hit_a_7_r <= hit_a_r;
-    hit_b_7_r <= hit_b_r;
-    level_7_r <= level_6_r;
-    level_7_r.quad_sum <= level_6_r.quad_sum + quad_term;
-    level_7_r.quad_a <= level_6_r.quad_a + hit_term;
-    level_7_r.quad_b <= level_6_r.quad_b + hit_term;
-    level_7_r.quad_mixed <= quad_mixed;
-  end
+  logic [ACC_W-1:0] mer_avg_8;
+  logic [ACC_W-1:0] long_avg_8;
+  logic [7:0] occupancy_8;
+  logic [OCC_COUNT_W-1:0] occ_outer_8;
+  logic [OCC_COUNT_W-1:0] occ_within_8;
 
-  // LOCK VERDICT
-  logic lock_clean;
-  logic lock_below;
-  logic lock_above;
-  logic lock_pass_8_r;
-  logic lock_fail_8_r;
-  logic lock_false_8_r;
-  logic phase_hit_8_r;
-  level_ctx_t level_8_r;
+  sdm_delay #(
+      .WIDTH(2 * ACC_W + 8 + 2 * OCC_COUNT_W),
+      .DEPTH(2)
+  ) u_window_delay (
+      .i_clk (i_clk),
+      .i_data({mer_avg_6, long_avg_6, occupancy_6, occ_outer_6, occ_within_6}),
+      .o_data({mer_avg_8, long_avg_8, occupancy_8, occ_outer_8, occ_within_8})
+  );
 
-  assign lock_clean = lock_end_7_r && !level_7_r.quad_mixed;
-  assign lock_below = level_7_r.quad_sum <= neg_half_r;
-  assign lock_above = level_7_r.quad_sum >= half_r;
+  // FOURTH-POWER LOCK DETECTOR
+  logic signed [2*QUAD_W-1:0] quad_6;
+  logic signed [QUAD_SUM_W-1:0] quad_sum_8;
+  logic quad_mixed_8;
+  logic lock_pass_8;
+  logic lock_fail_8;
+  logic lock_false_8;
 
-  always_ff @(posedge i_clk) begin
-    lock_pass_8_r <= lock_clean && lock_below;
-    lock_fail_8_r <= lock_clean && !lock_below;
-    lock_false_8_r <= lock_clean && lock_above;
-    phase_hit_8_r <= (hit_a_7_r && level_7_r.quad_a > neg_veto_r) ||
-        (hit_b_7_r && level_7_r.quad_b > neg_veto_r);
-    level_8_r <= level_7_r;
-    if (end_a_7_r) level_8_r.quad_a <= '0;
-    if (end_b_7_r) level_8_r.quad_b <= '0;
-    if (lock_end_7_r) begin
-      level_8_r.quad_sum   <= '0;
-      level_8_r.quad_mixed <= 1'b0;
-    end
-  end
+  sdm_monitor_lock u_lock (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_dec_i     (i_dec_i),
+      .i_dec_q     (i_dec_q),
+      .i_err_i     (i_err_i),
+      .i_err_q     (i_err_q),
+      .i_job_count (level_ctx.job_count),
+      .i_quad_sum  (level_ctx.quad_sum),
+      .i_quad_mixed(level_ctx.quad_mixed),
+      .i_modulation(set_at[2].cfg.modulation),
+      .i_state     (set_at[6].state),
+      .o_quad      (quad_6),
+      .o_quad_sum  (quad_sum_8),
+      .o_quad_mixed(quad_mixed_8),
+      .o_pass      (lock_pass_8),
+      .o_fail      (lock_fail_8),
+      .o_false     (lock_false_8)
+  );
 
+  // FAST PHASE-HIT DETECTORS
+  logic [HIT_SUM_W-1:0] sum_a_8;
+  logic [HIT_SUM_W-1:0] sum_b_8;
+  logic [HIT_COUNT_W-1:0] big_a_8;
+  logic [HIT_COUNT_W-1:0] big_b_8;
+  logic signed [QUAD_SUM_W-1:0] quad_a_8;
+  logic signed [QUAD_SUM_W-1:0] quad_b_8;
+  logic phase_hit_8;
+
+  sdm_monitor_hit u_hit (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_job_phase   (level_ctx.job_count[HIT_PHASE_W-1:0]),
+      .i_locked      (level_ctx.locked),
+      .i_long_avg    (level_ctx.long_avg),
+      .i_sum_a       (level_ctx.sum_a),
+      .i_sum_b       (level_ctx.sum_b),
+      .i_big_a       (level_ctx.big_a),
+      .i_big_b       (level_ctx.big_b),
+      .i_quad_a      (level_ctx.quad_a),
+      .i_quad_b      (level_ctx.quad_b),
+      .i_ratio       (set_at[2].hit.ratio),
+      .i_power       (power_r),
+      .i_outer       (outer_3_r),
+      .i_square      (set_at[3].hit_square),
+      .i_state       (set_at[5].state),
+      .i_outer_needed(set_at[5].hit.outer_needed),
+      .i_quad        (quad_6),
+      .i_modulation  (set_at[6].cfg.modulation),
+      .o_sum_a       (sum_a_8),
+      .o_sum_b       (sum_b_8),
+      .o_big_a       (big_a_8),
+      .o_big_b       (big_b_8),
+      .o_quad_a      (quad_a_8),
+      .o_quad_b      (quad_b_8),
+      .o_phase_hit   (phase_hit_8)
+  );
+
+  // LEVEL WORD AT A + 8
+  level_ctx_t level_8;
   level_ctx_t level_10;
   logic lock_pass_11;
   logic lock_fail_11;
   logic lock_false_11;
+  logic phase_hit_11;
+
+  assign level_8 = '{
+          occupancy: occupancy_8,
+          occ_within: occ_within_8,
+          occ_outer: occ_outer_8,
+          big_b: big_b_8,
+          big_a: big_a_8,
+          sum_b: sum_b_8,
+          sum_a: sum_a_8,
+          quad_b: quad_b_8,
+          quad_a: quad_a_8,
+          quad_sum: quad_sum_8,
+          quad_mixed: quad_mixed_8,
+          job_count: job_count_8,
+          locked: locked_8,
+          dwell: dwell_8,
+          long_avg: long_avg_8,
+          mer_avg: mer_avg_8
+      };
 
   sdm_delay #(
       .WIDTH($bits(level_ctx_t)),
       .DEPTH(LOG_LATENCY - 3)
   ) u_level_log_delay (
       .i_clk (i_clk),
-      .i_data(level_8_r),
+      .i_data(level_8),
       .o_data(level_10)
   );
-
-  logic phase_hit_11;
 
   sdm_delay #(
       .WIDTH(4),
       .DEPTH(3)
   ) u_verdict_delay (
       .i_clk (i_clk),
-      .i_data({lock_pass_8_r, lock_fail_8_r, lock_false_8_r, phase_hit_8_r}),
+      .i_data({lock_pass_8, lock_fail_8, lock_false_8, phase_hit_8}),
       .o_data({lock_pass_11, lock_fail_11, lock_false_11, phase_hit_11})
   );
 

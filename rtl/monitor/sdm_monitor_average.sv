@@ -1,0 +1,139 @@
+// Error power and outer decision of every job, its two averages and the MER of the short one.
+module sdm_monitor_average
+  import sdm_pkg::*;
+  import sdm_monitor_pkg::*;
+(
+    input  logic                      i_clk,
+    input  logic                      i_rst_n,
+    // slicer decision and error, and the job's modulation, at A
+    input  logic signed [  DEC_W-1:0] i_dec_i,
+    input  logic signed [  DEC_W-1:0] i_dec_q,
+    input  logic signed [  ERR_W-1:0] i_err_i,
+    input  logic signed [  ERR_W-1:0] i_err_q,
+    input  mod_e                      i_modulation,
+    // context, at A + 2
+    input  logic        [  ACC_W-1:0] i_mer_avg,
+    input  logic        [  ACC_W-1:0] i_long_avg,
+    // job state, at A + 5
+    input  state_e                    i_state,
+    // error power and outer decision, at A + 3
+    output logic        [POWER_W-1:0] o_power,
+    output logic                      o_outer,
+    // new averages, at A + 6
+    output logic        [  ACC_W-1:0] o_mer_avg,
+    output logic        [  ACC_W-1:0] o_long_avg,
+    // MER, at A + 10
+    output logic        [  MER_W-1:0] o_mer
+);
+
+  // ERROR POWER AND OUTER DECISION
+  localparam logic [POWER_W-1:0] POWER_MAX = '1;
+  logic signed [ERR_W-1:0] err_i_r;
+  logic signed [ERR_W-1:0] err_q_r;
+  logic outer_1_r;
+  logic signed [DEC_W-1:0] outer_pos;
+  logic signed [DEC_W-1:0] outer_neg;
+
+  assign outer_pos = DEC_W'(outer_level(i_modulation));
+  assign outer_neg = -outer_pos;
+
+  always_ff @(posedge i_clk) begin
+    err_i_r <= i_err_i;
+    err_q_r <= i_err_q;
+    outer_1_r <= i_dec_i == outer_pos || i_dec_i == outer_neg ||
+        i_dec_q == outer_pos || i_dec_q == outer_neg;
+  end
+
+  logic [2*ERR_W-1:0] square_i_r;
+  logic [2*ERR_W-1:0] square_q_r;
+  logic outer_2_r;
+
+  always_ff @(posedge i_clk) begin
+    square_i_r <= $unsigned((2 * ERR_W)'(err_i_r) * (2 * ERR_W)'(err_i_r));
+    square_q_r <= $unsigned((2 * ERR_W)'(err_q_r) * (2 * ERR_W)'(err_q_r));
+    outer_2_r  <= outer_1_r;
+  end
+
+  logic [2*ERR_W:0] power_sum;
+
+  assign power_sum = {1'b0, square_i_r} + {1'b0, square_q_r};
+
+  always_ff @(posedge i_clk) begin
+    o_power <= power_sum > (2 * ERR_W + 1)'(POWER_MAX) ? POWER_MAX : POWER_W'(power_sum);
+    o_outer <= outer_2_r;
+  end
+
+  // MODULATION AT A + 5
+  logic [$bits(mod_e)-1:0] modulation_5;
+
+  sdm_delay #(
+      .WIDTH($bits(mod_e)),
+      .DEPTH(5)
+  ) u_modulation_delay (
+      .i_clk (i_clk),
+      .i_data(i_modulation),
+      .o_data(modulation_5)
+  );
+
+  // DECAY
+  logic [ACC_W-1:0] mer_keep_r;
+  logic [ACC_W-1:0] long_keep_r;
+  logic [ACC_W-1:0] clip_r;
+
+  always_ff @(posedge i_clk) begin
+    mer_keep_r <= i_mer_avg - (i_mer_avg >> MER_SHIFT);
+    long_keep_r <= i_long_avg - (i_long_avg >> LONG_SHIFT);
+    clip_r <= i_long_avg >> CLIP_SHIFT;
+  end
+
+  // ADD THE POWER
+  logic [ACC_W-1:0] mer_new_r;
+  logic [ACC_W-1:0] clipped_r;
+  logic [ACC_W-1:0] long_keep_4_r;
+
+  always_ff @(posedge i_clk) begin
+    mer_new_r <= mer_keep_r + ACC_W'(o_power);
+    clipped_r <= ACC_W'(o_power) < clip_r ? ACC_W'(o_power) : clip_r;
+    long_keep_4_r <= long_keep_r;
+  end
+
+  // BIAS, SATURATE AND COPY
+  localparam logic [ACC_W-1:0] MER_BIAS = ACC_W'(2 ** (MER_SHIFT - 1));
+  localparam logic [ACC_W-1:0] COPY_LIMIT = ACC_W'(2 ** (ACC_W - LONG_COPY_SHIFT));
+  logic [  ACC_W:0] long_sum;
+  logic [ACC_W-1:0] power_avg_r;
+  logic [ACC_W-1:0] long_track_r;
+  logic [ACC_W-1:0] long_copy_r;
+  logic [ACC_W-1:0] mer_avg_5_r;
+
+  assign long_sum = {1'b0, long_keep_4_r} + {1'b0, clipped_r};
+
+  always_ff @(posedge i_clk) begin
+    power_avg_r  <= mer_new_r > MER_BIAS ? mer_new_r - MER_BIAS : '0;
+    long_track_r <= long_sum[ACC_W] ? '1 : long_sum[ACC_W-1:0];
+    long_copy_r  <= mer_new_r >= COPY_LIMIT ? '1 : mer_new_r << LONG_COPY_SHIFT;
+    mer_avg_5_r  <= mer_new_r;
+  end
+
+  // LONG AVERAGE OF THE JOB STATE
+  always_ff @(posedge i_clk) begin
+    o_mer_avg  <= mer_avg_5_r;
+    o_long_avg <= i_state == ST_TRACK ? long_track_r : long_copy_r;
+  end
+
+  // MER
+  sdm_monitor_log u_log (
+      .i_clk       (i_clk),
+      .i_power     (power_avg_r),
+      .i_modulation(mod_e'(modulation_5)),
+      .o_mer       (o_mer)
+  );
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  // The decay leaves room for a full-scale power, so the sum never wraps.
+  mer_no_wrap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) mer_new_r >= $past(mer_keep_r));
+`endif
+
+endmodule
