@@ -15,6 +15,18 @@ count and the occupancy window. The slip word holds the slip tracker and the car
 phase of the channel's previous job. The two words are read at different
 offsets because the carrier phase arrives later than the slicer error.
 
+The unit is split over seven modules:
+
+* ``sdm_monitor`` holds the job pipeline, the job settings, both context
+  slices, the lock qualification and the outputs.
+* ``sdm_monitor_average`` forms the error power and the outer decision and
+  keeps the MER and long-term averages.
+* ``sdm_monitor_log`` converts the MER average to dB.
+* ``sdm_monitor_lock`` holds the fourth-power lock detector.
+* ``sdm_monitor_hit`` holds the two fast phase-hit detectors.
+* ``sdm_monitor_occupancy`` holds the ring occupancy window.
+* ``sdm_monitor_slip`` holds the slip tracker.
+
 All arithmetic is on integers. ``>>`` is an arithmetic shift right, and
 ``|e|^2`` is e_I^2 + e_Q^2 of the slicer error in grid LSB. L is the outer
 level of the job's modulation (1, 3, 5, 7, 11, 15, 23 or 31).
