@@ -12,7 +12,7 @@ RUNAWAY_BIT = 1 << 11  # of the on-time tsnap
 # Global register reset values
 GLOBAL_RESET = {"stats_window": 4096, "timing_loop": 0x02585026, "eq_step": 0x7000C988,
                 "eq_diverge": 0x01004000, "agc_loop": 0x4CEEE, "hit_detect": 0x0002202A,
-                "profiles": (0x16430861,) * 4}
+                "profiles": (0x16430861, 0x16440C81, 0x16430861, 0x16430861)}
 
 # Per-channel configuration words by offset
 WORDS = ("cfg", "nco_inc", "tau", "ring_w", "mer_thr", "dwell", "timeout", "freq_step",

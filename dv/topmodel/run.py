@@ -14,7 +14,7 @@ from model import gen_case  # noqa: E402
 from model.channel import GLOBAL_RESET, WORDS, Channel, hold_back, pack_record, unpack_record  # noqa: E402
 from model.recovery import EVENTS, ST_TRACK, STATE_NAMES  # noqa: E402
 
-CPD_PROFILE = 0x12340C81  # recommended for a CPD channel
+CPD_PROFILE = 0x16440C81  # recommended for a CPD channel, the PROFILE1 reset value
 RATES = (1.0, 1.75, 2.5, 3.6, 5.0, 6.952, 7.0, 4.2)  # Msym/s
 TB_LIST = os.path.join("dv", "topmodel", "tb.f")
 STATUS_NAMES = ("STATE", "MER", "COARSE_FREQ", "LOOP_FREQ", "DET_SYMBOLS", "DET_ACTIVE",
