@@ -4,7 +4,7 @@ SHELL := /bin/bash
 BUILDS := rtl/builds.txt
 BUILD_DIR := build
 
-.PHONY: all lint test elab mutants clean
+.PHONY: all lint test elab mutants synth clean
 
 all: lint test elab
 
@@ -35,6 +35,25 @@ elab:
 
 mutants:
 	python3 scripts/mutants.py run
+
+# ORFS synthesis for ASAP7 and slow-corner timing of the netlist, outside CI.
+# SYNTH_TOP picks another build from rtl/builds.txt for a unit-by-unit run.
+SYNTH_TOP ?= sdm_top
+SYNTH_DIR := $(abspath $(BUILD_DIR)/synth)
+SYNTH_RESULTS := $(SYNTH_DIR)/results/asap7/$(SYNTH_TOP)/base
+SYNTH_REPORTS := $(SYNTH_DIR)/reports/asap7/$(SYNTH_TOP)/base
+
+synth:
+	@set -e; [ -d "$(FLOW_HOME)" ] || { echo "synth: FLOW_HOME does not point to ORFS"; exit 1; }; \
+	  lists=$$(awk -v top=$(SYNTH_TOP) '$$1 == top {$$1 = ""; print}' $(BUILDS)); \
+	  [ -n "$$lists" ] || { echo "synth: $(SYNTH_TOP) is not in $(BUILDS)"; exit 1; }; \
+	  files=$$(python3 syn/flist.py $$lists); \
+	  rm -f $(SYNTH_RESULTS)/1_* $(SYNTH_RESULTS)/clock_period.txt $(SYNTH_REPORTS)/synth_*; \
+	  $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(SYNTH_DIR) \
+	    DESIGN_NAME=$(SYNTH_TOP) SDM_SYN_DIR=$(abspath syn) SDM_VERILOG_FILES="$$files" synth
+	set -o pipefail; PLATFORM_DIR=$(FLOW_HOME)/platforms/asap7 SYNTH_RESULTS=$(SYNTH_RESULTS) \
+	  openroad -no_init -exit syn/sta.tcl | tee $(SYNTH_REPORTS)/sta.txt
+	python3 scripts/synth_report.py $(SYNTH_REPORTS)/synth_stat.txt $(SYNTH_REPORTS)/sta.txt
 
 clean:
 	rm -rf $(BUILD_DIR)
