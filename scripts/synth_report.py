@@ -28,6 +28,13 @@ class ReportError(Exception):
     pass
 
 
+def register_of(pin):
+    """Drops bit indices, the Yosys cell suffix and the pin, so that a bus reads as one name."""
+    name = pin.replace("\\", "").rsplit("/", 1)[0]
+    name = re.sub(r"\$_[A-Z0-9_]+_$", "", name)
+    return re.sub(r"\[[0-9]+\]", "", name)
+
+
 def unit_of(name, design):
     name = name.replace("\\", "")
     if "/" not in name:
@@ -95,7 +102,7 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("stat", help="yosys synth_stat.txt")
     parser.add_argument("sta", help="output of syn/sta.tcl")
-    parser.add_argument("--paths", type=int, default=3, help="worst paths printed per unit")
+    parser.add_argument("--paths", type=int, default=3, help="worst register pairs printed per unit")
     args = parser.parse_args()
 
     try:
@@ -133,8 +140,14 @@ def main():
         negative = [path[0] for path in group if path[0] < 0]
         print(f"unit {unit}: worst {group[0][0]:.1f} ps, {len(negative)} failing, "
               f"TNS {sum(negative):.1f} ps")
-        for slack, start, end in group[:args.paths]:
-            print(f"  {slack:8.1f}  {start}  ->  {end}")
+        pairs = {}
+        for slack, start, end in group:
+            key = (register_of(start), register_of(end))
+            worst, count = pairs.get(key, (slack, 0))
+            pairs[key] = (min(worst, slack), count + 1)
+        ranked = sorted(pairs.items(), key=lambda item: item[1][0])
+        for (start, end), (slack, count) in ranked[:args.paths]:
+            print(f"  {slack:8.1f} ps  {count:5d} bits  {start}  ->  {end}")
     return 0
 
 

@@ -3,11 +3,8 @@ current_design $::env(DESIGN_NAME)
 # CLOCK
 set clk_period 1739
 create_clock -name core_clock -period $clk_period [get_ports i_clk]
-set_clock_uncertainty 0 [get_clocks core_clock]
 
 # IO BUDGET
-# Every port is given a late and an early arrival so setup and hold both see the
-# outside world. Late is 30 % of the period, early is one ASAP7 flop clock-to-q.
 set io_max [expr {0.3 * $clk_period}]
 set io_min 20
 set data_inputs [lsearch -all -inline -not -exact [all_inputs -no_clocks] [get_ports i_rst_n]]
@@ -17,8 +14,8 @@ set_output_delay -max $io_max -clock core_clock [all_outputs]
 set_output_delay -min $io_min -clock core_clock [all_outputs]
 
 # RESET
-# The reset net is unbuffered until placement builds its tree, so only data pins are
-# timed here and the reset port is a false path.
+# The reset net stays unbuffered until placement builds its tree, so only data pins
+# are timed before then and the reset port is a false path.
 set_input_delay -max $io_max -clock core_clock [get_ports i_rst_n]
 set_input_delay -min $io_min -clock core_clock [get_ports i_rst_n]
 set_false_path -from [get_ports i_rst_n]

@@ -192,6 +192,143 @@ Bits above WIDTH + 1 in the last column are written as zero and never
 read. The register-file write mask is held open, because whole words are
 always written.
 
+Organisation of the context RAMs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every RAM of ``sdm_top`` as synthesized is listed below. Bits include the
+parity bit. Footprints are the LEF outlines grown by the 2 um halo, which
+is what the tiling rule compares.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 14 28 18
+
+   * - RAM
+     - Wrapper
+     - Words x bits
+     - Mapping
+     - Footprint (um2)
+   * - Ingest FIFOs (``u_fifo_ram``)
+     - 1R1W
+     - 1024 x 27
+     - 8 ``fakeregfile_128x64``
+     - 3,718
+   * - AGC context
+     - 1R1W
+     - 32 x 135
+     - 3 ``fakeregfile_32x46``
+     - 629
+   * - Timing input, lowpass and decimator lines
+     - 1R1W
+     - 3 of 32 x 609
+     - 42 ``fakeregfile_32x46``
+     - 8,806
+   * - Farrow context
+     - 1R1W
+     - 32 x 161
+     - 4 ``fakeregfile_32x46``
+     - 839
+   * - Timing loop context
+     - 1R1W
+     - 32 x 152
+     - 4 ``fakeregfile_32x46``
+     - 839
+   * - Interpolant FIFOs
+     - 1R1W
+     - 256 x 51
+     - 2 ``fakeregfile_128x64``
+     - 929
+   * - Status mirror
+     - 1R1W
+     - 32 x 329
+     - 8 ``fakeregfile_32x46``
+     - 1,677
+   * - Output FIFO
+     - 1R1W
+     - 64 x 97
+     - 2 ``fakeregfile_64x64``
+     - 791
+   * - Equalizer FFE taps
+     - one-port
+     - 32 x 769
+     - 17 ``fakeram_32x46``
+     - 2,605
+   * - Equalizer delay lines
+     - one-port
+     - 32 x 1473
+     - 33 ``fakeram_32x46``
+     - 5,056
+   * - Carrier loop context
+     - one-port
+     - 32 x 247
+     - 6 ``fakeram_32x46``
+     - 919
+   * - Monitor level and slip contexts
+     - one-port
+     - 32 x 175, 32 x 191
+     - 9 ``fakeram_32x46``
+     - 1,379
+   * - Recovery history
+     - one-port
+     - 32 x 199
+     - 5 ``fakeram_32x46``
+     - 766
+   * - Detector statistics
+     - one-port
+     - 32 x 135
+     - 3 ``fakeram_32x46``
+     - 460
+   * - Output hold-back
+     - one-port
+     - 2048 x 84
+     - 3 ``fakeram7_2048x39``
+     - 12,452
+   * - Equalizer error, carrier phase and coarse, recovery control
+     - one-port
+     - 32 x 102, 14, 95, 39
+     - flops
+     - 
+
+That is 149 macros in all. We compared each RAM against every macro of its
+kind and against flops, and we keep the present rule for the following
+reasons.
+
+* Almost every context RAM is 32 words deep, one word per channel. The
+  32-word macros use every row, so they need 3.3 um2 (one-port) or 4.6 um2
+  (1R1W) of footprint per stored bit column. The next deeper shapes leave
+  half or more of their rows empty and need 6.2 to 17.8 um2. Flops need
+  about 9 um2 per column (32 ``DFFHQNx1`` cells) before the read mux, so
+  they lose by a factor of two to three above a few hundred bits.
+* Fewer, larger macros would cut the count but not the area. The
+  equalizer delay lines would take 6 ``fakeram7_64x256`` instead of 33
+  ``fakeram_32x46``, at 2.2 times the footprint. The three timing lines
+  would take 30 ``fakeregfile_64x64`` instead of 42 register files, at 1.35
+  times the footprint. The 32-word macros are also the shortest (11.2 and
+  16.8 um), so they can sit in rows beside the unit that owns them.
+* Timing does not separate the shapes. Every macro has the same Liberty
+  clock-to-output (218 ps) and setup (50 ps). What differs is the logic
+  around the macro. Tiling in width adds nothing to the read path, while
+  tiling in depth adds a row mux, which only the ingest FIFOs (8 rows) and
+  the interpolant FIFOs (2 rows) have. The parity tree is set by the word
+  width, not by the shape.
+* The hold-back is the only deep RAM. Three ``fakeram7_2048x39`` use 84 of
+  117 columns and beat 24 ``fakeram7_256x32`` by 9 % in footprint and by 21
+  macros.
+* The four arrays kept in flops hold about 8,000 bits together. As
+  32-word macros they would save about 1,100 um2 but add 8 macros of
+  under 4,096 bits each, so the threshold stays.
+
+``fakeram7_64x256`` is not in the macro table, because it never has the
+smallest footprint for a RAM of this design.
+
+The largest arrays that are not RAMs at all are the pending and active
+channel configurations in the register unit, two copies of 32 x 361 bits
+in flops (about 6,700 um2 of flops). The active copy must stay in flops
+because every stage selects its fields directly. The pending copy is only
+read by APB and by the apply, so it could become 8 ``fakeregfile_32x46``
+(1,677 um2), provided the apply of several channels in one cycle is
+serialized. We have not made that change.
+
 Timing
 ~~~~~~
 
