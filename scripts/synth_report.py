@@ -30,19 +30,24 @@ class ReportError(Exception):
 
 def register_of(pin):
     """Drops bit indices, the Yosys cell suffix and the pin, so that a bus reads as one name."""
-    name = pin.replace("\\", "").rsplit("/", 1)[0]
+    name = instance_of(pin) if "/" in pin else pin
     name = re.sub(r"\$_[A-Z0-9_]+_$", "", name)
     return re.sub(r"\[[0-9]+\]", "", name)
 
 
+def instance_of(pin):
+    """Cell instance of a pin, with hierarchy written with dots whether the netlist is flat or not."""
+    return pin.replace("\\", "").rsplit("/", 1)[0].replace("/", ".")
+
+
 def unit_of(name, design):
-    name = name.replace("\\", "")
     if "/" not in name:
         return "port"
     if design != "sdm_top":
         return design
+    instance = instance_of(name)
     for prefix, unit in UNITS:
-        if name.startswith(prefix):
+        if instance.startswith(prefix):
             return unit
     return "top"
 
@@ -67,6 +72,7 @@ def parse_stat(path):
 
 def parse_sta(path):
     summary = {}
+    failing = []
     paths = []
     section = None
     seen = set()
@@ -77,25 +83,26 @@ def parse_sta(path):
                 section = line.split()[1]
                 seen.add(section)
                 continue
-            if section == "summary":
-                words = line.split()
+            words = line.split()
+            if section in ("summary", "repaired"):
                 if len(words) != 2:
                     raise ReportError(f"{path}:{number}: cannot parse '{line}'")
                 summary[words[0]] = words[1]
-            elif section == "endpoints":
-                words = line.split()
+            elif section in ("failing", "endpoints"):
                 if len(words) != 4 or words[0] != "path":
                     raise ReportError(f"{path}:{number}: cannot parse '{line}'")
-                paths.append((float(words[1]), words[2], words[3]))
-    for needed in ("summary", "endpoints", "end"):
+                entry = (float(words[1]), words[2], words[3])
+                (failing if section == "failing" else paths).append(entry)
+    for needed in ("summary", "failing", "repair_log", "repaired", "endpoints", "end"):
         if needed not in seen:
             raise ReportError(f"{path}: section {needed} missing")
-    for key in ("design", "clocks", "margin", "instances", "macros", "wns", "tns", "hold_wns"):
+    for key in ("design", "clocks", "margin", "instances", "macros", "wns", "tns", "hold_wns",
+                "repaired_wns", "repaired_tns"):
         if key not in summary:
             raise ReportError(f"{path}: summary has no {key}")
     if summary["clocks"] == "0":
         raise ReportError(f"{path}: no clock is defined")
-    return summary, paths
+    return summary, failing, paths
 
 
 def main():
@@ -107,7 +114,7 @@ def main():
 
     try:
         cells, area, macros = parse_stat(args.stat)
-        summary, paths = parse_sta(args.sta)
+        summary, failing, paths = parse_sta(args.sta)
     except (OSError, ValueError, ReportError) as error:
         print(f"FAIL {error}")
         return 1
@@ -125,16 +132,28 @@ def main():
     print(f"macros      {macro_total}")
     for name in sorted(macros):
         print(f"  {name:22s} {macros[name]}")
-    print(f"setup WNS   {float(summary['wns']):.1f} ps")
-    print(f"setup TNS   {float(summary['tns']):.1f} ps")
+    print(f"setup WNS   {float(summary['wns']):.1f} ps as synthesized, "
+          f"{float(summary['repaired_wns']):.1f} ps after repair_design")
+    print(f"setup TNS   {float(summary['tns']):.1f} ps as synthesized, "
+          f"{float(summary['repaired_tns']):.1f} ps after repair_design")
     print(f"hold WNS    {float(summary['hold_wns']):.1f} ps")
 
-    # ENDPOINTS PER UNIT
+    # FAILING AS SYNTHESIZED
+    print(f"failing endpoints as synthesized {len(failing)}")
+    print_units(failing, design, args.paths)
+
+    # AFTER REPAIR
+    negative = sum(1 for path in paths if path[0] < 0)
+    print(f"failing endpoints after repair_design {negative}, "
+          f"under {summary['margin']} ps {len(paths)}")
+    print_units(paths, design, args.paths)
+    return 0
+
+
+def print_units(paths, design, count):
     by_unit = {}
     for slack, start, end in paths:
         by_unit.setdefault(unit_of(end, design), []).append((slack, start, end))
-    failing = sum(1 for path in paths if path[0] < 0)
-    print(f"failing endpoints {failing}, endpoints under {summary['margin']} ps {len(paths)}")
     for unit in sorted(by_unit, key=lambda name: min(path[0] for path in by_unit[name])):
         group = sorted(by_unit[unit])
         negative = [path[0] for path in group if path[0] < 0]
@@ -143,12 +162,11 @@ def main():
         pairs = {}
         for slack, start, end in group:
             key = (register_of(start), register_of(end))
-            worst, count = pairs.get(key, (slack, 0))
-            pairs[key] = (min(worst, slack), count + 1)
+            worst, hits = pairs.get(key, (slack, 0))
+            pairs[key] = (min(worst, slack), hits + 1)
         ranked = sorted(pairs.items(), key=lambda item: item[1][0])
-        for (start, end), (slack, count) in ranked[:args.paths]:
-            print(f"  {slack:8.1f} ps  {count:5d} bits  {start}  ->  {end}")
-    return 0
+        for (start, end), (slack, bits) in ranked[:count]:
+            print(f"  {slack:8.1f} ps  {bits:5d} bits  {start}  ->  {end}")
 
 
 if __name__ == "__main__":
