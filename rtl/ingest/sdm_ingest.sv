@@ -72,6 +72,9 @@ module sdm_ingest
   logic [POWER_W-1:0] s3_power_r;
   logic [SUM_W-1:0] s3_sum_read_r;
   logic [BLOCK_W-1:0] s3_position_read_r;
+  logic s3_position_started_r;  // read position is not the first of a block
+  logic s3_forward_r;  // stage 4 holds a write of the same channel
+  logic [NUM_CH-1:0] s3_select_r;  // one-hot channel
   logic [THRESHOLD_W-1:0] s3_threshold_r;
 
   // STAGE 4, THRESHOLD
@@ -135,34 +138,45 @@ module sdm_ingest
   end
 
   // STAGE 3
+  // The forward flag and the one-hot channel are decoded a stage early, so that the block
+  // sum stage holds only its mux and add.
+  logic s3_write;
+
+  assign s3_write = s3_valid_r & ~i_flush[s3_ch_r];
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      s3_valid_r <= 1'b0;
+      s3_valid_r   <= 1'b0;
+      s3_forward_r <= 1'b0;
     end else begin
-      s3_valid_r <= s2_valid_r & ~i_flush[s2_ch_r];
+      s3_valid_r   <= s2_valid_r & ~i_flush[s2_ch_r];
+      s3_forward_r <= s3_write && s3_ch_r == s2_ch_r;
     end
-    s3_ch_r            <= s2_ch_r;
-    s3_sample_r        <= s2_sample_r;
-    s3_power_r         <= POWER_W'(s2_square_i_r) + POWER_W'(s2_square_q_r);
-    s3_sum_read_r      <= sum_r[s2_ch_r];
-    s3_position_read_r <= position_r[s2_ch_r];
-    s3_threshold_r     <= i_los_power[s2_ch_r];
+    s3_ch_r               <= s2_ch_r;
+    s3_sample_r           <= s2_sample_r;
+    s3_power_r            <= POWER_W'(s2_square_i_r) + POWER_W'(s2_square_q_r);
+    s3_sum_read_r         <= sum_r[s2_ch_r];
+    s3_position_read_r    <= position_r[s2_ch_r];
+    s3_position_started_r <= position_r[s2_ch_r] != '0;
+    s3_threshold_r        <= i_los_power[s2_ch_r];
+    for (int unsigned ch = 0; ch < NUM_CH_U; ch++) begin
+      s3_select_r[ch] <= s2_ch_r == CH_W'(ch);
+    end
   end
 
   // STAGE 4
   // The sample one stage ahead writes its block state at the end of the cycle in which this
-  // one read it, so a same-channel pair takes the state from stage 4 instead.
-  logic               forward;
+  // one read it, so a same-channel pair takes the state from stage 4 instead. A forwarded
+  // position is zero exactly when the sample ahead ended its block.
   logic [BLOCK_W-1:0] position;
+  logic               started;
   logic [  SUM_W-1:0] sum_base;
   logic [  SUM_W-1:0] block_sum;
-  logic               s3_write;
 
-  assign forward   = s4_valid_r && s4_ch_r == s3_ch_r;
-  assign position  = forward ? s4_next_position_r : s3_position_read_r;
-  assign sum_base  = (forward ? s4_sum_r : s3_sum_read_r) & {SUM_W{position != '0}};
+  assign position  = s3_forward_r ? s4_next_position_r : s3_position_read_r;
+  assign started   = s3_forward_r ? !s4_block_end_r : s3_position_started_r;
+  assign sum_base  = (s3_forward_r ? s4_sum_r : s3_sum_read_r) & {SUM_W{started}};
   assign block_sum = sum_base + SUM_W'(s3_power_r);
-  assign s3_write  = s3_valid_r & ~i_flush[s3_ch_r];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -305,7 +319,7 @@ module sdm_ingest
           if (s5_keep && s5_block_end_r && s5_ch_r == CH_W'(ch)) begin
             los_power_r[ch] <= s5_below_r;
           end
-          if (s3_write && s3_ch_r == CH_W'(ch)) begin
+          if (s3_valid_r && s3_select_r[ch]) begin
             sum_r[ch]      <= block_sum;
             position_r[ch] <= position + 1'b1;
           end
@@ -352,6 +366,17 @@ module sdm_ingest
   a_word_latency :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_pop_valid |-> ##POP_LATENCY o_word_valid);
+
+  a_forward_decode :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s3_forward_r == (s4_valid_r && s4_ch_r == s3_ch_r));
+
+  a_select_decode :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s3_valid_r |-> s3_select_r == NUM_CH'(1) << s3_ch_r);
+
+  a_started_decode :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) started == (position != '0));
 
   for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_channel_checks
     a_count_range :
