@@ -23,6 +23,9 @@ UNITS = [
     ("u_sample_path.", "top"),
 ]
 
+# Builds that hold several units, with their instance path in sdm_top
+PARENTS = {"sdm_sample_path": "u_sample_path."}
+
 
 class ReportError(Exception):
     pass
@@ -43,9 +46,11 @@ def instance_of(pin):
 def unit_of(name, design):
     if "/" not in name:
         return "port"
-    if design != "sdm_top":
-        return design
     instance = instance_of(name)
+    if design in PARENTS:
+        instance = PARENTS[design] + instance
+    elif design != "sdm_top":
+        return design
     for prefix, unit in UNITS:
         if instance.startswith(prefix):
             return unit
