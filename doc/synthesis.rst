@@ -101,4 +101,189 @@ delay.
 Results
 -------
 
-RESULTS_PLACEHOLDER
+Every figure below was measured with ``make synth`` (for a unit,
+``make synth SYNTH_TOP=<top>``) on the tree of the named commit state. Slack
+is at the slow corner with ideal clocks and no wires, so it is an upper
+bound on what layout will see.
+
+Run time and memory
+~~~~~~~~~~~~~~~~~~~
+
+The full design does not fit the 45-minute budget we set for one run.
+Synthesis of ``sdm_top`` took 1 h 25 min on a shared machine, 1 h 20 min
+of it in Yosys and most of that in ABC, with a peak of 3.3 GB. The units
+take between half a minute and 12 minutes each, except the equalizer
+(26 minutes) and the sample path build (19 minutes). A change is checked
+on its unit first, and the full design is run once it settles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 14 14 10 20 20
+
+   * - Build
+     - Cells
+     - Area (um2)
+     - Macros
+     - WNS as synthesized
+     - Run time
+   * - ``sdm_ingest``
+     - 19,498
+     - 4,734
+     - 8
+     - +384.6 ps
+     - 1 min
+   * - ``sdm_regs``
+     - 92,774
+     - 16,705
+     - 8
+     - +338.6 ps
+     - 7 min
+   * - ``sdm_output``
+     - 7,685
+     - 11,590
+     - 5
+     - +356.4 ps
+     - 1 min
+   * - ``sdm_symbol_sched``
+     - 3,586
+     - 567
+     - 0
+     - +614.2 ps
+     - 0.5 min
+   * - ``sdm_agc``
+     - 23,066
+     - 3,749
+     - 3
+     - +183.6 ps
+     - 3 min
+   * - ``sdm_timing``
+     - 104,117
+     - 19,444
+     - 50
+     - +3.7 ps
+     - 11 min
+   * - ``sdm_carrier``
+     - 91,154
+     - 14,031
+     - 6
+     - +114.1 ps
+     - 12 min
+   * - ``sdm_eq``
+     - 293,951
+     - 44,230
+     - 50
+     - -637.6 ps (+30.3 ps after repair)
+     - 26 min
+   * - ``sdm_slicer``
+     - 614
+     - 113
+     - 0
+     - +778.1 ps
+     - 0.5 min
+   * - ``sdm_monitor``
+     - 19,674
+     - 4,868
+     - 9
+     - +448.2 ps
+     - 2 min
+   * - ``sdm_recovery``
+     - 12,961
+     - 2,504
+     - 5
+     - +652.4 ps
+     - 1 min
+   * - ``sdm_sample_path``
+     - 174,961
+     - 32,774
+     - 63
+     - -66.2 ps
+     - 19 min
+
+A unit's ports carry the 30 % input and output budget, which is harsher
+than the flops that drive them inside ``sdm_top``. The worst path of the
+sample path build (``i_add`` to ``u_sched.inflight_r``) starts at such a
+port and does not fail in the full design.
+
+Full design
+~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30
+
+   * - Figure
+     - ``sdm_top``
+   * - Cells
+     - 726,172
+   * - Area, macros included
+     - 129,528 um2
+   * - Macros
+     - 149 (73 ``fakeram_32x46``, 61 ``fakeregfile_32x46``, 10
+       ``fakeregfile_128x64``, 3 ``fakeram7_2048x39``, 2
+       ``fakeregfile_64x64``)
+   * - Setup WNS and TNS as synthesized
+     - -635.6 ps, -177,101 ps (568 endpoints)
+   * - Setup WNS and TNS after ``repair_design``
+     - -123.3 ps, -18,781 ps (318 endpoints)
+
+As synthesized, the worst paths run from one flop to the address pins of
+the 50 equalizer macros through an unbuffered net of 250 fF. The flow's
+buffering removes them, so the figures after repair are the ones we
+track. The failing paths after repair, by unit, are listed below with
+their worst register pair.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 14 12 62
+
+   * - Unit
+     - Worst slack
+     - Endpoints
+     - Worst path
+   * - Ingest
+     - -123.3 ps
+     - 157
+     - ``s3_ch_r`` to ``sum_r`` (forward compare, mux, block-sum add and
+       write select in one stage)
+   * - AGC
+     - -119.1 ps
+     - 7
+     - ``iq_gain_prod7_r`` to ``gain_prod_q8_r`` (multiply written at
+       35 x 35 bits)
+   * - Equalizer
+     - -113.7 ps
+     - 95
+     - ``u_ffe_update.error_r`` to ``rr_r`` and ``ir_r`` (one error
+       register feeds every update multiplier)
+   * - Timing
+     - -108.5 ps
+     - 30
+     - ``u_interp`` Farrow ``h1_i_r`` and ``mu_r`` to ``q1_i_r``,
+       ``q1_q_r`` and ``q2_i_r`` (Horner multiplies)
+   * - Carrier
+     - -40.6 ps
+     - 12
+     - ``u_coarse.y_i_r`` to ``ontime_mid_ii_r``, ``u_rotate_error.sin_r``
+       to ``i_sin_r``, ``u_derotate.cos_r`` to ``q_cos_r`` (16 x 16
+       multiplies)
+   * - Recovery
+     - -34.1 ps
+     - 13
+     - ``history_r`` to ``magnitude_inc_r`` (history select, 33-bit add
+       and saturation)
+   * - Monitor
+     - -32.1 ps
+     - 4
+     - ``ratio_r`` to ``product_r`` (multiply written at 40 x 40 bits)
+
+The sample scheduler (worst +107.6 ps), the symbol scheduler, the
+register unit, the output unit and the top-level glue have no failing
+endpoint. Note that a unit timed alone can look better than inside the full
+design. The AGC alone had +183.6 ps and the timing unit +3.7 ps. ABC maps
+the flat design in one piece and its result differs from the mapping of
+the unit alone, so only the figures of the full design count.
+
+Second run
+~~~~~~~~~~
+
+SECOND_RUN_PLACEHOLDER

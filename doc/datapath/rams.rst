@@ -310,7 +310,11 @@ reasons.
   around the macro. Tiling in width adds nothing to the read path, while
   tiling in depth adds a row mux, which only the ingest FIFOs (8 rows) and
   the interpolant FIFOs (2 rows) have. The parity tree is set by the word
-  width, not by the shape.
+  width, not by the shape. In the full-design run no path into or out of
+  a macro failed once the flow had buffered the netlist. Before that, the
+  one address net of the 50 equalizer macros (250 fF) gave the worst
+  paths of the design, so a RAM tiled this wide should take its address
+  and enable from registers with no other loads.
 * The hold-back is the only deep RAM. Three ``fakeram7_2048x39`` use 84 of
   117 columns and beat 24 ``fakeram7_256x32`` by 9 % in footprint and by 21
   macros.
