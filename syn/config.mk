@@ -23,7 +23,6 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
-# Adders go to the generic map, not the platform adder cells
 export ADDER_MAP_FILE =
 
 # The flow's memory check also counts ROM tables and register arrays that stay in

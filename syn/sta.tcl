@@ -1,4 +1,3 @@
-# Slow-corner timing of the synthesized netlist, before placement.
 set results $::env(SYNTH_RESULTS)
 set platform $::env(PLATFORM_DIR)
 
