@@ -286,4 +286,45 @@ the unit alone, so only the figures of the full design count.
 Second run
 ~~~~~~~~~~
 
-SECOND_RUN_PLACEHOLDER
+Of the failing units only the ingest is ours to change, and its path
+stretched the stage rule. The forward compare of stage 3 against stage 4,
+the mux, the block-sum add and the decode of the channel write select sat
+in one cycle. The forward flag, the one-hot channel select and the
+position-zero flag are now registered a stage earlier, so the stage holds
+one 2:1 mux and the add. The latency and the behaviour are unchanged, and
+assertions check each early decode against the expression it replaces.
+
+A second run of the full design would not have finished in the time we
+had, so the fix was measured on the ``sdm_sample_path`` build, which holds
+the ingest, both sample-path units and the sample scheduler.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - ``sdm_sample_path``
+     - First run
+     - Second run
+   * - Ingest, worst slack
+     - -25.2 ps (``s4_ch_r`` to ``sum_r``)
+     - +79.8 ps (``i_cfg`` port to ``idle_ticks_r``)
+   * - Ingest block-sum path
+     - -25.2 ps
+     - +85.1 ps (``s3_forward_r`` to ``sum_r``)
+   * - Sample scheduler, worst slack
+     - -66.2 ps (``i_add`` port)
+     - +129.4 ps
+   * - AGC, worst slack
+     - -19.1 ps
+     - -120.4 ps
+   * - Timing, worst slack
+     - -12.5 ps
+     - -147.9 ps
+   * - WNS and TNS
+     - -66.2 ps, -1,141 ps
+     - -147.9 ps, -5,126 ps
+
+The AGC and timing units did not change between the runs, yet they moved
+by up to 100 ps. ABC's mapping of the whole build shifts with any change
+in it, so slack within about 100 ps of zero is not settled before layout,
+and every path above should be pipelined rather than left to mapping.
