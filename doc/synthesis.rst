@@ -24,8 +24,11 @@ The target takes these steps.
    macro instances, because the stubs are black boxes with the names of
    the platform macros.
 #. ``syn/sta.tcl`` loads ``1_synth.odb`` into OpenROAD, reads the SS
-   Liberty files of the standard cells and of every macro in use, applies
-   the SDC and writes ``sta.txt`` beside the flow's reports.
+   Liberty files of the standard cells and of every macro in use and
+   applies the SDC. It times the netlist as synthesized, then runs the
+   flow's ``repair_design`` (the buffering and sizing that placement
+   starts with) and times it again. Both go to ``sta.txt`` beside the
+   flow's reports.
 #. ``scripts/synth_report.py`` prints the summary below from the flow's
    ``synth_stat.txt`` and from ``sta.txt``.
 
@@ -102,9 +105,10 @@ Results
 -------
 
 Every figure below was measured with ``make synth`` (for a unit,
-``make synth SYNTH_TOP=<top>``) on the tree of the named commit state. Slack
-is at the slow corner with ideal clocks and no wires, so it is an upper
-bound on what layout will see.
+``make synth SYNTH_TOP=<top>``). The first runs were made before the
+ingest change described under the second run. Slack is at the slow corner
+with ideal clocks and no wires, so it is an upper bound on what layout
+will see.
 
 Run time and memory
 ~~~~~~~~~~~~~~~~~~~
