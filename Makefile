@@ -4,7 +4,7 @@ SHELL := /bin/bash
 BUILDS := rtl/builds.txt
 BUILD_DIR := build
 
-.PHONY: all lint test elab mutants targets clean
+.PHONY: all lint test elab mutants targets synth clean
 
 all: lint test elab
 
@@ -36,6 +36,7 @@ elab:
 mutants:
 	python3 scripts/mutants.py run
 
+<<<<<<< HEAD
 # Long runs that measure the requirement targets, outside CI. The first 200
 # acquisitions of the seven batches are counted against the 98% target.
 TARGET_JOBS ?= 2
@@ -45,6 +46,26 @@ targets:
 	python3 dv/run_tests.py --kind target --jobs $(TARGET_JOBS) || status=1; \
 	python3 dv/top/acq_count.py $(foreach n,1 2 3 4 5 6 7,$(BUILD_DIR)/targets/acq_batch_$(n).txt) || status=1; \
 	exit $$status
+=======
+# ORFS synthesis for ASAP7 and slow-corner timing of the netlist, outside CI.
+# SYNTH_TOP picks another build from rtl/builds.txt for a unit-by-unit run.
+SYNTH_TOP ?= sdm_top
+SYNTH_DIR := $(abspath $(BUILD_DIR)/synth)
+SYNTH_RESULTS := $(SYNTH_DIR)/results/asap7/$(SYNTH_TOP)/base
+SYNTH_REPORTS := $(SYNTH_DIR)/reports/asap7/$(SYNTH_TOP)/base
+
+synth:
+	@set -e; [ -d "$(FLOW_HOME)" ] || { echo "synth: FLOW_HOME does not point to ORFS"; exit 1; }; \
+	  lists=$$(awk -v top=$(SYNTH_TOP) '$$1 == top {$$1 = ""; print}' $(BUILDS)); \
+	  [ -n "$$lists" ] || { echo "synth: $(SYNTH_TOP) is not in $(BUILDS)"; exit 1; }; \
+	  files=$$(python3 syn/flist.py $$lists); \
+	  rm -f $(SYNTH_RESULTS)/1_* $(SYNTH_RESULTS)/clock_period.txt $(SYNTH_REPORTS)/synth_*; \
+	  $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(SYNTH_DIR) \
+	    DESIGN_NAME=$(SYNTH_TOP) SDM_SYN_DIR=$(abspath syn) SDM_VERILOG_FILES="$$files" synth
+	set -o pipefail; PLATFORM_DIR=$(FLOW_HOME)/platforms/asap7 SYNTH_RESULTS=$(SYNTH_RESULTS) \
+	  openroad -no_init -exit syn/sta.tcl | tee $(SYNTH_REPORTS)/sta.txt
+	python3 scripts/synth_report.py $(SYNTH_REPORTS)/synth_stat.txt $(SYNTH_REPORTS)/sta.txt
+>>>>>>> synth
 
 clean:
 	rm -rf $(BUILD_DIR)
