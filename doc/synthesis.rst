@@ -1,0 +1,334 @@
+Synthesis and timing
+====================
+
+The design is synthesized with the stock OpenROAD flow (ORFS) for the
+ASAP7 platform and timed with OpenSTA at the slow corner on the
+synthesized netlist. Nothing of the flow is copied into the repository.
+The flow reads its config and SDC from ``syn/`` and writes everything
+under ``build/synth``.
+
+Running it
+----------
+
+``make synth`` runs ``sdm_top`` at full size. ``FLOW_HOME`` must point to
+the ORFS ``flow`` directory. ``make synth SYNTH_TOP=<top>`` runs any other
+build of ``rtl/builds.txt`` from the same config and SDC, which is how the
+units are timed one by one. The target is not part of CI.
+
+The target takes these steps.
+
+#. ``syn/flist.py`` expands the build's file lists into one ordered list
+   of sources, with the macro stubs in place of the models.
+#. The ORFS ``synth`` step reads them with the slang frontend and maps
+   them to the RVT cells at the slow corner. The context RAMs come out as
+   macro instances, because the stubs are black boxes with the names of
+   the platform macros.
+#. ``syn/sta.tcl`` loads ``1_synth.odb`` into OpenROAD, reads the SS
+   Liberty files of the standard cells and of every macro in use and
+   applies the SDC. It times the netlist as synthesized, then runs the
+   flow's ``repair_design`` (the buffering and sizing that placement
+   starts with) and times it again. Both go to ``sta.txt`` beside the
+   flow's reports.
+#. ``scripts/synth_report.py`` prints the summary below from the flow's
+   ``synth_stat.txt`` and from ``sta.txt``.
+
+Settings
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Setting
+     - Value
+   * - Frontend and options
+     - ``SYNTH_HDL_FRONTEND = slang``, ``SYNTH_ARGS = -noabc``, flat
+   * - Corners
+     - ``CORNER = WC`` (SS, 0.63 V, 100 C), ``CORNERS = WC BC``
+   * - Macros
+     - The eight platform macros of ``sdm_ram_pkg`` in
+       ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS``
+   * - Adders
+     - ``ADDER_MAP_FILE`` empty, so adders go to the generic map
+   * - Memory check
+     - ``SYNTH_MEMORY_MAX_BITS = 32768``
+   * - Clock
+     - ``core_clock`` on ``i_clk``, 1,739 ps (575 MHz), ideal
+   * - Input and output delay
+     - 521.7 ps late (30 % of the period) and 20 ps early on every data
+       port
+   * - Reset
+     - ``i_rst_n`` is a false path
+
+The memory check of the flow also counts arrays that are kept in flops on
+purpose, such as the carrier's 1024 x 29 sin/cos table and the register
+unit's channel configurations, so its limit is raised above the largest
+of them. The RAM wrapper still sends every RAM of more than 4,096 bits to
+macros.
+
+The reset is unbuffered until placement builds its tree, so only data
+pins are timed here. The reset port is a false path and its fanout is not
+timed.
+
+What it reports
+---------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Figure
+     - Source
+   * - Cells and area
+     - Yosys ``stat`` with the Liberty areas, macros included
+   * - Macros
+     - Macro instances by master, checked against the count in the
+       database
+   * - Setup WNS and TNS
+     - OpenSTA, slow corner, every path group
+   * - Hold WNS
+     - OpenSTA, slow corner, for information only
+   * - Endpoints per unit
+     - Every endpoint with less than 200 ps of setup slack, one path each,
+       grouped by the instance of the unit that captures it, with the
+       worst paths printed
+
+The report script fails when a report file or section is missing, when
+no clock is defined, when a line cannot be parsed, or when the two macro
+counts disagree. A run that meets timing still prints the endpoints under
+200 ps, because placement, wires and the clock tree will take a share of
+that slack. Hold is not meaningful before clock tree synthesis, and the
+negative hold slack seen at unit ports comes from the 20 ps early input
+delay.
+
+Results
+-------
+
+Every figure below was measured with ``make synth`` (for a unit,
+``make synth SYNTH_TOP=<top>``). The first runs were made before the
+ingest change described under the second run. Slack is at the slow corner
+with ideal clocks and no wires, so it is an upper bound on what layout
+will see.
+
+Run time and memory
+~~~~~~~~~~~~~~~~~~~
+
+The full design does not fit the 45-minute budget we set for one run.
+Synthesis of ``sdm_top`` took 1 h 25 min on a shared machine, 1 h 20 min
+of it in Yosys and most of that in ABC, with a peak of 3.3 GB. The units
+take between half a minute and 12 minutes each, except the equalizer
+(26 minutes) and the sample path build (19 minutes). A change is checked
+on its unit first, and the full design is run once it settles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 14 14 10 20 20
+
+   * - Build
+     - Cells
+     - Area (um2)
+     - Macros
+     - WNS as synthesized
+     - Run time
+   * - ``sdm_ingest``
+     - 19,498
+     - 4,734
+     - 8
+     - +384.6 ps
+     - 1 min
+   * - ``sdm_regs``
+     - 92,774
+     - 16,705
+     - 8
+     - +338.6 ps
+     - 7 min
+   * - ``sdm_output``
+     - 7,685
+     - 11,590
+     - 5
+     - +356.4 ps
+     - 1 min
+   * - ``sdm_symbol_sched``
+     - 3,586
+     - 567
+     - 0
+     - +614.2 ps
+     - 0.5 min
+   * - ``sdm_agc``
+     - 23,066
+     - 3,749
+     - 3
+     - +183.6 ps
+     - 3 min
+   * - ``sdm_timing``
+     - 104,117
+     - 19,444
+     - 50
+     - +3.7 ps
+     - 11 min
+   * - ``sdm_carrier``
+     - 91,154
+     - 14,031
+     - 6
+     - +114.1 ps
+     - 12 min
+   * - ``sdm_eq``
+     - 293,951
+     - 44,230
+     - 50
+     - -637.6 ps (+30.3 ps after repair)
+     - 26 min
+   * - ``sdm_slicer``
+     - 614
+     - 113
+     - 0
+     - +778.1 ps
+     - 0.5 min
+   * - ``sdm_monitor``
+     - 19,674
+     - 4,868
+     - 9
+     - +448.2 ps
+     - 2 min
+   * - ``sdm_recovery``
+     - 12,961
+     - 2,504
+     - 5
+     - +652.4 ps
+     - 1 min
+   * - ``sdm_sample_path``
+     - 174,961
+     - 32,774
+     - 63
+     - -66.2 ps
+     - 19 min
+
+A unit's ports carry the 30 % input and output budget, which is harsher
+than the flops that drive them inside ``sdm_top``. The worst path of the
+sample path build (``i_add`` to ``u_sched.inflight_r``) starts at such a
+port and does not fail in the full design.
+
+Full design
+~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30
+
+   * - Figure
+     - ``sdm_top``
+   * - Cells
+     - 726,172
+   * - Area, macros included
+     - 129,528 um2
+   * - Macros
+     - 149 (73 ``fakeram_32x46``, 61 ``fakeregfile_32x46``, 10
+       ``fakeregfile_128x64``, 3 ``fakeram7_2048x39``, 2
+       ``fakeregfile_64x64``)
+   * - Setup WNS and TNS as synthesized
+     - -635.6 ps, -177,101 ps (568 endpoints)
+   * - Setup WNS and TNS after ``repair_design``
+     - -123.3 ps, -18,781 ps (318 endpoints)
+
+As synthesized, the worst paths run from one flop to the address pins of
+the 50 equalizer macros through an unbuffered net of 250 fF. The flow's
+buffering removes them, so the figures after repair are the ones we
+track. The failing paths after repair, by unit, are listed below with
+their worst register pair.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 14 12 62
+
+   * - Unit
+     - Worst slack
+     - Endpoints
+     - Worst path
+   * - Ingest
+     - -123.3 ps
+     - 157
+     - ``s3_ch_r`` to ``sum_r`` (forward compare, mux, block-sum add and
+       write select in one stage)
+   * - AGC
+     - -119.1 ps
+     - 7
+     - ``iq_gain_prod7_r`` to ``gain_prod_q8_r`` (multiply written at
+       35 x 35 bits)
+   * - Equalizer
+     - -113.7 ps
+     - 95
+     - ``u_ffe_update.error_r`` to ``rr_r`` and ``ir_r`` (one error
+       register feeds every update multiplier)
+   * - Timing
+     - -108.5 ps
+     - 30
+     - ``u_interp`` Farrow ``h1_i_r`` and ``mu_r`` to ``q1_i_r``,
+       ``q1_q_r`` and ``q2_i_r`` (Horner multiplies)
+   * - Carrier
+     - -40.6 ps
+     - 12
+     - ``u_coarse.y_i_r`` to ``ontime_mid_ii_r``, ``u_rotate_error.sin_r``
+       to ``i_sin_r``, ``u_derotate.cos_r`` to ``q_cos_r`` (16 x 16
+       multiplies)
+   * - Recovery
+     - -34.1 ps
+     - 13
+     - ``history_r`` to ``magnitude_inc_r`` (history select, 33-bit add
+       and saturation)
+   * - Monitor
+     - -32.1 ps
+     - 4
+     - ``ratio_r`` to ``product_r`` (multiply written at 40 x 40 bits)
+
+The sample scheduler (worst +107.6 ps), the symbol scheduler, the
+register unit, the output unit and the top-level glue have no failing
+endpoint. Note that a unit timed alone can look better than inside the full
+design. The AGC alone had +183.6 ps and the timing unit +3.7 ps. ABC maps
+the flat design in one piece and its result differs from the mapping of
+the unit alone, so only the figures of the full design count.
+
+Second run
+~~~~~~~~~~
+
+Of the failing units only the ingest is ours to change, and its path
+stretched the stage rule. The forward compare of stage 3 against stage 4,
+the mux, the block-sum add and the decode of the channel write select sat
+in one cycle. The forward flag, the one-hot channel select and the
+position-zero flag are now registered a stage earlier, so the stage holds
+one 2:1 mux and the add. The latency and the behaviour are unchanged, and
+assertions check each early decode against the expression it replaces.
+
+A second run of the full design would not have finished in the time we
+had, so the fix was measured on the ``sdm_sample_path`` build, which holds
+the ingest, both sample-path units and the sample scheduler.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - ``sdm_sample_path``
+     - First run
+     - Second run
+   * - Ingest, worst slack
+     - -25.2 ps (``s4_ch_r`` to ``sum_r``)
+     - +79.8 ps (``i_cfg`` port to ``idle_ticks_r``)
+   * - Ingest block-sum path
+     - -25.2 ps
+     - +85.1 ps (``s3_forward_r`` to ``sum_r``)
+   * - Sample scheduler, worst slack
+     - -66.2 ps (``i_add`` port)
+     - +129.4 ps
+   * - AGC, worst slack
+     - -19.1 ps
+     - -120.4 ps
+   * - Timing, worst slack
+     - -12.5 ps
+     - -147.9 ps
+   * - WNS and TNS
+     - -66.2 ps, -1,141 ps
+     - -147.9 ps, -5,126 ps
+
+The AGC and timing units did not change between the runs, yet they moved
+by up to 100 ps. ABC's mapping of the whole build shifts with any change
+in it, so slack within about 100 ps of zero is not settled before layout,
+and every path above should be pipelined rather than left to mapping.
