@@ -1,0 +1,1203 @@
+// Recovery, error and channel-management scenarios at the top level.
+module tb_toprec;
+
+  import sdm_pkg::*;
+  import sdm_regs_pkg::*;
+  import sdm_tb_pkg::*;
+
+  localparam real TURN = 4294967296.0;  // carrier units per turn
+  localparam int NUM_WORDS = 13;  // pending words per channel, CFG to OCC
+  localparam int MIN_SEGMENT = 32;
+  localparam int SEARCH_RECORDS = 256;
+  localparam int QUICK_RECORDS = 16;
+  localparam int BLOCK = 16;
+  localparam int DROPOUT_SYMBOLS = 200;
+  localparam int HOLD_OFF = 64;  // symbols from the decision to apply a fault to its first symbol
+  localparam logic [31:0] ALL_STICKY = 32'h7FFF;
+  localparam logic [31:0] DETECTED = (32'(1) << EVT_LOSS_OF_LOCK) | (32'(1) << EVT_FALSE_LOCK) |
+      (32'(1) << EVT_PHASE_HIT);
+
+  typedef enum int {
+    FAULT_HIT,
+    FAULT_DROP_ZERO,
+    FAULT_DROP_STOP,
+    FAULT_DIVERGE,
+    FAULT_PARITY,
+    FAULT_FALSE_LOCK,
+    FAULT_OVERFLOW
+  } fault_e;
+
+  // SETTINGS FROM PLUSARGS
+  string scenario;
+  int channels;  // added at the start, numbered from 0
+  int fault_channels;  // the first of them, which take the scenario's faults
+  int compare_channels;  // untouched channels run again alone and compared
+  real symbol_rate;
+  real esn0_db;
+  real drift_ppm;
+  real offset_span_hz;
+  real echo_gain;
+  real echo_delay;
+  real diverge_gain;
+  int echo_track;  // valid records in a row before the first fault on the echo channel
+  int track_records;  // valid records in a row before the first fault
+  int retrack_records;  // the same before each later fault
+  int tail_records;  // valid records in a row after the last fault
+  int recovery_limit;
+  int lock_limit;
+  int run_symbols;
+  int poll_cycles;
+  int stall_cycles;
+  int stall_delay;
+  int false_lock_hold;
+  int rounds;
+  real ready_low;
+  string parity_plan;
+  longint unsigned base_seed;
+
+  // Per-channel words, none of which the specification gives a value for
+  // apart from OCC
+  real mer_lock_db;
+  real mer_loss_db;
+  int settle;
+  int dwell;
+  int timeout;
+  real window_hz;
+  real step_hz;
+  real limit_hz;
+  int occ_radius;
+  int occ_needed;
+  int starve_tau;
+
+  // CLOCK AND RESET
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  longint cycle = 0;  // from the last reset release
+  int errors = 0;
+  int misses = 0;
+
+  always #1 clk = ~clk;
+
+  always @(posedge clk) cycle <= rst_n ? cycle + 1 : 0;
+
+  // BUS MODELS
+  logic                   source_tvalid;
+  logic [           31:0] source_tdata;
+  logic [       CH_W-1:0] source_tuser;
+  logic                   s_tready;
+  logic                   m_tvalid;
+  logic                   m_tready;
+  logic [OUT_TDATA_W-1:0] m_tdata;
+  logic                   irq;
+
+  apb_bfm #(
+      .ADDR_W(ADDR_W)
+  ) apb (
+      .i_clk  (clk),
+      .i_rst_n(rst_n)
+  );
+
+  axis_source source (
+      .i_clk   (clk),
+      .i_rst_n (rst_n),
+      .o_tvalid(source_tvalid),
+      .i_tready(s_tready),
+      .o_tdata (source_tdata),
+      .o_tuser (source_tuser)
+  );
+
+  axis_sink sink (
+      .i_clk   (clk),
+      .i_rst_n (rst_n),
+      .i_tvalid(m_tvalid),
+      .o_tready(m_tready),
+      .i_tdata (m_tdata)
+  );
+
+  sdm_top dut (
+      .i_clk          (clk),
+      .i_rst_n        (rst_n),
+      .i_s_axis_tvalid(source_tvalid),
+      .o_s_axis_tready(s_tready),
+      .i_s_axis_tdata (source_tdata),
+      .i_s_axis_tuser (source_tuser),
+      .o_m_axis_tvalid(m_tvalid),
+      .i_m_axis_tready(m_tready),
+      .o_m_axis_tdata (m_tdata),
+      .i_apb_psel     (apb.psel),
+      .i_apb_penable  (apb.penable),
+      .i_apb_pwrite   (apb.pwrite),
+      .i_apb_paddr    (apb.paddr),
+      .i_apb_pwdata   (apb.pwdata),
+      .i_apb_pstrb    (apb.pstrb),
+      .i_apb_pprot    (apb.pprot),
+      .o_apb_pready   (apb.pready),
+      .o_apb_prdata   (apb.prdata),
+      .o_apb_pslverr  (apb.pslverr),
+      .o_irq          (irq)
+  );
+
+  function automatic void fail(string text);
+    errors++;
+    if (errors <= 40) $display("FAIL: cycle %0d: %s", cycle, text);
+  endfunction
+
+  function automatic void miss(string text);
+    misses++;
+    $display("MISS: %s", text);
+  endfunction
+
+  // CHANNEL STATE
+  bit running[NUM_CH];
+  string role[NUM_CH];
+  bit checked[NUM_CH];  // valid decisions checked against the sent symbols
+  bit untouched[NUM_CH];
+  real offset_hz[NUM_CH];
+  longint unsigned stream_seed[NUM_CH];
+  logic [31:0] words[NUM_CH][NUM_WORDS];
+  longint enable_cycle[NUM_CH];
+  longint apply_cycle[NUM_CH];
+
+  // Faults planned, then applied
+  fault_e plan_kind[NUM_CH][$];
+  int plan_ram[NUM_CH][$];
+  int plan_ram2[NUM_CH][$];  // a second RAM hit while the first restart is pending, or -1
+  int next_stage[NUM_CH];
+  fault_e fault_kind[NUM_CH][$];
+  longint fault_start[NUM_CH][$];  // first affected symbol
+  longint fault_from[NUM_CH][$];  // recovery time counts from here
+  bit fault_counted[NUM_CH][$];
+  logic [31:0] fault_sticky[NUM_CH][$];  // sticky bits raised after the fault
+  longint fault_detect[NUM_CH][$];  // symbol at which a poll first saw them
+
+  // Online view of the records
+  int scanned[NUM_CH];
+  int streak[NUM_CH];
+  bit await_invalid[NUM_CH];
+  bit finished[NUM_CH];
+  bit busy[NUM_CH];  // a fault is being applied
+  int max_attempts[NUM_CH];
+  bit irq_seen = 1'b0;
+  logic [31:0] irq_summary_seen = '0;
+
+  // ADDRESSES AND UNITS
+  function automatic logic [ADDR_W-1:0] cfg_addr(int ch, logic [5:0] offset);
+    return REG_CH_CFG0 + ADDR_W'(ch * CH_STRIDE) + ADDR_W'(offset);
+  endfunction
+
+  function automatic logic [ADDR_W-1:0] status_addr(int ch, logic [5:0] offset);
+    return REG_CH_STATUS0 + ADDR_W'(ch * CH_STRIDE) + ADDR_W'(offset);
+  endfunction
+
+  function automatic logic [ADDR_W-1:0] sticky_addr(int ch);
+    return REG_STICKY0 + ADDR_W'(4 * ch);
+  endfunction
+
+  function automatic logic [31:0] carrier_units(real hz, real rate);
+    return 32'(longint'($floor(TURN * hz / rate + 0.5)));
+  endfunction
+
+  function automatic logic [15:0] decibels(real db);
+    return 16'(int'($floor(db * 256.0 + 0.5)));
+  endfunction
+
+  function automatic string fault_name(fault_e kind);
+    case (kind)
+      FAULT_HIT: return "45 degree phase hit";
+      FAULT_DROP_ZERO: return "200-symbol dropout, zero samples";
+      FAULT_DROP_STOP: return "200-symbol dropout, samples stopped";
+      FAULT_DIVERGE: return "channel change";
+      FAULT_PARITY: return "parity injection";
+      FAULT_FALSE_LOCK: return "45 degree false lock";
+      default: return "overflow";
+    endcase
+  endfunction
+
+  function automatic string sticky_text(logic [31:0] bits);
+    string names[NUM_EVT] = '{
+        "LOCK",
+        "LOSS_OF_LOCK",
+        "FALSE_LOCK",
+        "PHASE_HIT",
+        "LOS",
+        "OVERFLOW",
+        "ALIAS",
+        "STARVATION",
+        "DIVERGENCE",
+        "RUNAWAY",
+        "SAMPLE_PARITY",
+        "SYMBOL_PARITY",
+        "RESTART",
+        "CYCLE_SLIP",
+        "QUAD_JUMP"
+    };
+    string text = "";
+    for (int b = 0; b < NUM_EVT; b++)
+      if (bits[b]) text = {text, text == "" ? "" : " ", names[b]};
+    return text == "" ? "none" : text;
+  endfunction
+
+  // Transmitter time of the channel in symbols, from its sample count
+  function automatic longint transmit_symbol(int ch);
+    return longint'($floor(real'(source.generator[ch].sample_index) *
+                           source.generator[ch].symbol_rate *
+                           (1.0 + source.generator[ch].drift_ppm * 1.0e-6) / SAMPLE_RATE));
+  endfunction
+
+  // REGISTER ACCESS
+  // The faults of several channels run as parallel processes, so the bus is
+  // taken in turn.
+  bit bus_taken = 1'b0;
+
+  task automatic take_bus();
+    while (bus_taken) @(posedge clk);
+    bus_taken = 1'b1;
+  endtask
+
+  task automatic reg_write(logic [ADDR_W-1:0] addr, logic [31:0] data);
+    take_bus();
+    apb.write_check(addr, data);
+    bus_taken = 1'b0;
+  endtask
+
+  task automatic reg_read(logic [ADDR_W-1:0] addr, output logic [31:0] data);
+    logic error;
+    take_bus();
+    apb.read(addr, data, error);
+    bus_taken = 1'b0;
+    if (error) fail($sformatf("read of 0x%03h returned PSLVERR", addr));
+  endtask
+
+  // SENT SYMBOLS
+  tb_rng symbol_rng[NUM_CH];
+  int sent_i[NUM_CH][$];
+  int sent_q[NUM_CH][$];
+
+  function automatic void sent_symbol(int ch, longint k, output int level_i, output int level_q);
+    int draw_i, draw_q;
+    level_i = 0;
+    level_q = 0;
+    if (k < 0) return;
+    while (sent_i[ch].size() <= k) begin
+      draw_symbol(symbol_rng[ch], MOD_QAM256, draw_i, draw_q);
+      sent_i[ch].push_back(draw_i);
+      sent_q[ch].push_back(draw_q);
+    end
+    level_i = sent_i[ch][k];
+    level_q = sent_q[ch][k];
+  endfunction
+
+  // Counter-clockwise by quarter turns
+  function automatic void rotate(int level_i, int level_q, int quarters, output int out_i,
+                                 output int out_q);
+    case (quarters & 3)
+      0: begin
+        out_i = level_i;
+        out_q = level_q;
+      end
+      1: begin
+        out_i = -level_q;
+        out_q = level_i;
+      end
+      2: begin
+        out_i = -level_i;
+        out_q = -level_q;
+      end
+      default: begin
+        out_i = level_q;
+        out_q = -level_i;
+      end
+    endcase
+  endfunction
+
+  function automatic bit fits_symbol(int ch, int index, longint delay, int quarters);
+    int level_i, level_q, want_i, want_q;
+    record_t record;
+    record = sink.records[ch][index];
+    sent_symbol(ch, index + delay, level_i, level_q);
+    rotate(level_i, level_q, quarters, want_i, want_q);
+    return want_i == record.dec_i && want_q == record.dec_q;
+  endfunction
+
+  // Abramowitz and Stegun 7.1.26, absolute error below 1.5e-7
+  function automatic real gauss_tail(real x);
+    real t, poly;
+    if (x < 0.0) return 1.0 - gauss_tail(-x);
+    t = 1.0 / (1.0 + 0.3275911 * x / $sqrt(2.0));
+    poly = t * (0.254829592 + t * (-0.284496736 + t * (1.421413741 + t * (-1.453152027 +
+                                                                          t * 1.061405429))));
+    return 0.5 * poly * $exp(-x * x / 2.0);
+  endfunction
+
+  // CONFIGURATION
+  task automatic configure_globals();
+    reg_write(REG_CTRL, 32'h1);
+    reg_write(REG_IRQ_CH_EN, '1);
+    reg_write(REG_IRQ_EVENT_EN, 32'(1) << EVT_STARVATION);
+  endtask
+
+  function automatic void build_words(int ch, real rate, mod_e modulation);
+    logic [31:0] inc;
+    logic [1:0] plan;
+    if (rate > 3.5e6) begin
+      plan = RATE_UP2;
+      inc  = 32'(longint'($floor(268435456.0 * 2.0 * SAMPLE_RATE / (4.0 * rate) + 0.5)));
+    end else begin
+      plan = 2'd1;
+      inc  = 32'(longint'($floor(268435456.0 * SAMPLE_RATE / (4.0 * rate) + 0.5)));
+    end
+    foreach (words[ch][w]) words[ch][w] = '0;
+    words[ch][CFG_CFG/4] = 32'(1) | (32'(modulation) << CFG_MOD_LSB) |
+        (32'(plan) << CFG_RATE_PLAN_LSB) | (32'(DET_PD) << CFG_ACQ_DET_LSB);
+    words[ch][CFG_NCO_INC/4] = inc;
+    words[ch][CFG_MER_THR/4] = {decibels(mer_loss_db), decibels(mer_lock_db)};
+    words[ch][CFG_DWELL/4] = {16'(settle), 16'(dwell)};
+    words[ch][CFG_TIMEOUT/4] = {4'd3, 4'd2, 4'd0, 20'(timeout)};
+    words[ch][CFG_FREQ_STEP/4] = carrier_units(step_hz, rate);
+    words[ch][CFG_FREQ_WINDOW/4] = carrier_units(window_hz, rate);
+    words[ch][CFG_FREQ_LIMIT/4] = carrier_units(limit_hz, rate);
+    // LOS at 1/16 of the nominal input power, or after 16 x 64 cycles without a sample
+    words[ch][CFG_LOS/4] = {16'd16, 16'd39};
+    words[ch][CFG_OCC/4] = 32'((occ_needed << 8) | occ_radius);
+  endfunction
+
+  task automatic write_words(int ch);
+    for (int w = 1; w < NUM_WORDS; w++) reg_write(cfg_addr(ch, 6'(4 * w)), words[ch][w]);
+    reg_write(cfg_addr(ch, CFG_CFG), words[ch][0]);
+  endtask
+
+  task automatic apply(int ch, bit restart);
+    reg_write(REG_APPLY, 32'(ch) | (32'(restart) << APPLY_RESTART_BIT));
+    take_bus();
+    apb.poll(REG_APPLY_PENDING, 32'(1) << ch, '0);
+    bus_taken = 1'b0;
+  endtask
+
+  task automatic set_source(int ch);
+    source.set_seed(ch, stream_seed[ch]);
+    source.set_modulation(ch, MOD_QAM256);
+    source.set_symbol_rate(ch, symbol_rate);
+    source.set_rolloff(ch, 0.15);
+    source.set_noise(ch, esn0_db);
+    source.set_carrier(ch, offset_hz[ch]);
+    source.set_drift(ch, drift_ppm);
+    if (role[ch] == "echo") begin
+      source.clear_paths(ch);
+      source.add_path(ch, 0.0, 1.0, 0.0);
+      source.add_path(ch, echo_delay, echo_gain, 0.0);
+    end
+    sink.set_modulation(ch, MOD_QAM256);
+  endtask
+
+  // Source enable and add at fixed cycles, so that a channel run alone sees
+  // exactly the same samples
+  task automatic wait_cycle(longint target);
+    if (cycle > target) fail($sformatf("cycle %0d already passed", target));
+    while (cycle < target) @(posedge clk);
+  endtask
+
+  task automatic start_channels(bit only[NUM_CH]);
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      if (!only[ch]) continue;
+      wait_cycle(enable_cycle[ch]);
+      source.set_enable(ch, 1'b1);
+    end
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      if (!only[ch]) continue;
+      wait_cycle(apply_cycle[ch]);
+      reg_write(REG_APPLY, 32'(ch));
+    end
+  endtask
+
+  // RECORD SCAN
+  always @(negedge clk) begin
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      while (scanned[ch] < sink.records[ch].size()) begin
+        if (sink.records[ch][scanned[ch]].valid) begin
+          if (!await_invalid[ch]) streak[ch]++;
+        end else begin
+          streak[ch] = 0;
+          await_invalid[ch] = 1'b0;
+        end
+        scanned[ch]++;
+      end
+    end
+  end
+
+  // STICKY POLL
+  task automatic poll_channel(int ch);
+    logic [31:0] sticky, state;
+    int last;
+    reg_read(sticky_addr(ch), sticky);
+    reg_read(status_addr(ch, STAT_STATE), state);
+    if (int'(state[15:8]) > max_attempts[ch]) max_attempts[ch] = int'(state[15:8]);
+    last = fault_sticky[ch].size() - 1;
+    if (last < 0) return;
+    if ((sticky & ~fault_sticky[ch][last]) != 0 && fault_detect[ch][last] < 0 &&
+        (sticky & ~(32'(1) << EVT_LOCK)) != 0)
+      fault_detect[ch][last] = transmit_symbol(ch);
+    fault_sticky[ch][last] |= sticky;
+  endtask
+
+  task automatic poll_irq();
+    logic [31:0] summary;
+    if (irq) irq_seen = 1'b1;
+    reg_read(REG_IRQ_SUMMARY, summary);
+    irq_summary_seen |= summary;
+  endtask
+
+  // FAULTS
+  function automatic void open_fault(int ch, fault_e kind, longint start, longint from, bit counted);
+    fault_kind[ch].push_back(kind);
+    fault_start[ch].push_back(start);
+    fault_from[ch].push_back(from);
+    fault_counted[ch].push_back(counted);
+    fault_sticky[ch].push_back('0);
+    fault_detect[ch].push_back(-1);
+  endfunction
+
+  task automatic inject(int ch, int ram);
+    logic [31:0] value;
+    int waited;
+    reg_write(REG_PARITY_INJECT, (32'(1) << INJECT_ARM_BIT) | (32'(ram) << INJECT_RAM_LSB) |
+                                 32'(ch));
+    waited = 0;
+    do begin
+      reg_read(REG_PARITY_INJECT, value);
+      waited++;
+    end while (value[INJECT_ARM_BIT] && waited < 2000);
+    if (value[INJECT_ARM_BIT]) fail($sformatf("channel %0d: ARM of RAM %0d never cleared", ch, ram));
+  endtask
+
+  // One parity injection at a time, because PARITY_INJECT is global
+  bit inject_taken = 1'b0;
+
+  task automatic apply_fault(int ch);
+    fault_e kind;
+    longint now, start;
+    int stage;
+    logic [31:0] sticky;
+    stage = next_stage[ch];
+    kind = plan_kind[ch][stage];
+    busy[ch] = 1'b1;
+    reg_write(sticky_addr(ch), ALL_STICKY);
+    now = transmit_symbol(ch);
+    start = now + HOLD_OFF;
+    case (kind)
+      FAULT_HIT: begin
+        source.add_phase_hit(ch, int'(start), 45.0);
+        open_fault(ch, kind, start, start, 1'b1);
+      end
+      FAULT_DROP_ZERO, FAULT_DROP_STOP: begin
+        source.add_dropout(ch, int'(start), DROPOUT_SYMBOLS, kind == FAULT_DROP_ZERO);
+        open_fault(ch, kind, start, start + DROPOUT_SYMBOLS, 1'b1);
+      end
+      FAULT_DIVERGE: begin
+        // A strong echo one symbol late, switched in at once
+        source.clear_paths(ch);
+        source.add_path(ch, 0.0, 1.0, 0.0);
+        source.add_path(ch, 1.0, 0.0, diverge_gain);
+        open_fault(ch, kind, now, now, 1'b1);
+      end
+      FAULT_PARITY: begin
+        while (inject_taken) @(posedge clk);
+        inject_taken = 1'b1;
+        start = transmit_symbol(ch);
+        open_fault(ch, kind, start, start, 1'b1);
+        inject(ch, plan_ram[ch][stage]);
+        if (plan_ram2[ch][stage] >= 0) inject(ch, plan_ram2[ch][stage]);
+        inject_taken = 1'b0;
+        $display("channel %2d: parity injected in RAM %0d%s at symbol %0d", ch,
+                 plan_ram[ch][stage], plan_ram2[ch][stage] >= 0 ? $sformatf(
+                 " and RAM %0d with its restart pending", plan_ram2[ch][stage]) : "", start);
+      end
+      FAULT_FALSE_LOCK: begin
+        longint release_symbol;
+        int waited;
+        // The rotator is held at 45 degrees through the S-curve settings
+        reg_write(cfg_addr(ch, CFG_SCURVE_PHASE), 32'h2000);
+        reg_write(cfg_addr(ch, CFG_CFG), words[ch][0] | (32'(1) << CFG_SCURVE_BIT));
+        apply(ch, 1'b0);
+        start = transmit_symbol(ch);
+        open_fault(ch, kind, start, start, 1'b1);
+        waited = 0;
+        do begin
+          repeat (poll_cycles) @(posedge clk);
+          poll_channel(ch);
+          waited += poll_cycles;
+        end while (!fault_sticky[ch][$][EVT_FALSE_LOCK] &&
+                   transmit_symbol(ch) < start + recovery_limit);
+        if (!fault_sticky[ch][$][EVT_FALSE_LOCK])
+          fail($sformatf("channel %0d: no FALSE_LOCK within %0d symbols of the 45 degree hold", ch,
+                         recovery_limit));
+        repeat (int'(real'(false_lock_hold) * real'(CLOCK_KHZ) * 1.0e3 / symbol_rate))
+          @(posedge clk);
+        reg_write(cfg_addr(ch, CFG_CFG), words[ch][0]);
+        apply(ch, 1'b0);
+        release_symbol = transmit_symbol(ch);
+        fault_from[ch][$] = release_symbol;
+        $display("channel %2d: S-curve hold at 45 degrees from symbol %0d to %0d, %s", ch, start,
+                 release_symbol, sticky_text(fault_sticky[ch][$]));
+      end
+      default: ;
+    endcase
+    if (kind != FAULT_PARITY && kind != FAULT_FALSE_LOCK)
+      $display("channel %2d: %s at symbol %0d", ch, fault_name(kind), fault_start[ch][$]);
+    await_invalid[ch] = 1'b1;
+    streak[ch] = 0;
+    next_stage[ch]++;
+    busy[ch] = 1'b0;
+  endtask
+
+  // Faults follow each channel's own tracking. A channel is finished when
+  // its last fault is followed by tail_records valid records in a row, or
+  // when its time is up.
+  task automatic run_faults(bit synchronous);
+    bit all_done;
+    longint now;
+    int needed;
+    forever begin
+      repeat (poll_cycles) @(posedge clk);
+      all_done = 1'b1;
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        if (!running[ch] || finished[ch]) continue;
+        if (plan_kind[ch].size() == 0 && role[ch] != "starve") continue;
+        all_done = 1'b0;
+        if (busy[ch]) continue;
+        poll_channel(ch);
+        now = transmit_symbol(ch);
+        if (role[ch] == "starve") begin
+          if (streak[ch] >= tail_records || now > lock_limit) finished[ch] = 1'b1;
+          continue;
+        end
+        needed = next_stage[ch] > 0 ? retrack_records : role[ch] == "echo" ? echo_track :
+            track_records;
+        if (next_stage[ch] < plan_kind[ch].size()) begin
+          if (next_stage[ch] == 0 && now > lock_limit) begin
+            miss($sformatf("channel %2d: no %0d valid records in a row within %0d symbols", ch,
+                           track_records, lock_limit));
+            finished[ch] = 1'b1;
+          end else if (next_stage[ch] > 0 && now > fault_from[ch][$] + recovery_limit + 4000) begin
+            finished[ch] = 1'b1;
+          end else if (streak[ch] >= needed && !synchronous) begin
+            fork
+              automatic int fault_ch = ch;
+              apply_fault(fault_ch);
+            join_none
+            busy[ch] = 1'b1;
+          end
+        end else if (streak[ch] >= tail_records ||
+                     now > fault_from[ch][$] + recovery_limit + 4000) begin
+          finished[ch] = 1'b1;
+        end
+      end
+      poll_irq();
+      if (all_done) break;
+      if (synchronous && ready_for_sync()) break;
+    end
+  endtask
+
+  function automatic bit ready_for_sync();
+    for (int ch = 0; ch < NUM_CH; ch++)
+      if (running[ch] && plan_kind[ch].size() > 0 && !finished[ch] && streak[ch] < track_records)
+        return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // FULL BACKPRESSURE DURING RECOVERY
+  // Every channel takes a phase hit, and the FEC holds TREADY low while the
+  // channels re-acquire, long enough for every ingest FIFO to overflow.
+  task automatic run_backpressure();
+    longint release_symbol[NUM_CH];
+    longint stall_symbol[NUM_CH];
+    run_faults(1'b1);
+    for (int ch = 0; ch < NUM_CH; ch++)
+      if (running[ch] && !finished[ch]) begin
+        fork
+          automatic int fault_ch = ch;
+          apply_fault(fault_ch);
+        join_none
+        #0;
+      end
+    repeat (stall_delay) @(posedge clk);
+    for (int ch = 0; ch < NUM_CH; ch++) stall_symbol[ch] = transmit_symbol(ch);
+    $display("TREADY held low for %0d cycles from cycle %0d", stall_cycles, cycle);
+    sink.set_stalls(stall_cycles, 1 << 30);
+    repeat (stall_cycles) @(posedge clk);
+    sink.set_random_ready(ready_low);
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      if (!running[ch] || finished[ch]) continue;
+      release_symbol[ch] = transmit_symbol(ch);
+      fault_counted[ch][$] = 1'b0;
+      reg_write(sticky_addr(ch), ALL_STICKY);
+      open_fault(ch, FAULT_OVERFLOW, stall_symbol[ch], release_symbol[ch], 1'b1);
+      await_invalid[ch] = 1'b1;
+      streak[ch] = 0;
+    end
+    run_faults(1'b0);
+  endtask
+
+  // RECORD ANALYSIS
+  int seg_first[$];
+  int seg_last[$];
+  longint seg_delay[$];
+  int seg_quarters[$];
+
+  // Delay and rotation that fit the start of a run of valid records
+  function automatic bit align(int ch, int first, int last, longint low, longint high,
+                               output longint delay, output int quarters);
+    int count, quick, best, second, hits;
+    count = last - first + 1;
+    if (count > SEARCH_RECORDS) count = SEARCH_RECORDS;
+    quick = count < QUICK_RECORDS ? count : QUICK_RECORDS;
+    best = -1;
+    second = 0;
+    delay = 0;
+    quarters = 0;
+    for (longint d = low; d <= high; d++) begin
+      for (int q = 0; q < 4; q++) begin
+        hits = 0;
+        for (int n = 0; n < quick; n++) if (fits_symbol(ch, first + n, d, q)) hits++;
+        if (hits * 4 < quick * 3) continue;
+        for (int n = quick; n < count; n++) if (fits_symbol(ch, first + n, d, q)) hits++;
+        if (hits > best) begin
+          second = best < 0 ? 0 : best;
+          best = hits;
+          delay = d;
+          quarters = q;
+        end else if (hits > second) second = hits;
+      end
+    end
+    return best * 2 >= count && second * 10 <= count;
+  endfunction
+
+  function automatic void find_segments(int ch);
+    int first;
+    seg_first.delete();
+    seg_last.delete();
+    first = -1;
+    for (int n = 0; n <= sink.records[ch].size(); n++) begin
+      if (n < sink.records[ch].size() && sink.records[ch][n].valid) begin
+        if (first < 0) first = n;
+      end else if (first >= 0) begin
+        seg_first.push_back(first);
+        seg_last.push_back(n - 1);
+        first = -1;
+      end
+    end
+  endfunction
+
+  // Every valid record against its sent symbol, run by run
+  task automatic check_decisions(int ch);
+    longint low, high, delay;
+    int quarters, level_i, level_q, want_i, want_q, wrong, far, block_wrong, count;
+    real error_power, sigma, axis_error, predicted, mer_db;
+    record_t record;
+    bit ok;
+    seg_delay.delete();
+    seg_quarters.delete();
+    low = -64;
+    high = 640;
+    foreach (seg_first[s]) begin
+      count = seg_last[s] - seg_first[s] + 1;
+      ok = 1'b0;
+      if (s > 0) begin
+        // A short run, or one after a flag inside a lock, keeps the alignment
+        int hits = 0;
+        for (int n = seg_first[s]; n <= seg_last[s] && n < seg_first[s] + SEARCH_RECORDS; n++)
+          if (fits_symbol(ch, n, seg_delay[s-1], seg_quarters[s-1])) hits++;
+        if (hits * 2 >= (count < SEARCH_RECORDS ? count : SEARCH_RECORDS)) begin
+          ok = 1'b1;
+          delay = seg_delay[s-1];
+          quarters = seg_quarters[s-1];
+        end
+      end
+      if (!ok) ok = align(ch, seg_first[s], seg_last[s], low, high, delay, quarters);
+      seg_delay.push_back(delay);
+      seg_quarters.push_back(quarters);
+      if (!ok) begin
+        fail($sformatf("channel %0d: valid records %0d to %0d fit no single delay and rotation", ch,
+                       seg_first[s], seg_last[s]));
+        continue;
+      end
+      low  = delay - 64;
+      high = delay + 640;
+
+      wrong = 0;
+      far = 0;
+      block_wrong = 0;
+      error_power = 0.0;
+      for (int n = seg_first[s]; n <= seg_last[s]; n++) begin
+        record = sink.records[ch][n];
+        sent_symbol(ch, n + delay, level_i, level_q);
+        rotate(level_i, level_q, quarters, want_i, want_q);
+        error_power += real'(record.eq_i - want_i * LEVEL_STEP) ** 2 +
+            real'(record.eq_q - want_q * LEVEL_STEP) ** 2;
+        if (want_i != record.dec_i || want_q != record.dec_q) begin
+          wrong++;
+          block_wrong++;
+          if (want_i - record.dec_i > 2 || record.dec_i - want_i > 2 ||
+              want_q - record.dec_q > 2 || record.dec_q - want_q > 2) begin
+            far++;
+            if (far <= 3)
+              $display("channel %0d record %0d: decision %0d %0d, sent %0d %0d", ch, n,
+                       record.dec_i, record.dec_q, want_i, want_q);
+          end
+        end
+        if ((n - seg_first[s]) % BLOCK == BLOCK - 1 || n == seg_last[s]) begin
+          if (block_wrong * 2 > BLOCK)
+            fail($sformatf("channel %0d: %0d of the valid records up to %0d are wrong", ch,
+                           block_wrong, n));
+          block_wrong = 0;
+        end
+      end
+
+      // Noise errors against the symbol error rate at the measured MER
+      sigma = $sqrt(error_power / real'(count) / 2.0);
+      axis_error = 2.0 * (1.0 - 1.0 / 16.0) * gauss_tail(real'(LEVEL_STEP) / sigma);
+      predicted = (1.0 - (1.0 - axis_error) ** 2) * real'(count);
+      mer_db = 10.0 * $log10(symbol_energy(MOD_QAM256) * real'(LEVEL_STEP) ** 2 * real'(count) /
+                             error_power);
+      $display("channel %2d: valid records %0d to %0d carry symbol r + %0d at %0d degrees, %0d wrong (%0.1f expected at %0.2f dB)",
+               ch, seg_first[s], seg_last[s], delay, 90 * quarters, wrong, predicted, mer_db);
+      if (far != 0) fail($sformatf("channel %0d: %0d valid decisions are not neighbours", ch, far));
+      if (real'(wrong) > 2.0 * predicted + 4.0)
+        fail($sformatf("channel %0d: %0d wrong valid decisions in one run, at most %0.0f allowed", ch,
+                       wrong, 2.0 * predicted + 4.0));
+    end
+  endtask
+
+  // Recovery of every fault, from the runs of valid records
+  longint recovery_times[$];
+
+  task automatic check_recovery(int ch);
+    longint first_symbol, last_symbol, recovered;
+    int late;
+    foreach (fault_kind[ch][f]) begin
+      recovered = -1;
+      foreach (seg_first[s]) begin
+        first_symbol = seg_first[s] + seg_delay[s];
+        last_symbol  = seg_last[s] + seg_delay[s];
+        if (first_symbol < fault_start[ch][f] && last_symbol >= fault_start[ch][f]) begin
+          late = int'(last_symbol - fault_start[ch][f] + 1);
+          fail($sformatf("channel %0d: %0d valid records carry symbols at or after the %s at symbol %0d",
+                         ch, late, fault_name(fault_kind[ch][f]), fault_start[ch][f]));
+        end
+        if (recovered < 0 && first_symbol >= fault_start[ch][f]) recovered = first_symbol;
+      end
+      $display("channel %2d: %s at symbol %0d, detected by symbol %0d, sticky %s", ch,
+               fault_name(fault_kind[ch][f]), fault_start[ch][f], fault_detect[ch][f],
+               sticky_text(fault_sticky[ch][f]));
+      check_sticky(ch, f);
+      if (!fault_counted[ch][f]) continue;
+      if (recovered < 0) begin
+        miss($sformatf("channel %2d: %s at symbol %0d, not tracking again by the end", ch,
+                       fault_name(fault_kind[ch][f]), fault_start[ch][f]));
+      end else begin
+        recovery_times.push_back(recovered - fault_from[ch][f]);
+        $display("channel %2d: recovery time %0d symbols (first valid record carries symbol %0d)",
+                 ch, recovered - fault_from[ch][f], recovered);
+        if (recovered - fault_from[ch][f] > recovery_limit)
+          miss($sformatf("channel %2d: %s, recovery took %0d symbols", ch,
+                         fault_name(fault_kind[ch][f]), recovered - fault_from[ch][f]));
+      end
+    end
+  endtask
+
+  task automatic check_sticky(int ch, int f);
+    logic [31:0] bits;
+    bits = fault_sticky[ch][f];
+    case (fault_kind[ch][f])
+      FAULT_HIT:
+      if ((bits & DETECTED) == 0) fail($sformatf("channel %0d: phase hit raised no detection", ch));
+      FAULT_DROP_ZERO, FAULT_DROP_STOP:
+      if (!bits[EVT_LOS]) fail($sformatf("channel %0d: dropout raised no LOS", ch));
+      FAULT_DIVERGE:
+      if (!bits[EVT_DIVERGENCE])
+        fail($sformatf("channel %0d: channel change raised no DIVERGENCE", ch));
+      FAULT_FALSE_LOCK:
+      if (!bits[EVT_FALSE_LOCK]) fail($sformatf("channel %0d: no FALSE_LOCK", ch));
+      FAULT_OVERFLOW: begin
+        int gaps = 0;
+        if (!bits[EVT_OVERFLOW]) fail($sformatf("channel %0d: stall raised no OVERFLOW", ch));
+        foreach (sink.records[ch][n]) if (sink.records[ch][n].gap) gaps++;
+        $display("channel %2d: %0d records carry GAP", ch, gaps);
+        if (gaps == 0) fail($sformatf("channel %0d: no record carries GAP after the overflow", ch));
+      end
+      FAULT_PARITY: begin
+        int ram = plan_ram[ch][f];
+        if (ram <= 3 && !bits[EVT_SAMPLE_PARITY])
+          fail($sformatf("channel %0d: RAM %0d injection raised no SAMPLE_PARITY", ch, ram));
+        if (ram >= 4 && !bits[EVT_SYMBOL_PARITY])
+          fail($sformatf("channel %0d: RAM %0d injection raised no SYMBOL_PARITY", ch, ram));
+        if (plan_ram2[ch][f] >= 4 && !bits[EVT_SYMBOL_PARITY])
+          fail($sformatf("channel %0d: second injection raised no SYMBOL_PARITY", ch));
+      end
+      default: ;
+    endcase
+  endtask
+
+  // STARVING TAU
+  // The channel is added with a tau above every point of 256-QAM. The first
+  // attempt must starve, and the next runs on the default tau and locks.
+  task automatic check_starvation(int ch);
+    logic [31:0] sticky, active, state;
+    longint first_valid;
+    reg_read(sticky_addr(ch), sticky);
+    reg_read(status_addr(ch, STAT_DET_ACTIVE), active);
+    reg_read(status_addr(ch, STAT_STATE), state);
+    first_valid = -1;
+    foreach (sink.records[ch][n])
+      if (sink.records[ch][n].valid) begin
+        first_valid = n;
+        break;
+      end
+    $display("channel %2d: sticky %s, most failed attempts %0d, DET_ACTIVE %0d, first valid record %0d",
+             ch, sticky_text(sticky), max_attempts[ch], active, first_valid);
+    if (!sticky[EVT_STARVATION]) fail("STARVATION sticky bit not set");
+    if (!irq_seen) fail("o_irq never seen high with STARVATION enabled");
+    if (!irq_summary_seen[ch]) fail("IRQ_SUMMARY never showed the channel");
+    if (max_attempts[ch] < 1) fail("no failed attempt counted");
+    if (!sticky[EVT_LOCK]) fail("no LOCK after the starved attempt");
+    if (active == 0) fail("DET_ACTIVE is zero at the end");
+    if (first_valid < 0) miss($sformatf("channel %2d: never locked after starvation", ch));
+  endtask
+
+  // CHANNEL RUN ALONE
+  // Reset, the same channel on its own with the same add cycle, and every
+  // record compared with the run among the others.
+  task automatic compare_alone(int ch, longint end_cycle);
+    logic [OUT_TDATA_W-1:0] among[$];
+    bit only[NUM_CH];
+    int count;
+    foreach (sink.records[ch][n]) among.push_back(encode_record(sink.records[ch][n]));
+    rst_n <= 1'b0;
+    for (int c = 0; c < NUM_CH; c++) begin
+      source.set_enable(c, 1'b0);
+      sink.records[c].delete();
+      scanned[c] = 0;
+      only[c] = c == ch;
+    end
+    source.restart_channel(ch);
+    repeat (8) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+    configure_globals();
+    write_words(ch);
+    start_channels(only);
+    wait_cycle(end_cycle);
+    count = sink.records[ch].size() < among.size() ? sink.records[ch].size() : among.size();
+    for (int n = 0; n < count; n++) begin
+      if (encode_record(sink.records[ch][n]) != among[n]) begin
+        fail($sformatf("channel %0d record %0d differs alone: %s, among the others: %s", ch, n,
+                       record_text(sink.records[ch][n]), record_text(decode_record(among[n]))));
+        return;
+      end
+    end
+    $display("channel %2d alone: %0d records, %0d among the others, the first %0d identical", ch,
+             sink.records[ch].size(), among.size(), count);
+    if (count == 0 || sink.records[ch].size() + HOLD_DEPTH < among.size() ||
+        among.size() + HOLD_DEPTH < sink.records[ch].size())
+      fail($sformatf("channel %0d: record counts differ by more than the hold-back", ch));
+  endtask
+
+  // MID-STREAM RECONFIGURATION, ADD AND REMOVE
+  task automatic wait_symbol(int ch, longint symbol);
+    while (transmit_symbol(ch) < symbol) @(posedge clk);
+  endtask
+
+  task automatic run_reconfigure(int changed, int removed);
+    longint removal_record;
+    int late_valid;
+    $display("channel %0d reconfigured, channel %0d removed and added again", changed, removed);
+
+    wait_symbol(0, run_symbols / 6);
+    words[changed][0][CFG_MOD_LSB+:3] = 3'(MOD_QAM64);
+    reg_write(cfg_addr(changed, CFG_CFG), words[changed][0]);
+    sink.clear_modulation(changed);
+    source.set_modulation(changed, MOD_QAM64);
+    apply(changed, 1'b0);
+    $display("symbol %0d: channel %0d to 64-QAM in place", transmit_symbol(0), changed);
+
+    wait_symbol(0, run_symbols / 3);
+    reg_write(cfg_addr(removed, CFG_CFG), words[removed][0] & ~32'(1));
+    apply(removed, 1'b0);
+    removal_record = sink.records[removed].size();
+    $display("symbol %0d: channel %0d removed", transmit_symbol(0), removed);
+
+    wait_symbol(0, run_symbols / 2);
+    build_words(changed, 3.0e6, MOD_QAM64);
+    source.set_symbol_rate(changed, 3.0e6);
+    write_words(changed);
+    apply(changed, 1'b1);
+    $display("symbol %0d: channel %0d to 3 Msym/s with a restart", transmit_symbol(0), changed);
+
+    wait_symbol(0, 2 * run_symbols / 3);
+    reg_write(cfg_addr(removed, CFG_CFG), words[removed][0]);
+    apply(removed, 1'b0);
+    $display("symbol %0d: channel %0d added again", transmit_symbol(0), removed);
+
+    wait_symbol(0, 5 * run_symbols / 6);
+    words[changed][0][CFG_ACQ_DET_LSB+:2] = 2'(DET_DD);
+    reg_write(cfg_addr(changed, CFG_CFG), words[changed][0]);
+    apply(changed, 1'b0);
+    $display("symbol %0d: channel %0d acquires with the DD detector", transmit_symbol(0), changed);
+
+    wait_symbol(0, run_symbols);
+    late_valid = 0;
+    for (int n = int'(removal_record); n < sink.records[removed].size(); n++)
+      if (sink.records[removed][n].valid) late_valid++;
+    $display("channel %0d: %0d records after its removal, %0d of them valid", removed,
+             sink.records[removed].size() - removal_record, late_valid);
+    if (sink.records[removed].size() <= removal_record)
+      fail("no record of the re-added channel after its removal");
+    untouched[changed] = 1'b0;
+    untouched[removed] = 1'b0;
+    checked[changed]   = 1'b0;
+  endtask
+
+  // PLAN
+  // Every channel has a role, the scenario's own or, in the mixed run, one
+  // of each.
+  function automatic void assign_roles();
+    string mixed[10] = '{
+        "hit",
+        "dropout_zero",
+        "dropout_stop",
+        "diverge",
+        "false_lock",
+        "parity",
+        "parity",
+        "parity",
+        "starve",
+        "echo"
+    };
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      role[ch] = "none";
+      if (!running[ch]) continue;
+      if (scenario == "mix") role[ch] = ch < 10 ? mixed[ch] : "none";
+      else if (ch < fault_channels) role[ch] = scenario;
+    end
+    if (parity_plan == "")
+      parity_plan = scenario == "mix" ? "2,7,1:3" : "0,1,2,3,4,5,6,7,8,9,0,1,2,3,1:3,2:7";
+  endfunction
+
+  // RAMs 0 to 3 are on the sample side and 4 to 9 on the symbol side. A
+  // list such as "1,7,2:3" gives the parity channels their RAMs in turn, and
+  // a second RAM after a colon is injected while the first restart is
+  // pending.
+  function automatic void parity_rams(int index, output int first, output int second);
+    int firsts[$], seconds[$];
+    int value = 0;
+    int before = -1;
+    for (int n = 0; n <= parity_plan.len(); n++) begin
+      byte letter = n < parity_plan.len() ? parity_plan[n] : 8'(",");
+      if (letter >= "0" && letter <= "9") begin
+        value = 10 * value + int'(letter - "0");
+      end else if (letter == ":") begin
+        before = value;
+        value  = 0;
+      end else begin
+        firsts.push_back(before >= 0 ? before : value);
+        seconds.push_back(before >= 0 ? value : -1);
+        value  = 0;
+        before = -1;
+      end
+    end
+    first  = firsts[index%firsts.size()];
+    second = seconds[index%seconds.size()];
+  endfunction
+
+  function automatic void plan_faults();
+    int parity_index = 0;
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      int first, second;
+      for (int r = 0; r < rounds; r++) begin
+        case (role[ch])
+          "hit", "backpressure": plan_kind[ch].push_back(FAULT_HIT);
+          "dropout_zero": plan_kind[ch].push_back(FAULT_DROP_ZERO);
+          "dropout_stop": plan_kind[ch].push_back(FAULT_DROP_STOP);
+          "diverge": plan_kind[ch].push_back(FAULT_DIVERGE);
+          "false_lock": plan_kind[ch].push_back(FAULT_FALSE_LOCK);
+          "echo": begin
+            plan_kind[ch].push_back(FAULT_HIT);
+            plan_kind[ch].push_back(FAULT_DROP_ZERO);
+          end
+          "parity": begin
+            parity_rams(parity_index, first, second);
+            parity_index++;
+            plan_kind[ch].push_back(FAULT_PARITY);
+          end
+          default: ;
+        endcase
+      end
+      while (plan_ram[ch].size() < plan_kind[ch].size()) begin
+        plan_ram[ch].push_back(role[ch] == "parity" ? first : 0);
+        plan_ram2[ch].push_back(role[ch] == "parity" ? second : -1);
+      end
+      if (role[ch] != "none") untouched[ch] = 1'b0;
+    end
+  endfunction
+
+  // RUN
+  task automatic run();
+    longint end_cycle;
+    int compared;
+    tb_rng offsets;
+
+    offsets = new(base_seed ^ 64'h0FF5E7);
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      running[ch] = ch < channels;
+      checked[ch] = running[ch];
+      untouched[ch] = running[ch];
+      stream_seed[ch] = base_seed * 64 + longint'(ch) + 1;
+      symbol_rng[ch] = new(stream_seed[ch]);
+      offset_hz[ch] = offset_span_hz * (2.0 * offsets.uniform() - 1.0);
+
+      enable_cycle[ch] = 20000 + 64 * ch;
+      apply_cycle[ch] = 22500 + 64 * ch;
+      next_stage[ch] = 0;
+      scanned[ch] = 0;
+      streak[ch] = 0;
+      await_invalid[ch] = 1'b0;
+      finished[ch] = 1'b0;
+      busy[ch] = 1'b0;
+      max_attempts[ch] = 0;
+    end
+    assign_roles();
+    for (int ch = 0; ch < NUM_CH; ch++) if (role[ch] == "false_lock") offset_hz[ch] = 0.0;
+    plan_faults();
+
+    sink.set_seed(base_seed);
+    sink.set_random_ready(ready_low);
+    sink.set_allowed_channels('1);
+    configure_globals();
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      if (!running[ch]) continue;
+      build_words(ch, symbol_rate, MOD_QAM256);
+      if (role[ch] == "starve") words[ch][CFG_TAU/4] = {16'(starve_tau), 16'(starve_tau)};
+      set_source(ch);
+      write_words(ch);
+      $display("channel %2d: %s, offset %0.1f Hz, stream seed %0d", ch, role[ch], offset_hz[ch],
+               stream_seed[ch]);
+    end
+    $display("MER_THR 0x%08h, DWELL 0x%08h, TIMEOUT 0x%08h, OCC 0x%04h, TAU 0x%08h",
+             words[0][CFG_MER_THR/4], words[0][CFG_DWELL/4], words[0][CFG_TIMEOUT/4],
+             words[0][CFG_OCC/4], words[0][CFG_TAU/4]);
+    start_channels(running);
+
+    case (scenario)
+      "reconfigure": run_reconfigure(channels > 5 ? 5 : 1, channels > 20 ? 20 : 2);
+      "backpressure": run_backpressure();
+      default: run_faults(1'b0);
+    endcase
+    end_cycle = cycle;
+    $display("first run ends at cycle %0d, symbol %0d of channel 0", end_cycle, transmit_symbol(0));
+
+    // Checks of the run among the others
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      if (!running[ch]) continue;
+      $display("channel %2d: %0d records", ch, sink.records[ch].size());
+      if (role[ch] == "starve") check_starvation(ch);
+      if (!checked[ch]) continue;
+      find_segments(ch);
+      check_decisions(ch);
+      check_recovery(ch);
+    end
+    if (recovery_times.size() > 0) begin
+      longint worst = 0, total = 0;
+      foreach (recovery_times[n]) begin
+        total += recovery_times[n];
+        if (recovery_times[n] > worst) worst = recovery_times[n];
+      end
+      $display("%0d recoveries measured, mean %0d symbols, worst %0d, limit %0d, %0d misses",
+               recovery_times.size(), total / recovery_times.size(), worst, recovery_limit, misses);
+    end
+
+    // Untouched channels alone
+    compared = 0;
+    for (int ch = 0; ch < NUM_CH && compared < compare_channels; ch++) begin
+      if (!running[ch] || !untouched[ch]) continue;
+      compare_alone(ch, end_cycle);
+      compared++;
+    end
+
+    errors += apb.errors + source.errors + sink.errors;
+    if (errors == 0 && misses == 0) begin
+      $display("PASS tb_toprec %s", scenario);
+      $finish;
+    end else begin
+      $fatal(1, "FAIL tb_toprec %s: %0d errors, %0d misses", scenario, errors, misses);
+    end
+  endtask
+
+  // Cycle watchdog
+  longint watchdog_cycles;
+  longint total_cycles = 0;
+
+  always @(posedge clk) begin
+    total_cycles <= total_cycles + 1;
+    if (watchdog_cycles > 0 && total_cycles >= watchdog_cycles)
+      $fatal(1, "FAIL tb_toprec %s: watchdog at cycle %0d", scenario, total_cycles);
+  end
+
+  initial begin
+    int watchdog_symbols;
+    if (!$value$plusargs("scenario=%s", scenario)) scenario = "hit";
+    if (!$value$plusargs("channels=%d", channels)) channels = 1;
+    if (!$value$plusargs("fault_channels=%d", fault_channels)) fault_channels = channels;
+    if (!$value$plusargs("compare=%d", compare_channels)) compare_channels = 0;
+    if (!$value$plusargs("rate=%f", symbol_rate)) symbol_rate = 5.0e6;
+    if (!$value$plusargs("esn0=%f", esn0_db)) esn0_db = 30.0;
+    if (!$value$plusargs("drift=%f", drift_ppm)) drift_ppm = 3.0;
+    if (!$value$plusargs("offset_span=%f", offset_span_hz)) offset_span_hz = 100.0e3;
+    if (!$value$plusargs("echo_gain=%f", echo_gain)) echo_gain = 0.3;
+    if (!$value$plusargs("diverge_gain=%f", diverge_gain)) diverge_gain = 0.7;
+    if (!$value$plusargs("echo_delay=%f", echo_delay)) echo_delay = 2.0;
+    if (!$value$plusargs("track=%d", track_records)) track_records = 1000;
+    if (!$value$plusargs("echo_track=%d", echo_track)) echo_track = 10000;
+    if (!$value$plusargs("retrack=%d", retrack_records)) retrack_records = 1000;
+    if (!$value$plusargs("tail=%d", tail_records)) tail_records = 500;
+    if (!$value$plusargs("recovery_limit=%d", recovery_limit)) recovery_limit = 20000;
+    if (!$value$plusargs("lock_limit=%d", lock_limit)) lock_limit = 50000;
+    if (!$value$plusargs("run_symbols=%d", run_symbols)) run_symbols = 6000;
+    if (!$value$plusargs("poll=%d", poll_cycles)) poll_cycles = 4000;
+    if (!$value$plusargs("stall=%d", stall_cycles)) stall_cycles = 20000;
+    if (!$value$plusargs("stall_delay=%d", stall_delay)) stall_delay = 40000;
+    if (!$value$plusargs("false_lock_hold=%d", false_lock_hold)) false_lock_hold = 2000;
+    if (!$value$plusargs("rounds=%d", rounds)) rounds = 1;
+    if (!$value$plusargs("ready_low=%f", ready_low)) ready_low = 0.1;
+    if (!$value$plusargs("parity_plan=%s", parity_plan)) parity_plan = "";
+    if (!$value$plusargs("seed=%d", base_seed)) base_seed = 1;
+    if (!$value$plusargs("mer_lock=%f", mer_lock_db)) mer_lock_db = 22.0;
+    if (!$value$plusargs("mer_loss=%f", mer_loss_db)) mer_loss_db = 18.0;
+    if (!$value$plusargs("settle=%d", settle)) settle = 4096;
+    if (!$value$plusargs("dwell=%d", dwell)) dwell = 3072;
+    if (!$value$plusargs("timeout=%d", timeout)) timeout = 40000;
+    if (!$value$plusargs("window=%f", window_hz)) window_hz = symbol_rate / 32.0;
+    if (!$value$plusargs("step=%f", step_hz)) step_hz = symbol_rate / 64.0;
+    if (!$value$plusargs("limit=%f", limit_hz)) limit_hz = 350.0e3;
+    // Ring radius 0.5 with 0.1875 needed. The recommended 0.3125 and 0.5
+    // raise FALSE_LOCK in NARROW at the CMA MER, and no channel gets to TRACK.
+    if (!$value$plusargs("occ_radius=%d", occ_radius)) occ_radius = 16;
+    if (!$value$plusargs("occ_needed=%d", occ_needed)) occ_needed = 48;
+    // 30 level units, beyond the 256-QAM corner at 21.2
+    if (!$value$plusargs("starve_tau=%d", starve_tau)) starve_tau = 30 * 1024;
+    if (channels < 1 || channels > NUM_CH || fault_channels > channels)
+      $fatal(1, "FAIL tb_toprec: bad channel counts");
+    $display("scenario %s, %0d channels, %0d with faults, Es/N0 %0.1f dB, drift %0.1f ppm",
+             scenario, channels, fault_channels, esn0_db, drift_ppm);
+
+    // Lock, the faults and their recoveries, then the runs alone
+    watchdog_symbols = lock_limit + rounds * 2 * (recovery_limit + 8000) +
+        echo_track + run_symbols;
+    watchdog_cycles = longint'(real'(watchdog_symbols) * real'(CLOCK_KHZ) * 1.0e3 / symbol_rate) *
+        (1 + compare_channels) + 1000000;
+
+    repeat (8) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+    run();
+  end
+
+endmodule
