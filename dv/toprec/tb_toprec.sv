@@ -4,8 +4,8 @@ module tb_toprec;
   import sdm_pkg::*;
   import sdm_regs_pkg::*;
   import sdm_tb_pkg::*;
+  import top_harness_pkg::*;
 
-  localparam real TURN = 4294967296.0;  // carrier units per turn
   localparam int NUM_WORDS = 13;  // pending words per channel, CFG to OCC
   localparam int MIN_SEGMENT = 32;
   localparam int SEARCH_RECORDS = 256;
@@ -39,6 +39,7 @@ module tb_toprec;
   real echo_gain;
   real echo_delay;
   real diverge_gain;
+  int diverge_variant;  // -1 takes the channel number modulo 8
   int echo_track;  // valid records in a row before the first fault on the echo channel
   int track_records;  // valid records in a row before the first fault
   int retrack_records;  // the same before each later fault
@@ -55,91 +56,21 @@ module tb_toprec;
   string parity_plan;
   longint unsigned base_seed;
 
-  // Per-channel words, none of which the specification gives a value for
-  // apart from OCC
-  real mer_lock_db;
-  real mer_loss_db;
-  int settle;
-  int dwell;
-  int timeout;
-  real window_hz;
-  real step_hz;
-  real limit_hz;
   int occ_radius;
   int occ_needed;
   int starve_tau;
 
-  // CLOCK AND RESET
-  logic clk = 1'b0;
-  logic rst_n = 1'b0;
-  longint cycle = 0;  // from the last reset release
-  int errors = 0;
+  top_harness harness ();
+
+  // Cycles from the last reset release, so that a run alone can repeat the
+  // add cycles exactly
+  longint cycle = 0;
   int misses = 0;
 
-  always #1 clk = ~clk;
-
-  always @(posedge clk) cycle <= rst_n ? cycle + 1 : 0;
-
-  // BUS MODELS
-  logic                   source_tvalid;
-  logic [           31:0] source_tdata;
-  logic [       CH_W-1:0] source_tuser;
-  logic                   s_tready;
-  logic                   m_tvalid;
-  logic                   m_tready;
-  logic [OUT_TDATA_W-1:0] m_tdata;
-  logic                   irq;
-
-  apb_bfm #(
-      .ADDR_W(ADDR_W)
-  ) apb (
-      .i_clk  (clk),
-      .i_rst_n(rst_n)
-  );
-
-  axis_source source (
-      .i_clk   (clk),
-      .i_rst_n (rst_n),
-      .o_tvalid(source_tvalid),
-      .i_tready(s_tready),
-      .o_tdata (source_tdata),
-      .o_tuser (source_tuser)
-  );
-
-  axis_sink sink (
-      .i_clk   (clk),
-      .i_rst_n (rst_n),
-      .i_tvalid(m_tvalid),
-      .o_tready(m_tready),
-      .i_tdata (m_tdata)
-  );
-
-  sdm_top dut (
-      .i_clk          (clk),
-      .i_rst_n        (rst_n),
-      .i_s_axis_tvalid(source_tvalid),
-      .o_s_axis_tready(s_tready),
-      .i_s_axis_tdata (source_tdata),
-      .i_s_axis_tuser (source_tuser),
-      .o_m_axis_tvalid(m_tvalid),
-      .i_m_axis_tready(m_tready),
-      .o_m_axis_tdata (m_tdata),
-      .i_apb_psel     (apb.psel),
-      .i_apb_penable  (apb.penable),
-      .i_apb_pwrite   (apb.pwrite),
-      .i_apb_paddr    (apb.paddr),
-      .i_apb_pwdata   (apb.pwdata),
-      .i_apb_pstrb    (apb.pstrb),
-      .i_apb_pprot    (apb.pprot),
-      .o_apb_pready   (apb.pready),
-      .o_apb_prdata   (apb.prdata),
-      .o_apb_pslverr  (apb.pslverr),
-      .o_irq          (irq)
-  );
+  always @(posedge harness.clk) cycle <= harness.rst_n ? cycle + 1 : 0;
 
   function automatic void fail(string text);
-    errors++;
-    if (errors <= 40) $display("FAIL: cycle %0d: %s", cycle, text);
+    harness.fail(text);
   endfunction
 
   function automatic void miss(string text);
@@ -180,27 +111,7 @@ module tb_toprec;
   bit irq_seen = 1'b0;
   logic [31:0] irq_summary_seen = '0;
 
-  // ADDRESSES AND UNITS
-  function automatic logic [ADDR_W-1:0] cfg_addr(int ch, logic [5:0] offset);
-    return REG_CH_CFG0 + ADDR_W'(ch * CH_STRIDE) + ADDR_W'(offset);
-  endfunction
-
-  function automatic logic [ADDR_W-1:0] status_addr(int ch, logic [5:0] offset);
-    return REG_CH_STATUS0 + ADDR_W'(ch * CH_STRIDE) + ADDR_W'(offset);
-  endfunction
-
-  function automatic logic [ADDR_W-1:0] sticky_addr(int ch);
-    return REG_STICKY0 + ADDR_W'(4 * ch);
-  endfunction
-
-  function automatic logic [31:0] carrier_units(real hz, real rate);
-    return 32'(longint'($floor(TURN * hz / rate + 0.5)));
-  endfunction
-
-  function automatic logic [15:0] decibels(real db);
-    return 16'(int'($floor(db * 256.0 + 0.5)));
-  endfunction
-
+  // NAMES
   function automatic string fault_name(fault_e kind);
     case (kind)
       FAULT_HIT: return "45 degree phase hit";
@@ -239,9 +150,9 @@ module tb_toprec;
 
   // Transmitter time of the channel in symbols, from its sample count
   function automatic longint transmit_symbol(int ch);
-    return longint'($floor(real'(source.generator[ch].sample_index) *
-                           source.generator[ch].symbol_rate *
-                           (1.0 + source.generator[ch].drift_ppm * 1.0e-6) / SAMPLE_RATE));
+    return longint'($floor(real'(harness.source.generator[ch].sample_index) *
+                           harness.source.generator[ch].symbol_rate *
+                           (1.0 + harness.source.generator[ch].drift_ppm * 1.0e-6) / SAMPLE_RATE));
   endfunction
 
   // REGISTER ACCESS
@@ -250,20 +161,20 @@ module tb_toprec;
   bit bus_taken = 1'b0;
 
   task automatic take_bus();
-    while (bus_taken) @(posedge clk);
+    while (bus_taken) @(posedge harness.clk);
     bus_taken = 1'b1;
   endtask
 
   task automatic reg_write(logic [ADDR_W-1:0] addr, logic [31:0] data);
     take_bus();
-    apb.write_check(addr, data);
+    harness.apb.write_check(addr, data);
     bus_taken = 1'b0;
   endtask
 
   task automatic reg_read(logic [ADDR_W-1:0] addr, output logic [31:0] data);
     logic error;
     take_bus();
-    apb.read(addr, data, error);
+    harness.apb.read(addr, data, error);
     bus_taken = 1'b0;
     if (error) fail($sformatf("read of 0x%03h returned PSLVERR", addr));
   endtask
@@ -313,7 +224,7 @@ module tb_toprec;
   function automatic bit fits_symbol(int ch, int index, longint delay, int quarters);
     int level_i, level_q, want_i, want_q;
     record_t record;
-    record = sink.records[ch][index];
+    record = harness.sink.records[ch][index];
     sent_symbol(ch, index + delay, level_i, level_q);
     rotate(level_i, level_q, quarters, want_i, want_q);
     return want_i == record.dec_i && want_q == record.dec_q;
@@ -336,71 +247,61 @@ module tb_toprec;
     reg_write(REG_IRQ_EVENT_EN, 32'(1) << EVT_STARVATION);
   endtask
 
+  // The harness's recommended settings, with the looser ring occupancy
   function automatic void build_words(int ch, real rate, mod_e modulation);
-    logic [31:0] inc;
-    logic [1:0] plan;
-    if (rate > 3.5e6) begin
-      plan = RATE_UP2;
-      inc  = 32'(longint'($floor(268435456.0 * 2.0 * SAMPLE_RATE / (4.0 * rate) + 0.5)));
-    end else begin
-      plan = 2'd1;
-      inc  = 32'(longint'($floor(268435456.0 * SAMPLE_RATE / (4.0 * rate) + 0.5)));
+    channel_cfg_t cfg;
+    logic [31:0] channel[NUM_WORDS];
+    cfg = recommended_cfg(modulation, rate);
+    cfg.occ_radius = occ_radius;
+    cfg.occ_needed = occ_needed;
+    if (role[ch] == "starve") begin
+      cfg.tau_acq = starve_tau;
+      cfg.tau_narrow = starve_tau;
     end
-    foreach (words[ch][w]) words[ch][w] = '0;
-    words[ch][CFG_CFG/4] = 32'(1) | (32'(modulation) << CFG_MOD_LSB) |
-        (32'(plan) << CFG_RATE_PLAN_LSB) | (32'(DET_PD) << CFG_ACQ_DET_LSB);
-    words[ch][CFG_NCO_INC/4] = inc;
-    words[ch][CFG_MER_THR/4] = {decibels(mer_loss_db), decibels(mer_lock_db)};
-    words[ch][CFG_DWELL/4] = {16'(settle), 16'(dwell)};
-    words[ch][CFG_TIMEOUT/4] = {4'd3, 4'd2, 4'd0, 20'(timeout)};
-    words[ch][CFG_FREQ_STEP/4] = carrier_units(step_hz, rate);
-    words[ch][CFG_FREQ_WINDOW/4] = carrier_units(window_hz, rate);
-    words[ch][CFG_FREQ_LIMIT/4] = carrier_units(limit_hz, rate);
-    // LOS at 1/16 of the nominal input power, or after 16 x 64 cycles without a sample
-    words[ch][CFG_LOS/4] = {16'd16, 16'd39};
-    words[ch][CFG_OCC/4] = 32'((occ_needed << 8) | occ_radius);
+    channel_words(cfg, channel);
+    foreach (channel[w]) words[ch][w] = channel[w];
   endfunction
 
   task automatic write_words(int ch);
-    for (int w = 1; w < NUM_WORDS; w++) reg_write(cfg_addr(ch, 6'(4 * w)), words[ch][w]);
-    reg_write(cfg_addr(ch, CFG_CFG), words[ch][0]);
+    for (int w = 1; w < NUM_WORDS; w++) reg_write(harness.cfg_addr(ch, 6'(4 * w)), words[ch][w]);
+    reg_write(harness.cfg_addr(ch, CFG_CFG), words[ch][0]);
   endtask
 
   task automatic apply(int ch, bit restart);
     reg_write(REG_APPLY, 32'(ch) | (32'(restart) << APPLY_RESTART_BIT));
     take_bus();
-    apb.poll(REG_APPLY_PENDING, 32'(1) << ch, '0);
+    harness.apb.poll(REG_APPLY_PENDING, 32'(1) << ch, '0);
     bus_taken = 1'b0;
   endtask
 
   task automatic set_source(int ch);
-    source.set_seed(ch, stream_seed[ch]);
-    source.set_modulation(ch, MOD_QAM256);
-    source.set_symbol_rate(ch, symbol_rate);
-    source.set_rolloff(ch, 0.15);
-    source.set_noise(ch, esn0_db);
-    source.set_carrier(ch, offset_hz[ch]);
-    source.set_drift(ch, drift_ppm);
+    harness.source.set_seed(ch, stream_seed[ch]);
+    harness.source.set_modulation(ch, MOD_QAM256);
+    harness.source.set_symbol_rate(ch, symbol_rate);
+    harness.source.set_rolloff(ch, 0.15);
+    harness.source.set_noise(ch, esn0_db);
+    harness.source.set_carrier(ch, offset_hz[ch]);
+    harness.source.set_drift(ch, drift_ppm);
     if (role[ch] == "echo") begin
-      source.clear_paths(ch);
-      source.add_path(ch, 0.0, 1.0, 0.0);
-      source.add_path(ch, echo_delay, echo_gain, 0.0);
+      harness.source.clear_paths(ch);
+      harness.source.add_path(ch, 0.0, 1.0, 0.0);
+      harness.source.add_path(ch, echo_delay, echo_gain, 0.0);
     end
-    sink.set_modulation(ch, MOD_QAM256);
+    harness.sink.set_modulation(ch, MOD_QAM256);
   endtask
 
   // Source enable and add at fixed cycles, so that a channel run alone sees
   // exactly the same samples
   task automatic wait_cycle(longint target);
     if (cycle > target) fail($sformatf("cycle %0d already passed", target));
-    while (cycle < target) @(posedge clk);
+    while (cycle < target) @(posedge harness.clk);
   endtask
 
   task automatic start_channels(bit only[NUM_CH]);
     for (int ch = 0; ch < NUM_CH; ch++) begin
       if (!only[ch]) continue;
       wait_cycle(enable_cycle[ch]);
-      source.set_enable(ch, 1'b1);
+      harness.source.set_enable(ch, 1'b1);
     end
     for (int ch = 0; ch < NUM_CH; ch++) begin
       if (!only[ch]) continue;
@@ -410,10 +311,10 @@ module tb_toprec;
   endtask
 
   // RECORD SCAN
-  always @(negedge clk) begin
+  always @(negedge harness.clk) begin
     for (int ch = 0; ch < NUM_CH; ch++) begin
-      while (scanned[ch] < sink.records[ch].size()) begin
-        if (sink.records[ch][scanned[ch]].valid) begin
+      while (scanned[ch] < harness.sink.records[ch].size()) begin
+        if (harness.sink.records[ch][scanned[ch]].valid) begin
           if (!await_invalid[ch]) streak[ch]++;
         end else begin
           streak[ch] = 0;
@@ -428,8 +329,8 @@ module tb_toprec;
   task automatic poll_channel(int ch);
     logic [31:0] sticky, state;
     int last;
-    reg_read(sticky_addr(ch), sticky);
-    reg_read(status_addr(ch, STAT_STATE), state);
+    reg_read(harness.sticky_addr(ch), sticky);
+    reg_read(harness.status_addr(ch, STAT_STATE), state);
     if (int'(state[15:8]) > max_attempts[ch]) max_attempts[ch] = int'(state[15:8]);
     last = fault_sticky[ch].size() - 1;
     if (last < 0) return;
@@ -441,7 +342,7 @@ module tb_toprec;
 
   task automatic poll_irq();
     logic [31:0] summary;
-    if (irq) irq_seen = 1'b1;
+    if (harness.irq) irq_seen = 1'b1;
     reg_read(REG_IRQ_SUMMARY, summary);
     irq_summary_seen |= summary;
   endtask
@@ -469,6 +370,49 @@ module tb_toprec;
     if (value[INJECT_ARM_BIT]) fail($sformatf("channel %0d: ARM of RAM %0d never cleared", ch, ram));
   endtask
 
+  // Channel changes switched in at once, for the equalizer to fail on
+  task automatic change_channel(int ch, int variant);
+    string text;
+    harness.source.clear_paths(ch);
+    harness.source.add_path(ch, 0.0, 1.0, 0.0);
+    case (variant)
+      0: begin
+        harness.source.add_path(ch, 1.0, 0.0, diverge_gain);
+        text = $sformatf("echo %0.2fj at T", diverge_gain);
+      end
+      1: begin
+        harness.source.add_path(ch, 1.0, 0.5, 0.0);
+        text = "echo 0.5 at T";
+      end
+      2: begin
+        harness.source.set_level(ch, 200.0);
+        text = "level halved";
+      end
+      3: begin
+        harness.source.set_level(ch, 100.0);
+        text = "level quartered";
+      end
+      4: begin
+        harness.source.set_level(ch, 800.0);
+        text = "level doubled";
+      end
+      5: begin
+        harness.source.add_path(ch, 0.5, 0.0, 0.5);
+        text = "echo 0.5j at T/2";
+      end
+      6: begin
+        harness.source.add_path(ch, 1.0, 0.3, 0.0);
+        harness.source.set_level(ch, 200.0);
+        text = "echo 0.3 at T, level halved";
+      end
+      default: begin
+        harness.source.add_path(ch, 3.0, 0.9, 0.0);
+        text = "echo 0.9 at 3T";
+      end
+    endcase
+    $display("channel %2d: channel change, %s", ch, text);
+  endtask
+
   // One parity injection at a time, because PARITY_INJECT is global
   bit inject_taken = 1'b0;
 
@@ -480,27 +424,24 @@ module tb_toprec;
     stage = next_stage[ch];
     kind = plan_kind[ch][stage];
     busy[ch] = 1'b1;
-    reg_write(sticky_addr(ch), ALL_STICKY);
+    reg_write(harness.sticky_addr(ch), ALL_STICKY);
     now = transmit_symbol(ch);
     start = now + HOLD_OFF;
     case (kind)
       FAULT_HIT: begin
-        source.add_phase_hit(ch, int'(start), 45.0);
+        harness.source.add_phase_hit(ch, int'(start), 45.0);
         open_fault(ch, kind, start, start, 1'b1);
       end
       FAULT_DROP_ZERO, FAULT_DROP_STOP: begin
-        source.add_dropout(ch, int'(start), DROPOUT_SYMBOLS, kind == FAULT_DROP_ZERO);
+        harness.source.add_dropout(ch, int'(start), DROPOUT_SYMBOLS, kind == FAULT_DROP_ZERO);
         open_fault(ch, kind, start, start + DROPOUT_SYMBOLS, 1'b1);
       end
       FAULT_DIVERGE: begin
-        // A strong echo one symbol late, switched in at once
-        source.clear_paths(ch);
-        source.add_path(ch, 0.0, 1.0, 0.0);
-        source.add_path(ch, 1.0, 0.0, diverge_gain);
+        change_channel(ch, diverge_variant >= 0 ? diverge_variant : ch % 8);
         open_fault(ch, kind, now, now, 1'b1);
       end
       FAULT_PARITY: begin
-        while (inject_taken) @(posedge clk);
+        while (inject_taken) @(posedge harness.clk);
         inject_taken = 1'b1;
         start = transmit_symbol(ch);
         open_fault(ch, kind, start, start, 1'b1);
@@ -515,14 +456,14 @@ module tb_toprec;
         longint release_symbol;
         int waited;
         // The rotator is held at 45 degrees through the S-curve settings
-        reg_write(cfg_addr(ch, CFG_SCURVE_PHASE), 32'h2000);
-        reg_write(cfg_addr(ch, CFG_CFG), words[ch][0] | (32'(1) << CFG_SCURVE_BIT));
+        reg_write(harness.cfg_addr(ch, CFG_SCURVE_PHASE), 32'h2000);
+        reg_write(harness.cfg_addr(ch, CFG_CFG), words[ch][0] | (32'(1) << CFG_SCURVE_BIT));
         apply(ch, 1'b0);
         start = transmit_symbol(ch);
         open_fault(ch, kind, start, start, 1'b1);
         waited = 0;
         do begin
-          repeat (poll_cycles) @(posedge clk);
+          repeat (poll_cycles) @(posedge harness.clk);
           poll_channel(ch);
           waited += poll_cycles;
         end while (!fault_sticky[ch][$][EVT_FALSE_LOCK] &&
@@ -531,8 +472,8 @@ module tb_toprec;
           fail($sformatf("channel %0d: no FALSE_LOCK within %0d symbols of the 45 degree hold", ch,
                          recovery_limit));
         repeat (int'(real'(false_lock_hold) * real'(CLOCK_KHZ) * 1.0e3 / symbol_rate))
-          @(posedge clk);
-        reg_write(cfg_addr(ch, CFG_CFG), words[ch][0]);
+          @(posedge harness.clk);
+        reg_write(harness.cfg_addr(ch, CFG_CFG), words[ch][0]);
         apply(ch, 1'b0);
         release_symbol = transmit_symbol(ch);
         fault_from[ch][$] = release_symbol;
@@ -557,7 +498,7 @@ module tb_toprec;
     longint now;
     int needed;
     forever begin
-      repeat (poll_cycles) @(posedge clk);
+      repeat (poll_cycles) @(posedge harness.clk);
       all_done = 1'b1;
       for (int ch = 0; ch < NUM_CH; ch++) begin
         if (!running[ch] || finished[ch]) continue;
@@ -619,17 +560,20 @@ module tb_toprec;
         join_none
         #0;
       end
-    repeat (stall_delay) @(posedge clk);
-    for (int ch = 0; ch < NUM_CH; ch++) stall_symbol[ch] = transmit_symbol(ch);
+    repeat (stall_delay) @(posedge harness.clk);
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      stall_symbol[ch] = transmit_symbol(ch);
+      if (running[ch] && !finished[ch]) poll_channel(ch);
+    end
     $display("TREADY held low for %0d cycles from cycle %0d", stall_cycles, cycle);
-    sink.set_stalls(stall_cycles, 1 << 30);
-    repeat (stall_cycles) @(posedge clk);
-    sink.set_random_ready(ready_low);
+    harness.sink.set_stalls(stall_cycles, 1 << 30);
+    repeat (stall_cycles) @(posedge harness.clk);
+    harness.sink.set_random_ready(ready_low);
     for (int ch = 0; ch < NUM_CH; ch++) begin
       if (!running[ch] || finished[ch]) continue;
       release_symbol[ch] = transmit_symbol(ch);
       fault_counted[ch][$] = 1'b0;
-      reg_write(sticky_addr(ch), ALL_STICKY);
+      reg_write(harness.sticky_addr(ch), ALL_STICKY);
       open_fault(ch, FAULT_OVERFLOW, stall_symbol[ch], release_symbol[ch], 1'b1);
       await_invalid[ch] = 1'b1;
       streak[ch] = 0;
@@ -676,14 +620,24 @@ module tb_toprec;
     seg_first.delete();
     seg_last.delete();
     first = -1;
-    for (int n = 0; n <= sink.records[ch].size(); n++) begin
-      if (n < sink.records[ch].size() && sink.records[ch][n].valid) begin
+    for (int n = 0; n <= harness.sink.records[ch].size(); n++) begin
+      if (n < harness.sink.records[ch].size() && harness.sink.records[ch][n].valid) begin
         if (first < 0) first = n;
       end else if (first >= 0) begin
         seg_first.push_back(first);
         seg_last.push_back(n - 1);
         first = -1;
       end
+    end
+  endfunction
+
+  function automatic void show_records(int ch, int first, int count);
+    int level_i, level_q, want_i, want_q;
+    for (int n = first; n < first + count && n < harness.sink.records[ch].size(); n++) begin
+      sent_symbol(ch, n + seg_delay[$], level_i, level_q);
+      rotate(level_i, level_q, seg_quarters[$], want_i, want_q);
+      $display("  record %0d, sent %0d %0d: %s", n, want_i, want_q,
+               record_text(harness.sink.records[ch][n]));
     end
   endfunction
 
@@ -718,6 +672,7 @@ module tb_toprec;
       if (!ok) begin
         fail($sformatf("channel %0d: valid records %0d to %0d fit no single delay and rotation", ch,
                        seg_first[s], seg_last[s]));
+        show_records(ch, seg_first[s], 8);
         continue;
       end
       low  = delay - 64;
@@ -728,7 +683,7 @@ module tb_toprec;
       block_wrong = 0;
       error_power = 0.0;
       for (int n = seg_first[s]; n <= seg_last[s]; n++) begin
-        record = sink.records[ch][n];
+        record = harness.sink.records[ch][n];
         sent_symbol(ch, n + delay, level_i, level_q);
         rotate(level_i, level_q, quarters, want_i, want_q);
         error_power += real'(record.eq_i - want_i * LEVEL_STEP) ** 2 +
@@ -745,9 +700,11 @@ module tb_toprec;
           end
         end
         if ((n - seg_first[s]) % BLOCK == BLOCK - 1 || n == seg_last[s]) begin
-          if (block_wrong * 2 > BLOCK)
+          if (block_wrong * 2 > BLOCK) begin
             fail($sformatf("channel %0d: %0d of the valid records up to %0d are wrong", ch,
                            block_wrong, n));
+            show_records(ch, n - BLOCK + 1, BLOCK);
+          end
           block_wrong = 0;
         end
       end
@@ -820,7 +777,7 @@ module tb_toprec;
       FAULT_OVERFLOW: begin
         int gaps = 0;
         if (!bits[EVT_OVERFLOW]) fail($sformatf("channel %0d: stall raised no OVERFLOW", ch));
-        foreach (sink.records[ch][n]) if (sink.records[ch][n].gap) gaps++;
+        foreach (harness.sink.records[ch][n]) if (harness.sink.records[ch][n].gap) gaps++;
         $display("channel %2d: %0d records carry GAP", ch, gaps);
         if (gaps == 0) fail($sformatf("channel %0d: no record carries GAP after the overflow", ch));
       end
@@ -843,12 +800,12 @@ module tb_toprec;
   task automatic check_starvation(int ch);
     logic [31:0] sticky, active, state;
     longint first_valid;
-    reg_read(sticky_addr(ch), sticky);
-    reg_read(status_addr(ch, STAT_DET_ACTIVE), active);
-    reg_read(status_addr(ch, STAT_STATE), state);
+    reg_read(harness.sticky_addr(ch), sticky);
+    reg_read(harness.status_addr(ch, STAT_DET_ACTIVE), active);
+    reg_read(harness.status_addr(ch, STAT_STATE), state);
     first_valid = -1;
-    foreach (sink.records[ch][n])
-      if (sink.records[ch][n].valid) begin
+    foreach (harness.sink.records[ch][n])
+      if (harness.sink.records[ch][n].valid) begin
         first_valid = n;
         break;
       end
@@ -870,40 +827,39 @@ module tb_toprec;
     logic [OUT_TDATA_W-1:0] among[$];
     bit only[NUM_CH];
     int count;
-    foreach (sink.records[ch][n]) among.push_back(encode_record(sink.records[ch][n]));
-    rst_n <= 1'b0;
+    foreach (harness.sink.records[ch][n]) among.push_back(encode_record(harness.sink.records[ch][n]));
+    harness.reset_assert();
     for (int c = 0; c < NUM_CH; c++) begin
-      source.set_enable(c, 1'b0);
-      sink.records[c].delete();
+      harness.source.set_enable(c, 1'b0);
+      harness.sink.records[c].delete();
       scanned[c] = 0;
       only[c] = c == ch;
     end
-    source.restart_channel(ch);
-    repeat (8) @(posedge clk);
-    rst_n <= 1'b1;
-    @(posedge clk);
+    harness.source.restart_channel(ch);
+    repeat (7) @(posedge harness.clk);
+    harness.reset_release();
     configure_globals();
     write_words(ch);
     start_channels(only);
     wait_cycle(end_cycle);
-    count = sink.records[ch].size() < among.size() ? sink.records[ch].size() : among.size();
+    count = harness.sink.records[ch].size() < among.size() ? harness.sink.records[ch].size() : among.size();
     for (int n = 0; n < count; n++) begin
-      if (encode_record(sink.records[ch][n]) != among[n]) begin
+      if (encode_record(harness.sink.records[ch][n]) != among[n]) begin
         fail($sformatf("channel %0d record %0d differs alone: %s, among the others: %s", ch, n,
-                       record_text(sink.records[ch][n]), record_text(decode_record(among[n]))));
+                       record_text(harness.sink.records[ch][n]), record_text(decode_record(among[n]))));
         return;
       end
     end
     $display("channel %2d alone: %0d records, %0d among the others, the first %0d identical", ch,
-             sink.records[ch].size(), among.size(), count);
-    if (count == 0 || sink.records[ch].size() + HOLD_DEPTH < among.size() ||
-        among.size() + HOLD_DEPTH < sink.records[ch].size())
+             harness.sink.records[ch].size(), among.size(), count);
+    if (count == 0 || harness.sink.records[ch].size() + HOLD_DEPTH < among.size() ||
+        among.size() + HOLD_DEPTH < harness.sink.records[ch].size())
       fail($sformatf("channel %0d: record counts differ by more than the hold-back", ch));
   endtask
 
   // MID-STREAM RECONFIGURATION, ADD AND REMOVE
   task automatic wait_symbol(int ch, longint symbol);
-    while (transmit_symbol(ch) < symbol) @(posedge clk);
+    while (transmit_symbol(ch) < symbol) @(posedge harness.clk);
   endtask
 
   task automatic run_reconfigure(int changed, int removed);
@@ -913,43 +869,43 @@ module tb_toprec;
 
     wait_symbol(0, run_symbols / 6);
     words[changed][0][CFG_MOD_LSB+:3] = 3'(MOD_QAM64);
-    reg_write(cfg_addr(changed, CFG_CFG), words[changed][0]);
-    sink.clear_modulation(changed);
-    source.set_modulation(changed, MOD_QAM64);
+    reg_write(harness.cfg_addr(changed, CFG_CFG), words[changed][0]);
+    harness.sink.clear_modulation(changed);
+    harness.source.set_modulation(changed, MOD_QAM64);
     apply(changed, 1'b0);
     $display("symbol %0d: channel %0d to 64-QAM in place", transmit_symbol(0), changed);
 
     wait_symbol(0, run_symbols / 3);
-    reg_write(cfg_addr(removed, CFG_CFG), words[removed][0] & ~32'(1));
+    reg_write(harness.cfg_addr(removed, CFG_CFG), words[removed][0] & ~32'(1));
     apply(removed, 1'b0);
-    removal_record = sink.records[removed].size();
+    removal_record = harness.sink.records[removed].size();
     $display("symbol %0d: channel %0d removed", transmit_symbol(0), removed);
 
     wait_symbol(0, run_symbols / 2);
     build_words(changed, 3.0e6, MOD_QAM64);
-    source.set_symbol_rate(changed, 3.0e6);
+    harness.source.set_symbol_rate(changed, 3.0e6);
     write_words(changed);
     apply(changed, 1'b1);
     $display("symbol %0d: channel %0d to 3 Msym/s with a restart", transmit_symbol(0), changed);
 
     wait_symbol(0, 2 * run_symbols / 3);
-    reg_write(cfg_addr(removed, CFG_CFG), words[removed][0]);
+    reg_write(harness.cfg_addr(removed, CFG_CFG), words[removed][0]);
     apply(removed, 1'b0);
     $display("symbol %0d: channel %0d added again", transmit_symbol(0), removed);
 
     wait_symbol(0, 5 * run_symbols / 6);
     words[changed][0][CFG_ACQ_DET_LSB+:2] = 2'(DET_DD);
-    reg_write(cfg_addr(changed, CFG_CFG), words[changed][0]);
+    reg_write(harness.cfg_addr(changed, CFG_CFG), words[changed][0]);
     apply(changed, 1'b0);
     $display("symbol %0d: channel %0d acquires with the DD detector", transmit_symbol(0), changed);
 
     wait_symbol(0, run_symbols);
     late_valid = 0;
-    for (int n = int'(removal_record); n < sink.records[removed].size(); n++)
-      if (sink.records[removed][n].valid) late_valid++;
+    for (int n = int'(removal_record); n < harness.sink.records[removed].size(); n++)
+      if (harness.sink.records[removed][n].valid) late_valid++;
     $display("channel %0d: %0d records after its removal, %0d of them valid", removed,
-             sink.records[removed].size() - removal_record, late_valid);
-    if (sink.records[removed].size() <= removal_record)
+             harness.sink.records[removed].size() - removal_record, late_valid);
+    if (harness.sink.records[removed].size() <= removal_record)
       fail("no record of the re-added channel after its removal");
     untouched[changed] = 1'b0;
     untouched[removed] = 1'b0;
@@ -989,19 +945,19 @@ module tb_toprec;
   function automatic void parity_rams(int index, output int first, output int second);
     int firsts[$], seconds[$];
     int value = 0;
-    int before = -1;
+    int leading = -1;
     for (int n = 0; n <= parity_plan.len(); n++) begin
       byte letter = n < parity_plan.len() ? parity_plan[n] : 8'(",");
       if (letter >= "0" && letter <= "9") begin
         value = 10 * value + int'(letter - "0");
       end else if (letter == ":") begin
-        before = value;
-        value  = 0;
+        leading = value;
+        value   = 0;
       end else begin
-        firsts.push_back(before >= 0 ? before : value);
-        seconds.push_back(before >= 0 ? value : -1);
-        value  = 0;
-        before = -1;
+        firsts.push_back(leading >= 0 ? leading : value);
+        seconds.push_back(leading >= 0 ? value : -1);
+        value   = 0;
+        leading = -1;
       end
     end
     first  = firsts[index%firsts.size()];
@@ -1068,9 +1024,9 @@ module tb_toprec;
     for (int ch = 0; ch < NUM_CH; ch++) if (role[ch] == "false_lock") offset_hz[ch] = 0.0;
     plan_faults();
 
-    sink.set_seed(base_seed);
-    sink.set_random_ready(ready_low);
-    sink.set_allowed_channels('1);
+    harness.sink.set_seed(base_seed);
+    harness.sink.set_random_ready(ready_low);
+    harness.sink.set_allowed_channels('1);
     configure_globals();
     for (int ch = 0; ch < NUM_CH; ch++) begin
       if (!running[ch]) continue;
@@ -1081,9 +1037,9 @@ module tb_toprec;
       $display("channel %2d: %s, offset %0.1f Hz, stream seed %0d", ch, role[ch], offset_hz[ch],
                stream_seed[ch]);
     end
-    $display("MER_THR 0x%08h, DWELL 0x%08h, TIMEOUT 0x%08h, OCC 0x%04h, TAU 0x%08h",
+    $display("MER_THR 0x%08h, DWELL 0x%08h, TIMEOUT 0x%08h, FREQ_LIMIT 0x%08h, LOS 0x%08h, OCC 0x%04h",
              words[0][CFG_MER_THR/4], words[0][CFG_DWELL/4], words[0][CFG_TIMEOUT/4],
-             words[0][CFG_OCC/4], words[0][CFG_TAU/4]);
+             words[0][CFG_FREQ_LIMIT/4], words[0][CFG_LOS/4], words[0][CFG_OCC/4]);
     start_channels(running);
 
     case (scenario)
@@ -1097,7 +1053,7 @@ module tb_toprec;
     // Checks of the run among the others
     for (int ch = 0; ch < NUM_CH; ch++) begin
       if (!running[ch]) continue;
-      $display("channel %2d: %0d records", ch, sink.records[ch].size());
+      $display("channel %2d: %0d records", ch, harness.sink.records[ch].size());
       if (role[ch] == "starve") check_starvation(ch);
       if (!checked[ch]) continue;
       find_segments(ch);
@@ -1122,27 +1078,13 @@ module tb_toprec;
       compared++;
     end
 
-    errors += apb.errors + source.errors + sink.errors;
-    if (errors == 0 && misses == 0) begin
-      $display("PASS tb_toprec %s", scenario);
-      $finish;
-    end else begin
-      $fatal(1, "FAIL tb_toprec %s: %0d errors, %0d misses", scenario, errors, misses);
-    end
+    if (misses != 0) fail($sformatf("%0d targets missed", misses));
+    harness.finish();
   endtask
-
-  // Cycle watchdog
-  longint watchdog_cycles;
-  longint total_cycles = 0;
-
-  always @(posedge clk) begin
-    total_cycles <= total_cycles + 1;
-    if (watchdog_cycles > 0 && total_cycles >= watchdog_cycles)
-      $fatal(1, "FAIL tb_toprec %s: watchdog at cycle %0d", scenario, total_cycles);
-  end
 
   initial begin
     int watchdog_symbols;
+    longint watchdog_cycles;
     if (!$value$plusargs("scenario=%s", scenario)) scenario = "hit";
     if (!$value$plusargs("channels=%d", channels)) channels = 1;
     if (!$value$plusargs("fault_channels=%d", fault_channels)) fault_channels = channels;
@@ -1153,6 +1095,7 @@ module tb_toprec;
     if (!$value$plusargs("offset_span=%f", offset_span_hz)) offset_span_hz = 100.0e3;
     if (!$value$plusargs("echo_gain=%f", echo_gain)) echo_gain = 0.3;
     if (!$value$plusargs("diverge_gain=%f", diverge_gain)) diverge_gain = 0.7;
+    if (!$value$plusargs("diverge_variant=%d", diverge_variant)) diverge_variant = -1;
     if (!$value$plusargs("echo_delay=%f", echo_delay)) echo_delay = 2.0;
     if (!$value$plusargs("track=%d", track_records)) track_records = 1000;
     if (!$value$plusargs("echo_track=%d", echo_track)) echo_track = 10000;
@@ -1169,14 +1112,6 @@ module tb_toprec;
     if (!$value$plusargs("ready_low=%f", ready_low)) ready_low = 0.1;
     if (!$value$plusargs("parity_plan=%s", parity_plan)) parity_plan = "";
     if (!$value$plusargs("seed=%d", base_seed)) base_seed = 1;
-    if (!$value$plusargs("mer_lock=%f", mer_lock_db)) mer_lock_db = 22.0;
-    if (!$value$plusargs("mer_loss=%f", mer_loss_db)) mer_loss_db = 18.0;
-    if (!$value$plusargs("settle=%d", settle)) settle = 4096;
-    if (!$value$plusargs("dwell=%d", dwell)) dwell = 3072;
-    if (!$value$plusargs("timeout=%d", timeout)) timeout = 40000;
-    if (!$value$plusargs("window=%f", window_hz)) window_hz = symbol_rate / 32.0;
-    if (!$value$plusargs("step=%f", step_hz)) step_hz = symbol_rate / 64.0;
-    if (!$value$plusargs("limit=%f", limit_hz)) limit_hz = 350.0e3;
     // Ring radius 0.5 with 0.1875 needed. The recommended 0.3125 and 0.5
     // raise FALSE_LOCK in NARROW at the CMA MER, and no channel gets to TRACK.
     if (!$value$plusargs("occ_radius=%d", occ_radius)) occ_radius = 16;
@@ -1194,9 +1129,7 @@ module tb_toprec;
     watchdog_cycles = longint'(real'(watchdog_symbols) * real'(CLOCK_KHZ) * 1.0e3 / symbol_rate) *
         (1 + compare_channels) + 1000000;
 
-    repeat (8) @(posedge clk);
-    rst_n <= 1'b1;
-    @(posedge clk);
+    harness.start($sformatf("tb_toprec %s", scenario), watchdog_cycles);
     run();
   end
 
