@@ -156,3 +156,40 @@ one channel's records in order under backpressure, removal) and
    * - Throughput
      - 32 channels at 7 Msym/s with 10% random FEC backpressure, no
        overflow.
+   * - Recovery targets
+     - A 45 degree phase hit, a 200-symbol dropout with zero samples and
+       with the samples stopped (which must raise LOS), and an equalizer
+       divergence, each on 32 tracking channels. Every channel tracks again
+       within 20,000 symbols. No valid record carries a symbol from the
+       fault on in the lock that was held before it.
+   * - Valid decisions after recovery
+     - Every valid record matches the sent symbol up to the rotation of its
+       lock. Wrong decisions are neighbours of the sent symbol, number at
+       most twice the symbol error rate at the measured MER plus four, and
+       are never more than 8 in 16 records in a row.
+   * - False lock at 45 degrees
+     - A tracking channel with no carrier offset has its rotator held at
+       45 degrees in S-curve mode. ``FALSE_LOCK`` is raised, no record of
+       the hold is valid, and the channel tracks again within 20,000
+       symbols of the release.
+   * - Reconfiguration, add and remove
+     - One channel changes modulation, symbol rate (with a restart) and
+       acquisition detector, and another is removed and added again, while
+       the others run. Each untouched channel's records are bit-identical
+       to a run of that channel alone with the same samples and add cycle.
+   * - Starving tau
+     - A channel added with tau at 30 level units starves. ``STARVATION``
+       and the interrupt are raised, a failed attempt is counted, the next
+       attempt runs on the default tau, and the channel locks.
+   * - Context parity
+     - ``PARITY_INJECT`` in each of the context RAMs 0 to 9 on its own
+       tracking channel, the sample RAMs a second time, and a second
+       injection while the first restart is pending. The right sticky bit
+       is raised, the channel's records are invalid until it tracks again,
+       and untouched channels match their runs alone.
+   * - Backpressure during recovery
+     - Every channel takes a phase hit, and the FEC holds TREADY low for
+       20,000 cycles while they re-acquire. ``OVERFLOW`` is raised, records
+       carry ``GAP`` until lock, valid records stay in order with no symbol
+       lost, and each channel tracks again within 20,000 symbols of the
+       release.

@@ -40,6 +40,7 @@ module tb_toprec;
   real echo_delay;
   real diverge_gain;
   int diverge_variant;  // -1 takes the channel number modulo 8
+  int diverge_hold;  // cycles with the low TAP_BOUND
   int echo_track;  // valid records in a row before the first fault on the echo channel
   int track_records;  // valid records in a row before the first fault
   int retrack_records;  // the same before each later fault
@@ -117,7 +118,7 @@ module tb_toprec;
       FAULT_HIT: return "45 degree phase hit";
       FAULT_DROP_ZERO: return "200-symbol dropout, zero samples";
       FAULT_DROP_STOP: return "200-symbol dropout, samples stopped";
-      FAULT_DIVERGE: return "channel change";
+      FAULT_DIVERGE: return scenario == "diverge" ? "forced divergence" : "channel change";
       FAULT_PARITY: return "parity injection";
       FAULT_FALSE_LOCK: return "45 degree false lock";
       default: return "overflow";
@@ -581,6 +582,38 @@ module tb_toprec;
     run_faults(1'b0);
   endtask
 
+  // FORCED EQUALIZER DIVERGENCE
+  // None of the channel changes tried here (echoes of 0.3 to 0.9, level
+  // steps) raised DIVERGENCE at the reset EQ_DIVERGE, so the divergence is
+  // forced through TAP_BOUND, which is global. A bound below the reference
+  // tap makes every channel diverge on its next update.
+  task automatic run_diverge();
+    logic [31:0] forced;
+    run_faults(1'b1);
+    forced = {16'h2000, EQ_STEP_RESET[15:0]};
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      if (!running[ch] || finished[ch] || plan_kind[ch].size() == 0) continue;
+      reg_write(harness.sticky_addr(ch), ALL_STICKY);
+    end
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      if (!running[ch] || finished[ch] || plan_kind[ch].size() == 0) continue;
+      open_fault(ch, FAULT_DIVERGE, transmit_symbol(ch), 0, 1'b1);
+    end
+    reg_write(REG_EQ_STEP, forced);
+    $display("TAP_BOUND 0.5 from symbol %0d of channel 0", transmit_symbol(0));
+    repeat (diverge_hold) @(posedge harness.clk);
+    reg_write(REG_EQ_STEP, EQ_STEP_RESET);
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      if (!running[ch] || finished[ch] || plan_kind[ch].size() == 0) continue;
+      fault_from[ch][$] = transmit_symbol(ch);
+      await_invalid[ch] = 1'b1;
+      streak[ch] = 0;
+      next_stage[ch] = 1;
+    end
+    $display("TAP_BOUND back to its reset value at symbol %0d of channel 0", transmit_symbol(0));
+    run_faults(1'b0);
+  endtask
+
   // RECORD ANALYSIS
   int seg_first[$];
   int seg_last[$];
@@ -770,8 +803,8 @@ module tb_toprec;
       FAULT_DROP_ZERO, FAULT_DROP_STOP:
       if (!bits[EVT_LOS]) fail($sformatf("channel %0d: dropout raised no LOS", ch));
       FAULT_DIVERGE:
-      if (!bits[EVT_DIVERGENCE])
-        fail($sformatf("channel %0d: channel change raised no DIVERGENCE", ch));
+      if (!bits[EVT_DIVERGENCE] && role[ch] == "diverge")
+        fail($sformatf("channel %0d: the low TAP_BOUND raised no DIVERGENCE", ch));
       FAULT_FALSE_LOCK:
       if (!bits[EVT_FALSE_LOCK]) fail($sformatf("channel %0d: no FALSE_LOCK", ch));
       FAULT_OVERFLOW: begin
@@ -920,7 +953,7 @@ module tb_toprec;
         "hit",
         "dropout_zero",
         "dropout_stop",
-        "diverge",
+        "hit",
         "false_lock",
         "parity",
         "parity",
@@ -973,7 +1006,7 @@ module tb_toprec;
           "hit", "backpressure": plan_kind[ch].push_back(FAULT_HIT);
           "dropout_zero": plan_kind[ch].push_back(FAULT_DROP_ZERO);
           "dropout_stop": plan_kind[ch].push_back(FAULT_DROP_STOP);
-          "diverge": plan_kind[ch].push_back(FAULT_DIVERGE);
+          "diverge", "channel_change": plan_kind[ch].push_back(FAULT_DIVERGE);
           "false_lock": plan_kind[ch].push_back(FAULT_FALSE_LOCK);
           "echo": begin
             plan_kind[ch].push_back(FAULT_HIT);
@@ -1045,6 +1078,7 @@ module tb_toprec;
     case (scenario)
       "reconfigure": run_reconfigure(channels > 5 ? 5 : 1, channels > 20 ? 20 : 2);
       "backpressure": run_backpressure();
+      "diverge": run_diverge();
       default: run_faults(1'b0);
     endcase
     end_cycle = cycle;
@@ -1096,6 +1130,7 @@ module tb_toprec;
     if (!$value$plusargs("echo_gain=%f", echo_gain)) echo_gain = 0.3;
     if (!$value$plusargs("diverge_gain=%f", diverge_gain)) diverge_gain = 0.7;
     if (!$value$plusargs("diverge_variant=%d", diverge_variant)) diverge_variant = -1;
+    if (!$value$plusargs("diverge_hold=%d", diverge_hold)) diverge_hold = 8000;
     if (!$value$plusargs("echo_delay=%f", echo_delay)) echo_delay = 2.0;
     if (!$value$plusargs("track=%d", track_records)) track_records = 1000;
     if (!$value$plusargs("echo_track=%d", echo_track)) echo_track = 10000;
