@@ -856,11 +856,11 @@ module tb_toprec;
   // CHANNEL RUN ALONE
   // Reset, the same channel on its own with the same add cycle, and every
   // record compared with the run among the others.
+  logic [OUT_TDATA_W-1:0] among[NUM_CH][$];
+
   task automatic compare_alone(int ch, longint end_cycle);
-    logic [OUT_TDATA_W-1:0] among[$];
     bit only[NUM_CH];
     int count;
-    foreach (harness.sink.records[ch][n]) among.push_back(encode_record(harness.sink.records[ch][n]));
     harness.reset_assert();
     for (int c = 0; c < NUM_CH; c++) begin
       harness.source.set_enable(c, 1'b0);
@@ -875,18 +875,20 @@ module tb_toprec;
     write_words(ch);
     start_channels(only);
     wait_cycle(end_cycle);
-    count = harness.sink.records[ch].size() < among.size() ? harness.sink.records[ch].size() : among.size();
+    count = harness.sink.records[ch].size();
+    if (among[ch].size() < count) count = among[ch].size();
     for (int n = 0; n < count; n++) begin
-      if (encode_record(harness.sink.records[ch][n]) != among[n]) begin
+      if (encode_record(harness.sink.records[ch][n]) != among[ch][n]) begin
         fail($sformatf("channel %0d record %0d differs alone: %s, among the others: %s", ch, n,
-                       record_text(harness.sink.records[ch][n]), record_text(decode_record(among[n]))));
+                       record_text(harness.sink.records[ch][n]),
+                       record_text(decode_record(among[ch][n]))));
         return;
       end
     end
     $display("channel %2d alone: %0d records, %0d among the others, the first %0d identical", ch,
-             harness.sink.records[ch].size(), among.size(), count);
-    if (count == 0 || harness.sink.records[ch].size() + HOLD_DEPTH < among.size() ||
-        among.size() + HOLD_DEPTH < harness.sink.records[ch].size())
+             harness.sink.records[ch].size(), among[ch].size(), count);
+    if (count == 0 || harness.sink.records[ch].size() + HOLD_DEPTH < among[ch].size() ||
+        among[ch].size() + HOLD_DEPTH < harness.sink.records[ch].size())
       fail($sformatf("channel %0d: record counts differ by more than the hold-back", ch));
   endtask
 
@@ -1105,6 +1107,9 @@ module tb_toprec;
     end
 
     // Untouched channels alone
+    for (int ch = 0; ch < NUM_CH; ch++)
+      foreach (harness.sink.records[ch][n])
+        among[ch].push_back(encode_record(harness.sink.records[ch][n]));
     compared = 0;
     for (int ch = 0; ch < NUM_CH && compared < compare_channels; ch++) begin
       if (!running[ch] || !untouched[ch]) continue;
