@@ -967,7 +967,7 @@ module tb_toprec;
       role[ch] = "none";
       if (!running[ch]) continue;
       if (scenario == "mix") role[ch] = ch < 10 ? mixed[ch] : "none";
-      else if (ch < fault_channels) role[ch] = scenario;
+      else if (ch < fault_channels && scenario != "reconfigure") role[ch] = scenario;
     end
     if (parity_plan == "")
       parity_plan = scenario == "mix" ? "2,7,1:3" : "0,1,2,3,4,5,6,7,8,9,0,1,2,3,1:3,2:7";
@@ -1116,6 +1116,9 @@ module tb_toprec;
       compare_alone(ch, end_cycle);
       compared++;
     end
+    if (compared < compare_channels)
+      fail($sformatf("%0d runs alone asked for, %0d untouched channels to compare", compare_channels,
+                     compared));
 
     if (misses != 0) fail($sformatf("%0d targets missed", misses));
     harness.finish();
