@@ -619,6 +619,7 @@ module tb_toprec;
   int seg_last[$];
   longint seg_delay[$];
   int seg_quarters[$];
+  bit seg_aligned[$];
 
   // Delay and rotation that fit the start of a run of valid records
   function automatic bit align(int ch, int first, int last, longint low, longint high,
@@ -683,6 +684,7 @@ module tb_toprec;
     bit ok;
     seg_delay.delete();
     seg_quarters.delete();
+    seg_aligned.delete();
     low = -64;
     high = 640;
     foreach (seg_first[s]) begin
@@ -702,6 +704,7 @@ module tb_toprec;
       if (!ok) ok = align(ch, seg_first[s], seg_last[s], low, high, delay, quarters);
       seg_delay.push_back(delay);
       seg_quarters.push_back(quarters);
+      seg_aligned.push_back(ok);
       if (!ok) begin
         fail($sformatf("channel %0d: valid records %0d to %0d fit no single delay and rotation", ch,
                        seg_first[s], seg_last[s]));
@@ -765,7 +768,10 @@ module tb_toprec;
     int late;
     foreach (fault_kind[ch][f]) begin
       recovered = -1;
+      // A run that fits no alignment has already failed, and its symbols
+      // are unknown
       foreach (seg_first[s]) begin
+        if (!seg_aligned[s]) continue;
         first_symbol = seg_first[s] + seg_delay[s];
         last_symbol  = seg_last[s] + seg_delay[s];
         if (first_symbol < fault_start[ch][f] && last_symbol >= fault_start[ch][f]) begin
