@@ -108,6 +108,7 @@ module tb_toprec;
   bit await_invalid[NUM_CH];
   bit finished[NUM_CH];
   bit busy[NUM_CH];  // a fault is being applied
+  bit ready[NUM_CH];  // has tracked long enough for its first fault
   int max_attempts[NUM_CH];
   bit irq_seen = 1'b0;
   logic [31:0] irq_summary_seen = '0;
@@ -491,7 +492,8 @@ module tb_toprec;
     busy[ch] = 1'b0;
   endtask
 
-  // Faults follow each channel's own tracking. A channel is finished when
+  // Faults follow each channel's own tracking, or in the synchronous runs
+  // start once every channel has tracked long enough at least once. A channel is finished when
   // its last fault is followed by tail_records valid records in a row, or
   // when its time is up.
   task automatic run_faults(bit synchronous);
@@ -514,8 +516,9 @@ module tb_toprec;
         end
         needed = next_stage[ch] > 0 ? retrack_records : role[ch] == "echo" ? echo_track :
             track_records;
+        if (next_stage[ch] == 0 && streak[ch] >= needed) ready[ch] = 1'b1;
         if (next_stage[ch] < plan_kind[ch].size()) begin
-          if (next_stage[ch] == 0 && now > lock_limit) begin
+          if (next_stage[ch] == 0 && now > lock_limit && !ready[ch]) begin
             miss($sformatf("channel %2d: no %0d valid records in a row within %0d symbols", ch,
                            track_records, lock_limit));
             finished[ch] = 1'b1;
@@ -541,7 +544,7 @@ module tb_toprec;
 
   function automatic bit ready_for_sync();
     for (int ch = 0; ch < NUM_CH; ch++)
-      if (running[ch] && plan_kind[ch].size() > 0 && !finished[ch] && streak[ch] < track_records)
+      if (running[ch] && plan_kind[ch].size() > 0 && !finished[ch] && !ready[ch])
         return 1'b0;
     return 1'b1;
   endfunction
@@ -1059,6 +1062,7 @@ module tb_toprec;
       await_invalid[ch] = 1'b0;
       finished[ch] = 1'b0;
       busy[ch] = 1'b0;
+      ready[ch] = 1'b0;
       max_attempts[ch] = 0;
     end
     assign_roles();
