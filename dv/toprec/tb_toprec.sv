@@ -150,6 +150,13 @@ module tb_toprec;
     return text == "" ? "none" : text;
   endfunction
 
+  // Recovery from a hit, a dropout, a divergence or an overflow is held to
+  // the recovery target. A parity restart and the release of a false lock
+  // start a new acquisition, which is held to the acquisition bound.
+  function automatic int fault_limit(fault_e kind);
+    return kind == FAULT_PARITY || kind == FAULT_FALSE_LOCK ? lock_limit : recovery_limit;
+  endfunction
+
   // Transmitter time of the channel in symbols, from its sample count
   function automatic longint transmit_symbol(int ch);
     return longint'($floor(real'(harness.source.generator[ch].sample_index) *
@@ -522,7 +529,8 @@ module tb_toprec;
             miss($sformatf("channel %2d: no %0d valid records in a row within %0d symbols", ch,
                            track_records, lock_limit));
             finished[ch] = 1'b1;
-          end else if (next_stage[ch] > 0 && now > fault_from[ch][$] + recovery_limit + 4000) begin
+          end else if (next_stage[ch] > 0 &&
+                       now > fault_from[ch][$] + fault_limit(fault_kind[ch][$]) + 4000) begin
             finished[ch] = 1'b1;
           end else if (streak[ch] >= needed && !synchronous) begin
             fork
@@ -532,7 +540,7 @@ module tb_toprec;
             busy[ch] = 1'b1;
           end
         end else if (streak[ch] >= tail_records ||
-                     now > fault_from[ch][$] + recovery_limit + 4000) begin
+                     now > fault_from[ch][$] + fault_limit(fault_kind[ch][$]) + 4000) begin
           finished[ch] = 1'b1;
         end
       end
@@ -796,7 +804,7 @@ module tb_toprec;
         recovery_times.push_back(recovered - fault_from[ch][f]);
         $display("channel %2d: recovery time %0d symbols (first valid record carries symbol %0d)",
                  ch, recovered - fault_from[ch][f], recovered);
-        if (recovered - fault_from[ch][f] > recovery_limit)
+        if (recovered - fault_from[ch][f] > fault_limit(fault_kind[ch][f]))
           miss($sformatf("channel %2d: %s, recovery took %0d symbols", ch,
                          fault_name(fault_kind[ch][f]), recovered - fault_from[ch][f]));
       end
@@ -1177,7 +1185,7 @@ module tb_toprec;
              scenario, channels, fault_channels, esn0_db, drift_ppm);
 
     // Lock, the faults and their recoveries, then the runs alone
-    watchdog_symbols = lock_limit + rounds * 2 * (recovery_limit + 8000) +
+    watchdog_symbols = 2 * lock_limit + rounds * 2 * (lock_limit + 8000) +
         echo_track + run_symbols;
     watchdog_cycles = longint'(real'(watchdog_symbols) * real'(CLOCK_KHZ) * 1.0e3 / symbol_rate) *
         (1 + compare_channels) + 1000000;
