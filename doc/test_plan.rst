@@ -170,8 +170,8 @@ one channel's records in order under backpressure, removal) and
    * - False lock at 45 degrees
      - A tracking channel with no carrier offset has its rotator held at
        45 degrees in S-curve mode. ``FALSE_LOCK`` is raised, no record of
-       the hold is valid, and the channel tracks again within 20,000
-       symbols of the release.
+       the hold is valid, and the channel tracks again within the
+       acquisition bound of 50,000 symbols from the release.
    * - Reconfiguration, add and remove
      - One channel changes modulation, symbol rate (with a restart) and
        acquisition detector, and another is removed and added again, while
@@ -185,8 +185,11 @@ one channel's records in order under backpressure, removal) and
      - ``PARITY_INJECT`` in each of the context RAMs 0 to 9 on its own
        tracking channel, the sample RAMs a second time, and a second
        injection while the first restart is pending. The right sticky bit
-       is raised, the channel's records are invalid until it tracks again,
-       and untouched channels match their runs alone.
+       is raised, the channel's records are invalid until it tracks again
+       within 50,000 symbols, and untouched channels match their runs
+       alone. The pair position an injection lands on cannot be chosen
+       from the ports, so the sample RAMs are hit twice at different
+       times.
    * - Backpressure during recovery
      - Every channel takes a phase hit, and the FEC holds TREADY low for
        20,000 cycles while they re-acquire. ``OVERFLOW`` is raised, records
