@@ -777,8 +777,10 @@ module tb_toprec;
   task automatic check_recovery(int ch);
     longint first_symbol, last_symbol, recovered;
     int late;
+    bit tracking;
     foreach (fault_kind[ch][f]) begin
       recovered = -1;
+      tracking = 1'b0;
       // A run that fits no alignment has already failed, and its symbols
       // are unknown
       foreach (seg_first[s]) begin
@@ -791,11 +793,13 @@ module tb_toprec;
                          ch, late, fault_name(fault_kind[ch][f]), fault_start[ch][f]));
         end
         if (recovered < 0 && first_symbol >= fault_start[ch][f]) recovered = first_symbol;
+        if (first_symbol < fault_start[ch][f] && last_symbol >= fault_start[ch][f] - 2 * HOLD_DEPTH)
+          tracking = 1'b1;
       end
       $display("channel %2d: %s at symbol %0d, detected by symbol %0d, sticky %s", ch,
                fault_name(fault_kind[ch][f]), fault_start[ch][f], fault_detect[ch][f],
                sticky_text(fault_sticky[ch][f]));
-      check_sticky(ch, f);
+      check_sticky(ch, f, tracking);
       if (!fault_counted[ch][f]) continue;
       if (recovered < 0) begin
         miss($sformatf("channel %2d: %s at symbol %0d, not tracking again by the end", ch,
@@ -811,12 +815,14 @@ module tb_toprec;
     end
   endtask
 
-  task automatic check_sticky(int ch, int f);
+  // A hit can only be detected on a channel that was tracking when it came
+  task automatic check_sticky(int ch, int f, bit tracking);
     logic [31:0] bits;
     bits = fault_sticky[ch][f];
     case (fault_kind[ch][f])
       FAULT_HIT:
-      if ((bits & DETECTED) == 0) fail($sformatf("channel %0d: phase hit raised no detection", ch));
+      if ((bits & DETECTED) == 0 && tracking)
+        fail($sformatf("channel %0d: phase hit raised no detection", ch));
       FAULT_DROP_ZERO, FAULT_DROP_STOP:
       if (!bits[EVT_LOS]) fail($sformatf("channel %0d: dropout raised no LOS", ch));
       FAULT_DIVERGE:
