@@ -527,7 +527,7 @@ module tb_toprec;
         if (next_stage[ch] < plan_kind[ch].size()) begin
           if (next_stage[ch] == 0 && now > lock_limit && !ready[ch]) begin
             miss($sformatf("channel %2d: no %0d valid records in a row within %0d symbols", ch,
-                           track_records, lock_limit));
+                           needed, lock_limit));
             finished[ch] = 1'b1;
           end else if (next_stage[ch] > 0 &&
                        now > fault_from[ch][$] + fault_limit(fault_kind[ch][$]) + 4000) begin
