@@ -120,7 +120,10 @@ The global registers stay at their reset values. Every channel uses the
 settings below. The specification recommends the ``OCC`` word and gives
 ``FREQ_LIMIT`` for +-300 kHz. It gives no value for the other words, which
 reset to zero, so we use those that took one 256-QAM channel to tracking
-in ``top_acq``, for every modulation and rate.
+in ``top_acq``, for every modulation and rate. ``LOS`` stays at its reset
+value. A block of 16 input samples spans about one symbol at 1 Msym/s, and
+on inner 256-QAM points its power falls below the 1/16 of the nominal
+power that ``top_acq`` uses, so LOS by power is raised on a live signal.
 
 .. list-table::
    :header-rows: 1
@@ -144,7 +147,7 @@ in ``top_acq``, for every modulation and rate.
    * - ``FREQ_LIMIT``
      - 300 kHz
    * - ``LOS``
-     - ``POWER`` 39 (1/16 of the nominal input power), ``TIMEOUT`` 16
+     - 0, the reset value, which turns both detectors off
    * - ``OCC``
      - Radius 10 (0.3125 spacings), 128 needed (0.5)
 

@@ -12,7 +12,6 @@ module tb_top_system;
 
   string test;
   int poll_cycles;
-  bit diagnostic_told = 1'b0;
 
   function automatic void fail(string text);
     harness.fail(text);
@@ -30,23 +29,6 @@ module tb_top_system;
     if (name == "dd") return DET_DD;
     fail($sformatf("+det=%s is not pd, cpd or dd", name));
     return DET_PD;
-  endfunction
-
-  // +occ_radius and +occ_needed are for diagnosis only. A run away from the
-  // recommended OCC word does not measure a target.
-  function automatic void diagnostic_overrides(inout channel_cfg_t cfg);
-    int radius, needed;
-    if ($value$plusargs("occ_radius=%d", radius) && $value$plusargs("occ_needed=%d", needed)) begin
-      cfg.occ_radius = radius;
-      cfg.occ_needed = needed;
-      if (!diagnostic_told)
-        $display(
-            "OCC radius %0d and needed %0d replace the recommended setting, not a target run",
-            radius,
-            needed
-        );
-      diagnostic_told = 1'b1;
-    end
   endfunction
 
   // Streams first, so samples run before each add and are discarded until then
@@ -81,7 +63,7 @@ module tb_top_system;
     for (int ch = 0; ch < NUM_CH; ch++) begin
       cfg[ch] = recommended_cfg(MOD_QAM256, 5.0e6);
       cfg[ch].acq_det = detector;
-      diagnostic_overrides(cfg[ch]);
+      harness.diagnostic_overrides(cfg[ch]);
       stream[ch] = default_stream(64'(batch) * 1000 + 64'(ch) + 1);
       stream[ch].esn0_db = 30.0;
       stream[ch].offset_hz = -300.0e3 + 600.0e3 * offsets.uniform();
@@ -179,6 +161,7 @@ module tb_top_system;
       stream[ch] = default_stream(64'd500 + 64'(ch));
       stream[ch].offset_hz = -20.0e3 + 40.0e3 * rng.uniform();
     end
+    cfg[NUM_CH-1].los_timeout = 16;
     harness.write_word(REG_IRQ_CH_EN, '1);
     harness.write_word(REG_IRQ_EVENT_EN, 32'h7FFF);
     harness.write_word(REG_CTRL, 32'h1);
@@ -292,7 +275,7 @@ module tb_top_system;
     foreach (rates[n]) begin
       mask[n] = 1'b1;
       cfg[n]  = recommended_cfg(MOD_QAM256, rates[n]);
-      diagnostic_overrides(cfg[n]);
+      harness.diagnostic_overrides(cfg[n]);
       stream[n] = default_stream(64'd900 + 64'(n));
       stream[n].offset_hz = hz[n];
       $display("channel %0d: %0.1f Msym/s, offset %0.1f kHz (%0.3f Rs)", n, rates[n] / 1.0e6,
@@ -346,7 +329,7 @@ module tb_top_system;
     for (int n = 0; n < CASES; n++) begin
       mask[n] = 1'b1;
       cfg[n]  = recommended_cfg(modulations[n], rates[n]);
-      diagnostic_overrides(cfg[n]);
+      harness.diagnostic_overrides(cfg[n]);
       stream[n] = default_stream(64'd700 + 64'(n));
       stream[n].esn0_db = esn0[n];
       stream[n].offset_hz = 20.0e3;

@@ -96,15 +96,17 @@ module tb_top_throughput;
     else harness.set_watchdog(run_cycles + 400000);
     harness.sink.keep_records = 1'b0;
     harness.sink.set_random_ready(ready_low);
-    $display("probe widths: ingest count %0d bits, interpolant count %0d bits, output count %0d bits",
-             $bits(harness.dut.u_sample_path.u_ingest.count_r[0]),
-             $bits(harness.dut.u_sample_path.u_fifo.count_r[0]),
-             $bits(harness.dut.u_symbol_path.u_output.count_r));
+    $display(
+        "probe widths: ingest count %0d bits, interpolant count %0d bits, output count %0d bits",
+        $bits(harness.dut.u_sample_path.u_ingest.count_r[0]),
+        $bits(harness.dut.u_sample_path.u_fifo.count_r[0]),
+        $bits(harness.dut.u_symbol_path.u_output.count_r));
 
     // Every channel at the same rate, drift alternating in sign
     rng = new(64'd4242);
     for (int ch = 0; ch < NUM_CH; ch++) begin
       cfg[ch] = recommended_cfg(MOD_QAM256, symbol_rate);
+      harness.diagnostic_overrides(cfg[ch]);
       stream[ch] = default_stream(64'd300 + 64'(ch));
       stream[ch].esn0_db = 35.0;
       stream[ch].offset_hz = -20.0e3 + 40.0e3 * rng.uniform();

@@ -163,6 +163,7 @@ module top_harness;
   endtask
 
   task automatic finish();
+    if (diagnostic) fail("OCC differs from the recommended setting, so no target was measured");
     close_logs();
     errors += apb.errors + source.errors + sink.errors;
     if (errors == 0) begin
@@ -274,6 +275,22 @@ module top_harness;
 
   function automatic longint symbols_since_add(int ch);
     return longint'(real'(cycle - add_cycle[ch]) / cycles_per_symbol(ch));
+  endfunction
+
+  // +occ_radius and +occ_needed are for diagnosis only. A run that uses
+  // them fails, because away from the recommended OCC word it measures no
+  // target.
+  bit diagnostic = 1'b0;
+
+  function automatic void diagnostic_overrides(inout channel_cfg_t cfg);
+    int radius, needed;
+    if (!$value$plusargs("occ_radius=%d", radius) || !$value$plusargs("occ_needed=%d", needed))
+      return;
+    cfg.occ_radius = radius;
+    cfg.occ_needed = needed;
+    if (!diagnostic)
+      $display("OCC radius %0d and needed %0d replace the recommended setting", radius, needed);
+    diagnostic = 1'b1;
   endfunction
 
   // SOURCE SETTINGS OF A CHANNEL

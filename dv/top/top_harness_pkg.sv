@@ -90,9 +90,12 @@ package top_harness_pkg;
 
   // RECOMMENDED SETTINGS
   // OCC and FREQ_LIMIT are the values the specification gives. It gives
-  // none for the thresholds, dwell, settle, timeout, search and LOS words,
-  // which reset to zero, so these carry the settings the project documents
-  // for 256-QAM acquisition at the top level, for every modulation.
+  // none for the thresholds, dwell, settle, timeout and search words, which
+  // reset to zero, so these carry the settings the project documents for
+  // 256-QAM acquisition at the top level, for every modulation. LOS stays
+  // at its reset value (both detectors off), because a 16-sample block
+  // spans about one symbol at 1 Msym/s and falls below 1/16 of the nominal
+  // power on inner 256-QAM points.
   function automatic channel_cfg_t recommended_cfg(mod_e modulation, real symbol_rate);
     channel_cfg_t cfg;
     cfg.enable         = 1'b1;
@@ -116,9 +119,8 @@ package top_harness_pkg;
     cfg.freq_window_hz = symbol_rate / 32.0;
     cfg.freq_limit_hz  = 300.0e3;
     cfg.scurve_phase   = 0;
-    // LOS at 1/16 of the nominal input power, or 16 x 64 cycles without a sample
-    cfg.los_power      = int'(NOMINAL_LEVEL * NOMINAL_LEVEL / 256.0 / 16.0);
-    cfg.los_timeout    = 16;
+    cfg.los_power      = 0;
+    cfg.los_timeout    = 0;
     cfg.occ_radius     = 10;
     cfg.occ_needed     = 128;
     return cfg;
