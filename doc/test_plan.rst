@@ -152,7 +152,9 @@ power that ``top_acq`` uses, so LOS by power is raised on a live signal.
      - Radius 10 (0.3125 spacings), 128 needed (0.5)
 
 ``top_acq``, ``top_acq_long`` and ``top_bringup`` predate the harness and
-keep their own settings.
+keep their own settings. For diagnosis, ``+occ_radius`` and
+``+occ_needed`` replace the ``OCC`` word in the harness benches, and a run
+that uses them fails because it measures no target.
 
 Decisions against the transmitted symbols
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
