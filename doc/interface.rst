@@ -540,8 +540,11 @@ than 256-QAM.
    * - ``LOS``
      - 0x00100000
      - ``TIMEOUT`` 16 (1,024 cycles, about 25 missing samples).
-       ``POWER`` one sixteenth of the block power at the channelizer's
-       nominal level. The reset value 0 turns LOS by power off.
+       ``POWER`` 1/512 of the block power at the channelizer's nominal
+       level. At 1 Msym/s a 16-sample block can hold a single inner point,
+       which for 1024-QAM carries 1/341 of the mean power, so a higher
+       threshold trips on live data. The reset value 0 turns LOS by power
+       off.
    * - ``OCC``
      - 0x00000010
      - Radius 0.5 spacing, occupancy check off. At the MER of NARROW a
@@ -742,8 +745,9 @@ jumps only flag and count.
      - Condition and action
    * - LOS by power
      - 16 symbols
-     - At any rate (32 samples at 2 samples per symbol). HOLD with the loops frozen, then re-acquire with the
-       equalizer and frequency kept.
+     - At any rate. Two blocks of 16 input samples span 16 symbols at
+       7 Msym/s and fewer at lower rates. HOLD with the loops frozen, then
+       re-acquire with the equalizer and frequency kept.
    * - LOS by timeout
      - programmed
      - ``LOS.TIMEOUT`` x 64 cycles after the last sample. Status and
