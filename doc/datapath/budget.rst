@@ -38,10 +38,11 @@ The rest is the error left with all four held, less the channel noise.
 Two more columns bound the sample path on its own. They give the MER of
 the best fixed FFE and DFE (same lengths as the design) fitted by least
 squares to the sent symbols on the T/2 stream, once with the loops as set
-and once with the AGC held from symbol 2,000. Note that the model does
-not yet follow the AGC and timing gears, so the table shows the design
-with the new TRACK gains but with the AGC and timing loops at their
-programmed shifts.
+and once with the AGC held from symbol 2,000. Note that the figures below
+were measured before the model followed the AGC and timing gears, so the
+table shows the design with the new TRACK gains but with the AGC and
+timing loops at their programmed shifts. They have not been measured again
+since.
 
 Results
 ~~~~~~~
