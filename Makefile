@@ -36,7 +36,6 @@ elab:
 mutants:
 	python3 scripts/mutants.py run
 
-<<<<<<< HEAD
 # Long runs that measure the requirement targets, outside CI. The first 200
 # acquisitions of the seven batches are counted against the 98% target.
 TARGET_JOBS ?= 2
@@ -46,7 +45,7 @@ targets:
 	python3 dv/run_tests.py --kind target --jobs $(TARGET_JOBS) || status=1; \
 	python3 dv/top/acq_count.py $(foreach n,1 2 3 4 5 6 7,$(BUILD_DIR)/targets/acq_batch_$(n).txt) || status=1; \
 	exit $$status
-=======
+
 # ORFS synthesis for ASAP7 and slow-corner timing of the netlist, outside CI.
 # SYNTH_TOP picks another build from rtl/builds.txt for a unit-by-unit run.
 SYNTH_TOP ?= sdm_top
@@ -65,7 +64,6 @@ synth:
 	set -o pipefail; PLATFORM_DIR=$(FLOW_HOME)/platforms/asap7 SYNTH_RESULTS=$(SYNTH_RESULTS) \
 	  openroad -no_init -exit syn/sta.tcl | tee $(SYNTH_REPORTS)/sta.txt
 	python3 scripts/synth_report.py $(SYNTH_REPORTS)/synth_stat.txt $(SYNTH_REPORTS)/sta.txt
->>>>>>> synth
 
 clean:
 	rm -rf $(BUILD_DIR)
