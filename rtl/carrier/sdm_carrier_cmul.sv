@@ -21,16 +21,28 @@ module sdm_carrier_cmul
   localparam logic signed [SUM_W-1:0] DATA_MIN = -(2 ** (DATA_W - 1));
 
   // INPUT REGISTERS
-  logic signed [DATA_W-1:0] x_i_r;
-  logic signed [DATA_W-1:0] x_q_r;
-  logic signed [TRIG_W-1:0] sin_r;
-  logic signed [TRIG_W-1:0] cos_r;
+  // Every multiplier has its own copy of both operands, because a register
+  // shared by two multipliers misses the period on its fanout. The keep
+  // attribute stops synthesis from merging the copies back.
+  logic signed [DATA_W-1:0] x_i_cos_r;
+  logic signed [DATA_W-1:0] x_i_sin_r;
+  logic signed [DATA_W-1:0] x_q_cos_r;
+  logic signed [DATA_W-1:0] x_q_sin_r;
+  logic signed [TRIG_W-1:0] sin_i_r;
+  logic signed [TRIG_W-1:0] sin_q_r;
+  logic signed [TRIG_W-1:0] cos_i_r;
+  logic signed [TRIG_W-1:0] cos_q_r;
 
+  (* keep *)
   always_ff @(posedge i_clk) begin
-    x_i_r <= i_x_i;
-    x_q_r <= i_x_q;
-    sin_r <= i_sin;
-    cos_r <= i_cos;
+    x_i_cos_r <= i_x_i;
+    x_i_sin_r <= i_x_i;
+    x_q_cos_r <= i_x_q;
+    x_q_sin_r <= i_x_q;
+    sin_i_r   <= i_sin;
+    sin_q_r   <= i_sin;
+    cos_i_r   <= i_cos;
+    cos_q_r   <= i_cos;
   end
 
   // PRODUCTS
@@ -40,10 +52,10 @@ module sdm_carrier_cmul
   logic signed [PRODUCT_W-1:0] i_sin_r;
 
   always_ff @(posedge i_clk) begin
-    i_cos_r <= PRODUCT_W'(x_i_r) * PRODUCT_W'(cos_r);
-    q_sin_r <= PRODUCT_W'(x_q_r) * PRODUCT_W'(sin_r);
-    q_cos_r <= PRODUCT_W'(x_q_r) * PRODUCT_W'(cos_r);
-    i_sin_r <= PRODUCT_W'(x_i_r) * PRODUCT_W'(sin_r);
+    i_cos_r <= x_i_cos_r * cos_i_r;
+    q_sin_r <= x_q_sin_r * sin_q_r;
+    q_cos_r <= x_q_cos_r * cos_q_r;
+    i_sin_r <= x_i_sin_r * sin_i_r;
   end
 
   // SUMS

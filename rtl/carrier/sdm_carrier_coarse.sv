@@ -22,22 +22,49 @@ module sdm_carrier_coarse
   localparam int CORR_DELAY = 3;
 
   // INPUT REGISTERS
-  logic signed [  DATA_W-1:0] y_i_r;
-  logic signed [  DATA_W-1:0] y_q_r;
-  logic signed [  DATA_W-1:0] mid_i_r;
-  logic signed [  DATA_W-1:0] mid_q_r;
-  logic signed [  DATA_W-1:0] prev_i_r;
-  logic signed [  DATA_W-1:0] prev_q_r;
+  // Every multiplier has its own copy of both operands, because a register
+  // shared by two or four multipliers misses the period on its fanout. The
+  // keep attribute stops synthesis from merging the copies back.
+  logic signed [  DATA_W-1:0] mid_prev_ii_mid_r;
+  logic signed [  DATA_W-1:0] mid_prev_ii_prev_r;
+  logic signed [  DATA_W-1:0] mid_prev_qq_mid_r;
+  logic signed [  DATA_W-1:0] mid_prev_qq_prev_r;
+  logic signed [  DATA_W-1:0] mid_prev_qi_mid_r;
+  logic signed [  DATA_W-1:0] mid_prev_qi_prev_r;
+  logic signed [  DATA_W-1:0] mid_prev_iq_mid_r;
+  logic signed [  DATA_W-1:0] mid_prev_iq_prev_r;
+  logic signed [  DATA_W-1:0] ontime_mid_ii_ontime_r;
+  logic signed [  DATA_W-1:0] ontime_mid_ii_mid_r;
+  logic signed [  DATA_W-1:0] ontime_mid_qq_ontime_r;
+  logic signed [  DATA_W-1:0] ontime_mid_qq_mid_r;
+  logic signed [  DATA_W-1:0] ontime_mid_qi_ontime_r;
+  logic signed [  DATA_W-1:0] ontime_mid_qi_mid_r;
+  logic signed [  DATA_W-1:0] ontime_mid_iq_ontime_r;
+  logic signed [  DATA_W-1:0] ontime_mid_iq_mid_r;
   logic signed [2*CORR_W-1:0] corr_r;
 
+  (* keep *)
   always_ff @(posedge i_clk) begin
-    y_i_r    <= i_y_i;
-    y_q_r    <= i_y_q;
-    mid_i_r  <= i_mid_i;
-    mid_q_r  <= i_mid_q;
-    prev_i_r <= i_prev_i;
-    prev_q_r <= i_prev_q;
-    corr_r   <= {i_corr_q, i_corr_i};
+    mid_prev_ii_mid_r      <= i_mid_i;
+    mid_prev_ii_prev_r     <= i_prev_i;
+    mid_prev_qq_mid_r      <= i_mid_q;
+    mid_prev_qq_prev_r     <= i_prev_q;
+    mid_prev_qi_mid_r      <= i_mid_q;
+    mid_prev_qi_prev_r     <= i_prev_i;
+    mid_prev_iq_mid_r      <= i_mid_i;
+    mid_prev_iq_prev_r     <= i_prev_q;
+    ontime_mid_ii_ontime_r <= i_y_i;
+    ontime_mid_ii_mid_r    <= i_mid_i;
+    ontime_mid_qq_ontime_r <= i_y_q;
+    ontime_mid_qq_mid_r    <= i_mid_q;
+    ontime_mid_qi_ontime_r <= i_y_q;
+    ontime_mid_qi_mid_r    <= i_mid_i;
+    ontime_mid_iq_ontime_r <= i_y_i;
+    ontime_mid_iq_mid_r    <= i_mid_q;
+  end
+
+  always_ff @(posedge i_clk) begin
+    corr_r <= {i_corr_q, i_corr_i};
   end
 
   // PRODUCTS
@@ -52,14 +79,14 @@ module sdm_carrier_coarse
   logic signed [PRODUCT_W-1:0] ontime_mid_iq_r;
 
   always_ff @(posedge i_clk) begin
-    mid_prev_ii_r   <= PRODUCT_W'(mid_i_r) * PRODUCT_W'(prev_i_r);
-    mid_prev_qq_r   <= PRODUCT_W'(mid_q_r) * PRODUCT_W'(prev_q_r);
-    mid_prev_qi_r   <= PRODUCT_W'(mid_q_r) * PRODUCT_W'(prev_i_r);
-    mid_prev_iq_r   <= PRODUCT_W'(mid_i_r) * PRODUCT_W'(prev_q_r);
-    ontime_mid_ii_r <= PRODUCT_W'(y_i_r) * PRODUCT_W'(mid_i_r);
-    ontime_mid_qq_r <= PRODUCT_W'(y_q_r) * PRODUCT_W'(mid_q_r);
-    ontime_mid_qi_r <= PRODUCT_W'(y_q_r) * PRODUCT_W'(mid_i_r);
-    ontime_mid_iq_r <= PRODUCT_W'(y_i_r) * PRODUCT_W'(mid_q_r);
+    mid_prev_ii_r   <= mid_prev_ii_mid_r * mid_prev_ii_prev_r;
+    mid_prev_qq_r   <= mid_prev_qq_mid_r * mid_prev_qq_prev_r;
+    mid_prev_qi_r   <= mid_prev_qi_mid_r * mid_prev_qi_prev_r;
+    mid_prev_iq_r   <= mid_prev_iq_mid_r * mid_prev_iq_prev_r;
+    ontime_mid_ii_r <= ontime_mid_ii_ontime_r * ontime_mid_ii_mid_r;
+    ontime_mid_qq_r <= ontime_mid_qq_ontime_r * ontime_mid_qq_mid_r;
+    ontime_mid_qi_r <= ontime_mid_qi_ontime_r * ontime_mid_qi_mid_r;
+    ontime_mid_iq_r <= ontime_mid_iq_ontime_r * ontime_mid_iq_mid_r;
   end
 
   function automatic logic signed [PAIR_W-1:0] term(logic signed [PRODUCT_W-1:0] product);
