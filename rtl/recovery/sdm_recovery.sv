@@ -260,7 +260,9 @@ module sdm_recovery
   end
 
   assign drift = loop_freq_r - history.anchor;
-  assign magnitude_sum = {1'b0, history.magnitude} + {1'b0, freq_step_r};
+  // The step is added to the raw history word and the reset value is
+  // selected after the add, to keep the select out of the carry path.
+  assign magnitude_sum = {1'b0, history_r.magnitude} + {1'b0, freq_step_r};
 
   history_word_t                   h_r;
   decision_info_t                  job2_r;
@@ -340,7 +342,11 @@ module sdm_recovery
       doublings_inc_r <= history.doublings;
     end
 
-    magnitude_inc_r <= magnitude_sum[PHASE_W] ? '1 : magnitude_sum[PHASE_W-1:0];
+    if (!keep_all) begin
+      magnitude_inc_r <= freq_step_r;
+    end else begin
+      magnitude_inc_r <= magnitude_sum[PHASE_W] ? '1 : magnitude_sum[PHASE_W-1:0];
+    end
     magnitude_zero_r <= history.magnitude == '0;
 
     attempts_inc_r <= (history.attempts == '1) ? history.attempts :
