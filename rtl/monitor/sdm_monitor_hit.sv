@@ -119,7 +119,7 @@ module sdm_monitor_hit
 
   always_ff @(posedge i_clk) begin
     ratio_4_r <= ratio_r;
-    product_r <= HIT_PRODUCT_W'(ratio_r) * HIT_PRODUCT_W'(long_factor_r);
+    product_r <= ratio_r * long_factor_r;
     sum_a_r <= sum_a_3_r + HIT_SUM_W'(i_power);
     sum_b_r <= sum_b_3_r + HIT_SUM_W'(i_power);
     big_r <= i_outer && i_power > i_square;
