@@ -30,8 +30,6 @@ module sdm_monitor_average
   localparam logic [POWER_W-1:0] POWER_MAX = '1;
   logic signed [ERR_W-1:0] err_i_r;
   logic signed [ERR_W-1:0] err_q_r;
-  logic signed [ERR_W-1:0] err_i_copy_r;
-  logic signed [ERR_W-1:0] err_q_copy_r;
   logic outer_1_r;
   logic signed [DEC_W-1:0] outer_pos;
   logic signed [DEC_W-1:0] outer_neg;
@@ -39,18 +37,9 @@ module sdm_monitor_average
   assign outer_pos = DEC_W'(outer_level(i_modulation));
   assign outer_neg = -outer_pos;
 
-  // Each squarer takes its two operands from separate copies of the error,
-  // because one register driving both inputs misses the period on its
-  // fanout. The keep attribute stops synthesis from merging the copies.
-  (* keep *)
   always_ff @(posedge i_clk) begin
-    err_i_r      <= i_err_i;
-    err_q_r      <= i_err_q;
-    err_i_copy_r <= i_err_i;
-    err_q_copy_r <= i_err_q;
-  end
-
-  always_ff @(posedge i_clk) begin
+    err_i_r <= i_err_i;
+    err_q_r <= i_err_q;
     outer_1_r <= i_dec_i == outer_pos || i_dec_i == outer_neg ||
         i_dec_q == outer_pos || i_dec_q == outer_neg;
   end
@@ -60,8 +49,8 @@ module sdm_monitor_average
   logic outer_2_r;
 
   always_ff @(posedge i_clk) begin
-    square_i_r <= $unsigned((2 * ERR_W)'(err_i_r) * (2 * ERR_W)'(err_i_copy_r));
-    square_q_r <= $unsigned((2 * ERR_W)'(err_q_r) * (2 * ERR_W)'(err_q_copy_r));
+    square_i_r <= $unsigned((2 * ERR_W)'(err_i_r) * (2 * ERR_W)'(err_i_r));
+    square_q_r <= $unsigned((2 * ERR_W)'(err_q_r) * (2 * ERR_W)'(err_q_r));
     outer_2_r  <= outer_1_r;
   end
 

@@ -104,8 +104,14 @@ module sdm_monitor_hit
   end
 
   // ADD THE POWER
+  // The threshold product is formed on each half of the long average in the
+  // input stage and summed a cycle later, because an 8 x 32 multiply and its
+  // 40-bit final add do not fit one stage.
+  localparam int HALF_W = ACC_W / 2;
+  localparam int PART_W = 8 + HALF_W;
   logic [7:0] ratio_r;
-  logic [ACC_W-1:0] long_factor_r;
+  logic [PART_W-1:0] product_low_r;  // ratio x long average, bits 15:0
+  logic [PART_W-1:0] product_high_r;  // ratio x long average, bits 31:16
   logic [7:0] ratio_4_r;
   logic [HIT_PRODUCT_W-1:0] product_r;
   logic [HIT_SUM_W-1:0] sum_a_r;
@@ -114,12 +120,13 @@ module sdm_monitor_hit
 
   always_ff @(posedge i_clk) begin
     ratio_r <= i_ratio;
-    long_factor_r <= i_long_avg;
+    product_low_r <= i_ratio * i_long_avg[HALF_W-1:0];
+    product_high_r <= i_ratio * i_long_avg[ACC_W-1:HALF_W];
   end
 
   always_ff @(posedge i_clk) begin
     ratio_4_r <= ratio_r;
-    product_r <= ratio_r * long_factor_r;
+    product_r <= {product_high_r, HALF_W'(0)} + HIT_PRODUCT_W'(product_low_r);
     sum_a_r <= sum_a_3_r + HIT_SUM_W'(i_power);
     sum_b_r <= sum_b_3_r + HIT_SUM_W'(i_power);
     big_r <= i_outer && i_power > i_square;
