@@ -170,7 +170,7 @@ on its unit first, and the full design is run once it settles.
      - 91,154
      - 14,031
      - 6
-     - +114.1 ps
+     - +114.1 ps (+183.1 ps after the path fix)
      - 12 min
    * - ``sdm_eq``
      - 293,951
@@ -188,13 +188,14 @@ on its unit first, and the full design is run once it settles.
      - 19,674
      - 4,868
      - 9
-     - +448.2 ps
+     - +448.2 ps (+358.4 ps after the split into submodules, +236.2 ps
+       after the path fix)
      - 2 min
    * - ``sdm_recovery``
      - 12,961
      - 2,504
      - 5
-     - +652.4 ps
+     - +652.4 ps (+646.1 ps after the path fix)
      - 1 min
    * - ``sdm_sample_path``
      - 174,961
@@ -269,16 +270,37 @@ their worst register pair.
      - 12
      - ``u_coarse.y_i_r`` to ``ontime_mid_ii_r``, ``u_rotate_error.sin_r``
        to ``i_sin_r``, ``u_derotate.cos_r`` to ``q_cos_r`` (16 x 16
-       multiplies)
+       multiplies). Yosys had merged the input registers of the derotator
+       and the coarse correlator, so one register fed four multipliers.
+       Every multiplier now has its own operand registers, loaded by a
+       process with the ``keep`` attribute. With ``make synth
+       SYNTH_TOP=sdm_carrier`` the three paths went from +157.9, +162.9
+       and +143.4 ps to +187.8, +305.3 and +183.1 ps. The full design was
+       not re-run after the carrier, recovery and monitor fixes.
    * - Recovery
      - -34.1 ps
      - 13
      - ``history_r`` to ``magnitude_inc_r`` (history select, 33-bit add
-       and saturation)
+       and saturation). The add now takes ``history_r`` directly and the
+       INIT value is selected after the saturation. With ``make synth
+       SYNTH_TOP=sdm_recovery`` the path is far from critical both before
+       (+887.0 ps) and after (+821.0 ps), so only the full design can show
+       the effect of the fix.
    * - Monitor
      - -32.1 ps
      - 4
-     - ``ratio_r`` to ``product_r`` (multiply written at 40 x 40 bits)
+     - ``ratio_r`` to ``product_r`` (multiply written at 40 x 40 bits).
+       Yosys already narrows the operands to 8 x 32 bits, and the final
+       add is 40 bits wide. The product is now formed in two 8 x 16 halves
+       in the input stage, whose operands come straight from registers,
+       and the halves are summed a cycle later in a 24-bit add.
+       With ``make synth SYNTH_TOP=sdm_monitor`` the path went from +373.9
+       to +885.9 ps, and the halves have +409.1 ps. The squarer path
+       ``err_i_r`` to ``square_i_r`` (-4.9 ps) was left as it was. A
+       separate register for the second operand made it slower at the
+       unit level (+376.5 to +272.4 ps), most likely because ABC shares the
+       symmetric partial products of a square only when both operands are
+       one net.
 
 The sample scheduler (worst +107.6 ps), the symbol scheduler, the
 register unit, the output unit and the top-level glue have no failing
