@@ -68,7 +68,7 @@ module sdm_eq_update
   // INPUT REGISTERS
   logic signed [REG_W-1:0] reg_re_r[HALF_TAPS];
   logic signed [REG_W-1:0] reg_im_r[HALF_TAPS];
-  cplx_t error_r;
+  cplx_t error_r[HALF_TAPS];  // one register per tap
   logic [SHIFT_W-1:0] shift_1_r;
   logic [STEP_W-1:0] leak_1_r;
   tap_t taps_1_r[HALF_TAPS];
@@ -76,10 +76,20 @@ module sdm_eq_update
   always_ff @(posedge i_clk) begin
     reg_re_r  <= i_reg_re;
     reg_im_r  <= i_reg_im;
-    error_r   <= i_error;
     shift_1_r <= i_shift;
     leak_1_r  <= i_leak;
     taps_1_r  <= i_taps;
+  end
+
+  // Every tap has its own error register, because one register feeding all 32 update
+  // multipliers missed 575 MHz. The keep attribute stops synthesis from merging the copies.
+  for (genvar tap = 0; tap < HALF_TAPS; tap++) begin : g_error
+    cplx_t copy_r;
+
+    (* keep *)
+    always_ff @(posedge i_clk) copy_r <= i_error;
+
+    assign error_r[tap] = copy_r;
   end
 
   // PRODUCTS AND LEAKAGE ROUNDING
@@ -94,10 +104,10 @@ module sdm_eq_update
 
   always_ff @(posedge i_clk) begin
     for (int tap = 0; tap < HALF_TAPS; tap++) begin
-      rr_r[tap] <= product(reg_re_r[tap], error_r.i);
-      ii_r[tap] <= product(reg_im_r[tap], error_r.q);
-      ri_r[tap] <= product(reg_re_r[tap], error_r.q);
-      ir_r[tap] <= product(reg_im_r[tap], error_r.i);
+      rr_r[tap] <= product(reg_re_r[tap], error_r[tap].i);
+      ii_r[tap] <= product(reg_im_r[tap], error_r[tap].q);
+      ri_r[tap] <= product(reg_re_r[tap], error_r[tap].q);
+      ir_r[tap] <= product(reg_im_r[tap], error_r[tap].i);
       leak_sum_r[tap][0] <= leak_round(taps_1_r[tap].re, leak_1_r);
       leak_sum_r[tap][1] <= leak_round(taps_1_r[tap].im, leak_1_r);
     end
