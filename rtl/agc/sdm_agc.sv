@@ -211,25 +211,38 @@ module sdm_agc
   end
 
   // CYCLE 7, AGC PRODUCTS
-  localparam int GAIN_PROD_W = AGC_VQ_W + AGC_G_W + 1;
+  // g24 is split into high and low 12-bit parts so that every multiplier is 18 x 13 bits,
+  // because the 18 x 25 product missed 575 MHz. The rounding half of y is an addend of the low
+  // products, and cycle 8 adds the parts in its one carry-propagate add.
+  localparam int GAIN_LOW_W = 12;
+  localparam int GAIN_HIGH_W = AGC_G_W - GAIN_LOW_W;
+  localparam int PART_W = AGC_VQ_W + GAIN_HIGH_W + 1;
+  localparam logic signed [PART_W-1:0] ROUND_HALF = PART_W'(1) <<< (AGC_GAIN_PROD_SHIFT - 1);
+
   logic signed [AGC_VQ_W-1:0] v_q7;
-  logic signed [AGC_G_W:0] gain7;
-  logic signed [GAIN_PROD_W-1:0] gain_prod_i8_r;
-  logic signed [GAIN_PROD_W-1:0] gain_prod_q8_r;
+  logic signed [GAIN_HIGH_W:0] gain_high7;
+  logic signed [GAIN_LOW_W:0] gain_low7;
+  logic signed [PART_W-1:0] high_i8_r;
+  logic signed [PART_W-1:0] low_i8_r;
+  logic signed [PART_W-1:0] high_q8_r;
+  logic signed [PART_W-1:0] low_q8_r;
 
   always_comb begin
-    v_q7  = AGC_VQ_W'(iq_gain_prod7_r >>> AGC_IQ_GAIN_PROD_SHIFT);
-    gain7 = $signed({1'b0, state_r[7].gain[AGC_GAIN_W-1-:AGC_G_W]});
+    v_q7 = AGC_VQ_W'(iq_gain_prod7_r >>> AGC_IQ_GAIN_PROD_SHIFT);
+    gain_high7 = $signed({1'b0, state_r[7].gain[AGC_GAIN_W-1-:GAIN_HIGH_W]});
+    gain_low7 = $signed({1'b0, state_r[7].gain[AGC_GAIN_W-1-GAIN_HIGH_W-:GAIN_LOW_W]});
   end
 
   always_ff @(posedge i_clk) begin
-    gain_prod_i8_r <= GAIN_PROD_W'(d_i_r[7]) * GAIN_PROD_W'(gain7);
-    gain_prod_q8_r <= GAIN_PROD_W'(v_q7) * GAIN_PROD_W'(gain7);
+    high_i8_r <= d_i_r[7] * gain_high7;
+    low_i8_r  <= d_i_r[7] * gain_low7 + ROUND_HALF;
+    high_q8_r <= v_q7 * gain_high7;
+    low_q8_r  <= v_q7 * gain_low7 + ROUND_HALF;
   end
 
   // CYCLE 8, ROUNDING TO THE OUTPUT
-  // The half LSB is added after dropping 16 bits, which keeps the adder to 27 bits.
-  localparam int ROUND_W = GAIN_PROD_W - AGC_GAIN_PROD_SHIFT + 1;
+  localparam int ROUND_W = AGC_VQ_W + AGC_G_W - AGC_GAIN_PROD_SHIFT + 2;
+  localparam int ROUND_SHIFT = AGC_GAIN_PROD_SHIFT - GAIN_LOW_W;
   localparam logic signed [ROUND_W-1:0] Y_MAX = ROUND_W'((1 << (DATA_W - 1)) - 1);
   localparam logic signed [ROUND_W-1:0] Y_MIN = -ROUND_W'(1 << (DATA_W - 1));
 
@@ -239,8 +252,8 @@ module sdm_agc
   logic signed [ DATA_W-1:0] y_q9_r;
 
   always_comb begin
-    y_round_i8 = (ROUND_W'(gain_prod_i8_r >>> (AGC_GAIN_PROD_SHIFT - 1)) + 1) >>> 1;
-    y_round_q8 = (ROUND_W'(gain_prod_q8_r >>> (AGC_GAIN_PROD_SHIFT - 1)) + 1) >>> 1;
+    y_round_i8 = ROUND_W'((high_i8_r + (low_i8_r >>> GAIN_LOW_W)) >>> ROUND_SHIFT);
+    y_round_q8 = ROUND_W'((high_q8_r + (low_q8_r >>> GAIN_LOW_W)) >>> ROUND_SHIFT);
   end
 
   always_ff @(posedge i_clk) begin
