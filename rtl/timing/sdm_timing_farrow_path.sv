@@ -19,7 +19,6 @@ module sdm_timing_farrow_path
   typedef logic signed [HORNER_W-1:0] horner_t;
   typedef logic signed [HORNER_W+MU_W:0] product_t;
   typedef logic signed [HORNER_W+MU_W-MU_SHIFT:0] partial_t;
-  typedef logic signed [MU_W:0] mu_t;
 
   typedef struct packed {
     horner_t e;
@@ -57,7 +56,8 @@ module sdm_timing_farrow_path
   horner_t k0_q_r[4:8];
   partial_t q_i_r;
   partial_t q_q_r;
-  mu_t mu_r[1:7];
+  logic [7:1][MU_W-1:0] mu_i_r;  // phase for the I multipliers
+  logic [7:1][MU_W-1:0] mu_q_r;  // phase for the Q multipliers
   partial_t q2_i_r;
   partial_t q2_q_r;
   partial_t q1_i_r;
@@ -73,9 +73,9 @@ module sdm_timing_farrow_path
   iq_t y_r;
 
   // Horner product of stage 4, 6 and 8, then the add of stage 5, 7 and 9
-  function automatic partial_t horner_mul(horner_t value, mu_t mu);
+  function automatic partial_t horner_mul(horner_t value, logic [MU_W-1:0] mu);
     product_t product;
-    product = product_t'(value) * product_t'(mu);
+    product = value * $signed({1'b0, mu});
     return partial_t'(product >>> MU_SHIFT);
   endfunction
 
@@ -130,31 +130,42 @@ module sdm_timing_farrow_path
 
   // COEFFICIENTS
   always_ff @(posedge i_clk) begin
-    s1_i_r  <= step1(i_xm1.i, i_x0.i, i_x1.i, i_x2.i);
-    s1_q_r  <= step1(i_xm1.q, i_x0.q, i_x1.q, i_x2.q);
-    mu_r[1] <= mu_t'({1'b0, i_mu});
+    s1_i_r <= step1(i_xm1.i, i_x0.i, i_x1.i, i_x2.i);
+    s1_q_r <= step1(i_xm1.q, i_x0.q, i_x1.q, i_x2.q);
 
-    s2_i_r  <= step2(s1_i_r);
-    s2_q_r  <= step2(s1_q_r);
-    mu_r[2] <= mu_r[1];
+    s2_i_r <= step2(s1_i_r);
+    s2_q_r <= step2(s1_q_r);
 
-    s3_i_r  <= step3(s2_i_r);
-    s3_q_r  <= step3(s2_q_r);
-    mu_r[3] <= mu_r[2];
+    s3_i_r <= step3(s2_i_r);
+    s3_q_r <= step3(s2_q_r);
+  end
+
+  // PHASE DELAY
+  // The I and Q multipliers each take mu from their own register chain, because one register
+  // driving both missed 575 MHz. The keep attribute stops synthesis from merging the chains.
+  (* keep *)
+  always_ff @(posedge i_clk) begin
+    mu_i_r[1] <= i_mu;
+    for (int n = 2; n < 8; n++) mu_i_r[n] <= mu_i_r[n-1];
+  end
+
+  (* keep *)
+  always_ff @(posedge i_clk) begin
+    mu_q_r[1] <= i_mu;
+    for (int n = 2; n < 8; n++) mu_q_r[n] <= mu_q_r[n-1];
   end
 
   // HORNER STEPS
   always_ff @(posedge i_clk) begin
     // stage 4: k3 x mu, k1 formed beside it
-    q_i_r <= horner_mul(s3_i_r.k3, mu_r[3]);
-    q_q_r <= horner_mul(s3_q_r.k3, mu_r[3]);
+    q_i_r <= horner_mul(s3_i_r.k3, mu_i_r[3]);
+    q_q_r <= horner_mul(s3_q_r.k3, mu_q_r[3]);
     k1_i_r[4] <= s3_i_r.g - s3_i_r.k2;
     k1_q_r[4] <= s3_q_r.g - s3_q_r.k2;
     k2_i_r <= s3_i_r.k2;
     k2_q_r <= s3_q_r.k2;
     k0_i_r[4] <= s3_i_r.k0;
     k0_q_r[4] <= s3_q_r.k0;
-    for (int n = 4; n < 8; n++) mu_r[n] <= mu_r[n-1];
     for (int n = 5; n < 7; n++) begin
       k1_i_r[n] <= k1_i_r[n-1];
       k1_q_r[n] <= k1_q_r[n-1];
@@ -169,14 +180,14 @@ module sdm_timing_farrow_path
     h2_i_r <= horner_add(q_i_r, k2_i_r);
     h2_q_r <= horner_add(q_q_r, k2_q_r);
 
-    q2_i_r <= horner_mul(h2_i_r, mu_r[5]);
-    q2_q_r <= horner_mul(h2_q_r, mu_r[5]);
+    q2_i_r <= horner_mul(h2_i_r, mu_i_r[5]);
+    q2_q_r <= horner_mul(h2_q_r, mu_q_r[5]);
 
     h1_i_r <= horner_add(q2_i_r, k1_i_r[6]);
     h1_q_r <= horner_add(q2_q_r, k1_q_r[6]);
 
-    q1_i_r <= horner_mul(h1_i_r, mu_r[7]);
-    q1_q_r <= horner_mul(h1_q_r, mu_r[7]);
+    q1_i_r <= horner_mul(h1_i_r, mu_i_r[7]);
+    q1_q_r <= horner_mul(h1_q_r, mu_q_r[7]);
 
     h0_i_r <= horner_add(q1_i_r, k0_i_r[8]);
     h0_q_r <= horner_add(q1_q_r, k0_q_r[8]);
