@@ -10,9 +10,9 @@ HOLD_DEPTH = 64
 RUNAWAY_BIT = 1 << 11  # of the on-time tsnap
 
 # Global register reset values
-GLOBAL_RESET = {"stats_window": 4096, "timing_loop": 0x02581006, "eq_step": 0x7000C988,
-                "eq_diverge": 0x01004000, "agc_loop": 0xCEEE, "hit_detect": 0x0002182A,
-                "profiles": (0x12330861,) * 4}
+GLOBAL_RESET = {"stats_window": 4096, "timing_loop": 0x02585026, "eq_step": 0x7000C988,
+                "eq_diverge": 0x01004000, "agc_loop": 0x4CEEE, "hit_detect": 0x0002202A,
+                "profiles": (0x16430861, 0x16440C81, 0x16430861, 0x16430861)}
 
 # Per-channel configuration words by offset
 WORDS = ("cfg", "nco_inc", "tau", "ring_w", "mer_thr", "dwell", "timeout", "freq_step",
@@ -30,7 +30,7 @@ def channel_settings(words):
                     "tau_acq": words["tau"] & 0xFFFF, "tau_narrow": words["tau"] >> 16,
                     "freq_window": words["freq_window"], "freq_limit": words["freq_limit"],
                     "scurve": bool((cfg >> 10) & 1), "scurve_det": (cfg >> 11) & 3,
-                    "scurve_phase": words["scurve_phase"] & 0xFFFF},
+                    "scurve_phase": words["scurve_phase"] & 0xFFFF, "ring_w": words["ring_w"]},
         "monitor": {"mod": mod, "mer_lock": words["mer_thr"] & 0xFFFF,
                     "mer_loss": words["mer_thr"] >> 16, "dwell": words["dwell"] & 0xFFFF,
                     "occ_radius": words["occ"] & 0xFF, "occ_thresh": (words["occ"] >> 8) & 0xFF},
@@ -144,7 +144,7 @@ class Channel:
         ctl = self.recovery.control(reinit, restart_flag and not first)
         carrier_cfg = dict(s["carrier"])
         if ctl["tau_default"]:
-            carrier_cfg["tau_acq"] = carrier_cfg["tau_narrow"] = 0
+            carrier_cfg["tau_acq"] = carrier_cfg["tau_narrow"] = carrier_cfg["ring_w"] = 0
         if reinit:
             self.stats = None
 
@@ -170,6 +170,7 @@ class Channel:
         inputs = {"symbol_parity": False, "runaway": "RUNAWAY" in found,
                   "starvation": bool(loop["stats"] and loop["stats"]["starvation"]),
                   "diverge": diverge, "mer_ok": monitor["mer_ok"], "mer_loss": monitor["mer_low"],
+                  "lock_pass": monitor["lock_pass"], "lock_fail": monitor["lock_fail"],
                   "false_lock": "FALSE_LOCK" in found, "phase_hit": "PHASE_HIT" in found,
                   "cycle_slip": "CYCLE_SLIP" in found, "quad_jump": "QUAD_JUMP" in found,
                   "alias": loop["alias"], "loop_freq": loop["loop_freq"],

@@ -27,6 +27,7 @@ ATTEMPT_MAX = 255
 TIMER_MAX = (1 << 32) - 1
 STEADY = 1 << 22  # Rs/1024
 RESTART_LEAD = 16
+RESTART_WAIT = 63  # count that sends the command again
 ICOUNT_MOD = 256
 
 
@@ -76,10 +77,17 @@ class Recovery:
         self.relocks = relocks if keep_counters else 0
         self.restarts = restarts if keep_counters else 0
 
-    def control(self, reinit=False, restart_flag=False):
-        """The job's control, from the state its channel's previous job left."""
+    def control(self, reinit=False, restart_flag=False, parity=False):
+        """The job's control, from the state its channel's previous job left.
+
+        A control word with bad parity gives INIT control for this job.
+        """
         if reinit:
             self.reset(keep_counters=restart_flag)
+        if parity:
+            gear, eq_mode, freeze = CONTROL[ST_INIT]
+            return {"state": ST_INIT, "qualified": False, "gear": gear, "eq_mode": eq_mode,
+                    "freeze": freeze, "centre_load": False, "centre": 0, "tau_default": False}
         gear, eq_mode, freeze = CONTROL[self.state]
         return {"state": self.state, "qualified": self.qualified, "gear": gear,
                 "eq_mode": eq_mode, "freeze": freeze, "centre_load": self.load,
@@ -130,6 +138,17 @@ class Recovery:
         flags, and the mid interpolant's restart flag. inputs holds the
         events and frequencies of the other units for this job.
         """
+        # Own context parity, each word read as its reset values
+        control_word = (self.qualified, self.load, self.centre, self.tau_default)
+        if inputs.get("control_parity"):
+            control_word = (False, False, 0, False)
+        if inputs.get("history_parity"):
+            self.reset()
+        self.qualified, self.load, self.centre, self.tau_default = control_word
+        own_parity = inputs.get("control_parity") or inputs.get("history_parity")
+        if own_parity:
+            inputs = dict(inputs, symbol_parity=True)
+
         state = self.state
         self.entered = False
         events = set()
@@ -152,7 +171,8 @@ class Recovery:
             events.add("STARVATION")
         if inputs["diverge"]:
             events.add("DIVERGENCE")
-        if state == ST_TRACK and mer_loss:
+        lost = mer_loss or inputs["lock_fail"]
+        if state == ST_TRACK and lost:
             events.add("LOSS_OF_LOCK")
         if state in (ST_NARROW, ST_TRACK) and inputs["false_lock"]:
             events.add("FALSE_LOCK")
@@ -162,6 +182,7 @@ class Recovery:
                     events.add(name)
 
         # Counts of the present state
+        waited = self.count
         if state == ST_SETTLE:
             self.count = min(self.count + 1, COUNT_MAX)
         elif state == ST_ACQ:
@@ -173,10 +194,12 @@ class Recovery:
                 self.count = 1
         elif state in (ST_NARROW, ST_TRACK):
             self.count = min(self.count + 1, COUNT_MAX) if mer_ok else 0
+        elif state == ST_RESTART:
+            self.count = min(self.count + 1, COUNT_MAX)
         expired = False
         if unqualified_search and self.timeout:
             self.timer = min(self.timer + 1, TIMER_MAX)
-            expired = self.timer == self.timeout
+            expired = self.timer >= self.timeout
         if state == ST_SETTLE:
             self.coarse = inputs["coarse_freq"]
 
@@ -187,8 +210,12 @@ class Recovery:
         if inputs["symbol_parity"]:
             if not (state == ST_RESTART and self.full):
                 nxt, command = ST_RESTART, self.restart(pair, True)
+                self.entered = True
         elif state == ST_RESTART and pair["restart"]:
             nxt = ST_INIT if self.full else self.enter_settle()
+        elif state == ST_RESTART and waited >= RESTART_WAIT:
+            command = self.restart(pair, self.full)
+            self.entered = True
         elif state != ST_RESTART and (pair["sparity"] or inputs["runaway"]):
             nxt, command = ST_RESTART, self.restart(pair, False)
         elif state == ST_HOLD and not pair["los"]:
@@ -217,10 +244,12 @@ class Recovery:
             nxt, command = self.failed(pair, cfg, events)
         elif state in (ST_NARROW, ST_TRACK) and inputs["false_lock"]:
             nxt, command = self.failed(pair, cfg, events)
-        elif state == ST_TRACK and mer_loss:
+        elif state == ST_TRACK and lost:
             nxt, command = self.failed(pair, cfg, events)
-        elif state in (ST_ACQ, ST_NARROW) and self.count >= dwell:
-            nxt = ST_NARROW if state == ST_ACQ else ST_TRACK
+        elif state == ST_ACQ and self.count >= dwell:
+            nxt = ST_NARROW
+        elif state == ST_NARROW and inputs["lock_pass"]:
+            nxt = ST_TRACK
         elif state == ST_TRACK and not self.qualified and self.count >= dwell:
             if inputs["alias"]:
                 events.add("ALIAS")

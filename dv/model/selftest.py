@@ -9,7 +9,8 @@ import numpy as np
 sys.path.insert(0, os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 
 from model import gen_case  # noqa: E402
-from model.carrier import dd_detector, pd_detector, pd_gain  # noqa: E402
+from model.carrier import (cpd_detector, cpd_table, dd_detector, pd_detector, pd_gain,  # noqa: E402
+                           ring_weights_default)
 from model import carrier_loop, eq, monitor, recovery  # noqa: E402
 from model.channel import HOLD_DEPTH, hold_back, pack_record, unpack_record  # noqa: E402
 from model.constellation import outer_level, points  # noqa: E402
@@ -190,6 +191,132 @@ def test_detectors():
     check(not active and err == 0, "pd not gated off inside tau")
 
 
+# CONDITIONAL POLAR DETECTOR AGAINST THE RULE IN FLOATING POINT
+
+def hoffmann_output(point, rings, weights):
+    """w(R) sgn(theta) of a point in level units, None on a tie, by angles in floating point."""
+    radius = abs(point)
+    ring = 0
+    while ring + 1 < len(rings) and radius >= (rings[ring][0] + rings[ring + 1][0]) / 2:
+        ring += 1
+    _, nominal, per_quadrant = rings[ring]
+    offsets = np.angle(point * np.exp(-1j * nominal))
+    order = np.argsort(np.abs(offsets))
+    theta = offsets[order[0]]
+    if abs(theta) < 1e-9 or abs(abs(offsets[order[1]]) - abs(theta)) < 1e-9:
+        return None
+    return weights[min(per_quadrant, 8) - 1] * np.sign(theta)
+
+
+def float_rings(mod):
+    grid = points(mod)
+    squares = grid[:, 0] ** 2 + grid[:, 1] ** 2
+    rings = []
+    for square in np.unique(squares):
+        ring = grid[squares == square]
+        nominal = np.angle(ring[:, 0] + 1j * ring[:, 1])
+        rings.append((np.sqrt(square), nominal, int(np.sum((ring[:, 0] > 0) & (ring[:, 1] > 0)))))
+    return rings
+
+
+def weight_list(word):
+    return [((word >> (4 * k)) & 0xF) / 8 for k in range(8)]
+
+
+def rom_entries(path):
+    entries = {}
+    with open(path) as handle:
+        for line in handle:
+            parts = line.replace(":", " ").replace(";", " ").split()
+            if len(parts) == 4 and parts[0].startswith("15'h") and parts[1] == "o_entry":
+                entries[int(parts[0][4:], 16)] = int(parts[3][3:], 16)
+    return entries
+
+
+def cpd_characteristic(mod, degrees, table_detector=True):
+    """Mean output in units of 1.0 over the noiseless constellation rotated by each phase."""
+    grid = points(mod)
+    rings = float_rings(mod)
+    weights_word = ring_weights_default(mod)
+    weights = weight_list(weights_word)
+    means = []
+    for psi in degrees:
+        rotated = (grid[:, 0] + 1j * grid[:, 1]) * np.exp(1j * np.radians(psi))
+        if table_detector:
+            total = sum(cpd_detector(int(np.floor(512 * p.real + 0.5)), int(np.floor(512 * p.imag + 0.5)),
+                                     mod, weights_word)[1] for p in rotated) / 8192
+        else:
+            total = sum(hoffmann_output(p, rings, weights) or 0 for p in rotated)
+        means.append(total / len(grid))
+    return np.array(means)
+
+
+def test_cpd():
+    rng = np.random.default_rng(41)
+
+    # Random inputs, evaluated at the unfolded cell centre
+    for mod in range(8):
+        top = 2 * outer_level(mod) + 1
+        rings = float_rings(mod)
+        span = 512 * (outer_level(mod) + 3)
+        for trial in range(1500):
+            ring_w = int(rng.integers(0, 2**32)) if trial % 3 else ring_weights_default(mod)
+            q_i, q_q = (int(v) for v in rng.integers(-span, span, size=2))
+            centre = complex(np.sign(q_i + 0.5) * (2 * min(abs(q_i) >> 8, top) + 1) / 4,
+                             np.sign(q_q + 0.5) * (2 * min(abs(q_q) >> 8, top) + 1) / 4)
+            want = None
+            if abs(abs(centre.real) - abs(centre.imag)) > 1e-9:
+                want = hoffmann_output(centre, rings, weight_list(ring_w))
+            active, err = cpd_detector(q_i, q_q, mod, ring_w)
+            want_err = 0 if not want else int(round(want * 8192))
+            check(active == bool(want) and err == want_err,
+                  f"cpd mod {mod} ({q_i}, {q_q}) weights {ring_w:08x}: {active}, {err}, rule {want}")
+
+    # A zero weight removes its class
+    for mod in (1, 5, 7):
+        table = cpd_table(mod)
+        classes = {entry[2] for entry in table.values() if entry[0]}
+        for ring_class in classes:
+            mask = ring_weights_default(mod) & ~(0xF << (4 * ring_class))
+            for (u, v), (active, _, cell_class) in table.items():
+                q = (256 * u + 128, 256 * v + 128)
+                seen = cpd_detector(*q, mod, mask)[0]
+                check(seen == (bool(active) and cell_class != ring_class),
+                      f"cpd mod {mod} class {ring_class} removed, cell ({u}, {v}) active {seen}")
+
+    # The committed ROM holds the same entries
+    rom = rom_entries(os.path.join(os.path.dirname(os.path.dirname(os.path.dirname(
+        os.path.abspath(__file__)))), "rtl", "carrier", "sdm_cpd_rom.sv"))
+    check(len(rom) > 4000, f"{len(rom)} entries read from the ROM")
+    cells = 0
+    for mod in range(8):
+        for (u, v), (active, negative, ring_class) in cpd_table(mod).items():
+            cells += 1
+            word = (16 | (negative << 3) | ring_class) if active else 0
+            seen = rom.get((mod << 12) | (u << 6) | v, 0)
+            check(seen == word, f"ROM mod {mod} cell ({u}, {v}): {seen:02x}, model {word:02x}")
+    check(cells == 4136, f"{cells} cells below the diagonal, expected 4136")
+
+    # One rising zero per period, at zero, and an exact zero sum there
+    steps = np.arange(-45, 45, 0.25)
+    for mod in range(8):
+        curve = cpd_characteristic(mod, steps)
+        signs = np.sign(curve)
+        rising = [steps[k] for k in range(len(steps))
+                  if signs[k - 1] < 0 and (signs[k] > 0 or (signs[k] == 0 and signs[(k + 1) % len(steps)] > 0))]
+        check(rising == [0.0], f"cpd mod {mod}: rising zeros at {rising} degrees")
+        check(curve[180] == 0, f"cpd mod {mod}: mean {curve[180]} at zero phase")
+
+    # Within the stated tolerance of the exact rule
+    degrees = np.arange(-45, 45, 1.0)
+    for mod in (1, 3, 5):
+        difference = cpd_characteristic(mod, degrees) - cpd_characteristic(mod, degrees, False)
+        print(f"cpd mod {mod}: largest difference {np.max(np.abs(difference)):.3f}, "
+              f"mean {np.mean(np.abs(difference)):.3f}")
+        check(np.max(np.abs(difference)) <= 0.15 and np.mean(np.abs(difference)) <= 0.05,
+              f"cpd mod {mod}: characteristic off the rule by up to {np.max(np.abs(difference)):.3f}")
+
+
 # SLICER AGAINST A SEARCH OVER EVERY POINT
 
 def nearest(q_i, q_q, grid):
@@ -291,6 +418,20 @@ def test_eq():
         if abs(ideal.real) < 32000 and abs(ideal.imag) < 32000:
             check(abs(complex(*unit.s) - ideal) <= 1 + abs(complex(*y)) / 2**15,
                   f"eq CMA error {unit.s}, ideal {ideal:.1f}")
+
+
+# LOOP GEARS
+
+def test_gears():
+    from model.agc import geared_shift
+    for field in (0, 3, 10, 14, 15):
+        for gear in (0, 1, 4, 7):
+            for age in [0, 1, 2, 3] + [2**n + d for n in range(2, 21) for d in (-1, 0, 1)]:
+                age = min(age, 2**20 - 1)
+                length = 0 if age == 0 else math.floor(math.log2(age)) + 1
+                want = field if length <= field else min(length, field + gear)
+                check(geared_shift(field, age, gear) == want,
+                      f"AGC shift of field {field}, gear {gear}, age {age}")
 
 
 # CARRIER ROTATOR, CORDIC AND LOOP
@@ -415,6 +556,54 @@ def test_monitor():
     check(qualified_at is not None and lost is not None and 600 <= lost < 700,
           f"qualified at {qualified_at}, lock lost at {lost}")
 
+    # Lock detector thresholds from the constellations
+    for mod in range(8):
+        grid = points(mod).astype(float)
+        mean = np.mean(np.real((grid[:, 0] + 1j * grid[:, 1]) ** 4))
+        shift = monitor.LOCK_SHIFT[mod]
+        check(monitor.LOCK_THRESHOLD[mod] == round(abs(mean) * 512**4 / 2 ** (2 * shift + 1)),
+              f"lock threshold of mod {mod}")
+
+    # Lock windows: the first is not clean, then pass at lock and false at 45 degrees
+    for mod in (0, 2, 5, 7):
+        length = 1 << monitor.LOCK_WINDOW[mod]
+        angles = ((0, "pass"), (3, "pass"), (45, "false"), (20, None))
+        for degrees, verdict in angles if length == 1024 else angles[::2]:
+            unit = monitor.Monitor()
+            verdicts = []
+            grid = points(mod)
+            rotation = np.exp(1j * np.radians(degrees))
+            for n in range(3 * length):
+                point = grid[rng.integers(len(grid))]
+                q = (point[0] + 1j * point[1]) * 512 * rotation
+                q = (int(np.floor(q.real + 0.5)), int(np.floor(q.imag + 0.5)))
+                decision, err = slice_point(q[0], q[1], mod)
+                state = recovery.ST_ACQ if n == length + 5 else monitor.ST_NARROW
+                out = unit.step(decision, err, state, monitor_cfg(mod), 0)
+                if out["lock_pass"] or out["lock_fail"]:
+                    name = "pass" if out["lock_pass"] else \
+                        "false" if "FALSE_LOCK" in out["events"] else "fail"
+                    verdicts.append((n, name))
+            if verdict is None:
+                check(len(verdicts) == 1 and verdicts[0][1] != "pass",
+                      f"lock windows of mod {mod} at {degrees} degrees: {verdicts}")
+            else:
+                check(verdicts == [(3 * length - 1, verdict)],
+                      f"lock windows of mod {mod} at {degrees} degrees: {verdicts}")
+
+    # A failed lock window in TRACK ends a qualified lock
+    unit = monitor.Monitor()
+    cfg = dict(monitor_cfg(), dwell=10, mer_lock=0, mer_loss=0)
+    lost = []
+    for n in range(2048):
+        rotation = 1 if n < 1100 else np.exp(1j * np.radians(30))
+        q = complex(15, 13) * 512 * rotation
+        decision, err = slice_point(int(q.real), int(q.imag), 5)
+        out = unit.step(decision, err, monitor.ST_TRACK, cfg, 0)
+        if "LOSS_OF_LOCK" in out["events"]:
+            lost.append(n)
+    check(lost == [2047] and not out["qualified"], f"loss of lock on a failed window {lost}")
+
     # Occupancy of outer decisions, close and far
     unit = monitor.Monitor()
     values = []
@@ -438,7 +627,8 @@ def test_monitor():
 # RECOVERY CONTROLLER
 
 QUIET = {"symbol_parity": False, "runaway": False, "starvation": False, "diverge": False,
-         "mer_ok": True, "mer_loss": False, "false_lock": False, "phase_hit": False,
+         "mer_ok": True, "mer_loss": False, "lock_pass": False, "lock_fail": False,
+         "false_lock": False, "phase_hit": False,
          "cycle_slip": False, "quad_jump": False, "alias": False, "loop_freq": 0,
          "coarse_freq": 0}
 
@@ -459,7 +649,8 @@ def test_recovery():
     unit = R.Recovery()
     states, controls, valid = [], [], []
     for n in range(16):
-        ctl, out = recovery_job(unit, cfg, reinit=n == 0, coarse_freq=1000 + n, loop_freq=5)
+        ctl, out = recovery_job(unit, cfg, reinit=n == 0, coarse_freq=1000 + n, loop_freq=5,
+                                lock_pass=n in (8, 11))
         states.append(out["state"])
         controls.append(ctl)
         valid.append(out["valid"])
@@ -509,8 +700,10 @@ def test_recovery():
     cfg = R.recovery_cfg(settle=2, dwell=2, timeout=0, freq_step=64)
     unit = R.Recovery()
     trace = []
+    narrow = 0
     for n in range(40):
-        inputs = {"coarse_freq": 300, "loop_freq": 9, "alias": n < 12}
+        narrow = narrow + 1 if unit.state == R.ST_NARROW else 0
+        inputs = {"coarse_freq": 300, "loop_freq": 9, "alias": n < 12, "lock_pass": narrow == 2}
         pair = {"los": 25 <= n < 28}
         ctl, out = recovery_job(unit, cfg, pair=pair, reinit=n == 0, **inputs)
         trace.append((ctl, out))
@@ -557,6 +750,72 @@ def test_recovery():
     ctl, out = recovery_job(unit, cfg, pair={"restart": True})
     check(out["state"] == R.ST_SETTLE and ctl["tau_default"], "sample-side restart did not land")
 
+    # A lock window that fails in TRACK is a loss of lock, whatever the MER says
+    cfg = R.recovery_cfg(settle=1, dwell=2, timeout=0, freq_step=8)
+    unit = R.Recovery()
+    states = []
+    for n in range(12):
+        ctl, out = recovery_job(unit, cfg, reinit=n == 0, lock_pass=n == 5, lock_fail=n == 9)
+        states.append(out["state"])
+    check(states[:10] == [S, A, A, N, N, T, T, T, T, S], f"lock pass and fail {states}")
+    check(unit.attempts == 1, f"a failed lock window is not a failed attempt: {unit.attempts}")
+
+    # An expired timer waits for a job that can act on it
+    cfg = R.recovery_cfg(settle=1, dwell=1, timeout=4, freq_step=8)
+    unit = R.Recovery()
+    trace = []
+    for n in range(9):
+        ctl, out = recovery_job(unit, cfg, reinit=n == 0, mer_ok=False, lock_pass=n == 5)
+        trace.append(out)
+    states = [out["state"] for out in trace]
+    check(states == [S, A, N, N, N, T, S, A, N], f"timeout held over a move to TRACK {states}")
+    check(trace[6]["attempts"] == 1, f"held timeout not acted on: {trace[6]['attempts']} attempts")
+
+    # Parity in the controller's own words, in TRACK and in a full RESTART
+    cfg = R.recovery_cfg(settle=1, dwell=1, timeout=(5 << 28) | 50, freq_step=8)
+    for word in ("control_parity", "history_parity"):
+        unit = R.Recovery()
+        for n in range(30):
+            ctl, out = recovery_job(unit, cfg, reinit=n == 0, lock_pass=True, mer_loss=n in (8, 12))
+        counters = (out["attempts"], out["relocks"])
+        ctl = unit.control(parity=word == "control_parity")
+        out = unit.decide({"icount": 7, "gap": False, "los": False, "sparity": False, "restart": False},
+                          dict(QUIET, **{word: True}), cfg)
+        kept = (out["attempts"], out["relocks"]) == counters
+        check(out["command"] == {"count": 23, "full": True} and "SYMBOL_PARITY" in out["events"]
+              and out["invalidate"] and not out["valid"] and out["state"] == R.ST_RESTART,
+              f"{word} in TRACK: {out['command']} {out['events']}")
+        check(counters[1] > 0 and kept == (word == "control_parity"),
+              f"{word}: counters {counters} before, {out['attempts']}, {out['relocks']} after")
+        if word == "control_parity":
+            check(ctl["state"] == R.ST_INIT and ctl["freeze"] and not ctl["centre_load"],
+                  f"control of the job after a bad control word {ctl}")
+        ctl, out = recovery_job(unit, cfg, **{word: True})
+        check((out["command"] is None) == (word == "control_parity") and out["state"] == R.ST_RESTART,
+              f"{word} in a full RESTART: {out['command']}")
+
+    # A restart that never lands is sent again on the 64th job in RESTART
+    for full in (False, True):
+        cfg = R.recovery_cfg(settle=1, dwell=1, timeout=(1 << 28) | 3 if full else 0)
+        unit = R.Recovery()
+        commands = []
+        for n in range(200):
+            runaway = not full and n == 3
+            ctl, out = recovery_job(unit, cfg, icount=n % 256, reinit=n == 0, mer_ok=False,
+                                    runaway=runaway, pair={"restart": n == 190})
+            if out["command"] and n < 190:
+                commands.append((n, out["command"]))
+            if n == 189:
+                waiting = out["state"]
+            if n == 190:
+                landed = out["state"]
+        first = commands[0][0] if commands else 0
+        expected = [(first + 64 * k, {"count": (first + 64 * k + 16) % 256, "full": full})
+                    for k in range(3)]
+        check(commands == expected, f"restart sent again (full {full}): {commands}")
+        check(waiting == R.ST_RESTART and landed == (R.ST_INIT if full else R.ST_SETTLE),
+              f"late landing (full {full}) leaves {landed}")
+
 
 # RECORDS AND HOLD-BACK
 
@@ -598,8 +857,8 @@ def test_output():
 
 
 TESTS = {"fixed": test_fixed, "nco": test_nco, "gen_case": test_gen_case,
-         "detectors": test_detectors, "slicer": test_slicer, "eq": test_eq,
-         "carrier": test_carrier, "monitor": test_monitor,
+         "detectors": test_detectors, "cpd": test_cpd, "slicer": test_slicer, "eq": test_eq,
+         "gears": test_gears, "carrier": test_carrier, "monitor": test_monitor,
          "recovery": test_recovery, "output": test_output}
 
 

@@ -12,8 +12,9 @@ sys.path.insert(0, os.path.join(ROOT, "dv"))
 
 from model import gen_case  # noqa: E402
 from model.channel import GLOBAL_RESET, WORDS, Channel, hold_back, pack_record, unpack_record  # noqa: E402
-from model.recovery import EVENTS, STATE_NAMES  # noqa: E402
+from model.recovery import EVENTS, ST_TRACK, STATE_NAMES  # noqa: E402
 
+CPD_PROFILE = 0x16440C81  # recommended for a CPD channel, the PROFILE1 reset value
 RATES = (1.0, 1.75, 2.5, 3.6, 5.0, 6.952, 7.0, 4.2)  # Msym/s
 TB_LIST = os.path.join("dv", "topmodel", "tb.f")
 STATUS_NAMES = ("STATE", "MER", "COARSE_FREQ", "LOOP_FREQ", "DET_SYMBOLS", "DET_ACTIVE",
@@ -69,18 +70,26 @@ def plan_channel(ch, args, rng):
         mer_loss = mer_lock - rng.uniform(2, 8)
         if ch % 3 == 0 and args.loss_above_lock:
             mer_loss = mer_lock + 2.0
+    # A lock window must fit wholly in NARROW before TRACK, so these channels settle long
+    # enough for the coarse estimate and run without a timeout
+    first_timeout = timeout
+    if ch in args.track_channels:
+        settle, dwell, first_timeout = 1024, 64, 0
     acq_det = 2 if ch % 5 == 4 else 0
+    profile = ch % 4
+    if ch in args.cpd_channels:
+        acq_det, profile = 1, 3
     tau = 0
     if ch in args.starve_channels or args.early_lock:
         tau = 0xFFFF  # beyond every point, so the detector starves
     words = {
-        "cfg": 1 | (mod << 1) | (plan << 4) | ((ch % 4) << 6) | (acq_det << 8),
+        "cfg": 1 | (mod << 1) | (plan << 4) | (profile << 6) | (acq_det << 8),
         "nco_inc": inc,
         "tau": tau | (tau << 16),
-        "ring_w": 0,
+        "ring_w": args.ring_w.get(ch, 0),
         "mer_thr": (decibels(mer_loss) << 16) | decibels(mer_lock),
         "dwell": (settle << 16) | dwell,
-        "timeout": (failures << 28) | (rng.choice((0, 1, 2)) << 24) | timeout,
+        "timeout": (failures << 28) | (rng.choice((0, 1, 2)) << 24) | first_timeout,
         "freq_step": carrier_units(rs / 64, rs),
         "freq_window": carrier_units(rs / rng.choice((8, 16, 32)), rs),
         "freq_limit": carrier_units(350e3, rs),
@@ -99,6 +108,8 @@ def plan_cases(args, folder):
     if args.eq_diverge is not None:
         globals_["eq_diverge"] = args.eq_diverge
     globals_["profiles"] = (0x12330861, 0x12330820, 0x1A4520C3, 0x12330861)
+    if args.cpd_channels:
+        globals_["profiles"] = globals_["profiles"][:3] + (CPD_PROFILE,)
     cases = [plan_channel(ch, args, rng) for ch in args.channels]
     with open(os.path.join(folder, "cases.txt"), "w") as handle:
         handle.write(" ".join(f"{globals_[name]:08x}" for name in
@@ -256,6 +267,16 @@ def compare_model(cases, models, records, status, sticky, delivered):
     return errors
 
 
+def event_summary(models):
+    counts = [sum(1 for model in models.values() if model["sticky"] >> bit & 1)
+              for bit in range(len(EVENTS))]
+    tracking = sum(1 for model in models.values()
+                   if any(state == ST_TRACK for _, state in model["path"]))
+    valid = sum(sum((word >> 81) & 1 for word in model["records"]) for model in models.values())
+    return (f"{tracking} channels reach TRACK, {valid} valid records, sticky events on "
+            + ", ".join(f"{name} {count}" for name, count in zip(EVENTS, counts) if count))
+
+
 def event_names(word):
     return " ".join(name for bit, name in enumerate(EVENTS) if word >> bit & 1) or "none"
 
@@ -296,6 +317,12 @@ def main():
     parser.add_argument("--channels", default="0-31")
     parser.add_argument("--los-channels", default="6,21")
     parser.add_argument("--starve-channels", default="13")
+    parser.add_argument("--track-channels", default="",
+                        help="channels with the attempt timeout off, so that they can reach TRACK")
+    parser.add_argument("--cpd-channels", default="",
+                        help="channels that acquire with the CPD, on profile 3 with the CPD gains")
+    parser.add_argument("--ring-w", default="",
+                        help="programmed RING_W words, for example 9:0x70000000,27:0x11224468")
     parser.add_argument("--alone", default="", help="channels also run alone, for example 3,17")
     parser.add_argument("--ready-low", type=float, default=0.0, help="share of cycles with TREADY low")
     parser.add_argument("--stats-window", type=int, default=256)
@@ -320,6 +347,10 @@ def main():
     args.los_channels = channel_list(args.los_channels)
     args.starve_channels = channel_list(args.starve_channels)
     args.alone = channel_list(args.alone)
+    args.cpd_channels = channel_list(args.cpd_channels)
+    args.track_channels = channel_list(args.track_channels)
+    args.ring_w = {int(ch): int(word, 0) for ch, word in
+                   (item.split(":") for item in filter(None, args.ring_w.split(",")))}
     args.model_channels = channel_list(args.model_channels) if args.model_channels else args.channels
 
     folder = os.path.join(ROOT, "build", "tests", "topmodel", args.name)
@@ -363,6 +394,7 @@ def main():
         if args.alone:
             alone_records, _, _, _ = logs["alone"]
             errors += compare_alone(args.alone, logs["32 channels"][0], alone_records)
+    print(event_summary(models))
     print(f"wall time {time.time() - start:.0f} s")
     if errors:
         fail(f"{errors} differences")
