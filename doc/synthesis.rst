@@ -332,3 +332,80 @@ The AGC and timing units did not change between the runs, yet they moved
 by up to 100 ps. ABC's mapping of the whole build shifts with any change
 in it, so slack within about 100 ps of zero is not settled before layout,
 and every path above should be pipelined rather than left to mapping.
+
+Path fixes
+~~~~~~~~~~
+
+We fixed the failing paths of the equalizer, the AGC and the timing unit in
+the RTL. No stage was added, so the latencies, the stage offsets in
+``doc/datapath/top.rst`` and the outputs are unchanged. The unit tests, the
+sample path tests, the top-level model tests and ``top_smoke`` pass as they
+did before the change.
+
+* In the equalizer, every tap of ``sdm_eq_update`` has its own copy of
+  ``error_r``. A bit of the error now drives two update multipliers instead
+  of sixteen.
+* In the AGC, g24 is split into two 12-bit parts, so the gain products of
+  cycle 7 are four 18 x 13 multiplies instead of two 18 x 25 ones. The
+  rounding half of y is an addend of the low products, and cycle 8 adds the
+  parts in one 31-bit add ahead of the saturation.
+* In the timing unit, the I and Q Horner multipliers of each Farrow
+  datapath take mu from their own register chains (``mu_i_r`` and
+  ``mu_q_r``), and the multiply is written at its operand widths.
+
+Yosys merges registers that have the same input, so the processes that load
+the copies carry the ``keep`` attribute. Yosys also narrows sign-extended
+operands by itself, and writing a multiply at its operand widths does not
+change the netlist. The AGC gain product was 18 x 25 bits after that
+narrowing, which is why it was split.
+
+Each fix was measured on its unit with ``make synth SYNTH_TOP=<top>``. The
+full design was not re-run after these fixes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 16 16 14 14 20
+
+   * - Build
+     - WNS as synthesized
+     - WNS after repair
+     - Failing after repair
+     - Cells
+     - Run time
+   * - ``sdm_eq``
+     - -637.6 ps
+     - -9.3 ps
+     - 2
+     - 295,993
+     - 25 min
+   * - ``sdm_timing``
+     - +10.3 ps
+     - +10.3 ps
+     - 0
+     - 105,564
+     - 7 min
+   * - ``sdm_agc``
+     - +239.0 ps
+     - +239.0 ps
+     - 0
+     - 25,267
+     - 2 min
+
+The paths that failed in the full design came out as follows.
+
+* In ``sdm_eq`` the worst endpoint reached from the error copies has
+  +16.4 ps after repair. The unit still has two failing endpoints, a
+  regressor register to an update product (``reg_im_r`` to ``ir_r``,
+  -9.3 ps) and the on-time FIR data to its product (``ontime_data_im_r`` to
+  ``ri_r``, -5.0 ps). Both are single 16 x 16 multiplies with registered
+  inputs and outputs, and the first unit run had +30.3 ps after repair. The
+  loss is mapping noise of the kind described under the second run, and
+  these two paths are still open.
+* In ``sdm_timing`` the worst path is now ``mu_q_r`` to ``q2_q_r`` at
+  +10.3 ps, and the Horner paths into ``q1_i_r`` and ``q1_q_r`` have at
+  least +25.9 ps. The unit alone had +3.7 ps in the first run.
+* In ``sdm_agc`` the worst path is ``iq_gain_prod7_r`` to ``low_q8_r`` at
+  +239.0 ps. For comparison we ran the unit without the fix, which gave
+  +216.3 ps on the g24 x e_agc product of cycle 13 with 24,315 cells and
+  four macros. The first-run row (+183.6 ps, three macros) no longer
+  matches the unit as it stands, so the comparison run is the reference.
