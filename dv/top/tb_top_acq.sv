@@ -497,31 +497,19 @@ module tb_top_acq;
     if (!$value$plusargs("window=%f", window_hz)) window_hz = SYMBOL_RATE / 32.0;
     if (!$value$plusargs("step=%f", step_hz)) step_hz = SYMBOL_RATE / 64.0;
     if (!$value$plusargs("limit=%f", limit_hz)) limit_hz = 350.0e3;
-    // NARROW runs the CMA equalizer at about 23.5 dB, so MER_LOCK must sit
-    // below that. A 256-QAM constellation at no lock at all also reads about
-    // 24 dB, so the long DWELL is what holds qualification until DD tracking
-    // has raised the MER.
-    if (!$value$plusargs("mer_lock=%f", mer_lock_db)) mer_lock_db = 22.0;
-    if (!$value$plusargs("mer_loss=%f", mer_loss_db)) mer_loss_db = 18.0;
+    if (!$value$plusargs("mer_lock=%f", mer_lock_db)) mer_lock_db = recommended_mer_lock(MODULATION);
+    if (!$value$plusargs("mer_loss=%f", mer_loss_db)) mer_loss_db = mer_lock_db - 3.0;
     if (!$value$plusargs("max_symbols=%d", max_symbols)) max_symbols = 50000;
     if (!$value$plusargs("valid=%d", valid_target)) valid_target = 2000;
     if (!$value$plusargs("poll=%d", poll_cycles)) poll_cycles = 2000;
     if (!$value$plusargs("settle=%d", settle)) settle = 4096;
-    if (!$value$plusargs("dwell=%d", dwell)) dwell = 3072;
+    if (!$value$plusargs("dwell=%d", dwell)) dwell = 1024;
     if (!$value$plusargs("timeout=%d", timeout)) timeout = 40000;
-    // Ring radius 0.5 and 0.1875 needed. A radius of 0.375 with 0.25 needed
-    // already raised FALSE_LOCK in NARROW at the CMA MER.
     if (!$value$plusargs("occ_radius=%d", occ_radius)) occ_radius = 16;
-    if (!$value$plusargs("occ_needed=%d", occ_needed)) occ_needed = 48;
-    // ACQ Kp 1 Ki 3, NARROW 2 6, TRACK 3 9
-    if (!$value$plusargs("profile=%h", profile)) profile = 32'h1233_0861;
-    // Steps at reset, TAP_BOUND raised from 1.0 to 1.75. The reference tap sits
-    // at exactly 1.0, so the reset bound declares divergence on the first CMA
-    // update that raises it.
+    if (!$value$plusargs("occ_needed=%d", occ_needed)) occ_needed = 0;
+    if (!$value$plusargs("profile=%h", profile)) profile = 32'h1643_0861;
     if (!$value$plusargs("eq_step=%h", eq_step)) eq_step = 32'h7000_C988;
-    // DC and I/Q shifts of 14 rather than 10, because the faster loops add
-    // their own noise
-    if (!$value$plusargs("agc_loop=%h", agc_loop)) agc_loop = 32'h0000_CEEE;
+    if (!$value$plusargs("agc_loop=%h", agc_loop)) agc_loop = 32'h0004_CEEE;
     if (!$value$plusargs("hit_detect=%h", hit_detect)) hit_detect = HIT_DETECT_RESET;
     if (!$value$plusargs("stats_window=%d", stats_window)) stats_window = STATS_WINDOW_RESET;
     trace = $test$plusargs("trace");

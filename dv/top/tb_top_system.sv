@@ -8,6 +8,23 @@ module tb_top_system;
   localparam int ACQ_LIMIT = 50000;  // symbols from the add to TRACK
   localparam int TARGET_PERCENT = 98;
 
+  // Pending words at reset, CFG to OCC, which are the recommended settings
+  localparam logic [31:0] CHANNEL_RESET[13] = '{
+      32'h0000_0000,
+      32'h0000_0000,
+      32'h0000_0000,
+      32'h0000_0000,
+      32'h1600_1900,
+      32'h1000_0400,
+      32'h3200_9C40,
+      32'h0400_0000,
+      32'h0800_0000,
+      32'h0000_0000,
+      32'h0000_0000,
+      32'h0010_0000,
+      32'h0000_0010
+  };
+
   top_harness harness ();
 
   string test;
@@ -61,8 +78,7 @@ module tb_top_system;
     harness.sink.set_allowed_channels(mask);
 
     for (int ch = 0; ch < NUM_CH; ch++) begin
-      cfg[ch] = recommended_cfg(MOD_QAM256, 5.0e6);
-      cfg[ch].acq_det = detector;
+      cfg[ch] = recommended_cfg(MOD_QAM256, 5.0e6, detector);
       harness.diagnostic_overrides(cfg[ch]);
       stream[ch] = default_stream(64'(batch) * 1000 + 64'(ch) + 1);
       stream[ch].esn0_db = 30.0;
@@ -161,7 +177,6 @@ module tb_top_system;
       stream[ch] = default_stream(64'd500 + 64'(ch));
       stream[ch].offset_hz = -20.0e3 + 40.0e3 * rng.uniform();
     end
-    cfg[NUM_CH-1].los_timeout = 16;
     harness.write_word(REG_IRQ_CH_EN, '1);
     harness.write_word(REG_IRQ_EVENT_EN, 32'h7FFF);
     harness.write_word(REG_CTRL, 32'h1);
@@ -201,7 +216,8 @@ module tb_top_system;
       for (int n = 1; n < STATUS_WORDS; n++)
       harness.apb.read_check(harness.status_addr(ch, 6'(4 * n)), '0);
       harness.apb.read_check(harness.sticky_addr(ch), '0);
-      for (int n = 0; n < 13; n++) harness.apb.read_check(harness.cfg_addr(ch, 6'(4 * n)), '0);
+      foreach (CHANNEL_RESET[n])
+      harness.apb.read_check(harness.cfg_addr(ch, 6'(4 * n)), CHANNEL_RESET[n]);
     end
 
     // Global registers at their reset values
@@ -219,7 +235,8 @@ module tb_top_system;
     harness.apb.read_check(REG_AGC_LOOP, AGC_LOOP_RESET);
     harness.apb.read_check(REG_HIT_DETECT, HIT_DETECT_RESET);
     for (int n = 0; n < 4; n++)
-      harness.apb.read_check(REG_PROFILE0 + ADDR_W'(4 * n), PROFILE_RESET);
+      harness.apb.read_check(REG_PROFILE0 + ADDR_W'(4 * n),
+                             n == 1 ? 32'h1644_0C81 : 32'h1643_0861);
     if (harness.irq !== 1'b0) fail("o_irq high after reset");
     if (harness.sink.total != records_after)
       fail($sformatf(

@@ -89,40 +89,51 @@ package top_harness_pkg;
   endfunction
 
   // RECOMMENDED SETTINGS
-  // OCC and FREQ_LIMIT are the values the specification gives. It gives
-  // none for the thresholds, dwell, settle, timeout and search words, which
-  // reset to zero, so these carry the settings the project documents for
-  // 256-QAM acquisition at the top level, for every modulation. LOS stays
-  // at its reset value (both detectors off), because a 16-sample block
-  // spans about one symbol at 1 Msym/s and falls below 1/16 of the nominal
-  // power on inner 256-QAM points.
-  function automatic channel_cfg_t recommended_cfg(mod_e modulation, real symbol_rate);
+  function automatic int bits_per_symbol(mod_e modulation);
+    return modulation == MOD_QPSK ? 2 : int'(modulation) + 3;
+  endfunction
+
+  function automatic real recommended_mer_lock(mod_e modulation);
+    return 25.0 - 3.0 * real'(8 - bits_per_symbol(modulation));
+  endfunction
+
+  // LOS.POWER is 1/512 of the block power of a nominal-level channel. The
+  // block power is the mean of I^2 + Q^2 shifted right by 8, and it never
+  // drops to 0, which would turn LOS by power off.
+  function automatic int recommended_los_power();
+    int power;
+    power = int'($floor(NOMINAL_LEVEL * NOMINAL_LEVEL / 256.0 / 512.0 + 0.5));
+    return power < 1 ? 1 : power;
+  endfunction
+
+  function automatic channel_cfg_t recommended_cfg(mod_e modulation, real symbol_rate,
+                                                   det_e acq_det = DET_PD);
     channel_cfg_t cfg;
     cfg.enable         = 1'b1;
     cfg.modulation     = modulation;
     cfg.symbol_rate    = symbol_rate;
-    cfg.profile        = 0;
-    cfg.acq_det        = DET_PD;
+    cfg.profile        = acq_det == DET_CPD ? 1 : 0;
+    cfg.acq_det        = acq_det;
     cfg.scurve         = 1'b0;
     cfg.scurve_det     = 0;
     cfg.tau_acq        = 0;
     cfg.tau_narrow     = 0;
     cfg.ring_w         = '0;
-    cfg.mer_lock_db    = 22.0;
-    cfg.mer_loss_db    = 18.0;
-    cfg.dwell          = 3072;
+    cfg.mer_lock_db    = recommended_mer_lock(modulation);
+    cfg.mer_loss_db    = cfg.mer_lock_db - 3.0;
+    cfg.dwell          = 1024;
     cfg.settle         = 4096;
     cfg.timeout        = 40000;
     cfg.doublings      = 2;
     cfg.attempts       = 3;
     cfg.freq_step_hz   = symbol_rate / 64.0;
     cfg.freq_window_hz = symbol_rate / 32.0;
-    cfg.freq_limit_hz  = 300.0e3;
+    cfg.freq_limit_hz  = 350.0e3;
     cfg.scurve_phase   = 0;
-    cfg.los_power      = 0;
-    cfg.los_timeout    = 0;
-    cfg.occ_radius     = 10;
-    cfg.occ_needed     = 128;
+    cfg.los_power      = recommended_los_power();
+    cfg.los_timeout    = 16;
+    cfg.occ_radius     = 16;
+    cfg.occ_needed     = 0;
     return cfg;
   endfunction
 

@@ -57,8 +57,6 @@ module tb_toprec;
   string parity_plan;
   longint unsigned base_seed;
 
-  int occ_radius;
-  int occ_needed;
   int starve_tau;
 
   top_harness harness ();
@@ -256,13 +254,11 @@ module tb_toprec;
     reg_write(REG_IRQ_EVENT_EN, 32'(1) << EVT_STARVATION);
   endtask
 
-  // The harness's recommended settings, with the looser ring occupancy
   function automatic void build_words(int ch, real rate, mod_e modulation);
     channel_cfg_t cfg;
     logic [31:0] channel[NUM_WORDS];
     cfg = recommended_cfg(modulation, rate);
-    cfg.occ_radius = occ_radius;
-    cfg.occ_needed = occ_needed;
+    harness.diagnostic_overrides(cfg);
     if (role[ch] == "starve") begin
       cfg.tau_acq = starve_tau;
       cfg.tau_narrow = starve_tau;
@@ -1179,10 +1175,6 @@ module tb_toprec;
     if (!$value$plusargs("ready_low=%f", ready_low)) ready_low = 0.1;
     if (!$value$plusargs("parity_plan=%s", parity_plan)) parity_plan = "";
     if (!$value$plusargs("seed=%d", base_seed)) base_seed = 1;
-    // Ring radius 0.5 with 0.1875 needed. The recommended 0.3125 and 0.5
-    // raise FALSE_LOCK in NARROW at the CMA MER, and no channel gets to TRACK.
-    if (!$value$plusargs("occ_radius=%d", occ_radius)) occ_radius = 16;
-    if (!$value$plusargs("occ_needed=%d", occ_needed)) occ_needed = 48;
     // 30 level units, beyond the 256-QAM corner at 21.2
     if (!$value$plusargs("starve_tau=%d", starve_tau)) starve_tau = 30 * 1024;
     if (channels < 1 || channels > NUM_CH || fault_channels > channels)
