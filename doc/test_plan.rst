@@ -116,45 +116,18 @@ symbol and record logs for comparison with the model.
 Register settings
 ~~~~~~~~~~~~~~~~~
 
-The global registers stay at their reset values. Every channel uses the
-settings below. The specification recommends the ``OCC`` word and gives
-``FREQ_LIMIT`` for +-300 kHz. It gives no value for the other words, which
-reset to zero, so we use those that took one 256-QAM channel to tracking
-in ``top_acq``, for every modulation and rate. ``LOS`` stays at its reset
-value. A block of 16 input samples spans about one symbol at 1 Msym/s, and
-on inner 256-QAM points its power falls below the 1/16 of the nominal
-power that ``top_acq`` uses, so LOS by power is raised on a live signal.
+Every harness bench runs at the recommended settings of
+``doc/interface.rst`` (Recommended settings), with the global registers at
+their reset values. ``recommended_cfg`` in ``dv/top/top_harness_pkg.sv``
+computes the channel words from the modulation and the symbol rate. The
+channelizer's nominal level in the harness is 400 LSB rms, so
+``LOS.POWER`` is 1. A test that selects the CPD also selects ``PROFILE`` 1.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Word
-     - Setting
-   * - ``CFG``
-     - Rate plan and ``NCO_INC`` from the symbol rate, ``PROFILE`` 0,
-       ``ACQ_DET`` PD unless a test selects another detector
-   * - ``TAU``, ``RING_W``
-     - 0 (the modulation's default tau, no ring weights)
-   * - ``MER_THR``
-     - ``MER_LOCK`` 22 dB, ``MER_LOSS`` 18 dB
-   * - ``DWELL``
-     - ``DWELL`` 3,072, ``SETTLE`` 4,096
-   * - ``TIMEOUT``
-     - 40,000 symbols, 2 doublings, 3 attempts before a full restart
-   * - ``FREQ_STEP``, ``FREQ_WINDOW``
-     - Rs/64, Rs/32
-   * - ``FREQ_LIMIT``
-     - 300 kHz
-   * - ``LOS``
-     - 0, the reset value, which turns both detectors off
-   * - ``OCC``
-     - Radius 10 (0.3125 spacings), 128 needed (0.5)
-
-``top_acq``, ``top_acq_long`` and ``top_bringup`` predate the harness and
-keep their own settings. For diagnosis, ``+occ_radius`` and
-``+occ_needed`` replace the ``OCC`` word in the harness benches, and a run
-that uses them fails because it measures no target.
+``top_acq`` and ``top_acq_long`` write their words directly and default to
+the same values. ``top_bringup`` predates the harness and keeps its own
+short settings. For diagnosis, ``+occ_radius`` and ``+occ_needed`` replace
+the ``OCC`` word in the harness benches, and a run that uses them fails
+because it measures no target.
 
 Decisions against the transmitted symbols
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -196,12 +169,15 @@ Tests
 ~~~~~
 
 ``ci`` tests run in ``make test``, ``xfail`` tests run there outside the
-count, and ``target`` tests run only in ``make targets``, which also counts
-the first 200 acquisitions of the seven batches against the 98% target.
+count, ``long`` tests run on request, and ``target`` tests run only in
+``make targets``, which also counts the first 200 acquisitions of the
+seven batches against the 98% target. The recovery benches
+(``dv/toprec``) report every fault's detection and recovery time, and the
+model comparison (``dv/topmodel``) is described in its own README.
 
 .. list-table::
    :header-rows: 1
-   :widths: 26 12 62
+   :widths: 30 10 60
 
    * - Test
      - Kind
@@ -215,17 +191,20 @@ the first 200 acquisitions of the seven batches against the 98% target.
      - 256-QAM at 5 Msym/s and 30 dB acquires from +20 kHz (-300 kHz in
        the long run) and reaches DD tracking with valid records that match
        the transmitted symbols up to one fixed rotation.
-   * - ``top_acq_batch``
+   * - ``top_bringup``
+     - long
+     - One channel end to end from reset with short settings.
+   * - ``top_acq_batch``, ``top_acq_batch_cpd``
      - xfail
      - 32 seeded acquisitions of 256-QAM at 5 Msym/s and 30 dB, one per
-       channel with its own seed and offset drawn over +-300 kHz. Each
-       ends at the first ``STATE`` read of TRACK or at 50,000 symbols from
-       the add, misses are printed with seed and offset, and the batch
-       must reach 98% (all 32). ``+det=cpd`` selects the CPD.
+       channel with its own seed and offset drawn over +-300 kHz, with the
+       PD and with the CPD. Each ends at the first ``STATE`` read of TRACK
+       or at 50,000 symbols from the add, misses are printed with seed and
+       offset, and the batch must reach 98% (all 32).
    * - ``top_acq_batch_1`` to ``_7``
      - target
-     - Seven such batches, whose first 200 acquisitions are counted
-       together by ``dv/top/acq_count.py``.
+     - Seven PD batches, whose first 200 acquisitions are counted together
+       by ``dv/top/acq_count.py``.
    * - ``top_throughput``
      - ci
      - 32 channels at 7 Msym/s with TREADY low on 10% of cycles at random
@@ -255,6 +234,75 @@ the first 200 acquisitions of the seven batches against the 98% target.
    * - ``top_mer``
      - target
      - Tracking MER as above, within 1 dB of Es/N0.
+   * - ``toprec_mix``
+     - xfail
+     - 12 channels, ten of them with one fault each: two phase hits, a
+       zero dropout, a stopped stream, a false lock, three parity
+       injections, a starving tau and a 0.3 echo at 2T.
+   * - ``toprec_diverge``, ``toprec_diverge_long``
+     - xfail, long
+     - Equalizer divergence forced on 4 (32) tracking channels. Every
+       channel tracks again within 20,000 symbols.
+   * - ``toprec_reconfigure``, ``toprec_reconfigure_long``
+     - ci, long
+     - One channel changes modulation, symbol rate (with a restart) and
+       acquisition detector, and another is removed and added again, while
+       the others run. Each untouched channel's records are bit-identical
+       to a run of that channel alone with the same samples and add cycle.
+   * - ``toprec_backpressure``, ``toprec_backpressure_long``
+     - xfail, long
+     - Every channel takes a phase hit, and TREADY is held low for 20,000
+       cycles while they re-acquire. ``OVERFLOW`` is raised, records carry
+       ``GAP`` until lock, valid records stay in order with no symbol lost,
+       and each channel tracks again within 20,000 symbols of the release.
+   * - ``toprec_hit_long``
+     - long
+     - A 45 degree phase hit on 32 tracking channels. Every hit is detected
+       and every channel tracks again within 20,000 symbols.
+   * - ``toprec_dropout_zero_long``, ``toprec_dropout_stop_long``
+     - long
+     - A 200-symbol dropout on 32 tracking channels, with zero samples and
+       with the samples stopped. The stopped stream must raise LOS. Every
+       channel tracks again within 20,000 symbols.
+   * - ``toprec_false_lock_long``
+     - long
+     - A tracking channel with no carrier offset has its rotator held at
+       45 degrees in S-curve mode. ``FALSE_LOCK`` is raised, no record of
+       the hold is valid, and the channel tracks again within 50,000
+       symbols of the release.
+   * - ``toprec_echo_long``
+     - long
+     - A 0.3 echo at 2T, long tracking, then a 45 degree phase hit and a
+       200-symbol dropout. The channel tracks again within 20,000 symbols.
+   * - ``toprec_parity_long``
+     - long
+     - ``PARITY_INJECT`` in each of the context RAMs 0 to 9 on its own
+       tracking channel, the sample RAMs a second time, and a second
+       injection while the first restart is pending. The right sticky bit
+       is raised, the records are invalid until the channel tracks again
+       within 50,000 symbols, and untouched channels match their runs
+       alone.
+   * - ``toprec_starve_long``
+     - long
+     - A channel added with tau at 30 level units starves. ``STARVATION``
+       and the interrupt are raised, a failed attempt is counted, the next
+       attempt runs on the default tau, and the channel locks.
+   * - ``topmodel_harness``, ``topmodel_bitexact``, ``topmodel_backpressure``,
+       ``topmodel_early_lock``, ``topmodel_events``
+     - ci
+     - 32 channels of mixed modulations and rates, every record, status
+       word and sticky word bit for bit against the channel model, alone
+       and among 32, with and without backpressure.
+   * - ``topmodel_acq_long``
+     - long
+     - 32 channels of 150,000 samples with one channel compared at full
+       length.
+
+In every recovery test a valid record must match the sent symbol up to
+the rotation of its lock. Wrong decisions must be neighbours of the sent
+symbol, number at most twice the symbol error rate at the measured MER
+plus four, and never be more than 8 in 16 records in a row. No valid
+record may carry a symbol from the fault on in the lock held before it.
 
 The following are planned.
 
@@ -264,9 +312,6 @@ The following are planned.
 
    * - Test
      - What is shown
-   * - 32 channels against the model
-     - Mixed modulations and rates, every record bit for bit against the
-       NumPy model, alone and among 32, with and without backpressure.
    * - Echo at T/2
      - One -10 dB echo T/2 late at phases 0, 45, 90, 135 and 180 degrees,
        roll-off 0.15, zero and +-300 kHz offsets. The coarse estimate stays
@@ -275,53 +320,9 @@ The following are planned.
      - At least 1,000 hits of 45 degrees on 256-QAM at 30 dB across the 32
        channels. Every hit is detected within the 64-record hold-back and
        no corrupted record leaves valid.
-   * - Re-acquisition with a strong echo
-     - A 0.3 echo at 2T, long tracking, then a 45 degree hit and a 200
-       symbol dropout. The channel tracks again within 20,000 symbols.
    * - Sample parity at both pair positions
      - Parity injection on the sample side with the interpolant FIFO
        holding a lone mid sample, with and without a restart pending. Pairs
-       stay aligned and the restart lands at its count.
-   * - Samples stop
-     - A tracking channel's input stops. After the timeout the status reads
-       LOS and no lock, the sticky LOS bit and the interrupt are raised.
-   * - Recovery targets
-     - A 45 degree phase hit, a 200-symbol dropout with zero samples and
-       with the samples stopped (which must raise LOS), and an equalizer
-       divergence, each on 32 tracking channels. Every channel tracks again
-       within 20,000 symbols. No valid record carries a symbol from the
-       fault on in the lock that was held before it.
-   * - Valid decisions after recovery
-     - Every valid record matches the sent symbol up to the rotation of its
-       lock. Wrong decisions are neighbours of the sent symbol, number at
-       most twice the symbol error rate at the measured MER plus four, and
-       are never more than 8 in 16 records in a row.
-   * - False lock at 45 degrees
-     - A tracking channel with no carrier offset has its rotator held at
-       45 degrees in S-curve mode. ``FALSE_LOCK`` is raised, no record of
-       the hold is valid, and the channel tracks again within the
-       acquisition bound of 50,000 symbols from the release.
-   * - Reconfiguration, add and remove
-     - One channel changes modulation, symbol rate (with a restart) and
-       acquisition detector, and another is removed and added again, while
-       the others run. Each untouched channel's records are bit-identical
-       to a run of that channel alone with the same samples and add cycle.
-   * - Starving tau
-     - A channel added with tau at 30 level units starves. ``STARVATION``
-       and the interrupt are raised, a failed attempt is counted, the next
-       attempt runs on the default tau, and the channel locks.
-   * - Context parity
-     - ``PARITY_INJECT`` in each of the context RAMs 0 to 9 on its own
-       tracking channel, the sample RAMs a second time, and a second
-       injection while the first restart is pending. The right sticky bit
-       is raised, the channel's records are invalid until it tracks again
-       within 50,000 symbols, and untouched channels match their runs
-       alone. The pair position an injection lands on cannot be chosen
-       from the ports, so the sample RAMs are hit twice at different
-       times.
-   * - Backpressure during recovery
-     - Every channel takes a phase hit, and the FEC holds TREADY low for
-       20,000 cycles while they re-acquire. ``OVERFLOW`` is raised, records
-       carry ``GAP`` until lock, valid records stay in order with no symbol
-       lost, and each channel tracks again within 20,000 symbols of the
-       release.
+       stay aligned and the restart lands at its count. The pair position
+       cannot be chosen from the ports, which is why ``toprec_parity_long``
+       only hits the sample RAMs twice at different times.
