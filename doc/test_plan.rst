@@ -195,7 +195,7 @@ model comparison (``dv/topmodel``) is described in its own README.
      - long
      - One channel end to end from reset with short settings.
    * - ``top_acq_batch``, ``top_acq_batch_cpd``
-     - xfail
+     - ci, xfail
      - 32 seeded acquisitions of 256-QAM at 5 Msym/s and 30 dB, one per
        channel with its own seed and offset drawn over +-300 kHz, with the
        PD and with the CPD. Each ends at the first ``STATE`` read of TRACK
@@ -240,7 +240,7 @@ model comparison (``dv/topmodel``) is described in its own README.
        zero dropout, a stopped stream, a false lock, three parity
        injections, a starving tau and a 0.3 echo at 2T.
    * - ``toprec_diverge``, ``toprec_diverge_long``
-     - xfail, long
+     - ci, long
      - Equalizer divergence forced on 4 (32) tracking channels. Every
        channel tracks again within 20,000 symbols.
    * - ``toprec_reconfigure``, ``toprec_reconfigure_long``
@@ -250,7 +250,7 @@ model comparison (``dv/topmodel``) is described in its own README.
        the others run. Each untouched channel's records are bit-identical
        to a run of that channel alone with the same samples and add cycle.
    * - ``toprec_backpressure``, ``toprec_backpressure_long``
-     - xfail, long
+     - ci, long
      - Every channel takes a phase hit, and TREADY is held low for 20,000
        cycles while they re-acquire. ``OVERFLOW`` is raised, records carry
        ``GAP`` until lock, valid records stay in order with no symbol lost,
