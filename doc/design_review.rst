@@ -25,7 +25,8 @@ specification, and the last column names the test that covers it, or says
        unambiguous over +-Rs, centres the first window, and the loop
        frequency must agree with it within Rs/8 before lock qualifies.
      - ``carrier_coarse`` (estimate accuracy) and ``carrier_loop`` (alias
-       and limit flags). The acquisitions at the alias are not yet covered.
+       and limit flags), ``top_alias`` (``make targets``) for the acquisitions
+       at the alias.
    * - R2
      - Four microseconds of full FEC backpressure on a tracking 5 Msym/s
        channel drops about 7 samples, a 36 degree carrier step. Treating
@@ -35,7 +36,8 @@ specification, and the last column names the test that covers it, or says
        with ``GAP`` set, and the channel re-acquires with the equalizer and
        frequency kept.
      - ``ingest_traffic`` and ``samplepath_overflow`` (the gap mark),
-       ``recovery_events`` (the reaction). End to end not yet covered.
+       ``recovery_events`` (the reaction), ``toprec_backpressure`` end to
+       end.
    * - R3
      - A 45 degree phase hit at 35 dB raises the error power only about 12 times, and
        a leaky MER average notices it about 110 symbols late. Those records
@@ -45,7 +47,10 @@ specification, and the last column names the test that covers it, or says
        detectors bound every detection latency below the hold-back depth
        (see C4 for the depth).
      - ``output_random_backpressure`` (invalidation of held records),
-       ``monitor_phase_hit`` (latency). End to end not yet covered.
+       ``monitor_phase_hit`` (latency), ``toprec_diverge`` and the long
+       ``toprec_hit_long``, ``toprec_dropout_zero_long`` and
+       ``toprec_diverge_long`` end to end, which fail on the known issues
+       of the README.
    * - R4
      - A channel re-added while catch-up traffic fills every slot runs its
        regular jobs on the previous occupant's state, and records go out
@@ -55,7 +60,8 @@ specification, and the last column names the test that covers it, or says
        reset values in place of its read. FIFOs are emptied on add and
        remove. Hardware restarts land at a named interpolant count.
      - ``sched_readd`` and ``samplepath_readd`` on the sample side. The
-       symbol side is not yet covered.
+       symbol side is covered by ``toprec_reconfigure`` (a channel removed and
+       added while the others run) and the ``topmodel`` comparisons.
    * - R5
      - A channel moved from 256-QAM to 64-QAM keeps a global tau of 17.9,
        which selects no 64-QAM point, so it times out forever, and fixing
@@ -65,7 +71,8 @@ specification, and the last column names the test that covers it, or says
        event, counts as a failed attempt, and the next attempt uses the
        modulation's default tau.
      - ``carrier_pd_starvation`` and ``carrier_scurve`` (the event),
-       ``recovery_events`` (the reaction). End to end not yet covered.
+       ``recovery_events`` (the reaction), ``topmodel_events`` end to end (a
+       starving channel acquires on the default tau).
    * - R6
      - At 4.0 Msym/s the Farrow resamples 14 to 8 Msample/s with no filter
        ahead, and noise from 5.7 to 7 MHz folds into the band (0.7 to
@@ -82,8 +89,8 @@ specification, and the last column names the test that covers it, or says
      - high
      - The Farrow input is kept at 4 to 8 samples per symbol. MER targets
        are measured at 6.952 Msym/s with timing drift.
-     - ``timing_floor_sweep`` for the floor. The MER target is not yet
-       covered.
+     - ``timing_floor_sweep`` for the floor, ``top_mer`` (``make targets``)
+       for the MER target, which is missed (README known issues).
    * - R8
      - With one scoreboard over the whole sample pipeline the channel
        ceiling is 575/L Msample/s, 14.0 at L = 41, so a channel that fell
@@ -98,7 +105,7 @@ specification, and the last column names the test that covers it, or says
      - medium
      - 32 acquisitions per simulation, one per channel. CI runs one batch,
        ``make targets`` runs seven.
-     - not yet covered
+     - ``top_acq_batch`` and ``make targets``
    * - R10
      - Tau = 15.4 selects 68 points of 256-QAM, not the 60 of the Korean
        paper's Table 1, which leaves out the (15,5) family. No tau selects
@@ -114,7 +121,7 @@ specification, and the last column names the test that covers it, or says
      - A per-channel valid bit in flops, cleared by reset and removal,
        makes unwritten entries read as reset values.
      - ``regs_reset_traffic`` and ``regs_mirror`` at the register unit.
-       Through the top level not yet covered.
+       ``top_reset`` through the top level.
    * - C1
      - Zero offset and one -10 dB echo T/2 late at 90 degrees, roll-off
        0.15. The raw lag-T/2 autocorrelation has an angle of 24.4 degrees,
@@ -149,8 +156,10 @@ specification, and the last column names the test that covers it, or says
      - DFE taps are cleared whenever the DFE is switched off, and a
        re-acquisition with the equalizer kept passes through SETTLE with
        CMA before ACQ.
-     - ``eq_dfe_clear`` and ``recovery_events``. The hit after long
-       tracking with a strong echo is not yet covered.
+     - ``eq_dfe_clear`` and ``recovery_events``. ``toprec_echo_long``
+       runs the hit after long tracking with a strong echo, and fails
+       because the channels rarely hold long valid runs with that echo
+       (README known issues).
    * - C4
      - 256-QAM at 30 dB. A 16-symbol error-power window set for one false
        alarm per hour needs a threshold near 0.67, about the error power
@@ -162,8 +171,8 @@ specification, and the last column names the test that covers it, or says
        windows of up to 48 symbols, with thresholds set from stated false
        alarm and miss rates.
      - ``monitor_phase_hit`` (1,024 hits at 30 dB, none missed, worst
-       latency 43 symbols) and the ``output`` tests. End to end not yet
-       covered.
+       latency 43 symbols) and the ``output`` tests. End to end
+       ``toprec_hit_long`` (32 hits, not 1,000).
    * - C5
      - A sample parity reinit while the interpolant FIFO holds a lone mid
        sample resets the mid/on-time position, so pairs are formed off by
@@ -173,8 +182,10 @@ specification, and the last column names the test that covers it, or says
      - The interpolant count, the mid/on-time position and the pending
        restart are scheduler flops that no reinit changes. Only add and
        remove clear them.
-     - ``sched_random`` and ``samplepath_parity``. Parity with a restart
-       pending is not yet covered.
+     - ``sched_random`` and ``samplepath_parity``. ``toprec_parity_long``
+       injects a second parity error with a restart pending (long, failing
+       on the known issues of the README, last run on an earlier state of
+       the design). The pair position cannot be chosen from the ports.
    * - C6
      - The channelizer stops sending channel 5 while it tracks. LOS by
        timeout is in-band, but no sample carries it, so no job runs and the
@@ -183,4 +194,5 @@ specification, and the last column names the test that covers it, or says
      - Ingest keeps a per-channel LOS status flop and raises the LOS event
        directly. The lock bits of ``STATE`` read 0 while it is set.
      - ``ingest_los`` for the flop and event, ``regs_mirror`` for the
-       status read. Through the top level not yet covered.
+       status read, ``toprec_mix`` (xfail) and ``toprec_dropout_stop_long``
+       through the top level. Records after the stop are a known issue.
