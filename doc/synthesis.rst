@@ -275,8 +275,7 @@ their worst register pair.
        Every multiplier now has its own operand registers, loaded by a
        process with the ``keep`` attribute. With ``make synth
        SYNTH_TOP=sdm_carrier`` the three paths went from +157.9, +162.9
-       and +143.4 ps to +187.8, +305.3 and +183.1 ps. The full design was
-       not re-run after the carrier, recovery and monitor fixes.
+       and +143.4 ps to +187.8, +305.3 and +183.1 ps.
    * - Recovery
      - -34.1 ps
      - 13
@@ -411,6 +410,24 @@ full design was not re-run after these fixes.
      - +239.0 ps
      - 0
      - 25,267
+     - 2 min
+   * - ``sdm_carrier``
+     - +183.1 ps
+     - +183.1 ps
+     - 0
+     - 94,591
+     - 13 min
+   * - ``sdm_recovery``
+     - +646.1 ps
+     - +646.1 ps
+     - 0
+     - 12,724
+     - 1 min
+   * - ``sdm_monitor``
+     - +236.2 ps
+     - +236.2 ps
+     - 0
+     - 31,788
      - 2 min
 
 The paths that failed in the full design came out as follows.
