@@ -130,8 +130,9 @@ which are the reset values where no symbol rate or input level enters.
   leaves it again). The budget (`doc/datapath/budget.rst`) puts the
   largest share in the equalizer, whose DD phase entered from the CMA
   state stays near 30 dB on 1024-QAM even without noise, and the carrier
-  loop frequency wanders in DD with no offset in the signal. This is the
-  target after two rounds of fixes (`top_mer`, `budget_target` xfail).
+  loop frequency wanders in DD with no offset in the signal. The target is
+  still missed after two rounds of fixes (`top_mer`, `budget_target`
+  xfail).
 - No CPD channel leaves ACQ at the recommended settings: the loop
   frequency of the CPD's full-weight output does not stay within Rs/1024
   for `DWELL` jobs, so diagonal lock is never declared (0 of 32,
@@ -155,9 +156,15 @@ which are the reset values where no symbol rate or input level enters.
   in 200 stays in NARROW with the loop within 160 Hz of the offset and no
   lock pass.
 - With a 0.3 echo at 2T, channels rarely held 10,000 valid records in a
-  row (`toprec_echo_long`, measured on an earlier state of the design and
-  not run again). The echo at T/2 case of the design review (C1) has no
-  test yet.
+  row (`toprec_echo_long`). The echo at T/2 case of the design review (C1)
+  has no test yet.
+- The long recovery tests `toprec_echo_long`, `toprec_false_lock_long`,
+  `toprec_parity_long`, `toprec_dropout_stop_long` and
+  `toprec_backpressure_long` were last run on an earlier state of the
+  design (before the lock detector and the recommended settings), where
+  all failed, and `toprec_starve_long` and `toprec_reconfigure_long` have
+  not been run. Their short versions in `make test` pass on the present
+  design, apart from `toprec_mix`.
 - At 30 dB a tracking channel shows error bursts, so the phase-hit
   detector is estimated at 6e5 false alarms per channel-hour with 1.4% of
   hits missed (`monitor_hit_design_loop` xfail). The stated false-alarm
