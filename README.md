@@ -163,8 +163,9 @@ which are the reset values where no symbol rate or input level enters.
   `toprec_backpressure_long` were last run on an earlier state of the
   design (before the lock detector and the recommended settings), where
   all failed, and `toprec_starve_long` and `toprec_reconfigure_long` have
-  not been run. Their short versions in `make test` pass on the present
-  design, apart from `toprec_mix`.
+  not been run. In `make test`, `toprec_reconfigure`, `toprec_diverge` and
+  `toprec_backpressure` pass on the present design, and `toprec_mix`,
+  which puts every fault kind on 12 channels, fails as described above.
 - At 30 dB a tracking channel shows error bursts, so the phase-hit
   detector is estimated at 6e5 false alarms per channel-hour with 1.4% of
   hits missed (`monitor_hit_design_loop` xfail). The stated false-alarm
