@@ -57,6 +57,8 @@ def main():
     tests = [test for path in lists for test in read_list(path)]
     kinds = {"ci": ("ci", "xfail"), "long": ("long",), "target": ("target",)}[args.kind]
     tests = [t for t in tests if t[1] in kinds and (not args.names or t[0] in args.names)]
+    # Longest time-outs first, so the long simulations do not start last
+    tests.sort(key=lambda test: -test[2])
     log_dir = os.path.join(ROOT, "build", "logs")
     os.makedirs(log_dir, exist_ok=True)
 

@@ -111,7 +111,8 @@ budget``), in dB. Shares are error powers relative to the signal.
      - 37.49
 
 The fixed-point column is the sample path against the float twin at the
-model's own interpolation phases. The MER register reads within 0.05 dB
+model's own interpolation phases, both with the AGC age gear off because
+the twin has none. The MER register reads within 0.05 dB
 of the measured MER in every row, so the estimate adds no visible bias.
 The ``budget`` test fails if the fixed-point error is above -60 dB or the
 register is more than 0.25 dB off. ``budget_short`` runs two of the rows

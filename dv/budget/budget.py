@@ -174,7 +174,10 @@ def quantization(rs, mod, esn0, settings):
                                        seed=settings["seed"])
     samples, _ = gen_case.quantize(signal)
     plan, inc = gen_case.rate_words(rs)
-    model = SamplePath(plan, inc, mod, settings["agc_loop"], settings["timing_loop"])
+    # The twin has no AGC age gear, so both run with it off. The floor is a
+    # property of the arithmetic, not of the loop schedule.
+    agc_loop = settings["agc_loop"] & 0xFFFF
+    model = SamplePath(plan, inc, mod, agc_loop, settings["timing_loop"])
     model.trace = []
     out = model.run(samples)
     schedule = [job for job, _, _, _ in model.trace]
