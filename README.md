@@ -216,3 +216,5 @@ which are the reset values where no symbol rate or input level enters.
   not state it.
 - The sample parity injection cannot choose the pair position from the
   ports, so the test hits the sample RAMs twice at different times.
+- `bash .ci/run` took 12 min 14 s on 8 cores, above the ten minutes CI
+  aims at. The top-level simulations account for most of it.
