@@ -205,29 +205,6 @@ module tb_toprec;
     level_q = sent_q[ch][k];
   endfunction
 
-  // Counter-clockwise by quarter turns
-  function automatic void rotate(int level_i, int level_q, int quarters, output int out_i,
-                                 output int out_q);
-    case (quarters & 3)
-      0: begin
-        out_i = level_i;
-        out_q = level_q;
-      end
-      1: begin
-        out_i = -level_q;
-        out_q = level_i;
-      end
-      2: begin
-        out_i = -level_i;
-        out_q = -level_q;
-      end
-      default: begin
-        out_i = level_q;
-        out_q = -level_i;
-      end
-    endcase
-  endfunction
-
   function automatic bit fits_symbol(int ch, int index, longint delay, int quarters);
     int level_i, level_q, want_i, want_q;
     record_t record;
@@ -235,16 +212,6 @@ module tb_toprec;
     sent_symbol(ch, index + delay, level_i, level_q);
     rotate(level_i, level_q, quarters, want_i, want_q);
     return want_i == record.dec_i && want_q == record.dec_q;
-  endfunction
-
-  // Abramowitz and Stegun 7.1.26, absolute error below 1.5e-7
-  function automatic real gauss_tail(real x);
-    real t, poly;
-    if (x < 0.0) return 1.0 - gauss_tail(-x);
-    t = 1.0 / (1.0 + 0.3275911 * x / $sqrt(2.0));
-    poly = t * (0.254829592 + t * (-0.284496736 + t * (1.421413741 + t * (-1.453152027 +
-                                                                          t * 1.061405429))));
-    return 0.5 * poly * $exp(-x * x / 2.0);
   endfunction
 
   // CONFIGURATION
