@@ -40,8 +40,8 @@ mutants:
 formal:
 	python3 scripts/formal.py
 
-# Line, branch and cover-point coverage of the CI tests. The data comes from
-# a test run with SDM_COVERAGE=1, which builds every bench with coverage.
+# Line, branch and cover-point coverage of the CI tests, read from the data of
+# the last SDM_COVERAGE=1 make test, which builds every RTL bench with coverage
 coverage:
 	python3 dv/coverage/report.py
 

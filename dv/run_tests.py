@@ -5,6 +5,7 @@ import concurrent.futures
 import glob
 import os
 import shutil
+import signal
 import subprocess
 import sys
 import time
@@ -28,8 +29,9 @@ def read_list(path):
     return tests
 
 
-def run(test, log_dir):
+def run(test, log_dir, timeout_scale):
     name, kind, timeout, command = test
+    timeout *= timeout_scale
     log = os.path.join(log_dir, name + ".log")
     env = dict(os.environ)
     # Each test writes its coverage data to its own folder. Coverage builds
@@ -41,12 +43,16 @@ def run(test, log_dir):
         env["SDM_COVERAGE_DATA"] = data
         timeout *= 2
     start = time.time()
+    # A test runs in a process group of its own, so a time-out also stops the
+    # build or simulation that its shell started
     with open(log, "w") as out:
+        process = subprocess.Popen(command, shell=True, cwd=ROOT, stdout=out, env=env,
+                                   stderr=subprocess.STDOUT, start_new_session=True)
         try:
-            result = subprocess.run(command, shell=True, cwd=ROOT, stdout=out, env=env,
-                                    stderr=subprocess.STDOUT, timeout=timeout)
-            code = result.returncode
+            code = process.wait(timeout=timeout)
         except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
             code = "timeout"
     with open(log) as handle:
         text = handle.read()
@@ -63,6 +69,8 @@ def main():
                         help="test list, default dv/tests.txt and dv/*/tests.txt")
     parser.add_argument("--kind", default="ci", help="ci, long or target")
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
+    parser.add_argument("--timeout-scale", type=float, default=1.0,
+                        help="stretches every time-out, for a loaded machine")
     parser.add_argument("names", nargs="*")
     args = parser.parse_args()
 
@@ -78,7 +86,8 @@ def main():
 
     passed = failed = known = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for name, kind, ok, code, seconds, log in pool.map(lambda t: run(t, log_dir), tests):
+        results = pool.map(lambda test: run(test, log_dir, args.timeout_scale), tests)
+        for name, kind, ok, code, seconds, log in results:
             if kind == "xfail":
                 known += 1
                 state = "known issue, passed" if ok else "known issue, failed"

@@ -10,8 +10,9 @@ def enabled():
 
 
 def build_folder(folder):
-    """Coverage builds keep their objects apart from the plain ones."""
-    return os.path.join(folder, "coverage") if enabled() else folder
+    """Coverage builds sit beside the plain ones, never inside them, because
+    verilated.mk searches the parent folder for files of the same prefix."""
+    return folder.rstrip("/") + "_coverage" if enabled() else folder
 
 
 def build_options():
@@ -27,6 +28,7 @@ def run_options(top):
     data = os.environ.get("SDM_COVERAGE_DATA") or os.path.join(ROOT, "build", "coverage", "data",
                                                                "manual")
     os.makedirs(data, exist_ok=True)
-    handle, path = tempfile.mkstemp(prefix=top + ".", suffix=".dat", dir=data)
+    # The marker records the run, so a run that writes no data fails the report
+    handle, path = tempfile.mkstemp(prefix=top + ".", suffix=".run", dir=data)
     os.close(handle)
-    return ["+verilator+coverage+file+" + path]
+    return ["+verilator+coverage+file+" + path[:-len(".run")] + ".dat"]

@@ -29,23 +29,44 @@ def ci_tests():
     return [test[0] for path in lists for test in run_tests.read_list(path) if test[1] == "ci"]
 
 
-def data_files(data_dir, partial):
-    # Only the data of the present ci tests is read, never that of an old or xfail test
+def newest_source():
+    paths = (glob.glob(os.path.join(ROOT, "rtl", "**", "*.sv*"), recursive=True)
+             + glob.glob(os.path.join(COVER_DIR, "*.sv*")))
+    return max(paths, key=os.path.getmtime)
+
+
+def data_files(data_dir):
+    """Data files of the present ci tests, never those of an old or xfail test.
+    Every coverage run leaves a marker, so a run without its data file fails."""
     names = ci_tests()
+    newest = newest_source()
     missing = []
+    files = []
+    unmeasured = []
     for name in names:
-        result = os.path.join(data_dir, name, "result")
+        folder = os.path.join(data_dir, name)
+        result = os.path.join(folder, "result")
         if not os.path.exists(result):
-            missing.append(name)
-        elif open(result).read().strip() != "PASS":
+            missing.append(name + " (not run)")
+            continue
+        if open(result).read().strip() != "PASS":
             missing.append(name + " (failed)")
-    if missing and not partial:
-        fail("no complete coverage run of the CI tests " + ", ".join(missing))
-    files = sorted(path for name in names
-                   for path in glob.glob(os.path.join(data_dir, name, "*.dat")))
+            continue
+        if os.path.getmtime(result) < os.path.getmtime(newest):
+            missing.append(f"{name} (run before {os.path.relpath(newest, ROOT)} changed)")
+            continue
+        runs = sorted(glob.glob(os.path.join(folder, "*.run")))
+        for run in runs:
+            data = run[:-len(".run")] + ".dat"
+            if not os.path.exists(data) or os.path.getsize(data) == 0:
+                missing.append(f"{name} (a run wrote no data, {os.path.basename(data)})")
+            else:
+                files.append(data)
+        if not runs:
+            unmeasured.append(name)
     if not files:
         fail(f"no coverage data under {os.path.relpath(data_dir, ROOT)}")
-    return files, missing
+    return files, missing, unmeasured
 
 
 def merge(files, merged):
@@ -208,11 +229,9 @@ def main():
     parser.add_argument("--data", default=os.path.join(ROOT, "build", "coverage", "data"))
     parser.add_argument("--annotate", action="store_true",
                         help="also write annotated sources to build/coverage/annotated")
-    parser.add_argument("--partial", action="store_true",
-                        help="report on the tests that have data, and fail for the others")
     args = parser.parse_args()
 
-    files, missing = data_files(args.data, args.partial)
+    files, missing, unmeasured = data_files(args.data)
     merged = os.path.join(ROOT, "build", "coverage", "merged.dat")
     exclusions = read_exclusions()
     merge(files, merged)
@@ -271,7 +290,7 @@ def main():
             missed_branches.setdefault(path, []).append(f"{number} {comment}")
 
     # REPORT
-    failures = [f"no coverage run of {name}" for name in missing]
+    failures = [f"no coverage data from {name}" for name in missing]
     # Every module with procedural code must have been built with coverage. Packages
     # and modules of instances and assigns alone carry no points.
     present = {path for path, _ in lines} | {key[0] for key in branches}
@@ -283,6 +302,7 @@ def main():
             if re.search(r"\b(always\w*|function|initial)\b", handle.read()):
                 failures.append(f"no coverage data for {name}")
     print(f"{len(files)} data files from {os.path.relpath(args.data, ROOT)}")
+    print(f"ci tests that simulate no RTL: {' '.join(unmeasured) or 'none'}")
     print(f"{'unit':12s} {'lines':>15s} {'branches':>17s}")
     total = [0, 0, 0, 0]
     for name in sorted(units):

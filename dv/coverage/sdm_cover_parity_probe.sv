@@ -18,7 +18,7 @@ module sdm_cover_parity_probe #(
 
   initial poisoned_r = '0;
 
-  always_ff @(posedge i_clk) begin
+  always @(posedge i_clk) begin
     if (i_we) begin
       poisoned_r[i_waddr] <= i_wpar_flip;
     end
