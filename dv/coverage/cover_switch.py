@@ -18,7 +18,11 @@ def build_folder(folder):
 def build_options():
     if not enabled():
         return []
-    return ["--coverage-line", "--coverage-user", "-f", "dv/coverage/cover.f"]
+    # Run-once code, with its one large coverage table function, is compiled
+    # without optimization, as dv/vsim does
+    return ["--coverage-line", "--coverage-user", "-f", "dv/coverage/cover.f",
+            "-MAKEFLAGS", "VM_USER_CFLAGS=-DVL_TIME_CONTEXT", "-MAKEFLAGS", "OPT_FAST=-O1",
+            "-MAKEFLAGS", "OPT_GLOBAL=-O1"]
 
 
 def run_options(top):
