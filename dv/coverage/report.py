@@ -341,7 +341,8 @@ def main():
     with open(os.path.join(ROOT, "build", "coverage", "missed.txt"), "w") as handle:
         for path in sorted(set(missed_lines) | set(missed_branches)):
             handle.write(f"{path}\n")
-            handle.write("  lines " + " ".join(map(str, missed_lines.get(path, []))) + "\n")
+            if path in missed_lines:
+                handle.write("  lines " + " ".join(map(str, missed_lines[path])) + "\n")
             for item in missed_branches.get(path, []):
                 handle.write(f"  branch {item}\n")
     print("\nmissed lines and branches listed in build/coverage/missed.txt")
