@@ -4,7 +4,7 @@ SHELL := /bin/bash
 BUILDS := rtl/builds.txt
 BUILD_DIR := build
 
-.PHONY: all lint test elab mutants formal coverage targets synth pnr clean
+.PHONY: all lint test elab mutants formal coverage targets synth gates pnr clean
 
 all: lint test elab
 
@@ -75,6 +75,15 @@ synth:
 	set -o pipefail; PLATFORM_DIR=$(FLOW_HOME)/platforms/asap7 SYNTH_RESULTS=$(SYNTH_RESULTS) \
 	  openroad -no_init -exit syn/sta.tcl | tee $(SYNTH_REPORTS)/sta.txt
 	python3 scripts/synth_report.py $(SYNTH_REPORTS)/synth_stat.txt $(SYNTH_REPORTS)/sta.txt
+
+# Gate-level runs of the netlist that make synth left for GATES_TOP, outside CI.
+# For sdm_top: reset from an unknown state in Icarus with the platform's cell
+# models, then tb_gates on the netlist and on the RTL in Verilator, whose output
+# streams must be equal.
+GATES_TOP ?= sdm_top
+
+gates:
+	python3 dv/gates/run_gates.py $(GATES_TOP) $(SYNTH_DIR)/results/asap7/$(GATES_TOP)/base/1_2_yosys.v
 
 # ORFS layout for ASAP7 from synthesis to the routed block, outside CI. The full
 # design does not fit in memory, so the units are laid out one by one. PNR_TOP

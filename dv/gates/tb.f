@@ -1,0 +1,2 @@
+-f dv/top/harness.f
+dv/gates/tb_gates.sv
