@@ -24,12 +24,17 @@ SMALL = {
     "HOLD_DEPTH": "4",
     "ICOUNT_W": "4",
 }
+# The output proofs carry records of 2-bit fields, since no field steers the unit
+OUTPUT = {"OUT_FIFO_DEPTH": "8", "DATA_W": "2", "ERR_W": "2", "DEC_W": "2"}
 PACKAGES = {
     "sdm_ram_macro_pkg.sv": ("rtl/common/sdm_ram_pkg.sv", {
         "FLOP_LIMIT_BITS": "16",
     }),
     "sdm_pkg.sv": ("rtl/common/sdm_pkg.sv", dict(SMALL, NUM_CH="4", CH_W="2")),
     "sdm_pkg_two.sv": ("rtl/common/sdm_pkg.sv", dict(SMALL, NUM_CH="2", CH_W="1")),
+    "sdm_pkg_output.sv": ("rtl/common/sdm_pkg.sv", dict(SMALL, NUM_CH="2", CH_W="1", **OUTPUT)),
+    "sdm_pkg_out_fifo.sv": ("rtl/common/sdm_pkg.sv", dict(SMALL, NUM_CH="2", CH_W="1",
+                                                          **dict(OUTPUT, OUT_FIFO_DEPTH="4"))),
 }
 
 

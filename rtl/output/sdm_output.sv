@@ -327,6 +327,48 @@ module sdm_output
     skid_count_r <= 2'd2);
   a_no_arrival_while_flushing: assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_valid |-> !flush_r[i_record.ch]);
+
+  // Every record held when an event is detected leaves invalid, and no more
+  a_invalidate_all_held: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !phase_r && i_valid && i_invalidate && !i_remove[i_record.ch] |=>
+    invalidate_r[$past(i_record.ch)] == fill_r[$past(i_record.ch)]);
+
+  // Shadow counts of records and words, for the accounting checks below
+  logic [31:0] arrivals_sim [NUM_CH];
+  logic [31:0] pushes_sim   [NUM_CH];
+  logic [31:0] words_in_sim;
+  logic [31:0] words_out_sim;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        arrivals_sim[ch] <= '0;
+        pushes_sim[ch] <= '0;
+      end
+      words_in_sim <= '0;
+      words_out_sim <= '0;
+    end else begin
+      if (!phase_r && i_valid) arrivals_sim[i_record.ch] <= arrivals_sim[i_record.ch] + 1;
+      if (push) pushes_sim[push_record.ch] <= pushes_sim[push_record.ch] + 1;
+      words_in_sim <= words_in_sim + 32'(push);
+      words_out_sim <= words_out_sim + 32'(take);
+    end
+  end
+
+  for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_channel_checks
+    a_invalidate_bound: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      invalidate_r[ch] <= fill_r[ch]);
+    // A record is held, on its way to the FIFO or pushed, exactly once
+    a_holdback_count: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      arrivals_sim[ch] - pushes_sim[ch] == 32'(fill_r[ch]) +
+      32'(depart_pipe_r[0] && depart_ch_pipe_r[0] == CH_W'(ch)) +
+      32'(depart_pipe_r[1] && depart_ch_pipe_r[1] == CH_W'(ch)));
+  end
+
+  // A word is in the FIFO, on its way to the skid stage or in it, exactly once
+  a_fifo_count: assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    words_in_sim - words_out_sim == 32'(count_r) + 32'(pop_pipe_r[0]) + 32'(pop_pipe_r[1]) +
+    32'(skid_count_r));
 `endif
 
 endmodule
