@@ -50,6 +50,14 @@ is unchanged and the small package cannot drift from the shipped one.
      - 4096
      - 16
 
+The output proofs run at 2 channels (``CH_W`` 1) with rings of 2 records
+(``HOLD_DEPTH`` 2) and 2-bit record fields (``DATA_W``, ``ERR_W`` and
+``DEC_W`` 2). No field steers the unit, so the fields only need to differ
+from record to record. The hold-back proof keeps an output FIFO of 8
+words and the FIFO proof one of 2 words (``OUT_FIFO_DEPTH``). The flush
+margin of 32 words is cut to the width of the free count, so at these
+depths a flush waits for one free word, as an arrival does, instead of 33.
+
 The spacings (20 and 48 cycles), the busy times and every latency keep
 their shipped values. The RAM proofs use ``DEPTH`` 6 for the flop arrays
 (not a power of two) and ``DEPTH`` 40 for the macro arrays, which tiles
@@ -98,6 +106,28 @@ Properties
        mid or the on-time word of the pop that takes it, and the word
        count matches the fill.
      - ``sdm_interp_fifo``: ``a_pair_in_order``, ``a_count_matches``
+   * - ``output_holdback``
+     - For a tracked channel and record number, the record arrived with
+       that number is the record pushed into the FIFO with that number,
+       with every field and flag equal, the channel number added and the
+       reserved bits zero. It is pushed valid exactly when it arrived
+       valid, no event came with it or with a later record of its channel
+       before its departure was decided, and its channel was not removed
+       while it was held. Records arrived less records pushed equal the
+       records held plus those on their way to the FIFO, so none is lost
+       or pushed twice. The invalidation count never exceeds the records
+       held. The FIFO properties below hold as well.
+     - ``sdm_output``: ``a_holdback_count``, ``a_invalidate_bound``,
+       ``a_invalidate_all_held`` (the record-level check has no concurrent
+       twin, ``dv/output`` compares every record with its reference)
+   * - ``output_fifo``
+     - For a tracked word number, the word pushed with that number is the
+       word taken at the stream port with that number. Words pushed less
+       words taken equal the words in the FIFO, on their way to the skid
+       stage and in it. The FIFO never holds more than its depth, and
+       TVALID and TDATA hold while TREADY is low.
+     - ``sdm_output``: ``a_fifo_count``, ``a_no_overflow``,
+       ``a_tvalid_stable``
    * - ``sched_sample_sched_spacing``, ``sched_symbol_sched_spacing``
      - No channel is granted within its spacing of its previous grant. The
        timer and spaced-flag checks are helpers of the induction.
@@ -138,7 +168,11 @@ or changes its active bit only while idle, pops go to a channel that has a
 word (ingest) or a ready pair at most every other cycle (interpolant FIFOs),
 writes to an interpolant FIFO stay within its credit and away from a
 flush, and a pair in flight across a flush of its channel is not checked,
-since a flush comes only when the symbol scheduler is idle.
+since a flush comes only when the symbol scheduler is idle. The output
+harness sends at most one record per two-cycle slot, on the phase the
+unit takes arrivals in, only while the unit shows a free FIFO word, and
+never to a channel in the cycle of its removal or while its flush is
+pending, as the symbol scheduler does.
 
 Results
 -------
@@ -242,10 +276,11 @@ channel after a restart, so they are weaker than the proofs.
 Not covered
 -----------
 
-* The output hold-back and output FIFO are not proved. The hold-back's
-  invalidation counts and flush need a harness that models a whole ring
-  per channel, and there was not time to write it. Their concurrent
-  assertions and ``dv/output`` cover them in simulation only.
+* The output hold-back and output FIFO are checked to 26 and 28 cycles
+  only, with rings of 2 records, and abc pdr did not close either of them
+  in 10 minutes. Neither check reaches repeated wraps of a ring, a second
+  removal of a channel or a full FIFO of the shipped depth. The FIFO check
+  runs with at most 2 words in the FIFO.
 * The landing of a tracking change is checked only where it comes four
   or more cycles after the command was taken, as for the restart, and
   only within the 16 cycles of the bounded check.

@@ -79,8 +79,9 @@ The clock ``core_clock`` on ``i_clk`` has a period of 1,739 ps
 (575 MHz). It is ideal up to clock tree synthesis and propagated after.
 
 Every input and output other than the clock has a late and an early
-delay. A port of a unit faces a flop of a neighbouring unit, and the
-budget assumes that flop takes 30 % of the cycle on its side.
+delay. A port of a unit faces a flop of a neighbouring unit on the same
+clock tree, and the budget assumes that flop takes 30 % of the cycle on
+its side.
 
 .. list-table::
    :header-rows: 1
@@ -93,8 +94,15 @@ budget assumes that flop takes 30 % of the cycle on its side.
      - 521.7 ps
      - 30 % of the period for the driving unit
    * - Input, early
-     - 50 ps
-     - Clock-to-Q of the driving flop
+     - 20 ps
+     - Fastest clock-to-Q of a driving flop at BC, with no wire
+   * - Reset input, late
+     - 869.5 ps
+     - Half the period, because the reset tree of ``sdm_top`` spans every
+       unit
+   * - Reset input, early
+     - 20 ps
+     - Clock-to-Q of the reset synchronizer flop
    * - Output, late
      - 521.7 ps
      - 30 % of the period for the capturing unit
@@ -102,25 +110,31 @@ budget assumes that flop takes 30 % of the cycle on its side.
      - -20 ps
      - Hold time of the capturing flop
 
-Note that this budget is harsher than what a unit sees inside
-``sdm_top``. Most ports there are driven straight from a register or
-go straight into one, so they have most of the cycle, not 70 % of it.
-A path that fails only at a port of a unit is therefore compared with
-the synthesis timing of the full design (``doc/synthesis.rst``) before
-it is reported as a fault of the RTL.
+Every delay is taken from the clock pin of one of the block's own flops
+(``-reference_pin``, the first flop by name), not from the ideal edge of
+``core_clock``. Up to clock tree synthesis that pin sees the ideal clock,
+so nothing changes there. After it, the port delays carry the insertion
+delay of that pin at each corner, as the flop of the neighbouring unit
+inside ``sdm_top`` would. The skew between the chosen pin and the other
+flops is left to the repair like any other skew.
 
-The port delays are referenced to the ideal edge of ``core_clock``,
-while a flop inside the block sees the edge after the clock tree. An
-input that goes straight into a flop therefore arrives about one
-insertion delay too early for hold, and the flow fixes that with hold
-buffers on the input path. In ``sdm_symbol_sched`` the insertion delay
-at the slow corner is about 165 ps. In ``sdm_output``, whose core is
+The first runs took the port delays from the ideal edge, with 50 ps early
+on inputs. An input that goes straight into a flop then arrived one
+insertion delay too early for hold, and the flow had to fix that with hold
+buffers that ``sdm_top`` does not need. In ``sdm_output``, whose core is
 220 um on a side, 1,182 endpoints started clock tree repair with up to
--299 ps of hold slack (``i_record`` to ``arrive_held_r``). Inside
-``sdm_top`` the launching flop sits on the same tree, so none of these
-buffers would be needed there. A budget that references the ports to a
-virtual clock with the block's insertion delay as its latency would
-remove them, and we have not tried it yet.
+-299 ps of hold slack (``i_record`` to ``arrive_held_r``), and the repair
+did not converge. With the present budget the clock tree step of
+``sdm_output`` found 192 endpoints with hold violations and fixed them
+with 837 hold buffers in 48 s. ``sdm_slicer`` and ``sdm_symbol_sched``
+were laid out with the first budget.
+
+Note that this budget is harsher than what a unit sees inside
+``sdm_top`` for setup. Most ports there are driven straight from a
+register or go straight into one, so they have most of the cycle, not
+70 % of it. A path that fails only at a port of a unit is therefore
+compared with the synthesis timing of the full design
+(``doc/synthesis.rst``) before it is reported as a fault of the RTL.
 
 The reset input ``i_rst_n`` is synchronous and fans out to every
 control flop. Its net is left unbuffered by synthesis, and placement
@@ -128,7 +142,7 @@ builds its buffer tree. Up to placement the reset port is a false path,
 so only data pins are timed. The hook ``syn/pnr_reset.tcl`` removes that
 exception before clock tree synthesis, so the repairs of the clock tree
 and global routing steps and the final timing treat the reset like any
-other input, with the same early and late delay. This is the only
+other input, with its own delays from the table above. This is the only
 timing exception.
 
 What it checks

@@ -55,10 +55,14 @@ Settings
    * - Clock
      - ``core_clock`` on ``i_clk``, 1,739 ps (575 MHz), ideal
    * - Input and output delay
-     - 521.7 ps late (30 % of the period) on every data port, 50 ps
-       early on inputs and -20 ps early on outputs (``doc/layout.rst``).
-       The runs below were made with 20 ps early on every port, which
-       leaves their setup figures unchanged
+     - 521.7 ps late (30 % of the period) on every data port, 869.5 ps
+       late on the reset, 20 ps early on inputs and -20 ps early on
+       outputs, all taken from the clock pin of one flop of the block
+       (``doc/layout.rst``). With ideal clocks that pin has no latency,
+       so synthesis timing is the same as from the ideal edge. The runs
+       below were made with the late delays from the ideal edge and 20 ps
+       early on every port, which leaves their setup figures unchanged
+       except for paths from the reset, which is a false path here
    * - Reset
      - ``i_rst_n`` is a false path
 
@@ -573,3 +577,43 @@ under the load above (40 minutes of CPU), so it has no result, and a
 second run of the register unit was stopped the same way. The recovery
 magnitude fix, and every fix in the flat mapping of the full design, has
 not been measured yet.
+
+Gate-level simulation
+---------------------
+
+``make gates`` simulates the netlist that ``make synth`` left for
+``GATES_TOP`` (``sdm_top`` by default, from ``1_2_yosys.v``). The RAM
+macros are black boxes in the netlist, so the project's own macro models
+of ``rtl/macros`` stand behind them, as in every RTL simulation. The
+target is not part of CI and fails when the netlist, a cell model file or
+a tool is missing. For ``sdm_top`` it runs two checks.
+
+* Reset from an unknown state, in Icarus with the platform's cell models
+  (``$FLOW_HOME/platforms/asap7/verilog/stdcell``, sequential cells
+  included). Every flop starts at X, and the macro models start with
+  random contents. ``dv/gates/tb_gates_reset.sv`` holds the reset for 8
+  cycles with idle inputs and checks from the second reset edge on that
+  ``o_irq``, ``o_s_axis_tready``, ``o_m_axis_tvalid``, ``o_apb_pready``
+  and ``o_apb_pslverr`` are known and low where the interface requires
+  it. It then checks them for 200 idle cycles, TREADY high in the first
+  cycle out of reset, and an APB read of the ID register.
+* The top-level test ``dv/gates/tb_gates.sv``, which is ``tb_top`` without
+  its probe inside the design: one 256-QAM channel at 5 Msym/s, 5,000
+  samples, random backpressure, then the channel's removal. It runs in
+  Verilator once on the RTL and once on the netlist, and the two output
+  streams logged by the sink must be equal record for record.
+
+Verilator 5.052 does not clock the platform's ``altos_dff`` primitive
+correctly. With the platform's sequential file, the netlist of
+``sdm_output`` failed ``tb_output`` with 12,411 wrong valid bits out of
+74,866 records, and with plain edge-triggered flops in its place the same
+netlist passed. The Verilator runs therefore use
+``dv/gates/asap7_flops.sv`` for the flops and the platform's files for
+every other cell, and the Icarus run uses the platform's files alone.
+
+``make gates GATES_TOP=sdm_output`` runs ``tb_output`` (seed 11, random
+backpressure) on the unit's netlist, which is how the flow was built
+before the full netlist was there. It passed on the netlist of ``make
+synth SYNTH_TOP=sdm_output`` (8,316 cells): 74,866 records, every one
+as the reference expects. The Verilator build took 49 s on an idle
+machine and 7 min 25 s at a load average of 40.

@@ -5,6 +5,7 @@ import glob
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
 import time
@@ -24,8 +25,9 @@ SMALL = {
     "HOLD_DEPTH": "4",
     "ICOUNT_W": "4",
 }
-# The output proofs carry records of 2-bit fields, since no field steers the unit
-OUTPUT = {"OUT_FIFO_DEPTH": "8", "DATA_W": "2", "ERR_W": "2", "DEC_W": "2"}
+# The output proofs carry records of 2-bit fields, since no field steers the unit, in
+# rings of 2 records
+OUTPUT = {"OUT_FIFO_DEPTH": "8", "DATA_W": "2", "ERR_W": "2", "DEC_W": "2", "HOLD_DEPTH": "2"}
 PACKAGES = {
     "sdm_ram_macro_pkg.sv": ("rtl/common/sdm_ram_pkg.sv", {
         "FLOP_LIMIT_BITS": "16",
@@ -34,7 +36,7 @@ PACKAGES = {
     "sdm_pkg_two.sv": ("rtl/common/sdm_pkg.sv", dict(SMALL, NUM_CH="2", CH_W="1")),
     "sdm_pkg_output.sv": ("rtl/common/sdm_pkg.sv", dict(SMALL, NUM_CH="2", CH_W="1", **OUTPUT)),
     "sdm_pkg_out_fifo.sv": ("rtl/common/sdm_pkg.sv", dict(SMALL, NUM_CH="2", CH_W="1",
-                                                          **dict(OUTPUT, OUT_FIFO_DEPTH="4"))),
+                                                          **dict(OUTPUT, OUT_FIFO_DEPTH="2"))),
 }
 
 
@@ -98,11 +100,14 @@ def run(path):
     mode, depth, engine = read_options(path)
     workdir = os.path.join(WORK, name)
     start = time.time()
+    # sby runs in a session of its own, so a time-out also ends the solvers it started
+    process = subprocess.Popen(["sby", "-f", "-d", workdir, path], stdout=subprocess.PIPE,
+                               stderr=subprocess.STDOUT, text=True, start_new_session=True)
     try:
-        result = subprocess.run(["sby", "-f", "-d", workdir, path], stdout=subprocess.PIPE,
-                                stderr=subprocess.STDOUT, text=True, timeout=TIMEOUT)
-        output = result.stdout
+        output, _ = process.communicate(timeout=TIMEOUT)
     except subprocess.TimeoutExpired:
+        os.killpg(process.pid, signal.SIGKILL)
+        process.communicate()
         return name, mode, engine, depth, "TIMEOUT", time.time() - start
     seconds = time.time() - start
     with open(os.path.join(WORK, name + ".log"), "w") as handle:

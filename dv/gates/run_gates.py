@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Gate-level runs of a synthesized netlist from make synth."""
 import argparse
+import concurrent.futures
 import filecmp
 import os
 import shutil
@@ -104,16 +105,21 @@ def verilator_test(top, netlist, flow_home, work, jobs, timeout):
     cells = [cell_path(flow_home, name) for name in CELL_FILES]
     sources = list(PACKAGES) + macro_files() + [netlist] + cells
     sources += ["dv/gates/asap7_flops.sv"] + list(bench_files)
-    binary, build = verilator_build(bench, sources, work, jobs, timeout)
-    print(f"verilator      built {bench} on the netlist in {build:.0f} s")
-
-    runs = {"netlist": binary}
-    if bench == "tb_gates":
-        rtl_work = os.path.join(work, "rtl")
-        os.makedirs(rtl_work, exist_ok=True)
-        rtl_sources = ["-f dv/gates/tb.f"]
-        runs["rtl"], build = verilator_build(bench, rtl_sources, rtl_work, jobs, timeout)
-        print(f"verilator      built {bench} on the RTL in {build:.0f} s")
+    # The RTL bench builds beside the netlist, which takes far longer
+    with concurrent.futures.ThreadPoolExecutor(max_workers=2) as pool:
+        netlist_build = pool.submit(verilator_build, bench, sources, work, jobs, timeout)
+        rtl_build = None
+        if bench == "tb_gates":
+            rtl_work = os.path.join(work, "rtl")
+            os.makedirs(rtl_work, exist_ok=True)
+            rtl_build = pool.submit(verilator_build, bench, ["-f dv/gates/tb.f"], rtl_work, jobs,
+                                    timeout)
+        runs = {}
+        runs["netlist"], build = netlist_build.result()
+        print(f"verilator      built {bench} on the netlist in {build:.0f} s")
+        if rtl_build is not None:
+            runs["rtl"], build = rtl_build.result()
+            print(f"verilator      built {bench} on the RTL in {build:.0f} s")
 
     logs = {}
     for kind, image in runs.items():
@@ -158,12 +164,18 @@ def main():
         for tool in ("iverilog", "vvp", "verilator"):
             if shutil.which(tool) is None:
                 raise GateError(f"{tool} is not on PATH")
-        if BENCHES[args.top][3]:
-            icarus_reset(netlist, flow_home, work, args.timeout)
+        # The Icarus check runs beside the Verilator builds
+        with concurrent.futures.ThreadPoolExecutor(max_workers=1) as pool:
+            reset = None
+            if BENCHES[args.top][3]:
+                reset = pool.submit(icarus_reset, netlist, flow_home, work, args.timeout)
+            if not args.skip_verilator:
+                verilator_test(args.top, netlist, flow_home, work, args.jobs, args.timeout)
+            if reset is not None:
+                reset.result()
         if args.skip_verilator:
             print("verilator      not run (--skip-verilator)")
             return 1
-        verilator_test(args.top, netlist, flow_home, work, args.jobs, args.timeout)
     except (OSError, GateError) as error:
         print(f"FAIL {error}")
         return 1

@@ -51,11 +51,6 @@ module sdm_output_formal
       assume (fifo_free != '0);
       assume (!busy[i_record.ch] && !i_remove[i_record.ch]);
     end
-`ifdef FIFO_ONLY
-    // The FIFO proof runs at a depth below the flush margin, where a flush would
-    // overfill it, so it has no removal
-    assume (i_remove == '0);
-`endif
   end
 
   // A register with no initial value that holds itself is a free constant
