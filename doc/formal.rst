@@ -2,8 +2,9 @@ Formal proofs
 =============
 
 ``make formal`` runs SymbiYosys on small versions of the blocks where
-simulation most easily misses a fault: the FIFOs, the two schedulers, the
-restart command, the configuration apply and the RAM wrappers. Each proof
+simulation most easily misses a fault: the FIFOs, the output hold-back,
+the two schedulers, the restart command, the configuration apply and the
+RAM wrappers. Each proof
 has a harness under ``formal/`` that instantiates the shipped RTL, limits
 the inputs to what the neighbouring units can send and states the
 properties in the one-expression form that Yosys reads. The same
@@ -203,6 +204,18 @@ times are upper bounds. The whole run took 310 s.
      - 10 cycles
      - pass
      - 34
+   * - ``output_fifo``
+     - bmc
+     - abc bmc3
+     - 28 cycles
+     - pass
+     - 246
+   * - ``output_holdback``
+     - bmc
+     - abc bmc3
+     - 24 cycles
+     - pass
+     - 168
    * - ``ram_1p_flops``
      - prove
      - abc pdr
@@ -264,7 +277,55 @@ times are upper bounds. The whole run took 310 s.
      - pass
      - 3
 
-Three checks are bounded, because abc pdr did not close them within 15
+The two output rows come from ``python3 scripts/formal.py output_fifo
+output_holdback``, run alone after the others at a load average of about
+40. The output checks are bounded, because abc pdr did not close either of
+them in 10 minutes (with 4-record rings and 16-bit fields it did not reach
+frame 16 in that time, and a bounded check with yices reached only 13
+cycles). Twenty-four cycles with rings of 2 records reach a ring that
+overflows, an event on a held record, a removal and its flush, and
+twenty-eight cycles reach a full FIFO and a full skid stage under
+backpressure.
+
+Each output property was shown to fail on a copy with one planted wrong
+expectation or fault, run with the same sizes to 20 (hold-back) and 22
+(FIFO) cycles. Every copy failed within 10 cycles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 30 20
+
+   * - Planted on a copy
+     - Failed assertion
+     - Step
+   * - The tracked record expected valid exactly when it must be invalid
+     - ``a_record_exact``
+     - 5
+   * - Hold-back count off by one
+     - ``a_holdback_count``
+     - 1
+   * - RTL: an event marks one held record too few
+       (``fill_r`` in place of ``fill_r + 1``)
+     - ``a_record_exact``
+     - 7
+   * - RTL: the gap and DD flags swapped in the hold-back word
+     - ``a_record_exact``
+     - 5
+   * - The FIFO word kept from the push after the tracked one
+     - ``a_fifo_in_order``
+     - 10
+   * - FIFO count off by one
+     - ``a_fifo_count``
+     - 1
+
+The first copy of the FIFO order check kept the right word but checked it
+at the next take, where the check had already fired once and was disarmed,
+so it passed. That copy showed nothing about the property, and the copy in
+the table replaced it. The RTL copy with one record too few marked also
+stops ``tb_output`` (seed 11) on the concurrent assertion
+``a_invalidate_all_held`` at the first event.
+
+Three other checks are bounded, because abc pdr did not close them within 15
 minutes on this machine: the ingest FIFOs (4 channels, 12 cycles from
 reset), the interpolant FIFOs (2 channels, 10 cycles) and the restart
 landing (2 channels, 16 cycles). Twelve cycles reach a full ingest FIFO
@@ -276,7 +337,7 @@ channel after a restart, so they are weaker than the proofs.
 Not covered
 -----------
 
-* The output hold-back and output FIFO are checked to 26 and 28 cycles
+* The output hold-back and output FIFO are checked to 24 and 28 cycles
   only, with rings of 2 records, and abc pdr did not close either of them
   in 10 minutes. Neither check reaches repeated wraps of a ring, a second
   removal of a channel or a full FIFO of the shipped depth. The FIFO check

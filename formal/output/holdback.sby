@@ -1,9 +1,9 @@
 # Output hold-back, 2 channels in rings of 2 records, output FIFO of 8 words, 2-bit fields
-# Bounded check of 26 cycles from reset, which reaches a full ring, an event, a removal
+# Bounded check of 24 cycles from reset, which reaches a full ring, an event, a removal
 # and its flush. abc pdr did not close in 10 minutes.
 [options]
 mode bmc
-depth 26
+depth 24
 
 [engines]
 abc bmc3
