@@ -595,7 +595,7 @@ a tool is missing. For ``sdm_top`` it runs two checks.
   cycles with idle inputs and checks from the second reset edge on that
   ``o_irq``, ``o_s_axis_tready``, ``o_m_axis_tvalid``, ``o_apb_pready``
   and ``o_apb_pslverr`` are known and low where the interface requires
-  it. It then checks them for 200 idle cycles, TREADY high in the first
+  it. It then checks them for 32 idle cycles, TREADY high in the first
   cycle out of reset, and an APB read of the ID register.
 * The top-level test ``dv/gates/tb_gates.sv``, which is ``tb_top`` without
   its probe inside the design: one 256-QAM channel at 5 Msym/s, 5,000

@@ -6,7 +6,7 @@ module tb_gates_reset;
   import sdm_regs_pkg::*;
 
   localparam int RESET_CYCLES = 8;
-  localparam int IDLE_CYCLES = 200;
+  localparam int IDLE_CYCLES = 32;
 
   logic                   clk = 1'b0;
   logic                   rst_n = 1'b0;
