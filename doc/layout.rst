@@ -255,20 +255,24 @@ clocks.
 Both blocks pass. Neither has a failing path, so no case was raised
 against the RTL, and no exception was added to the SDC.
 
-The other five units were run or queued, but did not finish in the time
-we had, so they have no results yet.
+The other five units have no result yet. They were laid out one at a
+time with three threads, at a load average of about 40 on 8 cores.
 
-* ``sdm_output`` was stopped in the clock tree step, 80 minutes after
-  it started. The flow's hold repair had run 620 iterations. It had
-  brought the hold TNS from -127.6 ns to -37.7 ns, but the worst endpoint
-  (``i_record`` to ``arrive_held_r``) stayed at -299.3 ps. This is the
-  port budget described under Constraints, not a path of the RTL.
-* ``sdm_recovery`` was stopped in global routing, 45 minutes after it
-  started. At the
-  end of the clock tree step, with placement parasitics, its worst
-  setup slack over both corners was +513.5 ps and no endpoint had
-  negative hold slack, after the repair of 260 hold endpoints.
-* ``sdm_ingest``, ``sdm_monitor`` and ``sdm_agc`` were not started.
+* ``sdm_output`` was run again with the present port budget
+  (``make pnr PNR_TOP=sdm_output``, started 22:38 UTC). The clock tree
+  step fixed its hold violations (192 endpoints, 837 hold buffers, in
+  48 s) and brought the worst setup slack at WC from -123.0 ps to
+  +8.8 ps. After global routing and its repair (105 hold endpoints, 115
+  buffers) the worst WC setup slack was +4.6 ps with no negative hold
+  slack, with global routing parasitics. STATUS_OUTPUT
+* ``sdm_recovery`` was stopped in global routing in an earlier run, 45
+  minutes after it started, on the first port budget. At the end of the
+  clock tree step, with placement parasitics, its worst setup slack over
+  both corners was +513.5 ps and no endpoint had negative hold slack,
+  after the repair of 260 hold endpoints. It was not run again, because
+  the output unit's detailed routing took the remaining time.
+* ``sdm_ingest``, ``sdm_monitor`` and ``sdm_agc`` were not started, for
+  the same reason.
 
 ``make pnr`` over all seven units has therefore not passed yet.
 

@@ -578,6 +578,19 @@ second run of the register unit was stopped the same way. The recovery
 magnitude fix, and every fix in the flat mapping of the full design, has
 not been measured yet.
 
+Second full design run
+^^^^^^^^^^^^^^^^^^^^^^
+
+A second ``make synth`` of ``sdm_top`` was started at 22:34 UTC on commit
+12d1de4, which holds every fix above, the register unit change included.
+It was still running when these notes were written: at 00:03 UTC, after
+1 h 29 min, Yosys was in the ABC mapping of the flat design (38 minutes
+of CPU in ABC), with a peak of 3.4 GB so far, at a load average of 25 to
+41 on 8 cores. It had not failed or run out of memory. Its cells, area,
+macros and slack are therefore not known, and the effect of the path
+fixes on the full design has still not been measured.
+STATUS_SYNTH
+
 Gate-level simulation
 ---------------------
 
@@ -611,9 +624,22 @@ netlist passed. The Verilator runs therefore use
 ``dv/gates/asap7_flops.sv`` for the flops and the platform's files for
 every other cell, and the Icarus run uses the platform's files alone.
 
-``make gates GATES_TOP=sdm_output`` runs ``tb_output`` (seed 11, random
-backpressure) on the unit's netlist, which is how the flow was built
-before the full netlist was there. It passed on the netlist of ``make
-synth SYNTH_TOP=sdm_output`` (8,316 cells): 74,866 records, every one
-as the reference expects. The Verilator build took 49 s on an idle
+``make gates GATES_TOP=sdm_output`` runs the same two kinds of check on
+the unit's netlist, which is how the flow was built before the full
+netlist was there: the reset from an unknown state in Icarus
+(``dv/gates/tb_gates_reset_output.sv``, which checks TVALID low, no
+channel busy and every FIFO credit free from the second reset edge to 32
+cycles after reset) and ``tb_output`` (seed 11, random backpressure) in
+Verilator. Both passed on the netlist of ``make synth
+SYNTH_TOP=sdm_output`` (8,316 cells). The reset check passed in 40
+cycles. A copy of that bench that never asserts the reset fails it, since
+the outputs stay unknown. ``tb_output`` passed with 74,866 records, every
+one as its reference expects. Its Verilator build took 49 s on an idle
 machine and 7 min 25 s at a load average of 40.
+
+``make gates`` has not been run on ``sdm_top``. The second full synthesis
+(below) was still in its ABC mapping when these notes were written, so
+there was no netlist of the full design to simulate. Neither the reset
+from an unknown state nor the top-level test has therefore been shown on
+the full netlist, and it is not known yet whether Icarus or Verilator can
+build a netlist of about 726,000 cells on this machine in useful time.

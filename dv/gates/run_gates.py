@@ -22,11 +22,13 @@ VERILATOR = ["verilator", "--binary", "--timing", "-Wno-fatal", "-Wno-lint", "-W
              "-Wno-DECLFILENAME", "-Wno-SPECIFYIGN", "--x-assign", "unique", "--x-initial",
              "unique", "-O2", "-CFLAGS", "-O1"]
 
-# The bench of each netlist: its Verilator bench and plusargs, and whether the
-# reset from an unknown state is run in Icarus
+# The benches of each netlist: the Verilator bench with its plusargs, and the Icarus
+# bench of the reset from an unknown state
 BENCHES = {
-    "sdm_top": ("tb_gates", HARNESS + ("dv/gates/tb_gates.sv",), ["+samples=5000"], True),
-    "sdm_output": ("tb_output", ("dv/output/tb_output.sv",), ["+seed=11", "+profile=0"], False),
+    "sdm_top": ("tb_gates", HARNESS + ("dv/gates/tb_gates.sv",), ["+samples=5000"],
+                "tb_gates_reset"),
+    "sdm_output": ("tb_output", ("dv/output/tb_output.sv",), ["+seed=11", "+profile=0"],
+                   "tb_gates_reset_output"),
 }
 
 
@@ -69,12 +71,12 @@ def passed(code, text, word):
     return code == 0 and any(line.startswith(word) for line in text.splitlines())
 
 
-def icarus_reset(netlist, flow_home, work, timeout):
+def icarus_reset(bench, netlist, flow_home, work, timeout):
     sources = [os.path.join(ROOT, path) for path in PACKAGES] + macro_files() + [netlist]
     sources += [cell_path(flow_home, name) for name in CELL_FILES + (SEQ_FILE,)]
-    sources.append(os.path.join(ROOT, "dv/gates/tb_gates_reset.sv"))
+    sources.append(os.path.join(ROOT, "dv", "gates", bench + ".sv"))
     image = os.path.join(work, "reset.vvp")
-    code, text, build = run(["iverilog", "-g2012", "-o", image, "-s", "tb_gates_reset"] + sources,
+    code, text, build = run(["iverilog", "-g2012", "-o", image, "-s", bench] + sources,
                             os.path.join(work, "reset_build.log"), timeout)
     if code != 0 or not os.path.isfile(image):
         raise GateError(f"Icarus build failed, log {work}/reset_build.log")
@@ -166,13 +168,11 @@ def main():
                 raise GateError(f"{tool} is not on PATH")
         # The Icarus check runs beside the Verilator builds
         with concurrent.futures.ThreadPoolExecutor(max_workers=1) as pool:
-            reset = None
-            if BENCHES[args.top][3]:
-                reset = pool.submit(icarus_reset, netlist, flow_home, work, args.timeout)
+            reset = pool.submit(icarus_reset, BENCHES[args.top][3], netlist, flow_home, work,
+                                args.timeout)
             if not args.skip_verilator:
                 verilator_test(args.top, netlist, flow_home, work, args.jobs, args.timeout)
-            if reset is not None:
-                reset.result()
+            reset.result()
         if args.skip_verilator:
             print("verilator      not run (--skip-verilator)")
             return 1
