@@ -264,7 +264,11 @@ time with three threads, at a load average of about 40 on 8 cores.
   48 s) and brought the worst setup slack at WC from -123.0 ps to
   +8.8 ps. After global routing and its repair (105 hold endpoints, 115
   buffers) the worst WC setup slack was +4.6 ps with no negative hold
-  slack, with global routing parasitics. STATUS_OUTPUT
+  slack, with global routing parasitics. Detailed routing then ran for
+  about 90 minutes with up to 9.0 GB. Its first pass ended with 1,694
+  violations, and the run was stopped at 00:30 UTC in the second pass
+  (1,784 violations at half of it), so the block has no routed result and
+  no signoff figures.
 * ``sdm_recovery`` was stopped in global routing in an earlier run, 45
   minutes after it started, on the first port budget. At the end of the
   clock tree step, with placement parasitics, its worst setup slack over

@@ -583,13 +583,12 @@ Second full design run
 
 A second ``make synth`` of ``sdm_top`` was started at 22:34 UTC on commit
 12d1de4, which holds every fix above, the register unit change included.
-It was still running when these notes were written: at 00:03 UTC, after
-1 h 29 min, Yosys was in the ABC mapping of the flat design (38 minutes
-of CPU in ABC), with a peak of 3.4 GB so far, at a load average of 25 to
-41 on 8 cores. It had not failed or run out of memory. Its cells, area,
-macros and slack are therefore not known, and the effect of the path
-fixes on the full design has still not been measured.
-STATUS_SYNTH
+It was still running when these notes were written: at 00:27 UTC, after
+1 h 53 min, Yosys was in the ABC mapping of the flat design, with 55
+minutes of CPU in ABC and a peak of 3.4 GB so far, at a load average of
+25 to 41 on 8 cores. It had not failed or run out of memory. Its cells,
+area, macros and slack are therefore not known, and the effect of the
+path fixes on the full design has still not been measured.
 
 Gate-level simulation
 ---------------------
