@@ -266,7 +266,7 @@ time with three threads, at a load average of about 40 on 8 cores.
   buffers) the worst WC setup slack was +4.6 ps with no negative hold
   slack, with global routing parasitics. Detailed routing then ran for
   about 90 minutes with up to 9.0 GB. Its first pass ended with 1,694
-  violations, and the run was stopped at 00:30 UTC in the second pass
+  violations, and the run was stopped at 00:27 UTC in the second pass
   (1,784 violations at half of it), so the block has no routed result and
   no signoff figures.
 * ``sdm_recovery`` was stopped in global routing in an earlier run, 45
