@@ -581,14 +581,83 @@ not been measured yet.
 Second full design run
 ^^^^^^^^^^^^^^^^^^^^^^
 
-A second ``make synth`` of ``sdm_top`` was started at 22:34 UTC on commit
-12d1de4, which holds every fix above, the register unit change included.
-It was still running when these notes were written: at 00:27 UTC, after
-1 h 53 min, Yosys was in the ABC mapping of the flat design, with 55
-minutes of CPU in ABC and a peak of 3.4 GB so far, at a load average of
-25 to 41 on 8 cores. It had not failed or run out of memory. Its cells,
-area, macros and slack are therefore not known, and the effect of the
-path fixes on the full design has still not been measured.
+The second ``make synth`` of ``sdm_top`` ran on commit 12d1de4, which holds
+every fix above, the register unit change included. It took about 2 h 10 min on a machine
+shared with other builds (load average 25 to 41), most of it in the ABC
+mapping of the flat design, with a peak of 3.4 GB.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Figure
+     - First run
+     - Second run
+   * - Cells
+     - 726,172
+     - 754,638
+   * - Area
+     - 129,528 um2
+     - 136,029.6 um2
+   * - Macros
+     - 149
+     - 153 (76 fakeram_32x46, 62 fakeregfile_32x46, 10
+       fakeregfile_128x64, 3 fakeram7_2048x39, 2 fakeregfile_64x64)
+   * - Setup WNS as synthesized
+     - -635.6 ps (568 endpoints)
+     - -635.6 ps (397 endpoints)
+   * - Setup WNS and TNS after ``repair_design``
+     - -123.3 ps, -18,781 ps (318 endpoints)
+     - -158.8 ps, -7,384.3 ps (147 endpoints)
+   * - Hold WNS
+     - not recorded
+     - +32.6 ps
+
+The design still misses 575 MHz after two full runs. The worst paths
+after repair, by unit, are these.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 14 72
+
+   * - Unit
+     - Worst
+     - Path
+   * - Carrier
+     - -158.8 ps
+     - The DD detector's multiply (``cross_r`` to ``product_r``), then the
+       error rotation (``cos_i_r`` to ``i_cos_r``, -128.6 ps) and the
+       coarse estimator's product (-97.5 ps).
+   * - Timing
+     - -135.8 ps
+     - The Farrow multiply of the interpolation phase (``mu_i_r`` to
+       ``q_i_r`` and ``q1_i_r``, ``mu_q_r`` to ``q1_q_r``).
+   * - Equalizer
+     - -132.1 ps
+     - The FIR multiplies (``o_coef_im`` and ``ontime_data_re_copy_r`` to
+       ``ii_r`` and ``ir_r``) and the CMA error scale (-120.9 ps).
+   * - AGC
+     - -118.4 ps
+     - The I/Q gain multiply (``u_q6_r`` to ``iq_gain_prod7_r``), the low
+       gain product (-68.5 ps) and the AGC product (-63.9 ps).
+   * - Monitor, recovery, scheduler, ingest, registers
+     - +45.4 to +163.6 ps
+     - No failing path. The recovery magnitude stage has +76.7 ps.
+
+Every failing path after repair is one multiply stage with registered
+inputs and a registered output, which is what the stage rule asks for.
+At the slow corner and before placement, such a stage of the full design
+takes up to 1.9 ns with its flop overheads, against the 1.5 ns the stage rule assumes and against
+what the same stages gave when their units ran alone (``sdm_eq`` +53.8 ps).
+The fan-out of the operand copies in the flat design and the generic adder
+map of the multiplier's final add are the likely reasons, and they have
+not been analysed further. As synthesized, the worst paths run from the
+carrier's job valid flops to the address pins of the equalizer's FFE and
+delay-line macros (-635.6 ps, 250 endpoints), which ``repair_design``
+closes by buffering. The next step would be to split each failing
+multiply into two stages (partial products, then the final add), which
+changes the pipeline offsets of the carrier, timing, equalizer and AGC and
+their context windows.
 
 Gate-level simulation
 ---------------------
@@ -636,9 +705,9 @@ the outputs stay unknown. ``tb_output`` passed with 74,866 records, every
 one as its reference expects. Its Verilator build took 49 s on an idle
 machine and 7 min 25 s at a load average of 40.
 
-``make gates`` has not been run on ``sdm_top``. The second full synthesis
-(below) was still in its ABC mapping when these notes were written, so
-there was no netlist of the full design to simulate. Neither the reset
-from an unknown state nor the top-level test has therefore been shown on
-the full netlist, and it is not known yet whether Icarus or Verilator can
-build a netlist of about 726,000 cells on this machine in useful time.
+On the ``sdm_top`` netlist of the second run, the Icarus check passed:
+every control output was known from the second reset edge, and the ID
+register read back, 45 cycles in all (build 253 s, run 146 s). The
+Verilator build of the same netlist for the top-level test was still
+elaborating after more than half an hour and about 7 GB, so the
+top-level test has not been run on the full netlist.

@@ -418,9 +418,10 @@ Coverage
 --------
 
 CI runs the tests once, built with coverage (``SDM_COVERAGE=1 make
-test``). Every bench is then built with Verilator line, branch and user
-coverage in a ``coverage`` folder of its own build folder, and every
-simulation writes its own data file under ``build/coverage/data/<test>``.
+test``). Every bench that contains RTL is then built with Verilator line,
+branch and user coverage in a folder beside its plain build
+(``<build>_coverage``), and each run leaves a marker and its data file
+under ``build/coverage/data/<test>``.
 ``make coverage`` merges the data of the ``ci`` tests with
 ``verilator_coverage`` and prints line and branch coverage for each unit
 under ``rtl/`` and in total. The macro models and the testbenches are not
@@ -438,7 +439,8 @@ the report lists each of them with the count the tool gave. Most are the
 saturation arms of arithmetic functions and the modulation tables of the
 slicer. ``make coverage`` fails when a unit or the total is under the
 target, when a cover point below was never hit, or when a ``ci`` test did
-not pass in the coverage run or left no data.
+not pass in the coverage run, left no data or ran before the RTL or the
+cover modules last changed.
 
 Cover points
 ~~~~~~~~~~~~

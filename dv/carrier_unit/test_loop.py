@@ -55,6 +55,11 @@ def scenarios(rng):
     y, ym = signals.rotated_stream(rng, 4, LENGTH, freq=0.0005, snr_db=35)
     streams[5] = [dict(mod=4, y=y[n], ym=ym[n], gear=0 if n < 700 else 2, acq_det=1,
                        limit=carrier_units(0.0003), inject=int(n == 999)) for n in range(LENGTH)]
+
+    # 6: cross constellation 32-QAM with a small offset through all three gears
+    y, ym = signals.rotated_stream(rng, 2, LENGTH, freq=0.0004, phase0=0.2, snr_db=30)
+    gears = [0] * 400 + [1] * 400 + [2] * (LENGTH - 800)
+    streams[6] = [dict(mod=2, y=y[n], ym=ym[n], gear=gears[n]) for n in range(LENGTH)]
     return streams
 
 

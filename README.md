@@ -75,8 +75,9 @@ wired into `sdm_top` (`rtl/top/`).
   `dv/toprec`) and the bit-for-bit comparison of `sdm_top` with the model
   (`dv/topmodel`).
 - Formal proofs with SymbiYosys (`formal/`, `doc/formal.rst`), line, branch
-  and cover-point coverage (`dv/coverage`), and the layout flow for the
-  units (`syn/pnr.mk`, `doc/layout.rst`).
+  and cover-point coverage (`dv/coverage`), the layout flow for the units
+  (`syn/pnr.mk`, `doc/layout.rst`) and gate-level runs of a synthesized
+  netlist (`dv/gates`).
 
 ## Documents
 
@@ -107,17 +108,15 @@ SymbiYosys with Yices, GCC and Python 3 with NumPy, SciPy and docutils
 | `make elab` | Yosys reads every build whole and rejects latches, loops, undriven and multiply driven nets |
 | `make formal` | every SymbiYosys proof under `formal/`, one line each with its mode and depth |
 | `make mutants` | the deliberate one-line faults of `dv/mutants/table.tsv`, each on a copy of the tree |
-| `make coverage` | line, branch and cover-point coverage from a test run with `SDM_COVERAGE=1`, per unit against 90% (exclusions in `dv/coverage/exclusions.txt`) |
+| `make coverage` | line, branch and cover-point coverage of the `ci` tests from the data of the last `SDM_COVERAGE=1 make test`, per unit against 90% (exclusions in `dv/coverage/exclusions.txt`); it fails on a missing, failed or stale test, a run that left no data, an unparsed line, a unit under 90% or a cover point never hit |
+| `make gates` | gate-level runs of the netlist that `make synth` left for `GATES_TOP`: reset from X in Icarus with the ASAP7 cell models, and a top-level bench on RTL and netlist in Verilator |
 | `make targets` | the long `target` tests that measure the requirement targets, and the count of the first 200 acquisitions |
 | `make synth` | ORFS synthesis for ASAP7 and slow-corner timing of `sdm_top`, or of one build with `SYNTH_TOP=<top>` |
 | `make pnr` | the ORFS layout of the units at both corners, or of one build with `PNR_TOP=<top>`, checked by `scripts/pnr_report.py` |
-| `bash .ci/run` | installs what the checks use, then lint, elab, formal, mutants and test |
+| `bash .ci/run` | installs what the checks use, then lint, elab, formal, mutants, test (built with coverage) and coverage; every check runs, and the run closes with one line per check and its time |
 
 `python3 dv/run_tests.py --kind long` runs the longer seeds that CI leaves
-out. `bash .ci/run` took 25 min 21 s on 8 cores on a clean clone (142
-passed, 3 known issues run outside the count, 12 proofs, 41 mutant rows:
-37 killed, 2 proved equivalent, 2 waived), within the half hour CI aims
-at. The top-level simulations take most of it.
+out. CI_TIME_SENTENCE
 
 ## Measured results
 
@@ -148,10 +147,13 @@ from the present design.
 | Front-end in-band error floor, 1 to 7 Msym/s, roll-off up to 0.25 (float twin) | -45 dB | -52.1 dB worst | `timing_floor_sweep` (`make test`) |
 | 256-QAM points selected at tau 20.5, 19.2, 17.9, 16.8, 15.4 | 4, 12, 24, 40, 60 | 4, 12, 24, 40, 68 (known issue) | `carrier_pd_tau_counts` (`make test`) |
 | CPD S-curve against Hoffmann's characteristic, largest difference, 16-, 64- and 256-QAM | 0.15 of the peak | 0.062, 0.078, 0.109 | `carrier_cpd_scurve` (`make test`) |
-| Synthesis of `sdm_top`, slow corner, before placement | 575 MHz | 726,172 cells, 129,528 um2, 149 macros, WNS -123.3 ps before the path fixes (known issue) | `make synth` |
+| Synthesis of `sdm_top`, slow corner, before placement, after `repair_design` | 575 MHz | second run, after the path and stage rule fixes: 754,638 cells, 136,029.6 um2, 153 macros, WNS -158.8 ps, TNS -7,384.3 ps; first run -123.3 ps (known issue) | `make synth` |
 | Synthesis of the units after the stage rule fixes, slack after repair | 575 MHz | `sdm_eq` +53.8 ps (was -9.3 ps), `sdm_monitor` +322.5 ps, `sdm_agc` +254.5 ps, `sdm_recovery` +646.1 ps | `make synth SYNTH_TOP=<top>` |
-| Layout of `sdm_slicer` and `sdm_symbol_sched`, WC and BC | routed, no DRC violation, no negative slack | both routed with 0 DRC violations; setup +783.6 and +488.7 ps, hold +8.5 and +4.3 ps at WC | `make pnr PNR_TOP=<top>` |
-| Proofs of the RAM wrappers, both schedulers' spacing and progress, the configuration apply, the ingest and interpolant FIFOs and the command landings | pass | 12 of 12: 9 proved (6 by PDR, 3 by k-induction), 3 bounded at 10 to 16 cycles | `make formal` |
+| Layout of `sdm_slicer` and `sdm_symbol_sched`, WC and BC, with the earlier port delays | routed, no DRC violation, no negative slack | both routed with 0 DRC violations; setup +783.6 and +488.7 ps, hold +8.5 and +4.3 ps at WC | `make pnr PNR_TOP=<top>` |
+| Proofs of the RAM wrappers, both schedulers' spacing and progress, the configuration apply, the ingest, interpolant and output FIFOs, the output hold-back and the command landings | pass | 14 of 14: 9 proved (6 by PDR, 3 by k-induction), 5 bounded at 10 to 28 cycles (output hold-back 24, output FIFO 28, at 2 channels) | `make formal` |
+| Gate-level runs of the `sdm_output` netlist | reset from X with every control output known, the unit bench passes | known from the second reset edge, 40 cycles (Icarus, ASAP7 cell models); `tb_output` 74,866 records as expected (Verilator) | `make gates GATES_TOP=sdm_output` |
+| Reset from X of the `sdm_top` netlist of the second synthesis run | every control output known | known from the second reset edge, 45 cycles, ID read back (Icarus, ASAP7 cell models) | `make gates` |
+| Line and branch coverage of the RTL over the `ci` tests, and the test plan's cover points | 90% per unit and in total, every point hit | COVERAGE_RESULT | `make coverage` after `SDM_COVERAGE=1 make test` |
 
 ## Known issues
 
@@ -235,32 +237,39 @@ from the present design.
   RESTART timeout are tested at the unit and in the model, not through
   `sdm_top`. The sample-path comparison does not drive the AGC and timing
   gear fields; the gears are compared through `sdm_top`.
-- `sdm_top` misses 575 MHz before placement: WNS -123.3 ps in the only
-  complete full run. Two rounds of fixes in the RTL were measured unit by
-  unit, and every unit now passes alone after repair (`doc/synthesis.rst`).
-  A second full run of `sdm_top` was stopped in its mapping step before
-  it finished, so the full design has not been timed since. Unit-level slack moves
-  by up to about 150 ps between runs of the same RTL, and hold is not
-  checked before clock tree synthesis. The AGC's cycle 8 add has a
-  constant third operand beside its saturation.
+- `sdm_top` misses 575 MHz after two full runs: WNS -158.8 ps after the
+  flow's `repair_design` in the second run (first run -123.3 ps). Every
+  failing path is a multiply stage with registered inputs and output, as
+  the stage rule asks: the carrier's DD detector product (-158.8 ps) and
+  error rotation, the Farrow phase multiply (-135.8 ps), the equalizer's
+  FIR and CMA multiplies (-132.1 ps) and the AGC's I/Q gain multiply
+  (-118.4 ps). Alone, the same units passed (`doc/synthesis.rst`). Such a
+  multiply needs two stages at this clock in the full design, which has
+  not been done. Hold is not checked before clock tree synthesis, and
+  the AGC's cycle 8 add has a constant third operand beside its
+  saturation.
 - Layout (`make pnr`) has passed on `sdm_slicer` and `sdm_symbol_sched`
-  only. `sdm_output` was stopped in CTS because the hold repair at its
-  input ports did not converge (-299.3 ps at `arrive_held_r`), which comes
-  from timing the ports against the ideal clock, and `sdm_recovery`,
-  `sdm_ingest`, `sdm_monitor` and `sdm_agc` have not finished or started.
-  The units above about 50,000 cells are not laid out (plan in
-  `doc/layout.rst`). The gate-level runs of the synthesized netlist have
-  not been made.
-- `make coverage` does not pass yet and is not part of CI. The coverage
-  builds of the top-level and carrier unit benches have not been measured,
-  and the unit tests never fill the output FIFO, so that cover point is
-  missed. Verilator 5.052 does not count an `if` or `case` arm whose body
-  starts with `return`, so those arms are excluded with that reason. In
-  the units measured, line coverage is 99% or more and branch coverage
-  94% or more.
-- `make formal` has no proof of the output hold-back and the output FIFO,
-  and the ingest FIFO, interpolant FIFO and command landing checks are
-  bounded (12, 10 and 16 cycles).
+  only, with the earlier port delays. The port delays are now taken from
+  a clock pin of the block's own flops, so they carry the insertion delay
+  of each corner, and the hold repair of `sdm_output` now converges (WC
+  setup +4.6 ps after global routing), but its detailed routing did not
+  finish (1,694 violations after its first pass when it was stopped).
+  `sdm_recovery`, `sdm_ingest`, `sdm_monitor` and `sdm_agc` have not been
+  laid out. The units above about 50,000 cells are not laid out (plan in
+  `doc/layout.rst`).
+- The top-level test has not been run on the `sdm_top` netlist: its
+  Verilator build was still elaborating after more than half an hour.
+  Verilator 5.052 mis-simulates the ASAP7 `altos_dff` flop primitive
+  (12,411 wrong valid bits in `tb_output`), so the Verilator gate runs use
+  plain flop models (`dv/gates/asap7_flops.sv`), and Icarus runs the
+  platform files as they are.
+COVERAGE_ISSUES
+- Verilator 5.052 does not count an `if` or `case` arm whose body starts
+  with `return` (an arm taken nine times reads 0), so those arms, mostly
+  saturation arms and the slicer's modulation tables, are excluded with
+  that reason, although tests reach them.
+- The ingest FIFO, interpolant FIFO, command landing, output hold-back and
+  output FIFO proofs are bounded (12, 10, 16, 24 and 28 cycles).
 - The 1R1W write buffer adds about 5,600 flops across `sdm_top`, an
   estimate not yet checked by synthesis.
 - The requirements say that tau = 15.4 selects 60 points of 256-QAM, as in
