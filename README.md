@@ -180,6 +180,18 @@ from the present design.
   blind pull-in test then failed, so the trial was not taken. The DD
   detector is 12 to 20 dB steeper than the PD on every constellation but
   QPSK. The CPD is verified at the unit level only.
+- Valid records are expected to carry wrong decisions at the recommended
+  settings on 256-QAM at 30 dB. A probe on a development state of this
+  design (with per-modulation defaults, not landed) sent 119 wrong valid
+  records in the first 2,886 of a channel at 5 Msym/s, 20 ppm and
+  -250 kHz, where the noise explains 10.5, and its first valid record was
+  already wrong. Lock qualifies after 1,024 symbols at `MER_LOCK` (25 dB)
+  while the DD equalizer is still converging from the CMA state, with an
+  error against the sent symbols of twice the channel noise and no event,
+  so the hold-back invalidates nothing. The same qualification rule and
+  equalizer are in this design, but the case has not been run on it. The
+  decision checks of the top-level benches take their noise allowance
+  from the measured error power, so they pass such runs.
 - Valid records can carry bursts of wrong decisions. About 900 records
   after TRACK entry some channels show 9 or 10 wrong neighbours in 16
   (`toprec_*_long`), and `top_throughput_track` and `_drift` exceed the
