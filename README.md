@@ -116,7 +116,10 @@ SymbiYosys with Yices, GCC and Python 3 with NumPy, SciPy and docutils
 | `bash .ci/run` | installs what the checks use, then lint, elab, formal, mutants, test (built with coverage) and coverage; every check runs, and the run closes with one line per check and its time |
 
 `python3 dv/run_tests.py --kind long` runs the longer seeds that CI leaves
-out. CI_TIME_SENTENCE
+out. `bash .ci/run` took 28 min 35 s on 8 cores on a clean clone (142
+passed, 3 known issues run outside the count, 14 proofs, 41 mutant rows:
+37 killed, 2 proved equivalent, 2 waived, and coverage at target), within
+the half hour CI aims at. The top-level simulations take most of it.
 
 ## Measured results
 
@@ -153,7 +156,7 @@ from the present design.
 | Proofs of the RAM wrappers, both schedulers' spacing and progress, the configuration apply, the ingest, interpolant and output FIFOs, the output hold-back and the command landings | pass | 14 of 14: 9 proved (6 by PDR, 3 by k-induction), 5 bounded at 10 to 28 cycles (output hold-back 24, output FIFO 28, at 2 channels) | `make formal` |
 | Gate-level runs of the `sdm_output` netlist | reset from X with every control output known, the unit bench passes | known from the second reset edge, 40 cycles (Icarus, ASAP7 cell models); `tb_output` 74,866 records as expected (Verilator) | `make gates GATES_TOP=sdm_output` |
 | Reset from X of the `sdm_top` netlist of the second synthesis run | every control output known | known from the second reset edge, 45 cycles, ID read back (Icarus, ASAP7 cell models) | `make gates` |
-| Line and branch coverage of the RTL over the `ci` tests, and the test plan's cover points | 90% per unit and in total, every point hit | COVERAGE_RESULT | `make coverage` after `SDM_COVERAGE=1 make test` |
+| Line and branch coverage of the RTL over the `ci` tests, and the test plan's cover points | 90% per unit and in total, every point hit | lines 99.5% or more per unit (99.9% in total), branches 94.4% or more (98.7% in total), 95 of 95 cover points hit | `make coverage` after `SDM_COVERAGE=1 make test` |
 
 ## Known issues
 
@@ -275,7 +278,6 @@ from the present design.
   (12,411 wrong valid bits in `tb_output`), so the Verilator gate runs use
   plain flop models (`dv/gates/asap7_flops.sv`), and Icarus runs the
   platform files as they are.
-COVERAGE_ISSUES
 - Verilator 5.052 does not count an `if` or `case` arm whose body starts
   with `return` (an arm taken nine times reads 0), so those arms, mostly
   saturation arms and the slicer's modulation tables, are excluded with
