@@ -259,14 +259,14 @@ The other five units have no result yet. They were laid out one at a
 time with three threads, at a load average of about 40 on 8 cores.
 
 * ``sdm_output`` was run again with the present port budget
-  (``make pnr PNR_TOP=sdm_output``, started 22:38 UTC). The clock tree
+  (``make pnr PNR_TOP=sdm_output``). The clock tree
   step fixed its hold violations (192 endpoints, 837 hold buffers, in
   48 s) and brought the worst setup slack at WC from -123.0 ps to
   +8.8 ps. After global routing and its repair (105 hold endpoints, 115
   buffers) the worst WC setup slack was +4.6 ps with no negative hold
   slack, with global routing parasitics. Detailed routing then ran for
   about 90 minutes with up to 9.0 GB. Its first pass ended with 1,694
-  violations, and the run was stopped at 00:27 UTC in the second pass
+  violations, and the run was stopped in the second pass
   (1,784 violations at half of it), so the block has no routed result and
   no signoff figures.
 * ``sdm_recovery`` was stopped in global routing in an earlier run, 45
