@@ -448,7 +448,9 @@ pending copy at any time. It has no effect until it is applied.
        given, and a zero weight removes its class from the detector.
    * - 0x10
      - ``MER_THR``
-     - Bits 15:0 ``MER_LOCK``, bits 31:16 ``MER_LOSS``, dB in UQ8.8.
+     - Bits 15:0 ``MER_LOCK``, bits 31:16 ``MER_LOSS``, dB in UQ8.8. A
+       field of 0 selects the modulation's default (see Recommended
+       settings).
    * - 0x14
      - ``DWELL``
      - Bits 15:0 ``DWELL``, symbols at or above ``MER_LOCK`` to qualify
@@ -506,8 +508,7 @@ Recommended settings
 The targets are measured at these settings. Every word that does not
 depend on the symbol rate or on the channelizer's level resets to its
 recommended value, so software only writes ``CFG``, ``NCO_INC``,
-``FREQ_LIMIT`` and ``LOS.POWER``, and ``MER_THR`` for modulations other
-than 256-QAM.
+``FREQ_LIMIT`` and ``LOS.POWER``.
 
 .. list-table::
    :header-rows: 1
@@ -530,9 +531,9 @@ than 256-QAM.
      - 0x00000000
      - 0, the modulation's default weights. Used by the CPD only.
    * - ``MER_THR``
-     - 0x16001900
-     - ``MER_LOCK`` = 25 - 3 (8 - log2 M) dB and ``MER_LOSS`` 3 dB lower,
-       for M points. The reset value is the 256-QAM row (25 dB and 22 dB).
+     - 0x00000000
+     - 0, the modulation's defaults, ``MER_LOCK`` = 25 - 3 (8 - log2 M) dB
+       and ``MER_LOSS`` 3 dB lower for M points (table below).
    * - ``DWELL``
      - 0x10000400
      - ``DWELL`` 1,024 symbols, ``SETTLE`` 4,096 symbols.
@@ -568,6 +569,15 @@ than 256-QAM.
        window of 32 outer decisions cannot separate a 45 degree false lock
        from a correct lock, and the fourth-power lock detector finds it
        instead (datapath specification, lock and quality monitor).
+
+Each field of ``MER_THR`` is resolved on its own when the pending copy
+is applied. A field of 0 takes the value of the table below for the
+pending ``MOD``, and any other value is used as given. The active copy
+holds the resolved values, so every unit that uses the thresholds sees
+them and a later change of ``MOD`` takes its defaults with the apply that
+makes it. A read of ``MER_THR`` returns the pending copy as written, 0 for
+a field left at its reset value. The last column is the word that sets
+both fields to the defaults explicitly.
 
 .. list-table::
    :header-rows: 1

@@ -271,21 +271,23 @@ unit then marks the held records invalid.
 Restarts
 ~~~~~~~~
 
-A sample-side restart sends ``sample_cmd_t`` with kind ``CMD_RESTART``
-and count = ``icount`` + 16 (modulo 256), where ``icount`` is the T/2
-count of the job's mid interpolant. A full restart sends the same command
-with ``o_cmd_full`` set. In both cases the channel waits in RESTART, with its records invalid
-and its loops frozen, until the flagged pair arrives. That pair is normally
-the eighth job after the command. In RESTART no new command is sent,
-except in two cases.
+A sample-side restart requests ``sample_cmd_t`` with kind
+``CMD_RESTART``, and a full restart the same command with ``o_cmd_full``
+set. The command is sent with count = ``icount`` + 16 (modulo 256), where
+``icount`` is the T/2 count of the mid interpolant of the job that sends
+it. That job is the requesting one unless the command is held (see Command
+spacing). In both cases the channel waits in RESTART, with its records
+invalid and its loops frozen, until the flagged pair arrives. That pair is
+normally the eighth job after the one that sent the command. In RESTART no
+new command is requested, except in two cases.
 
-* A symbol parity error during a sample-side RESTART sends a full one,
+* A symbol parity error during a sample-side RESTART requests a full one,
   and the wait starts over.
-* A command that has not landed by the 64th job in RESTART is sent again.
-  The count goes up by one on every RESTART job that does not end the
-  wait, and the job that finds it at 63 sends the new command (same
-  ``o_cmd_full``, count = ``icount`` + 16 of that job) and clears it.
-  No event is raised, and the records stay invalid.
+* A command that has not landed by the 64th job in RESTART is requested
+  again. The count goes up by one on every RESTART job that does not end
+  the wait, and the job that finds it at 63 requests the new command (same
+  ``o_cmd_full``) and clears it. No event is raised, and the records stay
+  invalid.
 
 The timeout covers a command that the sample side never carried out. A
 landing that arrives after the command was sent again ends the wait as
@@ -310,17 +312,118 @@ commands on the restart port, track on and track off, and the sample side
 takes them exactly as it takes a restart (see the sample scheduler).
 
 * A job whose state as read is not TRACK and whose next state is TRACK
-  sends track on.
+  requests track on.
 * A job whose state as read is TRACK and whose next state is not TRACK
-  sends track off, unless it sends a restart. A restart clears the
+  requests track off, unless it requests a restart. A restart clears the
   sample side's bit when it lands, so it stands for both.
-* Every command carries count = ``icount`` + 16 (modulo 256) of the job,
-  like a restart. ``o_cmd_full`` is 0 on a tracking command.
+* Every command is sent with count = ``icount`` + 16 (modulo 256) of the
+  job that sends it, like a restart. ``o_cmd_full`` is 0 on a tracking
+  command.
 
 The state as read is the one after the reinit and parity selection, so an
-add or a bad history word reads INIT and sends no track off. An add
-clears the sample side's bit itself, and a bad history word sends a full
-restart. A job sends at most one command.
+add or a bad history word reads INIT and requests no track off. An add
+clears the sample side's bit itself, and a bad history word requests a
+full restart. A job requests at most one command and sends at most one.
+
+Command spacing
+~~~~~~~~~~~~~~~
+
+The sample side has one pending slot per channel for these commands. We
+send a channel's next command only after the symbol side has processed
+the pair that the previous one names. By then the sample side has landed
+the previous command, so every command finds the slot empty and no command
+is dropped. Which commands land, and where, then does not depend on how
+far the channel's sample side runs ahead, and a channel gives the same
+output alone and among 32.
+
+The history word carries four fields for this.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 8 74
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``sent``
+     - 1
+     - A command has been sent and the pair it names has not been
+       processed yet.
+   * - ``landing``
+     - 8
+     - L, the count of the last command sent.
+   * - ``held``
+     - 1
+     - A requested command waits to be sent.
+   * - ``held_kind``
+     - 2
+     - Its kind: 0 sample-side restart, 1 full restart, 2 track on, 3 track
+       off.
+
+Every job takes the steps below after its decision, in this order. The
+request is the command that the job's decision asks for under Restarts and
+Tracking commands, if any.
+
+1. ``sent`` is cleared when the job's ``icount`` equals L. The compare is
+   an equality on 8 bits, with no ordered compare of the wrapping count.
+   Because ``icount`` goes up by 2 on every job of the channel, ``sent``
+   clears on exactly the eighth job after the one that sent the command.
+2. A job whose decision is a restart landing (it ends a RESTART wait)
+   drops a held command.
+3. The request, if any, is merged with the held command.
+
+   * With nothing held, the request is held.
+   * A restart request replaces a held command of any kind. The held
+     restart is full when the request or the command it replaces is a full
+     restart, so a full restart that meets a held sample-side restart
+     takes its place, and a held full restart stays full.
+   * A tracking request replaces a held tracking command. It is dropped
+     when a restart is held, because the restart clears the tracking bit
+     when it lands.
+
+4. When ``sent`` is clear after step 1 and a command is held after step 3,
+   the job sends it with count = ``icount`` + 16 (modulo 256), sets
+   ``sent`` with L = that count and clears ``held``.
+
+A request made while ``sent`` is clear is thus sent by its own job, as
+before. The history's ``full`` bit, which tells how a RESTART wait ends,
+is set by a full request and cleared by a sample-side one unless a full
+restart is held.
+
+A full restart can meet a sample-side restart that was sent and has not
+landed. This happens when a symbol parity error strikes during a
+sample-side RESTART. The full restart is then held. The symbol scheduler
+arms its full landing on the ``SYMBOL_PARITY`` event of that job, not on
+the command, so the flagged pair of the earlier restart carries
+``reinit``. That pair is the job that clears ``sent``, the channel leaves
+RESTART through INIT on it, and step 2 drops the held full restart, which
+would only restart the channel a second time.
+
+The RESTART wait count starts at the job that enters RESTART whether its
+command is sent or held, and it does not look at ``sent``. A held command
+leaves at most 8 jobs after its request, and ``sent`` clears 8 jobs after
+that, so the 64th job of the wait always finds ``sent`` clear and sends
+the command it requests at once.
+
+Holding delays a command by at most 8 pairs. Every command therefore lands
+within 16 pairs of the job that requested it, against 8 pairs when it is
+sent by that job.
+
+The fields are set as follows when a job reads reset values.
+
+* An add (``reinit`` without ``restart``) clears all four. The add has
+  emptied the sample side's slot.
+* A bad history word without ``reinit`` (a reinit of this controller's
+  context alone) reads with ``sent`` set, L = ``icount`` + 16 of the job
+  and nothing held. An earlier command was sent on an earlier job and
+  names a count of at most ``icount`` + 14, so it has landed by the job
+  with count L. The full restart that the same job requests is held and
+  sent on the eighth job after it.
+* Every other job keeps the four fields as read, like the relock
+  counters. This includes a full restart landing (``reinit`` with
+  ``restart``) and a history word in INIT.
+
+The sample scheduler asserts that no command finds its slot occupied.
 
 Parity errors in own context
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -333,13 +436,14 @@ outcome, a full restart of the channel with its history cleared.
 * A bad history word is replaced by reset values before the decision, so
   the state, the search, the timeout and the counters (failed attempts,
   ``RELOCKS`` bits 15:0 and 31:16) all start again from zero. The job
-  does not count the restart it starts.
+  does not count the restart it starts. Its command fields read as a
+  command just sent (see Command spacing).
 * Either error raises ``SYMBOL_PARITY`` and ``o_invalidate`` on the job,
-  makes the record invalid and sends a full restart command (next state
-  RESTART). The one exception is a bad control word during a full RESTART
-  with a good history word, where the wait simply goes on. A bad history
-  word always reads as INIT, so it sends a new full command even during a
-  full RESTART.
+  makes the record invalid and requests a full restart command (next
+  state RESTART). The one exception is a bad control word during a full
+  RESTART with a good history word, where the wait simply goes on. A bad
+  history word always reads as INIT, so it requests a new full command
+  even during a full RESTART. That command is held for 8 jobs.
 * Both words are written back with good parity by the same job.
 
 The channel then leaves RESTART through INIT when the flagged pair lands,
@@ -480,7 +584,8 @@ units that finish earlier must be delayed to ``E`` by the top level.
      - 1, ``sample_cmd_t``, 1
      - E + 3
      - Sample-side command (restart, track on or track off), and whether
-       a restart is a full one.
+       a restart is a full one. At most one per job, spaced as in Command
+       spacing.
 
 The monitor needs the job's state and qualified bit (in ``o_ctl`` at
 offset 4) to gate its detectors. Cycle slips and quadrant jumps are
@@ -509,10 +614,10 @@ parity of both writes. Every reset value is zero, which is INIT.
      - 38
    * - History
      - State, flags, counts, timeout, search position, steady reference,
-       counters
+       counters, command fields
      - E - 2
      - E + 3
-     - 198
+     - 210
 
 A job with ``reinit`` takes reset values for both words and ignores their
 parity. A word with bad parity is handled as described under Parity errors
@@ -528,7 +633,9 @@ along a small delay line to the decision. The history word is read at
 E - 2 and registered with the event inputs at E + 1. Stage E + 1 applies
 the reset values and forms every increment, compare and sum (counts,
 countdown, timeout doubling, search offset, steady drift, centre addend).
-Stage E + 2 takes the decision, adds the centre and assembles both words.
+Stage E + 2 takes the decision, adds the centre, merges and sends the commands
+and assembles both words. The landing compare of Command spacing is made
+at E + 1 on the history word as read.
 
 The search offset magnitude is added to the step from the history word as
 read, and the step alone is selected after the add for a channel that
@@ -550,9 +657,12 @@ the control and every decision output of every job bit for bit. It also
 checks on the RTL alone that no record is valid outside qualified TRACK or
 with an event, that no record is valid between a blocking event and the
 next ``LOCK``, that ACQ is only entered from SETTLE, that HOLD and RESTART
-freeze the loops, that DD is used in TRACK only and that a restart command
-is only sent into RESTART. Every run starts from random RAM and register
-contents with assertions on.
+freeze the loops, that DD is used in TRACK only, that a restart command
+is only sent in RESTART, that no command is sent on a job whose count lies
+strictly between the count of the previous command's job and its L, and
+that the last tracking command sent agrees with the TRACK state whenever
+nothing is held. Every run starts from random RAM and register contents
+with assertions on.
 
 .. list-table::
    :header-rows: 1
@@ -590,13 +700,23 @@ contents with assertions on.
        one that lands late. Checks the command sent again on the 64th job
        in RESTART with the same kind, again 64 jobs later, and the exit
        when the pair finally arrives.
+   * - ``recovery_commands``
+     - Commands requested while ``sent`` is set: a sample-side restart
+       held behind a track on, a track off replaced by a track on, a
+       track off replaced by a restart, a held sample-side restart made
+       full by a symbol parity error, a full restart held behind a
+       sample-side restart and dropped at its landing through INIT, a
+       request on the clearing job itself and a bad history word with a
+       track off held. Checks that each command is sent on exactly the job
+       whose count equals L with count = ``icount`` + 16 of that job, the
+       kind and full flag sent, and the landing.
    * - ``recovery_random``, ``recovery_random_parity``
      - Random event streams on 8 and 12 channels (12,000 and 14,400 jobs)
        with reinits, flagged pairs, LOS bursts, configuration changes and
        parity errors and injections. Each run must raise every event and
        visit every state.
 
-All seven CI tests pass. ``recovery_random_long`` (32 channels) is listed
+All eight CI tests pass. ``recovery_random_long`` (32 channels) is listed
 as a long test.
 
 Limitations

@@ -184,23 +184,36 @@ count. After the restart job the NCO starts over:
 A tracking change alters nothing but the bit. It has no ``restart`` or
 ``reinit`` mark, and the NCO, the loop outputs and the counts go on.
 
-The count is compared on ``ICOUNT_W`` (8) bits. Note that the landing
-depends on arrival only when a second command reaches the slot before the
-first one has landed, which needs two commands sent less than eight pairs
-apart. The recovery controller sends them that close only when it leaves
-TRACK, or restarts, within eight pairs of its previous command, and then
-which command is dropped depends on the channel's lead over the symbol
-side.
+The count is compared on ``ICOUNT_W`` (8) bits. The landing would depend
+on arrival only if a second command reached the slot before the first one
+had landed. The recovery controller rules that out (recovery controller,
+Command spacing). It sends a channel's next command only on or after the
+job of the pair that the previous command names, and the sample side has
+landed that command before it wrote the pair. Every command therefore
+finds the slot empty, and the assertion ``a_slot_empty_at_command`` checks
+this for every command of an active channel outside the cycle of its
+``i_add``. The rules above for an occupied slot are kept, so a command
+sent against the rule still leaves the slot and the tracking bit in a
+defined state, but then which command is dropped depends on the channel's
+lead over the symbol side.
 
 Add and remove
 ~~~~~~~~~~~~~~
 
 ``i_add[c]`` (with ``i_active[c]`` high) clears the NCO, the repeat owed,
 both parities, the T/2 count, ``seq``, the loop outputs, the pending slot
-and the tracking bit, and marks the next job ``reinit``. No job of the channel is
-granted in the cycle of the pulse. A channel with ``i_active`` low is never
-granted. Both FIFOs of the channel must be flushed on add and remove, which
-``sdm_sample_path`` does.
+and the tracking bit, and marks the next job ``reinit``. No job of the
+channel is granted in the cycle of the pulse. A channel with ``i_active``
+low is never granted. Both FIFOs of the channel must be flushed on add and
+remove, which ``sdm_sample_path`` does.
+
+The register unit raises ``i_add`` for an add and for an apply with
+``RESTART`` of an enabled channel, so both empty the pending slot and clear
+the tracking bit through it. A remove raises no ``i_add``. The slot is
+emptied and the tracking bit cleared in every cycle in which ``i_active``
+is low, which covers the remove. The symbol side sends no command to a
+channel while it is held for the apply and has no job in flight, so no
+command of the previous configuration arrives after the copy.
 
 Interpolant FIFOs
 ~~~~~~~~~~~~~~~~~
@@ -502,6 +515,12 @@ Under load the round robin sometimes delays a channel that is catching up
 by a cycle or two, so the 28 Msample/s of one job every 20 cycles is met
 alone but not among 31 loaded channels. The channel still catches up at
 almost twice its input rate.
+
+``sched_random``, ``sched_track`` and ``sched_track_gears`` send
+overlapping commands on purpose, to exercise the rules for an occupied
+slot, and run with ``+cmd_overlap``, which turns off
+``a_slot_empty_at_command`` alone. Every other run, the top-level benches
+included, keeps it on.
 
 The sample path test checks the wiring and the pair rate only. The
 bit-accurate comparison of the sample path with the model is not part of
