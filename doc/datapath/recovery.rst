@@ -368,8 +368,8 @@ Tracking commands, if any.
    an equality on 8 bits, with no ordered compare of the wrapping count.
    Because ``icount`` goes up by 2 on every job of the channel, ``sent``
    clears on exactly the eighth job after the one that sent the command.
-2. A job whose decision is a restart landing (it ends a RESTART wait)
-   drops a held command.
+2. A job whose pair carries the restart flag drops a held restart, because
+   the sample side has just restarted. A held tracking command is kept.
 3. The request, if any, is merged with the held command.
 
    * With nothing held, the request is held.
@@ -413,9 +413,9 @@ The fields are set as follows when a job reads reset values.
 
 * An add (``reinit`` without ``restart``) clears all four. The add has
   emptied the sample side's slot.
-* A bad history word without ``reinit`` (a reinit of this controller's
-  context alone) reads with ``sent`` set, L = ``icount`` + 16 of the job
-  and nothing held. An earlier command was sent on an earlier job and
+* A bad history word on any job but an add (a reinit of this
+  controller's context alone) reads with ``sent`` set, L = ``icount`` + 16
+  of the job and nothing held. An earlier command was sent on an earlier job and
   names a count of at most ``icount`` + 14, so it has landed by the job
   with count L. The full restart that the same job requests is held and
   sent on the eighth job after it.
@@ -659,9 +659,11 @@ with an event, that no record is valid between a blocking event and the
 next ``LOCK``, that ACQ is only entered from SETTLE, that HOLD and RESTART
 freeze the loops, that DD is used in TRACK only, that a restart command
 is only sent in RESTART, that no command is sent on a job whose count lies
-strictly between the count of the previous command's job and its L, and
-that the last tracking command sent agrees with the TRACK state whenever
-nothing is held. Every run starts from random RAM and register contents
+before the job whose count is the previous command's L, and, in the
+directed tests, that the sample side's tracking bit, with each command
+landed at its count, agrees with a TRACK state that has lasted 24 jobs. A
+track off that a bad history word drops leaves the bit to the full restart,
+which lands up to 23 jobs after the channel left TRACK. Every run starts from random RAM and register contents
 with assertions on.
 
 .. list-table::

@@ -6,6 +6,7 @@ GEAR_ACQ, GEAR_NARROW, GEAR_TRACK = range(3)
 EQ_FREEZE, EQ_CMA, EQ_DD = range(3)
 LOAD_KEEP, LOAD_STEP, LOAD_COARSE = range(3)
 TRACK_ON, TRACK_OFF = 1, 2  # kinds of the sample-side tracking command
+REQ_RESTART, REQ_FULL, REQ_TRACK_ON, REQ_TRACK_OFF = range(4)  # kinds of a held command
 
 (EVT_LOCK, EVT_LOSS_OF_LOCK, EVT_FALSE_LOCK, EVT_PHASE_HIT, EVT_LOS, EVT_OVERFLOW, EVT_ALIAS,
  EVT_STARVATION, EVT_DIVERGENCE, EVT_RUNAWAY, EVT_SAMPLE_PARITY, EVT_SYMBOL_PARITY,
@@ -19,7 +20,7 @@ RESTART_TIMEOUT = 64
 CONTROL_RESET = dict(state=INIT, qualified=0, centre_load=0, centre=0, tau_default=0)
 HISTORY_FIELDS = ("state", "qualified", "gap", "full", "tau_default", "load", "count",
                   "remaining", "limit", "doublings", "attempts", "relocks", "restarts",
-                  "magnitude", "negative", "anchor")
+                  "magnitude", "negative", "anchor", "sent", "landing", "held", "held_kind")
 
 
 def signed32(value):
@@ -47,8 +48,8 @@ def init_history(cfg, kept=None):
     history["limit"] = cfg["timeout"]
     history["load"] = LOAD_STEP
     if kept is not None:
-        history["relocks"] = kept["relocks"]
-        history["restarts"] = kept["restarts"]
+        for name in ("relocks", "restarts", "sent", "landing", "held", "held_kind"):
+            history[name] = kept[name]
     return history
 
 
@@ -84,6 +85,9 @@ class Channel:
         else:
             kept = raw if (not self.history_bad and not add) else None
             h = init_history(cfg, kept)
+            if self.history_bad and not add:
+                # Read as a command sent by this job, no earlier one can land later
+                h.update(sent=1, landing=(job["icount"] + RESTART_LEAD) & 0xFF)
         symbol_parity = control_err or history_err or job["eq_parity"] or job["car_parity"] \
             or job["mon_parity"]
 
@@ -195,8 +199,39 @@ class Channel:
         if load_now:
             n["remaining"] = h["limit"]
             n["load"] = LOAD_KEEP
+        # Sample-side tracking bit follows TRACK, a restart clears it itself
+        request = None
         if command:
-            n["full"] = int(command_full)
+            request = REQ_FULL if command_full else REQ_RESTART
+        elif state != TRACK and nxt == TRACK:
+            request = REQ_TRACK_ON
+        elif state == TRACK and nxt != TRACK:
+            request = REQ_TRACK_OFF
+
+        # Command spacing, steps 1 to 4
+        landed = h["sent"] and h["landing"] == job["icount"]
+        held = h["held_kind"] if h["held"] else None
+        if flagged and held in (REQ_RESTART, REQ_FULL):
+            held = None
+        if request is None:
+            pending = held
+        elif held is None:
+            pending = request
+        elif request in (REQ_RESTART, REQ_FULL):
+            pending = REQ_FULL if REQ_FULL in (request, held) else REQ_RESTART
+        elif held in (REQ_RESTART, REQ_FULL):
+            pending = held
+        else:
+            pending = request
+        send = pending is not None and (not h["sent"] or landed)
+        if command:
+            n["full"] = int(pending == REQ_FULL)
+        n["sent"] = int(send or (h["sent"] and not landed))
+        n["held"] = int(pending is not None and not send)
+        if pending is not None:
+            n["held_kind"] = pending
+        if send:
+            n["landing"] = (job["icount"] + RESTART_LEAD) & 0xFF
         if nxt == HOLD or job["gap"]:
             n["gap"] = 1
         if relock:
@@ -236,11 +271,10 @@ class Channel:
         control_next = dict(state=nxt, qualified=n["qualified"], centre_load=centre_load,
                             centre=centre, tau_default=n["tau_default"])
 
-        # Sample-side tracking bit follows TRACK, a restart clears it itself
         track_cmd = 0
-        if state != TRACK and nxt == TRACK:
+        if send and pending == REQ_TRACK_ON:
             track_cmd = TRACK_ON
-        elif state == TRACK and nxt != TRACK and not command:
+        elif send and pending == REQ_TRACK_OFF:
             track_cmd = TRACK_OFF
 
         any_event = any(events[1:])
@@ -255,9 +289,9 @@ class Channel:
             relocks=n["relocks"],
             restarts=n["restarts"],
             los=job["los"],
-            restart_valid=int(command),
+            restart_valid=int(send and pending in (REQ_RESTART, REQ_FULL)),
             restart_count=(job["icount"] + RESTART_LEAD) & 0xFF,
-            restart_full=int(command_full),
+            restart_full=int(send and pending == REQ_FULL),
             inject_done=job["inject"],
             track_cmd=track_cmd,
         )

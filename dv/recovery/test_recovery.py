@@ -203,7 +203,7 @@ def compare(drivers, rtl):
     check(mismatches == 0, f"{mismatches} fields differ from the reference")
 
 
-def invariants(drivers, rtl):
+def invariants(drivers, rtl, tracking):
     """Rules of the specification, checked on the RTL alone."""
     for d in drivers:
         blocked = True
@@ -232,18 +232,65 @@ def invariants(drivers, rtl):
                       f"{ref.STATE_NAMES[previous_state]}")
             check(not out["restart_valid"] or out["state"] == RESTART,
                   f"{where}: restart command outside RESTART")
-            # Track on at TRACK entry, track off at an exit without a restart
+            check(not (out["restart_valid"] and out["track_cmd"]),
+                  f"{where}: two commands on one job")
             if out["track_cmd"] == TRACK_ON:
-                check(out["state"] == TRACK and control["state"] != TRACK,
-                      f"{where}: track on without entering TRACK")
+                check(out["state"] == TRACK, f"{where}: track on sent outside TRACK")
             if out["track_cmd"] == TRACK_OFF:
-                check(out["state"] != TRACK and control["state"] == TRACK and
-                      not out["restart_valid"], f"{where}: track off without leaving TRACK")
-            if control["state"] == TRACK and out["state"] != TRACK and not out["restart_valid"]:
-                check(out["track_cmd"] == TRACK_OFF, f"{where}: TRACK left without track off")
-            if control["state"] != TRACK and out["state"] == TRACK:
-                check(out["track_cmd"] == TRACK_ON, f"{where}: TRACK entered without track on")
+                check(out["state"] not in (TRACK, RESTART),
+                      f"{where}: track off sent in {ref.STATE_NAMES[out['state']]}")
             previous_state = control["state"]
+        spacing(d, rtl[d.ch])
+        if tracking:
+            tracking_bit(d, rtl[d.ch])
+
+
+def sent_kind(out):
+    if out["restart_valid"]:
+        return "full" if out["restart_full"] else "restart"
+    return {TRACK_ON: "on", TRACK_OFF: "off"}.get(out["track_cmd"])
+
+
+def spacing(d, results):
+    """No command is sent before the pair named by the previous one has been processed."""
+    landing = None
+    for index, (_, out) in enumerate(results):
+        job = d.jobs[index]
+        if job["reinit"] and not job["restart"]:
+            landing = None
+        if landing is not None and job["icount"] == landing:
+            landing = None
+        if sent_kind(out) is not None:
+            check(landing is None, f"ch {d.ch} job {index}: command sent before count {landing} "
+                  f"was processed")
+            check(out["restart_count"] == (job["icount"] + 16) & 0xFF,
+                  f"ch {d.ch} job {index}: command count")
+            landing = out["restart_count"]
+
+
+def tracking_bit(d, results):
+    """The sample side's bit, landed at each command's count, follows a steady TRACK state."""
+    bit, pending, steady, was_track = 0, None, 0, None
+    for index, (_, out) in enumerate(results):
+        job = d.jobs[index]
+        if job["reinit"] and not job["restart"]:
+            bit, pending = 0, None
+        if pending is not None and job["icount"] == pending[1]:
+            bit = int(pending[0] == "on")
+            pending = None
+        if job["restart"]:
+            bit = 0
+        kind = sent_kind(out)
+        if kind is not None:
+            pending = (kind, out["restart_count"])
+        is_track = out["state"] == TRACK
+        steady = steady + 1 if is_track == was_track else 1
+        was_track = is_track
+        # A held track off dropped by a bad history word leaves the bit to the full restart,
+        # which lands up to 23 jobs after the channel left TRACK
+        if steady > 24:
+            check(bit == int(is_track), f"ch {d.ch} job {index}: tracking bit {bit} in "
+                  f"{ref.STATE_NAMES[out['state']]} for {steady} jobs")
 
 
 # SCENARIOS
@@ -399,11 +446,12 @@ def scenario_events(rng, args):
     drivers = []
     marks = {}
 
+    # The strike comes after the pair named by the track on, so its command is sent at once
     def new(ch, name, cfg=CFG):
         d = Driver(ch, cfg, rng)
         d.push(reinit=1)
         d.to_lock()
-        for _ in range(3):
+        for _ in range(8):
             d.push()
         marks[name] = (d, len(d.jobs))
         drivers.append(d)
@@ -461,7 +509,7 @@ def scenario_events(rng, args):
 
     d = new(15, "inject")
     d.push(inject=1)
-    for _ in range(9):
+    for _ in range(16):
         d.push()
     d.push(restart=1, reinit=1)
     d.to_lock()
@@ -515,8 +563,13 @@ def scenario_events(rng, args):
             if name in ("symbol_parity", "inject"):
                 hit = at + 1 if name == "inject" else at
                 hit_out = results[hit][1]
-                check(hit_out["state"] == RESTART and hit_out["restart_full"] and
+                check(hit_out["state"] == RESTART and
                       hit_out["events"] & EVENT_MASK["SYMBOL_PARITY"], f"{where}: {hit_out}")
+                # A bad history word holds its full restart until the pair it reads as named
+                sent = hit + 8 if name == "inject" else hit
+                check(commands_of(results[hit:sent + 1]) == [sent - hit] and
+                      results[sent][1]["restart_full"], f"{where}: full restart not sent on "
+                      f"job {sent}")
                 if name == "inject":
                     check(out["inject_done"] == 1, f"{where}: injection not taken")
                     check(results[hit][0]["state"] == INIT, f"{where}: bad control word used")
@@ -556,16 +609,17 @@ def scenario_parity(rng, args):
         d.to_lock()
         d.push(phase_hit=1)
         d.to_lock()
-        for _ in range(3):
+        for _ in range(8):
             d.push()
         drivers.append(d)
         return d
 
     # Both words bad in TRACK, then a bad word beside other units' parity errors
+    # The full restart of a bad history word is held for 8 jobs and lands 8 jobs later
     d = tracking(1)
     d.push(inject=1)
     marks["history"] = (d, len(d.jobs))
-    for _ in range(8):
+    for _ in range(16):
         d.push()
     d.push(reinit=1, restart=1)
     d.to_lock()
@@ -580,13 +634,15 @@ def scenario_parity(rng, args):
     d.to_lock()
     d.push()
 
-    # Bad words while a sample-side and a full restart wait
+    # Bad words while a sample-side and a full restart wait. The restart sent first lands as
+    # a full one, since the symbol scheduler arms on the parity event, and the held full
+    # restart is dropped.
     d = tracking(3)
     d.push(runaway=1)
     d.push()
     d.push(inject=1)
     marks["in_sample_restart"] = (d, len(d.jobs))
-    for _ in range(8):
+    for _ in range(4):
         d.push()
     d.push(reinit=1, restart=1)
     d.to_lock()
@@ -597,7 +653,7 @@ def scenario_parity(rng, args):
     d.push()
     d.push(inject=1)
     marks["in_full_restart"] = (d, len(d.jobs))
-    for _ in range(8):
+    for _ in range(4):
         d.push()
     d.push(reinit=1, restart=1)
     d.to_lock()
@@ -628,9 +684,17 @@ def scenario_parity(rng, args):
                 continue
             check(out["events"] & EVENT_MASK["SYMBOL_PARITY"] and out["invalidate"] and
                   not out["rec_valid"], f"{where}: parity not raised: {out}")
-            check(out["restart_valid"] and out["restart_full"] and out["state"] == RESTART and
-                  out["restart_count"] == (d.jobs[at]["icount"] + 16) & 0xFF,
-                  f"{where}: no full restart command: {out}")
+            check(out["state"] == RESTART, f"{where}: not in RESTART: {out}")
+            # Only a good history word sends at once. A bad one holds the full restart for 8
+            # jobs, and the one that lands first makes it unnecessary.
+            sent = {"other_unit": at, "history": at + 8}.get(name)
+            window = commands_of(results[at:at + 17])
+            check(window == ([] if sent is None else [sent - at]),
+                  f"{where}: commands at {window} jobs after the error")
+            if sent is not None:
+                check(results[sent][1]["restart_full"] and
+                      results[sent][1]["restart_count"] == (d.jobs[sent]["icount"] + 16) & 0xFF,
+                      f"{where}: no full restart command: {results[sent][1]}")
             if name == "other_unit":
                 check(out["relocks"] == before["relocks"], f"{where}: counters not kept")
             else:
@@ -658,6 +722,8 @@ def scenario_restart_timeout(rng, args):
         d = Driver(ch, CFG, rng)
         d.push(reinit=1)
         d.to_lock()
+        for _ in range(8):
+            d.push()
         marks[name] = (d, len(d.jobs))
         d.push(**fields)
         for _ in range(2 * RESTART_TIMEOUT + 20):
@@ -691,7 +757,85 @@ def scenario_restart_timeout(rng, args):
     return drivers, checks
 
 
-SCENARIOS = dict(random=scenario_random, normal=scenario_normal, steps=scenario_steps,
+def scenario_commands(rng, args):
+    drivers = []
+    marks = {}
+    quick = dict(CFG, settle=0, dwell=0)
+
+    def entered(ch, cfg=CFG):
+        """A channel just past the job that entered TRACK and sent track on."""
+        d = Driver(ch, cfg, rng)
+        d.push(reinit=1)
+        d.until(TRACK)
+        drivers.append(d)
+        return d, len(d.jobs) - 1
+
+    def run(d, until, at):
+        """Pushes jobs up to index until, with the given fields on named jobs."""
+        while len(d.jobs) <= until:
+            d.push(**at.get(len(d.jobs), {}))
+
+    # A sample-side restart held behind the track on
+    d, e = entered(20)
+    run(d, e + 24, {e + 3: dict(runaway=1), e + 16: dict(restart=1)})
+    marks["held_restart"] = (d, e, {0: "on", 8: "restart"}, {16: SETTLE})
+
+    # A track off replaced by a track on
+    d, e = entered(21, quick)
+    run(d, e + 24, {e + 1: dict(phase_hit=1), e + 4: dict(lock_pass=1)})
+    marks["track_replaced"] = (d, e, {0: "on", 8: "on"}, {1: SETTLE, 4: TRACK})
+
+    # A track off replaced by a restart
+    d, e = entered(22)
+    run(d, e + 24, {e + 1: dict(phase_hit=1), e + 2: dict(runaway=1), e + 16: dict(restart=1)})
+    marks["restart_over_track"] = (d, e, {0: "on", 8: "restart"}, {1: SETTLE, 2: RESTART,
+                                                                  16: SETTLE})
+
+    # A held sample-side restart made full by a symbol parity error
+    d, e = entered(23)
+    run(d, e + 24, {e + 1: dict(runaway=1), e + 3: dict(eq_parity=1),
+                      e + 16: dict(restart=1, reinit=1)})
+    marks["made_full"] = (d, e, {0: "on", 8: "full"}, {1: RESTART, 16: SETTLE})
+
+    # A full restart held behind a sample-side restart, dropped when that one lands as full
+    d, e = entered(24)
+    run(d, e + 32, {e + 10: dict(runaway=1), e + 12: dict(eq_parity=1),
+                      e + 18: dict(restart=1, reinit=1)})
+    marks["full_dropped"] = (d, e, {0: "on", 10: "restart"}, {10: RESTART, 18: SETTLE})
+
+    # Requests on the clearing job itself and on the job before it
+    d, e = entered(25)
+    run(d, e + 12, {e + 8: dict(phase_hit=1)})
+    marks["on_clearing_job"] = (d, e, {0: "on", 8: "off"}, {8: SETTLE})
+    d, e = entered(26)
+    run(d, e + 12, {e + 7: dict(phase_hit=1)})
+    marks["before_clearing_job"] = (d, e, {0: "on", 8: "off"}, {7: SETTLE})
+
+    # A bad history word drops a held track off and holds its full restart for 8 jobs
+    d, e = entered(27)
+    run(d, e + 28, {e + 1: dict(phase_hit=1), e + 2: dict(inject=1),
+                      e + 19: dict(restart=1, reinit=1)})
+    marks["parity_reinit"] = (d, e, {0: "on", 11: "full"}, {3: RESTART, 19: SETTLE})
+
+    def checks(rtl):
+        for name, (d, e, want, states) in marks.items():
+            results = rtl[d.ch]
+            where = f"{name} (ch {d.ch})"
+            seen = {i - e: sent_kind(out) for i, (_, out) in enumerate(results)
+                    if i >= e and sent_kind(out) is not None}
+            check(seen == want, f"{where}: commands {seen}, expected {want}")
+            for offset in want:
+                job, out = d.jobs[e + offset], results[e + offset][1]
+                check(out["restart_count"] == (job["icount"] + 16) & 0xFF,
+                      f"{where}: count of the command at {offset}")
+            for offset, state in states.items():
+                got = results[e + offset][1]["state"]
+                check(got == state, f"{where}: state {ref.STATE_NAMES[got]} after job {offset}, "
+                      f"expected {ref.STATE_NAMES[state]}")
+    return drivers, checks
+
+
+SCENARIOS = dict(random=scenario_random, commands=scenario_commands, normal=scenario_normal, steps=scenario_steps,
                  events=scenario_events, parity=scenario_parity,
                  restart_timeout=scenario_restart_timeout)
 
@@ -712,7 +856,7 @@ def main():
     rtl = simulate(f"{args.scenario}_{args.seed}", drivers, slots, args.seed)
     if rtl is not None:
         compare(drivers, rtl)
-        invariants(drivers, rtl)
+        invariants(drivers, rtl, args.scenario != "random")
         if checks is not None:
             checks(rtl)
     jobs = sum(len(d.jobs) for d in drivers)

@@ -245,14 +245,22 @@ module sdm_recovery
   assign keep_all = ~job1.reinit & ~history_par_r & (decode_state(history_r.state) != ST_INIT);
   assign keep_counters = ~history_par_r & ~add_job;
 
-  // A channel in INIT starts from reset values and the first timeout
+  // A channel in INIT starts from reset values and the first timeout. A bad history word
+  // reads as a command sent by this job, since an earlier one may still be on its way.
   always_comb begin
     history = '0;
     history.limit = TIMER_W'(timeout_r);
     history.load = LOAD_STEP;
     if (keep_counters) begin
-      history.relocks  = history_r.relocks;
-      history.restarts = history_r.restarts;
+      history.relocks   = history_r.relocks;
+      history.restarts  = history_r.restarts;
+      history.sent      = history_r.sent;
+      history.landing   = history_r.landing;
+      history.held      = history_r.held;
+      history.held_kind = history_r.held_kind;
+    end else if (!add_job) begin
+      history.sent    = 1'b1;
+      history.landing = job1.icount + ICOUNT_W'(RESTART_LEAD);
     end
     if (keep_all) begin
       history = history_r;
@@ -275,6 +283,7 @@ module sdm_recovery
   logic                            dwell_one_r;
   logic                            settle_done_r;
   logic                            restart_due_r;  // the RESTART wait reaches its timeout
+  logic                            landed_r;  // the pair named by the last command sent
   logic                            steady_r;
   logic                            expired_r;
   logic           [   TIMER_W-1:0] remaining_dec_r;
@@ -328,6 +337,7 @@ module sdm_recovery
     dwell_one_r <= dwell_less_r == '0;
     settle_done_r <= history.count >= settle_less_r;
     restart_due_r <= history.count >= COUNT_W'(RESTART_TIMEOUT - 1);
+    landed_r <= history.sent && history.landing == job1.icount;
     steady_r <= (history.count != '0) && $signed(
         drift
     ) >= -(2 ** STEADY_SHIFT) && $signed(
@@ -519,6 +529,47 @@ module sdm_recovery
     end
   end
 
+  // COMMAND SPACING
+  // A command is sent only once the pair named by the previous one has been processed, so
+  // it always finds the sample side's slot empty. Until then the newest request is held,
+  // and a held restart is never replaced by a tracking command. A flagged pair has just
+  // restarted the sample side, so it drops a held restart.
+  logic     track_enter;
+  logic     track_change;  // the sample side's tracking bit follows the TRACK state
+  logic     request;
+  request_e request_kind;
+  logic     held_restart;
+  logic     held_kept;
+  logic     pending;
+  request_e pending_kind;
+  logic     send;
+
+  assign track_enter  = state != ST_TRACK && next_state == ST_TRACK;
+  assign track_change = track_enter || (state == ST_TRACK && next_state != ST_TRACK);
+  assign request      = command || track_change;
+  assign held_restart = h_r.held_kind == REQ_RESTART || h_r.held_kind == REQ_FULL;
+  assign held_kept    = h_r.held && !(job2_r.restart && held_restart);
+
+  always_comb begin
+    if (command) request_kind = command_full ? REQ_FULL : REQ_RESTART;
+    else if (track_enter) request_kind = REQ_TRACK_ON;
+    else request_kind = REQ_TRACK_OFF;
+  end
+
+  always_comb begin
+    pending = held_kept || request;
+    pending_kind = h_r.held_kind;
+    if (request && !held_kept) begin
+      pending_kind = request_kind;
+    end else if (command) begin
+      pending_kind = (command_full || h_r.held_kind == REQ_FULL) ? REQ_FULL : REQ_RESTART;
+    end else if (request && !held_restart) begin
+      pending_kind = request_kind;
+    end
+  end
+
+  assign send = pending && (!h_r.sent || landed_r);
+
   // Next history word
   always_comb begin
     next = h_r;
@@ -549,7 +600,14 @@ module sdm_recovery
     end
 
     if (command) begin
-      next.full = command_full;
+      next.full = pending_kind == REQ_FULL;
+    end
+
+    next.sent = send || (h_r.sent && !landed_r);
+    next.held = pending && !send;
+    next.held_kind = pending_kind;
+    if (send) begin
+      next.landing = job2_r.icount + ICOUNT_W'(RESTART_LEAD);
     end
 
     if (next_state == ST_HOLD || job2_r.gap) begin
@@ -604,14 +662,18 @@ module sdm_recovery
   assign rec_valid = next.qualified && events[NUM_EVT-1:1] == '0;
 
   // OUTPUTS AND WRITE-BACK
-  logic inject_hit;
-  logic track_enter;
-  logic track_change;  // the sample side's tracking bit follows the TRACK state
+  logic        inject_hit;
+  sample_cmd_e send_kind;
 
-  assign track_enter  = state != ST_TRACK && next_state == ST_TRACK;
-  assign track_change = track_enter || (state == ST_TRACK && next_state != ST_TRACK);
+  assign inject_hit = valid2_r && i_inject_arm && i_inject_ch == job2_r.ch;
 
-  assign inject_hit   = valid2_r && i_inject_arm && i_inject_ch == job2_r.ch;
+  always_comb begin
+    case (pending_kind)
+      REQ_TRACK_ON:  send_kind = CMD_TRACK_ON;
+      REQ_TRACK_OFF: send_kind = CMD_TRACK_OFF;
+      default:       send_kind = CMD_RESTART;
+    endcase
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -623,7 +685,7 @@ module sdm_recovery
       write_r <= valid2_r;
       o_out_valid <= valid2_r;
       o_inject_done <= inject_hit;
-      o_cmd_valid <= valid2_r && (command || track_change);
+      o_cmd_valid <= valid2_r && send;
     end
   end
 
@@ -646,8 +708,8 @@ module sdm_recovery
     o_status.los <= job2_r.los;
     o_cmd.ch <= job2_r.ch;
     o_cmd.count <= job2_r.icount + ICOUNT_W'(RESTART_LEAD);
-    o_cmd.kind <= command ? CMD_RESTART : (track_enter ? CMD_TRACK_ON : CMD_TRACK_OFF);
-    o_cmd_full <= command_full;
+    o_cmd.kind <= send_kind;
+    o_cmd_full <= send && pending_kind == REQ_FULL;
   end
 
   // ASSERTIONS
@@ -682,6 +744,42 @@ module sdm_recovery
   a_settle_before_acq :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       valid2_r && next_state == ST_ACQ && state != ST_ACQ |-> state == ST_SETTLE);
+
+  // Command spacing, rebuilt from the commands as they leave
+  logic                add2_r;
+  logic                out_add_r;
+  logic [ICOUNT_W-1:0] out_icount_r;
+  logic [  NUM_CH-1:0] shadow_sent;
+  logic [ICOUNT_W-1:0] shadow_landing [NUM_CH];
+
+  always_ff @(posedge i_clk) begin
+    add2_r <= add_job;
+    out_add_r <= add2_r;
+    out_icount_r <= job2_r.icount;
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      if (!i_rst_n) begin
+        shadow_sent[ch] <= 1'b0;
+      end else if (o_out_valid && o_out_ch == CH_W'(ch)) begin
+        if (o_cmd_valid) begin
+          shadow_sent[ch] <= 1'b1;
+          shadow_landing[ch] <= o_cmd.count;
+        end else if (out_add_r || out_icount_r == shadow_landing[ch]) begin
+          shadow_sent[ch] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  a_command_spaced :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_cmd_valid |-> o_out_valid && (!shadow_sent[o_out_ch] || out_add_r
+      || out_icount_r == shadow_landing[o_out_ch]));
+  a_command_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_cmd_valid |-> o_cmd.count == out_icount_r + ICOUNT_W'(RESTART_LEAD));
 `endif
 
 endmodule

@@ -22,6 +22,14 @@ package sdm_recovery_pkg;
     LOAD_COARSE = 2'd2   // coarse estimate alone
   } load_e;
 
+  // SAMPLE-SIDE COMMAND HELD UNTIL THE PREVIOUS ONE HAS LANDED
+  typedef enum logic [1:0] {
+    REQ_RESTART   = 2'd0,  // sample-side restart
+    REQ_FULL      = 2'd1,  // full restart
+    REQ_TRACK_ON  = 2'd2,
+    REQ_TRACK_OFF = 2'd3
+  } request_e;
+
   // JOB CONTROL, USED BY THE SYMBOL-SIDE UNITS
   typedef struct packed {
     logic tau_default;  // programmed tau replaced by the modulation default
@@ -74,13 +82,17 @@ package sdm_recovery_pkg;
     logic [TIMER_W-1:0] limit;  // attempt timeout in force
     logic [TIMER_W-1:0] remaining;  // symbols left in the attempt, 0 is off
     logic [COUNT_W-1:0] count;
+    logic sent;  // a command is out and the pair it names is not yet processed
+    logic [ICOUNT_W-1:0] landing;  // count of the last command sent
+    logic held;
+    request_e held_kind;
     load_e load;
     logic tau_default;
     logic full;  // the pending restart is a full one
     logic gap;
     logic qualified;
     state_e state;
-  } history_word_t;  // 198 bits
+  } history_word_t;  // 210 bits
 
   // STATE CODE 7 IS TAKEN AS INIT
   function automatic state_e decode_state(input state_e state);
