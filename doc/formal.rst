@@ -157,7 +157,8 @@ Properties
    * - ``regs_apply``
      - A channel's configuration changes only in the cycle after a copy,
        which happens while the channel is held and idle. It then equals
-       the normalized pending copy in every field, and it never changes
+       the normalized pending copy (out-of-range codes replaced and
+       ``MER_THR`` fields of 0 resolved) in every field, and it never changes
        while the channel has a job in flight.
      - ``sdm_regs``: ``a_apply_when_idle``, ``a_apply_whole``,
        ``a_stable_while_busy``

@@ -103,12 +103,22 @@
 #define SDM_HIT_DETECT_RESET    0x0002202Au
 #define SDM_PROFILE_RESET       0x16430861u
 #define SDM_PROFILE1_RESET      0x16440C81u
-#define SDM_MER_THR_RESET       0x16001900u
+#define SDM_MER_THR_RESET       0x00000000u
 #define SDM_DWELL_RESET         0x10000400u
 #define SDM_TIMEOUT_RESET       0x32009C40u
 #define SDM_FREQ_STEP_RESET     0x04000000u
 #define SDM_FREQ_WINDOW_RESET   0x08000000u
 #define SDM_LOS_RESET           0x00100000u
 #define SDM_OCC_RESET           0x00000010u
+
+/* MER_THR fields taken for a field of 0, by modulation */
+#define SDM_MER_THR_QPSK        0x04000700u
+#define SDM_MER_THR_QAM16       0x0A000D00u
+#define SDM_MER_THR_QAM32       0x0D001000u
+#define SDM_MER_THR_QAM64       0x10001300u
+#define SDM_MER_THR_QAM128      0x13001600u
+#define SDM_MER_THR_QAM256      0x16001900u
+#define SDM_MER_THR_QAM512      0x19001C00u
+#define SDM_MER_THR_QAM1024     0x1C001F00u
 
 #endif

@@ -516,9 +516,9 @@ by a cycle or two, so the 28 Msample/s of one job every 20 cycles is met
 alone but not among 31 loaded channels. The channel still catches up at
 almost twice its input rate.
 
-``sched_random``, ``sched_track`` and ``sched_track_gears`` send
-overlapping commands on purpose, to exercise the rules for an occupied
-slot, and run with ``+cmd_overlap``, which turns off
+``sched_random``, ``sched_late_loop``, ``sched_track`` and
+``sched_track_gears`` send overlapping commands on purpose, to exercise the
+rules for an occupied slot, and run with ``+cmd_overlap``, which turns off
 ``a_slot_empty_at_command`` alone. Every other run, the top-level benches
 included, keeps it on.
 

@@ -291,6 +291,7 @@ module tb_regs;
   function automatic ch_cfg_t cfg_of(int ch);
     ch_cfg_t c;
     logic [31:0] word;
+    int bits;  // log2 M
     c = '0;
     word = m_pending[ch][CFG_CFG/4];
     c.enable = word[CFG_ENABLE_BIT];
@@ -308,9 +309,11 @@ module tb_regs;
     c.tau_narrow = word[31:16];
     word = m_pending[ch][CFG_RING_W/4];
     for (int k = 0; k < 8; k++) c.ring_weight[k] = word[4*k+:4];
+    // A field of 0 is MER_LOCK = 25 - 3 (8 - log2 M) dB, MER_LOSS 3 dB lower
     word = m_pending[ch][CFG_MER_THR/4];
-    c.mer_lock = word[15:0];
-    c.mer_loss = word[31:16];
+    bits = (c.modulation == MOD_QPSK) ? 2 : int'(c.modulation) + 3;
+    c.mer_lock = (word[15:0] != 0) ? word[15:0] : 16'((25 - 3 * (8 - bits)) * 256);
+    c.mer_loss = (word[31:16] != 0) ? word[31:16] : 16'((22 - 3 * (8 - bits)) * 256);
     word = m_pending[ch][CFG_DWELL/4];
     c.dwell = word[15:0];
     c.settle = word[31:16];

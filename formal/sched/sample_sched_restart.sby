@@ -1,4 +1,4 @@
-# Sample scheduler restart landing, 2 channels and a 4-bit interpolant count.
+# Sample scheduler command landings, 2 channels and a 4-bit interpolant count.
 # The timing NCO is replaced by one with free results and the shipped latency.
 # Bounded check of 16 cycles from reset, because abc pdr did not close in 15 minutes.
 [options]

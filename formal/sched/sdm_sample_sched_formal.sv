@@ -121,24 +121,28 @@ module sdm_sample_sched_formal
     end
   end
 
-  // RESTART SHADOW OF THE TRACKED CHANNEL
-  // The T/2 count is rebuilt from the jobs as they leave, and the command is taken as the
-  // scheduler takes it, the earlier one winning. A job leaves four cycles after it read
-  // its channel state, so only jobs that leave four or more cycles after the command was
-  // taken must see it.
+  // COMMAND SHADOW OF THE TRACKED CHANNEL
+  // The T/2 count is rebuilt from the jobs as they leave. The symbol side sends the
+  // channel's next command only once the previous one has landed, so the shadow holds one
+  // command. A job leaves four cycles after it read its channel state, so only jobs that
+  // leave four or more cycles after the command was taken must see it.
   localparam int READ_TO_JOB = SCHED_JOB_DELAY - 1;
 
   logic                track_job;
   logic                job_t2;
-  logic                landing;
+  logic                landing;  // the job carries the restart flag
+  logic                due;  // the job must land the pending command
   logic [ICOUNT_W-1:0] count_r;
   logic                pending_r;
+  sample_cmd_e         kind_r;
   logic [ICOUNT_W-1:0] target_r;
   logic [2:0]          age_r;  // cycles since the command was taken, saturating
 
   assign track_job = job_valid && job.ch == track_ch;
   assign job_t2    = job.nco.owed[1] || (job.nco.owed[0] && job.nco.t4_phase);
   assign landing   = track_job && job.restart;
+  assign due       = track_job && pending_r && age_r >= 3'(READ_TO_JOB) && job_t2 &&
+      count_r == target_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_add[track_ch]) begin
@@ -149,44 +153,13 @@ module sdm_sample_sched_formal
       if (age_r != '1) age_r <= age_r + 3'd1;
       if (!i_active[track_ch]) begin
         pending_r <= 1'b0;
-      end else if (i_cmd_valid && i_cmd.kind == CMD_RESTART && i_cmd.ch == track_ch &&
-                   (!pending_r || landing)) begin
+      end else if (i_cmd_valid && i_cmd.ch == track_ch) begin
         pending_r <= 1'b1;
+        kind_r    <= i_cmd.kind;
         target_r  <= i_cmd.count;
         age_r     <= '0;
-      end else if (landing) begin
+      end else if (landing || due) begin
         pending_r <= 1'b0;
-      end
-    end
-  end
-
-  // Tracking change shadow of the tracked channel. A restart taken drops it, and a change
-  // that meets a pending restart is ignored.
-  logic                track_pending_r;
-  logic                track_on_r;
-  logic [ICOUNT_W-1:0] track_target_r;
-  logic [2:0]          track_age_r;
-  logic                track_landing;
-
-  assign track_landing = track_job && track_pending_r && track_age_r >= 3'(READ_TO_JOB) &&
-      job_t2 && count_r == track_target_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_add[track_ch]) begin
-      track_pending_r <= 1'b0;
-    end else begin
-      if (track_age_r != '1) track_age_r <= track_age_r + 3'd1;
-      if (!i_active[track_ch]) begin
-        track_pending_r <= 1'b0;
-      end else if (i_cmd_valid && i_cmd.ch == track_ch && i_cmd.kind == CMD_RESTART) begin
-        track_pending_r <= 1'b0;
-      end else if (i_cmd_valid && i_cmd.ch == track_ch && (!pending_r || landing)) begin
-        track_pending_r <= 1'b1;
-        track_on_r      <= i_cmd.kind == CMD_TRACK_ON;
-        track_target_r  <= i_cmd.count;
-        track_age_r     <= '0;
-      end else if (track_landing) begin
-        track_pending_r <= 1'b0;
       end
     end
   end
@@ -219,21 +192,26 @@ module sdm_sample_sched_formal
                                 (!job_valid || job.ch == grant_ch_r[SCHED_JOB_DELAY-1]));
       end
     end
-  end else begin : g_restart
+  end else begin : g_commands
     always_comb begin
       if (i_rst_n) begin
-        if (landing) begin
-          a_restart_lands_at_count : assert (pending_r && job_t2 && count_r == target_r);
+        assume (!(i_cmd_valid && i_cmd.ch == track_ch && pending_r));
+        if (i_cmd_valid && i_cmd.ch == track_ch && i_active[track_ch] && !i_add[track_ch]) begin
+          a_slot_empty_at_command : assert (!u_dut.pend_r[track_ch]);
         end
-        if (track_job && pending_r && age_r >= 3'(READ_TO_JOB) && job_t2 && count_r == target_r)
-        begin
+        if (started_r && !active_r[track_ch]) begin
+          a_inactive_cleared : assert (!u_dut.pend_r[track_ch] && !u_dut.track_r[track_ch]);
+        end
+        if (landing) begin
+          a_restart_lands_at_count : assert (pending_r && kind_r == CMD_RESTART && job_t2 &&
+                                             count_r == target_r);
+          a_restart_clears_track : assert (!job.track);
+        end
+        if (due && kind_r == CMD_RESTART) begin
           a_restart_not_missed : assert (job.restart);
         end
-        if (track_landing) begin
-          a_track_lands_at_count : assert (job.track == track_on_r && !job.restart);
-        end
-        if (landing) begin
-          a_restart_clears_track : assert (!job.track);
+        if (due && kind_r != CMD_RESTART) begin
+          a_track_lands_at_count : assert (job.track == (kind_r == CMD_TRACK_ON) && !job.restart);
         end
       end
     end

@@ -750,7 +750,7 @@ module sdm_recovery
   logic                out_add_r;
   logic [ICOUNT_W-1:0] out_icount_r;
   logic [  NUM_CH-1:0] shadow_sent;
-  logic [ICOUNT_W-1:0] shadow_landing [NUM_CH];
+  logic [ICOUNT_W-1:0] shadow_landing[NUM_CH];
 
   always_ff @(posedge i_clk) begin
     add2_r <= add_job;

@@ -158,13 +158,28 @@ module sdm_regs
     end
   end
 
-  // Out-of-range codes take their documented meaning in the active copy
+  // Out-of-range codes take their documented meaning in the active copy, and a MER_THR
+  // field of 0 takes the modulation's default
   function automatic ch_cfg_t cfg_normalize(input ch_cfg_t cfg);
     ch_cfg_t result;
+    logic [31:0] mer_default;
     result = cfg;
     if (cfg.rate_plan == rate_plan_e'(2'd3)) result.rate_plan = RATE_BYPASS;
     if (cfg.acq_det == det_e'(2'd3)) result.acq_det = DET_PD;
     if (cfg.scurve_det == det_e'(2'd3)) result.scurve_det = DET_PD;
+
+    case (cfg.modulation)
+      MOD_QPSK:    mer_default = MER_THR_QPSK;
+      MOD_QAM16:   mer_default = MER_THR_QAM16;
+      MOD_QAM32:   mer_default = MER_THR_QAM32;
+      MOD_QAM64:   mer_default = MER_THR_QAM64;
+      MOD_QAM128:  mer_default = MER_THR_QAM128;
+      MOD_QAM256:  mer_default = MER_THR_QAM256;
+      MOD_QAM512:  mer_default = MER_THR_QAM512;
+      default:     mer_default = MER_THR_QAM1024;
+    endcase
+    if (cfg.mer_lock == '0) result.mer_lock = mer_default[15:0];
+    if (cfg.mer_loss == '0) result.mer_loss = mer_default[31:16];
     return result;
   endfunction
 

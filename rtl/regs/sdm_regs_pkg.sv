@@ -84,12 +84,22 @@ package sdm_regs_pkg;
   localparam logic [31:0] PROFILE1_RESET = 32'h1644_0C81;  // ACQ 1 4, NARROW 3 8, TRACK 4 11, for the CPD
 
   // PER-CHANNEL RESET VALUES, THE RECOMMENDED SETTINGS
-  localparam logic [31:0] MER_THR_RESET = 32'h1600_1900;  // MER_LOCK 25 dB, MER_LOSS 22 dB
+  localparam logic [31:0] MER_THR_RESET = 32'h0000_0000;  // both fields the modulation's default
   localparam logic [31:0] DWELL_RESET = 32'h1000_0400;  // DWELL 1024, SETTLE 4096
   localparam logic [31:0] TIMEOUT_RESET = 32'h3200_9C40;  // 40,000 symbols, 2 doublings, K 3
   localparam logic [31:0] FREQ_STEP_RESET = 32'h0400_0000;  // Rs/64
   localparam logic [31:0] FREQ_WINDOW_RESET = 32'h0800_0000;  // Rs/32
   localparam logic [31:0] LOS_RESET = 32'h0010_0000;  // TIMEOUT 1,024 cycles, POWER off
   localparam logic [31:0] OCC_RESET = 32'h0000_0010;  // radius 0.5, check off
+
+  // MER_THR FIELDS TAKEN FOR A FIELD OF 0, BY MODULATION
+  localparam logic [31:0] MER_THR_QPSK = 32'h0400_0700;  // MER_LOCK 7 dB, MER_LOSS 4 dB
+  localparam logic [31:0] MER_THR_QAM16 = 32'h0A00_0D00;
+  localparam logic [31:0] MER_THR_QAM32 = 32'h0D00_1000;
+  localparam logic [31:0] MER_THR_QAM64 = 32'h1000_1300;
+  localparam logic [31:0] MER_THR_QAM128 = 32'h1300_1600;
+  localparam logic [31:0] MER_THR_QAM256 = 32'h1600_1900;
+  localparam logic [31:0] MER_THR_QAM512 = 32'h1900_1C00;
+  localparam logic [31:0] MER_THR_QAM1024 = 32'h1C00_1F00;
 
 endpackage

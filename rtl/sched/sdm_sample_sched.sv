@@ -424,6 +424,7 @@ module sdm_sample_sched
         end
         if (!i_active[ch]) begin
           pend_r[ch] <= 1'b0;
+          track_r[ch] <= 1'b0;
         end else if (take) begin
           pend_r[ch] <= 1'b1;
           pend_kind_r[ch] <= i_cmd.kind;
@@ -553,6 +554,7 @@ module sdm_sample_sched
   logic        [  NUM_CH-1:0] pend_prev_r;
   logic        [  NUM_CH-1:0] keep_prev_r;  // neither landed, removed nor added
   logic                       landed_r;
+  logic        [  NUM_CH-1:0] active_prev_r;
 
   always_ff @(posedge i_clk) begin
     cmd_seen_r <= i_cmd_valid && i_active[i_cmd.ch] && !i_add[i_cmd.ch];
@@ -565,6 +567,7 @@ module sdm_sample_sched
     pend_prev_r <= pend_r;
     keep_prev_r <= ~land & i_active & ~i_add;
     landed_r <= wb_land;
+    active_prev_r <= i_active;
   end
 
   // ASSERTIONS ON THE SLOT AND THE LANDING
@@ -607,6 +610,20 @@ module sdm_sample_sched
   a_add_clears_track :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_job_valid && o_job.reinit && !o_job.restart && !landed_r |-> !o_job.track);
+
+  // The symbol side spaces a channel's commands, so none meets a pending one. Benches that
+  // overlap commands on purpose, to exercise the slot rules, set +cmd_overlap.
+  bit cmd_overlap;
+
+  initial cmd_overlap = $test$plusargs("cmd_overlap");
+
+  a_slot_empty_at_command :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || cmd_overlap)
+      i_cmd_valid && i_active[i_cmd.ch] && !i_add[i_cmd.ch] |-> !pend_r[i_cmd.ch]);
+
+  a_inactive_cleared :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ((pend_r | track_r) & ~active_prev_r) == '0);
 
   // Progress, cycles a standing request has waited without a grant
   logic [CH_W:0] wait_cycles[NUM_CH];
