@@ -141,18 +141,21 @@ Properties
        granted channel.
      - ``a_progress`` in both schedulers
    * - ``sched_sample_sched_restart``
-     - A job flagged restart is the job whose first T/2 interpolant has the
-       count named by the command, and no job with that count passes
-       without the flag once the command has been taken. The earlier of
-       two restarts wins. Track on and track off arrive on the same input
-       at any time. A tracking change that meets no pending restart lands
-       at its count with the job's ``track`` bit set to its kind, a
-       restart drops a pending tracking change, and the restart job
-       carries ``track`` = 0. The T/2 count is rebuilt from the jobs
-       leaving the scheduler.
-     - ``sdm_sample_sched``: ``a_restart_lands_at_count``,
-       ``a_restart_not_missed``, ``a_newer_track_wins``,
-       ``a_restart_clears_track`` and the other slot assertions (the
+     - The harness sends the tracked channel's next command only after the
+       previous one has landed, as the recovery controller does (datapath
+       specification, Command spacing), and every such command finds the
+       slot empty. Restart, track on and track off arrive on the same
+       input with any count. A job flagged restart is the job whose first
+       T/2 interpolant has the count named by the pending restart, and no
+       job with that count passes without the flag once the command has
+       been taken. A tracking change lands at its count with the job's
+       ``track`` bit set to its kind, and the restart job carries
+       ``track`` = 0. The slot and the tracking bit are empty while the
+       channel is inactive. The T/2 count is rebuilt from the jobs leaving
+       the scheduler.
+     - ``sdm_sample_sched``: ``a_slot_empty_at_command``,
+       ``a_restart_lands_at_count``, ``a_restart_not_missed``,
+       ``a_restart_clears_track`` and ``a_inactive_cleared`` (the
        harness's ``a_track_lands_at_count`` has no concurrent twin)
    * - ``regs_apply``
      - A channel's configuration changes only in the cycle after a copy,
@@ -181,7 +184,10 @@ Results
 
 The table is one run of ``make formal`` with four proofs at a time, on a
 machine shared with other jobs (load average about 45 on 8 cores), so the
-times are upper bounds. The whole run took 310 s.
+times are upper bounds. The whole run took 310 s. The command landing
+proof was run again alone after the change to command spacing
+(``python3 scripts/formal.py sched_sample_sched_restart``), and its row
+gives that run.
 
 .. list-table::
    :header-rows: 1
@@ -258,7 +264,7 @@ times are upper bounds. The whole run took 310 s.
      - smtbmc yices
      - 16 cycles
      - pass
-     - 153
+     - 62
    * - ``sched_sample_sched_spacing``
      - prove
      - smtbmc yices
@@ -346,6 +352,11 @@ Not covered
 * The landing of a tracking change is checked only where it comes four
   or more cycles after the command was taken, as for the restart, and
   only within the 16 cycles of the bounded check.
+* The command landing proof assumes command spacing, so the rules for a
+  command that meets an occupied slot (``a_earlier_restart_wins``,
+  ``a_newer_track_wins``) are checked only by the concurrent assertions in
+  ``sched_random``, ``sched_late_loop``, ``sched_track`` and
+  ``sched_track_gears``.
 * The proofs run at 4 channels. A fault that needs more channels to show,
   for example in the 32-way arbiter prefix, is outside them. The
   concurrent assertions check the full size in every simulation.
