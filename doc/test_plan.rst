@@ -77,7 +77,8 @@ Unit tests
      - Bit for bit against the unit reference on random event streams,
        every row of the event table, the frequency step order, timeout
        doubling and escalation, VALID rules, the SETTLE pass before every
-       re-acquisition that keeps the equalizer.
+       re-acquisition that keeps the equalizer, and command spacing with
+       held, replaced and dropped commands.
      - ``dv/recovery``
    * - Registers
      - C header against the register package. Every register's reset value,
