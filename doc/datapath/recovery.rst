@@ -415,10 +415,10 @@ The fields are set as follows when a job reads reset values.
   emptied the sample side's slot.
 * A bad history word on any job but an add (a reinit of this
   controller's context alone) reads with ``sent`` set, L = ``icount`` + 16
-  of the job and nothing held. An earlier command was sent on an earlier job and
-  names a count of at most ``icount`` + 14, so it has landed by the job
-  with count L. The full restart that the same job requests is held and
-  sent on the eighth job after it.
+  of the job and nothing held. An earlier command was sent on an earlier
+  job and names a count of at most ``icount`` + 14, so it has landed by
+  the job with count L. The full restart that the same job requests is
+  held and sent on the eighth job after it.
 * Every other job keeps the four fields as read, like the relock
   counters. This includes a full restart landing (``reinit`` with
   ``restart``) and a history word in INIT.
