@@ -42,19 +42,19 @@ besides the interpolant FIFOs.
      - Sent by the job that leaves TRACK for any reason other than a
        restart. The landing job and the jobs after it carry ``track`` = 0.
 
-Every command names count = ``icount`` + 16 of the pair in process and
-lands at the channel's first job whose step produces the T/2 sample with
-that count, which is a mid interpolant. Each channel has one pending
-slot on the sample side. A restart overrides a pending tracking change
-and an earlier pending restart wins, a tracking change is ignored while a
-restart is pending and replaces an older pending tracking change. The
-landing job is the first job whose AGC update uses the new shifts. The
-first timing loop update under the new gear is that of the next on-time
-job. Add and restart clear the bit, and a sample-side parity error leaves
-it as it is. The sample scheduler section gives the cycle rules. A
-channel's commands therefore land on the same samples whether it runs
-alone or among 32, except when two commands of one channel are sent less
-than eight pairs apart (see the sample scheduler).
+Every command names count = ``icount`` + 16 of the pair in process when
+it is sent and lands at the channel's first job whose step produces the
+T/2 sample with that count, which is a mid interpolant. Each channel has
+one pending slot on the sample side. The recovery controller sends a
+channel's next command only after the pair that the previous one names
+has been processed, and holds it until then (recovery controller, Command
+spacing), so every command finds the slot empty. The landing job is the
+first job whose AGC update uses the new shifts. The first timing loop
+update under the new gear is that of the next on-time job. Add, remove
+and restart clear the bit, and a sample-side parity error leaves it as it
+is. The sample scheduler section gives the cycle rules. A channel's
+commands therefore land on the same samples whether it runs alone or
+among 32.
 
 The symbol path holds the symbol scheduler, the equalizer, the carrier
 unit, the slicer, the monitor, the recovery controller and the output
