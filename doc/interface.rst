@@ -577,7 +577,8 @@ holds the resolved values, so every unit that uses the thresholds sees
 them and a later change of ``MOD`` takes its defaults with the apply that
 makes it. A read of ``MER_THR`` returns the pending copy as written, 0 for
 a field left at its reset value. The last column is the word that sets
-both fields to the defaults explicitly.
+both fields to the defaults explicitly, which ``include/sdm_regs.h`` gives
+as ``SDM_MER_THR_QPSK`` to ``SDM_MER_THR_QAM1024``.
 
 .. list-table::
    :header-rows: 1
