@@ -337,7 +337,7 @@ module sdm_recovery
     dwell_one_r <= dwell_less_r == '0;
     settle_done_r <= history.count >= settle_less_r;
     restart_due_r <= history.count >= COUNT_W'(RESTART_TIMEOUT - 1);
-    landed_r <= history.sent && history.landing == job1.icount;
+    landed_r <= keep_counters && history_r.sent && history_r.landing == job1.icount;
     steady_r <= (history.count != '0) && $signed(
         drift
     ) >= -(2 ** STEADY_SHIFT) && $signed(
