@@ -3,7 +3,7 @@ AGC
 
 The AGC (``sdm_agc``) is the first unit of the sample pipeline. It takes
 one sample job per cycle at most and returns every job, in order, exactly
-9 cycles later with a 16-bit sample on the common grid. Three corrections
+11 cycles later (``AGC_LATENCY``) with a 16-bit sample on the common grid. Three corrections
 are applied in series to the 12-bit ingest sample:
 
 * DC removal, one estimate per axis.
@@ -29,9 +29,10 @@ constant can do. Their noise in tracking falls by 3 dB per step.
 
 The per-channel state is one word of RAM 0, a 1R1W context RAM behind
 ``sdm_ram_1r1w`` (32 words of 154 bits plus parity). It is read 1 cycle
-after the job enters and written 16 cycles after, so the read-to-write
-window is 15 cycles. A channel's jobs must be at least 16 cycles apart,
-which the sample scheduler's spacing of 20 cycles covers.
+after the job enters and written 20 cycles after, so a channel's jobs must
+be at least 20 cycles apart, which is the sample scheduler's spacing. An
+assertion checks that no job reads while a job of its channel is between
+its read and its write.
 
 Ports
 ~~~~~
@@ -92,7 +93,7 @@ Ports
    * - ``o_valid``
      - out
      - 1
-     - ``o_flow`` holds a job, 9 cycles after ``i_valid``.
+     - ``o_flow`` holds a job, 11 cycles after ``i_valid``.
    * - ``o_flow``
      - out
      - ``sample_flow_t``
@@ -379,10 +380,14 @@ last limit shows the freeze.
 Pipeline
 ~~~~~~~~
 
-Cycle n is n cycles after the job enters. Every multiply has registered
-inputs and a registered output and nothing else in its stage. The stages
-that shift by a loop or normalizing shift hold a barrel shifter and a
-saturation but no adder.
+Cycle n is n cycles after the job enters. A multiply whose full product
+is wider than 24 bits is split over two cycles. The narrower operand is cut
+into a signed high half and an unsigned low half of 8 bits, both products
+are registered, and the next cycle forms the shifted sum, which is the
+exact product. The 24-bit gain is the exception, because its products with
+d_i and v_q were already cut into two 12-bit parts whose sum carries the
+rounding of y. The stages that shift by a loop or normalizing shift hold a
+barrel shifter and a saturation but no adder.
 
 .. list-table::
    :header-rows: 1
@@ -400,30 +405,39 @@ saturation but no adder.
        Bit length of the age, geared loop shifts or the TRACK shifts, and
        the new age.
    * - 4
-     - d_i * p16. DC step shifted.
+     - d_i times the two halves of p16. DC step shifted.
    * - 5
-     - u_q. DC estimates updated.
+     - d_i * p16. DC estimates updated.
    * - 6
-     - u_q * c16.
+     - u_q.
    * - 7
+     - u_q times the two halves of c16.
+   * - 8
+     - u_q * c16.
+   * - 9
      - d_i * g24 and v_q * g24, each as two 18 x 13 products of the high
        and low 12 bits of g24.
-   * - 8
+   * - 10
      - Sum of the two parts with the rounding half as a constant, and
        saturation to y. Output register loaded.
-   * - 9
-     - Output. Squares and cross product.
-   * - 10
-     - T - s_ii and s_ii - s_qq.
    * - 11
-     - Power error.
+     - Output. Squares and cross product, as products of the halves of
+       y_i and y_q.
    * - 12
-     - Normalization of the three errors.
+     - s_ii, s_qq and y_i * y_q.
    * - 13
-     - g24 * e_agc. Phase and gain steps shifted.
+     - T - s_ii and s_ii - s_qq.
    * - 14
-     - AGC step shifted. p and c updated.
+     - Power error.
    * - 15
-     - g updated.
+     - Normalization of the three errors.
    * - 16
+     - g24 times the two halves of e_agc. Phase and gain steps shifted.
+   * - 17
+     - g24 * e_agc. p and c updated.
+   * - 18
+     - AGC step shifted.
+   * - 19
+     - g updated.
+   * - 20
      - Context RAM write.

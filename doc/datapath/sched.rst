@@ -61,6 +61,57 @@ T/2 sample, and otherwise when the timing unit writes the sample into the
 FIFO. Reserving before the step is known costs nothing, because the channel
 cannot issue again before cycle 20.
 
+Context windows
+~~~~~~~~~~~~~~~
+
+Every sample-side context slice is read and written at fixed cycles after
+issue. A RAM read returns the new word from the cycle after its write, so
+the next job of the channel must read after the write, and the window below
+(write cycle minus read cycle, plus one) is the least spacing the slice
+allows. ``SAMPLE_SPACING`` is the largest window, 20 cycles, which is the
+AGC word.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Slice
+     - Read
+     - Write
+     - Window
+   * - Scheduler channel flops
+     - 1
+     - 4
+     - 4
+   * - AGC word (RAM 0)
+     - 6
+     - 25
+     - 20
+   * - Timing input line (RAM 1)
+     - 16
+     - 19
+     - 4
+   * - Timing lowpass line (RAM 1)
+     - 23
+     - 26
+     - 4
+   * - Timing Farrow line (RAM 2)
+     - 31
+     - 34
+     - 4
+   * - Timing decimator line (RAM 2)
+     - 48
+     - 51
+     - 4
+   * - Timing loop word (RAM 3)
+     - 55
+     - 69
+     - 15
+
+The AGC and each timing slice assert that no read of a channel's slice
+happens while a job of that channel is between the slice's read and its
+write. The scheduler's own spacing assertion covers its flops.
+
 ``o_busy[c]`` is high from cycle 1 to cycle ``BUSY_CYCLES`` - 1 (64 by
 default) after the last issue of channel c. ``BUSY_CYCLES`` must cover the
 issue-to-write latency of the whole sample pipeline, including the loop
@@ -127,9 +178,9 @@ check that every loop output was owed and that none arrives after that.
 A loop output that arrives by cycle 59 after its job issued (54 cycles
 after ``o_job``) never delays job j + 3, which the spacing allows in
 cycle 60 at the earliest. In the sample path the loop returns in cycle
-5 + 9 + ``LAT_LOOP`` of the timing unit. With ``LAT_LOOP`` at 48 that is
-cycle 62, so a channel that is catching up loses up to three cycles on
-some of its jobs.
+5 + 11 + ``LAT_LOOP`` of the timing unit. With ``LAT_LOOP`` at 51 that is
+cycle 67, so a channel that is catching up waits up to 8 cycles longer for
+a job that follows an on-time job by three.
 
 Sample-side commands
 ~~~~~~~~~~~~~~~~~~~~
@@ -403,7 +454,7 @@ offsets above hold end to end.
   so the symbol side handles it as a discontinuity.
 * The AGC input is the job from cycle 5, and its ``i_mod`` is the active
   ``MOD`` of the job's channel.
-* ``BUSY_CYCLES`` is 5 + 9 (AGC) + the larger of the timing unit's
+* ``BUSY_CYCLES`` is 5 + 11 (AGC) + the larger of the timing unit's
   ``LAT_T2`` and ``LAT_LOOP``, plus 2.
 * ``i_add`` and ``i_remove`` flush the ingest FIFO and the interpolant
   FIFO of the channel.

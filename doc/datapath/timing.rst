@@ -425,15 +425,49 @@ Ports
      - ``timing_loop_t``
      - Loop output with the job's ``seq`` and ``ch``.
 
-The latencies are constants in ``sdm_timing_pkg``. ``LAT_T2`` is 36 and
-``LAT_LOOP`` is 43 cycles. The loop output must reach the scheduler within
-60 cycles of issue, so the path from issue to ``i_valid`` (through the
-AGC) may take at most 17 cycles. The read-to-write windows of the slices
-are 3 cycles for the four line words and 13 cycles for the loop word.
-The configuration inputs are sampled as the job enters (``i_rate_plan``,
+The latencies are constants in ``sdm_timing_pkg``. ``LAT_T2`` is 43 and
+``LAT_LOOP`` is 51 cycles. In the sample path the loop output reaches the
+scheduler 67 cycles after issue, which is later than the spacing would
+allow job j + 3 (see the sample scheduler). Each line word is written 3
+cycles after its read and the loop word 14 cycles after, so a channel's
+jobs must be at least 4 and 15 cycles apart for them. Assertions in the
+unit check that no read of a word meets a job of its channel between that
+word's read and write. The configuration inputs are sampled as the job enters (``i_rate_plan``,
 ``i_modulation``) or when the job reaches the loop filter (``KP``, ``KI``,
 ``RUNAWAY``), so they must not change while a job of the channel is in
 flight.
+
+Pipeline
+~~~~~~~~
+
+Every multiply whose full product is wider than 24 bits is split over two
+cycles. The narrower operand is cut into a high and a low part, both
+products are registered, and the next cycle adds them with the high one
+shifted. The sum is exact, so every result is the one of the steps above.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - Multiply
+     - Operands (bits)
+     - Cut
+   * - Halfband tap
+     - 16 x 17
+     - tap at bit 8
+   * - Horner steps
+     - 23 x 16 (mu)
+     - mu at bit 8
+   * - Farrow scale
+     - 23 x 17 (``FARROW_SIXTH``)
+     - 42 x 2^10 + 683
+   * - Gardner products
+     - 16 (M) x 17
+     - M at bit 8
+
+The Horner and scale products are cut at their product shift (8 and 10
+bits), so the low part is shifted before its register and the sum is a
+32-bit add. A halfband evaluation takes 6 cycles and a Farrow datapath 15.
 
 Error floor
 ~~~~~~~~~~~

@@ -37,7 +37,7 @@ def random_stream(rng, cycles, loop_choices, load=0.85, track_choices=None):
     agc_track = rng.choice(track_choices) if track_choices else 0
     next_arm = 300
     counts = {"jobs": 0, "repeat": 0, "los": 0, "reinit": 0, "arm": 0, "spacing20": 0,
-              "spacing16": 0}
+              "spacing_short": 0}
     for cycle in range(cycles):
         if rng.random() < 0.001:
             agc_loop = rng.choice(loop_choices)
@@ -52,7 +52,8 @@ def random_stream(rng, cycles, loop_choices, load=0.85, track_choices=None):
         job = None
         if rng.random() < load:
             exact = [ch for ch in channels if cycle - last[ch] == SPACING]
-            short = [ch for ch in channels if 16 <= cycle - last[ch] < SPACING]
+            short = [ch for ch in channels
+                     if agc_model.WRITE_DELAY <= cycle - last[ch] < SPACING]
             ready = [ch for ch in channels if cycle - last[ch] >= SPACING]
             roll = rng.random()
             if exact and roll < 0.3:
@@ -66,7 +67,7 @@ def random_stream(rng, cycles, loop_choices, load=0.85, track_choices=None):
             if ch is not None:
                 spacing = cycle - last[ch]
                 counts["spacing20"] += spacing == SPACING
-                counts["spacing16"] += spacing < SPACING
+                counts["spacing_short"] += spacing < SPACING
                 last[ch] = cycle
                 if rng.random() < 0.01:
                     modulation[ch] = rng.randrange(8)

@@ -18,12 +18,13 @@ module sdm_agc
 );
 
   localparam int DATA_STAGE = 3;
-  localparam int OUT_STAGE = 9;
-  localparam int WRITE_STAGE = 16;
+  localparam int OUT_STAGE = AGC_LATENCY;
+  localparam int WRITE_STAGE = 20;
 
   localparam int STEP_W = 29;  // p and c steps
   localparam int GAIN_STEP_W = 31;
   localparam int SQUARE_W = 32;
+  localparam int CUT_W = 8;  // low half of the narrower operand of a split multiply
 
   // VALID PIPELINE
   logic [WRITE_STAGE:1] valid_r;
@@ -106,8 +107,8 @@ module sdm_agc
   agc_ctx_t state3;
   logic signed [AGC_D_W-1:0] x_i3;
   logic signed [AGC_D_W-1:0] x_q3;
-  logic signed [AGC_D_W-1:0] d_i_r[4:7];
-  logic signed [AGC_D_W-1:0] d_q_r[4:5];
+  logic signed [AGC_D_W-1:0] d_i_r[4:9];
+  logic signed [AGC_D_W-1:0] d_q_r[4:6];
 
   always_comb begin
     state3 = (carry_r[DATA_STAGE].job.reinit || rpar_err) ? AGC_CTX_RESET : rdata;
@@ -146,9 +147,13 @@ module sdm_agc
     d_q_r[4] <= x_q3 - AGC_D_W'(state3.dc_q >>> AGC_DC_FRAC);
   end
 
-  // CYCLE 4, PHASE PRODUCT AND DC STEP
+  // CYCLE 4, PHASE PRODUCT HALVES AND DC STEP
+  localparam int PHASE_PROD_W = AGC_D_W + AGC_COEF_W;
   localparam int DC_STEP_W = AGC_D_W + AGC_DC_FRAC;
-  logic signed [AGC_D_W+AGC_COEF_W-1:0] phase_prod5_r;
+
+  logic signed [AGC_COEF_W-1:0] p16_4;
+  logic signed [AGC_D_W+CUT_W-1:0] phase_high5_r;
+  logic signed [AGC_D_W+CUT_W:0] phase_low5_r;
   logic signed [DC_STEP_W-1:0] dc_step_i5_r;
   logic signed [DC_STEP_W-1:0] dc_step_q5_r;
   logic signed [DC_STEP_W-1:0] dc_scaled_i4;
@@ -157,6 +162,7 @@ module sdm_agc
   logic [DC_STEP_W-1:0] dc_round_mask4;
 
   always_comb begin
+    p16_4 = $signed(state_r[4].iq_phase[AGC_PHASE_W-1-:AGC_COEF_W]);
     dc_scaled_i4 = DC_STEP_W'(d_i_r[4]) <<< AGC_DC_FRAC;
     dc_scaled_q4 = DC_STEP_W'(d_q_r[4]) <<< AGC_DC_FRAC;
     dc_round_mask4 = {{(DC_STEP_W - 1) {1'b0}}, carry_r[4].shift.dc != '0}
@@ -164,9 +170,8 @@ module sdm_agc
   end
 
   always_ff @(posedge i_clk) begin
-    phase_prod5_r <= (AGC_D_W + AGC_COEF_W)'(d_i_r[4]) * (AGC_D_W + AGC_COEF_W)'($signed(
-        state_r[4].iq_phase[AGC_PHASE_W-1-:AGC_COEF_W]
-    ));
+    phase_high5_r <= d_i_r[4] * $signed(p16_4[AGC_COEF_W-1:CUT_W]);
+    phase_low5_r  <= d_i_r[4] * $signed({1'b0, p16_4[CUT_W-1:0]});
     if (carry_r[4].update) begin
       dc_step_i5_r <= dc_scaled_i4 >>> carry_r[4].shift.dc;
       dc_step_q5_r <= dc_scaled_q4 >>> carry_r[4].shift.dc;
@@ -180,17 +185,12 @@ module sdm_agc
     end
   end
 
-  // CYCLE 5, PHASE CORRECTION AND DC UPDATE
-  localparam logic signed [AGC_D_W:0] D_MAX = (AGC_D_W + 1)'((1 << (AGC_D_W - 1)) - 1);
-  localparam logic signed [AGC_D_W:0] D_MIN = -(AGC_D_W + 1)'(1 << (AGC_D_W - 1));
-
-  logic signed [AGC_D_W:0] u_q5;
+  // CYCLE 5, PHASE PRODUCT AND DC UPDATE
+  logic signed [PHASE_PROD_W-1:0] phase_prod6_r;
   logic signed [AGC_DC_W-1:0] dc_sum_i5;
   logic signed [AGC_DC_W-1:0] dc_sum_q5;
-  logic signed [AGC_D_W-1:0] u_q6_r;
 
   always_comb begin
-    u_q5 = (AGC_D_W + 1)'(d_q_r[5]) - (AGC_D_W + 1)'(phase_prod5_r >>> AGC_PHASE_PROD_SHIFT);
     // The DC step is rounded through the carry-in, which removes the floor bias of about
     // 2^(k-13) input LSBs that truncation leaves on the estimate. The estimate only moves
     // towards 4096 x, so the sum fits 24 bits and the step may be cut to 24 bits.
@@ -201,25 +201,53 @@ module sdm_agc
   end
 
   always_ff @(posedge i_clk) begin
-    if (u_q5 > D_MAX) begin
-      u_q6_r <= $signed(D_MAX[AGC_D_W-1:0]);
-    end else if (u_q5 < D_MIN) begin
-      u_q6_r <= $signed(D_MIN[AGC_D_W-1:0]);
+    phase_prod6_r <= (PHASE_PROD_W'(phase_high5_r) <<< CUT_W) + PHASE_PROD_W'(phase_low5_r);
+  end
+
+  // CYCLE 6, PHASE CORRECTION
+  localparam logic signed [AGC_D_W:0] D_MAX = (AGC_D_W + 1)'((1 << (AGC_D_W - 1)) - 1);
+  localparam logic signed [AGC_D_W:0] D_MIN = -(AGC_D_W + 1)'(1 << (AGC_D_W - 1));
+
+  logic signed [  AGC_D_W:0] u_q6;
+  logic signed [AGC_D_W-1:0] u_q7_r;
+
+  assign u_q6 = (AGC_D_W + 1)'(d_q_r[6]) - (AGC_D_W + 1)'(phase_prod6_r >>> AGC_PHASE_PROD_SHIFT);
+
+  always_ff @(posedge i_clk) begin
+    if (u_q6 > D_MAX) begin
+      u_q7_r <= $signed(D_MAX[AGC_D_W-1:0]);
+    end else if (u_q6 < D_MIN) begin
+      u_q7_r <= $signed(D_MIN[AGC_D_W-1:0]);
     end else begin
-      u_q6_r <= $signed(u_q5[AGC_D_W-1:0]);
+      u_q7_r <= $signed(u_q6[AGC_D_W-1:0]);
     end
   end
 
-  // CYCLE 6, GAIN CORRECTION PRODUCT
-  logic signed [AGC_D_W+AGC_COEF_W:0] iq_gain_prod7_r;
+  // CYCLE 7, GAIN CORRECTION PRODUCT HALVES
+  localparam int IQ_GAIN_PROD_W = AGC_D_W + AGC_COEF_W + 1;
+
+  logic [AGC_COEF_W-1:0] c16_7;
+  logic signed [AGC_D_W+CUT_W:0] iq_gain_high8_r;
+  logic signed [AGC_D_W+CUT_W:0] iq_gain_low8_r;
+
+  assign c16_7 = state_r[7].iq_gain[AGC_IQ_GAIN_W-1-:AGC_COEF_W];
 
   always_ff @(posedge i_clk) begin
-    iq_gain_prod7_r <= u_q6_r * $signed({1'b0, state_r[6].iq_gain[AGC_IQ_GAIN_W-1-:AGC_COEF_W]});
+    iq_gain_high8_r <= u_q7_r * $signed({1'b0, c16_7[AGC_COEF_W-1:CUT_W]});
+    iq_gain_low8_r  <= u_q7_r * $signed({1'b0, c16_7[CUT_W-1:0]});
   end
 
-  // CYCLE 7, AGC PRODUCTS
+  // CYCLE 8, GAIN CORRECTION PRODUCT
+  logic signed [IQ_GAIN_PROD_W-1:0] iq_gain_prod9_r;
+
+  always_ff @(posedge i_clk) begin
+    iq_gain_prod9_r <= (IQ_GAIN_PROD_W'(iq_gain_high8_r) <<< CUT_W)
+        + IQ_GAIN_PROD_W'(iq_gain_low8_r);
+  end
+
+  // CYCLE 9, AGC PRODUCTS
   // g24 is split into high and low 12-bit parts so that every multiplier is 18 x 13 bits,
-  // because the 18 x 25 product missed 575 MHz. Cycle 8 adds the parts in its one
+  // because the 18 x 25 product missed 575 MHz. Cycle 10 adds the parts in its one
   // carry-propagate add, and the rounding half of y enters that add as a constant.
   localparam int GAIN_LOW_W = 12;
   localparam int GAIN_HIGH_W = AGC_G_W - GAIN_LOW_W;
@@ -227,62 +255,62 @@ module sdm_agc
   localparam logic signed [PART_W-1:0] ROUND_HALF =
       PART_W'(1) <<< (AGC_GAIN_PROD_SHIFT - GAIN_LOW_W - 1);
 
-  logic signed [AGC_VQ_W-1:0] v_q7;
-  logic signed [GAIN_HIGH_W:0] gain_high7;
-  logic signed [GAIN_LOW_W:0] gain_low7;
-  logic signed [PART_W-1:0] high_i8_r;
-  logic signed [PART_W-1:0] low_i8_r;
-  logic signed [PART_W-1:0] high_q8_r;
-  logic signed [PART_W-1:0] low_q8_r;
+  logic signed [AGC_VQ_W-1:0] v_q9;
+  logic signed [GAIN_HIGH_W:0] gain_high9;
+  logic signed [GAIN_LOW_W:0] gain_low9;
+  logic signed [PART_W-1:0] high_i10_r;
+  logic signed [PART_W-1:0] low_i10_r;
+  logic signed [PART_W-1:0] high_q10_r;
+  logic signed [PART_W-1:0] low_q10_r;
 
   always_comb begin
-    v_q7 = AGC_VQ_W'(iq_gain_prod7_r >>> AGC_IQ_GAIN_PROD_SHIFT);
-    gain_high7 = $signed({1'b0, state_r[7].gain[AGC_GAIN_W-1-:GAIN_HIGH_W]});
-    gain_low7 = $signed({1'b0, state_r[7].gain[AGC_GAIN_W-1-GAIN_HIGH_W-:GAIN_LOW_W]});
+    v_q9 = AGC_VQ_W'(iq_gain_prod9_r >>> AGC_IQ_GAIN_PROD_SHIFT);
+    gain_high9 = $signed({1'b0, state_r[9].gain[AGC_GAIN_W-1-:GAIN_HIGH_W]});
+    gain_low9 = $signed({1'b0, state_r[9].gain[AGC_GAIN_W-1-GAIN_HIGH_W-:GAIN_LOW_W]});
   end
 
   always_ff @(posedge i_clk) begin
-    high_i8_r <= d_i_r[7] * gain_high7;
-    low_i8_r  <= d_i_r[7] * gain_low7;
-    high_q8_r <= v_q7 * gain_high7;
-    low_q8_r  <= v_q7 * gain_low7;
+    high_i10_r <= d_i_r[9] * gain_high9;
+    low_i10_r  <= d_i_r[9] * gain_low9;
+    high_q10_r <= v_q9 * gain_high9;
+    low_q10_r  <= v_q9 * gain_low9;
   end
 
-  // CYCLE 8, ROUNDING TO THE OUTPUT
+  // CYCLE 10, ROUNDING TO THE OUTPUT
   localparam int ROUND_W = AGC_VQ_W + AGC_G_W - AGC_GAIN_PROD_SHIFT + 2;
   localparam int ROUND_SHIFT = AGC_GAIN_PROD_SHIFT - GAIN_LOW_W;
   localparam logic signed [ROUND_W-1:0] Y_MAX = ROUND_W'((1 << (DATA_W - 1)) - 1);
   localparam logic signed [ROUND_W-1:0] Y_MIN = -ROUND_W'(1 << (DATA_W - 1));
 
-  logic signed [ROUND_W-1:0] y_round_i8;
-  logic signed [ROUND_W-1:0] y_round_q8;
-  logic signed [ DATA_W-1:0] y_i9_r;
-  logic signed [ DATA_W-1:0] y_q9_r;
+  logic signed [ROUND_W-1:0] y_round_i10;
+  logic signed [ROUND_W-1:0] y_round_q10;
+  logic signed [ DATA_W-1:0] y_i11_r;
+  logic signed [ DATA_W-1:0] y_q11_r;
 
   always_comb begin
-    y_round_i8 = ROUND_W'((high_i8_r + (low_i8_r >>> GAIN_LOW_W) + ROUND_HALF) >>> ROUND_SHIFT);
-    y_round_q8 = ROUND_W'((high_q8_r + (low_q8_r >>> GAIN_LOW_W) + ROUND_HALF) >>> ROUND_SHIFT);
+    y_round_i10 = ROUND_W'((high_i10_r + (low_i10_r >>> GAIN_LOW_W) + ROUND_HALF) >>> ROUND_SHIFT);
+    y_round_q10 = ROUND_W'((high_q10_r + (low_q10_r >>> GAIN_LOW_W) + ROUND_HALF) >>> ROUND_SHIFT);
   end
 
   always_ff @(posedge i_clk) begin
-    if (carry_r[8].job.repeat_job) begin
-      y_i9_r <= '0;
-    end else if (y_round_i8 > Y_MAX) begin
-      y_i9_r <= $signed(Y_MAX[DATA_W-1:0]);
-    end else if (y_round_i8 < Y_MIN) begin
-      y_i9_r <= $signed(Y_MIN[DATA_W-1:0]);
+    if (carry_r[10].job.repeat_job) begin
+      y_i11_r <= '0;
+    end else if (y_round_i10 > Y_MAX) begin
+      y_i11_r <= $signed(Y_MAX[DATA_W-1:0]);
+    end else if (y_round_i10 < Y_MIN) begin
+      y_i11_r <= $signed(Y_MIN[DATA_W-1:0]);
     end else begin
-      y_i9_r <= $signed(y_round_i8[DATA_W-1:0]);
+      y_i11_r <= $signed(y_round_i10[DATA_W-1:0]);
     end
 
-    if (carry_r[8].job.repeat_job) begin
-      y_q9_r <= '0;
-    end else if (y_round_q8 > Y_MAX) begin
-      y_q9_r <= $signed(Y_MAX[DATA_W-1:0]);
-    end else if (y_round_q8 < Y_MIN) begin
-      y_q9_r <= $signed(Y_MIN[DATA_W-1:0]);
+    if (carry_r[10].job.repeat_job) begin
+      y_q11_r <= '0;
+    end else if (y_round_q10 > Y_MAX) begin
+      y_q11_r <= $signed(Y_MAX[DATA_W-1:0]);
+    end else if (y_round_q10 < Y_MIN) begin
+      y_q11_r <= $signed(Y_MIN[DATA_W-1:0]);
     end else begin
-      y_q9_r <= $signed(y_round_q8[DATA_W-1:0]);
+      y_q11_r <= $signed(y_round_q10[DATA_W-1:0]);
     end
   end
 
@@ -290,8 +318,8 @@ module sdm_agc
   assign o_valid = valid_r[OUT_STAGE];
 
   always_comb begin
-    o_flow.q = y_q9_r;
-    o_flow.i = y_i9_r;
+    o_flow.q = y_q11_r;
+    o_flow.i = y_i11_r;
     o_flow.sparity = carry_r[OUT_STAGE].sparity;
     o_flow.los = carry_r[OUT_STAGE].job.word.los;
     o_flow.gap = carry_r[OUT_STAGE].job.word.gap;
@@ -305,30 +333,49 @@ module sdm_agc
     o_flow.ch = carry_r[OUT_STAGE].job.ch;
   end
 
-  // CYCLES 9 TO 11, POWERS
-  logic signed [SQUARE_W-1:0] square_i10_r;
-  logic signed [SQUARE_W-1:0] square_q_r[10:11];
-  logic signed [SQUARE_W-1:0] cross_r[10:12];
-  logic signed [SQUARE_W-1:0] power_part11_r;
-  logic signed [SQUARE_W-1:0] gain_err_r[11:12];
-  logic signed [SQUARE_W-1:0] power_err12_r;
+  // CYCLE 11, SQUARE AND CROSS PRODUCT HALVES
+  localparam int SQUARE_PART_W = DATA_W + CUT_W + 1;
+
+  logic signed [SQUARE_PART_W-1:0] square_i_high12_r;
+  logic signed [SQUARE_PART_W-1:0] square_i_low12_r;
+  logic signed [SQUARE_PART_W-1:0] square_q_high12_r;
+  logic signed [SQUARE_PART_W-1:0] square_q_low12_r;
+  logic signed [SQUARE_PART_W-1:0] cross_high12_r;
+  logic signed [SQUARE_PART_W-1:0] cross_low12_r;
 
   always_ff @(posedge i_clk) begin
-    square_i10_r <= y_i9_r * y_i9_r;
-    square_q_r[10] <= y_q9_r * y_q9_r;
-    cross_r[10] <= y_i9_r * y_q9_r;
-
-    power_part11_r <= $signed({4'b0, carry_r[10].target}) - square_i10_r;
-    gain_err_r[11] <= square_i10_r - square_q_r[10];
-    square_q_r[11] <= square_q_r[10];
-    cross_r[11] <= cross_r[10];
-
-    power_err12_r <= power_part11_r - square_q_r[11];
-    gain_err_r[12] <= gain_err_r[11];
-    cross_r[12] <= cross_r[11];
+    square_i_high12_r <= y_i11_r * $signed(y_i11_r[DATA_W-1:CUT_W]);
+    square_i_low12_r  <= y_i11_r * $signed({1'b0, y_i11_r[CUT_W-1:0]});
+    square_q_high12_r <= y_q11_r * $signed(y_q11_r[DATA_W-1:CUT_W]);
+    square_q_low12_r  <= y_q11_r * $signed({1'b0, y_q11_r[CUT_W-1:0]});
+    cross_high12_r    <= y_i11_r * $signed(y_q11_r[DATA_W-1:CUT_W]);
+    cross_low12_r     <= y_i11_r * $signed({1'b0, y_q11_r[CUT_W-1:0]});
   end
 
-  // CYCLE 12, NORMALIZATION
+  // CYCLES 12 TO 14, POWERS
+  logic signed [SQUARE_W-1:0] square_i13_r;
+  logic signed [SQUARE_W-1:0] square_q_r[13:14];
+  logic signed [SQUARE_W-1:0] cross_r[13:15];
+  logic signed [SQUARE_W-1:0] power_part14_r;
+  logic signed [SQUARE_W-1:0] gain_err_r[14:15];
+  logic signed [SQUARE_W-1:0] power_err15_r;
+
+  always_ff @(posedge i_clk) begin
+    square_i13_r <= (SQUARE_W'(square_i_high12_r) <<< CUT_W) + SQUARE_W'(square_i_low12_r);
+    square_q_r[13] <= (SQUARE_W'(square_q_high12_r) <<< CUT_W) + SQUARE_W'(square_q_low12_r);
+    cross_r[13] <= (SQUARE_W'(cross_high12_r) <<< CUT_W) + SQUARE_W'(cross_low12_r);
+
+    power_part14_r <= $signed({4'b0, carry_r[13].target}) - square_i13_r;
+    gain_err_r[14] <= square_i13_r - square_q_r[13];
+    square_q_r[14] <= square_q_r[13];
+    cross_r[14] <= cross_r[13];
+
+    power_err15_r <= power_part14_r - square_q_r[14];
+    gain_err_r[15] <= gain_err_r[14];
+    cross_r[15] <= cross_r[14];
+  end
+
+  // CYCLE 15, NORMALIZATION
   localparam logic signed [SQUARE_W-1:0] ERR_MAX = (1 << (AGC_ERR_W - 1)) - 1;
   localparam logic signed [SQUARE_W-1:0] ERR_MIN = -(1 << (AGC_ERR_W - 1));
 
@@ -344,17 +391,17 @@ module sdm_agc
     return $signed(shifted[AGC_ERR_W-1:0]);
   endfunction
 
-  logic signed [AGC_ERR_W-1:0] power_err13_r;
-  logic signed [AGC_ERR_W-1:0] gain_err13_r;
-  logic signed [AGC_ERR_W-1:0] phase_err13_r;
+  logic signed [AGC_ERR_W-1:0] power_err16_r;
+  logic signed [AGC_ERR_W-1:0] gain_err16_r;
+  logic signed [AGC_ERR_W-1:0] phase_err16_r;
 
   always_ff @(posedge i_clk) begin
-    power_err13_r <= normalize(power_err12_r, carry_r[12].norm_shift);
-    gain_err13_r  <= normalize(gain_err_r[12], carry_r[12].norm_shift);
-    phase_err13_r <= normalize(cross_r[12], carry_r[12].norm_shift);
+    power_err16_r <= normalize(power_err15_r, carry_r[15].norm_shift);
+    gain_err16_r  <= normalize(gain_err_r[15], carry_r[15].norm_shift);
+    phase_err16_r <= normalize(cross_r[15], carry_r[15].norm_shift);
   end
 
-  // CYCLE 13, AGC PRODUCT AND I/Q STEPS
+  // CYCLE 16, AGC PRODUCT HALVES AND I/Q STEPS
   localparam int AGC_PROD_W = AGC_G_W + 1 + AGC_ERR_W;
   localparam logic signed [31:0] STEP_MAX = (1 << (STEP_W - 1)) - 1;
   localparam logic signed [31:0] STEP_MIN = -(1 << (STEP_W - 1));
@@ -368,73 +415,86 @@ module sdm_agc
     return $signed(value[STEP_W-1:0]);
   endfunction
 
-  logic signed [31:0] phase_scaled13;
-  logic signed [31:0] iq_gain_scaled13;
-  logic signed [AGC_PROD_W-1:0] agc_prod14_r;
-  logic signed [STEP_W-1:0] phase_step14_r;
-  logic signed [STEP_W-1:0] iq_gain_step14_r;
+  logic signed [AGC_G_W:0] g24_16;
+  logic signed [31:0] phase_scaled16;
+  logic signed [31:0] iq_gain_scaled16;
+  logic signed [AGC_G_W+CUT_W:0] agc_high17_r;
+  logic signed [AGC_G_W+CUT_W+1:0] agc_low17_r;
+  logic signed [STEP_W-1:0] phase_step17_r;
+  logic signed [STEP_W-1:0] iq_gain_step17_r;
 
   always_comb begin
-    phase_scaled13   = (32'(phase_err13_r) <<< AGC_PHASE_STEP_SHIFT) >>> carry_r[13].shift.phase;
-    iq_gain_scaled13 = (32'(gain_err13_r) <<< AGC_IQ_GAIN_STEP_SHIFT) >>> carry_r[13].shift.gain;
+    g24_16 = $signed({1'b0, state_r[16].gain[AGC_GAIN_W-1-:AGC_G_W]});
+    phase_scaled16 = (32'(phase_err16_r) <<< AGC_PHASE_STEP_SHIFT) >>> carry_r[16].shift.phase;
+    iq_gain_scaled16 = (32'(gain_err16_r) <<< AGC_IQ_GAIN_STEP_SHIFT) >>> carry_r[16].shift.gain;
   end
 
   always_ff @(posedge i_clk) begin
-    agc_prod14_r <= AGC_PROD_W'($signed(
-        {1'b0, state_r[13].gain[AGC_GAIN_W-1-:AGC_G_W]}
-    )) * AGC_PROD_W'(power_err13_r);
-    if (carry_r[13].update) begin
-      phase_step14_r   <= step_sat(phase_scaled13);
-      iq_gain_step14_r <= step_sat(iq_gain_scaled13);
+    agc_high17_r <= g24_16 * $signed(power_err16_r[AGC_ERR_W-1:CUT_W]);
+    agc_low17_r  <= g24_16 * $signed({1'b0, power_err16_r[CUT_W-1:0]});
+    if (carry_r[16].update) begin
+      phase_step17_r   <= step_sat(phase_scaled16);
+      iq_gain_step17_r <= step_sat(iq_gain_scaled16);
     end else begin
-      phase_step14_r   <= '0;
-      iq_gain_step14_r <= '0;
+      phase_step17_r   <= '0;
+      iq_gain_step17_r <= '0;
     end
   end
 
-  // CYCLE 14, AGC STEP AND I/Q UPDATE
-  localparam int AGC_SHIFTED_W = AGC_PROD_W - AGC_GAIN_STEP_SHIFT;
-  localparam logic signed [AGC_SHIFTED_W-1:0] GAIN_STEP_MAX =
-      AGC_SHIFTED_W'((64'sd1 <<< (GAIN_STEP_W - 1)) - 1);
-  localparam logic signed [AGC_SHIFTED_W-1:0] GAIN_STEP_MIN =
-      -AGC_SHIFTED_W'(64'sd1 <<< (GAIN_STEP_W - 1));
+  // CYCLE 17, AGC PRODUCT AND I/Q UPDATE
   localparam int IQ_SUM_W = STEP_W + 1;
   localparam logic signed [IQ_SUM_W-1:0] PHASE_MAX = IQ_SUM_W'((1 << (AGC_PHASE_W - 1)) - 1);
   localparam logic signed [IQ_SUM_W-1:0] PHASE_MIN = -IQ_SUM_W'(1 << (AGC_PHASE_W - 1));
   localparam logic signed [IQ_SUM_W-1:0] IQ_GAIN_MAX = IQ_SUM_W'((1 << AGC_IQ_GAIN_W) - 1);
 
-  logic [4:0] agc_shift14;
-  logic signed [AGC_SHIFTED_W-1:0] agc_shifted14;
-  logic signed [GAIN_STEP_W-1:0] gain_step15_r;
-  logic signed [IQ_SUM_W-1:0] phase_sum14;
-  logic signed [IQ_SUM_W-1:0] iq_gain_sum14;
+  logic signed [AGC_PROD_W-1:0] agc_prod18_r;
+  logic signed [  IQ_SUM_W-1:0] phase_sum17;
+  logic signed [  IQ_SUM_W-1:0] iq_gain_sum17;
 
   always_comb begin
-    agc_shift14   = 5'(unsigned'(AGC_GAIN_STEP_SHIFT)) + carry_r[14].shift.agc;
-    agc_shifted14 = AGC_SHIFTED_W'(agc_prod14_r >>> agc_shift14);
-    phase_sum14   = IQ_SUM_W'(state_r[14].iq_phase) + IQ_SUM_W'(phase_step14_r);
-    iq_gain_sum14 = $signed(IQ_SUM_W'(state_r[14].iq_gain)) + IQ_SUM_W'(iq_gain_step14_r);
+    phase_sum17   = IQ_SUM_W'(state_r[17].iq_phase) + IQ_SUM_W'(phase_step17_r);
+    iq_gain_sum17 = $signed(IQ_SUM_W'(state_r[17].iq_gain)) + IQ_SUM_W'(iq_gain_step17_r);
   end
 
   always_ff @(posedge i_clk) begin
-    if (!carry_r[14].update) begin
-      gain_step15_r <= '0;
-    end else if (agc_shifted14 > GAIN_STEP_MAX) begin
-      gain_step15_r <= $signed(GAIN_STEP_MAX[GAIN_STEP_W-1:0]);
-    end else if (agc_shifted14 < GAIN_STEP_MIN) begin
-      gain_step15_r <= $signed(GAIN_STEP_MIN[GAIN_STEP_W-1:0]);
+    agc_prod18_r <= (AGC_PROD_W'(agc_high17_r) <<< CUT_W) + AGC_PROD_W'(agc_low17_r);
+  end
+
+  // CYCLE 18, AGC STEP
+  localparam int AGC_SHIFTED_W = AGC_PROD_W - AGC_GAIN_STEP_SHIFT;
+  localparam logic signed [AGC_SHIFTED_W-1:0] GAIN_STEP_MAX =
+      AGC_SHIFTED_W'((64'sd1 <<< (GAIN_STEP_W - 1)) - 1);
+  localparam logic signed [AGC_SHIFTED_W-1:0] GAIN_STEP_MIN =
+      -AGC_SHIFTED_W'(64'sd1 <<< (GAIN_STEP_W - 1));
+
+  logic [4:0] agc_shift18;
+  logic signed [AGC_SHIFTED_W-1:0] agc_shifted18;
+  logic signed [GAIN_STEP_W-1:0] gain_step19_r;
+
+  always_comb begin
+    agc_shift18   = 5'(unsigned'(AGC_GAIN_STEP_SHIFT)) + carry_r[18].shift.agc;
+    agc_shifted18 = AGC_SHIFTED_W'(agc_prod18_r >>> agc_shift18);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!carry_r[18].update) begin
+      gain_step19_r <= '0;
+    end else if (agc_shifted18 > GAIN_STEP_MAX) begin
+      gain_step19_r <= $signed(GAIN_STEP_MAX[GAIN_STEP_W-1:0]);
+    end else if (agc_shifted18 < GAIN_STEP_MIN) begin
+      gain_step19_r <= $signed(GAIN_STEP_MIN[GAIN_STEP_W-1:0]);
     end else begin
-      gain_step15_r <= $signed(agc_shifted14[GAIN_STEP_W-1:0]);
+      gain_step19_r <= $signed(agc_shifted18[GAIN_STEP_W-1:0]);
     end
   end
 
-  // CYCLE 15, AGC UPDATE
+  // CYCLE 19, AGC UPDATE
   localparam logic signed [31:0] GAIN_MAX = (1 << AGC_GAIN_W) - 1;
   localparam logic signed [31:0] GAIN_MIN = 32'(AGC_GAIN_MIN);
 
-  logic signed [31:0] gain_sum15;
+  logic signed [31:0] gain_sum19;
 
-  assign gain_sum15 = $signed(32'(state_r[15].gain)) + 32'(gain_step15_r);
+  assign gain_sum19 = $signed(32'(state_r[19].gain)) + 32'(gain_step19_r);
 
   // STATE CARRIED TO THE WRITE
   always_ff @(posedge i_clk) begin
@@ -442,36 +502,37 @@ module sdm_agc
       state_r[stage] <= state_r[stage-1];
     end
 
-    d_i_r[5] <= d_i_r[4];
-    d_i_r[6] <= d_i_r[5];
-    d_i_r[7] <= d_i_r[6];
+    for (int stage = 5; stage <= 9; stage++) begin
+      d_i_r[stage] <= d_i_r[stage-1];
+    end
     d_q_r[5] <= d_q_r[4];
+    d_q_r[6] <= d_q_r[5];
 
     state_r[6].dc_i <= dc_sum_i5;
     state_r[6].dc_q <= dc_sum_q5;
 
-    if (phase_sum14 > PHASE_MAX) begin
-      state_r[15].iq_phase <= $signed(PHASE_MAX[AGC_PHASE_W-1:0]);
-    end else if (phase_sum14 < PHASE_MIN) begin
-      state_r[15].iq_phase <= $signed(PHASE_MIN[AGC_PHASE_W-1:0]);
+    if (phase_sum17 > PHASE_MAX) begin
+      state_r[18].iq_phase <= $signed(PHASE_MAX[AGC_PHASE_W-1:0]);
+    end else if (phase_sum17 < PHASE_MIN) begin
+      state_r[18].iq_phase <= $signed(PHASE_MIN[AGC_PHASE_W-1:0]);
     end else begin
-      state_r[15].iq_phase <= $signed(phase_sum14[AGC_PHASE_W-1:0]);
+      state_r[18].iq_phase <= $signed(phase_sum17[AGC_PHASE_W-1:0]);
     end
 
-    if (iq_gain_sum14 > IQ_GAIN_MAX) begin
-      state_r[15].iq_gain <= IQ_GAIN_MAX[AGC_IQ_GAIN_W-1:0];
-    end else if (iq_gain_sum14 < 0) begin
-      state_r[15].iq_gain <= '0;
+    if (iq_gain_sum17 > IQ_GAIN_MAX) begin
+      state_r[18].iq_gain <= IQ_GAIN_MAX[AGC_IQ_GAIN_W-1:0];
+    end else if (iq_gain_sum17 < 0) begin
+      state_r[18].iq_gain <= '0;
     end else begin
-      state_r[15].iq_gain <= iq_gain_sum14[AGC_IQ_GAIN_W-1:0];
+      state_r[18].iq_gain <= iq_gain_sum17[AGC_IQ_GAIN_W-1:0];
     end
 
-    if (gain_sum15 > GAIN_MAX) begin
-      state_r[16].gain <= GAIN_MAX[AGC_GAIN_W-1:0];
-    end else if (gain_sum15 < GAIN_MIN) begin
-      state_r[16].gain <= GAIN_MIN[AGC_GAIN_W-1:0];
+    if (gain_sum19 > GAIN_MAX) begin
+      state_r[20].gain <= GAIN_MAX[AGC_GAIN_W-1:0];
+    end else if (gain_sum19 < GAIN_MIN) begin
+      state_r[20].gain <= GAIN_MIN[AGC_GAIN_W-1:0];
     end else begin
-      state_r[16].gain <= gain_sum15[AGC_GAIN_W-1:0];
+      state_r[20].gain <= gain_sum19[AGC_GAIN_W-1:0];
     end
   end
 
@@ -491,6 +552,46 @@ module sdm_agc
   // A channel's job must not read before its previous job has written.
   a_channel_spacing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r[1] |-> !same_channel_in_window);
+
+  // Whole products, beside the halves of the split ones
+  logic signed [PHASE_PROD_W-1:0] phase_whole5_r;
+  logic signed [IQ_GAIN_PROD_W-1:0] iq_gain_whole8_r;
+  logic signed [SQUARE_W-1:0] square_i_whole12_r;
+  logic signed [SQUARE_W-1:0] square_q_whole12_r;
+  logic signed [SQUARE_W-1:0] cross_whole12_r;
+  logic signed [AGC_PROD_W-1:0] agc_whole17_r;
+
+  always_ff @(posedge i_clk) begin
+    phase_whole5_r <= PHASE_PROD_W'(d_i_r[4]) * PHASE_PROD_W'(p16_4);
+    iq_gain_whole8_r <= u_q7_r * $signed({1'b0, c16_7});
+    square_i_whole12_r <= y_i11_r * y_i11_r;
+    square_q_whole12_r <= y_q11_r * y_q11_r;
+    cross_whole12_r <= y_i11_r * y_q11_r;
+    agc_whole17_r <= AGC_PROD_W'(g24_16) * AGC_PROD_W'(power_err16_r);
+  end
+
+  a_phase_product :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      valid_r[5] |-> (PHASE_PROD_W'(phase_high5_r) <<< CUT_W) + PHASE_PROD_W'(phase_low5_r)
+      == phase_whole5_r);
+
+  a_iq_gain_product :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      valid_r[8] |-> (IQ_GAIN_PROD_W'(iq_gain_high8_r) <<< CUT_W) + IQ_GAIN_PROD_W'(iq_gain_low8_r)
+      == iq_gain_whole8_r);
+
+  a_power_products :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      valid_r[12] |-> (SQUARE_W'(square_i_high12_r) <<< CUT_W) + SQUARE_W'(square_i_low12_r)
+      == square_i_whole12_r
+      && (SQUARE_W'(square_q_high12_r) <<< CUT_W) + SQUARE_W'(square_q_low12_r)
+      == square_q_whole12_r
+      && (SQUARE_W'(cross_high12_r) <<< CUT_W) + SQUARE_W'(cross_low12_r) == cross_whole12_r);
+
+  a_agc_product :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      valid_r[17] |-> (AGC_PROD_W'(agc_high17_r) <<< CUT_W) + AGC_PROD_W'(agc_low17_r)
+      == agc_whole17_r);
 
   a_repeat_zero :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -26,6 +26,9 @@ package sdm_agc_pkg;
   localparam int AGC_IQ_GAIN_STEP_SHIFT = 15;  // e_gain to c LSBs
   localparam int AGC_GAIN_STEP_SHIFT = 6;  // g24 * e_agc to g LSBs, right
 
+  // LATENCY
+  localparam int AGC_LATENCY = 11;  // job in to o_flow
+
   // RESET VALUES AND LIMITS
   localparam logic [AGC_IQ_GAIN_W-1:0] AGC_IQ_GAIN_ONE = 28'd1 << 27;
   localparam logic [AGC_GAIN_W-1:0] AGC_GAIN_ONE = 30'd1 << 23;

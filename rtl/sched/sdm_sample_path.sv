@@ -41,10 +41,9 @@ module sdm_sample_path
     output t2_sample_t               o_ontime
 );
 
-  // The AGC has no latency constant of its own, so its 9 cycles are repeated
-  // here. The busy window runs from issue to the later of the T/2 write and
-  // the loop return, plus a margin.
-  localparam int AGC_LATENCY = 9;
+  // The busy window runs from issue to the later of the T/2 write and the
+  // loop return, plus a margin.
+  localparam int AGC_LATENCY = sdm_agc_pkg::AGC_LATENCY;
   localparam int TIMING_LATENCY = sdm_timing_pkg::LAT_T2 > sdm_timing_pkg::LAT_LOOP ?
       sdm_timing_pkg::LAT_T2 : sdm_timing_pkg::LAT_LOOP;
   localparam int BUSY_CYCLES = SCHED_JOB_DELAY + AGC_LATENCY + TIMING_LATENCY + 2;

@@ -4,6 +4,7 @@ module sdm_timing_farrow_path
   import sdm_timing_pkg::*;
 (
     input  logic            i_clk,
+    input  logic            i_rst_n,
     input  iq_t             i_xm1,
     input  iq_t             i_x0,
     input  iq_t             i_x1,
@@ -14,11 +15,19 @@ module sdm_timing_farrow_path
 
   localparam int SIXTH_W = sdm_timing_coef_pkg::FARROW_SIXTH_FRAC_W;
   localparam int SCALE_SHIFT = SIXTH_W - MU_SHIFT;
+  localparam int MU_HIGH_W = MU_W - MU_SHIFT;
+
+  // One sixth cut at the product shift, so the high part's product needs no shift
+  localparam logic [SIXTH_W-2:0] SIXTH = sdm_timing_coef_pkg::FARROW_SIXTH;
+  localparam int SIXTH_HIGH = int'(SIXTH[SIXTH_W-2:SCALE_SHIFT]);
+  localparam int SIXTH_LOW = int'(SIXTH[SCALE_SHIFT-1:0]);
 
   typedef logic signed [PRE_W-1:0] diff_t;
   typedef logic signed [HORNER_W-1:0] horner_t;
   typedef logic signed [HORNER_W+MU_W:0] product_t;
   typedef logic signed [HORNER_W+MU_W-MU_SHIFT:0] partial_t;
+  typedef logic signed [HORNER_W+MU_HIGH_W:0] mu_high_t;  // product of the high half of mu
+  typedef logic signed [HORNER_W-1:0] mu_low_t;  // product of the low half, shifted
 
   typedef struct packed {
     horner_t e;
@@ -48,16 +57,32 @@ module sdm_timing_farrow_path
   stage2_t s2_q_r;
   stage3_t s3_i_r;
   stage3_t s3_q_r;
-  horner_t k2_i_r;  // k2 for the first Horner add
-  horner_t k2_q_r;
-  horner_t k1_i_r[4:6];
-  horner_t k1_q_r[4:6];
-  horner_t k0_i_r[4:8];
-  horner_t k0_q_r[4:8];
+  horner_t k2_i_r[4:5];  // k2 for the first Horner add
+  horner_t k2_q_r[4:5];
+  horner_t k1_i_r[4:8];
+  horner_t k1_q_r[4:8];
+  horner_t k0_i_r[4:11];
+  horner_t k0_q_r[4:11];
+  mu_high_t q_high_i_r;
+  mu_high_t q_high_q_r;
+  mu_low_t q_low_i_r;
+  mu_low_t q_low_q_r;
+  mu_high_t q2_high_i_r;
+  mu_high_t q2_high_q_r;
+  mu_low_t q2_low_i_r;
+  mu_low_t q2_low_q_r;
+  mu_high_t q1_high_i_r;
+  mu_high_t q1_high_q_r;
+  mu_low_t q1_low_i_r;
+  mu_low_t q1_low_q_r;
+  partial_t q0_high_i_r;
+  partial_t q0_high_q_r;
+  partial_t q0_low_i_r;
+  partial_t q0_low_q_r;
   partial_t q_i_r;
   partial_t q_q_r;
-  logic [7:1][MU_W-1:0] mu_i_r;  // phase for the I multipliers
-  logic [7:1][MU_W-1:0] mu_q_r;  // phase for the Q multipliers
+  logic [9:1][MU_W-1:0] mu_i_r;  // phase for the I multipliers
+  logic [9:1][MU_W-1:0] mu_q_r;  // phase for the Q multipliers
   partial_t q2_i_r;
   partial_t q2_q_r;
   partial_t q1_i_r;
@@ -72,11 +97,21 @@ module sdm_timing_farrow_path
   horner_t h0_q_r;
   iq_t y_r;
 
-  // Horner product of stage 4, 6 and 8, then the add of stage 5, 7 and 9
-  function automatic partial_t horner_mul(horner_t value, logic [MU_W-1:0] mu);
-    product_t product;
-    product = value * $signed({1'b0, mu});
-    return partial_t'(product >>> MU_SHIFT);
+  // Horner product halves of stages 4, 7 and 10, their sum in stages 5, 8 and 11, and the add
+  // of stages 6, 9 and 12. The low half of mu is MU_SHIFT bits wide, so the bits that the
+  // product shift drops are those of the low half's product alone.
+  function automatic mu_high_t horner_high(horner_t value, logic [MU_HIGH_W-1:0] mu_high);
+    return value * $signed({1'b0, mu_high});
+  endfunction
+
+  function automatic mu_low_t horner_low(horner_t value, logic [MU_SHIFT-1:0] mu_low);
+    logic signed [HORNER_W+MU_SHIFT:0] product;
+    product = value * $signed({1'b0, mu_low});
+    return mu_low_t'(product >>> MU_SHIFT);
+  endfunction
+
+  function automatic partial_t horner_sum(mu_high_t high, mu_low_t low);
+    return partial_t'(high) + partial_t'(low);
   endfunction
 
   function automatic horner_t horner_add(partial_t q, horner_t coefficient);
@@ -85,9 +120,14 @@ module sdm_timing_farrow_path
     return horner_t'(sum >>> MU_SHIFT);
   endfunction
 
-  function automatic partial_t scale_mul(horner_t value);
+  // Scale product halves of stage 13 and their sum in stage 14
+  function automatic partial_t scale_high(horner_t value);
+    return partial_t'(value) * partial_t'(SIXTH_HIGH);
+  endfunction
+
+  function automatic partial_t scale_low(horner_t value);
     product_t product;
-    product = product_t'(value) * product_t'(sdm_timing_coef_pkg::FARROW_SIXTH);
+    product = product_t'(value) * product_t'(SIXTH_LOW);
     return partial_t'(product >>> SCALE_SHIFT);
   endfunction
 
@@ -146,59 +186,149 @@ module sdm_timing_farrow_path
   (* keep *)
   always_ff @(posedge i_clk) begin
     mu_i_r[1] <= i_mu;
-    for (int n = 2; n < 8; n++) mu_i_r[n] <= mu_i_r[n-1];
+    for (int n = 2; n < 10; n++) mu_i_r[n] <= mu_i_r[n-1];
   end
 
   (* keep *)
   always_ff @(posedge i_clk) begin
     mu_q_r[1] <= i_mu;
-    for (int n = 2; n < 8; n++) mu_q_r[n] <= mu_q_r[n-1];
+    for (int n = 2; n < 10; n++) mu_q_r[n] <= mu_q_r[n-1];
   end
 
   // HORNER STEPS
   always_ff @(posedge i_clk) begin
     // stage 4: k3 x mu, k1 formed beside it
-    q_i_r <= horner_mul(s3_i_r.k3, mu_i_r[3]);
-    q_q_r <= horner_mul(s3_q_r.k3, mu_q_r[3]);
+    q_high_i_r <= horner_high(s3_i_r.k3, mu_i_r[3][MU_W-1:MU_SHIFT]);
+    q_high_q_r <= horner_high(s3_q_r.k3, mu_q_r[3][MU_W-1:MU_SHIFT]);
+    q_low_i_r <= horner_low(s3_i_r.k3, mu_i_r[3][MU_SHIFT-1:0]);
+    q_low_q_r <= horner_low(s3_q_r.k3, mu_q_r[3][MU_SHIFT-1:0]);
     k1_i_r[4] <= s3_i_r.g - s3_i_r.k2;
     k1_q_r[4] <= s3_q_r.g - s3_q_r.k2;
-    k2_i_r <= s3_i_r.k2;
-    k2_q_r <= s3_q_r.k2;
+    k2_i_r[4] <= s3_i_r.k2;
+    k2_q_r[4] <= s3_q_r.k2;
     k0_i_r[4] <= s3_i_r.k0;
     k0_q_r[4] <= s3_q_r.k0;
-    for (int n = 5; n < 7; n++) begin
+    k2_i_r[5] <= k2_i_r[4];
+    k2_q_r[5] <= k2_q_r[4];
+    for (int n = 5; n < 9; n++) begin
       k1_i_r[n] <= k1_i_r[n-1];
       k1_q_r[n] <= k1_q_r[n-1];
     end
-    for (int n = 5; n < 9; n++) begin
+    for (int n = 5; n < 12; n++) begin
       k0_i_r[n] <= k0_i_r[n-1];
       k0_q_r[n] <= k0_q_r[n-1];
     end
   end
 
   always_ff @(posedge i_clk) begin
-    h2_i_r <= horner_add(q_i_r, k2_i_r);
-    h2_q_r <= horner_add(q_q_r, k2_q_r);
+    q_i_r <= horner_sum(q_high_i_r, q_low_i_r);
+    q_q_r <= horner_sum(q_high_q_r, q_low_q_r);
 
-    q2_i_r <= horner_mul(h2_i_r, mu_i_r[5]);
-    q2_q_r <= horner_mul(h2_q_r, mu_q_r[5]);
+    h2_i_r <= horner_add(q_i_r, k2_i_r[5]);
+    h2_q_r <= horner_add(q_q_r, k2_q_r[5]);
 
-    h1_i_r <= horner_add(q2_i_r, k1_i_r[6]);
-    h1_q_r <= horner_add(q2_q_r, k1_q_r[6]);
+    q2_high_i_r <= horner_high(h2_i_r, mu_i_r[6][MU_W-1:MU_SHIFT]);
+    q2_high_q_r <= horner_high(h2_q_r, mu_q_r[6][MU_W-1:MU_SHIFT]);
+    q2_low_i_r <= horner_low(h2_i_r, mu_i_r[6][MU_SHIFT-1:0]);
+    q2_low_q_r <= horner_low(h2_q_r, mu_q_r[6][MU_SHIFT-1:0]);
 
-    q1_i_r <= horner_mul(h1_i_r, mu_i_r[7]);
-    q1_q_r <= horner_mul(h1_q_r, mu_q_r[7]);
+    q2_i_r <= horner_sum(q2_high_i_r, q2_low_i_r);
+    q2_q_r <= horner_sum(q2_high_q_r, q2_low_q_r);
 
-    h0_i_r <= horner_add(q1_i_r, k0_i_r[8]);
-    h0_q_r <= horner_add(q1_q_r, k0_q_r[8]);
+    h1_i_r <= horner_add(q2_i_r, k1_i_r[8]);
+    h1_q_r <= horner_add(q2_q_r, k1_q_r[8]);
 
-    q0_i_r <= scale_mul(h0_i_r);
-    q0_q_r <= scale_mul(h0_q_r);
+    q1_high_i_r <= horner_high(h1_i_r, mu_i_r[9][MU_W-1:MU_SHIFT]);
+    q1_high_q_r <= horner_high(h1_q_r, mu_q_r[9][MU_W-1:MU_SHIFT]);
+    q1_low_i_r <= horner_low(h1_i_r, mu_i_r[9][MU_SHIFT-1:0]);
+    q1_low_q_r <= horner_low(h1_q_r, mu_q_r[9][MU_SHIFT-1:0]);
 
-    y_r.i  <= scale_round(q0_i_r);
-    y_r.q  <= scale_round(q0_q_r);
+    q1_i_r <= horner_sum(q1_high_i_r, q1_low_i_r);
+    q1_q_r <= horner_sum(q1_high_q_r, q1_low_q_r);
+
+    h0_i_r <= horner_add(q1_i_r, k0_i_r[11]);
+    h0_q_r <= horner_add(q1_q_r, k0_q_r[11]);
+
+    q0_high_i_r <= scale_high(h0_i_r);
+    q0_high_q_r <= scale_high(h0_q_r);
+    q0_low_i_r <= scale_low(h0_i_r);
+    q0_low_q_r <= scale_low(h0_q_r);
+
+    q0_i_r <= q0_high_i_r + q0_low_i_r;
+    q0_q_r <= q0_high_q_r + q0_low_q_r;
+
+    y_r.i <= scale_round(q0_i_r);
+    y_r.q <= scale_round(q0_q_r);
   end
 
   assign o_y = y_r;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  logic settled_r;  // the product halves were loaded since reset
+  partial_t q_whole_i_r;  // whole products, beside the halves
+  partial_t q_whole_q_r;
+  partial_t q2_whole_i_r;
+  partial_t q2_whole_q_r;
+  partial_t q1_whole_i_r;
+  partial_t q1_whole_q_r;
+  partial_t q0_whole_i_r;
+  partial_t q0_whole_q_r;
+
+  function automatic partial_t horner_whole(horner_t value, logic [MU_W-1:0] mu);
+    product_t product;
+    product = value * $signed({1'b0, mu});
+    return partial_t'(product >>> MU_SHIFT);
+  endfunction
+
+  function automatic partial_t scale_whole(horner_t value);
+    product_t product;
+    product = product_t'(value) * product_t'(sdm_timing_coef_pkg::FARROW_SIXTH);
+    return partial_t'(product >>> SCALE_SHIFT);
+  endfunction
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) settled_r <= 1'b0;
+    else settled_r <= 1'b1;
+  end
+
+  always_ff @(posedge i_clk) begin
+    q_whole_i_r  <= horner_whole(s3_i_r.k3, mu_i_r[3]);
+    q_whole_q_r  <= horner_whole(s3_q_r.k3, mu_q_r[3]);
+    q2_whole_i_r <= horner_whole(h2_i_r, mu_i_r[6]);
+    q2_whole_q_r <= horner_whole(h2_q_r, mu_q_r[6]);
+    q1_whole_i_r <= horner_whole(h1_i_r, mu_i_r[9]);
+    q1_whole_q_r <= horner_whole(h1_q_r, mu_q_r[9]);
+    q0_whole_i_r <= scale_whole(h0_i_r);
+    q0_whole_q_r <= scale_whole(h0_q_r);
+  end
+
+  partial_t q_split_i;
+  partial_t q_split_q;
+  partial_t q2_split_i;
+  partial_t q2_split_q;
+  partial_t q1_split_i;
+  partial_t q1_split_q;
+
+  always_comb begin
+    q_split_i  = horner_sum(q_high_i_r, q_low_i_r);
+    q_split_q  = horner_sum(q_high_q_r, q_low_q_r);
+    q2_split_i = horner_sum(q2_high_i_r, q2_low_i_r);
+    q2_split_q = horner_sum(q2_high_q_r, q2_low_q_r);
+    q1_split_i = horner_sum(q1_high_i_r, q1_low_i_r);
+    q1_split_q = horner_sum(q1_high_q_r, q1_low_q_r);
+  end
+
+  a_horner_products :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      settled_r |-> q_split_i == q_whole_i_r && q_split_q == q_whole_q_r
+      && q2_split_i == q2_whole_i_r && q2_split_q == q2_whole_q_r
+      && q1_split_i == q1_whole_i_r && q1_split_q == q1_whole_q_r);
+
+  a_scale_product :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      settled_r |-> q0_high_i_r + q0_low_i_r == q0_whole_i_r
+      && q0_high_q_r + q0_low_q_r == q0_whole_q_r);
+`endif
 
 endmodule

@@ -104,13 +104,14 @@ module sdm_timing_interp
   // FARROW DATAPATHS
   for (genvar path = 0; path < FARROW_PATHS; path++) begin : g_path
     sdm_timing_farrow_path u_path (
-        .i_clk(i_clk),
-        .i_xm1(window_r[path][0]),
-        .i_x0 (window_r[path][1]),
-        .i_x1 (window_r[path][2]),
-        .i_x2 (window_r[path][3]),
-        .i_mu (mu_r[path]),
-        .o_y  (t4[path])
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_xm1  (window_r[path][0]),
+        .i_x0   (window_r[path][1]),
+        .i_x1   (window_r[path][2]),
+        .i_x2   (window_r[path][3]),
+        .i_mu   (mu_r[path]),
+        .o_y    (t4[path])
     );
   end
 
@@ -153,6 +154,7 @@ module sdm_timing_interp
 
   sdm_timing_hb u_decimator (
       .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
       .i_pair_a(decim_pair_a),
       .i_pair_b(decim_pair_b),
       .i_center(decim_window_r[HB_CENTER]),
@@ -165,6 +167,27 @@ module sdm_timing_interp
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // A line read must not meet a job of its channel between that line's read and write
+  logic farrow_conflict;
+  logic decim_conflict;
+
+  always_comb begin
+    farrow_conflict = 1'b0;
+    decim_conflict  = 1'b0;
+    for (int n = 1; n <= 3; n++) begin
+      farrow_conflict |= valid_r[n] && job_r[n].ch == i_job.ch;
+    end
+    for (int n = DECIM_READ + 1; n <= DECIM_LINE; n++) begin
+      decim_conflict |= valid_r[n] && job_r[n].ch == job_r[DECIM_READ].ch;
+    end
+  end
+
+  a_farrow_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> !farrow_conflict);
+
+  a_decim_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r[DECIM_READ] |-> !decim_conflict);
+
   a_farrow_new_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_valid |-> i_job.nco.farrow_new <= 2'd2);

@@ -23,11 +23,13 @@ module sdm_timing_loop
   localparam int LOOP_OUT = LAT_LOOP - INTERP_JOB_LAT;
   localparam int WRITE = LOOP_OUT + 2;  // the lock count settles two cycles after the output
   localparam int LAST = WRITE;
+  localparam int CUT_W = 8;  // low half of the mid sample in the detector product
 
   typedef logic signed [GARDNER_W-1:0] gardner_t;
   typedef logic signed [GARDNER_W:0] wide_t;
   typedef logic signed [LOCK_W:0] lock_sum_t;
   typedef logic signed [2*DATA_W+1:0] product_t;
+  typedef logic signed [DATA_W+CUT_W+1:0] half_t;
 
   logic valid_r[1:LAST];
   job_t job_r[1:LAST];
@@ -45,23 +47,27 @@ module sdm_timing_loop
   logic signed [DATA_W:0] diff_i_r;
   logic signed [DATA_W:0] diff_q_r;
   iq_t mid_r;
+  half_t product_high_i_r;
+  half_t product_high_q_r;
+  half_t product_low_i_r;
+  half_t product_low_q_r;
   product_t product_i_r;
   product_t product_q_r;
   gardner_t gardner_r;
   gardner_t norm_r;
-  gardner_t prop_r[8:9];
+  gardner_t prop_r[9:10];
   gardner_t integ_step_r;
   lock_sum_t mean_step_r;
   logic signed [LOCK_W-1:0] input_abs_r;
-  wide_t integ_sum_r[9:10];
+  wide_t integ_sum_r[10:11];
   wide_t out_sum_r;
   wide_t out_high_r;
   wide_t out_low_r;
   logic above_r;
   logic below_r;
-  logic signed [LOCK_W-1:0] mean_r[9:11];
+  logic signed [LOCK_W-1:0] mean_r[10:12];
   lock_sum_t magnitude_step_r;
-  logic signed [LOCK_W-1:0] magnitude_r[10:11];
+  logic signed [LOCK_W-1:0] magnitude_r[11:12];
   logic signed [LOCK_W-1:0] mean_abs_r;
   logic good_r;
   logic signed [INTEG_W-1:0] integ_r;
@@ -164,12 +170,17 @@ module sdm_timing_loop
     diff_q_r <= (DATA_W + 1)'(word_r[3].ontime.q) - (DATA_W + 1)'(sample_r.q);
     mid_r <= word_r[3].mid;
 
-    product_i_r <= product_t'(mid_r.i) * product_t'(diff_i_r);
-    product_q_r <= product_t'(mid_r.q) * product_t'(diff_q_r);
+    product_high_i_r <= diff_i_r * $signed(mid_r.i[DATA_W-1:CUT_W]);
+    product_high_q_r <= diff_q_r * $signed(mid_r.q[DATA_W-1:CUT_W]);
+    product_low_i_r <= diff_i_r * $signed({1'b0, mid_r.i[CUT_W-1:0]});
+    product_low_q_r <= diff_q_r * $signed({1'b0, mid_r.q[CUT_W-1:0]});
+
+    product_i_r <= (product_t'(product_high_i_r) <<< CUT_W) + product_t'(product_low_i_r);
+    product_q_r <= (product_t'(product_high_q_r) <<< CUT_W) + product_t'(product_low_q_r);
 
     gardner_r <= gardner_t'(product_i_r >>> 2) + gardner_t'(product_q_r >>> 2);
 
-    norm_r <= normalize(gardner_r, job_r[6].norm);
+    norm_r <= normalize(gardner_r, job_r[7].norm);
   end
 
   function automatic gardner_t normalize(gardner_t value, logic [NORM_W-1:0] shift);
@@ -184,49 +195,49 @@ module sdm_timing_loop
   // LOOP FILTER AND LOCK
   always_ff @(posedge i_clk) begin
     // Gain set from the stored lock, or held narrow while the channel tracks
-    kp_shift_r <= geared_shift(i_loop_kp, word_r[6].lock || job_r[6].track);
-    ki_shift_r <= geared_shift(i_loop_ki, word_r[6].lock || job_r[6].track);
+    kp_shift_r <= geared_shift(i_loop_kp, word_r[7].lock || job_r[7].track);
+    ki_shift_r <= geared_shift(i_loop_ki, word_r[7].lock || job_r[7].track);
 
     // Shifts and the lock input
-    prop_r[8] <= norm_r >>> kp_shift_r;
+    prop_r[9] <= norm_r >>> kp_shift_r;
     integ_step_r <= norm_r >>> ki_shift_r;
-    mean_step_r <= lock_sum_t'(norm_r >>> LOCK_INPUT_SHIFT) - lock_sum_t'(word_r[7].mean);
+    mean_step_r <= lock_sum_t'(norm_r >>> LOCK_INPUT_SHIFT) - lock_sum_t'(word_r[8].mean);
     input_abs_r <= abs_lock(LOCK_W'(norm_r >>> LOCK_INPUT_SHIFT));
 
     // Integrator and mean
-    integ_sum_r[9] <= wide_t'(word_r[8].integ) + wide_t'(integ_step_r);
-    mean_r[9] <= word_r[8].mean + LOCK_W'(mean_step_r >>> LOCK_AVERAGE_SHIFT);
-    magnitude_step_r <= lock_sum_t'(input_abs_r) - lock_sum_t'(word_r[8].magnitude);
-    prop_r[9] <= prop_r[8];
+    integ_sum_r[10] <= wide_t'(word_r[9].integ) + wide_t'(integ_step_r);
+    mean_r[10] <= word_r[9].mean + LOCK_W'(mean_step_r >>> LOCK_AVERAGE_SHIFT);
+    magnitude_step_r <= lock_sum_t'(input_abs_r) - lock_sum_t'(word_r[9].magnitude);
+    prop_r[10] <= prop_r[9];
 
     // Limit compare, the three candidate outputs and the magnitude
-    above_r <= integ_sum_r[9] >= limit;
-    below_r <= integ_sum_r[9] <= limit_neg_r;
-    near_above_r <= integ_sum_r[9] >= near_limit_r;
-    near_below_r <= integ_sum_r[9] <= near_limit_neg_r;
-    integ_sum_r[10] <= integ_sum_r[9];
-    out_sum_r <= wide_t'(prop_r[9]) + integ_sum_r[9];
-    out_high_r <= wide_t'(prop_r[9]) + limit;
-    out_low_r <= wide_t'(prop_r[9]) + limit_neg_r;
-    magnitude_r[10] <= word_r[9].magnitude + LOCK_W'(magnitude_step_r >>> LOCK_AVERAGE_SHIFT);
-    mean_abs_r <= abs_lock(mean_r[9]);
-    mean_r[10] <= mean_r[9];
+    above_r <= integ_sum_r[10] >= limit;
+    below_r <= integ_sum_r[10] <= limit_neg_r;
+    near_above_r <= integ_sum_r[10] >= near_limit_r;
+    near_below_r <= integ_sum_r[10] <= near_limit_neg_r;
+    integ_sum_r[11] <= integ_sum_r[10];
+    out_sum_r <= wide_t'(prop_r[10]) + integ_sum_r[10];
+    out_high_r <= wide_t'(prop_r[10]) + limit;
+    out_low_r <= wide_t'(prop_r[10]) + limit_neg_r;
+    magnitude_r[11] <= word_r[10].magnitude + LOCK_W'(magnitude_step_r >>> LOCK_AVERAGE_SHIFT);
+    mean_abs_r <= abs_lock(mean_r[10]);
+    mean_r[11] <= mean_r[10];
 
     // Clamp, loop output and lock test
     if (above_r) integ_r <= INTEG_W'(limit);
     else if (below_r) integ_r <= INTEG_W'(limit_neg_r);
-    else integ_r <= INTEG_W'(integ_sum_r[10]);
+    else integ_r <= INTEG_W'(integ_sum_r[11]);
     runaway_r <= above_r | below_r;
     if (above_r) loop_value_r <= sat_loop(out_high_r);
     else if (below_r) loop_value_r <= sat_loop(out_low_r);
     else loop_value_r <= sat_loop(out_sum_r);
-    good_r <= (wide_t'(mean_abs_r) <<< 2) < wide_t'(magnitude_r[10]) && !near_above_r
+    good_r <= (wide_t'(mean_abs_r) <<< 2) < wide_t'(magnitude_r[11]) && !near_above_r
         && !near_below_r;
-    mean_r[11] <= mean_r[10];
-    magnitude_r[11] <= magnitude_r[10];
+    mean_r[12] <= mean_r[11];
+    magnitude_r[12] <= magnitude_r[11];
 
     // Lock count
-    count_r <= next_count(word_r[11].count, good_r);
+    count_r <= next_count(word_r[12].count, good_r);
   end
 
   // Low five bits are the shift, the next three the extra shift used in lock
@@ -264,15 +275,15 @@ module sdm_timing_loop
 
     for (int n = 5; n <= LAST; n++) word_r[n] <= word_r[n-1];
 
-    if (update_r[11]) begin
-      word_r[12].integ <= integ_r;
-      word_r[12].runaway <= runaway_r;
-      word_r[12].mean <= mean_r[11];
-      word_r[12].magnitude <= magnitude_r[11];
-    end
     if (update_r[12]) begin
-      word_r[13].count <= count_r;
-      word_r[13].lock  <= lock_after(word_r[12].lock, count_r);
+      word_r[13].integ <= integ_r;
+      word_r[13].runaway <= runaway_r;
+      word_r[13].mean <= mean_r[12];
+      word_r[13].magnitude <= magnitude_r[12];
+    end
+    if (update_r[13]) begin
+      word_r[14].count <= count_r;
+      word_r[14].lock  <= lock_after(word_r[13].lock, count_r);
     end
   end
 
@@ -300,6 +311,35 @@ module sdm_timing_loop
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // A read of the loop word must not meet a job of its channel before that job's write
+  logic loop_conflict;
+
+  always_comb begin
+    loop_conflict = 1'b0;
+    for (int n = 1; n <= WRITE; n++) begin
+      loop_conflict |= valid_r[n] && job_r[n].ch == i_job.ch;
+    end
+  end
+
+  a_loop_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> !loop_conflict);
+
+  // Whole detector products, beside the halves
+  product_t product_whole_i_r;
+  product_t product_whole_q_r;
+
+  always_ff @(posedge i_clk) begin
+    product_whole_i_r <= product_t'(mid_r.i) * product_t'(diff_i_r);
+    product_whole_q_r <= product_t'(mid_r.q) * product_t'(diff_q_r);
+  end
+
+  a_gardner_products :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      valid_r[5] |-> (product_t'(product_high_i_r) <<< CUT_W) + product_t'(product_low_i_r)
+      == product_whole_i_r
+      && (product_t'(product_high_q_r) <<< CUT_W) + product_t'(product_low_q_r)
+      == product_whole_q_r);
+
   a_integrator_bounded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       valid_r[LOOP_OUT] && update_r[LOOP_OUT] |-> wide_t'(integ_r) <= limit
@@ -314,7 +354,7 @@ module sdm_timing_loop
 
   a_track_lock_gear :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      valid_r[7] && job_r[7].track |-> kp_shift_r == kp_narrow_r && ki_shift_r == ki_narrow_r);
+      valid_r[8] && job_r[8].track |-> kp_shift_r == kp_narrow_r && ki_shift_r == ki_narrow_r);
   a_loop_needs_t2 :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) update_r[1] |-> t2_r[1]);
 `endif

@@ -37,13 +37,13 @@ package sdm_timing_pkg;
   localparam int TSNAP_SHIFT = 14;
 
   // LATENCIES IN CYCLES FROM i_valid
-  localparam int HB_LAT = 5;  // pairs in to sample out
-  localparam int FARROW_LAT = 11;  // window in to interpolant out
+  localparam int HB_LAT = 6;  // pairs in to sample out
+  localparam int FARROW_LAT = 15;  // window in to interpolant out
   localparam int RATE_LAT = 2 * HB_LAT + 5;  // Farrow inputs leave the rate-plan filters
   localparam int RATE_JOB_LAT = RATE_LAT - 2;  // their job leads them by two cycles
   localparam int INTERP_JOB_LAT = RATE_JOB_LAT + FARROW_LAT + HB_LAT + 3;
   localparam int LAT_T2 = INTERP_JOB_LAT + 4;
-  localparam int LAT_LOOP = INTERP_JOB_LAT + 11;
+  localparam int LAT_LOOP = INTERP_JOB_LAT + 12;
 
   // TYPES
   typedef struct packed {

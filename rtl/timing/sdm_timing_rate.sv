@@ -104,6 +104,7 @@ module sdm_timing_rate
 
   sdm_timing_hb u_halfband_a (
       .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
       .i_pair_a(pair_a),
       .i_pair_b(pair_b),
       .i_center(input_line_r[HB_CENTER]),
@@ -139,6 +140,7 @@ module sdm_timing_rate
   // HALFBAND B
   sdm_timing_hb u_halfband_b (
       .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
       .i_pair_a(lowpass_pairs_a(lowpass_line_r)),
       .i_pair_b(lowpass_pairs_b(lowpass_line_r)),
       .i_center(lowpass_line_r[HB_CENTER]),
@@ -185,6 +187,28 @@ module sdm_timing_rate
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // A line read must not meet a job of its channel between that line's read and write
+  logic input_conflict;
+  logic lowpass_conflict;
+
+  always_comb begin
+    input_conflict   = 1'b0;
+    lowpass_conflict = 1'b0;
+    for (int n = 1; n <= INPUT_LINE; n++) begin
+      input_conflict |= valid_r[n] && job_r[n].ch == i_job.ch;
+    end
+    for (int n = LOWPASS_READ + 1; n <= LOWPASS_LINE; n++) begin
+      lowpass_conflict |= valid_r[n] && job_r[n].ch == job_r[LOWPASS_READ].ch;
+    end
+  end
+
+  a_input_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> !input_conflict);
+
+  a_lowpass_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      valid_r[LOWPASS_READ] |-> !lowpass_conflict);
+
   a_plan_mapped :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> i_job.plan != 2'd3);
 `endif
