@@ -659,6 +659,97 @@ multiply into two stages (partial products, then the final add), which
 changes the pipeline offsets of the carrier, timing, equalizer and AGC and
 their context windows.
 
+Two-stage multiplies
+^^^^^^^^^^^^^^^^^^^^
+
+Every multiply whose full product is wider than 24 bits now takes two
+stages: the products of the two halves of its narrower operand are
+registered, and the next stage adds them shifted. On the sample side this
+covers the AGC phase, I/Q gain, power and AGC products, the halfband taps,
+the Farrow Horner and scale products and the Gardner products. The AGC
+latency went from 9 to 11 cycles and its word is written in cycle 20,
+``LAT_T2`` went from 36 to 43 and ``LAT_LOOP`` from 43 to 51 (see
+``doc/datapath/agc.rst``, ``doc/datapath/timing.rst`` and the window
+table in ``doc/datapath/sched.rst``). Each unit was run with
+``make synth SYNTH_TOP=<top>``, and the slack of each split stage was read
+from the repaired netlist, one path per endpoint, worst endpoint of the
+stage's registers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 16 16 14 14 20
+
+   * - Build
+     - WNS as synthesized
+     - WNS after repair
+     - Failing after repair
+     - Cells
+     - Run time
+   * - ``sdm_agc``
+     - +381.8 ps
+     - +381.8 ps
+     - 0
+     - 27,684
+     - 2.5 min
+   * - ``sdm_timing``
+     - +248.8 ps
+     - +248.8 ps
+     - 0
+     - 131,740
+     - 11 min
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - Split multiply
+     - Halves
+     - Sum
+     - Unit run
+   * - AGC d_i * p16
+     - +454.3, +416.0 ps
+     - +714.1 ps
+     - ``sdm_agc``
+   * - AGC u_q * c16
+     - +381.8, +402.7 ps
+     - +717.7 ps
+     - ``sdm_agc``
+   * - AGC squares and cross product
+     - +396.1 ps or more
+     - +635.2 ps or more
+     - ``sdm_agc``
+   * - AGC g24 * e_agc
+     - +465.0, +405.6 ps
+     - +584.4 ps
+     - ``sdm_agc``
+   * - Halfband taps (three instances)
+     - +320.5 ps or more
+     - +638.6 ps or more
+     - ``sdm_timing``
+   * - Farrow Horner products
+     - +248.8 ps or more
+     - +343.9 ps or more
+     - ``sdm_timing``
+   * - Farrow scale product
+     - +313.1, +272.7 ps
+     - +414.8 ps
+     - ``sdm_timing``
+   * - Gardner products
+     - +296.1, +273.5 ps
+     - +591.1 ps or more
+     - ``sdm_timing``
+
+The worst path of ``sdm_timing`` is now ``mu_q_r`` to ``q2_high_q_r``, the
+high half of a Horner product (+248.8 ps), where the whole product had
++10.3 ps in the last unit run. In ``sdm_agc`` the worst path is the high
+half of the I/Q gain product (``u_q7_r`` to ``iq_gain_high8_r``), and the
+AGC's gain products of cycle 9, which were already cut into 12-bit parts
+of g24, have +385.8 ps or more. The AGC's cycle 10 add still has the
+rounding half as a constant third operand beside its saturation. Neither
+unit has an endpoint under 200 ps. The hold WNS of ``sdm_timing``
+(-30.0 ps) is at the unit's ports, from the early input delay. The full
+design has not been run on this change.
+
 Gate-level simulation
 ---------------------
 
