@@ -338,6 +338,12 @@ Global registers
        ``PROFILE1`` resets to the gains recommended for channels that
        acquire with the CPD (0x16440C81), the others to those recommended
        for the PD (0x16430861).
+   * - 0x050
+     - ``EQ_ANCHOR``
+     - RW
+     - Bits 4:0 ``SHIFT``, the right shift s of the equalizer's phase
+       anchor turn. 0 selects the modulation's default, 1 to 30 are used
+       as s, and 31 turns the anchor off. Reset 0.
 
 Reset values of the global registers not given above are listed in the
 register header ``include/sdm_regs.h`` and the register package

@@ -87,8 +87,8 @@ A DFE tap of 1.0 therefore removes one full symbol (level 1 is 512).
 Tap updates
 ~~~~~~~~~~~
 
-Every field of ``EQ_STEP`` and ``EQ_DIVERGE`` is sampled at the job's
-issue. The update of symbol n uses the FFE error s with its step ``mu_s``
+Every field of ``EQ_STEP``, ``EQ_DIVERGE`` and ``EQ_ANCHOR`` is sampled at
+the job's issue. The update of symbol n uses the FFE error s with its step ``mu_s``
 and the DFE error e_d with its step ``mu_d``, all stored by symbol n-1, and
 the regressors of symbol n-1, which are the stored lines before the shift.
 
@@ -112,6 +112,11 @@ the regressors of symbol n-1, which are the stored lines before the shift.
    * - Leakage
      - ``lk(w) = rnd(w, 6 + L)`` with L from ``EQ_STEP`` bits 15:12. L = 0
        turns leakage off.
+   * - Turn direction
+     - d from the reference tap, see below.
+   * - Turn
+     - ``t_r[k] = -d * rnd(w_i[k], s)`` and ``t_i[k] = d * rnd(w_r[k], s)``
+       from the taps before the update. t = 0 when ``SHIFT`` is 31.
 
 The new taps depend on the job's mode (``i_eq_mode``).
 
@@ -123,10 +128,10 @@ The new taps depend on the job's mode (``i_eq_mode``).
      - FFE
      - DFE
    * - ``EQ_CMA``
-     - ``w = sat(w - lk(w) - dw, 24)``
+     - ``w = sat(w - lk(w) - dw + t, 24)``
      - 0
    * - ``EQ_DD``
-     - ``w = sat(w - lk(w) - dw, 24)``
+     - ``w = sat(w - lk(w) - dw + t, 24)``
      - ``b = sat(b - lk(b) + db, 24)``
    * - ``EQ_FREEZE``
      - held
@@ -136,6 +141,60 @@ The DFE is off in CMA. Its taps are cleared and written back as zero on
 every CMA job, so taps from an earlier DD phase never come back after a
 CMA phase. In FREEZE the DFE keeps whatever taps it has, which are zero if
 the previous mode was CMA.
+
+The turn t anchors the phase of the FFE. Turning every FFE tap by an angle
+and the carrier phase by its negative leaves the output unchanged, so
+nothing else restores that common rotation. LMS and the carrier loop both
+integrate the same phase error, and without the turn the rotation random
+walks between them. A bias in either then spins the taps while the carrier
+integrator holds a false frequency. In ``EQ_CMA`` and ``EQ_DD`` every job
+turns the whole FFE vector by about 2^-s rad towards the nearest multiple
+of 90 degrees of the reference tap, so the common rotation moves into the
+carrier loop. The DFE is not turned, and a FREEZE job never turns.
+
+The direction d comes from the reference tap 8 as the job takes it, after
+any reset value has replaced the read and before the job's own update.
+With its stored parts wr and wi (Q2.22), d is found as follows.
+
+* d = 0 when wr = 0, wi = 0 or ``|wr| = |wi|``.
+* Otherwise sigma = +1 when wr and wi have the same sign and -1 when not,
+  tau = +1 when ``|wr| > |wi|`` and -1 when ``|wr| < |wi|``, and
+  d = -sigma * tau.
+
+This is -sign(sin 4 theta) for the reference tap's angle theta, so a tap 8
+at 10 degrees turns clockwise towards 0 and one at 80 degrees turns
+counter-clockwise towards 90. The turn uses rnd and not trunc because a
+floor shift would turn every small negative part by -1 LSB per update,
+which is a steady bias.
+
+The shift s is taken from ``EQ_ANCHOR`` bits 4:0 (``SHIFT``). A value of 0
+selects the modulation's default below, 1 to 30 are used as s, and 31
+turns the turn off. The turn per update must be far slower than the
+carrier loop in its TRACK gear, so the common rotation settles in the loop
+while the taps stay anchored.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Modulation
+     - Default s
+   * - QPSK
+     - 14
+   * - 16-QAM
+     - 14
+   * - 32-QAM
+     - 14
+   * - 64-QAM
+     - 14
+   * - 128-QAM
+     - 14
+   * - 256-QAM
+     - 14
+   * - 512-QAM
+     - 14
+   * - 1024-QAM
+     - 14
 
 Stored errors
 ~~~~~~~~~~~~~
@@ -311,6 +370,11 @@ and ``BACK_LAT`` = 6 (e to e_ffe).
      - 32, 32
      - 0
      - The ``EQ_STEP`` and ``EQ_DIVERGE`` registers.
+   * - ``i_eq_anchor``
+     - in
+     - 5
+     - 0
+     - ``EQ_ANCHOR`` bits 4:0, ``SHIFT``.
    * - ``i_eq_mode``
      - in
      - 2
