@@ -471,6 +471,13 @@ Pipeline notes
   mux tree with no carry chain.
 * The tap bound compares each sign with one add, so no negation sits ahead
   of a compare.
+* The anchor turn fits in the six update cycles. Its rounding add sits in
+  the product stage, its shift beside the leakage shift, its sign in the
+  step rounding stage, and it is added to the leaked tap in the step stage,
+  so the new tap stage still holds one add and the saturation. The
+  direction takes two cycles from the clean word (one add that compares
+  ``|wr|`` with ``|wi|``, then the zero tests) and is ready when half 0
+  needs it, so no offset or window changes.
 * The new delay lines (17 interpolants and 16 decisions) are held for four
   slots until the write at offset 11. This is about 2,900 flops and is the
   price of reading RAM 5 once per job.
@@ -517,9 +524,19 @@ a reinit job.
        MER of at least 34 dB, decisions checked as above.
      - Pass, 35.6 to 35.8 dB, no wrong decision
    * - ``eq_leakage``
-     - 300 symbols of zero input after convergence. The final FFE taps
-       follow ``w = w - rnd(w, 6 + L)`` exactly from the tap values 12 jobs
-       into the window, with L = 8, and do not move with L = 0.
+     - 300 symbols of zero input after convergence, with the anchor off.
+       The final FFE taps follow ``w = w - rnd(w, 6 + L)`` exactly from the
+       tap values 12 jobs into the window, with L = 8, and do not move with
+       L = 0.
+     - Pass
+   * - ``eq_anchor``
+     - Independent symbols at both T/2 phases with a slow phase ramp walk
+       tap 8 to 10, 80 and 100 degrees in DD with the anchor off. Then 300
+       symbols of zero input and no leakage. From 20 jobs into that window
+       the final FFE taps follow the turn exactly, with d computed as
+       -sign(wr wi (wr^2 - wi^2)), in CMA and DD with ``SHIFT`` 9, and tap 8
+       has moved towards the nearest axis. FREEZE (with ``SHIFT`` 9 and 0)
+       and ``SHIFT`` 31 leave the taps unchanged.
      - Pass
    * - ``eq_divergence``
      - A weak channel whose centre tap rises past ``TAP_BOUND``, a QPSK
@@ -548,8 +565,9 @@ a reinit job.
      - The same with 30% idle slots. Channel 9 is run again alone.
      - Pass
 
-All eight run with ``python3 dv/run_tests.py --list dv/eq/tests.txt`` in
-under 25 s each. Five one-line faults, each applied to a copy of the RTL
+All nine run with ``python3 dv/run_tests.py --list dv/eq/tests.txt`` in
+under 25 s each. Every other test runs with ``EQ_ANCHOR`` at 0, so the
+default turn is compared bit for bit in all of them. Five one-line faults, each applied to a copy of the RTL
 (``EQ_FILELIST`` and ``EQ_BUILD`` point the script at it), are caught: the
 leakage rounding, the DFE reset after divergence, the parity flag on
 reinit, the sign of the tap bound and the count held across FREEZE.

@@ -8,6 +8,8 @@ FREEZE, CMA, DD = 0, 1, 2
 CMA_MODULUS = [524288, 3460301, 6868173, 15204352, 28861415, 62180557, 116833609, 250085376]
 CMA_SHIFT = [6, 9, 10, 11, 12, 13, 14, 15]
 LEVELS = [2, 4, 6, 8, 12, 16, 24, 32]
+ANCHOR_DEFAULT = [14, 14, 14, 14, 14, 14, 14, 14]
+ANCHOR_OFF = 31
 
 
 def trunc(value, shift):
@@ -94,6 +96,28 @@ def leakage(taps, leak):
     return rnd(taps, 6 + leak)
 
 
+def turn_direction(reference):
+    """d from the reference tap: -sign(sin 4 theta), written as the sign and magnitude rule."""
+    wr, wi = int(reference[0]), int(reference[1])
+    if wr == 0 or wi == 0 or abs(wr) == abs(wi):
+        return 0
+    sigma = 1 if (wr > 0) == (wi > 0) else -1
+    tau = 1 if abs(wr) > abs(wi) else -1
+    return -sigma * tau
+
+
+def anchor_turn(taps, anchor, modulation):
+    """The anchor turn t of every FFE tap, from the taps before the update."""
+    turn = np.zeros_like(taps)
+    if anchor == ANCHOR_OFF:
+        return turn
+    shift = ANCHOR_DEFAULT[modulation] if anchor == 0 else anchor
+    d = turn_direction(taps[REF_TAP])
+    turn[:, 0] = -d * rnd(taps[:, 1], shift)
+    turn[:, 1] = d * rnd(taps[:, 0], shift)
+    return turn
+
+
 def bound_hit(taps, bound):
     return bool(np.any(np.abs(trunc(taps, 8)) > bound))
 
@@ -110,7 +134,7 @@ class Equalizer:
         self.parity_bad[ch].add(ram)
 
     def job(self, ch, mid, ontime, reinit, mode, modulation, eq_step, eq_diverge, loop,
-            inject_ram=None):
+            inject_ram=None, eq_anchor=0):
         ctx = self.ctx[ch]
         cma_step = field(eq_step, 0, 4)
         ffe_dd_step = field(eq_step, 4, 4)
@@ -119,6 +143,7 @@ class Equalizer:
         tap_bound = field(eq_step, 16, 16)
         limit = field(eq_diverge, 0, 16)
         symbols = field(eq_diverge, 16, 16)
+        anchor = field(eq_anchor, 0, 5)
 
         # clean reads
         bad = self.parity_bad[ch]
@@ -154,7 +179,8 @@ class Equalizer:
         else:
             gradient = conj_mul_trunc(ctx.xline, ctx.ffe_err, 2)
             step = sat(rnd(gradient, 2 + ctx.ffe_step), 24)
-            ffe = sat(ctx.ffe - leakage(ctx.ffe, leak) - step, 24)
+            turn = anchor_turn(ctx.ffe, anchor, modulation)
+            ffe = sat(ctx.ffe - leakage(ctx.ffe, leak) - step + turn, 24)
             if mode == CMA:
                 dfe = np.zeros_like(ctx.dfe)
             else:

@@ -21,6 +21,7 @@ module tb_eq;
   mod_e modulation;
   logic [31:0] eq_step;
   logic [31:0] eq_diverge;
+  logic [SHIFT_W-1:0] eq_anchor;
   eq_mode_e eq_mode;
   logic y_valid;
   cplx_t y;
@@ -52,6 +53,7 @@ module tb_eq;
       .i_modulation  (modulation),
       .i_eq_step     (eq_step),
       .i_eq_diverge  (eq_diverge),
+      .i_eq_anchor   (eq_anchor),
       .i_eq_mode     (eq_mode),
       .o_y_valid     (y_valid),
       .o_y           (y),
@@ -275,6 +277,7 @@ module tb_eq;
     int mod_code;
     int step;
     int div;
+    int anchor;
     int inject;
     int mid_i;
     int mid_q;
@@ -306,6 +309,7 @@ module tb_eq;
     modulation = MOD_QPSK;
     eq_step = '0;
     eq_diverge = '0;
+    eq_anchor = '0;
     inject_arm = 1'b0;
     inject_ram = '0;
     inject_ch = '0;
@@ -323,13 +327,14 @@ module tb_eq;
       if (kind == "J") begin
         count = $fscanf(
             stim_fd,
-            "%d %d %d %d %h %h %d %d %d %d %d\n",
+            "%d %d %d %d %h %h %d %d %d %d %d %d\n",
             ch,
             reinit,
             mode,
             mod_code,
             step,
             div,
+            anchor,
             inject,
             mid_i,
             mid_q,
@@ -347,6 +352,7 @@ module tb_eq;
         modulation <= mod_e'(mod_code);
         eq_step <= step;
         eq_diverge <= div;
+        eq_anchor <= SHIFT_W'(anchor);
         if (inject != 0) begin
           if (inject_arm) begin
             $display("FAIL: parity injection still armed at the next request");

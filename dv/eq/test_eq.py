@@ -65,6 +65,16 @@ def channel_samples(rng, modulation, count, snr_db, echo=ECHO, gain=1.0, symbols
     return mid, ontime
 
 
+def white_samples(rng, modulation, count, snr_db):
+    """Independent symbols at both T/2 phases, so every tap sees its own regressor."""
+    levels = eq_ref.LEVELS[modulation]
+    points = 2 * rng.integers(0, levels, (2 * count, 2)) - levels + 1
+    power = 2 * (levels * levels - 1) / 3
+    noise = rng.standard_normal((2 * count, 2)) * np.sqrt(power / 10 ** (snr_db / 10) / 2)
+    samples = np.round(512 * (points + noise)).astype(np.int64)
+    return samples[1::2], samples[0::2]
+
+
 # SCENARIO
 
 class Scenario:
@@ -80,9 +90,9 @@ class Scenario:
         self.loops[ch] = (cos_value, sin_value, modulation)
         self.jobs[ch] = []
 
-    def add(self, ch, mid, ontime, mode, step, diverge, reinit=0, inject=0):
+    def add(self, ch, mid, ontime, mode, step, diverge, reinit=0, inject=0, anchor=0):
         modulation = self.loops[ch][2]
-        self.jobs[ch].append((reinit, mode, modulation, step, diverge, inject,
+        self.jobs[ch].append((reinit, mode, modulation, step, diverge, anchor, inject,
                               int(mid[0]), int(mid[1]), int(ontime[0]), int(ontime[1])))
 
     def schedule(self, rng, idle=0.0):
@@ -118,8 +128,8 @@ class Scenario:
                 if slot is None:
                     out.write("I\n")
                     continue
-                ch, (reinit, mode, modulation, step, diverge, inject, *pair) = slot
-                out.write(f"J {ch} {reinit} {mode} {modulation} {step:x} {diverge:x} {inject} "
+                ch, (reinit, mode, modulation, step, diverge, anchor, inject, *pair) = slot
+                out.write(f"J {ch} {reinit} {mode} {modulation} {step:x} {diverge:x} {anchor} {inject} "
                           + " ".join(str(value) for value in pair) + "\n")
 
     def reference(self):
@@ -129,11 +139,11 @@ class Scenario:
         for ch, jobs in self.jobs.items():
             loop = eq_ref.Loop(*self.loops[ch])
             records[ch] = []
-            for reinit, mode, modulation, step, diverge, inject, *pair in jobs:
+            for reinit, mode, modulation, step, diverge, anchor, inject, *pair in jobs:
                 mid = np.array(pair[:2], dtype=np.int64)
                 ontime = np.array(pair[2:], dtype=np.int64)
                 records[ch].append(model.job(ch, mid, ontime, reinit, mode, modulation, step,
-                                             diverge, loop, inject if inject else None))
+                                             diverge, loop, inject if inject else None, anchor))
         return model, records
 
 
@@ -230,9 +240,9 @@ def replay(scenario, ch, count):
     """The reference context of a channel after its first count jobs."""
     model = eq_ref.Equalizer(NUM_CH)
     loop = eq_ref.Loop(*scenario.loops[ch])
-    for reinit, mode, modulation, step, diverge, inject, *pair in scenario.jobs[ch][:count]:
+    for reinit, mode, modulation, step, diverge, anchor, inject, *pair in scenario.jobs[ch][:count]:
         model.job(ch, np.array(pair[:2]), np.array(pair[2:]), reinit, mode, modulation, step,
-                  diverge, loop, inject if inject else None)
+                  diverge, loop, inject if inject else None, anchor)
     return model.ctx[ch]
 
 
@@ -249,11 +259,13 @@ def mode_plan(phases):
     return [mode for mode, count in phases for _ in range(count)]
 
 
-def add_stream(scenario, ch, mid, ontime, modes, step, diverge=None, start_reinit=True):
+def add_stream(scenario, ch, mid, ontime, modes, step, diverge=None, start_reinit=True,
+               anchor=0):
     diverge = eq_diverge() if diverge is None else diverge
+    anchors = anchor if isinstance(anchor, list) else [anchor] * len(modes)
     for n, mode in enumerate(modes):
         scenario.add(ch, mid[n], ontime[n], mode, step, diverge,
-                     reinit=int(start_reinit and n == 0))
+                     reinit=int(start_reinit and n == 0), anchor=anchors[n])
 
 
 def converge(rng, modulation, snr_db, cma_symbols, dd_symbols, step, target_db, channels=4):
@@ -286,7 +298,10 @@ def converge(rng, modulation, snr_db, cma_symbols, dd_symbols, step, target_db, 
 
 
 def leakage(rng):
-    """Zero input after convergence leaves leakage as the only force on the taps."""
+    """Zero input after convergence leaves leakage as the only force on the taps.
+
+    The anchor turn is off, so the taps follow the leakage law alone.
+    """
     scenario = Scenario()
     train, quiet, settle, leak = 2000, 300, 12, 8
     modes = mode_plan([(eq_ref.CMA, 1000), (eq_ref.DD, train - 1000), (eq_ref.CMA, quiet)])
@@ -295,7 +310,8 @@ def leakage(rng):
     ontime = np.vstack([ontime, np.zeros((quiet, 2), dtype=np.int64)])
     for ch, leak_field in ((0, leak), (1, 0)):
         scenario.channel(ch, QAM16)
-        add_stream(scenario, ch, mid, ontime, modes, eq_step(2, 5, 5, leak_field))
+        add_stream(scenario, ch, mid, ontime, modes, eq_step(2, 5, 5, leak_field),
+                   anchor=eq_ref.ANCHOR_OFF)
 
     def check(records):
         errors = 0
@@ -322,6 +338,89 @@ def leakage(rng):
     return scenario, check
 
 
+def spec_turn(taps, shift):
+    """One anchor turn of the whole FFE vector, from the rule d = -sign(sin 4 theta) of tap 8."""
+    wr, wi = int(taps[8, 0]), int(taps[8, 1])
+    sin4 = wr * wi * (wr * wr - wi * wi)
+    d = -1 if sin4 > 0 else (1 if sin4 < 0 else 0)
+    turned = taps.copy()
+    for k in range(eq_ref.NUM_TAPS):
+        half = 1 << (shift - 1)
+        turned[k, 0] = taps[k, 0] - d * ((int(taps[k, 1]) + half) >> shift)
+        turned[k, 1] = taps[k, 1] + d * ((int(taps[k, 0]) + half) >> shift)
+    return np.clip(turned, -(1 << 23), (1 << 23) - 1)
+
+
+def anchor(rng):
+    """Tap 8 walked to 10, 80 and 100 degrees, then turned towards the nearest axis on zero input.
+
+    A slow phase ramp of the input, tracked by DD with the anchor off, walks the taps to the
+    wanted angle. Zero input then leaves the turn as the only force on the FFE taps, in CMA and
+    in DD. A FREEZE window and a window with the anchor off must leave the taps as they are.
+    """
+    scenario = Scenario()
+    walk, hold, quiet, settle, shift = 1500, 500, 300, 20, 9
+    cases = {  # ch: (angle, quiet mode, anchor in the quiet window)
+        0: (10, eq_ref.CMA, shift),
+        1: (80, eq_ref.CMA, shift),
+        2: (100, eq_ref.DD, shift),
+        3: (10, eq_ref.FREEZE, shift),
+        4: (100, eq_ref.FREEZE, 0),
+        5: (80, eq_ref.CMA, eq_ref.ANCHOR_OFF),
+    }
+    train = 500 + walk + hold
+    for ch, (angle, quiet_mode, quiet_anchor) in cases.items():
+        scenario.channel(ch, QAM16, phase=0.0)
+        mid, ontime = white_samples(rng, QAM16, train, 30.0)
+        ramp = np.concatenate([np.zeros(500), np.linspace(0.0, 1.0, walk), np.ones(hold)])
+        turn = np.exp(-1j * np.deg2rad(angle) * ramp)
+        for line in (mid, ontime):
+            rotated = (line[:, 0] + 1j * line[:, 1]) * turn
+            line[:, 0] = np.round(rotated.real)
+            line[:, 1] = np.round(rotated.imag)
+        mid = np.vstack([mid, np.zeros((quiet, 2), dtype=np.int64)])
+        ontime = np.vstack([ontime, np.zeros((quiet, 2), dtype=np.int64)])
+        modes = mode_plan([(eq_ref.CMA, 300), (eq_ref.DD, train - 300), (quiet_mode, quiet)])
+        anchors = [eq_ref.ANCHOR_OFF] * (train + settle) + [quiet_anchor] * (quiet - settle)
+        add_stream(scenario, ch, mid, ontime, modes, eq_step(2, 2, 5), anchor=anchors)
+
+    def check(records):
+        errors = 0
+        for ch, (angle, quiet_mode, quiet_anchor) in cases.items():
+            start = replay(scenario, ch, train + settle).ffe.copy()
+            expected = start.copy()
+            turning = quiet_mode != eq_ref.FREEZE and quiet_anchor != eq_ref.ANCHOR_OFF
+            used = eq_ref.ANCHOR_DEFAULT[QAM16] if quiet_anchor == 0 else quiet_anchor
+            for _ in range(quiet - settle):
+                if turning:
+                    expected = spec_turn(expected, used)
+            final = unpack_taps(records["words"][ch][0])
+            before = np.degrees(np.arctan2(start[8, 1], start[8, 0]))
+            after = np.degrees(np.arctan2(final[8, 1], final[8, 0]))
+            print(f"channel {ch}: tap 8 at {before:.2f} degrees, after {quiet - settle} "
+                  f"{('FREEZE', 'CMA', 'DD')[quiet_mode]} jobs with SHIFT {quiet_anchor} "
+                  f"at {after:.2f} degrees")
+            if abs(before - angle) > 3.0:
+                print(f"FAIL: channel {ch} walk left tap 8 at {before:.2f}, wanted {angle}")
+                errors += 1
+            if not np.array_equal(final, expected):
+                print(f"FAIL: channel {ch} taps after the quiet window differ from the turn rule")
+                errors += 1
+            if turning:
+                axis = 90.0 * np.round(before / 90.0)
+                toward = np.sign(axis - before)
+                moved = after - before
+                if np.sign(moved) != toward or abs(after - axis) >= abs(before - axis):
+                    print(f"FAIL: channel {ch} turned by {moved:.3f} degrees, not towards {axis}")
+                    errors += 1
+            elif not np.array_equal(final, start):
+                print(f"FAIL: channel {ch} taps moved with the turn stopped")
+                errors += 1
+        return errors
+
+    return scenario, check
+
+
 def check_reset_after(records, scenario, ch, index):
     """The job after a divergence filters with the reference taps and no DFE."""
     rows = as_records(records[ch])
@@ -330,8 +429,8 @@ def check_reset_after(records, scenario, ch, index):
     job = scenario.jobs[ch][index + 1]
     if job[1] == eq_ref.FREEZE:
         return 0
-    ontime_old = scenario.jobs[ch][index + 1 - 4][8:10]
-    mid_old = scenario.jobs[ch][index + 1 - 4][6:8]
+    ontime_old = scenario.jobs[ch][index + 1 - 4][9:11]
+    mid_old = scenario.jobs[ch][index + 1 - 4][7:9]
     loop = eq_ref.Loop(*scenario.loops[ch])
     row = rows[index + 1]
     want_mid = [16 * (value >> 4) for value in mid_old]
@@ -483,6 +582,7 @@ SCENARIOS = {
     "converge16": lambda rng: converge(rng, QAM16, 30.0, 3000, 3000, eq_step(2, 5, 5), 28.0),
     "converge256": lambda rng: converge(rng, QAM256, 36.0, 3000, 4000, eq_step(6, 8, 8), 34.0),
     "leakage": leakage,
+    "anchor": anchor,
     "divergence": divergence,
     "dfe_clear": dfe_clear,
     "reinit_parity": reinit_parity,

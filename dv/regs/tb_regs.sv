@@ -7,7 +7,7 @@ module tb_regs;
   localparam int NUM_PROFILES = 4;
   localparam int NUM_CFG_WORDS = int'(CFG_OCC) / 4 + 1;
   localparam int NUM_STAT_WORDS = int'(STAT_OCCUPANCY) / 4 + 1;
-  localparam int NUM_GLOBAL_WORDS = int'(REG_PROFILE0) / 4 + NUM_PROFILES;
+  localparam int NUM_GLOBAL_WORDS = int'(REG_EQ_ANCHOR) / 4 + 1;
   localparam logic [3:0] MIRROR_RAM = 4'd10;
   localparam logic [31:0] EVT_MASK = (32'd1 << NUM_EVT) - 1;
 
@@ -29,6 +29,7 @@ module tb_regs;
   localparam int W_HIT = int'(REG_HIT_DETECT) / 4;
   localparam int W_AGC_TRACK = int'(REG_AGC_TRACK) / 4;
   localparam int W_PROFILE0 = int'(REG_PROFILE0) / 4;
+  localparam int W_EQ_ANCHOR = int'(REG_EQ_ANCHOR) / 4;
 
   // STATE status word bits
   localparam int STATE_CARRIER_LOCK_BIT = 3;
@@ -60,6 +61,7 @@ module tb_regs;
   logic          [       18:0] agc_loop;
   logic          [       19:0] hit_detect;
   logic          [       19:0] agc_track;
+  logic          [        4:0] eq_anchor;
   logic          [ NUM_CH-1:0] hold;
   logic          [ NUM_CH-1:0] busy = '0;
   logic          [ NUM_CH-1:0] add;
@@ -102,6 +104,7 @@ module tb_regs;
       .o_agc_loop    (agc_loop),
       .o_hit_detect  (hit_detect),
       .o_agc_track   (agc_track),
+      .o_eq_anchor   (eq_anchor),
       .o_hold        (hold),
       .i_busy        (busy),
       .o_add         (add),
@@ -156,7 +159,7 @@ module tb_regs;
     place.area = AREA_UNMAPPED;
     place.ch   = 0;
     place.word = 0;
-    if (byte_addr < int'(REG_PROFILE0) + 4 * NUM_PROFILES) begin
+    if (byte_addr <= int'(REG_EQ_ANCHOR)) begin
       if (byte_addr <= int'(REG_AGC_TRACK) || byte_addr >= int'(REG_PROFILE0)) begin
         place.area = AREA_GLOBAL;
         place.word = byte_addr / 4;
@@ -202,7 +205,7 @@ module tb_regs;
 
   // Implemented bits of the RW global registers, zero for every other word
   function automatic logic [31:0] global_mask(int word);
-    if (word >= W_PROFILE0) return 32'h3FFF_FFFF;
+    if (word >= W_PROFILE0 && word < W_PROFILE0 + NUM_PROFILES) return 32'h3FFF_FFFF;
     case (word)
       W_CTRL:         return 32'h0000_0001;
       W_IRQ_CH_EN:    return 32'hFFFF_FFFF;
@@ -215,6 +218,7 @@ module tb_regs;
       W_AGC:          return 32'h0007_FFFF;
       W_HIT:          return 32'h000F_FFFF;
       W_AGC_TRACK:    return 32'h1F1F_1F1F;
+      W_EQ_ANCHOR:    return 32'h0000_001F;
       default:        return 32'h0;
     endcase
   endfunction
@@ -225,7 +229,7 @@ module tb_regs;
 
   function automatic logic [31:0] global_reset(int word);
     if (word == W_PROFILE0 + 1) return PROFILE1_RESET;
-    if (word >= W_PROFILE0) return PROFILE_RESET;
+    if (word >= W_PROFILE0 && word < W_PROFILE0 + NUM_PROFILES) return PROFILE_RESET;
     case (word)
       W_ID:          return ID_VALUE;
       W_STATS:       return STATS_WINDOW_RESET;
@@ -235,6 +239,7 @@ module tb_regs;
       W_AGC:         return AGC_LOOP_RESET;
       W_HIT:         return HIT_DETECT_RESET;
       W_AGC_TRACK:   return AGC_TRACK_RESET;
+      W_EQ_ANCHOR:   return EQ_ANCHOR_RESET;
       default:       return 32'h0;
     endcase
   endfunction
@@ -537,6 +542,8 @@ module tb_regs;
                        m_global[W_AGC_TRACK][12:8], m_global[W_AGC_TRACK][4:0]}
         && first_report("o_agc_track"))
       $display("FAIL: cycle %0d: o_agc_track differs from AGC_TRACK", cycle);
+    if (eq_anchor !== m_global[W_EQ_ANCHOR][4:0] && first_report("o_eq_anchor"))
+      $display("FAIL: cycle %0d: o_eq_anchor differs from EQ_ANCHOR", cycle);
     if (hold !== m_hold && first_report("o_hold"))
       $display("FAIL: cycle %0d: o_hold 0x%08h, expected 0x%08h", cycle, hold, m_hold);
     add_checked = ~m_add_open;
@@ -950,7 +957,7 @@ module tb_regs;
 
   function automatic void fill_unmapped();
     unmapped.delete();
-    unmapped.push_back(REG_PROFILE0 + 4 * NUM_PROFILES);
+    unmapped.push_back(REG_EQ_ANCHOR + 4);
     unmapped.push_back(REG_STICKY0 - 4);
     unmapped.push_back(REG_STICKY0 + ADDR_W'(4 * NUM_CH));
     unmapped.push_back(REG_CH_CFG0 - 4);
@@ -968,7 +975,7 @@ module tb_regs;
     unmapped.push_back(14'h2000);
     unmapped.push_back(14'h3FFC);
     for (
-        int word = int'(REG_PROFILE0) / 4 + NUM_PROFILES; word < int'(REG_STICKY0) / 4; word += 9
+        int word = int'(REG_EQ_ANCHOR) / 4 + 1; word < int'(REG_STICKY0) / 4; word += 9
     ) begin
       unmapped.push_back(ADDR_W'(4 * word));
     end

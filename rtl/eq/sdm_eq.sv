@@ -7,37 +7,38 @@ module sdm_eq
     parameter int SLICE_LAT = 3,  // q to decision and error
     parameter int BACK_LAT  = 6   // error to error in the FFE frame
 ) (
-    input  logic                   i_clk,
-    input  logic                   i_rst_n,
+    input  logic                      i_clk,
+    input  logic                      i_rst_n,
     // issue
-    input  logic                   i_job_valid,
-    input  symbol_job_t            i_job,
-    input  mod_e                   i_modulation,
-    input  logic        [    31:0] i_eq_step,
-    input  logic        [    31:0] i_eq_diverge,
+    input  logic                      i_job_valid,
+    input  symbol_job_t               i_job,
+    input  mod_e                      i_modulation,
+    input  logic        [       31:0] i_eq_step,
+    input  logic        [       31:0] i_eq_diverge,
+    input  logic        [SHIFT_W-1:0] i_eq_anchor,
     // issue + MODE_OFFSET
-    input  eq_mode_e               i_eq_mode,
+    input  eq_mode_e                  i_eq_mode,
     // issue + Y_OFFSET
-    output logic                   o_y_valid,
-    output cplx_t                  o_y,
-    output cplx_t                  o_y_mid,
+    output logic                      o_y_valid,
+    output cplx_t                     o_y,
+    output cplx_t                     o_y_mid,
     // rotator, slicer and back-rotation
-    input  cplx_t                  i_z,
-    output logic                   o_q_valid,
-    output cplx_t                  o_q,
-    input  dec_t                   i_dec,
-    input  cplx_t                  i_err,
-    input  cplx_t                  i_err_ffe,
+    input  cplx_t                     i_z,
+    output logic                      o_q_valid,
+    output cplx_t                     o_q,
+    input  dec_t                      i_dec,
+    input  cplx_t                     i_err,
+    input  cplx_t                     i_err_ffe,
     // record flags and event
-    output logic                   o_status_valid,
-    output logic                   o_eq_dd,
-    output logic                   o_parity_err,
-    output logic                   o_diverge,
+    output logic                      o_status_valid,
+    output logic                      o_eq_dd,
+    output logic                      o_parity_err,
+    output logic                      o_diverge,
     // parity injection
-    input  logic                   i_inject_arm,
-    input  logic        [     3:0] i_inject_ram,
-    input  logic        [CH_W-1:0] i_inject_ch,
-    output logic                   o_inject_done
+    input  logic                      i_inject_arm,
+    input  logic        [        3:0] i_inject_ram,
+    input  logic        [   CH_W-1:0] i_inject_ch,
+    output logic                      o_inject_done
 );
 
   // OFFSETS
@@ -58,6 +59,7 @@ module sdm_eq
     mod_e modulation;
     eq_step_t step;
     eq_diverge_t diverge;
+    logic [SHIFT_W-1:0] anchor;
     eq_mode_e mode;  // from MODE_OFFSET on
     logic parity_err;  // from the clean stage on
     logic [15:0] count;
@@ -93,6 +95,7 @@ module sdm_eq
       ctl_r[0].modulation <= i_modulation;
       ctl_r[0].step <= i_eq_step;
       ctl_r[0].diverge <= i_eq_diverge;
+      ctl_r[0].anchor <= i_eq_anchor;
       ctl_r[0].mode <= EQ_FREEZE;
       ctl_r[0].parity_err <= 1'b0;
       ctl_r[0].count <= '0;
@@ -284,10 +287,47 @@ module sdm_eq
   logic signed [TAP_W-1:0] dfe_coef_im[HALF_TAPS];
   logic update_hold;
   logic update_clear;
+  logic [SHIFT_W-1:0] turn_shift;
 
-  assign update_half  = valid[UPDATE_OFFSET+1];
-  assign update_hold  = ctl_r[(UPDATE_OFFSET+1)/2].mode == EQ_FREEZE;
+  assign update_half = valid[UPDATE_OFFSET+1];
+  assign update_hold = ctl_r[(UPDATE_OFFSET+1)/2].mode == EQ_FREEZE;
   assign update_clear = ctl_r[(UPDATE_OFFSET+1)/2].mode == EQ_CMA;
+  assign turn_shift = anchor_shift(
+      ctl_r[(UPDATE_OFFSET-1)/2].anchor, ctl_r[(UPDATE_OFFSET-1)/2].modulation
+  );
+
+  // TURN DIRECTION
+  // d is -sign(sin 4 theta) of the reference tap as the job takes it. The first stage compares
+  // |wr| with |wi| by one add, wr - wi for equal signs and wr + wi otherwise, whose sign then
+  // says which part is larger.
+  localparam int REF_SUM_W = TAP_ACC_W + 1;
+
+  tap_t ref_tap;
+  logic signed [REF_SUM_W-1:0] ref_sum_r;
+  logic ref_axis_r;  // wr or wi is zero
+  logic ref_same_sign_r;
+  logic ref_re_negative_r;
+  logic turn_off_r;
+  logic turn_r;
+  logic turn_ccw_r;
+
+  assign ref_tap = ffe_clean_r.taps[REF_TAP];
+
+  always_ff @(posedge i_clk) begin
+    if (valid[UPDATE_OFFSET]) begin
+      if (ref_tap.re[TAP_ACC_W-1] == ref_tap.im[TAP_ACC_W-1])
+        ref_sum_r <= REF_SUM_W'(ref_tap.re) - REF_SUM_W'(ref_tap.im);
+      else ref_sum_r <= REF_SUM_W'(ref_tap.re) + REF_SUM_W'(ref_tap.im);
+      ref_axis_r <= ref_tap.re == '0 || ref_tap.im == '0;
+      ref_same_sign_r <= ref_tap.re[TAP_ACC_W-1] == ref_tap.im[TAP_ACC_W-1];
+      ref_re_negative_r <= ref_tap.re[TAP_ACC_W-1];
+      turn_off_r <= ctl_r[(UPDATE_OFFSET-1)/2].anchor == ANCHOR_OFF;
+    end
+    if (valid[UPDATE_OFFSET+1]) begin
+      turn_r <= !ref_axis_r && ref_sum_r != '0 && !turn_off_r;
+      turn_ccw_r <= ref_same_sign_r ^ (ref_sum_r[REF_SUM_W-1] == ref_re_negative_r);
+    end
+  end
 
   always_comb begin
     int base;
@@ -308,18 +348,22 @@ module sdm_eq
       .GRAD_GAIN (0),
       .SUBTRACT  (1'b1)
   ) u_ffe_update (
-      .i_clk   (i_clk),
-      .i_reg_re(ffe_reg_re),
-      .i_reg_im(ffe_reg_im),
-      .i_error (ffe_err_clean_r),
-      .i_shift (SHIFT_W'(ffe_step_clean_r) + SHIFT_W'(FFE_STEP_BASE)),
-      .i_leak  (ctl_r[(UPDATE_OFFSET-1)/2].step.leak),
-      .i_taps  (ffe_taps_half),
-      .i_hold  (update_hold),
-      .i_clear  (1'b0),
-      .o_taps   (ffe_new),
-      .o_coef_re(ffe_coef_re),
-      .o_coef_im(ffe_coef_im)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_reg_re    (ffe_reg_re),
+      .i_reg_im    (ffe_reg_im),
+      .i_error     (ffe_err_clean_r),
+      .i_shift     (SHIFT_W'(ffe_step_clean_r) + SHIFT_W'(FFE_STEP_BASE)),
+      .i_leak      (ctl_r[(UPDATE_OFFSET-1)/2].step.leak),
+      .i_taps      (ffe_taps_half),
+      .i_turn_shift(turn_shift),
+      .i_hold      (update_hold),
+      .i_clear     (1'b0),
+      .i_turn      (turn_r),
+      .i_turn_ccw  (turn_ccw_r),
+      .o_taps      (ffe_new),
+      .o_coef_re   (ffe_coef_re),
+      .o_coef_im   (ffe_coef_im)
   );
 
   sdm_eq_update #(
@@ -328,18 +372,22 @@ module sdm_eq
       .GRAD_GAIN (DFE_GRAD_GAIN),
       .SUBTRACT  (1'b0)
   ) u_dfe_update (
-      .i_clk   (i_clk),
-      .i_reg_re(dfe_reg_re),
-      .i_reg_im(dfe_reg_im),
-      .i_error (dfe_err_clean_r),
-      .i_shift (SHIFT_W'(dfe_step_clean_r)),
-      .i_leak  (ctl_r[(UPDATE_OFFSET-1)/2].step.leak),
-      .i_taps  (dfe_taps_half),
-      .i_hold  (update_hold),
-      .i_clear  (update_clear),
-      .o_taps   (dfe_new),
-      .o_coef_re(dfe_coef_re),
-      .o_coef_im(dfe_coef_im)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_reg_re    (dfe_reg_re),
+      .i_reg_im    (dfe_reg_im),
+      .i_error     (dfe_err_clean_r),
+      .i_shift     (SHIFT_W'(dfe_step_clean_r)),
+      .i_leak      (ctl_r[(UPDATE_OFFSET-1)/2].step.leak),
+      .i_taps      (dfe_taps_half),
+      .i_turn_shift('0),
+      .i_hold      (update_hold),
+      .i_clear     (update_clear),
+      .i_turn      (1'b0),
+      .i_turn_ccw  (1'b0),
+      .o_taps      (dfe_new),
+      .o_coef_re   (dfe_coef_re),
+      .o_coef_im   (dfe_coef_im)
   );
 
   // TAP WRITE-BACK

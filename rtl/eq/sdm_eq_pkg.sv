@@ -122,6 +122,26 @@ package sdm_eq_pkg;
     return 4'd6 + {1'b0, modulation} + (modulation != MOD_QPSK ? 4'd2 : 4'd0);
   endfunction
 
+  // ANCHOR TURN SHIFT
+  localparam logic [SHIFT_W-1:0] ANCHOR_OFF = 5'd31;
+
+  function automatic logic [SHIFT_W-1:0] anchor_default(mod_e modulation);
+    case (modulation)
+      MOD_QPSK: return 5'd14;
+      MOD_QAM16: return 5'd14;
+      MOD_QAM32: return 5'd14;
+      MOD_QAM64: return 5'd14;
+      MOD_QAM128: return 5'd14;
+      MOD_QAM256: return 5'd14;
+      MOD_QAM512: return 5'd14;
+      default: return 5'd14;
+    endcase
+  endfunction
+
+  function automatic logic [SHIFT_W-1:0] anchor_shift(logic [SHIFT_W-1:0] field, mod_e modulation);
+    return field == '0 ? anchor_default(modulation) : field;
+  endfunction
+
   function automatic ffe_word_t ffe_reset();
     ffe_word_t word;
     word = '0;

@@ -1,4 +1,4 @@
-// LMS update of eight complex taps with leakage, one half of a job per cycle.
+// LMS update of eight complex taps with leakage and the phase anchor turn, one half of a job per cycle.
 module sdm_eq_update
   import sdm_pkg::*;
   import sdm_eq_pkg::*;
@@ -9,30 +9,36 @@ module sdm_eq_update
     parameter bit SUBTRACT = 1'b1  // w - step, else w + step
 ) (
     input  logic                      i_clk,
+    input  logic                      i_rst_n,                  // assertions only
     // cycle T
-    input  logic signed [  REG_W-1:0] i_reg_re [HALF_TAPS],
-    input  logic signed [  REG_W-1:0] i_reg_im [HALF_TAPS],
+    input  logic signed [  REG_W-1:0] i_reg_re    [HALF_TAPS],
+    input  logic signed [  REG_W-1:0] i_reg_im    [HALF_TAPS],
     input  cplx_t                     i_error,
     input  logic        [SHIFT_W-1:0] i_shift,
     input  logic        [ STEP_W-1:0] i_leak,
-    input  tap_t                      i_taps   [HALF_TAPS],
+    input  tap_t                      i_taps      [HALF_TAPS],
+    input  logic        [SHIFT_W-1:0] i_turn_shift,
     // cycle T + 2
-    input  logic                      i_hold,                // no step and no leakage
-    input  logic                      i_clear,               // result is zero
+    input  logic                      i_hold,                   // no step, leakage or turn
+    input  logic                      i_clear,                  // result is zero
+    input  logic                      i_turn,                   // d is not zero
+    input  logic                      i_turn_ccw,               // d is +1
     // cycle T + 6
-    output tap_t                      o_taps   [HALF_TAPS],
-    output logic signed [  TAP_W-1:0] o_coef_re[HALF_TAPS],  // copy of the top bits for a filter
-    output logic signed [  TAP_W-1:0] o_coef_im[HALF_TAPS]
+    output tap_t                      o_taps      [HALF_TAPS],
+    output logic signed [  TAP_W-1:0] o_coef_re   [HALF_TAPS],  // copy of the top bits for a filter
+    output logic signed [  TAP_W-1:0] o_coef_im   [HALF_TAPS]
 );
 
   localparam int PROD_W = REG_W + DATA_W + 1 - GRAD_TRUNC;
   localparam int GRAD_W = 32;
   localparam int LEAK_W = TAP_ACC_W + 1;
-  localparam int NEW_W = TAP_ACC_W + 2;
+  localparam int TURNED_W = TAP_ACC_W + 2;
+  localparam int NEW_W = TAP_ACC_W + 3;
 
   typedef logic signed [PROD_W-1:0] prod_t;
   typedef logic signed [GRAD_W-1:0] grad_t;
   typedef logic signed [LEAK_W-1:0] leak_t;
+  typedef logic signed [TURNED_W-1:0] turned_t;
 
   function automatic prod_t product(logic signed [REG_W-1:0] regressor,
                                     logic signed [DATA_W-1:0] error);
@@ -70,12 +76,14 @@ module sdm_eq_update
   // INPUT REGISTERS
   logic [SHIFT_W-1:0] shift_1_r;
   logic [STEP_W-1:0] leak_1_r;
+  logic [SHIFT_W-1:0] turn_shift_1_r;
   tap_t taps_1_r[HALF_TAPS];
 
   always_ff @(posedge i_clk) begin
     shift_1_r <= i_shift;
-    leak_1_r  <= i_leak;
-    taps_1_r  <= i_taps;
+    leak_1_r <= i_leak;
+    turn_shift_1_r <= i_turn_shift;
+    taps_1_r <= i_taps;
   end
 
   // Every update multiplier has its own copy of both operands, because a register shared by
@@ -121,14 +129,16 @@ module sdm_eq_update
     assign error_ir[tap] = error_ir_r;
   end
 
-  // PRODUCTS AND LEAKAGE ROUNDING
+  // PRODUCTS, LEAKAGE AND TURN ROUNDING
   prod_t rr_r[HALF_TAPS];  // regressor re times error re
   prod_t ii_r[HALF_TAPS];
   prod_t ri_r[HALF_TAPS];
   prod_t ir_r[HALF_TAPS];
   leak_t leak_sum_r[HALF_TAPS][2];
+  grad_t turn_sum_r[HALF_TAPS][2];
   logic [SHIFT_W-1:0] shift_2_r;
   logic [STEP_W-1:0] leak_2_r;
+  logic [SHIFT_W-1:0] turn_shift_2_r;
   tap_t taps_2_r[HALF_TAPS];
 
   always_ff @(posedge i_clk) begin
@@ -139,21 +149,27 @@ module sdm_eq_update
       ir_r[tap] <= product(reg_ir[tap], error_ir[tap]);
       leak_sum_r[tap][0] <= leak_round(taps_1_r[tap].re, leak_1_r);
       leak_sum_r[tap][1] <= leak_round(taps_1_r[tap].im, leak_1_r);
+      turn_sum_r[tap][0] <= GRAD_W'(taps_1_r[tap].re) + step_half(turn_shift_1_r);
+      turn_sum_r[tap][1] <= GRAD_W'(taps_1_r[tap].im) + step_half(turn_shift_1_r);
     end
     shift_2_r <= shift_1_r;
-    leak_2_r  <= leak_1_r;
-    taps_2_r  <= taps_1_r;
+    leak_2_r <= leak_1_r;
+    turn_shift_2_r <= turn_shift_1_r;
+    taps_2_r <= taps_1_r;
   end
 
-  // GRADIENT AND LEAKAGE
+  // GRADIENT, LEAKAGE AND TURN
   // The gradient is conj(r) * e, so the imaginary regressor enters with its sign flipped.
   grad_t grad_re_r[HALF_TAPS];
   grad_t grad_im_r[HALF_TAPS];
   leak_t leakage_r[HALF_TAPS][2];
+  logic signed [TAP_ACC_W-1:0] turn_size_r[HALF_TAPS][2];  // rnd(w, s) of the real and imaginary part
   logic [SHIFT_W-1:0] shift_3_r;
   tap_t taps_3_r[HALF_TAPS];
   logic hold_3_r;
   logic clear_3_r;
+  logic turn_ccw_3_r;
+  logic [SHIFT_W-1:0] turn_shift_3_r;
 
   always_ff @(posedge i_clk) begin
     for (int tap = 0; tap < HALF_TAPS; tap++) begin
@@ -162,18 +178,24 @@ module sdm_eq_update
       for (int part = 0; part < 2; part++) begin
         if (i_hold || leak_2_r == '0) leakage_r[tap][part] <= '0;
         else leakage_r[tap][part] <= leak_sum_r[tap][part] >>> (LEAK_BASE + int'(leak_2_r));
+        if (i_hold || i_clear || !i_turn) turn_size_r[tap][part] <= '0;
+        else turn_size_r[tap][part] <= TAP_ACC_W'(turn_sum_r[tap][part] >>> turn_shift_2_r);
       end
     end
     shift_3_r <= shift_2_r;
-    taps_3_r  <= taps_2_r;
-    hold_3_r  <= i_hold;
+    taps_3_r <= taps_2_r;
+    hold_3_r <= i_hold;
     clear_3_r <= i_clear;
+    turn_ccw_3_r <= i_turn_ccw;
+    turn_shift_3_r <= turn_shift_2_r;
   end
 
-  // STEP ROUNDING AND LEAKED TAP
+  // STEP ROUNDING, LEAKED TAP AND SIGNED TURN
+  // The turn is j d rnd(w, s), so the real part takes the imaginary size and the reverse.
   grad_t grad_round_re_r[HALF_TAPS];
   grad_t grad_round_im_r[HALF_TAPS];
   leak_t leaked_4_r[HALF_TAPS][2];
+  tap_t turn_4_r[HALF_TAPS];
   logic [SHIFT_W-1:0] shift_4_r;
   logic hold_4_r;
   logic clear_4_r;
@@ -189,15 +211,17 @@ module sdm_eq_update
         leaked_4_r[tap][0] <= LEAK_W'(taps_3_r[tap].re) - leakage_r[tap][0];
         leaked_4_r[tap][1] <= LEAK_W'(taps_3_r[tap].im) - leakage_r[tap][1];
       end
+      turn_4_r[tap].re <= turn_ccw_3_r ? -turn_size_r[tap][1] : turn_size_r[tap][1];
+      turn_4_r[tap].im <= turn_ccw_3_r ? turn_size_r[tap][0] : -turn_size_r[tap][0];
     end
     shift_4_r <= shift_3_r;
     hold_4_r  <= hold_3_r;
     clear_4_r <= clear_3_r;
   end
 
-  // STEP
+  // STEP AND TURNED TAP
   logic signed [TAP_ACC_W-1:0] step_r[HALF_TAPS][2];
-  leak_t leaked_5_r[HALF_TAPS][2];
+  turned_t turned_5_r[HALF_TAPS][2];
 
   always_ff @(posedge i_clk) begin
     for (int tap = 0; tap < HALF_TAPS; tap++) begin
@@ -208,8 +232,9 @@ module sdm_eq_update
         step_r[tap][0] <= sat_step(grad_round_re_r[tap] >>> shift_4_r);
         step_r[tap][1] <= sat_step(grad_round_im_r[tap] >>> shift_4_r);
       end
+      turned_5_r[tap][0] <= TURNED_W'(leaked_4_r[tap][0]) + TURNED_W'(turn_4_r[tap].re);
+      turned_5_r[tap][1] <= TURNED_W'(leaked_4_r[tap][1]) + TURNED_W'(turn_4_r[tap].im);
     end
-    leaked_5_r <= leaked_4_r;
   end
 
   // NEW TAPS
@@ -219,11 +244,11 @@ module sdm_eq_update
   always_comb begin
     for (int tap = 0; tap < HALF_TAPS; tap++) begin
       if (SUBTRACT) begin
-        taps_new[tap].re = sat_tap(NEW_W'(leaked_5_r[tap][0]) - NEW_W'(step_r[tap][0]));
-        taps_new[tap].im = sat_tap(NEW_W'(leaked_5_r[tap][1]) - NEW_W'(step_r[tap][1]));
+        taps_new[tap].re = sat_tap(NEW_W'(turned_5_r[tap][0]) - NEW_W'(step_r[tap][0]));
+        taps_new[tap].im = sat_tap(NEW_W'(turned_5_r[tap][1]) - NEW_W'(step_r[tap][1]));
       end else begin
-        taps_new[tap].re = sat_tap(NEW_W'(leaked_5_r[tap][0]) + NEW_W'(step_r[tap][0]));
-        taps_new[tap].im = sat_tap(NEW_W'(leaked_5_r[tap][1]) + NEW_W'(step_r[tap][1]));
+        taps_new[tap].re = sat_tap(NEW_W'(turned_5_r[tap][0]) + NEW_W'(step_r[tap][0]));
+        taps_new[tap].im = sat_tap(NEW_W'(turned_5_r[tap][1]) + NEW_W'(step_r[tap][1]));
       end
     end
   end
@@ -246,5 +271,34 @@ module sdm_eq_update
   assign o_taps = taps_new_r;
   assign o_coef_re = coef_re_r;
   assign o_coef_im = coef_im_r;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  function automatic logic turn_fits(logic signed [TAP_ACC_W-1:0] size, logic [SHIFT_W-1:0] shift);
+    grad_t limit;
+    limit = (int'(shift) >= TAP_ACC_W) ? '0 : GRAD_W'(1) <<< (TAP_ACC_W - 1 - int'(shift));
+    return GRAD_W'(size) <= limit && GRAD_W'(size) >= -limit;
+  endfunction
+
+  logic turn_zero_3;
+  logic turn_fits_3;
+
+  always_comb begin
+    turn_zero_3 = 1'b1;
+    turn_fits_3 = 1'b1;
+    for (int tap = 0; tap < HALF_TAPS; tap++) begin
+      for (int part = 0; part < 2; part++) begin
+        if (turn_size_r[tap][part] != '0) turn_zero_3 = 1'b0;
+        if (!turn_fits(turn_size_r[tap][part], turn_shift_3_r)) turn_fits_3 = 1'b0;
+      end
+    end
+  end
+
+  a_no_turn_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (hold_3_r || clear_3_r) |-> turn_zero_3);
+
+  a_turn_small :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) turn_fits_3);
+`endif
 
 endmodule

@@ -28,6 +28,7 @@ module sdm_regs
   output logic     [18:0]           o_agc_loop,
   output logic     [19:0]           o_hit_detect,
   output logic     [19:0]           o_agc_track,
+  output logic     [4:0]            o_eq_anchor,
 
   output logic     [NUM_CH-1:0]     o_hold,
   input  logic     [NUM_CH-1:0]     i_busy,
@@ -218,7 +219,7 @@ module sdm_regs
   always_comb begin
     area = AREA_NONE;
     addr_ch = '0;
-    if (addr < 14'h050) begin
+    if (addr <= REG_EQ_ANCHOR) begin
       area = AREA_GLOBAL;
     end else if (addr >= REG_STICKY0 && addr < REG_STICKY0 + 14'h080) begin
       area = AREA_STICKY;
@@ -323,6 +324,7 @@ module sdm_regs
   logic [18:0]       agc_loop_r;
   logic [19:0]       hit_detect_r;
   logic [19:0]       agc_track_r;  // DC, gain, phase and AGC, 5 bits each
+  logic [4:0]        eq_anchor_r;
   logic [29:0]       profile_r      [4];
   logic [NUM_CH-1:0] copy;
   logic [NUM_CH-1:0] add_r;
@@ -356,6 +358,7 @@ module sdm_regs
       REG_AGC_LOOP:      global_word = {13'd0, agc_loop_r};
       REG_HIT_DETECT:    global_word = {12'd0, hit_detect_r};
       REG_AGC_TRACK:     global_word = track_word(agc_track_r);
+      REG_EQ_ANCHOR:     global_word = {27'd0, eq_anchor_r};
       default: begin
         if (addr >= REG_PROFILE0 && addr < REG_PROFILE0 + 14'h010) begin
           global_word = {2'd0, profile_r[addr[3:2]]};
@@ -448,6 +451,7 @@ module sdm_regs
       };
       for (int index = 0; index < 4; index++) profile_r[index] <= PROFILE_RESET[29:0];
       profile_r[1] <= PROFILE1_RESET[29:0];
+      eq_anchor_r <= EQ_ANCHOR_RESET[4:0];
     end else begin
       if (i_inject_done || mirror_flip && i_mirror_we) inject_arm_r <= 1'b0;
       if (write_global) begin
@@ -478,6 +482,7 @@ module sdm_regs
               if (byte_mask[8*field]) agc_track_r[5*field+:5] <= i_apb_pwdata[8*field+:5];
             end
           end
+          REG_EQ_ANCHOR: eq_anchor_r <= merge({27'd0, eq_anchor_r}, i_apb_pwdata, byte_mask)[4:0];
           default: begin
             if (addr >= REG_PROFILE0 && addr < REG_PROFILE0 + 14'h010) begin
               profile_r[addr[3:2]] <= merge({2'd0, profile_r[addr[3:2]]}, i_apb_pwdata,
@@ -603,6 +608,7 @@ module sdm_regs
   assign o_agc_loop = agc_loop_r;
   assign o_hit_detect = hit_detect_r;
   assign o_agc_track = agc_track_r;
+  assign o_eq_anchor = eq_anchor_r;
   assign o_inject_arm = inject_arm_r;
   assign o_inject_ch = inject_ch_r;
   assign o_inject_ram = inject_ram_r;

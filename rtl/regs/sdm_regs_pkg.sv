@@ -21,6 +21,7 @@ package sdm_regs_pkg;
   localparam logic [ADDR_W-1:0] REG_HIT_DETECT = 14'h038;
   localparam logic [ADDR_W-1:0] REG_AGC_TRACK = 14'h03C;
   localparam logic [ADDR_W-1:0] REG_PROFILE0 = 14'h040;  // four, 4 bytes apart
+  localparam logic [ADDR_W-1:0] REG_EQ_ANCHOR = 14'h050;
 
   // PER-CHANNEL BLOCKS
   localparam logic [ADDR_W-1:0] REG_STICKY0 = 14'h100;  // 4 bytes per channel
@@ -82,6 +83,7 @@ package sdm_regs_pkg;
   localparam logic [31:0] HIT_DETECT_RESET = 32'h0002_202A;  // ratio 2.625, outer error 1.0, 2 needed
   localparam logic [31:0] PROFILE_RESET = 32'h1643_0861;  // ACQ 1 3, NARROW 2 6, TRACK 4 11
   localparam logic [31:0] PROFILE1_RESET = 32'h1644_0C81;  // ACQ 1 4, NARROW 3 8, TRACK 4 11, for the CPD
+  localparam logic [31:0] EQ_ANCHOR_RESET = 32'h0000_0000;  // the modulation's default shift
 
   // PER-CHANNEL RESET VALUES, THE RECOMMENDED SETTINGS
   localparam logic [31:0] MER_THR_RESET = 32'h1600_1900;  // MER_LOCK 25 dB, MER_LOSS 22 dB

@@ -1,0 +1,2 @@
+-f dv/top/acq.f
+dv/eq/eq_tap_probe.sv
