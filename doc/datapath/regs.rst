@@ -80,6 +80,10 @@ Ports
      - ``AGC_TRACK`` fields packed from bit 0 up, 5 bits each: DC, I/Q
        gain, I/Q phase and AGC (register bits 4:0, 12:8, 20:16, 28:24).
        The other register bits read as zero.
+   * - ``o_eq_anchor``
+     - out
+     - 5
+     - ``EQ_ANCHOR`` bits 4:0, ``SHIFT``.
    * - ``o_hold``
      - out
      - 32
