@@ -13,7 +13,7 @@ RUNAWAY_BIT = 1 << 11  # of the on-time tsnap
 # Global register reset values
 GLOBAL_RESET = {"stats_window": 4096, "timing_loop": 0x02585026, "eq_step": 0x7000C988,
                 "eq_diverge": 0x01004000, "agc_loop": 0x4CEEE, "hit_detect": 0x0002202A,
-                "agc_track": 0x00000000,
+                "agc_track": 0x00000000, "eq_anchor": 0x00000000,
                 "profiles": (0x16430861, 0x16440C81, 0x16430861, 0x16430861)}
 
 # Per-channel configuration words by offset
@@ -154,7 +154,8 @@ class Channel:
 
         # Equalizer, rotator, slicer and carrier loop
         y, y_mid = self.equalizer.filter((mid["i"], mid["q"]), (ontime["i"], ontime["q"]),
-                                         ctl["eq_mode"], g["eq_step"], reinit)
+                                         ctl["eq_mode"], g["eq_step"], reinit,
+                                         g["eq_anchor"], s["mod"])
         z = self.carrier.derotate(y, y_mid, carrier_cfg, reinit)
         q = self.equalizer.slicer_input(z)
         decision, err = slice_point(q[0], q[1], s["mod"])

@@ -10,6 +10,9 @@ COUNT_MAX = 65535
 
 EQ_FREEZE, EQ_CMA, EQ_DD = 0, 1, 2
 
+ANCHOR_DEFAULT = (14, 14, 14, 14, 14, 14, 14, 14)  # turn shift s by modulation
+ANCHOR_OFF = 31
+
 
 def cma_constants(mod):
     """CMA modulus R on the common grid and its shift S."""
@@ -21,6 +24,24 @@ def cma_constants(mod):
 
 def at_multiplier(tap):
     return trunc(tap[0], 8), trunc(tap[1], 8)
+
+
+def anchor_shift(eq_anchor, mod):
+    """Shift s of the phase anchor turn, None when the turn is off."""
+    shift = eq_anchor & 0x1F
+    if shift == ANCHOR_OFF:
+        return None
+    return shift or ANCHOR_DEFAULT[mod]
+
+
+def anchor_direction(tap):
+    """d = -sign(sin 4 theta) of the reference tap, 0 on an axis or a diagonal."""
+    w_r, w_i = tap
+    if w_r == 0 or w_i == 0 or abs(w_r) == abs(w_i):
+        return 0
+    sigma = 1 if (w_r > 0) == (w_i > 0) else -1
+    tau = 1 if abs(w_r) > abs(w_i) else -1
+    return -sigma * tau
 
 
 def leak(tap, shift):
@@ -49,7 +70,7 @@ class Equalizer:
         self.count = 0
         self.pending_reset = False
 
-    def filter(self, mid, ontime, mode, eq_step, reinit=False):
+    def filter(self, mid, ontime, mode, eq_step, reinit=False, eq_anchor=0, mod=0):
         """Tap update and filters of one job. Returns (y, y_m)."""
         if reinit:
             self.reset()
@@ -67,6 +88,8 @@ class Equalizer:
 
         # Tap updates from the errors and regressors of the previous symbol
         if mode != EQ_FREEZE:
+            shift = anchor_shift(eq_anchor, mod)
+            turn = 0 if shift is None else anchor_direction(self.ffe[REFERENCE])
             s_r, s_i = self.s
             for k in range(TAPS):
                 x_r, x_i = self.line[k]
@@ -76,7 +99,9 @@ class Equalizer:
                 d_i = sat(rnd(g_i, 2 + self.mu_s), 24)
                 l_r, l_i = leak(self.ffe[k], leakage)
                 w_r, w_i = self.ffe[k]
-                self.ffe[k] = (sat(w_r - l_r - d_r, 24), sat(w_i - l_i - d_i, 24))
+                t_r = -turn * rnd(w_i, shift) if turn else 0
+                t_i = turn * rnd(w_r, shift) if turn else 0
+                self.ffe[k] = (sat(w_r - l_r - d_r + t_r, 24), sat(w_i - l_i - d_i + t_i, 24))
         if mode == EQ_CMA:
             self.dfe = [(0, 0)] * TAPS
         elif mode == EQ_DD:

@@ -383,10 +383,16 @@ def test_eq():
         mu_s, mu_d = unit.mu_s, unit.mu_d
         mid = tuple(int(v) for v in rng.integers(-8000, 8000, size=2))
         ontime = tuple(int(v) for v in rng.integers(-8000, 8000, size=2))
-        y, y_m = unit.filter(mid, ontime, eq.EQ_DD, 0)
+        anchor = (0, 31, int(rng.integers(1, 31)))[trial % 3]
+        shift = None if anchor == 31 else anchor or 14
+        theta = np.angle(w0[eq.REFERENCE])
+        direction = 0 if shift is None else -np.sign(np.sin(4 * theta))
+        y, y_m = unit.filter(mid, ontime, eq.EQ_DD, 0, eq_anchor=anchor, mod=mod)
 
-        # LMS steps in floating point, stored taps in units of 2^-22
+        # LMS steps and the anchor turn in floating point, stored taps in units of 2^-22
         w1 = w0 - np.conj(x0) * s0 / 2**(4 + mu_s) / 2**22
+        if shift is not None:
+            w1 = w1 + direction * 1j * w0 / 2**shift
         b1 = b0 + 16 * np.conj(a0) * e0 / 2**mu_d / 2**22
         w_seen = np.array([complex(*t) for t in unit.ffe]) / 2**22
         b_seen = np.array([complex(*t) for t in unit.dfe]) / 2**22
@@ -418,6 +424,100 @@ def test_eq():
         if abs(ideal.real) < 32000 and abs(ideal.imag) < 32000:
             check(abs(complex(*unit.s) - ideal) <= 1 + abs(complex(*y)) / 2**15,
                   f"eq CMA error {unit.s}, ideal {ideal:.1f}")
+
+
+def anchor_job(unit, mode, eq_anchor, mod=5):
+    """One job whose only tap change is the anchor turn: no error stored, no leakage."""
+    unit.s = unit.e_d = (0, 0)
+    unit.line = [(0, 0)] * eq.TAPS
+    unit.filter((0, 0), (0, 0), mode, 0, eq_anchor=eq_anchor, mod=mod)
+
+
+def tap_at(degrees, magnitude=0.9):
+    value = magnitude * eq.ONE * np.exp(1j * np.radians(degrees))
+    return int(round(value.real)), int(round(value.imag))
+
+
+def test_anchor():
+    rng = np.random.default_rng(5)
+    ffe_angles = rng.uniform(0, 360, size=eq.TAPS)
+
+    # Every tap turns by 2^-s rad in the direction that moves tap 8 to its nearest axis
+    for degrees, want in ((10, -1), (80, 1), (100, -1), (170, 1), (190, -1), (260, 1), (280, -1),
+                          (350, 1), (0, 0), (90, 0), (180, 0), (45, 0), (135, 0), (225, 0),
+                          (315, 0)):
+        for mode in (eq.EQ_CMA, eq.EQ_DD):
+            for anchor, shift in ((0, 14), (9, 9), (1, 1), (30, 30), (31, None)):
+                unit = eq.Equalizer()
+                unit.ffe = [tap_at(angle, 0.3) for angle in ffe_angles]
+                unit.ffe[eq.REFERENCE] = tap_at(degrees)
+                unit.dfe = [tap_at(angle, 0.1) for angle in ffe_angles]
+                before, dfe_before = list(unit.ffe), list(unit.dfe)
+                anchor_job(unit, mode, anchor)
+                turn = 0 if shift is None else want
+                for k in range(eq.TAPS):
+                    w0, w1 = complex(*before[k]), complex(*unit.ffe[k])
+                    ideal = w0 * (1 + turn * 1j * 2.0**-(shift or 0)) if turn else w0
+                    check(abs(w1.real - ideal.real) <= 0.5 and abs(w1.imag - ideal.imag) <= 0.5,
+                          f"anchor at {degrees} deg, mode {mode}, EQ_ANCHOR {anchor}, tap {k}: "
+                          f"{unit.ffe[k]}, ideal {ideal:.1f}")
+                if turn and 4 <= shift <= 16:
+                    moved = np.degrees(np.angle(complex(*unit.ffe[eq.REFERENCE]) / complex(*before[eq.REFERENCE])))
+                    nearest = 90 * round(degrees / 90)
+                    closer = abs(degrees + moved - nearest) < abs(degrees - nearest)
+                    check(closer, f"anchor at {degrees} deg, shift {shift}: moved {moved:.5f} deg")
+                if mode == eq.EQ_DD:
+                    check(unit.dfe == dfe_before, f"anchor turned the DFE at {degrees} deg")
+
+    # The same turn for every modulation at the default, and none in FREEZE
+    for mod in range(8):
+        unit = eq.Equalizer()
+        unit.ffe[eq.REFERENCE] = tap_at(10)
+        anchor_job(unit, eq.EQ_CMA, 0, mod)
+        w_r, w_i = tap_at(10)
+        check(unit.ffe[eq.REFERENCE] == (w_r + rnd(w_i, 14), w_i - rnd(w_r, 14)),
+              f"default shift of modulation {mod}: {unit.ffe[eq.REFERENCE]}")
+        unit = eq.Equalizer()
+        unit.ffe = [tap_at(angle, 0.3) for angle in ffe_angles]
+        unit.ffe[eq.REFERENCE] = tap_at(10)
+        before = list(unit.ffe)
+        anchor_job(unit, eq.EQ_FREEZE, 1, mod)
+        check(unit.ffe == before, f"a FREEZE job turned the taps of modulation {mod}")
+
+    # Small negative parts are rounded, not floored, so they do not drift
+    unit = eq.Equalizer()
+    unit.ffe = [(-3, -5)] * eq.TAPS
+    unit.ffe[eq.REFERENCE] = tap_at(80)
+    anchor_job(unit, eq.EQ_CMA, 0)
+    check(unit.ffe[0] == (-3, -5), f"small taps turned to {unit.ffe[0]}")
+
+    # Saturation with the turn in the same add
+    unit = eq.Equalizer()
+    unit.ffe[eq.REFERENCE] = (2**23 - 1, 2**23 - 2**19)
+    anchor_job(unit, eq.EQ_CMA, 2)
+    want = (2**23 - 1, 2**23 - 2**19 - rnd(2**23 - 1, 2))
+    check(unit.ffe[eq.REFERENCE] == want, f"saturated turn {unit.ffe[eq.REFERENCE]}, expected {want}")
+
+    # The direction comes from tap 8 after a reset value replaced it
+    unit = eq.Equalizer()
+    unit.ffe = [tap_at(angle, 0.3) for angle in ffe_angles]
+    unit.ffe[eq.REFERENCE] = tap_at(10)
+    unit.pending_reset = True
+    anchor_job(unit, eq.EQ_CMA, 0)
+    check(unit.ffe[eq.REFERENCE] == (eq.ONE, 0) and all(tap == (0, 0) for k, tap in
+                                                       enumerate(unit.ffe) if k != eq.REFERENCE),
+          "a reset job turned its taps")
+
+    # With no error the reference tap settles on the axis within one turn step
+    unit = eq.Equalizer()
+    unit.ffe[eq.REFERENCE] = tap_at(10)
+    angles = []
+    for _ in range(80):
+        anchor_job(unit, eq.EQ_DD, 8)
+        angles.append(np.degrees(np.angle(complex(*unit.ffe[eq.REFERENCE]))))
+    check(angles[0] < 10 and abs(angles[-1]) <= np.degrees(2.0**-8) * 1.01
+          and abs(angles[-1] - angles[-2]) <= np.degrees(2.0**-8) * 1.01,
+          f"reference tap did not settle on the axis: {angles[0]:.3f} to {angles[-1]:.4f} deg")
 
 
 # LOOP GEARS
@@ -967,6 +1067,7 @@ def test_output():
 
 TESTS = {"fixed": test_fixed, "nco": test_nco, "gen_case": test_gen_case,
          "detectors": test_detectors, "cpd": test_cpd, "slicer": test_slicer, "eq": test_eq,
+         "anchor": test_anchor,
          "gears": test_gears, "carrier": test_carrier, "monitor": test_monitor,
          "tracking": test_tracking,
          "recovery": test_recovery, "output": test_output}

@@ -7,6 +7,7 @@ EQ_STEP_RESET = 0x4000C988
 EQ_DIVERGE_RESET = 0x01004000
 PROFILE_RESET = 0x1E872186
 STATS_WINDOW_RESET = 4096
+EQ_ANCHOR_RESET = 0
 
 
 def carrier_cfg(mod, acq_det=0, tau_acq=0, tau_narrow=0, freq_window=2**30,
@@ -24,19 +25,22 @@ class SymbolPath:
     """
 
     def __init__(self, mod, cfg=None, eq_step=EQ_STEP_RESET, eq_diverge=EQ_DIVERGE_RESET,
-                 profile=PROFILE_RESET, stats_window=STATS_WINDOW_RESET):
+                 profile=PROFILE_RESET, stats_window=STATS_WINDOW_RESET,
+                 eq_anchor=EQ_ANCHOR_RESET):
         self.mod = mod
         self.cfg = cfg or carrier_cfg(mod)
         self.eq_step = eq_step
         self.eq_diverge = eq_diverge
         self.profile = profile
         self.stats_window = stats_window
+        self.eq_anchor = eq_anchor
         self.eq = Equalizer()
         self.carrier = CarrierLoop()
 
     def step(self, mid, ontime, ctl, reinit=False):
         """ctl holds gear, freeze, centre_load, centre and eq_mode."""
-        y, y_mid = self.eq.filter(mid, ontime, ctl["eq_mode"], self.eq_step, reinit)
+        y, y_mid = self.eq.filter(mid, ontime, ctl["eq_mode"], self.eq_step, reinit,
+                              self.eq_anchor, self.mod)
         z = self.carrier.derotate(y, y_mid, self.cfg, reinit)
         q = self.eq.slicer_input(z)
         decision, err = slice_point(q[0], q[1], self.mod)

@@ -111,6 +111,8 @@ def plan_cases(args, folder):
         globals_["eq_diverge"] = args.eq_diverge
     if args.agc_track is not None:
         globals_["agc_track"] = args.agc_track
+    if args.eq_anchor is not None:
+        globals_["eq_anchor"] = args.eq_anchor
     globals_["profiles"] = (0x12330861, 0x12330820, 0x1A4520C3, 0x12330861)
     if args.cpd_channels:
         globals_["profiles"] = globals_["profiles"][:3] + (CPD_PROFILE,)
@@ -119,7 +121,8 @@ def plan_cases(args, folder):
         handle.write(" ".join(f"{globals_[name]:08x}" for name in
                               ("stats_window", "timing_loop", "eq_step", "eq_diverge", "agc_loop",
                                "hit_detect", "agc_track")))
-        handle.write(" " + " ".join(f"{word:08x}" for word in globals_["profiles"]) + "\n")
+        handle.write(" " + " ".join(f"{word:08x}" for word in globals_["profiles"]))
+        handle.write(f" {globals_['eq_anchor']:08x}\n")
         for case in cases:
             path = os.path.join(folder, f"ch{case['ch']:02d}.hex")
             with open(path, "w") as samples:
@@ -378,6 +381,8 @@ def main():
                         help="EQ_DIVERGE, the reset value by default")
     parser.add_argument("--agc-track", type=lambda text: int(text, 0), default=None,
                         help="AGC_TRACK, the reset value by default")
+    parser.add_argument("--eq-anchor", type=lambda text: int(text, 0), default=None,
+                        help="EQ_ANCHOR, the reset value by default")
     parser.add_argument("--loss-above-lock", action="store_true",
                         help="MER_LOSS 2 dB above MER_LOCK on every third channel, for loss of lock")
     parser.add_argument("--long", action="store_true", help="acquisition settings of the long run")
