@@ -7,7 +7,6 @@ from model.sched import CMD_RESTART, GAP, LOS, RESTART, SPARITY
 from model.slicer import slice_point
 
 HOLD_DEPTH = 64
-COMMAND_SPACING = 8  # pairs from a command to its landing
 RUNAWAY_BIT = 1 << 11  # of the on-time tsnap
 
 # Global register reset values
@@ -16,15 +15,27 @@ GLOBAL_RESET = {"stats_window": 4096, "timing_loop": 0x02585026, "eq_step": 0x70
                 "agc_track": 0x00000000, "eq_anchor": 0x00000000,
                 "profiles": (0x16430861, 0x16440C81, 0x16430861, 0x16430861)}
 
+# MER_THR of each modulation's defaults, QPSK to 1024-QAM
+MER_THR_DEFAULT = (0x04000700, 0x0A000D00, 0x0D001000, 0x10001300, 0x13001600, 0x16001900,
+                   0x19001C00, 0x1C001F00)
+
 # Per-channel configuration words by offset
 WORDS = ("cfg", "nco_inc", "tau", "ring_w", "mer_thr", "dwell", "timeout", "freq_step",
          "freq_window", "freq_limit", "scurve_phase", "los", "occ")
+
+
+def mer_thresholds(mer_thr, mod):
+    """MER_LOCK and MER_LOSS as resolved at apply, a field of 0 taking the modulation's default."""
+    lock, loss = mer_thr & 0xFFFF, mer_thr >> 16
+    default = MER_THR_DEFAULT[mod]
+    return lock or default & 0xFFFF, loss or default >> 16
 
 
 def channel_settings(words):
     """Fields of a channel's configuration words, as the units take them."""
     cfg = words["cfg"]
     mod = (cfg >> 1) & 7
+    mer_lock, mer_loss = mer_thresholds(words["mer_thr"], mod)
     settings = {
         "enable": cfg & 1, "mod": mod, "rate_plan": (cfg >> 4) & 3, "profile": (cfg >> 6) & 3,
         "nco_inc": words["nco_inc"],
@@ -33,8 +44,8 @@ def channel_settings(words):
                     "freq_window": words["freq_window"], "freq_limit": words["freq_limit"],
                     "scurve": bool((cfg >> 10) & 1), "scurve_det": (cfg >> 11) & 3,
                     "scurve_phase": words["scurve_phase"] & 0xFFFF, "ring_w": words["ring_w"]},
-        "monitor": {"mod": mod, "mer_lock": words["mer_thr"] & 0xFFFF,
-                    "mer_loss": words["mer_thr"] >> 16, "dwell": words["dwell"] & 0xFFFF,
+        "monitor": {"mod": mod, "mer_lock": mer_lock, "mer_loss": mer_loss,
+                    "dwell": words["dwell"] & 0xFFFF,
                     "occ_radius": words["occ"] & 0xFF, "occ_thresh": (words["occ"] >> 8) & 0xFF},
         "recovery": recovery_cfg(words["dwell"] >> 16, words["dwell"], words["timeout"],
                                  words["freq_step"]),
@@ -118,7 +129,8 @@ class Channel:
         self.stats = None
         self.sticky = 0
         self.commands = []
-        self.collision = None  # record of the first command sent onto a pending one
+        self.requests = []  # (record, kind) of every command the controller asked for
+        self.collision = None  # record of the first command that found the slot occupied
         self.trace = []
 
     def push(self, x_i, x_q):
@@ -182,12 +194,11 @@ class Channel:
                   "coarse_freq": loop["coarse_freq"]}
         decision_out = self.recovery.decide(pair, inputs, s["recovery"])
         command = decision_out["command"]
+        if decision_out["request"] is not None:
+            self.requests.append((len(self.records), decision_out["request"]))
         if command is not None:
-            # A command sent less than 8 pairs after the previous one may find it
-            # pending or landed, depending on the channel's lead over the symbol side,
-            # so the run is not exact from here on
-            if self.commands and self.commands[-1][0] > len(self.records) - COMMAND_SPACING \
-                    and self.collision is None:
+            # The spacing of the controller's commands leaves the slot empty here
+            if self.samplepath.sched.slot is not None and self.collision is None:
                 self.collision = len(self.records)
             self.samplepath.sched.request(command["kind"], mid["count"] + 16)
             if command["kind"] == CMD_RESTART:

@@ -32,6 +32,9 @@ RESTART_LEAD = 16
 RESTART_WAIT = 63  # count that sends the command again
 ICOUNT_MOD = 256
 
+# Held command kinds of the history word
+HELD_RESTART, HELD_FULL, HELD_TRACK_ON, HELD_TRACK_OFF = range(4)
+
 
 def recovery_cfg(settle=0, dwell=0, timeout=0, freq_step=0):
     """The controller's fields of the DWELL, TIMEOUT and FREQ_STEP words."""
@@ -80,6 +83,12 @@ class Recovery:
         self.relocks = relocks if keep_counters else 0
         self.restarts = restarts if keep_counters else 0
 
+        # Command spacing, kept like the counters
+        if not keep_counters:
+            self.sent = False
+            self.landing = 0
+            self.held = None
+
     def control(self, reinit=False, restart_flag=False, parity=False):
         """The job's control, from the state its channel's previous job left.
 
@@ -113,9 +122,41 @@ class Recovery:
             self.pending = load
         return ST_SETTLE
 
-    def restart(self, pair, full):
-        self.full = full
-        return sample_command(CMD_RESTART, pair, full)
+    def restart(self, full):
+        """A restart request. A held full restart keeps the wait a full one."""
+        self.full = full or self.held == HELD_FULL
+        return HELD_FULL if full else HELD_RESTART
+
+    def space(self, pair, request):
+        """Holds a request until the previous command's pair is processed. Returns the command sent.
+
+        A pair with the restart flag drops a held restart, since the sample side
+        has just restarted, and keeps a held tracking command.
+        """
+        if self.sent and pair["icount"] == self.landing:
+            self.sent = False
+        if pair.get("restart") and self.held in (HELD_RESTART, HELD_FULL):
+            self.held = None
+
+        # Merge with the held command
+        if request is None:
+            pass
+        elif self.held is None:
+            self.held = request
+        elif request in (HELD_RESTART, HELD_FULL):
+            self.held = HELD_FULL if HELD_FULL in (request, self.held) else HELD_RESTART
+        elif self.held in (HELD_TRACK_ON, HELD_TRACK_OFF):
+            self.held = request
+
+        if self.sent or self.held is None:
+            return None
+        kind = {HELD_RESTART: CMD_RESTART, HELD_FULL: CMD_RESTART, HELD_TRACK_ON: CMD_TRACK_ON,
+                HELD_TRACK_OFF: CMD_TRACK_OFF}[self.held]
+        command = sample_command(kind, pair, self.held == HELD_FULL)
+        self.sent = True
+        self.landing = command["count"]
+        self.held = None
+        return command
 
     def failed(self, pair, cfg, events, alias=False):
         """A failed attempt: the next offset and a doubled timeout, or escalation."""
@@ -126,7 +167,7 @@ class Recovery:
         if cfg["max_failures"] and self.attempts >= cfg["max_failures"]:
             events.add("RESTART")
             self.restarts = min(self.restarts + 1, COUNT_MAX)
-            return ST_RESTART, self.restart(pair, True)
+            return ST_RESTART, self.restart(True)
         if alias:
             return self.enter_settle(LOAD_COARSE), None
         self.position += 1
@@ -146,7 +187,10 @@ class Recovery:
         if inputs.get("control_parity"):
             control_word = (False, False, 0, False)
         if inputs.get("history_parity"):
+            # The command fields read as a command just sent, which outlasts any earlier one
             self.reset()
+            self.sent = True
+            self.landing = (pair["icount"] + RESTART_LEAD) % ICOUNT_MOD
         self.qualified, self.load, self.centre, self.tau_default = control_word
         own_parity = inputs.get("control_parity") or inputs.get("history_parity")
         if own_parity:
@@ -212,20 +256,20 @@ class Recovery:
             self.coarse = inputs["coarse_freq"]
 
         # Next state, first applicable row
-        command = None
+        request = None
         qualify = False
         nxt = state
         if inputs["symbol_parity"]:
             if not (state == ST_RESTART and self.full):
-                nxt, command = ST_RESTART, self.restart(pair, True)
+                nxt, request = ST_RESTART, self.restart(True)
                 self.entered = True
         elif state == ST_RESTART and pair["restart"]:
             nxt = ST_INIT if self.full else self.enter_settle()
         elif state == ST_RESTART and waited >= RESTART_WAIT:
-            command = self.restart(pair, self.full)
+            request = self.restart(self.full)
             self.entered = True
         elif state != ST_RESTART and (pair["sparity"] or inputs["runaway"]):
-            nxt, command = ST_RESTART, self.restart(pair, False)
+            nxt, request = ST_RESTART, self.restart(False)
         elif state == ST_HOLD and not pair["los"]:
             nxt = self.enter_settle()
         elif state not in (ST_HOLD, ST_RESTART) and pair["los"]:
@@ -249,11 +293,11 @@ class Recovery:
             nxt = self.enter_settle()
         elif state in (ST_ACQ, ST_NARROW) and inputs["starvation"]:
             self.tau_default = True
-            nxt, command = self.failed(pair, cfg, events)
+            nxt, request = self.failed(pair, cfg, events)
         elif state in (ST_NARROW, ST_TRACK) and inputs["false_lock"]:
-            nxt, command = self.failed(pair, cfg, events)
+            nxt, request = self.failed(pair, cfg, events)
         elif state == ST_TRACK and lost:
-            nxt, command = self.failed(pair, cfg, events)
+            nxt, request = self.failed(pair, cfg, events)
         elif state == ST_ACQ and self.count >= dwell:
             nxt = ST_NARROW
         elif state == ST_NARROW and inputs["lock_pass"]:
@@ -261,15 +305,16 @@ class Recovery:
         elif state == ST_TRACK and not self.qualified and self.count >= dwell:
             if inputs["alias"]:
                 events.add("ALIAS")
-                nxt, command = self.failed(pair, cfg, events, alias=True)
+                nxt, request = self.failed(pair, cfg, events, alias=True)
             else:
                 qualify = True
         elif expired:
-            nxt, command = self.failed(pair, cfg, events)
+            nxt, request = self.failed(pair, cfg, events)
 
         # A restart clears the sample side's tracking bit, so it stands for track off
-        if command is None and (before == ST_TRACK) != (nxt == ST_TRACK):
-            command = sample_command(CMD_TRACK_ON if nxt == ST_TRACK else CMD_TRACK_OFF, pair)
+        if request is None and (before == ST_TRACK) != (nxt == ST_TRACK):
+            request = HELD_TRACK_ON if nxt == ST_TRACK else HELD_TRACK_OFF
+        command = self.space(pair, request)
 
         if qualify:
             events.add("LOCK")
@@ -303,6 +348,7 @@ class Recovery:
         return {"valid": nxt == ST_TRACK and self.qualified and not blocking,
                 "gap": self.gap, "carrier_lock": before in (ST_NARROW, ST_TRACK),
                 "invalidate": bool(blocking), "events": events, "command": command,
+                "request": request,
                 "state": nxt, "attempts": self.attempts, "relocks": self.relocks,
                 "restarts": self.restarts, "los": bool(pair["los"])}
 

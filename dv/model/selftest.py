@@ -737,7 +737,11 @@ def restart_command(count, full):
     return {"kind": sched.CMD_RESTART, "count": count % 256, "full": full}
 
 
-def recovery_job(unit, cfg, icount=0, pair=None, reinit=False, **inputs):
+def recovery_job(unit, cfg, icount=None, pair=None, reinit=False, **inputs):
+    """One job. The pair count goes up by 2 per job unless the caller names it."""
+    if icount is None:
+        icount = getattr(unit, "next_icount", 0)
+    unit.next_icount = (icount + 2) % 256
     flags = {"icount": icount, "gap": False, "los": False, "sparity": False, "restart": False}
     flags.update(pair or {})
     ctl = unit.control(reinit, flags["restart"])
@@ -772,7 +776,7 @@ def test_recovery():
     unit = R.Recovery()
     lengths, centres, command, run = [], [], None, 0
     for n in range(200):
-        ctl, out = recovery_job(unit, cfg, icount=n % 256, reinit=n == 0, coarse_freq=777,
+        ctl, out = recovery_job(unit, cfg, icount=2 * n % 256, reinit=n == 0, coarse_freq=777,
                                 loop_freq=(n * 2**23) % 2**31)
         if ctl["centre_load"]:
             centres.append(ctl["centre"])
@@ -786,7 +790,7 @@ def test_recovery():
             break
     check(lengths == [5, 10, 20, 20, 20], f"attempt lengths {lengths}")
     check(centres == [777, 1777, -223, 2777, -1223, 3777], f"window centres {centres}")
-    check(command is not None and command[1] == restart_command(command[0] + 16, True)
+    check(command is not None and command[1] == restart_command(2 * command[0] + 16, True)
           and "RESTART" in command[2], f"escalation {command}")
     check(unit.relocks == 5 and unit.restarts == 1, f"relocks {unit.relocks}, restarts {unit.restarts}")
 
@@ -882,21 +886,32 @@ def test_recovery():
         for n in range(30):
             ctl, out = recovery_job(unit, cfg, reinit=n == 0, lock_pass=True, mer_loss=n in (8, 12))
         counters = (out["attempts"], out["relocks"])
+        icount = unit.next_icount
         ctl = unit.control(parity=word == "control_parity")
-        out = unit.decide({"icount": 7, "gap": False, "los": False, "sparity": False, "restart": False},
-                          dict(QUIET, **{word: True}), cfg)
+        out = unit.decide({"icount": icount, "gap": False, "los": False, "sparity": False,
+                           "restart": False}, dict(QUIET, **{word: True}), cfg)
+        unit.next_icount = icount + 2
         kept = (out["attempts"], out["relocks"]) == counters
-        check(out["command"] == restart_command(23, True) and "SYMBOL_PARITY" in out["events"]
-              and out["invalidate"] and not out["valid"] and out["state"] == R.ST_RESTART,
-              f"{word} in TRACK: {out['command']} {out['events']}")
+        check("SYMBOL_PARITY" in out["events"] and out["invalidate"] and not out["valid"]
+              and out["state"] == R.ST_RESTART, f"{word} in TRACK: {out['events']}")
         check(counters[1] > 0 and kept == (word == "control_parity"),
               f"{word}: counters {counters} before, {out['attempts']}, {out['relocks']} after")
         if word == "control_parity":
             check(ctl["state"] == R.ST_INIT and ctl["freeze"] and not ctl["centre_load"],
                   f"control of the job after a bad control word {ctl}")
-        ctl, out = recovery_job(unit, cfg, **{word: True})
-        check((out["command"] is None) == (word == "control_parity") and out["state"] == R.ST_RESTART,
-              f"{word} in a full RESTART: {out['command']}")
+            check(out["command"] == restart_command(icount + 16, True),
+                  f"{word} in TRACK sent {out['command']}")
+        else:
+            # A bad history word reads as a command just sent, so the full restart waits 8 jobs
+            sent = [out["command"]] + [recovery_job(unit, cfg)[1]["command"] for _ in range(8)]
+            check(sent == [None] * 8 + [restart_command(icount + 32, True)],
+                  f"{word} in TRACK sent {sent}")
+        icount = unit.next_icount
+        sent = [recovery_job(unit, cfg, **{word: True})[1]]
+        sent += [recovery_job(unit, cfg)[1] for _ in range(8)]
+        want = [None] * 9 if word == "control_parity" else [None] * 8 + [restart_command(icount + 32, True)]
+        check([out["command"] for out in sent] == want and sent[0]["state"] == R.ST_RESTART,
+              f"{word} in a full RESTART: {[out['command'] for out in sent]}")
 
     # A restart that never lands is sent again on the 64th job in RESTART
     for full in (False, True):
@@ -905,7 +920,7 @@ def test_recovery():
         commands = []
         for n in range(200):
             runaway = not full and n == 3
-            ctl, out = recovery_job(unit, cfg, icount=n % 256, reinit=n == 0, mer_ok=False,
+            ctl, out = recovery_job(unit, cfg, icount=2 * n % 256, reinit=n == 0, mer_ok=False,
                                     runaway=runaway, pair={"restart": n == 190})
             if out["command"] and n < 190:
                 commands.append((n, out["command"]))
@@ -914,7 +929,7 @@ def test_recovery():
             if n == 190:
                 landed = out["state"]
         first = commands[0][0] if commands else 0
-        expected = [(first + 64 * k, restart_command(first + 64 * k + 16, full))
+        expected = [(first + 64 * k, restart_command(2 * (first + 64 * k) + 16, full))
                     for k in range(3)]
         check(commands == expected, f"restart sent again (full {full}): {commands}")
         check(waiting == R.ST_RESTART and landed == (R.ST_INIT if full else R.ST_SETTLE),
@@ -1090,25 +1105,199 @@ def test_tracking():
     cfg = R.recovery_cfg(settle=1, dwell=2, timeout=0, freq_step=8)
     cases = {"lock_fail": ({"lock_fail": True}, {}, off), "los": ({}, {"los": True}, off),
              "sparity": ({}, {"sparity": True}, restart), "runaway": ({"runaway": True}, {}, restart)}
+    # A command requested less than 8 jobs after track on waits for the job whose count
+    # is the track on's count, job 13 here, across the wrap of the count
     for name, (inputs, flags, kind) in cases.items():
-        unit = R.Recovery()
-        sent = []
-        for n in range(12):
-            strike = n == 8
-            ctl, out = recovery_job(unit, cfg, icount=(2 * n + 250) % 256, reinit=n == 0,
-                                    lock_pass=n == 5, pair=flags if strike else None,
-                                    **(inputs if strike else {}))
-            if out["command"]:
-                sent.append((n, out["command"]))
-        want = [(5, {"kind": on, "count": (10 + 250 + 16) % 256, "full": False}),
-                (8, {"kind": kind, "count": (16 + 250 + 16) % 256, "full": False})]
-        check(sent == want, f"commands around TRACK for {name}: {sent}")
+        for strike_job in (6, 8, 12, 13, 14):
+            unit = R.Recovery()
+            sent = []
+            for n in range(20):
+                strike = n == strike_job
+                ctl, out = recovery_job(unit, cfg, icount=(2 * n + 250) % 256, reinit=n == 0,
+                                        lock_pass=n == 5, pair=flags if strike else None,
+                                        **(inputs if strike else {}))
+                if out["command"]:
+                    sent.append((n, out["command"]))
+            job = max(strike_job, 13)
+            want = [(5, {"kind": on, "count": (10 + 250 + 16) % 256, "full": False}),
+                    (job, {"kind": kind, "count": (2 * job + 250 + 16) % 256, "full": False})]
+            check(sent == want, f"commands around TRACK for {name} on job {strike_job}: {sent}")
     unit = R.Recovery()
     for n in range(8):
         recovery_job(unit, cfg, reinit=n == 0, lock_pass=n == 5)
     check(unit.state == R.ST_TRACK, "not in TRACK before the add")
     ctl, out = recovery_job(unit, cfg, reinit=True)
     check(out["command"] is None, f"an add in TRACK sent {out['command']}")
+
+
+# COMMAND SPACING
+
+def command_run(unit, cfg, jobs, strikes, start=0):
+    """Runs jobs with the events of strikes (job: (inputs, pair, reinit)), returns the commands sent."""
+    sent = []
+    for n in range(start, start + jobs):
+        inputs, pair, reinit = strikes.get(n, ({}, None, False))
+        ctl, out = recovery_job(unit, cfg, icount=(2 * n + 240) % 256, pair=pair,
+                                reinit=reinit or n == 0, **inputs)
+        if out["command"]:
+            command = out["command"]
+            sent.append((n, command["kind"], command["full"], command["count"]))
+    return sent
+
+
+def test_spacing():
+    R = recovery
+    on, off, restart = sched.CMD_TRACK_ON, sched.CMD_TRACK_OFF, sched.CMD_RESTART
+    HR, HF, HON, HOFF = R.HELD_RESTART, R.HELD_FULL, R.HELD_TRACK_ON, R.HELD_TRACK_OFF
+
+    def count(n):
+        return (2 * n + 240 + 16) % 256
+
+    # Merge of a request with the held command, (held, request): held after
+    table = {
+        (None, None): None, (None, HR): HR, (None, HF): HF, (None, HON): HON, (None, HOFF): HOFF,
+        (HR, None): HR, (HR, HR): HR, (HR, HF): HF, (HR, HON): HR, (HR, HOFF): HR,
+        (HF, None): HF, (HF, HR): HF, (HF, HF): HF, (HF, HON): HF, (HF, HOFF): HF,
+        (HON, None): HON, (HON, HR): HR, (HON, HF): HF, (HON, HON): HON, (HON, HOFF): HOFF,
+        (HOFF, None): HOFF, (HOFF, HR): HR, (HOFF, HF): HF, (HOFF, HON): HON, (HOFF, HOFF): HOFF,
+    }
+    kinds = {HR: (restart, False), HF: (restart, True), HON: (on, False), HOFF: (off, False)}
+    for (held, request), want in table.items():
+        unit = R.Recovery()
+        unit.sent, unit.landing, unit.held = True, 40, held
+        command = unit.space({"icount": 38}, request)
+        check(command is None and unit.held == want and unit.sent,
+              f"held {held}, request {request}: held {unit.held}, sent {command}")
+        command = unit.space({"icount": 40}, None)
+        check(unit.held is None and unit.sent == (want is not None) and (
+              command is None if want is None else unit.landing == 56 and
+              (command["kind"], command["full"], command["count"]) == kinds[want] + (56,)),
+              f"held {held}, request {request}: sent {command} on the clearing job")
+        unit = R.Recovery()
+        unit.sent, unit.landing, unit.held = True, 40, held
+        command = unit.space({"icount": 40, "restart": True}, request)
+        kept = held if held in (HON, HOFF) else None
+        want = table[kept, request]
+        check(unit.held is None and (command is None if want is None else
+                                     (command["kind"], command["full"]) == kinds[want]),
+              f"restart flag with {held} held and {request} requested: {command}")
+
+    # Track off held and replaced by track on, sent when the track on's pair is processed
+    cfg = R.recovery_cfg(settle=1, dwell=1, timeout=0, freq_step=8)
+    unit = R.Recovery()
+    strikes = {5: ({"lock_pass": True}, None, False), 7: ({"lock_fail": True}, None, False),
+               10: ({"lock_pass": True}, None, False)}
+    sent = command_run(unit, cfg, 9, strikes)
+    check(sent == [(5, on, False, count(5))] and unit.held == HOFF, f"track off not held: {sent}")
+    sent += command_run(unit, cfg, 11, strikes, 9)
+    check(sent == [(5, on, False, count(5)), (13, on, False, count(13))],
+          f"track off replaced by track on: {sent}")
+
+    # A sample-side restart held behind track on, made full by a symbol parity error,
+    # sent on job 13, sent again on the 64th job of the wait, and its landing through INIT
+    unit = R.Recovery()
+    strikes = {5: ({"lock_pass": True}, None, False), 7: ({"runaway": True}, None, False),
+               9: ({"symbol_parity": True}, None, False)}
+    sent = command_run(unit, cfg, 12, strikes)
+    check(unit.state == R.ST_RESTART and unit.full and unit.held == HF, "restart not held full")
+    strikes[90] = ({}, {"restart": True}, True)
+    sent += command_run(unit, cfg, 79, strikes, 12)
+    check(sent == [(5, on, False, count(5)), (13, restart, True, count(13)),
+                   (73, restart, True, count(73))], f"held restart made full: {sent}")
+    check(unit.state == R.ST_SETTLE and unit.restarts == 0, "full landing not taken through INIT")
+
+    # A sample-side restart held behind track on is sent on job 13 as it is
+    unit = R.Recovery()
+    strikes = {5: ({"lock_pass": True}, None, False), 6: ({"runaway": True}, None, False)}
+    sent = command_run(unit, cfg, 20, strikes)
+    check(sent == [(5, on, False, count(5)), (13, restart, False, count(13))] and not unit.full,
+          f"sample-side restart held behind track on: {sent}")
+
+    # A full restart held behind a sample-side restart that was sent, dropped at the landing of
+    # the earlier one, which the symbol scheduler marks reinit
+    for marked in (True, False):
+        unit = R.Recovery()
+        strikes = {5: ({"lock_pass": True}, None, False), 14: ({"runaway": True}, None, False),
+                   17: ({"symbol_parity": True}, None, False),
+                   22: ({}, {"restart": True}, marked)}
+        sent = command_run(unit, cfg, 30, strikes)
+        check(sent == [(5, on, False, count(5)), (14, restart, False, count(14))]
+              and unit.held is None, f"full restart behind a sent one (reinit {marked}): {sent}")
+        check(unit.state in (R.ST_SETTLE, R.ST_ACQ, R.ST_NARROW) and not unit.sent,
+              f"landing (reinit {marked}) leaves {R.STATE_NAMES[unit.state]}")
+
+    # A bad history word with track off held reads as a command just sent, drops the
+    # track off and sends its full restart on the eighth job
+    unit = R.Recovery()
+    strikes = {5: ({"lock_pass": True}, None, False), 7: ({"lock_fail": True}, None, False),
+               9: ({"history_parity": True}, None, False)}
+    sent = command_run(unit, cfg, 30, strikes)
+    check(sent == [(5, on, False, count(5)), (17, restart, True, count(17))],
+          f"bad history word with track off held: {sent}")
+
+    # An add clears the fields, so the next command is sent at once
+    unit = R.Recovery()
+    strikes = {5: ({"lock_pass": True}, None, False), 7: ({}, None, True),
+               10: ({"lock_pass": True}, None, False)}
+    sent = command_run(unit, cfg, 12, strikes)
+    check(sent == [(5, on, False, count(5)), (10, on, False, count(10))],
+          f"commands around an add: {sent}")
+
+    # No command is sent between a command's job and the job with its count
+    rng = np.random.default_rng(11)
+    for trial in range(40):
+        unit = R.Recovery()
+        strikes = {}
+        for n in rng.choice(400, size=60, replace=False):
+            name = rng.choice(["lock_pass", "lock_fail", "runaway", "symbol_parity", "mer_loss",
+                               "history_parity", "restart", "los"])
+            if name == "restart":
+                strikes[int(n)] = ({}, {"restart": True}, bool(rng.integers(2)))
+            elif name == "los":
+                strikes[int(n)] = ({}, {"los": True}, False)
+            else:
+                strikes[int(n)] = ({name: True}, None, False)
+        sent = command_run(unit, cfg, 400, strikes)
+        jobs = [n for n, _, _, _ in sent]
+        close = [(a, b) for a, b in zip(jobs, jobs[1:]) if b - a < 8]
+        check(not close and len(sent) > 3, f"trial {trial}: commands {close} less than 8 jobs apart")
+
+
+# MER THRESHOLDS
+
+def test_mer_thr():
+    from model.channel import Channel, channel_settings
+
+    # MER_LOCK = 25 - 3 (8 - log2 M) dB and MER_LOSS 3 dB lower, in UQ8.8
+    words = {"cfg": 1, "nco_inc": 0, "tau": 0, "ring_w": 0, "mer_thr": 0, "dwell": 0,
+             "timeout": 0, "freq_step": 0, "freq_window": 0, "freq_limit": 0, "scurve_phase": 0,
+             "los": 0, "occ": 0}
+    for mod in range(8):
+        bits = 2 if mod == 0 else mod + 3
+        lock, loss = 256 * (25 - 3 * (8 - bits)), 256 * (22 - 3 * (8 - bits))
+        for mer_thr, want in ((0, (lock, loss)), (0x1234, (0x1234, loss)),
+                              (0x56780000, (lock, 0x5678)), (0x56781234, (0x1234, 0x5678)),
+                              (0x00010000, (lock, 1)), (0x00000001, (1, loss))):
+            settings = channel_settings(dict(words, cfg=1 | mod << 1, mer_thr=mer_thr))
+            seen = (settings["monitor"]["mer_lock"], settings["monitor"]["mer_loss"])
+            check(seen == want, f"MER_THR 0x{mer_thr:08x}, modulation {mod}: {seen}, expected {want}")
+
+    # A channel left at 0 runs exactly as one given its modulation's row of the table
+    rows = (0x04000700, 0x0A000D00, 0x0D001000, 0x10001300, 0x13001600, 0x16001900, 0x19001C00,
+            0x1C001F00)
+    for mod, rs in ((0, 5e6), (4, 7e6)):
+        plan, inc = gen_case.rate_words(rs)
+        signal, _, _ = gen_case.synthesize(rs, mod, 2000, offset=2e3, esn0=30, seed=mod)
+        samples, _ = gen_case.quantize(signal[:5000])
+        base = dict(words, cfg=1 | mod << 1 | plan << 4, nco_inc=inc, dwell=(64 << 16) | 16,
+                    freq_window=2**27, freq_limit=2**28)
+        runs = []
+        for mer_thr in (0, rows[mod]):
+            channel = Channel(0, dict(base, mer_thr=mer_thr))
+            channel.run(samples)
+            runs.append(([pack_record(r) for r in channel.records], channel.status, channel.sticky))
+        check(runs[0] == runs[1] and len(runs[0][0]) > 1000,
+              f"MER_THR 0 on modulation {mod} differs from the table row")
 
 
 # RECORDS AND HOLD-BACK
@@ -1154,7 +1343,8 @@ TESTS = {"fixed": test_fixed, "nco": test_nco, "gen_case": test_gen_case,
          "detectors": test_detectors, "cpd": test_cpd, "slicer": test_slicer, "eq": test_eq,
          "anchor": test_anchor,
          "gears": test_gears, "carrier": test_carrier, "monitor": test_monitor,
-         "tracking": test_tracking, "diagonal": test_diagonal,
+         "tracking": test_tracking, "diagonal": test_diagonal, "spacing": test_spacing,
+         "mer_thr": test_mer_thr,
          "recovery": test_recovery, "output": test_output}
 
 

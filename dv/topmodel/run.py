@@ -11,7 +11,7 @@ ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__)
 sys.path.insert(0, os.path.join(ROOT, "dv"))
 
 from model import gen_case  # noqa: E402
-from model.channel import (GLOBAL_RESET, HOLD_DEPTH, WORDS, Channel, hold_back,  # noqa: E402
+from model.channel import (GLOBAL_RESET, WORDS, Channel, hold_back,  # noqa: E402
                            pack_record, unpack_record)
 from model.recovery import EVENTS, ST_TRACK, STATE_NAMES  # noqa: E402
 from model.sched import CMD_RESTART, CMD_TRACK_OFF, CMD_TRACK_ON  # noqa: E402
@@ -259,22 +259,16 @@ def compare_model(cases, models, records, status, sticky, delivered):
             errors += 1
             continue
 
-        # Two commands less than 8 pairs apart land as the channel's lead decides, so
-        # only the records settled before the second one are compared
         if model["collision"] is not None:
-            upto = max(model["collision"] - HOLD_DEPTH - 1, 0)
-            print(f"    channel {ch}: a command was sent on record {model['collision']} less than "
-                  f"8 pairs after the previous one, so only records 0 to {upto - 1} are compared "
-                  "and no status")
-            expected, seen = expected[:upto], seen[:upto]
+            print(f"    channel {ch}: the command of record {model['collision']} found the "
+                  "sample side's slot occupied in the model")
+            errors += 1
         difference = first_difference(expected, seen)
         if difference:
             index, field, want, have = difference
             print(f"    mismatch: channel {ch}, record {index}, field {field}: expected {want}, "
                   f"seen {have}; model states up to it {path_text(model['path'], index)}")
             errors += 1
-            continue
-        if model["collision"] is not None:
             continue
         for key, name in zip(STATUS_KEYS, STATUS_NAMES):
             want, have = model["status"][key], status.get(ch, {}).get(key)
@@ -302,9 +296,8 @@ def event_summary(models):
               for bit in range(len(EVENTS))]
     tracking = tracking_channels(models)
     valid = sum(sum((word >> 81) & 1 for word in model["records"]) for model in models.values())
-    collisions = sum(1 for model in models.values() if model["collision"] is not None)
     return (f"{len(tracking)} channels reach TRACK ({', '.join(map(str, tracking)) or 'none'}), "
-            f"{collisions} with commands less than 8 pairs apart, {valid} valid records, "
+            f"{valid} valid records, "
             "sticky events on "
             + ", ".join(f"{name} {count}" for name, count in zip(EVENTS, counts) if count))
 
@@ -336,9 +329,6 @@ def check_tracking(channels, models):
         entries = [number for number, state in model["path"] if state == ST_TRACK]
         if not entries:
             print(f"    channel {ch} does not reach TRACK in the model")
-            errors += 1
-        elif model["collision"] is not None:
-            print(f"    channel {ch} sends commands less than 8 pairs apart")
             errors += 1
         else:
             print(f"channel {ch:2d} enters TRACK on records {', '.join(map(str, entries))}")
