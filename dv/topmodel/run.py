@@ -13,7 +13,8 @@ sys.path.insert(0, os.path.join(ROOT, "dv"))
 from model import gen_case  # noqa: E402
 from model.channel import (GLOBAL_RESET, WORDS, Channel, hold_back,  # noqa: E402
                            pack_record, unpack_record)
-from model.recovery import EVENTS, ST_TRACK, STATE_NAMES  # noqa: E402
+from model.recovery import (EVENTS, HELD_FULL, HELD_TRACK_OFF, HELD_TRACK_ON, ST_ACQ,  # noqa: E402
+                            ST_SETTLE, ST_TRACK, STATE_NAMES)
 from model.sched import CMD_RESTART, CMD_TRACK_OFF, CMD_TRACK_ON  # noqa: E402
 
 CPD_PROFILE = 0x16440C81  # recommended for a CPD channel, the PROFILE1 reset value
@@ -89,7 +90,7 @@ def plan_channel(ch, args, rng):
         "nco_inc": inc,
         "tau": tau | (tau << 16),
         "ring_w": args.ring_w.get(ch, 0),
-        "mer_thr": (decibels(mer_loss) << 16) | decibels(mer_lock),
+        "mer_thr": 0 if ch in args.mer_default else (decibels(mer_loss) << 16) | decibels(mer_lock),
         "dwell": (settle << 16) | dwell,
         "timeout": (failures << 28) | (rng.choice((0, 1, 2)) << 24) | first_timeout,
         "freq_step": carrier_units(rs / 64, rs),
@@ -117,6 +118,11 @@ def plan_cases(args, folder):
     if args.cpd_channels:
         globals_["profiles"] = globals_["profiles"][:3] + (CPD_PROFILE,)
     cases = [plan_channel(ch, args, rng) for ch in args.channels]
+    write_cases(cases, globals_, folder)
+    return cases, globals_
+
+
+def write_cases(cases, globals_, folder):
     with open(os.path.join(folder, "cases.txt"), "w") as handle:
         handle.write(" ".join(f"{globals_[name]:08x}" for name in
                               ("stats_window", "timing_loop", "eq_step", "eq_diverge", "agc_loop",
@@ -130,7 +136,75 @@ def plan_cases(args, folder):
                 samples.write("\n")
             handle.write(f"{case['ch']} " + " ".join(f"{case['words'][name]:08x}" for name in WORDS)
                          + f" {path}\n")
-    return cases, globals_
+
+
+# COMMAND GAPS
+
+GAP_REQUEST = {"loss": HELD_TRACK_OFF, "off": HELD_TRACK_OFF, "restart": HELD_FULL}
+MER_LOSS_ALWAYS = 0xFF00  # 255 dB, so the first TRACK job loses lock
+
+
+def trace_channel(item):
+    case, globals_ = item
+    channel = Channel(case["ch"], case["words"], globals_)
+    channel.run(case["samples"])
+    return case["ch"], channel.trace
+
+
+def track_entry(trace):
+    """Record of the first entry into TRACK and the SETTLE job that started its attempt."""
+    for n, (before, after, _) in enumerate(trace):
+        if after == ST_TRACK and before != ST_TRACK:
+            start = max(m for m in range(n) if trace[m][:2] == (ST_SETTLE, ST_ACQ))
+            return n, start
+    return None, None
+
+
+def place_gaps(cases, globals_, gaps, jobs):
+    """Words that make each named channel request its next command k pairs after track on.
+
+    A first model run finds the channel's TRACK entry. Loss of lock (k = 1) comes
+    from a MER_LOSS that no MER reaches. For the others the attempt timeout, no
+    longer doubled, expires on the job k after the entry, with escalation after
+    one failure for a restart and without escalation for a track off.
+    """
+    planned = [case for case in cases if case["ch"] in gaps]
+    with multiprocessing.Pool(jobs) as pool:
+        traces = dict(pool.imap_unordered(trace_channel, [(case, globals_) for case in planned]))
+    for case in planned:
+        ch = case["ch"]
+        k, action = gaps[ch]
+        entry, start = track_entry(traces[ch])
+        if entry is None:
+            fail(f"channel {ch} does not reach TRACK, so no command gap can be placed")
+        words = case["words"]
+        if action == "loss":
+            words["mer_thr"] = (MER_LOSS_ALWAYS << 16) | (words["mer_thr"] & 0xFFFF)
+            words["timeout"] = 0
+        else:
+            words["timeout"] = (int(action == "restart") << 28) | (entry + k - start)
+        case["gap"] = (entry, k, action)
+        print(f"channel {ch:2d}: TRACK entry on record {entry}, {action} requested {k} pairs later")
+
+
+def check_gaps(cases, models):
+    """Each gap channel must request track on and then its command exactly k pairs later."""
+    errors = 0
+    for case in cases:
+        if "gap" not in case:
+            continue
+        entry, k, action = case["gap"]
+        requests = models[case["ch"]]["requests"]
+        want = [(entry, HELD_TRACK_ON), (entry + k, GAP_REQUEST[action])]
+        sent = [(record, command["kind"]) for record, command in models[case["ch"]]["commands"]
+                if entry <= record <= entry + k + 8]
+        if requests[:2] != want:
+            print(f"    channel {case['ch']}: requests {requests[:2]}, planned {want}")
+            errors += 1
+        else:
+            print(f"channel {case['ch']:2d}: track on requested on record {entry} and {action} "
+                  f"{k} pairs later, sent on records {', '.join(str(record) for record, _ in sent)}")
+    return errors
 
 
 def run_filter(cases, channels):
@@ -204,7 +278,8 @@ def model_channel(item):
     return {"ch": case["ch"], "records": [pack_record(r) for r in records],
             "raw_valid": sum(r["valid"] for r in channel.records),
             "status": channel.status, "sticky": channel.sticky, "path": path,
-            "commands": channel.commands, "collision": channel.collision,
+            "commands": channel.commands, "requests": channel.requests,
+            "collision": channel.collision,
             "seconds": time.time() - start}
 
 
@@ -363,6 +438,11 @@ def main():
     parser.add_argument("--ring-w", default="",
                         help="programmed RING_W words, for example 9:0x70000000,27:0x11224468")
     parser.add_argument("--alone", default="", help="channels also run alone, for example 3,17")
+    parser.add_argument("--mer-default", default="",
+                        help="channels with MER_THR left at 0, the modulation's default thresholds")
+    parser.add_argument("--gaps", default="",
+                        help="channels that request a command k pairs after track on, as ch:k:action "
+                             "with action loss (k = 1), off or restart, for example 5:1:loss,12:20:restart")
     parser.add_argument("--expect-track", default="",
                         help="channels that must enter TRACK in the model and be compared in full")
     parser.add_argument("--ready-low", type=float, default=0.0, help="share of cycles with TREADY low")
@@ -395,14 +475,24 @@ def main():
     args.expect_track = channel_list(args.expect_track)
     args.cpd_channels = channel_list(args.cpd_channels)
     args.track_channels = channel_list(args.track_channels)
+    args.mer_default = channel_list(args.mer_default)
     args.ring_w = {int(ch): int(word, 0) for ch, word in
                    (item.split(":") for item in filter(None, args.ring_w.split(",")))}
     args.model_channels = channel_list(args.model_channels) if args.model_channels else args.channels
+    args.gaps = {int(ch): (int(k), action) for ch, k, action in
+                 (item.split(":") for item in filter(None, args.gaps.split(",")))}
+    for ch, (k, action) in args.gaps.items():
+        if action not in GAP_REQUEST or k < 1 or (action == "loss" and k != 1):
+            parser.error(f"--gaps {ch}:{k}:{action}")
+        args.track_channels.append(ch)
 
     folder = os.path.join(ROOT, "build", "tests", "topmodel", args.name)
     os.makedirs(folder, exist_ok=True)
     start = time.time()
     cases, globals_ = plan_cases(args, folder)
+    if args.gaps:
+        place_gaps(cases, globals_, args.gaps, args.jobs)
+        write_cases(cases, globals_, folder)
 
     # The models run while the simulations do
     simulations = []
@@ -442,6 +532,7 @@ def main():
             errors += compare_alone(args.alone, logs["32 channels"][0], alone_records)
     print(event_summary(models))
     errors += check_tracking(args.expect_track, models)
+    errors += check_gaps(compared, models)
     print(f"wall time {time.time() - start:.0f} s")
     if errors:
         fail(f"{errors} differences")
