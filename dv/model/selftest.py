@@ -383,10 +383,16 @@ def test_eq():
         mu_s, mu_d = unit.mu_s, unit.mu_d
         mid = tuple(int(v) for v in rng.integers(-8000, 8000, size=2))
         ontime = tuple(int(v) for v in rng.integers(-8000, 8000, size=2))
-        y, y_m = unit.filter(mid, ontime, eq.EQ_DD, 0)
+        anchor = (0, 31, int(rng.integers(1, 31)))[trial % 3]
+        shift = None if anchor == 31 else anchor or 14
+        theta = np.angle(w0[eq.REFERENCE])
+        direction = 0 if shift is None else -np.sign(np.sin(4 * theta))
+        y, y_m = unit.filter(mid, ontime, eq.EQ_DD, 0, eq_anchor=anchor, mod=mod)
 
-        # LMS steps in floating point, stored taps in units of 2^-22
+        # LMS steps and the anchor turn in floating point, stored taps in units of 2^-22
         w1 = w0 - np.conj(x0) * s0 / 2**(4 + mu_s) / 2**22
+        if shift is not None:
+            w1 = w1 + direction * 1j * w0 / 2**shift
         b1 = b0 + 16 * np.conj(a0) * e0 / 2**mu_d / 2**22
         w_seen = np.array([complex(*t) for t in unit.ffe]) / 2**22
         b_seen = np.array([complex(*t) for t in unit.dfe]) / 2**22
@@ -418,6 +424,100 @@ def test_eq():
         if abs(ideal.real) < 32000 and abs(ideal.imag) < 32000:
             check(abs(complex(*unit.s) - ideal) <= 1 + abs(complex(*y)) / 2**15,
                   f"eq CMA error {unit.s}, ideal {ideal:.1f}")
+
+
+def anchor_job(unit, mode, eq_anchor, mod=5):
+    """One job whose only tap change is the anchor turn: no error stored, no leakage."""
+    unit.s = unit.e_d = (0, 0)
+    unit.line = [(0, 0)] * eq.TAPS
+    unit.filter((0, 0), (0, 0), mode, 0, eq_anchor=eq_anchor, mod=mod)
+
+
+def tap_at(degrees, magnitude=0.9):
+    value = magnitude * eq.ONE * np.exp(1j * np.radians(degrees))
+    return int(round(value.real)), int(round(value.imag))
+
+
+def test_anchor():
+    rng = np.random.default_rng(5)
+    ffe_angles = rng.uniform(0, 360, size=eq.TAPS)
+
+    # Every tap turns by 2^-s rad in the direction that moves tap 8 to its nearest axis
+    for degrees, want in ((10, -1), (80, 1), (100, -1), (170, 1), (190, -1), (260, 1), (280, -1),
+                          (350, 1), (0, 0), (90, 0), (180, 0), (45, 0), (135, 0), (225, 0),
+                          (315, 0)):
+        for mode in (eq.EQ_CMA, eq.EQ_DD):
+            for anchor, shift in ((0, 14), (9, 9), (1, 1), (30, 30), (31, None)):
+                unit = eq.Equalizer()
+                unit.ffe = [tap_at(angle, 0.3) for angle in ffe_angles]
+                unit.ffe[eq.REFERENCE] = tap_at(degrees)
+                unit.dfe = [tap_at(angle, 0.1) for angle in ffe_angles]
+                before, dfe_before = list(unit.ffe), list(unit.dfe)
+                anchor_job(unit, mode, anchor)
+                turn = 0 if shift is None else want
+                for k in range(eq.TAPS):
+                    w0, w1 = complex(*before[k]), complex(*unit.ffe[k])
+                    ideal = w0 * (1 + turn * 1j * 2.0**-(shift or 0)) if turn else w0
+                    check(abs(w1.real - ideal.real) <= 0.5 and abs(w1.imag - ideal.imag) <= 0.5,
+                          f"anchor at {degrees} deg, mode {mode}, EQ_ANCHOR {anchor}, tap {k}: "
+                          f"{unit.ffe[k]}, ideal {ideal:.1f}")
+                if turn and 4 <= shift <= 16:
+                    moved = np.degrees(np.angle(complex(*unit.ffe[eq.REFERENCE]) / complex(*before[eq.REFERENCE])))
+                    nearest = 90 * round(degrees / 90)
+                    closer = abs(degrees + moved - nearest) < abs(degrees - nearest)
+                    check(closer, f"anchor at {degrees} deg, shift {shift}: moved {moved:.5f} deg")
+                if mode == eq.EQ_DD:
+                    check(unit.dfe == dfe_before, f"anchor turned the DFE at {degrees} deg")
+
+    # The same turn for every modulation at the default, and none in FREEZE
+    for mod in range(8):
+        unit = eq.Equalizer()
+        unit.ffe[eq.REFERENCE] = tap_at(10)
+        anchor_job(unit, eq.EQ_CMA, 0, mod)
+        w_r, w_i = tap_at(10)
+        check(unit.ffe[eq.REFERENCE] == (w_r + rnd(w_i, 14), w_i - rnd(w_r, 14)),
+              f"default shift of modulation {mod}: {unit.ffe[eq.REFERENCE]}")
+        unit = eq.Equalizer()
+        unit.ffe = [tap_at(angle, 0.3) for angle in ffe_angles]
+        unit.ffe[eq.REFERENCE] = tap_at(10)
+        before = list(unit.ffe)
+        anchor_job(unit, eq.EQ_FREEZE, 1, mod)
+        check(unit.ffe == before, f"a FREEZE job turned the taps of modulation {mod}")
+
+    # Small negative parts are rounded, not floored, so they do not drift
+    unit = eq.Equalizer()
+    unit.ffe = [(-3, -5)] * eq.TAPS
+    unit.ffe[eq.REFERENCE] = tap_at(80)
+    anchor_job(unit, eq.EQ_CMA, 0)
+    check(unit.ffe[0] == (-3, -5), f"small taps turned to {unit.ffe[0]}")
+
+    # Saturation with the turn in the same add
+    unit = eq.Equalizer()
+    unit.ffe[eq.REFERENCE] = (2**23 - 1, 2**23 - 2**19)
+    anchor_job(unit, eq.EQ_CMA, 2)
+    want = (2**23 - 1, 2**23 - 2**19 - rnd(2**23 - 1, 2))
+    check(unit.ffe[eq.REFERENCE] == want, f"saturated turn {unit.ffe[eq.REFERENCE]}, expected {want}")
+
+    # The direction comes from tap 8 after a reset value replaced it
+    unit = eq.Equalizer()
+    unit.ffe = [tap_at(angle, 0.3) for angle in ffe_angles]
+    unit.ffe[eq.REFERENCE] = tap_at(10)
+    unit.pending_reset = True
+    anchor_job(unit, eq.EQ_CMA, 0)
+    check(unit.ffe[eq.REFERENCE] == (eq.ONE, 0) and all(tap == (0, 0) for k, tap in
+                                                       enumerate(unit.ffe) if k != eq.REFERENCE),
+          "a reset job turned its taps")
+
+    # With no error the reference tap settles on the axis within one turn step
+    unit = eq.Equalizer()
+    unit.ffe[eq.REFERENCE] = tap_at(10)
+    angles = []
+    for _ in range(80):
+        anchor_job(unit, eq.EQ_DD, 8)
+        angles.append(np.degrees(np.angle(complex(*unit.ffe[eq.REFERENCE]))))
+    check(angles[0] < 10 and abs(angles[-1]) <= np.degrees(2.0**-8) * 1.01
+          and abs(angles[-1] - angles[-2]) <= np.degrees(2.0**-8) * 1.01,
+          f"reference tap did not settle on the axis: {angles[0]:.3f} to {angles[-1]:.4f} deg")
 
 
 # LOOP GEARS
@@ -637,7 +737,11 @@ def restart_command(count, full):
     return {"kind": sched.CMD_RESTART, "count": count % 256, "full": full}
 
 
-def recovery_job(unit, cfg, icount=0, pair=None, reinit=False, **inputs):
+def recovery_job(unit, cfg, icount=None, pair=None, reinit=False, **inputs):
+    """One job. The pair count goes up by 2 per job unless the caller names it."""
+    if icount is None:
+        icount = getattr(unit, "next_icount", 0)
+    unit.next_icount = (icount + 2) % 256
     flags = {"icount": icount, "gap": False, "los": False, "sparity": False, "restart": False}
     flags.update(pair or {})
     ctl = unit.control(reinit, flags["restart"])
@@ -672,7 +776,7 @@ def test_recovery():
     unit = R.Recovery()
     lengths, centres, command, run = [], [], None, 0
     for n in range(200):
-        ctl, out = recovery_job(unit, cfg, icount=n % 256, reinit=n == 0, coarse_freq=777,
+        ctl, out = recovery_job(unit, cfg, icount=2 * n % 256, reinit=n == 0, coarse_freq=777,
                                 loop_freq=(n * 2**23) % 2**31)
         if ctl["centre_load"]:
             centres.append(ctl["centre"])
@@ -686,7 +790,7 @@ def test_recovery():
             break
     check(lengths == [5, 10, 20, 20, 20], f"attempt lengths {lengths}")
     check(centres == [777, 1777, -223, 2777, -1223, 3777], f"window centres {centres}")
-    check(command is not None and command[1] == restart_command(command[0] + 16, True)
+    check(command is not None and command[1] == restart_command(2 * command[0] + 16, True)
           and "RESTART" in command[2], f"escalation {command}")
     check(unit.relocks == 5 and unit.restarts == 1, f"relocks {unit.relocks}, restarts {unit.restarts}")
 
@@ -782,21 +886,32 @@ def test_recovery():
         for n in range(30):
             ctl, out = recovery_job(unit, cfg, reinit=n == 0, lock_pass=True, mer_loss=n in (8, 12))
         counters = (out["attempts"], out["relocks"])
+        icount = unit.next_icount
         ctl = unit.control(parity=word == "control_parity")
-        out = unit.decide({"icount": 7, "gap": False, "los": False, "sparity": False, "restart": False},
-                          dict(QUIET, **{word: True}), cfg)
+        out = unit.decide({"icount": icount, "gap": False, "los": False, "sparity": False,
+                           "restart": False}, dict(QUIET, **{word: True}), cfg)
+        unit.next_icount = icount + 2
         kept = (out["attempts"], out["relocks"]) == counters
-        check(out["command"] == restart_command(23, True) and "SYMBOL_PARITY" in out["events"]
-              and out["invalidate"] and not out["valid"] and out["state"] == R.ST_RESTART,
-              f"{word} in TRACK: {out['command']} {out['events']}")
+        check("SYMBOL_PARITY" in out["events"] and out["invalidate"] and not out["valid"]
+              and out["state"] == R.ST_RESTART, f"{word} in TRACK: {out['events']}")
         check(counters[1] > 0 and kept == (word == "control_parity"),
               f"{word}: counters {counters} before, {out['attempts']}, {out['relocks']} after")
         if word == "control_parity":
             check(ctl["state"] == R.ST_INIT and ctl["freeze"] and not ctl["centre_load"],
                   f"control of the job after a bad control word {ctl}")
-        ctl, out = recovery_job(unit, cfg, **{word: True})
-        check((out["command"] is None) == (word == "control_parity") and out["state"] == R.ST_RESTART,
-              f"{word} in a full RESTART: {out['command']}")
+            check(out["command"] == restart_command(icount + 16, True),
+                  f"{word} in TRACK sent {out['command']}")
+        else:
+            # A bad history word reads as a command just sent, so the full restart waits 8 jobs
+            sent = [out["command"]] + [recovery_job(unit, cfg)[1]["command"] for _ in range(8)]
+            check(sent == [None] * 8 + [restart_command(icount + 32, True)],
+                  f"{word} in TRACK sent {sent}")
+        icount = unit.next_icount
+        sent = [recovery_job(unit, cfg, **{word: True})[1]]
+        sent += [recovery_job(unit, cfg)[1] for _ in range(8)]
+        want = [None] * 9 if word == "control_parity" else [None] * 8 + [restart_command(icount + 32, True)]
+        check([out["command"] for out in sent] == want and sent[0]["state"] == R.ST_RESTART,
+              f"{word} in a full RESTART: {[out['command'] for out in sent]}")
 
     # A restart that never lands is sent again on the 64th job in RESTART
     for full in (False, True):
@@ -805,7 +920,7 @@ def test_recovery():
         commands = []
         for n in range(200):
             runaway = not full and n == 3
-            ctl, out = recovery_job(unit, cfg, icount=n % 256, reinit=n == 0, mer_ok=False,
+            ctl, out = recovery_job(unit, cfg, icount=2 * n % 256, reinit=n == 0, mer_ok=False,
                                     runaway=runaway, pair={"restart": n == 190})
             if out["command"] and n < 190:
                 commands.append((n, out["command"]))
@@ -814,11 +929,96 @@ def test_recovery():
             if n == 190:
                 landed = out["state"]
         first = commands[0][0] if commands else 0
-        expected = [(first + 64 * k, restart_command(first + 64 * k + 16, full))
+        expected = [(first + 64 * k, restart_command(2 * (first + 64 * k) + 16, full))
                     for k in range(3)]
         check(commands == expected, f"restart sent again (full {full}): {commands}")
         check(waiting == R.ST_RESTART and landed == (R.ST_INIT if full else R.ST_SETTLE),
               f"late landing (full {full}) leaves {landed}")
+
+
+# DIAGONAL LOCK ON THE AVERAGE LOOP FREQUENCY
+
+def narrow_entry(loop_freqs, dwell):
+    """ACQ job on which diagonal lock is found, worked from the rule in 32-bit unsigned words."""
+    mask = (1 << 32) - 1
+    average = ref = count = 0
+    for n, value in enumerate(loop_freqs):
+        value &= mask
+        drift = (average - ref) & mask
+        steady = count != 0 and (drift < 1 << 22 or drift >= (1 << 32) - (1 << 22))
+        if count == 0:
+            average = value
+        else:
+            step = (value - average) & mask
+            step = (step >> 6) | (0xFC000000 if step >> 31 else 0)
+            average = (average + step) & mask
+        if steady:
+            count += 1
+        else:
+            ref, count = average, 1
+        if count >= dwell:
+            return n
+    return None
+
+
+def acq_jobs(loop_freqs, dwell, settle=2):
+    """Runs the controller to ACQ and returns the ACQ job that moves to NARROW."""
+    R = recovery
+    cfg = R.recovery_cfg(settle=settle, dwell=dwell, timeout=0)
+    unit = R.Recovery()
+    for n in range(settle + 1):
+        recovery_job(unit, cfg, reinit=n == 0)
+    unit.counts = []
+    for n, value in enumerate(loop_freqs):
+        check(unit.state == R.ST_ACQ, "not in ACQ")
+        recovery_job(unit, cfg, loop_freq=wrap(value, 32))
+        unit.counts.append(unit.count)
+        if unit.state == R.ST_NARROW:
+            return n, unit
+    return None, unit
+
+
+def test_diagonal():
+    rng = np.random.default_rng(17)
+    step = 1 << 22
+    cases = {
+        "constant": ([123456789] * 40, 16),
+        "detector noise of 2^24 either side": ([5 * step + (1 << 24) * (-1) ** n for n in range(200)], 16),
+        "noise of 2^28 either side": ([(1 << 28) * (-1) ** n for n in range(300)], 16),
+        "a step of 2^25 on job 10": ([0] * 10 + [1 << 25] * 200, 24),
+        "across the wrap": ([(2**31 - 2**20) if n % 2 else (-2**31 + 2**20) for n in range(60)], 16),
+        "random walk": (list(np.cumsum(rng.integers(-2**22, 2**22, size=400))), 32),
+        "random": (list(rng.integers(-2**31, 2**31, size=300)), 3),
+        "alternating 2^30": ([(1 << 30) * (-1) ** n for n in range(300)], 3),
+    }
+    for name, (freqs, dwell) in cases.items():
+        freqs = [int(value) for value in freqs]
+        want = narrow_entry(freqs, dwell)
+        seen, _ = acq_jobs(freqs, dwell)
+        check(seen == want, f"diagonal lock, {name}: NARROW on ACQ job {seen}, expected {want}")
+
+    # Values worked by hand: constant lock on job DWELL - 1, noise of 2^24 either side
+    # of a mean averaged out, a loop that moves the average 2^24 per job never steady
+    check(acq_jobs([7] * 20, 8)[0] == 7, "constant loop frequency")
+    check(acq_jobs([(1 << 24) * (-1) ** n for n in range(400)], 64)[0] is not None,
+          "detector noise of 2^24 either side stops diagonal lock")
+    check(acq_jobs([(1 << 30) * (-1) ** n for n in range(300)], 3)[0] is None,
+          "alternating 2^30 found steady")
+
+    # After a step of 2^25 the average moves 2^25 (1 - (63/64)^k) in k jobs, which passes
+    # 2^22 at k = 9, so the count goes on to job 18 and starts over on job 19
+    _, unit = acq_jobs([0] * 10 + [1 << 25] * 20, 100)
+    check(unit.counts[:19] == list(range(1, 20)) and unit.counts[19] == 1,
+          f"counts around a step of 2^25: {unit.counts[:24]}")
+
+    # The average and its reference are kept outside ACQ and start over on the first ACQ job
+    _, unit = acq_jobs([3 << 22] * 10, 4)
+    kept = (unit.average, unit.ref)
+    cfg = recovery.recovery_cfg(settle=2, dwell=4, timeout=0)
+    for _ in range(5):
+        recovery_job(unit, cfg, loop_freq=1 << 30)
+    check(unit.state == recovery.ST_NARROW and (unit.average, unit.ref) == kept,
+          f"average changed in NARROW: {kept} to {(unit.average, unit.ref)}")
 
 
 # TRACKING COMMANDS
@@ -905,25 +1105,199 @@ def test_tracking():
     cfg = R.recovery_cfg(settle=1, dwell=2, timeout=0, freq_step=8)
     cases = {"lock_fail": ({"lock_fail": True}, {}, off), "los": ({}, {"los": True}, off),
              "sparity": ({}, {"sparity": True}, restart), "runaway": ({"runaway": True}, {}, restart)}
+    # A command requested less than 8 jobs after track on waits for the job whose count
+    # is the track on's count, job 13 here, across the wrap of the count
     for name, (inputs, flags, kind) in cases.items():
-        unit = R.Recovery()
-        sent = []
-        for n in range(12):
-            strike = n == 8
-            ctl, out = recovery_job(unit, cfg, icount=(2 * n + 250) % 256, reinit=n == 0,
-                                    lock_pass=n == 5, pair=flags if strike else None,
-                                    **(inputs if strike else {}))
-            if out["command"]:
-                sent.append((n, out["command"]))
-        want = [(5, {"kind": on, "count": (10 + 250 + 16) % 256, "full": False}),
-                (8, {"kind": kind, "count": (16 + 250 + 16) % 256, "full": False})]
-        check(sent == want, f"commands around TRACK for {name}: {sent}")
+        for strike_job in (6, 8, 12, 13, 14):
+            unit = R.Recovery()
+            sent = []
+            for n in range(20):
+                strike = n == strike_job
+                ctl, out = recovery_job(unit, cfg, icount=(2 * n + 250) % 256, reinit=n == 0,
+                                        lock_pass=n == 5, pair=flags if strike else None,
+                                        **(inputs if strike else {}))
+                if out["command"]:
+                    sent.append((n, out["command"]))
+            job = max(strike_job, 13)
+            want = [(5, {"kind": on, "count": (10 + 250 + 16) % 256, "full": False}),
+                    (job, {"kind": kind, "count": (2 * job + 250 + 16) % 256, "full": False})]
+            check(sent == want, f"commands around TRACK for {name} on job {strike_job}: {sent}")
     unit = R.Recovery()
     for n in range(8):
         recovery_job(unit, cfg, reinit=n == 0, lock_pass=n == 5)
     check(unit.state == R.ST_TRACK, "not in TRACK before the add")
     ctl, out = recovery_job(unit, cfg, reinit=True)
     check(out["command"] is None, f"an add in TRACK sent {out['command']}")
+
+
+# COMMAND SPACING
+
+def command_run(unit, cfg, jobs, strikes, start=0):
+    """Runs jobs with the events of strikes (job: (inputs, pair, reinit)), returns the commands sent."""
+    sent = []
+    for n in range(start, start + jobs):
+        inputs, pair, reinit = strikes.get(n, ({}, None, False))
+        ctl, out = recovery_job(unit, cfg, icount=(2 * n + 240) % 256, pair=pair,
+                                reinit=reinit or n == 0, **inputs)
+        if out["command"]:
+            command = out["command"]
+            sent.append((n, command["kind"], command["full"], command["count"]))
+    return sent
+
+
+def test_spacing():
+    R = recovery
+    on, off, restart = sched.CMD_TRACK_ON, sched.CMD_TRACK_OFF, sched.CMD_RESTART
+    HR, HF, HON, HOFF = R.HELD_RESTART, R.HELD_FULL, R.HELD_TRACK_ON, R.HELD_TRACK_OFF
+
+    def count(n):
+        return (2 * n + 240 + 16) % 256
+
+    # Merge of a request with the held command, (held, request): held after
+    table = {
+        (None, None): None, (None, HR): HR, (None, HF): HF, (None, HON): HON, (None, HOFF): HOFF,
+        (HR, None): HR, (HR, HR): HR, (HR, HF): HF, (HR, HON): HR, (HR, HOFF): HR,
+        (HF, None): HF, (HF, HR): HF, (HF, HF): HF, (HF, HON): HF, (HF, HOFF): HF,
+        (HON, None): HON, (HON, HR): HR, (HON, HF): HF, (HON, HON): HON, (HON, HOFF): HOFF,
+        (HOFF, None): HOFF, (HOFF, HR): HR, (HOFF, HF): HF, (HOFF, HON): HON, (HOFF, HOFF): HOFF,
+    }
+    kinds = {HR: (restart, False), HF: (restart, True), HON: (on, False), HOFF: (off, False)}
+    for (held, request), want in table.items():
+        unit = R.Recovery()
+        unit.sent, unit.landing, unit.held = True, 40, held
+        command = unit.space({"icount": 38}, request)
+        check(command is None and unit.held == want and unit.sent,
+              f"held {held}, request {request}: held {unit.held}, sent {command}")
+        command = unit.space({"icount": 40}, None)
+        check(unit.held is None and unit.sent == (want is not None) and (
+              command is None if want is None else unit.landing == 56 and
+              (command["kind"], command["full"], command["count"]) == kinds[want] + (56,)),
+              f"held {held}, request {request}: sent {command} on the clearing job")
+        unit = R.Recovery()
+        unit.sent, unit.landing, unit.held = True, 40, held
+        command = unit.space({"icount": 40, "restart": True}, request)
+        kept = held if held in (HON, HOFF) else None
+        want = table[kept, request]
+        check(unit.held is None and (command is None if want is None else
+                                     (command["kind"], command["full"]) == kinds[want]),
+              f"restart flag with {held} held and {request} requested: {command}")
+
+    # Track off held and replaced by track on, sent when the track on's pair is processed
+    cfg = R.recovery_cfg(settle=1, dwell=1, timeout=0, freq_step=8)
+    unit = R.Recovery()
+    strikes = {5: ({"lock_pass": True}, None, False), 7: ({"lock_fail": True}, None, False),
+               10: ({"lock_pass": True}, None, False)}
+    sent = command_run(unit, cfg, 9, strikes)
+    check(sent == [(5, on, False, count(5))] and unit.held == HOFF, f"track off not held: {sent}")
+    sent += command_run(unit, cfg, 11, strikes, 9)
+    check(sent == [(5, on, False, count(5)), (13, on, False, count(13))],
+          f"track off replaced by track on: {sent}")
+
+    # A sample-side restart held behind track on, made full by a symbol parity error,
+    # sent on job 13, sent again on the 64th job of the wait, and its landing through INIT
+    unit = R.Recovery()
+    strikes = {5: ({"lock_pass": True}, None, False), 7: ({"runaway": True}, None, False),
+               9: ({"symbol_parity": True}, None, False)}
+    sent = command_run(unit, cfg, 12, strikes)
+    check(unit.state == R.ST_RESTART and unit.full and unit.held == HF, "restart not held full")
+    strikes[90] = ({}, {"restart": True}, True)
+    sent += command_run(unit, cfg, 79, strikes, 12)
+    check(sent == [(5, on, False, count(5)), (13, restart, True, count(13)),
+                   (73, restart, True, count(73))], f"held restart made full: {sent}")
+    check(unit.state == R.ST_SETTLE and unit.restarts == 0, "full landing not taken through INIT")
+
+    # A sample-side restart held behind track on is sent on job 13 as it is
+    unit = R.Recovery()
+    strikes = {5: ({"lock_pass": True}, None, False), 6: ({"runaway": True}, None, False)}
+    sent = command_run(unit, cfg, 20, strikes)
+    check(sent == [(5, on, False, count(5)), (13, restart, False, count(13))] and not unit.full,
+          f"sample-side restart held behind track on: {sent}")
+
+    # A full restart held behind a sample-side restart that was sent, dropped at the landing of
+    # the earlier one, which the symbol scheduler marks reinit
+    for marked in (True, False):
+        unit = R.Recovery()
+        strikes = {5: ({"lock_pass": True}, None, False), 14: ({"runaway": True}, None, False),
+                   17: ({"symbol_parity": True}, None, False),
+                   22: ({}, {"restart": True}, marked)}
+        sent = command_run(unit, cfg, 30, strikes)
+        check(sent == [(5, on, False, count(5)), (14, restart, False, count(14))]
+              and unit.held is None, f"full restart behind a sent one (reinit {marked}): {sent}")
+        check(unit.state in (R.ST_SETTLE, R.ST_ACQ, R.ST_NARROW) and not unit.sent,
+              f"landing (reinit {marked}) leaves {R.STATE_NAMES[unit.state]}")
+
+    # A bad history word with track off held reads as a command just sent, drops the
+    # track off and sends its full restart on the eighth job
+    unit = R.Recovery()
+    strikes = {5: ({"lock_pass": True}, None, False), 7: ({"lock_fail": True}, None, False),
+               9: ({"history_parity": True}, None, False)}
+    sent = command_run(unit, cfg, 30, strikes)
+    check(sent == [(5, on, False, count(5)), (17, restart, True, count(17))],
+          f"bad history word with track off held: {sent}")
+
+    # An add clears the fields, so the next command is sent at once
+    unit = R.Recovery()
+    strikes = {5: ({"lock_pass": True}, None, False), 7: ({}, None, True),
+               10: ({"lock_pass": True}, None, False)}
+    sent = command_run(unit, cfg, 12, strikes)
+    check(sent == [(5, on, False, count(5)), (10, on, False, count(10))],
+          f"commands around an add: {sent}")
+
+    # No command is sent between a command's job and the job with its count
+    rng = np.random.default_rng(11)
+    for trial in range(40):
+        unit = R.Recovery()
+        strikes = {}
+        for n in rng.choice(400, size=60, replace=False):
+            name = rng.choice(["lock_pass", "lock_fail", "runaway", "symbol_parity", "mer_loss",
+                               "history_parity", "restart", "los"])
+            if name == "restart":
+                strikes[int(n)] = ({}, {"restart": True}, bool(rng.integers(2)))
+            elif name == "los":
+                strikes[int(n)] = ({}, {"los": True}, False)
+            else:
+                strikes[int(n)] = ({name: True}, None, False)
+        sent = command_run(unit, cfg, 400, strikes)
+        jobs = [n for n, _, _, _ in sent]
+        close = [(a, b) for a, b in zip(jobs, jobs[1:]) if b - a < 8]
+        check(not close and len(sent) > 3, f"trial {trial}: commands {close} less than 8 jobs apart")
+
+
+# MER THRESHOLDS
+
+def test_mer_thr():
+    from model.channel import Channel, channel_settings
+
+    # MER_LOCK = 25 - 3 (8 - log2 M) dB and MER_LOSS 3 dB lower, in UQ8.8
+    words = {"cfg": 1, "nco_inc": 0, "tau": 0, "ring_w": 0, "mer_thr": 0, "dwell": 0,
+             "timeout": 0, "freq_step": 0, "freq_window": 0, "freq_limit": 0, "scurve_phase": 0,
+             "los": 0, "occ": 0}
+    for mod in range(8):
+        bits = 2 if mod == 0 else mod + 3
+        lock, loss = 256 * (25 - 3 * (8 - bits)), 256 * (22 - 3 * (8 - bits))
+        for mer_thr, want in ((0, (lock, loss)), (0x1234, (0x1234, loss)),
+                              (0x56780000, (lock, 0x5678)), (0x56781234, (0x1234, 0x5678)),
+                              (0x00010000, (lock, 1)), (0x00000001, (1, loss))):
+            settings = channel_settings(dict(words, cfg=1 | mod << 1, mer_thr=mer_thr))
+            seen = (settings["monitor"]["mer_lock"], settings["monitor"]["mer_loss"])
+            check(seen == want, f"MER_THR 0x{mer_thr:08x}, modulation {mod}: {seen}, expected {want}")
+
+    # A channel left at 0 runs exactly as one given its modulation's row of the table
+    rows = (0x04000700, 0x0A000D00, 0x0D001000, 0x10001300, 0x13001600, 0x16001900, 0x19001C00,
+            0x1C001F00)
+    for mod, rs in ((0, 5e6), (4, 7e6)):
+        plan, inc = gen_case.rate_words(rs)
+        signal, _, _ = gen_case.synthesize(rs, mod, 2000, offset=2e3, esn0=30, seed=mod)
+        samples, _ = gen_case.quantize(signal[:5000])
+        base = dict(words, cfg=1 | mod << 1 | plan << 4, nco_inc=inc, dwell=(64 << 16) | 16,
+                    freq_window=2**27, freq_limit=2**28)
+        runs = []
+        for mer_thr in (0, rows[mod]):
+            channel = Channel(0, dict(base, mer_thr=mer_thr))
+            channel.run(samples)
+            runs.append(([pack_record(r) for r in channel.records], channel.status, channel.sticky))
+        check(runs[0] == runs[1] and len(runs[0][0]) > 1000,
+              f"MER_THR 0 on modulation {mod} differs from the table row")
 
 
 # RECORDS AND HOLD-BACK
@@ -967,8 +1341,10 @@ def test_output():
 
 TESTS = {"fixed": test_fixed, "nco": test_nco, "gen_case": test_gen_case,
          "detectors": test_detectors, "cpd": test_cpd, "slicer": test_slicer, "eq": test_eq,
+         "anchor": test_anchor,
          "gears": test_gears, "carrier": test_carrier, "monitor": test_monitor,
-         "tracking": test_tracking,
+         "tracking": test_tracking, "diagonal": test_diagonal, "spacing": test_spacing,
+         "mer_thr": test_mer_thr,
          "recovery": test_recovery, "output": test_output}
 
 
