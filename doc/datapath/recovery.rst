@@ -423,7 +423,10 @@ The fields are set as follows when a job reads reset values.
   counters. This includes a full restart landing (``reinit`` with
   ``restart``) and a history word in INIT.
 
-The sample scheduler asserts that no command finds its slot occupied.
+The sample scheduler asserts that no command finds its slot occupied, and
+this controller asserts on its own output that no command of a channel is
+sent before the job whose count is the previous command's L
+(``a_command_spaced``).
 
 Parity errors in own context
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
