@@ -227,19 +227,19 @@ module tb_sample_path;
 
   // Timing loop: the lock gear while the stored lock or the job's bit is set
   always @(posedge clk) begin
-    if (rst_n && u_dut.u_timing.u_loop.valid_r[7]) begin
+    if (rst_n && u_dut.u_timing.u_loop.valid_r[8]) begin
       int ch;
       bit tracking;
       bit lock;
-      ch = u_dut.u_timing.u_loop.job_r[7].ch;
+      ch = u_dut.u_timing.u_loop.job_r[8].ch;
       tracking = loop_queue[ch].pop_front();
-      lock = u_dut.u_timing.u_loop.word_r[7].lock;
+      lock = u_dut.u_timing.u_loop.word_r[8].lock;
       if (int'(u_dut.u_timing.u_loop.kp_shift_r) != loop_expected(loop_kp, lock || tracking) ||
           int'(u_dut.u_timing.u_loop.ki_shift_r) != loop_expected(loop_ki, lock || tracking))
         fail($sformatf("channel %0d loop shifts %0d %0d, lock %b, track %b", ch,
                        u_dut.u_timing.u_loop.kp_shift_r, u_dut.u_timing.u_loop.ki_shift_r, lock,
                        tracking));
-      if (tracking && !lock && u_dut.u_timing.u_loop.update_r[7]) loop_narrowed_by_track++;
+      if (tracking && !lock && u_dut.u_timing.u_loop.update_r[8]) loop_narrowed_by_track++;
     end
   end
 
