@@ -46,8 +46,8 @@ module sdm_eq
   localparam int Q_OFFSET = Z_OFFSET + 1;
   localparam int DEC_OFFSET = Q_OFFSET + SLICE_LAT;
   localparam int FFE_ERR_OFFSET = DEC_OFFSET + BACK_LAT;
-  localparam int CMA_OFFSET = Y_OFFSET + 7;
-  localparam int POWER_END = FFE_ERR_OFFSET + 6;
+  localparam int CMA_OFFSET = Y_OFFSET + 8;
+  localparam int POWER_END = FFE_ERR_OFFSET + 7;
   localparam int ERR_WRITE_OFFSET = POWER_END + ((POWER_END % 2 == 0) ? 1 : 0);
   localparam int LAST = ERR_WRITE_OFFSET;
   localparam int NUM_SLOTS = (LAST + 1) / 2;
@@ -559,7 +559,7 @@ module sdm_eq
   // STORED ERRORS
   localparam int STORE_SLOT = (FFE_ERR_OFFSET - 1) / 2;
   localparam int STATUS_SLOT = (POWER_END - 2) / 2;  // cycle POWER_END - 1
-  err_word_t store_r[1:5];  // indexed by cycles after FFE_ERR_OFFSET
+  err_word_t store_r[1:6];  // indexed by cycles after FFE_ERR_OFFSET
 
   always_ff @(posedge i_clk) begin
     store_r[1] <= '0;
@@ -577,25 +577,46 @@ module sdm_eq
       end
       default: ;
     endcase
-    for (int stage = 2; stage <= 5; stage++) store_r[stage] <= store_r[stage-1];
+    for (int stage = 2; stage <= 6; stage++) store_r[stage] <= store_r[stage-1];
   end
 
   // ERROR POWER AND DIVERGENCE COUNT
-  localparam int SQUARE_W = 2 * DATA_W;
-  logic [SQUARE_W-1:0] square_re_r;
-  logic [SQUARE_W-1:0] square_im_r;
+  // Each square is split at the middle of one operand, e * e_high and e * e_low.
+  localparam int CUT = DATA_W / 2;
+  localparam int HIGH_W = 2 * DATA_W - CUT;
+  localparam int LOW_W = DATA_W + CUT + 1;
+  localparam int SQUARE_W = 2 * DATA_W + 2;
+  localparam int POWER_SLOT = (FFE_ERR_OFFSET + 3) / 2;  // cycle FFE_ERR_OFFSET + 4
+  localparam int COUNT_SLOT = (FFE_ERR_OFFSET + 4) / 2;
+
+  function automatic logic signed [HIGH_W-1:0] square_high(logic signed [DATA_W-1:0] value);
+    return HIGH_W'(value) * HIGH_W'($signed(value[DATA_W-1:CUT]));
+  endfunction
+
+  function automatic logic signed [LOW_W-1:0] square_low(logic signed [DATA_W-1:0] value);
+    return LOW_W'(value) * LOW_W'($signed({1'b0, value[CUT-1:0]}));
+  endfunction
+
+  logic signed [HIGH_W-1:0] square_re_high_r;
+  logic signed [LOW_W-1:0] square_re_low_r;
+  logic signed [HIGH_W-1:0] square_im_high_r;
+  logic signed [LOW_W-1:0] square_im_low_r;
+  logic signed [SQUARE_W-1:0] power_high_r;
+  logic signed [SQUARE_W-1:0] power_low_r;
   logic [15:0] power_r;
   logic above_r;
   logic [16:0] count_inc_r;
   logic [15:0] count_new_r;
   logic reached_r;
-  localparam int POWER_SLOT = (FFE_ERR_OFFSET + 2) / 2;  // cycle FFE_ERR_OFFSET + 3
-  localparam int COUNT_SLOT = (FFE_ERR_OFFSET + 3) / 2;
 
   always_ff @(posedge i_clk) begin
-    square_re_r <= SQUARE_W'(SQUARE_W'(store_r[1].ffe_err.i) * SQUARE_W'(store_r[1].ffe_err.i));
-    square_im_r <= SQUARE_W'(SQUARE_W'(store_r[1].ffe_err.q) * SQUARE_W'(store_r[1].ffe_err.q));
-    power_r <= 16'((square_re_r + square_im_r) >> POWER_SHIFT);
+    square_re_high_r <= square_high(store_r[1].ffe_err.i);
+    square_re_low_r <= square_low(store_r[1].ffe_err.i);
+    square_im_high_r <= square_high(store_r[1].ffe_err.q);
+    square_im_low_r <= square_low(store_r[1].ffe_err.q);
+    power_high_r <= SQUARE_W'(square_re_high_r) + SQUARE_W'(square_im_high_r);
+    power_low_r <= SQUARE_W'(square_re_low_r) + SQUARE_W'(square_im_low_r);
+    power_r <= 16'(((power_high_r <<< CUT) + power_low_r) >>> POWER_SHIFT);
     above_r <= power_r > ctl_r[POWER_SLOT].diverge.limit;
     count_inc_r <= (ctl_r[POWER_SLOT].count == 16'hffff) ? 17'h0ffff : 17'(ctl_r[POWER_SLOT].count) + 17'd1;
     if (ctl_r[COUNT_SLOT].mode == EQ_FREEZE) begin
@@ -614,7 +635,7 @@ module sdm_eq
   logic eq_dd_r;
 
   always_comb begin
-    err_word_6 = store_r[5];
+    err_word_6 = store_r[6];
     err_word_6.count = count_new_r;
     err_word_6.reset_pending = reached_r | ctl_r[STATUS_SLOT].tap_bound;
   end

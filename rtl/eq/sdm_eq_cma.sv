@@ -7,20 +7,35 @@ module sdm_eq_cma
     // cycle T, y from a register
     input  cplx_t i_y,
     input  mod_e  i_modulation,
-    // cycle T + 7
+    // cycle T + 8
     output cplx_t o_error
 );
 
   localparam int POWER_W = 2 * DATA_W;  // unsigned
   localparam int DIFF_W = POWER_W + 2;
-  localparam int PROD_W = 2 * DATA_W;
+  localparam int CUT = DATA_W / 2;  // every product is split at the middle of one operand
+  localparam int HIGH_W = 2 * DATA_W - CUT;
+  localparam int LOW_W = DATA_W + CUT + 1;
+  localparam int PART_SUM_W = LOW_W + 1;
 
   typedef logic signed [DIFF_W-1:0] diff_t;
+  typedef logic signed [HIGH_W-1:0] high_t;
+  typedef logic signed [LOW_W-1:0] low_t;
+  typedef logic signed [PART_SUM_W-1:0] part_sum_t;
 
   function automatic logic signed [DATA_W-1:0] sat_data(diff_t value);
     if (value > DIFF_W'((2 ** (DATA_W - 1)) - 1)) return {1'b0, {(DATA_W - 1) {1'b1}}};
     if (value < -DIFF_W'(2 ** (DATA_W - 1))) return {1'b1, {(DATA_W - 1) {1'b0}}};
     return value[DATA_W-1:0];
+  endfunction
+
+  function automatic high_t high(logic signed [DATA_W-1:0] left,
+                                 logic signed [DATA_W-CUT-1:0] right_high);
+    return HIGH_W'(left) * HIGH_W'(right_high);
+  endfunction
+
+  function automatic low_t low(logic signed [DATA_W-1:0] left, logic [CUT-1:0] right_low);
+    return LOW_W'(left) * LOW_W'($signed({1'b0, right_low}));
   endfunction
 
   // Y DELAY TO THE SECOND MULTIPLY
@@ -31,45 +46,53 @@ module sdm_eq_cma
     for (int stage = 1; stage < 5; stage++) y_r[stage] <= y_r[stage-1];
   end
 
-  // SQUARES AND TABLE
-  logic [POWER_W-1:0] square_re_r;
-  logic [POWER_W-1:0] square_im_r;
+  // SQUARE PARTS AND TABLE
+  high_t square_re_high_r;
+  low_t square_re_low_r;
+  high_t square_im_high_r;
+  low_t square_im_low_r;
   logic [31:0] modulus_r;
   logic [3:0] shift_1_r;
 
   always_ff @(posedge i_clk) begin
-    square_re_r <= POWER_W'(PROD_W'(i_y.i) * PROD_W'(i_y.i));
-    square_im_r <= POWER_W'(PROD_W'(i_y.q) * PROD_W'(i_y.q));
-    modulus_r   <= cma_modulus(i_modulation);
-    shift_1_r   <= cma_shift(i_modulation);
+    square_re_high_r <= high(i_y.i, i_y.i[DATA_W-1:CUT]);
+    square_re_low_r <= low(i_y.i, i_y.i[CUT-1:0]);
+    square_im_high_r <= high(i_y.q, i_y.q[DATA_W-1:CUT]);
+    square_im_low_r <= low(i_y.q, i_y.q[CUT-1:0]);
+    modulus_r <= cma_modulus_rounded(i_modulation);
+    shift_1_r <= cma_shift(i_modulation);
   end
 
-  // POWER
-  logic [POWER_W-1:0] power_r;
+  // PART SUMS
+  diff_t power_high_r;
+  part_sum_t power_low_r;
   logic [31:0] modulus_2_r;
   logic [3:0] shift_2_r;
 
   always_ff @(posedge i_clk) begin
-    power_r <= square_re_r + square_im_r;
+    power_high_r <= DIFF_W'(square_re_high_r) + DIFF_W'(square_im_high_r);
+    power_low_r <= PART_SUM_W'(square_re_low_r) + PART_SUM_W'(square_im_low_r);
     modulus_2_r <= modulus_r;
     shift_2_r <= shift_1_r;
   end
 
-  // DISTANCE FROM THE MODULUS
-  diff_t diff_r;
+  // POWER
+  diff_t power_r;
+  logic [31:0] modulus_3_r;
   logic [3:0] shift_3_r;
 
   always_ff @(posedge i_clk) begin
-    diff_r <= diff_t'({2'b00, power_r}) - diff_t'({2'b00, modulus_2_r});
+    power_r <= (power_high_r <<< CUT) + DIFF_W'(power_low_r);
+    modulus_3_r <= modulus_2_r;
     shift_3_r <= shift_2_r;
   end
 
-  // ROUNDING
+  // DISTANCE FROM THE MODULUS, ROUNDING HALF INCLUDED
   diff_t diff_round_r;
   logic [3:0] shift_4_r;
 
   always_ff @(posedge i_clk) begin
-    diff_round_r <= diff_r + (DIFF_W'(1) <<< (shift_3_r - 4'd1));
+    diff_round_r <= power_r - diff_t'({2'b00, modulus_3_r});
     shift_4_r <= shift_3_r;
   end
 
@@ -80,25 +103,34 @@ module sdm_eq_cma
     scale_r <= sat_data(diff_round_r >>> shift_4_r);
   end
 
-  // ERROR PRODUCTS
-  logic signed [PROD_W-1:0] error_re_r;
-  logic signed [PROD_W-1:0] error_im_r;
+  // ERROR PARTS
+  high_t error_re_high_r;
+  low_t  error_re_low_r;
+  high_t error_im_high_r;
+  low_t  error_im_low_r;
 
   always_ff @(posedge i_clk) begin
-    error_re_r <= PROD_W'(y_r[4].i) * PROD_W'(scale_r);
-    error_im_r <= PROD_W'(y_r[4].q) * PROD_W'(scale_r);
+    error_re_high_r <= high(y_r[4].i, scale_r[DATA_W-1:CUT]);
+    error_re_low_r  <= low(y_r[4].i, scale_r[CUT-1:0]);
+    error_im_high_r <= high(y_r[4].q, scale_r[DATA_W-1:CUT]);
+    error_im_low_r  <= low(y_r[4].q, scale_r[CUT-1:0]);
+  end
+
+  // ERROR PRODUCTS
+  diff_t error_re_r;
+  diff_t error_im_r;
+
+  always_ff @(posedge i_clk) begin
+    error_re_r <= (DIFF_W'(error_re_high_r) <<< CUT) + DIFF_W'(error_re_low_r);
+    error_im_r <= (DIFF_W'(error_im_high_r) <<< CUT) + DIFF_W'(error_im_low_r);
   end
 
   // ROUND AND SATURATE
   cplx_t error_r;
 
   always_ff @(posedge i_clk) begin
-    error_r.i <= sat_data(
-        (DIFF_W'(error_re_r) + (DIFF_W'(1) <<< (CMA_OUT_SHIFT - 1))) >>> CMA_OUT_SHIFT
-    );
-    error_r.q <= sat_data(
-        (DIFF_W'(error_im_r) + (DIFF_W'(1) <<< (CMA_OUT_SHIFT - 1))) >>> CMA_OUT_SHIFT
-    );
+    error_r.i <= sat_data((error_re_r + (DIFF_W'(1) <<< (CMA_OUT_SHIFT - 1))) >>> CMA_OUT_SHIFT);
+    error_r.q <= sat_data((error_im_r + (DIFF_W'(1) <<< (CMA_OUT_SHIFT - 1))) >>> CMA_OUT_SHIFT);
   end
 
   assign o_error = error_r;

@@ -118,6 +118,20 @@ package sdm_eq_pkg;
     endcase
   endfunction
 
+  // R - 2^(S-1), which takes the rounding half of u into the subtraction
+  function automatic logic [31:0] cma_modulus_rounded(mod_e modulation);
+    case (modulation)
+      MOD_QPSK: return 32'd524256;
+      MOD_QAM16: return 32'd3460045;
+      MOD_QAM32: return 32'd6867661;
+      MOD_QAM64: return 32'd15203328;
+      MOD_QAM128: return 32'd28859367;
+      MOD_QAM256: return 32'd62176461;
+      MOD_QAM512: return 32'd116825417;
+      default: return 32'd250068992;
+    endcase
+  endfunction
+
   function automatic logic [3:0] cma_shift(mod_e modulation);
     return 4'd6 + {1'b0, modulation} + (modulation != MOD_QPSK ? 4'd2 : 4'd0);
   endfunction

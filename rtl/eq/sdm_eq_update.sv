@@ -31,21 +31,18 @@ module sdm_eq_update
 
   localparam int PROD_W = REG_W + DATA_W + 1 - GRAD_TRUNC;
   localparam int GRAD_W = 32;
+  localparam bit SPLIT = REG_W + DATA_W > 24;
+  localparam int CUT = DATA_W / 2;  // the error is cut when the product is split
+  localparam int PART_W = REG_W + DATA_W;
   localparam int LEAK_W = TAP_ACC_W + 1;
   localparam int TURNED_W = TAP_ACC_W + 2;
   localparam int NEW_W = TAP_ACC_W + 3;
 
   typedef logic signed [PROD_W-1:0] prod_t;
+  typedef logic signed [PART_W-1:0] part_t;
   typedef logic signed [GRAD_W-1:0] grad_t;
   typedef logic signed [LEAK_W-1:0] leak_t;
   typedef logic signed [TURNED_W-1:0] turned_t;
-
-  function automatic prod_t product(logic signed [REG_W-1:0] regressor,
-                                    logic signed [DATA_W-1:0] error);
-    grad_t full;
-    full = GRAD_W'(regressor) * GRAD_W'(error);
-    return prod_t'(full >>> GRAD_TRUNC);
-  endfunction
 
   function automatic leak_t leak_round(logic signed [TAP_ACC_W-1:0] tap, logic [STEP_W-1:0] leak);
     leak_t half;
@@ -129,11 +126,13 @@ module sdm_eq_update
     assign error_ir[tap] = error_ir_r;
   end
 
-  // PRODUCTS, LEAKAGE AND TURN ROUNDING
-  prod_t rr_r[HALF_TAPS];  // regressor re times error re
-  prod_t ii_r[HALF_TAPS];
-  prod_t ri_r[HALF_TAPS];
-  prod_t ir_r[HALF_TAPS];
+  // PARTIAL PRODUCTS, LEAKAGE AND TURN ROUNDING
+  // A product wider than 24 bits is r * e_high and r * e_low, with e_low unsigned, summed in
+  // the next stage. Otherwise the low part carries the whole product and the high part is zero.
+  part_t rr_r[HALF_TAPS][2];  // regressor re times error re, low and high part
+  part_t ii_r[HALF_TAPS][2];
+  part_t ri_r[HALF_TAPS][2];
+  part_t ir_r[HALF_TAPS][2];
   leak_t leak_sum_r[HALF_TAPS][2];
   grad_t turn_sum_r[HALF_TAPS][2];
   logic [SHIFT_W-1:0] shift_2_r;
@@ -141,12 +140,54 @@ module sdm_eq_update
   logic [SHIFT_W-1:0] turn_shift_2_r;
   tap_t taps_2_r[HALF_TAPS];
 
+  if (SPLIT) begin : g_split
+    localparam int HIGH_W = REG_W + DATA_W - CUT;
+    localparam int LOW_W = REG_W + CUT + 1;
+
+    function automatic logic signed [HIGH_W-1:0] high(logic signed [REG_W-1:0] regressor,
+                                                      logic signed [DATA_W-CUT-1:0] error_high);
+      return HIGH_W'(regressor) * HIGH_W'(error_high);
+    endfunction
+
+    function automatic logic signed [LOW_W-1:0] low(logic signed [REG_W-1:0] regressor,
+                                                    logic [CUT-1:0] error_low);
+      return LOW_W'(regressor) * LOW_W'($signed({1'b0, error_low}));
+    endfunction
+
+    always_ff @(posedge i_clk) begin
+      for (int tap = 0; tap < HALF_TAPS; tap++) begin
+        rr_r[tap][1] <= PART_W'(high(reg_rr[tap], error_rr[tap][DATA_W-1:CUT]));
+        rr_r[tap][0] <= PART_W'(low(reg_rr[tap], error_rr[tap][CUT-1:0]));
+        ii_r[tap][1] <= PART_W'(high(reg_ii[tap], error_ii[tap][DATA_W-1:CUT]));
+        ii_r[tap][0] <= PART_W'(low(reg_ii[tap], error_ii[tap][CUT-1:0]));
+        ri_r[tap][1] <= PART_W'(high(reg_ri[tap], error_ri[tap][DATA_W-1:CUT]));
+        ri_r[tap][0] <= PART_W'(low(reg_ri[tap], error_ri[tap][CUT-1:0]));
+        ir_r[tap][1] <= PART_W'(high(reg_ir[tap], error_ir[tap][DATA_W-1:CUT]));
+        ir_r[tap][0] <= PART_W'(low(reg_ir[tap], error_ir[tap][CUT-1:0]));
+      end
+    end
+  end else begin : g_whole
+    function automatic part_t whole(logic signed [REG_W-1:0] regressor,
+                                    logic signed [DATA_W-1:0] error);
+      return PART_W'(regressor) * PART_W'(error);
+    endfunction
+
+    always_ff @(posedge i_clk) begin
+      for (int tap = 0; tap < HALF_TAPS; tap++) begin
+        rr_r[tap][1] <= '0;
+        rr_r[tap][0] <= whole(reg_rr[tap], error_rr[tap]);
+        ii_r[tap][1] <= '0;
+        ii_r[tap][0] <= whole(reg_ii[tap], error_ii[tap]);
+        ri_r[tap][1] <= '0;
+        ri_r[tap][0] <= whole(reg_ri[tap], error_ri[tap]);
+        ir_r[tap][1] <= '0;
+        ir_r[tap][0] <= whole(reg_ir[tap], error_ir[tap]);
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     for (int tap = 0; tap < HALF_TAPS; tap++) begin
-      rr_r[tap] <= product(reg_rr[tap], error_rr[tap]);
-      ii_r[tap] <= product(reg_ii[tap], error_ii[tap]);
-      ri_r[tap] <= product(reg_ri[tap], error_ri[tap]);
-      ir_r[tap] <= product(reg_ir[tap], error_ir[tap]);
       leak_sum_r[tap][0] <= leak_round(taps_1_r[tap].re, leak_1_r);
       leak_sum_r[tap][1] <= leak_round(taps_1_r[tap].im, leak_1_r);
       turn_sum_r[tap][0] <= GRAD_W'(taps_1_r[tap].re) + step_half(turn_shift_1_r);
@@ -158,10 +199,15 @@ module sdm_eq_update
     taps_2_r <= taps_1_r;
   end
 
-  // GRADIENT, LEAKAGE AND TURN
-  // The gradient is conj(r) * e, so the imaginary regressor enters with its sign flipped.
-  grad_t grad_re_r[HALF_TAPS];
-  grad_t grad_im_r[HALF_TAPS];
+  // PRODUCTS, LEAKAGE AND TURN
+  function automatic prod_t join_parts(part_t low, part_t high);
+    return prod_t'(((GRAD_W'(high) <<< CUT) + GRAD_W'(low)) >>> GRAD_TRUNC);
+  endfunction
+
+  prod_t rr_3_r[HALF_TAPS];
+  prod_t ii_3_r[HALF_TAPS];
+  prod_t ri_3_r[HALF_TAPS];
+  prod_t ir_3_r[HALF_TAPS];
   leak_t leakage_r[HALF_TAPS][2];
   logic signed [TAP_ACC_W-1:0] turn_size_r[HALF_TAPS][2];  // rnd(w, s) of the real and imaginary part
   logic [SHIFT_W-1:0] shift_3_r;
@@ -173,8 +219,10 @@ module sdm_eq_update
 
   always_ff @(posedge i_clk) begin
     for (int tap = 0; tap < HALF_TAPS; tap++) begin
-      grad_re_r[tap] <= (GRAD_W'(rr_r[tap]) + GRAD_W'(ii_r[tap])) <<< GRAD_GAIN;
-      grad_im_r[tap] <= (GRAD_W'(ri_r[tap]) - GRAD_W'(ir_r[tap])) <<< GRAD_GAIN;
+      rr_3_r[tap] <= join_parts(rr_r[tap][0], rr_r[tap][1]);
+      ii_3_r[tap] <= join_parts(ii_r[tap][0], ii_r[tap][1]);
+      ri_3_r[tap] <= join_parts(ri_r[tap][0], ri_r[tap][1]);
+      ir_3_r[tap] <= join_parts(ir_r[tap][0], ir_r[tap][1]);
       for (int part = 0; part < 2; part++) begin
         if (i_hold || leak_2_r == '0) leakage_r[tap][part] <= '0;
         else leakage_r[tap][part] <= leak_sum_r[tap][part] >>> (LEAK_BASE + int'(leak_2_r));
@@ -190,10 +238,11 @@ module sdm_eq_update
     turn_shift_3_r <= turn_shift_2_r;
   end
 
-  // STEP ROUNDING, LEAKED TAP AND SIGNED TURN
-  // The turn is j d rnd(w, s), so the real part takes the imaginary size and the reverse.
-  grad_t grad_round_re_r[HALF_TAPS];
-  grad_t grad_round_im_r[HALF_TAPS];
+  // GRADIENT, LEAKED TAP AND SIGNED TURN
+  // The gradient is conj(r) * e, so the imaginary regressor enters with its sign flipped. The
+  // turn is j d rnd(w, s), so its real part takes the imaginary size and the reverse.
+  grad_t grad_re_r[HALF_TAPS];
+  grad_t grad_im_r[HALF_TAPS];
   leak_t leaked_4_r[HALF_TAPS][2];
   tap_t turn_4_r[HALF_TAPS];
   logic [SHIFT_W-1:0] shift_4_r;
@@ -202,8 +251,8 @@ module sdm_eq_update
 
   always_ff @(posedge i_clk) begin
     for (int tap = 0; tap < HALF_TAPS; tap++) begin
-      grad_round_re_r[tap] <= grad_re_r[tap] + step_half(shift_3_r);
-      grad_round_im_r[tap] <= grad_im_r[tap] + step_half(shift_3_r);
+      grad_re_r[tap] <= (GRAD_W'(rr_3_r[tap]) + GRAD_W'(ii_3_r[tap])) <<< GRAD_GAIN;
+      grad_im_r[tap] <= (GRAD_W'(ri_3_r[tap]) - GRAD_W'(ir_3_r[tap])) <<< GRAD_GAIN;
       if (clear_3_r) begin
         leaked_4_r[tap][0] <= '0;
         leaked_4_r[tap][1] <= '0;
@@ -220,7 +269,21 @@ module sdm_eq_update
   end
 
   // STEP AND TURNED TAP
+  // rnd(g, s) is trunc(g, s) plus bit s - 1 of g. The step keeps trunc(g, s) saturated, and
+  // the bit joins the new tap's add as its carry, which is exact because the bit is dropped
+  // whenever trunc(g, s) saturates or sits at the top of the range.
+  localparam grad_t STEP_MAX = GRAD_W'((2 ** (TAP_ACC_W - 1)) - 1);
+  localparam grad_t STEP_MIN = -GRAD_W'(2 ** (TAP_ACC_W - 1));
+
+  function automatic logic round_bit(grad_t value, logic [SHIFT_W-1:0] shift);
+    grad_t truncated;
+    truncated = value >>> shift;
+    if (shift == '0 || truncated >= STEP_MAX || truncated < STEP_MIN) return 1'b0;
+    return value[shift-1];
+  endfunction
+
   logic signed [TAP_ACC_W-1:0] step_r[HALF_TAPS][2];
+  logic step_carry_r[HALF_TAPS][2];
   turned_t turned_5_r[HALF_TAPS][2];
 
   always_ff @(posedge i_clk) begin
@@ -228,9 +291,13 @@ module sdm_eq_update
       if (hold_4_r || clear_4_r) begin
         step_r[tap][0] <= '0;
         step_r[tap][1] <= '0;
+        step_carry_r[tap][0] <= 1'b0;
+        step_carry_r[tap][1] <= 1'b0;
       end else begin
-        step_r[tap][0] <= sat_step(grad_round_re_r[tap] >>> shift_4_r);
-        step_r[tap][1] <= sat_step(grad_round_im_r[tap] >>> shift_4_r);
+        step_r[tap][0] <= sat_step(grad_re_r[tap] >>> shift_4_r);
+        step_r[tap][1] <= sat_step(grad_im_r[tap] >>> shift_4_r);
+        step_carry_r[tap][0] <= round_bit(grad_re_r[tap], shift_4_r);
+        step_carry_r[tap][1] <= round_bit(grad_im_r[tap], shift_4_r);
       end
       turned_5_r[tap][0] <= TURNED_W'(leaked_4_r[tap][0]) + TURNED_W'(turn_4_r[tap].re);
       turned_5_r[tap][1] <= TURNED_W'(leaked_4_r[tap][1]) + TURNED_W'(turn_4_r[tap].im);
@@ -238,18 +305,24 @@ module sdm_eq_update
   end
 
   // NEW TAPS
+  // A subtraction adds the inverted step with the carry 1 - bit, so the stage holds one add.
+  function automatic logic signed [NEW_W-1:0] add_step(
+      turned_t turned, logic signed [TAP_ACC_W-1:0] step, logic carry);
+    logic signed [NEW_W:0] sum;
+    if (SUBTRACT) sum = {NEW_W'(turned), 1'b1} + {~NEW_W'(step), !carry};
+    else sum = {NEW_W'(turned), 1'b1} + {NEW_W'(step), carry};
+    return NEW_W'(sum >>> 1);
+  endfunction
+
   tap_t taps_new_r[HALF_TAPS];
   tap_t taps_new  [HALF_TAPS];
 
   always_comb begin
     for (int tap = 0; tap < HALF_TAPS; tap++) begin
-      if (SUBTRACT) begin
-        taps_new[tap].re = sat_tap(NEW_W'(turned_5_r[tap][0]) - NEW_W'(step_r[tap][0]));
-        taps_new[tap].im = sat_tap(NEW_W'(turned_5_r[tap][1]) - NEW_W'(step_r[tap][1]));
-      end else begin
-        taps_new[tap].re = sat_tap(NEW_W'(turned_5_r[tap][0]) + NEW_W'(step_r[tap][0]));
-        taps_new[tap].im = sat_tap(NEW_W'(turned_5_r[tap][1]) + NEW_W'(step_r[tap][1]));
-      end
+      taps_new[tap].re =
+          sat_tap(add_step(turned_5_r[tap][0], step_r[tap][0], step_carry_r[tap][0]));
+      taps_new[tap].im =
+          sat_tap(add_step(turned_5_r[tap][1], step_r[tap][1], step_carry_r[tap][1]));
     end
   end
 

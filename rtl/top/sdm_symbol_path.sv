@@ -56,7 +56,7 @@ module sdm_symbol_path
   localparam int Q_AT = Y_AT + ROT_LATENCY + DFE_LATENCY;  // 22
   localparam int A_AT = Q_AT + SLICE_LATENCY;  // 25
   localparam int WINDOW_AT = A_AT + 7;
-  localparam int EQ_STATUS_AT = 35;
+  localparam int EQ_STATUS_AT = 37;
   localparam int MON_AT = A_AT + 14;  // 39
   localparam int CAR_AT = 43;
   localparam int EVT_AT = 44;
