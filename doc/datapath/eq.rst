@@ -422,7 +422,7 @@ and ``BACK_LAT`` = 6 (e to e_ffe).
      - any
      - Clears ``ARM``.
 
-Complex ports carry I in the low half. W6 is ``i_err_ffe``'s offset plus 6,
+Complex ports carry I in the low half. W6 is ``i_err_ffe``'s offset plus 7,
 plus one more when that sum is even.
 
 .. list-table::
@@ -444,20 +444,39 @@ plus one more when that sum is even.
    * - 6
      - 0
      - W6
-     - 39 cycles (W6 = 39)
+     - 41 cycles (W6 = 41)
 
 Every read is at an even offset and every write at an odd one. The RAM 6
 window stays within the 48-cycle symbol spacing as long as
-``ROT_LAT + SLICE_LAT + BACK_LAT`` is at most 23. The CMA error is ready
-in time when that sum is at least 6 and ``BACK_LAT`` is at least 1.
-Elaboration fails outside these limits.
+``ROT_LAT + SLICE_LAT + BACK_LAT`` is at most 22. The CMA error is ready
+in time when that sum is at least 7 and ``BACK_LAT`` is at least 1.
+Elaboration fails outside these limits. In ``sdm_top`` the sum is 11, so
+RAM 6 is written at 37.
 
 Pipeline notes
 ~~~~~~~~~~~~~~
 
-* The update takes six cycles per half (operand registers, products,
-  gradient sum, step rounding, shift and saturation, new tap). The filters
-  take eight (products, four adder levels, half sum, rounding).
+* The update takes six cycles per half (operand registers, partial
+  products, product sums, gradient sum, shift and saturation, new tap). The
+  filters take eight (partial products, four adder levels, half sum,
+  output). The CMA error takes eight cycles from y, and the error power
+  takes seven from ``i_err_ffe`` to the divergence decision.
+* Every multiply whose full product is wider than 24 bits (the on-time
+  filter, the FFE update, both CMA products and the error power) is split
+  at the middle of one operand, the sample, the error or the scale. The
+  two partial products, one with the upper half and one with the unsigned
+  lower half, are registered and summed with a shift in the next stage. A
+  truncation of up to 8 bits is exact on the lower part alone, so the
+  filter sums each part in its own tree and joins them in the output
+  stage. The mid and DFE filters and the DFE update (22-bit products) are
+  not split.
+* Rounding constants are moved so that no stage gains an add. The
+  filter's rounding half is added to the lower part of the first half's
+  sum. The update rounds its step as ``rnd(g, s) = trunc(g, s)`` plus bit
+  s - 1 of g, and that bit is the carry of the new tap's add (it is
+  dropped when ``trunc(g, s)`` saturates or is at the top of the range,
+  which gives the same result). The CMA table holds ``R - 2^(S-1)``, so
+  the subtraction of R also adds the rounding half of u.
 * Every 16 x 16 multiplier has its own operand registers. The update
   loads four copies of each regressor and error part, one per product, and
   the on-time filter two copies of each interpolant part. The new taps are

@@ -124,7 +124,7 @@ latencies.
    * - 32
      - ``FREQ_WINDOW``, ``FREQ_LIMIT``
      - Configuration to carrier
-   * - 35
+   * - 37
      - ``EQ_DD``, equalizer parity and divergence
      - Equalizer
    * - 39
@@ -146,10 +146,10 @@ latencies.
      - Hold-back write of the record
      - Output unit, the job's last write
 
-The recovery events are aligned to 44 with delay registers: 9 cycles for
+The recovery events are aligned to 44 with delay registers: 7 cycles for
 the equalizer's flags, 5 for the monitor's and 1 for the carrier's. The
 record and mirror fields are aligned to 48: q by 26 cycles, the decision
-and error by 23, ``EQ_DD`` by 13, the monitor fields by 9, the
+and error by 23, ``EQ_DD`` by 11, the monitor fields by 9, the
 frequencies by 5 and the recovery outputs by 1. The on-time
 interpolant's timing lock flag and the job's reinit are carried from
 issue. The delay lines hold about 3,200 flops, 1,800 of them for q, the
@@ -195,8 +195,8 @@ Context windows
      -
    * - RAM 6, stored errors
      - 0
-     - 35
-     - 35
+     - 37
+     - 37
      -
    * - RAM 7, rotator
      - 8
