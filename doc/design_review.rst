@@ -122,6 +122,108 @@ specification, and the last column names the test that covers it, or says
        makes unwritten entries read as reset values.
      - ``regs_reset_traffic`` and ``regs_mirror`` at the register unit.
        ``top_reset`` through the top level.
+   * - R12
+     - An event detected 40 records after the first affected record
+       invalidates only the 16 oldest of the 64 held records, which
+       predate the fault, and the 40 affected records behind them leave
+       valid.
+     - high
+     - The invalidate count is the number of records held, up to 64, and
+       every detection latency, counted from the first affected record
+       with the FIFO travel and the FFE's lead, is at most 64 records.
+     - ``output_holdback`` (``make formal``, ``a_invalidate_all_held``),
+       the ``output`` tests and ``toprec_mix``.
+   * - R13
+     - 256-QAM at 35 dB reads 31.6 dB. The attributed terms sum to
+       -36.5 dB and leave -38.1 dB unexplained against an allowance of
+       -40.9 dB.
+     - high
+     - An allocation per term, and the remainder found by holding one
+       stage ideal at a time. It was the FFE starting from tap 8 alone,
+       which leaves the noise of the roll-off band to slow LMS modes.
+       The FFE now starts from RRC matched-filter taps.
+     - ``budget`` (long) and the scripts of the budget notes
+       (``frontend.py``, ``lms.py``, ``bursts.py``), ``top_mer``
+       (``make targets``).
+   * - R14
+     - A twin that just passes a 45 dB noiseless gate leaves too little
+       for the loops, so 37 dB on 1024-QAM at 38 dB cannot be reached.
+     - high
+     - The noiseless twin must reach 50 dB, and each loop gets -52 to
+       -53 dB. The measurement showed that DD on 1024-QAM needs a CMA
+       state of about 29 dB, which the CMA shift grown by modulation and
+       the start taps give.
+     - ``lms.py`` runs of the budget notes. ``top_mer`` (``make
+       targets``).
+   * - R15
+     - A 1024-QAM channel in full DD with the DFE cancelling an echo takes
+       a 45 degree hit. Restarting the phases sends it back through CMA,
+       which pulls the taps away from a DD solution that CMA cannot reach.
+     - medium
+     - A re-acquisition that keeps the equalizer freezes the FFE and DFE
+       taps through ACQ and NARROW and resumes DD at TRACK entry.
+     - Not built and not yet covered (README known issues).
+   * - R16
+     - 256-QAM at 1.5 Msym/s takes a 6 dB drop while tracking. The error
+       power detector re-acquires, and the later level step event then
+       fails the attempt, moves the window and doubles the timeout.
+     - medium
+     - A level step is handled like the end of LOS, and a loss of lock
+       within the 64 records before it merges with it.
+     - Not built and not yet covered (README known issues).
+   * - R17
+     - A channel enters TRACK at pair c and sends track on for c + 16. At
+       c + 5 software applies a configuration with restart, and the slot
+       keeps the track on, which lands on freshly reset loops.
+     - high
+     - Add and apply with restart empty the slot and clear the tracking
+       bit, and an inactive channel holds both cleared. A reinit of the
+       controller's context alone sets the outstanding bit with L at the
+       current count plus 16 and drops a held command.
+     - ``recovery_commands``, ``formal_sched_commands``, the slot
+       assertions in every ``sched`` and top-level test, and
+       ``topmodel_spacing``.
+   * - R18
+     - Track on lands at L, the channel tracks for more than half the
+       count's range and then loses lock. A modular compare reads L as
+       still ahead and holds the next command for up to a full wrap.
+     - medium
+     - An outstanding bit per channel, set when a command is sent and
+       cleared at the pair whose count equals L.
+     - ``recovery_commands`` (cleared at exactly L). Every hit channel of
+       ``toprec_mix`` tracks for many wraps of the 256-pair count before
+       its hit and recovers.
+   * - R19
+     - Split multiplies add a cycle each on a slice's path, so a 47-cycle
+       window becomes 51 to 53. With the old spacing a backlogged channel
+       among 32 would read state its previous job had not written.
+     - medium
+     - Every window is recounted stage by stage, the spacing follows the
+       largest, and every unit with a slice asserts that no read meets a
+       job of the channel inside its window.
+     - The window tables of the scheduler and equalizer notes, the window
+       assertions in every test, ``sched_ceiling`` and
+       ``topmodel_backpressure`` (channels alone equal to among 32).
+   * - R20
+     - A 0.9 pre-echo leaves tap 8 with 29% of the FFE's energy. A leak on
+       its imaginary part alone pulls the common rotation 3.4 times more
+       weakly than its shift suggests.
+     - medium
+     - The whole FFE vector turns by 2^-s rad per update towards the
+       nearest multiple of 90 degrees of the reference tap, in every mode
+       but FREEZE.
+     - The ``eq`` unit tests and every ``topmodel`` test. The common phase
+       with a strong echo has not been measured.
+   * - R21
+     - Most of a 16 x 16 multiply's delay is its final add, so a split
+       that leaves a 24-bit add in the first stage may not recover the
+       full design's shortfall.
+     - medium
+     - Every multiply whose product is wider than 24 bits is split, and
+       each split stage must show 200 ps of slack in its unit's own
+       synthesis.
+     - ``make synth SYNTH_TOP=sdm_agc``, ``sdm_timing`` and ``sdm_eq``
+       (``doc/synthesis.rst``). The full design has not been run again.
    * - C1
      - Zero offset and one -10 dB echo T/2 late at 90 degrees, roll-off
        0.15. The raw lag-T/2 autocorrelation has an angle of 24.4 degrees,
