@@ -303,3 +303,460 @@ at 35 dB, and the MER is still rising at the end of the long run (the
 register reads 32.71 dB). At 30 dB they change nothing that the run can
 show, because the channel noise dominates there. The equalizer's DD convergence from the CMA state is the next
 term to work on, and on 1024-QAM it is the whole shortfall.
+
+Where the rest goes
+~~~~~~~~~~~~~~~~~~~
+
+The rest term of the budget is not a floor of the arithmetic. It is the
+equalizer, which starts from tap 8 alone and has to learn the shape of
+the matched filter from the decisions. On the T/2 stream the halfbands
+pass the noise up to 1 / T, twice the signal band, and the matched
+filter has to cut it away in the roll-off band, where the signal gives
+the LMS update almost no gradient. Those tap modes converge over tens of
+thousands of symbols, so the taps are still far from their best state
+when the MER is measured, and the noise they let through grows with the
+channel noise. The same modes wander while the channel tracks, which
+makes the error bursts. We measured this in three steps, each with a
+script under ``dv/budget``.
+
+* ``frontend.py`` builds the T/2 stream in floating point at the exact
+  symbol clock, with the design's rate-plan filter, cubic Farrow and
+  decimating halfband, and fits the best fixed equalizers to the sent
+  symbols by least squares.
+* ``lms.py`` runs the model's equalizer and slicer on that stream, with
+  the carrier held at the right phase from the DD entry and no AGC. It
+  shows what the adaptation loses against the least-squares bound.
+* ``bursts.py`` runs the model's whole symbol side, carrier loop
+  included, on the model's sample path (AGC and timing loops at their
+  reset settings, 50 ppm of drift) or on the float stream, and logs the
+  error, the DFE output, the FFE taps, the carrier, the AGC gain and the
+  timing loop of every symbol.
+
+Every case has roll-off 0.15, no carrier offset and seed 3, and the
+register settings are the reset values except where a row says
+otherwise. The gears follow the budget's schedule, with CMA in the ACQ
+gear from symbol 0 and in the NARROW gear from symbol 2,000, and DD
+with the TRACK gear from symbol 4,000 (``lms.py``) or 6,000
+(``bursts.py``).
+
+Noise scaling
+~~~~~~~~~~~~~
+
+The generator (``gen_case.py``) makes a signal of unit power per sample
+at 14 Msample/s and adds complex noise of variance (Fs / Rs) / (Es/N0)
+over the whole 14 MHz, so a matched filter sees exactly the programmed
+Es/N0. ``frontend.py`` checks this with an ideal RRC matched filter at
+the exact symbol instants. The noise it passes is within 0.02 dB of the
+programmed Es/N0 at 30, 35 and 38 dB (0 and 50 ppm, within 0.03 dB),
+and the script fails beyond 0.1 dB.
+
+Without noise the same filter reads 49.1 dB, because the generator cuts
+the pulse at 16 symbols either side (63.3 dB with 32). This floor is in
+every figure measured on generated signals, and it costs 0.17 dB of the
+1 dB margin at 35 dB and 0.32 dB at 38 dB. ``channel_gen.sv`` cuts its
+pulse at the same span (``PULSE_SPAN``), which we have not measured.
+
+Terms
+~~~~~
+
+Each term below is the error power it adds, relative to the signal, over
+what the ideal matched filter (or, for the LMS, the least-squares bound)
+leaves on the same input, so the generator's floor is not counted. A
+least-squares fit over 5,000 symbols has an estimation error of about
+0.05 dB of its own, which reads as -48 dB at 30 dB and -55 dB at 35 and
+38 dB, so terms below that are given as below it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 11 11 11 11 22
+
+   * - Term
+     - 256-QAM, 30 dB
+     - 256-QAM, 35 dB
+     - 1024-QAM, 38 dB
+     - Allocation
+     - Measured by
+   * - Cubic Farrow against an exact interpolator
+     - below -60
+     - below -60
+     - below -60
+     - -52
+     - ``frontend.py``
+   * - Rate-plan filter and decimating halfband, 24-tap FFE after them
+     - below -48
+     - below -55
+     - below -55
+     - -52
+     - ``frontend.py``
+   * - Least-squares 16-tap FFE
+     - -43.2
+     - -45.2
+     - -46.4
+     - -47 and -50
+     - ``frontend.py``
+   * - The same with the 16-tap DFE (sent symbols fed back)
+     - -46.3
+     - -55.2
+     - below -55
+     - -47 and -50
+     - ``frontend.py``
+   * - LMS at the reset ``EQ_STEP`` started at the least-squares taps,
+       against the FFE and DFE bound
+     -
+     - -51.6
+     - -46.4
+     - -47 and -50
+     - ``lms.py --start ls``
+   * - The same with the DD steps 2 smaller (``EQ_STEP`` 0x7000CAA8)
+     -
+     -
+     - -49.1
+     - -50
+     - ``lms.py --start ls``
+   * - DD after 4,000 CMA symbols from tap 8 alone, 14,000 DD symbols
+     - -32.1
+     - -36.3
+     - diverges
+     - -47 and -50
+     - ``lms.py``
+   * - The same from RRC start taps
+     -
+     - -50.4
+     - -47.3 (1)
+     - -47 and -50
+     - ``lms.py --start rrc``
+   * - The same from tap 8 with a fixed RRC at T/4 (4 symbols)
+     - -51.5
+     - -52.7
+     - -48.4 (1)
+     - -47 and -50
+     - ``lms.py --shaping 4``
+
+(1) With the CMA step at 12 (``EQ_STEP`` 0x7000C98C). At the reset CMA
+step of 8 the DD phase diverges on 1024-QAM from any start.
+
+With the sent symbols, the least-squares bound of the 16-tap FFE is
+29.73, 34.45 and 37.11 dB in the three cases, and 24 taps reach the
+matched filter (29.86, 34.81 and 37.77 dB). The drift of 50 ppm changes
+no figure by more than 0.07 dB. The interpolator and the halfbands cost
+nothing we can measure, and the 16 taps cost 0.3 to 0.55 dB, less than a
+quarter of the shortfall. The rest is the adaptation. Started at the
+least-squares taps, the LMS equalizer holds the bound (34.70 dB at
+35 dB, 37.21 dB at 38 dB), so the misadjustment of the reset steps and
+the leakage are small. Started from tap 8 alone, it is still 2.2 dB
+below the bound after 14,000 DD symbols on 256-QAM at 35 dB (32.50 dB,
+112 wrong decisions where the noise explains 2) and 2.1 dB below at
+30 dB (27.87 dB, 546 wrong decisions). These are the figures the
+top-level bench reads (32.09 and 27.16 dB).
+
+Adaptation
+~~~~~~~~~~
+
+``lms.py`` shows the MER over windows of 2,000 symbols. The figures
+below are the last window (symbols 18,000 to 20,000) and the MER of the
+CMA state at the DD entry, with the carrier phase set right. The fixed
+RRC rows put a constant-coefficient RRC filter (roll-off 0.15, the given
+span) in place of the decimating halfband at T/4, or after it at T/2.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 15 15 15 15
+
+   * - Front end and start
+     - 256-QAM, 35 dB
+     - 256-QAM, 30 dB
+     - 1024-QAM, 38 dB, CMA step 12
+     - CMA state, 1024-QAM
+   * - Halfband, tap 8 alone (the design)
+     - 32.50
+     - 27.87
+     - diverges (13.79)
+     - 21.19
+   * - Halfband, RRC start taps
+     - 34.71
+     -
+     - 37.21
+     - 28.95
+   * - RRC at T/4, 2 symbols either side
+     - 34.65
+     -
+     - diverges (12.45)
+     - 24.99
+   * - RRC at T/4, 3 symbols either side
+     -
+     -
+     - diverges (15.97)
+     - 26.06
+   * - RRC at T/4, 4 symbols either side
+     - 34.76
+     - 29.90
+     - 37.31
+     - 29.87
+   * - RRC at T/2 after the halfband, 4 symbols either side
+     - 34.73
+     -
+     - 37.28
+     - 30.83
+   * - RRC at T/4, 8 symbols either side
+     - 34.87
+     -
+     - 37.46
+     - 32.73
+
+Any front end or start whose taps begin close to the matched filter
+reaches the bound within 2,000 DD symbols on 256-QAM. On 1024-QAM the DD
+phase converges when the CMA state is at 29 dB or better and diverges
+at 26 dB or worse. With the CMA step at 8 the CMA state is below 20 dB
+on every front end (18.91 dB on the design's), and at 10 it is at most
+25.3 dB, so the reset step can never hand a 1024-QAM channel to DD. This
+answers why DD does not converge from the CMA state. It starts from too
+many wrong decisions, not from a rotation, since the carrier is right in
+these runs.
+
+The RRC start taps depend on the roll-off. A signal at roll-off 0.12
+with the 0.15 start taps reads 34.44 dB at 35 dB and 36.79 dB at 38 dB
+on 1024-QAM (0.27 and 0.42 dB below the matched case), and a signal at
+0.25 reads 34.89 and 37.58 dB. The fixed RRC at T/4 (4 symbols) loses
+about as much at 0.12 (34.62 and 37.05 dB).
+
+Error bursts
+~~~~~~~~~~~~
+
+``bursts.py`` marks a burst where the error over 32 symbols exceeds 1.5
+times its mean over the run, as ``dv/monitor/hit_design.py --loop``
+does, and compares the logged quantities in and out of bursts. With
+Gaussian errors 0.6% of the windows would be above 1.5. The runs are
+256-QAM at 30 dB, measured over the 23,000 symbols from symbol 7,000.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 12 16 16 16
+
+   * - Run
+     - MER
+     - Wrong decisions (noise 26)
+     - Windows above 1.5
+     - FFE gain beyond the band, correlation
+   * - Model, tap 8 start (the design)
+     - 27.30
+     - 778
+     - 3.7%
+     - +0.55
+   * - The same, DFE fed the sent symbols
+     - 27.29
+     - 780
+     - 3.6%
+     -
+   * - The same, AGC held from the DD entry
+     - 27.51
+     - 590
+     - 2.3%
+     -
+   * - The same, AGC and timing held
+     - 27.54
+     - 553
+     - 2.3%
+     -
+   * - Float stream (no AGC, exact timing), tap 8 start
+     - 27.57
+     - 493
+     - 1.4%
+     - +0.48
+   * - Float stream, fixed RRC at T/4 (4 symbols)
+     - 29.63
+     - 40
+     - 0.2%
+     - +0.07
+   * - Model, RRC start taps
+     - 29.33
+     - 63
+     - 0.9%
+     - -0.04
+
+The DFE does not start the bursts. Fed the sent symbols, it leaves the
+bursts and the wrong decisions as they were. The timing loop does not
+either (its correlation with the window error is 0.00, and holding it
+changes nothing). What rises in a burst is the FFE's gain beyond the
+signal band (0.93 in bursts against 0.80 outside, correlation +0.55)
+with the tap energy (0.90 against 0.85), so the FFE lets more of the
+out-of-band noise through, in every direction, while the phase and gain
+stay where they were. The AGC loop adds to it (the AGC gain correlates
+at +0.46, and holding it takes the windows above 1.5 from 3.7% to
+2.3%). With the taps started at the matched filter, the FFE's gain
+beyond the band is 0.002 instead of 0.80 and no longer follows the error
+(correlation -0.04), and most of the bursts and of the excess of wrong
+decisions go away. A fixed RRC ahead of the FFE removes that noise
+before the taps see it, with the same result (+0.07). About 60% of the burst onsets have a wrong decision
+within 8 symbols before to 4 after, but the wrong decisions follow the
+raised error rather than start it, as the DFE run shows.
+
+Tracking runs with the change
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``bursts.py --sources model --init rrc`` runs the whole model channel
+with the RRC start taps, measured over the 23,000 symbols from symbol
+7,000.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 14 14 14 24
+
+   * - Case
+     - Tap 8 start
+     - RRC start taps
+     - Requirement
+     - Settings
+   * - 256-QAM, 30 dB, 5 Msym/s
+     - 27.30
+     - 29.33
+     - none
+     - reset values
+   * - 256-QAM, 35 dB, 5 Msym/s
+     - 31.28 (budget)
+     - 33.67
+     - 34
+     - reset values
+   * - 1024-QAM, 38 dB, 5 Msym/s
+     - 30.10 (budget)
+     - 35.48
+     - 37
+     - CMA step 12
+
+1024-QAM
+~~~~~~~~
+
+A slicer error spread evenly over the decision cell reads 30.1 dB on
+1024-QAM (24.1 dB on 256-QAM). The 1024-QAM rows of the budget, and the
+runs without noise that stay near 30 dB, are therefore channels whose DD
+phase never found the constellation, not channels that converge slowly.
+``lms.py`` shows why when the carrier is right. The CMA state at the
+reset CMA step is below 20 dB, and DD needs about 29 dB to start. With
+the RRC start taps and the CMA step at 12 the CMA state is at 28.95 dB
+and DD converges to 37.21 dB within 2,000 symbols.
+
+With the carrier loop closed it is not yet reliable. Of four
+``bursts.py`` runs of 1024-QAM at 38 dB with the RRC start taps, one (the
+model's sample path, CMA step 12 from symbol 0) converged to 35.48 dB
+with 55 wrong decisions. The float stream with the same settings, and
+both streams with the CMA step at 8 in ACQ and 12 from the NARROW gear,
+stayed at 29.94 to 29.98 dB, which is the reading of an unlocked
+channel, with the carrier loop frequency at -130 to -190 Hz (a loop
+word of -1.1e5 to -1.6e5) although the signal has no offset. The rotation anchor
+(``--anchor 1``, emulated as the architecture states it) changed neither
+run. So on 1024-QAM the equalizer converges once it is handed a carrier
+within the slicer's reach, and the open question is the carrier's phase
+at the DD entry, which is the carrier loop's NARROW gear on a 1024-QAM
+CMA output.
+
+At the reset DD steps the LMS misadjustment on 1024-QAM is -46.4 dB
+against the bound, more than the equalizer's allocation of -50 dB. The
+steps are not scaled with the constellation's power, which is four
+times that of 256-QAM, so the same shifts give four times the
+misadjustment. Two more shifts on both DD steps (FFE 10, DFE 10) bring
+it to -49.1 dB (37.46 dB against a bound of 37.77 dB).
+
+Recommended change
+~~~~~~~~~~~~~~~~~~
+
+We recommend the changes below, in this order. The gains are from the
+runs above, at 5 Msym/s and roll-off 0.15.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 36 40
+
+   * - Change
+     - Expected gain
+     - Cost in RTL
+   * - FFE start taps: after reset, ``reinit``, a parity error of the
+       tap RAM or divergence, the FFE taps take an RRC matched filter
+       (roll-off 0.15, 16 real taps, unit gain, tap 8 on the symbol
+       centre) in place of tap 8 alone
+     - 256-QAM in the model channel from 27.30 to 29.33 dB at 30 dB
+       (wrong decisions from 778 to 63, noise 26) and from 31.28 to
+       33.67 dB at 35 dB. Bursts from 3.7% to 0.9% of the windows.
+       1024-QAM reaches 37.21 dB with the carrier right.
+     - A generated constant table of 16 taps of 24 bits (imaginary parts
+       zero) in ``sdm_eq``, selected where the reset value of tap 8 is
+       selected today. No datapath change. The model, ``doc/datapath/eq.rst``
+       and the unit tests of the reset taps change with it.
+   * - CMA step by modulation: the CMA shift grows by a constant per
+       modulation, 4 for 1024-QAM and 0 up to 256-QAM
+     - Lets a 1024-QAM channel reach DD (CMA state 28.95 dB against
+       21.19 dB)
+     - A 3-bit constant by ``MOD`` and a 4-bit add on the CMA shift in
+       ``sdm_eq_cma``. The 512-QAM value is not measured.
+   * - DD steps by modulation: both DD shifts grow by 2 for 1024-QAM
+     - Misadjustment from -46.4 to -49.1 dB on 1024-QAM
+     - The same constant table and a 4-bit add on each DD shift in
+       ``sdm_eq_update``.
+   * - A fixed RRC at T/2 after the decimating halfband (roll-off 0.15,
+       4 symbols either side), only if the start taps leave the bursts
+       too frequent for the phase-hit detector
+     - The same MER as the start taps in ``lms.py`` (34.73 dB at 35 dB,
+       37.28 dB at 38 dB), and it takes the out-of-band noise away
+       whatever the taps do (0.2% of the windows above 1.5 on the float
+       stream with the T/4 variant)
+     - 17 taps at T/2, 9 constant multiplies per component for each T/2
+       sample, each split over two stages. A 17-entry line of 32 bits per
+       channel (544 bits, 17,408 bits for 32 channels) in a context RAM,
+       and 4 symbols more latency. The Gardner detector would see an RC
+       pulse instead of an RRC one, so the timing loop gains need a new
+       look if it is placed ahead of the detector.
+
+We do not recommend a longer FFE. 24 taps recover 0.36 dB of bound at
+35 dB, but the slow tap modes are those of the roll-off band, which a
+longer FFE keeps (not measured), and with the start taps 16 taps already
+leave the equalizer at -50.4 dB on 256-QAM.
+
+The start taps suit roll-off 0.15. At roll-off 0.12 they cost 0.27 dB
+on 256-QAM at 35 dB and 0.42 dB on 1024-QAM at 38 dB against matched
+taps, and at 0.25 they cost nothing on 256-QAM. If channels at 0.12 must
+meet the 1024-QAM target, a second table chosen by a per-channel field
+costs 384 constant bits more.
+
+With the start taps, 256-QAM at 35 dB still misses 34 dB by about
+0.3 dB in the model channel. The budget with the start taps in the model
+(``budget.py --cases qam256:35:5 --track 6000 --freeze 10000 --measure
+10000 --start-taps rrc``) splits what is left. The first row is the
+first table's, which was measured on an earlier state and over the
+20,000 symbols from symbol 16,000, so the two rows differ in more than
+the start taps.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 10 10 10 10 10 10 10 14
+
+   * - FFE start
+     - MER
+     - Added
+     - Carrier
+     - Equalizer
+     - Timing
+     - AGC
+     - Rest
+     - Allocation
+   * - Tap 8 (first table)
+     - 31.28
+     - -33.7
+     - -45.6
+     - below -60
+     - -45.1
+     - -38.1
+     - -34.5
+     - -42.5 in all
+   * - RRC
+     - 33.74
+     - -39.7
+     - -48.5
+     - below -60
+     - -51.8
+     - -42.1
+     - -43.1
+     - -42.5 in all
+
+The rest falls by 8.6 dB and now holds little more than the 16-tap bound
+and the generator's floor (-45.2 and -49.1 dB, together -43.7 dB). The
+AGC at -42.1 dB against its -50 dB is the largest term left, and with
+the carrier and the rest it takes the added error to -39.7 dB. On
+1024-QAM the carrier at the DD entry must be solved first.

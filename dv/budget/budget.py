@@ -19,6 +19,9 @@ from model.sched import CMD_TRACK_ON  # noqa: E402
 from model.symbolpath import SymbolPath, carrier_cfg  # noqa: E402
 from model.twin import sample_path as twin_sample_path  # noqa: E402
 
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+from lms import rrc_start_taps  # noqa: E402
+
 # Register reset values
 EQ_STEP = 0x7000C988
 PROFILE = 0x16430861
@@ -136,6 +139,14 @@ def run_case(job):
 
     symbols = SymbolPath(mod, carrier_cfg(mod, freq_window=2**28), eq_step=settings["eq_step"],
                          profile=settings["profile"])
+    if settings.get("start_taps") == "rrc":
+        equalizer = symbols.eq
+        reference_reset = equalizer.reset
+
+        def rrc_reset():
+            reference_reset()
+            equalizer.ffe = rrc_start_taps()
+        equalizer.reset = rrc_reset
     monitor = Monitor()
     monitor_cfg = {"mod": mod, "mer_lock": 0, "mer_loss": 0, "dwell": 1, "occ_radius": 16,
                    "occ_thresh": 0}
@@ -258,6 +269,8 @@ def main():
     parser.add_argument("--timing-loop", type=lambda text: int(text, 0), default=TIMING_LOOP)
     parser.add_argument("--agc-loop", type=lambda text: int(text, 0), default=AGC_LOOP)
     parser.add_argument("--agc-track", type=lambda text: int(text, 0), default=AGC_TRACK)
+    parser.add_argument("--start-taps", default="reference",
+                        help="FFE taps after reset in the trial: reference (tap 8 alone) or rrc")
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--max-loss", type=float, default=None,
                         help="also fail when a case's MER is more than this below its Es/N0, dB")
@@ -267,12 +280,13 @@ def main():
                              args.measure),
                 "drift": args.drift, "seed": args.seed, "eq_step": args.eq_step,
                 "profile": args.profile, "timing_loop": args.timing_loop,
-                "agc_loop": args.agc_loop, "agc_track": args.agc_track}
+                "agc_loop": args.agc_loop, "agc_track": args.agc_track,
+                "start_taps": args.start_taps}
     print(f"EQ_STEP 0x{args.eq_step:08X}, PROFILE 0x{args.profile:08X}, "
           f"TIMING_LOOP 0x{args.timing_loop:08X}, AGC_LOOP 0x{args.agc_loop:04X}, "
           f"AGC_TRACK 0x{args.agc_track:08X}, "
           f"drift {args.drift:g} ppm, {args.measure} symbols from symbol {args.freeze}, "
-          f"DD from symbol {args.track}")
+          f"DD from symbol {args.track}, FFE start taps {args.start_taps}")
 
     cases = []
     for text in args.cases.split(","):
