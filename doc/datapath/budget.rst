@@ -346,9 +346,9 @@ The generator (``gen_case.py``) makes a signal of unit power per sample
 at 14 Msample/s and adds complex noise of variance (Fs / Rs) / (Es/N0)
 over the whole 14 MHz, so a matched filter sees exactly the programmed
 Es/N0. ``frontend.py`` checks this with an ideal RRC matched filter at
-the exact symbol instants. The noise it passes is within 0.02 dB of the
-programmed Es/N0 at 30, 35 and 38 dB (0 and 50 ppm, within 0.03 dB),
-and the script fails beyond 0.1 dB.
+the exact symbol instants. The noise it passes is within 0.03 dB of the
+programmed Es/N0 at 30, 35 and 38 dB, with 0 and 50 ppm of drift, and
+the script fails beyond 0.1 dB.
 
 Without noise the same filter reads 49.1 dB, because the generator cuts
 the pulse at 16 symbols either side (63.3 dB with 32). This floor is in
@@ -433,21 +433,23 @@ least-squares fit over 5,000 symbols has an estimation error of about
      - ``lms.py --shaping 4``
 
 (1) With the CMA step at 12 (``EQ_STEP`` 0x7000C98C). At the reset CMA
-step of 8 the DD phase diverges on 1024-QAM from any start.
+step of 8, and at 10, the DD phase diverged on 1024-QAM from every start
+we tried.
 
 With the sent symbols, the least-squares bound of the 16-tap FFE is
 29.73, 34.45 and 37.11 dB in the three cases, and 24 taps reach the
 matched filter (29.86, 34.81 and 37.77 dB). The drift of 50 ppm changes
 no figure by more than 0.07 dB. The interpolator and the halfbands cost
-nothing we can measure, and the 16 taps cost 0.3 to 0.55 dB, less than a
+nothing we can measure, and the 16 taps cost 0.2 to 0.55 dB, less than a
 quarter of the shortfall. The rest is the adaptation. Started at the
-least-squares taps, the LMS equalizer holds the bound (34.70 dB at
-35 dB, 37.21 dB at 38 dB), so the misadjustment of the reset steps and
-the leakage are small. Started from tap 8 alone, it is still 2.2 dB
-below the bound after 14,000 DD symbols on 256-QAM at 35 dB (32.50 dB,
-112 wrong decisions where the noise explains 2) and 2.1 dB below at
-30 dB (27.87 dB, 546 wrong decisions). These are the figures the
-top-level bench reads (32.09 and 27.16 dB).
+least-squares taps, the LMS equalizer holds the bound on 256-QAM
+(34.70 dB at 35 dB), so the misadjustment of the reset steps and the
+leakage are small there. On 1024-QAM they are not (37.21 dB against
+37.77 dB, see 1024-QAM). Started from tap 8 alone, the equalizer is
+still 2.3 dB below the bound after 14,000 DD symbols on 256-QAM at 35 dB
+(32.50 dB, 112 wrong decisions where the noise explains none) and 2.0 dB
+below at 30 dB (27.87 dB, 546 wrong decisions where the noise explains
+18). The top-level bench reads about the same (32.09 and 27.16 dB).
 
 Adaptation
 ~~~~~~~~~~
@@ -506,11 +508,11 @@ span) in place of the decimating halfband at T/4, or after it at T/2.
 Any front end or start whose taps begin close to the matched filter
 reaches the bound within 2,000 DD symbols on 256-QAM. On 1024-QAM the DD
 phase converges when the CMA state is at 29 dB or better and diverges
-at 26 dB or worse. With the CMA step at 8 the CMA state is below 20 dB
-on every front end (18.91 dB on the design's), and at 10 it is at most
-25.3 dB, so the reset step can never hand a 1024-QAM channel to DD. This
-answers why DD does not converge from the CMA state. It starts from too
-many wrong decisions, not from a rotation, since the carrier is right in
+at 26 dB or worse. With the CMA step at 8 the CMA state is 18.91 to
+19.40 dB on every front end and start we ran with it, and at 10 it is at
+most 25.31 dB, so at the reset step DD cannot start on 1024-QAM. This answers
+why DD does not converge from the CMA state. It starts from too many
+wrong decisions, not from a rotation, since the carrier is right in
 these runs.
 
 The RRC start taps depend on the roll-off. A signal at roll-off 0.12
@@ -606,21 +608,36 @@ with the RRC start taps, measured over the 23,000 symbols from symbol
      - RRC start taps
      - Requirement
      - Settings
-   * - 256-QAM, 30 dB, 5 Msym/s
+   * - 256-QAM, 30 dB, 5 Msym/s, seed 3
      - 27.30
      - 29.33
      - none
      - reset values
-   * - 256-QAM, 35 dB, 5 Msym/s
-     - 31.28 (budget)
-     - 33.67
+   * - The same, seed 1
+     -
+     - 29.54
+     - none
+     - reset values
+   * - The same, seed 2
+     - 24.03 (unlocked)
+     - 23.97 (unlocked), 29.47 with ``--align-dd``
+     - none
+     - reset values
+   * - 256-QAM, 35 dB, 5 Msym/s, seeds 3, 1 and 2
+     - 31.23 (seed 3, 21,000 symbols)
+     - 33.67, 34.13, 34.11
      - 34
      - reset values
-   * - 1024-QAM, 38 dB, 5 Msym/s
+   * - 1024-QAM, 38 dB, 5 Msym/s, seeds 3, 1 and 2
      - 30.10 (budget)
-     - 35.48
+     - 35.48, 29.98 and 30.02 (unlocked)
      - 37
      - CMA step 12
+
+Seed 2 at 30 dB does not lock with either start, because the script
+hands over to DD at a fixed symbol with the carrier wherever it is and
+has no recovery controller to retry. With the carrier right at the DD
+entry it reaches 29.47 dB.
 
 1024-QAM
 ~~~~~~~~
@@ -634,19 +651,49 @@ reset CMA step is below 20 dB, and DD needs about 29 dB to start. With
 the RRC start taps and the CMA step at 12 the CMA state is at 28.95 dB
 and DD converges to 37.21 dB within 2,000 symbols.
 
-With the carrier loop closed it is not yet reliable. Of four
-``bursts.py`` runs of 1024-QAM at 38 dB with the RRC start taps, one (the
-model's sample path, CMA step 12 from symbol 0) converged to 35.48 dB
-with 55 wrong decisions. The float stream with the same settings, and
-both streams with the CMA step at 8 in ACQ and 12 from the NARROW gear,
-stayed at 29.94 to 29.98 dB, which is the reading of an unlocked
-channel, with the carrier loop frequency at -130 to -190 Hz (a loop
-word of -1.1e5 to -1.6e5) although the signal has no offset. The rotation anchor
-(``--anchor 1``, emulated as the architecture states it) changed neither
-run. So on 1024-QAM the equalizer converges once it is handed a carrier
-within the slicer's reach, and the open question is the carrier's phase
-at the DD entry, which is the carrier loop's NARROW gear on a 1024-QAM
-CMA output.
+With the carrier loop closed it is not yet reliable. Of three seeds of
+``bursts.py --cases qam1024:38:5 --sources model --init rrc --eq-step
+0x7000C98C``, seed 3 converged to 35.48 dB with 55 wrong decisions and
+seeds 1 and 2 stayed at 29.98 and 30.02 dB, the reading of an unlocked
+channel. In those runs the carrier loop frequency sits at -130 to
+-190 Hz (a loop word of -1.1e5 to -1.6e5) although the signal has no
+offset. The rotation anchor (``--anchor 1``, emulated as the
+architecture states it) changed nothing. We then handed DD a right
+carrier (``--align-dd`` turns the FFE taps to the sent symbols' phase at
+the DD entry) on seed 1.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 16 16
+
+   * - Seed 1, RRC start taps, CMA step 12, carrier right at the DD entry
+     - MER
+     - Wrong decisions
+   * - Float stream, carrier loop running
+     - 29.94
+     - 22,912
+   * - Float stream, carrier loop held at zero frequency
+     - 37.20
+     - 6
+   * - Model stream, carrier held, AGC and timing loops running
+     - 30.05
+     - 21,854
+   * - Model stream, carrier held, AGC held
+     - 37.12
+     - 4
+   * - Model stream, carrier held, timing loop held
+     - 36.21
+     - 26
+
+So the equalizer converges on 1024-QAM once the other loops leave it
+alone, and two things undo it. The carrier loop in its TRACK gear loses
+the constellation after a right handover, and with the carrier held the
+AGC and timing loops together do the same, while either alone does not.
+These are single-seed runs, and we have not found the mechanism. The
+carrier owner should take the first case (``bursts.py --cases
+qam1024:38:5 --sources halfband --init rrc --align-dd --eq-step
+0x7000C98C --seed 1``, 37.20 dB expected with ``--hold-carrier``, 29.94
+dB seen without).
 
 At the reset DD steps the LMS misadjustment on 1024-QAM is -46.4 dB
 against the bound, more than the equalizer's allocation of -50 dB. The
@@ -673,9 +720,9 @@ runs above, at 5 Msym/s and roll-off 0.15.
        (roll-off 0.15, 16 real taps, unit gain, tap 8 on the symbol
        centre) in place of tap 8 alone
      - 256-QAM in the model channel from 27.30 to 29.33 dB at 30 dB
-       (wrong decisions from 778 to 63, noise 26) and from 31.28 to
-       33.67 dB at 35 dB. Bursts from 3.7% to 0.9% of the windows.
-       1024-QAM reaches 37.21 dB with the carrier right.
+       (wrong decisions from 778 to 63, noise 26) and from 31.2 to 33.67
+       to 34.13 dB at 35 dB (three seeds). Bursts from 3.7% to 0.9% of
+       the windows. 1024-QAM reaches 37.21 dB with the carrier right.
      - A generated constant table of 16 taps of 24 bits (imaginary parts
        zero) in ``sdm_eq``, selected where the reset value of tap 8 is
        selected today. No datapath change. The model, ``doc/datapath/eq.rst``
@@ -715,8 +762,9 @@ taps, and at 0.25 they cost nothing on 256-QAM. If channels at 0.12 must
 meet the 1024-QAM target, a second table chosen by a per-channel field
 costs 384 constant bits more.
 
-With the start taps, 256-QAM at 35 dB still misses 34 dB by about
-0.3 dB in the model channel. The budget with the start taps in the model
+With the start taps, 256-QAM at 35 dB meets 34 dB on two seeds of three
+in the model channel (34.13 and 34.11 dB) and misses it by 0.33 dB on
+seed 3. The budget with the start taps in the model
 (``budget.py --cases qam256:35:5 --track 6000 --freeze 10000 --measure
 10000 --start-taps rrc``) splits what is left. The first row is the
 first table's, which was measured on an earlier state and over the

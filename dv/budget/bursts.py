@@ -93,7 +93,7 @@ def align(decisions, sent, first, last):
 
 def run(job):
     (name, source, mod, esn0, rate_ms, drift, count, seed, track, genie, eq_step, hold, init,
-     anchored) = job
+     anchored, align_dd, hold_carrier) = job
     rs = rate_ms * 1e6
     if source == "model":
         mid, ontime, sent_points, gains, loops = model_stream(rs, mod, esn0, drift, count, seed,
@@ -116,9 +116,23 @@ def run(job):
                 equalizer.ffe = rrc_start_taps()
             equalizer.reset = rrc_reset
         log = {key: [] for key in ("err", "dfe", "decision", "phase", "freq", "ffe", "ffe_step",
-                                   "outband", "rotation")}
+                                   "outband", "rotation", "diverge")}
         previous = None
+        slicer_inputs = []
         for n in range(count):
+            if hold_carrier and n == track:
+                symbols.carrier.dev = 0  # zero frequency, exact for these cases
+            if align_dd and n == track:
+                # Carrier right at the DD entry: the FFE taps turn to the sent symbols' phase
+                recent = np.array(slicer_inputs[track - 1000:track])
+
+                def correlation(shift):
+                    return np.sum(sent[track - 1000 - shift:track - shift] * np.conj(recent))
+                shift = max(range(-64, 64), key=lambda value: abs(correlation(value)))
+                turn = correlation(shift) / abs(correlation(shift))
+                symbols.eq.ffe = [(int(round((complex(*tap) * turn).real)),
+                                   int(round((complex(*tap) * turn).imag)))
+                                  for tap in symbols.eq.ffe]
             if n < track - 4000:
                 gear, mode = GEAR_ACQ, EQ_CMA
             elif n < track:
@@ -126,7 +140,8 @@ def run(job):
             else:
                 gear, mode = GEAR_TRACK, EQ_DD
             symbols.eq_step = geared_step(eq_step, n)
-            ctl = {"gear": gear, "freeze": False, "centre_load": n == 0, "centre": 0,
+            ctl = {"gear": gear, "freeze": hold_carrier and n >= track, "centre_load": n == 0,
+                   "centre": 0,
                    "eq_mode": mode}
             out = symbols.step((int(mid[n].real), int(mid[n].imag)),
                                (int(ontime[n].real), int(ontime[n].imag)), ctl, reinit=n == 0)
@@ -136,6 +151,8 @@ def run(job):
                 lag, turn = genie_map[1:]
                 truth = sent[n - lag] * 1j ** turn
                 symbols.eq.newest = (int(truth.real), int(truth.imag))
+            slicer_inputs.append(complex(*out["q"]))
+            log["diverge"].append(out["diverge"])
             dfe = symbols.eq.dfe_output()
             taps = np.array([complex(*tap) for tap in symbols.eq.ffe]) / ONE
             log["err"].append(out["err"][0] ** 2 + out["err"][1] ** 2)
@@ -198,7 +215,8 @@ def run(job):
              f"(Gaussian {gamma_tail(BURST_RATIO) * 100:.1f}%), {len(onsets)} bursts, {int(np.sum(lengths))} symbols in bursts "
              f"({np.count_nonzero(wrong & in_burst[span])} of the wrong decisions), "
              f"longest {max(lengths, default=0)}, {preceded} onsets with a wrong decision "
-             f"within {LOOK_BACK} before to 4 after"]
+             f"within {LOOK_BACK} before to 4 after, divergence at symbols "
+             f"{list(np.flatnonzero(log['diverge'])[:8])}"]
     for key, values in (("error", log["err"] / power), ("DFE output", log["dfe"] / power),
                         ("FFE tap energy", log["ffe"]), ("FFE tap change", log["ffe_step"]),
                         ("FFE gain beyond the band", log["outband"]),
@@ -255,6 +273,10 @@ def main():
     parser.add_argument("--anchor", default="0",
                         help="1 turns the FFE taps towards a multiple of 90 degrees every symbol, "
                              "0, 1 or both (0,1)")
+    parser.add_argument("--align-dd", action="store_true",
+                        help="turn the FFE taps to the sent symbols' phase at the DD entry")
+    parser.add_argument("--hold-carrier", action="store_true",
+                        help="freeze the carrier loop from the DD entry")
     parser.add_argument("--max-loss", type=float, default=None,
                         help="fail when a run's MER is more than this below Es/N0, dB")
     parser.add_argument("--jobs", type=int, default=2)
@@ -273,11 +295,13 @@ def main():
                                     f"{' held ' + '+'.join(hold) if hold else ''}"
                                     f"{' RRC start taps' if init == 'rrc' else ''}"
                                     f"{' anchored' if anchored == '1' else ''}"
+                                    f"{' aligned at DD' if args.align_dd else ''}"
+                                    f"{' carrier held' if args.hold_carrier else ''}"
                                     f" EQ_STEP {args.eq_step}")
                             jobs.append((name, source, gen_case.mod_code(mod_name), float(esn0),
                                          float(rate), args.drift, args.symbols, args.seed,
                                          args.track, genie == "1", args.eq_step, hold, init,
-                                         anchored == "1"))
+                                         anchored == "1", args.align_dd, args.hold_carrier))
     failed = []
     with Pool(args.jobs) as pool:
         for (text, mer, esn0), job in zip(pool.imap(run, jobs), jobs):
