@@ -332,6 +332,14 @@ script under ``dv/budget``.
   error, the DFE output, the FFE taps, the carrier, the AGC gain and the
   timing loop of every symbol.
 
+Three tests run them. ``budget_frontend`` (long) fails when the noise
+after the ideal matched filter is more than 0.1 dB off the programmed
+Es/N0. ``budget_lms_steady`` (long) fails when the equalizer, started at
+the least-squares taps, ends more than 1 dB below the Es/N0 on 256-QAM
+at 35 dB or 1024-QAM at 38 dB. ``budget_bursts`` (an expected failure)
+applies the same 1 dB to the model channel of 256-QAM at 35 dB over
+21,000 symbols, and reads 31.23 dB today.
+
 Every case has roll-off 0.15, no carrier offset and seed 3, and the
 register settings are the reset values except where a row says
 otherwise. The gears follow the budget's schedule, with CMA in the ACQ
@@ -577,18 +585,24 @@ Gaussian errors 0.6% of the windows would be above 1.5. The runs are
 
 The DFE does not start the bursts. Fed the sent symbols, it leaves the
 bursts and the wrong decisions as they were. The timing loop does not
-either (its correlation with the window error is 0.00, and holding it
-changes nothing). What rises in a burst is the FFE's gain beyond the
-signal band (0.93 in bursts against 0.80 outside, correlation +0.55)
-with the tap energy (0.90 against 0.85), so the FFE lets more of the
-out-of-band noise through, in every direction, while the phase and gain
-stay where they were. The AGC loop adds to it (the AGC gain correlates
-at +0.46, and holding it takes the windows above 1.5 from 3.7% to
-2.3%). With the taps started at the matched filter, the FFE's gain
-beyond the band is 0.002 instead of 0.80 and no longer follows the error
-(correlation -0.04), and most of the bursts and of the excess of wrong
-decisions go away. A fixed RRC ahead of the FFE removes that noise
-before the taps see it, with the same result (+0.07). About 60% of the burst onsets have a wrong decision
+either. Its output does not correlate with the window error (0.00), and
+holding it together with the AGC changes nothing over holding the AGC
+alone. Holding the timing loop alone at the exact rate raised the windows
+above 1.5 to 7.3% (27.09 dB), which we have not explained.
+
+What rises in a burst is the FFE's gain beyond the signal band (0.93 in
+bursts against 0.80 outside, correlation +0.55) with the tap energy
+(0.90 against 0.85), so the FFE lets more of the out-of-band noise
+through. The AGC loop adds to it (the AGC gain correlates at +0.46, and
+holding it takes the windows above 1.5 from 3.7% to 2.3%). The carrier
+phase and the FFE's rotation also follow the window error (+0.53 and
++0.55 in the model run, +0.29 and +0.31 on the float stream), which the
+anchor being built for the rotation may reduce. With the taps started at
+the matched filter, the FFE's gain beyond the band is 0.002 instead of
+0.80 and no longer follows the error (correlation -0.04), and most of
+the bursts and of the excess of wrong decisions go away. A fixed RRC
+ahead of the FFE removes that noise before the taps see it, with the
+same result (+0.07). About 60% of the burst onsets have a wrong decision
 within 8 symbols before to 4 after, but the wrong decisions follow the
 raised error rather than start it, as the DFE run shows.
 
@@ -631,6 +645,12 @@ with the RRC start taps, measured over the 23,000 symbols from symbol
    * - 1024-QAM, 38 dB, 5 Msym/s, seeds 3, 1 and 2
      - 30.10 (budget)
      - 35.48, 29.98 and 30.02 (unlocked)
+     - 37
+     - CMA step 12
+   * - The same, DD from symbol 12,000, over the 20,000 symbols from
+       symbol 13,000
+     -
+     - 35.49, 36.07 and 30.01 (lost)
      - 37
      - CMA step 12
 
@@ -685,22 +705,42 @@ the DD entry) on seed 1.
      - 36.21
      - 26
 
-So the equalizer converges on 1024-QAM once the other loops leave it
-alone, and two things undo it. The carrier loop in its TRACK gear loses
-the constellation after a right handover, and with the carrier held the
-AGC and timing loops together do the same, while either alone does not.
-These are single-seed runs, and we have not found the mechanism. The
-carrier owner should take the first case (``bursts.py --cases
-qam1024:38:5 --sources halfband --init rrc --align-dd --eq-step
-0x7000C98C --seed 1``, 37.20 dB expected with ``--hold-carrier``, 29.94
-dB seen without).
+The equalizer converges on 1024-QAM once the other loops leave it alone.
+With the carrier held, the sample-side loops decide it. ``bursts.py``
+logs the CMA state at the DD entry when it aligns the carrier. With DD
+from symbol 6,000 it is 26.3 to 27.3 dB on the float stream and 23.3 to
+25.1 dB on the model stream (seeds 1 to 3), and every float run
+converges (36.98 to 37.19 dB) while no model run does, although on seed
+1 holding either the AGC or the timing loop is enough. Handing over
+later helps. With DD from symbol 12,000 (10,000 CMA symbols in the
+NARROW gear) and every loop running, without any help, the model channel
+converged on seeds 1 and 3 and measured 36.07 and 35.49 dB over the
+20,000 symbols from symbol 13,000. Seed 2 converged (36.53 dB over
+symbols 13,000 to 20,000) and then lost the constellation again before
+symbol 33,000, as the float stream does with the carrier loop running.
+So on 1024-QAM two things remain, both outside the equalizer.
+
+* The DD entry (the TRACK entry that the recovery controller sets) comes
+  too early for 1024-QAM while the AGC and timing loops are still on
+  their wide gears.
+* The carrier loop in its TRACK gear can lose a 1024-QAM constellation
+  that it was handed right. The case for the carrier owner is
+  ``bursts.py --cases qam1024:38:5 --sources halfband --init rrc
+  --align-dd --eq-step 0x7000C98C --seed 1``, which reads 29.94 dB, and
+  37.20 dB with ``--hold-carrier``.
+
+These are runs of one to three seeds, and we have not found either
+mechanism.
 
 At the reset DD steps the LMS misadjustment on 1024-QAM is -46.4 dB
 against the bound, more than the equalizer's allocation of -50 dB. The
 steps are not scaled with the constellation's power, which is four
 times that of 256-QAM, so the same shifts give four times the
 misadjustment. Two more shifts on both DD steps (FFE 10, DFE 10) bring
-it to -49.1 dB (37.46 dB against a bound of 37.77 dB).
+it to -49.1 dB (37.46 dB against a bound of 37.77 dB) in ``lms.py``. In
+the model channel with DD from symbol 12,000 the same steps lost the
+constellation on seed 1 (29.73 dB), where the reset steps held it, so
+the smaller steps must wait until the carrier holds 1024-QAM.
 
 Recommended change
 ~~~~~~~~~~~~~~~~~~
@@ -733,7 +773,16 @@ runs above, at 5 Msym/s and roll-off 0.15.
        21.19 dB)
      - A 3-bit constant by ``MOD`` and a 4-bit add on the CMA shift in
        ``sdm_eq_cma``. The 512-QAM value is not measured.
-   * - DD steps by modulation: both DD shifts grow by 2 for 1024-QAM
+   * - Later DD entry on 1024-QAM: the recovery controller holds a
+       1024-QAM channel in NARROW for a minimum number of symbols
+       (10,000 in the runs above) before TRACK
+     - Model channel converged on two seeds of three (36.07 and
+       35.49 dB), none at the present entry
+     - A per-modulation minimum NARROW dwell, a compare on the attempt
+       timer that the controller already keeps, in ``sdm_recovery``. Not
+       measured through the recovery controller.
+   * - DD steps by modulation: both DD shifts grow by 2 for 1024-QAM,
+       once the carrier holds 1024-QAM
      - Misadjustment from -46.4 to -49.1 dB on 1024-QAM
      - The same constant table and a 4-bit add on each DD shift in
        ``sdm_eq_update``.

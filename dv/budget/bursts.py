@@ -119,6 +119,7 @@ def run(job):
                                    "outband", "rotation", "diverge")}
         previous = None
         slicer_inputs = []
+        handover = []
         for n in range(count):
             if hold_carrier and n == track:
                 symbols.carrier.dev = 0  # zero frequency, exact for these cases
@@ -130,6 +131,10 @@ def run(job):
                     return np.sum(sent[track - 1000 - shift:track - shift] * np.conj(recent))
                 shift = max(range(-64, 64), key=lambda value: abs(correlation(value)))
                 turn = correlation(shift) / abs(correlation(shift))
+                gain = correlation(shift) / np.sum(np.abs(recent) ** 2)
+                truth = sent[track - 1000 - shift:track - shift]
+                handover.append(10 * math.log10(np.mean(np.abs(truth) ** 2)
+                                                / np.mean(np.abs(recent * gain - truth) ** 2)))
                 symbols.eq.ffe = [(int(round((complex(*tap) * turn).real)),
                                    int(round((complex(*tap) * turn).imag)))
                                   for tap in symbols.eq.ffe]
@@ -165,7 +170,9 @@ def run(job):
             log["outband"].append(np.mean(np.abs(OUT_OF_BAND @ taps) ** 2))
             log["rotation"].append(np.degrees(np.angle(np.sum(taps))) + out["phase"] / 2**32 * 360)
             previous = taps
-        return {key: np.array(value) for key, value in log.items()}
+        log = {key: np.array(value) for key, value in log.items()}
+        log["handover"] = handover
+        return log
 
     log = symbol_side(None)
     first = track + 1000
@@ -216,7 +223,8 @@ def run(job):
              f"({np.count_nonzero(wrong & in_burst[span])} of the wrong decisions), "
              f"longest {max(lengths, default=0)}, {preceded} onsets with a wrong decision "
              f"within {LOOK_BACK} before to 4 after, divergence at symbols "
-             f"{list(np.flatnonzero(log['diverge'])[:8])}"]
+             f"{list(np.flatnonzero(log['diverge'])[:8])}"
+             + (f", CMA state at the DD entry {log['handover'][0]:.2f} dB" if log["handover"] else "")]
     for key, values in (("error", log["err"] / power), ("DFE output", log["dfe"] / power),
                         ("FFE tap energy", log["ffe"]), ("FFE tap change", log["ffe_step"]),
                         ("FFE gain beyond the band", log["outband"]),
@@ -291,7 +299,8 @@ def main():
                     for init in args.init.split(","):
                         for anchored in args.anchor.split(","):
                             hold = tuple(part for part in hold_text.split("+") if part != "-")
-                            name = (f"{text} {source}{' genie DFE' if genie == '1' else ''}"
+                            name = (f"{text} seed {args.seed} {source}"
+                                    f"{' genie DFE' if genie == '1' else ''}"
                                     f"{' held ' + '+'.join(hold) if hold else ''}"
                                     f"{' RRC start taps' if init == 'rrc' else ''}"
                                     f"{' anchored' if anchored == '1' else ''}"
