@@ -310,10 +310,11 @@ Where the rest goes
 The rest term of the budget is not a floor of the arithmetic. It is the
 equalizer, which starts from tap 8 alone and has to learn the shape of
 the matched filter from the decisions. On the T/2 stream the halfbands
-pass the noise up to 1 / T, twice the signal band, and the matched
-filter has to cut it away in the roll-off band, where the signal gives
-the LMS update almost no gradient. Those tap modes converge over tens of
-thousands of symbols, so the taps are still far from their best state
+pass the noise up to 1 / T, nearly twice the signal band, so the FFE has
+to become the matched filter. It must shape the roll-off band and cut
+the noise beyond it, where the signal gives the LMS update little or no
+gradient, only the noise power itself. Those tap modes converge over
+tens of thousands of symbols, so the taps are still far from their best state
 when the MER is measured, and the noise they let through grows with the
 channel noise. The same modes wander while the channel tracks, which
 makes the error bursts. We measured this in three steps, each with a
@@ -760,8 +761,9 @@ runs above, at 5 Msym/s and roll-off 0.15.
        (roll-off 0.15, 16 real taps, unit gain, tap 8 on the symbol
        centre) in place of tap 8 alone
      - 256-QAM in the model channel from 27.30 to 29.33 dB at 30 dB
-       (wrong decisions from 778 to 63, noise 26) and from 31.2 to 33.67
-       to 34.13 dB at 35 dB (three seeds). Bursts from 3.7% to 0.9% of
+       (wrong decisions from 778 to 63, noise 26) and from 31.23 dB to
+       33.67 to 34.13 dB at 35 dB (three seeds, the present design on
+       seed 3 alone). Bursts from 3.7% to 0.9% of
        the windows. 1024-QAM reaches 37.21 dB with the carrier right.
      - A generated constant table of 16 taps of 24 bits (imaginary parts
        zero) in ``sdm_eq``, selected where the reset value of tap 8 is
@@ -856,4 +858,5 @@ The rest falls by 8.6 dB and now holds little more than the 16-tap bound
 and the generator's floor (-45.2 and -49.1 dB, together -43.7 dB). The
 AGC at -42.1 dB against its -50 dB is the largest term left, and with
 the carrier and the rest it takes the added error to -39.7 dB. On
-1024-QAM the carrier at the DD entry must be solved first.
+1024-QAM the DD entry and the carrier loop's TRACK gear come first (see
+1024-QAM).
