@@ -643,6 +643,11 @@ with the RRC start taps, measured over the 23,000 symbols from symbol
      - 33.67, 34.13, 34.11
      - 34
      - reset values
+   * - 256-QAM, 35 dB, 6.952 Msym/s, seed 3
+     - 31.72
+     - 33.80
+     - 34
+     - reset values
    * - 1024-QAM, 38 dB, 5 Msym/s, seeds 3, 1 and 2
      - 30.10 (budget)
      - 35.48, 29.98 and 30.02 (unlocked)
@@ -814,8 +819,8 @@ meet the 1024-QAM target, a second table chosen by a per-channel field
 costs 384 constant bits more.
 
 With the start taps, 256-QAM at 35 dB meets 34 dB on two seeds of three
-in the model channel (34.13 and 34.11 dB) and misses it by 0.33 dB on
-seed 3. The budget with the start taps in the model
+in the model channel at 5 Msym/s (34.13 and 34.11 dB) and misses it on
+seed 3, by 0.33 dB at 5 Msym/s and 0.20 dB at 6.952 Msym/s. The budget with the start taps in the model
 (``budget.py --cases qam256:35:5 --track 6000 --freeze 10000 --measure
 10000 --start-taps rrc``) splits what is left. The first row is the
 first table's, which was measured on an earlier state and over the
