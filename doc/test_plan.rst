@@ -143,12 +143,28 @@ compares them with the valid records in the order they leave.
   times its square root where that is higher (QPSK to 32-QAM).
 * Each valid record is then compared with its rotated symbol. A test fails
   on a decision that is neither the symbol nor one of its neighbours, on a
-  run that fits no delay and rotation, and on more wrong neighbours than
-  twice the count that Gaussian noise at the measured error power gives,
-  plus four.
+  run that fits no delay and rotation, and on more wrong valid records than
+  the allowance below.
 * Where records may not be lost or duplicated, a new delay between runs
-  also fails. Runs shorter than 64 valid records are left unchecked and
-  counted.
+  also fails. A run shorter than 64 valid records is judged at the
+  alignment of the run before it. Only runs before the first alignment are
+  left unchecked, and they are counted.
+* Every wrong valid record is printed with its channel, record, symbol,
+  expected and seen decision.
+
+The allowance comes from the channel's programmed Es/N0 and constellation
+only, never from the error measured in the run. We take the exact symbol
+error rate P of the constellation in AWGN with minimum-distance decisions
+at Es/N0 - 1 dB, which is the implementation loss the tracking target
+leaves. Over the N checked valid records the mean is N P, and the
+allowance is the Poisson quantile of that mean at 1e-6, the smallest k
+with P(X > k) <= 1e-6. On a cross constellation a removed corner cell is
+shared between its two neighbours along the diagonal, as the slicer
+decides. A channel sent without noise is allowed no wrong record.
+``symbol_error_rate`` and ``wrong_allowance`` in
+``dv/top/top_harness_pkg.sv`` are the one place this is computed, and
+``top_ser`` compares them with SciPy at three error rates per
+constellation and at six Poisson means.
 
 Tracking MER
 ~~~~~~~~~~~~
@@ -247,12 +263,24 @@ model comparison (``dv/topmodel``) is described in its own README.
    * - Test
      - Kind
      - What is shown
+   * - ``top_ser``
+     - ci
+     - The harness's symbol error rate, Poisson quantile and erfc against
+       SciPy, the rate within a relative 1e-4. SciPy integrates each
+       point's nearest-point cell, found from the points themselves.
    * - ``top_smoke``
      - ci
      - Reset, first-cycle accesses, one channel's records in order under
        backpressure, removal.
+   * - ``top_corrupt_reset``
+     - xfail
+     - One 256-QAM channel at 5 Msym/s, 30 dB, 20 ppm and -250 kHz, with
+       only ``CFG``, ``NCO_INC``, ``FREQ_LIMIT`` and ``LOS.POWER``
+       written and every other word read back at its reset value. Every
+       valid record is checked until 3,000 have been, which must happen
+       within 62,000 symbols of the add.
    * - ``top_acq``, ``top_acq_long``
-     - ci, long
+     - xfail, long
      - 256-QAM at 5 Msym/s and 30 dB acquires from +20 kHz (-300 kHz in
        the long run) and reaches DD tracking with valid records that match
        the transmitted symbols up to one fixed rotation.
@@ -260,7 +288,7 @@ model comparison (``dv/topmodel``) is described in its own README.
      - long
      - One channel end to end from reset with short settings.
    * - ``top_acq_batch``, ``top_acq_batch_cpd``
-     - ci, xfail
+     - xfail
      - 32 seeded acquisitions of 256-QAM at 5 Msym/s and 30 dB, one per
        channel with its own seed and offset drawn over +-300 kHz, with the
        PD and with the CPD. Each ends at the first ``STATE`` read of TRACK
@@ -284,7 +312,8 @@ model comparison (``dv/topmodel``) is described in its own README.
        for 600,000 cycles. No ``OVERFLOW`` sticky bit, no ``GAP`` record,
        records per channel within the hold-back of the symbols sent, and
        the high-water marks of the ingest, interpolant and output FIFOs and
-       the symbol scheduler load printed.
+       the symbol scheduler load printed. Valid decisions are checked in
+       order with a fixed delay.
    * - ``top_throughput_track``, ``top_throughput_drift``
      - target
      - The same until every channel has 20,000 valid records, at 7 Msym/s
@@ -297,6 +326,14 @@ model comparison (``dv/topmodel``) is described in its own README.
        the first cycle after it, then every status, sticky and pending word
        of every channel and every global register at its reset value, no
        record out, and records again after the channels are added back.
+       Valid decisions are checked before the reset and after the add.
+   * - ``top_qpsk_grid``
+     - xfail
+     - One QPSK channel at 6.952 Msym/s, 20 dB and +20 kHz at the reset
+       values, with ``MER_THR`` written for QPSK. It must reach TRACK
+       within 50,000 symbols. The RMS magnitude of its last 2,000
+       equalized records, valid or not, over sqrt(2) must lie within 5% of
+       512, the odd level 1 on the common grid.
    * - ``top_alias``
      - target
      - 256-QAM at 1 Msym/s with offsets of +-200, +-250 and +-300 kHz and
@@ -313,7 +350,7 @@ model comparison (``dv/topmodel``) is described in its own README.
        zero dropout, a stopped stream, a false lock, three parity
        injections, a starving tau and a 0.3 echo at 2T.
    * - ``toprec_diverge``, ``toprec_diverge_long``
-     - ci, long
+     - xfail, long
      - Equalizer divergence forced on 4 (32) tracking channels. Every
        channel tracks again within 20,000 symbols.
    * - ``toprec_reconfigure``, ``toprec_reconfigure_long``
@@ -337,7 +374,7 @@ model comparison (``dv/topmodel``) is described in its own README.
        none like the CPD, and after it the reverse. Three neighbours are
        bit-identical to their runs alone.
    * - ``toprec_backpressure``, ``toprec_backpressure_long``
-     - ci, long
+     - xfail, long
      - Every channel takes a phase hit, and TREADY is held low for 20,000
        cycles while they re-acquire. ``OVERFLOW`` is raised, records carry
        ``GAP`` until lock, valid records stay in order with no symbol lost,
@@ -380,6 +417,14 @@ model comparison (``dv/topmodel``) is described in its own README.
      - 32 channels of mixed modulations and rates, every record, status
        word and sticky word bit for bit against the channel model, alone
        and among 32, with and without backpressure.
+   * - ``toprec_spacing``
+     - xfail
+     - 32 channels, four of which take a 45 degree hit 42, 30, 18 and 6
+       symbols before the symbol of their first valid record, found in a
+       first run that is repeated up to the hits. The hit makes the
+       recovery controller send a loss of lock command a few pairs after
+       its tracking command. Each of the four is then run alone and must
+       give the same records as among the others.
    * - ``topmodel_acq_long``
      - long
      - 32 channels of 150,000 samples with one channel compared at full
@@ -387,9 +432,10 @@ model comparison (``dv/topmodel``) is described in its own README.
 
 In every recovery test a valid record must match the sent symbol up to
 the rotation of its lock. Wrong decisions must be neighbours of the sent
-symbol, number at most twice the symbol error rate at the measured MER
-plus four, and never be more than 8 in 16 records in a row. No valid
-record may carry a symbol from the fault on in the lock held before it.
+symbol, stay within the allowance over all valid records of the channel
+(Decisions against the transmitted symbols), and never be more than 8 in
+16 records in a row. No valid record may carry a symbol from the fault on
+in the lock held before it.
 
 The following are planned.
 

@@ -2,6 +2,7 @@ module tb_bringup;
 
   import sdm_pkg::*;
   import sdm_tb_pkg::*;
+  import top_harness_pkg::*;
 
   // SETTINGS
   localparam int CH = 5;
@@ -283,6 +284,7 @@ module tb_bringup;
 
   task automatic check_decisions();
     int best_delay, best_turns, best_hits, hits, symbol, wrong, checked, rot_i, rot_q;
+    longint allowed;
     if (valid_out < MATCH_WINDOW) return;
     best_hits  = -1;
     best_delay = 0;
@@ -313,14 +315,25 @@ module tb_bringup;
       end
       rotate(best_turns, sent_i[symbol], sent_q[symbol], rot_i, rot_q);
       checked++;
-      if (rot_i != valid_dec_i[n] || rot_q != valid_dec_q[n]) wrong++;
+      if (rot_i != valid_dec_i[n] || rot_q != valid_dec_q[n]) begin
+        wrong++;
+        $display(
+            "wrong valid record: channel %0d record %0d symbol %0d expected %0d %0d seen %0d %0d",
+            CH, valid_index[n], symbol, rot_i, rot_q, valid_dec_i[n], valid_dec_q[n]);
+      end
     end
-    $display("decisions: delay %0d records, rotation %0d x 90 degrees, %0d of %0d valid wrong",
-             best_delay, best_turns, wrong, valid_out);
-    // A wrong rotation or a slip makes nearly every decision wrong. Noise at
-    // the 27 dB MER reached in TRACK leaves about 3% wrong, so 10% is the limit.
-    if (wrong * 10 > valid_out)
-      fail($sformatf("%0d of %0d valid decisions wrong", wrong, valid_out));
+    allowed = wrong_allowance(MOD_QAM256, esn0_db, valid_out);
+    $display(
+        "decisions: delay %0d records, rotation %0d x 90 degrees, %0d of %0d valid wrong, %0.1f expected and %0d allowed at Es/N0 %0.1f dB",
+        best_delay, best_turns, wrong, valid_out, expected_wrong(MOD_QAM256, esn0_db, valid_out),
+        allowed, esn0_db);
+    if (wrong > allowed)
+      fail($sformatf(
+           "%0d of %0d valid decisions wrong, at most %0d allowed by the noise",
+           wrong,
+           valid_out,
+           allowed
+           ));
   endtask
 
   task automatic run();

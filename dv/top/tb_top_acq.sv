@@ -91,16 +91,6 @@ module tb_top_acq;
     return level;
   endfunction
 
-  // Abramowitz and Stegun 7.1.26, absolute error below 1.5e-7
-  function automatic real gauss_tail(real x);
-    real t, poly;
-    if (x < 0.0) return 1.0 - gauss_tail(-x);
-    t = 1.0 / (1.0 + 0.3275911 * x / $sqrt(2.0));
-    poly = t * (0.254829592 + t * (-0.284496736 + t * (1.421413741 + t * (-1.453152027 +
-                                                                          t * 1.061405429))));
-    return 0.5 * poly * $exp(-x * x / 2.0);
-  endfunction
-
   // RECORDS OF THE CHANNEL
   // Taken from the sink at the falling edge, numbered from the first one out
   int records = 0;
@@ -251,7 +241,7 @@ module tb_top_acq;
     int source_base;
     int best_delay, best_quarters, best_hits, second_hits, hits, searched;
     int level_i, level_q, want_i, want_q, wrong, far;
-    real error_power, signal_power, mer_db, sigma, axis_error, predicted, allowed;
+    real error_power, signal_power, mer_db, predicted, allowed;
     int  tail_from;
     real tail_power;
     real cross_re, cross_im;
@@ -314,34 +304,33 @@ module tb_top_acq;
             real'(valid_eq_q[n] - valid_dec_q[n] * LEVEL_STEP) ** 2;
       if (want_i != valid_dec_i[n] || want_q != valid_dec_q[n]) begin
         wrong++;
-        if (wrong <= 5)
-          $display(
-              "record %0d: decision %0d %0d, sent %0d %0d",
-              valid_index[n],
-              valid_dec_i[n],
-              valid_dec_q[n],
-              want_i,
-              want_q
-          );
+        $display(
+            "wrong valid record: channel %0d record %0d symbol %0d expected %0d %0d seen %0d %0d",
+            CH,
+            valid_index[n],
+            valid_index[n] + best_delay,
+            want_i,
+            want_q,
+            valid_dec_i[n],
+            valid_dec_q[n]
+        );
         if (want_i - valid_dec_i[n] > 2 || valid_dec_i[n] - want_i > 2 ||
             want_q - valid_dec_q[n] > 2 || valid_dec_q[n] - want_q > 2)
           far++;
       end
     end
 
-    // A noise error lands on a neighbour, and the count must fit the MER
-    // measured against the sent symbols
+    // A noise error lands on a neighbour, and the count must fit the
+    // programmed Es/N0
     signal_power = symbol_energy(MODULATION) * real'(LEVEL_STEP) ** 2;
     mer_db = 10.0 * $log10(signal_power * real'(valid_records) / error_power);
     tail_mer_db = 10.0 * $log10(signal_power * real'(valid_records - tail_from) / tail_power);
-    sigma = $sqrt(error_power / real'(valid_records) / 2.0);
-    axis_error = 2.0 * (1.0 - 1.0 / 16.0) * gauss_tail(512.0 / sigma);
-    predicted = 1.0 - (1.0 - axis_error) ** 2;
-    allowed = 2.0 * predicted * real'(valid_records) + 4.0;
+    predicted = expected_wrong(MODULATION, esn0_db, valid_records);
+    allowed = real'(wrong_allowance(MODULATION, esn0_db, valid_records));
     $display(
-        "%0d valid records: %0d decisions differ from the sent symbol (%0.2e), %0.1f expected at a MER of %0.2f dB against the sent symbols",
-        valid_records, wrong, real'(wrong) / real'(valid_records),
-        predicted * real'(valid_records), mer_db);
+        "%0d valid records: %0d decisions differ from the sent symbol (%0.2e), %0.1f expected and %0.0f allowed at Es/N0 %0.1f dB, MER %0.2f dB against the sent symbols",
+        valid_records, wrong, real'(wrong) / real'(valid_records), predicted, allowed, esn0_db,
+        mer_db);
     // Phase by block, to tell a rotating constellation from a fixed one
     for (int first = 0; first < valid_records; first += 100) begin
       real block_re, block_im;
@@ -374,7 +363,8 @@ module tb_top_acq;
              / (signal_power / real'(LEVEL_STEP) * real'(valid_records)));
     if (far != 0) fail($sformatf("%0d valid decisions are not neighbours of the sent symbol", far));
     if (real'(wrong) > allowed)
-      fail($sformatf("%0d wrong valid decisions, at most %0.0f allowed", wrong, allowed));
+      fail($sformatf("%0d wrong valid decisions, at most %0.0f allowed by the noise", wrong,
+                     allowed));
     if (invalid_after_lock != 0)
       fail($sformatf("%0d records invalid after the first valid one", invalid_after_lock));
 

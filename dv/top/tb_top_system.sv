@@ -205,6 +205,7 @@ module tb_top_system;
              reset_cycle, records_before, harness.apb.transfers, in_flight);
     if (!in_flight) fail("no APB transfer was in flight when reset came");
     repeat (15) @(posedge harness.clk);
+    for (int ch = 0; ch < NUM_CH - 1; ch++) harness.judge_decisions(ch, 1'b0);
 
     // First cycle out of reset: an ID read and a transfer, then every status
     // word of every channel
@@ -260,6 +261,140 @@ module tb_top_system;
     end
     $display("%0d records after the re-add, %0d cycles", harness.sink.total - records_after,
              harness.cycle);
+    for (int ch = 0; ch < NUM_CH - 1; ch++) harness.judge_decisions(ch, 1'b0);
+  endtask
+
+  // CHANNEL AT THE RESET VALUES
+  // Writes only the words the register map leaves to software (CFG,
+  // NCO_INC, FREQ_LIMIT, LOS.POWER, and MER_THR but for 256-QAM), reads
+  // every word back against its reset value and adds the channel
+  task automatic add_at_reset_values(int ch, channel_cfg_t cfg);
+    logic [31:0] words[13];
+    logic [31:0] want;
+    bit written[13];
+    channel_words(cfg, words);
+    foreach (written[n]) written[n] = 1'b0;
+    written[CFG_NCO_INC/4] = 1'b1;
+    written[CFG_FREQ_LIMIT/4] = 1'b1;
+    written[CFG_MER_THR/4] = cfg.modulation != MOD_QAM256;
+    words[CFG_LOS/4] = {CHANNEL_RESET[CFG_LOS/4][31:16], words[CFG_LOS/4][15:0]};
+    written[CFG_LOS/4] = 1'b1;
+    for (int n = 1; n < 13; n++)
+      if (written[n]) harness.apb.write_check(harness.cfg_addr(ch, 6'(4 * n)), words[n]);
+    harness.apb.write_check(harness.cfg_addr(ch, CFG_CFG), words[CFG_CFG/4]);
+    written[CFG_CFG/4] = 1'b1;
+    foreach (CHANNEL_RESET[n]) begin
+      want = written[n] ? words[n] : CHANNEL_RESET[n];
+      harness.apb.read_check(harness.cfg_addr(ch, 6'(4 * n)), want);
+    end
+    harness.pending_cfg[ch] = cfg;
+    harness.apply(ch);
+  endtask
+
+  // WRONG VALID RECORDS AT THE RESET VALUES
+  // One 256-QAM channel with every valid record checked from the first one on
+  task automatic run_corrupt();
+    localparam int CH = 0;
+    channel_cfg_t cfg;
+    stream_cfg_t stream;
+    int valid_needed;
+    longint limit;
+    channel_status_t status;
+
+    if (!$value$plusargs("valid=%d", valid_needed)) valid_needed = 3000;
+    limit = ACQ_LIMIT + 4 * valid_needed;
+    harness.set_watchdog(longint'(real'(limit + 2000) * 115.0) + 400000);
+    harness.sink.keep_records = 1'b0;
+    harness.sink.set_allowed_channels(NUM_CH'(1) << CH);
+
+    cfg = recommended_cfg(MOD_QAM256, 5.0e6);
+    stream = default_stream(64'd4242);
+    stream.esn0_db = 30.0;
+    stream.offset_hz = -250.0e3;
+    stream.drift_ppm = 20.0;
+    $display("channel %0d: 256-QAM at 5 Msym/s, Es/N0 %0.1f dB, %0.1f kHz, %0.1f ppm, reset values",
+             CH, stream.esn0_db, stream.offset_hz / 1.0e3, stream.drift_ppm);
+    harness.start_stream(CH, cfg, stream);
+    repeat (500) @(posedge harness.clk);
+    add_at_reset_values(CH, cfg);
+
+    while (harness.valid_out[CH] < valid_needed && harness.symbols_since_add(CH) < limit) begin
+      harness.poll_states(NUM_CH'(1) << CH);
+      repeat (poll_cycles) @(posedge harness.clk);
+    end
+    harness.read_status(CH, status);
+    $display("%s, TRACK at symbol %0d, first valid record %0d, %0d valid records", harness.status_text(
+             CH, status), harness.first_track[CH], harness.first_valid[CH], harness.valid_out[CH]);
+    harness.judge_decisions(CH, 1'b0);
+    if (harness.check[CH].checked < valid_needed)
+      fail($sformatf("channel %0d: %0d valid records checked within %0d symbols, %0d asked for", CH,
+                     harness.check[CH].checked, limit, valid_needed));
+  endtask
+
+  // QPSK ON THE COMMON GRID
+  // A QPSK channel at 6.952 Msym/s must reach TRACK, and the equalized
+  // output of its last records must sit at +-512 on each axis. The RMS
+  // magnitude of the last records over sqrt(2) may miss 512 by
+  // GRID_TOLERANCE, a gain error whose MER floor (26 dB) lies far above the
+  // channel's Es/N0. It is taken over every record, valid or not, and is
+  // blind to the carrier phase, so a channel that never tracks is measured
+  // too.
+  task automatic run_qpsk_grid();
+    localparam int CH = 3;
+    localparam int TAIL = 2000;
+    localparam real GRID_TOLERANCE = 0.05;
+    channel_cfg_t cfg;
+    stream_cfg_t stream;
+    channel_status_t status;
+    int valid_needed, taken;
+    longint limit;
+    real power, level;
+    record_t record;
+
+    if (!$value$plusargs("valid=%d", valid_needed)) valid_needed = 6000;
+    limit = ACQ_LIMIT + 2 * valid_needed;
+    harness.set_watchdog(longint'(real'(limit + 2000) * 83.0) + 400000);
+    harness.sink.keep_records = 1'b1;
+    harness.sink.set_allowed_channels(NUM_CH'(1) << CH);
+
+    cfg = recommended_cfg(MOD_QPSK, 6.952e6);
+    stream = default_stream(64'd6952);
+    stream.esn0_db = 20.0;
+    stream.offset_hz = 20.0e3;
+    $display("channel %0d: QPSK at 6.952 Msym/s, Es/N0 %0.1f dB, %0.1f kHz, reset values", CH,
+             stream.esn0_db, stream.offset_hz / 1.0e3);
+    harness.start_stream(CH, cfg, stream);
+    repeat (500) @(posedge harness.clk);
+    add_at_reset_values(CH, cfg);
+
+    while (harness.valid_out[CH] < valid_needed && harness.symbols_since_add(CH) < limit) begin
+      harness.poll_states(NUM_CH'(1) << CH);
+      repeat (poll_cycles) @(posedge harness.clk);
+    end
+    harness.read_status(CH, status);
+    $display("%s, TRACK at symbol %0d, first valid record %0d, %0d valid records",
+             harness.status_text(CH, status), harness.first_track[CH], harness.first_valid[CH],
+             harness.valid_out[CH]);
+    if (harness.first_track[CH] < 0 || harness.first_track[CH] > ACQ_LIMIT)
+      fail($sformatf("channel %0d: no TRACK within %0d symbols", CH, ACQ_LIMIT));
+
+    // Level of the last records
+    power = 0.0;
+    taken = 0;
+    for (int n = harness.sink.records[CH].size() - 1; n >= 0 && taken < TAIL; n--) begin
+      record = harness.sink.records[CH][n];
+      power += real'(record.eq_i) ** 2 + real'(record.eq_q) ** 2;
+      taken++;
+    end
+    if (taken < TAIL) begin
+      fail($sformatf("channel %0d: %0d records to measure, %0d needed", CH, taken, TAIL));
+    end else begin
+      level = $sqrt(power / real'(taken) / 2.0);
+      $display("channel %0d: level %0.1f over the last %0d records, grid 512", CH, level, taken);
+      if (level < 512.0 * (1.0 - GRID_TOLERANCE) || level > 512.0 * (1.0 + GRID_TOLERANCE))
+        fail($sformatf("channel %0d: level %0.1f is off the grid level 512", CH, level));
+    end
+    harness.judge_decisions(CH, 1'b0);
   endtask
 
   // RS/4 ALIAS
@@ -529,7 +664,10 @@ module tb_top_system;
       "alias": run_alias();
       "mer":   run_mer();
       "sweep": run_sweep();
-      default: fail($sformatf("+test=%s is not batch, reset, alias, mer or sweep", test));
+      "corrupt": run_corrupt();
+      "qpsk_grid": run_qpsk_grid();
+      default:
+      fail($sformatf("+test=%s is not batch, reset, alias, mer, sweep, corrupt or qpsk_grid", test));
     endcase
     harness.finish();
   end

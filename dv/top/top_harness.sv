@@ -265,7 +265,11 @@ module top_harness;
     check[ch] = null;
     if (check_on[ch])
       check[ch] = new(
-          ch, source.generator[ch].modulation, source.generator[ch].seed, symbols_ahead
+          ch,
+          source.generator[ch].modulation,
+          source.generator[ch].noise_on ? source.generator[ch].esn0_db : NOISE_FREE_DB,
+          source.generator[ch].seed,
+          symbols_ahead
       );
   endfunction
 
@@ -416,9 +420,9 @@ module top_harness;
 
   // Prints the decision check of a channel and fails on a valid decision
   // that is not the sent symbol or its neighbour, on a run that fits no
-  // single delay and rotation, and on more wrong neighbours than noise
-  // explains. With fixed_delay set, a new delay between runs also fails,
-  // because a record was lost or duplicated.
+  // single delay and rotation, and on more wrong valid decisions than the
+  // programmed noise allows. With fixed_delay set, a new delay between runs
+  // also fails, because a record was lost or duplicated.
   function automatic void judge_decisions(int ch, bit fixed_delay);
     if (check[ch] == null) begin
       fail($sformatf("channel %0d has no decision check", ch));
@@ -427,9 +431,11 @@ module top_harness;
     check[ch].flush();
     if (check[ch].checked > 0)
       $display(
-          "%s, %0.0f wrong allowed, MER %0.2f dB against the sent symbols",
+          "%s, %0.1f wrong expected and %0.0f allowed at Es/N0 %0.1f dB, MER %0.2f dB against the sent symbols",
           check[ch].summary(),
+          check[ch].wrong_expected(),
           check[ch].wrong_allowed(),
+          check[ch].esn0_db,
           check[ch].checked_mer()
       );
     else $display("%s", check[ch].summary());
@@ -443,7 +449,7 @@ module top_harness;
            ));
     if (real'(check[ch].wrong) > check[ch].wrong_allowed())
       fail($sformatf(
-           "channel %0d: %0d wrong valid decisions, at most %0.0f allowed",
+           "channel %0d: %0d wrong valid decisions, at most %0.0f allowed by the noise",
            ch,
            check[ch].wrong,
            check[ch].wrong_allowed()

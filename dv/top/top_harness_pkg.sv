@@ -209,14 +209,148 @@ package top_harness_pkg;
     return a_i - b_i <= 2 && b_i - a_i <= 2 && a_q - b_q <= 2 && b_q - a_q <= 2;
   endfunction
 
-  // Abramowitz and Stegun 7.1.26, absolute error below 1.5e-7
-  function automatic real gauss_tail(real x);
-    real t, poly;
-    if (x < 0.0) return 1.0 - gauss_tail(-x);
-    t = 1.0 / (1.0 + 0.3275911 * x / $sqrt(2.0));
-    poly = t * (0.254829592 + t * (-0.284496736 + t * (1.421413741 + t * (-1.453152027 +
-                                                                          t * 1.061405429))));
-    return 0.5 * poly * $exp(-x * x / 2.0);
+  // SYMBOL ERROR RATE IN AWGN
+  // A decision check allows the wrong valid records that noise gives at the
+  // channel's programmed Es/N0 less the tracking loss, up to the Poisson
+  // quantile of that mean at ALLOWANCE_TAIL. The measured error never enters.
+  localparam real IMPLEMENTATION_LOSS_DB = 1.0;
+  localparam real ALLOWANCE_TAIL = 1.0e-6;
+  localparam real NOISE_FREE_DB = 300.0;  // Es/N0 of a channel sent without noise
+  localparam int SIMPSON_STEPS = 400;  // even
+  localparam real FAR_BOUND = 1.0e9;  // open end of an outer decision interval
+
+  // Chebyshev fit of Numerical Recipes (erfcc), fractional error below 1.2e-7
+  function automatic real erfc(real x);
+    real z, t, value;
+    z = x < 0.0 ? -x : x;
+    t = 1.0 / (1.0 + 0.5 * z);
+    value = t * $exp(-z * z - 1.26551223 + t * (1.00002368 + t * (0.37409196 + t * (0.09678418 + t * (
+        -0.18628806 + t * (0.27886807 + t * (-1.13520398 + t * (1.48851587 + t * (
+        -0.82215223 + t * 0.17087277)))))))));
+    return x < 0.0 ? 2.0 - value : value;
+  endfunction
+
+  // Probability that a unit normal variable exceeds x
+  function automatic real normal_tail(real x);
+    return 0.5 * erfc(x / $sqrt(2.0));
+  endfunction
+
+  // Decision interval of a level on the full square grid, in level units
+  function automatic void level_interval(int level, int outer, output real low, output real high);
+    low  = level == -outer ? -FAR_BOUND : real'(level - 1);
+    high = level == outer ? FAR_BOUND : real'(level + 1);
+  endfunction
+
+  // Probability that noise of deviation sigma about center leaves the interval
+  function automatic real outside(real low, real high, real center, real sigma);
+    return normal_tail((center - low) / sigma) + normal_tail((high - center) / sigma);
+  endfunction
+
+  // Probability of u in (u_low, u_high), v in (v_low, v_high) and u < v, for
+  // noise of deviation sigma about (u_center, v_center). Simpson's rule runs
+  // over v, with the kink at v = u_high as a node.
+  function automatic real below_diagonal(real u_low, real u_high, real v_low, real v_high,
+                                         real u_center, real v_center, real sigma);
+    real first, last, width, v, weight, across, piece_sum, total;
+    real node[3];
+    first = v_low > u_low ? v_low : u_low;
+    if (first < v_center - 12.0 * sigma) first = v_center - 12.0 * sigma;
+    last = v_high < v_center + 12.0 * sigma ? v_high : v_center + 12.0 * sigma;
+    if (last <= first) return 0.0;
+    node[0] = first;
+    node[1] = u_high > first && u_high < last ? u_high : first;
+    node[2] = last;
+    total   = 0.0;
+    for (int piece = 0; piece < 2; piece++) begin
+      width = (node[piece+1] - node[piece]) / real'(SIMPSON_STEPS);
+      if (width <= 0.0) continue;
+      piece_sum = 0.0;
+      for (int n = 0; n <= SIMPSON_STEPS; n++) begin
+        v = node[piece] + width * real'(n);
+        weight = n == 0 || n == SIMPSON_STEPS ? 1.0 : (n % 2 == 1 ? 4.0 : 2.0);
+        across = normal_tail((u_low - u_center) / sigma) -
+            normal_tail(((v < u_high ? v : u_high) - u_center) / sigma);
+        if (across > 0.0) piece_sum += weight * across * $exp(-0.5 * ((v - v_center) / sigma) ** 2);
+      end
+      total += piece_sum * width / 3.0;
+    end
+    return total / (sigma * $sqrt(2.0 * PI));
+  endfunction
+
+  // Error probability of one point under minimum-distance decisions. On a
+  // cross constellation a removed corner cell goes to the point that moves
+  // I when |I| < |Q| and to the one that moves Q otherwise.
+  function automatic real point_error(mod_e modulation, int level_i, int level_q, real sigma);
+    int outer, limit, i, q;
+    real i_low, i_high, q_low, q_high, low, high, miss_i, miss_q, error;
+    outer = levels_per_axis(modulation) - 1;
+    limit = corner_limit(modulation);
+    i = level_i < 0 ? -level_i : level_i;
+    q = level_q < 0 ? -level_q : level_q;
+    level_interval(i, outer, i_low, i_high);
+    level_interval(q, outer, q_low, q_high);
+    miss_i = outside(i_low, i_high, real'(i), sigma);
+    miss_q = outside(q_low, q_high, real'(q), sigma);
+    error  = miss_i + miss_q - miss_i * miss_q;
+
+    // Shares of the removed corner cells
+    if (limit < outer) begin
+      for (int a = limit + 2; a <= outer; a += 2) begin
+        level_interval(a, outer, low, high);
+        if (i == limit && q > limit)
+          error -= below_diagonal(low, high, q_low, q_high, real'(i), real'(q), sigma);
+        if (q == limit && i > limit)
+          error -= below_diagonal(low, high, i_low, i_high, real'(q), real'(i), sigma);
+      end
+    end
+    return error;
+  endfunction
+
+  function automatic real noise_sigma(mod_e modulation, real esn0_db);
+    return $sqrt(symbol_energy(modulation) / (10.0 ** (esn0_db / 10.0)) / 2.0);
+  endfunction
+
+  // Symbol error rate of equiprobable points in AWGN at Es/N0
+  function automatic real symbol_error_rate(mod_e modulation, real esn0_db);
+    int outer, count;
+    real sigma, total;
+    outer = levels_per_axis(modulation) - 1;
+    sigma = noise_sigma(modulation, esn0_db);
+    total = 0.0;
+    count = 0;
+    for (int i = -outer; i <= outer; i += 2) begin
+      for (int q = -outer; q <= outer; q += 2) begin
+        if (!on_constellation(modulation, i, q)) continue;
+        total += point_error(modulation, i, q, sigma);
+        count++;
+      end
+    end
+    return total / real'(count);
+  endfunction
+
+  // Smallest k with P(X > k) at most tail, X of Poisson law with the mean
+  function automatic longint poisson_quantile(real mean, real tail);
+    real log_mean, log_mass, below;
+    if (mean <= 0.0) return 0;
+    log_mean = $ln(mean);
+    log_mass = -mean;
+    below = 0.0;
+    for (longint k = 0; k < longint'(mean * 10.0) + 1000; k++) begin
+      if (k > 0) log_mass += log_mean - $ln(real'(k));
+      below += $exp(log_mass);
+      if (1.0 - below <= tail) return k;
+    end
+    return longint'(mean * 10.0) + 1000;
+  endfunction
+
+  // Mean wrong decisions over the checked records at the tracking loss, and
+  // the count allowed
+  function automatic real expected_wrong(mod_e modulation, real esn0_db, longint checked);
+    return real'(checked) * symbol_error_rate(modulation, esn0_db - IMPLEMENTATION_LOSS_DB);
+  endfunction
+
+  function automatic longint wrong_allowance(mod_e modulation, real esn0_db, longint checked);
+    return poisson_quantile(expected_wrong(modulation, esn0_db, checked), ALLOWANCE_TAIL);
   endfunction
 
   // DECISIONS AGAINST THE TRANSMITTED SYMBOLS
@@ -229,10 +363,10 @@ package top_harness_pkg;
     localparam int SEARCH = 256;  // valid records that fix a run's alignment
     localparam int NEAR_SPAN = 16;  // delay search around the last alignment
     localparam int SHORTEST = 64;  // fewest valid records that can fix an alignment
-    localparam int PRINTED_WRONG = 200;
 
     int ch;
     mod_e modulation;
+    real esn0_db;  // programmed, NOISE_FREE_DB without noise
     tb_rng rng;
     int sent_i[$];
     int sent_q[$];
@@ -273,10 +407,11 @@ package top_harness_pkg;
     real window_error;
     real window_decision_error;  // the record's own error field
 
-    function new(int channel, mod_e channel_modulation, longint unsigned seed,
+    function new(int channel, mod_e channel_modulation, real channel_esn0_db, longint unsigned seed,
                  longint symbols_before_add);
       ch = channel;
       modulation = channel_modulation;
+      esn0_db = channel_esn0_db;
       rng = new(seed);
       sent_base = 0;
       delay_low = symbols_before_add - 64;
@@ -400,6 +535,11 @@ package top_harness_pkg;
                second_hits);
         found = clear_fit(best_hits, second_hits, searched);
       end
+      if (!found && aligned && searched < SHORTEST) begin
+        found = 1'b1;
+        best_delay = delay;
+        best_quarters = quarters;
+      end
       if (!found) begin
         search(delay_low, delay_high, best_delay, best_quarters, best_hits, second_hits);
         found = clear_fit(best_hits, second_hits, searched);
@@ -446,19 +586,9 @@ package top_harness_pkg;
       if (want_i != record.dec_i || want_q != record.dec_q) begin
         wrong++;
         if (in_window) window_wrong++;
-        if (wrong <= PRINTED_WRONG)
-          $display(
-              "wrong valid record: channel %0d record %0d symbol %0d expected %0d %0d seen %0d %0d",
-              ch,
-              index,
-              index + delay,
-              want_i,
-              want_q,
-              record.dec_i,
-              record.dec_q
-          );
-        else if (wrong == PRINTED_WRONG + 1)
-          $display("channel %0d: further wrong valid records are counted, not printed", ch);
+        $display(
+            "wrong valid record: channel %0d record %0d symbol %0d expected %0d %0d seen %0d %0d",
+            ch, index, index + delay, want_i, want_q, record.dec_i, record.dec_q);
         if (!neighbour(want_i, want_q, record.dec_i, record.dec_q)) begin
           far++;
           note($sformatf(
@@ -508,9 +638,11 @@ package top_harness_pkg;
       end
     endfunction
 
-    // A run too short to fix its alignment is left unchecked
+    // A run too short to fix its alignment of its own is judged at the
+    // alignment of the run before, and left unchecked only before the first
+    // alignment
     function void close_run();
-      if (pending.size() >= SHORTEST) begin
+      if (pending.size() >= SHORTEST || (aligned && pending.size() > 0)) begin
         align();
       end else begin
         unchecked += pending.size();
@@ -524,16 +656,13 @@ package top_harness_pkg;
       close_run();
     endfunction
 
-    // Wrong decisions that Gaussian noise at the measured error power would
-    // give, doubled, with four more for short runs
+    // Wrong decisions that the programmed noise explains
+    function real wrong_expected();
+      return expected_wrong(modulation, esn0_db, checked);
+    endfunction
+
     function real wrong_allowed();
-      real sigma, axis_error, predicted;
-      if (checked == 0) return 4.0;
-      sigma = $sqrt(total_error / real'(checked) / 2.0) + 1.0e-9;
-      axis_error = 2.0 * (1.0 - 1.0 / real'(levels_per_axis(modulation))) *
-          gauss_tail(real'(LEVEL_STEP) / sigma);
-      predicted = 1.0 - (1.0 - axis_error) ** 2;
-      return 2.0 * predicted * real'(checked) + 4.0;
+      return real'(wrong_allowance(modulation, esn0_db, checked));
     endfunction
 
     function real checked_mer();

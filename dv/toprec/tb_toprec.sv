@@ -58,6 +58,8 @@ module tb_toprec;
   longint unsigned base_seed;
 
   int starve_tau;
+  int spacing_first;  // hit offset from the TRACK entry of the first spacing channel
+  int spacing_step;
 
   top_harness harness ();
 
@@ -649,11 +651,12 @@ module tb_toprec;
     end
   endfunction
 
-  // Every valid record against its sent symbol, run by run
+  // Every valid record against its sent symbol, run by run, and the wrong
+  // ones of the channel against the programmed noise
   task automatic check_decisions(int ch);
-    longint low, high, delay;
+    longint low, high, delay, channel_checked, channel_wrong, allowed;
     int quarters, level_i, level_q, want_i, want_q, wrong, far, block_wrong, count;
-    real error_power, sigma, axis_error, predicted, mer_db;
+    real error_power, mer_db, expected;
     record_t record;
     bit ok;
     seg_delay.delete();
@@ -661,6 +664,8 @@ module tb_toprec;
     seg_aligned.delete();
     low = -64;
     high = 640;
+    channel_checked = 0;
+    channel_wrong = 0;
     foreach (seg_first[s]) begin
       count = seg_last[s] - seg_first[s] + 1;
       ok = 1'b0;
@@ -701,13 +706,12 @@ module tb_toprec;
         if (want_i != record.dec_i || want_q != record.dec_q) begin
           wrong++;
           block_wrong++;
+          $display(
+              "wrong valid record: channel %0d record %0d symbol %0d expected %0d %0d seen %0d %0d",
+              ch, n, n + delay, want_i, want_q, record.dec_i, record.dec_q);
           if (want_i - record.dec_i > 2 || record.dec_i - want_i > 2 ||
-              want_q - record.dec_q > 2 || record.dec_q - want_q > 2) begin
+              want_q - record.dec_q > 2 || record.dec_q - want_q > 2)
             far++;
-            if (far <= 3)
-              $display("channel %0d record %0d: decision %0d %0d, sent %0d %0d", ch, n,
-                       record.dec_i, record.dec_q, want_i, want_q);
-          end
         end
         if ((n - seg_first[s]) % BLOCK == BLOCK - 1 || n == seg_last[s]) begin
           if (block_wrong * 2 > BLOCK) begin
@@ -719,19 +723,23 @@ module tb_toprec;
         end
       end
 
-      // Noise errors against the symbol error rate at the measured MER
-      sigma = $sqrt(error_power / real'(count) / 2.0);
-      axis_error = 2.0 * (1.0 - 1.0 / 16.0) * gauss_tail(real'(LEVEL_STEP) / sigma);
-      predicted = (1.0 - (1.0 - axis_error) ** 2) * real'(count);
       mer_db = 10.0 * $log10(symbol_energy(MOD_QAM256) * real'(LEVEL_STEP) ** 2 * real'(count) /
                              error_power);
-      $display("channel %2d: valid records %0d to %0d carry symbol r + %0d at %0d degrees, %0d wrong (%0.1f expected at %0.2f dB)",
-               ch, seg_first[s], seg_last[s], delay, 90 * quarters, wrong, predicted, mer_db);
+      $display("channel %2d: valid records %0d to %0d carry symbol r + %0d at %0d degrees, %0d wrong, MER %0.2f dB against the sent symbols",
+               ch, seg_first[s], seg_last[s], delay, 90 * quarters, wrong, mer_db);
       if (far != 0) fail($sformatf("channel %0d: %0d valid decisions are not neighbours", ch, far));
-      if (real'(wrong) > 2.0 * predicted + 4.0)
-        fail($sformatf("channel %0d: %0d wrong valid decisions in one run, at most %0.0f allowed", ch,
-                       wrong, 2.0 * predicted + 4.0));
+      channel_checked += count;
+      channel_wrong += wrong;
     end
+
+    // Noise errors at the programmed Es/N0
+    expected = expected_wrong(MOD_QAM256, esn0_db, channel_checked);
+    allowed  = wrong_allowance(MOD_QAM256, esn0_db, channel_checked);
+    $display("channel %2d: %0d valid records checked, %0d wrong, %0.1f expected and %0d allowed at Es/N0 %0.1f dB",
+             ch, channel_checked, channel_wrong, expected, allowed, esn0_db);
+    if (channel_wrong > allowed)
+      fail($sformatf("channel %0d: %0d wrong valid decisions, at most %0d allowed by the noise", ch,
+                     channel_wrong, allowed));
   endtask
 
   // Recovery of every fault, from the runs of valid records
@@ -931,6 +939,70 @@ module tb_toprec;
     untouched[changed] = 1'b0;
     untouched[removed] = 1'b0;
     checked[changed]   = 1'b0;
+  endtask
+
+  // COMMANDS CLOSE TOGETHER
+  // A phase hit just after TRACK entry makes the recovery controller send
+  // its tracking command and then a loss of lock command a few pairs later.
+  // A first run among the others finds each spacing channel's TRACK entry
+  // from its first valid record, and a second run, identical up to the
+  // hits, puts a 45 degree hit on each at its own offset from that entry,
+  // so the spacing of the two commands sweeps over the detector latency.
+  // Each spacing channel is then run alone with its hit and compared record
+  // for record.
+  task automatic run_spacing();
+    longint entry[NUM_CH];
+    longint delay, last_entry;
+    int quarters, offset;
+    bit waiting;
+
+    // First run, hits off
+    forever begin
+      repeat (poll_cycles) @(posedge harness.clk);
+      waiting = 1'b0;
+      for (int ch = 0; ch < fault_channels; ch++)
+        if (streak[ch] < SEARCH_RECORDS && transmit_symbol(ch) <= lock_limit) waiting = 1'b1;
+      if (!waiting) break;
+    end
+    last_entry = 0;
+    for (int ch = 0; ch < fault_channels; ch++) begin
+      entry[ch] = -1;
+      find_segments(ch);
+      if (seg_first.size() == 0) begin
+        fail($sformatf("channel %0d: no valid record within %0d symbols", ch, lock_limit));
+        continue;
+      end
+      if (!align(ch, seg_first[0], seg_last[0], -64, 640, delay, quarters)) begin
+        fail($sformatf("channel %0d: its first valid records fit no delay and rotation", ch));
+        continue;
+      end
+      entry[ch] = seg_first[0] + delay;
+      if (entry[ch] > last_entry) last_entry = entry[ch];
+    end
+
+    // Second run, the same up to the hits
+    harness.reset_assert();
+    for (int c = 0; c < NUM_CH; c++) begin
+      harness.source.set_enable(c, 1'b0);
+      harness.sink.records[c].delete();
+      scanned[c] = 0;
+      streak[c] = 0;
+      if (running[c]) harness.source.restart_channel(c);
+    end
+    for (int ch = 0; ch < fault_channels; ch++) begin
+      if (entry[ch] < 0) continue;
+      offset = spacing_first + spacing_step * ch;
+      harness.source.add_phase_hit(ch, int'(entry[ch] + offset), 45.0);
+      $display("channel %2d: first valid record carries symbol %0d, hit at %0d", ch, entry[ch],
+               entry[ch] + offset);
+    end
+    repeat (7) @(posedge harness.clk);
+    harness.reset_release();
+    configure_globals();
+    for (int ch = 0; ch < NUM_CH; ch++) if (running[ch]) write_words(ch);
+    start_channels(running);
+    wait_symbol(0, last_entry + run_symbols);
+    for (int ch = fault_channels; ch < NUM_CH; ch++) untouched[ch] = 1'b0;
   endtask
 
   // ACQUISITION DETECTOR SWITCH
@@ -1212,6 +1284,7 @@ module tb_toprec;
       "detector": run_detector(channels > 3 ? 3 : 0);
       "backpressure": run_backpressure();
       "diverge": run_diverge();
+      "spacing": run_spacing();
       default: run_faults(1'b0);
     endcase
     end_cycle = cycle;
@@ -1288,6 +1361,8 @@ module tb_toprec;
     if (!$value$plusargs("seed=%d", base_seed)) base_seed = 1;
     // 30 level units, beyond the 256-QAM corner at 21.2
     if (!$value$plusargs("starve_tau=%d", starve_tau)) starve_tau = 30 * 1024;
+    if (!$value$plusargs("spacing_first=%d", spacing_first)) spacing_first = -48;
+    if (!$value$plusargs("spacing_step=%d", spacing_step)) spacing_step = 8;
     if (channels < 1 || channels > NUM_CH || fault_channels > channels)
       $fatal(1, "FAIL tb_toprec: bad channel counts");
     $display("scenario %s, %0d channels, %0d with faults, Es/N0 %0.1f dB, drift %0.1f ppm",
