@@ -873,6 +873,7 @@ module tb_toprec;
     if (among[ch].size() < count) count = among[ch].size();
     for (int n = 0; n < count; n++) begin
       if (encode_record(harness.sink.records[ch][n]) != among[ch][n]) begin
+        $display("channel %0d alone: record %0d is the first to differ", ch, n);
         fail($sformatf("channel %0d record %0d differs alone: %s, among the others: %s", ch, n,
                        record_text(harness.sink.records[ch][n]),
                        record_text(decode_record(among[ch][n]))));
@@ -1002,7 +1003,7 @@ module tb_toprec;
     for (int ch = 0; ch < NUM_CH; ch++) if (running[ch]) write_words(ch);
     start_channels(running);
     wait_symbol(0, last_entry + run_symbols);
-    for (int ch = fault_channels; ch < NUM_CH; ch++) untouched[ch] = 1'b0;
+    for (int ch = 0; ch < NUM_CH; ch++) untouched[ch] = running[ch] && ch < fault_channels;
   endtask
 
   // ACQUISITION DETECTOR SWITCH
