@@ -169,7 +169,7 @@ which is a steady bias.
 
 The shift s is taken from ``EQ_ANCHOR`` bits 4:0 (``SHIFT``). A value of 0
 selects the modulation's default below, 1 to 30 are used as s, and 31
-turns the turn off. The turn per update must be far slower than the
+switches the anchor off. The turn per update must be far slower than the
 carrier loop in its TRACK gear, so the common rotation settles in the loop
 while the taps stay anchored.
 
