@@ -659,6 +659,76 @@ multiply into two stages (partial products, then the final add), which
 changes the pipeline offsets of the carrier, timing, equalizer and AGC and
 their context windows.
 
+Two-stage equalizer multiplies
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The equalizer's FIR and CMA multiplies failed in the second full run
+(-132.1 ps), so every multiply of ``rtl/eq`` whose full product is wider
+than 24 bits is now split at the middle of one operand, with both partial
+products registered and summed with a shift in the next stage
+(``doc/datapath/eq.rst``, pipeline notes). The filter and the update keep
+their latencies, the CMA error takes one more cycle inside its slack, and
+the error power one more, which moves the RAM 6 write of ``sdm_top`` from
+35 to 37. The unit tests compare every record and context word bit for bit
+as before.
+
+``make synth SYNTH_TOP=sdm_eq`` gave 312,045 cells, 47,285.1 um2 and 50
+macros. WNS is -637.6 ps as synthesized (the same RAM address paths from
+``valid_r`` as before) and +155.2 ps after ``repair_design``, up from
++53.8 ps. The 300 endpoints under 200 ps are all address and enable pins
+of the RAM 4 and RAM 5 macros. The split stages have the slack below after
+repair, the worst endpoint of each register group, from the same netlist
+and the flow's ``repair_design`` with every endpoint listed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 44 28
+
+   * - Stage
+     - Registers
+     - Slack
+   * - On-time FIR, partial products
+     - ``u_ontime_fir.rr_r``, ``ii_r``, ``ri_r``, ``ir_r``
+     - +219.9 ps
+   * - On-time FIR, part trees
+     - ``u_ontime_fir.tree_re_r``, ``tree_im_r``
+     - +321.7 ps
+   * - On-time FIR, half sums and output
+     - ``first_*_r``, ``total_*_r``, ``out_r``
+     - +330.9 ps
+   * - FFE update, partial products
+     - ``u_ffe_update.rr_r``, ``ii_r``, ``ri_r``, ``ir_r``
+     - +208.1 ps
+   * - FFE update, product sums
+     - ``u_ffe_update.rr_3_r`` to ``ir_3_r``
+     - +624.3 ps
+   * - FFE update, gradient, step and new tap
+     - ``grad_*_r``, ``step_r``, ``step_carry_r``, ``turned_5_r``,
+       ``o_taps``
+     - +355.5 ps
+   * - CMA, square parts
+     - ``u_cma.square_*_high_r``, ``square_*_low_r``
+     - +231.0 ps
+   * - CMA, part sums and power
+     - ``u_cma.power_high_r``, ``power_low_r``, ``power_r``
+     - +512.7 ps
+   * - CMA, error parts
+     - ``u_cma.error_*_high_r``, ``error_*_low_r``
+     - +319.8 ps
+   * - CMA, error products and output
+     - ``u_cma.error_re_r``, ``error_im_r``, ``o_error``
+     - +736.7 ps
+   * - Error power, square parts
+     - ``square_*_high_r``, ``square_*_low_r``
+     - +309.7 ps
+   * - Error power, part sums and power
+     - ``power_high_r``, ``power_low_r``, ``power_r``
+     - +522.5 ps
+
+Every split stage has at least 200 ps in the unit alone. The full design
+has not been run again, and it lost up to 186 ps against the units on the
+same stages in the second run, so the full-design figure is still open.
+
 Gate-level simulation
 ---------------------
 
