@@ -15,7 +15,7 @@ count and the occupancy window. The slip word holds the slip tracker and the car
 phase of the channel's previous job. The two words are read at different
 offsets because the carrier phase arrives later than the slicer error.
 
-The unit is split over seven modules:
+The unit is split over eight modules:
 
 * ``sdm_monitor`` holds the job pipeline, the job settings, both context
   slices, the lock qualification and the outputs.
@@ -24,6 +24,7 @@ The unit is split over seven modules:
 * ``sdm_monitor_log`` converts the MER average to dB.
 * ``sdm_monitor_lock`` holds the fourth-power lock detector.
 * ``sdm_monitor_hit`` holds the two fast phase-hit detectors.
+* ``sdm_monitor_drift`` holds the drift detector on the same windows.
 * ``sdm_monitor_occupancy`` holds the ring occupancy window.
 * ``sdm_monitor_slip`` holds the slip tracker.
 
@@ -464,6 +465,239 @@ the tracking accuracy target of the other loops. ``monitor_hit_design``
 checks the Gaussian case and ``monitor_hit_design_loop`` (an expected
 failure) the closed-loop one.
 
+Drift detector
+~~~~~~~~~~~~~~
+
+The fast detectors compare the error power with an average that follows it,
+and the fourth-power veto holds them back while the phase still looks
+locked. A lock that is lost slowly, or a level step that moves the points
+by less than a spacing, therefore goes unseen until a lock window ends,
+long after the hold-back has let the wrong records go. A third detector on
+the same two windows looks at the direction of the error and at the energy
+of the decisions instead. The loops of a locked channel move neither of
+them.
+
+Every job forms the tangential error term b and the decision energy w from
+the slicer error e (LSB) and the decision a (signed odd level).
+
+::
+
+   b = e_Q a_I - e_I a_Q                |b| < 2^21
+   w = a_I^2 + a_Q^2                    w < 2^11
+
+A constellation turned by a small angle theta gives e = j 512 theta a, so b
+= 512 theta w. Each window keeps the sum C of b (27 bits, signed) and the
+sum E of w (16 bits) of its jobs, C modulo 2^27 in two's complement and E
+modulo 2^16. A window of 32 jobs started from zero never wraps either.
+Window A and window B end on the same jobs as their error power sums. On a
+window's last job, with C, E and S after the job's terms, the window flags
+a drift when any of the following holds.
+
+* C > BIAS[MOD] E or C < -BIAS[MOD] E. The mean phase error of the window
+  is then beyond BIAS[MOD] / 512 rad.
+* E < ELOW[MOD].
+* E > EHIGH[MOD].
+* S > A >> 3, with A as read for the job. The window's error power is then
+  above 16 times the long-term mean, far above the bursts of a tracking
+  channel (see Thresholds).
+
+``PHASE_HIT`` is raised when a window flags a drift, the job's state is
+TRACK and the lock bit was set before the job, as for the fast detectors.
+The fourth-power veto does not apply. Both sums of a window restart from
+zero after its last job.
+
+We report a drift as a phase hit, not as a loss of lock, because the
+recovery controller takes ``PHASE_HIT`` from the monitor and acts on it in
+TRACK (SETTLE with the equalizer and frequency kept), while its loss of
+lock comes from the MER and the lock verdicts. The loop frequency kept is
+close to the signal's after a frequency ramp, and CMA in SETTLE takes the
+equalizer through a level step.
+
+The phase bound is half of the angle at which an outer point reaches the
+edge of its cell, which is about 1 / L rad for every constellation of the
+block. BIAS[MOD] = min(round(256 / L), 255).
+
+The decision energy has a known distribution. With the symbols uniform over
+the constellation, as the FEC's scrambler makes them, E of a window of
+correct decisions is the sum of 32 independent draws of w, whatever the
+noise and the state of the loops. ELOW[MOD] is the largest and EHIGH[MOD]
+the smallest value for which P(E < ELOW) and P(E > EHIGH) are each at most
+1e-10, computed exactly by convolution. A level step of -6 dB halves every
+coordinate, so the decisions of 16-QAM and above keep about a quarter of
+their energy. A step of +6 dB sends half of the coordinates to the outer
+level and raises E by about 1.9 times, but the errors of the outer
+points, several spacings large, trip the power test first. QPSK carries no
+level in its decisions and keeps them right through a level step, so both
+of its bounds are off.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 12 16 14 14 14
+
+   * - ``MOD``
+     - BIAS
+     - Phase bound
+     - Mean E
+     - ELOW
+     - EHIGH
+   * - QPSK
+     - 255
+     - 28.5 deg
+     - 64
+     - 0
+     - 65535
+   * - 16-QAM
+     - 85
+     - 9.51 deg
+     - 320
+     - 128
+     - 512
+   * - 32-QAM
+     - 51
+     - 5.71 deg
+     - 640
+     - 256
+     - 1000
+   * - 64-QAM
+     - 37
+     - 4.14 deg
+     - 1344
+     - 512
+     - 2304
+   * - 128-QAM
+     - 23
+     - 2.57 deg
+     - 2624
+     - 1016
+     - 4280
+   * - 256-QAM
+     - 17
+     - 1.90 deg
+     - 5440
+     - 2040
+     - 9456
+   * - 512-QAM
+     - 11
+     - 1.23 deg
+     - 10560
+     - 4080
+     - 17416
+   * - 1024-QAM
+     - 8
+     - 0.90 deg
+     - 21824
+     - 8176
+     - 38064
+
+``dv/monitor/drift_design.py`` derives ELOW and EHIGH and checks the
+constants of ``sdm_monitor_pkg``.
+
+Latency
+^^^^^^^
+
+A fault is flagged by the first window that holds enough affected jobs.
+Windows of 32 jobs end every 16 jobs, so a window that holds k or more
+affected jobs ends at most k + 15 jobs after the first affected one. The
+equalizer's reference tap is tap 8 of 16 T/2 taps, so a step at the input
+reaches the records up to 4 symbols before it reaches the reference tap,
+through the leading taps only. The records of those 4 symbols count as
+affected but carry little of the step. With k_min the fewest affected jobs
+for which a window flags a step in at least 99.99% of trials, the bound is
+k_min + 15 + 4 records from the first affected record. A record is
+invalidated when an event comes on it or on one of the 63 records after it,
+so the bound must stay below 64.
+
+The script simulates steps of +-6 dB on every constellation but QPSK, with
+Gaussian noise at the Es/N0 where noise alone gives a symbol error rate of
+about 1e-6 and on 256-QAM at 30 dB, the window's first 32 - k symbols
+unaffected and A at the noise power (``python3 dv/monitor/drift_design.py
+--trials 20000``, ``monitor_drift_design``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 12 14 14 14
+
+   * - ``MOD``
+     - Es/N0
+     - k_min, -6 dB
+     - k_min, +6 dB
+     - Bound, records
+   * - 16-QAM
+     - 20.9 dB
+     - 29
+     - 12
+     - 48
+   * - 32-QAM
+     - 24.0 dB
+     - none
+     - 13
+     - not met
+   * - 64-QAM
+     - 27.2 dB
+     - 32
+     - 10
+     - 51
+   * - 128-QAM
+     - 30.1 dB
+     - 31
+     - 9
+     - 50
+   * - 256-QAM
+     - 33.3 dB
+     - 32
+     - 10
+     - 51
+   * - 256-QAM
+     - 30.0 dB
+     - 32
+     - 11
+     - 51
+   * - 512-QAM
+     - 36.2 dB
+     - 31
+     - 8
+     - 50
+   * - 1024-QAM
+     - 39.3 dB
+     - 32
+     - 8
+     - 51
+
+A step up is caught by the power test within a few jobs. A step down
+leaves errors of about half a spacing, which the power test does not
+separate from the bursts, and is caught by the energy bound once nearly
+the whole window is affected. On 32-QAM a window of halved decisions still
+reaches ELOW too often, so the step down is not caught within the
+hold-back in 99.99% of cases (``monitor_drift_design_32``, an expected
+failure).
+
+A slow drift has no such bound of its own. It is flagged by the first
+window whose mean phase error passes BIAS / 512 rad by the window's noise,
+and outer decisions start to go wrong at a phase error of 1 / L rad less
+the noise. The drift must therefore cross the gap between the two within
+the hold-back. At 256-QAM and 35 dB the two are about equal, so a ramp
+that carries the phase error through 1.9 degrees is flagged within 31
+records of reaching it. At 30 dB, where noise alone makes a few outer
+decisions wrong, a drift slower than about 1 degree per 48 symbols at the
+bound can leave its first wrong decisions more than 64 records before the
+window that flags it.
+
+False alarms
+^^^^^^^^^^^^
+
+A channel-hour at 7 Msym/s has 1.575e9 window ends, so at most one false
+alarm per channel-hour is 6.3e-10 per window. The energy bounds allow
+2e-10 per window from their definition, since E does not depend on the
+noise. The phase bound is measured on the records of tracking channels at
+the top level, not on Gaussian errors, because a tracking channel shows
+error bursts and carrier jitter (see Thresholds).
+``dv/monitor/drift_trace.py`` reads the record logs of a top-level run
+(``+log=PREFIX``), takes every valid record of a channel as one job of a
+channel in TRACK, forms C and E over the windows of 32 valid records in a
+row that end every 16, and fits the tail of C / (BIAS E) beyond its 99th
+percentile with an exponential to extrapolate the rate at the bound.
+
+
 Cycle slips and quadrant jumps
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -537,12 +771,12 @@ offset and written at an odd one.
      - Write
      - Bits
    * - Level
-     - T, A, dwell count, lock bit, job count modulo 8192, S, G and big
-       error count of both windows, lock window sum F and its clean bit,
-       occupancy window counts and the last occupancy
+     - T, A, dwell count, lock bit, job count modulo 8192, S, G, big
+       error count, C and E of both windows, lock window sum F and its
+       clean bit, occupancy window counts and the last occupancy
      - 24
      - 39
-     - 279
+     - 365
    * - Slip
      - Previous phase, frequency and TRACK bit, armed bit, ref, f_r,
        quadrant, settled quadrant, slip direction, settle count, slip and
