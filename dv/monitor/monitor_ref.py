@@ -16,6 +16,14 @@ QUAD_SHIFT = [5, 8, 9, 10, 11, 12, 13, 14]
 LOCK_WINDOW = [10, 10, 13, 10, 13, 10, 13, 10]
 LOCK_HALF = [134217728, 35651584, 9961472, 35782656, 9994240, 35790848, 9996288, 35791360]
 
+# Drift detector per MOD code: phase bound in 2^-9 rad, decision energy bounds of a window
+DRIFT_BIAS = [255, 85, 51, 37, 23, 17, 11, 8]
+DRIFT_LOW = [0, 128, 256, 512, 1016, 2040, 4080, 8176]
+DRIFT_HIGH = [65535, 512, 1000, 2304, 4280, 9456, 17416, 38064]
+BIAS_SUM_BITS = 27
+ENERGY_BITS = 16
+JUMP_SHIFT = 3
+
 ST_NARROW = 3
 ST_TRACK = 4
 
@@ -72,6 +80,13 @@ def quad_term(dec_i, dec_q, err_i, err_q, modulation):
     return us * us - vs * vs
 
 
+def drifted(bias, energy, power_sum, long_avg, modulation):
+    """Drift flag of a window on its last job, from its sums after the job's terms."""
+    limit = DRIFT_BIAS[modulation] * energy
+    return (bias > limit or bias < -limit or energy < DRIFT_LOW[modulation]
+            or energy > DRIFT_HIGH[modulation] or power_sum > long_avg >> JUMP_SHIFT)
+
+
 def mer_db(power, modulation):
     """MER in 1/256 dB for an average P = 64 x mean |e|^2."""
     power = max(power, 1)
@@ -96,6 +111,10 @@ class Level:
     sum_b: int = 0
     big_a: int = 0
     big_b: int = 0
+    bias_a: int = 0
+    bias_b: int = 0
+    energy_a: int = 0
+    energy_b: int = 0
     occ_outer: int = 0
     occ_within: int = 0
     occupancy: int = 0
@@ -220,6 +239,20 @@ class MonitorRef:
         new_level.sum_b, new_level.big_b = (0, 0) if end_b else (sum_b, big_b)
         new_level.quad_a = 0 if end_a else quad_a
         new_level.quad_b = 0 if end_b else quad_b
+
+        # drift detector on the same windows
+        tangent = err_q * dec_i - err_i * dec_q
+        weight = dec_i * dec_i + dec_q * dec_q
+        bias_a = signed(level.bias_a + tangent, BIAS_SUM_BITS)
+        bias_b = signed(level.bias_b + tangent, BIAS_SUM_BITS)
+        energy_a = (level.energy_a + weight) % (1 << ENERGY_BITS)
+        energy_b = (level.energy_b + weight) % (1 << ENERGY_BITS)
+        drift_a = end_a and drifted(bias_a, energy_a, sum_a, level.long_avg, cfg.modulation)
+        drift_b = end_b and drifted(bias_b, energy_b, sum_b, level.long_avg, cfg.modulation)
+        if track and level.locked and (drift_a or drift_b):
+            events |= 1 << EVT_PHASE_HIT
+        new_level.bias_a, new_level.energy_a = (0, 0) if end_a else (bias_a, energy_a)
+        new_level.bias_b, new_level.energy_b = (0, 0) if end_b else (bias_b, energy_b)
 
         # ring occupancy
         within = outer and power < (cfg.occ_radius * 32) ** 2

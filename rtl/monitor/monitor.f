@@ -5,5 +5,6 @@ rtl/monitor/sdm_monitor_average.sv
 rtl/monitor/sdm_monitor_occupancy.sv
 rtl/monitor/sdm_monitor_lock.sv
 rtl/monitor/sdm_monitor_hit.sv
+rtl/monitor/sdm_monitor_drift.sv
 rtl/monitor/sdm_monitor_slip.sv
 rtl/monitor/sdm_monitor.sv

@@ -344,6 +344,39 @@ module sdm_monitor
       .o_phase_hit   (phase_hit_8)
   );
 
+  // DRIFT DETECTOR
+  logic signed [BIAS_SUM_W-1:0] bias_a_8;
+  logic signed [BIAS_SUM_W-1:0] bias_b_8;
+  logic [ENERGY_W-1:0] energy_a_8;
+  logic [ENERGY_W-1:0] energy_b_8;
+  logic drift_8;
+
+  sdm_monitor_drift u_drift (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_dec_i     (i_dec_i),
+      .i_dec_q     (i_dec_q),
+      .i_err_i     (i_err_i),
+      .i_err_q     (i_err_q),
+      .i_job_phase (level_ctx.job_count[HIT_PHASE_W-1:0]),
+      .i_locked    (level_ctx.locked),
+      .i_long_avg  (level_ctx.long_avg),
+      .i_sum_a     (level_ctx.sum_a),
+      .i_sum_b     (level_ctx.sum_b),
+      .i_bias_a    (level_ctx.bias_a),
+      .i_bias_b    (level_ctx.bias_b),
+      .i_energy_a  (level_ctx.energy_a),
+      .i_energy_b  (level_ctx.energy_b),
+      .i_modulation(set_at[2].cfg.modulation),
+      .i_power     (power_r),
+      .i_state     (set_at[5].state),
+      .o_bias_a    (bias_a_8),
+      .o_bias_b    (bias_b_8),
+      .o_energy_a  (energy_a_8),
+      .o_energy_b  (energy_b_8),
+      .o_drift     (drift_8)
+  );
+
   // LEVEL WORD AT A + 8
   level_ctx_t level_8;
   level_ctx_t level_10;
@@ -353,6 +386,10 @@ module sdm_monitor
   logic phase_hit_11;
 
   assign level_8 = '{
+          energy_b: energy_b_8,
+          energy_a: energy_a_8,
+          bias_b: bias_b_8,
+          bias_a: bias_a_8,
           occupancy: occupancy_8,
           occ_within: occ_within_8,
           occ_outer: occ_outer_8,
@@ -385,7 +422,7 @@ module sdm_monitor
       .DEPTH(3)
   ) u_verdict_delay (
       .i_clk (i_clk),
-      .i_data({lock_pass_8, lock_fail_8, lock_false_8, phase_hit_8}),
+      .i_data({lock_pass_8, lock_fail_8, lock_false_8, phase_hit_8 || drift_8}),
       .o_data({lock_pass_11, lock_fail_11, lock_false_11, phase_hit_11})
   );
 

@@ -19,6 +19,14 @@ package sdm_monitor_pkg;
   localparam int HIT_RATIO_SHIFT = 11;  // threshold is trunc(ratio x long, 11)
   localparam int HIT_PRODUCT_W = 40;
 
+  // DRIFT DETECTOR
+  localparam int BIAS_TERM_W = 22;  // e_Q a_I - e_I a_Q
+  localparam int BIAS_SUM_W = 27;  // window sum of the tangential term, signed
+  localparam int WEIGHT_W = 11;  // a_I^2 + a_Q^2
+  localparam int ENERGY_W = 16;  // window sum of the decision energy
+  localparam int DRIFT_BIAS_W = 8;
+  localparam int JUMP_SHIFT = 3;  // window power above 16 times the long-term mean
+
   // FOURTH-POWER LOCK DETECTOR
   localparam int JOB_COUNT_W = 13;  // job count modulo the longest lock window
   localparam int QUAD_W = 16;  // saturated operands of both squarings
@@ -71,6 +79,10 @@ package sdm_monitor_pkg;
 
   // CONTEXT SLICES OF ONE CHANNEL, BOTH RAM 8
   typedef struct packed {
+    logic [ENERGY_W-1:0] energy_b;  // decision energy sums of the hit windows
+    logic [ENERGY_W-1:0] energy_a;
+    logic signed [BIAS_SUM_W-1:0] bias_b;  // tangential error sums of the hit windows
+    logic signed [BIAS_SUM_W-1:0] bias_a;
     logic [7:0] occupancy;  // last complete window
     logic [OCC_COUNT_W-1:0] occ_within;
     logic [OCC_COUNT_W-1:0] occ_outer;
@@ -87,7 +99,7 @@ package sdm_monitor_pkg;
     logic [DWELL_W-1:0] dwell;
     logic [ACC_W-1:0] long_avg;
     logic [ACC_W-1:0] mer_avg;
-  } level_ctx_t;  // 279 bits
+  } level_ctx_t;  // 365 bits
 
   typedef struct packed {
     logic [SLIP_COUNT_W-1:0] jumps;
@@ -150,6 +162,47 @@ package sdm_monitor_pkg;
       MOD_QAM256: return 32'd35790848;
       MOD_QAM512: return 32'd9996288;
       default: return 32'd35791360;
+    endcase
+  endfunction
+
+  // Drift phase bound in 2^-9 rad, half the angle at which an outer point leaves its cell
+  function automatic logic [DRIFT_BIAS_W-1:0] drift_bias(mod_e modulation);
+    case (modulation)
+      MOD_QPSK: return 8'd255;
+      MOD_QAM16: return 8'd85;
+      MOD_QAM32: return 8'd51;
+      MOD_QAM64: return 8'd37;
+      MOD_QAM128: return 8'd23;
+      MOD_QAM256: return 8'd17;
+      MOD_QAM512: return 8'd11;
+      default: return 8'd8;
+    endcase
+  endfunction
+
+  // Decision energy bounds of a window, each tail 1e-10 for uniform symbols
+  function automatic logic [ENERGY_W-1:0] drift_low(mod_e modulation);
+    case (modulation)
+      MOD_QPSK: return 16'd0;
+      MOD_QAM16: return 16'd128;
+      MOD_QAM32: return 16'd256;
+      MOD_QAM64: return 16'd512;
+      MOD_QAM128: return 16'd1016;
+      MOD_QAM256: return 16'd2040;
+      MOD_QAM512: return 16'd4080;
+      default: return 16'd8176;
+    endcase
+  endfunction
+
+  function automatic logic [ENERGY_W-1:0] drift_high(mod_e modulation);
+    case (modulation)
+      MOD_QPSK: return 16'd65535;
+      MOD_QAM16: return 16'd512;
+      MOD_QAM32: return 16'd1000;
+      MOD_QAM64: return 16'd2304;
+      MOD_QAM128: return 16'd4280;
+      MOD_QAM256: return 16'd9456;
+      MOD_QAM512: return 16'd17416;
+      default: return 16'd38064;
     endcase
   endfunction
 

@@ -1,0 +1,200 @@
+// Drift detector of the monitor unit on the two fast-detector windows.
+module sdm_monitor_drift
+  import sdm_pkg::*;
+  import sdm_monitor_pkg::*;
+(
+    input  logic                          i_clk,
+    input  logic                          i_rst_n,
+    // slicer decision and error, at A
+    input  logic signed  [     DEC_W-1:0] i_dec_i,
+    input  logic signed  [     DEC_W-1:0] i_dec_q,
+    input  logic signed  [     ERR_W-1:0] i_err_i,
+    input  logic signed  [     ERR_W-1:0] i_err_q,
+    // context and job settings, at A + 2
+    input  logic         [HIT_PHASE_W-1:0] i_job_phase,
+    input  logic                          i_locked,
+    input  logic         [     ACC_W-1:0] i_long_avg,
+    input  logic         [ HIT_SUM_W-1:0] i_sum_a,
+    input  logic         [ HIT_SUM_W-1:0] i_sum_b,
+    input  logic signed  [BIAS_SUM_W-1:0] i_bias_a,
+    input  logic signed  [BIAS_SUM_W-1:0] i_bias_b,
+    input  logic         [  ENERGY_W-1:0] i_energy_a,
+    input  logic         [  ENERGY_W-1:0] i_energy_b,
+    input  mod_e                          i_modulation,
+    // error power, at A + 3
+    input  logic         [   POWER_W-1:0] i_power,
+    // job state, at A + 5
+    input  state_e                        i_state,
+    // new context and drift, at A + 8
+    output logic signed  [BIAS_SUM_W-1:0] o_bias_a,
+    output logic signed  [BIAS_SUM_W-1:0] o_bias_b,
+    output logic         [  ENERGY_W-1:0] o_energy_a,
+    output logic         [  ENERGY_W-1:0] o_energy_b,
+    output logic                          o_drift
+);
+
+  // TERMS
+  localparam int PRODUCT_W = ERR_W + DEC_W;
+  logic signed [PRODUCT_W-1:0] cross_qi_r;  // e_Q a_I
+  logic signed [PRODUCT_W-1:0] cross_iq_r;  // e_I a_Q
+  logic [WEIGHT_W-1:0] square_i_r;
+  logic [WEIGHT_W-1:0] square_q_r;
+
+  always_ff @(posedge i_clk) begin
+    cross_qi_r <= i_err_q * i_dec_i;
+    cross_iq_r <= i_err_i * i_dec_q;
+    square_i_r <= WEIGHT_W'(i_dec_i * i_dec_i);
+    square_q_r <= WEIGHT_W'(i_dec_q * i_dec_q);
+  end
+
+  logic signed [BIAS_TERM_W-1:0] term_r;
+  logic [WEIGHT_W-1:0] weight_r;
+
+  // Both products stay within 2^20 in magnitude, so the difference fits 22 bits.
+  always_ff @(posedge i_clk) begin
+    term_r   <= BIAS_TERM_W'(cross_qi_r) - BIAS_TERM_W'(cross_iq_r);
+    weight_r <= square_i_r + square_q_r;
+  end
+
+  // ADD THE TERMS
+  logic signed [BIAS_SUM_W-1:0] bias_a_r;
+  logic signed [BIAS_SUM_W-1:0] bias_b_r;
+  logic [ENERGY_W-1:0] energy_a_r;
+  logic [ENERGY_W-1:0] energy_b_r;
+  logic [HIT_SUM_W-1:0] sum_a_3_r;
+  logic [HIT_SUM_W-1:0] sum_b_3_r;
+  logic [ACC_W-1:0] jump_limit_3_r;
+  logic [DRIFT_BIAS_W-1:0] bias_limit_r;
+  logic [ENERGY_W-1:0] low_r;
+  logic [ENERGY_W-1:0] high_r;
+  logic end_a_3_r;
+  logic end_b_3_r;
+
+  always_ff @(posedge i_clk) begin
+    bias_a_r <= i_bias_a + BIAS_SUM_W'(term_r);
+    bias_b_r <= i_bias_b + BIAS_SUM_W'(term_r);
+    energy_a_r <= i_energy_a + ENERGY_W'(weight_r);
+    energy_b_r <= i_energy_b + ENERGY_W'(weight_r);
+    sum_a_3_r <= i_sum_a;
+    sum_b_3_r <= i_sum_b;
+    jump_limit_3_r <= i_long_avg >> JUMP_SHIFT;
+    bias_limit_r <= drift_bias(i_modulation);
+    low_r <= drift_low(i_modulation);
+    high_r <= drift_high(i_modulation);
+    end_a_3_r <= i_job_phase == HIT_PHASE_W'(HIT_WINDOW - 1);
+    end_b_3_r <= i_job_phase == HIT_PHASE_W'(HIT_WINDOW / 2 - 1);
+  end
+
+  // PHASE LIMITS AND ENERGY BOUNDS
+  localparam int LIMIT_W = DRIFT_BIAS_W + ENERGY_W;
+  logic [LIMIT_W-1:0] limit_a_r;
+  logic [LIMIT_W-1:0] limit_b_r;
+  logic signed [BIAS_SUM_W-1:0] bias_a_4_r;
+  logic signed [BIAS_SUM_W-1:0] bias_b_4_r;
+  logic low_a_r;
+  logic low_b_r;
+  logic high_a_r;
+  logic high_b_r;
+  logic [HIT_SUM_W-1:0] power_a_r;
+  logic [HIT_SUM_W-1:0] power_b_r;
+  logic [ACC_W-1:0] jump_limit_4_r;
+  logic signed [BIAS_SUM_W-1:0] bias_next_a_r;
+  logic signed [BIAS_SUM_W-1:0] bias_next_b_r;
+  logic [ENERGY_W-1:0] energy_next_a_r;
+  logic [ENERGY_W-1:0] energy_next_b_r;
+  logic end_a_4_r;
+  logic end_b_4_r;
+
+  always_ff @(posedge i_clk) begin
+    limit_a_r <= bias_limit_r * energy_a_r;
+    limit_b_r <= bias_limit_r * energy_b_r;
+    bias_a_4_r <= bias_a_r;
+    bias_b_4_r <= bias_b_r;
+    low_a_r <= energy_a_r < low_r;
+    low_b_r <= energy_b_r < low_r;
+    high_a_r <= energy_a_r > high_r;
+    high_b_r <= energy_b_r > high_r;
+    power_a_r <= sum_a_3_r + HIT_SUM_W'(i_power);
+    power_b_r <= sum_b_3_r + HIT_SUM_W'(i_power);
+    jump_limit_4_r <= jump_limit_3_r;
+    bias_next_a_r <= end_a_3_r ? '0 : bias_a_r;
+    bias_next_b_r <= end_b_3_r ? '0 : bias_b_r;
+    energy_next_a_r <= end_a_3_r ? '0 : energy_a_r;
+    energy_next_b_r <= end_b_3_r ? '0 : energy_b_r;
+    end_a_4_r <= end_a_3_r;
+    end_b_4_r <= end_b_3_r;
+  end
+
+  // COMPARE
+  // The limit is below 2^24, so it is compared at the sum's width with a sign bit.
+  logic signed [BIAS_SUM_W-1:0] limit_a;
+  logic signed [BIAS_SUM_W-1:0] limit_b;
+  logic turn_a_r;
+  logic turn_b_r;
+  logic jump_a_r;
+  logic jump_b_r;
+  logic level_a_r;
+  logic level_b_r;
+  logic end_a_5_r;
+  logic end_b_5_r;
+
+  assign limit_a = BIAS_SUM_W'(limit_a_r);
+  assign limit_b = BIAS_SUM_W'(limit_b_r);
+
+  always_ff @(posedge i_clk) begin
+    turn_a_r  <= bias_a_4_r > limit_a || bias_a_4_r + limit_a < 0;
+    turn_b_r  <= bias_b_4_r > limit_b || bias_b_4_r + limit_b < 0;
+    jump_a_r  <= ACC_W'(power_a_r) > jump_limit_4_r;
+    jump_b_r  <= ACC_W'(power_b_r) > jump_limit_4_r;
+    level_a_r <= low_a_r || high_a_r;
+    level_b_r <= low_b_r || high_b_r;
+    end_a_5_r <= end_a_4_r;
+    end_b_5_r <= end_b_4_r;
+  end
+
+  // FLAG
+  logic locked_5;
+  logic track_5;
+  logic drift_6_r;
+  logic drift_7_r;
+
+  sdm_delay #(
+      .WIDTH(1),
+      .DEPTH(3)
+  ) u_locked_delay (
+      .i_clk (i_clk),
+      .i_data(i_locked),
+      .o_data(locked_5)
+  );
+
+  assign track_5 = i_state == ST_TRACK;
+
+  always_ff @(posedge i_clk) begin
+    drift_6_r <= track_5 && locked_5 &&
+        ((end_a_5_r && (turn_a_r || jump_a_r || level_a_r)) ||
+         (end_b_5_r && (turn_b_r || jump_b_r || level_b_r)));
+    drift_7_r <= drift_6_r;
+    o_drift <= drift_7_r;
+  end
+
+  // WINDOWS AT A + 8
+  sdm_delay #(
+      .WIDTH(2 * BIAS_SUM_W + 2 * ENERGY_W),
+      .DEPTH(4)
+  ) u_window_delay (
+      .i_clk (i_clk),
+      .i_data({bias_next_a_r, bias_next_b_r, energy_next_a_r, energy_next_b_r}),
+      .o_data({o_bias_a, o_bias_b, o_energy_a, o_energy_b})
+  );
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  windows_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(end_a_3_r && end_b_3_r));
+  drift_at_window_end :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) drift_6_r |-> $past(
+      end_a_5_r || end_b_5_r
+  ));
+`endif
+
+endmodule
