@@ -500,6 +500,9 @@ a drift when any of the following holds.
 * S > A >> 3, with A as read for the job. The window's error power is then
   above 16 times the long-term mean, far above the bursts of a tracking
   channel (see Thresholds).
+* S > A >> 5, and C > (BIAS[MOD] E) >> 2 or C < -((BIAS[MOD] E) >> 2). The
+  error power is above 4 times the mean and the mean phase error beyond a
+  quarter of the bound.
 
 ``PHASE_HIT`` is raised when a window flags a drift, the job's state is
 TRACK and the lock bit was set before the job, as for the fast detectors.
@@ -513,9 +516,19 @@ lock comes from the MER and the lock verdicts. The loop frequency kept is
 close to the signal's after a frequency ramp, and CMA in SETTLE takes the
 equalizer through a level step.
 
-The phase bound is half of the angle at which an outer point reaches the
+The phase bound is 0.9 of the angle at which an outer point reaches the
 edge of its cell, which is about 1 / L rad for every constellation of the
-block. BIAS[MOD] = min(round(256 / L), 255).
+block. BIAS[MOD] = min(round(460.8 / L), 255), rounded half up. A lower
+bound would flag a slow drift earlier, but at 0.5 of that angle the
+measured jitter of a tracking 256-QAM channel at 30 dB would raise about
+1.7e4 false alarms per channel-hour (see False alarms).
+
+Note that C / (512 E) follows the phase error only while the decisions are
+right. Once the outer points cross into the next cell their errors change
+sign, so a fast drift can carry the phase past the bound while the
+estimate stays below it. The error power then rises, and the last test
+catches the drift with a quarter of the bound, which the jitter of a
+tracking channel passes often but never together with a fourfold power.
 
 The decision energy has a known distribution. With the symbols uniform over
 the constellation, as the FEC's scrambler makes them, E of a window of
@@ -547,44 +560,44 @@ of its bounds are off.
      - 0
      - 65535
    * - 16-QAM
-     - 85
-     - 9.51 deg
+     - 154
+     - 17.23 deg
      - 320
      - 128
      - 512
    * - 32-QAM
-     - 51
-     - 5.71 deg
+     - 92
+     - 10.30 deg
      - 640
      - 256
      - 1000
    * - 64-QAM
-     - 37
-     - 4.14 deg
+     - 66
+     - 7.39 deg
      - 1344
      - 512
      - 2304
    * - 128-QAM
-     - 23
-     - 2.57 deg
+     - 42
+     - 4.70 deg
      - 2624
      - 1016
      - 4280
    * - 256-QAM
-     - 17
-     - 1.90 deg
+     - 31
+     - 3.47 deg
      - 5440
      - 2040
      - 9456
    * - 512-QAM
-     - 11
-     - 1.23 deg
+     - 20
+     - 2.24 deg
      - 10560
      - 4080
      - 17416
    * - 1024-QAM
-     - 8
-     - 0.90 deg
+     - 15
+     - 1.68 deg
      - 21824
      - 8176
      - 38064
