@@ -17,12 +17,14 @@ LOCK_WINDOW = [10, 10, 13, 10, 13, 10, 13, 10]
 LOCK_HALF = [134217728, 35651584, 9961472, 35782656, 9994240, 35790848, 9996288, 35791360]
 
 # Drift detector per MOD code: phase bound in 2^-9 rad, decision energy bounds of a window
-DRIFT_BIAS = [255, 85, 51, 37, 23, 17, 11, 8]
+DRIFT_BIAS = [255, 154, 92, 66, 42, 31, 20, 15]
 DRIFT_LOW = [0, 128, 256, 512, 1016, 2040, 4080, 8176]
 DRIFT_HIGH = [65535, 512, 1000, 2304, 4280, 9456, 17416, 38064]
 BIAS_SUM_BITS = 27
 ENERGY_BITS = 16
 JUMP_SHIFT = 3
+RISE_SHIFT = 5
+PART_SHIFT = 2
 
 ST_NARROW = 3
 ST_TRACK = 4
@@ -83,8 +85,11 @@ def quad_term(dec_i, dec_q, err_i, err_q, modulation):
 def drifted(bias, energy, power_sum, long_avg, modulation):
     """Drift flag of a window on its last job, from its sums after the job's terms."""
     limit = DRIFT_BIAS[modulation] * energy
-    return (bias > limit or bias < -limit or energy < DRIFT_LOW[modulation]
-            or energy > DRIFT_HIGH[modulation] or power_sum > long_avg >> JUMP_SHIFT)
+    turned = bias > limit or bias < -limit
+    part_turned = bias > limit >> PART_SHIFT or bias < -(limit >> PART_SHIFT)
+    risen = power_sum > long_avg >> RISE_SHIFT
+    return (turned or energy < DRIFT_LOW[modulation] or energy > DRIFT_HIGH[modulation]
+            or power_sum > long_avg >> JUMP_SHIFT or (part_turned and risen))
 
 
 def mer_db(power, modulation):

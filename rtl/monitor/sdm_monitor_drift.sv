@@ -64,6 +64,7 @@ module sdm_monitor_drift
   logic [HIT_SUM_W-1:0] sum_a_3_r;
   logic [HIT_SUM_W-1:0] sum_b_3_r;
   logic [ACC_W-1:0] jump_limit_3_r;
+  logic [ACC_W-1:0] rise_limit_3_r;
   logic [DRIFT_BIAS_W-1:0] bias_limit_r;
   logic [ENERGY_W-1:0] low_r;
   logic [ENERGY_W-1:0] high_r;
@@ -78,6 +79,7 @@ module sdm_monitor_drift
     sum_a_3_r <= i_sum_a;
     sum_b_3_r <= i_sum_b;
     jump_limit_3_r <= i_long_avg >> JUMP_SHIFT;
+    rise_limit_3_r <= i_long_avg >> RISE_SHIFT;
     bias_limit_r <= drift_bias(i_modulation);
     low_r <= drift_low(i_modulation);
     high_r <= drift_high(i_modulation);
@@ -98,6 +100,7 @@ module sdm_monitor_drift
   logic [HIT_SUM_W-1:0] power_a_r;
   logic [HIT_SUM_W-1:0] power_b_r;
   logic [ACC_W-1:0] jump_limit_4_r;
+  logic [ACC_W-1:0] rise_limit_4_r;
   logic signed [BIAS_SUM_W-1:0] bias_next_a_r;
   logic signed [BIAS_SUM_W-1:0] bias_next_b_r;
   logic [ENERGY_W-1:0] energy_next_a_r;
@@ -117,6 +120,7 @@ module sdm_monitor_drift
     power_a_r <= sum_a_3_r + HIT_SUM_W'(i_power);
     power_b_r <= sum_b_3_r + HIT_SUM_W'(i_power);
     jump_limit_4_r <= jump_limit_3_r;
+    rise_limit_4_r <= rise_limit_3_r;
     bias_next_a_r <= end_a_3_r ? '0 : bias_a_r;
     bias_next_b_r <= end_b_3_r ? '0 : bias_b_r;
     energy_next_a_r <= end_a_3_r ? '0 : energy_a_r;
@@ -129,8 +133,14 @@ module sdm_monitor_drift
   // The limit is below 2^24, so it is compared at the sum's width with a sign bit.
   logic signed [BIAS_SUM_W-1:0] limit_a;
   logic signed [BIAS_SUM_W-1:0] limit_b;
+  logic signed [BIAS_SUM_W-1:0] part_limit_a;
+  logic signed [BIAS_SUM_W-1:0] part_limit_b;
   logic turn_a_r;
   logic turn_b_r;
+  logic part_a_r;
+  logic part_b_r;
+  logic rise_a_r;
+  logic rise_b_r;
   logic jump_a_r;
   logic jump_b_r;
   logic level_a_r;
@@ -140,12 +150,18 @@ module sdm_monitor_drift
 
   assign limit_a = BIAS_SUM_W'(limit_a_r);
   assign limit_b = BIAS_SUM_W'(limit_b_r);
+  assign part_limit_a = BIAS_SUM_W'(limit_a_r >> PART_SHIFT);
+  assign part_limit_b = BIAS_SUM_W'(limit_b_r >> PART_SHIFT);
 
   always_ff @(posedge i_clk) begin
     turn_a_r  <= bias_a_4_r > limit_a || bias_a_4_r + limit_a < 0;
     turn_b_r  <= bias_b_4_r > limit_b || bias_b_4_r + limit_b < 0;
+    part_a_r  <= bias_a_4_r > part_limit_a || bias_a_4_r + part_limit_a < 0;
+    part_b_r  <= bias_b_4_r > part_limit_b || bias_b_4_r + part_limit_b < 0;
     jump_a_r  <= ACC_W'(power_a_r) > jump_limit_4_r;
     jump_b_r  <= ACC_W'(power_b_r) > jump_limit_4_r;
+    rise_a_r  <= ACC_W'(power_a_r) > rise_limit_4_r;
+    rise_b_r  <= ACC_W'(power_b_r) > rise_limit_4_r;
     level_a_r <= low_a_r || high_a_r;
     level_b_r <= low_b_r || high_b_r;
     end_a_5_r <= end_a_4_r;
@@ -171,8 +187,8 @@ module sdm_monitor_drift
 
   always_ff @(posedge i_clk) begin
     drift_6_r <= track_5 && locked_5 &&
-        ((end_a_5_r && (turn_a_r || jump_a_r || level_a_r)) ||
-         (end_b_5_r && (turn_b_r || jump_b_r || level_b_r)));
+        ((end_a_5_r && (turn_a_r || jump_a_r || level_a_r || (part_a_r && rise_a_r))) ||
+         (end_b_5_r && (turn_b_r || jump_b_r || level_b_r || (part_b_r && rise_b_r))));
     drift_7_r <= drift_6_r;
     o_drift <= drift_7_r;
   end

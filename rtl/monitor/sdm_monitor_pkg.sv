@@ -26,6 +26,8 @@ package sdm_monitor_pkg;
   localparam int ENERGY_W = 16;  // window sum of the decision energy
   localparam int DRIFT_BIAS_W = 8;
   localparam int JUMP_SHIFT = 3;  // window power above 16 times the long-term mean
+  localparam int RISE_SHIFT = 5;  // window power above 4 times the long-term mean
+  localparam int PART_SHIFT = 2;  // a quarter of the phase bound, taken with the power rise
 
   // FOURTH-POWER LOCK DETECTOR
   localparam int JOB_COUNT_W = 13;  // job count modulo the longest lock window
@@ -165,17 +167,17 @@ package sdm_monitor_pkg;
     endcase
   endfunction
 
-  // Drift phase bound in 2^-9 rad, half the angle at which an outer point leaves its cell
+  // Drift phase bound in 2^-9 rad, 0.9 of the angle at which an outer point leaves its cell
   function automatic logic [DRIFT_BIAS_W-1:0] drift_bias(mod_e modulation);
     case (modulation)
       MOD_QPSK: return 8'd255;
-      MOD_QAM16: return 8'd85;
-      MOD_QAM32: return 8'd51;
-      MOD_QAM64: return 8'd37;
-      MOD_QAM128: return 8'd23;
-      MOD_QAM256: return 8'd17;
-      MOD_QAM512: return 8'd11;
-      default: return 8'd8;
+      MOD_QAM16: return 8'd154;
+      MOD_QAM32: return 8'd92;
+      MOD_QAM64: return 8'd66;
+      MOD_QAM128: return 8'd42;
+      MOD_QAM256: return 8'd31;
+      MOD_QAM512: return 8'd20;
+      default: return 8'd15;
     endcase
   endfunction
 

@@ -1,0 +1,172 @@
+#!/usr/bin/env python3
+"""False alarms of the drift detector on the record logs of tracking channels at the top level."""
+import argparse
+import glob
+import math
+import sys
+
+import numpy as np
+
+from monitor_ref import (DRIFT_BIAS, DRIFT_HIGH, DRIFT_LOW, JUMP_SHIFT, LONG_SHIFT, MER_SHIFT,
+                         PART_SHIFT, RISE_SHIFT)
+
+WINDOW = 32
+WINDOW_STEP = 16
+WINDOWS_PER_HOUR = 7.0e6 * 3600 / WINDOW_STEP
+TAIL_QUANTILE = 0.99
+
+
+def field(word, low, bits, signed=True):
+    value = (word >> low) & ((1 << bits) - 1)
+    if signed and value >> (bits - 1):
+        value -= 1 << bits
+    return value
+
+
+def read_records(path):
+    """Decision and error of every record, and its valid bit, in the order they left."""
+    rows = []
+    with open(path) as handle:
+        for line in handle:
+            if line.startswith("#"):
+                continue
+            parts = line.split()
+            if len(parts) != 2:
+                continue
+            word = int(parts[1], 16)
+            rows.append((field(word, 32, 6), field(word, 38, 6), field(word, 44, 16),
+                         field(word, 60, 16), field(word, 81, 1, signed=False)))
+    return np.array(rows, dtype=np.int64).reshape(-1, 5)
+
+
+def valid_runs(rows, shortest):
+    """Runs of valid records at least shortest long."""
+    runs = []
+    start = None
+    for index, valid in enumerate(list(rows[:, 4]) + [0]):
+        if valid and start is None:
+            start = index
+        elif not valid and start is not None:
+            if index - start >= shortest:
+                runs.append(rows[start:index])
+            start = None
+    return runs
+
+
+def windows(run, modulation):
+    """Ratios of every window of the run to its three limits, and its energy flags."""
+    dec_i, dec_q, err_i, err_q = (run[:, k] for k in range(4))
+    tangent = err_q * dec_i - err_i * dec_q
+    weight = dec_i ** 2 + dec_q ** 2
+    power = np.minimum(err_i ** 2 + err_q ** 2, (1 << 26) - 1)
+
+    # Averages as the unit forms them, A taken over from T at the first record
+    mer_avg = int(power[:64].mean() * 64)
+    long_avg = mer_avg << (LONG_SHIFT - MER_SHIFT)
+    long_before = np.zeros(len(run), dtype=np.int64)
+    for index, value in enumerate(power):
+        long_before[index] = long_avg
+        clipped = min(int(value), long_avg >> (LONG_SHIFT - 2))
+        long_avg = long_avg - (long_avg >> LONG_SHIFT) + clipped
+
+    ends = np.arange(WINDOW - 1, len(run), WINDOW_STEP)
+    cumulative = [np.concatenate(([0], np.cumsum(values))) for values in (tangent, weight, power)]
+    sums = [total[ends + 1] - total[ends + 1 - WINDOW] for total in cumulative]
+    bias_sum, energy_sum, power_sum = sums
+    limit = DRIFT_BIAS[modulation] * energy_sum
+    turn = np.abs(bias_sum) / np.maximum(limit, 1)
+    part = np.abs(bias_sum) / np.maximum(limit >> PART_SHIFT, 1)
+    jump = power_sum / np.maximum(long_before[ends] >> JUMP_SHIFT, 1)
+    rise = power_sum / np.maximum(long_before[ends] >> RISE_SHIFT, 1)
+    low = energy_sum < DRIFT_LOW[modulation]
+    high = energy_sum > DRIFT_HIGH[modulation]
+    return turn, part, jump, rise, low, high
+
+
+def tail_rate(ratios):
+    """P(ratio > 1) from an exponential fit of the excess above the TAIL_QUANTILE point."""
+    knee = np.quantile(ratios, TAIL_QUANTILE)
+    excess = ratios[ratios > knee] - knee
+    if len(excess) < 10 or knee >= 1.0:
+        return float(np.mean(ratios > 1.0)), knee, float("nan")
+    scale = float(excess.mean())
+    return (1 - TAIL_QUANTILE) * math.exp(-(1.0 - knee) / scale), knee, scale
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("prefix", nargs="+", help="record log prefixes (+log=PREFIX)")
+    parser.add_argument("--modulation", type=int, default=5)
+    parser.add_argument("--settle", type=int, default=2048,
+                        help="valid records of each run left out at its start")
+    parser.add_argument("--max-rate", type=float, default=1.0,
+                        help="false alarms per channel-hour at 7 Msym/s that fail the run")
+    args = parser.parse_args()
+
+    turns, parts, jumps, rises, lows, highs = [], [], [], [], [], []
+    channels = 0
+    for prefix in args.prefix:
+        for path in sorted(glob.glob(prefix + "_ch*_records.txt")):
+            rows = read_records(path)
+            runs = valid_runs(rows, args.settle + 4 * WINDOW)
+            if runs:
+                channels += 1
+            for run in runs:
+                turn, part, jump, rise, low, high = windows(run[args.settle:], args.modulation)
+                turns.append(turn)
+                parts.append(part)
+                jumps.append(jump)
+                rises.append(rise)
+                lows.append(low)
+                highs.append(high)
+    if not turns:
+        print("FAIL: no run of valid records long enough in the logs")
+        sys.exit(1)
+    turn = np.concatenate(turns)
+    part = np.concatenate(parts)
+    jump = np.concatenate(jumps)
+    rise = np.concatenate(rises)
+    low = np.concatenate(lows)
+    high = np.concatenate(highs)
+    count = len(turn)
+
+    failures = []
+    print(f"{channels} channels, {count} windows of {WINDOW} valid records ending every "
+          f"{WINDOW_STEP}")
+    total = 0.0
+    for name, ratios in (("phase", turn), ("power", jump)):
+        rate, knee, scale = tail_rate(ratios)
+        flagged = int(np.sum(ratios > 1.0))
+        total += rate
+        print(f"{name}: largest ratio to the limit {ratios.max():.3f}, {flagged} windows flagged, "
+              f"99th percentile {knee:.3f}, tail scale {scale:.4f}, "
+              f"{rate:.2e} per window, {rate * WINDOWS_PER_HOUR:.3g} per channel-hour")
+        if flagged:
+            failures.append(f"{flagged} windows flagged by the {name} test")
+    # The joint test cannot fire more often than its power part alone
+    rate, knee, scale = tail_rate(rise)
+    joint = int(np.sum((part > 1.0) & (rise > 1.0)))
+    total += rate
+    print(f"quarter bound with fourfold power: {int(np.sum(part > 1.0))} windows past the quarter "
+          f"bound, largest power ratio {rise.max():.3f}, {joint} windows flagged, power tail "
+          f"{rate:.2e} per window, {rate * WINDOWS_PER_HOUR:.3g} per channel-hour at most")
+    if joint:
+        failures.append(f"{joint} windows flagged by the quarter bound with fourfold power")
+    print(f"energy: {int(low.sum())} windows below ELOW, {int(high.sum())} above EHIGH")
+    if low.sum() or high.sum():
+        failures.append("windows flagged by the energy bounds")
+    per_hour = (total + 2e-10) * WINDOWS_PER_HOUR
+    print(f"all tests, with 2e-10 per window from the energy bounds: {per_hour:.3g} false "
+          f"alarms per channel-hour at 7 Msym/s")
+    if per_hour > args.max_rate:
+        failures.append(f"{per_hour:.3g} false alarms per channel-hour, at most "
+                        f"{args.max_rate} allowed")
+    for text in failures:
+        print("FAIL:", text)
+    if failures:
+        sys.exit(1)
+    print("PASS: drift detector false alarms on the traces")
+
+
+if __name__ == "__main__":
+    main()
