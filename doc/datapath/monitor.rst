@@ -623,8 +623,10 @@ so the bound must stay below 64.
 The script simulates steps of +-6 dB on every constellation but QPSK, with
 Gaussian noise at the Es/N0 where noise alone gives a symbol error rate of
 about 1e-6 and on 256-QAM at 30 dB, the window's first 32 - k symbols
-unaffected and A at the noise power (``python3 dv/monitor/drift_design.py
---trials 20000``, ``monitor_drift_design``).
+unaffected and A at the noise power. The table is from
+``monitor_drift_design`` and, for 32-QAM, ``monitor_drift_design_32``
+(``python3 dv/monitor/drift_design.py --trials 20000`` with
+``--modulations 1,3,4,5,6,7`` and ``--modulations 2``).
 
 .. list-table::
    :header-rows: 1
@@ -643,13 +645,13 @@ unaffected and A at the noise power (``python3 dv/monitor/drift_design.py
    * - 32-QAM
      - 24.0 dB
      - none
-     - 13
+     - 12
      - not met
    * - 64-QAM
      - 27.2 dB
-     - 32
-     - 10
-     - 51
+     - 31
+     - 12
+     - 50
    * - 128-QAM
      - 30.1 dB
      - 31
@@ -658,12 +660,12 @@ unaffected and A at the noise power (``python3 dv/monitor/drift_design.py
    * - 256-QAM
      - 33.3 dB
      - 32
-     - 10
+     - 9
      - 51
    * - 256-QAM
      - 30.0 dB
      - 32
-     - 11
+     - 12
      - 51
    * - 512-QAM
      - 36.2 dB
@@ -673,27 +675,30 @@ unaffected and A at the noise power (``python3 dv/monitor/drift_design.py
    * - 1024-QAM
      - 39.3 dB
      - 32
-     - 8
+     - 9
      - 51
 
 A step up is caught by the power test within a few jobs. A step down
 leaves errors of about half a spacing, which the power test does not
 separate from the bursts, and is caught by the energy bound once nearly
-the whole window is affected. On 32-QAM a window of halved decisions still
-reaches ELOW too often, so the step down is not caught within the
-hold-back in 99.99% of cases (``monitor_drift_design_32``, an expected
-failure).
+the whole window is affected. On 32-QAM a window of halved decisions
+still stays at or above ELOW in 0.33% of trials, so the step down is not
+caught within the hold-back in 99.99% of cases
+(``monitor_drift_design_32``, an expected failure).
 
 A slow drift has no such bound of its own. It is flagged by the first
-window whose mean phase error passes BIAS / 512 rad by the window's noise,
-and outer decisions start to go wrong at a phase error of 1 / L rad less
-the noise. The drift must therefore cross the gap between the two within
-the hold-back. At 256-QAM and 35 dB the two are about equal, so a ramp
-that carries the phase error through 1.9 degrees is flagged within 31
-records of reaching it. At 30 dB, where noise alone makes a few outer
-decisions wrong, a drift slower than about 1 degree per 48 symbols at the
-bound can leave its first wrong decisions more than 64 records before the
-window that flags it.
+window whose phase estimate passes the bound, or a quarter of it with the
+error power raised, while noise starts to turn outer decisions wrong at a
+phase error somewhat below 1 / L rad. The drift must therefore cross the gap
+between the two within the hold-back. ``monitor_drift`` turns 256-QAM at
+35 dB with phase ramps of 2e-5 to 5e-3 degrees per symbol squared, which
+make the first wrong decision 40 to 544 jobs after the onset at a phase
+error of 2.96 to 4.36 degrees. Five of the eight were flagged 19 to 128
+jobs before their first wrong decision and the other three 5 to 17 jobs
+after it. At 30 dB the noise alone makes a few outer decisions wrong at
+any phase, and a drift is caught as above only once the phase error has
+grown past the bound, so a drift slower than those of the test can leave
+wrong decisions in valid records.
 
 False alarms
 ^^^^^^^^^^^^
@@ -708,7 +713,49 @@ error bursts and carrier jitter (see Thresholds).
 (``+log=PREFIX``), takes every valid record of a channel as one job of a
 channel in TRACK, forms C and E over the windows of 32 valid records in a
 row that end every 16, and fits the tail of C / (BIAS E) beyond its 99th
-percentile with an exponential to extrapolate the rate at the bound.
+percentile with an exponential to extrapolate the rate at the bound. The
+power tests are fitted the same way, and the quarter bound with fourfold
+power is counted at the rate of its power part alone. The logs come from
+``dv/monitor/drift_model_trace.py``, which runs the bit-accurate channel
+model (equal to ``sdm_top`` record for record) on 256-QAM at 5 Msym/s and
+the recommended settings, with offsets within +-50 kHz and 20 ppm, for
+40,000 symbols per channel. Every valid record counts, from the first one
+of each run on.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 36 36
+
+   * - Figure
+     - 30 dB, channels 0 to 7
+     - 35 dB, channels 8 to 15
+   * - Windows
+     - 15,361
+     - 15,640
+   * - Largest C / (BIAS E)
+     - 0.413
+     - 0.300
+   * - Phase bound, per channel-hour
+     - 0.18
+     - 1.1e-5
+   * - Largest S / (A >> 3)
+     - 0.123
+     - 0.132
+   * - Windows past a quarter of the bound, largest S / (A >> 5)
+     - 293, 0.492
+     - 20, 0.528
+   * - All tests with the energy bounds, per channel-hour
+     - 0.50
+     - 0.32
+   * - Windows flagged
+     - 0
+     - 0
+
+The figures were measured by ``python3 dv/monitor/drift_model_trace.py
+PREFIX --channels 8 --symbols 40000 --esn0 30`` (``--first 8 --esn0 35``
+for 35 dB) and ``python3 dv/monitor/drift_trace.py PREFIX --settle 0``,
+which are ``monitor_drift_trace_30`` and ``monitor_drift_trace_35``. Both
+meet one false alarm per channel-hour. The energy bounds take 0.31 of it.
 
 
 Cycle slips and quadrant jumps
@@ -990,6 +1037,25 @@ pass, and ``monitor_hit_design_loop`` fails as expected. Of the long tests,
    * - ``monitor_hit_design_loop``
      - The same with the closed-loop statistics (expected failure)
      - 6e5 false alarms per channel-hour, 1.4% of hits missed
+   * - ``monitor_drift``
+     - Phase ramps on 256-QAM at 35 dB, steps of +-6 dB on every
+       constellation but QPSK and 32-QAM, and quiet tracking of QPSK to
+       1024-QAM, with the onset anywhere between two window ends. Latency
+       from the first affected job against the hold-back less the FFE lead
+       (59 jobs), and no phase hit before the fault or while quiet
+     - 165,172 jobs bit exact. Ramps flagged at most 17 jobs after the first
+       wrong decision, steps at most 40 jobs after the onset, no phase hit
+       on the quiet channels
+   * - ``monitor_drift_design``
+     - The energy bounds against an exact convolution, the constants of
+       ``sdm_monitor_pkg``, and the level-step latency table above
+     - Within every bound
+   * - ``monitor_drift_design_32``
+     - The level steps of 32-QAM (expected failure)
+     - 99.67% of whole windows flag a step of -6 dB
+   * - ``monitor_drift_trace_30``, ``monitor_drift_trace_35`` (long)
+     - False alarms on the model's tracking channels (see False alarms)
+     - See False alarms
 
 Limitations
 ~~~~~~~~~~~
@@ -1012,4 +1078,13 @@ Limitations
 * The closed-loop statistics come from one top-level trace of one channel
   at one offset and seed.
 * A lock verdict needs a whole clean window, so a slow loss of lock is
-  judged up to two windows late, beyond the hold-back.
+  judged up to two windows late. The drift detector catches it earlier,
+  within the hold-back only for the drift rates stated under Latency.
+* The drift detector's phase false-alarm rates are extrapolated from the
+  tail of about 15,000 windows per Es/N0, measured on eight channels of
+  the model at one rate and offset range. The energy bounds assume
+  uniformly distributed symbols, which an unscrambled or test-pattern
+  stream need not give.
+* A step of -6 dB on 32-QAM is not caught within the hold-back in 99.99%
+  of cases, and steps between about 2 and 5 dB down have not been
+  analysed.
