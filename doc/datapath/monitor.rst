@@ -520,15 +520,17 @@ The phase bound is 0.9 of the angle at which an outer point reaches the
 edge of its cell, which is about 1 / L rad for every constellation of the
 block. BIAS[MOD] = min(round(460.8 / L), 255), rounded half up. A lower
 bound would flag a slow drift earlier, but at 0.5 of that angle the
-measured jitter of a tracking 256-QAM channel at 30 dB would raise about
-1.7e4 false alarms per channel-hour (see False alarms).
+jitter of a tracking 256-QAM channel at 30 dB would raise about 1.7e4
+false alarms per channel-hour, as measured on four of the channels of
+False alarms.
 
 Note that C / (512 E) follows the phase error only while the decisions are
 right. Once the outer points cross into the next cell their errors change
 sign, so a fast drift can carry the phase past the bound while the
 estimate stays below it. The error power then rises, and the last test
-catches the drift with a quarter of the bound, which the jitter of a
-tracking channel passes often but never together with a fourfold power.
+catches the drift with a quarter of the bound. The jitter of a tracking
+channel passes a quarter of the bound in about 2% of the windows at 30 dB,
+but in the measured traces never with more than 2.2 times the mean power.
 
 The decision energy has a known distribution. With the symbols uniform over
 the constellation, as the FEC's scrambler makes them, E of a window of
