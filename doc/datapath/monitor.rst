@@ -697,10 +697,32 @@ between the two within the hold-back. ``monitor_drift`` turns 256-QAM at
 make the first wrong decision 40 to 544 jobs after the onset at a phase
 error of 2.96 to 4.36 degrees. Five of the eight were flagged 19 to 128
 jobs before their first wrong decision and the other three 5 to 17 jobs
-after it. At 30 dB the noise alone makes a few outer decisions wrong at
-any phase, and a drift is caught as above only once the phase error has
-grown past the bound, so a drift slower than those of the test can leave
-wrong decisions in valid records.
+after it.
+
+The channels of the design are worse. A tracking 256-QAM channel at 35 dB
+reads a MER near 31 dB with carrier jitter, so its outer decisions go wrong
+at a phase lag of one or two degrees, below the bound. A frequency ramp
+that the carrier loop follows with such a lag, or that it fails to follow
+only slowly, therefore makes wrong decisions before any window is flagged.
+``dv/monitor/drift_model_fault.py`` applies a fault to the input of the
+bit-accurate channel model and forms the windows over its records. With
+ramps of 5, 20 and 40 kHz per 1,000 symbols at 5 Msym/s and 35 dB, 6 of 8,
+7 of 8 and 2 of 2 channels were flagged within 63 records of their first
+wrong decision, and the others 67 to 140 records after it
+(``monitor_drift_model_ramp``, an expected failure). In ``sdm_top`` a ramp
+of 40 kHz per 1,000 symbols raised a lag of about 1.6 degrees at most, and
+every channel was flagged 67 to 126 records after its first wrong decision
+(``toprec_fault_ramp``, an expected failure). A rise of the error power to
+2.5 times the mean together with a quarter of the bound would have caught
+all of them within 34 records, but on the traces of False alarms that test
+extrapolates to several hundred false alarms per channel-hour. The
+requirement can be met for a slow drift once the MER in TRACK reaches the
+Es/N0, as for the phase-hit detectors.
+
+Level steps need no such margin. In the model at 35 dB, steps of +6 dB
+were flagged 8 records and steps of -6 dB 39 to 40 records after the first
+wrong decision (``monitor_drift_model_level``), and ``toprec_fault_level``
+gives the figures of ``sdm_top`` (see Verification).
 
 False alarms
 ^^^^^^^^^^^^
@@ -1058,6 +1080,33 @@ pass, and ``monitor_hit_design_loop`` fails as expected. Of the long tests,
    * - ``monitor_drift_trace_30``, ``monitor_drift_trace_35`` (long)
      - False alarms on the model's tracking channels (see False alarms)
      - See False alarms
+   * - ``monitor_drift_model_level``, ``monitor_drift_model_level_30``
+       (long)
+     - Steps of +-6 dB on 8 tracking channels of the model, latency from
+       the first wrong decision
+     - 35 dB: at most 40 records
+   * - ``monitor_drift_model_ramp``
+     - Ramps of 5 kHz per 1,000 symbols on 8 channels of the model
+       (expected failure)
+     - 2 of 8 flagged 67 and 140 records after the first wrong decision
+   * - ``toprec_fault_level``
+     - ``sdm_top``, 8 channels of 256-QAM at 35 dB, 5 Msym/s, a step of
+       -6 dB on even and +6 dB on odd channels after 2,000 valid records in
+       a row. Latency of the first invalidating event from the first wrong
+       decision, no valid record of the old lock wrong after it, and 1,000
+       valid records in a row within 20,000 records
+     - Latency 0 to 39 records (``LOSS_OF_LOCK`` 0 to 3 records after the
+       steps up, ``PHASE_HIT`` 24 to 39 after the steps down), no wrong
+       valid record of the old lock, tracking again 7,373 to 10,342
+       records after the first wrong decision, 5 wrong valid decisions in
+       all after recovery, within the noise allowance of the harness
+   * - ``toprec_fault_ramp``
+     - The same with a ramp of 40 kHz per 1,000 symbols for 5,000 symbols
+       (expected failure)
+     - Latency 67 to 126 records, 1 to 41 wrong valid records of the old
+       lock on each of the first six channels, channels 1 and 2 not
+       tracking again within 20,000 records, 27 errors (the harness
+       prints the first 20)
 
 Limitations
 ~~~~~~~~~~~
@@ -1081,7 +1130,7 @@ Limitations
   at one offset and seed.
 * A lock verdict needs a whole clean window, so a slow loss of lock is
   judged up to two windows late. The drift detector catches it earlier,
-  within the hold-back only for the drift rates stated under Latency.
+  but not always within the hold-back.
 * The drift detector's phase false-alarm rates are extrapolated from the
   tail of about 15,000 windows per Es/N0, measured on eight channels of
   the model at one rate and offset range. The energy bounds assume
@@ -1090,3 +1139,5 @@ Limitations
 * A step of -6 dB on 32-QAM is not caught within the hold-back in 99.99%
   of cases, and steps between about 2 and 5 dB down have not been
   analysed.
+* A slow loss of lock on 256-QAM at the MER that tracking channels show
+  today still leaves wrong decisions in valid records (see Latency).

@@ -165,6 +165,11 @@ module tb_toprec_fault;
       end
     end
     again = tracking_again(ch, onset_record[ch]);
+    $display("channel %0d: %0d monitor jobs, %0d records out, %0d held or in flight", ch, jobs[ch],
+             record_valid[ch].size(), jobs[ch] - record_valid[ch].size());
+    if (jobs[ch] - record_valid[ch].size() < HOLD_BACK ||
+        jobs[ch] - record_valid[ch].size() > 2 * HOLD_BACK)
+      fail($sformatf("channel %0d: monitor jobs and records do not line up", ch));
     if (first < 0) begin
       fail($sformatf("channel %0d: no wrong decision after the fault", ch));
       return;
