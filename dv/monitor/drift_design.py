@@ -1,5 +1,4 @@
 #!/usr/bin/env python3
-"""Energy bounds and level-step latency of the drift detector (doc/datapath/monitor.rst)."""
 import argparse
 import os
 import re
@@ -138,7 +137,8 @@ def fewest_affected(code, esn0_db, low, high, gain, trials, rng):
 
 
 def main():
-    parser = argparse.ArgumentParser(description=__doc__)
+    parser = argparse.ArgumentParser(
+        description="Energy bounds and level-step latency of the drift detector.")
     parser.add_argument("--trials", type=int, default=40000)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--modulations", default="1,2,3,4,5,6,7",

@@ -1,14 +1,4 @@
 #!/usr/bin/env python3
-"""Drift detector latency on the model's records through a level step or a frequency ramp.
-
-The bit-accurate channel model runs a tracking 256-QAM channel at the recommended settings,
-the fault is applied to its input from a given symbol on, and the drift windows of
-doc/datapath/monitor.rst are formed over the records as they enter the hold-back, the job
-count being the record count from the add. The latency is counted from the first record at
-or after the onset less 8 symbols whose decision differs from the sent symbol. The model's
-own monitor does not carry the drift detector, so it keeps the channel running after the
-fault, and only the first window that the detector would flag is taken.
-"""
 import argparse
 import os
 import sys
@@ -94,9 +84,12 @@ def run_case(item):
                      if records[r]["valid"]
                      and (records[r]["dec_i"], records[r]["dec_q"]) != tuple(sent[r + delay]))
 
+    # The model's monitor has no drift detector, so the channel keeps running
+    # after the fault and only the first window the detector would flag counts.
     first = None
     for r in range(onset_record - EARLY, len(records)):
-        if r + delay < len(sent) and (records[r]["dec_i"], records[r]["dec_q"]) != tuple(sent[r + delay]):
+        decision = (records[r]["dec_i"], records[r]["dec_q"])
+        if r + delay < len(sent) and decision != tuple(sent[r + delay]):
             first = r
             break
 
@@ -107,15 +100,16 @@ def run_case(item):
     detected = None
     for r in range(run_start, len(records)):
         record = records[r]
-        err_i, err_q, dec_i, dec_q = record["err_i"], record["err_q"], record["dec_i"], record["dec_q"]
+        err_i, err_q = record["err_i"], record["err_q"]
+        dec_i, dec_q = record["dec_i"], record["dec_q"]
         power = min(err_i * err_i + err_q * err_q, (1 << 26) - 1)
         if r == run_start:
             mer_avg = power << MER_SHIFT
             long_avg = mer_avg << (LONG_SHIFT - MER_SHIFT)
         long_before = long_avg
         mer_avg = mer_avg - (mer_avg >> MER_SHIFT) + power
-        long_avg = min(long_avg - (long_avg >> LONG_SHIFT) + min(power, long_avg >> (LONG_SHIFT - 2)),
-                       (1 << 32) - 1)
+        clipped = min(power, long_avg >> (LONG_SHIFT - 2))
+        long_avg = min(long_avg - (long_avg >> LONG_SHIFT) + clipped, (1 << 32) - 1)
         for name, end in (("a", WINDOW - 1), ("b", WINDOW // 2 - 1)):
             window = sums[name]
             window[0] += err_q * dec_i - err_i * dec_q
@@ -133,7 +127,8 @@ def run_case(item):
 
 
 def main():
-    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser = argparse.ArgumentParser(
+        description="Drift detector latency through a fault on the channel model's input.")
     parser.add_argument("--fault", choices=("level", "ramp"), default="level")
     parser.add_argument("--size", type=float, default=6.0,
                         help="dB (even channels down, odd up) or kHz per 1,000 symbols")
@@ -152,7 +147,8 @@ def main():
     failures = []
     latencies = []
     with Pool(args.jobs) as pool:
-        for ch, label, result, problem in pool.imap(run_case, [(ch, args) for ch in range(args.channels)]):
+        items = [(ch, args) for ch in range(args.channels)]
+        for ch, label, result, problem in pool.imap(run_case, items):
             if result is None:
                 print(f"channel {ch}: {label}, {problem}")
                 failures.append(f"channel {ch}: {problem}")
@@ -165,7 +161,8 @@ def main():
             latency = detected - first
             latencies.append(latency)
             print(f"channel {ch}: {label}, onset record {onset}, first wrong record "
-                  f"{first - onset:+d}, flagged on record {detected - onset:+d}, latency {latency}, "
+                  f"{first - onset:+d}, flagged on record {detected - onset:+d}, "
+                  f"latency {latency}, "
                   f"{background} wrong valid decisions in the 5,000 records before the onset")
             if latency >= HOLD_BACK:
                 failures.append(f"channel {ch}: latency {latency} records")

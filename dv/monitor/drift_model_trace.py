@@ -1,10 +1,4 @@
 #!/usr/bin/env python3
-"""Record logs of tracking channels from the bit-accurate channel model, for drift_trace.py.
-
-The model gives the records of sdm_top bit for bit, so its slicer errors in TRACK carry the
-bursts and the carrier jitter of the design. Each channel runs at the recommended settings of
-doc/interface.rst and writes PREFIX_chNN_records.txt as the top-level benches do (+log).
-"""
 import argparse
 import os
 import sys
@@ -75,7 +69,8 @@ def run_channel(item):
 
 
 def main():
-    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser = argparse.ArgumentParser(
+        description="Record logs of tracking channels from the channel model.")
     parser.add_argument("prefix")
     parser.add_argument("--channels", type=int, default=4)
     parser.add_argument("--first", type=int, default=0, help="number of the first channel")

@@ -1,5 +1,4 @@
 #!/usr/bin/env python3
-"""False alarms of the drift detector on the record logs of tracking channels at the top level."""
 import argparse
 import glob
 import math
@@ -94,7 +93,8 @@ def tail_rate(ratios):
 
 
 def main():
-    parser = argparse.ArgumentParser(description=__doc__)
+    parser = argparse.ArgumentParser(
+        description="False alarms of the drift detector on top-level record logs.")
     parser.add_argument("prefix", nargs="+", help="record log prefixes (+log=PREFIX)")
     parser.add_argument("--modulation", type=int, default=5)
     parser.add_argument("--settle", type=int, default=2048,

@@ -1,5 +1,4 @@
 #!/usr/bin/env python3
-"""Drift detector: phase ramps, level steps and quiet tracking against the stimulus."""
 import argparse
 import sys
 
@@ -64,7 +63,8 @@ def channel_stream(ch, rng, modulation, esn0_db, fault, size, quiet=0):
 
 
 def main():
-    parser = argparse.ArgumentParser(description=__doc__)
+    parser = argparse.ArgumentParser(
+        description="Drift detector: ramps, level steps and quiet tracking.")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--quiet", type=int, default=12000, help="TRACK jobs of a quiet channel")
     args = parser.parse_args()
