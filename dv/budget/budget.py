@@ -32,6 +32,7 @@ FLOOR_LIMIT = -60.0  # sample path against the float twin, dB
 ESTIMATE_LIMIT = 0.25  # MER register against the measured MER, dB
 
 SOURCES = ("carrier", "eq", "timing", "agc")
+AGC_LOOPS = ("gain", "iq", "dc")  # held together as the source agc, or alone as agc_<loop>
 AVERAGE = 4000  # symbols averaged for a frozen state
 
 
@@ -41,6 +42,7 @@ class FrozenAgc:
     def __init__(self, agc):
         self.agc = agc
         self.frozen = False
+        self.held = {}
         self.history = []
 
     def reset(self):
@@ -51,19 +53,32 @@ class FrozenAgc:
         self.history.append((a.gain, a.iq_gain, a.iq_phase, a.dc_i, a.dc_q))
         del self.history[:-AVERAGE * 3]
 
-    def freeze(self):
+    def freeze(self, loops=AGC_LOOPS):
         """The cases carry no DC or I/Q imbalance, so those take their ideal values."""
         a = self.agc
-        a.gain = int(round(np.mean([state[0] for state in self.history])))
-        a.iq_gain, a.iq_phase, a.dc_i, a.dc_q = 1 << 27, 0, 0, 0
-        self.frozen = True
+        held = {}
+        if "gain" in loops:
+            held["gain"] = int(round(np.mean([state[0] for state in self.history])))
+        if "iq" in loops:
+            held.update(iq_gain=1 << 27, iq_phase=0)
+        if "dc" in loops:
+            held.update(dc_i=0, dc_q=0)
+        self.held = held
+        self.frozen = len(held) == 5
+        for name, value in held.items():
+            setattr(a, name, value)
 
     def step(self, *args, **kwargs):
         if self.frozen:
             kwargs["los"] = True
-        else:
+        elif not self.held:
             self.record()
-        return self.agc.step(*args, **kwargs)
+        out = self.agc.step(*args, **kwargs)
+
+        # Loops held alone keep their value, the others run on
+        for name, value in self.held.items():
+            setattr(self.agc, name, value)
+        return out
 
 
 class BudgetSamplePath(SamplePath):
@@ -90,6 +105,8 @@ class BudgetSamplePath(SamplePath):
             if symbol >= at:
                 if source == "agc":
                     self.agc.freeze()
+                elif source.startswith("agc_"):
+                    self.agc.freeze((source[4:],))
                 else:
                     self.timing_frozen = self.exact_loop
 
@@ -129,7 +146,8 @@ def run_case(job):
     plan, inc = gen_case.rate_words(rs)
     path = BudgetSamplePath(plan, inc, mod, settings["agc_loop"], settings["timing_loop"],
                             agc_track=settings.get("agc_track", AGC_TRACK))
-    path.plan = {source: freeze for source in ("agc", "timing") if source in ideal}
+    path.plan = {source: freeze for source in ideal
+                 if source in ("agc", "timing") or source.startswith("agc_")}
     path.track_at = track if settings.get("track_command", True) else None
     farrow_rate = {0: 2.0, 1: 1.0, 2: 0.5}[plan] * gen_case.FS
     path.exact_loop = round(2**28 * farrow_rate / (4 * rs * (1 + settings["drift"] * 1e-6))) - inc

@@ -22,6 +22,8 @@ from model.symbolpath import SymbolPath, carrier_cfg  # noqa: E402
 WINDOW = 32  # symbols of the error average that marks a burst
 BURST_RATIO = 1.5  # burst when the window error exceeds the run's mean by this factor
 LOOK_BACK = 8  # symbols before an onset searched for a wrong decision
+DENSE_SPAN = 16  # symbols over which the densest run of wrong decisions is counted
+DENSE_FALSE = 0.01  # chance that the noise alone fails the burst check of a run
 
 # FFE response beyond the roll-off 0.15 band edge, in cycles per T/2 sample, tap k delayed k samples
 OUT_FREQ = np.concatenate([np.linspace(-0.5, -0.3, 21), np.linspace(0.3, 0.5, 21)])
@@ -45,12 +47,12 @@ class LoggedSamplePath(BudgetSamplePath):
             self.log.append((self.agc.agc.gain, self.loop))
 
 
-def model_stream(rs, mod, esn0, drift, count, seed, track, hold):
+def model_stream(rs, mod, esn0, drift, count, seed, track, hold, agc_track):
     signal, sent, _ = gen_case.synthesize(rs, mod, count + 600, drift_ppm=drift, esn0=esn0,
                                           seed=seed)
     samples, _ = gen_case.quantize(signal)
     plan, inc = gen_case.rate_words(rs)
-    path = LoggedSamplePath(plan, inc, mod, AGC_LOOP, TIMING_LOOP)
+    path = LoggedSamplePath(plan, inc, mod, AGC_LOOP, TIMING_LOOP, agc_track=agc_track)
     path.track_at = track
     path.plan = {source: track for source in hold}
     farrow_rate = {0: 2.0, 1: 1.0, 2: 0.5}[plan] * gen_case.FS
@@ -93,11 +95,11 @@ def align(decisions, sent, first, last):
 
 def run(job):
     (name, source, mod, esn0, rate_ms, drift, count, seed, track, genie, eq_step, hold, init,
-     anchored, align_dd, hold_carrier) = job
+     anchored, align_dd, hold_carrier, agc_track) = job
     rs = rate_ms * 1e6
     if source == "model":
         mid, ontime, sent_points, gains, loops = model_stream(rs, mod, esn0, drift, count, seed,
-                                                              track, hold)
+                                                              track, hold, agc_track)
     else:
         mid, ontime, sent_points, gains, loops = ideal_stream(rs, mod, esn0, drift, count, seed,
                                                               source)
@@ -198,6 +200,8 @@ def run(job):
         lengths.append(stop - onset)
     wrong_all = np.zeros(count, dtype=bool)
     wrong_all[span] = wrong
+    densest = int(np.max(np.convolve(wrong, np.ones(DENSE_SPAN, dtype=int), "valid"),
+                         initial=0))
     preceded = sum(np.any(wrong_all[max(o - LOOK_BACK, 0):o + 4]) for o in onsets)
     in_burst = np.zeros(count, dtype=bool)
     for onset, length in zip(onsets, lengths):
@@ -221,7 +225,8 @@ def run(job):
              f"{np.mean(windows > BURST_RATIO) * 100:.1f}% of windows above {BURST_RATIO} "
              f"(Gaussian {gamma_tail(BURST_RATIO) * 100:.1f}%), {len(onsets)} bursts, {int(np.sum(lengths))} symbols in bursts "
              f"({np.count_nonzero(wrong & in_burst[span])} of the wrong decisions), "
-             f"longest {max(lengths, default=0)}, {preceded} onsets with a wrong decision "
+             f"longest {max(lengths, default=0)}, at most {densest} wrong decisions in "
+             f"{DENSE_SPAN} symbols, {preceded} onsets with a wrong decision "
              f"within {LOOK_BACK} before to 4 after, divergence at symbols "
              f"{list(np.flatnonzero(log['diverge'])[:8])}"
              + (f", CMA state at the DD entry {log['handover'][0]:.2f} dB" if log["handover"] else "")]
@@ -237,7 +242,17 @@ def run(job):
                      f"mean change over the 64 symbols before an onset {swing:.4g}, "
                      f"over any 64 symbols {typical:.4g}, correlation with the window error "
                      f"{correlation:+.2f}")
-    return "\n".join(lines), mer, esn0
+    limit = dense_limit(expected_wrong(mod, esn0), len(span))
+    return "\n".join(lines), mer, esn0, densest, limit
+
+
+def dense_limit(rate, windows):
+    """Fewest wrong decisions in DENSE_SPAN symbols that the noise makes less likely than 1%
+    anywhere in the run."""
+    count = 1
+    while windows * math.comb(DENSE_SPAN, count) * rate ** count >= DENSE_FALSE:
+        count += 1
+    return count
 
 
 def gamma_tail(ratio):
@@ -287,6 +302,11 @@ def main():
                         help="freeze the carrier loop from the DD entry")
     parser.add_argument("--max-loss", type=float, default=None,
                         help="fail when a run's MER is more than this below Es/N0, dB")
+    parser.add_argument("--agc-track", type=lambda text: int(text, 0), default=0,
+                        help="AGC_TRACK, taken by the sample side from the track on command")
+    parser.add_argument("--dense-check", action="store_true",
+                        help=f"fail when {DENSE_SPAN} symbols hold as many wrong decisions as the "
+                        f"noise gives with a chance below {DENSE_FALSE} over the run")
     parser.add_argument("--jobs", type=int, default=2)
     args = parser.parse_args()
 
@@ -306,20 +326,27 @@ def main():
                                     f"{' anchored' if anchored == '1' else ''}"
                                     f"{' aligned at DD' if args.align_dd else ''}"
                                     f"{' carrier held' if args.hold_carrier else ''}"
-                                    f" EQ_STEP {args.eq_step}")
+                                    f" EQ_STEP {args.eq_step}"
+                                    f" AGC_TRACK 0x{args.agc_track:08X}")
                             jobs.append((name, source, gen_case.mod_code(mod_name), float(esn0),
                                          float(rate), args.drift, args.symbols, args.seed,
                                          args.track, genie == "1", args.eq_step, hold, init,
-                                         anchored == "1", args.align_dd, args.hold_carrier))
+                                         anchored == "1", args.align_dd, args.hold_carrier,
+                                         args.agc_track))
     failed = []
     with Pool(args.jobs) as pool:
-        for (text, mer, esn0), job in zip(pool.imap(run, jobs), jobs):
+        for (text, mer, esn0, densest, limit), job in zip(pool.imap(run, jobs), jobs):
             print(text, flush=True)
             if args.max_loss is not None and mer < esn0 - args.max_loss:
                 failed.append(f"{job[0]} {mer:.2f} dB")
-    if args.max_loss is not None:
-        print("FAIL: " + ", ".join(failed) if failed else
-              f"PASS: every run within {args.max_loss} dB of Es/N0")
+            if args.dense_check and densest >= limit:
+                failed.append(f"{job[0]} {densest} wrong decisions in {DENSE_SPAN} symbols, "
+                              f"the noise gives {limit} or more with a chance below {DENSE_FALSE}")
+    if args.max_loss is not None or args.dense_check:
+        checks = ([f"every run within {args.max_loss} dB of Es/N0"] if args.max_loss is not None
+                  else []) + (["no burst of wrong decisions beyond the noise"]
+                              if args.dense_check else [])
+        print("FAIL: " + ", ".join(failed) if failed else "PASS: " + " and ".join(checks))
         sys.exit(1 if failed else 0)
 
 

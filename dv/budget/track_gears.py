@@ -54,7 +54,13 @@ def main():
     parser.add_argument("--track", type=int, default=8000)
     parser.add_argument("--freeze", type=int, default=16000)
     parser.add_argument("--drift", type=float, default=50.0)
-    parser.add_argument("--seed", type=int, default=3)
+    parser.add_argument("--seeds", default="3", help="noise and data seeds, comma separated")
+    parser.add_argument("--sources", default="agc,timing",
+                        help="shares to measure: agc, timing, or one AGC loop held alone "
+                        "(agc_dc, agc_iq, agc_gain), comma separated")
+    parser.add_argument("--start-taps", default="reference",
+                        help="FFE taps after reset: reference (tap 8 alone) or rrc")
+    parser.add_argument("--eq-step", type=lambda text: int(text, 0), default=budget.EQ_STEP)
     parser.add_argument("--timing-loop", type=lambda text: int(text, 0), default=budget.TIMING_LOOP)
     parser.add_argument("--agc-loop", type=lambda text: int(text, 0), default=budget.AGC_LOOP)
     parser.add_argument("--jobs", type=int, default=2)
@@ -69,42 +75,47 @@ def main():
         mod_name, esn0, rate = text.split(":")
         cases.append((text, float(rate) * 1e6, gen_case.mod_code(mod_name), float(esn0)))
 
+    sources = args.sources.split(",")
+    seeds = [int(seed) for seed in args.seeds.split(",")]
     runs = []
-    for shifts in candidates:
+    for shifts, seed in ((shifts, seed) for shifts in candidates for seed in seeds):
         settings = {"schedule": (args.track - 4000, args.track - 4000, args.track, args.freeze,
                                  args.measure),
-                    "drift": args.drift, "seed": args.seed, "eq_step": budget.EQ_STEP,
+                    "drift": args.drift, "seed": seed, "eq_step": args.eq_step,
+                    "start_taps": args.start_taps,
                     "profile": budget.PROFILE, "timing_loop": args.timing_loop,
                     "agc_loop": args.agc_loop, "track_command": shifts != "gear",
                     "agc_track": budget.AGC_TRACK if shifts == "gear" else track_word(shifts),
-                    "gears": [(args.track, budget.EQ_STEP, budget.PROFILE,
+                    "gears": [(args.track, args.eq_step, budget.PROFILE,
                                lock_gear(args.timing_loop), args.agc_loop)]}
         for name, rs, mod, esn0 in cases:
-            for ideal in ((), ("agc",), ("timing",)):
-                runs.append((shifts, (name, rs, mod, esn0, ideal, settings)))
+            for ideal in [()] + [(source,) for source in sources]:
+                runs.append(((shifts, seed), (name, rs, mod, esn0, ideal, settings)))
     with Pool(args.jobs) as pool:
         results = pool.map(budget.run_case, [run for _, run in runs])
 
-    print(f"AGC_LOOP 0x{args.agc_loop:05X}, TIMING_LOOP 0x{args.timing_loop:08X} with its lock "
-          f"gear from symbol {args.track}, {args.measure} symbols from symbol {args.freeze}")
-    print(" | ".join(f"{text:>12}" for text in ("AGC_TRACK", "case", "MER dB", "AGC dB",
-                                                 "timing dB")))
+    print(f"AGC_LOOP 0x{args.agc_loop:05X}, EQ_STEP 0x{args.eq_step:08X}, TIMING_LOOP 0x{args.timing_loop:08X} with its lock "
+          f"gear from symbol {args.track}, {args.measure} symbols from symbol {args.freeze}, "
+          f"FFE start taps {args.start_taps}")
+    print(" | ".join(f"{text:>12}" for text in ["AGC_TRACK", "seed", "case", "MER dB"]
+                     + [f"{source} dB" for source in sources]))
     failed = []
-    for shifts in candidates:
+    for shifts, seed in ((shifts, seed) for shifts in candidates for seed in seeds):
         for name, rs, mod, esn0 in cases:
             power = np.mean(np.sum(points(mod).astype(float) ** 2, axis=1)) * 512**2
             by_ideal = {ideal: errors for (candidate, _), (case, ideal, errors, _)
-                        in zip(runs, results) if candidate == shifts and case == name}
+                        in zip(runs, results) if candidate == (shifts, seed) and case == name}
             total = np.mean(by_ideal[()])
-            shares = [total - np.mean(by_ideal[(source,)]) for source in ("agc", "timing")]
+            shares = [total - np.mean(by_ideal[(source,)]) for source in sources]
             label = shifts if shifts == "gear" else ":".join(map(str, shifts))
-            cells = [label, name, f"{decibels(power / total):.2f}"]
+            cells = [label, str(seed), name, f"{decibels(power / total):.2f}"]
             cells += [f"{decibels(share / power):.1f}" if share > 0 else "< -60"
                       for share in shares]
             print(" | ".join(f"{text:>12}" for text in cells))
             if (args.agc_limit is not None and mod == gen_case.mod_code("qam256")
-                    and decibels(shares[0] / power) > args.agc_limit):
-                failed.append(f"{name} AGC share with {shifts}")
+                    and "agc" in sources
+                    and decibels(shares[sources.index("agc")] / power) > args.agc_limit):
+                failed.append(f"{name} AGC share with {label}, seed {seed}")
     print("FAIL: " + ", ".join(failed) if failed else "DONE")
     sys.exit(1 if failed else 0)
 
