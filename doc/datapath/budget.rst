@@ -865,3 +865,321 @@ AGC at -42.1 dB against its -50 dB is the largest term left, and with
 the carrier and the rest it takes the added error to -39.7 dB. On
 1024-QAM the DD entry and the carrier loop's TRACK gear come first (see
 1024-QAM).
+
+AGC in TRACK with the start taps
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+We measured the AGC share again with the RRC start taps emulated, for the
+reset value of ``AGC_TRACK`` (every loop on its age gear) and for fixed
+TRACK shifts. ``track_gears.py`` sends the track on command at symbol
+6,000, so the model's sample side takes the ``AGC_TRACK`` shifts from
+where it lands, and it takes the share as above over the 20,000 symbols
+from symbol 6,500. ``--start-taps rrc`` gives the FFE the start taps and
+``--seeds`` runs each case on several noise and data seeds. The 1024-QAM
+rows run with the CMA step at 12 and DD from symbol 12,000 (see
+1024-QAM), measured over the 20,000 symbols from symbol 13,000, because
+at the reset CMA step that channel does not lock. The shifts are given as
+the fields of ``AGC_TRACK`` (DC, I/Q gain, I/Q phase, AGC), and figures
+are in dB with one value per seed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 22 18 18 10 14
+
+   * - ``AGC_TRACK``
+     - Case
+     - MER
+     - AGC share
+     - Allocation
+     - Options
+   * - 0 (reset, age gear)
+     - 256-QAM, 35 dB, 5 Msym/s, seeds 3, 1, 2, 4
+     - 33.64, 33.96, 34.03, 33.97
+     - -41.9, -45.3, -46.2, -44.0
+     - -50
+     - A
+   * - 14, 14, 14, 14
+     - 256-QAM, 35 dB, 5 Msym/s, seeds 3, 1
+     - 33.09, 33.14
+     - -39.1, -39.1
+     - -50
+     - A
+   * - 16, 16, 16, 16
+     - 256-QAM, 35 dB, 5 Msym/s, seeds 3, 1, 2, 4
+     - 33.48, 34.10, 33.99, 34.00
+     - -40.9, -46.3, -45.5, -44.3
+     - -50
+     - A
+   * - 17, 17, 17, 17
+     - 256-QAM, 35 dB, 5 Msym/s, seeds 2, 4
+     - 33.86, 33.95
+     - -44.0, -43.8
+     - -50
+     - A
+   * - 18, 18, 18, 16
+     - 256-QAM, 35 dB, 5 Msym/s, seeds 3, 1
+     - 33.28, 34.03
+     - -39.9, -45.3
+     - -50
+     - A
+   * - 20, 20, 20, 18
+     - 256-QAM, 35 dB, 5 Msym/s, seeds 3, 1
+     - 33.19, 33.94
+     - -39.5, -44.2
+     - -50
+     - A
+   * - 20, 20, 20, 20
+     - 256-QAM, 35 dB, 5 Msym/s, seeds 3, 1
+     - 33.19, 33.93
+     - -39.5, -44.1
+     - -50
+     - A
+   * - 0 (reset, age gear)
+     - 256-QAM, 35 dB, 6.952 Msym/s, seeds 3, 1, 2, 4
+     - 33.77, 34.04, 34.12, 33.96
+     - -42.3, -44.7, -46.6, -43.8
+     - -50
+     - A
+   * - 16, 16, 16, 16
+     - 256-QAM, 35 dB, 6.952 Msym/s, seeds 3, 1, 2, 4
+     - 33.79, 34.26, 34.18, 34.17
+     - -42.4, -48.3, -47.7, -46.3
+     - -50
+     - A
+   * - 17, 17, 17, 17
+     - 256-QAM, 35 dB, 6.952 Msym/s, seeds 2, 4
+     - 34.11, 34.17
+     - -46.4, -46.3
+     - -50
+     - A
+   * - 0 (reset, age gear)
+     - 1024-QAM, 38 dB, 5 Msym/s, seeds 3, 1
+     - 35.47, 36.02
+     - -40.9, -43.5
+     - -53
+     - B
+   * - 16, 16, 16, 16
+     - 1024-QAM, 38 dB, 5 Msym/s, seeds 3, 1
+     - 35.44, 35.97
+     - -40.8, -43.2
+     - -53
+     - B
+
+Options A are ``track_gears.py --start-taps rrc --track 6000 --freeze
+6500 --measure 20000 --sources agc`` with the case, seeds and shifts of
+the row (``gear`` for the reset value). Options B add ``--eq-step
+0x7000C98C`` and take ``--track 12000 --freeze 13000``. The requirement
+is 34 dB on 256-QAM and 37 dB on 1024-QAM.
+
+No setting meets the allocation, and we keep the reset value of 0. The
+mean share over the four seeds is -44.0 dB with the age gear and
+-43.7 dB with 16 in every field at 5 Msym/s, and -44.1 and -45.5 dB at
+6.952 Msym/s. Every other fixed setting is worse than the gear on every
+seed it ran. A setting that keeps the loops narrower than the gear at
+the TRACK entry (18 and 20) freezes the error that the estimates had
+there, and 14 stays wider than the gear. A fixed 16 helps at 6.952
+Msym/s because a channel there has fewer samples per symbol, so the
+gear is still at 14 to 16 over the window, and at 5 Msym/s it is
+already at 15 to 17. ``AGC_TRACK`` serves every channel, and at lower
+rates the gear reaches 17 and 18 within the window, so a fixed 16 would
+widen those loops. At the reset value 256-QAM at 35 dB reads 33.64 to
+34.12 dB against 34 dB. Three of the eight runs meet it, and the others
+miss by 0.03 to 0.36 dB. The 1024-QAM channel locks on
+both seeds with the later DD entry. Its AGC share is 10 to 12 dB above
+its allocation, and its MER (35.47 and 36.02 dB) misses 37 dB.
+
+Holding the loops one at a time (``--sources agc,agc_dc,agc_iq,agc_gain``,
+gear only, seeds 3 and 1) shows where the share comes from. The AGC loop
+itself is below -57 dB in every case. The rest is shared about evenly by
+the DC loop and the two I/Q loops.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 15 15 15 15
+
+   * - Case (age gear)
+     - Seed
+     - All held
+     - DC held
+     - I/Q held
+     - AGC held
+   * - 256-QAM, 35 dB, 5 Msym/s
+     - 3
+     - -41.9
+     - -45.2
+     - -44.6
+     - -65.1
+   * - 256-QAM, 35 dB, 5 Msym/s
+     - 1
+     - -45.3
+     - -49.2
+     - -48.3
+     - -57.4
+   * - 256-QAM, 35 dB, 6.952 Msym/s
+     - 3
+     - -42.3
+     - -45.3
+     - -45.3
+     - below -60
+   * - 256-QAM, 35 dB, 6.952 Msym/s
+     - 1
+     - -44.7
+     - -48.5
+     - -46.9
+     - below -60
+
+The cases carry no DC and no I/Q error, so the DC and I/Q shares are the
+noise of blind estimates of zero. The DC estimate over N symbols has an
+error power of about 1/N of the signal, and the I/Q shares measured
+about the same, so over the requirement's window (about 6,500 to 26,500 symbols
+after reset) neither loop can reach -50 dB with any shift. The age gear
+already widens each loop as the age grows, and ``AGC_LOOP.GEAR`` plays no
+part in the window, because the DC and I/Q loops reach their top shift
+of 18 only after 2^17 samples (about 47,000 symbols at 5 Msym/s). Held at
+their ideal state, the loops would take seed 3 at 5 Msym/s from 33.64 to
+about 34.3 dB (from the shares above, not measured as a run). Meeting the
+allocation therefore needs a change outside ``AGC_TRACK``, for example
+a way to hold the DC and I/Q loops where software knows that the channel
+has no such error, which we have not measured.
+
+The burst with TRACK shifts
+^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The loop state cannot step when the shifts change. In the model
+(``agc.py``) and in ``sdm_agc`` every loop keeps its estimate in the
+units of the correction (``dc_i``, ``dc_q``, ``iq_phase``, ``iq_gain``,
+``gain``), and the shift scales only the step added to it, so a TRACK
+entry that moves a loop from its geared shift to a fixed one changes its
+bandwidth and nothing else.
+
+In the model channel the TRACK shifts add wrong decisions only with the
+tap 8 start.
+``bursts.py --cases qam256:35:5 --sources model --symbols 28000 --track
+6000 --agc-track <value>`` over the 21,000 symbols from symbol 7,000,
+seed 3, gives the figures below. The densest column is the largest
+number of wrong decisions in any 16 symbols.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 14 12 12 14 14
+
+   * - ``AGC_TRACK``
+     - FFE start
+     - MER
+     - Wrong decisions
+     - Densest
+     - Windows above 1.5
+   * - 0
+     - tap 8
+     - 31.23
+     - 19
+     - 3
+     - 8.2%
+   * - 0x10101010
+     - tap 8
+     - 30.91
+     - 67
+     - 6
+     - 8.1%
+   * - 0x12121212
+     - tap 8
+     - 30.88
+     - 41
+     - 5
+     - 7.8%
+   * - 0x10000000 (AGC loop alone)
+     - tap 8
+     - 31.08
+     - 40
+     - 5
+     - 8.6%
+   * - 0x00101010 (DC and I/Q alone)
+     - tap 8
+     - 30.92
+     - 58
+     - 6
+     - 8.1%
+   * - 0
+     - RRC
+     - 33.68
+     - 0
+     - 0
+     - 0.9%
+   * - 0x10101010
+     - RRC
+     - 33.51
+     - 0
+     - 0
+     - 0.6%
+   * - 0x12121212
+     - RRC
+     - 33.31
+     - 0
+     - 0
+     - 0.5%
+
+With the tap 8 start every TRACK setting we tried gave two to three times
+as many wrong decisions as the reset value and denser runs of them, whether
+the AGC loop or the DC and I/Q loops took the shift, while the share of
+raised windows stayed at 8%. So the shifts do not start bursts. They
+make the bursts of the wandering FFE worse, and a slower loop does so as
+well as a faster one. We have not found which path carries it. With the
+start taps no setting gives a wrong decision at 35 dB, and the windows
+are near the Gaussian share. The figures are from one seed. The
+``toprec_diverge`` and ``toprec_backpressure`` runs with shifts of 16 and
+18 were made with the tap 8 start. Both benches share their seed and
+first acquisition, the notes above give one channel and record for
+both, and the first fault comes only after 1,000 valid records in a row,
+so the burst was probably in the first tracking period, before either
+fault. They have not been run again, and whether the start taps remove
+the burst there must be checked once the RTL has them.
+
+At the recommended value of 0 no AGC loop takes a TRACK shift. With the
+start taps the model channel at that value leaves no burst of wrong
+decisions after the TRACK entry, measured by ``bursts.py --cases
+qam256:30:5,qam256:35:5 --sources model --symbols 28000 --track 6000
+--init rrc --dense-check`` over the 21,000 symbols from symbol 7,000.
+The check fails a run when any 16 symbols hold as many wrong decisions
+as the noise would give there with a chance below 1% over the run (4 at
+30 dB, 1 at 35 dB).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 10 12 18 18 16
+
+   * - Case
+     - Seed
+     - MER
+     - Wrong decisions
+     - Noise alone
+     - Densest
+   * - 256-QAM, 30 dB, 5 Msym/s
+     - 3
+     - 29.35
+     - 47
+     - 24
+     - 2
+   * - 256-QAM, 30 dB, 5 Msym/s
+     - 1
+     - 29.56
+     - 43
+     - 24
+     - 2
+   * - 256-QAM, 35 dB, 5 Msym/s
+     - 3
+     - 33.68
+     - 0
+     - 0
+     - 0
+   * - 256-QAM, 35 dB, 5 Msym/s
+     - 1
+     - 34.12
+     - 0
+     - 0
+     - 0
+
+The wrong decisions at 30 dB are still about twice what the noise
+explains, as in the tracking runs above, but they come singly or in
+pairs. ``budget_track_bursts`` (long) runs this check on seed 3, and
+``budget_agc_track`` (an expected failure) fails while the AGC share of
+256-QAM at 35 dB at the reset value is above -50 dB.
