@@ -953,6 +953,18 @@ are in dB with one value per seed.
      - -50
      - A
    * - 0 (reset, age gear)
+     - 256-QAM, 35 dB, 1 Msym/s, seed 3
+     - 32.87
+     - -38.1
+     - -50
+     - A
+   * - 16, 16, 16, 16
+     - 256-QAM, 35 dB, 1 Msym/s, seed 3
+     - 32.69
+     - -37.5
+     - -50
+     - A
+   * - 0 (reset, age gear)
      - 1024-QAM, 38 dB, 5 Msym/s, seeds 3, 1
      - 35.47, 36.02
      - -40.9, -43.5
@@ -981,8 +993,8 @@ there, and 14 stays wider than the gear. A fixed 16 helps at 6.952
 Msym/s because a channel there has fewer samples per symbol, so the
 gear is still at 14 to 16 over the window, and at 5 Msym/s it is
 already at 15 to 17. ``AGC_TRACK`` serves every channel, and at lower
-rates the gear reaches 17 and 18 within the window, so a fixed 16 would
-widen those loops. At the reset value 256-QAM at 35 dB reads 33.64 to
+rates the gear reaches 17 and 18 within the window, so a fixed 16 widens
+those loops. At 1 Msym/s it is 0.6 dB worse than the gear. At the reset value 256-QAM at 35 dB reads 33.64 to
 34.12 dB against 34 dB. Three of the eight runs meet it, and the others
 miss by 0.03 to 0.36 dB. The 1024-QAM channel locks on
 both seeds with the later DD entry. Its AGC share is 10 to 12 dB above
@@ -1034,8 +1046,14 @@ error power of about 1/N of the signal, and the I/Q shares measured
 about the same, so over the requirement's window (about 6,500 to 26,500 symbols
 after reset) neither loop can reach -50 dB with any shift. The age gear
 already widens each loop as the age grows, and ``AGC_LOOP.GEAR`` plays no
-part in the window, because the DC and I/Q loops reach their top shift
-of 18 only after 2^17 samples (about 47,000 symbols at 5 Msym/s). Held at
+part in the window at 5 Msym/s and above, because the DC and I/Q loops
+reach their top shift of 18 only after 2^17 samples (about 47,000
+symbols at 5 Msym/s). At 1 Msym/s they reach it after about 9,400
+symbols, but a gear of 7 (``--agc-loop 0x7CEEE``) left the share there
+at -38.2 dB. We have not split the share at 1 Msym/s. A DC error
+reaches the slicer with the matched filter's gain at zero frequency,
+which grows with the samples per symbol, and that may be why the share
+is larger there. Held at
 their ideal state, the loops would take seed 3 at 5 Msym/s from 33.64 to
 about 34.3 dB (from the shares above, not measured as a run). Meeting the
 allocation therefore needs a change outside ``AGC_TRACK``, for example
