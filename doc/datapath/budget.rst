@@ -1043,22 +1043,27 @@ the DC loop and the two I/Q loops.
 The cases carry no DC and no I/Q error, so the DC and I/Q shares are the
 noise of blind estimates of zero. The DC estimate over N symbols has an
 error power of about 1/N of the signal, and the I/Q shares measured
-about the same, so over the requirement's window (about 6,500 to 26,500 symbols
-after reset) neither loop can reach -50 dB with any shift. The age gear
-already widens each loop as the age grows, and ``AGC_LOOP.GEAR`` plays no
-part in the window at 5 Msym/s and above, because the DC and I/Q loops
-reach their top shift of 18 only after 2^17 samples (about 47,000
-symbols at 5 Msym/s). At 1 Msym/s they reach it after about 9,400
-symbols, but a gear of 7 (``--agc-loop 0x7CEEE``) left the share there
-at -38.2 dB. We have not split the share at 1 Msym/s. A DC error
-reaches the slicer with the matched filter's gain at zero frequency,
-which grows with the samples per symbol, and that may be why the share
-is larger there. Held at
-their ideal state, the loops would take seed 3 at 5 Msym/s from 33.64 to
-about 34.3 dB (from the shares above, not measured as a run). Meeting the
-allocation therefore needs a change outside ``AGC_TRACK``, for example
-a way to hold the DC and I/Q loops where software knows that the channel
-has no such error, which we have not measured.
+about the same, so over the requirement's window (about 6,500 to 26,500
+symbols after reset) neither loop can reach -50 dB with any shift. Later
+they do. Over the 20,000 symbols from symbol 46,500 (``--freeze 46500``,
+seed 3, 5 Msym/s) the age gear gives an AGC share of -51.0 dB and a MER
+of 34.25 dB, where the same run reads -41.9 and 33.64 dB over the
+window. The age gear already narrows each loop as the age grows, and
+``AGC_LOOP.GEAR`` plays no part in the window at 5 Msym/s and above,
+because the DC and I/Q loops reach their top shift of 18 only after 2^17
+samples (about 47,000 symbols at 5 Msym/s). At 1 Msym/s they reach it
+after about 9,400 symbols, but a gear of 7 (``--agc-loop 0x7CEEE``) left
+the share there at -38.2 dB. We have not split the share at 1 Msym/s. A
+DC error reaches the slicer with the matched filter's gain at zero
+frequency, which grows with the samples per symbol, and that may be why
+the share is larger there.
+
+Held at their ideal state, the loops would take seed 3 at 5 Msym/s from
+33.64 to about 34.3 dB (from the shares above, not measured as a run).
+Meeting the allocation within the window therefore needs a change
+outside ``AGC_TRACK``, for example a way to hold the DC and I/Q loops
+where software knows that the channel has no such error, which we have
+not measured.
 
 The burst with TRACK shifts
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -1071,11 +1076,10 @@ entry that moves a loop from its geared shift to a fixed one changes its
 bandwidth and nothing else.
 
 In the model channel the TRACK shifts add wrong decisions only with the
-tap 8 start.
-``bursts.py --cases qam256:35:5 --sources model --symbols 28000 --track
-6000 --agc-track <value>`` over the 21,000 symbols from symbol 7,000,
-seed 3, gives the figures below. The densest column is the largest
-number of wrong decisions in any 16 symbols.
+tap 8 start. ``bursts.py --cases qam256:35:5 --sources model --symbols
+28000 --track 6000 --agc-track <value>`` over the 21,000 symbols from
+symbol 7,000, seed 3, gives the figures below. The densest column is the
+largest number of wrong decisions in any 16 symbols.
 
 .. list-table::
    :header-rows: 1
