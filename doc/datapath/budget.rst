@@ -1077,9 +1077,10 @@ bandwidth and nothing else.
 
 In the model channel the TRACK shifts add wrong decisions only with the
 tap 8 start. ``bursts.py --cases qam256:35:5 --sources model --symbols
-28000 --track 6000 --agc-track <value>`` over the 21,000 symbols from
-symbol 7,000, seed 3, gives the figures below. The densest column is the
-largest number of wrong decisions in any 16 symbols.
+28000 --track 6000 --agc-track <value>`` (with ``--init rrc`` for the
+RRC rows) over the 21,000 symbols from symbol 7,000, seed 3, gives the
+figures below. The densest column is the largest number of wrong
+decisions in any 16 symbols.
 
 .. list-table::
    :header-rows: 1
