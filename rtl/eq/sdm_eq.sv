@@ -695,6 +695,10 @@ module sdm_eq
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       valid[MODE_OFFSET] |-> i_eq_mode inside {EQ_FREEZE, EQ_CMA, EQ_DD});
 
+  a_anchor_off :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      valid[UPDATE_OFFSET+2] && ctl_r[(UPDATE_OFFSET+1)/2].anchor == ANCHOR_OFF |-> !turn_r);
+
   a_y_on_time :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) y_valid == valid[Y_OFFSET]);
 
