@@ -22,10 +22,8 @@ CENTRES = [0.0, 0.0, 0.072, -0.045]
 WINDOWS = [0.1, 0.1, 1 / 32, 1 / 32]
 TURN = 2 ** 32
 # The CPD gives a full weight on every active symbol, so it needs smaller shifts than the PD.
-# cpd_profile1 runs the reset gains of PROFILE1.
-GAINS = {"pd": ((0, 1), (2, 6), (3, 9)), "cpd": ((1, 4), (3, 8), (3, 9)),
-         "cpd_profile1": ((3, 7), (3, 7), (4, 11))}
-ACQ_DET = {"pd": 0, "cpd": 1, "cpd_profile1": 1}
+GAINS = {"pd": ((0, 1), (2, 6), (3, 9)), "cpd": ((1, 4), (3, 8), (3, 9))}
+ACQ_DET = {"pd": 0, "cpd": 1}
 
 
 def main():
