@@ -13,7 +13,7 @@ RUNAWAY_BIT = 1 << 11  # of the on-time tsnap
 GLOBAL_RESET = {"stats_window": 4096, "timing_loop": 0x02585026, "eq_step": 0x7000C988,
                 "eq_diverge": 0x01004000, "agc_loop": 0x4CEEE, "hit_detect": 0x0002202A,
                 "agc_track": 0x00000000, "eq_anchor": 0x00000000,
-                "profiles": (0x16430861, 0x16438CE3, 0x16430861, 0x16430861)}
+                "profiles": (0x16430861, 0x16440C81, 0x16430861, 0x16430861)}
 
 # MER_THR of each modulation's defaults, QPSK to 1024-QAM
 MER_THR_DEFAULT = (0x04000700, 0x0A000D00, 0x0D001000, 0x10001300, 0x13001600, 0x16001900,
