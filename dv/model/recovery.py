@@ -27,7 +27,6 @@ COUNT_MAX = 65535
 ATTEMPT_MAX = 255
 TIMER_MAX = (1 << 32) - 1
 STEADY = 1 << 22  # Rs/1024
-AVERAGE_SHIFT = 6  # loop frequency average over 64 jobs
 RESTART_LEAD = 16
 RESTART_WAIT = 63  # count that sends the command again
 ICOUNT_MOD = 256
@@ -69,7 +68,6 @@ class Recovery:
 
         # History word
         self.count = 0  # settle, steady or dwell count of the present state
-        self.average = 0  # loop frequency averaged over ACQ jobs
         self.ref = 0
         self.coarse = 0  # COARSE_FREQ of the last SETTLE job
         self.timer = 0
@@ -233,16 +231,11 @@ class Recovery:
         if state == ST_SETTLE:
             self.count = min(self.count + 1, COUNT_MAX)
         elif state == ST_ACQ:
-            steady = self.count != 0 and -STEADY <= wrap(self.average - self.ref, 32) < STEADY
-            loop_freq = wrap(inputs["loop_freq"], 32)
-            if self.count == 0:
-                self.average = loop_freq
-            else:
-                self.average = wrap(self.average + (wrap(loop_freq - self.average, 32) >> AVERAGE_SHIFT), 32)
-            if steady:
+            steady = -STEADY <= wrap(inputs["loop_freq"] - self.ref, 32) < STEADY
+            if self.count and steady:
                 self.count = min(self.count + 1, COUNT_MAX)
             else:
-                self.ref = self.average
+                self.ref = inputs["loop_freq"]
                 self.count = 1
         elif state in (ST_NARROW, ST_TRACK):
             self.count = min(self.count + 1, COUNT_MAX) if mer_ok else 0

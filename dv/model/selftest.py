@@ -936,91 +936,6 @@ def test_recovery():
               f"late landing (full {full}) leaves {landed}")
 
 
-# DIAGONAL LOCK ON THE AVERAGE LOOP FREQUENCY
-
-def narrow_entry(loop_freqs, dwell):
-    """ACQ job on which diagonal lock is found, worked from the rule in 32-bit unsigned words."""
-    mask = (1 << 32) - 1
-    average = ref = count = 0
-    for n, value in enumerate(loop_freqs):
-        value &= mask
-        drift = (average - ref) & mask
-        steady = count != 0 and (drift < 1 << 22 or drift >= (1 << 32) - (1 << 22))
-        if count == 0:
-            average = value
-        else:
-            step = (value - average) & mask
-            step = (step >> 6) | (0xFC000000 if step >> 31 else 0)
-            average = (average + step) & mask
-        if steady:
-            count += 1
-        else:
-            ref, count = average, 1
-        if count >= dwell:
-            return n
-    return None
-
-
-def acq_jobs(loop_freqs, dwell, settle=2):
-    """Runs the controller to ACQ and returns the ACQ job that moves to NARROW."""
-    R = recovery
-    cfg = R.recovery_cfg(settle=settle, dwell=dwell, timeout=0)
-    unit = R.Recovery()
-    for n in range(settle + 1):
-        recovery_job(unit, cfg, reinit=n == 0)
-    unit.counts = []
-    for n, value in enumerate(loop_freqs):
-        check(unit.state == R.ST_ACQ, "not in ACQ")
-        recovery_job(unit, cfg, loop_freq=wrap(value, 32))
-        unit.counts.append(unit.count)
-        if unit.state == R.ST_NARROW:
-            return n, unit
-    return None, unit
-
-
-def test_diagonal():
-    rng = np.random.default_rng(17)
-    step = 1 << 22
-    cases = {
-        "constant": ([123456789] * 40, 16),
-        "detector noise of 2^24 either side": ([5 * step + (1 << 24) * (-1) ** n for n in range(200)], 16),
-        "noise of 2^28 either side": ([(1 << 28) * (-1) ** n for n in range(300)], 16),
-        "a step of 2^25 on job 10": ([0] * 10 + [1 << 25] * 200, 24),
-        "across the wrap": ([(2**31 - 2**20) if n % 2 else (-2**31 + 2**20) for n in range(60)], 16),
-        "random walk": (list(np.cumsum(rng.integers(-2**22, 2**22, size=400))), 32),
-        "random": (list(rng.integers(-2**31, 2**31, size=300)), 3),
-        "alternating 2^30": ([(1 << 30) * (-1) ** n for n in range(300)], 3),
-    }
-    for name, (freqs, dwell) in cases.items():
-        freqs = [int(value) for value in freqs]
-        want = narrow_entry(freqs, dwell)
-        seen, _ = acq_jobs(freqs, dwell)
-        check(seen == want, f"diagonal lock, {name}: NARROW on ACQ job {seen}, expected {want}")
-
-    # Values worked by hand: constant lock on job DWELL - 1, noise of 2^24 either side
-    # of a mean averaged out, a loop that moves the average 2^24 per job never steady
-    check(acq_jobs([7] * 20, 8)[0] == 7, "constant loop frequency")
-    check(acq_jobs([(1 << 24) * (-1) ** n for n in range(400)], 64)[0] is not None,
-          "detector noise of 2^24 either side stops diagonal lock")
-    check(acq_jobs([(1 << 30) * (-1) ** n for n in range(300)], 3)[0] is None,
-          "alternating 2^30 found steady")
-
-    # After a step of 2^25 the average moves 2^25 (1 - (63/64)^k) in k jobs, which passes
-    # 2^22 at k = 9, so the count goes on to job 18 and starts over on job 19
-    _, unit = acq_jobs([0] * 10 + [1 << 25] * 20, 100)
-    check(unit.counts[:19] == list(range(1, 20)) and unit.counts[19] == 1,
-          f"counts around a step of 2^25: {unit.counts[:24]}")
-
-    # The average and its reference are kept outside ACQ and start over on the first ACQ job
-    _, unit = acq_jobs([3 << 22] * 10, 4)
-    kept = (unit.average, unit.ref)
-    cfg = recovery.recovery_cfg(settle=2, dwell=4, timeout=0)
-    for _ in range(5):
-        recovery_job(unit, cfg, loop_freq=1 << 30)
-    check(unit.state == recovery.ST_NARROW and (unit.average, unit.ref) == kept,
-          f"average changed in NARROW: {kept} to {(unit.average, unit.ref)}")
-
-
 # TRACKING COMMANDS
 
 def run_jobs(scheduler, count, commands=()):
@@ -1343,7 +1258,7 @@ TESTS = {"fixed": test_fixed, "nco": test_nco, "gen_case": test_gen_case,
          "detectors": test_detectors, "cpd": test_cpd, "slicer": test_slicer, "eq": test_eq,
          "anchor": test_anchor,
          "gears": test_gears, "carrier": test_carrier, "monitor": test_monitor,
-         "tracking": test_tracking, "diagonal": test_diagonal, "spacing": test_spacing,
+         "tracking": test_tracking, "spacing": test_spacing,
          "mer_thr": test_mer_thr,
          "recovery": test_recovery, "output": test_output}
 
