@@ -12,7 +12,8 @@ from model import gen_case  # noqa: E402
 from model.carrier import (cpd_detector, cpd_table, dd_detector, pd_detector, pd_gain,  # noqa: E402
                            ring_weights_default)
 from model import agc, carrier_loop, eq, monitor, recovery, samplepath, sched  # noqa: E402
-from model.channel import HOLD_DEPTH, hold_back, pack_record, unpack_record  # noqa: E402
+from model.channel import (HOLD_DEPTH, Channel, channel_settings, hold_back,  # noqa: E402
+                           pack_record, unpack_record)
 from model.constellation import outer_level, points  # noqa: E402
 from model.fixed import rnd, rnds, sat, trunc, wrap  # noqa: E402
 from model.nco import TimingNco  # noqa: E402
@@ -1266,8 +1267,6 @@ def test_spacing():
 # MER THRESHOLDS
 
 def test_mer_thr():
-    from model.channel import Channel, channel_settings
-
     # MER_LOCK = 25 - 3 (8 - log2 M) dB and MER_LOSS 3 dB lower, in UQ8.8
     words = {"cfg": 1, "nco_inc": 0, "tau": 0, "ring_w": 0, "mer_thr": 0, "dwell": 0,
              "timeout": 0, "freq_step": 0, "freq_window": 0, "freq_limit": 0, "scurve_phase": 0,
