@@ -712,12 +712,13 @@ wrong decision, and the others 67 to 140 records after it
 (``monitor_drift_model_ramp``, an expected failure). In ``sdm_top`` a ramp
 of 40 kHz per 1,000 symbols raised a lag of about 1.6 degrees at most, and
 every channel was flagged 67 to 126 records after its first wrong decision
-(``toprec_fault_ramp``, an expected failure). A rise of the error power to
-2.5 times the mean together with a quarter of the bound would have caught
-all of them within 34 records, but on the traces of False alarms that test
-extrapolates to several hundred false alarms per channel-hour. The
-requirement can be met for a slow drift once the MER in TRACK reaches the
-Es/N0, as for the phase-hit detectors.
+(``toprec_fault_ramp``, an expected failure). In a trial on the record
+logs of that run, a power part of 2.5 times the mean in the last test
+caught every channel within the hold-back, but on the traces of False
+alarms its extrapolated rate was far above one false alarm per
+channel-hour, so the test was kept at 4 times. The requirement can be met
+for a slow drift once the MER in TRACK reaches the Es/N0, as for the
+phase-hit detectors.
 
 Level steps need no such margin. In the model at 35 dB, steps of +6 dB
 were flagged 8 records and steps of -6 dB 39 to 40 records after the first
