@@ -798,6 +798,13 @@ jumps only flag and count.
      - 48 symbols
      - 256-QAM at 30 dB Es/N0 or better, in at least 99.99% of hits.
        Re-acquire with the equalizer kept.
+   * - Level step (drift detector)
+     - 51 symbols
+     - A step of the input level by 6 dB up or down while tracking, in at
+       least 99.99% of steps on 16-QAM and 64- to 1024-QAM. 32-QAM reaches
+       99.67%, and QPSK has not been analysed. Raised as a phase hit. A
+       slow frequency ramp that the loop follows with a lag of under 3.5
+       degrees is not bounded (README, known issues).
    * - Loss of lock (MER)
      - 48 symbols
      - A MER that falls to 3 dB or more below ``MER_LOSS``. Re-acquire at
