@@ -298,3 +298,51 @@ specification, and the last column names the test that covers it, or says
      - ``ingest_los`` for the flop and event, ``regs_mirror`` for the
        status read, ``toprec_mix`` (xfail) and ``toprec_dropout_stop_long``
        through the top level. Records after the stop are a known issue.
+
+Review of the proposed FFE start taps
+-------------------------------------
+
+The budget notes (``doc/datapath/budget.rst``, Recommended change) propose
+that the FFE start from an RRC matched filter of roll-off 0.15 instead of
+tap 8 alone, and that the CMA and DD shifts grow with the constellation.
+One reviewer who had no part in the proposal read the requirements, the
+architecture and the proposal. The change is not built, because of the
+first finding.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 30 27
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - S1
+     - 1 Msym/s, 256-QAM, +300 kHz. The coarse estimator takes the FFE
+       output, and start taps centred at zero frequency put the filtered
+       spectrum near half the offset, so the estimate reads about 150 kHz.
+       The loop pulls to the alias at +50 kHz, which lies within Rs/8 of
+       the estimate and qualifies, and wrong records go out valid. At
+       5 Msym/s the same bias cost 2 of 32 acquisitions in a trial.
+     - high
+     - Not built. The estimate must not depend on the start taps, for
+       example by taking the FFE input while the channel is in SETTLE and
+       the FFE output for the alias check after DD has converged.
+     - ``top_acq_batch`` and ``top_alias`` once built.
+   * - S2
+     - 1024-QAM with the start taps and both DD shifts 2 larger: the
+       closed-loop model channel of seed 1 reached 36.07 dB at the base
+       steps and lost the constellation (29.73 dB) with the larger ones.
+     - medium
+     - Grow only the CMA shift until the carrier holds 1024-QAM through
+       the DD entry.
+     - ``dv/budget/bursts.py`` over three seeds, ``top_mer``.
+   * - S3
+     - Roll-off 0.12 with the 0.15 start taps reads 36.79 dB on 1024-QAM at
+       38 dB with the carrier held right, below the 37 dB target. A matched
+       table would reach about 37.07 dB.
+     - medium
+     - State the roll-off for which the 1024-QAM target holds, or add
+       tables selected per channel.
+     - ``dv/budget/lms.py`` at roll-off 0.12, 0.18 and 0.25.
