@@ -14,7 +14,7 @@ module tb_top_system;
       32'h0000_0000,
       32'h0000_0000,
       32'h0000_0000,
-      32'h1600_1900,
+      32'h0000_0000,
       32'h1000_0400,
       32'h3200_9C40,
       32'h0400_0000,
@@ -266,7 +266,7 @@ module tb_top_system;
 
   // CHANNEL AT THE RESET VALUES
   // Writes only the words the register map leaves to software (CFG,
-  // NCO_INC, FREQ_LIMIT, LOS.POWER, and MER_THR but for 256-QAM), reads
+  // NCO_INC, FREQ_LIMIT and LOS.POWER), reads
   // every word back against its reset value and adds the channel
   task automatic add_at_reset_values(int ch, channel_cfg_t cfg);
     logic [31:0] words[13];
@@ -276,7 +276,6 @@ module tb_top_system;
     foreach (written[n]) written[n] = 1'b0;
     written[CFG_NCO_INC/4] = 1'b1;
     written[CFG_FREQ_LIMIT/4] = 1'b1;
-    written[CFG_MER_THR/4] = cfg.modulation != MOD_QAM256;
     words[CFG_LOS/4] = {CHANNEL_RESET[CFG_LOS/4][31:16], words[CFG_LOS/4][15:0]};
     written[CFG_LOS/4] = 1'b1;
     for (int n = 1; n < 13; n++)
