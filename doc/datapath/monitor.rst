@@ -15,7 +15,7 @@ count and the occupancy window. The slip word holds the slip tracker and the car
 phase of the channel's previous job. The two words are read at different
 offsets because the carrier phase arrives later than the slicer error.
 
-The unit is split over seven modules:
+The unit is split over eight modules:
 
 * ``sdm_monitor`` holds the job pipeline, the job settings, both context
   slices, the lock qualification and the outputs.
@@ -24,6 +24,7 @@ The unit is split over seven modules:
 * ``sdm_monitor_log`` converts the MER average to dB.
 * ``sdm_monitor_lock`` holds the fourth-power lock detector.
 * ``sdm_monitor_hit`` holds the two fast phase-hit detectors.
+* ``sdm_monitor_drift`` holds the drift detector on the same windows.
 * ``sdm_monitor_occupancy`` holds the ring occupancy window.
 * ``sdm_monitor_slip`` holds the slip tracker.
 
@@ -464,6 +465,324 @@ the tracking accuracy target of the other loops. ``monitor_hit_design``
 checks the Gaussian case and ``monitor_hit_design_loop`` (an expected
 failure) the closed-loop one.
 
+Drift detector
+~~~~~~~~~~~~~~
+
+The fast detectors compare the error power with an average that follows it,
+and the fourth-power veto holds them back while the phase still looks
+locked. A lock that is lost slowly, or a level step that moves the points
+by less than a spacing, therefore goes unseen until a lock window ends,
+long after the hold-back has let the wrong records go. A third detector on
+the same two windows looks at the direction of the error and at the energy
+of the decisions instead. The loops of a locked channel move neither of
+them.
+
+Every job forms the tangential error term b and the decision energy w from
+the slicer error e (LSB) and the decision a (signed odd level).
+
+::
+
+   b = e_Q a_I - e_I a_Q                |b| < 2^21
+   w = a_I^2 + a_Q^2                    w < 2^11
+
+A constellation turned by a small angle theta gives e = j 512 theta a, so b
+= 512 theta w. Each window keeps the sum C of b (27 bits, signed) and the
+sum E of w (16 bits) of its jobs, C modulo 2^27 in two's complement and E
+modulo 2^16. A window of 32 jobs started from zero never wraps either.
+Window A and window B end on the same jobs as their error power sums. On a
+window's last job, with C, E and S after the job's terms, the window flags
+a drift when any of the following holds.
+
+* C > BIAS[MOD] E or C < -BIAS[MOD] E. The mean phase error of the window
+  is then beyond BIAS[MOD] / 512 rad.
+* E < ELOW[MOD].
+* E > EHIGH[MOD].
+* S > A >> 3, with A as read for the job. The window's error power is then
+  above 16 times the long-term mean, far above the bursts of a tracking
+  channel (see Thresholds).
+* S > A >> 5, and C > (BIAS[MOD] E) >> 2 or C < -((BIAS[MOD] E) >> 2). The
+  error power is above 4 times the mean and the mean phase error beyond a
+  quarter of the bound.
+
+``PHASE_HIT`` is raised when a window flags a drift, the job's state is
+TRACK and the lock bit was set before the job, as for the fast detectors.
+The fourth-power veto does not apply. Both sums of a window restart from
+zero after its last job.
+
+We report a drift as a phase hit, not as a loss of lock, because the
+recovery controller takes ``PHASE_HIT`` from the monitor and acts on it in
+TRACK (SETTLE with the equalizer and frequency kept), while its loss of
+lock comes from the MER and the lock verdicts. The loop frequency kept is
+close to the signal's after a frequency ramp, and CMA in SETTLE takes the
+equalizer through a level step.
+
+The phase bound is 0.9 of the angle at which an outer point reaches the
+edge of its cell, which is about 1 / L rad for every constellation of the
+block. BIAS[MOD] = min(round(460.8 / L), 255), rounded half up. A lower
+bound would flag a slow drift earlier, but at 0.5 of that angle the
+jitter of a tracking 256-QAM channel at 30 dB would raise about 1.7e4
+false alarms per channel-hour, as measured on four of the channels of
+False alarms.
+
+Note that C / (512 E) follows the phase error only while the decisions are
+right. Once the outer points cross into the next cell their errors change
+sign, so a fast drift can carry the phase past the bound while the
+estimate stays below it. The error power then rises, and the last test
+catches the drift with a quarter of the bound. The jitter of a tracking
+channel passes a quarter of the bound in about 2% of the windows at 30 dB,
+but in the measured traces never with more than 2.2 times the mean power.
+
+The decision energy has a known distribution. With the symbols uniform over
+the constellation, as the FEC's scrambler makes them, E of a window of
+correct decisions is the sum of 32 independent draws of w, whatever the
+noise and the state of the loops. ELOW[MOD] is the largest and EHIGH[MOD]
+the smallest value for which P(E < ELOW) and P(E > EHIGH) are each at most
+1e-10, computed exactly by convolution. A level step of -6 dB halves every
+coordinate, so the decisions of 16-QAM and above keep about a quarter of
+their energy. A step of +6 dB sends half of the coordinates to the outer
+level and raises E by about 1.9 times, but the errors of the outer
+points, several spacings large, trip the power test first. QPSK carries no
+level in its decisions and keeps them right through a level step, so both
+of its bounds are off.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 12 16 14 14 14
+
+   * - ``MOD``
+     - BIAS
+     - Phase bound
+     - Mean E
+     - ELOW
+     - EHIGH
+   * - QPSK
+     - 255
+     - 28.5 deg
+     - 64
+     - 0
+     - 65535
+   * - 16-QAM
+     - 154
+     - 17.23 deg
+     - 320
+     - 128
+     - 512
+   * - 32-QAM
+     - 92
+     - 10.30 deg
+     - 640
+     - 256
+     - 1000
+   * - 64-QAM
+     - 66
+     - 7.39 deg
+     - 1344
+     - 512
+     - 2304
+   * - 128-QAM
+     - 42
+     - 4.70 deg
+     - 2624
+     - 1016
+     - 4280
+   * - 256-QAM
+     - 31
+     - 3.47 deg
+     - 5440
+     - 2040
+     - 9456
+   * - 512-QAM
+     - 20
+     - 2.24 deg
+     - 10560
+     - 4080
+     - 17416
+   * - 1024-QAM
+     - 15
+     - 1.68 deg
+     - 21824
+     - 8176
+     - 38064
+
+``dv/monitor/drift_design.py`` derives ELOW and EHIGH and checks the
+constants of ``sdm_monitor_pkg``.
+
+Latency
+^^^^^^^
+
+A fault is flagged by the first window that holds enough affected jobs.
+Windows of 32 jobs end every 16 jobs, so a window that holds k or more
+affected jobs ends at most k + 15 jobs after the first affected one. The
+equalizer's reference tap is tap 8 of 16 T/2 taps, so a step at the input
+reaches the records up to 4 symbols before it reaches the reference tap,
+through the leading taps only. The records of those 4 symbols count as
+affected but carry little of the step. With k_min the fewest affected jobs
+for which a window flags a step in at least 99.99% of trials, the bound is
+k_min + 15 + 4 records from the first affected record. A record is
+invalidated when an event comes on it or on one of the 63 records after it,
+so the bound must stay below 64.
+
+The script simulates steps of +-6 dB on every constellation but QPSK, with
+Gaussian noise at the Es/N0 where noise alone gives a symbol error rate of
+about 1e-6 and on 256-QAM at 30 dB, the window's first 32 - k symbols
+unaffected and A at the noise power. The table is from
+``monitor_drift_design`` and, for 32-QAM, ``monitor_drift_design_32``
+(``python3 dv/monitor/drift_design.py --trials 20000`` with
+``--modulations 1,3,4,5,6,7`` and ``--modulations 2``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 12 14 14 14
+
+   * - ``MOD``
+     - Es/N0
+     - k_min, -6 dB
+     - k_min, +6 dB
+     - Bound, records
+   * - 16-QAM
+     - 20.9 dB
+     - 29
+     - 12
+     - 48
+   * - 32-QAM
+     - 24.0 dB
+     - none
+     - 12
+     - not met
+   * - 64-QAM
+     - 27.2 dB
+     - 31
+     - 12
+     - 50
+   * - 128-QAM
+     - 30.1 dB
+     - 31
+     - 9
+     - 50
+   * - 256-QAM
+     - 33.3 dB
+     - 32
+     - 9
+     - 51
+   * - 256-QAM
+     - 30.0 dB
+     - 32
+     - 12
+     - 51
+   * - 512-QAM
+     - 36.2 dB
+     - 31
+     - 8
+     - 50
+   * - 1024-QAM
+     - 39.3 dB
+     - 32
+     - 9
+     - 51
+
+A step up is caught by the power test within a few jobs. A step down
+leaves errors of about half a spacing, which the power test does not
+separate from the bursts, and is caught by the energy bound once nearly
+the whole window is affected. On 32-QAM a window of halved decisions
+still stays at or above ELOW in 0.33% of trials, so the step down is not
+caught within the hold-back in 99.99% of cases
+(``monitor_drift_design_32``, an expected failure).
+
+A slow drift has no such bound of its own. It is flagged by the first
+window whose phase estimate passes the bound, or a quarter of it with the
+error power raised, while noise starts to turn outer decisions wrong at a
+phase error somewhat below 1 / L rad. The drift must therefore cross the gap
+between the two within the hold-back. ``monitor_drift`` turns 256-QAM at
+35 dB with phase ramps of 2e-5 to 5e-3 degrees per symbol squared, which
+make the first wrong decision 40 to 544 jobs after the onset at a phase
+error of 2.96 to 4.36 degrees. Five of the eight were flagged 19 to 128
+jobs before their first wrong decision and the other three 5 to 17 jobs
+after it.
+
+The channels of the design are worse. A tracking 256-QAM channel at 35 dB
+reads a MER near 31 dB with carrier jitter, so its outer decisions go wrong
+at a phase lag of one or two degrees, below the bound. A frequency ramp
+that the carrier loop follows with such a lag, or that it fails to follow
+only slowly, therefore makes wrong decisions before any window is flagged.
+``dv/monitor/drift_model_fault.py`` applies a fault to the input of the
+bit-accurate channel model and forms the windows over its records. With
+ramps of 5, 20 and 40 kHz per 1,000 symbols at 5 Msym/s and 35 dB, 6 of 8,
+7 of 8 and 2 of 2 channels were flagged within 63 records of their first
+wrong decision, and the others 67 to 140 records after it
+(``monitor_drift_model_ramp``, an expected failure). In ``sdm_top`` a ramp
+of 40 kHz per 1,000 symbols raised a lag of about 1.6 degrees at most, and
+every channel was flagged 67 to 126 records after its first wrong decision
+(``toprec_fault_ramp``, an expected failure). In a trial on the record
+logs of that run, a power part of 2.5 times the mean in the last test
+caught every channel within the hold-back, but on the traces of False
+alarms its extrapolated rate was far above one false alarm per
+channel-hour, so the test was kept at 4 times. The requirement can be met
+for a slow drift once the MER in TRACK reaches the Es/N0, as for the
+phase-hit detectors.
+
+Level steps need no such margin. In the model at 35 dB, steps of +6 dB
+were flagged 8 records and steps of -6 dB 39 to 40 records after the first
+wrong decision (``monitor_drift_model_level``), and ``toprec_fault_level``
+gives the figures of ``sdm_top`` (see Verification).
+
+False alarms
+^^^^^^^^^^^^
+
+A channel-hour at 7 Msym/s has 1.575e9 window ends, so at most one false
+alarm per channel-hour is 6.3e-10 per window. The energy bounds allow
+2e-10 per window from their definition, since E does not depend on the
+noise. The phase bound is measured on the records of tracking channels at
+the top level, not on Gaussian errors, because a tracking channel shows
+error bursts and carrier jitter (see Thresholds).
+``dv/monitor/drift_trace.py`` reads the record logs of a top-level run
+(``+log=PREFIX``), takes every valid record of a channel as one job of a
+channel in TRACK, forms C and E over the windows of 32 valid records in a
+row that end every 16, and fits the tail of C / (BIAS E) beyond its 99th
+percentile with an exponential to extrapolate the rate at the bound. The
+power tests are fitted the same way, and the quarter bound with fourfold
+power is counted at the rate of its power part alone. The logs come from
+``dv/monitor/drift_model_trace.py``, which runs the bit-accurate channel
+model (equal to ``sdm_top`` record for record) on 256-QAM at 5 Msym/s and
+the recommended settings, with offsets within +-50 kHz and 20 ppm, for
+40,000 symbols per channel. Every valid record counts, from the first one
+of each run on.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 36 36
+
+   * - Figure
+     - 30 dB, channels 0 to 7
+     - 35 dB, channels 8 to 15
+   * - Windows
+     - 15,361
+     - 15,640
+   * - Largest C / (BIAS E)
+     - 0.413
+     - 0.300
+   * - Phase bound, per channel-hour
+     - 0.18
+     - 1.1e-5
+   * - Largest S / (A >> 3)
+     - 0.123
+     - 0.132
+   * - Windows past a quarter of the bound, largest S / (A >> 5)
+     - 293, 0.492
+     - 20, 0.528
+   * - All tests with the energy bounds, per channel-hour
+     - 0.50
+     - 0.32
+   * - Windows flagged
+     - 0
+     - 0
+
+The figures were measured by ``python3 dv/monitor/drift_model_trace.py
+PREFIX --channels 8 --symbols 40000 --esn0 30`` (``--first 8 --esn0 35``
+for 35 dB) and ``python3 dv/monitor/drift_trace.py PREFIX --settle 0``,
+which are ``monitor_drift_trace_30`` and ``monitor_drift_trace_35``. Both
+meet one false alarm per channel-hour. The energy bounds take 0.31 of it.
+
+
 Cycle slips and quadrant jumps
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -537,12 +856,12 @@ offset and written at an odd one.
      - Write
      - Bits
    * - Level
-     - T, A, dwell count, lock bit, job count modulo 8192, S, G and big
-       error count of both windows, lock window sum F and its clean bit,
-       occupancy window counts and the last occupancy
+     - T, A, dwell count, lock bit, job count modulo 8192, S, G, big
+       error count, C and E of both windows, lock window sum F and its
+       clean bit, occupancy window counts and the last occupancy
      - 24
      - 39
-     - 279
+     - 365
    * - Slip
      - Previous phase, frequency and TRACK bit, armed bit, ref, f_r,
        quadrant, settled quadrant, slip direction, settle count, slip and
@@ -743,6 +1062,52 @@ pass, and ``monitor_hit_design_loop`` fails as expected. Of the long tests,
    * - ``monitor_hit_design_loop``
      - The same with the closed-loop statistics (expected failure)
      - 6e5 false alarms per channel-hour, 1.4% of hits missed
+   * - ``monitor_drift``
+     - Phase ramps on 256-QAM at 35 dB, steps of +-6 dB on every
+       constellation but QPSK and 32-QAM, and quiet tracking of QPSK to
+       1024-QAM, with the onset anywhere between two window ends. Latency
+       from the first affected job against the hold-back less the FFE lead
+       (59 jobs), and no phase hit before the fault or while quiet
+     - 165,172 jobs bit exact. Ramps flagged at most 17 jobs after the first
+       wrong decision, steps at most 40 jobs after the onset, no phase hit
+       on the quiet channels
+   * - ``monitor_drift_design``
+     - The energy bounds against an exact convolution, the constants of
+       ``sdm_monitor_pkg``, and the level-step latency table above
+     - Within every bound
+   * - ``monitor_drift_design_32``
+     - The level steps of 32-QAM (expected failure)
+     - 99.67% of whole windows flag a step of -6 dB
+   * - ``monitor_drift_trace_30``, ``monitor_drift_trace_35`` (long)
+     - False alarms on the model's tracking channels (see False alarms)
+     - See False alarms
+   * - ``monitor_drift_model_level``, ``monitor_drift_model_level_30``
+       (long)
+     - Steps of +-6 dB on 8 tracking channels of the model, latency from
+       the first wrong decision
+     - 35 dB: at most 40 records
+   * - ``monitor_drift_model_ramp``
+     - Ramps of 5 kHz per 1,000 symbols on 8 channels of the model
+       (expected failure)
+     - 2 of 8 flagged 67 and 140 records after the first wrong decision
+   * - ``toprec_fault_level``
+     - ``sdm_top``, 8 channels of 256-QAM at 35 dB, 5 Msym/s, a step of
+       -6 dB on even and +6 dB on odd channels after 2,000 valid records in
+       a row. Latency of the first invalidating event from the first wrong
+       decision, no valid record of the old lock wrong after it, and 1,000
+       valid records in a row within 20,000 records
+     - Latency 0 to 39 records (``LOSS_OF_LOCK`` 0 to 3 records after the
+       steps up, ``PHASE_HIT`` 24 to 39 after the steps down), no wrong
+       valid record of the old lock, tracking again 7,373 to 10,342
+       records after the first wrong decision, 5 wrong valid decisions in
+       all after recovery, within the noise allowance of the harness
+   * - ``toprec_fault_ramp``
+     - The same with a ramp of 40 kHz per 1,000 symbols for 5,000 symbols
+       (expected failure)
+     - Latency 67 to 126 records, 1 to 41 wrong valid records of the old
+       lock on each of the first six channels, channels 1 and 2 not
+       tracking again within 20,000 records, 27 errors (the harness
+       prints the first 20)
 
 Limitations
 ~~~~~~~~~~~
@@ -765,4 +1130,15 @@ Limitations
 * The closed-loop statistics come from one top-level trace of one channel
   at one offset and seed.
 * A lock verdict needs a whole clean window, so a slow loss of lock is
-  judged up to two windows late, beyond the hold-back.
+  judged up to two windows late. The drift detector catches it earlier,
+  but not always within the hold-back.
+* The drift detector's phase false-alarm rates are extrapolated from the
+  tail of about 15,000 windows per Es/N0, measured on eight channels of
+  the model at one rate and offset range. The energy bounds assume
+  uniformly distributed symbols, which an unscrambled or test-pattern
+  stream need not give.
+* A step of -6 dB on 32-QAM is not caught within the hold-back in 99.99%
+  of cases, and steps between about 2 and 5 dB down have not been
+  analysed.
+* A slow loss of lock on 256-QAM at the MER that tracking channels show
+  today still leaves wrong decisions in valid records (see Latency).
