@@ -17,6 +17,12 @@ LOCK_SHIFT = (5, 8, 9, 10, 11, 12, 13, 14)
 LOCK_WINDOW = (10, 10, 13, 10, 13, 10, 13, 10)
 LOCK_THRESHOLD = (134217728, 35651584, 9961472, 35782656, 9994240, 35790848, 9996288, 35791360)
 
+# Drift detector by MOD: phase bound BIAS / 512 rad, decision energy bounds
+DRIFT_ELOW = (0, 128, 256, 512, 1016, 2040, 4080, 8176)
+DRIFT_EHIGH = (65535, 512, 1000, 2304, 4280, 9456, 17416, 38064)
+TANGENT_BITS = 27
+ENERGY_BITS = 16
+
 
 def round_half_up(value):
     return math.floor(value + 0.5)
@@ -29,6 +35,12 @@ MAN = [round_half_up(2560 * math.log10(1 + (k + 0.5) / 128)) for k in range(128)
 def mer_reference(mod):
     energy = (points(mod).astype(float) ** 2).sum(axis=1).mean() * 512**2
     return round_half_up(2560 * math.log10(64 * energy))
+
+
+def drift_bias(mod):
+    """min(round(460.8 / L), 255), rounded half up."""
+    level = outer_level(mod)
+    return min((4608 + 5 * level) // (10 * level), 255)
 
 
 def sat16(value):
@@ -53,7 +65,7 @@ def decibels(power):
 
 
 class Monitor:
-    """One channel's MER, lock qualification, occupancy, fast detectors and slip tracker."""
+    """One channel's MER, lock qualification, occupancy, fast and drift detectors and slip tracker."""
 
     def __init__(self):
         self.reset()
@@ -68,6 +80,8 @@ class Monitor:
         self.window_sum = [0, 0]  # windows A and B
         self.window_big = [0, 0]
         self.window_fourth = [0, 0]  # G
+        self.window_tangent = [0, 0]  # C
+        self.window_energy = [0, 0]  # E
         self.lock_sum = 0  # F
         self.clean = False
         self.outer = 0
@@ -139,23 +153,31 @@ class Monitor:
                 if state in (ST_NARROW, ST_TRACK) and self.occupancy < cfg["occ_thresh"]:
                     events.add("FALSE_LOCK")
 
-        # Fast detectors
+        # Fast and drift detectors
         ratio, threshold, needed = hit_detect & 0xFF, (hit_detect >> 8) & 0xFF, (hit_detect >> 16) & 0xF
         big = outer and x > (32 * threshold) ** 2
-        hit = False
+        tangent = err[1] * decision[0] - err[0] * decision[1]
+        energy = decision[0] ** 2 + decision[1] ** 2
+        hit = drift = False
         for window, end in ((0, 31), (1, 15)):
             self.window_sum[window] += x
             self.window_big[window] = min(self.window_big[window] + int(big), 15)
             self.window_fourth[window] += term >> 5
+            self.window_tangent[window] = wrap(self.window_tangent[window] + tangent, TANGENT_BITS)
+            self.window_energy[window] = (self.window_energy[window] + energy) % (1 << ENERGY_BITS)
             if self.jobs % 32 == end:
                 unlocked = self.window_fourth[window] > -(threshold_lock + (threshold_lock >> 1))
                 if unlocked and ((ratio and self.window_sum[window] > (ratio * self.long_term) >> 11)
                                  or (needed and self.window_big[window] >= needed)):
                     hit = True
+                if self.drift_flag(window, mod):
+                    drift = True
                 self.window_sum[window] = 0
                 self.window_big[window] = 0
                 self.window_fourth[window] = 0
-        if hit and track and lock_before:
+                self.window_tangent[window] = 0
+                self.window_energy[window] = 0
+        if (hit or drift) and track and lock_before:
             events.add("PHASE_HIT")
         if track:
             self.long_term = min(self.long_term - (self.long_term >> 12)
@@ -181,9 +203,22 @@ class Monitor:
             self.armed = False
 
         return {"mer": mer, "mer_ok": ok, "mer_low": low, "qualified": self.lock,
-                "lock_pass": lock_pass, "lock_fail": lock_fail,
+                "lock_pass": lock_pass, "lock_fail": lock_fail, "drift": drift,
                 "occupancy": self.occupancy, "occ_update": occ_update, "events": events,
                 "slips": self.slips, "quad_jumps": self.jumps}
+
+    def drift_flag(self, window, mod):
+        """Drift verdict of a window on its last job, A as read for the job."""
+        tangent = self.window_tangent[window]
+        energy = self.window_energy[window]
+        power = self.window_sum[window]
+        bound = drift_bias(mod) * energy
+        quarter = bound >> 2
+        return (tangent > bound or tangent < -bound
+                or energy < DRIFT_ELOW[mod]
+                or energy > DRIFT_EHIGH[mod]
+                or power > self.long_term >> 3
+                or (power > self.long_term >> 5 and (tangent > quarter or tangent < -quarter)))
 
     def track_slip(self, phase):
         events = set()

@@ -725,6 +725,78 @@ def test_monitor():
     check(run_phase_track(small) == (0, 0), "excursion to 35 degrees slipped")
 
 
+# DRIFT DETECTOR ON HAND-MADE WINDOWS
+
+DRIFT_QUIET = ((13, 1), (13, -1))  # w = 170, E = 5440
+DRIFT_RADIAL = 35  # x0 = 35^2 170, A near 4096 x0
+
+
+def drift_error(decision, radial, tangent):
+    """Error k a + t j a, so b = t w and x = (k^2 + t^2) w."""
+    return (radial * decision[0] - tangent * decision[1], radial * decision[1] + tangent * decision[0])
+
+
+def drift_run(window, state=monitor.ST_TRACK, turn=0):
+    """Flagged jobs and phase hits over 512 NARROW and 256 quiet jobs turned by t, then the window of 32 jobs."""
+    unit = monitor.Monitor()
+    cfg = dict(monitor_cfg(5), mer_lock=0, mer_loss=0, dwell=1)
+    quiet = [(DRIFT_QUIET[n % 2], DRIFT_RADIAL, turn) for n in range(768)]
+    flagged, hits = [], []
+    for n, (decision, radial, tangent) in enumerate(quiet + list(window)):
+        job_state = monitor.ST_NARROW if n < 512 else monitor.ST_TRACK if n < 768 else state
+        out = unit.step(decision, drift_error(decision, radial, tangent), job_state, cfg, 0)
+        if out["drift"]:
+            flagged.append(n)
+        if "PHASE_HIT" in out["events"]:
+            hits.append(n)
+    return flagged, hits
+
+
+def test_drift():
+    check([monitor.drift_bias(m) for m in range(8)] == [255, 154, 92, 66, 42, 31, 20, 15],
+          "drift phase bounds")
+    end = 799
+    quiet = [(DRIFT_QUIET[n % 2], DRIFT_RADIAL, 0) for n in range(32)]
+    cases = (
+        # Phase bound: C = t E against BIAS E = 31 E
+        ("quiet window", quiet, False),
+        ("turned by t = 31, on the bound", [(d, DRIFT_RADIAL, 31) for d, _, _ in quiet], False),
+        ("turned by t = 32", [(d, DRIFT_RADIAL, 32) for d, _, _ in quiet], True),
+        ("turned by t = -32", [(d, DRIFT_RADIAL, -32) for d, _, _ in quiet], True),
+
+        # Energy bounds 2040 and 9456 of 256-QAM
+        ("E = 2040", [((7, 3), DRIFT_RADIAL, 0)] * 31 + [((11, 11), DRIFT_RADIAL, 0)], False),
+        ("E = 2016", [((7, 3), DRIFT_RADIAL, 0)] * 31 + [((13, 7), DRIFT_RADIAL, 0)], True),
+        ("E = 9456", [((13, 13), DRIFT_RADIAL, 0)] * 26 + [((11, 3), DRIFT_RADIAL, 0)] * 4
+         + [((7, 5), DRIFT_RADIAL, 0)] * 2, False),
+        ("E = 9464", [((13, 13), DRIFT_RADIAL, 0)] * 26 + [((11, 3), DRIFT_RADIAL, 0)] * 4
+         + [((7, 5), DRIFT_RADIAL, 0), ((9, 1), DRIFT_RADIAL, 0)], True),
+
+        # Power against A >> 3, about 16 x0 per job
+        ("power 12 x0", [(d, 121, 0) for d, _, _ in quiet], False),
+        ("power 24 x0", [(d, 171, 0) for d, _, _ in quiet], True),
+
+        # Quarter bound 7.75 E with power above A >> 5, about 4 x0 per job
+        ("power 8 x0, t = 7", [(d, 98, 7) for d, _, _ in quiet], False),
+        ("power 8 x0, t = 8", [(d, 98, 8) for d, _, _ in quiet], True),
+        ("power 8 x0, t = -8", [(d, 98, -8) for d, _, _ in quiet], True),
+        ("power 3 x0, t = 8", [(d, 62, 8) for d, _, _ in quiet], False),
+    )
+    for name, window, flag in cases:
+        flagged, hits = drift_run(window)
+        expected = [end] if flag else []
+        check(flagged == expected and hits == expected,
+              f"drift on {name}: flagged {flagged}, phase hits {hits}, expected {expected}")
+
+    # Windows restart, so a turn within the bound never adds up to a flag
+    flagged, hits = drift_run([(d, DRIFT_RADIAL, 20) for d, _, _ in quiet], turn=20)
+    check(flagged == [] and hits == [], f"drift on windows turned by t = 20: flagged {flagged}")
+
+    # A flag outside TRACK raises no phase hit
+    flagged, hits = drift_run([(d, DRIFT_RADIAL, 32) for d, _, _ in quiet], state=monitor.ST_NARROW)
+    check(flagged == [end] and hits == [], f"drift in NARROW: flagged {flagged}, phase hits {hits}")
+
+
 # RECOVERY CONTROLLER
 
 QUIET = {"symbol_parity": False, "runaway": False, "starvation": False, "diverge": False,
@@ -1341,7 +1413,7 @@ def test_output():
 TESTS = {"fixed": test_fixed, "nco": test_nco, "gen_case": test_gen_case,
          "detectors": test_detectors, "cpd": test_cpd, "slicer": test_slicer, "eq": test_eq,
          "anchor": test_anchor,
-         "gears": test_gears, "carrier": test_carrier, "monitor": test_monitor,
+         "gears": test_gears, "carrier": test_carrier, "monitor": test_monitor, "drift": test_drift,
          "tracking": test_tracking, "diagonal": test_diagonal, "spacing": test_spacing,
          "mer_thr": test_mer_thr,
          "recovery": test_recovery, "output": test_output}
