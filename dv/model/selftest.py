@@ -736,14 +736,17 @@ def drift_error(decision, radial, tangent):
     return (radial * decision[0] - tangent * decision[1], radial * decision[1] + tangent * decision[0])
 
 
-def drift_run(window, state=monitor.ST_TRACK, turn=0):
-    """Flagged jobs and phase hits over 512 NARROW and 256 quiet jobs turned by t, then the window of 32 jobs."""
+def drift_run(window, state=monitor.ST_TRACK, turn=0, dwell=1):
+    """Flags and phase hits over 512 NARROW and 256 TRACK jobs turned by t, then the window.
+
+    The window runs in TRACK up to its last job, which runs in the given state.
+    """
     unit = monitor.Monitor()
-    cfg = dict(monitor_cfg(5), mer_lock=0, mer_loss=0, dwell=1)
+    cfg = dict(monitor_cfg(5), mer_lock=0, mer_loss=0, dwell=dwell)
     quiet = [(DRIFT_QUIET[n % 2], DRIFT_RADIAL, turn) for n in range(768)]
     flagged, hits = [], []
     for n, (decision, radial, tangent) in enumerate(quiet + list(window)):
-        job_state = monitor.ST_NARROW if n < 512 else monitor.ST_TRACK if n < 768 else state
+        job_state = monitor.ST_NARROW if n < 512 else monitor.ST_TRACK if n < 799 else state
         out = unit.step(decision, drift_error(decision, radial, tangent), job_state, cfg, 0)
         if out["drift"]:
             flagged.append(n)
@@ -792,9 +795,12 @@ def test_drift():
     flagged, hits = drift_run([(d, DRIFT_RADIAL, 20) for d, _, _ in quiet], turn=20)
     check(flagged == [] and hits == [], f"drift on windows turned by t = 20: flagged {flagged}")
 
-    # A flag outside TRACK raises no phase hit
-    flagged, hits = drift_run([(d, DRIFT_RADIAL, 32) for d, _, _ in quiet], state=monitor.ST_NARROW)
+    # A flag on the first job out of TRACK or before the lock raises no phase hit
+    turned = [(d, DRIFT_RADIAL, 32) for d, _, _ in quiet]
+    flagged, hits = drift_run(turned, state=monitor.ST_NARROW)
     check(flagged == [end] and hits == [], f"drift in NARROW: flagged {flagged}, phase hits {hits}")
+    flagged, hits = drift_run(turned, dwell=1000)
+    check(flagged == [end] and hits == [], f"drift before the lock: flagged {flagged}, phase hits {hits}")
 
 
 # RECOVERY CONTROLLER
