@@ -350,8 +350,14 @@ model comparison (``dv/topmodel``) is described in its own README.
      - 12 channels, ten of them with one fault each: two phase hits, a
        zero dropout, a stopped stream, a false lock, three parity
        injections, a starving tau and a 0.3 echo at 2T.
+   * - ``toprec_mix_40db``, ``toprec_diverge_40db``,
+       ``toprec_backpressure_40db``, ``toprec_fault_level_40db``
+     - ci
+     - The runs of the same names at 40 dB, where the allowance is zero
+       wrong decisions, so the fault handling is checked in CI while the
+       30 dB and 35 dB runs fail on the tracking MER.
    * - ``toprec_diverge``, ``toprec_diverge_long``
-     - xfail, long
+     - long
      - Equalizer divergence forced on 4 (32) tracking channels. Every
        channel tracks again within 20,000 symbols.
    * - ``toprec_reconfigure``, ``toprec_reconfigure_long``
@@ -375,7 +381,7 @@ model comparison (``dv/topmodel``) is described in its own README.
        none like the CPD, and after it the reverse. Three neighbours are
        bit-identical to their runs alone.
    * - ``toprec_backpressure``, ``toprec_backpressure_long``
-     - xfail, long
+     - long
      - Every channel takes a phase hit, and TREADY is held low for 20,000
        cycles while they re-acquire. ``OVERFLOW`` is raised, records carry
        ``GAP`` until lock, valid records stay in order with no symbol lost,
@@ -418,8 +424,22 @@ model comparison (``dv/topmodel``) is described in its own README.
      - 32 channels of mixed modulations and rates, every record, status
        word and sticky word bit for bit against the channel model, alone
        and among 32, with and without backpressure.
+   * - ``topmodel_track``, ``topmodel_spacing``, ``topmodel_spacing_more``,
+       ``topmodel_track_cpd``
+     - ci, ci, long, ci
+     - Channels through TRACK entry and exit bit for bit. In the spacing
+       runs the recovery controller of four channels asks for a second
+       command 1 to 20 pairs after its first, and those channels must
+       give the same records without the other 28. A CPD channel enters
+       TRACK and equals its run alone.
+   * - ``toprec_fault_level``, ``toprec_fault_ramp``
+     - xfail, long
+     - Eight tracking channels take a level step of +6 or -6 dB, or a
+       frequency ramp that the loop cannot follow. Every detection latency
+       is printed and must be within the hold-back, and the channels must
+       track again within 20,000 symbols.
    * - ``toprec_spacing``
-     - xfail
+     - long
      - 32 channels, four of which take a 45 degree hit 42, 30, 18 and 6
        symbols before the symbol of their first valid record, found in a
        first run that is repeated up to the hits. The hit makes the
