@@ -866,6 +866,45 @@ the carrier and the rest it takes the added error to -39.7 dB. On
 1024-QAM the DD entry and the carrier loop's TRACK gear come first (see
 1024-QAM).
 
+Phase anchor
+~~~~~~~~~~~~
+
+The FFE taps and the carrier loop share one rotation, and without the
+phase anchor nothing restores it (``doc/datapath/eq.rst``, Tap updates).
+We measured the anchor with ``tb_top_acq`` and the tap probe
+(``SEED=1 dv/vsim tb_top_acq dv/eq/acq_probe.f build/tests/top_acq_probe
++esn0=35 +valid=20000 +agc_loop=4CEEE +profile=16430861 +trace
++poll=20000``), 256-QAM at 5 Msym/s with a 20 kHz offset, and with
+``top_mer``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 27 27
+
+   * - Figure
+     - Without the anchor
+     - With the anchor (s = 14)
+   * - Angle of tap 8 over about 28,000 jobs
+     - drifts from 0 to 1.81 degrees
+     - within 0.005 degrees
+   * - ``LOOP_FREQ`` in TRACK, mean and rms
+     - 20,009.7 Hz, 16.9 Hz
+     - 20,008.6 Hz, 16.5 Hz
+   * - MER over 20,030 valid records
+     - 31.69 dB
+     - 31.69 dB
+   * - ``top_mer``, 256-QAM at 35 dB, 5 and 6.952 Msym/s
+     - 31.61 and 31.60 dB
+     - 31.60 and 31.60 dB
+   * - ``top_mer``, 1024-QAM at 38 dB
+     - no valid record
+     - no valid record
+
+The anchor removes the random walk of the common phase, but neither that
+walk nor the loop frequency's wander limits the MER, which the sections
+above trace to the FFE's start. The common phase with a strong echo has
+not been measured.
+
 AGC in TRACK with the start taps
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
