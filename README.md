@@ -140,7 +140,7 @@ Every figure below is at the recommended settings of `doc/interface.rst`,
 which are the reset values where no symbol rate or input level enters. The
 `make targets` and long-test figures were measured on earlier states of the
 design and have not been run again on the present one, except `top_mer`,
-which was run on this round's equalizer changes. The `make test` figures
+which was run with the phase anchor and the equalizer's split multiplies. The `make test` figures
 are from the present design.
 
 | Figure | Target | Result | Measured by |
@@ -236,7 +236,8 @@ are from the present design.
   traces, not from `sdm_top`.
 - The constellation sweep (`top_sweep`, long, 32 channels of every
   constellation at 1, 3, 5 and 6.952 Msym/s) failed on 20 of 32 channels
-  when last run, before this round of changes: QPSK never reaches TRACK,
+  when last run, before the command spacing, phase anchor and drift
+  detector: QPSK never reaches TRACK,
   256-QAM carries wrong decisions, 512-QAM reaches TRACK late or loses it,
   and 1024-QAM never qualifies. The full-length sweeps (`top_sweep_full`,
   `top_sweep_cpd_full`, `make targets`) have not been run.
@@ -284,8 +285,9 @@ are from the present design.
   tests reach them.
 - The ingest FIFO, interpolant FIFO, command landing, output hold-back and
   output FIFO proofs are bounded (12, 10, 16, 24 and 28 cycles).
-- No mutant rows have been drawn yet from the RTL added in this round
-  (command spacing, phase anchor, drift detector, split multiplies).
+- No mutant rows have been drawn yet from the RTL added since the table
+  was last drawn (command spacing, phase anchor, drift detector, split
+  multiplies).
 - The 1R1W write buffer adds about 5,600 flops across `sdm_top`, an
   estimate not yet checked by synthesis.
 - The requirements say that tau = 15.4 selects 60 points of 256-QAM, as in
