@@ -37,13 +37,15 @@ def reference(code):
     return rounded(SCALE * 10 * math.log10(64 * mean_energy(code)))
 
 
-def function(name, arg, arg_type, width, entries):
-    lines = [f"  function automatic logic [LOG_DB_W-1:0] {name}({arg_type} {arg});",
-             f"    case ({arg})"]
-    for index, value in entries:
-        lines.append(f"      {width}'d{index}: return 16'd{value};")
-    lines += ["      default: return 16'd0;", "    endcase", "  endfunction", ""]
-    return lines
+def table(name, table_name, arg, arg_type, size, entries):
+    values = dict(entries)
+    words = ", ".join(f"16'd{values.get(index, 0)}" for index in range(size))
+    return [f"  localparam logic [LOG_DB_W-1:0] {table_name}[{size}] = '{{{words}}};",
+            "",
+            f"  function automatic logic [LOG_DB_W-1:0] {name}({arg_type} {arg});",
+            f"    return {table_name}[{arg}];",
+            "  endfunction",
+            ""]
 
 
 def main():
@@ -56,12 +58,12 @@ def main():
         "  localparam int LOG_OCTAVE_W = 5;",
         "",
     ]
-    lines += function("log_octave", "n", "logic [LOG_OCTAVE_W-1:0]", 5,
-                      [(n, octave(n)) for n in range(32)])
-    lines += function("log_mantissa", "k", "logic [LOG_MANTISSA_W-1:0]", MANTISSA_BITS,
-                      [(k, mantissa(k)) for k in range(2 ** MANTISSA_BITS)])
-    lines += function("mer_reference", "modulation", "sdm_pkg::mod_e", 3,
-                      [(code, reference(code)) for code in MODULATIONS])
+    lines += table("log_octave", "LOG_OCTAVE", "n", "logic [LOG_OCTAVE_W-1:0]", 32,
+                   [(n, octave(n)) for n in range(32)])
+    lines += table("log_mantissa", "LOG_MANTISSA", "k", "logic [LOG_MANTISSA_W-1:0]",
+                   2 ** MANTISSA_BITS, [(k, mantissa(k)) for k in range(2 ** MANTISSA_BITS)])
+    lines += table("mer_reference", "MER_REFERENCE", "modulation", "sdm_pkg::mod_e", 8,
+                   [(code, reference(code)) for code in MODULATIONS])
     lines += ["endpackage"]
     with open(OUT, "w") as handle:
         handle.write("\n".join(lines) + "\n")

@@ -58,9 +58,11 @@ module sdm_monitor_lock
   logic signed [QUAD_W-1:0] quad_y_r;
 
   function automatic logic signed [QUAD_W-1:0] saturate(input logic signed [2*QUAD_W+1:0] value);
-    if (value > (2 * QUAD_W + 2)'(QUAD_MAX)) return QUAD_MAX;
-    if (value < (2 * QUAD_W + 2)'(QUAD_MIN)) return QUAD_MIN;
-    return value[QUAD_W-1:0];
+    logic signed [QUAD_W-1:0] limited;
+    if (value > (2 * QUAD_W + 2)'(QUAD_MAX)) limited = QUAD_MAX;
+    else if (value < (2 * QUAD_W + 2)'(QUAD_MIN)) limited = QUAD_MIN;
+    else limited = value[QUAD_W-1:0];
+    return limited;
   endfunction
 
   assign symbol_i = (QUAD_W + 1)'(i_dec_i) * (QUAD_W + 1)'(2 ** LEVEL_SHIFT) + (QUAD_W + 1)'(i_err_i);

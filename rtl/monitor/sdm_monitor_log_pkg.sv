@@ -5,190 +5,193 @@ package sdm_monitor_log_pkg;
   localparam int LOG_MANTISSA_W = 7;
   localparam int LOG_OCTAVE_W = 5;
 
+  localparam logic [LOG_DB_W-1:0] LOG_OCTAVE[32] = '{
+      16'd0,
+      16'd771,
+      16'd1541,
+      16'd2312,
+      16'd3083,
+      16'd3853,
+      16'd4624,
+      16'd5394,
+      16'd6165,
+      16'd6936,
+      16'd7706,
+      16'd8477,
+      16'd9248,
+      16'd10018,
+      16'd10789,
+      16'd11560,
+      16'd12330,
+      16'd13101,
+      16'd13871,
+      16'd14642,
+      16'd15413,
+      16'd16183,
+      16'd16954,
+      16'd17725,
+      16'd18495,
+      16'd19266,
+      16'd20037,
+      16'd20807,
+      16'd21578,
+      16'd22348,
+      16'd23119,
+      16'd23890
+  };
+
   function automatic logic [LOG_DB_W-1:0] log_octave(logic [LOG_OCTAVE_W-1:0] n);
-    case (n)
-      5'd0: return 16'd0;
-      5'd1: return 16'd771;
-      5'd2: return 16'd1541;
-      5'd3: return 16'd2312;
-      5'd4: return 16'd3083;
-      5'd5: return 16'd3853;
-      5'd6: return 16'd4624;
-      5'd7: return 16'd5394;
-      5'd8: return 16'd6165;
-      5'd9: return 16'd6936;
-      5'd10: return 16'd7706;
-      5'd11: return 16'd8477;
-      5'd12: return 16'd9248;
-      5'd13: return 16'd10018;
-      5'd14: return 16'd10789;
-      5'd15: return 16'd11560;
-      5'd16: return 16'd12330;
-      5'd17: return 16'd13101;
-      5'd18: return 16'd13871;
-      5'd19: return 16'd14642;
-      5'd20: return 16'd15413;
-      5'd21: return 16'd16183;
-      5'd22: return 16'd16954;
-      5'd23: return 16'd17725;
-      5'd24: return 16'd18495;
-      5'd25: return 16'd19266;
-      5'd26: return 16'd20037;
-      5'd27: return 16'd20807;
-      5'd28: return 16'd21578;
-      5'd29: return 16'd22348;
-      5'd30: return 16'd23119;
-      5'd31: return 16'd23890;
-      default: return 16'd0;
-    endcase
+    return LOG_OCTAVE[n];
   endfunction
+
+  localparam logic [LOG_DB_W-1:0] LOG_MANTISSA[128] = '{
+      16'd4,
+      16'd13,
+      16'd22,
+      16'd30,
+      16'd38,
+      16'd47,
+      16'd55,
+      16'd63,
+      16'd71,
+      16'd80,
+      16'd88,
+      16'd96,
+      16'd104,
+      16'd111,
+      16'd119,
+      16'd127,
+      16'd135,
+      16'd142,
+      16'd150,
+      16'd158,
+      16'd165,
+      16'd173,
+      16'd180,
+      16'd187,
+      16'd195,
+      16'd202,
+      16'd209,
+      16'd216,
+      16'd223,
+      16'd231,
+      16'd238,
+      16'd245,
+      16'd252,
+      16'd258,
+      16'd265,
+      16'd272,
+      16'd279,
+      16'd286,
+      16'd292,
+      16'd299,
+      16'd306,
+      16'd312,
+      16'd319,
+      16'd325,
+      16'd332,
+      16'd338,
+      16'd345,
+      16'd351,
+      16'd357,
+      16'd363,
+      16'd370,
+      16'd376,
+      16'd382,
+      16'd388,
+      16'd394,
+      16'd400,
+      16'd406,
+      16'd413,
+      16'd418,
+      16'd424,
+      16'd430,
+      16'd436,
+      16'd442,
+      16'd448,
+      16'd454,
+      16'd459,
+      16'd465,
+      16'd471,
+      16'd477,
+      16'd482,
+      16'd488,
+      16'd493,
+      16'd499,
+      16'd504,
+      16'd510,
+      16'd515,
+      16'd521,
+      16'd526,
+      16'd532,
+      16'd537,
+      16'd542,
+      16'd548,
+      16'd553,
+      16'd558,
+      16'd564,
+      16'd569,
+      16'd574,
+      16'd579,
+      16'd584,
+      16'd589,
+      16'd595,
+      16'd600,
+      16'd605,
+      16'd610,
+      16'd615,
+      16'd620,
+      16'd625,
+      16'd630,
+      16'd635,
+      16'd639,
+      16'd644,
+      16'd649,
+      16'd654,
+      16'd659,
+      16'd664,
+      16'd668,
+      16'd673,
+      16'd678,
+      16'd683,
+      16'd687,
+      16'd692,
+      16'd697,
+      16'd701,
+      16'd706,
+      16'd710,
+      16'd715,
+      16'd720,
+      16'd724,
+      16'd729,
+      16'd733,
+      16'd738,
+      16'd742,
+      16'd746,
+      16'd751,
+      16'd755,
+      16'd760,
+      16'd764,
+      16'd768
+  };
 
   function automatic logic [LOG_DB_W-1:0] log_mantissa(logic [LOG_MANTISSA_W-1:0] k);
-    case (k)
-      7'd0: return 16'd4;
-      7'd1: return 16'd13;
-      7'd2: return 16'd22;
-      7'd3: return 16'd30;
-      7'd4: return 16'd38;
-      7'd5: return 16'd47;
-      7'd6: return 16'd55;
-      7'd7: return 16'd63;
-      7'd8: return 16'd71;
-      7'd9: return 16'd80;
-      7'd10: return 16'd88;
-      7'd11: return 16'd96;
-      7'd12: return 16'd104;
-      7'd13: return 16'd111;
-      7'd14: return 16'd119;
-      7'd15: return 16'd127;
-      7'd16: return 16'd135;
-      7'd17: return 16'd142;
-      7'd18: return 16'd150;
-      7'd19: return 16'd158;
-      7'd20: return 16'd165;
-      7'd21: return 16'd173;
-      7'd22: return 16'd180;
-      7'd23: return 16'd187;
-      7'd24: return 16'd195;
-      7'd25: return 16'd202;
-      7'd26: return 16'd209;
-      7'd27: return 16'd216;
-      7'd28: return 16'd223;
-      7'd29: return 16'd231;
-      7'd30: return 16'd238;
-      7'd31: return 16'd245;
-      7'd32: return 16'd252;
-      7'd33: return 16'd258;
-      7'd34: return 16'd265;
-      7'd35: return 16'd272;
-      7'd36: return 16'd279;
-      7'd37: return 16'd286;
-      7'd38: return 16'd292;
-      7'd39: return 16'd299;
-      7'd40: return 16'd306;
-      7'd41: return 16'd312;
-      7'd42: return 16'd319;
-      7'd43: return 16'd325;
-      7'd44: return 16'd332;
-      7'd45: return 16'd338;
-      7'd46: return 16'd345;
-      7'd47: return 16'd351;
-      7'd48: return 16'd357;
-      7'd49: return 16'd363;
-      7'd50: return 16'd370;
-      7'd51: return 16'd376;
-      7'd52: return 16'd382;
-      7'd53: return 16'd388;
-      7'd54: return 16'd394;
-      7'd55: return 16'd400;
-      7'd56: return 16'd406;
-      7'd57: return 16'd413;
-      7'd58: return 16'd418;
-      7'd59: return 16'd424;
-      7'd60: return 16'd430;
-      7'd61: return 16'd436;
-      7'd62: return 16'd442;
-      7'd63: return 16'd448;
-      7'd64: return 16'd454;
-      7'd65: return 16'd459;
-      7'd66: return 16'd465;
-      7'd67: return 16'd471;
-      7'd68: return 16'd477;
-      7'd69: return 16'd482;
-      7'd70: return 16'd488;
-      7'd71: return 16'd493;
-      7'd72: return 16'd499;
-      7'd73: return 16'd504;
-      7'd74: return 16'd510;
-      7'd75: return 16'd515;
-      7'd76: return 16'd521;
-      7'd77: return 16'd526;
-      7'd78: return 16'd532;
-      7'd79: return 16'd537;
-      7'd80: return 16'd542;
-      7'd81: return 16'd548;
-      7'd82: return 16'd553;
-      7'd83: return 16'd558;
-      7'd84: return 16'd564;
-      7'd85: return 16'd569;
-      7'd86: return 16'd574;
-      7'd87: return 16'd579;
-      7'd88: return 16'd584;
-      7'd89: return 16'd589;
-      7'd90: return 16'd595;
-      7'd91: return 16'd600;
-      7'd92: return 16'd605;
-      7'd93: return 16'd610;
-      7'd94: return 16'd615;
-      7'd95: return 16'd620;
-      7'd96: return 16'd625;
-      7'd97: return 16'd630;
-      7'd98: return 16'd635;
-      7'd99: return 16'd639;
-      7'd100: return 16'd644;
-      7'd101: return 16'd649;
-      7'd102: return 16'd654;
-      7'd103: return 16'd659;
-      7'd104: return 16'd664;
-      7'd105: return 16'd668;
-      7'd106: return 16'd673;
-      7'd107: return 16'd678;
-      7'd108: return 16'd683;
-      7'd109: return 16'd687;
-      7'd110: return 16'd692;
-      7'd111: return 16'd697;
-      7'd112: return 16'd701;
-      7'd113: return 16'd706;
-      7'd114: return 16'd710;
-      7'd115: return 16'd715;
-      7'd116: return 16'd720;
-      7'd117: return 16'd724;
-      7'd118: return 16'd729;
-      7'd119: return 16'd733;
-      7'd120: return 16'd738;
-      7'd121: return 16'd742;
-      7'd122: return 16'd746;
-      7'd123: return 16'd751;
-      7'd124: return 16'd755;
-      7'd125: return 16'd760;
-      7'd126: return 16'd764;
-      7'd127: return 16'd768;
-      default: return 16'd0;
-    endcase
+    return LOG_MANTISSA[k];
   endfunction
 
+  localparam logic [LOG_DB_W-1:0] MER_REFERENCE[8] = '{
+      16'd19266,
+      16'd21055,
+      16'd21826,
+      16'd22651,
+      16'd23395,
+      16'd24205,
+      16'd24943,
+      16'd25750
+  };
+
   function automatic logic [LOG_DB_W-1:0] mer_reference(sdm_pkg::mod_e modulation);
-    case (modulation)
-      3'd0: return 16'd19266;
-      3'd1: return 16'd21055;
-      3'd2: return 16'd21826;
-      3'd3: return 16'd22651;
-      3'd4: return 16'd23395;
-      3'd5: return 16'd24205;
-      3'd6: return 16'd24943;
-      3'd7: return 16'd25750;
-      default: return 16'd0;
-    endcase
+    return MER_REFERENCE[modulation];
   endfunction
 
 endpackage

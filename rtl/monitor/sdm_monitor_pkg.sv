@@ -120,32 +120,26 @@ package sdm_monitor_pkg;
   } slip_ctx_t;  // 190 bits
 
   // OUTER ODD LEVEL PER MODULATION
+  localparam logic [DEC_W-2:0] OUTER_LEVEL[8] = '{
+      5'd1,
+      5'd3,
+      5'd5,
+      5'd7,
+      5'd11,
+      5'd15,
+      5'd23,
+      5'd31
+  };
+
   function automatic logic [DEC_W-2:0] outer_level(mod_e modulation);
-    case (modulation)
-      MOD_QPSK: return 5'd1;
-      MOD_QAM16: return 5'd3;
-      MOD_QAM32: return 5'd5;
-      MOD_QAM64: return 5'd7;
-      MOD_QAM128: return 5'd11;
-      MOD_QAM256: return 5'd15;
-      MOD_QAM512: return 5'd23;
-      MOD_QAM1024: return 5'd31;
-      default: return 5'd31;
-    endcase
+    return OUTER_LEVEL[modulation];
   endfunction
 
   // Right shift that brings the largest point of the constellation below 2^15
+  localparam logic [3:0] QUAD_SHIFT[8] = '{4'd5, 4'd8, 4'd9, 4'd10, 4'd11, 4'd12, 4'd13, 4'd14};
+
   function automatic logic [3:0] quad_shift(mod_e modulation);
-    case (modulation)
-      MOD_QPSK: return 4'd5;
-      MOD_QAM16: return 4'd8;
-      MOD_QAM32: return 4'd9;
-      MOD_QAM64: return 4'd10;
-      MOD_QAM128: return 4'd11;
-      MOD_QAM256: return 4'd12;
-      MOD_QAM512: return 4'd13;
-      default: return 4'd14;
-    endcase
+    return QUAD_SHIFT[modulation];
   endfunction
 
   // Cross constellations have a third of the fourth moment, so eight times the window
@@ -154,58 +148,66 @@ package sdm_monitor_pkg;
   endfunction
 
   // Half the lock window sum of a noiseless correct lock
+  localparam logic [QUAD_SUM_W-1:0] QUAD_HALF[8] = '{
+      32'd134217728,
+      32'd35651584,
+      32'd9961472,
+      32'd35782656,
+      32'd9994240,
+      32'd35790848,
+      32'd9996288,
+      32'd35791360
+  };
+
   function automatic logic [QUAD_SUM_W-1:0] quad_half(mod_e modulation);
-    case (modulation)
-      MOD_QPSK: return 32'd134217728;
-      MOD_QAM16: return 32'd35651584;
-      MOD_QAM32: return 32'd9961472;
-      MOD_QAM64: return 32'd35782656;
-      MOD_QAM128: return 32'd9994240;
-      MOD_QAM256: return 32'd35790848;
-      MOD_QAM512: return 32'd9996288;
-      default: return 32'd35791360;
-    endcase
+    return QUAD_HALF[modulation];
   endfunction
 
   // Drift phase bound in 2^-9 rad, 0.9 of the angle at which an outer point leaves its cell
+  localparam logic [DRIFT_BIAS_W-1:0] DRIFT_BIAS[8] = '{
+      8'd255,
+      8'd154,
+      8'd92,
+      8'd66,
+      8'd42,
+      8'd31,
+      8'd20,
+      8'd15
+  };
+
   function automatic logic [DRIFT_BIAS_W-1:0] drift_bias(mod_e modulation);
-    case (modulation)
-      MOD_QPSK: return 8'd255;
-      MOD_QAM16: return 8'd154;
-      MOD_QAM32: return 8'd92;
-      MOD_QAM64: return 8'd66;
-      MOD_QAM128: return 8'd42;
-      MOD_QAM256: return 8'd31;
-      MOD_QAM512: return 8'd20;
-      default: return 8'd15;
-    endcase
+    return DRIFT_BIAS[modulation];
   endfunction
 
   // Decision energy bounds of a window, each tail 1e-10 for uniform symbols
+  localparam logic [ENERGY_W-1:0] DRIFT_LOW[8] = '{
+      16'd0,
+      16'd128,
+      16'd256,
+      16'd512,
+      16'd1016,
+      16'd2040,
+      16'd4080,
+      16'd8176
+  };
+
   function automatic logic [ENERGY_W-1:0] drift_low(mod_e modulation);
-    case (modulation)
-      MOD_QPSK: return 16'd0;
-      MOD_QAM16: return 16'd128;
-      MOD_QAM32: return 16'd256;
-      MOD_QAM64: return 16'd512;
-      MOD_QAM128: return 16'd1016;
-      MOD_QAM256: return 16'd2040;
-      MOD_QAM512: return 16'd4080;
-      default: return 16'd8176;
-    endcase
+    return DRIFT_LOW[modulation];
   endfunction
 
+  localparam logic [ENERGY_W-1:0] DRIFT_HIGH[8] = '{
+      16'd65535,
+      16'd512,
+      16'd1000,
+      16'd2304,
+      16'd4280,
+      16'd9456,
+      16'd17416,
+      16'd38064
+  };
+
   function automatic logic [ENERGY_W-1:0] drift_high(mod_e modulation);
-    case (modulation)
-      MOD_QPSK: return 16'd65535;
-      MOD_QAM16: return 16'd512;
-      MOD_QAM32: return 16'd1000;
-      MOD_QAM64: return 16'd2304;
-      MOD_QAM128: return 16'd4280;
-      MOD_QAM256: return 16'd9456;
-      MOD_QAM512: return 16'd17416;
-      default: return 16'd38064;
-    endcase
+    return DRIFT_HIGH[modulation];
   endfunction
 
 endpackage

@@ -23,42 +23,42 @@ module sdm_slicer
   localparam int MAG_W = DATA_W + 1;
   localparam int BIN_SHIFT = LEVEL_SHIFT + 1;  // one level spacing
 
-  // Outer level of each modulation.
+  // Outer level of each modulation, QPSK to 1024-QAM
+  localparam logic signed [LEVEL_W-1:0] OUTER_LEVEL[8] = '{
+      7'sd1,
+      7'sd3,
+      7'sd5,
+      7'sd7,
+      7'sd11,
+      7'sd15,
+      7'sd23,
+      7'sd31
+  };
+
+  // Largest level kept on both axes of a cross constellation, 0 for a square one
+  localparam logic [DEC_W-1:0] CORNER_LEVEL[8] = '{6'd0, 6'd0, 6'd3, 6'd0, 6'd7, 6'd0, 6'd15, 6'd0};
+
   function automatic logic signed [LEVEL_W-1:0] outer_level(mod_e modulation);
-    case (modulation)
-      MOD_QPSK:    return 7'sd1;
-      MOD_QAM16:   return 7'sd3;
-      MOD_QAM32:   return 7'sd5;
-      MOD_QAM64:   return 7'sd7;
-      MOD_QAM128:  return 7'sd11;
-      MOD_QAM256:  return 7'sd15;
-      MOD_QAM512:  return 7'sd23;
-      MOD_QAM1024: return 7'sd31;
-      default:     return 7'sd31;
-    endcase
+    return OUTER_LEVEL[modulation];
   endfunction
 
-  // Largest level kept on both axes of a cross constellation, 0 for a square one.
   function automatic logic [DEC_W-1:0] corner_level(mod_e modulation);
-    case (modulation)
-      MOD_QAM32:  return 6'd3;
-      MOD_QAM128: return 6'd7;
-      MOD_QAM512: return 6'd15;
-      MOD_QPSK, MOD_QAM16, MOD_QAM64, MOD_QAM256, MOD_QAM1024: return 6'd0;
-      default:    return 6'd0;
-    endcase
+    return CORNER_LEVEL[modulation];
   endfunction
 
   function automatic logic signed [DEC_W-1:0] clamp_level(input logic [DATA_W-BIN_SHIFT-1:0] bin,
                                                           input logic signed [LEVEL_W-1:0] outer);
     logic signed [LEVEL_W-1:0] level;
+    logic signed [DEC_W-1:0] clamped;
     level = $signed({bin, 1'b1});
     if (level > outer) begin
-      return DEC_W'(outer);
+      clamped = DEC_W'(outer);
     end else if (level < -outer) begin
-      return DEC_W'(-outer);
+      clamped = DEC_W'(-outer);
+    end else begin
+      clamped = DEC_W'(level);
     end
-    return DEC_W'(level);
+    return clamped;
   endfunction
 
   function automatic logic [MAG_W-1:0] magnitude(input logic signed [DATA_W-1:0] q);
@@ -134,13 +134,16 @@ module sdm_slicer
   function automatic logic signed [ERR_W-1:0] error(input logic signed [DATA_W-1:0] q,
                                                     input logic signed [DEC_W-1:0] level);
     logic signed [DIFF_W-1:0] diff;
+    logic signed [ERR_W-1:0] limited;
     diff = DIFF_W'(q) - (DIFF_W'(level) <<< LEVEL_SHIFT);
     if (diff > ERR_MAX) begin
-      return ERR_MAX[ERR_W-1:0];
+      limited = ERR_MAX[ERR_W-1:0];
     end else if (diff < ERR_MIN) begin
-      return $signed(ERR_MIN[ERR_W-1:0]);
+      limited = $signed(ERR_MIN[ERR_W-1:0]);
+    end else begin
+      limited = $signed(diff[ERR_W-1:0]);
     end
-    return $signed(diff[ERR_W-1:0]);
+    return limited;
   endfunction
 
   always_ff @(posedge i_clk) begin

@@ -133,10 +133,12 @@ module sdm_timing_farrow_path
 
   function automatic logic signed [DATA_W-1:0] scale_round(partial_t q);
     partial_t rounded;
+    logic signed [DATA_W-1:0] limited;
     rounded = (q + partial_t'(1 <<< (MU_SHIFT - 1))) >>> MU_SHIFT;
-    if (rounded > partial_t'(2 ** (DATA_W - 1) - 1)) return DATA_W'(2 ** (DATA_W - 1) - 1);
-    if (rounded < -partial_t'(2 ** (DATA_W - 1))) return DATA_W'(-(2 ** (DATA_W - 1)));
-    return rounded[DATA_W-1:0];
+    if (rounded > partial_t'(2 ** (DATA_W - 1) - 1)) limited = DATA_W'(2 ** (DATA_W - 1) - 1);
+    else if (rounded < -partial_t'(2 ** (DATA_W - 1))) limited = DATA_W'(-(2 ** (DATA_W - 1)));
+    else limited = rounded[DATA_W-1:0];
+    return limited;
   endfunction
 
   function automatic stage1_t step1(logic signed [DATA_W-1:0] xm1, logic signed [DATA_W-1:0] x0,
@@ -200,16 +202,16 @@ module sdm_timing_farrow_path
     // stage 4: k3 x mu, k1 formed beside it
     q_high_i_r <= horner_high(s3_i_r.k3, mu_i_r[3][MU_W-1:MU_SHIFT]);
     q_high_q_r <= horner_high(s3_q_r.k3, mu_q_r[3][MU_W-1:MU_SHIFT]);
-    q_low_i_r <= horner_low(s3_i_r.k3, mu_i_r[3][MU_SHIFT-1:0]);
-    q_low_q_r <= horner_low(s3_q_r.k3, mu_q_r[3][MU_SHIFT-1:0]);
-    k1_i_r[4] <= s3_i_r.g - s3_i_r.k2;
-    k1_q_r[4] <= s3_q_r.g - s3_q_r.k2;
-    k2_i_r[4] <= s3_i_r.k2;
-    k2_q_r[4] <= s3_q_r.k2;
-    k0_i_r[4] <= s3_i_r.k0;
-    k0_q_r[4] <= s3_q_r.k0;
-    k2_i_r[5] <= k2_i_r[4];
-    k2_q_r[5] <= k2_q_r[4];
+    q_low_i_r  <= horner_low(s3_i_r.k3, mu_i_r[3][MU_SHIFT-1:0]);
+    q_low_q_r  <= horner_low(s3_q_r.k3, mu_q_r[3][MU_SHIFT-1:0]);
+    k1_i_r[4]  <= s3_i_r.g - s3_i_r.k2;
+    k1_q_r[4]  <= s3_q_r.g - s3_q_r.k2;
+    k2_i_r[4]  <= s3_i_r.k2;
+    k2_q_r[4]  <= s3_q_r.k2;
+    k0_i_r[4]  <= s3_i_r.k0;
+    k0_q_r[4]  <= s3_q_r.k0;
+    k2_i_r[5]  <= k2_i_r[4];
+    k2_q_r[5]  <= k2_q_r[4];
     for (int n = 5; n < 9; n++) begin
       k1_i_r[n] <= k1_i_r[n-1];
       k1_q_r[n] <= k1_q_r[n-1];

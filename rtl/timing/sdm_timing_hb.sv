@@ -61,10 +61,12 @@ module sdm_timing_hb
 
   function automatic logic signed [DATA_W-1:0] shift_sat(acc_t value);
     acc_t shifted;
+    logic signed [DATA_W-1:0] limited;
     shifted = value >>> HB_ROUND;
-    if (shifted > acc_t'(2 ** (DATA_W - 1) - 1)) return DATA_W'(2 ** (DATA_W - 1) - 1);
-    if (shifted < -acc_t'(2 ** (DATA_W - 1))) return DATA_W'(-(2 ** (DATA_W - 1)));
-    return shifted[DATA_W-1:0];
+    if (shifted > acc_t'(2 ** (DATA_W - 1) - 1)) limited = DATA_W'(2 ** (DATA_W - 1) - 1);
+    else if (shifted < -acc_t'(2 ** (DATA_W - 1))) limited = DATA_W'(-(2 ** (DATA_W - 1)));
+    else limited = shifted[DATA_W-1:0];
+    return limited;
   endfunction
 
   // PRE-ADD

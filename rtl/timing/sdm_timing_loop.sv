@@ -185,11 +185,14 @@ module sdm_timing_loop
 
   function automatic gardner_t normalize(gardner_t value, logic [NORM_W-1:0] shift);
     logic signed [GARDNER_W+7:0] wide;
+    logic signed [GARDNER_W-1:0] limited;
     wide = (GARDNER_W + 8)'(value) <<< shift;
     if (wide > (GARDNER_W + 8)'(2 ** (GARDNER_W - 1) - 1))
-      return GARDNER_W'(2 ** (GARDNER_W - 1) - 1);
-    if (wide < -(GARDNER_W + 8)'(2 ** (GARDNER_W - 1))) return GARDNER_W'(-(2 ** (GARDNER_W - 1)));
-    return wide[GARDNER_W-1:0];
+      limited = GARDNER_W'(2 ** (GARDNER_W - 1) - 1);
+    else if (wide < -(GARDNER_W + 8)'(2 ** (GARDNER_W - 1)))
+      limited = GARDNER_W'(-(2 ** (GARDNER_W - 1)));
+    else limited = wide[GARDNER_W-1:0];
+    return limited;
   endfunction
 
   // LOOP FILTER AND LOCK
@@ -249,20 +252,27 @@ module sdm_timing_loop
 
   // The most negative value saturates, so its magnitude stays positive
   function automatic logic signed [LOCK_W-1:0] abs_lock(logic signed [LOCK_W-1:0] value);
-    if (value == {1'b1, {(LOCK_W - 1) {1'b0}}}) return {1'b0, {(LOCK_W - 1) {1'b1}}};
-    return value < 0 ? -value : value;
+    logic signed [LOCK_W-1:0] magnitude;
+    if (value == {1'b1, {(LOCK_W - 1) {1'b0}}}) magnitude = {1'b0, {(LOCK_W - 1) {1'b1}}};
+    else magnitude = value < 0 ? -value : value;
+    return magnitude;
   endfunction
 
   function automatic logic signed [TLOOP_W-1:0] sat_loop(wide_t value);
-    if (value > wide_t'(2 ** (TLOOP_W - 1) - 1)) return TLOOP_W'(2 ** (TLOOP_W - 1) - 1);
-    if (value < -wide_t'(2 ** (TLOOP_W - 1))) return TLOOP_W'(-(2 ** (TLOOP_W - 1)));
-    return value[TLOOP_W-1:0];
+    logic signed [TLOOP_W-1:0] limited;
+    if (value > wide_t'(2 ** (TLOOP_W - 1) - 1)) limited = TLOOP_W'(2 ** (TLOOP_W - 1) - 1);
+    else if (value < -wide_t'(2 ** (TLOOP_W - 1))) limited = TLOOP_W'(-(2 ** (TLOOP_W - 1)));
+    else limited = value[TLOOP_W-1:0];
+    return limited;
   endfunction
 
   function automatic logic [LOCK_COUNT_W-1:0] next_count(logic [LOCK_COUNT_W-1:0] count,
                                                          logic good);
-    if (good) return (count == '1) ? count : count + 1'b1;
-    return (count < LOCK_COUNT_W'(LOCK_DOWN_STEP)) ? '0 : count - LOCK_COUNT_W'(LOCK_DOWN_STEP);
+    logic [LOCK_COUNT_W-1:0] next;
+    if (good) next = (count == '1) ? count : count + 1'b1;
+    else
+      next = (count < LOCK_COUNT_W'(LOCK_DOWN_STEP)) ? '0 : count - LOCK_COUNT_W'(LOCK_DOWN_STEP);
+    return next;
   endfunction
 
   // WORD UPDATE
@@ -288,9 +298,11 @@ module sdm_timing_loop
   end
 
   function automatic logic lock_after(logic lock, logic [LOCK_COUNT_W-1:0] count);
-    if (count == '1) return 1'b1;
-    if (count == '0) return 1'b0;
-    return lock;
+    logic next;
+    if (count == '1) next = 1'b1;
+    else if (count == '0) next = 1'b0;
+    else next = lock;
+    return next;
   endfunction
 
   // OUTPUTS
