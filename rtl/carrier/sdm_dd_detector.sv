@@ -20,6 +20,8 @@ module sdm_dd_detector
   localparam int MIN_SHIFT = 12;  // 11 + x with x at least 1
   localparam int SHIFTED_W = PRODUCT_W - MIN_SHIFT + 2;
   localparam int FOLD_W = RECIP_INDEX_W / 2;
+  localparam int CUT = DD_MANT_W / 2;  // mantissa low part width
+  localparam int PART_W = DD_CROSS_W + DD_MANT_W - CUT + 1;
 
   logic [LATENCY-1:0] valid_r;
 
@@ -37,20 +39,10 @@ module sdm_dd_detector
     end
   endfunction
 
-  // INPUT REGISTERS
-  logic signed [DATA_W-1:0] q_i_r;
-  logic signed [DATA_W-1:0] q_q_r;
-  logic signed [ DEC_W-1:0] dec_i_r;
-  logic signed [ DEC_W-1:0] dec_q_r;
-
-  always_ff @(posedge i_clk) begin
-    q_i_r   <= i_q_i;
-    q_q_r   <= i_q_q;
-    dec_i_r <= i_dec_i;
-    dec_q_r <= i_dec_q;
-  end
-
   // CROSS PRODUCTS AND RECIPROCAL LOOKUP
+  // The inputs come straight from the caller's registers, so the products
+  // take them without an input stage of their own. This keeps the latency
+  // at 6 with the reciprocal multiply over two stages.
   logic signed [TERM_W-1:0] term_q_r;  // q_Q a_I
   logic signed [TERM_W-1:0] term_i_r;  // q_I a_Q
   logic [DD_MANT_W-1:0] mantissa;
@@ -59,14 +51,14 @@ module sdm_dd_detector
   logic [DD_EXP_W-1:0] exponent_r;
 
   sdm_dd_recip_rom u_recip (
-      .i_index   ({fold(dec_i_r), fold(dec_q_r)}),
+      .i_index   ({fold(i_dec_i), fold(i_dec_q)}),
       .o_mantissa(mantissa),
       .o_exponent(exponent)
   );
 
   always_ff @(posedge i_clk) begin
-    term_q_r   <= TERM_W'(q_q_r) * TERM_W'(dec_i_r);
-    term_i_r   <= TERM_W'(q_i_r) * TERM_W'(dec_q_r);
+    term_q_r   <= TERM_W'(i_q_q) * TERM_W'(i_dec_i);
+    term_i_r   <= TERM_W'(i_q_i) * TERM_W'(i_dec_q);
     mantissa_r <= mantissa;
     exponent_r <= exponent;
   end
@@ -82,20 +74,37 @@ module sdm_dd_detector
     exponent_d_r <= exponent_r;
   end
 
-  // RECIPROCAL MULTIPLY
-  logic signed [PRODUCT_W-1:0] product_r;
+  // RECIPROCAL MULTIPLY PARTS
+  logic signed [PART_W-1:0] high_r;
+  logic signed [PART_W-1:0] low_r;
   logic [DD_EXP_W-1:0] exponent_m_r;
 
   always_ff @(posedge i_clk) begin
-    product_r    <= PRODUCT_W'(cross_r) * $signed(PRODUCT_W'({1'b0, mantissa_d_r}));
+    high_r       <= PART_W'(cross_r) * $signed(PART_W'({1'b0, mantissa_d_r[DD_MANT_W-1:CUT]}));
+    low_r        <= PART_W'(cross_r) * $signed(PART_W'({1'b0, mantissa_d_r[CUT-1:0]}));
     exponent_m_r <= exponent_d_r;
+  end
+
+  // RECIPROCAL MULTIPLY SUM
+  // The low part's bits below the cut pass the add unchanged.
+  logic signed [PRODUCT_W-CUT-1:0] upper;
+  logic signed [PRODUCT_W-1:0] product_r;
+  logic [DD_EXP_W-1:0] exponent_s_r;
+
+  always_comb begin
+    upper = (PRODUCT_W - CUT)'(high_r) + (PRODUCT_W - CUT)'(low_r >>> CUT);
+  end
+
+  always_ff @(posedge i_clk) begin
+    product_r    <= {upper, low_r[CUT-1:0]};
+    exponent_s_r <= exponent_m_r;
   end
 
   // SHIFT BY 10 + X, ONE SHORT OF THE ROUNDING SHIFT
   logic signed [SHIFTED_W-1:0] shifted_r;
 
   always_ff @(posedge i_clk) begin
-    shifted_r <= SHIFTED_W'(product_r >>> (MIN_SHIFT - 2 + int'(exponent_m_r)));
+    shifted_r <= SHIFTED_W'(product_r >>> (MIN_SHIFT - 2 + int'(exponent_s_r)));
   end
 
   // ROUND AND SATURATE
