@@ -28,54 +28,81 @@ module sdm_monitor_average
 
   // ERROR POWER AND OUTER DECISION
   // An error of 2^(NARROW_W - 1) or more in either part saturates the power, so the squarers
-  // take NARROW_W bits and a flag forces the saturation. A 16 x 16 squarer missed 575 MHz.
+  // take NARROW_W bits and a flag forces the saturation. Each square is formed as two
+  // part products of the error with the high and low parts of itself. The parts take the
+  // error straight from the slicer's output register, so the power keeps its offset.
   localparam logic [POWER_W-1:0] POWER_MAX = '1;
   localparam int NARROW_W = (POWER_W + 1) / 2 + 1;
+  localparam int CUT = NARROW_W / 2;  // low part width
+  localparam int PART_W = NARROW_W + CUT + 1;
+  localparam int SUM_W = 2 * NARROW_W + 1;
+  localparam int PAIR_W = SUM_W - CUT;  // both part sums
+
+  typedef logic signed [CUT:0] factor_t;
 
   function automatic logic out_of_range(logic [ERR_W-NARROW_W:0] top);
     return top != '0 && top != '1;
   endfunction
 
-  logic signed [NARROW_W-1:0] err_i_r;
-  logic signed [NARROW_W-1:0] err_q_r;
+  function automatic logic signed [PART_W-1:0] part(logic signed [NARROW_W-1:0] x, factor_t factor);
+    return PART_W'(x) * PART_W'(factor);
+  endfunction
+
+  logic signed [NARROW_W-1:0] err_i;
+  logic signed [NARROW_W-1:0] err_q;
   logic [ERR_W-NARROW_W:0] top_i;  // down to the narrow sign bit
   logic [ERR_W-NARROW_W:0] top_q;
-  logic big_1_r;
-  logic outer_1_r;
   logic signed [DEC_W-1:0] outer_pos;
   logic signed [DEC_W-1:0] outer_neg;
 
   assign outer_pos = DEC_W'(outer_level(i_modulation));
   assign outer_neg = -outer_pos;
+  assign err_i = i_err_i[NARROW_W-1:0];
+  assign err_q = i_err_q[NARROW_W-1:0];
   assign top_i = i_err_i[ERR_W-1:NARROW_W-1];
   assign top_q = i_err_q[ERR_W-1:NARROW_W-1];
 
+  // Square parts
+  logic signed [PART_W-1:0] high_i_r;
+  logic signed [PART_W-1:0] low_i_r;
+  logic signed [PART_W-1:0] high_q_r;
+  logic signed [PART_W-1:0] low_q_r;
+  logic big_1_r;
+  logic outer_1_r;
+
   always_ff @(posedge i_clk) begin
-    err_i_r <= i_err_i[NARROW_W-1:0];
-    err_q_r <= i_err_q[NARROW_W-1:0];
-    big_1_r <= out_of_range(top_i) || out_of_range(top_q);
+    high_i_r  <= part(err_i, factor_t'($signed(err_i[NARROW_W-1:CUT])));
+    low_i_r   <= part(err_i, {1'b0, err_i[CUT-1:0]});
+    high_q_r  <= part(err_q, factor_t'($signed(err_q[NARROW_W-1:CUT])));
+    low_q_r   <= part(err_q, {1'b0, err_q[CUT-1:0]});
+    big_1_r   <= out_of_range(top_i) || out_of_range(top_q);
     outer_1_r <= i_dec_i == outer_pos || i_dec_i == outer_neg ||
         i_dec_q == outer_pos || i_dec_q == outer_neg;
   end
 
-  logic [2*NARROW_W-1:0] square_i_r;
-  logic [2*NARROW_W-1:0] square_q_r;
+  // Part sums of both squares
+  logic signed [PAIR_W-1:0] high_sum_r;
+  logic signed [PAIR_W-1:0] low_sum_r;
   logic big_2_r;
   logic outer_2_r;
 
   always_ff @(posedge i_clk) begin
-    square_i_r <= $unsigned((2 * NARROW_W)'(err_i_r) * (2 * NARROW_W)'(err_i_r));
-    square_q_r <= $unsigned((2 * NARROW_W)'(err_q_r) * (2 * NARROW_W)'(err_q_r));
+    high_sum_r <= PAIR_W'(high_i_r) + PAIR_W'(high_q_r);
+    low_sum_r  <= PAIR_W'(low_i_r) + PAIR_W'(low_q_r);
     big_2_r    <= big_1_r;
     outer_2_r  <= outer_1_r;
   end
 
-  logic [2*NARROW_W:0] power_sum;
+  // Power
+  // The low sum's bits below the cut pass the add unchanged.
+  logic signed [PAIR_W-1:0] power_upper;
+  logic [SUM_W-1:0] power_sum;
 
-  assign power_sum = {1'b0, square_i_r} + {1'b0, square_q_r};
+  assign power_upper = high_sum_r + (low_sum_r >>> CUT);
+  assign power_sum = {power_upper, low_sum_r[CUT-1:0]};
 
   always_ff @(posedge i_clk) begin
-    if (big_2_r || power_sum > (2 * NARROW_W + 1)'(POWER_MAX)) o_power <= POWER_MAX;
+    if (big_2_r || power_sum > SUM_W'(POWER_MAX)) o_power <= POWER_MAX;
     else o_power <= POWER_W'(power_sum);
     o_outer <= outer_2_r;
   end
