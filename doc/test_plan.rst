@@ -71,7 +71,9 @@ Unit tests
      - Bit for bit against the unit reference, MER accuracy from 10 to
        45 dB, lock qualification and loss, ring occupancy on a 45 degree
        false lock, 1,024 phase hits at 30 dB all detected within 48
-       symbols, cycle slip and quadrant jump, the threshold derivation.
+       symbols, cycle slip and quadrant jump, the threshold derivation,
+       and the drift detector's bias test alone on constellations turned
+       beyond the bound with no power rise (``monitor_drift_turn``).
      - ``dv/monitor``
    * - Recovery
      - Bit for bit against the unit reference on random event streams,

@@ -5,7 +5,7 @@ import sys
 import numpy as np
 
 from drift_design import SHAPES, points, slice_points
-from monitor_ref import Config, HitDetect
+from monitor_ref import DRIFT_BIAS, Config, HitDetect
 from monitor_run import Job, compare, schedule, simulate
 
 ST_ACQ, ST_NARROW, ST_TRACK = 2, 3, 4
@@ -36,6 +36,24 @@ def stimulus(rng, modulation, length, esn0_db, phase_deg, gain):
     return dec_i, dec_q, err_i, err_q, wrong
 
 
+def turn_stimulus(rng, modulation, length, onset, size):
+    """Correct decisions with noise, and from the onset a tangential error of size times
+    the bias bound. The noise keeps the window power within 3.5 times its mean, so only
+    the bias test can flag the turn."""
+    grid = points(modulation)
+    sent = grid[rng.integers(len(grid), size=length)]
+    point = sent[:, 0] + 1j * sent[:, 1]
+    theta = size * DRIFT_BIAS[modulation] / 512
+    tangential = np.zeros(length)
+    tangential[onset:] = 512 * theta * np.abs(point[onset:])
+    spread = 512 * theta * np.sqrt((np.abs(point) ** 2).mean() / 2.5 / 2)
+    noise = spread * (rng.standard_normal(length) + 1j * rng.standard_normal(length))
+    error = noise + 1j * tangential * point / np.abs(point)
+    err_i = np.clip(np.round(error.real), -32768, 32767).astype(np.int64)
+    err_q = np.clip(np.round(error.imag), -32768, 32767).astype(np.int64)
+    return sent[:, 0], sent[:, 1], err_i, err_q, np.zeros(length, dtype=bool)
+
+
 def channel_stream(ch, rng, modulation, esn0_db, fault, size, quiet=0):
     """NARROW, TRACK until qualified, then the fault (or quiet TRACK), then ACQ."""
     cfg = Config(modulation=modulation, mer_lock=10 * 256, mer_loss=5 * 256, dwell=DWELL,
@@ -53,7 +71,11 @@ def channel_stream(ch, rng, modulation, esn0_db, fault, size, quiet=0):
         phase[onset:] = 0.5 * size * after ** 2
     elif fault == "step":
         gain[onset:] = 10 ** (size / 20)
-    dec_i, dec_q, err_i, err_q, wrong = stimulus(rng, modulation, length, esn0_db, phase, gain)
+    if fault == "turn":
+        dec_i, dec_q, err_i, err_q, wrong = turn_stimulus(rng, modulation, length, onset, size)
+    else:
+        dec_i, dec_q, err_i, err_q, wrong = stimulus(rng, modulation, length, esn0_db, phase,
+                                                     gain)
     jobs = [Job(ch=ch, state=int(state[k]), cfg=cfg, hit=HIT_DETECT, dec_i=int(dec_i[k]),
                 dec_q=int(dec_q[k]), err_i=int(err_i[k]), err_q=int(err_q[k]))
             for k in range(length)]
@@ -67,11 +89,21 @@ def main():
         description="Drift detector: ramps, level steps and quiet tracking.")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--quiet", type=int, default=12000, help="TRACK jobs of a quiet channel")
+    parser.add_argument("--turn", action="store_true",
+                        help="constellations turned beyond the bias bound with no power rise")
     args = parser.parse_args()
     rng = np.random.default_rng(args.seed)
 
     # channel: (modulation, Es/N0, fault, size)
     plan = {}
+    if args.turn:
+        # Below 64-QAM the noise that hides the turn from the power tests also trips the
+        # fast detectors before the onset.
+        for n, modulation in enumerate(range(3, 8)):
+            plan[n] = (modulation, 0.0, "turn", 1.25)
+            plan[8 + n] = (modulation, 0.0, "turn", -1.25)
+        run(args, rng, plan)
+        return
     ramps = [2e-5, 5e-5, 1e-4, 2e-4, 5e-4, 1e-3, 2e-3, 5e-3]
     for n, rate in enumerate(ramps):
         plan[n] = (5, 35.0, "ramp", rate)
@@ -82,6 +114,10 @@ def main():
     quiet = [(5, 30.0), (5, 30.0), (5, 35.0), (5, 35.0), (1, 20.9), (3, 27.2), (7, 39.3), (0, 13.8)]
     for n, (modulation, esn0_db) in enumerate(quiet):
         plan[24 + n] = (modulation, esn0_db, "quiet", 0.0)
+    run(args, rng, plan)
+
+
+def run(args, rng, plan):
 
     streams, onsets, wrongs, phases = {}, {}, {}, {}
     for ch, (modulation, esn0_db, fault, size) in plan.items():
@@ -101,6 +137,8 @@ def main():
         flagged = np.flatnonzero((mine[:, 6] >> EVT_PHASE_HIT) & 1)
         onset = onsets[ch]
         label = f"channel {ch:2d} {names[modulation]:>8} at {esn0_db:4.1f} dB"
+        if fault == "turn":
+            label = f"channel {ch:2d} {names[modulation]:>8} turned"
         early = flagged[flagged < onset]
         if len(early):
             problems.append(f"{label}: phase hit on job {early[0]} before the fault")
@@ -110,7 +148,7 @@ def main():
         later = flagged[flagged >= onset]
         wrong = np.flatnonzero(wrongs[ch][onset:len(wrongs[ch])]) + onset
         first = int(wrong[0]) if len(wrong) else None
-        if fault == "step":
+        if fault in ("step", "turn"):
             first = onset
         if first is None:
             print(f"{label}: {fault} {size:g}, no wrong decision, "
