@@ -43,6 +43,13 @@ bits. A part outside -2^13 to 2^13 - 1 squares to at least 2^26, and a flag
 registered beside the operands forces the saturation for it. An assertion
 compares x with the sum formed at the full 16 bits.
 
+Each square is formed as two part products, the error part times its own
+signed high 7 bits and times its unsigned low 7 bits. The parts are
+registered straight from the slicer's error, the next cycle adds the I and
+Q parts of each kind, and the third adds the two sums, with the low sum
+shifted by 7, ahead of the saturation. x is therefore ready 3 cycles after
+the error, as before the split.
+
 ::
 
    T = T - (T >> 6) + x                     time constant 64 symbols
