@@ -93,11 +93,9 @@ module sdm_carrier_cmul
     return result;
   endfunction
 
-  function automatic redundant_t reduce(logic signed [PART_W-1:0] plus_high,
-                                        logic signed [PART_W-1:0] plus_low,
-                                        logic signed [PART_W-1:0] other_high,
-                                        logic signed [PART_W-1:0] other_low,
-                                        logic subtract);
+  function automatic redundant_t reduce(
+      logic signed [PART_W-1:0] plus_high, logic signed [PART_W-1:0] plus_low,
+      logic signed [PART_W-1:0] other_high, logic signed [PART_W-1:0] other_low, logic subtract);
     logic [SUM_W-1:0] high_a;
     logic [SUM_W-1:0] low_a;
     logic [SUM_W-1:0] high_b;

@@ -28,28 +28,43 @@ module sdm_monitor_average
 
   // ERROR POWER AND OUTER DECISION
   // An error of 2^(NARROW_W - 1) or more in either part saturates the power, so the squarers
-  // take NARROW_W bits and a flag forces the saturation. Each square is formed as two
-  // part products of the error with the high and low parts of itself. The parts take the
-  // error straight from the slicer's output register, so the power keeps its offset.
+  // take NARROW_W bits and a flag forces the saturation. Each square is cut at CUT into a
+  // signed high and an unsigned low half, h^2 2^(2 CUT) + h l 2^(CUT + 1) + l^2, whose three
+  // small products take the error straight from the slicer's output register. The first and
+  // the last do not overlap, so the next stage places them side by side and adds the middle one.
   localparam logic [POWER_W-1:0] POWER_MAX = '1;
   localparam int NARROW_W = (POWER_W + 1) / 2 + 1;
-  localparam int CUT = NARROW_W / 2;  // low part width
-  localparam int PART_W = NARROW_W + CUT + 1;
-  localparam int SUM_W = 2 * NARROW_W + 1;
-  localparam int PAIR_W = SUM_W - CUT;  // both part sums
+  localparam int CUT = NARROW_W / 2;  // low half width
+  localparam int HIGH_W = NARROW_W - CUT;
+  localparam int SQUARE_W = 2 * NARROW_W;  // signed, holds 2^(2 NARROW_W - 2)
+  localparam int MIDDLE_W = HIGH_W + CUT + 1;
 
-  typedef logic signed [CUT:0] factor_t;
+  typedef struct packed {
+    logic [2*HIGH_W-2:0]        high;    // h^2, at most 2^(2 HIGH_W - 2)
+    logic signed [MIDDLE_W-1:0] middle;  // h l
+    logic [2*CUT-1:0]           low;     // l^2
+  } square_parts_t;
 
   function automatic logic out_of_range(logic [ERR_W-NARROW_W:0] top);
     return top != '0 && top != '1;
   endfunction
 
-  function automatic logic signed [PART_W-1:0] part(logic signed [NARROW_W-1:0] x, factor_t factor);
-    return PART_W'(x) * PART_W'(factor);
+  function automatic square_parts_t parts(logic signed [NARROW_W-1:0] error);
+    logic signed [HIGH_W-1:0] high;
+    logic [CUT-1:0] low;
+    square_parts_t result;
+    high = error[NARROW_W-1:CUT];
+    low = error[CUT-1:0];
+    result.high = (2 * HIGH_W - 1)'($unsigned((2 * HIGH_W)'(high) * (2 * HIGH_W)'(high)));
+    result.middle = MIDDLE_W'(high) * $signed({1'b0, low});
+    result.low = (2 * CUT)'(low) * (2 * CUT)'(low);
+    return result;
   endfunction
 
-  logic signed [NARROW_W-1:0] err_i;
-  logic signed [NARROW_W-1:0] err_q;
+  function automatic logic signed [SQUARE_W-1:0] square_of(square_parts_t value);
+    return $signed(SQUARE_W'({value.high, value.low})) + (SQUARE_W'(value.middle) <<< (CUT + 1));
+  endfunction
+
   logic [ERR_W-NARROW_W:0] top_i;  // down to the narrow sign bit
   logic [ERR_W-NARROW_W:0] top_q;
   logic signed [DEC_W-1:0] outer_pos;
@@ -57,52 +72,43 @@ module sdm_monitor_average
 
   assign outer_pos = DEC_W'(outer_level(i_modulation));
   assign outer_neg = -outer_pos;
-  assign err_i = i_err_i[NARROW_W-1:0];
-  assign err_q = i_err_q[NARROW_W-1:0];
   assign top_i = i_err_i[ERR_W-1:NARROW_W-1];
   assign top_q = i_err_q[ERR_W-1:NARROW_W-1];
 
   // Square parts
-  logic signed [PART_W-1:0] high_i_r;
-  logic signed [PART_W-1:0] low_i_r;
-  logic signed [PART_W-1:0] high_q_r;
-  logic signed [PART_W-1:0] low_q_r;
+  square_parts_t parts_i_r;
+  square_parts_t parts_q_r;
   logic big_1_r;
   logic outer_1_r;
 
   always_ff @(posedge i_clk) begin
-    high_i_r  <= part(err_i, factor_t'($signed(err_i[NARROW_W-1:CUT])));
-    low_i_r   <= part(err_i, {1'b0, err_i[CUT-1:0]});
-    high_q_r  <= part(err_q, factor_t'($signed(err_q[NARROW_W-1:CUT])));
-    low_q_r   <= part(err_q, {1'b0, err_q[CUT-1:0]});
-    big_1_r   <= out_of_range(top_i) || out_of_range(top_q);
+    parts_i_r <= parts(i_err_i[NARROW_W-1:0]);
+    parts_q_r <= parts(i_err_q[NARROW_W-1:0]);
+    big_1_r <= out_of_range(top_i) || out_of_range(top_q);
     outer_1_r <= i_dec_i == outer_pos || i_dec_i == outer_neg ||
         i_dec_q == outer_pos || i_dec_q == outer_neg;
   end
 
-  // Part sums of both squares
-  logic signed [PAIR_W-1:0] high_sum_r;
-  logic signed [PAIR_W-1:0] low_sum_r;
+  // Squares
+  logic signed [SQUARE_W-1:0] square_i_r;
+  logic signed [SQUARE_W-1:0] square_q_r;
   logic big_2_r;
   logic outer_2_r;
 
   always_ff @(posedge i_clk) begin
-    high_sum_r <= PAIR_W'(high_i_r) + PAIR_W'(high_q_r);
-    low_sum_r  <= PAIR_W'(low_i_r) + PAIR_W'(low_q_r);
+    square_i_r <= square_of(parts_i_r);
+    square_q_r <= square_of(parts_q_r);
     big_2_r    <= big_1_r;
     outer_2_r  <= outer_1_r;
   end
 
   // Power
-  // The low sum's bits below the cut pass the add unchanged.
-  logic signed [PAIR_W-1:0] power_upper;
-  logic [SUM_W-1:0] power_sum;
+  logic [SQUARE_W:0] power_sum;
 
-  assign power_upper = high_sum_r + (low_sum_r >>> CUT);
-  assign power_sum = {power_upper, low_sum_r[CUT-1:0]};
+  assign power_sum = {1'b0, $unsigned(square_i_r)} + {1'b0, $unsigned(square_q_r)};
 
   always_ff @(posedge i_clk) begin
-    if (big_2_r || power_sum > SUM_W'(POWER_MAX)) o_power <= POWER_MAX;
+    if (big_2_r || power_sum > (SQUARE_W + 1)'(POWER_MAX)) o_power <= POWER_MAX;
     else o_power <= POWER_W'(power_sum);
     o_outer <= outer_2_r;
   end
