@@ -819,6 +819,142 @@ Every split stage has at least 200 ps in the unit alone. The full design
 has not been run again, and it lost up to 186 ps against the units on the
 same stages in the second run, so the full-design figure is still open.
 
+Two-stage carrier and monitor multiplies
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The carrier's DD product and error rotation failed in the second full
+run (-158.8 ps and -128.6 ps), so the rotator's and the DD detector's
+multiplies are now split, and so are the monitor's error squares
+(-4.9 ps). No latency changed, so the stage offsets, the context windows
+of ``doc/datapath/top.rst`` and the outputs are as before
+(``doc/datapath/carrier.rst``, Pipeline, and ``doc/datapath/monitor.rst``,
+Error power and MER).
+
+* Each rotator output is the sum of two 16 x 16 products. The sin and cos
+  operands are cut at bit 8, the four 16 x 8 part products are registered,
+  and the next cycle reduces them with the rounding half to a sum and a
+  carry word in carry-save form. The rounding stage adds the two words
+  ahead of the saturation, so it still holds one add.
+* The DD detector's reciprocal multiply (22 x 16 bits) is cut at bit 8 of
+  the mantissa, and the next cycle adds the parts. The cycle comes from
+  the detector's input registers, which are gone. The term products now
+  take the slicer input from the carrier's delay line and the decision
+  from the carrier's port.
+* Each monitor error square is formed from its 7-bit halves as three
+  small products (h^2, h l and l^2), registered straight from the error
+  port, and the next cycle places h^2 and l^2 side by side and adds h l.
+
+The unit tests of both units (``carrier_detector_arithmetic``,
+``carrier_detectors``, ``carrier_rotator``, ``carrier_dd_linear_range``,
+``carrier_loop``, ``carrier_scurve``, ``monitor_random``, ``monitor_mer``,
+``monitor_lock``, ``monitor_drift``) and the eight CI top-level model
+tests (``topmodel_*``) pass unchanged.
+
+Each unit was run with ``make synth SYNTH_TOP=<top>``. The slack of each
+stage was read from the repaired netlist, one path per endpoint, as for
+the equalizer.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 16 16 14 14 20
+
+   * - Build
+     - WNS as synthesized
+     - WNS after repair
+     - Failing after repair
+     - Cells
+     - Run time
+   * - ``sdm_carrier``
+     - -21.5 ps
+     - -21.5 ps
+     - 7 bits of one register
+     - 95,896
+     - 7 min
+   * - ``sdm_monitor``
+     - +26.2 ps
+     - +26.2 ps
+     - 0
+     - 36,252
+     - 4 min
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 44 26
+
+   * - Stage
+     - Registers
+     - Slack
+   * - Derotator, part products
+     - ``u_derotate.i_cos_high_r`` to ``i_sin_low_r``
+     - +227.9 ps
+   * - Derotator, carry-save sums
+     - ``u_derotate.sum_i_r``, ``sum_q_r``
+     - +1,308.3 ps
+   * - Derotator, add, rounding and saturation
+     - ``u_derotate.o_y_i``, ``o_y_q``
+     - +246.1 ps
+   * - Error rotation, part products
+     - ``u_rotate_error.i_cos_high_r`` to ``i_sin_low_r``
+     - +214.0 ps
+   * - Error rotation, carry-save sums
+     - ``u_rotate_error.sum_i_r``, ``sum_q_r``
+     - +1,308.3 ps
+   * - Error rotation, add, rounding and saturation
+     - ``u_rotate_error.o_y_i``, ``o_y_q``
+     - +292.8 ps
+   * - DD, reciprocal parts
+     - ``u_dd.high_r``, ``low_r``
+     - +257.8 ps
+   * - DD, part sum
+     - ``u_dd.product_r``
+     - +430.8 ps
+   * - DD, terms (not split)
+     - ``u_dd.term_q_r``, ``term_i_r``
+     - -21.5 ps
+   * - Monitor, error square products
+     - ``u_average.parts_i_r``, ``parts_q_r``
+     - +319.6 ps
+   * - Monitor, squares
+     - ``u_average.square_i_r``, ``square_q_r``
+     - +793.7 ps
+   * - Monitor, power and saturation
+     - ``u_average.o_power``
+     - +437.0 ps
+
+The only failing endpoints of ``sdm_carrier`` are 7 bits of the DD term
+``term_q_r``, whose path starts at the ``i_dec_i`` port. A unit's ports
+carry the 30 % input budget (521.7 ps), and the 16 x 6 product takes the
+remaining 1,146 ps. Inside ``sdm_top`` the decision comes straight from
+the slicer's output register, so this path starts at a flop, as the sample
+scheduler's ``i_add`` path did under the first run. The unit alone cannot
+show its slack there, and the full design has not been run on this
+change.
+
+The error square products of the monitor start at the ``i_err_i`` and
+``i_err_q`` ports as well, and they keep +319.6 ps with the port budget.
+A first version formed each square as the error times its two halves,
+two 14 x 7 products, and had +43.8 ps on that path, which is why the
+squares are now built from half-width products. The worst path of
+``sdm_monitor`` is the drift detector's 16 x 6 term product from the same
+port (``u_drift.cross_iq_r``, +26.2 ps, and +50.9 ps in the first run),
+which is not split because its product has 22 bits.
+
+Two of the stage rule items were not changed. The recovery controller's
+magnitude stage already holds one 32-bit add with its carry out and one
+2:1 select (the INIT value), and the decision stage saturates the sum as
+it reads it, with no add in that path. The AGC's cycle 10 add still has the
+rounding half of y as a constant third operand beside the saturation and
+the repeat job's select. The constant sits at bit 4 of the sum of the
+parts, so it cannot be the carry in of the add, and no part product has a
+free bit there. Removing it needs a carry-save stage or one more cycle,
+which moves the AGC latency and the sample-side offsets.
+
+Several multiplies of the carrier and the monitor are still single stages
+with products wider than 24 bits: the PD detector's squares, power gate
+and gain product, the statistics' error square, the coarse estimator's
+products and the monitor's fourth-power lock detector. Of these, only the
+coarse estimator's product failed in the second full run (-97.5 ps).
+
 Gate-level simulation
 ---------------------
 

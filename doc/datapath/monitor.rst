@@ -43,12 +43,12 @@ bits. A part outside -2^13 to 2^13 - 1 squares to at least 2^26, and a flag
 registered beside the operands forces the saturation for it. An assertion
 compares x with the sum formed at the full 16 bits.
 
-Each square is formed as two part products, the error part times its own
-signed high 7 bits and times its unsigned low 7 bits. The parts are
-registered straight from the slicer's error, the next cycle adds the I and
-Q parts of each kind, and the third adds the two sums, with the low sum
-shifted by 7, ahead of the saturation. x is therefore ready 3 cycles after
-the error, as before the split.
+Each square is cut into the signed high 7 bits h and the unsigned low 7
+bits l of its error part, so that e^2 = h^2 2^14 + h l 2^8 + l^2. The three
+small products are registered straight from the slicer's error. The next
+cycle places h^2 and l^2 side by side, since they do not overlap, and adds
+h l 2^8 to them. The third cycle adds the two squares ahead of the
+saturation, so x is ready 3 cycles after the error, as before.
 
 ::
 
