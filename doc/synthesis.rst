@@ -847,7 +847,8 @@ Error power and MER).
 The unit tests of both units (``carrier_detector_arithmetic``,
 ``carrier_detectors``, ``carrier_rotator``, ``carrier_dd_linear_range``,
 ``carrier_loop``, ``carrier_scurve``, ``monitor_random``, ``monitor_mer``,
-``monitor_lock``, ``monitor_drift``) and the eight CI top-level model
+``monitor_lock``, ``monitor_occupancy``, ``monitor_phase_hit``,
+``monitor_slip``, ``monitor_drift``) and the eight CI top-level model
 tests (``topmodel_*``) pass unchanged.
 
 Each unit was run with ``make synth SYNTH_TOP=<top>``. The slack of each
