@@ -344,6 +344,15 @@ Global registers
      - Bits 4:0 ``SHIFT``, the right shift s of the equalizer's phase
        anchor turn. 0 selects the modulation's default, 1 to 30 are used
        as s, and 31 turns the anchor off. Reset 0.
+   * - 0x054
+     - ``LEVEL_STEP``
+     - RW
+     - The AGC's level-step detector: bits 7:0 ``UP``, UQ2.6, and bits
+       15:8 ``DOWN``, UQ0.8, the ratios of a block's mean power to the
+       AGC target outside which the block counts, and bits 19:16
+       ``COUNT``, the blocks of 16 symbols in a row that make a step (0
+       turns the detector off). Reset 0x00026680 (+3.0 dB, -4.0 dB, 2
+       blocks).
 
 Reset values of the global registers not given above are listed in the
 register header ``include/sdm_regs.h`` and the register package
@@ -410,6 +419,9 @@ to a bit clears it. A bit is set by its event whatever the enables say.
    * - 14
      - ``QUAD_JUMP``
      - A quadrant jump is detected.
+   * - 15
+     - ``LEVEL_STEP``
+     - The AGC detects a step of the input level.
 
 ``o_irq`` is high while ``CTRL.IRQ_EN`` is set and ``IRQ_SUMMARY`` is not
 zero.
@@ -798,11 +810,22 @@ jumps only flag and count.
      - 48 symbols
      - 256-QAM at 30 dB Es/N0 or better, in at least 99.99% of hits.
        Re-acquire with the equalizer kept.
+   * - Level step (AGC)
+     - 48 symbols
+     - A step of the input level by 6 dB up or down, at any symbol rate and
+       for every constellation, in SETTLE, ACQ, NARROW or TRACK once the
+       AGC has settled. Counted from the step at the AGC's input to the
+       sample that carries the event. Re-acquire with the equalizer and
+       frequency kept in TRACK, restart the present attempt otherwise,
+       with no failed attempt counted. A loss of lock declared within the
+       64 records before the step joins the same re-acquisition and is
+       not counted either.
    * - Level step (drift detector)
      - 51 symbols
      - A step of the input level by 6 dB up or down while tracking, in at
        least 99.99% of steps on 16-QAM and 64- to 1024-QAM. 32-QAM reaches
-       99.67%, and QPSK has not been analysed. Raised as a phase hit. A
+       99.67%, and QPSK has not been analysed. Raised as a phase hit, and
+       a backup to the AGC's detector. A
        slow frequency ramp that the loop follows with a lag of under 3.5
        degrees is not bounded (README, known issues).
    * - Loss of lock (MER)

@@ -27,8 +27,15 @@ programmed speed and then average over a window that doubles with every
 doubling of the age, which is close to the best a blind estimate of a
 constant can do. Their noise in tracking falls by 3 dB per step.
 
+The AGC also watches the level itself. A level-step detector compares the
+output power of each block of 16 symbols with the target, and a channel
+whose power stays outside a programmed ratio for a programmed number of
+blocks in a row is given its acquisition shifts and its age gear back at
+once. The step travels in-band to the symbol side, where the recovery
+controller re-acquires (see Level step).
+
 The per-channel state is one word of RAM 0, a 1R1W context RAM behind
-``sdm_ram_1r1w`` (32 words of 154 bits plus parity). It is read 1 cycle
+``sdm_ram_1r1w`` (32 words of 211 bits plus parity). It is read 1 cycle
 after the job enters and written 20 cycles after, so a channel's jobs must
 be at least 20 cycles apart, which is the sample scheduler's spacing. An
 assertion checks that no job reads while a job of its channel is between
@@ -77,6 +84,10 @@ Ports
      - 20
      - ``AGC_TRACK`` fields, dc in bits 4:0, gain 9:5, phase 14:10 and agc
        19:15. Sampled 1 cycle after the job enters.
+   * - ``i_level_step``
+     - in
+     - 20
+     - ``LEVEL_STEP`` bits 19:0. Sampled 1 cycle after the job enters.
    * - ``i_inject_arm``
      - in
      - 1
@@ -99,9 +110,10 @@ Ports
      - ``sample_flow_t``
      - The job with its corrected sample.
 
-Every field of ``o_flow`` except ``i``, ``q`` and ``sparity`` is copied
-from the job (``los`` and ``gap`` from its word). ``sparity`` is set when
-the job's read found bad parity and the job is not marked reinit.
+Every field of ``o_flow`` except ``i``, ``q``, ``sparity`` and ``step`` is
+copied from the job (``los`` and ``gap`` from its word). ``sparity`` is set
+when the job's read found bad parity and the job is not marked reinit.
+``step`` is set on the job that follows a detected level step.
 
 Context word
 ~~~~~~~~~~~~
@@ -145,6 +157,42 @@ Context word
      - unsigned
      - 0
      - Samples that have updated the loops, saturating at 2^20 - 1.
+   * - ``quarter``
+     - 159:154
+     - unsigned
+     - 0
+     - T/4 interpolants of the channel in the present block, modulo 64.
+   * - ``acc_up``
+     - 181:160
+     - signed
+     - 0
+     - Block sum of p_n - h_up.
+   * - ``acc_down``
+     - 203:182
+     - signed
+     - 0
+     - Block sum of p_n - h_down.
+   * - ``run``
+     - 207:204
+     - unsigned
+     - 0
+     - Blocks in a row outside the ratio.
+   * - ``armed``
+     - 208
+     - flag
+     - 0
+     - A block inside the ratio has ended since the last reinit, LOS or
+       step.
+   * - ``pending``
+     - 209
+     - flag
+     - 0
+     - A step was detected on the previous job.
+   * - ``hold``
+     - 210
+     - flag
+     - 0
+     - The tracking bit is ignored until a job arrives without it.
 
 A job marked reinit uses the reset values in place of its read and ignores
 the read parity. A job that is not marked reinit and reads bad parity also
@@ -291,7 +339,9 @@ uses the new shifts (a repeat job or a job marked LOS updates nothing). An updat
 job stores age' = min(age + 1, 2^20 - 1). A job whose word is marked LOS
 stores age' = 0, so the loops come back at their programmed speed after a
 loss of signal, when the level may have changed. A repeat job leaves the
-age as it is.
+age as it is. A job that detects a level step also stores age' = 0 (see
+Level step), and while ``hold`` is set a job's tracking bit is taken as 0
+for the choice of shifts.
 
 ::
 
@@ -344,9 +394,73 @@ shifts reach 15 at an age of 2^14 samples.
 At the programmed shifts the four loops together leave an error about
 37 dB below the signal at the T/2 output, which was the largest term of
 the tracking budget before the TRACK shifts. ``GEAR`` = 0 keeps the
-programmed shifts. Note that a level step without LOS is followed at the geared speed (a time constant
-of about 1.7 ms for the AGC at shift 16), so software should restart a
-channel whose input level it changes.
+programmed shifts. A level step without LOS would be followed at the
+geared speed (a time constant of about 1.7 ms for the AGC at shift 16).
+The level-step detector below catches a step of 6 dB and sets the age back
+to zero, so the loops follow it at their programmed speed.
+
+Level step
+~~~~~~~~~~
+
+The detector works on blocks of 16 symbols, counted as 64 T/4
+interpolants with the ``owed`` field of each job, so a block holds 32 to
+224 input samples over the range of symbol rates and at least 16 symbols
+at every rate. Fewer symbols would not do, because the mean power of a few
+1024-QAM symbols varies too much. Over 16 symbols of an RRC-shaped 1024-QAM
+signal the block power has a standard deviation of 0.16 of its mean, and
+it fell below 0.4 of the mean in none of 100,000 blocks of the model.
+
+The thresholds are taken from ``LEVEL_STEP``: ``UP`` (bits 7:0, UQ2.6),
+``DOWN`` (bits 15:8, UQ0.8) and ``COUNT`` (bits 19:16). With T_n the
+target in the units of p_n below (T >> (S - 8), from 256 for QPSK to 341
+for 1024-QAM), each job forms
+
+::
+
+   h_up   = trunc(T_n * UP, 6)                        11 bits
+   h_down = trunc(T_n * DOWN, 8)                      9 bits
+   p_n    = min(trunc(s_ii + s_qq, S - 8), 4095)      UQ4.8 of 2^S
+
+An updating job (neither a repeat job nor marked LOS) adds p_n - h_up to
+``acc_up`` and p_n - h_down to ``acc_down``, each add saturating at 22
+bits. Every job that is not marked LOS adds its ``owed`` to ``quarter``.
+When that add carries past 63 the job ends the block, and its own sample
+is the last one of it. The block is then judged as follows.
+
+* It is outside the ratio when ``acc_up`` > 0 (mean power above
+  ``UP`` x T) or ``acc_down`` < 0 (mean power below ``DOWN`` x T), both
+  after the job's own add.
+* A block inside the ratio sets ``armed`` and clears ``run``.
+* A block outside the ratio with ``armed`` set counts ``run`` up by one.
+  When the new count reaches ``COUNT`` the job detects a step. A block
+  outside the ratio with ``armed`` clear changes nothing.
+* Both sums start again from zero for the next block.
+
+A job that detects a step stores age' = 0, ``pending`` and ``hold`` set,
+and ``armed`` and ``run`` cleared. The channel's next job, which reads
+``pending``, sets ``step`` on its output and clears ``pending``. Because it
+reads an age of 0 and ``hold`` set, it already runs at the programmed
+(acquisition) shifts. ``hold`` is cleared by the first job without the
+tracking bit, which is the landing of the track off that the recovery
+controller sends when it leaves TRACK. Until then the loops ignore the
+tracking bit. A job marked LOS clears ``quarter``, both sums, ``run``,
+``armed`` and ``pending`` (LOS outranks the step on the symbol side), and
+it keeps ``hold`` under the same rule. ``COUNT`` = 0 turns the detector off.
+
+``armed`` keeps a channel whose AGC is still converging, after a reinit,
+after LOS or after a step, from being flagged again. It arms on the first
+block that ends inside the ratio. A channel that never reaches the ratio
+(an input far outside the AGC's range) is never flagged.
+
+The reset value of ``LEVEL_STEP`` is 0x00026680: ``UP`` 2.0 (+3.0 dB),
+``DOWN`` 0.398 (-4.0 dB) and ``COUNT`` 2. A step of 6 dB up or down is
+then detected within 48 symbols of the step at every symbol rate, in
+acquisition and in tracking, and the job that carries ``step`` follows
+within one input sample. A block that holds at least a third of its
+symbols after a step up, or four fifths after a step down, is already
+outside the ratio, so the bound is reached only when the step falls near
+the end of a block. Live data at 30 dB stays inside the ratio, and two
+blocks in a row outside it are needed to trip.
 
 Convergence test
 ~~~~~~~~~~~~~~~~
@@ -377,6 +491,27 @@ marked LOS is placed at the middle of the run. The pass limits are:
 Without the LOS freeze the power after the dropout is 4 dB high, so the
 last limit shows the freeze.
 
+Level-step test
+~~~~~~~~~~~~~~~
+
+``agc_step`` runs RRC-shaped QPSK, 256-QAM and 1024-QAM channels at 30 dB
+with ``owed`` taken from a timing NCO at 1, 3.5 and 7 Msym/s, each through
+the RTL and the bit-accurate model (``dv/agc/agc_model.py``), which must
+agree on every output and every context word. After the AGC has settled,
+each channel takes steps of +6 dB and -6 dB, half of them with the
+tracking bit set, with a track off landing 16 interpolants after the step
+flag. The pass limits are:
+
+* Every step is flagged exactly once, on the job after the detecting job,
+  within 48 symbols of the step.
+* The flagged job and the jobs after it run at the programmed shifts until
+  the tracking bit is set again.
+* No job is flagged before the first step, over 20,000 symbols of each
+  channel, and none between a step's flag and the next step.
+
+``agc_random`` and ``agc_converge`` also run with the detector on at its
+reset value.
+
 Pipeline
 ~~~~~~~~
 
@@ -400,10 +535,13 @@ barrel shifter and a saturation but no adder.
    * - 1
      - Context RAM read. Target, normalizing shift and programmed loop
        shifts looked up.
+   * - 2
+     - T_n * UP and T_n * DOWN.
    * - 3
      - Read data and parity arrive. Reset-value selection and DC removal.
        Bit length of the age, geared loop shifts or the TRACK shifts, and
-       the new age.
+       the new age. ``quarter`` + ``owed`` and ``run`` + 1. ``step`` from
+       ``pending``.
    * - 4
      - d_i times the two halves of p16. DC step shifted.
    * - 5
@@ -426,18 +564,19 @@ barrel shifter and a saturation but no adder.
    * - 12
      - s_ii, s_qq and y_i * y_q.
    * - 13
-     - T - s_ii and s_ii - s_qq.
+     - T - s_ii, s_ii - s_qq and s_ii + s_qq.
    * - 14
-     - Power error.
+     - Power error. p_n.
    * - 15
-     - Normalization of the three errors.
+     - Normalization of the three errors. p_n - h_up and p_n - h_down.
    * - 16
      - g24 times the two halves of e_agc. Phase and gain steps shifted.
+       Block sums updated.
    * - 17
-     - g24 * e_agc. p and c updated.
+     - g24 * e_agc. p and c updated. Block verdict.
    * - 18
-     - AGC step shifted.
+     - AGC step shifted. Detector fields of the context word.
    * - 19
      - g updated.
    * - 20
-     - Context RAM write.
+     - Context RAM write, with age' = 0 on a detected step.

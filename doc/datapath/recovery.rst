@@ -36,17 +36,17 @@ The job's control follows from its state alone.
      - First job after a reinit. Always followed by SETTLE.
    * - SETTLE
      - ACQ
-     - CMA
+     - CMA or FREEZE
      - 1
      - Blind equalizer convergence with the DFE off, carrier loop frozen.
    * - ACQ
      - ACQ
-     - CMA
+     - CMA or FREEZE
      - 0
      - Carrier pull-in with the ACQ gear.
    * - NARROW
      - NARROW
-     - CMA
+     - CMA or FREEZE
      - 0
      - Diagonal lock reached, PD with the NARROW gear.
    * - TRACK
@@ -67,8 +67,32 @@ The job's control follows from its state alone.
 
 Code 7 is decoded as INIT. A frozen carrier loop runs with zero error, so
 its phase keeps advancing at the held frequency. Every path from TRACK back
-to ACQ passes SETTLE, and the equalizer clears the DFE taps on every CMA
-job there.
+to ACQ passes SETTLE.
+
+SETTLE, ACQ and NARROW run the equalizer in CMA only while its taps have
+never run DD since the equalizer was last reset. Both context words carry
+a ``kept`` bit for this. It is set by every job whose next state is
+TRACK, because the equalizer runs DD from the first TRACK job on. It is
+cleared with the reset values (an add, a full restart landing, and a
+parity error in either word, which requests a full restart) and by every
+job that reports divergence, whatever that job decides, because the
+equalizer then resets its own taps. While ``kept`` is set, SETTLE, ACQ and
+NARROW use FREEZE in place of CMA. The FFE and DFE taps are then held, the
+DFE keeps its taps and its output, no tap turns, and full DD resumes at
+TRACK entry. So a re-acquisition that keeps the equalizer (phase hit, loss
+of lock, LOS, overflow, a sample-side restart, a level step and every
+other failed attempt) runs no CMA, which on 512- and 1024-QAM would pull a
+converged DD solution away to one that CMA can reach, and would leave DFE
+taps that later cancel an echo a second time. The phases start again from
+CMA only after the equalizer has been reset (add, full restart,
+divergence, symbol-side parity).
+
+The equalizer holds its divergence count on FREEZE jobs, the monitor's
+detectors are gated by the state alone, and the carrier's detectors do not
+see the equalizer mode, so no unit waits for CMA jobs. Note that a channel
+whose DD taps are wrong (a lock on a false phase that reached TRACK) keeps
+them through its later attempts until divergence or the escalation to a
+full restart resets the equalizer.
 
 The control also carries the centre load with its new centre (see
 Frequency search) and the default tau bit. While that bit is set the top
@@ -182,6 +206,11 @@ including those whose action is overruled.
    * - Divergence
      - SETTLE, ACQ, NARROW, TRACK
      - The equalizer resets itself. SETTLE with the frequency kept.
+   * - Level step
+     - SETTLE, ACQ, NARROW, TRACK
+     - Either interpolant carries ``step``. SETTLE with the equalizer kept,
+       the count started over and the centre load left as it is. Not a
+       failed attempt (see Level step).
    * - SETTLE end
      - SETTLE
      - ACQ, with the centre load when one is pending.
@@ -214,6 +243,54 @@ including those whose action is overruled.
      - TRACK
      - The record is invalid. No change of state.
 
+Level step
+~~~~~~~~~~
+
+The AGC flags a step of the input level in-band, and we treat it like the
+end of LOS rather than as a failed attempt, because the loops and the
+equalizer were right for the old level and only need the AGC to settle at
+the new one. A job that acts on the step goes to SETTLE with ``kept``
+unchanged and its count started over, and it leaves ``load`` as it is.
+
+* In TRACK the channel re-acquires at the last good estimate. ``load`` is
+  LOAD_KEEP there, so the carrier keeps its centre and frequency.
+* In ACQ or NARROW the present attempt starts again. ``load`` is LOAD_KEEP
+  there too, so the window keeps the centre it was given at ACQ entry, and
+  the next ACQ entry loads the timeout from the unchanged ``limit``. The
+  failed attempt count, the search position and the doublings are
+  unchanged.
+* In SETTLE only the count starts over, and a pending centre load is kept.
+
+``RELOCKS`` counts the step when it leaves ACQ, NARROW or TRACK, as for any
+other entry into SETTLE.
+
+A loss of lock that was declared within the 64 records before the step is
+merged with it into one re-acquisition. A failed attempt whose cause is
+loss of lock and that does not escalate sets the history's ``merge``
+count to 64 and ``doubled`` to whether it doubled the timeout. Its cause is
+loss of lock when the job raises ``LOSS_OF_LOCK``. Every
+other job of the channel counts ``merge`` down to 0, and any other failed
+attempt, a qualification and the reset values clear it. A job that acts
+on a level step while ``merge`` is not 0 undoes the failed attempt as
+follows, clears ``merge`` and does not count a relock.
+
+* The failed attempt count goes down by one.
+* The search moves back one position. A negative offset becomes the
+  positive one of the same magnitude, and a positive offset of magnitude m
+  becomes the negative one of magnitude m - df (offset 0 when m = df,
+  which reads as a negative offset of magnitude 0).
+* When ``doubled`` is set, the doublings go down by one and the timeout
+  limit is halved (a right shift, exact unless the doubling saturated).
+* ``load`` becomes LOAD_KEEP, so the frequency is kept as for a step in
+  TRACK.
+
+A step whose loss of lock escalated finds the channel in RESTART and is not
+merged. A loss of lock and a step on the same job need no merge, because
+the step's row comes first.
+
+Failed attempts
+~~~~~~~~~~~~~~~
+
 A failed attempt goes to SETTLE with the next frequency offset and the
 timeout doubled, or escalates when it is the K-th. A SETTLE entered again
 from SETTLE (overflow, divergence) starts its count over and keeps a
@@ -221,9 +298,9 @@ pending centre load. A pending centre load also survives a SETTLE left for
 HOLD or for a sample-side RESTART before ACQ is reached. The frequency is
 kept by leaving the carrier's centre alone.
 
-Every re-acquisition passes through SETTLE, so the equalizer is in CMA with
-the DFE off before ACQ. ``RELOCKS`` bits 15:0 count the entries into SETTLE
-from ACQ, NARROW, TRACK, HOLD or a sample-side RESTART. Bits 31:16 count
+Every re-acquisition passes through SETTLE. ``RELOCKS`` bits 15:0 count
+the entries into SETTLE from ACQ, NARROW, TRACK, HOLD or a sample-side
+RESTART, except the one of a merged level step. Bits 31:16 count
 escalations.
 
 Sticky events
@@ -264,6 +341,8 @@ Sticky events
      - Failed attempts escalate.
    * - ``CYCLE_SLIP``, ``QUAD_JUMP``
      - State TRACK and the monitor reports one.
+   * - ``LEVEL_STEP``
+     - Either interpolant carries ``step``, in any state.
 
 ``o_invalidate`` is raised with every event except ``LOCK``. The output
 unit then marks the held records invalid.
@@ -482,7 +561,8 @@ units that finish earlier must be delayed to ``E`` by the top level.
      - 1, ``symbol_job_t``
      - 0
      - The job. Only ``ch``, ``reinit``, ``icount`` and the ``restart``,
-       ``sparity``, ``los`` and ``gap`` flags of both interpolants are used.
+       ``sparity``, ``los``, ``gap`` and ``step`` flags of both
+       interpolants are used.
    * - ``o_ctl_valid``, ``o_ctl``
      - out
      - 1, ``recovery_ctl_t``
@@ -573,7 +653,7 @@ units that finish earlier must be delayed to ``E`` by the top level.
      - An event was raised on this record.
    * - ``o_events``
      - out
-     - 15
+     - 16
      - E + 3
      - Sticky events of the job, bit positions of ``event_e``.
    * - ``o_status``
@@ -611,16 +691,16 @@ parity of both writes. Every reset value is zero, which is INIT.
      - Write
      - Bits
    * - Control
-     - State, qualified, centre load, centre, default tau
+     - State, qualified, centre load, centre, default tau, kept
      - 0
      - E + 3
-     - 38
+     - 39
    * - History
      - State, flags, counts, timeout, search position, steady reference,
-       counters, command fields
+       counters, command fields, kept, merge count and doubled
      - E - 2
      - E + 3
-     - 210
+     - 219
 
 A job with ``reinit`` takes reset values for both words and ignores their
 parity. A word with bad parity is handled as described under Parity errors
@@ -637,7 +717,9 @@ E - 2 and registered with the event inputs at E + 1. Stage E + 1 applies
 the reset values and forms every increment, compare and sum (counts,
 countdown, timeout doubling, search offset, steady drift, centre addend).
 Stage E + 2 takes the decision, adds the centre, merges and sends the commands
-and assembles both words. The landing compare of Command spacing is made
+and assembles both words. The undo of a merged loss of lock is prepared at
+E + 1 beside the increments (attempt count less one, magnitude less df,
+doublings less one, limit halved), and stage E + 2 selects it. The landing compare of Command spacing is made
 at E + 1 on the history word as read.
 
 The search offset magnitude is added to the step from the history word as
@@ -715,13 +797,23 @@ with assertions on.
        track off held. Checks that each command is sent on exactly the job
        whose count equals L with count = ``icount`` + 16 of that job, the
        kind and full flag sent, and the landing.
+   * - ``recovery_level_step``
+     - Level steps on channels in TRACK, in SETTLE, in ACQ and in NARROW,
+       and steps 1 to 70 jobs after a loss of lock. Checks SETTLE with the
+       count started over, the failed attempt count, search position,
+       doublings and limit unchanged (or restored for a merge within 64
+       jobs, and left for a merge after 64), the centre load of the next
+       ACQ entry, ``RELOCKS``, ``LEVEL_STEP`` and the invalidate, and the
+       equalizer mode: FREEZE in SETTLE, ACQ and NARROW after TRACK was
+       reached, DD at TRACK entry, and CMA again after divergence, a
+       symbol parity error and a full restart.
    * - ``recovery_random``, ``recovery_random_parity``
      - Random event streams on 8 and 12 channels (12,000 and 14,400 jobs)
        with reinits, flagged pairs, LOS bursts, configuration changes and
        parity errors and injections. Each run must raise every event and
        visit every state.
 
-All eight CI tests pass. ``recovery_random_long`` (32 channels) is listed
+All nine CI tests pass. ``recovery_random_long`` (32 channels) is listed
 as a long test.
 
 Limitations

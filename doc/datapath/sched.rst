@@ -270,7 +270,7 @@ Interpolant FIFOs
 ~~~~~~~~~~~~~~~~~
 
 The 32 FIFOs of ``INTERP_DEPTH`` (8) T/2 samples share one
-``sdm_ram_1r1w`` of 256 words of 50 bits, addressed by channel and slot.
+``sdm_ram_1r1w`` of 256 words of 51 bits, addressed by channel and slot.
 Pointers, counts and a copy of each slot's ``ontime`` bit are flops.
 
 * A write is registered and reaches the RAM one cycle later. The count

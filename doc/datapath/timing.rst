@@ -292,7 +292,7 @@ must still show lock on at least 90% of its last 1,000 symbols.
 In-band flags and snapshot
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Every job's flags are ``gap``, ``los``, ``restart`` and ``sparity``, where
+Every job's flags are ``gap``, ``los``, ``restart``, ``step`` and ``sparity``, where
 ``sparity`` is the incoming flag ORed with any parity error the timing unit
 finds on the job. A job that produces no T/2 sample adds its flags to the
 channel's pending flags in RAM 3. A job that produces a T/2 sample puts
@@ -344,9 +344,9 @@ nothing owed writes back the state it read.
      - T[0] to T[18], I and Q
    * - 3
      - loop
-     - 151
+     - 152
      - P and M (64), I (25), m (24), a (24), n (8), lock, runaway, pending
-       gap, los, restart and sparity
+       gap, los, restart, step and sparity
 
 The reset value of every field is zero. A job with ``reinit`` uses the
 reset values in place of every read and ignores that read's parity. A job
