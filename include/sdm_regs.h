@@ -26,6 +26,7 @@
 #define SDM_AGC_TRACK         0x03Cu
 #define SDM_PROFILE(n)        (0x040u + 4u * (n))
 #define SDM_EQ_ANCHOR         0x050u
+#define SDM_LEVEL_STEP        0x054u
 
 /* Per-channel blocks */
 #define SDM_STICKY(ch)        (0x100u + 4u * (ch))
@@ -105,6 +106,7 @@
 #define SDM_PROFILE_RESET       0x16430861u
 #define SDM_PROFILE1_RESET      0x16440C81u
 #define SDM_EQ_ANCHOR_RESET     0x00000000u
+#define SDM_LEVEL_STEP_RESET    0x00026680u
 #define SDM_MER_THR_RESET       0x00000000u
 #define SDM_DWELL_RESET         0x10000400u
 #define SDM_TIMEOUT_RESET       0x32009C40u

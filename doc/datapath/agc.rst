@@ -430,7 +430,9 @@ is the last one of it. The block is then judged as follows.
 * It is outside the ratio when ``acc_up`` > 0 (mean power above
   ``UP`` x T) or ``acc_down`` < 0 (mean power below ``DOWN`` x T), both
   after the job's own add.
-* A block inside the ratio sets ``armed`` and clears ``run``.
+* A block inside the ratio clears ``run``, and it sets ``armed`` when the
+  age as read has reached 2^(f + 2), f being the AGC loop's field of
+  ``AGC_LOOP``.
 * A block outside the ratio with ``armed`` set counts ``run`` up by one.
   When the new count reaches ``COUNT`` the job detects a step. A block
   outside the ratio with ``armed`` clear changes nothing.
@@ -448,9 +450,15 @@ tracking bit. A job marked LOS clears ``quarter``, both sums, ``run``,
 it keeps ``hold`` under the same rule. ``COUNT`` = 0 turns the detector off.
 
 ``armed`` keeps a channel whose AGC is still converging, after a reinit,
-after LOS or after a step, from being flagged again. It arms on the first
-block that ends inside the ratio. A channel that never reaches the ratio
-(an input far outside the AGC's range) is never flagged.
+after LOS or after a step, from being flagged again. A channel whose power
+approaches the target slowly can spend many blocks near a threshold, where
+the block noise of 1024-QAM makes two blocks in a row outside the ratio
+likely, so arming waits for the age as well. By an age of 2^(f + 2) the
+AGC has had about 5 time constants at its geared shifts, which leaves a
+6 dB error at about 0.03 dB. With the reset value of ``AGC_LOOP`` that is
+16,384 samples (1.2 ms), so a second step within 1.2 ms of the first is
+left to the monitor's drift detector. A channel that never reaches the
+ratio (an input far outside the AGC's range) is never flagged.
 
 The reset value of ``LEVEL_STEP`` is 0x00026680: ``UP`` 2.0 (+3.0 dB),
 ``DOWN`` 0.398 (-4.0 dB) and ``COUNT`` 2. A step of 6 dB up or down is
@@ -495,22 +503,29 @@ Level-step test
 ~~~~~~~~~~~~~~~
 
 ``agc_step`` runs RRC-shaped QPSK, 256-QAM and 1024-QAM channels at 30 dB
-with ``owed`` taken from a timing NCO at 1, 3.5 and 7 Msym/s, each through
-the RTL and the bit-accurate model (``dv/agc/agc_model.py``), which must
-agree on every output and every context word. After the AGC has settled,
-each channel takes steps of +6 dB and -6 dB, half of them with the
-tracking bit set, with a track off landing 16 interpolants after the step
-flag. The pass limits are:
+Es/N0 with ``owed`` taken from the symbol rate at 1, 3.5 and 7 Msym/s,
+through the RTL and the bit-accurate model (``dv/agc/agc_model.py``),
+which must agree on every output. Each channel starts 6 dB below its final
+level, settles for 20,000 samples, runs 20,000 symbols without a step and
+then takes steps of +6, -6, -6 and +6 dB, 24,000 samples apart and each at
+a random place in its block. ``AGC_TRACK`` gives every loop a TRACK shift,
+and half of the steps arrive with the tracking bit set, which stays set
+until 8 symbols after the latency bound, as a track off would land. A
+tenth channel at full scale owes no interpolants, so its block sums
+saturate. The pass limits are:
 
-* Every step is flagged exactly once, on the job after the detecting job,
-  within 48 symbols of the step.
-* The flagged job and the jobs after it run at the programmed shifts until
-  the tracking bit is set again.
-* No job is flagged before the first step, over 20,000 symbols of each
-  channel, and none between a step's flag and the next step.
+* Every step is flagged exactly once, within 48 symbols and one sample of
+  the step.
+* The flagged job reads an age of 0 and ``hold`` set, and no job of a
+  channel with the tracking bit set takes the TRACK shifts between the
+  flag and the end of that bit.
+* No job is flagged before the first step, and none between a step's flag
+  and the next step.
 
-``agc_random`` and ``agc_converge`` also run with the detector on at its
-reset value.
+``agc_random`` draws ``LEVEL_STEP`` from the reset value, tight ratios
+that trip on its random levels, one block, the largest count and 0, and
+one channel in eight owes no interpolants. It must reach a detection and
+a run of blocks outside the ratio.
 
 Pipeline
 ~~~~~~~~
@@ -540,8 +555,8 @@ barrel shifter and a saturation but no adder.
    * - 3
      - Read data and parity arrive. Reset-value selection and DC removal.
        Bit length of the age, geared loop shifts or the TRACK shifts, and
-       the new age. ``quarter`` + ``owed`` and ``run`` + 1. ``step`` from
-       ``pending``.
+       the new age. ``quarter`` + ``owed``, ``run`` + 1 and the age compare
+       for arming. ``step`` from ``pending``.
    * - 4
      - d_i times the two halves of p16. DC step shifted.
    * - 5

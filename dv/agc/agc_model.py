@@ -5,8 +5,19 @@ NORM_SHIFT = {0: 7, 1: 9, 2: 10, 3: 11, 4: 12, 5: 13, 6: 14, 7: 15}
 LATENCY = 11
 WRITE_DELAY = 20
 
-RESET_STATE = {"dc_i": 0, "dc_q": 0, "p": 0, "c": 1 << 27, "g": 1 << 23, "age": 0}
+RESET_STATE = {"dc_i": 0, "dc_q": 0, "p": 0, "c": 1 << 27, "g": 1 << 23, "age": 0,
+               "quarter": 0, "acc_up": 0, "acc_down": 0, "run": 0, "armed": 0, "pending": 0,
+               "hold": 0}
 AGE_MAX = (1 << 20) - 1
+
+# Level-step detector
+LEVEL_STEP_RESET = 0x26680  # UP 2.0, DOWN 0.398, COUNT 2
+TARGET_NORM = {m: TARGET[m] >> (NORM_SHIFT[m] + 4) for m in TARGET}
+BLOCK_QUARTERS = 64  # T/4 interpolants in a block of 16 symbols
+ACC_W = 22
+RUN_MAX = 15
+POWER_MAX = 4095
+ARM_GEAR = 2  # the detector arms once the age reaches 2^(k_agc + 2)
 
 
 def trunc(x, s):
@@ -64,10 +75,50 @@ def loop_shifts(agc_loop, age=0, agc_track=None):
     return shifts
 
 
-def step(state, x_i, x_q, modulation, agc_loop, repeat, los, agc_track=None):
-    """One job on a selected state. Returns (y_i, y_q, next state)."""
+def level_step(state, power, modulation, repeat, los, tracked, owed, level, settled):
+    """Detector fields after the job, and whether the job detects a step."""
+    hold = int(state["hold"] and tracked)
+    if los:
+        HITS["step_los"] = HITS.get("step_los", 0) + 1
+        return dict(quarter=0, acc_up=0, acc_down=0, run=0, armed=0, pending=0, hold=hold), False
+    up, down, count = level & 255, (level >> 8) & 255, (level >> 16) & 15
+    h_up = (TARGET_NORM[modulation] * up) >> 6
+    h_down = (TARGET_NORM[modulation] * down) >> 8
+    p_n = limit("p_n", power >> (NORM_SHIFT[modulation] + 4), 0, POWER_MAX)
+    acc_up, acc_down = state["acc_up"], state["acc_down"]
+    if not repeat:
+        acc_up = sat_named("acc", acc_up + p_n - h_up, ACC_W)
+        acc_down = sat_named("acc", acc_down + p_n - h_down, ACC_W)
+    quarter = state["quarter"] + owed
+    fields = dict(quarter=quarter % BLOCK_QUARTERS, acc_up=acc_up, acc_down=acc_down,
+                  run=state["run"], armed=state["armed"], pending=0, hold=hold)
+    if quarter < BLOCK_QUARTERS:
+        return fields, False
+    outside = acc_up > 0 or acc_down < 0
+    run_inc = min(state["run"] + 1, RUN_MAX)
+    detect = bool(state["armed"] and outside and count != 0 and run_inc >= count)
+    fields.update(acc_up=0, acc_down=0)
+    if detect:
+        HITS["step_detect"] = HITS.get("step_detect", 0) + 1
+        fields.update(armed=0, run=0, pending=1, hold=1)
+    elif not outside:
+        fields.update(armed=int(state["armed"] or settled), run=0)
+    elif state["armed"]:
+        HITS["step_run"] = HITS.get("step_run", 0) + 1
+        fields.update(run=run_inc)
+    return fields, detect
+
+
+def step(state, x_i, x_q, modulation, agc_loop, repeat, los, agc_track=None, owed=0,
+         level=LEVEL_STEP_RESET):
+    """One job on a selected state. Returns (y_i, y_q, next state).
+
+    agc_track is None on a job without the tracking bit. A channel whose detector holds the
+    tracking bit off after a step takes the geared shifts.
+    """
     age = state["age"]
-    k = loop_shifts(agc_loop, age, agc_track)
+    tracked = agc_track is not None
+    k = loop_shifts(agc_loop, age, agc_track if not state["hold"] else None)
     dc_i, dc_q, p, c, g = (state[name] for name in ("dc_i", "dc_q", "p", "c", "g"))
 
     d_i = 16 * x_i - trunc(dc_i, 8)
@@ -91,10 +142,13 @@ def step(state, x_i, x_q, modulation, agc_loop, repeat, los, agc_track=None):
     e_gain = sat_named("e_gain", trunc(s_ii - s_qq, shift), 16)
     e_phase = sat_named("e_phase", trunc(y_i * y_q, shift), 16)
 
+    settled = age.bit_length() > ((agc_loop >> 12) & 15) + ARM_GEAR
+    fields, detect = level_step(state, s_ii + s_qq, modulation, repeat, los, tracked, owed, level,
+                                settled)
     if repeat:
-        return y_i, y_q, dict(state)
+        return y_i, y_q, dict(state, **fields, age=0 if detect else state["age"])
     if los:
-        return y_i, y_q, dict(state, age=0)
+        return y_i, y_q, dict(state, **fields, age=0)
     p_step = sat_named("p_step", trunc(65536 * e_phase, k["phase"]), 29)
     c_step = sat_named("c_step", trunc(32768 * e_gain, k["gain"]), 29)
     g_step = sat_named("g_step", trunc(g24 * e_agc, 6 + k["agc"]), 31)
@@ -104,17 +158,21 @@ def step(state, x_i, x_q, modulation, agc_loop, repeat, los, agc_track=None):
         "p": sat_named("p", p + p_step, 28),
         "c": limit("c", c + c_step, 0, (1 << 28) - 1),
         "g": limit("g", g + g_step, 1 << 14, (1 << 30) - 1),
-        "age": min(age + 1, AGE_MAX),
+        "age": 0 if detect else min(age + 1, AGE_MAX),
+        **fields,
     }
 
 
 class AgcModel:
     """Context RAM 0 and the per-job rule for reinit and parity."""
 
-    def __init__(self):
+    def __init__(self, trace=None):
         self.ram = {}  # channel -> (state, parity good)
+        self.trace = trace  # (channel, age, hold, tracking bit) of every job, as read
 
-    def job(self, ch, x_i, x_q, modulation, agc_loop, repeat, los, reinit, inject, agc_track=None):
+    def job(self, ch, x_i, x_q, modulation, agc_loop, repeat, los, reinit, inject, agc_track=None,
+            owed=0, level=LEVEL_STEP_RESET):
+        """Returns (y_i, y_q, sparity, step flag)."""
         sparity = 0
         if reinit:
             state = RESET_STATE
@@ -125,9 +183,13 @@ class AgcModel:
             if not good:
                 state = RESET_STATE
                 sparity = 1
-        y_i, y_q, state = step(state, x_i, x_q, modulation, agc_loop, repeat, los, agc_track)
+        flag = state["pending"]
+        if self.trace is not None:
+            self.trace.append((ch, state["age"], state["hold"], agc_track is not None))
+        y_i, y_q, state = step(state, x_i, x_q, modulation, agc_loop, repeat, los, agc_track, owed,
+                               level)
         self.ram[ch] = (state, not inject)
-        return y_i, y_q, sparity
+        return y_i, y_q, sparity, flag
 
     def state(self, ch):
         return self.ram[ch][0]

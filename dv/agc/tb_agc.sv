@@ -9,6 +9,7 @@ module tb_agc;
   mod_e modulation;
   logic [18:0] agc_loop;
   logic [19:0] agc_track;
+  logic [19:0] level_step;
   logic inject_arm;
   logic [CH_W-1:0] inject_ch;
   logic inject_done;
@@ -25,6 +26,7 @@ module tb_agc;
       .i_mod        (modulation),
       .i_agc_loop   (agc_loop),
       .i_agc_track  (agc_track),
+      .i_level_step (level_step),
       .i_inject_arm (inject_arm),
       .i_inject_ch  (inject_ch),
       .o_inject_done(inject_done),
@@ -63,6 +65,7 @@ module tb_agc;
     logic [31:0] line_arm_ch;
     logic [31:0] line_loop;
     logic [31:0] line_track;
+    logic [31:0] line_level;
     logic [$bits(sample_job_t)-1:0] line_job;
 
     if (!$value$plusargs("stim=%s", stim_path) || !$value$plusargs("log=%s", log_path)) begin
@@ -85,6 +88,7 @@ module tb_agc;
     modulation = MOD_QPSK;
     agc_loop = '0;
     agc_track = '0;
+    level_step = '0;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
 
@@ -97,21 +101,23 @@ module tb_agc;
 
       fields = $fscanf(
           stim_file,
-          "%h %h %h %h %h %h %h\n",
+          "%h %h %h %h %h %h %h %h\n",
           line_valid,
           line_job,
           line_mod,
           line_loop,
           line_track,
           line_arm,
-          line_arm_ch
+          line_arm_ch,
+          line_level
       );
-      if (fields == 7) begin
+      if (fields == 8) begin
         valid = line_valid[0];
         job = line_job;
         modulation = mod_e'(line_mod[2:0]);
         agc_loop = line_loop[18:0];
         agc_track = line_track[19:0];
+        level_step = line_level[19:0];
         arm_set = line_arm[0];
         arm_ch = line_arm_ch[CH_W-1:0];
       end else begin

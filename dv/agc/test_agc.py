@@ -13,7 +13,14 @@ from agc_stream import Stream, compare
 
 SPACING = 20
 LIMITS = ["u_q", "y", "e_agc", "e_gain", "e_phase", "p", "p_step", "c", "c_step", "g",
-          "g_step", "gear", "track", "track_limit"]
+          "g_step", "gear", "track", "track_limit", "p_n", "step_detect", "step_run", "step_los"]
+
+# Every eighth channel owes no interpolants, as with NCO_INC at 0, so its block sums saturate
+STALLED_NCO = ~(3 << 3)
+
+# LEVEL_STEP values of the random streams: the reset value, tight ratios that trip on the
+# random levels, one block to trip, a count that saturates the run, and the detector off
+LEVEL_CHOICES = [agc_model.LEVEL_STEP_RESET, 0x1C048, 0x3E044, 0xFFFFF, 0x2F010, 0x00000]
 
 # Convergence limits over the last fifth of the run
 POWER_TOLERANCE_DB = 0.1
@@ -35,6 +42,7 @@ def random_stream(rng, cycles, loop_choices, load=0.85, track_choices=None):
     agc_loop = rng.choice(loop_choices)
     tracking = {ch: False for ch in channels}
     agc_track = rng.choice(track_choices) if track_choices else 0
+    level_step = rng.choice(LEVEL_CHOICES)
     next_arm = 300
     counts = {"jobs": 0, "repeat": 0, "los": 0, "reinit": 0, "arm": 0, "spacing20": 0,
               "spacing_short": 0}
@@ -43,6 +51,8 @@ def random_stream(rng, cycles, loop_choices, load=0.85, track_choices=None):
             agc_loop = rng.choice(loop_choices)
         if track_choices and rng.random() < 0.001:
             agc_track = rng.choice(track_choices)
+        if rng.random() < 0.001:
+            level_step = rng.choice(LEVEL_CHOICES)
         arm, arm_ch = False, 0
         if cycle >= next_arm:
             arm, arm_ch = True, rng.randrange(32)
@@ -71,8 +81,10 @@ def random_stream(rng, cycles, loop_choices, load=0.85, track_choices=None):
                 last[ch] = cycle
                 if rng.random() < 0.01:
                     modulation[ch] = rng.randrange(8)
-                if rng.random() < 0.02:
+                if rng.random() < (0.05 if los[ch] else 0.005):
                     los[ch] = not los[ch]
+                if rng.random() < 0.002:
+                    level[ch] = rng.choice([5, 40, 300, 900, 2000])
                 reinit = ch not in started or rng.random() < 0.01
                 started.add(ch)
                 repeat = rng.random() < 0.06
@@ -85,7 +97,8 @@ def random_stream(rng, cycles, loop_choices, load=0.85, track_choices=None):
                     x_q = max(-2048, min(2047, round(rng.gauss(dc[ch][1], level[ch]))))
                 job = {"ch": ch, "seq": seq[ch], "reinit": int(reinit), "repeat_job": int(repeat),
                        "restart": int(rng.random() < 0.02), "first_ontime": rng.randrange(2),
-                       "nco": rng.getrandbits(41), "i": x_i, "q": x_q,
+                       "nco": rng.getrandbits(41) & (STALLED_NCO if ch % 8 == 7 else -1),
+                       "i": x_i, "q": x_q,
                        "gap": int(rng.random() < 0.02), "los": int(los[ch] and not repeat)}
                 if track_choices:
                     if rng.random() < 0.01:
@@ -97,7 +110,8 @@ def random_stream(rng, cycles, loop_choices, load=0.85, track_choices=None):
                 counts["repeat"] += repeat
                 counts["los"] += job["los"]
                 counts["reinit"] += reinit
-        stream.add(job, modulation[ch] if job else 0, agc_loop, arm, arm_ch, agc_track)
+        stream.add(job, modulation[ch] if job else 0, agc_loop, arm, arm_ch, agc_track,
+                   level_step)
     return stream, counts
 
 
@@ -231,15 +245,158 @@ def test_converge(seed, samples):
     return errors
 
 
+# LEVEL-STEP TEST
+STEP_RATES = {1.0: 14, 3.5: 4, 7.0: 2}  # Msym/s and input samples per symbol
+STEP_MODULATIONS = [0, 5, 7]
+STEP_AGC_TRACK = 0x94A52  # TRACK shifts 18, 18, 18 and 20, so a held tracking bit shows
+STEP_SETTLE = 20000  # samples before the quiet span, past the age at which the detector arms
+STEP_QUIET = 20000  # symbols that must pass without a flag
+STEP_GAP = 24000  # samples between steps
+STEP_DB = [6, -6, -6, 6]
+STEP_LATENCY = 48  # symbols from the step to the flagged job, plus one sample
+STEP_ES_N0_DB = 30.0
+STEP_LEVEL_RMS = 200.0  # input RMS before the steps, in 12-bit LSBs
+TRACK_OFF_LAG = 8  # symbols from the flag to the track off landing
+
+
+def step_channel(rng_np, modulation, sps, count):
+    """A 30 dB RRC-shaped signal at STEP_LEVEL_RMS, 6 dB low for the first fifth of the settle
+    span, with the steps of STEP_DB. Returns the samples, the owed counts and the step samples."""
+    clean = impaired_signal(rng_np, modulation, count + 64 * sps, sps)[0][:count]
+    clean /= math.sqrt(np.mean(np.abs(clean) ** 2))
+    noise_power = sps * 10 ** (-STEP_ES_N0_DB / 10)
+    noise = (rng_np.standard_normal(count) + 1j * rng_np.standard_normal(count)) \
+        * math.sqrt(noise_power / 2)
+    gain = np.full(count, STEP_LEVEL_RMS)
+    gain[:STEP_SETTLE // 5] /= 2
+    steps = []
+    level = STEP_LEVEL_RMS
+    for index, step_db in enumerate(STEP_DB):
+        # anywhere in a block of 16 symbols
+        start = STEP_SETTLE + STEP_QUIET * sps + index * STEP_GAP + int(rng_np.integers(16 * sps))
+        level *= 10 ** (step_db / 20)
+        gain[start:] = level
+        steps.append(start)
+    signal = (clean + noise) * gain
+    x_i = np.clip(np.round(signal.real), -2048, 2047).astype(int)
+    x_q = np.clip(np.round(signal.imag), -2048, 2047).astype(int)
+    quarters = (np.arange(1, count + 1) * 4) // sps - (np.arange(count) * 4) // sps
+    return x_i, x_q, quarters, steps
+
+
+def test_step(seed):
+    rng_np = np.random.default_rng(seed)
+    channels = []
+    for rate, sps in STEP_RATES.items():
+        for modulation in STEP_MODULATIONS:
+            channels.append(dict(ch=len(channels), rate=rate, sps=sps, modulation=modulation))
+    length = {c["ch"]: STEP_SETTLE + STEP_QUIET * c["sps"] + len(STEP_DB) * STEP_GAP
+              for c in channels}
+    for c in channels:
+        c["x_i"], c["x_q"], c["owed"], c["steps"] = step_channel(rng_np, c["modulation"], c["sps"],
+                                                                 length[c["ch"]])
+    # Odd steps of odd channels arrive with the tracking bit set. It stays set until the
+    # track off lands after the flag, and is set again half way to the next step.
+    for c in channels:
+        track = np.zeros(length[c["ch"]], dtype=int)
+        for index, start in enumerate(c["steps"]):
+            if (index + c["ch"]) % 2:
+                track[start - STEP_GAP // 2:start + (STEP_LATENCY + TRACK_OFF_LAG)
+                      * c["sps"]] = 1
+        c["track"] = track
+    # A channel that owes no interpolants and sits at full scale, so its block sums saturate
+    saturate = len(channels)
+    frames = max(length.values())
+    stream = Stream()
+    for frame in range(frames):
+        for c in channels:
+            n = frame
+            if n >= length[c["ch"]]:
+                stream.add(None, 0, 0x4CEEE, agc_track=STEP_AGC_TRACK)
+                continue
+            job = {"ch": c["ch"], "seq": n & 3, "reinit": int(n == 0), "repeat_job": 0,
+                   "restart": 0, "first_ontime": 0, "nco": int(c["owed"][n]) << 3,
+                   "i": int(c["x_i"][n]), "q": int(c["x_q"][n]), "gap": 0, "los": 0,
+                   "track": int(c["track"][n])}
+            stream.add(job, c["modulation"], 0x4CEEE, agc_track=STEP_AGC_TRACK)
+        if frame < 2000:
+            job = {"ch": saturate, "seq": frame & 3, "reinit": int(frame == 0), "repeat_job": 0,
+                   "restart": 0, "first_ontime": 0, "nco": 0, "i": 2047, "q": -2048, "gap": 0,
+                   "los": 0}
+            stream.add(job, 0, 0x4CEEE, agc_track=STEP_AGC_TRACK)
+        else:
+            stream.add(None, 0, 0x4CEEE, agc_track=STEP_AGC_TRACK)
+        for _ in range(SPACING - len(channels) - 1):
+            stream.add(None, 0, 0x4CEEE, agc_track=STEP_AGC_TRACK)
+    trace = []
+    errors, got, model = compare(stream, "step", seed, "agc-step", trace=trace)
+
+    flags = {c["ch"]: [] for c in channels}
+    index = {c["ch"]: 0 for c in channels}
+    for _, flow in got:
+        ch = flow["ch"]
+        if ch in flags:
+            if flow["step"]:
+                flags[ch].append(index[ch])
+            index[ch] += 1
+    held = {}
+    for ch, age, hold, tracked in trace:
+        held.setdefault(ch, []).append((age, hold, tracked))
+    summary = {}
+    for c in channels:
+        ch, sps = c["ch"], c["sps"]
+        found = flags[ch]
+        bad = []
+        if len(found) != len(c["steps"]):
+            bad.append(f"{len(found)} flags for {len(c['steps'])} steps at {found[:8]}")
+        for number, start in enumerate(c["steps"]):
+            stop = c["steps"][number + 1] if number + 1 < len(c["steps"]) else length[ch]
+            mine = [f for f in found if start < f < stop]
+            if len(mine) != 1:
+                bad.append(f"step {number} at {start}: flags {mine[:4]}")
+                continue
+            latency = (mine[0] - start) / sps
+            key = (c["rate"], "up" if STEP_DB[number] > 0 else "down",
+                   "tracking" if c["track"][start] else "acquisition")
+            summary[key] = max(summary.get(key, 0.0), latency)
+            if mine[0] > start + STEP_LATENCY * sps + 1:
+                bad.append(f"step {number}: latency {latency:.1f} symbols")
+            age, hold, _ = held[ch][mine[0]]
+            if age != 0 or not hold:
+                bad.append(f"step {number}: flagged job reads age {age}, hold {hold}")
+            for later in range(mine[0], min(stop, mine[0] + STEP_LATENCY * sps)):
+                age, hold, tracked = held[ch][later]
+                if tracked and not hold:
+                    bad.append(f"step {number}: job {later} takes the TRACK shifts")
+                    break
+                if not tracked:
+                    break
+        early = [f for f in found if f <= c["steps"][0]]
+        if early:
+            bad.append(f"flags before the first step at {early[:4]}")
+        print(f"step ch {ch}: {c['rate']} Msym/s mod {c['modulation']}, flags at "
+              f"{found}, steps at {c['steps']} {'ok' if not bad else bad}")
+        errors += len(bad)
+    for key in sorted(summary):
+        print(f"latency {key[0]} Msym/s step {key[1]} in {key[2]}: "
+              f"at most {summary[key]:.1f} symbols")
+    if "acc" not in agc_model.HITS:
+        print("step: the block sums never saturated")
+        errors += 1
+    return errors
+
+
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("mode", choices=["random", "converge"])
+    parser.add_argument("mode", choices=["random", "converge", "step"])
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--cycles", type=int, default=40000)
     parser.add_argument("--samples", type=int, default=100000)
     args = parser.parse_args()
     if args.mode == "random":
         failures = test_random(args.seed, args.cycles)
+    elif args.mode == "step":
+        failures = test_step(args.seed)
     else:
         failures = test_converge(args.seed, args.samples)
     print("PASS" if failures == 0 else f"FAIL: {failures} errors")

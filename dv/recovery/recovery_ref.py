@@ -10,17 +10,20 @@ REQ_RESTART, REQ_FULL, REQ_TRACK_ON, REQ_TRACK_OFF = range(4)  # kinds of a held
 
 (EVT_LOCK, EVT_LOSS_OF_LOCK, EVT_FALSE_LOCK, EVT_PHASE_HIT, EVT_LOS, EVT_OVERFLOW, EVT_ALIAS,
  EVT_STARVATION, EVT_DIVERGENCE, EVT_RUNAWAY, EVT_SAMPLE_PARITY, EVT_SYMBOL_PARITY,
- EVT_RESTART, EVT_CYCLE_SLIP, EVT_QUAD_JUMP) = range(15)
+ EVT_RESTART, EVT_CYCLE_SLIP, EVT_QUAD_JUMP, EVT_LEVEL_STEP) = range(16)
+NUM_EVT = 16
 
 MASK32 = (1 << 32) - 1
 STEADY_BAND = 1 << 22
 RESTART_LEAD = 16
 RESTART_TIMEOUT = 64
+MERGE_WINDOW = 64
 
-CONTROL_RESET = dict(state=INIT, qualified=0, centre_load=0, centre=0, tau_default=0)
+CONTROL_RESET = dict(state=INIT, qualified=0, centre_load=0, centre=0, tau_default=0, eq_kept=0)
 HISTORY_FIELDS = ("state", "qualified", "gap", "full", "tau_default", "load", "count",
                   "remaining", "limit", "doublings", "attempts", "relocks", "restarts",
-                  "magnitude", "negative", "anchor", "sent", "landing", "held", "held_kind")
+                  "magnitude", "negative", "anchor", "sent", "landing", "held", "held_kind",
+                  "eq_kept", "merge", "doubled")
 
 
 def signed32(value):
@@ -29,11 +32,14 @@ def signed32(value):
 
 
 def control_of(word):
-    """Gear, equalizer mode and freeze follow from the state alone."""
+    """Gear, equalizer mode and freeze follow from the state, and the equalizer of SETTLE, ACQ
+    and NARROW from the kept bit too."""
     state = word["state"] if word["state"] <= RESTART else INIT
+    blind = EQ_FREEZE if word["eq_kept"] else EQ_CMA
     gear, eq_mode, freeze = {
-        ACQ: (GEAR_ACQ, EQ_CMA, 0),
-        NARROW: (GEAR_NARROW, EQ_CMA, 0),
+        SETTLE: (GEAR_ACQ, blind, 1),
+        ACQ: (GEAR_ACQ, blind, 0),
+        NARROW: (GEAR_NARROW, blind, 0),
         TRACK: (GEAR_TRACK, EQ_DD, 0),
         HOLD: (GEAR_ACQ, EQ_FREEZE, 1),
         RESTART: (GEAR_ACQ, EQ_FREEZE, 1),
@@ -107,8 +113,9 @@ class Channel:
         expired = h["remaining"] == 1
         escalate = cfg["max_failures"] != 0 and h["attempts"] + 1 >= cfg["max_failures"]
 
-        events = [0] * 15
+        events = [0] * NUM_EVT
         events[EVT_OVERFLOW] = job["gap"]
+        events[EVT_LEVEL_STEP] = job["step"]
         events[EVT_SAMPLE_PARITY] = job["sparity"]
         events[EVT_SYMBOL_PARITY] = int(bool(symbol_parity))
         events[EVT_STARVATION] = job["starvation"]
@@ -125,7 +132,7 @@ class Channel:
             or (state == TRACK and lock_lost)
 
         nxt = state
-        qualify = load_now = fail = fail_coarse = relock = reenter = False
+        qualify = load_now = fail = fail_coarse = relock = reenter = level_step = False
         command = command_full = False
 
         # Event table, first row that applies
@@ -152,6 +159,9 @@ class Channel:
             nxt = SETTLE
         elif job["diverge"]:
             nxt, reenter, relock = SETTLE, True, in_loop
+        elif job["step"]:
+            nxt, reenter, level_step = SETTLE, True, True
+            relock = in_loop and h["merge"] == 0
         elif state == SETTLE:
             if settle_done:
                 nxt, load_now = ACQ, True
@@ -184,6 +194,21 @@ class Channel:
         # Next history word
         n = dict(h)
         n["state"] = nxt
+        n["eq_kept"] = int((h["eq_kept"] or nxt == TRACK) and not job["diverge"] and nxt != INIT)
+        n["merge"] = max(h["merge"] - 1, 0)
+        if level_step and h["merge"]:
+            # Undo the loss of lock that the step joins
+            n["merge"] = 0
+            n["attempts"] = max(h["attempts"] - 1, 0)
+            if h["negative"]:
+                n["negative"] = 0
+            else:
+                n["negative"] = 1
+                n["magnitude"] = max(h["magnitude"] - cfg["freq_step"], 0)
+            if h["doubled"]:
+                n["doublings"] = max(h["doublings"] - 1, 0)
+                n["limit"] = h["limit"] >> 1
+            n["load"] = LOAD_KEEP
         if nxt != state or reenter:
             n["count"] = 0
         elif state in (SETTLE, RESTART):
@@ -237,6 +262,8 @@ class Channel:
         if relock:
             n["relocks"] = min(h["relocks"] + 1, 0xFFFF)
         if fail:
+            n["merge"] = MERGE_WINDOW if events[EVT_LOSS_OF_LOCK] and not escalate else 0
+            n["doubled"] = int(h["doublings"] < cfg["max_doublings"])
             n["attempts"] = min(h["attempts"] + 1, 0xFF)
             if state != TRACK and job["starvation"]:
                 n["tau_default"] = 1
@@ -258,7 +285,7 @@ class Channel:
         n["qualified"] = int(nxt == TRACK and (h["qualified"] or qualify))
         if qualify:
             n.update(attempts=0, limit=cfg["timeout"], doublings=0, magnitude=0, negative=0,
-                     gap=0, load=LOAD_KEEP)
+                     gap=0, load=LOAD_KEEP, merge=0)
 
         # Next control word
         centre_load = int(load_now and h["load"] != LOAD_KEEP)
@@ -269,7 +296,7 @@ class Channel:
                 offset = -h["magnitude"] if h["negative"] else h["magnitude"]
             centre = (job["coarse_freq"] + offset) & MASK32
         control_next = dict(state=nxt, qualified=n["qualified"], centre_load=centre_load,
-                            centre=centre, tau_default=n["tau_default"])
+                            centre=centre, tau_default=n["tau_default"], eq_kept=n["eq_kept"])
 
         track_cmd = 0
         if send and pending == REQ_TRACK_ON:

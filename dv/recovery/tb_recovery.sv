@@ -5,7 +5,7 @@ module tb_recovery;
 
   localparam int EVT_OFFSET = EVT_OFFSET_DEFAULT;
   localparam int EVT_SLOTS = EVT_OFFSET / 2;
-  localparam int FIELDS = 31;
+  localparam int FIELDS = 32;
 
   logic                           clk = 1'b0;
   logic                           rst_n = 1'b0;
@@ -140,6 +140,9 @@ module tb_recovery;
       job.ontime.los = slots[slot][4][0];
       job.ontime.gap = slots[slot][5][0];
       job.icount = ICOUNT_W'(slots[slot][6]);
+      // The level step rides on either interpolant
+      if (job.icount[1]) job.mid.step = slots[slot][31][0];
+      else job.ontime.step = slots[slot][31][0];
       if (slots[slot][7] != 0) begin
         inject_arm = 1'b1;
         inject_ch  = job.ch;

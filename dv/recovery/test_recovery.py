@@ -9,7 +9,8 @@ import sys
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import recovery_ref as ref  # noqa: E402
 from recovery_ref import (INIT, SETTLE, ACQ, NARROW, TRACK, HOLD, RESTART,  # noqa: E402
-                          EQ_FREEZE, EQ_DD, MASK32, RESTART_TIMEOUT, TRACK_ON, TRACK_OFF)
+                          EQ_FREEZE, EQ_CMA, EQ_DD, MASK32, RESTART_TIMEOUT, TRACK_ON,
+                          TRACK_OFF)
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 BUILD = os.path.join(ROOT, "build", "tests", "recovery")
@@ -17,6 +18,7 @@ SPACING_SLOTS = 24  # 48 cycles between jobs of a channel
 INJECT_SLOTS = 24  # one parity injection in flight at a time
 
 JOB_FIELDS = ("ch", "reinit", "restart", "sparity", "los", "gap", "icount", "inject")
+LATE_FIELDS = ("step",)  # after the event fields, in the same slot line
 CFG_FIELDS = ("settle", "dwell", "timeout", "max_doublings", "max_failures", "freq_step")
 EVENT_FIELDS = ("eq_parity", "diverge", "car_parity", "alias", "starvation", "loop_freq",
                 "coarse_freq", "mon_parity", "mer_ok", "mer_loss", "false_lock", "phase_hit",
@@ -29,7 +31,7 @@ OUT_FIELDS = ("ch", "rec_valid", "gap", "carrier_lock", "invalidate", "events", 
 EVENT_MASK = {name: 1 << bit for bit, name in enumerate(
     ("LOCK", "LOSS_OF_LOCK", "FALSE_LOCK", "PHASE_HIT", "LOS", "OVERFLOW", "ALIAS",
      "STARVATION", "DIVERGENCE", "RUNAWAY", "SAMPLE_PARITY", "SYMBOL_PARITY", "RESTART",
-     "CYCLE_SLIP", "QUAD_JUMP"))}
+     "CYCLE_SLIP", "QUAD_JUMP", "LEVEL_STEP"))}
 # events after which no record may be valid until the next LOCK
 BLOCKING = sum(mask for name, mask in EVENT_MASK.items()
                if name not in ("LOCK", "STARVATION", "CYCLE_SLIP", "QUAD_JUMP"))
@@ -64,7 +66,8 @@ class Driver:
         self.freq = rng.randrange(1 << 32)
 
     def push(self, **fields):
-        job = dict(reinit=0, restart=0, sparity=0, los=0, gap=0, icount=self.icount, inject=0,
+        job = dict(reinit=0, restart=0, sparity=0, los=0, gap=0, step=0, icount=self.icount,
+                   inject=0,
                    cfg=dict(self.cfg), eq_parity=0, diverge=0, car_parity=0, alias=0,
                    starvation=0, loop_freq=self.freq, coarse_freq=self.coarse, mon_parity=0,
                    mer_ok=1, mer_loss=0, false_lock=0, phase_hit=0, cycle_slip=0, quad_jump=0,
@@ -145,6 +148,7 @@ def write_slots(path, drivers, slots):
             values += [job["cfg"][name] for name in CFG_FIELDS]
             values += [job[name] & MASK32 if name.endswith("freq") else int(job[name])
                        for name in EVENT_FIELDS]
+            values += [job[name] for name in LATE_FIELDS]
             out.write("J " + " ".join(str(int(v)) for v in values) + "\n")
 
 
@@ -208,8 +212,18 @@ def invariants(drivers, rtl, tracking):
     for d in drivers:
         blocked = True
         previous_state = None
+        kept = False  # the equalizer has run DD since it was last reset
         for index, (control, out) in enumerate(rtl[d.ch]):
             where = f"ch {d.ch} job {index}"
+            if d.jobs[index]["reinit"]:
+                kept = False
+            if control["state"] in (SETTLE, ACQ, NARROW):
+                check(control["eq_mode"] == (EQ_FREEZE if kept else EQ_CMA),
+                      f"{where}: equalizer mode {control['eq_mode']} in "
+                      f"{ref.STATE_NAMES[control['state']]} with the equalizer "
+                      f"{'kept' if kept else 'reset'}")
+            kept = (kept or out["state"] == TRACK) and out["state"] != INIT and not (
+                out["events"] & (EVENT_MASK["DIVERGENCE"] | EVENT_MASK["SYMBOL_PARITY"]))
             if out["events"] & EVENT_MASK["LOCK"]:
                 blocked = False
             if out["events"] & BLOCKING:
@@ -329,7 +343,7 @@ def random_events(drivers, rng, count, parity):
                    false_lock=int(rng.random() < 0.004), phase_hit=int(rng.random() < 0.004),
                    cycle_slip=int(rng.random() < 0.01), quad_jump=int(rng.random() < 0.01),
                    runaway=int(rng.random() < 0.002), lock_pass=int(rng.random() < 0.05),
-                   lock_fail=int(rng.random() < 0.004))
+                   lock_fail=int(rng.random() < 0.004), step=int(rng.random() < 0.004))
 
 
 def scenario_random(rng, args):
@@ -595,6 +609,176 @@ def scenario_events(rng, args):
     return drivers, checks
 
 
+def scenario_level_step(rng, args):
+    """Level steps in each state, merged with a loss of lock or not, and the equalizer kept."""
+    drivers = []
+    marks = {}
+    long_cfg = dict(CFG, timeout=400)
+
+    def wobble(d):
+        return (d.freq + (len(d.jobs) % 2 << 24)) & MASK32
+
+    def locked(ch, cfg=CFG):
+        d = Driver(ch, cfg, rng)
+        d.push(reinit=1)
+        d.to_lock()
+        for _ in range(8):
+            d.push()
+        drivers.append(d)
+        return d
+
+    # In TRACK, and on the same job as a loss of lock
+    for ch, name, fields in ((0, "track", {}), (1, "with_loss", dict(mer_loss=1))):
+        d = locked(ch)
+        marks[name] = (d, len(d.jobs))
+        d.push(step=1, **fields)
+        d.to_lock()
+        d.push()
+
+    # In SETTLE after a phase hit
+    d = locked(2)
+    d.push(phase_hit=1)
+    d.push()
+    marks["settle"] = (d, len(d.jobs))
+    d.push(step=1)
+    d.to_lock()
+    d.push()
+
+    # In ACQ of a second attempt, and in NARROW
+    d = Driver(3, CFG, rng)
+    drivers.append(d)
+    d.push(reinit=1)
+    d.until(ACQ)
+    while d.model.history["attempts"] == 0:
+        d.push(mer_ok=0, lock_pass=0, loop_freq=wobble(d))
+    d.until(ACQ, lock_pass=0)
+    for _ in range(5):
+        d.push(mer_ok=0, lock_pass=0, loop_freq=wobble(d))
+    marks["acq"] = (d, len(d.jobs))
+    d.push(step=1)
+    while d.model.history["attempts"] == 1:
+        d.push(mer_ok=0, lock_pass=0, loop_freq=wobble(d))
+    d.to_lock()
+    d.push()
+
+    d = Driver(4, CFG, rng)
+    drivers.append(d)
+    d.push(reinit=1)
+    d.until(NARROW, lock_pass=0)
+    d.push()
+    marks["narrow"] = (d, len(d.jobs))
+    d.push(step=1)
+    d.to_lock()
+    d.push()
+
+    # After a loss of lock, within the merge window and just past it
+    for ch, gap in ((5, 10), (6, 64), (7, 65)):
+        d = locked(ch, long_cfg)
+        marks[f"loss_{gap}"] = (d, len(d.jobs))
+        d.push(mer_loss=1)
+        for _ in range(gap - 1):
+            d.push(mer_ok=0, lock_pass=0, loop_freq=wobble(d))
+        d.push(step=1)
+        d.to_lock()
+        d.push()
+
+    # Divergence resets the equalizer, a phase hit keeps it, a full restart resets it
+    d = locked(8)
+    marks["diverge"] = (d, len(d.jobs))
+    d.push(diverge=1)
+    d.to_lock()
+    d.push()
+    marks["hit_kept"] = (d, len(d.jobs))
+    d.push(phase_hit=1)
+    d.to_lock()
+    d.push()
+    marks["parity"] = (d, len(d.jobs))
+    d.push(eq_parity=1)
+    for _ in range(8):
+        d.push()
+    d.push(restart=1, reinit=1)
+    d.to_lock()
+    d.push()
+
+    def entry_after(results, start):
+        for i in range(start + 1, len(results)):
+            if results[i][0]["state"] == ACQ and results[i - 1][0]["state"] != ACQ:
+                return i
+        return None
+
+    def acq_length(results, entry):
+        length = 0
+        while entry + length < len(results) and results[entry + length][0]["state"] == ACQ:
+            length += 1
+        return length
+
+    def modes(results, start, stop):
+        return {results[i][0]["eq_mode"] for i in range(start, stop)
+                if results[i][0]["state"] in (SETTLE, ACQ, NARROW)}
+
+    def checks(rtl):
+        for name, (d, at) in marks.items():
+            results = rtl[d.ch]
+            before = results[at - 1][1]
+            control, out = results[at]
+            where = f"{name} (ch {d.ch} job {at})"
+            lock = next((i for i in range(at + 1, len(results))
+                         if results[i][1]["events"] & EVENT_MASK["LOCK"]), len(results))
+            entry = entry_after(results, at)
+            if name in ("track", "with_loss", "settle", "acq", "narrow"):
+                check(out["events"] & EVENT_MASK["LEVEL_STEP"] and out["invalidate"] and
+                      not out["rec_valid"], f"{where}: step not raised: {out}")
+                check(out["state"] == SETTLE and out["attempts"] == before["attempts"],
+                      f"{where}: not a restart of the attempt: {before} -> {out}")
+                counted = control["state"] in (ACQ, NARROW, TRACK)
+                check(out["relocks"] == before["relocks"] + counted,
+                      f"{where}: relocks {before['relocks']} -> {out['relocks']}")
+                settle = next(i for i in range(at + 1, len(results))
+                              if results[i][0]["state"] != SETTLE) - at - 1
+                check(settle == CFG["settle"], f"{where}: SETTLE of {settle} jobs after the step")
+                if name != "settle":
+                    check(results[entry][0]["centre_load"] == 0, f"{where}: window moved")
+                check(modes(results, at + 1, lock) == {EQ_FREEZE if name in
+                      ("track", "with_loss", "settle") else EQ_CMA},
+                      f"{where}: equalizer modes {modes(results, at + 1, lock)}")
+            if name == "with_loss":
+                check(out["events"] & EVENT_MASK["LOSS_OF_LOCK"], f"{where}: loss not raised")
+            if name == "acq":
+                limit = CFG["timeout"] << 1
+                check(acq_length(results, entry) == limit,
+                      f"{where}: restarted attempt lasted {acq_length(results, entry)} jobs, "
+                      f"its timeout is {limit}")
+                failed = entry + limit
+                check(results[failed][1]["attempts"] == 2, f"{where}: second failure not "
+                      f"counted as one: {results[failed][1]}")
+            if name.startswith("loss_"):
+                gap = int(name[5:])
+                lost = results[at][1]
+                step_out = results[at + gap][1]
+                check(lost["attempts"] == 1 and lost["state"] == SETTLE, f"{where}: {lost}")
+                check(step_out["events"] & EVENT_MASK["LEVEL_STEP"], f"{where}: no step")
+                merged = gap <= 64
+                check(step_out["attempts"] == (0 if merged else 1),
+                      f"{where}: attempts {step_out['attempts']} after the step")
+                check(step_out["relocks"] == lost["relocks"] + (not merged),
+                      f"{where}: relocks {lost['relocks']} -> {step_out['relocks']}")
+                entry = entry_after(results, at + gap)
+                check(results[entry][0]["centre_load"] == 0, f"{where}: frequency not kept")
+                length = acq_length(results, entry)
+                check(length > 0, f"{where}: no ACQ after the step")
+            if name == "diverge":
+                check(modes(results, at + 1, lock) == {EQ_CMA},
+                      f"{where}: equalizer modes {modes(results, at + 1, lock)}")
+            if name == "hit_kept":
+                check(modes(results, at + 1, lock) == {EQ_FREEZE},
+                      f"{where}: equalizer modes {modes(results, at + 1, lock)}")
+                check(results[lock][0]["eq_mode"] == EQ_DD, f"{where}: no DD at lock")
+            if name == "parity":
+                check(modes(results, at + 1, lock) == {EQ_CMA},
+                      f"{where}: equalizer modes {modes(results, at + 1, lock)}")
+    return drivers, checks
+
+
 def commands_of(results):
     return [i for i, (_, out) in enumerate(results) if out["restart_valid"]]
 
@@ -837,7 +1021,7 @@ def scenario_commands(rng, args):
 
 SCENARIOS = dict(random=scenario_random, commands=scenario_commands, normal=scenario_normal, steps=scenario_steps,
                  events=scenario_events, parity=scenario_parity,
-                 restart_timeout=scenario_restart_timeout)
+                 restart_timeout=scenario_restart_timeout, level_step=scenario_level_step)
 
 
 def main():

@@ -7,7 +7,7 @@ module tb_regs;
   localparam int NUM_PROFILES = 4;
   localparam int NUM_CFG_WORDS = int'(CFG_OCC) / 4 + 1;
   localparam int NUM_STAT_WORDS = int'(STAT_OCCUPANCY) / 4 + 1;
-  localparam int NUM_GLOBAL_WORDS = int'(REG_EQ_ANCHOR) / 4 + 1;
+  localparam int NUM_GLOBAL_WORDS = int'(REG_LEVEL_STEP) / 4 + 1;
   localparam logic [3:0] MIRROR_RAM = 4'd10;
   localparam logic [31:0] EVT_MASK = (32'd1 << NUM_EVT) - 1;
 
@@ -30,6 +30,7 @@ module tb_regs;
   localparam int W_AGC_TRACK = int'(REG_AGC_TRACK) / 4;
   localparam int W_PROFILE0 = int'(REG_PROFILE0) / 4;
   localparam int W_EQ_ANCHOR = int'(REG_EQ_ANCHOR) / 4;
+  localparam int W_LEVEL_STEP = int'(REG_LEVEL_STEP) / 4;
 
   // STATE status word bits
   localparam int STATE_CARRIER_LOCK_BIT = 3;
@@ -62,6 +63,7 @@ module tb_regs;
   logic          [       19:0] hit_detect;
   logic          [       19:0] agc_track;
   logic          [        4:0] eq_anchor;
+  logic          [       19:0] level_step;
   logic          [ NUM_CH-1:0] hold;
   logic          [ NUM_CH-1:0] busy = '0;
   logic          [ NUM_CH-1:0] add;
@@ -105,6 +107,7 @@ module tb_regs;
       .o_hit_detect  (hit_detect),
       .o_agc_track   (agc_track),
       .o_eq_anchor   (eq_anchor),
+      .o_level_step  (level_step),
       .o_hold        (hold),
       .i_busy        (busy),
       .o_add         (add),
@@ -159,7 +162,7 @@ module tb_regs;
     place.area = AREA_UNMAPPED;
     place.ch   = 0;
     place.word = 0;
-    if (byte_addr <= int'(REG_EQ_ANCHOR)) begin
+    if (byte_addr <= int'(REG_LEVEL_STEP)) begin
       if (byte_addr <= int'(REG_AGC_TRACK) || byte_addr >= int'(REG_PROFILE0)) begin
         place.area = AREA_GLOBAL;
         place.word = byte_addr / 4;
@@ -219,6 +222,7 @@ module tb_regs;
       W_HIT:          return 32'h000F_FFFF;
       W_AGC_TRACK:    return 32'h1F1F_1F1F;
       W_EQ_ANCHOR:    return 32'h0000_001F;
+      W_LEVEL_STEP:   return 32'h000F_FFFF;
       default:        return 32'h0;
     endcase
   endfunction
@@ -240,6 +244,7 @@ module tb_regs;
       W_HIT:         return HIT_DETECT_RESET;
       W_AGC_TRACK:   return AGC_TRACK_RESET;
       W_EQ_ANCHOR:   return EQ_ANCHOR_RESET;
+      W_LEVEL_STEP:  return LEVEL_STEP_RESET;
       default:       return 32'h0;
     endcase
   endfunction
@@ -547,6 +552,8 @@ module tb_regs;
       $display("FAIL: cycle %0d: o_agc_track differs from AGC_TRACK", cycle);
     if (eq_anchor !== m_global[W_EQ_ANCHOR][4:0] && first_report("o_eq_anchor"))
       $display("FAIL: cycle %0d: o_eq_anchor differs from EQ_ANCHOR", cycle);
+    if (level_step !== m_global[W_LEVEL_STEP][19:0] && first_report("o_level_step"))
+      $display("FAIL: cycle %0d: o_level_step differs from LEVEL_STEP", cycle);
     if (hold !== m_hold && first_report("o_hold"))
       $display("FAIL: cycle %0d: o_hold 0x%08h, expected 0x%08h", cycle, hold, m_hold);
     add_checked = ~m_add_open;
@@ -960,7 +967,7 @@ module tb_regs;
 
   function automatic void fill_unmapped();
     unmapped.delete();
-    unmapped.push_back(REG_EQ_ANCHOR + 4);
+    unmapped.push_back(REG_LEVEL_STEP + 4);
     unmapped.push_back(REG_STICKY0 - 4);
     unmapped.push_back(REG_STICKY0 + ADDR_W'(4 * NUM_CH));
     unmapped.push_back(REG_CH_CFG0 - 4);
@@ -978,7 +985,7 @@ module tb_regs;
     unmapped.push_back(14'h2000);
     unmapped.push_back(14'h3FFC);
     for (
-        int word = int'(REG_EQ_ANCHOR) / 4 + 1; word < int'(REG_STICKY0) / 4; word += 9
+        int word = int'(REG_LEVEL_STEP) / 4 + 1; word < int'(REG_STICKY0) / 4; word += 9
     ) begin
       unmapped.push_back(ADDR_W'(4 * word));
     end

@@ -71,6 +71,7 @@ module tb_sample_path;
       .i_cfg          (cfg),
       .i_agc_loop     (agc_loop),
       .i_agc_track    ('0),
+      .i_level_step   ('0),
       .i_loop_kp      (timing_loop[4:0]),
       .i_loop_ki      (timing_loop[12:8]),
       .i_runaway      (timing_loop[31:16]),

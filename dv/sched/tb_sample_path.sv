@@ -65,6 +65,7 @@ module tb_sample_path;
       .i_cfg          (cfg),
       .i_agc_loop     (agc_loop),
       .i_agc_track    (agc_track),
+      .i_level_step   ('0),
       .i_loop_kp      (loop_kp),
       .i_loop_ki      (loop_ki),
       .i_runaway      (16'hFFFF),

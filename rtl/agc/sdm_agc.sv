@@ -10,6 +10,7 @@ module sdm_agc
     input  mod_e                    i_mod,
     input  logic         [    18:0] i_agc_loop,
     input  agc_track_t              i_agc_track,
+    input  agc_level_t              i_level_step,
     input  logic                    i_inject_arm,
     input  logic         [CH_W-1:0] i_inject_ch,
     output logic                    o_inject_done,
@@ -25,6 +26,7 @@ module sdm_agc
   localparam int GAIN_STEP_W = 31;
   localparam int SQUARE_W = 32;
   localparam int CUT_W = 8;  // low half of the narrower operand of a split multiply
+  localparam int RATIO_PROD_W = AGC_TARGET_NORM_W + AGC_RATIO_W;
 
   // VALID PIPELINE
   logic [WRITE_STAGE:1] valid_r;
@@ -51,6 +53,11 @@ module sdm_agc
   logic rpar_err;
   logic sparity3;
   agc_shift_t shift3;
+  logic track3_on;
+  logic [AGC_QUARTER_W:0] quarter_sum3;
+  logic [AGC_SHIFT_W-1:0] age_bits3;
+  agc_loop_t loop3;
+  agc_ctx_t state3;
 
   assign sparity3 = rpar_err && !carry_r[DATA_STAGE].job.reinit;
 
@@ -63,13 +70,34 @@ module sdm_agc
         track_shift: i_agc_track,
         shift: '0,
         update: !job1_r.repeat_job && !job1_r.word.los,
-        sparity: 1'b0
+        sparity: 1'b0,
+        level: i_level_step,
+        target_norm: agc_target_norm(mod1_r),
+        h_up: '0,
+        h_down: '0,
+        track_on: 1'b0,
+        step_flag: 1'b0,
+        block_end: 1'b0,
+        settled: 1'b0,
+        run_inc: '0
     };
     for (int stage = 3; stage <= WRITE_STAGE; stage++) begin
       carry_r[stage] <= carry_r[stage-1];
     end
+    carry_r[3].h_up <= AGC_THRESH_W'(
+        (RATIO_PROD_W'(carry_r[2].target_norm) * RATIO_PROD_W'(carry_r[2].level.up)) >> AGC_UP_FRAC);
+    carry_r[3].h_down <= AGC_THRESH_W'(
+        (RATIO_PROD_W'(carry_r[2].target_norm) * RATIO_PROD_W'(carry_r[2].level.down))
+        >> AGC_DOWN_FRAC);
     carry_r[DATA_STAGE+1].sparity <= sparity3;
-    carry_r[DATA_STAGE+1].shift   <= shift3;
+    carry_r[DATA_STAGE+1].shift <= shift3;
+    carry_r[DATA_STAGE+1].track_on <= track3_on;
+    carry_r[DATA_STAGE+1].step_flag <= state3.step.pending;
+    carry_r[DATA_STAGE+1].block_end <= quarter_sum3[AGC_QUARTER_W]
+        && !carry_r[DATA_STAGE].job.word.los;
+    carry_r[DATA_STAGE+1].settled <= age_bits3 > AGC_SHIFT_W'(loop3.agc) + AGC_SHIFT_W'(AGC_ARM_GEAR);
+    carry_r[DATA_STAGE+1].run_inc <= (state3.step.run == '1) ? state3.step.run
+        : state3.step.run + 1'b1;
   end
 
   // CONTEXT RAM
@@ -104,7 +132,6 @@ module sdm_agc
   end
 
   // CYCLE 3, RESET SELECTION AND DC REMOVAL
-  agc_ctx_t state3;
   logic signed [AGC_D_W-1:0] x_i3;
   logic signed [AGC_D_W-1:0] x_q3;
   logic signed [AGC_D_W-1:0] d_i_r[4:9];
@@ -117,16 +144,15 @@ module sdm_agc
   end
 
   // Loop gear from the age as read, or the TRACK shifts
-  logic [AGC_SHIFT_W-1:0] age_bits3;
-  agc_loop_t loop3;
   agc_track_t track3;
-  logic track3_on;
 
   always_comb begin
     loop3 = carry_r[DATA_STAGE].loop_shift;
     track3 = carry_r[DATA_STAGE].track_shift;
     age_bits3 = agc_age_bits(state3.age);
-    track3_on = carry_r[DATA_STAGE].job.track;
+    track3_on = carry_r[DATA_STAGE].job.track && !state3.step.hold;
+    quarter_sum3 = (AGC_QUARTER_W + 1)'(state3.step.quarter)
+        + (AGC_QUARTER_W + 1)'(carry_r[DATA_STAGE].job.nco.owed);
     shift3 = '{
         agc: agc_track_select(track3_on, track3.agc, agc_geared(loop3.agc, loop3.gear, age_bits3)),
         phase:
@@ -138,6 +164,10 @@ module sdm_agc
 
   always_ff @(posedge i_clk) begin
     state_r[4] <= state3;
+    state_r[4].step.quarter <= carry_r[DATA_STAGE].job.word.los ? '0
+        : quarter_sum3[AGC_QUARTER_W-1:0];
+    state_r[4].step.pending <= 1'b0;
+    state_r[4].step.hold <= state3.step.hold && carry_r[DATA_STAGE].job.track;
     if (carry_r[DATA_STAGE].update) begin
       state_r[4].age <= (state3.age == '1) ? state3.age : state3.age + 1'b1;
     end else if (!carry_r[DATA_STAGE].job.repeat_job) begin
@@ -318,6 +348,7 @@ module sdm_agc
   assign o_valid = valid_r[OUT_STAGE];
 
   always_comb begin
+    o_flow.step = carry_r[OUT_STAGE].step_flag;
     o_flow.q = y_q11_r;
     o_flow.i = y_i11_r;
     o_flow.sparity = carry_r[OUT_STAGE].sparity;
@@ -359,8 +390,10 @@ module sdm_agc
   logic signed [SQUARE_W-1:0] power_part14_r;
   logic signed [SQUARE_W-1:0] gain_err_r[14:15];
   logic signed [SQUARE_W-1:0] power_err15_r;
+  logic [SQUARE_W-1:0] power14_r;  // s_ii + s_qq
 
   always_ff @(posedge i_clk) begin
+    power14_r <= unsigned'(square_i13_r) + unsigned'(square_q_r[13]);
     square_i13_r <= (SQUARE_W'(square_i_high12_r) <<< CUT_W) + SQUARE_W'(square_i_low12_r);
     square_q_r[13] <= (SQUARE_W'(square_q_high12_r) <<< CUT_W) + SQUARE_W'(square_q_low12_r);
     cross_r[13] <= (SQUARE_W'(cross_high12_r) <<< CUT_W) + SQUARE_W'(cross_low12_r);
@@ -496,6 +529,76 @@ module sdm_agc
 
   assign gain_sum19 = $signed(32'(state_r[19].gain)) + 32'(gain_step19_r);
 
+  // LEVEL STEP, CYCLES 14 TO 17
+  localparam logic [SQUARE_W-1:0] POWER_MAX = (1 << AGC_POWER_W) - 1;
+  localparam logic signed [AGC_ACC_W:0] ACC_MAX = (1 << (AGC_ACC_W - 1)) - 1;
+  localparam logic signed [AGC_ACC_W:0] ACC_MIN = -(1 << (AGC_ACC_W - 1));
+
+  function automatic logic signed [AGC_ACC_W-1:0] acc_sat(input logic signed [AGC_ACC_W:0] value);
+    if (value > ACC_MAX) return $signed(ACC_MAX[AGC_ACC_W-1:0]);
+    if (value < ACC_MIN) return $signed(ACC_MIN[AGC_ACC_W-1:0]);
+    return $signed(value[AGC_ACC_W-1:0]);
+  endfunction
+
+  logic [SQUARE_W-1:0] power_shifted14;
+  logic [AGC_POWER_W-1:0] power_norm15_r;
+  logic signed [AGC_LEVEL_W-1:0] level_up16_r;
+  logic signed [AGC_LEVEL_W-1:0] level_down16_r;
+  logic signed [AGC_ACC_W-1:0] acc_up17_r;
+  logic signed [AGC_ACC_W-1:0] acc_down17_r;
+  logic outside17;
+  logic detect17;
+  agc_step_t step17;
+
+  assign power_shifted14 = power14_r >> (5'(carry_r[14].norm_shift) + 5'd4);
+
+  always_ff @(posedge i_clk) begin
+    power_norm15_r <= (power_shifted14 > POWER_MAX) ? POWER_MAX[AGC_POWER_W-1:0]
+        : power_shifted14[AGC_POWER_W-1:0];
+
+    if (carry_r[15].update) begin
+      level_up16_r   <= $signed({1'b0, power_norm15_r}) - $signed({2'b0, carry_r[15].h_up});
+      level_down16_r <= $signed({1'b0, power_norm15_r}) - $signed({2'b0, carry_r[15].h_down});
+    end else begin
+      level_up16_r   <= '0;
+      level_down16_r <= '0;
+    end
+
+    acc_up17_r <= acc_sat((AGC_ACC_W + 1)'(state_r[16].step.acc_up) + (AGC_ACC_W + 1)'(level_up16_r));
+    acc_down17_r <= acc_sat(
+        (AGC_ACC_W + 1)'(state_r[16].step.acc_down) + (AGC_ACC_W + 1)'(level_down16_r));
+  end
+
+  // Block verdict
+  always_comb begin
+    outside17 = acc_up17_r > 0 || acc_down17_r < 0;
+    detect17 = carry_r[17].block_end && state_r[17].step.armed && outside17
+        && carry_r[17].level.count != '0 && carry_r[17].run_inc >= carry_r[17].level.count;
+
+    step17 = state_r[17].step;
+    step17.acc_up = acc_up17_r;
+    step17.acc_down = acc_down17_r;
+    if (carry_r[17].job.word.los) begin
+      step17 = '0;
+      step17.quarter = state_r[17].step.quarter;
+      step17.hold = state_r[17].step.hold;
+    end else if (carry_r[17].block_end) begin
+      step17.acc_up = '0;
+      step17.acc_down = '0;
+      if (detect17) begin
+        step17.armed = 1'b0;
+        step17.run = '0;
+        step17.pending = 1'b1;
+        step17.hold = 1'b1;
+      end else if (!outside17) begin
+        step17.armed = state_r[17].step.armed || carry_r[17].settled;
+        step17.run = '0;
+      end else if (state_r[17].step.armed) begin
+        step17.run = carry_r[17].run_inc;
+      end
+    end
+  end
+
   // STATE CARRIED TO THE WRITE
   always_ff @(posedge i_clk) begin
     for (int stage = DATA_STAGE + 2; stage <= WRITE_STAGE; stage++) begin
@@ -507,6 +610,9 @@ module sdm_agc
     end
     d_q_r[5] <= d_q_r[4];
     d_q_r[6] <= d_q_r[5];
+
+    state_r[18].step <= step17;
+    if (detect17) state_r[18].age <= '0;
 
     state_r[6].dc_i <= dc_sum_i5;
     state_r[6].dc_q <= dc_sum_q5;
@@ -621,13 +727,27 @@ module sdm_agc
 
   a_track_shift_dc :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      valid_r[4] && carry_r[4].job.track && carry_r[4].track_shift.dc != '0 |->
+      valid_r[4] && carry_r[4].track_on && carry_r[4].track_shift.dc != '0 |->
       carry_r[4].shift.dc == agc_track_limit(carry_r[4].track_shift.dc));
 
   a_track_shift_agc :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      valid_r[4] && carry_r[4].job.track && carry_r[4].track_shift.agc != '0 |->
+      valid_r[4] && carry_r[4].track_on && carry_r[4].track_shift.agc != '0 |->
       carry_r[4].shift.agc == agc_track_limit(carry_r[4].track_shift.agc));
+
+  // A step leaves the loops at their programmed shifts and arms again only inside the ratio
+  a_step_restarts_age :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      valid_r[18] && state_r[18].step.pending |-> state_r[18].age == '0
+      && !state_r[18].step.armed);
+
+  a_step_flag_untracked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      valid_r[4] && carry_r[4].step_flag |-> !carry_r[4].track_on);
+
+  a_level_step_off :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      valid_r[17] && carry_r[17].level.count == '0 |-> !detect17);
 
   a_inject_after_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_inject_done |-> $past(

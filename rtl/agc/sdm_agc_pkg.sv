@@ -9,6 +9,19 @@ package sdm_agc_pkg;
   localparam int AGC_AGE_W = 20;  // samples that updated the loops, saturating
   localparam int AGC_SHIFT_W = 5;  // a programmed shift of up to 15 plus a gear of up to 7
 
+  // LEVEL-STEP DETECTOR FORMATS
+  localparam int AGC_QUARTER_W = 6;  // T/4 interpolants in a block of 16 symbols
+  localparam int AGC_ACC_W = 22;  // block sums, saturating
+  localparam int AGC_RUN_W = 4;  // blocks in a row outside the ratio
+  localparam int AGC_POWER_W = 12;  // p_n, UQ4.8 of 2^S
+  localparam int AGC_TARGET_NORM_W = 9;  // T_n in the units of p_n
+  localparam int AGC_RATIO_W = 8;
+  localparam int AGC_THRESH_W = 11;  // h_up, h_down
+  localparam int AGC_LEVEL_W = 13;  // p_n - h, signed
+  localparam int AGC_UP_FRAC = 6;  // UP is UQ2.6
+  localparam int AGC_DOWN_FRAC = 8;  // DOWN is UQ0.8
+  localparam int AGC_ARM_GEAR = 2;  // the detector arms once the age reaches 2^(k_agc + 2)
+
   // SIGNAL PATH WIDTHS
   localparam int AGC_D_W = 17;  // DC removed, sixteenths of an input LSB
   localparam int AGC_VQ_W = 18;  // Q after the gain correction
@@ -34,19 +47,32 @@ package sdm_agc_pkg;
   localparam logic [AGC_GAIN_W-1:0] AGC_GAIN_ONE = 30'd1 << 23;
   localparam logic [AGC_GAIN_W-1:0] AGC_GAIN_MIN = 30'd1 << 14;
 
+  // LEVEL-STEP FIELDS OF THE CONTEXT WORD
+  typedef struct packed {
+    logic hold;  // tracking bit ignored until a job arrives without it
+    logic pending;  // a step was detected on the previous job
+    logic armed;  // a block inside the ratio has ended
+    logic [AGC_RUN_W-1:0] run;
+    logic signed [AGC_ACC_W-1:0] acc_down;
+    logic signed [AGC_ACC_W-1:0] acc_up;
+    logic [AGC_QUARTER_W-1:0] quarter;
+  } agc_step_t;  // 57 bits
+
   // CONTEXT WORD, RAM 0
   typedef struct packed {
+    agc_step_t step;
     logic [AGC_AGE_W-1:0] age;
     logic signed [AGC_DC_W-1:0] dc_i;
     logic signed [AGC_DC_W-1:0] dc_q;
     logic signed [AGC_PHASE_W-1:0] iq_phase;
     logic [AGC_IQ_GAIN_W-1:0] iq_gain;
     logic [AGC_GAIN_W-1:0] gain;
-  } agc_ctx_t;  // 154 bits
+  } agc_ctx_t;  // 211 bits
 
   localparam int AGC_CTX_W = $bits(agc_ctx_t);
 
   localparam agc_ctx_t AGC_CTX_RESET = '{
+      step: '0,
       age: '0,
       dc_i: '0,
       dc_q: '0,
@@ -63,6 +89,13 @@ package sdm_agc_pkg;
     logic [3:0] gain;
     logic [3:0] dc;
   } agc_loop_t;
+
+  // LEVEL_STEP FIELDS
+  typedef struct packed {
+    logic [AGC_RUN_W-1:0] count;  // 0 turns the detector off
+    logic [AGC_RATIO_W-1:0] down;
+    logic [AGC_RATIO_W-1:0] up;
+  } agc_level_t;
 
   // TRACK SHIFTS FROM AGC_TRACK
   localparam int AGC_SHIFT_MAX = 22;
@@ -139,6 +172,21 @@ package sdm_agc_pkg;
     endcase
   endfunction
 
+  // T >> (S - 8), the target in the units of p_n
+  function automatic logic [AGC_TARGET_NORM_W-1:0] agc_target_norm(sdm_pkg::mod_e modulation);
+    case (modulation)
+      sdm_pkg::MOD_QPSK:    return 9'd256;
+      sdm_pkg::MOD_QAM16:   return 9'd320;
+      sdm_pkg::MOD_QAM32:   return 9'd320;
+      sdm_pkg::MOD_QAM64:   return 9'd336;
+      sdm_pkg::MOD_QAM128:  return 9'd328;
+      sdm_pkg::MOD_QAM256:  return 9'd340;
+      sdm_pkg::MOD_QAM512:  return 9'd330;
+      sdm_pkg::MOD_QAM1024: return 9'd341;
+      default:              return 9'd341;
+    endcase
+  endfunction
+
   // JOB FIELDS CARRIED ALONG THE PIPELINE
   typedef struct packed {
     sdm_pkg::sample_job_t job;
@@ -149,6 +197,15 @@ package sdm_agc_pkg;
     agc_shift_t shift;  // valid from cycle 4
     logic update;  // not a repeat job and not LOS
     logic sparity;
+    agc_level_t level;
+    logic [AGC_TARGET_NORM_W-1:0] target_norm;
+    logic [AGC_THRESH_W-1:0] h_up;  // valid from cycle 3
+    logic [AGC_THRESH_W-1:0] h_down;
+    logic track_on;  // valid from cycle 4, the tracking bit as the shifts take it
+    logic step_flag;  // this job carries the step
+    logic block_end;  // the job ends a block
+    logic settled;  // the age allows the detector to arm
+    logic [AGC_RUN_W-1:0] run_inc;
   } agc_carry_t;
 
 endpackage

@@ -81,7 +81,7 @@ package sdm_pkg;
   } eq_mode_e;
 
   // EVENTS, ALSO THE STICKY AND INTERRUPT BIT POSITIONS
-  localparam int NUM_EVT = 15;
+  localparam int NUM_EVT = 16;
   typedef enum logic [3:0] {
     EVT_LOCK          = 4'd0,
     EVT_LOSS_OF_LOCK  = 4'd1,
@@ -97,7 +97,8 @@ package sdm_pkg;
     EVT_SYMBOL_PARITY = 4'd11,
     EVT_RESTART       = 4'd12,
     EVT_CYCLE_SLIP    = 4'd13,
-    EVT_QUAD_JUMP     = 4'd14
+    EVT_QUAD_JUMP     = 4'd14,
+    EVT_LEVEL_STEP    = 4'd15
   } event_e;
 
   // CHANNELIZER SAMPLE AND INGEST FIFO WORD
@@ -138,6 +139,7 @@ package sdm_pkg;
 
   // SAMPLE BETWEEN SAMPLE-SIDE UNITS
   typedef struct packed {
+    logic step;  // the AGC detected a level step before this job
     logic signed [DATA_W-1:0] q;
     logic signed [DATA_W-1:0] i;
     logic sparity;  // a unit found bad parity on this job
@@ -175,6 +177,7 @@ package sdm_pkg;
 
   // T/2 INTERPOLANT, THE INTERPOLANT FIFO WORD
   typedef struct packed {
+    logic step;  // level step from the AGC
     logic [TSNAP_W-1:0] tsnap;  // timing integrator snapshot
     logic timing_lock;
     logic restart;  // first interpolant after a sample-side restart
@@ -184,7 +187,7 @@ package sdm_pkg;
     logic ontime;  // 1 on-time, 0 mid-symbol
     logic signed [DATA_W-1:0] q;
     logic signed [DATA_W-1:0] i;
-  } t2_sample_t;  // 50 bits
+  } t2_sample_t;  // 51 bits
 
   // SYMBOL JOB, ISSUED BY THE SYMBOL SCHEDULER
   typedef struct packed {

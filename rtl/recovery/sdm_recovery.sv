@@ -58,6 +58,7 @@ module sdm_recovery
   typedef struct packed {
     logic [ICOUNT_W-1:0] icount;
     logic control_err;
+    logic step;  // level step from the AGC
     logic gap;
     logic los;
     logic sparity;
@@ -68,6 +69,7 @@ module sdm_recovery
 
   typedef struct packed {
     logic [ICOUNT_W-1:0] icount;
+    logic step;
     logic gap;
     logic los;
     logic sparity;
@@ -96,6 +98,7 @@ module sdm_recovery
     info_r[1].sparity <= i_job.mid.sparity | i_job.ontime.sparity;
     info_r[1].los <= i_job.mid.los | i_job.ontime.los;
     info_r[1].gap <= i_job.mid.gap | i_job.ontime.gap;
+    info_r[1].step <= i_job.mid.step | i_job.ontime.step;
     info_r[1].control_err <= 1'b0;
     info_r[1].icount <= i_job.icount;
     for (int k = 2; k <= STAGE1; k++) begin
@@ -274,6 +277,12 @@ module sdm_recovery
   // and one 2:1 select.
   assign magnitude_sum = {1'b0, history_r.magnitude} + {1'b0, freq_step_r};
 
+  // Undo of a loss of lock that a level step joins. A channel that starts from reset values
+  // has a merge count of zero, so the raw history word can feed the subtract.
+  logic [PHASE_W:0] magnitude_back;
+
+  assign magnitude_back = {1'b0, history_r.magnitude} - {1'b0, freq_step_r};
+
   history_word_t                   h_r;
   decision_info_t                  job2_r;
   logic                            valid2_r;
@@ -295,6 +304,12 @@ module sdm_recovery
   logic                            escalate_r;
   logic           [ COUNTER_W-1:0] relocks_inc_r;
   logic           [ COUNTER_W-1:0] restarts_inc_r;
+  logic           [ ATTEMPT_W-1:0] attempts_dec_r;
+  logic           [DOUBLING_W-1:0] doublings_dec_r;
+  logic           [   TIMER_W-1:0] limit_half_r;
+  logic                            can_double_r;
+  logic           [     PHASE_W:0] magnitude_back_r;  // borrow in the top bit
+  logic           [   MERGE_W-1:0] merge_dec_r;
   logic           [   PHASE_W-1:0] addend_r;
   logic                            carry_r;
   logic           [          19:0] timeout2_r;
@@ -325,6 +340,7 @@ module sdm_recovery
     h_r <= history;
     job2_r.icount <= job1.icount;
     job2_r.gap <= job1.gap;
+    job2_r.step <= job1.step;
     job2_r.los <= job1.los;
     job2_r.sparity <= job1.sparity;
     job2_r.restart <= job1.restart;
@@ -364,6 +380,13 @@ module sdm_recovery
     restarts_inc_r <= (history.restarts == '1) ? history.restarts :
         history.restarts + COUNTER_W'(1);
 
+    attempts_dec_r <= (history.attempts == '0) ? '0 : history.attempts - ATTEMPT_W'(1);
+    doublings_dec_r <= (history.doublings == '0) ? '0 : history.doublings - DOUBLING_W'(1);
+    limit_half_r <= history.limit >> 1;
+    can_double_r <= history.doublings < max_doublings_r;
+    magnitude_back_r <= magnitude_back;
+    merge_dec_r <= (history.merge == '0) ? '0 : history.merge - MERGE_W'(1);
+
     addend_r <= '0;
     if (history.load == LOAD_STEP) begin
       addend_r <= history.negative ? ~history.magnitude : history.magnitude;
@@ -389,8 +412,10 @@ module sdm_recovery
 
   // Magnitude saturation
   logic [PHASE_W-1:0] magnitude_inc;
+  logic [PHASE_W-1:0] magnitude_dec;
 
   assign magnitude_inc = magnitude_sum_r[PHASE_W] ? '1 : magnitude_sum_r[PHASE_W-1:0];
+  assign magnitude_dec = magnitude_back_r[PHASE_W] ? '0 : magnitude_back_r[PHASE_W-1:0];
 
   // STAGE 2, DECISION
   state_e                      state;
@@ -410,6 +435,8 @@ module sdm_recovery
   logic                        fail_coarse;
   logic                        relock;
   logic                        reenter;  // count starts over
+  logic                        level_step;  // the job acts on a level step
+  logic                        merging;  // and undoes the loss of lock before it
   logic                        command;
   logic                        command_full;
   control_word_t               control_next;
@@ -440,6 +467,7 @@ module sdm_recovery
     events[EVT_PHASE_HIT] = state == ST_TRACK && phase_hit2_r;
     events[EVT_CYCLE_SLIP] = state == ST_TRACK && cycle_slip2_r;
     events[EVT_QUAD_JUMP] = state == ST_TRACK && quad_jump2_r;
+    events[EVT_LEVEL_STEP] = job2_r.step;
 
     next_state = state;
     qualify = 1'b0;
@@ -448,6 +476,7 @@ module sdm_recovery
     fail_coarse = 1'b0;
     relock = 1'b0;
     reenter = 1'b0;
+    level_step = 1'b0;
     command = 1'b0;
     command_full = 1'b0;
 
@@ -489,6 +518,11 @@ module sdm_recovery
       next_state = ST_SETTLE;
       reenter = 1'b1;
       relock = in_loop;
+    end else if (job2_r.step) begin
+      next_state = ST_SETTLE;
+      reenter = 1'b1;
+      level_step = 1'b1;
+      relock = in_loop && h_r.merge == '0;
     end else if (state == ST_SETTLE) begin
       if (settle_done_r) begin
         next_state = ST_ACQ;
@@ -570,10 +604,14 @@ module sdm_recovery
 
   assign send = pending && (!h_r.sent || landed_r);
 
+  assign merging = level_step && h_r.merge != '0;
+
   // Next history word
   always_comb begin
     next = h_r;
     next.state = next_state;
+    next.kept = (h_r.kept || next_state == ST_TRACK) && !eq_diverge2_r && next_state != ST_INIT;
+    next.merge = merge_dec_r;
 
     if (next_state != state || reenter) begin
       next.count = '0;
@@ -618,7 +656,21 @@ module sdm_recovery
       next.relocks = relocks_inc_r;
     end
 
+    if (merging) begin
+      next.merge = '0;
+      next.attempts = attempts_dec_r;
+      next.negative = !h_r.negative;
+      if (!h_r.negative) next.magnitude = magnitude_dec;
+      if (h_r.doubled) begin
+        next.doublings = doublings_dec_r;
+        next.limit = limit_half_r;
+      end
+      next.load = LOAD_KEEP;
+    end
+
     if (fail) begin
+      next.merge = (events[EVT_LOSS_OF_LOCK] && !escalate_r) ? MERGE_W'(MERGE_WINDOW) : '0;
+      next.doubled = can_double_r;
       next.attempts = attempts_inc_r;
       if (state != ST_TRACK && car_starvation2_r) begin
         next.tau_default = 1'b1;
@@ -640,6 +692,7 @@ module sdm_recovery
 
     next.qualified = next_state == ST_TRACK && (h_r.qualified || qualify);
     if (qualify) begin
+      next.merge = '0;
       next.attempts = '0;
       next.limit = TIMER_W'(timeout2_r);
       next.doublings = '0;
@@ -657,6 +710,7 @@ module sdm_recovery
     control_next.centre_load = load_now && h_r.load != LOAD_KEEP;
     control_next.centre = control_next.centre_load ? centre_sum : '0;
     control_next.tau_default = next.tau_default;
+    control_next.kept = next.kept;
   end
 
   assign rec_valid = next.qualified && events[NUM_EVT-1:1] == '0;
@@ -741,6 +795,15 @@ module sdm_recovery
   a_dd_in_track :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_ctl_valid && o_ctl.eq_mode == EQ_DD |-> o_ctl.state == ST_TRACK);
+  a_kept_until_reset :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      valid2_r && h_r.kept && next_state != ST_INIT && !eq_diverge2_r |-> next.kept);
+  a_merge_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      valid2_r |-> next.merge <= MERGE_W'(MERGE_WINDOW));
+  a_step_not_failed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      valid2_r && level_step |-> !fail && next.attempts <= h_r.attempts);
   a_settle_before_acq :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       valid2_r && next_state == ST_ACQ && state != ST_ACQ |-> state == ST_SETTLE);

@@ -12,6 +12,8 @@ package sdm_recovery_pkg;
   localparam int RESTART_LEAD = 16;  // interpolants between the pair in process and a restart
   localparam int STEADY_SHIFT = 22;  // steady band is [-2^22, 2^22), Rs/1024
   localparam int RESTART_TIMEOUT = 64;  // jobs in RESTART before the command is sent again
+  localparam int MERGE_WINDOW = 64;  // records after a loss of lock that a level step joins
+  localparam int MERGE_W = 7;
   localparam int EVT_OFFSET_DEFAULT = 42;
   localparam int CTRL_OFFSET = 4;
 
@@ -63,15 +65,19 @@ package sdm_recovery_pkg;
 
   // CONTEXT WORD READ AT ISSUE
   typedef struct packed {
+    logic kept;  // the equalizer has run DD since its last reset
     logic tau_default;
     logic signed [PHASE_W-1:0] centre;
     logic centre_load;
     logic qualified;
     state_e state;
-  } control_word_t;  // 38 bits
+  } control_word_t;  // 39 bits
 
   // CONTEXT WORD READ NEAR THE DECISION
   typedef struct packed {
+    logic kept;
+    logic [MERGE_W-1:0] merge;  // jobs left in which a level step joins the last loss of lock
+    logic doubled;  // that loss of lock doubled the timeout
     logic signed [PHASE_W-1:0] anchor;  // frequency the ACQ steady check compares with
     logic negative;  // sign of the present search offset
     logic [PHASE_W-1:0] magnitude;  // search offset magnitude
@@ -92,7 +98,7 @@ package sdm_recovery_pkg;
     logic gap;
     logic qualified;
     state_e state;
-  } history_word_t;  // 210 bits
+  } history_word_t;  // 219 bits
 
   // STATE CODE 7 IS TAKEN AS INIT
   function automatic state_e decode_state(input state_e state);
@@ -109,13 +115,18 @@ package sdm_recovery_pkg;
     case (ctl.state)
       ST_ACQ: begin
         ctl.gear = GEAR_ACQ;
-        ctl.eq_mode = EQ_CMA;
+        ctl.eq_mode = word.kept ? EQ_FREEZE : EQ_CMA;
         ctl.freeze = 1'b0;
       end
       ST_NARROW: begin
         ctl.gear = GEAR_NARROW;
-        ctl.eq_mode = EQ_CMA;
+        ctl.eq_mode = word.kept ? EQ_FREEZE : EQ_CMA;
         ctl.freeze = 1'b0;
+      end
+      ST_SETTLE: begin
+        ctl.gear = GEAR_ACQ;
+        ctl.eq_mode = word.kept ? EQ_FREEZE : EQ_CMA;
+        ctl.freeze = 1'b1;
       end
       ST_TRACK: begin
         ctl.gear = GEAR_TRACK;

@@ -29,6 +29,7 @@ module sdm_regs
   output logic     [19:0]           o_hit_detect,
   output logic     [19:0]           o_agc_track,
   output logic     [4:0]            o_eq_anchor,
+  output logic     [19:0]           o_level_step,
 
   output logic     [NUM_CH-1:0]     o_hold,
   input  logic     [NUM_CH-1:0]     i_busy,
@@ -234,7 +235,7 @@ module sdm_regs
   always_comb begin
     area = AREA_NONE;
     addr_ch = '0;
-    if (addr <= REG_EQ_ANCHOR) begin
+    if (addr <= REG_LEVEL_STEP) begin
       area = AREA_GLOBAL;
     end else if (addr >= REG_STICKY0 && addr < REG_STICKY0 + 14'h080) begin
       area = AREA_STICKY;
@@ -340,6 +341,7 @@ module sdm_regs
   logic [19:0]       hit_detect_r;
   logic [19:0]       agc_track_r;  // DC, gain, phase and AGC, 5 bits each
   logic [4:0]        eq_anchor_r;
+  logic [19:0]       level_step_r;
   logic [29:0]       profile_r      [4];
   logic [NUM_CH-1:0] copy;
   logic [NUM_CH-1:0] add_r;
@@ -374,6 +376,7 @@ module sdm_regs
       REG_HIT_DETECT:    global_word = {12'd0, hit_detect_r};
       REG_AGC_TRACK:     global_word = track_word(agc_track_r);
       REG_EQ_ANCHOR:     global_word = {27'd0, eq_anchor_r};
+      REG_LEVEL_STEP:    global_word = {12'd0, level_step_r};
       default: begin
         if (addr >= REG_PROFILE0 && addr < REG_PROFILE0 + 14'h010) begin
           global_word = {2'd0, profile_r[addr[3:2]]};
@@ -467,6 +470,7 @@ module sdm_regs
       for (int index = 0; index < 4; index++) profile_r[index] <= PROFILE_RESET[29:0];
       profile_r[1] <= PROFILE1_RESET[29:0];
       eq_anchor_r <= EQ_ANCHOR_RESET[4:0];
+      level_step_r <= LEVEL_STEP_RESET[19:0];
     end else begin
       if (i_inject_done || mirror_flip && i_mirror_we) inject_arm_r <= 1'b0;
       if (write_global) begin
@@ -474,7 +478,7 @@ module sdm_regs
           REG_CTRL: irq_en_r <= merge({31'd0, irq_en_r}, i_apb_pwdata, byte_mask) [0];
           REG_IRQ_CH_EN: irq_ch_en_r <= merge(irq_ch_en_r, i_apb_pwdata, byte_mask);
           REG_IRQ_EVENT_EN: begin
-            irq_event_en_r <= merge({17'd0, irq_event_en_r}, i_apb_pwdata, byte_mask)
+            irq_event_en_r <= merge({{(32 - NUM_EVT) {1'b0}}, irq_event_en_r}, i_apb_pwdata, byte_mask)
                               [NUM_EVT-1:0];
           end
           REG_PARITY_INJECT: begin
@@ -498,6 +502,9 @@ module sdm_regs
             end
           end
           REG_EQ_ANCHOR: eq_anchor_r <= merge({27'd0, eq_anchor_r}, i_apb_pwdata, byte_mask)[4:0];
+          REG_LEVEL_STEP: begin
+            level_step_r <= merge({12'd0, level_step_r}, i_apb_pwdata, byte_mask)[19:0];
+          end
           default: begin
             if (addr >= REG_PROFILE0 && addr < REG_PROFILE0 + 14'h010) begin
               profile_r[addr[3:2]] <= merge({2'd0, profile_r[addr[3:2]]}, i_apb_pwdata,
@@ -624,6 +631,7 @@ module sdm_regs
   assign o_hit_detect = hit_detect_r;
   assign o_agc_track = agc_track_r;
   assign o_eq_anchor = eq_anchor_r;
+  assign o_level_step = level_step_r;
   assign o_inject_arm = inject_arm_r;
   assign o_inject_ch = inject_ch_r;
   assign o_inject_ram = inject_ram_r;

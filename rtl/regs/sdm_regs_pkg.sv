@@ -22,6 +22,7 @@ package sdm_regs_pkg;
   localparam logic [ADDR_W-1:0] REG_AGC_TRACK = 14'h03C;
   localparam logic [ADDR_W-1:0] REG_PROFILE0 = 14'h040;  // four, 4 bytes apart
   localparam logic [ADDR_W-1:0] REG_EQ_ANCHOR = 14'h050;
+  localparam logic [ADDR_W-1:0] REG_LEVEL_STEP = 14'h054;
 
   // PER-CHANNEL BLOCKS
   localparam logic [ADDR_W-1:0] REG_STICKY0 = 14'h100;  // 4 bytes per channel
@@ -84,6 +85,7 @@ package sdm_regs_pkg;
   localparam logic [31:0] PROFILE_RESET = 32'h1643_0861;  // ACQ 1 3, NARROW 2 6, TRACK 4 11
   localparam logic [31:0] PROFILE1_RESET = 32'h1644_0C81;  // ACQ 1 4, NARROW 3 8, TRACK 4 11, for the CPD
   localparam logic [31:0] EQ_ANCHOR_RESET = 32'h0000_0000;  // the modulation's default shift
+  localparam logic [31:0] LEVEL_STEP_RESET = 32'h0002_6680;  // +3.0 dB, -4.0 dB, 2 blocks
 
   // PER-CHANNEL RESET VALUES, THE RECOMMENDED SETTINGS
   localparam logic [31:0] MER_THR_RESET = 32'h0000_0000;  // both fields the modulation's default

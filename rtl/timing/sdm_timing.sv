@@ -56,6 +56,7 @@ module sdm_timing
     job.flags.los = i_flow.los;
     job.flags.sparity = i_flow.sparity;
     job.flags.restart = i_flow.restart;
+    job.flags.step = i_flow.step;
     job.plan = plan;
     job.norm = GARDNER_NORM[i_modulation[i_flow.ch]];
     job.flip.rate = pinj_hit && i_pinj_ram == 4'(RAM_RATE);

@@ -160,6 +160,7 @@ module sdm_timing_loop
     t2_out_r.los <= job_flags.los | word_r[3].pending.los;
     t2_out_r.sparity <= job_flags.sparity | word_r[3].pending.sparity;
     t2_out_r.restart <= job_flags.restart | word_r[3].pending.restart;
+    t2_out_r.step <= job_flags.step | word_r[3].pending.step;
     t2_out_r.timing_lock <= word_r[3].lock;
     t2_out_r.tsnap <= {word_r[3].runaway, word_r[3].integ[TSNAP_SHIFT+:TSNAP_W-1]};
   end

@@ -56,6 +56,7 @@ package sdm_timing_pkg;
   typedef iq_t [sdm_timing_coef_pkg::HB_PAIRS-1:0] hb_pairs_t;
 
   typedef struct packed {
+    logic step;
     logic restart;
     logic sparity;
     logic los;

@@ -603,6 +603,7 @@ module sdm_symbol_path
     mon_qualified,
     mon_occ_update,
     ctl.qualified,
+    mon_events_evt[EVT_LEVEL_STEP],
     mon_events_evt[EVT_RESTART],
     mon_events_evt[EVT_SAMPLE_PARITY],
     mon_events_evt[EVT_RUNAWAY-1:EVT_LOS],

@@ -39,6 +39,7 @@ module sdm_top
   logic          [       19:0] hit_detect;
   logic          [       19:0] agc_track;
   logic          [        4:0] eq_anchor;
+  logic          [       19:0] level_step;
   logic          [ NUM_CH-1:0] hold;
   logic          [ NUM_CH-1:0] add;
   logic          [ NUM_CH-1:0] remove;
@@ -84,6 +85,7 @@ module sdm_top
       .o_hit_detect  (hit_detect),
       .o_agc_track   (agc_track),
       .o_eq_anchor   (eq_anchor),
+      .o_level_step  (level_step),
       .o_hold        (hold),
       .i_busy        (sample_busy | symbol_busy),
       .o_add         (add),
@@ -124,6 +126,7 @@ module sdm_top
       .i_cfg          (cfg),
       .i_agc_loop     (agc_loop),
       .i_agc_track    (agc_track),
+      .i_level_step   (level_step),
       .i_loop_kp      (timing_loop[7:0]),
       .i_loop_ki      (timing_loop[15:8]),
       .i_runaway      (timing_loop[31:16]),
