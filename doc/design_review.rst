@@ -161,16 +161,21 @@ specification, and the last column names the test that covers it, or says
        which pulls the taps away from a DD solution that CMA cannot reach.
      - medium
      - A re-acquisition that keeps the equalizer freezes the FFE and DFE
-       taps through ACQ and NARROW and resumes DD at TRACK entry.
-     - Not built and not yet covered (README known issues).
+       taps through SETTLE, ACQ and NARROW and resumes DD at TRACK entry.
+     - ``recovery_level_step`` and the equalizer-mode invariant of every
+       recovery test. The phase hit on 1024-QAM with an echo through
+       ``sdm_top`` is not yet covered.
    * - R16
      - 256-QAM at 1.5 Msym/s takes a 6 dB drop while tracking. The error
        power detector re-acquires, and the later level step event then
        fails the attempt, moves the window and doubles the timeout.
      - medium
-     - A level step is handled like the end of LOS, and a loss of lock
-       within the 64 records before it merges with it.
-     - Not built and not yet covered (README known issues).
+     - The AGC detects the step itself and sends it in-band. A level step
+       is handled like the end of LOS, and a loss of lock within the 64
+       records before it merges with it.
+     - ``agc_step`` (detection within 48 symbols, no false flag at 30 dB)
+       and ``recovery_level_step`` (attempt counts and the merge). The 32
+       channel run through ``sdm_top`` is not yet covered.
    * - R17
      - A channel enters TRACK at pair c and sends track on for c + 16. At
        c + 5 software applies a configuration with restart, and the slot
@@ -255,9 +260,9 @@ specification, and the last column names the test that covers it, or says
        echo, and on TRACK the stale DFE tap returns and adds an echo of
        its own (-10.5 dB ISI). The channel fails until escalation.
      - high
-     - DFE taps are cleared whenever the DFE is switched off, and a
-       re-acquisition with the equalizer kept passes through SETTLE with
-       CMA before ACQ.
+     - DFE taps are cleared whenever the DFE is switched off. Since R15 a
+       re-acquisition with the equalizer kept freezes the FFE and DFE taps
+       together until TRACK, so they stay consistent.
      - ``eq_dfe_clear`` and ``recovery_events``. ``toprec_echo_long``
        runs the hit after long tracking with a strong echo, and fails
        because the channels rarely hold long valid runs with that echo

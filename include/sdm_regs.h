@@ -93,6 +93,7 @@
 #define SDM_EVT_RESTART         12
 #define SDM_EVT_CYCLE_SLIP      13
 #define SDM_EVT_QUAD_JUMP       14
+#define SDM_EVT_LEVEL_STEP      15
 
 /* Reset values */
 #define SDM_ID_VALUE            0x5D4D0100u

@@ -513,8 +513,9 @@ We report a drift as a phase hit, not as a loss of lock, because the
 recovery controller takes ``PHASE_HIT`` from the monitor and acts on it in
 TRACK (SETTLE with the equalizer and frequency kept), while its loss of
 lock comes from the MER and the lock verdicts. The loop frequency kept is
-close to the signal's after a frequency ramp, and CMA in SETTLE takes the
-equalizer through a level step.
+close to the signal's after a frequency ramp. A level step is normally
+flagged first by the AGC's own detector, which gives the loops their
+acquisition speed back, and the drift detector backs it up.
 
 The phase bound is 0.9 of the angle at which an outer point reaches the
 edge of its cell, which is about 1 / L rad for every constellation of the
