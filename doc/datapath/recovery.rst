@@ -76,7 +76,8 @@ TRACK, because the equalizer runs DD from the first TRACK job on. It is
 cleared with the reset values (an add, a full restart landing, and a
 parity error in either word, which requests a full restart) and by every
 job that reports divergence, whatever that job decides, because the
-equalizer then resets its own taps. While ``kept`` is set, SETTLE, ACQ and
+equalizer then resets its own taps. A job whose next state is INIT clears
+it too. While ``kept`` is set, SETTLE, ACQ and
 NARROW use FREEZE in place of CMA. The FFE and DFE taps are then held, the
 DFE keeps its taps and its output, no tap turns, and full DD resumes at
 TRACK entry. So a re-acquisition that keeps the equalizer (phase hit, loss

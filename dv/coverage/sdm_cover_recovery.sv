@@ -78,6 +78,11 @@ module sdm_cover_recovery
   `SDM_COVER_EVENT(restart, EVT_RESTART)
   `SDM_COVER_EVENT(cycle_slip, EVT_CYCLE_SLIP)
   `SDM_COVER_EVENT(quad_jump, EVT_QUAD_JUMP)
+  `SDM_COVER_EVENT(level_step, EVT_LEVEL_STEP)
+
+  // LEVEL STEP JOINED TO A LOSS OF LOCK
+  c_step_merge : cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      sdm_recovery.valid2_r && sdm_recovery.merging);
 
   // CONTEXT RAM 9
   `SDM_COVER_PARITY_1P(parity_ram9_control, i_clk, sdm_recovery.u_control_ram)
