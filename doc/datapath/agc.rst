@@ -406,9 +406,12 @@ The detector works on blocks of 16 symbols, counted as 64 T/4
 interpolants with the ``owed`` field of each job, so a block holds 32 to
 224 input samples over the range of symbol rates and at least 16 symbols
 at every rate. Fewer symbols would not do, because the mean power of a few
-1024-QAM symbols varies too much. Over 16 symbols of an RRC-shaped 1024-QAM
-signal the block power has a standard deviation of 0.16 of its mean, and
-it fell below 0.4 of the mean in none of 100,000 blocks of the model.
+1024-QAM symbols varies too much. Over 16 symbols of an RRC-shaped 256- or
+1024-QAM signal at 30 dB the block power has a standard deviation of 0.16
+of its mean. Of 200,000 such blocks at 2, 4, 8 and 14 samples per symbol,
+2 fell below the reset value of ``DOWN``, none rose above ``UP``, and no
+two in a row were outside the ratio (``dv/agc/block_power.py``, in
+floating point).
 
 The thresholds are taken from ``LEVEL_STEP``: ``UP`` (bits 7:0, UQ2.6),
 ``DOWN`` (bits 15:8, UQ0.8) and ``COUNT`` (bits 19:16). With T_n the

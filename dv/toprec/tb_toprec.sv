@@ -142,7 +142,8 @@ module tb_toprec;
         "SYMBOL_PARITY",
         "RESTART",
         "CYCLE_SLIP",
-        "QUAD_JUMP"
+        "QUAD_JUMP",
+        "LEVEL_STEP"
     };
     string text = "";
     for (int b = 0; b < NUM_EVT; b++)
