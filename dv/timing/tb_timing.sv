@@ -245,6 +245,7 @@ module tb_timing;
     i_flow.i = job.repeat_job ? '0 : word[15:0];
     i_flow.q = job.repeat_job ? '0 : word[31:16];
     i_flow.sparity = $urandom_range(999) < flag_permille;
+    i_flow.step = $urandom_range(999) < flag_permille;
     i_flow.los = job.word.los;
     i_flow.gap = job.word.gap;
     i_flow.nco = job.nco;
@@ -259,11 +260,11 @@ module tb_timing;
 
     $fdisplay(
         fd_jobs,
-        "J %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d",
+        "J %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d",
         serial, cycle, job.ch, job.seq, job.reinit, job.restart, job.repeat_job, job.first_ontime,
         i_flow.gap, i_flow.los, i_flow.sparity, farrow_new, taken, job.nco.t4_phase, job.nco.base0,
         job.nco.mu0, job.nco.base1, job.nco.mu1, to_int(i_flow.i), to_int(i_flow.q), ch_plan[slot],
-        ch_mod[slot], job.track);
+        ch_mod[slot], job.track, i_flow.step);
 
     serial_cycle[serial] = cycle;
     serial_job_index[serial] = jobs_done[slot];
@@ -289,9 +290,9 @@ module tb_timing;
         if (cycle != serial_cycle[expected] + LAT_T2)
           fail($sformatf("T/2 of job %0d after %0d cycles", expected, cycle - serial_cycle[expected]
                ));
-        $fdisplay(fd_out, "T %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d", expected, to_int(o_t2.i
-                  ), to_int(o_t2.q), o_t2.ontime, o_t2.gap, o_t2.los, o_t2.sparity, o_t2.restart,
-                  o_t2.timing_lock, o_t2.tsnap, o_t2_ch);
+        $fdisplay(fd_out, "T %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d", expected, to_int(
+                  o_t2.i), to_int(o_t2.q), o_t2.ontime, o_t2.gap, o_t2.los, o_t2.sparity,
+                  o_t2.restart, o_t2.timing_lock, o_t2.tsnap, o_t2_ch, o_t2.step);
       end
     end
     if (i_rst_n && o_loop_valid) begin

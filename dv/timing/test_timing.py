@@ -103,7 +103,7 @@ def run_bench(name, settings, channels, samples, seed, track_permille=0):
 def read_logs(out_dir):
     names = ["serial", "cycle", "ch", "seq", "reinit", "restart", "repeat_job", "first_ontime",
              "gap", "los", "sparity", "farrow_new", "owed", "t4_phase", "base0", "mu0", "base1",
-             "mu1", "i", "q", "plan", "modulation", "track"]
+             "mu1", "i", "q", "plan", "modulation", "track", "step"]
     jobs = []
     with open(os.path.join(out_dir, "jobs.txt")) as handle:
         for line in handle:
@@ -118,7 +118,7 @@ def read_logs(out_dir):
             values = list(map(int, fields[1:]))
             if fields[0] == "T":
                 t2[values[0]] = dict(zip(["i", "q", "ontime", "gap", "los", "sparity", "restart",
-                                          "timing_lock", "tsnap", "ch"], values[1:]))
+                                          "timing_lock", "tsnap", "ch", "step"], values[1:]))
             elif fields[0] == "L":
                 loop[values[0]] = values[1]
             else:
@@ -167,6 +167,7 @@ def coverage(jobs, injects):
         "owed 0": sum(job["owed"] == 0 for job in jobs),
         "base 3": sum(job["owed"] >= 1 and job["base0"] == 1 for job in jobs),
         "restart": sum(job["restart"] for job in jobs),
+        "step": sum(job["step"] for job in jobs),
         "track": sum(job.get("track", 0) for job in jobs),
         "inject 1": sum(ram == 1 for ram in injects.values()),
         "inject 2": sum(ram == 2 for ram in injects.values()),

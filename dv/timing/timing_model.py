@@ -110,7 +110,7 @@ class Channel:
         self.count = 0
         self.lock = 0
         self.runaway = 0
-        self.pending = {"gap": 0, "los": 0, "restart": 0, "sparity": 0}
+        self.pending = {"gap": 0, "los": 0, "restart": 0, "sparity": 0, "step": 0}
 
 
 def per_component(function, *args):
@@ -138,7 +138,7 @@ class TimingModel:
         """Runs one job, returns (t2 or None, loop value or None)."""
         channel = self.channels.setdefault(job["ch"], Channel())
         plan = job["plan"] if job["plan"] in (0, 2) else 1
-        flags = {name: job[name] for name in ("gap", "los", "restart", "sparity")}
+        flags = {name: job[name] for name in ("gap", "los", "restart", "sparity", "step")}
 
         # Context reads
         if job["reinit"]:
