@@ -36,7 +36,9 @@ Unit tests
      - ``dv/sched``
    * - AGC
      - Bit for bit against the unit reference, convergence of DC, I/Q and
-       gain loops, LOS freeze, parity and reinit.
+       gain loops, LOS freeze, parity and reinit. Level steps of +-6 dB
+       flagged once within 48 symbols at 1, 3.5 and 7 Msym/s, and no flag
+       at 30 dB over 20,000 symbols.
      - ``dv/agc``
    * - Timing recovery
      - Bit for bit against the unit reference for all rate plans, loop
@@ -77,8 +79,10 @@ Unit tests
      - Bit for bit against the unit reference on random event streams,
        every row of the event table, the frequency step order, timeout
        doubling and escalation, VALID rules, the SETTLE pass before every
-       re-acquisition that keeps the equalizer, and command spacing with
-       held, replaced and dropped commands.
+       re-acquisition that keeps the equalizer, FREEZE in place of CMA once
+       the equalizer has run DD, level steps in every state and their merge
+       with a loss of lock, and command spacing with held, replaced and
+       dropped commands.
      - ``dv/recovery``
    * - Registers
      - C header against the register package. Every register's reset value,
