@@ -593,8 +593,9 @@ barrel shifter and a saturation but no adder.
    * - 17
      - g24 * e_agc. p and c updated. Block verdict.
    * - 18
-     - AGC step shifted. Detector fields of the context word.
+     - AGC step shifted. Detector fields of the context word, and age' = 0
+       on a detected step.
    * - 19
      - g updated.
    * - 20
-     - Context RAM write, with age' = 0 on a detected step.
+     - Context RAM write.
