@@ -79,8 +79,8 @@ Unit tests
      - Bit for bit against the unit reference on random event streams,
        every row of the event table, the frequency step order, timeout
        doubling and escalation, VALID rules, the SETTLE pass before every
-       re-acquisition that keeps the equalizer, FREEZE in place of CMA once
-       the equalizer has run DD, level steps in every state and their merge
+       re-acquisition that keeps the equalizer, FREEZE in place of CMA after
+       a qualified lock, level steps in every state and their merge
        with a loss of lock, and command spacing with held, replaced and
        dropped commands.
      - ``dv/recovery``

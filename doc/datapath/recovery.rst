@@ -69,31 +69,33 @@ Code 7 is decoded as INIT. A frozen carrier loop runs with zero error, so
 its phase keeps advancing at the held frequency. Every path from TRACK back
 to ACQ passes SETTLE.
 
-SETTLE, ACQ and NARROW run the equalizer in CMA only while its taps have
-never run DD since the equalizer was last reset. Both context words carry
-a ``kept`` bit for this. It is set by every job whose next state is
-TRACK, because the equalizer runs DD from the first TRACK job on. It is
-cleared with the reset values (an add, a full restart landing, and a
-parity error in either word, which requests a full restart) and by every
-job that reports divergence, whatever that job decides, because the
-equalizer then resets its own taps. A job whose next state is INIT clears
-it too. While ``kept`` is set, SETTLE, ACQ and
-NARROW use FREEZE in place of CMA. The FFE and DFE taps are then held, the
-DFE keeps its taps and its output, no tap turns, and full DD resumes at
-TRACK entry. So a re-acquisition that keeps the equalizer (phase hit, loss
-of lock, LOS, overflow, a sample-side restart, a level step and every
-other failed attempt) runs no CMA, which on 512- and 1024-QAM would pull a
-converged DD solution away to one that CMA can reach, and would leave DFE
-taps that later cancel an echo a second time. The phases start again from
-CMA only after the equalizer has been reset (add, full restart,
-divergence, symbol-side parity).
+SETTLE, ACQ and NARROW run the equalizer in CMA only until lock has been
+qualified once since the equalizer was last reset. Both context words
+carry a ``kept`` bit for this. It is set by the job that qualifies lock,
+because from then on the DD taps are known to hold the MER at or above
+``MER_LOCK``. Taps that reached TRACK and never qualified (a strong echo
+that CMA left half solved, for example) are not kept, so the next attempt
+runs CMA again. The bit is cleared with the reset values (an add, a full
+restart landing, and a parity error in either word, which requests a full
+restart), by every job that reports divergence, whatever that job decides,
+because the equalizer then resets its own taps, and by a job whose next
+state is INIT.
+
+While ``kept`` is set, SETTLE, ACQ and NARROW use FREEZE in place of CMA.
+The FFE and DFE taps are then held, the DFE keeps its taps and its output,
+no tap turns, and full DD resumes at TRACK entry. So a re-acquisition that
+keeps the equalizer (phase hit, loss of lock, LOS, overflow, a sample-side
+restart, a level step and every other failed attempt after a qualified
+lock) runs no CMA, which on 512- and 1024-QAM would pull a converged DD
+solution away to one that CMA can reach, and would leave DFE taps that
+later cancel an echo a second time.
 
 The equalizer holds its divergence count on FREEZE jobs, the monitor's
 detectors are gated by the state alone, and the carrier's detectors do not
 see the equalizer mode, so no unit waits for CMA jobs. Note that a channel
-whose DD taps are wrong (a lock on a false phase that reached TRACK) keeps
-them through its later attempts until divergence or the escalation to a
-full restart resets the equalizer.
+whose qualified DD taps later turn wrong keeps them through its later
+attempts until divergence or the escalation to a full restart resets the
+equalizer.
 
 The control also carries the centre load with its new centre (see
 Frequency search) and the default tau bit. While that bit is set the top
@@ -805,9 +807,9 @@ with assertions on.
        doublings and limit unchanged (or restored for a merge within 64
        jobs, and left for a merge after 64), the centre load of the next
        ACQ entry, ``RELOCKS``, ``LEVEL_STEP`` and the invalidate, and the
-       equalizer mode: FREEZE in SETTLE, ACQ and NARROW after TRACK was
-       reached, DD at TRACK entry, and CMA again after divergence, a
-       symbol parity error and a full restart.
+       equalizer mode: FREEZE in SETTLE, ACQ and NARROW after a qualified
+       lock, CMA before it, DD at TRACK entry, and CMA again after
+       divergence, a symbol parity error and a full restart.
    * - ``recovery_random``, ``recovery_random_parity``
      - Random event streams on 8 and 12 channels (12,000 and 14,400 jobs)
        with reinits, flagged pairs, LOS bursts, configuration changes and

@@ -212,7 +212,7 @@ def invariants(drivers, rtl, tracking):
     for d in drivers:
         blocked = True
         previous_state = None
-        kept = False  # the equalizer has run DD since it was last reset
+        kept = False  # lock has been qualified since the equalizer was last reset
         for index, (control, out) in enumerate(rtl[d.ch]):
             where = f"ch {d.ch} job {index}"
             if d.jobs[index]["reinit"]:
@@ -222,7 +222,7 @@ def invariants(drivers, rtl, tracking):
                       f"{where}: equalizer mode {control['eq_mode']} in "
                       f"{ref.STATE_NAMES[control['state']]} with the equalizer "
                       f"{'kept' if kept else 'reset'}")
-            kept = (kept or out["state"] == TRACK) and out["state"] != INIT and not (
+            kept = (kept or out["events"] & EVENT_MASK["LOCK"]) and out["state"] != INIT and not (
                 out["events"] & (EVENT_MASK["DIVERGENCE"] | EVENT_MASK["SYMBOL_PARITY"]))
             if out["events"] & EVENT_MASK["LOCK"]:
                 blocked = False

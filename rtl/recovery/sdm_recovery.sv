@@ -610,7 +610,7 @@ module sdm_recovery
   always_comb begin
     next = h_r;
     next.state = next_state;
-    next.kept = (h_r.kept || next_state == ST_TRACK) && !eq_diverge2_r && next_state != ST_INIT;
+    next.kept = (h_r.kept || qualify) && !eq_diverge2_r && next_state != ST_INIT;
     next.merge = merge_dec_r;
 
     if (next_state != state || reenter) begin

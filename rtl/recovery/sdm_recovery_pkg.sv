@@ -65,7 +65,7 @@ package sdm_recovery_pkg;
 
   // CONTEXT WORD READ AT ISSUE
   typedef struct packed {
-    logic kept;  // the equalizer has run DD since its last reset
+    logic kept;  // lock has been qualified since the equalizer was last reset
     logic tau_default;
     logic signed [PHASE_W-1:0] centre;
     logic centre_load;
