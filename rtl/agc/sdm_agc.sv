@@ -85,7 +85,8 @@ module sdm_agc
       carry_r[stage] <= carry_r[stage-1];
     end
     carry_r[3].h_up <= AGC_THRESH_W'(
-        (RATIO_PROD_W'(carry_r[2].target_norm) * RATIO_PROD_W'(carry_r[2].level.up)) >> AGC_UP_FRAC);
+        (RATIO_PROD_W'(carry_r[2].target_norm) * RATIO_PROD_W'(carry_r[2].level.up))
+        >> AGC_UP_FRAC);
     carry_r[3].h_down <= AGC_THRESH_W'(
         (RATIO_PROD_W'(carry_r[2].target_norm) * RATIO_PROD_W'(carry_r[2].level.down))
         >> AGC_DOWN_FRAC);
@@ -95,7 +96,8 @@ module sdm_agc
     carry_r[DATA_STAGE+1].step_flag <= state3.step.pending;
     carry_r[DATA_STAGE+1].block_end <= quarter_sum3[AGC_QUARTER_W]
         && !carry_r[DATA_STAGE].job.word.los;
-    carry_r[DATA_STAGE+1].settled <= age_bits3 > AGC_SHIFT_W'(loop3.agc) + AGC_SHIFT_W'(AGC_ARM_GEAR);
+    carry_r[DATA_STAGE+1].settled <= age_bits3
+        > AGC_SHIFT_W'(loop3.agc) + AGC_SHIFT_W'(AGC_ARM_GEAR);
     carry_r[DATA_STAGE+1].run_inc <= (state3.step.run == '1) ? state3.step.run
         : state3.step.run + 1'b1;
   end
@@ -564,9 +566,12 @@ module sdm_agc
       level_down16_r <= '0;
     end
 
-    acc_up17_r <= acc_sat((AGC_ACC_W + 1)'(state_r[16].step.acc_up) + (AGC_ACC_W + 1)'(level_up16_r));
+    acc_up17_r <= acc_sat(
+        (AGC_ACC_W + 1)'(state_r[16].step.acc_up) + (AGC_ACC_W + 1)'(level_up16_r)
+    );
     acc_down17_r <= acc_sat(
-        (AGC_ACC_W + 1)'(state_r[16].step.acc_down) + (AGC_ACC_W + 1)'(level_down16_r));
+        (AGC_ACC_W + 1)'(state_r[16].step.acc_down) + (AGC_ACC_W + 1)'(level_down16_r)
+    );
   end
 
   // Block verdict
@@ -583,16 +588,16 @@ module sdm_agc
       step17.quarter = state_r[17].step.quarter;
       step17.hold = state_r[17].step.hold;
     end else if (carry_r[17].block_end) begin
-      step17.acc_up = '0;
+      step17.acc_up   = '0;
       step17.acc_down = '0;
       if (detect17) begin
-        step17.armed = 1'b0;
-        step17.run = '0;
+        step17.armed   = 1'b0;
+        step17.run     = '0;
         step17.pending = 1'b1;
-        step17.hold = 1'b1;
+        step17.hold    = 1'b1;
       end else if (!outside17) begin
         step17.armed = state_r[17].step.armed || carry_r[17].settled;
-        step17.run = '0;
+        step17.run   = '0;
       end else if (state_r[17].step.armed) begin
         step17.run = carry_r[17].run_inc;
       end

@@ -92,7 +92,7 @@ package sdm_agc_pkg;
 
   // LEVEL_STEP FIELDS
   typedef struct packed {
-    logic [AGC_RUN_W-1:0] count;  // 0 turns the detector off
+    logic [AGC_RUN_W-1:0]   count;  // 0 turns the detector off
     logic [AGC_RATIO_W-1:0] down;
     logic [AGC_RATIO_W-1:0] up;
   } agc_level_t;
