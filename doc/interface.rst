@@ -475,7 +475,9 @@ pending copy at any time. It has no effect until it is applied.
        act as 2^30.
    * - 0x24
      - ``FREQ_LIMIT``
-     - Largest accepted magnitude of the loop frequency, carrier units.
+     - Bits 15:0, the largest accepted magnitude of the loop frequency in
+       input-rate units (Fs / 2^18, about 53.4 Hz). The active copy holds
+       it in carrier units (see Frequency limit below).
    * - 0x28
      - ``SCURVE_PHASE``
      - Bits 15:0, the fixed phase in S-curve mode, one turn is 2^16.
@@ -505,16 +507,50 @@ rate Fs = 14 Msample/s and the symbol rate Rs.
      - ``RATE_PLAN`` 2, ``NCO_INC`` = round(2^28 x Fs / 8Rs)
 
 A frequency f in carrier units is round(2^32 x f / Rs), two's complement,
-which is the phase step per symbol in turns. So ``FREQ_LIMIT`` for
-+-300 kHz at 5 Msym/s is 257698038.
+which is the phase step per symbol in turns. ``FREQ_STEP``,
+``FREQ_WINDOW``, ``COARSE_FREQ`` and ``LOOP_FREQ`` are in carrier units.
+``FREQ_LIMIT`` is in input-rate units, round(2^18 x f / Fs), so that one
+value holds at every symbol rate. For 350 kHz it is 6554.
+
+Frequency limit
+~~~~~~~~~~~~~~~
+
+The register unit converts ``FREQ_LIMIT`` into carrier units from the
+channel's own ``NCO_INC`` and ``RATE_PLAN``, and the active copy holds the
+converted limit, which the carrier's alias check compares with the loop
+frequency. With p the rate plan (3 taken as 1) and
+
+* B = floor(``NCO_INC`` / 2^14) when ``NCO_INC`` < 2^30, and B = 65535
+  otherwise,
+
+the limit in carrier units is min(2^32 - 1, ``FREQ_LIMIT`` x B x 2^(p+1)).
+The increment table gives Fs / Rs = ``NCO_INC`` x 2^(p-27), so this is
+2^14 x ``FREQ_LIMIT`` x Fs / Rs with the increment truncated to 16 bits.
+Every rate of the table has B >= 2^14, so the converted limit lies below
+the exact one by less than 2^-14 of it (21 Hz at 350 kHz). A channel whose
+``NCO_INC`` is 0 gets a limit of 0.
+
+A write of ``CFG``, ``NCO_INC`` or ``FREQ_LIMIT`` starts the conversion of
+the channel's pending words, which takes four cycles, and a copy waits
+while a conversion of its channel is in flight. APB writes are at least
+four cycles apart, so the conversion delays a copy only when one of these
+words is written after the ``APPLY`` request.
+
+``FREQ_STEP`` and ``FREQ_WINDOW`` stay in carrier units, relative to Rs.
+The step between attempts must stay inside the loop's pull-in range and
+the window must cover the error of the coarse estimate. Both scale with the
+symbol rate, because the loop gains are shifts per symbol and the
+estimator measures the phase step per symbol, so their recommended values
+(Rs/64 and Rs/32) are the same word at every rate and are the reset
+values. In input-rate units they would depend on the symbol rate again.
 
 Recommended settings
 ~~~~~~~~~~~~~~~~~~~~
 
 The targets are measured at these settings. Every word that does not
 depend on the symbol rate or on the channelizer's level resets to its
-recommended value, so software only writes ``CFG``, ``NCO_INC``,
-``FREQ_LIMIT`` and ``LOS.POWER``.
+recommended value, so software only writes ``CFG``, ``NCO_INC`` and
+``LOS.POWER``.
 
 .. list-table::
    :header-rows: 1
@@ -554,10 +590,9 @@ recommended value, so software only writes ``CFG``, ``NCO_INC``,
      - 0x08000000
      - Rs/32 either side of the window centre.
    * - ``FREQ_LIMIT``
-     - 0x00000000
-     - round(2^32 x 350 kHz / Rs), the largest carrier offset (300 kHz)
-       with 50 kHz of margin. A limit left at 0 makes the alias check refuse
-       almost every lock.
+     - 0x0000199A
+     - 6554 (350 kHz), the largest carrier offset (300 kHz) with 50 kHz of
+       margin, at every symbol rate.
    * - ``SCURVE_PHASE``
      - 0x00000000
      - Used in S-curve mode only.
@@ -627,13 +662,72 @@ as ``SDM_MER_THR_QPSK`` to ``SDM_MER_THR_QAM1024``.
      - 28 dB
      - 0x1C001F00
 
+Per-modulation defaults
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A channel configured with ``CFG``, ``NCO_INC`` and ``LOS.POWER`` alone must
+acquire and track at every constellation and rate. So every setting whose
+right value depends on the constellation either takes the modulation's
+default from a constant table when its field is 0, or has no register and
+comes from such a table directly.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Setting
+     - Per-modulation value
+   * - ``MER_THR``
+     - A field of 0 is resolved at apply from the table above
+       (``sdm_regs_pkg``), so the active copy holds the value.
+   * - ``TAU``
+     - A field of 0 is resolved by the carrier for every job, from the
+       table of the datapath specification (``sdm_carrier_pkg``).
+   * - ``RING_W``
+     - 0 is resolved by the carrier for every job (``sdm_carrier_pkg``).
+   * - ``EQ_ANCHOR.SHIFT``
+     - 0 is resolved by the equalizer at issue (``sdm_eq_pkg``), 14 for
+       every modulation today.
+   * - AGC target, CMA modulus, PD gain, outer levels, lock-detector and
+       drift thresholds
+     - No register. Constant tables of the AGC, equalizer, carrier and
+       monitor packages.
+
+``TAU``, ``RING_W`` and ``EQ_ANCHOR`` are resolved where they are used
+rather than at apply. The configuration does not change between applies,
+so the effect is the same, and each table stays with the unit whose
+datapath specification gives it.
+
+The following settings have one reset value for every constellation,
+because the unit already scales its input by the modulation or because
+the field is relative.
+
+* ``AGC_LOOP`` and ``AGC_TRACK``: the AGC normalizes its error by the
+  modulation's target.
+* ``TIMING_LOOP``: the detector's shift S makes up for each constellation's
+  mean power, so its gain is within 1.3 dB across modulations.
+* ``PROFILE0`` to ``PROFILE3``: the PD's gain is scaled by the modulation.
+* ``HIT_DETECT``: the ratio compares the channel's short-window error power
+  with its own long-term average, and the outer-error threshold is in level
+  spacings.
+* ``OCC``: the radius is in level spacings, and the check is off at reset.
+
+``EQ_STEP`` is the exception. Every gradient of the equalizer scales with
+the mean symbol energy on the common grid, which is 2 for QPSK, 170 for
+256-QAM and 682 for 1024-QAM in odd-level units. One set of shifts
+therefore adapts QPSK about 85 times (19 dB) slower than 256-QAM and
+1024-QAM 4 times faster. The register is global, so its defaults cannot be
+resolved at a channel's apply, and it has no per-modulation default yet.
+Its reset value was chosen on 256-QAM.
+
 Applying configuration
 ~~~~~~~~~~~~~~~~~~~~~~
 
 A write to ``APPLY`` sets the channel's ``APPLY_PENDING`` bit. The copy
 from pending to active is made at the first cycle in which the channel has
-no job in flight in either pipeline, which is always within 100 cycles of
-the request while the channel runs at its nominal rate. ``APPLY_PENDING``
+no job in flight in either pipeline and no frequency limit conversion in
+flight, which is always within 100 cycles of the request while the channel
+runs at its nominal rate. ``APPLY_PENDING``
 then clears.
 
 * A copy that turns ``ENABLE`` from 0 to 1 adds the channel. Its FIFOs are

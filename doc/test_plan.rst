@@ -276,7 +276,7 @@ model comparison (``dv/topmodel``) is described in its own README.
    * - ``top_corrupt_reset``
      - xfail
      - One 256-QAM channel at 5 Msym/s, 30 dB, 20 ppm and -250 kHz, with
-       only ``CFG``, ``NCO_INC``, ``FREQ_LIMIT`` and ``LOS.POWER``
+       only ``CFG``, ``NCO_INC`` and ``LOS.POWER``
        written and every other word read back at its reset value. Every
        valid record is checked until 3,000 have been, which must happen
        within 62,000 symbols of the add.
@@ -328,6 +328,15 @@ model comparison (``dv/topmodel``) is described in its own README.
        of every channel and every global register at its reset value, no
        record out, and records again after the channels are added back.
        Valid decisions are checked before the reset and after the add.
+   * - ``top_reset_rates``
+     - long
+     - 256-QAM at 1, 3, 5 and 6.952 Msym/s, 40 dB, +300 and -300 kHz, one
+       channel each, with only ``CFG``, ``NCO_INC`` and ``LOS.POWER``
+       written. Every channel must reach TRACK within 50,000 symbols with
+       no ``ALIAS`` sticky bit, and its valid decisions are checked until
+       2,000 have been. Two more channels at 5 and 6.952 Msym/s and
+       +400 kHz, beyond the reset limit of 350 kHz, must raise ``ALIAS`` and
+       never reach TRACK.
    * - ``top_qpsk_grid``
      - xfail
      - One QPSK channel at 6.952 Msym/s, 20 dB and +20 kHz at the reset

@@ -24,6 +24,46 @@ Reset loads every channel's pending copy with the per-channel reset values
 of the interface specification and clears the active copy. A channel's
 active copy is therefore all zero (disabled) until its first apply.
 
+The copy is also held while a frequency limit conversion of the channel is
+in flight (below), so the copy is made in the first cycle in which the
+channel is held, not busy and not converting.
+
+Frequency limit conversion
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each channel keeps its ``FREQ_LIMIT`` converted to carrier units in a
+32-bit register beside the pending copy, and the copy takes the active
+``freq_limit`` from it. The pending copy holds ``FREQ_LIMIT`` as written. One
+pipeline serves all channels. A committed write of ``CFG``, ``NCO_INC`` or
+``FREQ_LIMIT`` of channel n starts it, and each stage carries the channel
+number.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Cycle
+     - Step
+   * - 1
+     - Select channel n's pending ``FREQ_LIMIT`` (A, 16 bits), B from
+       ``NCO_INC`` (bits 29:14, or 65535 when bit 31 or 30 is set) and the
+       rate plan p (3 taken as 1).
+   * - 2
+     - The two products A x B[15:8] and A x B[7:0], 24 bits each.
+   * - 3
+     - Their shifted sum, A x B, 32 bits.
+   * - 4
+     - Shift left by p + 1 with saturation to 2^32 - 1, and write channel
+       n's converted limit.
+
+The start is registered at the edge that commits the write, and the
+converted limit is written four edges later, so a copy made in any cycle
+after that edge takes it. A channel converts while any stage, the start included,
+carries its number. A later write of the same channel starts a new
+conversion that is written after the earlier one, so the last write
+decides. At reset every converted limit is 0, which is the conversion of
+the reset values (``NCO_INC`` 0).
+
 Events and mirror
 ~~~~~~~~~~~~~~~~~
 
@@ -60,7 +100,9 @@ Ports
      - out
      - ``ch_cfg_t`` [32]
      - Active configuration. ``RATE_PLAN`` 3 is stored as 1, and
-       ``ACQ_DET`` and ``SCURVE_DET`` 3 as 0.
+       ``ACQ_DET`` and ``SCURVE_DET`` 3 as 0. ``MER_THR`` fields of 0 hold
+       the modulation's defaults and ``freq_limit`` holds the converted
+       limit in carrier units.
    * - ``o_active``
      - out
      - 32
@@ -121,7 +163,9 @@ Configuration storage
 ~~~~~~~~~~~~~~~~~~~~~
 
 Every channel has a pending and an active copy of ``ch_cfg_t`` (361 bits),
-both in flops. Together they are 23,104 of the unit's 24,482 flops. The
+both in flops. Together they are 23,104 of the unit's 24,482 flops counted
+before the frequency limit conversion, which adds 32 flops per channel and
+about 150 in its pipeline. The
 ASAP7 library has no flop with an enable or a synchronous reset, so each
 flop is mapped with a mux and a gate in front of it. At about three cells a
 flop this is roughly 70,000 of the 92,774 cells that ``make synth
