@@ -161,8 +161,13 @@ Properties
      - A channel's configuration changes only in the cycle after a copy,
        which happens while the channel is held and idle. It then equals
        the normalized pending copy (out-of-range codes replaced and
-       ``MER_THR`` fields of 0 resolved) in every field, and it never changes
-       while the channel has a job in flight.
+       ``MER_THR`` fields of 0 resolved) in every field, with the converted
+       frequency limit, and it never changes while the channel has a job in
+       flight. No copy is made while a limit conversion of the channel is
+       in flight, and every change of ``FREQ_LIMIT``, ``NCO_INC`` or
+       ``RATE_PLAN`` in the pending copy starts one. The arithmetic of the
+       conversion is checked in simulation (``regs_limit`` and
+       ``a_limit_current``).
      - ``sdm_regs``: ``a_apply_when_idle``, ``a_apply_whole``,
        ``a_stable_while_busy``
 

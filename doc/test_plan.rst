@@ -332,11 +332,11 @@ model comparison (``dv/topmodel``) is described in its own README.
      - long
      - 256-QAM at 1, 3, 5 and 6.952 Msym/s, 40 dB, +300 and -300 kHz, one
        channel each, with only ``CFG``, ``NCO_INC`` and ``LOS.POWER``
-       written. Every channel must reach TRACK within 50,000 symbols with
-       no ``ALIAS`` sticky bit, and its valid decisions are checked until
-       2,000 have been. Two more channels at 5 and 6.952 Msym/s and
-       +400 kHz, beyond the reset limit of 350 kHz, must raise ``ALIAS`` and
-       never reach TRACK.
+       written. Every channel must reach TRACK within 50,000 symbols and
+       end in TRACK with ``LOOP_FREQ`` within 1 kHz of its offset, and its
+       valid decisions are checked until 2,000 have been. Two more channels at 5 and 6.952 Msym/s and 400 kHz,
+       beyond the reset limit of 350 kHz, must raise ``ALIAS`` and send no
+       valid record.
    * - ``top_qpsk_grid``
      - xfail
      - One QPSK channel at 6.952 Msym/s, 20 dB and +20 kHz at the reset

@@ -34,7 +34,7 @@ Frequency limit conversion
 Each channel keeps its ``FREQ_LIMIT`` converted to carrier units in a
 32-bit register beside the pending copy, and the copy takes the active
 ``freq_limit`` from it. The pending copy holds ``FREQ_LIMIT`` as written. One
-pipeline serves all channels. A committed write of ``CFG``, ``NCO_INC`` or
+pipeline (``sdm_regs_limit``) serves all channels. A committed write of ``CFG``, ``NCO_INC`` or
 ``FREQ_LIMIT`` of channel n starts it, and each stage carries the channel
 number.
 

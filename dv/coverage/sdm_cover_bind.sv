@@ -28,8 +28,9 @@ bind sdm_monitor sdm_cover_monitor u_cover (.i_clk(i_clk));
 bind sdm_regs sdm_cover_regs u_cover (
     .i_clk  (i_clk),
     .i_rst_n(i_rst_n),
-    .i_hold (apply_r),
-    .i_busy (i_busy)
+    .i_hold      (apply_r),
+    .i_busy      (i_busy),
+    .i_converting(converting)
 );
 
 bind sdm_output sdm_cover_output u_cover (

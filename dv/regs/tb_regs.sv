@@ -251,6 +251,7 @@ module tb_regs;
       CFG_TIMEOUT:     return TIMEOUT_RESET;
       CFG_FREQ_STEP:   return FREQ_STEP_RESET;
       CFG_FREQ_WINDOW: return FREQ_WINDOW_RESET;
+      CFG_FREQ_LIMIT:  return FREQ_LIMIT_RESET;
       CFG_LOS:         return LOS_RESET;
       CFG_OCC:         return OCC_RESET;
       default:         return 32'h0;
@@ -262,6 +263,7 @@ module tb_regs;
       CFG_CFG:          return 32'h0000_1FFF;
       CFG_TIMEOUT:      return 32'hFF0F_FFFF;
       CFG_SCURVE_PHASE: return 32'h0000_FFFF;
+      CFG_FREQ_LIMIT:   return 32'h0000_FFFF;
       CFG_OCC:          return 32'h0000_FFFF;
       default:          return 32'hFFFF_FFFF;
     endcase
@@ -291,6 +293,18 @@ module tb_regs;
   endfunction
 
   logic [31:0] m_pending[NUM_CH][NUM_CFG_WORDS];
+
+  // FREQ_LIMIT in carrier units: min(2^32 - 1, FREQ_LIMIT x B x 2^(p+1)), B the increment
+  // over 2^14 or 65535 from 2^30 on, p the rate plan with 3 taken as 1
+  function automatic logic [31:0] limit_carrier(logic [31:0] limit, logic [31:0] increment,
+                                                logic [1:0] plan);
+    longint unsigned ratio, value;
+    int p;
+    ratio = (increment >= 32'h4000_0000) ? 65535 : longint'(increment >> 14);
+    p = (plan == 2'd3) ? 1 : int'(plan);
+    value = longint'(limit[15:0]) * ratio * (longint'(1) << (p + 1));
+    return (value > 64'hFFFF_FFFF) ? 32'hFFFF_FFFF : 32'(value);
+  endfunction
 
   // Active configuration that a copy of channel ch's pending words gives
   function automatic ch_cfg_t cfg_of(int ch);
@@ -328,7 +342,8 @@ module tb_regs;
     c.max_failures = word[31:28];
     c.freq_step = m_pending[ch][CFG_FREQ_STEP/4];
     c.freq_window = m_pending[ch][CFG_FREQ_WINDOW/4];
-    c.freq_limit = m_pending[ch][CFG_FREQ_LIMIT/4];
+    c.freq_limit = limit_carrier(m_pending[ch][CFG_FREQ_LIMIT/4], c.nco_inc,
+                                 m_pending[ch][CFG_CFG/4][CFG_RATE_PLAN_LSB+:2]);
     c.scurve_phase = m_pending[ch][CFG_SCURVE_PHASE/4][15:0];
     word = m_pending[ch][CFG_LOS/4];
     c.los_power = word[15:0];
@@ -399,6 +414,7 @@ module tb_regs;
   logic [NUM_CH-1:0] m_entry_valid;
   logic [NUM_CH-1:0] m_entry_valid_alt;  // as if the add or remove cleared it a cycle later
   logic [NUM_CH-1:0] m_entry_bad;
+  int m_converting[NUM_CH];  // edges until a limit conversion lands
 
   // Coverage of the meeting cases
   int copies = 0;
@@ -427,6 +443,7 @@ module tb_regs;
     for (int ch = 0; ch < NUM_CH; ch++) begin
       m_sticky[ch] = '0;
       m_active[ch] = '0;
+      m_converting[ch] = 0;
       for (int word = 0; word < NUM_CFG_WORDS; word++) m_pending[ch][word] = cfg_reset(word);
     end
     m_summary = '0;
@@ -619,7 +636,7 @@ module tb_regs;
     cleared = '0;
     valid_before = m_entry_valid;
     for (int ch = 0; ch < NUM_CH; ch++) begin
-      if (m_hold[ch] && !busy[ch]) begin
+      if (m_hold[ch] && !busy[ch] && m_converting[ch] == 0) begin
         ch_cfg_t next_cfg;
         next_cfg = cfg_of(ch);
         if (next_cfg.enable && (!m_active[ch].enable || m_restart[ch])) add_next[ch] = 1'b1;
@@ -636,6 +653,7 @@ module tb_regs;
       end
     end
     m_entry_valid = m_entry_valid & ~cleared;
+    for (int ch = 0; ch < NUM_CH; ch++) if (m_converting[ch] > 0) m_converting[ch]--;
 
     // Sticky bits
     for (int ch = 0; ch < NUM_CH; ch++) begin
@@ -677,10 +695,13 @@ module tb_regs;
           m_global[write_place.word] = merge(m_global[write_place.word], write_data, write_strb) &
               global_mask(write_place.word);
         end
-        AREA_CFG:
-        m_pending[write_place.ch][write_place.word] =
-            merge(m_pending[write_place.ch][write_place.word], write_data, write_strb) &
-            cfg_mask(write_place.word);
+        AREA_CFG: begin
+          m_pending[write_place.ch][write_place.word] =
+              merge(m_pending[write_place.ch][write_place.word], write_data, write_strb) &
+              cfg_mask(write_place.word);
+          if (6'(4 * write_place.word) inside {CFG_CFG, CFG_NCO_INC, CFG_FREQ_LIMIT})
+            m_converting[write_place.ch] = 4;
+        end
         default: ;
       endcase
     end
@@ -1158,7 +1179,8 @@ module tb_regs;
     end
 
     // A pending write in the copy cycle stays pending. Busy falls d cycles
-    // after the write's setup cycle, and the write completes in cycle 3.
+    // after the write's setup cycle, and the write completes in cycle 3. A
+    // copy after the write also waits for the conversion the write started.
     for (int delay = 0; delay < 7; delay++) begin
       old_inc = $urandom;
       new_inc = $urandom;
@@ -1174,7 +1196,7 @@ module tb_regs;
           busy[CH] <= 1'b0;
         end
       join
-      repeat (3) @(posedge clk);
+      repeat (7) @(posedge clk);
       expect_true(cfg[CH].nco_inc == ((delay <= 3) ? old_inc : new_inc), $sformatf(
                   "write %0d cycles from the copy: o_cfg NCO_INC 0x%08h", delay - 3, cfg[CH].nco_inc
                   ));
@@ -1214,6 +1236,126 @@ module tb_regs;
     apb.poll(REG_APPLY_PENDING, '1, '0, 200);
     stop_auto();
     expect_true(copies > 100 && adds_seen > 10 && removes_seen > 5, "too few copies");
+  endtask
+
+  // TEST: FREQUENCY LIMIT
+  // Increment and rate plan from the symbol rate, as the register map gives them. The cast
+  // rounds to nearest.
+  function automatic logic [31:0] nco_inc_of(real symbol_rate, output logic [1:0] plan);
+    real fs;
+    fs = 14.0e6;
+    if (symbol_rate > 3.5e6) begin
+      plan = 2'd0;
+      return 32'(longint'(268435456.0 * 2.0 * fs / (4.0 * symbol_rate)));
+    end
+    if (symbol_rate >= 1.75e6) begin
+      plan = 2'd1;
+      return 32'(longint'(268435456.0 * fs / (4.0 * symbol_rate)));
+    end
+    plan = 2'd2;
+    return 32'(longint'(268435456.0 * fs / (8.0 * symbol_rate)));
+  endfunction
+
+  task automatic test_limit();
+    localparam int CH = 9;
+    localparam real TURN = 4294967296.0;
+    real rates[12] = '{1.0e6, 1.2e6, 1.7e6, 1.75e6, 2.5e6, 3.0e6, 3.5e6, 3.6e6, 5.0e6, 6.0e6,
+                       6.952e6, 7.0e6};
+    logic [31:0] word;
+    logic [31:0] increment;
+    logic [1:0] plan;
+    real exact, offset;
+    int held;
+
+    rst_n <= 1'b1;
+    @(posedge clk);
+    apb.read_check(cfg_addr(CH, CFG_FREQ_LIMIT / 4), 32'h0000_199A);
+
+    // The reset limit is 350 kHz less at most 2^-14 of it, and above 300 kHz, at every rate
+    foreach (rates[index]) begin
+      increment = nco_inc_of(rates[index], plan);
+      word = '0;
+      word[CFG_ENABLE_BIT] = 1'b1;
+      word[CFG_RATE_PLAN_LSB+:2] = plan;
+      apb.write_check(cfg_addr(CH, CFG_CFG / 4), word);
+      apb.write_check(cfg_addr(CH, CFG_NCO_INC / 4), increment);
+      apply_now(CH, 1'b0);
+      exact = TURN * (6554.0 * 14.0e6 / 262144.0) / rates[index];
+      offset = TURN * 300.0e3 / rates[index];
+      $display("%0.3f Msym/s: NCO_INC 0x%08h, limit %0d, exact %0.1f, %0.1f Hz", rates[index] / 1.0e6,
+               increment, cfg[CH].freq_limit, exact, real'(cfg[CH].freq_limit) / TURN * rates[index]);
+      expect_true(real'(cfg[CH].freq_limit) <= exact * (1.0 + 1.0e-8) &&
+                  real'(cfg[CH].freq_limit) >= exact * (1.0 - 1.0 / 16384.0),
+                  $sformatf("limit %0d at %0.3f Msym/s, exact %0.1f", cfg[CH].freq_limit,
+                            rates[index] / 1.0e6, exact));
+      expect_true(real'(cfg[CH].freq_limit) > 1.1 * offset,
+                  $sformatf("limit %0d at %0.3f Msym/s refuses 300 kHz", cfg[CH].freq_limit,
+                            rates[index] / 1.0e6));
+    end
+
+    // Reserved bits, a limit of 0, plan 3 and saturation
+    apb.write_check(cfg_addr(CH, CFG_FREQ_LIMIT / 4), 32'hFFFF_FFFF);
+    apb.read_check(cfg_addr(CH, CFG_FREQ_LIMIT / 4), 32'h0000_FFFF);
+    apply_now(CH, 1'b0);
+    apb.write_check(cfg_addr(CH, CFG_FREQ_LIMIT / 4), 32'h0000_0000);
+    apply_now(CH, 1'b0);
+    expect_true(cfg[CH].freq_limit == '0, "a limit of 0 converted to non-zero");
+    for (int code = 0; code < 4; code++) begin
+      word = '0;
+      word[CFG_ENABLE_BIT] = 1'b1;
+      word[CFG_RATE_PLAN_LSB+:2] = 2'(code);
+      apb.write_check(cfg_addr(CH, CFG_CFG / 4), word);
+      foreach (rates[index]) begin
+        apb.write_check(cfg_addr(CH, CFG_NCO_INC / 4), $urandom_range(0, 3) == 0 ? $urandom :
+                        $urandom_range(32'h1000_0000, 32'h2000_0000));
+        apb.write_check(cfg_addr(CH, CFG_FREQ_LIMIT / 4), $urandom_range(0, 3) == 0 ? 32'hFFFF :
+                        $urandom_range(0, 32'hFFFF));
+        apply_now(CH, 1'b0);
+      end
+    end
+
+    // A write after the APPLY delays the copy until its conversion lands, four edges
+    // after the write completes, although busy falls with the write
+    for (int order = 0; order < 3; order++) begin
+      busy[CH] <= 1'b1;
+      @(posedge clk);
+      apply(CH, 1'b0);
+      case (order)
+        0: apb.write_check(cfg_addr(CH, CFG_FREQ_LIMIT / 4), 32'(order + 100));
+        1: apb.write_check(cfg_addr(CH, CFG_NCO_INC / 4), 32'h1555_5555);
+        default: apb.write_check(cfg_addr(CH, CFG_CFG / 4), 32'h0000_0021);
+      endcase
+      busy[CH] <= 1'b0;
+      held = 0;
+      while (hold[CH] && held < 20) begin
+        held++;
+        @(posedge clk);
+      end
+      $display("write after APPLY, order %0d: held %0d cycles after the write", order, held);
+      expect_true(!hold[CH] && held >= 4, $sformatf(
+                  "write after APPLY, order %0d: hold fell %0d cycles after the write", order,
+                  held));
+    end
+
+    // Random words of every channel, with random busy, against the model
+    start_auto(1'b1, 1'b0, 1'b0, 1'b0);
+    for (int round = 0; round < 3; round++) begin
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        increment = nco_inc_of(1.0e6 + 6.0e6 * real'($urandom_range(0, 1000)) / 1000.0, plan);
+        word = $urandom;
+        word[CFG_RATE_PLAN_LSB+:2] = plan;
+        apb.write(cfg_addr(ch, CFG_CFG / 4), word);
+        apb.write(cfg_addr(ch, CFG_NCO_INC / 4), increment);
+        apb.write(cfg_addr(ch, CFG_FREQ_LIMIT / 4), $urandom);
+        busy_guard[ch] = 1'b1;
+        @(posedge clk);
+        apply(ch, 1'b0);
+        busy_guard[ch] = 1'b0;
+        if ($urandom_range(0, 1) == 0) apb.write(cfg_addr(ch, CFG_FREQ_LIMIT / 4), $urandom);
+      end
+    end
+    apb.poll(REG_APPLY_PENDING, '1, '0, 200);
+    stop_auto();
   endtask
 
   // TEST: STICKY
@@ -1651,6 +1793,7 @@ module tb_regs;
     case (test)
       "access":        test_access();
       "apply":         test_apply();
+      "limit":         test_limit();
       "sticky":        test_sticky();
       "mirror":        test_mirror();
       "reset_traffic": test_reset_traffic();

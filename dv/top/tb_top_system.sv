@@ -19,7 +19,7 @@ module tb_top_system;
       32'h3200_9C40,
       32'h0400_0000,
       32'h0800_0000,
-      32'h0000_0000,
+      32'h0000_199A,
       32'h0000_0000,
       32'h0010_0000,
       32'h0000_0010
@@ -266,7 +266,7 @@ module tb_top_system;
 
   // CHANNEL AT THE RESET VALUES
   // Writes only the words the register map leaves to software (CFG,
-  // NCO_INC, FREQ_LIMIT and LOS.POWER), reads
+  // NCO_INC and LOS.POWER), reads
   // every word back against its reset value and adds the channel
   task automatic add_at_reset_values(int ch, channel_cfg_t cfg);
     logic [31:0] words[13];
@@ -275,7 +275,6 @@ module tb_top_system;
     channel_words(cfg, words);
     foreach (written[n]) written[n] = 1'b0;
     written[CFG_NCO_INC/4] = 1'b1;
-    written[CFG_FREQ_LIMIT/4] = 1'b1;
     words[CFG_LOS/4] = {CHANNEL_RESET[CFG_LOS/4][31:16], words[CFG_LOS/4][15:0]};
     written[CFG_LOS/4] = 1'b1;
     for (int n = 1; n < 13; n++)
@@ -328,6 +327,108 @@ module tb_top_system;
     if (harness.check[CH].checked < valid_needed)
       fail($sformatf("channel %0d: %0d valid records checked within %0d symbols, %0d asked for", CH,
                      harness.check[CH].checked, limit, valid_needed));
+  endtask
+
+  // RESET VALUES AT EVERY RATE
+  // Channels written with CFG, NCO_INC and LOS.POWER alone, 300 kHz off either way at four
+  // rates, must track on the true offset. The last two lie beyond the reset limit of
+  // 350 kHz. The lock detector can take them to TRACK, but lock qualification must refuse
+  // them, so they raise ALIAS and send no valid record.
+  task automatic run_reset_rates();
+    localparam int CHANNELS = 10;
+    localparam int IN_LIMIT = 8;
+    localparam real LOOP_TOLERANCE_HZ = 1.0e3;
+    real rates[CHANNELS] = '{
+        1.0e6,
+        1.0e6,
+        3.0e6,
+        3.0e6,
+        5.0e6,
+        5.0e6,
+        6.952e6,
+        6.952e6,
+        5.0e6,
+        6.952e6
+    };
+    real hz[CHANNELS] = '{
+        300.0e3,
+        -300.0e3,
+        300.0e3,
+        -300.0e3,
+        300.0e3,
+        -300.0e3,
+        300.0e3,
+        -300.0e3,
+        400.0e3,
+        -400.0e3
+    };
+    channel_cfg_t cfg[CHANNELS];
+    stream_cfg_t stream;
+    channel_status_t status;
+    bit [NUM_CH-1:0] mask, waiting;
+    int valid_needed;
+    longint limit;
+    real loop_hz;
+
+    if (!$value$plusargs("valid=%d", valid_needed)) valid_needed = 2000;
+    limit = ACQ_LIMIT + 2 * valid_needed;
+    harness.set_watchdog(longint'(real'(limit + 2000) * 575.0) + 400000);
+    harness.sink.keep_records = 1'b0;
+    mask = mask_below(CHANNELS);
+    harness.sink.set_allowed_channels(mask);
+    for (int ch = 0; ch < CHANNELS; ch++) begin
+      cfg[ch] = recommended_cfg(MOD_QAM256, rates[ch]);
+      stream = default_stream(64'd3300 + 64'(ch));
+      stream.esn0_db = 40.0;
+      stream.offset_hz = hz[ch];
+      $display("channel %0d: 256-QAM at %0.3f Msym/s, Es/N0 %0.1f dB, %0.1f kHz, reset values", ch,
+               rates[ch] / 1.0e6, stream.esn0_db, stream.offset_hz / 1.0e3);
+      harness.start_stream(ch, cfg[ch], stream);
+    end
+    repeat (500) @(posedge harness.clk);
+    for (int ch = 0; ch < CHANNELS; ch++) add_at_reset_values(ch, cfg[ch]);
+
+    // The refused channels run as long as the slowest channel that tracks
+    waiting = mask_below(IN_LIMIT);
+    while (waiting != 0) begin
+      harness.poll_states(mask);
+      for (int ch = 0; ch < IN_LIMIT; ch++) begin
+        if (!waiting[ch]) continue;
+        if (harness.valid_out[ch] >= valid_needed || harness.symbols_since_add(ch) >= limit)
+          waiting[ch] = 1'b0;
+      end
+      repeat (poll_cycles) @(posedge harness.clk);
+    end
+
+    // Results
+    for (int ch = 0; ch < CHANNELS; ch++) begin
+      harness.read_status(ch, status);
+      loop_hz = carrier_hz(status.word[STAT_LOOP_FREQ/4], rates[ch]);
+      $display("%s, TRACK at symbol %0d, %0d valid records, %0d symbols", harness.status_text(
+               ch, status), harness.first_track[ch], harness.valid_out[ch],
+               harness.symbols_since_add(ch));
+      if (ch < IN_LIMIT) begin
+        if (harness.first_track[ch] < 0 || harness.first_track[ch] > ACQ_LIMIT)
+          fail($sformatf("channel %0d at %0.3f Msym/s, %0.1f kHz: no TRACK within %0d symbols",
+                         ch, rates[ch] / 1.0e6, hz[ch] / 1.0e3, ACQ_LIMIT));
+        else if (status.word[STAT_STATE/4][2:0] != 3'(ST_TRACK) ||
+                 loop_hz < hz[ch] - LOOP_TOLERANCE_HZ || loop_hz > hz[ch] + LOOP_TOLERANCE_HZ)
+          fail($sformatf("channel %0d at %0.3f Msym/s, %0.1f kHz: %s with LOOP_FREQ %0.1f Hz at the end",
+                         ch, rates[ch] / 1.0e6, hz[ch] / 1.0e3,
+                         state_name(status.word[STAT_STATE/4][2:0]), loop_hz));
+        harness.judge_decisions(ch, 1'b0);
+        if (harness.check[ch].checked < valid_needed)
+          fail($sformatf("channel %0d: %0d valid records checked, %0d asked for", ch,
+                         harness.check[ch].checked, valid_needed));
+      end else begin
+        if (harness.valid_out[ch] != 0 || status.sticky[EVT_LOCK])
+          fail($sformatf("channel %0d at %0.1f kHz, beyond the limit: %0d valid records, STICKY 0x%04h",
+                         ch, hz[ch] / 1.0e3, harness.valid_out[ch], status.sticky[15:0]));
+        if (!status.sticky[EVT_ALIAS])
+          fail($sformatf("channel %0d at %0.1f kHz, beyond the limit: no ALIAS sticky bit", ch,
+                         hz[ch] / 1.0e3));
+      end
+    end
   endtask
 
   // QPSK ON THE COMMON GRID
@@ -665,8 +766,11 @@ module tb_top_system;
       "sweep": run_sweep();
       "corrupt": run_corrupt();
       "qpsk_grid": run_qpsk_grid();
+      "reset_rates": run_reset_rates();
       default:
-      fail($sformatf("+test=%s is not batch, reset, alias, mer, sweep, corrupt or qpsk_grid", test));
+      fail($sformatf(
+           "+test=%s is not batch, reset, alias, mer, sweep, corrupt, qpsk_grid or reset_rates", test
+           ));
     endcase
     harness.finish();
   end

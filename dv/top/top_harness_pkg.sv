@@ -76,6 +76,13 @@ package top_harness_pkg;
     return 32'(longint'($floor(TURN * hz / symbol_rate + 0.5)));
   endfunction
 
+  // FREQ_LIMIT is in units of the input rate over 2^18, 16 bits
+  function automatic logic [31:0] input_units(real hz);
+    longint units;
+    units = longint'($floor(262144.0 * hz / SAMPLE_RATE + 0.5));
+    return 32'(units > 65535 ? 65535 : units);
+  endfunction
+
   function automatic real carrier_hz(logic [31:0] value, real symbol_rate);
     return real'($signed(value)) * symbol_rate / TURN;
   endfunction
@@ -162,7 +169,7 @@ package top_harness_pkg;
     words[CFG_TIMEOUT/4] = {4'(cfg.attempts), 4'(cfg.doublings), 4'd0, 20'(cfg.timeout)};
     words[CFG_FREQ_STEP/4] = carrier_units(cfg.freq_step_hz, cfg.symbol_rate);
     words[CFG_FREQ_WINDOW/4] = carrier_units(cfg.freq_window_hz, cfg.symbol_rate);
-    words[CFG_FREQ_LIMIT/4] = carrier_units(cfg.freq_limit_hz, cfg.symbol_rate);
+    words[CFG_FREQ_LIMIT/4] = input_units(cfg.freq_limit_hz);
     words[CFG_SCURVE_PHASE/4] = 32'(cfg.scurve_phase & 16'hFFFF);
     words[CFG_LOS/4] = {16'(cfg.los_timeout), 16'(cfg.los_power)};
     words[CFG_OCC/4] = {16'd0, 8'(cfg.occ_needed), 8'(cfg.occ_radius)};

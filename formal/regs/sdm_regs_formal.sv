@@ -98,32 +98,45 @@ module sdm_regs_formal
   always_comb assume (i_rst_n == started_r);
 
   // PREVIOUS CYCLE
-  ch_cfg_t             cfg_r    [NUM_CH];
-  ch_cfg_t             pending_r[NUM_CH];
-  logic   [NUM_CH-1:0] hold_r;
-  logic   [NUM_CH-1:0] busy_r;
-  logic                reset_r;
+  ch_cfg_t               cfg_r        [NUM_CH];
+  ch_cfg_t               pending_r    [NUM_CH];
+  logic    [ NUM_CH-1:0] hold_r;
+  logic    [PHASE_W-1:0] limit_r      [NUM_CH];
+  logic    [ NUM_CH-1:0] converting_r;
+  logic    [ NUM_CH-1:0] busy_r;
+  logic                  reset_r;
 
   always_ff @(posedge i_clk) begin
-    cfg_r     <= cfg;
-    pending_r <= u_dut.pending_r;
-    hold_r    <= hold;
-    busy_r    <= i_busy;
-    reset_r   <= !i_rst_n;
+    cfg_r        <= cfg;
+    pending_r    <= u_dut.pending_r;
+    hold_r       <= hold;
+    limit_r      <= u_dut.limit;
+    converting_r <= u_dut.converting;
+    busy_r       <= i_busy;
+    reset_r      <= !i_rst_n;
   end
 
   // PROPERTIES
   // A copy takes every field of the pending configuration in the one cycle, while the
-  // schedulers hold the channel and it has no job in flight. The next cycle lifts the hold.
+  // schedulers hold the channel and it has no job in flight. Its limit is the converted one
+  // and no conversion of the channel is in flight, and a change of any pending word the
+  // conversion reads starts one. The arithmetic of the conversion is checked in simulation.
+  // The next cycle lifts the hold.
   for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_channel
     always_comb begin
       if (i_rst_n && started_r && !reset_r) begin
         if (cfg[ch] != cfg_r[ch]) begin
           a_apply_when_idle : assert (hold_r[ch] && !busy_r[ch]);
-          a_apply_whole : assert (cfg[ch] == u_dut.cfg_normalize(pending_r[ch]));
+          a_apply_whole : assert (cfg[ch] == u_dut.cfg_normalize(pending_r[ch], limit_r[ch]));
+          a_apply_converted : assert (!converting_r[ch]);
         end
         if (busy_r[ch]) begin
           a_stable_while_busy : assert (cfg[ch] == cfg_r[ch]);
+        end
+        if (u_dut.pending_r[ch].freq_limit != pending_r[ch].freq_limit ||
+            u_dut.pending_r[ch].nco_inc != pending_r[ch].nco_inc ||
+            u_dut.pending_r[ch].rate_plan != pending_r[ch].rate_plan) begin
+          a_change_converts : assert (u_dut.converting[ch]);
         end
       end
     end

@@ -54,6 +54,8 @@ module sdm_regs
 
   localparam logic [3:0] MIRROR_RAM = 4'd10;
   localparam int STATUS_W = $bits(status_t);
+  localparam int LIMIT_W = 16;  // FREQ_LIMIT field, Fs / 2^18
+  localparam int RATIO_LSB = 14;  // lowest NCO_INC bit of the rate ratio
 
   typedef enum logic [2:0] {
     AREA_NONE,
@@ -122,7 +124,7 @@ module sdm_regs
       end
       CFG_FREQ_STEP:    result.freq_step = word;
       CFG_FREQ_WINDOW:  result.freq_window = word;
-      CFG_FREQ_LIMIT:   result.freq_limit = word;
+      CFG_FREQ_LIMIT:   result.freq_limit = {{(PHASE_W - LIMIT_W) {1'b0}}, word[LIMIT_W-1:0]};
       CFG_SCURVE_PHASE: result.scurve_phase = word[15:0];
       CFG_LOS:          {result.los_timeout, result.los_power} = word;
       CFG_OCC:          {result.occ_thresh, result.occ_radius} = word[15:0];
@@ -132,21 +134,24 @@ module sdm_regs
   endfunction
 
   // PER-CHANNEL RESET VALUES
-  localparam logic [5:0] RESET_WORDS[7] = '{
+  localparam int RESET_COUNT = 8;
+  localparam logic [5:0] RESET_WORDS[RESET_COUNT] = '{
       CFG_MER_THR,
       CFG_DWELL,
       CFG_TIMEOUT,
       CFG_FREQ_STEP,
       CFG_FREQ_WINDOW,
+      CFG_FREQ_LIMIT,
       CFG_LOS,
       CFG_OCC
   };
-  localparam logic [31:0] RESET_VALUES[7] = '{
+  localparam logic [31:0] RESET_VALUES[RESET_COUNT] = '{
       MER_THR_RESET,
       DWELL_RESET,
       TIMEOUT_RESET,
       FREQ_STEP_RESET,
       FREQ_WINDOW_RESET,
+      FREQ_LIMIT_RESET,
       LOS_RESET,
       OCC_RESET
   };
@@ -154,17 +159,19 @@ module sdm_regs
 
   always_comb begin
     cfg_reset = '0;
-    for (int index = 0; index < 7; index++) begin
+    for (int index = 0; index < RESET_COUNT; index++) begin
       cfg_reset = cfg_write(cfg_reset, RESET_WORDS[index], RESET_VALUES[index], '1);
     end
   end
 
-  // Out-of-range codes take their documented meaning in the active copy, and a MER_THR
-  // field of 0 takes the modulation's default
-  function automatic ch_cfg_t cfg_normalize(input ch_cfg_t cfg);
+  // Out-of-range codes take their documented meaning in the active copy, a MER_THR
+  // field of 0 takes the modulation's default, and the limit is the converted one
+  function automatic ch_cfg_t cfg_normalize(input ch_cfg_t cfg,
+                                            input logic [PHASE_W-1:0] freq_limit);
     ch_cfg_t result;
     logic [31:0] mer_default;
     result = cfg;
+    result.freq_limit = freq_limit;
     if (cfg.rate_plan == rate_plan_e'(2'd3)) result.rate_plan = RATE_BYPASS;
     if (cfg.acq_det == det_e'(2'd3)) result.acq_det = DET_PD;
     if (cfg.scurve_det == det_e'(2'd3)) result.scurve_det = DET_PD;
@@ -509,6 +516,42 @@ module sdm_regs
     end
   end
 
+  // FREQUENCY LIMIT CONVERSION
+  // The limit is converted from the pending words whenever one of them is written, and a
+  // copy waits for a conversion of its channel in flight.
+  logic                    convert_start;
+  logic [LIMIT_W-1:0]      pending_limit  [NUM_CH];
+  logic [31:RATIO_LSB]     pending_inc    [NUM_CH];
+  rate_plan_e              pending_plan   [NUM_CH];
+  logic [PHASE_W-1:0]      limit          [NUM_CH];
+  logic [NUM_CH-1:0]       converting;
+
+  assign convert_start = commit && area == AREA_CFG &&
+      (addr_word == CFG_CFG || addr_word == CFG_NCO_INC || addr_word == CFG_FREQ_LIMIT);
+
+  always_comb begin
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      pending_limit[ch] = pending_r[ch].freq_limit[LIMIT_W-1:0];
+      pending_inc[ch] = pending_r[ch].nco_inc[31:RATIO_LSB];
+      pending_plan[ch] = pending_r[ch].rate_plan;
+    end
+  end
+
+  sdm_regs_limit #(
+      .LIMIT_W  (LIMIT_W),
+      .RATIO_LSB(RATIO_LSB)
+  ) u_limit (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_start     (convert_start),
+      .i_start_ch  (addr_ch),
+      .i_limit     (pending_limit),
+      .i_increment (pending_inc),
+      .i_plan      (pending_plan),
+      .o_limit     (limit),
+      .o_converting(converting)
+  );
+
   // APPLY
   // A held channel gets no new job, so the copy waits only for the jobs
   // already in flight to drain.
@@ -519,7 +562,7 @@ module sdm_regs
   assign apply_write = write_global && addr == REG_APPLY;
   assign apply_ch = wdata[APPLY_CH_LSB+:CH_W];
   assign apply_restart = wdata[APPLY_RESTART_BIT];
-  assign copy = apply_r & ~i_busy;
+  assign copy = apply_r & ~i_busy & ~converting;
 
   // The byte lanes are merged once into the word the read path selects, so
   // no channel needs a word mux of its own for the write.
@@ -543,7 +586,7 @@ module sdm_regs
         remove_r[ch] <= 1'b0;
 
         if (copy[ch]) begin
-          active_r[ch] <= cfg_normalize(pending_r[ch]);
+          active_r[ch] <= cfg_normalize(pending_r[ch], limit[ch]);
           add_r[ch] <= pending_r[ch].enable && (!active_r[ch].enable || restart_r[ch]);
           remove_r[ch] <= active_r[ch].enable && !pending_r[ch].enable;
           apply_r[ch] <= 1'b0;
@@ -648,6 +691,7 @@ module sdm_regs
   logic              reset_d1;
   ch_cfg_t           cfg_d1     [NUM_CH];
   ch_cfg_t           pending_d1 [NUM_CH];
+  logic [PHASE_W-1:0] limit_d1  [NUM_CH];
   logic [NUM_CH-1:0] hold_d1;
   logic [NUM_CH-1:0] busy_d1;
 
@@ -655,6 +699,7 @@ module sdm_regs
     reset_d1 <= !i_rst_n;
     cfg_d1 <= o_cfg;
     pending_d1 <= pending_r;
+    limit_d1 <= limit;
     hold_d1 <= o_hold;
     busy_d1 <= i_busy;
   end
@@ -663,7 +708,7 @@ module sdm_regs
     a_apply_when_idle: assert property (@(posedge i_clk) disable iff (!i_rst_n || reset_d1)
       o_cfg[ch] != cfg_d1[ch] |-> hold_d1[ch] && !busy_d1[ch]);
     a_apply_whole: assert property (@(posedge i_clk) disable iff (!i_rst_n || reset_d1)
-      o_cfg[ch] != cfg_d1[ch] |-> o_cfg[ch] == cfg_normalize(pending_d1[ch]));
+      o_cfg[ch] != cfg_d1[ch] |-> o_cfg[ch] == cfg_normalize(pending_d1[ch], limit_d1[ch]));
     a_stable_while_busy: assert property (@(posedge i_clk) disable iff (!i_rst_n || reset_d1)
       busy_d1[ch] |-> o_cfg[ch] == cfg_d1[ch]);
   end

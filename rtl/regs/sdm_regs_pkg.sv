@@ -91,6 +91,7 @@ package sdm_regs_pkg;
   localparam logic [31:0] TIMEOUT_RESET = 32'h3200_9C40;  // 40,000 symbols, 2 doublings, K 3
   localparam logic [31:0] FREQ_STEP_RESET = 32'h0400_0000;  // Rs/64
   localparam logic [31:0] FREQ_WINDOW_RESET = 32'h0800_0000;  // Rs/32
+  localparam logic [31:0] FREQ_LIMIT_RESET = 32'h0000_199A;  // 350 kHz in Fs / 2^18
   localparam logic [31:0] LOS_RESET = 32'h0010_0000;  // TIMEOUT 1,024 cycles, POWER off
   localparam logic [31:0] OCC_RESET = 32'h0000_0010;  // radius 0.5, check off
 
