@@ -9,6 +9,11 @@ C_MAX = (1 << 28) - 1
 AGE_MAX = (1 << 20) - 1
 TRACK_SHIFT_MAX = 22
 AGC_TRACK_RESET = 0x00000000
+LEVEL_STEP_RESET = 0x00026680
+ACC_W = 22  # level-step block sums
+POWER_MAX = 4095  # p_n, UQ4.8 of 2^S
+BLOCK_QUARTERS = 64  # T/4 interpolants in a block of 16 symbols
+RUN_MASK = 0xF
 
 
 @functools.lru_cache(maxsize=None)
@@ -41,11 +46,29 @@ class Agc:
         self.dc_i = 0
         self.age = 0  # loop updates since reinit
 
+        # Level-step detector
+        self.quarter = 0
+        self.acc_up = 0
+        self.acc_down = 0
+        self.run = 0
+        self.armed = False
+        self.pending = False
+        self.hold = False
+        self.step_out = False  # the job's output carries step
+
     def step(self, x_i, x_q, mod, agc_loop, repeat=False, los=False, reinit=False, track=False,
-             agc_track=AGC_TRACK_RESET):
+             agc_track=AGC_TRACK_RESET, owed=0, level_step=LEVEL_STEP_RESET):
         if reinit:
             self.reset()
+
+        # Level step of the previous job, and the tracking bit held off after a step
+        self.step_out = self.pending and not los
+        self.pending = False
+        tracking = track and not self.hold
+        if not track:
+            self.hold = False
         if repeat:
+            self.level_block(0, mod, owed, level_step, update=False)
             return 0, 0
 
         # Corrections
@@ -60,6 +83,8 @@ class Agc:
         y_q = sat(rnd(v_q * g24, 17), 16)
         if los:
             self.age = 0
+            self.quarter = self.acc_up = self.acc_down = self.run = 0
+            self.armed = False
             return y_i, y_q
 
         # Loop errors, Q4.12
@@ -74,7 +99,7 @@ class Agc:
         gear = (agc_loop >> 16) & 7
         k_dc, k_gain, k_phase, k_agc = (geared_shift((agc_loop >> (4 * n)) & 0xF, self.age, gear)
                                         for n in range(4))
-        if track:
+        if tracking:
             # A TRACK field of zero leaves its loop on the geared shift
             fields = [(agc_track >> (8 * n)) & 0x1F for n in range(4)]
             k_dc, k_gain, k_phase, k_agc = (min(field, TRACK_SHIFT_MAX) if field else geared
@@ -86,4 +111,33 @@ class Agc:
         self.iq_phase = sat(self.iq_phase + sat(trunc(65536 * e_phase, k_phase), 29), 28)
         self.iq_gain = clamp(self.iq_gain + sat(trunc(32768 * e_gain, k_gain), 29), 0, C_MAX)
         self.gain = clamp(self.gain + sat(trunc(g24 * e_agc, 6 + k_agc), 31), G_MIN, G_MAX)
+        self.level_block(s_ii + s_qq, mod, owed, level_step, update=True)
         return y_i, y_q
+
+    def level_block(self, power_sum, mod, owed, level_step, update):
+        """Block sums, block verdict and step detection of a job not marked LOS."""
+        up, down, count = level_step & 0xFF, (level_step >> 8) & 0xFF, (level_step >> 16) & 0xF
+        power, shift = target(mod)
+        target_n = power >> (shift - 8)
+        if update:
+            p_n = min(trunc(power_sum, shift - 8), POWER_MAX)
+            self.acc_up = sat(self.acc_up + p_n - trunc(target_n * up, 6), ACC_W)
+            self.acc_down = sat(self.acc_down + p_n - trunc(target_n * down, 8), ACC_W)
+        quarter = self.quarter + owed
+        self.quarter = quarter % BLOCK_QUARTERS
+        if quarter < BLOCK_QUARTERS:
+            return
+
+        # Verdict of the block this job ends
+        outside = self.acc_up > 0 or self.acc_down < 0
+        self.acc_up = self.acc_down = 0
+        if not outside:
+            self.armed = True
+            self.run = 0
+        elif self.armed:
+            self.run = (self.run + 1) & RUN_MASK
+            if count and self.run >= count:
+                self.age = 0
+                self.pending = self.hold = True
+                self.armed = False
+                self.run = 0

@@ -3,7 +3,7 @@ from model.eq import EQ_DD, Equalizer
 from model.monitor import Monitor
 from model.recovery import Recovery, event_word, recovery_cfg
 from model.samplepath import SamplePath
-from model.sched import CMD_RESTART, GAP, LOS, RESTART, SPARITY
+from model.sched import CMD_RESTART, GAP, LOS, RESTART, SPARITY, STEP
 from model.slicer import slice_point
 
 HOLD_DEPTH = 64
@@ -12,8 +12,10 @@ RUNAWAY_BIT = 1 << 11  # of the on-time tsnap
 # Global register reset values
 GLOBAL_RESET = {"stats_window": 4096, "timing_loop": 0x02585026, "eq_step": 0x7000C988,
                 "eq_diverge": 0x01004000, "agc_loop": 0x4CEEE, "hit_detect": 0x0002202A,
-                "agc_track": 0x00000000, "eq_anchor": 0x00000000,
+                "agc_track": 0x00000000, "eq_anchor": 0x00000000, "level_step": 0x00026680,
                 "profiles": (0x16430861, 0x16440C81, 0x16430861, 0x16430861)}
+
+FREQ_LIMIT_RESET = 0x199A  # 350 kHz in input-rate units
 
 # MER_THR of each modulation's defaults, QPSK to 1024-QAM
 MER_THR_DEFAULT = (0x04000700, 0x0A000D00, 0x0D001000, 0x10001300, 0x13001600, 0x16001900,
@@ -31,17 +33,25 @@ def mer_thresholds(mer_thr, mod):
     return lock or default & 0xFFFF, loss or default >> 16
 
 
+def freq_limit_carrier(freq_limit, nco_inc, rate_plan):
+    """FREQ_LIMIT converted at apply from input-rate units to carrier units."""
+    plan = 1 if rate_plan == 3 else rate_plan
+    base = nco_inc >> 14 if nco_inc < 1 << 30 else 0xFFFF
+    return min(((freq_limit & 0xFFFF) * base) << (plan + 1), 2**32 - 1)
+
+
 def channel_settings(words):
     """Fields of a channel's configuration words, as the units take them."""
     cfg = words["cfg"]
     mod = (cfg >> 1) & 7
     mer_lock, mer_loss = mer_thresholds(words["mer_thr"], mod)
+    freq_limit = freq_limit_carrier(words["freq_limit"], words["nco_inc"], (cfg >> 4) & 3)
     settings = {
         "enable": cfg & 1, "mod": mod, "rate_plan": (cfg >> 4) & 3, "profile": (cfg >> 6) & 3,
         "nco_inc": words["nco_inc"],
         "carrier": {"mod": mod, "acq_det": 0 if (cfg >> 8) & 3 == 3 else (cfg >> 8) & 3,
                     "tau_acq": words["tau"] & 0xFFFF, "tau_narrow": words["tau"] >> 16,
-                    "freq_window": words["freq_window"], "freq_limit": words["freq_limit"],
+                    "freq_window": words["freq_window"], "freq_limit": freq_limit,
                     "scurve": bool((cfg >> 10) & 1), "scurve_det": (cfg >> 11) & 3,
                     "scurve_phase": words["scurve_phase"] & 0xFFFF, "ring_w": words["ring_w"]},
         "monitor": {"mod": mod, "mer_lock": mer_lock, "mer_loss": mer_loss,
@@ -117,7 +127,7 @@ class Channel:
         s = self.settings
         self.samplepath = SamplePath(s["rate_plan"], s["nco_inc"], s["mod"], self.globals["agc_loop"],
                                      self.globals["timing_loop"], s["los_power"],
-                                     self.globals["agc_track"])
+                                     self.globals["agc_track"], self.globals["level_step"])
         self.equalizer = Equalizer()
         self.carrier = CarrierLoop()
         self.monitor = Monitor()
@@ -154,7 +164,8 @@ class Channel:
         if restart_flag:
             self.full_pending = False
         pair = {"icount": mid["count"] % 256, "gap": bool(flags & GAP), "los": bool(flags & LOS),
-                "sparity": bool(flags & SPARITY), "restart": restart_flag}
+                "sparity": bool(flags & SPARITY), "restart": restart_flag,
+                "step": bool(flags & STEP)}
 
         # Control
         ctl = self.recovery.control(reinit, restart_flag and not first)

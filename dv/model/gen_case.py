@@ -44,11 +44,12 @@ def rate_words(rs):
 
 
 def synthesize(rs, mod, num_symbols, rolloff=0.15, offset=0.0, phase=0.0, drift_ppm=0.0,
-               esn0=None, level_dbfs=-12.0, delay=0.0, seed=1, dropout=None):
+               esn0=None, level_dbfs=-12.0, delay=0.0, seed=1, dropout=None, level_steps=()):
     """Complex baseband at FS and its symbols, before quantization.
 
     A dropout (first sample, length) zeroes the input, noise included, as a
-    loss of signal ahead of the channelizer would.
+    loss of signal ahead of the channelizer would. A level step (first
+    sample, dB) scales the input from that sample on, noise included.
     """
     rng = np.random.default_rng(seed)
     grid = points(mod)
@@ -84,6 +85,8 @@ def synthesize(rs, mod, num_symbols, rolloff=0.15, offset=0.0, phase=0.0, drift_
 
     if dropout is not None:
         signal[dropout[0]:dropout[0] + dropout[1]] = 0
+    for first, step_db in level_steps:
+        signal[first:] *= 10 ** (step_db / 20)
 
     scale = 2 ** (ADC_W - 1) * 10 ** (level_dbfs / 20)
     return signal * scale, symbols, when
@@ -133,13 +136,16 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--dropout", type=int, nargs=2, metavar=("START", "LENGTH"),
                         help="zero the input from sample START for LENGTH samples")
+    parser.add_argument("--level-step", type=float, nargs=2, action="append", default=[],
+                        metavar=("START", "DB"), help="scale the input from sample START by DB")
     args = parser.parse_args()
 
     mod = mod_code(args.mod)
     rs = args.rs * 1e6
     signal, symbols, when = synthesize(rs, mod, args.symbols, args.rolloff, args.offset,
                                        np.radians(args.phase), args.drift, args.esn0,
-                                       args.level, args.delay, args.seed, args.dropout)
+                                       args.level, args.delay, args.seed, args.dropout,
+                                       [(int(first), step_db) for first, step_db in args.level_step])
     samples, clipped = quantize(signal)
     plan, inc = rate_words(rs)
     meta = {"rs": rs, "mod": mod, "rolloff": args.rolloff, "offset": args.offset,
@@ -147,7 +153,7 @@ def main():
             "esn0": args.esn0, "level_dbfs": args.level, "seed": args.seed,
             "rate_plan": plan, "nco_inc": inc, "num_samples": len(samples),
             "num_symbols": len(symbols), "first_symbol_time": float(when[0]),
-            "clipped": clipped, "dropout": args.dropout}
+            "clipped": clipped, "dropout": args.dropout, "level_steps": args.level_step}
     write_case(args.out, samples, symbols, when, meta)
     print(f"{args.out}: {len(samples)} samples, {len(symbols)} symbols, rate plan {plan}, "
           f"NCO_INC {inc:#010x}, {clipped} clipped")

@@ -8,10 +8,10 @@ STATE_NAMES = ("INIT", "SETTLE", "ACQ", "NARROW", "TRACK", "HOLD", "RESTART")
 
 EVENTS = ("LOCK", "LOSS_OF_LOCK", "FALSE_LOCK", "PHASE_HIT", "LOS", "OVERFLOW", "ALIAS",
           "STARVATION", "DIVERGENCE", "RUNAWAY", "SAMPLE_PARITY", "SYMBOL_PARITY", "RESTART",
-          "CYCLE_SLIP", "QUAD_JUMP")
+          "CYCLE_SLIP", "QUAD_JUMP", "LEVEL_STEP")
 EVENT_BIT = {name: bit for bit, name in enumerate(EVENTS)}
 
-# Gear, equalizer mode and freeze by state
+# Gear, equalizer mode and freeze by state, for an equalizer that has not run DD
 CONTROL = {
     ST_INIT: (GEAR_ACQ, EQ_CMA, True),
     ST_SETTLE: (GEAR_ACQ, EQ_CMA, True),
@@ -28,6 +28,8 @@ ATTEMPT_MAX = 255
 TIMER_MAX = (1 << 32) - 1
 STEADY = 1 << 22  # Rs/1024
 RESTART_LEAD = 16
+MERGE_WINDOW = 64  # records before a level step whose loss of lock joins it
+KEPT_FREEZE = (ST_SETTLE, ST_ACQ, ST_NARROW)  # states that hold the taps of a DD equalizer
 RESTART_WAIT = 63  # count that sends the command again
 ICOUNT_MOD = 256
 
@@ -65,6 +67,7 @@ class Recovery:
         self.load = False
         self.centre = 0
         self.tau_default = False
+        self.kept = False  # the equalizer has run DD since its last reset
 
         # History word
         self.count = 0  # settle, steady or dwell count of the present state
@@ -78,6 +81,8 @@ class Recovery:
         self.pending = LOAD_KEEP
         self.gap = False
         self.full = False
+        self.merge = 0  # jobs left in which a level step joins the last loss of lock
+        self.doubled = False  # that loss of lock doubled the timeout
         self.relocks = relocks if keep_counters else 0
         self.restarts = restarts if keep_counters else 0
 
@@ -99,21 +104,23 @@ class Recovery:
             return {"state": ST_INIT, "qualified": False, "gear": gear, "eq_mode": eq_mode,
                     "freeze": freeze, "centre_load": False, "centre": 0, "tau_default": False}
         gear, eq_mode, freeze = CONTROL[self.state]
+        if self.kept and self.state in KEPT_FREEZE:
+            eq_mode = EQ_FREEZE
         return {"state": self.state, "qualified": self.qualified, "gear": gear,
                 "eq_mode": eq_mode, "freeze": freeze, "centre_load": self.load,
                 "centre": self.centre, "tau_default": self.tau_default}
 
     # NEXT-STATE HELPERS
 
-    def enter_settle(self, load=None):
+    def enter_settle(self, load=None, relock=True):
         """SETTLE with the frequency kept (load None) or a new centre load pending.
 
         A kept entry leaves a load that is still pending in place, so a SETTLE
         that passes through HOLD or a sample-side RESTART before ACQ still
         loads the centre its attempt was given.
         """
-        if self.state in (ST_ACQ, ST_NARROW, ST_TRACK, ST_HOLD) or \
-                (self.state == ST_RESTART and not self.full):
+        if relock and (self.state in (ST_ACQ, ST_NARROW, ST_TRACK, ST_HOLD) or
+                       (self.state == ST_RESTART and not self.full)):
             self.relocks = min(self.relocks + 1, COUNT_MAX)
         self.entered = True
         if load is not None:
@@ -159,10 +166,13 @@ class Recovery:
     def failed(self, pair, cfg, events, alias=False):
         """A failed attempt: the next offset and a doubled timeout, or escalation."""
         self.attempts = min(self.attempts + 1, ATTEMPT_MAX)
-        if self.doublings < cfg["max_doublings"]:
+        doubled = self.doublings < cfg["max_doublings"]
+        if doubled:
             self.timeout = min(2 * self.timeout, TIMER_MAX)
             self.doublings += 1
-        if cfg["max_failures"] and self.attempts >= cfg["max_failures"]:
+        escalate = bool(cfg["max_failures"]) and self.attempts >= cfg["max_failures"]
+        self.failure = (escalate, doubled)
+        if escalate:
             events.add("RESTART")
             self.restarts = min(self.restarts + 1, COUNT_MAX)
             return ST_RESTART, self.restart(True)
@@ -170,6 +180,16 @@ class Recovery:
             return self.enter_settle(LOAD_COARSE), None
         self.position += 1
         return self.enter_settle(LOAD_STEP), None
+
+    def undo_failure(self):
+        """Takes back the failed attempt of a loss of lock that a level step joins."""
+        self.attempts = max(self.attempts - 1, 0)
+        self.position = max(self.position - 1, 0)
+        if self.doubled:
+            self.doublings = max(self.doublings - 1, 0)
+            self.timeout >>= 1
+        self.pending = LOAD_KEEP
+        self.merge = 0
 
     # DECISION
 
@@ -184,6 +204,7 @@ class Recovery:
         control_word = (self.qualified, self.load, self.centre, self.tau_default)
         if inputs.get("control_parity"):
             control_word = (False, False, 0, False)
+            self.kept = False
         if inputs.get("history_parity"):
             # The command fields read as a command just sent, which outlasts any earlier one
             self.reset()
@@ -196,6 +217,10 @@ class Recovery:
 
         state = self.state
         self.entered = False
+        self.failure = None
+        merge = self.merge
+        self.merge = max(self.merge - 1, 0)
+        step = bool(pair.get("step"))
         events = set()
         before = state
         dwell = max(cfg["dwell"], 1)
@@ -212,6 +237,8 @@ class Recovery:
             events.add("RUNAWAY")
         if pair["gap"]:
             events.add("OVERFLOW")
+        if step:
+            events.add("LEVEL_STEP")
         if inputs["starvation"]:
             events.add("STARVATION")
         if inputs["diverge"]:
@@ -280,6 +307,10 @@ class Recovery:
             nxt = self.enter_settle(LOAD_STEP)
         elif state in (ST_SETTLE, ST_ACQ, ST_NARROW, ST_TRACK) and inputs["diverge"]:
             nxt = self.enter_settle()
+        elif state in (ST_SETTLE, ST_ACQ, ST_NARROW, ST_TRACK) and step:
+            if merge:
+                self.undo_failure()
+            nxt = self.enter_settle(relock=not merge)
         elif state == ST_SETTLE and self.count >= settle:
             nxt = ST_ACQ
         elif state == ST_TRACK and self.qualified and inputs["phase_hit"]:
@@ -309,8 +340,21 @@ class Recovery:
             request = HELD_TRACK_ON if nxt == ST_TRACK else HELD_TRACK_OFF
         command = self.space(pair, request)
 
+        # Loss of lock that a level step may still join
+        if self.failure is not None:
+            escalated, doubled = self.failure
+            self.merge = MERGE_WINDOW if not escalated and "LOSS_OF_LOCK" in events else 0
+            self.doubled = doubled
+
+        # The equalizer has run DD once a job enters TRACK, until it resets itself
+        if nxt == ST_TRACK:
+            self.kept = True
+        if inputs["diverge"]:
+            self.kept = False
+
         if qualify:
             events.add("LOCK")
+            self.merge = 0
             self.qualified = True
             self.gap = False
             self.attempts = 0

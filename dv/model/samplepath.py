@@ -1,6 +1,6 @@
-from model.agc import AGC_TRACK_RESET, Agc
+from model.agc import AGC_TRACK_RESET, LEVEL_STEP_RESET, Agc
 from model.ingest import Ingest
-from model.sched import SPARITY, SampleScheduler
+from model.sched import SPARITY, STEP, SampleScheduler
 from model.timing import Timing
 
 # Sample-path bench defaults
@@ -19,7 +19,8 @@ class SamplePath:
     """Bit-accurate sample path of one channel, from stored samples to T/2 samples."""
 
     def __init__(self, rate_plan, nco_inc, mod, agc_loop=AGC_LOOP_RESET,
-                 timing_loop=TIMING_LOOP_RESET, los_power=0, agc_track=AGC_TRACK_RESET):
+                 timing_loop=TIMING_LOOP_RESET, los_power=0, agc_track=AGC_TRACK_RESET,
+                 level_step=LEVEL_STEP_RESET):
         self.ingest = Ingest(los_power)
         self.sched = SampleScheduler(rate_plan, nco_inc)
         self.agc = Agc()
@@ -28,6 +29,7 @@ class SamplePath:
         self.mod = mod
         self.agc_loop = agc_loop
         self.agc_track = agc_track
+        self.level_step = level_step
         self.kp, self.ki, self.runaway = timing_fields(timing_loop)
         self.outputs = []
         self.restarts = []
@@ -55,7 +57,10 @@ class SamplePath:
         else:
             x_i, x_q, los = word["i"], word["q"], word["los"]
         y = self.agc.step(x_i, x_q, self.mod, self.agc_loop, repeat=job["repeat"], los=los,
-                          reinit=job["reinit"], track=job["track"], agc_track=self.agc_track)
+                          reinit=job["reinit"], track=job["track"], agc_track=self.agc_track,
+                          owed=len(job["steps"]), level_step=self.level_step)
+        if self.agc.step_out:
+            job["flags"] |= STEP
         sample, loop = self.timing.step(job, y, self.rate_plan, self.mod, self.kp, self.ki,
                                         self.runaway)
         if loop is not None:

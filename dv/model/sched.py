@@ -5,7 +5,7 @@ from model.nco import TimingNco
 LOOP_LAG = 3  # loop output of job j is in force from job j + 3
 INC_MAX = (1 << 32) - 1
 
-GAP, LOS, RESTART, SPARITY = 1, 2, 4, 8
+GAP, LOS, RESTART, SPARITY, STEP = 1, 2, 4, 8, 16
 
 # Sample-side command kinds
 CMD_RESTART, CMD_TRACK_ON, CMD_TRACK_OFF = 0, 1, 2

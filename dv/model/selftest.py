@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
 import argparse
+import copy
 import math
 import os
 import sys
@@ -14,6 +15,7 @@ from model.carrier import (cpd_detector, cpd_table, dd_detector, pd_detector, pd
 from model import agc, carrier_loop, eq, monitor, recovery, samplepath, sched  # noqa: E402
 from model.channel import (HOLD_DEPTH, Channel, channel_settings, hold_back,  # noqa: E402
                            pack_record, unpack_record)
+from model.channel import FREQ_LIMIT_RESET  # noqa: E402
 from model.constellation import outer_level, points  # noqa: E402
 from model.fixed import rnd, rnds, sat, trunc, wrap  # noqa: E402
 from model.nco import TimingNco  # noqa: E402
@@ -1015,6 +1017,199 @@ def test_recovery():
               f"late landing (full {full}) leaves {landed}")
 
 
+# LEVEL STEP
+
+def tone_job(unit, n, amplitude, owed=2, los=False, repeat=False, track=False, agc_track=0,
+             level_step=agc.LEVEL_STEP_RESET, reinit=False):
+    angle = 2 * math.pi * n / 7
+    x_i, x_q = round(amplitude * math.cos(angle)), round(amplitude * math.sin(angle))
+    unit.step(x_i, x_q, 5, 0xFFFF, repeat=repeat, los=los, reinit=reinit, track=track,
+              agc_track=agc_track, owed=owed, level_step=level_step)
+    return unit.step_out
+
+
+def test_level_step():
+    # A 256-QAM tone at the target (p_n 339, bounds 135 and 680) on slow loops, two
+    # interpolants a job, so jobs 32m + 31 end the blocks. A step on job 100 leaves
+    # block 3 and block 4 outside the ratio, block 4 detects on job 159, and job 160
+    # carries the flag.
+    level = 417
+    for factor in (0.5, 2.0):
+        unit = agc.Agc()
+        flags, ages = [], {}
+        for n in range(2000):
+            amplitude = level * (factor if n >= 100 else 1)
+            if tone_job(unit, n, amplitude, reinit=n == 0):
+                flags.append(n)
+            ages[n] = unit.age
+        check(flags == [160], f"level step x{factor}: flags on jobs {flags}, expected [160]")
+        check(ages[158] == 159 and ages[159] == 0 and ages[160] == 1,
+              f"level step x{factor}: ages {ages[158]}, {ages[159]}, {ages[160]}")
+
+    # Block ends from the running sum of owed interpolants, with repeat jobs
+    owed = [2, 2, 1, 0, 2, 1]
+    ends = [n for n in range(1, 600) if sum(owed[k % 6] for k in range(n + 1)) // 64 >
+            sum(owed[k % 6] for k in range(n)) // 64]
+    first = ends[4] + 1  # a step on the first job of block 5
+    unit = agc.Agc()
+    flags = []
+    for n in range(600):
+        amplitude = level * (2 if n >= first else 1)
+        if tone_job(unit, n, amplitude, owed=owed[n % 6], repeat=owed[n % 6] == 0 and n > 0,
+                    reinit=n == 0):
+            flags.append(n)
+    check(flags == [ends[6] + 1], f"level step with owed {owed}: flags {flags}, ends {ends[:8]}")
+
+    # The detector stays off with COUNT 0, and a LOS job drops the pending flag and the block
+    for level_step, los_job, want in ((0x00006680, None, []), (agc.LEVEL_STEP_RESET, 160, []),
+                                      (agc.LEVEL_STEP_RESET, 120, [])):
+        unit = agc.Agc()
+        flags = []
+        for n in range(400):
+            amplitude = level * (0.5 if n >= 100 else 1)
+            if tone_job(unit, n, amplitude, los=n == los_job, level_step=level_step, reinit=n == 0):
+                flags.append(n)
+        check(flags == want, f"LEVEL_STEP 0x{level_step:08x}, LOS on job {los_job}: flags {flags}")
+        if los_job == 120:
+            check(not unit.armed, "a LOS job left the detector armed")
+
+    # No arming before a block inside the ratio: a channel starting 6 dB low is never flagged
+    unit = agc.Agc()
+    flags = [n for n in range(400) if tone_job(unit, n, level / 2, reinit=n == 0)]
+    check(flags == [] and not unit.armed, f"channel outside the ratio from the start: flags {flags}")
+
+    # After a step the tracking bit is ignored until a job arrives without it
+    agc_track = 0x0C0C0C0C
+    held, plain = agc.Agc(), None
+    for n in range(400):
+        amplitude = level * (0.5 if n >= 100 else 1)
+        if n == 161:
+            plain = copy.deepcopy(held)
+        tone_job(held, n, amplitude, track=n != 200, agc_track=agc_track, reinit=n == 0)
+        if plain is not None and n >= 161:
+            tone_job(plain, n, amplitude)
+        if n == 199:
+            check((held.gain, held.iq_gain, held.dc_i) == (plain.gain, plain.iq_gain, plain.dc_i),
+                  "jobs with the tracking bit after a step did not run at the programmed shifts")
+    check(held.gain != plain.gain, "the tracking bit was still ignored after a job without it")
+
+
+def step_inputs(n, events):
+    return {name: n in jobs for name, jobs in events.items()}
+
+
+def test_step_recovery():
+    R = recovery
+    S, A, N, T = R.ST_SETTLE, R.ST_ACQ, R.ST_NARROW, R.ST_TRACK
+
+    def to_track(unit, cfg, jobs=40):
+        """INIT to qualified TRACK on a steady loop frequency, lock pass on the 2nd NARROW job."""
+        narrow = 0
+        for n in range(jobs):
+            narrow = narrow + 1 if unit.state == N else 0
+            ctl, out = recovery_job(unit, cfg, reinit=n == 0, coarse_freq=500, lock_pass=narrow == 2)
+            if out["events"] == {"LOCK"}:
+                return n
+        return None
+
+    # A step in TRACK: SETTLE with the frequency and the equalizer kept, one relock
+    cfg = R.recovery_cfg(settle=5, dwell=3, timeout=(3 << 28) | (2 << 24) | 50, freq_step=100)
+    unit = R.Recovery()
+    check(to_track(unit, cfg) is not None, "no qualified lock before the step")
+    ctl, out = recovery_job(unit, cfg, pair={"step": True})
+    check(out["state"] == S and out["events"] == {"LEVEL_STEP"} and out["invalidate"]
+          and not out["valid"] and out["relocks"] == 1 and out["attempts"] == 0,
+          f"step in TRACK: {out['state']} {out['events']} relocks {out['relocks']}")
+    trace = [recovery_job(unit, cfg, coarse_freq=900, lock_pass=n == 9) for n in range(14)]
+    states = [out["state"] for _, out in trace]
+    modes = [ctl["eq_mode"] for ctl, _ in trace]
+    check(states[:9] == [S] * 4 + [A] * 3 + [N] * 2 and T in states[9:],
+          f"after a step in TRACK: states {states}")
+    check(modes[:9] == [eq.EQ_FREEZE] * 9 and modes[10] == eq.EQ_DD,
+          f"equalizer kept after a step in TRACK: modes {modes}")
+    check(not any(ctl["centre_load"] for ctl, _ in trace), "a step in TRACK loaded a centre")
+
+    # Divergence resets the equalizer, so the next re-acquisition runs CMA
+    ctl, out = recovery_job(unit, cfg, diverge=True)
+    ctl, out = recovery_job(unit, cfg)
+    check(ctl["state"] == S and ctl["eq_mode"] == eq.EQ_CMA, f"after divergence: {ctl}")
+
+    # A step in ACQ starts the attempt again: no failed attempt, no new centre, the same timeout
+    cfg = R.recovery_cfg(settle=4, dwell=1000, timeout=(2 << 24) | 10, freq_step=100)
+    unit = R.Recovery()
+    trace = []
+    for n in range(60):
+        ctl, out = recovery_job(unit, cfg, reinit=n == 0, coarse_freq=300, loop_freq=7 * n * 2**23,
+                                pair={"step": n == 8})
+        trace.append((ctl, out))
+    states = [out["state"] for _, out in trace]
+    loads = [(n, ctl["centre"]) for n, (ctl, _) in enumerate(trace[:40]) if ctl["centre_load"]]
+    check(states[:24] == [S] * 4 + [A] * 4 + [S] * 4 + [A] * 10 + [S] * 2,
+          f"step in ACQ: states {states[:24]}")
+    check(loads == [(5, 300), (27, 400)], f"step in ACQ: centre loads {loads}")
+    check(trace[8][1]["relocks"] == 1 and trace[21][1]["attempts"] == 0
+          and trace[22][1]["attempts"] == 1, "step in ACQ counted as a failed attempt")
+    check(all(ctl["eq_mode"] == eq.EQ_CMA for ctl, _ in trace[1:]),
+          "an equalizer that never ran DD is frozen")
+
+    # A step in SETTLE starts the count over and keeps the pending centre load
+    cfg = R.recovery_cfg(settle=4, dwell=1000, timeout=0, freq_step=100)
+    unit = R.Recovery()
+    trace = [recovery_job(unit, cfg, reinit=n == 0, coarse_freq=n, pair={"step": n == 2})
+             for n in range(12)]
+    states = [out["state"] for _, out in trace]
+    loads = [(n, ctl["centre"]) for n, (ctl, _) in enumerate(trace) if ctl["centre_load"]]
+    check(states == [S] * 6 + [A] * 6 and loads == [(7, 6)] and trace[2][1]["relocks"] == 0,
+          f"step in SETTLE: states {states}, loads {loads}")
+
+    # HOLD and RESTART raise the event and do not move
+    for pair, state in (({"los": True}, R.ST_HOLD), ({"sparity": True}, R.ST_RESTART)):
+        unit = R.Recovery()
+        to_track(unit, R.recovery_cfg(settle=5, dwell=3, timeout=0))
+        recovery_job(unit, cfg, pair=pair)
+        ctl, out = recovery_job(unit, cfg, pair=dict(pair, step=True, sparity=False))
+        check(out["state"] == state and "LEVEL_STEP" in out["events"],
+              f"step in {R.STATE_NAMES[state]}: {R.STATE_NAMES[out['state']]} {out['events']}")
+
+    # A loss of lock within 64 records before a step joins it
+    for settle, gap in [(100, k) for k in range(1, 71)] + [(3, 10), (3, 66)]:
+        cfg = R.recovery_cfg(settle=settle, dwell=3, timeout=(3 << 28) | (2 << 24) | 1000,
+                             freq_step=100)
+        unit = R.Recovery()
+        to_track(unit, dict(cfg, settle=5))
+        ctl, out = recovery_job(unit, cfg, mer_loss=True)
+        failed = (out["attempts"], unit.position, unit.doublings, unit.timeout, out["relocks"])
+        check(failed == (1, 1, 1, 2000, 1) and unit.merge == 64,
+              f"loss of lock before the step: {failed}, merge {unit.merge}")
+        for n in range(gap - 1):
+            ctl, out = recovery_job(unit, cfg, loop_freq=5 * n * 2**23, coarse_freq=40)
+        before = out["state"]
+        ctl, out = recovery_job(unit, cfg, pair={"step": True}, coarse_freq=40)
+        merged = gap <= 64
+        want = (0, 0, 0, 1000) if merged else (1, 1, 1, 2000)
+        seen = (out["attempts"], unit.position, unit.doublings, unit.timeout)
+        relocks = 1 + int(before != S and not merged)
+        check(seen == want and out["relocks"] == relocks and out["state"] == S and unit.merge == 0,
+              f"step {gap} jobs after a loss of lock, SETTLE {settle}: {seen}, relocks "
+              f"{out['relocks']}, expected {want} and {relocks}")
+        loads = []
+        for n in range(settle + 2):
+            ctl, out = recovery_job(unit, cfg, coarse_freq=40)
+            loads += [ctl["centre"]] if ctl["centre_load"] else []
+        # A short SETTLE has loaded the stepped centre before the step
+        want = [140] if not merged and settle == 100 else []
+        check(loads == want, f"step {gap} jobs after a loss of lock: loads {loads}")
+
+    # An escalated loss of lock is not joined
+    cfg = R.recovery_cfg(settle=5, dwell=3, timeout=(1 << 28) | 1000, freq_step=100)
+    unit = R.Recovery()
+    to_track(unit, cfg)
+    ctl, out = recovery_job(unit, cfg, mer_loss=True)
+    ctl, out = recovery_job(unit, cfg, pair={"step": True})
+    check(out["state"] == R.ST_RESTART and unit.merge == 0 and out["restarts"] == 1,
+          f"step after an escalated loss of lock: {R.STATE_NAMES[out['state']]}")
+
+
 # TRACKING COMMANDS
 
 def run_jobs(scheduler, count, commands=()):
@@ -1282,7 +1477,7 @@ def test_mer_thr():
         signal, _, _ = gen_case.synthesize(rs, mod, 2000, offset=2e3, esn0=30, seed=mod)
         samples, _ = gen_case.quantize(signal[:5000])
         base = dict(words, cfg=1 | mod << 1 | plan << 4, nco_inc=inc, dwell=(64 << 16) | 16,
-                    freq_window=2**27, freq_limit=2**28)
+                    freq_window=2**27, freq_limit=FREQ_LIMIT_RESET)
         runs = []
         for mer_thr in (0, rows[mod]):
             channel = Channel(0, dict(base, mer_thr=mer_thr))
@@ -1290,6 +1485,40 @@ def test_mer_thr():
             runs.append(([pack_record(r) for r in channel.records], channel.status, channel.sticky))
         check(runs[0] == runs[1] and len(runs[0][0]) > 1000,
               f"MER_THR 0 on modulation {mod} differs from the table row")
+
+
+def test_freq_limit():
+    words = {"cfg": 1, "nco_inc": 0, "tau": 0, "ring_w": 0, "mer_thr": 0, "dwell": 0,
+             "timeout": 0, "freq_step": 0, "freq_window": 0, "freq_limit": 0, "scurve_phase": 0,
+             "los": 0, "occ": 0}
+
+    def converted(freq_limit, nco_inc, plan):
+        settings = channel_settings(dict(words, cfg=1 | plan << 4, nco_inc=nco_inc,
+                                         freq_limit=freq_limit))
+        return settings["carrier"]["freq_limit"]
+
+    # Worked by hand: 6554 x floor(0x16666666 / 2^14) x 2 at 5 Msym/s, and the edges
+    check(gen_case.rate_words(5e6) == (0, 0x16666666), "increment at 5 Msym/s")
+    check(converted(6554, 0x16666666, 0) == 6554 * 22937 * 2, "350 kHz at 5 Msym/s")
+    check(converted(6554, 0, 0) == 0, "limit of a channel with NCO_INC 0")
+    check(converted(1, 2**30, 2) == 65535 * 8 and converted(1, 2**32 - 1, 0) == 65535 * 2,
+          "increment of 2^30 or more taken as 65535")
+    check(converted(0xFFFF, 2**30 - 1, 2) == 2**32 - 1, "saturation at 2^32 - 1")
+    check(converted(0x12345, 0x16666666, 0) == 0x2345 * 22937 * 2, "bits above 15 ignored")
+    check(converted(100, 0x10000000, 3) == converted(100, 0x10000000, 1) == 100 * 2**14 * 4,
+          "rate plan 3 taken as 1")
+
+    # The reset value accepts +-300 kHz at every rate, and the conversion truncates
+    # the increment only, so it stays within 2^-14 below 2^14 FREQ_LIMIT Fs / Rs
+    for rs in np.linspace(1e6, 7e6, 601):
+        plan, inc = gen_case.rate_words(rs)
+        limit = converted(FREQ_LIMIT_RESET, inc, plan)
+        exact = 2**14 * FREQ_LIMIT_RESET * inc * 2.0 ** (plan - 27)
+        hertz = limit * rs / 2**32
+        check(hertz >= 300e3 and hertz <= FREQ_LIMIT_RESET * gen_case.FS / 2**18,
+              f"reset limit at {rs / 1e6:.3f} Msym/s is {hertz:.0f} Hz")
+        check(exact * (1 - 2**-14) < limit <= exact, f"conversion at {rs / 1e6:.3f} Msym/s: "
+              f"{limit}, exact {exact:.0f}")
 
 
 # RECORDS AND HOLD-BACK
@@ -1336,7 +1565,8 @@ TESTS = {"fixed": test_fixed, "nco": test_nco, "gen_case": test_gen_case,
          "anchor": test_anchor,
          "gears": test_gears, "carrier": test_carrier, "monitor": test_monitor, "drift": test_drift,
          "tracking": test_tracking, "spacing": test_spacing,
-         "mer_thr": test_mer_thr,
+         "mer_thr": test_mer_thr, "freq_limit": test_freq_limit,
+         "level_step": test_level_step, "step_recovery": test_step_recovery,
          "recovery": test_recovery, "output": test_output}
 
 

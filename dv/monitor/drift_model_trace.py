@@ -9,7 +9,7 @@ import numpy as np
 sys.path.insert(0, os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 
 from model import gen_case  # noqa: E402
-from model.channel import Channel, hold_back, pack_record  # noqa: E402
+from model.channel import FREQ_LIMIT_RESET, Channel, hold_back, pack_record  # noqa: E402
 
 NOMINAL_DBFS = 20 * np.log10(400.0 / 2048)  # the top-level benches' source level
 
@@ -37,7 +37,7 @@ def recommended_words(mod, rs):
         "timeout": (3 << 28) | (2 << 24) | 40000,
         "freq_step": carrier_units(rs / 64, rs),
         "freq_window": carrier_units(rs / 32, rs),
-        "freq_limit": carrier_units(350e3, rs),
+        "freq_limit": FREQ_LIMIT_RESET,
         "scurve_phase": 0,
         "los": (16 << 16) | 1,
         "occ": 16,

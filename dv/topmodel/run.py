@@ -11,7 +11,7 @@ ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__)
 sys.path.insert(0, os.path.join(ROOT, "dv"))
 
 from model import gen_case  # noqa: E402
-from model.channel import (GLOBAL_RESET, WORDS, Channel, hold_back,  # noqa: E402
+from model.channel import (FREQ_LIMIT_RESET, GLOBAL_RESET, WORDS, Channel, hold_back,  # noqa: E402
                            pack_record, unpack_record)
 from model.recovery import (EVENTS, HELD_FULL, HELD_TRACK_OFF, HELD_TRACK_ON, ST_ACQ,  # noqa: E402
                             ST_SETTLE, ST_TRACK, STATE_NAMES)
@@ -54,7 +54,7 @@ def plan_channel(ch, args, rng):
     signal, _, _ = gen_case.synthesize(
         rs, mod, symbols, rolloff=rolloff, offset=offset, phase=phase, drift_ppm=drift, esn0=esn0,
         level_dbfs=rng.uniform(-15, -10), delay=rng.random(), seed=args.seed * 1000 + ch,
-        dropout=(args.samples // 2, 600) if los else None)
+        dropout=(args.samples // 2, 600) if los else None, level_steps=args.level_steps.get(ch, ()))
     samples, _ = gen_case.quantize(signal[:args.samples])
 
     if args.long:
@@ -95,7 +95,7 @@ def plan_channel(ch, args, rng):
         "timeout": (failures << 28) | (rng.choice((0, 1, 2)) << 24) | first_timeout,
         "freq_step": carrier_units(rs / 64, rs),
         "freq_window": carrier_units(rs / rng.choice((8, 16, 32)), rs),
-        "freq_limit": carrier_units(350e3, rs),
+        "freq_limit": FREQ_LIMIT_RESET,
         "scurve_phase": 0,
         "los": 16 if los else 0,
         "occ": (rng.choice((0, 48, 128)) << 8) | rng.choice((10, 16)),
@@ -443,6 +443,8 @@ def main():
     parser.add_argument("--gaps", default="",
                         help="channels that request a command k pairs after track on, as ch:k:action "
                              "with action loss (k = 1), off or restart, for example 5:1:loss,12:20:restart")
+    parser.add_argument("--level-steps", default="",
+                        help="input level steps as ch:sample:dB, for example 12:10500:-6,3:6000:6")
     parser.add_argument("--expect-track", default="",
                         help="channels that must enter TRACK in the model and be compared in full")
     parser.add_argument("--ready-low", type=float, default=0.0, help="share of cycles with TREADY low")
@@ -479,6 +481,11 @@ def main():
     args.ring_w = {int(ch): int(word, 0) for ch, word in
                    (item.split(":") for item in filter(None, args.ring_w.split(",")))}
     args.model_channels = channel_list(args.model_channels) if args.model_channels else args.channels
+    level_steps = {}
+    for item in filter(None, args.level_steps.split(",")):
+        ch, first, step_db = item.split(":")
+        level_steps.setdefault(int(ch), []).append((int(first), float(step_db)))
+    args.level_steps = level_steps
     args.gaps = {int(ch): (int(k), action) for ch, k, action in
                  (item.split(":") for item in filter(None, args.gaps.split(",")))}
     for ch, (k, action) in args.gaps.items():
