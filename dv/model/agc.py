@@ -62,13 +62,14 @@ class Agc:
             self.reset()
 
         # Level step of the previous job, and the tracking bit held off after a step
+        age = self.age
         self.step_out = self.pending and not los
         self.pending = False
         tracking = track and not self.hold
         if not track:
             self.hold = False
         if repeat:
-            self.level_block(0, mod, owed, level_step, update=False)
+            self.level_block(0, mod, owed, level_step, age, agc_loop, update=False)
             return 0, 0
 
         # Corrections
@@ -111,11 +112,14 @@ class Agc:
         self.iq_phase = sat(self.iq_phase + sat(trunc(65536 * e_phase, k_phase), 29), 28)
         self.iq_gain = clamp(self.iq_gain + sat(trunc(32768 * e_gain, k_gain), 29), 0, C_MAX)
         self.gain = clamp(self.gain + sat(trunc(g24 * e_agc, 6 + k_agc), 31), G_MIN, G_MAX)
-        self.level_block(s_ii + s_qq, mod, owed, level_step, update=True)
+        self.level_block(s_ii + s_qq, mod, owed, level_step, age, agc_loop, update=True)
         return y_i, y_q
 
-    def level_block(self, power_sum, mod, owed, level_step, update):
-        """Block sums, block verdict and step detection of a job not marked LOS."""
+    def level_block(self, power_sum, mod, owed, level_step, age, agc_loop, update):
+        """Block sums, block verdict and step detection of a job not marked LOS.
+
+        age is the age as the job read it.
+        """
         up, down, count = level_step & 0xFF, (level_step >> 8) & 0xFF, (level_step >> 16) & 0xF
         power, shift = target(mod)
         target_n = power >> (shift - 8)
@@ -132,7 +136,9 @@ class Agc:
         outside = self.acc_up > 0 or self.acc_down < 0
         self.acc_up = self.acc_down = 0
         if not outside:
-            self.armed = True
+            # Arming waits for the AGC to have settled, about 5 time constants
+            if age >= 1 << (((agc_loop >> 12) & 0xF) + 2):
+                self.armed = True
             self.run = 0
         elif self.armed:
             self.run = (self.run + 1) & RUN_MASK

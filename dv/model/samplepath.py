@@ -1,13 +1,15 @@
-from model.agc import AGC_TRACK_RESET, LEVEL_STEP_RESET, Agc
+from model.agc import AGC_TRACK_RESET, Agc
 from model.ingest import Ingest
 from model.sched import SPARITY, STEP, SampleScheduler
 from model.timing import Timing
 
 # Sample-path bench defaults
 # The bench drives 16 bits of AGC_LOOP and 5-bit KP and KI, so these keep GEAR,
-# KP_TRACK and KI_TRACK at 0. The register reset values are in channel.py.
+# KP_TRACK and KI_TRACK at 0, and it leaves the level-step detector off. The
+# register reset values are in channel.py.
 AGC_LOOP_RESET = 0xCEEE
 TIMING_LOOP_RESET = 0x02581006
+LEVEL_STEP_OFF = 0
 
 
 def timing_fields(timing_loop):
@@ -20,7 +22,7 @@ class SamplePath:
 
     def __init__(self, rate_plan, nco_inc, mod, agc_loop=AGC_LOOP_RESET,
                  timing_loop=TIMING_LOOP_RESET, los_power=0, agc_track=AGC_TRACK_RESET,
-                 level_step=LEVEL_STEP_RESET):
+                 level_step=LEVEL_STEP_OFF):
         self.ingest = Ingest(los_power)
         self.sched = SampleScheduler(rate_plan, nco_inc)
         self.agc = Agc()

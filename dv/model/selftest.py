@@ -1023,72 +1023,89 @@ def tone_job(unit, n, amplitude, owed=2, los=False, repeat=False, track=False, a
              level_step=agc.LEVEL_STEP_RESET, reinit=False):
     angle = 2 * math.pi * n / 7
     x_i, x_q = round(amplitude * math.cos(angle)), round(amplitude * math.sin(angle))
-    unit.step(x_i, x_q, 5, 0xFFFF, repeat=repeat, los=los, reinit=reinit, track=track,
+    unit.step(x_i, x_q, 5, TONE_LOOP, repeat=repeat, los=los, reinit=reinit, track=track,
               agc_track=agc_track, owed=owed, level_step=level_step)
     return unit.step_out
 
 
+TONE_LOOP = 0xAFFF  # AGC shift 10, so the detector arms at an age of 2^12, the others 15, no gear
+ARMED = 1 << 12
+
+
 def test_level_step():
-    # A 256-QAM tone at the target (p_n 339, bounds 135 and 680) on slow loops, two
-    # interpolants a job, so jobs 32m + 31 end the blocks. A step on job 100 leaves
-    # block 3 and block 4 outside the ratio, block 4 detects on job 159, and job 160
-    # carries the flag.
-    level = 417
+    # A 256-QAM tone at the target (p_n 339, bounds 135 and 680), two interpolants a
+    # job, so jobs 32m + 31 end the blocks. The block ending on job B + 31 is the
+    # first whose age has reached 2^12. A step on job B + 100 leaves blocks B + 96 to
+    # B + 127 and B + 128 to B + 159 outside the ratio, the second detects on job
+    # B + 159, and job B + 160 carries the flag.
+    level, base = 417, ARMED
     for factor in (0.5, 2.0):
         unit = agc.Agc()
         flags, ages = [], {}
-        for n in range(2000):
-            amplitude = level * (factor if n >= 100 else 1)
+        for n in range(base + 800):
+            amplitude = level * (factor if n >= base + 100 else 1)
             if tone_job(unit, n, amplitude, reinit=n == 0):
-                flags.append(n)
-            ages[n] = unit.age
-        check(flags == [160], f"level step x{factor}: flags on jobs {flags}, expected [160]")
-        check(ages[158] == 159 and ages[159] == 0 and ages[160] == 1,
+                flags.append(n - base)
+            ages[n - base] = unit.age
+        check(flags == [160], f"level step x{factor}: flags on jobs B + {flags}, expected [160]")
+        check(ages[158] == base + 159 and ages[159] == 0 and ages[160] == 1,
               f"level step x{factor}: ages {ages[158]}, {ages[159]}, {ages[160]}")
 
-    # Block ends from the running sum of owed interpolants, with repeat jobs
+    # Not armed before the age: the same step 1,000 jobs after the reinit
+    unit = agc.Agc()
+    flags = [n for n in range(2000) if tone_job(unit, n, level * (0.5 if n >= 1000 else 1),
+                                                  reinit=n == 0)]
+    check(flags == [] and not unit.armed, f"step before the detector armed: flags {flags}")
+
+    # Block ends from the running sum of owed interpolants, with repeat jobs that
+    # leave the age as it is
     owed = [2, 2, 1, 0, 2, 1]
-    ends = [n for n in range(1, 600) if sum(owed[k % 6] for k in range(n + 1)) // 64 >
-            sum(owed[k % 6] for k in range(n)) // 64]
-    first = ends[4] + 1  # a step on the first job of block 5
+    total = base * 2
+    cumulative = np.cumsum([owed[n % 6] for n in range(total)])
+    ends = [n for n in range(1, total) if cumulative[n] // 64 > cumulative[n - 1] // 64]
+    ages = np.concatenate(([0], np.cumsum([owed[n % 6] != 0 or n == 0 for n in range(total)])))
+    arming = next(k for k, end in enumerate(ends) if ages[end] >= ARMED)
+    first = ends[arming + 1] + 1  # a step on the first job of the block after the arming one
     unit = agc.Agc()
     flags = []
-    for n in range(600):
+    for n in range(ends[arming + 6]):
         amplitude = level * (2 if n >= first else 1)
         if tone_job(unit, n, amplitude, owed=owed[n % 6], repeat=owed[n % 6] == 0 and n > 0,
                     reinit=n == 0):
             flags.append(n)
-    check(flags == [ends[6] + 1], f"level step with owed {owed}: flags {flags}, ends {ends[:8]}")
+    check(flags == [ends[arming + 3] + 1],
+          f"level step with owed {owed}: flags {flags}, expected [{ends[arming + 3] + 1}]")
 
     # The detector stays off with COUNT 0, and a LOS job drops the pending flag and the block
     for level_step, los_job, want in ((0x00006680, None, []), (agc.LEVEL_STEP_RESET, 160, []),
                                       (agc.LEVEL_STEP_RESET, 120, [])):
         unit = agc.Agc()
         flags = []
-        for n in range(400):
-            amplitude = level * (0.5 if n >= 100 else 1)
-            if tone_job(unit, n, amplitude, los=n == los_job, level_step=level_step, reinit=n == 0):
-                flags.append(n)
-        check(flags == want, f"LEVEL_STEP 0x{level_step:08x}, LOS on job {los_job}: flags {flags}")
+        for n in range(base + 400):
+            amplitude = level * (0.5 if n >= base + 100 else 1)
+            if tone_job(unit, n, amplitude, los=n == base + (los_job or -base - 1),
+                        level_step=level_step, reinit=n == 0):
+                flags.append(n - base)
+        check(flags == want, f"LEVEL_STEP 0x{level_step:08x}, LOS on job B + {los_job}: flags {flags}")
         if los_job == 120:
             check(not unit.armed, "a LOS job left the detector armed")
 
-    # No arming before a block inside the ratio: a channel starting 6 dB low is never flagged
+    # A channel starting 6 dB low converges into the ratio unflagged
     unit = agc.Agc()
-    flags = [n for n in range(400) if tone_job(unit, n, level / 2, reinit=n == 0)]
-    check(flags == [] and not unit.armed, f"channel outside the ratio from the start: flags {flags}")
+    flags = [n for n in range(base + 400) if tone_job(unit, n, level / 2, reinit=n == 0)]
+    check(flags == [] and unit.armed, f"channel outside the ratio from the start: flags {flags}")
 
     # After a step the tracking bit is ignored until a job arrives without it
     agc_track = 0x0C0C0C0C
     held, plain = agc.Agc(), None
-    for n in range(400):
-        amplitude = level * (0.5 if n >= 100 else 1)
-        if n == 161:
+    for n in range(base + 400):
+        amplitude = level * (0.5 if n >= base + 100 else 1)
+        if n == base + 161:
             plain = copy.deepcopy(held)
-        tone_job(held, n, amplitude, track=n != 200, agc_track=agc_track, reinit=n == 0)
-        if plain is not None and n >= 161:
+        tone_job(held, n, amplitude, track=n != base + 200, agc_track=agc_track, reinit=n == 0)
+        if plain is not None and n >= base + 161:
             tone_job(plain, n, amplitude)
-        if n == 199:
+        if n == base + 199:
             check((held.gain, held.iq_gain, held.dc_i) == (plain.gain, plain.iq_gain, plain.dc_i),
                   "jobs with the tracking bit after a step did not run at the programmed shifts")
     check(held.gain != plain.gain, "the tracking bit was still ignored after a job without it")

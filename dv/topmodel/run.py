@@ -101,7 +101,7 @@ def plan_channel(ch, args, rng):
         "occ": (rng.choice((0, 48, 128)) << 8) | rng.choice((10, 16)),
     }
     return {"ch": ch, "words": words, "samples": samples, "rs": rs, "mod": mod, "esn0": esn0,
-            "offset": offset}
+            "offset": offset, "level_steps": args.level_steps.get(ch, ())}
 
 
 def plan_cases(args, folder):
@@ -112,6 +112,8 @@ def plan_cases(args, folder):
         globals_["eq_diverge"] = args.eq_diverge
     if args.agc_track is not None:
         globals_["agc_track"] = args.agc_track
+    if args.agc_loop is not None:
+        globals_["agc_loop"] = args.agc_loop
     if args.eq_anchor is not None:
         globals_["eq_anchor"] = args.eq_anchor
     globals_["profiles"] = (0x12330861, 0x12330820, 0x1A4520C3, 0x12330861)
@@ -204,6 +206,23 @@ def check_gaps(cases, models):
         else:
             print(f"channel {case['ch']:2d}: track on requested on record {entry} and {action} "
                   f"{k} pairs later, sent on records {', '.join(str(record) for record, _ in sent)}")
+    return errors
+
+
+def check_level_steps(cases, models):
+    """Each channel given a level step must raise LEVEL_STEP in the model."""
+    errors = 0
+    for case in cases:
+        steps = case.get("level_steps")
+        if not steps:
+            continue
+        model = models[case["ch"]]
+        if not model["sticky"] >> EVENTS.index("LEVEL_STEP") & 1:
+            print(f"    channel {case['ch']}: no LEVEL_STEP in the model after its level step")
+            errors += 1
+        else:
+            print(f"channel {case['ch']:2d}: level step of {steps[0][1]:+.0f} dB at sample "
+                  f"{steps[0][0]}, states {path_text(model['path'])}")
     return errors
 
 
@@ -451,6 +470,8 @@ def main():
     parser.add_argument("--stats-window", type=int, default=256)
     parser.add_argument("--eq-diverge", type=lambda text: int(text, 0), default=None,
                         help="EQ_DIVERGE, the reset value by default")
+    parser.add_argument("--agc-loop", type=lambda text: int(text, 0), default=None,
+                        help="AGC_LOOP, the reset value by default")
     parser.add_argument("--agc-track", type=lambda text: int(text, 0), default=None,
                         help="AGC_TRACK, the reset value by default")
     parser.add_argument("--eq-anchor", type=lambda text: int(text, 0), default=None,
@@ -540,6 +561,7 @@ def main():
     print(event_summary(models))
     errors += check_tracking(args.expect_track, models)
     errors += check_gaps(compared, models)
+    errors += check_level_steps(compared, models)
     print(f"wall time {time.time() - start:.0f} s")
     if errors:
         fail(f"{errors} differences")

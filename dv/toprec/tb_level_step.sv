@@ -13,6 +13,7 @@ module tb_level_step;
   localparam int INTO_STATE = 200;  // symbols into ACQ or NARROW before the step
   localparam int ACQUIRE_LIMIT = 50000;  // symbols from the add to the state the step waits for
   localparam int MIRROR_LAG = 4;  // jobs between a recovery decision and a status read that shows it
+  localparam real SETTLED_SAMPLES = 1.25 * 16384.0;  // age at which the AGC arms its detector, and a margin
 
   typedef enum int {
     WAIT_FAULT,
@@ -22,6 +23,8 @@ module tb_level_step;
 
   // The step falls in TRACK on channels 0, 1, 4 and 5 of every eight, in ACQ
   // on 2 and 3 and in NARROW on 6 and 7. Even channels step down, odd ones up.
+  // Channels 0 and 1 run at the fast rate, the others at the slow one, where
+  // ACQ begins after the AGC has armed its detector.
   function automatic state_e step_state(int ch);
     case (ch % 8)
       2, 3: return ST_ACQ;
@@ -36,9 +39,14 @@ module tb_level_step;
   int channels;
   real esn0_db;
   real symbol_rate;
+  real slow_rate;
   int track_records;  // valid records in a row before a step in TRACK
   int poll_cycles;
   longint unsigned base_seed;
+
+  function automatic real channel_rate(int ch);
+    return ch % 8 < 2 ? symbol_rate : slow_rate;
+  endfunction
 
   function automatic void fail(string text);
     harness.fail(text);
@@ -271,11 +279,13 @@ module tb_level_step;
     if (!$value$plusargs("channels=%d", channels)) channels = 8;
     if (!$value$plusargs("esn0=%f", esn0_db)) esn0_db = 40.0;
     if (!$value$plusargs("rate=%f", symbol_rate)) symbol_rate = 5.0e6;
+    if (!$value$plusargs("slow_rate=%f", slow_rate)) slow_rate = 1.5e6;
     if (!$value$plusargs("track=%d", track_records)) track_records = 2000;
     if (!$value$plusargs("poll=%d", poll_cycles)) poll_cycles = 2000;
     if (!$value$plusargs("seed=%d", base_seed)) base_seed = 1;
     watchdog = longint'(real'(ACQUIRE_LIMIT + track_records + RECOVERY_LIMIT + 2 * RUN_AGAIN) *
-                        real'(CLOCK_KHZ) * 1.0e3 / symbol_rate) + 400000;
+                        real'(CLOCK_KHZ) * 1.0e3 / (slow_rate < symbol_rate ? slow_rate : symbol_rate))
+        + 400000;
     harness.start("tb_level_step", watchdog);
     harness.sink.keep_records = 1'b0;
 
@@ -294,14 +304,14 @@ module tb_level_step;
       level_factor[ch] = ch % 2 == 0 ? 0.5 : 2.0;
       phase[ch] = ch < channels ? WAIT_FAULT : DONE;
       if (ch >= channels) continue;
-      cfg[ch] = recommended_cfg(MOD_QAM256, symbol_rate);
+      cfg[ch] = recommended_cfg(MOD_QAM256, channel_rate(ch));
       stream[ch] = default_stream(base_seed * 1000 + 64'(ch) + 1);
       stream[ch].esn0_db = esn0_db;
       stream[ch].offset_hz = -20.0e3 + 40.0e3 * real'(ch) / real'(channels);
       harness.start_stream(ch, cfg[ch], stream[ch]);
     end
-    $display("%0d channels of 256-QAM at %0.3f Msym/s and %0.1f dB, steps of -6 and +6 dB", channels,
-             symbol_rate / 1.0e6, esn0_db);
+    $display("%0d channels of 256-QAM at %0.3f and %0.3f Msym/s and %0.1f dB, steps of -6 and +6 dB",
+             channels, symbol_rate / 1.0e6, slow_rate / 1.0e6, esn0_db);
     repeat (500) @(posedge harness.clk);
     for (int ch = 0; ch < channels; ch++) harness.add_channel(ch, cfg[ch]);
 
@@ -312,12 +322,17 @@ module tb_level_step;
       for (int ch = 0; ch < channels; ch++) begin
         case (phase[ch])
           WAIT_FAULT: begin
+            bit settled;
             harness.read_state(ch, state);
+            settled = real'(harness.symbols_since_add(ch)) >=
+                SETTLED_SAMPLES * channel_rate(ch) / SAMPLE_RATE;
             if (step_state(ch) == ST_TRACK) begin
-              if (streak[ch] >= track_records && harness.check[ch].aligned) apply_step(ch, state);
+              if (streak[ch] >= track_records && harness.check[ch].aligned && settled)
+                apply_step(ch, state);
             end else if (state[2:0] == 3'(step_state(ch))) begin
               if (reached[ch] < 0) reached[ch] = harness.symbols_since_add(ch);
-              if (harness.symbols_since_add(ch) >= reached[ch] + INTO_STATE) apply_step(ch, state);
+              if (harness.symbols_since_add(ch) >= reached[ch] + INTO_STATE && settled)
+                apply_step(ch, state);
             end
             if (phase[ch] == WAIT_FAULT && harness.symbols_since_add(ch) > ACQUIRE_LIMIT)
               fail($sformatf("channel %0d: never ready for its step in %s", ch,
