@@ -13,7 +13,7 @@ module tb_toprec;
   localparam int BLOCK = 16;
   localparam int DROPOUT_SYMBOLS = 200;
   localparam int HOLD_OFF = 64;  // symbols from the decision to apply a fault to its first symbol
-  localparam logic [31:0] ALL_STICKY = 32'h7FFF;
+  localparam logic [31:0] ALL_STICKY = (32'(1) << NUM_EVT) - 1;
   localparam logic [31:0] DETECTED = (32'(1) << EVT_LOSS_OF_LOCK) | (32'(1) << EVT_FALSE_LOCK) |
       (32'(1) << EVT_PHASE_HIT);
 
@@ -69,6 +69,33 @@ module tb_toprec;
   int misses = 0;
 
   always @(posedge harness.clk) cycle <= harness.rst_n ? cycle + 1 : 0;
+
+  // RECOVERY CONTROLLER EVENTS
+  // Every job of a channel gives one record, both counted from reset, so
+  // job n decides record n. The outputs are read between edges.
+  longint jobs[NUM_CH];
+  longint event_job[NUM_CH][$];
+  logic [NUM_EVT-1:0] event_bits[NUM_CH][$];
+
+  always @(negedge harness.clk) begin
+    if (!harness.rst_n) begin
+      foreach (jobs[c]) begin
+        jobs[c] = 0;
+        event_job[c].delete();
+        event_bits[c].delete();
+      end
+    end else if (harness.dut.u_symbol_path.u_recovery.o_out_valid) begin
+      int ch;
+      logic [NUM_EVT-1:0] events;
+      ch = int'(harness.dut.u_symbol_path.u_recovery.o_out_ch);
+      events = harness.dut.u_symbol_path.u_recovery.o_events & ~(NUM_EVT'(1) << EVT_LOCK);
+      if (events != 0) begin
+        event_job[ch].push_back(jobs[ch]);
+        event_bits[ch].push_back(events);
+      end
+      jobs[ch]++;
+    end
+  end
 
   function automatic void fail(string text);
     harness.fail(text);
@@ -771,6 +798,7 @@ module tb_toprec;
                fault_name(fault_kind[ch][f]), fault_start[ch][f], fault_detect[ch][f],
                sticky_text(fault_sticky[ch][f]));
       check_sticky(ch, f, tracking);
+      print_latency(ch, f);
       if (!fault_counted[ch][f]) continue;
       if (recovered < 0) begin
         miss($sformatf("channel %2d: %s at symbol %0d, not tracking again by the end", ch,
@@ -785,6 +813,48 @@ module tb_toprec;
       end
     end
   endtask
+
+  // Detection latency of a fault in records, from the record that carries
+  // its first symbol in the lock before it to the first job with an event
+  // other than LOCK. It is printed against the hold-back and checks nothing.
+  function automatic void print_latency(int ch, int f);
+    longint first, detected;
+    int found;
+    first = -1;
+    foreach (seg_first[s])
+      if (seg_aligned[s] && seg_first[s] + seg_delay[s] < fault_start[ch][f])
+        first = fault_start[ch][f] - seg_delay[s];
+    if (first < 0) begin
+      $display("channel %2d: %s at symbol %0d, no lock before it to count the latency from", ch,
+               fault_name(fault_kind[ch][f]), fault_start[ch][f]);
+      return;
+    end
+    found = -1;
+    foreach (event_job[ch][n]) begin
+      if (event_job[ch][n] >= first - 8) begin
+        found = n;
+        break;
+      end
+    end
+    if (found < 0) begin
+      $display("channel %2d: %s from record %0d, no event after it", ch,
+               fault_name(fault_kind[ch][f]), first);
+      return;
+    end
+    detected = event_job[ch][found];
+    // A parity injection or a stop of the samples acts on the jobs in flight,
+    // a few records ahead of the transmitter's time, so the event may come
+    // first. Its latency is then 0.
+    if (detected < first)
+      $display("channel %2d: %s from record %0d, detected on record %0d (%s), %0d records before the one estimated from the transmitter's time, latency 0 records",
+               ch, fault_name(fault_kind[ch][f]), first, detected,
+               sticky_text(32'(event_bits[ch][found])), first - detected);
+    else
+      $display("channel %2d: %s from record %0d, detected on record %0d (%s), latency %0d records, %s the %0d-record hold-back",
+               ch, fault_name(fault_kind[ch][f]), first, detected,
+               sticky_text(32'(event_bits[ch][found])), detected - first,
+               detected - first < HOLD_DEPTH ? "within" : "beyond", HOLD_DEPTH);
+  endfunction
 
   // A hit can only be detected on a channel that was tracking when it came
   task automatic check_sticky(int ch, int f, bit tracking);

@@ -10,8 +10,7 @@ module tb_toprec_fault;
   localparam int EARLY = 8;  // symbols before the onset that the pulse tails and the FFE lead reach
   localparam int RECOVERY_LIMIT = 20000;
   localparam int RUN_AGAIN = 1000;  // valid records in a row that count as tracking again
-  localparam logic [NUM_EVT-1:0] INVALIDATING = (NUM_EVT'(1) << EVT_LOSS_OF_LOCK) |
-      (NUM_EVT'(1) << EVT_FALSE_LOCK) | (NUM_EVT'(1) << EVT_PHASE_HIT);
+  localparam logic [NUM_EVT-1:0] INVALIDATING = ~(NUM_EVT'(1) << EVT_LOCK);
 
   typedef enum int {
     WAIT_TRACK,
@@ -55,18 +54,20 @@ module tb_toprec_fault;
     end
   end
 
-  // MONITOR EVENTS
+  // RECOVERY CONTROLLER EVENTS
+  // Every event but LOCK invalidates the held records, whichever unit
+  // raised it
   longint jobs[NUM_CH];
   longint detect_job[NUM_CH];
   logic [NUM_EVT-1:0] detect_events[NUM_CH];
   longint watch_from[NUM_CH];  // first job whose events count for the fault
 
   always @(posedge harness.clk) begin
-    if (harness.rst_n && harness.dut.u_symbol_path.u_monitor.o_valid) begin
+    if (harness.rst_n && harness.dut.u_symbol_path.u_recovery.o_out_valid) begin
       int ch;
       logic [NUM_EVT-1:0] events;
-      ch = int'(harness.dut.u_symbol_path.u_monitor.o_ch);
-      events = harness.dut.u_symbol_path.u_monitor.o_events;
+      ch = int'(harness.dut.u_symbol_path.u_recovery.o_out_ch);
+      events = harness.dut.u_symbol_path.u_recovery.o_events;
       if (watch_from[ch] >= 0 && jobs[ch] >= watch_from[ch] && detect_job[ch] < 0 &&
           (events & INVALIDATING) != 0) begin
         detect_job[ch] = jobs[ch];
@@ -150,6 +151,21 @@ module tb_toprec_fault;
     return -1;
   endfunction
 
+  function automatic string event_names(logic [NUM_EVT-1:0] bits);
+    string text = "";
+    for (int b = 0; b < NUM_EVT; b++) begin
+      string name;
+      case (b)
+        EVT_LOSS_OF_LOCK: name = "LOSS_OF_LOCK";
+        EVT_FALSE_LOCK: name = "FALSE_LOCK";
+        EVT_PHASE_HIT: name = "PHASE_HIT";
+        default: name = $sformatf("event %0d", b);
+      endcase
+      if (bits[b]) text = {text, text == "" ? "" : " ", name};
+    end
+    return text;
+  endfunction
+
   // JUDGEMENT OF ONE CHANNEL
   int latencies[$];
 
@@ -165,11 +181,11 @@ module tb_toprec_fault;
       end
     end
     again = tracking_again(ch, onset_record[ch]);
-    $display("channel %0d: %0d monitor jobs, %0d records out, %0d held or in flight", ch, jobs[ch],
+    $display("channel %0d: %0d jobs, %0d records out, %0d held or in flight", ch, jobs[ch],
              record_valid[ch].size(), jobs[ch] - record_valid[ch].size());
     if (jobs[ch] - record_valid[ch].size() < HOLD_BACK ||
         jobs[ch] - record_valid[ch].size() > 2 * HOLD_BACK)
-      fail($sformatf("channel %0d: monitor jobs and records do not line up", ch));
+      fail($sformatf("channel %0d: jobs and records do not line up", ch));
     if (first < 0) begin
       fail($sformatf("channel %0d: no wrong decision after the fault", ch));
       return;
@@ -187,9 +203,8 @@ module tb_toprec_fault;
       latencies.push_back(int'(latency));
       $display(
           "channel %0d: first affected record %0d (%0d after the onset), detected on record %0d with %s, latency %0d records",
-          ch, first, first - onset_record[ch], detect_job[ch],
-          detect_events[ch][EVT_PHASE_HIT] ? "PHASE_HIT" :
-          detect_events[ch][EVT_LOSS_OF_LOCK] ? "LOSS_OF_LOCK" : "FALSE_LOCK", latency);
+          ch, first, first - onset_record[ch], detect_job[ch], event_names(detect_events[ch]),
+          latency);
       if (latency >= HOLD_BACK)
         fail($sformatf("channel %0d: detected %0d records after the first affected one, limit %0d",
                        ch, latency, HOLD_BACK - 1));
