@@ -446,10 +446,56 @@ model comparison (``dv/topmodel``) is described in its own README.
        recovery controller send a loss of lock command a few pairs after
        its tracking command. Each of the four is then run alone and must
        give the same records as among the others.
+   * - ``toprec_controller_parity_40db``
+     - ci
+     - ``PARITY_INJECT`` of RAM 9 on two tracking channels added at the
+       reset values. ``SYMBOL_PARITY`` must be raised on the job after the
+       one that wrote the bad words, which enters RESTART. The full restart
+       command is sent 8 jobs later and lands within 8 jobs. No record is
+       valid from the bad words to the next ``LOCK``, and the channel
+       tracks again within 20,000 records.
+   * - ``toprec_restart_timeout_40db``
+     - ci
+     - A sample-side restart (RAM 1) and a full restart (RAM 9) on two
+       tracking channels. The first restart command of each is kept from
+       the sample path by a force on its command input, which stands for a
+       command that the sample side never carried out, since the ports
+       cannot lose one. The same command must be sent again by the 64th
+       job in RESTART, no event may be raised while the channel waits, the
+       second command must land within 8 jobs, and the channel must track
+       again within 20,000 records with no valid record before ``LOCK``.
+   * - ``toprec_echo_40db``, ``toprec_echo_start_40db``, ``toprec_echo_32``
+     - xfail, long, target
+     - A 0.3 echo at T/2 or 2T, at 90 degrees (the design review's case
+       C1) or 0 degrees, on channels of 256-QAM at 40 dB. In
+       ``toprec_echo_40db`` it is switched in on 8 tracking channels, in
+       ``toprec_echo_start_40db`` it is there from the start on 4, and
+       ``toprec_echo_32`` runs 32 channels with both in turn. Every channel
+       must track within 50,000 symbols, and its records are then watched
+       for 5,000 (10,000) more. An echo switched in must leave every
+       decision of the lock right or be detected within the hold-back of
+       its first wrong decision, and the channel must then track again
+       within 20,000 records. Events and the valid share are printed.
+   * - ``toprec_false_alarm``, ``toprec_false_alarm_30db``,
+       ``toprec_false_alarm_35db``
+     - xfail, target, target
+     - 16 channels of clean 256-QAM at 35 dB watched for 10,000 records
+       once each tracks, and 32 channels at 30 dB and at 35 dB for 100,000
+       records. Every event is counted by kind, and an event raised on a
+       job that follows a TRACK job fails the run. The drift detector
+       raises its events as phase hits, so the two are counted together.
    * - ``topmodel_acq_long``
      - long
      - 32 channels of 150,000 samples with one channel compared at full
        length.
+
+Every fault bench prints the detection latency of each fault in records,
+from the first record the fault affects to the first job with an event
+other than ``LOCK``, against the 64-record hold-back. The recovery
+controller's outputs give the job of each event, and job n decides record
+n. In ``tb_toprec`` the first affected record is the one that carries the
+fault's first symbol in the lock before it, and the latency is printed
+only, since the lock detector's verdicts on a false lock may take longer.
 
 In every recovery test a valid record must match the sent symbol up to
 the rotation of its lock. Wrong decisions must be neighbours of the sent

@@ -1,0 +1,2 @@
+-f dv/top/harness.f
+dv/toprec/tb_toprec_events.sv

@@ -1,0 +1,615 @@
+// Recovery controller faults, echoes and false alarms on tracking channels at the top level.
+module tb_toprec_events;
+
+  import sdm_pkg::*;
+  import sdm_regs_pkg::*;
+  import sdm_tb_pkg::*;
+  import top_harness_pkg::*;
+
+  localparam int HOLD_BACK = 64;
+  localparam int EARLY = 8;  // symbols before the onset that the pulse tails and the FFE lead reach
+  localparam int LOCK_LIMIT = 50000;  // symbols from the add to the first tracking run
+  localparam int RECOVERY_LIMIT = 20000;
+  localparam int RUN_AGAIN = 1000;  // valid records in a row that count as tracking again
+  localparam int CONTROLLER_RAM = 9;
+  localparam int SAMPLE_RAM = 1;
+  localparam int RESTART_WAIT = 64;  // jobs in RESTART before the command is sent again
+  localparam int HELD_JOBS = 8;  // a command held behind a bad history word
+  localparam int LANDING_JOBS = 8;  // from the job that sends a command to its landing
+  localparam logic [NUM_EVT-1:0] INVALIDATING = ~(NUM_EVT'(1) << EVT_LOCK);
+
+  typedef enum int {
+    WAIT_TRACK,
+    WATCH,
+    DONE
+  } phase_e;
+
+  top_harness harness ();
+
+  // SETTINGS FROM PLUSARGS
+  string scenario;
+  int channels;
+  real esn0_db;
+  real symbol_rate;
+  real offset_span_hz;
+  int track_records;  // valid records in a row before the fault or the window
+  int window_records;  // records watched after it
+  real echo_gain;
+  string echo_mode;  // start, switched or both, which alternate by channel
+  int poll_cycles;
+  longint unsigned base_seed;
+
+  function automatic void fail(string text);
+    harness.fail(text);
+  endfunction
+
+  // RECORDS AS THEY LEAVE
+  bit record_valid[NUM_CH][$];
+  int record_dec_i[NUM_CH][$];
+  int record_dec_q[NUM_CH][$];
+  int streak[NUM_CH];
+
+  always @(posedge harness.clk) begin
+    if (harness.rst_n && harness.m_tvalid && harness.m_tready) begin
+      record_t record;
+      record = decode_record(harness.m_tdata);
+      record_valid[record.ch].push_back(record.valid);
+      record_dec_i[record.ch].push_back(record.dec_i);
+      record_dec_q[record.ch].push_back(record.dec_q);
+      streak[record.ch] = record.valid ? streak[record.ch] + 1 : 0;
+    end
+  end
+
+  // RECOVERY CONTROLLER OUTPUTS
+  // Every job of a channel gives one record, both counted from the add, so
+  // job n decides record n. The outputs are read between edges.
+  longint jobs[NUM_CH];
+  logic [2:0] job_state[NUM_CH][$];  // state after each job
+  longint event_job[NUM_CH][$];
+  logic [NUM_EVT-1:0] event_bits[NUM_CH][$];
+  logic [2:0] event_state_before[NUM_CH][$];
+  longint command_job[NUM_CH][$];
+  sample_cmd_e command_kind[NUM_CH][$];
+  bit command_full[NUM_CH][$];
+  bit command_dropped[NUM_CH][$];
+  longint inject_job[NUM_CH];  // job that wrote the controller's words with flipped parity
+
+  // Commands of a channel in the mask do not reach the sample path, so the
+  // RESTART wait can time out. The mask is cleared after the first one.
+  bit [NUM_CH-1:0] drop_mask = '0;
+  bit [NUM_CH-1:0] drop_release = '0;
+
+  always @(negedge harness.clk) begin
+    if (harness.rst_n) begin
+      for (int ch = 0; ch < NUM_CH; ch++)
+        if (drop_release[ch]) begin
+          drop_mask[ch] = 1'b0;
+          drop_release[ch] = 1'b0;
+        end
+      if (harness.dut.u_symbol_path.u_recovery.o_out_valid) begin
+        int ch;
+        logic [NUM_EVT-1:0] events;
+        logic [2:0] previous;
+        ch = int'(harness.dut.u_symbol_path.u_recovery.o_out_ch);
+        events = harness.dut.u_symbol_path.u_recovery.o_events;
+        previous = job_state[ch].size() > 0 ? job_state[ch][$] : 3'(ST_INIT);
+        if (events != 0) begin
+          event_job[ch].push_back(jobs[ch]);
+          event_bits[ch].push_back(events);
+          event_state_before[ch].push_back(previous);
+        end
+        if (harness.dut.u_symbol_path.u_recovery.o_inject_done) inject_job[ch] = jobs[ch];
+        if (harness.dut.u_symbol_path.u_recovery.o_cmd_valid) begin
+          int target;
+          target = int'(harness.dut.u_symbol_path.u_recovery.o_cmd.ch);
+          if (target != ch) fail($sformatf("command for channel %0d on a job of channel %0d", target, ch));
+          command_job[ch].push_back(jobs[ch]);
+          command_kind[ch].push_back(harness.dut.u_symbol_path.u_recovery.o_cmd.kind);
+          command_full[ch].push_back(harness.dut.u_symbol_path.u_recovery.o_cmd_full);
+          command_dropped[ch].push_back(drop_mask[ch]);
+          if (drop_mask[ch]) drop_release[ch] = 1'b1;
+        end
+        job_state[ch].push_back(3'(harness.dut.u_symbol_path.u_recovery.o_status.state));
+        jobs[ch]++;
+      end
+    end
+  end
+
+  // CHANNEL AT THE RESET VALUES
+  // Software writes CFG, NCO_INC, FREQ_LIMIT and LOS.POWER only, the last
+  // over the reset value of LOS.TIMEOUT.
+  task automatic add_at_reset_values(int ch, channel_cfg_t cfg);
+    logic [31:0] words[13];
+    logic [31:0] los;
+    channel_words(cfg, words);
+    harness.read_word(harness.cfg_addr(ch, CFG_LOS), los);
+    harness.write_word(harness.cfg_addr(ch, CFG_NCO_INC), words[CFG_NCO_INC/4]);
+    harness.write_word(harness.cfg_addr(ch, CFG_FREQ_LIMIT), words[CFG_FREQ_LIMIT/4]);
+    harness.write_word(harness.cfg_addr(ch, CFG_LOS), {los[31:16], words[CFG_LOS/4][15:0]});
+    harness.write_word(harness.cfg_addr(ch, CFG_CFG), words[CFG_CFG/4]);
+    harness.pending_cfg[ch] = cfg;
+    harness.apply(ch);
+  endtask
+
+  // PARITY INJECTION
+  task automatic inject(int ch, int ram);
+    logic [31:0] value;
+    int waited;
+    harness.write_word(REG_PARITY_INJECT, (32'(1) << INJECT_ARM_BIT) |
+                       (32'(ram) << INJECT_RAM_LSB) | 32'(ch));
+    waited = 0;
+    do begin
+      harness.read_word(REG_PARITY_INJECT, value);
+      waited++;
+    end while (value[INJECT_ARM_BIT] && waited < 2000);
+    if (value[INJECT_ARM_BIT]) fail($sformatf("channel %0d: ARM of RAM %0d never cleared", ch, ram));
+  endtask
+
+  // CHANNEL STATE
+  phase_e phase[NUM_CH];
+  longint start_job[NUM_CH];  // first job of the fault or the window
+  longint onset_record[NUM_CH];  // first record an echo can reach, -1 without one
+  longint fault_delay[NUM_CH];
+  int fault_quarters[NUM_CH];
+  bit sample_variant[NUM_CH];  // restart timeout of a sample-side restart, else of a full one
+  real echo_delay[NUM_CH];
+  real echo_degrees[NUM_CH];
+  bit echo_at_start[NUM_CH];
+
+  // Transmitter time of the channel in symbols, from its sample count
+  function automatic real transmit_time(int ch);
+    return real'(harness.source.generator[ch].sample_index) *
+        harness.source.generator[ch].symbol_rate *
+        (1.0 + harness.source.generator[ch].drift_ppm * 1.0e-6) / SAMPLE_RATE;
+  endfunction
+
+  task automatic add_echo(int ch);
+    real radians;
+    radians = echo_degrees[ch] * PI / 180.0;
+    harness.source.clear_paths(ch);
+    harness.source.add_path(ch, 0.0, 1.0, 0.0);
+    harness.source.add_path(ch, echo_delay[ch], echo_gain * $cos(radians),
+                            echo_gain * $sin(radians));
+  endtask
+
+  function automatic string restart_kind(bit full);
+    if (full) return "full";
+    return "sample-side";
+  endfunction
+
+  task automatic start_fault(int ch);
+    decision_check check;
+    check = harness.check[ch];
+    start_job[ch] = jobs[ch];
+    case (scenario)
+      "controller_parity": begin
+        inject(ch, CONTROLLER_RAM);
+        $display("channel %0d record %0d: parity injected in RAM %0d", ch, record_valid[ch].size(),
+                 CONTROLLER_RAM);
+      end
+      "restart_timeout": begin
+        drop_mask[ch] = 1'b1;
+        inject(ch, sample_variant[ch] ? SAMPLE_RAM : CONTROLLER_RAM);
+        $display("channel %0d record %0d: parity injected in RAM %0d, the %s restart command dropped",
+                 ch, record_valid[ch].size(), sample_variant[ch] ? SAMPLE_RAM : CONTROLLER_RAM,
+                 restart_kind(!sample_variant[ch]));
+      end
+      "echo": begin
+        fault_delay[ch] = check.delay;
+        fault_quarters[ch] = check.quarters;
+        if (!echo_at_start[ch]) begin
+          onset_record[ch] = longint'($ceil(transmit_time(ch))) - check.delay;
+          add_echo(ch);
+        end
+        $display("channel %0d record %0d: echo of %0.2f at %0.1f symbols, %0.0f degrees, %s",
+                 ch, record_valid[ch].size(), echo_gain, echo_delay[ch], echo_degrees[ch],
+                 echo_at_start[ch] ? string'("there from the start") : string'("switched in now"));
+      end
+      default: ;
+    endcase
+    phase[ch] = WATCH;
+  endtask
+
+  // First record of a run of RUN_AGAIN valid records from record from on, or -1
+  function automatic longint tracking_again(int ch, longint from);
+    int run;
+    run = 0;
+    for (longint index = from < 0 ? 0 : from; index < record_valid[ch].size(); index++) begin
+      run = record_valid[ch][index] ? run + 1 : 0;
+      if (run == RUN_AGAIN) return index - RUN_AGAIN + 1;
+    end
+    return -1;
+  endfunction
+
+  function automatic bit watch_done(int ch);
+    longint size;
+    size = record_valid[ch].size();
+    case (scenario)
+      "controller_parity", "restart_timeout":
+      return tracking_again(ch, start_job[ch]) >= 0 ||
+          size > start_job[ch] + RECOVERY_LIMIT + RUN_AGAIN + HOLD_BACK;
+      "echo":
+      return size >= start_job[ch] + window_records && (streak[ch] >= RUN_AGAIN ||
+          size > start_job[ch] + RECOVERY_LIMIT + RUN_AGAIN + HOLD_BACK);
+      default: return size >= start_job[ch] + window_records;
+    endcase
+  endfunction
+
+  // JUDGEMENT
+  int latencies[$];
+  longint recoveries[$];
+
+  // First job at or after from with any of the events, or -1
+  function automatic int find_event(int ch, longint from, logic [NUM_EVT-1:0] wanted);
+    foreach (event_job[ch][n]) if (event_job[ch][n] >= from && (event_bits[ch][n] & wanted) != 0) return n;
+    return -1;
+  endfunction
+
+  function automatic int find_command(int ch, longint from);
+    foreach (command_job[ch][n]) if (command_job[ch][n] >= from) return n;
+    return -1;
+  endfunction
+
+  function automatic string event_name(int bit_number);
+    case (bit_number)
+      EVT_LOCK: return "LOCK";
+      EVT_LOSS_OF_LOCK: return "LOSS_OF_LOCK";
+      EVT_FALSE_LOCK: return "FALSE_LOCK";
+      EVT_PHASE_HIT: return "PHASE_HIT";
+      EVT_LOS: return "LOS";
+      EVT_OVERFLOW: return "OVERFLOW";
+      EVT_ALIAS: return "ALIAS";
+      EVT_STARVATION: return "STARVATION";
+      EVT_DIVERGENCE: return "DIVERGENCE";
+      EVT_RUNAWAY: return "RUNAWAY";
+      EVT_SAMPLE_PARITY: return "SAMPLE_PARITY";
+      EVT_SYMBOL_PARITY: return "SYMBOL_PARITY";
+      EVT_RESTART: return "RESTART";
+      EVT_CYCLE_SLIP: return "CYCLE_SLIP";
+      EVT_QUAD_JUMP: return "QUAD_JUMP";
+      default: return $sformatf("event %0d", bit_number);
+    endcase
+  endfunction
+
+  function automatic string event_names(logic [NUM_EVT-1:0] bits);
+    string text = "";
+    for (int b = 0; b < NUM_EVT; b++) if (bits[b]) text = {text, text == "" ? "" : " ", event_name(b)};
+    return text == "" ? "none" : text;
+  endfunction
+
+  function automatic void note_latency(int ch, longint first, longint detected, string how);
+    latencies.push_back(int'(detected - first));
+    $display("channel %0d: first affected record %0d, detected on record %0d by %s, latency %0d records (hold-back %0d)",
+             ch, first, detected, how, detected - first, HOLD_BACK);
+    if (detected - first >= HOLD_BACK)
+      fail($sformatf("channel %0d: detected %0d records after the first affected one, limit %0d",
+                     ch, detected - first, HOLD_BACK - 1));
+  endfunction
+
+  // Records from first up to the next LOCK must be invalid, and a run of
+  // valid records must follow within the recovery limit
+  function automatic void judge_recovery(int ch, longint first);
+    int lock;
+    longint lock_job, again, valid_early;
+    lock = find_event(ch, first + 1, NUM_EVT'(1) << EVT_LOCK);
+    lock_job = lock >= 0 ? event_job[ch][lock] : record_valid[ch].size();
+    valid_early = 0;
+    for (longint index = first; index < lock_job && index < record_valid[ch].size(); index++)
+      if (record_valid[ch][index]) valid_early++;
+    if (valid_early != 0)
+      fail($sformatf("channel %0d: %0d valid records between the fault at record %0d and LOCK", ch,
+                     valid_early, first));
+    again = tracking_again(ch, first);
+    if (again < 0 || again - first > RECOVERY_LIMIT) begin
+      fail($sformatf("channel %0d: no %0d valid records in a row within %0d records of the fault",
+                     ch, RUN_AGAIN, RECOVERY_LIMIT));
+    end else begin
+      recoveries.push_back(again - first);
+      $display("channel %0d: LOCK on record %0d, tracking again from record %0d, %0d records after the fault",
+               ch, lock_job, again, again - first);
+    end
+  endfunction
+
+  // A state other than RESTART after the job, from job from on
+  function automatic longint left_restart(int ch, longint from);
+    for (longint job = from; job < job_state[ch].size(); job++)
+      if (job_state[ch][job] != 3'(ST_RESTART)) return job;
+    return -1;
+  endfunction
+
+  // The flagged pair of a full restart is also marked reinit, so its job
+  // reads INIT and may leave it at once
+  function automatic bit fresh(int ch, longint job);
+    return job_state[ch][job] == 3'(ST_INIT) || job_state[ch][job] == 3'(ST_SETTLE);
+  endfunction
+
+  task automatic judge_controller_parity(int ch);
+    int found, sent;
+    longint entry, landing;
+    if (inject_job[ch] < 0) begin
+      fail($sformatf("channel %0d: no injection acknowledged by the recovery controller", ch));
+      return;
+    end
+    found = find_event(ch, inject_job[ch] + 1, NUM_EVT'(1) << EVT_SYMBOL_PARITY);
+    if (found < 0) begin
+      fail($sformatf("channel %0d: no SYMBOL_PARITY after the injection on job %0d", ch,
+                     inject_job[ch]));
+      return;
+    end
+    entry = event_job[ch][found];
+    note_latency(ch, inject_job[ch] + 1, entry, event_names(event_bits[ch][found]));
+    if (job_state[ch][entry] != 3'(ST_RESTART))
+      fail($sformatf("channel %0d: state %s after the bad words, RESTART expected", ch,
+                     state_name(job_state[ch][entry])));
+
+    // The full command leaves eight jobs later and lands eight after that
+    sent = find_command(ch, entry);
+    if (sent < 0 || command_kind[ch][sent] != CMD_RESTART || !command_full[ch][sent]) begin
+      fail($sformatf("channel %0d: no full restart command after the bad words", ch));
+    end else begin
+      $display("channel %0d: full restart command on job %0d, %0d after the bad words", ch,
+               command_job[ch][sent], command_job[ch][sent] - entry);
+      if (command_job[ch][sent] != entry + HELD_JOBS)
+        fail($sformatf("channel %0d: full restart sent %0d jobs after the bad words, %0d expected",
+                       ch, command_job[ch][sent] - entry, HELD_JOBS));
+      landing = left_restart(ch, entry + 1);
+      if (landing < 0 || landing - command_job[ch][sent] > LANDING_JOBS || !fresh(ch, landing))
+        fail($sformatf("channel %0d: the full restart did not land within %0d jobs", ch,
+                       LANDING_JOBS));
+      else
+        $display("channel %0d: landed on job %0d, %s after it", ch, landing,
+                 state_name(job_state[ch][landing]));
+    end
+    judge_recovery(ch, entry);
+  endtask
+
+  task automatic judge_restart_timeout(int ch);
+    int found, first, again, raised;
+    longint entry, landing;
+    logic [NUM_EVT-1:0] wanted;
+    wanted = NUM_EVT'(1) << (sample_variant[ch] ? EVT_SAMPLE_PARITY : EVT_SYMBOL_PARITY);
+    found  = find_event(ch, start_job[ch], wanted);
+    if (found < 0) begin
+      fail($sformatf("channel %0d: no %s after the injection", ch, event_names(wanted)));
+      return;
+    end
+    entry = event_job[ch][found];
+    note_latency(ch, start_job[ch], entry, event_names(event_bits[ch][found]));
+
+    // First command dropped, the same sent again by the 64th job in RESTART
+    first = find_command(ch, entry);
+    again = first >= 0 ? find_command(ch, command_job[ch][first] + 1) : -1;
+    if (first < 0 || !command_dropped[ch][first] || again < 0) begin
+      fail($sformatf("channel %0d: no dropped restart command followed by another", ch));
+      return;
+    end
+    $display("channel %0d: RESTART entered on job %0d, %s restart sent on job %0d and dropped, sent again on job %0d, %0d jobs after the entry",
+             ch, entry, restart_kind(command_full[ch][first]), command_job[ch][first],
+             command_job[ch][again], command_job[ch][again] - entry);
+    if (command_kind[ch][first] != CMD_RESTART || command_full[ch][first] == sample_variant[ch])
+      fail($sformatf("channel %0d: the first command is not a %s restart", ch,
+                     restart_kind(!sample_variant[ch])));
+    if (command_kind[ch][again] != CMD_RESTART || command_full[ch][again] != command_full[ch][first])
+      fail($sformatf("channel %0d: the command sent again is not of the same kind", ch));
+    if (command_dropped[ch][again]) fail($sformatf("channel %0d: the second command was dropped too", ch));
+    if (command_job[ch][again] != entry + RESTART_WAIT)
+      fail($sformatf("channel %0d: command sent again %0d jobs after RESTART entry, %0d expected",
+                     ch, command_job[ch][again] - entry, RESTART_WAIT));
+
+    // The wait raises nothing and ends at the landing of the second command
+    landing = left_restart(ch, entry + 1);
+    raised = find_event(ch, entry + 1, INVALIDATING);
+    if (raised >= 0 && event_job[ch][raised] < landing)
+      fail($sformatf("channel %0d: %s raised during the RESTART wait", ch,
+                     event_names(event_bits[ch][raised])));
+    if (landing < 0 || landing < command_job[ch][again] ||
+        landing - command_job[ch][again] > LANDING_JOBS ||
+        (sample_variant[ch] ? job_state[ch][landing] != 3'(ST_SETTLE) : !fresh(ch, landing)))
+      fail($sformatf("channel %0d: no landing within %0d jobs of the second command", ch,
+                     LANDING_JOBS));
+    if (landing >= 0)
+      $display("channel %0d: left RESTART on job %0d, %s after it", ch, landing,
+               state_name(job_state[ch][landing]));
+    judge_recovery(ch, entry);
+  endtask
+
+  // Sent symbol of a record at the alignment of the lock before the echo
+  function automatic bit record_wrong(int ch, longint index);
+    int level_i, level_q, want_i, want_q;
+    harness.check[ch].sent(index + fault_delay[ch], level_i, level_q);
+    rotate(level_i, level_q, fault_quarters[ch], want_i, want_q);
+    return want_i != record_dec_i[ch][index] || want_q != record_dec_q[ch][index];
+  endfunction
+
+  // Events and the valid share of the watched records. An echo switched in
+  // must either leave every decision right or be detected within the
+  // hold-back of the first wrong one.
+  task automatic judge_window(int ch, output int tracking_events);
+    longint last, valid, first_wrong;
+    int counts[NUM_EVT];
+    int found;
+    string text;
+    last = start_job[ch] + window_records;
+    foreach (counts[b]) counts[b] = 0;
+    tracking_events = 0;
+    foreach (event_job[ch][n]) begin
+      if (event_job[ch][n] < start_job[ch] || event_job[ch][n] >= last) continue;
+      for (int b = 0; b < NUM_EVT; b++) if (event_bits[ch][n][b]) counts[b]++;
+      if ((event_bits[ch][n] & INVALIDATING) != 0 && event_state_before[ch][n] == 3'(ST_TRACK)) begin
+        tracking_events++;
+        $display("channel %0d record %0d: %s raised in TRACK", ch, event_job[ch][n],
+                 event_names(event_bits[ch][n]));
+      end
+    end
+    valid = 0;
+    for (longint index = start_job[ch]; index < last && index < record_valid[ch].size(); index++)
+      if (record_valid[ch][index]) valid++;
+    text = "";
+    for (int b = 1; b < NUM_EVT; b++)
+      if (counts[b] != 0) text = {text, $sformatf(" %s %0d", event_name(b), counts[b])};
+    $display("channel %0d: records %0d to %0d, %0d valid (%0.2f%%), %0d events in TRACK, events:%s",
+             ch, start_job[ch], last - 1, valid, 100.0 * real'(valid) / real'(window_records),
+             tracking_events, text == "" ? " none" : text);
+
+    if (scenario != "echo" || echo_at_start[ch]) return;
+    first_wrong = -1;
+    for (longint index = onset_record[ch] - EARLY; index < last; index++) begin
+      if (index < 0 || index >= record_valid[ch].size()) continue;
+      if (record_wrong(ch, index)) begin
+        first_wrong = index;
+        break;
+      end
+    end
+    found = find_event(ch, onset_record[ch] - EARLY, INVALIDATING);
+    if (first_wrong < 0) begin
+      $display("channel %0d: no wrong decision in the lock before the echo", ch);
+    end else if (found >= 0) begin
+      note_latency(ch, first_wrong, event_job[ch][found], event_names(event_bits[ch][found]));
+      judge_recovery(ch, event_job[ch][found]);
+    end else begin
+      $display("channel %0d: first wrong decision of the old lock on record %0d, no event", ch,
+               first_wrong);
+    end
+  endtask
+
+  // MAIN
+  initial begin
+    channel_cfg_t cfg[NUM_CH];
+    stream_cfg_t stream[NUM_CH];
+    bit busy;
+    int echo_kind;
+    int tracking_events, total_events;
+    longint watchdog;
+
+    if (!$value$plusargs("scenario=%s", scenario)) scenario = "";
+    if (!$value$plusargs("channels=%d", channels)) channels = 8;
+    if (!$value$plusargs("esn0=%f", esn0_db)) esn0_db = 40.0;
+    if (!$value$plusargs("rate=%f", symbol_rate)) symbol_rate = 5.0e6;
+    if (!$value$plusargs("offset_span=%f", offset_span_hz)) offset_span_hz = 50.0e3;
+    if (!$value$plusargs("track=%d", track_records)) track_records = 1000;
+    if (!$value$plusargs("window=%d", window_records)) window_records = 10000;
+    if (!$value$plusargs("echo_gain=%f", echo_gain)) echo_gain = 0.3;
+    if (!$value$plusargs("echo_mode=%s", echo_mode)) echo_mode = "both";
+    if (!$value$plusargs("poll=%d", poll_cycles)) poll_cycles = 2000;
+    if (!$value$plusargs("seed=%d", base_seed)) base_seed = 1;
+    watchdog = longint'(real'(LOCK_LIMIT + track_records + window_records + RECOVERY_LIMIT +
+                              2 * RUN_AGAIN) * real'(CLOCK_KHZ) * 1.0e3 / symbol_rate) + 400000;
+    harness.start({"tb_toprec_events ", scenario}, watchdog);
+    if (scenario != "controller_parity" && scenario != "restart_timeout" && scenario != "echo" &&
+        scenario != "false_alarm")
+      fail($sformatf("+scenario=%s is not controller_parity, restart_timeout, echo or false_alarm",
+                     scenario));
+    if (channels < 1 || channels > NUM_CH) fail($sformatf("+channels=%0d out of range", channels));
+    if (echo_mode != "start" && echo_mode != "switched" && echo_mode != "both")
+      fail($sformatf("+echo_mode=%s is not start, switched or both", echo_mode));
+    harness.sink.keep_records = 1'b0;
+    if (scenario == "restart_timeout")
+      force harness.dut.u_sample_path.i_cmd_valid = harness.dut.cmd_valid &&
+          !drop_mask[harness.dut.cmd.ch];
+
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      jobs[ch] = 0;
+      streak[ch] = 0;
+      inject_job[ch] = -1;
+      start_job[ch] = -1;
+      onset_record[ch] = -1;
+      sample_variant[ch] = ch % 2 == 0;
+      // T/2 and 2T in turn, at 90 degrees (the review's case) and then 0
+      echo_kind = echo_mode == "both" ? ch / 2 : ch;
+      echo_delay[ch] = echo_kind % 2 == 0 ? 0.5 : 2.0;
+      echo_degrees[ch] = (echo_kind / 2) % 2 == 0 ? 90.0 : 0.0;
+      echo_at_start[ch] = echo_mode == "start" || (echo_mode == "both" && ch % 2 == 0);
+      phase[ch] = ch < channels ? WAIT_TRACK : DONE;
+      if (ch >= channels) continue;
+      cfg[ch] = recommended_cfg(MOD_QAM256, symbol_rate);
+      stream[ch] = default_stream(base_seed * 1000 + 64'(ch) + 1);
+      stream[ch].esn0_db = esn0_db;
+      stream[ch].offset_hz = channels == 1 ? 0.0 :
+          offset_span_hz * (2.0 * real'(ch) / real'(channels - 1) - 1.0);
+      harness.start_stream(ch, cfg[ch], stream[ch]);
+      if (scenario == "echo" && echo_at_start[ch]) add_echo(ch);
+    end
+    $display("scenario %s, %0d channels of 256-QAM at %0.3f Msym/s and %0.1f dB, reset values",
+             scenario, channels, symbol_rate / 1.0e6, esn0_db);
+    repeat (500) @(posedge harness.clk);
+    for (int ch = 0; ch < channels; ch++) add_at_reset_values(ch, cfg[ch]);
+
+    busy = 1'b1;
+    while (busy) begin
+      repeat (poll_cycles) @(posedge harness.clk);
+      busy = 1'b0;
+      for (int ch = 0; ch < channels; ch++) begin
+        case (phase[ch])
+          WAIT_TRACK: begin
+            if (streak[ch] >= track_records && harness.check[ch].aligned) begin
+              start_fault(ch);
+            end else if (harness.symbols_since_add(ch) > LOCK_LIMIT) begin
+              fail($sformatf("channel %0d: no %0d valid records in a row within %0d symbols", ch,
+                             track_records, LOCK_LIMIT));
+              phase[ch] = DONE;
+            end
+          end
+          WATCH: if (watch_done(ch)) phase[ch] = DONE;
+          default: ;
+        endcase
+        if (phase[ch] != DONE) busy = 1'b1;
+      end
+      if (harness.errors != 0) busy = 1'b0;
+    end
+
+    total_events = 0;
+    for (int ch = 0; ch < channels; ch++) begin
+      logic [31:0] sticky;
+      harness.judge_decisions(ch, 1'b0);
+      $display("channel %0d: %0d jobs, %0d records out", ch, jobs[ch], record_valid[ch].size());
+      if (jobs[ch] - record_valid[ch].size() < HOLD_BACK ||
+          jobs[ch] - record_valid[ch].size() > 2 * HOLD_BACK)
+        fail($sformatf("channel %0d: jobs and records do not line up", ch));
+      if (start_job[ch] < 0) begin
+        channel_status_t status;
+        harness.read_status(ch, status);
+        $display("%s", harness.status_text(ch, status));
+        continue;
+      end
+      harness.read_word(harness.sticky_addr(ch), sticky);
+      case (scenario)
+        "controller_parity": begin
+          judge_controller_parity(ch);
+          if (!sticky[EVT_SYMBOL_PARITY]) fail($sformatf("channel %0d: SYMBOL_PARITY not sticky", ch));
+        end
+        "restart_timeout": begin
+          judge_restart_timeout(ch);
+          if (!sticky[sample_variant[ch] ? EVT_SAMPLE_PARITY : EVT_SYMBOL_PARITY])
+            fail($sformatf("channel %0d: the parity event is not sticky", ch));
+        end
+        default: begin
+          judge_window(ch, tracking_events);
+          total_events += tracking_events;
+          if (scenario == "false_alarm" && tracking_events != 0)
+            fail($sformatf("channel %0d: %0d events raised in TRACK on a clean channel", ch,
+                           tracking_events));
+        end
+      endcase
+    end
+    if (scenario == "false_alarm" || scenario == "echo")
+      $display("%0d events in TRACK over %0d channels of %0d records at %0.1f dB", total_events,
+               channels, window_records, esn0_db);
+    if (latencies.size() != 0) begin
+      int largest = latencies[0];
+      foreach (latencies[n]) if (latencies[n] > largest) largest = latencies[n];
+      $display("%0d faults detected, largest latency %0d records (limit %0d)", latencies.size(),
+               largest, HOLD_BACK - 1);
+    end
+    if (recoveries.size() != 0) begin
+      longint worst = 0, total = 0;
+      foreach (recoveries[n]) begin
+        total += recoveries[n];
+        if (recoveries[n] > worst) worst = recoveries[n];
+      end
+      $display("%0d recoveries, mean %0d records, worst %0d, limit %0d", recoveries.size(),
+               total / recoveries.size(), worst, RECOVERY_LIMIT);
+    end
+    harness.finish();
+  end
+
+endmodule
