@@ -218,10 +218,11 @@ Order of operations
 #. The FFE and the DFE update their taps with the error stored by the
    channel's previous symbol and the regressors before the shift, then the
    FFE filters the new pair.
-   It produces the on-time output y and, with the same taps one input
-   sample earlier, the mid output y_m.
-#. The coarse frequency estimator takes y and y_m, so its estimate comes
-   from the equalized T/2 stream.
+   It produces the on-time output y and passes on the pair that its
+   reference tap weights.
+#. The coarse frequency estimator takes that pair, so its estimate comes
+   from the T/2 stream at the FFE input and does not depend on the
+   taps.
 #. The rotator derotates y by the carrier phase to give z.
 #. The DFE output is subtracted from z to give the slicer input q.
 #. The slicer gives the decision a and the error e = q - a.
@@ -336,8 +337,8 @@ section gives its arithmetic.
   at most 48 symbols. Their thresholds are set from a stated false-alarm
   rate (at most one per channel-hour at 224 Msym/s in aggregate) and a
   stated miss rate (at most 1e-4 of 45 degree hits at 30 dB on 256-QAM).
-* The coarse frequency estimate is taken from the FFE outputs y and y_m,
-  so the channel's echoes do not bias it. Lock is refused while the loop
+* The coarse frequency estimate is taken from the FFE input, so the FFE's
+  start taps do not bias it. Lock is refused while the loop
   frequency is more than Rs/8 from the estimate or beyond ``FREQ_LIMIT``.
 * A re-acquisition that keeps the equalizer passes through SETTLE with the
   equalizer in CMA and the DFE off before ACQ. The DFE taps are cleared

@@ -141,7 +141,10 @@ specification, and the last column names the test that covers it, or says
      - An allocation per term, and the remainder found by holding one
        stage ideal at a time. It was the FFE starting from tap 8 alone,
        which leaves the noise of the roll-off band to slow LMS modes.
-       The FFE now starts from RRC matched-filter taps.
+       The FFE now starts from RRC matched-filter taps at the reset value
+       of ``EQ_ANCHOR`` bit 8 (``SPIKE``), and the coarse frequency
+       estimator takes the FFE input, so the start taps do not bias it
+       (S1).
      - ``budget`` (long) and the scripts of the budget notes
        (``frontend.py``, ``lms.py``, ``bursts.py``), ``top_mer``
        (``make targets``).
@@ -151,8 +154,8 @@ specification, and the last column names the test that covers it, or says
      - high
      - The noiseless twin must reach 50 dB, and each loop gets -52 to
        -53 dB. The measurement showed that DD on 1024-QAM needs a CMA
-       state of about 29 dB, which the CMA shift grown by modulation and
-       the start taps give.
+       state of about 29 dB. The lms.py runs reached it with the start
+       taps and a CMA shift grown by modulation, which is not built.
      - ``lms.py`` runs of the budget notes. ``top_mer`` (``make
        targets``).
    * - R15
@@ -306,8 +309,8 @@ The budget notes (``doc/datapath/budget.rst``, Recommended change) propose
 that the FFE start from an RRC matched filter of roll-off 0.15 instead of
 tap 8 alone, and that the CMA and DD shifts grow with the constellation.
 One reviewer who had no part in the proposal read the requirements, the
-architecture and the proposal. The change is not built, because of the
-first finding.
+architecture and the proposal. The start taps are built with the fix of
+the first finding, and the step growth is not.
 
 .. list-table::
    :header-rows: 1
@@ -326,9 +329,10 @@ first finding.
        the estimate and qualifies, and wrong records go out valid. At
        5 Msym/s the same bias cost 2 of 32 acquisitions in a trial.
      - high
-     - Not built. The estimate must not depend on the start taps, for
-       example by taking the FFE input while the channel is in SETTLE and
-       the FFE output for the alias check after DD has converged.
+     - The estimator takes the FFE's centre input pair in every state,
+       as the architecture places it, so neither the window centre nor
+       the alias check depends on the taps (``carrier.rst``, Coarse
+       frequency estimator). An echo within T now biases it instead.
      - ``top_acq_batch`` and ``top_alias`` once built.
    * - S2
      - 1024-QAM with the start taps and both DD shifts 2 larger: the
@@ -337,7 +341,8 @@ first finding.
      - medium
      - Grow only the CMA shift until the carrier holds 1024-QAM through
        the DD entry.
-     - ``dv/budget/bursts.py`` over three seeds, ``top_mer``.
+     - Neither shift grows with the modulation. ``dv/budget/bursts.py``
+       over three seeds, ``top_mer``.
    * - S3
      - Roll-off 0.12 with the 0.15 start taps reads 36.79 dB on 1024-QAM at
        38 dB with the carrier held right, below the 37 dB target. A matched

@@ -343,7 +343,9 @@ Global registers
      - RW
      - Bits 4:0 ``SHIFT``, the right shift s of the equalizer's phase
        anchor turn. 0 selects the modulation's default, 1 to 30 are used
-       as s, and 31 turns the anchor off. Reset 0.
+       as s, and 31 turns the anchor off. Bit 8 ``SPIKE`` selects the
+       FFE's reset taps, the RRC start taps when 0 and tap 8 alone when 1.
+       Reset 0.
 
 Reset values of the global registers not given above are listed in the
 register header ``include/sdm_regs.h`` and the register package

@@ -84,6 +84,10 @@ Ports
      - out
      - 5
      - ``EQ_ANCHOR`` bits 4:0, ``SHIFT``.
+   * - ``o_eq_spike``
+     - out
+     - 1
+     - ``EQ_ANCHOR`` bit 8, ``SPIKE``.
    * - ``o_hold``
      - out
      - 32

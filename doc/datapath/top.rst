@@ -107,7 +107,7 @@ latencies.
      - Recovery ``o_ctl`` to equalizer mode, carrier ``i_ctl``, monitor
        ``i_state``
    * - 17
-     - y, y_m
+     - y, centre pair x_c and x_c,m
      - Equalizer to carrier
    * - 21
      - z
