@@ -75,6 +75,8 @@
 #define SDM_CFG_ACQ_DET_LSB     8
 #define SDM_CFG_SCURVE_BIT      10
 #define SDM_CFG_SCURVE_DET_LSB  11
+#define SDM_EQ_ANCHOR_SHIFT_LSB 0
+#define SDM_EQ_ANCHOR_SPIKE_BIT 8
 
 /* Sticky event bits */
 #define SDM_EVT_LOCK            0

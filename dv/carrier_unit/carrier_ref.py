@@ -293,8 +293,8 @@ class CarrierModel:
         err_ffe = rotate(err_vec[0], err_vec[1], sin, cos)
 
         # coarse estimator
-        channel.corr = coarse_update(channel.corr, channel.prev, job["y"], job["ym"])
-        channel.prev = job["y"]
+        channel.corr = coarse_update(channel.corr, channel.prev, job["x"], job["ym"])
+        channel.prev = job["x"]
         coarse = cordic_freq(channel.corr)
 
         # detector

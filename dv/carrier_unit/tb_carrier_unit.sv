@@ -53,6 +53,8 @@ module tb_carrier_unit
     int y_q;
     int ym_i;
     int ym_q;
+    int x_i;
+    int x_q;
     int inject;
     longint ring_weight;
   } job_t;
@@ -80,6 +82,8 @@ module tb_carrier_unit
   logic signed [DATA_W-1:0] y_q;
   logic signed [DATA_W-1:0] ym_i;
   logic signed [DATA_W-1:0] ym_q;
+  logic signed [DATA_W-1:0] x_i;
+  logic signed [DATA_W-1:0] x_q;
   logic signed [DATA_W-1:0] z_i;
   logic signed [DATA_W-1:0] z_q;
   logic signed [DATA_W-1:0] q_i;
@@ -124,8 +128,10 @@ module tb_carrier_unit
       .o_inject_done (inject_done),
       .i_y_i         (y_i),
       .i_y_q         (y_q),
-      .i_ym_i        (ym_i),
-      .i_ym_q        (ym_q),
+      .i_x_i         (x_i),
+      .i_x_q         (x_q),
+      .i_x_mid_i     (ym_i),
+      .i_x_mid_q     (ym_q),
       .o_z_i         (z_i),
       .o_z_q         (z_q),
       .i_q_i         (q_i),
@@ -310,6 +316,8 @@ module tb_carrier_unit
     y_q   = (index >= 0) ? DATA_W'(jobs[index].y_q) : DATA_W'($urandom);
     ym_i  = (index >= 0) ? DATA_W'(jobs[index].ym_i) : DATA_W'($urandom);
     ym_q  = (index >= 0) ? DATA_W'(jobs[index].ym_q) : DATA_W'($urandom);
+    x_i   = (index >= 0) ? DATA_W'(jobs[index].x_i) : DATA_W'($urandom);
+    x_q   = (index >= 0) ? DATA_W'(jobs[index].x_q) : DATA_W'($urandom);
 
     // DFE OUTPUT IS ZERO, SO Q IS Z
     q_i   = DATA_W'(q_i_hist[(cycle-DFE_LATENCY+RING)%RING]);
@@ -363,7 +371,7 @@ module tb_carrier_unit
     string out_name;
     int in_file;
     int code;
-    longint value[22];
+    longint value[24];
     longint profile_word[4];
     longint window_value;
     job_t job;
@@ -394,7 +402,7 @@ module tb_carrier_unit
     ) && jobs.size() < MAX_JOBS) begin
       code = $fscanf(
           in_file,
-          "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d\n",
+          "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d\n",
           value[0],
           value[1],
           value[2],
@@ -416,9 +424,11 @@ module tb_carrier_unit
           value[18],
           value[19],
           value[20],
-          value[21]
+          value[21],
+          value[22],
+          value[23]
       );
-      if (code != 22) break;
+      if (code != 24) break;
       job.ch = int'(value[0]);
       job.reinit = int'(value[1]);
       job.gear = int'(value[2]);
@@ -441,6 +451,8 @@ module tb_carrier_unit
       job.ym_q = int'(value[19]);
       job.inject = int'(value[20]);
       job.ring_weight = value[21];
+      job.x_i = int'(value[22]);
+      job.x_q = int'(value[23]);
       if (job.inject != 0 && inject_job < 0) inject_job = jobs.size();
       jobs.push_back(job);
       z_i_log.push_back(0);

@@ -48,11 +48,14 @@ def main():
         mod = [5, 0, 3, 7][index % 4]
         rolloff = [0.12, 0.15, 0.25][index % 3]
         streams.append(t2_stream(rng, mod, SYMBOLS + 1, freq, 30, rolloff) + (mod,))
+    # The estimator takes the FFE's centre pair x and x_m. The FFE output y is given the
+    # opposite offset, so an estimate taken from y would fail every nonzero offset.
     jobs = []
     for n in range(SYMBOLS):
         for ch, (ontime, mid, mod) in enumerate(streams):
-            jobs.append(unit_run.make_job(ch=ch, reinit=int(n == 0), mod=mod, y=ontime[n],
-                                          ym=mid[n], window=1 << 26))
+            mirrored = (ontime[n][0], min(-ontime[n][1], 32767))
+            jobs.append(unit_run.make_job(ch=ch, reinit=int(n == 0), mod=mod, y=mirrored,
+                                          x=ontime[n], ym=mid[n], window=1 << 26))
     results = unit_run.run_jobs("coarse", profiles, 4096, jobs, seed=SEED)
     errors, _ = unit_run.compare(jobs, results, profiles, 4096)
     print(f"{len(jobs)} jobs, {errors} differ from the reference")

@@ -9,7 +9,7 @@ FIELDS = ["ch", "reinit", "gear", "freeze", "centre_load", "centre", "mod", "acq
 DEFAULT_JOB = {"ch": 0, "reinit": 0, "gear": 0, "freeze": 0, "centre_load": 0, "centre": 0,
                "mod": 5, "acq_det": 0, "tau_acq": 0, "tau_narrow": 0, "scurve": 0,
                "scurve_det": 0, "scurve_phase": 0, "window": 1 << 28, "limit": 1 << 30,
-               "profile": 0, "y": (0, 0), "ym": (0, 0), "inject": 0, "ring_weight": 0}
+               "profile": 0, "y": (0, 0), "ym": (0, 0), "inject": 0, "ring_weight": 0, "x": None}
 
 
 def profile_word(acq, narrow, track):
@@ -18,8 +18,11 @@ def profile_word(acq, narrow, track):
 
 
 def make_job(**changes):
+    """A job; the FFE's centre pair is x and ym, with x equal to y unless given."""
     job = dict(DEFAULT_JOB)
     job.update(changes)
+    if job["x"] is None:
+        job["x"] = job["y"]
     return job
 
 
@@ -32,7 +35,7 @@ def run_jobs(name, profiles, stats_window, jobs, seed=1, parameters=None, plusar
         handle.write("G " + " ".join(str(word) for word in profiles) + f" {stats_window}\n")
         for job in jobs:
             values = ([job[field] for field in FIELDS] + list(job["y"]) + list(job["ym"])
-                      + [job["inject"], job["ring_weight"]])
+                      + [job["inject"], job["ring_weight"]] + list(job["x"]))
             handle.write(" ".join(str(int(value)) for value in values) + "\n")
     binary = sim.build("tb_carrier_unit", ["dv/carrier_unit/tb_carrier_unit.sv"], parameters)
     log = sim.run(binary, [f"+in={in_name}", f"+out={out_name}"] + (plusargs or []), seed=seed)

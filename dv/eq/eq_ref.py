@@ -1,8 +1,9 @@
 import numpy as np
 
+from eq_spec import START_TAPS
+
 NUM_TAPS = 16
 REF_TAP = 8
-TAP_ONE = 1 << 22
 FREEZE, CMA, DD = 0, 1, 2
 
 CMA_MODULUS = [524288, 3460301, 6868173, 15204352, 28861415, 62180557, 116833609, 250085376]
@@ -10,6 +11,7 @@ CMA_SHIFT = [6, 9, 10, 11, 12, 13, 14, 15]
 LEVELS = [2, 4, 6, 8, 12, 16, 24, 32]
 ANCHOR_DEFAULT = [14, 14, 14, 14, 14, 14, 14, 14]
 ANCHOR_OFF = 31
+SPIKE_BIT = 8  # EQ_ANCHOR.SPIKE
 
 
 def trunc(value, shift):
@@ -30,15 +32,24 @@ def field(word, low, width):
     return (word >> low) & ((1 << width) - 1)
 
 
+def reset_taps(spike):
+    """Tap 8 alone when EQ_ANCHOR.SPIKE is 1, the RRC start taps when 0."""
+    taps = np.zeros((NUM_TAPS, 2), dtype=np.int64)
+    if spike:
+        taps[REF_TAP, 0] = 1 << 22
+    else:
+        taps[:, 0] = START_TAPS
+    return taps
+
+
 class Context:
     """One channel's three context words, held as arrays."""
 
     def __init__(self):
-        self.reset()
+        self.reset(1)
 
-    def reset(self):
-        self.ffe = np.zeros((NUM_TAPS, 2), dtype=np.int64)
-        self.ffe[REF_TAP, 0] = TAP_ONE
+    def reset(self, spike):
+        self.ffe = reset_taps(spike)
         self.xline = np.zeros((NUM_TAPS, 2), dtype=np.int64)
         self.dfe = np.zeros((NUM_TAPS, 2), dtype=np.int64)
         self.dline = np.zeros((NUM_TAPS, 2), dtype=np.int64)
@@ -144,18 +155,18 @@ class Equalizer:
         limit = field(eq_diverge, 0, 16)
         symbols = field(eq_diverge, 16, 16)
         anchor = field(eq_anchor, 0, 5)
+        spike = field(eq_anchor, SPIKE_BIT, 1)
 
         # clean reads
         bad = self.parity_bad[ch]
         self.parity_bad[ch] = set()
         parity_err = (not reinit) and bool(bad)
         if reinit:
-            ctx.reset()
+            ctx.reset(spike)
         else:
             pending = ctx.pending and 6 not in bad
             if 4 in bad or pending:
-                ctx.ffe[:] = 0
-                ctx.ffe[REF_TAP, 0] = TAP_ONE
+                ctx.ffe = reset_taps(spike)
             if 5 in bad:
                 ctx.xline[:] = 0
                 ctx.dline[:] = 0
@@ -194,8 +205,6 @@ class Equalizer:
         coef = trunc(ffe, 8)
         real, imag = complex_mul_trunc(coef, x_new[:NUM_TAPS], 6)
         y = sat(rnd(np.array([real.sum(), imag.sum()]), 8), 16)
-        real, imag = complex_mul_trunc(trunc(coef, 6), trunc(x_new[1:], 4), 0)
-        y_mid = sat(rnd(np.array([real.sum(), imag.sum()]), 4), 16)
         real, imag = complex_mul_trunc(trunc(dfe, 8), dec_new, 0)
         dfe_out = sat(rnd(np.array([real.sum(), imag.sum()]), 5), 16)
 
@@ -246,7 +255,7 @@ class Equalizer:
             self.inject(ch, inject_ram)
 
         return {
-            "y": y, "y_mid": y_mid, "q": q, "dec": dec, "err": err,
+            "y": y, "x": x_new[REF_TAP].copy(), "x_mid": x_new[REF_TAP + 1].copy(), "q": q, "dec": dec, "err": err,
             "eq_dd": int(mode == DD), "parity": int(parity_err), "diverge": int(diverge),
         }
 

@@ -25,7 +25,7 @@ module eq_tap_probe
       if (writes % every == 0)
         $display("probe: job %0d of channel %0d, tap 8 at %0.3f degrees, magnitude %0.4f", writes,
                  channel, $atan2(real'(i_tap.im), real'(i_tap.re)) * 180.0 / 3.14159265358979,
-                 $sqrt(real'(i_tap.re) ** 2 + real'(i_tap.im) ** 2) / real'(TAP_ONE));
+                 $sqrt(real'(i_tap.re) ** 2 + real'(i_tap.im) ** 2) / real'(1 << (TAP_ACC_W - 2)));
     end
   end
 

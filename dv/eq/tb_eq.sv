@@ -8,6 +8,7 @@ module tb_eq;
   localparam int SLICE_LAT = 3;
   localparam int BACK_LAT = 6;
   localparam int PIPE = 64;
+  localparam int SPIKE_BIT = 8;  // EQ_ANCHOR.SPIKE
 
   // CLOCK AND RESET
   logic clk = 1'b0;
@@ -22,10 +23,12 @@ module tb_eq;
   logic [31:0] eq_step;
   logic [31:0] eq_diverge;
   logic [SHIFT_W-1:0] eq_anchor;
+  logic eq_spike;
   eq_mode_e eq_mode;
   logic y_valid;
   cplx_t y;
-  cplx_t y_mid;
+  cplx_t x_centre;
+  cplx_t x_centre_mid;
   cplx_t z;
   logic q_valid;
   cplx_t q;
@@ -54,10 +57,12 @@ module tb_eq;
       .i_eq_step     (eq_step),
       .i_eq_diverge  (eq_diverge),
       .i_eq_anchor   (eq_anchor),
+      .i_eq_spike    (eq_spike),
       .i_eq_mode     (eq_mode),
       .o_y_valid     (y_valid),
       .o_y           (y),
-      .o_y_mid       (y_mid),
+      .o_x           (x_centre),
+      .o_x_mid       (x_centre_mid),
       .i_z           (z),
       .o_q_valid     (q_valid),
       .o_q           (q),
@@ -166,7 +171,7 @@ module tb_eq;
   // RECORD QUEUES
   // Records are queued as plain integers.
   int y_queue[$];
-  int mid_queue[$];
+  int x_queue[$];
   int q_queue[$];
   int dec_queue[$];
   int err_queue[$];
@@ -220,8 +225,10 @@ module tb_eq;
       if (y_valid) begin
         y_queue.push_back(int'(y.i));
         y_queue.push_back(int'(y.q));
-        mid_queue.push_back(int'(y_mid.i));
-        mid_queue.push_back(int'(y_mid.q));
+        x_queue.push_back(int'(x_centre.i));
+        x_queue.push_back(int'(x_centre.q));
+        x_queue.push_back(int'(x_centre_mid.i));
+        x_queue.push_back(int'(x_centre_mid.q));
       end
       if (q_valid) begin
         q_queue.push_back(int'(q.i));
@@ -242,9 +249,11 @@ module tb_eq;
           first  = y_queue.pop_front();
           second = y_queue.pop_front();
           $fwrite(out_fd, " %0d %0d", first, second);
-          first  = mid_queue.pop_front();
-          second = mid_queue.pop_front();
-          $fwrite(out_fd, " %0d %0d", first, second);
+          for (int part = 0; part < 2; part++) begin
+            first  = x_queue.pop_front();
+            second = x_queue.pop_front();
+            $fwrite(out_fd, " %0d %0d", first, second);
+          end
           first  = q_queue.pop_front();
           second = q_queue.pop_front();
           $fwrite(out_fd, " %0d %0d", first, second);
@@ -310,6 +319,7 @@ module tb_eq;
     eq_step = '0;
     eq_diverge = '0;
     eq_anchor = '0;
+    eq_spike = 1'b1;
     inject_arm = 1'b0;
     inject_ram = '0;
     inject_ch = '0;
@@ -353,6 +363,7 @@ module tb_eq;
         eq_step <= step;
         eq_diverge <= div;
         eq_anchor <= SHIFT_W'(anchor);
+        eq_spike <= anchor[SPIKE_BIT];
         if (inject != 0) begin
           if (inject_arm) begin
             $display("FAIL: parity injection still armed at the next request");

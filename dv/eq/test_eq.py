@@ -8,12 +8,13 @@ import numpy as np
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import eq_ref  # noqa: E402
+import eq_spec  # noqa: E402
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 BUILD = os.path.join(ROOT, "build", "tests", "eq")
 NUM_CH = 32
 SPACING_SLOTS = 24  # 48 cycles
-QAM16, QAM256 = 1, 5
+QAM16, QAM256, QAM512, QAM1024 = 1, 5, 6, 7
 
 
 def eq_step(cma=0, ffe_dd=0, dfe_dd=0, leak=0, bound=0xFFFF):
@@ -22,6 +23,9 @@ def eq_step(cma=0, ffe_dd=0, dfe_dd=0, leak=0, bound=0xFFFF):
 
 def eq_diverge(limit=0xFFFF, symbols=0):
     return limit | symbols << 16
+
+
+SPIKE = 1 << eq_ref.SPIKE_BIT  # EQ_ANCHOR with tap 8 alone as reset taps
 
 
 # CHANNEL
@@ -36,21 +40,46 @@ def raised_cosine(rolloff=0.25, span=4):
     return pulse
 
 
+def root_raised_cosine(rolloff=0.15, span=16):
+    """Unit-energy root-raised-cosine pulse sampled at T/2, the shape the start taps match."""
+    time = np.arange(-2 * span, 2 * span + 1) / 2.0
+    pulse = np.empty_like(time)
+    for index, t in enumerate(time):
+        if t == 0:
+            pulse[index] = 1 - rolloff + 4 * rolloff / np.pi
+        elif abs(abs(4 * rolloff * t) - 1) < 1e-9:
+            pulse[index] = rolloff / np.sqrt(2) * (
+                (1 + 2 / np.pi) * np.sin(np.pi / (4 * rolloff))
+                + (1 - 2 / np.pi) * np.cos(np.pi / (4 * rolloff)))
+        else:
+            pulse[index] = ((np.sin(np.pi * t * (1 - rolloff))
+                             + 4 * rolloff * t * np.cos(np.pi * t * (1 + rolloff)))
+                            / (np.pi * t * (1 - (4 * rolloff * t) ** 2)))
+    return pulse
+
+
 ECHO = {0: np.exp(0.35j), 3: 0.22 * np.exp(2.0j), 6: -0.1j}
 
 
-def channel_samples(rng, modulation, count, snr_db, echo=ECHO, gain=1.0, symbols_out=None):
-    """T/2 pairs (mid, on-time) of a QAM stream through an echo channel with AWGN."""
+def channel_samples(rng, modulation, count, snr_db, echo=ECHO, gain=1.0, symbols_out=None,
+                    matched=False):
+    """T/2 pairs (mid, on-time) of a QAM stream through an echo channel with AWGN.
+
+    The pulse is a raised cosine, or the RRC pulse the start taps match when matched is set.
+    """
     levels = eq_ref.LEVELS[modulation]
     symbols = (2 * rng.integers(0, levels, count) - levels + 1
                + 1j * (2 * rng.integers(0, levels, count) - levels + 1))
     upsampled = np.zeros(2 * count, dtype=complex)
     upsampled[0::2] = symbols
-    response = raised_cosine()
+    response = root_raised_cosine() if matched else raised_cosine()
     echo_taps = np.zeros(max(echo) + 1, dtype=complex)
     for delay, value in echo.items():
         echo_taps[delay] = value
-    signal = np.convolve(upsampled, np.convolve(response, echo_taps))[:2 * count] * 512 * gain
+    # the pulse centre lags its symbol by four symbols, as the raised cosine of span 4 does
+    lead = len(response) // 2 - 8
+    signal = np.convolve(upsampled, np.convolve(response, echo_taps))[lead:lead + 2 * count]
+    signal = signal * 512 * gain
     power = np.mean(np.abs(signal[200:]) ** 2)
     noise = np.sqrt(power / 10 ** (snr_db / 10) / 2) * (rng.standard_normal(2 * count)
                                                         + 1j * rng.standard_normal(2 * count))
@@ -90,7 +119,7 @@ class Scenario:
         self.loops[ch] = (cos_value, sin_value, modulation)
         self.jobs[ch] = []
 
-    def add(self, ch, mid, ontime, mode, step, diverge, reinit=0, inject=0, anchor=0):
+    def add(self, ch, mid, ontime, mode, step, diverge, reinit=0, inject=0, anchor=SPIKE):
         modulation = self.loops[ch][2]
         self.jobs[ch].append((reinit, mode, modulation, step, diverge, anchor, inject,
                               int(mid[0]), int(mid[1]), int(ontime[0]), int(ontime[1])))
@@ -186,7 +215,8 @@ def compare(reference, model, records, words):
             errors += 1
             continue
         for index, (row, want) in enumerate(zip(got, expected)):
-            want_row = [*want["y"], *want["y_mid"], *want["q"], *want["dec"], *want["err"],
+            want_row = [*want["y"], *want["x"], *want["x_mid"], *want["q"], *want["dec"],
+                        *want["err"],
                         want["eq_dd"], want["parity"], want["diverge"]]
             if [int(value) for value in want_row] != row:
                 print(f"FAIL: channel {ch} record {index}: rtl {row} model {want_row}")
@@ -213,11 +243,11 @@ def mer_db(records, last):
 
 def as_records(rows):
     """RTL rows in the reference's record layout."""
-    keys = (("y", 0), ("y_mid", 2), ("q", 4), ("dec", 6), ("err", 8))
+    keys = (("y", 0), ("x", 2), ("x_mid", 4), ("q", 6), ("dec", 8), ("err", 10))
     records = []
     for row in rows:
         record = {key: np.array(row[index:index + 2], dtype=np.int64) for key, index in keys}
-        record.update(eq_dd=row[10], parity=row[11], diverge=row[12])
+        record.update(eq_dd=row[12], parity=row[13], diverge=row[14])
         records.append(record)
     return records
 
@@ -260,7 +290,7 @@ def mode_plan(phases):
 
 
 def add_stream(scenario, ch, mid, ontime, modes, step, diverge=None, start_reinit=True,
-               anchor=0):
+               anchor=SPIKE):
     diverge = eq_diverge() if diverge is None else diverge
     anchors = anchor if isinstance(anchor, list) else [anchor] * len(modes)
     for n, mode in enumerate(modes):
@@ -268,15 +298,17 @@ def add_stream(scenario, ch, mid, ontime, modes, step, diverge=None, start_reini
                      reinit=int(start_reinit and n == 0), anchor=anchors[n])
 
 
-def converge(rng, modulation, snr_db, cma_symbols, dd_symbols, step, target_db, channels=4):
+def converge(rng, modulation, snr_db, cma_symbols, dd_symbols, step, target_db, channels=4,
+             start=False, matched=False):
     scenario = Scenario()
     modes = mode_plan([(eq_ref.CMA, cma_symbols), (eq_ref.DD, dd_symbols)])
     sent = {}
     for ch in range(channels):
         scenario.channel(ch, modulation)
         sent[ch] = []
-        mid, ontime = channel_samples(rng, modulation, len(modes), snr_db, symbols_out=sent[ch])
-        add_stream(scenario, ch, mid, ontime, modes, step)
+        mid, ontime = channel_samples(rng, modulation, len(modes), snr_db, symbols_out=sent[ch],
+                                      matched=matched)
+        add_stream(scenario, ch, mid, ontime, modes, step, anchor=0 if start else SPIKE)
 
     def check(records):
         errors = 0
@@ -311,7 +343,7 @@ def leakage(rng):
     for ch, leak_field in ((0, leak), (1, 0)):
         scenario.channel(ch, QAM16)
         add_stream(scenario, ch, mid, ontime, modes, eq_step(2, 5, 5, leak_field),
-                   anchor=eq_ref.ANCHOR_OFF)
+                   anchor=eq_ref.ANCHOR_OFF | SPIKE)
 
     def check(records):
         errors = 0
@@ -382,7 +414,8 @@ def anchor(rng):
         ontime = np.vstack([ontime, np.zeros((quiet, 2), dtype=np.int64)])
         modes = mode_plan([(eq_ref.CMA, 300), (eq_ref.DD, train - 300), (quiet_mode, quiet)])
         anchors = [eq_ref.ANCHOR_OFF] * (train + settle) + [quiet_anchor] * (quiet - settle)
-        add_stream(scenario, ch, mid, ontime, modes, eq_step(2, 2, 5), anchor=anchors)
+        add_stream(scenario, ch, mid, ontime, modes, eq_step(2, 2, 5),
+                   anchor=[value | SPIKE for value in anchors])
 
     def check(records):
         errors = 0
@@ -421,24 +454,54 @@ def anchor(rng):
     return scenario, check
 
 
-def check_reset_after(records, scenario, ch, index):
-    """The job after a divergence filters with the reference taps and no DFE."""
-    rows = as_records(records[ch])
-    if index + 1 >= len(rows):
-        return 0
-    job = scenario.jobs[ch][index + 1]
-    if job[1] == eq_ref.FREEZE:
-        return 0
-    ontime_old = scenario.jobs[ch][index + 1 - 4][9:11]
-    mid_old = scenario.jobs[ch][index + 1 - 4][7:9]
+def start_filter(scenario, ch, index, first, start):
+    """y of job index filtered with the reset taps over the inputs since job first."""
+    line = []
+    for back in range(eq_ref.NUM_TAPS // 2 + 1):
+        job = index - back
+        if job < first:
+            line += [[0, 0], [0, 0]]
+        else:
+            line += [scenario.jobs[ch][job][9:11], scenario.jobs[ch][job][7:9]]
+    taps = [int(value) >> 8 for value in eq_ref.reset_taps(int(not start))[:, 0]]  # Q2.14
+    y = []
+    for part in (0, 1):
+        total = sum((taps[k] * line[k][part]) >> 6 for k in range(eq_ref.NUM_TAPS))
+        y.append(int(np.clip((total + 128) >> 8, -32768, 32767)))
+    return y
+
+
+def check_start_filter(records, scenario, ch, index, first, what, start):
+    """Job index filters with the reset taps alone and has no DFE output."""
+    row = as_records(records[ch])[index]
+    want_y = start_filter(scenario, ch, index, first, start)
+    taps = "the start taps" if start else "tap 8 alone"
     loop = eq_ref.Loop(*scenario.loops[ch])
-    row = rows[index + 1]
-    want_mid = [16 * (value >> 4) for value in mid_old]
-    if (list(row["y"]) != list(ontime_old) or list(row["y_mid"]) != want_mid
-            or list(row["q"]) != list(loop.rotate(row["y"]))):
-        print(f"FAIL: channel {ch} job {index + 1} after divergence is not the reference tap")
+    if list(row["y"]) != want_y or list(row["q"]) != list(loop.rotate(row["y"])):
+        print(f"FAIL: channel {ch} job {index} after {what} does not filter with {taps}:"
+              f" y {list(row['y'])}, expected {want_y}")
         return 1
+    print(f"channel {ch}: job {index} after {what} filters with {taps}")
     return 0
+
+
+def check_start_word(words, ch, what):
+    """The channel's last RAM 4 word holds exactly the spec's start taps."""
+    taps = unpack_taps(words[ch][0])
+    if list(taps[:, 0]) != eq_spec.START_TAPS or np.any(taps[:, 1]):
+        print(f"FAIL: channel {ch} taps written after {what} are not the start taps")
+        return 1
+    print(f"channel {ch}: taps written after {what} are the start taps")
+    return 0
+
+
+def check_reset_after(records, scenario, ch, index, start):
+    """The job after a divergence filters with the reset taps and no DFE."""
+    if index + 1 >= len(records[ch]):
+        return 0
+    if scenario.jobs[ch][index + 1][1] == eq_ref.FREEZE:
+        return 0
+    return check_start_filter(records, scenario, ch, index + 1, 0, "divergence", start)
 
 
 def divergence(rng):
@@ -471,16 +534,32 @@ def divergence(rng):
         scenario.add(2, mid_sample, np.zeros(2), eq_ref.DD, eq_step(0, 0, 15, 0, bound=0x4400),
                      eq_diverge(), reinit=int(n == 0))
 
+    # channel 3: channel 0 with the start taps on the RRC stream they match, whose centre tap
+    # reaches a lower bound from the start taps
+    scenario.channel(3, QAM16)
+    mid, ontime = channel_samples(rng, QAM16, count, 30.0, gain=0.6, matched=True)
+    add_stream(scenario, 3, mid, ontime, modes, eq_step(2, 5, 5, 0, bound=0x3000), anchor=0)
+
+    # channel 4: channel 3 again, ending with the job that takes the start taps after its first
+    # divergence, so its last tap write is the start taps
+    scenario.channel(4, QAM16)
+    single = Scenario()
+    single.loops[3] = scenario.loops[3]
+    single.jobs[3] = scenario.jobs[3]
+    _, first_records = single.reference()
+    first_event = next(i for i, row in enumerate(first_records[3]) if row["diverge"])
+    scenario.jobs[4] = scenario.jobs[3][:first_event + 2]
+
     def check(records):
-        errors = 0
-        for ch in (0, 1, 2):
+        errors = check_start_word(records["words"], 4, "a divergence reset")
+        for ch, start in ((0, 0), (1, 0), (2, 0), (3, 1)):
             events = [i for i, row in enumerate(as_records(records[ch])) if row["diverge"]]
             print(f"channel {ch}: divergence at jobs {events[:8]}{' ...' if len(events) > 8 else ''}")
             if not events:
                 print(f"FAIL: channel {ch} never diverged")
                 errors += 1
             for index in events:
-                errors += check_reset_after(records, scenario, ch, index)
+                errors += check_reset_after(records, scenario, ch, index, start)
         events = [i for i, row in enumerate(as_records(records[1])) if row["diverge"]]
         if events and not burst + 5 <= events[0] <= burst + 48:
             print(f"FAIL: channel 1 first divergence at {events[0]}, burst starts at {burst}")
@@ -529,7 +608,7 @@ def reinit_parity(rng):
     scenario = Scenario()
     modes = mode_plan([(eq_ref.CMA, 400), (eq_ref.DD, 400)])
     # one injection is armed at a time, so the channels take turns
-    at = [500, 520, 540, 560]
+    at = {0: 500, 1: 520, 2: 540, 3: 560, 5: 580}
     for ch, ram in ((0, 4), (1, 5), (2, 6), (3, 4)):
         scenario.channel(ch, QAM16)
         mid, ontime = channel_samples(rng, QAM16, len(modes), 30.0)
@@ -538,20 +617,31 @@ def reinit_parity(rng):
             reinit = int(n == 0 or (ch == 3 and n == at[ch] + 1))
             scenario.add(ch, mid[n], ontime[n], mode, eq_step(2, 5, 5), eq_diverge(),
                          reinit=reinit, inject=inject)
+    # channels 4 and 5 take the start taps as reset taps. Channel 4 ends with a reinit job, whose
+    # zero errors leave the start taps as they are, and channel 5 has parity injected on RAM 4.
+    scenario.channel(4, QAM16)
+    mid, ontime = channel_samples(rng, QAM16, 301, 30.0, matched=True)
+    for n in range(301):
+        scenario.add(4, mid[n], ontime[n], eq_ref.CMA if n < 150 else eq_ref.DD,
+                     eq_step(2, 5, 5), eq_diverge(), reinit=int(n in (0, 300)), anchor=0)
+    scenario.channel(5, QAM16)
+    mid, ontime = channel_samples(rng, QAM16, len(modes), 30.0, matched=True)
+    for n, mode in enumerate(modes):
+        scenario.add(5, mid[n], ontime[n], mode, eq_step(2, 5, 5), eq_diverge(),
+                     reinit=int(n == 0), inject=4 if n == at[5] else 0, anchor=0)
 
     def check(records):
         errors = 0
-        for ch in range(4):
+        for ch in (0, 1, 2, 3, 5):
             flagged = [i for i, row in enumerate(as_records(records[ch])) if row["parity"]]
             want = [] if ch == 3 else [at[ch] + 1]
             print(f"channel {ch}: parity flags on jobs {flagged}")
             if flagged != want:
                 print(f"FAIL: channel {ch} parity flags {flagged}, expected {want}")
                 errors += 1
-        row = as_records(records[3])[at[3] + 1]
-        if list(row["y"]) != [0, 0] or list(row["q"]) != [0, 0]:
-            print("FAIL: channel 3 did not restart from cleared lines on reinit")
-            errors += 1
+        errors += check_start_filter(records, scenario, 3, at[3] + 1, at[3] + 1, "a reinit", 0)
+        errors += check_start_filter(records, scenario, 4, 300, 300, "a reinit", 1)
+        errors += check_start_word(records["words"], 4, "a reinit")
         return errors
 
     return scenario, check
@@ -579,8 +669,10 @@ def interleave(rng):
 
 
 SCENARIOS = {
-    "converge16": lambda rng: converge(rng, QAM16, 30.0, 3000, 3000, eq_step(2, 5, 5), 28.0),
-    "converge256": lambda rng: converge(rng, QAM256, 36.0, 3000, 4000, eq_step(6, 8, 8), 34.0),
+    "converge16": lambda rng, **options: converge(rng, QAM16, 30.0, 3000, 3000, eq_step(2, 5, 5),
+                                                  28.0, **options),
+    "converge256": lambda rng, **options: converge(rng, QAM256, 36.0, 3000, 4000,
+                                                   eq_step(6, 8, 8), 34.0, **options),
     "leakage": leakage,
     "anchor": anchor,
     "divergence": divergence,
@@ -597,10 +689,19 @@ def main():
     parser.add_argument("--idle", type=float, default=0.0, help="share of idle slots")
     parser.add_argument("--alone", type=int, nargs="*", default=[],
                         help="channels to run again on their own and compare with the shared run")
+    parser.add_argument("--start", action="store_true",
+                        help="converge with EQ_ANCHOR.SPIKE clear, the start taps as reset taps")
+    parser.add_argument("--matched", action="store_true",
+                        help="converge on the RRC stream the start taps match")
     args = parser.parse_args()
 
+    options = {}
+    if args.start or args.matched:
+        if not args.scenario.startswith("converge"):
+            parser.error("--start and --matched apply to the converge scenarios only")
+        options = {"start": args.start, "matched": args.matched}
     rng = np.random.default_rng(args.seed)
-    scenario, check = SCENARIOS[args.scenario](rng)
+    scenario, check = SCENARIOS[args.scenario](rng, **options)
     slots = scenario.schedule(rng, args.idle)
     model, reference = scenario.reference()
     records, words = run_rtl(scenario, slots, f"{args.scenario}_{args.seed}", args.seed)

@@ -62,6 +62,7 @@ module tb_regs;
   logic          [       19:0] hit_detect;
   logic          [       19:0] agc_track;
   logic          [        4:0] eq_anchor;
+  logic                        eq_spike;
   logic          [ NUM_CH-1:0] hold;
   logic          [ NUM_CH-1:0] busy = '0;
   logic          [ NUM_CH-1:0] add;
@@ -105,6 +106,7 @@ module tb_regs;
       .o_hit_detect  (hit_detect),
       .o_agc_track   (agc_track),
       .o_eq_anchor   (eq_anchor),
+      .o_eq_spike    (eq_spike),
       .o_hold        (hold),
       .i_busy        (busy),
       .o_add         (add),
@@ -218,7 +220,7 @@ module tb_regs;
       W_AGC:          return 32'h0007_FFFF;
       W_HIT:          return 32'h000F_FFFF;
       W_AGC_TRACK:    return 32'h1F1F_1F1F;
-      W_EQ_ANCHOR:    return 32'h0000_001F;
+      W_EQ_ANCHOR:    return 32'h0000_011F;
       default:        return 32'h0;
     endcase
   endfunction
@@ -547,6 +549,8 @@ module tb_regs;
       $display("FAIL: cycle %0d: o_agc_track differs from AGC_TRACK", cycle);
     if (eq_anchor !== m_global[W_EQ_ANCHOR][4:0] && first_report("o_eq_anchor"))
       $display("FAIL: cycle %0d: o_eq_anchor differs from EQ_ANCHOR", cycle);
+    if (eq_spike !== m_global[W_EQ_ANCHOR][EQ_ANCHOR_SPIKE_BIT] && first_report("o_eq_spike"))
+      $display("FAIL: cycle %0d: o_eq_spike differs from EQ_ANCHOR.SPIKE", cycle);
     if (hold !== m_hold && first_report("o_hold"))
       $display("FAIL: cycle %0d: o_hold 0x%08h, expected 0x%08h", cycle, hold, m_hold);
     add_checked = ~m_add_open;

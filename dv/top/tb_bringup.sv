@@ -173,10 +173,10 @@ module tb_bringup;
                 harness.dut.u_symbol_path.y.q
             )),
             int'($signed(
-                harness.dut.u_symbol_path.y_mid.i
+                harness.dut.u_symbol_path.x_centre_mid.i
             )),
             int'($signed(
-                harness.dut.u_symbol_path.y_mid.q
+                harness.dut.u_symbol_path.x_centre_mid.q
             ))
         );
       if (harness.dut.u_symbol_path.q_valid && harness.dut.u_symbol_path.ch_r[22] == CH_W'(CH))

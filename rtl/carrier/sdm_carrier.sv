@@ -25,11 +25,13 @@ module sdm_carrier
     input  logic                                i_inject_arm,
     input  logic            [         CH_W-1:0] i_inject_ch,
     output logic                                o_inject_done,
-    // FFE outputs, at Y_OFFSET
+    // FFE output and the FFE's centre pair, at Y_OFFSET
     input  logic signed     [       DATA_W-1:0] i_y_i,
     input  logic signed     [       DATA_W-1:0] i_y_q,
-    input  logic signed     [       DATA_W-1:0] i_ym_i,
-    input  logic signed     [       DATA_W-1:0] i_ym_q,
+    input  logic signed     [       DATA_W-1:0] i_x_i,
+    input  logic signed     [       DATA_W-1:0] i_x_q,
+    input  logic signed     [       DATA_W-1:0] i_x_mid_i,
+    input  logic signed     [       DATA_W-1:0] i_x_mid_q,
     // derotated output, at Z_OFFSET
     output logic signed     [       DATA_W-1:0] o_z_i,
     output logic signed     [       DATA_W-1:0] o_z_q,
@@ -334,10 +336,10 @@ module sdm_carrier
       .i_wr_flip   (inject_take),
       .i_ctx_reinit(reinit_r[RD_COARSE+2]),
       .o_par_err   (coarse_par_err),
-      .i_y_i       (i_y_i),
-      .i_y_q       (i_y_q),
-      .i_ym_i      (i_ym_i),
-      .i_ym_q      (i_ym_q),
+      .i_x_i       (i_x_i),
+      .i_x_q       (i_x_q),
+      .i_x_mid_i   (i_x_mid_i),
+      .i_x_mid_q   (i_x_mid_q),
       .o_freq      (coarse_agree)
   );
 

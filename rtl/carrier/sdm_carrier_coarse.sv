@@ -1,14 +1,14 @@
-// Leaky lag-T/2 autocorrelation of the equalized stream for the coarse frequency.
+// Leaky lag-T/2 autocorrelation of the FFE input stream for the coarse frequency.
 module sdm_carrier_coarse
   import sdm_pkg::*;
   import sdm_carrier_pkg::*;
 (
     input  logic                     i_clk,
-    input  logic signed [DATA_W-1:0] i_y_i,     // on-time
-    input  logic signed [DATA_W-1:0] i_y_q,
-    input  logic signed [DATA_W-1:0] i_mid_i,   // mid
+    input  logic signed [DATA_W-1:0] i_ontime_i,  // on-time
+    input  logic signed [DATA_W-1:0] i_ontime_q,
+    input  logic signed [DATA_W-1:0] i_mid_i,     // mid
     input  logic signed [DATA_W-1:0] i_mid_q,
-    input  logic signed [DATA_W-1:0] i_prev_i,  // on-time of the previous symbol
+    input  logic signed [DATA_W-1:0] i_prev_i,    // on-time of the previous symbol
     input  logic signed [DATA_W-1:0] i_prev_q,
     input  logic signed [CORR_W-1:0] i_corr_i,
     input  logic signed [CORR_W-1:0] i_corr_q,
@@ -53,13 +53,13 @@ module sdm_carrier_coarse
     mid_prev_qi_prev_r     <= i_prev_i;
     mid_prev_iq_mid_r      <= i_mid_i;
     mid_prev_iq_prev_r     <= i_prev_q;
-    ontime_mid_ii_ontime_r <= i_y_i;
+    ontime_mid_ii_ontime_r <= i_ontime_i;
     ontime_mid_ii_mid_r    <= i_mid_i;
-    ontime_mid_qq_ontime_r <= i_y_q;
+    ontime_mid_qq_ontime_r <= i_ontime_q;
     ontime_mid_qq_mid_r    <= i_mid_q;
-    ontime_mid_qi_ontime_r <= i_y_q;
+    ontime_mid_qi_ontime_r <= i_ontime_q;
     ontime_mid_qi_mid_r    <= i_mid_i;
-    ontime_mid_iq_ontime_r <= i_y_i;
+    ontime_mid_iq_ontime_r <= i_ontime_i;
     ontime_mid_iq_mid_r    <= i_mid_q;
   end
 

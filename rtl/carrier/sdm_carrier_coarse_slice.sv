@@ -18,11 +18,11 @@ module sdm_carrier_coarse_slice
     input  logic                      i_wr_flip,
     input  logic                      i_ctx_reinit,  // at RD_OFFSET + 2
     output logic                      o_par_err,     // at RD_OFFSET + 2
-    // FFE outputs, at Y_OFFSET
-    input  logic signed [ DATA_W-1:0] i_y_i,
-    input  logic signed [ DATA_W-1:0] i_y_q,
-    input  logic signed [ DATA_W-1:0] i_ym_i,
-    input  logic signed [ DATA_W-1:0] i_ym_q,
+    // FFE centre pair, at Y_OFFSET
+    input  logic signed [ DATA_W-1:0] i_x_i,
+    input  logic signed [ DATA_W-1:0] i_x_q,
+    input  logic signed [ DATA_W-1:0] i_x_mid_i,
+    input  logic signed [ DATA_W-1:0] i_x_mid_q,
     // estimate, at OUT_OFFSET
     output logic signed [PHASE_W-1:0] o_freq
 );
@@ -40,7 +40,7 @@ module sdm_carrier_coarse_slice
   // CONTEXT READ
   coarse_ctx_t rdata;
   coarse_ctx_t ctx;
-  coarse_ctx_t ctx_y;
+  coarse_ctx_t ctx_x;
   coarse_ctx_t ctx_new;
 
   sdm_ram_1p #(
@@ -65,7 +65,7 @@ module sdm_carrier_coarse_slice
   ) u_in_delay (
       .i_clk (i_clk),
       .i_data(ctx),
-      .o_data(ctx_y)
+      .o_data(ctx_x)
   );
 
   // CORRELATION
@@ -74,36 +74,36 @@ module sdm_carrier_coarse_slice
 
   sdm_carrier_coarse u_coarse (
       .i_clk   (i_clk),
-      .i_y_i   (i_y_i),
-      .i_y_q   (i_y_q),
-      .i_mid_i (i_ym_i),
-      .i_mid_q (i_ym_q),
-      .i_prev_i(ctx_y.prev_i),
-      .i_prev_q(ctx_y.prev_q),
-      .i_corr_i(ctx_y.corr_i),
-      .i_corr_q(ctx_y.corr_q),
+      .i_ontime_i(i_x_i),
+      .i_ontime_q(i_x_q),
+      .i_mid_i (i_x_mid_i),
+      .i_mid_q (i_x_mid_q),
+      .i_prev_i(ctx_x.prev_i),
+      .i_prev_q(ctx_x.prev_q),
+      .i_corr_i(ctx_x.corr_i),
+      .i_corr_q(ctx_x.corr_q),
       .o_corr_i(corr_new_i),
       .o_corr_q(corr_new_q)
   );
 
   // CONTEXT WRITE
-  logic signed [DATA_W-1:0] y_wr_i;
-  logic signed [DATA_W-1:0] y_wr_q;
+  logic signed [DATA_W-1:0] x_wr_i;
+  logic signed [DATA_W-1:0] x_wr_q;
   logic signed [CORR_W-1:0] corr_wr_i;
   logic signed [CORR_W-1:0] corr_wr_q;
-  logic [2 * DATA_W-1:0] y_delay_data;
+  logic [2 * DATA_W-1:0] x_delay_data;
   logic [2 * CORR_W-1:0] corr_delay_data;
 
   sdm_delay #(
       .WIDTH(2 * DATA_W),
       .DEPTH(WR_OFFSET - Y_OFFSET)
-  ) u_y_delay (
+  ) u_x_delay (
       .i_clk (i_clk),
-      .i_data({i_y_q, i_y_i}),
-      .o_data(y_delay_data)
+      .i_data({i_x_q, i_x_i}),
+      .o_data(x_delay_data)
   );
 
-  assign {y_wr_q, y_wr_i} = y_delay_data;
+  assign {x_wr_q, x_wr_i} = x_delay_data;
 
   sdm_delay #(
       .WIDTH(2 * CORR_W),
@@ -116,7 +116,7 @@ module sdm_carrier_coarse_slice
 
   assign {corr_wr_q, corr_wr_i} = corr_delay_data;
 
-  assign ctx_new = '{corr_q: corr_wr_q, corr_i: corr_wr_i, prev_q: y_wr_q, prev_i: y_wr_i};
+  assign ctx_new = '{corr_q: corr_wr_q, corr_i: corr_wr_i, prev_q: x_wr_q, prev_i: x_wr_i};
 
   // ANGLE
   logic [PHASE_W-1:0] angle;

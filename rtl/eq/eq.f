@@ -1,3 +1,4 @@
+rtl/eq/sdm_eq_start_pkg.sv
 rtl/eq/sdm_eq_pkg.sv
 rtl/eq/sdm_eq_update.sv
 rtl/eq/sdm_eq_fir.sv

@@ -16,12 +16,14 @@ module sdm_eq
     input  logic        [       31:0] i_eq_step,
     input  logic        [       31:0] i_eq_diverge,
     input  logic        [SHIFT_W-1:0] i_eq_anchor,
+    input  logic                      i_eq_spike,
     // issue + MODE_OFFSET
     input  eq_mode_e                  i_eq_mode,
     // issue + Y_OFFSET
     output logic                      o_y_valid,
     output cplx_t                     o_y,
-    output cplx_t                     o_y_mid,
+    output cplx_t                     o_x,
+    output cplx_t                     o_x_mid,
     // rotator, slicer and back-rotation
     input  cplx_t                     i_z,
     output logic                      o_q_valid,
@@ -60,6 +62,7 @@ module sdm_eq
     eq_step_t step;
     eq_diverge_t diverge;
     logic [SHIFT_W-1:0] anchor;
+    logic spike;  // tap 8 alone as reset taps
     eq_mode_e mode;  // from MODE_OFFSET on
     logic parity_err;  // from the clean stage on
     logic [15:0] count;
@@ -96,6 +99,7 @@ module sdm_eq
       ctl_r[0].step <= i_eq_step;
       ctl_r[0].diverge <= i_eq_diverge;
       ctl_r[0].anchor <= i_eq_anchor;
+      ctl_r[0].spike <= i_eq_spike;
       ctl_r[0].mode <= EQ_FREEZE;
       ctl_r[0].parity_err <= 1'b0;
       ctl_r[0].count <= '0;
@@ -237,7 +241,7 @@ module sdm_eq
 
   always_ff @(posedge i_clk) begin
     if (valid[2]) begin
-      ffe_clean_r  <= ffe_reset_2 ? ffe_reset() : ffe_rdata;
+      ffe_clean_r  <= ffe_reset_2 ? ffe_reset(ctl_r[0].spike) : ffe_rdata;
       line_clean_r <= line_reset_2 ? '0 : line_rdata;
       if (pending_2) line_clean_r.dfe_taps <= '0;
       ffe_err_clean_r  <= errors_zero_2 ? '0 : err_rdata.ffe_err;
@@ -457,7 +461,8 @@ module sdm_eq
   // FILTERS
   logic  y_valid;
   cplx_t y;
-  cplx_t y_mid;
+  cplx_t x_centre;
+  cplx_t x_centre_mid;
   cplx_t dfe_out;
 
   sdm_eq_filters u_filters (
@@ -468,20 +473,21 @@ module sdm_eq
       .i_line_high   (new_line_9_r),
       .i_valid       (valid[FILTER_OFFSET] | valid[FILTER_OFFSET+1]),
       .i_half        (valid[FILTER_OFFSET+1]),
-      .i_ffe_taps    (ffe_new),
       .i_ffe_coef_re (ffe_coef_re),
       .i_ffe_coef_im (ffe_coef_im),
       .i_dfe_coef_re (dfe_coef_re),
       .i_dfe_coef_im (dfe_coef_im),
       .o_valid       (y_valid),
       .o_y           (y),
-      .o_y_mid       (y_mid),
+      .o_x           (x_centre),
+      .o_x_mid       (x_centre_mid),
       .o_dfe         (dfe_out)
   );
 
   assign o_y_valid = y_valid;
   assign o_y = y;
-  assign o_y_mid = y_mid;
+  assign o_x = x_centre;
+  assign o_x_mid = x_centre_mid;
 
   // SLICER INPUT
   cplx_t dfe_at_z;
@@ -694,6 +700,10 @@ module sdm_eq
   a_mode_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       valid[MODE_OFFSET] |-> i_eq_mode inside {EQ_FREEZE, EQ_CMA, EQ_DD});
+
+  a_reset_taps :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      valid[2] && ffe_reset_2 |=> ffe_clean_r == ffe_reset(ctl_r[1].spike));
 
   a_anchor_off :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -2,6 +2,7 @@
 package sdm_eq_pkg;
 
   import sdm_pkg::*;
+  import sdm_eq_start_pkg::START_TAP;
 
   // TAPS AND LINES
   localparam int NUM_TAPS = 16;
@@ -16,9 +17,6 @@ package sdm_eq_pkg;
   // ROUNDING OF THE FILTERS AND UPDATES
   localparam int FFE_PRODUCT_TRUNC = 6;
   localparam int FFE_OUT_SHIFT = 8;
-  localparam int MID_TAP_TRUNC = 6;  // y_m uses 10-bit taps
-  localparam int MID_DATA_TRUNC = 4;  // and 12-bit samples
-  localparam int MID_OUT_SHIFT = 4;
   localparam int DFE_OUT_SHIFT = 5;
   localparam int FFE_GRAD_TRUNC = 2;
   localparam int FFE_STEP_BASE = 2;
@@ -33,6 +31,7 @@ package sdm_eq_pkg;
   localparam int FILTER_OFFSET = 9;  // half 0 taps at the multipliers
   localparam int TAP_WRITE_OFFSET = 11;
   localparam int Y_OFFSET = 17;
+  localparam int CENTRE_DELAY = Y_OFFSET - FILTER_OFFSET - 1;  // centre pair beside the filter
   localparam int SPACING = sdm_pkg::SYMBOL_SPACING;
 
   // ARITHMETIC TYPES
@@ -156,10 +155,15 @@ package sdm_eq_pkg;
     return field == '0 ? anchor_default(modulation) : field;
   endfunction
 
-  function automatic ffe_word_t ffe_reset();
+  // FFE RESET TAPS
+  function automatic ffe_word_t ffe_reset(logic spike);
     ffe_word_t word;
     word = '0;
-    word.taps[REF_TAP].re = TAP_ONE;
+    if (spike) begin
+      word.taps[REF_TAP].re = TAP_ONE;
+    end else begin
+      for (int tap = 0; tap < NUM_TAPS; tap++) word.taps[tap].re = START_TAP[tap];
+    end
     return word;
   endfunction
 

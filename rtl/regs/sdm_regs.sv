@@ -29,6 +29,7 @@ module sdm_regs
   output logic     [19:0]           o_hit_detect,
   output logic     [19:0]           o_agc_track,
   output logic     [4:0]            o_eq_anchor,
+  output logic                      o_eq_spike,
 
   output logic     [NUM_CH-1:0]     o_hold,
   input  logic     [NUM_CH-1:0]     i_busy,
@@ -340,6 +341,8 @@ module sdm_regs
   logic [19:0]       hit_detect_r;
   logic [19:0]       agc_track_r;  // DC, gain, phase and AGC, 5 bits each
   logic [4:0]        eq_anchor_r;
+  logic              eq_spike_r;
+  logic [31:0]       anchor_word;
   logic [29:0]       profile_r      [4];
   logic [NUM_CH-1:0] copy;
   logic [NUM_CH-1:0] add_r;
@@ -354,6 +357,8 @@ module sdm_regs
   always_comb begin
     for (int ch = 0; ch < NUM_CH; ch++) active_vector[ch] = active_r[ch].enable;
   end
+
+  assign anchor_word = {23'd0, eq_spike_r, 3'd0, eq_anchor_r};
 
   always_comb begin
     global_word = '0;
@@ -373,7 +378,7 @@ module sdm_regs
       REG_AGC_LOOP:      global_word = {13'd0, agc_loop_r};
       REG_HIT_DETECT:    global_word = {12'd0, hit_detect_r};
       REG_AGC_TRACK:     global_word = track_word(agc_track_r);
-      REG_EQ_ANCHOR:     global_word = {27'd0, eq_anchor_r};
+      REG_EQ_ANCHOR:     global_word = anchor_word;
       default: begin
         if (addr >= REG_PROFILE0 && addr < REG_PROFILE0 + 14'h010) begin
           global_word = {2'd0, profile_r[addr[3:2]]};
@@ -436,6 +441,7 @@ module sdm_regs
   logic        write_global;
 
   logic [31:0] inject_word;
+  logic [31:0] anchor_write;
 
   function automatic logic [31:0] merge(input logic [31:0] old, input logic [31:0] data,
                                         input logic [31:0] mask);
@@ -446,6 +452,7 @@ module sdm_regs
   assign write_global = commit && area == AREA_GLOBAL;
   assign inject_word = merge({15'd0, inject_arm_r, 4'd0, inject_ram_r, 3'd0, inject_ch_r},
                              i_apb_pwdata, byte_mask);
+  assign anchor_write = merge(anchor_word, i_apb_pwdata, byte_mask);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -466,7 +473,8 @@ module sdm_regs
       };
       for (int index = 0; index < 4; index++) profile_r[index] <= PROFILE_RESET[29:0];
       profile_r[1] <= PROFILE1_RESET[29:0];
-      eq_anchor_r <= EQ_ANCHOR_RESET[4:0];
+      eq_anchor_r <= EQ_ANCHOR_RESET[EQ_ANCHOR_SHIFT_LSB+:5];
+      eq_spike_r <= EQ_ANCHOR_RESET[EQ_ANCHOR_SPIKE_BIT];
     end else begin
       if (i_inject_done || mirror_flip && i_mirror_we) inject_arm_r <= 1'b0;
       if (write_global) begin
@@ -497,7 +505,10 @@ module sdm_regs
               if (byte_mask[8*field]) agc_track_r[5*field+:5] <= i_apb_pwdata[8*field+:5];
             end
           end
-          REG_EQ_ANCHOR: eq_anchor_r <= merge({27'd0, eq_anchor_r}, i_apb_pwdata, byte_mask)[4:0];
+          REG_EQ_ANCHOR: begin
+            eq_anchor_r <= anchor_write[EQ_ANCHOR_SHIFT_LSB+:5];
+            eq_spike_r <= anchor_write[EQ_ANCHOR_SPIKE_BIT];
+          end
           default: begin
             if (addr >= REG_PROFILE0 && addr < REG_PROFILE0 + 14'h010) begin
               profile_r[addr[3:2]] <= merge({2'd0, profile_r[addr[3:2]]}, i_apb_pwdata,
@@ -624,6 +635,7 @@ module sdm_regs
   assign o_hit_detect = hit_detect_r;
   assign o_agc_track = agc_track_r;
   assign o_eq_anchor = eq_anchor_r;
+  assign o_eq_spike = eq_spike_r;
   assign o_inject_arm = inject_arm_r;
   assign o_inject_ch = inject_ch_r;
   assign o_inject_ram = inject_ram_r;

@@ -71,6 +71,8 @@ package sdm_regs_pkg;
   localparam int CFG_ACQ_DET_LSB = 8;
   localparam int CFG_SCURVE_BIT = 10;
   localparam int CFG_SCURVE_DET_LSB = 11;
+  localparam int EQ_ANCHOR_SHIFT_LSB = 0;
+  localparam int EQ_ANCHOR_SPIKE_BIT = 8;
 
   // RESET VALUES
   localparam logic [31:0] ID_VALUE = 32'h5D4D_0100;
@@ -83,7 +85,7 @@ package sdm_regs_pkg;
   localparam logic [31:0] HIT_DETECT_RESET = 32'h0002_202A;  // ratio 2.625, outer error 1.0, 2 needed
   localparam logic [31:0] PROFILE_RESET = 32'h1643_0861;  // ACQ 1 3, NARROW 2 6, TRACK 4 11
   localparam logic [31:0] PROFILE1_RESET = 32'h1644_0C81;  // ACQ 1 4, NARROW 3 8, TRACK 4 11, for the CPD
-  localparam logic [31:0] EQ_ANCHOR_RESET = 32'h0000_0000;  // the modulation's default shift
+  localparam logic [31:0] EQ_ANCHOR_RESET = 32'h0000_0000;  // the modulation's default shift, the RRC start taps
 
   // PER-CHANNEL RESET VALUES, THE RECOMMENDED SETTINGS
   localparam logic [31:0] MER_THR_RESET = 32'h0000_0000;  // both fields the modulation's default

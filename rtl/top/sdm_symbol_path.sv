@@ -18,6 +18,7 @@ module sdm_symbol_path
     input  logic          [           31:0] i_eq_step,
     input  logic          [           31:0] i_eq_diverge,
     input  logic          [            4:0] i_eq_anchor,
+    input  logic                            i_eq_spike,
     input  logic          [           19:0] i_hit_detect,
     input  logic                            i_inject_arm,
     input  logic          [       CH_W-1:0] i_inject_ch,
@@ -254,7 +255,8 @@ module sdm_symbol_path
   // EQUALIZER
   logic              y_valid;
   sdm_eq_pkg::cplx_t y;
-  sdm_eq_pkg::cplx_t y_mid;
+  sdm_eq_pkg::cplx_t x_centre;
+  sdm_eq_pkg::cplx_t x_centre_mid;
   sdm_eq_pkg::cplx_t z;
   logic              q_valid;
   sdm_eq_pkg::cplx_t q;
@@ -280,10 +282,12 @@ module sdm_symbol_path
       .i_eq_step     (i_eq_step),
       .i_eq_diverge  (i_eq_diverge),
       .i_eq_anchor   (i_eq_anchor),
+      .i_eq_spike    (i_eq_spike),
       .i_eq_mode     (ctl.eq_mode),
       .o_y_valid     (y_valid),
       .o_y           (y),
-      .o_y_mid       (y_mid),
+      .o_x           (x_centre),
+      .o_x_mid       (x_centre_mid),
       .i_z           (z),
       .o_q_valid     (q_valid),
       .o_q           (q),
@@ -359,8 +363,10 @@ module sdm_symbol_path
       .o_inject_done (car_inject_done),
       .i_y_i         (y.i),
       .i_y_q         (y.q),
-      .i_ym_i        (y_mid.i),
-      .i_ym_q        (y_mid.q),
+      .i_x_i         (x_centre.i),
+      .i_x_q         (x_centre.q),
+      .i_x_mid_i     (x_centre_mid.i),
+      .i_x_mid_q     (x_centre_mid.q),
       .o_z_i         (z.i),
       .o_z_q         (z.q),
       .i_q_i         (q.i),

@@ -39,6 +39,7 @@ module sdm_top
   logic          [       19:0] hit_detect;
   logic          [       19:0] agc_track;
   logic          [        4:0] eq_anchor;
+  logic                        eq_spike;
   logic          [ NUM_CH-1:0] hold;
   logic          [ NUM_CH-1:0] add;
   logic          [ NUM_CH-1:0] remove;
@@ -84,6 +85,7 @@ module sdm_top
       .o_hit_detect  (hit_detect),
       .o_agc_track   (agc_track),
       .o_eq_anchor   (eq_anchor),
+      .o_eq_spike    (eq_spike),
       .o_hold        (hold),
       .i_busy        (sample_busy | symbol_busy),
       .o_add         (add),
@@ -164,6 +166,7 @@ module sdm_top
       .i_eq_step      (eq_step),
       .i_eq_diverge   (eq_diverge),
       .i_eq_anchor    (eq_anchor),
+      .i_eq_spike     (eq_spike),
       .i_hit_detect   (hit_detect),
       .i_inject_arm   (inject_arm),
       .i_inject_ch    (inject_ch),

@@ -1,0 +1,49 @@
+import os
+import re
+
+ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+SPEC = os.path.join(ROOT, "doc", "datapath", "eq.rst")
+
+
+def list_tables(text):
+    """Every list-table of the text as rows of cell strings, the header row first."""
+    tables = []
+    for block in re.split(r"\n\.\. list-table::", text)[1:]:
+        rows = []
+        for line in block.split("\n")[1:]:
+            if line.strip() == "" and rows:
+                break
+            cell = re.match(r"\s+(\* )?- (.*)$", line)
+            if cell is None:
+                continue
+            if cell.group(1):
+                rows.append([])
+            rows[-1].append(cell.group(2).strip())
+        tables.append(rows)
+    return tables
+
+
+def table_with_header(text, header):
+    found = [rows for rows in list_tables(text) if rows and rows[0] == header]
+    if len(found) != 1:
+        raise ValueError(f"{SPEC}: {len(found)} tables with header {header}")
+    return found[0][1:]
+
+
+def read_spec():
+    """The start taps as eq.rst gives them."""
+    with open(SPEC) as handle:
+        text = handle.read()
+
+    rows = table_with_header(text, ["Tap k", "w_r, Q2.22 stored", "At the multipliers, Q2.14"])
+    start_taps = [None] * len(rows)
+    for tap, stored, multiplier in rows:
+        start_taps[int(tap)] = int(stored)
+        if int(stored) >> 8 != int(multiplier):
+            raise ValueError(f"{SPEC}: start tap {tap} disagrees with its value at the multipliers")
+    if None in start_taps or len(start_taps) != 16:
+        raise ValueError(f"{SPEC}: start tap table is not taps 0 to 15")
+    return start_taps
+
+
+START_TAPS = read_spec()
