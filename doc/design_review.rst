@@ -154,8 +154,8 @@ specification, and the last column names the test that covers it, or says
      - high
      - The noiseless twin must reach 50 dB, and each loop gets -52 to
        -53 dB. The measurement showed that DD on 1024-QAM needs a CMA
-       state of about 29 dB. The lms.py runs reached it with the start
-       taps and a CMA shift grown by modulation, which is not built.
+       state of about 29 dB, which the start taps and the CMA shift grown
+       by modulation (``eq.rst``, Stored errors) give.
      - ``lms.py`` runs of the budget notes. ``top_mer`` (``make
        targets``).
    * - R15
@@ -310,7 +310,7 @@ that the FFE start from an RRC matched filter of roll-off 0.15 instead of
 tap 8 alone, and that the CMA and DD shifts grow with the constellation.
 One reviewer who had no part in the proposal read the requirements, the
 architecture and the proposal. The start taps are built with the fix of
-the first finding, and the step growth is not.
+the first finding, and of the step growth only the CMA part.
 
 .. list-table::
    :header-rows: 1
@@ -341,8 +341,8 @@ the first finding, and the step growth is not.
      - medium
      - Grow only the CMA shift until the carrier holds 1024-QAM through
        the DD entry.
-     - Neither shift grows with the modulation. ``dv/budget/bursts.py``
-       over three seeds, ``top_mer``.
+     - Only the CMA shift grows, by 2 on 512-QAM and 4 on 1024-QAM.
+       ``dv/budget/bursts.py`` over three seeds, ``top_mer``.
    * - S3
      - Roll-off 0.12 with the 0.15 start taps reads 36.79 dB on 1024-QAM at
        38 dB with the carrier held right, below the 37 dB target. A matched

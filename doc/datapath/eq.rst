@@ -115,8 +115,8 @@ the regressors of symbol n-1, which are the stored lines before the shift.
    * - DFE step
      - ``db[k] = sat(rnd(h[k], mu_d), 24)``
    * - Leakage
-     - ``lk(w) = rnd(w, 6 + L)`` with L from ``EQ_STEP`` bits 15:12. L = 0
-       turns leakage off.
+     - ``lk(w) = rnd(w, 6 + L + m_l)`` with L from ``EQ_STEP`` bits 15:12
+       and m_l from the table below. L = 0 turns leakage off.
    * - Turn direction
      - d from the reference tap, see below.
    * - Turn
@@ -217,7 +217,7 @@ The job stores the errors that symbol n+1 will use.
      - mu_d
    * - ``EQ_CMA``
      - e_cma
-     - bits 3:0
+     - ``min(c + m_c, 15)``
      - 0
      - 0
    * - ``EQ_DD``
@@ -230,6 +230,58 @@ The job stores the errors that symbol n+1 will use.
      - 0
      - 0
      - 0
+
+Here c is ``EQ_STEP`` bits 3:0. The CMA step and the leakage grow by
+constants of the channel's modulation.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Modulation
+     - m_c
+     - m_l
+   * - QPSK
+     - 0
+     - 6
+   * - 16-QAM
+     - 0
+     - 4
+   * - 32-QAM
+     - 0
+     - 3
+   * - 64-QAM
+     - 0
+     - 2
+   * - 128-QAM
+     - 0
+     - 1
+   * - 256-QAM
+     - 0
+     - 0
+   * - 512-QAM
+     - 2
+     - 0
+   * - 1024-QAM
+     - 4
+     - 0
+
+The errors and regressors are on the common grid, so the gradient, and
+with it the speed of every update, scales with the constellation's mean
+energy, while the leakage takes a fixed share of each tap. On QPSK,
+whose energy is 1/85 of that of 256-QAM, the reset leakage pulled the
+taps down until the weak CMA gradient balanced it, and the equalized
+level settled near 352 LSB instead of 512 (``top_qpsk_grid``). m_l is round(log2(170 / E)) for a mean energy E below 170 (in
+levels^2, as in ``agc.rst``), so the leakage keeps the share of the
+gradient that the reset values give on 256-QAM. The leakage shift
+6 + L + m_l is at most 27.
+
+On 1024-QAM at the base CMA step of 8 the CMA state reaches less than
+20 dB, while DD needs about 29 dB to find the constellation. With m_c = 4
+(CMA step 12) and the start taps the CMA state is at 28.95 dB in the
+budget's ``dv/budget/lms.py`` runs. 512-QAM takes m_c = 2 (CMA state 28.67
+against 25.12 dB). The DD steps do not grow, because larger DD shifts
+lost the 1024-QAM constellation in the closed-loop model channel.
 
 Here e = q - 512 a is the slicer error and e_ffe is e rotated back into
 the FFE frame by the carrier unit. The CMA error is computed in the
@@ -658,6 +710,9 @@ Pipeline notes
   direction takes two cycles from the clean word (one add that compares
   ``|wr|`` with ``|wi|``, then the zero tests) and is ready when half 0
   needs it, so no offset or window changes.
+* The CMA step and the leakage shift grow by the modulation's constants
+  as the job's control moves into its second slot (cycle 2), a 5-bit add
+  and a saturation on registered fields, long before they are used.
 * The new delay lines (17 interpolants and 16 decisions) are held for four
   slots until the write at offset 11. This is about 2,900 flops and is the
   price of reading RAM 5 once per job.
@@ -710,9 +765,9 @@ a reinit job.
      - Pass, 35.6 to 35.8 dB, no wrong decision
    * - ``eq_leakage``
      - 300 symbols of zero input after convergence, with the anchor off.
-       The final FFE taps follow ``w = w - rnd(w, 6 + L)`` exactly from the
-       tap values 12 jobs into the window, with L = 8, and do not move with
-       L = 0.
+       The final FFE taps follow ``w = w - rnd(w, 6 + L + m_l)`` exactly
+       from the tap values 12 jobs into the window, with L = 8 on 16-QAM,
+       QPSK and 256-QAM, and do not move with L = 0.
      - Pass
    * - ``eq_anchor``
      - A 16-QAM stream of independent symbols at both T/2 phases, with
@@ -758,13 +813,20 @@ a reinit job.
    * - ``eq_interleave_idle``
      - The same with 30% idle slots. Channel 9 is run again alone.
      - Pass
+   * - ``eq_step_growth``
+     - 8 channels of 256-, 512- and 1024-QAM, 600 CMA then 600 DD symbols,
+       some ending with 50 CMA symbols, with base steps that grow past 15.
+       The steps stored in the last RAM 6 word equal ``min(c + m_c, 15)``
+       after CMA and the unchanged DD fields after DD. 512-QAM is sliced
+       as a square of 24 levels per axis.
+     - Pass
    * - ``eq_start_taps``
      - The committed ``rtl/eq/sdm_eq_start_pkg.sv`` equals the output of
        ``scripts/gen_eq_start_taps.py``.
      - Pass
 
-The reference reads the start taps from the table of this document
-(``dv/eq/eq_spec.py``), not from the RTL. All ten run with
+The reference reads the start taps, m_c and m_l from the tables of this
+document (``dv/eq/eq_spec.py``), not from the RTL. All eleven run with
 ``python3 dv/run_tests.py --list dv/eq/tests.txt``, the two converge
 tests in about 60 s and the others in under 20 s each. Every other test
 runs with ``SHIFT`` at 0, so the default turn is compared bit for bit in

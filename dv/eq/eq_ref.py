@@ -1,6 +1,6 @@
 import numpy as np
 
-from eq_spec import START_TAPS
+from eq_spec import CMA_GROWTH, LEAK_GROWTH, START_TAPS
 
 NUM_TAPS = 16
 REF_TAP = 8
@@ -101,10 +101,15 @@ def conj_mul_trunc(regressor, error, shift):
     return np.stack([real, imag], axis=-1)
 
 
-def leakage(taps, leak):
-    if leak == 0:
+def leak_shift(leak, modulation):
+    """The leakage shift 6 + L + m_l, or 0 with leakage off."""
+    return 0 if leak == 0 else 6 + leak + LEAK_GROWTH[modulation]
+
+
+def leakage(taps, shift):
+    if shift == 0:
         return np.zeros_like(taps)
-    return rnd(taps, 6 + leak)
+    return rnd(taps, shift)
 
 
 def turn_direction(reference):
@@ -147,10 +152,10 @@ class Equalizer:
     def job(self, ch, mid, ontime, reinit, mode, modulation, eq_step, eq_diverge, loop,
             inject_ram=None, eq_anchor=0):
         ctx = self.ctx[ch]
-        cma_step = field(eq_step, 0, 4)
+        cma_step = min(field(eq_step, 0, 4) + CMA_GROWTH[modulation], 15)
         ffe_dd_step = field(eq_step, 4, 4)
         dfe_dd_step = field(eq_step, 8, 4)
-        leak = field(eq_step, 12, 4)
+        leak = leak_shift(field(eq_step, 12, 4), modulation)
         tap_bound = field(eq_step, 16, 16)
         limit = field(eq_diverge, 0, 16)
         symbols = field(eq_diverge, 16, 16)

@@ -4,6 +4,8 @@ import re
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 SPEC = os.path.join(ROOT, "doc", "datapath", "eq.rst")
 
+MODULATIONS = ["QPSK", "16-QAM", "32-QAM", "64-QAM", "128-QAM", "256-QAM", "512-QAM", "1024-QAM"]
+
 
 def list_tables(text):
     """Every list-table of the text as rows of cell strings, the header row first."""
@@ -31,7 +33,7 @@ def table_with_header(text, header):
 
 
 def read_spec():
-    """The start taps as eq.rst gives them."""
+    """The start taps and the growth constants by modulation as eq.rst gives them."""
     with open(SPEC) as handle:
         text = handle.read()
 
@@ -43,7 +45,17 @@ def read_spec():
             raise ValueError(f"{SPEC}: start tap {tap} disagrees with its value at the multipliers")
     if None in start_taps or len(start_taps) != 16:
         raise ValueError(f"{SPEC}: start tap table is not taps 0 to 15")
-    return start_taps
+
+    cma_growth = [None] * len(MODULATIONS)
+    leak_growth = [None] * len(MODULATIONS)
+    for name, cma, leak in table_with_header(text, ["Modulation", "m_c", "m_l"]):
+        cma_growth[MODULATIONS.index(name)] = int(cma)
+        leak_growth[MODULATIONS.index(name)] = int(leak)
+    if None in cma_growth:
+        raise ValueError(f"{SPEC}: growth table misses a modulation")
+    if "``min(c + m_c, 15)``" not in text or "``lk(w) = rnd(w, 6 + L + m_l)``" not in text:
+        raise ValueError(f"{SPEC}: CMA step or leakage rule not found")
+    return start_taps, cma_growth, leak_growth
 
 
-START_TAPS = read_spec()
+START_TAPS, CMA_GROWTH, LEAK_GROWTH = read_spec()

@@ -14,7 +14,7 @@ ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__)
 BUILD = os.path.join(ROOT, "build", "tests", "eq")
 NUM_CH = 32
 SPACING_SLOTS = 24  # 48 cycles
-QAM16, QAM256, QAM512, QAM1024 = 1, 5, 6, 7
+QPSK, QAM16, QAM256, QAM512, QAM1024 = 0, 1, 5, 6, 7
 
 
 def eq_step(cma=0, ffe_dd=0, dfe_dd=0, leak=0, bound=0xFFFF):
@@ -332,30 +332,33 @@ def converge(rng, modulation, snr_db, cma_symbols, dd_symbols, step, target_db, 
 def leakage(rng):
     """Zero input after convergence leaves leakage as the only force on the taps.
 
-    The anchor turn is off, so the taps follow the leakage law alone.
+    The anchor turn is off, so the taps follow the leakage law alone, with the shift grown by
+    the modulation's m_l from the spec's table.
     """
     scenario = Scenario()
     train, quiet, settle, leak = 2000, 300, 12, 8
+    cases = {0: (QAM16, leak), 1: (QAM16, 0), 2: (QPSK, leak), 3: (QAM256, leak)}
     modes = mode_plan([(eq_ref.CMA, 1000), (eq_ref.DD, train - 1000), (eq_ref.CMA, quiet)])
-    mid, ontime = channel_samples(rng, QAM16, train, 30.0)
-    mid = np.vstack([mid, np.zeros((quiet, 2), dtype=np.int64)])
-    ontime = np.vstack([ontime, np.zeros((quiet, 2), dtype=np.int64)])
-    for ch, leak_field in ((0, leak), (1, 0)):
-        scenario.channel(ch, QAM16)
+    for ch, (modulation, leak_field) in cases.items():
+        mid, ontime = channel_samples(rng, modulation, train, 30.0)
+        mid = np.vstack([mid, np.zeros((quiet, 2), dtype=np.int64)])
+        ontime = np.vstack([ontime, np.zeros((quiet, 2), dtype=np.int64)])
+        scenario.channel(ch, modulation)
         add_stream(scenario, ch, mid, ontime, modes, eq_step(2, 5, 5, leak_field),
                    anchor=eq_ref.ANCHOR_OFF | SPIKE)
 
     def check(records):
         errors = 0
-        for ch, leak_field in ((0, leak), (1, 0)):
+        for ch, (modulation, leak_field) in cases.items():
             start = replay(scenario, ch, train + settle).ffe.copy()
             expected = start.copy()
+            shift = 6 + leak_field + eq_spec.LEAK_GROWTH[modulation]
             for _ in range(quiet - settle):
                 if leak_field:
-                    expected = expected - np.right_shift(expected + (1 << (5 + leak_field)),
-                                                         6 + leak_field)
+                    expected = expected - np.right_shift(expected + (1 << (shift - 1)), shift)
             final = unpack_taps(records["words"][ch][0])
-            print(f"channel {ch}: leakage {leak_field}, centre tap {start[8, 0]} -> {final[8, 0]}")
+            print(f"channel {ch}: modulation {modulation}, leakage {leak_field}, shift "
+                  f"{shift if leak_field else 'off'}, centre tap {start[8, 0]} -> {final[8, 0]}")
             if not np.array_equal(final, expected):
                 print(f"FAIL: channel {ch} taps after the quiet window differ from the leakage law")
                 errors += 1
@@ -647,6 +650,52 @@ def reinit_parity(rng):
     return scenario, check
 
 
+def step_growth(rng):
+    """The CMA step grown by the modulation, saturating at 15, checked in the stored RAM 6 steps.
+
+    Each case ends in CMA or in DD, so the last stored steps are the CMA step or both DD steps,
+    which do not grow.
+    """
+    scenario = Scenario()
+    cases = {  # ch: (modulation, CMA, FFE DD, DFE DD, SNR, last mode)
+        0: (QAM1024, 8, 8, 9, 40.0, eq_ref.CMA),
+        1: (QAM1024, 8, 8, 9, 40.0, eq_ref.DD),
+        2: (QAM1024, 13, 14, 12, 40.0, eq_ref.CMA),
+        3: (QAM1024, 13, 14, 12, 40.0, eq_ref.DD),
+        4: (QAM512, 8, 8, 9, 38.0, eq_ref.CMA),
+        5: (QAM512, 14, 15, 13, 38.0, eq_ref.DD),
+        6: (QAM256, 8, 8, 9, 36.0, eq_ref.CMA),
+        7: (QAM256, 15, 15, 15, 36.0, eq_ref.DD),
+    }
+    for ch, (modulation, cma, ffe_dd, dfe_dd, snr, last) in cases.items():
+        phases = [(eq_ref.CMA, 600), (eq_ref.DD, 600)]
+        if last == eq_ref.CMA:
+            phases.append((eq_ref.CMA, 50))
+        modes = mode_plan(phases)
+        scenario.channel(ch, modulation)
+        mid, ontime = channel_samples(rng, modulation, len(modes), snr)
+        add_stream(scenario, ch, mid, ontime, modes, eq_step(cma, ffe_dd, dfe_dd, 12, 0x7000),
+                   eq_diverge(limit=0x4000, symbols=0x100))
+
+    def check(records):
+        errors = 0
+        for ch, (modulation, cma, ffe_dd, dfe_dd, snr, last) in cases.items():
+            word = records["words"][ch][2]
+            ffe_step, dfe_step = (word >> 32) & 0xF, (word >> 68) & 0xF
+            if last == eq_ref.CMA:
+                want = (min(cma + eq_spec.CMA_GROWTH[modulation], 15), 0)
+            else:
+                want = (ffe_dd, dfe_dd)
+            print(f"channel {ch}: modulation {modulation}, base {cma} {ffe_dd} {dfe_dd}, "
+                  f"stored steps {ffe_step} {dfe_step}, expected {want[0]} {want[1]}")
+            if (ffe_step, dfe_step) != want:
+                print(f"FAIL: channel {ch} stored steps differ from the spec's growth rule")
+                errors += 1
+        return errors
+
+    return scenario, check
+
+
 def interleave(rng):
     """32 channels at the full job rate, each compared with its reference run alone."""
     scenario = Scenario()
@@ -678,6 +727,7 @@ SCENARIOS = {
     "divergence": divergence,
     "dfe_clear": dfe_clear,
     "reinit_parity": reinit_parity,
+    "step_growth": step_growth,
     "interleave": interleave,
 }
 

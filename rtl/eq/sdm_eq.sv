@@ -63,6 +63,7 @@ module sdm_eq
     eq_diverge_t diverge;
     logic [SHIFT_W-1:0] anchor;
     logic spike;  // tap 8 alone as reset taps
+    logic [SHIFT_W-1:0] leak;  // from slot 1, L + m_l
     eq_mode_e mode;  // from MODE_OFFSET on
     logic parity_err;  // from the clean stage on
     logic [15:0] count;
@@ -100,6 +101,7 @@ module sdm_eq
       ctl_r[0].diverge <= i_eq_diverge;
       ctl_r[0].anchor <= i_eq_anchor;
       ctl_r[0].spike <= i_eq_spike;
+      ctl_r[0].leak <= '0;
       ctl_r[0].mode <= EQ_FREEZE;
       ctl_r[0].parity_err <= 1'b0;
       ctl_r[0].count <= '0;
@@ -109,6 +111,8 @@ module sdm_eq
       if (valid[2*slot]) begin
         ctl_r[slot] <= ctl_r[slot-1];
         if (slot == 1) begin
+          ctl_r[slot].step.cma <= cma_step(ctl_r[0].step.cma, ctl_r[0].modulation);
+          ctl_r[slot].leak <= leak_shift(ctl_r[0].step.leak, ctl_r[0].modulation);
           ctl_r[slot].parity_err <= parity_err_clean;
           ctl_r[slot].count <= count_clean;
         end
@@ -358,7 +362,7 @@ module sdm_eq
       .i_reg_im    (ffe_reg_im),
       .i_error     (ffe_err_clean_r),
       .i_shift     (SHIFT_W'(ffe_step_clean_r) + SHIFT_W'(FFE_STEP_BASE)),
-      .i_leak      (ctl_r[(UPDATE_OFFSET-1)/2].step.leak),
+      .i_leak      (ctl_r[(UPDATE_OFFSET-1)/2].leak),
       .i_taps      (ffe_taps_half),
       .i_turn_shift(turn_shift),
       .i_hold      (update_hold),
@@ -382,7 +386,7 @@ module sdm_eq
       .i_reg_im    (dfe_reg_im),
       .i_error     (dfe_err_clean_r),
       .i_shift     (SHIFT_W'(dfe_step_clean_r)),
-      .i_leak      (ctl_r[(UPDATE_OFFSET-1)/2].step.leak),
+      .i_leak      (ctl_r[(UPDATE_OFFSET-1)/2].leak),
       .i_taps      (dfe_taps_half),
       .i_turn_shift('0),
       .i_hold      (update_hold),
@@ -703,7 +707,20 @@ module sdm_eq
 
   a_reset_taps :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      valid[2] && ffe_reset_2 |=> ffe_clean_r == ffe_reset(ctl_r[1].spike));
+      valid[2] && ffe_reset_2 |=> ffe_clean_r == ffe_reset(
+      ctl_r[1].spike
+  ));
+
+  // The grown CMA step never wraps below its base, and leakage off stays off
+  function automatic logic growth_ok(logic [STEP_W-1:0] cma, logic [STEP_W-1:0] leak,
+                                     mod_e modulation);
+    return cma_step(cma, modulation) >= cma && (leak_shift(leak, modulation) == '0) == (leak == '0);
+  endfunction
+
+  a_growth :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid[2] |-> growth_ok(
+      ctl_r[0].step.cma, ctl_r[0].step.leak, ctl_r[0].modulation
+  ));
 
   a_anchor_off :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -155,6 +155,37 @@ package sdm_eq_pkg;
     return field == '0 ? anchor_default(modulation) : field;
   endfunction
 
+  // CMA STEP AND LEAKAGE BY MODULATION
+  function automatic logic [STEP_W-1:0] cma_growth(mod_e modulation);
+    case (modulation)
+      MOD_QAM512: return 4'd2;
+      MOD_QAM1024: return 4'd4;
+      default: return 4'd0;
+    endcase
+  endfunction
+
+  function automatic logic [STEP_W-1:0] leak_growth(mod_e modulation);
+    case (modulation)
+      MOD_QPSK: return 4'd6;
+      MOD_QAM16: return 4'd4;
+      MOD_QAM32: return 4'd3;
+      MOD_QAM64: return 4'd2;
+      MOD_QAM128: return 4'd1;
+      default: return 4'd0;
+    endcase
+  endfunction
+
+  function automatic logic [STEP_W-1:0] cma_step(logic [STEP_W-1:0] base, mod_e modulation);
+    logic [STEP_W:0] sum;
+    sum = {1'b0, base} + {1'b0, cma_growth(modulation)};
+    return sum[STEP_W] ? '1 : sum[STEP_W-1:0];
+  endfunction
+
+  // L + m_l, which stays 0 with leakage off
+  function automatic logic [SHIFT_W-1:0] leak_shift(logic [STEP_W-1:0] leak, mod_e modulation);
+    return leak == '0 ? '0 : SHIFT_W'(leak) + SHIFT_W'(leak_growth(modulation));
+  endfunction
+
   // FFE RESET TAPS
   function automatic ffe_word_t ffe_reset(logic spike);
     ffe_word_t word;

@@ -15,7 +15,7 @@ module sdm_eq_update
     input  logic signed [  REG_W-1:0] i_reg_im    [HALF_TAPS],
     input  cplx_t                     i_error,
     input  logic        [SHIFT_W-1:0] i_shift,
-    input  logic        [ STEP_W-1:0] i_leak,
+    input  logic        [SHIFT_W-1:0] i_leak,                   // L + m_l
     input  tap_t                      i_taps      [HALF_TAPS],
     input  logic        [SHIFT_W-1:0] i_turn_shift,
     // cycle T + 2
@@ -34,7 +34,7 @@ module sdm_eq_update
   localparam bit SPLIT = REG_W + DATA_W > 24;
   localparam int CUT = DATA_W / 2;  // the error is cut when the product is split
   localparam int PART_W = REG_W + DATA_W;
-  localparam int LEAK_W = TAP_ACC_W + 1;
+  localparam int LEAK_W = TAP_ACC_W + 4;  // rounding half up to 2^26
   localparam int TURNED_W = TAP_ACC_W + 2;
   localparam int NEW_W = TAP_ACC_W + 3;
 
@@ -44,7 +44,7 @@ module sdm_eq_update
   typedef logic signed [LEAK_W-1:0] leak_t;
   typedef logic signed [TURNED_W-1:0] turned_t;
 
-  function automatic leak_t leak_round(logic signed [TAP_ACC_W-1:0] tap, logic [STEP_W-1:0] leak);
+  function automatic leak_t leak_round(logic signed [TAP_ACC_W-1:0] tap, logic [SHIFT_W-1:0] leak);
     leak_t half;
     half = '0;
     if (leak != '0) half[LEAK_BASE+int'(leak)-1] = 1'b1;
@@ -72,7 +72,7 @@ module sdm_eq_update
 
   // INPUT REGISTERS
   logic [SHIFT_W-1:0] shift_1_r;
-  logic [STEP_W-1:0] leak_1_r;
+  logic [SHIFT_W-1:0] leak_1_r;
   logic [SHIFT_W-1:0] turn_shift_1_r;
   tap_t taps_1_r[HALF_TAPS];
 
@@ -136,7 +136,7 @@ module sdm_eq_update
   leak_t leak_sum_r[HALF_TAPS][2];
   grad_t turn_sum_r[HALF_TAPS][2];
   logic [SHIFT_W-1:0] shift_2_r;
-  logic [STEP_W-1:0] leak_2_r;
+  logic [SHIFT_W-1:0] leak_2_r;
   logic [SHIFT_W-1:0] turn_shift_2_r;
   tap_t taps_2_r[HALF_TAPS];
 
