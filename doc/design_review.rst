@@ -333,7 +333,9 @@ the first finding, and of the step growth only the CMA part.
        as the architecture places it, so neither the window centre nor
        the alias check depends on the taps (``carrier.rst``, Coarse
        frequency estimator). An echo within T now biases it instead.
-     - ``top_acq_batch`` and ``top_alias`` once built.
+     - ``top_acq_batch`` acquires 32 of 32. In ``top_alias`` every loop
+       ends within 2 Hz of its offset, with ``COARSE_FREQ`` within
+       11.4 kHz of it, and no channel qualifies on the Rs/4 alias.
    * - S2
      - 1024-QAM with the start taps and both DD shifts 2 larger: the
        closed-loop model channel of seed 1 reached 36.07 dB at the base
