@@ -217,7 +217,7 @@ The job stores the errors that symbol n+1 will use.
      - mu_d
    * - ``EQ_CMA``
      - e_cma
-     - ``min(c + m_c, 15)``
+     - ``max(min(c + m_c, 15), 0)``
      - 0
      - 0
    * - ``EQ_DD``
@@ -242,19 +242,19 @@ constants of the channel's modulation.
      - m_c
      - m_l
    * - QPSK
-     - 0
+     - -6
      - 6
    * - 16-QAM
-     - 0
+     - -4
      - 4
    * - 32-QAM
-     - 0
+     - -3
      - 3
    * - 64-QAM
-     - 0
+     - -2
      - 2
    * - 128-QAM
-     - 0
+     - -1
      - 1
    * - 256-QAM
      - 0
@@ -269,12 +269,16 @@ constants of the channel's modulation.
 The errors and regressors are on the common grid, so the gradient, and
 with it the speed of every update, scales with the constellation's mean
 energy, while the leakage takes a fixed share of each tap. On QPSK,
-whose energy is 1/85 of that of 256-QAM, the reset leakage pulled the
-taps down until the weak CMA gradient balanced it, and the equalized
-level settled near 352 LSB instead of 512 (``top_qpsk_grid``). m_l is round(log2(170 / E)) for a mean energy E below 170 (in
-levels^2, as in ``agc.rst``), so the leakage keeps the share of the
-gradient that the reset values give on 256-QAM. The leakage shift
-6 + L + m_l is at most 27.
+whose energy is 1/85 of that of 256-QAM, CMA corrected the gain about 85
+times slower, and the reset leakage pulled the taps down until the weak
+gradient balanced it. The equalized level settled near 352 LSB instead
+of 512 (``top_qpsk_grid``). For a mean energy E below 170 (in levels^2,
+as in ``agc.rst``), m_l is round(log2(170 / E)) and m_c is its negative,
+so the CMA step and the leakage keep the speed and the balance that the
+reset values give on 256-QAM. The leakage shift 6 + L + m_l is at most
+27. With m_l alone the QPSK level read 410.6 LSB and the channel stayed
+in NARROW. With m_c as well it read 502.4 LSB and reached TRACK at
+symbol 7,174.
 
 On 1024-QAM at the base CMA step of 8 the CMA state reaches less than
 20 dB, while DD needs about 29 dB to find the constellation. With m_c = 4
@@ -758,7 +762,7 @@ a reinit job.
        MER over the last 1,000 symbols of at least 28 dB, and at most one
        of those decisions differs from the transmitted symbol (best delay
        and quadrant).
-     - Pass, 29.5 to 29.8 dB, no wrong decision
+     - Pass, 29.4 to 29.8 dB, no wrong decision
    * - ``eq_converge256``
      - 4 channels of 256-QAM at 36 dB SNR, 3,000 CMA then 4,000 DD symbols.
        MER of at least 34 dB, decisions checked as above.
@@ -814,9 +818,10 @@ a reinit job.
      - The same with 30% idle slots. Channel 9 is run again alone.
      - Pass
    * - ``eq_step_growth``
-     - 8 channels of 256-, 512- and 1024-QAM, 600 CMA then 600 DD symbols,
-       some ending with 50 CMA symbols, with base steps that grow past 15.
-       The steps stored in the last RAM 6 word equal ``min(c + m_c, 15)``
+     - 10 channels of QPSK, 16-, 256-, 512- and 1024-QAM, 600 CMA then 600
+       DD symbols, some ending with 50 CMA symbols, with base steps that
+       grow past 15 or fall below 0.
+       The steps stored in the last RAM 6 word equal ``max(min(c + m_c, 15), 0)``
        after CMA and the unchanged DD fields after DD. 512-QAM is sliced
        as a square of 24 levels per axis.
      - Pass

@@ -152,7 +152,7 @@ class Equalizer:
     def job(self, ch, mid, ontime, reinit, mode, modulation, eq_step, eq_diverge, loop,
             inject_ram=None, eq_anchor=0):
         ctx = self.ctx[ch]
-        cma_step = min(field(eq_step, 0, 4) + CMA_GROWTH[modulation], 15)
+        cma_step = max(min(field(eq_step, 0, 4) + CMA_GROWTH[modulation], 15), 0)
         ffe_dd_step = field(eq_step, 4, 4)
         dfe_dd_step = field(eq_step, 8, 4)
         leak = leak_shift(field(eq_step, 12, 4), modulation)

@@ -53,7 +53,7 @@ def read_spec():
         leak_growth[MODULATIONS.index(name)] = int(leak)
     if None in cma_growth:
         raise ValueError(f"{SPEC}: growth table misses a modulation")
-    if "``min(c + m_c, 15)``" not in text or "``lk(w) = rnd(w, 6 + L + m_l)``" not in text:
+    if "``max(min(c + m_c, 15), 0)``" not in text or "``lk(w) = rnd(w, 6 + L + m_l)``" not in text:
         raise ValueError(f"{SPEC}: CMA step or leakage rule not found")
     return start_taps, cma_growth, leak_growth
 

@@ -651,7 +651,7 @@ def reinit_parity(rng):
 
 
 def step_growth(rng):
-    """The CMA step grown by the modulation, saturating at 15, checked in the stored RAM 6 steps.
+    """The CMA step moved by the modulation, held within 0 to 15, checked in the stored RAM 6 steps.
 
     Each case ends in CMA or in DD, so the last stored steps are the CMA step or both DD steps,
     which do not grow.
@@ -666,6 +666,8 @@ def step_growth(rng):
         5: (QAM512, 14, 15, 13, 38.0, eq_ref.DD),
         6: (QAM256, 8, 8, 9, 36.0, eq_ref.CMA),
         7: (QAM256, 15, 15, 15, 36.0, eq_ref.DD),
+        8: (QPSK, 3, 8, 9, 25.0, eq_ref.CMA),
+        9: (QAM16, 8, 8, 9, 30.0, eq_ref.CMA),
     }
     for ch, (modulation, cma, ffe_dd, dfe_dd, snr, last) in cases.items():
         phases = [(eq_ref.CMA, 600), (eq_ref.DD, 600)]
@@ -683,7 +685,7 @@ def step_growth(rng):
             word = records["words"][ch][2]
             ffe_step, dfe_step = (word >> 32) & 0xF, (word >> 68) & 0xF
             if last == eq_ref.CMA:
-                want = (min(cma + eq_spec.CMA_GROWTH[modulation], 15), 0)
+                want = (max(min(cma + eq_spec.CMA_GROWTH[modulation], 15), 0), 0)
             else:
                 want = (ffe_dd, dfe_dd)
             print(f"channel {ch}: modulation {modulation}, base {cma} {ffe_dd} {dfe_dd}, "

@@ -711,10 +711,13 @@ module sdm_eq
       ctl_r[1].spike
   ));
 
-  // The grown CMA step never wraps below its base, and leakage off stays off
+  // The CMA step moves only in the direction of m_c, and leakage off stays off
   function automatic logic growth_ok(logic [STEP_W-1:0] cma, logic [STEP_W-1:0] leak,
                                      mod_e modulation);
-    return cma_step(cma, modulation) >= cma && (leak_shift(leak, modulation) == '0) == (leak == '0);
+    logic step_ok;
+    step_ok = cma_growth(modulation) < 0 ? cma_step(cma, modulation) <= cma :
+        cma_step(cma, modulation) >= cma;
+    return step_ok && (leak_shift(leak, modulation) == '0) == (leak == '0);
   endfunction
 
   a_growth :

@@ -156,11 +156,16 @@ package sdm_eq_pkg;
   endfunction
 
   // CMA STEP AND LEAKAGE BY MODULATION
-  function automatic logic [STEP_W-1:0] cma_growth(mod_e modulation);
+  function automatic logic signed [STEP_W:0] cma_growth(mod_e modulation);
     case (modulation)
-      MOD_QAM512: return 4'd2;
-      MOD_QAM1024: return 4'd4;
-      default: return 4'd0;
+      MOD_QPSK: return -5'sd6;
+      MOD_QAM16: return -5'sd4;
+      MOD_QAM32: return -5'sd3;
+      MOD_QAM64: return -5'sd2;
+      MOD_QAM128: return -5'sd1;
+      MOD_QAM512: return 5'sd2;
+      MOD_QAM1024: return 5'sd4;
+      default: return 5'sd0;
     endcase
   endfunction
 
@@ -175,9 +180,11 @@ package sdm_eq_pkg;
     endcase
   endfunction
 
+  // c + m_c held within 0 to 15
   function automatic logic [STEP_W-1:0] cma_step(logic [STEP_W-1:0] base, mod_e modulation);
-    logic [STEP_W:0] sum;
-    sum = {1'b0, base} + {1'b0, cma_growth(modulation)};
+    logic signed [STEP_W+1:0] sum;
+    sum = $signed({2'b00, base}) + (STEP_W + 2)'(cma_growth(modulation));
+    if (sum < 0) return '0;
     return sum[STEP_W] ? '1 : sum[STEP_W-1:0];
   endfunction
 
