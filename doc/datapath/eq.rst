@@ -231,8 +231,9 @@ The job stores the errors that symbol n+1 will use.
      - 0
      - 0
 
-Here c is ``EQ_STEP`` bits 3:0. The CMA step and the leakage grow by
-constants of the channel's modulation.
+Here c is ``EQ_STEP`` bits 3:0. The CMA shift and the leakage shift move
+by constants of the channel's modulation, and a negative m_c gives a
+larger CMA step.
 
 .. list-table::
    :header-rows: 1
