@@ -38,7 +38,7 @@ Formats
    * - Value
      - Format
      - Notes
-   * - Interpolants x, FFE output y and y_m, z, q, DFE output
+   * - Interpolants x, FFE output y, centre pair x_c and x_c,m, z, q, DFE output
      - Q16.0
      - Common grid, 16-bit signed I and Q.
    * - Stored tap, FFE and DFE
@@ -68,12 +68,17 @@ d = (on-time, mid, x[0], ..., x[14]), 17 values, of which the first 16 are
 stored. With the updated taps w (Q2.14 at the multipliers):
 
 * ``y = sat(rnd(sum over k of trunc(w[k]*d[k], 6), 8), 16)``
-* ``y_m = sat(rnd(sum over k of trunc(w[k], 6)*trunc(d[k+1], 4), 4), 16)``
 
-The mid output y_m uses the same taps one input sample earlier. Its
-products are reduced to 10-bit taps and 12-bit samples because it only
-feeds the coarse frequency estimator. The reference tap is tap 8, so a
-flat channel gives y = on-time(n-4) and y_m = mid(n-4).
+The reference tap is tap 8, which weights on-time(n-4), so the FFE output
+of symbol n is centred on the symbol of four symbols before.
+
+The unit also passes the centre pair of the line to the carrier's coarse
+frequency estimator, x_c = d[8] = on-time(n-4) and x_c,m = d[9] =
+mid(n-4), unchanged and at the offset of y. These are the inputs that tap
+8 weights, so with tap 8 alone at 1.0 the pair equals y and the mid output
+that the same taps would give one input sample earlier. The estimator
+takes the FFE input rather than its output so that its estimate does not
+depend on the taps (see Start taps).
 
 The DFE delay line holds the last 16 decisions, a[0] the newest. For symbol
 n it is (a(n-1), ..., a(n-16)), assembled from the stored line and the
@@ -110,8 +115,8 @@ the regressors of symbol n-1, which are the stored lines before the shift.
    * - DFE step
      - ``db[k] = sat(rnd(h[k], mu_d), 24)``
    * - Leakage
-     - ``lk(w) = rnd(w, 6 + L)`` with L from ``EQ_STEP`` bits 15:12. L = 0
-       turns leakage off.
+     - ``lk(w) = rnd(w, 6 + L + m_l)`` with L from ``EQ_STEP`` bits 15:12
+       and m_l from the table below. L = 0 turns leakage off.
    * - Turn direction
      - d from the reference tap, see below.
    * - Turn
@@ -212,7 +217,7 @@ The job stores the errors that symbol n+1 will use.
      - mu_d
    * - ``EQ_CMA``
      - e_cma
-     - bits 3:0
+     - ``max(min(c + m_c, 15), 0)``
      - 0
      - 0
    * - ``EQ_DD``
@@ -225,6 +230,63 @@ The job stores the errors that symbol n+1 will use.
      - 0
      - 0
      - 0
+
+Here c is ``EQ_STEP`` bits 3:0. The CMA shift and the leakage shift move
+by constants of the channel's modulation, and a negative m_c gives a
+larger CMA step.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Modulation
+     - m_c
+     - m_l
+   * - QPSK
+     - -6
+     - 6
+   * - 16-QAM
+     - -4
+     - 4
+   * - 32-QAM
+     - -3
+     - 3
+   * - 64-QAM
+     - -2
+     - 2
+   * - 128-QAM
+     - -1
+     - 1
+   * - 256-QAM
+     - 0
+     - 0
+   * - 512-QAM
+     - 2
+     - 0
+   * - 1024-QAM
+     - 4
+     - 0
+
+The errors and regressors are on the common grid, so the gradient, and
+with it the speed of every update, scales with the constellation's mean
+energy, while the leakage takes a fixed share of each tap. On QPSK,
+whose energy is 1/85 of that of 256-QAM, CMA corrected the gain about 85
+times slower, and the reset leakage pulled the taps down until the weak
+gradient balanced it. The equalized level settled near 352 LSB instead
+of 512 (``top_qpsk_grid``). For a mean energy E below 170 (in levels^2,
+as in ``agc.rst``), m_l is round(log2(170 / E)) and m_c is its negative,
+so the CMA step and the leakage keep the speed and the balance that the
+reset values give on 256-QAM. The leakage shift 6 + L + m_l is at most
+27. With m_l alone the QPSK level read 410.6 LSB and the channel stayed
+in NARROW. With m_c as well it read 502.4 LSB and reached TRACK at
+symbol 7,174.
+
+On 1024-QAM at the base CMA step of 8 the CMA state reaches less than
+20 dB, while DD needs about 29 dB to find the constellation. With m_c = 4
+(CMA step 12) and the start taps the CMA state is at 28.95 dB in the
+budget's ``dv/budget/lms.py`` runs. 512-QAM takes m_c = 2 (CMA state 28.67
+against 25.12 dB). The DD steps do not grow, because larger DD shifts
+lost the 1024-QAM constellation in the closed-loop model channel.
 
 Here e = q - 512 a is the slicer error and e_ffe is e rotated back into
 the FFE frame by the carrier unit. The CMA error is computed in the
@@ -270,6 +332,145 @@ modulation (``sdm_pkg::mod_e``).
 R is round(2^18 E|a|^4 / E|a|^2) over the constellation's points in level
 units, which is the CMA modulus on the common grid. S is round(log2 R) - 13.
 
+Start taps
+~~~~~~~~~~
+
+Wherever the FFE takes reset values (a reinit, a parity error on RAM 4
+or a pending divergence reset), it takes its reset taps, which are chosen
+by ``EQ_ANCHOR`` bit 8 (``SPIKE``). With ``SPIKE`` at 0, the reset value,
+the reset taps are the start taps below. With ``SPIKE`` at 1 they are tap
+8 alone at 1.0 (2^22 stored) with every other tap zero. Like the other
+fields of ``EQ_ANCHOR``, ``SPIKE`` is sampled at the job's issue. The
+targets are measured at the reset value, so the bit is 0 for the start
+taps and a register word of zero gives the recommended settings.
+
+The start taps are a root-raised-cosine (RRC) matched filter for
+roll-off 0.15, sampled at T/2 with tap 8 on the symbol centre, and scaled
+to unit gain on the sampled pulse. On the T/2 stream the halfbands pass noise up to 1 / T,
+and the FFE has to cut it away in the roll-off band, where LMS gets
+almost no gradient. Started from tap 8 alone, those tap modes take tens
+of thousands of symbols to converge and then wander, which makes error
+bursts. Started at the matched filter, they need not be learned.
+
+With p(t) the unit-energy RRC pulse of roll-off b = 0.15, t in symbols,
+
+* ``p(t) = (sin(pi t (1 - b)) + 4 b t cos(pi t (1 + b))) / (pi t (1 - (4 b t)^2))``,
+  and ``p(0) = 1 - b + 4 b / pi``,
+* ``t[k] = (k - 8) / 2`` for taps k = 0 to 15,
+* ``w_r[k] = round(2^22 p(t[k]) / (sum over j of p(t[j])^2))`` and
+  ``w_i[k] = 0``.
+
+No t[k] falls on the pulse's removable points (``|t| = 1 / (4 b)``), and
+no value falls on a half before rounding. The table gives the values,
+which are symmetric about tap 8, and the table decides.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Tap k
+     - w_r, Q2.22 stored
+     - At the multipliers, Q2.14
+   * - 0
+     - 59510
+     - 232
+   * - 1
+     - -121819
+     - -476
+   * - 2
+     - -70337
+     - -275
+   * - 3
+     - 214877
+     - 839
+   * - 4
+     - 78863
+     - 308
+   * - 5
+     - -413151
+     - -1614
+   * - 6
+     - -84316
+     - -330
+   * - 7
+     - 1327510
+     - 5185
+   * - 8
+     - 2189150
+     - 8551
+   * - 9
+     - 1327510
+     - 5185
+   * - 10
+     - -84316
+     - -330
+   * - 11
+     - -413151
+     - -1614
+   * - 12
+     - 78863
+     - 308
+   * - 13
+     - 214877
+     - 839
+   * - 14
+     - -70337
+     - -275
+   * - 15
+     - -121819
+     - -476
+
+Tap 8 is the largest tap and real and positive, so the rotation anchor
+sees d = 0 on the start taps, and tap 8 stays the tap on the symbol
+centre. The taps are generated by ``scripts/gen_eq_start_taps.py`` into
+``rtl/eq/sdm_eq_start_pkg.sv``.
+
+The start taps suit roll-off 0.15. In the tracking MER budget
+(``budget.rst``), the model's equalizer on the float front end, started
+from these taps, reads as follows at other roll-offs of the signal.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Roll-off of the signal
+     - 256-QAM, 35 dB
+     - 1024-QAM, 38 dB
+   * - 0.12
+     - 34.44 dB
+     - 36.79 dB
+   * - 0.15
+     - 34.71 dB
+     - 37.21 dB
+   * - 0.25
+     - 34.89 dB
+     - 37.58 dB
+
+At 0.12 they therefore cost 0.27 and 0.42 dB against taps matched to the
+signal. At 0.25 the wider band of the signal more than makes up for the
+mismatch. On a noiseless RRC stream of roll-off 0.15 with no echo, the
+start taps alone read 29.6 dB, the cost of cutting the pulse at 16 taps.
+That error lies in the signal band, where LMS removes it quickly.
+
+The start taps are centred at zero frequency, but the FFE sits ahead of
+the carrier rotator, so until the taps have learned the offset band they
+see the signal with its carrier offset and cut one roll-off band more than
+the other. The lag-T/2 correlation of y then reads about half the offset
+(0.15 Rs for 0.3 Rs on an RC spectrum of roll-off 0.15), which moved the
+window centre off two channels of 32 at 5 Msym/s and could let the Rs/4
+alias pass the alias check at 1 Msym/s. The coarse estimator therefore
+takes the centre pair x_c and x_c,m, the FFE input, in every state, and
+its estimate does not depend on the reset taps or on how far the taps
+have converged. With tap 8 alone this is the pair that the estimator saw
+before the taps moved.
+
+We considered taking the FFE input in INIT and SETTLE only and y after
+it. The leaky average would then move from the input's estimate towards
+y's during ACQ and NARROW, while CMA is still learning the offset band,
+so the alias check at qualification would again see a biased estimate.
+Loading the start taps at the first ACQ job instead of at reset has the
+same fault and also throws away the convergence of SETTLE.
+
 Divergence
 ~~~~~~~~~~
 
@@ -285,10 +486,16 @@ Divergence is declared on a job when either of the following holds.
   is held by FREEZE jobs.
 
 The job raises ``o_diverge`` and stores a pending reset in RAM 6. The
-channel's next job then takes the reference taps (tap 8 is 1.0, the others
-0) in place of the FFE taps it reads, zero DFE taps, zero stored errors and
-a zero count. The delay lines are kept. Note that the reference taps are
-leaked once by that job's own update when leakage is on.
+channel's next job then takes the reset taps in place of the FFE taps it
+reads, zero DFE taps, zero stored errors and a zero count. The delay lines
+are kept. Note that the reset taps are leaked once by that job's own
+update when leakage is on.
+
+Both checks suit either set of reset taps. The start taps' largest part
+at the multipliers is 8551 (0.52), far below the reset ``TAP_BOUND`` of
+28672 (1.75). Their gain on the signal is one, like that of tap 8 alone,
+and they pass less noise, so we expect no more error power after a reset
+than with tap 8 alone.
 
 Reinit and parity
 ~~~~~~~~~~~~~~~~~
@@ -296,7 +503,7 @@ Reinit and parity
 A job with ``reinit`` set takes reset values in place of all three reads
 and ignores their parity. Otherwise a read with bad parity is replaced by
 the reset values of that RAM alone, and the job raises ``o_parity_err``.
-The reset values are the reference FFE taps, zero lines, zero DFE taps,
+The reset values are the reset taps, zero lines, zero DFE taps,
 zero stored errors, a zero count and no pending reset. A pending reset read
 from RAM 6 acts only when RAM 6 itself read good.
 
@@ -375,16 +582,26 @@ and ``BACK_LAT`` = 6 (e to e_ffe).
      - 5
      - 0
      - ``EQ_ANCHOR`` bits 4:0, ``SHIFT``.
+   * - ``i_eq_spike``
+     - in
+     - 1
+     - 0
+     - ``EQ_ANCHOR`` bit 8, ``SPIKE``.
    * - ``i_eq_mode``
      - in
      - 2
      - 4
      - Mode from the recovery controller.
-   * - ``o_y_valid``, ``o_y``, ``o_y_mid``
+   * - ``o_y_valid``, ``o_y``
      - out
-     - 1, 32, 32
+     - 1, 32
      - 17
-     - y to the rotator, y and y_m to the coarse frequency estimator.
+     - y to the rotator.
+   * - ``o_x``, ``o_x_mid``
+     - out
+     - 32, 32
+     - 17
+     - The centre pair x_c and x_c,m to the coarse frequency estimator.
    * - ``i_z``
      - in
      - 32
@@ -468,8 +685,8 @@ Pipeline notes
   lower half, are registered and summed with a shift in the next stage. A
   truncation of up to 8 bits is exact on the lower part alone, so the
   filter sums each part in its own tree and joins them in the output
-  stage. The mid and DFE filters and the DFE update (22-bit products) are
-  not split.
+  stage. The DFE filter and the DFE update (22-bit products) are not
+  split.
 * Rounding constants are moved so that no stage gains an add. The
   filter's rounding half is added to the lower part of the first half's
   sum. The update rounds its step as ``rnd(g, s) = trunc(g, s)`` plus bit
@@ -480,11 +697,12 @@ Pipeline notes
 * Every 16 x 16 multiplier has its own operand registers. The update
   loads four copies of each regressor and error part, one per product, and
   the on-time filter two copies of each interpolant part. The new taps are
-  registered twice, once for the write-back, the tap bound and the mid
-  filter and once for the on-time and DFE filters. These copies are loaded
+  registered twice, once for the write-back and the tap bound and once
+  for the on-time and DFE filters. These copies are loaded
   by processes with the ``keep`` attribute, because synthesis merges
-  registers with the same input. The mid and DFE filter operands are in the
-  same process, so they are not merged into the on-time operands either.
+  registers with the same input.
+* The centre pair is taken from the operand line of the second half and
+  delayed by eight cycles beside the filter, about 500 flops.
 * The variable right shifts of the update, the leakage and the CMA scale
   sit in a stage of their own, followed only by a saturation. They are a
   mux tree with no carry chain.
@@ -497,6 +715,9 @@ Pipeline notes
   direction takes two cycles from the clean word (one add that compares
   ``|wr|`` with ``|wi|``, then the zero tests) and is ready when half 0
   needs it, so no offset or window changes.
+* The CMA step and the leakage shift grow by the modulation's constants
+  as the job's control moves into its second slot (cycle 2), a 5-bit add
+  and a saturation on registered fields, long before they are used.
 * The new delay lines (17 interpolants and 16 decisions) are held for four
   slots until the write at offset 11. This is about 2,900 flops and is the
   price of reading RAM 5 once per job.
@@ -516,11 +737,16 @@ s = round(2^14 sin θ).
 * Back-rotation: ``e_ffe = sat(rnd(e * (c - js), 14), 16)``.
 
 The latencies are the parameter defaults. The test script builds T/2
-streams of random symbols through a raised-cosine pulse (roll-off 0.25), an
-echo channel (1.0 at phase 0.35 rad, 0.22 at 1.5 symbols, 0.1 at 3 symbols)
-and AWGN, and schedules the jobs round robin with 48 cycles between jobs of
-a channel. Every test compares every record (y, y_m, q, decision, error and
-the three flags) bit for bit with the reference run of each channel alone,
+streams of random symbols through a raised-cosine pulse (roll-off 0.25,
+cut 4 symbols either side, its centre four symbols after its symbol), an
+echo channel (1.0 at phase 0.35 rad, 0.22 at 1.5 symbols, 0.1 at 3
+symbols) and AWGN, and schedules the jobs round robin with 48 cycles
+between jobs of a channel. Channels run with ``SPIKE`` at 1 (tap 8
+alone) unless a test says otherwise. The channels that run with ``SPIKE``
+at 0 take a root-raised-cosine pulse instead (roll-off 0.15, cut 16
+symbols either side, centred in the same place), the shape the start taps
+match. Every test compares every record (y, x_c, x_c,m, q, decision,
+error and the three flags) bit for bit with the reference run of each channel alone,
 and then compares the last context words that each channel wrote to RAM 4,
 5 and 6. The RAMs start from random contents and every channel starts with
 a reinit job.
@@ -537,20 +763,21 @@ a reinit job.
        MER over the last 1,000 symbols of at least 28 dB, and at most one
        of those decisions differs from the transmitted symbol (best delay
        and quadrant).
-     - Pass, 29.5 to 29.9 dB, no wrong decision
+     - Pass, 29.4 to 29.8 dB, no wrong decision
    * - ``eq_converge256``
      - 4 channels of 256-QAM at 36 dB SNR, 3,000 CMA then 4,000 DD symbols.
        MER of at least 34 dB, decisions checked as above.
      - Pass, 35.6 to 35.8 dB, no wrong decision
    * - ``eq_leakage``
      - 300 symbols of zero input after convergence, with the anchor off.
-       The final FFE taps follow ``w = w - rnd(w, 6 + L)`` exactly from the
-       tap values 12 jobs into the window, with L = 8, and do not move with
-       L = 0.
+       The final FFE taps follow ``w = w - rnd(w, 6 + L + m_l)`` exactly
+       from the tap values 12 jobs into the window, with L = 8 on 16-QAM,
+       QPSK and 256-QAM, and do not move with L = 0.
      - Pass
    * - ``eq_anchor``
-     - Independent symbols at both T/2 phases with a slow phase ramp walk
-       tap 8 to 10, 80 and 100 degrees in DD with the anchor off. Then 300
+     - A 16-QAM stream of independent symbols at both T/2 phases, with
+       no echo and a slow phase ramp, walks tap 8 to
+       10, 80 and 100 degrees in DD with the anchor off. Then 300
        symbols of zero input and no leakage. From 20 jobs into that window
        the final FFE taps follow the turn exactly, with d computed as
        -sign(wr wi (wr^2 - wi^2)), in CMA and DD with ``SHIFT`` 9, and tap 8
@@ -563,8 +790,12 @@ a reinit job.
        ``-TAP_BOUND``, and a DC step on a converged channel with a power
        limit of 1 for 5 symbols and a 3-job FREEZE inside the step.
        Divergence is raised on each, the power one within 48 symbols of the
-       step, and the next job filters with the reference taps and no DFE
-       output (y is the on-time sample of four symbols before).
+       step, and the next job filters with tap 8 alone and has no DFE
+       output (y is recomputed from the reset taps over the kept delay
+       line). A fourth channel repeats the first with ``SPIKE`` at 0,
+       and the job after each divergence filters with the start taps. A
+       fifth channel repeats the fourth up to the job after its first
+       divergence, and its last RAM 4 write holds exactly the start taps.
      - Pass
    * - ``eq_dfe_clear``
      - CMA, DD, 20 CMA, DD, FREEZE, DD. The DFE output is nonzero in DD,
@@ -573,7 +804,11 @@ a reinit job.
    * - ``eq_reinit_parity``
      - Parity injected on RAM 4, 5 and 6 of three channels. The flag is
        raised on exactly the next job of that channel. A reinit after an
-       injection raises no flag and restarts from cleared lines.
+       injection raises no flag, and that job filters with tap 8 alone
+       over cleared lines. Two channels run with ``SPIKE`` at 0. One ends
+       with a reinit job, which filters with the start taps over cleared
+       lines, and its last RAM 4 write holds exactly the start taps. The
+       other has parity injected on RAM 4.
      - Pass
    * - ``eq_interleave``
      - 32 channels (QPSK, 16, 64 and 256-QAM, several step and leakage
@@ -583,13 +818,45 @@ a reinit job.
    * - ``eq_interleave_idle``
      - The same with 30% idle slots. Channel 9 is run again alone.
      - Pass
+   * - ``eq_step_growth``
+     - 10 channels of QPSK, 16-, 256-, 512- and 1024-QAM, 600 CMA then 600
+       DD symbols, some ending with 50 CMA symbols, with base steps that
+       grow past 15 or fall below 0.
+       The steps stored in the last RAM 6 word equal ``max(min(c + m_c, 15), 0)``
+       after CMA and the unchanged DD fields after DD. 512-QAM is sliced
+       as a square of 24 levels per axis.
+     - Pass
+   * - ``eq_start_taps``
+     - The committed ``rtl/eq/sdm_eq_start_pkg.sv`` equals the output of
+       ``scripts/gen_eq_start_taps.py``.
+     - Pass
 
-All nine run with ``python3 dv/run_tests.py --list dv/eq/tests.txt`` in
-under 25 s each. Every other test runs with ``EQ_ANCHOR`` at 0, so the
-default turn is compared bit for bit in all of them. Five one-line faults, each applied to a copy of the RTL
-(``EQ_FILELIST`` and ``EQ_BUILD`` point the script at it), are caught: the
-leakage rounding, the DFE reset after divergence, the parity flag on
-reinit, the sign of the tap bound and the count held across FREEZE.
+The reference reads the start taps, m_c and m_l from the tables of this
+document (``dv/eq/eq_spec.py``), not from the RTL. All eleven run with
+``python3 dv/run_tests.py --list dv/eq/tests.txt``, the two converge
+tests in about 60 s and the others in under 20 s each. Every other test
+runs with ``SHIFT`` at 0, so the default turn is compared bit for bit in
+all of them. Five one-line faults, each applied to
+a copy of the RTL (``EQ_FILELIST`` and ``EQ_BUILD`` point the script at
+it), are caught: the leakage rounding, the DFE reset after divergence, the
+parity flag on reinit, the sign of the tap bound and the count held across
+FREEZE.
+
+The converge tests run with ``SPIKE`` at 1 only. The script's ``--start``
+and ``--matched`` options clear ``SPIKE`` and select the RRC stream for
+them.
+With both (``python3 dv/eq/test_eq.py converge256 --seed 2 --start
+--matched``) the test fails at 29.1, 34.0, 31.6 and 34.2 dB, with 26
+wrong decisions on channel 0. The tap from which the unit's DD phase
+starts is the CMA state, which reads about 23.5 dB on 256-QAM and
+carries a rotation of 2 to 3 degrees that CMA leaves unfixed. The
+testbench's rotator has a fixed phase, so nothing but the slow anchor
+turn removes that rotation, and DD needs 2,000 to 3,000 symbols to
+capture, or does not capture at all. With tap 8 alone on the RRC stream
+(``--matched``) the test fails as well (31.5, 23.5, 24.1 and 32.5 dB).
+On the raised-cosine stream, for which tap 8 alone is close to the best
+equalizer, the start taps (``--start``) leave all four channels at 23.5
+to 23.7 dB, so DD never captures.
 
 Cross constellations, latencies other than the defaults and the
 ``EQ_STEP`` fields changing while a job is in flight were not run.

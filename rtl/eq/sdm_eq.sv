@@ -16,12 +16,14 @@ module sdm_eq
     input  logic        [       31:0] i_eq_step,
     input  logic        [       31:0] i_eq_diverge,
     input  logic        [SHIFT_W-1:0] i_eq_anchor,
+    input  logic                      i_eq_spike,
     // issue + MODE_OFFSET
     input  eq_mode_e                  i_eq_mode,
     // issue + Y_OFFSET
     output logic                      o_y_valid,
     output cplx_t                     o_y,
-    output cplx_t                     o_y_mid,
+    output cplx_t                     o_x,
+    output cplx_t                     o_x_mid,
     // rotator, slicer and back-rotation
     input  cplx_t                     i_z,
     output logic                      o_q_valid,
@@ -60,6 +62,8 @@ module sdm_eq
     eq_step_t step;
     eq_diverge_t diverge;
     logic [SHIFT_W-1:0] anchor;
+    logic spike;  // tap 8 alone as reset taps
+    logic [SHIFT_W-1:0] leak;  // from slot 1, L + m_l
     eq_mode_e mode;  // from MODE_OFFSET on
     logic parity_err;  // from the clean stage on
     logic [15:0] count;
@@ -96,6 +100,8 @@ module sdm_eq
       ctl_r[0].step <= i_eq_step;
       ctl_r[0].diverge <= i_eq_diverge;
       ctl_r[0].anchor <= i_eq_anchor;
+      ctl_r[0].spike <= i_eq_spike;
+      ctl_r[0].leak <= '0;
       ctl_r[0].mode <= EQ_FREEZE;
       ctl_r[0].parity_err <= 1'b0;
       ctl_r[0].count <= '0;
@@ -105,6 +111,8 @@ module sdm_eq
       if (valid[2*slot]) begin
         ctl_r[slot] <= ctl_r[slot-1];
         if (slot == 1) begin
+          ctl_r[slot].step.cma <= cma_step(ctl_r[0].step.cma, ctl_r[0].modulation);
+          ctl_r[slot].leak <= leak_shift(ctl_r[0].step.leak, ctl_r[0].modulation);
           ctl_r[slot].parity_err <= parity_err_clean;
           ctl_r[slot].count <= count_clean;
         end
@@ -237,7 +245,7 @@ module sdm_eq
 
   always_ff @(posedge i_clk) begin
     if (valid[2]) begin
-      ffe_clean_r  <= ffe_reset_2 ? ffe_reset() : ffe_rdata;
+      ffe_clean_r  <= ffe_reset_2 ? ffe_reset(ctl_r[0].spike) : ffe_rdata;
       line_clean_r <= line_reset_2 ? '0 : line_rdata;
       if (pending_2) line_clean_r.dfe_taps <= '0;
       ffe_err_clean_r  <= errors_zero_2 ? '0 : err_rdata.ffe_err;
@@ -354,7 +362,7 @@ module sdm_eq
       .i_reg_im    (ffe_reg_im),
       .i_error     (ffe_err_clean_r),
       .i_shift     (SHIFT_W'(ffe_step_clean_r) + SHIFT_W'(FFE_STEP_BASE)),
-      .i_leak      (ctl_r[(UPDATE_OFFSET-1)/2].step.leak),
+      .i_leak      (ctl_r[(UPDATE_OFFSET-1)/2].leak),
       .i_taps      (ffe_taps_half),
       .i_turn_shift(turn_shift),
       .i_hold      (update_hold),
@@ -378,7 +386,7 @@ module sdm_eq
       .i_reg_im    (dfe_reg_im),
       .i_error     (dfe_err_clean_r),
       .i_shift     (SHIFT_W'(dfe_step_clean_r)),
-      .i_leak      (ctl_r[(UPDATE_OFFSET-1)/2].step.leak),
+      .i_leak      (ctl_r[(UPDATE_OFFSET-1)/2].leak),
       .i_taps      (dfe_taps_half),
       .i_turn_shift('0),
       .i_hold      (update_hold),
@@ -457,7 +465,8 @@ module sdm_eq
   // FILTERS
   logic  y_valid;
   cplx_t y;
-  cplx_t y_mid;
+  cplx_t x_centre;
+  cplx_t x_centre_mid;
   cplx_t dfe_out;
 
   sdm_eq_filters u_filters (
@@ -468,20 +477,21 @@ module sdm_eq
       .i_line_high   (new_line_9_r),
       .i_valid       (valid[FILTER_OFFSET] | valid[FILTER_OFFSET+1]),
       .i_half        (valid[FILTER_OFFSET+1]),
-      .i_ffe_taps    (ffe_new),
       .i_ffe_coef_re (ffe_coef_re),
       .i_ffe_coef_im (ffe_coef_im),
       .i_dfe_coef_re (dfe_coef_re),
       .i_dfe_coef_im (dfe_coef_im),
       .o_valid       (y_valid),
       .o_y           (y),
-      .o_y_mid       (y_mid),
+      .o_x           (x_centre),
+      .o_x_mid       (x_centre_mid),
       .o_dfe         (dfe_out)
   );
 
   assign o_y_valid = y_valid;
   assign o_y = y;
-  assign o_y_mid = y_mid;
+  assign o_x = x_centre;
+  assign o_x_mid = x_centre_mid;
 
   // SLICER INPUT
   cplx_t dfe_at_z;
@@ -694,6 +704,26 @@ module sdm_eq
   a_mode_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       valid[MODE_OFFSET] |-> i_eq_mode inside {EQ_FREEZE, EQ_CMA, EQ_DD});
+
+  a_reset_taps :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      valid[2] && ffe_reset_2 |=> ffe_clean_r == ffe_reset(
+      ctl_r[1].spike
+  ));
+
+  // The CMA step moves only in the direction of m_c, and leakage off stays off
+  function automatic logic growth_ok(logic [STEP_W-1:0] cma, logic [STEP_W-1:0] leak,
+                                     mod_e modulation);
+    logic step_ok;
+    step_ok = cma_growth(modulation) < 0 ? cma_step(cma, modulation) <= cma :
+        cma_step(cma, modulation) >= cma;
+    return step_ok && (leak_shift(leak, modulation) == '0) == (leak == '0);
+  endfunction
+
+  a_growth :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid[2] |-> growth_ok(
+      ctl_r[0].step.cma, ctl_r[0].step.leak, ctl_r[0].modulation
+  ));
 
   a_anchor_off :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -2,6 +2,7 @@
 package sdm_eq_pkg;
 
   import sdm_pkg::*;
+  import sdm_eq_start_pkg::START_TAP;
 
   // TAPS AND LINES
   localparam int NUM_TAPS = 16;
@@ -16,9 +17,6 @@ package sdm_eq_pkg;
   // ROUNDING OF THE FILTERS AND UPDATES
   localparam int FFE_PRODUCT_TRUNC = 6;
   localparam int FFE_OUT_SHIFT = 8;
-  localparam int MID_TAP_TRUNC = 6;  // y_m uses 10-bit taps
-  localparam int MID_DATA_TRUNC = 4;  // and 12-bit samples
-  localparam int MID_OUT_SHIFT = 4;
   localparam int DFE_OUT_SHIFT = 5;
   localparam int FFE_GRAD_TRUNC = 2;
   localparam int FFE_STEP_BASE = 2;
@@ -33,6 +31,7 @@ package sdm_eq_pkg;
   localparam int FILTER_OFFSET = 9;  // half 0 taps at the multipliers
   localparam int TAP_WRITE_OFFSET = 11;
   localparam int Y_OFFSET = 17;
+  localparam int CENTRE_DELAY = Y_OFFSET - FILTER_OFFSET - 1;  // centre pair beside the filter
   localparam int SPACING = sdm_pkg::SYMBOL_SPACING;
 
   // ARITHMETIC TYPES
@@ -156,10 +155,53 @@ package sdm_eq_pkg;
     return field == '0 ? anchor_default(modulation) : field;
   endfunction
 
-  function automatic ffe_word_t ffe_reset();
+  // CMA STEP AND LEAKAGE BY MODULATION
+  function automatic logic signed [STEP_W:0] cma_growth(mod_e modulation);
+    case (modulation)
+      MOD_QPSK: return -5'sd6;
+      MOD_QAM16: return -5'sd4;
+      MOD_QAM32: return -5'sd3;
+      MOD_QAM64: return -5'sd2;
+      MOD_QAM128: return -5'sd1;
+      MOD_QAM512: return 5'sd2;
+      MOD_QAM1024: return 5'sd4;
+      default: return 5'sd0;
+    endcase
+  endfunction
+
+  function automatic logic [STEP_W-1:0] leak_growth(mod_e modulation);
+    case (modulation)
+      MOD_QPSK: return 4'd6;
+      MOD_QAM16: return 4'd4;
+      MOD_QAM32: return 4'd3;
+      MOD_QAM64: return 4'd2;
+      MOD_QAM128: return 4'd1;
+      default: return 4'd0;
+    endcase
+  endfunction
+
+  // c + m_c held within 0 to 15
+  function automatic logic [STEP_W-1:0] cma_step(logic [STEP_W-1:0] base, mod_e modulation);
+    logic signed [STEP_W+1:0] sum;
+    sum = $signed({2'b00, base}) + (STEP_W + 2)'(cma_growth(modulation));
+    if (sum < 0) return '0;
+    return sum[STEP_W] ? '1 : sum[STEP_W-1:0];
+  endfunction
+
+  // L + m_l, which stays 0 with leakage off
+  function automatic logic [SHIFT_W-1:0] leak_shift(logic [STEP_W-1:0] leak, mod_e modulation);
+    return leak == '0 ? '0 : SHIFT_W'(leak) + SHIFT_W'(leak_growth(modulation));
+  endfunction
+
+  // FFE RESET TAPS
+  function automatic ffe_word_t ffe_reset(logic spike);
     ffe_word_t word;
     word = '0;
-    word.taps[REF_TAP].re = TAP_ONE;
+    if (spike) begin
+      word.taps[REF_TAP].re = TAP_ONE;
+    end else begin
+      for (int tap = 0; tap < NUM_TAPS; tap++) word.taps[tap].re = START_TAP[tap];
+    end
     return word;
   endfunction
 
