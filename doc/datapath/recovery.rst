@@ -101,7 +101,8 @@ set, which starts it in INIT. From there the normal sequence is as follows.
   Jobs in other states keep F and ref. The average follows the loop with
   a time constant of 64 jobs, which removes the detector's self-noise
   from the test. Because the test reads F before the job's update, a
-  steady job always follows the job that took ref.
+  steady job always follows the job that took ref. The rule is the same
+  whichever detector the channel acquires with.
 * NARROW goes to TRACK on a job that ends a lock window of the monitor's
   fourth-power lock detector with a pass verdict (``i_mon_lock_pass``). The
   window must lie wholly in NARROW or TRACK, so the channel spends at least
