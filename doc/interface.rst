@@ -335,9 +335,9 @@ Global registers
      - RW
      - Carrier loop gains as right shifts: bits 4:0 ACQ Kp, 9:5 ACQ Ki,
        14:10 NARROW Kp, 19:15 NARROW Ki, 24:20 TRACK Kp, 29:25 TRACK Ki.
-       Every profile resets to 0x16430861, the gains recommended for
-       the PD and, through the carrier's loop input gain, for the CPD.
-       ``PROFILE1`` is the one recommended for CPD channels.
+       ``PROFILE1`` resets to the gains recommended for channels that
+       acquire with the CPD (0x16440C81), the others to those recommended
+       for the PD (0x16430861).
    * - 0x050
      - ``EQ_ANCHOR``
      - RW

@@ -86,23 +86,11 @@ set, which starts it in INIT. From there the normal sequence is as follows.
   the last one the next state is ACQ and the next job loads the carrier
   window centre from the coarse estimate (see Frequency search).
 * ACQ goes to NARROW on diagonal lock. We take diagonal lock to mean that
-  the average loop frequency F has stayed steady for ``DWELL`` consecutive
-  ACQ jobs. F and the reference ref are signed 32-bit words of the history
-  word, in ``LOOP_FREQ`` units, and both reset to 0. Every ACQ job does
-  the following in order, with F and ref as the previous job left them.
-
-  #. The job is steady when its count is not 0 and
-     d = wrap32(F - ref) lies in [-2^22, 2^22), which is Rs/1024.
-  #. F is updated. On the first ACQ job (count 0) F = ``LOOP_FREQ``, and
-     on every other ACQ job F = wrap32(F + asr(wrap32(``LOOP_FREQ`` - F), 6)).
-  #. A job that is not steady takes the updated F as the new ref and
-     counts as one.
-
-  Jobs in other states keep F and ref. The average follows the loop with
-  a time constant of 64 jobs, which removes the detector's self-noise
-  from the test. Because the test reads F before the job's update, a
-  steady job always follows the job that took ref. The rule is the same
-  whichever detector the channel acquires with.
+  ``LOOP_FREQ`` has stayed steady for ``DWELL`` consecutive ACQ jobs.
+  A job is steady when d = wrap32(``LOOP_FREQ`` - ref) lies in
+  [-2^22, 2^22), which is Rs/1024. The first ACQ job, and every job that
+  is not steady, takes its own ``LOOP_FREQ`` as the new ref and counts as
+  one.
 * NARROW goes to TRACK on a job that ends a lock window of the monitor's
   fourth-power lock detector with a pass verdict (``i_mon_lock_pass``). The
   window must lie wholly in NARROW or TRACK, so the channel spends at least
@@ -628,11 +616,11 @@ parity of both writes. Every reset value is zero, which is INIT.
      - E + 3
      - 38
    * - History
-     - State, flags, counts, timeout, search position, average loop
-       frequency, steady reference, counters, command fields
+     - State, flags, counts, timeout, search position, steady reference,
+       counters, command fields
      - E - 2
      - E + 3
-     - 242
+     - 210
 
 A job with ``reinit`` takes reset values for both words and ignores their
 parity. A word with bad parity is handled as described under Parity errors
@@ -647,14 +635,10 @@ reset values there on a reinit or a parity error, and decoded into
 along a small delay line to the decision. The history word is read at
 E - 2 and registered with the event inputs at E + 1. Stage E + 1 applies
 the reset values and forms every increment, compare and sum (counts,
-countdown, timeout doubling, search offset, steady drift, the average's
-difference, centre addend).
-Stage E + 2 takes the decision, adds the centre and the average's step,
-merges and sends the commands and assembles both words. Stage E + 1
-registers the average's base and step as the two operands of that add,
-which are ``LOOP_FREQ`` and 0 on the first ACQ job, so stage E + 2 holds
-one add and one 2:1 select on this path. The landing compare of Command
-spacing is made at E + 1 on the history word as read.
+countdown, timeout doubling, search offset, steady drift, centre addend).
+Stage E + 2 takes the decision, adds the centre, merges and sends the commands
+and assembles both words. The landing compare of Command spacing is made
+at E + 1 on the history word as read.
 
 The search offset magnitude is added to the step from the history word as
 read, and the step alone is selected after the add for a channel that

@@ -1,6 +1,5 @@
 #!/usr/bin/env python3
 import os
-import re
 import sys
 
 import numpy as np
@@ -30,30 +29,6 @@ SPEC_SLOPES = {
     "qam512": (0.111, 1.33, 0.748),
     "qam1024": (0.127, 1.38, 0.304),
 }
-
-
-PARITY_DB = 1.0
-PACKAGE = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "rtl", "carrier",
-                       "sdm_carrier_pkg.sv")
-MOD_NAMES = {"MOD_QPSK": "qpsk", "MOD_QAM16": "qam16", "MOD_QAM32": "qam32", "MOD_QAM64": "qam64",
-             "MOD_QAM128": "qam128", "MOD_QAM256": "qam256", "MOD_QAM512": "qam512",
-             "default": "qam1024"}
-
-
-def loop_gains():
-    """The CPD and DD entries of loop_gain() in the RTL package, as m x 2^-s by modulation."""
-    text = open(PACKAGE).read()
-    body = text[text.index("function automatic loop_gain_t loop_gain"):]
-    body = body[:body.index("endfunction")]
-    gains = {}
-    for label, detector in (("CPD", "DET_CPD"), ("DD", "DET_DD")):
-        block = body[body.index(f"if (detector == {detector})"):]
-        block = block[:block.index("endcase")]
-        entries = re.findall(r"(\w+): return '\{mantissa: 4'd(\d+), shift: 4'd(\d+)\};", block)
-        gains[label] = {MOD_NAMES[key]: int(m) * 2.0 ** -int(s) for key, m, s in entries}
-        if sorted(gains[label]) != sorted(NAMES):
-            raise SystemExit(f"loop_gain() in {PACKAGE} lacks a {label} entry")
-    return gains
 
 
 def draws(rng, name, count):
@@ -128,13 +103,11 @@ def main():
     print(f"slopes at zero phase error, {SNR_DB:.0f} dB Es/N0, +-{PHASE:.0f} degree, default tau "
           f"and weights, 1.0 per rad (RTL, reference, specification)")
     print(f"{'':9s} {'PD':>22s} {'CPD':>22s} {'DD':>22s} {'CPD/PD':>7s} {'DD/PD':>7s}")
-    measured_all = {}
     for name in NAMES:
         measured = []
         for k, outputs in enumerate((pd_err, cpd_err, dd_err)):
             plus, minus = (outputs[span] for span in spans[name])
             measured.append(slope(plus, minus))
-        measured_all[name] = measured
         text = []
         for k, label in enumerate(("PD", "CPD", "DD")):
             value, error = measured[k]
@@ -149,19 +122,6 @@ def main():
         ratios = [20 * np.log10(measured[k][0] / measured[0][0]) for k in (1, 2)]
         print(f"{name:9s} " + " ".join(f"{t:>22s}" for t in text)
               + f" {ratios[0]:6.1f}  {ratios[1]:6.1f} dB")
-    gains = loop_gains()
-    print("slopes at the loop input, with the loop input gain of the RTL package, against the PD")
-    for name in NAMES:
-        pd_slope = measured_all[name][0][0]
-        text = []
-        for k, label in ((1, "CPD"), (2, "DD")):
-            gain = gains[label][name]
-            ratio = 20 * np.log10(measured_all[name][k][0] * gain / pd_slope)
-            result.check(abs(ratio) <= PARITY_DB,
-                         f"{name} {label} slope times {gain:.5f} is {ratio:+.2f} dB from the PD's, "
-                         f"within {PARITY_DB} dB")
-            text.append(f"{label} {ratio:+5.2f} dB")
-        print(f"{name:9s} " + "  ".join(text))
     print("PASS" if result.bad == 0 else f"FAIL: {result.bad} checks wrong")
     sys.exit(1 if result.bad else 0)
 

@@ -211,28 +211,12 @@ def cordic_freq(corr):
 
 
 # LOOP
-# Loop input gain (m, s) by modulation code, for the CPD and the DD in ACQ and NARROW
-GAIN_ONE = (8, 3)
-LOOP_GAIN = {
-    DET_CPD: [(11, 8), (9, 9), (11, 9), (10, 9), (8, 9), (13, 9), (11, 7), (12, 7)],
-    DET_DD: [(8, 3), (8, 5), (13, 6), (11, 6), (13, 7), (9, 6), (9, 6), (13, 5)],
-}
-
-
-def loop_gain(detector, mod, gear):
-    if gear == GEAR_TRACK or detector not in LOOP_GAIN:
-        return GAIN_ONE
-    return LOOP_GAIN[detector][mod]
-
-
-def loop_update(err, phase, dev, centre, kp, ki, window, freeze, hold, gain=GAIN_ONE):
+def loop_update(err, phase, dev, centre, kp, ki, window, freeze, hold):
     """New (phase, dev, freq) of the second-order loop."""
-    mantissa, shift = gain
     if freeze or hold:
-        mantissa = 0
-    product = err * mantissa
-    prop = (product << 16) >> (kp + shift)
-    inc = (product << 28) >> (ki + shift)
+        err = 0
+    prop = (err << 16) >> kp
+    inc = (err << 28) >> ki
     width = min(window, 1 << 30)
     dev = dev + inc
     if dev >> 16 > width:
@@ -342,7 +326,7 @@ class CarrierModel:
             channel.dev = 0
         channel.phase, channel.dev, freq = loop_update(
             err, channel.phase, channel.dev, channel.centre, kp, ki, job["window"],
-            job["freeze"], scurve, loop_gain(detector, mod, gear))
+            job["freeze"], scurve)
         channel.phase_top = channel.phase >> 19
 
         # statistics and agreement

@@ -21,8 +21,8 @@ OFFSETS = [0.02, -0.035, 0.06, -0.055]
 CENTRES = [0.0, 0.0, 0.072, -0.045]
 WINDOWS = [0.1, 0.1, 1 / 32, 1 / 32]
 TURN = 2 ** 32
-# The loop input gain gives the CPD the PD's slope, so both run the same shifts.
-GAINS = {"pd": ((0, 1), (2, 6), (3, 9)), "cpd": ((0, 1), (2, 6), (3, 9))}
+# The CPD gives a full weight on every active symbol, so it needs smaller shifts than the PD.
+GAINS = {"pd": ((0, 1), (2, 6), (3, 9)), "cpd": ((1, 4), (3, 8), (3, 9))}
 ACQ_DET = {"pd": 0, "cpd": 1}
 
 

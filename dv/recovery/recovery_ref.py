@@ -14,14 +14,13 @@ REQ_RESTART, REQ_FULL, REQ_TRACK_ON, REQ_TRACK_OFF = range(4)  # kinds of a held
 
 MASK32 = (1 << 32) - 1
 STEADY_BAND = 1 << 22
-AVERAGE_SHIFT = 6
 RESTART_LEAD = 16
 RESTART_TIMEOUT = 64
 
 CONTROL_RESET = dict(state=INIT, qualified=0, centre_load=0, centre=0, tau_default=0)
 HISTORY_FIELDS = ("state", "qualified", "gap", "full", "tau_default", "load", "count",
                   "remaining", "limit", "doublings", "attempts", "relocks", "restarts",
-                  "magnitude", "negative", "average", "anchor", "sent", "landing", "held", "held_kind")
+                  "magnitude", "negative", "anchor", "sent", "landing", "held", "held_kind")
 
 
 def signed32(value):
@@ -98,7 +97,7 @@ class Channel:
         dwell = max(cfg["dwell"], 1)
         settle = max(cfg["settle"], 1)
         count_inc = min(h["count"] + 1, 0xFFFF)
-        drift = signed32(h["average"] - h["anchor"])
+        drift = signed32(job["loop_freq"] - h["anchor"])
         steady = h["count"] != 0 and -STEADY_BAND <= drift < STEADY_BAND
         acq_done = (h["count"] + 1 >= dwell) if steady else dwell == 1
         mer_done = job["mer_ok"] and h["count"] + 1 >= dwell
@@ -193,14 +192,8 @@ class Channel:
             n["count"] = count_inc if steady else 1
         elif timed:
             n["count"] = count_inc if job["mer_ok"] else 0
-        if state == ACQ:
-            if h["count"] == 0:
-                n["average"] = job["loop_freq"] & MASK32
-            else:
-                step = signed32(job["loop_freq"] - h["average"]) >> AVERAGE_SHIFT
-                n["average"] = (h["average"] + step) & MASK32
-            if not steady:
-                n["anchor"] = n["average"]
+        if state == ACQ and not steady:
+            n["anchor"] = job["loop_freq"] & MASK32
         if timed and h["remaining"] > 1:
             n["remaining"] = h["remaining"] - 1
         if load_now:

@@ -470,7 +470,7 @@ def scenario_events(rng, args):
             for _ in range(2):
                 d.until(ACQ, mer_ok=0)
                 while d.state == ACQ:
-                    d.push(mer_ok=0, loop_freq=(d.freq + (len(d.jobs) % 2 << 30)) & MASK32)
+                    d.push(mer_ok=0, loop_freq=(d.freq + (len(d.jobs) % 2 << 24)) & MASK32)
         if name in ("runaway", "sample_parity", "symbol_parity"):
             for _ in range(8):
                 d.push()

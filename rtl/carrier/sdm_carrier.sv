@@ -173,9 +173,6 @@ module sdm_carrier
     loop_set_r.centre_load <= i_ctl.centre_load;
     loop_set_r.freeze <= i_ctl.freeze;
     loop_set_r.hold <= i_cfg.scurve;
-    loop_set_r.gain <= i_ctl.gear == GEAR_TRACK ? LOOP_GAIN_ONE : loop_gain(
-        detector, i_cfg.modulation
-    );
     case (i_ctl.gear)
       GEAR_TRACK: begin
         loop_set_r.kp <= profile.track_kp;

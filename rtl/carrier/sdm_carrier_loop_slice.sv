@@ -50,10 +50,10 @@ module sdm_carrier_loop_slice
   } loop_ctx_t;
 
   typedef struct packed {
+    logic freeze;
     logic hold;
-    logic [LOOP_MANT_W-1:0] mantissa;
-    logic [SHIFT_SUM_W-1:0] ki;
-    logic [SHIFT_SUM_W-1:0] kp;
+    logic [GAIN_W-1:0] ki;
+    logic [GAIN_W-1:0] kp;
   } loop_late_t;
 
   // LATE SETTINGS
@@ -61,13 +61,7 @@ module sdm_carrier_loop_slice
   loop_late_t late_err;
   logic [PHASE_W-1:0] limit_d;
 
-  // A frozen or held job updates the loop with a zero gain.
-  assign late = '{
-          hold: i_set.hold,
-          mantissa: (i_set.freeze || i_set.hold) ? '0 : i_set.gain.mantissa,
-          ki: SHIFT_SUM_W'(i_set.ki) + SHIFT_SUM_W'(i_set.gain.shift),
-          kp: SHIFT_SUM_W'(i_set.kp) + SHIFT_SUM_W'(i_set.gain.shift)
-      };
+  assign late = '{freeze: i_set.freeze, hold: i_set.hold, ki: i_set.ki, kp: i_set.kp};
 
   sdm_delay #(
       .WIDTH($bits(loop_late_t)),
@@ -138,7 +132,7 @@ module sdm_carrier_loop_slice
   sdm_carrier_loop u_loop (
       .i_clk   (i_clk),
       .i_err   (i_err),
-      .i_gain  (late_err.mantissa),
+      .i_freeze(late_err.freeze),
       .i_hold  (late_err.hold),
       .i_kp    (late_err.kp),
       .i_ki    (late_err.ki),

@@ -39,10 +39,6 @@ package sdm_carrier_pkg;
   localparam int GAIN_W = 5;  // right shift
   localparam int PROP_SHIFT = 16;  // proportional term is (err << 16) >>> Kp
   localparam int INTEG_SHIFT = 28;  // integrator step is (err << 28) >>> Ki, Q32.16
-  localparam int LOOP_MANT_W = 4;  // loop input gain m x 2^-s, m from 8 to 15
-  localparam int LOOP_SHIFT_W = 4;
-  localparam int LOOP_PROD_W = PERR_W + LOOP_MANT_W;  // err x m, exact
-  localparam int SHIFT_SUM_W = GAIN_W + 1;  // Kp + s or Ki + s, at most 40
 
   // COARSE ESTIMATOR
   localparam int COARSE_PROD_TRUNC = 3;  // each product is truncated by 3 bits
@@ -68,13 +64,6 @@ package sdm_carrier_pkg;
   localparam int DFE_LATENCY_DEFAULT = 4;  // z to q
   localparam int SLICER_LATENCY_DEFAULT = 3;  // q to decision and error
   localparam int CTRL_OFFSET_DEFAULT = 4;  // per-job control and configuration
-
-  typedef struct packed {
-    logic [LOOP_MANT_W-1:0]  mantissa;
-    logic [LOOP_SHIFT_W-1:0] shift;
-  } loop_gain_t;
-
-  localparam loop_gain_t LOOP_GAIN_ONE = '{mantissa: 4'd8, shift: 4'd3};
 
   // PER-JOB CONFIGURATION FIELDS USED BY THE UNIT
   typedef struct packed {
@@ -124,7 +113,6 @@ package sdm_carrier_pkg;
     logic centre_load;
     logic freeze;
     logic hold;
-    loop_gain_t gain;
     logic [GAIN_W-1:0] ki;
     logic [GAIN_W-1:0] kp;
   } loop_set_t;
@@ -142,37 +130,6 @@ package sdm_carrier_pkg;
       MOD_QAM1024: return 16'd1057;
       default: return 16'd1057;
     endcase
-  endfunction
-
-  // LOOP INPUT GAIN PER ACQUISITION DETECTOR AND MODULATION
-  // The CPD and DD entries bring each detector's slope at zero phase error
-  // to the PD's, so one gain profile serves every detector.
-  function automatic loop_gain_t loop_gain(det_e detector, mod_e modulation);
-    if (detector == DET_CPD) begin
-      case (modulation)
-        MOD_QPSK: return '{mantissa: 4'd11, shift: 4'd8};
-        MOD_QAM16: return '{mantissa: 4'd9, shift: 4'd9};
-        MOD_QAM32: return '{mantissa: 4'd11, shift: 4'd9};
-        MOD_QAM64: return '{mantissa: 4'd10, shift: 4'd9};
-        MOD_QAM128: return '{mantissa: 4'd8, shift: 4'd9};
-        MOD_QAM256: return '{mantissa: 4'd13, shift: 4'd9};
-        MOD_QAM512: return '{mantissa: 4'd11, shift: 4'd7};
-        default: return '{mantissa: 4'd12, shift: 4'd7};
-      endcase
-    end
-    if (detector == DET_DD) begin
-      case (modulation)
-        MOD_QPSK: return '{mantissa: 4'd8, shift: 4'd3};
-        MOD_QAM16: return '{mantissa: 4'd8, shift: 4'd5};
-        MOD_QAM32: return '{mantissa: 4'd13, shift: 4'd6};
-        MOD_QAM64: return '{mantissa: 4'd11, shift: 4'd6};
-        MOD_QAM128: return '{mantissa: 4'd13, shift: 4'd7};
-        MOD_QAM256: return '{mantissa: 4'd9, shift: 4'd6};
-        MOD_QAM512: return '{mantissa: 4'd9, shift: 4'd6};
-        default: return '{mantissa: 4'd13, shift: 4'd5};
-      endcase
-    end
-    return LOOP_GAIN_ONE;
   endfunction
 
   // DEFAULT TAU, UQ6.10, FOR A PROGRAMMED ZERO

@@ -238,9 +238,6 @@ module sdm_recovery
   logic                        keep_counters;
   history_word_t               history;
   logic          [PHASE_W-1:0] drift;
-  logic          [PHASE_W-1:0] average_diff;
-  logic signed   [PHASE_W-1:0] average_step;
-  logic                        average_first;  // the first ACQ job loads the average
   logic          [  PHASE_W:0] magnitude_sum;
 
   assign job1 = info_r[STAGE1];
@@ -270,10 +267,7 @@ module sdm_recovery
     end
   end
 
-  assign drift = history.average - history.anchor;
-  assign average_diff = loop_freq_r - history.average;
-  assign average_step = $signed(average_diff) >>> AVERAGE_SHIFT;
-  assign average_first = history.count == '0;
+  assign drift = loop_freq_r - history.anchor;
   // The step is added to the raw history word and the reset value is
   // selected after the add, to keep the select out of the carry path. The
   // sum is saturated where stage 2 reads it, so this stage holds one add
@@ -291,8 +285,6 @@ module sdm_recovery
   logic                            restart_due_r;  // the RESTART wait reaches its timeout
   logic                            landed_r;  // the pair named by the last command sent
   logic                            steady_r;
-  logic signed    [   PHASE_W-1:0] average_base_r;
-  logic signed    [   PHASE_W-1:0] average_step_r;
   logic                            expired_r;
   logic           [   TIMER_W-1:0] remaining_dec_r;
   logic           [   TIMER_W-1:0] limit_double_r;
@@ -309,6 +301,7 @@ module sdm_recovery
   logic                            eq_diverge2_r;
   logic                            car_alias2_r;
   logic                            car_starvation2_r;
+  logic signed    [   PHASE_W-1:0] loop_freq2_r;
   logic signed    [   PHASE_W-1:0] coarse_freq2_r;
   logic                            mer_ok2_r;
   logic                            mer_loss2_r;
@@ -350,8 +343,6 @@ module sdm_recovery
     ) >= -(2 ** STEADY_SHIFT) && $signed(
         drift
     ) < 2 ** STEADY_SHIFT;
-    average_base_r <= average_first ? loop_freq_r : history.average;
-    average_step_r <= average_first ? '0 : average_step;
 
     expired_r <= history.remaining == TIMER_W'(1);
     remaining_dec_r <= history.remaining - TIMER_W'(1);
@@ -383,6 +374,7 @@ module sdm_recovery
     eq_diverge2_r <= eq_diverge_r;
     car_alias2_r <= car_alias_r;
     car_starvation2_r <= car_starvation_r;
+    loop_freq2_r <= loop_freq_r;
     coarse_freq2_r <= coarse_freq_r;
     mer_ok2_r <= mer_ok_r;
     mer_loss2_r <= mer_loss_r;
@@ -405,7 +397,6 @@ module sdm_recovery
   logic                        in_loop;  // ACQ, NARROW or TRACK
   logic                        timed;  // the attempt timer runs
   logic          [PHASE_W-1:0] centre_sum;
-  logic          [PHASE_W-1:0] average_sum;
   logic                        failure_event;
   logic                        acq_done;
   logic                        mer_done;
@@ -428,7 +419,6 @@ module sdm_recovery
   assign in_loop = state == ST_ACQ || state == ST_NARROW || state == ST_TRACK;
   assign timed = in_loop && !h_r.qualified;
   assign centre_sum = coarse_freq2_r + addend_r + PHASE_W'(carry_r);
-  assign average_sum = average_base_r + average_step_r;
   assign lock_lost = mer_loss2_r || lock_fail2_r;
   assign failure_event = ((state == ST_ACQ || state == ST_NARROW) && car_starvation2_r) ||
       ((state == ST_NARROW || state == ST_TRACK) && false_lock2_r) ||
@@ -595,11 +585,8 @@ module sdm_recovery
       next.count = mer_ok2_r ? count_inc_r : '0;
     end
 
-    if (state == ST_ACQ) begin
-      next.average = average_sum;
-    end
     if (state == ST_ACQ && !steady_r) begin
-      next.anchor = average_sum;
+      next.anchor = loop_freq2_r;
     end
 
     // The count holds at 1, so a timeout that loses to another event acts on the next job

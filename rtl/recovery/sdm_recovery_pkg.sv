@@ -11,7 +11,6 @@ package sdm_recovery_pkg;
   localparam int DOUBLING_W = 4;
   localparam int RESTART_LEAD = 16;  // interpolants between the pair in process and a restart
   localparam int STEADY_SHIFT = 22;  // steady band is [-2^22, 2^22), Rs/1024
-  localparam int AVERAGE_SHIFT = 6;  // loop frequency average, time constant 64 jobs
   localparam int RESTART_TIMEOUT = 64;  // jobs in RESTART before the command is sent again
   localparam int EVT_OFFSET_DEFAULT = 42;
   localparam int CTRL_OFFSET = 4;
@@ -73,8 +72,7 @@ package sdm_recovery_pkg;
 
   // CONTEXT WORD READ NEAR THE DECISION
   typedef struct packed {
-    logic signed [PHASE_W-1:0] average;  // loop frequency averaged over ACQ jobs
-    logic signed [PHASE_W-1:0] anchor;  // average the ACQ steady check compares with
+    logic signed [PHASE_W-1:0] anchor;  // frequency the ACQ steady check compares with
     logic negative;  // sign of the present search offset
     logic [PHASE_W-1:0] magnitude;  // search offset magnitude
     logic [COUNTER_W-1:0] restarts;
@@ -94,7 +92,7 @@ package sdm_recovery_pkg;
     logic gap;
     logic qualified;
     state_e state;
-  } history_word_t;  // 242 bits
+  } history_word_t;  // 210 bits
 
   // STATE CODE 7 IS TAKEN AS INIT
   function automatic state_e decode_state(input state_e state);
