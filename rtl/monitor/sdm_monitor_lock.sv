@@ -71,22 +71,89 @@ module sdm_monitor_lock
     quad_y_r <= saturate((2 * QUAD_W + 2)'(symbol_q));
   end
 
-  logic signed [2*QUAD_W-1:0] square_x_r;
-  logic signed [2*QUAD_W-1:0] square_y_r;
-  logic signed [2*QUAD_W-1:0] cross_r;
+  // Square parts
+  // Every square is cut at CUT into a signed high and an unsigned low half, so that
+  // s^2 = h^2 2^(2 CUT) + h l 2^(CUT + 1) + l^2. The first and the last of the three small
+  // products do not overlap and are placed side by side. The cross product x y is formed
+  // as x times the high and the low half of y.
+  localparam int CUT = QUAD_W / 2;  // low half width
+  localparam int HIGH_W = QUAD_W - CUT;
+  localparam int MIDDLE_W = HIGH_W + CUT + 1;
+  localparam int PART_W = QUAD_W + HIGH_W;  // both cross parts fit
+  localparam int PRODUCT_W = 2 * QUAD_W;
+
+  typedef struct packed {
+    logic [2*HIGH_W-2:0]        high;    // h^2, at most 2^(2 HIGH_W - 2)
+    logic signed [MIDDLE_W-1:0] middle;  // h l
+    logic [2*CUT-1:0]           low;     // l^2
+  } square_parts_t;
+
+  typedef struct packed {
+    logic [PRODUCT_W-1:0] sum;
+    logic [PRODUCT_W-1:0] carry;
+  } redundant_t;
+
+  function automatic square_parts_t square_parts(logic signed [QUAD_W-1:0] value);
+    logic signed [HIGH_W-1:0] high;
+    logic [CUT-1:0] low;
+    square_parts_t result;
+    high = value[QUAD_W-1:CUT];
+    low = value[CUT-1:0];
+    result.high = (2 * HIGH_W - 1)'($unsigned((2 * HIGH_W)'(high) * (2 * HIGH_W)'(high)));
+    result.middle = MIDDLE_W'(high) * $signed({1'b0, low});
+    result.low = (2 * CUT)'(low) * (2 * CUT)'(low);
+    return result;
+  endfunction
+
+  function automatic redundant_t compress(logic [PRODUCT_W-1:0] a, logic [PRODUCT_W-1:0] b,
+                                          logic [PRODUCT_W-1:0] c);
+    redundant_t result;
+    result.sum   = a ^ b ^ c;
+    result.carry = ((a & b) | (a & c) | (b & c)) << 1;
+    return result;
+  endfunction
+
+  // Difference of two squares
+  // The four terms are reduced in carry-save form ahead of the one carry-propagate add.
+  // Each subtracted term enters inverted, and its +1 takes the free bit 0 of a carry word.
+  function automatic logic signed [PRODUCT_W-1:0] difference(square_parts_t plus,
+                                                             square_parts_t minus);
+    logic [PRODUCT_W-1:0] plus_outer;
+    logic [PRODUCT_W-1:0] plus_middle;
+    logic [PRODUCT_W-1:0] minus_outer;
+    logic [PRODUCT_W-1:0] minus_middle;
+    redundant_t first;
+    redundant_t second;
+    plus_outer = PRODUCT_W'({plus.high, plus.low});
+    plus_middle = PRODUCT_W'($signed(plus.middle)) << (CUT + 1);
+    minus_outer = PRODUCT_W'({minus.high, minus.low});
+    minus_middle = PRODUCT_W'($signed(minus.middle)) << (CUT + 1);
+    first = compress(plus_outer, plus_middle, ~minus_outer);
+    first.carry[0] = 1'b1;
+    second = compress(first.sum, first.carry, ~minus_middle);
+    second.carry[0] = 1'b1;
+    return $signed(second.sum + second.carry);
+  endfunction
+
+  square_parts_t parts_x_r;
+  square_parts_t parts_y_r;
+  logic signed [PART_W-1:0] cross_high_r;
+  logic signed [PART_W-1:0] cross_low_r;
 
   always_ff @(posedge i_clk) begin
-    square_x_r <= quad_x_r * quad_x_r;
-    square_y_r <= quad_y_r * quad_y_r;
-    cross_r <= quad_x_r * quad_y_r;
+    parts_x_r <= square_parts(quad_x_r);
+    parts_y_r <= square_parts(quad_y_r);
+    cross_high_r <= PART_W'(quad_x_r) * PART_W'($signed(quad_y_r[QUAD_W-1:CUT]));
+    cross_low_r <= PART_W'(quad_x_r) * PART_W'($signed({1'b0, quad_y_r[CUT-1:0]}));
   end
 
-  logic signed [2*QUAD_W-1:0] quad_u_r;
-  logic signed [2*QUAD_W-1:0] quad_v_r;
+  // Second power
+  logic signed [PRODUCT_W-1:0] quad_u_r;
+  logic signed [PRODUCT_W-1:0] quad_v_r;
 
   always_ff @(posedge i_clk) begin
-    quad_u_r <= square_x_r - square_y_r;
-    quad_v_r <= cross_r;
+    quad_u_r <= difference(parts_x_r, parts_y_r);
+    quad_v_r <= (PRODUCT_W'(cross_high_r) <<< CUT) + PRODUCT_W'(cross_low_r);
   end
 
   // The v shift is one less, which doubles x y
@@ -101,16 +168,17 @@ module sdm_monitor_lock
     quad_vs_r <= saturate((2 * QUAD_W + 2)'(quad_v_r >>> (quad_k - 4'd1)));
   end
 
-  logic signed [2*QUAD_W-1:0] quad_uu_r;
-  logic signed [2*QUAD_W-1:0] quad_vv_r;
+  // Fourth power
+  square_parts_t parts_u_r;
+  square_parts_t parts_v_r;
 
   always_ff @(posedge i_clk) begin
-    quad_uu_r <= quad_us_r * quad_us_r;
-    quad_vv_r <= quad_vs_r * quad_vs_r;
+    parts_u_r <= square_parts(quad_us_r);
+    parts_v_r <= square_parts(quad_vs_r);
   end
 
   always_ff @(posedge i_clk) begin
-    o_quad <= quad_uu_r - quad_vv_r;
+    o_quad <= difference(parts_u_r, parts_v_r);
   end
 
   // WINDOW END
@@ -172,6 +240,15 @@ module sdm_monitor_lock
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_pass && o_fail));
   false_lock_fails :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_false |-> o_fail);
+
+  second_power_full_width :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      quad_u_r == $past(quad_x_r, 2) * $past(quad_x_r, 2) - $past(quad_y_r, 2) * $past(quad_y_r, 2)
+      && quad_v_r == $past(quad_x_r, 2) * $past(quad_y_r, 2));
+
+  fourth_power_full_width :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_quad == $past(quad_us_r, 2) * $past(quad_us_r, 2) - $past(quad_vs_r, 2) * $past(quad_vs_r, 2));
 `endif
 
 endmodule
