@@ -956,6 +956,77 @@ and gain product, the statistics' error square, the coarse estimator's
 products and the monitor's fourth-power lock detector. Of these, only the
 coarse estimator's product failed in the second full run (-97.5 ps).
 
+Lock detector and statistics squares
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The monitor's lock detector and the carrier statistics' error square are
+now split as well, at unchanged latency (``doc/datapath/monitor.rst``,
+Fourth-power lock detector, and ``doc/datapath/carrier.rst``, Detector
+statistics). Each 16-bit square is formed from its 8-bit halves as h^2,
+h l and l^2, and x y as x times the two halves of y. The stage after the
+products reduces the two squares of u or z in carry-save form ahead of
+its one add, and the statistics reduce the square and the low word of
+their sum the same way. Assertions compare each result with the
+full-width product.
+
+Each unit was run with ``make synth SYNTH_TOP=<top>`` on a loaded
+machine, and the slack of each stage was read from the repaired netlist,
+one path per endpoint, as above.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 16 16 14 14 20
+
+   * - Build
+     - WNS as synthesized
+     - WNS after repair
+     - Failing after repair
+     - Cells
+     - Run time
+   * - ``sdm_monitor``
+     - +247.1 ps
+     - +247.1 ps
+     - 0
+     - 33,550
+     - 11 min
+   * - ``sdm_carrier``
+     - -101.2 ps
+     - -101.2 ps
+     - 4 bits of one register
+     - 95,413
+     - 18 min
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - Split multiply
+     - Products
+     - Sum
+     - Unit run
+   * - Lock detector, x^2, y^2 and x y
+     - +623.2, +639.1 ps (squares), +501.7 ps (x y)
+     - +640.8 ps (u), +682.6 ps (v)
+     - ``sdm_monitor``
+   * - Lock detector, us^2 and vs^2
+     - +762.4 ps
+     - +599.0 ps (z)
+     - ``sdm_monitor``
+   * - Statistics, error square
+     - +720.7 ps
+     - +302.3 ps (low word)
+     - ``sdm_carrier``
+
+The worst path of ``sdm_monitor`` is still the drift detector's term
+product from the ``i_dec_i`` port (``u_drift.cross_qi_r``). The failing
+endpoints of ``sdm_carrier`` are again the DD terms from the decision
+ports (``term_i_r`` -101.2 ps, ``term_q_r`` +6.9 ps), which start at the
+slicer's output register inside ``sdm_top``. In this run the part
+products of the error rotation have +174.4 ps (``u_rotate_error.cos_i_r``
+to ``i_cos_high_r``), against +214.0 ps in the run above with the rotator
+unchanged, which is mapping noise of the kind described under the second run.
+The full design has not been run on this change.
+
 Gate-level simulation
 ---------------------
 

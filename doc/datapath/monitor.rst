@@ -146,8 +146,7 @@ Every job forms its term z from the decision a and the error e.
    z  = us^2 - vs^2
 
 sat16 saturates to [-32768, 32767]. z is Re(q^4) / 2^(2 K), and its
-magnitude stays below 2^31. The terms are summed over a lock window of
-2^W[MOD] jobs of the channel.
+magnitude stays below 2^31.
 
 Each square of x, y, us and vs is cut into the signed high 8 bits h and
 the unsigned low 8 bits l, so that s^2 = h^2 2^16 + h l 2^9 + l^2, and x y
@@ -155,6 +154,8 @@ is formed as x times the high and the low 8 bits of y. The small products
 are registered. The next cycle reduces the four terms of u (or of z) in
 carry-save form ahead of one add, and adds the two parts of x y with a
 shift. z is ready 6 cycles after the decision and the error, as before.
+
+The terms are summed over a lock window of 2^W[MOD] jobs of the channel.
 
 ::
 

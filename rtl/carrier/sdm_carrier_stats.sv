@@ -23,11 +23,11 @@ module sdm_carrier_stats
   // e^2 = h^2 2^(2 CUT) + h l 2^(CUT + 1) + l^2. The first and the last of the three small
   // products do not overlap and are placed side by side.
   localparam int CUT = PERR_W / 2;  // low half width
-  localparam int HIGH_HALF_W = PERR_W - CUT;
-  localparam int MIDDLE_W = HIGH_HALF_W + CUT + 1;
+  localparam int UPPER_W = PERR_W - CUT;
+  localparam int MIDDLE_W = UPPER_W + CUT + 1;
 
   typedef struct packed {
-    logic [2*HIGH_HALF_W-2:0]   high;    // h^2, at most 2^(2 HIGH_HALF_W - 2)
+    logic [2*UPPER_W-2:0]       high;    // h^2, at most 2^(2 UPPER_W - 2)
     logic signed [MIDDLE_W-1:0] middle;  // h l
     logic [2*CUT-1:0]           low;     // l^2
   } square_parts_t;
@@ -38,13 +38,12 @@ module sdm_carrier_stats
   } redundant_t;
 
   function automatic square_parts_t square_parts(logic signed [PERR_W-1:0] value);
-    logic signed [HIGH_HALF_W-1:0] high;
+    logic signed [UPPER_W-1:0] high;
     logic [CUT-1:0] low;
     square_parts_t result;
     high = value[PERR_W-1:CUT];
     low = value[CUT-1:0];
-    result.high = (2 * HIGH_HALF_W - 1)'($unsigned(
-        (2 * HIGH_HALF_W)'(high) * (2 * HIGH_HALF_W)'(high)));
+    result.high = (2 * UPPER_W - 1)'($unsigned((2 * UPPER_W)'(high) * (2 * UPPER_W)'(high)));
     result.middle = MIDDLE_W'(high) * $signed({1'b0, low});
     result.low = (2 * CUT)'(low) * (2 * CUT)'(low);
     return result;
@@ -53,8 +52,7 @@ module sdm_carrier_stats
   // The square and the low word are reduced in carry-save form ahead of the one
   // carry-propagate add. The middle part may be negative, and its sign extension wraps
   // out of the LOW_W + 1 bits, because the whole sum is below 2^(LOW_W + 1).
-  function automatic logic [LOW_W:0] add_square(logic [LOW_W-1:0] low_word,
-                                                square_parts_t parts);
+  function automatic logic [LOW_W:0] add_square(logic [LOW_W-1:0] low_word, square_parts_t parts);
     logic [LOW_W:0] outer;
     logic [LOW_W:0] middle;
     redundant_t reduced;
@@ -125,9 +123,16 @@ module sdm_carrier_stats
   // ASSERTIONS
 `ifndef SYNTHESIS
   // The unit has no reset, so the check is on the inputs, for which the split must hold alike.
+  logic [LOW_W:0] full_sum;
+
+  assign full_sum = {1'b0, i_stats.squares[LOW_W-1:0]} + $unsigned(
+      (LOW_W + 1)'(i_err) * (LOW_W + 1)'(i_err)
+  );
+
   square_full_width :
-  assert property (@(posedge i_clk) add_square(i_stats.squares[LOW_W-1:0], square_parts(i_err)) ==
-      {1'b0, i_stats.squares[LOW_W-1:0]} + $unsigned((LOW_W + 1)'(i_err) * (LOW_W + 1)'(i_err)));
+  assert property (@(posedge i_clk) add_square(
+      i_stats.squares[LOW_W-1:0], square_parts(i_err)
+  ) == full_sum);
 `endif
 
 endmodule

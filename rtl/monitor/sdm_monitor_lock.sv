@@ -241,14 +241,30 @@ module sdm_monitor_lock
   false_lock_fails :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_false |-> o_fail);
 
+  function automatic logic signed [PRODUCT_W-1:0] full_difference(logic signed [QUAD_W-1:0] plus,
+                                                                  logic signed [QUAD_W-1:0] minus);
+    return PRODUCT_W'(plus) * PRODUCT_W'(plus) - PRODUCT_W'(minus) * PRODUCT_W'(minus);
+  endfunction
+
+  function automatic logic signed [PRODUCT_W-1:0] full_product(logic signed [QUAD_W-1:0] a,
+                                                               logic signed [QUAD_W-1:0] b);
+    return PRODUCT_W'(a) * PRODUCT_W'(b);
+  endfunction
+
   second_power_full_width :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      quad_u_r == $past(quad_x_r, 2) * $past(quad_x_r, 2) - $past(quad_y_r, 2) * $past(quad_y_r, 2)
-      && quad_v_r == $past(quad_x_r, 2) * $past(quad_y_r, 2));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) quad_u_r == full_difference(
+      $past(quad_x_r, 2), $past(quad_y_r, 2)
+  ));
+
+  cross_full_width :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) quad_v_r == full_product(
+      $past(quad_x_r, 2), $past(quad_y_r, 2)
+  ));
 
   fourth_power_full_width :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_quad == $past(quad_us_r, 2) * $past(quad_us_r, 2) - $past(quad_vs_r, 2) * $past(quad_vs_r, 2));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_quad == full_difference(
+      $past(quad_us_r, 2), $past(quad_vs_r, 2)
+  ));
 `endif
 
 endmodule
