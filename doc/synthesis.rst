@@ -969,6 +969,12 @@ its one add, and the statistics reduce the square and the low word of
 their sum the same way. Assertions compare each result with the
 full-width product.
 
+The unit tests that cover them (``monitor_lock``,
+``monitor_lock_detector``, ``monitor_phase_hit``, ``monitor_random``,
+``monitor_slip``, ``monitor_drift``, ``carrier_loop`` and
+``carrier_scurve``) and the top-level model tests ``topmodel_track``,
+``topmodel_bitexact`` and ``topmodel_early_lock`` pass unchanged.
+
 Each unit was run with ``make synth SYNTH_TOP=<top>`` on a loaded
 machine, and the slack of each stage was read from the repaired netlist,
 one path per endpoint, as above.
