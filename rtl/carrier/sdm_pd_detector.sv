@@ -17,7 +17,7 @@ module sdm_pd_detector
 
   localparam int LATENCY = 5;
   localparam int POWER_W = 2 * DATA_W;
-  localparam int CROSS_W = DATA_W;  // q_Q - q_I or q_Q + q_I, see below
+  localparam int CROSS_W = DATA_W;  // q_Q - q_I or q_Q + q_I
   localparam int GAIN_S_W = PD_GAIN_W + 1;
   localparam int PRODUCT_W = CROSS_W + PD_GAIN_W;  // the gain is at most 2^(PD_GAIN_W - 1)
   localparam int ROUND_SHIFT = 12;
@@ -236,9 +236,11 @@ module sdm_pd_detector
   idle_output_zero :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid && !o_active |-> o_err == '0);
   cross_in_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) cross_sum[CROSS_W] == cross_sum[CROSS_W-1]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      cross_sum[CROSS_W] == cross_sum[CROSS_W-1]);
   gain_in_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) gain_r <= PD_GAIN_W'(2 ** (PD_GAIN_W - 1)));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      gain_r <= PD_GAIN_W'(2 ** (PD_GAIN_W - 1)));
   fixed_latency :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> ##LATENCY o_valid);
 `endif
