@@ -749,6 +749,59 @@ rounding half as a constant third operand beside its saturation. Neither
 unit has an endpoint under 200 ps. The hold WNS of ``sdm_timing``
 (-30.0 ps) is at the unit's ports, from the early input delay. The full
 design has not been run on this change.
+Two-stage PD detector multiplies
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The PD detector's I, Q and tau squares and its gain product were single
+stages with products of 32 bits. They are now split at bit 8 as set out
+in ``doc/datapath/carrier.rst`` (Polarity-decision detector), with the
+latency of 5 cycles and every output unchanged, so the carrier's offsets
+and the context windows are as before. The carrier unit tests that cover
+the PD (``carrier_detector_arithmetic``, ``carrier_detectors``,
+``carrier_pd_tau_counts``, ``carrier_pd_scurve``,
+``carrier_pd_linear_range``, ``carrier_pd_starvation``,
+``carrier_scurve``, ``carrier_pullin``, ``carrier_loop``),
+``topmodel_track`` and ``topmodel_bitexact`` pass.
+
+``make synth SYNTH_TOP=sdm_carrier`` gave 92,545 cells and 14,432.5 um2,
+with WNS +185.7 ps both as synthesized and after ``repair_design`` (the
+coarse estimator's CORDIC) and no failing endpoint. The run took 11
+minutes on a loaded machine. The PD stages have the slack below after
+repair, the worst endpoint of each register group, from the same netlist
+and the flow's ``repair_design`` with every endpoint listed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 44 26
+
+   * - Stage
+     - Registers
+     - Slack
+   * - Square parts
+     - ``u_pd.parts_i_r``, ``parts_q_r``, ``parts_tau_r``
+     - +684.6 ps
+   * - Power, carry-save and add
+     - ``u_pd.power_r``
+     - +256.2 ps
+   * - Gate
+     - ``u_pd.gate_r``
+     - +752.7 ps
+   * - Gain parts
+     - ``u_pd.gain_high_r``, ``gain_low_r``
+     - +319.2 ps
+   * - Product sign
+     - ``u_pd.negative_r``
+     - +1,198.3 ps
+   * - Rounding, carry-save and add
+     - ``u_pd.rounded_r``
+     - +436.1 ps
+   * - Gate compare
+     - ``u_pd.active_r``
+     - +1,165.5 ps
+   * - Saturation and output
+     - ``u_pd.o_err``
+     - +1,449.5 ps
+
 Two-stage equalizer multiplies
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
