@@ -1003,11 +1003,11 @@ parts, so it cannot be the carry in of the add, and no part product has a
 free bit there. Removing it needs a carry-save stage or one more cycle,
 which moves the AGC latency and the sample-side offsets.
 
-Several multiplies of the carrier and the monitor are still single stages
-with products wider than 24 bits: the PD detector's squares, power gate
-and gain product, the statistics' error square, the coarse estimator's
-products and the monitor's fourth-power lock detector. Of these, only the
-coarse estimator's product failed in the second full run (-97.5 ps).
+The coarse estimator's products are the only multiplies of the carrier
+that are still single stages with products wider than 24 bits. They failed
+in the second full run (-97.5 ps). The PD detector, the statistics' error
+square and the monitor's fourth-power lock detector are split, as the next
+sections describe.
 
 Lock detector and statistics squares
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
