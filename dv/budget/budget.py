@@ -12,15 +12,12 @@ sys.path.insert(0, os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 from model import gen_case  # noqa: E402
 from model.carrier_loop import GEAR_ACQ, GEAR_NARROW, GEAR_TRACK  # noqa: E402
 from model.constellation import points  # noqa: E402
-from model.eq import EQ_CMA, EQ_DD, EQ_FREEZE  # noqa: E402
+from model.eq import EQ_CMA, EQ_DD, EQ_FREEZE, SPIKE  # noqa: E402
 from model.monitor import Monitor, ST_TRACK  # noqa: E402
 from model.samplepath import SamplePath, timing_fields  # noqa: E402
 from model.sched import CMD_TRACK_ON  # noqa: E402
 from model.symbolpath import SymbolPath, carrier_cfg  # noqa: E402
 from model.twin import sample_path as twin_sample_path  # noqa: E402
-
-sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
-from lms import rrc_start_taps  # noqa: E402
 
 # Register reset values
 EQ_STEP = 0x7000C988
@@ -155,16 +152,9 @@ def run_case(job):
     path.gears = [(at, agc_loop, timing_loop) for at, _, _, timing_loop, agc_loop in gears]
     t2 = path.run(samples)
 
+    eq_anchor = 0 if settings.get("start_taps") == "rrc" else SPIKE
     symbols = SymbolPath(mod, carrier_cfg(mod, freq_window=2**28), eq_step=settings["eq_step"],
-                         profile=settings["profile"])
-    if settings.get("start_taps") == "rrc":
-        equalizer = symbols.eq
-        reference_reset = equalizer.reset
-
-        def rrc_reset():
-            reference_reset()
-            equalizer.ffe = rrc_start_taps()
-        equalizer.reset = rrc_reset
+                         profile=settings["profile"], eq_anchor=eq_anchor)
     monitor = Monitor()
     monitor_cfg = {"mod": mod, "mer_lock": 0, "mer_loss": 0, "dwell": 1, "occ_radius": 16,
                    "occ_thresh": 0}

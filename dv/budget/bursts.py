@@ -12,11 +12,11 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 from budget import AGC_LOOP, EQ_STEP, PROFILE, TIMING_LOOP, BudgetSamplePath  # noqa: E402
 from frontend import half_stream, quarter_stream  # noqa: E402
-from lms import LEVEL, anchor, geared_step, rrc_start_taps  # noqa: E402
+from lms import LEVEL, anchor, geared_step  # noqa: E402
 from model import gen_case  # noqa: E402
 from model.carrier_loop import GEAR_ACQ, GEAR_NARROW, GEAR_TRACK  # noqa: E402
 from model.constellation import points  # noqa: E402
-from model.eq import EQ_CMA, EQ_DD, ONE  # noqa: E402
+from model.eq import EQ_CMA, EQ_DD, ONE, SPIKE  # noqa: E402
 from model.symbolpath import SymbolPath, carrier_cfg  # noqa: E402
 
 WINDOW = 32  # symbols of the error average that marks a burst
@@ -108,15 +108,8 @@ def run(job):
 
     def symbol_side(genie_map):
         symbols = SymbolPath(mod, carrier_cfg(mod, freq_window=2**28),
-                             eq_step=geared_step(eq_step, 0), profile=PROFILE)
-        if init == "rrc":
-            equalizer = symbols.eq
-            reference_reset = equalizer.reset
-
-            def rrc_reset():
-                reference_reset()
-                equalizer.ffe = rrc_start_taps()
-            equalizer.reset = rrc_reset
+                             eq_step=geared_step(eq_step, 0), profile=PROFILE,
+                             eq_anchor=0 if init == "rrc" else SPIKE)
         log = {key: [] for key in ("err", "dfe", "decision", "phase", "freq", "ffe", "ffe_step",
                                    "outband", "rotation", "diverge")}
         previous = None

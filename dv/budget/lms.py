@@ -12,7 +12,7 @@ sys.path.insert(0, os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 from frontend import half_stream, quarter_stream  # noqa: E402
 from model import gen_case  # noqa: E402
 from model.constellation import points  # noqa: E402
-from model.eq import EQ_CMA, EQ_DD, ONE, REFERENCE, TAPS, Equalizer  # noqa: E402
+from model.eq import EQ_CMA, EQ_DD, ONE, REFERENCE, SPIKE, TAPS, Equalizer  # noqa: E402
 from model.fixed import rnd, sat  # noqa: E402
 from model.slicer import slice_point  # noqa: E402
 
@@ -99,7 +99,7 @@ def run(job):
         return error
     lag = min(range(0, 12), key=short)
 
-    eq = Equalizer()
+    eq = Equalizer(SPIKE)
     if start == "rrc":
         eq.ffe = rrc_start_taps(filter_rolloff)
     if start == "ls":
@@ -126,7 +126,7 @@ def run(job):
                       for t in eq.ffe]
         x_mid = (int(round(mid[n].real)), int(round(mid[n].imag)))
         x_on = (int(round(ontime[n].real)), int(round(ontime[n].imag)))
-        y, _ = eq.filter(x_mid, x_on, mode, geared_step(eq_step, n))
+        y, _ = eq.filter(x_mid, x_on, mode, geared_step(eq_step, n), eq_anchor=SPIKE)
         if anchored:
             anchor(eq)
         outputs.append(complex(*y))

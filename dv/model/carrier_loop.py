@@ -75,7 +75,7 @@ class CarrierLoop:
         self.centre = 0
         self.dev = 0  # Q32.16
         self.freq = 0
-        self.previous = (0, 0)  # y(n-1)
+        self.previous = (0, 0)  # x(n-1)
         self.average = (0, 0)  # R
         self.coarse = 0
         self.symbols = 0
@@ -83,20 +83,21 @@ class CarrierLoop:
         self.sum = 0
         self.sumsq = 0
 
-    def derotate(self, y, y_mid, cfg, reinit=False):
-        """Rotator and coarse estimator of one job. Returns z."""
+    def derotate(self, y, centre, cfg, reinit=False):
+        """Rotator and coarse estimator of one job, centre the FFE's (x_c,m, x_c). Returns z."""
         if reinit:
             self.reset()
         phase = (cfg["scurve_phase"] << 16) if cfg["scurve"] else self.phase
         self.sine, self.cosine = sincos(phase)
 
-        # Lag-T/2 autocorrelation
-        (m_i, m_q), (p_i, p_q), (o_i, o_q) = y_mid, self.previous, y
+        # Lag-T/2 autocorrelation of the FFE input
+        (m_i, m_q), (o_i, o_q) = centre
+        p_i, p_q = self.previous
         r_i = trunc(m_i * p_i, 3) + trunc(m_q * p_q, 3) + trunc(o_i * m_i, 3) + trunc(o_q * m_q, 3)
         r_q = trunc(m_q * p_i, 3) - trunc(m_i * p_q, 3) + trunc(o_q * m_i, 3) - trunc(o_i * m_q, 3)
         a_i, a_q = self.average
         self.average = (a_i + trunc(r_i - a_i, 10), a_q + trunc(r_q - a_q, 10))
-        self.previous = y
+        self.previous = (o_i, o_q)
         self.coarse = cordic_angle(*self.average)
         return rotate(y, self.sine, self.cosine)
 

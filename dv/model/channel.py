@@ -118,7 +118,7 @@ class Channel:
         self.samplepath = SamplePath(s["rate_plan"], s["nco_inc"], s["mod"], self.globals["agc_loop"],
                                      self.globals["timing_loop"], s["los_power"],
                                      self.globals["agc_track"])
-        self.equalizer = Equalizer()
+        self.equalizer = Equalizer(self.globals["eq_anchor"])
         self.carrier = CarrierLoop()
         self.monitor = Monitor()
         self.recovery = Recovery()
@@ -165,10 +165,10 @@ class Channel:
             self.stats = None
 
         # Equalizer, rotator, slicer and carrier loop
-        y, y_mid = self.equalizer.filter((mid["i"], mid["q"]), (ontime["i"], ontime["q"]),
-                                         ctl["eq_mode"], g["eq_step"], reinit,
-                                         g["eq_anchor"], s["mod"])
-        z = self.carrier.derotate(y, y_mid, carrier_cfg, reinit)
+        y, centre = self.equalizer.filter((mid["i"], mid["q"]), (ontime["i"], ontime["q"]),
+                                          ctl["eq_mode"], g["eq_step"], reinit,
+                                          g["eq_anchor"], s["mod"])
+        z = self.carrier.derotate(y, centre, carrier_cfg, reinit)
         q = self.equalizer.slicer_input(z)
         decision, err = slice_point(q[0], q[1], s["mod"])
         loop = self.carrier.update(q, decision, err, ctl, carrier_cfg,

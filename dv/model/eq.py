@@ -12,6 +12,34 @@ EQ_FREEZE, EQ_CMA, EQ_DD = 0, 1, 2
 
 ANCHOR_DEFAULT = (14, 14, 14, 14, 14, 14, 14, 14)  # turn shift s by modulation
 ANCHOR_OFF = 31
+SPIKE = 1 << 8  # EQ_ANCHOR bit 8, tap 8 alone as the reset taps
+
+START_ROLLOFF = 0.15
+
+
+def rrc(t, rolloff):
+    """Unit-energy RRC pulse, t in symbols."""
+    if t == 0:
+        return 1 - rolloff + 4 * rolloff / math.pi
+    numerator = (math.sin(math.pi * t * (1 - rolloff))
+                 + 4 * rolloff * t * math.cos(math.pi * t * (1 + rolloff)))
+    return numerator / (math.pi * t * (1 - (4 * rolloff * t) ** 2))
+
+
+def start_taps(rolloff=START_ROLLOFF):
+    """RRC matched filter at T/2, tap 8 on the symbol centre, unit gain on the sampled pulse."""
+    pulse = [rrc((k - REFERENCE) / 2, rolloff) for k in range(TAPS)]
+    energy = sum(value * value for value in pulse)
+    return tuple((math.floor(ONE * value / energy + 0.5), 0) for value in pulse)
+
+
+START_TAPS = start_taps()
+SPIKE_TAPS = tuple((ONE, 0) if k == REFERENCE else (0, 0) for k in range(TAPS))
+
+
+def reset_taps(eq_anchor):
+    """The FFE reset taps that SPIKE selects."""
+    return list(SPIKE_TAPS if eq_anchor & SPIKE else START_TAPS)
 
 
 def cma_constants(mod):
@@ -53,30 +81,52 @@ def leak(tap, shift):
 class Equalizer:
     """One channel's FFE and DFE."""
 
-    def __init__(self):
-        self.reset()
+    def __init__(self, eq_anchor=0):
+        self.reset(eq_anchor)
 
-    def reset(self):
-        self.ffe = [(0, 0)] * TAPS
-        self.ffe[REFERENCE] = (ONE, 0)
+    def reset(self, eq_anchor=0):
+        self.reset_taps(eq_anchor)
+        self.reset_lines()
+        self.reset_errors()
+
+    # RESET VALUES BY RAM
+
+    def reset_taps(self, eq_anchor):
+        self.ffe = reset_taps(eq_anchor)
+
+    def reset_lines(self):
         self.line = [(0, 0)] * TAPS  # x[0] newest
         self.dfe = [(0, 0)] * TAPS
         self.decisions = [(0, 0)] * TAPS  # a(n-2) to a(n-17)
-        self.newest = (0, 0)  # a(n-1)
+
+    def reset_errors(self):
         self.s = (0, 0)
         self.mu_s = 0
         self.e_d = (0, 0)
         self.mu_d = 0
+        self.newest = (0, 0)  # a(n-1)
         self.count = 0
         self.pending_reset = False
 
-    def filter(self, mid, ontime, mode, eq_step, reinit=False, eq_anchor=0, mod=0):
-        """Tap update and filters of one job. Returns (y, y_m)."""
+    def filter(self, mid, ontime, mode, eq_step, reinit=False, eq_anchor=0, mod=0, bad_parity=()):
+        """Tap update and filter of one job. Returns y and the centre pair (x_c,m, x_c).
+
+        bad_parity names the RAMs (4, 5, 6) whose read this job finds with
+        bad parity. A reinit ignores them.
+        """
+        self.parity_err = False
         if reinit:
-            self.reset()
+            self.reset(eq_anchor)
+        elif bad_parity:
+            self.parity_err = True
+            if 4 in bad_parity:
+                self.reset_taps(eq_anchor)
+            if 5 in bad_parity:
+                self.reset_lines()
+            if 6 in bad_parity:
+                self.reset_errors()
         if self.pending_reset:
-            self.ffe = [(0, 0)] * TAPS
-            self.ffe[REFERENCE] = (ONE, 0)
+            self.ffe = reset_taps(eq_anchor)
             self.dfe = [(0, 0)] * TAPS
             self.s = self.e_d = (0, 0)
             self.mu_s = self.mu_d = 0
@@ -121,19 +171,15 @@ class Equalizer:
         self.dfe_line = [self.newest] + self.decisions[:15]
         self.decisions = self.dfe_line
 
-        # FFE outputs
-        y_r = y_i = m_r = m_i = 0
+        # FFE output
+        y_r = y_i = 0
         for k in range(TAPS):
             w_r, w_i = at_multiplier(self.ffe[k])
             x_r, x_i = d[k]
             y_r += trunc(w_r * x_r, 6) - trunc(w_i * x_i, 6)
             y_i += trunc(w_r * x_i, 6) + trunc(w_i * x_r, 6)
-            c_r, c_i = trunc(w_r, 6), trunc(w_i, 6)
-            x_r, x_i = trunc(d[k + 1][0], 4), trunc(d[k + 1][1], 4)
-            m_r += c_r * x_r - c_i * x_i
-            m_i += c_r * x_i + c_i * x_r
         self.y = (sat(rnd(y_r, 8), 16), sat(rnd(y_i, 8), 16))
-        return self.y, (sat(rnd(m_r, 4), 16), sat(rnd(m_i, 4), 16))
+        return self.y, (d[REFERENCE + 1], d[REFERENCE])
 
     def dfe_output(self):
         acc_r = acc_i = 0

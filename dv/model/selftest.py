@@ -1,7 +1,9 @@
 #!/usr/bin/env python3
 import argparse
+import importlib.util
 import math
 import os
+import re
 import sys
 
 import numpy as np
@@ -355,15 +357,17 @@ def test_slicer():
 def test_eq():
     rng = np.random.default_rng(21)
 
-    # Reference taps pass the on-time sample of four symbols back
-    unit = eq.Equalizer()
-    pairs = [tuple(map(int, rng.integers(-20000, 20000, size=2))) for _ in range(40)]
-    for n in range(0, 40, 2):
-        y, y_m = unit.filter(pairs[n], pairs[n + 1], eq.EQ_FREEZE, 0)
-        if n >= 8:
-            check(y == pairs[n - 8 + 1], f"eq flat channel y {y}, expected {pairs[n - 7]}")
-            expected = tuple(16 * (v >> 4) for v in pairs[n - 8])
-            check(y_m == expected, f"eq flat channel y_m {y_m}, expected {expected}")
+    # Tap 8 alone passes the on-time sample of four symbols back, and the centre pair is the input
+    for eq_anchor in (eq.SPIKE, 0):
+        unit = eq.Equalizer(eq_anchor)
+        pairs = [tuple(map(int, rng.integers(-20000, 20000, size=2))) for _ in range(40)]
+        for n in range(0, 40, 2):
+            y, centre = unit.filter(pairs[n], pairs[n + 1], eq.EQ_FREEZE, 0, eq_anchor=eq_anchor)
+            if n >= 8:
+                expected = (pairs[n - 8], pairs[n - 7])
+                check(centre == expected, f"eq centre pair {centre}, expected {expected}")
+            if n >= 8 and eq_anchor:
+                check(y == pairs[n - 7], f"eq flat channel y {y}, expected {pairs[n - 7]}")
 
     for trial in range(200):
         unit = eq.Equalizer()
@@ -388,7 +392,7 @@ def test_eq():
         shift = None if anchor == 31 else anchor or 14
         theta = np.angle(w0[eq.REFERENCE])
         direction = 0 if shift is None else -np.sign(np.sin(4 * theta))
-        y, y_m = unit.filter(mid, ontime, eq.EQ_DD, 0, eq_anchor=anchor, mod=mod)
+        y, centre = unit.filter(mid, ontime, eq.EQ_DD, 0, eq_anchor=anchor, mod=mod)
 
         # LMS steps and the anchor turn in floating point, stored taps in units of 2^-22
         w1 = w0 - np.conj(x0) * s0 / 2**(4 + mu_s) / 2**22
@@ -405,9 +409,8 @@ def test_eq():
         w16 = np.array([complex(*eq.at_multiplier(t)) for t in unit.ffe]) / 2**14
         ideal = np.sum(w16 * d[:16])
         check(abs(complex(*y) - ideal) <= 1 + 16 * 2 * 2**-8 * 16, f"eq y {y}, ideal {ideal:.1f}")
-        ideal_m = np.sum(w16 * d[1:17])
-        bound = 1 + np.sum(np.abs(d[1:17]) * 2**-8 * 2 + 16 * 2 * np.abs(w16))
-        check(abs(complex(*y_m) - ideal_m) <= bound, f"eq y_m {y_m}, ideal {ideal_m:.1f}")
+        check(centre == (unit.line[9], unit.line[8]) and complex(*centre[1]) == x0[6]
+              and complex(*centre[0]) == x0[7], f"eq centre pair {centre}, line {x0[6:8]}")
         dfe_line = np.concatenate([[complex(1, -3)], a0[:15]])
         b16 = np.array([complex(*eq.at_multiplier(t)) for t in unit.dfe]) / 2**14
         dfe_ideal = np.sum(b16 * dfe_line) * 512
@@ -505,9 +508,13 @@ def test_anchor():
     unit.ffe[eq.REFERENCE] = tap_at(10)
     unit.pending_reset = True
     anchor_job(unit, eq.EQ_CMA, 0)
+    check(unit.ffe == list(eq.START_TAPS), "a reset job turned the start taps")
+    unit.ffe[eq.REFERENCE] = tap_at(10)
+    unit.pending_reset = True
+    anchor_job(unit, eq.EQ_CMA, eq.SPIKE)
     check(unit.ffe[eq.REFERENCE] == (eq.ONE, 0) and all(tap == (0, 0) for k, tap in
                                                        enumerate(unit.ffe) if k != eq.REFERENCE),
-          "a reset job turned its taps")
+          "a reset job turned tap 8 alone")
 
     # With no error the reference tap settles on the axis within one turn step
     unit = eq.Equalizer()
@@ -519,6 +526,240 @@ def test_anchor():
     check(angles[0] < 10 and abs(angles[-1]) <= np.degrees(2.0**-8) * 1.01
           and abs(angles[-1] - angles[-2]) <= np.degrees(2.0**-8) * 1.01,
           f"reference tap did not settle on the axis: {angles[0]:.3f} to {angles[-1]:.4f} deg")
+
+
+# EQUALIZER START TAPS
+
+ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+
+
+def rrc_from_spectrum(t, rolloff):
+    """Unit-energy RRC pulse as the inverse transform of the root of the raised-cosine spectrum."""
+    flat = (1 - rolloff) / 2
+    edge = (1 + rolloff) / 2
+    if t == 0:
+        inner = flat
+    else:
+        inner = math.sin(2 * math.pi * flat * t) / (2 * math.pi * t)
+
+    # Simpson's rule over the roll-off band
+    f = np.linspace(flat, edge, 4001)
+    weights = np.ones(f.size)
+    weights[1:-1:2], weights[2:-1:2] = 4, 2
+    root = np.sqrt(0.5 * (1 + np.cos(np.pi / rolloff * (f - flat))))
+    outer = (f[1] - f[0]) / 3 * np.sum(weights * root * np.cos(2 * np.pi * f * t))
+    return 2 * (inner + outer)
+
+
+def expected_start_taps():
+    pulse = [rrc_from_spectrum((k - 8) / 2, 0.15) for k in range(16)]
+    energy = sum(value * value for value in pulse)
+    scaled = [2**22 * value / energy for value in pulse]
+    return pulse, scaled
+
+
+def spike_taps():
+    return [(2**22, 0) if k == 8 else (0, 0) for k in range(16)]
+
+
+def fresh_values(unit):
+    return (unit.dfe == [(0, 0)] * eq.TAPS and unit.s == (0, 0) and unit.e_d == (0, 0)
+            and unit.mu_s == 0 and unit.mu_d == 0 and unit.count == 0 and not unit.pending_reset)
+
+
+def leaked(taps, leakage):
+    """Real taps after one leakage step w - rnd(w, 6 + L)."""
+    return [(w_r - rnd(w_r, 6 + leakage) if leakage else w_r, 0) for w_r, _ in taps]
+
+
+def moved_unit(rng):
+    """An equalizer whose every context field is away from its reset value."""
+    unit = eq.Equalizer()
+    unit.ffe = [tuple(int(v) for v in rng.integers(-2**20, 2**20, size=2)) for _ in range(16)]
+    unit.dfe = [tuple(int(v) for v in rng.integers(-2**18, 2**18, size=2)) for _ in range(16)]
+    unit.line = [tuple(int(v) for v in rng.integers(-8000, 8000, size=2)) for _ in range(16)]
+    unit.decisions = [tuple(int(v) for v in 2 * rng.integers(-8, 8, size=2) + 1) for _ in range(16)]
+    unit.newest = (3, -5)
+    unit.s, unit.e_d = (1200, -700), (-300, 450)
+    unit.mu_s, unit.mu_d = 9, 10
+    unit.count = 7
+    return unit
+
+
+def test_eq_start():
+    rng = np.random.default_rng(17)
+    start = list(eq.START_TAPS)
+
+    # The closed-form pulse against its spectrum, and the rounded taps
+    pulse, scaled = expected_start_taps()
+    for k in range(16):
+        closed = eq.rrc((k - 8) / 2, 0.15)
+        check(abs(closed - pulse[k]) < 1e-12, f"RRC at tap {k}: {closed}, from the spectrum {pulse[k]}")
+        check(abs(abs(scaled[k] - math.floor(scaled[k])) - 0.5) > 0.01, f"start tap {k} near a half: {scaled[k]}")
+        check(start[k] == (int(math.floor(scaled[k] + 0.5)), 0), f"start tap {k}: {start[k]}, expected {scaled[k]:.3f}")
+    gain = sum(start[k][0] * pulse[k] for k in range(16)) / 2**22
+    check(abs(gain - 1) < 16 * 0.5 * 2**-22 * max(pulse), f"start taps gain {gain} on the sampled pulse")
+    check(all(start[8 - k] == start[8 + k] for k in range(1, 8)), "start taps not symmetric about tap 8")
+    check(max(range(16), key=lambda k: abs(start[k][0])) == eq.REFERENCE and start[8][0] > 0,
+          "tap 8 is not the largest positive start tap")
+    check(eq.anchor_direction(start[eq.REFERENCE]) == 0, "the anchor turns the start taps")
+    largest = max(abs(part) for tap in start for part in eq.at_multiplier(tap))
+    check(largest == 8551 and largest < 0x7000C988 >> 16, f"largest start tap part {largest} at the multipliers")
+
+    # SPIKE alone selects the reset taps, the other bits of EQ_ANCHOR do not
+    for eq_anchor in (0, 0x0E0, 0x01F, 0x100, 0x10C, 0x1FF, 0xFFFFFEFF, 0xFFFFFFFF):
+        want = spike_taps() if eq_anchor >> 8 & 1 else start
+        check(eq.reset_taps(eq_anchor) == want and eq.Equalizer(eq_anchor).ffe == want,
+              f"reset taps of EQ_ANCHOR 0x{eq_anchor:08X}")
+
+    # A fresh channel filters with the start taps, and its centre pair is the input
+    unit = eq.Equalizer()
+    check(unit.ffe == start and fresh_values(unit) and unit.line == [(0, 0)] * 16,
+          "a new equalizer does not hold the reset values")
+    for j in range(8):
+        pair = ((0, 0), (8192, -4096)) if j == 0 else ((0, 0), (0, 0))
+        y, centre = unit.filter(*pair, eq.EQ_FREEZE, 0)
+        w = complex(*eq.at_multiplier(start[2 * j])) / 2**14
+        ideal = w * complex(8192, -4096)
+        check(abs(complex(*y) - ideal) <= 1, f"start tap impulse response at symbol {j}: {y}, ideal {ideal:.1f}")
+        want = ((0, 0), (8192, -4096) if j == 4 else (0, 0))
+        check(centre == want, f"centre pair at symbol {j}: {centre}, expected {want}")
+    unit = eq.Equalizer()
+    for j in range(8):
+        pair = ((8192, 2048), (0, 0)) if j == 0 else ((0, 0), (0, 0))
+        y, centre = unit.filter(*pair, eq.EQ_FREEZE, 0)
+        w = complex(*eq.at_multiplier(start[2 * j + 1])) / 2**14
+        ideal = w * complex(8192, 2048)
+        check(abs(complex(*y) - ideal) <= 1, f"start tap mid response at symbol {j}: {y}, ideal {ideal:.1f}")
+        want = ((8192, 2048) if j == 4 else (0, 0), (0, 0))
+        check(centre == want, f"centre pair at symbol {j}: {centre}, expected {want}")
+
+    # Reinit takes every reset value with the job's SPIKE and ignores parity
+    for eq_anchor in (0, 0x100):
+        reset = spike_taps() if eq_anchor else start
+        for mode in (eq.EQ_FREEZE, eq.EQ_CMA, eq.EQ_DD):
+            unit = moved_unit(rng)
+            unit.pending_reset = True
+            mid, ontime = (100, -200), (300, 400)
+            unit.filter(mid, ontime, mode, 0x7000C988, reinit=True, eq_anchor=eq_anchor, bad_parity=(4, 5, 6))
+            want = reset if mode == eq.EQ_FREEZE else leaked(reset, 12)
+            check(unit.ffe == want and fresh_values(unit) and not unit.parity_err,
+                  f"reinit with EQ_ANCHOR 0x{eq_anchor:X} in mode {mode} left {unit.ffe[:2]}, "
+                  f"parity {unit.parity_err}")
+            check(unit.line == [ontime, mid] + [(0, 0)] * 14, f"reinit in mode {mode} kept the line")
+            check(unit.decisions == [(0, 0)] * 16, f"reinit in mode {mode} kept the decisions")
+
+    # SPIKE is read only where the taps take reset values
+    unit = eq.Equalizer(0x100)
+    unit.filter((0, 0), (0, 0), eq.EQ_FREEZE, 0, reinit=True, eq_anchor=0x100)
+    unit.filter((0, 0), (0, 0), eq.EQ_FREEZE, 0, eq_anchor=0)
+    check(unit.ffe == spike_taps(), "a job without a reset took the start taps")
+
+    # Divergence on the tap bound reloads the reset taps on the next job
+    for eq_anchor in (0, 0x100):
+        reset = spike_taps() if eq_anchor else start
+        for leakage in (0, 8):
+            unit = moved_unit(rng)
+            unit.mode, unit.eq_step = eq.EQ_DD, 0x70000988
+            unit.dfe[3] = (0x7001 << 8, 0)
+            diverged = unit.finish((1, 1), (0, 0), (5, 5), 5, 0)
+            check(diverged and unit.pending_reset, "a DFE tap above TAP_BOUND did not diverge")
+            line, decisions = list(unit.line), list(unit.decisions)
+            mid, ontime = (11, -12), (13, 14)
+            unit.filter(mid, ontime, eq.EQ_DD, 0x70000988 | leakage << 12, eq_anchor=eq_anchor)
+            want = leaked(reset, leakage)
+            check(unit.ffe == want, f"divergence reload with EQ_ANCHOR 0x{eq_anchor:X}, leakage {leakage}: "
+                  f"{unit.ffe[:3]}, expected {want[:3]}")
+            check(unit.dfe == [(0, 0)] * 16 and unit.count == 0 and not unit.pending_reset,
+                  f"divergence reload with leakage {leakage} kept DFE taps, count or the pending reset")
+            check(unit.line == [ontime, mid] + line[:14], "divergence reload did not keep the FFE line")
+            check(unit.decisions == [(1, 1)] + decisions[:15], "divergence reload did not keep the decision line")
+
+    # Divergence on the error power after N jobs above the limit
+    unit = eq.Equalizer()
+    unit.ffe = [tuple(int(v) for v in rng.integers(-2**18, 2**18, size=2)) for _ in range(16)]
+    seen = []
+    for _ in range(3):
+        unit.filter((0, 0), (0, 0), eq.EQ_DD, 0x7000C988)
+        seen.append(unit.finish((1, 1), (0, 0), (600, 0), 5, 0x00030001))
+    check(seen == [False, False, True], f"power divergence after {seen}")
+    unit.filter((0, 0), (0, 0), eq.EQ_CMA, 0x70000988)
+    check(unit.ffe == start and unit.count == 0, "power divergence did not reload the start taps")
+
+    # Parity on one RAM replaces that RAM alone
+    for eq_anchor in (0, 0x100):
+        reset = spike_taps() if eq_anchor else start
+        unit = moved_unit(rng)
+        line = list(unit.line)
+        unit.filter((1, 2), (3, 4), eq.EQ_FREEZE, 0x7000C988, eq_anchor=eq_anchor, bad_parity=(4,))
+        check(unit.parity_err and unit.ffe == reset, f"bad RAM 4 parity with EQ_ANCHOR 0x{eq_anchor:X} "
+              "did not load the reset taps")
+        check(unit.line == [(3, 4), (1, 2)] + line[:14] and unit.s == (1200, -700) and unit.count == 7,
+              "bad RAM 4 parity changed another word")
+    unit = moved_unit(rng)
+    ffe = list(unit.ffe)
+    unit.filter((1, 2), (3, 4), eq.EQ_FREEZE, 0x7000C988, bad_parity=(5,))
+    check(unit.parity_err and unit.ffe == ffe and unit.dfe == [(0, 0)] * 16
+          and unit.line == [(3, 4), (1, 2)] + [(0, 0)] * 14 and unit.decisions == [(3, -5)] + [(0, 0)] * 15,
+          "bad RAM 5 parity did not clear the lines and DFE taps alone")
+    unit = moved_unit(rng)
+    unit.pending_reset = True
+    ffe, dfe = list(unit.ffe), list(unit.dfe)
+    unit.filter((1, 2), (3, 4), eq.EQ_FREEZE, 0x7000C988, bad_parity=(6,))
+    errors = (unit.s, unit.e_d, unit.mu_s, unit.mu_d, unit.count, unit.pending_reset, unit.decisions[0])
+    check(unit.parity_err and unit.ffe == ffe and unit.dfe == dfe
+          and errors == ((0, 0), (0, 0), 0, 0, 0, False, (0, 0)),
+          f"bad RAM 6 parity acted on a pending reset or kept its fields: {errors}")
+    unit = moved_unit(rng)
+    unit.pending_reset = True
+    unit.filter((1, 2), (3, 4), eq.EQ_FREEZE, 0x7000C988, bad_parity=(4,))
+    check(unit.ffe == start and unit.dfe == [(0, 0)] * 16 and unit.count == 0,
+          "a pending reset beside bad RAM 4 parity did not reset")
+    unit = moved_unit(rng)
+    ffe = list(unit.ffe)
+    unit.filter((1, 2), (3, 4), eq.EQ_FREEZE, 0x7000C988)
+    check(not unit.parity_err and unit.ffe == ffe, "a clean FREEZE job changed the FFE taps")
+
+
+def spec_start_taps(path):
+    """Rows (k, stored, at the multipliers) of the start tap table of the equalizer's section."""
+    with open(path) as handle:
+        text = handle.read()
+    part = text.split("\nStart taps\n", 1)[-1].split("\nDivergence\n", 1)[0]
+    cells = [line.strip().lstrip("*").strip()[1:].strip() for line in part.splitlines()
+             if line.strip().startswith(("* -", "- "))]
+    rows = [cells[n:n + 3] for n in range(0, len(cells), 3)]
+    return [tuple(int(value) for value in row) for row in rows
+            if len(row) == 3 and all(value.lstrip("-").isdigit() for value in row)]
+
+
+def package_start_taps(path):
+    """Signed 24-bit constants of the committed start tap package, in order."""
+    with open(path) as handle:
+        text = handle.read()
+    return [int(sign + digits) for sign, digits in re.findall(r"(-?)\s*24'sd(\d+)", text)]
+
+
+def test_eq_start_table():
+    start = [w_r for w_r, _ in eq.START_TAPS]
+    rows = spec_start_taps(os.path.join(ROOT, "doc", "datapath", "eq.rst"))
+    check([row[0] for row in rows] == list(range(16)), f"start tap table of eq.rst has taps {[row[0] for row in rows]}")
+    for k, stored, multiplied in rows:
+        check(stored == start[k] and multiplied == trunc(start[k], 8),
+              f"start tap {k}: specified {stored} and {multiplied}, model {start[k]} and {trunc(start[k], 8)}")
+
+    # The generator and its committed package
+    generator = os.path.join(ROOT, "scripts", "gen_eq_start_taps.py")
+    check(os.path.exists(generator), "scripts/gen_eq_start_taps.py is missing")
+    if os.path.exists(generator):
+        loader = importlib.util.spec_from_file_location("gen_eq_start_taps", generator)
+        module = importlib.util.module_from_spec(loader)
+        loader.loader.exec_module(module)
+        generated = [int(value) for value in module.start_taps()]
+        check(generated == start, f"generator gives {generated}, model {start}")
+    package = os.path.join(ROOT, "rtl", "eq", "sdm_eq_start_pkg.sv")
+    committed = package_start_taps(package) if os.path.exists(package) else []
+    check(committed == start, f"rtl/eq/sdm_eq_start_pkg.sv holds {committed}, model {start}")
 
 
 # LOOP GEARS
@@ -566,7 +807,7 @@ def test_carrier():
         check(abs(seen - ideal) <= 41722 + 2**32 / np.pi * 24 / magnitude,
               f"CORDIC ({r_i}, {r_q}): {seen}, ideal {ideal:.0f}")
 
-    # Coarse estimate of a rotating T/2 stream
+    # Coarse estimate of a rotating T/2 centre pair, whatever the FFE output
     for offset in (-0.45, -0.2, 0.0, 0.1, 0.37):
         unit = carrier_loop.CarrierLoop()
         cfg = {"scurve": False, "scurve_phase": 0}
@@ -576,9 +817,27 @@ def test_carrier():
             mid = value * step
             ontime = mid * step
             value = ontime
-            unit.derotate((int(ontime.real), int(ontime.imag)), (int(mid.real), int(mid.imag)), cfg)
+            y = tuple(int(v) for v in rng.integers(-20000, 20000, size=2))
+            centre = ((int(mid.real), int(mid.imag)), (int(ontime.real), int(ontime.imag)))
+            unit.derotate(y, centre, cfg)
         check(abs(unit.coarse / 2**32 - offset) < 1 / 256,
               f"coarse estimate {unit.coarse / 2**32:.4f} Rs for {offset} Rs")
+
+    # The correlation of one job against the products written out
+    unit = carrier_loop.CarrierLoop()
+    cfg = {"scurve": False, "scurve_phase": 0}
+    for _ in range(200):
+        before, average = unit.previous, unit.average
+        mid, ontime = (tuple(int(v) for v in rng.integers(-32768, 32768, size=2)) for _ in range(2))
+        unit.derotate((0, 0), (mid, ontime), cfg)
+        products = (complex(*mid) * np.conj(complex(*before)), complex(*ontime) * np.conj(complex(*mid)))
+        r = sum(products)
+        seen = complex(unit.average[0] - average[0], unit.average[1] - average[1]) * 1024
+        ideal = r / 8 - complex(*average)
+        below = ideal - seen
+        check(0 <= below.real < 1024 + 4 and 0 <= below.imag < 1024 + 4,
+              f"coarse average step {seen:.0f}, ideal {ideal:.0f}")
+        check(unit.previous == ontime, f"coarse stored x(n-1) {unit.previous}, expected {ontime}")
 
     # Constant detector output ramps the integrator up to the window edge
     unit = carrier_loop.CarrierLoop()
@@ -590,7 +849,7 @@ def test_carrier():
     dev = 0
     for n in range(400):
         q = (512 * 15 + 300, 512 * 15)
-        unit.derotate((1000, 0), (1000, 0), cfg)
+        unit.derotate((1000, 0), ((1000, 0), (1000, 0)), cfg)
         out = unit.update(q, (15, 15), (300, 0), ctl, cfg, profile, 4096)
         det = carrier_loop.dd_detector(q[0], q[1], 15, 15)
         dev = max(min(dev + det * 2**28 // 2, 2**24 * 2**16 + 65535), -2**24 * 2**16)
@@ -1333,7 +1592,7 @@ def test_output():
 
 TESTS = {"fixed": test_fixed, "nco": test_nco, "gen_case": test_gen_case,
          "detectors": test_detectors, "cpd": test_cpd, "slicer": test_slicer, "eq": test_eq,
-         "anchor": test_anchor,
+         "anchor": test_anchor, "eq_start": test_eq_start, "eq_start_table": test_eq_start_table,
          "gears": test_gears, "carrier": test_carrier, "monitor": test_monitor, "drift": test_drift,
          "tracking": test_tracking, "spacing": test_spacing,
          "mer_thr": test_mer_thr,

@@ -34,18 +34,18 @@ class SymbolPath:
         self.profile = profile
         self.stats_window = stats_window
         self.eq_anchor = eq_anchor
-        self.eq = Equalizer()
+        self.eq = Equalizer(eq_anchor)
         self.carrier = CarrierLoop()
 
     def step(self, mid, ontime, ctl, reinit=False):
         """ctl holds gear, freeze, centre_load, centre and eq_mode."""
-        y, y_mid = self.eq.filter(mid, ontime, ctl["eq_mode"], self.eq_step, reinit,
-                              self.eq_anchor, self.mod)
-        z = self.carrier.derotate(y, y_mid, self.cfg, reinit)
+        y, centre = self.eq.filter(mid, ontime, ctl["eq_mode"], self.eq_step, reinit,
+                                   self.eq_anchor, self.mod)
+        z = self.carrier.derotate(y, centre, self.cfg, reinit)
         q = self.eq.slicer_input(z)
         decision, err = slice_point(q[0], q[1], self.mod)
         out = self.carrier.update(q, decision, err, ctl, self.cfg, self.profile,
                                   self.stats_window)
         out["diverge"] = self.eq.finish(decision, err, out["err_ffe"], self.mod, self.eq_diverge)
-        out.update({"y": y, "y_mid": y_mid, "z": z, "q": q, "decision": decision, "err": err})
+        out.update({"y": y, "centre": centre, "z": z, "q": q, "decision": decision, "err": err})
         return out
