@@ -14,6 +14,11 @@ ANCHOR_DEFAULT = (14, 14, 14, 14, 14, 14, 14, 14)  # turn shift s by modulation
 ANCHOR_OFF = 31
 SPIKE = 1 << 8  # EQ_ANCHOR bit 8, tap 8 alone as the reset taps
 
+# Growth of the CMA step and the leakage shift by modulation
+CMA_STEP_ADD = (0, 0, 0, 0, 0, 0, 2, 4)
+LEAK_ADD = (6, 4, 3, 2, 1, 0, 0, 0)
+STEP_MAX = 15
+
 START_ROLLOFF = 0.15
 
 
@@ -72,10 +77,12 @@ def anchor_direction(tap):
     return -sigma * tau
 
 
-def leak(tap, shift):
-    if shift == 0:
+def leak(tap, leakage, mod):
+    """lk(w) with L from EQ_STEP, 0 when L is 0."""
+    if leakage == 0:
         return (0, 0)
-    return rnd(tap[0], 6 + shift), rnd(tap[1], 6 + shift)
+    shift = 6 + leakage + LEAK_ADD[mod]
+    return rnd(tap[0], shift), rnd(tap[1], shift)
 
 
 class Equalizer:
@@ -147,7 +154,7 @@ class Equalizer:
                 g_i = trunc(x_r * s_i, 2) - trunc(x_i * s_r, 2)
                 d_r = sat(rnd(g_r, 2 + self.mu_s), 24)
                 d_i = sat(rnd(g_i, 2 + self.mu_s), 24)
-                l_r, l_i = leak(self.ffe[k], leakage)
+                l_r, l_i = leak(self.ffe[k], leakage, mod)
                 w_r, w_i = self.ffe[k]
                 t_r = -turn * rnd(w_i, shift) if turn else 0
                 t_i = turn * rnd(w_r, shift) if turn else 0
@@ -160,7 +167,7 @@ class Equalizer:
                 a_r, a_i = self.decisions[k]
                 h_r = 16 * (a_r * e_r + a_i * e_i)
                 h_i = 16 * (a_r * e_i - a_i * e_r)
-                l_r, l_i = leak(self.dfe[k], leakage)
+                l_r, l_i = leak(self.dfe[k], leakage, mod)
                 b_r, b_i = self.dfe[k]
                 self.dfe[k] = (sat(b_r - l_r + sat(rnd(h_r, self.mu_d), 24), 24),
                                sat(b_i - l_i + sat(rnd(h_i, self.mu_d), 24), 24))
@@ -201,7 +208,7 @@ class Equalizer:
             y_r, y_i = self.y
             u = sat(rnd(y_r * y_r + y_i * y_i - modulus, shift), 16)
             self.s = (sat(rnd(y_r * u, 15), 16), sat(rnd(y_i * u, 15), 16))
-            self.mu_s = self.eq_step & 0xF
+            self.mu_s = min((self.eq_step & 0xF) + CMA_STEP_ADD[mod], STEP_MAX)
             self.e_d, self.mu_d = (0, 0), 0
         elif self.mode == EQ_DD:
             self.s, self.mu_s = err_ffe, (self.eq_step >> 4) & 0xF

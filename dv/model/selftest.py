@@ -641,7 +641,8 @@ def test_eq_start():
             unit = moved_unit(rng)
             unit.pending_reset = True
             mid, ontime = (100, -200), (300, 400)
-            unit.filter(mid, ontime, mode, 0x7000C988, reinit=True, eq_anchor=eq_anchor, bad_parity=(4, 5, 6))
+            unit.filter(mid, ontime, mode, 0x7000C988, reinit=True, eq_anchor=eq_anchor, mod=5,
+                        bad_parity=(4, 5, 6))
             want = reset if mode == eq.EQ_FREEZE else leaked(reset, 12)
             check(unit.ffe == want and fresh_values(unit) and not unit.parity_err,
                   f"reinit with EQ_ANCHOR 0x{eq_anchor:X} in mode {mode} left {unit.ffe[:2]}, "
@@ -666,7 +667,7 @@ def test_eq_start():
             check(diverged and unit.pending_reset, "a DFE tap above TAP_BOUND did not diverge")
             line, decisions = list(unit.line), list(unit.decisions)
             mid, ontime = (11, -12), (13, 14)
-            unit.filter(mid, ontime, eq.EQ_DD, 0x70000988 | leakage << 12, eq_anchor=eq_anchor)
+            unit.filter(mid, ontime, eq.EQ_DD, 0x70000988 | leakage << 12, eq_anchor=eq_anchor, mod=5)
             want = leaked(reset, leakage)
             check(unit.ffe == want, f"divergence reload with EQ_ANCHOR 0x{eq_anchor:X}, leakage {leakage}: "
                   f"{unit.ffe[:3]}, expected {want[:3]}")
@@ -719,6 +720,60 @@ def test_eq_start():
     ffe = list(unit.ffe)
     unit.filter((1, 2), (3, 4), eq.EQ_FREEZE, 0x7000C988)
     check(not unit.parity_err and unit.ffe == ffe, "a clean FREEZE job changed the FFE taps")
+
+
+# Stored CMA step growth m_c by modulation, from the equalizer's section
+CMA_GROWTH = (0, 0, 0, 0, 0, 0, 2, 4)
+
+
+def test_eq_growth():
+    rng = np.random.default_rng(29)
+
+    # m_l is round(log2(170 / E)) below the energy of 256-QAM
+    for mod in range(8):
+        energy = (points(mod).astype(float) ** 2).sum(axis=1).mean()
+        want = round(math.log2(170 / energy)) if energy < 170 else 0
+        check(eq.LEAK_ADD[mod] == want, f"leakage growth of modulation {mod}: {eq.LEAK_ADD[mod]}, "
+              f"energy {energy:.1f} gives {want}")
+        check(6 + 15 + eq.LEAK_ADD[mod] <= 27, f"leakage shift of modulation {mod} above 27")
+
+    # Stored steps of CMA, DD and FREEZE jobs
+    def stored(eq_step, mode, mod):
+        unit = eq.Equalizer()
+        unit.filter((500, -200), (700, 300), mode, eq_step, mod=mod)
+        unit.finish((1, 1), (40, -30), (20, 10), mod, 0)
+        return unit.mu_s, unit.mu_d
+
+    for _ in range(400):
+        eq_step, mod = int(rng.integers(0, 2**32)), int(rng.integers(8))
+        c, f, g = eq_step & 15, (eq_step >> 4) & 15, (eq_step >> 8) & 15
+        check(stored(eq_step, eq.EQ_CMA, mod) == (min(c + CMA_GROWTH[mod], 15), 0),
+              f"CMA step of EQ_STEP 0x{eq_step:08X} on modulation {mod}")
+        check(stored(eq_step, eq.EQ_DD, mod) == (f, g), f"DD steps of EQ_STEP 0x{eq_step:08X} on modulation {mod}")
+        check(stored(eq_step, eq.EQ_FREEZE, mod) == (0, 0), f"FREEZE steps on modulation {mod}")
+    for eq_step, mod, want in ((0x0000000E, 7, 15), (0x0000000B, 7, 15), (0x0000000A, 7, 14),
+                               (0x0000000D, 6, 15), (0x0000000F, 5, 15), (0x00000008, 7, 12),
+                               (0x00000008, 6, 10), (0x00000008, 0, 8)):
+        check(stored(eq_step, eq.EQ_CMA, mod)[0] == want, f"CMA step of EQ_STEP 0x{eq_step:08X} on modulation {mod}")
+
+    # One job with no error leaks every FFE tap, and every DFE tap in DD, by rnd(w, 6 + L + m_l)
+    for _ in range(300):
+        mod, leakage = int(rng.integers(8)), int(rng.integers(0, 16))
+        mode = (eq.EQ_CMA, eq.EQ_DD)[int(rng.integers(2))]
+        unit = eq.Equalizer()
+        unit.ffe = [tuple(int(v) for v in rng.integers(-2**23, 2**23, size=2)) for _ in range(16)]
+        unit.dfe = [tuple(int(v) for v in rng.integers(-2**23, 2**23, size=2)) for _ in range(16)]
+        ffe, dfe = list(unit.ffe), list(unit.dfe)
+        unit.filter((0, 0), (0, 0), mode, leakage << 12, eq_anchor=31, mod=mod)
+        shift = 6 + leakage + eq.LEAK_ADD[mod]
+
+        def after(taps):
+            if leakage == 0:
+                return taps
+            return [tuple(part - math.floor(part / 2**shift + 0.5) for part in tap) for tap in taps]
+        check(unit.ffe == after(ffe), f"FFE leakage L {leakage} on modulation {mod} in mode {mode}")
+        want_dfe = after(dfe) if mode == eq.EQ_DD else [(0, 0)] * 16
+        check(unit.dfe == want_dfe, f"DFE leakage L {leakage} on modulation {mod} in mode {mode}")
 
 
 def spec_start_taps(path):
@@ -1691,6 +1746,7 @@ def test_output():
 TESTS = {"fixed": test_fixed, "nco": test_nco, "gen_case": test_gen_case,
          "detectors": test_detectors, "cpd": test_cpd, "slicer": test_slicer, "eq": test_eq,
          "anchor": test_anchor, "eq_start": test_eq_start, "eq_start_table": test_eq_start_table,
+         "eq_growth": test_eq_growth,
          "gears": test_gears, "carrier": test_carrier, "loop_gain": test_loop_gain, "monitor": test_monitor, "drift": test_drift,
          "tracking": test_tracking, "spacing": test_spacing,
          "mer_thr": test_mer_thr,
