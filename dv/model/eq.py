@@ -15,7 +15,7 @@ ANCHOR_OFF = 31
 SPIKE = 1 << 8  # EQ_ANCHOR bit 8, tap 8 alone as the reset taps
 
 # Growth of the CMA step and the leakage shift by modulation
-CMA_STEP_ADD = (0, 0, 0, 0, 0, 0, 2, 4)
+CMA_STEP_ADD = (-6, -4, -3, -2, -1, 0, 2, 4)
 LEAK_ADD = (6, 4, 3, 2, 1, 0, 0, 0)
 STEP_MAX = 15
 
@@ -208,7 +208,7 @@ class Equalizer:
             y_r, y_i = self.y
             u = sat(rnd(y_r * y_r + y_i * y_i - modulus, shift), 16)
             self.s = (sat(rnd(y_r * u, 15), 16), sat(rnd(y_i * u, 15), 16))
-            self.mu_s = min((self.eq_step & 0xF) + CMA_STEP_ADD[mod], STEP_MAX)
+            self.mu_s = max(min((self.eq_step & 0xF) + CMA_STEP_ADD[mod], STEP_MAX), 0)
             self.e_d, self.mu_d = (0, 0), 0
         elif self.mode == EQ_DD:
             self.s, self.mu_s = err_ffe, (self.eq_step >> 4) & 0xF

@@ -723,18 +723,20 @@ def test_eq_start():
 
 
 # Stored CMA step growth m_c by modulation, from the equalizer's section
-CMA_GROWTH = (0, 0, 0, 0, 0, 0, 2, 4)
+CMA_GROWTH = (-6, -4, -3, -2, -1, 0, 2, 4)
 
 
 def test_eq_growth():
     rng = np.random.default_rng(29)
 
-    # m_l is round(log2(170 / E)) below the energy of 256-QAM
+    # m_l is round(log2(170 / E)) below the energy of 256-QAM, and m_c its negative there
     for mod in range(8):
         energy = (points(mod).astype(float) ** 2).sum(axis=1).mean()
         want = round(math.log2(170 / energy)) if energy < 170 else 0
         check(eq.LEAK_ADD[mod] == want, f"leakage growth of modulation {mod}: {eq.LEAK_ADD[mod]}, "
               f"energy {energy:.1f} gives {want}")
+        if energy < 170:
+            check(CMA_GROWTH[mod] == -want, f"CMA step growth of modulation {mod} is not -m_l")
         check(6 + 15 + eq.LEAK_ADD[mod] <= 27, f"leakage shift of modulation {mod} above 27")
 
     # Stored steps of CMA, DD and FREEZE jobs
@@ -747,13 +749,14 @@ def test_eq_growth():
     for _ in range(400):
         eq_step, mod = int(rng.integers(0, 2**32)), int(rng.integers(8))
         c, f, g = eq_step & 15, (eq_step >> 4) & 15, (eq_step >> 8) & 15
-        check(stored(eq_step, eq.EQ_CMA, mod) == (min(c + CMA_GROWTH[mod], 15), 0),
+        check(stored(eq_step, eq.EQ_CMA, mod) == (max(min(c + CMA_GROWTH[mod], 15), 0), 0),
               f"CMA step of EQ_STEP 0x{eq_step:08X} on modulation {mod}")
         check(stored(eq_step, eq.EQ_DD, mod) == (f, g), f"DD steps of EQ_STEP 0x{eq_step:08X} on modulation {mod}")
         check(stored(eq_step, eq.EQ_FREEZE, mod) == (0, 0), f"FREEZE steps on modulation {mod}")
     for eq_step, mod, want in ((0x0000000E, 7, 15), (0x0000000B, 7, 15), (0x0000000A, 7, 14),
                                (0x0000000D, 6, 15), (0x0000000F, 5, 15), (0x00000008, 7, 12),
-                               (0x00000008, 6, 10), (0x00000008, 0, 8)):
+                               (0x00000008, 6, 10), (0x00000008, 0, 2), (0x00000005, 0, 0),
+                               (0x00000003, 1, 0), (0x00000000, 4, 0), (0x00000008, 4, 7)):
         check(stored(eq_step, eq.EQ_CMA, mod)[0] == want, f"CMA step of EQ_STEP 0x{eq_step:08X} on modulation {mod}")
 
     # One job with no error leaks every FFE tap, and every DFE tap in DD, by rnd(w, 6 + L + m_l)
