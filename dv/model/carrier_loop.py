@@ -15,11 +15,6 @@ CORDIC = (1073741824, 633866811, 334917815, 170009512, 85334662, 42708931, 21359
 
 SUMSQ_W = 54
 
-# Loop input gain m x 2^-s by modulation, QPSK to 1024-QAM
-PD_GAIN = (8, 3)
-CPD_GAIN = ((11, 8), (9, 9), (11, 9), (10, 9), (8, 9), (13, 9), (11, 7), (12, 7))
-DD_GAIN = ((8, 3), (8, 5), (13, 6), (11, 6), (13, 7), (9, 6), (9, 6), (13, 5))
-
 
 def sincos_table():
     """First octant, S[k] and C[k] for k = 0 to 512, rounded half up."""
@@ -62,13 +57,6 @@ def cordic_angle(r_i, r_q):
         else:
             x, y, z = x - trunc(y, step), y + trunc(x, step), z - angle
     return wrap(z, 32)
-
-
-def loop_gain(choice, gear, mod):
-    """(m, s) of the job's detector. TRACK takes the PD's entry for the DD."""
-    if gear == GEAR_TRACK or choice == DET_PD:
-        return PD_GAIN
-    return (CPD_GAIN if choice == DET_CPD else DD_GAIN)[mod]
 
 
 def profile_gains(profile_word, gear):
@@ -146,16 +134,13 @@ class CarrierLoop:
         err_ffe = rotate_back(err, self.sine, self.cosine)
 
         # Loop
-        mantissa, shift = loop_gain(choice, gear, cfg["mod"])
-        if ctl["freeze"] or cfg["scurve"]:
-            mantissa = 0
+        loop_err = 0 if (ctl["freeze"] or cfg["scurve"]) else det
         if ctl["centre_load"]:
             self.centre = ctl["centre"]
             self.dev = 0
         kp, ki = profile_gains(profile_word, gear)
-        scaled = det * mantissa
-        prop = trunc(scaled * 2**16, kp + shift)
-        step = trunc(scaled * 2**28, ki + shift)
+        prop = trunc(loop_err * 2**16, kp)
+        step = trunc(loop_err * 2**28, ki)
         window = min(cfg["freq_window"], 2**30)
         self.dev += step
         if trunc(self.dev, 16) > window:

@@ -69,7 +69,6 @@ class Recovery:
         # History word
         self.count = 0  # settle, steady or dwell count of the present state
         self.ref = 0
-        self.average = 0  # F, the average loop frequency of ACQ
         self.coarse = 0  # COARSE_FREQ of the last SETTLE job
         self.timer = 0
         self.timeout = 0
@@ -232,15 +231,11 @@ class Recovery:
         if state == ST_SETTLE:
             self.count = min(self.count + 1, COUNT_MAX)
         elif state == ST_ACQ:
-            steady = self.count != 0 and -STEADY <= wrap(self.average - self.ref, 32) < STEADY
-            if self.count == 0:
-                self.average = inputs["loop_freq"]
-            else:
-                self.average = wrap(self.average + (wrap(inputs["loop_freq"] - self.average, 32) >> 6), 32)
-            if steady:
+            steady = -STEADY <= wrap(inputs["loop_freq"] - self.ref, 32) < STEADY
+            if self.count and steady:
                 self.count = min(self.count + 1, COUNT_MAX)
             else:
-                self.ref = self.average
+                self.ref = inputs["loop_freq"]
                 self.count = 1
         elif state in (ST_NARROW, ST_TRACK):
             self.count = min(self.count + 1, COUNT_MAX) if mer_ok else 0

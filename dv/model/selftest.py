@@ -918,104 +918,6 @@ def test_carrier():
     check(unit.freq == -2**24, f"integrator stopped at {unit.freq}, window 2^24")
 
 
-# CARRIER LOOP INPUT GAIN
-
-# Slopes at zero phase error of the PD, CPD and DD in carrier.rst, QPSK to 1024-QAM
-SPEC_SLOPES = ((1.00, 24.0, 1.00), (0.250, 14.4, 1.00), (0.200, 9.68, 1.00), (0.170, 8.48, 1.00),
-               (0.0983, 6.03, 1.00), (0.133, 5.10, 0.973), (0.111, 1.33, 0.748),
-               (0.127, 1.38, 0.304))
-
-
-def slopes(mod, symbols, rng):
-    """Mean output at +1 minus -1 degree over 2 degrees of the PD, CPD and DD, same symbols and noise."""
-    grid = points(mod)
-    sent = grid[rng.integers(len(grid), size=symbols)] * 512.0
-    energy = (grid.astype(float) ** 2).sum(axis=1).mean() * 512**2
-    noise = rng.normal(0, np.sqrt(energy / 10**3 / 2), size=(symbols, 2))
-    tau = carrier_loop.TAU_DEFAULT[mod][0]
-    weights = ring_weights_default(mod)
-    sums = np.zeros((2, 3))
-    for side, degrees in enumerate((1, -1)):
-        turn = np.exp(1j * np.radians(degrees))
-        received = (sent[:, 0] + 1j * sent[:, 1]) * turn + noise[:, 0] + 1j * noise[:, 1]
-        for value in received:
-            q = (int(round(value.real)), int(round(value.imag)))
-            decision, _ = slice_point(q[0], q[1], mod)
-            sums[side] += (pd_detector(q[0], q[1], tau, mod)[1], cpd_detector(q[0], q[1], mod, weights)[1],
-                           dd_detector(q[0], q[1], *decision))
-    return (sums[0] - sums[1]) / symbols / 8192 / np.radians(2)
-
-
-def test_loop_gain():
-    rng = np.random.default_rng(47)
-    pd_gain_db = 20 * math.log10(8 / 2**3)
-    check(carrier_loop.PD_GAIN == (8, 3) and pd_gain_db == 0, "the PD gain is not one")
-
-    # Every entry is the m and s nearest in decibels to the slope ratio, within the rounding of the
-    # slopes to three figures (0.05 dB)
-    choices = [(m, s) for m in range(8, 16) for s in range(16)]
-    for mod in range(8):
-        pd, cpd, dd = SPEC_SLOPES[mod]
-        for name, table, slope in (("CPD", carrier_loop.CPD_GAIN, cpd), ("DD", carrier_loop.DD_GAIN, dd)):
-            ratio = 20 * math.log10(pd / slope)
-            best = min(choices, key=lambda pair: abs(20 * math.log10(pair[0] / 2**pair[1]) - ratio))
-            m, s = table[mod]
-            apart = abs(20 * math.log10(m / 2**s) - ratio)
-            check(apart - abs(20 * math.log10(best[0] / 2**best[1]) - ratio) < 0.05 and apart < 1,
-                  f"{name} gain of modulation {mod}: {m} x 2^-{s}, nearest to {ratio:.2f} dB is {best}")
-
-    # Slopes of the model's detectors after the gain within 1 dB of the PD's
-    for mod in range(8):
-        measured = slopes(mod, 40000, rng)
-        for index, (name, table) in enumerate((("CPD", carrier_loop.CPD_GAIN), ("DD", carrier_loop.DD_GAIN))):
-            m, s = table[mod]
-            gained = measured[index + 1] * m / 2**s
-            apart = 20 * math.log10(abs(gained) / measured[0]) if gained and measured[0] > 0 else 99
-            check(abs(apart) < 1, f"{name} slope of modulation {mod} after the gain {apart:+.2f} dB from the PD's "
-                  f"({measured[index + 1]:.3f} x {m} x 2^-{s}, PD {measured[0]:.4f})")
-
-    # The loop step of every gear and detector against exact arithmetic
-    for _ in range(3000):
-        mod = int(rng.integers(8))
-        gear = int(rng.integers(4))
-        acq_det = int(rng.integers(3))
-        freeze, scurve = bool(rng.random() < 0.1), bool(rng.random() < 0.1)
-        kp, ki = int(rng.integers(0, 25)), int(rng.integers(0, 25))
-        field = {carrier_loop.GEAR_NARROW: 10, carrier_loop.GEAR_TRACK: 20}.get(gear, 0)
-        profile = (kp | ki << 5) << field
-        cfg = {"mod": mod, "acq_det": acq_det, "tau_acq": 0, "tau_narrow": 0, "freq_window": 2**30,
-               "freq_limit": 2**31, "scurve": scurve, "scurve_det": int(rng.integers(4)),
-               "scurve_phase": 0, "ring_w": 0}
-        ctl = {"gear": gear, "freeze": freeze, "centre_load": False, "centre": 0}
-        unit = carrier_loop.CarrierLoop()
-        unit.phase, unit.dev = int(rng.integers(0, 2**32)), int(rng.integers(-2**40, 2**40))
-        phase, dev = unit.phase, unit.dev
-        q = tuple(int(v) for v in rng.integers(-16000, 16000, size=2))
-        decision, err = slice_point(q[0], q[1], mod)
-        unit.derotate((0, 0), ((0, 0), (0, 0)), cfg)
-        out = unit.update(q, decision, err, ctl, cfg, profile, 4096)
-        choice = acq_det if gear in (0, 3) else (carrier_loop.DET_DD if gear == carrier_loop.GEAR_TRACK
-                                                 else (1 if acq_det == 1 else 0))
-        if gear == carrier_loop.GEAR_TRACK or choice == carrier_loop.DET_PD or scurve:
-            m, s = 8, 3
-        else:
-            m, s = (carrier_loop.CPD_GAIN if choice == 1 else carrier_loop.DD_GAIN)[mod]
-        if freeze or scurve:
-            m = 0
-        gain = m / 2**s
-        prop = math.floor(out["det"] * gain * 2**16 / 2**kp)
-        step = math.floor(out["det"] * gain * 2**28 / 2**ki)
-        want_dev = dev + step
-        check(unit.dev == want_dev, f"loop dev of gear {gear}, detector {choice}, modulation {mod}: "
-              f"{unit.dev - dev}, expected {step}")
-        if not scurve:
-            want = (phase + prop + ((want_dev >> 16) % 2**32)) % 2**32
-            check(out["phase"] % 2**32 == want, f"loop phase of gear {gear}, detector {choice}, "
-                  f"modulation {mod}: {out['phase']}, expected {want}")
-        if m == 8 and s == 3 and not freeze:
-            check(step == trunc(out["det"] * 2**28, ki), "the PD step differs from the step without the gain")
-
-
 # MONITOR AGAINST EXACT LOGARITHMS AND KNOWN PHASE TRACKS
 
 def monitor_cfg(mod=5):
@@ -1750,7 +1652,7 @@ TESTS = {"fixed": test_fixed, "nco": test_nco, "gen_case": test_gen_case,
          "detectors": test_detectors, "cpd": test_cpd, "slicer": test_slicer, "eq": test_eq,
          "anchor": test_anchor, "eq_start": test_eq_start, "eq_start_table": test_eq_start_table,
          "eq_growth": test_eq_growth,
-         "gears": test_gears, "carrier": test_carrier, "loop_gain": test_loop_gain, "monitor": test_monitor, "drift": test_drift,
+         "gears": test_gears, "carrier": test_carrier, "monitor": test_monitor, "drift": test_drift,
          "tracking": test_tracking, "spacing": test_spacing,
          "mer_thr": test_mer_thr,
          "recovery": test_recovery, "output": test_output}

@@ -17,7 +17,7 @@ from model.recovery import (EVENTS, HELD_FULL, HELD_TRACK_OFF, HELD_TRACK_ON, ST
                             ST_SETTLE, ST_TRACK, STATE_NAMES)
 from model.sched import CMD_RESTART, CMD_TRACK_OFF, CMD_TRACK_ON  # noqa: E402
 
-CPD_PROFILE = 0x16430861  # recommended for a CPD channel, the PROFILE1 reset value
+CPD_PROFILE = 0x16440C81  # recommended for a CPD channel, the PROFILE1 reset value
 RATES = (1.0, 1.75, 2.5, 3.6, 5.0, 6.952, 7.0, 4.2)  # Msym/s
 TB_LIST = os.path.join("dv", "topmodel", "tb.f")
 STATUS_NAMES = ("STATE", "MER", "COARSE_FREQ", "LOOP_FREQ", "DET_SYMBOLS", "DET_ACTIVE",
