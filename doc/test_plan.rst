@@ -438,6 +438,25 @@ model comparison (``dv/topmodel``) is described in its own README.
        frequency ramp that the loop cannot follow. Every detection latency
        is printed and must be within the hold-back, and the channels must
        track again within 20,000 symbols.
+   * - ``toprec_level_step_40db``, ``toprec_level_step_32``
+     - ci, target
+     - 8 (32) channels of 256-QAM at 40 dB, two in eight at 5 Msym/s and
+       the others at 1.5 Msym/s, each with one step of -6 or +6 dB. Half
+       step in TRACK after 2,000 valid records, the others 200 symbols into
+       ACQ or NARROW, always once the AGC has armed its detector. The
+       latency of ``LEVEL_STEP`` from the first affected record (the onset
+       on an acquiring channel), and of the first invalidate on a tracking
+       one, is printed and must be under the 64-record hold-back. Each step
+       must raise ``LEVEL_STEP`` once, add exactly one relock, count no
+       failed attempt and no escalation, and the channel must track again
+       within 20,000 records. Every valid decision is checked.
+   * - ``topmodel_level_step``
+     - ci
+     - The comparison with the model, ``AGC_LOOP`` at 0x4AEEE so that the
+       detector arms within the run. Steps of 6 dB fall on three tracking
+       channels (one of them just after a loss of lock, which the step
+       joins) and on three acquiring ones, each of which must raise
+       ``LEVEL_STEP`` in the model. Channel 12 equals its run alone.
    * - ``toprec_spacing``
      - long
      - 32 channels, four of which take a 45 degree hit 42, 30, 18 and 6
