@@ -93,6 +93,7 @@
 #define SDM_EVT_RESTART         12
 #define SDM_EVT_CYCLE_SLIP      13
 #define SDM_EVT_QUAD_JUMP       14
+#define SDM_EVT_LEVEL_STEP      15
 
 /* Reset values */
 #define SDM_ID_VALUE            0x5D4D0100u
@@ -112,6 +113,7 @@
 #define SDM_TIMEOUT_RESET       0x32009C40u
 #define SDM_FREQ_STEP_RESET     0x04000000u
 #define SDM_FREQ_WINDOW_RESET   0x08000000u
+#define SDM_FREQ_LIMIT_RESET    0x0000199Au
 #define SDM_LOS_RESET           0x00100000u
 #define SDM_OCC_RESET           0x00000010u
 
