@@ -450,7 +450,8 @@ model comparison (``dv/topmodel``) is described in its own README.
    * - ``toprec_level_step_40db``, ``toprec_level_step_32``
      - ci, target
      - 8 (32) channels of 256-QAM at 40 dB, two in eight at 5 Msym/s and
-       the others at 1.5 Msym/s, each with one step of -6 or +6 dB. Half
+       the others at 2 Msym/s (1.5 Msym/s in the target run), each with
+       one step of -6 or +6 dB. Half
        step in TRACK after 2,000 valid records, the others 200 symbols into
        ACQ or NARROW, always once the AGC has armed its detector. The
        latency of ``LEVEL_STEP`` from the first affected record (the onset
