@@ -163,8 +163,9 @@ specification, and the last column names the test that covers it, or says
      - A re-acquisition that keeps the equalizer freezes the FFE and DFE
        taps through SETTLE, ACQ and NARROW and resumes DD at TRACK entry.
      - ``recovery_level_step`` and the equalizer-mode invariant of every
-       recovery test. The phase hit on 1024-QAM with an echo through
-       ``sdm_top`` is not yet covered.
+       recovery test, ``model_step_recovery``, and the ``topmodel`` runs,
+       whose re-acquisitions after TRACK now run frozen. The phase hit on
+       1024-QAM with an echo through ``sdm_top`` is not yet covered.
    * - R16
      - 256-QAM at 1.5 Msym/s takes a 6 dB drop while tracking. The error
        power detector re-acquires, and the later level step event then
@@ -174,8 +175,12 @@ specification, and the last column names the test that covers it, or says
        is handled like the end of LOS, and a loss of lock within the 64
        records before it merges with it.
      - ``agc_step`` (detection within 48 symbols, no false flag at 30 dB)
-       and ``recovery_level_step`` (attempt counts and the merge). The 32
-       channel run through ``sdm_top`` is not yet covered.
+       and ``recovery_level_step`` (attempt counts and the merge),
+       ``model_level_step``, ``model_step_recovery`` and
+       ``topmodel_level_step`` (bit for bit through ``sdm_top``), and
+       ``toprec_level_step_40db`` (8 channels through ``sdm_top``, in
+       TRACK, ACQ and NARROW) with ``toprec_level_step_32`` (32 channels,
+       ``make targets``).
    * - R17
      - A channel enters TRACK at pair c and sends track on for c + 16. At
        c + 5 software applies a configuration with restart, and the slot
