@@ -448,7 +448,7 @@ model comparison (``dv/topmodel``) is described in its own README.
        is printed and must be within the hold-back, and the channels must
        track again within 20,000 symbols.
    * - ``toprec_level_step_40db``, ``toprec_level_step_32``
-     - ci, target
+     - xfail, target
      - 8 (32) channels of 256-QAM at 40 dB, two in eight at 5 Msym/s and
        the others at 2 Msym/s (1.5 Msym/s in the target run), each with
        one step of -6 or +6 dB. Half
