@@ -11,7 +11,7 @@ EVENTS = ("LOCK", "LOSS_OF_LOCK", "FALSE_LOCK", "PHASE_HIT", "LOS", "OVERFLOW", 
           "CYCLE_SLIP", "QUAD_JUMP", "LEVEL_STEP")
 EVENT_BIT = {name: bit for bit, name in enumerate(EVENTS)}
 
-# Gear, equalizer mode and freeze by state, for an equalizer that has not run DD
+# Gear, equalizer mode and freeze by state, for an equalizer whose taps are not kept
 CONTROL = {
     ST_INIT: (GEAR_ACQ, EQ_CMA, True),
     ST_SETTLE: (GEAR_ACQ, EQ_CMA, True),
@@ -29,7 +29,7 @@ TIMER_MAX = (1 << 32) - 1
 STEADY = 1 << 22  # Rs/1024
 RESTART_LEAD = 16
 MERGE_WINDOW = 64  # records before a level step whose loss of lock joins it
-KEPT_FREEZE = (ST_SETTLE, ST_ACQ, ST_NARROW)  # states that hold the taps of a DD equalizer
+KEPT_FREEZE = (ST_SETTLE, ST_ACQ, ST_NARROW)  # states that hold the kept taps
 RESTART_WAIT = 63  # count that sends the command again
 ICOUNT_MOD = 256
 
@@ -67,7 +67,7 @@ class Recovery:
         self.load = False
         self.centre = 0
         self.tau_default = False
-        self.kept = False  # the equalizer has run DD since its last reset
+        self.kept = False  # lock has been qualified since the equalizer's last reset
 
         # History word
         self.count = 0  # settle, steady or dwell count of the present state
@@ -346,8 +346,8 @@ class Recovery:
             self.merge = MERGE_WINDOW if not escalated and "LOSS_OF_LOCK" in events else 0
             self.doubled = doubled
 
-        # The equalizer has run DD once a job enters TRACK, until it resets itself
-        if nxt == ST_TRACK:
+        # The equalizer's DD taps are kept from a qualified lock until it resets itself
+        if qualify:
             self.kept = True
         if inputs["diverge"]:
             self.kept = False

@@ -1146,6 +1146,19 @@ def test_step_recovery():
           f"equalizer kept after a step in TRACK: modes {modes}")
     check(not any(ctl["centre_load"] for ctl, _ in trace), "a step in TRACK loaded a centre")
 
+    # Taps that reached TRACK without a qualified lock are not kept
+    cfg_short = R.recovery_cfg(settle=2, dwell=3, timeout=0)
+    fresh = R.Recovery()
+    states = []
+    for n in range(12):
+        ctl, out = recovery_job(fresh, cfg_short, reinit=n == 0, mer_ok=False,
+                                lock_pass=fresh.state == N, lock_fail=n == 10)
+        states.append(out["state"])
+    ctl, out = recovery_job(fresh, cfg_short)
+    check(T in states and ctl["state"] == S and ctl["eq_mode"] == eq.EQ_CMA
+          and out["attempts"] == 1,
+          f"unqualified TRACK left the taps kept: states {states}, mode {ctl['eq_mode']}")
+
     # Divergence resets the equalizer, so the next re-acquisition runs CMA
     ctl, out = recovery_job(unit, cfg, diverge=True)
     ctl, out = recovery_job(unit, cfg)
