@@ -164,8 +164,9 @@ specification, and the last column names the test that covers it, or says
        taps through SETTLE, ACQ and NARROW and resumes DD at TRACK entry.
      - ``recovery_level_step`` and the equalizer-mode invariant of every
        recovery test, ``model_step_recovery``, and the ``topmodel`` runs,
-       whose re-acquisitions after TRACK now run frozen. The phase hit on
-       1024-QAM with an echo through ``sdm_top`` is not yet covered.
+       whose re-acquisitions after a qualified lock now run frozen. The
+       phase hit on 1024-QAM with an echo through ``sdm_top`` is not yet
+       covered.
    * - R16
      - 256-QAM at 1.5 Msym/s takes a 6 dB drop while tracking. The error
        power detector re-acquires, and the later level step event then
