@@ -39,9 +39,13 @@ wired into `sdm_top` (`rtl/top/`).
 - AGC: DC removal, blind I/Q gain and phase correction, AGC to a
   per-modulation target, with loop shifts that grow with the channel's age,
   and per-loop TRACK shifts (`AGC_TRACK`, zero keeps a loop on its age
-  gear, which is the reset value).
+  gear, which is the reset value). A level-step detector (`LEVEL_STEP`)
+  compares the power of 16-symbol blocks with the target, restores the
+  acquisition shifts on a step and sends the step in-band to the symbol
+  side.
 - Every multiply whose product is wider than 24 bits takes two stages in
-  the AGC, timing recovery and the equalizer.
+  the AGC, timing recovery, equalizer, monitor and carrier, except the
+  coarse estimator's products.
 - Timing recovery: x2, x1 or /2 halfband rate plan, cubic Farrow with two
   datapaths, decimating halfband to T/2, Gardner detector and PI loop with
   a runaway limit, a narrower gain set in timing lock and held while the
@@ -50,13 +54,18 @@ wired into `sdm_top` (`rtl/top/`).
   divergence detection, DFE taps cleared whenever the DFE is off, and a
   phase anchor that turns the FFE towards the nearest axis of its reference
   tap (`EQ_ANCHOR`), so the taps and the carrier loop cannot share a free
-  rotation.
+  rotation. The FFE starts from a 16-tap RRC matched filter (roll-off
+  0.15, generated table), and `EQ_ANCHOR.SPIKE` selects tap 8 alone
+  instead. The CMA step and the leakage shift follow the constellation's
+  mean energy, so every constellation adapts at about the speed of
+  256-QAM, and 512- and 1024-QAM take a smaller CMA step.
 - Carrier recovery: sin/cos table, rotator, the three phase detectors
   (power-gated polarity decision, conditional polar decision with ring
   weights from a generated table, decision directed) selected per channel,
   second-order loop with gear sets and a saturating integrator, coarse
-  frequency estimator with the Rs/8 and frequency-limit checks, S-curve
-  mode and detector statistics.
+  frequency estimator on the FFE's input (the pair that tap 8 weights), so
+  the start taps do not bias it, with the Rs/8 and frequency-limit checks,
+  S-curve mode and detector statistics.
 - Slicer for every constellation, including the cross constellations.
 - Monitor: MER, a fourth-power lock detector that moves NARROW to TRACK and
   finds loss of lock and 45 degree false lock, ring occupancy, fast
@@ -66,13 +75,19 @@ wired into `sdm_top` (`rtl/top/`).
   timeout doubling, escalation, a RESTART timeout and the sample-side
   restart and tracking commands, spaced so that no two commands of a
   channel meet in the sample side's slot (a newer one is held until the
-  previous one has landed).
+  previous one has landed). A level step is handled like the end of LOS
+  (SETTLE again, no failed attempt counted), and a loss of lock in the 64
+  records before it joins it. Once lock has qualified, a re-acquisition
+  that keeps the equalizer holds its taps frozen through SETTLE, ACQ and
+  NARROW.
 - Output: 64-record hold-back per channel with invalidation, output FIFO
   and AXI4-Stream master.
 - Registers: APB4 slave, pending and active configuration with apply,
   recommended settings as reset values, `MER_THR` fields of 0 resolved to
-  the modulation's defaults at apply, sticky status, interrupt, status
-  mirror, parity injection.
+  the modulation's defaults at apply, `FREQ_LIMIT` in units of the 14
+  Msample/s input rate (reset 350 kHz) converted to carrier units at
+  apply, sticky status, interrupt, status mirror, parity injection.
+  Software writes only `CFG`, `NCO_INC` and `LOS.POWER`.
 - RAM wrappers with parity, mapping arrays over 4,096 bits to the ASAP7
   fakeram and fakeregfile macros. The 1R1W wrapper holds each write for a
   cycle, so no read depends on how a macro orders a read and a write to
@@ -81,7 +96,8 @@ wired into `sdm_top` (`rtl/top/`).
   output record and its SciPy float twin (`dv/model`), stream, sink and APB
   bus-functional models (`dv/common`), one shared top-level harness
   (`dv/top`), the top-level target and recovery benches (`dv/top`,
-  `dv/toprec`) and the bit-for-bit comparison of `sdm_top` with the model
+  `dv/toprec`, with the recovery controller's parity and RESTART timeout,
+  echoes, false alarms and level steps) and the bit-for-bit comparison of `sdm_top` with the model
   (`dv/topmodel`). Every decision check of the top-level benches takes its
   noise allowance from the programmed Es/N0 and constellation (the exact
   symbol error rate at Es/N0 less 1 dB, plus a Poisson margin at 1e-6),
@@ -139,37 +155,48 @@ simulations take most of it.
 Every figure below is at the recommended settings of `doc/interface.rst`,
 which are the reset values where no symbol rate or input level enters. The
 `make targets` and long-test figures were measured on earlier states of the
-design and have not been run again on the present one, except `top_mer`,
-which was run with the phase anchor and the equalizer's split multiplies. The `make test` figures
-are from the present design.
+design, except `top_mer`, `top_alias` and `top_qpsk_grid`, which were run
+with the start taps before the level-step detector and the loop splits
+were merged, and `toprec_level_step_32` and `top_reset_rates`, which were
+run before the start taps were merged. The `make test`
+figures are from the present design.
 
 | Figure | Target | Result | Measured by |
 |---|---|---|---|
 | Acquisitions of 256-QAM at 5 Msym/s, 30 dB, offsets over +-300 kHz, reaching TRACK within 50,000 symbols | 98% of 200 | 199 of 200 (99.5%), median 7,175 symbols, longest 18,436 | `make targets` (`top_acq_batch_1` to `_7`, `acq_count.py`) |
-| The same, one batch of 32 | | 32 of 32, but the decision check fails (known issue) | `top_acq_batch` (`make test`, xfail) |
+| The same, one batch of 32 | | 32 of 32, TRACK by symbol 8,201, but the run ends before the decision check has records to judge (known issue) | `top_acq_batch` (`make test`, xfail) |
 | The same with the CPD detector | 98% | 0 of 32 (known issue) | `top_acq_batch_cpd` (`make test`, xfail) |
-| Tracking MER over 20,000 symbols, 256-QAM at 35 dB, 5 and 6.952 Msym/s | 34 dB or more | 31.60 and 31.60 dB with the phase anchor (known issue) | `make targets` (`top_mer`) |
-| Tracking MER, 1024-QAM at 38 dB | 37 dB or more | no valid record (known issue) | `make targets` (`top_mer`) |
+| Tracking MER over 20,000 symbols, 256-QAM at 35 dB, 5 and 6.952 Msym/s | 34 dB or more | 34.09 dB at 5 Msym/s, 33.36 dB at 6.952 Msym/s (known issue) | `make targets` (`top_mer`) |
+| Tracking MER, 1024-QAM at 38 dB, 5 and 6.952 Msym/s | 37 dB or more, and wrong valid decisions within the noise allowance | 35.22 and 35.98 dB, with 68 and 62 wrong decisions where 19 and 41 are allowed (known issue) | `make targets` (`top_mer`) |
+| One 256-QAM channel at 30 dB written with the reset values only, and one with the harness's settings | wrong valid decisions within the noise allowance | 19 wrong in 3,004 valid records (33 allowed, MER 28.81 dB), and 6 in 2,015 (25 allowed, MER 29.16 dB) | `top_corrupt_reset`, `top_acq` (`make test`) |
 | 32 channels at 7 Msym/s, 10% random FEC backpressure | no overflow | no overflow and no gap; high-water marks ingest 1 of 32, interpolant 3 of 8, output 3 of 64; scheduler load 77.9% mean | `top_throughput` (`make test`), `top_throughput_track` and `_drift` (`make targets`) |
 | Recovery after a 45 degree phase hit, 32 channels | tracking within 20,000 symbols | 31 of 32, mean 8,661, worst 11,139 symbols | `toprec_hit_long` (`python3 dv/run_tests.py --kind long`) |
 | Recovery after a 200-symbol dropout to zero, 32 channels | the same | 32 of 32, mean 8,112, worst 15,765 | `toprec_dropout_zero_long` (long) |
 | Recovery after equalizer divergence, 32 channels | the same | 31 of 32, mean 8,084, worst 17,547 | `toprec_diverge_long` (long) |
 | Recovery after divergence, and after full FEC backpressure, 4 channels each, at 40 dB | the same, and no wrong valid record | worst 8,269 and 8,716 symbols, none | `toprec_diverge_40db`, `toprec_backpressure_40db` (`make test`) |
-| Rs/4 alias at 1 and 2 Msym/s, offsets up to +-300 kHz | no wrong valid record | none, loop within 2 Hz of the offset | `make targets` (`top_alias`) |
+| Rs/4 alias at 1 and 2 Msym/s, offsets up to +-300 kHz | no alias qualified, no wrong valid record beyond the noise allowance | no alias qualified, every loop within 2 Hz of its offset and every coarse estimate within 11.4 kHz, but channels 1 to 3 at 1 Msym/s exceed the 30 dB allowance (MER 27.96 to 28.58 dB, known issue) | `make targets` (`top_alias`) |
 | `sdm_top` against the bit-accurate model, 32 channels of mixed modulation and rate, with backpressure and events | bit for bit | bit for bit, every record, status word and sticky bit; channels alone equal to among 32 | `topmodel_*` (`make test`) |
-| The same through TRACK entry and exit, with tracking commands landing while 31 channels run | bit for bit | 3 channels through TRACK entry, 2 of them leaving it, a tracking channel equal alone and among 32 | `topmodel_track` (`make test`) |
-| Two commands of one channel requested 1, 7, 8 and 20 pairs apart while the other channels run | bit for bit, and the channels equal without the others | both | `topmodel_spacing` (`make test`), gaps 2, 5, 9 and 13 in `topmodel_spacing_more` (long) |
+| The same through TRACK entry and exit, with tracking commands landing while 31 channels run | bit for bit | 3 channels through TRACK entry on seed 17, a tracking channel equal alone and among 32; on seed 8 one channel no longer reaches TRACK (known issue) | `topmodel_track_seed17` (`make test`), `topmodel_track` (xfail) |
+| Two commands of one channel requested 1, 7, 8 and 20 pairs apart while the other channels run | bit for bit, and the channels equal without the others | both before the FFE start taps; now the 1024-QAM channel does not reach TRACK in the run, so the gaps cannot be placed (known issue) | `topmodel_spacing` (xfail), gaps 2, 5, 9 and 13 in `topmodel_spacing_more` (long) |
 | A CPD channel through TRACK entry | bit for bit, and equal alone | both | `topmodel_track_cpd` (`make test`) |
+| Level steps on tracking and acquiring channels, with the loss-of-lock merge | bit for bit, channel equal alone | 109,722 records bit for bit, every stepped channel raises `LEVEL_STEP`, one loss of lock joined by its step | `topmodel_level_step` (`make test`) |
 | Every fault kind on 12 channels (hit, dropouts to zero and stopped, divergence, parity, starvation, reconfiguration) at 40 dB | no wrong valid record, tracking within 20,000 symbols | none, 10 recoveries, mean 8,041, worst 9,268 symbols | `toprec_mix_40db` (`make test`) |
 | The same at 30 dB | wrong valid decisions within the noise allowance | over the allowance on every channel (known issue) | `toprec_mix` (`make test`, xfail) |
-| Level steps of +6 and -6 dB on 8 tracking channels at 40 dB | detected within the 64-record hold-back, no wrong valid record, tracking within 20,000 symbols | passes; at 35 dB the latency was at most 39 records from the first wrong decision and recovery took 7,373 to 10,342 records | `toprec_fault_level_40db` (`make test`), `toprec_fault_level` (xfail) |
+| Level steps of +6 and -6 dB on 8 tracking channels at 40 dB | detected within the 64-record hold-back, no wrong valid record, tracking within 20,000 symbols | passes, detected 1 to 43 records after the first affected record | `toprec_fault_level_40db` (`make test`) |
+| Level steps of +6 and -6 dB on 8 channels in TRACK, ACQ and NARROW, 40 dB | the same, one relock per step and no failed attempt | every step detected within 37 records, one relock each, no failed attempt, tracking again within about 8,100 records, but one valid decision wrong in a first lock before the step (known issue); 32 channels: detected within 36 records, two such wrong decisions | `toprec_level_step_40db` (xfail), `toprec_level_step_32` (`make targets`) |
+| AGC level-step detection, +6 and -6 dB at 1, 3.5 and 7 Msym/s, tracking bit clear and set | 48 symbols | 46.1 symbols worst, one flag per step and none over 20,000 symbols at 30 dB on QPSK, 256- and 1024-QAM | `agc_step` (`make test`) |
+| Parity error in the recovery controller's own words, and a lost restart command, 2 tracking channels each at 40 dB | full restart, RESTART resent after its timeout, tracking within 20,000 symbols, no wrong valid record | detected on the first job that reads the bad word; resent exactly 64 jobs after RESTART entry; tracking again after 8,134 to 8,330 records; none wrong | `toprec_controller_parity_40db`, `toprec_restart_timeout_40db` (`make test`) |
+| False alarms, 32 channels of 256-QAM tracking for 100,000 symbols at 30 and 35 dB | no phase hit, loss of lock or false lock in TRACK | none at either level, measured before the FFE start taps; the decisions exceeded the allowance at both (known issue) | `toprec_false_alarm_30db`, `_35db` (`make targets`) |
+| A 0.3 echo at T/2 and 2T, switched in on 8 tracking channels and present from the start, 40 dB | detected within the hold-back, no wrong valid record | 7 of 8 switched-in echoes detected within 46 records, one after 95 with 31 wrong valid records; a T/2 echo at 90 degrees from the start never tracks (known issue) | `toprec_echo_40db` (xfail), `toprec_echo_start_40db` (long) |
 | Symbol error rate of the decision allowance against SciPy, every constellation | 1e-4 relative | within 1e-7 | `top_ser` (`make test`) |
+| Channels written with only `CFG`, `NCO_INC` and `LOS.POWER`, 256-QAM at 1, 3, 5 and 6.952 Msym/s, +-300 kHz, 40 dB | TRACK, no wrong valid record | 6 of 8 track within 1 Hz of the offset with no wrong decision; a 1 Msym/s channel at -300 kHz loses lock and stays in NARROW, and a 3 Msym/s channel sends one wrong valid decision in 153,749 (known issue) | `top_reset_rates` (long) |
+| QPSK at 6.952 Msym/s on the common grid | level 512 LSB, TRACK | 502.4 LSB, TRACK at symbol 7,174, 6,007 valid records, none wrong | `top_qpsk_grid` (long) |
 | Timing loop jitter in TRACK (lock gear held by the tracking bit), 256-QAM at 35 dB, 5 and 6.952 Msym/s, and 1024-QAM at 38 dB | -50 dB and -53 dB | -49.4 to -51.7, -56.3 and -53.5 dB (2 dB between runs) | `dv/budget/track_gears.py` (`budget_track_gears`, long) |
 | Front-end in-band error floor, 1 to 7 Msym/s, roll-off up to 0.25 (float twin) | -45 dB | -52.1 dB worst | `timing_floor_sweep` (`make test`) |
 | 256-QAM points selected at tau 20.5, 19.2, 17.9, 16.8, 15.4 | 4, 12, 24, 40, 60 | 4, 12, 24, 40, 68 (known issue) | `carrier_pd_tau_counts` (`make test`) |
 | CPD S-curve against Hoffmann's characteristic, largest difference, 16-, 64- and 256-QAM | 0.15 of the peak | 0.062, 0.078, 0.109 | `carrier_cpd_scurve` (`make test`) |
 | Synthesis of `sdm_top`, slow corner, before placement, after `repair_design` | 575 MHz | second run, after the path and stage rule fixes: 754,638 cells, 136,029.6 um2, 153 macros, WNS -158.8 ps, TNS -7,384.3 ps; first run -123.3 ps (known issue) | `make synth` |
-| Synthesis of the units with two-stage multiplies, slack after repair | 575 MHz, and 200 ps on every split stage | `sdm_eq` +155.2 ps (split stages +208.1 ps or more), `sdm_agc` +381.8 ps, `sdm_timing` +248.8 ps; `sdm_monitor` +322.5 ps and `sdm_recovery` +646.1 ps before the drift detector and command spacing | `make synth SYNTH_TOP=<top>` |
+| Synthesis of the units with two-stage multiplies, slack after repair | 575 MHz, and 200 ps on every split stage | `sdm_eq` +155.2 ps (split stages +208.1 ps or more), `sdm_agc` +381.8 ps, `sdm_timing` +248.8 ps, `sdm_monitor` +247.1 ps (split stages +319.6 ps or more). `sdm_carrier` was run on three partial states: with the PD split alone +185.7 ps (PD stages +256.2 ps or more); with the rotator, DD, statistics and lock splits -101.2 ps, failing only on the DD term register from the unit's decision input port, with one rotator part product at +174.4 ps (+214.0 ps in an earlier run of the same logic). The merged carrier was not run as a unit (known issue) | `make synth SYNTH_TOP=<top>` |
 | Layout of `sdm_slicer` and `sdm_symbol_sched`, WC and BC, with the earlier port delays | routed, no DRC violation, no negative slack | both routed with 0 DRC violations; setup +783.6 and +488.7 ps, hold +8.5 and +4.3 ps at WC | `make pnr PNR_TOP=<top>` |
 | Proofs of the RAM wrappers, both schedulers' spacing and progress, the configuration apply, the ingest, interpolant and output FIFOs, the output hold-back and the command landings | pass | 14 of 14: 9 proved (6 by PDR, 3 by k-induction), 5 bounded at 10 to 28 cycles (output hold-back 24, output FIFO 28, at 2 channels) | `make formal` |
 | Gate-level runs of the `sdm_output` netlist | reset from X with every control output known, the unit bench passes | known from the second reset edge, 40 cycles (Icarus, ASAP7 cell models); `tb_output` 74,866 records as expected (Verilator) | `make gates GATES_TOP=sdm_output` |
@@ -178,34 +205,35 @@ are from the present design.
 
 ## Known issues
 
-- Valid records carry more wrong decisions than the noise explains at the
-  recommended settings. Every top-level decision check now takes its
-  allowance from the programmed Es/N0, and every 30 dB run with valid
-  records fails it: `top_corrupt_reset` (one 256-QAM channel at 5 Msym/s,
-  30 dB, -250 kHz, 20 ppm, written with the reset values only) sends 104
-  wrong decisions in its first 3,002 valid records where at most 33 are
-  allowed, `top_acq` 84 where 25 are allowed, `top_acq_batch` is over on 19
-  of its 20 channels with valid records, and `toprec_mix` (xfail) and
-  `toprec_diverge`, `toprec_backpressure` and `toprec_spacing` (long) fail
-  the same way, as does `toprec_fault_level` at 35 dB. The channels track
-  at 26 to 27 dB of MER against the sent symbols at 30 dB. The cause is
-  known (next item). The same fault runs at 40 dB, where the noise
-  explains no wrong decision, pass in CI (`toprec_*_40db`).
-- Tracking MER misses its target: 256-QAM at 35 dB reads 31.60 dB at 5
-  and 6.952 Msym/s, and a 1024-QAM channel at 38 dB gives no valid record
-  (`top_mer`, measured with the phase anchor). The budget notes
-  (`doc/datapath/budget.rst`, from "Where the rest goes") trace the loss to
-  the FFE starting from tap 8 alone, which leaves the noise of the roll-off
-  band to slow LMS modes and lets it through in bursts. Started from an RRC
-  matched filter the model channel gains 2 to 2.5 dB, and in a trial
-  through `sdm_top` 256-QAM read 33.95 and 33.36 dB and 1024-QAM 36.76 and
-  36.21 dB. That change is not built, because its start taps halve the
-  coarse frequency estimate at large offsets (design review S1: 30 of 32
-  acquisitions in the trial, and an alias that could qualify at 1 Msym/s).
-  The phase anchor removed the random walk of the taps' common phase (tap 8
-  within 0.005 degrees over 28,000 jobs, against a 1.8 degree drift) but
-  not the MER shortfall. The target is missed after two rounds of fixes
-  (`top_mer`, `budget_target`, `budget_bursts` xfail).
+- Valid records still carry more wrong decisions than the noise explains
+  in several runs at the recommended settings, which is data corruption.
+  With the FFE's RRC start taps, single 256-QAM channels at 30 dB are
+  within their allowance (`top_corrupt_reset` 19 wrong in 3,004 where 33
+  are allowed, `top_acq` 6 in 2,015 where 25 are allowed, both now in
+  CI). Still over it: 1024-QAM at 38 dB (`top_mer`, 68 and 62 wrong where
+  19 and 41 are allowed), 256-QAM at 1 Msym/s and 30 dB (`top_alias`,
+  channels 1 to 3 at 27.96 to 28.58 dB of MER), and single wrong valid
+  decisions at 40 dB, where none is allowed, in a first lock before any
+  fault (`toprec_level_step_40db` channel 4, `toprec_level_step_32`
+  channels 16 and 28) and in 153,749 records of a 3 Msym/s channel at
+  +300 kHz (`top_reset_rates`). The 35 dB tracking runs exceeded the
+  allowance before the start taps (`toprec_false_alarm`, xfail, 0 to 15
+  wrong per channel where 2 are allowed) and `toprec_fault_level` fails at
+  35 dB. `toprec_mix` (12 channels, every fault kind, 30 dB) was within
+  the allowance on every channel in one run (worst 102 where 134 are
+  allowed) and stays xfail until it has been repeated. The long runs
+  `toprec_diverge`, `toprec_backpressure` and `toprec_spacing` were not run
+  with the start taps. The same fault runs at 40 dB pass in CI
+  (`toprec_*_40db`).
+- Tracking MER misses its target after three rounds of fixes. With the
+  FFE starting from an RRC matched filter, 256-QAM at 35 dB reads 34.09 dB
+  at 5 Msym/s (target met) and 33.36 dB at 6.952 Msym/s, and 1024-QAM at
+  38 dB 35.22 and 35.98 dB against 37 dB (`top_mer`). Before the start
+  taps both 256-QAM cases read 31.60 dB and 1024-QAM gave no valid record.
+  The budget notes (`doc/datapath/budget.rst`) trace the rest to slow LMS
+  modes of the equalizer (`budget_target`, `budget_bursts` xfail), and the
+  1024-QAM lock qualifies at about 35 dB of MER, where its decisions are
+  already worse than the noise explains.
 - The AGC misses its TRACK allocation: -42.5 dB against -50 dB on 256-QAM
   at 35 dB, and -44.0 dB on average with the start taps emulated
   (`budget_agc_track` xfail). The DC and I/Q loops share it, and it is the
@@ -214,63 +242,98 @@ are from the present design.
   keeps every loop on its age gear.
 - No CPD channel leaves ACQ at the recommended settings (0 of 32,
   `top_acq_batch_cpd` xfail, and the detector switch test
-  `toprec_detector`, long). The slopes at zero phase error are measured
-  (`carrier_slopes`): the CPD is 21 to 36 dB steeper than the PD and the
-  DD 0 to 20 dB, so the parity the architecture asks for is not met. The
-  CPD's output variance at lock is 0.20 against 0.0026 for the PD, because
-  every point sits on a corner of four table cells. Scaled to the PD's
-  slope it pulls in only 0.002 Rs. A trial that judged diagonal lock on a
-  64-job average of the loop frequency with `PROFILE1` at 0x16438CE3
-  reached 19 of 32, with the misses drifting 38 to 214 kHz above their
-  offset in NARROW, and it stopped a channel of `toprec_backpressure` from
-  tracking again, so it was not taken.
+  `toprec_detector`, long), after two rounds of fixes. The slopes at zero
+  phase error are measured (`carrier_slopes`): the CPD is 21 to 36 dB
+  steeper than the PD and the DD 0 to 20 dB, so the parity the
+  architecture asks for is not met. A loop input gain per detector and
+  modulation that brings every slope within 0.5 dB of the PD's was built
+  and measured, with diagonal lock judged on a 64-job average of the loop
+  frequency. It was not taken: at parity the CPD pulls in only about 0.002
+  Rs, so `carrier_pullin_cpd` fails, no channel of the batch acquires (all
+  32 enter NARROW and drift up to 195 kHz from their offset), and the CPD
+  channel of `topmodel_track_cpd` no longer reaches TRACK. In ACQ the CMA
+  equalizer leaves about 20 dB of MER, where the CPD's slope is 21 dB
+  below the PD's, so parity set at 30 dB leaves it almost no loop gain. A
+  256-QAM gain set for parity at 20 dB acquired 24 of 32, with the misses'
+  coarse estimates 26 to 94 kHz off. The diagonal lock average alone
+  delays the PD's NARROW entry by about 40 jobs, which turned a phase hit
+  of `toprec_backpressure` into a failed attempt.
 - A slow loss of lock still leaves wrong valid records. A frequency ramp
   that the loop follows with a lag of 1 to 2 degrees makes outer 256-QAM
   decisions wrong before the drift detector's 3.5 degree bound, so it is
   flagged 67 to 126 records after the first wrong decision
-  (`toprec_fault_ramp`, `monitor_drift_model_ramp`, long). Level steps of
-  6 dB are caught within 39 records, but on 32-QAM only 99.67% of -6 dB
-  steps are flagged (`monitor_drift_design_32` xfail), and steps between
-  about 2 and 5 dB have not been analysed. The drift detector's false-alarm
-  rate (0.50 and 0.32 per channel-hour at 30 and 35 dB) comes from model
-  traces, not from `sdm_top`.
+  (`toprec_fault_ramp`, `monitor_drift_model_ramp`, long). On 32-QAM only
+  99.67% of -6 dB steps are flagged by the drift detector
+  (`monitor_drift_design_32` xfail), and steps between about 2 and 5 dB
+  have not been analysed. The drift detector's false-alarm rate (0.50 and
+  0.32 per channel-hour at 30 and 35 dB) comes from model traces.
+- The AGC's level-step detector arms only once the AGC is 16,384 samples
+  old (1.2 ms at reset), so a step within that time of an add, a LOS or an
+  earlier step is left to the monitor's drift detector. At 5 Msym/s a step
+  early in ACQ is missed for this reason, and the level-step benches run
+  their acquiring channels at 1.5 and 2 Msym/s.
+- Echoes: a 0.3 echo at T/2 switched in on a tracking channel is flagged
+  95 records after the first wrong decision, beyond the hold-back, with 31
+  wrong valid records; a re-lock with a 0.3 echo at 2T sends 6 wrong valid
+  decisions; a T/2 echo at 90 degrees present from the start never tracks
+  (`toprec_echo_40db` xfail, `toprec_echo_start_40db` long). The coarse
+  estimator now takes the FFE input, so an echo within T biases it (up to
+  0.143 Rs for a 0.3 echo at T/2, by the spectrum calculation in the
+  carrier notes), which pulled one estimate to -17.1 kHz against -50 kHz.
 - The constellation sweep (`top_sweep`, long, 32 channels of every
   constellation at 1, 3, 5 and 6.952 Msym/s) failed on 20 of 32 channels
-  when last run, before the command spacing, phase anchor and drift
-  detector: QPSK never reaches TRACK,
-  256-QAM carries wrong decisions, 512-QAM reaches TRACK late or loses it,
-  and 1024-QAM never qualifies. The full-length sweeps (`top_sweep_full`,
+  when last run, before the command spacing, phase anchor, drift detector
+  and start taps. The full-length sweeps (`top_sweep_full`,
   `top_sweep_cpd_full`, `make targets`) have not been run.
-- QPSK at 6.952 Msym/s settles with its equalized level near 352 LSB
-  instead of 512 and stays in NARROW (`top_qpsk_grid`, long).
+- With the start taps and the smaller CMA step of 1024-QAM, two
+  comparison runs no longer reach the states they compare: channel 12 of
+  `topmodel_track` (seed 8, with the comparison's own SETTLE of 1,024,
+  DWELL of 64 and no timeout) passes a false diagonal lock and stays in
+  NARROW, and the 1024-QAM channel 7 of `topmodel_spacing` does not reach
+  TRACK, so no command gap can be placed. Both are xfail, and every record
+  they compare still agrees bit for bit. `topmodel_track_seed17` runs the
+  TRACK entry comparison in CI, but the spacing comparison of command
+  pairs has no CI run until a scenario is found whose four channels reach
+  TRACK (seeds 29 to 44 were tried in the model).
+- `top_acq_batch` ends at the last channel's first TRACK entry, before
+  most channels have valid records, so its decision check judges few or
+  none. All 32 channels acquire (TRACK by symbol 8,201).
+- `top_reset_rates` (channels written with only `CFG`, `NCO_INC` and
+  `LOS.POWER`): a 1 Msym/s channel at -300 kHz loses lock after its first
+  TRACK entry and then stays in NARROW 4.5 kHz off its offset.
 - Some recoveries missed 20,000 symbols when last run: one channel in 32
   after a phase hit, one after divergence, and one acquisition in 200 held
   in NARROW 160 Hz from its offset. With a 0.3 echo at 2T, channels rarely
-  held 10,000 valid records in a row (`toprec_echo_long`). The echo at T/2
-  has no test. The long recovery tests (`toprec_*_long`) and the
-  `make targets` runs were last run on earlier states of the design.
-- At 30 dB the phase-hit detector is estimated at 6e5 false alarms per
-  channel-hour with 1.4% of hits missed (`monitor_hit_design_loop` xfail),
-  because of the error bursts of the tap-8 start. The stated rates hold for
-  Gaussian errors only.
-- `FREQ_LIMIT` resets to 0, which refuses almost every lock, so software
-  writes it (formula in `doc/interface.rst`).
-- A re-acquisition that keeps the equalizer does not freeze its taps
-  through ACQ and NARROW (review R15), and a level step is handled as a
-  phase hit rather than like the end of LOS (R16). The AGC has no level
-  step detector of its own.
-- The recovery controller's own parity errors and its RESTART timeout are
-  tested at the unit and in the model, not through `sdm_top`. The
-  sample-path comparison does not drive the AGC and timing gear fields,
-  which are compared through `sdm_top`.
+  held 10,000 valid records in a row (`toprec_echo_long`). The long
+  recovery tests (`toprec_*_long`) and most `make targets` runs were last
+  run on earlier states of the design.
+- At 30 dB the phase-hit detector is estimated from model traces at 6e5
+  false alarms per channel-hour with 1.4% of hits missed
+  (`monitor_hit_design_loop` xfail). Through `sdm_top`, 32 channels
+  tracking for 100,000 symbols each at 30 and at 35 dB raised no event in
+  TRACK (`toprec_false_alarm_30db`, `_35db`, before the start taps), where
+  the estimate predicts about 107, so the estimate's error model does not
+  match the design.
+- `EQ_STEP` (the DD steps and the leakage base) is one global word. The
+  CMA and leakage shifts are moved by the constellation's energy, but the
+  DD steps are not, so they have no per-modulation default.
+- The `FREQ_LIMIT` conversion at apply is proved for its timing against
+  the copy, and its arithmetic is checked in simulation only.
+- The RESTART timeout cannot be reached from the ports, because the
+  command spacing never loses a command, so its top-level test forces the
+  sample path's command input low for one command. The sample-path
+  comparison does not drive the AGC and timing gear fields, which are
+  compared through `sdm_top`.
 - `sdm_top` misses 575 MHz after two full runs: WNS -158.8 ps after the
-  flow's `repair_design` in the second run (first run -123.3 ps). The
-  multiplies of the AGC, timing recovery and equalizer are now split over
-  two stages, and each split stage shows at least 208 ps of slack in its
-  unit, but the carrier's DD product and error rotation (-158.8 ps) are
-  still single stages, and the full design has not been synthesized
-  again. Hold is not checked before clock tree synthesis, and the AGC's
-  cycle 10 add has a constant third operand beside its saturation.
+  flow's `repair_design` in the second run (first run -123.3 ps). Since
+  then every multiply with a product wider than 24 bits is split over two
+  stages except the coarse estimator's products (-97.5 ps in the second
+  run). The carrier unit fails only on the DD detector's term register
+  from its decision input port (-101.2 ps in a unit run), a path that
+  starts at the slicer's output register inside `sdm_top`. Hold is not
+  checked before clock tree synthesis, and the AGC's cycle 10 add has a
+  constant third operand beside its saturation and the repeat job's
+  select, which a carry-save stage or one more AGC cycle would remove.
 - Layout (`make pnr`) has passed on `sdm_slicer` and `sdm_symbol_sched`
   only, with the earlier port delays. The hold repair of `sdm_output` now
   converges, but its detailed routing did not finish. `sdm_recovery`,
@@ -281,22 +344,28 @@ are from the present design.
   Verilator 5.052 mis-simulates the ASAP7 `altos_dff` flop primitive, so
   the Verilator gate runs use plain flop models (`dv/gates/asap7_flops.sv`).
 - Verilator 5.052 does not count an `if` or `case` arm whose body starts
-  with `return`, so those arms are excluded with that reason, although
-  tests reach them.
+  with `return`. The slicer, monitor and timing functions are written
+  without such arms, but those of the AGC, carrier and equalizer are
+  still excluded with that reason, although tests reach them.
 - The ingest FIFO, interpolant FIFO, command landing, output hold-back and
   output FIFO proofs are bounded (12, 10, 16, 24 and 28 cycles).
-- No mutant rows have been drawn yet from the RTL added since the table
-  was last drawn (command spacing, phase anchor, drift detector, split
-  multiplies).
+- No mutant rows have been drawn yet from the level-step detector, the
+  `FREQ_LIMIT` conversion, the start taps and the splits of the PD
+  detector, statistics and lock detector.
+- `sdm_recovery.sv` holds about 663 lines of logic, past the size at
+  which the house style splits a module.
 - The 1R1W write buffer adds about 5,600 flops across `sdm_top`, an
   estimate not yet checked by synthesis.
 - The requirements say that tau = 15.4 selects 60 points of 256-QAM, as in
-  the Korean paper's Table 1. It selects 68: the paper's count leaves out
-  the eight points (+-15, +-5) and (+-5, +-15), and no tau selects exactly
-  60. The detector is specified and tested for 68.
+  Table 1 of Kim, Cho and Choi's paper. It selects 68: the paper's count
+  leaves out the eight points (+-15, +-5) and (+-5, +-15), and no tau
+  selects exactly 60. The detector is specified and tested for 68.
 - At 256-QAM the CPD's pull-in area for a peak of 1 (0.46) is below the
-  PD's (0.55), because the quarter-spacing cells are coarse next to the
-  outer ring spacing.
+  PD's (0.55). Against Hoffmann's characteristic, 16-QAM loses no area,
+  64-QAM loses 0.032, almost all on the corner ring at the table's edge,
+  and 256-QAM 0.042, of which a table reaching cell 2L + 5 would recover
+  0.013 (`dv/carrier/cpd_rings.py`). Finer cells would be needed for the
+  rest.
 - A backlogged channel is served at 26.5 Msample/s alone and 25.3 among 31
   channels at full rate once the timing loop returns at cycle 67, below the
   28 Msample/s the architecture aims at and above the 21 it needs. The
