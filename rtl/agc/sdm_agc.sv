@@ -158,8 +158,15 @@ module sdm_agc
     shift3 = '{
         agc: agc_track_select(track3_on, track3.agc, agc_geared(loop3.agc, loop3.gear, age_bits3)),
         phase:
-        agc_track_select(track3_on, track3.phase, agc_geared(loop3.phase, loop3.gear, age_bits3)),
-        gain: agc_track_select(track3_on, track3.gain, agc_geared(loop3.gain, loop3.gear, age_bits3)),
+        agc_track_select
+        (
+          track3_on, track3.phase, agc_geared(loop3.phase, loop3.gear, age_bits3)
+        ),
+        gain:
+        agc_track_select
+        (
+          track3_on, track3.gain, agc_geared(loop3.gain, loop3.gear, age_bits3)
+        ),
         dc: agc_track_select(track3_on, track3.dc, agc_geared(loop3.dc, loop3.gear, age_bits3))
     };
   end
@@ -416,14 +423,17 @@ module sdm_agc
 
   function automatic logic signed [AGC_ERR_W-1:0] normalize(input logic signed [SQUARE_W-1:0] value,
                                                             input logic [3:0] shift);
-    logic signed [SQUARE_W-1:0] shifted;
+    logic signed [ SQUARE_W-1:0] shifted;
+    logic signed [AGC_ERR_W-1:0] limited;
     shifted = value >>> shift;
     if (shifted > ERR_MAX) begin
-      return $signed(ERR_MAX[AGC_ERR_W-1:0]);
+      limited = $signed(ERR_MAX[AGC_ERR_W-1:0]);
     end else if (shifted < ERR_MIN) begin
-      return $signed(ERR_MIN[AGC_ERR_W-1:0]);
+      limited = $signed(ERR_MIN[AGC_ERR_W-1:0]);
+    end else begin
+      limited = $signed(shifted[AGC_ERR_W-1:0]);
     end
-    return $signed(shifted[AGC_ERR_W-1:0]);
+    return limited;
   endfunction
 
   logic signed [AGC_ERR_W-1:0] power_err16_r;
@@ -442,12 +452,15 @@ module sdm_agc
   localparam logic signed [31:0] STEP_MIN = -(1 << (STEP_W - 1));
 
   function automatic logic signed [STEP_W-1:0] step_sat(input logic signed [31:0] value);
+    logic signed [STEP_W-1:0] limited;
     if (value > STEP_MAX) begin
-      return $signed(STEP_MAX[STEP_W-1:0]);
+      limited = $signed(STEP_MAX[STEP_W-1:0]);
     end else if (value < STEP_MIN) begin
-      return $signed(STEP_MIN[STEP_W-1:0]);
+      limited = $signed(STEP_MIN[STEP_W-1:0]);
+    end else begin
+      limited = $signed(value[STEP_W-1:0]);
     end
-    return $signed(value[STEP_W-1:0]);
+    return limited;
   endfunction
 
   logic signed [AGC_G_W:0] g24_16;
@@ -537,9 +550,11 @@ module sdm_agc
   localparam logic signed [AGC_ACC_W:0] ACC_MIN = -(1 << (AGC_ACC_W - 1));
 
   function automatic logic signed [AGC_ACC_W-1:0] acc_sat(input logic signed [AGC_ACC_W:0] value);
-    if (value > ACC_MAX) return $signed(ACC_MAX[AGC_ACC_W-1:0]);
-    if (value < ACC_MIN) return $signed(ACC_MIN[AGC_ACC_W-1:0]);
-    return $signed(value[AGC_ACC_W-1:0]);
+    logic signed [AGC_ACC_W-1:0] limited;
+    if (value > ACC_MAX) limited = $signed(ACC_MAX[AGC_ACC_W-1:0]);
+    else if (value < ACC_MIN) limited = $signed(ACC_MIN[AGC_ACC_W-1:0]);
+    else limited = $signed(value[AGC_ACC_W-1:0]);
+    return limited;
   endfunction
 
   logic [SQUARE_W-1:0] power_shifted14;
@@ -733,12 +748,16 @@ module sdm_agc
   a_track_shift_dc :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       valid_r[4] && carry_r[4].track_on && carry_r[4].track_shift.dc != '0 |->
-      carry_r[4].shift.dc == agc_track_limit(carry_r[4].track_shift.dc));
+      carry_r[4].shift.dc == agc_track_limit(
+      carry_r[4].track_shift.dc
+  ));
 
   a_track_shift_agc :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       valid_r[4] && carry_r[4].track_on && carry_r[4].track_shift.agc != '0 |->
-      carry_r[4].shift.agc == agc_track_limit(carry_r[4].track_shift.agc));
+      carry_r[4].shift.agc == agc_track_limit(
+      carry_r[4].track_shift.agc
+  ));
 
   // A step leaves the loops at their programmed shifts and arms again only inside the ratio
   a_step_restarts_age :

@@ -137,54 +137,59 @@ package sdm_agc_pkg;
   function automatic logic [AGC_SHIFT_W-1:0] agc_geared(logic [3:0] shift, logic [2:0] gear,
                                                         logic [AGC_SHIFT_W-1:0] age_bits);
     logic [AGC_SHIFT_W-1:0] top;
+    logic [AGC_SHIFT_W-1:0] geared;
     top = AGC_SHIFT_W'(shift) + AGC_SHIFT_W'(gear);
-    if (age_bits <= AGC_SHIFT_W'(shift)) return AGC_SHIFT_W'(shift);
-    return (age_bits < top) ? age_bits : top;
+    if (age_bits <= AGC_SHIFT_W'(shift)) geared = AGC_SHIFT_W'(shift);
+    else geared = (age_bits < top) ? age_bits : top;
+    return geared;
   endfunction
 
   // Mean symbol energy on the common grid, odd levels at (2k+1) * 512.
+  localparam logic [AGC_TARGET_W-1:0] AGC_TARGET[8] = '{
+      28'd524288,
+      28'd2621440,
+      28'd5242880,
+      28'd11010048,
+      28'd21495808,
+      28'd44564480,
+      28'd86507520,
+      28'd178782208
+  };
+
   function automatic logic [AGC_TARGET_W-1:0] agc_target(sdm_pkg::mod_e modulation);
-    case (modulation)
-      sdm_pkg::MOD_QPSK:    return 28'd524288;
-      sdm_pkg::MOD_QAM16:   return 28'd2621440;
-      sdm_pkg::MOD_QAM32:   return 28'd5242880;
-      sdm_pkg::MOD_QAM64:   return 28'd11010048;
-      sdm_pkg::MOD_QAM128:  return 28'd21495808;
-      sdm_pkg::MOD_QAM256:  return 28'd44564480;
-      sdm_pkg::MOD_QAM512:  return 28'd86507520;
-      sdm_pkg::MOD_QAM1024: return 28'd178782208;
-      default:              return 28'd178782208;
-    endcase
+    return AGC_TARGET[modulation];
   endfunction
 
   // S - 12, where 2^S is the power of two just below the target
+  localparam logic [3:0] AGC_NORM_SHIFT[8] = '{
+      4'd7,
+      4'd9,
+      4'd10,
+      4'd11,
+      4'd12,
+      4'd13,
+      4'd14,
+      4'd15
+  };
+
   function automatic logic [3:0] agc_norm_shift(sdm_pkg::mod_e modulation);
-    case (modulation)
-      sdm_pkg::MOD_QPSK:    return 4'd7;
-      sdm_pkg::MOD_QAM16:   return 4'd9;
-      sdm_pkg::MOD_QAM32:   return 4'd10;
-      sdm_pkg::MOD_QAM64:   return 4'd11;
-      sdm_pkg::MOD_QAM128:  return 4'd12;
-      sdm_pkg::MOD_QAM256:  return 4'd13;
-      sdm_pkg::MOD_QAM512:  return 4'd14;
-      sdm_pkg::MOD_QAM1024: return 4'd15;
-      default:              return 4'd15;
-    endcase
+    return AGC_NORM_SHIFT[modulation];
   endfunction
 
   // T >> (S - 8), the target in the units of p_n
+  localparam logic [AGC_TARGET_NORM_W-1:0] AGC_TARGET_NORM[8] = '{
+      9'd256,
+      9'd320,
+      9'd320,
+      9'd336,
+      9'd328,
+      9'd340,
+      9'd330,
+      9'd341
+  };
+
   function automatic logic [AGC_TARGET_NORM_W-1:0] agc_target_norm(sdm_pkg::mod_e modulation);
-    case (modulation)
-      sdm_pkg::MOD_QPSK:    return 9'd256;
-      sdm_pkg::MOD_QAM16:   return 9'd320;
-      sdm_pkg::MOD_QAM32:   return 9'd320;
-      sdm_pkg::MOD_QAM64:   return 9'd336;
-      sdm_pkg::MOD_QAM128:  return 9'd328;
-      sdm_pkg::MOD_QAM256:  return 9'd340;
-      sdm_pkg::MOD_QAM512:  return 9'd330;
-      sdm_pkg::MOD_QAM1024: return 9'd341;
-      default:              return 9'd341;
-    endcase
+    return AGC_TARGET_NORM[modulation];
   endfunction
 
   // JOB FIELDS CARRIED ALONG THE PIPELINE

@@ -132,14 +132,17 @@ module sdm_carrier_cmul
 
   // ROUND AND SATURATE
   function automatic logic signed [DATA_W-1:0] round_sat(redundant_t value);
-    logic signed [SUM_W-1:0] rounded;
+    logic signed [ SUM_W-1:0] rounded;
+    logic signed [DATA_W-1:0] limited;
     rounded = $signed(value.sum + value.carry) >>> TRIG_FRAC_W;
     if (rounded > DATA_MAX) begin
-      return DATA_W'(DATA_MAX);
+      limited = DATA_W'(DATA_MAX);
     end else if (rounded < DATA_MIN) begin
-      return DATA_W'(DATA_MIN);
+      limited = DATA_W'(DATA_MIN);
+    end else begin
+      limited = DATA_W'(rounded);
     end
-    return DATA_W'(rounded);
+    return limited;
   endfunction
 
   always_ff @(posedge i_clk) begin

@@ -118,56 +118,66 @@ package sdm_carrier_pkg;
   } loop_set_t;
 
   // OUTER ODD LEVEL AND POLARITY GAIN PER MODULATION
+  localparam logic [PD_GAIN_W-1:0] PD_GAIN[8] = '{
+      16'd32768,
+      16'd10923,
+      16'd6554,
+      16'd4681,
+      16'd2979,
+      16'd2185,
+      16'd1425,
+      16'd1057
+  };
+
   function automatic logic [PD_GAIN_W-1:0] pd_gain(mod_e modulation);
-    case (modulation)
-      MOD_QPSK: return 16'd32768;
-      MOD_QAM16: return 16'd10923;
-      MOD_QAM32: return 16'd6554;
-      MOD_QAM64: return 16'd4681;
-      MOD_QAM128: return 16'd2979;
-      MOD_QAM256: return 16'd2185;
-      MOD_QAM512: return 16'd1425;
-      MOD_QAM1024: return 16'd1057;
-      default: return 16'd1057;
-    endcase
+    return PD_GAIN[modulation];
   endfunction
 
   // DEFAULT TAU, UQ6.10, FOR A PROGRAMMED ZERO
+  localparam logic [TAU_W-1:0] DEFAULT_TAU_ACQ[8] = '{
+      16'd1024,
+      16'd3791,
+      16'd5596,
+      16'd8304,
+      16'd12024,
+      16'd17194,
+      16'd23927,
+      16'd34604
+  };
+  localparam logic [TAU_W-1:0] DEFAULT_TAU_NARROW[8] = '{
+      16'd1024,
+      16'd3791,
+      16'd5596,
+      16'd9473,
+      16'd12024,
+      16'd18369,
+      16'd25040,
+      16'd36492
+  };
+
   function automatic logic [TAU_W-1:0] default_tau(mod_e modulation, logic narrow);
-    case (modulation)
-      MOD_QPSK: return 16'd1024;
-      MOD_QAM16: return 16'd3791;
-      MOD_QAM32: return 16'd5596;
-      MOD_QAM64: return narrow ? 16'd9473 : 16'd8304;
-      MOD_QAM128: return 16'd12024;
-      MOD_QAM256: return narrow ? 16'd18369 : 16'd17194;
-      MOD_QAM512: return narrow ? 16'd25040 : 16'd23927;
-      MOD_QAM1024: return narrow ? 16'd36492 : 16'd34604;
-      default: return narrow ? 16'd36492 : 16'd34604;
-    endcase
+    return narrow ? DEFAULT_TAU_NARROW[modulation] : DEFAULT_TAU_ACQ[modulation];
   endfunction
 
   // LAST CPD CELL PER AXIS, 2L + 1
+  localparam logic [CPD_CELL_W-1:0] CPD_LIMIT[8] = '{
+      6'd3,
+      6'd7,
+      6'd11,
+      6'd15,
+      6'd23,
+      6'd31,
+      6'd47,
+      6'd63
+  };
+
   function automatic logic [CPD_CELL_W-1:0] cpd_limit(mod_e modulation);
-    case (modulation)
-      MOD_QPSK: return 6'd3;
-      MOD_QAM16: return 6'd7;
-      MOD_QAM32: return 6'd11;
-      MOD_QAM64: return 6'd15;
-      MOD_QAM128: return 6'd23;
-      MOD_QAM256: return 6'd31;
-      MOD_QAM512: return 6'd47;
-      MOD_QAM1024: return 6'd63;
-      default: return 6'd63;
-    endcase
+    return CPD_LIMIT[modulation];
   endfunction
 
   // DEFAULT RING WEIGHTS, FOR A PROGRAMMED ZERO
   function automatic ring_weights_t default_ring_weight(mod_e modulation);
-    if (modulation == MOD_QAM512) begin
-      return 32'h1111_1118;
-    end
-    return 32'h2222_2228;
+    return modulation == MOD_QAM512 ? 32'h1111_1118 : 32'h2222_2228;
   endfunction
 
 endpackage

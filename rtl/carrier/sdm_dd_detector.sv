@@ -28,15 +28,17 @@ module sdm_dd_detector
   // Folded table index of one axis. An even magnitude reads the odd level
   // below it and zero reads level 1.
   function automatic logic [FOLD_W-1:0] fold(logic signed [DEC_W-1:0] level);
-    logic [FOLD_W:1] below;
+    logic [  FOLD_W:1] below;
+    logic [FOLD_W-1:0] folded;
     below = level[FOLD_W:1] - FOLD_W'(!level[0]);
     if (level[DEC_W-1]) begin
-      return ~level[FOLD_W:1];
+      folded = ~level[FOLD_W:1];
     end else if (level == '0) begin
-      return '0;
+      folded = '0;
     end else begin
-      return below[FOLD_W:1];
+      folded = below[FOLD_W:1];
     end
+    return folded;
   endfunction
 
   // CROSS PRODUCTS AND RECIPROCAL LOOKUP

@@ -508,11 +508,13 @@ module sdm_eq
 
   function automatic logic signed [DATA_W-1:0] sat_diff(logic signed [DATA_W-1:0] left,
                                                         logic signed [DATA_W-1:0] right);
-    logic signed [DATA_W:0] diff;
+    logic signed [DATA_W-1:0] limited;
+    logic signed [  DATA_W:0] diff;
     diff = (DATA_W + 1)'(left) - (DATA_W + 1)'(right);
-    if (diff > (DATA_W + 1)'((2 ** (DATA_W - 1)) - 1)) return {1'b0, {(DATA_W - 1) {1'b1}}};
-    if (diff < -(DATA_W + 1)'(2 ** (DATA_W - 1))) return {1'b1, {(DATA_W - 1) {1'b0}}};
-    return diff[DATA_W-1:0];
+    if (diff > (DATA_W + 1)'((2 ** (DATA_W - 1)) - 1)) limited = {1'b0, {(DATA_W - 1) {1'b1}}};
+    else if (diff < -(DATA_W + 1)'(2 ** (DATA_W - 1))) limited = {1'b1, {(DATA_W - 1) {1'b0}}};
+    else limited = diff[DATA_W-1:0];
+    return limited;
   endfunction
 
   always_ff @(posedge i_clk) begin

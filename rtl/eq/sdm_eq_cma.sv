@@ -24,9 +24,11 @@ module sdm_eq_cma
   typedef logic signed [PART_SUM_W-1:0] part_sum_t;
 
   function automatic logic signed [DATA_W-1:0] sat_data(diff_t value);
-    if (value > DIFF_W'((2 ** (DATA_W - 1)) - 1)) return {1'b0, {(DATA_W - 1) {1'b1}}};
-    if (value < -DIFF_W'(2 ** (DATA_W - 1))) return {1'b1, {(DATA_W - 1) {1'b0}}};
-    return value[DATA_W-1:0];
+    logic signed [DATA_W-1:0] limited;
+    if (value > DIFF_W'((2 ** (DATA_W - 1)) - 1)) limited = {1'b0, {(DATA_W - 1) {1'b1}}};
+    else if (value < -DIFF_W'(2 ** (DATA_W - 1))) limited = {1'b1, {(DATA_W - 1) {1'b0}}};
+    else limited = value[DATA_W-1:0];
+    return limited;
   endfunction
 
   function automatic high_t high(logic signed [DATA_W-1:0] left,

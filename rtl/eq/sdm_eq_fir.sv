@@ -140,11 +140,13 @@ module sdm_eq_fir
   cplx_t out_r;
 
   function automatic logic signed [DATA_W-1:0] shift_sat(sum_t high, sum_t low);
+    logic signed [DATA_W-1:0] limited;
     sum_t rounded;
     rounded = ((high <<< HIGH_SHIFT) + low) >>> OUT_SHIFT;
-    if (rounded > SUM_W'((2 ** (DATA_W - 1)) - 1)) return {1'b0, {(DATA_W - 1) {1'b1}}};
-    if (rounded < -SUM_W'(2 ** (DATA_W - 1))) return {1'b1, {(DATA_W - 1) {1'b0}}};
-    return rounded[DATA_W-1:0];
+    if (rounded > SUM_W'((2 ** (DATA_W - 1)) - 1)) limited = {1'b0, {(DATA_W - 1) {1'b1}}};
+    else if (rounded < -SUM_W'(2 ** (DATA_W - 1))) limited = {1'b1, {(DATA_W - 1) {1'b0}}};
+    else limited = rounded[DATA_W-1:0];
+    return limited;
   endfunction
 
   always_ff @(posedge i_clk) begin

@@ -104,31 +104,35 @@ package sdm_eq_pkg;
   localparam logic [3:0] RAM_ERR = 4'd6;
 
   // CMA MODULUS AND SCALE
+  localparam logic [31:0] CMA_MODULUS[8] = '{
+      32'd524288,
+      32'd3460301,
+      32'd6868173,
+      32'd15204352,
+      32'd28861415,
+      32'd62180557,
+      32'd116833609,
+      32'd250085376
+  };
+
   function automatic logic [31:0] cma_modulus(mod_e modulation);
-    case (modulation)
-      MOD_QPSK: return 32'd524288;
-      MOD_QAM16: return 32'd3460301;
-      MOD_QAM32: return 32'd6868173;
-      MOD_QAM64: return 32'd15204352;
-      MOD_QAM128: return 32'd28861415;
-      MOD_QAM256: return 32'd62180557;
-      MOD_QAM512: return 32'd116833609;
-      default: return 32'd250085376;
-    endcase
+    return CMA_MODULUS[modulation];
   endfunction
 
   // R - 2^(S-1), which takes the rounding half of u into the subtraction
+  localparam logic [31:0] CMA_MODULUS_ROUNDED[8] = '{
+      32'd524256,
+      32'd3460045,
+      32'd6867661,
+      32'd15203328,
+      32'd28859367,
+      32'd62176461,
+      32'd116825417,
+      32'd250068992
+  };
+
   function automatic logic [31:0] cma_modulus_rounded(mod_e modulation);
-    case (modulation)
-      MOD_QPSK: return 32'd524256;
-      MOD_QAM16: return 32'd3460045;
-      MOD_QAM32: return 32'd6867661;
-      MOD_QAM64: return 32'd15203328;
-      MOD_QAM128: return 32'd28859367;
-      MOD_QAM256: return 32'd62176461;
-      MOD_QAM512: return 32'd116825417;
-      default: return 32'd250068992;
-    endcase
+    return CMA_MODULUS_ROUNDED[modulation];
   endfunction
 
   function automatic logic [3:0] cma_shift(mod_e modulation);
@@ -138,17 +142,19 @@ package sdm_eq_pkg;
   // ANCHOR TURN SHIFT
   localparam logic [SHIFT_W-1:0] ANCHOR_OFF = 5'd31;
 
+  localparam logic [SHIFT_W-1:0] ANCHOR_DEFAULT[8] = '{
+      5'd14,
+      5'd14,
+      5'd14,
+      5'd14,
+      5'd14,
+      5'd14,
+      5'd14,
+      5'd14
+  };
+
   function automatic logic [SHIFT_W-1:0] anchor_default(mod_e modulation);
-    case (modulation)
-      MOD_QPSK: return 5'd14;
-      MOD_QAM16: return 5'd14;
-      MOD_QAM32: return 5'd14;
-      MOD_QAM64: return 5'd14;
-      MOD_QAM128: return 5'd14;
-      MOD_QAM256: return 5'd14;
-      MOD_QAM512: return 5'd14;
-      default: return 5'd14;
-    endcase
+    return ANCHOR_DEFAULT[modulation];
   endfunction
 
   function automatic logic [SHIFT_W-1:0] anchor_shift(logic [SHIFT_W-1:0] field, mod_e modulation);
@@ -156,36 +162,35 @@ package sdm_eq_pkg;
   endfunction
 
   // CMA STEP AND LEAKAGE BY MODULATION
+  localparam logic signed [STEP_W:0] CMA_GROWTH[8] = '{
+      -5'sd6,
+      -5'sd4,
+      -5'sd3,
+      -5'sd2,
+      -5'sd1,
+      5'sd0,
+      5'sd2,
+      5'sd4
+  };
+
   function automatic logic signed [STEP_W:0] cma_growth(mod_e modulation);
-    case (modulation)
-      MOD_QPSK: return -5'sd6;
-      MOD_QAM16: return -5'sd4;
-      MOD_QAM32: return -5'sd3;
-      MOD_QAM64: return -5'sd2;
-      MOD_QAM128: return -5'sd1;
-      MOD_QAM512: return 5'sd2;
-      MOD_QAM1024: return 5'sd4;
-      default: return 5'sd0;
-    endcase
+    return CMA_GROWTH[modulation];
   endfunction
 
+  localparam logic [STEP_W-1:0] LEAK_GROWTH[8] = '{4'd6, 4'd4, 4'd3, 4'd2, 4'd1, 4'd0, 4'd0, 4'd0};
+
   function automatic logic [STEP_W-1:0] leak_growth(mod_e modulation);
-    case (modulation)
-      MOD_QPSK: return 4'd6;
-      MOD_QAM16: return 4'd4;
-      MOD_QAM32: return 4'd3;
-      MOD_QAM64: return 4'd2;
-      MOD_QAM128: return 4'd1;
-      default: return 4'd0;
-    endcase
+    return LEAK_GROWTH[modulation];
   endfunction
 
   // c + m_c held within 0 to 15
   function automatic logic [STEP_W-1:0] cma_step(logic [STEP_W-1:0] base, mod_e modulation);
     logic signed [STEP_W+1:0] sum;
+    logic [STEP_W-1:0] step;
     sum = $signed({2'b00, base}) + (STEP_W + 2)'(cma_growth(modulation));
-    if (sum < 0) return '0;
-    return sum[STEP_W] ? '1 : sum[STEP_W-1:0];
+    if (sum < 0) step = '0;
+    else step = sum[STEP_W] ? '1 : sum[STEP_W-1:0];
+    return step;
   endfunction
 
   // L + m_l, which stays 0 with leakage off

@@ -59,15 +59,19 @@ module sdm_eq_update
   endfunction
 
   function automatic logic signed [TAP_ACC_W-1:0] sat_step(grad_t value);
-    if (value > GRAD_W'((2 ** (TAP_ACC_W - 1)) - 1)) return {1'b0, {(TAP_ACC_W - 1) {1'b1}}};
-    if (value < -GRAD_W'(2 ** (TAP_ACC_W - 1))) return {1'b1, {(TAP_ACC_W - 1) {1'b0}}};
-    return value[TAP_ACC_W-1:0];
+    logic signed [TAP_ACC_W-1:0] limited;
+    if (value > GRAD_W'((2 ** (TAP_ACC_W - 1)) - 1)) limited = {1'b0, {(TAP_ACC_W - 1) {1'b1}}};
+    else if (value < -GRAD_W'(2 ** (TAP_ACC_W - 1))) limited = {1'b1, {(TAP_ACC_W - 1) {1'b0}}};
+    else limited = value[TAP_ACC_W-1:0];
+    return limited;
   endfunction
 
   function automatic logic signed [TAP_ACC_W-1:0] sat_tap(logic signed [NEW_W-1:0] value);
-    if (value > NEW_W'((2 ** (TAP_ACC_W - 1)) - 1)) return {1'b0, {(TAP_ACC_W - 1) {1'b1}}};
-    if (value < -NEW_W'(2 ** (TAP_ACC_W - 1))) return {1'b1, {(TAP_ACC_W - 1) {1'b0}}};
-    return value[TAP_ACC_W-1:0];
+    logic signed [TAP_ACC_W-1:0] limited;
+    if (value > NEW_W'((2 ** (TAP_ACC_W - 1)) - 1)) limited = {1'b0, {(TAP_ACC_W - 1) {1'b1}}};
+    else if (value < -NEW_W'(2 ** (TAP_ACC_W - 1))) limited = {1'b1, {(TAP_ACC_W - 1) {1'b0}}};
+    else limited = value[TAP_ACC_W-1:0];
+    return limited;
   endfunction
 
   // INPUT REGISTERS
@@ -277,9 +281,11 @@ module sdm_eq_update
 
   function automatic logic round_bit(grad_t value, logic [SHIFT_W-1:0] shift);
     grad_t truncated;
+    logic  half;
     truncated = value >>> shift;
-    if (shift == '0 || truncated >= STEP_MAX || truncated < STEP_MIN) return 1'b0;
-    return value[shift-1];
+    if (shift == '0 || truncated >= STEP_MAX || truncated < STEP_MIN) half = 1'b0;
+    else half = value[shift-1];
+    return half;
   endfunction
 
   logic signed [TAP_ACC_W-1:0] step_r[HALF_TAPS][2];
