@@ -1003,11 +1003,14 @@ parts, so it cannot be the carry in of the add, and no part product has a
 free bit there. Removing it needs a carry-save stage or one more cycle,
 which moves the AGC latency and the sample-side offsets.
 
-The coarse estimator's products are the only multiplies of the carrier
-that are still single stages with products wider than 24 bits. They failed
-in the second full run (-97.5 ps). The PD detector, the statistics' error
-square and the monitor's fourth-power lock detector are split, as the next
-sections describe.
+The coarse estimator's eight 16 x 16 products failed in the second full
+run (-97.5 ps) as single stages. They are now formed as two part products
+of 24 bits each, cut at bit 8 of the second factor, and the pair-sum stage
+reduces the four parts of a pair in carry-save form and adds them once.
+The estimator's latency and the coarse slice's read and write offsets are
+unchanged. This split has not been through a synthesis run yet. The PD
+detector, the statistics' error square and the monitor's fourth-power lock
+detector are split, as the next sections describe.
 
 Lock detector and statistics squares
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -17,9 +17,14 @@ module sdm_carrier_coarse
 );
 
   localparam int PRODUCT_W = 2 * DATA_W;
+  localparam int CUT = DATA_W / 2;  // second operand low part width
+  localparam int HIGH_W = DATA_W - CUT;
+  localparam int PART_W = DATA_W + HIGH_W;  // both part products fit
+  localparam int HIGH_SHIFT = CUT - COARSE_PROD_TRUNC;
   localparam int PAIR_W = CORR_W;
   localparam int DIFF_W = CORR_W + 1;
   localparam int CORR_DELAY = 3;
+  localparam logic [PAIR_W-1:0] NEGATE = PAIR_W'(2);  // two +1 of the inverted terms
 
   // INPUT REGISTERS
   // Every multiplier has its own copy of both operands, because a register
@@ -67,43 +72,103 @@ module sdm_carrier_coarse
     corr_r <= {i_corr_q, i_corr_i};
   end
 
-  // PRODUCTS
-  // mid x conj(prev) and y x conj(mid), each product truncated by 3 bits
-  logic signed [PRODUCT_W-1:0] mid_prev_ii_r;
-  logic signed [PRODUCT_W-1:0] mid_prev_qq_r;
-  logic signed [PRODUCT_W-1:0] mid_prev_qi_r;
-  logic signed [PRODUCT_W-1:0] mid_prev_iq_r;
-  logic signed [PRODUCT_W-1:0] ontime_mid_ii_r;
-  logic signed [PRODUCT_W-1:0] ontime_mid_qq_r;
-  logic signed [PRODUCT_W-1:0] ontime_mid_qi_r;
-  logic signed [PRODUCT_W-1:0] ontime_mid_iq_r;
+  // PART PRODUCTS
+  // mid x conj(prev) and y x conj(mid), with the second operand cut into a
+  // signed high and an unsigned low part
+  typedef logic signed [CUT:0] factor_t;
 
-  always_ff @(posedge i_clk) begin
-    mid_prev_ii_r   <= mid_prev_ii_mid_r * mid_prev_ii_prev_r;
-    mid_prev_qq_r   <= mid_prev_qq_mid_r * mid_prev_qq_prev_r;
-    mid_prev_qi_r   <= mid_prev_qi_mid_r * mid_prev_qi_prev_r;
-    mid_prev_iq_r   <= mid_prev_iq_mid_r * mid_prev_iq_prev_r;
-    ontime_mid_ii_r <= ontime_mid_ii_ontime_r * ontime_mid_ii_mid_r;
-    ontime_mid_qq_r <= ontime_mid_qq_ontime_r * ontime_mid_qq_mid_r;
-    ontime_mid_qi_r <= ontime_mid_qi_ontime_r * ontime_mid_qi_mid_r;
-    ontime_mid_iq_r <= ontime_mid_iq_ontime_r * ontime_mid_iq_mid_r;
-  end
+  typedef struct packed {
+    logic signed [PART_W-1:0] high;
+    logic signed [PART_W-1:0] low;
+  } split_t;
 
-  function automatic logic signed [PAIR_W-1:0] term(logic signed [PRODUCT_W-1:0] product);
-    return PAIR_W'(product >>> COARSE_PROD_TRUNC);
+  function automatic logic signed [PART_W-1:0] part(logic signed [DATA_W-1:0] x, factor_t factor);
+    return PART_W'(x) * PART_W'(factor);
   endfunction
 
+  function automatic split_t split(logic signed [DATA_W-1:0] x, logic signed [DATA_W-1:0] y);
+    split_t result;
+    result.high = part(x, factor_t'($signed(y[DATA_W-1:CUT])));
+    result.low  = part(x, {1'b0, y[CUT-1:0]});
+    return result;
+  endfunction
+
+  split_t mid_prev_ii_r;
+  split_t mid_prev_qq_r;
+  split_t mid_prev_qi_r;
+  split_t mid_prev_iq_r;
+  split_t ontime_mid_ii_r;
+  split_t ontime_mid_qq_r;
+  split_t ontime_mid_qi_r;
+  split_t ontime_mid_iq_r;
+
+  always_ff @(posedge i_clk) begin
+    mid_prev_ii_r   <= split(mid_prev_ii_mid_r, mid_prev_ii_prev_r);
+    mid_prev_qq_r   <= split(mid_prev_qq_mid_r, mid_prev_qq_prev_r);
+    mid_prev_qi_r   <= split(mid_prev_qi_mid_r, mid_prev_qi_prev_r);
+    mid_prev_iq_r   <= split(mid_prev_iq_mid_r, mid_prev_iq_prev_r);
+    ontime_mid_ii_r <= split(ontime_mid_ii_ontime_r, ontime_mid_ii_mid_r);
+    ontime_mid_qq_r <= split(ontime_mid_qq_ontime_r, ontime_mid_qq_mid_r);
+    ontime_mid_qi_r <= split(ontime_mid_qi_ontime_r, ontime_mid_qi_mid_r);
+    ontime_mid_iq_r <= split(ontime_mid_iq_ontime_r, ontime_mid_iq_mid_r);
+  end
+
   // PAIR SUMS
+  // Each product is truncated by 3 bits as its high part shifted to the cut
+  // less 3 plus its low part truncated by 3, which is exact because the
+  // high part has no bits below the cut. The four terms of a pair are
+  // reduced in carry-save form and added once. A subtracted product enters
+  // as its inverted terms plus two.
+  typedef struct packed {
+    logic [PAIR_W-1:0] sum;
+    logic [PAIR_W-1:0] carry;
+  } redundant_t;
+
+  function automatic redundant_t compress(logic [PAIR_W-1:0] a, logic [PAIR_W-1:0] b,
+                                          logic [PAIR_W-1:0] c);
+    redundant_t result;
+    result.sum   = a ^ b ^ c;
+    result.carry = ((a & b) | (a & c) | (b & c)) << 1;
+    return result;
+  endfunction
+
+  function automatic logic signed [PAIR_W-1:0] pair(split_t plus, split_t other, logic subtract);
+    logic [PAIR_W-1:0] high_a;
+    logic [PAIR_W-1:0] low_a;
+    logic [PAIR_W-1:0] high_b;
+    logic [PAIR_W-1:0] low_b;
+    logic [PAIR_W-1:0] constant;
+    redundant_t first;
+    redundant_t second;
+    redundant_t third;
+
+    high_a   = PAIR_W'(plus.high) << HIGH_SHIFT;
+    low_a    = PAIR_W'(plus.low >>> COARSE_PROD_TRUNC);
+    high_b   = PAIR_W'(other.high) << HIGH_SHIFT;
+    low_b    = PAIR_W'(other.low >>> COARSE_PROD_TRUNC);
+    constant = '0;
+    if (subtract) begin
+      high_b   = ~high_b;
+      low_b    = ~low_b;
+      constant = NEGATE;
+    end
+
+    first  = compress(high_a, low_a, high_b);
+    second = compress(first.sum, first.carry, low_b);
+    third  = compress(second.sum, second.carry, constant);
+    return $signed(third.sum + third.carry);
+  endfunction
+
   logic signed [PAIR_W-1:0] first_i_r;
   logic signed [PAIR_W-1:0] first_q_r;
   logic signed [PAIR_W-1:0] second_i_r;
   logic signed [PAIR_W-1:0] second_q_r;
 
   always_ff @(posedge i_clk) begin
-    first_i_r  <= term(mid_prev_ii_r) + term(mid_prev_qq_r);
-    first_q_r  <= term(mid_prev_qi_r) - term(mid_prev_iq_r);
-    second_i_r <= term(ontime_mid_ii_r) + term(ontime_mid_qq_r);
-    second_q_r <= term(ontime_mid_qi_r) - term(ontime_mid_iq_r);
+    first_i_r  <= pair(mid_prev_ii_r, mid_prev_qq_r, 1'b0);
+    first_q_r  <= pair(mid_prev_qi_r, mid_prev_iq_r, 1'b1);
+    second_i_r <= pair(ontime_mid_ii_r, ontime_mid_qq_r, 1'b0);
+    second_q_r <= pair(ontime_mid_qi_r, ontime_mid_iq_r, 1'b1);
   end
 
   // SYMBOL CORRELATION
@@ -147,5 +212,50 @@ module sdm_carrier_coarse
     o_corr_i <= old_i_r + CORR_W'(diff_i_r >>> COARSE_SHIFT);
     o_corr_q <= old_q_r + CORR_W'(diff_q_r >>> COARSE_SHIFT);
   end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  // The unit has no reset, so every check starts one cycle after the first edge.
+  function automatic logic signed [PRODUCT_W-1:0] joined(split_t value);
+    return (PRODUCT_W'(value.high) <<< CUT) + PRODUCT_W'(value.low);
+  endfunction
+
+  logic signed [PRODUCT_W-1:0] mid_prev_ii_full_r;
+  logic signed [PRODUCT_W-1:0] mid_prev_qq_full_r;
+  logic signed [PRODUCT_W-1:0] mid_prev_qi_full_r;
+  logic signed [PRODUCT_W-1:0] mid_prev_iq_full_r;
+  logic signed [PRODUCT_W-1:0] ontime_mid_ii_full_r;
+  logic signed [PRODUCT_W-1:0] ontime_mid_qq_full_r;
+  logic signed [PRODUCT_W-1:0] ontime_mid_qi_full_r;
+  logic signed [PRODUCT_W-1:0] ontime_mid_iq_full_r;
+
+  always_ff @(posedge i_clk) begin
+    mid_prev_ii_full_r   <= PRODUCT_W'(mid_prev_ii_mid_r) * PRODUCT_W'(mid_prev_ii_prev_r);
+    mid_prev_qq_full_r   <= PRODUCT_W'(mid_prev_qq_mid_r) * PRODUCT_W'(mid_prev_qq_prev_r);
+    mid_prev_qi_full_r   <= PRODUCT_W'(mid_prev_qi_mid_r) * PRODUCT_W'(mid_prev_qi_prev_r);
+    mid_prev_iq_full_r   <= PRODUCT_W'(mid_prev_iq_mid_r) * PRODUCT_W'(mid_prev_iq_prev_r);
+    ontime_mid_ii_full_r <= PRODUCT_W'(ontime_mid_ii_ontime_r) * PRODUCT_W'(ontime_mid_ii_mid_r);
+    ontime_mid_qq_full_r <= PRODUCT_W'(ontime_mid_qq_ontime_r) * PRODUCT_W'(ontime_mid_qq_mid_r);
+    ontime_mid_qi_full_r <= PRODUCT_W'(ontime_mid_qi_ontime_r) * PRODUCT_W'(ontime_mid_qi_mid_r);
+    ontime_mid_iq_full_r <= PRODUCT_W'(ontime_mid_iq_ontime_r) * PRODUCT_W'(ontime_mid_iq_mid_r);
+  end
+
+  mid_prev_ii_split :
+  assert property (@(posedge i_clk) 1'b1 |=> joined(mid_prev_ii_r) == mid_prev_ii_full_r);
+  mid_prev_qq_split :
+  assert property (@(posedge i_clk) 1'b1 |=> joined(mid_prev_qq_r) == mid_prev_qq_full_r);
+  mid_prev_qi_split :
+  assert property (@(posedge i_clk) 1'b1 |=> joined(mid_prev_qi_r) == mid_prev_qi_full_r);
+  mid_prev_iq_split :
+  assert property (@(posedge i_clk) 1'b1 |=> joined(mid_prev_iq_r) == mid_prev_iq_full_r);
+  ontime_mid_ii_split :
+  assert property (@(posedge i_clk) 1'b1 |=> joined(ontime_mid_ii_r) == ontime_mid_ii_full_r);
+  ontime_mid_qq_split :
+  assert property (@(posedge i_clk) 1'b1 |=> joined(ontime_mid_qq_r) == ontime_mid_qq_full_r);
+  ontime_mid_qi_split :
+  assert property (@(posedge i_clk) 1'b1 |=> joined(ontime_mid_qi_r) == ontime_mid_qi_full_r);
+  ontime_mid_iq_split :
+  assert property (@(posedge i_clk) 1'b1 |=> joined(ontime_mid_iq_r) == ontime_mid_iq_full_r);
+`endif
 
 endmodule
