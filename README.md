@@ -43,9 +43,7 @@ wired into `sdm_top` (`rtl/top/`).
   compares the power of 16-symbol blocks with the target, restores the
   acquisition shifts on a step and sends the step in-band to the symbol
   side.
-- Every multiply whose product is wider than 24 bits takes two stages in
-  the AGC, timing recovery, equalizer, monitor and carrier, except the
-  coarse estimator's products.
+- Every multiply whose product is wider than 24 bits takes two stages.
 - Timing recovery: x2, x1 or /2 halfband rate plan, cubic Farrow with two
   datapaths, decimating halfband to T/2, Gardner detector and PI loop with
   a runaway limit, a narrower gain set in timing lock and held while the
@@ -327,9 +325,10 @@ figures are from the present design.
 - `sdm_top` misses 575 MHz after two full runs: WNS -158.8 ps after the
   flow's `repair_design` in the second run (first run -123.3 ps). Since
   then every multiply with a product wider than 24 bits is split over two
-  stages except the coarse estimator's products (-97.5 ps in the second
-  run). The carrier unit fails only on the DD detector's term register
-  from its decision input port (-101.2 ps in a unit run), a path that
+  stages. The coarse estimator's products (-97.5 ps in the second run)
+  were split last, and no synthesis has run since. The carrier unit fails
+  only on the DD detector's term register from its decision input port
+  (-101.2 ps in a unit run), a path that
   starts at the slicer's output register inside `sdm_top`. Hold is not
   checked before clock tree synthesis, and the AGC's cycle 10 add has a
   constant third operand beside its saturation and the repeat job's
@@ -343,10 +342,6 @@ figures are from the present design.
   Verilator build was still elaborating after more than half an hour.
   Verilator 5.052 mis-simulates the ASAP7 `altos_dff` flop primitive, so
   the Verilator gate runs use plain flop models (`dv/gates/asap7_flops.sv`).
-- Verilator 5.052 does not count an `if` or `case` arm whose body starts
-  with `return`. The slicer, monitor and timing functions are written
-  without such arms, but those of the AGC, carrier and equalizer are
-  still excluded with that reason, although tests reach them.
 - The ingest FIFO, interpolant FIFO, command landing, output hold-back and
   output FIFO proofs are bounded (12, 10, 16, 24 and 28 cycles).
 - No mutant rows have been drawn yet from the level-step detector, the
