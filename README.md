@@ -329,7 +329,9 @@ figures are from the present design.
   were split last, and no synthesis has run since. The carrier unit fails
   only on the DD detector's term register from its decision input port
   (-230.8 ps in a unit run), a path that
-  starts at the slicer's output register inside `sdm_top`. Hold is not
+  starts at the slicer's output register inside `sdm_top`, and the error
+  rotator's part products reach only +174.5 ps of the 200 ps that split
+  stages aim at. Hold is not
   checked before clock tree synthesis, and the AGC's cycle 10 add has a
   constant third operand beside its saturation and the repeat job's
   select, which a carry-save stage or one more AGC cycle would remove.
