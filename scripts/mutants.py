@@ -172,7 +172,7 @@ def proof_test(row):
 def run_one(row):
     tree = os.path.join(WORK, row["id"])
     shutil.rmtree(tree, ignore_errors=True)
-    for folder in ("rtl", "dv", "scripts", "include", "formal"):
+    for folder in ("rtl", "dv", "scripts", "include", "formal", "doc"):
         shutil.copytree(os.path.join(ROOT, folder), os.path.join(tree, folder),
                         ignore=shutil.ignore_patterns("__pycache__"))
     path = os.path.join(tree, row["file"])
