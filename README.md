@@ -346,9 +346,10 @@ figures are from the present design.
   the Verilator gate runs use plain flop models (`dv/gates/asap7_flops.sv`).
 - The ingest FIFO, interpolant FIFO, command landing, output hold-back and
   output FIFO proofs are bounded (12, 10, 16, 24 and 28 cycles).
-- No mutant rows have been drawn yet from the level-step detector, the
-  `FREQ_LIMIT` conversion, the start taps and the splits of the PD
-  detector, statistics and lock detector.
+- No mutant rows have been drawn from the splits of the PD detector,
+  statistics, lock detector and coarse estimator, nor from the level-step
+  handling's rule that no failed attempt is counted, which no one-line
+  fault changes alone.
 - `sdm_recovery.sv` holds about 663 lines of logic, past the size at
   which the house style splits a module.
 - The 1R1W write buffer adds about 5,600 flops across `sdm_top`, an
