@@ -659,6 +659,64 @@ multiply into two stages (partial products, then the final add), which
 changes the pipeline offsets of the carrier, timing, equalizer and AGC and
 their context windows.
 
+Third full design run
+^^^^^^^^^^^^^^^^^^^^^
+
+The third ``make synth`` of ``sdm_top`` ran on the design with the
+two-stage multiplies of the AGC, timing recovery and equalizer, the
+carrier's rotator and DD detector and the monitor's error power, before
+the FFE start taps, the level-step detector and the splits of the PD
+detector, statistics, lock detector and coarse estimator. It took about
+2 h 5 min on a shared machine.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Figure
+     - Third run
+   * - Cells, area, macros
+     - 784,437, 141,112.7 um2, 154 (77 fakeram_32x46, 62
+       fakeregfile_32x46, 10 fakeregfile_128x64, 3 fakeram7_2048x39, 2
+       fakeregfile_64x64)
+   * - Setup WNS as synthesized
+     - -635.6 ps (274 endpoints)
+   * - Setup WNS and TNS after ``repair_design``
+     - -128.1 ps, -809.8 ps (16 endpoints)
+   * - Hold WNS
+     - +2.6 ps
+
+After repair only the timing recovery and the AGC fail. The carrier,
+equalizer and monitor, whose split stages failed in the second run, now
+pass with +7.1, +20.9 and +14.4 ps, and the carrier's DD term path, which
+fails in the unit runs from its input port, passes inside ``sdm_top``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 14 72
+
+   * - Unit
+     - Worst
+     - Path
+   * - Timing
+     - -128.1 ps
+     - The Farrow's low part product of the interpolation phase
+       (``mu_q_r`` to ``q2_low_q_r``), and the stage 4 part products from
+       ``s3_q_r`` and ``s3_i_r`` (-30.2 and -24.1 ps).
+   * - AGC
+     - -113.6 ps
+     - The AGC product's high part from the context (``state_r`` to
+       ``agc_high17_r``), and the I/Q gain part product (-6.8 ps).
+   * - Carrier, monitor, equalizer, registers, recovery, ingest, scheduler
+     - +7.1 to +129.4 ps
+     - No failing path.
+
+The two failing stages are part products with registered operands, so the
+split has not brought them within the clock in the flat design, although
+the units alone pass (``sdm_timing`` +248.8 ps, ``sdm_agc`` +381.8 ps).
+The operands' fan-out to the part products in the flat design is the
+likely reason, and it has not been analysed further.
+
 Two-stage multiplies
 ^^^^^^^^^^^^^^^^^^^^
 

@@ -193,7 +193,7 @@ figures are from the present design.
 | Front-end in-band error floor, 1 to 7 Msym/s, roll-off up to 0.25 (float twin) | -45 dB | -52.1 dB worst | `timing_floor_sweep` (`make test`) |
 | 256-QAM points selected at tau 20.5, 19.2, 17.9, 16.8, 15.4 | 4, 12, 24, 40, 60 | 4, 12, 24, 40, 68 (known issue) | `carrier_pd_tau_counts` (`make test`) |
 | CPD S-curve against Hoffmann's characteristic, largest difference, 16-, 64- and 256-QAM | 0.15 of the peak | 0.062, 0.078, 0.109 | `carrier_cpd_scurve` (`make test`) |
-| Synthesis of `sdm_top`, slow corner, before placement, after `repair_design` | 575 MHz | second run, after the path and stage rule fixes: 754,638 cells, 136,029.6 um2, 153 macros, WNS -158.8 ps, TNS -7,384.3 ps; first run -123.3 ps (known issue) | `make synth` |
+| Synthesis of `sdm_top`, slow corner, before placement, after `repair_design` | 575 MHz | third run, with the AGC, timing, equalizer, rotator, DD and monitor error power splits: 784,437 cells, 141,112.7 um2, 154 macros, WNS -128.1 ps, TNS -809.8 ps, 16 failing endpoints, all in timing recovery and the AGC; second run -158.8 ps, first run -123.3 ps (known issue) | `make synth` |
 | Synthesis of the units with two-stage multiplies, slack after repair | 575 MHz, and 200 ps on every split stage | `sdm_eq` +155.2 ps (split stages +208.1 ps or more), `sdm_agc` +381.8 ps, `sdm_timing` +248.8 ps, `sdm_monitor` +247.1 ps (split stages +319.6 ps or more). `sdm_carrier` was run on three partial states: with the PD split alone +185.7 ps (PD stages +256.2 ps or more); with the rotator, DD, statistics and lock splits -101.2 ps, failing only on the DD term register from the unit's decision input port, with one rotator part product at +174.4 ps (+214.0 ps in an earlier run of the same logic). The merged carrier before the coarse estimator's split: -230.8 ps, again only on the DD term register from the decision port (the other term +18.4 ps), with the rotator part product at +174.5 ps, under the 200 ps the split stages aim at (known issue) | `make synth SYNTH_TOP=<top>` |
 | Layout of `sdm_slicer` and `sdm_symbol_sched`, WC and BC, with the earlier port delays | routed, no DRC violation, no negative slack | both routed with 0 DRC violations; setup +783.6 and +488.7 ps, hold +8.5 and +4.3 ps at WC | `make pnr PNR_TOP=<top>` |
 | Proofs of the RAM wrappers, both schedulers' spacing and progress, the configuration apply, the ingest, interpolant and output FIFOs, the output hold-back and the command landings | pass | 14 of 14: 9 proved (6 by PDR, 3 by k-induction), 5 bounded at 10 to 28 cycles (output hold-back 24, output FIFO 28, at 2 channels) | `make formal` |
@@ -322,16 +322,18 @@ figures are from the present design.
   sample path's command input low for one command. The sample-path
   comparison does not drive the AGC and timing gear fields, which are
   compared through `sdm_top`.
-- `sdm_top` misses 575 MHz after two full runs: WNS -158.8 ps after the
-  flow's `repair_design` in the second run (first run -123.3 ps). Since
-  then every multiply with a product wider than 24 bits is split over two
-  stages. The coarse estimator's products (-97.5 ps in the second run)
-  were split last, and no synthesis has run since. The carrier unit fails
-  only on the DD detector's term register from its decision input port
-  (-230.8 ps in a unit run), a path that
-  starts at the slicer's output register inside `sdm_top`, and the error
-  rotator's part products reach only +174.5 ps of the 200 ps that split
-  stages aim at. Hold is not
+- `sdm_top` misses 575 MHz after three full runs: WNS -128.1 ps and TNS
+  -809.8 ps after the flow's `repair_design` in the third run (second run
+  -158.8 ps, first -123.3 ps). Its 16 failing endpoints are two part
+  product stages, the Farrow's interpolation phase product in timing
+  recovery (-128.1 ps) and the AGC product's high part (-113.6 ps), which
+  pass when their units run alone. The carrier, equalizer and monitor now
+  pass. The third run preceded the start taps, the level-step detector
+  and the splits of the PD detector, statistics, lock detector and coarse
+  estimator, which no full run has seen. In the carrier's unit run the DD
+  term register fails from the unit's decision port (-230.8 ps), a path
+  that passes inside `sdm_top`, and the error rotator's part products
+  reach only +174.5 ps of the 200 ps that split stages aim at. Hold is not
   checked before clock tree synthesis, and the AGC's cycle 10 add has a
   constant third operand beside its saturation and the repeat job's
   select, which a carry-save stage or one more AGC cycle would remove.
