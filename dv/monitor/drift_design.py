@@ -62,20 +62,17 @@ def bias(code):
 
 
 def package_constants():
-    """BIAS, ELOW and EHIGH per MOD as the package gives them."""
+    """BIAS, ELOW and EHIGH per MOD as the package gives them, from its constant tables."""
     text = open(PACKAGE).read()
     tables = {}
     for name in ("drift_bias", "drift_low", "drift_high"):
-        body = re.search(r"function automatic [^\n]*" + name + r"\(.*?endfunction", text, re.S)
+        body = re.search(r"localparam [^\n]*\b" + name.upper() + r"\[8\]\s*=\s*'\{(.*?)\};", text, re.S)
         if body is None:
             return None
-        values = {}
-        for label, value in re.findall(r"(MOD_\w+|default):\s*return\s*\d+'d(\d+);", body.group(0)):
-            values[label] = int(value)
-        order = ["MOD_QPSK", "MOD_QAM16", "MOD_QAM32", "MOD_QAM64", "MOD_QAM128", "MOD_QAM256",
-                 "MOD_QAM512"]
-        tables[name] = [values.get(label, values.get("default")) for label in order]
-        tables[name].append(values.get("default"))
+        values = [int(value) for value in re.findall(r"\d+'d(\d+)", body.group(1))]
+        if len(values) != 8:
+            return None
+        tables[name] = values
     return tables
 
 
