@@ -42,6 +42,9 @@ class FrozenAgc:
         self.held = {}
         self.history = []
 
+    def __getattr__(self, name):
+        return getattr(self.agc, name)
+
     def reset(self):
         self.agc.reset()
 
