@@ -142,11 +142,18 @@ SymbiYosys with Yices, GCC and Python 3 with NumPy, SciPy and docutils
 | `bash .ci/run` | installs what the checks use, then lint, elab, formal, mutants, test (built with coverage) and coverage; every check runs, and the run closes with one line per check and its time |
 
 `python3 dv/run_tests.py --kind long` runs the longer seeds and the
-failing runs that CI leaves out. `bash .ci/run` took 24 min 23 s on 8
-cores on a clean clone (153 passed, 11 known issues run outside the count,
-14 proofs, 41 mutant rows: 37 killed, 2 proved equivalent, 2 waived, and
-coverage at target), within the half hour CI aims at. The top-level
-simulations take most of it.
+failing runs that CI leaves out. The last full `bash .ci/run` on a clean
+clone took 35 min 57 s on 8 cores, over the half hour CI aims at, and the
+top-level simulations take most of it. It ran on the state before the
+last test fixes: lint, elab, 14 proofs and 62 mutant rows (58 killed, 2
+proved equivalent, 2 waived) passed, and the tests gave 166 passed, 3
+failed and 14 known issues. Of the three, `budget_short` and
+`monitor_drift_design` failed in the test scripts (a model field and a
+package table that the scripts read) and pass since their fix when run
+alone, and `topmodel_level_step` is a known issue now. Four known issues
+that passed in that run (`toprec_mix`, `toprec_fault_level`,
+`toprec_false_alarm`, `toprec_level_step_40db`) run in CI since. Coverage
+failed only for the missing data of the three failed tests.
 
 ## Measured results
 
@@ -199,7 +206,7 @@ figures are from the present design.
 | Proofs of the RAM wrappers, both schedulers' spacing and progress, the configuration apply, the ingest, interpolant and output FIFOs, the output hold-back and the command landings | pass | 14 of 14: 9 proved (6 by PDR, 3 by k-induction), 5 bounded at 10 to 28 cycles (output hold-back 24, output FIFO 28, at 2 channels) | `make formal` |
 | Gate-level runs of the `sdm_output` netlist | reset from X with every control output known, the unit bench passes | known from the second reset edge, 40 cycles (Icarus, ASAP7 cell models); `tb_output` 74,866 records as expected (Verilator) | `make gates GATES_TOP=sdm_output` |
 | Reset from X of the `sdm_top` netlist of the second synthesis run | every control output known | known from the second reset edge, 45 cycles, ID read back (Icarus, ASAP7 cell models) | `make gates` |
-| Line and branch coverage of the RTL over the `ci` tests, and the test plan's cover points | 90% per unit and in total, every point hit | lines 99.6% or more per unit (99.9% in total), branches 94.4% or more (98.7% in total), 95 of 95 cover points hit | `make coverage` after `SDM_COVERAGE=1 make test` |
+| Line and branch coverage of the RTL over the `ci` tests, and the test plan's cover points | 90% per unit and in total, every point hit | lines 99.4% or more per unit (99.9% in total), branches 95.8% or more (98.8% in total), 99 of 99 cover points hit, with no exclusion but one assertion-only function; from the last full CI run, whose report also failed for the missing data of its three failed tests | `make coverage` after `SDM_COVERAGE=1 make test` |
 
 ## Known issues
 
