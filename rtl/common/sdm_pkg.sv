@@ -74,10 +74,12 @@ package sdm_pkg;
     GEAR_TRACK  = 2'd2
   } gear_e;
 
-  typedef enum logic [1:0] {
-    EQ_FREEZE = 2'd0,
-    EQ_CMA    = 2'd1,
-    EQ_DD     = 2'd2
+  typedef enum logic [2:0] {
+    EQ_FREEZE = 3'd0,
+    EQ_CMA    = 3'd1,
+    EQ_DD     = 3'd2,  // full DD, DFE on
+    EQ_GATED  = 3'd3,  // DD where the blind error agrees in sign, DFE off
+    EQ_FINE   = 3'd4   // full DD, DD steps shifted down by the fine shift
   } eq_mode_e;
 
   // EVENTS, ALSO THE STICKY AND INTERRUPT BIT POSITIONS
