@@ -503,7 +503,8 @@ the slicer error e (LSB) and the decision a (signed odd level).
 A constellation turned by a small angle theta gives e = j 512 theta a, so b
 = 512 theta w. Each window keeps the sum C of b (27 bits, signed) and the
 sum E of w (16 bits) of its jobs, C modulo 2^27 in two's complement and E
-modulo 2^16. A window of 32 jobs started from zero never wraps either.
+modulo 2^16, and a bit that is set by an outer decision. A window of 32
+jobs started from zero never wraps either.
 Window A and window B end on the same jobs as their error power sums. On a
 window's last job, with C, E and S after the job's terms, the window flags
 a drift when any of the following holds.
@@ -512,6 +513,7 @@ a drift when any of the following holds.
   is then beyond BIAS[MOD] / 512 rad.
 * E < ELOW[MOD].
 * E > EHIGH[MOD].
+* The modulation is 32-QAM and no job of the window was an outer decision.
 * S > A >> 3, with A as read for the job. The window's error power is then
   above 16 times the long-term mean, far above the bursts of a tracking
   channel (see Thresholds).
@@ -522,7 +524,7 @@ a drift when any of the following holds.
 ``PHASE_HIT`` is raised when a window flags a drift, the job's state is
 TRACK and the lock bit was set before the job, as for the fast detectors.
 The fourth-power veto does not apply. Both sums of a window restart from
-zero after its last job.
+zero after its last job, and the outer bit is cleared.
 
 We report a drift as a phase hit, not as a loss of lock, because the
 recovery controller takes ``PHASE_HIT`` from the monitor and acts on it in
@@ -560,6 +562,16 @@ level and raises E by about 1.9 times, but the errors of the outer
 points, several spacings large, trip the power test first. QPSK carries no
 level in its decisions and keeps them right through a level step, so both
 of its bounds are off.
+
+On 32-QAM a step of -6 dB leaves a window of halved decisions at or above
+ELOW in about 0.3% of cases, because the cross shape keeps the energy
+spread wide. Every outer point (level 5) lands in the cell of level 3,
+however, and noise at 24 dB would have to reach 7.5 standard deviations to
+bring one back. Half of the 32-QAM points have an outer coordinate, so a
+window of correct decisions holds none with probability 2^-32 (2.3e-10),
+and the energy and outer tests together give 0.68 false alarms per
+channel-hour. The other constellations have too few outer points for the
+test (1.0e-4 on 128-QAM), and their energy bounds suffice.
 
 .. list-table::
    :header-rows: 1
@@ -644,7 +656,8 @@ about 1e-6 and on 256-QAM at 30 dB, the window's first 32 - k symbols
 unaffected and A at the noise power. The table is from
 ``monitor_drift_design`` and, for 32-QAM, ``monitor_drift_design_32``
 (``python3 dv/monitor/drift_design.py --trials 20000`` with
-``--modulations 1,3,4,5,6,7`` and ``--modulations 2``).
+``--modulations 1,3,4,5,6,7`` and ``--modulations 2``), with the outer test
+of 32-QAM included.
 
 .. list-table::
    :header-rows: 1
@@ -662,9 +675,9 @@ unaffected and A at the noise power. The table is from
      - 48
    * - 32-QAM
      - 24.0 dB
-     - none
+     - 32
      - 12
-     - not met
+     - 51
    * - 64-QAM
      - 27.2 dB
      - 31
@@ -699,10 +712,8 @@ unaffected and A at the noise power. The table is from
 A step up is caught by the power test within a few jobs. A step down
 leaves errors of about half a spacing, which the power test does not
 separate from the bursts, and is caught by the energy bound once nearly
-the whole window is affected. On 32-QAM a window of halved decisions
-still stays at or above ELOW in 0.33% of trials, so the step down is not
-caught within the hold-back in 99.99% of cases
-(``monitor_drift_design_32``, an expected failure).
+the whole window is affected. On 32-QAM the outer test catches every
+whole window of halved decisions in the trials.
 
 A slow drift has no such bound of its own. It is flagged by the first
 window whose phase estimate passes the bound, or a quarter of it with the
@@ -873,11 +884,11 @@ offset and written at an odd one.
      - Bits
    * - Level
      - T, A, dwell count, lock bit, job count modulo 8192, S, G, big
-       error count, C and E of both windows, lock window sum F and its
-       clean bit, occupancy window counts and the last occupancy
+       error count, C, E and the outer bit of both windows, lock window sum
+       F and its clean bit, occupancy window counts and the last occupancy
      - 24
      - 39
-     - 365
+     - 367
    * - Slip
      - Previous phase, frequency and TRACK bit, armed bit, ref, f_r,
        quadrant, settled quadrant, slip direction, settle count, slip and
@@ -1080,7 +1091,7 @@ pass, and ``monitor_hit_design_loop`` fails as expected. Of the long tests,
      - 6e5 false alarms per channel-hour, 1.4% of hits missed
    * - ``monitor_drift``
      - Phase ramps on 256-QAM at 35 dB, steps of +-6 dB on every
-       constellation but QPSK and 32-QAM, and quiet tracking of QPSK to
+       constellation but QPSK, and quiet tracking of QPSK to
        1024-QAM, with the onset anywhere between two window ends. Latency
        from the first affected job against the hold-back less the FFE lead
        (59 jobs), and no phase hit before the fault or while quiet
@@ -1092,8 +1103,8 @@ pass, and ``monitor_hit_design_loop`` fails as expected. Of the long tests,
        ``sdm_monitor_pkg``, and the level-step latency table above
      - Within every bound
    * - ``monitor_drift_design_32``
-     - The level steps of 32-QAM (expected failure)
-     - 99.67% of whole windows flag a step of -6 dB
+     - The level steps of 32-QAM
+     - Every whole window flags a step of -6 dB, bound 51 records
    * - ``monitor_drift_trace_30``, ``monitor_drift_trace_35`` (long)
      - False alarms on the model's tracking channels (see False alarms)
      - See False alarms
@@ -1153,8 +1164,8 @@ Limitations
   the model at one rate and offset range. The energy bounds assume
   uniformly distributed symbols, which an unscrambled or test-pattern
   stream need not give.
-* A step of -6 dB on 32-QAM is not caught within the hold-back in 99.99%
-  of cases, and steps between about 2 and 5 dB down have not been
-  analysed.
+* Level steps between about 2 and 5 dB down have not been analysed. The
+  outer test of 32-QAM assumes uniformly distributed symbols, as the
+  energy bounds do.
 * A slow loss of lock on 256-QAM at the MER that tracking channels show
   today still leaves wrong decisions in valid records (see Latency).

@@ -20,6 +20,7 @@ LOCK_THRESHOLD = (134217728, 35651584, 9961472, 35782656, 9994240, 35790848, 999
 # Drift detector by MOD: phase bound BIAS / 512 rad, decision energy bounds
 DRIFT_ELOW = (0, 128, 256, 512, 1016, 2040, 4080, 8176)
 DRIFT_EHIGH = (65535, 512, 1000, 2304, 4280, 9456, 17416, 38064)
+DRIFT_OUTER = (False, False, True, False, False, False, False, False)  # outer decision needed
 TANGENT_BITS = 27
 ENERGY_BITS = 16
 
@@ -82,6 +83,7 @@ class Monitor:
         self.window_fourth = [0, 0]  # G
         self.window_tangent = [0, 0]  # C
         self.window_energy = [0, 0]  # E
+        self.window_outer = [False, False]
         self.lock_sum = 0  # F
         self.clean = False
         self.outer = 0
@@ -165,6 +167,7 @@ class Monitor:
             self.window_fourth[window] += term >> 5
             self.window_tangent[window] = wrap(self.window_tangent[window] + tangent, TANGENT_BITS)
             self.window_energy[window] = (self.window_energy[window] + energy) % (1 << ENERGY_BITS)
+            self.window_outer[window] = self.window_outer[window] or outer
             if self.jobs % 32 == end:
                 unlocked = self.window_fourth[window] > -(threshold_lock + (threshold_lock >> 1))
                 if unlocked and ((ratio and self.window_sum[window] > (ratio * self.long_term) >> 11)
@@ -177,6 +180,7 @@ class Monitor:
                 self.window_fourth[window] = 0
                 self.window_tangent[window] = 0
                 self.window_energy[window] = 0
+                self.window_outer[window] = False
         if (hit or drift) and track and lock_before:
             events.add("PHASE_HIT")
         if track:
@@ -217,6 +221,7 @@ class Monitor:
         return (tangent > bound or tangent < -bound
                 or energy < DRIFT_ELOW[mod]
                 or energy > DRIFT_EHIGH[mod]
+                or (DRIFT_OUTER[mod] and not self.window_outer[window])
                 or power > self.long_term >> 3
                 or (power > self.long_term >> 5 and (tangent > quarter or tangent < -quarter)))
 

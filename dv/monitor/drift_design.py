@@ -24,6 +24,8 @@ CASES = [(1, 20.9), (2, 24.0), (3, 27.2), (4, 30.1), (5, 33.3), (5, 30.0), (6, 3
 JUMP_SHIFT = 3
 RISE_SHIFT = 5
 PART_SHIFT = 2
+OUTER_TEST = [False, False, True, False, False, False, False, False]
+WINDOWS_PER_HOUR = 7.0e6 * 3600 / WINDOW_STEP
 
 
 def points(code):
@@ -65,6 +67,11 @@ def package_constants():
     """BIAS, ELOW and EHIGH per MOD as the package gives them, from its constant tables."""
     text = open(PACKAGE).read()
     tables = {}
+    outer = re.search(r"DRIFT_OUTER\s*=\s*8'b([01_]+);", text)
+    if outer is None:
+        return None
+    bits = outer.group(1).replace("_", "")
+    tables["drift_outer"] = [bits[7 - code] == "1" for code in range(8)]
     for name in ("drift_bias", "drift_low", "drift_high"):
         body = re.search(r"localparam [^\n]*\b" + name.upper() + r"\[8\]\s*=\s*'\{(.*?)\};", text, re.S)
         if body is None:
@@ -107,20 +114,31 @@ def terms(code, rng, trials, gain, esn0_db):
     err_i = np.clip(np.round(512 * (q_i - dec_i)), -32768, 32767).astype(np.int64)
     err_q = np.clip(np.round(512 * (q_q - dec_q)), -32768, 32767).astype(np.int64)
     power = np.minimum(err_i ** 2 + err_q ** 2, (1 << 26) - 1)
-    return err_q * dec_i - err_i * dec_q, dec_i ** 2 + dec_q ** 2, power, 2 * sigma ** 2 * 512 ** 2
+    outer = (np.abs(dec_i) == SHAPES[code][0] - 1) | (np.abs(dec_q) == SHAPES[code][0] - 1)
+    return (err_q * dec_i - err_i * dec_q, dec_i ** 2 + dec_q ** 2, power, outer,
+            2 * sigma ** 2 * 512 ** 2)
 
 
-def flags(code, low, high, b_sum, w_sum, power_sum, long_avg):
+def outer_tail(code):
+    """Probability that a window of correct decisions holds no outer decision."""
+    grid = points(code)
+    outer = SHAPES[code][0] - 1
+    inner = np.mean((np.abs(grid[:, 0]) != outer) & (np.abs(grid[:, 1]) != outer))
+    return float(inner) ** WINDOW
+
+
+def flags(code, low, high, b_sum, w_sum, power_sum, outer_count, long_avg):
     limit = bias(code) * w_sum
     part = (b_sum > limit >> PART_SHIFT) | (b_sum < -(limit >> PART_SHIFT))
-    return ((b_sum > limit) | (b_sum < -limit) | (w_sum < low) | (w_sum > high)
+    bare = (outer_count == 0) & OUTER_TEST[code]
+    return ((b_sum > limit) | (b_sum < -limit) | (w_sum < low) | (w_sum > high) | bare
             | (power_sum > long_avg >> JUMP_SHIFT) | (part & (power_sum > long_avg >> RISE_SHIFT)))
 
 
 def fewest_affected(code, esn0_db, low, high, gain, trials, rng):
     """Fewest affected jobs, at the end of a window, that flag a step in DETECT of the trials."""
-    before_b, before_w, before_p, noise = terms(code, rng, trials, 1.0, esn0_db)
-    after_b, after_w, after_p, _ = terms(code, rng, trials, gain, esn0_db)
+    before_b, before_w, before_p, before_o, noise = terms(code, rng, trials, 1.0, esn0_db)
+    after_b, after_w, after_p, after_o, _ = terms(code, rng, trials, gain, esn0_db)
     long_avg = int(4096 * noise)
     rates = []
     for affected in range(WINDOW + 1):
@@ -128,7 +146,8 @@ def fewest_affected(code, esn0_db, low, high, gain, trials, rng):
         b_sum = before_b[:, :keep].sum(axis=1) + after_b[:, keep:].sum(axis=1)
         w_sum = before_w[:, :keep].sum(axis=1) + after_w[:, keep:].sum(axis=1)
         p_sum = before_p[:, :keep].sum(axis=1) + after_p[:, keep:].sum(axis=1)
-        rates.append(flags(code, low, high, b_sum, w_sum, p_sum, long_avg).mean())
+        o_sum = before_o[:, :keep].sum(axis=1) + after_o[:, keep:].sum(axis=1)
+        rates.append(flags(code, low, high, b_sum, w_sum, p_sum, o_sum, long_avg).mean())
     good = [k for k in range(WINDOW + 1) if all(rate >= DETECT for rate in rates[k:])]
     return (good[0] if good else None), rates[0], rates[WINDOW]
 
@@ -149,10 +168,19 @@ def main():
         failures.append("the package has no drift constants")
 
     bounds = [energy_bounds(code) for code in range(8)]
-    print(f"{'MOD':>9} {'BIAS':>5} {'ELOW':>6} {'EHIGH':>6}")
+    print(f"{'MOD':>9} {'BIAS':>5} {'ELOW':>6} {'EHIGH':>6} {'no outer':>9}")
     for code in range(8):
         low, high = bounds[code]
-        print(f"{NAMES[code]:>9} {bias(code):5d} {low:6d} {high:6d}")
+        bare = outer_tail(code)
+        print(f"{NAMES[code]:>9} {bias(code):5d} {low:6d} {high:6d} {bare:9.2e}")
+        if OUTER_TEST[code]:
+            per_hour = (2 * TAIL + bare) * WINDOWS_PER_HOUR
+            print(f"{'':>9} energy and outer tests {per_hour:.2f} false alarms per channel-hour")
+            if per_hour > 1.0:
+                failures.append(f"{NAMES[code]}: energy and outer tests give {per_hour:.2f} "
+                                "false alarms per channel-hour")
+        if package is not None and package["drift_outer"][code] != OUTER_TEST[code]:
+            failures.append(f"{NAMES[code]}: package outer test differs")
         if package is not None:
             got = (package["drift_bias"][code], package["drift_low"][code],
                    package["drift_high"][code])

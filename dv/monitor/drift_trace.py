@@ -6,13 +6,29 @@ import sys
 
 import numpy as np
 
-from monitor_ref import (DRIFT_BIAS, DRIFT_HIGH, DRIFT_LOW, JUMP_SHIFT, LONG_SHIFT, MER_SHIFT,
-                         PART_SHIFT, RISE_SHIFT)
+from monitor_ref import (DRIFT_BIAS, DRIFT_HIGH, DRIFT_LOW, DRIFT_OUTER, HIT_QUAD_SHIFT, JUMP_SHIFT,
+                         LOCK_HALF, LONG_SHIFT, MER_SHIFT, PART_SHIFT, QUAD_SHIFT, RISE_SHIFT,
+                         outer_level)
 
 WINDOW = 32
 WINDOW_STEP = 16
 WINDOWS_PER_HOUR = 7.0e6 * 3600 / WINDOW_STEP
 TAIL_QUANTILE = 0.99
+HIT_DETECT = 0x0002202A  # reset value
+
+
+def sat16(values):
+    return np.clip(values, -32768, 32767)
+
+
+def quad_terms(dec_i, dec_q, err_i, err_q, modulation):
+    """Fourth-power terms of the lock detector, as monitor_ref.quad_term forms them."""
+    x = sat16(512 * dec_i + err_i)
+    y = sat16(512 * dec_q + err_q)
+    shift = QUAD_SHIFT[modulation]
+    u_scaled = sat16((x * x - y * y) >> shift)
+    v_scaled = sat16((x * y) >> (shift - 1))
+    return u_scaled * u_scaled - v_scaled * v_scaled
 
 
 def field(word, low, bits, signed=True):
@@ -53,7 +69,7 @@ def valid_runs(rows, shortest):
 
 
 def windows(run, modulation):
-    """Ratios of every window of the run to its three limits, and its energy flags."""
+    """Ratios of every window of the run to the limits of its tests, and its energy flags."""
     dec_i, dec_q, err_i, err_q = (run[:, k] for k in range(4))
     tangent = err_q * dec_i - err_i * dec_q
     weight = dec_i ** 2 + dec_q ** 2
@@ -79,7 +95,26 @@ def windows(run, modulation):
     rise = power_sum / np.maximum(long_before[ends] >> RISE_SHIFT, 1)
     low = energy_sum < DRIFT_LOW[modulation]
     high = energy_sum > DRIFT_HIGH[modulation]
-    return turn, part, jump, rise, low, high
+
+    # Outer test
+    top = outer_level(modulation)
+    outer = ((np.abs(dec_i) == top) | (np.abs(dec_q) == top)).astype(np.int64)
+    outer_sum = np.concatenate(([0], np.cumsum(outer)))
+    bare = (outer_sum[ends + 1] - outer_sum[ends + 1 - WINDOW] == 0) & bool(DRIFT_OUTER[modulation])
+
+    # Fast detectors, the ratio test and the big outer errors, behind the fourth-power veto
+    ratio, radius, needed = HIT_DETECT & 0xFF, (HIT_DETECT >> 8) & 0xFF, (HIT_DETECT >> 16) & 0xF
+    quad = quad_terms(dec_i, dec_q, err_i, err_q, modulation) >> HIT_QUAD_SHIFT
+    quad_sum = np.concatenate(([0], np.cumsum(quad)))
+    half = LOCK_HALF[modulation]
+    open_window = quad_sum[ends + 1] - quad_sum[ends + 1 - WINDOW] > -(half + (half >> 1))
+    big = (outer == 1) & (power > (32 * radius) ** 2)
+    big_sum = np.concatenate(([0], np.cumsum(big)))
+    big_count = big_sum[ends + 1] - big_sum[ends + 1 - WINDOW]
+    fast = power_sum / np.maximum((ratio * long_before[ends]) >> 11, 1)
+    fast_open = np.where(open_window, fast, 0.0)
+    count_open = open_window & (big_count >= needed)
+    return turn, part, jump, rise, low, high, bare, fast, fast_open, count_open
 
 
 def tail_rate(ratios):
@@ -104,6 +139,7 @@ def main():
     args = parser.parse_args()
 
     turns, parts, jumps, rises, lows, highs = [], [], [], [], [], []
+    bares, fasts, opens, counts = [], [], [], []
     channels = 0
     for prefix in args.prefix:
         for path in sorted(glob.glob(prefix + "_ch*_records.txt")):
@@ -112,13 +148,18 @@ def main():
             if runs:
                 channels += 1
             for run in runs:
-                turn, part, jump, rise, low, high = windows(run[args.settle:], args.modulation)
+                (turn, part, jump, rise, low, high, bare, fast, fast_open,
+                 count_open) = windows(run[args.settle:], args.modulation)
                 turns.append(turn)
                 parts.append(part)
                 jumps.append(jump)
                 rises.append(rise)
                 lows.append(low)
                 highs.append(high)
+                bares.append(bare)
+                fasts.append(fast)
+                opens.append(fast_open)
+                counts.append(count_open)
     if not turns:
         print("FAIL: no run of valid records long enough in the logs")
         sys.exit(1)
@@ -128,6 +169,10 @@ def main():
     rise = np.concatenate(rises)
     low = np.concatenate(lows)
     high = np.concatenate(highs)
+    bare = np.concatenate(bares)
+    fast = np.concatenate(fasts)
+    fast_open = np.concatenate(opens)
+    count_open = np.concatenate(counts)
     count = len(turn)
 
     failures = []
@@ -152,9 +197,17 @@ def main():
           f"{rate:.2e} per window, {rate * WINDOWS_PER_HOUR:.3g} per channel-hour at most")
     if joint:
         failures.append(f"{joint} windows flagged by the quarter bound with fourfold power")
-    print(f"energy: {int(low.sum())} windows below ELOW, {int(high.sum())} above EHIGH")
-    if low.sum() or high.sum():
-        failures.append("windows flagged by the energy bounds")
+    print(f"energy: {int(low.sum())} windows below ELOW, {int(high.sum())} above EHIGH, "
+          f"{int(bare.sum())} without an outer decision where that is tested")
+    if low.sum() or high.sum() or bare.sum():
+        failures.append("windows flagged by the energy bounds or the outer test")
+
+    # Fast detectors, reported beside the others
+    rate, knee, scale = tail_rate(fast_open)
+    print(f"fast ratio test behind the veto: largest ratio {fast_open.max():.3f} "
+          f"({fast.max():.3f} without the veto), {int(np.sum(fast_open > 1.0))} windows flagged, "
+          f"{rate:.2e} per window, {rate * WINDOWS_PER_HOUR:.3g} per channel-hour; "
+          f"outer error count: {int(count_open.sum())} windows flagged")
     per_hour = (total + 2e-10) * WINDOWS_PER_HOUR
     print(f"all tests, with 2e-10 per window from the energy bounds: {per_hour:.3g} false "
           f"alarms per channel-hour at 7 Msym/s")

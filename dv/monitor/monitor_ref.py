@@ -20,6 +20,7 @@ LOCK_HALF = [134217728, 35651584, 9961472, 35782656, 9994240, 35790848, 9996288,
 DRIFT_BIAS = [255, 154, 92, 66, 42, 31, 20, 15]
 DRIFT_LOW = [0, 128, 256, 512, 1016, 2040, 4080, 8176]
 DRIFT_HIGH = [65535, 512, 1000, 2304, 4280, 9456, 17416, 38064]
+DRIFT_OUTER = [0, 0, 1, 0, 0, 0, 0, 0]  # a window needs an outer decision
 BIAS_SUM_BITS = 27
 ENERGY_BITS = 16
 JUMP_SHIFT = 3
@@ -82,14 +83,15 @@ def quad_term(dec_i, dec_q, err_i, err_q, modulation):
     return us * us - vs * vs
 
 
-def drifted(bias, energy, power_sum, long_avg, modulation):
+def drifted(bias, energy, power_sum, long_avg, modulation, outer_seen=True):
     """Drift flag of a window on its last job, from its sums after the job's terms."""
     limit = DRIFT_BIAS[modulation] * energy
     turned = bias > limit or bias < -limit
     part_turned = bias > limit >> PART_SHIFT or bias < -(limit >> PART_SHIFT)
     risen = power_sum > long_avg >> RISE_SHIFT
     return (turned or energy < DRIFT_LOW[modulation] or energy > DRIFT_HIGH[modulation]
-            or power_sum > long_avg >> JUMP_SHIFT or (part_turned and risen))
+            or power_sum > long_avg >> JUMP_SHIFT or (part_turned and risen)
+            or (DRIFT_OUTER[modulation] and not outer_seen))
 
 
 def mer_db(power, modulation):
@@ -120,6 +122,8 @@ class Level:
     bias_b: int = 0
     energy_a: int = 0
     energy_b: int = 0
+    outer_a: int = 0
+    outer_b: int = 0
     occ_outer: int = 0
     occ_within: int = 0
     occupancy: int = 0
@@ -252,8 +256,14 @@ class MonitorRef:
         bias_b = signed(level.bias_b + tangent, BIAS_SUM_BITS)
         energy_a = (level.energy_a + weight) % (1 << ENERGY_BITS)
         energy_b = (level.energy_b + weight) % (1 << ENERGY_BITS)
-        drift_a = end_a and drifted(bias_a, energy_a, sum_a, level.long_avg, cfg.modulation)
-        drift_b = end_b and drifted(bias_b, energy_b, sum_b, level.long_avg, cfg.modulation)
+        outer_a = level.outer_a or outer
+        outer_b = level.outer_b or outer
+        drift_a = end_a and drifted(bias_a, energy_a, sum_a, level.long_avg, cfg.modulation,
+                                    outer_a)
+        drift_b = end_b and drifted(bias_b, energy_b, sum_b, level.long_avg, cfg.modulation,
+                                    outer_b)
+        new_level.outer_a = int(outer_a and not end_a)
+        new_level.outer_b = int(outer_b and not end_b)
         if track and level.locked and (drift_a or drift_b):
             events |= 1 << EVT_PHASE_HIT
         new_level.bias_a, new_level.energy_a = (0, 0) if end_a else (bias_a, energy_a)

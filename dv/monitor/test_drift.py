@@ -107,7 +107,7 @@ def main():
     ramps = [2e-5, 5e-5, 1e-4, 2e-4, 5e-4, 1e-3, 2e-3, 5e-3]
     for n, rate in enumerate(ramps):
         plan[n] = (5, 35.0, "ramp", rate)
-    steps = [(1, 20.9), (3, 27.2), (4, 30.1), (5, 33.3), (5, 30.0), (6, 36.2), (7, 39.3), (5, 35.0)]
+    steps = [(1, 20.9), (3, 27.2), (4, 30.1), (5, 33.3), (5, 30.0), (6, 36.2), (7, 39.3), (2, 24.0)]
     for n, (modulation, esn0_db) in enumerate(steps):
         plan[8 + n] = (modulation, esn0_db, "step", -6.0)
         plan[16 + n] = (modulation, esn0_db, "step", 6.0)

@@ -349,6 +349,8 @@ module sdm_monitor
   logic signed [BIAS_SUM_W-1:0] bias_b_8;
   logic [ENERGY_W-1:0] energy_a_8;
   logic [ENERGY_W-1:0] energy_b_8;
+  logic outer_a_8;
+  logic outer_b_8;
   logic drift_8;
 
   sdm_monitor_drift u_drift (
@@ -363,13 +365,18 @@ module sdm_monitor
       .i_long_avg  (level_ctx.long_avg),
       .i_sum_a     (level_ctx.sum_a),
       .i_sum_b     (level_ctx.sum_b),
+      .i_outer_a   (level_ctx.outer_a),
+      .i_outer_b   (level_ctx.outer_b),
       .i_bias_a    (level_ctx.bias_a),
       .i_bias_b    (level_ctx.bias_b),
       .i_energy_a  (level_ctx.energy_a),
       .i_energy_b  (level_ctx.energy_b),
       .i_modulation(set_at[2].cfg.modulation),
       .i_power     (power_r),
+      .i_outer     (outer_3_r),
       .i_state     (set_at[5].state),
+      .o_outer_a   (outer_a_8),
+      .o_outer_b   (outer_b_8),
       .o_bias_a    (bias_a_8),
       .o_bias_b    (bias_b_8),
       .o_energy_a  (energy_a_8),
@@ -386,6 +393,8 @@ module sdm_monitor
   logic phase_hit_11;
 
   assign level_8 = '{
+          outer_b: outer_b_8,
+          outer_a: outer_a_8,
           energy_b: energy_b_8,
           energy_a: energy_a_8,
           bias_b: bias_b_8,

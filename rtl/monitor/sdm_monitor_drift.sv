@@ -6,30 +6,35 @@ module sdm_monitor_drift
     input  logic                          i_clk,
     input  logic                          i_rst_n,
     // slicer decision and error, at A
-    input  logic signed  [     DEC_W-1:0] i_dec_i,
-    input  logic signed  [     DEC_W-1:0] i_dec_q,
-    input  logic signed  [     ERR_W-1:0] i_err_i,
-    input  logic signed  [     ERR_W-1:0] i_err_q,
+    input  logic signed [      DEC_W-1:0] i_dec_i,
+    input  logic signed [      DEC_W-1:0] i_dec_q,
+    input  logic signed [      ERR_W-1:0] i_err_i,
+    input  logic signed [      ERR_W-1:0] i_err_q,
     // context and job settings, at A + 2
-    input  logic         [HIT_PHASE_W-1:0] i_job_phase,
+    input  logic        [HIT_PHASE_W-1:0] i_job_phase,
     input  logic                          i_locked,
-    input  logic         [     ACC_W-1:0] i_long_avg,
-    input  logic         [ HIT_SUM_W-1:0] i_sum_a,
-    input  logic         [ HIT_SUM_W-1:0] i_sum_b,
-    input  logic signed  [BIAS_SUM_W-1:0] i_bias_a,
-    input  logic signed  [BIAS_SUM_W-1:0] i_bias_b,
-    input  logic         [  ENERGY_W-1:0] i_energy_a,
-    input  logic         [  ENERGY_W-1:0] i_energy_b,
+    input  logic        [      ACC_W-1:0] i_long_avg,
+    input  logic        [  HIT_SUM_W-1:0] i_sum_a,
+    input  logic        [  HIT_SUM_W-1:0] i_sum_b,
+    input  logic                          i_outer_a,
+    input  logic                          i_outer_b,
+    input  logic signed [ BIAS_SUM_W-1:0] i_bias_a,
+    input  logic signed [ BIAS_SUM_W-1:0] i_bias_b,
+    input  logic        [   ENERGY_W-1:0] i_energy_a,
+    input  logic        [   ENERGY_W-1:0] i_energy_b,
     input  mod_e                          i_modulation,
     // error power, at A + 3
-    input  logic         [   POWER_W-1:0] i_power,
+    input  logic        [    POWER_W-1:0] i_power,
+    input  logic                          i_outer,
     // job state, at A + 5
     input  state_e                        i_state,
     // new context and drift, at A + 8
-    output logic signed  [BIAS_SUM_W-1:0] o_bias_a,
-    output logic signed  [BIAS_SUM_W-1:0] o_bias_b,
-    output logic         [  ENERGY_W-1:0] o_energy_a,
-    output logic         [  ENERGY_W-1:0] o_energy_b,
+    output logic                          o_outer_a,
+    output logic                          o_outer_b,
+    output logic signed [ BIAS_SUM_W-1:0] o_bias_a,
+    output logic signed [ BIAS_SUM_W-1:0] o_bias_b,
+    output logic        [   ENERGY_W-1:0] o_energy_a,
+    output logic        [   ENERGY_W-1:0] o_energy_b,
     output logic                          o_drift
 );
 
@@ -70,6 +75,9 @@ module sdm_monitor_drift
   logic [ENERGY_W-1:0] high_r;
   logic end_a_3_r;
   logic end_b_3_r;
+  logic outer_a_3_r;
+  logic outer_b_3_r;
+  logic need_outer_r;
 
   always_ff @(posedge i_clk) begin
     bias_a_r <= i_bias_a + BIAS_SUM_W'(term_r);
@@ -85,6 +93,9 @@ module sdm_monitor_drift
     high_r <= drift_high(i_modulation);
     end_a_3_r <= i_job_phase == HIT_PHASE_W'(HIT_WINDOW - 1);
     end_b_3_r <= i_job_phase == HIT_PHASE_W'(HIT_WINDOW / 2 - 1);
+    outer_a_3_r <= i_outer_a;
+    outer_b_3_r <= i_outer_b;
+    need_outer_r <= drift_outer(i_modulation);
   end
 
   // PHASE LIMITS AND ENERGY BOUNDS
@@ -107,6 +118,11 @@ module sdm_monitor_drift
   logic [ENERGY_W-1:0] energy_next_b_r;
   logic end_a_4_r;
   logic end_b_4_r;
+  logic outer_a_4_r;
+  logic outer_b_4_r;
+  logic need_outer_4_r;
+  logic outer_next_a_r;
+  logic outer_next_b_r;
 
   always_ff @(posedge i_clk) begin
     limit_a_r <= bias_limit_r * energy_a_r;
@@ -127,6 +143,11 @@ module sdm_monitor_drift
     energy_next_b_r <= end_b_3_r ? '0 : energy_b_r;
     end_a_4_r <= end_a_3_r;
     end_b_4_r <= end_b_3_r;
+    outer_a_4_r <= outer_a_3_r || i_outer;
+    outer_b_4_r <= outer_b_3_r || i_outer;
+    need_outer_4_r <= need_outer_r;
+    outer_next_a_r <= !end_a_3_r && (outer_a_3_r || i_outer);
+    outer_next_b_r <= !end_b_3_r && (outer_b_3_r || i_outer);
   end
 
   // COMPARE
@@ -162,8 +183,8 @@ module sdm_monitor_drift
     jump_b_r  <= ACC_W'(power_b_r) > jump_limit_4_r;
     rise_a_r  <= ACC_W'(power_a_r) > rise_limit_4_r;
     rise_b_r  <= ACC_W'(power_b_r) > rise_limit_4_r;
-    level_a_r <= low_a_r || high_a_r;
-    level_b_r <= low_b_r || high_b_r;
+    level_a_r <= low_a_r || high_a_r || (need_outer_4_r && !outer_a_4_r);
+    level_b_r <= low_b_r || high_b_r || (need_outer_4_r && !outer_b_4_r);
     end_a_5_r <= end_a_4_r;
     end_b_5_r <= end_b_4_r;
   end
@@ -195,12 +216,19 @@ module sdm_monitor_drift
 
   // WINDOWS AT A + 8
   sdm_delay #(
-      .WIDTH(2 * BIAS_SUM_W + 2 * ENERGY_W),
+      .WIDTH(2 * BIAS_SUM_W + 2 * ENERGY_W + 2),
       .DEPTH(4)
   ) u_window_delay (
-      .i_clk (i_clk),
-      .i_data({bias_next_a_r, bias_next_b_r, energy_next_a_r, energy_next_b_r}),
-      .o_data({o_bias_a, o_bias_b, o_energy_a, o_energy_b})
+      .i_clk(i_clk),
+      .i_data({
+        bias_next_a_r,
+        bias_next_b_r,
+        energy_next_a_r,
+        energy_next_b_r,
+        outer_next_a_r,
+        outer_next_b_r
+      }),
+      .o_data({o_bias_a, o_bias_b, o_energy_a, o_energy_b, o_outer_a, o_outer_b})
   );
 
   // ASSERTIONS

@@ -81,6 +81,8 @@ package sdm_monitor_pkg;
 
   // CONTEXT SLICES OF ONE CHANNEL, BOTH RAM 8
   typedef struct packed {
+    logic outer_b;  // an outer decision came in the hit window
+    logic outer_a;
     logic [ENERGY_W-1:0] energy_b;  // decision energy sums of the hit windows
     logic [ENERGY_W-1:0] energy_a;
     logic signed [BIAS_SUM_W-1:0] bias_b;  // tangential error sums of the hit windows
@@ -101,7 +103,7 @@ package sdm_monitor_pkg;
     logic [DWELL_W-1:0] dwell;
     logic [ACC_W-1:0] long_avg;
     logic [ACC_W-1:0] mer_avg;
-  } level_ctx_t;  // 365 bits
+  } level_ctx_t;  // 367 bits
 
   typedef struct packed {
     logic [SLIP_COUNT_W-1:0] jumps;
@@ -177,6 +179,13 @@ package sdm_monitor_pkg;
 
   function automatic logic [DRIFT_BIAS_W-1:0] drift_bias(mod_e modulation);
     return DRIFT_BIAS[modulation];
+  endfunction
+
+  // A window without an outer decision is a level step down, on 32-QAM only
+  localparam logic [7:0] DRIFT_OUTER = 8'b0000_0100;
+
+  function automatic logic drift_outer(mod_e modulation);
+    return DRIFT_OUTER[modulation];
   endfunction
 
   // Decision energy bounds of a window, each tail 1e-10 for uniform symbols
