@@ -24,6 +24,12 @@ DRIFT_OUTER = (False, False, True, False, False, False, False, False)  # outer d
 TANGENT_BITS = 27
 ENERGY_BITS = 16
 
+# Lag detector: averages over 2^LAG_SHIFT jobs, phase bound LAG / 2048 rad
+LAG_SHIFT = 6
+LAG_BOUND = (255, 143, 86, 61, 39, 29, 19, 14)
+LAG_RISE_SHIFT = 5  # power average above twice the long-term mean
+SURGE_SHIFT = 4  # power average above 4 times the long-term mean
+
 
 def round_half_up(value):
     return math.floor(value + 0.5)
@@ -84,6 +90,8 @@ class Monitor:
         self.window_tangent = [0, 0]  # C
         self.window_energy = [0, 0]  # E
         self.window_outer = [False, False]
+        self.lag_tangent = 0  # M
+        self.lag_energy = 0  # N
         self.lock_sum = 0  # F
         self.clean = False
         self.outer = 0
@@ -112,6 +120,7 @@ class Monitor:
         x = min(err[0] ** 2 + err[1] ** 2, X_MAX)
 
         # MER
+        average_before = self.average
         self.average = self.average - (self.average >> 6) + x
         power = max(self.average - 32, 0)
         mer = max(mer_reference(cfg["mod"]) - decibels(power), 0)
@@ -181,7 +190,19 @@ class Monitor:
                 self.window_tangent[window] = 0
                 self.window_energy[window] = 0
                 self.window_outer[window] = False
-        if (hit or drift) and track and lock_before:
+
+        # Lag detector
+        lag = False
+        if track:
+            self.lag_tangent += tangent - (self.lag_tangent >> LAG_SHIFT)
+            self.lag_energy += energy - (self.lag_energy >> LAG_SHIFT)
+            limit = LAG_BOUND[mod] * (self.lag_energy >> 2)
+            risen = average_before << LAG_RISE_SHIFT > self.long_term
+            surge = average_before << SURGE_SHIFT > self.long_term
+            lag = surge or (risen and not -limit <= self.lag_tangent <= limit)
+        else:
+            self.lag_tangent = self.lag_energy = 0
+        if (hit or drift or lag) and track and lock_before:
             events.add("PHASE_HIT")
         if track:
             self.long_term = min(self.long_term - (self.long_term >> 12)
@@ -207,7 +228,7 @@ class Monitor:
             self.armed = False
 
         return {"mer": mer, "mer_ok": ok, "mer_low": low, "qualified": self.lock,
-                "lock_pass": lock_pass, "lock_fail": lock_fail, "drift": drift,
+                "lock_pass": lock_pass, "lock_fail": lock_fail, "drift": drift, "lag": lag,
                 "occupancy": self.occupancy, "occ_update": occ_update, "events": events,
                 "slips": self.slips, "quad_jumps": self.jumps}
 

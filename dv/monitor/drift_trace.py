@@ -7,14 +7,17 @@ import sys
 import numpy as np
 
 from monitor_ref import (DRIFT_BIAS, DRIFT_HIGH, DRIFT_LOW, DRIFT_OUTER, HIT_QUAD_SHIFT, JUMP_SHIFT,
-                         LOCK_HALF, LONG_SHIFT, MER_SHIFT, PART_SHIFT, QUAD_SHIFT, RISE_SHIFT,
+                         LAG_BOUND, LAG_RISE_SHIFT, LAG_SCALE_SHIFT, LAG_SHIFT, LOCK_HALF,
+                         LONG_SHIFT, MER_SHIFT, PART_SHIFT, QUAD_SHIFT, RISE_SHIFT, SURGE_SHIFT,
                          outer_level)
 
 WINDOW = 32
 WINDOW_STEP = 16
 WINDOWS_PER_HOUR = 7.0e6 * 3600 / WINDOW_STEP
 TAIL_QUANTILE = 0.99
+MIN_WINDOWS = 2000  # the fit needs 20 windows above the 99th percentile
 HIT_DETECT = 0x0002202A  # reset value
+LAG_GRID = (0.4, 0.5, 0.6)  # fractions of both lag limits where their dependence is measured
 
 
 def sat16(values):
@@ -79,8 +82,22 @@ def windows(run, modulation):
     mer_avg = int(power[:64].mean() * 64)
     long_avg = mer_avg << (LONG_SHIFT - MER_SHIFT)
     long_before = np.zeros(len(run), dtype=np.int64)
+    lag_turn = np.zeros(len(run))
+    lag_rise = np.zeros(len(run))
+    surge = np.zeros(len(run))
+    lag_bias = lag_energy = 0
     for index, value in enumerate(power):
         long_before[index] = long_avg
+
+        # Lag detector, both parts as ratios to their limits
+        lag_bias += int(tangent[index]) - (lag_bias >> LAG_SHIFT)
+        lag_energy += int(weight[index]) - (lag_energy >> LAG_SHIFT)
+        limit = LAG_BOUND[modulation] * (lag_energy >> LAG_SCALE_SHIFT)
+        lag_turn[index] = abs(lag_bias) / max(limit, 1)
+        lag_rise[index] = (mer_avg << LAG_RISE_SHIFT) / max(long_avg, 1)
+        surge[index] = (mer_avg << SURGE_SHIFT) / max(long_avg, 1)
+
+        mer_avg = mer_avg - (mer_avg >> MER_SHIFT) + int(value)
         clipped = min(int(value), long_avg >> (LONG_SHIFT - 2))
         long_avg = long_avg - (long_avg >> LONG_SHIFT) + clipped
 
@@ -114,7 +131,11 @@ def windows(run, modulation):
     fast = power_sum / np.maximum((ratio * long_before[ends]) >> 11, 1)
     fast_open = np.where(open_window, fast, 0.0)
     count_open = open_window & (big_count >= needed)
-    return turn, part, jump, rise, low, high, bare, fast, fast_open, count_open
+
+    # Lag detector, tested on every job, taken over the spans of 16 jobs that end with the windows
+    spans = np.stack([np.arange(end + 1 - WINDOW_STEP, end + 1) for end in ends])
+    lag = np.stack([lag_turn[spans], lag_rise[spans], surge[spans]], axis=-1)
+    return turn, part, jump, rise, low, high, bare, fast, fast_open, count_open, lag
 
 
 def tail_rate(ratios):
@@ -139,7 +160,7 @@ def main():
     args = parser.parse_args()
 
     turns, parts, jumps, rises, lows, highs = [], [], [], [], [], []
-    bares, fasts, opens, counts = [], [], [], []
+    bares, fasts, opens, counts, lags = [], [], [], [], []
     channels = 0
     for prefix in args.prefix:
         for path in sorted(glob.glob(prefix + "_ch*_records.txt")):
@@ -148,8 +169,8 @@ def main():
             if runs:
                 channels += 1
             for run in runs:
-                (turn, part, jump, rise, low, high, bare, fast, fast_open,
-                 count_open) = windows(run[args.settle:], args.modulation)
+                (turn, part, jump, rise, low, high, bare, fast, fast_open, count_open,
+                 lag) = windows(run[args.settle:], args.modulation)
                 turns.append(turn)
                 parts.append(part)
                 jumps.append(jump)
@@ -160,6 +181,7 @@ def main():
                 fasts.append(fast)
                 opens.append(fast_open)
                 counts.append(count_open)
+                lags.append(lag)
     if not turns:
         print("FAIL: no run of valid records long enough in the logs")
         sys.exit(1)
@@ -173,7 +195,11 @@ def main():
     fast = np.concatenate(fasts)
     fast_open = np.concatenate(opens)
     count_open = np.concatenate(counts)
+    lag = np.concatenate(lags)
     count = len(turn)
+    if count < MIN_WINDOWS:
+        print(f"FAIL: {count} windows, at least {MIN_WINDOWS} are needed to fit the tails")
+        sys.exit(1)
 
     failures = []
     print(f"{channels} channels, {count} windows of {WINDOW} valid records ending every "
@@ -201,6 +227,36 @@ def main():
           f"{int(bare.sum())} without an outer decision where that is tested")
     if low.sum() or high.sum() or bare.sum():
         failures.append("windows flagged by the energy bounds or the outer test")
+
+    # Lag detector. Its two parts are fitted alone, and their product is raised by the largest
+    # dependence measured between them at lower limits, since bursts raise both.
+    joint = int(np.sum(((lag[..., 0] > 1.0) & (lag[..., 1] > 1.0)).any(axis=1)))
+    surge_span = lag[..., 2].max(axis=1)
+    surge_rate, _, _ = tail_rate(surge_span)
+    surged = int(np.sum(surge_span > 1.0))
+    total += surge_rate
+    print(f"power surge: largest ratio {surge_span.max():.3f}, {surged} spans flagged, "
+          f"{surge_rate:.2e} per span, {surge_rate * WINDOWS_PER_HOUR:.3g} per channel-hour")
+    if surged:
+        failures.append(f"{surged} spans flagged by the power surge")
+    turn_span = lag[..., 0].max(axis=1)
+    rise_span = lag[..., 1].max(axis=1)
+    turn_rate, _, _ = tail_rate(turn_span)
+    rise_rate, _, _ = tail_rate(rise_span)
+    dependence = 1.0
+    for scale in LAG_GRID:
+        both = ((lag[..., 0] > scale) & (lag[..., 1] > scale)).any(axis=1)
+        if both.sum() >= 5:
+            alone = np.mean(turn_span > scale) * np.mean(rise_span > scale)
+            dependence = max(dependence, float(both.mean() / alone))
+    rate = turn_rate * rise_rate * dependence
+    total += rate
+    print(f"lag: largest phase ratio {turn_span.max():.3f} ({turn_rate:.2e} per span), largest "
+          f"power ratio {rise_span.max():.3f} ({rise_rate:.2e} per span), dependence "
+          f"{dependence:.2f}, {joint} spans of {WINDOW_STEP} jobs flagged, {rate:.2e} per span, "
+          f"{rate * WINDOWS_PER_HOUR:.3g} per channel-hour")
+    if joint:
+        failures.append(f"{joint} spans flagged by the lag detector")
 
     # Fast detectors, reported beside the others
     rate, knee, scale = tail_rate(fast_open)

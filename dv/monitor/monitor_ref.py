@@ -27,6 +27,13 @@ JUMP_SHIFT = 3
 RISE_SHIFT = 5
 PART_SHIFT = 2
 
+# Lag detector: averages over 2^LAG_SHIFT jobs, phase bound per MOD code in 2^-11 rad
+LAG_SHIFT = 6
+LAG_BOUND = [255, 143, 86, 61, 39, 29, 19, 14]
+LAG_SCALE_SHIFT = 2
+LAG_RISE_SHIFT = 5  # power average above twice the long-term mean
+SURGE_SHIFT = 4  # power average above 4 times the long-term mean
+
 ST_NARROW = 3
 ST_TRACK = 4
 
@@ -94,6 +101,13 @@ def drifted(bias, energy, power_sum, long_avg, modulation, outer_seen=True):
             or (DRIFT_OUTER[modulation] and not outer_seen))
 
 
+def lagged(bias, energy, mer_avg, long_avg, modulation):
+    """Lag flag of a job, from the lag averages after its terms and T and A as read for it."""
+    limit = LAG_BOUND[modulation] * (energy >> LAG_SCALE_SHIFT)
+    turned = bias > limit or bias < -limit
+    return mer_avg << SURGE_SHIFT > long_avg or (mer_avg << LAG_RISE_SHIFT > long_avg and turned)
+
+
 def mer_db(power, modulation):
     """MER in 1/256 dB for an average P = 64 x mean |e|^2."""
     power = max(power, 1)
@@ -124,6 +138,8 @@ class Level:
     energy_b: int = 0
     outer_a: int = 0
     outer_b: int = 0
+    lag_bias: int = 0
+    lag_energy: int = 0
     occ_outer: int = 0
     occ_within: int = 0
     occupancy: int = 0
@@ -264,6 +280,16 @@ class MonitorRef:
                                     outer_b)
         new_level.outer_a = int(outer_a and not end_a)
         new_level.outer_b = int(outer_b and not end_b)
+
+        # lag detector
+        if track:
+            new_level.lag_bias = level.lag_bias - (level.lag_bias >> LAG_SHIFT) + tangent
+            new_level.lag_energy = level.lag_energy - (level.lag_energy >> LAG_SHIFT) + weight
+        else:
+            new_level.lag_bias = new_level.lag_energy = 0
+        if track and level.locked and lagged(new_level.lag_bias, new_level.lag_energy,
+                                             level.mer_avg, level.long_avg, cfg.modulation):
+            events |= 1 << EVT_PHASE_HIT
         if track and level.locked and (drift_a or drift_b):
             events |= 1 << EVT_PHASE_HIT
         new_level.bias_a, new_level.energy_a = (0, 0) if end_a else (bias_a, energy_a)

@@ -351,37 +351,45 @@ module sdm_monitor
   logic [ENERGY_W-1:0] energy_b_8;
   logic outer_a_8;
   logic outer_b_8;
+  logic signed [LAG_SUM_W-1:0] lag_bias_8;
+  logic [LAG_ENERGY_W-1:0] lag_energy_8;
   logic drift_8;
 
   sdm_monitor_drift u_drift (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_dec_i     (i_dec_i),
-      .i_dec_q     (i_dec_q),
-      .i_err_i     (i_err_i),
-      .i_err_q     (i_err_q),
-      .i_job_phase (level_ctx.job_count[HIT_PHASE_W-1:0]),
-      .i_locked    (level_ctx.locked),
-      .i_long_avg  (level_ctx.long_avg),
-      .i_sum_a     (level_ctx.sum_a),
-      .i_sum_b     (level_ctx.sum_b),
-      .i_outer_a   (level_ctx.outer_a),
-      .i_outer_b   (level_ctx.outer_b),
-      .i_bias_a    (level_ctx.bias_a),
-      .i_bias_b    (level_ctx.bias_b),
-      .i_energy_a  (level_ctx.energy_a),
-      .i_energy_b  (level_ctx.energy_b),
-      .i_modulation(set_at[2].cfg.modulation),
-      .i_power     (power_r),
-      .i_outer     (outer_3_r),
-      .i_state     (set_at[5].state),
-      .o_outer_a   (outer_a_8),
-      .o_outer_b   (outer_b_8),
-      .o_bias_a    (bias_a_8),
-      .o_bias_b    (bias_b_8),
-      .o_energy_a  (energy_a_8),
-      .o_energy_b  (energy_b_8),
-      .o_drift     (drift_8)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_dec_i      (i_dec_i),
+      .i_dec_q      (i_dec_q),
+      .i_err_i      (i_err_i),
+      .i_err_q      (i_err_q),
+      .i_job_phase  (level_ctx.job_count[HIT_PHASE_W-1:0]),
+      .i_locked     (level_ctx.locked),
+      .i_long_avg   (level_ctx.long_avg),
+      .i_mer_avg    (level_ctx.mer_avg),
+      .i_sum_a      (level_ctx.sum_a),
+      .i_sum_b      (level_ctx.sum_b),
+      .i_lag_bias   (level_ctx.lag_bias),
+      .i_lag_energy (level_ctx.lag_energy),
+      .i_early_state(set_at[2].state),
+      .i_outer_a    (level_ctx.outer_a),
+      .i_outer_b    (level_ctx.outer_b),
+      .i_bias_a     (level_ctx.bias_a),
+      .i_bias_b     (level_ctx.bias_b),
+      .i_energy_a   (level_ctx.energy_a),
+      .i_energy_b   (level_ctx.energy_b),
+      .i_modulation (set_at[2].cfg.modulation),
+      .i_power      (power_r),
+      .i_outer      (outer_3_r),
+      .i_state      (set_at[5].state),
+      .o_lag_bias   (lag_bias_8),
+      .o_lag_energy (lag_energy_8),
+      .o_outer_a    (outer_a_8),
+      .o_outer_b    (outer_b_8),
+      .o_bias_a     (bias_a_8),
+      .o_bias_b     (bias_b_8),
+      .o_energy_a   (energy_a_8),
+      .o_energy_b   (energy_b_8),
+      .o_drift      (drift_8)
   );
 
   // LEVEL WORD AT A + 8
@@ -393,6 +401,8 @@ module sdm_monitor
   logic phase_hit_11;
 
   assign level_8 = '{
+          lag_energy: lag_energy_8,
+          lag_bias: lag_bias_8,
           outer_b: outer_b_8,
           outer_a: outer_a_8,
           energy_b: energy_b_8,

@@ -3,39 +3,45 @@ module sdm_monitor_drift
   import sdm_pkg::*;
   import sdm_monitor_pkg::*;
 (
-    input  logic                          i_clk,
-    input  logic                          i_rst_n,
+    input  logic                           i_clk,
+    input  logic                           i_rst_n,
     // slicer decision and error, at A
-    input  logic signed [      DEC_W-1:0] i_dec_i,
-    input  logic signed [      DEC_W-1:0] i_dec_q,
-    input  logic signed [      ERR_W-1:0] i_err_i,
-    input  logic signed [      ERR_W-1:0] i_err_q,
+    input  logic signed [       DEC_W-1:0] i_dec_i,
+    input  logic signed [       DEC_W-1:0] i_dec_q,
+    input  logic signed [       ERR_W-1:0] i_err_i,
+    input  logic signed [       ERR_W-1:0] i_err_q,
     // context and job settings, at A + 2
-    input  logic        [HIT_PHASE_W-1:0] i_job_phase,
-    input  logic                          i_locked,
-    input  logic        [      ACC_W-1:0] i_long_avg,
-    input  logic        [  HIT_SUM_W-1:0] i_sum_a,
-    input  logic        [  HIT_SUM_W-1:0] i_sum_b,
-    input  logic                          i_outer_a,
-    input  logic                          i_outer_b,
-    input  logic signed [ BIAS_SUM_W-1:0] i_bias_a,
-    input  logic signed [ BIAS_SUM_W-1:0] i_bias_b,
-    input  logic        [   ENERGY_W-1:0] i_energy_a,
-    input  logic        [   ENERGY_W-1:0] i_energy_b,
-    input  mod_e                          i_modulation,
+    input  logic        [ HIT_PHASE_W-1:0] i_job_phase,
+    input  logic                           i_locked,
+    input  logic        [       ACC_W-1:0] i_long_avg,
+    input  logic        [       ACC_W-1:0] i_mer_avg,
+    input  logic        [   HIT_SUM_W-1:0] i_sum_a,
+    input  logic        [   HIT_SUM_W-1:0] i_sum_b,
+    input  logic                           i_outer_a,
+    input  logic                           i_outer_b,
+    input  logic signed [   LAG_SUM_W-1:0] i_lag_bias,
+    input  logic        [LAG_ENERGY_W-1:0] i_lag_energy,
+    input  state_e                         i_early_state,
+    input  logic signed [  BIAS_SUM_W-1:0] i_bias_a,
+    input  logic signed [  BIAS_SUM_W-1:0] i_bias_b,
+    input  logic        [    ENERGY_W-1:0] i_energy_a,
+    input  logic        [    ENERGY_W-1:0] i_energy_b,
+    input  mod_e                           i_modulation,
     // error power, at A + 3
-    input  logic        [    POWER_W-1:0] i_power,
-    input  logic                          i_outer,
+    input  logic        [     POWER_W-1:0] i_power,
+    input  logic                           i_outer,
     // job state, at A + 5
-    input  state_e                        i_state,
+    input  state_e                         i_state,
     // new context and drift, at A + 8
-    output logic                          o_outer_a,
-    output logic                          o_outer_b,
-    output logic signed [ BIAS_SUM_W-1:0] o_bias_a,
-    output logic signed [ BIAS_SUM_W-1:0] o_bias_b,
-    output logic        [   ENERGY_W-1:0] o_energy_a,
-    output logic        [   ENERGY_W-1:0] o_energy_b,
-    output logic                          o_drift
+    output logic                           o_outer_a,
+    output logic                           o_outer_b,
+    output logic signed [   LAG_SUM_W-1:0] o_lag_bias,
+    output logic        [LAG_ENERGY_W-1:0] o_lag_energy,
+    output logic signed [  BIAS_SUM_W-1:0] o_bias_a,
+    output logic signed [  BIAS_SUM_W-1:0] o_bias_b,
+    output logic        [    ENERGY_W-1:0] o_energy_a,
+    output logic        [    ENERGY_W-1:0] o_energy_b,
+    output logic                           o_drift
 );
 
   // TERMS
@@ -59,6 +65,28 @@ module sdm_monitor_drift
   always_ff @(posedge i_clk) begin
     term_r   <= BIAS_TERM_W'(cross_qi_r) - BIAS_TERM_W'(cross_iq_r);
     weight_r <= square_i_r + square_q_r;
+  end
+
+  // LAG AVERAGES AND POWER RISE
+  localparam int RISE_W = ACC_W + LAG_RISE_SHIFT;
+  logic signed [LAG_SUM_W-1:0] lag_bias_r;
+  logic [LAG_ENERGY_W-1:0] lag_energy_r;
+  logic [LAG_BOUND_W-1:0] lag_bound_r;
+  logic lag_rise_3_r;
+  logic surge_3_r;
+
+  // Both averages restart from zero outside TRACK.
+  always_ff @(posedge i_clk) begin
+    if (i_early_state == ST_TRACK) begin
+      lag_bias_r   <= i_lag_bias - (i_lag_bias >>> LAG_SHIFT) + LAG_SUM_W'(term_r);
+      lag_energy_r <= i_lag_energy - (i_lag_energy >> LAG_SHIFT) + LAG_ENERGY_W'(weight_r);
+    end else begin
+      lag_bias_r   <= '0;
+      lag_energy_r <= '0;
+    end
+    lag_bound_r <= lag_bound(i_modulation);
+    lag_rise_3_r <= {i_mer_avg, LAG_RISE_SHIFT'(0)} > RISE_W'(i_long_avg);
+    surge_3_r <= {i_mer_avg, SURGE_SHIFT'(0)} > RISE_W'(i_long_avg);
   end
 
   // ADD THE TERMS
@@ -150,6 +178,20 @@ module sdm_monitor_drift
     outer_next_b_r <= !end_b_3_r && (outer_b_3_r || i_outer);
   end
 
+  // LAG LIMIT
+  localparam int LAG_LIMIT_W = LAG_BOUND_W + LAG_ENERGY_W - LAG_SCALE_SHIFT;
+  logic [LAG_LIMIT_W-1:0] lag_limit_r;
+  logic signed [LAG_SUM_W-1:0] lag_bias_4_r;
+  logic lag_rise_r;
+  logic surge_r;
+
+  always_ff @(posedge i_clk) begin
+    lag_limit_r  <= lag_bound_r * (lag_energy_r >> LAG_SCALE_SHIFT);
+    lag_bias_4_r <= lag_bias_r;
+    lag_rise_r   <= lag_rise_3_r;
+    surge_r      <= surge_3_r;
+  end
+
   // COMPARE
   // The limit is below 2^24, so it is compared at the sum's width with a sign bit.
   logic signed [BIAS_SUM_W-1:0] limit_a;
@@ -168,6 +210,14 @@ module sdm_monitor_drift
   logic level_b_r;
   logic end_a_5_r;
   logic end_b_5_r;
+  logic signed [LAG_SUM_W-1:0] lag_limit;
+  logic lag_r;
+
+  assign lag_limit = LAG_SUM_W'(lag_limit_r);
+
+  always_ff @(posedge i_clk) begin
+    lag_r <= surge_r || (lag_rise_r && (lag_bias_4_r > lag_limit || lag_bias_4_r + lag_limit < 0));
+  end
 
   assign limit_a = BIAS_SUM_W'(limit_a_r);
   assign limit_b = BIAS_SUM_W'(limit_b_r);
@@ -192,7 +242,8 @@ module sdm_monitor_drift
   // FLAG
   logic locked_5;
   logic track_5;
-  logic drift_6_r;
+  logic window_6_r;
+  logic lag_6_r;
   logic drift_7_r;
 
   sdm_delay #(
@@ -207,10 +258,11 @@ module sdm_monitor_drift
   assign track_5 = i_state == ST_TRACK;
 
   always_ff @(posedge i_clk) begin
-    drift_6_r <= track_5 && locked_5 &&
+    window_6_r <= track_5 && locked_5 &&
         ((end_a_5_r && (turn_a_r || jump_a_r || level_a_r || (part_a_r && rise_a_r))) ||
          (end_b_5_r && (turn_b_r || jump_b_r || level_b_r || (part_b_r && rise_b_r))));
-    drift_7_r <= drift_6_r;
+    lag_6_r <= track_5 && locked_5 && lag_r;
+    drift_7_r <= window_6_r || lag_6_r;
     o_drift <= drift_7_r;
   end
 
@@ -231,12 +283,21 @@ module sdm_monitor_drift
       .o_data({o_bias_a, o_bias_b, o_energy_a, o_energy_b, o_outer_a, o_outer_b})
   );
 
+  sdm_delay #(
+      .WIDTH(LAG_SUM_W + LAG_ENERGY_W),
+      .DEPTH(5)
+  ) u_lag_delay (
+      .i_clk (i_clk),
+      .i_data({lag_bias_r, lag_energy_r}),
+      .o_data({o_lag_bias, o_lag_energy})
+  );
+
   // ASSERTIONS
 `ifndef SYNTHESIS
   windows_apart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(end_a_3_r && end_b_3_r));
   drift_at_window_end :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) drift_6_r |-> $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) window_6_r |-> $past(
       end_a_5_r || end_b_5_r
   ));
 `endif

@@ -29,6 +29,15 @@ package sdm_monitor_pkg;
   localparam int RISE_SHIFT = 5;  // window power above 4 times the long-term mean
   localparam int PART_SHIFT = 2;  // a quarter of the phase bound, taken with the power rise
 
+  // LAG DETECTOR
+  localparam int LAG_SHIFT = 6;  // time constant of both averages, jobs as a power of two
+  localparam int LAG_SUM_W = BIAS_TERM_W + LAG_SHIFT;  // average of the tangential term, signed
+  localparam int LAG_ENERGY_W = WEIGHT_W + LAG_SHIFT;  // average of the decision energy
+  localparam int LAG_SCALE_SHIFT = 2;  // the bound multiplies the energy average over 4
+  localparam int LAG_BOUND_W = 8;
+  localparam int LAG_RISE_SHIFT = 5;  // power average above twice the long-term mean
+  localparam int SURGE_SHIFT = 4;  // power average above 4 times the long-term mean
+
   // FOURTH-POWER LOCK DETECTOR
   localparam int JOB_COUNT_W = 13;  // job count modulo the longest lock window
   localparam int QUAD_W = 16;  // saturated operands of both squarings
@@ -81,6 +90,8 @@ package sdm_monitor_pkg;
 
   // CONTEXT SLICES OF ONE CHANNEL, BOTH RAM 8
   typedef struct packed {
+    logic [LAG_ENERGY_W-1:0] lag_energy;
+    logic signed [LAG_SUM_W-1:0] lag_bias;
     logic outer_b;  // an outer decision came in the hit window
     logic outer_a;
     logic [ENERGY_W-1:0] energy_b;  // decision energy sums of the hit windows
@@ -103,7 +114,7 @@ package sdm_monitor_pkg;
     logic [DWELL_W-1:0] dwell;
     logic [ACC_W-1:0] long_avg;
     logic [ACC_W-1:0] mer_avg;
-  } level_ctx_t;  // 367 bits
+  } level_ctx_t;  // 412 bits
 
   typedef struct packed {
     logic [SLIP_COUNT_W-1:0] jumps;
@@ -217,6 +228,22 @@ package sdm_monitor_pkg;
 
   function automatic logic [ENERGY_W-1:0] drift_high(mod_e modulation);
     return DRIFT_HIGH[modulation];
+  endfunction
+
+  // Lag phase bound in 2^-11 rad, 0.21 of the angle at which an outer point leaves its cell
+  localparam logic [LAG_BOUND_W-1:0] LAG_BOUND[8] = '{
+      8'd255,
+      8'd143,
+      8'd86,
+      8'd61,
+      8'd39,
+      8'd29,
+      8'd19,
+      8'd14
+  };
+
+  function automatic logic [LAG_BOUND_W-1:0] lag_bound(mod_e modulation);
+    return LAG_BOUND[modulation];
   endfunction
 
 endpackage
