@@ -86,7 +86,7 @@ module sdm_monitor_drift
     end
     lag_bound_r <= lag_bound(i_modulation);
     lag_rise_3_r <= {i_mer_avg, LAG_RISE_SHIFT'(0)} > RISE_W'(i_long_avg);
-    surge_3_r <= {i_mer_avg, SURGE_SHIFT'(0)} > RISE_W'(i_long_avg);
+    surge_3_r <= RISE_W'({i_mer_avg, SURGE_SHIFT'(0)}) > RISE_W'(i_long_avg);
   end
 
   // ADD THE TERMS
@@ -186,7 +186,7 @@ module sdm_monitor_drift
   logic surge_r;
 
   always_ff @(posedge i_clk) begin
-    lag_limit_r  <= lag_bound_r * (lag_energy_r >> LAG_SCALE_SHIFT);
+    lag_limit_r  <= LAG_LIMIT_W'(lag_bound_r) * LAG_LIMIT_W'(lag_energy_r >> LAG_SCALE_SHIFT);
     lag_bias_4_r <= lag_bias_r;
     lag_rise_r   <= lag_rise_3_r;
     surge_r      <= surge_3_r;
