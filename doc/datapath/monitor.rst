@@ -380,11 +380,14 @@ the mean error power).
 
 ::
 
-   not TRACK:  A = min(64 T, 2^32 - 1)      T after this job
-   TRACK:      A = min(A - (A >> 12) + min(x, A >> 10), 2^32 - 1)
+   otherwise:         A = min(64 T, 2^32 - 1)      T after this job
+   TRACK and locked:  A = min(A - (A >> 12) + min(x, A >> 10), 2^32 - 1)
 
-So A restarts from the MER average on every entry to TRACK and then
-follows the error power with a time constant of 4096 symbols. Its input is
+Here locked is the lock bit from before the job. So A restarts from the
+MER average when the lock is qualified and then follows the error power
+with a time constant of 4096 symbols. It does not start on the entry to
+TRACK, because the DD equalizer is still converging then and would leave A
+several times above the tracking error power. Its input is
 clipped at 4 times its mean, so a hit raises it by about 2.5% before the
 window that must catch it ends. With the ratio field q (UQ4.4), a window
 that ends on a job flags a hit when its fourth-power sum G shows no lock

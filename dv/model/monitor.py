@@ -204,7 +204,7 @@ class Monitor:
             self.lag_tangent = self.lag_energy = 0
         if (hit or drift or lag) and track and lock_before:
             events.add("PHASE_HIT")
-        if track:
+        if track and lock_before:
             self.long_term = min(self.long_term - (self.long_term >> 12)
                                  + min(x, self.long_term >> 10), U32)
         else:

@@ -229,7 +229,7 @@ class MonitorRef:
         mer = mer_db(max(new_level.mer_avg - 32, 0), cfg.modulation)
 
         # long-term average
-        if track:
+        if track and level.locked:
             clipped = min(power, level.long_avg >> (LONG_SHIFT - 2))
             new_level.long_avg = min(level.long_avg - (level.long_avg >> LONG_SHIFT) + clipped,
                                      MASK32)

@@ -230,6 +230,7 @@ module sdm_monitor
       .i_modulation(set_at[0].cfg.modulation),
       .i_mer_avg   (level_ctx.mer_avg),
       .i_long_avg  (level_ctx.long_avg),
+      .i_locked    (level_ctx.locked),
       .i_state     (set_at[5].state),
       .o_power     (power_r),
       .o_outer     (outer_3_r),

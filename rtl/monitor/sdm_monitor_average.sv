@@ -14,6 +14,7 @@ module sdm_monitor_average
     // context, at A + 2
     input  logic        [  ACC_W-1:0] i_mer_avg,
     input  logic        [  ACC_W-1:0] i_long_avg,
+    input  logic                      i_locked,
     // job state, at A + 5
     input  state_e                    i_state,
     // error power and outer decision, at A + 3
@@ -166,9 +167,21 @@ module sdm_monitor_average
   end
 
   // LONG AVERAGE OF THE JOB STATE
+  // The long average restarts from the MER average until the lock is qualified, because the
+  // equalizer is still converging when TRACK is entered and would leave it several times high.
+  logic locked_3_r;
+  logic locked_4_r;
+  logic locked_5_r;
+
+  always_ff @(posedge i_clk) begin
+    locked_3_r <= i_locked;
+    locked_4_r <= locked_3_r;
+    locked_5_r <= locked_4_r;
+  end
+
   always_ff @(posedge i_clk) begin
     o_mer_avg  <= mer_avg_5_r;
-    o_long_avg <= i_state == ST_TRACK ? long_track_r : long_copy_r;
+    o_long_avg <= i_state == ST_TRACK && locked_5_r ? long_track_r : long_copy_r;
   end
 
   // MER
