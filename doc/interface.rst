@@ -355,6 +355,16 @@ Global registers
        ``COUNT``, the blocks of 16 symbols in a row that make a step (0
        turns the detector off). Reset 0x00026680 (+3.0 dB, -4.0 dB, 2
        blocks).
+   * - 0x058
+     - ``EQ_PHASE``
+     - RW
+     - The equalizer's DD phases after TRACK entry. Bits 11:0 ``GATED``
+       and bits 23:12 ``DWELL``, both in units of 16 symbols, and bits
+       27:24 ``FINE``, the extra right shift of both DD steps in the fine
+       phase. A field of 0 selects the modulation's default. All ones turns
+       the phase off: ``GATED`` 0xFFF skips the gated phase, ``DWELL``
+       0xFFF never steps down to the fine phase and ``FINE`` 15 adds no
+       shift. Reset 0.
 
 Reset values of the global registers not given above are listed in the
 register header ``include/sdm_regs.h`` and the register package
@@ -702,15 +712,22 @@ comes from such a table directly.
    * - ``EQ_ANCHOR.SHIFT``
      - 0 is resolved by the equalizer at issue (``sdm_eq_pkg``), 14 for
        every modulation today.
+   * - ``EQ_PHASE.GATED`` and ``EQ_PHASE.DWELL``
+     - A field of 0 is resolved by the recovery controller for every job
+       (``sdm_recovery_pkg``, table in the datapath specification).
+   * - ``EQ_PHASE.FINE``
+     - 0 is resolved by the equalizer at issue (``sdm_eq_pkg``).
    * - AGC target, CMA modulus, PD gain, outer levels, lock-detector and
        drift thresholds
      - No register. Constant tables of the AGC, equalizer, carrier and
        monitor packages.
 
-``TAU``, ``RING_W`` and ``EQ_ANCHOR`` are resolved where they are used
-rather than at apply. The configuration does not change between applies,
-so the effect is the same, and each table stays with the unit whose
-datapath specification gives it.
+``TAU``, ``RING_W``, ``EQ_ANCHOR`` and ``EQ_PHASE`` are resolved where
+they are used rather than at apply. The configuration does not change
+between applies, so the effect is the same, and each table stays with the
+unit whose datapath specification gives it. The two global registers could
+not be resolved at apply in any case, because one value serves channels of
+every modulation.
 
 The following settings have one reset value for every constellation,
 because the unit already scales its input by the modulation or because

@@ -27,6 +27,7 @@
 #define SDM_PROFILE(n)        (0x040u + 4u * (n))
 #define SDM_EQ_ANCHOR         0x050u
 #define SDM_LEVEL_STEP        0x054u
+#define SDM_EQ_PHASE          0x058u
 
 /* Per-channel blocks */
 #define SDM_STICKY(ch)        (0x100u + 4u * (ch))
@@ -78,6 +79,9 @@
 #define SDM_CFG_SCURVE_DET_LSB  11
 #define SDM_EQ_ANCHOR_SHIFT_LSB 0
 #define SDM_EQ_ANCHOR_SPIKE_BIT 8
+#define SDM_EQ_PHASE_GATED_LSB  0
+#define SDM_EQ_PHASE_DWELL_LSB  12
+#define SDM_EQ_PHASE_FINE_LSB   24
 
 /* Sticky event bits */
 #define SDM_EVT_LOCK            0
@@ -110,6 +114,7 @@
 #define SDM_PROFILE1_RESET      0x16440C81u
 #define SDM_EQ_ANCHOR_RESET     0x00000000u
 #define SDM_LEVEL_STEP_RESET    0x00026680u
+#define SDM_EQ_PHASE_RESET      0x00000000u
 #define SDM_MER_THR_RESET       0x00000000u
 #define SDM_DWELL_RESET         0x10000400u
 #define SDM_TIMEOUT_RESET       0x32009C40u

@@ -7,7 +7,7 @@ module tb_regs;
   localparam int NUM_PROFILES = 4;
   localparam int NUM_CFG_WORDS = int'(CFG_OCC) / 4 + 1;
   localparam int NUM_STAT_WORDS = int'(STAT_OCCUPANCY) / 4 + 1;
-  localparam int NUM_GLOBAL_WORDS = int'(REG_LEVEL_STEP) / 4 + 1;
+  localparam int NUM_GLOBAL_WORDS = int'(REG_EQ_PHASE) / 4 + 1;
   localparam logic [3:0] MIRROR_RAM = 4'd10;
   localparam logic [31:0] EVT_MASK = (32'd1 << NUM_EVT) - 1;
 
@@ -31,6 +31,7 @@ module tb_regs;
   localparam int W_PROFILE0 = int'(REG_PROFILE0) / 4;
   localparam int W_EQ_ANCHOR = int'(REG_EQ_ANCHOR) / 4;
   localparam int W_LEVEL_STEP = int'(REG_LEVEL_STEP) / 4;
+  localparam int W_EQ_PHASE = int'(REG_EQ_PHASE) / 4;
 
   // STATE status word bits
   localparam int STATE_CARRIER_LOCK_BIT = 3;
@@ -65,6 +66,7 @@ module tb_regs;
   logic          [        4:0] eq_anchor;
   logic          [       19:0] level_step;
   logic                        eq_spike;
+  eq_phase_t                   eq_phase;
   logic          [ NUM_CH-1:0] hold;
   logic          [ NUM_CH-1:0] busy = '0;
   logic          [ NUM_CH-1:0] add;
@@ -110,6 +112,7 @@ module tb_regs;
       .o_eq_anchor   (eq_anchor),
       .o_level_step  (level_step),
       .o_eq_spike    (eq_spike),
+      .o_eq_phase    (eq_phase),
       .o_hold        (hold),
       .i_busy        (busy),
       .o_add         (add),
@@ -164,7 +167,7 @@ module tb_regs;
     place.area = AREA_UNMAPPED;
     place.ch   = 0;
     place.word = 0;
-    if (byte_addr <= int'(REG_LEVEL_STEP)) begin
+    if (byte_addr <= int'(REG_EQ_PHASE)) begin
       if (byte_addr <= int'(REG_AGC_TRACK) || byte_addr >= int'(REG_PROFILE0)) begin
         place.area = AREA_GLOBAL;
         place.word = byte_addr / 4;
@@ -225,6 +228,7 @@ module tb_regs;
       W_AGC_TRACK:    return 32'h1F1F_1F1F;
       W_EQ_ANCHOR:    return 32'h0000_011F;
       W_LEVEL_STEP:   return 32'h000F_FFFF;
+      W_EQ_PHASE:     return 32'h0FFF_FFFF;
       default:        return 32'h0;
     endcase
   endfunction
@@ -247,6 +251,7 @@ module tb_regs;
       W_AGC_TRACK:   return AGC_TRACK_RESET;
       W_EQ_ANCHOR:   return EQ_ANCHOR_RESET;
       W_LEVEL_STEP:  return LEVEL_STEP_RESET;
+      W_EQ_PHASE:    return EQ_PHASE_RESET;
       default:       return 32'h0;
     endcase
   endfunction
@@ -575,6 +580,8 @@ module tb_regs;
       $display("FAIL: cycle %0d: o_level_step differs from LEVEL_STEP", cycle);
     if (eq_spike !== m_global[W_EQ_ANCHOR][EQ_ANCHOR_SPIKE_BIT] && first_report("o_eq_spike"))
       $display("FAIL: cycle %0d: o_eq_spike differs from EQ_ANCHOR.SPIKE", cycle);
+    if (eq_phase !== m_global[W_EQ_PHASE][$bits(eq_phase_t)-1:0] && first_report("o_eq_phase"))
+      $display("FAIL: cycle %0d: o_eq_phase differs from EQ_PHASE", cycle);
     if (hold !== m_hold && first_report("o_hold"))
       $display("FAIL: cycle %0d: o_hold 0x%08h, expected 0x%08h", cycle, hold, m_hold);
     add_checked = ~m_add_open;
@@ -992,7 +999,7 @@ module tb_regs;
 
   function automatic void fill_unmapped();
     unmapped.delete();
-    unmapped.push_back(REG_LEVEL_STEP + 4);
+    unmapped.push_back(REG_EQ_PHASE + 4);
     unmapped.push_back(REG_STICKY0 - 4);
     unmapped.push_back(REG_STICKY0 + ADDR_W'(4 * NUM_CH));
     unmapped.push_back(REG_CH_CFG0 - 4);
@@ -1010,7 +1017,7 @@ module tb_regs;
     unmapped.push_back(14'h2000);
     unmapped.push_back(14'h3FFC);
     for (
-        int word = int'(REG_LEVEL_STEP) / 4 + 1; word < int'(REG_STICKY0) / 4; word += 9
+        int word = int'(REG_EQ_PHASE) / 4 + 1; word < int'(REG_STICKY0) / 4; word += 9
     ) begin
       unmapped.push_back(ADDR_W'(4 * word));
     end

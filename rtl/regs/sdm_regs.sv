@@ -31,6 +31,7 @@ module sdm_regs
   output logic     [4:0]            o_eq_anchor,
   output logic     [19:0]           o_level_step,
   output logic                      o_eq_spike,
+  output eq_phase_t                 o_eq_phase,
 
   output logic     [NUM_CH-1:0]     o_hold,
   input  logic     [NUM_CH-1:0]     i_busy,
@@ -243,7 +244,7 @@ module sdm_regs
   always_comb begin
     area = AREA_NONE;
     addr_ch = '0;
-    if (addr <= REG_LEVEL_STEP) begin
+    if (addr <= REG_EQ_PHASE) begin
       area = AREA_GLOBAL;
     end else if (addr >= REG_STICKY0 && addr < REG_STICKY0 + 14'h080) begin
       area = AREA_STICKY;
@@ -351,6 +352,7 @@ module sdm_regs
   logic [4:0]        eq_anchor_r;
   logic [19:0]       level_step_r;
   logic              eq_spike_r;
+  eq_phase_t         eq_phase_r;
   logic [31:0]       anchor_word;
   logic [29:0]       profile_r      [4];
   logic [NUM_CH-1:0] copy;
@@ -389,6 +391,7 @@ module sdm_regs
       REG_AGC_TRACK:     global_word = track_word(agc_track_r);
       REG_EQ_ANCHOR:     global_word = anchor_word;
       REG_LEVEL_STEP:    global_word = {12'd0, level_step_r};
+      REG_EQ_PHASE:      global_word = {4'd0, eq_phase_r};
       default: begin
         if (addr >= REG_PROFILE0 && addr < REG_PROFILE0 + 14'h010) begin
           global_word = {2'd0, profile_r[addr[3:2]]};
@@ -486,6 +489,7 @@ module sdm_regs
       eq_anchor_r <= EQ_ANCHOR_RESET[EQ_ANCHOR_SHIFT_LSB+:5];
       eq_spike_r <= EQ_ANCHOR_RESET[EQ_ANCHOR_SPIKE_BIT];
       level_step_r <= LEVEL_STEP_RESET[19:0];
+      eq_phase_r <= EQ_PHASE_RESET[$bits(eq_phase_t)-1:0];
     end else begin
       if (i_inject_done || mirror_flip && i_mirror_we) inject_arm_r <= 1'b0;
       if (write_global) begin
@@ -522,6 +526,9 @@ module sdm_regs
           end
           REG_LEVEL_STEP: begin
             level_step_r <= merge({12'd0, level_step_r}, i_apb_pwdata, byte_mask)[19:0];
+          end
+          REG_EQ_PHASE: begin
+            eq_phase_r <= merge({4'd0, eq_phase_r}, i_apb_pwdata, byte_mask)[$bits(eq_phase_t)-1:0];
           end
           default: begin
             if (addr >= REG_PROFILE0 && addr < REG_PROFILE0 + 14'h010) begin
@@ -687,6 +694,7 @@ module sdm_regs
   assign o_eq_anchor = eq_anchor_r;
   assign o_level_step = level_step_r;
   assign o_eq_spike = eq_spike_r;
+  assign o_eq_phase = eq_phase_r;
   assign o_inject_arm = inject_arm_r;
   assign o_inject_ch = inject_ch_r;
   assign o_inject_ram = inject_ram_r;

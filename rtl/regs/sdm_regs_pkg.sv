@@ -23,6 +23,7 @@ package sdm_regs_pkg;
   localparam logic [ADDR_W-1:0] REG_PROFILE0 = 14'h040;  // four, 4 bytes apart
   localparam logic [ADDR_W-1:0] REG_EQ_ANCHOR = 14'h050;
   localparam logic [ADDR_W-1:0] REG_LEVEL_STEP = 14'h054;
+  localparam logic [ADDR_W-1:0] REG_EQ_PHASE = 14'h058;
 
   // PER-CHANNEL BLOCKS
   localparam logic [ADDR_W-1:0] REG_STICKY0 = 14'h100;  // 4 bytes per channel
@@ -74,6 +75,9 @@ package sdm_regs_pkg;
   localparam int CFG_SCURVE_DET_LSB = 11;
   localparam int EQ_ANCHOR_SHIFT_LSB = 0;
   localparam int EQ_ANCHOR_SPIKE_BIT = 8;
+  localparam int EQ_PHASE_GATED_LSB = 0;
+  localparam int EQ_PHASE_DWELL_LSB = 12;
+  localparam int EQ_PHASE_FINE_LSB = 24;
 
   // RESET VALUES
   localparam logic [31:0] ID_VALUE = 32'h5D4D_0100;
@@ -88,6 +92,7 @@ package sdm_regs_pkg;
   localparam logic [31:0] PROFILE1_RESET = 32'h1644_0C81;  // ACQ 1 4, NARROW 3 8, TRACK 4 11, for the CPD
   localparam logic [31:0] EQ_ANCHOR_RESET = 32'h0000_0000;  // the modulation's default shift, the RRC start taps
   localparam logic [31:0] LEVEL_STEP_RESET = 32'h0002_6680;  // +3.0 dB, -4.0 dB, 2 blocks
+  localparam logic [31:0] EQ_PHASE_RESET = 32'h0000_0000;  // every field the modulation's default
 
   // PER-CHANNEL RESET VALUES, THE RECOMMENDED SETTINGS
   localparam logic [31:0] MER_THR_RESET = 32'h0000_0000;  // both fields the modulation's default

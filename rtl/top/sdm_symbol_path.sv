@@ -19,6 +19,7 @@ module sdm_symbol_path
     input  logic          [           31:0] i_eq_diverge,
     input  logic          [            4:0] i_eq_anchor,
     input  logic                            i_eq_spike,
+    input  eq_phase_t                       i_eq_phase,
     input  logic          [           19:0] i_hit_detect,
     input  logic                            i_inject_arm,
     input  logic          [       CH_W-1:0] i_inject_ch,
@@ -613,7 +614,8 @@ module sdm_symbol_path
     mon_events_evt[EVT_RESTART],
     mon_events_evt[EVT_SAMPLE_PARITY],
     mon_events_evt[EVT_RUNAWAY-1:EVT_LOS],
-    mon_events_evt[EVT_LOSS_OF_LOCK:EVT_LOCK]
+    mon_events_evt[EVT_LOSS_OF_LOCK:EVT_LOCK],
+    i_eq_phase
   };
   /* verilator lint_on UNUSEDSIGNAL */
 

@@ -41,6 +41,7 @@ module sdm_top
   logic          [        4:0] eq_anchor;
   logic          [       19:0] level_step;
   logic                        eq_spike;
+  eq_phase_t                   eq_phase;
   logic          [ NUM_CH-1:0] hold;
   logic          [ NUM_CH-1:0] add;
   logic          [ NUM_CH-1:0] remove;
@@ -88,6 +89,7 @@ module sdm_top
       .o_eq_anchor   (eq_anchor),
       .o_level_step  (level_step),
       .o_eq_spike    (eq_spike),
+      .o_eq_phase    (eq_phase),
       .o_hold        (hold),
       .i_busy        (sample_busy | symbol_busy),
       .o_add         (add),
@@ -170,6 +172,7 @@ module sdm_top
       .i_eq_diverge   (eq_diverge),
       .i_eq_anchor    (eq_anchor),
       .i_eq_spike     (eq_spike),
+      .i_eq_phase     (eq_phase),
       .i_hit_detect   (hit_detect),
       .i_inject_arm   (inject_arm),
       .i_inject_ch    (inject_ch),
