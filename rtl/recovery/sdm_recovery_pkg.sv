@@ -100,6 +100,75 @@ package sdm_recovery_pkg;
     state_e state;
   } history_word_t;  // 219 bits
 
+  // JOB FIELDS CARRIED THROUGH THE PIPELINE
+  typedef struct packed {
+    logic [ICOUNT_W-1:0] icount;
+    logic control_err;
+    logic step;  // level step from the AGC
+    logic gap;
+    logic los;
+    logic sparity;
+    logic restart;  // mid interpolant carries the sample-side restart flag
+    logic reinit;
+    logic [CH_W-1:0] ch;
+  } job_info_t;
+
+  typedef struct packed {
+    logic [ICOUNT_W-1:0] icount;
+    logic step;
+    logic gap;
+    logic los;
+    logic sparity;
+    logic restart;
+  } decision_info_t;
+
+  // STAGE 1 RESULTS, REGISTERED FOR THE DECISION
+  typedef struct packed {
+    history_word_t history;
+    decision_info_t job;
+    logic symbol_parity;
+    logic [COUNT_W-1:0] count_inc;
+    logic dwell_done;  // count + 1 reaches DWELL
+    logic dwell_one;
+    logic settle_done;
+    logic restart_due;  // the RESTART wait reaches its timeout
+    logic landed;  // the pair named by the last command sent
+    logic steady;
+    logic expired;
+    logic [TIMER_W-1:0] remaining_dec;
+    logic [TIMER_W-1:0] limit_double;
+    logic [DOUBLING_W-1:0] doublings_inc;
+    logic [PHASE_W:0] magnitude_sum;  // carry out in the top bit
+    logic magnitude_zero;
+    logic [ATTEMPT_W-1:0] attempts_inc;
+    logic escalate;
+    logic [COUNTER_W-1:0] relocks_inc;
+    logic [COUNTER_W-1:0] restarts_inc;
+    logic [ATTEMPT_W-1:0] attempts_dec;
+    logic [DOUBLING_W-1:0] doublings_dec;
+    logic [TIMER_W-1:0] limit_half;
+    logic can_double;
+    logic [PHASE_W:0] magnitude_back;  // borrow in the top bit
+    logic [MERGE_W-1:0] merge_dec;
+    logic [PHASE_W-1:0] addend;
+    logic carry;
+    logic [19:0] timeout;
+    logic eq_diverge;
+    logic car_alias;
+    logic car_starvation;
+    logic signed [PHASE_W-1:0] loop_freq;
+    logic signed [PHASE_W-1:0] coarse_freq;
+    logic mer_ok;
+    logic mer_loss;
+    logic lock_pass;
+    logic lock_fail;
+    logic false_lock;
+    logic phase_hit;
+    logic cycle_slip;
+    logic quad_jump;
+    logic runaway;
+  } decision_in_t;
+
   // STATE CODE 7 IS TAKEN AS INIT
   function automatic state_e decode_state(input state_e state);
     return (state == ST_INIT || state > ST_RESTART) ? ST_INIT : state;

@@ -1,0 +1,338 @@
+// State decision, command spacing and next context words of the recovery controller.
+module sdm_recovery_decision
+  import sdm_pkg::*;
+  import sdm_recovery_pkg::*;
+(
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
+    // first stage, at EVT_OFFSET + 2
+    input  logic                        i_valid,
+    input  decision_in_t                i_stage,
+    // decision
+    output state_e                      o_state,
+    output state_e                      o_next_state,
+    output history_word_t               o_next,
+    output control_word_t               o_control,
+    output logic          [NUM_EVT-1:0] o_events,
+    output logic                        o_rec_valid,
+    output logic                        o_send,
+    output request_e                    o_send_kind
+);
+
+  history_word_t  h_r;
+  decision_info_t job2_r;
+
+  assign h_r = i_stage.history;
+  assign job2_r = i_stage.job;
+
+  // Magnitude saturation
+  logic [PHASE_W-1:0] magnitude_inc;
+  logic [PHASE_W-1:0] magnitude_dec;
+
+  assign magnitude_inc = i_stage.magnitude_sum[PHASE_W] ? '1 : i_stage.magnitude_sum[PHASE_W-1:0];
+  assign magnitude_dec = i_stage.magnitude_back[PHASE_W] ? '0 : i_stage.magnitude_back[PHASE_W-1:0];
+
+  // STAGE 2, DECISION
+  state_e                      state;
+  logic                        in_loop;  // ACQ, NARROW or TRACK
+  logic                        timed;  // the attempt timer runs
+  logic          [PHASE_W-1:0] centre_sum;
+  logic                        failure_event;
+  logic                        acq_done;
+  logic                        mer_done;
+  logic                        lock_lost;
+  history_word_t               next;
+  state_e                      next_state;
+  logic          [NUM_EVT-1:0] events;
+  logic                        qualify;
+  logic                        load_now;
+  logic                        fail;
+  logic                        fail_coarse;
+  logic                        relock;
+  logic                        reenter;  // count starts over
+  logic                        level_step;  // the job acts on a level step
+  logic                        merging;  // and undoes the loss of lock before it
+  logic                        command;
+  logic                        command_full;
+  control_word_t               control_next;
+  logic                        rec_valid;
+
+  assign state = h_r.state;
+  assign in_loop = state == ST_ACQ || state == ST_NARROW || state == ST_TRACK;
+  assign timed = in_loop && !h_r.qualified;
+  assign centre_sum = i_stage.coarse_freq + i_stage.addend + PHASE_W'(i_stage.carry);
+  assign lock_lost = i_stage.mer_loss || i_stage.lock_fail;
+  assign failure_event = ((state == ST_ACQ || state == ST_NARROW) && i_stage.car_starvation) ||
+      ((state == ST_NARROW || state == ST_TRACK) && i_stage.false_lock) ||
+      (state == ST_TRACK && lock_lost);
+  assign acq_done = i_stage.steady ? i_stage.dwell_done : i_stage.dwell_one;
+  assign mer_done = i_stage.mer_ok && i_stage.dwell_done;
+
+  // Raw events
+  always_comb begin
+    events = '0;
+    events[EVT_OVERFLOW] = job2_r.gap;
+    events[EVT_SAMPLE_PARITY] = job2_r.sparity;
+    events[EVT_SYMBOL_PARITY] = i_stage.symbol_parity;
+    events[EVT_STARVATION] = i_stage.car_starvation;
+    events[EVT_DIVERGENCE] = i_stage.eq_diverge;
+    events[EVT_RUNAWAY] = i_stage.runaway && state != ST_RESTART;
+    events[EVT_LOSS_OF_LOCK] = state == ST_TRACK && lock_lost;
+    events[EVT_FALSE_LOCK] = (state == ST_NARROW || state == ST_TRACK) && i_stage.false_lock;
+    events[EVT_PHASE_HIT] = state == ST_TRACK && i_stage.phase_hit;
+    events[EVT_CYCLE_SLIP] = state == ST_TRACK && i_stage.cycle_slip;
+    events[EVT_QUAD_JUMP] = state == ST_TRACK && i_stage.quad_jump;
+    events[EVT_LEVEL_STEP] = job2_r.step;
+
+    next_state = state;
+    qualify = 1'b0;
+    load_now = 1'b0;
+    fail = 1'b0;
+    fail_coarse = 1'b0;
+    relock = 1'b0;
+    reenter = 1'b0;
+    level_step = 1'b0;
+    command = 1'b0;
+    command_full = 1'b0;
+
+    // Priority of the event table
+    if (i_stage.symbol_parity) begin
+      if (!(state == ST_RESTART && h_r.full)) begin
+        next_state = ST_RESTART;
+        reenter = 1'b1;
+        command = 1'b1;
+        command_full = 1'b1;
+      end
+    end else if (state == ST_RESTART) begin
+      if (job2_r.restart) begin
+        next_state = h_r.full ? ST_INIT : ST_SETTLE;
+        relock = !h_r.full;
+      end else if (i_stage.restart_due) begin
+        reenter = 1'b1;
+        command = 1'b1;
+        command_full = h_r.full;
+      end
+    end else if (job2_r.sparity || i_stage.runaway) begin
+      next_state = ST_RESTART;
+      command = 1'b1;
+    end else if (state == ST_HOLD) begin
+      if (!job2_r.los) begin
+        next_state = ST_SETTLE;
+        relock = 1'b1;
+      end
+    end else if (job2_r.los) begin
+      next_state = ST_HOLD;
+      events[EVT_LOS] = 1'b1;
+    end else if (job2_r.gap) begin
+      next_state = ST_SETTLE;
+      reenter = 1'b1;
+      relock = in_loop;
+    end else if (state == ST_INIT) begin
+      next_state = ST_SETTLE;
+    end else if (i_stage.eq_diverge) begin
+      next_state = ST_SETTLE;
+      reenter = 1'b1;
+      relock = in_loop;
+    end else if (job2_r.step) begin
+      next_state = ST_SETTLE;
+      reenter = 1'b1;
+      level_step = 1'b1;
+      relock = in_loop && h_r.merge == '0;
+    end else if (state == ST_SETTLE) begin
+      if (i_stage.settle_done) begin
+        next_state = ST_ACQ;
+        load_now   = 1'b1;
+      end
+    end else if (state == ST_TRACK && i_stage.phase_hit) begin
+      next_state = ST_SETTLE;
+      relock = 1'b1;
+    end else if (failure_event) begin
+      fail = 1'b1;
+    end else if (state == ST_ACQ && acq_done) begin
+      next_state = ST_NARROW;
+    end else if (state == ST_NARROW && i_stage.lock_pass) begin
+      next_state = ST_TRACK;
+    end else if (state == ST_TRACK && !h_r.qualified && mer_done) begin
+      if (i_stage.car_alias) begin
+        events[EVT_ALIAS] = 1'b1;
+        fail = 1'b1;
+        fail_coarse = 1'b1;
+      end else begin
+        qualify = 1'b1;
+        events[EVT_LOCK] = 1'b1;
+      end
+    end else if (timed && i_stage.expired) begin
+      fail = 1'b1;
+    end
+
+    if (fail) begin
+      relock = !i_stage.escalate;
+      if (i_stage.escalate) begin
+        next_state = ST_RESTART;
+        command = 1'b1;
+        command_full = 1'b1;
+        events[EVT_RESTART] = 1'b1;
+      end else begin
+        next_state = ST_SETTLE;
+      end
+    end
+  end
+
+  // COMMAND SPACING
+  logic     pending;
+  request_e pending_kind;
+  logic     send;
+
+  sdm_recovery_command u_command (
+      .i_state       (state),
+      .i_next_state  (next_state),
+      .i_command     (command),
+      .i_command_full(command_full),
+      .i_flagged     (job2_r.restart),
+      .i_held        (h_r.held),
+      .i_held_kind   (h_r.held_kind),
+      .i_sent        (h_r.sent),
+      .i_landed      (i_stage.landed),
+      .o_pending     (pending),
+      .o_pending_kind(pending_kind),
+      .o_send        (send)
+  );
+
+  assign merging = level_step && h_r.merge != '0;
+
+  // Next history word
+  always_comb begin
+    next = h_r;
+    next.state = next_state;
+    next.kept = (h_r.kept || qualify) && !i_stage.eq_diverge && next_state != ST_INIT;
+    next.merge = i_stage.merge_dec;
+
+    if (next_state != state || reenter) begin
+      next.count = '0;
+    end else if (state == ST_SETTLE || state == ST_RESTART) begin
+      next.count = i_stage.count_inc;
+    end else if (state == ST_ACQ) begin
+      next.count = i_stage.steady ? i_stage.count_inc : COUNT_W'(1);
+    end else if (timed) begin
+      next.count = i_stage.mer_ok ? i_stage.count_inc : '0;
+    end
+
+    if (state == ST_ACQ && !i_stage.steady) begin
+      next.anchor = i_stage.loop_freq;
+    end
+
+    // The count holds at 1, so a timeout that loses to another event acts on the next job
+    if (timed && h_r.remaining > TIMER_W'(1)) begin
+      next.remaining = i_stage.remaining_dec;
+    end
+
+    if (load_now) begin
+      next.remaining = h_r.limit;
+      next.load = LOAD_KEEP;
+    end
+
+    if (command) begin
+      next.full = pending_kind == REQ_FULL;
+    end
+
+    next.sent = send || (h_r.sent && !i_stage.landed);
+    next.held = pending && !send;
+    next.held_kind = pending_kind;
+    if (send) begin
+      next.landing = job2_r.icount + ICOUNT_W'(RESTART_LEAD);
+    end
+
+    if (next_state == ST_HOLD || job2_r.gap) begin
+      next.gap = 1'b1;
+    end
+
+    if (relock) begin
+      next.relocks = i_stage.relocks_inc;
+    end
+
+    if (merging) begin
+      next.merge = '0;
+      next.attempts = i_stage.attempts_dec;
+      next.negative = !h_r.negative;
+      if (!h_r.negative) next.magnitude = magnitude_dec;
+      if (h_r.doubled) begin
+        next.doublings = i_stage.doublings_dec;
+        next.limit = i_stage.limit_half;
+      end
+      next.load = LOAD_KEEP;
+    end
+
+    if (fail) begin
+      next.merge = (events[EVT_LOSS_OF_LOCK] && !i_stage.escalate) ? MERGE_W'(MERGE_WINDOW) : '0;
+      next.doubled = i_stage.can_double;
+      next.attempts = i_stage.attempts_inc;
+      if (state != ST_TRACK && i_stage.car_starvation) begin
+        next.tau_default = 1'b1;
+      end
+      if (i_stage.escalate) begin
+        next.restarts = i_stage.restarts_inc;
+      end else begin
+        next.limit = i_stage.limit_double;
+        next.doublings = i_stage.doublings_inc;
+        if (fail_coarse) begin
+          next.load = LOAD_COARSE;
+        end else begin
+          next.load = LOAD_STEP;
+          next.magnitude = (h_r.negative || i_stage.magnitude_zero) ? magnitude_inc : h_r.magnitude;
+          next.negative = !(h_r.negative || i_stage.magnitude_zero);
+        end
+      end
+    end
+
+    next.qualified = next_state == ST_TRACK && (h_r.qualified || qualify);
+    if (qualify) begin
+      next.merge = '0;
+      next.attempts = '0;
+      next.limit = TIMER_W'(i_stage.timeout);
+      next.doublings = '0;
+      next.magnitude = '0;
+      next.negative = 1'b0;
+      next.gap = 1'b0;
+      next.load = LOAD_KEEP;
+    end
+  end
+
+  // Next control word
+  always_comb begin
+    control_next.state = next_state;
+    control_next.qualified = next.qualified;
+    control_next.centre_load = load_now && h_r.load != LOAD_KEEP;
+    control_next.centre = control_next.centre_load ? centre_sum : '0;
+    control_next.tau_default = next.tau_default;
+    control_next.kept = next.kept;
+  end
+
+  assign rec_valid = next.qualified && events[NUM_EVT-1:1] == '0;
+
+  // OUTPUTS
+  assign o_state = state;
+  assign o_next_state = next_state;
+  assign o_next = next;
+  assign o_control = control_next;
+  assign o_events = events;
+  assign o_rec_valid = rec_valid;
+  assign o_send = send;
+  assign o_send_kind = pending_kind;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_kept_until_reset :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid && h_r.kept && next_state != ST_INIT && !i_stage.eq_diverge |-> next.kept);
+  a_merge_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid |-> next.merge <= MERGE_W'(MERGE_WINDOW));
+  a_step_not_failed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid && level_step |-> !fail && next.attempts <= h_r.attempts);
+  a_settle_before_acq :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid && next_state == ST_ACQ && state != ST_ACQ |-> state == ST_SETTLE);
+`endif
+
+endmodule

@@ -1,0 +1,262 @@
+// History read and first stage of the recovery controller's decision.
+module sdm_recovery_prepare
+  import sdm_pkg::*;
+  import sdm_recovery_pkg::*;
+(
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
+    // history read, at EVT_OFFSET - 2
+    input  logic                        i_read,
+    input  logic          [   CH_W-1:0] i_read_ch,
+    // write-back
+    input  logic                        i_write,
+    input  logic          [   CH_W-1:0] i_write_ch,
+    input  logic                        i_write_flip,
+    input  history_word_t               i_write_data,
+    // configuration and events, at EVT_OFFSET
+    input  recovery_cfg_t               i_cfg,
+    input  logic                        i_eq_parity_err,
+    input  logic                        i_eq_diverge,
+    input  logic                        i_car_parity_err,
+    input  logic                        i_car_alias,
+    input  logic                        i_car_starvation,
+    input  logic signed   [PHASE_W-1:0] i_car_loop_freq,
+    input  logic signed   [PHASE_W-1:0] i_car_coarse_freq,
+    input  logic                        i_mon_parity_err,
+    input  logic                        i_mon_mer_ok,
+    input  logic                        i_mon_mer_loss,
+    input  logic                        i_mon_lock_pass,
+    input  logic                        i_mon_lock_fail,
+    input  logic                        i_mon_false_lock,
+    input  logic                        i_mon_phase_hit,
+    input  logic                        i_mon_cycle_slip,
+    input  logic                        i_mon_quad_jump,
+    input  logic                        i_mon_runaway,
+    // job at EVT_OFFSET + 1
+    input  logic                        i_valid,
+    input  job_info_t                   i_job,
+    // to the decision, at EVT_OFFSET + 2
+    output logic                        o_valid,
+    output decision_in_t                o_stage,
+    output logic          [   CH_W-1:0] o_ch,
+    output logic                        o_add
+);
+
+  // HISTORY RAM
+  history_word_t history_rdata;
+  logic          history_rpar_err;
+
+  sdm_ram_1p #(
+      .DEPTH(NUM_CH),
+      .WIDTH($bits(history_word_t))
+  ) u_history_ram (
+      .i_clk      (i_clk),
+      .i_en       (i_read | i_write),
+      .i_we       (i_write),
+      .i_addr     (i_write ? i_write_ch : i_read_ch),
+      .i_wdata    (i_write_data),
+      .i_wpar_flip(i_write_flip),
+      .o_rdata    (history_rdata),
+      .o_rpar_err (history_rpar_err)
+  );
+
+  // EVENT INPUTS
+  // Both thresholds are taken down by one here, so stage 1 compares the
+  // count before its increment. A zero acts as one.
+  history_word_t                  history_r;
+  logic                           history_par_r;
+  logic          [   PHASE_W-1:0] freq_step_r;
+  logic          [          19:0] timeout_r;
+  logic          [DOUBLING_W-1:0] max_doublings_r;
+  logic          [DOUBLING_W-1:0] max_failures_r;
+  logic          [   COUNT_W-1:0] dwell_less_r;
+  logic          [   COUNT_W-1:0] settle_less_r;
+  logic          [DOUBLING_W-1:0] failures_less_r;
+  logic                           eq_parity_r;
+  logic                           eq_diverge_r;
+  logic                           car_parity_r;
+  logic                           car_alias_r;
+  logic                           car_starvation_r;
+  logic signed   [   PHASE_W-1:0] loop_freq_r;
+  logic signed   [   PHASE_W-1:0] coarse_freq_r;
+  logic                           mon_parity_r;
+  logic                           mer_ok_r;
+  logic                           mer_loss_r;
+  logic                           lock_pass_r;
+  logic                           lock_fail_r;
+  logic                           false_lock_r;
+  logic                           phase_hit_r;
+  logic                           cycle_slip_r;
+  logic                           quad_jump_r;
+  logic                           runaway_r;
+
+  always_ff @(posedge i_clk) begin
+    history_r <= history_rdata;
+    history_par_r <= history_rpar_err;
+    freq_step_r <= i_cfg.freq_step;
+    timeout_r <= i_cfg.timeout;
+    max_doublings_r <= i_cfg.max_doublings;
+    max_failures_r <= i_cfg.max_failures;
+    dwell_less_r <= (i_cfg.dwell == '0) ? '0 : i_cfg.dwell - COUNT_W'(1);
+    settle_less_r <= (i_cfg.settle == '0) ? '0 : i_cfg.settle - COUNT_W'(1);
+    failures_less_r <= i_cfg.max_failures - DOUBLING_W'(1);
+    eq_parity_r <= i_eq_parity_err;
+    eq_diverge_r <= i_eq_diverge;
+    car_parity_r <= i_car_parity_err;
+    car_alias_r <= i_car_alias;
+    car_starvation_r <= i_car_starvation;
+    loop_freq_r <= i_car_loop_freq;
+    coarse_freq_r <= i_car_coarse_freq;
+    mon_parity_r <= i_mon_parity_err;
+    mer_ok_r <= i_mon_mer_ok;
+    mer_loss_r <= i_mon_mer_loss;
+    lock_pass_r <= i_mon_lock_pass;
+    lock_fail_r <= i_mon_lock_fail;
+    false_lock_r <= i_mon_false_lock;
+    phase_hit_r <= i_mon_phase_hit;
+    cycle_slip_r <= i_mon_cycle_slip;
+    quad_jump_r <= i_mon_quad_jump;
+    runaway_r <= i_mon_runaway;
+  end
+
+  // STAGE 1, RESET VALUES, COUNTS AND SUMS
+  job_info_t                   job1;
+  logic                        add_job;
+  logic                        keep_all;
+  logic                        keep_counters;
+  history_word_t               history;
+  logic          [PHASE_W-1:0] drift;
+  logic          [  PHASE_W:0] magnitude_sum;
+
+  assign job1 = i_job;
+  assign add_job = job1.reinit & ~job1.restart;
+  assign keep_all = ~job1.reinit & ~history_par_r & (decode_state(history_r.state) != ST_INIT);
+  assign keep_counters = ~history_par_r & ~add_job;
+
+  // A channel in INIT starts from reset values and the first timeout. A bad history word
+  // reads as a command sent by this job, since an earlier one may still be on its way.
+  always_comb begin
+    history = '0;
+    history.limit = TIMER_W'(timeout_r);
+    history.load = LOAD_STEP;
+    if (keep_counters) begin
+      history.relocks   = history_r.relocks;
+      history.restarts  = history_r.restarts;
+      history.sent      = history_r.sent;
+      history.landing   = history_r.landing;
+      history.held      = history_r.held;
+      history.held_kind = history_r.held_kind;
+    end else if (!add_job) begin
+      history.sent    = 1'b1;
+      history.landing = job1.icount + ICOUNT_W'(RESTART_LEAD);
+    end
+    if (keep_all) begin
+      history = history_r;
+    end
+  end
+
+  assign drift = loop_freq_r - history.anchor;
+  // The step is added to the raw history word and the reset value is
+  // selected after the add, to keep the select out of the carry path. The
+  // sum is saturated where stage 2 reads it, so this stage holds one add
+  // and one 2:1 select.
+  assign magnitude_sum = {1'b0, history_r.magnitude} + {1'b0, freq_step_r};
+
+  // Undo of a loss of lock that a level step joins. A channel that starts from reset values
+  // has a merge count of zero, so the raw history word can feed the subtract.
+  logic [PHASE_W:0] magnitude_back;
+
+  assign magnitude_back = {1'b0, history_r.magnitude} - {1'b0, freq_step_r};
+
+  decision_in_t            stage_r;
+  logic         [CH_W-1:0] ch2_r;
+  logic                    valid2_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid2_r <= 1'b0;
+    end else begin
+      valid2_r <= i_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    stage_r.history <= history;
+    stage_r.job.icount <= job1.icount;
+    stage_r.job.gap <= job1.gap;
+    stage_r.job.step <= job1.step;
+    stage_r.job.los <= job1.los;
+    stage_r.job.sparity <= job1.sparity;
+    stage_r.job.restart <= job1.restart;
+    ch2_r <= job1.ch;
+    stage_r.symbol_parity <= job1.control_err | (history_par_r & ~job1.reinit) | eq_parity_r |
+        car_parity_r | mon_parity_r;
+
+    stage_r.count_inc <= (history.count == '1) ? history.count : history.count + COUNT_W'(1);
+    stage_r.dwell_done <= history.count >= dwell_less_r;
+    stage_r.dwell_one <= dwell_less_r == '0;
+    stage_r.settle_done <= history.count >= settle_less_r;
+    stage_r.restart_due <= history.count >= COUNT_W'(RESTART_TIMEOUT - 1);
+    stage_r.landed <= keep_counters && history_r.sent && history_r.landing == job1.icount;
+    stage_r.steady <= (history.count != '0) && $signed(
+        drift
+    ) >= -(2 ** STEADY_SHIFT) && $signed(
+        drift
+    ) < 2 ** STEADY_SHIFT;
+
+    stage_r.expired <= history.remaining == TIMER_W'(1);
+    stage_r.remaining_dec <= history.remaining - TIMER_W'(1);
+    if (history.doublings < max_doublings_r) begin
+      stage_r.limit_double  <= history.limit[TIMER_W-1] ? '1 : {history.limit[TIMER_W-2:0], 1'b0};
+      stage_r.doublings_inc <= history.doublings + DOUBLING_W'(1);
+    end else begin
+      stage_r.limit_double  <= history.limit;
+      stage_r.doublings_inc <= history.doublings;
+    end
+
+    stage_r.magnitude_sum <= keep_all ? magnitude_sum : {1'b0, freq_step_r};
+    stage_r.magnitude_zero <= history.magnitude == '0;
+
+    stage_r.attempts_inc <= (history.attempts == '1) ? history.attempts :
+        history.attempts + ATTEMPT_W'(1);
+    stage_r.escalate <= (max_failures_r != '0) && (history.attempts >= ATTEMPT_W'(failures_less_r));
+    stage_r.relocks_inc <= (history.relocks == '1) ? history.relocks : history.relocks + COUNTER_W'(1);
+    stage_r.restarts_inc <= (history.restarts == '1) ? history.restarts :
+        history.restarts + COUNTER_W'(1);
+
+    stage_r.attempts_dec <= (history.attempts == '0) ? '0 : history.attempts - ATTEMPT_W'(1);
+    stage_r.doublings_dec <= (history.doublings == '0) ? '0 : history.doublings - DOUBLING_W'(1);
+    stage_r.limit_half <= history.limit >> 1;
+    stage_r.can_double <= history.doublings < max_doublings_r;
+    stage_r.magnitude_back <= magnitude_back;
+    stage_r.merge_dec <= (history.merge == '0) ? '0 : history.merge - MERGE_W'(1);
+
+    stage_r.addend <= '0;
+    if (history.load == LOAD_STEP) begin
+      stage_r.addend <= history.negative ? ~history.magnitude : history.magnitude;
+    end
+    stage_r.carry <= history.load == LOAD_STEP && history.negative;
+
+    stage_r.timeout <= timeout_r;
+    stage_r.eq_diverge <= eq_diverge_r;
+    stage_r.car_alias <= car_alias_r;
+    stage_r.car_starvation <= car_starvation_r;
+    stage_r.loop_freq <= loop_freq_r;
+    stage_r.coarse_freq <= coarse_freq_r;
+    stage_r.mer_ok <= mer_ok_r;
+    stage_r.mer_loss <= mer_loss_r;
+    stage_r.lock_pass <= lock_pass_r;
+    stage_r.lock_fail <= lock_fail_r;
+    stage_r.false_lock <= false_lock_r;
+    stage_r.phase_hit <= phase_hit_r;
+    stage_r.cycle_slip <= cycle_slip_r;
+    stage_r.quad_jump <= quad_jump_r;
+    stage_r.runaway <= runaway_r;
+  end
+
+  assign o_valid = valid2_r;
+  assign o_stage = stage_r;
+  assign o_ch = ch2_r;
+  assign o_add = add_job;
+
+endmodule
