@@ -18,7 +18,8 @@ tracking bit).
 States and control
 ~~~~~~~~~~~~~~~~~~
 
-The job's control follows from its state alone.
+The job's control follows from its state, with the equalizer mode also
+depending on the ``kept`` bit and, in TRACK, on the equalizer phase.
 
 .. list-table::
    :header-rows: 1
@@ -51,7 +52,7 @@ The job's control follows from its state alone.
      - Diagonal lock reached, PD with the NARROW gear.
    * - TRACK
      - TRACK
-     - DD
+     - GATED, DD or FINE
      - 0
      - Decision-directed tracking, records valid once qualified.
    * - HOLD
@@ -101,6 +102,65 @@ The control also carries the centre load with its new centre (see
 Frequency search) and the default tau bit. While that bit is set the top
 level gives the carrier ``TAU_ACQ`` and ``TAU_NARROW`` as 0 for the job,
 which selects the modulation's defaults.
+
+Equalizer phases
+~~~~~~~~~~~~~~~~
+
+TRACK runs the equalizer in up to three DD phases, one after the other.
+The gated phase (``EQ_GATED``) adapts the FFE only where the DD error and
+a blind error agree, with the DFE off, so that the decisions that CMA left
+wrong on a dense constellation do not steer the taps. Full DD
+(``EQ_DD``) follows with the DFE on. The fine phase (``EQ_FINE``) shifts
+both DD steps down by ``EQ_PHASE.FINE`` to lower the misadjustment once
+the taps have settled. The equalizer datapath specification gives the
+update of each mode.
+
+The phases are counted in TRACK jobs with G = 16 x ``EQ_PHASE.GATED`` and
+D = 16 x ``EQ_PHASE.DWELL``, after a field of 0 has been replaced by the
+modulation's default below.
+
+* The job that enters TRACK starts the gated phase, unless ``kept`` is set
+  or ``GATED`` is 0xFFF, in which case it starts full DD. Its phase count
+  starts at 0.
+* Every later job that stays in TRACK adds one to the phase count (16
+  bits, saturating). In the gated phase, a job whose count reaches G
+  starts full DD for the next job and sets the count to 0. In full DD, a
+  job whose count reaches D starts the fine phase for the next job, unless
+  ``DWELL`` is 0xFFF. The fine phase lasts until TRACK is left.
+
+So the first G TRACK jobs after a CMA start run ``EQ_GATED``, the next D
+run ``EQ_DD``, and every later one runs ``EQ_FINE``. A re-acquisition
+that keeps the equalizer (the FREEZE cases above) has already left the
+gated phase, and it runs D jobs of full DD from TRACK entry before the
+fine phase. The phases start from the gated phase again only after the
+equalizer was reset (an add, a full restart, divergence or a symbol-side
+parity error), because only then is ``kept`` clear at TRACK entry. Note
+that ``kept`` is set only by qualification, so an attempt that fails in
+TRACK before lock is qualified runs CMA and the gated phase again.
+
+The history word holds the phase (``eq_phase``, 0 gated, 1 full DD, 2
+fine) and the phase count (``phase_count``), and the control word holds
+the phase of the next job. The phase count is separate from the TRACK count of
+Normal operation, which starts over whenever the MER falls below
+``MER_LOCK``. ``EQ_PHASE`` is global, so a change takes effect on each
+channel's next job. The control decodes phase code 3 as full DD.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Modulation
+     - ``GATED`` default
+     - ``DWELL`` default
+   * - QPSK to 128-QAM
+     - 0xFFF (skipped)
+     - 0xFFF (no fine phase)
+   * - 256-QAM to 1024-QAM
+     - 0xFFF (skipped)
+     - 0xFFF (no fine phase)
+
+The defaults are the tables ``GATED_DEFAULT`` and ``DWELL_DEFAULT`` of
+``sdm_recovery_pkg``. At these values TRACK runs full DD throughout.
 
 Normal operation
 ~~~~~~~~~~~~~~~~
@@ -576,8 +636,13 @@ units that finish earlier must be delayed to ``E`` by the top level.
      - in
      - ``recovery_cfg_t``
      - E
-     - The job channel's active ``SETTLE``, ``DWELL``, ``TIMEOUT`` fields
-       and ``FREQ_STEP``.
+     - The job channel's active ``SETTLE``, ``DWELL``, ``TIMEOUT`` fields,
+       ``FREQ_STEP`` and ``MOD``.
+   * - ``i_eq_gated``, ``i_eq_dwell``
+     - in
+     - 12, 12
+     - E
+     - ``EQ_PHASE.GATED`` and ``EQ_PHASE.DWELL`` as written.
    * - ``i_eq_parity_err``, ``i_eq_diverge``
      - in
      - 1, 1
@@ -694,16 +759,18 @@ parity of both writes. Every reset value is zero, which is INIT.
      - Write
      - Bits
    * - Control
-     - State, qualified, centre load, centre, default tau, kept
+     - State, qualified, centre load, centre, default tau, kept, equalizer
+       phase
      - 0
      - E + 3
-     - 39
+     - 41
    * - History
      - State, flags, counts, timeout, search position, steady reference,
-       counters, command fields, kept, merge count and doubled
+       counters, command fields, kept, merge count, doubled, equalizer phase
+       and phase count
      - E - 2
      - E + 3
-     - 219
+     - 237
 
 A job with ``reinit`` takes reset values for both words and ignores their
 parity. A word with bad parity is handled as described under Parity errors
@@ -712,13 +779,21 @@ in own context.
 Pipeline
 ~~~~~~~~
 
+The controller is split along its stages. ``sdm_recovery_issue`` holds the
+control word and decodes the control. ``sdm_recovery_prepare`` holds the
+history word and the registers of stage E + 1. ``sdm_recovery_decision``
+is stage E + 2, and it uses ``sdm_recovery_command`` for the command
+spacing. The top module ``sdm_recovery`` carries the job's fields to the
+decision, registers the write-back and drives the outputs.
+
 The control word is read at issue, registered at offset 3, replaced by
 reset values there on a reinit or a parity error, and decoded into
 ``o_ctl`` at offset 4. The job's pair flags and interpolant count travel
 along a small delay line to the decision. The history word is read at
 E - 2 and registered with the event inputs at E + 1. Stage E + 1 applies
 the reset values and forms every increment, compare and sum (counts,
-countdown, timeout doubling, search offset, steady drift, centre addend).
+countdown, timeout doubling, search offset, steady drift, centre addend,
+phase count and its compare with the phase length).
 Stage E + 2 takes the decision, adds the centre, merges and sends the commands
 and assembles both words. The undo of a merged loss of lock is prepared at
 E + 1 beside the increments (attempt count less one, magnitude less df,
@@ -745,7 +820,9 @@ the control and every decision output of every job bit for bit. It also
 checks on the RTL alone that no record is valid outside qualified TRACK or
 with an event, that no record is valid between a blocking event and the
 next ``LOCK``, that ACQ is only entered from SETTLE, that HOLD and RESTART
-freeze the loops, that DD is used in TRACK only, that a restart command
+freeze the loops, that the DD modes are used in TRACK only and in the
+order gated, full DD, fine, that a TRACK entry with ``kept`` set skips the
+gated phase, that a restart command
 is only sent in RESTART, that no command is sent on a job whose count lies
 before the job whose count is the previous command's L, and, in the
 directed tests, that the sample side's tracking bit, with each command
@@ -810,13 +887,21 @@ with assertions on.
        equalizer mode: FREEZE in SETTLE, ACQ and NARROW after a qualified
        lock, CMA before it, DD at TRACK entry, and CMA again after
        divergence, a symbol parity error and a full restart.
+   * - ``recovery_eq_phase``
+     - The equalizer mode of every TRACK job for ``GATED`` 2 and ``DWELL``
+       3 over a fresh lock (32 gated, 48 full DD, then fine), a
+       re-acquisition after a phase hit (48 full DD, then fine) and one
+       after divergence (32 gated again), for ``GATED`` 0xFFF, for
+       ``DWELL`` 0xFFF, for a ``DWELL`` lowered below the count already
+       reached, and for the defaults of 1024-QAM.
    * - ``recovery_random``, ``recovery_random_parity``
      - Random event streams on 8 and 12 channels (12,000 and 14,400 jobs)
-       with reinits, flagged pairs, LOS bursts, configuration changes and
-       parity errors and injections. Each run must raise every event and
-       visit every state.
+       with reinits, flagged pairs, LOS bursts, configuration changes
+       (``EQ_PHASE`` among them) and parity errors and injections. Each run
+       must raise every event, visit every state and send every equalizer
+       mode.
 
-All nine CI tests pass. ``recovery_random_long`` (32 channels) is listed
+All ten CI tests pass. ``recovery_random_long`` (32 channels) is listed
 as a long test.
 
 Limitations

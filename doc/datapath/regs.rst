@@ -130,6 +130,16 @@ Ports
      - out
      - 1
      - ``EQ_ANCHOR`` bit 8, ``SPIKE``.
+   * - ``o_level_step``
+     - out
+     - 20
+     - ``LEVEL_STEP`` bits 19:0.
+   * - ``o_eq_phase``
+     - out
+     - ``eq_phase_t``
+     - ``EQ_PHASE`` bits 27:0 as written. The recovery controller takes
+       ``GATED`` and ``DWELL`` and the equalizer takes ``FINE``, and each
+       resolves a field of 0 itself.
    * - ``o_hold``
      - out
      - 32

@@ -33,6 +33,14 @@ KEPT_FREEZE = (ST_SETTLE, ST_ACQ, ST_NARROW)  # states that hold the kept taps
 RESTART_WAIT = 63  # count that sends the command again
 ICOUNT_MOD = 256
 
+# Equalizer phases in TRACK, and the modes they send
+EQ_GATED, EQ_FINE = 3, 4
+DD_GATED, DD_FULL, DD_FINE = range(3)
+PHASE_MODE = {DD_GATED: EQ_GATED, DD_FULL: EQ_DD, DD_FINE: EQ_FINE}
+PHASE_OFF = 0xFFF  # an EQ_PHASE field that turns its phase off
+GATED_DEFAULT = [PHASE_OFF] * 8  # units of 16 TRACK jobs, by modulation
+DWELL_DEFAULT = [PHASE_OFF] * 8
+
 # Held command kinds of the history word
 HELD_RESTART, HELD_FULL, HELD_TRACK_ON, HELD_TRACK_OFF = range(4)
 
@@ -42,6 +50,13 @@ def recovery_cfg(settle=0, dwell=0, timeout=0, freq_step=0):
     return {"settle": settle & 0xFFFF, "dwell": dwell & 0xFFFF,
             "first_timeout": timeout & 0xFFFFF, "max_doublings": (timeout >> 24) & 0xF,
             "max_failures": (timeout >> 28) & 0xF, "freq_step": freq_step & 0xFFFFFFFF}
+
+
+def phase_lengths(eq_phase, mod):
+    """GATED and DWELL of the EQ_PHASE word, with a field of 0 taking the modulation's default."""
+    gated = eq_phase & 0xFFF or GATED_DEFAULT[mod]
+    dwell = (eq_phase >> 12) & 0xFFF or DWELL_DEFAULT[mod]
+    return gated, dwell
 
 
 def search_offset(position, step):
@@ -68,6 +83,8 @@ class Recovery:
         self.centre = 0
         self.tau_default = False
         self.kept = False  # lock has been qualified since the equalizer's last reset
+        self.eq_phase = DD_GATED  # used in TRACK
+        self.phase_count = 0  # TRACK jobs in the present equalizer phase
 
         # History word
         self.count = 0  # settle, steady or dwell count of the present state
@@ -106,6 +123,8 @@ class Recovery:
         gear, eq_mode, freeze = CONTROL[self.state]
         if self.kept and self.state in KEPT_FREEZE:
             eq_mode = EQ_FREEZE
+        if self.state == ST_TRACK:
+            eq_mode = PHASE_MODE[self.eq_phase]
         return {"state": self.state, "qualified": self.qualified, "gear": gear,
                 "eq_mode": eq_mode, "freeze": freeze, "centre_load": self.load,
                 "centre": self.centre, "tau_default": self.tau_default}
@@ -193,12 +212,13 @@ class Recovery:
 
     # DECISION
 
-    def decide(self, pair, inputs, cfg):
+    def decide(self, pair, inputs, cfg, eq_phase=0, mod=0):
         """Next state and the record bits of one job.
 
         pair holds icount and the OR of both interpolants' gap, los, sparity
         flags, and the mid interpolant's restart flag. inputs holds the
-        events and frequencies of the other units for this job.
+        events and frequencies of the other units for this job. eq_phase is
+        the EQ_PHASE register and mod the channel's modulation.
         """
         # Own context parity, each word read as its reset values
         control_word = (self.qualified, self.load, self.centre, self.tau_default)
@@ -361,6 +381,19 @@ class Recovery:
             self.timeout = cfg["first_timeout"]
             self.doublings = 0
             self.position = 0
+
+        # Equalizer phase of the next job, which the TRACK entry takes from the kept bit
+        gated, dwell = phase_lengths(eq_phase, mod)
+        if nxt == ST_TRACK and before != ST_TRACK:
+            self.eq_phase = DD_FULL if self.kept or gated == PHASE_OFF else DD_GATED
+            self.phase_count = 0
+        elif nxt == ST_TRACK:
+            self.phase_count = min(self.phase_count + 1, COUNT_MAX)
+            if self.eq_phase == DD_GATED and self.phase_count >= 16 * gated:
+                self.eq_phase, self.phase_count = DD_FULL, 0
+            elif self.eq_phase == DD_FULL and dwell != PHASE_OFF and \
+                    self.phase_count >= 16 * dwell:
+                self.eq_phase = DD_FINE
 
         # Control of the next job
         self.load = False

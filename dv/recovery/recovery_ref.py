@@ -3,7 +3,9 @@
 INIT, SETTLE, ACQ, NARROW, TRACK, HOLD, RESTART = range(7)
 STATE_NAMES = ["INIT", "SETTLE", "ACQ", "NARROW", "TRACK", "HOLD", "RESTART"]
 GEAR_ACQ, GEAR_NARROW, GEAR_TRACK = range(3)
-EQ_FREEZE, EQ_CMA, EQ_DD = range(3)
+EQ_FREEZE, EQ_CMA, EQ_DD, EQ_GATED, EQ_FINE = range(5)
+DD_GATED, DD_FULL, DD_FINE = range(3)  # equalizer phase in TRACK
+PHASE_OFF = 0xFFF
 LOAD_KEEP, LOAD_STEP, LOAD_COARSE = range(3)
 TRACK_ON, TRACK_OFF = 1, 2  # kinds of the sample-side tracking command
 REQ_RESTART, REQ_FULL, REQ_TRACK_ON, REQ_TRACK_OFF = range(4)  # kinds of a held command
@@ -19,11 +21,16 @@ RESTART_LEAD = 16
 RESTART_TIMEOUT = 64
 MERGE_WINDOW = 64
 
-CONTROL_RESET = dict(state=INIT, qualified=0, centre_load=0, centre=0, tau_default=0, eq_kept=0)
+# EQ_PHASE defaults by modulation, units of 16 symbols
+GATED_DEFAULT = [PHASE_OFF] * 8
+DWELL_DEFAULT = [PHASE_OFF] * 8
+
+CONTROL_RESET = dict(state=INIT, qualified=0, centre_load=0, centre=0, tau_default=0, eq_kept=0,
+                     eq_phase=DD_GATED)
 HISTORY_FIELDS = ("state", "qualified", "gap", "full", "tau_default", "load", "count",
                   "remaining", "limit", "doublings", "attempts", "relocks", "restarts",
                   "magnitude", "negative", "anchor", "sent", "landing", "held", "held_kind",
-                  "eq_kept", "merge", "doubled")
+                  "eq_kept", "merge", "doubled", "eq_phase", "phase_count")
 
 
 def signed32(value):
@@ -40,7 +47,7 @@ def control_of(word):
         SETTLE: (GEAR_ACQ, blind, 1),
         ACQ: (GEAR_ACQ, blind, 0),
         NARROW: (GEAR_NARROW, blind, 0),
-        TRACK: (GEAR_TRACK, EQ_DD, 0),
+        TRACK: (GEAR_TRACK, {DD_GATED: EQ_GATED, DD_FINE: EQ_FINE}.get(word["eq_phase"], EQ_DD), 0),
         HOLD: (GEAR_ACQ, EQ_FREEZE, 1),
         RESTART: (GEAR_ACQ, EQ_FREEZE, 1),
     }.get(state, (GEAR_ACQ, EQ_CMA, 1))
@@ -287,6 +294,21 @@ class Channel:
             n.update(attempts=0, limit=cfg["timeout"], doublings=0, magnitude=0, negative=0,
                      gap=0, load=LOAD_KEEP, merge=0)
 
+        # Equalizer phase, lengths in TRACK jobs
+        gated = cfg["eq_gated"] or GATED_DEFAULT[cfg["modulation"]]
+        dwell = cfg["eq_dwell"] or DWELL_DEFAULT[cfg["modulation"]]
+        if nxt == TRACK and state != TRACK:
+            n["eq_phase"] = DD_FULL if h["eq_kept"] or gated == PHASE_OFF else DD_GATED
+            n["phase_count"] = 0
+        elif nxt == TRACK:
+            n["phase_count"] = min(h["phase_count"] + 1, 0xFFFF)
+            if h["eq_phase"] == DD_GATED:
+                if n["phase_count"] >= 16 * gated:
+                    n["eq_phase"], n["phase_count"] = DD_FULL, 0
+            elif h["eq_phase"] != DD_FINE and dwell != PHASE_OFF \
+                    and n["phase_count"] >= 16 * dwell:
+                n["eq_phase"] = DD_FINE
+
         # Next control word
         centre_load = int(load_now and h["load"] != LOAD_KEEP)
         centre = 0
@@ -296,7 +318,8 @@ class Channel:
                 offset = -h["magnitude"] if h["negative"] else h["magnitude"]
             centre = (job["coarse_freq"] + offset) & MASK32
         control_next = dict(state=nxt, qualified=n["qualified"], centre_load=centre_load,
-                            centre=centre, tau_default=n["tau_default"], eq_kept=n["eq_kept"])
+                            centre=centre, tau_default=n["tau_default"], eq_kept=n["eq_kept"],
+                            eq_phase=n["eq_phase"])
 
         track_cmd = 0
         if send and pending == REQ_TRACK_ON:

@@ -5,7 +5,7 @@ module tb_recovery;
 
   localparam int EVT_OFFSET = EVT_OFFSET_DEFAULT;
   localparam int EVT_SLOTS = EVT_OFFSET / 2;
-  localparam int FIELDS = 32;
+  localparam int FIELDS = 35;
 
   logic                           clk = 1'b0;
   logic                           rst_n = 1'b0;
@@ -14,6 +14,8 @@ module tb_recovery;
   logic                           ctl_valid;
   recovery_ctl_t                  ctl;
   recovery_cfg_t                  cfg;
+  logic             [       11:0] eq_gated;
+  logic             [       11:0] eq_dwell;
   logic                           eq_parity_err;
   logic                           eq_diverge;
   logic                           car_parity_err;
@@ -58,6 +60,8 @@ module tb_recovery;
       .o_ctl_valid       (ctl_valid),
       .o_ctl             (ctl),
       .i_cfg             (cfg),
+      .i_eq_gated        (eq_gated),
+      .i_eq_dwell        (eq_dwell),
       .i_eq_parity_err   (eq_parity_err),
       .i_eq_diverge      (eq_diverge),
       .i_car_parity_err  (car_parity_err),
@@ -152,6 +156,8 @@ module tb_recovery;
 
   task automatic drive_events(input int slot);
     cfg = '0;
+    eq_gated = '0;
+    eq_dwell = '0;
     {eq_parity_err, eq_diverge, car_parity_err, car_alias, car_starvation} = '0;
     {mon_parity_err, mon_mer_ok, mon_mer_loss, mon_false_lock, mon_phase_hit} = '0;
     {mon_cycle_slip, mon_quad_jump, mon_runaway, mon_lock_pass, mon_lock_fail} = '0;
@@ -181,6 +187,9 @@ module tb_recovery;
       mon_runaway = slots[slot][28][0];
       mon_lock_pass = slots[slot][29][0];
       mon_lock_fail = slots[slot][30][0];
+      cfg.modulation = mod_e'(slots[slot][32]);
+      eq_gated = 12'(slots[slot][33]);
+      eq_dwell = 12'(slots[slot][34]);
     end
   endtask
 

@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Runs one recovery controller scenario on the RTL and on recovery_ref and checks both."""
 import argparse
+from itertools import groupby
 import os
 import random
 import subprocess
@@ -9,8 +10,8 @@ import sys
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import recovery_ref as ref  # noqa: E402
 from recovery_ref import (INIT, SETTLE, ACQ, NARROW, TRACK, HOLD, RESTART,  # noqa: E402
-                          EQ_FREEZE, EQ_CMA, EQ_DD, MASK32, RESTART_TIMEOUT, TRACK_ON,
-                          TRACK_OFF)
+                          EQ_FREEZE, EQ_CMA, EQ_DD, EQ_GATED, EQ_FINE, MASK32, PHASE_OFF,
+                          RESTART_TIMEOUT, TRACK_ON, TRACK_OFF)
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 BUILD = os.path.join(ROOT, "build", "tests", "recovery")
@@ -19,6 +20,7 @@ INJECT_SLOTS = 24  # one parity injection in flight at a time
 
 JOB_FIELDS = ("ch", "reinit", "restart", "sparity", "los", "gap", "icount", "inject")
 LATE_FIELDS = ("step",)  # after the event fields, in the same slot line
+PHASE_FIELDS = ("modulation", "eq_gated", "eq_dwell")  # from the configuration, last
 CFG_FIELDS = ("settle", "dwell", "timeout", "max_doublings", "max_failures", "freq_step")
 EVENT_FIELDS = ("eq_parity", "diverge", "car_parity", "alias", "starvation", "loop_freq",
                 "coarse_freq", "mon_parity", "mer_ok", "mer_loss", "false_lock", "phase_hit",
@@ -35,8 +37,10 @@ EVENT_MASK = {name: 1 << bit for bit, name in enumerate(
 # events after which no record may be valid until the next LOCK
 BLOCKING = sum(mask for name, mask in EVENT_MASK.items()
                if name not in ("LOCK", "STARVATION", "CYCLE_SLIP", "QUAD_JUMP"))
+DD_RANK = {EQ_GATED: 0, EQ_DD: 1, EQ_FINE: 2}  # order of the equalizer phases in TRACK
 
-CFG = dict(settle=4, dwell=3, timeout=12, max_doublings=2, max_failures=5, freq_step=1000000)
+CFG = dict(settle=4, dwell=3, timeout=12, max_doublings=2, max_failures=5, freq_step=1000000,
+           modulation=5, eq_gated=0, eq_dwell=0)
 NARROW_JOBS = 5  # the normal scenario's lock pass comes on the fifth NARROW job
 
 failures = []
@@ -149,6 +153,7 @@ def write_slots(path, drivers, slots):
             values += [job[name] & MASK32 if name.endswith("freq") else int(job[name])
                        for name in EVENT_FIELDS]
             values += [job[name] for name in LATE_FIELDS]
+            values += [job["cfg"][name] for name in PHASE_FIELDS]
             out.write("J " + " ".join(str(int(v)) for v in values) + "\n")
 
 
@@ -213,10 +218,12 @@ def invariants(drivers, rtl, tracking):
         blocked = True
         previous_state = None
         kept = False  # lock has been qualified since the equalizer was last reset
+        previous_mode = None
         for index, (control, out) in enumerate(rtl[d.ch]):
             where = f"ch {d.ch} job {index}"
             if d.jobs[index]["reinit"]:
                 kept = False
+            kept_at_issue = kept
             if control["state"] in (SETTLE, ACQ, NARROW):
                 check(control["eq_mode"] == (EQ_FREEZE if kept else EQ_CMA),
                       f"{where}: equalizer mode {control['eq_mode']} in "
@@ -236,8 +243,15 @@ def invariants(drivers, rtl, tracking):
                 check(not out["gap"], f"{where}: valid with GAP set")
             check(out["invalidate"] == int(out["events"] & ~EVENT_MASK["LOCK"] != 0),
                   f"{where}: invalidate does not follow the events")
-            check((control["eq_mode"] == EQ_DD) == (control["state"] == TRACK),
+            check((control["eq_mode"] in DD_RANK) == (control["state"] == TRACK),
                   f"{where}: DD outside TRACK")
+            if control["state"] == TRACK and previous_state == TRACK:
+                check(DD_RANK[control["eq_mode"]] >= DD_RANK.get(previous_mode, 0),
+                      f"{where}: equalizer phase {previous_mode} -> {control['eq_mode']}")
+            elif control["state"] == TRACK and kept_at_issue:
+                check(control["eq_mode"] != EQ_GATED, f"{where}: gated phase with the equalizer "
+                      f"kept")
+            previous_mode = control["eq_mode"]
             if control["state"] in (HOLD, RESTART):
                 check(control["eq_mode"] == EQ_FREEZE and control["freeze"],
                       f"{where}: loops not frozen in {ref.STATE_NAMES[control['state']]}")
@@ -314,12 +328,17 @@ def random_events(drivers, rng, count, parity):
         d.cfg = dict(settle=rng.randrange(0, 7), dwell=rng.randrange(0, 6),
                      timeout=rng.choice([0, 5, 9, 20, 40]), max_doublings=rng.randrange(0, 4),
                      max_failures=rng.randrange(0, 7),
-                     freq_step=rng.choice([rng.randrange(1 << 24), rng.randrange(1 << 32)]))
+                     freq_step=rng.choice([rng.randrange(1 << 24), rng.randrange(1 << 32)]),
+                     modulation=rng.randrange(8), eq_gated=rng.choice([0, 1, 2, PHASE_OFF]),
+                     eq_dwell=rng.choice([0, 1, 3, PHASE_OFF]))
         los_left = 0
         d.push(reinit=1)
         while len(d.jobs) < count:
             if rng.random() < 0.002:
                 d.cfg["dwell"] = rng.randrange(0, 6)
+            if rng.random() < 0.002:
+                d.cfg["eq_gated"] = rng.choice([0, 1, 2, PHASE_OFF])
+                d.cfg["eq_dwell"] = rng.choice([0, 1, 3, PHASE_OFF])
             if los_left == 0 and rng.random() < 0.004:
                 los_left = rng.randrange(1, 20)
             los_left = max(los_left - 1, 0)
@@ -354,8 +373,10 @@ def scenario_random(rng, args):
         seen = {name: 0 for name in EVENT_MASK}
         states = [0] * 7
         valid = commands = 0
+        modes = set()
         for d in drivers:
             for control, out in rtl[d.ch]:
+                modes.add(control["eq_mode"])
                 for name, mask in EVENT_MASK.items():
                     seen[name] += bool(out["events"] & mask)
                 states[control["state"]] += 1
@@ -367,6 +388,8 @@ def scenario_random(rng, args):
         print(f"valid records {valid}, restart commands {commands}")
         check(all(seen.values()) and all(states) and valid and commands,
               "the random stream left an event, a state or a valid record unexercised")
+        check(modes == {EQ_FREEZE, EQ_CMA, EQ_GATED, EQ_DD, EQ_FINE},
+              f"the random stream sent only the equalizer modes {sorted(modes)}")
     return drivers, checks
 
 
@@ -408,7 +431,8 @@ def scenario_normal(rng, args):
 
 
 def scenario_steps(rng, args):
-    cfg = dict(settle=2, dwell=3, timeout=5, max_doublings=2, max_failures=6, freq_step=123456789)
+    cfg = dict(CFG, settle=2, dwell=3, timeout=5, max_doublings=2, max_failures=6,
+               freq_step=123456789)
     d = Driver(9, cfg, rng)
     d.push(reinit=1)
     command = None
@@ -941,6 +965,94 @@ def scenario_restart_timeout(rng, args):
     return drivers, checks
 
 
+def track_stints(results):
+    """Equalizer modes of each run of TRACK jobs, with the job that starts it."""
+    stints = []
+    for index, (control, _) in enumerate(results):
+        if control["state"] != TRACK:
+            continue
+        if index == 0 or results[index - 1][0]["state"] != TRACK:
+            stints.append((index, []))
+        stints[-1][1].append(control["eq_mode"])
+    return stints
+
+
+def scenario_eq_phase(rng, args):
+    """Gated, full DD and fine phases in units of 16 TRACK jobs, set by EQ_PHASE."""
+    drivers, plans = [], {}
+
+    # Fresh lock, kept re-acquisition after a phase hit, and a reset after divergence
+    d = Driver(5, dict(CFG, eq_gated=2, eq_dwell=3), rng)
+    d.push(reinit=1)
+    d.to_lock()
+    for _ in range(100):
+        d.push()
+    d.push(phase_hit=1)
+    d.to_lock()
+    for _ in range(70):
+        d.push()
+    d.push(diverge=1)
+    d.to_lock()
+    for _ in range(40):
+        d.push()
+    drivers.append(d)
+    plans[d.ch] = [[(EQ_GATED, 32), (EQ_DD, 48), (EQ_FINE, None)],
+                   [(EQ_DD, 48), (EQ_FINE, None)],
+                   [(EQ_GATED, 32), (EQ_DD, None)]]
+
+    # Gated phase skipped, fine phase after 16 jobs
+    d = Driver(9, dict(CFG, eq_gated=PHASE_OFF, eq_dwell=1), rng)
+    d.push(reinit=1)
+    d.to_lock()
+    for _ in range(30):
+        d.push()
+    drivers.append(d)
+    plans[d.ch] = [[(EQ_DD, 16), (EQ_FINE, None)]]
+
+    # No fine phase
+    d = Driver(21, dict(CFG, eq_gated=1, eq_dwell=PHASE_OFF), rng)
+    d.push(reinit=1)
+    d.to_lock()
+    for _ in range(90):
+        d.push()
+    drivers.append(d)
+    plans[d.ch] = [[(EQ_GATED, 16), (EQ_DD, None)]]
+
+    # DWELL shortened below the count already reached, which moves on at the next job
+    d = Driver(26, dict(CFG, eq_gated=1, eq_dwell=4), rng)
+    d.push(reinit=1)
+    d.to_lock()
+    while len(track_stints([(c, o) for c, o in d.expected])[-1][1]) < 16 + 20:
+        d.push()
+    d.cfg["eq_dwell"] = 1
+    for _ in range(10):
+        d.push()
+    drivers.append(d)
+    plans[d.ch] = [[(EQ_GATED, 16), (EQ_DD, 21), (EQ_FINE, None)]]
+
+    # The modulation's defaults
+    d = Driver(30, dict(CFG, modulation=7), rng)
+    d.push(reinit=1)
+    d.to_lock()
+    for _ in range(60):
+        d.push()
+    drivers.append(d)
+    plans[d.ch] = [[(EQ_DD if ref.GATED_DEFAULT[7] == PHASE_OFF else EQ_GATED, None)]]
+
+    def checks(rtl):
+        for d in drivers:
+            stints = track_stints(rtl[d.ch])
+            check(len(stints) == len(plans[d.ch]), f"ch {d.ch}: {len(stints)} TRACK runs")
+            for (start, modes), plan in zip(stints, plans[d.ch]):
+                want = []
+                for mode, length in plan:
+                    want += [mode] * (length if length is not None else len(modes) - len(want))
+                check(modes == want[:len(modes)] and len(want) == len(modes),
+                      f"ch {d.ch} TRACK from job {start}: modes "
+                      f"{[(m, sum(1 for _ in g)) for m, g in groupby(modes)]}")
+    return drivers, checks
+
+
 def scenario_commands(rng, args):
     drivers = []
     marks = {}
@@ -1021,7 +1133,8 @@ def scenario_commands(rng, args):
 
 SCENARIOS = dict(random=scenario_random, commands=scenario_commands, normal=scenario_normal, steps=scenario_steps,
                  events=scenario_events, parity=scenario_parity,
-                 restart_timeout=scenario_restart_timeout, level_step=scenario_level_step)
+                 restart_timeout=scenario_restart_timeout, level_step=scenario_level_step,
+                 eq_phase=scenario_eq_phase)
 
 
 def main():

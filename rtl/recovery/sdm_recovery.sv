@@ -15,6 +15,8 @@ module sdm_recovery
     output recovery_ctl_t                  o_ctl,
     // configuration and events, at EVT_OFFSET
     input  recovery_cfg_t                  i_cfg,
+    input  logic             [       11:0] i_eq_gated,          // EQ_PHASE fields
+    input  logic             [       11:0] i_eq_dwell,
     input  logic                           i_eq_parity_err,
     input  logic                           i_eq_diverge,
     input  logic                           i_car_parity_err,
@@ -124,6 +126,8 @@ module sdm_recovery
       .i_write_flip     (write_flip_r),
       .i_write_data     (history_wdata_r),
       .i_cfg            (i_cfg),
+      .i_eq_gated       (i_eq_gated),
+      .i_eq_dwell       (i_eq_dwell),
       .i_eq_parity_err  (i_eq_parity_err),
       .i_eq_diverge     (i_eq_diverge),
       .i_car_parity_err (i_car_parity_err),
@@ -249,7 +253,7 @@ module sdm_recovery
       && o_status.state != ST_RESTART && !o_cmd_full);
   a_dd_in_track :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_ctl_valid && o_ctl.eq_mode == EQ_DD |-> o_ctl.state == ST_TRACK);
+      o_ctl_valid && o_ctl.eq_mode inside {EQ_GATED, EQ_DD, EQ_FINE} |-> o_ctl.state == ST_TRACK);
 
   // Command spacing, rebuilt from the commands as they leave
   logic                add2_r;

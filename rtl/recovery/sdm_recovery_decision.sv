@@ -295,6 +295,21 @@ module sdm_recovery_decision
       next.gap = 1'b0;
       next.load = LOAD_KEEP;
     end
+
+    // Equalizer phase
+    if (next_state == ST_TRACK && state != ST_TRACK) begin
+      next.eq_phase = (h_r.kept || i_stage.gated_skip) ? DD_FULL : DD_GATED;
+      next.phase_count = '0;
+    end else if (next_state == ST_TRACK) begin
+      next.phase_count = i_stage.phase_count_inc;
+      if (h_r.eq_phase == DD_GATED && i_stage.phase_done) begin
+        next.eq_phase = DD_FULL;
+        next.phase_count = '0;
+      end else if (h_r.eq_phase != DD_GATED && h_r.eq_phase != DD_FINE && i_stage.phase_done &&
+                   !i_stage.dwell_never) begin
+        next.eq_phase = DD_FINE;
+      end
+    end
   end
 
   // Next control word
@@ -305,6 +320,7 @@ module sdm_recovery_decision
     control_next.centre = control_next.centre_load ? centre_sum : '0;
     control_next.tau_default = next.tau_default;
     control_next.kept = next.kept;
+    control_next.eq_phase = next.eq_phase;
   end
 
   assign rec_valid = next.qualified && events[NUM_EVT-1:1] == '0;
@@ -321,6 +337,10 @@ module sdm_recovery_decision
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  a_gated_only_fresh :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid && next_state == ST_TRACK && state != ST_TRACK && h_r.kept |->
+      next.eq_phase == DD_FULL);
   a_kept_until_reset :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_valid && h_r.kept && next_state != ST_INIT && !i_stage.eq_diverge |-> next.kept);

@@ -24,6 +24,15 @@ package sdm_recovery_pkg;
     LOAD_COARSE = 2'd2   // coarse estimate alone
   } load_e;
 
+  // EQUALIZER PHASE IN TRACK
+  typedef enum logic [1:0] {
+    DD_GATED = 2'd0,  // EQ_GATED
+    DD_FULL  = 2'd1,  // EQ_DD, also taken for code 3
+    DD_FINE  = 2'd2   // EQ_FINE
+  } dd_phase_e;
+
+  localparam logic [11:0] PHASE_OFF = 12'hFFF;  // an EQ_PHASE field that turns its phase off
+
   // SAMPLE-SIDE COMMAND HELD UNTIL THE PREVIOUS ONE HAS LANDED
   typedef enum logic [1:0] {
     REQ_RESTART   = 2'd0,  // sample-side restart
@@ -46,6 +55,7 @@ package sdm_recovery_pkg;
 
   // ACTIVE CONFIGURATION FIELDS USED BY THE CONTROLLER
   typedef struct packed {
+    mod_e modulation;
     logic [PHASE_W-1:0] freq_step;
     logic [3:0] max_failures;
     logic [3:0] max_doublings;
@@ -65,16 +75,19 @@ package sdm_recovery_pkg;
 
   // CONTEXT WORD READ AT ISSUE
   typedef struct packed {
+    dd_phase_e eq_phase;  // used in TRACK
     logic kept;  // lock has been qualified since the equalizer was last reset
     logic tau_default;
     logic signed [PHASE_W-1:0] centre;
     logic centre_load;
     logic qualified;
     state_e state;
-  } control_word_t;  // 39 bits
+  } control_word_t;  // 41 bits
 
   // CONTEXT WORD READ NEAR THE DECISION
   typedef struct packed {
+    dd_phase_e eq_phase;
+    logic [COUNT_W-1:0] phase_count;  // TRACK jobs in the present equalizer phase
     logic kept;
     logic [MERGE_W-1:0] merge;  // jobs left in which a level step joins the last loss of lock
     logic doubled;  // that loss of lock doubled the timeout
@@ -98,7 +111,7 @@ package sdm_recovery_pkg;
     logic gap;
     logic qualified;
     state_e state;
-  } history_word_t;  // 219 bits
+  } history_word_t;  // 237 bits
 
   // JOB FIELDS CARRIED THROUGH THE PIPELINE
   typedef struct packed {
@@ -153,6 +166,10 @@ package sdm_recovery_pkg;
     logic [PHASE_W-1:0] addend;
     logic carry;
     logic [19:0] timeout;
+    logic [COUNT_W-1:0] phase_count_inc;
+    logic phase_done;  // phase count + 1 reaches the present phase's length
+    logic gated_skip;
+    logic dwell_never;
     logic eq_diverge;
     logic car_alias;
     logic car_starvation;
@@ -168,6 +185,21 @@ package sdm_recovery_pkg;
     logic quad_jump;
     logic runaway;
   } decision_in_t;
+
+  // EQUALIZER PHASE DEFAULTS, UNITS OF 16 SYMBOLS
+  function automatic logic [11:0] gated_default(input mod_e modulation);
+    case (modulation)
+      MOD_QAM256, MOD_QAM512, MOD_QAM1024: return PHASE_OFF;
+      default: return PHASE_OFF;
+    endcase
+  endfunction
+
+  function automatic logic [11:0] dwell_default(input mod_e modulation);
+    case (modulation)
+      MOD_QAM256, MOD_QAM512, MOD_QAM1024: return PHASE_OFF;
+      default: return PHASE_OFF;
+    endcase
+  endfunction
 
   // STATE CODE 7 IS TAKEN AS INIT
   function automatic state_e decode_state(input state_e state);
@@ -199,7 +231,11 @@ package sdm_recovery_pkg;
       end
       ST_TRACK: begin
         ctl.gear = GEAR_TRACK;
-        ctl.eq_mode = EQ_DD;
+        case (word.eq_phase)
+          DD_GATED: ctl.eq_mode = EQ_GATED;
+          DD_FINE:  ctl.eq_mode = EQ_FINE;
+          default:  ctl.eq_mode = EQ_DD;
+        endcase
         ctl.freeze = 1'b0;
       end
       ST_HOLD, ST_RESTART: begin

@@ -15,6 +15,8 @@ module sdm_recovery_prepare
     input  history_word_t               i_write_data,
     // configuration and events, at EVT_OFFSET
     input  recovery_cfg_t               i_cfg,
+    input  logic          [       11:0] i_eq_gated,
+    input  logic          [       11:0] i_eq_dwell,
     input  logic                        i_eq_parity_err,
     input  logic                        i_eq_diverge,
     input  logic                        i_car_parity_err,
@@ -60,6 +62,13 @@ module sdm_recovery_prepare
       .o_rpar_err (history_rpar_err)
   );
 
+  // EQUALIZER PHASE LENGTHS
+  logic [11:0] gated;
+  logic [11:0] dwell;
+
+  assign gated = (i_eq_gated == '0) ? gated_default(i_cfg.modulation) : i_eq_gated;
+  assign dwell = (i_eq_dwell == '0) ? dwell_default(i_cfg.modulation) : i_eq_dwell;
+
   // EVENT INPUTS
   // Both thresholds are taken down by one here, so stage 1 compares the
   // count before its increment. A zero acts as one.
@@ -72,6 +81,10 @@ module sdm_recovery_prepare
   logic          [   COUNT_W-1:0] dwell_less_r;
   logic          [   COUNT_W-1:0] settle_less_r;
   logic          [DOUBLING_W-1:0] failures_less_r;
+  logic          [   COUNT_W-1:0] gated_less_r;  // 16 x EQ_PHASE.GATED - 1
+  logic          [   COUNT_W-1:0] phase_less_r;  // 16 x EQ_PHASE.DWELL - 1
+  logic                           gated_skip_r;
+  logic                           dwell_never_r;
   logic                           eq_parity_r;
   logic                           eq_diverge_r;
   logic                           car_parity_r;
@@ -100,6 +113,10 @@ module sdm_recovery_prepare
     dwell_less_r <= (i_cfg.dwell == '0) ? '0 : i_cfg.dwell - COUNT_W'(1);
     settle_less_r <= (i_cfg.settle == '0) ? '0 : i_cfg.settle - COUNT_W'(1);
     failures_less_r <= i_cfg.max_failures - DOUBLING_W'(1);
+    gated_less_r <= {gated - 12'd1, 4'hF};
+    phase_less_r <= {dwell - 12'd1, 4'hF};
+    gated_skip_r <= gated == PHASE_OFF;
+    dwell_never_r <= dwell == PHASE_OFF;
     eq_parity_r <= i_eq_parity_err;
     eq_diverge_r <= i_eq_diverge;
     car_parity_r <= i_car_parity_err;
@@ -238,6 +255,14 @@ module sdm_recovery_prepare
     stage_r.carry <= history.load == LOAD_STEP && history.negative;
 
     stage_r.timeout <= timeout_r;
+
+    stage_r.phase_count_inc <= (history.phase_count == '1) ? history.phase_count :
+        history.phase_count + COUNT_W'(1);
+    stage_r.phase_done <= history.phase_count >=
+        ((history.eq_phase == DD_GATED) ? gated_less_r : phase_less_r);
+    stage_r.gated_skip <= gated_skip_r;
+    stage_r.dwell_never <= dwell_never_r;
+
     stage_r.eq_diverge <= eq_diverge_r;
     stage_r.car_alias <= car_alias_r;
     stage_r.car_starvation <= car_starvation_r;

@@ -167,6 +167,7 @@ module sdm_symbol_path
           modulation: i_cfg[ch].modulation
       };
       rec_cfg_all[ch] = '{
+          modulation: i_cfg[ch].modulation,
           freq_step: i_cfg[ch].freq_step,
           max_failures: i_cfg[ch].max_failures,
           max_doublings: i_cfg[ch].max_doublings,
@@ -220,6 +221,8 @@ module sdm_symbol_path
       .o_ctl_valid       (ctl_valid),
       .o_ctl             (ctl),
       .i_cfg             (rec_cfg_r),
+      .i_eq_gated        (i_eq_phase.gated),
+      .i_eq_dwell        (i_eq_phase.dwell),
       .i_eq_parity_err   (eq_parity_evt),
       .i_eq_diverge      (eq_diverge_evt),
       .i_car_parity_err  (car_parity_evt),
@@ -615,7 +618,7 @@ module sdm_symbol_path
     mon_events_evt[EVT_SAMPLE_PARITY],
     mon_events_evt[EVT_RUNAWAY-1:EVT_LOS],
     mon_events_evt[EVT_LOSS_OF_LOCK:EVT_LOCK],
-    i_eq_phase
+    i_eq_phase.fine
   };
   /* verilator lint_on UNUSEDSIGNAL */
 
