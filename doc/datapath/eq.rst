@@ -132,27 +132,28 @@ The new taps depend on the job's mode (``i_eq_mode``).
    * - Mode
      - FFE
      - DFE
-   * - ``EQ_CMA``
+   * - ``EQ_CMA``, ``EQ_GATED``
      - ``w = sat(w - lk(w) - dw + t, 24)``
      - 0
-   * - ``EQ_DD``
+   * - ``EQ_DD``, ``EQ_FINE``
      - ``w = sat(w - lk(w) - dw + t, 24)``
      - ``b = sat(b - lk(b) + db, 24)``
    * - ``EQ_FREEZE``
      - held
      - held
 
-The DFE is off in CMA. Its taps are cleared and written back as zero on
-every CMA job, so taps from an earlier DD phase never come back after a
-CMA phase. In FREEZE the DFE keeps whatever taps it has, which are zero if
-the previous mode was CMA.
+The DFE is off in CMA and GATED. Its taps are cleared and written back as
+zero on every such job, so taps from an earlier DD phase never come back
+after a CMA phase. In FREEZE the DFE keeps whatever taps it has, which are
+zero if the previous mode was CMA or GATED. The mode codes are those of
+``sdm_pkg::eq_mode_e``, and a job with any other code must not be issued.
 
 The turn t anchors the phase of the FFE. Turning every FFE tap by an angle
 and the carrier phase by its negative leaves the output unchanged, so
 nothing else restores that common rotation. LMS and the carrier loop both
 integrate the same phase error, and without the turn the rotation random
 walks between them. A bias in either then spins the taps while the carrier
-integrator holds a false frequency. In ``EQ_CMA`` and ``EQ_DD`` every job
+integrator holds a false frequency. In every mode but ``EQ_FREEZE`` each job
 turns the whole FFE vector by about 2^-s rad towards the nearest multiple
 of 90 degrees of the reference tap, so the common rotation moves into the
 carrier loop. The DFE is not turned, and a FREEZE job never turns.
@@ -220,18 +221,39 @@ The job stores the errors that symbol n+1 will use.
      - ``max(min(c + m_c, 15), 0)``
      - 0
      - 0
+   * - ``EQ_GATED``
+     - gated e_ffe
+     - f
+     - 0
+     - 0
    * - ``EQ_DD``
      - e_ffe
-     - bits 7:4
+     - f
      - e
-     - bits 11:8
+     - g
+   * - ``EQ_FINE``
+     - e_ffe
+     - ``min(f + r, 15)``
+     - e
+     - ``min(g + r, 15)``
    * - ``EQ_FREEZE``
      - 0
      - 0
      - 0
      - 0
 
-Here c is ``EQ_STEP`` bits 3:0. The CMA shift and the leakage shift move
+Here c is ``EQ_STEP`` bits 3:0. The DD shifts f and g are ``EQ_STEP`` bits
+7:4 and 11:8, and a field of 0 selects the modulation's default below. The
+fine shift r comes from the ``FINE`` field of ``EQ_PHASE`` (bits 27:24,
+port ``i_eq_fine``). A value of 0 selects the modulation's default, 1 to
+14 are used as r, and 15 gives r = 0. Both are resolved per job from the
+fields sampled at issue.
+
+The gated error keeps each real component of e_ffe only where its sign
+bit equals the sign bit of the same component of e_cma, and is 0
+elsewhere (zero counts as positive). This is the stop-and-go rule with
+the CMA error as the blind error. Both errors are in the FFE frame, and
+e_cma is computed from y in every mode. The CMA shift and the leakage shift move
 by constants of the channel's modulation, and a negative m_c gives a
 larger CMA step.
 
@@ -266,6 +288,51 @@ larger CMA step.
    * - 1024-QAM
      - 4
      - 0
+
+The DD defaults grow with the constellation's mean energy E as
+round(log2(E / 170)), from 8 and 9 on 256-QAM, so every constellation
+adapts in DD at the speed that the reset shifts give on 256-QAM.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 31 23 23 23
+
+   * - Modulation
+     - Default f
+     - Default g
+     - Default r
+   * - QPSK
+     - 2
+     - 3
+     - 1
+   * - 16-QAM
+     - 4
+     - 5
+     - 1
+   * - 32-QAM
+     - 5
+     - 6
+     - 1
+   * - 64-QAM
+     - 6
+     - 7
+     - 1
+   * - 128-QAM
+     - 7
+     - 8
+     - 1
+   * - 256-QAM
+     - 8
+     - 9
+     - 1
+   * - 512-QAM
+     - 9
+     - 10
+     - 1
+   * - 1024-QAM
+     - 10
+     - 11
+     - 1
 
 The errors and regressors are on the common grid, so the gradient, and
 with it the speed of every update, scales with the constellation's mean
@@ -480,8 +547,8 @@ Divergence is declared on a job when either of the following holds.
   multipliers whose magnitude is above ``TAP_BOUND`` (``EQ_STEP`` bits
   31:16).
 * The error power ``trunc(sr^2 + si^2, 16)`` of the stored error s has been
-  above the limit (``EQ_DIVERGE`` bits 15:0) on N consecutive CMA or DD
-  jobs, N being ``EQ_DIVERGE`` bits 31:16. N = 0 turns this check off. The
+  above the limit (``EQ_DIVERGE`` bits 15:0) on N consecutive jobs that
+  are not FREEZE jobs, N being ``EQ_DIVERGE`` bits 31:16. N = 0 turns this check off. The
   count saturates at 65535, is cleared by a job at or below the limit, and
   is held by FREEZE jobs.
 
@@ -587,9 +654,14 @@ and ``BACK_LAT`` = 6 (e to e_ffe).
      - 1
      - 0
      - ``EQ_ANCHOR`` bit 8, ``SPIKE``.
+   * - ``i_eq_fine``
+     - in
+     - 4
+     - 0
+     - ``EQ_PHASE`` bits 27:24, ``FINE``.
    * - ``i_eq_mode``
      - in
-     - 2
+     - 3
      - 4
      - Mode from the recovery controller.
    * - ``o_y_valid``, ``o_y``
@@ -626,7 +698,8 @@ and ``BACK_LAT`` = 6 (e to e_ffe).
      - out
      - 1 each
      - W6
-     - ``EQ_DD`` record flag (the job's mode is ``EQ_DD``), parity error
+     - ``EQ_DD`` record flag (the job's mode is ``EQ_GATED``, ``EQ_DD`` or
+       ``EQ_FINE``), parity error
        on one of the job's reads, divergence event.
    * - ``i_inject_arm``, ``i_inject_ram``, ``i_inject_ch``
      - in
@@ -786,8 +859,9 @@ a reinit job.
      - Pass
    * - ``eq_divergence``
      - A weak channel whose centre tap rises past ``TAP_BOUND``, a QPSK
-       channel fed lone mid impulses in DD whose odd taps fall below
-       ``-TAP_BOUND``, and a DC step on a converged channel with a power
+       channel whose centre tap a strong stream first lowers to 0.4 and
+       whose odd taps lone mid impulses in DD then pull below
+       ``-TAP_BOUND`` (the centre tap stays inside it), and a DC step on a converged channel with a power
        limit of 1 for 5 symbols and a 3-job FREEZE inside the step.
        Divergence is raised on each, the power one within 48 symbols of the
        step, and the next job filters with tap 8 alone and has no DFE
@@ -830,9 +904,20 @@ a reinit job.
      - The committed ``rtl/eq/sdm_eq_start_pkg.sv`` equals the output of
        ``scripts/gen_eq_start_taps.py``.
      - Pass
+   * - ``eq_phases``
+     - 5 channels (QPSK, 16-, 64-, 256- and 1024-QAM) through CMA,
+       GATED, DD and FINE, with DD fields of 0 and programmed, ``FINE``
+       at 0, 3, 14 and 15, and a CMA and a FREEZE job among them. The
+       ``EQ_DD`` flag is set exactly on GATED, DD and FINE jobs, no GATED
+       job has a DFE output, the gate keeps between 10% and 90% of the
+       error components (computed from the records), and the steps in
+       the last RAM 6 word follow the tables. The 256-QAM channel at 36
+       dB ends at 33 dB or more.
+     - Pass, 35.2 dB, gate keeps 49 to 74%
 
 The reference reads the start taps, m_c and m_l from the tables of this
-document (``dv/eq/eq_spec.py``), not from the RTL. All eleven run with
+document (``dv/eq/eq_spec.py``), not from the RTL, and so does the DD
+default table. All twelve run with
 ``python3 dv/run_tests.py --list dv/eq/tests.txt``, the two converge
 tests in about 60 s and the others in under 20 s each. Every other test
 runs with ``SHIFT`` at 0, so the default turn is compared bit for bit in

@@ -1,10 +1,11 @@
 import numpy as np
 
-from eq_spec import CMA_GROWTH, LEAK_GROWTH, START_TAPS
+from eq_spec import CMA_GROWTH, DD_DEFAULTS, LEAK_GROWTH, START_TAPS
 
 NUM_TAPS = 16
 REF_TAP = 8
-FREEZE, CMA, DD = 0, 1, 2
+FREEZE, CMA, DD, GATED, FINE = 0, 1, 2, 3, 4
+FINE_OFF = 15
 
 CMA_MODULUS = [524288, 3460301, 6868173, 15204352, 28861415, 62180557, 116833609, 250085376]
 CMA_SHIFT = [6, 9, 10, 11, 12, 13, 14, 15]
@@ -30,6 +31,11 @@ def sat(value, width):
 
 def field(word, low, width):
     return (word >> low) & ((1 << width) - 1)
+
+
+def gate(dd, blind):
+    """Each component of the DD error kept where its sign equals the blind error's."""
+    return np.where((dd < 0) == (blind < 0), dd, 0)
 
 
 def reset_taps(spike):
@@ -150,11 +156,13 @@ class Equalizer:
         self.parity_bad[ch].add(ram)
 
     def job(self, ch, mid, ontime, reinit, mode, modulation, eq_step, eq_diverge, loop,
-            inject_ram=None, eq_anchor=0):
+            inject_ram=None, eq_anchor=0, eq_fine=0):
         ctx = self.ctx[ch]
         cma_step = max(min(field(eq_step, 0, 4) + CMA_GROWTH[modulation], 15), 0)
-        ffe_dd_step = field(eq_step, 4, 4)
-        dfe_dd_step = field(eq_step, 8, 4)
+        ffe_default, dfe_default, fine_default = DD_DEFAULTS[modulation]
+        ffe_dd_step = field(eq_step, 4, 4) or ffe_default
+        dfe_dd_step = field(eq_step, 8, 4) or dfe_default
+        fine = 0 if eq_fine == FINE_OFF else eq_fine or fine_default
         leak = leak_shift(field(eq_step, 12, 4), modulation)
         tap_bound = field(eq_step, 16, 16)
         limit = field(eq_diverge, 0, 16)
@@ -197,7 +205,7 @@ class Equalizer:
             step = sat(rnd(gradient, 2 + ctx.ffe_step), 24)
             turn = anchor_turn(ctx.ffe, anchor, modulation)
             ffe = sat(ctx.ffe - leakage(ctx.ffe, leak) - step + turn, 24)
-            if mode == CMA:
+            if mode in (CMA, GATED):
                 dfe = np.zeros_like(ctx.dfe)
             else:
                 gradient = 16 * conj_mul_trunc(ctx.dline, ctx.dfe_err, 0)
@@ -228,8 +236,13 @@ class Equalizer:
         zero = np.zeros(2, dtype=np.int64)
         if mode == CMA:
             ffe_err, ffe_step, dfe_err, dfe_step = err_cma, cma_step, zero, 0
+        elif mode == GATED:
+            ffe_err, ffe_step, dfe_err, dfe_step = gate(err_ffe, err_cma), ffe_dd_step, zero, 0
         elif mode == DD:
             ffe_err, ffe_step, dfe_err, dfe_step = err_ffe, ffe_dd_step, err, dfe_dd_step
+        elif mode == FINE:
+            ffe_err, dfe_err = err_ffe, err
+            ffe_step, dfe_step = min(ffe_dd_step + fine, 15), min(dfe_dd_step + fine, 15)
         else:
             ffe_err, ffe_step, dfe_err, dfe_step = zero, 0, zero, 0
 
@@ -261,7 +274,7 @@ class Equalizer:
 
         return {
             "y": y, "x": x_new[REF_TAP].copy(), "x_mid": x_new[REF_TAP + 1].copy(), "q": q, "dec": dec, "err": err,
-            "eq_dd": int(mode == DD), "parity": int(parity_err), "diverge": int(diverge),
+            "eq_dd": int(mode in (GATED, DD, FINE)), "parity": int(parity_err), "diverge": int(diverge),
         }
 
     def words(self, ch):

@@ -33,7 +33,7 @@ def table_with_header(text, header):
 
 
 def read_spec():
-    """The start taps and the growth constants by modulation as eq.rst gives them."""
+    """The start taps and the constants by modulation as eq.rst gives them."""
     with open(SPEC) as handle:
         text = handle.read()
 
@@ -55,7 +55,13 @@ def read_spec():
         raise ValueError(f"{SPEC}: growth table misses a modulation")
     if "``max(min(c + m_c, 15), 0)``" not in text or "``lk(w) = rnd(w, 6 + L + m_l)``" not in text:
         raise ValueError(f"{SPEC}: CMA step or leakage rule not found")
-    return start_taps, cma_growth, leak_growth
+    dd_defaults = [None] * len(MODULATIONS)
+    for name, ffe, dfe, fine in table_with_header(
+            text, ["Modulation", "Default f", "Default g", "Default r"]):
+        dd_defaults[MODULATIONS.index(name)] = (int(ffe), int(dfe), int(fine))
+    if None in dd_defaults:
+        raise ValueError(f"{SPEC}: DD default table misses a modulation")
+    return start_taps, cma_growth, leak_growth, dd_defaults
 
 
-START_TAPS, CMA_GROWTH, LEAK_GROWTH = read_spec()
+START_TAPS, CMA_GROWTH, LEAK_GROWTH, DD_DEFAULTS = read_spec()

@@ -24,6 +24,7 @@ module tb_eq;
   logic [31:0] eq_diverge;
   logic [SHIFT_W-1:0] eq_anchor;
   logic eq_spike;
+  logic [STEP_W-1:0] eq_fine;
   eq_mode_e eq_mode;
   logic y_valid;
   cplx_t y;
@@ -58,6 +59,7 @@ module tb_eq;
       .i_eq_diverge  (eq_diverge),
       .i_eq_anchor   (eq_anchor),
       .i_eq_spike    (eq_spike),
+      .i_eq_fine     (eq_fine),
       .i_eq_mode     (eq_mode),
       .o_y_valid     (y_valid),
       .o_y           (y),
@@ -98,10 +100,10 @@ module tb_eq;
   eq_mode_e issue_mode;
   logic [PIPE-1:1] issued_r;
   logic [PIPE-1:1][CH_W-1:0] ch_r;
-  logic [PIPE-1:1][1:0] mode_r;
+  logic [PIPE-1:1][2:0] mode_r;
   logic [PIPE-1:0] issued;
   logic [PIPE-1:0][CH_W-1:0] ch_at;
-  logic [PIPE-1:0][1:0] mode_at;
+  logic [PIPE-1:0][2:0] mode_at;
 
   assign issued  = {issued_r, job_valid};
   assign ch_at   = {ch_r, job.ch};
@@ -287,6 +289,7 @@ module tb_eq;
     int step;
     int div;
     int anchor;
+    int fine;
     int inject;
     int mid_i;
     int mid_q;
@@ -337,7 +340,7 @@ module tb_eq;
       if (kind == "J") begin
         count = $fscanf(
             stim_fd,
-            "%d %d %d %d %h %h %d %d %d %d %d %d\n",
+            "%d %d %d %d %h %h %d %d %d %d %d %d %d\n",
             ch,
             reinit,
             mode,
@@ -345,6 +348,7 @@ module tb_eq;
             step,
             div,
             anchor,
+            fine,
             inject,
             mid_i,
             mid_q,
@@ -364,6 +368,7 @@ module tb_eq;
         eq_diverge <= div;
         eq_anchor <= SHIFT_W'(anchor);
         eq_spike <= anchor[SPIKE_BIT];
+        eq_fine <= STEP_W'(fine);
         if (inject != 0) begin
           if (inject_arm) begin
             $display("FAIL: parity injection still armed at the next request");

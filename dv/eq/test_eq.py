@@ -14,7 +14,7 @@ ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__)
 BUILD = os.path.join(ROOT, "build", "tests", "eq")
 NUM_CH = 32
 SPACING_SLOTS = 24  # 48 cycles
-QPSK, QAM16, QAM256, QAM512, QAM1024 = 0, 1, 5, 6, 7
+QPSK, QAM16, QAM64, QAM256, QAM512, QAM1024 = 0, 1, 3, 5, 6, 7
 
 
 def eq_step(cma=0, ffe_dd=0, dfe_dd=0, leak=0, bound=0xFFFF):
@@ -119,9 +119,9 @@ class Scenario:
         self.loops[ch] = (cos_value, sin_value, modulation)
         self.jobs[ch] = []
 
-    def add(self, ch, mid, ontime, mode, step, diverge, reinit=0, inject=0, anchor=SPIKE):
+    def add(self, ch, mid, ontime, mode, step, diverge, reinit=0, inject=0, anchor=SPIKE, fine=0):
         modulation = self.loops[ch][2]
-        self.jobs[ch].append((reinit, mode, modulation, step, diverge, anchor, inject,
+        self.jobs[ch].append((reinit, mode, modulation, step, diverge, anchor, fine, inject,
                               int(mid[0]), int(mid[1]), int(ontime[0]), int(ontime[1])))
 
     def schedule(self, rng, idle=0.0):
@@ -157,8 +157,8 @@ class Scenario:
                 if slot is None:
                     out.write("I\n")
                     continue
-                ch, (reinit, mode, modulation, step, diverge, anchor, inject, *pair) = slot
-                out.write(f"J {ch} {reinit} {mode} {modulation} {step:x} {diverge:x} {anchor} {inject} "
+                ch, (reinit, mode, modulation, step, diverge, anchor, fine, inject, *pair) = slot
+                out.write(f"J {ch} {reinit} {mode} {modulation} {step:x} {diverge:x} {anchor} {fine} {inject} "
                           + " ".join(str(value) for value in pair) + "\n")
 
     def reference(self):
@@ -168,11 +168,12 @@ class Scenario:
         for ch, jobs in self.jobs.items():
             loop = eq_ref.Loop(*self.loops[ch])
             records[ch] = []
-            for reinit, mode, modulation, step, diverge, anchor, inject, *pair in jobs:
+            for reinit, mode, modulation, step, diverge, anchor, fine, inject, *pair in jobs:
                 mid = np.array(pair[:2], dtype=np.int64)
                 ontime = np.array(pair[2:], dtype=np.int64)
                 records[ch].append(model.job(ch, mid, ontime, reinit, mode, modulation, step,
-                                             diverge, loop, inject if inject else None, anchor))
+                                             diverge, loop, inject if inject else None, anchor,
+                                             fine))
         return model, records
 
 
@@ -270,9 +271,10 @@ def replay(scenario, ch, count):
     """The reference context of a channel after its first count jobs."""
     model = eq_ref.Equalizer(NUM_CH)
     loop = eq_ref.Loop(*scenario.loops[ch])
-    for reinit, mode, modulation, step, diverge, anchor, inject, *pair in scenario.jobs[ch][:count]:
+    for reinit, mode, modulation, step, diverge, anchor, fine, inject, *pair in \
+            scenario.jobs[ch][:count]:
         model.job(ch, np.array(pair[:2]), np.array(pair[2:]), reinit, mode, modulation, step,
-                  diverge, loop, inject if inject else None, anchor)
+                  diverge, loop, inject if inject else None, anchor, fine)
     return model.ctx[ch]
 
 
@@ -290,12 +292,13 @@ def mode_plan(phases):
 
 
 def add_stream(scenario, ch, mid, ontime, modes, step, diverge=None, start_reinit=True,
-               anchor=SPIKE):
+               anchor=SPIKE, fine=0):
     diverge = eq_diverge() if diverge is None else diverge
     anchors = anchor if isinstance(anchor, list) else [anchor] * len(modes)
+    steps = step if isinstance(step, list) else [step] * len(modes)
     for n, mode in enumerate(modes):
-        scenario.add(ch, mid[n], ontime[n], mode, step, diverge,
-                     reinit=int(start_reinit and n == 0), anchor=anchors[n])
+        scenario.add(ch, mid[n], ontime[n], mode, steps[n], diverge,
+                     reinit=int(start_reinit and n == 0), anchor=anchors[n], fine=fine)
 
 
 def converge(rng, modulation, snr_db, cma_symbols, dd_symbols, step, target_db, channels=4,
@@ -465,7 +468,7 @@ def start_filter(scenario, ch, index, first, start):
         if job < first:
             line += [[0, 0], [0, 0]]
         else:
-            line += [scenario.jobs[ch][job][9:11], scenario.jobs[ch][job][7:9]]
+            line += [scenario.jobs[ch][job][10:12], scenario.jobs[ch][job][8:10]]
     taps = [int(value) >> 8 for value in eq_ref.reset_taps(int(not start))[:, 0]]  # Q2.14
     y = []
     for part in (0, 1):
@@ -528,14 +531,19 @@ def divergence(rng):
     held = modes[:burst + 5] + [eq_ref.FREEZE] * 3 + modes[burst + 8:]
     add_stream(scenario, 1, mid, ontime, held, eq_step(2, 5, 5), eq_diverge(limit=1, symbols=5))
 
-    # channel 2, negative tap bound: lone mid impulses in DD pull the odd taps below -TAP_BOUND
-    # while the centre tap stays inside it
+    # channel 2, negative tap bound: a strong QPSK stream first lowers the centre tap to 0.4,
+    # then lone mid impulses in DD pull the odd taps below -TAP_BOUND while the centre tap
+    # stays inside it
     scenario.channel(2, 0, phase=0.0)
-    impulses = 6400
-    for n in range(impulses):
+    strong = 2000
+    symbols = 2 * rng.integers(0, 2, (strong, 2)) - 1
+    for n in range(strong):
+        scenario.add(2, np.zeros(2), np.round(1280 * symbols[n]), eq_ref.DD,
+                     eq_step(1, 1, 15, 0, bound=0x7000), eq_diverge(), reinit=int(n == 0))
+    for n in range(6400):
         mid_sample = np.array([-300 if n % 8 == 0 else 0, 0])
-        scenario.add(2, mid_sample, np.zeros(2), eq_ref.DD, eq_step(0, 0, 15, 0, bound=0x4400),
-                     eq_diverge(), reinit=int(n == 0))
+        scenario.add(2, mid_sample, np.zeros(2), eq_ref.DD, eq_step(1, 1, 15, 0, bound=0x2A00),
+                     eq_diverge())
 
     # channel 3: channel 0 with the start taps on the RRC stream they match, whose centre tap
     # reaches a lower bound from the start taps
@@ -563,6 +571,13 @@ def divergence(rng):
                 errors += 1
             for index in events:
                 errors += check_reset_after(records, scenario, ch, index, start)
+        events = [i for i, row in enumerate(as_records(records[2])) if row["diverge"]]
+        if events:
+            taps = replay(scenario, 2, events[0] + 1).ffe >> 8
+            print(f"channel 2: taps at the first divergence between {taps.min()} and {taps.max()}")
+            if not (taps.min() < -0x2A00 and taps.max() <= 0x2A00):
+                print("FAIL: channel 2 did not diverge on the negative side alone")
+                errors += 1
         events = [i for i, row in enumerate(as_records(records[1])) if row["diverge"]]
         if events and not burst + 5 <= events[0] <= burst + 48:
             print(f"FAIL: channel 1 first divergence at {events[0]}, burst starts at {burst}")
@@ -698,6 +713,93 @@ def step_growth(rng):
     return scenario, check
 
 
+def phases(rng):
+    """CMA, the gated phase, DD and the fine phase, with default and programmed steps and shifts."""
+    scenario = Scenario()
+    cases = {  # ch: (modulation, SNR, EQ_STEP, FINE, phases)
+        0: (QAM256, 36.0, eq_step(6, 0, 0, 12, 0x7000), 0,
+            [(eq_ref.CMA, 3000), (eq_ref.GATED, 800), (eq_ref.DD, 2500), (eq_ref.FINE, 800)]),
+        1: (QAM1024, 40.0, eq_step(8, 0, 0, 12, 0x7000), 3,
+            [(eq_ref.CMA, 1500), (eq_ref.GATED, 800), (eq_ref.DD, 600), (eq_ref.FINE, 600)]),
+        2: (QAM16, 28.0, eq_step(2, 5, 5, 0, 0x7000), 15,
+            [(eq_ref.CMA, 800), (eq_ref.GATED, 400), (eq_ref.FINE, 600)]),
+        3: (QAM64, 32.0, eq_step(4, 13, 12, 12, 0x7000), 14,
+            [(eq_ref.CMA, 800), (eq_ref.GATED, 300), (eq_ref.CMA, 50), (eq_ref.DD, 300),
+             (eq_ref.FREEZE, 20), (eq_ref.FINE, 200)]),
+        4: (QPSK, 22.0, eq_step(8, 0, 0, 12, 0x7000), 0,
+            [(eq_ref.CMA, 600), (eq_ref.GATED, 300), (eq_ref.DD, 300)]),
+    }
+    plans = {}
+    for ch, (modulation, snr, step, fine, plan) in cases.items():
+        plans[ch] = mode_plan(plan)
+        scenario.channel(ch, modulation)
+        mid, ontime = channel_samples(rng, modulation, len(plans[ch]), snr)
+        add_stream(scenario, ch, mid, ontime, plans[ch], step, start_reinit=True, fine=fine)
+
+    def stored_steps(ch):
+        modulation, _, step, fine, _ = cases[ch]
+        ffe_default, dfe_default, fine_default = eq_spec.DD_DEFAULTS[modulation]
+        ffe, dfe = (step >> 4) & 0xF or ffe_default, (step >> 8) & 0xF or dfe_default
+        shift = 0 if fine == 15 else fine or fine_default
+        last = plans[ch][-1]
+        if last == eq_ref.FINE:
+            return min(ffe + shift, 15), min(dfe + shift, 15)
+        if last == eq_ref.GATED:
+            return ffe, 0
+        return ffe, dfe
+
+    def check(records):
+        errors = 0
+        for ch, (modulation, snr, step, fine, plan) in cases.items():
+            rows = as_records(records[ch])
+            modes = plans[ch]
+            loop = eq_ref.Loop(*scenario.loops[ch])
+
+            flags = [row["eq_dd"] for row in rows]
+            want = [int(mode in (eq_ref.GATED, eq_ref.DD, eq_ref.FINE)) for mode in modes]
+            if flags != want:
+                first = next(n for n in range(len(rows)) if flags[n] != want[n])
+                print(f"FAIL: channel {ch} EQ_DD flag {flags[first]} on job {first}, mode {modes[first]}")
+                errors += 1
+
+            gated = [n for n, mode in enumerate(modes) if mode == eq_ref.GATED]
+            with_dfe = [n for n in gated if list(rows[n]["q"]) != list(loop.rotate(rows[n]["y"]))]
+            if with_dfe:
+                print(f"FAIL: channel {ch} has a DFE output on gated job {with_dfe[0]}")
+                errors += 1
+
+            # Components the gate keeps, from the records' y and slicer error
+            kept = total = 0
+            modulus, shift = eq_ref.CMA_MODULUS[modulation], eq_ref.CMA_SHIFT[modulation]
+            for n in gated:
+                y = rows[n]["y"]
+                scale = int(eq_ref.sat(eq_ref.rnd(int(y[0]) ** 2 + int(y[1]) ** 2 - modulus,
+                                                  shift), 16))
+                blind = eq_ref.sat(eq_ref.rnd(y * scale, 15), 16)
+                dd = loop.rotate_back(rows[n]["err"])
+                kept += int(np.sum((dd < 0) == (blind < 0)))
+                total += 2
+            share = kept / total
+            print(f"channel {ch}: gate keeps {share:.1%} of the error components, "
+                  f"MER over the last 300 symbols {mer_db(rows, 300):.2f} dB at {snr} dB SNR")
+            if not 0.1 < share < 0.9:
+                print(f"FAIL: channel {ch} gated phase does not exercise both sides of the gate")
+                errors += 1
+
+            word = records["words"][ch][2]
+            seen = ((word >> 32) & 0xF, (word >> 68) & 0xF)
+            if seen != stored_steps(ch):
+                print(f"FAIL: channel {ch} stored steps {seen}, expected {stored_steps(ch)}")
+                errors += 1
+        mer = mer_db(as_records(records[0]), 300)
+        if mer < 33.0:
+            print(f"FAIL: 256-QAM channel at {mer:.2f} dB after the fine phase")
+            errors += 1
+        return errors
+
+    return scenario, check
+
+
 def interleave(rng):
     """32 channels at the full job rate, each compared with its reference run alone."""
     scenario = Scenario()
@@ -731,6 +833,7 @@ SCENARIOS = {
     "reinit_parity": reinit_parity,
     "step_growth": step_growth,
     "interleave": interleave,
+    "phases": phases,
 }
 
 

@@ -8,7 +8,8 @@ REFERENCE = 8
 ONE = 1 << 22  # Q2.22
 COUNT_MAX = 65535
 
-EQ_FREEZE, EQ_CMA, EQ_DD = 0, 1, 2
+EQ_FREEZE, EQ_CMA, EQ_DD, EQ_GATED, EQ_FINE = 0, 1, 2, 3, 4
+DD_MODES = (EQ_DD, EQ_GATED, EQ_FINE)  # modes that set the record's eq_dd flag
 
 ANCHOR_DEFAULT = (14, 14, 14, 14, 14, 14, 14, 14)  # turn shift s by modulation
 ANCHOR_OFF = 31
@@ -18,6 +19,12 @@ SPIKE = 1 << 8  # EQ_ANCHOR bit 8, tap 8 alone as the reset taps
 CMA_STEP_ADD = (-6, -4, -3, -2, -1, 0, 2, 4)
 LEAK_ADD = (6, 4, 3, 2, 1, 0, 0, 0)
 STEP_MAX = 15
+
+# DD shifts that an EQ_STEP field of 0 selects, and the extra shift of EQ_FINE for FINE 0
+DD_FFE_DEFAULT = (2, 4, 5, 6, 7, 8, 9, 10)
+DD_DFE_DEFAULT = (3, 5, 6, 7, 8, 9, 10, 11)
+FINE_DEFAULT = (1, 1, 1, 1, 1, 1, 1, 1)
+FINE_OFF = 15
 
 START_ROLLOFF = 0.15
 
@@ -77,6 +84,25 @@ def anchor_direction(tap):
     return -sigma * tau
 
 
+def dd_steps(eq_step, mod):
+    """FFE and DD steps of EQ_STEP, a field of 0 taking the modulation's default."""
+    ffe, dfe = (eq_step >> 4) & 0xF, (eq_step >> 8) & 0xF
+    return ffe or DD_FFE_DEFAULT[mod], dfe or DD_DFE_DEFAULT[mod]
+
+
+def fine_shift(eq_fine, mod):
+    """Extra DD shift of an EQ_FINE job from the EQ_PHASE FINE field."""
+    field = eq_fine & 0xF
+    if field == FINE_OFF:
+        return 0
+    return field or FINE_DEFAULT[mod]
+
+
+def same_sign(dd, blind):
+    """The DD error component where its sign bit equals the blind error's, else 0."""
+    return dd if (dd < 0) == (blind < 0) else 0
+
+
 def leak(tap, leakage, mod):
     """lk(w) with L from EQ_STEP, 0 when L is 0."""
     if leakage == 0:
@@ -115,11 +141,12 @@ class Equalizer:
         self.count = 0
         self.pending_reset = False
 
-    def filter(self, mid, ontime, mode, eq_step, reinit=False, eq_anchor=0, mod=0, bad_parity=()):
+    def filter(self, mid, ontime, mode, eq_step, reinit=False, eq_anchor=0, mod=0, bad_parity=(),
+               eq_fine=0):
         """Tap update and filter of one job. Returns y and the centre pair (x_c,m, x_c).
 
         bad_parity names the RAMs (4, 5, 6) whose read this job finds with
-        bad parity. A reinit ignores them.
+        bad parity. A reinit ignores them. eq_fine is the FINE field of EQ_PHASE.
         """
         self.parity_err = False
         if reinit:
@@ -141,6 +168,7 @@ class Equalizer:
             self.pending_reset = False
         self.mode = mode
         self.eq_step = eq_step
+        self.eq_fine = eq_fine
         leakage = (eq_step >> 12) & 0xF
 
         # Tap updates from the errors and regressors of the previous symbol
@@ -159,9 +187,9 @@ class Equalizer:
                 t_r = -turn * rnd(w_i, shift) if turn else 0
                 t_i = turn * rnd(w_r, shift) if turn else 0
                 self.ffe[k] = (sat(w_r - l_r - d_r + t_r, 24), sat(w_i - l_i - d_i + t_i, 24))
-        if mode == EQ_CMA:
+        if mode in (EQ_CMA, EQ_GATED):
             self.dfe = [(0, 0)] * TAPS
-        elif mode == EQ_DD:
+        elif mode in (EQ_DD, EQ_FINE):
             e_r, e_i = self.e_d
             for k in range(TAPS):
                 a_r, a_i = self.decisions[k]
@@ -203,16 +231,24 @@ class Equalizer:
 
     def finish(self, decision, err, err_ffe, mod, eq_diverge):
         """Stores the errors for the next symbol. Returns True on divergence."""
-        if self.mode == EQ_CMA:
+        mu_ffe, mu_dfe = dd_steps(self.eq_step, mod)
+        if self.mode in (EQ_CMA, EQ_GATED):
             modulus, shift = cma_constants(mod)
             y_r, y_i = self.y
             u = sat(rnd(y_r * y_r + y_i * y_i - modulus, shift), 16)
-            self.s = (sat(rnd(y_r * u, 15), 16), sat(rnd(y_i * u, 15), 16))
+            e_cma = (sat(rnd(y_r * u, 15), 16), sat(rnd(y_i * u, 15), 16))
+        if self.mode == EQ_CMA:
+            self.s = e_cma
             self.mu_s = max(min((self.eq_step & 0xF) + CMA_STEP_ADD[mod], STEP_MAX), 0)
             self.e_d, self.mu_d = (0, 0), 0
-        elif self.mode == EQ_DD:
-            self.s, self.mu_s = err_ffe, (self.eq_step >> 4) & 0xF
-            self.e_d, self.mu_d = err, (self.eq_step >> 8) & 0xF
+        elif self.mode == EQ_GATED:
+            self.s = (same_sign(err_ffe[0], e_cma[0]), same_sign(err_ffe[1], e_cma[1]))
+            self.mu_s = mu_ffe
+            self.e_d, self.mu_d = (0, 0), 0
+        elif self.mode in (EQ_DD, EQ_FINE):
+            extra = fine_shift(self.eq_fine, mod) if self.mode == EQ_FINE else 0
+            self.s, self.mu_s = err_ffe, min(mu_ffe + extra, STEP_MAX)
+            self.e_d, self.mu_d = err, min(mu_dfe + extra, STEP_MAX)
         else:
             self.s = self.e_d = (0, 0)
             self.mu_s = self.mu_d = 0

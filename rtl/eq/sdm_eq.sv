@@ -17,6 +17,7 @@ module sdm_eq
     input  logic        [       31:0] i_eq_diverge,
     input  logic        [SHIFT_W-1:0] i_eq_anchor,
     input  logic                      i_eq_spike,
+    input  logic        [ STEP_W-1:0] i_eq_fine,
     // issue + MODE_OFFSET
     input  eq_mode_e                  i_eq_mode,
     // issue + Y_OFFSET
@@ -63,6 +64,9 @@ module sdm_eq
     eq_diverge_t diverge;
     logic [SHIFT_W-1:0] anchor;
     logic spike;  // tap 8 alone as reset taps
+    logic [STEP_W-1:0] fine;  // FINE field, from slot 1 the shift r
+    logic [STEP_W-1:0] ffe_fine;  // from slot 1, f + r
+    logic [STEP_W-1:0] dfe_fine;  // from slot 1, g + r
     logic [SHIFT_W-1:0] leak;  // from slot 1, L + m_l
     eq_mode_e mode;  // from MODE_OFFSET on
     logic parity_err;  // from the clean stage on
@@ -91,6 +95,13 @@ module sdm_eq
   logic parity_err_clean;
   logic [15:0] count_clean;
   logic errors_zero_2;
+  logic [STEP_W-1:0] ffe_dd_1;  // DD shifts and fine shift resolved in slot 1
+  logic [STEP_W-1:0] dfe_dd_1;
+  logic [STEP_W-1:0] fine_1;
+
+  assign ffe_dd_1 = ffe_dd_step(ctl_r[0].step.ffe_dd, ctl_r[0].modulation);
+  assign dfe_dd_1 = dfe_dd_step(ctl_r[0].step.dfe_dd, ctl_r[0].modulation);
+  assign fine_1   = fine_shift(ctl_r[0].fine, ctl_r[0].modulation);
 
   always_ff @(posedge i_clk) begin
     if (i_job_valid) begin
@@ -101,6 +112,9 @@ module sdm_eq
       ctl_r[0].diverge <= i_eq_diverge;
       ctl_r[0].anchor <= i_eq_anchor;
       ctl_r[0].spike <= i_eq_spike;
+      ctl_r[0].fine <= i_eq_fine;
+      ctl_r[0].ffe_fine <= '0;
+      ctl_r[0].dfe_fine <= '0;
       ctl_r[0].leak <= '0;
       ctl_r[0].mode <= EQ_FREEZE;
       ctl_r[0].parity_err <= 1'b0;
@@ -112,6 +126,11 @@ module sdm_eq
         ctl_r[slot] <= ctl_r[slot-1];
         if (slot == 1) begin
           ctl_r[slot].step.cma <= cma_step(ctl_r[0].step.cma, ctl_r[0].modulation);
+          ctl_r[slot].step.ffe_dd <= ffe_dd_1;
+          ctl_r[slot].step.dfe_dd <= dfe_dd_1;
+          ctl_r[slot].fine <= fine_1;
+          ctl_r[slot].ffe_fine <= fine_step(ffe_dd_1, fine_1);
+          ctl_r[slot].dfe_fine <= fine_step(dfe_dd_1, fine_1);
           ctl_r[slot].leak <= leak_shift(ctl_r[0].step.leak, ctl_r[0].modulation);
           ctl_r[slot].parity_err <= parity_err_clean;
           ctl_r[slot].count <= count_clean;
@@ -299,7 +318,7 @@ module sdm_eq
 
   assign update_half = valid[UPDATE_OFFSET+1];
   assign update_hold = ctl_r[(UPDATE_OFFSET+1)/2].mode == EQ_FREEZE;
-  assign update_clear = ctl_r[(UPDATE_OFFSET+1)/2].mode == EQ_CMA;
+  assign update_clear = ctl_r[(UPDATE_OFFSET+1)/2].mode inside {EQ_CMA, EQ_GATED};
   assign turn_shift = anchor_shift(
       ctl_r[(UPDATE_OFFSET-1)/2].anchor, ctl_r[(UPDATE_OFFSET-1)/2].modulation
   );
@@ -569,7 +588,16 @@ module sdm_eq
   );
 
   // STORED ERRORS
+  // The gated error keeps a component of e_ffe where its sign bit equals that of e_cma.
   localparam int STORE_SLOT = (FFE_ERR_OFFSET - 1) / 2;
+
+  function automatic cplx_t gated(cplx_t dd, cplx_t blind);
+    cplx_t kept;
+    kept.i = dd.i[DATA_W-1] == blind.i[DATA_W-1] ? dd.i : '0;
+    kept.q = dd.q[DATA_W-1] == blind.q[DATA_W-1] ? dd.q : '0;
+    return kept;
+  endfunction
+
   localparam int STATUS_SLOT = (POWER_END - 2) / 2;  // cycle POWER_END - 1
   err_word_t store_r[1:6];  // indexed by cycles after FFE_ERR_OFFSET
 
@@ -581,11 +609,21 @@ module sdm_eq
         store_r[1].ffe_err  <= cma_error_at_ffe;
         store_r[1].ffe_step <= ctl_r[STORE_SLOT].step.cma;
       end
+      EQ_GATED: begin
+        store_r[1].ffe_err  <= gated(i_err_ffe, cma_error_at_ffe);
+        store_r[1].ffe_step <= ctl_r[STORE_SLOT].step.ffe_dd;
+      end
       EQ_DD: begin
         store_r[1].ffe_err  <= i_err_ffe;
         store_r[1].ffe_step <= ctl_r[STORE_SLOT].step.ffe_dd;
         store_r[1].dfe_err  <= slice_at_ffe.err;
         store_r[1].dfe_step <= ctl_r[STORE_SLOT].step.dfe_dd;
+      end
+      EQ_FINE: begin
+        store_r[1].ffe_err  <= i_err_ffe;
+        store_r[1].ffe_step <= ctl_r[STORE_SLOT].ffe_fine;
+        store_r[1].dfe_err  <= slice_at_ffe.err;
+        store_r[1].dfe_step <= ctl_r[STORE_SLOT].dfe_fine;
       end
       default: ;
     endcase
@@ -656,7 +694,7 @@ module sdm_eq
     always_ff @(posedge i_clk) begin
       err_wdata_r <= err_word_6;
       diverge_r <= err_word_6.reset_pending;
-      eq_dd_r <= ctl_r[STATUS_SLOT].mode == EQ_DD;
+      eq_dd_r <= ctl_r[STATUS_SLOT].mode inside {EQ_GATED, EQ_DD, EQ_FINE};
     end
   end else begin : g_err_word_late
     err_word_t err_word_7_r;
@@ -664,7 +702,7 @@ module sdm_eq
 
     always_ff @(posedge i_clk) begin
       err_word_7_r <= err_word_6;
-      eq_dd_7_r <= ctl_r[STATUS_SLOT].mode == EQ_DD;
+      eq_dd_7_r <= ctl_r[STATUS_SLOT].mode inside {EQ_GATED, EQ_DD, EQ_FINE};
       err_wdata_r <= err_word_7_r;
       diverge_r <= err_word_7_r.reset_pending;
       eq_dd_r <= eq_dd_7_r;
@@ -705,7 +743,12 @@ module sdm_eq
 
   a_mode_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      valid[MODE_OFFSET] |-> i_eq_mode inside {EQ_FREEZE, EQ_CMA, EQ_DD});
+      valid[MODE_OFFSET] |-> i_eq_mode inside {EQ_FREEZE, EQ_CMA, EQ_DD, EQ_GATED, EQ_FINE});
+
+  a_dd_steps_resolved :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      valid[3] |-> ctl_r[1].step.ffe_dd != '0 && ctl_r[1].step.dfe_dd != '0
+      && ctl_r[1].ffe_fine >= ctl_r[1].step.ffe_dd && ctl_r[1].dfe_fine >= ctl_r[1].step.dfe_dd);
 
   a_reset_taps :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

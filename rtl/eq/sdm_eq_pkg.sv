@@ -198,6 +198,54 @@ package sdm_eq_pkg;
     return leak == '0 ? '0 : SHIFT_W'(leak) + SHIFT_W'(leak_growth(modulation));
   endfunction
 
+  // DD STEPS AND FINE SHIFT BY MODULATION
+  localparam logic [STEP_W-1:0] FFE_DD_DEFAULT[8] = '{
+      4'd2,
+      4'd4,
+      4'd5,
+      4'd6,
+      4'd7,
+      4'd8,
+      4'd9,
+      4'd10
+  };
+  localparam logic [STEP_W-1:0] DFE_DD_DEFAULT[8] = '{
+      4'd3,
+      4'd5,
+      4'd6,
+      4'd7,
+      4'd8,
+      4'd9,
+      4'd10,
+      4'd11
+  };
+  localparam logic [STEP_W-1:0] FINE_DEFAULT[8] = '{4'd1, 4'd1, 4'd1, 4'd1, 4'd1, 4'd1, 4'd1, 4'd1};
+  localparam logic [STEP_W-1:0] FINE_OFF = 4'd15;
+
+  function automatic logic [STEP_W-1:0] ffe_dd_step(logic [STEP_W-1:0] field, mod_e modulation);
+    return field == '0 ? FFE_DD_DEFAULT[modulation] : field;
+  endfunction
+
+  function automatic logic [STEP_W-1:0] dfe_dd_step(logic [STEP_W-1:0] field, mod_e modulation);
+    return field == '0 ? DFE_DD_DEFAULT[modulation] : field;
+  endfunction
+
+  function automatic logic [STEP_W-1:0] fine_shift(logic [STEP_W-1:0] field, mod_e modulation);
+    logic [STEP_W-1:0] shift;
+    if (field == '0) shift = FINE_DEFAULT[modulation];
+    else if (field == FINE_OFF) shift = '0;
+    else shift = field;
+    return shift;
+  endfunction
+
+  // f + r or g + r held at 15
+  function automatic logic [STEP_W-1:0] fine_step(logic [STEP_W-1:0] step,
+                                                  logic [STEP_W-1:0] shift);
+    logic [STEP_W:0] sum;
+    sum = {1'b0, step} + {1'b0, shift};
+    return sum[STEP_W] ? '1 : sum[STEP_W-1:0];
+  endfunction
+
   // FFE RESET TAPS
   function automatic ffe_word_t ffe_reset(logic spike);
     ffe_word_t word;

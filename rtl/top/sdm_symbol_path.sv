@@ -284,6 +284,7 @@ module sdm_symbol_path
       .i_eq_diverge  (i_eq_diverge),
       .i_eq_anchor   (i_eq_anchor),
       .i_eq_spike    (i_eq_spike),
+      .i_eq_fine     (i_eq_phase.fine),
       .i_eq_mode     (ctl.eq_mode),
       .o_y_valid     (y_valid),
       .o_y           (y),
@@ -615,7 +616,8 @@ module sdm_symbol_path
     mon_events_evt[EVT_SAMPLE_PARITY],
     mon_events_evt[EVT_RUNAWAY-1:EVT_LOS],
     mon_events_evt[EVT_LOSS_OF_LOCK:EVT_LOCK],
-    i_eq_phase
+    i_eq_phase.dwell,
+    i_eq_phase.gated
   };
   /* verilator lint_on UNUSEDSIGNAL */
 
