@@ -287,6 +287,7 @@ module sdm_symbol_path
       .i_eq_diverge  (i_eq_diverge),
       .i_eq_anchor   (i_eq_anchor),
       .i_eq_spike    (i_eq_spike),
+      .i_eq_fine     (i_eq_phase.fine),
       .i_eq_mode     (ctl.eq_mode),
       .o_y_valid     (y_valid),
       .o_y           (y),
@@ -617,8 +618,7 @@ module sdm_symbol_path
     mon_events_evt[EVT_RESTART],
     mon_events_evt[EVT_SAMPLE_PARITY],
     mon_events_evt[EVT_RUNAWAY-1:EVT_LOS],
-    mon_events_evt[EVT_LOSS_OF_LOCK:EVT_LOCK],
-    i_eq_phase.fine
+    mon_events_evt[EVT_LOSS_OF_LOCK:EVT_LOCK]
   };
   /* verilator lint_on UNUSEDSIGNAL */
 
