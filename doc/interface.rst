@@ -305,7 +305,8 @@ Global registers
      - ``EQ_STEP``
      - RW
      - Right shifts: bits 3:0 CMA step, 7:4 DD step of the FFE, 11:8 DD step
-       of the DFE, 15:12 leakage. Bits 31:16 ``TAP_BOUND``.
+       of the DFE, 15:12 leakage. Bits 31:16 ``TAP_BOUND``. A DD step field
+       of 0 selects the modulation's default. Reset 0x7000C008.
    * - 0x030
      - ``EQ_DIVERGE``
      - RW
@@ -717,6 +718,9 @@ comes from such a table directly.
        (``sdm_recovery_pkg``, table in the datapath specification).
    * - ``EQ_PHASE.FINE``
      - 0 is resolved by the equalizer at issue (``sdm_eq_pkg``).
+   * - ``EQ_STEP`` DD steps (bits 7:4 and 11:8)
+     - 0 is resolved by the equalizer at issue (``sdm_eq_pkg``), with a
+       step scaled to the constellation's energy.
    * - AGC target, CMA modulus, PD gain, outer levels, lock-detector and
        drift thresholds
      - No register. Constant tables of the AGC, equalizer, carrier and
@@ -743,13 +747,14 @@ the field is relative.
   spacings.
 * ``OCC``: the radius is in level spacings, and the check is off at reset.
 
-``EQ_STEP`` is the exception. Every gradient of the equalizer scales with
-the mean symbol energy on the common grid, which is 2 for QPSK, 170 for
-256-QAM and 682 for 1024-QAM in odd-level units. One set of shifts
-therefore adapts QPSK about 85 times (19 dB) slower than 256-QAM and
-1024-QAM 4 times faster. The register is global, so its defaults cannot be
-resolved at a channel's apply, and it has no per-modulation default yet.
-Its reset value was chosen on 256-QAM.
+``EQ_STEP`` needs more care, because every gradient of the equalizer
+scales with the mean symbol energy on the common grid (2 for QPSK, 170 for
+256-QAM and 682 for 1024-QAM in odd-level units). One DD shift would adapt
+QPSK about 85 times (19 dB) slower than 256-QAM and 1024-QAM 4 times
+faster. The equalizer therefore moves the CMA and leakage shifts by
+constants of the modulation, and its DD step fields reset to 0, which
+selects each modulation's own step. The reset value 0x7000C008 thus serves
+every constellation.
 
 Applying configuration
 ~~~~~~~~~~~~~~~~~~~~~~

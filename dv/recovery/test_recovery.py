@@ -1030,14 +1030,21 @@ def scenario_eq_phase(rng, args):
     drivers.append(d)
     plans[d.ch] = [[(EQ_GATED, 16), (EQ_DD, 21), (EQ_FINE, None)]]
 
-    # The modulation's defaults
+    # The modulation's defaults, 2,048 and 8,192 symbols from 256-QAM up and off below
     d = Driver(30, dict(CFG, modulation=7), rng)
+    d.push(reinit=1)
+    d.to_lock()
+    for _ in range(2048 + 8192 + 20):
+        d.push()
+    drivers.append(d)
+    plans[d.ch] = [[(EQ_GATED, 2048), (EQ_DD, 8192), (EQ_FINE, None)]]
+    d = Driver(31, dict(CFG, modulation=4), rng)
     d.push(reinit=1)
     d.to_lock()
     for _ in range(60):
         d.push()
     drivers.append(d)
-    plans[d.ch] = [[(EQ_DD if ref.GATED_DEFAULT[7] == PHASE_OFF else EQ_GATED, None)]]
+    plans[d.ch] = [[(EQ_DD, None)]]
 
     def checks(rtl):
         for d in drivers:

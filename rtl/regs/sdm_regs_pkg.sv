@@ -83,7 +83,7 @@ package sdm_regs_pkg;
   localparam logic [31:0] ID_VALUE = 32'h5D4D_0100;
   localparam logic [31:0] STATS_WINDOW_RESET = 32'd4096;
   localparam logic [31:0] TIMING_LOOP_RESET = 32'h0258_5026;  // KP 6 + 1, KI 16 + 2, RUNAWAY 600
-  localparam logic [31:0] EQ_STEP_RESET = 32'h7000_C988;  // CMA 8, DD 8, DFE 9, leak 12, bound 1.75
+  localparam logic [31:0] EQ_STEP_RESET = 32'h7000_C008;  // CMA 8, DD steps by modulation, leak 12
   localparam logic [31:0] EQ_DIVERGE_RESET = 32'h0100_4000;
   localparam logic [31:0] AGC_LOOP_RESET = 32'h0004_CEEE;  // DC 14, gain 14, phase 14, AGC 12, gear 4
   localparam logic [31:0] AGC_TRACK_RESET = 32'h0000_0000;  // every loop stays geared
