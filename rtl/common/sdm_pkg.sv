@@ -84,9 +84,9 @@ package sdm_pkg;
 
   // EQUALIZER PHASES, THE EQ_PHASE REGISTER
   typedef struct packed {
-    logic [3:0] fine;  // extra DD step shift in EQ_FINE, 15 adds none
+    logic [3:0]  fine;   // extra DD step shift in EQ_FINE, 15 adds none
     logic [11:0] dwell;  // units of 16 symbols from EQ_DD to EQ_FINE, 0xFFF never
-    logic [11:0] gated;  // symbols of EQ_GATED from TRACK entry, 0xFFF skips it
+    logic [11:0] gated;  // units of 16 symbols of EQ_GATED at TRACK entry, 0xFFF skips it
   } eq_phase_t;  // a field of 0 selects the modulation's default
 
   // EVENTS, ALSO THE STICKY AND INTERRUPT BIT POSITIONS

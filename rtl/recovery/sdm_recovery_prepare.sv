@@ -237,7 +237,8 @@ module sdm_recovery_prepare
     stage_r.attempts_inc <= (history.attempts == '1) ? history.attempts :
         history.attempts + ATTEMPT_W'(1);
     stage_r.escalate <= (max_failures_r != '0) && (history.attempts >= ATTEMPT_W'(failures_less_r));
-    stage_r.relocks_inc <= (history.relocks == '1) ? history.relocks : history.relocks + COUNTER_W'(1);
+    stage_r.relocks_inc <= (history.relocks == '1) ? history.relocks :
+        history.relocks + COUNTER_W'(1);
     stage_r.restarts_inc <= (history.restarts == '1) ? history.restarts :
         history.restarts + COUNTER_W'(1);
 
