@@ -291,7 +291,11 @@ larger CMA step.
 
 The DD defaults grow with the constellation's mean energy E as
 round(log2(E / 170)), from 8 and 9 on 256-QAM, so every constellation
-adapts in DD at the speed that the reset shifts give on 256-QAM.
+adapts in DD at the speed that the reset shifts give on 256-QAM. 1024-QAM
+is the exception. Its DD phase runs three shifts faster than that (7 and
+8) so that the slow tap modes converge within the measurement window, and
+its fine phase brings both shifts to the energy-scaled 10 and 11 (see
+Handoff on 1024-QAM). The other constellations have no fine step.
 
 .. list-table::
    :header-rows: 1
@@ -304,35 +308,35 @@ adapts in DD at the speed that the reset shifts give on 256-QAM.
    * - QPSK
      - 2
      - 3
-     - 1
+     - 0
    * - 16-QAM
      - 4
      - 5
-     - 1
+     - 0
    * - 32-QAM
      - 5
      - 6
-     - 1
+     - 0
    * - 64-QAM
      - 6
      - 7
-     - 1
+     - 0
    * - 128-QAM
      - 7
      - 8
-     - 1
+     - 0
    * - 256-QAM
      - 8
      - 9
-     - 1
+     - 0
    * - 512-QAM
      - 9
      - 10
-     - 1
+     - 0
    * - 1024-QAM
-     - 10
-     - 11
-     - 1
+     - 7
+     - 8
+     - 3
 
 The errors and regressors are on the common grid, so the gradient, and
 with it the speed of every update, scales with the constellation's mean
@@ -398,6 +402,163 @@ modulation (``sdm_pkg::mod_e``).
 
 R is round(2^18 E|a|^4 / E|a|^2) over the constellation's points in level
 units, which is the CMA modulus on the common grid. S is round(log2 R) - 13.
+
+Phases
+~~~~~~
+
+The recovery controller chooses the mode of every job. An equalizer that
+starts from its reset values adapts in CMA until the channel enters
+TRACK. TRACK then runs the gated phase, full DD, and the fine phase once
+the taps have settled, with the phase lengths of ``EQ_PHASE``
+(``recovery.rst``). A re-acquisition that keeps the equalizer holds its
+taps in FREEZE and resumes in full DD.
+
+* The gated phase uses the DD step of the FFE but drops every error
+  component that the CMA error contradicts, so a decision that CMA left
+  wrong moves the taps less often. The DFE stays off because its
+  regressors are those decisions.
+* The fine phase lowers the gradient noise of the DD steps by the shift r.
+
+Handoff on 1024-QAM
+^^^^^^^^^^^^^^^^^^^
+
+The float twin must reach 50 dB on a noiseless 1024-QAM channel through
+CMA, the handoff and DD. The twin's equalizer
+(``FloatEqualizer`` in ``dv/model/twin.py``) is the datapath of this
+section without rounding or saturation, anchor and leakage included. It
+runs on an RRC stream (roll-off 0.15, 50 ppm of timing drift, no carrier
+offset) through the design's rate-plan filter, cubic Farrow and
+decimating halfband at the exact symbol clock, with the carrier held at
+zero and the RRC start taps. The pulse is cut at 32 symbols either side
+because the generator's usual 16 leave a floor of 49.1 dB. CMA runs for
+the first 6,000 symbols at the reset CMA step (12 with m_c), and
+``--fixed`` runs the bit-accurate model on the same stream. The table
+gives seeds 1 and 2 in 4,000-symbol windows, from runs such as::
+
+    python3 dv/model/twin.py --handoff --mod qam1024 --seeds 1,2 --window 4000 \
+        --symbols 30000 --schedule cma:0,gated:6000,dd:8000,fine:18000 \
+        --steps 8,6,7,12 --fine 4
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 15 15 15 15
+
+   * - Schedule after CMA (DD shifts f and g)
+     - Symbols 0 to 4,000 (CMA)
+     - Symbols 16,000 to 20,000
+     - Symbols 24,000 to 28,000
+     - First window at 50 dB
+   * - DD 8, 9 (the reset steps)
+     - 30.7, 30.5
+     - 49.0, 48.9
+     - 49.4, 49.4
+     - 36,000, 40,000
+   * - The same, bit-accurate model
+     - 30.7, 30.5
+     - 49.0, 48.8
+     - 49.3, 49.4
+     - 40,000, 44,000
+   * - DD 10, 11
+     - 30.7, 30.5
+     - 48.2, 48.1
+     - 48.6, 48.6
+     - after 28,000
+   * - DD 7, 8
+     - 30.7, 30.5
+     - 49.2, 49.0
+     - 49.8, 49.8
+     - after 28,000
+   * - DD 6, 7
+     - 30.7, 30.5
+     - lost, 48.6
+     - lost, 49.1
+     - after 28,000
+   * - GATED 6, 7 for 2,000, DD 6, 7, FINE r = 4 from symbol 18,000
+     - 30.7, 30.5
+     - 48.9, 48.8
+     - 50.1, 50.3
+     - 20,000, 20,000
+   * - The same, bit-accurate model
+     - 30.7, 30.5
+     - 48.8, 48.7
+     - 50.0, 50.2
+     - 20,000, 20,000
+
+We find the following.
+
+* The handoff is not at fault. The CMA state is at 30.5 to 30.7 dB on
+  both seeds, and DD at the reset steps makes no wrong decision after its
+  first 2,000 symbols.
+* The fixed point is not at fault either. The bit-accurate model stays
+  within 0.25 dB of the twin in every window (50.47 and 50.14 dB against
+  50.72 and 50.37 dB over symbols 56,000 to 60,000 with DD 8, 9).
+* The convergence of DD is the cause. The least-squares bound of the
+  16-tap FFE with the 16-tap DFE on this stream is 70.2 dB (50.2 dB for
+  the FFE alone), but DD at the reset steps reads 48.2 dB over its
+  symbols 2,000 to 6,000 and then gains about 0.2 dB per 4,000. The slow
+  tap modes are those of the roll-off band, where the T/2 input has
+  little power. Turning leakage off gains 0.1 to 0.2 dB, and smaller DD
+  steps are slower still. Without noise a smaller step even loses MER
+  (FINE r = 2 on DD 10, 11 took 47.5 dB down to 46.2 dB), which we have
+  not traced further.
+* A larger DD step converges sooner, but DD started at 6, 7 from the CMA
+  state lost the constellation on seed 1. Started through 2,000 gated
+  symbols at the same step, both seeds converged, and a fine phase that
+  brings the step back to 10, 11 reaches 50 dB within 20,000 symbols.
+
+The step that the noiseless channel wants is too large with noise. At
+38 dB (seeds 1 to 6, 26,000 or 30,000 symbols) the schedules below
+either converge to 37.4 to 37.7 dB over their last 4,000 symbols or lose
+the constellation and read 30 dB. The least-squares bound of the FFE and
+DFE on this stream is 37.94 dB, so the equalizer adds -48 to -50 dB of
+error where it converges, against its allocation of -50 dB.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 20 20
+
+   * - Schedule after CMA at 38 dB
+     - Runs lost
+     - Converged, dB
+   * - DD 8, 9, FINE r = 2 from symbol 10,000 or 14,000
+     - 0 of 6
+     - 37.49 to 37.60
+   * - GATED 8, 9 for 2,000, DD 8, 9, FINE r = 2 from symbol 14,000
+     - 0 of 4
+     - 37.48 to 37.56
+   * - DD 10, 11, FINE r = 1 from symbol 14,000 or 16,000
+     - 0 of 6
+     - 37.40 to 37.65
+   * - DD 7, 8, FINE r = 3 from symbol 14,000
+     - 3 of 6
+     - 37.54 to 37.63
+   * - GATED 7, 8 for 2,000, DD 7, 8, FINE r = 3 from symbol 14,000
+     - 0 of 6
+     - 37.49 to 37.59
+   * - DD 6, 7 alone, or through GATED for 2,000 or 4,000 symbols
+     - 2 of 2, 1 of 4, 3 of 6
+     -
+
+The gated phase is what makes a faster DD step safe at the handoff. DD
+7, 8 lost half of its runs without it and none with it, while at 8, 9
+it costs nothing and gains nothing. The fine phase gains nothing we can
+measure at 38 dB within these runs, but it brings 1024-QAM back to the
+energy-scaled shifts for the rest of TRACK. We therefore take, for
+1024-QAM, DD 7, 8 with 2,000 gated symbols and r = 3 after 6,000 DD
+symbols (``EQ_PHASE`` defaults GATED 125 and DWELL 375, in the recovery
+package). The other constellations keep their energy-scaled DD shifts
+with no gated and no fine phase (GATED and DWELL 0xFFF), because their
+CMA state leaves DD few wrong decisions. The 512-QAM values follow
+256-QAM and were not measured.
+
+At these defaults the noiseless twin does not reach 50 dB within the
+run (see the figures below), so the 50 dB is met only by a schedule that
+is not safe at 38 dB. Start taps closer to
+the optimum would remove the slow modes instead. Taps fitted by least
+squares to a noiseless stream of another seed read 50.3 to 50.5 dB frozen, and
+DD from them alone reaches 53.0 dB within 3,000 symbols. Through 6,000
+CMA symbols they converged on one run of six (53.2 dB), and the others
+stayed at 30 dB, which we have not traced.
 
 Start taps
 ~~~~~~~~~~

@@ -21,9 +21,9 @@ LEAK_ADD = (6, 4, 3, 2, 1, 0, 0, 0)
 STEP_MAX = 15
 
 # DD shifts that an EQ_STEP field of 0 selects, and the extra shift of EQ_FINE for FINE 0
-DD_FFE_DEFAULT = (2, 4, 5, 6, 7, 8, 9, 10)
-DD_DFE_DEFAULT = (3, 5, 6, 7, 8, 9, 10, 11)
-FINE_DEFAULT = (1, 1, 1, 1, 1, 1, 1, 1)
+DD_FFE_DEFAULT = (2, 4, 5, 6, 7, 8, 9, 7)
+DD_DFE_DEFAULT = (3, 5, 6, 7, 8, 9, 10, 8)
+FINE_DEFAULT = (0, 0, 0, 0, 0, 0, 0, 3)
 FINE_OFF = 15
 
 START_ROLLOFF = 0.15

@@ -200,7 +200,26 @@ def main():
     parser.add_argument("--agc-track", type=lambda text: int(text, 0), default=AGC_TRACK_RESET)
     parser.add_argument("--track-at", type=int, default=None,
                         help="T/2 count at which a track on command lands")
+    parser.add_argument("--handoff", action="store_true",
+                        help="run the float equalizer on a noiseless channel instead")
+    parser.add_argument("--schedule", default="cma:0,gated:6000,dd:8000,fine:14000",
+                        help="equalizer modes and the symbols where they start")
+    parser.add_argument("--steps", default="8,0,0,12", help="CMA, FFE DD, DFE DD and leakage "
+                        "fields of EQ_STEP")
+    parser.add_argument("--fine", type=int, default=0, help="FINE field of EQ_PHASE")
+    parser.add_argument("--span", type=int, default=32, help="pulse half-length of the channel")
+    parser.add_argument("--drift", type=float, default=50.0, help="ppm")
+    parser.add_argument("--esn0", type=float, default=None, help="dB, noiseless without")
+    parser.add_argument("--seeds", default="1", help="comma separated")
+    parser.add_argument("--fixed", action="store_true", help="the bit-accurate equalizer instead")
+    parser.add_argument("--start", default="rrc", choices=("rrc", "fitted"),
+                        help="FFE start taps, the RRC table or a least-squares fit")
+    parser.add_argument("--window", type=int, default=2000)
+    parser.add_argument("--jobs", type=int, default=2)
     args = parser.parse_args()
+    if args.handoff:
+        handoff(args)
+        return
 
     cases = []
     for prefix in args.cases:
@@ -245,6 +264,237 @@ def main():
         else:
             print(f"FAIL: {worst:.1f} dB is below {args.min_mer} dB")
         sys.exit(0 if worst >= args.min_mer else 1)
+
+
+def handoff(args):
+    from multiprocessing import Pool
+    from model import gen_case
+
+    steps = tuple(int(text) for text in args.steps.split(","))
+    rate = float(args.rates or "5")
+    jobs = [(gen_case.mod_code(args.mod), rate, args.drift, args.symbols, int(seed), args.span,
+             args.schedule, steps, args.fine, args.fixed, args.window, args.esn0, args.start)
+            for seed in args.seeds.split(",")]
+    worst = math.inf
+    with Pool(min(args.jobs, len(jobs))) as pool:
+        for job, (windows, wrong) in zip(jobs, pool.imap(handoff_run, jobs)):
+            late = windows[-1]
+            worst = min(worst, late)
+            print(f"{args.mod} seed {job[4]} {'fixed' if args.fixed else 'float'} "
+                  f"{args.schedule} steps {args.steps} fine {args.fine}: MER per "
+                  f"{args.window}: " + " ".join(f"{value:.2f}" for value in windows)
+                  + "; wrong " + " ".join(str(count) for count in wrong), flush=True)
+    if args.min_mer is not None:
+        print(f"{'PASS' if worst >= args.min_mer else 'FAIL'}: worst last window {worst:.2f} dB")
+        sys.exit(0 if worst >= args.min_mer else 1)
+
+
+# FLOAT EQUALIZER
+
+# Stream sample n of each rate plan sits at input sample a * n + b
+STREAM_TIME = {0: (0.5, -4.5), 1: (1.0, -9.0), 2: (2.0, -26.0)}
+EQ_MODES = {"freeze": 0, "cma": 1, "dd": 2, "gated": 3, "fine": 4}
+
+
+def exact_half_stream(signal, rate_plan, rate, count, span):
+    """T/2 stream of the design's filters and cubic Farrow at the exact symbol clock."""
+    stream, _ = farrow_stream(signal, rate_plan)
+    a, b = STREAM_TIME[rate_plan]
+    quarter = np.arange(4 * count) / 4.0
+    index = ((quarter - span) * 14e6 / rate - b) / a
+    base = np.floor(index).astype(int)
+    pick = [stream[np.clip(base + k, 0, len(stream) - 1)] for k in (-1, 0, 1, 2)]
+    quarter_values = lagrange(*pick, index - base)
+    lowpass = halfband_taps()
+    filtered = np.convolve(quarter_values, lowpass)[:len(quarter_values)]
+    return filtered[(len(lowpass) - 1) // 2::2]
+
+
+def parse_schedule(text):
+    """Mode phases as (mode, first symbol), from text such as cma:0,gated:6000,dd:8000."""
+    phases = []
+    for item in text.split(","):
+        name, first = item.split(":")
+        phases.append((EQ_MODES[name], int(first)))
+    return phases
+
+
+def mode_at(phases, n):
+    mode = phases[0][0]
+    for phase_mode, first in phases:
+        if n >= first:
+            mode = phase_mode
+    return mode
+
+
+class FloatEqualizer:
+    """The FFE and DFE of the datapath specification without rounding or saturation.
+
+    Taps are in units of 1.0, samples, errors and y on the common grid, decisions in levels.
+    """
+
+    def __init__(self, mod, start, cma_shift, ffe_shift, dfe_shift, leak_shift, fine_shift,
+                 anchor_shift=14):
+        from model.eq import cma_constants
+        from model.constellation import outer_level
+        self.modulus, self.cma_scale = cma_constants(mod)
+        self.outer = outer_level(mod)
+        self.ffe = np.array([complex(*tap) for tap in start]) / 2**22
+        self.dfe = np.zeros(16, dtype=complex)
+        self.line = np.zeros(16, dtype=complex)
+        self.decisions = np.zeros(16, dtype=complex)
+        self.newest = 0j
+        self.s = self.e_d = 0j
+        self.mu_s = self.mu_d = 0.0
+        self.shifts = (cma_shift, ffe_shift, dfe_shift, fine_shift)
+        self.leak = 2.0 ** -leak_shift if leak_shift is not None else 0.0
+        self.turn = 2.0 ** -anchor_shift if anchor_shift is not None else 0.0
+
+    def step(self, mid, ontime, mode):
+        """One job. Returns q and the decision."""
+        cma_shift, ffe_shift, dfe_shift, fine_shift = self.shifts
+        if mode != EQ_MODES["freeze"]:
+            self.ffe = (self.ffe * (1 - self.leak)
+                        - np.conj(self.line) * self.s * self.mu_s)
+            reference = self.ffe[8]
+            if reference.real and reference.imag and abs(reference.real) != abs(reference.imag):
+                sigma = 1 if (reference.real > 0) == (reference.imag > 0) else -1
+                tau = 1 if abs(reference.real) > abs(reference.imag) else -1
+                self.ffe = self.ffe * (1 - sigma * tau * 1j * self.turn)
+        if mode in (EQ_MODES["cma"], EQ_MODES["gated"]):
+            self.dfe[:] = 0
+        elif mode in (EQ_MODES["dd"], EQ_MODES["fine"]):
+            self.dfe = (self.dfe * (1 - self.leak)
+                        + 16 * np.conj(self.decisions) * self.e_d * self.mu_d)
+
+        line = np.concatenate([[ontime, mid], self.line[:15]])
+        self.line = line[:16]
+        self.decisions = np.concatenate([[self.newest], self.decisions[:15]])
+        y = np.dot(self.ffe, line[:16])
+        q = y - 512 * np.dot(self.dfe, self.decisions)
+        a = complex(min(max(2 * math.floor(q.real / 1024) + 1, -self.outer), self.outer),
+                    min(max(2 * math.floor(q.imag / 1024) + 1, -self.outer), self.outer))
+        e = q - 512 * a
+        e_cma = y * (abs(y) ** 2 - self.modulus) / 2.0 ** (self.cma_scale + 15)
+
+        fine = fine_shift if mode == EQ_MODES["fine"] else 0
+        self.e_d, self.mu_d = 0j, 0.0
+        if mode == EQ_MODES["cma"]:
+            self.s, self.mu_s = e_cma, 2.0 ** -(26 + cma_shift)
+        elif mode == EQ_MODES["gated"]:
+            self.s = complex(e.real if (e.real < 0) == (e_cma.real < 0) else 0.0,
+                             e.imag if (e.imag < 0) == (e_cma.imag < 0) else 0.0)
+            self.mu_s = 2.0 ** -(26 + ffe_shift)
+        elif mode in (EQ_MODES["dd"], EQ_MODES["fine"]):
+            self.s, self.mu_s = e, 2.0 ** -(26 + min(ffe_shift + fine, 15))
+            self.e_d, self.mu_d = e, 2.0 ** -(22 + min(dfe_shift + fine, 15))
+        else:
+            self.s, self.mu_s = 0j, 0.0
+        self.newest = a
+        return q, a
+
+
+def fitted_start_taps(mod, rate_ms, drift, span, symbols=6000, seed=99):
+    """16 FFE taps fitted by least squares to the sent symbols of a noiseless stream.
+
+    The reference tap weights the on-time interpolant four symbols back, as in the design.
+    """
+    from model import gen_case
+    from model.constellation import points
+
+    rs = rate_ms * 1e6
+    rate = rs * (1 + drift * 1e-6)
+    plan, _ = gen_case.rate_words(rs)
+    kept_span = gen_case.SPAN
+    gen_case.SPAN = span
+    try:
+        signal, sent_points, _ = gen_case.synthesize(rs, mod, symbols + 2 * span + 40,
+                                                     drift_ppm=drift, seed=seed)
+    finally:
+        gen_case.SPAN = kept_span
+    energy = np.mean(np.sum(points(mod).astype(float) ** 2, axis=1))
+    signal = signal / (2 ** (gen_case.ADC_W - 1) * 10 ** (-12.0 / 20))
+    half = exact_half_stream(signal, plan if plan != 3 else 1, rate, symbols, span)
+    half *= 512 * math.sqrt(energy)
+    ontime = half[0::2]
+    mid = np.concatenate([[0], half[1::2]])[:len(ontime)]
+    sent = (sent_points[:, 0] + 1j * sent_points[:, 1]) * 512.0
+    rows = [[value for k in range(8) for value in (ontime[n - k], mid[n - k])]
+            for n in range(200, symbols - 40)]
+    weights = np.linalg.lstsq(np.array(rows), sent[196:symbols - 44], rcond=None)[0]
+    return [(int(round(w.real * 2**22)), int(round(w.imag * 2**22))) for w in weights]
+
+
+def handoff_run(job):
+    """MER and wrong decisions per window of the float (or the bit-accurate) equalizer.
+
+    The channel is an RRC stream through the design's filters at the exact symbol clock,
+    noiseless unless esn0 is given. The steps are EQ_STEP fields and fine the FINE field.
+    """
+    from model import gen_case
+    from model.constellation import points
+    from model.eq import CMA_STEP_ADD, LEAK_ADD, START_TAPS, Equalizer, dd_steps, fine_shift
+    from model.slicer import slice_point
+
+    (mod, rate_ms, drift, count, seed, span, schedule, steps, fine, fixed, window, esn0,
+     start) = job
+    phases = parse_schedule(schedule)
+    rs = rate_ms * 1e6
+    rate = rs * (1 + drift * 1e-6)
+    plan, _ = gen_case.rate_words(rs)
+    kept_span = gen_case.SPAN
+    gen_case.SPAN = span
+    try:
+        signal, sent_points, _ = gen_case.synthesize(rs, mod, count + 2 * span + 40,
+                                                     drift_ppm=drift, esn0=esn0, seed=seed)
+    finally:
+        gen_case.SPAN = kept_span
+    energy = np.mean(np.sum(points(mod).astype(float) ** 2, axis=1))
+    signal = signal / (2 ** (gen_case.ADC_W - 1) * 10 ** (-12.0 / 20))
+    half = exact_half_stream(signal, plan if plan != 3 else 1, rate, count, span)
+    half *= 512 * math.sqrt(energy)
+    ontime = half[0::2]
+    mid = np.concatenate([[0], half[1::2]])[:len(ontime)]
+    sent = sent_points[:, 0] + 1j * sent_points[:, 1]
+
+    cma_shift, ffe_shift, dfe_shift, leak_shift = steps
+    step_word = (0x7000 << 16) | (leak_shift << 12) | (dfe_shift << 8) | (ffe_shift << 4) \
+        | cma_shift
+    taps = START_TAPS if start == "rrc" else fitted_start_taps(mod, rate_ms, drift, span)
+    if fixed:
+        eq = Equalizer(0)
+        eq.ffe = list(taps)
+    else:
+        leak = 6 + leak_shift + LEAK_ADD[mod] if leak_shift else None
+        eq = FloatEqualizer(mod, taps, cma_shift + CMA_STEP_ADD[mod],
+                            *dd_steps(step_word, mod), leak, fine_shift(fine, mod))
+    decisions, errors = [], []
+    for n in range(len(ontime) - 4):
+        mode = mode_at(phases, n)
+        if fixed:
+            x_mid = (int(round(mid[n].real)), int(round(mid[n].imag)))
+            x_on = (int(round(ontime[n].real)), int(round(ontime[n].imag)))
+            y, _ = eq.filter(x_mid, x_on, mode, step_word, mod=mod, eq_fine=fine)
+            q = eq.slicer_input(y)
+            a, err = slice_point(q[0], q[1], mod)
+            eq.finish(a, err, err, mod, 0)
+            q, a = complex(*q), complex(*a)
+        else:
+            q, a = eq.step(mid[n], ontime[n], mode)
+        decisions.append(a)
+        errors.append(abs(q - 512 * a) ** 2)
+
+    # Decision errors against the sent symbols at the best lag
+    decisions = np.array(decisions)
+    tail = slice(len(decisions) - 2000, len(decisions))
+    lag = max(range(0, 16), key=lambda shift: np.sum(
+        decisions[tail] == sent[tail.start - shift:tail.stop - shift]))
+    power = energy * 512**2
+    windows = [10 * math.log10(power / np.mean(errors[k:k + window]))
+               for k in range(0, len(errors) - window + 1, window)]
+    wrong = [int(np.sum(decisions[k:k + window] != sent[k - lag:k + window - lag]))
+             for k in range(lag, len(errors) - window + 1, window)]
+    return windows, wrong
 
 
 if __name__ == "__main__":

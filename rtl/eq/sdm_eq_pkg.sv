@@ -207,7 +207,7 @@ package sdm_eq_pkg;
       4'd7,
       4'd8,
       4'd9,
-      4'd10
+      4'd7
   };
   localparam logic [STEP_W-1:0] DFE_DD_DEFAULT[8] = '{
       4'd3,
@@ -217,9 +217,9 @@ package sdm_eq_pkg;
       4'd8,
       4'd9,
       4'd10,
-      4'd11
+      4'd8
   };
-  localparam logic [STEP_W-1:0] FINE_DEFAULT[8] = '{4'd1, 4'd1, 4'd1, 4'd1, 4'd1, 4'd1, 4'd1, 4'd1};
+  localparam logic [STEP_W-1:0] FINE_DEFAULT[8] = '{4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd3};
   localparam logic [STEP_W-1:0] FINE_OFF = 4'd15;
 
   function automatic logic [STEP_W-1:0] ffe_dd_step(logic [STEP_W-1:0] field, mod_e modulation);
