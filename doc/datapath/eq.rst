@@ -448,12 +448,12 @@ gives seeds 1 and 2 in 4,000-symbol windows, from runs such as::
      - Symbols 16,000 to 20,000
      - Symbols 24,000 to 28,000
      - First window at 50 dB
-   * - DD 8, 9 (the reset steps)
+   * - DD 8, 9 (the reset steps), over 60,000 symbols
      - 30.7, 30.5
      - 49.0, 48.9
      - 49.4, 49.4
      - 36,000, 40,000
-   * - The same, bit-accurate model
+   * - The same, bit-accurate model, over 60,000 symbols
      - 30.7, 30.5
      - 49.0, 48.8
      - 49.3, 49.4
@@ -483,6 +483,17 @@ gives seeds 1 and 2 in 4,000-symbol windows, from runs such as::
      - 48.8, 48.7
      - 50.0, 50.2
      - 20,000, 20,000
+   * - The defaults: GATED 7, 8 for 2,000, DD 7, 8, FINE r = 3 from
+       symbol 14,000
+     - 30.7, 30.5
+     - 48.9, 48.8
+     - 48.9, 49.0
+     - after 28,000
+   * - The same, bit-accurate model
+     - 30.7, 30.5
+     - 48.9, 48.7
+     - 48.8, 48.9
+     - after 28,000
 
 We find the following.
 
@@ -507,7 +518,7 @@ We find the following.
   brings the step back to 10, 11 reaches 50 dB within 20,000 symbols.
 
 The step that the noiseless channel wants is too large with noise. At
-38 dB (seeds 1 to 6, 26,000 or 30,000 symbols) the schedules below
+38 dB (seeds 1 to 8, 26,000 or 30,000 symbols) the schedules below
 either converge to 37.4 to 37.7 dB over their last 4,000 symbols or lose
 the constellation and read 30 dB. The least-squares bound of the FFE and
 DFE on this stream is 37.94 dB, so the equalizer adds -48 to -50 dB of
@@ -533,8 +544,8 @@ error where it converges, against its allocation of -50 dB.
      - 3 of 6
      - 37.54 to 37.63
    * - GATED 7, 8 for 2,000, DD 7, 8, FINE r = 3 from symbol 14,000
-     - 0 of 6
-     - 37.49 to 37.59
+     - 0 of 8
+     - 37.49 to 37.69
    * - DD 6, 7 alone, or through GATED for 2,000 or 4,000 symbols
      - 2 of 2, 1 of 4, 3 of 6
      -
@@ -548,12 +559,13 @@ energy-scaled shifts for the rest of TRACK. We therefore take, for
 symbols (``EQ_PHASE`` defaults GATED 125 and DWELL 375, in the recovery
 package). The other constellations keep their energy-scaled DD shifts
 with no gated and no fine phase (GATED and DWELL 0xFFF), because their
-CMA state leaves DD few wrong decisions. The 512-QAM values follow
-256-QAM and were not measured.
+CMA state leaves DD few wrong decisions. The 512-QAM values are the
+energy-scaled ones and were not measured.
 
-At these defaults the noiseless twin does not reach 50 dB within the
-run (see the figures below), so the 50 dB is met only by a schedule that
-is not safe at 38 dB. Start taps closer to
+At these defaults the noiseless twin reads 48.9 to 49.0 dB over symbols
+24,000 to 28,000 (48.8 to 48.9 dB in the bit-accurate model) and does
+not reach 50 dB within the run, so the 50 dB is met only by a schedule
+that is not safe at 38 dB. Start taps closer to
 the optimum would remove the slow modes instead. Taps fitted by least
 squares to a noiseless stream of another seed read 50.3 to 50.5 dB frozen, and
 DD from them alone reaches 53.0 dB within 3,000 symbols. Through 6,000
@@ -1074,7 +1086,7 @@ a reinit job.
        error components (computed from the records), and the steps in
        the last RAM 6 word follow the tables. The 256-QAM channel at 36
        dB ends at 33 dB or more.
-     - Pass, 35.2 dB, gate keeps 49 to 74%
+     - Pass, 35.5 dB, gate keeps 49 to 74%
 
 The reference reads the start taps, m_c and m_l from the tables of this
 document (``dv/eq/eq_spec.py``), not from the RTL, and so does the DD
