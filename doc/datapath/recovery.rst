@@ -152,21 +152,20 @@ channel's next job. The control decodes phase code 3 as full DD.
    * - Modulation
      - ``GATED`` default
      - ``DWELL`` default
-   * - QPSK to 128-QAM
+   * - QPSK to 512-QAM
      - 0xFFF (skipped)
      - 0xFFF (no fine phase)
-   * - 256-QAM to 1024-QAM
-     - 128 (2,048 symbols)
-     - 512 (8,192 symbols)
+   * - 1024-QAM
+     - 125 (2,000 symbols)
+     - 375 (6,000 symbols)
 
 The defaults are the tables ``GATED_DEFAULT`` and ``DWELL_DEFAULT`` of
-``sdm_recovery_pkg``. We gate only the dense constellations, whose CMA
-solution leaves the most wrong decisions at TRACK entry. The lengths are a
-starting point and not a measured optimum. They give the gated phase
-2,048 symbols and leave the DFE 8,192 symbols of full DD before the steps
-are lowered. Up to 128-QAM the CMA eye is open enough for full DD at once,
-and the modulation's own DD steps already meet the equalizer's
-allocation, so TRACK runs full DD throughout.
+``sdm_recovery_pkg``. The values come from the equalizer's handoff
+measurements on 1024-QAM (equalizer datapath specification, Handoff on
+1024-QAM), where full DD straight from CMA can lose the constellation and
+the gated phase avoids it. The other constellations need no gated phase,
+and their own DD steps already meet the equalizer's allocation, so TRACK
+runs full DD throughout. 512-QAM has not been measured.
 
 Normal operation
 ~~~~~~~~~~~~~~~~
@@ -899,8 +898,8 @@ with assertions on.
        re-acquisition after a phase hit (48 full DD, then fine) and one
        after divergence (32 gated again), for ``GATED`` 0xFFF, for
        ``DWELL`` 0xFFF, for a ``DWELL`` lowered below the count already
-       reached, and for the defaults of 128-QAM (full DD throughout) and
-       of 1024-QAM (2,048 gated, 8,192 full DD, then fine).
+       reached, and for the defaults of 512-QAM (full DD throughout) and
+       of 1024-QAM (2,000 gated, 6,000 full DD, then fine).
    * - ``recovery_random``, ``recovery_random_parity``
      - Random event streams on 8 and 12 channels (12,000 and 14,400 jobs)
        with reinits, flagged pairs, LOS bursts, configuration changes

@@ -38,8 +38,8 @@ EQ_GATED, EQ_FINE = 3, 4
 DD_GATED, DD_FULL, DD_FINE = range(3)
 PHASE_MODE = {DD_GATED: EQ_GATED, DD_FULL: EQ_DD, DD_FINE: EQ_FINE}
 PHASE_OFF = 0xFFF  # an EQ_PHASE field that turns its phase off
-GATED_DEFAULT = [PHASE_OFF] * 5 + [128] * 3  # units of 16 TRACK jobs, by modulation
-DWELL_DEFAULT = [PHASE_OFF] * 5 + [512] * 3
+GATED_DEFAULT = [PHASE_OFF] * 7 + [125]  # units of 16 TRACK jobs, by modulation
+DWELL_DEFAULT = [PHASE_OFF] * 7 + [375]
 
 # Held command kinds of the history word
 HELD_RESTART, HELD_FULL, HELD_TRACK_ON, HELD_TRACK_OFF = range(4)

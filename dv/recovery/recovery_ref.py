@@ -22,8 +22,8 @@ RESTART_TIMEOUT = 64
 MERGE_WINDOW = 64
 
 # EQ_PHASE defaults by modulation, units of 16 symbols
-GATED_DEFAULT = [PHASE_OFF] * 5 + [128] * 3
-DWELL_DEFAULT = [PHASE_OFF] * 5 + [512] * 3
+GATED_DEFAULT = [PHASE_OFF] * 7 + [125]
+DWELL_DEFAULT = [PHASE_OFF] * 7 + [375]
 
 CONTROL_RESET = dict(state=INIT, qualified=0, centre_load=0, centre=0, tau_default=0, eq_kept=0,
                      eq_phase=DD_GATED)

@@ -1030,15 +1030,15 @@ def scenario_eq_phase(rng, args):
     drivers.append(d)
     plans[d.ch] = [[(EQ_GATED, 16), (EQ_DD, 21), (EQ_FINE, None)]]
 
-    # The modulation's defaults, 2,048 and 8,192 symbols from 256-QAM up and off below
+    # The modulation's defaults, 2,000 and 6,000 symbols on 1024-QAM and off below
     d = Driver(30, dict(CFG, modulation=7), rng)
     d.push(reinit=1)
     d.to_lock()
-    for _ in range(2048 + 8192 + 20):
+    for _ in range(2000 + 6000 + 20):
         d.push()
     drivers.append(d)
-    plans[d.ch] = [[(EQ_GATED, 2048), (EQ_DD, 8192), (EQ_FINE, None)]]
-    d = Driver(31, dict(CFG, modulation=4), rng)
+    plans[d.ch] = [[(EQ_GATED, 2000), (EQ_DD, 6000), (EQ_FINE, None)]]
+    d = Driver(31, dict(CFG, modulation=6), rng)
     d.push(reinit=1)
     d.to_lock()
     for _ in range(60):

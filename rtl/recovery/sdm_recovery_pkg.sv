@@ -189,14 +189,14 @@ package sdm_recovery_pkg;
   // EQUALIZER PHASE DEFAULTS, UNITS OF 16 SYMBOLS
   function automatic logic [11:0] gated_default(input mod_e modulation);
     case (modulation)
-      MOD_QAM256, MOD_QAM512, MOD_QAM1024: return 12'd128;
+      MOD_QAM1024: return 12'd125;
       default: return PHASE_OFF;
     endcase
   endfunction
 
   function automatic logic [11:0] dwell_default(input mod_e modulation);
     case (modulation)
-      MOD_QAM256, MOD_QAM512, MOD_QAM1024: return 12'd512;
+      MOD_QAM1024: return 12'd375;
       default: return PHASE_OFF;
     endcase
   endfunction
