@@ -19,11 +19,11 @@ module sdm_recovery_decision
     output request_e                    o_send_kind
 );
 
-  history_word_t  h_r;
-  decision_info_t job2_r;
+  history_word_t  history;
+  decision_info_t job;
 
-  assign h_r = i_stage.history;
-  assign job2_r = i_stage.job;
+  assign history = i_stage.history;
+  assign job = i_stage.job;
 
   // Magnitude saturation
   logic [PHASE_W-1:0] magnitude_inc;
@@ -57,9 +57,9 @@ module sdm_recovery_decision
   control_word_t               control_next;
   logic                        rec_valid;
 
-  assign state = h_r.state;
+  assign state = history.state;
   assign in_loop = state == ST_ACQ || state == ST_NARROW || state == ST_TRACK;
-  assign timed = in_loop && !h_r.qualified;
+  assign timed = in_loop && !history.qualified;
   assign centre_sum = i_stage.coarse_freq + i_stage.addend + PHASE_W'(i_stage.carry);
   assign lock_lost = i_stage.mer_loss || i_stage.lock_fail;
   assign failure_event = ((state == ST_ACQ || state == ST_NARROW) && i_stage.car_starvation) ||
@@ -71,8 +71,8 @@ module sdm_recovery_decision
   // Raw events
   always_comb begin
     events = '0;
-    events[EVT_OVERFLOW] = job2_r.gap;
-    events[EVT_SAMPLE_PARITY] = job2_r.sparity;
+    events[EVT_OVERFLOW] = job.gap;
+    events[EVT_SAMPLE_PARITY] = job.sparity;
     events[EVT_SYMBOL_PARITY] = i_stage.symbol_parity;
     events[EVT_STARVATION] = i_stage.car_starvation;
     events[EVT_DIVERGENCE] = i_stage.eq_diverge;
@@ -82,7 +82,7 @@ module sdm_recovery_decision
     events[EVT_PHASE_HIT] = state == ST_TRACK && i_stage.phase_hit;
     events[EVT_CYCLE_SLIP] = state == ST_TRACK && i_stage.cycle_slip;
     events[EVT_QUAD_JUMP] = state == ST_TRACK && i_stage.quad_jump;
-    events[EVT_LEVEL_STEP] = job2_r.step;
+    events[EVT_LEVEL_STEP] = job.step;
 
     next_state = state;
     qualify = 1'b0;
@@ -97,33 +97,33 @@ module sdm_recovery_decision
 
     // Priority of the event table
     if (i_stage.symbol_parity) begin
-      if (!(state == ST_RESTART && h_r.full)) begin
+      if (!(state == ST_RESTART && history.full)) begin
         next_state = ST_RESTART;
         reenter = 1'b1;
         command = 1'b1;
         command_full = 1'b1;
       end
     end else if (state == ST_RESTART) begin
-      if (job2_r.restart) begin
-        next_state = h_r.full ? ST_INIT : ST_SETTLE;
-        relock = !h_r.full;
+      if (job.restart) begin
+        next_state = history.full ? ST_INIT : ST_SETTLE;
+        relock = !history.full;
       end else if (i_stage.restart_due) begin
         reenter = 1'b1;
         command = 1'b1;
-        command_full = h_r.full;
+        command_full = history.full;
       end
-    end else if (job2_r.sparity || i_stage.runaway) begin
+    end else if (job.sparity || i_stage.runaway) begin
       next_state = ST_RESTART;
       command = 1'b1;
     end else if (state == ST_HOLD) begin
-      if (!job2_r.los) begin
+      if (!job.los) begin
         next_state = ST_SETTLE;
         relock = 1'b1;
       end
-    end else if (job2_r.los) begin
+    end else if (job.los) begin
       next_state = ST_HOLD;
       events[EVT_LOS] = 1'b1;
-    end else if (job2_r.gap) begin
+    end else if (job.gap) begin
       next_state = ST_SETTLE;
       reenter = 1'b1;
       relock = in_loop;
@@ -133,11 +133,11 @@ module sdm_recovery_decision
       next_state = ST_SETTLE;
       reenter = 1'b1;
       relock = in_loop;
-    end else if (job2_r.step) begin
+    end else if (job.step) begin
       next_state = ST_SETTLE;
       reenter = 1'b1;
       level_step = 1'b1;
-      relock = in_loop && h_r.merge == '0;
+      relock = in_loop && history.merge == '0;
     end else if (state == ST_SETTLE) begin
       if (i_stage.settle_done) begin
         next_state = ST_ACQ;
@@ -152,7 +152,7 @@ module sdm_recovery_decision
       next_state = ST_NARROW;
     end else if (state == ST_NARROW && i_stage.lock_pass) begin
       next_state = ST_TRACK;
-    end else if (state == ST_TRACK && !h_r.qualified && mer_done) begin
+    end else if (state == ST_TRACK && !history.qualified && mer_done) begin
       if (i_stage.car_alias) begin
         events[EVT_ALIAS] = 1'b1;
         fail = 1'b1;
@@ -188,23 +188,23 @@ module sdm_recovery_decision
       .i_next_state  (next_state),
       .i_command     (command),
       .i_command_full(command_full),
-      .i_flagged     (job2_r.restart),
-      .i_held        (h_r.held),
-      .i_held_kind   (h_r.held_kind),
-      .i_sent        (h_r.sent),
+      .i_flagged     (job.restart),
+      .i_held        (history.held),
+      .i_held_kind   (history.held_kind),
+      .i_sent        (history.sent),
       .i_landed      (i_stage.landed),
       .o_pending     (pending),
       .o_pending_kind(pending_kind),
       .o_send        (send)
   );
 
-  assign merging = level_step && h_r.merge != '0;
+  assign merging = level_step && history.merge != '0;
 
   // Next history word
   always_comb begin
-    next = h_r;
+    next = history;
     next.state = next_state;
-    next.kept = (h_r.kept || qualify) && !i_stage.eq_diverge && next_state != ST_INIT;
+    next.kept = (history.kept || qualify) && !i_stage.eq_diverge && next_state != ST_INIT;
     next.merge = i_stage.merge_dec;
 
     if (next_state != state || reenter) begin
@@ -222,12 +222,12 @@ module sdm_recovery_decision
     end
 
     // The count holds at 1, so a timeout that loses to another event acts on the next job
-    if (timed && h_r.remaining > TIMER_W'(1)) begin
+    if (timed && history.remaining > TIMER_W'(1)) begin
       next.remaining = i_stage.remaining_dec;
     end
 
     if (load_now) begin
-      next.remaining = h_r.limit;
+      next.remaining = history.limit;
       next.load = LOAD_KEEP;
     end
 
@@ -235,14 +235,14 @@ module sdm_recovery_decision
       next.full = pending_kind == REQ_FULL;
     end
 
-    next.sent = send || (h_r.sent && !i_stage.landed);
+    next.sent = send || (history.sent && !i_stage.landed);
     next.held = pending && !send;
     next.held_kind = pending_kind;
     if (send) begin
-      next.landing = job2_r.icount + ICOUNT_W'(RESTART_LEAD);
+      next.landing = job.icount + ICOUNT_W'(RESTART_LEAD);
     end
 
-    if (next_state == ST_HOLD || job2_r.gap) begin
+    if (next_state == ST_HOLD || job.gap) begin
       next.gap = 1'b1;
     end
 
@@ -253,9 +253,9 @@ module sdm_recovery_decision
     if (merging) begin
       next.merge = '0;
       next.attempts = i_stage.attempts_dec;
-      next.negative = !h_r.negative;
-      if (!h_r.negative) next.magnitude = magnitude_dec;
-      if (h_r.doubled) begin
+      next.negative = !history.negative;
+      if (!history.negative) next.magnitude = magnitude_dec;
+      if (history.doubled) begin
         next.doublings = i_stage.doublings_dec;
         next.limit = i_stage.limit_half;
       end
@@ -278,13 +278,13 @@ module sdm_recovery_decision
           next.load = LOAD_COARSE;
         end else begin
           next.load = LOAD_STEP;
-          next.magnitude = (h_r.negative || i_stage.magnitude_zero) ? magnitude_inc : h_r.magnitude;
-          next.negative = !(h_r.negative || i_stage.magnitude_zero);
+          next.magnitude = (history.negative || i_stage.magnitude_zero) ? magnitude_inc : history.magnitude;
+          next.negative = !(history.negative || i_stage.magnitude_zero);
         end
       end
     end
 
-    next.qualified = next_state == ST_TRACK && (h_r.qualified || qualify);
+    next.qualified = next_state == ST_TRACK && (history.qualified || qualify);
     if (qualify) begin
       next.merge = '0;
       next.attempts = '0;
@@ -298,14 +298,14 @@ module sdm_recovery_decision
 
     // Equalizer phase
     if (next_state == ST_TRACK && state != ST_TRACK) begin
-      next.eq_phase = (h_r.kept || i_stage.gated_skip) ? DD_FULL : DD_GATED;
+      next.eq_phase = (history.kept || i_stage.gated_skip) ? DD_FULL : DD_GATED;
       next.phase_count = '0;
     end else if (next_state == ST_TRACK) begin
       next.phase_count = i_stage.phase_count_inc;
-      if (h_r.eq_phase == DD_GATED && i_stage.phase_done) begin
+      if (history.eq_phase == DD_GATED && i_stage.phase_done) begin
         next.eq_phase = DD_FULL;
         next.phase_count = '0;
-      end else if (h_r.eq_phase != DD_GATED && h_r.eq_phase != DD_FINE && i_stage.phase_done &&
+      end else if (history.eq_phase != DD_GATED && history.eq_phase != DD_FINE && i_stage.phase_done &&
                    !i_stage.dwell_never) begin
         next.eq_phase = DD_FINE;
       end
@@ -316,7 +316,7 @@ module sdm_recovery_decision
   always_comb begin
     control_next.state = next_state;
     control_next.qualified = next.qualified;
-    control_next.centre_load = load_now && h_r.load != LOAD_KEEP;
+    control_next.centre_load = load_now && history.load != LOAD_KEEP;
     control_next.centre = control_next.centre_load ? centre_sum : '0;
     control_next.tau_default = next.tau_default;
     control_next.kept = next.kept;
@@ -339,17 +339,17 @@ module sdm_recovery_decision
 `ifndef SYNTHESIS
   a_gated_only_fresh :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_valid && next_state == ST_TRACK && state != ST_TRACK && h_r.kept |->
+      i_valid && next_state == ST_TRACK && state != ST_TRACK && history.kept |->
       next.eq_phase == DD_FULL);
   a_kept_until_reset :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_valid && h_r.kept && next_state != ST_INIT && !i_stage.eq_diverge |-> next.kept);
+      i_valid && history.kept && next_state != ST_INIT && !i_stage.eq_diverge |-> next.kept);
   a_merge_window :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_valid |-> next.merge <= MERGE_W'(MERGE_WINDOW));
   a_step_not_failed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_valid && level_step |-> !fail && next.attempts <= h_r.attempts);
+      i_valid && level_step |-> !fail && next.attempts <= history.attempts);
   a_settle_before_acq :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_valid && next_state == ST_ACQ && state != ST_ACQ |-> state == ST_SETTLE);
