@@ -305,7 +305,8 @@ Global registers
      - ``EQ_STEP``
      - RW
      - Right shifts: bits 3:0 CMA step, 7:4 DD step of the FFE, 11:8 DD step
-       of the DFE, 15:12 leakage. Bits 31:16 ``TAP_BOUND``.
+       of the DFE, 15:12 leakage. Bits 31:16 ``TAP_BOUND``. A DD step field
+       of 0 selects the modulation's default. Reset 0x7000C008.
    * - 0x030
      - ``EQ_DIVERGE``
      - RW
@@ -355,6 +356,16 @@ Global registers
        ``COUNT``, the blocks of 16 symbols in a row that make a step (0
        turns the detector off). Reset 0x00026680 (+3.0 dB, -4.0 dB, 2
        blocks).
+   * - 0x058
+     - ``EQ_PHASE``
+     - RW
+     - The equalizer's DD phases after TRACK entry. Bits 11:0 ``GATED``
+       and bits 23:12 ``DWELL``, both in units of 16 symbols, and bits
+       27:24 ``FINE``, the extra right shift of both DD steps in the fine
+       phase. A field of 0 selects the modulation's default. All ones turns
+       the phase off: ``GATED`` 0xFFF skips the gated phase, ``DWELL``
+       0xFFF never steps down to the fine phase and ``FINE`` 15 adds no
+       shift. Reset 0.
 
 Reset values of the global registers not given above are listed in the
 register header ``include/sdm_regs.h`` and the register package
@@ -702,15 +713,25 @@ comes from such a table directly.
    * - ``EQ_ANCHOR.SHIFT``
      - 0 is resolved by the equalizer at issue (``sdm_eq_pkg``), 14 for
        every modulation today.
+   * - ``EQ_PHASE.GATED`` and ``EQ_PHASE.DWELL``
+     - A field of 0 is resolved by the recovery controller for every job
+       (``sdm_recovery_pkg``, table in the datapath specification).
+   * - ``EQ_PHASE.FINE``
+     - 0 is resolved by the equalizer at issue (``sdm_eq_pkg``).
+   * - ``EQ_STEP`` DD steps (bits 7:4 and 11:8)
+     - 0 is resolved by the equalizer at issue (``sdm_eq_pkg``), with a
+       step scaled to the constellation's energy.
    * - AGC target, CMA modulus, PD gain, outer levels, lock-detector and
        drift thresholds
      - No register. Constant tables of the AGC, equalizer, carrier and
        monitor packages.
 
-``TAU``, ``RING_W`` and ``EQ_ANCHOR`` are resolved where they are used
-rather than at apply. The configuration does not change between applies,
-so the effect is the same, and each table stays with the unit whose
-datapath specification gives it.
+``TAU``, ``RING_W``, ``EQ_ANCHOR`` and ``EQ_PHASE`` are resolved where
+they are used rather than at apply. The configuration does not change
+between applies, so the effect is the same, and each table stays with the
+unit whose datapath specification gives it. The two global registers could
+not be resolved at apply in any case, because one value serves channels of
+every modulation.
 
 The following settings have one reset value for every constellation,
 because the unit already scales its input by the modulation or because
@@ -726,13 +747,14 @@ the field is relative.
   spacings.
 * ``OCC``: the radius is in level spacings, and the check is off at reset.
 
-``EQ_STEP`` is the exception. Every gradient of the equalizer scales with
-the mean symbol energy on the common grid, which is 2 for QPSK, 170 for
-256-QAM and 682 for 1024-QAM in odd-level units. One set of shifts
-therefore adapts QPSK about 85 times (19 dB) slower than 256-QAM and
-1024-QAM 4 times faster. The register is global, so its defaults cannot be
-resolved at a channel's apply, and it has no per-modulation default yet.
-Its reset value was chosen on 256-QAM.
+``EQ_STEP`` needs more care, because every gradient of the equalizer
+scales with the mean symbol energy on the common grid (2 for QPSK, 170 for
+256-QAM and 682 for 1024-QAM in odd-level units). One DD shift would adapt
+QPSK about 85 times (19 dB) slower than 256-QAM and 1024-QAM 4 times
+faster. The equalizer therefore moves the CMA and leakage shifts by
+constants of the modulation, and its DD step fields reset to 0, which
+selects each modulation's own step. The reset value 0x7000C008 thus serves
+every constellation.
 
 Applying configuration
 ~~~~~~~~~~~~~~~~~~~~~~

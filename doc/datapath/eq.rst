@@ -132,27 +132,28 @@ The new taps depend on the job's mode (``i_eq_mode``).
    * - Mode
      - FFE
      - DFE
-   * - ``EQ_CMA``
+   * - ``EQ_CMA``, ``EQ_GATED``
      - ``w = sat(w - lk(w) - dw + t, 24)``
      - 0
-   * - ``EQ_DD``
+   * - ``EQ_DD``, ``EQ_FINE``
      - ``w = sat(w - lk(w) - dw + t, 24)``
      - ``b = sat(b - lk(b) + db, 24)``
    * - ``EQ_FREEZE``
      - held
      - held
 
-The DFE is off in CMA. Its taps are cleared and written back as zero on
-every CMA job, so taps from an earlier DD phase never come back after a
-CMA phase. In FREEZE the DFE keeps whatever taps it has, which are zero if
-the previous mode was CMA.
+The DFE is off in CMA and GATED. Its taps are cleared and written back as
+zero on every such job, so taps from an earlier DD phase never come back
+after a CMA phase. In FREEZE the DFE keeps whatever taps it has, which are
+zero if the previous mode was CMA or GATED. The mode codes are those of
+``sdm_pkg::eq_mode_e``, and a job with any other code must not be issued.
 
 The turn t anchors the phase of the FFE. Turning every FFE tap by an angle
 and the carrier phase by its negative leaves the output unchanged, so
 nothing else restores that common rotation. LMS and the carrier loop both
 integrate the same phase error, and without the turn the rotation random
 walks between them. A bias in either then spins the taps while the carrier
-integrator holds a false frequency. In ``EQ_CMA`` and ``EQ_DD`` every job
+integrator holds a false frequency. In every mode but ``EQ_FREEZE`` each job
 turns the whole FFE vector by about 2^-s rad towards the nearest multiple
 of 90 degrees of the reference tap, so the common rotation moves into the
 carrier loop. The DFE is not turned, and a FREEZE job never turns.
@@ -220,18 +221,39 @@ The job stores the errors that symbol n+1 will use.
      - ``max(min(c + m_c, 15), 0)``
      - 0
      - 0
+   * - ``EQ_GATED``
+     - gated e_ffe
+     - f
+     - 0
+     - 0
    * - ``EQ_DD``
      - e_ffe
-     - bits 7:4
+     - f
      - e
-     - bits 11:8
+     - g
+   * - ``EQ_FINE``
+     - e_ffe
+     - ``min(f + r, 15)``
+     - e
+     - ``min(g + r, 15)``
    * - ``EQ_FREEZE``
      - 0
      - 0
      - 0
      - 0
 
-Here c is ``EQ_STEP`` bits 3:0. The CMA shift and the leakage shift move
+Here c is ``EQ_STEP`` bits 3:0. The DD shifts f and g are ``EQ_STEP`` bits
+7:4 and 11:8, and a field of 0 selects the modulation's default below. The
+fine shift r comes from the ``FINE`` field of ``EQ_PHASE`` (bits 27:24,
+port ``i_eq_fine``). A value of 0 selects the modulation's default, 1 to
+14 are used as r, and 15 gives r = 0. Both are resolved per job from the
+fields sampled at issue.
+
+The gated error keeps each real component of e_ffe only where its sign
+bit equals the sign bit of the same component of e_cma, and is 0
+elsewhere (zero counts as positive). This is the stop-and-go rule with
+the CMA error as the blind error. Both errors are in the FFE frame, and
+e_cma is computed from y in every mode. The CMA shift and the leakage shift move
 by constants of the channel's modulation, and a negative m_c gives a
 larger CMA step.
 
@@ -266,6 +288,55 @@ larger CMA step.
    * - 1024-QAM
      - 4
      - 0
+
+The DD defaults grow with the constellation's mean energy E as
+round(log2(E / 170)), from 8 and 9 on 256-QAM, so every constellation
+adapts in DD at the speed that the reset shifts give on 256-QAM. 1024-QAM
+is the exception. Its DD phase runs three shifts faster than that (7 and
+8) so that the slow tap modes converge within the measurement window, and
+its fine phase brings both shifts to the energy-scaled 10 and 11 (see
+Handoff on 1024-QAM). The other constellations have no fine step.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 31 23 23 23
+
+   * - Modulation
+     - Default f
+     - Default g
+     - Default r
+   * - QPSK
+     - 2
+     - 3
+     - 0
+   * - 16-QAM
+     - 4
+     - 5
+     - 0
+   * - 32-QAM
+     - 5
+     - 6
+     - 0
+   * - 64-QAM
+     - 6
+     - 7
+     - 0
+   * - 128-QAM
+     - 7
+     - 8
+     - 0
+   * - 256-QAM
+     - 8
+     - 9
+     - 0
+   * - 512-QAM
+     - 9
+     - 10
+     - 0
+   * - 1024-QAM
+     - 7
+     - 8
+     - 3
 
 The errors and regressors are on the common grid, so the gradient, and
 with it the speed of every update, scales with the constellation's mean
@@ -331,6 +402,175 @@ modulation (``sdm_pkg::mod_e``).
 
 R is round(2^18 E|a|^4 / E|a|^2) over the constellation's points in level
 units, which is the CMA modulus on the common grid. S is round(log2 R) - 13.
+
+Phases
+~~~~~~
+
+The recovery controller chooses the mode of every job. An equalizer that
+starts from its reset values adapts in CMA until the channel enters
+TRACK. TRACK then runs the gated phase, full DD, and the fine phase once
+the taps have settled, with the phase lengths of ``EQ_PHASE``
+(``recovery.rst``). A re-acquisition that keeps the equalizer holds its
+taps in FREEZE and resumes in full DD.
+
+* The gated phase uses the DD step of the FFE but drops every error
+  component that the CMA error contradicts, so a decision that CMA left
+  wrong moves the taps less often. The DFE stays off because its
+  regressors are those decisions.
+* The fine phase lowers the gradient noise of the DD steps by the shift r.
+
+Handoff on 1024-QAM
+^^^^^^^^^^^^^^^^^^^
+
+The float twin must reach 50 dB on a noiseless 1024-QAM channel through
+CMA, the handoff and DD. The twin's equalizer
+(``FloatEqualizer`` in ``dv/model/twin.py``) is the datapath of this
+section without rounding or saturation, anchor and leakage included. It
+runs on an RRC stream (roll-off 0.15, 50 ppm of timing drift, no carrier
+offset) through the design's rate-plan filter, cubic Farrow and
+decimating halfband at the exact symbol clock, with the carrier held at
+zero and the RRC start taps. The pulse is cut at 32 symbols either side
+because the generator's usual 16 leave a floor of 49.1 dB. CMA runs for
+the first 6,000 symbols at the reset CMA step (12 with m_c), and
+``--fixed`` runs the bit-accurate model on the same stream. The table
+gives seeds 1 and 2 in 4,000-symbol windows, from runs such as::
+
+    python3 dv/model/twin.py --handoff --mod qam1024 --seeds 1,2 --window 4000 \
+        --symbols 30000 --schedule cma:0,gated:6000,dd:8000,fine:18000 \
+        --steps 8,6,7,12 --fine 4
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 15 15 15 15
+
+   * - Schedule after CMA (DD shifts f and g)
+     - Symbols 0 to 4,000 (CMA)
+     - Symbols 16,000 to 20,000
+     - Symbols 24,000 to 28,000
+     - First window at 50 dB
+   * - DD 8, 9 (the reset steps), over 60,000 symbols
+     - 30.7, 30.5
+     - 49.0, 48.9
+     - 49.4, 49.4
+     - 36,000, 40,000
+   * - The same, bit-accurate model, over 60,000 symbols
+     - 30.7, 30.5
+     - 49.0, 48.8
+     - 49.3, 49.4
+     - 40,000, 44,000
+   * - DD 10, 11
+     - 30.7, 30.5
+     - 48.2, 48.1
+     - 48.6, 48.6
+     - after 28,000
+   * - DD 7, 8
+     - 30.7, 30.5
+     - 49.2, 49.0
+     - 49.8, 49.8
+     - after 28,000
+   * - DD 6, 7
+     - 30.7, 30.5
+     - lost, 48.6
+     - lost, 49.1
+     - after 28,000
+   * - GATED 6, 7 for 2,000, DD 6, 7, FINE r = 4 from symbol 18,000
+     - 30.7, 30.5
+     - 48.9, 48.8
+     - 50.1, 50.3
+     - 20,000, 20,000
+   * - The same, bit-accurate model
+     - 30.7, 30.5
+     - 48.8, 48.7
+     - 50.0, 50.2
+     - 20,000, 20,000
+   * - The defaults: GATED 7, 8 for 2,000, DD 7, 8, FINE r = 3 from
+       symbol 14,000
+     - 30.7, 30.5
+     - 48.9, 48.8
+     - 48.9, 49.0
+     - after 28,000
+   * - The same, bit-accurate model
+     - 30.7, 30.5
+     - 48.9, 48.7
+     - 48.8, 48.9
+     - after 28,000
+
+We find the following.
+
+* The handoff is not at fault. The CMA state is at 30.5 to 30.7 dB on
+  both seeds, and DD at the reset steps makes no wrong decision after its
+  first 2,000 symbols.
+* The fixed point is not at fault either. The bit-accurate model stays
+  within 0.25 dB of the twin in every window (50.47 and 50.14 dB against
+  50.72 and 50.37 dB over symbols 56,000 to 60,000 with DD 8, 9).
+* The convergence of DD is the cause. The least-squares bound of the
+  16-tap FFE with the 16-tap DFE on this stream is 70.2 dB (50.2 dB for
+  the FFE alone), but DD at the reset steps reads 48.2 dB over its
+  symbols 2,000 to 6,000 and then gains about 0.2 dB per 4,000. The slow
+  tap modes are those of the roll-off band, where the T/2 input has
+  little power. Turning leakage off gains 0.1 to 0.2 dB, and smaller DD
+  steps are slower still. Without noise a smaller step even loses MER
+  (FINE r = 2 on DD 10, 11 took 47.5 dB down to 46.2 dB), which we have
+  not traced further.
+* A larger DD step converges sooner, but DD started at 6, 7 from the CMA
+  state lost the constellation on seed 1. Started through 2,000 gated
+  symbols at the same step, both seeds converged, and a fine phase that
+  brings the step back to 10, 11 reaches 50 dB within 20,000 symbols.
+
+The step that the noiseless channel wants is too large with noise. At
+38 dB (seeds 1 to 8, 26,000 or 30,000 symbols) the schedules below
+either converge to 37.4 to 37.7 dB over their last 4,000 symbols or lose
+the constellation and read 30 dB. The least-squares bound of the FFE and
+DFE on this stream is 37.94 dB, so the equalizer adds -48 to -50 dB of
+error where it converges, against its allocation of -50 dB.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 20 20
+
+   * - Schedule after CMA at 38 dB
+     - Runs lost
+     - Converged, dB
+   * - DD 8, 9, FINE r = 2 from symbol 10,000 or 14,000
+     - 0 of 6
+     - 37.49 to 37.60
+   * - GATED 8, 9 for 2,000, DD 8, 9, FINE r = 2 from symbol 14,000
+     - 0 of 4
+     - 37.48 to 37.56
+   * - DD 10, 11, FINE r = 1 from symbol 14,000 or 16,000
+     - 0 of 6
+     - 37.40 to 37.65
+   * - DD 7, 8, FINE r = 3 from symbol 14,000
+     - 3 of 6
+     - 37.54 to 37.63
+   * - GATED 7, 8 for 2,000, DD 7, 8, FINE r = 3 from symbol 14,000
+     - 0 of 8
+     - 37.49 to 37.69
+   * - DD 6, 7 alone, or through GATED for 2,000 or 4,000 symbols
+     - 2 of 2, 1 of 4, 3 of 6
+     -
+
+The gated phase is what makes a faster DD step safe at the handoff. DD
+7, 8 lost half of its runs without it and none with it, while at 8, 9
+it costs nothing and gains nothing. The fine phase gains nothing we can
+measure at 38 dB within these runs, but it brings 1024-QAM back to the
+energy-scaled shifts for the rest of TRACK. We therefore take, for
+1024-QAM, DD 7, 8 with 2,000 gated symbols and r = 3 after 6,000 DD
+symbols (``EQ_PHASE`` defaults GATED 125 and DWELL 375, in the recovery
+package). The other constellations keep their energy-scaled DD shifts
+with no gated and no fine phase (GATED and DWELL 0xFFF), because their
+CMA state leaves DD few wrong decisions. The 512-QAM values are the
+energy-scaled ones and were not measured.
+
+At these defaults the noiseless twin reads 48.9 to 49.0 dB over symbols
+24,000 to 28,000 (48.8 to 48.9 dB in the bit-accurate model) and does
+not reach 50 dB within the run, so the 50 dB is met only by a schedule
+that is not safe at 38 dB. Start taps closer to
+the optimum would remove the slow modes instead. Taps fitted by least
+squares to a noiseless stream of another seed read 50.3 to 50.5 dB frozen, and
+DD from them alone reaches 53.0 dB within 3,000 symbols. Through 6,000
+CMA symbols they converged on one run of six (53.2 dB), and the others
+stayed at 30 dB, which we have not traced.
 
 Start taps
 ~~~~~~~~~~
@@ -480,8 +720,8 @@ Divergence is declared on a job when either of the following holds.
   multipliers whose magnitude is above ``TAP_BOUND`` (``EQ_STEP`` bits
   31:16).
 * The error power ``trunc(sr^2 + si^2, 16)`` of the stored error s has been
-  above the limit (``EQ_DIVERGE`` bits 15:0) on N consecutive CMA or DD
-  jobs, N being ``EQ_DIVERGE`` bits 31:16. N = 0 turns this check off. The
+  above the limit (``EQ_DIVERGE`` bits 15:0) on N consecutive jobs that
+  are not FREEZE jobs, N being ``EQ_DIVERGE`` bits 31:16. N = 0 turns this check off. The
   count saturates at 65535, is cleared by a job at or below the limit, and
   is held by FREEZE jobs.
 
@@ -587,9 +827,14 @@ and ``BACK_LAT`` = 6 (e to e_ffe).
      - 1
      - 0
      - ``EQ_ANCHOR`` bit 8, ``SPIKE``.
+   * - ``i_eq_fine``
+     - in
+     - 4
+     - 0
+     - ``EQ_PHASE`` bits 27:24, ``FINE``.
    * - ``i_eq_mode``
      - in
-     - 2
+     - 3
      - 4
      - Mode from the recovery controller.
    * - ``o_y_valid``, ``o_y``
@@ -626,7 +871,8 @@ and ``BACK_LAT`` = 6 (e to e_ffe).
      - out
      - 1 each
      - W6
-     - ``EQ_DD`` record flag (the job's mode is ``EQ_DD``), parity error
+     - ``EQ_DD`` record flag (the job's mode is ``EQ_GATED``, ``EQ_DD`` or
+       ``EQ_FINE``), parity error
        on one of the job's reads, divergence event.
    * - ``i_inject_arm``, ``i_inject_ram``, ``i_inject_ch``
      - in
@@ -786,8 +1032,9 @@ a reinit job.
      - Pass
    * - ``eq_divergence``
      - A weak channel whose centre tap rises past ``TAP_BOUND``, a QPSK
-       channel fed lone mid impulses in DD whose odd taps fall below
-       ``-TAP_BOUND``, and a DC step on a converged channel with a power
+       channel whose centre tap a strong stream first lowers to 0.4 and
+       whose odd taps lone mid impulses in DD then pull below
+       ``-TAP_BOUND`` (the centre tap stays inside it), and a DC step on a converged channel with a power
        limit of 1 for 5 symbols and a 3-job FREEZE inside the step.
        Divergence is raised on each, the power one within 48 symbols of the
        step, and the next job filters with tap 8 alone and has no DFE
@@ -830,9 +1077,20 @@ a reinit job.
      - The committed ``rtl/eq/sdm_eq_start_pkg.sv`` equals the output of
        ``scripts/gen_eq_start_taps.py``.
      - Pass
+   * - ``eq_phases``
+     - 5 channels (QPSK, 16-, 64-, 256- and 1024-QAM) through CMA,
+       GATED, DD and FINE, with DD fields of 0 and programmed, ``FINE``
+       at 0, 3, 14 and 15, and a CMA and a FREEZE job among them. The
+       ``EQ_DD`` flag is set exactly on GATED, DD and FINE jobs, no GATED
+       job has a DFE output, the gate keeps between 10% and 90% of the
+       error components (computed from the records), and the steps in
+       the last RAM 6 word follow the tables. The 256-QAM channel at 36
+       dB ends at 33 dB or more.
+     - Pass, 35.5 dB, gate keeps 49 to 74%
 
 The reference reads the start taps, m_c and m_l from the tables of this
-document (``dv/eq/eq_spec.py``), not from the RTL. All eleven run with
+document (``dv/eq/eq_spec.py``), not from the RTL, and so does the DD
+default table. All twelve run with
 ``python3 dv/run_tests.py --list dv/eq/tests.txt``, the two converge
 tests in about 60 s and the others in under 20 s each. Every other test
 runs with ``SHIFT`` at 0, so the default turn is compared bit for bit in
