@@ -711,6 +711,24 @@ so the alias check at qualification would again see a biased estimate.
 Loading the start taps at the first ACQ job instead of at reset has the
 same fault and also throws away the convergence of SETTLE.
 
+The offset also costs MER in TRACK, because the FFE has to move its
+passband by the offset, and the roll-off band is where it learns slowest
+(see Handoff on 1024-QAM). In the float twin on 256-QAM at 1 Msym/s and
+30 dB, with the carrier removed exactly after the FFE, 0.3 Rs of offset
+takes the MER over symbols 12,000 to 14,000 from 29.71 and 29.82 dB to
+28.50 and 28.58 dB (seeds 3 and 4, DD from symbol 6,000). Start taps
+moved to the offset (``w[k] e^(j pi f (k - 8))`` with f the offset in
+units of Rs, ``--start shifted``) read 29.74 and 29.79 dB, so the loss
+is the start and not the offset itself::
+
+    python3 dv/model/twin.py --handoff --mod qam256 --rates 1 --seeds 3,4 \
+        --window 2000 --symbols 14000 --esn0 30 --schedule cma:0,dd:6000 \
+        --steps 8,0,0,12 --offset 0.3 --start shifted
+
+Moved start taps need the offset when the taps are reset, a complex turn
+of each start tap, and a new rule for the coarse estimator, which must
+not see taps that depend on its own estimate. They are not built.
+
 Divergence
 ~~~~~~~~~~
 

@@ -212,8 +212,11 @@ def main():
     parser.add_argument("--esn0", type=float, default=None, help="dB, noiseless without")
     parser.add_argument("--seeds", default="1", help="comma separated")
     parser.add_argument("--fixed", action="store_true", help="the bit-accurate equalizer instead")
-    parser.add_argument("--start", default="rrc", choices=("rrc", "fitted"),
-                        help="FFE start taps, the RRC table or a least-squares fit")
+    parser.add_argument("--start", default="rrc", choices=("rrc", "fitted", "shifted"),
+                        help="FFE start taps: the RRC table, a least-squares fit, or the RRC "
+                        "table moved to the carrier offset")
+    parser.add_argument("--offset", type=float, default=0.0,
+                        help="carrier offset in units of Rs, removed exactly after the FFE")
     parser.add_argument("--window", type=int, default=2000)
     parser.add_argument("--jobs", type=int, default=2)
     args = parser.parse_args()
@@ -273,7 +276,8 @@ def handoff(args):
     steps = tuple(int(text) for text in args.steps.split(","))
     rate = float(args.rates or "5")
     jobs = [(gen_case.mod_code(args.mod), rate, args.drift, args.symbols, int(seed), args.span,
-             args.schedule, steps, args.fine, args.fixed, args.window, args.esn0, args.start)
+             args.schedule, steps, args.fine, args.fixed, args.window, args.esn0, args.start,
+             args.offset)
             for seed in args.seeds.split(",")]
     worst = math.inf
     with Pool(min(args.jobs, len(jobs))) as pool:
@@ -350,8 +354,8 @@ class FloatEqualizer:
         self.leak = 2.0 ** -leak_shift if leak_shift is not None else 0.0
         self.turn = 2.0 ** -anchor_shift if anchor_shift is not None else 0.0
 
-    def step(self, mid, ontime, mode):
-        """One job. Returns q and the decision."""
+    def step(self, mid, ontime, mode, carrier=1.0):
+        """One job, with z = carrier * y. Returns q and the decision."""
         cma_shift, ffe_shift, dfe_shift, fine_shift = self.shifts
         if mode != EQ_MODES["freeze"]:
             self.ffe = (self.ffe * (1 - self.leak)
@@ -371,10 +375,11 @@ class FloatEqualizer:
         self.line = line[:16]
         self.decisions = np.concatenate([[self.newest], self.decisions[:15]])
         y = np.dot(self.ffe, line[:16])
-        q = y - 512 * np.dot(self.dfe, self.decisions)
+        q = carrier * y - 512 * np.dot(self.dfe, self.decisions)
         a = complex(min(max(2 * math.floor(q.real / 1024) + 1, -self.outer), self.outer),
                     min(max(2 * math.floor(q.imag / 1024) + 1, -self.outer), self.outer))
         e = q - 512 * a
+        e_ffe = e * np.conj(carrier)
         e_cma = y * (abs(y) ** 2 - self.modulus) / 2.0 ** (self.cma_scale + 15)
 
         fine = fine_shift if mode == EQ_MODES["fine"] else 0
@@ -382,11 +387,11 @@ class FloatEqualizer:
         if mode == EQ_MODES["cma"]:
             self.s, self.mu_s = e_cma, 2.0 ** -(26 + cma_shift)
         elif mode == EQ_MODES["gated"]:
-            self.s = complex(e.real if (e.real < 0) == (e_cma.real < 0) else 0.0,
-                             e.imag if (e.imag < 0) == (e_cma.imag < 0) else 0.0)
+            self.s = complex(e_ffe.real if (e_ffe.real < 0) == (e_cma.real < 0) else 0.0,
+                             e_ffe.imag if (e_ffe.imag < 0) == (e_cma.imag < 0) else 0.0)
             self.mu_s = 2.0 ** -(26 + ffe_shift)
         elif mode in (EQ_MODES["dd"], EQ_MODES["fine"]):
-            self.s, self.mu_s = e, 2.0 ** -(26 + min(ffe_shift + fine, 15))
+            self.s, self.mu_s = e_ffe, 2.0 ** -(26 + min(ffe_shift + fine, 15))
             self.e_d, self.mu_d = e, 2.0 ** -(22 + min(dfe_shift + fine, 15))
         else:
             self.s, self.mu_s = 0j, 0.0
@@ -437,7 +442,7 @@ def handoff_run(job):
     from model.slicer import slice_point
 
     (mod, rate_ms, drift, count, seed, span, schedule, steps, fine, fixed, window, esn0,
-     start) = job
+     start, offset) = job
     phases = parse_schedule(schedule)
     rs = rate_ms * 1e6
     rate = rs * (1 + drift * 1e-6)
@@ -446,7 +451,8 @@ def handoff_run(job):
     gen_case.SPAN = span
     try:
         signal, sent_points, _ = gen_case.synthesize(rs, mod, count + 2 * span + 40,
-                                                     drift_ppm=drift, esn0=esn0, seed=seed)
+                                                     offset=offset * rs, drift_ppm=drift,
+                                                     esn0=esn0, seed=seed)
     finally:
         gen_case.SPAN = kept_span
     energy = np.mean(np.sum(points(mod).astype(float) ** 2, axis=1))
@@ -460,7 +466,15 @@ def handoff_run(job):
     cma_shift, ffe_shift, dfe_shift, leak_shift = steps
     step_word = (0x7000 << 16) | (leak_shift << 12) | (dfe_shift << 8) | (ffe_shift << 4) \
         | cma_shift
-    taps = START_TAPS if start == "rrc" else fitted_start_taps(mod, rate_ms, drift, span)
+    if start == "fitted":
+        taps = fitted_start_taps(mod, rate_ms, drift, span)
+    elif start == "shifted":
+        # The RRC taps moved to the carrier offset, which the FFE sees ahead of the rotator
+        taps = [(round(w_r * math.cos(math.pi * offset * (k - 8))),
+                 round(w_r * math.sin(math.pi * offset * (k - 8))))
+                for k, (w_r, _) in enumerate(START_TAPS)]
+    else:
+        taps = START_TAPS
     if fixed:
         eq = Equalizer(0)
         eq.ffe = list(taps)
@@ -480,13 +494,14 @@ def handoff_run(job):
             eq.finish(a, err, err, mod, 0)
             q, a = complex(*q), complex(*a)
         else:
-            q, a = eq.step(mid[n], ontime[n], mode)
+            phase = 2 * math.pi * offset * rs * (n - 4 - span) / rate
+            q, a = eq.step(mid[n], ontime[n], mode, complex(math.cos(phase), -math.sin(phase)))
         decisions.append(a)
         errors.append(abs(q - 512 * a) ** 2)
 
     # Decision errors against the sent symbols at the best lag
     decisions = np.array(decisions)
-    tail = slice(len(decisions) - 2000, len(decisions))
+    tail = slice(max(len(decisions) - 2000, len(decisions) // 2), len(decisions))
     lag = max(range(0, 16), key=lambda shift: np.sum(
         decisions[tail] == sent[tail.start - shift:tail.stop - shift]))
     power = energy * 512**2
