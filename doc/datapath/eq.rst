@@ -1105,13 +1105,23 @@ a reinit job.
        the last RAM 6 word follow the tables. The 256-QAM channel at 36
        dB ends at 33 dB or more.
      - Pass, 35.5 dB, gate keeps 49 to 74%
+   * - ``eq_twin_1024``
+     - The float twin on 1024-QAM at 38 dB (seeds 7 and 8) through CMA
+       and the 1024-QAM phase defaults (Handoff on 1024-QAM). The last
+       4,000 of 26,000 symbols read 37 dB or more.
+     - Pass, 37.38 and 37.53 dB
+   * - ``eq_twin_noiseless``
+     - The same without noise (seeds 1 and 2, 30,000 symbols), 50 dB or
+       more.
+     - Known issue, 48.93 and 49.02 dB
 
 The reference reads the start taps, m_c and m_l from the tables of this
 document (``dv/eq/eq_spec.py``), not from the RTL, and so does the DD
-default table. All twelve run with
+default table. All fourteen run with
 ``python3 dv/run_tests.py --list dv/eq/tests.txt``, the two converge
-tests in about 60 s and the others in under 20 s each. Every other test
-runs with ``SHIFT`` at 0, so the default turn is compared bit for bit in
+tests in about 60 s and the others in under 30 s each on an idle
+machine. Every other testbench test runs with ``SHIFT`` at 0, so the
+default turn is compared bit for bit in
 all of them. Five one-line faults, each applied to
 a copy of the RTL (``EQ_FILELIST`` and ``EQ_BUILD`` point the script at
 it), are caught: the leakage rounding, the DFE reset after divergence, the
