@@ -711,6 +711,24 @@ so the alias check at qualification would again see a biased estimate.
 Loading the start taps at the first ACQ job instead of at reset has the
 same fault and also throws away the convergence of SETTLE.
 
+The offset also costs MER in TRACK, because the FFE has to move its
+passband by the offset, and the roll-off band is where it learns slowest
+(see Handoff on 1024-QAM). In the float twin on 256-QAM at 1 Msym/s and
+30 dB, with the carrier removed exactly after the FFE, 0.3 Rs of offset
+takes the MER over symbols 12,000 to 14,000 from 29.71 and 29.82 dB to
+28.50 and 28.58 dB (seeds 3 and 4, DD from symbol 6,000). Start taps
+moved to the offset (``w[k] e^(j pi f (k - 8))`` with f the offset in
+units of Rs, ``--start shifted``) read 29.74 and 29.79 dB, so the loss
+is the start and not the offset itself::
+
+    python3 dv/model/twin.py --handoff --mod qam256 --rates 1 --seeds 3,4 \
+        --window 2000 --symbols 14000 --esn0 30 --schedule cma:0,dd:6000 \
+        --steps 8,0,0,12 --offset 0.3 --start shifted
+
+Moved start taps need the offset when the taps are reset, a complex turn
+of each start tap, and a new rule for the coarse estimator, which must
+not see taps that depend on its own estimate. They are not built.
+
 Divergence
 ~~~~~~~~~~
 
@@ -1087,13 +1105,23 @@ a reinit job.
        the last RAM 6 word follow the tables. The 256-QAM channel at 36
        dB ends at 33 dB or more.
      - Pass, 35.5 dB, gate keeps 49 to 74%
+   * - ``eq_twin_1024``
+     - The float twin on 1024-QAM at 38 dB (seeds 7 and 8) through CMA
+       and the 1024-QAM phase defaults (Handoff on 1024-QAM). The last
+       4,000 of 26,000 symbols read 37 dB or more.
+     - Pass, 37.38 and 37.53 dB
+   * - ``eq_twin_noiseless``
+     - The same without noise (seeds 1 and 2, 30,000 symbols), 50 dB or
+       more.
+     - Known issue, 48.93 and 49.02 dB
 
 The reference reads the start taps, m_c and m_l from the tables of this
 document (``dv/eq/eq_spec.py``), not from the RTL, and so does the DD
-default table. All twelve run with
+default table. All fourteen run with
 ``python3 dv/run_tests.py --list dv/eq/tests.txt``, the two converge
-tests in about 60 s and the others in under 20 s each. Every other test
-runs with ``SHIFT`` at 0, so the default turn is compared bit for bit in
+tests in about 60 s and the others in under 30 s each on an idle
+machine. Every other testbench test runs with ``SHIFT`` at 0, so the
+default turn is compared bit for bit in
 all of them. Five one-line faults, each applied to
 a copy of the RTL (``EQ_FILELIST`` and ``EQ_BUILD`` point the script at
 it), are caught: the leakage rounding, the DFE reset after divergence, the
