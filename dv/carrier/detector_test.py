@@ -137,7 +137,8 @@ def check_exact(result, table, pd_active, pd_err, dd_err, label):
               f"mod {table[index, 3]}: expected {int(active[index])}/{err[index]}, "
               f"seen {int(pd_active[index])}/{pd_err[index]}")
     nonzero = (table[:, 4] != 0) & (table[:, 5] != 0)
-    expected = model.dd_model(table[nonzero, 0], table[nonzero, 1], table[nonzero, 4], table[nonzero, 5])
+    expected = model.dd_model(table[nonzero, 0], table[nonzero, 1], table[nonzero, 4], table[nonzero, 5],
+                              table[nonzero, 3])
     wrong_dd = np.flatnonzero(expected != dd_err[nonzero])
     result.check(wrong_dd.size == 0, f"{label}: DD o_err equals the specified arithmetic "
                  f"({wrong_dd.size} of {int(nonzero.sum())} differ)")

@@ -132,10 +132,14 @@ def slice_points(q, name):
     return dec_i + 1j * dec_q
 
 
+DD_FLOOR = {"qpsk": 2, "qam16": 2, "qam32": 2, "qam64": 5, "qam128": 10, "qam256": 21,
+            "qam512": 41, "qam1024": 85}
+
+
 def dd_output(q, name):
-    """Im(q / a) with a the decision, equation (3) of Kim, Cho and Choi."""
+    """Im(q / a) with a the decision, equation (3) of Kim, Cho and Choi, the norm floored."""
     decision = slice_points(q, name)
-    return (q * np.conj(decision)).imag / np.abs(decision) ** 2
+    return (q * np.conj(decision)).imag / np.maximum(np.abs(decision) ** 2, DD_FLOOR[name])
 
 
 # LINEAR RANGE

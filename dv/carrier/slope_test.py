@@ -23,11 +23,11 @@ SPEC_SLOPES = {
     "qpsk": (1.00, 24.0, 1.00),
     "qam16": (0.250, 14.4, 1.00),
     "qam32": (0.200, 9.68, 1.00),
-    "qam64": (0.170, 8.48, 1.00),
-    "qam128": (0.0983, 6.03, 1.00),
-    "qam256": (0.133, 5.10, 0.973),
-    "qam512": (0.111, 1.33, 0.748),
-    "qam1024": (0.127, 1.38, 0.304),
+    "qam64": (0.170, 8.48, 0.962),
+    "qam128": (0.0983, 6.03, 0.975),
+    "qam256": (0.133, 5.10, 0.941),
+    "qam512": (0.111, 1.33, 0.720),
+    "qam1024": (0.127, 1.38, 0.290),
 }
 
 
@@ -67,7 +67,8 @@ def reference(rng):
             q_i, q_q = on_grid(q)
             _, pd = model.pd_model(q_i, q_q, np.full(q_i.size, DEFAULT_TAU_ACQ[mod]), np.full(q_i.size, mod))
             decision = decisions(q_i, q_q, name)
-            dd = model.dd_model(q_i, q_q, decision.real.astype(np.int64), decision.imag.astype(np.int64))
+            dd = model.dd_model(q_i, q_q, decision.real.astype(np.int64), decision.imag.astype(np.int64),
+                                mod)
             cpd = np.array([detector.run(int(a), int(b), mod, weights)[1] for a, b in zip(q_i, q_q)])
             outputs.append((pd, cpd, dd))
         found[name] = [slope(outputs[0][k], outputs[1][k]) for k in range(3)]

@@ -47,6 +47,7 @@ module tb_carrier_detectors;
       .i_q_q  (q_q),
       .i_dec_i(dec_i),
       .i_dec_q(dec_q),
+      .i_mod  (mod_e'(modulation)),
       .o_valid(dd_valid),
       .o_err  (dd_err)
   );

@@ -132,6 +132,8 @@ def check_model(result):
                  f"points (15, 11), (13, 13), (15, 9) have powers {powers}, active {[bool(flag) for flag in active]}")
     entries = [model.dd_entry(1, 1), model.dd_entry(31, 31)]
     result.check(entries == [(2, 1, 32768), (1922, 11, 34916)], f"DD entries (n, x, m) {entries}")
+    floored = [model.dd_entry(1, 3, model.DD_FLOOR[7]), model.dd_entry(7, 7, model.DD_FLOOR[7])]
+    result.check(floored == [(85, 7, 49345), (98, 7, 42799)], f"1024-QAM DD entries (n, x, m) {floored}")
     mantissas = [model.dd_entry(i, q)[2] for i in range(1, 32, 2) for q in range(1, 32, 2)]
     result.check(min(mantissas) >= 2**15 and max(mantissas) < 2**16,
                  f"DD mantissas from {min(mantissas)} to {max(mantissas)}")

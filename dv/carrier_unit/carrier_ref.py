@@ -74,8 +74,11 @@ def pd_detector(q_i, q_q, tau, mod):
     return active, err if active else 0
 
 
-def recip_entry(mag_i, mag_q):
-    norm = mag_i * mag_i + mag_q * mag_q
+DD_FLOOR = (2, 2, 2, 5, 10, 21, 41, 85)
+
+
+def recip_entry(mag_i, mag_q, mod):
+    norm = max(mag_i * mag_i + mag_q * mag_q, DD_FLOOR[mod])
     exponent = (norm - 1).bit_length()
     return ((1 << (16 + exponent)) + norm) // (2 * norm), exponent
 
@@ -87,9 +90,9 @@ def dd_fold(level):
     return mag if mag & 1 else mag - 1
 
 
-def dd_detector(q_i, q_q, dec_i, dec_q):
+def dd_detector(q_i, q_q, dec_i, dec_q, mod):
     cross = q_q * dec_i - q_i * dec_q
-    mantissa, exponent = recip_entry(dd_fold(dec_i), dd_fold(dec_q))
+    mantissa, exponent = recip_entry(dd_fold(dec_i), dd_fold(dec_q), mod)
     return sat(rnd(cross * mantissa, 11 + exponent), 16)
 
 
@@ -312,7 +315,7 @@ class CarrierModel:
             detector = job["acq_det"]
         ring_w = job.get("ring_weight", 0) or DEFAULT_RING_W[mod]
         if detector == DET_DD:
-            active, err = True, dd_detector(q[0], q[1], dec[0], dec[1])
+            active, err = True, dd_detector(q[0], q[1], dec[0], dec[1], mod)
         elif detector == DET_CPD:
             active, err = cpd_detector(q[0], q[1], mod, ring_w)
         else:

@@ -50,6 +50,7 @@ module tb_carrier_unit_detectors;
       .i_q_q  (q_q),
       .i_dec_i(dec_i),
       .i_dec_q(dec_q),
+      .i_mod  (modulation),
       .o_valid(dd_valid),
       .o_err  (dd_err)
   );

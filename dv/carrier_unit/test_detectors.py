@@ -81,7 +81,7 @@ def main():
     for number, (row, pd, dd, cpd) in enumerate(zip(rows, pd_out, dd_out, cpd_out)):
         q_i, q_q, tau, mod, dec_i, dec_q, weights = row
         want_pd = ref.pd_detector(q_i, q_q, tau, mod)
-        want_dd = ref.dd_detector(q_i, q_q, dec_i, dec_q)
+        want_dd = ref.dd_detector(q_i, q_q, dec_i, dec_q, mod)
         want_cpd = ref.cpd_detector(q_i, q_q, mod, weights)
         if pd != want_pd or dd != want_dd or cpd != want_cpd:
             errors += 1

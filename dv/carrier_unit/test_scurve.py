@@ -33,7 +33,8 @@ def float_detector(z, mod, detector, tau, ring_w):
         return np.array([a for a, _ in pairs]), np.array([e for _, e in pairs]) / 8192
     if detector == 2:
         dec = np.array([complex(*ref.slicer(int(v.real), int(v.imag), mod)) for v in z])
-        return np.ones(len(z), bool), np.imag(z / (dec * 512))
+        norm = np.maximum(np.abs(dec) ** 2, ref.DD_FLOOR[mod])
+        return np.ones(len(z), bool), np.imag(z * np.conj(dec)) / (512 * norm)
     if tau == 0:
         tau = ref.DEFAULT_TAU[mod][0] / 1024
     active = np.abs(z) ** 2 > (np.round(tau * 1024) / 2) ** 2

@@ -21,19 +21,26 @@ def pd_detector(q_i, q_q, tau, mod):
     return active, err if active else 0
 
 
-def dd_reciprocal(mag_i, mag_q):
-    """(exponent, mantissa) of the table entry for odd magnitudes."""
-    mag_i -= 1 - (mag_i & 1)
-    mag_q -= 1 - (mag_q & 1)
-    norm = mag_i * mag_i + mag_q * mag_q
+# Floor of the DD norm by MOD, an eighth of the mean symbol energy in level units
+DD_FLOOR = (2, 2, 2, 5, 10, 21, 41, 85)
+
+
+def reciprocal(norm):
     exponent = (norm - 1).bit_length()  # ceil(log2(norm))
     mantissa = ((1 << (16 + exponent)) + norm) // (2 * norm)
     return exponent, mantissa
 
 
-def dd_detector(q_i, q_q, dec_i, dec_q):
+def dd_reciprocal(mag_i, mag_q, floor=0):
+    """(exponent, mantissa) of the table entry for odd magnitudes, the norm raised to the floor."""
+    mag_i -= 1 - (mag_i & 1)
+    mag_q -= 1 - (mag_q & 1)
+    return reciprocal(max(mag_i * mag_i + mag_q * mag_q, floor))
+
+
+def dd_detector(q_i, q_q, dec_i, dec_q, floor=0):
     cross = q_q * dec_i - q_i * dec_q
-    exponent, mantissa = dd_reciprocal(abs(dec_i), abs(dec_q))
+    exponent, mantissa = dd_reciprocal(abs(dec_i), abs(dec_q), floor)
     return sat(rnd(cross * mantissa, 11 + exponent), ERR_W)
 
 

@@ -1,6 +1,6 @@
 import math
 
-from model.carrier import cpd_detector, dd_detector, pd_detector, ring_weights_default
+from model.carrier import DD_FLOOR, cpd_detector, dd_detector, pd_detector, ring_weights_default
 from model.fixed import rnd, sat, trunc, wrap
 
 GEAR_ACQ, GEAR_NARROW, GEAR_TRACK = 0, 1, 2
@@ -125,7 +125,8 @@ class CarrierLoop:
             gear = GEAR_ACQ
         choice, tau = self.detector(gear, cfg)
         if choice == DET_DD:
-            active, det = True, dd_detector(q[0], q[1], decision[0], decision[1])
+            active, det = True, dd_detector(q[0], q[1], decision[0], decision[1],
+                                            DD_FLOOR[cfg["mod"]])
         elif choice == DET_CPD:
             weights = cfg["ring_w"] or ring_weights_default(cfg["mod"])
             active, det = cpd_detector(q[0], q[1], cfg["mod"], weights)

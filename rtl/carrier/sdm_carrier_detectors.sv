@@ -106,6 +106,7 @@ module sdm_carrier_detectors
       .i_q_q  (q_q),
       .i_dec_i(i_dec_i),
       .i_dec_q(i_dec_q),
+      .i_mod  (i_set.modulation),
       .o_valid(dd_valid),
       .o_err  (dd_err)
   );

@@ -175,6 +175,28 @@ package sdm_carrier_pkg;
     return CPD_LIMIT[modulation];
   endfunction
 
+  // DD NORM FLOOR PER MODULATION, NORMS 2, 2, 2, 5, 10, 21, 41 AND 85
+  localparam logic [DD_EXP_W-1:0] DD_FLOOR_EXP[8] = '{
+      4'd1,
+      4'd1,
+      4'd1,
+      4'd3,
+      4'd4,
+      4'd5,
+      4'd6,
+      4'd7
+  };
+  localparam logic [DD_MANT_W-1:0] DD_FLOOR_MANT[8] = '{
+      16'd32768,
+      16'd32768,
+      16'd32768,
+      16'd52429,
+      16'd52429,
+      16'd49932,
+      16'd51150,
+      16'd49345
+  };
+
   // DEFAULT RING WEIGHTS, FOR A PROGRAMMED ZERO
   function automatic ring_weights_t default_ring_weight(mod_e modulation);
     return modulation == MOD_QAM512 ? 32'h1111_1118 : 32'h2222_2228;

@@ -1,4 +1,4 @@
-// Decision-directed phase detector normalized by the decision power.
+// Decision-directed phase detector normalized by the decision power, floored per modulation.
 module sdm_dd_detector
   import sdm_pkg::*;
   import sdm_carrier_pkg::*;
@@ -10,6 +10,7 @@ module sdm_dd_detector
     input  logic signed [DATA_W-1:0] i_q_q,
     input  logic signed [ DEC_W-1:0] i_dec_i,
     input  logic signed [ DEC_W-1:0] i_dec_q,
+    input  mod_e                     i_mod,
     output logic                     o_valid,
     output logic signed [PERR_W-1:0] o_err
 );
@@ -51,6 +52,8 @@ module sdm_dd_detector
   logic [DD_EXP_W-1:0] exponent;
   logic [DD_MANT_W-1:0] mantissa_r;
   logic [DD_EXP_W-1:0] exponent_r;
+  logic [DD_MANT_W-1:0] floor_mantissa_r;
+  logic [DD_EXP_W-1:0] floor_exponent_r;
 
   sdm_dd_recip_rom u_recip (
       .i_index   ({fold(i_dec_i), fold(i_dec_q)}),
@@ -59,21 +62,32 @@ module sdm_dd_detector
   );
 
   always_ff @(posedge i_clk) begin
-    term_q_r   <= TERM_W'(i_q_q) * TERM_W'(i_dec_i);
-    term_i_r   <= TERM_W'(i_q_i) * TERM_W'(i_dec_q);
+    term_q_r <= TERM_W'(i_q_q) * TERM_W'(i_dec_i);
+    term_i_r <= TERM_W'(i_q_i) * TERM_W'(i_dec_q);
     mantissa_r <= mantissa;
     exponent_r <= exponent;
+    floor_mantissa_r <= DD_FLOOR_MANT[i_mod];
+    floor_exponent_r <= DD_FLOOR_EXP[i_mod];
   end
 
-  // IMAGINARY PART OF Q CONJ(A)
+  // IMAGINARY PART OF Q CONJ(A) AND NORM FLOOR
+  // The norm is below the floor exactly when its exponent is smaller, or equal
+  // with a larger mantissa, because distinct norms never share a rounded
+  // mantissa. The table therefore needs no norm field.
   logic signed [DD_CROSS_W-1:0] cross_r;
   logic [DD_MANT_W-1:0] mantissa_d_r;
   logic [DD_EXP_W-1:0] exponent_d_r;
+  logic below_floor;
+
+  always_comb begin
+    below_floor = exponent_r < floor_exponent_r ||
+        (exponent_r == floor_exponent_r && mantissa_r > floor_mantissa_r);
+  end
 
   always_ff @(posedge i_clk) begin
     cross_r      <= term_q_r - term_i_r;
-    mantissa_d_r <= mantissa_r;
-    exponent_d_r <= exponent_r;
+    mantissa_d_r <= below_floor ? floor_mantissa_r : mantissa_r;
+    exponent_d_r <= below_floor ? floor_exponent_r : exponent_r;
   end
 
   // RECIPROCAL MULTIPLY PARTS
