@@ -1,5 +1,4 @@
 #!/usr/bin/env python3
-"""DD tracking with no carrier offset at the reset gains: jitter and mean loop frequency."""
 import os
 import sys
 
