@@ -20,8 +20,15 @@ LOCK_THRESHOLD = (134217728, 35651584, 9961472, 35782656, 9994240, 35790848, 999
 # Drift detector by MOD: phase bound BIAS / 512 rad, decision energy bounds
 DRIFT_ELOW = (0, 128, 256, 512, 1016, 2040, 4080, 8176)
 DRIFT_EHIGH = (65535, 512, 1000, 2304, 4280, 9456, 17416, 38064)
+DRIFT_OUTER = (False, False, True, False, False, False, False, False)  # outer decision needed
 TANGENT_BITS = 27
 ENERGY_BITS = 16
+
+# Lag detector: averages over 2^LAG_SHIFT jobs, phase bound LAG / 2048 rad
+LAG_SHIFT = 6
+LAG_BOUND = (255, 143, 86, 61, 39, 29, 19, 14)
+LAG_RISE_SHIFT = 5  # power average above twice the long-term mean
+SURGE_SHIFT = 4  # power average above 4 times the long-term mean
 
 
 def round_half_up(value):
@@ -82,6 +89,9 @@ class Monitor:
         self.window_fourth = [0, 0]  # G
         self.window_tangent = [0, 0]  # C
         self.window_energy = [0, 0]  # E
+        self.window_outer = [False, False]
+        self.lag_tangent = 0  # M
+        self.lag_energy = 0  # N
         self.lock_sum = 0  # F
         self.clean = False
         self.outer = 0
@@ -110,6 +120,7 @@ class Monitor:
         x = min(err[0] ** 2 + err[1] ** 2, X_MAX)
 
         # MER
+        average_before = self.average
         self.average = self.average - (self.average >> 6) + x
         power = max(self.average - 32, 0)
         mer = max(mer_reference(cfg["mod"]) - decibels(power), 0)
@@ -165,6 +176,7 @@ class Monitor:
             self.window_fourth[window] += term >> 5
             self.window_tangent[window] = wrap(self.window_tangent[window] + tangent, TANGENT_BITS)
             self.window_energy[window] = (self.window_energy[window] + energy) % (1 << ENERGY_BITS)
+            self.window_outer[window] = self.window_outer[window] or outer
             if self.jobs % 32 == end:
                 unlocked = self.window_fourth[window] > -(threshold_lock + (threshold_lock >> 1))
                 if unlocked and ((ratio and self.window_sum[window] > (ratio * self.long_term) >> 11)
@@ -177,7 +189,20 @@ class Monitor:
                 self.window_fourth[window] = 0
                 self.window_tangent[window] = 0
                 self.window_energy[window] = 0
-        if (hit or drift) and track and lock_before:
+                self.window_outer[window] = False
+
+        # Lag detector
+        lag = False
+        if track:
+            self.lag_tangent += tangent - (self.lag_tangent >> LAG_SHIFT)
+            self.lag_energy += energy - (self.lag_energy >> LAG_SHIFT)
+            limit = LAG_BOUND[mod] * (self.lag_energy >> 2)
+            risen = average_before << LAG_RISE_SHIFT > self.long_term
+            surge = average_before << SURGE_SHIFT > self.long_term
+            lag = surge or (risen and not -limit <= self.lag_tangent <= limit)
+        else:
+            self.lag_tangent = self.lag_energy = 0
+        if (hit or drift or lag) and track and lock_before:
             events.add("PHASE_HIT")
         if track:
             self.long_term = min(self.long_term - (self.long_term >> 12)
@@ -203,7 +228,7 @@ class Monitor:
             self.armed = False
 
         return {"mer": mer, "mer_ok": ok, "mer_low": low, "qualified": self.lock,
-                "lock_pass": lock_pass, "lock_fail": lock_fail, "drift": drift,
+                "lock_pass": lock_pass, "lock_fail": lock_fail, "drift": drift, "lag": lag,
                 "occupancy": self.occupancy, "occ_update": occ_update, "events": events,
                 "slips": self.slips, "quad_jumps": self.jumps}
 
@@ -217,6 +242,7 @@ class Monitor:
         return (tangent > bound or tangent < -bound
                 or energy < DRIFT_ELOW[mod]
                 or energy > DRIFT_EHIGH[mod]
+                or (DRIFT_OUTER[mod] and not self.window_outer[window])
                 or power > self.long_term >> 3
                 or (power > self.long_term >> 5 and (tangent > quarter or tangent < -quarter)))
 
