@@ -1,5 +1,5 @@
 from model.carrier_loop import CarrierLoop
-from model.eq import EQ_DD, Equalizer
+from model.eq import DD_MODES, Equalizer
 from model.monitor import Monitor
 from model.recovery import Recovery, event_word, recovery_cfg
 from model.samplepath import SamplePath
@@ -13,6 +13,7 @@ RUNAWAY_BIT = 1 << 11  # of the on-time tsnap
 GLOBAL_RESET = {"stats_window": 4096, "timing_loop": 0x02585026, "eq_step": 0x7000C988,
                 "eq_diverge": 0x01004000, "agc_loop": 0x4CEEE, "hit_detect": 0x0002202A,
                 "agc_track": 0x00000000, "eq_anchor": 0x00000000, "level_step": 0x00026680,
+                "eq_phase": 0x00000000,
                 "profiles": (0x16430861, 0x16440C81, 0x16430861, 0x16430861)}
 
 FREQ_LIMIT_RESET = 0x199A  # 350 kHz in input-rate units
@@ -178,7 +179,8 @@ class Channel:
         # Equalizer, rotator, slicer and carrier loop
         y, centre = self.equalizer.filter((mid["i"], mid["q"]), (ontime["i"], ontime["q"]),
                                           ctl["eq_mode"], g["eq_step"], reinit,
-                                          g["eq_anchor"], s["mod"])
+                                          g["eq_anchor"], s["mod"],
+                                          eq_fine=(g["eq_phase"] >> 24) & 0xF)
         z = self.carrier.derotate(y, centre, carrier_cfg, reinit)
         q = self.equalizer.slicer_input(z)
         decision, err = slice_point(q[0], q[1], s["mod"])
@@ -203,7 +205,7 @@ class Channel:
                   "cycle_slip": "CYCLE_SLIP" in found, "quad_jump": "QUAD_JUMP" in found,
                   "alias": loop["alias"], "loop_freq": loop["loop_freq"],
                   "coarse_freq": loop["coarse_freq"]}
-        decision_out = self.recovery.decide(pair, inputs, s["recovery"])
+        decision_out = self.recovery.decide(pair, inputs, s["recovery"], g["eq_phase"], s["mod"])
         command = decision_out["command"]
         if decision_out["request"] is not None:
             self.requests.append((len(self.records), decision_out["request"]))
@@ -221,7 +223,7 @@ class Channel:
         record = {"eq_i": q[0], "eq_q": q[1], "dec_i": decision[0], "dec_q": decision[1],
                   "err_i": err[0], "err_q": err[1], "ch": self.ch, "valid": decision_out["valid"],
                   "carrier_lock": decision_out["carrier_lock"],
-                  "timing_lock": ontime["timing_lock"], "eq_dd": ctl["eq_mode"] == EQ_DD,
+                  "timing_lock": ontime["timing_lock"], "eq_dd": ctl["eq_mode"] in DD_MODES,
                   "gap": decision_out["gap"], "cycle_slip": "CYCLE_SLIP" in found,
                   "quad_jump": "QUAD_JUMP" in found, "invalidate": decision_out["invalidate"]}
         self.records.append(record)

@@ -742,18 +742,26 @@ def test_eq_growth():
         check(6 + 15 + eq.LEAK_ADD[mod] <= 27, f"leakage shift of modulation {mod} above 27")
 
     # Stored steps of CMA, DD and FREEZE jobs
-    def stored(eq_step, mode, mod):
+    def stored(eq_step, mode, mod, eq_fine=0):
         unit = eq.Equalizer()
-        unit.filter((500, -200), (700, 300), mode, eq_step, mod=mod)
+        unit.filter((500, -200), (700, 300), mode, eq_step, mod=mod, eq_fine=eq_fine)
         unit.finish((1, 1), (40, -30), (20, 10), mod, 0)
         return unit.mu_s, unit.mu_d
 
     for _ in range(400):
         eq_step, mod = int(rng.integers(0, 2**32)), int(rng.integers(8))
-        c, f, g = eq_step & 15, (eq_step >> 4) & 15, (eq_step >> 8) & 15
+        c = eq_step & 15
         check(stored(eq_step, eq.EQ_CMA, mod) == (max(min(c + CMA_GROWTH[mod], 15), 0), 0),
               f"CMA step of EQ_STEP 0x{eq_step:08X} on modulation {mod}")
-        check(stored(eq_step, eq.EQ_DD, mod) == (f, g), f"DD steps of EQ_STEP 0x{eq_step:08X} on modulation {mod}")
+        check(stored(eq_step, eq.EQ_DD, mod) == eq.dd_steps(eq_step, mod),
+              f"DD steps of EQ_STEP 0x{eq_step:08X} on modulation {mod}")
+        check(stored(eq_step, eq.EQ_GATED, mod) == (eq.dd_steps(eq_step, mod)[0], 0),
+              f"GATED steps of EQ_STEP 0x{eq_step:08X} on modulation {mod}")
+        eq_fine = int(rng.integers(16))
+        shift = eq.fine_shift(eq_fine, mod)
+        check(stored(eq_step, eq.EQ_FINE, mod, eq_fine)
+              == tuple(min(step + shift, 15) for step in eq.dd_steps(eq_step, mod)),
+              f"FINE steps of EQ_STEP 0x{eq_step:08X}, FINE {eq_fine} on modulation {mod}")
         check(stored(eq_step, eq.EQ_FREEZE, mod) == (0, 0), f"FREEZE steps on modulation {mod}")
     for eq_step, mod, want in ((0x0000000E, 7, 15), (0x0000000B, 7, 15), (0x0000000A, 7, 14),
                                (0x0000000D, 6, 15), (0x0000000F, 5, 15), (0x00000008, 7, 12),
