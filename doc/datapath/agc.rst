@@ -537,10 +537,13 @@ Cycle n is n cycles after the job enters. A multiply whose full product
 is wider than 24 bits is split over two cycles. The narrower operand is cut
 into a signed high half and an unsigned low half of 8 bits, both products
 are registered, and the next cycle forms the shifted sum, which is the
-exact product. The 24-bit gain is the exception, because its products with
+exact product. There are two exceptions. The 24-bit gain's products with
 d_i and v_q were already cut into two 12-bit parts whose sum carries the
-rounding of y. The stages that shift by a loop or normalizing shift hold a
-barrel shifter and a saturation but no adder.
+rounding of y. The AGC product g24 * e_agc cuts e_agc into four 4-bit
+parts (the top one signed), because its 25 x 8 half products missed
+575 MHz in the full design, and cycle 17 adds the four parts. The stages
+that shift by a loop or normalizing shift hold a barrel shifter and a
+saturation but no adder.
 
 .. list-table::
    :header-rows: 1
@@ -588,7 +591,7 @@ barrel shifter and a saturation but no adder.
    * - 15
      - Normalization of the three errors. p_n - h_up and p_n - h_down.
    * - 16
-     - g24 times the two halves of e_agc. Phase and gain steps shifted.
+     - g24 times the four parts of e_agc. Phase and gain steps shifted.
        Block sums updated.
    * - 17
      - g24 * e_agc. p and c updated. Block verdict.

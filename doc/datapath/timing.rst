@@ -441,9 +441,9 @@ Pipeline
 ~~~~~~~~
 
 Every multiply whose full product is wider than 24 bits is split over two
-cycles. The narrower operand is cut into a high and a low part, both
-products are registered, and the next cycle adds them with the high one
-shifted. The sum is exact, so every result is the one of the steps above.
+cycles. The narrower operand is cut into parts, the part products are
+registered, and the next cycle adds them, each shifted to its place. The
+sum is exact, so every result is the one of the steps above.
 
 .. list-table::
    :header-rows: 1
@@ -457,7 +457,7 @@ shifted. The sum is exact, so every result is the one of the steps above.
      - tap at bit 8
    * - Horner steps
      - 23 x 16 (mu)
-     - mu at bit 8
+     - mu in four 4-bit parts
    * - Farrow scale
      - 23 x 17 (``FARROW_SIXTH``)
      - 42 x 2^10 + 683
@@ -465,9 +465,14 @@ shifted. The sum is exact, so every result is the one of the steps above.
      - 16 (M) x 17
      - M at bit 8
 
-The Horner and scale products are cut at their product shift (8 and 10
-bits), so the low part is shifted before its register and the sum is a
-32-bit add. A halfband evaluation takes 6 cycles and a Farrow datapath 15.
+The scale product is cut at its product shift (10 bits), so the low part
+is shifted before its register and the sum is a 32-bit add. The Horner
+parts are registered whole (28 bits each), and the next cycle adds the
+four in one carry-save tree at 40 bits and then drops the 8 bits of the
+product shift. We cut mu in quarters rather than halves because the 23 x 8
+half products missed 575 MHz in the full design, and a 23 x 4 product
+holds half the partial product rows. A halfband evaluation takes 6 cycles
+and a Farrow datapath 15.
 
 Error floor
 ~~~~~~~~~~~

@@ -446,8 +446,12 @@ module sdm_agc
     phase_err16_r <= normalize(cross_r[15], carry_r[15].norm_shift);
   end
 
-  // CYCLE 16, AGC PRODUCT HALVES AND I/Q STEPS
+  // CYCLE 16, AGC PRODUCT PARTS AND I/Q STEPS
+  // e_agc is cut into four 4-bit parts, because the 25 x 8 products of its halves missed
+  // 575 MHz in the full design. Cycle 17 adds the four parts in one carry-save tree.
   localparam int AGC_PROD_W = AGC_G_W + 1 + AGC_ERR_W;
+  localparam int ERR_PARTS = 4;
+  localparam int ERR_PART_W = AGC_ERR_W / ERR_PARTS;
   localparam logic signed [31:0] STEP_MAX = (1 << (STEP_W - 1)) - 1;
   localparam logic signed [31:0] STEP_MIN = -(1 << (STEP_W - 1));
 
@@ -466,8 +470,7 @@ module sdm_agc
   logic signed [AGC_G_W:0] g24_16;
   logic signed [31:0] phase_scaled16;
   logic signed [31:0] iq_gain_scaled16;
-  logic signed [AGC_G_W+CUT_W:0] agc_high17_r;
-  logic signed [AGC_G_W+CUT_W+1:0] agc_low17_r;
+  logic signed [AGC_G_W+ERR_PART_W:0] agc_parts17_r[ERR_PARTS];
   logic signed [STEP_W-1:0] phase_step17_r;
   logic signed [STEP_W-1:0] iq_gain_step17_r;
 
@@ -478,8 +481,10 @@ module sdm_agc
   end
 
   always_ff @(posedge i_clk) begin
-    agc_high17_r <= g24_16 * $signed(power_err16_r[AGC_ERR_W-1:CUT_W]);
-    agc_low17_r  <= g24_16 * $signed({1'b0, power_err16_r[CUT_W-1:0]});
+    for (int part = 0; part < ERR_PARTS - 1; part++) begin
+      agc_parts17_r[part] <= g24_16 * $signed({1'b0, power_err16_r[part*ERR_PART_W+:ERR_PART_W]});
+    end
+    agc_parts17_r[ERR_PARTS-1] <= g24_16 * $signed(power_err16_r[AGC_ERR_W-1-:ERR_PART_W]);
     if (carry_r[16].update) begin
       phase_step17_r   <= step_sat(phase_scaled16);
       iq_gain_step17_r <= step_sat(iq_gain_scaled16);
@@ -495,6 +500,7 @@ module sdm_agc
   localparam logic signed [IQ_SUM_W-1:0] PHASE_MIN = -IQ_SUM_W'(1 << (AGC_PHASE_W - 1));
   localparam logic signed [IQ_SUM_W-1:0] IQ_GAIN_MAX = IQ_SUM_W'((1 << AGC_IQ_GAIN_W) - 1);
 
+  logic signed [AGC_PROD_W-1:0] agc_prod17;
   logic signed [AGC_PROD_W-1:0] agc_prod18_r;
   logic signed [  IQ_SUM_W-1:0] phase_sum17;
   logic signed [  IQ_SUM_W-1:0] iq_gain_sum17;
@@ -504,8 +510,15 @@ module sdm_agc
     iq_gain_sum17 = $signed(IQ_SUM_W'(state_r[17].iq_gain)) + IQ_SUM_W'(iq_gain_step17_r);
   end
 
+  always_comb begin
+    agc_prod17 = '0;
+    for (int part = 0; part < ERR_PARTS; part++) begin
+      agc_prod17 += AGC_PROD_W'(agc_parts17_r[part]) <<< (part * ERR_PART_W);
+    end
+  end
+
   always_ff @(posedge i_clk) begin
-    agc_prod18_r <= (AGC_PROD_W'(agc_high17_r) <<< CUT_W) + AGC_PROD_W'(agc_low17_r);
+    agc_prod18_r <= agc_prod17;
   end
 
   // CYCLE 18, AGC STEP
@@ -716,8 +729,7 @@ module sdm_agc
 
   a_agc_product :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      valid_r[17] |-> (AGC_PROD_W'(agc_high17_r) <<< CUT_W) + AGC_PROD_W'(agc_low17_r)
-      == agc_whole17_r);
+      valid_r[17] |-> agc_prod17 == agc_whole17_r);
 
   a_repeat_zero :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -15,7 +15,8 @@ module sdm_timing_farrow_path
 
   localparam int SIXTH_W = sdm_timing_coef_pkg::FARROW_SIXTH_FRAC_W;
   localparam int SCALE_SHIFT = SIXTH_W - MU_SHIFT;
-  localparam int MU_HIGH_W = MU_W - MU_SHIFT;
+  localparam int MU_PARTS = 4;
+  localparam int MU_PART_W = MU_W / MU_PARTS;
 
   // One sixth cut at the product shift, so the high part's product needs no shift
   localparam logic [SIXTH_W-2:0] SIXTH = sdm_timing_coef_pkg::FARROW_SIXTH;
@@ -26,8 +27,8 @@ module sdm_timing_farrow_path
   typedef logic signed [HORNER_W-1:0] horner_t;
   typedef logic signed [HORNER_W+MU_W:0] product_t;
   typedef logic signed [HORNER_W+MU_W-MU_SHIFT:0] partial_t;
-  typedef logic signed [HORNER_W+MU_HIGH_W:0] mu_high_t;  // product of the high half of mu
-  typedef logic signed [HORNER_W-1:0] mu_low_t;  // product of the low half, shifted
+  typedef logic signed [HORNER_W+MU_PART_W:0] part_t;  // product of one part of mu
+  typedef part_t [MU_PARTS-1:0] parts_t;
 
   typedef struct packed {
     horner_t e;
@@ -63,18 +64,12 @@ module sdm_timing_farrow_path
   horner_t k1_q_r[4:8];
   horner_t k0_i_r[4:11];
   horner_t k0_q_r[4:11];
-  mu_high_t q_high_i_r;
-  mu_high_t q_high_q_r;
-  mu_low_t q_low_i_r;
-  mu_low_t q_low_q_r;
-  mu_high_t q2_high_i_r;
-  mu_high_t q2_high_q_r;
-  mu_low_t q2_low_i_r;
-  mu_low_t q2_low_q_r;
-  mu_high_t q1_high_i_r;
-  mu_high_t q1_high_q_r;
-  mu_low_t q1_low_i_r;
-  mu_low_t q1_low_q_r;
+  parts_t q_parts_i_r;
+  parts_t q_parts_q_r;
+  parts_t q2_parts_i_r;
+  parts_t q2_parts_q_r;
+  parts_t q1_parts_i_r;
+  parts_t q1_parts_q_r;
   partial_t q0_high_i_r;
   partial_t q0_high_q_r;
   partial_t q0_low_i_r;
@@ -97,21 +92,25 @@ module sdm_timing_farrow_path
   horner_t h0_q_r;
   iq_t y_r;
 
-  // Horner product halves of stages 4, 7 and 10, their sum in stages 5, 8 and 11, and the add
-  // of stages 6, 9 and 12. The low half of mu is MU_SHIFT bits wide, so the bits that the
-  // product shift drops are those of the low half's product alone.
-  function automatic mu_high_t horner_high(horner_t value, logic [MU_HIGH_W-1:0] mu_high);
-    return value * $signed({1'b0, mu_high});
+  // Horner part products of stages 4, 7 and 10, their sum in stages 5, 8 and 11, and the add
+  // of stages 6, 9 and 12. Quarters of mu keep each product four rows deep, because the halves
+  // missed 575 MHz in the full design. The sum keeps every bit below the product shift, so it
+  // is the whole product shifted.
+  function automatic parts_t horner_parts(horner_t value, logic [MU_W-1:0] mu);
+    parts_t parts;
+    for (int part = 0; part < MU_PARTS; part++) begin
+      parts[part] = value * $signed({1'b0, mu[part*MU_PART_W+:MU_PART_W]});
+    end
+    return parts;
   endfunction
 
-  function automatic mu_low_t horner_low(horner_t value, logic [MU_SHIFT-1:0] mu_low);
-    logic signed [HORNER_W+MU_SHIFT:0] product;
-    product = value * $signed({1'b0, mu_low});
-    return mu_low_t'(product >>> MU_SHIFT);
-  endfunction
-
-  function automatic partial_t horner_sum(mu_high_t high, mu_low_t low);
-    return partial_t'(high) + partial_t'(low);
+  function automatic partial_t horner_sum(parts_t parts);
+    product_t sum;
+    sum = '0;
+    for (int part = 0; part < MU_PARTS; part++) begin
+      sum += product_t'(parts[part]) <<< (part * MU_PART_W);
+    end
+    return partial_t'(sum >>> MU_SHIFT);
   endfunction
 
   function automatic horner_t horner_add(partial_t q, horner_t coefficient);
@@ -200,18 +199,16 @@ module sdm_timing_farrow_path
   // HORNER STEPS
   always_ff @(posedge i_clk) begin
     // stage 4: k3 x mu, k1 formed beside it
-    q_high_i_r <= horner_high(s3_i_r.k3, mu_i_r[3][MU_W-1:MU_SHIFT]);
-    q_high_q_r <= horner_high(s3_q_r.k3, mu_q_r[3][MU_W-1:MU_SHIFT]);
-    q_low_i_r  <= horner_low(s3_i_r.k3, mu_i_r[3][MU_SHIFT-1:0]);
-    q_low_q_r  <= horner_low(s3_q_r.k3, mu_q_r[3][MU_SHIFT-1:0]);
-    k1_i_r[4]  <= s3_i_r.g - s3_i_r.k2;
-    k1_q_r[4]  <= s3_q_r.g - s3_q_r.k2;
-    k2_i_r[4]  <= s3_i_r.k2;
-    k2_q_r[4]  <= s3_q_r.k2;
-    k0_i_r[4]  <= s3_i_r.k0;
-    k0_q_r[4]  <= s3_q_r.k0;
-    k2_i_r[5]  <= k2_i_r[4];
-    k2_q_r[5]  <= k2_q_r[4];
+    q_parts_i_r <= horner_parts(s3_i_r.k3, mu_i_r[3]);
+    q_parts_q_r <= horner_parts(s3_q_r.k3, mu_q_r[3]);
+    k1_i_r[4]   <= s3_i_r.g - s3_i_r.k2;
+    k1_q_r[4]   <= s3_q_r.g - s3_q_r.k2;
+    k2_i_r[4]   <= s3_i_r.k2;
+    k2_q_r[4]   <= s3_q_r.k2;
+    k0_i_r[4]   <= s3_i_r.k0;
+    k0_q_r[4]   <= s3_q_r.k0;
+    k2_i_r[5]   <= k2_i_r[4];
+    k2_q_r[5]   <= k2_q_r[4];
     for (int n = 5; n < 9; n++) begin
       k1_i_r[n] <= k1_i_r[n-1];
       k1_q_r[n] <= k1_q_r[n-1];
@@ -223,30 +220,26 @@ module sdm_timing_farrow_path
   end
 
   always_ff @(posedge i_clk) begin
-    q_i_r <= horner_sum(q_high_i_r, q_low_i_r);
-    q_q_r <= horner_sum(q_high_q_r, q_low_q_r);
+    q_i_r <= horner_sum(q_parts_i_r);
+    q_q_r <= horner_sum(q_parts_q_r);
 
     h2_i_r <= horner_add(q_i_r, k2_i_r[5]);
     h2_q_r <= horner_add(q_q_r, k2_q_r[5]);
 
-    q2_high_i_r <= horner_high(h2_i_r, mu_i_r[6][MU_W-1:MU_SHIFT]);
-    q2_high_q_r <= horner_high(h2_q_r, mu_q_r[6][MU_W-1:MU_SHIFT]);
-    q2_low_i_r <= horner_low(h2_i_r, mu_i_r[6][MU_SHIFT-1:0]);
-    q2_low_q_r <= horner_low(h2_q_r, mu_q_r[6][MU_SHIFT-1:0]);
+    q2_parts_i_r <= horner_parts(h2_i_r, mu_i_r[6]);
+    q2_parts_q_r <= horner_parts(h2_q_r, mu_q_r[6]);
 
-    q2_i_r <= horner_sum(q2_high_i_r, q2_low_i_r);
-    q2_q_r <= horner_sum(q2_high_q_r, q2_low_q_r);
+    q2_i_r <= horner_sum(q2_parts_i_r);
+    q2_q_r <= horner_sum(q2_parts_q_r);
 
     h1_i_r <= horner_add(q2_i_r, k1_i_r[8]);
     h1_q_r <= horner_add(q2_q_r, k1_q_r[8]);
 
-    q1_high_i_r <= horner_high(h1_i_r, mu_i_r[9][MU_W-1:MU_SHIFT]);
-    q1_high_q_r <= horner_high(h1_q_r, mu_q_r[9][MU_W-1:MU_SHIFT]);
-    q1_low_i_r <= horner_low(h1_i_r, mu_i_r[9][MU_SHIFT-1:0]);
-    q1_low_q_r <= horner_low(h1_q_r, mu_q_r[9][MU_SHIFT-1:0]);
+    q1_parts_i_r <= horner_parts(h1_i_r, mu_i_r[9]);
+    q1_parts_q_r <= horner_parts(h1_q_r, mu_q_r[9]);
 
-    q1_i_r <= horner_sum(q1_high_i_r, q1_low_i_r);
-    q1_q_r <= horner_sum(q1_high_q_r, q1_low_q_r);
+    q1_i_r <= horner_sum(q1_parts_i_r);
+    q1_q_r <= horner_sum(q1_parts_q_r);
 
     h0_i_r <= horner_add(q1_i_r, k0_i_r[11]);
     h0_q_r <= horner_add(q1_q_r, k0_q_r[11]);
@@ -313,12 +306,12 @@ module sdm_timing_farrow_path
   partial_t q1_split_q;
 
   always_comb begin
-    q_split_i  = horner_sum(q_high_i_r, q_low_i_r);
-    q_split_q  = horner_sum(q_high_q_r, q_low_q_r);
-    q2_split_i = horner_sum(q2_high_i_r, q2_low_i_r);
-    q2_split_q = horner_sum(q2_high_q_r, q2_low_q_r);
-    q1_split_i = horner_sum(q1_high_i_r, q1_low_i_r);
-    q1_split_q = horner_sum(q1_high_q_r, q1_low_q_r);
+    q_split_i  = horner_sum(q_parts_i_r);
+    q_split_q  = horner_sum(q_parts_q_r);
+    q2_split_i = horner_sum(q2_parts_i_r);
+    q2_split_q = horner_sum(q2_parts_q_r);
+    q1_split_i = horner_sum(q1_parts_i_r);
+    q1_split_q = horner_sum(q1_parts_q_r);
   end
 
   a_horner_products :
