@@ -178,8 +178,14 @@ Tracking MER
 
 Four channels run at once: 256-QAM at 35 dB Es/N0 and 1024-QAM at 38 dB,
 each at 5 and 6.952 Msym/s, with +5 ppm timing drift and a +20 kHz offset.
-For each channel we take the 20,000 records from its first valid record
-on. Every record of that window must be valid. The MER is ::
+Each channel is written at the reset values, with only ``CFG``,
+``NCO_INC`` and ``LOS.POWER`` written and every other word read back at
+its reset value. For each channel we take the 20,000 records from its
+first valid record on (4,000 in CI). Every record of that window must be
+valid. The sticky bits are cleared once the first valid record has left,
+and from then on every ``STATE`` read must show TRACK, and no sticky bit
+but ``LOCK`` may be set at the end of the window. The valid decisions are
+checked against the allowance as above. The MER is ::
 
   MER = 10 log10(N Es / sum |EQ - 512 R(s)|^2)
 
@@ -280,14 +286,14 @@ model comparison (``dv/topmodel``) is described in its own README.
      - Reset, first-cycle accesses, one channel's records in order under
        backpressure, removal.
    * - ``top_corrupt_reset``
-     - xfail
+     - ci
      - One 256-QAM channel at 5 Msym/s, 30 dB, 20 ppm and -250 kHz, with
        only ``CFG``, ``NCO_INC`` and ``LOS.POWER``
        written and every other word read back at its reset value. Every
        valid record is checked until 3,000 have been, which must happen
        within 62,000 symbols of the add.
    * - ``top_acq``, ``top_acq_long``
-     - xfail, long
+     - ci, long
      - 256-QAM at 5 Msym/s and 30 dB acquires from +20 kHz (-300 kHz in
        the long run) and reaches DD tracking with valid records that match
        the transmitted symbols up to one fixed rotation.
@@ -307,8 +313,9 @@ model comparison (``dv/topmodel``) is described in its own README.
        and offsets. The first 200 acquisitions of each detector are counted
        together by ``dv/top/acq_count.py``.
    * - ``top_sweep``
-     - xfail
-     - The constellation sweep with the PD and a window of 2,000 records.
+     - long
+     - The constellation sweep with the PD, a window of 2,000 records and
+       a stop at 50,000 symbols.
    * - ``top_sweep_full``, ``top_sweep_cpd_full``
      - target
      - The constellation sweep with 20,000 records, with the PD and with
@@ -344,7 +351,7 @@ model comparison (``dv/topmodel``) is described in its own README.
        beyond the reset limit of 350 kHz, must raise ``ALIAS`` and send no
        valid record.
    * - ``top_qpsk_grid``
-     - xfail
+     - long
      - One QPSK channel at 6.952 Msym/s, 20 dB and +20 kHz at the reset
        values, with ``MER_THR`` written for QPSK. It must reach TRACK
        within 50,000 symbols. The RMS magnitude of its last 2,000
@@ -359,7 +366,10 @@ model comparison (``dv/topmodel``) is described in its own README.
        symbol beyond one fixed rotation and noise.
    * - ``top_mer``
      - target
-     - Tracking MER as above, within 1 dB of Es/N0.
+     - Tracking MER as above over 20,000 records, within 1 dB of Es/N0.
+   * - ``top_mer_short``
+     - xfail
+     - The same over 4,000 records.
    * - ``toprec_mix``
      - xfail
      - 12 channels, ten of them with one fault each: two phase hits, a

@@ -559,50 +559,73 @@ module tb_top_system;
   endtask
 
   // TRACKING MER
-  // From the first valid record on, the next 20,000 records of each channel
-  // are measured against the sent symbols at the lock's rotation
+  // From the first valid record on, the next +window records of each
+  // channel (20,000 unless given) are measured against the sent symbols at
+  // the lock's rotation. The channels are written at the reset values.
   task automatic run_mer();
     localparam int CASES = 4;
-    localparam int WINDOW = 20000;
     channel_cfg_t cfg[NUM_CH];
     stream_cfg_t stream[NUM_CH];
-    bit [NUM_CH-1:0] mask, waiting;
+    bit [NUM_CH-1:0] mask, waiting, cleared;
     mod_e modulations[CASES] = '{MOD_QAM256, MOD_QAM256, MOD_QAM1024, MOD_QAM1024};
     real rates[CASES] = '{5.0e6, 6.952e6, 5.0e6, 6.952e6};
     real esn0[CASES] = '{35.0, 35.0, 38.0, 38.0};
+    int window;
+    int left_track[CASES];
+    logic [31:0] sticky_at_end[CASES];
+    logic [31:0] value;
     real drift;
     real mer, field_mer;
     decision_check check;
 
     if (!$value$plusargs("drift=%f", drift)) drift = 5.0;
-    harness.set_watchdog(longint'(real'(ACQ_LIMIT + WINDOW + 2000) * 115.0) + 400000);
+    if (!$value$plusargs("window=%d", window)) window = 20000;
+    harness.set_watchdog(longint'(real'(ACQ_LIMIT + window + 2000) * 115.0) + 400000);
     harness.sink.keep_records = 1'b0;
     mask = '0;
     for (int n = 0; n < CASES; n++) begin
       mask[n] = 1'b1;
-      cfg[n]  = recommended_cfg(modulations[n], rates[n]);
-      harness.diagnostic_overrides(cfg[n]);
+      cfg[n] = recommended_cfg(modulations[n], rates[n]);
       stream[n] = default_stream(64'd700 + 64'(n));
       stream[n].esn0_db = esn0[n];
       stream[n].offset_hz = 20.0e3;
       stream[n].drift_ppm = drift;
+      left_track[n] = 0;
+      sticky_at_end[n] = '0;
     end
     harness.sink.set_allowed_channels(mask);
-    start_channels(mask, cfg, stream);
-    for (int n = 0; n < CASES; n++) harness.check[n].window_auto = WINDOW;
+    for (int n = 0; n < CASES; n++) harness.start_stream(n, cfg[n], stream[n]);
+    repeat (500) @(posedge harness.clk);
+    for (int n = 0; n < CASES; n++) add_at_reset_values(n, cfg[n]);
+    for (int n = 0; n < CASES; n++) harness.check[n].window_auto = window;
 
+    // Sticky bits are cleared once the first valid record has left, so the
+    // ones read at the end were raised inside the window
     waiting = mask;
+    cleared = '0;
     while (waiting != 0) begin
       harness.poll_states(waiting);
       for (int n = 0; n < CASES; n++) begin
         if (!waiting[n]) continue;
-        if (harness.check[n].window_done() || harness.symbols_since_add(n) >= ACQ_LIMIT + WINDOW)
+        if (harness.check[n].window_first >= 0 && !cleared[n]) begin
+          harness.read_word(harness.sticky_addr(n), value);
+          harness.write_word(harness.sticky_addr(n), value);
+          cleared[n] = 1'b1;
+        end else if (cleared[n] && harness.last_state[n] != 3'(ST_TRACK)) begin
+          left_track[n]++;
+        end
+        if (harness.check[n].window_done() || harness.symbols_since_add(n) >= ACQ_LIMIT + window)
+        begin
+          harness.read_word(harness.sticky_addr(n), sticky_at_end[n]);
           waiting[n] = 1'b0;
+        end
       end
       repeat (poll_cycles) @(posedge harness.clk);
     end
 
+    // Results
     for (int n = 0; n < CASES; n++) begin
+      logic [31:0] events;
       harness.judge_decisions(n, 1'b0);
       check = harness.check[n];
       if (!check.window_done()) begin
@@ -611,19 +634,23 @@ module tb_top_system;
              n,
              modulations[n].name(),
              rates[n] / 1.0e6,
-             WINDOW
+             window
              ));
         continue;
       end
+      events = sticky_at_end[n] & ~(32'(1) << EVT_LOCK);
       mer = check.window_mer();
       field_mer = check.window_decision_mer();
       $display(
-          "MER %s at %0.3f Msym/s, %0.1f ppm, Es/N0 %0.1f dB: %0.2f dB against the sent symbols (%0.2f dB from the error fields), target %0.1f dB, records %0d to %0d, %0d invalid, %0d wrong decisions",
+          "MER %s at %0.3f Msym/s, %0.1f ppm, Es/N0 %0.1f dB: %0.2f dB against the sent symbols (%0.2f dB from the error fields), target %0.1f dB, records %0d to %0d, %0d invalid, %0d wrong decisions, events 0x%04h, %0d polls out of TRACK",
           modulations[n].name(), rates[n] / 1.0e6, drift, esn0[n], mer, field_mer, esn0[n] - 1.0,
-          check.window_first, check.window_first + WINDOW - 1, check.window_invalid,
-          check.window_wrong);
+          check.window_first, check.window_first + window - 1, check.window_invalid,
+          check.window_wrong, events[15:0], left_track[n]);
       if (check.window_invalid != 0)
         fail($sformatf("channel %0d: %0d invalid records in the window", n, check.window_invalid));
+      if (events != 0 || left_track[n] != 0)
+        fail($sformatf("channel %0d: events 0x%04h and %0d polls out of TRACK in the window", n,
+                       events[15:0], left_track[n]));
       if (mer < esn0[n] - 1.0)
         fail($sformatf(
              "channel %0d: MER %0.2f dB is more than 1 dB below Es/N0 %0.1f dB", n, mer, esn0[n]));
