@@ -316,6 +316,10 @@ model comparison (``dv/topmodel``) is described in its own README.
      - long
      - The constellation sweep with the PD, a window of 2,000 records and
        a stop at 50,000 symbols.
+   * - ``top_sweep_esn0``
+     - ci
+     - Every Es/N0 of the sweep lies within 0.05 dB of the level where the
+       exact symbol error rate of ``top_ser``'s SciPy reference is 1e-6.
    * - ``top_sweep_full``, ``top_sweep_cpd_full``
      - target
      - The constellation sweep with 20,000 records, with the PD and with
