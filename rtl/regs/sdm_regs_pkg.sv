@@ -23,6 +23,7 @@ package sdm_regs_pkg;
   localparam logic [ADDR_W-1:0] REG_PROFILE0 = 14'h040;  // four, 4 bytes apart
   localparam logic [ADDR_W-1:0] REG_EQ_ANCHOR = 14'h050;
   localparam logic [ADDR_W-1:0] REG_LEVEL_STEP = 14'h054;
+  localparam logic [ADDR_W-1:0] REG_EQ_PHASE = 14'h058;
 
   // PER-CHANNEL BLOCKS
   localparam logic [ADDR_W-1:0] REG_STICKY0 = 14'h100;  // 4 bytes per channel
@@ -74,12 +75,15 @@ package sdm_regs_pkg;
   localparam int CFG_SCURVE_DET_LSB = 11;
   localparam int EQ_ANCHOR_SHIFT_LSB = 0;
   localparam int EQ_ANCHOR_SPIKE_BIT = 8;
+  localparam int EQ_PHASE_GATED_LSB = 0;
+  localparam int EQ_PHASE_DWELL_LSB = 12;
+  localparam int EQ_PHASE_FINE_LSB = 24;
 
   // RESET VALUES
   localparam logic [31:0] ID_VALUE = 32'h5D4D_0100;
   localparam logic [31:0] STATS_WINDOW_RESET = 32'd4096;
   localparam logic [31:0] TIMING_LOOP_RESET = 32'h0258_5026;  // KP 6 + 1, KI 16 + 2, RUNAWAY 600
-  localparam logic [31:0] EQ_STEP_RESET = 32'h7000_C988;  // CMA 8, DD 8, DFE 9, leak 12, bound 1.75
+  localparam logic [31:0] EQ_STEP_RESET = 32'h7000_C008;  // CMA 8, DD steps by modulation, leak 12
   localparam logic [31:0] EQ_DIVERGE_RESET = 32'h0100_4000;
   localparam logic [31:0] AGC_LOOP_RESET = 32'h0004_CEEE;  // DC 14, gain 14, phase 14, AGC 12, gear 4
   localparam logic [31:0] AGC_TRACK_RESET = 32'h0000_0000;  // every loop stays geared
@@ -88,6 +92,7 @@ package sdm_regs_pkg;
   localparam logic [31:0] PROFILE1_RESET = 32'h1644_0C81;  // ACQ 1 4, NARROW 3 8, TRACK 4 11, for the CPD
   localparam logic [31:0] EQ_ANCHOR_RESET = 32'h0000_0000;  // the modulation's default shift, the RRC start taps
   localparam logic [31:0] LEVEL_STEP_RESET = 32'h0002_6680;  // +3.0 dB, -4.0 dB, 2 blocks
+  localparam logic [31:0] EQ_PHASE_RESET = 32'h0000_0000;  // every field the modulation's default
 
   // PER-CHANNEL RESET VALUES, THE RECOMMENDED SETTINGS
   localparam logic [31:0] MER_THR_RESET = 32'h0000_0000;  // both fields the modulation's default
