@@ -11,7 +11,6 @@ sys.path.insert(0, os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 from drift_model_trace import NOMINAL_DBFS, recommended_words  # noqa: E402
 from model import gen_case  # noqa: E402
 from model.channel import Channel  # noqa: E402
-from monitor_ref import drifted, LONG_SHIFT, MER_SHIFT  # noqa: E402
 
 WINDOW = 32
 EARLY = 8  # symbols before the onset that the pulse tails and the FFE lead reach
@@ -84,8 +83,7 @@ def run_case(item):
                      if records[r]["valid"]
                      and (records[r]["dec_i"], records[r]["dec_q"]) != tuple(sent[r + delay]))
 
-    # The model's monitor has no drift detector, so the channel keeps running
-    # after the fault and only the first window the detector would flag counts.
+    # First wrong decision from the onset on
     first = None
     for r in range(onset_record - EARLY, len(records)):
         decision = (records[r]["dec_i"], records[r]["dec_q"])
@@ -93,42 +91,25 @@ def run_case(item):
             first = r
             break
 
-    # Drift windows over the records, A and T as the unit forms them
-    mer_avg = long_avg = 0
-    run_start = max(r for r in range(onset_record) if not records[r]["valid"]) + 1
-    sums = {"a": [0, 0, 0], "b": [0, 0, 0]}
-    detected = None
-    for r in range(run_start, len(records)):
-        record = records[r]
-        err_i, err_q = record["err_i"], record["err_q"]
-        dec_i, dec_q = record["dec_i"], record["dec_q"]
-        power = min(err_i * err_i + err_q * err_q, (1 << 26) - 1)
-        if r == run_start:
-            mer_avg = power << MER_SHIFT
-            long_avg = mer_avg << (LONG_SHIFT - MER_SHIFT)
-        long_before = long_avg
-        mer_avg = mer_avg - (mer_avg >> MER_SHIFT) + power
-        clipped = min(power, long_avg >> (LONG_SHIFT - 2))
-        long_avg = min(long_avg - (long_avg >> LONG_SHIFT) + clipped, (1 << 32) - 1)
-        for name, end in (("a", WINDOW - 1), ("b", WINDOW // 2 - 1)):
-            window = sums[name]
-            window[0] += err_q * dec_i - err_i * dec_q
-            window[1] += dec_i * dec_i + dec_q * dec_q
-            window[2] += power
-            if r % WINDOW == end:
-                full = r - run_start >= WINDOW
-                if (full and r >= onset_record - EARLY and detected is None
-                        and drifted(window[0], window[1], window[2], long_before, 5)):
-                    detected = r
-                sums[name] = [0, 0, 0]
-        if detected is not None:
-            break
-    return ch, label, (onset_record, first, detected, background), ""
+    # The first event that invalidates records, from the model's own monitor and
+    # recovery controller, so every detector counts and the channel reacts as sdm_top does
+    detected = next((r for r in range(onset_record - EARLY, len(records))
+                     if records[r]["invalidate"]), None)
+    events = sorted(channel.trace[detected][2]) if detected is not None else []
+    early = [r for r in range(before[0] + 1, onset_record - EARLY)
+             if records[r]["invalidate"] and records[r - 1]["valid"]]
+
+    # Wrong valid records that the hold-back lets out ahead of the event
+    last_out = detected - HOLD_BACK if detected is not None else len(records) - 1
+    leaked = sum(1 for r in range(onset_record - EARLY, last_out + 1)
+                 if records[r]["valid"] and r + delay < len(sent)
+                 and (records[r]["dec_i"], records[r]["dec_q"]) != tuple(sent[r + delay]))
+    return ch, label, (onset_record, first, detected, events, background, leaked, early), ""
 
 
 def main():
     parser = argparse.ArgumentParser(
-        description="Drift detector latency through a fault on the channel model's input.")
+        description="Monitor latency through a fault on the channel model's input.")
     parser.add_argument("--fault", choices=("level", "ramp"), default="level")
     parser.add_argument("--size", type=float, default=6.0,
                         help="dB (even channels down, odd up) or kHz per 1,000 symbols")
@@ -153,7 +134,11 @@ def main():
                 print(f"channel {ch}: {label}, {problem}")
                 failures.append(f"channel {ch}: {problem}")
                 continue
-            onset, first, detected, background = result
+            onset, first, detected, events, background, leaked, early = result
+            if early:
+                print(f"channel {ch}: {label}, {len(early)} events on valid records before the "
+                      f"onset, the first {onset - early[0]} records before it")
+                failures.append(f"channel {ch}: false alarm before the fault")
             if first is None or detected is None:
                 print(f"channel {ch}: {label}, first wrong record {first}, detected {detected}")
                 failures.append(f"channel {ch}: no wrong decision or no detection")
@@ -161,11 +146,14 @@ def main():
             latency = detected - first
             latencies.append(latency)
             print(f"channel {ch}: {label}, onset record {onset}, first wrong record "
-                  f"{first - onset:+d}, flagged on record {detected - onset:+d}, "
-                  f"latency {latency}, "
-                  f"{background} wrong valid decisions in the 5,000 records before the onset")
+                  f"{first - onset:+d}, flagged on record {detected - onset:+d} by "
+                  f"{' '.join(events)}, latency {latency} records, {leaked} wrong valid records "
+                  f"past the hold-back, {background} wrong valid decisions in the 5,000 "
+                  f"records before the onset")
             if latency >= HOLD_BACK:
                 failures.append(f"channel {ch}: latency {latency} records")
+            if leaked:
+                failures.append(f"channel {ch}: {leaked} wrong valid records of the old lock")
     if latencies:
         print(f"largest latency {max(latencies)} records, limit {HOLD_BACK - 1}")
     for text in failures:
