@@ -533,8 +533,11 @@ zero after its last job, and the outer bit is cleared.
 We report a drift as a phase hit, not as a loss of lock, because the
 recovery controller takes ``PHASE_HIT`` from the monitor and acts on it in
 TRACK (SETTLE with the equalizer and frequency kept), while its loss of
-lock comes from the MER and the lock verdicts. The loop frequency kept is
-close to the signal's after a frequency ramp. A level step is normally
+lock comes from the MER and the lock verdicts. Note that the loop
+frequency kept is only close to the signal's when the ramp has ended. A
+drift is flagged within the hold-back, usually while the ramp goes on, so
+the kept frequency is then stale and the recovery controller has to take
+the coarse estimate again at ACQ entry. A level step is normally
 flagged first by the AGC's own detector, which gives the loops their
 acquisition speed back, and the drift detector backs it up.
 
@@ -735,13 +738,17 @@ reads a MER near 31 dB with carrier jitter, so its outer decisions go wrong
 at a phase lag of one or two degrees, below the bound. A frequency ramp
 that the carrier loop follows with such a lag therefore makes wrong
 decisions before any window is flagged. In ``sdm_top`` a ramp of 40 kHz per
-1,000 symbols was flagged by the windows 67 to 126 records after the first
-wrong decision. The lag detector (below) catches these ramps.
+1,000 symbols was flagged by the windows alone 67 to 126 records after the
+first wrong decision. The lag detector (below) catches these ramps, and
+with it ``toprec_fault_ramp`` flags them from 7 records before to 16
+records after the first wrong decision.
 
-Level steps need no such margin. In the model at 35 dB, steps of +6 dB
-were flagged 8 records and steps of -6 dB 39 to 40 records after the first
-wrong decision (``monitor_drift_model_level``), and ``toprec_fault_level``
-gives the figures of ``sdm_top`` (see Verification).
+Level steps need no such margin. In the model at 35 dB, with every unit's
+events, steps of +6 dB raised ``LOSS_OF_LOCK`` 1 to 2 records after the
+first wrong decision, and steps of -6 dB raised ``PHASE_HIT`` 8 to 24
+records or the AGC's ``LEVEL_STEP`` 25 records after it
+(``monitor_drift_model_level``). ``toprec_fault_level`` gives the figures
+of ``sdm_top`` (see Verification).
 
 False alarms
 ^^^^^^^^^^^^
@@ -898,7 +905,7 @@ that raises the event.
      - Measured by
    * - Fast detectors, ratio behind the veto
      - 72
-     - 43 at most for a 45 degree hit
+     - 37 at most for a 45 degree hit
      - ``drift_trace.py``, ``monitor_phase_hit``
    * - Fast detectors, outer error count
      - no window flagged
@@ -922,12 +929,12 @@ that raises the event.
      - ``monitor_drift_design``, ``toprec_fault_level``
    * - Lag, surge
      - below 1e-10
-     - 1 to 19 on echoes of 0.3
-     - ``drift_trace.py``, ``toprec_echo_40db`` logs
+     - 1 to 17 on echoes of 0.3, with the windows
+     - ``drift_trace.py``, ``toprec_echo_40db``
    * - Lag, phase with twice the power
      - 0.002
-     - -11 to 5 on ramps of 40 kHz per 1,000 symbols
-     - ``drift_trace.py``, ``toprec_fault_ramp`` logs
+     - -7 to 16 on ramps of 40 kHz per 1,000 symbols, with the windows
+     - ``drift_trace.py``, ``toprec_fault_ramp``
    * - All but the fast ratio test
      - 0.33
      - 
@@ -935,13 +942,51 @@ that raises the event.
 
 The fast ratio test cannot meet one false alarm per channel-hour at the
 MER that tracking channels show today (see Thresholds), and no window of
-the logs passed it. The lag figures were found by replaying the lag
-detector through ``monitor_ref`` on the record logs of ``toprec_fault_ramp``
-and ``toprec_echo_40db`` from runs without it, up to the event that those
-runs raised. A record log is the same with and without the detector up to
-its first flag. On the echo logs the surge came 1 to 19 records after the
-first wrong decision, where the other detectors came 14 to 80 records after
-it. No test flagged a job before the fault in any of the logs.
+the logs passed it. The lag latencies are the first invalidating event of
+``sdm_top`` on each of 8 channels. Both benches report ``PHASE_HIT`` and
+do not say which test raised it. Before the lag detector, 7 of the 8
+echoes were flagged within 46 records of the first wrong decision and one
+after 95, and the ramps 67 to 126 records after it. No wrong valid record
+of the old lock left the unit in either bench.
+
+The table's false-alarm column was fitted before the long-term average
+started at the lock qualification. After that change we ran the same bench
+shortened to 8 channels and 6,000 records at each level (``+channels=8
++window=6000 +log=PREFIX``), which gives about 4,000 windows per level and
+fits the tails less well than the 31,520 windows above. We did not run
+``monitor_false_alarm_top_30`` or ``monitor_false_alarm_top_35`` again.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Figure
+     - 30 dB
+     - 35 dB
+   * - Windows
+     - 3,981
+     - 3,994
+   * - Events in TRACK
+     - 0
+     - 0
+   * - Largest C / (BIAS E)
+     - 0.233
+     - 0.150
+   * - Lag, largest phase and power ratios
+     - 0.826, 0.767
+     - 0.424, 0.822
+   * - Lag, per channel-hour
+     - 3.4e-5
+     - 1.3e-6
+   * - Surge, largest ratio
+     - 0.384
+     - 0.411
+   * - Fast ratio test behind the veto, per channel-hour
+     - 35
+     - 5.0
+   * - All but the fast ratio test, per channel-hour
+     - 0.32
+     - 0.32
 
 
 Cycle slips and quadrant jumps
@@ -1199,8 +1244,8 @@ pass, and ``monitor_hit_design_loop`` fails as expected. Of the long tests,
      - 1,024 hits of 45 degrees on 256-QAM at 30 dB, then quiet tracking at
        a lowered ratio of 1.625 where false alarms are frequent enough to
        compare with the prediction
-     - No miss, latency 15.9 symbols on average and 43 at most, no false
-       alarm at the reset value, 20 false alarms against 22.4 predicted at
+     - No miss, latency 13.0 symbols on average and 37 at most, no false
+       alarm at the reset value, 18 false alarms against 22.4 predicted at
        the lowered ratio, where the prediction counts only the windows that
        the fourth-power sum leaves open
    * - ``monitor_slip``
@@ -1245,13 +1290,16 @@ pass, and ``monitor_hit_design_loop`` fails as expected. Of the long tests,
      - See False alarms
    * - ``monitor_drift_model_level``, ``monitor_drift_model_level_30``
        (long)
-     - Steps of +-6 dB on 8 tracking channels of the model, latency from
-       the first wrong decision
-     - 35 dB: at most 40 records
-   * - ``monitor_drift_model_ramp``
-     - Ramps of 5 kHz per 1,000 symbols on 8 channels of the model, the
-       window tests only (expected failure)
-     - 2 of 8 flagged 67 and 140 records after the first wrong decision
+     - Steps of +-6 dB on 8 tracking channels of the model. Latency from
+       the first wrong decision to the model's first invalidating event,
+       wrong valid records that pass the hold-back, and no event on a
+       tracking channel before the step
+     - 35 dB: latency 1 to 25 records, none wrong past the hold-back. Not
+       run at 30 dB since the script changed
+   * - ``monitor_drift_model_ramp`` (long)
+     - The same with ramps of 5 kHz per 1,000 symbols
+     - Every channel flagged 19 to 32 records before its first wrong
+       decision, none wrong past the hold-back
    * - ``toprec_fault_level``
      - ``sdm_top``, 8 channels of 256-QAM at 35 dB, 5 Msym/s, a step of
        -6 dB on even and +6 dB on odd channels after 2,000 valid records in
@@ -1266,9 +1314,18 @@ pass, and ``monitor_hit_design_loop`` fails as expected. Of the long tests,
    * - ``toprec_fault_ramp``
      - The same with a ramp of 40 kHz per 1,000 symbols for 5,000 symbols
        (expected failure)
-     - Before the lag detector, latency 67 to 126 records, 1 to 41 wrong
-       valid records of the old lock on each of the first six channels,
-       channels 1 and 2 not tracking again within 20,000 records
+     - Latency -7 to 16 records, no wrong valid record of the old lock,
+       channels 0 and 5 tracking again 19,346 and 15,166 records after the
+       first wrong decision, the other six not within 20,000 records. A
+       trace of the recovery decisions showed the frequency kept through
+       SETTLE far from the ramp's
+   * - ``toprec_echo_40db``
+     - ``sdm_top``, 8 channels of 256-QAM at 40 dB, an echo of 0.3 at T/2
+       or 2T and 0 or 90 degrees switched in after 1,000 valid records
+       (expected failure)
+     - Latency 1 to 17 records, no wrong valid record of the old lock,
+       the two T/2 echoes at 0 degrees tracking again after 8,287 and
+       8,350 records, the other six not within 20,000 records
 
 Limitations
 ~~~~~~~~~~~
@@ -1302,5 +1359,5 @@ Limitations
   outer test of 32-QAM assumes uniformly distributed symbols, as the
   energy bounds do.
 * The lag detector's figures come from one ramp rate and one echo size on
-  256-QAM, and its 35 dB false-alarm rate has not been fitted yet, because
-  the 35 dB logs held too few windows.
+  256-QAM. Its false-alarm rates after the change of the long-term average
+  come from about 4,000 windows per level.
