@@ -385,13 +385,19 @@ the mean error power).
 
 Here locked is the lock bit from before the job. So A restarts from the
 MER average when the lock is qualified and then follows the error power
-with a time constant of 4096 symbols. It does not start on the entry to
-TRACK, because the DD equalizer is still converging then and would leave A
-several times above the tracking error power. Its input is
-clipped at 4 times its mean, so a hit raises it by about 2.5% before the
-window that must catch it ends. With the ratio field q (UQ4.4), a window
-that ends on a job flags a hit when its fourth-power sum G shows no lock
-and either detector fires.
+with a time constant of 4096 symbols. Its input is clipped at 4 times its
+mean, so a hit raises it by about 2.5% before the window that must catch
+it ends.
+
+A does not start on the entry to TRACK, because the DD equalizer is still
+converging then and would leave A several times above the tracking error
+power. That blunts the power tests of the lag detector. With A started on
+the TRACK entry, ``toprec_fault_ramp`` flagged two of its ramps 65 and 66
+records after the first wrong decision, against 16 records at most with A
+started at the qualification.
+
+With the ratio field q (UQ4.4), a window that ends on a job flags a hit
+when its fourth-power sum G shows no lock and either detector fires.
 
 * G > -(H[MOD] + (H[MOD] >> 1)), where G is the sum of z >> 5 over the
   window's jobs, with z the lock detector's term.
