@@ -923,7 +923,7 @@ that raises the event.
      - ``drift_trace.py``, ``monitor_drift``
    * - Drift, power above 16 times
      - below 1e-50
-     - 0 to 3 on steps up
+     - 0 to 4 on steps up
      - ``drift_trace.py``, ``toprec_fault_level``
    * - Drift, quarter bound with 4 times the power
      - 2e-4 at most
@@ -1312,11 +1312,11 @@ pass, and ``monitor_hit_design_loop`` fails as expected. Of the long tests,
        a row. Latency of the first invalidating event from the first wrong
        decision, no valid record of the old lock wrong after it, and 1,000
        valid records in a row within 20,000 records
-     - Latency 0 to 39 records (``LOSS_OF_LOCK`` 0 to 3 records after the
-       steps up, ``PHASE_HIT`` 24 to 39 after the steps down), no wrong
-       valid record of the old lock, tracking again 7,373 to 10,342
-       records after the first wrong decision, 5 wrong valid decisions in
-       all after recovery, within the noise allowance of the harness
+     - Latency 0 to 25 records (``LOSS_OF_LOCK`` 0 to 4 records after
+       three steps up and ``PHASE_HIT`` 3 after the fourth, ``PHASE_HIT``
+       11 to 25 after the steps down), no wrong valid record of the old
+       lock, tracking again 8,076 to 8,162 records after the first wrong
+       decision, no wrong valid decision after recovery
    * - ``toprec_fault_ramp``
      - The same with a ramp of 40 kHz per 1,000 symbols for 5,000 symbols
        (expected failure)
