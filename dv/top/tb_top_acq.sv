@@ -498,7 +498,7 @@ module tb_top_acq;
     if (!$value$plusargs("occ_radius=%d", occ_radius)) occ_radius = 16;
     if (!$value$plusargs("occ_needed=%d", occ_needed)) occ_needed = 0;
     if (!$value$plusargs("profile=%h", profile)) profile = 32'h1643_0861;
-    if (!$value$plusargs("eq_step=%h", eq_step)) eq_step = 32'h7000_C988;
+    if (!$value$plusargs("eq_step=%h", eq_step)) eq_step = EQ_STEP_RESET;
     if (!$value$plusargs("agc_loop=%h", agc_loop)) agc_loop = 32'h0004_CEEE;
     if (!$value$plusargs("hit_detect=%h", hit_detect)) hit_detect = HIT_DETECT_RESET;
     if (!$value$plusargs("stats_window=%d", stats_window)) stats_window = STATS_WINDOW_RESET;

@@ -232,6 +232,7 @@ module tb_top_system;
     harness.apb.read_check(REG_STATS_WINDOW, STATS_WINDOW_RESET);
     harness.apb.read_check(REG_TIMING_LOOP, TIMING_LOOP_RESET);
     harness.apb.read_check(REG_EQ_STEP, EQ_STEP_RESET);
+    harness.apb.read_check(REG_EQ_PHASE, EQ_PHASE_RESET);
     harness.apb.read_check(REG_EQ_DIVERGE, EQ_DIVERGE_RESET);
     harness.apb.read_check(REG_AGC_LOOP, AGC_LOOP_RESET);
     harness.apb.read_check(REG_HIT_DETECT, HIT_DETECT_RESET);
