@@ -563,25 +563,41 @@ module tb_top_system;
   // From the first valid record on, the next +window records of each
   // channel (20,000 unless given) are measured against the sent symbols at
   // the lock's rotation. The channels are written at the reset values.
+  // The valid decisions of the window are judged against the allowance for
+  // the window's own count, as well as over the whole run, so that a longer
+  // run cannot dilute the errors of the window.
+  // With +late, a second window of as many records starts that many records
+  // after the TRACK entry that precedes the first valid record. It shows how
+  // the MER settles. Its MER is printed but not judged, its valid decisions
+  // are judged as above, and the run goes on until it has passed.
   task automatic run_mer();
     localparam int CASES = 4;
     channel_cfg_t cfg[NUM_CH];
     stream_cfg_t stream[NUM_CH];
-    bit [NUM_CH-1:0] mask, waiting, cleared;
+    bit [NUM_CH-1:0] mask, waiting, cleared, judged, late_open;
     mod_e modulations[CASES] = '{MOD_QAM256, MOD_QAM256, MOD_QAM1024, MOD_QAM1024};
     real rates[CASES] = '{5.0e6, 6.952e6, 5.0e6, 6.952e6};
     real esn0[CASES] = '{35.0, 35.0, 38.0, 38.0};
     int window;
+    int late;
     int left_track[CASES];
+    int late_left_track[CASES];
+    int track_exits[CASES];  // TRACK to another state, over the whole run
+    longint track_record[CASES];  // records out at the last TRACK entry before the window
+    logic [2:0] state_before[CASES];
+    longint records_before[CASES];  // records out at the poll before
     logic [31:0] sticky_at_end[CASES];
+    logic [31:0] sticky_late[CASES];
     logic [31:0] value;
     real drift;
     real mer, field_mer;
+    longint allowed;
     decision_check check;
 
     if (!$value$plusargs("drift=%f", drift)) drift = 5.0;
     if (!$value$plusargs("window=%d", window)) window = 20000;
-    harness.set_watchdog(longint'(real'(ACQ_LIMIT + window + 2000) * 115.0) + 400000);
+    if (!$value$plusargs("late=%d", late)) late = 0;
+    harness.set_watchdog(longint'(real'(ACQ_LIMIT + late + window + 2000) * 115.0) + 400000);
     harness.sink.keep_records = 1'b0;
     mask = '0;
     for (int n = 0; n < CASES; n++) begin
@@ -592,7 +608,13 @@ module tb_top_system;
       stream[n].offset_hz = 20.0e3;
       stream[n].drift_ppm = drift;
       left_track[n] = 0;
+      late_left_track[n] = 0;
+      track_exits[n] = 0;
+      track_record[n] = -1;
+      state_before[n] = '0;
+      records_before[n] = 0;
       sticky_at_end[n] = '0;
+      sticky_late[n] = '0;
     end
     harness.sink.set_allowed_channels(mask);
     for (int n = 0; n < CASES; n++) harness.start_stream(n, cfg[n], stream[n]);
@@ -601,23 +623,60 @@ module tb_top_system;
     for (int n = 0; n < CASES; n++) harness.check[n].window_auto = window;
 
     // Sticky bits are cleared once the first valid record has left, so the
-    // ones read at the end were raised inside the window
+    // ones read at the end were raised inside the window. They are cleared
+    // again where the late window starts, or at the end of the first window
+    // where the two overlap, in which case the late window also reports the
+    // events of the first.
     waiting = mask;
     cleared = '0;
+    judged = '0;
+    late_open = '0;
     while (waiting != 0) begin
       harness.poll_states(waiting);
       for (int n = 0; n < CASES; n++) begin
         if (!waiting[n]) continue;
-        if (harness.check[n].window_first >= 0 && !cleared[n]) begin
+        check = harness.check[n];
+        // A lock lost before the first valid record moves the late window.
+        // The first valid record may leave between the TRACK entry and the
+        // poll that sees it.
+        if (harness.last_state[n] == 3'(ST_TRACK) && state_before[n] != 3'(ST_TRACK) &&
+            (check.window.first < 0 || check.window.first >= records_before[n])) begin
+          track_record[n] = check.records;
+          if (late > 0) check.late.place(track_record[n] + late, window);
+        end
+        if (state_before[n] == 3'(ST_TRACK) && harness.last_state[n] != 3'(ST_TRACK))
+          track_exits[n]++;
+        state_before[n] = harness.last_state[n];
+        records_before[n] = check.records;
+        if (check.late.first >= 0 && check.records >= check.late.first && !late_open[n]) begin
+          late_open[n] = 1'b1;
+          if (judged[n]) begin
+            harness.read_word(harness.sticky_addr(n), value);
+            harness.write_word(harness.sticky_addr(n), value);
+          end
+        end
+        if (check.window.first >= 0 && !cleared[n]) begin
           harness.read_word(harness.sticky_addr(n), value);
           harness.write_word(harness.sticky_addr(n), value);
           cleared[n] = 1'b1;
-        end else if (cleared[n] && harness.last_state[n] != 3'(ST_TRACK)) begin
+        end else if (cleared[n] && !judged[n] && harness.last_state[n] != 3'(ST_TRACK)) begin
           left_track[n]++;
         end
-        if (harness.check[n].window_done() || harness.symbols_since_add(n) >= ACQ_LIMIT + window)
+        if (!judged[n] && (check.window_done() || harness.symbols_since_add(n) >= ACQ_LIMIT + window))
         begin
           harness.read_word(harness.sticky_addr(n), sticky_at_end[n]);
+          harness.write_word(harness.sticky_addr(n), sticky_at_end[n]);
+          if (late_open[n]) sticky_late[n] = sticky_at_end[n];
+          judged[n] = 1'b1;
+        end
+        if (check.late.holds(check.records) && harness.last_state[n] != 3'(ST_TRACK))
+          late_left_track[n]++;
+        if (judged[n] && (late == 0 || check.late.done(check.records) ||
+                          harness.symbols_since_add(n) >= ACQ_LIMIT + late + window)) begin
+          if (late > 0) begin
+            harness.read_word(harness.sticky_addr(n), value);
+            sticky_late[n] |= value;
+          end
           waiting[n] = 1'b0;
         end
       end
@@ -641,14 +700,40 @@ module tb_top_system;
       end
       events = sticky_at_end[n] & ~(32'(1) << EVT_LOCK);
       mer = check.window_mer();
-      field_mer = check.window_decision_mer();
+      field_mer = check.window.decision_mer(modulations[n]);
       $display(
           "MER %s at %0.3f Msym/s, %0.1f ppm, Es/N0 %0.1f dB: %0.2f dB against the sent symbols (%0.2f dB from the error fields), target %0.1f dB, records %0d to %0d, %0d invalid, %0d wrong decisions, events 0x%04h, %0d polls out of TRACK",
           modulations[n].name(), rates[n] / 1.0e6, drift, esn0[n], mer, field_mer, esn0[n] - 1.0,
-          check.window_first, check.window_first + window - 1, check.window_invalid,
-          check.window_wrong, events[15:0], left_track[n]);
-      if (check.window_invalid != 0)
-        fail($sformatf("channel %0d: %0d invalid records in the window", n, check.window_invalid));
+          check.window.first, check.window.first + window - 1, check.window.invalid,
+          check.window.wrong, events[15:0], left_track[n]);
+      $display(
+          "channel %0d: TRACK read at record %0d (first at symbol %0d), window from record %0d, %0d records after that TRACK entry, %0d TRACK exits in the run",
+          n, track_record[n], harness.first_track[n], check.window.first,
+          check.window.first - track_record[n], track_exits[n]);
+      allowed = wrong_allowance(modulations[n], check.esn0_db, check.window.checked);
+      $display("channel %0d: %0d wrong of %0d checked in the window, %0d allowed by the noise", n,
+               check.window.wrong, check.window.checked, allowed);
+      if (check.window.wrong > allowed)
+        fail($sformatf("channel %0d: %0d wrong valid decisions in the window, at most %0d allowed",
+                       n, check.window.wrong, allowed));
+      if (late > 0) begin
+        if (check.late.done(check.records)) begin
+          allowed = wrong_allowance(modulations[n], check.esn0_db, check.late.checked);
+          $display(
+              "late window of channel %0d, records %0d to %0d (%0d after that TRACK entry): MER %0.2f dB against the sent symbols (%0.2f dB from the error fields), %0d invalid, %0d wrong decisions, events 0x%04h, %0d polls out of TRACK",
+              n, check.late.first, check.late.first + window - 1, late, check.late.mer(modulations[n]),
+              check.late.decision_mer(modulations[n]), check.late.invalid, check.late.wrong,
+              sticky_late[n][15:0] & ~(16'(1) << EVT_LOCK), late_left_track[n]);
+          if (check.late.wrong > allowed)
+            fail($sformatf(
+                 "channel %0d: %0d wrong valid decisions in the late window, at most %0d allowed",
+                 n, check.late.wrong, allowed));
+        end else
+          fail($sformatf("channel %0d: the late window from record %0d was not reached", n,
+                         check.late.first));
+      end
+      if (check.window.invalid != 0)
+        fail($sformatf("channel %0d: %0d invalid records in the window", n, check.window.invalid));
       if (events != 0 || left_track[n] != 0)
         fail($sformatf("channel %0d: events 0x%04h and %0d polls out of TRACK in the window", n,
                        events[15:0], left_track[n]));
@@ -761,9 +846,9 @@ module tb_top_system;
         verdict = $sformatf("%0d records from the first valid one (%0d), %0d needed",
                             check.first_valid < 0 ? 0 : check.records - check.first_valid,
                             check.first_valid, hold);
-      else if (check.window_invalid != 0 || left_track[ch] != 0 || events != 0)
+      else if (check.window.invalid != 0 || left_track[ch] != 0 || events != 0)
         verdict = $sformatf("left TRACK at %0d polls, %0d invalid records in the window, events 0x%04h",
-                            left_track[ch], check.window_invalid, events[15:0]);
+                            left_track[ch], check.window.invalid, events[15:0]);
       else if (check.far != 0 || check.unaligned_runs != 0 ||
                real'(check.wrong) > check.wrong_allowed())
         verdict = "wrong valid decisions";

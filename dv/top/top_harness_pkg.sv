@@ -360,6 +360,52 @@ package top_harness_pkg;
     return poisson_quantile(expected_wrong(modulation, esn0_db, checked), ALLOWANCE_TAIL);
   endfunction
 
+  // Error power and record counts over a window of a channel's records
+  class record_window;
+    longint first;  // -1 until the window is placed
+    longint length;
+    longint valid;
+    longint invalid;
+    longint checked;
+    longint wrong;  // wrong decisions, and valid records of a run that fits no alignment
+    real error;
+    real decision_error;  // the record's own error field
+
+    function new();
+      first = -1;
+      length = 0;
+      valid = 0;
+      invalid = 0;
+      checked = 0;
+      wrong = 0;
+      error = 0.0;
+      decision_error = 0.0;
+    endfunction
+
+    function void place(longint start, longint count);
+      first  = start;
+      length = count;
+    endfunction
+
+    function bit holds(longint index);
+      return first >= 0 && index >= first && index < first + length;
+    endfunction
+
+    function bit done(longint records);
+      return first >= 0 && records >= first + length;
+    endfunction
+
+    // MER against the transmitted symbols, and from the error fields
+    function real mer(mod_e modulation);
+      return 10.0 * $log10(symbol_energy(modulation) * real'(LEVEL_STEP) ** 2 * real'(valid) / error);
+    endfunction
+
+    function real decision_mer(mod_e modulation);
+      return 10.0 * $log10(
+          symbol_energy(modulation) * real'(LEVEL_STEP) ** 2 * real'(valid) / decision_error);
+    endfunction
+  endclass
+
   // DECISIONS AGAINST THE TRANSMITTED SYMBOLS
   // One per channel, fed with the channel's records in the order they leave.
   // Record r carries symbol r + delay. The delay and the lock's quarter-turn
@@ -403,16 +449,11 @@ package top_harness_pkg;
     longint first_valid;
     string problems[$];
 
-    // Error power over a window of records
-    longint window_first;
-    longint window_length;
+    // Error power over windows of records
     longint window_auto;  // window length that starts at the first valid record
-    longint window_valid;
-    longint window_invalid;
-    longint window_wrong;
+    record_window window;
+    record_window late;  // a second window, placed by the test
     real total_error;  // every checked record against its rotated symbol
-    real window_error;
-    real window_decision_error;  // the record's own error field
 
     function new(int channel, mod_e channel_modulation, real channel_esn0_db, longint unsigned seed,
                  longint symbols_before_add);
@@ -436,15 +477,10 @@ package top_harness_pkg;
       delay_changes = 0;
       unaligned_runs = 0;
       first_valid = -1;
-      window_first = -1;
-      window_length = 0;
       window_auto = 0;
-      window_valid = 0;
-      window_invalid = 0;
-      window_wrong = 0;
+      window = new();
+      late = new();
       total_error = 0.0;
-      window_error = 0.0;
-      window_decision_error = 0.0;
     endfunction
 
     function void note(string text);
@@ -474,14 +510,8 @@ package top_harness_pkg;
       end
     endfunction
 
-    // Window of records for the error power, from record first on
-    function void set_window(longint first, longint length);
-      window_first  = first;
-      window_length = length;
-    endfunction
-
     function bit window_done();
-      return window_first >= 0 && records >= window_first + window_length;
+      return window.done(records);
     endfunction
 
     function int hits_at(longint try_delay, int try_quarters);
@@ -580,19 +610,24 @@ package top_harness_pkg;
 
     function void judge(record_t record, longint index, bit fitted);
       int level_i, level_q, want_i, want_q;
-      bit  in_window;
+      bit in_window, in_late;
       real error;
-      in_window = window_first >= 0 && index >= window_first && index < window_first + window_length;
+      in_window = window.holds(index);
+      in_late = late.holds(index);
       if (!fitted) begin
-        if (in_window) window_wrong++;
+        if (in_window) window.wrong++;
+        if (in_late) late.wrong++;
         return;
       end
       checked++;
+      if (in_window) window.checked++;
+      if (in_late) late.checked++;
       sent(index + delay, level_i, level_q);
       rotate(level_i, level_q, quarters, want_i, want_q);
       if (want_i != record.dec_i || want_q != record.dec_q) begin
         wrong++;
-        if (in_window) window_wrong++;
+        if (in_window) window.wrong++;
+        if (in_late) late.wrong++;
         $display(
             "wrong valid record: channel %0d record %0d symbol %0d expected %0d %0d seen %0d %0d",
             ch, index, index + delay, want_i, want_q, record.dec_i, record.dec_q);
@@ -612,24 +647,30 @@ package top_harness_pkg;
           real'(record.eq_q - want_q * LEVEL_STEP) ** 2;
       total_error += error;
       if (in_window) begin
-        window_error += error;
-        window_decision_error += real'(record.err_i) ** 2 + real'(record.err_q) ** 2;
+        window.error += error;
+        window.decision_error += real'(record.err_i) ** 2 + real'(record.err_q) ** 2;
+      end
+      if (in_late) begin
+        late.error += error;
+        late.decision_error += real'(record.err_i) ** 2 + real'(record.err_q) ** 2;
       end
     endfunction
 
     function void push(record_t record);
       longint index;
-      bit in_window;
+      bit in_window, in_late;
       index = records;
       records++;
       if (record.valid && first_valid < 0) begin
         first_valid = index;
-        if (window_auto > 0 && window_first < 0) set_window(index, window_auto);
+        if (window_auto > 0 && window.first < 0) window.place(index, window_auto);
       end
-      in_window = window_first >= 0 && index >= window_first && index < window_first + window_length;
+      in_window = window.holds(index);
+      in_late = late.holds(index);
       if (record.valid) begin
         valid++;
-        if (in_window) window_valid++;
+        if (in_window) window.valid++;
+        if (in_late) late.valid++;
         if (!in_run || pending.size() > 0) begin
           in_run = 1'b1;
           pending.push_back(record);
@@ -639,7 +680,8 @@ package top_harness_pkg;
           judge(record, index, run_fitted);
         end
       end else begin
-        if (in_window) window_invalid++;
+        if (in_window) window.invalid++;
+        if (in_late) late.invalid++;
         if (in_run && pending.size() > 0) close_run();
         in_run = 1'b0;
       end
@@ -680,18 +722,8 @@ package top_harness_pkg;
       );
     endfunction
 
-    // MER of the window against the transmitted symbols, and from the error fields
     function real window_mer();
-      return 10.0 * $log10(
-          symbol_energy(modulation) * real'(LEVEL_STEP) ** 2 * real'(window_valid) / window_error);
-    endfunction
-
-    function real window_decision_mer();
-      return 10.0 * $log10(
-          symbol_energy(
-              modulation
-          ) * real'(LEVEL_STEP) ** 2 * real'(window_valid) / window_decision_error
-      );
+      return window.mer(modulation);
     endfunction
 
     function string summary();
