@@ -64,9 +64,12 @@ def pd_gain(mod):
     return ((1 << 16) + outer) // (2 * outer)
 
 
+def power_gate(q_i, q_q, tau):
+    return q_i * q_i + q_q * q_q > trunc(tau * tau, 2)
+
+
 def pd_detector(q_i, q_q, tau, mod):
-    power = q_i * q_i + q_q * q_q
-    active = power > trunc(tau * tau, 2)
+    active = power_gate(q_i, q_q, tau)
     sign_i = -1 if q_i < 0 else 1
     sign_q = -1 if q_q < 0 else 1
     cross = sign_i * q_q - sign_q * q_i
@@ -318,6 +321,8 @@ class CarrierModel:
             active, err = True, dd_detector(q[0], q[1], dec[0], dec[1], mod)
         elif detector == DET_CPD:
             active, err = cpd_detector(q[0], q[1], mod, ring_w)
+            if not power_gate(q[0], q[1], tau):
+                active, err = False, 0
         else:
             active, err = pd_detector(q[0], q[1], tau, mod)
 

@@ -24,20 +24,22 @@ def float_detector(z, mod, detector, tau, ring_w):
     """Detector output in units of 1.0 from the unit's own z, in floating point.
 
     The CPD output is a table entry times a weight, with no rounding, so its
-    reference is the table lookup itself.
+    reference is the table lookup itself, behind the same power gate as the PD.
     """
     outer = ref.MODULATIONS[mod][0]
-    if detector == 1:
-        pairs = [ref.cpd_detector(int(v.real), int(v.imag), mod, ring_w or ref.DEFAULT_RING_W[mod])
-                 for v in z]
-        return np.array([a for a, _ in pairs]), np.array([e for _, e in pairs]) / 8192
     if detector == 2:
         dec = np.array([complex(*ref.slicer(int(v.real), int(v.imag), mod)) for v in z])
         norm = np.maximum(np.abs(dec) ** 2, ref.DD_FLOOR[mod])
         return np.ones(len(z), bool), np.imag(z * np.conj(dec)) / (512 * norm)
     if tau == 0:
         tau = ref.DEFAULT_TAU[mod][0] / 1024
-    active = np.abs(z) ** 2 > (np.round(tau * 1024) / 2) ** 2
+    gate = np.abs(z) ** 2 > (np.round(tau * 1024) / 2) ** 2
+    if detector == 1:
+        pairs = [ref.cpd_detector(int(v.real), int(v.imag), mod, ring_w or ref.DEFAULT_RING_W[mod])
+                 for v in z]
+        active = np.array([a for a, _ in pairs]) & gate
+        return active, np.where(active, np.array([e for _, e in pairs]) / 8192, 0.0)
+    active = gate
     sign = np.where(z.real < 0, -1, 1) + 1j * np.where(z.imag < 0, -1, 1)
     return active, np.where(active, np.imag(z / (outer * 512 * sign)), 0.0)
 

@@ -9,11 +9,14 @@ def pd_gain(mod):
     return ((1 << 16) + level) // (2 * level)  # round(2^15 / L)
 
 
+def power_gate(q_i, q_q, tau):
+    """q_I^2 + q_Q^2 > tau^2, with tau in UQ6.10 level units and q on the common grid."""
+    return q_i * q_i + q_q * q_q > trunc(tau * tau, 2)
+
+
 def pd_detector(q_i, q_q, tau, mod):
     """Polarity-decision detector, returns (active, err) in Q3.13."""
-    power = q_i * q_i + q_q * q_q
-    gate = trunc(tau * tau, 2)
-    active = power > gate
+    active = power_gate(q_i, q_q, tau)
     sign_i = 1 if q_i >= 0 else -1
     sign_q = 1 if q_q >= 0 else -1
     cross = sign_i * q_q - sign_q * q_i

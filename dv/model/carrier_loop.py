@@ -1,6 +1,7 @@
 import math
 
-from model.carrier import DD_FLOOR, cpd_detector, dd_detector, pd_detector, ring_weights_default
+from model.carrier import (DD_FLOOR, cpd_detector, dd_detector, pd_detector, power_gate,
+                           ring_weights_default)
 from model.fixed import rnd, sat, trunc, wrap
 
 GEAR_ACQ, GEAR_NARROW, GEAR_TRACK = 0, 1, 2
@@ -130,6 +131,8 @@ class CarrierLoop:
         elif choice == DET_CPD:
             weights = cfg["ring_w"] or ring_weights_default(cfg["mod"])
             active, det = cpd_detector(q[0], q[1], cfg["mod"], weights)
+            if not power_gate(q[0], q[1], tau):
+                active, det = False, 0
         else:
             active, det = pd_detector(q[0], q[1], tau, cfg["mod"])
         err_ffe = rotate_back(err, self.sine, self.cosine)

@@ -112,6 +112,8 @@ module sdm_carrier_detectors
   );
 
   // SELECTION
+  // The CPD passes only the points outside the PD's power gate. Its inner rings
+  // give a full weight with a near random sign at the equalizer's ACQ MER.
   logic [$bits(det_e)-1:0] detector;
 
   sdm_delay #(
@@ -130,8 +132,8 @@ module sdm_carrier_detectors
         o_active <= 1'b1;
       end
       DET_CPD: begin
-        o_err    <= cpd_err;
-        o_active <= cpd_active;
+        o_err    <= pd_active ? cpd_err : '0;
+        o_active <= cpd_active && pd_active;
       end
       default: begin
         o_err    <= pd_err;
