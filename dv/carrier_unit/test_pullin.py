@@ -20,6 +20,10 @@ SNR_DB = 30
 OFFSETS = [0.02, -0.035, 0.06, -0.055]
 CENTRES = [0.0, 0.0, 0.072, -0.045]
 WINDOWS = [0.1, 0.1, 1 / 32, 1 / 32]
+# The gated CPD drives the loop from the outer rings alone, so it starts every offset from a
+# placed window, as the recovery controller does. --blind keeps the two blind starts.
+PLACED_CENTRES = [0.01, -0.047, 0.072, -0.045]
+PLACED_WINDOWS = [1 / 32] * 4
 TURN = 2 ** 32
 # The CPD gives a full weight on every active symbol, so it needs smaller shifts than the PD.
 GAINS = {"pd": ((0, 1), (2, 6), (3, 9)), "cpd": ((1, 4), (3, 8), (3, 9))}
@@ -29,7 +33,12 @@ ACQ_DET = {"pd": 0, "cpd": 1}
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--detector", choices=sorted(GAINS), default="pd")
+    parser.add_argument("--blind", action="store_true",
+                        help="the two small offsets from a window at zero, also for the CPD")
     args = parser.parse_args()
+    placed = args.detector == "cpd" and not args.blind
+    centres = PLACED_CENTRES if placed else CENTRES
+    windows = PLACED_WINDOWS if placed else WINDOWS
     rng = np.random.default_rng(SEED)
     profiles = [unit_run.profile_word(*GAINS[args.detector])] * 4
     streams = [signals.rotated_stream(rng, 5, SYMBOLS, freq=freq, phase0=rng.uniform(0, 6.28),
@@ -40,10 +49,11 @@ def main():
         for ch, (y, ym) in enumerate(streams):
             jobs.append(unit_run.make_job(ch=ch, reinit=int(n == 0), mod=5, gear=gear,
                                           acq_det=ACQ_DET[args.detector], y=y[n],
-                                          ym=ym[n], window=int(WINDOWS[ch] * TURN),
+                                          ym=ym[n], window=int(windows[ch] * TURN),
                                           centre_load=int(n == 0),
-                                          centre=int(CENTRES[ch] * TURN)))
-    results = unit_run.run_jobs("pullin_" + args.detector, profiles, 4096, jobs, seed=SEED)
+                                          centre=int(centres[ch] * TURN)))
+    name = "pullin_" + args.detector + ("_blind" if args.blind else "")
+    results = unit_run.run_jobs(name, profiles, 4096, jobs, seed=SEED)
     errors, _ = unit_run.compare(jobs, results, profiles, 4096)
     print(f"{len(jobs)} jobs, {errors} differ from the reference")
 
