@@ -7,7 +7,8 @@ GRID = 512
 OUTER = [1, 3, 5, 7, 11, 15, 23, 31]
 CORNER = [None, None, 3, None, 7, None, 15, None]
 
-# DEFAULT RING-CLASS WEIGHTS, UQ1.3, CLASS 0 FIRST
+# RING-CLASS WEIGHTS OF HOFFMANN'S EQUATION (42), UQ1.3, CLASS 0 FIRST
+# The unit's 256-QAM default (0.5 on every class) is not among them.
 DEFAULT_WEIGHTS = [[8, 2, 2, 2, 2, 2, 2, 2]] * 6 + [[8, 1, 1, 1, 1, 1, 1, 1]] + [[8, 2, 2, 2, 2, 2, 2, 2]]
 
 

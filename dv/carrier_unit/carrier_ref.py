@@ -99,7 +99,7 @@ def dd_detector(q_i, q_q, dec_i, dec_q, mod):
     return sat(rnd(cross * mantissa, 11 + exponent), 16)
 
 
-DEFAULT_RING_W = {mod: 0x11111118 if mod == 6 else 0x22222228 for mod in range(8)}
+DEFAULT_RING_W = {mod: {5: 0x44444444, 6: 0x11111118}.get(mod, 0x22222228) for mod in range(8)}
 CPD_TABLE = {}
 
 

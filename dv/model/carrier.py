@@ -50,7 +50,7 @@ def dd_detector(q_i, q_q, dec_i, dec_q, floor=0):
 # CONDITIONAL POLAR-DECISION DETECTOR
 
 def ring_weights_default(mod):
-    return 0x11111118 if mod == 6 else 0x22222228
+    return {5: 0x44444444, 6: 0x11111118}.get(mod, 0x22222228)
 
 
 def cpd_cell(centre_x, centre_y, rings):

@@ -198,8 +198,14 @@ package sdm_carrier_pkg;
   };
 
   // DEFAULT RING WEIGHTS, FOR A PROGRAMMED ZERO
+  // 256-QAM weighs every class alike, because behind the ACQ gate its class 0
+  // rings hold only the two diagonal points of a quadrant.
   function automatic ring_weights_t default_ring_weight(mod_e modulation);
-    return modulation == MOD_QAM512 ? 32'h1111_1118 : 32'h2222_2228;
+    case (modulation)
+      MOD_QAM256: return 32'h4444_4444;
+      MOD_QAM512: return 32'h1111_1118;
+      default:    return 32'h2222_2228;
+    endcase
   endfunction
 
 endpackage
