@@ -474,9 +474,10 @@ pending copy at any time. It has no effect until it is applied.
    * - 0x0C
      - ``RING_W``
      - Eight CPD ring-class weights of 4 bits, UQ1.3, class k in bits
-       4k+3:4k. 0 selects the modulation's default set (0x11111118 for
-       512-QAM, 0x22222228 for the others). Any other value is used as
-       given, and a zero weight removes its class from the detector.
+       4k+3:4k. 0 selects the modulation's default set (0x44444444 for
+       256-QAM, 0x11111118 for 512-QAM, 0x22222228 for the others). Any
+       other value is used as given, and a zero weight removes its class
+       from the detector.
    * - 0x10
      - ``MER_THR``
      - Bits 15:0 ``MER_LOCK``, bits 31:16 ``MER_LOSS``, dB in UQ8.8. A
