@@ -20,7 +20,7 @@ from model.symbolpath import SymbolPath, carrier_cfg  # noqa: E402
 from model.twin import sample_path as twin_sample_path  # noqa: E402
 
 # Register reset values
-EQ_STEP = 0x7000C988
+EQ_STEP = 0x7000C008
 PROFILE = 0x16430861
 TIMING_LOOP = 0x02585026
 AGC_LOOP = 0x0004CEEE
