@@ -280,8 +280,11 @@ def main():
     parser.add_argument("--timing-loop", type=lambda text: int(text, 0), default=TIMING_LOOP)
     parser.add_argument("--agc-loop", type=lambda text: int(text, 0), default=AGC_LOOP)
     parser.add_argument("--agc-track", type=lambda text: int(text, 0), default=AGC_TRACK)
-    parser.add_argument("--start-taps", default="reference",
-                        help="FFE taps after reset in the trial: reference (tap 8 alone) or rrc")
+    parser.add_argument("--start-taps", default="rrc",
+                        help="FFE taps after reset: rrc (the reset value) or reference (tap 8 alone)")
+    parser.add_argument("--hold", choices=("one", "others"), default="one",
+                        help="a share is what holding its source alone removes (one), or what its "
+                             "source adds while the others are held (others)")
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--max-loss", type=float, default=None,
                         help="also fail when a case's MER is more than this below its Es/N0, dB")
@@ -297,15 +300,19 @@ def main():
           f"TIMING_LOOP 0x{args.timing_loop:08X}, AGC_LOOP 0x{args.agc_loop:04X}, "
           f"AGC_TRACK 0x{args.agc_track:08X}, "
           f"drift {args.drift:g} ppm, {args.measure} symbols from symbol {args.freeze}, "
-          f"DD from symbol {args.track}, FFE start taps {args.start_taps}")
+          f"DD from symbol {args.track}, FFE start taps {args.start_taps}, hold {args.hold}")
 
     cases = []
     for text in args.cases.split(","):
         mod_name, esn0, rate = text.split(":")
         cases.append((text, float(rate) * 1e6, gen_case.mod_code(mod_name), float(esn0)))
+    if args.hold == "one":
+        trials = {source: (source,) for source in SOURCES}
+    else:
+        trials = {source: tuple(other for other in SOURCES if other != source) for source in SOURCES}
     runs = []
     for name, rs, mod, esn0 in cases:
-        for ideal in ((),) + tuple((source,) for source in SOURCES) + (SOURCES,):
+        for ideal in ((),) + tuple(trials.values()) + (SOURCES,):
             runs.append((name, rs, mod, esn0, ideal, settings))
     with Pool(args.jobs) as pool:
         results = pool.map(run_case, runs)
@@ -326,10 +333,14 @@ def main():
         total = np.mean(base)
         mer = decibels(power / total)
         cells = [name, f"{mer:.2f}", f"{decibels((total - noise) / power):.1f}"]
+        held = np.mean(by_ideal[SOURCES][0])
         for source in SOURCES:
-            share = total - np.mean(by_ideal[(source,)][0])
+            if args.hold == "one":
+                share = total - np.mean(by_ideal[trials[source]][0])
+            else:
+                share = np.mean(by_ideal[trials[source]][0]) - held
             cells.append(f"{decibels(share / power):.1f}" if share > 0 else "< -60")
-        rest = np.mean(by_ideal[SOURCES][0]) - noise
+        rest = held - noise
         cells.append(f"{decibels(rest / power):.1f}" if rest > 0 else "< -60")
         cells.append(f"{decibels(floor):.1f}")
         cells.append(f"{np.mean(reported) - mer:+.2f}")
@@ -342,8 +353,9 @@ def main():
         if args.max_loss is not None and mer < esn0 - args.max_loss:
             failed.append(f"{name} MER {mer:.2f} dB, more than {args.max_loss} dB below Es/N0")
     print("Columns: MER over the measured symbols, implementation error power added to the "
-          "channel noise, the share of each loop (error power removed by holding it at its "
-          "average state), what is left with all four held, the sample path against the float "
+          "channel noise, the share of each loop (" + ("error power removed by holding it at its "
+          "average state" if args.hold == "one" else "error power it adds while the other three "
+          "are held") + "), what is left with all four held, the sample path against the float "
           "twin, the monitor's MER register against the measured MER, and the MER of the best "
           "fixed equalizer fitted to the sent symbols on the T/2 stream, with the loops as set "
           "and with the AGC held. Powers in dB relative to the signal.")
