@@ -44,12 +44,15 @@ def rate_words(rs):
 
 
 def synthesize(rs, mod, num_symbols, rolloff=0.15, offset=0.0, phase=0.0, drift_ppm=0.0,
-               esn0=None, level_dbfs=-12.0, delay=0.0, seed=1, dropout=None, level_steps=()):
+               esn0=None, level_dbfs=-12.0, delay=0.0, seed=1, dropout=None, level_steps=(),
+               echo=None):
     """Complex baseband at FS and its symbols, before quantization.
 
     A dropout (first sample, length) zeroes the input, noise included, as a
     loss of signal ahead of the channelizer would. A level step (first
-    sample, dB) scales the input from that sample on, noise included.
+    sample, dB) scales the input from that sample on, noise included. An
+    echo (complex gain, delay in symbols) adds a late copy of the signal
+    before the noise, and Es/N0 stays that of the main path.
     """
     rng = np.random.default_rng(seed)
     grid = points(mod)
@@ -67,12 +70,15 @@ def synthesize(rs, mod, num_symbols, rolloff=0.15, offset=0.0, phase=0.0, drift_
     signal = np.zeros(num_samples, dtype=complex)
     chunk = 65536
     taps = np.arange(-SPAN, SPAN + 1)
-    for start in range(0, num_samples, chunk):
-        u = when[start:start + chunk]
-        index = np.floor(u).astype(int)[:, None] + taps[None, :]
-        valid = (index >= 0) & (index < num_symbols)
-        pulse = rrc(u[:, None] - index, rolloff) * valid
-        signal[start:start + chunk] = np.sum(pulse * values[np.clip(index, 0, num_symbols - 1)], axis=1)
+    paths = [(1.0, 0.0)] if echo is None else [(1.0, 0.0), echo]
+    for gain, lag in paths:
+        for start in range(0, num_samples, chunk):
+            u = when[start:start + chunk] - lag
+            index = np.floor(u).astype(int)[:, None] + taps[None, :]
+            valid = (index >= 0) & (index < num_symbols)
+            pulse = rrc(u[:, None] - index, rolloff) * valid
+            signal[start:start + chunk] += gain * np.sum(
+                pulse * values[np.clip(index, 0, num_symbols - 1)], axis=1)
 
     time = np.arange(num_samples) / FS
     signal *= np.exp(1j * (2 * np.pi * offset * time + phase))
