@@ -77,7 +77,7 @@ def plan_channel(ch, args, rng):
     # enough for the coarse estimate and run without a timeout
     first_timeout = timeout
     if ch in args.track_channels:
-        settle, dwell, first_timeout = 1024, 64, 0
+        settle, dwell, first_timeout = args.track_settle, args.track_dwell, 0
     acq_det = 2 if ch % 5 == 4 else 0
     profile = ch % 4
     if ch in args.cpd_channels:
@@ -116,6 +116,8 @@ def plan_cases(args, folder):
         globals_["agc_loop"] = args.agc_loop
     if args.eq_anchor is not None:
         globals_["eq_anchor"] = args.eq_anchor
+    if args.eq_phase is not None:
+        globals_["eq_phase"] = args.eq_phase
     globals_["profiles"] = (0x12330861, 0x12330820, 0x1A4520C3, 0x12330861)
     if args.cpd_channels:
         globals_["profiles"] = globals_["profiles"][:3] + (CPD_PROFILE,)
@@ -130,7 +132,8 @@ def write_cases(cases, globals_, folder):
                               ("stats_window", "timing_loop", "eq_step", "eq_diverge", "agc_loop",
                                "hit_detect", "agc_track")))
         handle.write(" " + " ".join(f"{word:08x}" for word in globals_["profiles"]))
-        handle.write(f" {globals_['eq_anchor']:08x}\n")
+        handle.write(" " + " ".join(f"{globals_[name]:08x}" for name in
+                                    ("eq_anchor", "level_step", "eq_phase")) + "\n")
         for case in cases:
             path = os.path.join(folder, f"ch{case['ch']:02d}.hex")
             with open(path, "w") as samples:
@@ -196,7 +199,8 @@ def check_gaps(cases, models):
         if "gap" not in case:
             continue
         entry, k, action = case["gap"]
-        requests = models[case["ch"]]["requests"]
+        # A sample-side restart in SETTLE can come before the track on
+        requests = [request for request in models[case["ch"]]["requests"] if request[0] >= entry]
         want = [(entry, HELD_TRACK_ON), (entry + k, GAP_REQUEST[action])]
         sent = [(record, command["kind"]) for record, command in models[case["ch"]]["commands"]
                 if entry <= record <= entry + k + 8]
@@ -452,6 +456,10 @@ def main():
     parser.add_argument("--starve-channels", default="13")
     parser.add_argument("--track-channels", default="",
                         help="channels with the attempt timeout off, so that they can reach TRACK")
+    parser.add_argument("--track-settle", type=int, default=1024,
+                        help="SETTLE of the tracking channels, 4,096 recommended")
+    parser.add_argument("--track-dwell", type=int, default=64,
+                        help="DWELL of the tracking channels, 1,024 recommended")
     parser.add_argument("--cpd-channels", default="",
                         help="channels that acquire with the CPD, on profile 3 with the CPD gains")
     parser.add_argument("--ring-w", default="",
@@ -476,6 +484,8 @@ def main():
                         help="AGC_TRACK, the reset value by default")
     parser.add_argument("--eq-anchor", type=lambda text: int(text, 0), default=None,
                         help="EQ_ANCHOR, the reset value by default")
+    parser.add_argument("--eq-phase", type=lambda text: int(text, 0), default=None,
+                        help="EQ_PHASE, the reset value by default")
     parser.add_argument("--loss-above-lock", action="store_true",
                         help="MER_LOSS 2 dB above MER_LOCK on every third channel, for loss of lock")
     parser.add_argument("--long", action="store_true", help="acquisition settings of the long run")

@@ -7,7 +7,7 @@ module tb_topmodel;
 
   localparam int NUM_WORDS = 13;  // CFG to OCC
   localparam int NUM_STATUS = 12;  // STATE to OCCUPANCY
-  localparam int NUM_GLOBALS = 12;  // STATS_WINDOW to EQ_ANCHOR, one block of words
+  localparam int NUM_GLOBALS = 14;  // STATS_WINDOW to EQ_PHASE, one block of words
   localparam real CYCLES_PER_SAMPLE = real'(CLOCK_KHZ) * 1.0e3 / SAMPLE_RATE;
 
   longint max_cycles;
@@ -57,6 +57,8 @@ module tb_topmodel;
     harness.apb.write_check(REG_AGC_TRACK, globals[6]);
     for (int n = 0; n < 4; n++) harness.apb.write_check(REG_PROFILE0 + ADDR_W'(4 * n), globals[7+n]);
     harness.apb.write_check(REG_EQ_ANCHOR, globals[11]);
+    harness.apb.write_check(REG_LEVEL_STEP, globals[12]);
+    harness.apb.write_check(REG_EQ_PHASE, globals[13]);
     for (int n = 0; n < NUM_GLOBALS; n++)
       harness.apb.read_check(REG_STATS_WINDOW + ADDR_W'(4 * n), globals[n]);
 
