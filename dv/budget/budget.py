@@ -14,6 +14,7 @@ from model.carrier_loop import GEAR_ACQ, GEAR_NARROW, GEAR_TRACK  # noqa: E402
 from model.constellation import points  # noqa: E402
 from model.eq import EQ_CMA, EQ_DD, EQ_FREEZE, SPIKE  # noqa: E402
 from model.monitor import Monitor, ST_TRACK  # noqa: E402
+from model.recovery import EQ_FINE, EQ_GATED, PHASE_OFF, phase_lengths  # noqa: E402
 from model.samplepath import SamplePath, timing_fields  # noqa: E402
 from model.sched import CMD_TRACK_ON  # noqa: E402
 from model.symbolpath import SymbolPath, carrier_cfg  # noqa: E402
@@ -25,6 +26,7 @@ PROFILE = 0x16430861
 TIMING_LOOP = 0x02585026
 AGC_LOOP = 0x0004CEEE
 AGC_TRACK = 0x00000000
+EQ_PHASE = 0x00000000
 FLOOR_LIMIT = -60.0  # sample path against the float twin, dB
 ESTIMATE_LIMIT = 0.25  # MER register against the measured MER, dB
 
@@ -157,7 +159,12 @@ def run_case(job):
 
     eq_anchor = 0 if settings.get("start_taps") == "rrc" else SPIKE
     symbols = SymbolPath(mod, carrier_cfg(mod, freq_window=2**28), eq_step=settings["eq_step"],
-                         profile=settings["profile"], eq_anchor=eq_anchor)
+                         profile=settings["profile"], eq_anchor=eq_anchor,
+                         eq_phase=settings.get("eq_phase", EQ_PHASE))
+    # TRACK phases of the equalizer, as the recovery controller runs them
+    gated, dwell = phase_lengths(symbols.eq_phase, mod)
+    full_at = track if gated == PHASE_OFF else track + 16 * gated
+    fine_at = None if dwell == PHASE_OFF else full_at + 16 * dwell
     monitor = Monitor()
     monitor_cfg = {"mod": mod, "mer_lock": 0, "mer_loss": 0, "dwell": 1, "occ_radius": 16,
                    "occ_thresh": 0}
@@ -174,6 +181,10 @@ def run_case(job):
             gear, mode = GEAR_NARROW, EQ_CMA
         else:
             gear, mode = GEAR_TRACK, EQ_DD
+            if n < full_at:
+                mode = EQ_GATED
+            elif fine_at is not None and n >= fine_at:
+                mode = EQ_FINE
         if n < cma:
             mode = EQ_CMA
         hold = False
@@ -280,6 +291,7 @@ def main():
     parser.add_argument("--timing-loop", type=lambda text: int(text, 0), default=TIMING_LOOP)
     parser.add_argument("--agc-loop", type=lambda text: int(text, 0), default=AGC_LOOP)
     parser.add_argument("--agc-track", type=lambda text: int(text, 0), default=AGC_TRACK)
+    parser.add_argument("--eq-phase", type=lambda text: int(text, 0), default=EQ_PHASE)
     parser.add_argument("--start-taps", default="rrc",
                         help="FFE taps after reset: rrc (the reset value) or reference (tap 8 alone)")
     parser.add_argument("--hold", choices=("one", "others"), default="one",
@@ -295,10 +307,10 @@ def main():
                 "drift": args.drift, "seed": args.seed, "eq_step": args.eq_step,
                 "profile": args.profile, "timing_loop": args.timing_loop,
                 "agc_loop": args.agc_loop, "agc_track": args.agc_track,
-                "start_taps": args.start_taps}
+                "eq_phase": args.eq_phase, "start_taps": args.start_taps}
     print(f"EQ_STEP 0x{args.eq_step:08X}, PROFILE 0x{args.profile:08X}, "
           f"TIMING_LOOP 0x{args.timing_loop:08X}, AGC_LOOP 0x{args.agc_loop:04X}, "
-          f"AGC_TRACK 0x{args.agc_track:08X}, "
+          f"AGC_TRACK 0x{args.agc_track:08X}, EQ_PHASE 0x{args.eq_phase:08X}, "
           f"drift {args.drift:g} ppm, {args.measure} symbols from symbol {args.freeze}, "
           f"DD from symbol {args.track}, FFE start taps {args.start_taps}, hold {args.hold}")
 

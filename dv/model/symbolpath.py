@@ -8,6 +8,7 @@ EQ_DIVERGE_RESET = 0x01004000
 PROFILE_RESET = 0x1E872186
 STATS_WINDOW_RESET = 4096
 EQ_ANCHOR_RESET = 0
+EQ_PHASE_RESET = 0
 
 
 def carrier_cfg(mod, acq_det=0, tau_acq=0, tau_narrow=0, freq_window=2**30,
@@ -26,7 +27,7 @@ class SymbolPath:
 
     def __init__(self, mod, cfg=None, eq_step=EQ_STEP_RESET, eq_diverge=EQ_DIVERGE_RESET,
                  profile=PROFILE_RESET, stats_window=STATS_WINDOW_RESET,
-                 eq_anchor=EQ_ANCHOR_RESET):
+                 eq_anchor=EQ_ANCHOR_RESET, eq_phase=EQ_PHASE_RESET):
         self.mod = mod
         self.cfg = cfg or carrier_cfg(mod)
         self.eq_step = eq_step
@@ -34,13 +35,15 @@ class SymbolPath:
         self.profile = profile
         self.stats_window = stats_window
         self.eq_anchor = eq_anchor
+        self.eq_phase = eq_phase
         self.eq = Equalizer(eq_anchor)
         self.carrier = CarrierLoop()
 
     def step(self, mid, ontime, ctl, reinit=False):
         """ctl holds gear, freeze, centre_load, centre and eq_mode."""
         y, centre = self.eq.filter(mid, ontime, ctl["eq_mode"], self.eq_step, reinit,
-                                   self.eq_anchor, self.mod)
+                                   self.eq_anchor, self.mod,
+                                   eq_fine=(self.eq_phase >> 24) & 0xF)
         z = self.carrier.derotate(y, centre, self.cfg, reinit)
         q = self.eq.slicer_input(z)
         decision, err = slice_point(q[0], q[1], self.mod)
