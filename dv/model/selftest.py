@@ -1112,10 +1112,18 @@ def test_drift():
         ("power 8 x0, t = -8", [(d, 98, -8) for d, _, _ in quiet], True),
         ("power 3 x0, t = 8", [(d, 62, 8) for d, _, _ in quiet], False),
     )
+    start = end - len(quiet) + 1
     for name, window, flag in cases:
         flagged, hits = drift_run(window)
         expected = [end] if flag else []
-        check(flagged == expected and hits == expected,
+        # A power rise also trips the lag detector's surge, which raises phase
+        # hits of its own on every job from some point of the window on
+        surge = name.startswith("power") and "t =" not in name
+        if surge:
+            hits_ok = bool(hits) and hits[0] >= start and hits == list(range(hits[0], end + 1))
+        else:
+            hits_ok = hits == expected
+        check(flagged == expected and hits_ok,
               f"drift on {name}: flagged {flagged}, phase hits {hits}, expected {expected}")
 
     # Windows restart, so a turn within the bound never adds up to a flag
