@@ -349,8 +349,9 @@ float comparisons named in the last column. The run is ``budget.py
 taken over the 20,000 symbols from symbol 10,000, 4,000 symbols after
 the DD entry. Figures are error powers relative to the signal, in dB.
 A loop marked "no added error" gives no more error running than held,
-which the script prints as below -60. The Farrow row was measured on an
-earlier state of the design and was not run again for this table.
+which the script prints as below -60. The Farrow row is the difference between the
+best least-squares FFE and DFE fits behind the cubic and behind an exact
+interpolator, in float at 0 and 50 ppm of drift.
 
 .. list-table::
    :header-rows: 1
@@ -367,56 +368,56 @@ earlier state of the design and was not run again for this table.
      - -52
      - -76.8
      - -52
-     - ``budget.py`` (``budget_short`` in CI)
-   * - Cubic Farrow, rate-plan filter and decimating halfband against exact
-       filters
-     - below -55
+     - ``budget_hold_others`` (and ``budget_short`` in CI)
+   * - Cubic Farrow against an exact interpolator, both before the
+       design's decimating halfband
+     - below -60
      - -52
-     - below -55
+     - below -60
      - -52
-     - ``frontend.py`` (``budget_frontend``, long)
+     - ``budget_frontend``
    * - DC, I/Q and gain loops in TRACK
      - -48.0
      - -50
      - -42.1
      - -53
-     - ``budget.py --hold others``
+     - ``budget_hold_others``
    * - Timing loop jitter in lock
      - -42.8
      - -50
      - -41.8
      - -53
-     - ``budget.py --hold others``
+     - ``budget_hold_others``
    * - Carrier loop jitter in TRACK
      - no added error
      - -50
      - -57.1
      - -53
-     - ``budget.py --hold others``
+     - ``budget_hold_others``
    * - Equalizer misadjustment
      - no added error
      - -47
      - no added error
      - -50
-     - ``budget.py --hold others``
+     - ``budget_hold_others``
    * - Rest, with all four loops held
      - -39.4
      -
      - -41.4
      -
-     - ``budget.py``
+     - ``budget_hold_others``, split by ``budget_rest``
    * - Total added to the channel noise
      - -40.1
      - -42.5
      - -39.4
      - -45.0
-     - ``budget.py``
+     - ``budget_hold_others``
    * - MER
      - 33.84 dB
      - 34
      - 35.62 dB
      - 37
-     - ``budget.py``
+     - ``budget_hold_others``
 
 Neither case meets the requirement. 256-QAM misses 34 dB by 0.16 dB and
 1024-QAM misses 37 dB by 1.38 dB. The timing loop is the largest loop
