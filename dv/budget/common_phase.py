@@ -44,13 +44,13 @@ def axis_distance(angle):
 
 
 def run_case(job):
-    name, mod, esn0, rs, echo, seed, symbols, skip = job
+    name, mod, esn0, rs, echo, seed, symbols, skip, globals_ = job
     signal, _, _ = gen_case.synthesize(rs, mod, symbols + 2 * gen_case.SPAN + 4, drift_ppm=50.0,
                                        esn0=esn0, seed=seed, echo=echo)
     samples, clipped = gen_case.quantize(signal)
     plan, inc = gen_case.rate_words(rs)
     words = dict(RECOMMENDED, cfg=1 | (mod << 1) | (plan << 4), nco_inc=inc)
-    channel = LoggedChannel(0, words)
+    channel = LoggedChannel(0, words, globals_)
     channel.run(samples)
 
     states = np.array([entry[0] for entry in channel.log])
@@ -96,16 +96,22 @@ def main():
     parser.add_argument("--seed", type=int, default=3)
     parser.add_argument("--max-angle", type=float, default=None,
                         help="fail when the reference tap leaves its axis by more than this, degrees")
+    parser.add_argument("--eq-phase", type=lambda text: int(text, 0), default=None,
+                        help="EQ_PHASE, the reset value by default")
+    parser.add_argument("--eq-anchor", type=lambda text: int(text, 0), default=None,
+                        help="EQ_ANCHOR, the reset value by default")
     parser.add_argument("--jobs", type=int, default=2)
     args = parser.parse_args()
 
+    globals_ = {name: value for name, value in (("eq_phase", args.eq_phase), ("eq_anchor", args.eq_anchor))
+                if value is not None}
     jobs = []
     for text in args.cases.split(","):
         mod_name, esn0, rate = text.split(":")
         for echo_item in args.echoes.split(","):
             echo = None if echo_item == "none" else tuple(float(part) for part in echo_item.split(":"))
             jobs.append((text, gen_case.mod_code(mod_name), None if esn0 == "inf" else float(esn0),
-                         float(rate) * 1e6, echo, args.seed, args.symbols, args.skip))
+                         float(rate) * 1e6, echo, args.seed, args.symbols, args.skip, globals_))
     with Pool(args.jobs) as pool:
         results = pool.map(run_case, jobs)
 
