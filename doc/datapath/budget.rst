@@ -330,7 +330,7 @@ noise, at a MER of about 29 dB against its ``MER_LOSS`` of 28 dB, with tap
 8 half a degree off its axis and the loop frequency 47 to 67 Hz away
 from zero, which suggests that the FFE and the carrier loop turn against each other.
 Note that ``budget.py`` loads the carrier loop's centre at exactly zero
-and so never meets this, which is why its 1024-QAM run reaches 35.62 dB
+and so may not meet this, which would explain why its 1024-QAM run reaches 35.62 dB
 where the whole channel stays near 29 dB. With
 a 0.3 echo at T/2 or 2T, 256-QAM reaches only 21 to 23 dB of MER in TRACK
 even without noise, and its loop frequency runs 130 to 220 Hz from zero.
