@@ -12,11 +12,11 @@ sys.path.insert(0, os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 from frontend import half_stream, quarter_stream  # noqa: E402
 from model import gen_case  # noqa: E402
 from model.constellation import points  # noqa: E402
-from model.eq import EQ_CMA, EQ_DD, ONE, REFERENCE, SPIKE, TAPS, Equalizer  # noqa: E402
+from model.eq import EQ_CMA, EQ_DD, ONE, REFERENCE, SPIKE, TAPS, Equalizer, reset_taps  # noqa: E402
 from model.fixed import rnd, sat  # noqa: E402
 from model.slicer import slice_point  # noqa: E402
 
-EQ_STEP = 0x7000C988
+EQ_STEP = 0x7000C008  # reset value
 WINDOW = 2000  # symbols per reported MER
 LEVEL = 10 ** (-12.0 / 20)  # the generator's default signal level
 
@@ -102,6 +102,8 @@ def run(job):
     eq = Equalizer(SPIKE)
     if start == "rrc":
         eq.ffe = rrc_start_taps(filter_rolloff)
+    if start == "reset":
+        eq.ffe = reset_taps(0)
     if start == "ls":
         eq.ffe = ls_taps(mid, ontime, sent, lag, 200, 4200)
     errors, wrong, dfe_power = [], 0, []
@@ -153,7 +155,9 @@ def main():
     parser.add_argument("--symbols", type=int, default=20000)
     parser.add_argument("--seed", type=int, default=3)
     parser.add_argument("--steps", default=f"{EQ_STEP:#x}", help="EQ_STEP values, comma separated")
-    parser.add_argument("--start", default="cma", help="cma or ls, comma separated")
+    parser.add_argument("--start", default="cma",
+                        help="cma (tap 8 alone), rrc (an RRC of --filter-rolloff), reset (the "
+                             "design's reset taps) or ls, comma separated")
     parser.add_argument("--cma", type=int, default=4000, help="CMA symbols before DD")
     parser.add_argument("--anchor", default="0", help="0 or 1, comma separated")
     parser.add_argument("--rolloff", type=float, default=0.15, help="of the signal")
@@ -174,7 +178,7 @@ def main():
             for start in args.start.split(","):
                 for anchored in args.anchor.split(","):
                     for shaping in args.shaping.split(","):
-                        cma = args.cma if start in ("cma", "rrc") else 0
+                        cma = args.cma if start in ("cma", "rrc", "reset") else 0
                         name = (f"{text} {shaping} EQ_STEP {step} start {start} "
                                 f"anchor {anchored}")
                         jobs.append((name, gen_case.mod_code(mod_name),
