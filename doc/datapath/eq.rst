@@ -120,8 +120,9 @@ the regressors of symbol n-1, which are the stored lines before the shift.
    * - Turn direction
      - d from the reference tap, see below.
    * - Turn
-     - ``t_r[k] = -d * rnd(w_i[k], s)`` and ``t_i[k] = d * rnd(w_r[k], s)``
-       from the taps before the update. t = 0 when ``SHIFT`` is 31.
+     - ``t_r[8] = -d * rnd(w_i[8], s)`` and ``t_i[8] = d * rnd(w_r[8], s)``
+       from tap 8 before the update. t = 0 for every other tap, and for
+       tap 8 when ``SHIFT`` is 31.
 
 The new taps depend on the job's mode (``i_eq_mode``).
 
@@ -154,9 +155,22 @@ nothing else restores that common rotation. LMS and the carrier loop both
 integrate the same phase error, and without the turn the rotation random
 walks between them. A bias in either then spins the taps while the carrier
 integrator holds a false frequency. In every mode but ``EQ_FREEZE`` each job
-turns the whole FFE vector by about 2^-s rad towards the nearest multiple
-of 90 degrees of the reference tap, so the common rotation moves into the
-carrier loop. The DFE is not turned, and a FREEZE job never turns.
+turns the reference tap 8 by about 2^-s rad towards its nearest multiple
+of 90 degrees. LMS carries the turn over to the other taps, and the
+common rotation moves into the carrier loop. No other FFE tap and no DFE
+tap is turned, and a FREEZE job never turns.
+
+The turn moves tap 8 alone because a turn of the whole vector also
+rotates the taps' content in the slow roll-off band modes (see Handoff on
+1024-QAM), which LMS leaves in place. With the carrier held, that rotated
+content grows for as long as d keeps one sign, and LMS answers it by
+moving tap 8 further off the axis, so d never changes. Start taps with
+more content in those modes than the matched filter lost 5 to 11 dB of
+MER that way in the float twin (MMSE taps for 35 and 40 dB, noiseless
+1024-QAM, symbols 24,000 to 28,000). When tap 8 alone is turned, its
+lasting response to its own turn is a diagonal entry of the inverse of
+a positive definite matrix, so it has the sign of the turn for any taps
+and any stream, and the anchor cannot drive itself off the axis.
 
 The direction d comes from the reference tap 8 as the job takes it, after
 any reset value has replaced the read and before the job's own update.
@@ -978,7 +992,9 @@ Pipeline notes
   so the new tap stage still holds one add and the saturation. The
   direction takes two cycles from the clean word (one add that compares
   ``|wr|`` with ``|wi|``, then the zero tests) and is ready when half 0
-  needs it, so no offset or window changes.
+  needs it, so no offset or window changes. The turn is formed only for
+  lane 0 of the FFE update (``TURN_LANE``), and only on the half that
+  holds tap 8.
 * The CMA step and the leakage shift grow by the modulation's constants
   as the job's control moves into its second slot (cycle 2), a 5-bit add
   and a saturation on registered fields, long before they are used.
@@ -1043,9 +1059,10 @@ a reinit job.
        no echo and a slow phase ramp, walks tap 8 to
        10, 80 and 100 degrees in DD with the anchor off. Then 300
        symbols of zero input and no leakage. From 20 jobs into that window
-       the final FFE taps follow the turn exactly, with d computed as
-       -sign(wr wi (wr^2 - wi^2)), in CMA and DD with ``SHIFT`` 9, and tap 8
-       has moved towards the nearest axis. FREEZE (with ``SHIFT`` 9 and 0)
+       the final tap 8 follows the turn exactly, with d computed as
+       -sign(wr wi (wr^2 - wi^2)), in CMA and DD with ``SHIFT`` 9, every
+       other FFE tap is unchanged, and tap 8 has moved towards the nearest
+       axis. FREEZE (with ``SHIFT`` 9 and 0)
        and ``SHIFT`` 31 leave the taps unchanged.
      - Pass
    * - ``eq_divergence``

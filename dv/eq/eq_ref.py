@@ -129,14 +129,14 @@ def turn_direction(reference):
 
 
 def anchor_turn(taps, anchor, modulation):
-    """The anchor turn t of every FFE tap, from the taps before the update."""
+    """The anchor turn t of the FFE taps, from the taps before the update. Only tap 8 turns."""
     turn = np.zeros_like(taps)
     if anchor == ANCHOR_OFF:
         return turn
     shift = ANCHOR_DEFAULT[modulation] if anchor == 0 else anchor
     d = turn_direction(taps[REF_TAP])
-    turn[:, 0] = -d * rnd(taps[:, 1], shift)
-    turn[:, 1] = d * rnd(taps[:, 0], shift)
+    turn[REF_TAP, 0] = -d * rnd(taps[REF_TAP, 1], shift)
+    turn[REF_TAP, 1] = d * rnd(taps[REF_TAP, 0], shift)
     return turn
 
 

@@ -369,11 +369,18 @@ module sdm_eq
     end
   end
 
+  // Only the reference tap turns. A turn of every tap also rotated the slow roll-off band
+  // modes, which LMS leaves in place, and that drift could hold tap 8 off the axis for good.
+  logic turn_half;
+
+  assign turn_half = turn_r && valid[UPDATE_OFFSET+2+REF_TAP/HALF_TAPS];
+
   sdm_eq_update #(
       .REG_W     (DATA_W),
       .GRAD_TRUNC(FFE_GRAD_TRUNC),
       .GRAD_GAIN (0),
-      .SUBTRACT  (1'b1)
+      .SUBTRACT  (1'b1),
+      .TURN_LANE (REF_TAP % HALF_TAPS)
   ) u_ffe_update (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
@@ -386,7 +393,7 @@ module sdm_eq
       .i_turn_shift(turn_shift),
       .i_hold      (update_hold),
       .i_clear     (1'b0),
-      .i_turn      (turn_r),
+      .i_turn      (turn_half),
       .i_turn_ccw  (turn_ccw_r),
       .o_taps      (ffe_new),
       .o_coef_re   (ffe_coef_re),
