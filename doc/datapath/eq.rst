@@ -301,7 +301,7 @@ larger CMA step.
      - 0
    * - 1024-QAM
      - 4
-     - 0
+     - 4
 
 The DD defaults grow with the constellation's mean energy E as
 round(log2(E / 170)), from 8 and 9 on 256-QAM, so every constellation
@@ -368,10 +368,17 @@ symbol 7,174.
 
 On 1024-QAM at the base CMA step of 8 the CMA state reaches less than
 20 dB, while DD needs about 29 dB to find the constellation. With m_c = 4
-(CMA step 12) and the start taps the CMA state is at 28.95 dB in the
-budget's ``dv/budget/lms.py`` runs. 512-QAM takes m_c = 2 (CMA state 28.67
-against 25.12 dB). The DD steps do not grow, because larger DD shifts
-lost the 1024-QAM constellation in the closed-loop model channel.
+(CMA step 12) and the matched-filter start taps the CMA state is at
+28.95 dB in the budget's ``dv/budget/lms.py`` runs. 512-QAM takes m_c = 2
+(CMA state 28.67 against 25.12 dB). The DD steps do not grow, because
+larger DD shifts lost the 1024-QAM constellation in the closed-loop model
+channel.
+
+1024-QAM also takes m_l = 4, which makes its leakage 16 times weaker
+(2^-22 per job at the reset L of 12). Leakage pulls every tap towards
+zero, and in the slow roll-off band modes nothing pulls back, so those
+taps drift away from the start taps. In the noiseless float twin m_l = 4
+gains 0.3 to 0.4 dB over m_l = 0 (see Handoff on 1024-QAM).
 
 Here e = q - 512 a is the slicer error and e_ffe is e rotated back into
 the FFE frame by the carrier unit. The CMA error is computed in the

@@ -17,7 +17,7 @@ SPIKE = 1 << 8  # EQ_ANCHOR bit 8, tap 8 alone as the reset taps
 
 # Growth of the CMA step and the leakage shift by modulation
 CMA_STEP_ADD = (-6, -4, -3, -2, -1, 0, 2, 4)
-LEAK_ADD = (6, 4, 3, 2, 1, 0, 0, 0)
+LEAK_ADD = (6, 4, 3, 2, 1, 0, 0, 4)
 STEP_MAX = 15
 
 # DD shifts that an EQ_STEP field of 0 selects, and the extra shift of EQ_FINE for FINE 0

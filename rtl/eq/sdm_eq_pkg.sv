@@ -177,7 +177,7 @@ package sdm_eq_pkg;
     return CMA_GROWTH[modulation];
   endfunction
 
-  localparam logic [STEP_W-1:0] LEAK_GROWTH[8] = '{4'd6, 4'd4, 4'd3, 4'd2, 4'd1, 4'd0, 4'd0, 4'd0};
+  localparam logic [STEP_W-1:0] LEAK_GROWTH[8] = '{4'd6, 4'd4, 4'd3, 4'd2, 4'd1, 4'd0, 4'd0, 4'd4};
 
   function automatic logic [STEP_W-1:0] leak_growth(mod_e modulation);
     return LEAK_GROWTH[modulation];
