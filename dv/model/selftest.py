@@ -729,13 +729,17 @@ def test_eq_start():
 CMA_GROWTH = (-6, -4, -3, -2, -1, 0, 2, 4)
 
 
+# Leakage shift added above 256-QAM, where the slow roll-off band taps must not be pulled to zero
+LEAK_WEAKER = {7: 4}
+
+
 def test_eq_growth():
     rng = np.random.default_rng(29)
 
     # m_l is round(log2(170 / E)) below the energy of 256-QAM, and m_c its negative there
     for mod in range(8):
         energy = (points(mod).astype(float) ** 2).sum(axis=1).mean()
-        want = round(math.log2(170 / energy)) if energy < 170 else 0
+        want = round(math.log2(170 / energy)) if energy < 170 else LEAK_WEAKER.get(mod, 0)
         check(eq.LEAK_ADD[mod] == want, f"leakage growth of modulation {mod}: {eq.LEAK_ADD[mod]}, "
               f"energy {energy:.1f} gives {want}")
         if energy < 170:
