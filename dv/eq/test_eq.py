@@ -179,8 +179,9 @@ class Scenario:
 
 def run_rtl(scenario, slots, name, seed):
     os.makedirs(BUILD, exist_ok=True)
-    stim = os.path.join(BUILD, name + ".stim")
-    out = os.path.join(BUILD, name + ".out")
+    # The process id keeps two runs of one scenario from sharing their files
+    stim = os.path.join(BUILD, f"{name}_{os.getpid()}.stim")
+    out = os.path.join(BUILD, f"{name}_{os.getpid()}.out")
     scenario.write_stimulus(stim, slots)
     env = dict(os.environ, SEED=str(seed), OMP_NUM_THREADS="2")
     # A mutant run points these at a modified copy of the RTL.
