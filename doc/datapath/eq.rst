@@ -166,11 +166,19 @@ rotates the taps' content in the slow roll-off band modes (see Handoff on
 content grows for as long as d keeps one sign, and LMS answers it by
 moving tap 8 further off the axis, so d never changes. Start taps with
 more content in those modes than the matched filter lost 5 to 11 dB of
-MER that way in the float twin (MMSE taps for 35 and 40 dB, noiseless
-1024-QAM, symbols 24,000 to 28,000). When tap 8 alone is turned, its
-lasting response to its own turn is a diagonal entry of the inverse of
-a positive definite matrix, so it has the sign of the turn for any taps
-and any stream, and the anchor cannot drive itself off the axis.
+MER that way in the float twin with a turn of every tap (MMSE taps for
+35, 39.5 and 40 dB, noiseless 1024-QAM, symbols 24,000 to 28,000). When
+tap 8 alone is turned, its lasting response to its own turn is a
+diagonal entry of the inverse of a positive definite matrix, so it has
+the sign of the turn for any taps and any stream, and the anchor cannot
+drive itself off the axis.
+
+The turn of tap 8 alone still removes the rotation that CMA leaves. In
+the unit testbench, whose rotator phase is fixed so that only the anchor
+can remove it, the four channels of ``converge256`` with ``--start
+--matched`` read 36.9 to 37.3 dB. A turn of every tap gave 34.2 to 34.5
+dB, and a turn of taps 7 to 9 gave 34.6 to 35.0 dB, with the same start
+taps.
 
 The direction d comes from the reference tap 8 as the job takes it, after
 any reset value has replaced the read and before the job's own update.
@@ -377,8 +385,10 @@ channel.
 1024-QAM also takes m_l = 4, which makes its leakage 16 times weaker
 (2^-22 per job at the reset L of 12). Leakage pulls every tap towards
 zero, and in the slow roll-off band modes nothing pulls back, so those
-taps drift away from the start taps. In the noiseless float twin m_l = 4
-gains 0.3 to 0.4 dB over m_l = 0 (see Handoff on 1024-QAM).
+taps drift away from the start taps. In the noiseless float twin, with
+MMSE start taps for 40 dB and the turn of tap 8 alone, m_l = 4 gained
+0.38 to 0.40 dB over m_l = 0 at the 1024-QAM defaults (seeds 1 to 4,
+symbols 24,000 to 28,000).
 
 Here e = q - 512 a is the slicer error and e_ffe is e rotated back into
 the FFE frame by the carrier unit. The CMA error is computed in the
@@ -450,11 +460,15 @@ section without rounding or saturation, anchor and leakage included. It
 runs on an RRC stream (roll-off 0.15, 50 ppm of timing drift, no carrier
 offset) through the design's rate-plan filter, cubic Farrow and
 decimating halfband at the exact symbol clock, with the carrier held at
-zero and the RRC start taps. The pulse is cut at 32 symbols either side
+zero and the start taps. The pulse is cut at 32 symbols either side
 because the generator's usual 16 leave a floor of 49.1 dB. CMA runs for
 the first 6,000 symbols at the reset CMA step (12 with m_c), and
-``--fixed`` runs the bit-accurate model on the same stream. The table
-gives seeds 1 and 2 in 4,000-symbol windows, from runs such as::
+``--fixed`` runs the bit-accurate model on the same stream.
+
+The two tables below and the findings after them were measured with the
+matched-filter start taps, a turn of every FFE tap and m_l = 0 on
+1024-QAM, the design before the change at the end of this section. They
+give seeds 1 and 2 in 4,000-symbol windows, from runs such as::
 
     python3 dv/model/twin.py --handoff --mod qam1024 --seeds 1,2 --window 4000 \
         --symbols 30000 --schedule cma:0,gated:6000,dd:8000,fine:18000 \
@@ -583,15 +597,98 @@ with no gated and no fine phase (GATED and DWELL 0xFFF), because their
 CMA state leaves DD few wrong decisions. The 512-QAM values are the
 energy-scaled ones and were not measured.
 
-At these defaults the noiseless twin reads 48.9 to 49.0 dB over symbols
-24,000 to 28,000 (48.8 to 48.9 dB in the bit-accurate model) and does
-not reach 50 dB within the run, so the 50 dB is met only by a schedule
-that is not safe at 38 dB. Start taps closer to
-the optimum would remove the slow modes instead. Taps fitted by least
-squares to a noiseless stream of another seed read 50.3 to 50.5 dB frozen, and
-DD from them alone reaches 53.0 dB within 3,000 symbols. Through 6,000
-CMA symbols they converged on one run of six (53.2 dB), and the others
-stayed at 30 dB, which we have not traced.
+At these defaults the noiseless twin read 48.9 to 49.0 dB over symbols
+24,000 to 28,000 (48.8 to 48.9 dB in the bit-accurate model) and did not
+reach 50 dB within the run, so the 50 dB was met only by a schedule that
+is not safe at 38 dB.
+
+Slow modes and the start taps
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+We split the error of the twin's taps over the eigenmodes of the
+regressor correlation of the FFE and DFE on the noiseless stream (seed
+1), weighted by the DD steps. Two modes converge too slowly for the run.
+At DD 7, 8 their time constants are about 170,000 and 14,000 symbols, and
+eight times longer in the fine phase. Their FFE
+response lies at 0.55 to 0.7 Rs, at the edge of the roll-off band, where
+the stream holds 14 to 65 dB less power than in the band. With the
+matched filter their error was -52.3 and -51.9 dB of the signal power at
+the start, -51.9 and -51.5 dB at symbol 8,000, and -52.1 and -53.7 dB at
+symbol 28,000. With the rest this sums to 49.2 dB, close to the 48.93 dB
+that the twin read.
+So the start taps set the MER, and no schedule that is safe at 38 dB
+could change it. The least-squares bounds above are no target for LMS
+either. The FFE alone reaches 50.2 dB only with taps of up to 1.95,
+beyond ``TAP_BOUND``, and the 70.2 dB with the DFE moves DFE tap 0 to
+0.98 along a direction that changes the error very little.
+
+Taps fitted by least squares to a noiseless stream of another seed
+(``--start fitted``) reach 53.0 dB from DD alone, but through 6,000 CMA
+symbols they had converged on one run of six. They failed because of the
+anchor turn, not the handoff. With the turn off they reached 53.2 dB on
+seeds 1 and 2. With it, seed 1 stayed at 30 dB, because the turn of the whole vector
+ran away as described under Tap updates. MMSE taps for 35, 39.5 and 40
+dB ran away in the same way.
+
+We therefore made three changes.
+
+* The start taps are the MMSE taps for 39.5 dB (see Start taps). They
+  lower the slowest mode's error from -52.3 to -55.8 dB and lift
+  the noiseless CMA state from about 30.5 dB to 35.1 to 37.6 dB.
+* The anchor turns tap 8 alone (see Tap updates), so it cannot run away
+  on these or any other start taps.
+* 1024-QAM takes m_l = 4, so leakage no longer pulls the slow taps away
+  from the start taps.
+
+The table compares the design before and after the change at the
+defaults (CMA, GATED from 6,000, DD from 8,000, FINE from 14,000) on
+seeds 1 to 4 without noise and seeds 1 to 8 at 38 dB. The 38 dB runs
+read the last full window (symbols 20,000 to 24,000 of 26,000). The
+commands are::
+
+    python3 dv/model/twin.py --handoff --mod qam1024 --seeds 1,2,3,4 --window 4000 \
+        --symbols 30000 --steps 8,0,0,12 --fine 0 \
+        --schedule cma:0,gated:6000,dd:8000,fine:14000
+    python3 dv/model/twin.py --handoff --mod qam1024 --seeds 1,2,3,4,5,6,7,8 \
+        --esn0 38 --window 4000 --symbols 26000 --steps 8,0,0,12 --fine 0 \
+        --schedule cma:0,gated:6000,dd:8000,fine:14000
+
+with ``--fixed`` and seeds 1,2 (or 7,8 at 38 dB) for the bit-accurate model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Measure
+     - Before
+     - After
+   * - Noiseless, symbols 0 to 4,000 (CMA)
+     - 30.40 to 30.66 dB
+     - 35.07 to 37.62 dB
+   * - Noiseless, wrong decisions over symbols 4,000 to 8,000
+     - 323 to 441
+     - 1 to 37
+   * - Noiseless, symbols 24,000 to 28,000
+     - 48.86 to 49.05 dB
+     - 50.36 to 50.53 dB
+   * - The same, bit-accurate model, seeds 1 and 2
+     - 48.8 to 48.9 dB
+     - 50.45 and 50.53 dB
+   * - 38 dB, runs lost
+     - 0 of 8
+     - 0 of 8
+   * - 38 dB, last window
+     - 37.38 to 37.59 dB
+     - 37.38 to 37.59 dB
+   * - The same, bit-accurate model, seeds 7 and 8
+     - 37.37 and 37.52 dB
+     - 37.38 and 37.54 dB
+
+At 38 dB the change costs nothing and gains nothing in the last window,
+and the least-squares bound there is 37.94 dB. The gain of the better
+start shows at the handoff, where far fewer decisions are wrong.
+``eq_twin_noiseless`` (seeds 1 and 2) and ``eq_twin_1024`` (seeds 7 and
+8) run these commands in the test list.
 
 Start taps
 ~~~~~~~~~~
@@ -1075,6 +1172,9 @@ a reinit job.
      - 4 channels of 256-QAM at 36 dB SNR, 3,000 CMA then 4,000 DD symbols.
        MER of at least 34 dB, decisions checked as above.
      - Pass, 35.6 to 35.8 dB, no wrong decision
+   * - ``eq_converge256_start``
+     - The same with ``SPIKE`` at 0 (the start taps) on the RRC stream.
+     - Pass, 36.9 to 37.3 dB, no wrong decision
    * - ``eq_leakage``
      - 300 symbols of zero input after convergence, with the anchor off.
        The final FFE taps follow ``w = w - rnd(w, 6 + L + m_l)`` exactly
@@ -1151,18 +1251,19 @@ a reinit job.
      - Pass, 35.5 dB, gate keeps 49 to 74%
    * - ``eq_twin_1024``
      - The float twin on 1024-QAM at 38 dB (seeds 7 and 8) through CMA
-       and the 1024-QAM phase defaults (Handoff on 1024-QAM). The last
-       4,000 of 26,000 symbols read 37 dB or more.
-     - Pass, 37.38 and 37.53 dB
-   * - ``eq_twin_noiseless``
-     - The same without noise (seeds 1 and 2, 30,000 symbols), 50 dB or
+       and the 1024-QAM phase defaults (Handoff on 1024-QAM). Symbols
+       20,000 to 24,000, the last full window of 26,000, read 37 dB or
        more.
-     - Known issue, 48.93 and 49.02 dB
+     - Pass, 37.38 and 37.54 dB
+   * - ``eq_twin_noiseless``
+     - The same without noise (seeds 1 and 2, 30,000 symbols). Symbols
+       24,000 to 28,000 read 50 dB or more.
+     - Pass, 50.43 and 50.52 dB
 
 The reference reads the start taps, m_c and m_l from the tables of this
 document (``dv/eq/eq_spec.py``), not from the RTL, and so does the DD
-default table. All fourteen run with
-``python3 dv/run_tests.py --list dv/eq/tests.txt``, the two converge
+default table. All fifteen run with
+``python3 dv/run_tests.py --list dv/eq/tests.txt``, the three converge
 tests in about 60 s and the others in under 30 s each on an idle
 machine. Every other testbench test runs with ``SHIFT`` at 0, so the
 default turn is compared bit for bit in
@@ -1172,21 +1273,19 @@ it), are caught: the leakage rounding, the DFE reset after divergence, the
 parity flag on reinit, the sign of the tap bound and the count held across
 FREEZE.
 
-The converge tests run with ``SPIKE`` at 1 only. The script's ``--start``
-and ``--matched`` options clear ``SPIKE`` and select the RRC stream for
-them.
-With both (``python3 dv/eq/test_eq.py converge256 --seed 2 --start
---matched``) the test fails at 29.1, 34.0, 31.6 and 34.2 dB, with 26
-wrong decisions on channel 0. The tap from which the unit's DD phase
-starts is the CMA state, which reads about 23.5 dB on 256-QAM and
-carries a rotation of 2 to 3 degrees that CMA leaves unfixed. The
-testbench's rotator has a fixed phase, so nothing but the slow anchor
-turn removes that rotation, and DD needs 2,000 to 3,000 symbols to
-capture, or does not capture at all. With tap 8 alone on the RRC stream
-(``--matched``) the test fails as well (31.5, 23.5, 24.1 and 32.5 dB).
-On the raised-cosine stream, for which tap 8 alone is close to the best
-equalizer, the start taps (``--start``) leave all four channels at 23.5
-to 23.7 dB, so DD never captures.
+The script's ``--start`` option clears ``SPIKE`` and ``--matched``
+selects the RRC stream. ``eq_converge256_start`` runs ``converge256`` with
+both, the reset value of ``SPIKE`` on the stream that the start taps
+match, and reads 36.9 to 37.3 dB with no wrong decision. With the
+matched-filter start taps and the turn of every tap the same run failed
+at 29.1, 34.0, 31.6 and 34.2 dB, because the rotation of 2 to 3 degrees
+that CMA leaves could be removed only by the slow anchor turn, the
+testbench's rotator having a fixed phase. The start taps on the
+raised-cosine stream (``--start`` alone) now read 35.2 to 36.2 dB, where
+the matched filter left all four channels at 23.5 to 23.7 dB. Tap 8 alone
+on the RRC stream (``--matched`` alone) still fails at 31.7, 23.5, 24.8
+and 32.5 dB (31.5, 23.5, 24.1 and 32.5 dB before), which we have not
+traced.
 
 Cross constellations, latencies other than the defaults and the
 ``EQ_STEP`` fields changing while a job is in flight were not run.
