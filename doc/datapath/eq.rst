@@ -120,9 +120,9 @@ the regressors of symbol n-1, which are the stored lines before the shift.
    * - Turn direction
      - d from the reference tap, see below.
    * - Turn
-     - ``t_r[8] = -d * rnd(w_i[8], s)`` and ``t_i[8] = d * rnd(w_r[8], s)``
-       from tap 8 before the update. t = 0 for every other tap, and for
-       tap 8 when ``SHIFT`` is 31.
+     - ``t_r[k] = -d * rnd(w_i[k], s)`` and ``t_i[k] = d * rnd(w_r[k], s)``
+       for taps k = 7, 8 and 9, from the taps before the update. t = 0
+       for every other tap, and for all taps when ``SHIFT`` is 31.
 
 The new taps depend on the job's mode (``i_eq_mode``).
 
@@ -155,30 +155,62 @@ nothing else restores that common rotation. LMS and the carrier loop both
 integrate the same phase error, and without the turn the rotation random
 walks between them. A bias in either then spins the taps while the carrier
 integrator holds a false frequency. In every mode but ``EQ_FREEZE`` each job
-turns the reference tap 8 by about 2^-s rad towards its nearest multiple
-of 90 degrees. LMS carries the turn over to the other taps, and the
-common rotation moves into the carrier loop. No other FFE tap and no DFE
-tap is turned, and a FREEZE job never turns.
+turns the reference tap 8 and its neighbours 7 and 9 by about 2^-s rad,
+in the direction that moves tap 8 towards its nearest multiple of 90
+degrees. These three taps carry most of the FFE's gain, so the common
+rotation moves into the carrier loop, and LMS carries the turn over to
+the other taps. No other FFE tap and no DFE tap is turned, and a FREEZE
+job never turns.
 
-The turn moves tap 8 alone because a turn of the whole vector also
+The outer taps are not turned because a turn of the whole vector also
 rotates the taps' content in the slow roll-off band modes (see Handoff on
 1024-QAM), which LMS leaves in place. With the carrier held, that rotated
 content grows for as long as d keeps one sign, and LMS answers it by
 moving tap 8 further off the axis, so d never changes. Start taps with
 more content in those modes than the matched filter lost 5 to 11 dB of
 MER that way in the float twin with a turn of every tap (MMSE taps for
-35, 39.5 and 40 dB, noiseless 1024-QAM, symbols 24,000 to 28,000). When
-tap 8 alone is turned, its lasting response to its own turn is a
-diagonal entry of the inverse of a positive definite matrix, so it has
-the sign of the turn for any taps and any stream, and the anchor cannot
-drive itself off the axis.
+35, 39.5 and 40 dB, noiseless 1024-QAM, symbols 24,000 to 28,000). With
+taps 7 to 9 the twin showed no such loss for MMSE taps from 30 to 39.5
+dB.
 
-The turn of tap 8 alone still removes the rotation that CMA leaves. In
-the unit testbench, whose rotator phase is fixed so that only the anchor
-can remove it, the four channels of ``converge256`` with ``--start
---matched`` read 36.9 to 37.3 dB. A turn of every tap gave 34.2 to 34.5
-dB, and a turn of taps 7 to 9 gave 34.6 to 35.0 dB, with the same start
-taps.
+A turn of tap 8 alone cannot run away at all, because tap 8's lasting
+response to its own turn is a diagonal entry of the inverse of a
+positive definite matrix, but it is too weak against the carrier loop.
+We ran the model channel (``dv/model/channel.py``) from reset with every
+register at its reset value, 1024-QAM at 5 Msym/s and 38 dB with no
+offset and 50 ppm of drift, seed 3, 20,000 symbols, and logged the loop
+frequency in TRACK (``dv/budget/common_phase.py --cases qam1024:38:5
+--echoes none`` of the model's branch). With the present start taps and
+m_l, the results were as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - Taps turned
+     - TRACK
+     - MER in TRACK
+     - Loop frequency, mean
+   * - Tap 8 alone
+     - lost after 1,204 jobs
+     - 29.45 dB
+     - +116.8 Hz
+   * - Taps 7 to 9
+     - kept
+     - 35.38 dB
+     - +14.1 Hz
+   * - Every tap
+     - kept
+     - 35.39 dB
+     - +13.4 Hz
+
+Before the change (matched filter, every tap turned, m_l = 0) the same
+run lost TRACK after 998 jobs at +46.5 Hz, and the noiseless run lost
+it as well. Without noise all three turns now keep TRACK at 40.18 dB.
+In the unit testbench, whose rotator phase is fixed so that only the
+anchor can remove the rotation that CMA leaves, ``converge256`` with
+``--start --matched`` reads 34.6 to 35.0 dB with taps 7 to 9, 34.2 to
+34.5 dB with every tap and 36.9 to 37.3 dB with tap 8 alone.
 
 The direction d comes from the reference tap 8 as the job takes it, after
 any reset value has replaced the read and before the job's own update.
@@ -635,8 +667,8 @@ We therefore made three changes.
 * The start taps are the MMSE taps for 39.5 dB (see Start taps). They
   lower the slowest mode's error from -52.3 to -55.8 dB and lift
   the noiseless CMA state from about 30.5 dB to 35.1 to 37.6 dB.
-* The anchor turns tap 8 alone (see Tap updates), so it cannot run away
-  on these or any other start taps.
+* The anchor turns taps 7 to 9 only (see Tap updates), so it no longer
+  runs away on these start taps.
 * 1024-QAM takes m_l = 4, so leakage no longer pulls the slow taps away
   from the start taps.
 
@@ -664,7 +696,7 @@ with ``--fixed`` and seeds 1,2 (or 7,8 at 38 dB) for the bit-accurate model.
      - After
    * - Noiseless, symbols 0 to 4,000 (CMA)
      - 30.40 to 30.66 dB
-     - 35.07 to 37.62 dB
+     - 35.07 to 37.60 dB
    * - Noiseless, wrong decisions over symbols 4,000 to 8,000
      - 323 to 441
      - 1 to 37
@@ -673,7 +705,7 @@ with ``--fixed`` and seeds 1,2 (or 7,8 at 38 dB) for the bit-accurate model.
      - 50.36 to 50.53 dB
    * - The same, bit-accurate model, seeds 1 and 2
      - 48.8 to 48.9 dB
-     - 50.45 and 50.53 dB
+     - 50.44 and 50.54 dB
    * - 38 dB, runs lost
      - 0 of 8
      - 0 of 8
@@ -1116,9 +1148,9 @@ Pipeline notes
   so the new tap stage still holds one add and the saturation. The
   direction takes two cycles from the clean word (one add that compares
   ``|wr|`` with ``|wi|``, then the zero tests) and is ready when half 0
-  needs it, so no offset or window changes. The turn is formed only for
-  lane 0 of the FFE update (``TURN_LANE``), and only on the half that
-  holds tap 8.
+  needs it, so no offset or window changes. Each half of the FFE update
+  is given the lanes that turn (``i_turn_lanes``), lane 7 of half 0 and
+  lanes 0 and 1 of half 1.
 * The CMA step and the leakage shift grow by the modulation's constants
   as the job's control moves into its second slot (cycle 2), a 5-bit add
   and a saturation on registered fields, long before they are used.
@@ -1174,7 +1206,7 @@ a reinit job.
      - Pass, 35.6 to 35.8 dB, no wrong decision
    * - ``eq_converge256_start``
      - The same with ``SPIKE`` at 0 (the start taps) on the RRC stream.
-     - Pass, 36.9 to 37.3 dB, no wrong decision
+     - Pass, 34.6 to 35.0 dB, no wrong decision
    * - ``eq_leakage``
      - 300 symbols of zero input after convergence, with the anchor off.
        The final FFE taps follow ``w = w - rnd(w, 6 + L + m_l)`` exactly
@@ -1186,7 +1218,7 @@ a reinit job.
        no echo and a slow phase ramp, walks tap 8 to
        10, 80 and 100 degrees in DD with the anchor off. Then 300
        symbols of zero input and no leakage. From 20 jobs into that window
-       the final tap 8 follows the turn exactly, with d computed as
+       the final taps 7 to 9 follow the turn exactly, with d computed as
        -sign(wr wi (wr^2 - wi^2)), in CMA and DD with ``SHIFT`` 9, every
        other FFE tap is unchanged, and tap 8 has moved towards the nearest
        axis. FREEZE (with ``SHIFT`` 9 and 0)
@@ -1258,7 +1290,7 @@ a reinit job.
    * - ``eq_twin_noiseless``
      - The same without noise (seeds 1 and 2, 30,000 symbols). Symbols
        24,000 to 28,000 read 50 dB or more.
-     - Pass, 50.43 and 50.52 dB
+     - Pass, 50.43 and 50.53 dB
 
 The reference reads the start taps, m_c and m_l from the tables of this
 document (``dv/eq/eq_spec.py``), not from the RTL, and so does the DD
@@ -1276,7 +1308,7 @@ FREEZE.
 The script's ``--start`` option clears ``SPIKE`` and ``--matched``
 selects the RRC stream. ``eq_converge256_start`` runs ``converge256`` with
 both, the reset value of ``SPIKE`` on the stream that the start taps
-match, and reads 36.9 to 37.3 dB with no wrong decision. With the
+match, and reads 34.6 to 35.0 dB with no wrong decision. With the
 matched-filter start taps and the turn of every tap the same run failed
 at 29.1, 34.0, 31.6 and 34.2 dB, because the rotation of 2 to 3 degrees
 that CMA leaves could be removed only by the slow anchor turn, the

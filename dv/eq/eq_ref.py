@@ -129,14 +129,15 @@ def turn_direction(reference):
 
 
 def anchor_turn(taps, anchor, modulation):
-    """The anchor turn t of the FFE taps, from the taps before the update. Only tap 8 turns."""
+    """The anchor turn t of the FFE taps, from the taps before the update. Taps 7 to 9 turn."""
     turn = np.zeros_like(taps)
     if anchor == ANCHOR_OFF:
         return turn
     shift = ANCHOR_DEFAULT[modulation] if anchor == 0 else anchor
     d = turn_direction(taps[REF_TAP])
-    turn[REF_TAP, 0] = -d * rnd(taps[REF_TAP, 1], shift)
-    turn[REF_TAP, 1] = d * rnd(taps[REF_TAP, 0], shift)
+    for k in range(REF_TAP - 1, REF_TAP + 2):
+        turn[k, 0] = -d * rnd(taps[k, 1], shift)
+        turn[k, 1] = d * rnd(taps[k, 0], shift)
     return turn
 
 

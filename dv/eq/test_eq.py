@@ -378,14 +378,15 @@ def leakage(rng):
 
 
 def spec_turn(taps, shift):
-    """One anchor turn of tap 8, from the rule d = -sign(sin 4 theta) of tap 8."""
+    """One anchor turn of taps 7 to 9, from the rule d = -sign(sin 4 theta) of tap 8."""
     wr, wi = int(taps[8, 0]), int(taps[8, 1])
     sin4 = wr * wi * (wr * wr - wi * wi)
     d = -1 if sin4 > 0 else (1 if sin4 < 0 else 0)
     turned = taps.copy()
     half = 1 << (shift - 1)
-    turned[8, 0] = wr - d * ((wi + half) >> shift)
-    turned[8, 1] = wi + d * ((wr + half) >> shift)
+    for k in (7, 8, 9):
+        turned[k, 0] = taps[k, 0] - d * ((int(taps[k, 1]) + half) >> shift)
+        turned[k, 1] = taps[k, 1] + d * ((int(taps[k, 0]) + half) >> shift)
     return np.clip(turned, -(1 << 23), (1 << 23) - 1)
 
 

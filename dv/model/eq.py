@@ -7,6 +7,7 @@ from model.fixed import rnd, sat, trunc
 
 TAPS = 16
 REFERENCE = 8
+TURNED = (7, 8, 9)  # taps that the anchor turns
 ONE = 1 << 22  # Q2.22
 COUNT_MAX = 65535
 
@@ -196,8 +197,8 @@ class Equalizer:
                 d_i = sat(rnd(g_i, 2 + self.mu_s), 24)
                 l_r, l_i = leak(self.ffe[k], leakage, mod)
                 w_r, w_i = self.ffe[k]
-                t_r = -turn * rnd(w_i, shift) if turn and k == REFERENCE else 0
-                t_i = turn * rnd(w_r, shift) if turn and k == REFERENCE else 0
+                t_r = -turn * rnd(w_i, shift) if turn and k in TURNED else 0
+                t_i = turn * rnd(w_r, shift) if turn and k in TURNED else 0
                 self.ffe[k] = (sat(w_r - l_r - d_r + t_r, 24), sat(w_i - l_i - d_i + t_i, 24))
         if mode in (EQ_CMA, EQ_GATED):
             self.dfe = [(0, 0)] * TAPS

@@ -358,16 +358,15 @@ class FloatEqualizer:
         """One job, with z = carrier * y. Returns q and the decision."""
         cma_shift, ffe_shift, dfe_shift, fine_shift = self.shifts
         if mode != EQ_MODES["freeze"]:
-            # The turn moves the reference tap alone, from its value before the update
+            # The turn moves taps 7 to 9, from their values before the update
             reference = self.ffe[8]
-            turn = 0j
+            turn = np.zeros(16, dtype=complex)
             if reference.real and reference.imag and abs(reference.real) != abs(reference.imag):
                 sigma = 1 if (reference.real > 0) == (reference.imag > 0) else -1
                 tau = 1 if abs(reference.real) > abs(reference.imag) else -1
-                turn = -sigma * tau * 1j * self.turn * reference
+                turn[7:10] = -sigma * tau * 1j * self.turn * self.ffe[7:10]
             self.ffe = (self.ffe * (1 - self.leak)
-                        - np.conj(self.line) * self.s * self.mu_s)
-            self.ffe[8] += turn
+                        - np.conj(self.line) * self.s * self.mu_s) + turn
         if mode in (EQ_MODES["cma"], EQ_MODES["gated"]):
             self.dfe[:] = 0
         elif mode in (EQ_MODES["dd"], EQ_MODES["fine"]):

@@ -369,18 +369,30 @@ module sdm_eq
     end
   end
 
-  // Only the reference tap turns. A turn of every tap also rotated the slow roll-off band
-  // modes, which LMS leaves in place, and that drift could hold tap 8 off the axis for good.
-  logic turn_half;
+  // TURNED TAPS
+  // Only tap 8 and its neighbours turn. A turn of every tap also rotated the slow roll-off band
+  // modes, which LMS leaves in place, and a turn of tap 8 alone lost the spin to the carrier loop.
+  localparam int TURN_SPAN = 1;  // taps either side of the reference tap
 
-  assign turn_half = turn_r && valid[UPDATE_OFFSET+2+REF_TAP/HALF_TAPS];
+  logic ffe_turn_lanes[HALF_TAPS];
+  logic dfe_turn_lanes[HALF_TAPS];
+
+  // The half at the turn's stage is half 1 when the job issued UPDATE_OFFSET + 3 cycles ago
+  always_comb begin
+    int base;
+    base = valid[UPDATE_OFFSET+3] ? HALF_TAPS : 0;
+    for (int lane = 0; lane < HALF_TAPS; lane++) begin
+      ffe_turn_lanes[lane] = base + lane >= REF_TAP - TURN_SPAN
+          && base + lane <= REF_TAP + TURN_SPAN;
+      dfe_turn_lanes[lane] = 1'b0;
+    end
+  end
 
   sdm_eq_update #(
       .REG_W     (DATA_W),
       .GRAD_TRUNC(FFE_GRAD_TRUNC),
       .GRAD_GAIN (0),
-      .SUBTRACT  (1'b1),
-      .TURN_LANE (REF_TAP % HALF_TAPS)
+      .SUBTRACT  (1'b1)
   ) u_ffe_update (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
@@ -393,7 +405,8 @@ module sdm_eq
       .i_turn_shift(turn_shift),
       .i_hold      (update_hold),
       .i_clear     (1'b0),
-      .i_turn      (turn_half),
+      .i_turn      (turn_r),
+      .i_turn_lanes(ffe_turn_lanes),
       .i_turn_ccw  (turn_ccw_r),
       .o_taps      (ffe_new),
       .o_coef_re   (ffe_coef_re),
@@ -418,6 +431,7 @@ module sdm_eq
       .i_hold      (update_hold),
       .i_clear     (update_clear),
       .i_turn      (1'b0),
+      .i_turn_lanes(dfe_turn_lanes),
       .i_turn_ccw  (1'b0),
       .o_taps      (dfe_new),
       .o_coef_re   (dfe_coef_re),

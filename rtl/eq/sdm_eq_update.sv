@@ -6,8 +6,7 @@ module sdm_eq_update
     parameter int REG_W = 16,  // regressor width
     parameter int GRAD_TRUNC = 0,  // right shift of each real product
     parameter int GRAD_GAIN = 0,  // left shift of the combined gradient
-    parameter bit SUBTRACT = 1'b1,  // w - step, else w + step
-    parameter int TURN_LANE = 0  // the one tap of a half that the turn moves
+    parameter bit SUBTRACT = 1'b1  // w - step, else w + step
 ) (
     input  logic                      i_clk,
     input  logic                      i_rst_n,                  // assertions only
@@ -22,7 +21,8 @@ module sdm_eq_update
     // cycle T + 2
     input  logic                      i_hold,                   // no step, leakage or turn
     input  logic                      i_clear,                  // result is zero
-    input  logic                      i_turn,                   // d is not zero, turn this half
+    input  logic                      i_turn,                   // d is not zero
+    input  logic                      i_turn_lanes[HALF_TAPS],  // taps of the half that turn
     input  logic                      i_turn_ccw,               // d is +1
     // cycle T + 6
     output tap_t                      o_taps      [HALF_TAPS],
@@ -231,7 +231,7 @@ module sdm_eq_update
       for (int part = 0; part < 2; part++) begin
         if (i_hold || leak_2_r == '0) leakage_r[tap][part] <= '0;
         else leakage_r[tap][part] <= leak_sum_r[tap][part] >>> (LEAK_BASE + int'(leak_2_r));
-        if (i_hold || i_clear || !i_turn || tap != TURN_LANE) turn_size_r[tap][part] <= '0;
+        if (i_hold || i_clear || !i_turn || !i_turn_lanes[tap]) turn_size_r[tap][part] <= '0;
         else turn_size_r[tap][part] <= TAP_ACC_W'(turn_sum_r[tap][part] >>> turn_shift_2_r);
       end
     end
