@@ -399,7 +399,7 @@ def test_eq():
         # LMS steps and the anchor turn in floating point, stored taps in units of 2^-22
         w1 = w0 - np.conj(x0) * s0 / 2**(4 + mu_s) / 2**22
         if shift is not None:
-            w1[eq.REFERENCE] += direction * 1j * w0[eq.REFERENCE] / 2**shift
+            w1[7:10] += direction * 1j * w0[7:10] / 2**shift
         b1 = b0 + 16 * np.conj(a0) * e0 / 2**mu_d / 2**22
         w_seen = np.array([complex(*t) for t in unit.ffe]) / 2**22
         b_seen = np.array([complex(*t) for t in unit.dfe]) / 2**22
@@ -448,7 +448,7 @@ def test_anchor():
     rng = np.random.default_rng(5)
     ffe_angles = rng.uniform(0, 360, size=eq.TAPS)
 
-    # Tap 8 alone turns by 2^-s rad in the direction that moves it to its nearest axis
+    # Taps 7 to 9 turn by 2^-s rad in the direction that moves tap 8 to its nearest axis
     for degrees, want in ((10, -1), (80, 1), (100, -1), (170, 1), (190, -1), (260, 1), (280, -1),
                           (350, 1), (0, 0), (90, 0), (180, 0), (45, 0), (135, 0), (225, 0),
                           (315, 0)):
@@ -462,7 +462,7 @@ def test_anchor():
                 anchor_job(unit, mode, anchor)
                 turn = 0 if shift is None else want
                 for k in range(eq.TAPS):
-                    tap_turn = turn if k == eq.REFERENCE else 0
+                    tap_turn = turn if k in (7, 8, 9) else 0
                     w0, w1 = complex(*before[k]), complex(*unit.ffe[k])
                     ideal = w0 * (1 + tap_turn * 1j * 2.0**-(shift or 0)) if tap_turn else w0
                     check(abs(w1.real - ideal.real) <= 0.5 and abs(w1.imag - ideal.imag) <= 0.5,
