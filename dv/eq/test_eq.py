@@ -179,8 +179,9 @@ class Scenario:
 
 def run_rtl(scenario, slots, name, seed):
     os.makedirs(BUILD, exist_ok=True)
-    stim = os.path.join(BUILD, name + ".stim")
-    out = os.path.join(BUILD, name + ".out")
+    # The process id keeps two runs of one scenario from sharing their files
+    stim = os.path.join(BUILD, f"{name}_{os.getpid()}.stim")
+    out = os.path.join(BUILD, f"{name}_{os.getpid()}.out")
     scenario.write_stimulus(stim, slots)
     env = dict(os.environ, SEED=str(seed), OMP_NUM_THREADS="2")
     # A mutant run points these at a modified copy of the RTL.
@@ -377,13 +378,13 @@ def leakage(rng):
 
 
 def spec_turn(taps, shift):
-    """One anchor turn of the whole FFE vector, from the rule d = -sign(sin 4 theta) of tap 8."""
+    """One anchor turn of taps 7 to 9, from the rule d = -sign(sin 4 theta) of tap 8."""
     wr, wi = int(taps[8, 0]), int(taps[8, 1])
     sin4 = wr * wi * (wr * wr - wi * wi)
     d = -1 if sin4 > 0 else (1 if sin4 < 0 else 0)
     turned = taps.copy()
-    for k in range(eq_ref.NUM_TAPS):
-        half = 1 << (shift - 1)
+    half = 1 << (shift - 1)
+    for k in (7, 8, 9):
         turned[k, 0] = taps[k, 0] - d * ((int(taps[k, 1]) + half) >> shift)
         turned[k, 1] = taps[k, 1] + d * ((int(taps[k, 0]) + half) >> shift)
     return np.clip(turned, -(1 << 23), (1 << 23) - 1)

@@ -1,10 +1,13 @@
 import math
 
+import numpy as np
+
 from model.constellation import points
 from model.fixed import rnd, sat, trunc
 
 TAPS = 16
 REFERENCE = 8
+TURNED = (7, 8, 9)  # taps that the anchor turns
 ONE = 1 << 22  # Q2.22
 COUNT_MAX = 65535
 
@@ -17,7 +20,7 @@ SPIKE = 1 << 8  # EQ_ANCHOR bit 8, tap 8 alone as the reset taps
 
 # Growth of the CMA step and the leakage shift by modulation
 CMA_STEP_ADD = (-6, -4, -3, -2, -1, 0, 2, 4)
-LEAK_ADD = (6, 4, 3, 2, 1, 0, 0, 0)
+LEAK_ADD = (6, 4, 3, 2, 1, 0, 0, 4)
 STEP_MAX = 15
 
 # DD shifts that an EQ_STEP field of 0 selects, and the extra shift of EQ_FINE for FINE 0
@@ -27,6 +30,7 @@ FINE_DEFAULT = (0, 0, 0, 0, 0, 0, 0, 3)
 FINE_OFF = 15
 
 START_ROLLOFF = 0.15
+START_ESN0 = 39.5  # dB, the Es/N0 that the start taps are fitted for
 
 
 def rrc(t, rolloff):
@@ -38,11 +42,20 @@ def rrc(t, rolloff):
     return numerator / (math.pi * t * (1 - (4 * rolloff * t) ** 2))
 
 
-def start_taps(rolloff=START_ROLLOFF):
-    """RRC matched filter at T/2, tap 8 on the symbol centre, unit gain on the sampled pulse."""
-    pulse = [rrc((k - REFERENCE) / 2, rolloff) for k in range(TAPS)]
-    energy = sum(value * value for value in pulse)
-    return tuple((math.floor(ONE * value / energy + 0.5), 0) for value in pulse)
+def start_taps(rolloff=START_ROLLOFF, esn0=START_ESN0):
+    """MMSE FFE at T/2 for the RRC pulse in white noise, tap 8 on the symbol centre.
+
+    Scaled to unit gain on the sampled pulse. The T/2 noise variance is 2 / (Es/N0) for a
+    unit-energy pulse.
+    """
+    times = [(k - REFERENCE) / 2 for k in range(TAPS)]
+    symbols = range(-60, 61)
+    pulse = np.array([[rrc(t - m, rolloff) for m in symbols] for t in times])
+    noise = 2.0 / 10 ** (esn0 / 10)
+    centre = pulse[:, symbols.index(0)]
+    weights = np.linalg.solve(pulse @ pulse.T + noise * np.eye(TAPS), centre)
+    weights /= weights @ centre
+    return tuple((math.floor(ONE * value + 0.5), 0) for value in weights)
 
 
 START_TAPS = start_taps()
@@ -184,8 +197,8 @@ class Equalizer:
                 d_i = sat(rnd(g_i, 2 + self.mu_s), 24)
                 l_r, l_i = leak(self.ffe[k], leakage, mod)
                 w_r, w_i = self.ffe[k]
-                t_r = -turn * rnd(w_i, shift) if turn else 0
-                t_i = turn * rnd(w_r, shift) if turn else 0
+                t_r = -turn * rnd(w_i, shift) if turn and k in TURNED else 0
+                t_i = turn * rnd(w_r, shift) if turn and k in TURNED else 0
                 self.ffe[k] = (sat(w_r - l_r - d_r + t_r, 24), sat(w_i - l_i - d_i + t_i, 24))
         if mode in (EQ_CMA, EQ_GATED):
             self.dfe = [(0, 0)] * TAPS

@@ -22,6 +22,7 @@ module sdm_eq_update
     input  logic                      i_hold,                   // no step, leakage or turn
     input  logic                      i_clear,                  // result is zero
     input  logic                      i_turn,                   // d is not zero
+    input  logic                      i_turn_lanes[HALF_TAPS],  // taps of the half that turn
     input  logic                      i_turn_ccw,               // d is +1
     // cycle T + 6
     output tap_t                      o_taps      [HALF_TAPS],
@@ -230,7 +231,7 @@ module sdm_eq_update
       for (int part = 0; part < 2; part++) begin
         if (i_hold || leak_2_r == '0) leakage_r[tap][part] <= '0;
         else leakage_r[tap][part] <= leak_sum_r[tap][part] >>> (LEAK_BASE + int'(leak_2_r));
-        if (i_hold || i_clear || !i_turn) turn_size_r[tap][part] <= '0;
+        if (i_hold || i_clear || !i_turn || !i_turn_lanes[tap]) turn_size_r[tap][part] <= '0;
         else turn_size_r[tap][part] <= TAP_ACC_W'(turn_sum_r[tap][part] >>> turn_shift_2_r);
       end
     end
