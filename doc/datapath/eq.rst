@@ -121,7 +121,8 @@ the regressors of symbol n-1, which are the stored lines before the shift.
      - d from the reference tap, see below.
    * - Turn
      - ``t_r[k] = -d * rnd(w_i[k], s)`` and ``t_i[k] = d * rnd(w_r[k], s)``
-       from the taps before the update. t = 0 when ``SHIFT`` is 31.
+       for taps k = 7, 8 and 9, from the taps before the update. t = 0
+       for every other tap, and for all taps when ``SHIFT`` is 31.
 
 The new taps depend on the job's mode (``i_eq_mode``).
 
@@ -154,9 +155,62 @@ nothing else restores that common rotation. LMS and the carrier loop both
 integrate the same phase error, and without the turn the rotation random
 walks between them. A bias in either then spins the taps while the carrier
 integrator holds a false frequency. In every mode but ``EQ_FREEZE`` each job
-turns the whole FFE vector by about 2^-s rad towards the nearest multiple
-of 90 degrees of the reference tap, so the common rotation moves into the
-carrier loop. The DFE is not turned, and a FREEZE job never turns.
+turns the reference tap 8 and its neighbours 7 and 9 by about 2^-s rad,
+in the direction that moves tap 8 towards its nearest multiple of 90
+degrees. These three taps carry most of the FFE's gain, so the common
+rotation moves into the carrier loop, and LMS carries the turn over to
+the other taps. No other FFE tap and no DFE tap is turned, and a FREEZE
+job never turns.
+
+The outer taps are not turned because a turn of the whole vector also
+rotates the taps' content in the slow roll-off band modes (see Handoff on
+1024-QAM), which LMS leaves in place. With the carrier held, that rotated
+content grows for as long as d keeps one sign, and LMS answers it by
+moving tap 8 further off the axis, so d never changes. Start taps with
+more content in those modes than the matched filter lost 5 to 11 dB of
+MER that way in the float twin with a turn of every tap (MMSE taps for
+35, 39.5 and 40 dB, noiseless 1024-QAM, symbols 24,000 to 28,000). With
+taps 7 to 9 the twin showed no such loss for MMSE taps from 30 to 39.5
+dB.
+
+A turn of tap 8 alone cannot run away at all, because tap 8's lasting
+response to its own turn is a diagonal entry of the inverse of a
+positive definite matrix, but it is too weak against the carrier loop.
+We ran the model channel (``dv/model/channel.py``) from reset with every
+register at its reset value, 1024-QAM at 5 Msym/s and 38 dB with no
+offset and 50 ppm of drift, seed 3, 20,000 symbols, and logged the loop
+frequency in TRACK (``dv/budget/common_phase.py --cases qam1024:38:5
+--echoes none`` of the model's branch). With the present start taps and
+m_l, the results were as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - Taps turned
+     - TRACK
+     - MER in TRACK
+     - Loop frequency, mean
+   * - Tap 8 alone
+     - lost after 1,204 jobs
+     - 29.45 dB
+     - +116.8 Hz
+   * - Taps 7 to 9
+     - kept
+     - 35.38 dB
+     - +14.1 Hz
+   * - Every tap
+     - kept
+     - 35.39 dB
+     - +13.4 Hz
+
+Before the change (matched filter, every tap turned, m_l = 0) the same
+run lost TRACK after 998 jobs at +46.5 Hz, and the noiseless run lost
+it as well. Without noise all three turns now keep TRACK at 40.18 dB.
+In the unit testbench, whose rotator phase is fixed so that only the
+anchor can remove the rotation that CMA leaves, ``converge256`` with
+``--start --matched`` reads 34.6 to 35.0 dB with taps 7 to 9, 34.2 to
+34.5 dB with every tap and 36.9 to 37.3 dB with tap 8 alone.
 
 The direction d comes from the reference tap 8 as the job takes it, after
 any reset value has replaced the read and before the job's own update.
@@ -287,7 +341,7 @@ larger CMA step.
      - 0
    * - 1024-QAM
      - 4
-     - 0
+     - 4
 
 The DD defaults grow with the constellation's mean energy E as
 round(log2(E / 170)), from 8 and 9 on 256-QAM, so every constellation
@@ -354,10 +408,19 @@ symbol 7,174.
 
 On 1024-QAM at the base CMA step of 8 the CMA state reaches less than
 20 dB, while DD needs about 29 dB to find the constellation. With m_c = 4
-(CMA step 12) and the start taps the CMA state is at 28.95 dB in the
-budget's ``dv/budget/lms.py`` runs. 512-QAM takes m_c = 2 (CMA state 28.67
-against 25.12 dB). The DD steps do not grow, because larger DD shifts
-lost the 1024-QAM constellation in the closed-loop model channel.
+(CMA step 12) and the matched-filter start taps the CMA state is at
+28.95 dB in the budget's ``dv/budget/lms.py`` runs. 512-QAM takes m_c = 2
+(CMA state 28.67 against 25.12 dB). The DD steps do not grow, because
+larger DD shifts lost the 1024-QAM constellation in the closed-loop model
+channel.
+
+1024-QAM also takes m_l = 4, which makes its leakage 16 times weaker
+(2^-22 per job at the reset L of 12). Leakage pulls every tap towards
+zero, and in the slow roll-off band modes nothing pulls back, so those
+taps drift away from the start taps. In the noiseless float twin, with
+MMSE start taps for 40 dB and the turn of tap 8 alone, m_l = 4 gained
+0.38 to 0.40 dB over m_l = 0 at the 1024-QAM defaults (seeds 1 to 4,
+symbols 24,000 to 28,000).
 
 Here e = q - 512 a is the slicer error and e_ffe is e rotated back into
 the FFE frame by the carrier unit. The CMA error is computed in the
@@ -429,11 +492,15 @@ section without rounding or saturation, anchor and leakage included. It
 runs on an RRC stream (roll-off 0.15, 50 ppm of timing drift, no carrier
 offset) through the design's rate-plan filter, cubic Farrow and
 decimating halfband at the exact symbol clock, with the carrier held at
-zero and the RRC start taps. The pulse is cut at 32 symbols either side
+zero and the start taps. The pulse is cut at 32 symbols either side
 because the generator's usual 16 leave a floor of 49.1 dB. CMA runs for
 the first 6,000 symbols at the reset CMA step (12 with m_c), and
-``--fixed`` runs the bit-accurate model on the same stream. The table
-gives seeds 1 and 2 in 4,000-symbol windows, from runs such as::
+``--fixed`` runs the bit-accurate model on the same stream.
+
+The two tables below and the findings after them were measured with the
+matched-filter start taps, a turn of every FFE tap and m_l = 0 on
+1024-QAM, the design before the change at the end of this section. They
+give seeds 1 and 2 in 4,000-symbol windows, from runs such as::
 
     python3 dv/model/twin.py --handoff --mod qam1024 --seeds 1,2 --window 4000 \
         --symbols 30000 --schedule cma:0,gated:6000,dd:8000,fine:18000 \
@@ -562,15 +629,98 @@ with no gated and no fine phase (GATED and DWELL 0xFFF), because their
 CMA state leaves DD few wrong decisions. The 512-QAM values are the
 energy-scaled ones and were not measured.
 
-At these defaults the noiseless twin reads 48.9 to 49.0 dB over symbols
-24,000 to 28,000 (48.8 to 48.9 dB in the bit-accurate model) and does
-not reach 50 dB within the run, so the 50 dB is met only by a schedule
-that is not safe at 38 dB. Start taps closer to
-the optimum would remove the slow modes instead. Taps fitted by least
-squares to a noiseless stream of another seed read 50.3 to 50.5 dB frozen, and
-DD from them alone reaches 53.0 dB within 3,000 symbols. Through 6,000
-CMA symbols they converged on one run of six (53.2 dB), and the others
-stayed at 30 dB, which we have not traced.
+At these defaults the noiseless twin read 48.9 to 49.0 dB over symbols
+24,000 to 28,000 (48.8 to 48.9 dB in the bit-accurate model) and did not
+reach 50 dB within the run, so the 50 dB was met only by a schedule that
+is not safe at 38 dB.
+
+Slow modes and the start taps
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+We split the error of the twin's taps over the eigenmodes of the
+regressor correlation of the FFE and DFE on the noiseless stream (seed
+1), weighted by the DD steps. Two modes converge too slowly for the run.
+At DD 7, 8 their time constants are about 170,000 and 14,000 symbols, and
+eight times longer in the fine phase. Their FFE
+response lies at 0.55 to 0.7 Rs, at the edge of the roll-off band, where
+the stream holds 14 to 65 dB less power than in the band. With the
+matched filter their error was -52.3 and -51.9 dB of the signal power at
+the start, -51.9 and -51.5 dB at symbol 8,000, and -52.1 and -53.7 dB at
+symbol 28,000. With the rest this sums to 49.2 dB, close to the 48.93 dB
+that the twin read.
+So the start taps set the MER, and no schedule that is safe at 38 dB
+could change it. The least-squares bounds above are no target for LMS
+either. The FFE alone reaches 50.2 dB only with taps of up to 1.95,
+beyond ``TAP_BOUND``, and the 70.2 dB with the DFE moves DFE tap 0 to
+0.98 along a direction that changes the error very little.
+
+Taps fitted by least squares to a noiseless stream of another seed
+(``--start fitted``) reach 53.0 dB from DD alone, but through 6,000 CMA
+symbols they had converged on one run of six. They failed because of the
+anchor turn, not the handoff. With the turn off they reached 53.2 dB on
+seeds 1 and 2. With it, seed 1 stayed at 30 dB, because the turn of the whole vector
+ran away as described under Tap updates. MMSE taps for 35, 39.5 and 40
+dB ran away in the same way.
+
+We therefore made three changes.
+
+* The start taps are the MMSE taps for 39.5 dB (see Start taps). They
+  lower the slowest mode's error from -52.3 to -55.8 dB and lift
+  the noiseless CMA state from about 30.5 dB to 35.1 to 37.6 dB.
+* The anchor turns taps 7 to 9 only (see Tap updates), so it no longer
+  runs away on these start taps.
+* 1024-QAM takes m_l = 4, so leakage no longer pulls the slow taps away
+  from the start taps.
+
+The table compares the design before and after the change at the
+defaults (CMA, GATED from 6,000, DD from 8,000, FINE from 14,000) on
+seeds 1 to 4 without noise and seeds 1 to 8 at 38 dB. The 38 dB runs
+read the last full window (symbols 20,000 to 24,000 of 26,000). The
+commands are::
+
+    python3 dv/model/twin.py --handoff --mod qam1024 --seeds 1,2,3,4 --window 4000 \
+        --symbols 30000 --steps 8,0,0,12 --fine 0 \
+        --schedule cma:0,gated:6000,dd:8000,fine:14000
+    python3 dv/model/twin.py --handoff --mod qam1024 --seeds 1,2,3,4,5,6,7,8 \
+        --esn0 38 --window 4000 --symbols 26000 --steps 8,0,0,12 --fine 0 \
+        --schedule cma:0,gated:6000,dd:8000,fine:14000
+
+with ``--fixed`` and seeds 1,2 (or 7,8 at 38 dB) for the bit-accurate model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Measure
+     - Before
+     - After
+   * - Noiseless, symbols 0 to 4,000 (CMA)
+     - 30.40 to 30.66 dB
+     - 35.07 to 37.60 dB
+   * - Noiseless, wrong decisions over symbols 4,000 to 8,000
+     - 323 to 441
+     - 1 to 37
+   * - Noiseless, symbols 24,000 to 28,000
+     - 48.86 to 49.05 dB
+     - 50.36 to 50.53 dB
+   * - The same, bit-accurate model, seeds 1 and 2
+     - 48.8 to 48.9 dB
+     - 50.44 and 50.54 dB
+   * - 38 dB, runs lost
+     - 0 of 8
+     - 0 of 8
+   * - 38 dB, last window
+     - 37.38 to 37.59 dB
+     - 37.38 to 37.59 dB
+   * - The same, bit-accurate model, seeds 7 and 8
+     - 37.37 and 37.52 dB
+     - 37.38 and 37.54 dB
+
+At 38 dB the change costs nothing and gains nothing in the last window,
+and the least-squares bound there is 37.94 dB. The gain of the better
+start shows at the handoff, where far fewer decisions are wrong.
+``eq_twin_noiseless`` (seeds 1 and 2) and ``eq_twin_1024`` (seeds 7 and
+8) run these commands in the test list.
 
 Start taps
 ~~~~~~~~~~
@@ -584,25 +734,40 @@ fields of ``EQ_ANCHOR``, ``SPIKE`` is sampled at the job's issue. The
 targets are measured at the reset value, so the bit is 0 for the start
 taps and a register word of zero gives the recommended settings.
 
-The start taps are a root-raised-cosine (RRC) matched filter for
-roll-off 0.15, sampled at T/2 with tap 8 on the symbol centre, and scaled
-to unit gain on the sampled pulse. On the T/2 stream the halfbands pass noise up to 1 / T,
-and the FFE has to cut it away in the roll-off band, where LMS gets
-almost no gradient. Started from tap 8 alone, those tap modes take tens
-of thousands of symbols to converge and then wander, which makes error
-bursts. Started at the matched filter, they need not be learned.
+The start taps are the 16-tap minimum mean square error (MMSE) FFE for a
+root-raised-cosine (RRC) pulse of roll-off 0.15 in white noise at an
+Es/N0 of 39.5 dB, sampled at T/2 with tap 8 on the symbol centre, and
+scaled to unit gain on the sampled pulse. On the T/2 stream the halfbands
+pass noise up to 1 / T, and the FFE has to cut it away in the roll-off
+band, where LMS gets almost no gradient. Started from tap 8 alone, those
+tap modes take tens of thousands of symbols to converge and then wander,
+which makes error bursts. Started close to their optimum, they need not
+be learned.
+
+The start taps were first the RRC matched filter itself. Cut at four
+symbols either side, it leaves intersymbol interference of its own (29.6
+dB on a noiseless stream), and its content in the slowest roll-off band
+modes held the noiseless 1024-QAM twin below 50 dB (see Handoff on
+1024-QAM). The MMSE taps trade that truncation error against noise. The
+Es/N0 is close to that of the 1024-QAM requirement. We take 39.5 dB
+rather than 40 dB because at 40 dB one tap falls within 0.01 of a half
+before rounding.
 
 With p(t) the unit-energy RRC pulse of roll-off b = 0.15, t in symbols,
 
 * ``p(t) = (sin(pi t (1 - b)) + 4 b t cos(pi t (1 + b))) / (pi t (1 - (4 b t)^2))``,
   and ``p(0) = 1 - b + 4 b / pi``,
 * ``t[k] = (k - 8) / 2`` for taps k = 0 to 15,
-* ``w_r[k] = round(2^22 p(t[k]) / (sum over j of p(t[j])^2))`` and
-  ``w_i[k] = 0``.
+* P the 16 by 121 matrix ``P[k][m] = p(t[k] - m)`` for symbols m = -60
+  to 60, and c its column m = 0,
+* ``v = (P P^T + sigma^2 I)^-1 c`` with ``sigma^2 = 2 / 10^3.95``, the
+  noise variance of a T/2 sample at 39.5 dB for a unit-energy pulse,
+* ``w_r[k] = round(2^22 v[k] / (v . c))`` and ``w_i[k] = 0``.
 
 No t[k] falls on the pulse's removable points (``|t| = 1 / (4 b)``), and
-no value falls on a half before rounding. The table gives the values,
-which are symmetric about tap 8, and the table decides.
+no value falls within 0.01 of a half before rounding. The taps are not
+symmetric about tap 8, because there are eight taps before it and seven
+after it. The table gives the values, and the table decides.
 
 .. list-table::
    :header-rows: 1
@@ -612,53 +777,53 @@ which are symmetric about tap 8, and the table decides.
      - w_r, Q2.22 stored
      - At the multipliers, Q2.14
    * - 0
-     - 59510
-     - 232
+     - 38313
+     - 149
    * - 1
-     - -121819
-     - -476
+     - 9298
+     - 36
    * - 2
-     - -70337
-     - -275
+     - -205783
+     - -804
    * - 3
-     - 214877
-     - 839
+     - 255485
+     - 997
    * - 4
-     - 78863
-     - 308
+     - 119928
+     - 468
    * - 5
-     - -413151
-     - -1614
+     - -450633
+     - -1761
    * - 6
-     - -84316
-     - -330
+     - -105931
+     - -414
    * - 7
-     - 1327510
-     - 5185
+     - 1384441
+     - 5407
    * - 8
-     - 2189150
-     - 8551
+     - 2158366
+     - 8431
    * - 9
-     - 1327510
-     - 5185
+     - 1264085
+     - 4937
    * - 10
-     - -84316
-     - -330
+     - 22223
+     - 86
    * - 11
-     - -413151
-     - -1614
+     - -457911
+     - -1789
    * - 12
-     - 78863
-     - 308
+     - -32183
+     - -126
    * - 13
-     - 214877
-     - 839
+     - 492993
+     - 1925
    * - 14
-     - -70337
-     - -275
+     - -415186
+     - -1622
    * - 15
-     - -121819
-     - -476
+     - 127108
+     - 496
 
 Tap 8 is the largest tap and real and positive, so the rotation anchor
 sees d = 0 on the start taps, and tap 8 stays the tap on the symbol
@@ -667,7 +832,9 @@ centre. The taps are generated by ``scripts/gen_eq_start_taps.py`` into
 
 The start taps suit roll-off 0.15. In the tracking MER budget
 (``budget.rst``), the model's equalizer on the float front end, started
-from these taps, reads as follows at other roll-offs of the signal.
+from the matched filter, read as follows at other roll-offs of the
+signal. The budget keeps its own copy of the matched filter, and these
+runs were not repeated with the MMSE taps.
 
 .. list-table::
    :header-rows: 1
@@ -688,9 +855,11 @@ from these taps, reads as follows at other roll-offs of the signal.
 
 At 0.12 they therefore cost 0.27 and 0.42 dB against taps matched to the
 signal. At 0.25 the wider band of the signal more than makes up for the
-mismatch. On a noiseless RRC stream of roll-off 0.15 with no echo, the
-start taps alone read 29.6 dB, the cost of cutting the pulse at 16 taps.
-That error lies in the signal band, where LMS removes it quickly.
+mismatch. Held frozen on the twin's 1024-QAM stream (seed 1, symbols 0
+to 4,000), the MMSE taps read 43.6 dB without noise and 36.96 dB at 38
+dB, against 29.6 dB without noise for the matched filter. Their noise
+gain is 0.520, against 0.501 for the matched filter and 1.0 for tap 8
+alone.
 
 The start taps are centred at zero frequency, but the FFE sits ahead of
 the carrier rotator, so until the taps have learned the offset band they
@@ -719,7 +888,8 @@ takes the MER over symbols 12,000 to 14,000 from 29.71 and 29.82 dB to
 28.50 and 28.58 dB (seeds 3 and 4, DD from symbol 6,000). Start taps
 moved to the offset (``w[k] e^(j pi f (k - 8))`` with f the offset in
 units of Rs, ``--start shifted``) read 29.74 and 29.79 dB, so the loss
-is the start and not the offset itself::
+is the start and not the offset itself. These runs used the matched
+filter and the whole-vector turn, and were not repeated::
 
     python3 dv/model/twin.py --handoff --mod qam256 --rates 1 --seeds 3,4 \
         --window 2000 --symbols 14000 --esn0 30 --schedule cma:0,dd:6000 \
@@ -750,7 +920,7 @@ are kept. Note that the reset taps are leaked once by that job's own
 update when leakage is on.
 
 Both checks suit either set of reset taps. The start taps' largest part
-at the multipliers is 8551 (0.52), far below the reset ``TAP_BOUND`` of
+at the multipliers is 8431 (0.51), far below the reset ``TAP_BOUND`` of
 28672 (1.75). Their gain on the signal is one, like that of tap 8 alone,
 and they pass less noise, so we expect no more error power after a reset
 than with tap 8 alone.
@@ -978,7 +1148,9 @@ Pipeline notes
   so the new tap stage still holds one add and the saturation. The
   direction takes two cycles from the clean word (one add that compares
   ``|wr|`` with ``|wi|``, then the zero tests) and is ready when half 0
-  needs it, so no offset or window changes.
+  needs it, so no offset or window changes. Each half of the FFE update
+  is given the lanes that turn (``i_turn_lanes``), lane 7 of half 0 and
+  lanes 0 and 1 of half 1.
 * The CMA step and the leakage shift grow by the modulation's constants
   as the job's control moves into its second slot (cycle 2), a 5-bit add
   and a saturation on registered fields, long before they are used.
@@ -1032,6 +1204,9 @@ a reinit job.
      - 4 channels of 256-QAM at 36 dB SNR, 3,000 CMA then 4,000 DD symbols.
        MER of at least 34 dB, decisions checked as above.
      - Pass, 35.6 to 35.8 dB, no wrong decision
+   * - ``eq_converge256_start``
+     - The same with ``SPIKE`` at 0 (the start taps) on the RRC stream.
+     - Pass, 34.6 to 35.0 dB, no wrong decision
    * - ``eq_leakage``
      - 300 symbols of zero input after convergence, with the anchor off.
        The final FFE taps follow ``w = w - rnd(w, 6 + L + m_l)`` exactly
@@ -1043,9 +1218,10 @@ a reinit job.
        no echo and a slow phase ramp, walks tap 8 to
        10, 80 and 100 degrees in DD with the anchor off. Then 300
        symbols of zero input and no leakage. From 20 jobs into that window
-       the final FFE taps follow the turn exactly, with d computed as
-       -sign(wr wi (wr^2 - wi^2)), in CMA and DD with ``SHIFT`` 9, and tap 8
-       has moved towards the nearest axis. FREEZE (with ``SHIFT`` 9 and 0)
+       the final taps 7 to 9 follow the turn exactly, with d computed as
+       -sign(wr wi (wr^2 - wi^2)), in CMA and DD with ``SHIFT`` 9, every
+       other FFE tap is unchanged, and tap 8 has moved towards the nearest
+       axis. FREEZE (with ``SHIFT`` 9 and 0)
        and ``SHIFT`` 31 leave the taps unchanged.
      - Pass
    * - ``eq_divergence``
@@ -1107,18 +1283,19 @@ a reinit job.
      - Pass, 35.5 dB, gate keeps 49 to 74%
    * - ``eq_twin_1024``
      - The float twin on 1024-QAM at 38 dB (seeds 7 and 8) through CMA
-       and the 1024-QAM phase defaults (Handoff on 1024-QAM). The last
-       4,000 of 26,000 symbols read 37 dB or more.
-     - Pass, 37.38 and 37.53 dB
-   * - ``eq_twin_noiseless``
-     - The same without noise (seeds 1 and 2, 30,000 symbols), 50 dB or
+       and the 1024-QAM phase defaults (Handoff on 1024-QAM). Symbols
+       20,000 to 24,000, the last full window of 26,000, read 37 dB or
        more.
-     - Known issue, 48.93 and 49.02 dB
+     - Pass, 37.38 and 37.54 dB
+   * - ``eq_twin_noiseless``
+     - The same without noise (seeds 1 and 2, 30,000 symbols). Symbols
+       24,000 to 28,000 read 50 dB or more.
+     - Pass, 50.43 and 50.53 dB
 
 The reference reads the start taps, m_c and m_l from the tables of this
 document (``dv/eq/eq_spec.py``), not from the RTL, and so does the DD
-default table. All fourteen run with
-``python3 dv/run_tests.py --list dv/eq/tests.txt``, the two converge
+default table. All fifteen run with
+``python3 dv/run_tests.py --list dv/eq/tests.txt``, the three converge
 tests in about 60 s and the others in under 30 s each on an idle
 machine. Every other testbench test runs with ``SHIFT`` at 0, so the
 default turn is compared bit for bit in
@@ -1128,21 +1305,19 @@ it), are caught: the leakage rounding, the DFE reset after divergence, the
 parity flag on reinit, the sign of the tap bound and the count held across
 FREEZE.
 
-The converge tests run with ``SPIKE`` at 1 only. The script's ``--start``
-and ``--matched`` options clear ``SPIKE`` and select the RRC stream for
-them.
-With both (``python3 dv/eq/test_eq.py converge256 --seed 2 --start
---matched``) the test fails at 29.1, 34.0, 31.6 and 34.2 dB, with 26
-wrong decisions on channel 0. The tap from which the unit's DD phase
-starts is the CMA state, which reads about 23.5 dB on 256-QAM and
-carries a rotation of 2 to 3 degrees that CMA leaves unfixed. The
-testbench's rotator has a fixed phase, so nothing but the slow anchor
-turn removes that rotation, and DD needs 2,000 to 3,000 symbols to
-capture, or does not capture at all. With tap 8 alone on the RRC stream
-(``--matched``) the test fails as well (31.5, 23.5, 24.1 and 32.5 dB).
-On the raised-cosine stream, for which tap 8 alone is close to the best
-equalizer, the start taps (``--start``) leave all four channels at 23.5
-to 23.7 dB, so DD never captures.
+The script's ``--start`` option clears ``SPIKE`` and ``--matched``
+selects the RRC stream. ``eq_converge256_start`` runs ``converge256`` with
+both, the reset value of ``SPIKE`` on the stream that the start taps
+match, and reads 34.6 to 35.0 dB with no wrong decision. With the
+matched-filter start taps and the turn of every tap the same run failed
+at 29.1, 34.0, 31.6 and 34.2 dB, because the rotation of 2 to 3 degrees
+that CMA leaves could be removed only by the slow anchor turn, the
+testbench's rotator having a fixed phase. The start taps on the
+raised-cosine stream (``--start`` alone) now read 35.2 to 36.2 dB, where
+the matched filter left all four channels at 23.5 to 23.7 dB. Tap 8 alone
+on the RRC stream (``--matched`` alone) still fails at 31.7, 23.5, 24.8
+and 32.5 dB (31.5, 23.5, 24.1 and 32.5 dB before), which we have not
+traced.
 
 Cross constellations, latencies other than the defaults and the
 ``EQ_STEP`` fields changing while a job is in flight were not run.

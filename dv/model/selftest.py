@@ -399,7 +399,7 @@ def test_eq():
         # LMS steps and the anchor turn in floating point, stored taps in units of 2^-22
         w1 = w0 - np.conj(x0) * s0 / 2**(4 + mu_s) / 2**22
         if shift is not None:
-            w1 = w1 + direction * 1j * w0 / 2**shift
+            w1[7:10] += direction * 1j * w0[7:10] / 2**shift
         b1 = b0 + 16 * np.conj(a0) * e0 / 2**mu_d / 2**22
         w_seen = np.array([complex(*t) for t in unit.ffe]) / 2**22
         b_seen = np.array([complex(*t) for t in unit.dfe]) / 2**22
@@ -448,7 +448,7 @@ def test_anchor():
     rng = np.random.default_rng(5)
     ffe_angles = rng.uniform(0, 360, size=eq.TAPS)
 
-    # Every tap turns by 2^-s rad in the direction that moves tap 8 to its nearest axis
+    # Taps 7 to 9 turn by 2^-s rad in the direction that moves tap 8 to its nearest axis
     for degrees, want in ((10, -1), (80, 1), (100, -1), (170, 1), (190, -1), (260, 1), (280, -1),
                           (350, 1), (0, 0), (90, 0), (180, 0), (45, 0), (135, 0), (225, 0),
                           (315, 0)):
@@ -462,8 +462,9 @@ def test_anchor():
                 anchor_job(unit, mode, anchor)
                 turn = 0 if shift is None else want
                 for k in range(eq.TAPS):
+                    tap_turn = turn if k in (7, 8, 9) else 0
                     w0, w1 = complex(*before[k]), complex(*unit.ffe[k])
-                    ideal = w0 * (1 + turn * 1j * 2.0**-(shift or 0)) if turn else w0
+                    ideal = w0 * (1 + tap_turn * 1j * 2.0**-(shift or 0)) if tap_turn else w0
                     check(abs(w1.real - ideal.real) <= 0.5 and abs(w1.imag - ideal.imag) <= 0.5,
                           f"anchor at {degrees} deg, mode {mode}, EQ_ANCHOR {anchor}, tap {k}: "
                           f"{unit.ffe[k]}, ideal {ideal:.1f}")
@@ -554,9 +555,15 @@ def rrc_from_spectrum(t, rolloff):
 
 
 def expected_start_taps():
+    """The MMSE FFE for the RRC pulse at 39.5 dB Es/N0, unit gain, with its centre column."""
     pulse = [rrc_from_spectrum((k - 8) / 2, 0.15) for k in range(16)]
-    energy = sum(value * value for value in pulse)
-    scaled = [2**22 * value / energy for value in pulse]
+    others = {m: [rrc_from_spectrum((k - 8) / 2 - m, 0.15) for k in range(16)]
+              for m in range(-60, 61) if m}
+    columns = np.array([pulse] + list(others.values())).T
+    noise = 2.0 / 10**3.95
+    weights = np.linalg.solve(columns @ columns.T + noise * np.eye(16), np.array(pulse))
+    weights /= weights @ np.array(pulse)
+    scaled = [2**22 * value for value in weights]
     return pulse, scaled
 
 
@@ -601,12 +608,11 @@ def test_eq_start():
         check(start[k] == (int(math.floor(scaled[k] + 0.5)), 0), f"start tap {k}: {start[k]}, expected {scaled[k]:.3f}")
     gain = sum(start[k][0] * pulse[k] for k in range(16)) / 2**22
     check(abs(gain - 1) < 16 * 0.5 * 2**-22 * max(pulse), f"start taps gain {gain} on the sampled pulse")
-    check(all(start[8 - k] == start[8 + k] for k in range(1, 8)), "start taps not symmetric about tap 8")
     check(max(range(16), key=lambda k: abs(start[k][0])) == eq.REFERENCE and start[8][0] > 0,
           "tap 8 is not the largest positive start tap")
     check(eq.anchor_direction(start[eq.REFERENCE]) == 0, "the anchor turns the start taps")
     largest = max(abs(part) for tap in start for part in eq.at_multiplier(tap))
-    check(largest == 8551 and largest < 0x7000C988 >> 16, f"largest start tap part {largest} at the multipliers")
+    check(largest == 8431 and largest < 0x7000C988 >> 16, f"largest start tap part {largest} at the multipliers")
 
     # SPIKE alone selects the reset taps, the other bits of EQ_ANCHOR do not
     for eq_anchor in (0, 0x0E0, 0x01F, 0x100, 0x10C, 0x1FF, 0xFFFFFEFF, 0xFFFFFFFF):
@@ -728,13 +734,17 @@ def test_eq_start():
 CMA_GROWTH = (-6, -4, -3, -2, -1, 0, 2, 4)
 
 
+# Leakage shift added above 256-QAM, where the slow roll-off band taps must not be pulled to zero
+LEAK_WEAKER = {7: 4}
+
+
 def test_eq_growth():
     rng = np.random.default_rng(29)
 
     # m_l is round(log2(170 / E)) below the energy of 256-QAM, and m_c its negative there
     for mod in range(8):
         energy = (points(mod).astype(float) ** 2).sum(axis=1).mean()
-        want = round(math.log2(170 / energy)) if energy < 170 else 0
+        want = round(math.log2(170 / energy)) if energy < 170 else LEAK_WEAKER.get(mod, 0)
         check(eq.LEAK_ADD[mod] == want, f"leakage growth of modulation {mod}: {eq.LEAK_ADD[mod]}, "
               f"energy {energy:.1f} gives {want}")
         if energy < 170:
@@ -1112,10 +1122,18 @@ def test_drift():
         ("power 8 x0, t = -8", [(d, 98, -8) for d, _, _ in quiet], True),
         ("power 3 x0, t = 8", [(d, 62, 8) for d, _, _ in quiet], False),
     )
+    start = end - len(quiet) + 1
     for name, window, flag in cases:
         flagged, hits = drift_run(window)
         expected = [end] if flag else []
-        check(flagged == expected and hits == expected,
+        # A power rise also trips the lag detector's surge, which raises phase
+        # hits of its own on every job from some point of the window on
+        surge = name.startswith("power") and "t =" not in name
+        if surge:
+            hits_ok = bool(hits) and hits[0] >= start and hits == list(range(hits[0], end + 1))
+        else:
+            hits_ok = hits == expected
+        check(flagged == expected and hits_ok,
               f"drift on {name}: flagged {flagged}, phase hits {hits}, expected {expected}")
 
     # Windows restart, so a turn within the bound never adds up to a flag
