@@ -384,6 +384,15 @@ module top_harness;
   bit check_on[NUM_CH];
   decision_check check[NUM_CH];
 
+  // Decisions and validity of every record from the start of the run, kept
+  // only for benches that set keep_decisions, and the valid streak of each
+  // channel up to its last record
+  bit keep_decisions = 1'b0;
+  int record_dec_i[NUM_CH][$];
+  int record_dec_q[NUM_CH][$];
+  bit record_valid[NUM_CH][$];
+  int streak[NUM_CH];
+
   initial begin
     foreach (records_out[c]) begin
       records_out[c] = 0;
@@ -391,6 +400,7 @@ module top_harness;
       gap_out[c] = 0;
       first_valid[c] = -1;
       check_on[c] = 1'b1;
+      streak[c] = 0;
       last_state[c] = 3'd0;
       first_track[c] = -1;
       add_cycle[c] = 0;
@@ -413,6 +423,12 @@ module top_harness;
         if (first_valid[record.ch] < 0) first_valid[record.ch] = records_out[record.ch] - 1;
       end
       if (record.gap) gap_out[record.ch]++;
+      streak[record.ch] = record.valid ? streak[record.ch] + 1 : 0;
+      if (keep_decisions) begin
+        record_dec_i[record.ch].push_back(record.dec_i);
+        record_dec_q[record.ch].push_back(record.dec_q);
+        record_valid[record.ch].push_back(record.valid);
+      end
       if (check[record.ch] != null) check[record.ch].push(record);
       if (record_fd[record.ch] != 0) $fdisplay(record_fd[record.ch], "%0d %024h", cycle, m_tdata);
     end
