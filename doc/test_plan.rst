@@ -117,8 +117,11 @@ APB master and a cycle watchdog. The harness configures channels through
 the register map, reads status, counts and checks the records of every
 channel where they leave the design, and checks that ``o_s_axis_tready``,
 ``o_apb_pready``, ``o_m_axis_tvalid`` and ``o_irq`` are low from the second
-edge of a reset on. With ``+log=PREFIX`` it writes per-channel sample,
-symbol and record logs for comparison with the model.
+edge of a reset on. It counts each channel's valid streak at the output
+handshake, and a bench that sets ``keep_decisions`` also gets the decisions
+and validity of every record from the start of the run, which the recovery
+benches judge after each fault. With ``+log=PREFIX`` it writes per-channel
+sample, symbol and record logs for comparison with the model.
 
 Register settings
 ~~~~~~~~~~~~~~~~~
@@ -428,11 +431,12 @@ model comparison (``dv/topmodel``) is described in its own README.
        is raised, the records are invalid until the channel tracks again
        within 50,000 symbols, and untouched channels match their runs
        alone.
-   * - ``toprec_starve_long``
-     - long
-     - A channel added with tau at 30 level units starves. ``STARVATION``
-       and the interrupt are raised, a failed attempt is counted, the next
-       attempt runs on the default tau, and the channel locks.
+   * - ``toprec_starve_long``, ``toprec_starve_32``
+     - long, target
+     - A channel added with tau at 30 level units starves (one of 8
+       channels, and 8 of 32 in the target run). ``STARVATION`` and the
+       interrupt are raised, a failed attempt is counted, the next attempt
+       runs on the default tau, and the channel locks.
    * - ``topmodel_harness``, ``topmodel_bitexact``, ``topmodel_backpressure``,
        ``topmodel_early_lock``, ``topmodel_events``
      - ci
@@ -447,12 +451,13 @@ model comparison (``dv/topmodel``) is described in its own README.
        command 1 to 20 pairs after its first, and those channels must
        give the same records without the other 28. A CPD channel enters
        TRACK and equals its run alone.
-   * - ``toprec_fault_level``, ``toprec_fault_ramp``
-     - xfail, long
-     - Eight tracking channels take a level step of +6 or -6 dB, or a
-       frequency ramp that the loop cannot follow. Every detection latency
-       is printed and must be within the hold-back, and the channels must
-       track again within 20,000 symbols.
+   * - ``toprec_fault_level``, ``toprec_fault_ramp``,
+       ``toprec_fault_ramp_32``
+     - xfail, long, target
+     - Eight tracking channels (32 in the target run) take a level step of
+       +6 or -6 dB, or a frequency ramp that the loop cannot follow. Every
+       detection latency is printed and must be within the hold-back, and
+       the channels must track again within 20,000 symbols.
    * - ``toprec_level_step_40db``, ``toprec_level_step_32``
      - xfail, target
      - 8 (32) channels of 256-QAM at 40 dB, two in eight at 5 Msym/s and
@@ -501,8 +506,8 @@ model comparison (``dv/topmodel``) is described in its own README.
        again within 20,000 records with no valid record before ``LOCK``.
    * - ``toprec_echo_40db``, ``toprec_echo_start_40db``, ``toprec_echo_32``
      - xfail, long, target
-     - A 0.3 echo at T/2 or 2T, at 90 degrees (the design review's case
-       C1) or 0 degrees, on channels of 256-QAM at 40 dB. In
+     - A 0.3 echo at T/2 or 2T, at 90 or 0 degrees, on channels of
+       256-QAM at 40 dB. In
        ``toprec_echo_40db`` it is switched in on 8 tracking channels, in
        ``toprec_echo_start_40db`` it is there from the start on 4, and
        ``toprec_echo_32`` runs 32 channels with both in turn. Every channel
@@ -511,6 +516,17 @@ model comparison (``dv/topmodel``) is described in its own README.
        decision of the lock right or be detected within the hold-back of
        its first wrong decision, and the channel must then track again
        within 20,000 records. Events and the valid share are printed.
+   * - ``toprec_echo_hit_40db``, ``toprec_echo_hit_32``
+     - long, target
+     - 4 (32) channels of 1024-QAM at 40 dB track, and a 0.3 echo at 2T,
+       at 90 or 0 degrees, then grows from nothing over 10,000 symbols.
+       Once a channel has 3,000 valid records in a row with the full echo
+       it takes a 45 degree phase hit. The hit must be detected within the
+       hold-back of the record that carries its first symbol, no record may
+       be valid from there to the next ``LOCK``, and the channel must track
+       again within 20,000 records. Up to its next TRACK job the channel
+       may not pass INIT or RESTART nor report divergence or symbol parity,
+       since each of them clears the kept equalizer.
    * - ``toprec_false_alarm``, ``toprec_false_alarm_30db``,
        ``toprec_false_alarm_35db``
      - xfail, target, target
@@ -531,6 +547,40 @@ controller's outputs give the job of each event, and job n decides record
 n. In ``tb_toprec`` the first affected record is the one that carries the
 fault's first symbol in the lock before it, and the latency is printed
 only, since the lock detector's verdicts on a false lock may take longer.
+
+Every fault of the requirements runs on 32 channels in a long or target
+test:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Fault
+     - Test
+   * - 45 degree phase hit
+     - ``toprec_hit_long``
+   * - 200-symbol dropout to zero, and a stop of the samples
+     - ``toprec_dropout_zero_long``, ``toprec_dropout_stop_long``
+   * - Equalizer divergence
+     - ``toprec_diverge_long``
+   * - Level steps of -6 and +6 dB
+     - ``toprec_level_step_32``
+   * - Slow carrier drift that loses lock
+     - ``toprec_fault_ramp_32``
+   * - 45 degree false lock
+     - ``toprec_false_lock_long``
+   * - Parity error in each context RAM of both pipelines
+     - ``toprec_parity_long``
+   * - Tau that selects no point
+     - ``toprec_starve_32``
+   * - Full FEC backpressure during recovery
+     - ``toprec_backpressure_long``
+   * - 0.3 echo at T/2 and at 2T
+     - ``toprec_echo_32``
+   * - Phase hit on 1024-QAM with a 0.3 echo
+     - ``toprec_echo_hit_32``
+   * - Reconfiguration, add and remove beside live neighbours
+     - ``toprec_reconfigure_long``
 
 In every recovery test a valid record must match the sent symbol up to
 the rotation of its lock. Wrong decisions must be neighbours of the sent

@@ -52,26 +52,9 @@ module tb_level_step;
     harness.fail(text);
   endfunction
 
-  // RECORDS AS THEY LEAVE
-  // Every T/2 pair gives one record and one recovery job, both counted from
-  // the add, so the two counts index the same symbols.
-  int record_dec_i[NUM_CH][$];
-  int record_dec_q[NUM_CH][$];
-  bit record_valid[NUM_CH][$];
-  int streak[NUM_CH];
-
-  always @(posedge harness.clk) begin
-    if (harness.rst_n && harness.m_tvalid && harness.m_tready) begin
-      record_t record;
-      record = decode_record(harness.m_tdata);
-      record_dec_i[record.ch].push_back(record.dec_i);
-      record_dec_q[record.ch].push_back(record.dec_q);
-      record_valid[record.ch].push_back(record.valid);
-      streak[record.ch] = record.valid ? streak[record.ch] + 1 : 0;
-    end
-  end
-
   // RECOVERY DECISIONS
+  // Every T/2 pair gives one record and one recovery job, both counted from
+  // the add, so job n decides record n of the harness's decisions.
   longint jobs[NUM_CH];
   longint watch_from[NUM_CH];  // first job whose events count for the step
   longint detect_job[NUM_CH];  // first job with an invalidate from then on
@@ -132,7 +115,7 @@ module tb_level_step;
     attempts_before[ch] = int'(state[15:8]);
     attempts_most[ch] = attempts_before[ch];
     onset_symbol[ch] = longint'($ceil(transmit_time(ch)));
-    step_record[ch] = record_valid[ch].size();
+    step_record[ch] = harness.record_valid[ch].size();
     onset_record[ch] = -1;
     if (check.aligned) begin
       fault_delay[ch] = check.delay;
@@ -154,15 +137,15 @@ module tb_level_step;
     int level_i, level_q, want_i, want_q;
     harness.check[ch].sent(index + fault_delay[ch], level_i, level_q);
     rotate(level_i, level_q, fault_quarters[ch], want_i, want_q);
-    return want_i != record_dec_i[ch][index] || want_q != record_dec_q[ch][index];
+    return want_i != harness.record_dec_i[ch][index] || want_q != harness.record_dec_q[ch][index];
   endfunction
 
   // First record of a run of RUN_AGAIN valid records from record from on, or -1
   function automatic longint tracking_again(int ch, longint from);
     int run;
     run = 0;
-    for (longint index = from; index < record_valid[ch].size(); index++) begin
-      run = record_valid[ch][index] ? run + 1 : 0;
+    for (longint index = from; index < harness.record_valid[ch].size(); index++) begin
+      run = harness.record_valid[ch][index] ? run + 1 : 0;
       if (run == RUN_AGAIN) return index - RUN_AGAIN + 1;
     end
     return -1;
@@ -180,7 +163,7 @@ module tb_level_step;
     logic [31:0] relocks, state, sticky;
     bit tracking;
     tracking = step_state(ch) == ST_TRACK;
-    limit = record_valid[ch].size();
+    limit = harness.record_valid[ch].size();
     $display("channel %0d: %0d recovery jobs, %0d records out, %0d held or in flight", ch,
              jobs[ch], limit, jobs[ch] - limit);
     if (jobs[ch] - limit < HOLD_BACK || jobs[ch] - limit > 2 * HOLD_BACK)
@@ -288,6 +271,7 @@ module tb_level_step;
         + 400000;
     harness.start("tb_level_step", watchdog);
     harness.sink.keep_records = 1'b0;
+    harness.keep_decisions = 1'b1;
 
     for (int ch = 0; ch < NUM_CH; ch++) begin
       jobs[ch] = 0;
@@ -297,7 +281,6 @@ module tb_level_step;
       step_events[ch] = 0;
       early_events[ch] = 0;
       watch_from[ch] = -1;
-      streak[ch] = 0;
       reached[ch] = -1;
       onset_record[ch] = -1;
       step_record[ch] = -1;
@@ -327,7 +310,7 @@ module tb_level_step;
             settled = real'(harness.symbols_since_add(ch)) >=
                 SETTLED_SAMPLES * channel_rate(ch) / SAMPLE_RATE;
             if (step_state(ch) == ST_TRACK) begin
-              if (streak[ch] >= track_records && harness.check[ch].aligned && settled)
+              if (harness.streak[ch] >= track_records && harness.check[ch].aligned && settled)
                 apply_step(ch, state);
             end else if (state[2:0] == 3'(step_state(ch))) begin
               if (reached[ch] < 0) reached[ch] = harness.symbols_since_add(ch);
@@ -346,7 +329,7 @@ module tb_level_step;
                 int'(state[15:8]) > attempts_most[ch])
               attempts_most[ch] = int'(state[15:8]);
             again = tracking_again(ch, step_record[ch]);
-            if (again >= 0 || record_valid[ch].size() > step_record[ch] + RECOVERY_LIMIT +
+            if (again >= 0 || harness.record_valid[ch].size() > step_record[ch] + RECOVERY_LIMIT +
                 RUN_AGAIN + 2 * HOLD_BACK)
               phase[ch] = DONE;
           end

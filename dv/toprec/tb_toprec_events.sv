@@ -16,10 +16,12 @@ module tb_toprec_events;
   localparam int RESTART_WAIT = 64;  // jobs in RESTART before the command is sent again
   localparam int HELD_JOBS = 8;  // a command held behind a bad history word
   localparam int LANDING_JOBS = 8;  // from the job that sends a command to its landing
+  localparam int HIT_AHEAD = 64;  // symbols from the decision to the hit, so none is sent yet
   localparam logic [NUM_EVT-1:0] INVALIDATING = ~(NUM_EVT'(1) << EVT_LOCK);
 
   typedef enum int {
     WAIT_TRACK,
+    RAMP,
     WATCH,
     DONE
   } phase_e;
@@ -34,31 +36,19 @@ module tb_toprec_events;
   real offset_span_hz;
   int track_records;  // valid records in a row before the fault or the window
   int window_records;  // records watched after it
+  int points;
+  mod_e modulation;
   real echo_gain;
   string echo_mode;  // start, switched or both, which alternate by channel
+  real echo_delay_set;  // symbols, negative alternates T/2 and 2T
+  real echo_degrees_set;  // negative alternates 90 and 0 degrees
+  int echo_ramp;  // symbols over which an echo_hit echo grows from 0, 0 for an echo from the start
   int poll_cycles;
   longint unsigned base_seed;
 
   function automatic void fail(string text);
     harness.fail(text);
   endfunction
-
-  // RECORDS AS THEY LEAVE
-  bit record_valid[NUM_CH][$];
-  int record_dec_i[NUM_CH][$];
-  int record_dec_q[NUM_CH][$];
-  int streak[NUM_CH];
-
-  always @(posedge harness.clk) begin
-    if (harness.rst_n && harness.m_tvalid && harness.m_tready) begin
-      record_t record;
-      record = decode_record(harness.m_tdata);
-      record_valid[record.ch].push_back(record.valid);
-      record_dec_i[record.ch].push_back(record.dec_i);
-      record_dec_q[record.ch].push_back(record.dec_q);
-      streak[record.ch] = record.valid ? streak[record.ch] + 1 : 0;
-    end
-  end
 
   // RECOVERY CONTROLLER OUTPUTS
   // Every job of a channel gives one record, both counted from the add, so
@@ -155,6 +145,7 @@ module tb_toprec_events;
   real echo_delay[NUM_CH];
   real echo_degrees[NUM_CH];
   bit echo_at_start[NUM_CH];
+  longint hit_symbol[NUM_CH];
 
   // Transmitter time of the channel in symbols, from its sample count
   function automatic real transmit_time(int ch);
@@ -163,13 +154,33 @@ module tb_toprec_events;
         (1.0 + harness.source.generator[ch].drift_ppm * 1.0e-6) / SAMPLE_RATE;
   endfunction
 
-  task automatic add_echo(int ch);
+  task automatic add_echo(int ch, real gain = echo_gain);
     real radians;
     radians = echo_degrees[ch] * PI / 180.0;
     harness.source.clear_paths(ch);
     harness.source.add_path(ch, 0.0, 1.0, 0.0);
-    harness.source.add_path(ch, echo_delay[ch], echo_gain * $cos(radians),
-                            echo_gain * $sin(radians));
+    harness.source.add_path(ch, echo_delay[ch], gain * $cos(radians), gain * $sin(radians));
+  endtask
+
+  // ECHO RAMP
+  // The echo grows in steps of one poll, which the DD equalizer follows, so
+  // the hit finds the echo already cancelled
+  real ramp_from[NUM_CH];  // transmitter time at the start of the ramp
+
+  task automatic start_ramp(int ch);
+    ramp_from[ch] = transmit_time(ch);
+    phase[ch] = RAMP;
+    $display("channel %0d record %0d: echo of %0.2f at %0.1f symbols, %0.0f degrees, rising over %0d symbols",
+             ch, harness.record_valid[ch].size(), echo_gain, echo_delay[ch], echo_degrees[ch],
+             echo_ramp);
+  endtask
+
+  task automatic ramp_step(int ch, output bit full);
+    real progress;
+    progress = (transmit_time(ch) - ramp_from[ch]) / real'(echo_ramp);
+    if (progress > 1.0) progress = 1.0;
+    add_echo(ch, echo_gain * progress);
+    full = progress >= 1.0;
   endtask
 
   function automatic string restart_kind(bit full);
@@ -184,15 +195,26 @@ module tb_toprec_events;
     case (scenario)
       "controller_parity": begin
         inject(ch, CONTROLLER_RAM);
-        $display("channel %0d record %0d: parity injected in RAM %0d", ch, record_valid[ch].size(),
-                 CONTROLLER_RAM);
+        $display("channel %0d record %0d: parity injected in RAM %0d", ch,
+                 harness.record_valid[ch].size(), CONTROLLER_RAM);
       end
       "restart_timeout": begin
         drop_mask[ch] = 1'b1;
         inject(ch, sample_variant[ch] ? SAMPLE_RAM : CONTROLLER_RAM);
         $display("channel %0d record %0d: parity injected in RAM %0d, the %s restart command dropped",
-                 ch, record_valid[ch].size(), sample_variant[ch] ? SAMPLE_RAM : CONTROLLER_RAM,
+                 ch, harness.record_valid[ch].size(),
+                 sample_variant[ch] ? SAMPLE_RAM : CONTROLLER_RAM,
                  restart_kind(!sample_variant[ch]));
+      end
+      "echo_hit": begin
+        fault_delay[ch] = check.delay;
+        fault_quarters[ch] = check.quarters;
+        hit_symbol[ch] = longint'($ceil(transmit_time(ch))) + HIT_AHEAD;
+        onset_record[ch] = hit_symbol[ch] - check.delay;
+        harness.source.add_phase_hit(ch, int'(hit_symbol[ch]), 45.0);
+        $display("channel %0d record %0d: 45 degree phase hit at symbol %0d (record %0d), echo of %0.2f at %0.1f symbols, %0.0f degrees",
+                 ch, harness.record_valid[ch].size(), hit_symbol[ch], onset_record[ch], echo_gain,
+                 echo_delay[ch], echo_degrees[ch]);
       end
       "echo": begin
         fault_delay[ch] = check.delay;
@@ -202,7 +224,7 @@ module tb_toprec_events;
           add_echo(ch);
         end
         $display("channel %0d record %0d: echo of %0.2f at %0.1f symbols, %0.0f degrees, %s",
-                 ch, record_valid[ch].size(), echo_gain, echo_delay[ch], echo_degrees[ch],
+                 ch, harness.record_valid[ch].size(), echo_gain, echo_delay[ch], echo_degrees[ch],
                  echo_at_start[ch] ? string'("there from the start") : string'("switched in now"));
       end
       default: ;
@@ -214,8 +236,9 @@ module tb_toprec_events;
   function automatic longint tracking_again(int ch, longint from);
     int run;
     run = 0;
-    for (longint index = from < 0 ? 0 : from; index < record_valid[ch].size(); index++) begin
-      run = record_valid[ch][index] ? run + 1 : 0;
+    for (longint index = from < 0 ? 0 : from; index < harness.record_valid[ch].size(); index++)
+    begin
+      run = harness.record_valid[ch][index] ? run + 1 : 0;
       if (run == RUN_AGAIN) return index - RUN_AGAIN + 1;
     end
     return -1;
@@ -223,13 +246,16 @@ module tb_toprec_events;
 
   function automatic bit watch_done(int ch);
     longint size;
-    size = record_valid[ch].size();
+    size = harness.record_valid[ch].size();
     case (scenario)
       "controller_parity", "restart_timeout":
       return tracking_again(ch, start_job[ch]) >= 0 ||
           size > start_job[ch] + RECOVERY_LIMIT + RUN_AGAIN + HOLD_BACK;
+      "echo_hit":
+      return size > onset_record[ch] + HOLD_BACK && (tracking_again(ch, onset_record[ch]) >= 0 ||
+          size > onset_record[ch] + RECOVERY_LIMIT + RUN_AGAIN + HOLD_BACK);
       "echo":
-      return size >= start_job[ch] + window_records && (streak[ch] >= RUN_AGAIN ||
+      return size >= start_job[ch] + window_records && (harness.streak[ch] >= RUN_AGAIN ||
           size > start_job[ch] + RECOVERY_LIMIT + RUN_AGAIN + HOLD_BACK);
       default: return size >= start_job[ch] + window_records;
     endcase
@@ -292,10 +318,11 @@ module tb_toprec_events;
     int lock;
     longint lock_job, again, valid_early;
     lock = find_event(ch, first + 1, NUM_EVT'(1) << EVT_LOCK);
-    lock_job = lock >= 0 ? event_job[ch][lock] : record_valid[ch].size();
+    lock_job = lock >= 0 ? event_job[ch][lock] : harness.record_valid[ch].size();
     valid_early = 0;
-    for (longint index = first; index < lock_job && index < record_valid[ch].size(); index++)
-      if (record_valid[ch][index]) valid_early++;
+    for (longint index = first; index < lock_job && index < harness.record_valid[ch].size();
+         index++)
+      if (harness.record_valid[ch][index]) valid_early++;
     if (valid_early != 0)
       fail($sformatf("channel %0d: %0d valid records between the fault at record %0d and LOCK", ch,
                      valid_early, first));
@@ -413,12 +440,55 @@ module tb_toprec_events;
     judge_recovery(ch, entry);
   endtask
 
+  // The hit must be detected within the hold-back of the record that
+  // carries its first symbol. Up to the next TRACK entry the channel may not
+  // pass INIT or RESTART nor report divergence or parity, because each of
+  // those clears the kept equalizer.
+  task automatic judge_echo_hit(int ch);
+    int found, cleared;
+    longint detected, track_entry;
+    logic [2:0] state;
+    bit [7:0] seen;
+    string path;
+    found = find_event(ch, onset_record[ch] - EARLY, INVALIDATING);
+    if (found < 0) begin
+      fail($sformatf("channel %0d: the phase hit at record %0d raised no event", ch,
+                     onset_record[ch]));
+      return;
+    end
+    detected = event_job[ch][found];
+    note_latency(ch, onset_record[ch], detected, event_names(event_bits[ch][found]));
+
+    track_entry = -1;
+    seen = '0;
+    path = "";
+    for (longint job = detected; job < job_state[ch].size(); job++) begin
+      state = job_state[ch][job];
+      if (job > detected && state == 3'(ST_TRACK)) begin
+        track_entry = job;
+        break;
+      end
+      if (!seen[state]) path = {path, path == "" ? "" : " ", state_name(state)};
+      seen[state] = 1'b1;
+    end
+    $display("channel %0d: %s after the hit, TRACK again on job %0d", ch, path, track_entry);
+    if (seen[ST_INIT] || seen[ST_RESTART])
+      fail($sformatf("channel %0d: passed %s after the hit, so the equalizer was not kept", ch,
+                     seen[ST_INIT] ? "INIT" : "RESTART"));
+    cleared = find_event(ch, detected, (NUM_EVT'(1) << EVT_DIVERGENCE) |
+                         (NUM_EVT'(1) << EVT_SYMBOL_PARITY));
+    if (cleared >= 0 && (track_entry < 0 || event_job[ch][cleared] < track_entry))
+      fail($sformatf("channel %0d: %s on record %0d before TRACK, so the equalizer was reset", ch,
+                     event_names(event_bits[ch][cleared]), event_job[ch][cleared]));
+    judge_recovery(ch, onset_record[ch]);
+  endtask
+
   // Sent symbol of a record at the alignment of the lock before the echo
   function automatic bit record_wrong(int ch, longint index);
     int level_i, level_q, want_i, want_q;
     harness.check[ch].sent(index + fault_delay[ch], level_i, level_q);
     rotate(level_i, level_q, fault_quarters[ch], want_i, want_q);
-    return want_i != record_dec_i[ch][index] || want_q != record_dec_q[ch][index];
+    return want_i != harness.record_dec_i[ch][index] || want_q != harness.record_dec_q[ch][index];
   endfunction
 
   // Events and the valid share of the watched records. An echo switched in
@@ -442,8 +512,9 @@ module tb_toprec_events;
       end
     end
     valid = 0;
-    for (longint index = start_job[ch]; index < last && index < record_valid[ch].size(); index++)
-      if (record_valid[ch][index]) valid++;
+    for (longint index = start_job[ch]; index < last && index < harness.record_valid[ch].size();
+         index++)
+      if (harness.record_valid[ch][index]) valid++;
     text = "";
     for (int b = 1; b < NUM_EVT; b++)
       if (counts[b] != 0) text = {text, $sformatf(" %s %0d", event_name(b), counts[b])};
@@ -454,7 +525,7 @@ module tb_toprec_events;
     if (scenario != "echo" || echo_at_start[ch]) return;
     first_wrong = -1;
     for (longint index = onset_record[ch] - EARLY; index < last; index++) begin
-      if (index < 0 || index >= record_valid[ch].size()) continue;
+      if (index < 0 || index >= harness.record_valid[ch].size()) continue;
       if (record_wrong(ch, index)) begin
         first_wrong = index;
         break;
@@ -490,47 +561,62 @@ module tb_toprec_events;
     if (!$value$plusargs("window=%d", window_records)) window_records = 10000;
     if (!$value$plusargs("echo_gain=%f", echo_gain)) echo_gain = 0.3;
     if (!$value$plusargs("echo_mode=%s", echo_mode)) echo_mode = "both";
+    if (!$value$plusargs("echo_delay=%f", echo_delay_set)) echo_delay_set = -1.0;
+    if (!$value$plusargs("echo_degrees=%f", echo_degrees_set)) echo_degrees_set = -1.0;
+    if (!$value$plusargs("points=%d", points)) points = 256;
+    if (!$value$plusargs("echo_ramp=%d", echo_ramp)) echo_ramp = 0;
     if (!$value$plusargs("poll=%d", poll_cycles)) poll_cycles = 2000;
     if (!$value$plusargs("seed=%d", base_seed)) base_seed = 1;
     watchdog = longint'(real'(LOCK_LIMIT + track_records + window_records + RECOVERY_LIMIT +
-                              2 * RUN_AGAIN) * real'(CLOCK_KHZ) * 1.0e3 / symbol_rate) + 400000;
+                              2 * RUN_AGAIN + echo_ramp) * real'(CLOCK_KHZ) * 1.0e3 / symbol_rate) +
+        400000;
     harness.start({"tb_toprec_events ", scenario}, watchdog);
     if (scenario != "controller_parity" && scenario != "restart_timeout" && scenario != "echo" &&
-        scenario != "false_alarm")
-      fail($sformatf("+scenario=%s is not controller_parity, restart_timeout, echo or false_alarm",
-                     scenario));
+        scenario != "echo_hit" && scenario != "false_alarm")
+      fail($sformatf(
+           "+scenario=%s is not controller_parity, restart_timeout, echo, echo_hit or false_alarm",
+           scenario));
+    modulation = MOD_QAM256;
+    for (int m = 0; m < 8; m++)
+      if (1 << bits_per_symbol(mod_e'(m)) == points) modulation = mod_e'(m);
+    if (1 << bits_per_symbol(modulation) != points)
+      fail($sformatf("+points=%0d is no constellation", points));
     if (channels < 1 || channels > NUM_CH) fail($sformatf("+channels=%0d out of range", channels));
     if (echo_mode != "start" && echo_mode != "switched" && echo_mode != "both")
       fail($sformatf("+echo_mode=%s is not start, switched or both", echo_mode));
     harness.sink.keep_records = 1'b0;
+    harness.keep_decisions = 1'b1;
     if (scenario == "restart_timeout")
       force harness.dut.u_sample_path.i_cmd_valid = harness.dut.cmd_valid &&
           !drop_mask[harness.dut.cmd.ch];
 
     for (int ch = 0; ch < NUM_CH; ch++) begin
       jobs[ch] = 0;
-      streak[ch] = 0;
       inject_job[ch] = -1;
       start_job[ch] = -1;
       onset_record[ch] = -1;
       sample_variant[ch] = ch % 2 == 0;
-      // T/2 and 2T in turn, at 90 degrees (the review's case) and then 0
-      echo_kind = echo_mode == "both" ? ch / 2 : ch;
+      // T/2 and 2T in turn, at 90 degrees and then 0
+      echo_kind = echo_mode == "both" && scenario != "echo_hit" ? ch / 2 : ch;
       echo_delay[ch] = echo_kind % 2 == 0 ? 0.5 : 2.0;
       echo_degrees[ch] = (echo_kind / 2) % 2 == 0 ? 90.0 : 0.0;
-      echo_at_start[ch] = echo_mode == "start" || (echo_mode == "both" && ch % 2 == 0);
+      if (echo_delay_set >= 0.0) echo_delay[ch] = echo_delay_set;
+      if (echo_degrees_set >= 0.0) echo_degrees[ch] = echo_degrees_set;
+      echo_at_start[ch] = scenario == "echo_hit" ? echo_ramp == 0 :
+          echo_mode == "start" || (echo_mode == "both" && ch % 2 == 0);
+      hit_symbol[ch] = -1;
       phase[ch] = ch < channels ? WAIT_TRACK : DONE;
       if (ch >= channels) continue;
-      cfg[ch] = recommended_cfg(MOD_QAM256, symbol_rate);
+      cfg[ch] = recommended_cfg(modulation, symbol_rate);
       stream[ch] = default_stream(base_seed * 1000 + 64'(ch) + 1);
       stream[ch].esn0_db = esn0_db;
       stream[ch].offset_hz = channels == 1 ? 0.0 :
           offset_span_hz * (2.0 * real'(ch) / real'(channels - 1) - 1.0);
       harness.start_stream(ch, cfg[ch], stream[ch]);
-      if (scenario == "echo" && echo_at_start[ch]) add_echo(ch);
+      if ((scenario == "echo" || scenario == "echo_hit") && echo_at_start[ch]) add_echo(ch);
     end
-    $display("scenario %s, %0d channels of 256-QAM at %0.3f Msym/s and %0.1f dB, reset values",
-             scenario, channels, symbol_rate / 1.0e6, esn0_db);
+    $display("scenario %s, %0d channels of %0d-QAM at %0.3f Msym/s and %0.1f dB, reset values",
+             scenario, channels, points, symbol_rate / 1.0e6, esn0_db);
     repeat (500) @(posedge harness.clk);
     for (int ch = 0; ch < channels; ch++) add_at_reset_values(ch, cfg[ch]);
 
@@ -541,11 +627,23 @@ module tb_toprec_events;
       for (int ch = 0; ch < channels; ch++) begin
         case (phase[ch])
           WAIT_TRACK: begin
-            if (streak[ch] >= track_records && harness.check[ch].aligned) begin
-              start_fault(ch);
+            if (harness.streak[ch] >= track_records && harness.check[ch].aligned) begin
+              if (scenario == "echo_hit" && !echo_at_start[ch]) start_ramp(ch);
+              else start_fault(ch);
             end else if (harness.symbols_since_add(ch) > LOCK_LIMIT) begin
               fail($sformatf("channel %0d: no %0d valid records in a row within %0d symbols", ch,
                              track_records, LOCK_LIMIT));
+              phase[ch] = DONE;
+            end
+          end
+          RAMP: begin
+            bit full;
+            ramp_step(ch, full);
+            if (full && harness.streak[ch] >= track_records && harness.check[ch].aligned) begin
+              start_fault(ch);
+            end else if (transmit_time(ch) > ramp_from[ch] + real'(echo_ramp + LOCK_LIMIT)) begin
+              fail($sformatf("channel %0d: no %0d valid records in a row within %0d symbols of the full echo",
+                             ch, track_records, LOCK_LIMIT));
               phase[ch] = DONE;
             end
           end
@@ -561,9 +659,10 @@ module tb_toprec_events;
     for (int ch = 0; ch < channels; ch++) begin
       logic [31:0] sticky;
       harness.judge_decisions(ch, 1'b0);
-      $display("channel %0d: %0d jobs, %0d records out", ch, jobs[ch], record_valid[ch].size());
-      if (jobs[ch] - record_valid[ch].size() < HOLD_BACK ||
-          jobs[ch] - record_valid[ch].size() > 2 * HOLD_BACK)
+      $display("channel %0d: %0d jobs, %0d records out", ch, jobs[ch],
+               harness.record_valid[ch].size());
+      if (jobs[ch] - harness.record_valid[ch].size() < HOLD_BACK ||
+          jobs[ch] - harness.record_valid[ch].size() > 2 * HOLD_BACK)
         fail($sformatf("channel %0d: jobs and records do not line up", ch));
       if (start_job[ch] < 0) begin
         channel_status_t status;
@@ -582,6 +681,7 @@ module tb_toprec_events;
           if (!sticky[sample_variant[ch] ? EVT_SAMPLE_PARITY : EVT_SYMBOL_PARITY])
             fail($sformatf("channel %0d: the parity event is not sticky", ch));
         end
+        "echo_hit": judge_echo_hit(ch);
         default: begin
           judge_window(ch, tracking_events);
           total_events += tracking_events;

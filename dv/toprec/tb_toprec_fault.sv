@@ -35,28 +35,10 @@ module tb_toprec_fault;
     harness.fail(text);
   endfunction
 
-  // RECORDS AS THEY LEAVE
-  // Every T/2 pair gives one record and one monitor job, both counted from
-  // the add, so the two counts index the same symbols.
-  int record_dec_i[NUM_CH][$];
-  int record_dec_q[NUM_CH][$];
-  bit record_valid[NUM_CH][$];
-  int streak[NUM_CH];
-
-  always @(posedge harness.clk) begin
-    if (harness.rst_n && harness.m_tvalid && harness.m_tready) begin
-      record_t record;
-      record = decode_record(harness.m_tdata);
-      record_dec_i[record.ch].push_back(record.dec_i);
-      record_dec_q[record.ch].push_back(record.dec_q);
-      record_valid[record.ch].push_back(record.valid);
-      streak[record.ch] = record.valid ? streak[record.ch] + 1 : 0;
-    end
-  end
-
   // RECOVERY CONTROLLER EVENTS
-  // Every event but LOCK invalidates the held records, whichever unit
-  // raised it
+  // Every T/2 pair gives one record and one job, both counted from the add,
+  // so job n decides record n of the harness's decisions. Every event but
+  // LOCK invalidates the held records, whichever unit raised it.
   longint jobs[NUM_CH];
   longint detect_job[NUM_CH];
   logic [NUM_EVT-1:0] detect_events[NUM_CH];
@@ -123,11 +105,11 @@ module tb_toprec_fault;
     if (scenario == "ramp") begin
       ramp_on[ch] = 1'b1;
       $display("channel %0d record %0d: frequency ramp of %0.1f kHz per 1,000 symbols for %0d symbols",
-               ch, record_valid[ch].size(), ramp_khz, ramp_symbols);
+               ch, harness.record_valid[ch].size(), ramp_khz, ramp_symbols);
     end else begin
       harness.source.generator[ch].level *= level_factor[ch];
-      $display("channel %0d record %0d: level step of %0.1f dB", ch, record_valid[ch].size(),
-               20.0 * $log10(level_factor[ch]));
+      $display("channel %0d record %0d: level step of %0.1f dB", ch,
+               harness.record_valid[ch].size(), 20.0 * $log10(level_factor[ch]));
     end
     state[ch] = FAULTED;
   endtask
@@ -137,15 +119,15 @@ module tb_toprec_fault;
     int level_i, level_q, want_i, want_q;
     harness.check[ch].sent(index + fault_delay[ch], level_i, level_q);
     rotate(level_i, level_q, fault_quarters[ch], want_i, want_q);
-    return want_i != record_dec_i[ch][index] || want_q != record_dec_q[ch][index];
+    return want_i != harness.record_dec_i[ch][index] || want_q != harness.record_dec_q[ch][index];
   endfunction
 
   // First record of a run of RUN_AGAIN valid records after the fault, or -1
   function automatic longint tracking_again(int ch, longint from);
     int run;
     run = 0;
-    for (longint index = from; index < record_valid[ch].size(); index++) begin
-      run = record_valid[ch][index] ? run + 1 : 0;
+    for (longint index = from; index < harness.record_valid[ch].size(); index++) begin
+      run = harness.record_valid[ch][index] ? run + 1 : 0;
       if (run == RUN_AGAIN) return index - RUN_AGAIN + 1;
     end
     return -1;
@@ -172,7 +154,7 @@ module tb_toprec_fault;
   task automatic judge(int ch);
     longint first, again, latency, limit, wrong_valid, wrong_after;
     first = -1;
-    limit = record_valid[ch].size();
+    limit = harness.record_valid[ch].size();
     for (longint index = onset_record[ch] - EARLY; index < limit; index++) begin
       if (index < 0) continue;
       if (record_wrong(ch, index)) begin
@@ -182,9 +164,9 @@ module tb_toprec_fault;
     end
     again = tracking_again(ch, onset_record[ch]);
     $display("channel %0d: %0d jobs, %0d records out, %0d held or in flight", ch, jobs[ch],
-             record_valid[ch].size(), jobs[ch] - record_valid[ch].size());
-    if (jobs[ch] - record_valid[ch].size() < HOLD_BACK ||
-        jobs[ch] - record_valid[ch].size() > 2 * HOLD_BACK)
+             harness.record_valid[ch].size(), jobs[ch] - harness.record_valid[ch].size());
+    if (jobs[ch] - harness.record_valid[ch].size() < HOLD_BACK ||
+        jobs[ch] - harness.record_valid[ch].size() > 2 * HOLD_BACK)
       fail($sformatf("channel %0d: jobs and records do not line up", ch));
     if (first < 0) begin
       fail($sformatf("channel %0d: no wrong decision after the fault", ch));
@@ -194,7 +176,7 @@ module tb_toprec_fault;
     // Records of the lock before the fault, from the first affected one to the end of its run
     wrong_valid = 0;
     for (longint index = first; index < limit && (again < 0 || index < again); index++)
-      if (record_valid[ch][index] && record_wrong(ch, index)) wrong_valid++;
+      if (harness.record_valid[ch][index] && record_wrong(ch, index)) wrong_valid++;
 
     if (detect_job[ch] < 0) begin
       fail($sformatf("channel %0d: fault not detected, first affected record %0d", ch, first));
@@ -245,13 +227,13 @@ module tb_toprec_fault;
     if (scenario != "ramp" && scenario != "level")
       fail($sformatf("+scenario=%s is not ramp or level", scenario));
     harness.sink.keep_records = 1'b0;
+    harness.keep_decisions = 1'b1;
 
     for (int ch = 0; ch < NUM_CH; ch++) begin
       jobs[ch] = 0;
       detect_job[ch] = -1;
       detect_events[ch] = '0;
       watch_from[ch] = -1;
-      streak[ch] = 0;
       ramp_on[ch] = 1'b0;
       level_factor[ch] = ch % 2 == 0 ? 0.5 : 2.0;
       state[ch] = ch < channels ? WAIT_TRACK : DONE;
@@ -274,7 +256,7 @@ module tb_toprec_fault;
       for (int ch = 0; ch < channels; ch++) begin
         case (state[ch])
           WAIT_TRACK: begin
-            if (streak[ch] >= track_records && harness.check[ch].aligned) apply_fault(ch);
+            if (harness.streak[ch] >= track_records && harness.check[ch].aligned) apply_fault(ch);
             else if (harness.symbols_since_add(ch) > 50000)
               fail($sformatf("channel %0d: no %0d valid records in a row before the fault", ch,
                              track_records));
@@ -282,7 +264,7 @@ module tb_toprec_fault;
           FAULTED: begin
             longint again;
             again = tracking_again(ch, onset_record[ch]);
-            if (again >= 0 || record_valid[ch].size() > onset_record[ch] + RECOVERY_LIMIT +
+            if (again >= 0 || harness.record_valid[ch].size() > onset_record[ch] + RECOVERY_LIMIT +
                 RUN_AGAIN + HOLD_BACK)
               state[ch] = DONE;
           end
