@@ -20,11 +20,19 @@ LOCK_HALF = [134217728, 35651584, 9961472, 35782656, 9994240, 35790848, 9996288,
 DRIFT_BIAS = [255, 154, 92, 66, 42, 31, 20, 15]
 DRIFT_LOW = [0, 128, 256, 512, 1016, 2040, 4080, 8176]
 DRIFT_HIGH = [65535, 512, 1000, 2304, 4280, 9456, 17416, 38064]
+DRIFT_OUTER = [0, 0, 1, 0, 0, 0, 0, 0]  # a window needs an outer decision
 BIAS_SUM_BITS = 27
 ENERGY_BITS = 16
 JUMP_SHIFT = 3
 RISE_SHIFT = 5
 PART_SHIFT = 2
+
+# Lag detector: averages over 2^LAG_SHIFT jobs, phase bound per MOD code in 2^-11 rad
+LAG_SHIFT = 6
+LAG_BOUND = [255, 143, 86, 61, 39, 29, 19, 14]
+LAG_SCALE_SHIFT = 2
+LAG_RISE_SHIFT = 5  # power average above twice the long-term mean
+SURGE_SHIFT = 4  # power average above 4 times the long-term mean
 
 ST_NARROW = 3
 ST_TRACK = 4
@@ -82,14 +90,22 @@ def quad_term(dec_i, dec_q, err_i, err_q, modulation):
     return us * us - vs * vs
 
 
-def drifted(bias, energy, power_sum, long_avg, modulation):
+def drifted(bias, energy, power_sum, long_avg, modulation, outer_seen=True):
     """Drift flag of a window on its last job, from its sums after the job's terms."""
     limit = DRIFT_BIAS[modulation] * energy
     turned = bias > limit or bias < -limit
     part_turned = bias > limit >> PART_SHIFT or bias < -(limit >> PART_SHIFT)
     risen = power_sum > long_avg >> RISE_SHIFT
     return (turned or energy < DRIFT_LOW[modulation] or energy > DRIFT_HIGH[modulation]
-            or power_sum > long_avg >> JUMP_SHIFT or (part_turned and risen))
+            or power_sum > long_avg >> JUMP_SHIFT or (part_turned and risen)
+            or (DRIFT_OUTER[modulation] and not outer_seen))
+
+
+def lagged(bias, energy, mer_avg, long_avg, modulation):
+    """Lag flag of a job, from the lag averages after its terms and T and A as read for it."""
+    limit = LAG_BOUND[modulation] * (energy >> LAG_SCALE_SHIFT)
+    turned = bias > limit or bias < -limit
+    return mer_avg << SURGE_SHIFT > long_avg or (mer_avg << LAG_RISE_SHIFT > long_avg and turned)
 
 
 def mer_db(power, modulation):
@@ -120,6 +136,10 @@ class Level:
     bias_b: int = 0
     energy_a: int = 0
     energy_b: int = 0
+    outer_a: int = 0
+    outer_b: int = 0
+    lag_bias: int = 0
+    lag_energy: int = 0
     occ_outer: int = 0
     occ_within: int = 0
     occupancy: int = 0
@@ -252,8 +272,24 @@ class MonitorRef:
         bias_b = signed(level.bias_b + tangent, BIAS_SUM_BITS)
         energy_a = (level.energy_a + weight) % (1 << ENERGY_BITS)
         energy_b = (level.energy_b + weight) % (1 << ENERGY_BITS)
-        drift_a = end_a and drifted(bias_a, energy_a, sum_a, level.long_avg, cfg.modulation)
-        drift_b = end_b and drifted(bias_b, energy_b, sum_b, level.long_avg, cfg.modulation)
+        outer_a = level.outer_a or outer
+        outer_b = level.outer_b or outer
+        drift_a = end_a and drifted(bias_a, energy_a, sum_a, level.long_avg, cfg.modulation,
+                                    outer_a)
+        drift_b = end_b and drifted(bias_b, energy_b, sum_b, level.long_avg, cfg.modulation,
+                                    outer_b)
+        new_level.outer_a = int(outer_a and not end_a)
+        new_level.outer_b = int(outer_b and not end_b)
+
+        # lag detector
+        if track:
+            new_level.lag_bias = level.lag_bias - (level.lag_bias >> LAG_SHIFT) + tangent
+            new_level.lag_energy = level.lag_energy - (level.lag_energy >> LAG_SHIFT) + weight
+        else:
+            new_level.lag_bias = new_level.lag_energy = 0
+        if track and level.locked and lagged(new_level.lag_bias, new_level.lag_energy,
+                                             level.mer_avg, level.long_avg, cfg.modulation):
+            events |= 1 << EVT_PHASE_HIT
         if track and level.locked and (drift_a or drift_b):
             events |= 1 << EVT_PHASE_HIT
         new_level.bias_a, new_level.energy_a = (0, 0) if end_a else (bias_a, energy_a)

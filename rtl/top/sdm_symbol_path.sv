@@ -19,6 +19,7 @@ module sdm_symbol_path
     input  logic          [           31:0] i_eq_diverge,
     input  logic          [            4:0] i_eq_anchor,
     input  logic                            i_eq_spike,
+    input  eq_phase_t                       i_eq_phase,
     input  logic          [           19:0] i_hit_detect,
     input  logic                            i_inject_arm,
     input  logic          [       CH_W-1:0] i_inject_ch,
@@ -166,6 +167,7 @@ module sdm_symbol_path
           modulation: i_cfg[ch].modulation
       };
       rec_cfg_all[ch] = '{
+          modulation: i_cfg[ch].modulation,
           freq_step: i_cfg[ch].freq_step,
           max_failures: i_cfg[ch].max_failures,
           max_doublings: i_cfg[ch].max_doublings,
@@ -219,6 +221,8 @@ module sdm_symbol_path
       .o_ctl_valid       (ctl_valid),
       .o_ctl             (ctl),
       .i_cfg             (rec_cfg_r),
+      .i_eq_gated        (i_eq_phase.gated),
+      .i_eq_dwell        (i_eq_phase.dwell),
       .i_eq_parity_err   (eq_parity_evt),
       .i_eq_diverge      (eq_diverge_evt),
       .i_car_parity_err  (car_parity_evt),
@@ -283,6 +287,7 @@ module sdm_symbol_path
       .i_eq_diverge  (i_eq_diverge),
       .i_eq_anchor   (i_eq_anchor),
       .i_eq_spike    (i_eq_spike),
+      .i_eq_fine     (i_eq_phase.fine),
       .i_eq_mode     (ctl.eq_mode),
       .o_y_valid     (y_valid),
       .o_y           (y),
