@@ -378,7 +378,7 @@ model comparison (``dv/topmodel``) is described in its own README.
      - xfail
      - The same over 4,000 records.
    * - ``toprec_mix``
-     - xfail
+     - ci
      - 12 channels, ten of them with one fault each: two phase hits, a
        zero dropout, a stopped stream, a false lock, three parity
        injections, a starving tau and a 0.3 echo at 2T.
@@ -399,7 +399,7 @@ model comparison (``dv/topmodel``) is described in its own README.
        the others run. Each untouched channel's records are bit-identical
        to a run of that channel alone with the same samples and add cycle.
    * - ``toprec_detector``
-     - xfail
+     - long
      - Eight channels of 256-QAM at 5 Msym/s acquire with the PD. Once
        channel 3 tracks, its ``CFG`` is rewritten with ``ACQ_DET`` CPD and
        ``PROFILE`` 1 and applied with ``RESTART``, and it must track again
@@ -467,13 +467,13 @@ model comparison (``dv/topmodel``) is described in its own README.
        TRACK and equals its run alone.
    * - ``toprec_fault_level``, ``toprec_fault_ramp``,
        ``toprec_fault_ramp_32``
-     - xfail, long, target
+     - ci, long, target
      - Eight tracking channels (32 in the target run) take a level step of
        +6 or -6 dB, or a frequency ramp that the loop cannot follow. Every
        detection latency is printed and must be within the hold-back, and
        the channels must track again within 20,000 symbols.
    * - ``toprec_level_step_40db``, ``toprec_level_step_32``
-     - xfail, target
+     - ci, target
      - 8 (32) channels of 256-QAM at 40 dB, two in eight at 5 Msym/s and
        the others at 2 Msym/s (1.5 Msym/s in the target run), each with
        one step of -6 or +6 dB. Half
@@ -543,7 +543,7 @@ model comparison (``dv/topmodel``) is described in its own README.
        since each of them clears the kept equalizer.
    * - ``toprec_false_alarm``, ``toprec_false_alarm_30db``,
        ``toprec_false_alarm_35db``
-     - xfail, target, target
+     - ci, target, target
      - 16 channels of clean 256-QAM at 35 dB watched for 10,000 records
        once each tracks, and 32 channels at 30 dB and at 35 dB for 100,000
        records. Every event is counted by kind, and an event raised on a
