@@ -485,6 +485,15 @@ model comparison (``dv/topmodel``) is described in its own README.
        must raise ``LEVEL_STEP`` once, add exactly one relock, count no
        failed attempt and no escalation, and the channel must track again
        within 20,000 records. Every valid decision is checked.
+   * - ``toprec_level_step_settle_40db``, ``toprec_level_step_30db``,
+       ``toprec_level_step_1024_40db``
+     - xfail, long, long
+     - The same steps with other seeds. In the first, the channels that do
+       not step in TRACK step in SETTLE, 200 symbols into it and once the
+       AGC has armed its detector, where the step must raise
+       ``LEVEL_STEP`` once and add no relock. The second runs at 30 dB,
+       where the wrong valid decisions must stay within the allowance, and
+       the third on 1024-QAM at 40 dB.
    * - ``topmodel_level_step``
      - ci
      - The comparison with the model, ``AGC_LOOP`` at 0x4AEEE so that the

@@ -22,21 +22,33 @@ module tb_level_step;
   } phase_e;
 
   // The step falls in TRACK on channels 0, 1, 4 and 5 of every eight, in ACQ
-  // on 2 and 3 and in NARROW on 6 and 7. Even channels step down, odd ones up.
-  // Channels 0 and 1 run at the fast rate, the others at the slow one, where
-  // ACQ begins after the AGC has armed its detector.
+  // on 2 and 3 and in NARROW on 6 and 7, unless +states gives the letters of
+  // the eight (T, S, A or N). Even channels step down, odd ones up. Channels 0
+  // and 1 run at the fast rate, the others at the slow one, where ACQ begins
+  // after the AGC has armed its detector. SETTLE is only left that late at
+  // the slow rate.
+  string step_states = "TTAATTNN";
+
   function automatic state_e step_state(int ch);
-    case (ch % 8)
-      2, 3: return ST_ACQ;
-      6, 7: return ST_NARROW;
+    case (step_states[ch%8])
+      "S": return ST_SETTLE;
+      "A": return ST_ACQ;
+      "N": return ST_NARROW;
       default: return ST_TRACK;
     endcase
+  endfunction
+
+  // A step in SETTLE only starts the count over, so it adds no relock
+  function automatic int relocks_wanted(int ch);
+    return step_state(ch) == ST_SETTLE ? 0 : 1;
   endfunction
 
   top_harness harness ();
 
   // SETTINGS FROM PLUSARGS
   int channels;
+  int points;
+  mod_e modulation;
   real esn0_db;
   real symbol_rate;
   real slow_rate;
@@ -162,8 +174,11 @@ module tb_level_step;
     longint first, again, latency, limit;
     logic [31:0] relocks, state, sticky;
     bit tracking;
+    channel_status_t status;
     tracking = step_state(ch) == ST_TRACK;
     limit = harness.record_valid[ch].size();
+    harness.read_status(ch, status);
+    $display("%s", harness.status_text(ch, status));
     $display("channel %0d: %0d recovery jobs, %0d records out, %0d held or in flight", ch,
              jobs[ch], limit, jobs[ch] - limit);
     if (jobs[ch] - limit < HOLD_BACK || jobs[ch] - limit > 2 * HOLD_BACK)
@@ -230,16 +245,18 @@ module tb_level_step;
       $display("channel %0d: tracking again from record %0d, %0d records after the first affected one",
                ch, again, again - first);
 
-    // Attempt counters: one re-acquisition, no failed attempt and no escalation
+    // Attempt counters: one re-acquisition (none in SETTLE), no failed attempt
+    // and no escalation
     harness.read_word(harness.status_addr(ch, STAT_RELOCKS), relocks);
     harness.read_state(ch, state);
     harness.read_word(harness.sticky_addr(ch), sticky);
     $display("channel %0d: RELOCKS 0x%08h before the step and 0x%08h after, attempts %0d before and at most %0d after, STICKY 0x%04h, %0d level step events before the step",
              ch, relocks_before[ch], relocks, attempts_before[ch], attempts_most[ch],
              sticky[15:0], early_events[ch]);
-    if (relocks[15:0] != relocks_before[ch][15:0] + 16'd1)
-      fail($sformatf("channel %0d: %0d re-acquisitions for one step", ch,
-                     int'(relocks[15:0]) - int'(relocks_before[ch][15:0])));
+    if (relocks[15:0] != relocks_before[ch][15:0] + 16'(relocks_wanted(ch)))
+      fail($sformatf("channel %0d: %0d re-acquisitions for one step in %s, %0d expected", ch,
+                     int'(relocks[15:0]) - int'(relocks_before[ch][15:0]),
+                     state_name(3'(step_state(ch))), relocks_wanted(ch)));
     if (relocks[31:16] != relocks_before[ch][31:16])
       fail($sformatf("channel %0d: failed attempts escalated after the step", ch));
     if (attempts_most[ch] > attempts_before[ch])
@@ -260,6 +277,8 @@ module tb_level_step;
     longint watchdog;
 
     if (!$value$plusargs("channels=%d", channels)) channels = 8;
+    if (!$value$plusargs("points=%d", points)) points = 256;
+    void'($value$plusargs("states=%s", step_states));
     if (!$value$plusargs("esn0=%f", esn0_db)) esn0_db = 40.0;
     if (!$value$plusargs("rate=%f", symbol_rate)) symbol_rate = 5.0e6;
     if (!$value$plusargs("slow_rate=%f", slow_rate)) slow_rate = 1.5e6;
@@ -270,6 +289,17 @@ module tb_level_step;
                         real'(CLOCK_KHZ) * 1.0e3 / (slow_rate < symbol_rate ? slow_rate : symbol_rate))
         + 400000;
     harness.start("tb_level_step", watchdog);
+    modulation = MOD_QAM256;
+    for (int m = 0; m < 8; m++)
+      if (1 << bits_per_symbol(mod_e'(m)) == points) modulation = mod_e'(m);
+    if (1 << bits_per_symbol(modulation) != points)
+      fail($sformatf("+points=%0d is no constellation", points));
+    if (channels < 1 || channels > NUM_CH) fail($sformatf("+channels=%0d out of range", channels));
+    if (step_states.len() != 8) fail($sformatf("+states=%s does not name eight states", step_states));
+    foreach (step_states[n])
+      if (step_states[n] != "T" && step_states[n] != "S" && step_states[n] != "A" &&
+          step_states[n] != "N")
+        fail($sformatf("+states=%s holds a letter other than T, S, A and N", step_states));
     harness.sink.keep_records = 1'b0;
     harness.keep_decisions = 1'b1;
 
@@ -287,14 +317,14 @@ module tb_level_step;
       level_factor[ch] = ch % 2 == 0 ? 0.5 : 2.0;
       phase[ch] = ch < channels ? WAIT_FAULT : DONE;
       if (ch >= channels) continue;
-      cfg[ch] = recommended_cfg(MOD_QAM256, channel_rate(ch));
+      cfg[ch] = recommended_cfg(modulation, channel_rate(ch));
       stream[ch] = default_stream(base_seed * 1000 + 64'(ch) + 1);
       stream[ch].esn0_db = esn0_db;
       stream[ch].offset_hz = -20.0e3 + 40.0e3 * real'(ch) / real'(channels);
       harness.start_stream(ch, cfg[ch], stream[ch]);
     end
-    $display("%0d channels of 256-QAM at %0.3f and %0.3f Msym/s and %0.1f dB, steps of -6 and +6 dB",
-             channels, symbol_rate / 1.0e6, slow_rate / 1.0e6, esn0_db);
+    $display("%0d channels of %0d-QAM at %0.3f and %0.3f Msym/s and %0.1f dB, steps of -6 and +6 dB in %s",
+             channels, points, symbol_rate / 1.0e6, slow_rate / 1.0e6, esn0_db, step_states);
     repeat (500) @(posedge harness.clk);
     for (int ch = 0; ch < channels; ch++) harness.add_channel(ch, cfg[ch]);
 
