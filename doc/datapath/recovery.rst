@@ -225,6 +225,16 @@ stays expired until a failed attempt or the next ACQ entry, so a timeout
 whose job is taken by an event of higher priority (a move from NARROW to
 TRACK, for example) acts on the next job instead of being lost.
 
+A SETTLE that ends with no centre load pending (after a phase hit, LOS,
+an overflow, divergence, a level step or a sample-side restart) normally
+keeps the loop frequency and its window. Its last job also compares the
+estimate with the loop. When d = wrap32(``COARSE_FREQ`` - ``LOOP_FREQ``)
+lies outside [-``FREQ_STEP``, ``FREQ_STEP``], the first ACQ job loads the
+coarse estimate with no offset instead, and the search keeps its place.
+The kept frequency is then stale, because the carrier has moved while the
+loop was held, and the window around it may no longer hold the carrier. A
+frequency drift that the monitor flags as a phase hit is the usual case.
+
 After ``TIMEOUT`` bits 31:28 failed attempts in a row (K) the controller
 escalates to a full restart. K = 0 turns escalation off. The failed
 attempt count is the 8-bit saturating ``STATE`` bits 15:8.
@@ -321,7 +331,9 @@ the new one. A job that acts on the step goes to SETTLE with ``kept``
 unchanged and its count started over, and it leaves ``load`` as it is.
 
 * In TRACK the channel re-acquires at the last good estimate. ``load`` is
-  LOAD_KEEP there, so the carrier keeps its centre and frequency.
+  LOAD_KEEP there, so the carrier keeps its centre and frequency unless
+  the coarse estimate has moved beyond ``FREQ_STEP`` (see Frequency
+  search).
 * In ACQ or NARROW the present attempt starts again. ``load`` is LOAD_KEEP
   there too, so the window keeps the centre it was given at ACQ entry, and
   the next ACQ entry loads the timeout from the unchanged ``limit``. The
@@ -797,7 +809,8 @@ reset values there on a reinit or a parity error, and decoded into
 along a small delay line to the decision. The history word is read at
 E - 2 and registered with the event inputs at E + 1. Stage E + 1 applies
 the reset values and forms every increment, compare and sum (counts,
-countdown, timeout doubling, search offset, steady drift, centre addend,
+countdown, timeout doubling, search offset, steady drift, the distance of
+the coarse estimate from the loop frequency, centre addend,
 phase count and its compare with the phase length).
 Stage E + 2 takes the decision, adds the centre, merges and sends the commands
 and assembles both words. The undo of a merged loss of lock is prepared at
@@ -859,7 +872,10 @@ with assertions on.
        doubled timeout for loss of lock and false lock), ``GAP`` up to
        re-qualification, HOLD with frozen loops, the landing of sample-side
        and full restarts, the default tau after starvation, a parity
-       injection, and slips that invalidate one record only.
+       injection, and slips that invalidate one record only. Two phase
+       hits, after which the coarse estimate lies ``FREQ_STEP`` and
+       ``FREQ_STEP`` + 1 from the kept frequency, check that the first
+       keeps it and the second loads the estimate.
    * - ``recovery_parity``
      - Parity injections into the control word, the history word and both,
        on channels in TRACK with nonzero counters, in a sample-side RESTART

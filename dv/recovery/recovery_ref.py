@@ -112,6 +112,8 @@ class Channel:
         count_inc = min(h["count"] + 1, 0xFFFF)
         drift = signed32(job["loop_freq"] - h["anchor"])
         steady = h["count"] != 0 and -STEADY_BAND <= drift < STEADY_BAND
+        apart = signed32(job["coarse_freq"] - job["loop_freq"])
+        stale = not -cfg["freq_step"] <= apart <= cfg["freq_step"]
         acq_done = (h["count"] + 1 >= dwell) if steady else dwell == 1
         mer_done = job["mer_ok"] and h["count"] + 1 >= dwell
         settle_done = h["count"] + 1 >= settle
@@ -310,7 +312,8 @@ class Channel:
                 n["eq_phase"] = DD_FINE
 
         # Next control word
-        centre_load = int(load_now and h["load"] != LOAD_KEEP)
+        # A kept frequency that the coarse estimate has left behind is dropped
+        centre_load = int(load_now and (h["load"] != LOAD_KEEP or stale))
         centre = 0
         if centre_load:
             offset = 0

@@ -67,7 +67,9 @@ class Driver:
         self.state = INIT
         self.icount = rng.randrange(0, 256, 2)
         self.coarse = rng.randrange(1 << 32)
-        self.freq = rng.randrange(1 << 32)
+        # The loop frequency agrees with the coarse estimate, so a kept frequency stays kept
+        half = cfg["freq_step"] // 2
+        self.freq = (self.coarse + rng.randint(-half, half)) & MASK32
 
     def push(self, **fields):
         job = dict(reinit=0, restart=0, sparity=0, los=0, gap=0, step=0, icount=self.icount,
@@ -514,9 +516,20 @@ def scenario_events(rng, args):
                 d.push()
             d.push(restart=1, reinit=int(name == "symbol_parity"))
         d.freq = (d.freq + (1 << 26)) & MASK32
+        d.coarse = (d.coarse + (1 << 26)) & MASK32
         d.to_lock()
         for _ in range(4):
             d.push()
+
+    # A phase hit whose coarse estimate then lies FREQ_STEP from the kept frequency, and one
+    # step further
+    for ch, name, apart in ((16, "hit_step", CFG["freq_step"]),
+                            (17, "hit_stale", -CFG["freq_step"] - 1)):
+        d = new(ch, name)
+        d.push(phase_hit=1)
+        d.coarse = (d.freq + apart) & MASK32
+        d.to_lock()
+        d.push()
 
     d = new(12, "los")
     for _ in range(10):
@@ -582,6 +595,14 @@ def scenario_events(rng, args):
                     check(length == CFG["timeout"] << attempt,
                           f"{where}: attempt {attempt} lasted {length} jobs")
                     entry = after_lock_acq_entry(results, entry + length)
+            if name in ("hit_step", "hit_stale"):
+                check(out["state"] == SETTLE and out["attempts"] == 0, f"{where}: {out}")
+                stale = name == "hit_stale"
+                check(results[entry][0]["centre_load"] == stale and
+                      results[entry][0]["centre"] == (d.jobs[entry - 1]["coarse_freq"] if stale
+                                                      else 0),
+                      f"{where}: centre load {results[entry][0]['centre_load']} at "
+                      f"{results[entry][0]['centre']:#x}")
             if name in ("phase_hit", "divergence", "overflow"):
                 check(out["state"] == SETTLE and out["attempts"] == 0, f"{where}: {out}")
                 check(results[entry][0]["centre_load"] == 0, f"{where}: frequency not kept")

@@ -316,7 +316,7 @@ module sdm_recovery_decision
   always_comb begin
     control_next.state = next_state;
     control_next.qualified = next.qualified;
-    control_next.centre_load = load_now && history.load != LOAD_KEEP;
+    control_next.centre_load = load_now && (history.load != LOAD_KEEP || i_stage.stale);
     control_next.centre = control_next.centre_load ? centre_sum : '0;
     control_next.tau_default = next.tau_default;
     control_next.kept = next.kept;

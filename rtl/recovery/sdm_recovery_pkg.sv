@@ -147,6 +147,7 @@ package sdm_recovery_pkg;
     logic restart_due;  // the RESTART wait reaches its timeout
     logic landed;  // the pair named by the last command sent
     logic steady;
+    logic stale;  // coarse estimate more than FREQ_STEP from the loop frequency
     logic expired;
     logic [TIMER_W-1:0] remaining_dec;
     logic [TIMER_W-1:0] limit_double;

@@ -75,6 +75,7 @@ module sdm_recovery_prepare
   history_word_t                  history_r;
   logic                           history_par_r;
   logic          [   PHASE_W-1:0] freq_step_r;
+  logic signed   [     PHASE_W:0] step_below_r;  // -FREQ_STEP
   logic          [          19:0] timeout_r;
   logic          [DOUBLING_W-1:0] max_doublings_r;
   logic          [DOUBLING_W-1:0] max_failures_r;
@@ -107,6 +108,7 @@ module sdm_recovery_prepare
     history_r <= history_rdata;
     history_par_r <= history_rpar_err;
     freq_step_r <= i_cfg.freq_step;
+    step_below_r <= -$signed({1'b0, i_cfg.freq_step});
     timeout_r <= i_cfg.timeout;
     max_doublings_r <= i_cfg.max_doublings;
     max_failures_r <= i_cfg.max_failures;
@@ -173,6 +175,11 @@ module sdm_recovery_prepare
   end
 
   assign drift = loop_freq_r - history.anchor;
+
+  // Distance of the coarse estimate from the loop frequency, compared with FREQ_STEP either side
+  logic signed [PHASE_W-1:0] apart;
+
+  assign apart = coarse_freq_r - loop_freq_r;
   // The step is added to the raw history word and the reset value is
   // selected after the add, to keep the select out of the carry path. The
   // sum is saturated where stage 2 reads it, so this stage holds one add
@@ -220,6 +227,9 @@ module sdm_recovery_prepare
     ) >= -(2 ** STEADY_SHIFT) && $signed(
         drift
     ) < 2 ** STEADY_SHIFT;
+
+    stage_r.stale <= $signed({apart[PHASE_W-1], apart}) > $signed({1'b0, freq_step_r}) ||
+        $signed({apart[PHASE_W-1], apart}) < step_below_r;
 
     stage_r.expired <= history.remaining == TIMER_W'(1);
     stage_r.remaining_dec <= history.remaining - TIMER_W'(1);
