@@ -399,7 +399,9 @@ class Recovery:
         self.load = False
         if nxt == ST_ACQ and before == ST_SETTLE:
             self.timer = 0
-            if self.pending != LOAD_KEEP:
+            apart = wrap(self.coarse - inputs["loop_freq"], 32)
+            stale = not -cfg["freq_step"] <= apart <= cfg["freq_step"]
+            if self.pending != LOAD_KEEP or stale:
                 offset = search_offset(self.position, cfg["freq_step"]) \
                     if self.pending == LOAD_STEP else 0
                 self.load = True
