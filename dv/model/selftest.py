@@ -1217,7 +1217,7 @@ def test_recovery():
     narrow = 0
     for n in range(40):
         narrow = narrow + 1 if unit.state == R.ST_NARROW else 0
-        inputs = {"coarse_freq": 300, "loop_freq": 9, "alias": n < 12, "lock_pass": narrow == 2}
+        inputs = {"coarse_freq": 300, "loop_freq": 309, "alias": n < 12, "lock_pass": narrow == 2}
         pair = {"los": 25 <= n < 28}
         ctl, out = recovery_job(unit, cfg, pair=pair, reinit=n == 0, **inputs)
         trace.append((ctl, out))
@@ -1246,6 +1246,18 @@ def test_recovery():
         ctl, out = recovery_job(unit, cfg, pair={"los": 2 <= n < 5}, reinit=n == 0, coarse_freq=n)
         loads += [(n, ctl["centre"])] if ctl["centre_load"] else []
     check(loads == [(10, 9)], f"centre loads after LOS in SETTLE {loads}")
+
+    # A phase hit keeps the frequency unless the coarse estimate has moved beyond FREQ_STEP
+    for apart, want in ((64, []), (-65, [(12, 5000 - 65)])):
+        cfg = R.recovery_cfg(settle=2, dwell=2, timeout=0, freq_step=64)
+        unit = R.Recovery()
+        loads = []
+        for n in range(20):
+            coarse = 5000 + (apart if n >= 10 else 0)
+            ctl, out = recovery_job(unit, cfg, reinit=n == 0, coarse_freq=coarse, loop_freq=5000,
+                                    lock_pass=True, phase_hit=n == 9)
+            loads += [(n, ctl["centre"])] if ctl["centre_load"] and n > 3 else []
+        check(loads == want, f"centre loads after a phase hit, estimate {apart} away: {loads}")
 
     # Starvation in ACQ is a failed attempt and selects the default tau until INIT
     cfg = R.recovery_cfg(settle=1, dwell=100, timeout=0, freq_step=8)
