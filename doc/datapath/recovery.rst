@@ -79,24 +79,29 @@ that CMA left half solved, for example) are not kept, so the next attempt
 runs CMA again. The bit is cleared with the reset values (an add, a full
 restart landing, and a parity error in either word, which requests a full
 restart), by every job that reports divergence, whatever that job decides,
-because the equalizer then resets its own taps, and by a job whose next
-state is INIT.
+because the equalizer then resets its own taps, by a job whose next
+state is INIT, and by a failed attempt whose job ran before lock was
+qualified (in ACQ, NARROW, or TRACK before qualification). The kept taps
+have then failed to bring the channel back to a qualified lock, and they
+may no longer suit the stream (a timing jump across an overflow, for
+example, or taps pulled away by the fault itself). So the next attempt
+runs CMA from the taps as they are, and the gated phase again.
 
 While ``kept`` is set, SETTLE, ACQ and NARROW use FREEZE in place of CMA.
 The FFE and DFE taps are then held, the DFE keeps its taps and its output,
 no tap turns, and full DD resumes at TRACK entry. So a re-acquisition that
-keeps the equalizer (phase hit, loss of lock, LOS, overflow, a sample-side
-restart, a level step and every other failed attempt after a qualified
-lock) runs no CMA, which on 512- and 1024-QAM would pull a converged DD
+keeps the equalizer (phase hit, loss of lock or false lock in qualified
+TRACK, LOS, overflow, a sample-side restart and a level step) runs no CMA, which on 512- and 1024-QAM would pull a converged DD
 solution away to one that CMA can reach, and would leave DFE taps that
 later cancel an echo a second time.
 
 The equalizer holds its divergence count on FREEZE jobs, the monitor's
 detectors are gated by the state alone, and the carrier's detectors do not
-see the equalizer mode, so no unit waits for CMA jobs. Note that a channel
-whose qualified DD taps later turn wrong keeps them through its later
-attempts until divergence or the escalation to a full restart resets the
-equalizer.
+see the equalizer mode, so no unit waits for CMA jobs. A loss of lock or
+a false lock in qualified TRACK keeps the taps for the attempt that
+follows, and only that attempt's failure drops them. A channel whose
+qualified DD taps turn wrong therefore loses at most one attempt (up to
+its timeout) to them.
 
 The control also carries the centre load with its new centre (see
 Frequency search) and the default tau bit. While that bit is set the top
@@ -134,9 +139,10 @@ that keeps the equalizer (the FREEZE cases above) has already left the
 gated phase, and it runs D jobs of full DD from TRACK entry before the
 fine phase. The phases start from the gated phase again only after the
 equalizer was reset (an add, a full restart, divergence or a symbol-side
-parity error), because only then is ``kept`` clear at TRACK entry. Note
-that ``kept`` is set only by qualification, so an attempt that fails in
-TRACK before lock is qualified runs CMA and the gated phase again.
+parity error) or after an attempt failed before qualification, because
+only then is ``kept`` clear at TRACK entry. Note that ``kept`` is set only
+by qualification, so an attempt that fails in TRACK before lock is
+qualified runs CMA and the gated phase again.
 
 The history word holds the phase (``eq_phase``, 0 gated, 1 full DD, 2
 fine) and the phase count (``phase_count``), and the control word holds
@@ -907,7 +913,8 @@ with assertions on.
        ACQ entry, ``RELOCKS``, ``LEVEL_STEP`` and the invalidate, and the
        equalizer mode: FREEZE in SETTLE, ACQ and NARROW after a qualified
        lock, CMA before it, DD at TRACK entry, and CMA again after
-       divergence, a symbol parity error and a full restart.
+       divergence, a symbol parity error, a full restart and a kept
+       attempt that times out.
    * - ``recovery_eq_phase``
      - The equalizer mode of every TRACK job for ``GATED`` 2 and ``DWELL``
        3 over a fresh lock (32 gated, 48 full DD, then fine), a

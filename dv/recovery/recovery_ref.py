@@ -203,7 +203,8 @@ class Channel:
         # Next history word
         n = dict(h)
         n["state"] = nxt
-        n["eq_kept"] = int((h["eq_kept"] or qualify) and not job["diverge"] and nxt != INIT)
+        n["eq_kept"] = int((h["eq_kept"] or qualify) and not job["diverge"] and nxt != INIT and
+                           not (fail and timed))
         n["merge"] = max(h["merge"] - 1, 0)
         if level_step and h["merge"]:
             # Undo the loss of lock that the step joins

@@ -221,6 +221,7 @@ def invariants(drivers, rtl, tracking):
         previous_state = None
         kept = False  # lock has been qualified since the equalizer was last reset
         previous_mode = None
+        attempts = 0
         for index, (control, out) in enumerate(rtl[d.ch]):
             where = f"ch {d.ch} job {index}"
             if d.jobs[index]["reinit"]:
@@ -231,8 +232,13 @@ def invariants(drivers, rtl, tracking):
                       f"{where}: equalizer mode {control['eq_mode']} in "
                       f"{ref.STATE_NAMES[control['state']]} with the equalizer "
                       f"{'kept' if kept else 'reset'}")
+            # A failed attempt before qualification drops the taps it ran with
+            failed = (out["attempts"] > attempts or out["events"] & EVENT_MASK["RESTART"]) and \
+                control["state"] in (ACQ, NARROW, TRACK) and not control["qualified"]
+            attempts = out["attempts"]
             kept = (kept or out["events"] & EVENT_MASK["LOCK"]) and out["state"] != INIT and not (
-                out["events"] & (EVENT_MASK["DIVERGENCE"] | EVENT_MASK["SYMBOL_PARITY"]))
+                out["events"] & (EVENT_MASK["DIVERGENCE"] | EVENT_MASK["SYMBOL_PARITY"])) and \
+                not failed
             if out["events"] & EVENT_MASK["LOCK"]:
                 blocked = False
             if out["events"] & BLOCKING:
@@ -745,6 +751,16 @@ def scenario_level_step(rng, args):
     d.to_lock()
     d.push()
 
+    # A kept attempt that times out, after which the next attempt runs CMA
+    d = locked(9)
+    d.push(phase_hit=1)
+    d.until(ACQ, lock_pass=0)
+    marks["kept_failed"] = (d, len(d.jobs))
+    while d.model.history["attempts"] == 0:
+        d.push(mer_ok=0, lock_pass=0, loop_freq=wobble(d))
+    d.to_lock()
+    d.push()
+
     def entry_after(results, start):
         for i in range(start + 1, len(results)):
             if results[i][0]["state"] == ACQ and results[i - 1][0]["state"] != ACQ:
@@ -818,6 +834,12 @@ def scenario_level_step(rng, args):
                 check(modes(results, at + 1, lock) == {EQ_FREEZE},
                       f"{where}: equalizer modes {modes(results, at + 1, lock)}")
                 check(results[lock][0]["eq_mode"] == EQ_DD, f"{where}: no DD at lock")
+            if name == "kept_failed":
+                failed = next(i for i in range(at, len(results)) if results[i][1]["attempts"])
+                check(modes(results, at, failed + 1) == {EQ_FREEZE} and
+                      modes(results, failed + 1, lock) == {EQ_CMA},
+                      f"{where}: equalizer modes {modes(results, at, failed + 1)} before the "
+                      f"failure on job {failed}, {modes(results, failed + 1, lock)} after it")
             if name == "parity":
                 check(modes(results, at + 1, lock) == {EQ_CMA},
                       f"{where}: equalizer modes {modes(results, at + 1, lock)}")

@@ -204,7 +204,8 @@ module sdm_recovery_decision
   always_comb begin
     next = history;
     next.state = next_state;
-    next.kept = (history.kept || qualify) && !i_stage.eq_diverge && next_state != ST_INIT;
+    next.kept = (history.kept || qualify) && !i_stage.eq_diverge && next_state != ST_INIT &&
+        !(fail && timed);
     next.merge = i_stage.merge_dec;
 
     if (next_state != state || reenter) begin
@@ -343,7 +344,11 @@ module sdm_recovery_decision
       next.eq_phase == DD_FULL);
   a_kept_until_reset :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_valid && history.kept && next_state != ST_INIT && !i_stage.eq_diverge |-> next.kept);
+      i_valid && history.kept && next_state != ST_INIT && !i_stage.eq_diverge && !(fail && timed)
+      |-> next.kept);
+  a_kept_dropped_by_failure :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid && fail && timed |-> !next.kept);
   a_merge_window :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_valid |-> next.merge <= MERGE_W'(MERGE_WINDOW));
