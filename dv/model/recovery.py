@@ -82,7 +82,7 @@ class Recovery:
         self.load = False
         self.centre = 0
         self.tau_default = False
-        self.kept = False  # lock has been qualified since the equalizer's last reset
+        self.kept = False  # lock qualified since the equalizer's last reset or failed attempt
         self.eq_phase = DD_GATED  # used in TRACK
         self.phase_count = 0  # TRACK jobs in the present equalizer phase
 
@@ -366,10 +366,13 @@ class Recovery:
             self.merge = MERGE_WINDOW if not escalated and "LOSS_OF_LOCK" in events else 0
             self.doubled = doubled
 
-        # The equalizer's DD taps are kept from a qualified lock until it resets itself
+        # The equalizer's DD taps are kept from a qualified lock until it resets itself, or
+        # until an attempt that ran with them fails before qualification
         if qualify:
             self.kept = True
         if inputs["diverge"]:
+            self.kept = False
+        if self.failure is not None and unqualified_search:
             self.kept = False
 
         if qualify:
