@@ -1259,6 +1259,21 @@ def test_recovery():
             loads += [(n, ctl["centre"])] if ctl["centre_load"] and n > 3 else []
         check(loads == want, f"centre loads after a phase hit, estimate {apart} away: {loads}")
 
+    # The kept taps run a phase hit's attempt, and CMA follows when that attempt times out
+    cfg = R.recovery_cfg(settle=1, dwell=2, timeout=6, freq_step=64)
+    unit = R.Recovery()
+    modes = []
+    for n in range(30):
+        ctl, out = recovery_job(unit, cfg, reinit=n == 0, lock_pass=n < 10, phase_hit=n == 9,
+                                loop_freq=(n % 2) << 24 if n > 9 else 0)
+        modes.append((R.STATE_NAMES[ctl["state"]], ctl["eq_mode"]))
+    failed = next(n for n, (state, mode) in enumerate(modes) if n > 10 and state == "SETTLE" and
+                  mode == eq.EQ_CMA)
+    check(modes[10:12] == [("SETTLE", eq.EQ_FREEZE), ("ACQ", eq.EQ_FREEZE)] and
+          all(mode == eq.EQ_FREEZE for state, mode in modes[10:failed]) and
+          modes[failed + 1] == ("ACQ", eq.EQ_CMA),
+          f"equalizer modes around a failed kept attempt {modes[8:]}")
+
     # Starvation in ACQ is a failed attempt and selects the default tau until INIT
     cfg = R.recovery_cfg(settle=1, dwell=100, timeout=0, freq_step=8)
     unit = R.Recovery()
@@ -1461,7 +1476,8 @@ def test_step_recovery():
         narrow = 0
         for n in range(jobs):
             narrow = narrow + 1 if unit.state == N else 0
-            ctl, out = recovery_job(unit, cfg, reinit=n == 0, coarse_freq=500, lock_pass=narrow == 2)
+            ctl, out = recovery_job(unit, cfg, reinit=n == 0, coarse_freq=500, loop_freq=500,
+                                    lock_pass=narrow == 2)
             if out["events"] == {"LOCK"}:
                 return n
         return None
@@ -1474,7 +1490,8 @@ def test_step_recovery():
     check(out["state"] == S and out["events"] == {"LEVEL_STEP"} and out["invalidate"]
           and not out["valid"] and out["relocks"] == 1 and out["attempts"] == 0,
           f"step in TRACK: {out['state']} {out['events']} relocks {out['relocks']}")
-    trace = [recovery_job(unit, cfg, coarse_freq=900, lock_pass=n == 9) for n in range(14)]
+    trace = [recovery_job(unit, cfg, coarse_freq=560, loop_freq=500, lock_pass=n == 9)
+             for n in range(14)]
     states = [out["state"] for _, out in trace]
     modes = [ctl["eq_mode"] for ctl, _ in trace]
     check(states[:9] == [S] * 4 + [A] * 3 + [N] * 2 and T in states[9:],
@@ -1506,7 +1523,9 @@ def test_step_recovery():
     unit = R.Recovery()
     trace = []
     for n in range(60):
-        ctl, out = recovery_job(unit, cfg, reinit=n == 0, coarse_freq=300, loop_freq=7 * n * 2**23,
+        # The loop is held near the estimate in SETTLE, so the kept centre is not stale
+        loop_freq = 300 if unit.state == S else 7 * n * 2**23
+        ctl, out = recovery_job(unit, cfg, reinit=n == 0, coarse_freq=300, loop_freq=loop_freq,
                                 pair={"step": n == 8})
         trace.append((ctl, out))
     states = [out["state"] for _, out in trace]
