@@ -347,8 +347,7 @@ module sdm_recovery_decision
       i_valid && history.kept && next_state != ST_INIT && !i_stage.eq_diverge && !(fail && timed)
       |-> next.kept);
   a_kept_dropped_by_failure :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_valid && fail && timed |-> !next.kept);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid && fail && timed |-> !next.kept);
   a_merge_window :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_valid |-> next.merge <= MERGE_W'(MERGE_WINDOW));

@@ -178,8 +178,12 @@ module sdm_recovery_prepare
 
   // Distance of the coarse estimate from the loop frequency, compared with FREQ_STEP either side
   logic signed [PHASE_W-1:0] apart;
+  logic signed [  PHASE_W:0] apart_wide;
+  logic signed [  PHASE_W:0] step_wide;
 
   assign apart = coarse_freq_r - loop_freq_r;
+  assign apart_wide = {apart[PHASE_W-1], apart};
+  assign step_wide = {1'b0, freq_step_r};
   // The step is added to the raw history word and the reset value is
   // selected after the add, to keep the select out of the carry path. The
   // sum is saturated where stage 2 reads it, so this stage holds one add
@@ -228,8 +232,7 @@ module sdm_recovery_prepare
         drift
     ) < 2 ** STEADY_SHIFT;
 
-    stage_r.stale <= $signed({apart[PHASE_W-1], apart}) > $signed({1'b0, freq_step_r}) ||
-        $signed({apart[PHASE_W-1], apart}) < step_below_r;
+    stage_r.stale <= apart_wide > step_wide || apart_wide < step_below_r;
 
     stage_r.expired <= history.remaining == TIMER_W'(1);
     stage_r.remaining_dec <= history.remaining - TIMER_W'(1);
