@@ -943,3 +943,15 @@ Limitations
   has only run the single-channel acquisition and bring-up benches.
 * The random streams rarely hold a RESTART for 64 jobs, so the timeout is
   covered by ``recovery_restart_timeout`` alone.
+* The stale-frequency check trusts the coarse estimate, which an echo
+  within 2T biases (see the carrier's limitations). After a phase hit on a
+  channel with such an echo, the window can be moved from a right kept
+  frequency to the biased estimate. With an echo switched in on a tracking
+  channel (``toprec_echo_40db``), a trace showed estimates 680 kHz (T/2
+  at 90 degrees) and 178 kHz (2T at 90 degrees) from the offset at ACQ
+  entry.
+* Taps that no longer suit the stream are dropped only when their attempt
+  fails, which for a timeout takes the first ``TIMEOUT`` (40,000 symbols at
+  reset). In the same trace, channels whose kept taps met a strong new echo
+  stayed in ACQ without diagonal lock, so they cannot track again within
+  20,000 symbols of the fault.
