@@ -79,24 +79,29 @@ that CMA left half solved, for example) are not kept, so the next attempt
 runs CMA again. The bit is cleared with the reset values (an add, a full
 restart landing, and a parity error in either word, which requests a full
 restart), by every job that reports divergence, whatever that job decides,
-because the equalizer then resets its own taps, and by a job whose next
-state is INIT.
+because the equalizer then resets its own taps, by a job whose next
+state is INIT, and by a failed attempt whose job ran before lock was
+qualified (in ACQ, NARROW, or TRACK before qualification). The kept taps
+have then failed to bring the channel back to a qualified lock, and they
+may no longer suit the stream (a timing jump across an overflow, for
+example, or taps pulled away by the fault itself). So the next attempt
+runs CMA from the taps as they are, and the gated phase again.
 
 While ``kept`` is set, SETTLE, ACQ and NARROW use FREEZE in place of CMA.
 The FFE and DFE taps are then held, the DFE keeps its taps and its output,
 no tap turns, and full DD resumes at TRACK entry. So a re-acquisition that
-keeps the equalizer (phase hit, loss of lock, LOS, overflow, a sample-side
-restart, a level step and every other failed attempt after a qualified
-lock) runs no CMA, which on 512- and 1024-QAM would pull a converged DD
+keeps the equalizer (phase hit, loss of lock or false lock in qualified
+TRACK, LOS, overflow, a sample-side restart and a level step) runs no CMA, which on 512- and 1024-QAM would pull a converged DD
 solution away to one that CMA can reach, and would leave DFE taps that
 later cancel an echo a second time.
 
 The equalizer holds its divergence count on FREEZE jobs, the monitor's
 detectors are gated by the state alone, and the carrier's detectors do not
-see the equalizer mode, so no unit waits for CMA jobs. Note that a channel
-whose qualified DD taps later turn wrong keeps them through its later
-attempts until divergence or the escalation to a full restart resets the
-equalizer.
+see the equalizer mode, so no unit waits for CMA jobs. A loss of lock or
+a false lock in qualified TRACK keeps the taps for the attempt that
+follows, and only that attempt's failure drops them. A channel whose
+qualified DD taps turn wrong therefore loses at most one attempt (up to
+its timeout) to them.
 
 The control also carries the centre load with its new centre (see
 Frequency search) and the default tau bit. While that bit is set the top
@@ -134,9 +139,10 @@ that keeps the equalizer (the FREEZE cases above) has already left the
 gated phase, and it runs D jobs of full DD from TRACK entry before the
 fine phase. The phases start from the gated phase again only after the
 equalizer was reset (an add, a full restart, divergence or a symbol-side
-parity error), because only then is ``kept`` clear at TRACK entry. Note
-that ``kept`` is set only by qualification, so an attempt that fails in
-TRACK before lock is qualified runs CMA and the gated phase again.
+parity error) or after an attempt failed before qualification, because
+only then is ``kept`` clear at TRACK entry. Note that ``kept`` is set only
+by qualification, so an attempt that fails in TRACK before lock is
+qualified runs CMA and the gated phase again.
 
 The history word holds the phase (``eq_phase``, 0 gated, 1 full DD, 2
 fine) and the phase count (``phase_count``), and the control word holds
@@ -224,6 +230,16 @@ qualification, and expires on the job that completes the timeout. It then
 stays expired until a failed attempt or the next ACQ entry, so a timeout
 whose job is taken by an event of higher priority (a move from NARROW to
 TRACK, for example) acts on the next job instead of being lost.
+
+A SETTLE that ends with no centre load pending (after a phase hit, LOS,
+an overflow, divergence, a level step or a sample-side restart) normally
+keeps the loop frequency and its window. Its last job also compares the
+estimate with the loop. When d = wrap32(``COARSE_FREQ`` - ``LOOP_FREQ``)
+lies outside [-``FREQ_STEP``, ``FREQ_STEP``], the first ACQ job loads the
+coarse estimate with no offset instead, and the search keeps its place.
+The kept frequency is then stale, because the carrier has moved while the
+loop was held, and the window around it may no longer hold the carrier. A
+frequency drift that the monitor flags as a phase hit is the usual case.
 
 After ``TIMEOUT`` bits 31:28 failed attempts in a row (K) the controller
 escalates to a full restart. K = 0 turns escalation off. The failed
@@ -321,7 +337,9 @@ the new one. A job that acts on the step goes to SETTLE with ``kept``
 unchanged and its count started over, and it leaves ``load`` as it is.
 
 * In TRACK the channel re-acquires at the last good estimate. ``load`` is
-  LOAD_KEEP there, so the carrier keeps its centre and frequency.
+  LOAD_KEEP there, so the carrier keeps its centre and frequency unless
+  the coarse estimate has moved beyond ``FREQ_STEP`` (see Frequency
+  search).
 * In ACQ or NARROW the present attempt starts again. ``load`` is LOAD_KEEP
   there too, so the window keeps the centre it was given at ACQ entry, and
   the next ACQ entry loads the timeout from the unchanged ``limit``. The
@@ -797,7 +815,8 @@ reset values there on a reinit or a parity error, and decoded into
 along a small delay line to the decision. The history word is read at
 E - 2 and registered with the event inputs at E + 1. Stage E + 1 applies
 the reset values and forms every increment, compare and sum (counts,
-countdown, timeout doubling, search offset, steady drift, centre addend,
+countdown, timeout doubling, search offset, steady drift, the distance of
+the coarse estimate from the loop frequency, centre addend,
 phase count and its compare with the phase length).
 Stage E + 2 takes the decision, adds the centre, merges and sends the commands
 and assembles both words. The undo of a merged loss of lock is prepared at
@@ -859,7 +878,10 @@ with assertions on.
        doubled timeout for loss of lock and false lock), ``GAP`` up to
        re-qualification, HOLD with frozen loops, the landing of sample-side
        and full restarts, the default tau after starvation, a parity
-       injection, and slips that invalidate one record only.
+       injection, and slips that invalidate one record only. Two phase
+       hits, after which the coarse estimate lies ``FREQ_STEP`` and
+       ``FREQ_STEP`` + 1 from the kept frequency, check that the first
+       keeps it and the second loads the estimate.
    * - ``recovery_parity``
      - Parity injections into the control word, the history word and both,
        on channels in TRACK with nonzero counters, in a sample-side RESTART
@@ -891,7 +913,8 @@ with assertions on.
        ACQ entry, ``RELOCKS``, ``LEVEL_STEP`` and the invalidate, and the
        equalizer mode: FREEZE in SETTLE, ACQ and NARROW after a qualified
        lock, CMA before it, DD at TRACK entry, and CMA again after
-       divergence, a symbol parity error and a full restart.
+       divergence, a symbol parity error, a full restart and a kept
+       attempt that times out.
    * - ``recovery_eq_phase``
      - The equalizer mode of every TRACK job for ``GATED`` 2 and ``DWELL``
        3 over a fresh lock (32 gated, 48 full DD, then fine), a
@@ -920,3 +943,15 @@ Limitations
   has only run the single-channel acquisition and bring-up benches.
 * The random streams rarely hold a RESTART for 64 jobs, so the timeout is
   covered by ``recovery_restart_timeout`` alone.
+* The stale-frequency check trusts the coarse estimate, which an echo
+  within 2T biases (see the carrier's limitations). After a phase hit on a
+  channel with such an echo, the window can be moved from a right kept
+  frequency to the biased estimate. With an echo switched in on a tracking
+  channel (``toprec_echo_40db``), a trace showed estimates 680 kHz (T/2
+  at 90 degrees) and 178 kHz (2T at 90 degrees) from the offset at ACQ
+  entry.
+* Taps that no longer suit the stream are dropped only when their attempt
+  fails, which for a timeout takes the first ``TIMEOUT`` (40,000 symbols at
+  reset). In the same trace, channels whose kept taps met a strong new echo
+  stayed in ACQ without diagonal lock, so they cannot track again within
+  20,000 symbols of the fault.

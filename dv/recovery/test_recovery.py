@@ -67,7 +67,9 @@ class Driver:
         self.state = INIT
         self.icount = rng.randrange(0, 256, 2)
         self.coarse = rng.randrange(1 << 32)
-        self.freq = rng.randrange(1 << 32)
+        # The loop frequency agrees with the coarse estimate, so a kept frequency stays kept
+        half = cfg["freq_step"] // 2
+        self.freq = (self.coarse + rng.randint(-half, half)) & MASK32
 
     def push(self, **fields):
         job = dict(reinit=0, restart=0, sparity=0, los=0, gap=0, step=0, icount=self.icount,
@@ -219,6 +221,7 @@ def invariants(drivers, rtl, tracking):
         previous_state = None
         kept = False  # lock has been qualified since the equalizer was last reset
         previous_mode = None
+        attempts = 0
         for index, (control, out) in enumerate(rtl[d.ch]):
             where = f"ch {d.ch} job {index}"
             if d.jobs[index]["reinit"]:
@@ -229,8 +232,13 @@ def invariants(drivers, rtl, tracking):
                       f"{where}: equalizer mode {control['eq_mode']} in "
                       f"{ref.STATE_NAMES[control['state']]} with the equalizer "
                       f"{'kept' if kept else 'reset'}")
+            # A failed attempt before qualification drops the taps it ran with
+            failed = (out["attempts"] > attempts or out["events"] & EVENT_MASK["RESTART"]) and \
+                control["state"] in (ACQ, NARROW, TRACK) and not control["qualified"]
+            attempts = out["attempts"]
             kept = (kept or out["events"] & EVENT_MASK["LOCK"]) and out["state"] != INIT and not (
-                out["events"] & (EVENT_MASK["DIVERGENCE"] | EVENT_MASK["SYMBOL_PARITY"]))
+                out["events"] & (EVENT_MASK["DIVERGENCE"] | EVENT_MASK["SYMBOL_PARITY"])) and \
+                not failed
             if out["events"] & EVENT_MASK["LOCK"]:
                 blocked = False
             if out["events"] & BLOCKING:
@@ -514,9 +522,20 @@ def scenario_events(rng, args):
                 d.push()
             d.push(restart=1, reinit=int(name == "symbol_parity"))
         d.freq = (d.freq + (1 << 26)) & MASK32
+        d.coarse = (d.coarse + (1 << 26)) & MASK32
         d.to_lock()
         for _ in range(4):
             d.push()
+
+    # A phase hit whose coarse estimate then lies FREQ_STEP from the kept frequency, and one
+    # step further
+    for ch, name, apart in ((16, "hit_step", CFG["freq_step"]),
+                            (17, "hit_stale", -CFG["freq_step"] - 1)):
+        d = new(ch, name)
+        d.push(phase_hit=1)
+        d.coarse = (d.freq + apart) & MASK32
+        d.to_lock()
+        d.push()
 
     d = new(12, "los")
     for _ in range(10):
@@ -582,6 +601,14 @@ def scenario_events(rng, args):
                     check(length == CFG["timeout"] << attempt,
                           f"{where}: attempt {attempt} lasted {length} jobs")
                     entry = after_lock_acq_entry(results, entry + length)
+            if name in ("hit_step", "hit_stale"):
+                check(out["state"] == SETTLE and out["attempts"] == 0, f"{where}: {out}")
+                stale = name == "hit_stale"
+                check(results[entry][0]["centre_load"] == stale and
+                      results[entry][0]["centre"] == (d.jobs[entry - 1]["coarse_freq"] if stale
+                                                      else 0),
+                      f"{where}: centre load {results[entry][0]['centre_load']} at "
+                      f"{results[entry][0]['centre']:#x}")
             if name in ("phase_hit", "divergence", "overflow"):
                 check(out["state"] == SETTLE and out["attempts"] == 0, f"{where}: {out}")
                 check(results[entry][0]["centre_load"] == 0, f"{where}: frequency not kept")
@@ -724,6 +751,16 @@ def scenario_level_step(rng, args):
     d.to_lock()
     d.push()
 
+    # A kept attempt that times out, after which the next attempt runs CMA
+    d = locked(9)
+    d.push(phase_hit=1)
+    d.until(ACQ, lock_pass=0)
+    marks["kept_failed"] = (d, len(d.jobs))
+    while d.model.history["attempts"] == 0:
+        d.push(mer_ok=0, lock_pass=0, loop_freq=wobble(d))
+    d.to_lock()
+    d.push()
+
     def entry_after(results, start):
         for i in range(start + 1, len(results)):
             if results[i][0]["state"] == ACQ and results[i - 1][0]["state"] != ACQ:
@@ -797,6 +834,12 @@ def scenario_level_step(rng, args):
                 check(modes(results, at + 1, lock) == {EQ_FREEZE},
                       f"{where}: equalizer modes {modes(results, at + 1, lock)}")
                 check(results[lock][0]["eq_mode"] == EQ_DD, f"{where}: no DD at lock")
+            if name == "kept_failed":
+                failed = next(i for i in range(at, len(results)) if results[i][1]["attempts"])
+                check(modes(results, at, failed + 1) == {EQ_FREEZE} and
+                      modes(results, failed + 1, lock) == {EQ_CMA},
+                      f"{where}: equalizer modes {modes(results, at, failed + 1)} before the "
+                      f"failure on job {failed}, {modes(results, failed + 1, lock)} after it")
             if name == "parity":
                 check(modes(results, at + 1, lock) == {EQ_CMA},
                       f"{where}: equalizer modes {modes(results, at + 1, lock)}")

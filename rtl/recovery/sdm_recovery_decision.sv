@@ -204,7 +204,8 @@ module sdm_recovery_decision
   always_comb begin
     next = history;
     next.state = next_state;
-    next.kept = (history.kept || qualify) && !i_stage.eq_diverge && next_state != ST_INIT;
+    next.kept = (history.kept || qualify) && !i_stage.eq_diverge && next_state != ST_INIT &&
+        !(fail && timed);
     next.merge = i_stage.merge_dec;
 
     if (next_state != state || reenter) begin
@@ -316,7 +317,7 @@ module sdm_recovery_decision
   always_comb begin
     control_next.state = next_state;
     control_next.qualified = next.qualified;
-    control_next.centre_load = load_now && history.load != LOAD_KEEP;
+    control_next.centre_load = load_now && (history.load != LOAD_KEEP || i_stage.stale);
     control_next.centre = control_next.centre_load ? centre_sum : '0;
     control_next.tau_default = next.tau_default;
     control_next.kept = next.kept;
@@ -343,7 +344,10 @@ module sdm_recovery_decision
       next.eq_phase == DD_FULL);
   a_kept_until_reset :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_valid && history.kept && next_state != ST_INIT && !i_stage.eq_diverge |-> next.kept);
+      i_valid && history.kept && next_state != ST_INIT && !i_stage.eq_diverge && !(fail && timed)
+      |-> next.kept);
+  a_kept_dropped_by_failure :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid && fail && timed |-> !next.kept);
   a_merge_window :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_valid |-> next.merge <= MERGE_W'(MERGE_WINDOW));
