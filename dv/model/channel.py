@@ -11,7 +11,7 @@ RUNAWAY_BIT = 1 << 11  # of the on-time tsnap
 
 # Global register reset values
 GLOBAL_RESET = {"stats_window": 4096, "timing_loop": 0x02585026, "eq_step": 0x7000C988,
-                "eq_diverge": 0x01004000, "agc_loop": 0x4CEEE, "hit_detect": 0x0002202A,
+                "eq_diverge": 0x01004000, "agc_loop": 0x4CEEE, "hit_detect": 0x00022034,
                 "agc_track": 0x00000000, "eq_anchor": 0x00000000, "level_step": 0x00026680,
                 "eq_phase": 0x00000000,
                 "profiles": (0x16430861, 0x16440C81, 0x16430861, 0x16430861)}

@@ -87,7 +87,7 @@ package sdm_regs_pkg;
   localparam logic [31:0] EQ_DIVERGE_RESET = 32'h0100_4000;
   localparam logic [31:0] AGC_LOOP_RESET = 32'h0004_CEEE;  // DC 14, gain 14, phase 14, AGC 12, gear 4
   localparam logic [31:0] AGC_TRACK_RESET = 32'h0000_0000;  // every loop stays geared
-  localparam logic [31:0] HIT_DETECT_RESET = 32'h0002_202A;  // ratio 2.625, outer error 1.0, 2 needed
+  localparam logic [31:0] HIT_DETECT_RESET = 32'h0002_2034;  // ratio 3.25, outer error 1.0, 2 needed
   localparam logic [31:0] PROFILE_RESET = 32'h1643_0861;  // ACQ 1 3, NARROW 2 6, TRACK 4 11
   localparam logic [31:0] PROFILE1_RESET = 32'h1644_0C81;  // ACQ 1 4, NARROW 3 8, TRACK 4 11, for the CPD
   localparam logic [31:0] EQ_ANCHOR_RESET = 32'h0000_0000;  // the modulation's default shift, the RRC start taps
