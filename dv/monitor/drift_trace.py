@@ -16,7 +16,7 @@ WINDOW_STEP = 16
 WINDOWS_PER_HOUR = 7.0e6 * 3600 / WINDOW_STEP
 TAIL_QUANTILE = 0.99
 MIN_WINDOWS = 2000  # the fit needs 20 windows above the 99th percentile
-HIT_DETECT = 0x0002202A  # reset value
+HIT_DETECT = 0x00022034  # reset value
 LAG_GRID = (0.4, 0.5, 0.6)  # fractions of both lag limits where their dependence is measured
 
 

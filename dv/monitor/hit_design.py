@@ -14,13 +14,15 @@ LEVEL = 512  # grid LSB per level unit, the spacing is 1024
 ES_N0_DB = 30.0
 OUTER = 15
 
-# Closed-loop error statistics of 256-QAM tracking at 30 dB, fitted by hit_loop_fit.py on a
-# tb_bringup trace (offset 5 kHz, 150,000 samples, seed 1)
-LOOP_MER_DB = 27.33
+# Closed-loop error statistics of 256-QAM tracking at 30 dB, fitted by hit_loop_fit.py on the
+# record logs of sdm_top, eight channels tracking at 5 Msym/s (tb_toprec_events
+# +scenario=false_alarm +channels=8 +window=6000 +esn0=30 +log=PREFIX, then --records --settled 32)
+LOOP_MER_DB = 29.48
 LOOP_TAIL_FROM = 1.5
-LOOP_TAIL_SHARE = 2.5783e-2  # windows whose ratio S / (32 A / 4096) exceeds 1.5
-LOOP_TAIL_SCALE = 0.344  # mean excess of those windows above 1.5
-LOOP_VETO_PASS = 0.371  # share of those windows that the fourth-power veto lets through
+LOOP_TAIL_SHARE = 1.4035e-2  # windows whose ratio S / (32 A / 4096) exceeds 1.5
+LOOP_TAIL_SCALE = 0.089  # mean excess of those windows above 1.5
+LOOP_VETO_PASS = 0.286  # share of those windows that the fourth-power veto lets through
+HOLD_BACK = 59  # jobs from the first hit symbol, the 64-record hold-back less the FFE lead
 
 # Fourth-power veto of 256-QAM: a window sum at or below -(H + H/2) is no hit
 QUAD_SHIFT = 12
@@ -93,34 +95,55 @@ def loop_false_alarms(ratio, spacing_thresh, needed, sigma_lsb):
     return power, LOOP_VETO_PASS * outer
 
 
-def miss_rate(rng, ratio, spacing_thresh, needed, sigma, trials, lead):
-    """Share of hits that the first complete window after the hit does not flag."""
-    count = lead + WINDOW
-    dec_i, dec_q, err_i, err_q = slicer_stream(rng, trials * count, 45.0, sigma)
-    power_h = np.minimum(err_i ** 2 + err_q ** 2, 2 ** 26 - 1).astype(float)
-    outer_h = (np.abs(dec_i) == OUTER) | (np.abs(dec_q) == OUTER)
-    quad = quad_terms(dec_i, dec_q, err_i, err_q).reshape(trials, count)[:, lead:].sum(axis=1)
-    power_h = power_h.reshape(trials, count)
-    big = (outer_h & (power_h.ravel() > (spacing_thresh * 2 * LEVEL) ** 2)).reshape(trials, count)
-    mean = 2 * (sigma * LEVEL) ** 2
-    long_avg = np.full(trials, mean)
-    window_sum = np.zeros(trials)
+def miss_rate(rng, ratio, spacing_thresh, needed, sigma, trials):
+    """Share of hits that no window ending within the hold-back flags, at a random window phase."""
+    lead = WINDOW + STAGGER
+    count = lead + HOLD_BACK + 1
+    parts = [np.concatenate([before.reshape(trials, lead), after.reshape(trials, count - lead)],
+                            axis=1)
+             for before, after in zip(slicer_stream(rng, trials * lead, 0.0, sigma),
+                                      slicer_stream(rng, trials * (count - lead), 45.0, sigma))]
+    dec_i, dec_q, err_i, err_q = parts
+    power = np.minimum(err_i ** 2 + err_q ** 2, 2 ** 26 - 1).astype(float)
+    outer = (np.abs(dec_i) == OUTER) | (np.abs(dec_q) == OUTER)
+    big = outer & (power > (spacing_thresh * 2 * LEVEL) ** 2)
+    quad = quad_terms(dec_i, dec_q, err_i, err_q)
+
+    # Long average before each job, from the mean error power
+    long_avg = np.full(trials, 2 * (sigma * LEVEL) ** 2)
+    before = np.zeros((trials, count))
     for k in range(count):
-        if k >= lead:
-            window_sum += power_h[:, k]
-        long_avg += (np.minimum(power_h[:, k], CLIP * long_avg) - long_avg) / 2 ** LONG_SHIFT
-    by_power = window_sum > ratio * WINDOW * long_avg
-    by_outer = big[:, lead:].sum(axis=1) >= needed
-    kept = quad > VETO
-    return (1 - np.mean((by_power | by_outer) & kept), 1 - np.mean(by_power), 1 - np.mean(by_outer),
-            1 - np.mean(kept))
+        before[:, k] = long_avg
+        long_avg += (np.minimum(power[:, k], CLIP * long_avg) - long_avg) / 2 ** LONG_SHIFT
+
+    def window_sums(values):
+        total = np.concatenate([np.zeros((trials, 1)), np.cumsum(values, axis=1)], axis=1)
+        return total[:, WINDOW:] - total[:, :-WINDOW]
+
+    power_sum, quad_sum, big_sum = (window_sums(values) for values in (power, quad, big))
+    ends = np.arange(WINDOW - 1, count)
+    phase = rng.integers(0, STAGGER, trials)
+    by_power = np.zeros(trials, dtype=bool)
+    by_outer = np.zeros(trials, dtype=bool)
+    flagged = np.zeros(trials, dtype=bool)
+    for column, end in enumerate(ends):
+        if end < lead:
+            continue
+        at_end = (end - phase) % STAGGER == STAGGER - 1
+        power_hit = power_sum[:, column] > ratio * WINDOW * before[:, end]
+        outer_hit = big_sum[:, column] >= needed
+        kept = quad_sum[:, column] > VETO
+        by_power |= at_end & power_hit
+        by_outer |= at_end & outer_hit
+        flagged |= at_end & (power_hit | outer_hit) & kept
+    return 1 - np.mean(flagged), 1 - np.mean(by_power), 1 - np.mean(by_outer)
 
 
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--trials", type=int, default=200000)
     parser.add_argument("--seed", type=int, default=1)
-    parser.add_argument("--ratio", type=int, default=42, help="HIT_DETECT ratio field, UQ4.4")
+    parser.add_argument("--ratio", type=int, default=52, help="HIT_DETECT ratio field, UQ4.4")
     parser.add_argument("--thresh", type=int, default=32, help="outer-error field, UQ3.5")
     parser.add_argument("--needed", type=int, default=2)
     parser.add_argument("--loop", action="store_true",
@@ -148,11 +171,9 @@ def main():
           f"false alarm {outer_fa:.2e} per window")
     print(f"false alarms per channel-hour {per_hour:.3f}")
 
-    # The latest window to start after a hit starts 15 symbols after it and ends 47 after it.
-    misses = miss_rate(rng, ratio, spacing_thresh, needed, sigma, args.trials, STAGGER - 1)
-    print(f"{args.trials} hits, first complete window after 15 symbols: miss {misses[0]:.2e} "
-          f"(power alone {misses[1]:.2e}, outer alone {misses[2]:.2e}, vetoed by the "
-          f"fourth-power sum {misses[3]:.2e})")
+    misses = miss_rate(rng, ratio, spacing_thresh, needed, sigma, args.trials)
+    print(f"{args.trials} hits, windows ending within {HOLD_BACK} jobs of the first hit symbol: "
+          f"miss {misses[0]:.2e} (power alone {misses[1]:.2e}, outer alone {misses[2]:.2e})")
     if args.loop:
         power_h, _ = error_stream(rng, args.trials * WINDOW, 45.0, sigma)
         mean = 2 * (sigma * LEVEL) ** 2

@@ -1,9 +1,11 @@
 #!/usr/bin/env python3
 import argparse
+import glob
 import sys
 
 import numpy as np
 
+from drift_trace import read_records, valid_runs
 from monitor_ref import LOCK_HALF, quad_term
 
 WINDOW = 32
@@ -13,6 +15,7 @@ OUTER = 15
 ST_TRACK = 4
 SETTLED = 4000  # TRACK jobs before a window counts, so the long average has settled
 TAIL_FROM = 1.5
+ST_START = -1  # first record of a run, which takes A over from its first 64 error powers
 MOD_QAM256 = 5
 
 
@@ -30,21 +33,40 @@ def read_trace(path):
     return np.array(states[:count]), np.array(slicer[:count], dtype=np.int64)
 
 
+def read_logs(prefix):
+    """Valid records of the record logs of a model or top-level run, every run of them taken as
+    TRACK, with the first job of each run marked as a start."""
+    states, slicer = [], []
+    for path in sorted(glob.glob(prefix + "_ch*_records.txt")):
+        for run in valid_runs(read_records(path), 4 * WINDOW):
+            states += [ST_START] + [ST_TRACK] * (len(run) - 1)
+            slicer += [list(row[:4]) for row in run]
+    return np.array(states), np.array(slicer, dtype=np.int64)
+
+
 def main():
     parser = argparse.ArgumentParser(
         description="Fits the error statistics of a tracking channel from a tb_bringup trace")
-    parser.add_argument("trace")
+    parser.add_argument("trace", help="tb_bringup trace, or record log prefix with --records")
+    parser.add_argument("--records", action="store_true",
+                        help="read the record logs of drift_model_trace.py (+log=PREFIX)")
+    parser.add_argument("--settled", type=int, default=SETTLED,
+                        help="TRACK jobs before a window counts")
     args = parser.parse_args()
-    states, slicer = read_trace(args.trace)
+    states, slicer = read_logs(args.trace) if args.records else read_trace(args.trace)
     dec_i, dec_q, err_i, err_q = slicer.T
     power = np.minimum(err_i ** 2 + err_q ** 2, 2 ** 26 - 1)
     outer = (np.abs(dec_i) == OUTER) | (np.abs(dec_q) == OUTER)
-    track = states == ST_TRACK
+    start = states == ST_START
+    track = (states == ST_TRACK) | start
 
     # Long-term average as the monitor keeps it, restarted from the MER average
     mer_avg, long_avg = 0, 0
     before = np.zeros(len(power))
     for k, value in enumerate(power):
+        if start[k]:
+            mer_avg = int(power[k:k + 64].sum())
+            long_avg = mer_avg << (LONG_SHIFT - 6)
         mer_avg = mer_avg - (mer_avg >> 6) + int(value)
         before[k] = long_avg
         if track[k]:
@@ -53,7 +75,7 @@ def main():
         else:
             long_avg = min(mer_avg << (LONG_SHIFT - 6), 2 ** 32 - 1)
 
-    settled = np.convolve(track, np.ones(SETTLED, dtype=int))[:len(track)] == SETTLED
+    settled = np.convolve(track, np.ones(args.settled, dtype=int))[:len(track)] == args.settled
     sums = np.convolve(power, np.ones(WINDOW, dtype=np.int64))[:len(power)]
     ends = np.arange(WINDOW - 1, len(power), STAGGER)
     ends = ends[settled[ends]]

@@ -11,7 +11,7 @@ from monitor_run import Job, compare, schedule, simulate
 
 ST_ACQ, ST_NARROW, ST_TRACK = 2, 3, 4
 EVT_PHASE_HIT = 3
-LATENCY_LIMIT = 47  # the 48th symbol counting the first one hit
+LATENCY_LIMIT = 59  # the hold-back of 64 records less the 4 records of the FFE lead
 SETTLE = 400  # NARROW symbols before each TRACK, the MER average settles
 DWELL = 64
 
@@ -140,7 +140,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--hits", type=int, default=32, help="hits per channel")
-    parser.add_argument("--ratio", type=int, default=42)
+    parser.add_argument("--ratio", type=int, default=52)
     parser.add_argument("--low-ratio", type=int, default=26)
     parser.add_argument("--quiet", type=int, default=24000, help="tracking symbols per channel")
     args = parser.parse_args()
