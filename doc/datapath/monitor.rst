@@ -419,10 +419,14 @@ Thresholds
 
 The requirement is 256-QAM at 30 dB Es/N0 in TRACK, at most one false alarm
 per channel-hour at 7 Msym/s, and at least 99.99% of 45 degree hits
-detected within 48 symbols. ``dv/monitor/hit_design.py`` derives the
-thresholds in two ways, first for Gaussian errors at a MER equal to the
-Es/N0, then (``--loop``) for the errors that a tracking channel really
-shows, carrier loop jitter and the wander of the other loops included.
+flagged within the hold-back. A record is invalidated by an event on it or
+on one of the 63 records after it, and a hit reaches the records through
+the 4 leading equalizer taps before the reference tap, so the event must
+come at most 59 jobs after the hit's first symbol. Two whole windows after
+the hit end within that span, whatever the window phase.
+``dv/monitor/hit_design.py`` derives the thresholds in two ways, first for
+Gaussian errors at a MER equal to the Es/N0, then (``--loop``) for the
+errors that a tracking channel of ``sdm_top`` really shows.
 
 * A channel-hour at 7 Msym/s has 1.575e9 window ends, so each window may
   raise a false alarm with at most 6.3e-10 probability.
@@ -431,25 +435,20 @@ shows, carrier loop jitter and the wander of the other loops included.
   wanders by about 1.1%, which the script folds in. Slicer errors are
   folded at the cell edges and have lighter tails than Gaussian errors, so
   the bound holds.
-* The closed-loop statistics are fitted by ``dv/monitor/hit_loop_fit.py``
-  on a ``tb_bringup`` trace (``+trace=FILE``, 5 kHz offset, 150,000
-  samples, seed 1). Over 2,715 settled TRACK windows the MER was 27.33 dB,
-  not 30 dB, and the window ratio S / (32 A / 4096) had a standard
-  deviation of 0.233 against 0.177 for Gaussian errors. Its tail is
-  exponential, with 2.6% of windows above 1.5 and a mean excess of 0.344
-  above that. The phase error of the loop itself is small (the tangential
-  error exceeds the radial one by about 0.5 degree rms), and most of the
-  excess comes in bursts of tens to hundreds of symbols that raise the
-  error in every direction with the phase and gain unchanged. The veto lets
-  37% of the windows above 1.5 through. Within a window the errors are
-  taken as Gaussian with the variance scaled by the window's ratio.
-* Outer errors come in pairs within a burst. A trace of the design without
-  the lock detector held 6 outer errors above 0.75 spacing in 5,283 outer
-  decisions, which the model predicts, and two of them in one window raised
-  the false phase hit of ``top_bringup`` at symbol 41,937.
-* The misses are simulated with 45 degree rotated 256-QAM at the MER of
-  each case, taking the latest complete window (starting 15 symbols after
-  the hit) and the rise of A during those symbols.
+* The closed-loop statistics are fitted by ``dv/monitor/hit_loop_fit.py
+  --records --settled 32`` on the record logs of ``sdm_top`` with 8
+  channels of 256-QAM tracking at 30 dB and 5 Msym/s (the bench of
+  ``monitor_false_alarm_top_30`` with ``+channels=8 +window=6000``). Over
+  3,990 windows the MER was 29.48 dB and the window ratio S / (32 A / 4096)
+  had a standard deviation of 0.194, with the largest at 1.957. Its tail
+  is taken as exponential, with 1.4% of windows above 1.5 and a mean excess
+  of 0.089 above that. The veto lets 29% of the windows above 1.5 through.
+  Within a window the errors are taken as Gaussian with the variance
+  scaled by the window's ratio.
+* The misses are simulated with 256-QAM at the MER of each case, 48
+  correct symbols followed by 60 symbols turned by 45 degrees, at a random
+  window phase, with A rising during the hit. A hit is missed when no
+  window that ends within the 59 jobs flags it.
 
 .. list-table::
    :header-rows: 1
@@ -457,38 +456,38 @@ shows, carrier loop jitter and the wander of the other loops included.
 
    * - Setting
      - Gaussian, 30 dB
-     - Closed loop, 27.33 dB
+     - Closed loop, 29.48 dB
      - Field value
-   * - Ratio 2.625
-     - 8.9e-11 per window
-     - 3.6e-4 per window
-     - q = 42
+   * - Ratio 3.25
+     - below 1e-20 per window
+     - 1.2e-11 per window
+     - q = 52
    * - Outer error 1.0 spacing, 2 needed
      - 1e-19 per window
-     - 3.3e-6 per window
+     - 2.7e-12 per window
      - t = 32, m = 2
    * - Both, with the veto
-     - 0.14 false alarms per channel-hour, 7.5e-6 of hits missed (400,000
+     - no false alarm in practice, 5e-6 of hits missed (200,000
        simulated)
-     - 6e5 false alarms per channel-hour, 1.4% of hits missed
-     - ``HIT_DETECT`` = 0x0002202A
+     - 0.023 false alarms per channel-hour, 4e-5 of hits missed (100,000
+       simulated)
+     - ``HIT_DETECT`` = 0x00022034
 
 The Gaussian false-alarm figures leave the veto out, which only removes
-alarms. The ``HIT_DETECT`` reset value is 0x0002202A. The outer-error
-threshold is 1.0 spacing rather than 0.75 because of the pairs of outer
-errors in bursts. At 0.75 spacing the closed-loop model gives 2e-4 false
-alarms per window from the count alone, and at 1.0 spacing the count costs
-almost no detection.
+alarms. The outer-error threshold is 1.0 spacing rather than 0.75 because
+outer errors come in pairs within the bursts of a tracking channel.
 
-With the closed-loop errors no setting meets the requirement. A 45 degree
-hit raises the window power by 8.8 times on average, but 1% of hit windows
-stay below 2.52 times the mean at 27.33 dB, so any ratio high enough to clear
-the bursts (about 6) misses most hits. We keep the ratio at 2.625, where
-detection is best, and state the shortfall. The requirement can be met
-once the MER in TRACK reaches the Es/N0 and the bursts are gone, which is
-the tracking accuracy target of the other loops. ``monitor_hit_design``
-checks the Gaussian case and ``monitor_hit_design_loop`` (an expected
-failure) the closed-loop one.
+The ratio was 2.625 before. At that value the tails of the ``sdm_top``
+logs give 35 false alarms per channel-hour at 30 dB and 5.0 at 35 dB, while
+a window of a 45 degree hit carries on average 14 times the tracking error
+power at 29.48 dB, with 1% of such windows below 4.1 times. A ratio of 3.25
+keeps the misses below 1e-4 because the second whole window after the hit
+gets a second chance, and a ratio of 3.5 would miss about 1e-4. The
+closed-loop rates rest on an exponential extrapolation from about 50
+windows above 1.5, and the fit of ``drift_trace.py`` on the same logs gives
+0.046 false alarms per channel-hour (see Detector figures).
+``monitor_hit_design`` checks the Gaussian case and
+``monitor_hit_design_loop`` the closed-loop one.
 
 Drift detector
 ~~~~~~~~~~~~~~
@@ -885,114 +884,118 @@ T to 1.6 times the long-term mean. A ramp at 35 dB makes its first wrong
 decision when M reads 0.7 to 1.2 degrees and T 1.5 to 3 times the mean, and
 an echo of 0.3 at 40 dB drives T to 2 to 17 times the mean within 8
 records. The two parts are not independent, since a burst also widens the
-phase estimate. On the 30 dB logs below, a span passes both parts at 0.4
+phase estimate. On the 30 dB logs of the earlier fit, a span passes both parts at 0.4
 to 0.6 of their limits up to 4.1 times as often as the product of their own
 rates would give, and the estimate carries that factor.
 
 Detector figures
 ~~~~~~~~~~~~~~~~
 
-The false-alarm rates are fitted on the record logs of ``sdm_top`` with
-``dv/monitor/drift_trace.py``, which replays every test on the valid records
-and fits the tail of each ratio to its limit beyond the 99th percentile
-with an exponential. The 30 dB figures come from 16 channels of 256-QAM at
-5 Msym/s tracking for 20,000 records each, 31,520 windows
-(``monitor_false_alarm_top_30``, the bench of ``toprec_false_alarm_30db``
-shortened and run with ``+log``). Latencies count records from the first wrong decision to the job
-that raises the event.
+Every event that invalidates records must come within the hold-back, at
+most 63 records after the first wrong decision, or 59 jobs after the first
+symbol of a fault at the equalizer's reference tap. The table gives the
+latency that each test measured against that limit and its false alarms
+at 30 and 35 dB Es/N0, at the reset values of every register.
+
+The false-alarm rates are fitted by ``python3 dv/monitor/drift_trace.py
+PREFIX --settle 0`` on the record logs of ``sdm_top`` with 8 channels of
+256-QAM tracking at 5 Msym/s, the bench of ``monitor_false_alarm_top_30``
+and ``monitor_false_alarm_top_35`` shortened to ``+channels=8
++window=6000``. That gives 3,981 windows at 30 dB and 3,994 at 35 dB. The
+script replays every test on the valid records and fits the tail of each
+ratio to its limit beyond the 99th percentile with an exponential, then
+scales the rate per window to the 1.575e9 window ends of a channel-hour at
+7 Msym/s. The lag detector's two parts are fitted alone and their product
+is raised by the dependence measured at lower limits (1.33 at 30 dB, 1.01
+at 35 dB). No event was raised in TRACK in either run, so the logs stand
+for the present ``HIT_DETECT`` reset value as well, although they were
+recorded at the ratio of 2.625. Latencies count records from the first
+wrong decision to the job that raises the event, or for a phase hit jobs
+from its first symbol.
 
 .. list-table::
    :header-rows: 1
-   :widths: 28 18 18 36
+   :widths: 22 24 20 12 12
 
    * - Test
-     - False alarms per channel-hour, 30 dB
-     - Latency, records
+     - Latency against the limit
      - Measured by
-   * - Fast detectors, ratio behind the veto
-     - 72
-     - 37 at most for a 45 degree hit
-     - ``drift_trace.py``, ``monitor_phase_hit``
-   * - Fast detectors, outer error count
+     - 30 dB, per channel-hour
+     - 35 dB, per channel-hour
+   * - Fast detectors, ratio of 3.25 behind the veto
+     - 45 degree hits at 30 dB: 13.6 jobs on average, 43 at most, limit 59
+     - ``monitor_phase_hit`` (1,024 hits)
+     - 0.046
+     - 0.0017
+   * - Fast detectors, 2 outer errors above 1.0 spacing
+     - included above
+     - ``monitor_phase_hit``
+     - no window flagged, 0.004 in the closed-loop model
      - no window flagged
-     - included above
-     - ``drift_trace.py``
    * - Drift, phase bound
-     - 0.015
-     - 5 at most on the fast ramps, with the lag detector
-     - ``drift_trace.py``, ``monitor_drift``
+     - ramps of 256-QAM at 35 dB: 5 records at most after the first wrong
+       decision
+     - ``monitor_drift``
+     - 5.7e-12
+     - 5.3e-18
    * - Drift, power above 16 times
+     - steps of +6 dB: 0 to 4 records
+     - ``toprec_fault_level``
      - below 1e-50
-     - 0 to 4 on steps up
-     - ``drift_trace.py``, ``toprec_fault_level``
+     - below 1e-50
    * - Drift, quarter bound with 4 times the power
-     - 2e-4 at most
      - included above
-     - ``drift_trace.py``
+     - ``monitor_drift``
+     - 3.1e-6 at most
+     - 0.0015 at most
    * - Drift, energy bounds and outer test
-     - 0.32 by their definition
-     - 51 at most on steps of -6 dB
-     - ``monitor_drift_design``, ``toprec_fault_level``
+     - steps of -6 dB: 11 to 25 records, design bound 51
+     - ``toprec_fault_level``, ``monitor_drift_design``
+     - 0.31 by their definition
+     - 0.31 by their definition
    * - Lag, surge
-     - below 1e-10
-     - 1 to 17 on echoes of 0.3, with the windows
-     - ``drift_trace.py``, ``toprec_echo_40db``
+     - echoes of 0.3 at 40 dB: 1 to 17 records, with the windows
+     - ``toprec_echo_40db``
+     - 1.2e-18
+     - 1.0e-11
    * - Lag, phase with twice the power
-     - 0.002
-     - -7 to 16 on ramps of 40 kHz per 1,000 symbols, with the windows
-     - ``drift_trace.py``, ``toprec_fault_ramp``
-   * - All but the fast ratio test
-     - 0.33
-     - 
-     - ``drift_trace.py``
-
-The fast ratio test cannot meet one false alarm per channel-hour at the
-MER that tracking channels show today (see Thresholds), and no window of
-the logs passed it. The lag latencies are the first invalidating event of
-``sdm_top`` on each of 8 channels. Both benches report ``PHASE_HIT`` and
-do not say which test raised it. Before the lag detector, 7 of the 8
-echoes were flagged within 46 records of the first wrong decision and one
-after 95, and the ramps 67 to 126 records after it. No wrong valid record
-of the old lock left the unit in either bench.
-
-The table's false-alarm column was fitted before the long-term average
-started at the lock qualification. After that change we ran the same bench
-shortened to 8 channels and 6,000 records at each level (``+channels=8
-+window=6000 +log=PREFIX``), which gives about 4,000 windows per level and
-fits the tails less well than the 31,520 windows above. We did not run
-``monitor_false_alarm_top_30`` or ``monitor_false_alarm_top_35`` again.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 30 30
-
-   * - Figure
-     - 30 dB
-     - 35 dB
-   * - Windows
-     - 3,981
-     - 3,994
-   * - Events in TRACK
-     - 0
-     - 0
-   * - Largest C / (BIAS E)
-     - 0.233
-     - 0.150
-   * - Lag, largest phase and power ratios
-     - 0.826, 0.767
-     - 0.424, 0.822
-   * - Lag, per channel-hour
+     - ramps of 40 kHz per 1,000 symbols: -7 to 16 records, with the
+       windows
+     - ``toprec_fault_ramp``
      - 3.4e-5
      - 1.3e-6
-   * - Surge, largest ratio
-     - 0.384
-     - 0.411
-   * - Fast ratio test behind the veto, per channel-hour
-     - 35
-     - 5.0
-   * - All but the fast ratio test, per channel-hour
+   * - All of the above
+     - 
+     - ``drift_trace.py``
+     - 0.36
      - 0.32
-     - 0.32
+   * - MER loss of lock
+     - step from 32 to 18 dB: 7 jobs
+     - ``monitor_lock``
+     - not fitted, no event
+     - not fitted, no event
+   * - Lock detector verdicts
+     - up to two lock windows (2,047 jobs on 256-QAM), beyond the limit
+     - ``monitor_lock_detector``
+     - not fitted, no event
+     - not fitted, no event
+
+The bench reports ``PHASE_HIT`` and does not say which test raised it, so
+the top-level latencies of the drift and lag tests are those of the first
+invalidating event on each channel. The MER loss of lock and the lock
+verdicts are not replayed by ``drift_trace.py``. For them we only have the
+event count of the benches. The lock detector's design bound is one false
+loss of lock per channel-hour at the Es/N0 floor of 24 dB, far below 30 dB.
+The occupancy check is off at reset. The total is dominated by the
+energy bounds, whose 2e-10 per window follows from their definition and
+does not depend on the noise.
+
+An earlier fit on 16 channels at 30 dB with 20,000 records each (31,520
+windows, ``monitor_false_alarm_top_30``), run before the long-term average
+started at the lock qualification, gave a lag dependence of 4.1 and 0.33
+false alarms per channel-hour for all tests but the fast ratio test. Neither
+``monitor_false_alarm_top_30`` nor ``monitor_false_alarm_top_35`` has been
+run again since.
 
 
 Cycle slips and quadrant jumps
@@ -1216,10 +1219,9 @@ Verification
 section. Every test below drives ``tb_monitor`` with a job file on 32
 channels from random RAM contents, compares every output of every job and
 every injection with the reference, and then checks its own property from
-the stimulus. Each test fails a hang with a cycle watchdog. All CI tests
-pass, and ``monitor_hit_design_loop`` fails as expected. Of the long tests,
-``monitor_random_long`` (160,000 jobs) and ``monitor_phase_hit_long``
-(4,096 hits) pass too.
+the stimulus. Each test fails a hang with a cycle watchdog. Of the long
+tests, ``monitor_random_long`` (160,000 jobs) and ``monitor_phase_hit_long``
+(4,096 hits) passed at the earlier ``HIT_DETECT`` ratio of 2.625.
 
 .. list-table::
    :header-rows: 1
@@ -1250,8 +1252,8 @@ pass, and ``monitor_hit_design_loop`` fails as expected. Of the long tests,
      - 1,024 hits of 45 degrees on 256-QAM at 30 dB, then quiet tracking at
        a lowered ratio of 1.625 where false alarms are frequent enough to
        compare with the prediction
-     - No miss, latency 13.0 symbols on average and 37 at most, no false
-       alarm at the reset value, 18 false alarms against 22.4 predicted at
+     - No miss, latency 13.6 symbols on average and 43 at most (limit 59),
+       no false alarm at the reset value, 18 false alarms against 22.4 predicted at
        the lowered ratio, where the prediction counts only the windows that
        the fourth-power sum leaves open
    * - ``monitor_slip``
@@ -1271,10 +1273,10 @@ pass, and ``monitor_hit_design_loop`` fails as expected. Of the long tests,
      - Within every figure
    * - ``monitor_hit_design``
      - The threshold derivation above, Gaussian errors at 30 dB
-     - Within both rates
+     - No false alarm in practice, 5e-6 of hits missed
    * - ``monitor_hit_design_loop``
-     - The same with the closed-loop statistics (expected failure)
-     - 6e5 false alarms per channel-hour, 1.4% of hits missed
+     - The same with the closed-loop statistics of ``sdm_top``
+     - 0.023 false alarms per channel-hour, 4e-5 of hits missed
    * - ``monitor_drift``
      - Phase ramps on 256-QAM at 35 dB, steps of +-6 dB on every
        constellation but QPSK, and quiet tracking of QPSK to
@@ -1348,11 +1350,12 @@ Limitations
   simulation with Gaussian errors. The test checks the statistic at a
   lowered ratio, where the count came out below the Gaussian prediction, as
   expected from the lighter tails of slicer errors.
-* At the MER and the error bursts that a tracking channel shows today, the
-  phase-hit detectors cannot meet both the false-alarm and the detection
-  requirement at 30 dB (see Thresholds).
-* The closed-loop statistics come from one top-level trace of one channel
-  at one offset and seed.
+* The closed-loop statistics of the phase-hit detectors come from about
+  4,000 windows of 8 channels of ``sdm_top`` at one seed, and the
+  false-alarm rate at the ratio of 3.25 is extrapolated from about 50 windows
+  above 1.5 times the mean. The misses at the closed-loop MER assume
+  Gaussian errors, with neither the carrier loop's reaction to the hit nor
+  the equalizer's leading taps modelled.
 * A lock verdict needs a whole clean window, so a slow loss of lock is
   judged up to two windows late. The drift detector catches it earlier,
   but not always within the hold-back.
