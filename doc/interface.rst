@@ -898,7 +898,9 @@ event that invalidates records is below the 64-record hold-back, so no
 record affected by such an event leaves valid. The lock detector's
 verdicts are the exception, because they judge a whole window. They back
 up the fast detectors against a lock that drifts away slowly. Cycle slips and quadrant
-jumps only flag and count.
+jumps only flag and count. The measured latency and the false-alarm rates
+at 30 and 35 dB of every detector of the monitor are tabled in the
+datapath specification (lock and quality monitor, Detector figures).
 
 .. list-table::
    :header-rows: 1
@@ -925,9 +927,10 @@ jumps only flag and count.
      - Counted from the first sample after the stop, which carries the
        discontinuity mark. As overflow.
    * - Phase hit of 45 degrees
-     - 48 symbols
-     - 256-QAM at 30 dB Es/N0 or better, in at least 99.99% of hits.
-       Re-acquire with the equalizer kept.
+     - 59 symbols
+     - 256-QAM at 30 dB Es/N0 or better, in at least 99.99% of hits, which
+       keeps the 4 symbols of the equalizer's leading taps within the
+       hold-back. Re-acquire with the equalizer kept.
    * - Level step (AGC)
      - 48 symbols
      - A step of the input level by 6 dB up or down, at any symbol rate and
