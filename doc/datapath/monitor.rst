@@ -923,8 +923,8 @@ from its first symbol.
      - 30 dB, per channel-hour
      - 35 dB, per channel-hour
    * - Fast detectors, ratio of 3.25 behind the veto
-     - 45 degree hits at 30 dB: 13.6 jobs on average, 43 at most, limit 59
-     - ``monitor_phase_hit`` (1,024 hits)
+     - 45 degree hits at 30 dB: 13.4 jobs on average, 47 at most, limit 59
+     - ``monitor_phase_hit_long`` (4,096 hits)
      - 0.046
      - 0.0017
    * - Fast detectors, 2 outer errors above 1.0 spacing
@@ -1220,8 +1220,9 @@ section. Every test below drives ``tb_monitor`` with a job file on 32
 channels from random RAM contents, compares every output of every job and
 every injection with the reference, and then checks its own property from
 the stimulus. Each test fails a hang with a cycle watchdog. Of the long
-tests, ``monitor_random_long`` (160,000 jobs) and ``monitor_phase_hit_long``
-(4,096 hits) passed at the earlier ``HIT_DETECT`` ratio of 2.625.
+tests, ``monitor_random_long`` (160,000 jobs, random ``HIT_DETECT``
+values) passed when last run, and ``monitor_phase_hit_long`` (4,096 hits at the ratio of
+3.25) passes with no miss, latency 13.4 jobs on average and 47 at most.
 
 .. list-table::
    :header-rows: 1
