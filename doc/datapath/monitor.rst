@@ -923,8 +923,11 @@ from its first symbol.
      - 30 dB, per channel-hour
      - 35 dB, per channel-hour
    * - Fast detectors, ratio of 3.25 behind the veto
-     - 45 degree hits at 30 dB: 13.4 jobs on average, 47 at most, limit 59
-     - ``monitor_phase_hit_long`` (4,096 hits)
+     - 45 degree hits at 30 dB: 13.4 jobs on average, 47 at most, limit
+       59. In ``sdm_top`` 5 to 26 records, seven by ``PHASE_HIT`` and one
+       by ``LOSS_OF_LOCK``
+     - ``monitor_phase_hit_long`` (4,096 hits), ``toprec_hit_long``
+       shortened to ``+channels=8`` (8 hits)
      - 0.046
      - 0.0017
    * - Fast detectors, 2 outer errors above 1.0 spacing
