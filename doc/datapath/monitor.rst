@@ -439,7 +439,7 @@ errors that a tracking channel of ``sdm_top`` really shows.
   --records --settled 32`` on the record logs of ``sdm_top`` with 8
   channels of 256-QAM tracking at 30 dB and 5 Msym/s (the bench of
   ``monitor_false_alarm_top_30`` with ``+channels=8 +window=6000``). Over
-  3,990 windows the MER was 29.48 dB and the window ratio S / (32 A / 4096)
+  3,975 windows the MER was 29.48 dB and the window ratio S / (32 A / 4096)
   had a standard deviation of 0.194, with the largest at 1.957. Its tail
   is taken as exponential, with 1.4% of windows above 1.5 and a mean excess
   of 0.089 above that. The veto lets 29% of the windows above 1.5 through.

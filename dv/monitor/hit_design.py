@@ -19,7 +19,7 @@ OUTER = 15
 # +scenario=false_alarm +channels=8 +window=6000 +esn0=30 +log=PREFIX, then --records --settled 32)
 LOOP_MER_DB = 29.48
 LOOP_TAIL_FROM = 1.5
-LOOP_TAIL_SHARE = 1.4035e-2  # windows whose ratio S / (32 A / 4096) exceeds 1.5
+LOOP_TAIL_SHARE = 1.4088e-2  # windows whose ratio S / (32 A / 4096) exceeds 1.5
 LOOP_TAIL_SCALE = 0.089  # mean excess of those windows above 1.5
 LOOP_VETO_PASS = 0.286  # share of those windows that the fourth-power veto lets through
 HOLD_BACK = 59  # jobs from the first hit symbol, the 64-record hold-back less the FFE lead

@@ -75,7 +75,9 @@ def main():
         else:
             long_avg = min(mer_avg << (LONG_SHIFT - 6), 2 ** 32 - 1)
 
-    settled = np.convolve(track, np.ones(args.settled, dtype=int))[:len(track)] == args.settled
+    # A window that holds the start of a run would join two runs
+    running = states == ST_TRACK
+    settled = np.convolve(running, np.ones(args.settled, dtype=int))[:len(track)] == args.settled
     sums = np.convolve(power, np.ones(WINDOW, dtype=np.int64))[:len(power)]
     ends = np.arange(WINDOW - 1, len(power), STAGGER)
     ends = ends[settled[ends]]
