@@ -35,7 +35,7 @@ once. The step travels in-band to the symbol side, where the recovery
 controller re-acquires (see Level step).
 
 The per-channel state is one word of RAM 0, a 1R1W context RAM behind
-``sdm_ram_1r1w`` (32 words of 211 bits plus parity). It is read 1 cycle
+``sdm_ram_1r1w`` (32 words of 233 bits plus parity). It is read 1 cycle
 after the job enters and written 20 cycles after, so a channel's jobs must
 be at least 20 cycles apart, which is the sample scheduler's spacing. An
 assertion checks that no job reads while a job of its channel is between
@@ -176,13 +176,14 @@ Context word
      - 207:204
      - unsigned
      - 0
-     - Blocks in a row outside the ratio.
+     - Blocks in a row outside the ratio while ``armed`` is set, or near
+       the target while it is clear.
    * - ``armed``
      - 208
      - flag
      - 0
-     - A block inside the ratio has ended since the last reinit, LOS or
-       step.
+     - The detector has armed since the last reinit, LOS or step (see
+       Level step).
    * - ``pending``
      - 209
      - flag
@@ -193,6 +194,11 @@ Context word
      - flag
      - 0
      - The tracking bit is ignored until a job arrives without it.
+   * - ``acc_mid``
+     - 232:211
+     - signed
+     - 0
+     - Block sum of p_n - T_n.
 
 A job marked reinit uses the reset values in place of its read and ignores
 the read parity. A job that is not marked reinit and reads bad parity also
@@ -425,21 +431,25 @@ for 1024-QAM), each job forms
    p_n    = min(trunc(s_ii + s_qq, S - 8), 4095)      UQ4.8 of 2^S
 
 An updating job (neither a repeat job nor marked LOS) adds p_n - h_up to
-``acc_up`` and p_n - h_down to ``acc_down``, each add saturating at 22
-bits. Every job that is not marked LOS adds its ``owed`` to ``quarter``.
-When that add carries past 63 the job ends the block, and its own sample
-is the last one of it. The block is then judged as follows.
+``acc_up``, p_n - h_down to ``acc_down`` and p_n - T_n to ``acc_mid``,
+each add saturating at 22 bits. Every job that is not marked LOS adds its
+``owed`` to ``quarter``. When that add carries past 63 the job ends the
+block, and its own sample is the last one of it. The block is then judged as follows.
 
 * It is outside the ratio when ``acc_up`` > 0 (mean power above
   ``UP`` x T) or ``acc_down`` < 0 (mean power below ``DOWN`` x T), both
   after the job's own add.
-* A block inside the ratio clears ``run``, and it sets ``armed`` when the
-  age as read has reached 2^(f + 2), f being the AGC loop's field of
-  ``AGC_LOOP``.
+* While ``armed`` is clear, ``run`` counts the blocks in a row that are
+  near the target, which is inside the ratio with 3 ``acc_mid`` +
+  ``acc_down`` >= 0 and 3 ``acc_mid`` + ``acc_up`` <= 0, and whose age as
+  read has reached 2^f, f being the AGC loop's field of ``AGC_LOOP``. The
+  fourth such block sets ``armed``. A block inside the ratio whose age as
+  read has reached 2^(f + 2) sets ``armed`` whether or not it is near.
+  Every other block clears ``run``, and so does the block that arms.
+* While ``armed`` is set, a block inside the ratio clears ``run``.
 * A block outside the ratio with ``armed`` set counts ``run`` up by one.
-  When the new count reaches ``COUNT`` the job detects a step. A block
-  outside the ratio with ``armed`` clear changes nothing.
-* Both sums start again from zero for the next block.
+  When the new count reaches ``COUNT`` the job detects a step.
+* The three sums start again from zero for the next block.
 
 A job that detects a step stores age' = 0, ``pending`` and ``hold`` set,
 and ``armed`` and ``run`` cleared. The channel's next job, which reads
@@ -448,20 +458,74 @@ reads an age of 0 and ``hold`` set, it already runs at the programmed
 (acquisition) shifts. ``hold`` is cleared by the first job without the
 tracking bit, which is the landing of the track off that the recovery
 controller sends when it leaves TRACK. Until then the loops ignore the
-tracking bit. A job marked LOS clears ``quarter``, both sums, ``run``,
+tracking bit. A job marked LOS clears ``quarter``, the three sums, ``run``,
 ``armed`` and ``pending`` (LOS outranks the step on the symbol side), and
 it keeps ``hold`` under the same rule. ``COUNT`` = 0 turns the detector off.
 
 ``armed`` keeps a channel whose AGC is still converging, after a reinit,
-after LOS or after a step, from being flagged again. A channel whose power
-approaches the target slowly can spend many blocks near a threshold, where
-the block noise of 1024-QAM makes two blocks in a row outside the ratio
-likely, so arming waits for the age as well. By an age of 2^(f + 2) the
-AGC has had about 5 time constants at its geared shifts, which leaves a
-6 dB error at about 0.03 dB. With the reset value of ``AGC_LOOP`` that is
-16,384 samples (1.2 ms), so a second step within 1.2 ms of the first is
-left to the monitor's drift detector. A channel that never reaches the
-ratio (an input far outside the AGC's range) is never flagged.
+after LOS or after a step, from being flagged again. The near condition
+places the block's mean power within a quarter of the way from the target
+to either threshold, from (3 T_n + h_down) / 4 to (3 T_n + h_up) / 4, which
+is 0.85 T to 1.25 T (-0.71 to +0.97 dB) with the reset ratio. A channel
+that approaches the target slowly therefore cannot arm near a threshold,
+where the block noise of 1024-QAM makes two blocks in a row outside the
+ratio likely. One block is not enough, because a 1024-QAM block can read
+near the target while the AGC is still 2 dB off, so four in a row are
+needed (64 symbols). The age of 2^f, about two time constants of the AGC
+at its programmed shift, keeps the first blocks after a reinit from arming
+while the gain still moves fast. By an age of 2^(f + 2) the AGC has had
+about 5 time constants at its geared shifts, so any block inside the ratio
+arms, as a bound for a channel whose AGC is slow to come near.
+
+With the reset value of ``AGC_LOOP`` the two ages are 4,096 and 16,384
+samples (0.29 and 1.17 ms). In ``dv/agc/arming.py`` the model started 150
+channels of QPSK, 256-QAM and 1024-QAM at 30 dB, at input levels drawn
+from -30 to -6 dBFS and at 1 to 7 Msym/s, with no step. None raised a
+step, and the detector armed as below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 16 24 20 20
+
+   * - Symbol rate (Msym/s)
+     - Channels
+     - Armed before 16,384 samples
+     - Median (samples)
+     - Latest (samples)
+   * - 1
+     - 30
+     - 27
+     - 5,824
+     - 16,576
+   * - 2
+     - 30
+     - 26
+     - 5,040
+     - 16,464
+   * - 3.5
+     - 30
+     - 29
+     - 4,480
+     - 16,448
+   * - 4.67
+     - 30
+     - 28
+     - 4,560
+     - 16,416
+   * - 7
+     - 30
+     - 28
+     - 4,512
+     - 16,416
+
+The channels that arm late are those far below the level that the reset
+gain maps to the target, where the geared AGC approaches slowly. At 4.67
+Msym/s a step early in acquisition is therefore flagged from 1,520
+symbols after the reinit at the median level, and from 5,472 symbols at
+the latest.
+
+A channel that never comes inside the ratio (an input far outside the
+AGC's range) is never flagged.
 
 The reset value of ``LEVEL_STEP`` is 0x00026680: ``UP`` 2.0 (+3.0 dB),
 ``DOWN`` 0.398 (-4.0 dB) and ``COUNT`` 2. A step of 6 dB up or down is
@@ -508,11 +572,13 @@ Level-step test
 ``agc_step`` runs RRC-shaped QPSK, 256-QAM and 1024-QAM channels at 30 dB
 Es/N0 with ``owed`` taken from the symbol rate at 1, 3.5 and 7 Msym/s,
 through the RTL and the bit-accurate model (``dv/agc/agc_model.py``),
-which must agree on every output. Each channel starts 6 dB below its final
-level, settles for 20,000 samples, runs 20,000 symbols without a step and
-then takes steps of +6, -6, -6 and +6 dB, 24,000 samples apart and each at
-a random place in its block. ``AGC_TRACK`` gives every loop a TRACK shift,
-and half of the steps arrive with the tracking bit set, which stays set
+which must agree on every output. Each channel starts 6 dB above its final
+level and steps down by 6 dB about 12,000 samples after its reinit, which is
+early in acquisition. It then settles until 20,000 samples, runs 20,000
+symbols without a step and takes steps of +6, -6, -6 and +6 dB, 24,000
+samples apart. Every step falls at a random place in its block.
+``AGC_TRACK`` gives every loop a TRACK shift, and half of the later steps
+arrive with the tracking bit set, which stays set
 until 8 symbols after the latency bound, as a track off would land. A
 tenth channel at full scale owes no interpolants, so its block sums
 saturate. The pass limits are:
@@ -522,8 +588,11 @@ saturate. The pass limits are:
 * The flagged job reads an age of 0 and ``hold`` set, and no job of a
   channel with the tracking bit set takes the TRACK shifts between the
   flag and the end of that bit.
-* No job is flagged before the first step, and none between a step's flag
+* No job is flagged before the early step, and none between a step's flag
   and the next step.
+
+The early step falls before an age of 2^(f + 2), so its flag needs the
+near blocks to have armed the detector.
 
 ``agc_random`` draws ``LEVEL_STEP`` from the reset value, tight ratios
 that trip on its random levels, one block, the largest count and 0, and
@@ -589,12 +658,13 @@ saturation but no adder.
    * - 14
      - Power error. p_n.
    * - 15
-     - Normalization of the three errors. p_n - h_up and p_n - h_down.
+     - Normalization of the three errors. p_n - h_up, p_n - h_down and
+       p_n - T_n.
    * - 16
      - g24 times the four parts of e_agc. Phase and gain steps shifted.
        Block sums updated.
    * - 17
-     - g24 * e_agc. p and c updated. Block verdict.
+     - g24 * e_agc. p and c updated. Block verdict and the near condition.
    * - 18
      - AGC step shifted. Detector fields of the context word, and age' = 0
        on a detected step.

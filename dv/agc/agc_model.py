@@ -6,8 +6,8 @@ LATENCY = 11
 WRITE_DELAY = 20
 
 RESET_STATE = {"dc_i": 0, "dc_q": 0, "p": 0, "c": 1 << 27, "g": 1 << 23, "age": 0,
-               "quarter": 0, "acc_up": 0, "acc_down": 0, "run": 0, "armed": 0, "pending": 0,
-               "hold": 0}
+               "quarter": 0, "acc_up": 0, "acc_down": 0, "acc_mid": 0, "run": 0, "armed": 0,
+               "pending": 0, "hold": 0}
 AGE_MAX = (1 << 20) - 1
 
 # Level-step detector
@@ -17,7 +17,9 @@ BLOCK_QUARTERS = 64  # T/4 interpolants in a block of 16 symbols
 ACC_W = 22
 RUN_MAX = 15
 POWER_MAX = 4095
-ARM_GEAR = 2  # the detector arms once the age reaches 2^(k_agc + 2)
+NEAR_WEIGHT = 3  # arming band, a quarter of the way from the target to each threshold
+ARM_BLOCKS = 4  # blocks in a row near the target that arm the detector
+ARM_GEAR = 2  # any block inside the ratio arms it from an age of 2^(k_agc + 2)
 
 
 def trunc(x, s):
@@ -75,35 +77,51 @@ def loop_shifts(agc_loop, age=0, agc_track=None):
     return shifts
 
 
-def level_step(state, power, modulation, repeat, los, tracked, owed, level, settled):
+def level_step(state, power, modulation, repeat, los, tracked, owed, level, arm_ages):
     """Detector fields after the job, and whether the job detects a step."""
     hold = int(state["hold"] and tracked)
     if los:
         HITS["step_los"] = HITS.get("step_los", 0) + 1
-        return dict(quarter=0, acc_up=0, acc_down=0, run=0, armed=0, pending=0, hold=hold), False
+        return dict(quarter=0, acc_up=0, acc_down=0, acc_mid=0, run=0, armed=0, pending=0,
+                    hold=hold), False
     up, down, count = level & 255, (level >> 8) & 255, (level >> 16) & 15
     h_up = (TARGET_NORM[modulation] * up) >> 6
     h_down = (TARGET_NORM[modulation] * down) >> 8
     p_n = limit("p_n", power >> (NORM_SHIFT[modulation] + 4), 0, POWER_MAX)
-    acc_up, acc_down = state["acc_up"], state["acc_down"]
+    acc_up, acc_down, acc_mid = state["acc_up"], state["acc_down"], state["acc_mid"]
     if not repeat:
         acc_up = sat_named("acc", acc_up + p_n - h_up, ACC_W)
         acc_down = sat_named("acc", acc_down + p_n - h_down, ACC_W)
+        acc_mid = sat_named("acc", acc_mid + p_n - TARGET_NORM[modulation], ACC_W)
     quarter = state["quarter"] + owed
     fields = dict(quarter=quarter % BLOCK_QUARTERS, acc_up=acc_up, acc_down=acc_down,
-                  run=state["run"], armed=state["armed"], pending=0, hold=hold)
+                  acc_mid=acc_mid, run=state["run"], armed=state["armed"], pending=0, hold=hold)
     if quarter < BLOCK_QUARTERS:
         return fields, False
     outside = acc_up > 0 or acc_down < 0
+    near = NEAR_WEIGHT * acc_mid + acc_down >= 0 and NEAR_WEIGHT * acc_mid + acc_up <= 0
     run_inc = min(state["run"] + 1, RUN_MAX)
     detect = bool(state["armed"] and outside and count != 0 and run_inc >= count)
-    fields.update(acc_up=0, acc_down=0)
+    fields.update(acc_up=0, acc_down=0, acc_mid=0)
     if detect:
         HITS["step_detect"] = HITS.get("step_detect", 0) + 1
         fields.update(armed=0, run=0, pending=1, hold=1)
+    elif not state["armed"]:
+        near_age, late_age = arm_ages
+        if not outside and late_age:
+            HITS["step_arm"] = HITS.get("step_arm", 0) + 1
+            fields.update(armed=1, run=0)
+        elif not outside and near and near_age:
+            if run_inc >= ARM_BLOCKS:
+                HITS["step_arm"] = HITS.get("step_arm", 0) + 1
+                fields.update(armed=1, run=0)
+            else:
+                fields.update(run=run_inc)
+        else:
+            fields.update(run=0)
     elif not outside:
-        fields.update(armed=int(state["armed"] or settled), run=0)
-    elif state["armed"]:
+        fields.update(run=0)
+    else:
         HITS["step_run"] = HITS.get("step_run", 0) + 1
         fields.update(run=run_inc)
     return fields, detect
@@ -142,9 +160,10 @@ def step(state, x_i, x_q, modulation, agc_loop, repeat, los, agc_track=None, owe
     e_gain = sat_named("e_gain", trunc(s_ii - s_qq, shift), 16)
     e_phase = sat_named("e_phase", trunc(y_i * y_q, shift), 16)
 
-    settled = age.bit_length() > ((agc_loop >> 12) & 15) + ARM_GEAR
+    field = (agc_loop >> 12) & 15
+    arm_ages = (age.bit_length() > field, age.bit_length() > field + ARM_GEAR)
     fields, detect = level_step(state, s_ii + s_qq, modulation, repeat, los, tracked, owed, level,
-                                settled)
+                                arm_ages)
     if repeat:
         return y_i, y_q, dict(state, **fields, age=0 if detect else state["age"])
     if los:

@@ -13,7 +13,8 @@ from agc_stream import Stream, compare
 
 SPACING = 20
 LIMITS = ["u_q", "y", "e_agc", "e_gain", "e_phase", "p", "p_step", "c", "c_step", "g",
-          "g_step", "gear", "track", "track_limit", "p_n", "step_detect", "step_run", "step_los"]
+          "g_step", "gear", "track", "track_limit", "p_n", "step_arm", "step_detect", "step_run",
+          "step_los"]
 
 # Every eighth channel owes no interpolants, as with NCO_INC at 0, so its block sums saturate
 STALLED_NCO = ~(3 << 3)
@@ -249,7 +250,9 @@ def test_converge(seed, samples):
 STEP_RATES = {1.0: 14, 3.5: 4, 7.0: 2}  # Msym/s and input samples per symbol
 STEP_MODULATIONS = [0, 5, 7]
 STEP_AGC_TRACK = 0x94A52  # TRACK shifts 18, 18, 18 and 20, so a held tracking bit shows
-STEP_SETTLE = 20000  # samples before the quiet span, past the age at which the detector arms
+STEP_EARLY = 12000  # samples before the first step, which falls early in acquisition
+STEP_EARLY_DB = -6
+STEP_SETTLE = 20000  # samples before the quiet span
 STEP_QUIET = 20000  # symbols that must pass without a flag
 STEP_GAP = 24000  # samples between steps
 STEP_DB = [6, -6, -6, 6]
@@ -260,16 +263,18 @@ TRACK_OFF_LAG = 8  # symbols from the flag to the track off landing
 
 
 def step_channel(rng_np, modulation, sps, count):
-    """A 30 dB RRC-shaped signal at STEP_LEVEL_RMS, 6 dB low for the first fifth of the settle
-    span, with the steps of STEP_DB. Returns the samples, the owed counts and the step samples."""
+    """A 30 dB RRC-shaped signal that steps by STEP_EARLY_DB to STEP_LEVEL_RMS about STEP_EARLY
+    samples after its start and by STEP_DB after the quiet span. Returns the samples, the owed
+    counts and the step samples, the early step first."""
     clean = impaired_signal(rng_np, modulation, count + 64 * sps, sps)[0][:count]
     clean /= math.sqrt(np.mean(np.abs(clean) ** 2))
     noise_power = sps * 10 ** (-STEP_ES_N0_DB / 10)
     noise = (rng_np.standard_normal(count) + 1j * rng_np.standard_normal(count)) \
         * math.sqrt(noise_power / 2)
     gain = np.full(count, STEP_LEVEL_RMS)
-    gain[:STEP_SETTLE // 5] /= 2
-    steps = []
+    early = STEP_EARLY + int(rng_np.integers(16 * sps))
+    gain[:early] /= 10 ** (STEP_EARLY_DB / 20)
+    steps = [early]
     level = STEP_LEVEL_RMS
     for index, step_db in enumerate(STEP_DB):
         # anywhere in a block of 16 symbols
@@ -295,11 +300,12 @@ def test_step(seed):
     for c in channels:
         c["x_i"], c["x_q"], c["owed"], c["steps"] = step_channel(rng_np, c["modulation"], c["sps"],
                                                                  length[c["ch"]])
-    # Odd steps of odd channels arrive with the tracking bit set. It stays set until the
-    # track off lands after the flag, and is set again half way to the next step.
+    # Odd steps of odd channels after the quiet span arrive with the tracking bit set. It
+    # stays set until the track off lands after the flag, and is set again half way to the
+    # next step. The early step falls in acquisition.
     for c in channels:
         track = np.zeros(length[c["ch"]], dtype=int)
-        for index, start in enumerate(c["steps"]):
+        for index, start in enumerate(c["steps"][1:]):
             if (index + c["ch"]) % 2:
                 track[start - STEP_GAP // 2:start + (STEP_LATENCY + TRACK_OFF_LAG)
                       * c["sps"]] = 1
@@ -356,8 +362,10 @@ def test_step(seed):
                 bad.append(f"step {number} at {start}: flags {mine[:4]}")
                 continue
             latency = (mine[0] - start) / sps
-            key = (c["rate"], "up" if STEP_DB[number] > 0 else "down",
-                   "tracking" if c["track"][start] else "acquisition")
+            step_db = STEP_DB[number - 1] if number else STEP_EARLY_DB
+            phase = "tracking" if c["track"][start] else "acquisition"
+            key = (c["rate"], "up" if step_db > 0 else "down",
+                   phase if number else "early " + phase)
             summary[key] = max(summary.get(key, 0.0), latency)
             if mine[0] > start + STEP_LATENCY * sps + 1:
                 bad.append(f"step {number}: latency {latency:.1f} symbols")

@@ -14,6 +14,9 @@ ACC_W = 22  # level-step block sums
 POWER_MAX = 4095  # p_n, UQ4.8 of 2^S
 BLOCK_QUARTERS = 64  # T/4 interpolants in a block of 16 symbols
 RUN_MASK = 0xF
+NEAR_WEIGHT = 3  # arming band, a quarter of the way from the target to each threshold
+ARM_BLOCKS = 4  # blocks in a row near the target that arm the detector
+ARM_GEAR = 2  # any block inside the ratio arms it from an age of 2^(f + 2)
 
 
 @functools.lru_cache(maxsize=None)
@@ -50,6 +53,7 @@ class Agc:
         self.quarter = 0
         self.acc_up = 0
         self.acc_down = 0
+        self.acc_mid = 0
         self.run = 0
         self.armed = False
         self.pending = False
@@ -84,7 +88,7 @@ class Agc:
         y_q = sat(rnd(v_q * g24, 17), 16)
         if los:
             self.age = 0
-            self.quarter = self.acc_up = self.acc_down = self.run = 0
+            self.quarter = self.acc_up = self.acc_down = self.acc_mid = self.run = 0
             self.armed = False
             return y_i, y_q
 
@@ -127,6 +131,7 @@ class Agc:
             p_n = min(trunc(power_sum, shift - 8), POWER_MAX)
             self.acc_up = sat(self.acc_up + p_n - trunc(target_n * up, 6), ACC_W)
             self.acc_down = sat(self.acc_down + p_n - trunc(target_n * down, 8), ACC_W)
+            self.acc_mid = sat(self.acc_mid + p_n - target_n, ACC_W)
         quarter = self.quarter + owed
         self.quarter = quarter % BLOCK_QUARTERS
         if quarter < BLOCK_QUARTERS:
@@ -134,13 +139,26 @@ class Agc:
 
         # Verdict of the block this job ends
         outside = self.acc_up > 0 or self.acc_down < 0
-        self.acc_up = self.acc_down = 0
-        if not outside:
-            # Arming waits for the AGC to have settled, about 5 time constants
-            if age >= 1 << (((agc_loop >> 12) & 0xF) + 2):
+        near = (NEAR_WEIGHT * self.acc_mid + self.acc_down >= 0
+                and NEAR_WEIGHT * self.acc_mid + self.acc_up <= 0)
+        self.acc_up = self.acc_down = self.acc_mid = 0
+        if not self.armed:
+            # Arming waits for about five time constants of the AGC at its geared shifts, or
+            # for about two and blocks near the target in a row, which run counts until then
+            field = (agc_loop >> 12) & 0xF
+            if not outside and age >= 1 << (field + ARM_GEAR):
                 self.armed = True
+                self.run = 0
+            elif not outside and near and age >= 1 << field:
+                self.run += 1
+                if self.run >= ARM_BLOCKS:
+                    self.armed = True
+                    self.run = 0
+            else:
+                self.run = 0
+        elif not outside:
             self.run = 0
-        elif self.armed:
+        else:
             self.run = (self.run + 1) & RUN_MASK
             if count and self.run >= count:
                 self.age = 0

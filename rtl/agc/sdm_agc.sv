@@ -78,7 +78,8 @@ module sdm_agc
         track_on: 1'b0,
         step_flag: 1'b0,
         block_end: 1'b0,
-        settled: 1'b0,
+        arm_near: 1'b0,
+        arm_late: 1'b0,
         run_inc: '0
     };
     for (int stage = 3; stage <= WRITE_STAGE; stage++) begin
@@ -96,7 +97,8 @@ module sdm_agc
     carry_r[DATA_STAGE+1].step_flag <= state3.step.pending;
     carry_r[DATA_STAGE+1].block_end <= quarter_sum3[AGC_QUARTER_W]
         && !carry_r[DATA_STAGE].job.word.los;
-    carry_r[DATA_STAGE+1].settled <= age_bits3
+    carry_r[DATA_STAGE+1].arm_near <= age_bits3 > AGC_SHIFT_W'(loop3.agc);
+    carry_r[DATA_STAGE+1].arm_late <= age_bits3
         > AGC_SHIFT_W'(loop3.agc) + AGC_SHIFT_W'(AGC_ARM_GEAR);
     carry_r[DATA_STAGE+1].run_inc <= (state3.step.run == '1) ? state3.step.run
         : state3.step.run + 1'b1;
@@ -574,9 +576,14 @@ module sdm_agc
   logic [AGC_POWER_W-1:0] power_norm15_r;
   logic signed [AGC_LEVEL_W-1:0] level_up16_r;
   logic signed [AGC_LEVEL_W-1:0] level_down16_r;
+  logic signed [AGC_LEVEL_W-1:0] level_mid16_r;
   logic signed [AGC_ACC_W-1:0] acc_up17_r;
   logic signed [AGC_ACC_W-1:0] acc_down17_r;
+  logic signed [AGC_ACC_W-1:0] acc_mid17_r;
+  logic signed [AGC_ACC_W+2:0] near_low17;
+  logic signed [AGC_ACC_W+2:0] near_high17;
   logic outside17;
+  logic near17;
   logic detect17;
   agc_step_t step17;
 
@@ -589,9 +596,11 @@ module sdm_agc
     if (carry_r[15].update) begin
       level_up16_r   <= $signed({1'b0, power_norm15_r}) - $signed({2'b0, carry_r[15].h_up});
       level_down16_r <= $signed({1'b0, power_norm15_r}) - $signed({2'b0, carry_r[15].h_down});
+      level_mid16_r  <= $signed({1'b0, power_norm15_r}) - $signed({4'b0, carry_r[15].target_norm});
     end else begin
       level_up16_r   <= '0;
       level_down16_r <= '0;
+      level_mid16_r  <= '0;
     end
 
     acc_up17_r <= acc_sat(
@@ -600,10 +609,18 @@ module sdm_agc
     acc_down17_r <= acc_sat(
         (AGC_ACC_W + 1)'(state_r[16].step.acc_down) + (AGC_ACC_W + 1)'(level_down16_r)
     );
+    acc_mid17_r <= acc_sat(
+        (AGC_ACC_W + 1)'(state_r[16].step.acc_mid) + (AGC_ACC_W + 1)'(level_mid16_r)
+    );
   end
 
-  // Block verdict
+  // Block verdict, and the arming band a quarter of the way from the target to each threshold
   always_comb begin
+    near_low17 = ((AGC_ACC_W + 3)'(acc_mid17_r) <<< 1) + (AGC_ACC_W + 3)'(acc_mid17_r)
+        + (AGC_ACC_W + 3)'(acc_down17_r);
+    near_high17 = ((AGC_ACC_W + 3)'(acc_mid17_r) <<< 1) + (AGC_ACC_W + 3)'(acc_mid17_r)
+        + (AGC_ACC_W + 3)'(acc_up17_r);
+    near17 = near_low17 >= 0 && near_high17 <= 0;
     outside17 = acc_up17_r > 0 || acc_down17_r < 0;
     detect17 = carry_r[17].block_end && state_r[17].step.armed && outside17
         && carry_r[17].level.count != '0 && carry_r[17].run_inc >= carry_r[17].level.count;
@@ -611,6 +628,7 @@ module sdm_agc
     step17 = state_r[17].step;
     step17.acc_up = acc_up17_r;
     step17.acc_down = acc_down17_r;
+    step17.acc_mid = acc_mid17_r;
     if (carry_r[17].job.word.los) begin
       step17 = '0;
       step17.quarter = state_r[17].step.quarter;
@@ -618,15 +636,30 @@ module sdm_agc
     end else if (carry_r[17].block_end) begin
       step17.acc_up   = '0;
       step17.acc_down = '0;
+      step17.acc_mid  = '0;
       if (detect17) begin
         step17.armed   = 1'b0;
         step17.run     = '0;
         step17.pending = 1'b1;
         step17.hold    = 1'b1;
+      end else if (!state_r[17].step.armed) begin
+        // Until the detector arms, run counts the blocks near the target in a row
+        if (!outside17 && carry_r[17].arm_late) begin
+          step17.armed = 1'b1;
+          step17.run   = '0;
+        end else if (!outside17 && near17 && carry_r[17].arm_near) begin
+          if (carry_r[17].run_inc >= AGC_RUN_W'(AGC_ARM_BLOCKS)) begin
+            step17.armed = 1'b1;
+            step17.run   = '0;
+          end else begin
+            step17.run = carry_r[17].run_inc;
+          end
+        end else begin
+          step17.run = '0;
+        end
       end else if (!outside17) begin
-        step17.armed = state_r[17].step.armed || carry_r[17].settled;
-        step17.run   = '0;
-      end else if (state_r[17].step.armed) begin
+        step17.run = '0;
+      end else begin
         step17.run = carry_r[17].run_inc;
       end
     end

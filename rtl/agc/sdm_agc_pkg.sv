@@ -20,7 +20,8 @@ package sdm_agc_pkg;
   localparam int AGC_LEVEL_W = 13;  // p_n - h, signed
   localparam int AGC_UP_FRAC = 6;  // UP is UQ2.6
   localparam int AGC_DOWN_FRAC = 8;  // DOWN is UQ0.8
-  localparam int AGC_ARM_GEAR = 2;  // the detector arms once the age reaches 2^(k_agc + 2)
+  localparam int AGC_ARM_BLOCKS = 4;  // blocks in a row near the target that arm the detector
+  localparam int AGC_ARM_GEAR = 2;  // any block inside the ratio arms from an age of 2^(k_agc + 2)
 
   // SIGNAL PATH WIDTHS
   localparam int AGC_D_W = 17;  // DC removed, sixteenths of an input LSB
@@ -49,6 +50,7 @@ package sdm_agc_pkg;
 
   // LEVEL-STEP FIELDS OF THE CONTEXT WORD
   typedef struct packed {
+    logic signed [AGC_ACC_W-1:0] acc_mid;
     logic hold;  // tracking bit ignored until a job arrives without it
     logic pending;  // a step was detected on the previous job
     logic armed;  // a block inside the ratio has ended
@@ -56,7 +58,7 @@ package sdm_agc_pkg;
     logic signed [AGC_ACC_W-1:0] acc_down;
     logic signed [AGC_ACC_W-1:0] acc_up;
     logic [AGC_QUARTER_W-1:0] quarter;
-  } agc_step_t;  // 57 bits
+  } agc_step_t;  // 79 bits
 
   // CONTEXT WORD, RAM 0
   typedef struct packed {
@@ -67,7 +69,7 @@ package sdm_agc_pkg;
     logic signed [AGC_PHASE_W-1:0] iq_phase;
     logic [AGC_IQ_GAIN_W-1:0] iq_gain;
     logic [AGC_GAIN_W-1:0] gain;
-  } agc_ctx_t;  // 211 bits
+  } agc_ctx_t;  // 233 bits
 
   localparam int AGC_CTX_W = $bits(agc_ctx_t);
 
@@ -209,7 +211,8 @@ package sdm_agc_pkg;
     logic track_on;  // valid from cycle 4, the tracking bit as the shifts take it
     logic step_flag;  // this job carries the step
     logic block_end;  // the job ends a block
-    logic settled;  // the age allows the detector to arm
+    logic arm_near;  // the age allows blocks near the target to arm the detector
+    logic arm_late;  // the age allows any block inside the ratio to arm it
     logic [AGC_RUN_W-1:0] run_inc;
   } agc_carry_t;
 
