@@ -405,6 +405,126 @@ geared speed (a time constant of about 1.7 ms for the AGC at shift 16).
 The level-step detector below catches a step of 6 dB and sets the age back
 to zero, so the loops follow it at their programmed speed.
 
+Tracking error
+~~~~~~~~~~~~~~
+
+In TRACK the DC and I/Q loops still add the error of their own blind
+estimates to the symbols. We split the AGC term of the tracking budget by
+loop with ``dv/budget/track_gears.py``, holding one loop at its ideal value
+from symbol 6,500 and taking the drop of the slicer error power over the
+next 20,000 symbols. The runs used ``--shifts gear --sources
+agc,agc_dc,agc_iq,agc_gain --start-taps rrc --track 6000 --freeze 6500
+--measure 20000``, so every register is at its reset value (``AGC_TRACK``
+0, each loop on its age gear) and the FFE starts from its RRC taps. The
+cases carry no DC or I/Q imbalance, so every figure below is estimate
+noise. Figures are in dB below the signal.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 11 11 11 11 18
+
+   * - Case
+     - Seed
+     - DC
+     - I/Q
+     - Gain
+     - All
+     - Allocation
+   * - 256-QAM, 35 dB, 5 Msym/s
+     - 1
+     - -49.3
+     - -48.1
+     - -65.4
+     - -45.6
+     - -50
+   * - 256-QAM, 35 dB, 5 Msym/s
+     - 2
+     - -52.8
+     - -46.8
+     - -59.5
+     - -45.7
+     - -50
+   * - 256-QAM, 35 dB, 5 Msym/s
+     - 3
+     - -45.3
+     - -44.7
+     - -67.2
+     - -42.0
+     - -50
+   * - 256-QAM, 35 dB, 6.952 Msym/s
+     - 3
+     - -45.4
+     - -45.3
+     - below -60
+     - -42.3
+     - -50
+   * - 1024-QAM, 38 dB, 5 Msym/s
+     - 3
+     - -44.3
+     - -44.1
+     - -61.5
+     - -41.2
+     - -53
+
+The DC and I/Q loops share the term about equally, and the gain loop is
+negligible because the equalizer's DD update follows a common gain. The
+DC estimate of a zero-mean signal averaged over N symbols has an error
+power of about 1/N of the signal, and the I/Q correlations behave the
+same way, so the blind loops reach -50 dB only after about 100,000
+symbols whatever their shifts. Only an estimate that knows the symbols can
+do better, and the AGC has no decisions.
+
+We therefore propose to hold the DC and I/Q loops in TRACK and to let two
+decision-aided terms on the FFE output take what they leave, so that the
+equalizer sends y + w conj(y) + b to the rotator in place of its FFE
+output y. The bias b removes a DC, and w conj(y) removes the image of a
+frequency-flat I/Q imbalance, which reaches the FFE output as the
+conjugate of the filtered signal when the FFE is close to real or
+imaginary, as the phase anchor keeps it. In DD mode both adapt from the
+error rotated back into the FFE frame (e_ffe):
+
+::
+
+   b' = b - 2^-kb e_ffe
+   w' = w - 2^-kw e_ffe y / T
+
+The AGC part needs no new logic. ``AGC_TRACK`` fields of 22 on the DC,
+gain and phase loops hold them (a time constant of 2^22 samples, 0.3 s),
+and the reset value would become 0x00161616 once the equalizer carries the
+two terms. ``dv/budget/agc_decision.py`` measures this design with the
+two terms in floating point on top of the bit-accurate model (kb = kw =
+10), seed 3, over the same window as above.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 28 28
+
+   * - Design
+     - 256-QAM, 35 dB, 5 Msym/s
+     - 1024-QAM, 38 dB, 5 Msym/s
+   * - Age gear (reset values)
+     - -42.0 (MER 33.72)
+     - -41.2 (MER 35.57)
+   * - DC and I/Q held in TRACK
+     - -39.5 (MER 33.24)
+     - -40.0 (MER 35.22)
+   * - DC and I/Q held, decision-aided terms
+     - -57.7 (MER 34.40)
+     - -55.0 (MER 36.89)
+   * - Age gear, decision-aided terms
+     - -54.8 (MER 34.39)
+     - -54.3 (MER 36.88)
+   * - AGC held at its ideal values
+     - (MER 34.43)
+     - (MER 36.96)
+
+Holding the loops alone freezes the error they had at TRACK entry, which
+is worse than the gear. With the two terms the AGC share is 7.7 dB inside
+its allocation on 256-QAM and 2.0 dB inside on 1024-QAM, and the MER is
+within 0.07 dB of an ideal AGC. The terms are not built, because they
+belong to the equalizer, and their widths, pipeline and reset rules are
+open there.
+
 Level step
 ~~~~~~~~~~
 
