@@ -814,6 +814,17 @@ module sdm_agc
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       valid_r[4] && carry_r[4].step_flag |-> !carry_r[4].track_on);
 
+  // The detector arms only inside the ratio, on the fourth near block or from the later age
+  a_arm_rule :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      valid_r[17] && !state_r[17].step.armed && step17.armed |-> carry_r[17].block_end
+      && !outside17 && (carry_r[17].arm_late || (carry_r[17].arm_near && near17
+      && carry_r[17].run_inc >= AGC_RUN_W'(AGC_ARM_BLOCKS))));
+
+  a_near_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      valid_r[17] && !step17.armed |-> step17.run < AGC_RUN_W'(AGC_ARM_BLOCKS));
+
   a_level_step_off :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       valid_r[17] && carry_r[17].level.count == '0 |-> !detect17);
