@@ -468,6 +468,10 @@ noise. Figures are in dB below the signal.
 
 The DC and I/Q loops share the term about equally, and the gain loop is
 negligible because the equalizer's DD update follows a common gain. The
+DC, I/Q and total figures agree within 0.3 dB with the split in the
+budget notes (AGC in TRACK with the start taps), which ran seeds 3 and 1.
+The gain loop's figure differs by up to 8 dB between the two, because a
+share far below the total is the small difference of two error powers. The
 DC estimate of a zero-mean signal averaged over N symbols has an error
 power of about 1/N of the signal, and the I/Q correlations behave the
 same way, so the blind loops reach -50 dB only after about 100,000
