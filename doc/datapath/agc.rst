@@ -525,7 +525,10 @@ two terms in floating point on top of the bit-accurate model (kb = kw =
 Holding the loops alone freezes the error they had at TRACK entry, which
 is worse than the gear. With the two terms the AGC share is 7.7 dB inside
 its allocation on 256-QAM and 2.0 dB inside on 1024-QAM, and the MER is
-within 0.07 dB of an ideal AGC. The terms are not built, because they
+within 0.07 dB of an ideal AGC. At 1 Msym/s (256-QAM, 35 dB, seed 3,
+``--designs gear,hold+da``), where the gear leaves the largest share of
+any rate (-38.1 dB, MER 32.95 dB), the held loops with the two terms give
+-50.8 dB and 34.42 dB, against 34.52 dB with an ideal AGC. The terms are not built, because they
 belong to the equalizer, and their widths, pipeline and reset rules are
 open there.
 
