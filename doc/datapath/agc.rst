@@ -496,41 +496,57 @@ The AGC part needs no new logic. ``AGC_TRACK`` fields of 22 on the DC,
 gain and phase loops hold them (a time constant of 2^22 samples, 0.3 s),
 and the reset value would become 0x00161616 once the equalizer carries the
 two terms. ``dv/budget/agc_decision.py`` measures this design with the
-two terms in floating point on top of the bit-accurate model (kb = kw =
-10), seed 3, over the same window as above.
+two terms in floating point on top of the bit-accurate model, over the
+same window as above, with ``--designs hold+da --bias-shift 8
+--image-shift 8`` and the case and seeds of each row.
 
 .. list-table::
    :header-rows: 1
-   :widths: 44 28 28
+   :widths: 34 10 18 18 20
 
-   * - Design
-     - 256-QAM, 35 dB, 5 Msym/s
-     - 1024-QAM, 38 dB, 5 Msym/s
-   * - Age gear (reset values)
-     - -42.0 (MER 33.72)
-     - -41.2 (MER 35.57)
-   * - DC and I/Q held in TRACK
-     - -39.5 (MER 33.24)
-     - -40.0 (MER 35.22)
-   * - DC and I/Q held, decision-aided terms
-     - -57.7 (MER 34.40)
-     - -55.0 (MER 36.89)
-   * - Age gear, decision-aided terms
-     - -54.8 (MER 34.39)
-     - -54.3 (MER 36.88)
-   * - AGC held at its ideal values
-     - (MER 34.43)
-     - (MER 36.96)
+   * - Case
+     - Seed
+     - Age gear
+     - Held, kb = kw = 8
+     - MER, ideal AGC
+   * - 256-QAM, 35 dB, 5 Msym/s
+     - 1
+     - -45.6 (34.17)
+     - -58.2 (34.48)
+     - 34.50
+   * - 256-QAM, 35 dB, 5 Msym/s
+     - 2
+     - -45.7 (33.91)
+     - -59.2 (34.20)
+     - 34.21
+   * - 256-QAM, 35 dB, 5 Msym/s
+     - 3
+     - -42.0 (33.72)
+     - -57.9 (34.41)
+     - 34.43
+   * - 256-QAM, 35 dB, 1 Msym/s
+     - 3
+     - -38.1 (32.95)
+     - -53.6 (34.47)
+     - 34.52
+   * - 1024-QAM, 38 dB, 5 Msym/s
+     - 3
+     - -41.2 (35.57)
+     - -58.6 (36.93)
+     - 36.96
 
-Holding the loops alone freezes the error they had at TRACK entry, which
-is worse than the gear. With the two terms the AGC share is 7.7 dB inside
-its allocation on 256-QAM and 2.0 dB inside on 1024-QAM, and the MER is
-within 0.07 dB of an ideal AGC. At 1 Msym/s (256-QAM, 35 dB, seed 3,
-``--designs gear,hold+da``), where the gear leaves the largest share of
-any rate (-38.1 dB, MER 32.95 dB), the held loops with the two terms give
--50.8 dB and 34.42 dB, against 34.52 dB with an ideal AGC. The terms are not built, because they
-belong to the equalizer, and their widths, pipeline and reset rules are
-open there.
+The figures are the AGC share in dB with the MER in dB in parentheses.
+With the two terms every case meets its allocation, by 3.6 dB or more,
+and the MER is within 0.05 dB of an ideal AGC. Holding the loops without
+the terms freezes the error they had at TRACK entry, which is worse than
+the gear (-39.5 dB on seed 3 and -41.3 dB on seed 2 of 256-QAM, -40.0 dB
+on 1024-QAM). The slower steps kb = kw = 10 reached -57.7 and -61.2 dB on
+seeds 3 and 1 of 256-QAM, -55.0 dB on 1024-QAM and -50.8 dB at 1 Msym/s,
+but only -45.1 dB on seed 2, and the terms at 10 with the loops left on
+their gear gave -31.7 dB there (MER 29.78 dB). We have not found the
+mechanism, so the steps need the same check on more seeds once the terms
+are built. The terms are not built, because they belong to the
+equalizer, and their widths, pipeline and reset rules are open there.
 
 Level step
 ~~~~~~~~~~

@@ -27,7 +27,7 @@ from model.eq import DD_MODES, Equalizer, EQ_GATED  # noqa: E402
 from model.fixed import sat  # noqa: E402
 from model.symbolpath import SymbolPath  # noqa: E402
 
-DECISION = {"on": False, "bias_shift": 10, "image_shift": 10}
+DECISION = {"on": False, "bias_shift": 8, "image_shift": 8}
 
 
 class DecisionAidedEqualizer(Equalizer):
@@ -79,8 +79,8 @@ def main():
     parser.add_argument("--designs", default="gear,hold,hold+da,gear+da",
                         help="gear (AGC_TRACK 0), hold (22 on DC and I/Q), each with +da "
                         "for the decision-aided terms, comma separated")
-    parser.add_argument("--bias-shift", type=int, default=10)
-    parser.add_argument("--image-shift", type=int, default=10)
+    parser.add_argument("--bias-shift", type=int, default=8)
+    parser.add_argument("--image-shift", type=int, default=8)
     parser.add_argument("--measure", type=int, default=20000)
     parser.add_argument("--track", type=int, default=6000)
     parser.add_argument("--freeze", type=int, default=6500)
