@@ -482,9 +482,9 @@ We therefore propose to hold the DC and I/Q loops in TRACK and to let two
 decision-aided terms on the FFE output take what they leave, so that the
 equalizer sends y + w conj(y) + b to the rotator in place of its FFE
 output y. The bias b removes a DC, and w conj(y) removes the image of a
-frequency-flat I/Q imbalance, which reaches the FFE output as the
-conjugate of the filtered signal when the FFE is close to real or
-imaginary, as the phase anchor keeps it. In DD mode both adapt from the
+frequency-flat I/Q imbalance, which reaches the FFE output as a multiple
+of the conjugate of the filtered signal when the FFE is a real filter
+turned by one phase, as it is on a flat channel. In DD mode both adapt from the
 error rotated back into the FFE frame (e_ffe):
 
 ::
