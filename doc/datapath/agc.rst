@@ -667,6 +667,15 @@ Msym/s a step early in acquisition is therefore flagged from 1,520
 symbols after the reinit at the median level, and from 5,472 symbols at
 the latest.
 
+The age of 2^(f + 2) is a weakness at low input levels. At -42 to -30
+dBFS the AGC is still converging there, and 18 of 60 channels in the same
+script (``--levels=-42:-30``) raised a false step soon after arming at
+that age. A rule with the near blocks alone raised none, but 26 of those
+60 channels had not armed after 36,000 samples, and at -30 to -6 dBFS the
+latest channel armed after 32,144 samples. It also leaves ``agc_random``,
+whose levels are random, without a detection, so the test would need
+settled channels first. We keep the age bound until that is done.
+
 A channel that never comes inside the ratio (an input far outside the
 AGC's range) is never flagged.
 
