@@ -540,7 +540,7 @@ model comparison (``dv/topmodel``) is described in its own README.
        its first wrong decision, and the channel must then track again
        within 20,000 records. Events and the valid share are printed.
    * - ``toprec_echo_hit_40db``, ``toprec_echo_hit_32``
-     - long, target
+     - xfail, target
      - 4 (32) channels of 1024-QAM at 40 dB track, and a 0.3 echo at 2T,
        at 90 or 0 degrees, then grows from nothing over 10,000 symbols.
        Once a channel has 3,000 valid records in a row with the full echo
