@@ -177,40 +177,43 @@ A turn of tap 8 alone cannot run away at all, because tap 8's lasting
 response to its own turn is a diagonal entry of the inverse of a
 positive definite matrix, but it is too weak against the carrier loop.
 We ran the model channel (``dv/model/channel.py``) from reset with every
-register at its reset value, 1024-QAM at 5 Msym/s and 38 dB with no
-offset and 50 ppm of drift, seed 3, 20,000 symbols, and logged the loop
-frequency in TRACK (``dv/budget/common_phase.py --cases qam1024:38:5
---echoes none`` of the model's branch). With the present start taps and
-m_l, the results were as follows.
+register at its reset value, 1024-QAM at 5 Msym/s with no offset and 50
+ppm of drift, seed 3, 20,000 symbols, and logged the loop frequency in
+TRACK (``dv/budget/common_phase.py --cases qam1024:38:5,qam1024:inf:5
+--echoes none``, run with the model's branch of that script and of
+``gen_case.py``, ``channel.py`` and ``symbolpath.py``). The results are as
+follows. The turn and the leakage change of the present design were not
+measured apart.
 
 .. list-table::
    :header-rows: 1
-   :widths: 34 22 22 22
+   :widths: 40 30 30
 
-   * - Taps turned
-     - TRACK
-     - MER in TRACK
-     - Loop frequency, mean
-   * - Tap 8 alone
-     - lost after 1,204 jobs
-     - 29.45 dB
-     - +116.8 Hz
-   * - Taps 7 to 9
-     - kept
-     - 35.38 dB
-     - +14.1 Hz
-   * - Every tap
-     - kept
-     - 35.39 dB
-     - +13.4 Hz
+   * - Design
+     - 38 dB
+     - Without noise
+   * - Matched filter, every tap turned, m_l = 0 (before)
+     - TRACK lost after 998 jobs, +46.5 Hz
+     - TRACK lost after 1,271 jobs, +66.6 Hz
+   * - Matched filter, taps 7 to 9, m_l = 4 (present)
+     - TRACK kept, 35.32 dB, +6.4 Hz
+     - TRACK kept, 38.46 dB, +7.3 Hz
+   * - MMSE start taps (see Handoff on 1024-QAM), tap 8 alone, m_l = 4
+     - TRACK lost after 1,204 jobs, +116.8 Hz
+     - TRACK kept, 40.18 dB, +4.5 Hz
+   * - The same with taps 7 to 9
+     - TRACK kept, 35.38 dB, +14.1 Hz
+     - TRACK kept, 40.18 dB, +3.4 Hz
+   * - The same with every tap
+     - TRACK kept, 35.39 dB, +13.4 Hz
+     - TRACK kept, 40.18 dB, +3.1 Hz
 
-Before the change (matched filter, every tap turned, m_l = 0) the same
-run lost TRACK after 998 jobs at +46.5 Hz, and the noiseless run lost
-it as well. Without noise all three turns now keep TRACK at 40.18 dB.
+The loop frequency is its mean in TRACK against a true offset of zero.
 In the unit testbench, whose rotator phase is fixed so that only the
 anchor can remove the rotation that CMA leaves, ``converge256`` with
-``--start --matched`` reads 34.6 to 35.0 dB with taps 7 to 9, 34.2 to
-34.5 dB with every tap and 36.9 to 37.3 dB with tap 8 alone.
+``--start --matched`` and the MMSE start taps read 34.6 to 35.0 dB with
+taps 7 to 9, 34.2 to 34.5 dB with every tap and 36.9 to 37.3 dB with tap
+8 alone.
 
 The direction d comes from the reference tap 8 as the job takes it, after
 any reset value has replaced the read and before the job's own update.
@@ -662,21 +665,30 @@ seeds 1 and 2. With it, seed 1 stayed at 30 dB, because the turn of the whole ve
 ran away as described under Tap updates. MMSE taps for 35, 39.5 and 40
 dB ran away in the same way.
 
-We therefore made three changes.
+Start taps closer to the optimum remove that error. The 16-tap MMSE FFE
+for the RRC pulse in white noise at 39.5 dB, with unit gain on the
+sampled pulse (``v = (P P^T + sigma^2 I)^-1 c`` with ``P[k][m] = p((k -
+8) / 2 - m)`` for m = -60 to 60, c its column m = 0 and ``sigma^2 = 2 /
+10^3.95``), lowers the slowest mode's error from -52.3 to -55.8 dB and
+lifts the noiseless CMA state from about 30.5 dB to 35.1 to 37.6 dB. With
+it the twin reaches 50 dB (table below). We did not take it. In the
+model, channel 12 of ``topmodel_track_seed17`` (256-QAM at 5 Msym/s and
+28.3 dB) then no longer reaches TRACK within the run, with MMSE taps for
+39.5, 45 or 50 dB alike, while the matched filter reaches it. We have not
+traced why. With the whole-vector turn these taps also ran away in the
+twin, which is what led to the turn of taps 7 to 9.
 
-* The start taps are the MMSE taps for 39.5 dB (see Start taps). They
-  lower the slowest mode's error from -52.3 to -55.8 dB and lift
-  the noiseless CMA state from about 30.5 dB to 35.1 to 37.6 dB.
-* The anchor turns taps 7 to 9 only (see Tap updates), so it no longer
-  runs away on these start taps.
-* 1024-QAM takes m_l = 4, so leakage no longer pulls the slow taps away
-  from the start taps.
+The design takes two changes. The anchor turns taps 7 to 9 only (see Tap
+updates), and 1024-QAM takes m_l = 4 so that leakage no longer pulls the
+slow taps towards zero. The noiseless twin then reads 49.07 to 49.28 dB,
+still below 50 dB (``eq_twin_noiseless``, a known issue).
 
-The table compares the design before and after the change at the
-defaults (CMA, GATED from 6,000, DD from 8,000, FINE from 14,000) on
-seeds 1 to 4 without noise and seeds 1 to 8 at 38 dB. The 38 dB runs
-read the last full window (symbols 20,000 to 24,000 of 26,000). The
-commands are::
+The table compares the design before and after at the defaults (CMA,
+GATED from 6,000, DD from 8,000, FINE from 14,000) on seeds 1 to 4
+without noise and seeds 1 to 8 at 38 dB, and gives the MMSE start taps
+(with taps 7 to 9 and m_l = 4) that were not taken. The 38 dB runs read
+the last full window (symbols 20,000 to 24,000 of 26,000). The commands
+are::
 
     python3 dv/model/twin.py --handoff --mod qam1024 --seeds 1,2,3,4 --window 4000 \
         --symbols 30000 --steps 8,0,0,12 --fine 0 \
@@ -689,38 +701,46 @@ with ``--fixed`` and seeds 1,2 (or 7,8 at 38 dB) for the bit-accurate model.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 30 30
+   :widths: 34 22 22 22
 
    * - Measure
      - Before
-     - After
+     - Present
+     - MMSE start taps
    * - Noiseless, symbols 0 to 4,000 (CMA)
      - 30.40 to 30.66 dB
+     - 30.43 to 30.68 dB
      - 35.07 to 37.60 dB
    * - Noiseless, wrong decisions over symbols 4,000 to 8,000
      - 323 to 441
+     - 318 to 366
      - 1 to 37
    * - Noiseless, symbols 24,000 to 28,000
      - 48.86 to 49.05 dB
+     - 49.07 to 49.28 dB
      - 50.36 to 50.53 dB
    * - The same, bit-accurate model, seeds 1 and 2
      - 48.8 to 48.9 dB
+     - 49.16 and 49.26 dB
      - 50.44 and 50.54 dB
    * - 38 dB, runs lost
      - 0 of 8
      - 0 of 8
+     - 0 of 8
    * - 38 dB, last window
      - 37.38 to 37.59 dB
+     - 37.39 to 37.60 dB
      - 37.38 to 37.59 dB
    * - The same, bit-accurate model, seeds 7 and 8
      - 37.37 and 37.52 dB
+     - 37.39 and 37.55 dB
      - 37.38 and 37.54 dB
 
-At 38 dB the change costs nothing and gains nothing in the last window,
-and the least-squares bound there is 37.94 dB. The gain of the better
-start shows at the handoff, where far fewer decisions are wrong.
-``eq_twin_noiseless`` (seeds 1 and 2) and ``eq_twin_1024`` (seeds 7 and
-8) run these commands in the test list.
+At 38 dB neither change costs or gains anything in the last window, and
+the least-squares bound there is 37.94 dB. ``eq_twin_noiseless`` (seeds 1
+and 2) and ``eq_twin_1024`` (seeds 7 and 8) run these commands in the
+test list. In the closed loop the present design keeps 1024-QAM in
+TRACK where the design before lost it (see Tap updates).
 
 Start taps
 ~~~~~~~~~~
@@ -734,40 +754,25 @@ fields of ``EQ_ANCHOR``, ``SPIKE`` is sampled at the job's issue. The
 targets are measured at the reset value, so the bit is 0 for the start
 taps and a register word of zero gives the recommended settings.
 
-The start taps are the 16-tap minimum mean square error (MMSE) FFE for a
-root-raised-cosine (RRC) pulse of roll-off 0.15 in white noise at an
-Es/N0 of 39.5 dB, sampled at T/2 with tap 8 on the symbol centre, and
-scaled to unit gain on the sampled pulse. On the T/2 stream the halfbands
-pass noise up to 1 / T, and the FFE has to cut it away in the roll-off
-band, where LMS gets almost no gradient. Started from tap 8 alone, those
-tap modes take tens of thousands of symbols to converge and then wander,
-which makes error bursts. Started close to their optimum, they need not
-be learned.
-
-The start taps were first the RRC matched filter itself. Cut at four
-symbols either side, it leaves intersymbol interference of its own (29.6
-dB on a noiseless stream), and its content in the slowest roll-off band
-modes held the noiseless 1024-QAM twin below 50 dB (see Handoff on
-1024-QAM). The MMSE taps trade that truncation error against noise. The
-Es/N0 is close to that of the 1024-QAM requirement. We take 39.5 dB
-rather than 40 dB because at 40 dB one tap falls within 0.01 of a half
-before rounding.
+The start taps are a root-raised-cosine (RRC) matched filter for
+roll-off 0.15, sampled at T/2 with tap 8 on the symbol centre, and scaled
+to unit gain on the sampled pulse. On the T/2 stream the halfbands pass noise up to 1 / T,
+and the FFE has to cut it away in the roll-off band, where LMS gets
+almost no gradient. Started from tap 8 alone, those tap modes take tens
+of thousands of symbols to converge and then wander, which makes error
+bursts. Started at the matched filter, they need not be learned.
 
 With p(t) the unit-energy RRC pulse of roll-off b = 0.15, t in symbols,
 
 * ``p(t) = (sin(pi t (1 - b)) + 4 b t cos(pi t (1 + b))) / (pi t (1 - (4 b t)^2))``,
   and ``p(0) = 1 - b + 4 b / pi``,
 * ``t[k] = (k - 8) / 2`` for taps k = 0 to 15,
-* P the 16 by 121 matrix ``P[k][m] = p(t[k] - m)`` for symbols m = -60
-  to 60, and c its column m = 0,
-* ``v = (P P^T + sigma^2 I)^-1 c`` with ``sigma^2 = 2 / 10^3.95``, the
-  noise variance of a T/2 sample at 39.5 dB for a unit-energy pulse,
-* ``w_r[k] = round(2^22 v[k] / (v . c))`` and ``w_i[k] = 0``.
+* ``w_r[k] = round(2^22 p(t[k]) / (sum over j of p(t[j])^2))`` and
+  ``w_i[k] = 0``.
 
 No t[k] falls on the pulse's removable points (``|t| = 1 / (4 b)``), and
-no value falls within 0.01 of a half before rounding. The taps are not
-symmetric about tap 8, because there are eight taps before it and seven
-after it. The table gives the values, and the table decides.
+no value falls on a half before rounding. The table gives the values,
+which are symmetric about tap 8, and the table decides.
 
 .. list-table::
    :header-rows: 1
@@ -777,53 +782,53 @@ after it. The table gives the values, and the table decides.
      - w_r, Q2.22 stored
      - At the multipliers, Q2.14
    * - 0
-     - 38313
-     - 149
+     - 59510
+     - 232
    * - 1
-     - 9298
-     - 36
+     - -121819
+     - -476
    * - 2
-     - -205783
-     - -804
+     - -70337
+     - -275
    * - 3
-     - 255485
-     - 997
+     - 214877
+     - 839
    * - 4
-     - 119928
-     - 468
+     - 78863
+     - 308
    * - 5
-     - -450633
-     - -1761
+     - -413151
+     - -1614
    * - 6
-     - -105931
-     - -414
+     - -84316
+     - -330
    * - 7
-     - 1384441
-     - 5407
+     - 1327510
+     - 5185
    * - 8
-     - 2158366
-     - 8431
+     - 2189150
+     - 8551
    * - 9
-     - 1264085
-     - 4937
+     - 1327510
+     - 5185
    * - 10
-     - 22223
-     - 86
+     - -84316
+     - -330
    * - 11
-     - -457911
-     - -1789
+     - -413151
+     - -1614
    * - 12
-     - -32183
-     - -126
+     - 78863
+     - 308
    * - 13
-     - 492993
-     - 1925
+     - 214877
+     - 839
    * - 14
-     - -415186
-     - -1622
+     - -70337
+     - -275
    * - 15
-     - 127108
-     - 496
+     - -121819
+     - -476
 
 Tap 8 is the largest tap and real and positive, so the rotation anchor
 sees d = 0 on the start taps, and tap 8 stays the tap on the symbol
@@ -832,9 +837,7 @@ centre. The taps are generated by ``scripts/gen_eq_start_taps.py`` into
 
 The start taps suit roll-off 0.15. In the tracking MER budget
 (``budget.rst``), the model's equalizer on the float front end, started
-from the matched filter, read as follows at other roll-offs of the
-signal. The budget keeps its own copy of the matched filter, and these
-runs were not repeated with the MMSE taps.
+from these taps, reads as follows at other roll-offs of the signal.
 
 .. list-table::
    :header-rows: 1
@@ -855,11 +858,9 @@ runs were not repeated with the MMSE taps.
 
 At 0.12 they therefore cost 0.27 and 0.42 dB against taps matched to the
 signal. At 0.25 the wider band of the signal more than makes up for the
-mismatch. Held frozen on the twin's 1024-QAM stream (seed 1, symbols 0
-to 4,000), the MMSE taps read 43.6 dB without noise and 36.96 dB at 38
-dB, against 29.6 dB without noise for the matched filter. Their noise
-gain is 0.520, against 0.501 for the matched filter and 1.0 for tap 8
-alone.
+mismatch. On a noiseless RRC stream of roll-off 0.15 with no echo, the
+start taps alone read 29.6 dB, the cost of cutting the pulse at 16 taps.
+That error lies in the signal band, where LMS removes it quickly.
 
 The start taps are centred at zero frequency, but the FFE sits ahead of
 the carrier rotator, so until the taps have learned the offset band they
@@ -888,8 +889,7 @@ takes the MER over symbols 12,000 to 14,000 from 29.71 and 29.82 dB to
 28.50 and 28.58 dB (seeds 3 and 4, DD from symbol 6,000). Start taps
 moved to the offset (``w[k] e^(j pi f (k - 8))`` with f the offset in
 units of Rs, ``--start shifted``) read 29.74 and 29.79 dB, so the loss
-is the start and not the offset itself. These runs used the matched
-filter and the whole-vector turn, and were not repeated::
+is the start and not the offset itself::
 
     python3 dv/model/twin.py --handoff --mod qam256 --rates 1 --seeds 3,4 \
         --window 2000 --symbols 14000 --esn0 30 --schedule cma:0,dd:6000 \
@@ -920,7 +920,7 @@ are kept. Note that the reset taps are leaked once by that job's own
 update when leakage is on.
 
 Both checks suit either set of reset taps. The start taps' largest part
-at the multipliers is 8431 (0.51), far below the reset ``TAP_BOUND`` of
+at the multipliers is 8551 (0.52), far below the reset ``TAP_BOUND`` of
 28672 (1.75). Their gain on the signal is one, like that of tap 8 alone,
 and they pass less noise, so we expect no more error power after a reset
 than with tap 8 alone.
@@ -1206,7 +1206,7 @@ a reinit job.
      - Pass, 35.6 to 35.8 dB, no wrong decision
    * - ``eq_converge256_start``
      - The same with ``SPIKE`` at 0 (the start taps) on the RRC stream.
-     - Pass, 34.6 to 35.0 dB, no wrong decision
+     - Known issue, 32.8 to 34.5 dB, no wrong decision
    * - ``eq_leakage``
      - 300 symbols of zero input after convergence, with the anchor off.
        The final FFE taps follow ``w = w - rnd(w, 6 + L + m_l)`` exactly
@@ -1286,11 +1286,11 @@ a reinit job.
        and the 1024-QAM phase defaults (Handoff on 1024-QAM). Symbols
        20,000 to 24,000, the last full window of 26,000, read 37 dB or
        more.
-     - Pass, 37.38 and 37.54 dB
+     - Pass, 37.39 and 37.55 dB
    * - ``eq_twin_noiseless``
      - The same without noise (seeds 1 and 2, 30,000 symbols). Symbols
        24,000 to 28,000 read 50 dB or more.
-     - Pass, 50.43 and 50.53 dB
+     - Known issue, 49.14 and 49.24 dB
 
 The reference reads the start taps, m_c and m_l from the tables of this
 document (``dv/eq/eq_spec.py``), not from the RTL, and so does the DD
@@ -1308,16 +1308,16 @@ FREEZE.
 The script's ``--start`` option clears ``SPIKE`` and ``--matched``
 selects the RRC stream. ``eq_converge256_start`` runs ``converge256`` with
 both, the reset value of ``SPIKE`` on the stream that the start taps
-match, and reads 34.6 to 35.0 dB with no wrong decision. With the
-matched-filter start taps and the turn of every tap the same run failed
-at 29.1, 34.0, 31.6 and 34.2 dB, because the rotation of 2 to 3 degrees
-that CMA leaves could be removed only by the slow anchor turn, the
-testbench's rotator having a fixed phase. The start taps on the
-raised-cosine stream (``--start`` alone) now read 35.2 to 36.2 dB, where
-the matched filter left all four channels at 23.5 to 23.7 dB. Tap 8 alone
-on the RRC stream (``--matched`` alone) still fails at 31.7, 23.5, 24.8
-and 32.5 dB (31.5, 23.5, 24.1 and 32.5 dB before), which we have not
-traced.
+match. It fails, a known issue, at 32.8, 34.2, 34.2 and 34.5 dB with no
+wrong decision (29.1, 34.0, 31.6 and 34.2 dB with 26 wrong decisions on
+channel 0 with the turn of every tap). The tap from which the unit's DD
+phase starts is the CMA state, which reads about 23.5 dB on 256-QAM and
+carries a rotation of 2 to 3 degrees that CMA leaves unfixed. The
+testbench's rotator has a fixed phase, so nothing but the slow anchor
+turn removes that rotation. The start taps on the raised-cosine stream
+(``--start`` alone) read 32.0, 29.0, 33.2 and 33.2 dB (23.5 to 23.7 dB
+before), and tap 8 alone on the RRC stream (``--matched`` alone) 31.7,
+23.5, 24.3 and 32.6 dB (31.5, 23.5, 24.1 and 32.5 dB before).
 
 Cross constellations, latencies other than the defaults and the
 ``EQ_STEP`` fields changing while a job is in flight were not run.

@@ -1,7 +1,5 @@
 import math
 
-import numpy as np
-
 from model.constellation import points
 from model.fixed import rnd, sat, trunc
 
@@ -30,7 +28,6 @@ FINE_DEFAULT = (0, 0, 0, 0, 0, 0, 0, 3)
 FINE_OFF = 15
 
 START_ROLLOFF = 0.15
-START_ESN0 = 39.5  # dB, the Es/N0 that the start taps are fitted for
 
 
 def rrc(t, rolloff):
@@ -42,20 +39,11 @@ def rrc(t, rolloff):
     return numerator / (math.pi * t * (1 - (4 * rolloff * t) ** 2))
 
 
-def start_taps(rolloff=START_ROLLOFF, esn0=START_ESN0):
-    """MMSE FFE at T/2 for the RRC pulse in white noise, tap 8 on the symbol centre.
-
-    Scaled to unit gain on the sampled pulse. The T/2 noise variance is 2 / (Es/N0) for a
-    unit-energy pulse.
-    """
-    times = [(k - REFERENCE) / 2 for k in range(TAPS)]
-    symbols = range(-60, 61)
-    pulse = np.array([[rrc(t - m, rolloff) for m in symbols] for t in times])
-    noise = 2.0 / 10 ** (esn0 / 10)
-    centre = pulse[:, symbols.index(0)]
-    weights = np.linalg.solve(pulse @ pulse.T + noise * np.eye(TAPS), centre)
-    weights /= weights @ centre
-    return tuple((math.floor(ONE * value + 0.5), 0) for value in weights)
+def start_taps(rolloff=START_ROLLOFF):
+    """RRC matched filter at T/2, tap 8 on the symbol centre, unit gain on the sampled pulse."""
+    pulse = [rrc((k - REFERENCE) / 2, rolloff) for k in range(TAPS)]
+    energy = sum(value * value for value in pulse)
+    return tuple((math.floor(ONE * value / energy + 0.5), 0) for value in pulse)
 
 
 START_TAPS = start_taps()
