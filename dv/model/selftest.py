@@ -555,15 +555,9 @@ def rrc_from_spectrum(t, rolloff):
 
 
 def expected_start_taps():
-    """The MMSE FFE for the RRC pulse at 39.5 dB Es/N0, unit gain, with its centre column."""
     pulse = [rrc_from_spectrum((k - 8) / 2, 0.15) for k in range(16)]
-    others = {m: [rrc_from_spectrum((k - 8) / 2 - m, 0.15) for k in range(16)]
-              for m in range(-60, 61) if m}
-    columns = np.array([pulse] + list(others.values())).T
-    noise = 2.0 / 10**3.95
-    weights = np.linalg.solve(columns @ columns.T + noise * np.eye(16), np.array(pulse))
-    weights /= weights @ np.array(pulse)
-    scaled = [2**22 * value for value in weights]
+    energy = sum(value * value for value in pulse)
+    scaled = [2**22 * value / energy for value in pulse]
     return pulse, scaled
 
 
@@ -608,11 +602,12 @@ def test_eq_start():
         check(start[k] == (int(math.floor(scaled[k] + 0.5)), 0), f"start tap {k}: {start[k]}, expected {scaled[k]:.3f}")
     gain = sum(start[k][0] * pulse[k] for k in range(16)) / 2**22
     check(abs(gain - 1) < 16 * 0.5 * 2**-22 * max(pulse), f"start taps gain {gain} on the sampled pulse")
+    check(all(start[8 - k] == start[8 + k] for k in range(1, 8)), "start taps not symmetric about tap 8")
     check(max(range(16), key=lambda k: abs(start[k][0])) == eq.REFERENCE and start[8][0] > 0,
           "tap 8 is not the largest positive start tap")
     check(eq.anchor_direction(start[eq.REFERENCE]) == 0, "the anchor turns the start taps")
     largest = max(abs(part) for tap in start for part in eq.at_multiplier(tap))
-    check(largest == 8431 and largest < 0x7000C988 >> 16, f"largest start tap part {largest} at the multipliers")
+    check(largest == 8551 and largest < 0x7000C988 >> 16, f"largest start tap part {largest} at the multipliers")
 
     # SPIKE alone selects the reset taps, the other bits of EQ_ANCHOR do not
     for eq_anchor in (0, 0x0E0, 0x01F, 0x100, 0x10C, 0x1FF, 0xFFFFFEFF, 0xFFFFFFFF):
