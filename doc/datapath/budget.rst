@@ -253,93 +253,102 @@ run ended.
      - none
      - 7,167
      - 12,336
-     - 40.31
-     - 0.000, 0.015
-     - 0.003, 0.029
-     - -19.6, 27.7
+     - 40.29
+     - 0.000, 0.016
+     - 0.003, 0.030
+     - -21.3, 30.0
    * - 256-QAM, 35 dB
      - none
      - 7,167
      - 12,336
-     - 33.71
-     - 0.000, 0.030
-     - 0.006, 0.058
-     - -20.9, 29.7
+     - 33.63
+     - -0.001, 0.032
+     - 0.006, 0.060
+     - -24.4, 34.5
    * - 256-QAM, no noise
      - 0.3 at T/2
      - 7,167
-     - 589
-     - 22.89
-     - -0.042, 0.187
-     - 0.056, 0.320
-     - -172.8, 11.3
+     - 12,337
+     - 40.53
+     - 0.000, 0.024
+     - 0.003, 0.039
+     - -24.5, 34.3
    * - 256-QAM, 35 dB
      - 0.3 at T/2
-     - 7,167
-     - 2,400
-     - 23.38
-     - -0.022, 0.222
-     - 0.047, 0.322
-     - -132.9, 23.8
+     - 8,191
+     - 11,313
+     - 23.98
+     - -0.003, 0.201
+     - 0.045, 0.378
+     - -19.6, 46.0
    * - 256-QAM, no noise
      - 0.3 at 2T
-     - 7,167
-     - 43
-     - 21.01
-     - -0.061, 0.109
-     - 0.037, 0.115
-     - -195.9, 2.1
+     - 8,191
+     - 11,312
+     - 35.08
+     - -0.001, 0.072
+     - 0.007, 0.122
+     - -12.6, 16.6
    * - 256-QAM, 35 dB
      - 0.3 at 2T
      - 7,167
      - 40
-     - 21.21
-     - +0.008, 0.046
-     - 0.017, 0.078
-     - -221.2, 1.4
+     - 21.63
+     - +0.014, 0.082
+     - 0.027, 0.111
+     - -212.0, 2.1
    * - 1024-QAM, no noise
      - none
      - 8,191
-     - 771
-     - 29.34
-     - +0.450, 1.066
-     - 0.348, 1.508
-     - +66.6, 5.2
+     - 11,312
+     - 40.18
+     - +0.003, 0.204
+     - 0.032, 0.338
+     - +3.4, 4.3
    * - 1024-QAM, 38 dB
      - none
-     - 8,191
-     - 498
-     - 29.03
-     - +0.621, 1.269
-     - 0.378, 1.459
-     - +46.5, 5.2
+     - 7,167
+     - 12,336
+     - 35.38
+     - +0.055, 0.827
+     - 0.164, 1.183
+     - +14.1, 20.3
+   * - 1024-QAM, no noise
+     - 0.3 at T/2
+     - 10,239
+     - 222
+     - 28.93
+     - +0.891, 1.519
+     - 0.333, 1.120
+     - +101.0, 2.3
    * - 1024-QAM, 38 dB
      - 0.3 at T/2
-     - 8,191
-     - 6,668
-     - 30.00
-     - +0.008, 0.956
-     - 0.278, 1.879
-     - +2.0, 8.9
+     - 9,215
+     - 13
+     - 31.07
+     - +0.386, 0.500
+     - 0.057, 0.191
+     - +124.9, 0.8
 
-Without an echo 256-QAM stays in TRACK to the end of the run, with tap 8
-within 0.03 degrees of its axis and the loop frequency within 30 Hz rms
-of the true offset of zero. Every other case leaves TRACK on
-``LOSS_OF_LOCK``. 1024-QAM does so within the gated phase even without
-noise, at a MER of about 29 dB against its ``MER_LOSS`` of 28 dB, with tap
-8 half a degree off its axis and the loop frequency 47 to 67 Hz away
-from zero, which suggests that the FFE and the carrier loop turn against each other.
-Note that ``budget.py`` loads the carrier loop's centre at exactly zero
-and so may not meet this, which would explain why its 1024-QAM run reaches 35.62 dB
-where the whole channel stays near 29 dB. With
-a 0.3 echo at T/2 or 2T, 256-QAM reaches only 21 to 23 dB of MER in TRACK
-even without noise, and its loop frequency runs 130 to 220 Hz from zero.
-The 1024-QAM cases without noise and with an echo, and the 1024-QAM case
-at 38 dB with an echo at 2T, left TRACK within 500 jobs of the entry and
-are not in the table. These cases were not run on the RTL. The top-level comparisons at the
-recommended ``SETTLE`` and ``DWELL`` (``topmodel_spacing_recommended``,
-``topmodel_level_step_recommended``) agree bit for bit with the model, so
-the RTL is expected to behave the same.
+Without an echo both modulations stay in TRACK to the end of the run.
+1024-QAM now keeps TRACK too, with tap 8 within 0.06 degrees of its
+axis on average and the loop frequency 3 to 14 Hz from the true offset
+of zero, at 40.18 dB without noise and 35.38 dB at 38 dB. It used to
+leave TRACK on ``LOSS_OF_LOCK`` within the gated phase at about 29 dB,
+with tap 8 half a degree off its axis. The loss went away with the
+equalizer's MMSE start taps, the weaker 1024-QAM leakage and the anchor
+turn of taps 7 to 9. The whole channel's 35.38 dB at 38 dB is now close
+to the 35.62 dB of the final budget below, whose runs load the carrier
+loop's centre at exactly zero. 256-QAM with a 0.3 echo at T/2 now stays in TRACK,
+and so does 256-QAM without noise and an echo at 2T, but at 35 dB an
+echo at 2T still takes it out of TRACK at 21.63 dB, with the loop
+frequency 212 Hz from zero. Every 1024-QAM case with an echo still leaves
+TRACK on ``LOSS_OF_LOCK``. With an echo at 2T it does so on the first
+TRACK job, so these two cases are not in the table. These cases were
+not run on the RTL. The top-level comparisons at the recommended
+``SETTLE`` and ``DWELL`` (``topmodel_spacing_recommended``,
+``topmodel_level_step_recommended``, ``topmodel_track_cpd``) agree bit
+for bit with the model, so the RTL is expected to behave the same.
 
 Final budget
 ~~~~~~~~~~~~
