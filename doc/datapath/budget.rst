@@ -253,102 +253,102 @@ run ended.
      - none
      - 7,167
      - 12,336
-     - 40.29
-     - 0.000, 0.016
-     - 0.003, 0.030
-     - -21.3, 30.0
+     - 40.31
+     - 0.000, 0.012
+     - 0.003, 0.024
+     - -19.9, 28.0
    * - 256-QAM, 35 dB
      - none
      - 7,167
      - 12,336
-     - 33.63
-     - -0.001, 0.032
-     - 0.006, 0.060
-     - -24.4, 34.5
+     - 33.71
+     - -0.001, 0.031
+     - 0.006, 0.055
+     - -21.1, 29.8
    * - 256-QAM, no noise
      - 0.3 at T/2
      - 7,167
-     - 12,337
-     - 40.53
-     - 0.000, 0.024
-     - 0.003, 0.039
-     - -24.5, 34.3
+     - 1,548
+     - 23.38
+     - -0.024, 0.177
+     - 0.043, 0.288
+     - -153.9, 21.1
    * - 256-QAM, 35 dB
      - 0.3 at T/2
-     - 8,191
-     - 11,313
-     - 23.98
-     - -0.003, 0.201
-     - 0.045, 0.378
-     - -19.6, 46.0
+     - 7,167
+     - 44
+     - 21.34
+     - -0.078, 0.144
+     - 0.036, 0.127
+     - -197.2, 2.7
    * - 256-QAM, no noise
      - 0.3 at 2T
-     - 8,191
-     - 11,312
-     - 35.08
-     - -0.001, 0.072
-     - 0.007, 0.122
-     - -12.6, 16.6
+     - 7,167
+     - 1,548
+     - 23.34
+     - -0.019, 0.177
+     - 0.041, 0.265
+     - -131.0, 26.2
    * - 256-QAM, 35 dB
      - 0.3 at 2T
      - 7,167
      - 40
-     - 21.63
-     - +0.014, 0.082
-     - 0.027, 0.111
-     - -212.0, 2.1
+     - 21.62
+     - +0.003, 0.071
+     - 0.032, 0.117
+     - -205.1, 1.8
    * - 1024-QAM, no noise
      - none
      - 8,191
      - 11,312
-     - 40.18
-     - +0.003, 0.204
-     - 0.032, 0.338
-     - +3.4, 4.3
+     - 38.46
+     - +0.024, 0.671
+     - 0.083, 0.808
+     - +7.3, 10.3
    * - 1024-QAM, 38 dB
      - none
-     - 7,167
-     - 12,336
-     - 35.38
-     - +0.055, 0.827
-     - 0.164, 1.183
-     - +14.1, 20.3
+     - 8,191
+     - 11,312
+     - 35.32
+     - 0.000, 0.357
+     - 0.062, 0.630
+     - +6.4, 8.5
    * - 1024-QAM, no noise
      - 0.3 at T/2
-     - 10,239
-     - 222
-     - 28.93
-     - +0.891, 1.519
-     - 0.333, 1.120
-     - +101.0, 2.3
+     - 9,215
+     - 255
+     - 29.23
+     - +0.222, 0.695
+     - 0.216, 0.814
+     - +96.2, 2.2
    * - 1024-QAM, 38 dB
      - 0.3 at T/2
      - 9,215
-     - 13
-     - 31.07
-     - +0.386, 0.500
-     - 0.057, 0.191
-     - +124.9, 0.8
+     - 1,323
+     - 29.41
+     - +0.554, 1.737
+     - 0.478, 1.949
+     - +59.3, 7.1
 
 Without an echo both modulations stay in TRACK to the end of the run.
-1024-QAM now keeps TRACK too, with tap 8 within 0.06 degrees of its
-axis on average and the loop frequency 3 to 14 Hz from the true offset
-of zero, at 40.18 dB without noise and 35.38 dB at 38 dB. It used to
+1024-QAM now keeps TRACK too, with tap 8 within 0.03 degrees of its
+axis on average and the loop frequency 6 to 7 Hz from the true offset
+of zero, at 38.46 dB without noise and 35.32 dB at 38 dB. It used to
 leave TRACK on ``LOSS_OF_LOCK`` within the gated phase at about 29 dB,
 with tap 8 half a degree off its axis. The loss went away with the
-equalizer's MMSE start taps, the weaker 1024-QAM leakage and the anchor
-turn of taps 7 to 9. The whole channel's 35.38 dB at 38 dB is now close
-to the 35.62 dB of the final budget below, whose runs load the carrier
-loop's centre at exactly zero. 256-QAM with a 0.3 echo at T/2 now stays in TRACK,
-and so does 256-QAM without noise and an echo at 2T, but at 35 dB an
-echo at 2T still takes it out of TRACK at 21.63 dB, with the loop
-frequency 212 Hz from zero. Every 1024-QAM case with an echo still leaves
-TRACK on ``LOSS_OF_LOCK``. With an echo at 2T it does so on the first
-TRACK job, so these two cases are not in the table. These cases were
-not run on the RTL. The top-level comparisons at the recommended
-``SETTLE`` and ``DWELL`` (``topmodel_spacing_recommended``,
-``topmodel_level_step_recommended``, ``topmodel_track_cpd``) agree bit
-for bit with the model, so the RTL is expected to behave the same.
+weaker 1024-QAM leakage (m_l = 4) and the anchor turn of taps 7 to 9,
+with the FFE still started from the matched filter. The whole channel's
+35.32 dB at 38 dB is now close to the 35.62 dB of the final budget
+below, whose runs load the carrier loop's centre at exactly zero. Every
+case with a 0.3 echo at T/2 or 2T present from the start still leaves
+TRACK on ``LOSS_OF_LOCK``, 256-QAM at 21 to 24 dB of MER with the loop
+frequency 130 to 210 Hz from zero, and 1024-QAM at about 29 dB. With an
+echo at 2T 1024-QAM leaves on the first TRACK job, so these two cases
+are not in the table. These cases were not run on the RTL. The
+top-level comparisons at the recommended ``SETTLE`` and ``DWELL``
+(``topmodel_spacing_recommended``, ``topmodel_level_step_recommended``,
+``topmodel_track_cpd``) agree bit for bit with the model, so the RTL is
+expected to behave the same.
 
 Final budget
 ~~~~~~~~~~~~
