@@ -439,8 +439,8 @@ timing term and the rest together exceed it. The timing term is taken
 with the equalizer held, so it also counts timing wander that a running
 equalizer follows, and the rest holds errors that the running loops
 remove. Held alone instead (``--hold one`` in ``budget_short``, over
-4,000 symbols), the timing loop removes only -56.0 dB on 256-QAM at
-6.952 Msym/s and -57.3 dB on 1024-QAM.
+4,000 symbols), the timing loop removes only -56.3 dB on 256-QAM at
+6.952 Msym/s and -57.1 dB on 1024-QAM.
 
 The rest is split by ``dv/budget/rest.py`` (``budget_rest``, long). It
 repeats the budget's run with all four loops held, which reproduces the
