@@ -254,92 +254,101 @@ run ended.
      - 7,167
      - 12,336
      - 40.31
-     - 0.000, 0.015
-     - 0.003, 0.029
-     - -19.6, 27.7
+     - 0.000, 0.012
+     - 0.003, 0.024
+     - -19.9, 28.0
    * - 256-QAM, 35 dB
      - none
      - 7,167
      - 12,336
      - 33.71
-     - 0.000, 0.030
-     - 0.006, 0.058
-     - -20.9, 29.7
+     - -0.001, 0.031
+     - 0.006, 0.055
+     - -21.1, 29.8
    * - 256-QAM, no noise
      - 0.3 at T/2
      - 7,167
-     - 589
-     - 22.89
-     - -0.042, 0.187
-     - 0.056, 0.320
-     - -172.8, 11.3
+     - 1,548
+     - 23.38
+     - -0.024, 0.177
+     - 0.043, 0.288
+     - -153.9, 21.1
    * - 256-QAM, 35 dB
      - 0.3 at T/2
      - 7,167
-     - 2,400
-     - 23.38
-     - -0.022, 0.222
-     - 0.047, 0.322
-     - -132.9, 23.8
+     - 44
+     - 21.34
+     - -0.078, 0.144
+     - 0.036, 0.127
+     - -197.2, 2.7
    * - 256-QAM, no noise
      - 0.3 at 2T
      - 7,167
-     - 43
-     - 21.01
-     - -0.061, 0.109
-     - 0.037, 0.115
-     - -195.9, 2.1
+     - 1,548
+     - 23.34
+     - -0.019, 0.177
+     - 0.041, 0.265
+     - -131.0, 26.2
    * - 256-QAM, 35 dB
      - 0.3 at 2T
      - 7,167
      - 40
-     - 21.21
-     - +0.008, 0.046
-     - 0.017, 0.078
-     - -221.2, 1.4
+     - 21.62
+     - +0.003, 0.071
+     - 0.032, 0.117
+     - -205.1, 1.8
    * - 1024-QAM, no noise
      - none
      - 8,191
-     - 771
-     - 29.34
-     - +0.450, 1.066
-     - 0.348, 1.508
-     - +66.6, 5.2
+     - 11,312
+     - 38.46
+     - +0.024, 0.671
+     - 0.083, 0.808
+     - +7.3, 10.3
    * - 1024-QAM, 38 dB
      - none
      - 8,191
-     - 498
-     - 29.03
-     - +0.621, 1.269
-     - 0.378, 1.459
-     - +46.5, 5.2
+     - 11,312
+     - 35.32
+     - 0.000, 0.357
+     - 0.062, 0.630
+     - +6.4, 8.5
+   * - 1024-QAM, no noise
+     - 0.3 at T/2
+     - 9,215
+     - 255
+     - 29.23
+     - +0.222, 0.695
+     - 0.216, 0.814
+     - +96.2, 2.2
    * - 1024-QAM, 38 dB
      - 0.3 at T/2
-     - 8,191
-     - 6,668
-     - 30.00
-     - +0.008, 0.956
-     - 0.278, 1.879
-     - +2.0, 8.9
+     - 9,215
+     - 1,323
+     - 29.41
+     - +0.554, 1.737
+     - 0.478, 1.949
+     - +59.3, 7.1
 
-Without an echo 256-QAM stays in TRACK to the end of the run, with tap 8
-within 0.03 degrees of its axis and the loop frequency within 30 Hz rms
-of the true offset of zero. Every other case leaves TRACK on
-``LOSS_OF_LOCK``. 1024-QAM does so within the gated phase even without
-noise, at a MER of about 29 dB against its ``MER_LOSS`` of 28 dB, with tap
-8 half a degree off its axis and the loop frequency 47 to 67 Hz away
-from zero, which suggests that the FFE and the carrier loop turn against each other.
-Note that ``budget.py`` loads the carrier loop's centre at exactly zero
-and so may not meet this, which would explain why its 1024-QAM run reaches 35.62 dB
-where the whole channel stays near 29 dB. With
-a 0.3 echo at T/2 or 2T, 256-QAM reaches only 21 to 23 dB of MER in TRACK
-even without noise, and its loop frequency runs 130 to 220 Hz from zero.
-The 1024-QAM cases without noise and with an echo, and the 1024-QAM case
-at 38 dB with an echo at 2T, left TRACK within 500 jobs of the entry and
-are not in the table. These cases were not run on the RTL. The top-level comparisons at the
-recommended ``SETTLE`` and ``DWELL`` (``topmodel_spacing_recommended``,
-``topmodel_level_step_recommended``) agree bit for bit with the model, so
-the RTL is expected to behave the same.
+Without an echo both modulations stay in TRACK to the end of the run.
+1024-QAM now keeps TRACK too, with tap 8 within 0.03 degrees of its
+axis on average and the loop frequency 6 to 7 Hz from the true offset
+of zero, at 38.46 dB without noise and 35.32 dB at 38 dB. It used to
+leave TRACK on ``LOSS_OF_LOCK`` within the gated phase at about 29 dB,
+with tap 8 half a degree off its axis. The loss went away with the
+weaker 1024-QAM leakage (m_l = 4) and the anchor turn of taps 7 to 9,
+with the FFE still started from the matched filter. The whole channel's
+35.32 dB at 38 dB is now close to the 35.62 dB of the final budget
+below, whose runs load the carrier loop's centre at exactly zero. Every
+case with a 0.3 echo at T/2 or 2T present from the start still leaves
+TRACK on ``LOSS_OF_LOCK``, 256-QAM at 21 to 24 dB of MER with the loop
+frequency 130 to 210 Hz from zero, and 1024-QAM at about 29 dB. With an
+echo at 2T 1024-QAM leaves on the first TRACK job, so these two cases
+are not in the table. These cases were not run on the RTL. The
+top-level comparisons at the recommended ``SETTLE`` and ``DWELL``
+(``topmodel_spacing_recommended``, ``topmodel_level_step_recommended``,
+``topmodel_track_cpd``) agree bit for bit with the model, so the RTL is
+expected to behave the same.
 
 Final budget
 ~~~~~~~~~~~~
@@ -430,8 +439,8 @@ timing term and the rest together exceed it. The timing term is taken
 with the equalizer held, so it also counts timing wander that a running
 equalizer follows, and the rest holds errors that the running loops
 remove. Held alone instead (``--hold one`` in ``budget_short``, over
-4,000 symbols), the timing loop removes only -56.0 dB on 256-QAM at
-6.952 Msym/s and -57.3 dB on 1024-QAM.
+4,000 symbols), the timing loop removes only -56.3 dB on 256-QAM at
+6.952 Msym/s and -57.1 dB on 1024-QAM.
 
 The rest is split by ``dv/budget/rest.py`` (``budget_rest``, long). It
 repeats the budget's run with all four loops held, which reproduces the
