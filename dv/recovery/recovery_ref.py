@@ -20,6 +20,7 @@ STEADY_BAND = 1 << 22
 RESTART_LEAD = 16
 RESTART_TIMEOUT = 64
 MERGE_WINDOW = 64
+KEPT_ACQ_SHIFT = 2  # kept taps get 4 x DWELL ACQ jobs
 
 # EQ_PHASE defaults by modulation, units of 16 symbols
 GATED_DEFAULT = [PHASE_OFF] * 7 + [125]
@@ -120,6 +121,7 @@ class Channel:
         restart_due = h["count"] >= RESTART_TIMEOUT - 1
         lock_lost = job["mer_loss"] or job["lock_fail"]
         expired = h["remaining"] == 1
+        kept_overdue = (h["limit"] - h["remaining"]) & MASK32 >= (dwell << KEPT_ACQ_SHIFT) - 1
         escalate = cfg["max_failures"] != 0 and h["attempts"] + 1 >= cfg["max_failures"]
 
         events = [0] * NUM_EVT
@@ -142,6 +144,7 @@ class Channel:
 
         nxt = state
         qualify = load_now = fail = fail_coarse = relock = reenter = level_step = False
+        kept_retry = False
         command = command_full = False
 
         # Event table, first row that applies
@@ -191,6 +194,8 @@ class Channel:
                 events[EVT_LOCK] = 1
         elif timed and expired:
             fail = True
+        elif state == ACQ and h["eq_kept"] and kept_overdue:
+            nxt, relock, kept_retry = SETTLE, True, True
 
         if fail:
             relock = not escalate
@@ -204,7 +209,7 @@ class Channel:
         n = dict(h)
         n["state"] = nxt
         n["eq_kept"] = int((h["eq_kept"] or qualify) and not job["diverge"] and nxt != INIT and
-                           not (fail and timed))
+                           not (fail and timed) and not kept_retry)
         n["merge"] = max(h["merge"] - 1, 0)
         if level_step and h["merge"]:
             # Undo the loss of lock that the step joins

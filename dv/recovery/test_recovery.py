@@ -236,9 +236,13 @@ def invariants(drivers, rtl, tracking):
             failed = (out["attempts"] > attempts or out["events"] & EVENT_MASK["RESTART"]) and \
                 control["state"] in (ACQ, NARROW, TRACK) and not control["qualified"]
             attempts = out["attempts"]
+            # A kept attempt that misses diagonal lock starts again with CMA, and only a kept one
+            retried = control["state"] == ACQ and out["state"] == SETTLE and not failed and \
+                out["events"] == 0
+            check(not retried or kept, f"{where}: ACQ left for SETTLE without a cause")
             kept = (kept or out["events"] & EVENT_MASK["LOCK"]) and out["state"] != INIT and not (
                 out["events"] & (EVENT_MASK["DIVERGENCE"] | EVENT_MASK["SYMBOL_PARITY"])) and \
-                not failed
+                not failed and not retried
             if out["events"] & EVENT_MASK["LOCK"]:
                 blocked = False
             if out["events"] & BLOCKING:
@@ -513,7 +517,8 @@ def scenario_events(rng, args):
         d = new(ch, name)
         d.push(**fields)
         if name in ("loss_of_lock", "false_lock", "lock_fail"):
-            for _ in range(2):
+            # A kept retry, then the restarted first attempt and the second one
+            for _ in range(3):
                 d.until(ACQ, mer_ok=0)
                 while d.state == ACQ:
                     d.push(mer_ok=0, loop_freq=(d.freq + (len(d.jobs) % 2 << 24)) & MASK32)
@@ -591,10 +596,27 @@ def scenario_events(rng, args):
                 check(out["state"] == SETTLE and out["attempts"] == 1, f"{where}: {out}")
                 raised = "FALSE_LOCK" if name == "false_lock" else "LOSS_OF_LOCK"
                 check(out["events"] & EVENT_MASK[raised], f"{where}: {raised} not raised")
+
+                # The taps kept from the lock get 4 x DWELL ACQ jobs, then CMA restarts the attempt
+                want = (d.jobs[entry - 1]["coarse_freq"] + CFG["freq_step"]) & MASK32
+                check(results[entry][0]["centre"] == want,
+                      f"{where}: attempt 1 not at its frequency step")
+                length = 0
+                while results[entry + length][0]["state"] == ACQ:
+                    length += 1
+                retry = results[entry + length - 1][1]
+                check(length == 4 * CFG["dwell"] and retry["state"] == SETTLE and
+                      retry["attempts"] == 1 and retry["events"] == 0,
+                      f"{where}: kept ACQ lasted {length} jobs and ended with {retry}")
+                entry = after_lock_acq_entry(results, entry + length)
+                check(results[entry][0]["centre_load"] == 0 and
+                      results[entry][0]["eq_mode"] == EQ_CMA,
+                      f"{where}: restarted attempt 1 moved the window or kept the taps")
                 for attempt, sign in ((1, 1), (2, -1)):
-                    want = (d.jobs[entry - 1]["coarse_freq"] + sign * CFG["freq_step"]) & MASK32
-                    check(results[entry][0]["centre"] == want,
-                          f"{where}: attempt {attempt} not at its frequency step")
+                    if attempt == 2:
+                        want = (d.jobs[entry - 1]["coarse_freq"] + sign * CFG["freq_step"]) & MASK32
+                        check(results[entry][0]["centre"] == want,
+                              f"{where}: attempt {attempt} not at its frequency step")
                     length = 0
                     while results[entry + length][0]["state"] == ACQ:
                         length += 1
@@ -761,6 +783,16 @@ def scenario_level_step(rng, args):
     d.to_lock()
     d.push()
 
+    # A kept attempt that misses diagonal lock within 4 x DWELL ACQ jobs, with the timeout far off
+    d = locked(10, long_cfg)
+    d.push(phase_hit=1)
+    d.until(ACQ, lock_pass=0)
+    marks["kept_retry"] = (d, len(d.jobs))
+    while d.model.history["state"] == ACQ:
+        d.push(mer_ok=0, lock_pass=0, loop_freq=wobble(d))
+    d.to_lock()
+    d.push()
+
     def entry_after(results, start):
         for i in range(start + 1, len(results)):
             if results[i][0]["state"] == ACQ and results[i - 1][0]["state"] != ACQ:
@@ -821,8 +853,10 @@ def scenario_level_step(rng, args):
                 merged = gap <= 64
                 check(step_out["attempts"] == (0 if merged else 1),
                       f"{where}: attempts {step_out['attempts']} after the step")
-                check(step_out["relocks"] == lost["relocks"] + (not merged),
-                      f"{where}: relocks {lost['relocks']} -> {step_out['relocks']}")
+                # The kept attempt after the loss may restart with CMA before the step
+                prior = results[at + gap - 1][1]
+                check(step_out["relocks"] == prior["relocks"] + (not merged),
+                      f"{where}: relocks {prior['relocks']} -> {step_out['relocks']}")
                 entry = entry_after(results, at + gap)
                 check(results[entry][0]["centre_load"] == 0, f"{where}: frequency not kept")
                 length = acq_length(results, entry)
@@ -834,6 +868,16 @@ def scenario_level_step(rng, args):
                 check(modes(results, at + 1, lock) == {EQ_FREEZE},
                       f"{where}: equalizer modes {modes(results, at + 1, lock)}")
                 check(results[lock][0]["eq_mode"] == EQ_DD, f"{where}: no DD at lock")
+            if name == "kept_retry":
+                retry = next(i for i in range(at, len(results)) if results[i][1]["state"] == SETTLE)
+                check(retry - at == 4 * CFG["dwell"] - 1,
+                      f"{where}: kept attempt left ACQ after {retry - at + 1} jobs")
+                check(results[retry][1]["attempts"] == 0 and results[retry][1]["events"] == 0,
+                      f"{where}: kept attempt counted as failed or flagged on job {retry}")
+                check(modes(results, at, retry + 1) == {EQ_FREEZE} and
+                      modes(results, retry + 1, lock) == {EQ_CMA},
+                      f"{where}: equalizer modes {modes(results, at, retry + 1)} up to the "
+                      f"retry on job {retry}, {modes(results, retry + 1, lock)} after it")
             if name == "kept_failed":
                 failed = next(i for i in range(at, len(results)) if results[i][1]["attempts"])
                 check(modes(results, at, failed + 1) == {EQ_FREEZE} and

@@ -51,6 +51,7 @@ module sdm_recovery_decision
   logic                        relock;
   logic                        reenter;  // count starts over
   logic                        level_step;  // the job acts on a level step
+  logic                        kept_retry;  // a kept attempt restarts with CMA
   logic                        merging;  // and undoes the loss of lock before it
   logic                        command;
   logic                        command_full;
@@ -92,6 +93,7 @@ module sdm_recovery_decision
     relock = 1'b0;
     reenter = 1'b0;
     level_step = 1'b0;
+    kept_retry = 1'b0;
     command = 1'b0;
     command_full = 1'b0;
 
@@ -163,6 +165,10 @@ module sdm_recovery_decision
       end
     end else if (timed && i_stage.expired) begin
       fail = 1'b1;
+    end else if (state == ST_ACQ && history.kept && i_stage.kept_overdue) begin
+      next_state = ST_SETTLE;
+      relock = 1'b1;
+      kept_retry = 1'b1;
     end
 
     if (fail) begin
@@ -205,7 +211,7 @@ module sdm_recovery_decision
     next = history;
     next.state = next_state;
     next.kept = (history.kept || qualify) && !i_stage.eq_diverge && next_state != ST_INIT &&
-        !(fail && timed);
+        !(fail && timed) && !kept_retry;
     next.merge = i_stage.merge_dec;
 
     if (next_state != state || reenter) begin
@@ -344,8 +350,12 @@ module sdm_recovery_decision
       next.eq_phase == DD_FULL);
   a_kept_until_reset :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_valid && history.kept && next_state != ST_INIT && !i_stage.eq_diverge && !(fail && timed)
-      |-> next.kept);
+      i_valid && history.kept && next_state != ST_INIT && !i_stage.eq_diverge && !(fail && timed) &&
+      !kept_retry |-> next.kept);
+  a_kept_retry_not_failed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid && kept_retry |-> !next.kept && next.attempts == history.attempts &&
+      next.limit == history.limit);
   a_kept_dropped_by_failure :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid && fail && timed |-> !next.kept);
   a_merge_window :

@@ -14,6 +14,7 @@ package sdm_recovery_pkg;
   localparam int RESTART_TIMEOUT = 64;  // jobs in RESTART before the command is sent again
   localparam int MERGE_WINDOW = 64;  // records after a loss of lock that a level step joins
   localparam int MERGE_W = 7;
+  localparam int KEPT_ACQ_SHIFT = 2;  // kept taps get 4 x DWELL ACQ jobs
   localparam int EVT_OFFSET_DEFAULT = 42;
   localparam int CTRL_OFFSET = 4;
 
@@ -149,6 +150,7 @@ package sdm_recovery_pkg;
     logic steady;
     logic stale;  // coarse estimate more than FREQ_STEP from the loop frequency
     logic expired;
+    logic kept_overdue;  // 4 x DWELL jobs since ACQ entry
     logic [TIMER_W-1:0] remaining_dec;
     logic [TIMER_W-1:0] limit_double;
     logic [DOUBLING_W-1:0] doublings_inc;

@@ -235,6 +235,8 @@ module sdm_recovery_prepare
     stage_r.stale <= apart_wide > step_wide || apart_wide < step_below_r;
 
     stage_r.expired <= history.remaining == TIMER_W'(1);
+    stage_r.kept_overdue <= history.limit - history.remaining >=
+        TIMER_W'({dwell_less_r, {KEPT_ACQ_SHIFT{1'b1}}});
     stage_r.remaining_dec <= history.remaining - TIMER_W'(1);
     if (history.doublings < max_doublings_r) begin
       stage_r.limit_double  <= history.limit[TIMER_W-1] ? '1 : {history.limit[TIMER_W-2:0], 1'b0};
