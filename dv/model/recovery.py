@@ -29,6 +29,7 @@ TIMER_MAX = (1 << 32) - 1
 STEADY = 1 << 22  # Rs/1024
 RESTART_LEAD = 16
 MERGE_WINDOW = 64  # records before a level step whose loss of lock joins it
+KEPT_ACQ_SHIFT = 2  # kept taps get 4 x DWELL ACQ jobs to reach diagonal lock
 KEPT_FREEZE = (ST_SETTLE, ST_ACQ, ST_NARROW)  # states that hold the kept taps
 RESTART_WAIT = 63  # count that sends the command again
 ICOUNT_MOD = 256
@@ -298,6 +299,7 @@ class Recovery:
         # Next state, first applicable row
         request = None
         qualify = False
+        kept_retry = False
         nxt = state
         if inputs["symbol_parity"]:
             if not (state == ST_RESTART and self.full):
@@ -354,6 +356,10 @@ class Recovery:
                 qualify = True
         elif expired:
             nxt, request = self.failed(pair, cfg, events)
+        elif state == ST_ACQ and self.kept and self.timer >= dwell << KEPT_ACQ_SHIFT:
+            # Not a failed attempt, the same attempt starts again with CMA
+            kept_retry = True
+            nxt = self.enter_settle()
 
         # A restart clears the sample side's tracking bit, so it stands for track off
         if request is None and (before == ST_TRACK) != (nxt == ST_TRACK):
@@ -373,6 +379,8 @@ class Recovery:
         if inputs["diverge"]:
             self.kept = False
         if self.failure is not None and unqualified_search:
+            self.kept = False
+        if kept_retry:
             self.kept = False
 
         if qualify:

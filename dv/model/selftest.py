@@ -1513,6 +1513,20 @@ def test_step_recovery():
           and out["attempts"] == 1,
           f"unqualified TRACK left the taps kept: states {states}, mode {ctl['eq_mode']}")
 
+    # Kept taps that miss diagonal lock for 4 x DWELL ACQ jobs give way to CMA, not a failure
+    retry = R.Recovery()
+    to_track(retry, cfg)
+    recovery_job(retry, cfg, coarse_freq=500, loop_freq=500, phase_hit=True)
+    trace = [recovery_job(retry, cfg, coarse_freq=500, loop_freq=500 + (n % 2 << 24))
+             for n in range(24)]
+    states = [out["state"] for _, out in trace]
+    modes = [ctl["eq_mode"] for ctl, _ in trace]
+    check(states[:21] == [S] * 4 + [A] * 12 + [S] * 5 and
+          all(out["attempts"] == 0 and not out["events"] for _, out in trace),
+          f"kept ACQ past 4 x DWELL: states {states}")
+    check(modes[:17] == [eq.EQ_FREEZE] * 17 and modes[17:] == [eq.EQ_CMA] * 7,
+          f"kept ACQ past 4 x DWELL: modes {modes}")
+
     # Divergence resets the equalizer, so the next re-acquisition runs CMA
     ctl, out = recovery_job(unit, cfg, diverge=True)
     ctl, out = recovery_job(unit, cfg)
@@ -1569,12 +1583,13 @@ def test_step_recovery():
               f"loss of lock before the step: {failed}, merge {unit.merge}")
         for n in range(gap - 1):
             ctl, out = recovery_job(unit, cfg, loop_freq=5 * n * 2**23, coarse_freq=40)
-        before = out["state"]
+        # The kept attempt after the loss may already have restarted with CMA
+        before, prior = out["state"], out["relocks"]
         ctl, out = recovery_job(unit, cfg, pair={"step": True}, coarse_freq=40)
         merged = gap <= 64
         want = (0, 0, 0, 1000) if merged else (1, 1, 1, 2000)
         seen = (out["attempts"], unit.position, unit.doublings, unit.timeout)
-        relocks = 1 + int(before != S and not merged)
+        relocks = prior + int(before != S and not merged)
         check(seen == want and out["relocks"] == relocks and out["state"] == S and unit.merge == 0,
               f"step {gap} jobs after a loss of lock, SETTLE {settle}: {seen}, relocks "
               f"{out['relocks']}, expected {want} and {relocks}")
