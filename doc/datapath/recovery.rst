@@ -99,9 +99,41 @@ The equalizer holds its divergence count on FREEZE jobs, the monitor's
 detectors are gated by the state alone, and the carrier's detectors do not
 see the equalizer mode, so no unit waits for CMA jobs. A loss of lock or
 a false lock in qualified TRACK keeps the taps for the attempt that
-follows, and only that attempt's failure drops them. A channel whose
-qualified DD taps turn wrong therefore loses at most one attempt (up to
-its timeout) to them.
+follows, and that attempt drops them when it fails or when it misses
+diagonal lock (see Kept attempts).
+
+Kept attempts
+~~~~~~~~~~~~~
+
+Kept taps that no longer suit the stream (a strong echo switched in,
+for example) can hold the carrier loop off diagonal lock for the whole
+attempt, and the first timeout is 40,000 symbols at reset. So an ACQ job
+with ``kept`` set that completes 4 x ``DWELL`` jobs since ACQ entry
+(``KEPT_ACQ_SHIFT`` in ``sdm_recovery_pkg``) goes to SETTLE with ``kept``
+cleared. This is not a failed attempt. The failed attempt count, the
+search position, the doublings and ``limit`` are unchanged, ``load``
+stays LOAD_KEEP, and the next ACQ entry reloads the timeout from
+``limit``, as for a level step in ACQ. The attempt then runs CMA from
+SETTLE on. No event is raised, and ``RELOCKS`` counts the entry into
+SETTLE.
+
+The jobs since ACQ entry are ``limit`` - ``remaining``, so the rule needs
+the attempt timer. With the timeout off it never acts, and a timeout
+that expires on the same job takes precedence and counts a failed
+attempt.
+
+The bound follows from the acquisition times at the reset values
+(``DWELL`` 1,024, ``SETTLE`` 4,096). Diagonal lock needs ``DWELL``
+steady jobs plus the pull-in. On eight channels of 256-QAM at 40 dB
+(``toprec_echo_40db``) a CMA acquisition took 1,066 to 1,694 ACQ jobs and
+a kept one after a phase hit 1,350 to 1,567, so 4 x ``DWELL`` (4,096)
+leaves more than twice the slowest. The worst case after a phase hit on
+a channel whose kept taps fail is then SETTLE (4,096), the kept ACQ
+(4,096), SETTLE again (4,096), a CMA acquisition (about 1,700), NARROW
+(at most two lock windows of 1,024 symbols) and ``DWELL`` in TRACK
+(1,024), about 17,000 symbols in all, within the 20,000 of the
+requirement. A cross constellation, whose lock window is 8,192 symbols,
+does not fit this sum.
 
 The control also carries the centre load with its new centre (see
 Frequency search) and the default tau bit. While that bit is set the top
@@ -323,6 +355,10 @@ including those whose action is overruled.
    * - Timeout
      - ACQ, NARROW, TRACK before qualification
      - Failed attempt.
+   * - Kept ACQ overdue
+     - ACQ with ``kept`` set
+     - 4 x ``DWELL`` jobs since ACQ entry. SETTLE with ``kept`` cleared.
+       Not a failed attempt (see Kept attempts).
    * - Cycle slip, quadrant jump
      - TRACK
      - The record is invalid. No change of state.
@@ -875,7 +911,8 @@ with assertions on.
    * - ``recovery_events``
      - One channel per row of the event table, each struck after lock.
        Checks the next state, the frequency kept or stepped (and the
-       doubled timeout for loss of lock and false lock), ``GAP`` up to
+       doubled timeout for loss of lock and false lock, with the kept ACQ
+       of 4 x ``DWELL`` jobs before them), ``GAP`` up to
        re-qualification, HOLD with frozen loops, the landing of sample-side
        and full restarts, the default tau after starvation, a parity
        injection, and slips that invalidate one record only. Two phase
@@ -914,7 +951,9 @@ with assertions on.
        equalizer mode: FREEZE in SETTLE, ACQ and NARROW after a qualified
        lock, CMA before it, DD at TRACK entry, and CMA again after
        divergence, a symbol parity error, a full restart and a kept
-       attempt that times out.
+       attempt that times out. A kept ACQ without diagonal lock must leave
+       for SETTLE on its 12th job (4 x ``DWELL``) with no failure or event
+       and run CMA from there on.
    * - ``recovery_eq_phase``
      - The equalizer mode of every TRACK job for ``GATED`` 2 and ``DWELL``
        3 over a fresh lock (32 gated, 48 full DD, then fine), a
@@ -950,8 +989,15 @@ Limitations
   channel (``toprec_echo_40db``), a trace showed estimates 680 kHz (T/2
   at 90 degrees) and 178 kHz (2T at 90 degrees) from the offset at ACQ
   entry.
-* Taps that no longer suit the stream are dropped only when their attempt
-  fails, which for a timeout takes the first ``TIMEOUT`` (40,000 symbols at
-  reset). In the same trace, channels whose kept taps met a strong new echo
-  stayed in ACQ without diagonal lock, so they cannot track again within
-  20,000 symbols of the fault.
+* Kept taps that miss diagonal lock are dropped after 4 x ``DWELL`` ACQ
+  jobs (see Kept attempts), but kept taps that reach NARROW and then fail
+  their lock windows are dropped only by the attempt's timeout (40,000
+  symbols at reset).
+* In ``toprec_echo_40db`` (8 channels of 256-QAM at 40 dB, an echo of 0.3
+  switched in), the channels with a 2T echo at 0 degrees now track again
+  16,909 and 17,085 records after the fault, and those with a T/2 echo at
+  0 degrees 8,283 and 8,280 records after it. The four channels with an
+  echo at 90 degrees (two at T/2, two at 2T) still do not track again
+  within 20,000 records of the fault. Their states were not traced after
+  this change, so whether the biased coarse estimate or the CMA
+  acquisition is to blame is open. The test stays a known issue.
