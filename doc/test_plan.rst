@@ -301,7 +301,7 @@ model comparison (``dv/topmodel``) is described in its own README.
      - long
      - One channel end to end from reset with short settings.
    * - ``top_acq_batch``, ``top_acq_batch_cpd``
-     - xfail
+     - xfail, ci
      - 32 seeded acquisitions of 256-QAM at 5 Msym/s and 30 dB, one per
        channel with its own seed and offset drawn over +-300 kHz, with the
        PD and with the CPD. Each ends at the first ``STATE`` read of TRACK
