@@ -2,7 +2,7 @@
 bind sdm_recovery sdm_cover_recovery u_cover (
     .i_clk       (i_clk),
     .i_rst_n     (i_rst_n),
-    .i_decided   (valid2_r),
+    .i_decided   (valid2),
     .i_state     (state),
     .i_next_state(next_state),
     .i_events    (events)

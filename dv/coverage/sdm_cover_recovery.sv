@@ -82,11 +82,11 @@ module sdm_cover_recovery
 
   // LEVEL STEP JOINED TO A LOSS OF LOCK
   c_step_merge : cover property (@(posedge i_clk) disable iff (!i_rst_n)
-      sdm_recovery.valid2_r && sdm_recovery.merging);
+      sdm_recovery.valid2 && sdm_recovery.u_decision.merging);
 
   // CONTEXT RAM 9
-  `SDM_COVER_PARITY_1P(parity_ram9_control, i_clk, sdm_recovery.u_control_ram)
-  `SDM_COVER_PARITY_1P(parity_ram9_history, i_clk, sdm_recovery.u_history_ram)
+  `SDM_COVER_PARITY_1P(parity_ram9_control, i_clk, sdm_recovery.u_issue.u_control_ram)
+  `SDM_COVER_PARITY_1P(parity_ram9_history, i_clk, sdm_recovery.u_prepare.u_history_ram)
 
 `undef SDM_COVER_STATE
 `undef SDM_COVER_MOVE

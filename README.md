@@ -139,7 +139,7 @@ SymbiYosys with Yices, GCC and Python 3 with NumPy, SciPy and docutils
 | `make targets` | the long `target` tests that measure the requirement targets, and the count of the first 200 acquisitions |
 | `make synth` | ORFS synthesis for ASAP7 and slow-corner timing of `sdm_top`, or of one build with `SYNTH_TOP=<top>` |
 | `make pnr` | the ORFS layout of the units at both corners, or of one build with `PNR_TOP=<top>`, checked by `scripts/pnr_report.py` |
-| `bash .ci/run` | installs what the checks use, then lint, elab, formal, mutants, test (built with coverage) and coverage; every check runs, and the run closes with one line per check and its time |
+| `bash .ci/run` | installs what the checks use, starts the proofs in the background, then runs lint, elab, mutants, test (built with coverage) and coverage, and closes with one line per check and its time; the Verilator builds compile through ccache, so the mutant builds reuse every unchanged object |
 
 `python3 dv/run_tests.py --kind long` runs the longer seeds and the
 failing runs that CI leaves out. The last full `bash .ci/run` on a clean
@@ -159,27 +159,30 @@ failed only for the missing data of the three failed tests.
 
 Every figure below is at the recommended settings of `doc/interface.rst`,
 which are the reset values where no symbol rate or input level enters. The
-`make targets` and long-test figures were measured on earlier states of the
-design, except `top_mer`, `top_alias` and `top_qpsk_grid`, which were run
-with the start taps before the level-step detector and the loop splits
-were merged, and `toprec_level_step_32` and `top_reset_rates`, which were
-run before the start taps were merged. The `make test`
-figures are from the present design.
+`make test` figures are from the present design. The acquisition batches
+were run on the present carrier loop before the last merges of the other
+units, and `top_mer` on the merged design before the last changes to the
+monitor, the AGC's level-step arming and the recovery controller's kept
+attempts. `top_alias` was run before the last merges, `top_qpsk_grid`
+with the start taps before the level-step detector, `toprec_level_step_32` and
+`top_reset_rates` before the start taps, and the other `make targets` and
+long-test figures on earlier states of the design.
 
 | Figure | Target | Result | Measured by |
 |---|---|---|---|
-| Acquisitions of 256-QAM at 5 Msym/s, 30 dB, offsets over +-300 kHz, reaching TRACK within 50,000 symbols | 98% of 200 | 199 of 200 (99.5%), median 7,175 symbols, longest 18,436 | `make targets` (`top_acq_batch_1` to `_7`, `acq_count.py`) |
+| Acquisitions of 256-QAM at 5 Msym/s, 30 dB, offsets over +-300 kHz, reaching TRACK within 50,000 symbols | 98% of 200 | 200 of 200, median 7,174 symbols, longest 10,246; the count takes the first TRACK read (known issue) | `make targets` (`top_acq_batch_1` to `_7`, `acq_count.py`) |
 | The same, one batch of 32 | | 32 of 32, TRACK by symbol 8,201, but the run ends before the decision check has records to judge (known issue) | `top_acq_batch` (`make test`, xfail) |
-| The same with the CPD detector | 98% | 0 of 32 (known issue) | `top_acq_batch_cpd` (`make test`, xfail) |
-| Tracking MER over 20,000 symbols, 256-QAM at 35 dB, 5 and 6.952 Msym/s | 34 dB or more | 34.09 dB at 5 Msym/s, 33.36 dB at 6.952 Msym/s (known issue) | `make targets` (`top_mer`) |
-| Tracking MER, 1024-QAM at 38 dB, 5 and 6.952 Msym/s | 37 dB or more, and wrong valid decisions within the noise allowance | 35.22 and 35.98 dB, with 68 and 62 wrong decisions where 19 and 41 are allowed (known issue) | `make targets` (`top_mer`) |
+| The same with the CPD detector | 98% of 200 | 200 of 200, median 7,178 symbols, longest 16,392; 19 of the 224 channels entered TRACK and lost lock before their first valid record (known issue) | `make targets` (`top_acq_batch_cpd_1` to `_7`, `acq_count.py`) |
+| The same, one CPD batch of 32, with the decisions checked | wrong valid decisions within the noise allowance | 32 of 32, TRACK by symbol 12,294; 28 channels judged, worst 26 wrong in 4,047 where 40 are allowed | `top_acq_batch_cpd` (`make test`) |
+| Tracking MER over 20,000 symbols, 256-QAM at 35 dB, 5 and 6.952 Msym/s | 34 dB or more | 34.03 dB at 5 Msym/s, 33.44 dB at 6.952 Msym/s over the records from about 1,100 after TRACK entry; 34.39 and 34.19 dB over the records from 20,000 after it (known issue) | `make targets` (`top_mer`) |
+| Tracking MER, 1024-QAM at 38 dB, 5 and 6.952 Msym/s | 37 dB or more, and wrong valid decisions within the noise allowance | 36.63 and 36.06 dB, with 14 and 23 wrong decisions in the window where 19 are allowed; 37.01 and 36.60 dB over the records from 20,000 after TRACK entry (known issue) | `make targets` (`top_mer`) |
 | One 256-QAM channel at 30 dB written with the reset values only, and one with the harness's settings | wrong valid decisions within the noise allowance | 19 wrong in 3,004 valid records (33 allowed, MER 28.81 dB), and 6 in 2,015 (25 allowed, MER 29.16 dB) | `top_corrupt_reset`, `top_acq` (`make test`) |
 | 32 channels at 7 Msym/s, 10% random FEC backpressure | no overflow | no overflow and no gap; high-water marks ingest 1 of 32, interpolant 3 of 8, output 3 of 64; scheduler load 77.9% mean | `top_throughput` (`make test`), `top_throughput_track` and `_drift` (`make targets`) |
 | Recovery after a 45 degree phase hit, 32 channels | tracking within 20,000 symbols | 31 of 32, mean 8,661, worst 11,139 symbols | `toprec_hit_long` (`python3 dv/run_tests.py --kind long`) |
 | Recovery after a 200-symbol dropout to zero, 32 channels | the same | 32 of 32, mean 8,112, worst 15,765 | `toprec_dropout_zero_long` (long) |
 | Recovery after equalizer divergence, 32 channels | the same | 31 of 32, mean 8,084, worst 17,547 | `toprec_diverge_long` (long) |
 | Recovery after divergence, and after full FEC backpressure, 4 channels each, at 40 dB | the same, and no wrong valid record | worst 8,269 and 8,716 symbols, none | `toprec_diverge_40db`, `toprec_backpressure_40db` (`make test`) |
-| Rs/4 alias at 1 and 2 Msym/s, offsets up to +-300 kHz | no alias qualified, no wrong valid record beyond the noise allowance | no alias qualified, every loop within 2 Hz of its offset and every coarse estimate within 11.4 kHz, but channels 1 to 3 at 1 Msym/s exceed the 30 dB allowance (MER 27.96 to 28.58 dB, known issue) | `make targets` (`top_alias`) |
+| Rs/4 alias at 1 and 2 Msym/s, offsets up to +-300 kHz | no alias qualified, no wrong valid record beyond the noise allowance | no alias qualified and every loop within 2 Hz of its offset, but channels 1, 2 and 5 at 1 Msym/s exceed the 30 dB allowance (60, 154 and 62 wrong where 50, 67 and 52 are allowed, MER 27.66 to 28.47 dB, known issue) | `make targets` (`top_alias`) |
 | `sdm_top` against the bit-accurate model, 32 channels of mixed modulation and rate, with backpressure and events | bit for bit | bit for bit, every record, status word and sticky bit; channels alone equal to among 32 | `topmodel_*` (`make test`) |
 | The same through TRACK entry and exit, with tracking commands landing while 31 channels run | bit for bit | 3 channels through TRACK entry on seed 17, a tracking channel equal alone and among 32; on seed 8 one channel no longer reaches TRACK (known issue) | `topmodel_track_seed17` (`make test`), `topmodel_track` (xfail) |
 | Two commands of one channel requested 1, 7, 8 and 20 pairs apart while the other channels run | bit for bit, and the channels equal without the others | both before the FFE start taps; now the 1024-QAM channel does not reach TRACK in the run, so the gaps cannot be placed (known issue) | `topmodel_spacing` (xfail), gaps 2, 5, 9 and 13 in `topmodel_spacing_more` (long) |
@@ -192,6 +195,7 @@ figures are from the present design.
 | AGC level-step detection, +6 and -6 dB at 1, 3.5 and 7 Msym/s, tracking bit clear and set | 48 symbols | 46.1 symbols worst, one flag per step and none over 20,000 symbols at 30 dB on QPSK, 256- and 1024-QAM | `agc_step` (`make test`) |
 | Parity error in the recovery controller's own words, and a lost restart command, 2 tracking channels each at 40 dB | full restart, RESTART resent after its timeout, tracking within 20,000 symbols, no wrong valid record | detected on the first job that reads the bad word; resent exactly 64 jobs after RESTART entry; tracking again after 8,134 to 8,330 records; none wrong | `toprec_controller_parity_40db`, `toprec_restart_timeout_40db` (`make test`) |
 | False alarms, 32 channels of 256-QAM tracking for 100,000 symbols at 30 and 35 dB | no phase hit, loss of lock or false lock in TRACK | none at either level, measured before the FFE start taps; the decisions exceeded the allowance at both (known issue) | `toprec_false_alarm_30db`, `_35db` (`make targets`) |
+| Phase-hit false alarms at 30 dB, from the error distribution of `sdm_top` record logs, and hits missed within the hold-back | rare, and none missed | 0.023 per channel-hour, 4e-5 of hits missed within 59 symbols (closed-loop fit on 8 channels and one seed) | `monitor_hit_design_loop` (`make test`) |
 | A 0.3 echo at T/2 and 2T, switched in on 8 tracking channels and present from the start, 40 dB | detected within the hold-back, no wrong valid record | 7 of 8 switched-in echoes detected within 46 records, one after 95 with 31 wrong valid records; a T/2 echo at 90 degrees from the start never tracks (known issue) | `toprec_echo_40db` (xfail), `toprec_echo_start_40db` (long) |
 | Symbol error rate of the decision allowance against SciPy, every constellation | 1e-4 relative | within 1e-7 | `top_ser` (`make test`) |
 | Channels written with only `CFG`, `NCO_INC` and `LOS.POWER`, 256-QAM at 1, 3, 5 and 6.952 Msym/s, +-300 kHz, 40 dB | TRACK, no wrong valid record | 6 of 8 track within 1 Hz of the offset with no wrong decision; a 1 Msym/s channel at -300 kHz loses lock and stays in NARROW, and a 3 Msym/s channel sends one wrong valid decision in 153,749 (known issue) | `top_reset_rates` (long) |
@@ -211,79 +215,103 @@ figures are from the present design.
 ## Known issues
 
 - Valid records still carry more wrong decisions than the noise explains
-  in several runs at the recommended settings, which is data corruption.
-  With the FFE's RRC start taps, single 256-QAM channels at 30 dB are
-  within their allowance (`top_corrupt_reset` 19 wrong in 3,004 where 33
-  are allowed, `top_acq` 6 in 2,015 where 25 are allowed, both now in
-  CI), and so are `toprec_mix` (every fault kind on 12 channels at 30
-  dB), `toprec_fault_level` (level steps at 35 dB), `toprec_false_alarm`
-  (16 channels tracking at 35 dB) and `toprec_level_step_40db`, which all
-  failed before and now pass in CI. Still over it: 1024-QAM at 38 dB
-  (`top_mer`, 68 and 62 wrong where 19 and 41 are allowed), 256-QAM at 1
-  Msym/s and 30 dB (`top_alias`, channels 1 to 3 at 27.96 to 28.58 dB of
-  MER), and, in runs made before the start taps, single wrong valid
-  decisions at 40 dB, where none is allowed, in a first lock before any
-  fault (`toprec_level_step_32` channels 16 and 28) and in 153,749 records
-  of a 3 Msym/s channel at +300 kHz (`top_reset_rates`). The 32-channel
-  tracking runs at 30 and 35 dB exceeded the allowance before the start
-  taps (`toprec_false_alarm_30db`, `_35db`). The long runs `toprec_diverge`,
-  `toprec_backpressure` and `toprec_spacing` were not run with the start
-  taps.
-- Tracking MER misses its target after three rounds of fixes. With the
-  FFE starting from an RRC matched filter, 256-QAM at 35 dB reads 34.09 dB
-  at 5 Msym/s (target met) and 33.36 dB at 6.952 Msym/s, and 1024-QAM at
-  38 dB 35.22 and 35.98 dB against 37 dB (`top_mer`). Before the start
-  taps both 256-QAM cases read 31.60 dB and 1024-QAM gave no valid record.
-  The budget notes (`doc/datapath/budget.rst`) trace the rest to slow LMS
-  modes of the equalizer (`budget_target`, `budget_bursts` xfail), and the
-  1024-QAM lock qualifies at about 35 dB of MER, where its decisions are
-  already worse than the noise explains.
-- The AGC misses its TRACK allocation: -42.5 dB against -50 dB on 256-QAM
-  at 35 dB, and -44.0 dB on average with the start taps emulated
-  (`budget_agc_track` xfail). The DC and I/Q loops share it, and it is the
-  noise of their blind estimates, which falls only as 1/N within the
-  20,000-symbol window. No `AGC_TRACK` setting meets it, so the reset value
-  keeps every loop on its age gear.
-- No CPD channel leaves ACQ at the recommended settings (0 of 32,
-  `top_acq_batch_cpd` xfail, and the detector switch test
-  `toprec_detector`, long), after two rounds of fixes. The slopes at zero
-  phase error are measured (`carrier_slopes`): the CPD is 21 to 36 dB
-  steeper than the PD and the DD 0 to 20 dB, so the parity the
-  architecture asks for is not met. A loop input gain per detector and
-  modulation that brings every slope within 0.5 dB of the PD's was built
-  and measured, with diagonal lock judged on a 64-job average of the loop
-  frequency. It was not taken: at parity the CPD pulls in only about 0.002
-  Rs, so `carrier_pullin_cpd` fails, no channel of the batch acquires (all
-  32 enter NARROW and drift up to 195 kHz from their offset), and the CPD
-  channel of `topmodel_track_cpd` no longer reaches TRACK. In ACQ the CMA
-  equalizer leaves about 20 dB of MER, where the CPD's slope is 21 dB
-  below the PD's, so parity set at 30 dB leaves it almost no loop gain. A
-  256-QAM gain set for parity at 20 dB acquired 24 of 32, with the misses'
-  coarse estimates 26 to 94 kHz off. The diagonal lock average alone
-  delays the PD's NARROW entry by about 40 jobs, which turned a phase hit
-  of `toprec_backpressure` into a failed attempt.
-- A slow loss of lock still leaves wrong valid records. A frequency ramp
-  that the loop follows with a lag of 1 to 2 degrees makes outer 256-QAM
-  decisions wrong before the drift detector's 3.5 degree bound, so it is
-  flagged 67 to 126 records after the first wrong decision
-  (`toprec_fault_ramp`, `monitor_drift_model_ramp`, long). On 32-QAM only
-  99.67% of -6 dB steps are flagged by the drift detector
-  (`monitor_drift_design_32` xfail), and steps between about 2 and 5 dB
-  have not been analysed. The drift detector's false-alarm rate (0.50 and
-  0.32 per channel-hour at 30 and 35 dB) comes from model traces.
-- The AGC's level-step detector arms only once the AGC is 16,384 samples
-  old (1.2 ms at reset), so a step within that time of an add, a LOS or an
-  earlier step is left to the monitor's drift detector. At 5 Msym/s a step
-  early in ACQ is missed for this reason, and the level-step benches run
-  their acquiring channels at 1.5 and 2 Msym/s.
-- Echoes: a 0.3 echo at T/2 switched in on a tracking channel is flagged
-  95 records after the first wrong decision, beyond the hold-back, with 31
-  wrong valid records; a re-lock with a 0.3 echo at 2T sends 6 wrong valid
-  decisions; a T/2 echo at 90 degrees present from the start never tracks
-  (`toprec_echo_40db` xfail, `toprec_echo_start_40db` long). The coarse
-  estimator now takes the FFE input, so an echo within T biases it (up to
-  0.143 Rs for a 0.3 echo at T/2, by the spectrum calculation in the
-  carrier notes), which pulled one estimate to -17.1 kHz against -50 kHz.
+  in some runs at the recommended settings, which is data corruption.
+  1024-QAM at 38 dB sends 14 and 23 wrong valid decisions in the 20,000
+  records of the MER window where 19 are allowed (`top_mer`, within the
+  allowance over the whole run), and 9 and 26 where 8 and 25 are allowed
+  in the 4,000 records of `top_mer_short`. 256-QAM at 1 Msym/s and 30 dB
+  with 0.25 to 0.3 Rs of offset sends 60, 154 and 62 where 50, 67 and 52
+  are allowed (`top_alias`, MER 27.66 to 28.47 dB), because the FFE sits
+  ahead of the carrier rotator and starts from taps centred at zero
+  frequency (about 1.3 dB in the float twin), and the DC and I/Q loops
+  add about 0.7 dB there. A 45 degree hit on 1024-QAM while a 0.3 echo at
+  2T grows in sends 77 wrong valid decisions (`toprec_echo_hit_40db`
+  xfail), and 6 dB level steps on 1024-QAM at 40 dB send 15 and 6 where 5
+  and 3 are allowed (`toprec_level_step_1024_40db`, long). Runs made
+  before the start taps gave single wrong valid decisions at 40 dB in a
+  first lock (`toprec_level_step_32`) and in 153,749 records of a 3
+  Msym/s channel (`top_reset_rates`), and the 32-channel tracking runs at
+  30 and 35 dB exceeded the allowance (`toprec_false_alarm_30db`,
+  `_35db`); none of the three has been run again.
+- Tracking MER misses its target. Over the 20,000 records that start
+  about 1,100 to 1,400 records after TRACK entry, 256-QAM at 35 dB reads
+  34.03 dB at 5 Msym/s (target met) and 33.44 dB at 6.952 Msym/s, and
+  1024-QAM at 38 dB reads 36.63 and 36.06 dB against 37 dB (`top_mer`,
+  `make targets`). Over 20,000 records from 20,000 after TRACK entry the
+  same run reads 34.39, 34.19, 37.01 and 36.60 dB, because the DC and I/Q
+  loops are still settling on their age gear. The 1024-QAM channels leave
+  their first TRACK once or twice before they hold it. The budget
+  (`doc/datapath/budget.rst`, `budget_hold_others`, long) gives 33.84 and
+  35.62 dB in the model and splits the rest.
+- The AGC misses its TRACK allocation: -42.0 to -45.7 dB against -50 dB
+  on 256-QAM at 35 dB, -41.2 dB against -53 dB on 1024-QAM at 38 dB and
+  -38.1 dB at 1 Msym/s (`budget_agc_track` xfail, split in
+  `doc/datapath/agc.rst`). The DC and I/Q loops share it about equally,
+  and it is the self-noise of their blind estimates, which no loop shift
+  removes. Holding both loops in TRACK and adding a decision-aided bias
+  and image term on the FFE output brings it to -53.6 to -59.2 dB in the
+  model (`dv/budget/agc_decision.py`). That design is written up but not
+  built.
+- The noiseless float twin of the equalizer reaches 49.07 to 49.28 dB on
+  1024-QAM against 50 dB (`eq_twin_noiseless` xfail). Two slow tap modes
+  at the edge of the roll-off band keep the error that the matched-filter
+  start taps leave there. Start taps fitted for minimum error reach 50.4
+  dB, but with them a 256-QAM channel of `topmodel_track_seed17` stays out
+  of TRACK, which is not traced, so they are not taken. The same start
+  taps give 32.8 dB against 34 dB on the unit's RRC stream
+  (`eq_converge256_start` xfail). In the model channel every case with a
+  0.3 echo present from the start leaves TRACK on loss of lock
+  (`budget_common_phase` xfail).
+- The CPD now acquires at the recommended settings, gated by the PD's
+  power gate, but two characteristics remain open. From a window at zero
+  it pulls in +0.02 Rs but not -0.035 Rs (`carrier_pullin_cpd_blind`
+  xfail), so it relies on the coarse estimate, and on 512-QAM the gated
+  characteristic has false rising zeros near +-30 to +-42 degrees
+  (`carrier_cpd_gate_512` xfail). The slope parity that the architecture
+  asks for is not met (CPD 21 to 36 dB steeper than the PD at zero error,
+  `carrier_slopes`).
+- A frequency ramp of 40 kHz per 1,000 symbols on 8 tracking 256-QAM
+  channels at 35 dB is flagged within 16 records of the first affected
+  record with no wrong valid record, and 7 of the 8 track again within
+  about 9,100 records; channel 4 does not track again within 20,000
+  (`toprec_fault_ramp`, long).
+- Echoes: after a 0.3 echo at T/2 or 2T is switched in on a tracking
+  channel, only the four channels with the echo at 0 degrees track again
+  within 20,000 records (`toprec_echo_40db` xfail). The monitor's run of
+  that test flagged every echo within 17 records of its first wrong
+  decision with no wrong valid record, but a run with the recovery
+  controller's last change and the earlier monitor flagged the 2T echo at
+  90 degrees 98 records late, with 29 wrong valid records. The merged
+  design has not been run on it. A T/2 or 2T echo at 90
+  degrees present from the start never tracks (`toprec_echo_start_40db`,
+  long): the coarse estimator takes the FFE input, so an echo within 2T
+  biases it, by 0.131 Rs for the T/2 echo (+605.8 kHz for -50 kHz), which
+  is beyond the frequency agreement band.
+- The AGC's level-step detector now arms after four blocks near the
+  target from 4,096 samples (median 4,480 to 5,824 samples at -30 to -6
+  dBFS, `agc_arming`, long), and at 16,384 samples at the latest. At input
+  levels of -30 dBFS and below it can arm at 16,384 samples while the AGC
+  is still converging and raise a false step (18 of 60 channels in
+  `dv/agc/arming.py --levels=-42:-30`). A +6 dB step in SETTLE leaves one
+  channel in SETTLE with two failed attempts (`toprec_level_step_settle_40db`
+  xfail), and 6 dB steps on 1024-QAM at 40 dB cost failed attempts, and
+  four of eight channels do not track again within 20,000 records
+  (`toprec_level_step_1024_40db`, long). Steps between about 2 and 5 dB
+  have not been analysed.
+- A kept attempt that spends 4 x `DWELL` jobs in ACQ without diagonal lock
+  drops its taps and runs CMA, without counting a failed attempt. Kept taps
+  that reach NARROW and then fail their lock windows are still dropped only
+  by the attempt timeout, the rule does not act when the timeout is off,
+  and its bound does not fit the cross constellations, whose lock window is
+  8,192 symbols. A SETTLE that ends with the kept frequency more than
+  `FREQ_STEP` from the coarse estimate loads the estimate, which an echo
+  within 2T biases, so a re-acquisition on such a channel can leave a right
+  kept frequency for a biased one. No test covers that case.
+- The acquisition batches count a channel as acquired at its first TRACK
+  read. 19 of the 224 CPD acquisitions and two PD acquisitions of batch 1
+  entered TRACK and lost lock before any valid record, and every CPD
+  channel had its first valid record by record 28,671. Judged at the first
+  valid record, the target is still met.
 - The constellation sweep (`top_sweep`, long, 32 channels of every
   constellation at 1, 3, 5 and 6.952 Msym/s) failed on 20 of 32 channels
   when last run, before the command spacing, phase anchor, drift detector
@@ -297,9 +325,9 @@ figures are from the present design.
   `topmodel_spacing` does not reach TRACK, so no command gap can be
   placed. The three are xfail, and every record
   they compare still agrees bit for bit. `topmodel_track_seed17` runs the
-  TRACK entry comparison in CI, but the spacing comparison of command
-  pairs has no CI run until a scenario is found whose four channels reach
-  TRACK (seeds 29 to 44 were tried in the model).
+  TRACK entry comparison in CI, and `topmodel_spacing_recommended` and
+  `topmodel_level_step_recommended` run the command spacing and level-step
+  comparisons in CI at the recommended SETTLE and DWELL.
 - `top_acq_batch` ends at the last channel's first TRACK entry, before
   most channels have valid records, so its decision check judges few or
   none. All 32 channels acquire (TRACK by symbol 8,201).
@@ -312,16 +340,13 @@ figures are from the present design.
   held 10,000 valid records in a row (`toprec_echo_long`). The long
   recovery tests (`toprec_*_long`) and most `make targets` runs were last
   run on earlier states of the design.
-- At 30 dB the phase-hit detector is estimated from model traces at 6e5
-  false alarms per channel-hour with 1.4% of hits missed
-  (`monitor_hit_design_loop` xfail). Through `sdm_top`, 32 channels
-  tracking for 100,000 symbols each at 30 and at 35 dB raised no event in
-  TRACK (`toprec_false_alarm_30db`, `_35db`, before the start taps), where
-  the estimate predicts about 107, so the estimate's error model does not
-  match the design.
-- `EQ_STEP` (the DD steps and the leakage base) is one global word. The
-  CMA and leakage shifts are moved by the constellation's energy, but the
-  DD steps are not, so they have no per-modulation default.
+- The phase-hit and drift false-alarm rates (0.023 per channel-hour for
+  phase hits at 30 dB, 0.36 and 0.32 for every test together at 30 and 35
+  dB) are fitted to about 4,000 windows of one seed on 8 channels, and the
+  hit misses rest on Gaussian errors. A phase hit must be flagged within
+  59 symbols. The lock detector's verdicts take up to two lock windows
+  (2,047 jobs on 256-QAM), beyond the hold-back, and neither its false
+  alarms nor those of the MER loss of lock are fitted.
 - The `FREQ_LIMIT` conversion at apply is proved for its timing against
   the copy, and its arithmetic is checked in simulation only.
 - The RESTART timeout cannot be reached from the ports, because the
@@ -356,11 +381,13 @@ figures are from the present design.
 - The ingest FIFO, interpolant FIFO, command landing, output hold-back and
   output FIFO proofs are bounded (12, 10, 16, 24 and 28 cycles).
 - No mutant rows have been drawn from the splits of the PD detector,
-  statistics, lock detector and coarse estimator, nor from the level-step
+  statistics, lock detector and coarse estimator, the CPD's power gate or
+  the equalizer's gated and fine phases, nor from the level-step
   handling's rule that no failed attempt is counted, which no one-line
   fault changes alone.
-- `sdm_recovery.sv` holds about 663 lines of logic, past the size at
-  which the house style splits a module.
+- The AGC's context word grew from 211 to 233 bits with the level-step
+  arming. The RAM table of `doc/datapath/rams.rst` gives the widths of the
+  last full synthesis, which predate this and other context changes.
 - The 1R1W write buffer adds about 5,600 flops across `sdm_top`, an
   estimate not yet checked by synthesis.
 - The requirements say that tau = 15.4 selects 60 points of 256-QAM, as in
