@@ -143,17 +143,13 @@ SymbiYosys with Yices, GCC and Python 3 with NumPy, SciPy and docutils
 
 `python3 dv/run_tests.py --kind long` runs the longer seeds and the
 failing runs that CI leaves out. The last full `bash .ci/run` on a clean
-clone took 35 min 57 s on 8 cores, over the half hour CI aims at, and the
-top-level simulations take most of it. It ran on the state before the
-last test fixes: lint, elab, 14 proofs and 62 mutant rows (58 killed, 2
-proved equivalent, 2 waived) passed, and the tests gave 166 passed, 3
-failed and 14 known issues. Of the three, `budget_short` and
-`monitor_drift_design` failed in the test scripts (a model field and a
-package table that the scripts read) and pass since their fix when run
-alone, and `topmodel_level_step` is a known issue now. Four known issues
-that passed in that run (`toprec_mix`, `toprec_fault_level`,
-`toprec_false_alarm`, `toprec_level_step_40db`) run in CI since. Coverage
-failed only for the missing data of the three failed tests.
+clone took 37 min 10 s on 8 cores, over the half hour CI aims at, and the
+top-level simulations take most of it (test 31 min 21 s). Lint, elab, 14
+of 14 proofs and 67 mutant rows (63 killed, 3 proved equivalent, 1
+waived) passed, the tests gave 184 passed, 0 failed and 16 known issues,
+and coverage passed (99.9% of lines and 98.8% of branches in total, 96.2%
+or more of the branches of every unit, 99 of 99 cover points hit). The
+README commit after that run changes no code.
 
 ## Measured results
 
@@ -196,7 +192,7 @@ long-test figures on earlier states of the design.
 | Parity error in the recovery controller's own words, and a lost restart command, 2 tracking channels each at 40 dB | full restart, RESTART resent after its timeout, tracking within 20,000 symbols, no wrong valid record | detected on the first job that reads the bad word; resent exactly 64 jobs after RESTART entry; tracking again after 8,134 to 8,330 records; none wrong | `toprec_controller_parity_40db`, `toprec_restart_timeout_40db` (`make test`) |
 | False alarms, 32 channels of 256-QAM tracking for 100,000 symbols at 30 and 35 dB | no phase hit, loss of lock or false lock in TRACK | none at either level, measured before the FFE start taps; the decisions exceeded the allowance at both (known issue) | `toprec_false_alarm_30db`, `_35db` (`make targets`) |
 | Phase-hit false alarms at 30 dB, from the error distribution of `sdm_top` record logs, and hits missed within the hold-back | rare, and none missed | 0.023 per channel-hour, 4e-5 of hits missed within 59 symbols (closed-loop fit on 8 channels and one seed) | `monitor_hit_design_loop` (`make test`) |
-| A 0.3 echo at T/2 and 2T, switched in on 8 tracking channels and present from the start, 40 dB | detected within the hold-back, no wrong valid record | 7 of 8 switched-in echoes detected within 46 records, one after 95 with 31 wrong valid records; a T/2 echo at 90 degrees from the start never tracks (known issue) | `toprec_echo_40db` (xfail), `toprec_echo_start_40db` (long) |
+| A 0.3 echo at T/2 and 2T, switched in on 8 tracking channels and present from the start, 40 dB | detected within the hold-back, no wrong valid record, tracking again within 20,000 records | switched-in echoes detected within 17 records, none wrong valid, 4 of 8 track again; a T/2 or 2T echo at 90 degrees from the start never tracks (known issue) | `toprec_echo_40db` (xfail), `toprec_echo_start_40db` (long) |
 | Symbol error rate of the decision allowance against SciPy, every constellation | 1e-4 relative | within 1e-7 | `top_ser` (`make test`) |
 | Channels written with only `CFG`, `NCO_INC` and `LOS.POWER`, 256-QAM at 1, 3, 5 and 6.952 Msym/s, +-300 kHz, 40 dB | TRACK, no wrong valid record | 6 of 8 track within 1 Hz of the offset with no wrong decision; a 1 Msym/s channel at -300 kHz loses lock and stays in NARROW, and a 3 Msym/s channel sends one wrong valid decision in 153,749 (known issue) | `top_reset_rates` (long) |
 | QPSK at 6.952 Msym/s on the common grid | level 512 LSB, TRACK | 502.4 LSB, TRACK at symbol 7,174, 6,007 valid records, none wrong | `top_qpsk_grid` (long) |
@@ -210,7 +206,7 @@ long-test figures on earlier states of the design.
 | Proofs of the RAM wrappers, both schedulers' spacing and progress, the configuration apply, the ingest, interpolant and output FIFOs, the output hold-back and the command landings | pass | 14 of 14: 9 proved (6 by PDR, 3 by k-induction), 5 bounded at 10 to 28 cycles (output hold-back 24, output FIFO 28, at 2 channels) | `make formal` |
 | Gate-level runs of the `sdm_output` netlist | reset from X with every control output known, the unit bench passes | known from the second reset edge, 40 cycles (Icarus, ASAP7 cell models); `tb_output` 74,866 records as expected (Verilator) | `make gates GATES_TOP=sdm_output` |
 | Reset from X of the `sdm_top` netlist of the second synthesis run | every control output known | known from the second reset edge, 45 cycles, ID read back (Icarus, ASAP7 cell models) | `make gates` |
-| Line and branch coverage of the RTL over the `ci` tests, and the test plan's cover points | 90% per unit and in total, every point hit | lines 99.4% or more per unit (99.9% in total), branches 95.8% or more (98.8% in total), 99 of 99 cover points hit, with no exclusion but one assertion-only function; from the last full CI run, whose report also failed for the missing data of its three failed tests | `make coverage` after `SDM_COVERAGE=1 make test` |
+| Line and branch coverage of the RTL over the `ci` tests, and the test plan's cover points | 90% per unit and in total, every point hit | lines 99.5% or more per unit (99.9% in total), branches 96.2% or more (98.8% in total), 99 of 99 cover points hit, with no exclusion but one assertion-only function | `make coverage` after `SDM_COVERAGE=1 make test` |
 
 ## Known issues
 
@@ -275,18 +271,14 @@ long-test figures on earlier states of the design.
   record with no wrong valid record, and 7 of the 8 track again within
   about 9,100 records; channel 4 does not track again within 20,000
   (`toprec_fault_ramp`, long).
-- Echoes: after a 0.3 echo at T/2 or 2T is switched in on a tracking
-  channel, only the four channels with the echo at 0 degrees track again
-  within 20,000 records (`toprec_echo_40db` xfail). The monitor's run of
-  that test flagged every echo within 17 records of its first wrong
-  decision with no wrong valid record, but a run with the recovery
-  controller's last change and the earlier monitor flagged the 2T echo at
-  90 degrees 98 records late, with 29 wrong valid records. The merged
-  design has not been run on it. A T/2 or 2T echo at 90
-  degrees present from the start never tracks (`toprec_echo_start_40db`,
-  long): the coarse estimator takes the FFE input, so an echo within 2T
-  biases it, by 0.131 Rs for the T/2 echo (+605.8 kHz for -50 kHz), which
-  is beyond the frequency agreement band.
+- Echoes: a 0.3 echo at T/2 or 2T switched in on a tracking channel is
+  flagged within 17 records of its first wrong decision with no wrong
+  valid record, but only the four channels with the echo at 0 degrees
+  track again within 20,000 records (`toprec_echo_40db` xfail). A T/2 or
+  2T echo at 90 degrees present from the start never tracks
+  (`toprec_echo_start_40db`, long): the coarse estimator takes the FFE
+  input, so an echo within 2T biases it, by 0.131 Rs for the T/2 echo
+  (+605.8 kHz for -50 kHz), which is beyond the frequency agreement band.
 - The AGC's level-step detector now arms after four blocks near the
   target from 4,096 samples (median 4,480 to 5,824 samples at -30 to -6
   dBFS, `agc_arming`, long), and at 16,384 samples at the latest. At input
@@ -312,11 +304,16 @@ long-test figures on earlier states of the design.
   entered TRACK and lost lock before any valid record, and every CPD
   channel had its first valid record by record 28,671. Judged at the first
   valid record, the target is still met.
-- The constellation sweep (`top_sweep`, long, 32 channels of every
-  constellation at 1, 3, 5 and 6.952 Msym/s) failed on 20 of 32 channels
-  when last run, before the command spacing, phase anchor, drift detector
-  and start taps. The full-length sweeps (`top_sweep_full`,
-  `top_sweep_cpd_full`, `make targets`) have not been run.
+- The constellation sweep (`top_sweep`, long: 32 channels, every
+  constellation at 1, 3, 5 and 6.952 Msym/s, each at the Es/N0 of a 1e-6
+  symbol error rate, offsets over +-300 kHz) passes on 28 of 32 channels.
+  The 512-QAM channel at 1 Msym/s does not reach TRACK within 50,000
+  symbols, the 512-QAM channel at 5 Msym/s and the 1024-QAM channels at 1
+  and 3 Msym/s leave TRACK on loss of lock, and the 1024-QAM channel at 1
+  Msym/s sends 12 wrong valid decisions where 6 are allowed. 1024-QAM
+  reads 35.25 to 36.73 dB of MER at 39.3 dB. The full-length sweeps
+  (`top_sweep_full`, `top_sweep_cpd_full`, `make targets`) have not been
+  run.
 - With the start taps and the smaller CMA step of 1024-QAM, two
   comparison runs no longer reach the states they compare: channel 12 of
   `topmodel_track` and `topmodel_level_step` (seed 8, with the
