@@ -137,6 +137,32 @@ def average_taps(history):
     return [(int(round(r)), int(round(i))) for r, i in taps]
 
 
+def phase_starts(eq_phase, mod, track):
+    """Symbols at which full DD and the fine phase start, as the recovery controller runs them."""
+    gated, dwell = phase_lengths(eq_phase, mod)
+    full_at = track if gated == PHASE_OFF else track + 16 * gated
+    fine_at = None if dwell == PHASE_OFF else full_at + 16 * dwell
+    return full_at, fine_at
+
+
+def schedule(n, cma, narrow, track, phases):
+    """Carrier gear and equalizer mode of symbol n."""
+    full_at, fine_at = phases
+    if n < narrow:
+        gear, mode = GEAR_ACQ, EQ_CMA
+    elif n < track:
+        gear, mode = GEAR_NARROW, EQ_CMA
+    else:
+        gear, mode = GEAR_TRACK, EQ_DD
+        if n < full_at:
+            mode = EQ_GATED
+        elif fine_at is not None and n >= fine_at:
+            mode = EQ_FINE
+    if n < cma:
+        mode = EQ_CMA
+    return gear, mode
+
+
 def run_case(job):
     """Slicer error power per symbol after the freeze point, and the monitor's MER."""
     name, rs, mod, esn0, ideal, settings = job
@@ -161,10 +187,7 @@ def run_case(job):
     symbols = SymbolPath(mod, carrier_cfg(mod, freq_window=2**28), eq_step=settings["eq_step"],
                          profile=settings["profile"], eq_anchor=eq_anchor,
                          eq_phase=settings.get("eq_phase", EQ_PHASE))
-    # TRACK phases of the equalizer, as the recovery controller runs them
-    gated, dwell = phase_lengths(symbols.eq_phase, mod)
-    full_at = track if gated == PHASE_OFF else track + 16 * gated
-    fine_at = None if dwell == PHASE_OFF else full_at + 16 * dwell
+    phases = phase_starts(symbols.eq_phase, mod, track)
     monitor = Monitor()
     monitor_cfg = {"mod": mod, "mer_lock": 0, "mer_loss": 0, "dwell": 1, "occ_radius": 16,
                    "occ_thresh": 0}
@@ -175,18 +198,7 @@ def run_case(job):
         for at, eq_step, profile, _, _ in gears:
             if n == at:
                 symbols.eq_step, symbols.profile = eq_step, profile
-        if n < narrow:
-            gear, mode = GEAR_ACQ, EQ_CMA
-        elif n < track:
-            gear, mode = GEAR_NARROW, EQ_CMA
-        else:
-            gear, mode = GEAR_TRACK, EQ_DD
-            if n < full_at:
-                mode = EQ_GATED
-            elif fine_at is not None and n >= fine_at:
-                mode = EQ_FINE
-        if n < cma:
-            mode = EQ_CMA
+        gear, mode = schedule(n, cma, narrow, track, phases)
         hold = False
         if n >= freeze and "eq" in ideal:
             if n == freeze:

@@ -12,10 +12,8 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 import budget  # noqa: E402
 from model import gen_case  # noqa: E402
-from model.carrier_loop import GEAR_ACQ, GEAR_NARROW, GEAR_TRACK  # noqa: E402
 from model.constellation import points  # noqa: E402
-from model.eq import EQ_CMA, EQ_DD, EQ_FINE, EQ_FREEZE, EQ_GATED, ONE, TAPS  # noqa: E402
-from model.recovery import PHASE_OFF, phase_lengths  # noqa: E402
+from model.eq import EQ_FREEZE, ONE, TAPS  # noqa: E402
 from model.symbolpath import SymbolPath, carrier_cfg  # noqa: E402
 
 ARITHMETIC_LIMIT = -60.0  # held chain against its float copy, dB
@@ -51,25 +49,12 @@ def held_run(job):
 
     symbols = SymbolPath(mod, carrier_cfg(mod, freq_window=2**28), eq_step=settings["eq_step"],
                          profile=settings["profile"], eq_anchor=0, eq_phase=settings["eq_phase"])
-    gated, dwell = phase_lengths(settings["eq_phase"], mod)
-    full_at = track if gated == PHASE_OFF else track + 16 * gated
-    fine_at = None if dwell == PHASE_OFF else full_at + 16 * dwell
+    phases = budget.phase_starts(settings["eq_phase"], mod, track)
     ffe_history, dfe_history = [], []
     log = {"x": [], "y": [], "z": [], "q": [], "a": [], "err": []}
     for n in range(min(len(t2) // 2, freeze + measure)):
         mid, ontime = t2[2 * n], t2[2 * n + 1]
-        if n < narrow:
-            gear, mode = GEAR_ACQ, EQ_CMA
-        elif n < track:
-            gear, mode = GEAR_NARROW, EQ_CMA
-        else:
-            gear, mode = GEAR_TRACK, EQ_DD
-            if n < full_at:
-                mode = EQ_GATED
-            elif fine_at is not None and n >= fine_at:
-                mode = EQ_FINE
-        if n < cma:
-            mode = EQ_CMA
+        gear, mode = budget.schedule(n, cma, narrow, track, phases)
         if n >= freeze:
             if n == freeze:
                 symbols.eq.ffe = budget.average_taps(ffe_history)
