@@ -149,7 +149,9 @@ of 14 proofs and 67 mutant rows (63 killed, 3 proved equivalent, 1
 waived) passed, the tests gave 184 passed, 0 failed and 16 known issues,
 and coverage passed (99.9% of lines and 98.8% of branches in total, 96.2%
 or more of the branches of every unit, 99 of 99 cover points hit). The
-README commit after that run changes no code.
+commits after that run change the README and move one schedule of the
+budget scripts into a shared function, with `budget_short` and
+`budget_rest` giving the same figures as before.
 
 ## Measured results
 
