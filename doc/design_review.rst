@@ -47,10 +47,11 @@ specification, and the last column names the test that covers it, or says
        detectors bound every detection latency below the hold-back depth
        (see C4 for the depth).
      - ``output_random_backpressure`` (invalidation of held records),
-       ``monitor_phase_hit`` (latency), ``toprec_diverge`` and the long
-       ``toprec_hit_long``, ``toprec_dropout_zero_long`` and
-       ``toprec_diverge_long`` end to end, which fail on the known issues
-       of the README.
+       ``monitor_phase_hit`` (latency) and ``toprec_diverge`` end to end.
+       The long ``toprec_hit_long``, ``toprec_dropout_zero_long`` and
+       ``toprec_diverge_long`` cover it on 32 channels. When they were last
+       run, one channel of the hit run and one of the divergence run missed
+       20,000 symbols (README, known issues).
    * - R4
      - A channel re-added while catch-up traffic fills every slot runs its
        regular jobs on the previous occupant's state, and records go out

@@ -386,10 +386,9 @@ model comparison (``dv/topmodel``) is described in its own README.
        ``toprec_backpressure_40db``, ``toprec_fault_level_40db``
      - ci
      - The runs of the same names at 40 dB, where the allowance is zero
-       wrong decisions, so the fault handling is checked in CI while the
-       30 dB and 35 dB runs fail on the tracking MER.
+       wrong decisions.
    * - ``toprec_diverge``, ``toprec_diverge_long``
-     - long
+     - ci, long
      - Equalizer divergence forced on 4 (32) tracking channels. Every
        channel tracks again within 20,000 symbols.
    * - ``toprec_reconfigure``, ``toprec_reconfigure_long``
@@ -413,7 +412,7 @@ model comparison (``dv/topmodel``) is described in its own README.
        none like the CPD, and after it the reverse. Three neighbours are
        bit-identical to their runs alone.
    * - ``toprec_backpressure``, ``toprec_backpressure_long``
-     - long
+     - ci, long
      - Every channel takes a phase hit, and TREADY is held low for 20,000
        cycles while they re-acquire. ``OVERFLOW`` is raised, records carry
        ``GAP`` until lock, valid records stay in order with no symbol lost,
