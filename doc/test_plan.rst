@@ -398,7 +398,7 @@ model comparison (``dv/topmodel``) is described in its own README.
        the others run. Each untouched channel's records are bit-identical
        to a run of that channel alone with the same samples and add cycle.
    * - ``toprec_detector``
-     - long
+     - ci
      - Eight channels of 256-QAM at 5 Msym/s acquire with the PD. Once
        channel 3 tracks, its ``CFG`` is rewritten with ``ACQ_DET`` CPD and
        ``PROFILE`` 1 and applied with ``RESTART``, and it must track again
@@ -501,7 +501,7 @@ model comparison (``dv/topmodel``) is described in its own README.
        joins) and on three acquiring ones, each of which must raise
        ``LEVEL_STEP`` in the model. Channel 12 equals its run alone.
    * - ``toprec_spacing``
-     - long
+     - target
      - 32 channels, four of which take a 45 degree hit 42, 30, 18 and 6
        symbols before the symbol of their first valid record, found in a
        first run that is repeated up to the hits. The hit makes the

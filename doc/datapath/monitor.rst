@@ -1308,7 +1308,7 @@ values) passed when last run, and ``monitor_phase_hit_long`` (4,096 hits at the 
        tracking channel before the step
      - 35 dB: latency 1 to 25 records, none wrong past the hold-back. Not
        run at 30 dB since the script changed
-   * - ``monitor_drift_model_ramp`` (long)
+   * - ``monitor_drift_model_ramp``
      - The same with ramps of 5 kHz per 1,000 symbols
      - Every channel flagged 19 to 32 records before its first wrong
        decision, none wrong past the hold-back
