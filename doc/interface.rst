@@ -142,7 +142,11 @@ declared, unless ``LOS.TIMEOUT`` is 0, which turns the mark off with the
 timeout. The records from it on are invalid with the gap flag set
 until the channel has re-acquired. The first sample after the channel is
 added is never marked. The channel's ``OVERFLOW`` sticky bit is set by the
-mark, because the symbol side sees one kind of discontinuity.
+mark, because the symbol side sees one kind of discontinuity. It is set
+when the symbol side decides the record that the marked sample reaches,
+at least 121 cycles and at most one symbol period plus 150 cycles after
+that sample's transfer (up to 219 cycles at 7 Msym/s and 668 cycles at
+1 Msym/s in simulation with 32 channels).
 
 Output stream
 -------------
@@ -152,6 +156,19 @@ record, valid or not. Records of one channel leave in the order of their
 symbols. Records of different channels interleave in no fixed order. The
 master obeys the AXI4-Stream rules: once TVALID is high it stays high, with
 TDATA unchanged, until TREADY is high.
+
+TREADY may be low in any cycle. Records then wait in the output FIFO of 64
+records, the symbol and sample pipelines stop behind it, and samples wait
+in the input FIFOs. With 32 channels at 7 Msym/s the block absorbs the
+following patterns with no input overflow:
+
+* TREADY low on 10% of cycles at random,
+* random stalls of 1 to 300 cycles that hold TREADY low on 10% of cycles,
+* stalls of up to 1,400 cycles in a row, where each stall and the ready
+  time after it are at most 10% low.
+
+A stall of 1,600 cycles at that load fills the input FIFOs, and one of
+2,000 cycles overflows them, with the outcome given under Input stream.
 
 The record is 96 bits.
 
@@ -263,7 +280,11 @@ Global registers
      - ``APPLY``
      - WO
      - Bits 4:0 ``CH``, bit 8 ``RESTART``. Requests that channel CH's
-       pending configuration be copied to its active configuration.
+       pending configuration be copied to its active configuration. Every
+       write requests an apply, whatever its byte strobes, and a byte whose
+       strobe is low is taken as 0. A write with ``PSTRB`` 0 thus applies
+       channel 0 without ``RESTART``, and one with only byte 1 strobed
+       applies channel 0 with the ``RESTART`` bit it carries.
    * - 0x010
      - ``APPLY_PENDING``
      - RO
@@ -310,8 +331,14 @@ Global registers
    * - 0x030
      - ``EQ_DIVERGE``
      - RW
-     - Bits 15:0 error power limit, bits 31:16 symbols above it before
-       divergence is declared.
+     - Bits 15:0, the error power limit, in units of 2^16 LSB^2 of the
+       common grid on which odd level 1 is 512. Each job compares
+       trunc(sr^2 + si^2, 16) of the equalizer's stored error s with it.
+       Bits 31:16, the jobs in a row above the limit that declare
+       divergence (0 turns this check off). Jobs that run the equalizer
+       in FREEZE hold the count, which are those in HOLD and RESTART and
+       those in SETTLE, ACQ and NARROW of a re-acquisition that keeps the
+       equalizer. Every other job counts.
    * - 0x034
      - ``AGC_LOOP``
      - RW
@@ -403,14 +430,19 @@ to a bit clears it. A bit is set by its event whatever the enables say.
      - Loss of signal starts.
    * - 5
      - ``OVERFLOW``
-     - An input sample is dropped at a full FIFO.
+     - An input sample is dropped at a full FIFO, or the symbol side
+       reaches a discontinuity mark, which a drop or a stop of the samples
+       leaves (see Input stream).
    * - 6
      - ``ALIAS``
      - The loop frequency disagrees with the coarse estimate by more than
        Rs/8, or lies outside ``FREQ_LIMIT``.
    * - 7
      - ``STARVATION``
-     - A detector window passes with no active symbol.
+     - A detector statistics window ends with no active symbol. In ACQ or
+       NARROW this is a failed attempt, and the channel then uses the
+       modulation's default ``TAU`` and ``RING_W`` until it passes through
+       INIT again.
    * - 8
      - ``DIVERGENCE``
      - The equalizer diverges.
@@ -442,8 +474,9 @@ zero.
 Per-channel configuration
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Channel n's pending configuration occupies 0x400 + 0x40n to 0x43C + 0x40n.
-All words are RW. Their reset values, which are also the recommended
+Channel n's pending configuration occupies 0x400 + 0x40n to 0x430 + 0x40n.
+All 13 words are RW, and offsets 0x34, 0x38 and 0x3C of every channel are
+unmapped. The reset values of the words, which are also the recommended
 settings where no symbol rate or input level enters, are listed under
 Recommended settings below. Software writes the
 pending copy at any time. It has no effect until it is applied.
@@ -533,7 +566,9 @@ rate Fs = 14 Msample/s and the symbol rate Rs.
      - ``RATE_PLAN`` 2, ``NCO_INC`` = round(2^28 x Fs / 8Rs)
 
 A frequency f in carrier units is round(2^32 x f / Rs), two's complement,
-which is the phase step per symbol in turns. ``FREQ_STEP``,
+which is the phase step per symbol in turns. ``COARSE_FREQ`` and
+``LOOP_FREQ`` read the channel's carrier offset itself, not the correction,
+so a carrier above its nominal frequency reads positive. ``FREQ_STEP``,
 ``FREQ_WINDOW``, ``COARSE_FREQ`` and ``LOOP_FREQ`` are in carrier units.
 ``FREQ_LIMIT`` is in input-rate units, round(2^18 x f / Fs), so that one
 value holds at every symbol rate. For 350 kHz it is 6554.
@@ -767,6 +802,17 @@ flight, which is always within 100 cycles of the request while the channel
 runs at its nominal rate. ``APPLY_PENDING``
 then clears.
 
+An add also waits until every record held back for an earlier removal of
+the channel has left. Those records take the output slots that no arriving
+record uses, at most one every two cycles, and only while the output FIFO
+has more than 32 free entries. With TREADY high the wait is about
+128 / (1 - L) cycles for 64 held records, where L is the share of the
+287.5 million output slots per second that the other channels' records
+take. With the other 31 channels at 7 Msym/s, an add requested just after
+the removal's copy was made 499 to 535 cycles after its request, with
+TREADY high and with TREADY low on 10% of cycles at random. While TREADY
+is held low the wait has no bound.
+
 * A copy that turns ``ENABLE`` from 0 to 1 adds the channel. Its FIFOs are
   emptied, every unit of both pipelines starts it from reset values, and
   its recovery controller starts in INIT.
@@ -783,7 +829,8 @@ then clears.
 Status
 ~~~~~~
 
-Channel n's status occupies 0xC00 + 0x40n to 0xC2C + 0x40n, read-only.
+Channel n's status occupies 0xC00 + 0x40n to 0xC2C + 0x40n, read-only,
+and offsets 0x30 to 0x3C of every channel are unmapped.
 The symbol pipeline writes it as each of the channel's symbols completes.
 An entry that has not been written since reset or since the channel was
 added reads as the reset values (all zero, ``STATE`` INIT).
@@ -800,7 +847,12 @@ added reads as the reset values (all zero, ``STATE`` INIT).
      - Bits 2:0 state (0 INIT, 1 SETTLE, 2 ACQ, 3 NARROW, 4 TRACK, 5 HOLD,
        6 RESTART). Bit 3 carrier lock. Bit 4 timing lock. Bit 5 equalizer
        in DD. Bit 6 records valid. Bit 7 LOS. Bits 15:8 failed attempts
-       since the last lock.
+       since the last lock. Bits 2:0 and 15:8 are the state and count that
+       the symbol's job decides, which the channel's next job starts from.
+       Bits 3 to 7 are the flags of that symbol's own record (bit 6 before
+       any invalidation in the hold-back). So a read next to a change of
+       state can show NARROW with bit 3 clear, from the job that moved
+       ACQ to NARROW.
    * - 0x04
      - ``MER``
      - Bits 15:0, MER in dB, UQ8.8.
@@ -869,6 +921,13 @@ Where requests meet
        discarded when the FIFO is emptied.
    * - ``PARITY_INJECT`` armed and no write of that word follows
      - ARM stays set. Software can clear it by writing 0.
+   * - ``PARITY_INJECT`` armed for a channel while an ``APPLY`` with
+       ``RESTART`` of that channel is pending
+     - A job still in flight can take the injection, for a RAM of either
+       pipeline. ARM then clears and no parity event is raised, because
+       the restart's first job uses reset values in place of the word. An
+       injection armed after ``APPLY_PENDING`` has cleared raises its
+       parity event.
    * - Sample-side restart from the symbol side and an apply of the same
        channel
      - The apply copy happens first when both are due. A restart that is
