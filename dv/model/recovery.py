@@ -72,6 +72,7 @@ class Recovery:
     def __init__(self):
         self.relocks = 0
         self.restarts = 0
+        self.added = False  # the present job is an add
         self.reset()
 
     def reset(self, keep_counters=False):
@@ -115,6 +116,7 @@ class Recovery:
 
         A control word with bad parity gives INIT control for this job.
         """
+        self.added = reinit and not restart_flag
         if reinit:
             self.reset(keep_counters=restart_flag)
         if parity:
@@ -426,11 +428,11 @@ class Recovery:
             self.count = 0
         self.state = nxt
 
-        # Record bits
+        # Record bits, with the held records of a restarted channel's old life invalid
         blocking = events - {"LOCK"}
         return {"valid": nxt == ST_TRACK and self.qualified and not blocking,
                 "gap": self.gap, "carrier_lock": before in (ST_NARROW, ST_TRACK),
-                "invalidate": bool(blocking), "events": events, "command": command,
+                "invalidate": bool(blocking) or self.added, "events": events, "command": command,
                 "request": request,
                 "state": nxt, "attempts": self.attempts, "relocks": self.relocks,
                 "restarts": self.restarts, "los": bool(pair["los"])}

@@ -341,7 +341,7 @@ class Channel:
             rec_valid=int(n["qualified"] and not any_event),
             gap=n["gap"],
             carrier_lock=int(state in (NARROW, TRACK)),
-            invalidate=int(any_event),
+            invalidate=int(any_event or add),
             events=sum(bit << k for k, bit in enumerate(events)),
             state=nxt,
             attempts=n["attempts"],

@@ -243,9 +243,10 @@ def invariants(drivers, rtl, tracking):
             kept = (kept or out["events"] & EVENT_MASK["LOCK"]) and out["state"] != INIT and not (
                 out["events"] & (EVENT_MASK["DIVERGENCE"] | EVENT_MASK["SYMBOL_PARITY"])) and \
                 not failed and not retried
+            added = d.jobs[index]["reinit"] and not d.jobs[index]["restart"]
             if out["events"] & EVENT_MASK["LOCK"]:
                 blocked = False
-            if out["events"] & BLOCKING:
+            if out["events"] & BLOCKING or added:
                 blocked = True
             if out["rec_valid"]:
                 check(not blocked, f"{where}: valid before lock is qualified again")
@@ -253,8 +254,8 @@ def invariants(drivers, rtl, tracking):
                 check(out["events"] & ~EVENT_MASK["LOCK"] == 0 and not out["invalidate"],
                       f"{where}: valid with an event flagged")
                 check(not out["gap"], f"{where}: valid with GAP set")
-            check(out["invalidate"] == int(out["events"] & ~EVENT_MASK["LOCK"] != 0),
-                  f"{where}: invalidate does not follow the events")
+            check(out["invalidate"] == int(out["events"] & ~EVENT_MASK["LOCK"] != 0 or added),
+                  f"{where}: invalidate does not follow the events and adds")
             check((control["eq_mode"] in DD_RANK) == (control["state"] == TRACK),
                   f"{where}: DD outside TRACK")
             if control["state"] == TRACK and previous_state == TRACK:
@@ -577,6 +578,12 @@ def scenario_events(rng, args):
     d.to_lock()
     d.push()
 
+    # A restart by software reaches this controller as an add of the running channel
+    d = new(18, "add")
+    d.push(reinit=1)
+    d.to_lock()
+    d.push()
+
     def after_lock_acq_entry(results, start):
         for i in range(start + 1, len(results)):
             if results[i][0]["state"] == ACQ and results[i - 1][0]["state"] != ACQ:
@@ -676,6 +683,11 @@ def scenario_events(rng, args):
                 check(results[entry][0]["centre_load"] and
                       results[entry][0]["centre"] == d.jobs[entry - 1]["coarse_freq"],
                       f"{where}: not back at the coarse estimate")
+            if name == "add":
+                check(out["state"] == SETTLE and out["events"] == 0 and out["attempts"] == 0 and
+                      not out["restart_valid"] and not out["track_cmd"], f"{where}: {out}")
+                check(following["state"] == SETTLE and following["eq_mode"] == EQ_CMA,
+                      f"{where}: equalizer kept through the add")
             if name == "starvation":
                 check(out["state"] == SETTLE and out["attempts"] == 1 and
                       following["tau_default"] == 1, f"{where}: {out} {following}")

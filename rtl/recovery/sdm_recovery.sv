@@ -216,7 +216,8 @@ module sdm_recovery
     o_rec_valid <= rec_valid;
     o_rec_gap <= next.gap;
     o_rec_carrier_lock <= state == ST_NARROW || state == ST_TRACK;
-    o_invalidate <= events[NUM_EVT-1:1] != '0;
+    // An add invalidates too, because a restarted channel still holds records of its old life
+    o_invalidate <= events[NUM_EVT-1:1] != '0 || add_job;
     o_events <= events;
     o_status.state <= next_state;
     o_status.attempts <= next.attempts;
@@ -256,15 +257,13 @@ module sdm_recovery
       o_ctl_valid && o_ctl.eq_mode inside {EQ_GATED, EQ_DD, EQ_FINE} |-> o_ctl.state == ST_TRACK);
 
   // Command spacing, rebuilt from the commands as they leave
-  logic                add2_r;
   logic                out_add_r;
   logic [ICOUNT_W-1:0] out_icount_r;
   logic [  NUM_CH-1:0] shadow_sent;
   logic [ICOUNT_W-1:0] shadow_landing[NUM_CH];
 
   always_ff @(posedge i_clk) begin
-    add2_r <= add_job;
-    out_add_r <= add2_r;
+    out_add_r <= add_job;
     out_icount_r <= stage.job.icount;
   end
 

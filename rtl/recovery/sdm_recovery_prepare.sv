@@ -198,6 +198,7 @@ module sdm_recovery_prepare
 
   decision_in_t            stage_r;
   logic         [CH_W-1:0] ch2_r;
+  logic                    add2_r;
   logic                    valid2_r;
 
   always_ff @(posedge i_clk) begin
@@ -217,6 +218,7 @@ module sdm_recovery_prepare
     stage_r.job.sparity <= job1.sparity;
     stage_r.job.restart <= job1.restart;
     ch2_r <= job1.ch;
+    add2_r <= add_job;
     stage_r.symbol_parity <= job1.control_err | (history_par_r & ~job1.reinit) | eq_parity_r |
         car_parity_r | mon_parity_r;
 
@@ -298,6 +300,6 @@ module sdm_recovery_prepare
   assign o_valid = valid2_r;
   assign o_stage = stage_r;
   assign o_ch = ch2_r;
-  assign o_add = add_job;
+  assign o_add = add2_r;
 
 endmodule
