@@ -885,10 +885,29 @@ reset value, every channel disabled (pending and active), every FIFO empty
 and every status entry reading its reset values. RAM contents are not
 cleared and are never used before they are written.
 
-A per-channel restart (``APPLY`` with ``RESTART``, or the recovery
-controller escalating after failed attempts) resets every unit of the
-channel in both pipelines at one interpolant boundary. Records of the
-channel that are in flight or held leave invalid.
+A per-channel restart resets every unit of the channel in both pipelines
+at one interpolant boundary. Every record of the channel that is held or in
+flight when the restart lands leaves invalid, and so does every later
+record until lock is qualified again.
+
+* An ``APPLY`` with ``RESTART`` lands at the copy (see Applying
+  configuration). In the cycle after the copy the channel's FIFOs are
+  emptied and its interpolant count starts again at 0, so interpolant 0 of
+  the new life is the first one computed from samples accepted after the
+  copy. The record of the first job of the new life marks every record then
+  held invalid, itself included. These are the records of the old life that
+  had not left the hold-back at the copy (at most 64), among them the record
+  of a job that was in flight when ``APPLY`` was written, because the copy
+  waits for that job. Records that left the hold-back before the copy are
+  not affected. While the channel's input is stopped, its held records stay
+  in the hold-back and leave invalid as the records of the new life arrive.
+* When the recovery controller escalates after failed attempts, the job
+  that escalates raises ``RESTART`` and marks every record then held
+  invalid, its own included. The restart lands within 16 records of that
+  job, and the records in between are invalid because the channel waits in
+  RESTART.
+* A parity error in a symbol-side context word restarts the channel in the
+  same way, with ``SYMBOL_PARITY`` raised on the job that finds it.
 
 Events and detection latency
 ----------------------------

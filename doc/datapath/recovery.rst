@@ -466,8 +466,10 @@ Sticky events
    * - ``LEVEL_STEP``
      - Either interpolant carries ``step``, in any state.
 
-``o_invalidate`` is raised with every event except ``LOCK``. The output
-unit then marks the held records invalid.
+``o_invalidate`` is raised with every event except ``LOCK``, and on every
+add. The output unit then marks the held records invalid. An add raises no
+event, but a restart by software leaves records of the channel's old life
+in the hold-back.
 
 Restarts
 ~~~~~~~~
@@ -777,7 +779,7 @@ units that finish earlier must be delayed to ``E`` by the top level.
      - out
      - 1
      - E + 3
-     - An event was raised on this record.
+     - An event was raised on this record, or the job is an add.
    * - ``o_events``
      - out
      - 16
@@ -878,9 +880,10 @@ from this section. It interleaves the channels on two-cycle slots with the
 48-cycle spacing and random idle slots, runs ``tb_recovery`` and compares
 the control and every decision output of every job bit for bit. It also
 checks on the RTL alone that no record is valid outside qualified TRACK or
-with an event, that no record is valid between a blocking event and the
-next ``LOCK``, that ACQ is only entered from SETTLE, that HOLD and RESTART
-freeze the loops, that the DD modes are used in TRACK only and in the
+with an event, that ``o_invalidate`` is raised exactly on the jobs with an
+event other than ``LOCK`` and on adds, that no record is valid between a
+blocking event or an add and the next ``LOCK``, that ACQ is only entered
+from SETTLE, that HOLD and RESTART freeze the loops, that the DD modes are used in TRACK only and in the
 order gated, full DD, fine, that a TRACK entry with ``kept`` set skips the
 gated phase, that a restart command
 is only sent in RESTART, that no command is sent on a job whose count lies
@@ -915,7 +918,9 @@ with assertions on.
        of 4 x ``DWELL`` jobs before them), ``GAP`` up to
        re-qualification, HOLD with frozen loops, the landing of sample-side
        and full restarts, the default tau after starvation, a parity
-       injection, and slips that invalidate one record only. Two phase
+       injection, slips that invalidate one record only, and an add of a
+       qualified channel, which raises the invalidate with no event and
+       starts again in SETTLE with CMA. Two phase
        hits, after which the coarse estimate lies ``FREQ_STEP`` and
        ``FREQ_STEP`` + 1 from the kept frequency, check that the first
        keeps it and the second loads the estimate.
