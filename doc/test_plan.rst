@@ -558,6 +558,19 @@ model comparison (``dv/topmodel``) is described in its own README.
        records. Every event is counted by kind, and an event raised on a
        job that follows a TRACK job fails the run. The drift detector
        raises its events as phase hits, so the two are counted together.
+   * - ``toprec_apply_restart_40db``, ``toprec_apply_restart_paused_40db``
+     - xfail
+     - A QPSK and a 64-QAM channel at 7 Msym/s and 40 dB, with ``DWELL``
+       0x01000100, are restarted by ``APPLY`` with ``RESTART`` once each
+       has 150 valid records in a row. In the second run the input stops
+       3,000 cycles before the write and resumes once ``APPLY_PENDING`` has
+       cleared, with ``LOS.TIMEOUT`` 0. The copy lands between the last
+       read that shows ``APPLY_PENDING`` set and the first that shows it
+       clear. Every record that leaves after that, held, in flight or of
+       the new life, must be invalid up to the record decided by the job
+       that raises the new life's ``LOCK``, which is the first that may be
+       valid. Records that leave between the two reads are counted but not
+       judged. The channel must track again within 20,000 records.
    * - ``topmodel_acq_long``
      - long
      - 32 channels of 150,000 samples with one channel compared at full

@@ -1,4 +1,4 @@
-// Recovery controller faults, echoes and false alarms on tracking channels at the top level.
+// Recovery controller faults, restarts, phase steps, echoes and false alarms at the top level.
 module tb_toprec_events;
 
   import sdm_pkg::*;
@@ -17,6 +17,9 @@ module tb_toprec_events;
   localparam int HELD_JOBS = 8;  // a command held behind a bad history word
   localparam int LANDING_JOBS = 8;  // from the job that sends a command to its landing
   localparam int HIT_AHEAD = 64;  // symbols from the decision to the hit, so none is sent yet
+  localparam int PAUSE_CYCLES = 3000;  // input stopped before a paused restart
+  localparam int PENDING_READS = 26;  // reads of APPLY_PENDING that cover the 100-cycle copy bound
+  localparam int FIT_RECORDS = 64;  // valid records that fix the alignment of a new lock
   localparam logic [NUM_EVT-1:0] INVALIDATING = ~(NUM_EVT'(1) << EVT_LOCK);
 
   typedef enum int {
@@ -37,7 +40,13 @@ module tb_toprec_events;
   int track_records;  // valid records in a row before the fault or the window
   int window_records;  // records watched after it
   int points;
+  int odd_points;  // constellation of the odd channels
   mod_e modulation;
+  mod_e channel_mod[NUM_CH];
+  int lock_limit;  // symbols from the add to the first tracking run
+  int dwell_symbols;  // DWELL and SETTLE, 0 keeps the reset value
+  int settle_symbols;
+  bit los_timeout_off;
   real echo_gain;
   string echo_mode;  // start, switched or both, which alternate by channel
   real echo_delay_set;  // symbols, negative alternates T/2 and 2T
@@ -105,17 +114,32 @@ module tb_toprec_events;
     end
   end
 
+  // RECORD FLAGS
+  // Kept beside the harness's decisions, one entry per record that leaves
+  bit record_flagged[NUM_CH][$];  // CYCLE_SLIP or QUAD_JUMP
+
+  always @(posedge harness.clk) begin
+    if (harness.rst_n && harness.m_tvalid && harness.m_tready) begin
+      record_t record;
+      record = decode_record(harness.m_tdata);
+      record_flagged[record.ch].push_back(record.cycle_slip || record.quad_jump);
+    end
+  end
+
   // CHANNEL AT THE RESET VALUES
   // Software writes CFG, NCO_INC, FREQ_LIMIT and LOS.POWER only, the last
-  // over the reset value of LOS.TIMEOUT.
+  // over the reset value of LOS.TIMEOUT. +dwell and +settle also write
+  // DWELL, and a paused restart turns the LOS timeout off.
   task automatic add_at_reset_values(int ch, channel_cfg_t cfg);
     logic [31:0] words[13];
     logic [31:0] los;
     channel_words(cfg, words);
     harness.read_word(harness.cfg_addr(ch, CFG_LOS), los);
+    if (los_timeout_off) los[31:16] = '0;
     harness.write_word(harness.cfg_addr(ch, CFG_NCO_INC), words[CFG_NCO_INC/4]);
     harness.write_word(harness.cfg_addr(ch, CFG_FREQ_LIMIT), words[CFG_FREQ_LIMIT/4]);
     harness.write_word(harness.cfg_addr(ch, CFG_LOS), {los[31:16], words[CFG_LOS/4][15:0]});
+    if (dwell_symbols > 0) harness.write_word(harness.cfg_addr(ch, CFG_DWELL), words[CFG_DWELL/4]);
     harness.write_word(harness.cfg_addr(ch, CFG_CFG), words[CFG_CFG/4]);
     harness.pending_cfg[ch] = cfg;
     harness.apply(ch);
@@ -146,6 +170,11 @@ module tb_toprec_events;
   real echo_degrees[NUM_CH];
   bit echo_at_start[NUM_CH];
   longint hit_symbol[NUM_CH];
+  real hit_degrees[NUM_CH];
+  longint restart_job[NUM_CH];  // jobs of the channel before the APPLY with RESTART
+  longint restart_before[NUM_CH];  // records out before the copy for certain
+  longint restart_after[NUM_CH];  // records out once the copy had been made
+  longint pause_records[NUM_CH];  // records out when the input stopped
 
   // Transmitter time of the channel in symbols, from its sample count
   function automatic real transmit_time(int ch);
@@ -183,6 +212,48 @@ module tb_toprec_events;
     full = progress >= 1.0;
   endtask
 
+  // APPLY WITH RESTART
+  // The copy lands between the sampling of the last read that shows
+  // APPLY_PENDING and that of the first read that shows it clear. Records
+  // out before the first of those reads left before the copy, records out
+  // after the second left after it, and the one or two in between are not
+  // judged.
+  task automatic apply_restart(int ch);
+    logic [31:0] pending;
+    longint ahead, started;
+    int reads;
+    if (scenario == "apply_restart_paused") begin
+      harness.stop_stream(ch);
+      pause_records[ch] = harness.record_valid[ch].size();
+      repeat (PAUSE_CYCLES) @(posedge harness.clk);
+    end
+    restart_job[ch] = jobs[ch];
+    ahead = harness.record_valid[ch].size();
+    harness.write_word(REG_APPLY, (32'(1) << APPLY_RESTART_BIT) | 32'(ch));
+    harness.mark_add(ch);
+
+    // The held and in-flight records of the old life leave first, so the
+    // new life's records lie more than the hold-back behind its symbols
+    harness.new_check(ch, harness.symbols_before_add[ch] - 2 * HOLD_BACK);
+    reads = 0;
+    do begin
+      started = harness.record_valid[ch].size();
+      harness.read_word(REG_APPLY_PENDING, pending);
+      if (pending[ch]) ahead = started;
+      reads++;
+    end while (pending[ch] && reads < PENDING_READS);
+    if (pending[ch]) fail($sformatf("channel %0d: APPLY_PENDING still set after %0d reads", ch, reads));
+    restart_before[ch] = ahead;
+    restart_after[ch] = harness.record_valid[ch].size();
+    if (scenario == "apply_restart_paused") begin
+      $display("channel %0d: input stopped after record %0d, %0d records left in the pause", ch,
+               pause_records[ch], restart_before[ch] - pause_records[ch]);
+      harness.source.set_enable(ch, 1'b1);
+    end
+    $display("channel %0d record %0d: APPLY with RESTART on job %0d, the copy lands after record %0d left and before record %0d left",
+             ch, ahead, restart_job[ch], restart_before[ch], restart_after[ch]);
+  endtask
+
   function automatic string restart_kind(bit full);
     if (full) return "full";
     return "sample-side";
@@ -216,7 +287,18 @@ module tb_toprec_events;
                  ch, harness.record_valid[ch].size(), hit_symbol[ch], onset_record[ch], echo_gain,
                  echo_delay[ch], echo_degrees[ch]);
       end
-      "echo": begin
+      "apply_restart", "apply_restart_paused": apply_restart(ch);
+      "hit90": begin
+        fault_delay[ch] = check.delay;
+        fault_quarters[ch] = check.quarters;
+        hit_symbol[ch] = longint'($ceil(transmit_time(ch))) + HIT_AHEAD;
+        onset_record[ch] = hit_symbol[ch] - check.delay;
+        harness.source.add_phase_hit(ch, int'(hit_symbol[ch]), hit_degrees[ch]);
+        $display("channel %0d record %0d: %0.0f degree phase step at symbol %0d (record %0d), lock at rotation %0d degrees",
+                 ch, harness.record_valid[ch].size(), hit_degrees[ch], hit_symbol[ch],
+                 onset_record[ch], 90 * check.quarters);
+      end
+      "echo", "echo_start_phases": begin
         fault_delay[ch] = check.delay;
         fault_quarters[ch] = check.quarters;
         if (!echo_at_start[ch]) begin
@@ -254,7 +336,13 @@ module tb_toprec_events;
       "echo_hit":
       return size > onset_record[ch] + HOLD_BACK && (tracking_again(ch, onset_record[ch]) >= 0 ||
           size > onset_record[ch] + RECOVERY_LIMIT + RUN_AGAIN + HOLD_BACK);
-      "echo":
+      "apply_restart", "apply_restart_paused":
+      return size > restart_after[ch] + HOLD_BACK && (tracking_again(ch, restart_after[ch]) >= 0 ||
+          size > restart_after[ch] + RECOVERY_LIMIT + RUN_AGAIN + HOLD_BACK);
+      "hit90":
+      return size >= onset_record[ch] + window_records && (harness.streak[ch] >= RUN_AGAIN ||
+          size > onset_record[ch] + RECOVERY_LIMIT + RUN_AGAIN + HOLD_BACK);
+      "echo", "echo_start_phases":
       return size >= start_job[ch] + window_records && (harness.streak[ch] >= RUN_AGAIN ||
           size > start_job[ch] + RECOVERY_LIMIT + RUN_AGAIN + HOLD_BACK);
       default: return size >= start_job[ch] + window_records;
@@ -483,6 +571,201 @@ module tb_toprec_events;
     judge_recovery(ch, onset_record[ch]);
   endtask
 
+  // Every record that leaves after the copy, whether held, in flight or of
+  // the new life, must be invalid up to the record of the new life's LOCK.
+  // That record is the first that may be valid: the recovery controller's
+  // outputs give the job that raises LOCK, and job n decides record n.
+  task automatic judge_restart(int ch);
+    int lock;
+    longint size, landing, lock_record, valid_after, first_valid_after, valid_unjudged, again;
+    size = harness.record_valid[ch].size();
+    landing = -1;
+    for (longint job = restart_job[ch]; job < job_state[ch].size(); job++)
+      if (job_state[ch][job] == 3'(ST_INIT) || job_state[ch][job] == 3'(ST_SETTLE)) begin
+        landing = job;
+        break;
+      end
+    if (landing < 0) begin
+      fail($sformatf("channel %0d: no job in INIT or SETTLE after the APPLY with RESTART", ch));
+      return;
+    end
+    lock = find_event(ch, landing, NUM_EVT'(1) << EVT_LOCK);
+    lock_record = lock >= 0 ? event_job[ch][lock] : size;
+    if (lock < 0) fail($sformatf("channel %0d: no LOCK after the restart", ch));
+    $display("channel %0d: states after the restart:%s", ch, state_path(ch, restart_job[ch]));
+    $display("channel %0d: events after the restart:%s", ch, event_path(ch, restart_job[ch]));
+    valid_unjudged = 0;
+    for (longint index = restart_before[ch]; index < restart_after[ch]; index++)
+      if (harness.record_valid[ch][index]) valid_unjudged++;
+    valid_after = 0;
+    first_valid_after = -1;
+    for (longint index = restart_after[ch]; index < lock_record && index < size; index++)
+      if (harness.record_valid[ch][index]) begin
+        valid_after++;
+        if (first_valid_after < 0) first_valid_after = index;
+      end
+    $display("channel %0d: restart landed on job %0d (%s), LOCK of the new life on record %0d, %0d valid of the %0d records from record %0d up to it, %0d valid of %0d around the copy",
+             ch, landing, state_name(job_state[ch][landing]), lock_record, valid_after,
+             lock_record - restart_after[ch], restart_after[ch], valid_unjudged,
+             restart_after[ch] - restart_before[ch]);
+    if (valid_after != 0)
+      fail($sformatf("channel %0d: %0d records left valid after the restart landed, the first on record %0d, before LOCK on record %0d",
+                     ch, valid_after, first_valid_after, lock_record));
+    again = tracking_again(ch, restart_after[ch]);
+    if (again < 0 || again - restart_after[ch] > RECOVERY_LIMIT) begin
+      fail($sformatf("channel %0d: no %0d valid records in a row within %0d records of the restart",
+                     ch, RUN_AGAIN, RECOVERY_LIMIT));
+    end else begin
+      recoveries.push_back(again - restart_after[ch]);
+      $display("channel %0d: tracking again from record %0d, %0d records after the restart", ch,
+               again, again - restart_after[ch]);
+    end
+  endtask
+
+  // States after the jobs from job from on, each with its first job
+  function automatic string state_path(int ch, longint from);
+    string text;
+    int steps;
+    text = "";
+    steps = 0;
+    for (longint job = from; job < job_state[ch].size() && steps < 16; job++)
+      if (job == from || job_state[ch][job] != job_state[ch][job-1]) begin
+        text = {text, $sformatf(" %s@%0d", state_name(job_state[ch][job]), job)};
+        steps++;
+      end
+    return text;
+  endfunction
+
+  function automatic string event_path(int ch, longint from);
+    string text;
+    int shown;
+    text = "";
+    shown = 0;
+    foreach (event_job[ch][n])
+      if (event_job[ch][n] >= from && shown < 16) begin
+        text = {text, $sformatf(" %s@%0d", event_names(event_bits[ch][n]), event_job[ch][n])};
+        shown++;
+      end
+    return text == "" ? " none" : text;
+  endfunction
+
+  // Quarter turn that takes the sent symbol to the decision, or -1
+  function automatic int record_rotation(int ch, longint index, longint delay);
+    int level_i, level_q, want_i, want_q;
+    harness.check[ch].sent(index + delay, level_i, level_q);
+    for (int r = 0; r < 4; r++) begin
+      rotate(level_i, level_q, r, want_i, want_q);
+      if (want_i == harness.record_dec_i[ch][index] && want_q == harness.record_dec_q[ch][index])
+        return r;
+    end
+    return -1;
+  endfunction
+
+  // Delay and rotation of a new lock from its first valid records
+  function automatic void fit_lock(int ch, longint from, inout longint delay, inout int quarters);
+    longint indices[$];
+    int hits, best_hits;
+    longint best_delay;
+    int best_quarters;
+    for (longint index = from; index < harness.record_valid[ch].size() &&
+         indices.size() < FIT_RECORDS; index++)
+      if (harness.record_valid[ch][index]) indices.push_back(index);
+    best_hits = -1;
+    best_delay = delay;
+    best_quarters = quarters;
+    for (longint d = delay - 16; d <= delay + 16; d++) begin
+      for (int r = 0; r < 4; r++) begin
+        hits = 0;
+        foreach (indices[n]) if (record_rotation(ch, indices[n], d) == r) hits++;
+        if (hits > best_hits) begin
+          best_hits = hits;
+          best_delay = d;
+          best_quarters = r;
+        end
+      end
+    end
+    if (2 * best_hits < indices.size()) begin
+      $display("channel %0d: no alignment fits the new lock from record %0d", ch, from);
+      return;
+    end
+    $display("channel %0d: new lock from record %0d at delay %0d, rotation %0d degrees", ch, from,
+             best_delay, 90 * best_quarters);
+    delay = best_delay;
+    quarters = best_quarters;
+  endfunction
+
+  // The rotation between the sent symbols and the decisions of valid
+  // records is fixed for the lock. It may change only across a LOCK or a
+  // record flagged with CYCLE_SLIP or QUAD_JUMP between two valid records.
+  task automatic judge_rotation(int ch);
+    longint delay, size, last_valid;
+    int quarters, rotation, next_lock, silent, flagged_changes, relocks;
+    bit marked, new_lock;
+    delay = fault_delay[ch];
+    quarters = fault_quarters[ch];
+    size = harness.record_valid[ch].size();
+    if (record_flagged[ch].size() < size) size = record_flagged[ch].size();
+    next_lock = find_event(ch, start_job[ch] + 1, NUM_EVT'(1) << EVT_LOCK);
+    marked = 1'b0;
+    new_lock = 1'b0;
+    last_valid = -1;
+    silent = 0;
+    flagged_changes = 0;
+    relocks = 0;
+    for (longint index = start_job[ch]; index < size; index++) begin
+      if (record_flagged[ch][index]) marked = 1'b1;
+      while (next_lock >= 0 && event_job[ch][next_lock] <= index) begin
+        new_lock = 1'b1;
+        next_lock = find_event(ch, event_job[ch][next_lock] + 1, NUM_EVT'(1) << EVT_LOCK);
+      end
+      if (!harness.record_valid[ch][index]) continue;
+      if (new_lock) begin
+        fit_lock(ch, index, delay, quarters);
+        relocks++;
+        new_lock = 1'b0;
+        marked = 1'b0;
+      end
+      rotation = record_rotation(ch, index, delay);
+      if (rotation >= 0 && rotation != quarters) begin
+        if (marked) begin
+          flagged_changes++;
+          $display("channel %0d record %0d: rotation %0d degrees after a flagged record, %0d before",
+                   ch, index, 90 * rotation, 90 * quarters);
+        end else begin
+          silent++;
+          fail($sformatf("channel %0d record %0d: valid at rotation %0d degrees, the lock's is %0d, with no flag or LOCK since the valid record %0d",
+                         ch, index, 90 * rotation, 90 * quarters, last_valid));
+        end
+        quarters = rotation;
+      end
+      marked = 1'b0;
+      last_valid = index;
+    end
+    $display("channel %0d: records %0d to %0d, %0d new locks, %0d flagged and %0d silent changes of rotation",
+             ch, start_job[ch], size - 1, relocks, flagged_changes, silent);
+  endtask
+
+  // A step that is not a multiple of 90 degrees must be detected within the
+  // hold-back, with no valid record from it to the next LOCK. A 90 degree
+  // step may be detected in the same way or flagged as a slip.
+  task automatic judge_hit(int ch);
+    int found;
+    bit control;
+    control = hit_degrees[ch] != 90.0 && hit_degrees[ch] != -90.0;
+    found = find_event(ch, onset_record[ch] - EARLY, INVALIDATING);
+    if (found >= 0 && (control || event_job[ch][found] < onset_record[ch] + HOLD_BACK)) begin
+      note_latency(ch, onset_record[ch], event_job[ch][found], event_names(event_bits[ch][found]));
+      judge_recovery(ch, onset_record[ch]);
+    end else if (control) begin
+      fail($sformatf("channel %0d: the %0.0f degree step at record %0d raised no event", ch,
+                     hit_degrees[ch], onset_record[ch]));
+    end else begin
+      $display("channel %0d: no event within the hold-back of the step at record %0d", ch,
+               onset_record[ch]);
+    end
+    judge_rotation(ch);
+  endtask
+
   // Sent symbol of a record at the alignment of the lock before the echo
   function automatic bit record_wrong(int ch, longint index);
     int level_i, level_q, want_i, want_q;
@@ -564,23 +847,38 @@ module tb_toprec_events;
     if (!$value$plusargs("echo_delay=%f", echo_delay_set)) echo_delay_set = -1.0;
     if (!$value$plusargs("echo_degrees=%f", echo_degrees_set)) echo_degrees_set = -1.0;
     if (!$value$plusargs("points=%d", points)) points = 256;
+    if (!$value$plusargs("odd_points=%d", odd_points)) odd_points = points;
+    if (!$value$plusargs("lock_limit=%d", lock_limit)) lock_limit = LOCK_LIMIT;
+    if (!$value$plusargs("dwell=%d", dwell_symbols)) dwell_symbols = 0;
+    if (!$value$plusargs("settle=%d", settle_symbols)) settle_symbols = 0;
     if (!$value$plusargs("echo_ramp=%d", echo_ramp)) echo_ramp = 0;
     if (!$value$plusargs("poll=%d", poll_cycles)) poll_cycles = 2000;
     if (!$value$plusargs("seed=%d", base_seed)) base_seed = 1;
-    watchdog = longint'(real'(LOCK_LIMIT + track_records + window_records + RECOVERY_LIMIT +
+    los_timeout_off = scenario == "apply_restart_paused";
+    watchdog = longint'(real'(lock_limit + track_records + window_records + RECOVERY_LIMIT +
                               2 * RUN_AGAIN + echo_ramp) * real'(CLOCK_KHZ) * 1.0e3 / symbol_rate) +
         400000;
     harness.start({"tb_toprec_events ", scenario}, watchdog);
     if (scenario != "controller_parity" && scenario != "restart_timeout" && scenario != "echo" &&
-        scenario != "echo_hit" && scenario != "false_alarm")
+        scenario != "echo_hit" && scenario != "false_alarm" && scenario != "apply_restart" &&
+        scenario != "apply_restart_paused" && scenario != "hit90" &&
+        scenario != "echo_start_phases")
       fail($sformatf(
-           "+scenario=%s is not controller_parity, restart_timeout, echo, echo_hit or false_alarm",
+           "+scenario=%s is not controller_parity, restart_timeout, echo, echo_hit, false_alarm, apply_restart, apply_restart_paused, hit90 or echo_start_phases",
            scenario));
     modulation = MOD_QAM256;
     for (int m = 0; m < 8; m++)
       if (1 << bits_per_symbol(mod_e'(m)) == points) modulation = mod_e'(m);
     if (1 << bits_per_symbol(modulation) != points)
       fail($sformatf("+points=%0d is no constellation", points));
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      channel_mod[ch] = modulation;
+      if (ch % 2 == 1)
+        for (int m = 0; m < 8; m++)
+          if (1 << bits_per_symbol(mod_e'(m)) == odd_points) channel_mod[ch] = mod_e'(m);
+    end
+    if (1 << bits_per_symbol(channel_mod[1]) != odd_points)
+      fail($sformatf("+odd_points=%0d is no constellation", odd_points));
     if (channels < 1 || channels > NUM_CH) fail($sformatf("+channels=%0d out of range", channels));
     if (echo_mode != "start" && echo_mode != "switched" && echo_mode != "both")
       fail($sformatf("+echo_mode=%s is not start, switched or both", echo_mode));
@@ -605,18 +903,56 @@ module tb_toprec_events;
       echo_at_start[ch] = scenario == "echo_hit" ? echo_ramp == 0 :
           echo_mode == "start" || (echo_mode == "both" && ch % 2 == 0);
       hit_symbol[ch] = -1;
+      restart_job[ch] = -1;
+      restart_before[ch] = -1;
+      restart_after[ch] = -1;
+      pause_records[ch] = -1;
+
+      // Steps of +-90 degrees and the controls, each on both constellations
+      case ((ch / 2) % 6)
+        0: hit_degrees[ch] = 90.0;
+        1: hit_degrees[ch] = -90.0;
+        2: hit_degrees[ch] = 60.0;
+        3: hit_degrees[ch] = -60.0;
+        4: hit_degrees[ch] = 80.0;
+        default: hit_degrees[ch] = -80.0;
+      endcase
+
       phase[ch] = ch < channels ? WAIT_TRACK : DONE;
       if (ch >= channels) continue;
-      cfg[ch] = recommended_cfg(modulation, symbol_rate);
+      cfg[ch] = recommended_cfg(channel_mod[ch], symbol_rate);
+      if (dwell_symbols > 0) cfg[ch].dwell = dwell_symbols;
+      if (settle_symbols > 0) cfg[ch].settle = settle_symbols;
       stream[ch] = default_stream(base_seed * 1000 + 64'(ch) + 1);
       stream[ch].esn0_db = esn0_db;
       stream[ch].offset_hz = channels == 1 ? 0.0 :
           offset_span_hz * (2.0 * real'(ch) / real'(channels - 1) - 1.0);
+
+      // Echoes of 90 and -90 degrees at T/2 on both constellations at 0, 0,
+      // +30 and -30 kHz, then T/2 and 2T echoes in all four phases
+      if (scenario == "echo_start_phases") begin
+        echo_at_start[ch] = 1'b1;
+        if (ch < 8) begin
+          echo_delay[ch] = 0.5;
+          echo_degrees[ch] = (ch / 2) % 2 == 0 ? 90.0 : -90.0;
+          case ((ch / 2) % 4)
+            0, 1: stream[ch].offset_hz = 0.0;
+            2: stream[ch].offset_hz = 30.0e3;
+            default: stream[ch].offset_hz = -30.0e3;
+          endcase
+        end else begin
+          echo_delay[ch] = ch % 8 < 4 ? 0.5 : 2.0;
+          echo_degrees[ch] = 90.0 * real'(ch % 4);
+          stream[ch].offset_hz = ch % 2 == 0 ? 30.0e3 : -30.0e3;
+        end
+      end
       harness.start_stream(ch, cfg[ch], stream[ch]);
-      if ((scenario == "echo" || scenario == "echo_hit") && echo_at_start[ch]) add_echo(ch);
+      if ((scenario == "echo" || scenario == "echo_hit" || scenario == "echo_start_phases") &&
+          echo_at_start[ch])
+        add_echo(ch);
     end
-    $display("scenario %s, %0d channels of %0d-QAM at %0.3f Msym/s and %0.1f dB, reset values",
-             scenario, channels, points, symbol_rate / 1.0e6, esn0_db);
+    $display("scenario %s, %0d channels of %0d-QAM (odd channels %0d-QAM) at %0.3f Msym/s and %0.1f dB, reset values",
+             scenario, channels, points, odd_points, symbol_rate / 1.0e6, esn0_db);
     repeat (500) @(posedge harness.clk);
     for (int ch = 0; ch < channels; ch++) add_at_reset_values(ch, cfg[ch]);
 
@@ -630,9 +966,9 @@ module tb_toprec_events;
             if (harness.streak[ch] >= track_records && harness.check[ch].aligned) begin
               if (scenario == "echo_hit" && !echo_at_start[ch]) start_ramp(ch);
               else start_fault(ch);
-            end else if (harness.symbols_since_add(ch) > LOCK_LIMIT) begin
+            end else if (harness.symbols_since_add(ch) > lock_limit) begin
               fail($sformatf("channel %0d: no %0d valid records in a row within %0d symbols", ch,
-                             track_records, LOCK_LIMIT));
+                             track_records, lock_limit));
               phase[ch] = DONE;
             end
           end
@@ -641,9 +977,9 @@ module tb_toprec_events;
             ramp_step(ch, full);
             if (full && harness.streak[ch] >= track_records && harness.check[ch].aligned) begin
               start_fault(ch);
-            end else if (transmit_time(ch) > ramp_from[ch] + real'(echo_ramp + LOCK_LIMIT)) begin
+            end else if (transmit_time(ch) > ramp_from[ch] + real'(echo_ramp + lock_limit)) begin
               fail($sformatf("channel %0d: no %0d valid records in a row within %0d symbols of the full echo",
-                             ch, track_records, LOCK_LIMIT));
+                             ch, track_records, lock_limit));
               phase[ch] = DONE;
             end
           end
@@ -682,6 +1018,8 @@ module tb_toprec_events;
             fail($sformatf("channel %0d: the parity event is not sticky", ch));
         end
         "echo_hit": judge_echo_hit(ch);
+        "apply_restart", "apply_restart_paused": judge_restart(ch);
+        "hit90": judge_hit(ch);
         default: begin
           judge_window(ch, tracking_events);
           total_events += tracking_events;
@@ -691,7 +1029,7 @@ module tb_toprec_events;
         end
       endcase
     end
-    if (scenario == "false_alarm" || scenario == "echo")
+    if (scenario == "false_alarm" || scenario == "echo" || scenario == "echo_start_phases")
       $display("%0d events in TRACK over %0d channels of %0d records at %0.1f dB", total_events,
                channels, window_records, esn0_db);
     if (latencies.size() != 0) begin
