@@ -331,7 +331,9 @@ section gives its arithmetic.
   set to the number of its records then held, this one included (64 once
   the hold-back has filled), so exactly the held records leave invalid.
   The records after them leave invalid until lock is qualified again,
-  because the recovery controller clears their ``VALID``.
+  because the recovery controller clears their ``VALID``. A record that
+  leaves while an ``APPLY`` with ``RESTART`` of its channel waits for the
+  copy also leaves invalid.
 * The fast detectors (short-window error power against the long-term
   average, large errors on outer points, the ingest's LOS) use windows of
   at most 48 symbols. Their thresholds are set from a stated false-alarm

@@ -113,8 +113,9 @@ Properties
        with every field and flag equal, the channel number added and the
        reserved bits zero. It is pushed valid exactly when it arrived
        valid, no event came with it or with a later record of its channel
-       before its departure was decided, and its channel was not removed
-       while it was held. Records arrived less records pushed equal the
+       before its departure was decided, its channel was not removed
+       while it was held, and no restart of its channel was waiting for
+       the copy when a later record pushed it out. Records arrived less records pushed equal the
        records held plus those on their way to the FIFO, so none is lost
        or pushed twice. The invalidation count never exceeds the records
        held. The FIFO properties below hold as well.

@@ -894,13 +894,16 @@ record until lock is qualified again.
   configuration). In the cycle after the copy the channel's FIFOs are
   emptied and its interpolant count starts again at 0, so interpolant 0 of
   the new life is the first one computed from samples accepted after the
-  copy. The record of the first job of the new life marks every record then
-  held invalid, itself included. These are the records of the old life that
-  had not left the hold-back at the copy (at most 64), among them the record
-  of a job that was in flight when ``APPLY`` was written, because the copy
-  waits for that job. Records that left the hold-back before the copy are
-  not affected. While the channel's input is stopped, its held records stay
-  in the hold-back and leave invalid as the records of the new life arrive.
+  copy. Every record of the channel that leaves the hold-back from the
+  cycle after the ``APPLY`` write on is invalid. Between the write and the
+  copy these are the records pushed out by the jobs that were in flight at
+  the write, which the copy waits for. After the copy the record of the
+  first job of the new life marks every record then held invalid, itself
+  included (the records of the old life, at most 64). While the channel's
+  input is stopped, its held records stay in the hold-back and leave
+  invalid as the records of the new life arrive. Records that left the
+  hold-back before the write keep their ``VALID`` bit, even when the output
+  FIFO or a low ``TREADY`` delays them past the copy.
 * When the recovery controller escalates after failed attempts, the job
   that escalates raises ``RESTART`` and marks every record then held
   invalid, its own included. The restart lands within 16 records of that

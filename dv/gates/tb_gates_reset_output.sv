@@ -27,6 +27,7 @@ module tb_gates_reset_output;
       .i_record       ('0),
       .i_invalidate   (1'b0),
       .i_remove       ('0),
+      .i_restart_hold ('0),
       .o_busy         (busy),
       .o_fifo_free    (fifo_free),
       .o_m_axis_tvalid(tvalid),

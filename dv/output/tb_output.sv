@@ -26,6 +26,7 @@ module tb_output;
     .i_record        (record),
     .i_invalidate    (invalidate),
     .i_remove        (remove),
+    .i_restart_hold  ('0),
     .o_busy          (busy),
     .o_fifo_free     (fifo_free),
     .o_m_axis_tvalid (tvalid),

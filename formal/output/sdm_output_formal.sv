@@ -8,6 +8,7 @@ module sdm_output_formal
     input out_record_t            i_record,
     input logic                   i_invalidate,
     input logic      [NUM_CH-1:0] i_remove,
+    input logic      [NUM_CH-1:0] i_restart_hold,
     input logic                   i_m_axis_tready
 );
 
@@ -27,6 +28,7 @@ module sdm_output_formal
       .i_record       (i_record),
       .i_invalidate   (i_invalidate),
       .i_remove       (i_remove),
+      .i_restart_hold (i_restart_hold),
       .o_busy         (busy),
       .o_fifo_free    (fifo_free),
       .o_m_axis_tvalid(tvalid),
@@ -68,8 +70,9 @@ module sdm_output_formal
   // Records of the tracked channel are numbered as they arrive, as their departure is
   // decided and as they are pushed into the FIFO. The record numbered track_seq is
   // kept, and it must leave invalid when its valid bit was clear, when an event came
-  // with it or with a later record of its channel before its departure was decided, or
-  // when its channel was removed while it was held.
+  // with it or with a later record of its channel before its departure was decided,
+  // when its channel was removed while it was held, or when it departs with a later
+  // record while a restart of its channel waits for the copy.
   logic                arrive_track;
   logic                decide_track;
   logic                push_track;
@@ -113,7 +116,10 @@ module sdm_output_formal
       if (i_remove[track_ch] && held_now) tainted_r <= 1'b1;
       if (decide_track) begin
         decide_seq_r <= decide_seq_r + 1'b1;
-        if (kept_r && decide_seq_r == track_seq) decided_r <= 1'b1;
+        if (kept_r && decide_seq_r == track_seq) begin
+          decided_r <= 1'b1;
+          if (i_valid && i_restart_hold[track_ch]) tainted_r <= 1'b1;
+        end
       end
       if (push_track) begin
         push_seq_r <= push_seq_r + 1'b1;

@@ -14,6 +14,9 @@ module sdm_output
   input  logic [NUM_CH-1:0]     i_remove,
   output logic [NUM_CH-1:0]     o_busy,
 
+  // a restart of the channel is waiting for its copy
+  input  logic [NUM_CH-1:0]     i_restart_hold,
+
   // credits for the symbol scheduler
   output logic [$clog2(OUT_FIFO_DEPTH):0] o_fifo_free,
 
@@ -131,7 +134,10 @@ module sdm_output
     depart_ch_nxt = '0;
     if (!phase_r && i_valid) begin
       depart_nxt = fill_r[i_record.ch] == (SLOT_W + 1)'(HOLD_DEPTH);
-      depart_invalid_nxt = i_invalidate || invalidate_r[i_record.ch] != '0;
+      // A record that leaves while a restart waits for its copy leaves invalid, because it
+      // would reach the port after the copy
+      depart_invalid_nxt = i_invalidate || invalidate_r[i_record.ch] != '0 ||
+                           i_restart_hold[i_record.ch];
       depart_ch_nxt = i_record.ch;
     end else if (flush_go) begin
       depart_nxt = 1'b1;

@@ -37,6 +37,7 @@ module sdm_regs
   input  logic     [NUM_CH-1:0]     i_busy,
   output logic     [NUM_CH-1:0]     o_add,
   output logic     [NUM_CH-1:0]     o_remove,
+  output logic     [NUM_CH-1:0]     o_restart_hold,
 
   output logic                      o_inject_arm,
   output logic     [CH_W-1:0]       o_inject_ch,
@@ -684,6 +685,7 @@ module sdm_regs
   assign o_hold = apply_r;
   assign o_add = add_r;
   assign o_remove = remove_r;
+  assign o_restart_hold = apply_r & restart_r;
   assign o_stats_window = stats_window_r;
   assign o_timing_loop = timing_loop_r;
   assign o_eq_step = eq_step_r;

@@ -11,6 +11,7 @@ module sdm_symbol_path
     input  logic          [     NUM_CH-1:0] i_add,
     input  logic          [     NUM_CH-1:0] i_remove,
     input  logic          [     NUM_CH-1:0] i_hold,
+    input  logic          [     NUM_CH-1:0] i_restart_hold,
     output logic          [     NUM_CH-1:0] o_busy,
     // global registers
     input  gain_profile_t                   i_profile      [     4],
@@ -561,6 +562,7 @@ module sdm_symbol_path
       .i_record       (record),
       .i_invalidate   (record_invalidate),
       .i_remove       (i_remove),
+      .i_restart_hold (i_restart_hold),
       .o_busy         (output_busy),
       .o_fifo_free    (fifo_free),
       .o_m_axis_tvalid(o_m_axis_tvalid),

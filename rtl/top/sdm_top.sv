@@ -45,6 +45,7 @@ module sdm_top
   logic          [ NUM_CH-1:0] hold;
   logic          [ NUM_CH-1:0] add;
   logic          [ NUM_CH-1:0] remove;
+  logic          [ NUM_CH-1:0] restart_hold;
   logic          [ NUM_CH-1:0] sample_busy;
   logic          [ NUM_CH-1:0] symbol_busy;
   logic                        inject_arm;
@@ -94,6 +95,7 @@ module sdm_top
       .i_busy        (sample_busy | symbol_busy),
       .o_add         (add),
       .o_remove      (remove),
+      .o_restart_hold(restart_hold),
       .o_inject_arm  (inject_arm),
       .o_inject_ch   (inject_ch),
       .o_inject_ram  (inject_ram),
@@ -165,6 +167,7 @@ module sdm_top
       .i_add          (add),
       .i_remove       (remove),
       .i_hold         (hold),
+      .i_restart_hold (restart_hold),
       .o_busy         (symbol_busy),
       .i_profile      (profile),
       .i_stats_window (stats_window),
