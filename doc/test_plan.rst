@@ -571,6 +571,19 @@ model comparison (``dv/topmodel``) is described in its own README.
        that raises the new life's ``LOCK``, which is the first that may be
        valid. Records that leave between the two reads are counted but not
        judged. The channel must track again within 20,000 records.
+   * - ``toprec_hit90_40db``
+     - xfail
+     - Eight channels at 7 Msym/s and 40 dB, QPSK and 64-QAM in turn, with
+       ``DWELL`` 0x01000100, take a carrier phase step between two samples
+       once each has 150 valid records in a row: +90 and -90 degrees, and
+       60 and 80 degrees as controls. From the lock before the step on, the
+       rotation between each valid record's decision and its sent symbol
+       must stay that of the lock. It may change only across the ``LOCK``
+       of a new lock or a record flagged with ``CYCLE_SLIP`` or
+       ``QUAD_JUMP`` between two valid records. A step that is not a
+       multiple of 90 degrees must raise an event within the hold-back,
+       with no valid record from the step to the next ``LOCK``. Every valid
+       decision of the 3,000 records from the step on is checked as above.
    * - ``topmodel_acq_long``
      - long
      - 32 channels of 150,000 samples with one channel compared at full
