@@ -584,6 +584,18 @@ model comparison (``dv/topmodel``) is described in its own README.
        multiple of 90 degrees must raise an event within the hold-back,
        with no valid record from the step to the next ``LOCK``. Every valid
        decision of the 3,000 records from the step on is checked as above.
+   * - ``toprec_echo_start_phases_40db``, ``toprec_echo_start_phases_long``
+     - xfail, long
+     - Channels of QPSK and 64-QAM in turn at 7 Msym/s and 40 dB, at the
+       reset values, each with one echo of 0.316 from the first sample. On
+       the first eight the echo is T/2 late at +90 or -90 degrees, with
+       carrier offsets of 0, 0, +30 and -30 kHz. On eight more it is T/2
+       or 2T late at 0, 90, 180 and 270 degrees, with offsets of +30 and
+       -30 kHz. Each channel must have 1,000 valid records in a row within
+       50,000 symbols of its add, and its records are then watched for
+       2,000 more. Every valid decision is checked, and events and the
+       valid share are printed. The long run takes all sixteen channels,
+       and the xfail run the first eight up to 16,000 symbols.
    * - ``topmodel_acq_long``
      - long
      - 32 channels of 150,000 samples with one channel compared at full
