@@ -701,9 +701,18 @@ module tb_toprec_events;
     quarters = best_quarters;
   endfunction
 
+  // Rotation of the next valid record after index, or -1
+  function automatic int next_rotation(int ch, longint index, longint delay, longint size);
+    for (longint next = index + 1; next < size; next++)
+      if (harness.record_valid[ch][next]) return record_rotation(ch, next, delay);
+    return -1;
+  endfunction
+
   // The rotation between the sent symbols and the decisions of valid
   // records is fixed for the lock. It may change only across a LOCK or a
   // record flagged with CYCLE_SLIP or QUAD_JUMP between two valid records.
+  // A new rotation counts once the next valid record shows it too, because
+  // a wrong decision near the centre can look like a turned symbol.
   task automatic judge_rotation(int ch);
     longint delay, size, last_valid;
     int quarters, rotation, next_lock, silent, flagged_changes, relocks;
@@ -733,7 +742,8 @@ module tb_toprec_events;
         marked = 1'b0;
       end
       rotation = record_rotation(ch, index, delay);
-      if (rotation >= 0 && rotation != quarters) begin
+      if (rotation >= 0 && rotation != quarters &&
+          next_rotation(ch, index, delay, size) == rotation) begin
         if (marked) begin
           flagged_changes++;
           $display("channel %0d record %0d: rotation %0d degrees after a flagged record, %0d before",
