@@ -262,6 +262,41 @@ but not judged, and the valid decisions are checked as above. Every wrong
 valid record is printed with its channel, record, symbol, expected and
 seen decision, and the run closes with the list of failing channels.
 
+Input levels and the frequency search
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These runs use ``dv/top/tb_top_input.sv``. Each channel is written at the
+reset values, with only ``CFG``, ``NCO_INC`` and ``LOS.POWER`` written and
+the words named below, and every other word is read back at its reset
+value. ``LOS.POWER`` is the value for the channelizer's nominal level
+(400 LSB rms) at every input level.
+
+Input levels. QPSK, 16-QAM and 256-QAM run at 7 Msym/s and 35 dB, three
+stream seeds each at the nominal level and at the top of the input range
+(1,000 LSB rms), with offsets of -15, 0 and +15 kHz. No channel may raise
+``RUNAWAY`` or ``DIVERGENCE`` from its add on. Each must reach TRACK
+within 50,000 symbols, and its valid decisions are checked until 2,000
+have been. The 256-QAM channels are the control.
+
+Short SETTLE. 32 QPSK channels at 7 Msym/s and 40 dB, with offsets spaced
+evenly over +-300 kHz, run with ``DWELL`` 0x01000400 (``SETTLE`` 256,
+``DWELL`` 1,024). Each must reach TRACK within 50,000 symbols, and we
+judge the 20,000 records from its first valid one.
+
+* In every ``STATE`` read with records valid, ``LOOP_FREQ`` must lie
+  within 1 kHz of the offset. In TRACK the loop runs Kp 4, so a frequency
+  error df (radians per symbol) held in the integrator must be carried by
+  a standing phase error of df / (0.785 x 2^-4). At 7 Msym/s 1 kHz needs
+  1.05 degrees, a mean square angle of -34.7 dB, against the TRACK jitter
+  allocation of -50 dB (carrier datapath, Loop gains). A loop that
+  follows the carrier stays far inside the bound.
+* At least 80% of the records must be valid. A clean channel at 40 dB
+  should lose none. The bound leaves room for one drop of the lock and a
+  re-acquisition that keeps the equalizer, which costs at least the
+  hold-back, ``SETTLE``, ``DWELL`` in ACQ, one lock window in NARROW and
+  ``DWELL`` in TRACK (3,392 records).
+* The valid decisions are checked as above.
+
 Tests
 ~~~~~
 
@@ -377,6 +412,13 @@ model comparison (``dv/topmodel``) is described in its own README.
    * - ``top_mer_short``
      - xfail
      - The same over 4,000 records.
+   * - ``top_input_levels``
+     - xfail
+     - Input levels as above, at 400 and 1,000 LSB rms.
+   * - ``top_input_settle_edge``
+     - xfail
+     - Short SETTLE as above, ``LOOP_FREQ`` in qualified TRACK and the share
+       of valid records.
    * - ``toprec_mix``
      - ci
      - 12 channels, ten of them with one fault each: two phase hits, a

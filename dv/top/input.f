@@ -1,0 +1,2 @@
+-f dv/top/harness.f
+dv/top/tb_top_input.sv
