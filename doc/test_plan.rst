@@ -297,6 +297,16 @@ judge the 20,000 records from its first valid one.
   ``DWELL`` in TRACK (3,392 records).
 * The valid decisions are checked as above.
 
+Frequency limit. 32 QPSK channels at 3.5 Msym/s (``RATE_PLAN`` 1) and
+40 dB run with ``FREQ_LIMIT`` 449 (24 kHz) and ``DWELL`` 0x01000100. The
+first 31 are at +30 and -30 kHz in turn, and the last, at +12 kHz, is the
+control.
+The channels beyond the limit may send no valid record, and each must
+raise ``ALIAS`` within 50,000 symbols, by which time a channel inside the
+limit must have acquired. ``LOOP_FREQ`` is printed from the reads that
+show records valid. The control must send 1,000 valid records that pass
+the decision check. The run lasts at least 12,000 symbols.
+
 Tests
 ~~~~~
 
@@ -419,6 +429,10 @@ model comparison (``dv/topmodel``) is described in its own README.
      - xfail
      - Short SETTLE as above, ``LOOP_FREQ`` in qualified TRACK and the share
        of valid records.
+   * - ``top_input_freq_limit``
+     - xfail
+     - Frequency limit as above, no valid record and ``ALIAS`` beyond
+       ``FREQ_LIMIT``.
    * - ``toprec_mix``
      - ci
      - 12 channels, ten of them with one fault each: two phase hits, a

@@ -159,18 +159,13 @@ module tb_top_input;
 
   // SHORT SETTLE OVER THE SEARCH RANGE
   // QPSK at 7 Msym/s and 40 dB over +-300 kHz with SETTLE 256. In every
-  // STATE read of qualified TRACK, LOOP_FREQ must lie within LOOP_TOLERANCE
-  // of the offset. In TRACK the loop runs Kp 4, and a frequency error df
-  // (rad per symbol) held in the integrator must be carried by a standing
-  // phase error of df / (0.785 x 2^-4). At 1 kHz that is 1.05 degrees,
-  // 15 dB above the TRACK jitter allocation of -50 dB, so an integrator
-  // that follows the carrier stays well inside it.
-  // From the first valid record on, at least MIN_VALID_PERCENT of WINDOW
-  // records must be valid. One drop and re-acquisition with the equalizer
-  // kept costs at least the hold-back, SETTLE, DWELL in ACQ, one lock
-  // window in NARROW and DWELL in TRACK (64 + 256 + 3 x 1,024 = 3,392
-  // records), which the bound leaves room for. A clean channel at 40 dB
-  // should raise no event at all in a run this short.
+  // STATE read with records valid, LOOP_FREQ must lie within
+  // LOOP_TOLERANCE_HZ of the offset, and at least MIN_VALID_PERCENT of the
+  // WINDOW records from the first valid one must be valid. At Kp 4, 1 kHz
+  // held in the integrator needs a standing phase error of 1.05 degrees,
+  // 15 dB above the TRACK jitter allocation. The share leaves room for one
+  // drop and re-acquisition with the equalizer kept (3,392 records at the
+  // least), while a clean channel at 40 dB should lose no record at all.
   task automatic run_settle_edge();
     localparam real LOOP_TOLERANCE_HZ = 1.0e3;
     localparam int WINDOW = 20000;
@@ -272,8 +267,8 @@ module tb_top_input;
   // records may be valid, and each must raise ALIAS by the time a channel
   // inside the limit has acquired (ACQ_LIMIT). A control channel at half
   // the limit must acquire and send valid records with the sent symbols.
-  // The run lasts at least MIN_SYMBOLS, and ends early once every channel
-  // has shown what it must.
+  // The run lasts at least min_symbols, and ends before ACQ_LIMIT once
+  // every channel has shown what it must.
   task automatic run_freq_limit();
     localparam real RATE = 3.5e6;
     localparam real LIMIT_HZ = 24.0e3;
@@ -282,12 +277,16 @@ module tb_top_input;
     bit [NUM_CH-1:0] mask, aliased;
     int channels, control, min_symbols, valid_needed, stream_seed;
     logic [31:0] value;
+    int valid_reads[NUM_CH];
+    real lowest_hz[NUM_CH];
+    real highest_hz[NUM_CH];
+    real loop_hz;
     channel_status_t status;
 
     if (!$value$plusargs("min_symbols=%d", min_symbols)) min_symbols = 12000;
     if (!$value$plusargs("valid=%d", valid_needed)) valid_needed = 1000;
-    if (!$value$plusargs("channels=%d", channels)) channels = 8;
-    if (!$value$plusargs("stream_seed=%d", stream_seed)) stream_seed = 3500;
+    if (!$value$plusargs("channels=%d", channels)) channels = NUM_CH;
+    if (!$value$plusargs("stream_seed=%d", stream_seed)) stream_seed = 7000;
     control = channels - 1;
     mask = mask_below(channels);
     harness.set_watchdog(longint'(real'(ACQ_LIMIT + 2000) * 165.0) + 400000);
@@ -301,16 +300,29 @@ module tb_top_input;
       stream[ch] = default_stream(64'(stream_seed) + 64'(ch));
       stream[ch].esn0_db = 40.0;
       stream[ch].offset_hz = ch == control ? LIMIT_HZ / 2.0 : (ch % 2 == 0 ? 30.0e3 : -30.0e3);
+      valid_reads[ch] = 0;
+      lowest_hz[ch] = 0.0;
+      highest_hz[ch] = 0.0;
       $display("channel %0d: QPSK at 3.5 Msym/s (rate plan %0d), Es/N0 %0.1f dB, %0.1f kHz, FREQ_LIMIT %0d (%0.1f kHz), DWELL 0x%08h",
                ch, rate_plan(RATE), stream[ch].esn0_db, stream[ch].offset_hz / 1.0e3,
                input_units(LIMIT_HZ), LIMIT_HZ / 1.0e3, {16'(cfg[ch].settle), 16'(cfg[ch].dwell)});
     end
     start_channels(mask, cfg, stream, (13'(1) << (CFG_DWELL / 4)) | (13'(1) << (CFG_FREQ_LIMIT / 4)));
 
+    // LOOP_FREQ is read wherever a channel beyond the limit shows valid
+    // records, to report where its loop sat
     aliased = '0;
     while (harness.symbols_since_add(0) < ACQ_LIMIT) begin
       harness.poll_states(mask);
       for (int ch = 0; ch < control; ch++) begin
+        harness.read_state(ch, value);
+        if (value[6]) begin
+          harness.read_word(harness.status_addr(ch, STAT_LOOP_FREQ), value);
+          loop_hz = carrier_hz(value, RATE);
+          if (valid_reads[ch] == 0 || loop_hz < lowest_hz[ch]) lowest_hz[ch] = loop_hz;
+          if (valid_reads[ch] == 0 || loop_hz > highest_hz[ch]) highest_hz[ch] = loop_hz;
+          valid_reads[ch]++;
+        end
         if (aliased[ch]) continue;
         harness.read_word(harness.sticky_addr(ch), value);
         aliased[ch] = value[EVT_ALIAS];
@@ -335,9 +347,9 @@ module tb_top_input;
                          valid_needed));
       end else begin
         if (harness.valid_out[ch] != 0 || status.sticky[EVT_LOCK])
-          fail($sformatf("channel %0d at %0.1f kHz, beyond the %0.1f kHz limit: %0d valid records, LOOP_FREQ %0.1f Hz, STICKY 0x%04h",
+          fail($sformatf("channel %0d at %0.1f kHz, beyond the %0.1f kHz limit: %0d valid records, LOOP_FREQ %0.1f to %0.1f Hz in %0d reads with records valid, STICKY 0x%04h",
                          ch, stream[ch].offset_hz / 1.0e3, LIMIT_HZ / 1.0e3,
-                         harness.valid_out[ch], carrier_hz(status.word[STAT_LOOP_FREQ/4], RATE),
+                         harness.valid_out[ch], lowest_hz[ch], highest_hz[ch], valid_reads[ch],
                          status.sticky[15:0]));
         if (!status.sticky[EVT_ALIAS])
           fail($sformatf("channel %0d at %0.1f kHz, beyond the %0.1f kHz limit: no ALIAS sticky bit within %0d symbols",
