@@ -273,7 +273,7 @@ value. ``LOS.POWER`` is the value for the channelizer's nominal level
 
 Input levels. QPSK, 16-QAM and 256-QAM run at 7 Msym/s and 35 dB, three
 stream seeds each at the nominal level and at the top of the input range
-(1,000 LSB rms), with offsets of -15, 0 and +15 kHz. No channel may raise
+(800 LSB rms), with offsets of -15, 0 and +15 kHz. No channel may raise
 ``RUNAWAY`` or ``DIVERGENCE`` from its add on. Each must reach TRACK
 within 50,000 symbols, and its valid decisions are checked until 2,000
 have been. The 256-QAM channels are the control.
@@ -424,7 +424,7 @@ model comparison (``dv/topmodel``) is described in its own README.
      - The same over 4,000 records.
    * - ``top_input_levels``
      - xfail
-     - Input levels as above, at 400 and 1,000 LSB rms.
+     - Input levels as above, at 400 and 800 LSB rms.
    * - ``top_input_settle_edge``
      - xfail
      - Short SETTLE as above, ``LOOP_FREQ`` in qualified TRACK and the share

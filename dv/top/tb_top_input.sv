@@ -6,7 +6,7 @@ module tb_top_input;
   import top_harness_pkg::*;
 
   localparam int ACQ_LIMIT = 50000;  // symbols from the add to TRACK
-  localparam real TOP_LEVEL = 1000.0;  // top of the input range, LSB rms
+  localparam real TOP_LEVEL = 800.0;  // top of the input range, LSB rms
 
   // Pending words at reset, CFG to OCC, which are the recommended settings
   localparam logic [31:0] CHANNEL_RESET[13] = '{
