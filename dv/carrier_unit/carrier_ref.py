@@ -217,22 +217,30 @@ def cordic_freq(corr):
 
 
 # LOOP
-def loop_update(err, phase, dev, centre, kp, ki, window, freeze, hold):
-    """New (phase, dev, freq) of the second-order loop."""
+def loop_update(err, phase, dev, centre, kp, ki, window, freeze, hold, mean=0, pin=0):
+    """New (phase, dev, freq, mean, pin, applied) of the second-order loop.
+
+    mean is the leaky mean of the proportional step, pin the jobs left in
+    which the integrator counts as held at the window edge.
+    """
     if freeze or hold:
         err = 0
     prop = (err << 16) >> kp
     inc = (err << 28) >> ki
     width = min(window, 1 << 30)
     dev = dev + inc
+    pin = max(pin - 1, 0)
     if dev >> 16 > width:
         dev = (width << 16) | 0xFFFF
+        pin = 255
     elif dev >> 16 < -width:
         dev = -width << 16
+        pin = 255
     freq = wrap(centre + (dev >> 16), 32)
+    mean = wrap(mean + ((prop - mean) >> 8), 32)
     if not hold:
         phase = (phase + prop + freq) & 0xFFFFFFFF
-    return phase, dev, freq
+    return phase, dev, freq, mean, pin, wrap(freq + mean, 32)
 
 
 # STATISTICS
@@ -265,6 +273,8 @@ class Channel:
         self.phase = 0
         self.dev = 0
         self.centre = 0
+        self.mean = 0
+        self.pin = 0
         self.stats = (0, 0, 0, 0)
 
 
@@ -332,18 +342,21 @@ class CarrierModel:
         if job["centre_load"]:
             channel.centre = job["centre"]
             channel.dev = 0
-        channel.phase, channel.dev, freq = loop_update(
+            channel.mean = 0
+            channel.pin = 0
+        channel.phase, channel.dev, freq, channel.mean, channel.pin, applied = loop_update(
             err, channel.phase, channel.dev, channel.centre, kp, ki, job["window"],
-            job["freeze"], scurve)
+            job["freeze"], scurve, channel.mean, channel.pin)
         channel.phase_top = channel.phase >> 19
 
         # statistics and agreement
         channel.stats, window = stats_update(channel.stats, err, active, self.stats_window)
-        diff = wrap(freq - coarse, 32)
+        diff = wrap(applied - coarse, 32)
         agree = -(1 << 29) < diff < (1 << 29)
-        within = abs(freq) <= job["limit"]
+        within = abs(applied) <= job["limit"]
         return {"z": z, "err_ffe": err_ffe, "parity": int(bool(job.get("parity_hit")) and not job["reinit"]), "phase": channel.phase, "loop_freq": freq,
                 "coarse": wrap(coarse, 32), "alias": int(not (agree and within)),
+                "beyond": int(not within), "pinned": int(channel.pin != 0),
                 "det_active": int(active), "det_err": err,
                 "stats_valid": int(window is not None),
                 "stats": window if window is not None else None,

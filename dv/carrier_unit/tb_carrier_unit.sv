@@ -101,6 +101,8 @@ module tb_carrier_unit
   logic signed [PHASE_W-1:0] loop_freq;
   logic signed [PHASE_W-1:0] coarse_freq;
   logic alias_flag;
+  logic beyond_flag;
+  logic pinned_flag;
   logic det_active;
   logic signed [PERR_W-1:0] det_err;
   logic stats_valid;
@@ -149,6 +151,8 @@ module tb_carrier_unit
       .o_loop_freq   (loop_freq),
       .o_coarse_freq (coarse_freq),
       .o_alias       (alias_flag),
+      .o_beyond      (beyond_flag),
+      .o_pinned      (pinned_flag),
       .o_det_active  (det_active),
       .o_det_err     (det_err),
       .o_stats_valid (stats_valid),
@@ -247,8 +251,9 @@ module tb_carrier_unit
                 int'(coarse_freq));
         $fwrite(out_file, " %0d %0d %0d %0d", int'(alias_flag), int'(det_active), int'(det_err),
                 int'(stats_valid));
-        $fwrite(out_file, " %0d %0d %0d %0d %0d\n", int'(stats.symbols), int'(stats.active),
+        $fwrite(out_file, " %0d %0d %0d %0d %0d", int'(stats.symbols), int'(stats.active),
                 int'(stats.total), longint'(stats.squares), int'(starvation));
+        $fwrite(out_file, " %0d %0d\n", int'(beyond_flag), int'(pinned_flag));
         status_count++;
       end
     end

@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
-"""Loop filter bit for bit against the reference: step, ramp, window limits, gears, freeze, parity."""
+"""Loop filter bit for bit against the reference: step, ramp, window limits, gears, freeze, parity,
+and the window-edge and limit flags of the applied frequency."""
 import os
 import sys
 
@@ -60,6 +61,13 @@ def scenarios(rng):
     y, ym = signals.rotated_stream(rng, 2, LENGTH, freq=0.0004, phase0=0.2, snr_db=30)
     gears = [0] * 400 + [1] * 400 + [2] * (LENGTH - 800)
     streams[6] = [dict(mod=2, y=y[n], ym=ym[n], gear=gears[n]) for n in range(LENGTH)]
+
+    # 7: offset 0.0045 just outside a window of 0.004, carried by the proportional path, with
+    # a limit of 0.0042 that the integrator alone stays below
+    y, ym = signals.rotated_stream(rng, 3, LENGTH, freq=0.0045, snr_db=30)
+    streams[7] = [dict(mod=3, y=y[n], ym=ym[n], gear=0 if n < 600 else 1,
+                       window=carrier_units(0.004), limit=carrier_units(0.0042), profile=1)
+                  for n in range(LENGTH)]
     return streams
 
 
@@ -108,6 +116,18 @@ def main():
     edge = carrier_units(0.004)
     checks.append(("integrator stops at the window edge",
                    np.max(freq[:700]) == edge and np.min(freq[:700]) >= -edge))
+    pinned = np.array(series(2, "pinned"))
+    beyond = np.array(series(2, "beyond"))
+    checks.append(("integrator held at the edge flagged until the window moves",
+                   np.all(pinned[400:700] == 1) and np.all(pinned[1000:] == 0)))
+    checks.append(("no limit flag at the reset limit", np.all(beyond == 0)))
+    held = np.array(series(7, "loop_freq"))
+    beyond = np.array(series(7, "beyond"))
+    checks.append(("limit judges the applied frequency, not the held integrator",
+                   np.all(np.array(series(7, "pinned"))[300:] == 1) and
+                   np.all(beyond[300:] == 1) and np.max(held) < carrier_units(0.0042)))
+    checks.append(("no edge flag while the window holds the ramp",
+                   np.all(np.array(series(1, "pinned")) == 0)))
     low, high = carrier_units(0.008) - edge, carrier_units(0.008) + edge
     checks.append(("window follows the new centre",
                    np.all((freq[700:] >= low) & (freq[700:] <= high))

@@ -15,6 +15,8 @@ CORDIC = (1073741824, 633866811, 334917815, 170009512, 85334662, 42708931, 21359
           10680490, 5340327, 2670173, 1335088, 667544, 333772, 166886, 83443, 41722)
 
 SUMSQ_W = 54
+MEAN_SHIFT = 8  # leaky mean of the proportional step, time constant 256 symbols
+PIN_HOLD = 255  # jobs after a window clamp that still count as pinned
 
 
 def sincos_table():
@@ -76,6 +78,8 @@ class CarrierLoop:
         self.centre = 0
         self.dev = 0  # Q32.16
         self.freq = 0
+        self.mean = 0  # leaky mean of the proportional step
+        self.pin = 0  # jobs left in which the integrator counts as pinned
         self.previous = (0, 0)  # x(n-1)
         self.average = (0, 0)  # R
         self.coarse = 0
@@ -142,23 +146,31 @@ class CarrierLoop:
         if ctl["centre_load"]:
             self.centre = ctl["centre"]
             self.dev = 0
+            self.mean = 0
+            self.pin = 0
         kp, ki = profile_gains(profile_word, gear)
         prop = trunc(loop_err * 2**16, kp)
         step = trunc(loop_err * 2**28, ki)
         window = min(cfg["freq_window"], 2**30)
         self.dev += step
+        self.pin = max(self.pin - 1, 0)
         if trunc(self.dev, 16) > window:
             self.dev = window * 2**16 + 65535
+            self.pin = PIN_HOLD
         elif trunc(self.dev, 16) < -window:
             self.dev = -window * 2**16
+            self.pin = PIN_HOLD
         self.freq = wrap(self.centre + trunc(self.dev, 16), 32)
+        self.mean = wrap(self.mean + trunc(prop - self.mean, MEAN_SHIFT), 32)
+        applied = wrap(self.freq + self.mean, 32)
         if not cfg["scurve"]:
             self.phase = wrap(self.phase + prop + self.freq, 32)
 
-        # Agreement with the coarse estimate
-        difference = wrap(self.freq - self.coarse, 32)
+        # Agreement with the coarse estimate and the limit, on the applied frequency
+        difference = wrap(applied - self.coarse, 32)
         agree = -2**29 < difference < 2**29
-        alias = not (agree and abs(self.freq) <= cfg["freq_limit"])
+        beyond = abs(applied) > cfg["freq_limit"]
+        alias = not agree or beyond
 
         # Window statistics
         self.symbols += 1
@@ -171,5 +183,5 @@ class CarrierLoop:
                      "sumsq": self.sumsq & ((1 << SUMSQ_W) - 1), "starvation": self.active == 0}
             self.symbols = self.active = self.sum = self.sumsq = 0
         return {"err_ffe": err_ffe, "active": active, "det": det, "phase": self.phase,
-                "loop_freq": self.freq, "coarse_freq": self.coarse, "alias": alias,
-                "stats": stats}
+                "loop_freq": self.freq, "applied_freq": applied, "coarse_freq": self.coarse,
+                "alias": alias, "beyond": beyond, "pinned": self.pin != 0, "stats": stats}

@@ -54,6 +54,8 @@ module sdm_carrier
     output logic signed     [      PHASE_W-1:0] o_loop_freq,
     output logic signed     [      PHASE_W-1:0] o_coarse_freq,
     output logic                                o_alias,
+    output logic                                o_beyond,
+    output logic                                o_pinned,
     output logic                                o_det_active,
     output logic signed     [       PERR_W-1:0] o_det_err,
     output logic                                o_stats_valid,
@@ -373,6 +375,8 @@ module sdm_carrier
   logic [PHASE_W-1:0] loop_phase;
   logic signed [PHASE_W-1:0] loop_freq_agree;
   logic alias_r;
+  logic beyond_r;
+  logic pinned_r;
   carrier_stats_t window_stats;
   logic window_end;
   logic starvation;
@@ -401,6 +405,8 @@ module sdm_carrier
       .o_phase       (loop_phase),
       .o_freq        (loop_freq_agree),
       .o_alias       (alias_r),
+      .o_beyond      (beyond_r),
+      .o_pinned      (pinned_r),
       .o_window_stats(window_stats),
       .o_window_end  (window_end),
       .o_starvation  (starvation)
@@ -496,6 +502,8 @@ module sdm_carrier
 
   assign o_parity_err   = valid_at[STATUS_OFFSET] && (phase_par_d || coarse_par_d || loop_par_d);
   assign o_alias        = alias_r;
+  assign o_beyond       = beyond_r;
+  assign o_pinned       = pinned_r;
   assign o_status_valid = valid_at[STATUS_OFFSET];
   assign o_status_ch    = ch_r[STATUS_OFFSET];
 

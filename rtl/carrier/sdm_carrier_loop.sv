@@ -13,9 +13,14 @@ module sdm_carrier_loop
     input  logic signed [ FREQ_W-1:0] i_dev,     // integrator minus the centre
     input  logic signed [PHASE_W-1:0] i_centre,
     input  logic        [PHASE_W-1:0] i_window,
+    input  logic signed [PHASE_W-1:0] i_mean,    // leaky mean of the proportional step
+    input  logic        [  PIN_W-1:0] i_pin,     // jobs left pinned at the window edge
     output logic        [PHASE_W-1:0] o_phase,
     output logic signed [ FREQ_W-1:0] o_dev,
-    output logic signed [PHASE_W-1:0] o_freq
+    output logic signed [PHASE_W-1:0] o_freq,
+    output logic signed [PHASE_W-1:0] o_mean,
+    output logic        [  PIN_W-1:0] o_pin,
+    output logic signed [PHASE_W-1:0] o_applied  // loop frequency plus the mean step
 );
 
   localparam int LOW_W = FREQ_FRAC_W;
@@ -31,6 +36,8 @@ module sdm_carrier_loop
   logic signed [FREQ_W-1:0] dev_0_r;
   logic signed [PHASE_W-1:0] centre_0_r;
   logic signed [PHASE_W-1:0] window_0_r;
+  logic signed [PHASE_W-1:0] mean_0_r;
+  logic [PIN_W-1:0] pin_0_r;
 
   always_comb begin
     err = (i_freeze || i_hold) ? PERR_W'(0) : i_err;
@@ -43,6 +50,8 @@ module sdm_carrier_loop
     phase_0_r  <= i_phase;
     dev_0_r    <= i_dev;
     centre_0_r <= i_centre;
+    mean_0_r   <= i_mean;
+    pin_0_r    <= i_pin;
     if (i_window[PHASE_W-1:WINDOW_LIMIT_BIT] != '0) begin
       window_0_r <= 2 ** WINDOW_LIMIT_BIT;
     end else begin
@@ -59,6 +68,9 @@ module sdm_carrier_loop
   logic hold_1_r;
   logic [PHASE_W-1:0] phase_1_r;
   logic signed [PHASE_W-1:0] centre_1_r;
+  logic signed [PHASE_W:0] mean_diff_r;
+  logic signed [PHASE_W-1:0] mean_1_r;
+  logic [PIN_W-1:0] pin_1_r;
 
   always_ff @(posedge i_clk) begin
     low_sum_r      <= {1'b0, dev_0_r[LOW_W-1:0]} + {1'b0, inc_r[LOW_W-1:0]};
@@ -69,6 +81,9 @@ module sdm_carrier_loop
     hold_1_r       <= hold_0_r;
     phase_1_r      <= phase_0_r;
     centre_1_r     <= centre_0_r;
+    mean_diff_r    <= {prop_r[PHASE_W-1], prop_r} - {mean_0_r[PHASE_W-1], mean_0_r};
+    mean_1_r       <= mean_0_r;
+    pin_1_r        <= (pin_0_r == '0) ? '0 : pin_0_r - PIN_W'(1);
   end
 
   // CARRY INTO THE INTEGER PART
@@ -80,6 +95,8 @@ module sdm_carrier_loop
   logic hold_2_r;
   logic [PHASE_W-1:0] phase_2_r;
   logic signed [PHASE_W-1:0] centre_2_r;
+  logic signed [PHASE_W-1:0] mean_2_r;
+  logic [PIN_W-1:0] pin_2_r;
 
   always_ff @(posedge i_clk) begin
     high_2_r       <= high_part_r + HIGH_W'(low_sum_r[LOW_W]);
@@ -90,6 +107,8 @@ module sdm_carrier_loop
     hold_2_r       <= hold_1_r;
     phase_2_r      <= phase_1_r;
     centre_2_r     <= centre_1_r;
+    mean_2_r       <= mean_1_r + PHASE_W'(mean_diff_r >>> MEAN_SHIFT);
+    pin_2_r        <= pin_1_r;
   end
 
   // WINDOW COMPARE
@@ -102,6 +121,8 @@ module sdm_carrier_loop
   logic hold_3_r;
   logic [PHASE_W-1:0] phase_3_r;
   logic signed [PHASE_W-1:0] centre_3_r;
+  logic signed [PHASE_W-1:0] mean_3_r;
+  logic [PIN_W-1:0] pin_3_r;
 
   always_ff @(posedge i_clk) begin
     above_r        <= high_2_r > window_2_r;
@@ -113,6 +134,8 @@ module sdm_carrier_loop
     hold_3_r       <= hold_2_r;
     phase_3_r      <= phase_2_r;
     centre_3_r     <= centre_2_r;
+    mean_3_r       <= mean_2_r;
+    pin_3_r        <= pin_2_r;
   end
 
   // CLAMP
@@ -121,6 +144,8 @@ module sdm_carrier_loop
   logic hold_4_r;
   logic [PHASE_W-1:0] phase_4_r;
   logic signed [PHASE_W-1:0] centre_4_r;
+  logic signed [PHASE_W-1:0] mean_4_r;
+  logic [PIN_W-1:0] pin_4_r;
 
   always_ff @(posedge i_clk) begin
     if (above_r) begin
@@ -134,6 +159,8 @@ module sdm_carrier_loop
     hold_4_r       <= hold_3_r;
     phase_4_r      <= phase_3_r;
     centre_4_r     <= centre_3_r;
+    mean_4_r       <= mean_3_r;
+    pin_4_r        <= (above_r || below_r) ? PIN_HOLD : pin_3_r;
   end
 
   // LOOP FREQUENCY
@@ -142,6 +169,8 @@ module sdm_carrier_loop
   logic [PHASE_W-1:0] phase_prop_5_r;
   logic hold_5_r;
   logic [PHASE_W-1:0] phase_5_r;
+  logic signed [PHASE_W-1:0] mean_5_r;
+  logic [PIN_W-1:0] pin_5_r;
 
   always_ff @(posedge i_clk) begin
     freq_5_r       <= centre_4_r + dev_4_r[FREQ_W-1:LOW_W];
@@ -149,13 +178,18 @@ module sdm_carrier_loop
     phase_prop_5_r <= phase_prop_4_r;
     hold_5_r       <= hold_4_r;
     phase_5_r      <= phase_4_r;
+    mean_5_r       <= mean_4_r;
+    pin_5_r        <= pin_4_r;
   end
 
   // PHASE STEP
   always_ff @(posedge i_clk) begin
-    o_phase <= hold_5_r ? phase_5_r : phase_prop_5_r + freq_5_r;
-    o_dev   <= dev_5_r;
-    o_freq  <= freq_5_r;
+    o_phase   <= hold_5_r ? phase_5_r : phase_prop_5_r + freq_5_r;
+    o_dev     <= dev_5_r;
+    o_freq    <= freq_5_r;
+    o_mean    <= mean_5_r;
+    o_pin     <= pin_5_r;
+    o_applied <= freq_5_r + mean_5_r;
   end
 
 endmodule

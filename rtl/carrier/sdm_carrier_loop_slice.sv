@@ -30,9 +30,11 @@ module sdm_carrier_loop_slice
     output logic            [  PHASE_TOP_W-1:0] o_phase_wr,
     // new phase, at ERR_OFFSET + 7
     output logic            [      PHASE_W-1:0] o_phase,
-    // loop frequency, at AGREE_OFFSET, and the alias flag three cycles later
+    // loop frequency, at AGREE_OFFSET, and the checks of the applied frequency three cycles later
     output logic signed     [      PHASE_W-1:0] o_freq,
     output logic                                o_alias,
+    output logic                                o_beyond,        // outside the frequency limit
+    output logic                                o_pinned,        // integrator held at the window edge
     // statistics, at ERR_OFFSET + 4
     output carrier_stats_t                      o_window_stats,
     output logic                                o_window_end,
@@ -43,6 +45,8 @@ module sdm_carrier_loop_slice
   localparam int IN_DELAY = ERR_OFFSET - RD_OFFSET - 3;
 
   typedef struct packed {
+    logic [PIN_W-1:0] pin;
+    logic signed [PHASE_W-1:0] mean;
     carrier_stats_t stats;
     logic signed [PHASE_W-1:0] centre;
     logic signed [FREQ_W-1:0] dev;
@@ -111,6 +115,8 @@ module sdm_carrier_loop_slice
     if (i_set.centre_load) begin
       ctx_r.centre <= i_set.centre;
       ctx_r.dev    <= '0;
+      ctx_r.mean   <= '0;
+      ctx_r.pin    <= '0;
     end
   end
 
@@ -127,6 +133,9 @@ module sdm_carrier_loop_slice
   logic [PHASE_W-1:0] phase;
   logic signed [FREQ_W-1:0] dev;
   logic signed [PHASE_W-1:0] freq;
+  logic signed [PHASE_W-1:0] mean;
+  logic [PIN_W-1:0] pin;
+  logic signed [PHASE_W-1:0] applied;
   carrier_stats_t stats_next;
 
   sdm_carrier_loop u_loop (
@@ -139,10 +148,15 @@ module sdm_carrier_loop_slice
       .i_phase (ctx.phase),
       .i_dev   (ctx.dev),
       .i_centre(ctx.centre),
-      .i_window(i_window.freq_window),
-      .o_phase (phase),
-      .o_dev   (dev),
-      .o_freq  (freq)
+      .i_window (i_window.freq_window),
+      .i_mean   (ctx.mean),
+      .i_pin    (ctx.pin),
+      .o_phase  (phase),
+      .o_dev    (dev),
+      .o_freq   (freq),
+      .o_mean   (mean),
+      .o_pin    (pin),
+      .o_applied(applied)
   );
 
   assign o_phase = phase;
@@ -164,7 +178,9 @@ module sdm_carrier_loop_slice
   carrier_stats_t stats_wr;
   logic [PHASE_W-1:0] phase_wr;
   logic signed [FREQ_W-1:0] dev_wr;
-  logic [PHASE_W + FREQ_W-1:0] wr_delay_data;
+  logic signed [PHASE_W-1:0] mean_wr;
+  logic [PIN_W-1:0] pin_wr;
+  logic [PIN_W + 2 * PHASE_W + FREQ_W-1:0] wr_delay_data;
 
   sdm_delay #(
       .WIDTH(PHASE_W),
@@ -185,46 +201,63 @@ module sdm_carrier_loop_slice
   );
 
   sdm_delay #(
-      .WIDTH(PHASE_W + FREQ_W),
+      .WIDTH(PIN_W + 2 * PHASE_W + FREQ_W),
       .DEPTH(WR_OFFSET - LOOP_OFFSET)
   ) u_wr_delay (
       .i_clk (i_clk),
-      .i_data({phase, dev}),
+      .i_data({pin, mean, phase, dev}),
       .o_data(wr_delay_data)
   );
 
-  assign {phase_wr, dev_wr} = wr_delay_data;
+  assign {pin_wr, mean_wr, phase_wr, dev_wr} = wr_delay_data;
   assign o_phase_wr = phase_wr[PHASE_W-1-:PHASE_TOP_W];
 
-  assign ctx_new = '{stats: stats_wr, centre: centre_wr, dev: dev_wr, phase: phase_wr};
+  assign ctx_new = '{
+          pin: pin_wr,
+          mean: mean_wr,
+          stats: stats_wr,
+          centre: centre_wr,
+          dev: dev_wr,
+          phase: phase_wr
+      };
 
   // FREQUENCY AGREEMENT
-  // The difference is taken modulo one turn per symbol, like the frequencies.
+  // The difference is taken modulo one turn per symbol, like the frequencies. Both checks
+  // judge the applied frequency, which a pinned integrator leaves to the proportional path.
   localparam int AGREE_BITS = 3;  // |difference| below 2^29, an eighth of Rs
 
+  logic signed [PHASE_W-1:0] applied_d;
+  logic pinned_d;
+
   sdm_delay #(
-      .WIDTH(PHASE_W),
+      .WIDTH(2 * PHASE_W + 1),
       .DEPTH(AGREE_OFFSET - LOOP_OFFSET)
   ) u_freq_delay (
       .i_clk (i_clk),
-      .i_data(freq),
-      .o_data(o_freq)
+      .i_data({freq, applied, pin != '0}),
+      .o_data({o_freq, applied_d, pinned_d})
   );
 
   logic signed [PHASE_W-1:0] freq_diff_r;
   logic [PHASE_W-1:0] freq_abs_r;
   logic [PHASE_W-1:0] limit_r;
+  logic pinned_1_r;
+  logic pinned_2_r;
   logic agree_r;
   logic within_r;
 
   always_ff @(posedge i_clk) begin
-    freq_diff_r <= o_freq - i_coarse_freq;
-    freq_abs_r <= o_freq[PHASE_W-1] ? $unsigned(-o_freq) : $unsigned(o_freq);
+    freq_diff_r <= applied_d - i_coarse_freq;
+    freq_abs_r <= applied_d[PHASE_W-1] ? $unsigned(-applied_d) : $unsigned(applied_d);
     limit_r <= limit_d;
+    pinned_1_r <= pinned_d;
     agree_r     <= freq_diff_r[PHASE_W-1-:AGREE_BITS] == '0 ||
         (freq_diff_r[PHASE_W-1-:AGREE_BITS] == '1 && freq_diff_r[PHASE_W-AGREE_BITS-1:0] != '0);
     within_r <= freq_abs_r <= limit_r;
+    pinned_2_r <= pinned_1_r;
     o_alias <= !(agree_r && within_r);
+    o_beyond <= !within_r;
+    o_pinned <= pinned_2_r;
   end
 
 endmodule

@@ -39,6 +39,9 @@ package sdm_carrier_pkg;
   localparam int GAIN_W = 5;  // right shift
   localparam int PROP_SHIFT = 16;  // proportional term is (err << 16) >>> Kp
   localparam int INTEG_SHIFT = 28;  // integrator step is (err << 28) >>> Ki, Q32.16
+  localparam int MEAN_SHIFT = 8;  // leaky mean of the proportional step, 256 symbols
+  localparam int PIN_W = 8;
+  localparam logic [PIN_W-1:0] PIN_HOLD = 8'd255;  // jobs a window clamp counts as pinned
 
   // COARSE ESTIMATOR
   localparam int COARSE_PROD_TRUNC = 3;  // each product is truncated by 3 bits
