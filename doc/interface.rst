@@ -406,8 +406,12 @@ to a bit clears it. A bit is set by its event whatever the enables say.
      - An input sample is dropped at a full FIFO.
    * - 6
      - ``ALIAS``
-     - The loop frequency disagrees with the coarse estimate by more than
-       Rs/8, or lies outside ``FREQ_LIMIT``.
+     - The frequency the carrier loop applies (``LOOP_FREQ`` plus the mean
+       of its proportional step) disagrees with the coarse estimate by
+       more than Rs/8 at lock qualification or lies outside
+       ``FREQ_LIMIT``, or the loop integrator is held at the edge of its
+       search window. Lock is refused, or a qualified lock is dropped and
+       acquired again with the window centred on the coarse estimate.
    * - 7
      - ``STARVATION``
      - A detector window passes with no active symbol.
@@ -487,7 +491,11 @@ pending copy at any time. It has no effect until it is applied.
      - ``DWELL``
      - Bits 15:0 ``DWELL``, symbols at or above ``MER_LOCK`` to qualify
        lock.
-       Bits 31:16 ``SETTLE``, symbols in SETTLE.
+       Bits 31:16 ``SETTLE``, symbols in SETTLE. The first window is
+       centred on the coarse estimate at the end of the first SETTLE, and
+       the estimate needs about 4,096 symbols to settle. Below that the
+       first window can miss the carrier, which costs failed attempts
+       (``ALIAS``) and acquisition time but qualifies no lock.
    * - 0x18
      - ``TIMEOUT``
      - Bits 19:0 first attempt timeout in symbols. Bits 27:24 the most
@@ -498,12 +506,15 @@ pending copy at any time. It has no effect until it is applied.
    * - 0x20
      - ``FREQ_WINDOW``
      - Search window half-width, carrier units. Values above 2^30 (Rs/4)
-       act as 2^30.
+       act as 2^30. A carrier outside the window holds the loop integrator
+       at its edge, which ends the attempt (``ALIAS``).
    * - 0x24
      - ``FREQ_LIMIT``
-     - Bits 15:0, the largest accepted magnitude of the loop frequency in
-       input-rate units (Fs / 2^18, about 53.4 Hz). The active copy holds
-       it in carrier units (see Frequency limit below).
+     - Bits 15:0, the largest accepted magnitude of the frequency the
+       carrier loop applies, in input-rate units (Fs / 2^18, about 53.4
+       Hz). It is judged at lock qualification and on every job of a
+       qualified lock. The active copy holds it in carrier units (see
+       Frequency limit below).
    * - 0x28
      - ``SCURVE_PHASE``
      - Bits 15:0, the fixed phase in S-curve mode, one turn is 2^16.
@@ -543,8 +554,8 @@ Frequency limit
 
 The register unit converts ``FREQ_LIMIT`` into carrier units from the
 channel's own ``NCO_INC`` and ``RATE_PLAN``, and the active copy holds the
-converted limit, which the carrier's alias check compares with the loop
-frequency. With p the rate plan (3 taken as 1) and
+converted limit, which the carrier compares with the frequency its loop
+applies. With p the rate plan (3 taken as 1) and
 
 * B = floor(``NCO_INC`` / 2^14) when ``NCO_INC`` < 2^30, and B = 65535
   otherwise,

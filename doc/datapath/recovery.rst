@@ -220,7 +220,9 @@ set, which starts it in INIT. From there the normal sequence is as follows.
   A job is steady when d = wrap32(``LOOP_FREQ`` - ref) lies in
   [-2^22, 2^22), which is Rs/1024. The first ACQ job, and every job that
   is not steady, takes its own ``LOOP_FREQ`` as the new ref and counts as
-  one.
+  one. An integrator held at the window edge is steady too, so diagonal
+  lock with the carrier's pinned flag set is a failed attempt instead
+  (see Window edge and limit).
 * NARROW goes to TRACK on a job that ends a lock window of the monitor's
   fourth-power lock detector with a pass verdict (``i_mon_lock_pass``). The
   window must lie wholly in NARROW or TRACK, so the channel spends at least
@@ -232,6 +234,8 @@ set, which starts it in INIT. From there the normal sequence is as follows.
   If the alias check passes, lock is qualified on that job. The record of
   that job is the first valid one, ``LOCK`` is raised, and the failed
   attempt count, the attempt timeout and the frequency search start over.
+  No job of NARROW or TRACK has the pinned flag set, so lock is never
+  qualified with the integrator at the window edge.
 
 A ``DWELL`` of 0 behaves like 1. Every count is 16 bits and saturates.
 
@@ -240,9 +244,37 @@ qualified and raises no event other than ``LOCK``. ``GAP`` is set on every
 record from an overflow or a loss of signal until lock is qualified again.
 ``CARRIER_LOCK`` is set when the job itself ran in NARROW or TRACK.
 
-Note that the carrier's coarse estimate needs several thousand symbols
-after a reinit before it means anything, so ``SETTLE`` must be programmed
-long enough for the first centre to be useful.
+The carrier's coarse estimate needs several thousand symbols after a
+reinit before it is accurate, and the first centre is taken at the end of
+the first SETTLE. A shorter ``SETTLE`` can place the first window away
+from the carrier. The integrator then pins, and the attempt fails at
+diagonal lock or in NARROW, so a short ``SETTLE`` costs acquisition time
+and failed attempts but never gives a qualified lock on a pinned
+integrator.
+
+Window edge and limit
+~~~~~~~~~~~~~~~~~~~~~
+
+The carrier flags a pinned integrator, one stopped at the edge of its
+search window, and an applied frequency (``LOOP_FREQ`` plus the mean
+proportional step) beyond ``FREQ_LIMIT`` (carrier datapath specification,
+Frequency agreement). A pinned integrator means that the window does not
+hold the carrier. The loop then follows the carrier, if at all, with its
+proportional path alone, and slips whenever the noise pushes the phase
+error past the detector's range.
+
+* In ACQ the pinned flag is judged on the job that reaches diagonal lock.
+  Earlier ACQ jobs may touch the edge while the loop pulls in.
+* In NARROW and TRACK every job judges it, whether lock is qualified or
+  not.
+* In qualified TRACK every job also judges beyond. Before qualification
+  the alias check covers the limit.
+
+The job that finds either raises ``ALIAS`` and ends the attempt as a failed
+one whose next centre is the coarse estimate with no offset, as for an
+alias at qualification. By then the estimate has had the whole attempt to
+settle, so its window normally holds the carrier. In qualified TRACK the
+equalizer taps are kept, as after a loss of lock.
 
 Frequency search
 ~~~~~~~~~~~~~~~~
@@ -344,6 +376,11 @@ including those whose action is overruled.
      - TRACK
      - Failed attempt. The MER is below ``MER_LOSS`` or a lock window
        fails (``i_mon_lock_fail``).
+   * - Window edge, limit
+     - ACQ at diagonal lock, NARROW, TRACK
+     - The pinned flag, or beyond in qualified TRACK. Failed attempt whose
+       next centre is the coarse estimate with no offset (see Window edge
+       and limit).
    * - Diagonal lock, lock pass
      - ACQ, NARROW
      - NARROW, TRACK.
@@ -448,7 +485,8 @@ Sticky events
    * - ``OVERFLOW``
      - Either interpolant carries ``gap``.
    * - ``ALIAS``
-     - Qualification is refused by the alias check.
+     - Qualification is refused by the alias check, or the carrier's
+       pinned or beyond flag ends the attempt (see Window edge and limit).
    * - ``STARVATION``
      - The carrier reports starvation, in any state.
    * - ``DIVERGENCE``
@@ -712,6 +750,11 @@ units that finish earlier must be delayed to ``E`` by the top level.
      - 1, 1, 1
      - E
      - Carrier parity error, alias flag and starvation of the job.
+   * - ``i_car_beyond``, ``i_car_pinned``
+     - in
+     - 1, 1
+     - E
+     - The carrier's beyond and pinned flags of the job.
    * - ``i_car_loop_freq``, ``i_car_coarse_freq``
      - in
      - 32, 32
@@ -918,7 +961,13 @@ with assertions on.
        injection, and slips that invalidate one record only. Two phase
        hits, after which the coarse estimate lies ``FREQ_STEP`` and
        ``FREQ_STEP`` + 1 from the kept frequency, check that the first
-       keeps it and the second loads the estimate.
+       keeps it and the second loads the estimate. The pinned flag in
+       qualified TRACK, on the first TRACK job and on the ACQ job that
+       reaches diagonal lock (and on no earlier ACQ job), and beyond in
+       qualified TRACK, must each raise ``ALIAS`` alone with one failed
+       attempt and load the coarse estimate at the next ACQ entry. Beyond
+       before qualification must leave the qualification to the alias
+       flag.
    * - ``recovery_parity``
      - Parity injections into the control word, the history word and both,
        on channels in TRACK with nonzero counters, in a sample-side RESTART

@@ -203,7 +203,8 @@ class Channel:
                   "lock_pass": monitor["lock_pass"], "lock_fail": monitor["lock_fail"],
                   "false_lock": "FALSE_LOCK" in found, "phase_hit": "PHASE_HIT" in found,
                   "cycle_slip": "CYCLE_SLIP" in found, "quad_jump": "QUAD_JUMP" in found,
-                  "alias": loop["alias"], "loop_freq": loop["loop_freq"],
+                  "alias": loop["alias"], "pinned": loop["pinned"], "beyond": loop["beyond"],
+                  "loop_freq": loop["loop_freq"],
                   "coarse_freq": loop["coarse_freq"]}
         decision_out = self.recovery.decide(pair, inputs, s["recovery"], g["eq_phase"], s["mod"])
         command = decision_out["command"]

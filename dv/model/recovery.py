@@ -296,6 +296,12 @@ class Recovery:
         if state == ST_SETTLE:
             self.coarse = inputs["coarse_freq"]
 
+        # The carrier's integrator held at its window edge, judged at diagonal lock and in NARROW
+        # and TRACK, and the applied frequency beyond the limit in qualified TRACK
+        pinned = inputs.get("pinned", False) and (
+            state in (ST_NARROW, ST_TRACK) or (state == ST_ACQ and self.count >= dwell))
+        edge = pinned or (state == ST_TRACK and self.qualified and inputs.get("beyond", False))
+
         # Next state, first applicable row
         request = None
         qualify = False
@@ -344,6 +350,9 @@ class Recovery:
             nxt, request = self.failed(pair, cfg, events)
         elif state == ST_TRACK and lost:
             nxt, request = self.failed(pair, cfg, events)
+        elif edge:
+            events.add("ALIAS")
+            nxt, request = self.failed(pair, cfg, events, alias=True)
         elif state == ST_ACQ and self.count >= dwell:
             nxt = ST_NARROW
         elif state == ST_NARROW and inputs["lock_pass"]:

@@ -141,6 +141,8 @@ class Channel:
         failure_event = (state in (ACQ, NARROW) and job["starvation"]) \
             or (state in (NARROW, TRACK) and job["false_lock"]) \
             or (state == TRACK and lock_lost)
+        edge_fault = (job["pinned"] and (state in (NARROW, TRACK) or (state == ACQ and acq_done))) \
+            or (state == TRACK and h["qualified"] and job["beyond"])
 
         nxt = state
         qualify = load_now = fail = fail_coarse = relock = reenter = level_step = False
@@ -181,6 +183,9 @@ class Channel:
             nxt, relock = SETTLE, True
         elif failure_event:
             fail = True
+        elif edge_fault:
+            events[EVT_ALIAS] = 1
+            fail = fail_coarse = True
         elif state == ACQ and acq_done:
             nxt = NARROW
         elif state == NARROW and job["lock_pass"]:

@@ -5,7 +5,7 @@ module tb_recovery;
 
   localparam int EVT_OFFSET = EVT_OFFSET_DEFAULT;
   localparam int EVT_SLOTS = EVT_OFFSET / 2;
-  localparam int FIELDS = 35;
+  localparam int FIELDS = 37;
 
   logic                           clk = 1'b0;
   logic                           rst_n = 1'b0;
@@ -20,6 +20,8 @@ module tb_recovery;
   logic                           eq_diverge;
   logic                           car_parity_err;
   logic                           car_alias;
+  logic                           car_beyond;
+  logic                           car_pinned;
   logic                           car_starvation;
   logic signed      [PHASE_W-1:0] car_loop_freq;
   logic signed      [PHASE_W-1:0] car_coarse_freq;
@@ -66,6 +68,8 @@ module tb_recovery;
       .i_eq_diverge      (eq_diverge),
       .i_car_parity_err  (car_parity_err),
       .i_car_alias       (car_alias),
+      .i_car_beyond      (car_beyond),
+      .i_car_pinned      (car_pinned),
       .i_car_starvation  (car_starvation),
       .i_car_loop_freq   (car_loop_freq),
       .i_car_coarse_freq (car_coarse_freq),
@@ -159,6 +163,7 @@ module tb_recovery;
     eq_gated = '0;
     eq_dwell = '0;
     {eq_parity_err, eq_diverge, car_parity_err, car_alias, car_starvation} = '0;
+    {car_beyond, car_pinned} = '0;
     {mon_parity_err, mon_mer_ok, mon_mer_loss, mon_false_lock, mon_phase_hit} = '0;
     {mon_cycle_slip, mon_quad_jump, mon_runaway, mon_lock_pass, mon_lock_fail} = '0;
     car_loop_freq = '0;
@@ -190,6 +195,8 @@ module tb_recovery;
       cfg.modulation = mod_e'(slots[slot][32]);
       eq_gated = 12'(slots[slot][33]);
       eq_dwell = 12'(slots[slot][34]);
+      car_beyond = slots[slot][35][0];
+      car_pinned = slots[slot][36][0];
     end
   endtask
 

@@ -20,6 +20,7 @@ INJECT_SLOTS = 24  # one parity injection in flight at a time
 
 JOB_FIELDS = ("ch", "reinit", "restart", "sparity", "los", "gap", "icount", "inject")
 LATE_FIELDS = ("step",)  # after the event fields, in the same slot line
+EDGE_FIELDS = ("beyond", "pinned")  # the carrier's limit and window edge, after the phase fields
 PHASE_FIELDS = ("modulation", "eq_gated", "eq_dwell")  # from the configuration, last
 CFG_FIELDS = ("settle", "dwell", "timeout", "max_doublings", "max_failures", "freq_step")
 EVENT_FIELDS = ("eq_parity", "diverge", "car_parity", "alias", "starvation", "loop_freq",
@@ -75,7 +76,7 @@ class Driver:
         job = dict(reinit=0, restart=0, sparity=0, los=0, gap=0, step=0, icount=self.icount,
                    inject=0,
                    cfg=dict(self.cfg), eq_parity=0, diverge=0, car_parity=0, alias=0,
-                   starvation=0, loop_freq=self.freq, coarse_freq=self.coarse, mon_parity=0,
+                   beyond=0, pinned=0, starvation=0, loop_freq=self.freq, coarse_freq=self.coarse, mon_parity=0,
                    mer_ok=1, mer_loss=0, false_lock=0, phase_hit=0, cycle_slip=0, quad_jump=0,
                    runaway=0, lock_pass=0, lock_fail=0)
         job.update(fields)
@@ -156,6 +157,7 @@ def write_slots(path, drivers, slots):
                        for name in EVENT_FIELDS]
             values += [job[name] for name in LATE_FIELDS]
             values += [job["cfg"][name] for name in PHASE_FIELDS]
+            values += [int(job[name]) for name in EDGE_FIELDS]
             out.write("J " + " ".join(str(int(v)) for v in values) + "\n")
 
 
@@ -368,6 +370,7 @@ def random_events(drivers, rng, count, parity):
                    car_parity=int(rng.random() < parity / 2),
                    mon_parity=int(rng.random() < parity / 2),
                    diverge=int(rng.random() < 0.003), alias=int(rng.random() < 0.2),
+                   beyond=int(rng.random() < 0.002), pinned=int(rng.random() < 0.002),
                    starvation=int(rng.random() < 0.01),
                    loop_freq=(d.freq + jitter) & MASK32,
                    mer_ok=int(rng.random() < 0.93), mer_loss=int(rng.random() < 0.008),
@@ -559,6 +562,46 @@ def scenario_events(rng, args):
     d.push()
     drivers.append(d)
 
+    # The integrator held at the window edge, or the applied frequency beyond the limit, in
+    # qualified TRACK, on the first TRACK job, and on the job that reaches diagonal lock
+    for ch, name, fields in ((18, "pinned_lock", dict(pinned=1)),
+                             (19, "beyond_lock", dict(beyond=1))):
+        d = new(ch, name)
+        d.push(**fields)
+        d.coarse = (d.coarse + (1 << 26)) & MASK32
+        d.freq = d.coarse
+        d.to_lock()
+        d.push()
+
+    d = Driver(20, CFG, rng)
+    d.push(reinit=1)
+    d.until(TRACK)
+    marks["pinned_track"] = (d, len(d.jobs))
+    d.push(pinned=1)
+    d.to_lock()
+    d.push()
+    drivers.append(d)
+
+    d = Driver(21, CFG, rng)
+    d.push(reinit=1)
+    d.until(ACQ)
+    while d.state == ACQ:
+        d.push(pinned=1)
+    marks["pinned_acq"] = (d, len(d.jobs) - 1)
+    d.to_lock()
+    d.push()
+    drivers.append(d)
+
+    # Beyond the limit before qualification is left to the alias check
+    d = Driver(22, CFG, rng)
+    d.push(reinit=1)
+    d.until(TRACK)
+    beyond_early = (d, len(d.jobs))
+    for _ in range(CFG["dwell"]):
+        d.push(beyond=1)
+    d.push()
+    drivers.append(d)
+
     d = Driver(14, CFG, rng)
     d.push(reinit=1)
     d.until(ACQ)
@@ -679,6 +722,23 @@ def scenario_events(rng, args):
             if name == "starvation":
                 check(out["state"] == SETTLE and out["attempts"] == 1 and
                       following["tau_default"] == 1, f"{where}: {out} {following}")
+            if name in ("pinned_lock", "beyond_lock", "pinned_track", "pinned_acq"):
+                check(out["events"] == EVENT_MASK["ALIAS"] and out["state"] == SETTLE and
+                      out["attempts"] == 1, f"{where}: {out}")
+                check(results[entry][0]["centre_load"] and
+                      results[entry][0]["centre"] == d.jobs[entry - 1]["coarse_freq"],
+                      f"{where}: not back at the coarse estimate")
+            if name == "pinned_acq":
+                first = next(i for i in range(at, 0, -1) if results[i - 1][0]["state"] != ACQ)
+                check(at - first + 1 == CFG["dwell"] and
+                      all(results[i][1]["events"] == 0 for i in range(first, at)),
+                      f"{where}: acted on before diagonal lock ({at - first + 1} ACQ jobs)")
+        d, at = beyond_early
+        results = rtl[d.ch]
+        lock = at + CFG["dwell"] - 1
+        check(all(results[i][1]["events"] == 0 for i in range(at, lock)) and
+              results[lock][1]["events"] == EVENT_MASK["LOCK"] and results[lock + 1][1]["rec_valid"],
+              f"beyond before qualification (ch {d.ch}): lock not qualified on job {lock}")
     return drivers, checks
 
 

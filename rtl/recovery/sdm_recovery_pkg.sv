@@ -175,6 +175,8 @@ package sdm_recovery_pkg;
     logic dwell_never;
     logic eq_diverge;
     logic car_alias;
+    logic car_beyond;  // applied frequency outside FREQ_LIMIT
+    logic car_pinned;  // integrator held at the window edge
     logic car_starvation;
     logic signed [PHASE_W-1:0] loop_freq;
     logic signed [PHASE_W-1:0] coarse_freq;

@@ -21,6 +21,8 @@ module sdm_recovery_prepare
     input  logic                        i_eq_diverge,
     input  logic                        i_car_parity_err,
     input  logic                        i_car_alias,
+    input  logic                        i_car_beyond,
+    input  logic                        i_car_pinned,
     input  logic                        i_car_starvation,
     input  logic signed   [PHASE_W-1:0] i_car_loop_freq,
     input  logic signed   [PHASE_W-1:0] i_car_coarse_freq,
@@ -90,6 +92,8 @@ module sdm_recovery_prepare
   logic                           eq_diverge_r;
   logic                           car_parity_r;
   logic                           car_alias_r;
+  logic                           car_beyond_r;
+  logic                           car_pinned_r;
   logic                           car_starvation_r;
   logic signed   [   PHASE_W-1:0] loop_freq_r;
   logic signed   [   PHASE_W-1:0] coarse_freq_r;
@@ -123,6 +127,8 @@ module sdm_recovery_prepare
     eq_diverge_r <= i_eq_diverge;
     car_parity_r <= i_car_parity_err;
     car_alias_r <= i_car_alias;
+    car_beyond_r <= i_car_beyond;
+    car_pinned_r <= i_car_pinned;
     car_starvation_r <= i_car_starvation;
     loop_freq_r <= i_car_loop_freq;
     coarse_freq_r <= i_car_coarse_freq;
@@ -281,6 +287,8 @@ module sdm_recovery_prepare
 
     stage_r.eq_diverge <= eq_diverge_r;
     stage_r.car_alias <= car_alias_r;
+    stage_r.car_beyond <= car_beyond_r;
+    stage_r.car_pinned <= car_pinned_r;
     stage_r.car_starvation <= car_starvation_r;
     stage_r.loop_freq <= loop_freq_r;
     stage_r.coarse_freq <= coarse_freq_r;

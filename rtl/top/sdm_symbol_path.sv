@@ -201,6 +201,8 @@ module sdm_symbol_path
   logic                                             eq_diverge_evt;
   logic                                             car_parity_evt;
   logic                                             car_alias_evt;
+  logic                                             car_beyond_evt;
+  logic                                             car_pinned_evt;
   logic                                             car_starvation_evt;
   logic signed                        [PHASE_W-1:0] car_loop_freq_evt;
   logic signed                        [PHASE_W-1:0] car_coarse_freq_evt;
@@ -227,6 +229,8 @@ module sdm_symbol_path
       .i_eq_diverge      (eq_diverge_evt),
       .i_car_parity_err  (car_parity_evt),
       .i_car_alias       (car_alias_evt),
+      .i_car_beyond      (car_beyond_evt),
+      .i_car_pinned      (car_pinned_evt),
       .i_car_starvation  (car_starvation_evt),
       .i_car_loop_freq   (car_loop_freq_evt),
       .i_car_coarse_freq (car_coarse_freq_evt),
@@ -321,6 +325,8 @@ module sdm_symbol_path
   logic signed                     [PHASE_W-1:0] car_loop_freq;
   logic signed                     [PHASE_W-1:0] car_coarse_freq;
   logic                                          car_alias;
+  logic                                          car_beyond;
+  logic                                          car_pinned;
   logic                                          car_det_active;
   logic signed                     [       15:0] car_det_err;
   logic                                          car_stats_valid;
@@ -389,6 +395,8 @@ module sdm_symbol_path
       .o_loop_freq   (car_loop_freq),
       .o_coarse_freq (car_coarse_freq),
       .o_alias       (car_alias),
+      .o_beyond      (car_beyond),
+      .o_pinned      (car_pinned),
       .o_det_active  (car_det_active),
       .o_det_err     (car_det_err),
       .o_stats_valid (car_stats_valid),
@@ -486,13 +494,21 @@ module sdm_symbol_path
   );
 
   sdm_delay #(
-      .WIDTH(3 + 2 * PHASE_W),
+      .WIDTH(5 + 2 * PHASE_W),
       .DEPTH(EVT_AT - CAR_AT)
   ) u_car_evt_delay (
       .i_clk(i_clk),
-      .i_data({car_parity, car_alias, car_starvation, car_loop_freq, car_coarse_freq}),
+      .i_data({
+        car_parity, car_alias, car_beyond, car_pinned, car_starvation, car_loop_freq, car_coarse_freq
+      }),
       .o_data({
-        car_parity_evt, car_alias_evt, car_starvation_evt, car_loop_freq_evt, car_coarse_freq_evt
+        car_parity_evt,
+        car_alias_evt,
+        car_beyond_evt,
+        car_pinned_evt,
+        car_starvation_evt,
+        car_loop_freq_evt,
+        car_coarse_freq_evt
       })
   );
 
