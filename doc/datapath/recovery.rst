@@ -247,10 +247,10 @@ record from an overflow or a loss of signal until lock is qualified again.
 The carrier's coarse estimate needs several thousand symbols after a
 reinit before it is accurate, and the first centre is taken at the end of
 the first SETTLE. A shorter ``SETTLE`` can place the first window away
-from the carrier. The integrator then pins, and the attempt fails at
-diagonal lock or in NARROW, so a short ``SETTLE`` costs acquisition time
-and failed attempts but never gives a qualified lock on a pinned
-integrator.
+from the carrier. The integrator then pins, and the attempt fails in ACQ
+or NARROW (see Window edge and limit). A short ``SETTLE`` thus costs
+acquisition time and failed attempts, but it never gives a qualified lock
+on a pinned integrator.
 
 Window edge and limit
 ~~~~~~~~~~~~~~~~~~~~~
@@ -263,8 +263,12 @@ hold the carrier. The loop then follows the carrier, if at all, with its
 proportional path alone, and slips whenever the noise pushes the phase
 error past the detector's range.
 
-* In ACQ the pinned flag is judged on the job that reaches diagonal lock.
-  Earlier ACQ jobs may touch the edge while the loop pulls in.
+* In ACQ the pinned flag is judged on the job that reaches diagonal lock,
+  and on every job once 4 x ``DWELL`` jobs have passed since ACQ entry
+  (the bound of Kept attempts, which needs the attempt timer). Earlier ACQ
+  jobs may touch the edge while the loop pulls in. A loop whose window
+  misses the carrier by more than it can pull in slips and never reaches
+  diagonal lock, but its integrator keeps returning to the edge.
 * In NARROW and TRACK every job judges it, whether lock is qualified or
   not.
 * In qualified TRACK every job also judges beyond. Before qualification
@@ -377,7 +381,7 @@ including those whose action is overruled.
      - Failed attempt. The MER is below ``MER_LOSS`` or a lock window
        fails (``i_mon_lock_fail``).
    * - Window edge, limit
-     - ACQ at diagonal lock, NARROW, TRACK
+     - ACQ at diagonal lock or after 4 x ``DWELL`` jobs, NARROW, TRACK
      - The pinned flag, or beyond in qualified TRACK. Failed attempt whose
        next centre is the coarse estimate with no offset (see Window edge
        and limit).
@@ -962,8 +966,10 @@ with assertions on.
        hits, after which the coarse estimate lies ``FREQ_STEP`` and
        ``FREQ_STEP`` + 1 from the kept frequency, check that the first
        keeps it and the second loads the estimate. The pinned flag in
-       qualified TRACK, on the first TRACK job and on the ACQ job that
-       reaches diagonal lock (and on no earlier ACQ job), and beyond in
+       qualified TRACK, on the first TRACK job, on the ACQ job that
+       reaches diagonal lock (and on no earlier ACQ job) and on the 12th
+       ACQ job (4 x ``DWELL``) of an attempt that misses diagonal lock,
+       where the timeout also expires, and beyond in
        qualified TRACK, must each raise ``ALIAS`` alone with one failed
        attempt and load the coarse estimate at the next ACQ entry. Beyond
        before qualification must leave the qualification to the alias

@@ -296,10 +296,13 @@ class Recovery:
         if state == ST_SETTLE:
             self.coarse = inputs["coarse_freq"]
 
-        # The carrier's integrator held at its window edge, judged at diagonal lock and in NARROW
-        # and TRACK, and the applied frequency beyond the limit in qualified TRACK
+        # The carrier's integrator held at its window edge, judged in ACQ at diagonal lock and
+        # after 4 x DWELL jobs, in NARROW and TRACK, and the applied frequency beyond the limit
+        # in qualified TRACK
+        overdue = self.timer >= dwell << KEPT_ACQ_SHIFT
         pinned = inputs.get("pinned", False) and (
-            state in (ST_NARROW, ST_TRACK) or (state == ST_ACQ and self.count >= dwell))
+            state in (ST_NARROW, ST_TRACK) or
+            (state == ST_ACQ and (self.count >= dwell or overdue)))
         edge = pinned or (state == ST_TRACK and self.qualified and inputs.get("beyond", False))
 
         # Next state, first applicable row

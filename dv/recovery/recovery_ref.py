@@ -141,7 +141,8 @@ class Channel:
         failure_event = (state in (ACQ, NARROW) and job["starvation"]) \
             or (state in (NARROW, TRACK) and job["false_lock"]) \
             or (state == TRACK and lock_lost)
-        edge_fault = (job["pinned"] and (state in (NARROW, TRACK) or (state == ACQ and acq_done))) \
+        edge_fault = (job["pinned"] and (state in (NARROW, TRACK) or
+                                         (state == ACQ and (acq_done or kept_overdue)))) \
             or (state == TRACK and h["qualified"] and job["beyond"])
 
         nxt = state

@@ -592,6 +592,17 @@ def scenario_events(rng, args):
     d.push()
     drivers.append(d)
 
+    # A pinned loop that misses diagonal lock is judged after 4 x DWELL ACQ jobs
+    d = Driver(23, CFG, rng)
+    d.push(reinit=1)
+    d.until(ACQ)
+    while d.state == ACQ:
+        d.push(pinned=1, loop_freq=(d.freq + (len(d.jobs) % 2 << 24)) & MASK32)
+    marks["pinned_overdue"] = (d, len(d.jobs) - 1)
+    d.to_lock()
+    d.push()
+    drivers.append(d)
+
     # Beyond the limit before qualification is left to the alias check
     d = Driver(22, CFG, rng)
     d.push(reinit=1)
@@ -722,15 +733,17 @@ def scenario_events(rng, args):
             if name == "starvation":
                 check(out["state"] == SETTLE and out["attempts"] == 1 and
                       following["tau_default"] == 1, f"{where}: {out} {following}")
-            if name in ("pinned_lock", "beyond_lock", "pinned_track", "pinned_acq"):
+            if name in ("pinned_lock", "beyond_lock", "pinned_track", "pinned_acq",
+                        "pinned_overdue"):
                 check(out["events"] == EVENT_MASK["ALIAS"] and out["state"] == SETTLE and
                       out["attempts"] == 1, f"{where}: {out}")
                 check(results[entry][0]["centre_load"] and
                       results[entry][0]["centre"] == d.jobs[entry - 1]["coarse_freq"],
                       f"{where}: not back at the coarse estimate")
-            if name == "pinned_acq":
+            if name in ("pinned_acq", "pinned_overdue"):
                 first = next(i for i in range(at, 0, -1) if results[i - 1][0]["state"] != ACQ)
-                check(at - first + 1 == CFG["dwell"] and
+                want = CFG["dwell"] if name == "pinned_acq" else 4 * CFG["dwell"]
+                check(at - first + 1 == want and
                       all(results[i][1]["events"] == 0 for i in range(first, at)),
                       f"{where}: acted on before diagonal lock ({at - first + 1} ACQ jobs)")
         d, at = beyond_early

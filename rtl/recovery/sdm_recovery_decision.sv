@@ -68,8 +68,8 @@ module sdm_recovery_decision
       ((state == ST_NARROW || state == ST_TRACK) && i_stage.false_lock) ||
       (state == ST_TRACK && lock_lost);
   assign acq_done = i_stage.steady ? i_stage.dwell_done : i_stage.dwell_one;
-  assign edge_fault = (i_stage.car_pinned &&
-      ((state == ST_ACQ && acq_done) || state == ST_NARROW || state == ST_TRACK)) ||
+  assign edge_fault = (i_stage.car_pinned && ((state == ST_ACQ && (acq_done || i_stage.kept_overdue)) ||
+      state == ST_NARROW || state == ST_TRACK)) ||
       (state == ST_TRACK && history.qualified && i_stage.car_beyond);
   assign mer_done = i_stage.mer_ok && i_stage.dwell_done;
 

@@ -150,7 +150,7 @@ package sdm_recovery_pkg;
     logic steady;
     logic stale;  // coarse estimate more than FREQ_STEP from the loop frequency
     logic expired;
-    logic kept_overdue;  // 4 x DWELL jobs since ACQ entry
+    logic kept_overdue;  // 4 x DWELL jobs since ACQ entry, for kept taps and a pinned loop
     logic [TIMER_W-1:0] remaining_dec;
     logic [TIMER_W-1:0] limit_double;
     logic [DOUBLING_W-1:0] doublings_inc;
