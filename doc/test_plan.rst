@@ -416,7 +416,7 @@ model comparison (``dv/topmodel``) is described in its own README.
      - xfail
      - Input levels as above, at 400 and 1,000 LSB rms.
    * - ``top_input_settle_edge``
-     - xfail
+     - ci
      - Short SETTLE as above, ``LOOP_FREQ`` in qualified TRACK and the share
        of valid records.
    * - ``toprec_mix``
