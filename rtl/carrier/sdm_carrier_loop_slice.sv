@@ -33,8 +33,8 @@ module sdm_carrier_loop_slice
     // loop frequency, at AGREE_OFFSET, and the checks of the applied frequency three cycles later
     output logic signed     [      PHASE_W-1:0] o_freq,
     output logic                                o_alias,
-    output logic                                o_beyond,        // outside the frequency limit
-    output logic                                o_pinned,        // integrator held at the window edge
+    output logic                                o_beyond,
+    output logic                                o_pinned,
     // statistics, at ERR_OFFSET + 4
     output carrier_stats_t                      o_window_stats,
     output logic                                o_window_end,
@@ -139,15 +139,15 @@ module sdm_carrier_loop_slice
   carrier_stats_t stats_next;
 
   sdm_carrier_loop u_loop (
-      .i_clk   (i_clk),
-      .i_err   (i_err),
-      .i_freeze(late_err.freeze),
-      .i_hold  (late_err.hold),
-      .i_kp    (late_err.kp),
-      .i_ki    (late_err.ki),
-      .i_phase (ctx.phase),
-      .i_dev   (ctx.dev),
-      .i_centre(ctx.centre),
+      .i_clk    (i_clk),
+      .i_err    (i_err),
+      .i_freeze (late_err.freeze),
+      .i_hold   (late_err.hold),
+      .i_kp     (late_err.kp),
+      .i_ki     (late_err.ki),
+      .i_phase  (ctx.phase),
+      .i_dev    (ctx.dev),
+      .i_centre (ctx.centre),
       .i_window (i_window.freq_window),
       .i_mean   (ctx.mean),
       .i_pin    (ctx.pin),

@@ -499,7 +499,13 @@ module sdm_symbol_path
   ) u_car_evt_delay (
       .i_clk(i_clk),
       .i_data({
-        car_parity, car_alias, car_beyond, car_pinned, car_starvation, car_loop_freq, car_coarse_freq
+        car_parity,
+        car_alias,
+        car_beyond,
+        car_pinned,
+        car_starvation,
+        car_loop_freq,
+        car_coarse_freq
       }),
       .o_data({
         car_parity_evt,
