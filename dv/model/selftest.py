@@ -1251,6 +1251,30 @@ def test_recovery():
           "no requalification after LOS")
     check(trace[36][1]["relocks"] == 2, f"relocks after alias and LOS {trace[36][1]['relocks']}")
 
+    # The integrator pinned before and at diagonal lock, then in qualified TRACK, and the applied
+    # frequency beyond the limit before and after qualification
+    cfg = R.recovery_cfg(settle=2, dwell=2, timeout=0, freq_step=64)
+    unit = R.Recovery()
+    trace = []
+    narrow = 0
+    for n in range(30):
+        narrow = narrow + 1 if unit.state == R.ST_NARROW else 0
+        inputs = {"coarse_freq": 300, "loop_freq": 309, "lock_pass": narrow == 2,
+                  "pinned": n in (3, 4, 14), "beyond": n in (21, 24)}
+        ctl, out = recovery_job(unit, cfg, reinit=n == 0, **inputs)
+        trace.append((ctl, out))
+    events = [sorted(out["events"]) for _, out in trace]
+    marked = [(n, names) for n, names in enumerate(events) if names]
+    check(marked == [(4, ["ALIAS"]), (12, ["LOCK"]), (14, ["ALIAS"]), (22, ["LOCK"]), (24, ["ALIAS"])],
+          f"edge and limit events {marked}")
+    check([trace[n][1]["state"] for n in (4, 14, 24)] == [R.ST_SETTLE] * 3, "no SETTLE after ALIAS")
+    centres = [(n, ctl["centre"]) for n, (ctl, _) in enumerate(trace) if ctl["centre_load"]]
+    check(centres == [(3, 300), (7, 300), (17, 300), (27, 300)], f"centres after ALIAS {centres}")
+    valid = [n for n, (_, out) in enumerate(trace) if out["valid"]]
+    check(valid == [12, 13, 22, 23], f"valid records {valid}")
+    check(trace[24][1]["attempts"] == 1 and trace[14][1]["attempts"] == 1,
+          "ALIAS in qualified TRACK not a failed attempt")
+
     # A pending centre load survives a loss of signal during SETTLE
     cfg = R.recovery_cfg(settle=4, dwell=100, timeout=0)
     unit = R.Recovery()
