@@ -265,8 +265,9 @@ error past the detector's range.
 
 * In ACQ the pinned flag is judged on the job that reaches diagonal lock,
   and on every job once 4 x ``DWELL`` jobs have passed since ACQ entry
-  (the bound of Kept attempts, which needs the attempt timer). Earlier ACQ
-  jobs may touch the edge while the loop pulls in. A loop whose window
+  (the bound of Kept attempts). Like that rule, the second case counts
+  the jobs with the attempt timer and never acts with the timeout off.
+  Earlier ACQ jobs may touch the edge while the loop pulls in. A loop whose window
   misses the carrier by more than it can pull in slips and never reaches
   diagonal lock, but its integrator keeps returning to the edge.
 * In NARROW and TRACK every job judges it, whether lock is qualified or
