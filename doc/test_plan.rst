@@ -430,7 +430,7 @@ model comparison (``dv/topmodel``) is described in its own README.
      - Short SETTLE as above, ``LOOP_FREQ`` in qualified TRACK and the share
        of valid records.
    * - ``top_input_freq_limit``
-     - xfail
+     - ci
      - Frequency limit as above, no valid record and ``ALIAS`` beyond
        ``FREQ_LIMIT``.
    * - ``toprec_mix``
