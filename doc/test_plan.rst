@@ -426,11 +426,11 @@ model comparison (``dv/topmodel``) is described in its own README.
      - xfail
      - Input levels as above, at 400 and 800 LSB rms.
    * - ``top_input_settle_edge``
-     - xfail
+     - ci
      - Short SETTLE as above, ``LOOP_FREQ`` in qualified TRACK and the share
        of valid records.
    * - ``top_input_freq_limit``
-     - xfail
+     - ci
      - Frequency limit as above, no valid record and ``ALIAS`` beyond
        ``FREQ_LIMIT``.
    * - ``toprec_mix``

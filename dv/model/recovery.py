@@ -298,6 +298,15 @@ class Recovery:
         if state == ST_SETTLE:
             self.coarse = inputs["coarse_freq"]
 
+        # The carrier's integrator held at its window edge, judged in ACQ at diagonal lock and
+        # after 4 x DWELL jobs, in NARROW and TRACK, and the applied frequency beyond the limit
+        # in qualified TRACK
+        overdue = self.timer >= dwell << KEPT_ACQ_SHIFT
+        pinned = inputs.get("pinned", False) and (
+            state in (ST_NARROW, ST_TRACK) or
+            (state == ST_ACQ and (self.count >= dwell or overdue)))
+        edge = pinned or (state == ST_TRACK and self.qualified and inputs.get("beyond", False))
+
         # Next state, first applicable row
         request = None
         qualify = False
@@ -346,6 +355,9 @@ class Recovery:
             nxt, request = self.failed(pair, cfg, events)
         elif state == ST_TRACK and lost:
             nxt, request = self.failed(pair, cfg, events)
+        elif edge:
+            events.add("ALIAS")
+            nxt, request = self.failed(pair, cfg, events, alias=True)
         elif state == ST_ACQ and self.count >= dwell:
             nxt = ST_NARROW
         elif state == ST_NARROW and inputs["lock_pass"]:
