@@ -1,11 +1,16 @@
+import math
+
 TARGET = {0: 524288, 1: 2621440, 2: 5242880, 3: 11010048,
           4: 21495808, 5: 44564480, 6: 86507520, 7: 178782208}
 NORM_SHIFT = {0: 7, 1: 9, 2: 10, 3: 11, 4: 12, 5: 13, 6: 14, 7: 15}
 
+NOMINAL_RMS = 400  # input LSBs, the level that the reset gain takes to the target
+GAIN_RESET = {m: round(2**23 * math.sqrt(TARGET[m]) / (16 * NOMINAL_RMS)) for m in TARGET}
+
 LATENCY = 11
 WRITE_DELAY = 20
 
-RESET_STATE = {"dc_i": 0, "dc_q": 0, "p": 0, "c": 1 << 27, "g": 1 << 23, "age": 0,
+RESET_STATE = {"dc_i": 0, "dc_q": 0, "p": 0, "c": 1 << 27, "g": None, "age": 0,
                "quarter": 0, "acc_up": 0, "acc_down": 0, "acc_mid": 0, "run": 0, "armed": 0,
                "pending": 0, "hold": 0}
 AGE_MAX = (1 << 20) - 1
@@ -194,13 +199,13 @@ class AgcModel:
         """Returns (y_i, y_q, sparity, step flag)."""
         sparity = 0
         if reinit:
-            state = RESET_STATE
+            state = dict(RESET_STATE, g=GAIN_RESET[modulation])
         else:
             if ch not in self.ram:
                 raise ValueError(f"channel {ch} read before any write")
             state, good = self.ram[ch]
             if not good:
-                state = RESET_STATE
+                state = dict(RESET_STATE, g=GAIN_RESET[modulation])
                 sparity = 1
         flag = state["pending"]
         if self.trace is not None:

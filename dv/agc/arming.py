@@ -43,7 +43,7 @@ def trial(rng, modulation, rate, level_db, esn0, count):
     x_q = np.clip(np.round(signal.imag), -2048, 2047).astype(int)
     owed = owed_counts(rate, count)
 
-    agc = Agc()
+    agc = Agc(modulation)
     armed_at, steps = None, []
     for n in range(count):
         agc.step(int(x_i[n]), int(x_q[n]), modulation, AGC_LOOP, owed=int(owed[n]),

@@ -3,6 +3,9 @@ import functools
 from model.constellation import points
 from model.fixed import rnd, sat, trunc
 
+# Reset gain g0 by modulation, UQ7.23, which takes the channelizer's nominal level (400 LSB
+# rms) to the target
+GAIN_RESET = (949063, 2122169, 3001200, 4349151, 6076966, 8749925, 12190931, 17525567)
 G_MIN = 1 << 14
 G_MAX = (1 << 30) - 1
 C_MAX = (1 << 28) - 1
@@ -38,11 +41,15 @@ def clamp(x, low, high):
 
 
 class Agc:
-    def __init__(self):
+    def __init__(self, mod=0):
+        self.mod = mod
         self.reset()
 
-    def reset(self):
-        self.gain = 1 << 23
+    def reset(self, mod=None):
+        """Reset values, the gain taken from mod or else from the last modulation given."""
+        if mod is not None:
+            self.mod = mod
+        self.gain = GAIN_RESET[self.mod]
         self.iq_gain = 1 << 27
         self.iq_phase = 0
         self.dc_q = 0
@@ -63,7 +70,7 @@ class Agc:
     def step(self, x_i, x_q, mod, agc_loop, repeat=False, los=False, reinit=False, track=False,
              agc_track=AGC_TRACK_RESET, owed=0, level_step=LEVEL_STEP_RESET):
         if reinit:
-            self.reset()
+            self.reset(mod)
 
         # Level step of the previous job, and the tracking bit held off after a step
         age = self.age

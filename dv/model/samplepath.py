@@ -25,7 +25,7 @@ class SamplePath:
                  level_step=LEVEL_STEP_OFF):
         self.ingest = Ingest(los_power)
         self.sched = SampleScheduler(rate_plan, nco_inc)
-        self.agc = Agc()
+        self.agc = Agc(mod)
         self.timing = Timing()
         self.rate_plan = rate_plan
         self.mod = mod

@@ -9,7 +9,7 @@ from scipy import signal as sps
 
 sys.path.insert(0, os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 
-from model.agc import target  # noqa: E402
+from model.agc import GAIN_RESET, target  # noqa: E402
 from model.sched import LOOP_LAG  # noqa: E402
 from model.timing import GARDNER_SHIFT, HB_TAP  # noqa: E402
 
@@ -48,7 +48,8 @@ def agc(samples, mod, agc_loop, los=None, track=None, agc_track=0):
     track_steps = [2.0 ** -min(field, 22) if field else step
                    for field, step in zip(track_fields, steps)]
     dc_i = dc_q = phase = 0.0
-    gain_iq = gain = 1.0
+    gain_iq = 1.0
+    gain = GAIN_RESET[mod] / 2.0**23
     out = np.empty(len(samples), dtype=complex)
     for n, (x_i, x_q) in enumerate(samples):
         d_i = 16.0 * x_i - dc_i

@@ -65,6 +65,7 @@ module sdm_agc
     carry_r[2] <= '{
         job: job1_r,
         target: agc_target(mod1_r),
+        gain_reset: agc_gain_reset(mod1_r),
         norm_shift: agc_norm_shift(mod1_r),
         loop_shift: agc_loop_t'(i_agc_loop),
         track_shift: i_agc_track,
@@ -142,7 +143,11 @@ module sdm_agc
   logic signed [AGC_D_W-1:0] d_q_r[4:6];
 
   always_comb begin
-    state3 = (carry_r[DATA_STAGE].job.reinit || rpar_err) ? AGC_CTX_RESET : rdata;
+    state3 = rdata;
+    if (carry_r[DATA_STAGE].job.reinit || rpar_err) begin
+      state3 = AGC_CTX_RESET;
+      state3.gain = carry_r[DATA_STAGE].gain_reset;
+    end
     x_i3   = AGC_D_W'(carry_r[DATA_STAGE].job.word.sample.i) <<< 4;
     x_q3   = AGC_D_W'(carry_r[DATA_STAGE].job.word.sample.q) <<< 4;
   end

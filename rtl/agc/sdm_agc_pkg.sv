@@ -45,7 +45,6 @@ package sdm_agc_pkg;
 
   // RESET VALUES AND LIMITS
   localparam logic [AGC_IQ_GAIN_W-1:0] AGC_IQ_GAIN_ONE = 28'd1 << 27;
-  localparam logic [AGC_GAIN_W-1:0] AGC_GAIN_ONE = 30'd1 << 23;
   localparam logic [AGC_GAIN_W-1:0] AGC_GAIN_MIN = 30'd1 << 14;
 
   // LEVEL-STEP FIELDS OF THE CONTEXT WORD
@@ -80,7 +79,7 @@ package sdm_agc_pkg;
       dc_q: '0,
       iq_phase: '0,
       iq_gain: AGC_IQ_GAIN_ONE,
-      gain: AGC_GAIN_ONE
+      gain: '0  // agc_gain_reset of the job's modulation
   };
 
   // LOOP SHIFTS FROM AGC_LOOP
@@ -162,6 +161,22 @@ package sdm_agc_pkg;
     return AGC_TARGET[modulation];
   endfunction
 
+  // Reset gain, UQ7.23, the channelizer's nominal level of 400 LSB rms at the target
+  localparam logic [AGC_GAIN_W-1:0] AGC_GAIN_RESET[8] = '{
+      30'd949063,
+      30'd2122169,
+      30'd3001200,
+      30'd4349151,
+      30'd6076966,
+      30'd8749925,
+      30'd12190931,
+      30'd17525567
+  };
+
+  function automatic logic [AGC_GAIN_W-1:0] agc_gain_reset(sdm_pkg::mod_e modulation);
+    return AGC_GAIN_RESET[modulation];
+  endfunction
+
   // S - 12, where 2^S is the power of two just below the target
   localparam logic [3:0] AGC_NORM_SHIFT[8] = '{
       4'd7,
@@ -198,6 +213,7 @@ package sdm_agc_pkg;
   typedef struct packed {
     sdm_pkg::sample_job_t job;
     logic [AGC_TARGET_W-1:0] target;
+    logic [AGC_GAIN_W-1:0] gain_reset;
     logic [3:0] norm_shift;
     agc_loop_t loop_shift;
     agc_track_t track_shift;
