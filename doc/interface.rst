@@ -578,6 +578,17 @@ depend on the symbol rate or on the channelizer's level resets to its
 recommended value, so software only writes ``CFG``, ``NCO_INC`` and
 ``LOS.POWER``.
 
+The channelizer's nominal level is 400 LSB rms per complex sample (-14.2
+dBFS), and the AGC's reset gain takes it to the target of every
+modulation. The input range is 200 to 800 LSB rms (-6 to +6 dB about the
+nominal level). Over it a channel at these settings raises no ``RUNAWAY``
+or ``DIVERGENCE`` event and reaches TRACK as it does at the nominal level,
+whatever its constellation. Above 800 LSB rms the 12-bit input clips the
+peaks of 256- and 1024-QAM. Below 1.75 Msym/s the range of 32-QAM and the
+larger constellations starts at 300 LSB rms, because their quietest
+16-sample blocks there lie 18 to 21 dB below the mean power and would fall
+under the recommended ``LOS.POWER`` at lower levels.
+
 .. list-table::
    :header-rows: 1
    :widths: 16 16 68
@@ -626,10 +637,10 @@ recommended value, so software only writes ``CFG``, ``NCO_INC`` and
      - 0x00100000
      - ``TIMEOUT`` 16 (1,024 cycles, about 25 missing samples).
        ``POWER`` 1/512 of the block power at the channelizer's nominal
-       level. At 1 Msym/s a 16-sample block can hold a single inner point,
-       which for 1024-QAM carries 1/341 of the mean power, so a higher
-       threshold trips on live data. The reset value 0 turns LOS by power
-       off.
+       level, which is 1 at 400 LSB rms. At 1 Msym/s a 16-sample block can
+       hold a single inner point, which for 1024-QAM carries 1/341 of the
+       mean power, so a higher threshold trips on live data. The reset
+       value 0 turns LOS by power off.
    * - ``OCC``
      - 0x00000010
      - Radius 0.5 spacing, occupancy check off. At the MER of NARROW a
@@ -722,8 +733,8 @@ comes from such a table directly.
    * - ``EQ_STEP`` DD steps (bits 7:4 and 11:8)
      - 0 is resolved by the equalizer at issue (``sdm_eq_pkg``), with a
        step scaled to the constellation's energy.
-   * - AGC target, CMA modulus, PD gain, outer levels, lock-detector and
-       drift thresholds
+   * - AGC target and reset gain, CMA modulus, PD gain, outer levels,
+       lock-detector and drift thresholds
      - No register. Constant tables of the AGC, equalizer, carrier and
        monitor packages.
 

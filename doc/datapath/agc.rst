@@ -130,7 +130,7 @@ Context word
    * - ``gain``
      - 29:0
      - UQ7.23
-     - 2^23 (1.0)
+     - g0 of the modulation
      - AGC gain g.
    * - ``iq_gain``
      - 57:30
@@ -236,7 +236,12 @@ The I/Q correction uses the top 16 bits of p and c.
    v_q = trunc(u_q * c16, 15)                         18 bits
 
 The gain uses the top 24 bits of g. With g = 1.0 a full-scale input
-reaches full scale at the output.
+reaches full scale at the output. A channel starts from the reset gain
+g0 of its modulation, which takes the channelizer's nominal level of 400
+LSB rms to the target T below (g0 = 2^23 sqrt(T) / 6400, rounded). The
+Gardner detector and the CMA, which run on the AGC's output from the first
+sample, scale with the signal power, so every constellation must start
+near its target at the nominal level.
 
 ::
 
@@ -265,53 +270,62 @@ phase, so the FFE starts near unit gain.
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 22 22 12 24
+   :widths: 16 18 18 8 18 22
 
    * - Modulation
      - Mean energy (levels^2)
      - T (LSB^2)
      - S
      - Target RMS (LSB)
+     - g0 (UQ7.23)
    * - QPSK
      - 2
      - 524288
      - 19
      - 724.1
+     - 949063 (0.113)
    * - 16-QAM
      - 10
      - 2621440
      - 21
      - 1619.1
+     - 2122169 (0.253)
    * - 32-QAM
      - 20
      - 5242880
      - 22
      - 2289.7
+     - 3001200 (0.358)
    * - 64-QAM
      - 42
      - 11010048
      - 23
      - 3318.1
+     - 4349151 (0.518)
    * - 128-QAM
      - 82
      - 21495808
      - 24
      - 4636.3
+     - 6076966 (0.724)
    * - 256-QAM
      - 170
      - 44564480
      - 25
      - 6675.6
+     - 8749925 (1.043)
    * - 512-QAM
      - 330
      - 86507520
      - 26
      - 9300.9
+     - 12190931 (1.453)
    * - 1024-QAM
      - 682
      - 178782208
      - 27
      - 13370.9
+     - 17525567 (2.089)
 
 The loops update only when the job is not a repeat job and its word is not
 marked LOS. Otherwise every field is written back as selected. The
@@ -404,6 +418,80 @@ programmed shifts. A level step without LOS would be followed at the
 geared speed (a time constant of about 1.7 ms for the AGC at shift 16).
 The level-step detector below catches a step of 6 dB and sets the age back
 to zero, so the loops follow it at their programmed speed.
+
+Input range
+~~~~~~~~~~~
+
+The reset gain puts a channel at the nominal level of 400 LSB rms on its
+target from its first sample. At any other level the timing loop and the
+CMA see a gain error until the AGC has converged. Above the nominal level
+e_agc starts at its limit of -8, so at k_agc = 12 the gain falls by 2^-9
+of itself per sample (6 dB in about 350 samples). Below it the gain rises
+by at most 2^-12 of itself per sample, which only slows those loops. The
+input range of the interface specification is 200 to 800 LSB rms, 6 dB
+either side of the nominal level.
+
+``dv/agc/levels.py`` starts the channel model from reset at the
+recommended settings with a carrier offset within +-20 kHz, at 35 dB Es/N0
+(38 dB for 512- and 1024-QAM), with four seeds per case at 7 Msym/s and
+two at 1 Msym/s. It reports the fault events, the first TRACK record and
+the largest magnitude of the timing integrator as a share of its limit
+(``RUNAWAY`` x 2^8). The runs are 12,000 symbols long, and 24,000 for the
+cross constellations, whose lock windows are 8,192 symbols.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 14 14 22 14 16
+
+   * - Rate (Msym/s)
+     - Level (LSB rms)
+     - ``RUNAWAY`` or ``DIVERGENCE``
+     - QPSK, 16-, 64-, 256- and 1024-QAM in TRACK
+     - 32- and 128-QAM in TRACK
+     - Integrator peak
+   * - 7
+     - 200
+     - none
+     - 20 of 20
+     - 7 of 8
+     - 44.6%
+   * - 7
+     - 400
+     - none
+     - 20 of 20
+     - 6 of 8
+     - 49.9%
+   * - 7
+     - 800
+     - none
+     - 20 of 20
+     - 6 of 8
+     - 60.4%
+   * - 1
+     - 100 and 800 (QPSK, 16-QAM), 300 and 800 (others)
+     - none
+     - 20 of 20
+     - not run
+     - 76.8%
+
+The channels that did not reach TRACK stayed in NARROW, at the nominal
+level as at the ends of the range. No 512-QAM channel reached TRACK in
+24,000 symbols at any level (MER 25 to 28 dB against its ``MER_LOCK`` of
+28 dB), and one to three of the four 1024-QAM channels at each level left
+their first TRACK on loss of lock. At 7 Msym/s the integrator's peak grows
+by about 10 points of its limit from the nominal level to 800 LSB rms. At 1
+Msym/s it is set by the pull-in from a random phase (67 to 78% on one seed
+at every level, 100 LSB rms included), and the level moves it by about
+5 points.
+
+The 12-bit input sets the top of the range. Over 1.6 million samples at
+35 dB, the larger component of a 256- or 1024-QAM sample reaches 2.2 times
+the rms of the complex sample, so those constellations clip from about
+930 LSB rms, and a clipped sample can turn a decision. At 1,200 LSB rms the
+clipped samples of 16-QAM raised a false phase hit in TRACK. At 100 LSB
+rms the AGC of a QPSK channel takes longer than SETTLE at 7 Msym/s to come
+within 1 dB of its final gain, and at 100 and 150 LSB rms 3 of 8 128-QAM
+channels reached TRACK, against 4 of 4 at 200 LSB rms.
 
 Tracking error
 ~~~~~~~~~~~~~~
