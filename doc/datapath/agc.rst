@@ -726,43 +726,44 @@ step, and the detector armed as below.
    * - 1
      - 30
      - 27
-     - 5,824
+     - 6,048
      - 16,576
    * - 2
      - 30
-     - 26
-     - 5,040
+     - 29
+     - 5,152
      - 16,464
    * - 3.5
      - 30
-     - 29
-     - 4,480
+     - 26
+     - 4,992
      - 16,448
    * - 4.67
      - 30
      - 28
-     - 4,560
+     - 4,608
      - 16,416
    * - 7
      - 30
-     - 28
-     - 4,512
+     - 27
+     - 4,800
      - 16,416
 
 The channels that arm late are those far below the level that the reset
 gain maps to the target, where the geared AGC approaches slowly. At 4.67
-Msym/s a step early in acquisition is therefore flagged from 1,520
+Msym/s a step early in acquisition is therefore flagged from 1,536
 symbols after the reinit at the median level, and from 5,472 symbols at
 the latest.
 
 The age of 2^(f + 2) is a weakness at low input levels. At -42 to -30
-dBFS the AGC is still converging there, and 18 of 60 channels in the same
-script (``--levels=-42:-30``) raised a false step soon after arming at
-that age. A rule with the near blocks alone raised none, but 26 of those
-60 channels had not armed after 36,000 samples, and at -30 to -6 dBFS the
-latest channel armed after 32,144 samples. It also leaves ``agc_random``,
-whose levels are random, without a detection, so the test would need
-settled channels first. We keep the age bound until that is done.
+dBFS (16 to 65 LSB rms, well below the input range) the AGC is still
+converging there, and 13 of 60 channels in the same script
+(``--levels=-42:-30``) raised a false step soon after arming at that age.
+Six QPSK channels below -38 dBFS had not armed after 36,000 samples. A
+rule with the near blocks alone cannot arm a channel that is still far
+from its target, but it leaves ``agc_random``, whose levels are random,
+without a detection, so the test would need settled channels first. We
+keep the age bound until that is done.
 
 A channel that never comes inside the ratio (an input far outside the
 AGC's range) is never flagged.
