@@ -579,8 +579,8 @@ recommended value, so software only writes ``CFG``, ``NCO_INC`` and
 ``LOS.POWER``.
 
 The channelizer's nominal level is 400 LSB rms per complex sample (-14.2
-dBFS), and the AGC's reset gain takes it to the target of every
-modulation. The input range is 200 to 800 LSB rms (-6 to +6 dB about the
+dBFS), and the AGC's reset gain takes it to within 0.4 dB of the target
+of every modulation. The input range is 200 to 800 LSB rms (-6 to +6 dB about the
 nominal level). Over it a channel at these settings raises no ``RUNAWAY``
 or ``DIVERGENCE`` event and reaches TRACK as it does at the nominal level,
 whatever its constellation. Above 800 LSB rms the 12-bit input clips the

@@ -237,11 +237,12 @@ The I/Q correction uses the top 16 bits of p and c.
 
 The gain uses the top 24 bits of g. With g = 1.0 a full-scale input
 reaches full scale at the output. A channel starts from the reset gain
-g0 of its modulation, which takes the channelizer's nominal level of 400
-LSB rms to the target T below (g0 = 2^23 sqrt(T) / 6400, rounded). The
-Gardner detector and the CMA, which run on the AGC's output from the first
-sample, scale with the signal power, so every constellation must start
-near its target at the nominal level.
+g0 of its modulation, sqrt(T / T_256) with T_256 the target of 256-QAM
+(rounded to UQ7.23, 1.0 for 256-QAM). It takes an input of 417 LSB rms to
+the target T below, which is 0.4 dB above the channelizer's nominal level
+of 400 LSB rms. The Gardner detector and the CMA, which run on the AGC's
+output from the first sample, scale with the signal power, so every
+constellation must start near its target at the nominal level.
 
 ::
 
@@ -283,49 +284,49 @@ phase, so the FFE starts near unit gain.
      - 524288
      - 19
      - 724.1
-     - 949063 (0.113)
+     - 909872 (0.108)
    * - 16-QAM
      - 10
      - 2621440
      - 21
      - 1619.1
-     - 2122169 (0.253)
+     - 2034536 (0.243)
    * - 32-QAM
      - 20
      - 5242880
      - 22
      - 2289.7
-     - 3001200 (0.358)
+     - 2877269 (0.343)
    * - 64-QAM
      - 42
      - 11010048
      - 23
      - 3318.1
-     - 4349151 (0.518)
+     - 4169559 (0.497)
    * - 128-QAM
      - 82
      - 21495808
      - 24
      - 4636.3
-     - 6076966 (0.724)
+     - 5826025 (0.695)
    * - 256-QAM
      - 170
      - 44564480
      - 25
      - 6675.6
-     - 8749925 (1.043)
+     - 8388608 (1.000)
    * - 512-QAM
      - 330
      - 86507520
      - 26
      - 9300.9
-     - 12190931 (1.453)
+     - 11687521 (1.393)
    * - 1024-QAM
      - 682
      - 178782208
      - 27
      - 13370.9
-     - 17525567 (2.089)
+     - 16801870 (2.003)
 
 The loops update only when the job is not a repeat job and its word is not
 marked LOS. Otherwise every field is written back as selected. The
@@ -422,8 +423,8 @@ to zero, so the loops follow it at their programmed speed.
 Input range
 ~~~~~~~~~~~
 
-The reset gain puts a channel at the nominal level of 400 LSB rms on its
-target from its first sample. At any other level the timing loop and the
+The reset gain puts a channel at the nominal level of 400 LSB rms within
+0.4 dB of its target from its first sample. At any other level the timing loop and the
 CMA see a gain error until the AGC has converged. Above the nominal level
 e_agc starts at its limit of -8, so at k_agc = 12 the gain falls by 2^-9
 of itself per sample (6 dB in about 350 samples). Below it the gain rises

@@ -4,8 +4,8 @@ TARGET = {0: 524288, 1: 2621440, 2: 5242880, 3: 11010048,
           4: 21495808, 5: 44564480, 6: 86507520, 7: 178782208}
 NORM_SHIFT = {0: 7, 1: 9, 2: 10, 3: 11, 4: 12, 5: 13, 6: 14, 7: 15}
 
-NOMINAL_RMS = 400  # input LSBs, the level that the reset gain takes to the target
-GAIN_RESET = {m: round(2**23 * math.sqrt(TARGET[m]) / (16 * NOMINAL_RMS)) for m in TARGET}
+GAIN_RESET = {m: round(2**23 * math.sqrt(TARGET[m] / TARGET[5])) for m in TARGET}
+RESET_RMS = math.sqrt(TARGET[5]) / 16  # input LSBs that the reset gain takes to every target
 
 LATENCY = 11
 WRITE_DELAY = 20

@@ -174,7 +174,7 @@ def impaired_signal(rng_np, modulation, count, sps=4):
     clean /= math.sqrt(np.mean(np.abs(grid) ** 2))
 
     # 20 dB below the level that the reset gain maps to the target
-    rms = agc_model.NOMINAL_RMS / 10
+    rms = agc_model.RESET_RMS / 10
     signal = clean * rms
     gain_ratio = 10 ** (1 / 20)
     phase = math.radians(3)

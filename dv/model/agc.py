@@ -3,9 +3,9 @@ import functools
 from model.constellation import points
 from model.fixed import rnd, sat, trunc
 
-# Reset gain g0 by modulation, UQ7.23, which takes the channelizer's nominal level (400 LSB
-# rms) to the target
-GAIN_RESET = (949063, 2122169, 3001200, 4349151, 6076966, 8749925, 12190931, 17525567)
+# Reset gain g0 by modulation, UQ7.23, sqrt(T / T of 256-QAM), which takes 417 LSB rms to
+# every target
+GAIN_RESET = (909872, 2034536, 2877269, 4169559, 5826025, 8388608, 11687521, 16801870)
 G_MIN = 1 << 14
 G_MAX = (1 << 30) - 1
 C_MAX = (1 << 28) - 1

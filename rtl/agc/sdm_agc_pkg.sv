@@ -161,16 +161,16 @@ package sdm_agc_pkg;
     return AGC_TARGET[modulation];
   endfunction
 
-  // Reset gain, UQ7.23, the channelizer's nominal level of 400 LSB rms at the target
+  // Reset gain, UQ7.23, sqrt(T / T of 256-QAM), so one input level reaches every target
   localparam logic [AGC_GAIN_W-1:0] AGC_GAIN_RESET[8] = '{
-      30'd949063,
-      30'd2122169,
-      30'd3001200,
-      30'd4349151,
-      30'd6076966,
-      30'd8749925,
-      30'd12190931,
-      30'd17525567
+      30'd909872,
+      30'd2034536,
+      30'd2877269,
+      30'd4169559,
+      30'd5826025,
+      30'd8388608,
+      30'd11687521,
+      30'd16801870
   };
 
   function automatic logic [AGC_GAIN_W-1:0] agc_gain_reset(sdm_pkg::mod_e modulation);
