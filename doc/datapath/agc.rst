@@ -424,21 +424,22 @@ Input range
 ~~~~~~~~~~~
 
 The reset gain puts a channel at the nominal level of 400 LSB rms within
-0.4 dB of its target from its first sample. At any other level the timing loop and the
-CMA see a gain error until the AGC has converged. Above the nominal level
-e_agc starts at its limit of -8, so at k_agc = 12 the gain falls by 2^-9
-of itself per sample (6 dB in about 350 samples). Below it the gain rises
-by at most 2^-12 of itself per sample, which only slows those loops. The
-input range of the interface specification is 200 to 800 LSB rms, 6 dB
-either side of the nominal level.
+0.4 dB of its target from its first sample. At any other level the timing
+loop and the CMA see a gain error until the AGC has converged. Above the
+nominal level e_agc starts at its limit of -8, so at k_agc = 12 the gain
+falls by 2^-9 of itself per sample (6 dB in about 350 samples). Below it
+the gain rises by at most 2^-12 of itself per sample, which only slows
+those loops. The input range of the interface specification is 200 to 800
+LSB rms, 6 dB either side of the nominal level.
 
 ``dv/agc/levels.py`` starts the channel model from reset at the
 recommended settings with a carrier offset within +-20 kHz, at 35 dB Es/N0
 (38 dB for 512- and 1024-QAM), with four seeds per case at 7 Msym/s and
 two at 1 Msym/s. It reports the fault events, the first TRACK record and
 the largest magnitude of the timing integrator as a share of its limit
-(``RUNAWAY`` x 2^8). The runs are 12,000 symbols long, and 24,000 for the
-cross constellations, whose lock windows are 8,192 symbols.
+(``RUNAWAY`` x 2^8). The runs are 12,000 symbols long at 7 Msym/s, 24,000
+for the cross constellations, whose lock windows are 8,192 symbols, and
+10,000 at 1 Msym/s.
 
 .. list-table::
    :header-rows: 1
@@ -454,36 +455,36 @@ cross constellations, whose lock windows are 8,192 symbols.
      - 200
      - none
      - 20 of 20
-     - 7 of 8
-     - 44.6%
+     - 5 of 8
+     - 44.8%
    * - 7
      - 400
      - none
      - 20 of 20
-     - 6 of 8
-     - 49.9%
+     - 5 of 8
+     - 48.3%
    * - 7
      - 800
      - none
      - 20 of 20
-     - 6 of 8
-     - 60.4%
+     - 5 of 8
+     - 59.3%
    * - 1
      - 100 and 800 (QPSK, 16-QAM), 300 and 800 (others)
      - none
-     - 20 of 20
+     - 19 of 20
      - not run
-     - 76.8%
+     - 73.9%
 
-The channels that did not reach TRACK stayed in NARROW, at the nominal
-level as at the ends of the range. No 512-QAM channel reached TRACK in
-24,000 symbols at any level (MER 25 to 28 dB against its ``MER_LOCK`` of
-28 dB), and one to three of the four 1024-QAM channels at each level left
-their first TRACK on loss of lock. At 7 Msym/s the integrator's peak grows
-by about 10 points of its limit from the nominal level to 800 LSB rms. At 1
-Msym/s it is set by the pull-in from a random phase (67 to 78% on one seed
-at every level, 100 LSB rms included), and the level moves it by about
-5 points.
+The channels that did not reach TRACK were in NARROW at the end of the
+run, at the nominal level as at the ends of the range. No 512-QAM channel
+reached TRACK in 24,000 symbols at any level (MER 25 to 28 dB against its
+``MER_LOCK`` of 28 dB), and one to three of the four 1024-QAM channels at
+each level left their first TRACK on loss of lock. At 7 Msym/s the
+integrator's peak grows by about 10 points of its limit from the nominal
+level to 800 LSB rms. At 1 Msym/s it is set by the pull-in from a random
+phase (67 to 74% on one seed at every level, 100 LSB rms included), and
+the level moves it by less than 5 points.
 
 The 12-bit input sets the top of the range. Over 1.6 million samples at
 35 dB, the larger component of a 256- or 1024-QAM sample reaches 2.2 times
@@ -491,8 +492,8 @@ the rms of the complex sample, so those constellations clip from about
 930 LSB rms, and a clipped sample can turn a decision. At 1,200 LSB rms the
 clipped samples of 16-QAM raised a false phase hit in TRACK. At 100 LSB
 rms the AGC of a QPSK channel takes longer than SETTLE at 7 Msym/s to come
-within 1 dB of its final gain, and at 100 and 150 LSB rms 3 of 8 128-QAM
-channels reached TRACK, against 4 of 4 at 200 LSB rms.
+within 1 dB of its final gain, and 1 of 8 32- and 128-QAM channels
+reached TRACK there.
 
 Tracking error
 ~~~~~~~~~~~~~~
