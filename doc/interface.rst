@@ -580,11 +580,11 @@ recommended value, so software only writes ``CFG``, ``NCO_INC`` and
 
 The channelizer's nominal level is 400 LSB rms per complex sample (-14.2
 dBFS), and the AGC's reset gain takes it to within 0.4 dB of the target
-of every modulation. The input range is 200 to 800 LSB rms (-6 to +6 dB about the
-nominal level). Over it a channel at these settings raises no ``RUNAWAY``
-or ``DIVERGENCE`` event and reaches TRACK as it does at the nominal level,
-whatever its constellation. Above 800 LSB rms the 12-bit input clips the
-peaks of 256- and 1024-QAM. Below 1.75 Msym/s the range of 32-QAM and the
+of every modulation. The input range is 200 to 800 LSB rms (-6 to +6 dB
+about the nominal level). Over it a channel at these settings raises no
+``RUNAWAY`` or ``DIVERGENCE`` event and reaches TRACK as it does at the
+nominal level, whatever its constellation. Above 800 LSB rms the 12-bit
+input clips the peaks of 256- and 1024-QAM. Below 1.75 Msym/s the range of 32-QAM and the
 larger constellations starts at 300 LSB rms, because their quietest
 16-sample blocks there lie 18 to 21 dB below the mean power and would fall
 under the recommended ``LOS.POWER`` at lower levels.
