@@ -148,8 +148,8 @@ module sdm_agc
       state3 = AGC_CTX_RESET;
       state3.gain = carry_r[DATA_STAGE].gain_reset;
     end
-    x_i3   = AGC_D_W'(carry_r[DATA_STAGE].job.word.sample.i) <<< 4;
-    x_q3   = AGC_D_W'(carry_r[DATA_STAGE].job.word.sample.q) <<< 4;
+    x_i3 = AGC_D_W'(carry_r[DATA_STAGE].job.word.sample.i) <<< 4;
+    x_q3 = AGC_D_W'(carry_r[DATA_STAGE].job.word.sample.q) <<< 4;
   end
 
   // Loop gear from the age as read, or the TRACK shifts
