@@ -130,7 +130,7 @@ Context word
    * - ``gain``
      - 29:0
      - UQ7.23
-     - 2^23 (1.0)
+     - g0 of the modulation
      - AGC gain g.
    * - ``iq_gain``
      - 57:30
@@ -236,7 +236,13 @@ The I/Q correction uses the top 16 bits of p and c.
    v_q = trunc(u_q * c16, 15)                         18 bits
 
 The gain uses the top 24 bits of g. With g = 1.0 a full-scale input
-reaches full scale at the output.
+reaches full scale at the output. A channel starts from the reset gain
+g0 of its modulation, sqrt(T / T_256) with T_256 the target of 256-QAM
+(rounded to UQ7.23, 1.0 for 256-QAM). It takes an input of 417 LSB rms to
+the target T below, which is 0.4 dB above the channelizer's nominal level
+of 400 LSB rms. The Gardner detector and the CMA, which run on the AGC's
+output from the first sample, scale with the signal power, so every
+constellation must start near its target at the nominal level.
 
 ::
 
@@ -265,53 +271,62 @@ phase, so the FFE starts near unit gain.
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 22 22 12 24
+   :widths: 16 18 18 8 18 22
 
    * - Modulation
      - Mean energy (levels^2)
      - T (LSB^2)
      - S
      - Target RMS (LSB)
+     - g0 (UQ7.23)
    * - QPSK
      - 2
      - 524288
      - 19
      - 724.1
+     - 909872 (0.108)
    * - 16-QAM
      - 10
      - 2621440
      - 21
      - 1619.1
+     - 2034536 (0.243)
    * - 32-QAM
      - 20
      - 5242880
      - 22
      - 2289.7
+     - 2877269 (0.343)
    * - 64-QAM
      - 42
      - 11010048
      - 23
      - 3318.1
+     - 4169559 (0.497)
    * - 128-QAM
      - 82
      - 21495808
      - 24
      - 4636.3
+     - 5826025 (0.695)
    * - 256-QAM
      - 170
      - 44564480
      - 25
      - 6675.6
+     - 8388608 (1.000)
    * - 512-QAM
      - 330
      - 86507520
      - 26
      - 9300.9
+     - 11687521 (1.393)
    * - 1024-QAM
      - 682
      - 178782208
      - 27
      - 13370.9
+     - 16801870 (2.003)
 
 The loops update only when the job is not a repeat job and its word is not
 marked LOS. Otherwise every field is written back as selected. The
@@ -404,6 +419,81 @@ programmed shifts. A level step without LOS would be followed at the
 geared speed (a time constant of about 1.7 ms for the AGC at shift 16).
 The level-step detector below catches a step of 6 dB and sets the age back
 to zero, so the loops follow it at their programmed speed.
+
+Input range
+~~~~~~~~~~~
+
+The reset gain puts a channel at the nominal level of 400 LSB rms within
+0.4 dB of its target from its first sample. At any other level the timing
+loop and the CMA see a gain error until the AGC has converged. Above the
+nominal level e_agc starts at its limit of -8, so at k_agc = 12 the gain
+falls by 2^-9 of itself per sample (6 dB in about 350 samples). Below it
+the gain rises by at most 2^-12 of itself per sample, which only slows
+those loops. The input range of the interface specification is 200 to 800
+LSB rms, 6 dB either side of the nominal level.
+
+``dv/agc/levels.py`` starts the channel model from reset at the
+recommended settings with a carrier offset within +-20 kHz, at 35 dB Es/N0
+(38 dB for 512- and 1024-QAM), with four seeds per case at 7 Msym/s and
+two at 1 Msym/s. It reports the fault events, the first TRACK record and
+the largest magnitude of the timing integrator as a share of its limit
+(``RUNAWAY`` x 2^8). The runs are 12,000 symbols long at 7 Msym/s, 24,000
+for the cross constellations, whose lock windows are 8,192 symbols, and
+10,000 at 1 Msym/s.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 14 14 22 14 16
+
+   * - Rate (Msym/s)
+     - Level (LSB rms)
+     - ``RUNAWAY`` or ``DIVERGENCE``
+     - QPSK, 16-, 64-, 256- and 1024-QAM in TRACK
+     - 32- and 128-QAM in TRACK
+     - Integrator peak
+   * - 7
+     - 200
+     - none
+     - 20 of 20
+     - 5 of 8
+     - 44.8%
+   * - 7
+     - 400
+     - none
+     - 20 of 20
+     - 5 of 8
+     - 48.3%
+   * - 7
+     - 800
+     - none
+     - 20 of 20
+     - 5 of 8
+     - 59.3%
+   * - 1
+     - 100 and 800 (QPSK, 16-QAM), 300 and 800 (others)
+     - none
+     - 19 of 20
+     - not run
+     - 73.9%
+
+The channels that did not reach TRACK were in NARROW at the end of the
+run, at the nominal level as at the ends of the range. No 512-QAM channel
+reached TRACK in 24,000 symbols at any level (MER 25 to 28 dB against its
+``MER_LOCK`` of 28 dB), and one to three of the four 1024-QAM channels at
+each level left their first TRACK on loss of lock. At 7 Msym/s the
+integrator's peak grows by about 10 points of its limit from the nominal
+level to 800 LSB rms. At 1 Msym/s it is set by the pull-in from a random
+phase (67 to 74% on one seed at every level, 100 LSB rms included), and
+the level moves it by less than 5 points.
+
+The 12-bit input sets the top of the range. Over 1.6 million samples at
+35 dB, the larger component of a 256- or 1024-QAM sample reaches 2.2 times
+the rms of the complex sample, so those constellations clip from about
+930 LSB rms, and a clipped sample can turn a decision. At 1,200 LSB rms the
+clipped samples of 16-QAM raised a false phase hit in TRACK. At 100 LSB
+rms the AGC of a QPSK channel takes longer than SETTLE at 7 Msym/s to come
+within 1 dB of its final gain, and 1 of 8 32- and 128-QAM channels
+reached TRACK there.
 
 Tracking error
 ~~~~~~~~~~~~~~
@@ -638,43 +728,44 @@ step, and the detector armed as below.
    * - 1
      - 30
      - 27
-     - 5,824
+     - 6,048
      - 16,576
    * - 2
      - 30
-     - 26
-     - 5,040
+     - 29
+     - 5,152
      - 16,464
    * - 3.5
      - 30
-     - 29
-     - 4,480
+     - 26
+     - 4,992
      - 16,448
    * - 4.67
      - 30
      - 28
-     - 4,560
+     - 4,608
      - 16,416
    * - 7
      - 30
-     - 28
-     - 4,512
+     - 27
+     - 4,800
      - 16,416
 
 The channels that arm late are those far below the level that the reset
 gain maps to the target, where the geared AGC approaches slowly. At 4.67
-Msym/s a step early in acquisition is therefore flagged from 1,520
+Msym/s a step early in acquisition is therefore flagged from 1,536
 symbols after the reinit at the median level, and from 5,472 symbols at
 the latest.
 
 The age of 2^(f + 2) is a weakness at low input levels. At -42 to -30
-dBFS the AGC is still converging there, and 18 of 60 channels in the same
-script (``--levels=-42:-30``) raised a false step soon after arming at
-that age. A rule with the near blocks alone raised none, but 26 of those
-60 channels had not armed after 36,000 samples, and at -30 to -6 dBFS the
-latest channel armed after 32,144 samples. It also leaves ``agc_random``,
-whose levels are random, without a detection, so the test would need
-settled channels first. We keep the age bound until that is done.
+dBFS (16 to 65 LSB rms, well below the input range) the AGC is still
+converging there, and 13 of 60 channels in the same script
+(``--levels=-42:-30``) raised a false step soon after arming at that age.
+Six QPSK channels below -38 dBFS had not armed after 36,000 samples. A
+rule with the near blocks alone cannot arm a channel that is still far
+from its target, but it leaves ``agc_random``, whose levels are random,
+without a detection, so the test would need settled channels first. We
+keep the age bound until that is done.
 
 A channel that never comes inside the ratio (an input far outside the
 AGC's range) is never flagged.
