@@ -29,6 +29,7 @@ LAG_SHIFT = 6
 LAG_BOUND = (255, 143, 86, 61, 39, 29, 19, 14)
 LAG_RISE_SHIFT = 5  # power average above twice the long-term mean
 SURGE_SHIFT = 4  # power average above 4 times the long-term mean
+SPIKE_SHIFT = 7  # one error power above 32 times the long-term mean
 
 
 def round_half_up(value):
@@ -202,7 +203,8 @@ class Monitor:
             lag = surge or (risen and not -limit <= self.lag_tangent <= limit)
         else:
             self.lag_tangent = self.lag_energy = 0
-        if (hit or drift or lag) and track and lock_before:
+        spike = x > self.long_term >> SPIKE_SHIFT
+        if (hit or spike or drift or lag) and track and lock_before:
             events.add("PHASE_HIT")
         if track and lock_before:
             self.long_term = min(self.long_term - (self.long_term >> 12)
@@ -229,6 +231,7 @@ class Monitor:
 
         return {"mer": mer, "mer_ok": ok, "mer_low": low, "qualified": self.lock,
                 "lock_pass": lock_pass, "lock_fail": lock_fail, "drift": drift, "lag": lag,
+                "spike": spike,
                 "occupancy": self.occupancy, "occ_update": occ_update, "events": events,
                 "slips": self.slips, "quad_jumps": self.jumps}
 

@@ -33,6 +33,7 @@ LAG_BOUND = [255, 143, 86, 61, 39, 29, 19, 14]
 LAG_SCALE_SHIFT = 2
 LAG_RISE_SHIFT = 5  # power average above twice the long-term mean
 SURGE_SHIFT = 4  # power average above 4 times the long-term mean
+SPIKE_SHIFT = 7  # one error power above 32 times the long-term mean
 
 ST_NARROW = 3
 ST_TRACK = 4
@@ -259,6 +260,10 @@ class MonitorRef:
             (hit.ratio != 0 and sum_b > threshold)
             or (hit.outer_needed != 0 and big_b >= hit.outer_needed))
         if track and level.locked and (hit_a or hit_b):
+            events |= 1 << EVT_PHASE_HIT
+
+        # spike test, which a quarter turn does not hide behind the veto
+        if track and level.locked and power > level.long_avg >> SPIKE_SHIFT:
             events |= 1 << EVT_PHASE_HIT
         new_level.sum_a, new_level.big_a = (0, 0) if end_a else (sum_a, big_a)
         new_level.sum_b, new_level.big_b = (0, 0) if end_b else (sum_b, big_b)

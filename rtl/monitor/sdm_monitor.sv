@@ -315,6 +315,7 @@ module sdm_monitor
   logic signed [QUAD_SUM_W-1:0] quad_a_8;
   logic signed [QUAD_SUM_W-1:0] quad_b_8;
   logic phase_hit_8;
+  logic spike_8;
 
   sdm_monitor_hit u_hit (
       .i_clk         (i_clk),
@@ -342,7 +343,8 @@ module sdm_monitor
       .o_big_b       (big_b_8),
       .o_quad_a      (quad_a_8),
       .o_quad_b      (quad_b_8),
-      .o_phase_hit   (phase_hit_8)
+      .o_phase_hit   (phase_hit_8),
+      .o_spike       (spike_8)
   );
 
   // DRIFT DETECTOR
@@ -442,7 +444,7 @@ module sdm_monitor
       .DEPTH(3)
   ) u_verdict_delay (
       .i_clk (i_clk),
-      .i_data({lock_pass_8, lock_fail_8, lock_false_8, phase_hit_8 || drift_8}),
+      .i_data({lock_pass_8, lock_fail_8, lock_false_8, phase_hit_8 || spike_8 || drift_8}),
       .o_data({lock_pass_11, lock_fail_11, lock_false_11, phase_hit_11})
   );
 

@@ -34,7 +34,8 @@ module sdm_monitor_hit
     output logic        [HIT_COUNT_W-1:0] o_big_b,
     output logic signed [ QUAD_SUM_W-1:0] o_quad_a,
     output logic signed [ QUAD_SUM_W-1:0] o_quad_b,
-    output logic                          o_phase_hit
+    output logic                          o_phase_hit,
+    output logic                          o_spike
 );
 
   // CONTEXT
@@ -198,6 +199,29 @@ module sdm_monitor_hit
     o_quad_b <= end_b_7_r ? '0 : quad_b_7_r;
   end
 
+  // SPIKE TEST
+  // A quarter turn leaves the fourth-power sum locked, so this test has no veto.
+  logic [ACC_W-1:0] spike_limit_r;
+  logic spike_4_r;
+  logic spike_5_r;
+  logic spike_6_r;
+
+  always_ff @(posedge i_clk) begin
+    spike_limit_r <= i_long_avg >> SPIKE_SHIFT;
+    spike_4_r <= ACC_W'(i_power) > spike_limit_r;
+    spike_5_r <= spike_4_r;
+    spike_6_r <= track_5 && locked_5 && spike_5_r;
+  end
+
+  sdm_delay #(
+      .WIDTH(1),
+      .DEPTH(2)
+  ) u_spike_delay (
+      .i_clk (i_clk),
+      .i_data(spike_6_r),
+      .o_data(o_spike)
+  );
+
   // WINDOWS AT A + 8
   sdm_delay #(
       .WIDTH(2 * HIT_SUM_W),
@@ -224,6 +248,10 @@ module sdm_monitor_hit
   hit_at_window_end :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_phase_hit |-> $past(
       end_a_7_r || end_b_7_r
+  ));
+  spike_in_track :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) spike_6_r |-> $past(
+      track_5 && locked_5
   ));
 `endif
 

@@ -18,6 +18,7 @@ package sdm_monitor_pkg;
   localparam int HIT_COUNT_W = 4;  // large outer errors, saturating
   localparam int HIT_RATIO_SHIFT = 11;  // threshold is trunc(ratio x long, 11)
   localparam int HIT_PRODUCT_W = 40;
+  localparam int SPIKE_SHIFT = 7;  // one error power above 32 times the long-term mean
 
   // DRIFT DETECTOR
   localparam int BIAS_TERM_W = 22;  // e_Q a_I - e_I a_Q
