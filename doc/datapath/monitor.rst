@@ -23,7 +23,8 @@ The unit is split over eight modules:
   keeps the MER and long-term averages.
 * ``sdm_monitor_log`` converts the MER average to dB.
 * ``sdm_monitor_lock`` holds the fourth-power lock detector.
-* ``sdm_monitor_hit`` holds the two fast phase-hit detectors.
+* ``sdm_monitor_hit`` holds the two fast phase-hit detectors and the spike
+  test.
 * ``sdm_monitor_drift`` holds the drift detector on the same windows and
   the lag detector.
 * ``sdm_monitor_occupancy`` holds the ring occupancy window.
@@ -489,6 +490,169 @@ windows above 1.5, and the fit of ``drift_trace.py`` on the same logs gives
 ``monitor_hit_design`` checks the Gaussian case and
 ``monitor_hit_design_loop`` the closed-loop one.
 
+Spike test
+~~~~~~~~~~
+
+A carrier phase step of exactly 90 degrees maps every constellation of the
+block onto itself, so once it has passed the FFE no loop, tap or window of
+the channel has anything to correct or to see. Only the few symbols whose
+FFE span straddles the step are disturbed, each equalized point being a mix
+of a and j a. The fourth-power sum stays locked through them, so the veto
+holds the fast detectors back, and their errors are too few to move a
+window of 32 by much. A test without the veto catches the turn on its
+largest single error instead.
+
+Every job flags a spike when x > A >> 7, an error power above 32 times the
+long-term mean, with A as read for the job. ``PHASE_HIT`` is raised when a
+job flags a spike, its state is TRACK and the lock bit was set before it,
+as for the other detectors.
+
+How large the transient gets depends on the constellation and the noise.
+Slicing wraps the error of an inner point into its decision cell, so on
+256-QAM the mix can raise the error power at most about 12 times above the
+noise at 30 dB and 37 times at 35 dB, and on 1024-QAM about 9 times at
+35 dB. Outer points keep larger errors only when the mix pushes them
+beyond the outer ring. On QPSK the decision usually passes from a to j a
+within one symbol, and some turns leave no error above a few times the
+mean. We measured both sides on the bit-accurate model with
+``dv/monitor/quarter_trace.py`` and ``dv/monitor/quarter_design.py``.
+
+* Four channels per case at 5 Msym/s and the recommended settings, with
+  offsets within +-50 kHz and 20 ppm, track from symbol 14,000 on. Every
+  400 symbols a copy of the channel is turned by +90 or -90 degrees
+  (alternately) at a random sample and run for 112 symbols beside a copy
+  without the turn.
+* A turn is caught when the spike test, or one of the other detectors of
+  the model, flags a job within 63 records of the first record that
+  differs from the copy without the turn. The latency counts records from
+  that first record.
+* The false alarms come from the locked TRACK jobs of the channels
+  without a turn, leaving out the first 500 of each lock. The tail of
+  x / (A / 4096) beyond its 99.9th percentile is fitted with an
+  exponential and scaled to the 2.52e10 jobs of a channel-hour at
+  7 Msym/s.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 10 18 14 16 28
+
+   * - ``MOD``
+     - Es/N0
+     - Turns caught
+     - Latency
+     - Largest quiet ratio
+     - False alarms per channel-hour
+   * - QPSK
+     - 30 dB
+     - 69 of 90
+     - 7 records
+     - 10.3
+     - 6.5e-6
+   * - QPSK
+     - 35 dB
+     - 82 of 96
+     - 6 records
+     - 9.9
+     - 1.6e-7
+   * - QPSK
+     - 40 dB
+     - 75 of 96
+     - 8 records
+     - 6.0
+     - 1.9e-19
+   * - 16-QAM
+     - 30 dB
+     - 73 of 96
+     - 10 records
+     - 11.4
+     - 3.6e-6
+   * - 16-QAM
+     - 35 dB
+     - 89 of 96
+     - 6 records
+     - 8.9
+     - 1.5e-6
+   * - 16-QAM
+     - 40 dB
+     - 96 of 96
+     - 6 records
+     - 10.7
+     - 5.7e-3
+   * - 64-QAM
+     - 30 dB
+     - 9 of 96
+     - 30 records
+     - 10.1
+     - 1.6e-5
+   * - 64-QAM
+     - 35 dB
+     - 84 of 96
+     - 28 records
+     - 10.5
+     - 7.1e-4
+   * - 64-QAM
+     - 40 dB
+     - 96 of 96
+     - 7 records
+     - 9.4
+     - 2.7e-6
+   * - 256-QAM
+     - 30 dB
+     - 2 of 96
+     - 7 records
+     - 10.1
+     - 2.3e-7
+   * - 256-QAM
+     - 35 dB
+     - 3 of 96
+     - 7 records
+     - 9.7
+     - 1.0e-5
+   * - 256-QAM
+     - 40 dB
+     - 46 of 96
+     - 28 records
+     - 8.6
+     - 2.4e-9
+   * - 1024-QAM
+     - 35 dB
+     - 0 of 24
+     - 
+     - 6.3
+     - 8.7e-17
+   * - 1024-QAM
+     - 40 dB
+     - 3 of 48
+     - 6 records
+     - 9.2
+     - 1.2e-5
+
+The latencies above 10 records are those of the other detectors, on turns
+that the spike test missed. Of the 1024-QAM channels only one at 35 dB and
+two at 40 dB qualified a lock within the 24,000 symbols of the run, and
+none at 30 dB. The table is ``python3 dv/monitor/quarter_trace.py
+PREFIX.npz --channels 4 --hits 24`` and ``python3
+dv/monitor/quarter_design.py PREFIX.npz`` (``monitor_quarter_design``).
+
+At 7 Msym/s with offsets within +-10 kHz, 40 turns per channel every 300
+symbols (``--rs 7 --offset 10e3 --modulations 0,1,3 --esn0 40 --hits 40
+--spacing 300``), the spike test and the other detectors caught 101 of 160
+turns on QPSK, 155 of 160 on 16-QAM and 159 of 160 on 64-QAM at 40 dB,
+within 9 records. The turns missed on 16-QAM and 64-QAM left two to four
+jobs in a row between 13 and 32 times the mean, and the fitted false
+alarms stayed below 0.002 per channel-hour.
+
+A limit of 24 times the mean would catch a few more turns but gives up to
+6 false alarms per channel-hour on 16-QAM at 40 dB, and 16 times gives
+thousands. A second test on two jobs in a row above 16 times the mean
+would have caught the missed 64-QAM turn and one of the five 16-QAM turns
+at 7 Msym/s, at under 0.001 false alarms per channel-hour, and would still
+leave the QPSK and the dense constellations far from a bound. The spike
+test therefore gives no constellation a bound of the kind the 45 degree
+hit has. A turn that it misses changes the rotation of the valid records
+with no event, because nothing after the transient tells the new rotation
+from the old one.
+
 Drift detector
 ~~~~~~~~~~~~~~
 
@@ -935,6 +1099,12 @@ from its first symbol.
      - ``monitor_phase_hit``
      - no window flagged, 0.004 in the closed-loop model
      - no window flagged
+   * - Spike test, error power above 32 times the mean
+     - 90 degree hits on 16-QAM and 64-QAM at 40 dB: 9 records at most,
+       no bound (see Spike test)
+     - ``monitor_quarter_design`` (model logs of 256-QAM for the rates)
+     - 2.3e-7
+     - 1.0e-5
    * - Drift, phase bound
      - ramps of 256-QAM at 35 dB: 5 records at most after the first wrong
        decision
@@ -1281,6 +1451,12 @@ values) passed when last run, and ``monitor_phase_hit_long`` (4,096 hits at the 
    * - ``monitor_hit_design_loop``
      - The same with the closed-loop statistics of ``sdm_top``
      - 0.023 false alarms per channel-hour, 4e-5 of hits missed
+   * - ``monitor_quarter_design`` (long)
+     - Turns of +-90 degrees and quiet tracking on the model, QPSK, 16-,
+       64-, 256- and 1024-QAM at 30, 35 and 40 dB (see Spike test). Every
+       case at most 0.01 false alarms per channel-hour, every turn on
+       16-QAM and 64-QAM at 40 dB caught
+     - See the spike test table
    * - ``monitor_drift``
      - Phase ramps on 256-QAM at 35 dB, steps of +-6 dB on every
        constellation but QPSK, and quiet tracking of QPSK to
@@ -1371,6 +1547,13 @@ Limitations
 * Level steps between about 2 and 5 dB down have not been analysed. The
   outer test of 32-QAM assumes uniformly distributed symbols, as the
   energy bounds do.
+* A 90 degree phase hit is caught only on its transient, and no
+  constellation has a bound. At 40 dB the spike test and the other
+  detectors caught 251 of 256 turns on 16-QAM and 255 of 256 on 64-QAM,
+  and they miss more on QPSK at every Es/N0 measured, on 16-QAM and
+  64-QAM at 35 dB and below and on most 256-QAM and 1024-QAM turns. Its
+  false-alarm rates are extrapolated from 14,000 to 70,000 jobs per case
+  at one seed.
 * The lag detector's figures come from one ramp rate and one echo size on
   256-QAM. Its false-alarm rates after the change of the long-term average
   come from about 4,000 windows per level.
