@@ -213,8 +213,16 @@ The record is 96 bits.
      - Zero.
 
 The decision of a valid record equals the transmitted symbol up to one
-rotation by a multiple of 90 degrees that is fixed for the lock. Resolving
-that rotation is the FEC's job.
+rotation by a multiple of 90 degrees. The rotation is fixed for the lock
+and changes only across a flagged cycle slip or quadrant jump, or across a
+90 degree phase hit that the monitor misses (see its row in the event
+table). Resolving the rotation is the FEC's job.
+
+A cycle slip or a quadrant jump clears ``VALID`` on the record that carries
+its flag and on every record of the channel still held when it is detected
+(up to 64 records before it). The lock stays qualified, so the records
+after it are valid again, and their rotation may differ from that of the
+valid records before it by 90 degrees per slip.
 
 Each record is held back by 64 records of its channel before it leaves.
 When an event is detected, every record still held for that channel and the
@@ -898,8 +906,10 @@ first symbol it affects, under the stated condition. The bound of every
 event that invalidates records is below the 64-record hold-back, so no
 record affected by such an event leaves valid. The lock detector's
 verdicts are the exception, because they judge a whole window. They back
-up the fast detectors against a lock that drifts away slowly. Cycle slips and quadrant
-jumps only flag and count. The measured latency and the false-alarm rates
+up the fast detectors against a lock that drifts away slowly. A 90 degree
+phase hit has no bound either (see its row). Cycle slips and quadrant
+jumps invalidate records as described under Output stream but start no
+re-acquisition. The measured latency and the false-alarm rates
 at 30 and 35 dB of every detector of the monitor are tabled in the
 datapath specification (lock and quality monitor, Detector figures).
 
@@ -932,6 +942,16 @@ datapath specification (lock and quality monitor, Detector figures).
      - 256-QAM at 30 dB Es/N0 or better, in at least 99.99% of hits, which
        keeps the 4 symbols of the equalizer's leading taps within the
        hold-back. Re-acquire with the equalizer kept.
+   * - Phase hit of 90 degrees
+     - 30 symbols
+     - No bound. Only the transient of the hit is observable, and the
+       latency holds for the hits that the monitor catches. At 40 dB
+       Es/N0 it caught 255 of 256 hits on 64-QAM and 251 of 256 on
+       16-QAM in the bit-accurate model, fewer at lower Es/N0 and on QPSK,
+       and few on 256-QAM and 1024-QAM (datapath specification, lock and
+       quality monitor, Spike test). Raised as a phase hit, with the same
+       action. A missed hit changes the rotation of the valid records that
+       follow with no event.
    * - Level step (AGC)
      - 48 symbols
      - A step of the input level by 6 dB up or down, at any symbol rate and
