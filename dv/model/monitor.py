@@ -30,6 +30,7 @@ LAG_BOUND = (255, 143, 86, 61, 39, 29, 19, 14)
 LAG_RISE_SHIFT = 5  # power average above twice the long-term mean
 SURGE_SHIFT = 4  # power average above 4 times the long-term mean
 SPIKE_SHIFT = 7  # one error power above 32 times the long-term mean
+PAIR_SHIFT = 8  # two in a row above 16 times the long-term mean
 
 
 def round_half_up(value):
@@ -93,6 +94,7 @@ class Monitor:
         self.window_outer = [False, False]
         self.lag_tangent = 0  # M
         self.lag_energy = 0  # N
+        self.loud_last = False  # previous error power above the pair limit
         self.lock_sum = 0  # F
         self.clean = False
         self.outer = 0
@@ -203,7 +205,9 @@ class Monitor:
             lag = surge or (risen and not -limit <= self.lag_tangent <= limit)
         else:
             self.lag_tangent = self.lag_energy = 0
-        spike = x > self.long_term >> SPIKE_SHIFT
+        loud = x > self.long_term >> PAIR_SHIFT
+        spike = x > self.long_term >> SPIKE_SHIFT or (loud and self.loud_last)
+        self.loud_last = loud
         if (hit or spike or drift or lag) and track and lock_before:
             events.add("PHASE_HIT")
         if track and lock_before:

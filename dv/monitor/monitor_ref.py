@@ -34,6 +34,7 @@ LAG_SCALE_SHIFT = 2
 LAG_RISE_SHIFT = 5  # power average above twice the long-term mean
 SURGE_SHIFT = 4  # power average above 4 times the long-term mean
 SPIKE_SHIFT = 7  # one error power above 32 times the long-term mean
+PAIR_SHIFT = 8  # two in a row above 16 times the long-term mean
 
 ST_NARROW = 3
 ST_TRACK = 4
@@ -141,6 +142,7 @@ class Level:
     outer_b: int = 0
     lag_bias: int = 0
     lag_energy: int = 0
+    loud_last: int = 0
     occ_outer: int = 0
     occ_within: int = 0
     occupancy: int = 0
@@ -263,8 +265,11 @@ class MonitorRef:
             events |= 1 << EVT_PHASE_HIT
 
         # spike test, which a quarter turn does not hide behind the veto
-        if track and level.locked and power > level.long_avg >> SPIKE_SHIFT:
+        loud = power > level.long_avg >> PAIR_SHIFT
+        spike = power > level.long_avg >> SPIKE_SHIFT or (loud and level.loud_last)
+        if track and level.locked and spike:
             events |= 1 << EVT_PHASE_HIT
+        new_level.loud_last = int(loud)
         new_level.sum_a, new_level.big_a = (0, 0) if end_a else (sum_a, big_a)
         new_level.sum_b, new_level.big_b = (0, 0) if end_b else (sum_b, big_b)
         new_level.quad_a = 0 if end_a else quad_a

@@ -314,6 +314,7 @@ module sdm_monitor
   logic [HIT_COUNT_W-1:0] big_b_8;
   logic signed [QUAD_SUM_W-1:0] quad_a_8;
   logic signed [QUAD_SUM_W-1:0] quad_b_8;
+  logic loud_last_8;
   logic phase_hit_8;
   logic spike_8;
 
@@ -329,6 +330,7 @@ module sdm_monitor
       .i_big_b       (level_ctx.big_b),
       .i_quad_a      (level_ctx.quad_a),
       .i_quad_b      (level_ctx.quad_b),
+      .i_loud_last   (level_ctx.loud_last),
       .i_ratio       (set_at[2].hit.ratio),
       .i_power       (power_r),
       .i_outer       (outer_3_r),
@@ -343,6 +345,7 @@ module sdm_monitor
       .o_big_b       (big_b_8),
       .o_quad_a      (quad_a_8),
       .o_quad_b      (quad_b_8),
+      .o_loud_last   (loud_last_8),
       .o_phase_hit   (phase_hit_8),
       .o_spike       (spike_8)
   );
@@ -404,6 +407,7 @@ module sdm_monitor
   logic phase_hit_11;
 
   assign level_8 = '{
+          loud_last: loud_last_8,
           lag_energy: lag_energy_8,
           lag_bias: lag_bias_8,
           outer_b: outer_b_8,

@@ -15,6 +15,7 @@ module sdm_monitor_hit
     input  logic        [HIT_COUNT_W-1:0] i_big_b,
     input  logic signed [ QUAD_SUM_W-1:0] i_quad_a,
     input  logic signed [ QUAD_SUM_W-1:0] i_quad_b,
+    input  logic                          i_loud_last,
     // job settings, at A + 2
     input  logic        [            7:0] i_ratio,
     // error power, outer decision and job settings, at A + 3
@@ -34,6 +35,7 @@ module sdm_monitor_hit
     output logic        [HIT_COUNT_W-1:0] o_big_b,
     output logic signed [ QUAD_SUM_W-1:0] o_quad_a,
     output logic signed [ QUAD_SUM_W-1:0] o_quad_b,
+    output logic                          o_loud_last,
     output logic                          o_phase_hit,
     output logic                          o_spike
 );
@@ -202,14 +204,22 @@ module sdm_monitor_hit
   // SPIKE TEST
   // A quarter turn leaves the fourth-power sum locked, so this test has no veto.
   logic [ACC_W-1:0] spike_limit_r;
+  logic [ACC_W-1:0] pair_limit_r;
+  logic loud_last_3_r;
   logic spike_4_r;
+  logic loud_4_r;
+  logic loud_last_4_r;
   logic spike_5_r;
   logic spike_6_r;
 
   always_ff @(posedge i_clk) begin
     spike_limit_r <= i_long_avg >> SPIKE_SHIFT;
+    pair_limit_r <= i_long_avg >> PAIR_SHIFT;
+    loud_last_3_r <= i_loud_last;
     spike_4_r <= ACC_W'(i_power) > spike_limit_r;
-    spike_5_r <= spike_4_r;
+    loud_4_r <= ACC_W'(i_power) > pair_limit_r;
+    loud_last_4_r <= loud_last_3_r;
+    spike_5_r <= spike_4_r || (loud_4_r && loud_last_4_r);
     spike_6_r <= track_5 && locked_5 && spike_5_r;
   end
 
@@ -230,6 +240,15 @@ module sdm_monitor_hit
       .i_clk (i_clk),
       .i_data({sum_a_5_r, sum_b_5_r}),
       .o_data({o_sum_a, o_sum_b})
+  );
+
+  sdm_delay #(
+      .WIDTH(1),
+      .DEPTH(4)
+  ) u_loud_delay (
+      .i_clk (i_clk),
+      .i_data(loud_4_r),
+      .o_data(o_loud_last)
   );
 
   sdm_delay #(

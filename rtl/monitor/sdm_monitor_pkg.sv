@@ -19,6 +19,7 @@ package sdm_monitor_pkg;
   localparam int HIT_RATIO_SHIFT = 11;  // threshold is trunc(ratio x long, 11)
   localparam int HIT_PRODUCT_W = 40;
   localparam int SPIKE_SHIFT = 7;  // one error power above 32 times the long-term mean
+  localparam int PAIR_SHIFT = 8;  // two in a row above 16 times the long-term mean
 
   // DRIFT DETECTOR
   localparam int BIAS_TERM_W = 22;  // e_Q a_I - e_I a_Q
@@ -91,6 +92,7 @@ package sdm_monitor_pkg;
 
   // CONTEXT SLICES OF ONE CHANNEL, BOTH RAM 8
   typedef struct packed {
+    logic loud_last;  // the previous job's error power was above the pair limit
     logic [LAG_ENERGY_W-1:0] lag_energy;
     logic signed [LAG_SUM_W-1:0] lag_bias;
     logic outer_b;  // an outer decision came in the hit window
@@ -115,7 +117,7 @@ package sdm_monitor_pkg;
     logic [DWELL_W-1:0] dwell;
     logic [ACC_W-1:0] long_avg;
     logic [ACC_W-1:0] mer_avg;
-  } level_ctx_t;  // 412 bits
+  } level_ctx_t;  // 413 bits
 
   typedef struct packed {
     logic [SLIP_COUNT_W-1:0] jumps;
