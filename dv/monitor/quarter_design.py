@@ -7,7 +7,7 @@ import numpy as np
 
 sys.path.insert(0, os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 
-from model.monitor import SPIKE_SHIFT, ST_TRACK  # noqa: E402
+from model.monitor import PAIR_SHIFT, SPIKE_SHIFT, ST_TRACK  # noqa: E402
 from quarter_trace import BEFORE  # noqa: E402
 
 HOLD_BACK = 64
@@ -23,14 +23,24 @@ def ratios(rows):
     return x / np.maximum(rows[:, 6] / LONG_SCALE, 1.0)
 
 
+def pairs(ratio):
+    """The smaller ratio of every job and the job before it."""
+    return np.minimum(ratio, np.r_[0.0, ratio[:-1]])
+
+
 def quiet_ratios(store, case):
-    values = []
+    """Ratios and pair ratios of the locked TRACK jobs of the channels without a turn."""
+    single, double = [], []
     for key in store.files:
         if key.startswith(case + "_c") and key.endswith("_quiet"):
             rows = store[key]
-            locked = np.nonzero((rows[:, 4] == ST_TRACK) & (rows[:, 5] == 1))[0]
-            values.append(ratios(rows)[locked[SETTLED:]])
-    return np.concatenate(values) if values else None
+            locked = np.nonzero((rows[:, 4] == ST_TRACK) & (rows[:, 5] == 1))[0][SETTLED:]
+            ratio = ratios(rows)
+            single.append(ratio[locked])
+            double.append(pairs(ratio)[locked])
+    if not single or not sum(len(values) for values in single):
+        return None
+    return np.concatenate(single), np.concatenate(double)
 
 
 def tail_rate(values, limit):
@@ -40,7 +50,7 @@ def tail_rate(values, limit):
     return len(excess) / len(values) * np.exp(-(limit - start) / excess.mean())
 
 
-def hit_results(store, case, limit):
+def hit_results(store, case, limit, pair_limit):
     """(caught, latency) of every turn: the first job within the hold-back after the first
     record that differs from the same stretch without the turn, by the spike test or by
     an event of the model's own detectors."""
@@ -56,7 +66,9 @@ def hit_results(store, case, limit):
             continue
         first = differ[0]
         span = slice(first, first + HOLD_BACK)
-        flagged = np.nonzero((ratios(rows)[span] > limit) | (rows[span, 8] == 1))[0]
+        ratio = ratios(rows)
+        flagged = np.nonzero((ratio[span] > limit) | (pairs(ratio)[span] > pair_limit)
+                             | (rows[span, 8] == 1))[0]
         results.append((len(flagged) > 0, flagged[0] if len(flagged) else None))
     return results
 
@@ -68,6 +80,8 @@ def main():
     parser.add_argument("logs", help="npz file of quarter_trace.py")
     parser.add_argument("--limit", type=float, default=float(1 << (12 - SPIKE_SHIFT)),
                         help="error power over the long-term mean")
+    parser.add_argument("--pair-limit", type=float, default=float(1 << (12 - PAIR_SHIFT)),
+                        help="the same for two jobs in a row")
     parser.add_argument("--alarms", type=float, default=0.01,
                         help="largest false alarms per channel-hour at 7 Msym/s")
     parser.add_argument("--caught", default="1:40,3:40",
@@ -77,19 +91,22 @@ def main():
     cases = sorted({key.split("_c")[0] for key in store.files})
     required = {f"m{item.split(':')[0]}_e{item.split(':')[1]}" for item in args.caught.split(",")}
     failures = []
-    print(f"spike limit {args.limit:g} times the long-term mean")
+    print(f"spike limits {args.limit:g} times the long-term mean, {args.pair_limit:g} times "
+          "on two jobs in a row")
     for case in cases:
         quiet = quiet_ratios(store, case)
-        hits = hit_results(store, case, args.limit)
+        hits = hit_results(store, case, args.limit, args.pair_limit)
         if quiet is None or not hits:
             continue
-        alarms = tail_rate(quiet, args.limit) * JOBS_PER_HOUR
+        single, double = quiet
+        alarms = (tail_rate(single, args.limit) + tail_rate(double, args.pair_limit)) * JOBS_PER_HOUR
         caught = sum(found for found, _ in hits)
         latency = [late for found, late in hits if found]
         mod, esn0 = case[1:].split("_e")
         print(f"MOD {mod} at {esn0} dB: {caught} of {len(hits)} turns caught"
               + (f", latency {max(latency)} records at most" if latency else "")
-              + f", {len(quiet)} quiet jobs, largest ratio {quiet.max():.1f}, "
+              + f", {len(single)} quiet jobs, largest ratio {single.max():.1f} and "
+              f"{double.max():.1f} on a pair, "
               f"{alarms:.1e} false alarms per channel-hour")
         if alarms > args.alarms:
             failures.append(f"MOD {mod} at {esn0} dB: {alarms:.1e} false alarms per channel-hour")
