@@ -946,7 +946,7 @@ datapath specification (lock and quality monitor, Detector figures).
      - 30 symbols
      - No bound. Only the transient of the hit is observable, and the
        latency holds for the hits that the monitor catches. At 40 dB
-       Es/N0 it caught 255 of 256 hits on 64-QAM and 251 of 256 on
+       Es/N0 it caught 256 of 256 hits on 64-QAM and 252 of 256 on
        16-QAM in the bit-accurate model, fewer at lower Es/N0 and on QPSK,
        and few on 256-QAM and 1024-QAM (datapath specification, lock and
        quality monitor, Spike test). Raised as a phase hit, with the same

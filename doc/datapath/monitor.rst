@@ -499,13 +499,20 @@ the channel has anything to correct or to see. Only the few symbols whose
 FFE span straddles the step are disturbed, each equalized point being a mix
 of a and j a. The fourth-power sum stays locked through them, so the veto
 holds the fast detectors back, and their errors are too few to move a
-window of 32 by much. A test without the veto catches the turn on its
-largest single error instead.
+window of 32 by much. The spike test catches the turn on its largest
+errors instead, with no veto.
 
-Every job flags a spike when x > A >> 7, an error power above 32 times the
-long-term mean, with A as read for the job. ``PHASE_HIT`` is raised when a
-job flags a spike, its state is TRACK and the lock bit was set before it,
-as for the other detectors.
+Every job flags a spike when either of the following holds, with A as read
+for the job.
+
+* x > A >> 7, an error power above 32 times the long-term mean.
+* x > A >> 8, and the channel's previous job also had its error power
+  above 16 times the long-term mean as read for that job.
+
+The level word keeps the second comparison of every job, in any state,
+for the channel's next job. ``PHASE_HIT`` is raised when a job flags a
+spike, its state is TRACK and the lock bit was set before it, as for the
+other detectors.
 
 How large the transient gets depends on the constellation and the noise.
 Slicing wraps the error of an inner point into its decision cell, so on
@@ -527,128 +534,129 @@ mean. We measured both sides on the bit-accurate model with
   differs from the copy without the turn. The latency counts records from
   that first record.
 * The false alarms come from the locked TRACK jobs of the channels
-  without a turn, leaving out the first 500 of each lock. The tail of
-  x / (A / 4096) beyond its 99.9th percentile is fitted with an
-  exponential and scaled to the 2.52e10 jobs of a channel-hour at
-  7 Msym/s.
+  without a turn, leaving out the first 500 of each lock. The tails of
+  x / (A / 4096), and of the smaller of that ratio on a job and on the job
+  before it, are fitted beyond their 99.9th percentiles with exponentials.
+  The two rates are added and scaled to the 2.52e10 jobs of a
+  channel-hour at 7 Msym/s.
 
 .. list-table::
    :header-rows: 1
-   :widths: 14 10 18 14 16 28
+   :widths: 14 10 16 14 18 28
 
    * - ``MOD``
      - Es/N0
      - Turns caught
      - Latency
-     - Largest quiet ratio
+     - Largest quiet ratios, single and pair
      - False alarms per channel-hour
    * - QPSK
      - 30 dB
      - 69 of 90
      - 7 records
-     - 10.3
-     - 6.5e-6
+     - 10.3, 5.7
+     - 2.0e-4
    * - QPSK
      - 35 dB
-     - 82 of 96
+     - 85 of 96
      - 6 records
-     - 9.9
-     - 1.6e-7
+     - 9.9, 5.8
+     - 2.7e-7
    * - QPSK
      - 40 dB
      - 75 of 96
      - 8 records
-     - 6.0
-     - 1.9e-19
+     - 6.0, 3.3
+     - 3.0e-15
    * - 16-QAM
      - 30 dB
-     - 73 of 96
+     - 75 of 96
      - 10 records
-     - 11.4
-     - 3.6e-6
+     - 11.4, 4.9
+     - 7.0e-5
    * - 16-QAM
      - 35 dB
-     - 89 of 96
+     - 91 of 96
      - 6 records
-     - 8.9
-     - 1.5e-6
+     - 8.9, 5.9
+     - 3.7e-4
    * - 16-QAM
      - 40 dB
      - 96 of 96
      - 6 records
-     - 10.7
-     - 5.7e-3
+     - 10.7, 5.3
+     - 5.9e-3
    * - 64-QAM
      - 30 dB
-     - 9 of 96
-     - 30 records
-     - 10.1
-     - 1.6e-5
+     - 23 of 96
+     - 7 records
+     - 10.1, 5.4
+     - 9.8e-5
    * - 64-QAM
      - 35 dB
      - 84 of 96
-     - 28 records
-     - 10.5
-     - 7.1e-4
+     - 7 records
+     - 10.5, 5.5
+     - 9.9e-4
    * - 64-QAM
      - 40 dB
      - 96 of 96
      - 7 records
-     - 9.4
-     - 2.7e-6
+     - 9.4, 4.6
+     - 3.3e-6
    * - 256-QAM
      - 30 dB
      - 2 of 96
      - 7 records
-     - 10.1
-     - 2.3e-7
+     - 10.1, 5.4
+     - 1.7e-5
    * - 256-QAM
      - 35 dB
-     - 3 of 96
+     - 5 of 96
      - 7 records
-     - 9.7
-     - 1.0e-5
+     - 9.7, 5.7
+     - 1.9e-4
    * - 256-QAM
      - 40 dB
-     - 46 of 96
+     - 55 of 96
      - 28 records
-     - 8.6
-     - 2.4e-9
+     - 8.6, 4.3
+     - 2.1e-8
    * - 1024-QAM
      - 35 dB
      - 0 of 24
      - 
-     - 6.3
-     - 8.7e-17
+     - 6.3, 3.7
+     - 9.0e-17
    * - 1024-QAM
      - 40 dB
      - 3 of 48
      - 6 records
-     - 9.2
-     - 1.2e-5
+     - 9.2, 4.7
+     - 2.9e-4
 
-The latencies above 10 records are those of the other detectors, on turns
-that the spike test missed. Of the 1024-QAM channels only one at 35 dB and
-two at 40 dB qualified a lock within the 24,000 symbols of the run, and
-none at 30 dB. The table is ``python3 dv/monitor/quarter_trace.py
+The latency of 28 records on 256-QAM is that of the other detectors, on a
+turn that the spike test missed. Of the 1024-QAM channels only one at
+35 dB and two at 40 dB qualified a lock within the 24,000 symbols of the
+run, and none at 30 dB. The table is ``python3 dv/monitor/quarter_trace.py
 PREFIX.npz --channels 4 --hits 24`` and ``python3
 dv/monitor/quarter_design.py PREFIX.npz`` (``monitor_quarter_design``).
 
 At 7 Msym/s with offsets within +-10 kHz, 40 turns per channel every 300
 symbols (``--rs 7 --offset 10e3 --modulations 0,1,3 --esn0 40 --hits 40
---spacing 300``), the spike test and the other detectors caught 101 of 160
-turns on QPSK, 155 of 160 on 16-QAM and 159 of 160 on 64-QAM at 40 dB,
-within 9 records. The turns missed on 16-QAM and 64-QAM left two to four
-jobs in a row between 13 and 32 times the mean, and the fitted false
-alarms stayed below 0.002 per channel-hour.
+--spacing 300``), 105 of 160 turns were caught on QPSK, 156 of 160 on
+16-QAM and 160 of 160 on 64-QAM at 40 dB, within 9 records, with fitted
+false alarms below 0.002 per channel-hour. Turns of +90 and -90 degrees
+400 symbols after the lock qualified, when the equalizer is still
+settling, on 24 channels each at 7 Msym/s and 40 dB, were caught in 47 of
+48 cases on 16-QAM and 48 of 48 on 64-QAM.
 
-A limit of 24 times the mean would catch a few more turns but gives up to
-6 false alarms per channel-hour on 16-QAM at 40 dB, and 16 times gives
-thousands. A second test on two jobs in a row above 16 times the mean
-would have caught the missed 64-QAM turn and one of the five 16-QAM turns
-at 7 Msym/s, at under 0.001 false alarms per channel-hour, and would still
-leave the QPSK and the dense constellations far from a bound. The spike
-test therefore gives no constellation a bound of the kind the 45 degree
+The single limit alone caught 155 and 159 of the 160 turns on 16-QAM and
+64-QAM at 7 Msym/s. The turns it missed left two to four jobs in a row
+between 13 and 32 times the mean, which the pair test catches. A single
+limit of 24 times the mean would give up to 6 false alarms per
+channel-hour on 16-QAM at 40 dB, and 16 times gives thousands. Even so,
+the spike test gives no constellation a bound of the kind the 45 degree
 hit has. A turn that it misses changes the rotation of the valid records
 with no event, because nothing after the transient tells the new rotation
 from the old one.
@@ -1099,12 +1107,13 @@ from its first symbol.
      - ``monitor_phase_hit``
      - no window flagged, 0.004 in the closed-loop model
      - no window flagged
-   * - Spike test, error power above 32 times the mean
+   * - Spike test, error power above 32 times the mean, or twice in a row
+       above 16 times
      - 90 degree hits on 16-QAM and 64-QAM at 40 dB: 9 records at most,
        no bound (see Spike test)
      - ``monitor_quarter_design`` (model logs of 256-QAM for the rates)
-     - 2.3e-7
-     - 1.0e-5
+     - 1.7e-5
+     - 1.9e-4
    * - Drift, phase bound
      - ramps of 256-QAM at 35 dB: 5 records at most after the first wrong
        decision
@@ -1246,11 +1255,11 @@ offset and written at an odd one.
    * - Level
      - T, A, dwell count, lock bit, job count modulo 8192, S, G, big
        error count, C, E and the outer bit of both windows, the lag averages
-       M and N, lock window sum F and its clean bit, occupancy window counts
-       and the last occupancy
+       M and N, the spike test's pair bit, lock window sum F and its clean
+       bit, occupancy window counts and the last occupancy
      - 24
      - 39
-     - 412
+     - 413
    * - Slip
      - Previous phase, frequency and TRACK bit, armed bit, ref, f_r,
        quadrant, settled quadrant, slip direction, settle count, slip and
@@ -1549,7 +1558,7 @@ Limitations
   energy bounds do.
 * A 90 degree phase hit is caught only on its transient, and no
   constellation has a bound. At 40 dB the spike test and the other
-  detectors caught 251 of 256 turns on 16-QAM and 255 of 256 on 64-QAM,
+  detectors caught 252 of 256 turns on 16-QAM and 256 of 256 on 64-QAM,
   and they miss more on QPSK at every Es/N0 measured, on 16-QAM and
   64-QAM at 35 dB and below and on most 256-QAM and 1024-QAM turns. Its
   false-alarm rates are extrapolated from 14,000 to 70,000 jobs per case
