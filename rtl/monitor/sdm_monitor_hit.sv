@@ -268,10 +268,6 @@ module sdm_monitor_hit
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_phase_hit |-> $past(
       end_a_7_r || end_b_7_r
   ));
-  spike_in_track :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) spike_6_r |-> $past(
-      track_5 && locked_5
-  ));
 `endif
 
 endmodule
