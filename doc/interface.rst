@@ -998,9 +998,11 @@ datapath specification (lock and quality monitor, Detector figures).
        before qualification.
    * - Cycle slip
      - 2 symbols
-     - Flag on the channel's next record and a count. No re-acquisition by
+     - Flag on the channel's next record, a count, and that record and the
+       held records invalid (see Output stream). No re-acquisition by
        itself.
    * - Quadrant jump
      - 64 symbols
      - Raised once the loop has settled for 63 symbols at the new quadrant.
-       Flag and count only.
+       Flag, count and held records invalid as for a cycle slip. No
+       re-acquisition.
