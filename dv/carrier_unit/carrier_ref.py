@@ -186,34 +186,85 @@ def rotate(x_i, x_q, sin, cos):
 
 # COARSE FREQUENCY
 COARSE_SHIFT = 10
+LINE_SHIFT = 11
+LINE_STEPS = 10
+LINE_SCALE = (8, 10, 11, 12, 13, 14, 15, 16)
+CROSS = (2, 4, 6)
 ATAN = [math.floor(math.atan(2.0 ** -i) / math.pi * 2 ** 32 + 0.5) for i in range(16)]
 
 
-def coarse_update(corr, prev, y, mid):
-    """New leaky lag-T/2 correlation from the old one and the symbol's three samples."""
+def lag_sample(late, early, late2, early2):
+    """late conj(early) + late2 conj(early2), each real product truncated by 3 bits."""
     def term(a, b):
         return (a * b) >> 3
 
-    first_i = term(mid[0], prev[0]) + term(mid[1], prev[1])
-    first_q = term(mid[1], prev[0]) - term(mid[0], prev[1])
-    second_i = term(y[0], mid[0]) + term(y[1], mid[1])
-    second_q = term(y[1], mid[0]) - term(y[0], mid[1])
-    sample = (first_i + second_i, first_q + second_q)
-    return tuple(old + ((new - old) >> COARSE_SHIFT) for old, new in zip(corr, sample))
+    return (term(late[0], early[0]) + term(late[1], early[1])
+            + term(late2[0], early2[0]) + term(late2[1], early2[1]),
+            term(late[1], early[0]) - term(late[0], early[1])
+            + term(late2[1], early2[0]) - term(late2[0], early2[1]))
 
 
-def cordic_freq(corr):
-    """Twice the angle of the correlation, one turn per symbol is 2^32, as an unsigned word."""
+def average(old_value, sample, shift=COARSE_SHIFT):
+    return tuple(old + ((new - old) >> shift) for old, new in zip(old_value, sample))
+
+
+def line_sample(x, prev, mod):
+    """(x conj(prev))^4 through the scaling, truncations and saturations of the datapath."""
+    u_i = ((x[0] * prev[0]) >> 3) + ((x[1] * prev[1]) >> 3)
+    u_q = ((x[1] * prev[0]) >> 3) - ((x[0] * prev[1]) >> 3)
+    v_i, v_q = sat(u_i >> LINE_SCALE[mod], 12), sat(u_q >> LINE_SCALE[mod], 12)
+    w_i, w_q = sat((v_i * v_i - v_q * v_q) >> 8, 12), sat((v_i * v_q) >> 7, 12)
+    return w_i * w_i - w_q * w_q, 2 * w_i * w_q
+
+
+def cordic(corr, steps=16):
+    """Twice the angle of the correlation, one turn per symbol is 2^32, and the fold."""
     x, y = corr
-    if x < 0:
+    fold = x < 0
+    if fold:
         x, y = -x, -y
     x, y, z = x >> 1, y >> 1, 0
-    for step in range(16):
+    for step in range(steps):
         if y >= 0:
             x, y, z = x + (y >> step), y - (x >> step), z + ATAN[step]
         else:
             x, y, z = x - (y >> step), y + (x >> step), z - ATAN[step]
-    return z & 0xFFFFFFFF
+    return z & 0xFFFFFFFF, fold
+
+
+def cordic_freq(corr):
+    return cordic(corr)[0]
+
+
+def root2(value):
+    return value + (value >> 2) + (value >> 3) + (value >> 5) + (value >> 7)
+
+
+def resolved_freq(corr, corr3, line):
+    """Fourth-power frequency plus the multiple of Rs/4 that the two correlations favour."""
+    z, fold = cordic(line, LINE_STEPS)
+    turns = wrap(((z >> 1) | (z & 0x80000000)) ^ (fold << 31), 32)
+    fine = turns >> 2
+    phase1 = (turns >> 3) & 0xFFFFFFFF
+    magnitude = 0
+    for part in corr + corr3:
+        magnitude |= part if part >= 0 else ~part
+    shift = max(0, magnitude.bit_length() - 14)
+    n1 = [p >> shift for p in corr]
+    n3 = [-((p >> shift >> 2) + (p >> shift >> 4) + (p >> shift >> 7)) for p in corr3]
+    v1 = derotate(n1[0], n1[1], *sincos(phase1))
+    v3 = derotate(n3[0], n3[1], *sincos(3 * phase1 & 0xFFFFFFFF))
+    candidates = [(0, root2(v1[0]) + root2(v3[0])), (1, v1[0] + v1[1] - v3[0] + v3[1]),
+                  (-1, v1[0] - v1[1] - v3[0] - v3[1]), (2, root2(v1[1]) - root2(v3[1])),
+                  (-2, root2(v3[1]) - root2(v1[1]))]
+    first = candidates[1] if candidates[1][1] > candidates[0][1] else candidates[0]
+    second = candidates[3] if candidates[3][1] > candidates[2][1] else candidates[2]
+    best = second if second[1] > first[1] else first
+    if candidates[4][1] > best[1]:
+        best = candidates[4]
+    candidate = (fine + best[0] * 2 ** 30) & 0xFFFFFFFF
+    lag = cordic_freq(corr)
+    return lag if -2 ** 27 <= wrap(lag - candidate, 32) < 2 ** 27 else candidate
 
 
 # LOOP
@@ -261,7 +312,11 @@ class Channel:
     def reset(self):
         self.phase_top = 0  # rotator slice, phase bits 31:19
         self.prev = (0, 0)
+        self.prev2 = (0, 0)
+        self.prev_mid = (0, 0)
         self.corr = (0, 0)
+        self.corr3 = (0, 0)
+        self.line = (0, 0)
         self.phase = 0
         self.dev = 0
         self.centre = 0
@@ -299,9 +354,15 @@ class CarrierModel:
         err_ffe = rotate(err_vec[0], err_vec[1], sin, cos)
 
         # coarse estimator
-        channel.corr = coarse_update(channel.corr, channel.prev, job["x"], job["ym"])
-        channel.prev = job["x"]
-        coarse = cordic_freq(channel.corr)
+        x, mid = job["x"], job["ym"]
+        if mod in CROSS:
+            coarse = cordic_freq(channel.corr)
+        else:
+            coarse = resolved_freq(channel.corr, channel.corr3, channel.line)
+        channel.corr = average(channel.corr, lag_sample(mid, channel.prev, x, mid))
+        channel.corr3 = average(channel.corr3, lag_sample(mid, channel.prev2, x, channel.prev_mid))
+        channel.line = average(channel.line, line_sample(x, channel.prev, mod), LINE_SHIFT)
+        channel.prev2, channel.prev, channel.prev_mid = channel.prev, x, mid
 
         # detector
         narrow = not scurve and gear in (GEAR_NARROW, GEAR_TRACK)

@@ -1,5 +1,5 @@
 from model.constellation import outer_level, points
-from model.fixed import rnd, rnds, sat, trunc
+from model.fixed import rnd, rnds, sat, trunc, wrap
 
 ERR_W = 16
 
@@ -125,3 +125,131 @@ def cpd_detector(q_i, q_q, mod, ring_w):
         return False, 0
     err = weight << 10
     return True, -err if bool(negative) != flip else err
+
+
+# COARSE FREQUENCY ESTIMATOR
+
+COARSE_ATAN = (1073741824, 633866811, 334917815, 170009512, 85334662, 42708931, 21359677,
+               10680490, 5340327, 2670173, 1335088, 667544, 333772, 166886, 83443, 41722)
+FOURTH_STEPS = 10
+FOURTH_SCALE = (8, 10, 11, 12, 13, 14, 15, 16)  # u to v by MOD
+FOURTH_SHIFT = 11  # leaky average of the fourth-power line
+CROSS_MODS = (2, 4, 6)
+CORR_W = 31
+FOURTH_W = 25
+NORM_W = 14  # largest magnitude bit of the normalized correlations
+
+
+def cordic_vector(r_i, r_q, steps=16):
+    """Vectoring CORDIC. Returns z (half turns times 2^32, mod 2^32) and the fold."""
+    fold = r_i < 0
+    x, y = (-r_i, -r_q) if fold else (r_i, r_q)
+    x, y, z = trunc(x, 1), trunc(y, 1), 0
+    for step in range(steps):
+        angle = COARSE_ATAN[step]
+        if y >= 0:
+            x, y, z = x + trunc(y, step), y - trunc(x, step), z + angle
+        else:
+            x, y, z = x - trunc(y, step), y + trunc(x, step), z - angle
+    return wrap(z, 32), fold
+
+
+def lag_pair(late, early, late2, early2):
+    """t(late conj(early)) + t(late2 conj(early2)), each real product truncated by 3 bits."""
+    (a_i, a_q), (b_i, b_q), (c_i, c_q), (d_i, d_q) = late, early, late2, early2
+    r_i = trunc(a_i * b_i, 3) + trunc(a_q * b_q, 3) + trunc(c_i * d_i, 3) + trunc(c_q * d_q, 3)
+    r_q = trunc(a_q * b_i, 3) - trunc(a_i * b_q, 3) + trunc(c_q * d_i, 3) - trunc(c_i * d_q, 3)
+    return r_i, r_q
+
+
+def leaky(average, value, shift=10):
+    return tuple(a + trunc(v - a, shift) for a, v in zip(average, value))
+
+
+def square(value, shift):
+    v_i, v_q = value
+    return (sat(trunc(v_i * v_i - v_q * v_q, shift), 12), sat(trunc(v_i * v_q, shift - 1), 12))
+
+
+def fourth_term(ontime, previous, mod):
+    """(x(n) conj(x(n-1)))^4 with the truncations and saturations of the datapath."""
+    (o_i, o_q), (p_i, p_q) = ontime, previous
+    u_i = trunc(o_i * p_i, 3) + trunc(o_q * p_q, 3)
+    u_q = trunc(o_q * p_i, 3) - trunc(o_i * p_q, 3)
+    shift = FOURTH_SCALE[mod]
+    v = (sat(trunc(u_i, shift), 12), sat(trunc(u_q, shift), 12))
+    w_i, w_q = square(v, 8)
+    return w_i * w_i - w_q * w_q, 2 * w_i * w_q
+
+
+def normalize(r1, r3):
+    """Shifts both correlations alike so that the largest part fits NORM_W + 1 bits."""
+    magnitude = 0
+    for part in r1 + r3:
+        magnitude |= part if part >= 0 else ~part
+    shift = max(0, magnitude.bit_length() - NORM_W)
+    return tuple(trunc(p, shift) for p in r1), tuple(trunc(p, shift) for p in r3)
+
+
+def root2(value):
+    """value x 1.4140625"""
+    return value + trunc(value, 2) + trunc(value, 3) + trunc(value, 5) + trunc(value, 7)
+
+
+AGREE_RANGE = 2**27  # Rs/32
+
+
+def resolve(r1, r3, line, sincos, rotate):
+    """Fourth-power frequency, resolved modulo Rs/4 by the lag-T/2 and lag-3T/2 correlations.
+
+    The lag-T/2 angle is kept where it lies within Rs/32 of the result.
+    """
+    lag, _ = cordic_vector(*r1)
+    z, fold = cordic_vector(*line, FOURTH_STEPS)
+    angle = wrap(trunc(z, 1) + (2**31 if fold else 0), 32)  # whole turns times 2^32
+    fine = trunc(angle, 2)
+    phase = trunc(fine, 1)  # pi fine in turns times 2^32
+    n1, n3 = normalize(r1, r3)
+    n3 = tuple(-(trunc(p, 2) + trunc(p, 4) + trunc(p, 7)) for p in n3)  # R3 weight -0.3203
+    v1 = rotate(n1, *sincos(phase))
+    v3 = rotate(n3, *sincos(wrap(3 * phase, 32)))
+    metrics = (root2(v1[0]) + root2(v3[0]),
+               v1[0] + v1[1] - v3[0] + v3[1],
+               v1[0] - v1[1] - v3[0] - v3[1],
+               root2(v1[1]) - root2(v3[1]),
+               root2(v3[1]) - root2(v1[1]))
+    first = (1, metrics[1]) if metrics[1] > metrics[0] else (0, metrics[0])
+    second = (2, metrics[3]) if metrics[3] > metrics[2] else (-1, metrics[2])
+    best = second if second[1] > first[1] else first
+    best = (-2, metrics[4]) if metrics[4] > best[1] else best
+    candidate = wrap(fine + best[0] * 2**30, 32)
+    return lag if -AGREE_RANGE <= wrap(lag - candidate, 32) < AGREE_RANGE else candidate
+
+
+class CoarseEstimator:
+    """Lag-T/2, lag-3T/2 and fourth-power lag-T averages of the FFE's centre pair."""
+
+    def __init__(self):
+        self.reset()
+
+    def reset(self):
+        self.previous = (0, 0)  # x(n-1)
+        self.previous2 = (0, 0)  # x(n-2)
+        self.previous_mid = (0, 0)  # x_m(n-1)
+        self.r1 = (0, 0)
+        self.r3 = (0, 0)
+        self.line = (0, 0)
+        self.coarse = 0
+
+    def step(self, centre, mod, sincos, rotate):
+        """One job with the centre pair (x_m, x). Returns COARSE_FREQ."""
+        mid, ontime = centre
+        if mod in CROSS_MODS:
+            self.coarse, _ = cordic_vector(*self.r1)
+        else:
+            self.coarse = resolve(self.r1, self.r3, self.line, sincos, rotate)
+        self.r1 = leaky(self.r1, lag_pair(mid, self.previous, ontime, mid))
+        self.r3 = leaky(self.r3, lag_pair(mid, self.previous2, ontime, self.previous_mid))
+        self.line = leaky(self.line, fourth_term(ontime, self.previous, mod), FOURTH_SHIFT)
+        self.previous2, self.previous, self.previous_mid = self.previous, ontime, mid
+        return self.coarse

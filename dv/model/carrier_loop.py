@@ -1,7 +1,7 @@
 import math
 
-from model.carrier import (DD_FLOOR, cpd_detector, dd_detector, pd_detector, power_gate,
-                           ring_weights_default)
+from model.carrier import (DD_FLOOR, CoarseEstimator, cpd_detector, dd_detector, pd_detector,
+                           power_gate, ring_weights_default)
 from model.fixed import rnd, sat, trunc, wrap
 
 GEAR_ACQ, GEAR_NARROW, GEAR_TRACK = 0, 1, 2
@@ -76,8 +76,7 @@ class CarrierLoop:
         self.centre = 0
         self.dev = 0  # Q32.16
         self.freq = 0
-        self.previous = (0, 0)  # x(n-1)
-        self.average = (0, 0)  # R
+        self.estimator = CoarseEstimator()
         self.coarse = 0
         self.symbols = 0
         self.active = 0
@@ -91,15 +90,7 @@ class CarrierLoop:
         phase = (cfg["scurve_phase"] << 16) if cfg["scurve"] else self.phase
         self.sine, self.cosine = sincos(phase)
 
-        # Lag-T/2 autocorrelation of the FFE input
-        (m_i, m_q), (o_i, o_q) = centre
-        p_i, p_q = self.previous
-        r_i = trunc(m_i * p_i, 3) + trunc(m_q * p_q, 3) + trunc(o_i * m_i, 3) + trunc(o_q * m_q, 3)
-        r_q = trunc(m_q * p_i, 3) - trunc(m_i * p_q, 3) + trunc(o_q * m_i, 3) - trunc(o_i * m_q, 3)
-        a_i, a_q = self.average
-        self.average = (a_i + trunc(r_i - a_i, 10), a_q + trunc(r_q - a_q, 10))
-        self.previous = (o_i, o_q)
-        self.coarse = cordic_angle(*self.average)
+        self.coarse = self.estimator.step(centre, cfg["mod"], sincos, rotate)
         return rotate(y, self.sine, self.cosine)
 
     def detector(self, gear, cfg):

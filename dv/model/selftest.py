@@ -880,37 +880,47 @@ def test_carrier():
         check(abs(seen - ideal) <= 41722 + 2**32 / np.pi * 24 / magnitude,
               f"CORDIC ({r_i}, {r_q}): {seen}, ideal {ideal:.0f}")
 
-    # Coarse estimate of a rotating T/2 centre pair, whatever the FFE output
-    for offset in (-0.45, -0.2, 0.0, 0.1, 0.37):
-        unit = carrier_loop.CarrierLoop()
-        cfg = {"scurve": False, "scurve_phase": 0}
-        step = np.exp(1j * np.pi * offset)
-        value = 9000.0 + 0j
-        for _ in range(6000):
-            mid = value * step
-            ontime = mid * step
-            value = ontime
-            y = tuple(int(v) for v in rng.integers(-20000, 20000, size=2))
-            centre = ((int(mid.real), int(mid.imag)), (int(ontime.real), int(ontime.imag)))
-            unit.derotate(y, centre, cfg)
-        check(abs(unit.coarse / 2**32 - offset) < 1 / 256,
-              f"coarse estimate {unit.coarse / 2**32:.4f} Rs for {offset} Rs")
+    # Coarse estimate of a rotating RRC-shaped QPSK centre pair, whatever the FFE
+    # output, through the fourth-power line (MOD 5) and the lag-T/2 angle (MOD 4)
+    pulse = gen_case.rrc(np.arange(-16, 17) / 2, 0.15)
+    for mod in (5, 4):
+        for offset in (-0.45, -0.2, 0.0, 0.1, 0.37):
+            unit = carrier_loop.CarrierLoop()
+            cfg = {"scurve": False, "scurve_phase": 0, "mod": mod}
+            upsampled = np.zeros(12000, dtype=complex)
+            upsampled[::2] = (rng.integers(0, 2, 6000) * 2 - 1) + 1j * (rng.integers(0, 2, 6000) * 2 - 1)
+            samples = np.convolve(upsampled, pulse, mode="same") * 4700
+            samples *= np.exp(1j * np.pi * offset * np.arange(12000))
+            for n in range(1, 5999):
+                mid, ontime = samples[2 * n - 1], samples[2 * n]
+                y = tuple(int(v) for v in rng.integers(-20000, 20000, size=2))
+                centre = ((int(mid.real), int(mid.imag)), (int(ontime.real), int(ontime.imag)))
+                unit.derotate(y, centre, cfg)
+            check(abs(wrap(unit.coarse, 32) / 2**32 - offset) < 1 / 64,
+                  f"coarse estimate {unit.coarse / 2**32:.4f} Rs for {offset} Rs, MOD {mod}")
 
-    # The correlation of one job against the products written out
+    # The correlations of one job against the products written out
     unit = carrier_loop.CarrierLoop()
-    cfg = {"scurve": False, "scurve_phase": 0}
+    cfg = {"scurve": False, "scurve_phase": 0, "mod": 5}
     for _ in range(200):
-        before, average = unit.previous, unit.average
+        state = unit.estimator
+        before, before2, before_mid = state.previous, state.previous2, state.previous_mid
+        r1, r3 = state.r1, state.r3
         mid, ontime = (tuple(int(v) for v in rng.integers(-32768, 32768, size=2)) for _ in range(2))
         unit.derotate((0, 0), (mid, ontime), cfg)
-        products = (complex(*mid) * np.conj(complex(*before)), complex(*ontime) * np.conj(complex(*mid)))
-        r = sum(products)
-        seen = complex(unit.average[0] - average[0], unit.average[1] - average[1]) * 1024
-        ideal = r / 8 - complex(*average)
-        below = ideal - seen
-        check(0 <= below.real < 1024 + 4 and 0 <= below.imag < 1024 + 4,
-              f"coarse average step {seen:.0f}, ideal {ideal:.0f}")
-        check(unit.previous == ontime, f"coarse stored x(n-1) {unit.previous}, expected {ontime}")
+        for name, old, new, products in (
+                ("lag-T/2", r1, state.r1,
+                 (complex(*mid) * np.conj(complex(*before)), complex(*ontime) * np.conj(complex(*mid)))),
+                ("lag-3T/2", r3, state.r3,
+                 (complex(*mid) * np.conj(complex(*before2)),
+                  complex(*ontime) * np.conj(complex(*before_mid))))):
+            seen = complex(new[0] - old[0], new[1] - old[1]) * 1024
+            ideal = sum(products) / 8 - complex(*old)
+            below = ideal - seen
+            check(0 <= below.real < 1024 + 4 and 0 <= below.imag < 1024 + 4,
+                  f"coarse {name} average step {seen:.0f}, ideal {ideal:.0f}")
+        check(state.previous == ontime and state.previous2 == before and state.previous_mid == mid,
+              f"coarse stored x(n-1) {state.previous}, expected {ontime}")
 
     # Constant detector output ramps the integrator up to the window edge
     unit = carrier_loop.CarrierLoop()

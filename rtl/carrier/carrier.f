@@ -9,6 +9,9 @@ rtl/carrier/sdm_carrier_sincos.sv
 rtl/carrier/sdm_carrier_cmul.sv
 rtl/carrier/sdm_carrier_coarse.sv
 rtl/carrier/sdm_carrier_cordic.sv
+rtl/carrier/sdm_carrier_coarse_fourth.sv
+rtl/carrier/sdm_carrier_cordic_fourth.sv
+rtl/carrier/sdm_carrier_coarse_resolve.sv
 rtl/carrier/sdm_carrier_loop.sv
 rtl/carrier/sdm_carrier_stats.sv
 rtl/carrier/sdm_carrier_detectors.sv

@@ -81,11 +81,18 @@ module sdm_carrier
   // coarse slice
   localparam int RD_COARSE = ((Y_OFFSET - 2) / 2) * 2;
   localparam int COARSE_READY = Y_OFFSET + COARSE_LATENCY;
-  localparam int WR_COARSE = COARSE_READY + 1 - COARSE_READY % 2;
-  localparam int CORDIC_READY = COARSE_READY + CORDIC_LATENCY;
+  localparam int FOURTH_READY = Y_OFFSET + FOURTH_LATENCY;
+  localparam int WR_COARSE = FOURTH_READY + 1 - FOURTH_READY % 2;
+  localparam int CORDIC_READY = RD_COARSE + 2 + CORDIC_LATENCY;
+  localparam int RESOLVE_READY = RD_COARSE + 2 + RESOLVE_LATENCY;
+  localparam int COARSE_OUT = CORDIC_READY > RESOLVE_READY ? CORDIC_READY + 1 : RESOLVE_READY + 1;
+
+  // parity injection, taken where the coarse slice was written before its
+  // fourth-power line, so that the same job takes an armed injection
+  localparam int INJECT_OFFSET = COARSE_READY + 1 - COARSE_READY % 2;
 
   // frequency agreement and status
-  localparam int AGREE_OFFSET = LOOP_OFFSET > CORDIC_READY ? LOOP_OFFSET : CORDIC_READY;
+  localparam int AGREE_OFFSET = LOOP_OFFSET > COARSE_OUT ? LOOP_OFFSET : COARSE_OUT;
   localparam int STATUS_OFFSET = AGREE_OFFSET + 3;
 
   // loop slice
@@ -113,7 +120,7 @@ module sdm_carrier
 
   sdm_job_pipe #(
       .DEPTH    (PIPE_DEPTH),
-      .INJECT_AT(WR_COARSE)
+      .INJECT_AT(INJECT_OFFSET)
   ) u_job_pipe (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
@@ -326,16 +333,18 @@ module sdm_carrier
       .RD_OFFSET   (RD_COARSE),
       .WR_OFFSET   (WR_COARSE),
       .READY_OFFSET(COARSE_READY),
-      .OUT_OFFSET  (AGREE_OFFSET)
+      .OUT_OFFSET  (AGREE_OFFSET),
+      .MOD_OFFSET  (CTRL_OFFSET + 1)
   ) u_coarse_slice (
       .i_clk       (i_clk),
       .i_rd_valid  (valid_at[RD_COARSE]),
       .i_rd_ch     (ch_r[RD_COARSE]),
       .i_wr_valid  (valid_at[WR_COARSE]),
       .i_wr_ch     (ch_r[WR_COARSE]),
-      .i_wr_flip   (inject_take),
+      .i_wr_flip   (inject_r[WR_COARSE]),
       .i_ctx_reinit(reinit_r[RD_COARSE+2]),
       .o_par_err   (coarse_par_err),
+      .i_mod       (det_set_r.modulation),
       .i_x_i       (i_x_i),
       .i_x_q       (i_x_q),
       .i_x_mid_i   (i_x_mid_i),

@@ -1,4 +1,4 @@
-// Leaky lag-T/2 autocorrelation of the FFE input stream for the coarse frequency.
+// Leaky lag-T/2 or lag-3T/2 autocorrelation of the FFE input stream for the coarse frequency.
 module sdm_carrier_coarse
   import sdm_pkg::*;
   import sdm_carrier_pkg::*;
@@ -8,8 +8,10 @@ module sdm_carrier_coarse
     input  logic signed [DATA_W-1:0] i_ontime_q,
     input  logic signed [DATA_W-1:0] i_mid_i,     // mid
     input  logic signed [DATA_W-1:0] i_mid_q,
-    input  logic signed [DATA_W-1:0] i_prev_i,    // on-time of the previous symbol
+    input  logic signed [DATA_W-1:0] i_prev_i,    // on-time, lag T or 2T
     input  logic signed [DATA_W-1:0] i_prev_q,
+    input  logic signed [DATA_W-1:0] i_ref_i,     // mid, lag 0 or T
+    input  logic signed [DATA_W-1:0] i_ref_q,
     input  logic signed [CORR_W-1:0] i_corr_i,
     input  logic signed [CORR_W-1:0] i_corr_q,
     output logic signed [CORR_W-1:0] o_corr_i,
@@ -59,13 +61,13 @@ module sdm_carrier_coarse
     mid_prev_iq_mid_r      <= i_mid_i;
     mid_prev_iq_prev_r     <= i_prev_q;
     ontime_mid_ii_ontime_r <= i_ontime_i;
-    ontime_mid_ii_mid_r    <= i_mid_i;
+    ontime_mid_ii_mid_r    <= i_ref_i;
     ontime_mid_qq_ontime_r <= i_ontime_q;
-    ontime_mid_qq_mid_r    <= i_mid_q;
+    ontime_mid_qq_mid_r    <= i_ref_q;
     ontime_mid_qi_ontime_r <= i_ontime_q;
-    ontime_mid_qi_mid_r    <= i_mid_i;
+    ontime_mid_qi_mid_r    <= i_ref_i;
     ontime_mid_iq_ontime_r <= i_ontime_i;
-    ontime_mid_iq_mid_r    <= i_mid_q;
+    ontime_mid_iq_mid_r    <= i_ref_q;
   end
 
   always_ff @(posedge i_clk) begin
@@ -73,7 +75,7 @@ module sdm_carrier_coarse
   end
 
   // PART PRODUCTS
-  // mid x conj(prev) and y x conj(mid), with the second operand cut into a
+  // mid x conj(prev) and y x conj(ref), with the second operand cut into a
   // signed high and an unsigned low part
   typedef logic signed [CUT:0] factor_t;
 

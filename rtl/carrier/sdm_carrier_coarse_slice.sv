@@ -1,4 +1,4 @@
-// Coarse frequency slice of the carrier unit: lag-T/2 correlation and its angle.
+// Coarse frequency slice of the carrier unit: lag correlations, fourth-power line and the estimate.
 module sdm_carrier_coarse_slice
   import sdm_pkg::*;
   import sdm_carrier_pkg::*;
@@ -7,7 +7,8 @@ module sdm_carrier_coarse_slice
     parameter int RD_OFFSET    = 12,
     parameter int WR_OFFSET    = 21,
     parameter int READY_OFFSET = 20,
-    parameter int OUT_OFFSET   = 39
+    parameter int OUT_OFFSET   = 39,
+    parameter int MOD_OFFSET   = 5
 ) (
     input  logic                      i_clk,
     // slice access
@@ -18,6 +19,8 @@ module sdm_carrier_coarse_slice
     input  logic                      i_wr_flip,
     input  logic                      i_ctx_reinit,  // at RD_OFFSET + 2
     output logic                      o_par_err,     // at RD_OFFSET + 2
+    // modulation, at MOD_OFFSET
+    input  mod_e                      i_mod,
     // FFE centre pair, at Y_OFFSET
     input  logic signed [ DATA_W-1:0] i_x_i,
     input  logic signed [ DATA_W-1:0] i_x_q,
@@ -27,14 +30,35 @@ module sdm_carrier_coarse_slice
     output logic signed [PHASE_W-1:0] o_freq
 );
 
-  localparam int IN_DELAY = Y_OFFSET - RD_OFFSET - 2;
-  localparam int CORDIC_READY = READY_OFFSET + CORDIC_LATENCY;
+  localparam int CTX_OFFSET = RD_OFFSET + 2;
+  localparam int IN_DELAY = Y_OFFSET - CTX_OFFSET;
+  localparam int CORDIC_READY = CTX_OFFSET + CORDIC_LATENCY;
+  localparam int FOURTH_READY = Y_OFFSET + FOURTH_LATENCY;
+  localparam int RESOLVE_READY = CTX_OFFSET + RESOLVE_LATENCY;
+
+  if (WR_OFFSET < FOURTH_READY || WR_OFFSET < READY_OFFSET) begin : g_write_check
+    $error("sdm_carrier_coarse_slice: context written before the averages are ready");
+  end
+  if (OUT_OFFSET <= CORDIC_READY || OUT_OFFSET <= RESOLVE_READY) begin : g_out_check
+    $error("sdm_carrier_coarse_slice: estimate output before it is ready");
+  end
+  if (Y_OFFSET <= MOD_OFFSET) begin : g_mod_check
+    $error("sdm_carrier_coarse_slice: modulation arrives after the centre pair");
+  end
 
   typedef struct packed {
-    logic signed [CORR_W-1:0] corr_q;
-    logic signed [CORR_W-1:0] corr_i;
-    logic signed [DATA_W-1:0] prev_q;
-    logic signed [DATA_W-1:0] prev_i;
+    logic signed [FOURTH_W-1:0] line_q;
+    logic signed [FOURTH_W-1:0] line_i;
+    logic signed [CORR_W-1:0]   corr3_q;
+    logic signed [CORR_W-1:0]   corr3_i;
+    logic signed [CORR_W-1:0]   corr_q;
+    logic signed [CORR_W-1:0]   corr_i;
+    logic signed [DATA_W-1:0]   prev_mid_q;
+    logic signed [DATA_W-1:0]   prev_mid_i;
+    logic signed [DATA_W-1:0]   prev2_q;
+    logic signed [DATA_W-1:0]   prev2_i;
+    logic signed [DATA_W-1:0]   prev_q;
+    logic signed [DATA_W-1:0]   prev_i;
   } coarse_ctx_t;
 
   // CONTEXT READ
@@ -68,73 +92,193 @@ module sdm_carrier_coarse_slice
       .o_data(ctx_x)
   );
 
-  // CORRELATION
-  logic signed [CORR_W-1:0] corr_new_i;
-  logic signed [CORR_W-1:0] corr_new_q;
+  // MODULATION
+  logic [$bits(mod_e)-1:0] mod_y_bits;
+  logic [$bits(mod_e)-1:0] mod_out_bits;
+  mod_e mod_y;
+  mod_e mod_out;
+  logic [4:0] fourth_scale;
+
+  sdm_delay #(
+      .WIDTH($bits(mod_e)),
+      .DEPTH(Y_OFFSET - MOD_OFFSET)
+  ) u_mod_y_delay (
+      .i_clk (i_clk),
+      .i_data(i_mod),
+      .o_data(mod_y_bits)
+  );
+
+  assign mod_y = mod_e'(mod_y_bits);
+
+  sdm_delay #(
+      .WIDTH($bits(mod_e)),
+      .DEPTH(OUT_OFFSET - 1 - Y_OFFSET)
+  ) u_mod_out_delay (
+      .i_clk (i_clk),
+      .i_data(mod_y),
+      .o_data(mod_out_bits)
+  );
+
+  assign mod_out = mod_e'(mod_out_bits);
+
+  assign fourth_scale = fourth_shift(mod_y);
+
+  // CORRELATIONS
+  logic signed [  CORR_W-1:0] corr_new_i;
+  logic signed [  CORR_W-1:0] corr_new_q;
+  logic signed [  CORR_W-1:0] corr3_new_i;
+  logic signed [  CORR_W-1:0] corr3_new_q;
+  logic signed [FOURTH_W-1:0] line_new_i;
+  logic signed [FOURTH_W-1:0] line_new_q;
 
   sdm_carrier_coarse u_coarse (
-      .i_clk   (i_clk),
+      .i_clk     (i_clk),
       .i_ontime_i(i_x_i),
       .i_ontime_q(i_x_q),
-      .i_mid_i (i_x_mid_i),
-      .i_mid_q (i_x_mid_q),
-      .i_prev_i(ctx_x.prev_i),
-      .i_prev_q(ctx_x.prev_q),
-      .i_corr_i(ctx_x.corr_i),
-      .i_corr_q(ctx_x.corr_q),
-      .o_corr_i(corr_new_i),
-      .o_corr_q(corr_new_q)
+      .i_mid_i   (i_x_mid_i),
+      .i_mid_q   (i_x_mid_q),
+      .i_prev_i  (ctx_x.prev_i),
+      .i_prev_q  (ctx_x.prev_q),
+      .i_ref_i   (i_x_mid_i),
+      .i_ref_q   (i_x_mid_q),
+      .i_corr_i  (ctx_x.corr_i),
+      .i_corr_q  (ctx_x.corr_q),
+      .o_corr_i  (corr_new_i),
+      .o_corr_q  (corr_new_q)
+  );
+
+  sdm_carrier_coarse u_coarse3 (
+      .i_clk     (i_clk),
+      .i_ontime_i(i_x_i),
+      .i_ontime_q(i_x_q),
+      .i_mid_i   (i_x_mid_i),
+      .i_mid_q   (i_x_mid_q),
+      .i_prev_i  (ctx_x.prev2_i),
+      .i_prev_q  (ctx_x.prev2_q),
+      .i_ref_i   (ctx_x.prev_mid_i),
+      .i_ref_q   (ctx_x.prev_mid_q),
+      .i_corr_i  (ctx_x.corr3_i),
+      .i_corr_q  (ctx_x.corr3_q),
+      .o_corr_i  (corr3_new_i),
+      .o_corr_q  (corr3_new_q)
+  );
+
+  sdm_carrier_coarse_fourth u_fourth (
+      .i_clk     (i_clk),
+      .i_ontime_i(i_x_i),
+      .i_ontime_q(i_x_q),
+      .i_prev_i  (ctx_x.prev_i),
+      .i_prev_q  (ctx_x.prev_q),
+      .i_shift   (fourth_scale),
+      .i_line_i  (ctx_x.line_i),
+      .i_line_q  (ctx_x.line_q),
+      .o_line_i  (line_new_i),
+      .o_line_q  (line_new_q)
   );
 
   // CONTEXT WRITE
-  logic signed [DATA_W-1:0] x_wr_i;
-  logic signed [DATA_W-1:0] x_wr_q;
-  logic signed [CORR_W-1:0] corr_wr_i;
-  logic signed [CORR_W-1:0] corr_wr_q;
-  logic [2 * DATA_W-1:0] x_delay_data;
-  logic [2 * CORR_W-1:0] corr_delay_data;
+  logic [4*DATA_W-1:0] x_delay_data;
+  logic [2*DATA_W-1:0] prev_delay_data;
+  logic [4*CORR_W-1:0] corr_delay_data;
+  logic [2*FOURTH_W-1:0] line_delay_data;
+  coarse_ctx_t ctx_wr;
 
   sdm_delay #(
-      .WIDTH(2 * DATA_W),
+      .WIDTH(4 * DATA_W),
       .DEPTH(WR_OFFSET - Y_OFFSET)
   ) u_x_delay (
       .i_clk (i_clk),
-      .i_data({i_x_q, i_x_i}),
+      .i_data({i_x_mid_q, i_x_mid_i, i_x_q, i_x_i}),
       .o_data(x_delay_data)
   );
 
-  assign {x_wr_q, x_wr_i} = x_delay_data;
+  sdm_delay #(
+      .WIDTH(2 * DATA_W),
+      .DEPTH(WR_OFFSET - CTX_OFFSET)
+  ) u_prev_delay (
+      .i_clk (i_clk),
+      .i_data({ctx.prev_q, ctx.prev_i}),
+      .o_data(prev_delay_data)
+  );
 
   sdm_delay #(
-      .WIDTH(2 * CORR_W),
+      .WIDTH(4 * CORR_W),
       .DEPTH(WR_OFFSET - READY_OFFSET)
   ) u_corr_delay (
       .i_clk (i_clk),
-      .i_data({corr_new_q, corr_new_i}),
+      .i_data({corr3_new_q, corr3_new_i, corr_new_q, corr_new_i}),
       .o_data(corr_delay_data)
   );
 
-  assign {corr_wr_q, corr_wr_i} = corr_delay_data;
+  sdm_delay #(
+      .WIDTH(2 * FOURTH_W),
+      .DEPTH(WR_OFFSET - FOURTH_READY)
+  ) u_line_delay (
+      .i_clk (i_clk),
+      .i_data({line_new_q, line_new_i}),
+      .o_data(line_delay_data)
+  );
 
-  assign ctx_new = '{corr_q: corr_wr_q, corr_i: corr_wr_i, prev_q: x_wr_q, prev_i: x_wr_i};
+  always_comb begin
+    {ctx_wr.prev_mid_q, ctx_wr.prev_mid_i, ctx_wr.prev_q, ctx_wr.prev_i} = x_delay_data;
+    {ctx_wr.prev2_q, ctx_wr.prev2_i} = prev_delay_data;
+    {ctx_wr.corr3_q, ctx_wr.corr3_i, ctx_wr.corr_q, ctx_wr.corr_i} = corr_delay_data;
+    {ctx_wr.line_q, ctx_wr.line_i} = line_delay_data;
+  end
 
-  // ANGLE
+  assign ctx_new = ctx_wr;
+
+  // LAG-T/2 ANGLE
   logic [PHASE_W-1:0] angle;
 
   sdm_carrier_cordic u_cordic (
       .i_clk  (i_clk),
-      .i_x    (corr_new_i),
-      .i_y    (corr_new_q),
+      .i_x    (ctx.corr_i),
+      .i_y    (ctx.corr_q),
       .o_angle(angle)
+  );
+
+  // ESTIMATE OF A SQUARE CONSTELLATION
+  // Both estimates are taken from the averages as the channel's previous job
+  // left them.
+  logic signed [PHASE_W-1:0] resolved;
+  logic signed [PHASE_W-1:0] resolved_d;
+
+  sdm_carrier_coarse_resolve u_resolve (
+      .i_clk   (i_clk),
+      .i_r1_i  (ctx.corr_i),
+      .i_r1_q  (ctx.corr_q),
+      .i_r3_i  (ctx.corr3_i),
+      .i_r3_q  (ctx.corr3_q),
+      .i_line_i(ctx.line_i),
+      .i_line_q(ctx.line_q),
+      .i_lag   (angle),
+      .o_freq  (resolved)
   );
 
   sdm_delay #(
       .WIDTH(PHASE_W),
-      .DEPTH(OUT_OFFSET - CORDIC_READY)
-  ) u_out_delay (
+      .DEPTH(OUT_OFFSET - 1 - RESOLVE_READY)
+  ) u_resolved_delay (
+      .i_clk (i_clk),
+      .i_data(resolved),
+      .o_data(resolved_d)
+  );
+
+  // ESTIMATE OF A CROSS CONSTELLATION
+  logic [PHASE_W-1:0] angle_d;
+
+  sdm_delay #(
+      .WIDTH(PHASE_W),
+      .DEPTH(OUT_OFFSET - 1 - CORDIC_READY)
+  ) u_angle_delay (
       .i_clk (i_clk),
       .i_data(angle),
-      .o_data(o_freq)
+      .o_data(angle_d)
   );
+
+  always_ff @(posedge i_clk) begin
+    o_freq <= cross_constellation(mod_out) ? angle_d : resolved_d;
+  end
 
 endmodule

@@ -46,6 +46,31 @@ package sdm_carrier_pkg;
   localparam int COARSE_SHIFT = 10;  // leaky average, time constant 2^10 symbols
   localparam int CORDIC_W = 32;
   localparam int CORDIC_STEPS = 16;
+  localparam int FOURTH_W = 25;  // fourth-power line average, each part
+  localparam int FOURTH_SHIFT = 11;  // its leaky average, time constant 2^11 symbols
+  localparam int FOURTH_DATA_W = 12;  // u and its square after scaling
+  localparam int FOURTH_STEPS = 10;  // CORDIC steps on the fourth-power line
+  localparam int NORM_W = 14;  // top magnitude bit of the normalized correlations
+  localparam int METRIC_W = 20;
+
+  // u to v shift by MOD, about 6 + log2 M
+  function automatic logic [4:0] fourth_shift(mod_e modulation);
+    case (modulation)
+      MOD_QPSK: return 5'd8;
+      MOD_QAM16: return 5'd10;
+      MOD_QAM32: return 5'd11;
+      MOD_QAM64: return 5'd12;
+      MOD_QAM128: return 5'd13;
+      MOD_QAM256: return 5'd14;
+      MOD_QAM512: return 5'd15;
+      default: return 5'd16;
+    endcase
+  endfunction
+
+  // The fourth-power line of a cross constellation is too weak for the estimate
+  function automatic logic cross_constellation(mod_e modulation);
+    return modulation == MOD_QAM32 || modulation == MOD_QAM128 || modulation == MOD_QAM512;
+  endfunction
 
   // DETECTOR STATISTICS
   localparam int STATS_COUNT_W = 24;
@@ -58,6 +83,8 @@ package sdm_carrier_pkg;
   localparam int STATS_LATENCY = 4;
   localparam int COARSE_LATENCY = 6;  // y to the new correlation
   localparam int CORDIC_LATENCY = 17;
+  localparam int FOURTH_LATENCY = 10;  // centre pair to the new line average
+  localparam int RESOLVE_LATENCY = FOURTH_STEPS + 13;  // averages to the resolved estimate
 
   // EXTERNAL LATENCY DEFAULTS, IN CYCLES
   localparam int Y_OFFSET_DEFAULT = 14;  // FFE outputs y and y_m after issue
