@@ -263,8 +263,8 @@ def resolved_freq(corr, corr3, line):
     if candidates[4][1] > best[1]:
         best = candidates[4]
     candidate = (fine + best[0] * 2 ** 30) & 0xFFFFFFFF
-    lag = cordic_freq(corr)
-    return lag if -2 ** 27 <= wrap(lag - candidate, 32) < 2 ** 27 else candidate
+    lag = cordic(corr, 10)[0]
+    return candidate, -2 ** 27 <= wrap(lag - candidate, 32) < 2 ** 27
 
 
 # LOOP
@@ -355,13 +355,11 @@ class CarrierModel:
 
         # coarse estimator
         x, mid = job["x"], job["ym"]
-        if mod in CROSS:
-            coarse = cordic_freq(channel.corr)
-        else:
-            coarse = resolved_freq(channel.corr, channel.corr3, channel.line)
+        candidate, near = resolved_freq(channel.corr, channel.corr3, channel.line)
         channel.corr = average(channel.corr, lag_sample(mid, channel.prev, x, mid))
         channel.corr3 = average(channel.corr3, lag_sample(mid, channel.prev2, x, channel.prev_mid))
         channel.line = average(channel.line, line_sample(x, channel.prev, mod), LINE_SHIFT)
+        coarse = cordic_freq(channel.corr) if mod in CROSS or near else candidate
         channel.prev2, channel.prev, channel.prev_mid = channel.prev, x, mid
 
         # detector

@@ -197,14 +197,15 @@ def root2(value):
 
 
 AGREE_RANGE = 2**27  # Rs/32
+NEAR_STEPS = 10
 
 
 def resolve(r1, r3, line, sincos, rotate):
     """Fourth-power frequency, resolved modulo Rs/4 by the lag-T/2 and lag-3T/2 correlations.
 
-    The lag-T/2 angle is kept where it lies within Rs/32 of the result.
+    Returns it and whether the lag-T/2 angle lies within Rs/32 of it.
     """
-    lag, _ = cordic_vector(*r1)
+    lag, _ = cordic_vector(*r1, NEAR_STEPS)
     z, fold = cordic_vector(*line, FOURTH_STEPS)
     angle = wrap(trunc(z, 1) + (2**31 if fold else 0), 32)  # whole turns times 2^32
     fine = trunc(angle, 2)
@@ -223,7 +224,7 @@ def resolve(r1, r3, line, sincos, rotate):
     best = second if second[1] > first[1] else first
     best = (-2, metrics[4]) if metrics[4] > best[1] else best
     candidate = wrap(fine + best[0] * 2**30, 32)
-    return lag if -AGREE_RANGE <= wrap(lag - candidate, 32) < AGREE_RANGE else candidate
+    return candidate, -AGREE_RANGE <= wrap(lag - candidate, 32) < AGREE_RANGE
 
 
 class CoarseEstimator:
@@ -244,12 +245,13 @@ class CoarseEstimator:
     def step(self, centre, mod, sincos, rotate):
         """One job with the centre pair (x_m, x). Returns COARSE_FREQ."""
         mid, ontime = centre
-        if mod in CROSS_MODS:
-            self.coarse, _ = cordic_vector(*self.r1)
-        else:
-            self.coarse = resolve(self.r1, self.r3, self.line, sincos, rotate)
+        candidate, near = resolve(self.r1, self.r3, self.line, sincos, rotate)
         self.r1 = leaky(self.r1, lag_pair(mid, self.previous, ontime, mid))
         self.r3 = leaky(self.r3, lag_pair(mid, self.previous2, ontime, self.previous_mid))
         self.line = leaky(self.line, fourth_term(ontime, self.previous, mod), FOURTH_SHIFT)
+        if mod in CROSS_MODS or near:
+            self.coarse, _ = cordic_vector(*self.r1)
+        else:
+            self.coarse = candidate
         self.previous2, self.previous, self.previous_mid = self.previous, ontime, mid
         return self.coarse

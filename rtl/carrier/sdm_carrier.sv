@@ -83,9 +83,9 @@ module sdm_carrier
   localparam int COARSE_READY = Y_OFFSET + COARSE_LATENCY;
   localparam int FOURTH_READY = Y_OFFSET + FOURTH_LATENCY;
   localparam int WR_COARSE = FOURTH_READY + 1 - FOURTH_READY % 2;
-  localparam int CORDIC_READY = RD_COARSE + 2 + CORDIC_LATENCY;
+  localparam int CORDIC_READY = COARSE_READY + CORDIC_LATENCY;
   localparam int RESOLVE_READY = RD_COARSE + 2 + RESOLVE_LATENCY;
-  localparam int COARSE_OUT = CORDIC_READY > RESOLVE_READY ? CORDIC_READY + 1 : RESOLVE_READY + 1;
+  localparam int COARSE_OUT = CORDIC_READY > RESOLVE_READY ? CORDIC_READY : RESOLVE_READY + 1;
 
   // parity injection, taken where the coarse slice was written before its
   // fourth-power line, so that the same job takes an armed injection

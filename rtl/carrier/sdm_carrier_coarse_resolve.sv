@@ -10,8 +10,8 @@ module sdm_carrier_coarse_resolve
     input  logic signed [  CORR_W-1:0] i_r3_q,
     input  logic signed [FOURTH_W-1:0] i_line_i,
     input  logic signed [FOURTH_W-1:0] i_line_q,
-    input  logic signed [ PHASE_W-1:0] i_lag,     // angle of R1, CORDIC_LATENCY cycles after
-    output logic signed [ PHASE_W-1:0] o_freq     // RESOLVE_LATENCY cycles after the inputs
+    output logic signed [ PHASE_W-1:0] o_freq,    // RESOLVE_LATENCY cycles after the inputs
+    output logic                       o_near     // the angle of R1 lies within Rs/32 of o_freq
 );
 
   localparam int CORDIC_READY = FOURTH_STEPS + 1;
@@ -22,14 +22,15 @@ module sdm_carrier_coarse_resolve
   localparam int NORM_READY = 5;
   localparam int CANDIDATE_READY = TRIG_READY + CMUL_LATENCY + 2;
   localparam int SHIFT_W = 5;
-  localparam int LAG_READY = CORDIC_LATENCY;
-  localparam int NEAR_READY = LAG_READY + 1;
+  localparam int LAG_READY = NEAR_STEPS + 1;
+  localparam int DIFF_AT = LAG_READY > ANGLE_READY ? LAG_READY : ANGLE_READY;
+  localparam int NEAR_READY = DIFF_AT + 1;
   localparam int CANDIDATES = 4;  // k = 0, +1, +-2 and -1, as k mod 4
 
   if (RESOLVE_LATENCY != CANDIDATE_READY + 1) begin : g_latency_check
     $error("sdm_carrier_coarse_resolve: RESOLVE_LATENCY does not match the pipeline");
   end
-  if (NEAR_READY > CANDIDATE_READY || LAG_READY < ANGLE_READY) begin : g_lag_check
+  if (NEAR_READY > CANDIDATE_READY) begin : g_lag_check
     $error("sdm_carrier_coarse_resolve: lag-T/2 angle outside the pipeline");
   end
 
@@ -257,18 +258,40 @@ module sdm_carrier_coarse_resolve
   end
 
   // AGREEMENT WITH THE LAG-T/2 ANGLE
-  // A candidate within Rs/32 of the lag-T/2 angle gives way to that angle.
-  // Candidate k differs from the fine frequency in bits 31:30 only, so one
-  // difference serves all four.
+  // The slice keeps the angle of the new R1 where the angle of this R1 lies
+  // within Rs/32 of the candidate. Candidate k differs from the fine
+  // frequency in bits 31:30 only, so one difference serves all four.
+  logic [PHASE_W-1:0] lag;
+  logic [PHASE_W-1:0] lag_d;
   logic signed [PHASE_W-1:0] fine_lag;
   logic [4:0] difference;  // bits 31:27
   logic [CANDIDATES-1:0] near_r;
   logic [CANDIDATES-1:0] near_d;
-  logic signed [PHASE_W-1:0] lag_d;
+  logic unused_fold;
+
+  sdm_carrier_cordic_fourth #(
+      .IN_W (CORR_W),
+      .STEPS(NEAR_STEPS)
+  ) u_lag_cordic (
+      .i_clk  (i_clk),
+      .i_x    (i_r1_i),
+      .i_y    (i_r1_q),
+      .o_angle(lag),
+      .o_fold (unused_fold)
+  );
 
   sdm_delay #(
       .WIDTH(PHASE_W),
-      .DEPTH(LAG_READY - ANGLE_READY)
+      .DEPTH(DIFF_AT - LAG_READY)
+  ) u_lag_delay (
+      .i_clk (i_clk),
+      .i_data(lag),
+      .o_data(lag_d)
+  );
+
+  sdm_delay #(
+      .WIDTH(PHASE_W),
+      .DEPTH(DIFF_AT - ANGLE_READY)
   ) u_fine_lag_delay (
       .i_clk (i_clk),
       .i_data(fine_r),
@@ -276,7 +299,7 @@ module sdm_carrier_coarse_resolve
   );
 
   always_comb begin
-    difference = 5'((i_lag - fine_lag) >> (PHASE_W - 5));
+    difference = 5'((lag_d - fine_lag) >> (PHASE_W - 5));
   end
 
   always_ff @(posedge i_clk) begin
@@ -293,15 +316,6 @@ module sdm_carrier_coarse_resolve
       .i_clk (i_clk),
       .i_data(near_r),
       .o_data(near_d)
-  );
-
-  sdm_delay #(
-      .WIDTH(PHASE_W),
-      .DEPTH(CANDIDATE_READY - LAG_READY)
-  ) u_lag_delay (
-      .i_clk (i_clk),
-      .i_data(i_lag),
-      .o_data(lag_d)
   );
 
   // RESULT
@@ -328,8 +342,8 @@ module sdm_carrier_coarse_resolve
   end
 
   always_ff @(posedge i_clk) begin
-    if (near_d[k]) o_freq <= lag_d;
-    else o_freq <= {fine_d[PHASE_W-1-:2] + k, fine_d[PHASE_W-3:0]};
+    o_freq <= {fine_d[PHASE_W-1-:2] + k, fine_d[PHASE_W-3:0]};
+    o_near <= near_d[k];
   end
 
   // ASSERTIONS

@@ -32,14 +32,14 @@ module sdm_carrier_coarse_slice
 
   localparam int CTX_OFFSET = RD_OFFSET + 2;
   localparam int IN_DELAY = Y_OFFSET - CTX_OFFSET;
-  localparam int CORDIC_READY = CTX_OFFSET + CORDIC_LATENCY;
+  localparam int CORDIC_READY = READY_OFFSET + CORDIC_LATENCY;
   localparam int FOURTH_READY = Y_OFFSET + FOURTH_LATENCY;
   localparam int RESOLVE_READY = CTX_OFFSET + RESOLVE_LATENCY;
 
   if (WR_OFFSET < FOURTH_READY || WR_OFFSET < READY_OFFSET) begin : g_write_check
     $error("sdm_carrier_coarse_slice: context written before the averages are ready");
   end
-  if (OUT_OFFSET <= CORDIC_READY || OUT_OFFSET <= RESOLVE_READY) begin : g_out_check
+  if (OUT_OFFSET < CORDIC_READY || OUT_OFFSET <= RESOLVE_READY) begin : g_out_check
     $error("sdm_carrier_coarse_slice: estimate output before it is ready");
   end
   if (Y_OFFSET <= MOD_OFFSET) begin : g_mod_check
@@ -228,21 +228,13 @@ module sdm_carrier_coarse_slice
 
   assign ctx_new = ctx_wr;
 
-  // LAG-T/2 ANGLE
-  logic [PHASE_W-1:0] angle;
-
-  sdm_carrier_cordic u_cordic (
-      .i_clk  (i_clk),
-      .i_x    (ctx.corr_i),
-      .i_y    (ctx.corr_q),
-      .o_angle(angle)
-  );
-
   // ESTIMATE OF A SQUARE CONSTELLATION
-  // Both estimates are taken from the averages as the channel's previous job
-  // left them.
+  // It is taken from the averages as the channel's previous job left them.
   logic signed [PHASE_W-1:0] resolved;
-  logic signed [PHASE_W-1:0] resolved_d;
+  logic resolved_near;
+  logic [PHASE_W:0] resolved_d;
+  logic signed [PHASE_W-1:0] resolved_r;
+  logic keep_angle_r;
 
   sdm_carrier_coarse_resolve u_resolve (
       .i_clk   (i_clk),
@@ -252,33 +244,46 @@ module sdm_carrier_coarse_slice
       .i_r3_q  (ctx.corr3_q),
       .i_line_i(ctx.line_i),
       .i_line_q(ctx.line_q),
-      .i_lag   (angle),
-      .o_freq  (resolved)
+      .o_freq  (resolved),
+      .o_near  (resolved_near)
   );
 
   sdm_delay #(
-      .WIDTH(PHASE_W),
+      .WIDTH(PHASE_W + 1),
       .DEPTH(OUT_OFFSET - 1 - RESOLVE_READY)
   ) u_resolved_delay (
       .i_clk (i_clk),
-      .i_data(resolved),
+      .i_data({resolved_near, resolved}),
       .o_data(resolved_d)
   );
 
-  // ESTIMATE OF A CROSS CONSTELLATION
+  always_ff @(posedge i_clk) begin
+    resolved_r   <= resolved_d[PHASE_W-1:0];
+    keep_angle_r <= resolved_d[PHASE_W] || cross_constellation(mod_out);
+  end
+
+  // ANGLE OF THE NEW R1
+  logic [PHASE_W-1:0] angle;
   logic [PHASE_W-1:0] angle_d;
+
+  sdm_carrier_cordic u_cordic (
+      .i_clk  (i_clk),
+      .i_x    (corr_new_i),
+      .i_y    (corr_new_q),
+      .o_angle(angle)
+  );
 
   sdm_delay #(
       .WIDTH(PHASE_W),
-      .DEPTH(OUT_OFFSET - 1 - CORDIC_READY)
+      .DEPTH(OUT_OFFSET - CORDIC_READY)
   ) u_angle_delay (
       .i_clk (i_clk),
       .i_data(angle),
       .o_data(angle_d)
   );
 
-  always_ff @(posedge i_clk) begin
-    o_freq <= cross_constellation(mod_out) ? angle_d : resolved_d;
-  end
+  // The choice follows the registers, because with Y_OFFSET 17 the angle of
+  // the new R1 is ready only at OUT_OFFSET.
+  assign o_freq = keep_angle_r ? angle_d : resolved_r;
 
 endmodule

@@ -50,6 +50,7 @@ package sdm_carrier_pkg;
   localparam int FOURTH_SHIFT = 11;  // its leaky average, time constant 2^11 symbols
   localparam int FOURTH_DATA_W = 12;  // u and its square after scaling
   localparam int FOURTH_STEPS = 10;  // CORDIC steps on the fourth-power line
+  localparam int NEAR_STEPS = 10;  // CORDIC steps on R1 for the agreement check
   localparam int NORM_W = 14;  // top magnitude bit of the normalized correlations
   localparam int METRIC_W = 20;
 
