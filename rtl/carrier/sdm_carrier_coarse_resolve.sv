@@ -349,8 +349,8 @@ module sdm_carrier_coarse_resolve
   // ASSERTIONS
 `ifndef SYNTHESIS
   // The unit has no reset, so every check starts one cycle after the first edge.
-  a_norm_fits :
-  assert property (@(posedge i_clk) 1'b1 |=> n1_i_r >= -(2 ** NORM_W) && n1_i_r < 2 ** NORM_W);
+  a_shift_range :
+  assert property (@(posedge i_clk) 1'b1 |=> shift_r <= SHIFT_W'(CORR_W - NORM_W));
 `endif
 
 endmodule
