@@ -231,9 +231,8 @@ The record is 96 bits.
 
 The decision of a valid record equals the transmitted symbol up to one
 rotation by a multiple of 90 degrees. The rotation is fixed for the lock
-and changes only across a flagged cycle slip or quadrant jump, or across a
-90 degree phase hit that the monitor misses (see its row in the event
-table). Resolving the rotation is the FEC's job.
+and changes only across a flagged cycle slip or quadrant jump. Resolving
+the rotation is the FEC's job.
 
 A cycle slip or a quadrant jump clears ``VALID`` on the record that carries
 its flag and on every record of the channel still held when it is detected
@@ -1009,8 +1008,7 @@ first symbol it affects, under the stated condition. The bound of every
 event that invalidates records is below the 64-record hold-back, so no
 record affected by such an event leaves valid. The lock detector's
 verdicts are the exception, because they judge a whole window. They back
-up the fast detectors against a lock that drifts away slowly. A 90 degree
-phase hit has no bound either (see its row). Cycle slips and quadrant
+up the fast detectors against a lock that drifts away slowly. Cycle slips and quadrant
 jumps invalidate records as described under Output stream but start no
 re-acquisition. The measured latency and the false-alarm rates
 at 30 and 35 dB of every detector of the monitor are tabled in the
@@ -1047,14 +1045,12 @@ datapath specification (lock and quality monitor, Detector figures).
        hold-back. Re-acquire with the equalizer kept.
    * - Phase hit of 90 degrees
      - 30 symbols
-     - No bound. Only the transient of the hit is observable, and the
-       latency holds for the hits that the monitor catches. At 40 dB
-       Es/N0 it caught 256 of 256 hits on 64-QAM and 252 of 256 on
-       16-QAM in the bit-accurate model, fewer at lower Es/N0 and on QPSK,
-       and few on 256-QAM and 1024-QAM (datapath specification, lock and
+     - For the hits that the monitor catches on their transient. At 40 dB
+       Es/N0 it caught 256 of 256 hits on 64-QAM and 252 of 256 on 16-QAM
+       in the bit-accurate model, fewer at lower Es/N0 and on QPSK, and
+       few on 256-QAM and 1024-QAM (datapath specification, lock and
        quality monitor, Spike test). Raised as a phase hit, with the same
-       action. A missed hit changes the rotation of the valid records that
-       follow with no event.
+       action. A missed hit is a defect (README, known issues).
    * - Level step (AGC)
      - 48 symbols
      - A step of the input level by 6 dB up or down, at any symbol rate and

@@ -42,7 +42,9 @@ wired into `sdm_top` (`rtl/top/`).
   gear, which is the reset value). A level-step detector (`LEVEL_STEP`)
   compares the power of 16-symbol blocks with the target, restores the
   acquisition shifts on a step and sends the step in-band to the symbol
-  side.
+  side. The gain starts from a per-modulation reset value (1.0 for
+  256-QAM) that takes 417 LSB rms to every target, so every constellation
+  acquires over the stated input range of 200 to 800 LSB rms.
 - Every multiply whose product is wider than 24 bits takes two stages.
 - Timing recovery: x2, x1 or /2 halfband rate plan, cubic Farrow with two
   datapaths, decimating halfband to T/2, Gardner detector and PI loop with
@@ -62,13 +64,18 @@ wired into `sdm_top` (`rtl/top/`).
   weights from a generated table, decision directed) selected per channel,
   second-order loop with gear sets and a saturating integrator, coarse
   frequency estimator on the FFE's input (the pair that tap 8 weights), so
-  the start taps do not bias it, with the Rs/8 and frequency-limit checks,
-  S-curve mode and detector statistics.
+  the start taps do not bias it, which on square constellations takes the
+  fourth-power line, so a static echo does not bias it either, the Rs/8 and
+  frequency-limit checks judged on the applied frequency (integrator plus
+  the mean proportional step), a check that fails an attempt or drops a
+  lock whose integrator is pinned at the window edge, S-curve mode and
+  detector statistics.
 - Slicer for every constellation, including the cross constellations.
 - Monitor: MER, a fourth-power lock detector that moves NARROW to TRACK and
   finds loss of lock and 45 degree false lock, ring occupancy, fast
   phase-hit detectors, a drift detector on the same windows that catches
-  level steps of 6 dB, cycle slip and quadrant jump.
+  level steps of 6 dB, a spike test that catches many 90 degree phase hits
+  on their transient, cycle slip and quadrant jump.
 - Recovery controller: the per-channel state machine with frequency steps,
   timeout doubling, escalation, a RESTART timeout and the sample-side
   restart and tracking commands, spaced so that no two commands of a
@@ -78,8 +85,9 @@ wired into `sdm_top` (`rtl/top/`).
   records before it joins it. Once lock has qualified, a re-acquisition
   that keeps the equalizer holds its taps frozen through SETTLE, ACQ and
   NARROW.
-- Output: 64-record hold-back per channel with invalidation, output FIFO
-  and AXI4-Stream master.
+- Output: 64-record hold-back per channel with invalidation (also of the
+  records of the old life when an `APPLY` with `RESTART` lands), output
+  FIFO and AXI4-Stream master.
 - Registers: APB4 slave, pending and active configuration with apply,
   recommended settings as reset values, `MER_THR` fields of 0 resolved to
   the modulation's defaults at apply, `FREQ_LIMIT` in units of the 14
@@ -276,11 +284,49 @@ long-test figures on earlier states of the design.
 - Echoes: a 0.3 echo at T/2 or 2T switched in on a tracking channel is
   flagged within 17 records of its first wrong decision with no wrong
   valid record, but only the four channels with the echo at 0 degrees
-  track again within 20,000 records (`toprec_echo_40db` xfail). A T/2 or
-  2T echo at 90 degrees present from the start never tracks
-  (`toprec_echo_start_40db`, long): the coarse estimator takes the FFE
-  input, so an echo within 2T biases it, by 0.131 Rs for the T/2 echo
-  (+605.8 kHz for -50 kHz), which is beyond the frequency agreement band.
+  track again within 20,000 records (`toprec_echo_40db` xfail). Echoes of
+  0.316 present from the start no longer bias `COARSE_FREQ` of square
+  constellations beyond Rs/8, but 3 of 8 channels of
+  `toprec_echo_start_phases_40db` (xfail) and 3 of 16 of
+  `toprec_echo_start_phases_long` do not track: QPSK with a T/2 echo at 90
+  degrees raises DIVERGENCE and RUNAWAY, and 64-QAM with a T/2 echo at -90
+  degrees or a 2T echo at 90 degrees stays in ACQ, with estimates within
+  0.014 Rs of their offsets. With a 2T echo at +-90 degrees on 64- to
+  1024-QAM the estimate can end SETTLE up to 0.057 Rs off (13 of 96 model
+  cases beyond Rs/32). Cross constellations keep the lag-T/2 angle, which
+  an echo within 2T biases (32-QAM reads +0.137 Rs with a T/2 echo at 90
+  degrees), and the agreement band of the two estimates equals the window
+  (Rs/32), so a weak echo can leave the estimate at the window edge. At
+  SETTLE 256 without an echo the new estimate misses the window more
+  often than the lag-T/2 angle alone (6 of 20 against 3 of 20 on 64-QAM).
+  `top_alias` has not been run on the new estimator, and whether its
+  resolver (multi-operand sums in one stage) meets 575 MHz is not checked.
+- A pinned carrier integrator fails the attempt, and the next window is
+  centred again on the coarse estimate, not on the next search offset. A
+  steady estimate more than `FREQ_WINDOW` from the carrier is therefore
+  retried at the same centre and never locks (shown on the model
+  controller). `DWELL` below 255 can refuse a lock after one clamp during
+  pull-in, the applied-frequency mean takes a 33-bit subtract in one
+  stage, and the pin counter carries no assertion. With the attempt
+  timeout off, a loop that never reaches diagonal lock stays in ACQ.
+- A 90 degree carrier phase hit maps the constellation onto itself, so the
+  spike test sees only its transient. In the model it catches 252 and 256
+  of 256 hits on 16- and 64-QAM at 40 dB, 69 of 90 on QPSK at 30 dB, 2 of
+  96 on 256-QAM at 30 dB and few on 1024-QAM. A missed hit turns the valid
+  records that follow by 90 degrees with no flag, which is data
+  corruption (`toprec_hit90_40db` xfail: the QPSK -90 degree step and the
+  QPSK 80 degree control). The spike test's false-alarm rates are
+  extrapolated from 14 to 70 tail points of one seed, and its thresholds
+  are fixed, not gated by `HIT_DETECT`.
+- Above 800 LSB rms the 12-bit input clips 256- and 1024-QAM peaks, and
+  clipped samples can turn decisions or raise false phase hits. Below 1.75
+  Msym/s, LOS by power at the recommended `LOS.POWER` bounds 32-QAM and
+  larger at about 300 LSB rms. 32- and 128-QAM reached TRACK in 5 of 8
+  model runs at every level and 512-QAM in none within 24,000 symbols
+  (`dv/agc/levels.py`).
+- `toprec_apply_restart_40db` and `_paused_40db` judge records from the
+  first read that shows `APPLY_PENDING` clear, not from the `APPLY` write,
+  so the records that leave between the two are counted but not judged.
 - The AGC's level-step detector now arms after four blocks near the
   target from 4,096 samples (median 4,480 to 5,824 samples at -30 to -6
   dBFS, `agc_arming`, long), and at 16,384 samples at the latest. At input
