@@ -156,10 +156,11 @@ top-level simulations take most of it (test 31 min 21 s). Lint, elab, 14
 of 14 proofs and 67 mutant rows (63 killed, 3 proved equivalent, 1
 waived) passed, the tests gave 184 passed, 0 failed and 16 known issues,
 and coverage passed (99.9% of lines and 98.8% of branches in total, 96.2%
-or more of the branches of every unit, 99 of 99 cover points hit). The
-commits after that run change the README and move one schedule of the
-budget scripts into a shared function, with `budget_short` and
-`budget_rest` giving the same figures as before.
+or more of the branches of every unit, 99 of 99 cover points hit). That
+run preceded the restart invalidation, the per-modulation AGC reset gains,
+the pinned-integrator checks, the fourth-power coarse estimate and the
+spike test. No full `bash .ci/run` has been made since, and only the tests
+named for those changes were run.
 
 ## Measured results
 
