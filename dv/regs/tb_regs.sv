@@ -71,6 +71,7 @@ module tb_regs;
   logic          [ NUM_CH-1:0] busy = '0;
   logic          [ NUM_CH-1:0] add;
   logic          [ NUM_CH-1:0] remove;
+  logic          [ NUM_CH-1:0] restart_hold;
   logic                        inject_arm;
   logic          [   CH_W-1:0] inject_ch;
   logic          [        3:0] inject_ram;
@@ -117,6 +118,7 @@ module tb_regs;
       .i_busy        (busy),
       .o_add         (add),
       .o_remove      (remove),
+      .o_restart_hold(restart_hold),
       .o_inject_arm  (inject_arm),
       .o_inject_ch   (inject_ch),
       .o_inject_ram  (inject_ram),
@@ -439,6 +441,8 @@ module tb_regs;
   int read_errors_checked = 0;
   int open_restarts = 0;
   int open_restart_adds = 0;
+  int restart_hold_cycles = 0;
+  int plain_hold_cycles = 0;
   int add_count[NUM_CH];
   int remove_count[NUM_CH];
 
@@ -589,6 +593,15 @@ module tb_regs;
       $display("FAIL: cycle %0d: o_add 0x%08h, expected 0x%08h", cycle, add, m_add);
     if (remove !== m_remove && first_report("o_remove"))
       $display("FAIL: cycle %0d: o_remove 0x%08h, expected 0x%08h", cycle, remove, m_remove);
+    if (restart_hold !== (m_hold & m_restart) && first_report("o_restart_hold"))
+      $display(
+          "FAIL: cycle %0d: o_restart_hold 0x%08h, expected 0x%08h",
+          cycle,
+          restart_hold,
+          m_hold & m_restart
+      );
+    if ((m_hold & m_restart) != '0) restart_hold_cycles++;
+    if ((m_hold & ~m_restart) != '0) plain_hold_cycles++;
     inject = m_global[W_INJECT];
     if ((inject_arm !== inject[INJECT_ARM_BIT] || inject_ch !== inject[INJECT_CH_LSB+:CH_W] ||
          inject_ram !== inject[INJECT_RAM_LSB+:4]) && first_report(
@@ -1190,6 +1203,8 @@ module tb_regs;
       apply(CH, order == 1);
       repeat (5) @(posedge clk);
       apb.read_check(REG_APPLY_PENDING, 32'(1) << CH);
+      expect_true(restart_hold[CH] == (order < 2), $sformatf(
+                  "double APPLY, order %0d: o_restart_hold %0b", order, restart_hold[CH]));
       busy[CH] <= 1'b0;
       repeat (4) @(posedge clk);
       expect_true(!hold[CH] && add_count[CH] == adds + (order < 2), $sformatf(
@@ -1254,6 +1269,11 @@ module tb_regs;
     apb.poll(REG_APPLY_PENDING, '1, '0, 200);
     stop_auto();
     expect_true(copies > 100 && adds_seen > 10 && removes_seen > 5, "too few copies");
+    expect_true(restart_hold_cycles > 0 && plain_hold_cycles > 0, $sformatf(
+                "o_restart_hold seen in only %0d cycles of a restart and %0d of a plain APPLY",
+                restart_hold_cycles,
+                plain_hold_cycles
+                ));
   endtask
 
   // TEST: FREQUENCY LIMIT
