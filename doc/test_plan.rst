@@ -68,6 +68,10 @@ Unit tests
    * - Output
      - Hold-back of 64 records with invalidation, flush on removal,
        per-channel order, random and full backpressure, AXI4-Stream rules.
+       Records pushed out while a restart of their channel waits for its
+       copy leave invalid, with the restart hold raised at random, for
+       single arrivals and around events and removals
+       (``output_restart_hold``, ``output_restart_hold_stalls``).
      - ``dv/output``
    * - Monitor
      - Bit for bit against the unit reference, MER accuracy from 10 to
