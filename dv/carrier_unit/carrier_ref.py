@@ -188,7 +188,7 @@ def rotate(x_i, x_q, sin, cos):
 COARSE_SHIFT = 10
 LINE_SHIFT = 11
 LINE_STEPS = 10
-LINE_SCALE = (8, 10, 11, 12, 13, 14, 15, 16)
+LINE_SCALE = (9, 11, 12, 13, 14, 15, 16, 17)
 CROSS = (2, 4, 6)
 ATAN = [math.floor(math.atan(2.0 ** -i) / math.pi * 2 ** 32 + 0.5) for i in range(16)]
 
@@ -204,8 +204,9 @@ def lag_sample(late, early, late2, early2):
             + term(late2[1], early2[0]) - term(late2[0], early2[1]))
 
 
-def average(old_value, sample, shift=COARSE_SHIFT):
-    return tuple(old + ((new - old) >> shift) for old, new in zip(old_value, sample))
+def average(old_value, sample, shift=COARSE_SHIFT, rounded=False):
+    half = 1 << (shift - 1) if rounded else 0
+    return tuple(old + ((new - old + half) >> shift) for old, new in zip(old_value, sample))
 
 
 def line_sample(x, prev, mod):
@@ -264,7 +265,7 @@ def resolved_freq(corr, corr3, line):
         best = candidates[4]
     candidate = (fine + best[0] * 2 ** 30) & 0xFFFFFFFF
     lag = cordic(corr, 10)[0]
-    return candidate, -2 ** 27 <= wrap(lag - candidate, 32) < 2 ** 27
+    return candidate, -2 ** 25 <= wrap(lag - candidate, 32) < 2 ** 25
 
 
 # LOOP
@@ -368,7 +369,7 @@ class CarrierModel:
         candidate, near = resolved_freq(channel.corr, channel.corr3, channel.line)
         channel.corr = average(channel.corr, lag_sample(mid, channel.prev, x, mid))
         channel.corr3 = average(channel.corr3, lag_sample(mid, channel.prev2, x, channel.prev_mid))
-        channel.line = average(channel.line, line_sample(x, channel.prev, mod), LINE_SHIFT)
+        channel.line = average(channel.line, line_sample(x, channel.prev, mod), LINE_SHIFT, True)
         coarse = cordic_freq(channel.corr) if mod in CROSS or near else candidate
         channel.prev2, channel.prev, channel.prev_mid = channel.prev, x, mid
 

@@ -132,7 +132,7 @@ def cpd_detector(q_i, q_q, mod, ring_w):
 COARSE_ATAN = (1073741824, 633866811, 334917815, 170009512, 85334662, 42708931, 21359677,
                10680490, 5340327, 2670173, 1335088, 667544, 333772, 166886, 83443, 41722)
 FOURTH_STEPS = 10
-FOURTH_SCALE = (8, 10, 11, 12, 13, 14, 15, 16)  # u to v by MOD
+FOURTH_SCALE = (9, 11, 12, 13, 14, 15, 16, 17)  # u to v by MOD
 FOURTH_SHIFT = 11  # leaky average of the fourth-power line
 CROSS_MODS = (2, 4, 6)
 CORR_W = 31
@@ -166,6 +166,10 @@ def leaky(average, value, shift=10):
     return tuple(a + trunc(v - a, shift) for a, v in zip(average, value))
 
 
+def leaky_round(average, value, shift):
+    return tuple(a + trunc(v - a + (1 << (shift - 1)), shift) for a, v in zip(average, value))
+
+
 def square(value, shift):
     v_i, v_q = value
     return (sat(trunc(v_i * v_i - v_q * v_q, shift), 12), sat(trunc(v_i * v_q, shift - 1), 12))
@@ -196,14 +200,14 @@ def root2(value):
     return value + trunc(value, 2) + trunc(value, 3) + trunc(value, 5) + trunc(value, 7)
 
 
-AGREE_RANGE = 2**27  # Rs/32
+AGREE_RANGE = 2**25  # Rs/128
 NEAR_STEPS = 10
 
 
 def resolve(r1, r3, line, sincos, rotate):
     """Fourth-power frequency, resolved modulo Rs/4 by the lag-T/2 and lag-3T/2 correlations.
 
-    Returns it and whether the lag-T/2 angle lies within Rs/32 of it.
+    Returns it and whether the lag-T/2 angle lies within Rs/128 of it.
     """
     lag, _ = cordic_vector(*r1, NEAR_STEPS)
     z, fold = cordic_vector(*line, FOURTH_STEPS)
@@ -248,7 +252,7 @@ class CoarseEstimator:
         candidate, near = resolve(self.r1, self.r3, self.line, sincos, rotate)
         self.r1 = leaky(self.r1, lag_pair(mid, self.previous, ontime, mid))
         self.r3 = leaky(self.r3, lag_pair(mid, self.previous2, ontime, self.previous_mid))
-        self.line = leaky(self.line, fourth_term(ontime, self.previous, mod), FOURTH_SHIFT)
+        self.line = leaky_round(self.line, fourth_term(ontime, self.previous, mod), FOURTH_SHIFT)
         if mod in CROSS_MODS or near:
             self.coarse, _ = cordic_vector(*self.r1)
         else:

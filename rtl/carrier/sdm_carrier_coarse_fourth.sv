@@ -229,9 +229,17 @@ module sdm_carrier_coarse_fourth
     old_q_r  <= old_q;
   end
 
+  // The step is rounded through the carry-in of the add. A truncated step
+  // pulls a weak line towards -1 - j and turns its angle.
+  logic [FOURTH_W-1:0] round_i;
+  logic [FOURTH_W-1:0] round_q;
+
+  assign round_i = FOURTH_W'(diff_i_r[FOURTH_SHIFT-1]);
+  assign round_q = FOURTH_W'(diff_q_r[FOURTH_SHIFT-1]);
+
   always_ff @(posedge i_clk) begin
-    o_line_i <= old_i_r + FOURTH_W'(diff_i_r >>> FOURTH_SHIFT);
-    o_line_q <= old_q_r + FOURTH_W'(diff_q_r >>> FOURTH_SHIFT);
+    o_line_i <= old_i_r + FOURTH_W'(diff_i_r >>> FOURTH_SHIFT) + $signed(round_i);
+    o_line_q <= old_q_r + FOURTH_W'(diff_q_r >>> FOURTH_SHIFT) + $signed(round_q);
   end
 
   // ASSERTIONS

@@ -11,7 +11,7 @@ module sdm_carrier_coarse_resolve
     input  logic signed [FOURTH_W-1:0] i_line_i,
     input  logic signed [FOURTH_W-1:0] i_line_q,
     output logic signed [ PHASE_W-1:0] o_freq,    // RESOLVE_LATENCY cycles after the inputs
-    output logic                       o_near     // the angle of R1 lies within Rs/32 of o_freq
+    output logic                       o_near     // the angle of R1 lies within Rs/128 of o_freq
 );
 
   localparam int CORDIC_READY = FOURTH_STEPS + 1;
@@ -26,6 +26,8 @@ module sdm_carrier_coarse_resolve
   localparam int DIFF_AT = LAG_READY > ANGLE_READY ? LAG_READY : ANGLE_READY;
   localparam int NEAR_READY = DIFF_AT + 1;
   localparam int CANDIDATES = 4;  // k = 0, +1, +-2 and -1, as k mod 4
+  localparam int SUM_W = METRIC_W + 2;  // a difference of two metrics
+  localparam int DIFF_W = PHASE_W - AGREE_LSB;
 
   if (RESOLVE_LATENCY != CANDIDATE_READY + 1) begin : g_latency_check
     $error("sdm_carrier_coarse_resolve: RESOLVE_LATENCY does not match the pipeline");
@@ -85,6 +87,38 @@ module sdm_carrier_coarse_resolve
       .o_cos  (cos3)
   );
 
+  // CARRY-SAVE SUMS
+  // Every sum of more than two terms is reduced in carry-save form ahead of
+  // one add. A subtracted term enters inverted, and the ones it needs go
+  // into the constant.
+  typedef logic [SUM_W-1:0] term_t;
+
+  typedef struct packed {
+    term_t sum;
+    term_t carry;
+  } redundant_t;
+
+  function automatic redundant_t compress(term_t a, term_t b, term_t c);
+    redundant_t result;
+    result.sum   = a ^ b ^ c;
+    result.carry = ((a & b) | (a & c) | (b & c)) << 1;
+    return result;
+  endfunction
+
+  function automatic term_t sum5(term_t a, term_t b, term_t c, term_t d, term_t e);
+    redundant_t first;
+    redundant_t second;
+    redundant_t third;
+    first  = compress(a, b, c);
+    second = compress(first.sum, first.carry, d);
+    third  = compress(second.sum, second.carry, e);
+    return third.sum + third.carry;
+  endfunction
+
+  function automatic term_t extend(logic signed [DATA_W-1:0] value);
+    return term_t'(value);
+  endfunction
+
   // NORMALIZATION
   // Both correlations take one shift, chosen so that the largest part fits
   // NORM_W + 1 bits. The one's complement stands for the magnitude of a
@@ -114,8 +148,6 @@ module sdm_carrier_coarse_resolve
   logic signed [DATA_W-1:0] n1_q_r;
   logic signed [DATA_W-1:0] n3_i_r;
   logic signed [DATA_W-1:0] n3_q_r;
-  logic signed [DATA_W-1:0] s3_i_r;
-  logic signed [DATA_W-1:0] s3_q_r;
   logic signed [DATA_W-1:0] w3_i_r;
   logic signed [DATA_W-1:0] w3_q_r;
 
@@ -136,11 +168,14 @@ module sdm_carrier_coarse_resolve
   end
 
   // lag-3T/2 weight -(1/4 + 1/16 + 1/128), close to -0.202 / 0.633
+  function automatic logic signed [DATA_W-1:0] weigh3(logic signed [DATA_W-1:0] value);
+    return DATA_W'(sum5(~extend(value >>> 2), ~extend(value >>> 4), ~extend(value >>> 7),
+                        term_t'(3), '0));
+  endfunction
+
   always_ff @(posedge i_clk) begin
-    s3_i_r <= (n3_i_r >>> 2) + (n3_i_r >>> 4) + (n3_i_r >>> 7);
-    s3_q_r <= (n3_q_r >>> 2) + (n3_q_r >>> 4) + (n3_q_r >>> 7);
-    w3_i_r <= -s3_i_r;
-    w3_q_r <= -s3_q_r;
+    w3_i_r <= weigh3(n3_i_r);
+    w3_q_r <= weigh3(n3_q_r);
   end
 
   logic [2*DATA_W-1:0] n1_d;
@@ -161,7 +196,7 @@ module sdm_carrier_coarse_resolve
 
   sdm_delay #(
       .WIDTH(2 * DATA_W),
-      .DEPTH(TRIG_READY - NORM_READY)
+      .DEPTH(TRIG_READY - NORM_READY + 1)
   ) u_w3_delay (
       .i_clk (i_clk),
       .i_data({w3_q_r, w3_i_r}),
@@ -199,29 +234,61 @@ module sdm_carrier_coarse_resolve
 
   // CANDIDATE METRICS
   // Candidate k is the fine frequency plus k Rs/4. Its metric is the real
-  // part of v1 e^(-j k pi/4) + v3 e^(-j 3k pi/4), scaled by root 2.
-  function automatic logic signed [METRIC_W-1:0] root2(logic signed [DATA_W-1:0] value);
-    logic signed [METRIC_W-1:0] wide;
-    wide = METRIC_W'(value);
-    return wide + (wide >>> 2) + (wide >>> 3) + (wide >>> 5) + (wide >>> 7);
+  // part of v1 e^(-j k pi/4) + v3 e^(-j 3k pi/4), scaled by root 2:
+  // M(0) = g1i + g3i, M(+1) = up, M(-1) = down, M(+2) = g1q - g3q and
+  // M(-2) = g3q - g1q, with g the root 2 scaling of one part.
+  function automatic term_t root2(logic signed [DATA_W-1:0] value);
+    return sum5(extend(value), extend(value >>> 2), extend(value >>> 3), extend(value >>> 5),
+                extend(value >>> 7));
   endfunction
 
-  function automatic logic signed [METRIC_W-1:0] wide(logic signed [DATA_W-1:0] value);
-    return METRIC_W'(value);
-  endfunction
-
-  logic signed [METRIC_W-1:0] metric_zero_r;
-  logic signed [METRIC_W-1:0] metric_up_r;
-  logic signed [METRIC_W-1:0] metric_down_r;
-  logic signed [METRIC_W-1:0] metric_half_r;
-  logic signed [METRIC_W-1:0] metric_half_neg_r;
+  term_t g1i_r;
+  term_t g1q_r;
+  term_t g3i_r;
+  term_t g3q_r;
+  term_t up_r;
+  term_t down_r;
 
   always_ff @(posedge i_clk) begin
-    metric_zero_r     <= root2(v1_i) + root2(v3_i);
-    metric_up_r       <= wide(v1_i) + wide(v1_q) - wide(v3_i) + wide(v3_q);
-    metric_down_r     <= wide(v1_i) - wide(v1_q) - wide(v3_i) - wide(v3_q);
-    metric_half_r     <= root2(v1_q) - root2(v3_q);
-    metric_half_neg_r <= root2(v3_q) - root2(v1_q);
+    g1i_r  <= root2(v1_i);
+    g1q_r  <= root2(v1_q);
+    g3i_r  <= root2(v3_i);
+    g3q_r  <= root2(v3_q);
+    up_r   <= sum5(extend(v1_i), extend(v1_q), ~extend(v3_i), extend(v3_q), term_t'(1));
+    down_r <= sum5(extend(v1_i), ~extend(v1_q), ~extend(v3_i), ~extend(v3_q), term_t'(3));
+  end
+
+  // COMPARISONS
+  // Every pair that the choice can meet is compared at once. X > Y holds
+  // when X - Y - 1 is not negative.
+  function automatic logic exceeds(term_t a, term_t b, term_t c, term_t d, term_t constant);
+    term_t difference;
+    difference = sum5(a, b, c, d, constant);
+    return !difference[SUM_W-1];
+  endfunction
+
+  logic up_zero_r;  // M(+1) > M(0)
+  logic half_down_r;  // M(+2) > M(-1)
+  logic down_zero_r;
+  logic down_up_r;
+  logic half_zero_r;
+  logic half_up_r;
+  logic last_zero_r;  // M(-2) > M(0)
+  logic last_up_r;
+  logic last_down_r;
+  logic last_half_r;
+
+  always_ff @(posedge i_clk) begin
+    up_zero_r   <= exceeds(up_r, ~g1i_r, ~g3i_r, '0, term_t'(1));
+    half_down_r <= exceeds(g1q_r, ~g3q_r, ~down_r, '0, term_t'(1));
+    down_zero_r <= exceeds(down_r, ~g1i_r, ~g3i_r, '0, term_t'(1));
+    down_up_r   <= exceeds(down_r, ~up_r, '0, '0, '0);
+    half_zero_r <= exceeds(g1q_r, ~g3q_r, ~g1i_r, ~g3i_r, term_t'(2));
+    half_up_r   <= exceeds(g1q_r, ~g3q_r, ~up_r, '0, term_t'(1));
+    last_zero_r <= exceeds(g3q_r, ~g1q_r, ~g1i_r, ~g3i_r, term_t'(2));
+    last_up_r   <= exceeds(g3q_r, ~g1q_r, ~up_r, '0, term_t'(1));
+    last_down_r <= exceeds(g3q_r, ~g1q_r, ~down_r, '0, term_t'(1));
+    last_half_r <= exceeds(g3q_r, ~g1q_r, '0, '0, '0);
   end
 
   // CHOICE
@@ -233,38 +300,14 @@ module sdm_carrier_coarse_resolve
   localparam logic [1:0] K_HALF = 2'd2;
   localparam logic [1:0] K_DOWN = 2'd3;
 
-  logic [1:0] first_k_r;
-  logic [1:0] second_k_r;
-  logic signed [METRIC_W-1:0] first_r;
-  logic signed [METRIC_W-1:0] second_r;
-  logic signed [METRIC_W-1:0] last_r;
-
-  always_ff @(posedge i_clk) begin
-    if (metric_up_r > metric_zero_r) begin
-      first_k_r <= K_UP;
-      first_r   <= metric_up_r;
-    end else begin
-      first_k_r <= K_ZERO;
-      first_r   <= metric_zero_r;
-    end
-    if (metric_half_r > metric_down_r) begin
-      second_k_r <= K_HALF;
-      second_r   <= metric_half_r;
-    end else begin
-      second_k_r <= K_DOWN;
-      second_r   <= metric_down_r;
-    end
-    last_r <= metric_half_neg_r;
-  end
-
   // AGREEMENT WITH THE LAG-T/2 ANGLE
   // The slice keeps the angle of the new R1 where the angle of this R1 lies
-  // within Rs/32 of the candidate. Candidate k differs from the fine
+  // within Rs/128 of the candidate. Candidate k differs from the fine
   // frequency in bits 31:30 only, so one difference serves all four.
   logic [PHASE_W-1:0] lag;
   logic [PHASE_W-1:0] lag_d;
   logic signed [PHASE_W-1:0] fine_lag;
-  logic [4:0] difference;  // bits 31:27
+  logic [DIFF_W-1:0] difference;  // bits 31:25
   logic [CANDIDATES-1:0] near_r;
   logic [CANDIDATES-1:0] near_d;
   logic unused_fold;
@@ -299,13 +342,15 @@ module sdm_carrier_coarse_resolve
   );
 
   always_comb begin
-    difference = 5'((lag_d - fine_lag) >> (PHASE_W - 5));
+    difference = DIFF_W'((lag_d - fine_lag) >> AGREE_LSB);
   end
 
   always_ff @(posedge i_clk) begin
     for (int index = 0; index < CANDIDATES; index++) begin
-      near_r[index] <= (difference[4:3] - 2'(index) == 2'b00 && difference[2:0] == 3'b000) ||
-                       (difference[4:3] - 2'(index) == 2'b11 && difference[2:0] == 3'b111);
+      near_r[index] <= (difference[DIFF_W-1-:2] - 2'(index) == 2'b00 &&
+                        difference[DIFF_W-3:0] == '0) ||
+                       (difference[DIFF_W-1-:2] - 2'(index) == 2'b11 &&
+                        difference[DIFF_W-3:0] == '1);
     end
   end
 
@@ -320,6 +365,9 @@ module sdm_carrier_coarse_resolve
 
   // RESULT
   logic signed [PHASE_W-1:0] fine_d;
+  logic [1:0] first_k;
+  logic [1:0] second_k;
+  logic [1:0] best_k;
   logic second_wins;
   logic last_wins;
   logic [1:0] k;
@@ -334,11 +382,22 @@ module sdm_carrier_coarse_resolve
   );
 
   always_comb begin
-    second_wins = second_r > first_r;
-    last_wins   = second_wins ? last_r > second_r : last_r > first_r;
-    if (last_wins) k = K_HALF;
-    else if (second_wins) k = second_k_r;
-    else k = first_k_r;
+    first_k  = up_zero_r ? K_UP : K_ZERO;
+    second_k = half_down_r ? K_HALF : K_DOWN;
+    case ({half_down_r, up_zero_r})
+      2'b00:   second_wins = down_zero_r;
+      2'b01:   second_wins = down_up_r;
+      2'b10:   second_wins = half_zero_r;
+      default: second_wins = half_up_r;
+    endcase
+    best_k = second_wins ? second_k : first_k;
+    case (best_k)
+      K_ZERO:  last_wins = last_zero_r;
+      K_UP:    last_wins = last_up_r;
+      K_DOWN:  last_wins = last_down_r;
+      default: last_wins = last_half_r;
+    endcase
+    k = last_wins ? K_HALF : best_k;
   end
 
   always_ff @(posedge i_clk) begin

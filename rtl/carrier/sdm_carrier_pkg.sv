@@ -56,18 +56,19 @@ package sdm_carrier_pkg;
   localparam int NEAR_STEPS = 10;  // CORDIC steps on R1 for the agreement check
   localparam int NORM_W = 14;  // top magnitude bit of the normalized correlations
   localparam int METRIC_W = 20;
+  localparam int AGREE_LSB = 25;  // agreement band of the two estimates, Rs/128
 
-  // u to v shift by MOD, about 6 + log2 M
+  // u to v shift by MOD, about 7 + log2 M
   function automatic logic [4:0] fourth_shift(mod_e modulation);
     case (modulation)
-      MOD_QPSK: return 5'd8;
-      MOD_QAM16: return 5'd10;
-      MOD_QAM32: return 5'd11;
-      MOD_QAM64: return 5'd12;
-      MOD_QAM128: return 5'd13;
-      MOD_QAM256: return 5'd14;
-      MOD_QAM512: return 5'd15;
-      default: return 5'd16;
+      MOD_QPSK: return 5'd9;
+      MOD_QAM16: return 5'd11;
+      MOD_QAM32: return 5'd12;
+      MOD_QAM64: return 5'd13;
+      MOD_QAM128: return 5'd14;
+      MOD_QAM256: return 5'd15;
+      MOD_QAM512: return 5'd16;
+      default: return 5'd17;
     endcase
   endfunction
 
