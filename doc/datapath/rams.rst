@@ -265,6 +265,11 @@ is what the tiling rule compares.
      - 32 x 247
      - 6 ``fakeram_32x46``
      - 919
+   * - Carrier coarse context
+     - one-port
+     - 32 x 271
+     - 6 ``fakeram_32x46``
+     - 919
    * - Monitor level and slip contexts
      - one-port
      - 32 x 175, 32 x 191
@@ -285,13 +290,16 @@ is what the tiling rule compares.
      - 2048 x 84
      - 3 ``fakeram7_2048x39``
      - 12,452
-   * - Equalizer error, carrier phase and coarse, recovery control
+   * - Equalizer error, carrier phase, recovery control
      - one-port
-     - 32 x 102, 14, 95, 39
+     - 32 x 102, 14, 39
      - flops
      - 
 
-That is 149 macros in all. We compared each RAM against every macro of its
+That is 155 macros in all. The coarse context holds x(n-1), x(n-2),
+x_m(n-1), R1, R3 and the fourth-power line L (carrier datapath
+specification, Context). Its row follows from the wrappers' rule and the
+macro's footprint, and it was not taken from a synthesis run. We compared each RAM against every macro of its
 kind and against flops, and we keep the present rule for the following
 reasons.
 
@@ -320,9 +328,10 @@ reasons.
 * The hold-back is the only deep RAM. Three ``fakeram7_2048x39`` use 84 of
   117 columns and beat 24 ``fakeram7_256x32`` by 9 % in footprint and by 21
   macros.
-* The four arrays kept in flops hold about 8,000 bits together. As
-  32-word macros they would save about 1,100 um2 but add 8 macros of
-  under 4,096 bits each, so the threshold stays.
+* The three arrays kept in flops hold about 5,000 bits together. As
+  32-word macros they would save about 600 um2 by the footprints per
+  column above but add 5 macros of under 4,096 bits each, so the
+  threshold stays.
 
 ``fakeram7_64x256`` is not in the macro table, because it never has the
 smallest footprint for a RAM of this design.

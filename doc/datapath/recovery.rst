@@ -247,7 +247,9 @@ record from an overflow or a loss of signal until lock is qualified again.
 The carrier's coarse estimate needs several thousand symbols after a
 reinit before it is accurate, and the first centre is taken at the end of
 the first SETTLE. A shorter ``SETTLE`` can place the first window away
-from the carrier. The integrator then pins, and the attempt fails in ACQ
+from the carrier. At a ``SETTLE`` of 256 symbols the estimate missed a
+window of Rs/32 in 11 of 128 cases without an echo, against none at
+4,096 (carrier datapath specification, Accuracy). The integrator then pins, and the attempt fails in ACQ
 or NARROW (see Window edge and limit). A short ``SETTLE`` thus costs
 acquisition time and failed attempts, but it never gives a qualified lock
 on a pinned integrator.
@@ -1043,13 +1045,11 @@ Limitations
   has only run the single-channel acquisition and bring-up benches.
 * The random streams rarely hold a RESTART for 64 jobs, so the timeout is
   covered by ``recovery_restart_timeout`` alone.
-* The stale-frequency check trusts the coarse estimate, which an echo
-  within 2T biases (see the carrier's limitations). After a phase hit on a
-  channel with such an echo, the window can be moved from a right kept
-  frequency to the biased estimate. With an echo switched in on a tracking
-  channel (``toprec_echo_40db``), a trace showed estimates 680 kHz (T/2
-  at 90 degrees) and 178 kHz (2T at 90 degrees) from the offset at ACQ
-  entry.
+* The stale-frequency check trusts the coarse estimate. On a cross
+  constellation an echo within 2T biases it by up to 0.15 Rs, and on a
+  square constellation such an echo can still leave it beyond Rs/32 (see
+  the carrier's limitations). After a phase hit on such a channel, the
+  window can be moved from a right kept frequency to a wrong estimate.
 * Kept taps that miss diagonal lock are dropped after 4 x ``DWELL`` ACQ
   jobs (see Kept attempts), but kept taps that reach NARROW and then fail
   their lock windows are dropped only by the attempt's timeout (40,000
@@ -1060,5 +1060,5 @@ Limitations
   0 degrees 8,283 and 8,280 records after it. The four channels with an
   echo at 90 degrees (two at T/2, two at 2T) still do not track again
   within 20,000 records of the fault. Their states were not traced after
-  this change, so whether the biased coarse estimate or the CMA
-  acquisition is to blame is open. The test stays a known issue.
+  this change, so whether the coarse estimate or the CMA acquisition is to
+  blame is open. The test stays a known issue.
