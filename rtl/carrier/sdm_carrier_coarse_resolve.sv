@@ -169,8 +169,15 @@ module sdm_carrier_coarse_resolve
 
   // lag-3T/2 weight -(1/4 + 1/16 + 1/128), close to -0.202 / 0.633
   function automatic logic signed [DATA_W-1:0] weigh3(logic signed [DATA_W-1:0] value);
-    return DATA_W'(sum5(~extend(value >>> 2), ~extend(value >>> 4), ~extend(value >>> 7),
-                        term_t'(3), '0));
+    term_t quarter;
+    term_t sixteenth;
+    term_t last;
+    logic [DATA_W-1:0] total;
+    quarter   = ~extend(value >>> 2);
+    sixteenth = ~extend(value >>> 4);
+    last      = ~extend(value >>> 7);
+    total     = DATA_W'(sum5(quarter, sixteenth, last, term_t'(3), '0));
+    return $signed(total);
   endfunction
 
   always_ff @(posedge i_clk) begin
@@ -238,8 +245,15 @@ module sdm_carrier_coarse_resolve
   // M(0) = g1i + g3i, M(+1) = up, M(-1) = down, M(+2) = g1q - g3q and
   // M(-2) = g3q - g1q, with g the root 2 scaling of one part.
   function automatic term_t root2(logic signed [DATA_W-1:0] value);
-    return sum5(extend(value), extend(value >>> 2), extend(value >>> 3), extend(value >>> 5),
-                extend(value >>> 7));
+    logic signed [SUM_W-1:0] whole;
+    whole = $signed(extend(value));
+    return sum5(
+        whole,
+        term_t'(whole >>> 2),
+        term_t'(whole >>> 3),
+        term_t'(whole >>> 5),
+        term_t'(whole >>> 7)
+    );
   endfunction
 
   term_t g1i_r;
@@ -384,12 +398,8 @@ module sdm_carrier_coarse_resolve
   always_comb begin
     first_k  = up_zero_r ? K_UP : K_ZERO;
     second_k = half_down_r ? K_HALF : K_DOWN;
-    case ({half_down_r, up_zero_r})
-      2'b00:   second_wins = down_zero_r;
-      2'b01:   second_wins = down_up_r;
-      2'b10:   second_wins = half_zero_r;
-      default: second_wins = half_up_r;
-    endcase
+    if (half_down_r) second_wins = up_zero_r ? half_up_r : half_zero_r;
+    else second_wins = up_zero_r ? down_up_r : down_zero_r;
     best_k = second_wins ? second_k : first_k;
     case (best_k)
       K_ZERO:  last_wins = last_zero_r;
