@@ -581,3 +581,9 @@ Known limits:
 * The integrator overshoots while the loop pulls in from a random phase,
   to about twice its final value with ``KI`` = ``KP`` + 10 and about 3.5
   times with ``KP`` + 9. ``RUNAWAY`` must leave room for it.
+* The pull-in from the starting phase moves the integrator even without
+  drift. At the ``TIMING_LOOP`` reset value and 7 Msym/s with no drift,
+  QPSK with and without an echo of 0.316 T/2 late and 64-QAM with that
+  echo took it to 68,448 at most over 40 seeds each (45% of the reset
+  limit of 153,600), and the 64 runs of ``eq_echo_start``
+  (``dv/eq/echo_start_study.py``) to 81,840 (53%).
