@@ -539,6 +539,18 @@ We did not shape the decimator as an approximate matched filter. The
 self-noise of the detector on the unmatched signal is high, and the loop
 needs a narrow bandwidth (``KP`` = 6 and ``KI`` = 16 in the pull-in test).
 
+An echo in quadrature with the main path does not move the detector's
+zero, because its cross terms with the main path are imaginary and the
+detector takes the real part. For an echo of 0.316 T/2 or 2T late at 90
+or -90 degrees the falling zero of the mean output stays within 0.001 T
+of the main path's centre, and the best on-time point for the ratio of
+the main symbol to the others lies within 0.040 T of it, 0.2 dB better
+at most. An echo in phase T/2 late moves the zero by +0.097 T at 0
+degrees and by -0.098 T at 180 degrees, and 2T late by no more than
+0.001 T. These figures
+are sums over the RRC pulse of roll-off 0.15 with independent symbols
+(``dv/eq/echo_start_study.py --gardner``).
+
 Verification
 ~~~~~~~~~~~~
 

@@ -167,6 +167,40 @@ def report(name, rs, offset, log, every):
                                            for t in taps))
 
 
+def pulse(t, echo):
+    """RRC pulse of roll-off 0.15 with the echo added, t in symbols."""
+    t = np.asarray(t, dtype=float)
+    value = gen_case.rrc(t, 0.15).astype(complex)
+    if echo is not None:
+        value += echo[0] * gen_case.rrc(t - echo[1], 0.15)
+    return value
+
+
+def gardner_point(echo):
+    """Falling zero of the mean Gardner output and the on-time point of best SIR, in symbols.
+
+    The mean of Re{M conj(P - y)} over independent symbols is summed over
+    the pulse, for on-time samples at tau + k. Both are searched within
+    half a symbol of the main path's centre.
+    """
+    symbols = np.arange(-40, 41)
+
+    def mean(tau):
+        return np.sum(np.real(pulse(tau - 0.5 - symbols, echo)
+                              * np.conj(pulse(tau - 1 - symbols, echo) - pulse(tau - symbols, echo))))
+
+    def sir(tau):
+        taps = np.abs(pulse(tau - symbols, echo)) ** 2
+        return 10 * np.log10(taps.max() / (taps.sum() - taps.max()))
+
+    grid = np.linspace(-0.5, 0.5, 1001)
+    values = [mean(1 + tau) for tau in grid]
+    zeros = [grid[n] for n in range(len(grid) - 1) if values[n] > 0 >= values[n + 1]]
+    zero = min(zeros, key=abs) if zeros else None
+    best = max(grid, key=sir)
+    return zero, best, sir(0.0 if zero is None else zero), sir(best)
+
+
 def parse_case(text):
     """name=modulation:offset kHz:echo gain:echo delay in symbols:echo degrees"""
     name, spec = text.split("=")
@@ -194,6 +228,8 @@ def main():
     parser.add_argument("--source", help="testbench source log (PREFIX_chNN_samples.txt) of the first case")
     parser.add_argument("--skip", type=int, default=0,
                         help="source samples sent before the channel was added")
+    parser.add_argument("--gardner", action="store_true",
+                        help="print the Gardner detector's zero against the best on-time point of each echo")
     parser.add_argument("--jobs", type=int, default=2)
     args = parser.parse_args()
 
@@ -203,6 +239,14 @@ def main():
         globals_[key] = int(value, 0)
     runaway_limit = (dict(GLOBAL_RESET, **globals_)["timing_loop"] >> 16 & 0xFFFF) << 8
     texts = args.cases or PHASES
+    if args.gardner:
+        for text in texts:
+            name, _, _, echo = parse_case(text)
+            zero, best, at_zero, at_best = gardner_point(echo)
+            zero_text = "none" if zero is None else f"{zero:+.3f} T"
+            print(f"{name}: Gardner zero {zero_text}, SIR there {at_zero:.1f} dB, "
+                  f"best on-time point {best:+.3f} T at {at_best:.1f} dB")
+        return
     if args.source:
         name, mod, offset, _ = parse_case(texts[0])
         result = run_source((name, args.source, args.skip, mod, args.rs * 1e6, offset, globals_))
