@@ -269,6 +269,8 @@ def main():
             judged += counted
             faults += found
     print(f"{judged} of {len(cases)} cases had a first coarse estimate within Rs/64 of the offset")
+    if not judged:
+        faults.append("no case reached ACQ with an estimate within Rs/64, so none was judged")
     if faults:
         print("FAIL: " + ", ".join(faults))
         sys.exit(1)
