@@ -539,6 +539,18 @@ We did not shape the decimator as an approximate matched filter. The
 self-noise of the detector on the unmatched signal is high, and the loop
 needs a narrow bandwidth (``KP`` = 6 and ``KI`` = 16 in the pull-in test).
 
+An echo in quadrature with the main path does not move the detector's
+zero, because its cross terms with the main path are imaginary and the
+detector takes the real part. For an echo of 0.316 T/2 or 2T late at 90
+or -90 degrees the falling zero of the mean output stays within 0.001 T
+of the main path's centre, and the best on-time point for the ratio of
+the main symbol to the others lies within 0.040 T of it, 0.2 dB better
+at most. An echo in phase T/2 late moves the zero by +0.097 T at 0
+degrees and by -0.098 T at 180 degrees, and 2T late by no more than
+0.001 T. These figures
+are sums over the RRC pulse of roll-off 0.15 with independent symbols
+(``dv/eq/echo_start_study.py --gardner``).
+
 Verification
 ~~~~~~~~~~~~
 
@@ -581,3 +593,9 @@ Known limits:
 * The integrator overshoots while the loop pulls in from a random phase,
   to about twice its final value with ``KI`` = ``KP`` + 10 and about 3.5
   times with ``KP`` + 9. ``RUNAWAY`` must leave room for it.
+* The pull-in from the starting phase moves the integrator even without
+  drift. At the ``TIMING_LOOP`` reset value and 7 Msym/s with no drift,
+  QPSK with and without an echo of 0.316 T/2 late and 64-QAM with that
+  echo took it to 68,448 at most over 40 seeds each (45% of the reset
+  limit of 153,600), and the 64 runs of ``eq_echo_start``
+  (``dv/eq/echo_start_study.py``) to 81,840 (53%).
