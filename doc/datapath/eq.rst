@@ -903,77 +903,24 @@ Acquisition with an echo
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 An echo that is present from the first sample must be handled by CMA
-alone until TRACK, because the DFE is off in CMA. We ran the model
-channel (``dv/model/channel.py``) from reset with every register at its
-reset value on the 16 channels of ``toprec_echo_start_phases_long``
-(QPSK and 64-QAM at 7 Msym/s and 40 dB, an echo of 0.316 T/2 or 2T late
-in four phases, offsets of 0, +30 and -30 kHz), four seeds each, for 16,000
-symbols (``dv/eq/echo_start_study.py``, test ``eq_echo_start``). The
-script fits the FFE output to the sent symbols with the true offset
-removed, which gives the MER that an ideal carrier loop would see. Over
-the first 256 jobs of ACQ it read as follows.
+alone until TRACK, because the DFE is off in CMA. We ran the model channel
+from reset, every register at its reset value, on the 16 channels of
+``toprec_echo_start_phases_long`` (QPSK and 64-QAM at 7 Msym/s and 40 dB,
+an echo of 0.316 T/2 or 2T late in four phases, offsets of 0 and +-30 kHz),
+four seeds each, for 16,000 symbols (``dv/eq/echo_start_study.py``, test
+``eq_echo_start``). The script fits the FFE output to the sent symbols
+with the true offset removed, which gives the MER that an ideal carrier
+loop would see. Over the first 256 jobs of ACQ it read 23.9 to 35.0 dB on
+QPSK and 18.9 to 22.8 dB on 64-QAM with the echo T/2 late, and 11.5 to
+23.2 dB and 17.9 to 20.1 dB with the echo 2T late.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 40 30 30
-
-   * - Echo
-     - QPSK
-     - 64-QAM
-   * - T/2 late
-     - 23.9 to 35.0 dB
-     - 18.9 to 22.8 dB
-   * - 2T late
-     - 11.5 to 23.2 dB
-     - 17.9 to 20.1 dB
-
-This was enough for the ACQ loop. Every one of the 54 runs whose coarse
-estimate at ACQ entry lay within Rs/64 of the offset reached NARROW
-1,024 to 2,379 jobs into ACQ and tracked within the 16,000 symbols. No
-run raised ``DIVERGENCE`` or ``RUNAWAY``. Of the other ten, with
-estimates 128 to 353 kHz (0.018 to 0.050 Rs) off, four still reached
-NARROW in the first attempt and three tracked after the first attempt
-ended with ``ALIAS``. The three runs of 64-QAM with the echo 2T late at
-90 degrees that did not track all started ACQ with the estimate 293 to
-353 kHz off, so the offset lay outside the Rs/32 window.
-
-The 64-QAM channel of ``toprec_echo_start_phases_40db`` that does not
-track (the echo T/2 late at -90 degrees, -30 kHz) behaves the same way.
-Run through the model from the testbench's source log
-(``+source_log``) with the 19 samples sent before its add left out, it
-ends with the simulation's ``LOOP_FREQ`` and ``COARSE_FREQ``. Its
-estimate at ACQ entry was -387.4 kHz, and the loop was still at
--262 kHz 12,000 jobs later. Through that time the FFE output read 24 to
-29 dB with an ideal carrier, and timing lock was set on every job.
-
-The CMA step, the leakage and the timing loop gains do not change this
-picture. On the 64-QAM channels with the echo T/2 late at -90 degrees
-and 2T late at 90 degrees (-30 kHz), seeds 1 to 4, the MER with an
-ideal carrier moved as follows against the reset values, over the last
-256 jobs of SETTLE and over 256 jobs about 1,900 jobs into ACQ.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 30 30
-
-   * - Setting
-     - End of SETTLE
-     - In ACQ
-   * - ``EQ_STEP`` bits 3:0 at 7 (CMA step doubled)
-     - +1.0 to +3.8 dB
-     - -1.0 to +1.5 dB
-   * - ``EQ_STEP`` bits 3:0 at 9 (CMA step halved)
-     - -4.3 to -2.6 dB
-     - -4.8 to -2.2 dB
-   * - ``EQ_STEP`` L at 0 (no leakage)
-     - 0 to +0.1 dB
-     - 0 to +0.1 dB
-   * - ``TIMING_LOOP`` 0x02581006 (no lock gear)
-     - -0.2 to +2.2 dB
-     - -0.7 to +1.9 dB
-   * - ``TIMING_LOOP`` 0x02584F25 (wider loop)
-     - -0.1 to +2.6 dB
-     - -0.2 to +1.6 dB
+That is enough for the ACQ loop. Every run whose coarse estimate at ACQ
+entry lay within Rs/64 of the offset reached NARROW 1,024 to 2,379 jobs
+into ACQ and tracked, and no run raised ``DIVERGENCE`` or ``RUNAWAY``. A
+channel with such an echo therefore acquires when the coarse estimate
+places the first window on the carrier. Doubling or halving the CMA step,
+removing the leakage or changing ``TIMING_LOOP`` moved the MER with an
+ideal carrier by less than 5 dB and did not change which runs tracked.
 
 Divergence
 ~~~~~~~~~~
