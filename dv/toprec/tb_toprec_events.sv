@@ -18,7 +18,8 @@ module tb_toprec_events;
   localparam int LANDING_JOBS = 8;  // from the job that sends a command to its landing
   localparam int HIT_AHEAD = 64;  // symbols from the decision to the hit, so none is sent yet
   localparam int PAUSE_CYCLES = 3000;  // input stopped before a paused restart
-  localparam int PENDING_READS = 26;  // reads of APPLY_PENDING that cover the 100-cycle copy bound
+  localparam int PENDING_READS = 26;  // reads of APPLY_PENDING that cover the copy bound
+  localparam int COPY_BOUND = 100;  // cycles from an APPLY request to its copy at the nominal rate
   localparam int FIT_RECORDS = 64;  // valid records that fix the alignment of a new lock
   localparam logic [NUM_EVT-1:0] INVALIDATING = ~(NUM_EVT'(1) << EVT_LOCK);
 
@@ -53,6 +54,7 @@ module tb_toprec_events;
   real echo_degrees_set;  // negative alternates 90 and 0 degrees
   int echo_ramp;  // symbols over which an echo_hit echo grows from 0, 0 for an echo from the start
   int poll_cycles;
+  real control_degrees;  // phase step beside 80 degrees that no rotation explains
   longint unsigned base_seed;
 
   // The harness prints its first 20 failures only
@@ -80,8 +82,34 @@ module tb_toprec_events;
   bit [NUM_CH-1:0] drop_mask = '0;
   bit [NUM_CH-1:0] drop_release = '0;
 
+  // APPLY WRITES WITH RESTART
+  // A job leaves the recovery controller at offset 47 and writes its record
+  // into the hold-back at 49, pushing out the record 64 before it. So the
+  // jobs seen up to two cycles before the write's access cycle push out
+  // the last records that may leave valid, and the record pushed out by the
+  // next job is the first that must be invalid.
+  longint jobs_earlier[NUM_CH];  // jobs seen up to two cycles before this one
+  longint apply_cycle[NUM_CH];  // access cycle of the APPLY write with RESTART
+  longint apply_first_invalid[NUM_CH];  // first record that leaves the hold-back after the write
+  longint apply_bound_records[NUM_CH];  // records out COPY_BOUND cycles after the write
+
   always @(negedge harness.clk) begin
     if (harness.rst_n) begin
+      if (harness.apb.psel && harness.apb.penable && harness.apb.pready && harness.apb.pwrite &&
+          harness.apb.paddr == REG_APPLY && harness.apb.pwdata[APPLY_RESTART_BIT]) begin
+        int ch;
+        ch = int'(harness.apb.pwdata[APPLY_RESTART_BIT-1:APPLY_CH_LSB]);
+        if (ch < NUM_CH) begin
+          apply_cycle[ch] = harness.cycle;
+          apply_first_invalid[ch] = jobs_earlier[ch] - HOLD_BACK;
+          apply_bound_records[ch] = -1;
+        end
+      end
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        if (apply_cycle[ch] >= 0 && harness.cycle == apply_cycle[ch] + COPY_BOUND)
+          apply_bound_records[ch] = harness.record_valid[ch].size();
+        jobs_earlier[ch] = jobs[ch];
+      end
       for (int ch = 0; ch < NUM_CH; ch++)
         if (drop_release[ch]) begin
           drop_mask[ch] = 1'b0;
@@ -177,6 +205,7 @@ module tb_toprec_events;
   longint restart_before[NUM_CH];  // records out before the copy for certain
   longint restart_after[NUM_CH];  // records out once the copy had been made
   longint pause_records[NUM_CH];  // records out when the input stopped
+  longint track_symbol[NUM_CH];  // symbols from the add when the valid run reached +track
 
   // A step that turns the decisions of a tracking channel leaves every later
   // valid record wrong, so its decision check is set aside once the window
@@ -578,14 +607,34 @@ module tb_toprec_events;
     judge_recovery(ch, onset_record[ch]);
   endtask
 
-  // Every record that leaves after the copy, whether held, in flight or of
-  // the new life, must be invalid up to the record of the new life's LOCK.
-  // That record is the first that may be valid: the recovery controller's
-  // outputs give the job that raises LOCK, and job n decides record n.
+  // Every record that leaves the hold-back from the cycle after the APPLY
+  // write on, whether pushed out by a job in flight at the write, held at
+  // the copy or of the new life, must be invalid up to the record of the new
+  // life's LOCK. That record is the first that may be valid: the recovery
+  // controller's outputs give the job that raises LOCK, and job n decides
+  // record n. With +judge_from=copy the judgement starts at the first read
+  // that shows APPLY_PENDING clear instead, and the records out between the
+  // write and that read are counted but not judged.
   task automatic judge_restart(int ch);
     int lock;
-    longint size, landing, lock_record, valid_after, first_valid_after, valid_unjudged, again;
+    longint size, landing, lock_record, first, valid_after, first_valid_after, valid_early, again;
+    string judge_from;
+    if (!$value$plusargs("judge_from=%s", judge_from)) judge_from = "write";
     size = harness.record_valid[ch].size();
+    if (apply_cycle[ch] < 0) begin
+      fail($sformatf("channel %0d: no APPLY write with RESTART seen on the bus", ch));
+      return;
+    end
+    $display("channel %0d: APPLY write in cycle %0d, first record to leave the hold-back after it %0d, %0d records out %0d cycles after the write, %0d by the first read with APPLY_PENDING clear",
+             ch, apply_cycle[ch], apply_first_invalid[ch], apply_bound_records[ch], COPY_BOUND,
+             restart_after[ch]);
+
+    // With TREADY high the first record pushed out after the write is out
+    // by the copy bound, so a later one means the job count is off
+    if (apply_first_invalid[ch] < 0 || apply_bound_records[ch] < 0 ||
+        apply_first_invalid[ch] > apply_bound_records[ch])
+      fail($sformatf("channel %0d: record %0d as the first after the write does not fit the records out around it",
+                     ch, apply_first_invalid[ch]));
     landing = -1;
     for (longint job = restart_job[ch]; job < job_state[ch].size(); job++)
       if (job_state[ch][job] == 3'(ST_INIT) || job_state[ch][job] == 3'(ST_SETTLE)) begin
@@ -601,31 +650,36 @@ module tb_toprec_events;
     if (lock < 0) fail($sformatf("channel %0d: no LOCK after the restart", ch));
     $display("channel %0d: states after the restart:%s", ch, state_path(ch, restart_job[ch]));
     $display("channel %0d: events after the restart:%s", ch, event_path(ch, restart_job[ch]));
-    valid_unjudged = 0;
-    for (longint index = restart_before[ch]; index < restart_after[ch]; index++)
-      if (harness.record_valid[ch][index]) valid_unjudged++;
+
+    first = judge_from == "copy" ? restart_after[ch] : apply_first_invalid[ch];
+    if (judge_from != "copy" && judge_from != "write")
+      fail($sformatf("+judge_from=%s is not write or copy", judge_from));
+    valid_early = 0;
+    for (longint index = apply_first_invalid[ch]; index < restart_after[ch] && index < size;
+         index++)
+      if (index >= 0 && harness.record_valid[ch][index]) valid_early++;
     valid_after = 0;
     first_valid_after = -1;
-    for (longint index = restart_after[ch]; index < lock_record && index < size; index++)
-      if (harness.record_valid[ch][index]) begin
+    for (longint index = first; index < lock_record && index < size; index++)
+      if (index >= 0 && harness.record_valid[ch][index]) begin
         valid_after++;
         if (first_valid_after < 0) first_valid_after = index;
       end
-    $display("channel %0d: restart landed on job %0d (%s), LOCK of the new life on record %0d, %0d valid of the %0d records from record %0d up to it, %0d valid of %0d around the copy",
+    $display("channel %0d: restart landed on job %0d (%s), LOCK of the new life on record %0d, %0d valid of the %0d records from record %0d up to it, %0d valid of the %0d from the write to the first clear read",
              ch, landing, state_name(job_state[ch][landing]), lock_record, valid_after,
-             lock_record - restart_after[ch], restart_after[ch], valid_unjudged,
-             restart_after[ch] - restart_before[ch]);
+             lock_record - first, first, valid_early,
+             restart_after[ch] - apply_first_invalid[ch]);
     if (valid_after != 0)
-      fail($sformatf("channel %0d: %0d records left valid after the restart landed, the first on record %0d, before LOCK on record %0d",
+      fail($sformatf("channel %0d: %0d records left valid after the APPLY with RESTART, the first on record %0d, before LOCK on record %0d",
                      ch, valid_after, first_valid_after, lock_record));
-    again = tracking_again(ch, restart_after[ch]);
-    if (again < 0 || again - restart_after[ch] > RECOVERY_LIMIT) begin
+    again = tracking_again(ch, first);
+    if (again < 0 || again - first > RECOVERY_LIMIT) begin
       fail($sformatf("channel %0d: no %0d valid records in a row within %0d records of the restart",
                      ch, RUN_AGAIN, RECOVERY_LIMIT));
     end else begin
-      recoveries.push_back(again - restart_after[ch]);
+      recoveries.push_back(again - first);
       $display("channel %0d: tracking again from record %0d, %0d records after the restart", ch,
-               again, again - restart_after[ch]);
+               again, again - first);
     end
   endtask
 
@@ -692,7 +746,8 @@ module tb_toprec_events;
       end
     end
     if (2 * best_hits < indices.size()) begin
-      $display("channel %0d: no alignment fits the new lock from record %0d", ch, from);
+      fail($sformatf("channel %0d: no delay and rotation fit the valid records of the new lock from record %0d (best %0d of %0d)",
+                     ch, from, best_hits, indices.size()));
       return;
     end
     $display("channel %0d: new lock from record %0d at delay %0d, rotation %0d degrees", ch, from,
@@ -714,7 +769,7 @@ module tb_toprec_events;
   // A new rotation counts once the next valid record shows it too, because
   // a wrong decision near the centre can look like a turned symbol.
   task automatic judge_rotation(int ch);
-    longint delay, size, last_valid;
+    longint delay, size, last_valid, checked, wrong, allowed;
     int quarters, rotation, next_lock, silent, flagged_changes, relocks;
     bit marked, new_lock;
     delay = fault_delay[ch];
@@ -728,6 +783,8 @@ module tb_toprec_events;
     silent = 0;
     flagged_changes = 0;
     relocks = 0;
+    checked = 0;
+    wrong = 0;
     for (longint index = start_job[ch]; index < size; index++) begin
       if (record_flagged[ch][index]) marked = 1'b1;
       while (next_lock >= 0 && event_job[ch][next_lock] <= index) begin
@@ -755,30 +812,52 @@ module tb_toprec_events;
         end
         quarters = rotation;
       end
+      checked++;
+      if (rotation != quarters) wrong++;
       marked = 1'b0;
       last_valid = index;
     end
-    $display("channel %0d: records %0d to %0d, %0d new locks, %0d flagged and %0d silent changes of rotation",
-             ch, start_job[ch], size - 1, relocks, flagged_changes, silent);
+
+    // Every valid record after the step against the sent symbol
+    allowed = wrong_allowance(channel_mod[ch], esn0_db, checked);
+    $display("channel %0d: records %0d to %0d, %0d new locks, %0d flagged and %0d silent changes of rotation, %0d valid decisions checked, %0d wrong, %0d allowed",
+             ch, start_job[ch], size - 1, relocks, flagged_changes, silent, checked, wrong, allowed);
+    if (wrong > allowed)
+      fail($sformatf("channel %0d: %0d wrong valid decisions from record %0d on, at most %0d allowed by the noise",
+                     ch, wrong, start_job[ch], allowed));
   endtask
 
   // A step that is not a multiple of 90 degrees must be detected within the
   // hold-back, with no valid record from it to the next LOCK. A 90 degree
-  // step may be detected in the same way or flagged as a slip.
+  // step may be detected in the same way or flagged as a slip. Either way
+  // the channel must track again within the recovery limit of the step.
   task automatic judge_hit(int ch);
     int found;
     bit control;
+    longint again;
     control = hit_degrees[ch] != 90.0 && hit_degrees[ch] != -90.0;
     found = find_event(ch, onset_record[ch] - EARLY, INVALIDATING);
     if (found >= 0 && (control || event_job[ch][found] < onset_record[ch] + HOLD_BACK)) begin
       note_latency(ch, onset_record[ch], event_job[ch][found], event_names(event_bits[ch][found]));
       judge_recovery(ch, onset_record[ch]);
-    end else if (control) begin
-      fail($sformatf("channel %0d: the %0.0f degree step at record %0d raised no event", ch,
-                     hit_degrees[ch], onset_record[ch]));
     end else begin
-      $display("channel %0d: no event within the hold-back of the step at record %0d", ch,
-               onset_record[ch]);
+      if (control)
+        fail($sformatf("channel %0d: the %0.0f degree step at record %0d raised no event", ch,
+                       hit_degrees[ch], onset_record[ch]));
+      else if (found >= 0)
+        $display("channel %0d: first event %s on record %0d, beyond the hold-back of the step at record %0d",
+                 ch, event_names(event_bits[ch][found]), event_job[ch][found], onset_record[ch]);
+      else
+        $display("channel %0d: no event after the step at record %0d", ch, onset_record[ch]);
+      again = tracking_again(ch, onset_record[ch]);
+      if (again < 0 || again - onset_record[ch] > RECOVERY_LIMIT) begin
+        fail($sformatf("channel %0d: no %0d valid records in a row within %0d records of the step",
+                       ch, RUN_AGAIN, RECOVERY_LIMIT));
+      end else begin
+        recoveries.push_back(again - onset_record[ch]);
+        $display("channel %0d: tracking from record %0d, %0d records after the step", ch, again,
+                 again - onset_record[ch]);
+      end
     end
     judge_rotation(ch);
   endtask
@@ -843,6 +922,23 @@ module tb_toprec_events;
     end
   endtask
 
+  // ACQUISITION REPORT
+  // The coarse estimate against the sent offset, the state and the first
+  // valid record of a channel that had its echo from the first sample
+  task automatic report_acquisition(int ch, stream_cfg_t stream);
+    channel_status_t status;
+    real coarse_hz, rate;
+    harness.read_status(ch, status);
+    rate = harness.active_cfg[ch].symbol_rate;
+    coarse_hz = carrier_hz(status.word[STAT_COARSE_FREQ/4], rate);
+    $display("channel %0d: %0d-QAM, echo %0.1f symbols at %0.0f degrees, offset %0.1f kHz, COARSE_FREQ %0.1f kHz (error %0.1f kHz, %0.4f Rs), %s, first valid record %0d, %0d valid in a row by symbol %0d of the add",
+             ch, 1 << bits_per_symbol(channel_mod[ch]), echo_delay[ch], echo_degrees[ch],
+             stream.offset_hz / 1.0e3, coarse_hz / 1.0e3, (coarse_hz - stream.offset_hz) / 1.0e3,
+             (coarse_hz - stream.offset_hz) / rate,
+             state_name(status.word[STAT_STATE/4][2:0]), harness.first_valid[ch], track_records,
+             track_symbol[ch]);
+  endtask
+
   // MAIN
   initial begin
     channel_cfg_t cfg[NUM_CH];
@@ -870,6 +966,7 @@ module tb_toprec_events;
     if (!$value$plusargs("settle=%d", settle_symbols)) settle_symbols = 0;
     if (!$value$plusargs("echo_ramp=%d", echo_ramp)) echo_ramp = 0;
     if (!$value$plusargs("poll=%d", poll_cycles)) poll_cycles = 2000;
+    if (!$value$plusargs("control=%f", control_degrees)) control_degrees = 60.0;
     if (!$value$plusargs("seed=%d", base_seed)) base_seed = 1;
     los_timeout_off = scenario == "apply_restart_paused";
     watchdog = longint'(real'(lock_limit + track_records + window_records + RECOVERY_LIMIT +
@@ -907,6 +1004,10 @@ module tb_toprec_events;
 
     for (int ch = 0; ch < NUM_CH; ch++) begin
       jobs[ch] = 0;
+      jobs_earlier[ch] = 0;
+      apply_cycle[ch] = -1;
+      apply_first_invalid[ch] = -1;
+      apply_bound_records[ch] = -1;
       inject_job[ch] = -1;
       start_job[ch] = -1;
       onset_record[ch] = -1;
@@ -924,14 +1025,15 @@ module tb_toprec_events;
       restart_before[ch] = -1;
       restart_after[ch] = -1;
       pause_records[ch] = -1;
+      track_symbol[ch] = -1;
 
       // Steps of +-90 degrees and the controls, each on both constellations
       case ((ch / 2) % 6)
         0: hit_degrees[ch] = 90.0;
         1: hit_degrees[ch] = -90.0;
-        2: hit_degrees[ch] = 60.0;
+        2: hit_degrees[ch] = control_degrees;
         3: hit_degrees[ch] = 80.0;
-        4: hit_degrees[ch] = -60.0;
+        4: hit_degrees[ch] = -control_degrees;
         default: hit_degrees[ch] = -80.0;
       endcase
 
@@ -981,6 +1083,7 @@ module tb_toprec_events;
         case (phase[ch])
           WAIT_TRACK: begin
             if (harness.streak[ch] >= track_records && harness.check[ch].aligned) begin
+              track_symbol[ch] = harness.symbols_since_add(ch);
               if (scenario == "echo_hit" && !echo_at_start[ch]) start_ramp(ch);
               else start_fault(ch);
             end else if (harness.symbols_since_add(ch) > lock_limit) begin
@@ -1025,6 +1128,7 @@ module tb_toprec_events;
       if (jobs[ch] - harness.record_valid[ch].size() < HOLD_BACK ||
           jobs[ch] - harness.record_valid[ch].size() > 2 * HOLD_BACK)
         fail($sformatf("channel %0d: jobs and records do not line up", ch));
+      if (scenario == "echo_start_phases") report_acquisition(ch, stream[ch]);
       if (start_job[ch] < 0) begin
         channel_status_t status;
         harness.read_status(ch, status);
