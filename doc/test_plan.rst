@@ -614,31 +614,43 @@ model comparison (``dv/topmodel``) is described in its own README.
        job that follows a TRACK job fails the run. The drift detector
        raises its events as phase hits, so the two are counted together.
    * - ``toprec_apply_restart_40db``, ``toprec_apply_restart_paused_40db``
-     - xfail
+     - ci
      - A QPSK and a 64-QAM channel at 7 Msym/s and 40 dB, with ``DWELL``
        0x01000100, are restarted by ``APPLY`` with ``RESTART`` once each
        has 150 valid records in a row. In the second run the input stops
        3,000 cycles before the write and resumes once ``APPLY_PENDING`` has
-       cleared, with ``LOS.TIMEOUT`` 0. The copy lands between the last
-       read that shows ``APPLY_PENDING`` set and the first that shows it
-       clear. Every record that leaves after that, held, in flight or of
-       the new life, must be invalid up to the record decided by the job
-       that raises the new life's ``LOCK``, which is the first that may be
-       valid. Records that leave between the two reads are counted but not
-       judged. The channel must track again within 20,000 records.
-   * - ``toprec_hit90_40db``
-     - xfail
-     - Eight channels at 7 Msym/s and 40 dB, QPSK and 64-QAM in turn, with
-       ``DWELL`` 0x01000100, take a carrier phase step between two samples
-       once each has 150 valid records in a row: +90 and -90 degrees, and
-       60 and 80 degrees as controls. From the lock before the step on, the
-       rotation between each valid record's decision and its sent symbol
-       must stay that of the lock. It may change only across the ``LOCK``
-       of a new lock or a record flagged with ``CYCLE_SLIP`` or
-       ``QUAD_JUMP`` between two valid records. A step that is not a
-       multiple of 90 degrees must raise an event within the hold-back,
-       with no valid record from the step to the next ``LOCK``. Every valid
-       decision of the 3,000 records from the step on is checked as above.
+       cleared, with ``LOS.TIMEOUT`` 0. The bench takes the access cycle of
+       the write from the bus. A job leaves the recovery controller at
+       offset 47 and writes the hold-back at 49, pushing out the record 64
+       before its own, so the first record that leaves after the write is
+       the one pushed out by the first job seen from the cycle before the
+       access cycle on. From that record on, every record that leaves,
+       whether pushed out by a job in flight, held at the copy or of the
+       new life, must be invalid up to the record decided by the job that
+       raises the new life's ``LOCK``, which is the first that may be
+       valid. Because ``TREADY`` stays high, the first record judged must
+       also be out within 100 cycles of the write. The channel must track
+       again within 20,000 records.
+   * - ``toprec_hit90_40db``, ``toprec_hit90_16_40db``,
+       ``toprec_hit90_256_40db``, ``toprec_hit90_1024_40db``
+     - xfail, ci, ci, xfail
+     - Eight channels at 7 Msym/s and 40 dB take a carrier phase step
+       between two samples once each has 150 valid records in a row: +90
+       and -90 degrees and two controls. ``toprec_hit90_40db`` runs QPSK
+       and 64-QAM in turn with ``DWELL`` 0x01000100 and controls of 60 and
+       80 degrees. The others run 16-, 256- and 1024-QAM at the recommended
+       settings with controls of 45 and 80 degrees. From the lock before
+       the step on, the rotation between each valid record's decision and
+       its sent symbol must stay that of the lock. It may change only
+       across the ``LOCK`` of a new lock, whose first valid records must
+       fit one delay and rotation, or a record flagged with ``CYCLE_SLIP``
+       or ``QUAD_JUMP`` between two valid records. Every valid record from
+       the step to the end of the run is compared with its sent symbol,
+       and the wrong ones must stay within the allowance of the programmed
+       Es/N0. A step that is not a multiple of 90 degrees must raise an
+       event within the hold-back, with no valid record from the step to
+       the next ``LOCK``. Every channel must have 1,000 valid records in a
+       row within 20,000 records of the step.
    * - ``toprec_echo_start_phases_40db``, ``toprec_echo_start_phases_long``
      - xfail, long
      - Channels of QPSK and 64-QAM in turn at 7 Msym/s and 40 dB, at the
