@@ -613,7 +613,8 @@ model comparison (``dv/topmodel``) is described in its own README.
        records. Every event is counted by kind, and an event raised on a
        job that follows a TRACK job fails the run. The drift detector
        raises its events as phase hits, so the two are counted together.
-   * - ``toprec_apply_restart_40db``, ``toprec_apply_restart_paused_40db``
+   * - ``toprec_apply_restart_40db``, ``toprec_apply_restart_paused_40db``,
+       ``toprec_apply_restart_inflight_40db``
      - ci
      - A QPSK and a 64-QAM channel at 7 Msym/s and 40 dB, with ``DWELL``
        0x01000100, are restarted by ``APPLY`` with ``RESTART`` once each
@@ -630,7 +631,9 @@ model comparison (``dv/topmodel``) is described in its own README.
        raises the new life's ``LOCK``, which is the first that may be
        valid. Because ``TREADY`` stays high, the first record judged must
        also be out within 100 cycles of the write. The channel must track
-       again within 20,000 records.
+       again within 20,000 records. ``toprec_apply_restart_inflight_40db``
+       repeats the first run with the write placed 45 cycles after a job
+       of the channel, so that the next job is in flight at the write.
    * - ``toprec_hit90_40db``, ``toprec_hit90_16_40db``,
        ``toprec_hit90_256_40db``, ``toprec_hit90_1024_40db``
      - xfail, ci, ci, xfail
@@ -651,18 +654,24 @@ model comparison (``dv/topmodel``) is described in its own README.
        event within the hold-back, with no valid record from the step to
        the next ``LOCK``. Every channel must have 1,000 valid records in a
        row within 20,000 records of the step.
-   * - ``toprec_echo_start_phases_40db``, ``toprec_echo_start_phases_long``
-     - xfail, long
-     - Channels of QPSK and 64-QAM in turn at 7 Msym/s and 40 dB, at the
-       reset values, each with one echo of 0.316 from the first sample. On
-       the first eight the echo is T/2 late at +90 or -90 degrees, with
-       carrier offsets of 0, 0, +30 and -30 kHz. On eight more it is T/2
-       or 2T late at 0, 90, 180 and 270 degrees, with offsets of +30 and
-       -30 kHz. Each channel must have 1,000 valid records in a row within
-       50,000 symbols of its add, and its records are then watched for
-       2,000 more. Every valid decision is checked, and events and the
-       valid share are printed. The long run takes all sixteen channels,
-       and the xfail run the first eight up to 16,000 symbols.
+   * - ``toprec_echo_start_phases_40db``, ``toprec_echo_start_phases_long``,
+       ``toprec_echo_start_phases_32_128_40db``,
+       ``toprec_echo_start_phases_256_40db``
+     - xfail, long, xfail, ci
+     - Channels at 7 Msym/s and 40 dB, at the reset values, each with one
+       echo of 0.316 from the first sample. On the first eight the echo is
+       T/2 late at +90 or -90 degrees, with carrier offsets of 0, 0, +30
+       and -30 kHz. On eight more it is T/2 or 2T late at 0, 90, 180 and
+       270 degrees, with offsets of +30 and -30 kHz. Each channel must have
+       1,000 valid records in a row within 50,000 symbols of its add, and
+       its records are then watched for 2,000 more. Every valid decision is
+       checked against the allowance of the programmed Es/N0, and events
+       and the valid share are printed, as are the error of
+       ``COARSE_FREQ`` against the offset, the state and the first valid
+       record of every channel. The first two runs take QPSK and 64-QAM in
+       turn, the long run on all sixteen channels and the xfail run on the
+       first eight up to 16,000 symbols. The other two take all sixteen
+       channels, of 32- and 128-QAM in turn and of 256-QAM.
    * - ``topmodel_acq_long``
      - long
      - 32 channels of 150,000 samples with one channel compared at full

@@ -55,6 +55,7 @@ module tb_toprec_events;
   int echo_ramp;  // symbols over which an echo_hit echo grows from 0, 0 for an echo from the start
   int poll_cycles;
   real control_degrees;  // phase step beside 80 degrees that no rotation explains
+  int apply_delay;  // cycles from a job to the APPLY write, negative for none
   longint unsigned base_seed;
 
   // The harness prints its first 20 failures only
@@ -262,6 +263,15 @@ module tb_toprec_events;
       harness.stop_stream(ch);
       pause_records[ch] = harness.record_valid[ch].size();
       repeat (PAUSE_CYCLES) @(posedge harness.clk);
+    end
+
+    // With +apply_delay the write follows the channel's next job by that
+    // many cycles, which can place it while a later job is in flight
+    if (apply_delay >= 0) begin
+      longint seen;
+      seen = jobs[ch];
+      while (jobs[ch] == seen) @(posedge harness.clk);
+      repeat (apply_delay) @(posedge harness.clk);
     end
     restart_job[ch] = jobs[ch];
     ahead = harness.record_valid[ch].size();
@@ -967,6 +977,7 @@ module tb_toprec_events;
     if (!$value$plusargs("echo_ramp=%d", echo_ramp)) echo_ramp = 0;
     if (!$value$plusargs("poll=%d", poll_cycles)) poll_cycles = 2000;
     if (!$value$plusargs("control=%f", control_degrees)) control_degrees = 60.0;
+    if (!$value$plusargs("apply_delay=%d", apply_delay)) apply_delay = -1;
     if (!$value$plusargs("seed=%d", base_seed)) base_seed = 1;
     los_timeout_off = scenario == "apply_restart_paused";
     watchdog = longint'(real'(lock_limit + track_records + window_records + RECOVERY_LIMIT +
