@@ -622,14 +622,10 @@ module tb_toprec_events;
   // the copy or of the new life, must be invalid up to the record of the new
   // life's LOCK. That record is the first that may be valid: the recovery
   // controller's outputs give the job that raises LOCK, and job n decides
-  // record n. With +judge_from=copy the judgement starts at the first read
-  // that shows APPLY_PENDING clear instead, and the records out between the
-  // write and that read are counted but not judged.
+  // record n.
   task automatic judge_restart(int ch);
     int lock;
     longint size, landing, lock_record, first, valid_after, first_valid_after, valid_early, again;
-    string judge_from;
-    if (!$value$plusargs("judge_from=%s", judge_from)) judge_from = "write";
     size = harness.record_valid[ch].size();
     if (apply_cycle[ch] < 0) begin
       fail($sformatf("channel %0d: no APPLY write with RESTART seen on the bus", ch));
@@ -661,9 +657,7 @@ module tb_toprec_events;
     $display("channel %0d: states after the restart:%s", ch, state_path(ch, restart_job[ch]));
     $display("channel %0d: events after the restart:%s", ch, event_path(ch, restart_job[ch]));
 
-    first = judge_from == "copy" ? restart_after[ch] : apply_first_invalid[ch];
-    if (judge_from != "copy" && judge_from != "write")
-      fail($sformatf("+judge_from=%s is not write or copy", judge_from));
+    first = apply_first_invalid[ch];
     valid_early = 0;
     for (longint index = apply_first_invalid[ch]; index < restart_after[ch] && index < size;
          index++)
