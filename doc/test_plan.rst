@@ -617,44 +617,65 @@ model comparison (``dv/topmodel``) is described in its own README.
        records. Every event is counted by kind, and an event raised on a
        job that follows a TRACK job fails the run. The drift detector
        raises its events as phase hits, so the two are counted together.
-   * - ``toprec_apply_restart_40db``, ``toprec_apply_restart_paused_40db``
-     - xfail
+   * - ``toprec_apply_restart_40db``, ``toprec_apply_restart_paused_40db``,
+       ``toprec_apply_restart_inflight_40db``
+     - ci
      - A QPSK and a 64-QAM channel at 7 Msym/s and 40 dB, with ``DWELL``
        0x01000100, are restarted by ``APPLY`` with ``RESTART`` once each
        has 150 valid records in a row. In the second run the input stops
        3,000 cycles before the write and resumes once ``APPLY_PENDING`` has
-       cleared, with ``LOS.TIMEOUT`` 0. The copy lands between the last
-       read that shows ``APPLY_PENDING`` set and the first that shows it
-       clear. Every record that leaves after that, held, in flight or of
-       the new life, must be invalid up to the record decided by the job
-       that raises the new life's ``LOCK``, which is the first that may be
-       valid. Records that leave between the two reads are counted but not
-       judged. The channel must track again within 20,000 records.
-   * - ``toprec_hit90_40db``
-     - xfail
-     - Eight channels at 7 Msym/s and 40 dB, QPSK and 64-QAM in turn, with
-       ``DWELL`` 0x01000100, take a carrier phase step between two samples
-       once each has 150 valid records in a row: +90 and -90 degrees, and
-       60 and 80 degrees as controls. From the lock before the step on, the
-       rotation between each valid record's decision and its sent symbol
-       must stay that of the lock. It may change only across the ``LOCK``
-       of a new lock or a record flagged with ``CYCLE_SLIP`` or
-       ``QUAD_JUMP`` between two valid records. A step that is not a
-       multiple of 90 degrees must raise an event within the hold-back,
-       with no valid record from the step to the next ``LOCK``. Every valid
-       decision of the 3,000 records from the step on is checked as above.
-   * - ``toprec_echo_start_phases_40db``, ``toprec_echo_start_phases_long``
-     - xfail, long
-     - Channels of QPSK and 64-QAM in turn at 7 Msym/s and 40 dB, at the
-       reset values, each with one echo of 0.316 from the first sample. On
-       the first eight the echo is T/2 late at +90 or -90 degrees, with
-       carrier offsets of 0, 0, +30 and -30 kHz. On eight more it is T/2
-       or 2T late at 0, 90, 180 and 270 degrees, with offsets of +30 and
-       -30 kHz. Each channel must have 1,000 valid records in a row within
-       50,000 symbols of its add, and its records are then watched for
-       2,000 more. Every valid decision is checked, and events and the
-       valid share are printed. The long run takes all sixteen channels,
-       and the xfail run the first eight up to 16,000 symbols.
+       cleared, with ``LOS.TIMEOUT`` 0. The bench takes the access cycle of
+       the write from the bus. A job leaves the recovery controller at
+       offset 47 and writes the hold-back at 49, pushing out the record 64
+       before its own, so the first record that leaves after the write is
+       the one pushed out by the first job seen from the cycle before the
+       access cycle on. From that record on, every record that leaves,
+       whether pushed out by a job in flight, held at the copy or of the
+       new life, must be invalid up to the record decided by the job that
+       raises the new life's ``LOCK``, which is the first that may be
+       valid. Because ``TREADY`` stays high, the first record judged must
+       also be out within 100 cycles of the write. The channel must track
+       again within 20,000 records. ``toprec_apply_restart_inflight_40db``
+       repeats the first run with the write placed 45 cycles after a job
+       of the channel, so that the next job is in flight at the write.
+   * - ``toprec_hit90_40db``, ``toprec_hit90_16_40db``,
+       ``toprec_hit90_256_40db``, ``toprec_hit90_1024_40db``
+     - xfail, ci, ci, xfail
+     - Eight channels at 7 Msym/s and 40 dB take a carrier phase step
+       between two samples once each has 150 valid records in a row: +90
+       and -90 degrees and two controls. ``toprec_hit90_40db`` runs QPSK
+       and 64-QAM in turn with ``DWELL`` 0x01000100 and controls of 60 and
+       80 degrees. The others run 16-, 256- and 1024-QAM at the recommended
+       settings with controls of 45 and 80 degrees. From the lock before
+       the step on, the rotation between each valid record's decision and
+       its sent symbol must stay that of the lock. It may change only
+       across the ``LOCK`` of a new lock, whose first valid records must
+       fit one delay and rotation, or a record flagged with ``CYCLE_SLIP``
+       or ``QUAD_JUMP`` between two valid records. Every valid record from
+       the step to the end of the run is compared with its sent symbol,
+       and the wrong ones must stay within the allowance of the programmed
+       Es/N0. A step that is not a multiple of 90 degrees must raise an
+       event within the hold-back, with no valid record from the step to
+       the next ``LOCK``. Every channel must have 1,000 valid records in a
+       row within 20,000 records of the step.
+   * - ``toprec_echo_start_phases_40db``, ``toprec_echo_start_phases_long``,
+       ``toprec_echo_start_phases_32_128_40db``,
+       ``toprec_echo_start_phases_256_40db``
+     - xfail, long, xfail, ci
+     - Channels at 7 Msym/s and 40 dB, at the reset values, each with one
+       echo of 0.316 from the first sample. On the first eight the echo is
+       T/2 late at +90 or -90 degrees, with carrier offsets of 0, 0, +30
+       and -30 kHz. On eight more it is T/2 or 2T late at 0, 90, 180 and
+       270 degrees, with offsets of +30 and -30 kHz. Each channel must have
+       1,000 valid records in a row within 50,000 symbols of its add, and
+       its records are then watched for 2,000 more. Every valid decision is
+       checked against the allowance of the programmed Es/N0, and events
+       and the valid share are printed, as are the error of
+       ``COARSE_FREQ`` against the offset, the state and the first valid
+       record of every channel. The first two runs take QPSK and 64-QAM in
+       turn, the long run on all sixteen channels and the xfail run on the
+       first eight up to 16,000 symbols. The other two take all sixteen
+       channels, of 32- and 128-QAM in turn and of 256-QAM.
    * - ``topmodel_acq_long``
      - long
      - 32 channels of 150,000 samples with one channel compared at full
