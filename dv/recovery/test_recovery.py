@@ -110,6 +110,9 @@ class Driver:
 # SLOTS AND SIMULATION
 
 def schedule(drivers, rng, idle):
+    channels = [d.ch for d in drivers]
+    if len(set(channels)) != len(channels):
+        sys.exit(f"FAIL: two drivers share a channel in {sorted(channels)}")
     pending = {d.ch: list(range(len(d.jobs))) for d in drivers}
     by_ch = {d.ch: d for d in drivers}
     last = {ch: -SPACING_SLOTS for ch in pending}
@@ -633,7 +636,7 @@ def scenario_events(rng, args):
     d.push()
 
     # A restart by software reaches this controller as an add of the running channel
-    d = new(18, "add")
+    d = new(11, "add")
     d.push(reinit=1)
     d.to_lock()
     d.push()
