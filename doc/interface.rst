@@ -447,7 +447,9 @@ to a bit clears it. A bit is set by its event whatever the enables say.
        more than Rs/8 at lock qualification or lies outside
        ``FREQ_LIMIT``, or the loop integrator is held at the edge of its
        search window. Lock is refused, or a qualified lock is dropped and
-       acquired again with the window centred on the coarse estimate.
+       acquired again. The next window is centred on the coarse estimate,
+       or after a held integrator on the next offset of the frequency
+       search.
    * - 7
      - ``STARVATION``
      - A detector statistics window ends with no active symbol. In ACQ or

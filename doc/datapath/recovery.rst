@@ -276,10 +276,15 @@ error past the detector's range.
   the alias check covers the limit.
 
 The job that finds either raises ``ALIAS`` and ends the attempt as a failed
-one whose next centre is the coarse estimate with no offset, as for an
-alias at qualification. By then the estimate has had the whole attempt to
-settle, so its window normally holds the carrier. In qualified TRACK the
-equalizer taps are kept, as after a loss of lock.
+one. After a pinned integrator the next centre is the next offset of the
+frequency search, like after any other failed attempt, because a window
+that missed the carrier would miss it again at the same centre. A coarse
+estimate that stays more than ``FREQ_WINDOW`` from the carrier is thus
+left behind by the search. After beyond in qualified TRACK the next
+centre is the coarse estimate with no offset, as for an alias at
+qualification, and the search keeps its place. When both are found on one
+job the pinned integrator decides. In qualified TRACK the equalizer taps
+are kept, as after a loss of lock.
 
 Frequency search
 ~~~~~~~~~~~~~~~~
@@ -384,8 +389,9 @@ including those whose action is overruled.
    * - Window edge, limit
      - ACQ at diagonal lock or after 4 x ``DWELL`` jobs, NARROW, TRACK
      - The pinned flag, or beyond in qualified TRACK. Failed attempt whose
-       next centre is the coarse estimate with no offset (see Window edge
-       and limit).
+       next centre is the next search offset after a pinned integrator,
+       and the coarse estimate with no offset after beyond (see Window
+       edge and limit).
    * - Diagonal lock, lock pass
      - ACQ, NARROW
      - NARROW, TRACK.
@@ -977,7 +983,10 @@ with assertions on.
        ACQ job (4 x ``DWELL``) of an attempt that misses diagonal lock,
        where the timeout also expires, and beyond in
        qualified TRACK, must each raise ``ALIAS`` alone with one failed
-       attempt and load the coarse estimate at the next ACQ entry. Beyond
+       attempt. The next ACQ entry must load the coarse estimate plus
+       ``FREQ_STEP`` after the pinned flag and the coarse estimate alone
+       after beyond. Two pinned failures in a row must load two different
+       centres, +df and -df from the estimate. Beyond
        before qualification must leave the qualification to the alias
        flag.
    * - ``recovery_parity``

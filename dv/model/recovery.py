@@ -356,8 +356,10 @@ class Recovery:
         elif state == ST_TRACK and lost:
             nxt, request = self.failed(pair, cfg, events)
         elif edge:
+            # A window that missed the carrier moves on, a lock beyond the limit goes back to the
+            # coarse estimate
             events.add("ALIAS")
-            nxt, request = self.failed(pair, cfg, events, alias=True)
+            nxt, request = self.failed(pair, cfg, events, alias=not pinned)
         elif state == ST_ACQ and self.count >= dwell:
             nxt = ST_NARROW
         elif state == ST_NARROW and inputs["lock_pass"]:

@@ -1279,11 +1279,22 @@ def test_recovery():
           f"edge and limit events {marked}")
     check([trace[n][1]["state"] for n in (4, 14, 24)] == [R.ST_SETTLE] * 3, "no SETTLE after ALIAS")
     centres = [(n, ctl["centre"]) for n, (ctl, _) in enumerate(trace) if ctl["centre_load"]]
-    check(centres == [(3, 300), (7, 300), (17, 300), (27, 300)], f"centres after ALIAS {centres}")
+    check(centres == [(3, 300), (7, 364), (17, 364), (27, 300)], f"centres after ALIAS {centres}")
     valid = [n for n, (_, out) in enumerate(trace) if out["valid"]]
     check(valid == [12, 13, 22, 23], f"valid records {valid}")
     check(trace[24][1]["attempts"] == 1 and trace[14][1]["attempts"] == 1,
           "ALIAS in qualified TRACK not a failed attempt")
+
+    # A coarse estimate that stays beyond the window from the carrier, so that every attempt
+    # pins, moves the window through the search
+    cfg = R.recovery_cfg(settle=2, dwell=2, timeout=0, freq_step=64)
+    unit = R.Recovery()
+    centres = []
+    for n in range(24):
+        ctl, out = recovery_job(unit, cfg, reinit=n == 0, coarse_freq=300, loop_freq=309,
+                                pinned=True)
+        centres += [ctl["centre"]] if ctl["centre_load"] else []
+    check(centres == [300, 364, 236, 428, 172, 492], f"centres of pinned attempts {centres}")
 
     # A pending centre load survives a loss of signal during SETTLE
     cfg = R.recovery_cfg(settle=4, dwell=100, timeout=0)

@@ -141,9 +141,9 @@ class Channel:
         failure_event = (state in (ACQ, NARROW) and job["starvation"]) \
             or (state in (NARROW, TRACK) and job["false_lock"]) \
             or (state == TRACK and lock_lost)
-        edge_fault = (job["pinned"] and (state in (NARROW, TRACK) or
-                                         (state == ACQ and (acq_done or kept_overdue)))) \
-            or (state == TRACK and h["qualified"] and job["beyond"])
+        edge_pinned = job["pinned"] and (state in (NARROW, TRACK) or
+                                         (state == ACQ and (acq_done or kept_overdue)))
+        edge_fault = edge_pinned or (state == TRACK and h["qualified"] and job["beyond"])
 
         nxt = state
         qualify = load_now = fail = fail_coarse = relock = reenter = level_step = False
@@ -185,8 +185,9 @@ class Channel:
         elif failure_event:
             fail = True
         elif edge_fault:
+            # A pinned window takes the next search offset, beyond the limit the coarse estimate
             events[EVT_ALIAS] = 1
-            fail = fail_coarse = True
+            fail, fail_coarse = True, not edge_pinned
         elif state == ACQ and acq_done:
             nxt = NARROW
         elif state == NARROW and job["lock_pass"]:

@@ -607,6 +607,18 @@ def scenario_events(rng, args):
     d.push()
     drivers.append(d)
 
+    # Two pinned failures in a row take two steps of the search
+    d = Driver(24, CFG, rng)
+    d.push(reinit=1)
+    for attempt in range(2):
+        d.until(ACQ)
+        while d.state == ACQ:
+            d.push(pinned=1)
+    marks["pinned_twice"] = (d, len(d.jobs) - 1)
+    d.to_lock()
+    d.push()
+    drivers.append(d)
+
     # Beyond the limit before qualification is left to the alias check
     d = Driver(22, CFG, rng)
     d.push(reinit=1)
@@ -752,9 +764,29 @@ def scenario_events(rng, args):
                         "pinned_overdue"):
                 check(out["events"] == EVENT_MASK["ALIAS"] and out["state"] == SETTLE and
                       out["attempts"] == 1, f"{where}: {out}")
+                # A pinned window moves to the first search offset, a lock beyond the limit
+                # goes back to the coarse estimate
+                offset = 0 if name == "beyond_lock" else CFG["freq_step"]
                 check(results[entry][0]["centre_load"] and
-                      results[entry][0]["centre"] == d.jobs[entry - 1]["coarse_freq"],
-                      f"{where}: not back at the coarse estimate")
+                      results[entry][0]["centre"] ==
+                      (d.jobs[entry - 1]["coarse_freq"] + offset) & MASK32,
+                      f"{where}: centre {results[entry][0]['centre']:#x} after the failure, "
+                      f"{offset} from the coarse estimate expected")
+            if name == "pinned_twice":
+                first = after_lock_acq_entry(results, after_lock_acq_entry(results, 0))
+                centres = [results[i][0]["centre"] for i in (first, entry)]
+                want = [(d.jobs[i - 1]["coarse_freq"] + sign * CFG["freq_step"]) & MASK32
+                        for i, sign in ((first, 1), (entry, -1))]
+                failed = max(i for i in range(first) if results[i][0]["state"] == ACQ)
+                check(results[failed][1]["events"] == EVENT_MASK["ALIAS"] and
+                      results[failed][1]["attempts"] == 1, f"{where}: first pinned failure "
+                      f"{results[failed][1]}")
+                check(out["events"] == EVENT_MASK["ALIAS"] and out["attempts"] == 2,
+                      f"{where}: second pinned failure {out}")
+                check(results[first][0]["centre_load"] and results[entry][0]["centre_load"] and
+                      centres == want and centres[0] != centres[1],
+                      f"{where}: centres {[hex(c) for c in centres]} after two pinned failures, "
+                      f"expected {[hex(c) for c in want]}")
             if name in ("pinned_acq", "pinned_overdue"):
                 first = next(i for i in range(at, 0, -1) if results[i - 1][0]["state"] != ACQ)
                 want = CFG["dwell"] if name == "pinned_acq" else 4 * CFG["dwell"]

@@ -41,6 +41,7 @@ module sdm_recovery_decision
   logic                        acq_done;
   logic                        mer_done;
   logic                        lock_lost;
+  logic                        edge_pinned;  // integrator held at the window edge
   logic                        edge_fault;  // carrier outside the window or the limit
   history_word_t               next;
   state_e                      next_state;
@@ -68,9 +69,9 @@ module sdm_recovery_decision
       ((state == ST_NARROW || state == ST_TRACK) && i_stage.false_lock) ||
       (state == ST_TRACK && lock_lost);
   assign acq_done = i_stage.steady ? i_stage.dwell_done : i_stage.dwell_one;
-  assign edge_fault = (i_stage.car_pinned && ((state == ST_ACQ && (acq_done || i_stage.kept_overdue)) ||
-      state == ST_NARROW || state == ST_TRACK)) ||
-      (state == ST_TRACK && history.qualified && i_stage.car_beyond);
+  assign edge_pinned = i_stage.car_pinned && ((state == ST_ACQ && (acq_done || i_stage.kept_overdue)) ||
+      state == ST_NARROW || state == ST_TRACK);
+  assign edge_fault = edge_pinned || (state == ST_TRACK && history.qualified && i_stage.car_beyond);
   assign mer_done = i_stage.mer_ok && i_stage.dwell_done;
 
   // Raw events
@@ -155,9 +156,10 @@ module sdm_recovery_decision
     end else if (failure_event) begin
       fail = 1'b1;
     end else if (edge_fault) begin
+      // A window that missed the carrier moves on to the next search offset
       events[EVT_ALIAS] = 1'b1;
       fail = 1'b1;
-      fail_coarse = 1'b1;
+      fail_coarse = !edge_pinned;
     end else if (state == ST_ACQ && acq_done) begin
       next_state = ST_NARROW;
     end else if (state == ST_NARROW && i_stage.lock_pass) begin
