@@ -25,6 +25,7 @@ module sdm_carrier_loop
 
   localparam int LOW_W = FREQ_FRAC_W;
   localparam int HIGH_W = PHASE_W;
+  localparam int MEAN_STEP_W = PHASE_W - MEAN_SHIFT + 1;  // trunc(prop - mean, 8)
   localparam int WINDOW_LIMIT_BIT = PHASE_W - 2;  // half-width at most 2^30, a quarter of Rs
 
   // GAIN SHIFTS
@@ -68,7 +69,8 @@ module sdm_carrier_loop
   logic hold_1_r;
   logic [PHASE_W-1:0] phase_1_r;
   logic signed [PHASE_W-1:0] centre_1_r;
-  logic signed [PHASE_W:0] mean_diff_r;
+  logic signed [MEAN_STEP_W-1:0] mean_step_r;  // step of the mean less one
+  logic mean_carry_r;  // low bytes of prop and mean leave no borrow
   logic signed [PHASE_W-1:0] mean_1_r;
   logic [PIN_W-1:0] pin_1_r;
 
@@ -81,7 +83,12 @@ module sdm_carrier_loop
     hold_1_r       <= hold_0_r;
     phase_1_r      <= phase_0_r;
     centre_1_r     <= centre_0_r;
-    mean_diff_r    <= {prop_r[PHASE_W-1], prop_r} - {mean_0_r[PHASE_W-1], mean_0_r};
+    // Split of trunc(prop - mean, 8), a 33-bit subtract, at bit 8. The high parts give the
+    // step less one as high(prop) + ~high(mean), and the low bytes' compare adds the one back
+    // as the carry into the mean's add.
+    mean_step_r    <= $signed({prop_r[PHASE_W-1], prop_r[PHASE_W-1:MEAN_SHIFT]}) +
+        $signed(~{mean_0_r[PHASE_W-1], mean_0_r[PHASE_W-1:MEAN_SHIFT]});
+    mean_carry_r   <= prop_r[MEAN_SHIFT-1:0] >= mean_0_r[MEAN_SHIFT-1:0];
     mean_1_r       <= mean_0_r;
     pin_1_r        <= (pin_0_r == '0) ? '0 : pin_0_r - PIN_W'(1);
   end
@@ -107,7 +114,7 @@ module sdm_carrier_loop
     hold_2_r       <= hold_1_r;
     phase_2_r      <= phase_1_r;
     centre_2_r     <= centre_1_r;
-    mean_2_r       <= mean_1_r + PHASE_W'(mean_diff_r >>> MEAN_SHIFT);
+    mean_2_r       <= mean_1_r + PHASE_W'(mean_step_r) + PHASE_W'(mean_carry_r);
     pin_2_r        <= pin_1_r;
   end
 
@@ -191,5 +198,33 @@ module sdm_carrier_loop
     o_pin     <= pin_5_r;
     o_applied <= freq_5_r + mean_5_r;
   end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  // The loop has no reset, so every check starts one cycle after the first edge.
+  logic signed [PHASE_W:0] mean_diff;
+
+  assign mean_diff = {prop_r[PHASE_W-1], prop_r} - {mean_0_r[PHASE_W-1], mean_0_r};
+
+  a_mean_split :
+  assert property (@(posedge i_clk) 1'b1 |=>
+      (MEAN_STEP_W + 1)'(mean_step_r) + (MEAN_STEP_W + 1)'(mean_carry_r) ==
+      (MEAN_STEP_W + 1)'($past(mean_diff) >>> MEAN_SHIFT));
+
+  // Pin count saturation, its hold at a clamp and its decay inside the window
+  a_pin_floor :
+  assert property (@(posedge i_clk) pin_0_r == '0 |=> pin_1_r == '0);
+  a_pin_decay :
+  assert property (@(posedge i_clk) pin_0_r != '0 |=> pin_1_r == $past(pin_0_r) - PIN_W'(1));
+  a_pin_above :
+  assert property (@(posedge i_clk) above_r |=>
+      pin_4_r == PIN_HOLD && dev_4_r[FREQ_W-1:LOW_W] == $past(window_3_r));
+  a_pin_below :
+  assert property (@(posedge i_clk) below_r && !above_r |=>
+      pin_4_r == PIN_HOLD && dev_4_r[FREQ_W-1:LOW_W] == $past(window_neg_3_r));
+  a_pin_inside :
+  assert property (@(posedge i_clk) !above_r && !below_r |=>
+      pin_4_r == $past(pin_3_r) && pin_4_r != PIN_HOLD);
+`endif
 
 endmodule

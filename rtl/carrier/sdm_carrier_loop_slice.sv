@@ -260,4 +260,12 @@ module sdm_carrier_loop_slice
     o_pinned <= pinned_2_r;
   end
 
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  // The slice has no reset, so the check starts one cycle after the first edge.
+  a_pin_cleared :
+  assert property (@(posedge i_clk) i_ctx_reinit || o_par_err || i_set.centre_load |=>
+      ctx_r.pin == '0);
+`endif
+
 endmodule
