@@ -30,6 +30,7 @@ STEADY = 1 << 22  # Rs/1024
 RESTART_LEAD = 16
 MERGE_WINDOW = 64  # records before a level step whose loss of lock joins it
 KEPT_ACQ_SHIFT = 2  # kept taps get 4 x DWELL ACQ jobs to reach diagonal lock
+PIN_RUN = 512  # the carrier's pinned flag is acted on from its 512th job in a row
 KEPT_FREEZE = (ST_SETTLE, ST_ACQ, ST_NARROW)  # states that hold the kept taps
 RESTART_WAIT = 63  # count that sends the command again
 ICOUNT_MOD = 256
@@ -102,6 +103,7 @@ class Recovery:
         self.full = False
         self.merge = 0  # jobs left in which a level step joins the last loss of lock
         self.doubled = False  # that loss of lock doubled the timeout
+        self.pin_run = 0  # jobs in a row with the carrier's pinned flag
         self.relocks = relocks if keep_counters else 0
         self.restarts = restarts if keep_counters else 0
 
@@ -298,11 +300,14 @@ class Recovery:
         if state == ST_SETTLE:
             self.coarse = inputs["coarse_freq"]
 
-        # The carrier's integrator held at its window edge, judged in ACQ at diagonal lock and
-        # after 4 x DWELL jobs, in NARROW and TRACK, and the applied frequency beyond the limit
-        # in qualified TRACK
+        # The carrier's integrator held at its window edge for PIN_RUN jobs, judged in ACQ at
+        # diagonal lock and after 4 x DWELL jobs, in NARROW and TRACK, and the applied
+        # frequency beyond the limit in qualified TRACK. One clamp sets the flag for 255 jobs.
+        flagged = bool(inputs.get("pinned", False))
+        held = flagged and self.pin_run == PIN_RUN - 1
+        self.pin_run = min(self.pin_run + 1, PIN_RUN - 1) if flagged else 0
         overdue = self.timer >= dwell << KEPT_ACQ_SHIFT
-        pinned = inputs.get("pinned", False) and (
+        pinned = held and (
             state in (ST_NARROW, ST_TRACK) or
             (state == ST_ACQ and (self.count >= dwell or overdue)))
         edge = pinned or (state == ST_TRACK and self.qualified and inputs.get("beyond", False))

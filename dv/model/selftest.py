@@ -1261,40 +1261,44 @@ def test_recovery():
           "no requalification after LOS")
     check(trace[36][1]["relocks"] == 2, f"relocks after alias and LOS {trace[36][1]['relocks']}")
 
-    # The integrator pinned before and at diagonal lock, then in qualified TRACK, and the applied
-    # frequency beyond the limit before and after qualification
+    # The pinned flag for 300 jobs through diagonal lock and qualification, then for PIN_RUN
+    # jobs in qualified TRACK, and the applied frequency beyond the limit in qualified TRACK
+    # and before qualification
     cfg = R.recovery_cfg(settle=2, dwell=2, timeout=0, freq_step=64)
     unit = R.Recovery()
     trace = []
     narrow = 0
-    for n in range(30):
+    held = range(400, 400 + R.PIN_RUN)
+    for n in range(940):
         narrow = narrow + 1 if unit.state == R.ST_NARROW else 0
         inputs = {"coarse_freq": 300, "loop_freq": 309, "lock_pass": narrow == 2,
-                  "pinned": n in (3, 4, 14), "beyond": n in (21, 24)}
+                  "pinned": 1 <= n <= 300 or n in held, "beyond": n in (925, 932)}
         ctl, out = recovery_job(unit, cfg, reinit=n == 0, **inputs)
         trace.append((ctl, out))
     events = [sorted(out["events"]) for _, out in trace]
     marked = [(n, names) for n, names in enumerate(events) if names]
-    check(marked == [(4, ["ALIAS"]), (12, ["LOCK"]), (14, ["ALIAS"]), (22, ["LOCK"]), (24, ["ALIAS"])],
-          f"edge and limit events {marked}")
-    check([trace[n][1]["state"] for n in (4, 14, 24)] == [R.ST_SETTLE] * 3, "no SETTLE after ALIAS")
+    last = held[-1]
+    check(marked == [(8, ["LOCK"]), (last, ["ALIAS"]), (last + 8, ["LOCK"]), (925, ["ALIAS"]),
+                     (933, ["LOCK"])], f"edge and limit events {marked}")
+    check([trace[n][1]["state"] for n in (last, 925)] == [R.ST_SETTLE] * 2, "no SETTLE after ALIAS")
     centres = [(n, ctl["centre"]) for n, (ctl, _) in enumerate(trace) if ctl["centre_load"]]
-    check(centres == [(3, 300), (7, 364), (17, 364), (27, 300)], f"centres after ALIAS {centres}")
-    valid = [n for n, (_, out) in enumerate(trace) if out["valid"]]
-    check(valid == [12, 13, 22, 23], f"valid records {valid}")
-    check(trace[24][1]["attempts"] == 1 and trace[14][1]["attempts"] == 1,
+    check(centres == [(3, 300), (last + 3, 364), (928, 300)], f"centres after ALIAS {centres}")
+    check(trace[last][1]["attempts"] == 1 and trace[925][1]["attempts"] == 1,
           "ALIAS in qualified TRACK not a failed attempt")
 
-    # A coarse estimate that stays beyond the window from the carrier, so that every attempt
-    # pins, moves the window through the search
+    # A coarse estimate that stays beyond the window from the carrier, so that the flag never
+    # drops, moves the window through the search once the run reaches PIN_RUN
     cfg = R.recovery_cfg(settle=2, dwell=2, timeout=0, freq_step=64)
     unit = R.Recovery()
-    centres = []
-    for n in range(24):
+    centres, alias = [], []
+    for n in range(540):
         ctl, out = recovery_job(unit, cfg, reinit=n == 0, coarse_freq=300, loop_freq=309,
                                 pinned=True)
         centres += [ctl["centre"]] if ctl["centre_load"] else []
-    check(centres == [300, 364, 236, 428, 172, 492], f"centres of pinned attempts {centres}")
+        alias += [n] if "ALIAS" in out["events"] else []
+    check(centres[:6] == [300, 364, 236, 428, 172, 492], f"centres of pinned attempts {centres}")
+    check(alias[:3] == [R.PIN_RUN - 1, R.PIN_RUN + 3, R.PIN_RUN + 7],
+          f"pinned attempts failed on jobs {alias[:3]}")
 
     # A pending centre load survives a loss of signal during SETTLE
     cfg = R.recovery_cfg(settle=4, dwell=100, timeout=0)

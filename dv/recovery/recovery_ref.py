@@ -21,6 +21,7 @@ RESTART_LEAD = 16
 RESTART_TIMEOUT = 64
 MERGE_WINDOW = 64
 KEPT_ACQ_SHIFT = 2  # kept taps get 4 x DWELL ACQ jobs
+PIN_RUN = 512  # the pinned flag is acted on from its 512th job in a row
 
 # EQ_PHASE defaults by modulation, units of 16 symbols
 GATED_DEFAULT = [PHASE_OFF] * 7 + [125]
@@ -31,7 +32,7 @@ CONTROL_RESET = dict(state=INIT, qualified=0, centre_load=0, centre=0, tau_defau
 HISTORY_FIELDS = ("state", "qualified", "gap", "full", "tau_default", "load", "count",
                   "remaining", "limit", "doublings", "attempts", "relocks", "restarts",
                   "magnitude", "negative", "anchor", "sent", "landing", "held", "held_kind",
-                  "eq_kept", "merge", "doubled", "eq_phase", "phase_count")
+                  "eq_kept", "merge", "doubled", "eq_phase", "phase_count", "pin_run")
 
 
 def signed32(value):
@@ -75,6 +76,7 @@ class Channel:
         self.history = None
         self.control_bad = True
         self.history_bad = True
+        self.pinned_failures = 0  # coverage of the pinned verdict
 
     def job(self, job):
         """Runs one job. Returns the job's control and its outputs at the decision."""
@@ -141,8 +143,9 @@ class Channel:
         failure_event = (state in (ACQ, NARROW) and job["starvation"]) \
             or (state in (NARROW, TRACK) and job["false_lock"]) \
             or (state == TRACK and lock_lost)
-        edge_pinned = job["pinned"] and (state in (NARROW, TRACK) or
-                                         (state == ACQ and (acq_done or kept_overdue)))
+        pinned = job["pinned"] and h["pin_run"] == PIN_RUN - 1
+        edge_pinned = pinned and (state in (NARROW, TRACK) or
+                                  (state == ACQ and (acq_done or kept_overdue)))
         edge_fault = edge_pinned or (state == TRACK and h["qualified"] and job["beyond"])
 
         nxt = state
@@ -188,6 +191,7 @@ class Channel:
             # A pinned window takes the next search offset, beyond the limit the coarse estimate
             events[EVT_ALIAS] = 1
             fail, fail_coarse = True, not edge_pinned
+            self.pinned_failures += edge_pinned
         elif state == ACQ and acq_done:
             nxt = NARROW
         elif state == NARROW and job["lock_pass"]:
@@ -218,6 +222,7 @@ class Channel:
         n["eq_kept"] = int((h["eq_kept"] or qualify) and not job["diverge"] and nxt != INIT and
                            not (fail and timed) and not kept_retry)
         n["merge"] = max(h["merge"] - 1, 0)
+        n["pin_run"] = min(h["pin_run"] + 1, PIN_RUN - 1) if job["pinned"] else 0
         if level_step and h["merge"]:
             # Undo the loss of lock that the step joins
             n["merge"] = 0

@@ -341,15 +341,17 @@ def tracking_bit(d, results):
 
 # SCENARIOS
 
-def random_events(drivers, rng, count, parity):
+def random_events(drivers, rng, count, parity, runs=0.0, resets=1.0):
+    """runs starts a run of the pinned flag, and resets scales the events that reset a channel.
+    Escalation is off when resets is below 1."""
     for d in drivers:
         d.cfg = dict(settle=rng.randrange(0, 7), dwell=rng.randrange(0, 6),
                      timeout=rng.choice([0, 5, 9, 20, 40]), max_doublings=rng.randrange(0, 4),
-                     max_failures=rng.randrange(0, 7),
+                     max_failures=rng.randrange(0, 7) if resets >= 1 else 0,
                      freq_step=rng.choice([rng.randrange(1 << 24), rng.randrange(1 << 32)]),
                      modulation=rng.randrange(8), eq_gated=rng.choice([0, 1, 2, PHASE_OFF]),
                      eq_dwell=rng.choice([0, 1, 3, PHASE_OFF]))
-        los_left = 0
+        los_left = pinned_left = 0
         d.push(reinit=1)
         while len(d.jobs) < count:
             if rng.random() < 0.002:
@@ -360,27 +362,34 @@ def random_events(drivers, rng, count, parity):
             if los_left == 0 and rng.random() < 0.004:
                 los_left = rng.randrange(1, 20)
             los_left = max(los_left - 1, 0)
+            # Runs of the pinned flag around the length that the controller acts on
+            if runs and pinned_left == 0 and rng.random() < runs:
+                pinned_left = rng.randrange(ref.PIN_RUN // 2, 3 * ref.PIN_RUN)
+            pinned_left = max(pinned_left - 1, 0)
             if rng.random() < 0.05:
                 d.coarse = rng.randrange(1 << 32)
             if rng.random() < 0.08:
                 d.freq = rng.randrange(1 << 32)
             jitter = rng.randrange(-(1 << 21), 1 << 21)
-            restart_chance = 0.15 if d.state == RESTART else 0.003
+            restart_chance = 0.15 if d.state == RESTART else 0.003 * resets
             flagged = int(rng.random() < restart_chance)
-            d.push(reinit=int(rng.random() < (0.3 if flagged else 0.002)), restart=flagged,
-                   sparity=int(rng.random() < 0.002), los=int(los_left > 0),
+            d.push(reinit=int(rng.random() < (0.3 if flagged else 0.002 * resets)),
+                   restart=flagged, sparity=int(rng.random() < 0.002 * resets),
+                   los=int(los_left > 0),
                    gap=int(rng.random() < 0.003), inject=int(rng.random() < parity),
                    eq_parity=int(rng.random() < parity / 2),
                    car_parity=int(rng.random() < parity / 2),
                    mon_parity=int(rng.random() < parity / 2),
                    diverge=int(rng.random() < 0.003), alias=int(rng.random() < 0.2),
-                   beyond=int(rng.random() < 0.002), pinned=int(rng.random() < 0.002),
+                   beyond=int(rng.random() < 0.002),
+                   pinned=int(pinned_left > 0 or rng.random() < 0.002),
                    starvation=int(rng.random() < 0.01),
                    loop_freq=(d.freq + jitter) & MASK32,
                    mer_ok=int(rng.random() < 0.93), mer_loss=int(rng.random() < 0.008),
                    false_lock=int(rng.random() < 0.004), phase_hit=int(rng.random() < 0.004),
                    cycle_slip=int(rng.random() < 0.01), quad_jump=int(rng.random() < 0.01),
-                   runaway=int(rng.random() < 0.002), lock_pass=int(rng.random() < 0.05),
+                   runaway=int(rng.random() < 0.002 * resets),
+                   lock_pass=int(rng.random() < 0.05),
                    lock_fail=int(rng.random() < 0.004), step=int(rng.random() < 0.004))
 
 
@@ -409,6 +418,23 @@ def scenario_random(rng, args):
               "the random stream left an event, a state or a valid record unexercised")
         check(modes == {EQ_FREEZE, EQ_CMA, EQ_GATED, EQ_DD, EQ_FINE},
               f"the random stream sent only the equalizer modes {sorted(modes)}")
+    return drivers, checks
+
+
+def scenario_pinned(rng, args):
+    """Random streams with long runs of the pinned flag, escalation off and few resets, so that
+    the run often reaches PIN_RUN in ACQ, NARROW and TRACK."""
+    drivers = [Driver(ch, CFG, rng) for ch in rng.sample(range(32), args.channels)]
+    random_events(drivers, rng, args.jobs, args.parity, runs=0.004, resets=0.1)
+
+    def checks(rtl):
+        held = sum(d.model.pinned_failures for d in drivers)
+        acted = {ref.STATE_NAMES[d.expected[i][0]["state"]] for d in drivers
+                 for i in range(len(d.jobs)) if d.expected[i][1]["events"] & EVENT_MASK["ALIAS"]
+                 and d.jobs[i]["pinned"]}
+        print(f"pinned failures {held}, ALIAS with the pinned flag in {sorted(acted)}")
+        # Counted on the reference, which the RTL matches job for job
+        check(held >= 3, f"only {held} failures on the pinned verdict")
     return drivers, checks
 
 
@@ -566,38 +592,50 @@ def scenario_events(rng, args):
     d.push()
     drivers.append(d)
 
-    # The integrator held at the window edge, or the applied frequency beyond the limit, in
-    # qualified TRACK, on the first TRACK job, and on the job that reaches diagonal lock
-    for ch, name, fields in ((18, "pinned_lock", dict(pinned=1)),
-                             (19, "beyond_lock", dict(beyond=1))):
-        d = new(ch, name)
-        d.push(**fields)
-        d.coarse = (d.coarse + (1 << 26)) & MASK32
-        d.freq = d.coarse
-        d.to_lock()
-        d.push()
+    # The applied frequency beyond the limit in qualified TRACK
+    d = new(19, "beyond_lock")
+    d.push(beyond=1)
+    d.coarse = (d.coarse + (1 << 26)) & MASK32
+    d.freq = d.coarse
+    d.to_lock()
+    d.push()
 
-    d = Driver(20, CFG, rng)
+    # The pinned flag acted on from its PIN_RUN-th job in a row: in qualified TRACK after a run
+    # of PIN_RUN - 1 broken by one clear job, and in TRACK before qualification. The timeout
+    # leaves room for the run.
+    pin_cfg = dict(CFG, timeout=4 * ref.PIN_RUN)
+    d = new(18, "pinned_lock")
+    for _ in range(ref.PIN_RUN - 1):
+        d.push(pinned=1)
+    d.push()
+    for _ in range(ref.PIN_RUN):
+        d.push(pinned=1)
+    marks["pinned_lock"] = (d, len(d.jobs) - 1)
+    d.to_lock()
+    d.push()
+
+    d = Driver(20, pin_cfg, rng)
     d.push(reinit=1)
-    d.until(TRACK)
-    marks["pinned_track"] = (d, len(d.jobs))
-    d.push(pinned=1)
+    d.until(ACQ)
+    while d.model.history["attempts"] == 0:
+        d.push(pinned=1, mer_ok=0, lock_pass=1)
+    marks["pinned_track"] = (d, len(d.jobs) - 1)
     d.to_lock()
     d.push()
     drivers.append(d)
 
-    d = Driver(21, CFG, rng)
+    # At diagonal lock, with DWELL longer than the run, and after 4 x DWELL ACQ jobs
+    d = Driver(21, dict(CFG, dwell=ref.PIN_RUN + 88, timeout=0), rng)
     d.push(reinit=1)
     d.until(ACQ)
     while d.state == ACQ:
         d.push(pinned=1)
     marks["pinned_acq"] = (d, len(d.jobs) - 1)
-    d.to_lock()
+    d.to_lock(limit=4 * d.cfg["dwell"])
     d.push()
     drivers.append(d)
 
-    # A pinned loop that misses diagonal lock is judged after 4 x DWELL ACQ jobs
-    d = Driver(23, CFG, rng)
+    d = Driver(23, pin_cfg, rng)
     d.push(reinit=1)
     d.until(ACQ)
     while d.state == ACQ:
@@ -608,13 +646,29 @@ def scenario_events(rng, args):
     drivers.append(d)
 
     # Two pinned failures in a row take two steps of the search
-    d = Driver(24, CFG, rng)
+    d = Driver(24, pin_cfg, rng)
     d.push(reinit=1)
     for attempt in range(2):
         d.until(ACQ)
         while d.state == ACQ:
-            d.push(pinned=1)
+            d.push(pinned=1, loop_freq=(d.freq + (len(d.jobs) % 2 << 24)) & MASK32)
     marks["pinned_twice"] = (d, len(d.jobs) - 1)
+    d.to_lock()
+    d.push()
+    drivers.append(d)
+
+    # A pull-in that touches the edge and reaches diagonal lock within the flag's hold after
+    # the last clamp, with DWELL 3, is no failure
+    d = Driver(25, pin_cfg, rng)
+    d.push(reinit=1)
+    d.until(ACQ)
+    for _ in range(200):
+        d.push(pinned=1, loop_freq=(d.freq + (len(d.jobs) % 2 << 24)) & MASK32)
+    while d.state == ACQ:
+        d.push(pinned=1)
+    pullin = (d, len(d.jobs) - 1)
+    for _ in range(40):
+        d.push(pinned=1)
     d.to_lock()
     d.push()
     drivers.append(d)
@@ -760,6 +814,21 @@ def scenario_events(rng, args):
             if name == "starvation":
                 check(out["state"] == SETTLE and out["attempts"] == 1 and
                       following["tau_default"] == 1, f"{where}: {out} {following}")
+            if name in ("pinned_lock", "pinned_track", "pinned_twice"):
+                run = 0
+                while at - run >= 0 and d.jobs[at - run]["pinned"]:
+                    run += 1
+                check(run == ref.PIN_RUN and all(results[i][1]["events"] == 0
+                                                 for i in range(at - run + 1, at)),
+                      f"{where}: acted on after {run} pinned jobs in a row")
+            if name == "pinned_lock":
+                broken = at - ref.PIN_RUN
+                check(not d.jobs[broken]["pinned"] and
+                      all(results[i][1]["rec_valid"] for i in range(broken - 200, at)),
+                      f"{where}: records not valid through the shorter runs")
+            if name == "pinned_track":
+                check(control["state"] == TRACK and not control["qualified"],
+                      f"{where}: acted on in {ref.STATE_NAMES[control['state']]}")
             if name in ("pinned_lock", "beyond_lock", "pinned_track", "pinned_acq",
                         "pinned_overdue"):
                 check(out["events"] == EVENT_MASK["ALIAS"] and out["state"] == SETTLE and
@@ -767,6 +836,8 @@ def scenario_events(rng, args):
                 # A pinned window moves to the first search offset, a lock beyond the limit
                 # goes back to the coarse estimate
                 offset = 0 if name == "beyond_lock" else CFG["freq_step"]
+                if not check(entry is not None, f"{where}: no ACQ entry after the failure"):
+                    continue
                 check(results[entry][0]["centre_load"] and
                       results[entry][0]["centre"] ==
                       (d.jobs[entry - 1]["coarse_freq"] + offset) & MASK32,
@@ -774,6 +845,9 @@ def scenario_events(rng, args):
                       f"{offset} from the coarse estimate expected")
             if name == "pinned_twice":
                 first = after_lock_acq_entry(results, after_lock_acq_entry(results, 0))
+                if not check(first is not None and entry is not None,
+                             f"{where}: fewer than three ACQ entries"):
+                    continue
                 centres = [results[i][0]["centre"] for i in (first, entry)]
                 want = [(d.jobs[i - 1]["coarse_freq"] + sign * CFG["freq_step"]) & MASK32
                         for i, sign in ((first, 1), (entry, -1))]
@@ -789,10 +863,22 @@ def scenario_events(rng, args):
                       f"expected {[hex(c) for c in want]}")
             if name in ("pinned_acq", "pinned_overdue"):
                 first = next(i for i in range(at, 0, -1) if results[i - 1][0]["state"] != ACQ)
-                want = CFG["dwell"] if name == "pinned_acq" else 4 * CFG["dwell"]
+                want = d.cfg["dwell"] if name == "pinned_acq" else ref.PIN_RUN
                 check(at - first + 1 == want and
                       all(results[i][1]["events"] == 0 for i in range(first, at)),
                       f"{where}: acted on before diagonal lock ({at - first + 1} ACQ jobs)")
+        d, at = pullin
+        results = rtl[d.ch]
+        where = f"pull-in at the edge (ch {d.ch} job {at})"
+        check(results[at][0]["state"] == ACQ and results[at][1]["state"] == NARROW and
+              d.jobs[at]["pinned"] and results[at][1]["events"] == 0,
+              f"{where}: diagonal lock with the pinned flag set not taken: {results[at][1]}")
+        lock = next((i for i in range(at, len(results))
+                     if results[i][1]["events"] & EVENT_MASK["LOCK"]), None)
+        check(lock is not None and results[lock][1]["attempts"] == 0 and
+              not any(out["events"] & EVENT_MASK["ALIAS"] for _, out in results),
+              f"{where}: lock not qualified in the first attempt")
+
         d, at = beyond_early
         results = rtl[d.ch]
         lock = at + CFG["dwell"] - 1
@@ -1345,7 +1431,7 @@ def scenario_commands(rng, args):
     return drivers, checks
 
 
-SCENARIOS = dict(random=scenario_random, commands=scenario_commands, normal=scenario_normal, steps=scenario_steps,
+SCENARIOS = dict(random=scenario_random, pinned=scenario_pinned, commands=scenario_commands, normal=scenario_normal, steps=scenario_steps,
                  events=scenario_events, parity=scenario_parity,
                  restart_timeout=scenario_restart_timeout, level_step=scenario_level_step,
                  eq_phase=scenario_eq_phase)

@@ -223,6 +223,7 @@ module sdm_recovery_decision
     next.kept = (history.kept || qualify) && !i_stage.eq_diverge && next_state != ST_INIT &&
         !(fail && timed) && !kept_retry;
     next.merge = i_stage.merge_dec;
+    next.pin_run = i_stage.pin_run_inc;
 
     if (next_state != state || reenter) begin
       next.count = '0;
@@ -374,6 +375,12 @@ module sdm_recovery_decision
   a_step_not_failed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_valid && level_step |-> !fail && next.attempts <= history.attempts);
+  a_pinned_run :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid && i_stage.car_pinned |-> history.pin_run == '1 && next.pin_run == '1);
+  a_pinned_steps :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid && edge_pinned && events[EVT_ALIAS] && !i_stage.escalate |-> next.load == LOAD_STEP);
   a_settle_before_acq :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_valid && next_state == ST_ACQ && state != ST_ACQ |-> state == ST_SETTLE);

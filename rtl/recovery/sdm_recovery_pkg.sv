@@ -15,6 +15,7 @@ package sdm_recovery_pkg;
   localparam int MERGE_WINDOW = 64;  // records after a loss of lock that a level step joins
   localparam int MERGE_W = 7;
   localparam int KEPT_ACQ_SHIFT = 2;  // kept taps get 4 x DWELL ACQ jobs
+  localparam int PIN_RUN_W = 9;  // pinned flag acted on from its 512th job in a row
   localparam int EVT_OFFSET_DEFAULT = 42;
   localparam int CTRL_OFFSET = 4;
 
@@ -89,6 +90,7 @@ package sdm_recovery_pkg;
   typedef struct packed {
     dd_phase_e eq_phase;
     logic [COUNT_W-1:0] phase_count;  // TRACK jobs in the present equalizer phase
+    logic [PIN_RUN_W-1:0] pin_run;  // jobs in a row with the carrier's pinned flag, saturating
     logic kept;
     logic [MERGE_W-1:0] merge;  // jobs left in which a level step joins the last loss of lock
     logic doubled;  // that loss of lock doubled the timeout
@@ -112,7 +114,7 @@ package sdm_recovery_pkg;
     logic gap;
     logic qualified;
     state_e state;
-  } history_word_t;  // 237 bits
+  } history_word_t;  // 246 bits
 
   // JOB FIELDS CARRIED THROUGH THE PIPELINE
   typedef struct packed {
@@ -176,7 +178,8 @@ package sdm_recovery_pkg;
     logic eq_diverge;
     logic car_alias;
     logic car_beyond;  // applied frequency outside FREQ_LIMIT
-    logic car_pinned;  // integrator held at the window edge
+    logic car_pinned;  // integrator held at the window edge for 2^PIN_RUN_W jobs
+    logic [PIN_RUN_W-1:0] pin_run_inc;
     logic car_starvation;
     logic signed [PHASE_W-1:0] loop_freq;
     logic signed [PHASE_W-1:0] coarse_freq;

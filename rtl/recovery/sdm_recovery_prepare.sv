@@ -290,7 +290,15 @@ module sdm_recovery_prepare
     stage_r.eq_diverge <= eq_diverge_r;
     stage_r.car_alias <= car_alias_r;
     stage_r.car_beyond <= car_beyond_r;
-    stage_r.car_pinned <= car_pinned_r;
+    // A clamp holds the pinned flag for 255 jobs, so only a run twice as long
+    // shows an integrator that stays at the edge
+    stage_r.car_pinned <= car_pinned_r && history.pin_run == '1;
+    if (!car_pinned_r) begin
+      stage_r.pin_run_inc <= '0;
+    end else begin
+      stage_r.pin_run_inc <= (history.pin_run == '1) ? history.pin_run :
+          history.pin_run + PIN_RUN_W'(1);
+    end
     stage_r.car_starvation <= car_starvation_r;
     stage_r.loop_freq <= loop_freq_r;
     stage_r.coarse_freq <= coarse_freq_r;
