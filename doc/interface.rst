@@ -445,8 +445,8 @@ to a bit clears it. A bit is set by its event whatever the enables say.
      - The frequency the carrier loop applies (``LOOP_FREQ`` plus the mean
        of its proportional step) disagrees with the coarse estimate by
        more than Rs/8 at lock qualification or lies outside
-       ``FREQ_LIMIT``, or the loop integrator is held at the edge of its
-       search window. Lock is refused, or a qualified lock is dropped and
+       ``FREQ_LIMIT``, or the loop integrator has been held at the edge
+       of its search window for 512 symbols. Lock is refused, or a qualified lock is dropped and
        acquired again. The next window is centred on the coarse estimate,
        or after a held integrator on the next offset of the frequency
        search.
@@ -549,7 +549,8 @@ pending copy at any time. It has no effect until it is applied.
      - ``FREQ_WINDOW``
      - Search window half-width, carrier units. Values above 2^30 (Rs/4)
        act as 2^30. A carrier outside the window holds the loop integrator
-       at its edge, which ends the attempt (``ALIAS``).
+       at its edge, which ends the attempt (``ALIAS``) after 512 symbols
+       and moves the window to the next search offset.
    * - 0x24
      - ``FREQ_LIMIT``
      - Bits 15:0, the largest accepted magnitude of the frequency the

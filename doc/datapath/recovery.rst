@@ -221,8 +221,8 @@ set, which starts it in INIT. From there the normal sequence is as follows.
   [-2^22, 2^22), which is Rs/1024. The first ACQ job, and every job that
   is not steady, takes its own ``LOOP_FREQ`` as the new ref and counts as
   one. An integrator held at the window edge is steady too, so diagonal
-  lock with the carrier's pinned flag set is a failed attempt instead
-  (see Window edge and limit).
+  lock on a pinned integrator is a failed attempt instead (see Window
+  edge and limit).
 * NARROW goes to TRACK on a job that ends a lock window of the monitor's
   fourth-power lock detector with a pass verdict (``i_mon_lock_pass``). The
   window must lie wholly in NARROW or TRACK, so the channel spends at least
@@ -234,8 +234,8 @@ set, which starts it in INIT. From there the normal sequence is as follows.
   If the alias check passes, lock is qualified on that job. The record of
   that job is the first valid one, ``LOCK`` is raised, and the failed
   attempt count, the attempt timeout and the frequency search start over.
-  No job of NARROW or TRACK has the pinned flag set, so lock is never
-  qualified with the integrator at the window edge.
+  An integrator held at the window edge through NARROW ends the attempt
+  before TRACK, so lock is never qualified on it.
 
 A ``DWELL`` of 0 behaves like 1. Every count is 16 bits and saturates.
 
@@ -263,13 +263,25 @@ hold the carrier. The loop then follows the carrier, if at all, with its
 proportional path alone, and slips whenever the noise pushes the phase
 error past the detector's range.
 
-* In ACQ the pinned flag is judged on the job that reaches diagonal lock,
+One clamp at the edge sets the pinned flag for 255 jobs, and a loop that
+pulls in can touch the edge once or for a short while before it settles
+inside the window. The controller therefore counts the jobs in a row
+with the flag set (``pin_run`` in the history word, 9 bits, saturating)
+and takes the integrator as pinned only on the 512th such job and every
+later one. A job without the flag, and every reset of the history word,
+starts the count over. The flag stays set for that long only if the
+integrator comes back to the edge within every 255 jobs, so a touch
+during pull-in never ends an attempt, whatever ``DWELL`` is. NARROW
+lasts at least one lock window of 1,024 jobs, so an integrator held at
+the edge from NARROW entry on is caught before TRACK.
+
+* In ACQ a pinned integrator is judged on the job that reaches diagonal lock,
   and on every job once 4 x ``DWELL`` jobs have passed since ACQ entry
   (the bound of Kept attempts). Like that rule, the second case counts
   the jobs with the attempt timer and never acts with the timeout off.
-  Earlier ACQ jobs may touch the edge while the loop pulls in. A loop whose window
-  misses the carrier by more than it can pull in slips and never reaches
-  diagonal lock, but its integrator keeps returning to the edge.
+  A loop whose window misses the carrier by more than it can pull in
+  slips and never reaches diagonal lock, but its integrator keeps
+  returning to the edge.
 * In NARROW and TRACK every job judges it, whether lock is qualified or
   not.
 * In qualified TRACK every job also judges beyond. Before qualification
@@ -388,7 +400,8 @@ including those whose action is overruled.
        fails (``i_mon_lock_fail``).
    * - Window edge, limit
      - ACQ at diagonal lock or after 4 x ``DWELL`` jobs, NARROW, TRACK
-     - The pinned flag, or beyond in qualified TRACK. Failed attempt whose
+     - A pinned integrator (the flag on 512 jobs in a row), or beyond in
+       qualified TRACK. Failed attempt whose
        next centre is the next search offset after a pinned integrator,
        and the coarse estimate with no offset after beyond (see Window
        edge and limit).
@@ -881,11 +894,11 @@ parity of both writes. Every reset value is zero, which is INIT.
      - 41
    * - History
      - State, flags, counts, timeout, search position, steady reference,
-       counters, command fields, kept, merge count, doubled, equalizer phase
-       and phase count
+       counters, command fields, kept, merge count, doubled, equalizer phase,
+       phase count and pinned run
      - E - 2
      - E + 3
-     - 237
+     - 246
 
 A job with ``reinit`` takes reset values for both words and ignores their
 parity. A word with bad parity is handled as described under Parity errors
@@ -909,7 +922,8 @@ E - 2 and registered with the event inputs at E + 1. Stage E + 1 applies
 the reset values and forms every increment, compare and sum (counts,
 countdown, timeout doubling, search offset, steady drift, the distance of
 the coarse estimate from the loop frequency, centre addend,
-phase count and its compare with the phase length).
+phase count and its compare with the phase length, pinned run and its
+compare with 511).
 Stage E + 2 takes the decision, adds the centre, merges and sends the commands
 and assembles both words. The undo of a merged loss of lock is prepared at
 E + 1 beside the increments (attempt count less one, magnitude less df,
@@ -977,16 +991,19 @@ with assertions on.
        starts again in SETTLE with CMA. Two phase
        hits, after which the coarse estimate lies ``FREQ_STEP`` and
        ``FREQ_STEP`` + 1 from the kept frequency, check that the first
-       keeps it and the second loads the estimate. The pinned flag in
-       qualified TRACK, on the first TRACK job, on the ACQ job that
-       reaches diagonal lock (and on no earlier ACQ job) and on the 12th
-       ACQ job (4 x ``DWELL``) of an attempt that misses diagonal lock,
-       where the timeout also expires, and beyond in
+       keeps it and the second loads the estimate. A run of 512 pinned
+       flags in qualified TRACK after a run of 511 broken by one clear
+       job, in TRACK before qualification, in ACQ with ``DWELL`` 600
+       (acted on at diagonal lock, not on the 512th job) and in an ACQ
+       attempt that misses diagonal lock (acted on at the 512th job, after
+       4 x ``DWELL``), and beyond in
        qualified TRACK, must each raise ``ALIAS`` alone with one failed
-       attempt. The next ACQ entry must load the coarse estimate plus
+       attempt, and no earlier job of the run may raise an event. The next ACQ entry must load the coarse estimate plus
        ``FREQ_STEP`` after the pinned flag and the coarse estimate alone
        after beyond. Two pinned failures in a row must load two different
-       centres, +df and -df from the estimate. Beyond
+       centres, +df and -df from the estimate. A pull-in with ``DWELL``
+       3 that holds the flag for 200 unsteady ACQ jobs and through
+       diagonal lock must lock in its first attempt. Beyond
        before qualification must leave the qualification to the alias
        flag.
    * - ``recovery_parity``
@@ -1038,8 +1055,13 @@ with assertions on.
        (``EQ_PHASE`` among them) and parity errors and injections. Each run
        must raise every event, visit every state and send every equalizer
        mode.
+   * - ``recovery_pinned``
+     - Random event streams on 8 channels (24,000 jobs) with runs of 256
+       to 1,535 pinned flags, escalation off and a tenth of the resets.
+       The reference must count at least three failures on a pinned
+       integrator.
 
-All ten CI tests pass. ``recovery_random_long`` (32 channels) is listed
+All eleven CI tests pass. ``recovery_random_long`` (32 channels) is listed
 as a long test.
 
 Limitations
@@ -1052,6 +1074,11 @@ Limitations
   has only run the single-channel acquisition and bring-up benches.
 * The random streams rarely hold a RESTART for 64 jobs, so the timeout is
   covered by ``recovery_restart_timeout`` alone.
+* A qualified lock whose integrator starts to pin is dropped only on the
+  512th job of the run, so up to 511 more records can leave valid while
+  the proportional path alone holds the carrier. Only the monitor's slip,
+  phase-hit and loss-of-lock checks guard them. This has not been
+  measured at the top level.
 * The stale-frequency check trusts the coarse estimate, which an echo
   within 2T biases (see the carrier's limitations). After a phase hit on a
   channel with such an echo, the window can be moved from a right kept
