@@ -74,6 +74,15 @@ module sdm_carrier_loop
   logic signed [PHASE_W-1:0] mean_1_r;
   logic [PIN_W-1:0] pin_1_r;
 
+  // The mean step trunc(prop - mean, 8) is split at bit 8. The high parts give the step less
+  // one as high(prop) + ~high(mean), and the compare of the low bytes adds the one back as the
+  // carry into the mean's add.
+  logic signed [MEAN_STEP_W-1:0] prop_high;
+  logic signed [MEAN_STEP_W-1:0] mean_high_not;
+
+  assign prop_high = {prop_r[PHASE_W-1], prop_r[PHASE_W-1:MEAN_SHIFT]};
+  assign mean_high_not = ~{mean_0_r[PHASE_W-1], mean_0_r[PHASE_W-1:MEAN_SHIFT]};
+
   always_ff @(posedge i_clk) begin
     low_sum_r      <= {1'b0, dev_0_r[LOW_W-1:0]} + {1'b0, inc_r[LOW_W-1:0]};
     high_part_r    <= dev_0_r[FREQ_W-1:LOW_W] + inc_r[FREQ_W-1:LOW_W];
@@ -83,11 +92,7 @@ module sdm_carrier_loop
     hold_1_r       <= hold_0_r;
     phase_1_r      <= phase_0_r;
     centre_1_r     <= centre_0_r;
-    // Split of trunc(prop - mean, 8), a 33-bit subtract, at bit 8. The high parts give the
-    // step less one as high(prop) + ~high(mean), and the low bytes' compare adds the one back
-    // as the carry into the mean's add.
-    mean_step_r    <= $signed({prop_r[PHASE_W-1], prop_r[PHASE_W-1:MEAN_SHIFT]}) +
-        $signed(~{mean_0_r[PHASE_W-1], mean_0_r[PHASE_W-1:MEAN_SHIFT]});
+    mean_step_r    <= prop_high + mean_high_not;
     mean_carry_r   <= prop_r[MEAN_SHIFT-1:0] >= mean_0_r[MEAN_SHIFT-1:0];
     mean_1_r       <= mean_0_r;
     pin_1_r        <= (pin_0_r == '0) ? '0 : pin_0_r - PIN_W'(1);
@@ -202,29 +207,34 @@ module sdm_carrier_loop
   // ASSERTIONS
 `ifndef SYNTHESIS
   // The loop has no reset, so every check starts one cycle after the first edge.
-  logic signed [PHASE_W:0] mean_diff;
+  logic signed [    PHASE_W:0] mean_diff;
+  logic        [MEAN_STEP_W:0] mean_split;
+  logic        [MEAN_STEP_W:0] mean_full;
+  logic signed [   HIGH_W-1:0] dev_high_4;
 
-  assign mean_diff = {prop_r[PHASE_W-1], prop_r} - {mean_0_r[PHASE_W-1], mean_0_r};
+  assign mean_diff  = {prop_r[PHASE_W-1], prop_r} - {mean_0_r[PHASE_W-1], mean_0_r};
+  assign mean_split = (MEAN_STEP_W + 1)'(mean_step_r) + (MEAN_STEP_W + 1)'(mean_carry_r);
+  assign mean_full  = (MEAN_STEP_W + 1)'(mean_diff >>> MEAN_SHIFT);
+  assign dev_high_4 = dev_4_r[FREQ_W-1:LOW_W];
 
   a_mean_split :
-  assert property (@(posedge i_clk) 1'b1 |=>
-      (MEAN_STEP_W + 1)'(mean_step_r) + (MEAN_STEP_W + 1)'(mean_carry_r) ==
-      (MEAN_STEP_W + 1)'($past(mean_diff) >>> MEAN_SHIFT));
+  assert property (@(posedge i_clk) 1'b1 |=> mean_split == $past(mean_full));
 
   // Pin count saturation, its hold at a clamp and its decay inside the window
   a_pin_floor :
   assert property (@(posedge i_clk) pin_0_r == '0 |=> pin_1_r == '0);
   a_pin_decay :
   assert property (@(posedge i_clk) pin_0_r != '0 |=> pin_1_r == $past(pin_0_r) - PIN_W'(1));
+  a_pin_hold :
+  assert property (@(posedge i_clk) above_r || below_r |=> pin_4_r == PIN_HOLD);
   a_pin_above :
-  assert property (@(posedge i_clk) above_r |=>
-      pin_4_r == PIN_HOLD && dev_4_r[FREQ_W-1:LOW_W] == $past(window_3_r));
+  assert property (@(posedge i_clk) above_r |=> dev_high_4 == $past(window_3_r));
   a_pin_below :
-  assert property (@(posedge i_clk) below_r && !above_r |=>
-      pin_4_r == PIN_HOLD && dev_4_r[FREQ_W-1:LOW_W] == $past(window_neg_3_r));
+  assert property (@(posedge i_clk) below_r && !above_r |=> dev_high_4 == $past(window_neg_3_r));
   a_pin_inside :
-  assert property (@(posedge i_clk) !above_r && !below_r |=>
-      pin_4_r == $past(pin_3_r) && pin_4_r != PIN_HOLD);
+  assert property (@(posedge i_clk) !above_r && !below_r |=> pin_4_r == $past(pin_3_r));
+  a_pin_inside_not_held :
+  assert property (@(posedge i_clk) !above_r && !below_r |=> pin_4_r != PIN_HOLD);
 `endif
 
 endmodule
