@@ -634,7 +634,12 @@ Tracking commands, if any.
    Because ``icount`` goes up by 2 on every job of the channel, ``sent``
    clears on exactly the eighth job after the one that sent the command.
 2. A job whose pair carries the restart flag drops a held restart, because
-   the sample side has just restarted. A held tracking command is kept.
+   the sample side has just restarted. That restart has also cleared the
+   sample side's tracking bit, so the job drops a held track on as well
+   unless its next state is TRACK. A held track off is kept, since it
+   leaves the bit clear. A late full landing, which can come outside
+   RESTART, would otherwise send a held track on while the channel
+   acquires again from INIT.
 3. The request, if any, is merged with the held command.
 
    * With nothing held, the request is held.
@@ -1024,8 +1029,9 @@ with assertions on.
        track off replaced by a restart, a held sample-side restart made
        full by a symbol parity error, a full restart held behind a
        sample-side restart and dropped at its landing through INIT, a
-       request on the clearing job itself and a bad history word with a
-       track off held. Checks that each command is sent on exactly the job
+       request on the clearing job itself, a track on held when a full
+       landing comes outside RESTART (dropped, nothing sent) and a bad
+       history word with a track off held. Checks that each command is sent on exactly the job
        whose count equals L with count = ``icount`` + 16 of that job, the
        kind and full flag sent, and the landing.
    * - ``recovery_level_step``

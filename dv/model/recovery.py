@@ -156,15 +156,17 @@ class Recovery:
         self.full = full or self.held == HELD_FULL
         return HELD_FULL if full else HELD_RESTART
 
-    def space(self, pair, request):
+    def space(self, pair, request, nxt):
         """Holds a request until the previous command's pair is processed. Returns the command sent.
 
         A pair with the restart flag drops a held restart, since the sample side
-        has just restarted, and keeps a held tracking command.
+        has just restarted and cleared its tracking bit, and a held track on
+        unless the next state nxt is TRACK. It keeps a held track off.
         """
         if self.sent and pair["icount"] == self.landing:
             self.sent = False
-        if pair.get("restart") and self.held in (HELD_RESTART, HELD_FULL):
+        if pair.get("restart") and (self.held in (HELD_RESTART, HELD_FULL) or
+                                    (self.held == HELD_TRACK_ON and nxt != ST_TRACK)):
             self.held = None
 
         # Merge with the held command
@@ -385,7 +387,7 @@ class Recovery:
         # A restart clears the sample side's tracking bit, so it stands for track off
         if request is None and (before == ST_TRACK) != (nxt == ST_TRACK):
             request = HELD_TRACK_ON if nxt == ST_TRACK else HELD_TRACK_OFF
-        command = self.space(pair, request)
+        command = self.space(pair, request, nxt)
 
         # Loss of lock that a level step may still join
         if self.failure is not None:

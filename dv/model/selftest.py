@@ -1817,22 +1817,25 @@ def test_spacing():
     for (held, request), want in table.items():
         unit = R.Recovery()
         unit.sent, unit.landing, unit.held = True, 40, held
-        command = unit.space({"icount": 38}, request)
+        command = unit.space({"icount": 38}, request, R.ST_TRACK)
         check(command is None and unit.held == want and unit.sent,
               f"held {held}, request {request}: held {unit.held}, sent {command}")
-        command = unit.space({"icount": 40}, None)
+        command = unit.space({"icount": 40}, None, R.ST_TRACK)
         check(unit.held is None and unit.sent == (want is not None) and (
               command is None if want is None else unit.landing == 56 and
               (command["kind"], command["full"], command["count"]) == kinds[want] + (56,)),
               f"held {held}, request {request}: sent {command} on the clearing job")
-        unit = R.Recovery()
-        unit.sent, unit.landing, unit.held = True, 40, held
-        command = unit.space({"icount": 40, "restart": True}, request)
-        kept = held if held in (HON, HOFF) else None
-        want = table[kept, request]
-        check(unit.held is None and (command is None if want is None else
-                                     (command["kind"], command["full"]) == kinds[want]),
-              f"restart flag with {held} held and {request} requested: {command}")
+        # The flagged pair keeps a held track off, and a held track on only into TRACK
+        for nxt in (R.ST_TRACK, R.ST_SETTLE):
+            unit = R.Recovery()
+            unit.sent, unit.landing, unit.held = True, 40, held
+            command = unit.space({"icount": 40, "restart": True}, request, nxt)
+            kept = held if held == HOFF or (held == HON and nxt == R.ST_TRACK) else None
+            want = table[kept, request]
+            check(unit.held is None and (command is None if want is None else
+                                         (command["kind"], command["full"]) == kinds[want]),
+                  f"restart flag with {held} held, {request} requested and next state "
+                  f"{R.STATE_NAMES[nxt]}: {command}")
 
     # Track off held and replaced by track on, sent when the track on's pair is processed
     cfg = R.recovery_cfg(settle=1, dwell=1, timeout=0, freq_step=8)

@@ -263,7 +263,9 @@ class Channel:
         # Command spacing, steps 1 to 4
         landed = h["sent"] and h["landing"] == job["icount"]
         held = h["held_kind"] if h["held"] else None
-        if flagged and held in (REQ_RESTART, REQ_FULL):
+        # The flagged pair cleared the sample side's tracking bit too
+        if flagged and (held in (REQ_RESTART, REQ_FULL) or
+                        (held == REQ_TRACK_ON and nxt != TRACK)):
             held = None
         if request is None:
             pending = held

@@ -1407,6 +1407,12 @@ def scenario_commands(rng, args):
     run(d, e + 12, {e + 7: dict(phase_hit=1)})
     marks["before_clearing_job"] = (d, e, {0: "on", 8: "off"}, {7: SETTLE})
 
+    # A late full landing drops a track on held since a lock pass in NARROW
+    d, e = entered(28, quick)
+    run(d, e + 24, {e + 1: dict(phase_hit=1), e + 4: dict(lock_pass=1),
+                      e + 5: dict(restart=1, reinit=1)})
+    marks["track_on_landed"] = (d, e, {0: "on"}, {4: TRACK, 5: SETTLE})
+
     # A bad history word drops a held track off and holds its full restart for 8 jobs
     d, e = entered(27)
     run(d, e + 28, {e + 1: dict(phase_hit=1), e + 2: dict(inject=1),

@@ -20,19 +20,22 @@ module sdm_recovery_command
   // A command is sent only once the pair named by the previous one has been processed, so
   // it always finds the sample side's slot empty. Until then the newest request is held,
   // and a held restart is never replaced by a tracking command. A flagged pair has just
-  // restarted the sample side, so it drops a held restart.
+  // restarted the sample side and cleared its tracking bit, so it drops a held restart, and
+  // a held track on unless the channel goes on in TRACK.
   logic     track_enter;
   logic     track_change;  // the sample side's tracking bit follows the TRACK state
   logic     request;
   request_e request_kind;
   logic     held_restart;
+  logic     held_stale;  // a held track on that the flagged pair has overtaken
   logic     held_kept;
 
   assign track_enter  = i_state != ST_TRACK && i_next_state == ST_TRACK;
   assign track_change = track_enter || (i_state == ST_TRACK && i_next_state != ST_TRACK);
   assign request      = i_command || track_change;
   assign held_restart = i_held_kind == REQ_RESTART || i_held_kind == REQ_FULL;
-  assign held_kept    = i_held && !(i_flagged && held_restart);
+  assign held_stale   = i_held_kind == REQ_TRACK_ON && i_next_state != ST_TRACK;
+  assign held_kept    = i_held && !(i_flagged && (held_restart || held_stale));
 
   always_comb begin
     if (i_command) request_kind = i_command_full ? REQ_FULL : REQ_RESTART;
