@@ -549,8 +549,8 @@ pending copy at any time. It has no effect until it is applied.
      - ``FREQ_WINDOW``
      - Search window half-width, carrier units. Values above 2^30 (Rs/4)
        act as 2^30. A carrier outside the window holds the loop integrator
-       at its edge, which ends the attempt (``ALIAS``) after 512 symbols
-       and moves the window to the next search offset.
+       at its edge, which ends the attempt (``ALIAS``) at the earliest
+       after 512 symbols and moves the window to the next search offset.
    * - 0x24
      - ``FREQ_LIMIT``
      - Bits 15:0, the largest accepted magnitude of the frequency the
