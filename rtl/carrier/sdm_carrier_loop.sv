@@ -25,6 +25,7 @@ module sdm_carrier_loop
 
   localparam int LOW_W = FREQ_FRAC_W;
   localparam int HIGH_W = PHASE_W;
+  localparam int MEAN_STEP_W = PHASE_W - MEAN_SHIFT + 1;  // trunc(prop - mean, 8)
   localparam int WINDOW_LIMIT_BIT = PHASE_W - 2;  // half-width at most 2^30, a quarter of Rs
 
   // GAIN SHIFTS
@@ -68,9 +69,19 @@ module sdm_carrier_loop
   logic hold_1_r;
   logic [PHASE_W-1:0] phase_1_r;
   logic signed [PHASE_W-1:0] centre_1_r;
-  logic signed [PHASE_W:0] mean_diff_r;
+  logic signed [MEAN_STEP_W-1:0] mean_step_r;  // step of the mean less one
+  logic mean_carry_r;  // low bytes of prop and mean leave no borrow
   logic signed [PHASE_W-1:0] mean_1_r;
   logic [PIN_W-1:0] pin_1_r;
+
+  // The mean step trunc(prop - mean, 8) is split at bit 8. The high parts give the step less
+  // one as high(prop) + ~high(mean), and the compare of the low bytes adds the one back as the
+  // carry into the mean's add.
+  logic signed [MEAN_STEP_W-1:0] prop_high;
+  logic signed [MEAN_STEP_W-1:0] mean_high_not;
+
+  assign prop_high = {prop_r[PHASE_W-1], prop_r[PHASE_W-1:MEAN_SHIFT]};
+  assign mean_high_not = ~{mean_0_r[PHASE_W-1], mean_0_r[PHASE_W-1:MEAN_SHIFT]};
 
   always_ff @(posedge i_clk) begin
     low_sum_r      <= {1'b0, dev_0_r[LOW_W-1:0]} + {1'b0, inc_r[LOW_W-1:0]};
@@ -81,7 +92,8 @@ module sdm_carrier_loop
     hold_1_r       <= hold_0_r;
     phase_1_r      <= phase_0_r;
     centre_1_r     <= centre_0_r;
-    mean_diff_r    <= {prop_r[PHASE_W-1], prop_r} - {mean_0_r[PHASE_W-1], mean_0_r};
+    mean_step_r    <= prop_high + mean_high_not;
+    mean_carry_r   <= prop_r[MEAN_SHIFT-1:0] >= mean_0_r[MEAN_SHIFT-1:0];
     mean_1_r       <= mean_0_r;
     pin_1_r        <= (pin_0_r == '0) ? '0 : pin_0_r - PIN_W'(1);
   end
@@ -107,7 +119,7 @@ module sdm_carrier_loop
     hold_2_r       <= hold_1_r;
     phase_2_r      <= phase_1_r;
     centre_2_r     <= centre_1_r;
-    mean_2_r       <= mean_1_r + PHASE_W'(mean_diff_r >>> MEAN_SHIFT);
+    mean_2_r       <= mean_1_r + PHASE_W'(mean_step_r) + PHASE_W'(mean_carry_r);
     pin_2_r        <= pin_1_r;
   end
 
@@ -191,5 +203,38 @@ module sdm_carrier_loop
     o_pin     <= pin_5_r;
     o_applied <= freq_5_r + mean_5_r;
   end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  // The loop has no reset, so every check starts one cycle after the first edge.
+  logic signed [    PHASE_W:0] mean_diff;
+  logic        [MEAN_STEP_W:0] mean_split;
+  logic        [MEAN_STEP_W:0] mean_full;
+  logic signed [   HIGH_W-1:0] dev_high_4;
+
+  assign mean_diff  = {prop_r[PHASE_W-1], prop_r} - {mean_0_r[PHASE_W-1], mean_0_r};
+  assign mean_split = (MEAN_STEP_W + 1)'(mean_step_r) + (MEAN_STEP_W + 1)'(mean_carry_r);
+  assign mean_full  = (MEAN_STEP_W + 1)'(mean_diff >>> MEAN_SHIFT);
+  assign dev_high_4 = dev_4_r[FREQ_W-1:LOW_W];
+
+  a_mean_split :
+  assert property (@(posedge i_clk) 1'b1 |=> mean_split == $past(mean_full));
+
+  // Pin count saturation, its hold at a clamp and its decay inside the window
+  a_pin_floor :
+  assert property (@(posedge i_clk) pin_0_r == '0 |=> pin_1_r == '0);
+  a_pin_decay :
+  assert property (@(posedge i_clk) pin_0_r != '0 |=> pin_1_r == $past(pin_0_r) - PIN_W'(1));
+  a_pin_hold :
+  assert property (@(posedge i_clk) above_r || below_r |=> pin_4_r == PIN_HOLD);
+  a_pin_above :
+  assert property (@(posedge i_clk) above_r |=> dev_high_4 == $past(window_3_r));
+  a_pin_below :
+  assert property (@(posedge i_clk) below_r && !above_r |=> dev_high_4 == $past(window_neg_3_r));
+  a_pin_inside :
+  assert property (@(posedge i_clk) !above_r && !below_r |=> pin_4_r == $past(pin_3_r));
+  a_pin_inside_not_held :
+  assert property (@(posedge i_clk) !above_r && !below_r |=> pin_4_r != PIN_HOLD);
+`endif
 
 endmodule

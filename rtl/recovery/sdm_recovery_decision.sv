@@ -41,6 +41,7 @@ module sdm_recovery_decision
   logic                        acq_done;
   logic                        mer_done;
   logic                        lock_lost;
+  logic                        edge_pinned;  // integrator held at the window edge
   logic                        edge_fault;  // carrier outside the window or the limit
   history_word_t               next;
   state_e                      next_state;
@@ -68,9 +69,9 @@ module sdm_recovery_decision
       ((state == ST_NARROW || state == ST_TRACK) && i_stage.false_lock) ||
       (state == ST_TRACK && lock_lost);
   assign acq_done = i_stage.steady ? i_stage.dwell_done : i_stage.dwell_one;
-  assign edge_fault = (i_stage.car_pinned && ((state == ST_ACQ && (acq_done || i_stage.kept_overdue)) ||
-      state == ST_NARROW || state == ST_TRACK)) ||
-      (state == ST_TRACK && history.qualified && i_stage.car_beyond);
+  assign edge_pinned = i_stage.car_pinned && ((state == ST_ACQ && (acq_done || i_stage.kept_overdue)) ||
+      state == ST_NARROW || state == ST_TRACK);
+  assign edge_fault = edge_pinned || (state == ST_TRACK && history.qualified && i_stage.car_beyond);
   assign mer_done = i_stage.mer_ok && i_stage.dwell_done;
 
   // Raw events
@@ -155,9 +156,10 @@ module sdm_recovery_decision
     end else if (failure_event) begin
       fail = 1'b1;
     end else if (edge_fault) begin
+      // A window that missed the carrier moves on to the next search offset
       events[EVT_ALIAS] = 1'b1;
       fail = 1'b1;
-      fail_coarse = 1'b1;
+      fail_coarse = !edge_pinned;
     end else if (state == ST_ACQ && acq_done) begin
       next_state = ST_NARROW;
     end else if (state == ST_NARROW && i_stage.lock_pass) begin
@@ -221,6 +223,7 @@ module sdm_recovery_decision
     next.kept = (history.kept || qualify) && !i_stage.eq_diverge && next_state != ST_INIT &&
         !(fail && timed) && !kept_retry;
     next.merge = i_stage.merge_dec;
+    next.pin_run = i_stage.pin_run_inc;
 
     if (next_state != state || reenter) begin
       next.count = '0;
@@ -372,6 +375,12 @@ module sdm_recovery_decision
   a_step_not_failed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_valid && level_step |-> !fail && next.attempts <= history.attempts);
+  a_pinned_run :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid && i_stage.car_pinned |-> history.pin_run == '1 && next.pin_run == '1);
+  a_pinned_steps :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid && edge_pinned && events[EVT_ALIAS] && !i_stage.escalate |-> next.load == LOAD_STEP);
   a_settle_before_acq :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_valid && next_state == ST_ACQ && state != ST_ACQ |-> state == ST_SETTLE);
