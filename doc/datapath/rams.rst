@@ -277,9 +277,9 @@ is what the tiling rule compares.
      - 1,379
    * - Recovery history
      - one-port
-     - 32 x 199
-     - 5 ``fakeram_32x46``
-     - 766
+     - 32 x 247
+     - 6 ``fakeram_32x46``
+     - 919
    * - Detector statistics
      - one-port
      - 32 x 135
@@ -296,10 +296,11 @@ is what the tiling rule compares.
      - flops
      - 
 
-That is 155 macros in all. The coarse context holds x(n-1), x(n-2),
+That is 156 macros in all. The coarse context holds x(n-1), x(n-2),
 x_m(n-1), R1, R3 and the fourth-power line L (carrier datapath
-specification, Context). Its row follows from the wrappers' rule and the
-macro's footprint, and it was not taken from a synthesis run. We compared each RAM against every macro of its
+specification, Context). Its row and the recovery history's follow from
+the wrappers' rule and the macro's footprint, and they were not taken from
+a synthesis run. We compared each RAM against every macro of its
 kind and against flops, and we keep the present rule for the following
 reasons.
 
