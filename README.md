@@ -68,8 +68,8 @@ wired into `sdm_top` (`rtl/top/`).
   fourth-power line, so a static echo does not bias it either, the Rs/8 and
   frequency-limit checks judged on the applied frequency (integrator plus
   the mean proportional step), a check that fails an attempt or drops a
-  lock whose integrator is pinned at the window edge, S-curve mode and
-  detector statistics.
+  lock whose integrator stays pinned at the window edge for 512 jobs and
+  moves the search window on, S-curve mode and detector statistics.
 - Slicer for every constellation, including the cross constellations.
 - Monitor: MER, a fourth-power lock detector that moves NARROW to TRACK and
   finds loss of lock and 45 degree false lock, ring occupancy, fast
@@ -302,14 +302,12 @@ long-test figures on earlier states of the design.
   often than the lag-T/2 angle alone (6 of 20 against 3 of 20 on 64-QAM).
   `top_alias` has not been run on the new estimator, and whether its
   resolver (multi-operand sums in one stage) meets 575 MHz is not checked.
-- A pinned carrier integrator fails the attempt, and the next window is
-  centred again on the coarse estimate, not on the next search offset. A
-  steady estimate more than `FREQ_WINDOW` from the carrier is therefore
-  retried at the same centre and never locks (shown on the model
-  controller). `DWELL` below 255 can refuse a lock after one clamp during
-  pull-in, the applied-frequency mean takes a 33-bit subtract in one
-  stage, and the pin counter carries no assertion. With the attempt
-  timeout off, a loop that never reaches diagonal lock stays in ACQ.
+- A qualified lock whose carrier integrator starts to pin at the window
+  edge is dropped only on the 512th job of the run, so up to 511 records
+  can leave valid while the proportional path alone holds the carrier,
+  guarded only by the monitor's slip, phase-hit and loss-of-lock checks.
+  This has not been measured at the top level. With the attempt timeout
+  off, a loop that never reaches diagonal lock and never pins stays in ACQ.
 - A 90 degree carrier phase hit maps the constellation onto itself, so the
   spike test sees only its transient. In the model it catches 252 and 256
   of 256 hits on 16- and 64-QAM at 40 dB, 69 of 90 on QPSK at 30 dB, 2 of
@@ -325,9 +323,6 @@ long-test figures on earlier states of the design.
   larger at about 300 LSB rms. 32- and 128-QAM reached TRACK in 5 of 8
   model runs at every level and 512-QAM in none within 24,000 symbols
   (`dv/agc/levels.py`).
-- `toprec_apply_restart_40db` and `_paused_40db` judge records from the
-  first read that shows `APPLY_PENDING` clear, not from the `APPLY` write,
-  so the records that leave between the two are counted but not judged.
 - The AGC's level-step detector now arms after four blocks near the
   target from 4,096 samples (median 4,480 to 5,824 samples at -30 to -6
   dBFS, `agc_arming`, long), and at 16,384 samples at the latest. At input
