@@ -658,10 +658,10 @@ model comparison (``dv/topmodel``) is described in its own README.
        event within the hold-back, with no valid record from the step to
        the next ``LOCK``. Every channel must have 1,000 valid records in a
        row within 20,000 records of the step.
-   * - ``toprec_echo_start_phases_40db``, ``toprec_echo_start_phases_long``,
+   * - ``toprec_echo_start_phases_40db``, ``toprec_echo_start_phases``,
        ``toprec_echo_start_phases_32_128_40db``,
        ``toprec_echo_start_phases_256_40db``
-     - xfail, long, xfail, ci
+     - ci, ci, xfail, ci
      - Channels at 7 Msym/s and 40 dB, at the reset values, each with one
        echo of 0.316 from the first sample. On the first eight the echo is
        T/2 late at +90 or -90 degrees, with carrier offsets of 0, 0, +30

@@ -905,7 +905,7 @@ Acquisition with an echo
 An echo that is present from the first sample must be handled by CMA
 alone until TRACK, because the DFE is off in CMA. We ran the model channel
 from reset, every register at its reset value, on the 16 channels of
-``toprec_echo_start_phases_long`` (QPSK and 64-QAM at 7 Msym/s and 40 dB,
+``toprec_echo_start_phases`` (QPSK and 64-QAM at 7 Msym/s and 40 dB,
 an echo of 0.316 T/2 or 2T late in four phases, offsets of 0 and +-30 kHz),
 four seeds each, for 16,000 symbols (``dv/eq/echo_start_study.py``, test
 ``eq_echo_start``). The script fits the FFE output to the sent symbols

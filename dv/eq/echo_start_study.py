@@ -23,7 +23,7 @@ LEVEL_DBFS = 20 * math.log10(400 / 2048)  # unit path RMS of the testbench sourc
 FIT_WINDOW = 256  # jobs per fit of the ideal-carrier MER
 ACQ, NARROW, TRACK = (STATE_NAMES.index(name) for name in ("ACQ", "NARROW", "TRACK"))
 
-# The channels of toprec_echo_start_phases_long, QPSK on even channels
+# The channels of toprec_echo_start_phases, QPSK on even channels
 PHASES = ["c0=qpsk:0:0.316:0.5:90", "c1=qam64:0:0.316:0.5:90", "c2=qpsk:0:0.316:0.5:-90",
           "c3=qam64:0:0.316:0.5:-90", "c4=qpsk:30:0.316:0.5:90", "c5=qam64:30:0.316:0.5:90",
           "c6=qpsk:-30:0.316:0.5:-90", "c7=qam64:-30:0.316:0.5:-90", "c8=qpsk:30:0.316:0.5:0",
@@ -216,7 +216,7 @@ def main():
         description="Acquisition of the model channel with an echo present from the first sample.")
     parser.add_argument("cases", nargs="*",
                         help="name=modulation:offset kHz:echo gain:delay symbols:degrees, "
-                        "the channels of toprec_echo_start_phases_long by default")
+                        "the channels of toprec_echo_start_phases by default")
     parser.add_argument("--rs", type=float, default=7.0, help="Msym/s")
     parser.add_argument("--esn0", type=float, default=40.0)
     parser.add_argument("--seeds", default="1", help="comma separated")
