@@ -283,25 +283,24 @@ long-test figures on earlier states of the design.
   about 9,100 records; channel 4 does not track again within 20,000
   (`toprec_fault_ramp`, long).
 - Echoes: a 0.3 echo at T/2 or 2T switched in on a tracking channel is
-  flagged within 17 records of its first wrong decision with no wrong
-  valid record, but only the four channels with the echo at 0 degrees
-  track again within 20,000 records (`toprec_echo_40db` xfail). Echoes of
-  0.316 present from the start no longer bias `COARSE_FREQ` of square
-  constellations beyond Rs/8, but 3 of 8 channels of
-  `toprec_echo_start_phases_40db` (xfail) and 3 of 16 of
-  `toprec_echo_start_phases_long` do not track: QPSK with a T/2 echo at 90
-  degrees raises DIVERGENCE and RUNAWAY, and 64-QAM with a T/2 echo at -90
-  degrees or a 2T echo at 90 degrees stays in ACQ, with estimates within
-  0.014 Rs of their offsets. With a 2T echo at +-90 degrees on 64- to
-  1024-QAM the estimate can end SETTLE up to 0.057 Rs off (13 of 96 model
-  cases beyond Rs/32). Cross constellations keep the lag-T/2 angle, which
-  an echo within 2T biases (32-QAM reads +0.137 Rs with a T/2 echo at 90
-  degrees), and the agreement band of the two estimates equals the window
-  (Rs/32), so a weak echo can leave the estimate at the window edge. At
-  SETTLE 256 without an echo the new estimate misses the window more
-  often than the lag-T/2 angle alone (6 of 20 against 3 of 20 on 64-QAM).
-  `top_alias` has not been run on the new estimator, and whether its
-  resolver (multi-operand sums in one stage) meets 575 MHz is not checked.
+  flagged within 5 records of its first affected record with no wrong
+  valid record, but channel 0 (T/2 at 90 degrees) and channel 3 (2T at 0
+  degrees) of `toprec_echo_40db` (xfail) do not track again within 20,000
+  records. With an echo of 0.316 present from the start, QPSK, 64- and
+  256-QAM track with T/2 and 2T echoes in all four phases
+  (`toprec_echo_start_phases`, `_40db`, `_256_40db`), but 32- and 128-QAM
+  do not (`toprec_echo_start_phases_32_128_40db` xfail: 12 of 16 channels
+  stay in ACQ). Cross constellations keep the lag-T/2 angle as their coarse
+  estimate, because their fourth-power line is too weak over one SETTLE,
+  and an echo at T/2 and +-90 degrees moves that angle by 0.12 to 0.15 Rs,
+  beyond the window and the Rs/8 agreement. On square constellations 9 of
+  640 echo cases of the model study (`dv/carrier/coarse_study.py`) still end
+  the recommended SETTLE beyond Rs/32, the largest 0.12 Rs with an echo at
+  2T and 0 degrees that nearly cancels the fourth-power line. The frequency
+  search steps by Rs/64 for three attempts before a full restart, which
+  re-estimates the same value, so a biased estimate is not searched out.
+  Whether the coarse resolver's carry-save stages meet 575 MHz has not been
+  checked by synthesis.
 - A qualified lock whose carrier integrator starts to pin at the window
   edge is dropped only on the 512th job of the run, so up to 511 records
   can leave valid while the proportional path alone holds the carrier,
