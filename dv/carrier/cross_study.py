@@ -1,0 +1,242 @@
+#!/usr/bin/env python3
+"""Frequency measures that could centre the window and judge the Rs/4 alias on cross constellations.
+
+Every case feeds one RRC-shaped T/2 stream (roll-off 0.15) through the
+model's FFE in CMA from a reinit, as in SETTLE, and through the model's
+coarse estimator on the FFE's centre pair. It reads these measures at the
+end of the recommended SETTLE (4,096 symbols) and at 8,192 symbols, about
+where the alias check qualifies a lock after DWELL in ACQ and in TRACK:
+
+  R1 in      the angle of R1 of the FFE input, COARSE_FREQ of a cross
+             constellation
+  R3 in      the angle of R3 of the FFE input, resolved by the angle of R1
+  R1 out     the lag-T/2 angle of the FFE output, with the mid output
+             formed from the same taps in floating point (the FFE has no
+             mid filter), leaky average of 1,024 symbols from the reinit
+  L in       the fourth-power line of the FFE input at its time constant
+             of 2,048 symbols, resolved by the R1 and R3 metric
+  L long     the same line with a time constant of 8,192 symbols
+  L out      the fourth-power line of the FFE output at 2,048 symbols,
+             resolved by the same metric
+  COARSE     COARSE_FREQ of the model as it stands
+
+Errors are in Rs. A measure centres the first window when it lies within
+Rs/32, and it tells the true lock from the alias when it lies within Rs/8.
+The alias check at the loop frequency (column "pick") evaluates the
+resolver's metric at the true frequency and at the two aliases, and counts
+the cases where it picks the true multiple for all three, with the least
+normalized margin of the true candidate over the best other one.
+"""
+import argparse
+import multiprocessing
+import os
+import sys
+
+import numpy as np
+
+sys.path.insert(0, os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+
+from model.carrier import (CoarseEstimator, cordic_vector, fourth_term, leaky_round,  # noqa: E402
+                           normalize, resolve, root2)
+from model.carrier_loop import rotate, sincos  # noqa: E402
+from model.constellation import points  # noqa: E402
+from model.eq import EQ_CMA, Equalizer  # noqa: E402
+from model.fixed import trunc, wrap  # noqa: E402
+from model.gen_case import rrc  # noqa: E402
+
+TURN = 2**32
+WINDOW = 1 / 32
+ALIAS = 1 / 8
+SETTLE = 4096
+QUALIFY = 8192
+EQ_STEP = 0x7000C008  # global reset values
+EQ_DIVERGE = 0x01004000
+LONG_SHIFT = 13
+NAMES = ("QPSK", "16", "32", "64", "128", "256", "512", "1024")
+CHANNELS = [(0.0, 0)] + [(delay, degrees) for delay in (0.5, 2.0) for degrees in (0, 90, 180, 270)]
+OFFSETS_HZ = (-300e3, -120e3, 45e3, 300e3)
+MEASURES = ("R1 in", "R3 in", "R1 out", "L in", "L long", "L out", "COARSE")
+
+
+def stream(mod, count, offset, gain, delay, esn0, seed):
+    """On-time and mid samples on the common grid as in coarse_echo.py, the echo delay in symbols."""
+    rng = np.random.default_rng(seed)
+    grid = points(mod)
+    pick = grid[rng.integers(len(grid), size=count)]
+    data = (pick[:, 0] + 1j * pick[:, 1]) * 512.0
+    upsampled = np.zeros(2 * count, dtype=complex)
+    upsampled[::2] = data
+    taps = np.arange(-32, 33) / 2
+    pulse = rrc(taps, 0.15) + gain * rrc(taps - delay, 0.15)
+    samples = np.convolve(upsampled, pulse, mode="same")
+    samples *= np.exp(1j * np.pi * offset * np.arange(2 * count))
+    sigma = np.sqrt(np.mean(np.abs(data) ** 2) / 10 ** (esn0 / 10) / 2)
+    samples += sigma * (rng.standard_normal(2 * count) + 1j * rng.standard_normal(2 * count))
+    grid_value = np.clip(np.floor(np.stack([samples.real, samples.imag]) + 0.5), -32768, 32767)
+    values = [(int(i), int(q)) for i, q in grid_value.T]
+    return values[2::2], values[1::2]
+
+
+def wrapped(value, period=1.0):
+    return (value + period / 2) % period - period / 2
+
+
+def metrics_at(r1, r3, fine):
+    """The resolver's metrics M(0), M(+1), M(-1), M(+2), M(-2) about a given frequency."""
+    phase = trunc(fine, 1)
+    n1, n3 = normalize(r1, r3)
+    n3 = tuple(-(trunc(p, 2) + trunc(p, 4) + trunc(p, 7)) for p in n3)
+    v1 = rotate(n1, *sincos(phase))
+    v3 = rotate(n3, *sincos(wrap(3 * phase, 32)))
+    return (root2(v1[0]) + root2(v3[0]),
+            v1[0] + v1[1] - v3[0] + v3[1],
+            v1[0] - v1[1] - v3[0] - v3[1],
+            root2(v1[1]) - root2(v3[1]),
+            root2(v3[1]) - root2(v1[1]))
+
+
+def alias_margin(r1, r3, offset):
+    """Least margin of the true multiple with the loop at the true frequency and at both aliases.
+
+    The loop frequency is split as the resolver needs it, into a fine part
+    within Rs/8 and a multiple of Rs/4. M(+2) and M(-2) name one frequency.
+    """
+    worst = 1.0
+    for shift in (0.0, 0.25, -0.25):
+        loop = offset + shift
+        fine = loop - np.round(loop * 4) / 4
+        values = list(metrics_at(r1, r3, wrap(int(round(fine * TURN)), 32)))
+        values[3] = values[4] = max(values[3], values[4])
+        multiple = int(np.round((offset - fine) * 4)) % 4
+        index = (0, 1, 3, 2)[multiple]
+        scale = max(abs(value) for value in values) or 1
+        others = max(value for k, value in enumerate(values)
+                     if k != index and not (index >= 3 and k >= 3))
+        worst = min(worst, (values[index] - others) / scale)
+    return worst
+
+
+def resolved_angle(lag, r3):
+    """Angle of R3 in Rs, the multiple of 2/3 Rs taken from the angle of R1."""
+    base = (np.angle(-complex(*r3)) / np.pi) / 3
+    return base + np.round((lag - base) * 1.5) / 1.5
+
+
+def case(arguments):
+    mod, rate, esn0, gain, delay, degrees, offset_hz, seed = arguments
+    offset = offset_hz / rate
+    echo = gain * np.exp(1j * np.radians(degrees)) if delay else 0.0
+    ontime, mid = stream(mod, QUALIFY + 2, offset, echo, delay or 0.5, esn0, seed)
+    estimator = CoarseEstimator()
+    equalizer = Equalizer()
+    history = [0j] * 18  # T/2 inputs, newest first
+    r1_out = 0j
+    previous_y = 0j
+    previous_out = (0, 0)
+    line_long = (0, 0)
+    line_out = (0, 0)
+    readings = {}
+    for n in range(1, QUALIFY + 1):
+        coarse = estimator.step((mid[n], ontime[n]), mod, sincos, rotate)
+        line_long = leaky_round(line_long, fourth_term(ontime[n], ontime[n - 1], mod),
+                                LONG_SHIFT)
+
+        # FFE in CMA and its mid output from the same taps
+        y, _ = equalizer.filter(mid[n], ontime[n], EQ_CMA, EQ_STEP, n == 1, 0, mod)
+        equalizer.finish((0, 0), (0, 0), (0, 0), mod, EQ_DIVERGE)
+        history = [complex(*ontime[n]), complex(*mid[n])] + history[:16]
+        taps = np.array([complex(*tap) for tap in equalizer.ffe]) / 2**22
+        y_mid = np.dot(taps, history[1:17])
+        y_now = complex(*y)
+        r1_out += (y_mid * np.conj(previous_y) + y_now * np.conj(y_mid) - r1_out) / 1024
+        previous_y = y_now
+        line_out = leaky_round(line_out, fourth_term(y, previous_out, mod), 11)
+        previous_out = y
+
+        if n in (SETTLE, QUALIFY):
+            lag, _ = cordic_vector(*estimator.r1)
+            lag = lag / TURN
+            values = {
+                "R1 in": lag,
+                "R3 in": resolved_angle(lag, estimator.r3),
+                "R1 out": np.angle(r1_out) / np.pi,
+                "L in": resolve(estimator.r1, estimator.r3, estimator.line, sincos, rotate)[0] / TURN,
+                "L long": resolve(estimator.r1, estimator.r3, line_long, sincos, rotate)[0] / TURN,
+                "L out": resolve(estimator.r1, estimator.r3, line_out, sincos, rotate)[0] / TURN,
+                "COARSE": coarse / TURN,
+            }
+            readings[n] = {name: wrapped(value - offset) for name, value in values.items()}
+            readings[n]["pick"] = alias_margin(estimator.r1, estimator.r3, offset)
+        if n == 2048:
+            readings["R1 out 2048"] = wrapped(np.angle(r1_out) / np.pi - offset)
+    return arguments, readings
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("--mods", default="2,4,6,3")
+    parser.add_argument("--rates", default="7e6,1e6")
+    parser.add_argument("--esn0", default="40,30")
+    parser.add_argument("--gain", type=float, default=0.316)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--jobs", type=int, default=2)
+    args = parser.parse_args()
+
+    cases = []
+    for mod in (int(m) for m in args.mods.split(",")):
+        for rate in (float(r) for r in args.rates.split(",")):
+            for esn0 in (float(e) for e in args.esn0.split(",")):
+                for delay, degrees in CHANNELS:
+                    for index, offset_hz in enumerate(OFFSETS_HZ):
+                        seed = args.seed + 1000 * mod + 100 * index + 10 * int(2 * delay) + degrees
+                        seed += 7 * int(esn0) + int(rate / 1e5)
+                        cases.append((mod, rate, esn0, args.gain, delay, degrees, offset_hz, seed))
+
+    with multiprocessing.Pool(args.jobs) as pool:
+        results = pool.map(case, cases)
+
+    rows = {}
+    for (mod, rate, esn0, _, delay, degrees, _, _), readings in results:
+        rows.setdefault((mod, rate, esn0, delay, degrees), []).append(readings)
+
+    # Largest error of every row over its offsets
+    print(f"echo {args.gain}, {len(OFFSETS_HZ)} offsets from {min(OFFSETS_HZ) / 1e3:.0f} to "
+          f"{max(OFFSETS_HZ) / 1e3:.0f} kHz per row, largest errors in Rs at SETTLE {SETTLE} "
+          f"and at {QUALIFY} (R1 out also at 2048), least alias-pick margin at {QUALIFY}")
+    header = " | ".join(f"{name:>13}" for name in MEASURES)
+    print(f"QAM Msym/s dB echo     | {header} | R1 out 2048 | pick")
+    for (mod, rate, esn0, delay, degrees), entries in rows.items():
+        channel = "none    " if not delay else f"{delay:3.1f}T {degrees:3d}"
+        cells = []
+        for name in MEASURES:
+            early = max(abs(entry[SETTLE][name]) for entry in entries)
+            late = max(abs(entry[QUALIFY][name]) for entry in entries)
+            cells.append(f"{early:6.3f} {late:6.3f}")
+        first = max(abs(entry["R1 out 2048"]) for entry in entries)
+        pick = min(entry[QUALIFY]["pick"] for entry in entries)
+        print(f"{NAMES[mod]:>3} {rate / 1e6:6.0f} {esn0:2.0f} {channel} | " + " | ".join(cells)
+              + f" | {first:11.3f} | {pick:+.3f}")
+
+    # Counts by family and channel
+    print(f"cases beyond Rs/32 at SETTLE {SETTLE} / at or beyond Rs/8 at {QUALIFY}, "
+          "alias picks right / cases")
+    for family, mods in (("cross", (2, 4, 6)), ("64-QAM", (3,))):
+        for label, echoed in (("no echo", False), ("echo", True)):
+            chosen = [readings for (mod, _, _, _, delay, _, _, _), readings in results
+                      if mod in mods and bool(delay) == echoed]
+            if not chosen:
+                continue
+            cells = []
+            for name in MEASURES:
+                wide = sum(abs(r[SETTLE][name]) > WINDOW for r in chosen)
+                alias = sum(abs(r[QUALIFY][name]) >= ALIAS for r in chosen)
+                cells.append(f"{wide:3d} / {alias:3d}")
+            right = sum(r[QUALIFY]["pick"] > 0 for r in chosen)
+            least = min(r[QUALIFY]["pick"] for r in chosen)
+            print(f"  {family} {label}, {len(chosen)} cases: "
+                  + ", ".join(f"{name} {cell}" for name, cell in zip(MEASURES, cells))
+                  + f", pick {right} (least margin {least:+.3f})")
+
+
+if __name__ == "__main__":
+    main()
