@@ -10,6 +10,8 @@ where the alias check qualifies a lock after DWELL in ACQ and in TRACK:
   R1 in      the angle of R1 of the FFE input, COARSE_FREQ of a cross
              constellation
   R3 in      the angle of R3 of the FFE input, resolved by the angle of R1
+  R1/R3      the angle of R3 where it lies more than Rs/16 from that of R1,
+             else the angle of R1
   R1 out     the lag-T/2 angle of the FFE output, with the mid output
              formed from the same taps in floating point (the FFE has no
              mid filter), leaky average of 1,024 symbols from the reinit
@@ -22,10 +24,14 @@ where the alias check qualifies a lock after DWELL in ACQ and in TRACK:
 
 Errors are in Rs. A measure centres the first window when it lies within
 Rs/32, and it tells the true lock from the alias when it lies within Rs/8.
-The alias check at the loop frequency (column "pick") evaluates the
-resolver's metric at the true frequency and at the two aliases, and counts
-the cases where it picks the true multiple for all three, with the least
-normalized margin of the true candidate over the best other one.
+The alias check at the loop frequency (column "pick") runs the resolver's
+metric about the loop frequency instead of the fourth-power frequency, with
+the loop at the true frequency and at the two aliases. It counts the cases
+where it picks the true multiple for all three, with the least margin of the
+true candidate's metric over the best other one, relative to the largest
+metric, and the tolerance, the largest error of the loop frequency in Rs
+(true or aliased, up to Rs/8 in steps of Rs/512) at which every pick is
+still right.
 """
 import argparse
 import multiprocessing
@@ -53,9 +59,9 @@ EQ_STEP = 0x7000C008  # global reset values
 EQ_DIVERGE = 0x01004000
 LONG_SHIFT = 13
 NAMES = ("QPSK", "16", "32", "64", "128", "256", "512", "1024")
-CHANNELS = [(0.0, 0)] + [(delay, degrees) for delay in (0.5, 2.0) for degrees in (0, 90, 180, 270)]
 OFFSETS_HZ = (-300e3, -120e3, 45e3, 300e3)
-MEASURES = ("R1 in", "R3 in", "R1 out", "L in", "L long", "L out", "COARSE")
+MEASURES = ("R1 in", "R3 in", "R1/R3", "R1 out", "L in", "L long", "L out", "COARSE")
+DISAGREE = 1 / 16  # R1/R3 takes the angle of R3 when the two differ by more
 
 
 def stream(mod, count, offset, gain, delay, esn0, seed):
@@ -116,6 +122,35 @@ def alias_margin(r1, r3, offset):
     return worst
 
 
+def picks_right(r1, r3, loop, offset):
+    """Whether the resolved frequency agrees with the loop exactly when the loop is within Rs/8."""
+    fine = loop - np.round(loop * 4) / 4
+    values = metrics_at(r1, r3, wrap(int(round(fine * TURN)), 32))
+    first = (1, values[1]) if values[1] > values[0] else (0, values[0])
+    second = (2, values[3]) if values[3] > values[2] else (-1, values[2])
+    best = second if second[1] > first[1] else first
+    best = (-2, values[4]) if values[4] > best[1] else best
+    kept = (best[0] - int(np.round(loop * 4))) % 4 == 0
+    return kept == (abs(wrapped(loop - offset)) < ALIAS)
+
+
+def pick_tolerance(r1, r3, offset, step=1 / 512):
+    """Largest loop frequency error, true or aliased, up to which every pick is right."""
+    error = 0.0
+    while error < ALIAS:
+        trial = error + step
+        for alias in (0.0, 0.25, -0.25):
+            for sign in (1, -1):
+                if not picks_right(r1, r3, offset + alias + sign * trial, offset):
+                    return error
+        error = trial
+    return error
+
+
+def select(lag, third):
+    return third if abs(third - lag) > DISAGREE else lag
+
+
 def resolved_angle(lag, r3):
     """Angle of R3 in Rs, the multiple of 2/3 Rs taken from the angle of R1."""
     base = (np.angle(-complex(*r3)) / np.pi) / 3
@@ -159,6 +194,7 @@ def case(arguments):
             values = {
                 "R1 in": lag,
                 "R3 in": resolved_angle(lag, estimator.r3),
+                "R1/R3": select(lag, resolved_angle(lag, estimator.r3)),
                 "R1 out": np.angle(r1_out) / np.pi,
                 "L in": resolve(estimator.r1, estimator.r3, estimator.line, sincos, rotate)[0] / TURN,
                 "L long": resolve(estimator.r1, estimator.r3, line_long, sincos, rotate)[0] / TURN,
@@ -167,6 +203,7 @@ def case(arguments):
             }
             readings[n] = {name: wrapped(value - offset) for name, value in values.items()}
             readings[n]["pick"] = alias_margin(estimator.r1, estimator.r3, offset)
+            readings[n]["tolerance"] = pick_tolerance(estimator.r1, estimator.r3, offset)
         if n == 2048:
             readings["R1 out 2048"] = wrapped(np.angle(r1_out) / np.pi - offset)
     return arguments, readings
@@ -179,14 +216,17 @@ def main():
     parser.add_argument("--esn0", default="40,30")
     parser.add_argument("--gain", type=float, default=0.316)
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--delays", default="0.5,2", help="echo delays in symbols")
     parser.add_argument("--jobs", type=int, default=2)
     args = parser.parse_args()
+    channels = [(0.0, 0)] + [(float(delay), degrees) for delay in args.delays.split(",")
+                             for degrees in (0, 90, 180, 270)]
 
     cases = []
     for mod in (int(m) for m in args.mods.split(",")):
         for rate in (float(r) for r in args.rates.split(",")):
             for esn0 in (float(e) for e in args.esn0.split(",")):
-                for delay, degrees in CHANNELS:
+                for delay, degrees in channels:
                     for index, offset_hz in enumerate(OFFSETS_HZ):
                         seed = args.seed + 1000 * mod + 100 * index + 10 * int(2 * delay) + degrees
                         seed += 7 * int(esn0) + int(rate / 1e5)
@@ -204,7 +244,7 @@ def main():
           f"{max(OFFSETS_HZ) / 1e3:.0f} kHz per row, largest errors in Rs at SETTLE {SETTLE} "
           f"and at {QUALIFY} (R1 out also at 2048), least alias-pick margin at {QUALIFY}")
     header = " | ".join(f"{name:>13}" for name in MEASURES)
-    print(f"QAM Msym/s dB echo     | {header} | R1 out 2048 | pick")
+    print(f"QAM Msym/s dB echo     | {header} | R1 out 2048 | pick  tolerance")
     for (mod, rate, esn0, delay, degrees), entries in rows.items():
         channel = "none    " if not delay else f"{delay:3.1f}T {degrees:3d}"
         cells = []
@@ -214,8 +254,9 @@ def main():
             cells.append(f"{early:6.3f} {late:6.3f}")
         first = max(abs(entry["R1 out 2048"]) for entry in entries)
         pick = min(entry[QUALIFY]["pick"] for entry in entries)
+        tolerance = min(entry[QUALIFY]["tolerance"] for entry in entries)
         print(f"{NAMES[mod]:>3} {rate / 1e6:6.0f} {esn0:2.0f} {channel} | " + " | ".join(cells)
-              + f" | {first:11.3f} | {pick:+.3f}")
+              + f" | {first:11.3f} | {pick:+.3f} {tolerance:.3f}")
 
     # Counts by family and channel
     print(f"cases beyond Rs/32 at SETTLE {SETTLE} / at or beyond Rs/8 at {QUALIFY}, "
@@ -233,9 +274,10 @@ def main():
                 cells.append(f"{wide:3d} / {alias:3d}")
             right = sum(r[QUALIFY]["pick"] > 0 for r in chosen)
             least = min(r[QUALIFY]["pick"] for r in chosen)
+            tolerance = min(r[QUALIFY]["tolerance"] for r in chosen)
             print(f"  {family} {label}, {len(chosen)} cases: "
                   + ", ".join(f"{name} {cell}" for name, cell in zip(MEASURES, cells))
-                  + f", pick {right} (least margin {least:+.3f})")
+                  + f", pick {right} (least margin {least:+.3f}, tolerance {tolerance:.3f} Rs)")
 
 
 if __name__ == "__main__":
