@@ -31,7 +31,7 @@ where it picks the true multiple for all three, with the least margin of the
 true candidate's metric over the best other one, relative to the largest
 metric, and the tolerance, the largest error of the loop frequency in Rs
 (true or aliased, up to Rs/8 in steps of Rs/512) at which every pick is
-still right.
+still right. The script fails when a pick is wrong in any case.
 """
 import argparse
 import multiprocessing
@@ -279,6 +279,11 @@ def main():
                   + ", ".join(f"{name} {cell}" for name, cell in zip(MEASURES, cells))
                   + f", pick {right} (least margin {least:+.3f}, tolerance {tolerance:.3f} Rs)")
 
+    # The recommended alias check must pick the true multiple in every case
+    wrong = sum(readings[QUALIFY]["pick"] <= 0 for _, readings in results)
+    print(f"alias picks wrong in {wrong} of {len(results)} cases")
+    return 1 if wrong or not results else 0
+
 
 if __name__ == "__main__":
-    main()
+    sys.exit(main())
