@@ -68,8 +68,8 @@ def stream(mod, count, offset, gain, delay, esn0, seed):
     """On-time and mid samples on the common grid as in coarse_echo.py, the echo delay in symbols."""
     rng = np.random.default_rng(seed)
     grid = points(mod)
-    pick = grid[rng.integers(len(grid), size=count)]
-    data = (pick[:, 0] + 1j * pick[:, 1]) * 512.0
+    symbols = grid[rng.integers(len(grid), size=count)]
+    data = (symbols[:, 0] + 1j * symbols[:, 1]) * 512.0
     upsampled = np.zeros(2 * count, dtype=complex)
     upsampled[::2] = data
     taps = np.arange(-32, 33) / 2
@@ -148,6 +148,7 @@ def pick_tolerance(r1, r3, offset, step=1 / 512):
 
 
 def select(lag, third):
+    """The angle of R3 where it lies more than Rs/16 from that of R1, else the angle of R1."""
     return third if abs(third - lag) > DISAGREE else lag
 
 
