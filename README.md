@@ -189,7 +189,7 @@ long-test figures on earlier states of the design.
 | Recovery after a 200-symbol dropout to zero, 32 channels | the same | 32 of 32, mean 8,112, worst 15,765 | `toprec_dropout_zero_long` (long) |
 | Recovery after equalizer divergence, 32 channels | the same | 31 of 32, mean 8,084, worst 17,547 | `toprec_diverge_long` (long) |
 | Recovery after divergence, and after full FEC backpressure, 4 channels each, at 40 dB | the same, and no wrong valid record | worst 8,269 and 8,716 symbols, none | `toprec_diverge_40db`, `toprec_backpressure_40db` (`make test`) |
-| Rs/4 alias at 1 and 2 Msym/s, offsets up to +-300 kHz | no alias qualified, no wrong valid record beyond the noise allowance | no alias qualified and every loop within 2 Hz of its offset, but channels 1, 2 and 5 at 1 Msym/s exceed the 30 dB allowance (60, 154 and 62 wrong where 50, 67 and 52 are allowed, MER 27.66 to 28.47 dB, known issue) | `make targets` (`top_alias`) |
+| Rs/4 alias at 1 and 2 Msym/s, offsets up to +-300 kHz | no alias qualified, no wrong valid record beyond the noise allowance | no alias qualified and every loop within 2 Hz of its offset, but channels 1, 2, 4 and 5 at 1 Msym/s exceed the 30 dB allowance (70, 119, 74 and 68 wrong where 55, 63, 67 and 57 are allowed, MER 27.87 to 28.40 dB, known issue) | `make targets` (`top_alias`) |
 | `sdm_top` against the bit-accurate model, 32 channels of mixed modulation and rate, with backpressure and events | bit for bit | bit for bit, every record, status word and sticky bit; channels alone equal to among 32 | `topmodel_*` (`make test`) |
 | The same through TRACK entry and exit, with tracking commands landing while 31 channels run | bit for bit | 3 channels through TRACK entry on seed 17, a tracking channel equal alone and among 32; on seed 8 one channel no longer reaches TRACK (known issue) | `topmodel_track_seed17` (`make test`), `topmodel_track` (xfail) |
 | Two commands of one channel requested 1, 7, 8 and 20 pairs apart while the other channels run | bit for bit, and the channels equal without the others | both before the FFE start taps; now the 1024-QAM channel does not reach TRACK in the run, so the gaps cannot be placed (known issue) | `topmodel_spacing` (xfail), gaps 2, 5, 9 and 13 in `topmodel_spacing_more` (long) |
@@ -227,8 +227,9 @@ long-test figures on earlier states of the design.
   records of the MER window where 19 are allowed (`top_mer`, within the
   allowance over the whole run), and 9 and 26 where 8 and 25 are allowed
   in the 4,000 records of `top_mer_short`. 256-QAM at 1 Msym/s and 30 dB
-  with 0.25 to 0.3 Rs of offset sends 60, 154 and 62 where 50, 67 and 52
-  are allowed (`top_alias`, MER 27.66 to 28.47 dB), because the FFE sits
+  with 0.2 to 0.3 Rs of offset sends 70, 119, 74 and 68 where 55, 63, 67
+  and 57 are allowed (`top_alias` channels 1, 2, 4 and 5, MER 27.87 to
+  28.40 dB against the sent symbols), because the FFE sits
   ahead of the carrier rotator and starts from taps centred at zero
   frequency (about 1.3 dB in the float twin), and the DC and I/Q loops
   add about 0.7 dB there. A 45 degree hit on 1024-QAM while a 0.3 echo at
