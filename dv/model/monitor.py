@@ -29,8 +29,11 @@ LAG_SHIFT = 6
 LAG_BOUND = (255, 143, 86, 61, 39, 29, 19, 14)
 LAG_RISE_SHIFT = 5  # power average above twice the long-term mean
 SURGE_SHIFT = 4  # power average above 4 times the long-term mean
-SPIKE_SHIFT = 7  # one error power above 32 times the long-term mean
-PAIR_SHIFT = 8  # two in a row above 16 times the long-term mean
+
+# Burst detector: three jobs against a reference of 2^BURST_SHIFT times the mean error power
+BURST_SHIFT = 8
+BURST_CLIP_SHIFT = BURST_SHIFT - 2  # reference input clipped at 4 times its mean
+BURST_LIMIT_SHIFT = 10  # the limit is 12 x ratio x mean, (3 q R) / 2^10 as two shifts
 
 
 def round_half_up(value):
@@ -94,7 +97,8 @@ class Monitor:
         self.window_outer = [False, False]
         self.lag_tangent = 0  # M
         self.lag_energy = 0  # N
-        self.loud_last = False  # previous error power above the pair limit
+        self.burst_ref = 0  # R
+        self.recent = [0, 0]  # error powers of the two jobs before
         self.lock_sum = 0  # F
         self.clean = False
         self.outer = 0
@@ -205,10 +209,19 @@ class Monitor:
             lag = surge or (risen and not -limit <= self.lag_tangent <= limit)
         else:
             self.lag_tangent = self.lag_energy = 0
-        loud = x > self.long_term >> PAIR_SHIFT
-        spike = x > self.long_term >> SPIKE_SHIFT or (loud and self.loud_last)
-        self.loud_last = loud
-        if (hit or spike or drift or lag) and track and lock_before:
+
+        # Burst detector
+        burst_sum = x + self.recent[0] + self.recent[1]
+        product = ratio * self.burst_ref
+        burst = ratio != 0 and burst_sum > (product >> (BURST_LIMIT_SHIFT - 1)) + (product >> BURST_LIMIT_SHIFT)
+        if track and lock_before:
+            leaving = min(self.recent[1], self.burst_ref >> BURST_CLIP_SHIFT)
+            self.burst_ref = min(self.burst_ref - (self.burst_ref >> BURST_SHIFT) + leaving, U32)
+        else:
+            self.burst_ref = min(average_before << (BURST_SHIFT - 6), U32)
+        self.recent = [x, self.recent[0]]
+
+        if (hit or burst or drift or lag) and track and lock_before:
             events.add("PHASE_HIT")
         if track and lock_before:
             self.long_term = min(self.long_term - (self.long_term >> 12)
@@ -235,7 +248,7 @@ class Monitor:
 
         return {"mer": mer, "mer_ok": ok, "mer_low": low, "qualified": self.lock,
                 "lock_pass": lock_pass, "lock_fail": lock_fail, "drift": drift, "lag": lag,
-                "spike": spike,
+                "burst": burst,
                 "occupancy": self.occupancy, "occ_update": occ_update, "events": events,
                 "slips": self.slips, "quad_jumps": self.jumps}
 

@@ -33,8 +33,11 @@ LAG_BOUND = [255, 143, 86, 61, 39, 29, 19, 14]
 LAG_SCALE_SHIFT = 2
 LAG_RISE_SHIFT = 5  # power average above twice the long-term mean
 SURGE_SHIFT = 4  # power average above 4 times the long-term mean
-SPIKE_SHIFT = 7  # one error power above 32 times the long-term mean
-PAIR_SHIFT = 8  # two in a row above 16 times the long-term mean
+
+# Burst detector: three jobs against a reference of 2^BURST_SHIFT times the mean error power
+BURST_SHIFT = 8
+BURST_CLIP_SHIFT = BURST_SHIFT - 2
+BURST_LIMIT_SHIFT = 10
 
 ST_NARROW = 3
 ST_TRACK = 4
@@ -142,7 +145,9 @@ class Level:
     outer_b: int = 0
     lag_bias: int = 0
     lag_energy: int = 0
-    loud_last: int = 0
+    burst_ref: int = 0
+    previous_power: int = 0
+    earlier_power: int = 0
     occ_outer: int = 0
     occ_within: int = 0
     occupancy: int = 0
@@ -264,12 +269,20 @@ class MonitorRef:
         if track and level.locked and (hit_a or hit_b):
             events |= 1 << EVT_PHASE_HIT
 
-        # spike test, which a quarter turn does not hide behind the veto
-        loud = power > level.long_avg >> PAIR_SHIFT
-        spike = power > level.long_avg >> SPIKE_SHIFT or (loud and level.loud_last)
-        if track and level.locked and spike:
+        # burst detector, which a quarter turn does not hide behind the veto
+        burst_sum = power + level.previous_power + level.earlier_power
+        product = hit.ratio * level.burst_ref
+        limit = (product >> (BURST_LIMIT_SHIFT - 1)) + (product >> BURST_LIMIT_SHIFT)
+        if track and level.locked and hit.ratio != 0 and burst_sum > limit:
             events |= 1 << EVT_PHASE_HIT
-        new_level.loud_last = int(loud)
+        if track and level.locked:
+            leaving = min(level.earlier_power, level.burst_ref >> BURST_CLIP_SHIFT)
+            new_level.burst_ref = min(level.burst_ref - (level.burst_ref >> BURST_SHIFT) + leaving,
+                                      MASK32)
+        else:
+            new_level.burst_ref = min(level.mer_avg << (BURST_SHIFT - MER_SHIFT), MASK32)
+        new_level.previous_power = power
+        new_level.earlier_power = level.previous_power
         new_level.sum_a, new_level.big_a = (0, 0) if end_a else (sum_a, big_a)
         new_level.sum_b, new_level.big_b = (0, 0) if end_b else (sum_b, big_b)
         new_level.quad_a = 0 if end_a else quad_a

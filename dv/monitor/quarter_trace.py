@@ -20,7 +20,8 @@ AFTER = 112  # jobs run after a hit
 
 class Tap:
     """Keeps the monitor's inputs and the context it reads, job by job: decision, error,
-    state, lock bit and long-term average before the job, job count and PHASE_HIT."""
+    state, lock bit and long-term average before the job, job count, PHASE_HIT, the burst
+    reference before the job and the burst detector's own flag."""
 
     def __init__(self, channel):
         self.rows = []
@@ -28,10 +29,11 @@ class Tap:
         step = monitor.step
 
         def traced(decision, err, state, cfg, hit_detect, **kwargs):
-            before = (monitor.lock, monitor.long_term, monitor.jobs)
+            before = (monitor.lock, monitor.long_term, monitor.jobs, monitor.burst_ref)
             result = step(decision, err, state, cfg, hit_detect, **kwargs)
             self.rows.append((decision[0], decision[1], err[0], err[1], state, int(before[0]),
-                              before[1], before[2], int("PHASE_HIT" in result["events"])))
+                              before[1], before[2], int("PHASE_HIT" in result["events"]),
+                              before[3], int(result["burst"])))
             return result
 
         monitor.step = traced
@@ -102,6 +104,8 @@ def main():
     parser.add_argument("out", help="npz file")
     parser.add_argument("--modulations", default="0,1,3,5,7")
     parser.add_argument("--esn0", default="30,35,40")
+    parser.add_argument("--cases", default="",
+                        help="MOD:Es/N0 pairs, in place of every MOD at every Es/N0")
     parser.add_argument("--channels", type=int, default=4)
     parser.add_argument("--hits", type=int, default=24)
     parser.add_argument("--spacing", type=int, default=400, help="symbols between hits")
@@ -112,8 +116,13 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--jobs", type=int, default=2)
     args = parser.parse_args()
-    items = [(mod, esn0, ch, args) for mod in map(int, args.modulations.split(","))
-             for esn0 in map(float, args.esn0.split(",")) for ch in range(args.channels)]
+    if args.cases:
+        pairs = [(int(item.split(":")[0]), float(item.split(":")[1]))
+                 for item in args.cases.split(",")]
+    else:
+        pairs = [(mod, esn0) for mod in map(int, args.modulations.split(","))
+                 for esn0 in map(float, args.esn0.split(","))]
+    items = [(mod, esn0, ch, args) for mod, esn0 in pairs for ch in range(args.channels)]
     os.makedirs(os.path.dirname(os.path.abspath(args.out)), exist_ok=True)
     store = {}
     with Pool(args.jobs) as pool:

@@ -6,7 +6,7 @@ import numpy as np
 from scipy import stats
 
 from hit_design import ES_N0_DB, LONG_SHIFT, OUTER, VETO, WINDOW, quad_terms, slicer_stream
-from monitor_ref import Config, HitDetect
+from monitor_ref import BURST_SHIFT, Config, HitDetect
 from monitor_run import Job, compare, schedule, simulate
 
 ST_ACQ, ST_NARROW, ST_TRACK = 2, 3, 4
@@ -107,13 +107,14 @@ def run_false_alarms(args, rng):
     # symbols of tracking to leave its start value.
     # A window counts only when its fourth-power sum, worked out from the stimulus, lets a
     # hit through.
-    count, windows, open_windows = 0, 0, 0
+    count, windows, open_windows, burst_jobs = 0, 0, 0, 0
     for ch in range(32):
         mine = got[got[:, 1] == ch]
         first = SETTLE + 2 ** LONG_SHIFT
         flagged = detections(streams[ch], mine)
         count += int(np.sum(flagged >= first))
         stream = streams[ch]
+        burst_jobs += sum(job.state == ST_TRACK for job in stream[first:])
         terms = quad_terms(*(np.array([getattr(job, name) for job in stream], dtype=np.int64)
                              for name in ("dec_i", "dec_q", "err_i", "err_q")))
         sums = np.convolve(terms, np.ones(WINDOW, dtype=np.int64))[:len(stream)]
@@ -129,10 +130,15 @@ def run_false_alarms(args, rng):
     weight /= weight.sum()
     scale = (1 - np.exp(-4)) * (1 + spread * grid)
     per_window = float(np.sum(weight * stats.gamma.sf(WINDOW * ratio / 16 * scale, WINDOW)))
-    expected = per_window * open_windows
+    # The burst detector adds its own alarms, three jobs above 12 times the ratio against a
+    # reference with a time constant of 2^BURST_SHIFT jobs.
+    burst_scale = (1 - np.exp(-4)) * (1 + grid / np.sqrt(2 ** (BURST_SHIFT + 1)))
+    per_job = float(np.sum(weight * stats.gamma.sf(12 * ratio / 16 * burst_scale, 3)))
+    expected = per_window * open_windows + per_job * burst_jobs
     low, high = stats.poisson.ppf([1e-4, 1 - 1e-4], expected)
     print(f"ratio {ratio / 16}: {count} false alarms in {windows} windows, {open_windows} of "
-          f"them open to a hit, predicted {expected:.1f} (accepted {low:.0f} to {high:.0f})")
+          f"them open to a hit, predicted {expected:.1f} with {per_job * burst_jobs:.1f} from the "
+          f"burst detector (accepted {low:.0f} to {high:.0f})")
     return 0 if low <= count <= high else 1
 
 

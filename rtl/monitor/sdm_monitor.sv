@@ -314,40 +314,47 @@ module sdm_monitor
   logic [HIT_COUNT_W-1:0] big_b_8;
   logic signed [QUAD_SUM_W-1:0] quad_a_8;
   logic signed [QUAD_SUM_W-1:0] quad_b_8;
-  logic loud_last_8;
+  logic [ACC_W-1:0] burst_ref_8;
+  logic [POWER_W-1:0] previous_power_8;
+  logic [POWER_W-1:0] earlier_power_8;
   logic phase_hit_8;
-  logic spike_8;
+  logic burst_8;
 
   sdm_monitor_hit u_hit (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_job_phase   (level_ctx.job_count[HIT_PHASE_W-1:0]),
-      .i_locked      (level_ctx.locked),
-      .i_long_avg    (level_ctx.long_avg),
-      .i_sum_a       (level_ctx.sum_a),
-      .i_sum_b       (level_ctx.sum_b),
-      .i_big_a       (level_ctx.big_a),
-      .i_big_b       (level_ctx.big_b),
-      .i_quad_a      (level_ctx.quad_a),
-      .i_quad_b      (level_ctx.quad_b),
-      .i_loud_last   (level_ctx.loud_last),
-      .i_ratio       (set_at[2].hit.ratio),
-      .i_power       (power_r),
-      .i_outer       (outer_3_r),
-      .i_square      (set_at[3].hit_square),
-      .i_state       (set_at[5].state),
-      .i_outer_needed(set_at[5].hit.outer_needed),
-      .i_quad        (quad_6),
-      .i_modulation  (set_at[6].cfg.modulation),
-      .o_sum_a       (sum_a_8),
-      .o_sum_b       (sum_b_8),
-      .o_big_a       (big_a_8),
-      .o_big_b       (big_b_8),
-      .o_quad_a      (quad_a_8),
-      .o_quad_b      (quad_b_8),
-      .o_loud_last   (loud_last_8),
-      .o_phase_hit   (phase_hit_8),
-      .o_spike       (spike_8)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_job_phase     (level_ctx.job_count[HIT_PHASE_W-1:0]),
+      .i_locked        (level_ctx.locked),
+      .i_long_avg      (level_ctx.long_avg),
+      .i_sum_a         (level_ctx.sum_a),
+      .i_sum_b         (level_ctx.sum_b),
+      .i_big_a         (level_ctx.big_a),
+      .i_big_b         (level_ctx.big_b),
+      .i_quad_a        (level_ctx.quad_a),
+      .i_quad_b        (level_ctx.quad_b),
+      .i_mer_avg       (level_ctx.mer_avg),
+      .i_burst_ref     (level_ctx.burst_ref),
+      .i_previous_power(level_ctx.previous_power),
+      .i_earlier_power (level_ctx.earlier_power),
+      .i_ratio         (set_at[2].hit.ratio),
+      .i_power         (power_r),
+      .i_outer         (outer_3_r),
+      .i_square        (set_at[3].hit_square),
+      .i_state         (set_at[5].state),
+      .i_outer_needed  (set_at[5].hit.outer_needed),
+      .i_quad          (quad_6),
+      .i_modulation    (set_at[6].cfg.modulation),
+      .o_sum_a         (sum_a_8),
+      .o_sum_b         (sum_b_8),
+      .o_big_a         (big_a_8),
+      .o_big_b         (big_b_8),
+      .o_quad_a        (quad_a_8),
+      .o_quad_b        (quad_b_8),
+      .o_burst_ref     (burst_ref_8),
+      .o_previous_power(previous_power_8),
+      .o_earlier_power (earlier_power_8),
+      .o_phase_hit     (phase_hit_8),
+      .o_burst         (burst_8)
   );
 
   // DRIFT DETECTOR
@@ -407,7 +414,9 @@ module sdm_monitor
   logic phase_hit_11;
 
   assign level_8 = '{
-          loud_last: loud_last_8,
+          burst_ref: burst_ref_8,
+          previous_power: previous_power_8,
+          earlier_power: earlier_power_8,
           lag_energy: lag_energy_8,
           lag_bias: lag_bias_8,
           outer_b: outer_b_8,
@@ -448,7 +457,7 @@ module sdm_monitor
       .DEPTH(3)
   ) u_verdict_delay (
       .i_clk (i_clk),
-      .i_data({lock_pass_8, lock_fail_8, lock_false_8, phase_hit_8 || spike_8 || drift_8}),
+      .i_data({lock_pass_8, lock_fail_8, lock_false_8, phase_hit_8 || burst_8 || drift_8}),
       .o_data({lock_pass_11, lock_fail_11, lock_false_11, phase_hit_11})
   );
 

@@ -1,4 +1,4 @@
-// Fast phase-hit detectors of the monitor unit on two windows half a window apart.
+// Fast phase-hit detectors of the monitor unit on two windows half a window apart, and the burst detector.
 module sdm_monitor_hit
   import sdm_pkg::*;
   import sdm_monitor_pkg::*;
@@ -6,7 +6,7 @@ module sdm_monitor_hit
     input  logic                          i_clk,
     input  logic                          i_rst_n,
     // context, at A + 2
-    input  logic        [HIT_PHASE_W-1:0] i_job_phase,     // job count modulo the window
+    input  logic        [HIT_PHASE_W-1:0] i_job_phase,       // job count modulo the window
     input  logic                          i_locked,
     input  logic        [      ACC_W-1:0] i_long_avg,
     input  logic        [  HIT_SUM_W-1:0] i_sum_a,
@@ -15,7 +15,10 @@ module sdm_monitor_hit
     input  logic        [HIT_COUNT_W-1:0] i_big_b,
     input  logic signed [ QUAD_SUM_W-1:0] i_quad_a,
     input  logic signed [ QUAD_SUM_W-1:0] i_quad_b,
-    input  logic                          i_loud_last,
+    input  logic        [      ACC_W-1:0] i_mer_avg,
+    input  logic        [      ACC_W-1:0] i_burst_ref,
+    input  logic        [    POWER_W-1:0] i_previous_power,
+    input  logic        [    POWER_W-1:0] i_earlier_power,
     // job settings, at A + 2
     input  logic        [            7:0] i_ratio,
     // error power, outer decision and job settings, at A + 3
@@ -35,9 +38,11 @@ module sdm_monitor_hit
     output logic        [HIT_COUNT_W-1:0] o_big_b,
     output logic signed [ QUAD_SUM_W-1:0] o_quad_a,
     output logic signed [ QUAD_SUM_W-1:0] o_quad_b,
-    output logic                          o_loud_last,
+    output logic        [      ACC_W-1:0] o_burst_ref,
+    output logic        [    POWER_W-1:0] o_previous_power,
+    output logic        [    POWER_W-1:0] o_earlier_power,
     output logic                          o_phase_hit,
-    output logic                          o_spike
+    output logic                          o_burst
 );
 
   // CONTEXT
@@ -201,35 +206,96 @@ module sdm_monitor_hit
     o_quad_b <= end_b_7_r ? '0 : quad_b_7_r;
   end
 
-  // SPIKE TEST
+  // BURST DETECTOR
   // A quarter turn leaves the fourth-power sum locked, so this test has no veto.
-  logic [ACC_W-1:0] spike_limit_r;
-  logic [ACC_W-1:0] pair_limit_r;
-  logic loud_last_3_r;
-  logic spike_4_r;
-  logic loud_4_r;
-  logic loud_last_4_r;
-  logic spike_5_r;
-  logic spike_6_r;
+  localparam int BURST_SUM_W = POWER_W + 2;
+  localparam int BURST_PRODUCT_W = 8 + ACC_W;
+  localparam logic [ACC_W-1:0] COPY_LIMIT = ACC_W'(2 ** (ACC_W - BURST_COPY_SHIFT));
+  logic [  ACC_W-1:0] burst_keep_r;
+  logic [  ACC_W-1:0] burst_clip_r;
+  logic [  ACC_W-1:0] burst_copy_r;
+  logic [  POWER_W:0] pair_r;
+  logic [POWER_W-1:0] earlier_3_r;
+  logic [POWER_W-1:0] previous_3_r;
+  logic [ PART_W-1:0] burst_low_r;  // ratio x reference, bits 15:0
+  logic [ PART_W-1:0] burst_high_r;  // ratio x reference, bits 31:16
 
   always_ff @(posedge i_clk) begin
-    spike_limit_r <= i_long_avg >> SPIKE_SHIFT;
-    pair_limit_r <= i_long_avg >> PAIR_SHIFT;
-    loud_last_3_r <= i_loud_last;
-    spike_4_r <= ACC_W'(i_power) > spike_limit_r;
-    loud_4_r <= ACC_W'(i_power) > pair_limit_r;
-    loud_last_4_r <= loud_last_3_r;
-    spike_5_r <= spike_4_r || (loud_4_r && loud_last_4_r);
-    spike_6_r <= track_5 && locked_5 && spike_5_r;
+    burst_keep_r <= i_burst_ref - (i_burst_ref >> BURST_SHIFT);
+    burst_clip_r <= i_burst_ref >> BURST_CLIP_SHIFT;
+    burst_copy_r <= i_mer_avg >= COPY_LIMIT ? '1 : i_mer_avg << BURST_COPY_SHIFT;
+    pair_r <= {1'b0, i_previous_power} + {1'b0, i_earlier_power};
+    earlier_3_r <= i_earlier_power;
+    previous_3_r <= i_previous_power;
+    burst_low_r <= i_ratio * i_burst_ref[HALF_W-1:0];
+    burst_high_r <= i_ratio * i_burst_ref[ACC_W-1:HALF_W];
+  end
+
+  // Window sum, leaving power and product
+  logic [ACC_W-1:0] leaving_r;
+  logic [ACC_W-1:0] burst_keep_4_r;
+  logic [ACC_W-1:0] burst_copy_4_r;
+  logic [BURST_SUM_W-1:0] burst_sum_r;
+  logic [BURST_PRODUCT_W-1:0] burst_product_r;
+  logic [POWER_W-1:0] power_4_r;
+  logic [POWER_W-1:0] previous_4_r;
+
+  always_ff @(posedge i_clk) begin
+    leaving_r <= ACC_W'(earlier_3_r) < burst_clip_r ? ACC_W'(earlier_3_r) : burst_clip_r;
+    burst_keep_4_r <= burst_keep_r;
+    burst_copy_4_r <= burst_copy_r;
+    burst_sum_r <= BURST_SUM_W'(pair_r) + BURST_SUM_W'(i_power);
+    burst_product_r <= {burst_high_r, HALF_W'(0)} + BURST_PRODUCT_W'(burst_low_r);
+    power_4_r <= i_power;
+    previous_4_r <= previous_3_r;
+  end
+
+  // Limit and new reference
+  // The limit is 1.5 x ratio x reference / 2^9, which is 12 times the ratio times the mean
+  // error power, formed as two shifts of the product.
+  logic [ACC_W:0] burst_track_sum;
+  logic [ACC_W-1:0] burst_limit_r;
+  logic [ACC_W-1:0] burst_track_r;
+  logic [ACC_W-1:0] burst_copy_5_r;
+  logic [BURST_SUM_W-1:0] burst_sum_5_r;
+  logic ratio_5_r;
+
+  assign burst_track_sum = {1'b0, burst_keep_4_r} + {1'b0, leaving_r};
+
+  always_ff @(posedge i_clk) begin
+    burst_limit_r <= ACC_W'(burst_product_r >> (BURST_LIMIT_SHIFT - 1)) +
+        ACC_W'(burst_product_r >> BURST_LIMIT_SHIFT);
+    burst_track_r <= burst_track_sum[ACC_W] ? '1 : burst_track_sum[ACC_W-1:0];
+    burst_copy_5_r <= burst_copy_4_r;
+    burst_sum_5_r <= burst_sum_r;
+    ratio_5_r <= ratio_4_r != '0;
+  end
+
+  // Compare on the job state
+  logic burst_6_r;
+  logic [ACC_W-1:0] burst_ref_6_r;
+
+  always_ff @(posedge i_clk) begin
+    burst_6_r <= track_5 && locked_5 && ratio_5_r && ACC_W'(burst_sum_5_r) > burst_limit_r;
+    burst_ref_6_r <= track_5 && locked_5 ? burst_track_r : burst_copy_5_r;
   end
 
   sdm_delay #(
-      .WIDTH(1),
+      .WIDTH(1 + ACC_W),
       .DEPTH(2)
-  ) u_spike_delay (
+  ) u_burst_delay (
       .i_clk (i_clk),
-      .i_data(spike_6_r),
-      .o_data(o_spike)
+      .i_data({burst_6_r, burst_ref_6_r}),
+      .o_data({o_burst, o_burst_ref})
+  );
+
+  sdm_delay #(
+      .WIDTH(2 * POWER_W),
+      .DEPTH(4)
+  ) u_power_delay (
+      .i_clk (i_clk),
+      .i_data({power_4_r, previous_4_r}),
+      .o_data({o_previous_power, o_earlier_power})
   );
 
   // WINDOWS AT A + 8
@@ -240,15 +306,6 @@ module sdm_monitor_hit
       .i_clk (i_clk),
       .i_data({sum_a_5_r, sum_b_5_r}),
       .o_data({o_sum_a, o_sum_b})
-  );
-
-  sdm_delay #(
-      .WIDTH(1),
-      .DEPTH(4)
-  ) u_loud_delay (
-      .i_clk (i_clk),
-      .i_data(loud_4_r),
-      .o_data(o_loud_last)
   );
 
   sdm_delay #(
@@ -264,6 +321,16 @@ module sdm_monitor_hit
 `ifndef SYNTHESIS
   windows_apart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(end_a_3_r && end_b_3_r));
+  burst_in_lock :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) burst_6_r |-> $past(
+      track_5 && locked_5 && ratio_5_r
+  ));
+  burst_limit_no_wrap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) burst_limit_r >= ACC_W'($past(
+      burst_product_r
+  ) >> (BURST_LIMIT_SHIFT - 1)));
+  burst_ref_no_wrap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) burst_track_r >= $past(burst_keep_4_r));
   hit_at_window_end :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_phase_hit |-> $past(
       end_a_7_r || end_b_7_r

@@ -18,8 +18,12 @@ package sdm_monitor_pkg;
   localparam int HIT_COUNT_W = 4;  // large outer errors, saturating
   localparam int HIT_RATIO_SHIFT = 11;  // threshold is trunc(ratio x long, 11)
   localparam int HIT_PRODUCT_W = 40;
-  localparam int SPIKE_SHIFT = 7;  // one error power above 32 times the long-term mean
-  localparam int PAIR_SHIFT = 8;  // two in a row above 16 times the long-term mean
+
+  // BURST DETECTOR
+  localparam int BURST_SHIFT = 8;  // time constant of the burst reference, jobs as a power of two
+  localparam int BURST_CLIP_SHIFT = BURST_SHIFT - 2;  // clip input of the reference at 4x its mean
+  localparam int BURST_COPY_SHIFT = BURST_SHIFT - MER_SHIFT;  // MER scale to reference scale
+  localparam int BURST_LIMIT_SHIFT = 10;  // limit is (3 x ratio x reference) / 2^10
 
   // DRIFT DETECTOR
   localparam int BIAS_TERM_W = 22;  // e_Q a_I - e_I a_Q
@@ -92,7 +96,9 @@ package sdm_monitor_pkg;
 
   // CONTEXT SLICES OF ONE CHANNEL, BOTH RAM 8
   typedef struct packed {
-    logic loud_last;  // the previous job's error power was above the pair limit
+    logic [ACC_W-1:0] burst_ref;  // 256 times the mean error power
+    logic [POWER_W-1:0] previous_power;  // error power of the job before
+    logic [POWER_W-1:0] earlier_power;  // error power two jobs before
     logic [LAG_ENERGY_W-1:0] lag_energy;
     logic signed [LAG_SUM_W-1:0] lag_bias;
     logic outer_b;  // an outer decision came in the hit window
@@ -117,7 +123,7 @@ package sdm_monitor_pkg;
     logic [DWELL_W-1:0] dwell;
     logic [ACC_W-1:0] long_avg;
     logic [ACC_W-1:0] mer_avg;
-  } level_ctx_t;  // 413 bits
+  } level_ctx_t;  // 496 bits
 
   typedef struct packed {
     logic [SLIP_COUNT_W-1:0] jumps;
