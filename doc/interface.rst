@@ -355,9 +355,11 @@ Global registers
    * - 0x038
      - ``HIT_DETECT``
      - RW
-     - Bits 7:0 short-window to long-term error power ratio, UQ4.4. Bits
-       15:8 outer-error threshold, UQ3.5 level spacings. Bits 19:16 outer
-       errors needed.
+     - Bits 7:0 short-window to long-term error power ratio, UQ4.4. The
+       ratio also sets the burst detector's limit, 12 times the ratio in
+       mean error powers over three symbols, and 0 turns both tests off.
+       Bits 15:8 outer-error threshold, UQ3.5 level spacings. Bits 19:16
+       outer errors needed.
    * - 0x03C
      - ``AGC_TRACK``
      - RW
@@ -431,7 +433,8 @@ to a bit clears it. A bit is set by its event whatever the enables say.
        lock in NARROW or TRACK.
    * - 3
      - ``PHASE_HIT``
-     - The fast detectors see a phase hit in TRACK.
+     - The fast, burst, drift or lag detectors of the monitor see a phase
+       hit in TRACK.
    * - 4
      - ``LOS``
      - Loss of signal starts.
@@ -1046,10 +1049,12 @@ datapath specification (lock and quality monitor, Detector figures).
    * - Phase hit of 90 degrees
      - 30 symbols
      - For the hits that the monitor catches on their transient. At 40 dB
-       Es/N0 it caught 256 of 256 hits on 64-QAM and 252 of 256 on 16-QAM
-       in the bit-accurate model, fewer at lower Es/N0 and on QPSK, and
-       few on 256-QAM and 1024-QAM (datapath specification, lock and
-       quality monitor, Spike test). Raised as a phase hit, with the same
+       Es/N0 the burst detector caught 192 of 192 hits on each of QPSK,
+       16-QAM and 64-QAM within 7 records in the bit-accurate model, 166
+       of 192 on 256-QAM and 11 of 123 on 1024-QAM. At the Es/N0 of a
+       symbol error rate of 1e-6 the transient is as large as the noise
+       and few hits are caught (datapath specification, lock and quality
+       monitor, Burst detector). Raised as a phase hit, with the same
        action. A missed hit is a defect (README, known issues).
    * - Level step (AGC)
      - 48 symbols

@@ -23,8 +23,8 @@ The unit is split over eight modules:
   keeps the MER and long-term averages.
 * ``sdm_monitor_log`` converts the MER average to dB.
 * ``sdm_monitor_lock`` holds the fourth-power lock detector.
-* ``sdm_monitor_hit`` holds the two fast phase-hit detectors and the spike
-  test.
+* ``sdm_monitor_hit`` holds the two fast phase-hit detectors and the burst
+  detector.
 * ``sdm_monitor_drift`` holds the drift detector on the same windows and
   the lag detector.
 * ``sdm_monitor_occupancy`` holds the ring occupancy window.
@@ -490,174 +490,224 @@ windows above 1.5, and the fit of ``drift_trace.py`` on the same logs gives
 ``monitor_hit_design`` checks the Gaussian case and
 ``monitor_hit_design_loop`` the closed-loop one.
 
-Spike test
-~~~~~~~~~~
+Burst detector
+~~~~~~~~~~~~~~
 
 A carrier phase step of exactly 90 degrees maps every constellation of the
 block onto itself, so once it has passed the FFE no loop, tap or window of
 the channel has anything to correct or to see. Only the few symbols whose
 FFE span straddles the step are disturbed, each equalized point being a mix
-of a and j a. The fourth-power sum stays locked through them, so the veto
-holds the fast detectors back, and their errors are too few to move a
-window of 32 by much. The spike test catches the turn on its largest
-errors instead, with no veto.
+of a and j a. At mid-step the point is (1 + j) a / 2, which lies on a
+decision boundary in one axis. The fourth-power sum stays locked through
+them, so the veto holds the fast detectors back, and their errors are too
+few to move a window of 32 by much. The burst detector sums the error power
+over three jobs instead, with no veto.
 
-Every job flags a spike when either of the following holds, with A as read
-for the job.
+Every job forms the sum U of its own error power x and those of the
+channel's two previous jobs, x1 and x2. With q the ``HIT_DETECT`` ratio
+field and R the burst reference as read for the job (32 bits, 256 times the
+mean error power), the job flags a burst when
 
-* x > A >> 7, an error power above 32 times the long-term mean.
-* x > A >> 8, and the channel's previous job also had its error power
-  above 16 times the long-term mean as read for that job.
+::
 
-The level word keeps the second comparison of every job, in any state,
-for the channel's next job. ``PHASE_HIT`` is raised when a job flags a
-spike, its state is TRACK and the lock bit was set before it, as for the
-other detectors.
+   P = q R
+   q != 0 and U > (P >> 9) + (P >> 10)
+
+which is U above 12 q / 16 times the mean error power, 39 times at the
+reset ratio of 3.25. ``PHASE_HIT`` is raised when a job flags a burst, its
+state is TRACK and the lock bit was set before it, as for the other
+detectors. The reference is then updated.
+
+::
+
+   TRACK and locked:  R = min(R - (R >> 8) + min(x2, R >> 6), 2^32 - 1)
+   otherwise:         R = min(4 T, 2^32 - 1)      T before this job
+
+The level word keeps x and x1 for the next job in every state. R takes in
+only the power that leaves the window, so the reference never holds a power
+of the sum it is compared with, and its input is clipped at 4 times its
+mean, as that of A is.
+
+The burst test does not use A, because A is a poor reference soon after
+the lock is qualified. It restarts from the MER average at qualification,
+while the DD equalizer is still converging, and then falls with a time
+constant of 4096 jobs. In ``toprec_hit90_40db``, with a dwell of 256
+symbols, a QPSK channel qualified with A at 1,835 LSB^2 and took a -90
+degree step 400 symbols later with A still at 1,702 LSB^2, against an error
+power of about 170 LSB^2. Against A the largest error power of the
+transient was only 26 times the mean and its largest three-job sum 40
+times, while against the error power they were 260 and 400 times. The 80
+degree control on 64-QAM showed the same, with A 10 times the error power.
+R starts from the same MER average but falls 16 times faster, so at that
+step it would have been about 3 times the error power rather than 10.
+
+The product q R is formed on the two halves of R in one stage and summed
+in the next, as for the window threshold, the two shifts of the limit are
+added in a third stage and the comparison takes a fourth. The new R is
+chosen on the job state in the last stage.
+
+Limit
+^^^^^
+
+We set the limit for at most 0.01 false alarms per channel-hour at 7
+Msym/s (2.52e10 jobs). On Gaussian errors U over the mean error power is
+Gamma distributed with shape 3. R sits 1.8% low from its clip and wanders
+by about 1 / sqrt(512), which ``dv/monitor/burst_design.py`` folds in. The
+windows of neighbouring jobs overlap, so counting every job as a trial
+overstates the rate. At the limit of 39 the rate is 1.7e-3 per
+channel-hour, and 0.01 would allow a limit of 36.9. The limits that give
+0.01 per channel-hour over 2, 3 and 4 jobs are 33.7, 36.9 and 39.8 mean
+powers. At those limits three jobs caught as many turns as four on QPSK,
+16-QAM and 64-QAM at 40 dB, while four caught 1% more on 256-QAM and 3 more
+of 123 on 1024-QAM, and two jobs caught fewer everywhere. We took three,
+which keeps one error power less in the level word.
+
+The limit follows the ratio field because ``HIT_DETECT`` has no spare bit
+that reaches the monitor. A ratio lowered for the window tests lowers the
+burst limit with it, and at a ratio of 1.625 the limit of 19.5 gives about
+3e4 false alarms per channel-hour on Gaussian errors.
+
+Measured turns and false alarms
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
 How large the transient gets depends on the constellation and the noise.
-Slicing wraps the error of an inner point into its decision cell, so on
-256-QAM the mix can raise the error power at most about 12 times above the
-noise at 30 dB and 37 times at 35 dB, and on 1024-QAM about 9 times at
-35 dB. Outer points keep larger errors only when the mix pushes them
-beyond the outer ring. On QPSK the decision usually passes from a to j a
-within one symbol, and some turns leave no error above a few times the
-mean. We measured both sides on the bit-accurate model with
-``dv/monitor/quarter_trace.py`` and ``dv/monitor/quarter_design.py``.
+In odd-level units the mixed points carry an error power of up to about 1,
+which slicing wraps into the decision cell of an inner point, while the
+mean error power is Es over the Es/N0. At the Es/N0 of a symbol error rate
+of 1e-6 that mean is about 0.08 for every square constellation, so the
+transient is as large as the noise there, and the turn cannot be told from
+a noise burst at any useful false-alarm rate. At 40 dB the noise of QPSK to
+64-QAM is far below the transient, 256-QAM is near the limit, and 1024-QAM
+(mean 0.068) is again buried.
+
+We measured both sides on the bit-accurate model with
+``dv/monitor/quarter_trace.py`` and ``dv/monitor/burst_design.py``
+(``monitor_burst_design`` at 40 dB and ``monitor_burst_design_floor``
+at the lower Es/N0, each case seeded on its own).
 
 * Four channels per case at 5 Msym/s and the recommended settings, with
   offsets within +-50 kHz and 20 ppm, track from symbol 14,000 on. Every
   400 symbols a copy of the channel is turned by +90 or -90 degrees
   (alternately) at a random sample and run for 112 symbols beside a copy
   without the turn.
-* A turn is caught when the spike test, or one of the other detectors of
-  the model, flags a job within 63 records of the first record that
-  differs from the copy without the turn. The latency counts records from
-  that first record.
-* The false alarms come from the locked TRACK jobs of the channels
-  without a turn, leaving out the first 500 of each lock. The tails of
-  x / (A / 4096), and of the smaller of that ratio on a job and on the job
-  before it, are fitted beyond their 99.9th percentiles with exponentials.
-  The two rates are added and scaled to the 2.52e10 jobs of a
-  channel-hour at 7 Msym/s.
+* A turn is caught when the burst detector, or any detector of the model,
+  flags a job within 63 records of the first record that differs from the
+  copy without the turn. The latency counts records from that first
+  record. The peak is the largest U / (R / 256) of the turn before its
+  first event.
+* The false alarms come from the locked TRACK jobs of the channels without
+  a turn, leaving out the first 500 of each lock. They are counted at the
+  limit of 39, and the tail of U / (R / 256) is also fitted beyond its
+  99.9th percentile with an exponential and scaled to a channel-hour.
 
 .. list-table::
    :header-rows: 1
-   :widths: 14 10 16 14 18 28
+   :widths: 12 9 14 10 14 12 15 14
 
    * - ``MOD``
      - Es/N0
-     - Turns caught
+     - Turns caught, burst and all
      - Latency
-     - Largest quiet ratios, single and pair
-     - False alarms per channel-hour
-   * - QPSK
-     - 30 dB
-     - 69 of 90
-     - 7 records
-     - 10.3, 5.7
-     - 2.0e-4
-   * - QPSK
-     - 35 dB
-     - 85 of 96
-     - 6 records
-     - 9.9, 5.8
-     - 2.7e-7
+     - Peak, median and 10th percentile
+     - Quiet jobs
+     - Largest quiet ratio, alarms counted
+     - Fitted alarms per channel-hour
    * - QPSK
      - 40 dB
-     - 75 of 96
+     - 192, 192 of 192
+     - 6 records
+     - 76.5, 44.5
+     - 98,737
+     - 15.2, 0
+     - 3.7e-6
+   * - QPSK
+     - 13.8 dB
+     - 0, 0 of 192
+     -
+     - 9.4, 6.7
+     - 96,688
+     - 25.4, 0
+     - 0.67
+   * - 16-QAM
+     - 40 dB
+     - 192, 192 of 192
+     - 7 records
+     - 87.1, 47.6
+     - 98,737
+     - 15.9, 0
+     - 8.0e-4
+   * - 16-QAM
+     - 20.9 dB
+     - 0, 0 of 192
+     -
+     - 13.1, 7.8
+     - 98,738
+     - 16.8, 0
+     - 2.1e-3
+   * - 64-QAM
+     - 40 dB
+     - 192, 192 of 192
+     - 7 records
+     - 81.4, 46.1
+     - 98,737
+     - 17.0, 0
+     - 5.3e-4
+   * - 64-QAM
+     - 27.2 dB
+     - 11, 11 of 192
+     - 7 records
+     - 21.0, 11.8
+     - 98,737
+     - 14.8, 0
+     - 1.0e-5
+   * - 256-QAM
+     - 40 dB
+     - 166, 167 of 192
+     - 12 records
+     - 45.9, 36.3
+     - 98,698
+     - 16.8, 0
+     - 7.2e-4
+   * - 256-QAM
+     - 33.3 dB
+     - 16, 17 of 180
+     - 12 records
+     - 24.0, 14.7
+     - 88,313
+     - 15.6, 0
+     - 5.0e-4
+   * - 1024-QAM
+     - 40 dB
+     - 11, 11 of 123
      - 8 records
-     - 6.0, 3.3
-     - 3.0e-15
-   * - 16-QAM
-     - 30 dB
-     - 75 of 96
-     - 10 records
-     - 11.4, 4.9
-     - 7.0e-5
-   * - 16-QAM
-     - 35 dB
-     - 91 of 96
-     - 6 records
-     - 8.9, 5.9
-     - 3.7e-4
-   * - 16-QAM
-     - 40 dB
-     - 96 of 96
-     - 6 records
-     - 10.7, 5.3
-     - 5.9e-3
-   * - 64-QAM
-     - 30 dB
-     - 23 of 96
-     - 7 records
-     - 10.1, 5.4
-     - 9.8e-5
-   * - 64-QAM
-     - 35 dB
-     - 84 of 96
-     - 7 records
-     - 10.5, 5.5
-     - 9.9e-4
-   * - 64-QAM
-     - 40 dB
-     - 96 of 96
-     - 7 records
-     - 9.4, 4.6
-     - 3.3e-6
-   * - 256-QAM
-     - 30 dB
-     - 2 of 96
-     - 7 records
-     - 10.1, 5.4
-     - 1.7e-5
-   * - 256-QAM
-     - 35 dB
-     - 5 of 96
-     - 7 records
-     - 9.7, 5.7
-     - 1.9e-4
-   * - 256-QAM
-     - 40 dB
-     - 55 of 96
-     - 28 records
-     - 8.6, 4.3
-     - 2.1e-8
+     - 21.3, 13.5
+     - 54,039
+     - 16.6, 0
+     - 3.3e-4
    * - 1024-QAM
-     - 35 dB
-     - 0 of 24
-     - 
-     - 6.3, 3.7
-     - 9.0e-17
-   * - 1024-QAM
-     - 40 dB
-     - 3 of 48
+     - 39.3 dB
+     - 2, 2 of 47
      - 6 records
-     - 9.2, 4.7
-     - 2.9e-4
+     - 20.2, 12.7
+     - 18,356
+     - 17.8, 0
+     - 0.017
 
-The latency of 28 records on 256-QAM is that of the other detectors, on a
-turn that the spike test missed. Of the 1024-QAM channels only one at
-35 dB and two at 40 dB qualified a lock within the 24,000 symbols of the
-run, and none at 30 dB. The table is ``python3 dv/monitor/quarter_trace.py
-PREFIX.npz --channels 4 --hits 24`` and ``python3
-dv/monitor/quarter_design.py PREFIX.npz`` (``monitor_quarter_design``).
+The lower Es/N0 of each constellation gives a symbol error rate of 1e-6.
+Of the 1024-QAM channels, three at 40 dB and two at 39.3 dB qualified a
+lock within the run, one of the latter only near its end, so those cases
+rest on fewer turns and quiet jobs. No case raised a burst alarm without a
+turn. The fitted rates of QPSK at 13.8 dB and 1024-QAM at 39.3 dB exceed
+0.01 per channel-hour because a few quiet sums reached 18 to 25 times the
+mean, well above the Gaussian tail, and the exponential fit carries them to
+the limit.
 
-At 7 Msym/s with offsets within +-10 kHz, 40 turns per channel every 300
-symbols (``--rs 7 --offset 10e3 --modulations 0,1,3 --esn0 40 --hits 40
---spacing 300``), 105 of 160 turns were caught on QPSK, 156 of 160 on
-16-QAM and 160 of 160 on 64-QAM at 40 dB, within 9 records, with fitted
-false alarms below 0.002 per channel-hour. Turns of +90 and -90 degrees
-400 symbols after the lock qualified, when the equalizer is still
-settling, on 24 channels each at 7 Msym/s and 40 dB, were caught in 47 of
-48 cases on 16-QAM and 48 of 48 on 64-QAM.
-
-The single limit alone caught 155 and 159 of the 160 turns on 16-QAM and
-64-QAM at 7 Msym/s. The turns it missed left two to four jobs in a row
-between 13 and 32 times the mean, which the pair test catches. A single
-limit of 24 times the mean would give up to 6 false alarms per
-channel-hour on 16-QAM at 40 dB, and 16 times gives thousands. Even so,
-the spike test gives no constellation a bound of the kind the 45 degree
-hit has. A turn that it misses changes the rotation of the valid records
+On QPSK, 16-QAM and 64-QAM at 40 dB every turn was caught within 7
+records. On 256-QAM at 40 dB 13% of the turns stay below the limit, and at
+the operating points of all five constellations and on 1024-QAM at 40 dB
+the transient's peak median lies below the largest quiet sums, so a limit
+that caught those turns would raise false alarms several times an hour. A
+turn that no detector catches changes the rotation of the valid records
 with no event, because nothing after the transient tells the new rotation
 from the old one.
 
@@ -1107,13 +1157,12 @@ from its first symbol.
      - ``monitor_phase_hit``
      - no window flagged, 0.004 in the closed-loop model
      - no window flagged
-   * - Spike test, error power above 32 times the mean, or twice in a row
-       above 16 times
-     - 90 degree hits on 16-QAM and 64-QAM at 40 dB: 9 records at most,
-       no bound (see Spike test)
-     - ``monitor_quarter_design`` (model logs of 256-QAM for the rates)
-     - 1.7e-5
-     - 1.9e-4
+   * - Burst, three error powers above 39 times the mean
+     - 90 degree hits on QPSK, 16-QAM and 64-QAM at 40 dB: 7 records at
+       most, no bound on the others (see Burst detector)
+     - ``monitor_burst_design`` (model logs of 256-QAM for the rates)
+     - not measured
+     - 5.0e-4 at 33.3 dB
    * - Drift, phase bound
      - ramps of 256-QAM at 35 dB: 5 records at most after the first wrong
        decision
@@ -1255,11 +1304,12 @@ offset and written at an odd one.
    * - Level
      - T, A, dwell count, lock bit, job count modulo 8192, S, G, big
        error count, C, E and the outer bit of both windows, the lag averages
-       M and N, the spike test's pair bit, lock window sum F and its clean
-       bit, occupancy window counts and the last occupancy
+       M and N, the burst reference R and the last two error powers, lock
+       window sum F and its clean bit, occupancy window counts and the
+       last occupancy
      - 24
      - 39
-     - 413
+     - 496
    * - Slip
      - Previous phase, frequency and TRACK bit, armed bit, ref, f_r,
        quadrant, settled quadrant, slip direction, settle count, slip and
@@ -1460,12 +1510,16 @@ values) passed when last run, and ``monitor_phase_hit_long`` (4,096 hits at the 
    * - ``monitor_hit_design_loop``
      - The same with the closed-loop statistics of ``sdm_top``
      - 0.023 false alarms per channel-hour, 4e-5 of hits missed
-   * - ``monitor_quarter_design`` (long)
+   * - ``monitor_burst_design`` (long)
      - Turns of +-90 degrees and quiet tracking on the model, QPSK, 16-,
-       64-, 256- and 1024-QAM at 30, 35 and 40 dB (see Spike test). Every
-       case at most 0.01 false alarms per channel-hour, every turn on
-       16-QAM and 64-QAM at 40 dB caught
-     - See the spike test table
+       64-, 256- and 1024-QAM at 40 dB (see Burst detector). The Gaussian
+       rate and every case at most 0.01 false alarms per channel-hour,
+       every turn on QPSK, 16-QAM and 64-QAM caught
+     - See the burst detector table
+   * - ``monitor_burst_design_floor`` (known issue)
+     - The same at the Es/N0 of a symbol error rate of 1e-6
+     - Fails, the fitted rates of QPSK at 13.8 dB and 1024-QAM at 39.3 dB
+       are 0.67 and 0.017 per channel-hour
    * - ``monitor_drift``
      - Phase ramps on 256-QAM at 35 dB, steps of +-6 dB on every
        constellation but QPSK, and quiet tracking of QPSK to
@@ -1557,12 +1611,13 @@ Limitations
   outer test of 32-QAM assumes uniformly distributed symbols, as the
   energy bounds do.
 * A 90 degree phase hit is caught only on its transient, and no
-  constellation has a bound. At 40 dB the spike test and the other
-  detectors caught 252 of 256 turns on 16-QAM and 256 of 256 on 64-QAM,
-  and they miss more on QPSK at every Es/N0 measured, on 16-QAM and
-  64-QAM at 35 dB and below and on most 256-QAM and 1024-QAM turns. Its
-  false-alarm rates are extrapolated from 14,000 to 70,000 jobs per case
-  at one seed.
+  constellation has a bound. At 40 dB the burst detector caught every one
+  of 192 turns on QPSK, 16-QAM and 64-QAM, 166 of 192 on 256-QAM and 11 of
+  123 on 1024-QAM. At the Es/N0 of a symbol error rate of 1e-6 the
+  transient is as large as the noise, and it caught none on QPSK and
+  16-QAM and 6% to 9% of the turns on 64-QAM and 256-QAM. Its
+  false-alarm rates are extrapolated from 18,000 to 99,000 jobs per case
+  at one seed, and its limit moves with the ratio field.
 * The lag detector's figures come from one ramp rate and one echo size on
   256-QAM. Its false-alarm rates after the change of the long-term average
   come from about 4,000 windows per level.

@@ -21,17 +21,21 @@ LIMIT_PER_RATIO = 12  # the limit is 12 times the ratio field times the mean err
 POINTS = (4, 16, 32, 64, 128, 256, 512, 1024)
 
 
-def gaussian_rate(limit):
+def gaussian_rate(limit, window=WINDOW):
     """False alarms per job of a burst limit, in mean error powers, on Gaussian errors.
 
-    Three error powers sum to a Gamma variable of shape 3. The reference is an average of
-    2^BURST_SHIFT jobs of error powers clipped at 4 times the mean, so it sits 1.8% low and
-    wanders by 1 / sqrt(2^(BURST_SHIFT + 1)), which is folded in."""
+    The error powers of a window sum to a Gamma variable whose shape is its length. The
+    reference is an average of 2^BURST_SHIFT jobs of error powers clipped at 4 times the mean,
+    so it sits 1.8% low and wanders by 1 / sqrt(2^(BURST_SHIFT + 1)), which is folded in."""
     grid = np.linspace(-6, 6, 241)
     weight = stats.norm.pdf(grid)
     weight /= weight.sum()
     scale = (1 - np.exp(-4)) * (1 + grid / np.sqrt(2 ** (BURST_SHIFT + 1)))
-    return float(np.sum(weight * stats.gamma.sf(limit * scale, WINDOW)))
+    return float(np.sum(weight * stats.gamma.sf(limit * scale, window)))
+
+
+def equal_rate_limit(alarms, window):
+    return optimize.brentq(lambda t: gaussian_rate(t, window) * JOBS_PER_HOUR - alarms, 5, 90)
 
 
 def ser_esn0(mod, ser=1e-6):
@@ -43,14 +47,14 @@ def ser_esn0(mod, ser=1e-6):
             np.sqrt(3 * 10 ** (db / 10) / (size - 1)))
         return 1 - (1 - per_axis) ** 2
 
-    return optimize.brentq(lambda db: np.log(error_rate(db) / ser), 0, 60)
+    return optimize.brentq(lambda db: np.log(error_rate(db) / ser), 5, 60)
 
 
-def window_ratios(rows):
-    """Sum of the error powers of every job and the two before it, over the burst reference
-    as read for the job in mean error powers."""
+def window_ratios(rows, window=WINDOW):
+    """Sum of the error powers of every job and those before it, over the burst reference as
+    read for the job in mean error powers."""
     x = np.minimum(rows[:, 2] ** 2 + rows[:, 3] ** 2, (1 << 26) - 1).astype(float)
-    total = x + np.r_[0.0, x[:-1]] + np.r_[0.0, 0.0, x[:-2]]
+    total = np.convolve(x, np.ones(window))[:len(x)]
     return total / np.maximum(rows[:, 9] / 2 ** BURST_SHIFT, 1.0)
 
 
@@ -79,9 +83,11 @@ def tail_rate(values, limit):
     return len(excess) / len(values) * np.exp(-(limit - start) / excess.mean())
 
 
-def hit_results(store, case):
-    """(burst caught, any detector caught, latency, largest window ratio) of every turn, from
-    the first record that differs from the same stretch without the turn."""
+def hit_results(store, case, limits):
+    """(burst caught, any detector caught, latency, largest window ratio, caught by windows
+    of other lengths) of every turn, from the first record that differs from the same stretch
+    without the turn. The other lengths are judged on the same reference up to the first
+    event, so their counts are only a comparison."""
     results = []
     for key in store.files:
         if not key.startswith(case + "_c") or "_h" not in key or key.endswith("_plain"):
@@ -99,8 +105,10 @@ def hit_results(store, case):
         # The largest ratio before the first event, which ends TRACK
         end = first + (flagged[0] + 1 if len(flagged) else HOLD_BACK)
         peak = float(window_ratios(rows)[first:end].max())
+        others = {window: bool(np.any(window_ratios(rows, window)[first:end] > limit))
+                  for window, limit in limits.items()}
         results.append((len(burst) > 0, len(flagged) > 0,
-                        int(flagged[0]) if len(flagged) else None, peak))
+                        int(flagged[0]) if len(flagged) else None, peak, others))
     return results
 
 
@@ -120,10 +128,11 @@ def main():
 
     # Gaussian design
     gaussian = gaussian_rate(limit) * JOBS_PER_HOUR
-    needed = optimize.brentq(lambda t: gaussian_rate(t) * JOBS_PER_HOUR - args.alarms, 10, 80)
+    limits = {window: equal_rate_limit(args.alarms, window) for window in (2, 3, 4)}
     print(f"ratio {ratio:g}: limit {limit:g} mean error powers over {WINDOW} jobs, "
           f"{gaussian:.1e} false alarms per channel-hour on Gaussian errors; "
-          f"{args.alarms:g} per channel-hour needs a limit of {needed:.1f}")
+          f"{args.alarms:g} per channel-hour needs a limit of "
+          + ", ".join(f"{value:.1f} over {window} jobs" for window, value in limits.items()))
     if gaussian > args.alarms:
         failures.append(f"Gaussian false alarms {gaussian:.1e} per channel-hour")
     for mod in (0, 1, 3, 5, 7):
@@ -136,21 +145,24 @@ def main():
     required = {f"m{item.split(':')[0]}_e{item.split(':')[1]}" for item in args.caught.split(",")}
     for case in cases:
         quiet, alarms = quiet_jobs(store, case)
-        hits = hit_results(store, case)
+        hits = hit_results(store, case, limits)
         if quiet is None or not hits:
             continue
         fitted = tail_rate(quiet, limit) * JOBS_PER_HOUR
-        caught = sum(burst for burst, _, _, _ in hits)
-        any_caught = sum(found for _, found, _, _ in hits)
-        latency = [late for _, found, late, _ in hits if found]
-        peaks = np.array([peak for _, _, _, peak in hits])
+        caught = sum(hit[0] for hit in hits)
+        any_caught = sum(hit[1] for hit in hits)
+        latency = [hit[2] for hit in hits if hit[1]]
+        peaks = np.array([hit[3] for hit in hits])
+        compared = {window: sum(hit[4][window] for hit in hits) for window in limits}
         mod, esn0 = case[1:].split("_e")
         print(f"{POINTS[int(mod)]}-QAM at {esn0} dB: burst caught {caught} of {len(hits)} turns, "
               f"all detectors {any_caught}"
               + (f" within {max(latency)} records" if latency else "")
               + f"; peak window ratio median {np.median(peaks):.1f}, 10% below "
               f"{np.quantile(peaks, 0.1):.1f}; {len(quiet)} quiet jobs, largest ratio "
-              f"{quiet.max():.1f}, {alarms} burst alarms, fitted {fitted:.1e} per channel-hour")
+              f"{quiet.max():.1f}, {alarms} burst alarms, fitted {fitted:.1e} per channel-hour; "
+              "at equal Gaussian rates " + ", ".join(f"{count} caught over {window} jobs"
+                                                   for window, count in compared.items()))
         if fitted > args.alarms:
             failures.append(f"{case}: {fitted:.1e} false alarms per channel-hour")
         if case in required and any_caught < len(hits):
