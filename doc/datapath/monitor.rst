@@ -559,8 +559,9 @@ channel-hour, and 0.01 would allow a limit of 36.9. The limits that give
 0.01 per channel-hour over 2, 3 and 4 jobs are 33.7, 36.9 and 39.8 mean
 powers. At those limits three jobs caught as many turns as four on QPSK,
 16-QAM and 64-QAM at 40 dB, while four caught 1% more on 256-QAM and 3 more
-of 123 on 1024-QAM, and two jobs caught fewer everywhere. We took three,
-which keeps one error power less in the level word.
+of 123 on 1024-QAM, and two jobs caught as many on QPSK and fewer on the
+others. We took three, which keeps one error power less in the level word
+than four.
 
 The limit follows the ratio field because ``HIT_DETECT`` has no spare bit
 that reaches the monitor. A ratio lowered for the window tests lowers the
