@@ -539,7 +539,10 @@ transient was only 26 times the mean and its largest three-job sum 40
 times, while against the error power they were 260 and 400 times. The 80
 degree control on 64-QAM showed the same, with A 10 times the error power.
 R starts from the same MER average but falls 16 times faster, so at that
-step it would have been about 3 times the error power rather than 10.
+step it would have been about 3 times the error power rather than 10. With
+the burst detector every step of that test, +-90 degrees and the 60 and 80
+degree controls on QPSK and 64-QAM, raised ``PHASE_HIT`` on or before the
+first affected record.
 
 The product q R is formed on the two halves of R in one stage and summed
 in the next, as for the window threshold, the two shifts of the limit are
@@ -1161,9 +1164,11 @@ from its first symbol.
    * - Burst, three error powers above 39 times the mean
      - 90 degree hits on QPSK, 16-QAM and 64-QAM at 40 dB: 7 records at
        most, no bound on the others (see Burst detector)
-     - ``monitor_burst_design`` (model logs of 256-QAM for the rates)
-     - not measured
-     - 5.0e-4 at 33.3 dB
+     - ``monitor_burst_design`` (model logs of 256-QAM for the rates),
+       ``monitor_false_alarm_top_30`` and ``toprec_false_alarm_35db``
+     - no event in 320,000 records of ``sdm_top``
+     - no event in 3.2 million records of ``sdm_top``, 5.0e-4 fitted at
+       33.3 dB in the model
    * - Drift, phase bound
      - ramps of 256-QAM at 35 dB: 5 records at most after the first wrong
        decision
