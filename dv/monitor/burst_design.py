@@ -47,7 +47,7 @@ def ser_esn0(mod, ser=1e-6):
             np.sqrt(3 * 10 ** (db / 10) / (size - 1)))
         return 1 - (1 - per_axis) ** 2
 
-    return optimize.brentq(lambda db: np.log(error_rate(db) / ser), 5, 60)
+    return optimize.brentq(lambda db: np.log(max(error_rate(db), 1e-300) / ser), 5, 60)
 
 
 def window_ratios(rows, window=WINDOW):
