@@ -74,8 +74,10 @@ wired into `sdm_top` (`rtl/top/`).
 - Monitor: MER, a fourth-power lock detector that moves NARROW to TRACK and
   finds loss of lock and 45 degree false lock, ring occupancy, fast
   phase-hit detectors, a drift detector on the same windows that catches
-  level steps of 6 dB, a spike test that catches many 90 degree phase hits
-  on their transient, cycle slip and quadrant jump.
+  level steps of 6 dB, a burst detector that sums the error power of three
+  symbols against its own 256-symbol reference and so catches 90 degree
+  phase hits on their transient at high Es/N0, cycle slip and quadrant
+  jump.
 - Recovery controller: the per-channel state machine with frequency steps,
   timeout doubling, escalation, a RESTART timeout and the sample-side
   restart and tracking commands, spaced so that no two commands of a
