@@ -133,7 +133,8 @@ a channel whose kept taps fail is then SETTLE (4,096), the kept ACQ
 (at most two lock windows of 1,024 symbols) and ``DWELL`` in TRACK
 (1,024), about 17,000 symbols in all, within the 20,000 of the
 requirement. A cross constellation, whose lock window is 8,192 symbols,
-does not fit this sum.
+does not fit this sum, and neither does 1024-QAM, whose CMA acquisition
+qualifies only after 8,000 TRACK symbols (see Equalizer phases).
 
 The control also carries the centre load with its new centre (see
 Frequency search) and the default tau bit. While that bit is set the top
@@ -175,6 +176,23 @@ parity error) or after an attempt failed before qualification, because
 only then is ``kept`` clear at TRACK entry. Note that ``kept`` is set only
 by qualification, so an attempt that fails in TRACK before lock is
 qualified runs CMA and the gated phase again.
+
+Lock is qualified only on a job whose equalizer has converged. That is
+the case when ``kept`` is set, in the fine phase, and in full DD when
+``DWELL`` is 0xFFF, so a lock from CMA taps waits for the last phase of
+the sequence. Below 1024-QAM the defaults start TRACK in that phase, and
+only 1024-QAM waits, for G + D = 8,000 TRACK symbols at the defaults.
+Taps from CMA converge slowly on 1024-QAM (equalizer datapath
+specification, Handoff on 1024-QAM). We ran the channel model on
+1024-QAM at 40 dB and 7 Msym/s, at the recommended settings with +-10 kHz
+of offset (``dv/recovery/first_lock_study.py``, seeds 1, 3, 4 and 8). The
+``MER`` register read about 34 to 37 dB over the first 6,000 TRACK
+symbols and 37 to 38.5 dB after them. With lock qualified after ``DWELL``
+in the gated phase the runs sent 5, 1, 2 and 12 wrong valid decisions,
+every one within 10,300 TRACK symbols of TRACK entry and all but one
+within 6,500, where the noise at 40 dB explains fewer than 0.1. With
+qualification in the fine phase the same runs sent 2, 0, 0 and 0 over
+about 10,000 valid records each.
 
 The history word holds the phase (``eq_phase``, 0 gated, 1 full DD, 2
 fine) and the phase count (``phase_count``), and the control word holds
@@ -230,8 +248,9 @@ set, which starts it in INIT. From there the normal sequence is as follows.
   NARROW. The MER plays no part here, because the CMA equalizer of NARROW
   leaves a correctly locked channel near the MER of random decisions.
 * In TRACK the count starts again. After ``DWELL`` consecutive jobs with
-  MER at or above ``MER_LOCK`` the job checks the carrier's alias output.
-  If the alias check passes, lock is qualified on that job. The record of
+  MER at or above ``MER_LOCK`` the job checks the carrier's alias output,
+  provided that the equalizer has converged (see Equalizer phases). If the
+  alias check passes, lock is qualified on that job. The record of
   that job is the first valid one, ``LOCK`` is raised, and the failed
   attempt count, the attempt timeout and the frequency search start over.
   An integrator held at the window edge through NARROW ends the attempt
@@ -411,7 +430,7 @@ including those whose action is overruled.
      - ACQ, NARROW
      - NARROW, TRACK.
    * - Qualification
-     - TRACK
+     - TRACK, equalizer converged
      - Lock qualified, or with the alias flag set a failed attempt whose
        next centre is the coarse estimate with no offset. The search keeps
        its place.
