@@ -185,9 +185,9 @@ only 1024-QAM waits, for G + D = 8,000 TRACK symbols at the defaults.
 Taps from CMA converge slowly on 1024-QAM (equalizer datapath
 specification, Handoff on 1024-QAM). We ran the channel model on
 1024-QAM at 40 dB and 7 Msym/s, at the recommended settings with +-10 kHz
-of offset (``dv/recovery/first_lock_study.py``, seeds 1, 3, 4 and 8). The
-``MER`` register read about 34 to 37 dB over the first 6,000 TRACK
-symbols and 37 to 38.5 dB after them. With lock qualified after ``DWELL``
+of offset (``dv/recovery/first_lock_study.py``, seeds 1, 3, 4 and 8). Read every
+2,000 TRACK symbols, the ``MER`` register gave 34.2 to 37.4 dB from 2,000
+to 6,000 and 35.8 to 39.6 dB from 8,000 to 18,000. With lock qualified after ``DWELL``
 in the gated phase the runs sent 5, 1, 2 and 12 wrong valid decisions,
 every one within 10,300 TRACK symbols of TRACK entry and all but one
 within 6,500, where the noise at 40 dB explains fewer than 0.1. With
