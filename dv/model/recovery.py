@@ -134,14 +134,6 @@ class Recovery:
                 "eq_mode": eq_mode, "freeze": freeze, "centre_load": self.load,
                 "centre": self.centre, "tau_default": self.tau_default}
 
-    def converged(self, eq_phase, mod):
-        """The equalizer of this TRACK job has kept taps or runs the last phase of its sequence."""
-        if self.kept:
-            return True
-        if self.eq_phase == DD_FINE:
-            return True
-        return self.eq_phase == DD_FULL and phase_lengths(eq_phase, mod)[1] == PHASE_OFF
-
     # NEXT-STATE HELPERS
 
     def enter_settle(self, load=None, relock=True):
@@ -379,8 +371,7 @@ class Recovery:
             nxt = ST_NARROW
         elif state == ST_NARROW and inputs["lock_pass"]:
             nxt = ST_TRACK
-        elif state == ST_TRACK and not self.qualified and self.count >= dwell and \
-                self.converged(eq_phase, mod):
+        elif state == ST_TRACK and not self.qualified and self.count >= dwell:
             if inputs["alias"]:
                 events.add("ALIAS")
                 nxt, request = self.failed(pair, cfg, events, alias=True)
