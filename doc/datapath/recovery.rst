@@ -187,11 +187,11 @@ within 10,300 TRACK symbols of TRACK entry and all but one within 6,500,
 and the ``MER`` register read 34 to 37 dB over that time. With
 qualification held back to the fine phase the same runs sent 2, 0, 0 and
 0. We did not take that rule. The monitor qualifies its own lock after
-``DWELL`` and arms its phase-hit detectors on it, so in the design a
-phase hit is then raised in unqualified TRACK (``topmodel_track_seed17``,
-channels 21 and 28, where the model raised none), and the 80 degree
-channel of ``toprec_hit90_1024_40db`` still sent 4 wrong valid decisions
-at a MER of 34.5 dB in the fine phase.
+``DWELL`` and arms its phase-hit detectors on it, and with the rule the
+design raised ``PHASE_HIT`` in unqualified TRACK where the model raised
+none (``topmodel_track_seed17``, channels 21 and 28), which we have not
+traced. The 80 degree channel of ``toprec_hit90_1024_40db`` also still
+sent 4 wrong valid decisions, at a MER of 34.5 dB in the fine phase.
 
 The history word holds the phase (``eq_phase``, 0 gated, 1 full DD, 2
 fine) and the phase count (``phase_count``), and the control word holds
