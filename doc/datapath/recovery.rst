@@ -135,6 +135,27 @@ a channel whose kept taps fail is then SETTLE (4,096), the kept ACQ
 requirement. A cross constellation, whose lock window is 8,192 symbols,
 does not fit this sum.
 
+On 1024-QAM a kept attempt after a phase step can fail in TRACK although
+the taps are good, and the attempt that follows then runs CMA and the
+gated phase again. We traced one such run in the channel model
+(``dv/recovery/hit_study.py``, an 80 degree step at 40 dB, seed 4), where
+decisions are compared with the sent symbols in blocks of 500 records.
+The kept attempt reached NARROW and passed a lock window with 69% of its
+decisions right and the constellation 0.7 to 1.4 degrees off. The
+integrator then stood 285 Hz from the carrier, because the NARROW
+integrator moves by up to 100 Hz on one symbol, and TRACK took it over
+unchanged. In TRACK the constellation turned on by 6 and then 15 degrees
+per block, with 7% and then 1% of the decisions right, while the ``MER``
+against the decisions stayed at 27 to 30 dB. So lock was never qualified,
+full DD on the kept taps pulled the FFE gain down, and loss of lock ended
+the attempt with ``kept`` cleared after 560 TRACK jobs. With the
+integrator loaded at TRACK entry from a running mean of the NARROW
+integrator (a trial in the model alone), the frequency was right, but
+TRACK held the constellation 1 to 3.5 degrees off with a third of the
+decisions right, and loss of lock came all the same. The fault thus lies
+in the hand-over of the carrier from NARROW to TRACK on 1024-QAM, which
+the controller can only refuse, as it does.
+
 The control also carries the centre load with its new centre (see
 Frequency search) and the default tau bit. While that bit is set the top
 level gives the carrier ``TAU_ACQ`` and ``TAU_NARROW`` as 0 for the job,
