@@ -154,7 +154,7 @@ integrator (a trial in the model alone), the frequency was right, but
 TRACK held the constellation 1 to 3.5 degrees off with a third of the
 decisions right, and loss of lock came all the same. The fault thus lies
 in the hand-over of the carrier from NARROW to TRACK on 1024-QAM, which
-the controller can only refuse, as it does.
+the MER check of qualification refuses, as it should.
 
 The control also carries the centre load with its new centre (see
 Frequency search) and the default tau bit. While that bit is set the top
