@@ -135,6 +135,27 @@ a channel whose kept taps fail is then SETTLE (4,096), the kept ACQ
 requirement. A cross constellation, whose lock window is 8,192 symbols,
 does not fit this sum.
 
+On 1024-QAM a kept attempt after a phase step can fail in TRACK although
+the taps are good, and the attempt that follows then runs CMA and the
+gated phase again. We traced one such run in the channel model
+(``dv/recovery/hit_study.py``, an 80 degree step at 40 dB, seed 4), where
+decisions are compared with the sent symbols in blocks of 500 records.
+The kept attempt reached NARROW and passed a lock window with 69% of its
+decisions right and the constellation 0.7 to 1.4 degrees off. The
+integrator then stood 285 Hz from the carrier, because the NARROW
+integrator moves by up to 100 Hz on one symbol, and TRACK took it over
+unchanged. In TRACK the constellation turned on by 6 and then 15 degrees
+per block, with 7% and then 1% of the decisions right, while the ``MER``
+against the decisions stayed at 27 to 30 dB. So lock was never qualified,
+full DD on the kept taps pulled the FFE gain down, and loss of lock ended
+the attempt with ``kept`` cleared after 560 TRACK jobs. With the
+integrator loaded at TRACK entry from a running mean of the NARROW
+integrator (a trial in the model alone), the frequency was right, but
+TRACK held the constellation 1 to 3.5 degrees off with a third of the
+decisions right, and loss of lock came all the same. The fault thus lies
+in the hand-over of the carrier from NARROW to TRACK on 1024-QAM, which
+the MER check of qualification refuses, as it should.
+
 The control also carries the centre load with its new centre (see
 Frequency search) and the default tau bit. While that bit is set the top
 level gives the carrier ``TAU_ACQ`` and ``TAU_NARROW`` as 0 for the job,
@@ -175,6 +196,23 @@ parity error) or after an attempt failed before qualification, because
 only then is ``kept`` clear at TRACK entry. Note that ``kept`` is set only
 by qualification, so an attempt that fails in TRACK before lock is
 qualified runs CMA and the gated phase again.
+
+On 1024-QAM a lock from CMA taps is qualified after ``DWELL`` in the
+gated phase, while the taps are still converging, and its first valid
+records carry wrong decisions that the noise does not explain. We ran the
+channel model on 1024-QAM at 40 dB and 7 Msym/s, at the recommended
+settings with +-10 kHz of offset (``dv/recovery/first_lock_study.py``,
+seeds 1, 3, 4 and 8). The runs sent 5, 1, 2 and 12 wrong valid
+decisions, where the noise explains fewer than 0.1. Every one came
+within 10,300 TRACK symbols of TRACK entry and all but one within 6,500,
+and the ``MER`` register read 34 to 37 dB over that time. With
+qualification held back to the fine phase the same runs sent 2, 0, 0 and
+0. We did not take that rule. The monitor qualifies its own lock after
+``DWELL`` and arms its phase-hit detectors on it, and with the rule the
+design raised ``PHASE_HIT`` in unqualified TRACK where the model raised
+none (``topmodel_track_seed17``, channels 21 and 28), which we have not
+traced. The 80 degree channel of ``toprec_hit90_1024_40db`` also still
+sent 4 wrong valid decisions, at a MER of 34.5 dB in the fine phase.
 
 The history word holds the phase (``eq_phase``, 0 gated, 1 full DD, 2
 fine) and the phase count (``phase_count``), and the control word holds
