@@ -225,6 +225,14 @@ long-test figures on earlier states of the design.
 
 - Valid records still carry more wrong decisions than the noise explains
   in some runs at the recommended settings, which is data corruption.
+  On 1024-QAM lock qualifies after `DWELL` in the equalizer's gated phase,
+  while the taps still converge, and the wrong decisions come in the first
+  10,000 records of the lock (5, 1, 2 and 12 on four model seeds at 40 dB,
+  `dv/recovery/first_lock_study.py`). Holding qualification to the fine
+  phase removed most of them in the model, but the monitor arms its
+  phase-hit detectors on its own lock, and the design then raised a phase
+  hit where the model did not (`topmodel_track_seed17`), so that rule is
+  not taken.
   1024-QAM at 38 dB sends 14 and 23 wrong valid decisions in the 20,000
   records of the MER window where 19 are allowed (`top_mer`, within the
   allowance over the whole run), and 9 and 26 where 8 and 25 are allowed
@@ -429,8 +437,10 @@ long-test figures on earlier states of the design.
   handling's rule that no failed attempt is counted, which no one-line
   fault changes alone.
 - The AGC's context word grew from 211 to 233 bits with the level-step
-  arming. The RAM table of `doc/datapath/rams.rst` gives the widths of the
-  last full synthesis, which predate this and other context changes.
+  arming, and the monitor's per-channel state from 413 to 496 bits with
+  the burst detector. The RAM table of `doc/datapath/rams.rst` gives the
+  widths of the last full synthesis, which predate these and other context
+  changes (only the coarse and recovery history rows are current).
 - The 1R1W write buffer adds about 5,600 flops across `sdm_top`, an
   estimate not yet checked by synthesis.
 - The requirements say that tau = 15.4 selects 60 points of 256-QAM, as in
