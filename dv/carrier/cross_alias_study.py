@@ -19,6 +19,8 @@ constellations run the model as it stands.
   directed  a window that ends on a pinned ALIAS moves the next centre by
             FREQ_STEP shifted left by --directed bits towards the side where
             the integrator was held
+  edge      with --edge, an ACQ job whose integrator lies within an eighth
+            of the window from its edge counts as pinned
 
 With --plain the model runs unchanged. The script prints one line per case
 and fails when a channel ends qualified on an alias or, with the changes,
@@ -85,12 +87,15 @@ class CrossLoop(CarrierLoop):
     def __init__(self, wide, judge):
         self.wide, self.judge = wide, judge
         self.resolved = 0
+        self.near_edge = False
         super().__init__()
 
     def update(self, q, decision, err, ctl, cfg, profile_word, stats_window):
         if ctl.get("wide"):
             cfg = dict(cfg, freq_window=min(cfg["freq_window"] << self.wide, QUARTER))
         out = super().update(q, decision, err, ctl, cfg, profile_word, stats_window)
+        window = min(cfg["freq_window"], QUARTER)
+        self.near_edge = abs(trunc(self.dev, 16)) >= window - trunc(window, 3)
         if self.judge and cfg["mod"] in CROSS_MODS:
             self.resolved = resolve_about(self.estimator.r1, self.estimator.r3,
                                           out["applied_freq"])
@@ -100,10 +105,11 @@ class CrossLoop(CarrierLoop):
 
 
 class CrossRecovery(Recovery):
-    def __init__(self, loop, mod, wide, centre, step, directed):
+    def __init__(self, loop, mod, wide, centre, step, directed, edge):
         self.loop, self.cross = loop, mod in CROSS_MODS
         self.step_shift = step if self.cross else 0
         self.directed = directed if self.cross else None
+        self.edge = edge and self.cross
         self.use_wide, self.use_centre = wide and self.cross, centre and self.cross
         self.wide_attempt = False
         self.resolved_centre = 0
@@ -130,6 +136,8 @@ class CrossRecovery(Recovery):
 
     def decide(self, pair, inputs, cfg, eq_phase=0, mod=0):
         before, pending = self.state, self.pending
+        if self.edge and before == ST_ACQ and self.loop.near_edge:
+            inputs = dict(inputs, pinned=True)
         out = super().decide(pair, inputs, cfg, eq_phase, mod)
         if before == ST_INIT and self.state == ST_SETTLE:
             self.wide_attempt = True
@@ -143,13 +151,13 @@ class CrossRecovery(Recovery):
 
 
 class StudyChannel(Channel):
-    def __init__(self, ch, words, plain, wide, step, directed):
+    def __init__(self, ch, words, plain, wide, step, directed, edge):
         super().__init__(ch, words)
         mod = self.settings["mod"]
         if not plain:
             self.carrier = CrossLoop(wide, True)
             self.recovery = CrossRecovery(self.carrier, mod, bool(wide), True, step,
-                                          directed)
+                                          directed, edge)
         self.log = []
 
     def job(self, mid, ontime):
@@ -159,13 +167,13 @@ class StudyChannel(Channel):
 
 
 def run_case(case):
-    name, mod, rs, offset, echo, esn0, seed, symbols, plain, wide, step, directed = case
+    name, mod, rs, offset, echo, esn0, seed, symbols, plain, wide, step, directed, edge = case
     rng = np.random.default_rng(seed + 7919)
     signal, _, _ = gen_case.synthesize(rs, mod, symbols + 2 * gen_case.SPAN + 4, offset=offset,
                                        phase=rng.uniform(0, 2 * np.pi), delay=rng.uniform(0, 1),
                                        esn0=esn0, seed=seed, echo=echo, level_dbfs=LEVEL_DBFS)
     samples, _ = gen_case.quantize(signal)
-    channel = StudyChannel(0, channel_words(mod, rs), plain, wide, step, directed)
+    channel = StudyChannel(0, channel_words(mod, rs), plain, wide, step, directed, edge)
     channel.run(samples)
     return name, mod, rs, offset, channel.log
 
@@ -205,6 +213,8 @@ def main():
     parser.add_argument("--step", type=int, default=3, help="search step shift, 0 for none")
     parser.add_argument("--directed", type=int, default=None,
                         help="after a pinned window, step FREQ_STEP shifted by this towards the pin")
+    parser.add_argument("--edge", action="store_true",
+                        help="count ACQ jobs with the integrator within an eighth of the edge as pinned")
     parser.add_argument("--rs", type=float, default=7.0, help="Msym/s")
     parser.add_argument("--esn0", type=float, default=40.0)
     parser.add_argument("--seeds", default="1")
@@ -219,7 +229,8 @@ def main():
         name, mod, offset, echo = parse_case(text)
         for seed in (int(part) for part in args.seeds.split(",")):
             cases.append((f"{text.split(':')[0]} seed {seed}", mod, args.rs * 1e6, offset, echo, args.esn0,
-                          seed, args.symbols, args.plain, args.wide, args.step, args.directed))
+                          seed, args.symbols, args.plain, args.wide, args.step, args.directed,
+                          args.edge))
     qualified = aliased = 0
     with Pool(args.jobs) as pool:
         for result in pool.imap(run_case, cases):
