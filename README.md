@@ -310,6 +310,12 @@ long-test figures on earlier states of the design.
   2T and 0 degrees that nearly cancels the fourth-power line. The frequency
   search steps by Rs/64 for three attempts before a full restart, which
   re-estimates the same value, so a biased estimate is not searched out.
+  In the model, an alias check that runs the coarse resolver about the
+  applied loop frequency refused every Rs/4 alias of these channels, and a
+  next window centred on its result pulled in to the carrier, but a missed
+  first window runs 9,000 to 40,000 jobs before it ends, so only 4 of 16
+  channels qualified within 50,000 symbols (`carrier_cross_alias`, long).
+  That design is not built.
   Whether the coarse resolver's carry-save stages meet 575 MHz has not been
   checked by synthesis.
 - A qualified lock whose carrier integrator starts to pin at the window
