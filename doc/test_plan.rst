@@ -59,7 +59,11 @@ Unit tests
    * - Carrier loop
      - Rotator and sin/cos accuracy, loop filter and integrator saturation
        bit for bit, closed-loop pull-in, coarse estimator accuracy, S-curve
-       statistics.
+       statistics. The coarse resolver alone bit for bit against the
+       model's resolve on random, tone and directed vectors, with pairs
+       either side of ties between candidate metrics and of the agreement
+       band's edges, found by bisection along one part of R1 or R3
+       (``carrier_coarse_resolve``).
      - ``dv/carrier_unit``
    * - Slicer
      - Every modulation against a brute-force nearest-point search,
