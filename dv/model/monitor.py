@@ -35,6 +35,10 @@ BURST_SHIFT = 8
 BURST_CLIP_SHIFT = BURST_SHIFT - 2  # reference input clipped at 4 times its mean
 BURST_LIMIT_SHIFT = 10  # the limit is 12 x ratio x mean, (3 q R) / 2^10 as two shifts
 
+# Single-symbol test against the long-term average, 2^12 times the mean error power
+SINGLE_SHIFT = 7  # one error power above 32 times the mean
+PAIR_SHIFT = 8  # two in a row above 16 times the mean
+
 
 def round_half_up(value):
     return math.floor(value + 0.5)
@@ -99,6 +103,7 @@ class Monitor:
         self.lag_energy = 0  # N
         self.burst_ref = 0  # R
         self.recent = [0, 0]  # error powers of the two jobs before
+        self.loud_last = False  # previous error power above the pair limit
         self.lock_sum = 0  # F
         self.clean = False
         self.outer = 0
@@ -221,7 +226,12 @@ class Monitor:
             self.burst_ref = min(average_before << (BURST_SHIFT - 6), U32)
         self.recent = [x, self.recent[0]]
 
-        if (hit or burst or drift or lag) and track and lock_before:
+        # Single-symbol test
+        loud = x > self.long_term >> PAIR_SHIFT
+        single = x > self.long_term >> SINGLE_SHIFT or (loud and self.loud_last)
+        self.loud_last = loud
+
+        if (hit or burst or single or drift or lag) and track and lock_before:
             events.add("PHASE_HIT")
         if track and lock_before:
             self.long_term = min(self.long_term - (self.long_term >> 12)
@@ -248,7 +258,7 @@ class Monitor:
 
         return {"mer": mer, "mer_ok": ok, "mer_low": low, "qualified": self.lock,
                 "lock_pass": lock_pass, "lock_fail": lock_fail, "drift": drift, "lag": lag,
-                "burst": burst,
+                "burst": burst, "single": single,
                 "occupancy": self.occupancy, "occ_update": occ_update, "events": events,
                 "slips": self.slips, "quad_jumps": self.jumps}
 

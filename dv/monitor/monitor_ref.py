@@ -39,6 +39,10 @@ BURST_SHIFT = 8
 BURST_CLIP_SHIFT = BURST_SHIFT - 2
 BURST_LIMIT_SHIFT = 10
 
+# Single-symbol test against the long-term average
+SINGLE_SHIFT = 7  # one error power above 32 times the mean
+PAIR_SHIFT = 8  # two in a row above 16 times the mean
+
 ST_NARROW = 3
 ST_TRACK = 4
 
@@ -148,6 +152,7 @@ class Level:
     burst_ref: int = 0
     previous_power: int = 0
     earlier_power: int = 0
+    loud_last: int = 0
     occ_outer: int = 0
     occ_within: int = 0
     occupancy: int = 0
@@ -283,6 +288,13 @@ class MonitorRef:
             new_level.burst_ref = min(level.mer_avg << (BURST_SHIFT - MER_SHIFT), MASK32)
         new_level.previous_power = power
         new_level.earlier_power = level.previous_power
+
+        # single-symbol test against the long-term average, also without a veto
+        loud = power > level.long_avg >> PAIR_SHIFT
+        single = power > level.long_avg >> SINGLE_SHIFT or (loud and level.loud_last)
+        if track and level.locked and single:
+            events |= 1 << EVT_PHASE_HIT
+        new_level.loud_last = int(loud)
         new_level.sum_a, new_level.big_a = (0, 0) if end_a else (sum_a, big_a)
         new_level.sum_b, new_level.big_b = (0, 0) if end_b else (sum_b, big_b)
         new_level.quad_a = 0 if end_a else quad_a

@@ -317,8 +317,10 @@ module sdm_monitor
   logic [ACC_W-1:0] burst_ref_8;
   logic [POWER_W-1:0] previous_power_8;
   logic [POWER_W-1:0] earlier_power_8;
+  logic loud_last_8;
   logic phase_hit_8;
   logic burst_8;
+  logic single_8;
 
   sdm_monitor_hit u_hit (
       .i_clk           (i_clk),
@@ -336,6 +338,7 @@ module sdm_monitor
       .i_burst_ref     (level_ctx.burst_ref),
       .i_previous_power(level_ctx.previous_power),
       .i_earlier_power (level_ctx.earlier_power),
+      .i_loud_last     (level_ctx.loud_last),
       .i_ratio         (set_at[2].hit.ratio),
       .i_power         (power_r),
       .i_outer         (outer_3_r),
@@ -353,8 +356,10 @@ module sdm_monitor
       .o_burst_ref     (burst_ref_8),
       .o_previous_power(previous_power_8),
       .o_earlier_power (earlier_power_8),
+      .o_loud_last     (loud_last_8),
       .o_phase_hit     (phase_hit_8),
-      .o_burst         (burst_8)
+      .o_burst         (burst_8),
+      .o_single        (single_8)
   );
 
   // DRIFT DETECTOR
@@ -417,6 +422,7 @@ module sdm_monitor
           burst_ref: burst_ref_8,
           previous_power: previous_power_8,
           earlier_power: earlier_power_8,
+          loud_last: loud_last_8,
           lag_energy: lag_energy_8,
           lag_bias: lag_bias_8,
           outer_b: outer_b_8,
@@ -457,7 +463,7 @@ module sdm_monitor
       .DEPTH(3)
   ) u_verdict_delay (
       .i_clk (i_clk),
-      .i_data({lock_pass_8, lock_fail_8, lock_false_8, phase_hit_8 || burst_8 || drift_8}),
+      .i_data({lock_pass_8, lock_fail_8, lock_false_8, phase_hit_8 || burst_8 || single_8 || drift_8}),
       .o_data({lock_pass_11, lock_fail_11, lock_false_11, phase_hit_11})
   );
 

@@ -1,4 +1,4 @@
-// Fast phase-hit detectors of the monitor unit on two windows half a window apart, and the burst detector.
+// Fast phase-hit detectors of the monitor unit on two windows half a window apart, the burst detector and the single-symbol test.
 module sdm_monitor_hit
   import sdm_pkg::*;
   import sdm_monitor_pkg::*;
@@ -19,6 +19,7 @@ module sdm_monitor_hit
     input  logic        [      ACC_W-1:0] i_burst_ref,
     input  logic        [    POWER_W-1:0] i_previous_power,
     input  logic        [    POWER_W-1:0] i_earlier_power,
+    input  logic                          i_loud_last,
     // job settings, at A + 2
     input  logic        [            7:0] i_ratio,
     // error power, outer decision and job settings, at A + 3
@@ -41,8 +42,10 @@ module sdm_monitor_hit
     output logic        [      ACC_W-1:0] o_burst_ref,
     output logic        [    POWER_W-1:0] o_previous_power,
     output logic        [    POWER_W-1:0] o_earlier_power,
+    output logic                          o_loud_last,
     output logic                          o_phase_hit,
-    output logic                          o_burst
+    output logic                          o_burst,
+    output logic                          o_single
 );
 
   // CONTEXT
@@ -298,6 +301,47 @@ module sdm_monitor_hit
       .o_data({o_previous_power, o_earlier_power})
   );
 
+  // SINGLE-SYMBOL TEST
+  // Like the burst detector it has no veto. It compares against the long-term average, which
+  // the burst reference does not follow once a hit has raised the error power.
+  logic [ACC_W-1:0] single_limit_r;
+  logic [ACC_W-1:0] pair_limit_r;
+  logic loud_last_3_r;
+  logic single_4_r;
+  logic loud_4_r;
+  logic loud_last_4_r;
+  logic single_5_r;
+  logic single_6_r;
+
+  always_ff @(posedge i_clk) begin
+    single_limit_r <= i_long_avg >> SINGLE_SHIFT;
+    pair_limit_r <= i_long_avg >> PAIR_SHIFT;
+    loud_last_3_r <= i_loud_last;
+    single_4_r <= ACC_W'(i_power) > single_limit_r;
+    loud_4_r <= ACC_W'(i_power) > pair_limit_r;
+    loud_last_4_r <= loud_last_3_r;
+    single_5_r <= single_4_r || (loud_4_r && loud_last_4_r);
+    single_6_r <= track_5 && locked_5 && single_5_r;
+  end
+
+  sdm_delay #(
+      .WIDTH(1),
+      .DEPTH(2)
+  ) u_single_delay (
+      .i_clk (i_clk),
+      .i_data(single_6_r),
+      .o_data(o_single)
+  );
+
+  sdm_delay #(
+      .WIDTH(1),
+      .DEPTH(4)
+  ) u_loud_delay (
+      .i_clk (i_clk),
+      .i_data(loud_4_r),
+      .o_data(o_loud_last)
+  );
+
   // WINDOWS AT A + 8
   sdm_delay #(
       .WIDTH(2 * HIT_SUM_W),
@@ -331,6 +375,12 @@ module sdm_monitor_hit
   ) >> (BURST_LIMIT_SHIFT - 1)));
   burst_ref_no_wrap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) burst_track_r >= $past(burst_keep_4_r));
+  single_in_lock :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) single_6_r |-> $past(
+      track_5 && locked_5
+  ));
+  single_is_loud :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) single_4_r |-> loud_4_r);
   hit_at_window_end :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_phase_hit |-> $past(
       end_a_7_r || end_b_7_r

@@ -25,6 +25,10 @@ package sdm_monitor_pkg;
   localparam int BURST_COPY_SHIFT = BURST_SHIFT - MER_SHIFT;  // MER scale to reference scale
   localparam int BURST_LIMIT_SHIFT = 10;  // limit is (3 x ratio x reference) / 2^10
 
+  // SINGLE-SYMBOL TEST
+  localparam int SINGLE_SHIFT = 7;  // one error power above 32 times the long-term mean
+  localparam int PAIR_SHIFT = 8;  // two in a row above 16 times the long-term mean
+
   // DRIFT DETECTOR
   localparam int BIAS_TERM_W = 22;  // e_Q a_I - e_I a_Q
   localparam int BIAS_SUM_W = 27;  // window sum of the tangential term, signed
@@ -99,6 +103,7 @@ package sdm_monitor_pkg;
     logic [ACC_W-1:0] burst_ref;  // 256 times the mean error power
     logic [POWER_W-1:0] previous_power;  // error power of the job before
     logic [POWER_W-1:0] earlier_power;  // error power two jobs before
+    logic loud_last;  // the previous job's error power was above the pair limit
     logic [LAG_ENERGY_W-1:0] lag_energy;
     logic signed [LAG_SUM_W-1:0] lag_bias;
     logic outer_b;  // an outer decision came in the hit window
@@ -123,7 +128,7 @@ package sdm_monitor_pkg;
     logic [DWELL_W-1:0] dwell;
     logic [ACC_W-1:0] long_avg;
     logic [ACC_W-1:0] mer_avg;
-  } level_ctx_t;  // 496 bits
+  } level_ctx_t;  // 497 bits
 
   typedef struct packed {
     logic [SLIP_COUNT_W-1:0] jumps;
