@@ -433,8 +433,8 @@ to a bit clears it. A bit is set by its event whatever the enables say.
        lock in NARROW or TRACK.
    * - 3
      - ``PHASE_HIT``
-     - The fast, burst, drift or lag detectors of the monitor see a phase
-       hit in TRACK.
+     - The fast, burst, single-symbol, drift or lag detectors of the
+       monitor see a phase hit in TRACK.
    * - 4
      - ``LOS``
      - Loss of signal starts.

@@ -23,8 +23,8 @@ The unit is split over eight modules:
   keeps the MER and long-term averages.
 * ``sdm_monitor_log`` converts the MER average to dB.
 * ``sdm_monitor_lock`` holds the fourth-power lock detector.
-* ``sdm_monitor_hit`` holds the two fast phase-hit detectors and the burst
-  detector.
+* ``sdm_monitor_hit`` holds the two fast phase-hit detectors, the burst
+  detector and the single-symbol test.
 * ``sdm_monitor_drift`` holds the drift detector on the same windows and
   the lag detector.
 * ``sdm_monitor_occupancy`` holds the ring occupancy window.
@@ -715,6 +715,45 @@ turn that no detector catches changes the rotation of the valid records
 with no event, because nothing after the transient tells the new rotation
 from the old one.
 
+The table was measured with the burst detector beside the window, drift
+and lag detectors, before the single-symbol test below was added, and has
+not been rerun with it.
+
+Single-symbol test
+~~~~~~~~~~~~~~~~~~
+
+The phase-hit decision is the OR of the burst detector and a test on the
+largest single errors of the transient, also without a veto. Every job
+flags a single-symbol hit when either of the following holds, with A as
+read for the job.
+
+* x > A >> 7, an error power above 32 times the long-term mean.
+* x > A >> 8, and the channel's previous job also had its error power
+  above 16 times the long-term mean as read for that job.
+
+The level word keeps the second comparison of every job, in any state,
+for the channel's next job. ``PHASE_HIT`` is raised when a job flags a
+single-symbol hit, its state is TRACK and the lock bit was set before it,
+as for the other detectors. The limits are shifts of A, so they do not
+follow the ratio field.
+
+The two tests catch different turns.
+
+* The burst detector catches a transient spread over three jobs, and turns
+  soon after the lock is qualified, while A still stands well above the
+  error power. It follows the ratio field.
+* The single-symbol test catches one or two large errors against a settled
+  A. Its limits do not move with the ratio field or with the recent bursts
+  that raise R.
+
+On Gaussian errors x over the mean error power is exponential, and A sits
+1.8% low from its clip, so a job passes the single limit with probability
+exp(-31.4) = 2.3e-14 and the pair test with the same probability. At 7
+Msym/s (2.52e10 jobs per channel-hour) that is 1.1e-3 false alarms per
+channel-hour, which adds to the 1.7e-3 of the burst limit at the reset
+ratio. ``monitor_phase_hit`` leaves this term out of its predicted false
+alarms.
+
 Drift detector
 ~~~~~~~~~~~~~~
 
@@ -1169,6 +1208,12 @@ from its first symbol.
      - no event in 320,000 records of ``sdm_top``
      - no event in 3.2 million records of ``sdm_top``, 5.0e-4 fitted at
        33.3 dB in the model
+   * - Single-symbol, error power above 32 times the mean, or twice in a
+       row above 16 times
+     - included above
+     - ``monitor_random`` (against the unit reference)
+     - 1.1e-3 on Gaussian errors
+     - 1.1e-3 on Gaussian errors
    * - Drift, phase bound
      - ramps of 256-QAM at 35 dB: 5 records at most after the first wrong
        decision
@@ -1310,12 +1355,13 @@ offset and written at an odd one.
    * - Level
      - T, A, dwell count, lock bit, job count modulo 8192, S, G, big
        error count, C, E and the outer bit of both windows, the lag averages
-       M and N, the burst reference R and the last two error powers, lock
+       M and N, the burst reference R, the last two error powers and the
+       single-symbol pair bit, lock
        window sum F and its clean bit, occupancy window counts and the
        last occupancy
      - 24
      - 39
-     - 496
+     - 497
    * - Slip
      - Previous phase, frequency and TRACK bit, armed bit, ref, f_r,
        quadrant, settled quadrant, slip direction, settle count, slip and
