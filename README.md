@@ -443,7 +443,7 @@ long-test figures on earlier states of the design.
   handling's rule that no failed attempt is counted, which no one-line
   fault changes alone.
 - The AGC's context word grew from 211 to 233 bits with the level-step
-  arming, and the monitor's per-channel state from 413 to 496 bits with
+  arming, and the monitor's per-channel state from 413 to 497 bits with
   the burst detector. The RAM table of `doc/datapath/rams.rst` gives the
   widths of the last full synthesis, which predate these and other context
   changes (only the coarse and recovery history rows are current).
