@@ -644,7 +644,7 @@ model comparison (``dv/topmodel``) is described in its own README.
        of the channel, so that the next job is in flight at the write.
    * - ``toprec_hit90_40db``, ``toprec_hit90_16_40db``,
        ``toprec_hit90_256_40db``, ``toprec_hit90_1024_40db``
-     - xfail, ci, ci, xfail
+     - ci, ci, xfail, xfail
      - Eight channels at 7 Msym/s and 40 dB take a carrier phase step
        between two samples once each has 150 valid records in a row: +90
        and -90 degrees and two controls. ``toprec_hit90_40db`` runs QPSK

@@ -324,15 +324,23 @@ long-test figures on earlier states of the design.
   guarded only by the monitor's slip, phase-hit and loss-of-lock checks.
   This has not been measured at the top level. With the attempt timeout
   off, a loop that never reaches diagonal lock and never pins stays in ACQ.
-- A 90 degree carrier phase hit maps the constellation onto itself, so the
-  spike test sees only its transient. In the model it catches 252 and 256
-  of 256 hits on 16- and 64-QAM at 40 dB, 69 of 90 on QPSK at 30 dB, 2 of
-  96 on 256-QAM at 30 dB and few on 1024-QAM. A missed hit turns the valid
-  records that follow by 90 degrees with no flag, which is data
-  corruption (`toprec_hit90_40db` xfail: the QPSK -90 degree step and the
-  QPSK 80 degree control). The spike test's false-alarm rates are
-  extrapolated from 14 to 70 tail points of one seed, and its thresholds
-  are fixed, not gated by `HIT_DETECT`.
+- A 90 degree carrier phase hit maps a square constellation onto itself,
+  so only its transient can be seen. The burst detector (three error
+  powers against a 256-symbol reference) and the single-symbol test (one
+  error power against the long-term mean) catch it on QPSK, 16- and
+  64-QAM at 40 dB (`toprec_hit90_40db`, `toprec_hit90_16_40db`). In the
+  burst detector's model study it caught 166 of 192 hits on 256-QAM and 11
+  of 123 on 1024-QAM at 40 dB, and almost none at each constellation's
+  1e-6 symbol error rate, where the transient is the size of the noise. A
+  missed hit turns the valid records that follow by 90 degrees with no
+  flag, which is data corruption: channel 0 of `toprec_hit90_256_40db`,
+  which qualified its lock about 410 records before the step, and three of
+  four steps of `toprec_hit90_1024_40db` (both xfail). The false-alarm
+  rates (1.7e-3 and 1.1e-3 per channel-hour) rest on Gaussian errors, and
+  the fit at the 1e-6 points (`monitor_burst_design_floor` xfail) gives
+  0.67 per channel-hour on QPSK at 13.8 dB. The burst threshold is tied to
+  the `HIT_DETECT` ratio, because the register block passes only bits 19:0
+  of that register to the monitor.
 - Above 800 LSB rms the 12-bit input clips 256- and 1024-QAM peaks, and
   clipped samples can turn decisions or raise false phase hits. Below 1.75
   Msym/s, LOS by power at the recommended `LOS.POWER` bounds 32-QAM and
