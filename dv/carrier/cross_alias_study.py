@@ -37,7 +37,7 @@ sys.path.insert(0, os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 
 from eq.echo_start_study import LEVEL_DBFS, channel_words, parse_case  # noqa: E402
 from model import gen_case  # noqa: E402
-from model.carrier import CROSS_MODS, normalize, root2  # noqa: E402
+from model.carrier import CROSS_MODS, quarter_metrics, quarter_pick  # noqa: E402
 from model.carrier_loop import CarrierLoop, rotate, sincos  # noqa: E402
 from model.channel import Channel  # noqa: E402
 from model.fixed import trunc, wrap  # noqa: E402
@@ -66,21 +66,7 @@ def signed32(value):
 def resolve_about(r1, r3, applied):
     """The resolver's pick with the fine frequency taken from the applied frequency."""
     fine = signed32(applied) - QUARTER * ((signed32(applied) + QUARTER // 2) // QUARTER)
-    phase = trunc(fine, 1)
-    n1, n3 = normalize(r1, r3)
-    n3 = tuple(-(trunc(p, 2) + trunc(p, 4) + trunc(p, 7)) for p in n3)
-    v1 = rotate(n1, *sincos(phase))
-    v3 = rotate(n3, *sincos(wrap(3 * phase, 32)))
-    metrics = (root2(v1[0]) + root2(v3[0]),
-               v1[0] + v1[1] - v3[0] + v3[1],
-               v1[0] - v1[1] - v3[0] - v3[1],
-               root2(v1[1]) - root2(v3[1]),
-               root2(v3[1]) - root2(v1[1]))
-    first = (1, metrics[1]) if metrics[1] > metrics[0] else (0, metrics[0])
-    second = (2, metrics[3]) if metrics[3] > metrics[2] else (-1, metrics[2])
-    best = second if second[1] > first[1] else first
-    best = (-2, metrics[4]) if metrics[4] > best[1] else best
-    return wrap(fine + best[0] * QUARTER, 32)
+    return wrap(fine + quarter_pick(quarter_metrics(r1, r3, fine, sincos, rotate)) * QUARTER, 32)
 
 
 class CrossLoop(CarrierLoop):

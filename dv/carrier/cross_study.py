@@ -43,11 +43,11 @@ import numpy as np
 sys.path.insert(0, os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 
 from model.carrier import (CoarseEstimator, cordic_vector, fourth_term, leaky_round,  # noqa: E402
-                           normalize, resolve, root2)
+                           quarter_metrics, quarter_pick, resolve)
 from model.carrier_loop import rotate, sincos  # noqa: E402
 from model.constellation import points  # noqa: E402
 from model.eq import EQ_CMA, Equalizer  # noqa: E402
-from model.fixed import trunc, wrap  # noqa: E402
+from model.fixed import wrap  # noqa: E402
 from model.gen_case import rrc  # noqa: E402
 
 TURN = 2**32
@@ -89,16 +89,7 @@ def wrapped(value, period=1.0):
 
 def metrics_at(r1, r3, fine):
     """The resolver's metrics M(0), M(+1), M(-1), M(+2), M(-2) about a given frequency."""
-    phase = trunc(fine, 1)
-    n1, n3 = normalize(r1, r3)
-    n3 = tuple(-(trunc(p, 2) + trunc(p, 4) + trunc(p, 7)) for p in n3)
-    v1 = rotate(n1, *sincos(phase))
-    v3 = rotate(n3, *sincos(wrap(3 * phase, 32)))
-    return (root2(v1[0]) + root2(v3[0]),
-            v1[0] + v1[1] - v3[0] + v3[1],
-            v1[0] - v1[1] - v3[0] - v3[1],
-            root2(v1[1]) - root2(v3[1]),
-            root2(v3[1]) - root2(v1[1]))
+    return quarter_metrics(r1, r3, fine, sincos, rotate)
 
 
 def alias_margin(r1, r3, offset):
@@ -125,12 +116,8 @@ def alias_margin(r1, r3, offset):
 def picks_right(r1, r3, loop, offset):
     """Whether the resolved frequency agrees with the loop exactly when the loop is within Rs/8."""
     fine = loop - np.round(loop * 4) / 4
-    values = metrics_at(r1, r3, wrap(int(round(fine * TURN)), 32))
-    first = (1, values[1]) if values[1] > values[0] else (0, values[0])
-    second = (2, values[3]) if values[3] > values[2] else (-1, values[2])
-    best = second if second[1] > first[1] else first
-    best = (-2, values[4]) if values[4] > best[1] else best
-    kept = (best[0] - int(np.round(loop * 4))) % 4 == 0
+    multiple = quarter_pick(metrics_at(r1, r3, wrap(int(round(fine * TURN)), 32)))
+    kept = (multiple - int(np.round(loop * 4))) % 4 == 0
     return kept == (abs(wrapped(loop - offset)) < ALIAS)
 
 

@@ -204,6 +204,29 @@ AGREE_RANGE = 2**25  # Rs/128
 NEAR_STEPS = 10
 
 
+def quarter_metrics(r1, r3, fine, sincos, rotate):
+    """The resolver's metrics M(0), M(+1), M(-1), M(+2), M(-2) about a fine frequency."""
+    phase = trunc(fine, 1)  # pi fine in turns times 2^32
+    n1, n3 = normalize(r1, r3)
+    n3 = tuple(-(trunc(p, 2) + trunc(p, 4) + trunc(p, 7)) for p in n3)  # R3 weight -0.3203
+    v1 = rotate(n1, *sincos(phase))
+    v3 = rotate(n3, *sincos(wrap(3 * phase, 32)))
+    return (root2(v1[0]) + root2(v3[0]),
+            v1[0] + v1[1] - v3[0] + v3[1],
+            v1[0] - v1[1] - v3[0] - v3[1],
+            root2(v1[1]) - root2(v3[1]),
+            root2(v3[1]) - root2(v1[1]))
+
+
+def quarter_pick(metrics):
+    """The multiple of Rs/4 whose metric is largest, the earlier one on a tie."""
+    first = (1, metrics[1]) if metrics[1] > metrics[0] else (0, metrics[0])
+    second = (2, metrics[3]) if metrics[3] > metrics[2] else (-1, metrics[2])
+    best = second if second[1] > first[1] else first
+    best = (-2, metrics[4]) if metrics[4] > best[1] else best
+    return best[0]
+
+
 def resolve(r1, r3, line, sincos, rotate):
     """Fourth-power frequency, resolved modulo Rs/4 by the lag-T/2 and lag-3T/2 correlations.
 
@@ -213,21 +236,8 @@ def resolve(r1, r3, line, sincos, rotate):
     z, fold = cordic_vector(*line, FOURTH_STEPS)
     angle = wrap(trunc(z, 1) + (2**31 if fold else 0), 32)  # whole turns times 2^32
     fine = trunc(angle, 2)
-    phase = trunc(fine, 1)  # pi fine in turns times 2^32
-    n1, n3 = normalize(r1, r3)
-    n3 = tuple(-(trunc(p, 2) + trunc(p, 4) + trunc(p, 7)) for p in n3)  # R3 weight -0.3203
-    v1 = rotate(n1, *sincos(phase))
-    v3 = rotate(n3, *sincos(wrap(3 * phase, 32)))
-    metrics = (root2(v1[0]) + root2(v3[0]),
-               v1[0] + v1[1] - v3[0] + v3[1],
-               v1[0] - v1[1] - v3[0] - v3[1],
-               root2(v1[1]) - root2(v3[1]),
-               root2(v3[1]) - root2(v1[1]))
-    first = (1, metrics[1]) if metrics[1] > metrics[0] else (0, metrics[0])
-    second = (2, metrics[3]) if metrics[3] > metrics[2] else (-1, metrics[2])
-    best = second if second[1] > first[1] else first
-    best = (-2, metrics[4]) if metrics[4] > best[1] else best
-    candidate = wrap(fine + best[0] * 2**30, 32)
+    multiple = quarter_pick(quarter_metrics(r1, r3, fine, sincos, rotate))
+    candidate = wrap(fine + multiple * 2**30, 32)
     return candidate, -AGREE_RANGE <= wrap(lag - candidate, 32) < AGREE_RANGE
 
 
