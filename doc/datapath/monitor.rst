@@ -596,9 +596,10 @@ at the lower Es/N0, each case seeded on its own).
   without the turn.
 * A turn is caught when the burst detector, or any detector of the model,
   flags a job within 63 records of the first record that differs from the
-  copy without the turn. The latency counts records from that first
-  record. The peak is the largest U / (R / 256) of the turn before its
-  first event.
+  copy without the turn. The first event ends TRACK, so the burst count
+  leaves out the turns that another detector flagged first. The latency
+  counts records from that first record. The peak is the largest U / (R /
+  256) of the turn before its first event.
 * The false alarms come from the locked TRACK jobs of the channels without
   a turn, leaving out the first 500 of each lock. They are counted at the
   limit of 39, and the tail of U / (R / 256) is also fitted beyond its
@@ -618,28 +619,28 @@ at the lower Es/N0, each case seeded on its own).
      - Fitted alarms per channel-hour
    * - QPSK
      - 40 dB
-     - 192, 192 of 192
-     - 6 records
+     - 191, 192 of 192
+     - 5 records
      - 76.5, 44.5
      - 98,737
      - 15.2, 0
-     - 3.7e-6
+     - 6.7e-6
    * - QPSK
      - 13.8 dB
      - 0, 0 of 192
      -
      - 9.4, 6.7
      - 96,688
-     - 25.4, 0
-     - 0.67
+     - 25.5, 0
+     - 0.70
    * - 16-QAM
      - 40 dB
-     - 192, 192 of 192
-     - 7 records
-     - 87.1, 47.6
+     - 188, 192 of 192
+     - 6 records
+     - 83.4, 44.9
      - 98,737
-     - 15.9, 0
-     - 8.0e-4
+     - 16.1, 0
+     - 7.5e-4
    * - 16-QAM
      - 20.9 dB
      - 0, 0 of 192
@@ -650,44 +651,44 @@ at the lower Es/N0, each case seeded on its own).
      - 2.1e-3
    * - 64-QAM
      - 40 dB
-     - 192, 192 of 192
-     - 7 records
-     - 81.4, 46.1
+     - 187, 192 of 192
+     - 6 records
+     - 78.0, 43.7
      - 98,737
-     - 17.0, 0
-     - 5.3e-4
+     - 16.9, 0
+     - 2.9e-4
    * - 64-QAM
      - 27.2 dB
      - 11, 11 of 192
-     - 7 records
+     - 8 records
      - 21.0, 11.8
      - 98,737
-     - 14.8, 0
-     - 1.0e-5
+     - 14.9, 0
+     - 9.6e-6
    * - 256-QAM
      - 40 dB
-     - 166, 167 of 192
+     - 164, 167 of 192
      - 12 records
-     - 45.9, 36.3
+     - 45.7, 36.2
      - 98,698
-     - 16.8, 0
-     - 7.2e-4
+     - 16.6, 0
+     - 6.3e-4
    * - 256-QAM
      - 33.3 dB
      - 16, 17 of 180
      - 12 records
-     - 24.0, 14.7
+     - 24.0, 14.4
      - 88,313
      - 15.6, 0
-     - 5.0e-4
+     - 8.0e-4
    * - 1024-QAM
      - 40 dB
-     - 11, 11 of 123
-     - 8 records
-     - 21.3, 13.5
-     - 54,039
-     - 16.6, 0
-     - 3.3e-4
+     - 7, 7 of 88
+     - 7 records
+     - 17.7, 10.6
+     - 39,814
+     - 14.3, 0
+     - 9.7e-5
    * - 1024-QAM
      - 39.3 dB
      - 2, 2 of 47
@@ -698,26 +699,94 @@ at the lower Es/N0, each case seeded on its own).
      - 0.017
 
 The lower Es/N0 of each constellation gives a symbol error rate of 1e-6.
-Of the 1024-QAM channels, three at 40 dB and two at 39.3 dB qualified a
-lock within the run, one of the latter only near its end, so those cases
-rest on fewer turns and quiet jobs. No case raised a burst alarm without a
-turn. The fitted rates of QPSK at 13.8 dB and 1024-QAM at 39.3 dB exceed
-0.01 per channel-hour because a few quiet sums reached 18 to 25 times the
-mean, well above the Gaussian tail, and the exponential fit carries them to
-the limit.
+Of the 1024-QAM channels, all four at 40 dB and two at 39.3 dB qualified a
+lock within the run, three at 40 dB and one at 39.3 dB well after symbol
+14,000, so those cases rest on fewer turns and quiet jobs. No case raised
+a burst alarm without a turn. The fitted rates of QPSK at 13.8 dB and
+1024-QAM at 39.3 dB exceed 0.01 per channel-hour because a few quiet sums
+reached 18 to 25 times the mean, well above the Gaussian tail, and the
+exponential fit carries them to the limit.
 
-On QPSK, 16-QAM and 64-QAM at 40 dB every turn was caught within 7
-records. On 256-QAM at 40 dB 13% of the turns stay below the limit, and at
+On QPSK, 16-QAM and 64-QAM at 40 dB every turn was caught within 6
+records, 1 to 5 of the 192 by another detector before the burst
+detector. On 256-QAM at 40 dB 13% of the turns stay below the limit. At
 the operating points of all five constellations and on 1024-QAM at 40 dB
-the transient's peak median lies below the largest quiet sums, so a limit
-that caught those turns would raise false alarms several times an hour. A
-turn that no detector catches changes the rotation of the valid records
-with no event, because nothing after the transient tells the new rotation
-from the old one.
+the peak of a tenth of the turns lies below the largest quiet sum, so a
+limit that caught those turns would raise a false alarm in every 100,000
+or so quiet jobs, thousands of times per channel-hour. A turn that no
+detector catches changes the rotation of the valid records with no event,
+because nothing after the transient tells the new rotation from the old
+one.
 
-The table was measured with the burst detector beside the window, drift
-and lag detectors, before the single-symbol test below was added, and has
-not been rerun with it.
+The table was measured with every detector of the model, the
+single-symbol test included.
+
+Turns early in the lock
+^^^^^^^^^^^^^^^^^^^^^^^
+
+``toprec_hit90_256_40db`` steps the carrier of 256-QAM channels at 7
+Msym/s and 40 dB once each has 150 valid records in a row, which is about
+400 jobs after qualification. We ran it at seeds 5, 6 and 7. Three of the
+twelve steps of +-90 degrees raised no event, and the valid records after
+each turned by 90 degrees. ``dv/monitor/hit_replay.py`` runs one channel of
+the bench's sample log through the model, checks every record against the
+record log and prints the lock bit, x, x1, x2, U, R, A and the limits job
+by job. The model matched every record of the three channels.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 22 20 20 22
+
+   * - Seed, channel
+     - Error power before the step
+     - R / 256 and A / 4096 over it
+     - Largest U / (R / 256)
+     - Largest x / (A / 4096)
+   * - 5, 0
+     - 9,572 LSB^2
+     - 1.01, 1.06
+     - 24.5
+     - 15.3
+   * - 7, 0
+     - 9,798 LSB^2
+     - 0.94, 0.93
+     - 38.2
+     - 20.2
+   * - 7, 2
+     - 13,507 LSB^2
+     - 1.05, 1.21
+     - 31.1
+     - 17.2
+
+The error power is the mean x over the 256 jobs before the transient. In
+every case the lock bit had been set for about 400 jobs and both
+references stood within 21% of the error power, so the detectors were
+armed on current references and the transient stayed below both limits.
+No two error powers in a row passed the pair limit of 16 mean powers
+either.
+
+Turns early in a lock are missed more often, because the DD equalizer is
+still converging when the lock is qualified and the error power falls by
+about 20% over the following 10,000 jobs. The transient's size is set by
+the constellation rather than by the noise, so it is smaller against the
+early error power. We ran the model at 7 Msym/s with turns from about 200
+jobs after qualification on (``quarter_trace.py --cases 5:40 --rs 7
+--settle 8400 --channels 8 --hits 48 --seed 2``). Of the turns in the
+first 2,000 jobs of a lock 6 of 40 were missed, against 16 of 328 later.
+With turns from symbol 14,000 on (seed 1) 9 of 192 were missed, and the
+burst detector alone caught 179.
+
+Catching the turn of seed 5 would need a burst limit below 24.5 mean
+powers, a ratio field of 2.0 or less. That gives 500 false alarms per
+channel-hour on Gaussian errors and about 900 from the tail fitted to
+98,737 quiet jobs of the model at 7 Msym/s. A single-symbol limit below
+15.3 mean powers gives 8,500 and 5,600 per channel-hour. The transient
+carried about 22 mean error powers above the noise over its three jobs.
+A detector matched to its exact shape would therefore see it about 6.6
+standard deviations above the noise, short of the 7.2 that 0.01 false
+alarms per channel-hour needs on Gaussian errors. Such a turn is a true
+miss at the false-alarm rate the limits were set for, and the limits
+were kept.
 
 Single-symbol test
 ~~~~~~~~~~~~~~~~~~
@@ -753,6 +822,19 @@ Msym/s (2.52e10 jobs per channel-hour) that is 1.1e-3 false alarms per
 channel-hour, which adds to the 1.7e-3 of the burst limit at the reset
 ratio. ``monitor_phase_hit`` leaves this term out of its predicted false
 alarms.
+
+A restarts from the MER average at qualification, so the single-symbol
+limits start from the error power of the 64 jobs before it. At the
+recommended ``DWELL`` of 1,024 the DD equalizer has mostly converged by
+then. On 16 channels of 256-QAM (the eight of ``toprec_hit90_256_40db``
+at seed 5 and eight of the model at 5 and 7 Msym/s) A at qualification
+was 0.91 to 1.38 times the mean error power of the next 256 jobs, so the
+limits started at most 38% above their nominal values. A short ``DWELL``
+qualifies while the error power is still falling. In ``toprec_hit90_40db``
+(``DWELL`` 256) A stood about 10 times above it on QPSK, and from there A
+needs 4096 ln 9, about 9,000 jobs, to come within twice the error power,
+against about 560 for R. A turn in that time is left to the burst
+detector.
 
 Drift detector
 ~~~~~~~~~~~~~~
@@ -1571,7 +1653,7 @@ values) passed when last run, and ``monitor_phase_hit_long`` (4,096 hits at the 
    * - ``monitor_burst_design_floor`` (known issue)
      - The same at the Es/N0 of a symbol error rate of 1e-6
      - Fails, the fitted rates of QPSK at 13.8 dB and 1024-QAM at 39.3 dB
-       are 0.67 and 0.017 per channel-hour
+       are 0.70 and 0.017 per channel-hour
    * - ``monitor_drift``
      - Phase ramps on 256-QAM at 35 dB, steps of +-6 dB on every
        constellation but QPSK, and quiet tracking of QPSK to
@@ -1629,6 +1711,13 @@ values) passed when last run, and ``monitor_phase_hit_long`` (4,096 hits at the 
      - Latency 1 to 17 records, no wrong valid record of the old lock,
        the two T/2 echoes at 0 degrees tracking again after 8,287 and
        8,350 records, the other six not within 20,000 records
+   * - ``toprec_hit90_256_40db``
+     - ``sdm_top``, 8 channels of 256-QAM at 40 dB and 7 Msym/s, carrier
+       steps of +-90 degrees and 45 and 80 degree controls once a channel
+       has 150 valid records in a row (expected failure)
+     - Seed 5 misses the 90 degree step of channel 0, seed 7 those of
+       channels 0 and 2 (see Turns early in the lock), seed 6 passes.
+       Every control step flagged within 3 records
 
 Limitations
 ~~~~~~~~~~~
@@ -1663,11 +1752,13 @@ Limitations
   outer test of 32-QAM assumes uniformly distributed symbols, as the
   energy bounds do.
 * A 90 degree phase hit is caught only on its transient, and no
-  constellation has a bound. At 40 dB the burst detector caught every one
-  of 192 turns on QPSK, 16-QAM and 64-QAM, 166 of 192 on 256-QAM and 11 of
-  123 on 1024-QAM. At the Es/N0 of a symbol error rate of 1e-6 the
-  transient is as large as the noise, and it caught none on QPSK and
-  16-QAM and 6% to 9% of the turns on 64-QAM and 256-QAM. Its
+  constellation has a bound. At 40 dB the detectors caught every one of
+  192 turns on QPSK, 16-QAM and 64-QAM, 167 of 192 on 256-QAM and 7 of 88
+  on 1024-QAM. On 256-QAM at 7 Msym/s they missed 6 of 40 turns in the
+  first 2,000 jobs of a lock, and ``toprec_hit90_256_40db`` fails for
+  that reason. At the Es/N0 of a symbol error rate of 1e-6 the transient
+  is as large as the noise, and they caught none on QPSK and 16-QAM and
+  6% to 9% of the turns on 64-QAM and 256-QAM. The burst detector's
   false-alarm rates are extrapolated from 18,000 to 99,000 jobs per case
   at one seed, and its limit moves with the ratio field.
 * The lag detector's figures come from one ramp rate and one echo size on
