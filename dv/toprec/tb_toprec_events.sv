@@ -22,6 +22,8 @@ module tb_toprec_events;
   localparam int COPY_BOUND = 100;  // cycles from an APPLY request to its copy at the nominal rate
   localparam int FIT_RECORDS = 64;  // valid records that fix the alignment of a new lock
   localparam logic [NUM_EVT-1:0] INVALIDATING = ~(NUM_EVT'(1) << EVT_LOCK);
+  localparam logic [NUM_EVT-1:0] SLIPS = (NUM_EVT'(1) << EVT_CYCLE_SLIP) |
+      (NUM_EVT'(1) << EVT_QUAD_JUMP);
 
   typedef enum int {
     WAIT_TRACK,
@@ -202,6 +204,7 @@ module tb_toprec_events;
   bit echo_at_start[NUM_CH];
   longint hit_symbol[NUM_CH];
   real hit_degrees[NUM_CH];
+  longint step_from[NUM_CH];  // records out when the step was placed, all valid
   longint restart_job[NUM_CH];  // jobs of the channel before the APPLY with RESTART
   longint restart_before[NUM_CH];  // records out before the copy for certain
   longint restart_after[NUM_CH];  // records out once the copy had been made
@@ -339,6 +342,7 @@ module tb_toprec_events;
         fault_quarters[ch] = check.quarters;
         hit_symbol[ch] = longint'($ceil(transmit_time(ch))) + HIT_AHEAD;
         onset_record[ch] = hit_symbol[ch] - check.delay;
+        step_from[ch] = harness.record_valid[ch].size();
         harness.source.add_phase_hit(ch, int'(hit_symbol[ch]), hit_degrees[ch]);
         $display("channel %0d record %0d: %0.0f degree phase step at symbol %0d (record %0d), lock at rotation %0d degrees",
                  ch, harness.record_valid[ch].size(), hit_degrees[ch], hit_symbol[ch],
@@ -771,37 +775,48 @@ module tb_toprec_events;
   // records is fixed for the lock. It may change only across a LOCK or a
   // record flagged with CYCLE_SLIP or QUAD_JUMP between two valid records.
   // A new rotation counts once the next valid record shows it too, because
-  // a wrong decision near the centre can look like a turned symbol.
+  // a wrong decision near the centre can look like a turned symbol. Every
+  // lock of the channel is judged from its first valid record on, so the
+  // lock that takes the step is judged before it as well as after.
   task automatic judge_rotation(int ch);
-    longint delay, size, last_valid, checked, wrong, allowed;
-    int quarters, rotation, next_lock, silent, flagged_changes, relocks;
+    longint delay, size, last_valid, checked, wrong, wrong_after, allowed;
+    int quarters, rotation, next_lock, silent, flagged_changes, locks;
     bit marked, new_lock;
     delay = fault_delay[ch];
     quarters = fault_quarters[ch];
     size = harness.record_valid[ch].size();
     if (record_flagged[ch].size() < size) size = record_flagged[ch].size();
-    next_lock = find_event(ch, start_job[ch] + 1, NUM_EVT'(1) << EVT_LOCK);
+    next_lock = find_event(ch, 0, NUM_EVT'(1) << EVT_LOCK);
     marked = 1'b0;
     new_lock = 1'b0;
     last_valid = -1;
     silent = 0;
     flagged_changes = 0;
-    relocks = 0;
+    locks = 0;
     checked = 0;
     wrong = 0;
-    for (longint index = start_job[ch]; index < size; index++) begin
+    wrong_after = 0;
+    for (longint index = 0; index < size; index++) begin
       if (record_flagged[ch][index]) marked = 1'b1;
       while (next_lock >= 0 && event_job[ch][next_lock] <= index) begin
         new_lock = 1'b1;
         next_lock = find_event(ch, event_job[ch][next_lock] + 1, NUM_EVT'(1) << EVT_LOCK);
       end
       if (!harness.record_valid[ch][index]) continue;
+
+      // VALID is set only after a qualified lock, whose job decides the
+      // first record that may be valid
+      if (locks == 0 && !new_lock) begin
+        fail($sformatf("channel %0d record %0d: valid before the first LOCK", ch, index));
+        new_lock = 1'b1;
+      end
       if (new_lock) begin
         fit_lock(ch, index, delay, quarters);
-        relocks++;
+        locks++;
         new_lock = 1'b0;
         marked = 1'b0;
       end
+
       rotation = record_rotation(ch, index, delay);
       if (rotation >= 0 && rotation != quarters &&
           next_rotation(ch, index, delay, size) == rotation) begin
@@ -817,51 +832,90 @@ module tb_toprec_events;
         quarters = rotation;
       end
       checked++;
-      if (rotation != quarters) wrong++;
+      if (rotation != quarters) begin
+        wrong++;
+        if (index >= onset_record[ch]) wrong_after++;
+      end
       marked = 1'b0;
       last_valid = index;
     end
 
-    // Every valid record after the step against the sent symbol
+    // Every valid record of the run against the sent symbol
     allowed = wrong_allowance(channel_mod[ch], esn0_db, checked);
-    $display("channel %0d: records %0d to %0d, %0d new locks, %0d flagged and %0d silent changes of rotation, %0d valid decisions checked, %0d wrong, %0d allowed",
-             ch, start_job[ch], size - 1, relocks, flagged_changes, silent, checked, wrong, allowed);
+    $display("channel %0d: records 0 to %0d, %0d locks, %0d flagged and %0d silent changes of rotation, %0d valid decisions checked, %0d wrong (%0d from the step on), %0d allowed",
+             ch, size - 1, locks, flagged_changes, silent, checked, wrong, wrong_after, allowed);
+    if (locks == 0) fail($sformatf("channel %0d: no valid record to judge", ch));
     if (wrong > allowed)
-      fail($sformatf("channel %0d: %0d wrong valid decisions from record %0d on, at most %0d allowed by the noise",
-                     ch, wrong, start_job[ch], allowed));
+      fail($sformatf("channel %0d: %0d wrong valid decisions, %0d of them from the step at record %0d on, at most %0d allowed by the noise",
+                     ch, wrong, wrong_after, onset_record[ch], allowed));
   endtask
 
-  // A step that is not a multiple of 90 degrees must be detected within the
-  // hold-back, with no valid record from it to the next LOCK. A 90 degree
-  // step may be detected in the same way or flagged as a slip. Either way
-  // the channel must track again within the recovery limit of the step.
+  // The step must find the channel tracking, or nothing below would judge
+  // it. A step that is not a multiple of 90 degrees must be detected within
+  // the hold-back, with no valid record from it to the next LOCK. A 90
+  // degree step may be detected in the same way, or flagged as a slip, which
+  // keeps the lock but must clear VALID from the step to the flagged record.
+  // Either way the channel must track again within the recovery limit of
+  // the step.
   task automatic judge_hit(int ch);
     int found;
-    bit control;
-    longint again;
+    bit control, slip;
+    longint reach, flagged, valid_early, again;
     control = hit_degrees[ch] != 90.0 && hit_degrees[ch] != -90.0;
-    found = find_event(ch, onset_record[ch] - EARLY, INVALIDATING);
+    reach = onset_record[ch] - EARLY;
+    found = find_event(ch, step_from[ch], INVALIDATING);
+    if (found >= 0 && event_job[ch][found] < reach) begin
+      fail($sformatf("channel %0d: %s on record %0d, before the %0.0f degree step reached record %0d",
+                     ch, event_names(event_bits[ch][found]), event_job[ch][found],
+                     hit_degrees[ch], reach));
+      return;
+    end
+    if (reach < 1 || reach + window_records > job_state[ch].size()) begin
+      fail($sformatf("channel %0d: the run ended on job %0d, before the window of the step at record %0d",
+                     ch, job_state[ch].size(), onset_record[ch]));
+      return;
+    end
+    if (job_state[ch][reach-1] != 3'(ST_TRACK)) begin
+      fail($sformatf("channel %0d: %s on job %0d, before the step reached the channel", ch,
+                     state_name(job_state[ch][reach-1]), reach - 1));
+      return;
+    end
+
+    found = find_event(ch, reach, INVALIDATING);
+    slip = found >= 0 && (event_bits[ch][found] & INVALIDATING & ~SLIPS) == 0;
     if (found >= 0 && (control || event_job[ch][found] < onset_record[ch] + HOLD_BACK)) begin
       note_latency(ch, onset_record[ch], event_job[ch][found], event_names(event_bits[ch][found]));
-      judge_recovery(ch, onset_record[ch]);
-    end else begin
-      if (control)
-        fail($sformatf("channel %0d: the %0.0f degree step at record %0d raised no event", ch,
-                       hit_degrees[ch], onset_record[ch]));
-      else if (found >= 0)
-        $display("channel %0d: first event %s on record %0d, beyond the hold-back of the step at record %0d",
-                 ch, event_names(event_bits[ch][found]), event_job[ch][found], onset_record[ch]);
-      else
-        $display("channel %0d: no event after the step at record %0d", ch, onset_record[ch]);
-      again = tracking_again(ch, onset_record[ch]);
-      if (again < 0 || again - onset_record[ch] > RECOVERY_LIMIT) begin
-        fail($sformatf("channel %0d: no %0d valid records in a row within %0d records of the step",
-                       ch, RUN_AGAIN, RECOVERY_LIMIT));
-      end else begin
-        recoveries.push_back(again - onset_record[ch]);
-        $display("channel %0d: tracking from record %0d, %0d records after the step", ch, again,
-                 again - onset_record[ch]);
+      if (control || !slip) begin
+        judge_recovery(ch, onset_record[ch]);
+        judge_rotation(ch);
+        return;
       end
+      flagged = event_job[ch][found];
+      valid_early = 0;
+      for (longint index = onset_record[ch]; index <= flagged &&
+           index < harness.record_valid[ch].size(); index++)
+        if (harness.record_valid[ch][index]) valid_early++;
+      if (valid_early != 0)
+        fail($sformatf("channel %0d: %0d valid records from the step at record %0d to the slip flagged on record %0d",
+                       ch, valid_early, onset_record[ch], flagged));
+    end else if (control) begin
+      fail($sformatf("channel %0d: the %0.0f degree step at record %0d raised no event", ch,
+                     hit_degrees[ch], onset_record[ch]));
+    end else if (found >= 0) begin
+      $display("channel %0d: first event %s on record %0d, beyond the hold-back of the step at record %0d",
+               ch, event_names(event_bits[ch][found]), event_job[ch][found], onset_record[ch]);
+    end else begin
+      $display("channel %0d: no event after the step at record %0d", ch, onset_record[ch]);
+    end
+
+    again = tracking_again(ch, onset_record[ch]);
+    if (again < 0 || again - onset_record[ch] > RECOVERY_LIMIT) begin
+      fail($sformatf("channel %0d: no %0d valid records in a row within %0d records of the step",
+                     ch, RUN_AGAIN, RECOVERY_LIMIT));
+    end else begin
+      recoveries.push_back(again - onset_record[ch]);
+      $display("channel %0d: tracking from record %0d, %0d records after the step", ch, again,
+               again - onset_record[ch]);
     end
     judge_rotation(ch);
   endtask
@@ -1026,6 +1080,7 @@ module tb_toprec_events;
       echo_at_start[ch] = scenario == "echo_hit" ? echo_ramp == 0 :
           echo_mode == "start" || (echo_mode == "both" && ch % 2 == 0);
       hit_symbol[ch] = -1;
+      step_from[ch] = -1;
       restart_job[ch] = -1;
       restart_before[ch] = -1;
       restart_after[ch] = -1;
@@ -1120,7 +1175,10 @@ module tb_toprec_events;
         endcase
         if (phase[ch] != DONE) busy = 1'b1;
       end
-      if (harness.errors != 0) busy = 1'b0;
+
+      // A hit90 run goes on past a channel that failed, so that every step
+      // placed is still watched in full
+      if (harness.errors != 0 && scenario != "hit90") busy = 1'b0;
     end
 
     total_events = 0;
