@@ -881,6 +881,9 @@ module tb_toprec_events;
       return;
     end
 
+    $display("channel %0d: states from the step on:%s", ch, state_path(ch, reach));
+    $display("channel %0d: events from the step on:%s", ch, event_path(ch, reach));
+
     found = find_event(ch, reach, INVALIDATING);
     slip = found >= 0 && (event_bits[ch][found] & INVALIDATING & ~SLIPS) == 0;
     if (found >= 0 && (control || event_job[ch][found] < onset_record[ch] + HOLD_BACK)) begin
