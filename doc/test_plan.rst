@@ -650,18 +650,27 @@ model comparison (``dv/topmodel``) is described in its own README.
        and -90 degrees and two controls. ``toprec_hit90_40db`` runs QPSK
        and 64-QAM in turn with ``DWELL`` 0x01000100 and controls of 60 and
        80 degrees. The others run 16-, 256- and 1024-QAM at the recommended
-       settings with controls of 45 and 80 degrees. From the lock before
-       the step on, the rotation between each valid record's decision and
-       its sent symbol must stay that of the lock. It may change only
-       across the ``LOCK`` of a new lock, whose first valid records must
-       fit one delay and rotation, or a record flagged with ``CYCLE_SLIP``
-       or ``QUAD_JUMP`` between two valid records. Every valid record from
-       the step to the end of the run is compared with its sent symbol,
-       and the wrong ones must stay within the allowance of the programmed
-       Es/N0. A step that is not a multiple of 90 degrees must raise an
-       event within the hold-back, with no valid record from the step to
-       the next ``LOCK``. Every channel must have 1,000 valid records in a
-       row within 20,000 records of the step.
+       settings with controls of 45 and 80 degrees. The step must find
+       the channel in TRACK with no event since its valid run, or the
+       channel fails. From the first valid record of every lock on, the
+       rotation between each valid record's decision and its sent symbol
+       must stay that of the lock. It may change only across the ``LOCK``
+       of a new lock, whose first valid records must fit one delay and
+       rotation, or a record flagged with ``CYCLE_SLIP`` or ``QUAD_JUMP``
+       between two valid records. Every valid record of the run is
+       compared with its sent symbol, and the wrong ones must stay within
+       the allowance of the programmed Es/N0. A step that is not a multiple
+       of 90 degrees must raise an event within the hold-back, with no
+       valid record from the step to the next ``LOCK``. A 90 degree step
+       may raise one in the same way, or be flagged as a slip within the
+       hold-back with no valid record from the step to the flag. Every
+       channel must have 1,000 valid records in a row within 20,000
+       records of the step.
+   * - ``toprec_hit90_32_128_40db``, ``toprec_hit90_512_40db``
+     - long, long
+     - The same steps and checks on 32- and 128-QAM in turn and on
+       512-QAM, at the recommended settings with controls of 45 and 80
+       degrees.
    * - ``toprec_echo_start_phases_40db``, ``toprec_echo_start_phases``,
        ``toprec_echo_start_phases_32_128_40db``,
        ``toprec_echo_start_phases_256_40db``
