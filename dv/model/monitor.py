@@ -105,7 +105,7 @@ class Monitor:
         self.recent = [0, 0]  # error powers of the two jobs before
         self.loud_last = False  # previous error power above the pair limit
         self.lock_sum = 0  # F
-        self.clean = False
+        self.lock_jobs = 0  # NARROW and TRACK jobs of the lock window
         self.outer = 0
         self.close = 0
         self.occupancy = 0
@@ -141,17 +141,20 @@ class Monitor:
         mod = cfg["mod"]
         term = lock_term(decision, err, mod)
         threshold_lock = LOCK_THRESHOLD[mod]
-        self.lock_sum += term >> LOCK_WINDOW[mod]
-        self.clean = self.clean and state in (ST_NARROW, ST_TRACK)
         lock_pass = lock_fail = False
-        if self.jobs % (1 << LOCK_WINDOW[mod]) == (1 << LOCK_WINDOW[mod]) - 1:
-            if self.clean:
+        if state in (ST_NARROW, ST_TRACK):
+            self.lock_sum += term >> LOCK_WINDOW[mod]
+            end = self.lock_jobs % (1 << LOCK_WINDOW[mod]) == (1 << LOCK_WINDOW[mod]) - 1
+            self.lock_jobs = (self.lock_jobs + 1) % (1 << LOCK_WINDOW[mod])
+            if end:
                 lock_pass = self.lock_sum <= -threshold_lock
                 lock_fail = not lock_pass
                 if self.lock_sum >= threshold_lock:
                     events.add("FALSE_LOCK")
+                self.lock_sum = 0
+        else:
+            self.lock_jobs = 0
             self.lock_sum = 0
-            self.clean = True
 
         # Lock qualification
         ok = mer >= cfg["mer_lock"]
