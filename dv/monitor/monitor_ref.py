@@ -117,6 +117,19 @@ def lagged(bias, energy, mer_avg, long_avg, modulation):
     return mer_avg << SURGE_SHIFT > long_avg or (mer_avg << LAG_RISE_SHIFT > long_avg and turned)
 
 
+def lock_window_ends(states, window):
+    """Jobs that end a lock window, which restarts after every job outside NARROW and TRACK."""
+    ends, count = [], 0
+    for job, state in enumerate(states):
+        if state in (ST_NARROW, ST_TRACK):
+            if count == window - 1:
+                ends.append(job)
+            count = (count + 1) % window
+        else:
+            count = 0
+    return ends
+
+
 def mer_db(power, modulation):
     """MER in 1/256 dB for an average P = 64 x mean |e|^2."""
     power = max(power, 1)
@@ -134,7 +147,7 @@ class Level:
     locked: int = 0
     job_count: int = 0
     quad_sum: int = 0
-    quad_mixed: int = 0
+    lock_jobs: int = 0
     quad_a: int = 0
     quad_b: int = 0
     sum_a: int = 0
@@ -345,15 +358,18 @@ class MonitorRef:
 
         # fourth-power lock window
         window = 1 << LOCK_WINDOW[cfg.modulation]
+        counted = state in (ST_NARROW, ST_TRACK)
         quad_sum = level.quad_sum + (term >> LOCK_WINDOW[cfg.modulation])
-        mixed = level.quad_mixed or state not in (ST_NARROW, ST_TRACK)
-        lock_end = level.job_count % window == window - 1
-        clean = lock_end and not mixed
-        lock_pass = clean and quad_sum <= -half
-        lock_fail = clean and quad_sum > -half
-        if clean and quad_sum >= half:
+        lock_end = counted and level.lock_jobs % window == window - 1
+        lock_pass = lock_end and quad_sum <= -half
+        lock_fail = lock_end and quad_sum > -half
+        if lock_end and quad_sum >= half:
             events |= 1 << EVT_FALSE_LOCK
-        new_level.quad_sum, new_level.quad_mixed = (0, 0) if lock_end else (quad_sum, int(mixed))
+        if counted and not lock_end:
+            new_level.quad_sum = quad_sum
+            new_level.lock_jobs = (level.lock_jobs + 1) % window
+        else:
+            new_level.quad_sum = new_level.lock_jobs = 0
 
         # qualification
         above = mer >= cfg.mer_lock

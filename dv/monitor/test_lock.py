@@ -58,10 +58,12 @@ def main():
                                 dec_i=int(rng.integers(-7, 8)) * 2 + 1, dec_q=15,
                                 err_i=int(sign_i * error) if ch % 2 else 0,
                                 err_q=0 if ch % 2 else int(sign_q * error)))
-        # An ACQ job keeps the first lock window from being clean, so no lock verdict
-        # falls inside the stream and only the MER rules act.
+        # ACQ jobs at the start and at the end of NARROW keep every run of NARROW and TRACK
+        # jobs shorter than a lock window, so no lock verdict falls inside the stream and
+        # only the MER rules act.
         jobs[0].reinit = 1
         jobs[0].state = ST_ACQ
+        jobs[begin[1] - 1].state = ST_ACQ
         streams[ch], starts[ch] = jobs, begin
     jobs = schedule(streams, rng, idle=0.2)
     got, injections = simulate(f"lock_{args.seed}", jobs, seed=args.seed)
@@ -75,7 +77,7 @@ def main():
         qualified, loss = expected_flags(states, mine[:, 2], dwell)
         got_loss = ((mine[:, 6] >> EVT_LOSS_OF_LOCK) & 1).astype(bool)
         if mine[:, 11:13].any():
-            print(f"ch {ch}: lock verdict on a stream without a clean lock window")
+            print(f"ch {ch}: lock verdict on a stream without a whole lock window")
             failures += 1
         errors = int(np.sum(qualified != mine[:, 3].astype(bool)) + np.sum(loss != got_loss))
         begin = starts[ch]

@@ -5,7 +5,7 @@ import sys
 import numpy as np
 
 from lock_design import FLOOR_DB, WINDOW_W, constellation
-from monitor_ref import Config, HitDetect
+from monitor_ref import Config, HitDetect, lock_window_ends
 from monitor_run import Job, compare, schedule, simulate
 
 ST_ACQ, ST_NARROW, ST_TRACK = 2, 3, 4
@@ -44,7 +44,7 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     args = parser.parse_args()
     rng = np.random.default_rng(args.seed)
-    streams, kinds = {}, {}
+    streams, kinds, states_of = {}, {}, {}
 
     # Every modulation correctly locked and at 45 degrees, at its Es/N0 floor
     for mod in range(8):
@@ -57,10 +57,12 @@ def main():
         streams[mod] = build(mod, mod, states, slicer_jobs(rng, mod, count, FLOOR_DB[mod], 0.0),
                              cfg)
         kinds[mod] = ("correct", mod)
+        states_of[mod] = states
         states = np.full(count, ST_NARROW)
         streams[8 + mod] = build(8 + mod, mod, states,
                                  slicer_jobs(rng, mod, count, FLOOR_DB[mod], 45.0), cfg)
         kinds[8 + mod] = ("false", mod)
+        states_of[8 + mod] = states
 
     # Qualified 256-QAM whose carrier starts to turn in the second window
     for ch in range(16, 20):
@@ -72,28 +74,30 @@ def main():
         stream = tuple(np.concatenate([a, b]) for a, b in zip(first, second))
         streams[ch] = build(ch, 5, states, stream, cfg)
         kinds[ch] = ("lost", 5)
+        states_of[ch] = states
 
-    # Windows with a job outside NARROW and TRACK give no verdict
+    # A job outside NARROW and TRACK restarts the window
     for ch in range(20, 24):
         mod = [1, 3, 5, 7][ch - 20]
-        count = 2048 + 40
+        count = 3 * 1024 + 40
         cfg = Config(modulation=mod, mer_lock=0, mer_loss=0, dwell=1)
         states = np.full(count, ST_TRACK)
         states[int(rng.integers(0, 1024))] = ST_ACQ
         states[1024 + int(rng.integers(0, 1024))] = int(rng.choice([0, 1, 5, 6, 7]))
         streams[ch] = build(ch, mod, states, slicer_jobs(rng, mod, count, FLOOR_DB[mod], 0.0),
                             cfg)
-        kinds[ch] = ("mixed", mod)
+        kinds[ch] = ("restart", mod)
+        states_of[ch] = states
 
     jobs = schedule(streams, rng, idle=0.05)
     got, injections = simulate(f"lock_detector_{args.seed}", jobs, seed=args.seed)
     failures, _ = compare(jobs, got, injections)
 
-    verdicts = {"correct": 0, "false": 0, "lost": 0, "mixed": 0}
+    verdicts = {"correct": 0, "false": 0, "lost": 0, "restart": 0}
     for ch, (kind, mod) in kinds.items():
         mine = got[got[:, 1] == ch]
         window = 1 << WINDOW_W[mod]
-        ends = np.arange(window - 1, len(mine), window)
+        ends = lock_window_ends(states_of[ch], window)
         passed = np.flatnonzero(mine[:, PASS_COLUMN])
         failed = np.flatnonzero(mine[:, FAIL_COLUMN])
         false_lock = np.flatnonzero((mine[:, 6] >> EVT_FALSE_LOCK) & 1)
@@ -102,7 +106,7 @@ def main():
             "correct": (ends, [], [], []),
             "false": ([], ends, ends, []),
             "lost": (ends[:1], ends[1:], [], ends[1:]),
-            "mixed": ([], [], [], []),
+            "restart": (ends, [], [], []),
         }[kind]
         for name, seen, want in zip(["pass", "fail", "FALSE_LOCK", "LOSS_OF_LOCK"],
                                     [passed, failed, false_lock, loss], expected):
@@ -119,7 +123,7 @@ def main():
         verdicts[kind] += len(passed) + len(failed)
     print(f"lock verdicts: {verdicts['correct']} on correct locks (all pass), "
           f"{verdicts['false']} on 45 degree locks (all false), {verdicts['lost']} on turning "
-          f"carriers (pass, then fail), {verdicts['mixed']} on mixed windows")
+          f"carriers (pass, then fail), {verdicts['restart']} on restarted windows (all pass)")
     print("PASS" if failures == 0 else f"FAIL: {failures} errors")
     sys.exit(1 if failures else 0)
 

@@ -5,7 +5,7 @@ import sys
 import numpy as np
 
 from hit_design import OUTER, slicer_stream
-from monitor_ref import Config, HitDetect
+from monitor_ref import Config, HitDetect, lock_window_ends
 from monitor_run import Job, compare, schedule, simulate
 
 ST_ACQ, ST_NARROW, ST_TRACK = 2, 3, 4
@@ -70,29 +70,26 @@ def main():
             failures += 1
         false_lock = np.flatnonzero((mine[:, 6] >> EVT_FALSE_LOCK) & 1)
         want = ends[(values < THRESHOLD) & np.isin(states[ends], [ST_NARROW, ST_TRACK])]
-        # Clean lock windows end on their own jobs, where the lock detector may add FALSE_LOCK
-        in_loop = np.isin(states, [ST_NARROW, ST_TRACK]).astype(int)
-        filled = np.convolve(in_loop, np.ones(LOCK_JOBS, dtype=int))[:SYMBOLS]
-        clean = np.flatnonzero(filled == LOCK_JOBS)
-        clean = clean[clean % LOCK_JOBS == LOCK_JOBS - 1]
-        other = ~np.isin(false_lock, clean)
-        if not np.array_equal(false_lock[other], want[~np.isin(want, clean)]):
+        # Lock windows end on their own jobs, where the lock detector may add FALSE_LOCK
+        lock_ends = lock_window_ends(states, LOCK_JOBS)
+        other = ~np.isin(false_lock, lock_ends)
+        if not np.array_equal(false_lock[other], want[~np.isin(want, lock_ends)]):
             print(f"ch {ch}: false lock on {false_lock[:5]}, expected {want[:5]}")
             failures += 1
-        for end in clean:
+        for end in lock_ends:
             raised = end in false_lock
             if raised != (rotation_of(ch) == 45.0 or end in want):
                 print(f"ch {ch}: FALSE_LOCK {'raised' if raised else 'missing'} at the end of "
-                      f"the clean lock window at job {end}")
+                      f"the lock window at job {end}")
                 failures += 1
-        lock_windows[ch >= 16] += len(clean)
+        lock_windows[ch >= 16] += len(lock_ends)
         share[ch >= 16].append(values / 256)
     correct, rotated = np.concatenate(share[False]), np.concatenate(share[True])
     print(f"correct lock: {len(correct)} windows, mean occupancy {correct.mean():.3f}, "
           f"lowest {correct.min():.3f}")
     print(f"45 degree false lock: {len(rotated)} windows, mean occupancy {rotated.mean():.3f}, "
           f"highest {rotated.max():.3f}")
-    print(f"clean lock windows: {lock_windows[False]} correct, {lock_windows[True]} rotated")
+    print(f"lock windows: {lock_windows[False]} correct, {lock_windows[True]} rotated")
     failures += int(correct.mean() < CORRECT_LOW or correct.min() < THRESHOLD / 256)
     failures += int(rotated.mean() > ROTATED_HIGH or rotated.max() >= THRESHOLD / 256)
     print("PASS" if failures == 0 else f"FAIL: {failures} errors")

@@ -282,7 +282,7 @@ module sdm_monitor
   // FOURTH-POWER LOCK DETECTOR
   logic signed [2*QUAD_W-1:0] quad_6;
   logic signed [QUAD_SUM_W-1:0] quad_sum_8;
-  logic quad_mixed_8;
+  logic [LOCK_COUNT_W-1:0] lock_jobs_8;
   logic lock_pass_8;
   logic lock_fail_8;
   logic lock_false_8;
@@ -294,14 +294,13 @@ module sdm_monitor
       .i_dec_q     (i_dec_q),
       .i_err_i     (i_err_i),
       .i_err_q     (i_err_q),
-      .i_job_count (level_ctx.job_count),
+      .i_lock_jobs (level_ctx.lock_jobs),
       .i_quad_sum  (level_ctx.quad_sum),
-      .i_quad_mixed(level_ctx.quad_mixed),
       .i_modulation(set_at[2].cfg.modulation),
       .i_state     (set_at[6].state),
       .o_quad      (quad_6),
       .o_quad_sum  (quad_sum_8),
-      .o_quad_mixed(quad_mixed_8),
+      .o_lock_jobs (lock_jobs_8),
       .o_pass      (lock_pass_8),
       .o_fail      (lock_fail_8),
       .o_false     (lock_false_8)
@@ -441,7 +440,7 @@ module sdm_monitor
           quad_b: quad_b_8,
           quad_a: quad_a_8,
           quad_sum: quad_sum_8,
-          quad_mixed: quad_mixed_8,
+          lock_jobs: lock_jobs_8,
           job_count: job_count_8,
           locked: locked_8,
           dwell: dwell_8,

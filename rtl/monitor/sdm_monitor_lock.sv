@@ -3,35 +3,33 @@ module sdm_monitor_lock
   import sdm_pkg::*;
   import sdm_monitor_pkg::*;
 (
-    input  logic                          i_clk,
-    input  logic                          i_rst_n,
+    input  logic                           i_clk,
+    input  logic                           i_rst_n,
     // slicer decision and error, at A
-    input  logic signed [      DEC_W-1:0] i_dec_i,
-    input  logic signed [      DEC_W-1:0] i_dec_q,
-    input  logic signed [      ERR_W-1:0] i_err_i,
-    input  logic signed [      ERR_W-1:0] i_err_q,
+    input  logic signed [       DEC_W-1:0] i_dec_i,
+    input  logic signed [       DEC_W-1:0] i_dec_q,
+    input  logic signed [       ERR_W-1:0] i_err_i,
+    input  logic signed [       ERR_W-1:0] i_err_q,
     // context, at A + 2
-    input  logic        [JOB_COUNT_W-1:0] i_job_count,
-    input  logic signed [ QUAD_SUM_W-1:0] i_quad_sum,
-    input  logic                          i_quad_mixed,
+    input  logic        [LOCK_COUNT_W-1:0] i_lock_jobs,
+    input  logic signed [  QUAD_SUM_W-1:0] i_quad_sum,
     // job settings, at A + 2
-    input  mod_e                          i_modulation,
+    input  mod_e                           i_modulation,
     // job settings, at A + 6
-    input  state_e                        i_state,
+    input  state_e                         i_state,
     // fourth power for the phase-hit detectors, at A + 6
-    output logic signed [   2*QUAD_W-1:0] o_quad,
+    output logic signed [    2*QUAD_W-1:0] o_quad,
     // new context and verdict, at A + 8
-    output logic signed [ QUAD_SUM_W-1:0] o_quad_sum,
-    output logic                          o_quad_mixed,
-    output logic                          o_pass,
-    output logic                          o_fail,
-    output logic                          o_false
+    output logic signed [  QUAD_SUM_W-1:0] o_quad_sum,
+    output logic        [LOCK_COUNT_W-1:0] o_lock_jobs,
+    output logic                           o_pass,
+    output logic                           o_fail,
+    output logic                           o_false
 );
 
   // MODULATION AND CONTEXT
   mod_e modulation_at[3:6];
   logic signed [QUAD_SUM_W-1:0] quad_sum_6;
-  logic quad_mixed_6;
 
   always_ff @(posedge i_clk) begin
     modulation_at[3] <= i_modulation;
@@ -41,12 +39,12 @@ module sdm_monitor_lock
   end
 
   sdm_delay #(
-      .WIDTH(QUAD_SUM_W + 1),
+      .WIDTH(QUAD_SUM_W),
       .DEPTH(4)
   ) u_ctx_delay (
       .i_clk (i_clk),
-      .i_data({i_quad_sum, i_quad_mixed}),
-      .o_data({quad_sum_6, quad_mixed_6})
+      .i_data(i_quad_sum),
+      .o_data(quad_sum_6)
   );
 
   // FOURTH POWER OF THE SYMBOL
@@ -183,57 +181,66 @@ module sdm_monitor_lock
     o_quad <= difference(parts_u_r, parts_v_r);
   end
 
-  // WINDOW END
+  // WINDOW COUNT AND END
+  // The count wraps at the window of the job's modulation, so a change of modulation
+  // without a restart still ends a window within 2^W jobs.
+  logic long_window;
+  logic [LOCK_COUNT_W-1:0] lock_jobs_3_r;
   logic lock_end_3_r;
+  logic [LOCK_COUNT_W-1:0] lock_jobs_7;
   logic lock_end_7;
 
+  assign long_window = cross_window(i_modulation);
+
   always_ff @(posedge i_clk) begin
-    lock_end_3_r <= cross_window(i_modulation) ? &i_job_count[LOCK_LONG-1:0] :
-        &i_job_count[LOCK_SHORT-1:0];
+    lock_jobs_3_r <= long_window ? i_lock_jobs + 1'b1 :
+        LOCK_COUNT_W'(i_lock_jobs[LOCK_SHORT-1:0] + 1'b1);
+    lock_end_3_r <= long_window ? &i_lock_jobs[LOCK_LONG-1:0] : &i_lock_jobs[LOCK_SHORT-1:0];
   end
 
   sdm_delay #(
-      .WIDTH(1),
+      .WIDTH(LOCK_COUNT_W + 1),
       .DEPTH(4)
   ) u_end_delay (
       .i_clk (i_clk),
-      .i_data(lock_end_3_r),
-      .o_data(lock_end_7)
+      .i_data({lock_jobs_3_r, lock_end_3_r}),
+      .o_data({lock_jobs_7, lock_end_7})
   );
 
   // LOCK WINDOW
   logic signed [QUAD_SUM_W-1:0] quad_term;
-  logic quad_mixed;
   logic signed [QUAD_SUM_W-1:0] half_r;
   logic signed [QUAD_SUM_W-1:0] neg_half_r;
   logic signed [QUAD_SUM_W-1:0] quad_sum_7_r;
-  logic quad_mixed_7_r;
+  logic counted_7_r;
 
-  assign quad_term  = cross_window(modulation_at[6]) ? o_quad >>> LOCK_LONG : o_quad >>> LOCK_SHORT;
-  assign quad_mixed = quad_mixed_6 || !(i_state == ST_NARROW || i_state == ST_TRACK);
+  assign quad_term = cross_window(modulation_at[6]) ? o_quad >>> LOCK_LONG : o_quad >>> LOCK_SHORT;
 
   always_ff @(posedge i_clk) begin
     half_r <= $signed(quad_half(modulation_at[6]));
     neg_half_r <= -$signed(quad_half(modulation_at[6]));
     quad_sum_7_r <= quad_sum_6 + quad_term;
-    quad_mixed_7_r <= quad_mixed;
+    counted_7_r <= i_state == ST_NARROW || i_state == ST_TRACK;
   end
 
   // LOCK VERDICT
-  logic lock_clean;
+  // A job outside NARROW and TRACK restarts the window, so every window that ends is clean.
+  logic window_end;
+  logic window_on;
   logic lock_below;
   logic lock_above;
 
-  assign lock_clean = lock_end_7 && !quad_mixed_7_r;
+  assign window_end = counted_7_r && lock_end_7;
+  assign window_on  = counted_7_r && !lock_end_7;
   assign lock_below = quad_sum_7_r <= neg_half_r;
   assign lock_above = quad_sum_7_r >= half_r;
 
   always_ff @(posedge i_clk) begin
-    o_pass <= lock_clean && lock_below;
-    o_fail <= lock_clean && !lock_below;
-    o_false <= lock_clean && lock_above;
-    o_quad_sum <= lock_end_7 ? '0 : quad_sum_7_r;
-    o_quad_mixed <= lock_end_7 ? 1'b0 : quad_mixed_7_r;
+    o_pass <= window_end && lock_below;
+    o_fail <= window_end && !lock_below;
+    o_false <= window_end && lock_above;
+    o_quad_sum <= window_on ? quad_sum_7_r : '0;
+    o_lock_jobs <= window_on ? lock_jobs_7 : '0;
   end
 
   // ASSERTIONS

@@ -49,11 +49,12 @@ package sdm_monitor_pkg;
   localparam int SURGE_SHIFT = 4;  // power average above 4 times the long-term mean
 
   // FOURTH-POWER LOCK DETECTOR
-  localparam int JOB_COUNT_W = 13;  // job count modulo the longest lock window
+  localparam int JOB_COUNT_W = 13;  // job count modulo 8192
   localparam int QUAD_W = 16;  // saturated operands of both squarings
   localparam int QUAD_SUM_W = 32;  // lock window sum, signed
   localparam int LOCK_SHORT = 10;  // window of QPSK and the square constellations, log2 jobs
-  localparam int LOCK_LONG = JOB_COUNT_W;  // window of the cross constellations
+  localparam int LOCK_LONG = 13;  // window of the cross constellations
+  localparam int LOCK_COUNT_W = LOCK_LONG;  // NARROW and TRACK jobs of the lock window
   localparam int HIT_QUAD_SHIFT = 5;  // hit window terms, log2 of its length
 
   // RING OCCUPANCY
@@ -122,13 +123,13 @@ package sdm_monitor_pkg;
     logic signed [QUAD_SUM_W-1:0] quad_b;  // fourth-power sums of the hit windows
     logic signed [QUAD_SUM_W-1:0] quad_a;
     logic signed [QUAD_SUM_W-1:0] quad_sum;
-    logic quad_mixed;  // a job of the lock window ran outside NARROW and TRACK
+    logic [LOCK_COUNT_W-1:0] lock_jobs;  // jobs of the lock window so far
     logic [JOB_COUNT_W-1:0] job_count;
     logic locked;
     logic [DWELL_W-1:0] dwell;
     logic [ACC_W-1:0] long_avg;
     logic [ACC_W-1:0] mer_avg;
-  } level_ctx_t;  // 497 bits
+  } level_ctx_t;  // 509 bits
 
   typedef struct packed {
     logic [SLIP_COUNT_W-1:0] jumps;
