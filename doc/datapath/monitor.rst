@@ -157,26 +157,28 @@ are registered. The next cycle reduces the four terms of u (or of z) in
 carry-save form ahead of one add, and adds the two parts of x y with a
 shift. z is ready 6 cycles after the decision and the error, as before.
 
-The terms are summed over a lock window of 2^W[MOD] jobs of the channel.
+The terms are summed over a lock window of 2^W[MOD] consecutive jobs of
+the channel in NARROW or TRACK.
 
 ::
 
    F = F + (z >> W[MOD])                32 bits, signed
 
-The job count modulo 8192 (13 bits) decides where windows end. A lock
-window ends on a job whose count modulo 2^W is 2^W - 1, and that job's term
-is the last one of the window. The window is clean when every one of its
-jobs ran in NARROW or TRACK. After its last job F restarts from zero and the
-window is clean again. On a clean window's last job, with F after the job's
-term, the verdict is
+Beside F the unit keeps the window's own job count n (13 bits). Every job
+outside NARROW and TRACK sets n and F to zero and adds no term, so a window
+starts on the first job in NARROW and the channel's first verdict comes
+exactly 2^W jobs after it enters NARROW. A job in NARROW or TRACK adds its
+term and ends the window when n is 2^W - 1. n counts modulo 2^W, so while
+the channel stays in NARROW and TRACK a window ends every 2^W jobs. On the
+window's last job, with F after the job's term, the verdict is
 
 * pass when F <= -H[MOD],
 * false when F >= H[MOD],
 * fail when F > -H[MOD], which includes false.
 
-A window that is not clean gives no verdict. H[MOD] is half the mean of F
+After the last job F restarts from zero. H[MOD] is half the mean of F
 at a correct lock without noise, round(abs(mean Re(a^4)) x 512^4 / 2^(2K+1))
-with a on the odd-level grid, so a clean window passes when the phase error
+with a on the odd-level grid, so a window passes when the phase error
 stays within about 15 degrees of a multiple of 90 degrees, and is false
 within about 15 degrees of 45 degrees. The cross constellations have the
 smaller abs(c) (0.18 against 0.60) and therefore get the longer window.
@@ -234,7 +236,7 @@ smaller abs(c) (0.18 against 0.60) and therefore get the longer window.
 K keeps the largest point of each constellation below 2^15 after the
 shift. A pass is reported as ``o_lock_pass`` and a fail as ``o_lock_fail``,
 each on the window's last job. A false verdict raises ``FALSE_LOCK`` (the
-job is in NARROW or TRACK, since the window is clean). The recovery
+job is in NARROW or TRACK, as every job of a window is). The recovery
 controller moves from NARROW to TRACK on a pass and treats a fail in TRACK
 as a loss of lock.
 
@@ -253,7 +255,7 @@ from the measured mean and deviation.
    * - Requirement
      - Locked channel
      - 45 degree false lock
-   * - Clean window at the Es/N0 floor
+   * - Window at the Es/N0 floor
      - fails with at most 4e-8 probability, one false loss of lock per
        channel-hour at 7 Msym/s
      - passes with at most 1e-9 probability, and is false with at least
@@ -1257,7 +1259,9 @@ from its first symbol.
      - not fitted, no event
      - not fitted, no event
    * - Lock detector verdicts
-     - up to two lock windows (2,047 jobs on 256-QAM), beyond the limit
+     - the first exactly one lock window after NARROW entry (1,024 jobs on
+       256-QAM), a loss of lock in TRACK up to two lock windows (2,047 jobs
+       on 256-QAM), beyond the limit
      - ``monitor_lock_detector``
      - not fitted, no event
      - not fitted, no event
@@ -1357,11 +1361,11 @@ offset and written at an odd one.
        error count, C, E and the outer bit of both windows, the lag averages
        M and N, the burst reference R, the last two error powers and the
        single-symbol pair bit, lock
-       window sum F and its clean bit, occupancy window counts and the
+       window sum F and its job count, occupancy window counts and the
        last occupancy
      - 24
      - 39
-     - 497
+     - 509
    * - Slip
      - Previous phase, frequency and TRACK bit, armed bit, ref, f_r,
        quadrant, settled quadrant, slip direction, settle count, slip and
@@ -1473,7 +1477,7 @@ spacing.
      - out
      - 1, 1
      - ``OUT_OFFSET``
-     - The job ends a clean lock window with a pass or a fail verdict.
+     - The job ends a lock window with a pass or a fail verdict.
    * - ``o_occupancy``, ``o_occ_update``
      - out
      - 8, 1
@@ -1548,11 +1552,13 @@ values) passed when last run, and ``monitor_phase_hit_long`` (4,096 hits at the 
    * - ``monitor_lock_detector``
      - Every modulation at its Es/N0 floor, correctly locked and at 45
        degrees, 256-QAM whose carrier starts to turn after qualification,
-       and windows with a job outside NARROW and TRACK. Verdicts, events
+       and streams with a job outside NARROW and TRACK. Verdicts, events
        and qualification against the stimulus
-     - 86,976 jobs bit exact. 13 clean windows on correct locks all pass,
-       13 on 45 degree locks are all false, the turning carriers pass then
-       fail with ``LOSS_OF_LOCK``, mixed windows give no verdict
+     - 91,072 jobs bit exact. 13 windows on correct locks all pass, 13 on
+       45 degree locks are all false, the turning carriers pass then fail
+       with ``LOSS_OF_LOCK``. On the 4 streams with restarts the 6 windows
+       each end 1,024 NARROW or TRACK jobs after the restart or the window
+       before, and pass
    * - ``monitor_lock_design``
      - The lock detector figures above, 400 windows per square case
      - Within every figure
@@ -1651,7 +1657,7 @@ Limitations
   above 1.5 times the mean. The misses at the closed-loop MER assume
   Gaussian errors, with neither the carrier loop's reaction to the hit nor
   the equalizer's leading taps modelled.
-* A lock verdict needs a whole clean window, so a slow loss of lock is
+* A lock verdict needs a whole window, so a slow loss of lock is
   judged up to two windows late. The drift detector catches it earlier,
   but not always within the hold-back.
 * The drift detector's phase false-alarm rates are extrapolated from the

@@ -272,9 +272,9 @@ is what the tiling rule compares.
      - 919
    * - Monitor level and slip contexts
      - one-port
-     - 32 x 175, 32 x 191
-     - 9 ``fakeram_32x46``
-     - 1,379
+     - 32 x 510, 32 x 191
+     - 17 ``fakeram_32x46``
+     - 2,605
    * - Recovery history
      - one-port
      - 32 x 247
@@ -296,11 +296,11 @@ is what the tiling rule compares.
      - flops
      - 
 
-That is 156 macros in all. The coarse context holds x(n-1), x(n-2),
+That is 164 macros in all. The coarse context holds x(n-1), x(n-2),
 x_m(n-1), R1, R3 and the fourth-power line L (carrier datapath
-specification, Context). Its row and the recovery history's follow from
-the wrappers' rule and the macro's footprint, and they were not taken from
-a synthesis run. We compared each RAM against every macro of its
+specification, Context). Its row, the monitor's and the recovery
+history's follow from the wrappers' rule and the macro's footprint, and
+they were not taken from a synthesis run. We compared each RAM against every macro of its
 kind and against flops, and we keep the present rule for the following
 reasons.
 
