@@ -721,7 +721,9 @@ module tb_toprec_events;
   // Quarter turn that takes the sent symbol to the decision, or -1
   function automatic int record_rotation(int ch, longint index, longint delay);
     int level_i, level_q, want_i, want_q;
-    harness.check[ch].sent(index + delay, level_i, level_q);
+    decision_check source;
+    source = harness.check[ch] != null ? harness.check[ch] : parked[ch];
+    source.sent(index + delay, level_i, level_q);
     for (int r = 0; r < 4; r++) begin
       rotate(level_i, level_q, r, want_i, want_q);
       if (want_i == harness.record_dec_i[ch][index] && want_q == harness.record_dec_q[ch][index])
@@ -1191,7 +1193,7 @@ module tb_toprec_events;
       harness.judge_decisions(ch, 1'b0);
 
       // Records that leave during the status reads below belong to no judged run
-      if (scenario == "hit90") harness.check[ch] = null;
+      if (scenario == "hit90" && parked[ch] != null) harness.check[ch] = null;
       $display("channel %0d: %0d jobs, %0d records out", ch, jobs[ch],
                harness.record_valid[ch].size());
       if (jobs[ch] - harness.record_valid[ch].size() < HOLD_BACK ||

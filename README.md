@@ -71,7 +71,8 @@ wired into `sdm_top` (`rtl/top/`).
   lock whose integrator stays pinned at the window edge for 512 jobs and
   moves the search window on, S-curve mode and detector statistics.
 - Slicer for every constellation, including the cross constellations.
-- Monitor: MER, a fourth-power lock detector that moves NARROW to TRACK and
+- Monitor: MER, a fourth-power lock detector whose window starts at NARROW
+  entry, which moves NARROW to TRACK and
   finds loss of lock and 45 degree false lock, ring occupancy, fast
   phase-hit detectors, a drift detector on the same windows that catches
   level steps of 6 dB, a burst detector that sums the error power of three
@@ -181,7 +182,7 @@ long-test figures on earlier states of the design.
 | Acquisitions of 256-QAM at 5 Msym/s, 30 dB, offsets over +-300 kHz, reaching TRACK within 50,000 symbols | 98% of 200 | 200 of 200, median 7,174 symbols, longest 10,246; the count takes the first TRACK read (known issue) | `make targets` (`top_acq_batch_1` to `_7`, `acq_count.py`) |
 | The same, one batch of 32 | | 32 of 32, TRACK by symbol 8,201, but the run ends before the decision check has records to judge (known issue) | `top_acq_batch` (`make test`, xfail) |
 | The same with the CPD detector | 98% of 200 | 200 of 200, median 7,178 symbols, longest 16,392; 19 of the 224 channels entered TRACK and lost lock before their first valid record (known issue) | `make targets` (`top_acq_batch_cpd_1` to `_7`, `acq_count.py`) |
-| The same, one CPD batch of 32, with the decisions checked | wrong valid decisions within the noise allowance | 32 of 32, TRACK by symbol 12,294; 28 channels judged, worst 26 wrong in 4,047 where 40 are allowed | `top_acq_batch_cpd` (`make test`) |
+| The same, one CPD batch of 32, with the decisions checked | wrong valid decisions within the noise allowance | 32 of 32, TRACK by symbol 11,232; 28 channels judged, worst 23 wrong where 34 are allowed | `top_acq_batch_cpd` (`make test`) |
 | Tracking MER over 20,000 symbols, 256-QAM at 35 dB, 5 and 6.952 Msym/s | 34 dB or more | 34.03 dB at 5 Msym/s, 33.44 dB at 6.952 Msym/s over the records from about 1,100 after TRACK entry; 34.39 and 34.19 dB over the records from 20,000 after it (known issue) | `make targets` (`top_mer`) |
 | Tracking MER, 1024-QAM at 38 dB, 5 and 6.952 Msym/s | 37 dB or more, and wrong valid decisions within the noise allowance | 36.63 and 36.06 dB, with 14 and 23 wrong decisions in the window where 19 are allowed; 37.01 and 36.60 dB over the records from 20,000 after TRACK entry (known issue) | `make targets` (`top_mer`) |
 | One 256-QAM channel at 30 dB written with the reset values only, and one with the harness's settings | wrong valid decisions within the noise allowance | 19 wrong in 3,004 valid records (33 allowed, MER 28.81 dB), and 6 in 2,015 (25 allowed, MER 29.16 dB) | `top_corrupt_reset`, `top_acq` (`make test`) |
@@ -316,7 +317,15 @@ long-test figures on earlier states of the design.
   next window centred on its result pulled in to the carrier, but a missed
   first window runs 9,000 to 40,000 jobs before it ends, so only 4 of 16
   channels qualified within 50,000 symbols (`carrier_cross_alias`, long).
-  That design is not built.
+  That design is not built. Built with doubling search offsets up to +-8
+  steps and a rule that ends a window after 4 x `DWELL` ACQ jobs without
+  diagonal lock and moves straight to the next, it brought the 32- and
+  128-QAM echo run to 9 of 16 channels, but it is not taken, because the
+  rule also ends the right first window of a 128-QAM channel without an
+  echo, whose ACQ at 40 dB stays short of diagonal lock for more than
+  4,096 jobs, and that channel then never tracks. In the model a second
+  window centred on the angle of R3 resolved by R1, which a T/2 echo leaves
+  within 0.032 Rs, raised the same run to 11 of 16.
   Whether the coarse resolver's carry-save stages meet 575 MHz has not been
   checked by synthesis.
 - With a 0.316 echo at 2T and 0 degrees present from the start, channel 12
@@ -336,16 +345,22 @@ long-test figures on earlier states of the design.
   powers against a 256-symbol reference) and the single-symbol test (one
   error power against the long-term mean) catch it on QPSK, 16- and
   64-QAM at 40 dB (`toprec_hit90_40db`, `toprec_hit90_16_40db`). In the
-  burst detector's model study it caught 166 of 192 hits on 256-QAM and 11
-  of 123 on 1024-QAM at 40 dB, and almost none at each constellation's
+  model study with every detector it caught 167 of 192 hits on 256-QAM and
+  7 of 88 on 1024-QAM at 40 dB, and almost none at each constellation's
   1e-6 symbol error rate, where the transient is the size of the noise. A
   missed hit turns the valid records that follow by 90 degrees with no
-  flag, which is data corruption: channel 0 of `toprec_hit90_256_40db`,
-  which qualified its lock about 410 records before the step, and three of
-  four steps of `toprec_hit90_1024_40db` (both xfail). The false-alarm
+  flag, which is data corruption: one step of `toprec_hit90_256_40db` at
+  seed 5 and two at seed 7, each about 400 records after qualification,
+  and three of four steps of `toprec_hit90_1024_40db` (both xfail). The
+  256-QAM misses are true misses. Both detectors were armed on current
+  references, and the transient peaked at 24.5 mean error powers over
+  three jobs against the burst limit of 39 (`dv/monitor/hit_replay.py`).
+  A detector matched to the transient's shape would see it at about 6.6
+  standard deviations, where the false-alarm rate the limits were set for
+  needs 7.2. The false-alarm
   rates (1.7e-3 and 1.1e-3 per channel-hour) rest on Gaussian errors, and
   the fit at the 1e-6 points (`monitor_burst_design_floor`, long, fails) gives
-  0.67 per channel-hour on QPSK at 13.8 dB. The burst threshold is tied to
+  0.70 per channel-hour on QPSK at 13.8 dB. The burst threshold is tied to
   the `HIT_DETECT` ratio, because the register block passes only bits 19:0
   of that register to the monitor.
 - Above 800 LSB rms the 12-bit input clips 256- and 1024-QAM peaks, and
