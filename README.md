@@ -205,7 +205,7 @@ long-test figures on earlier states of the design.
 | Parity error in the recovery controller's own words, and a lost restart command, 2 tracking channels each at 40 dB | full restart, RESTART resent after its timeout, tracking within 20,000 symbols, no wrong valid record | detected on the first job that reads the bad word; resent exactly 64 jobs after RESTART entry; tracking again after 8,134 to 8,330 records; none wrong | `toprec_controller_parity_40db`, `toprec_restart_timeout_40db` (`make test`) |
 | False alarms, 32 channels of 256-QAM tracking for 100,000 symbols at 30 and 35 dB | no phase hit, loss of lock or false lock in TRACK | none at either level, measured before the FFE start taps; the decisions exceeded the allowance at both (known issue) | `toprec_false_alarm_30db`, `_35db` (`make targets`) |
 | Phase-hit false alarms at 30 dB, from the error distribution of `sdm_top` record logs, and hits missed within the hold-back | rare, and none missed | 0.023 per channel-hour, 4e-5 of hits missed within 59 symbols (closed-loop fit on 8 channels and one seed) | `monitor_hit_design_loop` (`make test`) |
-| Carrier phase steps of +-90 degrees on 8 tracking channels each, 40 dB, controls of 45 to 80 degrees | every step flagged, or the rotation unchanged, no wrong valid record, tracking again within 20,000 symbols | QPSK and 64-QAM, and 16-QAM: every step flagged within the hold-back, none wrong, every channel tracking again within the limit; 256-QAM: one 90 degree step missed and its records turned; 1024-QAM: three of four missed (known issue) | `toprec_hit90_40db`, `toprec_hit90_16_40db` (`make test`), `toprec_hit90_256_40db`, `toprec_hit90_1024_40db` (xfail) |
+| Carrier phase steps of +-90 degrees on 8 tracking channels each, 40 dB, controls of 45 to 80 degrees | every step flagged, or the rotation unchanged, no wrong valid record, tracking again within 20,000 symbols | QPSK and 64-QAM, and 16-QAM: every step flagged within the hold-back, none wrong, every channel tracking again within the limit; 256-QAM: one 90 degree step missed and its records turned; 1024-QAM: three of four missed; 32- and 128-QAM: every step flagged, none wrong, one channel not tracking again within 20,000 records; 512-QAM: six of eight channels never reach their step (known issue) | `toprec_hit90_40db`, `toprec_hit90_16_40db` (`make test`), `toprec_hit90_256_40db`, `toprec_hit90_1024_40db` (xfail), `toprec_hit90_32_128_40db`, `toprec_hit90_512_40db` (long) |
 | A 0.3 echo at T/2 and 2T, switched in on 8 tracking channels, and 0.316 present from the start in all four phases, 40 dB | detected within the hold-back, no wrong valid record, tracking again within 20,000 records | switched-in echoes detected within 5 records, none wrong valid, 6 of 8 track again (known issue); from the start, every QPSK and 64-QAM channel tracks with no wrong valid decision, 16 of 16 256-QAM channels track with one wrong valid decision on channel 12 (known issue), and 4 of 16 32- and 128-QAM channels track (known issue) | `toprec_echo_40db` (xfail), `toprec_echo_start_phases`, `_40db` (`make test`), `toprec_echo_start_phases_256_40db`, `_32_128_40db` (xfail) |
 | Symbol error rate of the decision allowance against SciPy, every constellation | 1e-4 relative | within 1e-7 | `top_ser` (`make test`) |
 | Channels written with only `CFG`, `NCO_INC` and `LOS.POWER`, 256-QAM at 1, 3, 5 and 6.952 Msym/s, +-300 kHz, 40 dB | TRACK, no wrong valid record | 6 of 8 track within 1 Hz of the offset with no wrong decision; a 1 Msym/s channel at -300 kHz loses lock and stays in NARROW, and a 3 Msym/s channel sends one wrong valid decision in 153,749 (known issue) | `top_reset_rates` (long) |
@@ -360,7 +360,10 @@ long-test figures on earlier states of the design.
   needs 7.2. The false-alarm
   rates (1.7e-3 and 1.1e-3 per channel-hour) rest on Gaussian errors, and
   the fit at the 1e-6 points (`monitor_burst_design_floor`, long, fails) gives
-  0.70 per channel-hour on QPSK at 13.8 dB. The burst threshold is tied to
+  0.70 per channel-hour on QPSK at 13.8 dB. On 512-QAM at 40 dB six of
+  the eight channels of `toprec_hit90_512_40db` (long) never have 150
+  valid records in a row within 50,000 symbols and end in ACQ or NARROW at
+  a MER of 25.8 to 27.9 dB, so their steps are not placed. The burst threshold is tied to
   the `HIT_DETECT` ratio, because the register block passes only bits 19:0
   of that register to the monitor.
 - Above 800 LSB rms the 12-bit input clips 256- and 1024-QAM peaks, and
@@ -385,7 +388,10 @@ long-test figures on earlier states of the design.
   that reach NARROW and then fail their lock windows are still dropped only
   by the attempt timeout, the rule does not act when the timeout is off,
   and its bound does not fit the cross constellations, whose lock window is
-  8,192 symbols. A SETTLE that ends with the kept frequency more than
+  8,192 symbols. After a 90 degree step on a 128-QAM channel of
+  `toprec_hit90_32_128_40db` (long) the kept ACQ missed diagonal lock
+  within the bound, and the CMA acquisition that followed took 6,487 ACQ
+  jobs, so the channel did not track again within 20,000 records. A SETTLE that ends with the kept frequency more than
   `FREQ_STEP` from the coarse estimate loads the estimate, which an echo
   within 2T biases, so a re-acquisition on such a channel can leave a right
   kept frequency for a biased one. No test covers that case.
