@@ -154,15 +154,12 @@ SymbiYosys with Yices, GCC and Python 3 with NumPy, SciPy and docutils
 
 `python3 dv/run_tests.py --kind long` runs the longer seeds and the
 failing runs that CI leaves out. The last full `bash .ci/run` on a clean
-clone took 39 min 18 s on 8 cores, over the half hour CI aims at, with
-test 34 min 33 s. Lint, elab, 14 of 14 proofs and 76 mutant rows (72 killed, 3 proved
-equivalent, 1 waived) passed,
-and the tests gave 203 passed and 1 failed. That failure,
-`toprec_echo_start_phases_256_40db`, is now a known issue (below), and
-coverage failed only because that test left no data. The run also
-spent 20 minutes on `monitor_burst_design_floor`, a failing study that now
-runs with the long tests. No full run has been made since these two
-changes to the test lists.
+clone took 47 min 19 s on 8 cores, over the half hour CI aims at, with
+test 41 min 24 s on a machine that was also running other simulations.
+Lint, elab, 14 of 14 proofs, the mutant rows, 203 tests and coverage
+(99.8% of lines, 98.8% of branches) passed. Of the known-issue runs,
+`toprec_level_step_settle_40db` and `top_acq_batch` passed in it and stay
+marked until they pass again.
 
 ## Measured results
 
@@ -332,8 +329,12 @@ long-test figures on earlier states of the design.
   of `toprec_echo_start_phases_256_40db` (xfail, 256-QAM at 40 dB, coarse
   estimate 0.042 Rs off) sends one wrong valid decision 85 records after
   its first valid record, where the noise explains none. This is data
-  corruption and has not been traced. The run passed before the pinned-run
-  rule and the burst detector were merged.
+  corruption. A replay through the model points to the DFE, which starts
+  from zero at the hand-over from CMA and needs about 1,500 jobs to cancel
+  an echo beyond the FFE's span, so the lock qualifies with that echo still
+  at about -33 dB. A faster DFE step for the first DD jobs has been tried
+  in the model and the RTL but not measured at the top level, so it is not
+  taken.
 - A qualified lock whose carrier integrator starts to pin at the window
   edge is dropped only on the 512th job of the run, so up to 511 records
   can leave valid while the proportional path alone holds the carrier,
