@@ -156,7 +156,8 @@ SymbiYosys with Yices, GCC and Python 3 with NumPy, SciPy and docutils
 failing runs that CI leaves out. The last full `bash .ci/run` on a clean
 clone took 47 min 19 s on 8 cores, over the half hour CI aims at, with
 test 41 min 24 s on a machine that was also running other simulations.
-Lint, elab, 14 of 14 proofs, the mutant rows, 203 tests and coverage
+Lint, elab, 14 of 14 proofs, 76 mutant rows (72 killed, 3 proved
+equivalent, 1 waived), 203 tests and coverage
 (99.8% of lines, 98.8% of branches) passed. Of the known-issue runs,
 `toprec_level_step_settle_40db` and `top_acq_batch` passed in it and stay
 marked until they pass again.
