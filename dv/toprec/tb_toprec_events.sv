@@ -452,27 +452,39 @@ module tb_toprec_events;
 
   // Records from first up to the next LOCK must be invalid, and a run of
   // valid records must follow within the recovery limit
+  // Valid records of the channel from record first up to, not including, record last
+  function automatic longint valid_between(int ch, longint first, longint last);
+    longint count;
+    count = 0;
+    for (longint index = first; index < last && index < harness.record_valid[ch].size(); index++)
+      if (harness.record_valid[ch][index]) count++;
+    return count;
+  endfunction
+
+  // Tracking again within the recovery limit of a fault, step or restart at record first
+  function automatic void judge_again(int ch, longint first, string what, string lock_text);
+    longint again;
+    again = tracking_again(ch, first);
+    if (again < 0 || again - first > RECOVERY_LIMIT) begin
+      fail($sformatf("channel %0d: no %0d valid records in a row within %0d records of the %s",
+                     ch, RUN_AGAIN, RECOVERY_LIMIT, what));
+    end else begin
+      recoveries.push_back(again - first);
+      $display("channel %0d: %stracking again from record %0d, %0d records after the %s", ch,
+               lock_text, again, again - first, what);
+    end
+  endfunction
+
   function automatic void judge_recovery(int ch, longint first);
     int lock;
-    longint lock_job, again, valid_early;
+    longint lock_job, valid_early;
     lock = find_event(ch, first + 1, NUM_EVT'(1) << EVT_LOCK);
     lock_job = lock >= 0 ? event_job[ch][lock] : harness.record_valid[ch].size();
-    valid_early = 0;
-    for (longint index = first; index < lock_job && index < harness.record_valid[ch].size();
-         index++)
-      if (harness.record_valid[ch][index]) valid_early++;
+    valid_early = valid_between(ch, first, lock_job);
     if (valid_early != 0)
       fail($sformatf("channel %0d: %0d valid records between the fault at record %0d and LOCK", ch,
                      valid_early, first));
-    again = tracking_again(ch, first);
-    if (again < 0 || again - first > RECOVERY_LIMIT) begin
-      fail($sformatf("channel %0d: no %0d valid records in a row within %0d records of the fault",
-                     ch, RUN_AGAIN, RECOVERY_LIMIT));
-    end else begin
-      recoveries.push_back(again - first);
-      $display("channel %0d: LOCK on record %0d, tracking again from record %0d, %0d records after the fault",
-               ch, lock_job, again, again - first);
-    end
+    judge_again(ch, first, "fault", $sformatf("LOCK on record %0d, ", lock_job));
   endfunction
 
   // A state other than RESTART after the job, from job from on
@@ -629,7 +641,7 @@ module tb_toprec_events;
   // record n.
   task automatic judge_restart(int ch);
     int lock;
-    longint size, landing, lock_record, first, valid_after, first_valid_after, valid_early, again;
+    longint size, landing, lock_record, first, valid_after, first_valid_after, valid_early;
     size = harness.record_valid[ch].size();
     if (apply_cycle[ch] < 0) begin
       fail($sformatf("channel %0d: no APPLY write with RESTART seen on the bus", ch));
@@ -680,15 +692,7 @@ module tb_toprec_events;
     if (valid_after != 0)
       fail($sformatf("channel %0d: %0d records left valid after the APPLY with RESTART, the first on record %0d, before LOCK on record %0d",
                      ch, valid_after, first_valid_after, lock_record));
-    again = tracking_again(ch, first);
-    if (again < 0 || again - first > RECOVERY_LIMIT) begin
-      fail($sformatf("channel %0d: no %0d valid records in a row within %0d records of the restart",
-                     ch, RUN_AGAIN, RECOVERY_LIMIT));
-    end else begin
-      recoveries.push_back(again - first);
-      $display("channel %0d: tracking again from record %0d, %0d records after the restart", ch,
-               again, again - first);
-    end
+    judge_again(ch, first, "restart", "");
   endtask
 
   // States after the jobs from job from on, each with its first job
@@ -862,7 +866,7 @@ module tb_toprec_events;
   task automatic judge_hit(int ch);
     int found;
     bit control, slip;
-    longint reach, flagged, valid_early, again;
+    longint reach, flagged, valid_early;
     control = hit_degrees[ch] != 90.0 && hit_degrees[ch] != -90.0;
     reach = onset_record[ch] - EARLY;
     found = find_event(ch, step_from[ch], INVALIDATING);
@@ -896,10 +900,7 @@ module tb_toprec_events;
         return;
       end
       flagged = event_job[ch][found];
-      valid_early = 0;
-      for (longint index = onset_record[ch]; index <= flagged &&
-           index < harness.record_valid[ch].size(); index++)
-        if (harness.record_valid[ch][index]) valid_early++;
+      valid_early = valid_between(ch, onset_record[ch], flagged + 1);
       if (valid_early != 0)
         fail($sformatf("channel %0d: %0d valid records from the step at record %0d to the slip flagged on record %0d",
                        ch, valid_early, onset_record[ch], flagged));
@@ -913,15 +914,7 @@ module tb_toprec_events;
       $display("channel %0d: no event after the step at record %0d", ch, onset_record[ch]);
     end
 
-    again = tracking_again(ch, onset_record[ch]);
-    if (again < 0 || again - onset_record[ch] > RECOVERY_LIMIT) begin
-      fail($sformatf("channel %0d: no %0d valid records in a row within %0d records of the step",
-                     ch, RUN_AGAIN, RECOVERY_LIMIT));
-    end else begin
-      recoveries.push_back(again - onset_record[ch]);
-      $display("channel %0d: tracking from record %0d, %0d records after the step", ch, again,
-               again - onset_record[ch]);
-    end
+    judge_again(ch, onset_record[ch], "step", "");
     judge_rotation(ch);
   endtask
 
