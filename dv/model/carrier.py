@@ -227,15 +227,17 @@ def quarter_pick(metrics):
     return best[0]
 
 
-def resolve(r1, r3, line, sincos, rotate):
+def resolve(r1, r3, line, sincos, rotate, fine=None):
     """Fourth-power frequency, resolved modulo Rs/4 by the lag-T/2 and lag-3T/2 correlations.
 
-    Returns it and whether the lag-T/2 angle lies within Rs/128 of it.
+    A given fine frequency takes the place of the line's. Returns the
+    resolved frequency and whether the lag-T/2 angle lies within Rs/128 of it.
     """
     lag, _ = cordic_vector(*r1, NEAR_STEPS)
-    z, fold = cordic_vector(*line, FOURTH_STEPS)
-    angle = wrap(trunc(z, 1) + (2**31 if fold else 0), 32)  # whole turns times 2^32
-    fine = trunc(angle, 2)
+    if fine is None:
+        z, fold = cordic_vector(*line, FOURTH_STEPS)
+        angle = wrap(trunc(z, 1) + (2**31 if fold else 0), 32)  # whole turns times 2^32
+        fine = trunc(angle, 2)
     multiple = quarter_pick(quarter_metrics(r1, r3, fine, sincos, rotate))
     candidate = wrap(fine + multiple * 2**30, 32)
     return candidate, -AGREE_RANGE <= wrap(lag - candidate, 32) < AGREE_RANGE
@@ -255,11 +257,18 @@ class CoarseEstimator:
         self.r3 = (0, 0)
         self.line = (0, 0)
         self.coarse = 0
+        self.resolved = 0
 
-    def step(self, centre, mod, sincos, rotate):
-        """One job with the centre pair (x_m, x). Returns COARSE_FREQ."""
+    def step(self, centre, mod, sincos, rotate, applied=0):
+        """One job with the centre pair (x_m, x). Returns COARSE_FREQ.
+
+        applied is the channel's applied frequency after its previous job. A
+        cross constellation resolves about its low 30 bits instead of the line.
+        """
         mid, ontime = centre
-        candidate, near = resolve(self.r1, self.r3, self.line, sincos, rotate)
+        fine = wrap(applied, 30) if mod in CROSS_MODS else None
+        candidate, near = resolve(self.r1, self.r3, self.line, sincos, rotate, fine)
+        self.resolved = candidate
         self.r1 = leaky(self.r1, lag_pair(mid, self.previous, ontime, mid))
         self.r3 = leaky(self.r3, lag_pair(mid, self.previous2, ontime, self.previous_mid))
         self.line = leaky_round(self.line, fourth_term(ontime, self.previous, mod), FOURTH_SHIFT)

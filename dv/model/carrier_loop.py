@@ -1,7 +1,7 @@
 import math
 
-from model.carrier import (DD_FLOOR, CoarseEstimator, cpd_detector, dd_detector, pd_detector,
-                           power_gate, ring_weights_default)
+from model.carrier import (CROSS_MODS, DD_FLOOR, CoarseEstimator, cpd_detector, dd_detector,
+                           pd_detector, power_gate, ring_weights_default)
 from model.fixed import rnd, sat, trunc, wrap
 
 GEAR_ACQ, GEAR_NARROW, GEAR_TRACK = 0, 1, 2
@@ -80,8 +80,10 @@ class CarrierLoop:
         self.freq = 0
         self.mean = 0  # leaky mean of the proportional step
         self.pin = 0  # jobs left in which the integrator counts as pinned
+        self.applied = 0
         self.estimator = CoarseEstimator()
         self.coarse = 0
+        self.resolved = 0
         self.symbols = 0
         self.active = 0
         self.sum = 0
@@ -94,7 +96,8 @@ class CarrierLoop:
         phase = (cfg["scurve_phase"] << 16) if cfg["scurve"] else self.phase
         self.sine, self.cosine = sincos(phase)
 
-        self.coarse = self.estimator.step(centre, cfg["mod"], sincos, rotate)
+        self.coarse = self.estimator.step(centre, cfg["mod"], sincos, rotate, self.applied)
+        self.resolved = self.estimator.resolved
         return rotate(y, self.sine, self.cosine)
 
     def detector(self, gear, cfg):
@@ -154,11 +157,14 @@ class CarrierLoop:
         self.freq = wrap(self.centre + trunc(self.dev, 16), 32)
         self.mean = wrap(self.mean + trunc(prop - self.mean, MEAN_SHIFT), 32)
         applied = wrap(self.freq + self.mean, 32)
+        self.applied = applied
         if not cfg["scurve"]:
             self.phase = wrap(self.phase + prop + self.freq, 32)
 
-        # Agreement with the coarse estimate and the limit, on the applied frequency
-        difference = wrap(applied - self.coarse, 32)
+        # Agreement with the coarse estimate, or with the frequency resolved about the loop on a
+        # cross constellation, and the limit, on the applied frequency
+        reference = self.resolved if cfg["mod"] in CROSS_MODS else self.coarse
+        difference = wrap(applied - reference, 32)
         agree = -2**29 < difference < 2**29
         beyond = abs(applied) > cfg["freq_limit"]
         alias = not agree or beyond
@@ -175,4 +181,5 @@ class CarrierLoop:
             self.symbols = self.active = self.sum = self.sumsq = 0
         return {"err_ffe": err_ffe, "active": active, "det": det, "phase": self.phase,
                 "loop_freq": self.freq, "applied_freq": applied, "coarse_freq": self.coarse,
-                "alias": alias, "beyond": beyond, "pinned": self.pin != 0, "stats": stats}
+                "resolved_freq": self.resolved, "alias": alias, "beyond": beyond,
+                "pinned": self.pin != 0, "stats": stats}
