@@ -26,6 +26,7 @@ module sdm_recovery
     input  logic                           i_car_starvation,
     input  logic signed      [PHASE_W-1:0] i_car_loop_freq,
     input  logic signed      [PHASE_W-1:0] i_car_coarse_freq,
+    input  logic signed      [PHASE_W-1:0] i_car_resolved_freq,
     input  logic                           i_mon_parity_err,
     input  logic                           i_mon_mer_ok,
     input  logic                           i_mon_mer_loss,
