@@ -241,12 +241,14 @@ def root2(value):
     return value + (value >> 2) + (value >> 3) + (value >> 5) + (value >> 7)
 
 
-def resolved_freq(corr, corr3, line):
-    """Fourth-power frequency plus the multiple of Rs/4 that the two correlations favour."""
-    z, fold = cordic(line, LINE_STEPS)
-    turns = wrap(((z >> 1) | (z & 0x80000000)) ^ (fold << 31), 32)
-    fine = turns >> 2
-    phase1 = (turns >> 3) & 0xFFFFFFFF
+def resolved_freq(corr, corr3, line, fine=None):
+    """Fourth-power frequency, or the given fine frequency, plus the multiple of Rs/4 that the
+    two correlations favour."""
+    if fine is None:
+        z, fold = cordic(line, LINE_STEPS)
+        turns = wrap(((z >> 1) | (z & 0x80000000)) ^ (fold << 31), 32)
+        fine = turns >> 2
+    phase1 = (fine >> 1) & 0xFFFFFFFF
     magnitude = 0
     for part in corr + corr3:
         magnitude |= part if part >= 0 else ~part
@@ -320,6 +322,7 @@ class Channel:
 
     def reset(self):
         self.phase_top = 0  # rotator slice, phase bits 31:19
+        self.applied = 0  # and the applied frequency, of which bits 29:0 are kept
         self.prev = (0, 0)
         self.prev2 = (0, 0)
         self.prev_mid = (0, 0)
@@ -366,7 +369,8 @@ class CarrierModel:
 
         # coarse estimator
         x, mid = job["x"], job["ym"]
-        candidate, near = resolved_freq(channel.corr, channel.corr3, channel.line)
+        fine = wrap(channel.applied, 30) if mod in CROSS else None
+        candidate, near = resolved_freq(channel.corr, channel.corr3, channel.line, fine)
         channel.corr = average(channel.corr, lag_sample(mid, channel.prev, x, mid))
         channel.corr3 = average(channel.corr3, lag_sample(mid, channel.prev2, x, channel.prev_mid))
         channel.line = average(channel.line, line_sample(x, channel.prev, mod), LINE_SHIFT, True)
@@ -408,14 +412,16 @@ class CarrierModel:
             err, channel.phase, channel.dev, channel.centre, kp, ki, job["window"],
             job["freeze"], scurve, channel.mean, channel.pin)
         channel.phase_top = channel.phase >> 19
+        channel.applied = applied
 
         # statistics and agreement
         channel.stats, window = stats_update(channel.stats, err, active, self.stats_window)
-        diff = wrap(applied - coarse, 32)
+        diff = wrap(applied - (candidate if mod in CROSS else coarse), 32)
         agree = -(1 << 29) < diff < (1 << 29)
         within = abs(applied) <= job["limit"]
         return {"z": z, "err_ffe": err_ffe, "parity": int(bool(job.get("parity_hit")) and not job["reinit"]), "phase": channel.phase, "loop_freq": freq,
-                "coarse": wrap(coarse, 32), "alias": int(not (agree and within)),
+                "coarse": wrap(coarse, 32), "resolved": wrap(candidate, 32),
+                "alias": int(not (agree and within)),
                 "beyond": int(not within), "pinned": int(channel.pin != 0),
                 "det_active": int(active), "det_err": err,
                 "stats_valid": int(window is not None),

@@ -53,6 +53,7 @@ module sdm_carrier
     output logic            [      PHASE_W-1:0] o_phase,
     output logic signed     [      PHASE_W-1:0] o_loop_freq,
     output logic signed     [      PHASE_W-1:0] o_coarse_freq,
+    output logic signed     [      PHASE_W-1:0] o_resolved_freq,
     output logic                                o_alias,
     output logic                                o_beyond,
     output logic                                o_pinned,
@@ -232,11 +233,20 @@ module sdm_carrier
   );
 
   // PHASE SLICE AND ROTATOR
-  logic [PHASE_TOP_W-1:0] phase_wr;
-  logic [PHASE_TOP_W-1:0] phase_rdata;
+  // The rotator slice also carries the applied frequency's low bits to the
+  // coarse resolver, because it is the only slice read before the resolver
+  // and written after the loop.
+  typedef struct packed {
+    logic [FINE_W-1:0] applied;
+    logic [PHASE_TOP_W-1:0] phase;
+  } rotator_ctx_t;
+
+  rotator_ctx_t phase_wr;
+  rotator_ctx_t phase_rdata;
   logic phase_par_err;
   logic phase_par_bad;
-  logic [PHASE_TOP_W-1:0] phase_ctx_r;
+  rotator_ctx_t phase_ctx_r;
+  logic signed [FINE_W-1:0] applied_ctx;
   logic [PHASE_TOP_W-1:0] rotate_phase;
   logic signed [TRIG_W-1:0] sin_value;
   logic signed [TRIG_W-1:0] cos_value;
@@ -248,7 +258,7 @@ module sdm_carrier
   // The rotator slice keeps only the phase bits that the table uses.
   sdm_ram_1p #(
       .DEPTH(NUM_CH),
-      .WIDTH(PHASE_TOP_W)
+      .WIDTH($bits(rotator_ctx_t))
   ) u_phase_ram (
       .i_clk      (i_clk),
       .i_en       (valid_at[RD_PHASE] || valid_at[WR_OFFSET]),
@@ -266,7 +276,16 @@ module sdm_carrier
     phase_ctx_r <= (reinit_r[RD_PHASE+2] || phase_par_err) ? '0 : phase_rdata;
   end
 
-  assign rotate_phase = early_d.scurve ? early_d.scurve_phase[15-:PHASE_TOP_W] : phase_ctx_r;
+  assign rotate_phase = early_d.scurve ? early_d.scurve_phase[15-:PHASE_TOP_W] : phase_ctx_r.phase;
+
+  sdm_delay #(
+      .WIDTH(FINE_W),
+      .DEPTH(RD_COARSE - RD_PHASE - 1)
+  ) u_applied_delay (
+      .i_clk (i_clk),
+      .i_data(phase_ctx_r.applied),
+      .o_data(applied_ctx)
+  );
 
   sdm_carrier_sincos u_sincos (
       .i_clk  (i_clk),
@@ -329,6 +348,8 @@ module sdm_carrier
   logic coarse_par_err;
   logic coarse_par_bad;
   logic signed [PHASE_W-1:0] coarse_agree;
+  logic signed [PHASE_W-1:0] resolved_agree;
+  logic signed [PHASE_W-1:0] agree_freq;
 
   sdm_carrier_coarse_slice #(
       .Y_OFFSET    (Y_OFFSET),
@@ -346,12 +367,15 @@ module sdm_carrier
       .i_wr_flip   (inject_r[WR_COARSE]),
       .i_ctx_reinit(reinit_r[RD_COARSE+2]),
       .o_par_err   (coarse_par_err),
+      .i_applied   (applied_ctx),
       .i_mod       (det_set_r.modulation),
       .i_x_i       (i_x_i),
       .i_x_q       (i_x_q),
       .i_x_mid_i   (i_x_mid_i),
       .i_x_mid_q   (i_x_mid_q),
-      .o_freq      (coarse_agree)
+      .o_freq      (coarse_agree),
+      .o_resolved  (resolved_agree),
+      .o_agree_freq(agree_freq)
   );
 
   assign coarse_par_bad = valid_at[RD_COARSE+2] && !reinit_r[RD_COARSE+2] && coarse_par_err;
@@ -382,6 +406,8 @@ module sdm_carrier
   logic loop_par_err;
   logic loop_par_bad;
   logic [PHASE_W-1:0] loop_phase;
+  logic [PHASE_TOP_W-1:0] loop_phase_wr;
+  logic [FINE_W-1:0] loop_applied_wr;
   logic signed [PHASE_W-1:0] loop_freq_agree;
   logic alias_r;
   logic beyond_r;
@@ -409,8 +435,9 @@ module sdm_carrier
       .i_active      (active_r),
       .i_window      (i_window),
       .i_stats_window(i_stats_window),
-      .i_coarse_freq (coarse_agree),
-      .o_phase_wr    (phase_wr),
+      .i_agree_freq  (agree_freq),
+      .o_phase_wr    (loop_phase_wr),
+      .o_applied_wr  (loop_applied_wr),
       .o_phase       (loop_phase),
       .o_freq        (loop_freq_agree),
       .o_alias       (alias_r),
@@ -422,20 +449,21 @@ module sdm_carrier
   );
 
   assign loop_par_bad = valid_at[RD_LOOP+2] && !reinit_r[RD_LOOP+2] && loop_par_err;
+  assign phase_wr = '{applied: loop_applied_wr, phase: loop_phase_wr};
 
   // STATUS
-  logic [2 * PHASE_W-1:0] status_freq_delay_data;
+  logic [3 * PHASE_W-1:0] status_freq_delay_data;
 
   sdm_delay #(
-      .WIDTH(2 * PHASE_W),
+      .WIDTH(3 * PHASE_W),
       .DEPTH(STATUS_OFFSET - AGREE_OFFSET)
   ) u_status_freq_delay (
       .i_clk (i_clk),
-      .i_data({loop_freq_agree, coarse_agree}),
+      .i_data({loop_freq_agree, coarse_agree, resolved_agree}),
       .o_data(status_freq_delay_data)
   );
 
-  assign {o_loop_freq, o_coarse_freq} = status_freq_delay_data;
+  assign {o_loop_freq, o_coarse_freq, o_resolved_freq} = status_freq_delay_data;
 
   sdm_delay #(
       .WIDTH(PHASE_W),

@@ -10,6 +10,8 @@ module sdm_carrier_coarse_resolve
     input  logic signed [  CORR_W-1:0] i_r3_q,
     input  logic signed [FOURTH_W-1:0] i_line_i,
     input  logic signed [FOURTH_W-1:0] i_line_q,
+    input  logic                       i_about,   // resolve about i_fine instead of the line
+    input  logic signed [  FINE_W-1:0] i_fine,
     output logic signed [ PHASE_W-1:0] o_freq,    // RESOLVE_LATENCY cycles after the inputs
     output logic                       o_near     // the angle of R1 lies within Rs/128 of o_freq
 );
@@ -48,10 +50,40 @@ module sdm_carrier_coarse_resolve
       .o_fold (cordic_fold)
   );
 
+  // GIVEN FINE FREQUENCY
+  // Its phases are formed a cycle ahead, so the choice below follows the add.
+  logic [FINE_W:0] given_d;
+  logic about_r;
+  logic signed [PHASE_W-1:0] given_fine_r;
+  logic [PHASE_TOP_W-1:0] given_phase1_r;
+  logic [PHASE_TOP_W-1:0] given_phase3_r;
+  logic [PHASE_W-1:0] given_phase1;
+
+  sdm_delay #(
+      .WIDTH(FINE_W + 1),
+      .DEPTH(CORDIC_READY - 1)
+  ) u_given_delay (
+      .i_clk (i_clk),
+      .i_data({i_about, i_fine}),
+      .o_data(given_d)
+  );
+
+  always_comb begin
+    given_phase1 = PHASE_W'($signed(given_d[FINE_W-1:0]) >>> 1);
+  end
+
+  always_ff @(posedge i_clk) begin
+    about_r <= given_d[FINE_W];
+    given_fine_r <= PHASE_W'($signed(given_d[FINE_W-1:0]));
+    given_phase1_r <= given_phase1[PHASE_W-1-:PHASE_TOP_W];
+    given_phase3_r <= PHASE_TOP_W'((given_phase1 + (given_phase1 << 1)) >> (PHASE_W - PHASE_TOP_W));
+  end
+
   // The line turns four times as fast as the carrier, so the fine frequency
   // is a quarter of the whole-turn angle.
   logic [PHASE_W-1:0] turns;
   logic [PHASE_W-1:0] phase1;
+  logic [PHASE_TOP_W-1:0] phase3;
   logic signed [PHASE_W-1:0] fine_r;
   logic [PHASE_TOP_W-1:0] phase1_r;
   logic [PHASE_TOP_W-1:0] phase3_r;
@@ -59,12 +91,13 @@ module sdm_carrier_coarse_resolve
   always_comb begin
     turns  = {cordic_angle[PHASE_W-1] ^ cordic_fold, cordic_angle[PHASE_W-1:1]};
     phase1 = $signed(turns) >>> 3;
+    phase3 = PHASE_TOP_W'((phase1 + (phase1 << 1)) >> (PHASE_W - PHASE_TOP_W));
   end
 
   always_ff @(posedge i_clk) begin
-    fine_r   <= $signed(turns) >>> 2;
-    phase1_r <= phase1[PHASE_W-1-:PHASE_TOP_W];
-    phase3_r <= PHASE_TOP_W'((phase1 + (phase1 << 1)) >> (PHASE_W - PHASE_TOP_W));
+    fine_r   <= about_r ? given_fine_r : $signed(turns) >>> 2;
+    phase1_r <= about_r ? given_phase1_r : phase1[PHASE_W-1-:PHASE_TOP_W];
+    phase3_r <= about_r ? given_phase3_r : phase3;
   end
 
   // PHASORS

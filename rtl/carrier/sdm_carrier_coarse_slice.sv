@@ -1,4 +1,4 @@
-// Coarse frequency slice of the carrier unit: lag correlations, fourth-power line and the estimate.
+// Coarse frequency slice of the carrier unit: lag correlations, fourth-power line and the estimates.
 module sdm_carrier_coarse_slice
   import sdm_pkg::*;
   import sdm_carrier_pkg::*;
@@ -19,6 +19,8 @@ module sdm_carrier_coarse_slice
     input  logic                      i_wr_flip,
     input  logic                      i_ctx_reinit,  // at RD_OFFSET + 2
     output logic                      o_par_err,     // at RD_OFFSET + 2
+    // low bits of the applied frequency after the channel's previous job, at RD_OFFSET + 2
+    input  logic signed [ FINE_W-1:0] i_applied,
     // modulation, at MOD_OFFSET
     input  mod_e                      i_mod,
     // FFE centre pair, at Y_OFFSET
@@ -26,8 +28,10 @@ module sdm_carrier_coarse_slice
     input  logic signed [ DATA_W-1:0] i_x_q,
     input  logic signed [ DATA_W-1:0] i_x_mid_i,
     input  logic signed [ DATA_W-1:0] i_x_mid_q,
-    // estimate, at OUT_OFFSET
-    output logic signed [PHASE_W-1:0] o_freq
+    // estimates, at OUT_OFFSET
+    output logic signed [PHASE_W-1:0] o_freq,        // COARSE_FREQ
+    output logic signed [PHASE_W-1:0] o_resolved,
+    output logic signed [PHASE_W-1:0] o_agree_freq   // the reference of the frequency agreement
 );
 
   localparam int CTX_OFFSET = RD_OFFSET + 2;
@@ -42,8 +46,8 @@ module sdm_carrier_coarse_slice
   if (OUT_OFFSET < CORDIC_READY || OUT_OFFSET <= RESOLVE_READY) begin : g_out_check
     $error("sdm_carrier_coarse_slice: estimate output before it is ready");
   end
-  if (Y_OFFSET <= MOD_OFFSET) begin : g_mod_check
-    $error("sdm_carrier_coarse_slice: modulation arrives after the centre pair");
+  if (CTX_OFFSET <= MOD_OFFSET) begin : g_mod_check
+    $error("sdm_carrier_coarse_slice: modulation arrives after the context");
   end
 
   typedef struct packed {
@@ -93,18 +97,31 @@ module sdm_carrier_coarse_slice
   );
 
   // MODULATION
+  logic [$bits(mod_e)-1:0] mod_ctx_bits;
   logic [$bits(mod_e)-1:0] mod_y_bits;
   logic [$bits(mod_e)-1:0] mod_out_bits;
+  mod_e mod_ctx;
   mod_e mod_y;
   mod_e mod_out;
   logic [4:0] fourth_scale;
 
   sdm_delay #(
       .WIDTH($bits(mod_e)),
-      .DEPTH(Y_OFFSET - MOD_OFFSET)
-  ) u_mod_y_delay (
+      .DEPTH(CTX_OFFSET - MOD_OFFSET)
+  ) u_mod_ctx_delay (
       .i_clk (i_clk),
       .i_data(i_mod),
+      .o_data(mod_ctx_bits)
+  );
+
+  assign mod_ctx = mod_e'(mod_ctx_bits);
+
+  sdm_delay #(
+      .WIDTH($bits(mod_e)),
+      .DEPTH(Y_OFFSET - CTX_OFFSET)
+  ) u_mod_y_delay (
+      .i_clk (i_clk),
+      .i_data(mod_ctx_bits),
       .o_data(mod_y_bits)
   );
 
@@ -228,13 +245,15 @@ module sdm_carrier_coarse_slice
 
   assign ctx_new = ctx_wr;
 
-  // ESTIMATE OF A SQUARE CONSTELLATION
-  // It is taken from the averages as the channel's previous job left them.
+  // RESOLVED FREQUENCY
+  // It is taken from the averages as the channel's previous job left them. A
+  // cross constellation resolves about the applied frequency instead of the line.
   logic signed [PHASE_W-1:0] resolved;
   logic resolved_near;
   logic [PHASE_W:0] resolved_d;
   logic signed [PHASE_W-1:0] resolved_r;
   logic keep_angle_r;
+  logic agree_angle_r;
 
   sdm_carrier_coarse_resolve u_resolve (
       .i_clk   (i_clk),
@@ -244,6 +263,8 @@ module sdm_carrier_coarse_slice
       .i_r3_q  (ctx.corr3_q),
       .i_line_i(ctx.line_i),
       .i_line_q(ctx.line_q),
+      .i_about (cross_constellation(mod_ctx)),
+      .i_fine  (i_applied),
       .o_freq  (resolved),
       .o_near  (resolved_near)
   );
@@ -258,8 +279,9 @@ module sdm_carrier_coarse_slice
   );
 
   always_ff @(posedge i_clk) begin
-    resolved_r   <= resolved_d[PHASE_W-1:0];
-    keep_angle_r <= resolved_d[PHASE_W] || cross_constellation(mod_out);
+    resolved_r    <= resolved_d[PHASE_W-1:0];
+    keep_angle_r  <= resolved_d[PHASE_W] || cross_constellation(mod_out);
+    agree_angle_r <= resolved_d[PHASE_W] && !cross_constellation(mod_out);
   end
 
   // ANGLE OF THE NEW R1
@@ -282,8 +304,10 @@ module sdm_carrier_coarse_slice
       .o_data(angle_d)
   );
 
-  // The choice follows the registers, because with Y_OFFSET 17 the angle of
+  // The choices follow the registers, because with Y_OFFSET 17 the angle of
   // the new R1 is ready only at OUT_OFFSET.
   assign o_freq = keep_angle_r ? angle_d : resolved_r;
+  assign o_resolved = resolved_r;
+  assign o_agree_freq = agree_angle_r ? angle_d : resolved_r;
 
 endmodule

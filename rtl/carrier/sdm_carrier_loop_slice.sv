@@ -24,10 +24,11 @@ module sdm_carrier_loop_slice
     input  logic                                i_active,
     input  carrier_window_t                     i_window,
     input  logic            [STATS_COUNT_W-1:0] i_stats_window,
-    // coarse estimate, at AGREE_OFFSET
-    input  logic signed     [      PHASE_W-1:0] i_coarse_freq,
-    // phase bits for the rotator slice, at WR_OFFSET
+    // frequency that the applied one must agree with, at AGREE_OFFSET
+    input  logic signed     [      PHASE_W-1:0] i_agree_freq,
+    // phase bits and low bits of the applied frequency for the rotator slice, at WR_OFFSET
     output logic            [  PHASE_TOP_W-1:0] o_phase_wr,
+    output logic signed     [       FINE_W-1:0] o_applied_wr,
     // new phase, at ERR_OFFSET + 7
     output logic            [      PHASE_W-1:0] o_phase,
     // loop frequency, at AGREE_OFFSET, and the checks of the applied frequency three cycles later
@@ -180,7 +181,7 @@ module sdm_carrier_loop_slice
   logic signed [FREQ_W-1:0] dev_wr;
   logic signed [PHASE_W-1:0] mean_wr;
   logic [PIN_W-1:0] pin_wr;
-  logic [PIN_W + 2 * PHASE_W + FREQ_W-1:0] wr_delay_data;
+  logic [FINE_W + PIN_W + 2 * PHASE_W + FREQ_W-1:0] wr_delay_data;
 
   sdm_delay #(
       .WIDTH(PHASE_W),
@@ -201,15 +202,15 @@ module sdm_carrier_loop_slice
   );
 
   sdm_delay #(
-      .WIDTH(PIN_W + 2 * PHASE_W + FREQ_W),
+      .WIDTH(FINE_W + PIN_W + 2 * PHASE_W + FREQ_W),
       .DEPTH(WR_OFFSET - LOOP_OFFSET)
   ) u_wr_delay (
       .i_clk (i_clk),
-      .i_data({pin, mean, phase, dev}),
+      .i_data({applied[FINE_W-1:0], pin, mean, phase, dev}),
       .o_data(wr_delay_data)
   );
 
-  assign {pin_wr, mean_wr, phase_wr, dev_wr} = wr_delay_data;
+  assign {o_applied_wr, pin_wr, mean_wr, phase_wr, dev_wr} = wr_delay_data;
   assign o_phase_wr = phase_wr[PHASE_W-1-:PHASE_TOP_W];
 
   assign ctx_new = '{
@@ -247,7 +248,7 @@ module sdm_carrier_loop_slice
   logic within_r;
 
   always_ff @(posedge i_clk) begin
-    freq_diff_r <= applied_d - i_coarse_freq;
+    freq_diff_r <= applied_d - i_agree_freq;
     freq_abs_r <= applied_d[PHASE_W-1] ? $unsigned(-applied_d) : $unsigned(applied_d);
     limit_r <= limit_d;
     pinned_1_r <= pinned_d;

@@ -57,6 +57,7 @@ package sdm_carrier_pkg;
   localparam int NORM_W = 14;  // top magnitude bit of the normalized correlations
   localparam int METRIC_W = 20;
   localparam int AGREE_LSB = 25;  // agreement band of the two estimates, Rs/128
+  localparam int FINE_W = PHASE_W - 2;  // a frequency modulo Rs/4, read as signed
 
   // u to v shift by MOD, about 7 + log2 M
   function automatic logic [4:0] fourth_shift(mod_e modulation);
