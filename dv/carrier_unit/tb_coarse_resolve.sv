@@ -17,6 +17,8 @@ module tb_coarse_resolve
   logic signed [CORR_W-1:0] r3_q;
   logic signed [FOURTH_W-1:0] line_i;
   logic signed [FOURTH_W-1:0] line_q;
+  logic about;
+  logic signed [FINE_W-1:0] fine;
   logic signed [PHASE_W-1:0] freq;
   logic near;
 
@@ -28,6 +30,8 @@ module tb_coarse_resolve
       .i_r3_q  (r3_q),
       .i_line_i(line_i),
       .i_line_q(line_q),
+      .i_about (about),
+      .i_fine  (fine),
       .o_freq  (freq),
       .o_near  (near)
   );
@@ -42,7 +46,7 @@ module tb_coarse_resolve
   int code;
   int count;
   int index;
-  longint values[6];
+  longint values[8];
 
   initial begin
     if (!$value$plusargs("in=%s", in_name) || !$value$plusargs("out=%s", out_name)) begin
@@ -57,7 +61,7 @@ module tb_coarse_resolve
     end
 
     count = 0;
-    {r1_i, r1_q, r3_i, r3_q, line_i, line_q} = '0;
+    {r1_i, r1_q, r3_i, r3_q, line_i, line_q, about, fine} = '0;
     for (int cycle = 0; cycle < MAX_VECTORS + RESOLVE_LATENCY; cycle++) begin
       @(negedge i_clk);
       index = cycle - RESOLVE_LATENCY;
@@ -65,15 +69,17 @@ module tb_coarse_resolve
       if (index >= 0) $fdisplay(out_file, "%0d %0d %0d", index, freq, near);
 
       if (count == cycle) begin
-        code = $fscanf(in_file, "%d %d %d %d %d %d", values[0], values[1], values[2], values[3],
-                       values[4], values[5]);
-        if (code == 6) begin
+        code = $fscanf(in_file, "%d %d %d %d %d %d %d %d", values[0], values[1], values[2],
+                       values[3], values[4], values[5], values[6], values[7]);
+        if (code == 8) begin
           r1_i   = CORR_W'(values[0]);
           r1_q   = CORR_W'(values[1]);
           r3_i   = CORR_W'(values[2]);
           r3_q   = CORR_W'(values[3]);
           line_i = FOURTH_W'(values[4]);
           line_q = FOURTH_W'(values[5]);
+          about  = values[6] != 0;
+          fine   = FINE_W'(values[7]);
           count++;
         end
       end

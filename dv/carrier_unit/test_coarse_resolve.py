@@ -1,5 +1,9 @@
 #!/usr/bin/env python3
-"""Coarse resolver alone against the model's resolve, on random, tone and directed vectors."""
+"""Coarse resolver alone against the model's resolve, on random, tone and directed vectors.
+
+Every vector is resolved once about the fourth-power line and once about a given
+fine frequency, as for a cross constellation.
+"""
 import math
 import os
 import sys
@@ -19,13 +23,27 @@ TONE_VECTORS = 8000
 SWEEPS = 600
 SWEEP_POINTS = 12
 MIN_BOUNDARIES = 300
-AXES = ("r1_i", "r1_q", "r3_i", "r3_q")
+AXES = ("r1_i", "r1_q", "r3_i", "r3_q", "fine")
+FINE_AXIS = 7
+FINE_W = 30
+TURN = 2**32
+NEAR_LOOP = 1 / 64  # loop error up to which a noiseless tone must resolve to its own multiple
 
 
 def model(vector):
-    r1_i, r1_q, r3_i, r3_q, line_i, line_q = vector
-    freq, near = resolve((r1_i, r1_q), (r3_i, r3_q), (line_i, line_q), sincos, rotate)
+    r1_i, r1_q, r3_i, r3_q, line_i, line_q, about, fine = vector
+    freq, near = resolve((r1_i, r1_q), (r3_i, r3_q), (line_i, line_q), sincos, rotate,
+                         fine if about else None)
     return wrap(freq, 32), int(near)
+
+
+def given(vector, about, fine):
+    """The vector with its mode and fine frequency, the fine frequency read as signed."""
+    return tuple(vector[:6]) + (int(about), wrap(int(fine), FINE_W))
+
+
+def random_fine(rng):
+    return int(rng.integers(-(1 << (FINE_W - 1)), 1 << (FINE_W - 1)))
 
 
 def random_part(rng, width):
@@ -38,13 +56,16 @@ def random_vector(rng):
     return tuple(parts + [random_part(rng, FOURTH_W) for _ in range(2)])
 
 
-def tone_vector(rng, freq=None):
-    """Correlations of a raised-cosine signal at freq (Rs units), with gain and noise at random."""
+def tone_vector(rng, freq=None, clean=False):
+    """Correlations of a raised-cosine signal at freq (Rs units), with gain and noise at random.
+
+    A clean tone has no noise and the raised-cosine ratio of R3 to R1.
+    """
     if freq is None:
         freq = rng.uniform(-0.5, 0.5)
-    size = 2.0 ** rng.uniform(6, CORR_W - 2)
-    ratio = -0.32 * rng.uniform(0.3, 1.7)
-    spread = rng.uniform(0, 0.3)
+    size = 2.0 ** rng.uniform(12 if clean else 6, CORR_W - 2)
+    ratio = -0.32 * (1.0 if clean else rng.uniform(0.3, 1.7))
+    spread = 0.0 if clean else rng.uniform(0, 0.3)
 
     def noisy(value, scale, width):
         value += spread * scale * complex(rng.standard_normal(), rng.standard_normal())
@@ -75,21 +96,26 @@ def directed_vectors():
     return vectors
 
 
-def boundary_vectors(rng):
+def boundary_vectors(rng, about):
     """Vectors on both sides of a change of the model's result along one input part.
 
-    Each sweep moves one part of R1 or R3 of a tone vector and bisects between
-    samples whose results differ, which places the pair where two candidate
-    metrics tie or where the lag-T/2 angle meets the edge of the agreement band.
+    Each sweep moves one part of R1 or R3 of a tone vector, or the given fine
+    frequency, and bisects between samples whose results differ, which places
+    the pair where two candidate metrics tie or where the lag-T/2 angle meets
+    the edge of the agreement band.
     """
     vectors = []
     boundaries = 0
     for _ in range(SWEEPS):
-        base = list(tone_vector(rng))
-        axis = int(rng.integers(len(AXES)))
-        reach = max(abs(part) for part in base[:4]) * 2 + 8
-        low = max(-(1 << (CORR_W - 1)), base[axis] - reach)
-        high = min((1 << (CORR_W - 1)) - 1, base[axis] + reach)
+        base = list(given(tone_vector(rng), about, random_fine(rng)))
+        axis = int(rng.integers(len(AXES) if about else len(AXES) - 1))
+        if axis == len(AXES) - 1:
+            axis = FINE_AXIS
+            low, high = -(1 << (FINE_W - 1)), (1 << (FINE_W - 1)) - 1
+        else:
+            reach = max(abs(part) for part in base[:4]) * 2 + 8
+            low = max(-(1 << (CORR_W - 1)), base[axis] - reach)
+            high = min((1 << (CORR_W - 1)) - 1, base[axis] + reach)
 
         def at(value):
             vector = list(base)
@@ -114,6 +140,29 @@ def boundary_vectors(rng):
     return vectors, boundaries
 
 
+def loop_vectors(rng):
+    """Clean tones resolved about a loop near the tone or near one of its aliases at Rs/4.
+
+    Returns the vectors and the tone and loop frequencies of each in carrier units.
+    """
+    vectors, frequencies = [], []
+    for _ in range(TONE_VECTORS // 4):
+        freq = rng.uniform(-0.5, 0.5)
+        tone = tone_vector(rng, freq, clean=True)
+        for shift in (0, 1, -1, 2):
+            loop = round((freq + shift / 4 + rng.uniform(-NEAR_LOOP, NEAR_LOOP)) * TURN)
+            vectors.append(given(tone, True, loop))
+            frequencies.append((round(freq * TURN), loop))
+    return vectors, frequencies
+
+
+def directed_about():
+    """Directed correlations about the extremes of the fine frequency and the points between."""
+    fines = [-(1 << (FINE_W - 1)), (1 << (FINE_W - 1)) - 1, 0, -1, 1, 1 << (FINE_W - 2),
+             -(1 << (FINE_W - 2)), 1 << (FINE_W - 3), -(1 << (FINE_W - 3))]
+    return [given(vector, True, fine) for vector in directed_vectors() for fine in fines]
+
+
 def run(vectors):
     work = os.path.join(sim.BUILD, "coarse_resolve")
     os.makedirs(work, exist_ok=True)
@@ -134,20 +183,49 @@ def run(vectors):
 
 def main():
     rng = np.random.default_rng(SEED)
-    groups = [("directed", directed_vectors()),
-              ("random", [random_vector(rng) for _ in range(RANDOM_VECTORS)]),
-              ("tone", [tone_vector(rng) for _ in range(TONE_VECTORS)])]
-    near_ties, boundaries = boundary_vectors(rng)
+    line_groups = [("directed", directed_vectors()),
+                   ("random", [random_vector(rng) for _ in range(RANDOM_VECTORS)]),
+                   ("tone", [tone_vector(rng) for _ in range(TONE_VECTORS)])]
+    groups = [(name, [given(vector, False, random_fine(rng)) for vector in vector_list])
+              for name, vector_list in line_groups]
+    near_ties, boundaries = boundary_vectors(rng, False)
     groups.append(("near ties", near_ties))
-    print(f"{boundaries} result changes bisected")
+    print(f"{boundaries} result changes bisected about the line")
+
+    # Resolved about a given fine frequency
+    loops, frequencies = loop_vectors(rng)
+    groups += [("about, directed", directed_about()),
+               ("about, random", [given(random_vector(rng), True, random_fine(rng))
+                                  for _ in range(RANDOM_VECTORS)]),
+               ("about, tone", [given(tone_vector(rng), True, random_fine(rng))
+                                for _ in range(TONE_VECTORS)]),
+               ("about, loop", loops)]
+    about_ties, about_boundaries = boundary_vectors(rng, True)
+    groups.append(("about, ties", about_ties))
+    print(f"{about_boundaries} result changes bisected about the fine frequency")
 
     vectors = [vector for _, vector_list in groups for vector in vector_list]
     results = run(vectors)
 
     errors = 0
-    if boundaries < MIN_BOUNDARIES:
-        print(f"only {boundaries} result changes found, {MIN_BOUNDARIES} needed")
-        errors += 1
+    for name, count in (("line", boundaries), ("fine frequency", about_boundaries)):
+        if count < MIN_BOUNDARIES:
+            print(f"only {count} result changes found about the {name}, {MIN_BOUNDARIES} needed")
+            errors += 1
+
+    # A loop within NEAR_LOOP of a clean tone or of one of its aliases
+    # resolves to the tone plus the loop's own error
+    wrong = 0
+    for vector, (tone, loop) in zip(loops, frequencies):
+        freq, _ = model(vector)
+        error = wrap(loop - tone, 32) - round(wrap(loop - tone, 32) / 2**30) * 2**30
+        if wrap(freq - tone, 32) != error:
+            wrong += 1
+            if wrong <= 5:
+                print(f"tone {tone}, loop {loop} (carrier units): resolved {freq}")
+    print(f"about, loop: {wrong} of {len(loops)} loops resolved to another multiple")
+    errors += wrong
+
     start = 0
     for name, vector_list in groups:
         mismatches = 0
