@@ -446,9 +446,10 @@ to a bit clears it. A bit is set by its event whatever the enables say.
    * - 6
      - ``ALIAS``
      - The frequency the carrier loop applies (``LOOP_FREQ`` plus the mean
-       of its proportional step) disagrees with the coarse estimate by
-       more than Rs/8 at lock qualification or lies outside
-       ``FREQ_LIMIT``, or the loop integrator has been held at the edge
+       of its proportional step) disagrees by Rs/8 or more at lock
+       qualification with the coarse estimate, or on a cross constellation
+       with the frequency that the coarse resolver picks about the loop, or
+       lies outside ``FREQ_LIMIT``, or the loop integrator has been held at the edge
        of its search window for 512 symbols. Lock is refused, or a qualified lock is dropped and
        acquired again. The next window is centred on the coarse estimate,
        or after a held integrator on the next offset of the frequency
