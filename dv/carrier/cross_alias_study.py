@@ -2,14 +2,11 @@
 """Acquisition of cross constellations behind an echo, with the alias judged about the loop.
 
 Every case runs the model channel from reset on one channel of the
-echo-from-the-start runs, with the controller and the carrier loop changed
-as follows for a cross constellation (32-, 128- and 512-QAM). Square
-constellations run the model as it stands.
+echo-from-the-start runs. The model judges the alias of a cross constellation
+(32-, 128- and 512-QAM) by the resolver run about the previous applied
+frequency. The controller and the carrier loop are changed as follows for a
+cross constellation, and square constellations run the model as it stands.
 
-  alias     the alias check at qualification runs the resolver's metric about
-            the applied frequency (its low 30 bits as the fine frequency) and
-            flags the lock when the resolved frequency lies Rs/8 or more from
-            the applied one
   centre    an attempt that ends on that ALIAS, or fails in NARROW or in
             unqualified TRACK, centres the next window on the resolved
             frequency of its last job instead of on COARSE_FREQ
@@ -37,8 +34,8 @@ sys.path.insert(0, os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 
 from eq.echo_start_study import LEVEL_DBFS, channel_words, parse_case  # noqa: E402
 from model import gen_case  # noqa: E402
-from model.carrier import CROSS_MODS, quarter_metrics, quarter_pick  # noqa: E402
-from model.carrier_loop import CarrierLoop, rotate, sincos  # noqa: E402
+from model.carrier import CROSS_MODS  # noqa: E402
+from model.carrier_loop import CarrierLoop  # noqa: E402
 from model.channel import Channel  # noqa: E402
 from model.fixed import trunc, wrap  # noqa: E402
 from model.recovery import (LOAD_STEP, ST_ACQ, ST_INIT, ST_NARROW, ST_SETTLE,  # noqa: E402
@@ -63,16 +60,9 @@ def signed32(value):
     return value - (1 << 32) if value >> 31 else value
 
 
-def resolve_about(r1, r3, applied):
-    """The resolver's pick with the fine frequency taken from the applied frequency."""
-    fine = signed32(applied) - QUARTER * ((signed32(applied) + QUARTER // 2) // QUARTER)
-    return wrap(fine + quarter_pick(quarter_metrics(r1, r3, fine, sincos, rotate)) * QUARTER, 32)
-
-
 class CrossLoop(CarrierLoop):
-    def __init__(self, wide, judge):
-        self.wide, self.judge = wide, judge
-        self.resolved = 0
+    def __init__(self, wide):
+        self.wide = wide
         self.near_edge = False
         super().__init__()
 
@@ -82,11 +72,6 @@ class CrossLoop(CarrierLoop):
         out = super().update(q, decision, err, ctl, cfg, profile_word, stats_window)
         window = min(cfg["freq_window"], QUARTER)
         self.near_edge = abs(trunc(self.dev, 16)) >= window - trunc(window, 3)
-        if self.judge and cfg["mod"] in CROSS_MODS:
-            self.resolved = resolve_about(self.estimator.r1, self.estimator.r3,
-                                          out["applied_freq"])
-            apart = signed32(self.resolved - out["applied_freq"])
-            out["alias"] = not -2**29 < apart < 2**29 or out["beyond"]
         return out
 
 
@@ -141,7 +126,7 @@ class StudyChannel(Channel):
         super().__init__(ch, words)
         mod = self.settings["mod"]
         if not plain:
-            self.carrier = CrossLoop(wide, True)
+            self.carrier = CrossLoop(wide)
             self.recovery = CrossRecovery(self.carrier, mod, bool(wide), True, step,
                                           directed, edge)
         self.log = []
