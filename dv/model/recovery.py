@@ -22,7 +22,8 @@ CONTROL = {
     ST_RESTART: (GEAR_ACQ, EQ_FREEZE, True),
 }
 
-LOAD_KEEP, LOAD_STEP, LOAD_COARSE = 0, 1, 2
+LOAD_KEEP, LOAD_STEP, LOAD_COARSE, LOAD_RESOLVED = 0, 1, 2, 3
+CROSS = (2, 4, 6)  # 32-, 128- and 512-QAM
 COUNT_MAX = 65535
 ATTEMPT_MAX = 255
 TIMER_MAX = (1 << 32) - 1
@@ -62,8 +63,10 @@ def phase_lengths(eq_phase, mod):
 
 
 def search_offset(position, step):
-    """Offset of attempt k in the sequence 0, +df, -df, +2df, -2df."""
-    magnitude = min(((position + 1) // 2) * step, TIMER_MAX)
+    """Offset of attempt position p in the sequence 0, +df, -df, +2df, -2df, +4df, -4df."""
+    if position == 0:
+        return 0
+    magnitude = min(step << ((position - 1) // 2), TIMER_MAX)
     return magnitude if position % 2 else -magnitude
 
 
@@ -98,6 +101,8 @@ class Recovery:
         self.doublings = 0
         self.attempts = 0
         self.position = 0
+        self.negative = False  # sign and magnitude of the present search offset
+        self.magnitude = 0
         self.pending = LOAD_KEEP
         self.gap = False
         self.full = False
@@ -190,7 +195,11 @@ class Recovery:
         return command
 
     def failed(self, pair, cfg, events, alias=False):
-        """A failed attempt: the next offset and a doubled timeout, or escalation."""
+        """A failed attempt: the next offset and a doubled timeout, or escalation.
+
+        alias is the centre load that replaces the next offset (LOAD_COARSE or
+        LOAD_RESOLVED), with the search kept in its place.
+        """
         self.attempts = min(self.attempts + 1, ATTEMPT_MAX)
         doubled = self.doublings < cfg["max_doublings"]
         if doubled:
@@ -203,14 +212,30 @@ class Recovery:
             self.restarts = min(self.restarts + 1, COUNT_MAX)
             return ST_RESTART, self.restart(True)
         if alias:
-            return self.enter_settle(LOAD_COARSE), None
+            return self.enter_settle(alias), None
+
+        # The magnitude doubles from one positive offset to the next
         self.position += 1
+        if not self.magnitude:
+            self.magnitude, self.negative = cfg["freq_step"], False
+        elif self.negative:
+            self.magnitude, self.negative = min(2 * self.magnitude, TIMER_MAX), False
+        else:
+            self.negative = True
         return self.enter_settle(LOAD_STEP), None
 
-    def undo_failure(self):
-        """Takes back the failed attempt of a loss of lock that a level step joins."""
+    def undo_failure(self, cfg):
+        """Takes back the failed attempt of a loss of lock that a level step joins.
+
+        A halved magnitude is exact unless the doubling saturated.
+        """
         self.attempts = max(self.attempts - 1, 0)
         self.position = max(self.position - 1, 0)
+        if self.negative:
+            self.negative = False
+        else:
+            self.negative = True
+            self.magnitude = 0 if self.magnitude == cfg["freq_step"] else self.magnitude >> 1
         if self.doubled:
             self.doublings = max(self.doublings - 1, 0)
             self.timeout >>= 1
@@ -303,15 +328,14 @@ class Recovery:
             self.coarse = inputs["coarse_freq"]
 
         # The carrier's integrator held at its window edge for PIN_RUN jobs, judged in ACQ at
-        # diagonal lock and after 4 x DWELL jobs, in NARROW and TRACK, and the applied
-        # frequency beyond the limit in qualified TRACK. One clamp sets the flag for 255 jobs.
+        # diagonal lock, in NARROW and TRACK, and the applied frequency beyond the limit in
+        # qualified TRACK. One clamp sets the flag for 255 jobs.
         flagged = bool(inputs.get("pinned", False))
         held = flagged and self.pin_run == PIN_RUN - 1
         self.pin_run = min(self.pin_run + 1, PIN_RUN - 1) if flagged else 0
-        overdue = self.timer >= dwell << KEPT_ACQ_SHIFT
+        overdue = state == ST_ACQ and self.timer >= dwell << KEPT_ACQ_SHIFT
         pinned = held and (
-            state in (ST_NARROW, ST_TRACK) or
-            (state == ST_ACQ and (self.count >= dwell or overdue)))
+            state in (ST_NARROW, ST_TRACK) or (state == ST_ACQ and self.count >= dwell))
         edge = pinned or (state == ST_TRACK and self.qualified and inputs.get("beyond", False))
 
         # Next state, first applicable row
@@ -341,6 +365,7 @@ class Recovery:
             nxt = self.enter_settle()
         elif state == ST_INIT:
             self.position = 0
+            self.negative, self.magnitude = False, 0
             self.timeout = cfg["first_timeout"]
             self.doublings = 0
             self.tau_default = False
@@ -349,7 +374,7 @@ class Recovery:
             nxt = self.enter_settle()
         elif state in (ST_SETTLE, ST_ACQ, ST_NARROW, ST_TRACK) and step:
             if merge:
-                self.undo_failure()
+                self.undo_failure(cfg)
             nxt = self.enter_settle(relock=not merge)
         elif state == ST_SETTLE and self.count >= settle:
             nxt = ST_ACQ
@@ -366,7 +391,7 @@ class Recovery:
             # A window that missed the carrier moves on, a lock beyond the limit goes back to the
             # coarse estimate
             events.add("ALIAS")
-            nxt, request = self.failed(pair, cfg, events, alias=not pinned)
+            nxt, request = self.failed(pair, cfg, events, alias=not pinned and LOAD_COARSE)
         elif state == ST_ACQ and self.count >= dwell:
             nxt = ST_NARROW
         elif state == ST_NARROW and inputs["lock_pass"]:
@@ -374,15 +399,19 @@ class Recovery:
         elif state == ST_TRACK and not self.qualified and self.count >= dwell:
             if inputs["alias"]:
                 events.add("ALIAS")
-                nxt, request = self.failed(pair, cfg, events, alias=True)
+                nxt, request = self.failed(pair, cfg, events,
+                                           alias=LOAD_RESOLVED if mod in CROSS else LOAD_COARSE)
             else:
                 qualify = True
         elif expired:
             nxt, request = self.failed(pair, cfg, events)
-        elif state == ST_ACQ and self.kept and self.timer >= dwell << KEPT_ACQ_SHIFT:
+        elif overdue and self.kept:
             # Not a failed attempt, the same attempt starts again with CMA
             kept_retry = True
             nxt = self.enter_settle()
+        elif overdue:
+            # A window that missed the carrier, next search offset
+            nxt, request = self.failed(pair, cfg, events)
 
         # A restart clears the sample side's tracking bit, so it stands for track off
         if request is None and (before == ST_TRACK) != (nxt == ST_TRACK):
@@ -415,6 +444,7 @@ class Recovery:
             self.timeout = cfg["first_timeout"]
             self.doublings = 0
             self.position = 0
+            self.negative, self.magnitude = False, 0
 
         # Equalizer phase of the next job, which the TRACK entry takes from the kept bit
         gated, dwell = phase_lengths(eq_phase, mod)
@@ -436,10 +466,12 @@ class Recovery:
             apart = wrap(self.coarse - inputs["loop_freq"], 32)
             stale = not -cfg["freq_step"] <= apart <= cfg["freq_step"]
             if self.pending != LOAD_KEEP or stale:
-                offset = search_offset(self.position, cfg["freq_step"]) \
-                    if self.pending == LOAD_STEP else 0
+                base = inputs["resolved_freq"] if self.pending == LOAD_RESOLVED else self.coarse
+                offset = 0
+                if self.pending == LOAD_STEP:
+                    offset = -self.magnitude if self.negative else self.magnitude
                 self.load = True
-                self.centre = wrap(self.coarse + offset, 32)
+                self.centre = wrap(base + offset, 32)
             self.pending = LOAD_KEEP
         if nxt != ST_TRACK:
             self.qualified = False
