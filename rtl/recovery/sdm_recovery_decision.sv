@@ -25,13 +25,6 @@ module sdm_recovery_decision
   assign history = i_stage.history;
   assign job = i_stage.job;
 
-  // Magnitude saturation
-  logic [PHASE_W-1:0] magnitude_inc;
-  logic [PHASE_W-1:0] magnitude_dec;
-
-  assign magnitude_inc = i_stage.magnitude_sum[PHASE_W] ? '1 : i_stage.magnitude_sum[PHASE_W-1:0];
-  assign magnitude_dec = i_stage.magnitude_back[PHASE_W] ? '0 : i_stage.magnitude_back[PHASE_W-1:0];
-
   // STAGE 2, DECISION
   state_e                      state;
   logic                        in_loop;  // ACQ, NARROW or TRACK
@@ -50,6 +43,7 @@ module sdm_recovery_decision
   logic                        load_now;
   logic                        fail;
   logic                        fail_coarse;
+  logic                        fail_resolved;  // resolved frequency as the next centre
   logic                        relock;
   logic                        reenter;  // count starts over
   logic                        level_step;  // the job acts on a level step
@@ -63,13 +57,13 @@ module sdm_recovery_decision
   assign state = history.state;
   assign in_loop = state == ST_ACQ || state == ST_NARROW || state == ST_TRACK;
   assign timed = in_loop && !history.qualified;
-  assign centre_sum = i_stage.coarse_freq + i_stage.addend + PHASE_W'(i_stage.carry);
+  assign centre_sum = i_stage.centre_base + i_stage.addend + PHASE_W'(i_stage.carry);
   assign lock_lost = i_stage.mer_loss || i_stage.lock_fail;
   assign failure_event = ((state == ST_ACQ || state == ST_NARROW) && i_stage.car_starvation) ||
       ((state == ST_NARROW || state == ST_TRACK) && i_stage.false_lock) ||
       (state == ST_TRACK && lock_lost);
   assign acq_done = i_stage.steady ? i_stage.dwell_done : i_stage.dwell_one;
-  assign edge_pinned = i_stage.car_pinned && ((state == ST_ACQ && (acq_done || i_stage.kept_overdue)) ||
+  assign edge_pinned = i_stage.car_pinned && ((state == ST_ACQ && acq_done) ||
       state == ST_NARROW || state == ST_TRACK);
   assign edge_fault = edge_pinned || (state == ST_TRACK && history.qualified && i_stage.car_beyond);
   assign mer_done = i_stage.mer_ok && i_stage.dwell_done;
@@ -95,6 +89,7 @@ module sdm_recovery_decision
     load_now = 1'b0;
     fail = 1'b0;
     fail_coarse = 1'b0;
+    fail_resolved = 1'b0;
     relock = 1'b0;
     reenter = 1'b0;
     level_step = 1'b0;
@@ -169,6 +164,7 @@ module sdm_recovery_decision
         events[EVT_ALIAS] = 1'b1;
         fail = 1'b1;
         fail_coarse = 1'b1;
+        fail_resolved = i_stage.cross_mod;
       end else begin
         qualify = 1'b1;
         events[EVT_LOCK] = 1'b1;
@@ -179,6 +175,9 @@ module sdm_recovery_decision
       next_state = ST_SETTLE;
       relock = 1'b1;
       kept_retry = 1'b1;
+    end else if (state == ST_ACQ && i_stage.kept_overdue) begin
+      // A window that missed the carrier moves on to the next search offset
+      fail = 1'b1;
     end
 
     if (fail) begin
@@ -272,7 +271,7 @@ module sdm_recovery_decision
       next.merge = '0;
       next.attempts = i_stage.attempts_dec;
       next.negative = !history.negative;
-      if (!history.negative) next.magnitude = magnitude_dec;
+      if (!history.negative) next.magnitude = i_stage.magnitude_back;
       if (history.doubled) begin
         next.doublings = i_stage.doublings_dec;
         next.limit = i_stage.limit_half;
@@ -293,10 +292,11 @@ module sdm_recovery_decision
         next.limit = i_stage.limit_double;
         next.doublings = i_stage.doublings_inc;
         if (fail_coarse) begin
-          next.load = LOAD_COARSE;
+          next.load = fail_resolved ? LOAD_RESOLVED : LOAD_COARSE;
         end else begin
           next.load = LOAD_STEP;
-          next.magnitude = (history.negative || i_stage.magnitude_zero) ? magnitude_inc : history.magnitude;
+          next.magnitude = (history.negative || i_stage.magnitude_zero) ? i_stage.magnitude_up :
+              history.magnitude;
           next.negative = !(history.negative || i_stage.magnitude_zero);
         end
       end
@@ -381,6 +381,13 @@ module sdm_recovery_decision
   a_pinned_steps :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_valid && edge_pinned && events[EVT_ALIAS] && !i_stage.escalate |-> next.load == LOAD_STEP);
+  a_acq_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid && state == ST_ACQ && i_stage.kept_overdue |-> next_state != ST_ACQ);
+  a_resolved_after_alias :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid && fail && next.load == LOAD_RESOLVED |-> i_stage.cross_mod && events[EVT_ALIAS] &&
+      state == ST_TRACK && !history.qualified);
   a_settle_before_acq :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_valid && next_state == ST_ACQ && state != ST_ACQ |-> state == ST_SETTLE);

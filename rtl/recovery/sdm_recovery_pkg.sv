@@ -21,9 +21,10 @@ package sdm_recovery_pkg;
 
   // CENTRE LOAD AT THE NEXT ACQ ENTRY
   typedef enum logic [1:0] {
-    LOAD_KEEP   = 2'd0,  // no load, the loop keeps its frequency
-    LOAD_STEP   = 2'd1,  // coarse estimate plus the search offset
-    LOAD_COARSE = 2'd2   // coarse estimate alone
+    LOAD_KEEP     = 2'd0,  // no load, the loop keeps its frequency
+    LOAD_STEP     = 2'd1,  // coarse estimate plus the search offset
+    LOAD_COARSE   = 2'd2,  // coarse estimate alone
+    LOAD_RESOLVED = 2'd3   // resolved frequency alone, cross constellations
   } load_e;
 
   // EQUALIZER PHASE IN TRACK
@@ -152,11 +153,11 @@ package sdm_recovery_pkg;
     logic steady;
     logic stale;  // coarse estimate more than FREQ_STEP from the loop frequency
     logic expired;
-    logic kept_overdue;  // 4 x DWELL jobs since ACQ entry, for kept taps and a pinned loop
+    logic kept_overdue;  // 4 x DWELL jobs since ACQ entry, the bound of an ACQ attempt
     logic [TIMER_W-1:0] remaining_dec;
     logic [TIMER_W-1:0] limit_double;
     logic [DOUBLING_W-1:0] doublings_inc;
-    logic [PHASE_W:0] magnitude_sum;  // carry out in the top bit
+    logic [PHASE_W-1:0] magnitude_up;  // next positive offset's magnitude
     logic magnitude_zero;
     logic [ATTEMPT_W-1:0] attempts_inc;
     logic escalate;
@@ -166,7 +167,7 @@ package sdm_recovery_pkg;
     logic [DOUBLING_W-1:0] doublings_dec;
     logic [TIMER_W-1:0] limit_half;
     logic can_double;
-    logic [PHASE_W:0] magnitude_back;  // borrow in the top bit
+    logic [PHASE_W-1:0] magnitude_back;  // previous negative offset's magnitude
     logic [MERGE_W-1:0] merge_dec;
     logic [PHASE_W-1:0] addend;
     logic carry;
@@ -182,7 +183,8 @@ package sdm_recovery_pkg;
     logic [PIN_RUN_W-1:0] pin_run_inc;
     logic car_starvation;
     logic signed [PHASE_W-1:0] loop_freq;
-    logic signed [PHASE_W-1:0] coarse_freq;
+    logic signed [PHASE_W-1:0] centre_base;  // coarse estimate or resolved frequency
+    logic cross_mod;  // 32-, 128- or 512-QAM
     logic mer_ok;
     logic mer_loss;
     logic lock_pass;

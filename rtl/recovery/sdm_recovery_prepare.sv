@@ -26,6 +26,7 @@ module sdm_recovery_prepare
     input  logic                        i_car_starvation,
     input  logic signed   [PHASE_W-1:0] i_car_loop_freq,
     input  logic signed   [PHASE_W-1:0] i_car_coarse_freq,
+    input  logic signed   [PHASE_W-1:0] i_car_resolved_freq,
     input  logic                        i_mon_parity_err,
     input  logic                        i_mon_mer_ok,
     input  logic                        i_mon_mer_loss,
@@ -97,6 +98,8 @@ module sdm_recovery_prepare
   logic                           car_starvation_r;
   logic signed   [   PHASE_W-1:0] loop_freq_r;
   logic signed   [   PHASE_W-1:0] coarse_freq_r;
+  logic signed   [   PHASE_W-1:0] resolved_freq_r;
+  logic                           cross_mod_r;
   logic                           mon_parity_r;
   logic                           mer_ok_r;
   logic                           mer_loss_r;
@@ -132,6 +135,8 @@ module sdm_recovery_prepare
     car_starvation_r <= i_car_starvation;
     loop_freq_r <= i_car_loop_freq;
     coarse_freq_r <= i_car_coarse_freq;
+    resolved_freq_r <= i_car_resolved_freq;
+    cross_mod_r <= i_cfg.modulation inside {MOD_QAM32, MOD_QAM128, MOD_QAM512};
     mon_parity_r <= i_mon_parity_err;
     mer_ok_r <= i_mon_mer_ok;
     mer_loss_r <= i_mon_mer_loss;
@@ -151,7 +156,6 @@ module sdm_recovery_prepare
   logic                        keep_counters;
   history_word_t               history;
   logic          [PHASE_W-1:0] drift;
-  logic          [  PHASE_W:0] magnitude_sum;
 
   assign job1 = i_job;
   assign add_job = job1.reinit & ~job1.restart;
@@ -190,17 +194,14 @@ module sdm_recovery_prepare
   assign apart = coarse_freq_r - loop_freq_r;
   assign apart_wide = {apart[PHASE_W-1], apart};
   assign step_wide = {1'b0, freq_step_r};
-  // The step is added to the raw history word and the reset value is
-  // selected after the add, to keep the select out of the carry path. The
-  // sum is saturated where stage 2 reads it, so this stage holds one add
-  // and one 2:1 select.
-  assign magnitude_sum = {1'b0, history_r.magnitude} + {1'b0, freq_step_r};
 
-  // Undo of a loss of lock that a level step joins. A channel that starts from reset values
-  // has a merge count of zero, so the raw history word can feed the subtract.
-  logic [PHASE_W:0] magnitude_back;
+  // Search offset magnitudes, doubled and halved
+  logic [PHASE_W-1:0] magnitude_double;
+  logic [PHASE_W-1:0] magnitude_half;
 
-  assign magnitude_back = {1'b0, history_r.magnitude} - {1'b0, freq_step_r};
+  assign magnitude_double = history.magnitude[PHASE_W-1] ? '1 :
+      {history.magnitude[PHASE_W-2:0], 1'b0};
+  assign magnitude_half = (history.magnitude == freq_step_r) ? '0 : history.magnitude >> 1;
 
   decision_in_t            stage_r;
   logic         [CH_W-1:0] ch2_r;
@@ -254,7 +255,7 @@ module sdm_recovery_prepare
       stage_r.doublings_inc <= history.doublings;
     end
 
-    stage_r.magnitude_sum <= keep_all ? magnitude_sum : {1'b0, freq_step_r};
+    stage_r.magnitude_up <= (history.magnitude == '0) ? freq_step_r : magnitude_double;
     stage_r.magnitude_zero <= history.magnitude == '0;
 
     stage_r.attempts_inc <= (history.attempts == '1) ? history.attempts :
@@ -269,7 +270,7 @@ module sdm_recovery_prepare
     stage_r.doublings_dec <= (history.doublings == '0) ? '0 : history.doublings - DOUBLING_W'(1);
     stage_r.limit_half <= history.limit >> 1;
     stage_r.can_double <= history.doublings < max_doublings_r;
-    stage_r.magnitude_back <= magnitude_back;
+    stage_r.magnitude_back <= magnitude_half;
     stage_r.merge_dec <= (history.merge == '0) ? '0 : history.merge - MERGE_W'(1);
 
     stage_r.addend <= '0;
@@ -301,7 +302,8 @@ module sdm_recovery_prepare
     end
     stage_r.car_starvation <= car_starvation_r;
     stage_r.loop_freq <= loop_freq_r;
-    stage_r.coarse_freq <= coarse_freq_r;
+    stage_r.centre_base <= (history.load == LOAD_RESOLVED) ? resolved_freq_r : coarse_freq_r;
+    stage_r.cross_mod <= cross_mod_r;
     stage_r.mer_ok <= mer_ok_r;
     stage_r.mer_loss <= mer_loss_r;
     stage_r.lock_pass <= lock_pass_r;
