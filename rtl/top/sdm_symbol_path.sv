@@ -235,6 +235,7 @@ module sdm_symbol_path
       .i_car_starvation  (car_starvation_evt),
       .i_car_loop_freq   (car_loop_freq_evt),
       .i_car_coarse_freq (car_coarse_freq_evt),
+      .i_car_resolved_freq (car_coarse_freq_evt),
       .i_mon_parity_err  (mon_events_evt[EVT_SYMBOL_PARITY]),
       .i_mon_mer_ok      (mon_mer_ok_evt),
       .i_mon_mer_loss    (mon_mer_low_evt),
