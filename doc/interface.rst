@@ -676,12 +676,14 @@ under the recommended ``LOS.POWER`` at lower levels.
      - 0x10000400
      - ``DWELL`` 1,024 symbols, ``SETTLE`` 4,096 symbols.
    * - ``TIMEOUT``
-     - 0x32009C40
+     - 0x92009C40
      - First timeout 40,000 symbols, at most 2 doublings, full restart
-       after 3 failed attempts in a row.
+       after 9 failed attempts in a row. The search then tries every
+       offset up to +-8 ``FREQ_STEP`` (+-0.156 Rs) before the coarse
+       estimate is taken again.
    * - ``FREQ_STEP``
      - 0x04000000
-     - Rs/64 between attempts.
+     - Rs/64, the first search offset. Later offsets double it.
    * - ``FREQ_WINDOW``
      - 0x08000000
      - Rs/32 either side of the window centre.

@@ -10,6 +10,7 @@ ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__)
 PKG = os.path.join(ROOT, "rtl", "regs", "sdm_regs_pkg.sv")
 TYPES = os.path.join(ROOT, "rtl", "common", "sdm_pkg.sv")
 HEADER = os.path.join(ROOT, "include", "sdm_regs.h")
+SPEC = os.path.join(ROOT, "doc", "interface.rst")
 
 # Package names whose header name is not SDM_ plus the name
 SPECIAL = {
@@ -69,6 +70,17 @@ def header_values(names):
     return {line.rsplit(" ", 1)[0]: int(line.rsplit(" ", 1)[1]) for line in output.splitlines()}
 
 
+def recommended_resets():
+    """Word and Reset columns of the specification's Recommended settings table."""
+    with open(SPEC) as handle:
+        text = handle.read()
+    section = re.search(r"\nRecommended settings\n~+\n(.*?)\n\S[^\n]*\n~+\n", text, re.S)
+    if section is None:
+        return {}
+    rows = re.findall(r"\* - ``(\w+)``\n\s+- (0x[0-9A-Fa-f]{8})\n", section.group(1))
+    return {word: int(value, 16) for word, value in rows}
+
+
 def main():
     package = package_values()
     names = {name: header_name(name) for name in package}
@@ -83,7 +95,16 @@ def main():
     covered = {re.sub(r"\(.*", "", value) for value in names.values()}
     for extra in sorted(defined - covered):
         errors.append(f"{extra} is in the header but not in the package")
-    print(f"{len(package)} names compared")
+    # Reset values against the specification, which must list TIMEOUT among them
+    resets = recommended_resets()
+    compared = [word for word in resets if f"{word}_RESET" in package]
+    if "TIMEOUT" not in compared:
+        errors.append("the Recommended settings table gives no TIMEOUT reset to compare")
+    for word in compared:
+        if resets[word] != package[f"{word}_RESET"]:
+            errors.append(f"{word}_RESET: package {package[f'{word}_RESET']:#x}, "
+                          f"specification {resets[word]:#x}")
+    print(f"{len(package)} names compared, {len(compared)} reset values against the specification")
     for error in errors:
         print("  " + error)
     print("FAIL" if errors else "PASS")

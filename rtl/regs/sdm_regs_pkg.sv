@@ -97,7 +97,7 @@ package sdm_regs_pkg;
   // PER-CHANNEL RESET VALUES, THE RECOMMENDED SETTINGS
   localparam logic [31:0] MER_THR_RESET = 32'h0000_0000;  // both fields the modulation's default
   localparam logic [31:0] DWELL_RESET = 32'h1000_0400;  // DWELL 1024, SETTLE 4096
-  localparam logic [31:0] TIMEOUT_RESET = 32'h3200_9C40;  // 40,000 symbols, 2 doublings, K 3
+  localparam logic [31:0] TIMEOUT_RESET = 32'h9200_9C40;  // 40,000 symbols, 2 doublings, K 9
   localparam logic [31:0] FREQ_STEP_RESET = 32'h0400_0000;  // Rs/64
   localparam logic [31:0] FREQ_WINDOW_RESET = 32'h0800_0000;  // Rs/32
   localparam logic [31:0] FREQ_LIMIT_RESET = 32'h0000_199A;  // 350 kHz in Fs / 2^18
