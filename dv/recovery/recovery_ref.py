@@ -6,7 +6,8 @@ GEAR_ACQ, GEAR_NARROW, GEAR_TRACK = range(3)
 EQ_FREEZE, EQ_CMA, EQ_DD, EQ_GATED, EQ_FINE = range(5)
 DD_GATED, DD_FULL, DD_FINE = range(3)  # equalizer phase in TRACK
 PHASE_OFF = 0xFFF
-LOAD_KEEP, LOAD_STEP, LOAD_COARSE = range(3)
+LOAD_KEEP, LOAD_STEP, LOAD_COARSE, LOAD_RESOLVED = range(4)
+CROSS = (2, 4, 6)  # 32-, 128- and 512-QAM
 TRACK_ON, TRACK_OFF = 1, 2  # kinds of the sample-side tracking command
 REQ_RESTART, REQ_FULL, REQ_TRACK_ON, REQ_TRACK_OFF = range(4)  # kinds of a held command
 
@@ -144,12 +145,12 @@ class Channel:
             or (state in (NARROW, TRACK) and job["false_lock"]) \
             or (state == TRACK and lock_lost)
         pinned = job["pinned"] and h["pin_run"] == PIN_RUN - 1
-        edge_pinned = pinned and (state in (NARROW, TRACK) or
-                                  (state == ACQ and (acq_done or kept_overdue)))
+        edge_pinned = pinned and (state in (NARROW, TRACK) or (state == ACQ and acq_done))
         edge_fault = edge_pinned or (state == TRACK and h["qualified"] and job["beyond"])
 
         nxt = state
-        qualify = load_now = fail = fail_coarse = relock = reenter = level_step = False
+        qualify = load_now = fail = fail_coarse = fail_resolved = False
+        relock = reenter = level_step = False
         kept_retry = False
         command = command_full = False
 
@@ -198,8 +199,10 @@ class Channel:
             nxt = TRACK
         elif state == TRACK and not h["qualified"] and mer_done:
             if job["alias"]:
+                # A cross constellation goes back to the resolved frequency
                 events[EVT_ALIAS] = 1
                 fail = fail_coarse = True
+                fail_resolved = cfg["modulation"] in CROSS
             else:
                 qualify = True
                 events[EVT_LOCK] = 1
@@ -207,6 +210,9 @@ class Channel:
             fail = True
         elif state == ACQ and h["eq_kept"] and kept_overdue:
             nxt, relock, kept_retry = SETTLE, True, True
+        elif state == ACQ and kept_overdue:
+            # A window that missed the carrier
+            fail = True
 
         if fail:
             relock = not escalate
@@ -231,7 +237,7 @@ class Channel:
                 n["negative"] = 0
             else:
                 n["negative"] = 1
-                n["magnitude"] = max(h["magnitude"] - cfg["freq_step"], 0)
+                n["magnitude"] = 0 if h["magnitude"] == cfg["freq_step"] else h["magnitude"] >> 1
             if h["doubled"]:
                 n["doublings"] = max(h["doublings"] - 1, 0)
                 n["limit"] = h["limit"] >> 1
@@ -303,12 +309,14 @@ class Channel:
                     n["limit"] = min(h["limit"] * 2, MASK32)
                     n["doublings"] = h["doublings"] + 1
                 if fail_coarse:
-                    n["load"] = LOAD_COARSE
+                    n["load"] = LOAD_RESOLVED if fail_resolved else LOAD_COARSE
                 else:
+                    # 0, +df, -df, +2df, -2df, +4df and so on
                     n["load"] = LOAD_STEP
-                    if h["negative"] or h["magnitude"] == 0:
-                        n["magnitude"] = min(h["magnitude"] + cfg["freq_step"], MASK32)
-                        n["negative"] = 0
+                    if h["magnitude"] == 0:
+                        n["magnitude"], n["negative"] = cfg["freq_step"], 0
+                    elif h["negative"]:
+                        n["magnitude"], n["negative"] = min(2 * h["magnitude"], MASK32), 0
                     else:
                         n["negative"] = 1
         n["qualified"] = int(nxt == TRACK and (h["qualified"] or qualify))
@@ -339,7 +347,8 @@ class Channel:
             offset = 0
             if h["load"] == LOAD_STEP:
                 offset = -h["magnitude"] if h["negative"] else h["magnitude"]
-            centre = (job["coarse_freq"] + offset) & MASK32
+            base = job["resolved_freq"] if h["load"] == LOAD_RESOLVED else job["coarse_freq"]
+            centre = (base + offset) & MASK32
         control_next = dict(state=nxt, qualified=n["qualified"], centre_load=centre_load,
                             centre=centre, tau_default=n["tau_default"], eq_kept=n["eq_kept"],
                             eq_phase=n["eq_phase"])

@@ -5,7 +5,7 @@ module tb_recovery;
 
   localparam int EVT_OFFSET = EVT_OFFSET_DEFAULT;
   localparam int EVT_SLOTS = EVT_OFFSET / 2;
-  localparam int FIELDS = 37;
+  localparam int FIELDS = 38;
 
   logic                           clk = 1'b0;
   logic                           rst_n = 1'b0;
@@ -25,6 +25,7 @@ module tb_recovery;
   logic                           car_starvation;
   logic signed      [PHASE_W-1:0] car_loop_freq;
   logic signed      [PHASE_W-1:0] car_coarse_freq;
+  logic signed      [PHASE_W-1:0] car_resolved_freq;
   logic                           mon_parity_err;
   logic                           mon_mer_ok;
   logic                           mon_mer_loss;
@@ -55,48 +56,49 @@ module tb_recovery;
   sdm_recovery #(
       .EVT_OFFSET(EVT_OFFSET)
   ) dut (
-      .i_clk             (clk),
-      .i_rst_n           (rst_n),
-      .i_job_valid       (job_valid),
-      .i_job             (job),
-      .o_ctl_valid       (ctl_valid),
-      .o_ctl             (ctl),
-      .i_cfg             (cfg),
-      .i_eq_gated        (eq_gated),
-      .i_eq_dwell        (eq_dwell),
-      .i_eq_parity_err   (eq_parity_err),
-      .i_eq_diverge      (eq_diverge),
-      .i_car_parity_err  (car_parity_err),
-      .i_car_alias       (car_alias),
-      .i_car_beyond      (car_beyond),
-      .i_car_pinned      (car_pinned),
-      .i_car_starvation  (car_starvation),
-      .i_car_loop_freq   (car_loop_freq),
-      .i_car_coarse_freq (car_coarse_freq),
-      .i_mon_parity_err  (mon_parity_err),
-      .i_mon_mer_ok      (mon_mer_ok),
-      .i_mon_mer_loss    (mon_mer_loss),
-      .i_mon_lock_pass   (mon_lock_pass),
-      .i_mon_lock_fail   (mon_lock_fail),
-      .i_mon_false_lock  (mon_false_lock),
-      .i_mon_phase_hit   (mon_phase_hit),
-      .i_mon_cycle_slip  (mon_cycle_slip),
-      .i_mon_quad_jump   (mon_quad_jump),
-      .i_mon_runaway     (mon_runaway),
-      .i_inject_arm      (inject_arm),
-      .i_inject_ch       (inject_ch),
-      .o_inject_done     (inject_done),
-      .o_out_valid       (out_valid),
-      .o_out_ch          (out_ch),
-      .o_rec_valid       (rec_valid),
-      .o_rec_gap         (rec_gap),
-      .o_rec_carrier_lock(rec_carrier_lock),
-      .o_invalidate      (invalidate),
-      .o_events          (events),
-      .o_status          (status),
-      .o_cmd_valid       (cmd_valid),
-      .o_cmd             (cmd),
-      .o_cmd_full        (restart_full)
+      .i_clk              (clk),
+      .i_rst_n            (rst_n),
+      .i_job_valid        (job_valid),
+      .i_job              (job),
+      .o_ctl_valid        (ctl_valid),
+      .o_ctl              (ctl),
+      .i_cfg              (cfg),
+      .i_eq_gated         (eq_gated),
+      .i_eq_dwell         (eq_dwell),
+      .i_eq_parity_err    (eq_parity_err),
+      .i_eq_diverge       (eq_diverge),
+      .i_car_parity_err   (car_parity_err),
+      .i_car_alias        (car_alias),
+      .i_car_beyond       (car_beyond),
+      .i_car_pinned       (car_pinned),
+      .i_car_starvation   (car_starvation),
+      .i_car_loop_freq    (car_loop_freq),
+      .i_car_coarse_freq  (car_coarse_freq),
+      .i_car_resolved_freq(car_resolved_freq),
+      .i_mon_parity_err   (mon_parity_err),
+      .i_mon_mer_ok       (mon_mer_ok),
+      .i_mon_mer_loss     (mon_mer_loss),
+      .i_mon_lock_pass    (mon_lock_pass),
+      .i_mon_lock_fail    (mon_lock_fail),
+      .i_mon_false_lock   (mon_false_lock),
+      .i_mon_phase_hit    (mon_phase_hit),
+      .i_mon_cycle_slip   (mon_cycle_slip),
+      .i_mon_quad_jump    (mon_quad_jump),
+      .i_mon_runaway      (mon_runaway),
+      .i_inject_arm       (inject_arm),
+      .i_inject_ch        (inject_ch),
+      .o_inject_done      (inject_done),
+      .o_out_valid        (out_valid),
+      .o_out_ch           (out_ch),
+      .o_rec_valid        (rec_valid),
+      .o_rec_gap          (rec_gap),
+      .o_rec_carrier_lock (rec_carrier_lock),
+      .o_invalidate       (invalidate),
+      .o_events           (events),
+      .o_status           (status),
+      .o_cmd_valid        (cmd_valid),
+      .o_cmd              (cmd),
+      .o_cmd_full         (restart_full)
   );
 
   // SLOT FILE
@@ -168,6 +170,7 @@ module tb_recovery;
     {mon_cycle_slip, mon_quad_jump, mon_runaway, mon_lock_pass, mon_lock_fail} = '0;
     car_loop_freq = '0;
     car_coarse_freq = '0;
+    car_resolved_freq = '0;
     if (slot >= 0 && slot < slots.size() && busy[slot]) begin
       cfg.settle = 16'(slots[slot][8]);
       cfg.dwell = 16'(slots[slot][9]);
@@ -197,6 +200,7 @@ module tb_recovery;
       eq_dwell = 12'(slots[slot][34]);
       car_beyond = slots[slot][35][0];
       car_pinned = slots[slot][36][0];
+      car_resolved_freq = PHASE_W'(slots[slot][37]);
     end
   endtask
 

@@ -21,6 +21,7 @@ INJECT_SLOTS = 24  # one parity injection in flight at a time
 JOB_FIELDS = ("ch", "reinit", "restart", "sparity", "los", "gap", "icount", "inject")
 LATE_FIELDS = ("step",)  # after the event fields, in the same slot line
 EDGE_FIELDS = ("beyond", "pinned")  # the carrier's limit and window edge, after the phase fields
+RESOLVED_FIELDS = ("resolved_freq",)  # last
 PHASE_FIELDS = ("modulation", "eq_gated", "eq_dwell")  # from the configuration, last
 CFG_FIELDS = ("settle", "dwell", "timeout", "max_doublings", "max_failures", "freq_step")
 EVENT_FIELDS = ("eq_parity", "diverge", "car_parity", "alias", "starvation", "loop_freq",
@@ -68,6 +69,7 @@ class Driver:
         self.state = INIT
         self.icount = rng.randrange(0, 256, 2)
         self.coarse = rng.randrange(1 << 32)
+        self.resolved = rng.randrange(1 << 32)
         # The loop frequency agrees with the coarse estimate, so a kept frequency stays kept
         half = cfg["freq_step"] // 2
         self.freq = (self.coarse + rng.randint(-half, half)) & MASK32
@@ -76,7 +78,8 @@ class Driver:
         job = dict(reinit=0, restart=0, sparity=0, los=0, gap=0, step=0, icount=self.icount,
                    inject=0,
                    cfg=dict(self.cfg), eq_parity=0, diverge=0, car_parity=0, alias=0,
-                   beyond=0, pinned=0, starvation=0, loop_freq=self.freq, coarse_freq=self.coarse, mon_parity=0,
+                   beyond=0, pinned=0, starvation=0, loop_freq=self.freq, coarse_freq=self.coarse,
+                   resolved_freq=self.resolved, mon_parity=0,
                    mer_ok=1, mer_loss=0, false_lock=0, phase_hit=0, cycle_slip=0, quad_jump=0,
                    runaway=0, lock_pass=0, lock_fail=0)
         job.update(fields)
@@ -161,6 +164,7 @@ def write_slots(path, drivers, slots):
             values += [job[name] for name in LATE_FIELDS]
             values += [job["cfg"][name] for name in PHASE_FIELDS]
             values += [int(job[name]) for name in EDGE_FIELDS]
+            values += [job[name] & MASK32 for name in RESOLVED_FIELDS]
             out.write("J " + " ".join(str(int(v)) for v in values) + "\n")
 
 
@@ -368,6 +372,8 @@ def random_events(drivers, rng, count, parity, runs=0.0, resets=1.0):
             pinned_left = max(pinned_left - 1, 0)
             if rng.random() < 0.05:
                 d.coarse = rng.randrange(1 << 32)
+            if rng.random() < 0.05:
+                d.resolved = rng.randrange(1 << 32)
             if rng.random() < 0.08:
                 d.freq = rng.randrange(1 << 32)
             jitter = rng.randrange(-(1 << 21), 1 << 21)
@@ -525,6 +531,195 @@ def scenario_steps(rng, args):
     return [d], checks
 
 
+def offset_of(position, step):
+    """Search offset of an attempt position, written out from the specification."""
+    if position == 0:
+        return 0
+    magnitude = min(step * 2 ** ((position - 1) // 2), MASK32)
+    return magnitude if position % 2 else -magnitude
+
+
+def acq_entries(results):
+    return [i for i in range(1, len(results))
+            if results[i][0]["state"] == ACQ and results[i - 1][0]["state"] != ACQ]
+
+
+def scenario_search(rng, args):
+    """Doubling search offsets, the missed window after 4 x DWELL ACQ jobs, and the resolved
+    frequency after an alias at qualification on a cross constellation."""
+    drivers = []
+    runs = {}
+
+    def wobble(d):
+        return (d.freq + (len(d.jobs) % 2 << 24)) & MASK32
+
+    # Attempts that time out in NARROW, from offset 0 to +32 df, and with a step whose doublings
+    # saturate. Escalation is off.
+    plain = dict(CFG, settle=2, dwell=3, timeout=5, max_doublings=0, max_failures=0)
+    for ch, step, attempts in ((0, 123456789, 12), (1, 0x30000000, 10)):
+        d = Driver(ch, dict(plain, freq_step=step), rng)
+        d.push(reinit=1)
+        while d.model.history["attempts"] < attempts:
+            d.coarse = (d.coarse + 1000) & MASK32
+            d.push(mer_ok=0)
+        drivers.append(d)
+        runs[ch] = ("offsets", d, attempts)
+
+    # ACQ without diagonal lock for DWELL 3, 5 and 7, the timeout far off
+    for ch, dwell in ((2, 3), (3, 5), (4, 7)):
+        d = Driver(ch, dict(CFG, dwell=dwell, timeout=400, max_failures=0), rng)
+        d.push(reinit=1)
+        while d.model.history["attempts"] < 2:
+            d.push(mer_ok=0, loop_freq=wobble(d))
+        d.until(ACQ)
+        d.to_lock()
+        d.push()
+        drivers.append(d)
+        runs[ch] = ("missed", d, dwell)
+
+    # Diagonal lock on the job that completes 4 x DWELL, and no bound with the timeout off
+    d = Driver(5, dict(CFG, dwell=3, timeout=400), rng)
+    d.push(reinit=1)
+    d.until(ACQ, lock_pass=0)
+    entry = len(d.jobs)
+    for n in range(9):
+        d.push(mer_ok=0, loop_freq=(d.freq + (((n + 1) % 2) << 24)) & MASK32)
+    for _ in range(3):
+        d.push(mer_ok=0)
+    d.to_lock()
+    d.push()
+    drivers.append(d)
+    runs[5] = ("late_lock", d, entry)
+
+    d = Driver(6, dict(CFG, dwell=3, timeout=0), rng)
+    d.push(reinit=1)
+    d.until(ACQ, lock_pass=0)
+    entry = len(d.jobs)
+    for _ in range(60):
+        d.push(mer_ok=0, loop_freq=wobble(d))
+    d.to_lock()
+    d.push()
+    drivers.append(d)
+    runs[6] = ("untimed", d, entry)
+
+    # An alias at qualification on every modulation, in the second attempt, followed by a
+    # third attempt that times out. The resolved frequency moves on every job.
+    def alias_run(ch, modulation):
+        d = Driver(ch, dict(CFG, modulation=modulation, timeout=40, max_failures=0), rng)
+        d.push(reinit=1)
+        d.until(ACQ)
+        while d.model.history["attempts"] == 0:
+            d.push(mer_ok=0, lock_pass=0)
+        d.until(TRACK)
+        for _ in range(CFG["dwell"] - 1):
+            d.resolved = (d.resolved + 4321) & MASK32
+            d.push()
+        alias = len(d.jobs)
+        d.push(alias=1)
+        for _ in range(CFG["settle"]):
+            d.resolved = (d.resolved + 4321) & MASK32
+            d.push()
+        while d.model.history["attempts"] == 2:
+            d.push(mer_ok=0, lock_pass=0)
+        d.to_lock()
+        d.push()
+        drivers.append(d)
+        return d, alias
+
+    for modulation in range(8):
+        d, alias = alias_run(8 + modulation, modulation)
+        runs[d.ch] = ("alias", d, alias)
+
+    # On a cross constellation beyond in qualified TRACK, a pinned integrator and a loss of
+    # lock still take the coarse estimate
+    for ch, modulation, name in ((16, 4, "beyond"), (17, 2, "pinned"), (18, 6, "loss")):
+        d = Driver(ch, dict(CFG, modulation=modulation, timeout=4 * ref.PIN_RUN), rng)
+        d.push(reinit=1)
+        d.to_lock()
+        for _ in range(8):
+            d.push()
+        if name == "pinned":
+            while d.model.history["attempts"] == 0:
+                d.push(pinned=1)
+        else:
+            d.push(beyond=int(name == "beyond"), mer_loss=int(name == "loss"))
+        struck = len(d.jobs) - 1
+        d.coarse = (d.coarse + (1 << 20)) & MASK32
+        d.freq = d.coarse
+        d.to_lock()
+        d.push()
+        drivers.append(d)
+        runs[ch] = (name, d, struck)
+
+    def centre_of(results, entry):
+        return results[entry][0]["centre"] if results[entry][0]["centre_load"] else None
+
+    def checks(rtl):
+        for ch, (kind, d, value) in runs.items():
+            results = rtl[ch]
+            entries = acq_entries(results)
+            where = f"{kind} (ch {ch})"
+            if kind == "offsets":
+                step = d.cfg["freq_step"]
+                want = [(d.jobs[i - 1]["coarse_freq"] + offset_of(k, step)) & MASK32
+                        for k, i in enumerate(entries)]
+                seen = [centre_of(results, i) for i in entries]
+                check(len(entries) == value and seen == want,
+                      f"{where}: centres {[hex(c) for c in seen if c is not None]}, expected "
+                      f"{[hex(c) for c in want]}")
+            if kind == "missed":
+                dwell = value
+                for attempt, entry in enumerate(entries[:2]):
+                    length = 0
+                    while results[entry + length][0]["state"] == ACQ:
+                        length += 1
+                    last = results[entry + length - 1][1]
+                    check(length == 4 * dwell and last["state"] == SETTLE and
+                          last["attempts"] == attempt + 1 and last["events"] == 0 and
+                          all(results[i][1]["attempts"] == attempt
+                              for i in range(entry, entry + length - 1)),
+                          f"{where}: attempt {attempt} left ACQ after {length} jobs with {last}, "
+                          f"expected {4 * dwell}")
+                want = [(d.jobs[i - 1]["coarse_freq"] + offset_of(k, d.cfg["freq_step"])) & MASK32
+                        for k, i in enumerate(entries[:3])]
+                seen = [centre_of(results, i) for i in entries[:3]]
+                check(seen == want, f"{where}: centres {seen}, expected {want}")
+            if kind == "late_lock":
+                states = [results[i][1]["state"] for i in range(value, value + 12)]
+                check(states == [ACQ] * 11 + [NARROW] and
+                      all(results[i][1]["attempts"] == 0 for i in range(value, value + 12)),
+                      f"{where}: diagonal lock on the 12th ACQ job not taken: {states}")
+            if kind == "untimed":
+                check(all(results[i][1]["state"] == ACQ and results[i][1]["attempts"] == 0
+                          for i in range(value, value + 60)),
+                      f"{where}: an attempt without a timeout left ACQ")
+            if kind == "alias":
+                out = results[value][1]
+                check(out["events"] == EVENT_MASK["ALIAS"] and out["state"] == SETTLE and
+                      out["attempts"] == 2, f"{where}: alias at qualification gave {out}")
+                after = [i for i in entries if i > value]
+                cross = d.cfg["modulation"] in (2, 4, 6)
+                base = "resolved_freq" if cross else "coarse_freq"
+                step = d.cfg["freq_step"]
+                want = [d.jobs[after[0] - 1][base],
+                        (d.jobs[after[1] - 1]["coarse_freq"] + offset_of(2, step)) & MASK32]
+                seen = [centre_of(results, i) for i in after[:2]]
+                check(seen == want and d.jobs[after[0] - 1]["resolved_freq"] !=
+                      d.jobs[after[0] - 2]["resolved_freq"] and
+                      d.jobs[after[0] - 1]["resolved_freq"] != d.jobs[after[0] - 1]["coarse_freq"],
+                      f"{where}: modulation {d.cfg['modulation']}, centres {seen} after the "
+                      f"alias, expected the {base} and then offset -df")
+            if kind in ("beyond", "pinned", "loss"):
+                out = results[value][1]
+                check(out["state"] == SETTLE and out["attempts"] == 1, f"{where}: {out}")
+                entry = next(i for i in entries if i > value)
+                offset = 0 if kind == "beyond" else d.cfg["freq_step"]
+                check(centre_of(results, entry) == (d.jobs[entry - 1]["coarse_freq"] + offset)
+                      & MASK32, f"{where}: centre {centre_of(results, entry)} on a cross "
+                      f"constellation, coarse estimate plus {offset} expected")
+    return drivers, checks
+
+
 def scenario_events(rng, args):
     drivers = []
     marks = {}
@@ -635,31 +830,33 @@ def scenario_events(rng, args):
     d.push()
     drivers.append(d)
 
+    # Without diagonal lock the flag is not judged in ACQ, and the window is missed after
+    # 4 x DWELL jobs
     d = Driver(23, pin_cfg, rng)
     d.push(reinit=1)
     d.until(ACQ)
     while d.state == ACQ:
         d.push(pinned=1, loop_freq=(d.freq + (len(d.jobs) % 2 << 24)) & MASK32)
-    marks["pinned_overdue"] = (d, len(d.jobs) - 1)
+    marks["pinned_missed"] = (d, len(d.jobs) - 1)
     d.to_lock()
     d.push()
     drivers.append(d)
 
-    # Two pinned failures in a row take two steps of the search
+    # Two pinned failures in NARROW in a row take two steps of the search
     d = Driver(24, pin_cfg, rng)
     d.push(reinit=1)
     for attempt in range(2):
         d.until(ACQ)
-        while d.state == ACQ:
-            d.push(pinned=1, loop_freq=(d.freq + (len(d.jobs) % 2 << 24)) & MASK32)
+        while d.model.history["attempts"] == attempt:
+            d.push(pinned=1, lock_pass=0)
     marks["pinned_twice"] = (d, len(d.jobs) - 1)
     d.to_lock()
     d.push()
     drivers.append(d)
 
     # A pull-in that touches the edge and reaches diagonal lock within the flag's hold after
-    # the last clamp, with DWELL 3, is no failure
-    d = Driver(25, pin_cfg, rng)
+    # the last clamp, with DWELL 100, is no failure
+    d = Driver(25, dict(pin_cfg, dwell=100), rng)
     d.push(reinit=1)
     d.until(ACQ)
     for _ in range(200):
@@ -720,7 +917,9 @@ def scenario_events(rng, args):
             following = results[at + 1][0] if at + 1 < len(results) else None
             where = f"{name} (ch {d.ch} job {at})"
             struck = results[at + 1][1] if name == "inject" else out
-            check(not struck["rec_valid"] and struck["invalidate"], f"{where}: record not invalid")
+            # A missed window raises no event, so nothing is invalidated
+            check(not struck["rec_valid"] and struck["invalidate"] != (name == "pinned_missed"),
+                  f"{where}: record not invalid, or invalidated without an event")
             entry = after_lock_acq_entry(results, at)
             if name in ("loss_of_lock", "false_lock", "lock_fail"):
                 check(out["state"] == SETTLE and out["attempts"] == 1, f"{where}: {out}")
@@ -742,6 +941,8 @@ def scenario_events(rng, args):
                 check(results[entry][0]["centre_load"] == 0 and
                       results[entry][0]["eq_mode"] == EQ_CMA,
                       f"{where}: restarted attempt 1 moved the window or kept the taps")
+                # Both CMA attempts miss diagonal lock and end after 4 x DWELL ACQ jobs, before
+                # their timeouts of 24 and 48 jobs
                 for attempt, sign in ((1, 1), (2, -1)):
                     if attempt == 2:
                         want = (d.jobs[entry - 1]["coarse_freq"] + sign * CFG["freq_step"]) & MASK32
@@ -750,8 +951,10 @@ def scenario_events(rng, args):
                     length = 0
                     while results[entry + length][0]["state"] == ACQ:
                         length += 1
-                    check(length == CFG["timeout"] << attempt,
-                          f"{where}: attempt {attempt} lasted {length} jobs")
+                    check(length == 4 * CFG["dwell"] and
+                          results[entry + length - 1][1]["attempts"] == attempt + 1,
+                          f"{where}: attempt {attempt} lasted {length} jobs and ended with "
+                          f"{results[entry + length - 1][1]}")
                     entry = after_lock_acq_entry(results, entry + length)
             if name in ("hit_step", "hit_stale"):
                 check(out["state"] == SETTLE and out["attempts"] == 0, f"{where}: {out}")
@@ -830,8 +1033,9 @@ def scenario_events(rng, args):
                 check(control["state"] == TRACK and not control["qualified"],
                       f"{where}: acted on in {ref.STATE_NAMES[control['state']]}")
             if name in ("pinned_lock", "beyond_lock", "pinned_track", "pinned_acq",
-                        "pinned_overdue"):
-                check(out["events"] == EVENT_MASK["ALIAS"] and out["state"] == SETTLE and
+                        "pinned_missed"):
+                alias = 0 if name == "pinned_missed" else EVENT_MASK["ALIAS"]
+                check(out["events"] == alias and out["state"] == SETTLE and
                       out["attempts"] == 1, f"{where}: {out}")
                 # A pinned window moves to the first search offset, a lock beyond the limit
                 # goes back to the coarse estimate
@@ -851,7 +1055,7 @@ def scenario_events(rng, args):
                 centres = [results[i][0]["centre"] for i in (first, entry)]
                 want = [(d.jobs[i - 1]["coarse_freq"] + sign * CFG["freq_step"]) & MASK32
                         for i, sign in ((first, 1), (entry, -1))]
-                failed = max(i for i in range(first) if results[i][0]["state"] == ACQ)
+                failed = max(i for i in range(first) if results[i][0]["state"] in (ACQ, NARROW))
                 check(results[failed][1]["events"] == EVENT_MASK["ALIAS"] and
                       results[failed][1]["attempts"] == 1, f"{where}: first pinned failure "
                       f"{results[failed][1]}")
@@ -861,9 +1065,9 @@ def scenario_events(rng, args):
                       centres == want and centres[0] != centres[1],
                       f"{where}: centres {[hex(c) for c in centres]} after two pinned failures, "
                       f"expected {[hex(c) for c in want]}")
-            if name in ("pinned_acq", "pinned_overdue"):
+            if name in ("pinned_acq", "pinned_missed"):
                 first = next(i for i in range(at, 0, -1) if results[i - 1][0]["state"] != ACQ)
-                want = d.cfg["dwell"] if name == "pinned_acq" else ref.PIN_RUN
+                want = d.cfg["dwell"] if name == "pinned_acq" else 4 * d.cfg["dwell"]
                 check(at - first + 1 == want and
                       all(results[i][1]["events"] == 0 for i in range(first, at)),
                       f"{where}: acted on before diagonal lock ({at - first + 1} ACQ jobs)")
@@ -892,7 +1096,8 @@ def scenario_level_step(rng, args):
     """Level steps in each state, merged with a loss of lock or not, and the equalizer kept."""
     drivers = []
     marks = {}
-    long_cfg = dict(CFG, timeout=400)
+    # The missed window of the kept attempt and of the one after it comes after the merge window
+    long_cfg = dict(CFG, timeout=400, dwell=10)
 
     def wobble(d):
         return (d.freq + (len(d.jobs) % 2 << 24)) & MASK32
@@ -923,8 +1128,9 @@ def scenario_level_step(rng, args):
     d.to_lock()
     d.push()
 
-    # In ACQ of a second attempt, and in NARROW
-    d = Driver(3, CFG, rng)
+    # In ACQ of a second attempt, and in NARROW. A DWELL of 10 keeps the missed window (40 ACQ
+    # jobs) beyond the timeouts of 12 and 24 jobs.
+    d = Driver(3, dict(CFG, dwell=10), rng)
     drivers.append(d)
     d.push(reinit=1)
     d.until(ACQ)
@@ -990,7 +1196,7 @@ def scenario_level_step(rng, args):
     d.push()
 
     # A kept attempt that misses diagonal lock within 4 x DWELL ACQ jobs, with the timeout far off
-    d = locked(10, long_cfg)
+    d = locked(10, dict(CFG, timeout=400))
     d.push(phase_hit=1)
     d.until(ACQ, lock_pass=0)
     marks["kept_retry"] = (d, len(d.jobs))
@@ -1438,6 +1644,7 @@ def scenario_commands(rng, args):
 
 
 SCENARIOS = dict(random=scenario_random, pinned=scenario_pinned, commands=scenario_commands, normal=scenario_normal, steps=scenario_steps,
+                 search=scenario_search,
                  events=scenario_events, parity=scenario_parity,
                  restart_timeout=scenario_restart_timeout, level_step=scenario_level_step,
                  eq_phase=scenario_eq_phase)
