@@ -107,20 +107,15 @@ Kept attempts
 
 Kept taps that no longer suit the stream (a strong echo switched in,
 for example) can hold the carrier loop off diagonal lock for the whole
-attempt, and the first timeout is 40,000 symbols at reset. So an ACQ job
-with ``kept`` set that completes 4 x ``DWELL`` jobs since ACQ entry
-(``KEPT_ACQ_SHIFT`` in ``sdm_recovery_pkg``) goes to SETTLE with ``kept``
-cleared. This is not a failed attempt. The failed attempt count, the
-search position, the doublings and ``limit`` are unchanged, ``load``
-stays LOAD_KEEP, and the next ACQ entry reloads the timeout from
-``limit``, as for a level step in ACQ. The attempt then runs CMA from
-SETTLE on. No event is raised, and ``RELOCKS`` counts the entry into
-SETTLE.
-
-The jobs since ACQ entry are ``limit`` - ``remaining``, so the rule needs
-the attempt timer. With the timeout off it never acts, and a timeout
-that expires on the same job takes precedence and counts a failed
-attempt.
+attempt. An attempt gets 4 x ``DWELL`` ACQ jobs to reach diagonal lock
+(see Missed window), and a kept attempt that runs out of them is given
+another chance with CMA rather than counted as failed. Its ACQ job that
+completes 4 x ``DWELL`` jobs since ACQ entry goes to SETTLE with
+``kept`` cleared. The failed attempt count, the search position, the
+doublings and ``limit`` are unchanged, ``load`` stays LOAD_KEEP, and the
+next ACQ entry reloads the timeout from ``limit``, as for a level step in
+ACQ. The attempt then runs CMA from SETTLE on. No event is raised, and
+``RELOCKS`` counts the entry into SETTLE.
 
 The bound follows from the acquisition times at the reset values
 (``DWELL`` 1,024, ``SETTLE`` 4,096). Diagonal lock needs ``DWELL``
@@ -287,8 +282,10 @@ reinit before it is accurate, and the first centre is taken at the end of
 the first SETTLE. A shorter ``SETTLE`` can place the first window away
 from the carrier. At a ``SETTLE`` of 256 symbols the estimate missed a
 window of Rs/32 in 11 of 128 cases without an echo, against none at
-4,096 (carrier datapath specification, Accuracy). The integrator then pins, and the attempt fails in ACQ
-or NARROW (see Window edge and limit). A short ``SETTLE`` thus costs
+4,096 (carrier datapath specification, Accuracy). The attempt then
+misses diagonal lock and ends after 4 x ``DWELL`` ACQ jobs, or its
+integrator pins and it fails at diagonal lock or in NARROW (see Missed
+window and Window edge and limit). A short ``SETTLE`` thus costs
 acquisition time and failed attempts, but it never gives a qualified lock
 on a pinned integrator.
 
@@ -315,13 +312,10 @@ during pull-in never ends an attempt, whatever ``DWELL`` is. NARROW
 lasts at least one lock window of 1,024 jobs, so an integrator held at
 the edge from NARROW entry on is caught before TRACK.
 
-* In ACQ a pinned integrator is judged on the job that reaches diagonal lock,
-  and on every job once 4 x ``DWELL`` jobs have passed since ACQ entry
-  (the bound of Kept attempts). Like that rule, the second case counts
-  the jobs with the attempt timer and never acts with the timeout off.
-  A loop whose window misses the carrier by more than it can pull in
-  slips and never reaches diagonal lock, but its integrator keeps
-  returning to the edge.
+* In ACQ a pinned integrator is judged on the job that reaches diagonal
+  lock. A loop whose window misses the carrier by more than it can pull
+  in slips and never reaches diagonal lock, and the attempt ends as a
+  missed window instead (see Missed window).
 * In NARROW and TRACK every job judges it, whether lock is qualified or
   not.
 * In qualified TRACK every job also judges beyond. Before qualification
@@ -333,8 +327,8 @@ frequency search, like after any other failed attempt, because a window
 that missed the carrier would miss it again at the same centre. A coarse
 estimate that stays more than ``FREQ_WINDOW`` from the carrier is thus
 left behind by the search. After beyond in qualified TRACK the next
-centre is the coarse estimate with no offset, as for an alias at
-qualification, and the search keeps its place. When both are found on one
+centre is the coarse estimate with no offset, on every constellation, and
+the search keeps its place. When both are found on one
 job the pinned integrator decides. In qualified TRACK the equalizer taps
 are kept, as after a loss of lock.
 
@@ -342,11 +336,21 @@ Frequency search
 ~~~~~~~~~~~~~~~~
 
 An attempt runs from ACQ entry until lock is qualified. The window centre
-of attempt k is the coarse estimate plus the offset of the sequence 0,
-+df, -df, +2df, -2df and so on, with df = ``FREQ_STEP``. The centre is
-worked out with the ``COARSE_FREQ`` of the last SETTLE job, wraps modulo
-2^32 and is loaded by the first ACQ job. The offset magnitude saturates at
-2^32 - 1.
+of the attempt at search position p is the coarse estimate plus an offset
+that doubles every second step, with df = ``FREQ_STEP``.
+
+* Position 0 has offset 0.
+* Position p >= 1 has the magnitude df x 2^floor((p - 1) / 2), positive
+  for odd p and negative for even p, so the offsets run 0, +df, -df,
+  +2df, -2df, +4df, -4df, +8df, -8df, +16df and so on.
+
+The magnitude saturates at 2^32 - 1. The centre is worked out with the
+``COARSE_FREQ`` of the last SETTLE job, wraps modulo 2^32 and is loaded
+by the first ACQ job. At the recommended settings (df = Rs/64, window
+half-width ``FREQ_WINDOW`` = Rs/32) the windows of offsets 0 to +-8df
+cover +-10df (+-0.156 Rs) with no gap, which takes in the coarse
+estimate's bias behind a strong echo (carrier datapath specification,
+Cross constellations behind an echo).
 
 A failed attempt moves to the next offset and doubles the attempt
 timeout, at most ``TIMEOUT`` bits 27:24 times. The timeout starts at
@@ -369,7 +373,46 @@ frequency drift that the monitor flags as a phase hit is the usual case.
 
 After ``TIMEOUT`` bits 31:28 failed attempts in a row (K) the controller
 escalates to a full restart. K = 0 turns escalation off. The failed
-attempt count is the 8-bit saturating ``STATE`` bits 15:8.
+attempt count is the 8-bit saturating ``STATE`` bits 15:8. The
+recommended K of 9 tries every offset up to +-8df before the full
+restart takes a new coarse estimate. When every window misses, each
+attempt takes one SETTLE and 4 x ``DWELL`` ACQ jobs, so at the reset
+values the escalation comes about 9 x (4,096 + 4,096) = 73,728 symbols
+after INIT.
+
+Missed window
+~~~~~~~~~~~~~
+
+A window that misses the carrier by more than the loop can pull in never
+gives diagonal lock, and the attempt would otherwise run to its timeout.
+So an ACQ job of an attempt without ``kept`` that completes 4 x ``DWELL``
+jobs since ACQ entry (``KEPT_ACQ_SHIFT`` in ``sdm_recovery_pkg``) ends the
+attempt as a failed one, like a timeout. The next centre is the next
+search offset, and no event is raised. A job that reaches diagonal lock
+goes to NARROW instead, even when it is the one that completes the
+4 x ``DWELL`` jobs. An attempt with ``kept`` set takes the kept-attempt
+rule instead (see Kept attempts).
+
+The jobs since ACQ entry are ``limit`` - ``remaining``, so the rule needs
+the attempt timer. With the timeout off it never acts, and a timeout that
+expires on the same job takes precedence. The bound leaves more than
+twice the slowest acquisition measured (see Kept attempts).
+
+Cross constellations
+~~~~~~~~~~~~~~~~~~~~
+
+On 32-, 128- and 512-QAM an echo can bias the coarse estimate by up to
+0.15 Rs, so a centre taken from it again after an alias would miss the
+carrier again. After an alias at qualification on these constellations
+the load is LOAD_RESOLVED, whose centre is the carrier's resolved
+frequency (``i_car_resolved_freq``) of the last SETTLE job with no offset,
+and the search keeps its place. The carrier loop holds its frequency
+through SETTLE, so that value is the resolved frequency of the lock that
+failed the check. On a square constellation the alias loads the coarse
+estimate (LOAD_COARSE). Beyond in qualified TRACK and a stale kept
+frequency take the coarse estimate on every constellation, and so does
+the first centre of every attempt that follows a failure of any other
+kind.
 
 Events
 ~~~~~~
@@ -439,7 +482,7 @@ including those whose action is overruled.
      - Failed attempt. The MER is below ``MER_LOSS`` or a lock window
        fails (``i_mon_lock_fail``).
    * - Window edge, limit
-     - ACQ at diagonal lock or after 4 x ``DWELL`` jobs, NARROW, TRACK
+     - ACQ at diagonal lock, NARROW, TRACK
      - A pinned integrator (the flag on 512 jobs in a row), or beyond in
        qualified TRACK. Failed attempt whose
        next centre is the next search offset after a pinned integrator,
@@ -451,7 +494,8 @@ including those whose action is overruled.
    * - Qualification
      - TRACK
      - Lock qualified, or with the alias flag set a failed attempt whose
-       next centre is the coarse estimate with no offset. The search keeps
+       next centre is the resolved frequency on 32-, 128- and 512-QAM and
+       the coarse estimate on the others, with no offset. The search keeps
        its place.
    * - Timeout
      - ACQ, NARROW, TRACK before qualification
@@ -460,6 +504,10 @@ including those whose action is overruled.
      - ACQ with ``kept`` set
      - 4 x ``DWELL`` jobs since ACQ entry. SETTLE with ``kept`` cleared.
        Not a failed attempt (see Kept attempts).
+   * - Missed window
+     - ACQ without ``kept``
+     - 4 x ``DWELL`` jobs since ACQ entry. Failed attempt (see Missed
+       window).
    * - Cycle slip, quadrant jump
      - TRACK
      - The record is invalid. No change of state.
@@ -500,8 +548,9 @@ follows, clears ``merge`` and does not count a relock.
 * The failed attempt count goes down by one.
 * The search moves back one position. A negative offset becomes the
   positive one of the same magnitude, and a positive offset of magnitude m
-  becomes the negative one of magnitude m - df (offset 0 when m = df,
-  which reads as a negative offset of magnitude 0).
+  becomes the negative one of magnitude m / 2 (a right shift, exact unless
+  the doubling saturated), or offset 0 when m = df, which reads as a
+  negative offset of magnitude 0.
 * When ``doubled`` is set, the doublings go down by one and the timeout
   limit is halved (a right shift, exact unless the doubling saturated).
 * ``load`` becomes LOAD_KEEP, so the frequency is kept as for a step in
@@ -831,6 +880,11 @@ units that finish earlier must be delayed to ``E`` by the top level.
      - 32, 32
      - E
      - ``LOOP_FREQ`` and ``COARSE_FREQ`` after the job's update.
+   * - ``i_car_resolved_freq``
+     - in
+     - 32
+     - E
+     - The carrier's resolved frequency (``o_resolved_freq``) of the job.
    * - ``i_mon_parity_err``
      - in
      - 1
@@ -971,15 +1025,15 @@ phase count and its compare with the phase length, pinned run and its
 compare with 511).
 Stage E + 2 takes the decision, adds the centre, merges and sends the commands
 and assembles both words. The undo of a merged loss of lock is prepared at
-E + 1 beside the increments (attempt count less one, magnitude less df,
+E + 1 beside the increments (attempt count less one, magnitude halved,
 doublings less one, limit halved), and stage E + 2 selects it. The landing compare of Command spacing is made
 at E + 1 on the history word as read.
 
-The search offset magnitude is added to the step from the history word as
-read, and the step alone is selected after the add for a channel that
-starts from reset values. The sum is registered with its carry, and stage
-E + 2 saturates it as it reads it, so stage E + 1 holds one add and one 2:1
-select on this path.
+The next search magnitude is df for a magnitude of 0 and otherwise the
+magnitude doubled with saturation, so stage E + 1 forms it without an add.
+Stage E + 1 also selects the centre's base, the resolved frequency for
+LOAD_RESOLVED and the coarse estimate otherwise, and stage E + 2 adds the
+offset to that registered value.
 Both words are written and every output is driven at E + 3, which is odd,
 so the control window is E + 3 cycles and must stay under the 48-cycle
 symbol spacing. Elaboration fails otherwise.
@@ -1026,9 +1080,10 @@ with assertions on.
        the restart.
    * - ``recovery_events``
      - One channel per row of the event table, each struck after lock.
-       Checks the next state, the frequency kept or stepped (and the
-       doubled timeout for loss of lock and false lock, with the kept ACQ
-       of 4 x ``DWELL`` jobs before them), ``GAP`` up to
+       Checks the next state, the frequency kept or stepped (and, after
+       loss of lock and false lock, the kept ACQ of 4 x ``DWELL`` jobs
+       and two CMA attempts at +df and -df that miss diagonal lock and
+       fail after 4 x ``DWELL`` ACQ jobs), ``GAP`` up to
        re-qualification, HOLD with frozen loops, the landing of sample-side
        and full restarts, the default tau after starvation, a parity
        injection, slips that invalidate one record only, and an add of a
@@ -1038,19 +1093,35 @@ with assertions on.
        ``FREQ_STEP`` + 1 from the kept frequency, check that the first
        keeps it and the second loads the estimate. A run of 512 pinned
        flags in qualified TRACK after a run of 511 broken by one clear
-       job, in TRACK before qualification, in ACQ with ``DWELL`` 600
-       (acted on at diagonal lock, not on the 512th job) and in an ACQ
-       attempt that misses diagonal lock (acted on at the 512th job, after
-       4 x ``DWELL``), and beyond in
+       job, in TRACK before qualification and in ACQ with ``DWELL`` 600
+       (acted on at diagonal lock, not on the 512th job), and beyond in
        qualified TRACK, must each raise ``ALIAS`` alone with one failed
-       attempt, and no earlier job of the run may raise an event. The next ACQ entry must load the coarse estimate plus
-       ``FREQ_STEP`` after the pinned flag and the coarse estimate alone
-       after beyond. Two pinned failures in a row must load two different
-       centres, +df and -df from the estimate. A pull-in with ``DWELL``
-       3 that holds the flag for 200 unsteady ACQ jobs and through
-       diagonal lock must lock in its first attempt. Beyond
+       attempt, and no earlier job of the run may raise an event. An ACQ
+       attempt that holds the flag and misses diagonal lock must fail on
+       its 12th job (4 x ``DWELL``) with no event. The next ACQ entry
+       must load the coarse estimate plus ``FREQ_STEP`` after the pinned
+       flag and the missed window and the coarse estimate alone after
+       beyond. Two pinned failures in NARROW in a row must load two
+       different centres, +df and -df from the estimate. A pull-in with
+       ``DWELL`` 100 that holds the flag for 200 unsteady ACQ jobs and
+       through diagonal lock must lock in its first attempt. Beyond
        before qualification must leave the qualification to the alias
        flag.
+   * - ``recovery_search``
+     - Window centres of 12 attempts from offset 0 to +32df, and of 10
+       attempts with df = 0x30000000, whose magnitude saturates at
+       +-8df and stays saturated. ACQ attempts without diagonal lock for
+       ``DWELL`` 3, 5 and 7, each of which must fail on exactly its
+       4 x ``DWELL``-th job with no event and move to the next offset,
+       diagonal lock on the 12th ACQ job with ``DWELL`` 3 (NARROW, no
+       failure), and 60 ACQ jobs with the timeout off (no failure). An
+       alias at qualification on each of the eight modulations in the
+       second attempt, with a resolved frequency that changes on every
+       job. The next centre must be the resolved frequency of the last
+       SETTLE job on 32-, 128- and 512-QAM and the coarse estimate on
+       the others, and the attempt after that must be at -df. Beyond,
+       a pinned integrator and a loss of lock on cross constellations
+       must load the coarse estimate, with +df after the last two.
    * - ``recovery_parity``
      - Parity injections into the control word, the history word and both,
        on channels in TRACK with nonzero counters, in a sample-side RESTART
@@ -1076,7 +1147,9 @@ with assertions on.
        kind and full flag sent, and the landing.
    * - ``recovery_level_step``
      - Level steps on channels in TRACK, in SETTLE, in ACQ and in NARROW,
-       and steps 1 to 70 jobs after a loss of lock. Checks SETTLE with the
+       and steps 10, 64 and 65 jobs after a loss of lock (``DWELL`` 10 on
+       these channels and the one in ACQ, so that no attempt misses its
+       window first). Checks SETTLE with the
        count started over, the failed attempt count, search position,
        doublings and limit unchanged (or restored for a merge within 64
        jobs, and left for a merge after 64), the centre load of the next
@@ -1107,7 +1180,7 @@ with assertions on.
        The reference must count at least three failures on a pinned
        integrator.
 
-All eleven CI tests pass. ``recovery_random_long`` (32 channels) is listed
+All twelve CI tests pass. ``recovery_random_long`` (32 channels) is listed
 as a long test.
 
 Limitations
