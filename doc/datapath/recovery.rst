@@ -1121,7 +1121,9 @@ with assertions on.
        SETTLE job on 32-, 128- and 512-QAM and the coarse estimate on
        the others, and the attempt after that must be at -df. Beyond,
        a pinned integrator and a loss of lock on cross constellations
-       must load the coarse estimate, with +df after the last two.
+       must load the coarse estimate, with +df after the last two. A loss
+       of lock at +4df that a level step takes back must leave no load,
+       and the next failure must return to +4df.
    * - ``recovery_parity``
      - Parity injections into the control word, the history word and both,
        on channels in TRACK with nonzero counters, in a sample-side RESTART

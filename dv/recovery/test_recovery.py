@@ -651,6 +651,26 @@ def scenario_search(rng, args):
         drivers.append(d)
         runs[ch] = (name, d, struck)
 
+    # A loss of lock at +4df taken back by a level step, which leaves the search at -2df, so the
+    # next failure returns to +4df
+    d = Driver(19, dict(CFG, timeout=40, max_failures=0), rng)
+    d.push(reinit=1)
+    d.until(ACQ)
+    while d.model.history["attempts"] < 4:
+        d.push(mer_ok=0, lock_pass=0)
+    d.until(TRACK, mer_ok=0)
+    lost = len(d.jobs)
+    d.push(mer_ok=0, mer_loss=1)
+    for _ in range(3):
+        d.push(mer_ok=0)
+    d.push(step=1)
+    while d.model.history["attempts"] == 4:
+        d.push(mer_ok=0, lock_pass=0)
+    d.to_lock()
+    d.push()
+    drivers.append(d)
+    runs[19] = ("undo", d, lost)
+
     def centre_of(results, entry):
         return results[entry][0]["centre"] if results[entry][0]["centre_load"] else None
 
@@ -709,6 +729,16 @@ def scenario_search(rng, args):
                       d.jobs[after[0] - 1]["resolved_freq"] != d.jobs[after[0] - 1]["coarse_freq"],
                       f"{where}: modulation {d.cfg['modulation']}, centres {seen} after the "
                       f"alias, expected the {base} and then offset -df")
+            if kind == "undo":
+                step = value + 4
+                later = [i for i in entries if i > step]
+                check(results[value][1]["attempts"] == 5 and results[step][1]["attempts"] == 4,
+                      f"{where}: attempts {results[value][1]['attempts']} after the loss of lock "
+                      f"and {results[step][1]['attempts']} after the step")
+                want = [None, (d.jobs[later[1] - 1]["coarse_freq"] + 4 * d.cfg["freq_step"])
+                        & MASK32]
+                seen = [centre_of(results, i) for i in later[:2]]
+                check(seen == want, f"{where}: centres {seen} after the step, expected {want}")
             if kind in ("beyond", "pinned", "loss"):
                 out = results[value][1]
                 check(out["state"] == SETTLE and out["attempts"] == 1, f"{where}: {out}")
