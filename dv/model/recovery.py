@@ -194,11 +194,12 @@ class Recovery:
         self.held = None
         return command
 
-    def failed(self, pair, cfg, events, alias=False):
+    def failed(self, pair, cfg, events, alias=False, direct=False):
         """A failed attempt: the next offset and a doubled timeout, or escalation.
 
         alias is the centre load that replaces the next offset (LOAD_COARSE or
-        LOAD_RESOLVED), with the search kept in its place.
+        LOAD_RESOLVED), with the search kept in its place. direct takes a
+        window that missed the carrier straight to ACQ at the next offset.
         """
         self.attempts = min(self.attempts + 1, ATTEMPT_MAX)
         doubled = self.doublings < cfg["max_doublings"]
@@ -222,6 +223,11 @@ class Recovery:
             self.magnitude, self.negative = min(2 * self.magnitude, TIMER_MAX), False
         else:
             self.negative = True
+        if direct:
+            # The equalizer and the coarse estimate have had their SETTLE
+            self.entered = True
+            self.pending = LOAD_STEP
+            return ST_ACQ, None
         return self.enter_settle(LOAD_STEP), None
 
     def undo_failure(self, cfg):
@@ -391,7 +397,8 @@ class Recovery:
             # A window that missed the carrier moves on, a lock beyond the limit goes back to the
             # coarse estimate
             events.add("ALIAS")
-            nxt, request = self.failed(pair, cfg, events, alias=not pinned and LOAD_COARSE)
+            nxt, request = self.failed(pair, cfg, events, alias=not pinned and LOAD_COARSE,
+                                       direct=pinned and state == ST_ACQ)
         elif state == ST_ACQ and self.count >= dwell:
             nxt = ST_NARROW
         elif state == ST_NARROW and inputs["lock_pass"]:
@@ -411,7 +418,7 @@ class Recovery:
             nxt = self.enter_settle()
         elif overdue:
             # A window that missed the carrier, next search offset
-            nxt, request = self.failed(pair, cfg, events)
+            nxt, request = self.failed(pair, cfg, events, direct=True)
 
         # A restart clears the sample side's tracking bit, so it stands for track off
         if request is None and (before == ST_TRACK) != (nxt == ST_TRACK):
@@ -461,7 +468,7 @@ class Recovery:
 
         # Control of the next job
         self.load = False
-        if nxt == ST_ACQ and before == ST_SETTLE:
+        if nxt == ST_ACQ and (before == ST_SETTLE or self.entered):
             self.timer = 0
             apart = wrap(self.coarse - inputs["loop_freq"], 32)
             stale = not -cfg["freq_step"] <= apart <= cfg["freq_step"]

@@ -1218,7 +1218,7 @@ def test_recovery():
             command = (n, out["command"], out["events"])
             break
     check(lengths == [5, 10, 20, 20, 20], f"attempt lengths {lengths}")
-    check(centres == [777, 1777, -223, 2777, -1223, 3777], f"window centres {centres}")
+    check(centres == [777, 1777, -223, 2777, -1223, 4777], f"window centres {centres}")
     check(command is not None and command[1] == restart_command(2 * command[0] + 16, True)
           and "RESTART" in command[2], f"escalation {command}")
     check(unit.relocks == 5 and unit.restarts == 1, f"relocks {unit.relocks}, restarts {unit.restarts}")
@@ -1296,9 +1296,26 @@ def test_recovery():
                                 pinned=True)
         centres += [ctl["centre"]] if ctl["centre_load"] else []
         alias += [n] if "ALIAS" in out["events"] else []
-    check(centres[:6] == [300, 364, 236, 428, 172, 492], f"centres of pinned attempts {centres}")
-    check(alias[:3] == [R.PIN_RUN - 1, R.PIN_RUN + 3, R.PIN_RUN + 7],
+    check(centres[:6] == [300, 364, 236, 428, 172, 556], f"centres of pinned attempts {centres}")
+
+    # The first failure is in NARROW and goes through SETTLE, the ACQ ones move straight on
+    check(alias[:3] == [R.PIN_RUN - 1, R.PIN_RUN + 3, R.PIN_RUN + 5],
           f"pinned attempts failed on jobs {alias[:3]}")
+
+    # A window that misses diagonal lock for 4 x DWELL ACQ jobs loads the next offset on the
+    # next job, about the estimate of the last SETTLE job, with no SETTLE and no relock
+    cfg = R.recovery_cfg(settle=2, dwell=2, timeout=1000, freq_step=64)
+    unit = R.Recovery()
+    trace = []
+    for n in range(24):
+        coarse = 300 if unit.state == R.ST_SETTLE else 900 + n
+        trace.append(recovery_job(unit, cfg, reinit=n == 0, coarse_freq=coarse,
+                                  loop_freq=(n % 2) << 24))
+    loads = [(n, ctl["centre"]) for n, (ctl, _) in enumerate(trace) if ctl["centre_load"]]
+    check(loads == [(3, 300), (11, 364), (19, 236)], f"centres of missed windows {loads}")
+    check(all(ctl["state"] == R.ST_ACQ for ctl, _ in trace[3:]), "a missed window went to SETTLE")
+    check([out["attempts"] for _, out in trace[9:12]] == [0, 1, 1] and trace[-1][1]["attempts"] == 2
+          and trace[-1][1]["relocks"] == 0, "missed windows counted wrongly")
 
     # A pending centre load survives a loss of signal during SETTLE
     cfg = R.recovery_cfg(settle=4, dwell=100, timeout=0)
@@ -1634,11 +1651,13 @@ def test_step_recovery():
               f"step in {R.STATE_NAMES[state]}: {R.STATE_NAMES[out['state']]} {out['events']}")
 
     # A loss of lock within 64 records before a step joins it
+    # The missed-window rule would end the later attempts of the long gap, so it runs DWELL 20
     for settle, gap in [(100, k) for k in range(1, 71)] + [(3, 10), (3, 66)]:
-        cfg = R.recovery_cfg(settle=settle, dwell=3, timeout=(3 << 28) | (2 << 24) | 1000,
+        dwell = 20 if gap == 66 and settle == 3 else 3
+        cfg = R.recovery_cfg(settle=settle, dwell=dwell, timeout=(3 << 28) | (2 << 24) | 1000,
                              freq_step=100)
         unit = R.Recovery()
-        to_track(unit, dict(cfg, settle=5))
+        to_track(unit, dict(cfg, settle=5, dwell=3))
         ctl, out = recovery_job(unit, cfg, mer_loss=True)
         failed = (out["attempts"], unit.position, unit.doublings, unit.timeout, out["relocks"])
         check(failed == (1, 1, 1, 2000, 1) and unit.merge == 64,
