@@ -16,7 +16,7 @@ from model.eq import ONE, REFERENCE  # noqa: E402
 from model.recovery import ST_TRACK  # noqa: E402
 
 # Per-channel reset values, as software leaves them
-RECOMMENDED = {"tau": 0, "ring_w": 0, "mer_thr": 0, "dwell": 0x10000400, "timeout": 0x32009C40,
+RECOMMENDED = {"tau": 0, "ring_w": 0, "mer_thr": 0, "dwell": 0x10000400, "timeout": 0x92009C40,
                "freq_step": 0x04000000, "freq_window": 0x08000000, "freq_limit": FREQ_LIMIT_RESET,
                "scurve_phase": 0, "los": 0x00100000, "occ": 0x00000010}
 

@@ -16,7 +16,7 @@ from model.eq import ONE  # noqa: E402
 from model.recovery import STATE_NAMES  # noqa: E402
 
 # Per-channel words of the testbench's recommended configuration
-RECOMMENDED = {"tau": 0, "ring_w": 0, "mer_thr": 0, "dwell": 0x10000400, "timeout": 0x32009C40,
+RECOMMENDED = {"tau": 0, "ring_w": 0, "mer_thr": 0, "dwell": 0x10000400, "timeout": 0x92009C40,
                "freq_step": 0x04000000, "freq_window": 0x08000000, "freq_limit": FREQ_LIMIT_RESET,
                "scurve_phase": 0, "los": 0x00100000, "occ": 0x00000010}
 LEVEL_DBFS = 20 * math.log10(400 / 2048)  # unit path RMS of the testbench source
