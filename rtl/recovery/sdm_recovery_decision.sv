@@ -44,6 +44,8 @@ module sdm_recovery_decision
   logic                        fail;
   logic                        fail_coarse;
   logic                        fail_resolved;  // resolved frequency as the next centre
+  logic                        direct;  // a missed window goes straight to the next one
+  logic                        next_window;  // and loads its centre on the next job
   logic                        relock;
   logic                        reenter;  // count starts over
   logic                        level_step;  // the job acts on a level step
@@ -90,6 +92,7 @@ module sdm_recovery_decision
     fail = 1'b0;
     fail_coarse = 1'b0;
     fail_resolved = 1'b0;
+    direct = 1'b0;
     relock = 1'b0;
     reenter = 1'b0;
     level_step = 1'b0;
@@ -155,6 +158,7 @@ module sdm_recovery_decision
       events[EVT_ALIAS] = 1'b1;
       fail = 1'b1;
       fail_coarse = !edge_pinned;
+      direct = state == ST_ACQ;
     end else if (state == ST_ACQ && acq_done) begin
       next_state = ST_NARROW;
     end else if (state == ST_NARROW && i_stage.lock_pass) begin
@@ -178,20 +182,28 @@ module sdm_recovery_decision
     end else if (state == ST_ACQ && i_stage.kept_overdue) begin
       // A window that missed the carrier moves on to the next search offset
       fail = 1'b1;
+      direct = 1'b1;
     end
 
+    // The equalizer and the coarse estimate have had their SETTLE, so a missed window
+    // starts the next one at once
     if (fail) begin
-      relock = !i_stage.escalate;
+      relock = !i_stage.escalate && !direct;
       if (i_stage.escalate) begin
         next_state = ST_RESTART;
         command = 1'b1;
         command_full = 1'b1;
         events[EVT_RESTART] = 1'b1;
+      end else if (direct) begin
+        next_state = ST_ACQ;
+        reenter = 1'b1;
       end else begin
         next_state = ST_SETTLE;
       end
     end
   end
+
+  assign next_window = fail && direct && !i_stage.escalate;
 
   // COMMAND SPACING
   logic     pending;
@@ -236,6 +248,10 @@ module sdm_recovery_decision
 
     if (state == ST_ACQ && !i_stage.steady) begin
       next.anchor = i_stage.loop_freq;
+    end
+
+    if (state == ST_SETTLE) begin
+      next.coarse = i_stage.coarse_freq;
     end
 
     // The count holds at 1, so a timeout that loses to another event acts on the next job
@@ -294,11 +310,14 @@ module sdm_recovery_decision
         if (fail_coarse) begin
           next.load = fail_resolved ? LOAD_RESOLVED : LOAD_COARSE;
         end else begin
-          next.load = LOAD_STEP;
+          next.load = next_window ? LOAD_KEEP : LOAD_STEP;
           next.magnitude = (history.negative || i_stage.magnitude_zero) ? i_stage.magnitude_up :
               history.magnitude;
           next.negative = !(history.negative || i_stage.magnitude_zero);
         end
+      end
+      if (next_window) begin
+        next.remaining = i_stage.limit_double;
       end
     end
 
@@ -334,7 +353,8 @@ module sdm_recovery_decision
   always_comb begin
     control_next.state = next_state;
     control_next.qualified = next.qualified;
-    control_next.centre_load = load_now && (history.load != LOAD_KEEP || i_stage.stale);
+    control_next.centre_load = (load_now && (history.load != LOAD_KEEP || i_stage.stale)) ||
+        next_window;
     control_next.centre = control_next.centre_load ? centre_sum : '0;
     control_next.tau_default = next.tau_default;
     control_next.kept = next.kept;
@@ -380,10 +400,16 @@ module sdm_recovery_decision
       i_valid && i_stage.car_pinned |-> history.pin_run == '1 && next.pin_run == '1);
   a_pinned_steps :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_valid && edge_pinned && events[EVT_ALIAS] && !i_stage.escalate |-> next.load == LOAD_STEP);
+      i_valid && edge_pinned && events[EVT_ALIAS] && !i_stage.escalate |->
+      (state == ST_ACQ ? next_window : next.load == LOAD_STEP));
   a_acq_bounded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_valid && state == ST_ACQ && i_stage.kept_overdue |-> next_state != ST_ACQ);
+      i_valid && state == ST_ACQ && i_stage.kept_overdue |-> next_state != ST_ACQ || next_window);
+  a_next_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid && next_window |-> next_state == ST_ACQ && control_next.centre_load &&
+      next.load == LOAD_KEEP && next.count == '0 && next.remaining == next.limit &&
+      next.relocks == history.relocks);
   a_resolved_after_alias :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_valid && fail && next.load == LOAD_RESOLVED |-> i_stage.cross_mod && events[EVT_ALIAS] &&

@@ -96,6 +96,7 @@ package sdm_recovery_pkg;
     logic [MERGE_W-1:0] merge;  // jobs left in which a level step joins the last loss of lock
     logic doubled;  // that loss of lock doubled the timeout
     logic signed [PHASE_W-1:0] anchor;  // frequency the ACQ steady check compares with
+    logic signed [PHASE_W-1:0] coarse;  // COARSE_FREQ of the last SETTLE job
     logic negative;  // sign of the present search offset
     logic [PHASE_W-1:0] magnitude;  // search offset magnitude
     logic [COUNTER_W-1:0] restarts;
@@ -115,7 +116,7 @@ package sdm_recovery_pkg;
     logic gap;
     logic qualified;
     state_e state;
-  } history_word_t;  // 246 bits
+  } history_word_t;  // 278 bits
 
   // JOB FIELDS CARRIED THROUGH THE PIPELINE
   typedef struct packed {
@@ -169,7 +170,7 @@ package sdm_recovery_pkg;
     logic can_double;
     logic [PHASE_W-1:0] magnitude_back;  // previous negative offset's magnitude
     logic [MERGE_W-1:0] merge_dec;
-    logic [PHASE_W-1:0] addend;
+    logic [PHASE_W-1:0] addend;  // next offset in ACQ, pending offset elsewhere
     logic carry;
     logic [19:0] timeout;
     logic [COUNT_W-1:0] phase_count_inc;
@@ -183,6 +184,7 @@ package sdm_recovery_pkg;
     logic [PIN_RUN_W-1:0] pin_run_inc;
     logic car_starvation;
     logic signed [PHASE_W-1:0] loop_freq;
+    logic signed [PHASE_W-1:0] coarse_freq;
     logic signed [PHASE_W-1:0] centre_base;  // coarse estimate or resolved frequency
     logic cross_mod;  // 32-, 128- or 512-QAM
     logic mer_ok;

@@ -273,11 +273,20 @@ module sdm_recovery_prepare
     stage_r.magnitude_back <= magnitude_half;
     stage_r.merge_dec <= (history.merge == '0) ? '0 : history.merge - MERGE_W'(1);
 
+    // A missed window in ACQ loads the offset after the present one, with no SETTLE between
     stage_r.addend <= '0;
-    if (history.load == LOAD_STEP) begin
+    stage_r.carry <= 1'b0;
+    if (history.state == ST_ACQ) begin
+      if (history.negative || history.magnitude == '0) begin
+        stage_r.addend <= (history.magnitude == '0) ? freq_step_r : magnitude_double;
+      end else begin
+        stage_r.addend <= ~history.magnitude;
+        stage_r.carry  <= 1'b1;
+      end
+    end else if (history.load == LOAD_STEP) begin
       stage_r.addend <= history.negative ? ~history.magnitude : history.magnitude;
+      stage_r.carry  <= history.negative;
     end
-    stage_r.carry <= history.load == LOAD_STEP && history.negative;
 
     stage_r.timeout <= timeout_r;
 
@@ -302,7 +311,12 @@ module sdm_recovery_prepare
     end
     stage_r.car_starvation <= car_starvation_r;
     stage_r.loop_freq <= loop_freq_r;
-    stage_r.centre_base <= (history.load == LOAD_RESOLVED) ? resolved_freq_r : coarse_freq_r;
+    stage_r.coarse_freq <= coarse_freq_r;
+    if (history.state == ST_ACQ) begin
+      stage_r.centre_base <= history.coarse;
+    end else begin
+      stage_r.centre_base <= (history.load == LOAD_RESOLVED) ? resolved_freq_r : coarse_freq_r;
+    end
     stage_r.cross_mod <= cross_mod_r;
     stage_r.mer_ok <= mer_ok_r;
     stage_r.mer_loss <= mer_loss_r;
