@@ -32,7 +32,7 @@ CONTROL_RESET = dict(state=INIT, qualified=0, centre_load=0, centre=0, tau_defau
                      eq_phase=DD_GATED)
 HISTORY_FIELDS = ("state", "qualified", "gap", "full", "tau_default", "load", "count",
                   "remaining", "limit", "doublings", "attempts", "relocks", "restarts",
-                  "magnitude", "negative", "anchor", "sent", "landing", "held", "held_kind",
+                  "magnitude", "negative", "anchor", "coarse", "sent", "landing", "held", "held_kind",
                   "eq_kept", "merge", "doubled", "eq_phase", "phase_count", "pin_run")
 
 
@@ -151,7 +151,7 @@ class Channel:
         nxt = state
         qualify = load_now = fail = fail_coarse = fail_resolved = False
         relock = reenter = level_step = False
-        kept_retry = False
+        kept_retry = direct = False
         command = command_full = False
 
         # Event table, first row that applies
@@ -192,6 +192,7 @@ class Channel:
             # A pinned window takes the next search offset, beyond the limit the coarse estimate
             events[EVT_ALIAS] = 1
             fail, fail_coarse = True, not edge_pinned
+            direct = state == ACQ
             self.pinned_failures += edge_pinned
         elif state == ACQ and acq_done:
             nxt = NARROW
@@ -212,13 +213,17 @@ class Channel:
             nxt, relock, kept_retry = SETTLE, True, True
         elif state == ACQ and kept_overdue:
             # A window that missed the carrier
-            fail = True
+            fail = direct = True
 
+        # A missed window goes straight to ACQ at the next offset, with no SETTLE and no relock
+        next_window = fail and direct and not escalate
         if fail:
-            relock = not escalate
+            relock = not escalate and not direct
             if escalate:
                 nxt, command, command_full = RESTART, True, True
                 events[EVT_RESTART] = 1
+            elif direct:
+                nxt, reenter = ACQ, True
             else:
                 nxt = SETTLE
 
@@ -252,6 +257,8 @@ class Channel:
             n["count"] = count_inc if job["mer_ok"] else 0
         if state == ACQ and not steady:
             n["anchor"] = job["loop_freq"] & MASK32
+        if state == SETTLE:
+            n["coarse"] = job["coarse_freq"] & MASK32
         if timed and h["remaining"] > 1:
             n["remaining"] = h["remaining"] - 1
         if load_now:
@@ -319,6 +326,9 @@ class Channel:
                         n["magnitude"], n["negative"] = min(2 * h["magnitude"], MASK32), 0
                     else:
                         n["negative"] = 1
+                if next_window:
+                    n["remaining"] = n["limit"]
+                    n["load"] = LOAD_KEEP
         n["qualified"] = int(nxt == TRACK and (h["qualified"] or qualify))
         if qualify:
             n.update(attempts=0, limit=cfg["timeout"], doublings=0, magnitude=0, negative=0,
@@ -341,9 +351,12 @@ class Channel:
 
         # Next control word
         # A kept frequency that the coarse estimate has left behind is dropped
-        centre_load = int(load_now and (h["load"] != LOAD_KEEP or stale))
+        centre_load = int(load_now and (h["load"] != LOAD_KEEP or stale) or next_window)
         centre = 0
-        if centre_load:
+        if next_window:
+            offset = -n["magnitude"] if n["negative"] else n["magnitude"]
+            centre = (h["coarse"] + offset) & MASK32
+        elif centre_load:
             offset = 0
             if h["load"] == LOAD_STEP:
                 offset = -h["magnitude"] if h["negative"] else h["magnitude"]

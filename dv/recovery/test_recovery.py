@@ -565,11 +565,14 @@ def scenario_search(rng, args):
         drivers.append(d)
         runs[ch] = ("offsets", d, attempts)
 
-    # ACQ without diagonal lock for DWELL 3, 5 and 7, the timeout far off
+    # ACQ without diagonal lock for DWELL 3, 5 and 7, the timeout far off. The coarse estimate
+    # moves in ACQ, so the next windows must keep the estimate of the last SETTLE job.
     for ch, dwell in ((2, 3), (3, 5), (4, 7)):
         d = Driver(ch, dict(CFG, dwell=dwell, timeout=400, max_failures=0), rng)
         d.push(reinit=1)
         while d.model.history["attempts"] < 2:
+            if d.state == ACQ:
+                d.coarse = (d.coarse + 777) & MASK32
             d.push(mer_ok=0, loop_freq=wobble(d))
         d.until(ACQ)
         d.to_lock()
@@ -601,6 +604,18 @@ def scenario_search(rng, args):
     d.push()
     drivers.append(d)
     runs[6] = ("untimed", d, entry)
+
+    # A pinned integrator at diagonal lock in ACQ, twice, after a SETTLE long enough for the run
+    d = Driver(20, dict(CFG, settle=ref.PIN_RUN, timeout=4 * ref.PIN_RUN, max_failures=0), rng)
+    d.push(reinit=1)
+    d.until(ACQ, limit=2 * ref.PIN_RUN, pinned=1)
+    while d.model.history["attempts"] < 2:
+        d.coarse = (d.coarse + 777) & MASK32
+        d.push(pinned=1)
+    d.to_lock()
+    d.push()
+    drivers.append(d)
+    runs[20] = ("pinned_acq", d, 3)
 
     # An alias at qualification on every modulation, in the second attempt, followed by a
     # third attempt that times out. The resolved frequency moves on every job.
@@ -687,23 +702,35 @@ def scenario_search(rng, args):
                 check(len(entries) == value and seen == want,
                       f"{where}: centres {[hex(c) for c in seen if c is not None]}, expected "
                       f"{[hex(c) for c in want]}")
-            if kind == "missed":
-                dwell = value
-                for attempt, entry in enumerate(entries[:2]):
-                    length = 0
-                    while results[entry + length][0]["state"] == ACQ:
-                        length += 1
-                    last = results[entry + length - 1][1]
-                    check(length == 4 * dwell and last["state"] == SETTLE and
-                          last["attempts"] == attempt + 1 and last["events"] == 0 and
-                          all(results[i][1]["attempts"] == attempt
-                              for i in range(entry, entry + length - 1)),
-                          f"{where}: attempt {attempt} left ACQ after {length} jobs with {last}, "
-                          f"expected {4 * dwell}")
-                want = [(d.jobs[i - 1]["coarse_freq"] + offset_of(k, d.cfg["freq_step"])) & MASK32
-                        for k, i in enumerate(entries[:3])]
-                seen = [centre_of(results, i) for i in entries[:3]]
-                check(seen == want, f"{where}: centres {seen}, expected {want}")
+
+                # A failure in NARROW goes through SETTLE
+                check(all(results[i - 1][0]["state"] == SETTLE for i in entries),
+                      f"{where}: an attempt after a NARROW failure started without SETTLE")
+            if kind in ("missed", "pinned_acq"):
+                # Each window is 4 x DWELL ACQ jobs, or DWELL when pinned, and the next one
+                # loads its centre on the job after the failure, with no SETTLE or relock
+                length = value if kind == "pinned_acq" else 4 * value
+                first = entries[0]
+                starts = [first + k * length for k in range(3)]
+                loads = [i for i in range(first, starts[2] + 1) if results[i][0]["centre_load"]]
+                check(loads == starts, f"{where}: centres loaded on jobs {loads}, expected {starts}")
+                event = EVENT_MASK["ALIAS"] if kind == "pinned_acq" else 0
+                relocks = results[first][1]["relocks"]
+                for attempt, start in enumerate(starts[:2]):
+                    end = start + length - 1
+                    out = results[end][1]
+                    check(all(results[i][0]["state"] == ACQ for i in range(start, end + 2)) and
+                          out["state"] == ACQ and out["attempts"] == attempt + 1 and
+                          out["events"] == event and out["relocks"] == relocks and
+                          all(results[i][1]["attempts"] == attempt and
+                              results[i][1]["events"] == 0 for i in range(start, end)),
+                          f"{where}: attempt {attempt} from job {start} ended with {out}, "
+                          f"expected on job {end}")
+                base = d.jobs[first - 1]["coarse_freq"]
+                want = [(base + offset_of(k, d.cfg["freq_step"])) & MASK32 for k in range(3)]
+                seen = [centre_of(results, i) for i in starts]
+                check(seen == want and d.jobs[starts[1] - 1]["coarse_freq"] != base,
+                      f"{where}: centres {seen}, expected {want} from the last SETTLE job")
             if kind == "late_lock":
                 states = [results[i][1]["state"] for i in range(value, value + 12)]
                 check(states == [ACQ] * 11 + [NARROW] and
@@ -776,10 +803,12 @@ def scenario_events(rng, args):
         d.push(**fields)
         if name in ("loss_of_lock", "false_lock", "lock_fail"):
             # A kept retry, then the restarted first attempt and the second one
-            for _ in range(3):
-                d.until(ACQ, mer_ok=0)
-                while d.state == ACQ:
-                    d.push(mer_ok=0, loop_freq=(d.freq + (len(d.jobs) % 2 << 24)) & MASK32)
+            d.until(ACQ, mer_ok=0)
+            while d.state == ACQ:
+                d.push(mer_ok=0, loop_freq=(d.freq + (len(d.jobs) % 2 << 24)) & MASK32)
+            d.until(ACQ, mer_ok=0)
+            while d.model.history["attempts"] < 3:
+                d.push(mer_ok=0, loop_freq=(d.freq + (len(d.jobs) % 2 << 24)) & MASK32)
         if name in ("runaway", "sample_parity", "symbol_parity"):
             for _ in range(8):
                 d.push()
@@ -853,7 +882,7 @@ def scenario_events(rng, args):
     d = Driver(21, dict(CFG, dwell=ref.PIN_RUN + 88, timeout=0), rng)
     d.push(reinit=1)
     d.until(ACQ)
-    while d.state == ACQ:
+    while d.model.history["attempts"] == 0:
         d.push(pinned=1)
     marks["pinned_acq"] = (d, len(d.jobs) - 1)
     d.to_lock(limit=4 * d.cfg["dwell"])
@@ -865,7 +894,7 @@ def scenario_events(rng, args):
     d = Driver(23, pin_cfg, rng)
     d.push(reinit=1)
     d.until(ACQ)
-    while d.state == ACQ:
+    while d.model.history["attempts"] == 0:
         d.push(pinned=1, loop_freq=(d.freq + (len(d.jobs) % 2 << 24)) & MASK32)
     marks["pinned_missed"] = (d, len(d.jobs) - 1)
     d.to_lock()
@@ -972,20 +1001,20 @@ def scenario_events(rng, args):
                       results[entry][0]["eq_mode"] == EQ_CMA,
                       f"{where}: restarted attempt 1 moved the window or kept the taps")
                 # Both CMA attempts miss diagonal lock and end after 4 x DWELL ACQ jobs, before
-                # their timeouts of 24 and 48 jobs
-                for attempt, sign in ((1, 1), (2, -1)):
-                    if attempt == 2:
-                        want = (d.jobs[entry - 1]["coarse_freq"] + sign * CFG["freq_step"]) & MASK32
-                        check(results[entry][0]["centre"] == want,
-                              f"{where}: attempt {attempt} not at its frequency step")
-                    length = 0
-                    while results[entry + length][0]["state"] == ACQ:
-                        length += 1
-                    check(length == 4 * CFG["dwell"] and
-                          results[entry + length - 1][1]["attempts"] == attempt + 1,
-                          f"{where}: attempt {attempt} lasted {length} jobs and ended with "
-                          f"{results[entry + length - 1][1]}")
-                    entry = after_lock_acq_entry(results, entry + length)
+                # their timeouts of 24 and 48 jobs. The second follows the first at once.
+                window = 4 * CFG["dwell"]
+                for attempt in (1, 2):
+                    start = entry + (attempt - 1) * window
+                    end = start + window - 1
+                    check(all(results[i][0]["state"] == ACQ for i in range(start, end + 2)) and
+                          results[end][1]["attempts"] == attempt + 1 and
+                          all(results[i][1]["attempts"] == attempt for i in range(start, end)),
+                          f"{where}: attempt {attempt} from job {start} did not end on job {end}"
+                          f" with {results[end][1]}")
+                want = (d.jobs[entry - 1]["coarse_freq"] - CFG["freq_step"]) & MASK32
+                check(results[entry + window][0]["centre_load"] and
+                      results[entry + window][0]["centre"] == want,
+                      f"{where}: attempt 2 not at its frequency step")
             if name in ("hit_step", "hit_stale"):
                 check(out["state"] == SETTLE and out["attempts"] == 0, f"{where}: {out}")
                 stale = name == "hit_stale"
@@ -1065,16 +1094,21 @@ def scenario_events(rng, args):
             if name in ("pinned_lock", "beyond_lock", "pinned_track", "pinned_acq",
                         "pinned_missed"):
                 alias = 0 if name == "pinned_missed" else EVENT_MASK["ALIAS"]
-                check(out["events"] == alias and out["state"] == SETTLE and
+                # A window missed in ACQ goes straight to the next one, the others through SETTLE
+                direct = name in ("pinned_acq", "pinned_missed")
+                check(out["events"] == alias and out["state"] == (ACQ if direct else SETTLE) and
                       out["attempts"] == 1, f"{where}: {out}")
                 # A pinned window moves to the first search offset, a lock beyond the limit
                 # goes back to the coarse estimate
                 offset = 0 if name == "beyond_lock" else CFG["freq_step"]
+                if direct:
+                    entry = at + 1
                 if not check(entry is not None, f"{where}: no ACQ entry after the failure"):
                     continue
-                check(results[entry][0]["centre_load"] and
+                settled = max(i for i in range(entry) if results[i][0]["state"] == SETTLE)
+                check(results[entry][0]["state"] == ACQ and results[entry][0]["centre_load"] and
                       results[entry][0]["centre"] ==
-                      (d.jobs[entry - 1]["coarse_freq"] + offset) & MASK32,
+                      (d.jobs[settled]["coarse_freq"] + offset) & MASK32,
                       f"{where}: centre {results[entry][0]['centre']:#x} after the failure, "
                       f"{offset} from the coarse estimate expected")
             if name == "pinned_twice":
