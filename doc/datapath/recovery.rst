@@ -322,7 +322,8 @@ the edge from NARROW entry on is caught before TRACK.
   the alias check covers the limit.
 
 The job that finds either raises ``ALIAS`` and ends the attempt as a failed
-one. After a pinned integrator the next centre is the next offset of the
+one, and in ACQ the next window starts on the next job (see Missed
+window). After a pinned integrator the next centre is the next offset of the
 frequency search, like after any other failed attempt, because a window
 that missed the carrier would miss it again at the same centre. A coarse
 estimate that stays more than ``FREQ_WINDOW`` from the carrier is thus
@@ -346,7 +347,7 @@ that doubles every second step, with df = ``FREQ_STEP``.
 
 The magnitude saturates at 2^32 - 1. The centre is worked out with the
 ``COARSE_FREQ`` of the last SETTLE job, wraps modulo 2^32 and is loaded
-by the first ACQ job. At the recommended settings (df = Rs/64, window
+by the first ACQ job of the attempt. At the recommended settings (df = Rs/64, window
 half-width ``FREQ_WINDOW`` = Rs/32) the windows of offsets 0 to +-8df
 cover +-10df (+-0.156 Rs) with no gap, which takes in the coarse
 estimate's bias behind a strong echo (carrier datapath specification,
@@ -375,10 +376,10 @@ After ``TIMEOUT`` bits 31:28 failed attempts in a row (K) the controller
 escalates to a full restart. K = 0 turns escalation off. The failed
 attempt count is the 8-bit saturating ``STATE`` bits 15:8. The
 recommended K of 9 tries every offset up to +-8df before the full
-restart takes a new coarse estimate. When every window misses, each
-attempt takes one SETTLE and 4 x ``DWELL`` ACQ jobs, so at the reset
-values the escalation comes about 9 x (4,096 + 4,096) = 73,728 symbols
-after INIT.
+restart takes a new coarse estimate. When every window misses, the first
+SETTLE is followed by nine windows of 4 x ``DWELL`` ACQ jobs with no
+SETTLE between them, so at the reset values the escalation comes about
+4,096 + 9 x 4,096 = 40,960 symbols after INIT.
 
 Missed window
 ~~~~~~~~~~~~~
@@ -392,6 +393,17 @@ search offset, and no event is raised. A job that reaches diagonal lock
 goes to NARROW instead, even when it is the one that completes the
 4 x ``DWELL`` jobs. An attempt with ``kept`` set takes the kept-attempt
 rule instead (see Kept attempts).
+
+A missed window does not go through SETTLE, because the equalizer and the
+coarse estimate have had theirs and another would double the cost of
+every window the search tries. Its next state is ACQ, and the next job
+loads the next centre (the ``COARSE_FREQ`` of the last SETTLE job plus
+the next offset). The count, the steady reference and the attempt timer
+start over as at any ACQ entry. The attempt still counts as failed, so
+the timeout doubles and the K-th one escalates, but ``RELOCKS`` does not
+count it. A pinned integrator judged at diagonal lock in ACQ (see Window
+edge and limit) moves on in the same way and raises ``ALIAS``. Every other
+failure, and every failure in NARROW or TRACK, goes through SETTLE.
 
 The jobs since ACQ entry are ``limit`` - ``remaining``, so the rule needs
 the attempt timer. With the timeout off it never acts, and a timeout that
@@ -506,8 +518,8 @@ including those whose action is overruled.
        Not a failed attempt (see Kept attempts).
    * - Missed window
      - ACQ without ``kept``
-     - 4 x ``DWELL`` jobs since ACQ entry. Failed attempt (see Missed
-       window).
+     - 4 x ``DWELL`` jobs since ACQ entry. Failed attempt that stays in
+       ACQ at the next centre (see Missed window).
    * - Cycle slip, quadrant jump
      - TRACK
      - The record is invalid. No change of state.
@@ -564,15 +576,17 @@ Failed attempts
 ~~~~~~~~~~~~~~~
 
 A failed attempt goes to SETTLE with the next frequency offset and the
-timeout doubled, or escalates when it is the K-th. A SETTLE entered again
+timeout doubled, or escalates when it is the K-th. A missed window goes
+straight to ACQ instead (see Missed window). A SETTLE entered again
 from SETTLE (overflow, divergence) starts its count over and keeps a
 pending centre load. A pending centre load also survives a SETTLE left for
 HOLD or for a sample-side RESTART before ACQ is reached. The frequency is
 kept by leaving the carrier's centre alone.
 
-Every re-acquisition passes through SETTLE. ``RELOCKS`` bits 15:0 count
-the entries into SETTLE from ACQ, NARROW, TRACK, HOLD or a sample-side
-RESTART, except the one of a merged level step. Bits 31:16 count
+Every re-acquisition but a missed window passes through SETTLE.
+``RELOCKS`` bits 15:0 count the entries into SETTLE from ACQ, NARROW,
+TRACK, HOLD or a sample-side RESTART, except the one of a merged level
+step. Bits 31:16 count
 escalations.
 
 Sticky events
@@ -993,11 +1007,12 @@ parity of both writes. Every reset value is zero, which is INIT.
      - 41
    * - History
      - State, flags, counts, timeout, search position, steady reference,
-       counters, command fields, kept, merge count, doubled, equalizer phase,
-       phase count and pinned run
+       coarse estimate of the last SETTLE job, counters, command fields,
+       kept, merge count, doubled, equalizer phase, phase count and pinned
+       run
      - E - 2
      - E + 3
-     - 246
+     - 278
 
 A job with ``reinit`` takes reset values for both words and ignores their
 parity. A word with bad parity is handled as described under Parity errors
@@ -1033,7 +1048,9 @@ The next search magnitude is df for a magnitude of 0 and otherwise the
 magnitude doubled with saturation, so stage E + 1 forms it without an add.
 Stage E + 1 also selects the centre's base, the resolved frequency for
 LOAD_RESOLVED and the coarse estimate otherwise, and stage E + 2 adds the
-offset to that registered value.
+offset to that registered value. On an ACQ job the base is the stored
+coarse estimate of the last SETTLE job and the addend is the next offset,
+so a missed window's centre needs no second add.
 Both words are written and every output is driven at E + 3, which is odd,
 so the control window is E + 3 cycles and must stay under the 48-cycle
 symbol spacing. Elaboration fails otherwise.
@@ -1083,7 +1100,8 @@ with assertions on.
        Checks the next state, the frequency kept or stepped (and, after
        loss of lock and false lock, the kept ACQ of 4 x ``DWELL`` jobs
        and two CMA attempts at +df and -df that miss diagonal lock and
-       fail after 4 x ``DWELL`` ACQ jobs), ``GAP`` up to
+       fail after 4 x ``DWELL`` ACQ jobs, the second loaded on the job
+       after the first fails), ``GAP`` up to
        re-qualification, HOLD with frozen loops, the landing of sample-side
        and full restarts, the default tau after starvation, a parity
        injection, slips that invalidate one record only, and an add of a
@@ -1098,11 +1116,13 @@ with assertions on.
        qualified TRACK, must each raise ``ALIAS`` alone with one failed
        attempt, and no earlier job of the run may raise an event. An ACQ
        attempt that holds the flag and misses diagonal lock must fail on
-       its 12th job (4 x ``DWELL``) with no event. The next ACQ entry
-       must load the coarse estimate plus ``FREQ_STEP`` after the pinned
-       flag and the missed window and the coarse estimate alone after
-       beyond. Two pinned failures in NARROW in a row must load two
-       different centres, +df and -df from the estimate. A pull-in with
+       its 12th job (4 x ``DWELL``) with no event. The job after the
+       pinned failure in ACQ and after the missed window must be an ACQ
+       job that loads the estimate of the last SETTLE job plus
+       ``FREQ_STEP``. After the other pinned failures the next ACQ entry
+       must load the same, and after beyond the coarse estimate alone.
+       Two pinned failures in NARROW in a row must load two different
+       centres, +df and -df from the estimate. A pull-in with
        ``DWELL`` 100 that holds the flag for 200 unsteady ACQ jobs and
        through diagonal lock must lock in its first attempt. Beyond
        before qualification must leave the qualification to the alias
@@ -1110,11 +1130,16 @@ with assertions on.
    * - ``recovery_search``
      - Window centres of 12 attempts from offset 0 to +32df, and of 10
        attempts with df = 0x30000000, whose magnitude saturates at
-       +-8df and stays saturated. ACQ attempts without diagonal lock for
-       ``DWELL`` 3, 5 and 7, each of which must fail on exactly its
-       4 x ``DWELL``-th job with no event and move to the next offset,
-       diagonal lock on the 12th ACQ job with ``DWELL`` 3 (NARROW, no
-       failure), and 60 ACQ jobs with the timeout off (no failure). An
+       +-8df and stays saturated, each after a NARROW timeout and a
+       SETTLE. ACQ attempts without diagonal lock for ``DWELL`` 3, 5 and
+       7, and two pinned ACQ attempts that reach diagonal lock after a
+       SETTLE of 512 jobs, must each fail on exactly their
+       4 x ``DWELL``-th (pinned, ``DWELL``-th) job with no relock, and
+       the next job alone must load the next offset from the estimate of
+       the last SETTLE job, although the estimate moves during ACQ.
+       Diagonal lock on the 12th ACQ job with ``DWELL`` 3 must go to
+       NARROW with no failure, and 60 ACQ jobs with the timeout off must
+       not fail. An
        alias at qualification on each of the eight modulations in the
        second attempt, with a resolved frequency that changes on every
        job. The next centre must be the resolved frequency of the last
