@@ -125,10 +125,10 @@ a kept one after a phase hit 1,350 to 1,567, so 4 x ``DWELL`` (4,096)
 leaves more than twice the slowest. The worst case after a phase hit on
 a channel whose kept taps fail is then SETTLE (4,096), the kept ACQ
 (4,096), SETTLE again (4,096), a CMA acquisition (about 1,700), NARROW
-(at most two lock windows of 1,024 symbols) and ``DWELL`` in TRACK
-(1,024), about 17,000 symbols in all, within the 20,000 of the
+(one lock window of 1,024 symbols when it passes) and ``DWELL`` in TRACK
+(1,024), about 16,000 symbols in all, within the 20,000 of the
 requirement. A cross constellation, whose lock window is 8,192 symbols,
-does not fit this sum.
+comes to about 23,200 and does not fit this sum.
 
 On 1024-QAM a kept attempt after a phase step can fail in TRACK although
 the taps are good, and the attempt that follows then runs CMA and the
@@ -258,8 +258,8 @@ set, which starts it in INIT. From there the normal sequence is as follows.
   edge and limit).
 * NARROW goes to TRACK on a job that ends a lock window of the monitor's
   fourth-power lock detector with a pass verdict (``i_mon_lock_pass``). The
-  window must lie wholly in NARROW or TRACK, so the channel spends at least
-  one full window (1,024 symbols, 8,192 for the cross constellations) in
+  first window starts at NARROW entry, so the channel spends at least one
+  full window (1,024 symbols, 8,192 for the cross constellations) in
   NARROW. The MER plays no part here, because the CMA equalizer of NARROW
   leaves a correctly locked channel near the MER of random decisions.
 * In TRACK the count starts again. After ``DWELL`` consecutive jobs with
@@ -918,7 +918,7 @@ units that finish earlier must be delayed to ``E`` by the top level.
      - in
      - 1, 1
      - E
-     - The job ends a clean lock window with a pass or a fail verdict.
+     - The job ends a lock window with a pass or a fail verdict.
    * - ``i_mon_false_lock``, ``i_mon_phase_hit``
      - in
      - 1, 1

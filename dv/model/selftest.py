@@ -1007,9 +1007,11 @@ def test_monitor():
         check(monitor.LOCK_THRESHOLD[mod] == round(abs(mean) * 512**4 / 2 ** (2 * shift + 1)),
               f"lock threshold of mod {mod}")
 
-    # Lock windows: the first is not clean, then pass at lock and false at 45 degrees
+    # Lock windows from reset and from the NARROW entry after one ACQ job: pass at lock and
+    # false at 45 degrees
     for mod in (0, 2, 5, 7):
         length = 1 << monitor.LOCK_WINDOW[mod]
+        ends = [length - 1, 2 * length + 5]
         angles = ((0, "pass"), (3, "pass"), (45, "false"), (20, None))
         for degrees, verdict in angles if length == 1024 else angles[::2]:
             unit = monitor.Monitor()
@@ -1028,10 +1030,11 @@ def test_monitor():
                         "false" if "FALSE_LOCK" in out["events"] else "fail"
                     verdicts.append((n, name))
             if verdict is None:
-                check(len(verdicts) == 1 and verdicts[0][1] != "pass",
+                check([n for n, _ in verdicts] == ends and
+                      all(name != "pass" for _, name in verdicts),
                       f"lock windows of mod {mod} at {degrees} degrees: {verdicts}")
             else:
-                check(verdicts == [(3 * length - 1, verdict)],
+                check(verdicts == [(n, verdict) for n in ends],
                       f"lock windows of mod {mod} at {degrees} degrees: {verdicts}")
 
     # A failed lock window in TRACK ends a qualified lock
