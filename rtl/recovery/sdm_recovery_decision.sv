@@ -25,13 +25,6 @@ module sdm_recovery_decision
   assign history = i_stage.history;
   assign job = i_stage.job;
 
-  // Magnitude saturation
-  logic [PHASE_W-1:0] magnitude_inc;
-  logic [PHASE_W-1:0] magnitude_dec;
-
-  assign magnitude_inc = i_stage.magnitude_sum[PHASE_W] ? '1 : i_stage.magnitude_sum[PHASE_W-1:0];
-  assign magnitude_dec = i_stage.magnitude_back[PHASE_W] ? '0 : i_stage.magnitude_back[PHASE_W-1:0];
-
   // STAGE 2, DECISION
   state_e                      state;
   logic                        in_loop;  // ACQ, NARROW or TRACK
@@ -50,6 +43,9 @@ module sdm_recovery_decision
   logic                        load_now;
   logic                        fail;
   logic                        fail_coarse;
+  logic                        fail_resolved;  // resolved frequency as the next centre
+  logic                        direct;  // a missed window goes straight to the next one
+  logic                        next_window;  // and loads its centre on the next job
   logic                        relock;
   logic                        reenter;  // count starts over
   logic                        level_step;  // the job acts on a level step
@@ -63,13 +59,13 @@ module sdm_recovery_decision
   assign state = history.state;
   assign in_loop = state == ST_ACQ || state == ST_NARROW || state == ST_TRACK;
   assign timed = in_loop && !history.qualified;
-  assign centre_sum = i_stage.coarse_freq + i_stage.addend + PHASE_W'(i_stage.carry);
+  assign centre_sum = i_stage.centre_base + i_stage.addend + PHASE_W'(i_stage.carry);
   assign lock_lost = i_stage.mer_loss || i_stage.lock_fail;
   assign failure_event = ((state == ST_ACQ || state == ST_NARROW) && i_stage.car_starvation) ||
       ((state == ST_NARROW || state == ST_TRACK) && i_stage.false_lock) ||
       (state == ST_TRACK && lock_lost);
   assign acq_done = i_stage.steady ? i_stage.dwell_done : i_stage.dwell_one;
-  assign edge_pinned = i_stage.car_pinned && ((state == ST_ACQ && (acq_done || i_stage.kept_overdue)) ||
+  assign edge_pinned = i_stage.car_pinned && ((state == ST_ACQ && acq_done) ||
       state == ST_NARROW || state == ST_TRACK);
   assign edge_fault = edge_pinned || (state == ST_TRACK && history.qualified && i_stage.car_beyond);
   assign mer_done = i_stage.mer_ok && i_stage.dwell_done;
@@ -95,6 +91,8 @@ module sdm_recovery_decision
     load_now = 1'b0;
     fail = 1'b0;
     fail_coarse = 1'b0;
+    fail_resolved = 1'b0;
+    direct = 1'b0;
     relock = 1'b0;
     reenter = 1'b0;
     level_step = 1'b0;
@@ -160,6 +158,7 @@ module sdm_recovery_decision
       events[EVT_ALIAS] = 1'b1;
       fail = 1'b1;
       fail_coarse = !edge_pinned;
+      direct = state == ST_ACQ;
     end else if (state == ST_ACQ && acq_done) begin
       next_state = ST_NARROW;
     end else if (state == ST_NARROW && i_stage.lock_pass) begin
@@ -169,6 +168,7 @@ module sdm_recovery_decision
         events[EVT_ALIAS] = 1'b1;
         fail = 1'b1;
         fail_coarse = 1'b1;
+        fail_resolved = i_stage.cross_mod;
       end else begin
         qualify = 1'b1;
         events[EVT_LOCK] = 1'b1;
@@ -179,20 +179,31 @@ module sdm_recovery_decision
       next_state = ST_SETTLE;
       relock = 1'b1;
       kept_retry = 1'b1;
+    end else if (state == ST_ACQ && i_stage.kept_overdue) begin
+      // A window that missed the carrier moves on to the next search offset
+      fail = 1'b1;
+      direct = 1'b1;
     end
 
+    // The equalizer and the coarse estimate have had their SETTLE, so a missed window
+    // starts the next one at once
     if (fail) begin
-      relock = !i_stage.escalate;
+      relock = !i_stage.escalate && !direct;
       if (i_stage.escalate) begin
         next_state = ST_RESTART;
         command = 1'b1;
         command_full = 1'b1;
         events[EVT_RESTART] = 1'b1;
+      end else if (direct) begin
+        next_state = ST_ACQ;
+        reenter = 1'b1;
       end else begin
         next_state = ST_SETTLE;
       end
     end
   end
+
+  assign next_window = fail && direct && !i_stage.escalate;
 
   // COMMAND SPACING
   logic     pending;
@@ -239,6 +250,10 @@ module sdm_recovery_decision
       next.anchor = i_stage.loop_freq;
     end
 
+    if (state == ST_SETTLE) begin
+      next.coarse = i_stage.coarse_freq;
+    end
+
     // The count holds at 1, so a timeout that loses to another event acts on the next job
     if (timed && history.remaining > TIMER_W'(1)) begin
       next.remaining = i_stage.remaining_dec;
@@ -272,7 +287,7 @@ module sdm_recovery_decision
       next.merge = '0;
       next.attempts = i_stage.attempts_dec;
       next.negative = !history.negative;
-      if (!history.negative) next.magnitude = magnitude_dec;
+      if (!history.negative) next.magnitude = i_stage.magnitude_back;
       if (history.doubled) begin
         next.doublings = i_stage.doublings_dec;
         next.limit = i_stage.limit_half;
@@ -293,12 +308,16 @@ module sdm_recovery_decision
         next.limit = i_stage.limit_double;
         next.doublings = i_stage.doublings_inc;
         if (fail_coarse) begin
-          next.load = LOAD_COARSE;
+          next.load = fail_resolved ? LOAD_RESOLVED : LOAD_COARSE;
         end else begin
-          next.load = LOAD_STEP;
-          next.magnitude = (history.negative || i_stage.magnitude_zero) ? magnitude_inc : history.magnitude;
+          next.load = next_window ? LOAD_KEEP : LOAD_STEP;
+          next.magnitude = (history.negative || i_stage.magnitude_zero) ? i_stage.magnitude_up :
+              history.magnitude;
           next.negative = !(history.negative || i_stage.magnitude_zero);
         end
+      end
+      if (next_window) begin
+        next.remaining = i_stage.limit_double;
       end
     end
 
@@ -334,7 +353,8 @@ module sdm_recovery_decision
   always_comb begin
     control_next.state = next_state;
     control_next.qualified = next.qualified;
-    control_next.centre_load = load_now && (history.load != LOAD_KEEP || i_stage.stale);
+    control_next.centre_load = (load_now && (history.load != LOAD_KEEP || i_stage.stale)) ||
+        next_window;
     control_next.centre = control_next.centre_load ? centre_sum : '0;
     control_next.tau_default = next.tau_default;
     control_next.kept = next.kept;
@@ -380,7 +400,20 @@ module sdm_recovery_decision
       i_valid && i_stage.car_pinned |-> history.pin_run == '1 && next.pin_run == '1);
   a_pinned_steps :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_valid && edge_pinned && events[EVT_ALIAS] && !i_stage.escalate |-> next.load == LOAD_STEP);
+      i_valid && edge_pinned && events[EVT_ALIAS] && !i_stage.escalate |->
+      (state == ST_ACQ ? next_window : next.load == LOAD_STEP));
+  a_acq_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid && state == ST_ACQ && i_stage.kept_overdue |-> next_state != ST_ACQ || next_window);
+  a_next_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid && next_window |-> next_state == ST_ACQ && control_next.centre_load &&
+      next.load == LOAD_KEEP && next.count == '0 && next.remaining == next.limit &&
+      next.relocks == history.relocks);
+  a_resolved_after_alias :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid && fail && next.load == LOAD_RESOLVED |-> i_stage.cross_mod && events[EVT_ALIAS] &&
+      state == ST_TRACK && !history.qualified);
   a_settle_before_acq :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_valid && next_state == ST_ACQ && state != ST_ACQ |-> state == ST_SETTLE);
