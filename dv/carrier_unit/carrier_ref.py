@@ -270,6 +270,17 @@ def resolved_freq(corr, corr3, line, fine=None):
     return candidate, -2 ** 25 <= wrap(lag - candidate, 32) < 2 ** 25
 
 
+R3_STEPS = 10
+
+
+def r3_freq(corr, corr3):
+    """The candidate of the lag-3T/2 angle nearest the angle a of the lag-T/2 correlation."""
+    a = cordic_freq(corr)
+    d = wrap(cordic(corr3, R3_STEPS)[0] - 3 * a, 32)
+    h = (d >> 4) + (d >> 6) + (d >> 8) + (d >> 10)
+    return (a + 4 * h + (h >> 6) + (h >> 14) + (h >> 22)) & 0xFFFFFFFF
+
+
 # LOOP
 def loop_update(err, phase, dev, centre, kp, ki, window, freeze, hold, mean=0, pin=0):
     """New (phase, dev, freq, mean, pin, applied) of the second-order loop.
@@ -375,6 +386,7 @@ class CarrierModel:
         channel.corr3 = average(channel.corr3, lag_sample(mid, channel.prev2, x, channel.prev_mid))
         channel.line = average(channel.line, line_sample(x, channel.prev, mod), LINE_SHIFT, True)
         coarse = cordic_freq(channel.corr) if mod in CROSS or near else candidate
+        r3 = r3_freq(channel.corr, channel.corr3)
         channel.prev2, channel.prev, channel.prev_mid = channel.prev, x, mid
 
         # detector
@@ -420,7 +432,7 @@ class CarrierModel:
         agree = -(1 << 29) < diff < (1 << 29)
         within = abs(applied) <= job["limit"]
         return {"z": z, "err_ffe": err_ffe, "parity": int(bool(job.get("parity_hit")) and not job["reinit"]), "phase": channel.phase, "loop_freq": freq,
-                "coarse": wrap(coarse, 32), "resolved": wrap(candidate, 32),
+                "coarse": wrap(coarse, 32), "resolved": wrap(candidate, 32), "r3": wrap(r3, 32),
                 "alias": int(not (agree and within)),
                 "beyond": int(not within), "pinned": int(channel.pin != 0),
                 "det_active": int(active), "det_err": err,

@@ -101,6 +101,7 @@ module tb_carrier_unit
   logic signed [PHASE_W-1:0] loop_freq;
   logic signed [PHASE_W-1:0] coarse_freq;
   logic signed [PHASE_W-1:0] resolved_freq;
+  logic signed [PHASE_W-1:0] r3_freq;
   logic alias_flag;
   logic beyond_flag;
   logic pinned_flag;
@@ -152,6 +153,7 @@ module tb_carrier_unit
       .o_loop_freq   (loop_freq),
       .o_coarse_freq (coarse_freq),
       .o_resolved_freq(resolved_freq),
+      .o_r3_freq     (r3_freq),
       .o_alias       (alias_flag),
       .o_beyond      (beyond_flag),
       .o_pinned      (pinned_flag),
@@ -255,8 +257,8 @@ module tb_carrier_unit
                 int'(stats_valid));
         $fwrite(out_file, " %0d %0d %0d %0d %0d", int'(stats.symbols), int'(stats.active),
                 int'(stats.total), longint'(stats.squares), int'(starvation));
-        $fwrite(out_file, " %0d %0d %0d\n", int'(beyond_flag), int'(pinned_flag),
-                int'(resolved_freq));
+        $fwrite(out_file, " %0d %0d %0d %0d\n", int'(beyond_flag), int'(pinned_flag),
+                int'(resolved_freq), int'(r3_freq));
         status_count++;
       end
     end

@@ -47,7 +47,8 @@ def run_jobs(name, profiles, stats_window, jobs, seed=1, parameters=None, plusar
                              "phase": v[6], "loop_freq": v[7], "coarse": v[8], "alias": v[9],
                              "det_active": v[10], "det_err": v[11], "stats_valid": v[12],
                              "stats": tuple(v[13:17]) if v[12] else None, "starvation": v[17],
-                             "beyond": v[18], "pinned": v[19], "resolved": v[20]}
+                             "beyond": v[18], "pinned": v[19], "resolved": v[20],
+                             "r3": v[21]}
     if plusargs is not None:
         return results, log
     return results

@@ -202,6 +202,7 @@ def root2(value):
 
 AGREE_RANGE = 2**25  # Rs/128
 NEAR_STEPS = 10
+R3_STEPS = 10
 
 
 def quarter_metrics(r1, r3, fine, sincos, rotate):
@@ -243,6 +244,18 @@ def resolve(r1, r3, line, sincos, rotate, fine=None):
     return candidate, -AGREE_RANGE <= wrap(lag - candidate, 32) < AGREE_RANGE
 
 
+def r3_frequency(angle, r3):
+    """The lag-3T/2 frequency nearest the lag-T/2 angle, in carrier units.
+
+    The angle of R3 counts half turns, so R3 and -R3 give the same three
+    candidates. d / 3 is taken as d x floor(2^32 / 3) / 2^32, in two steps.
+    """
+    angle3, _ = cordic_vector(*r3, R3_STEPS)
+    difference = wrap(angle3 - 3 * angle, 32)
+    third = sum(trunc(difference, shift) for shift in (4, 6, 8, 10))
+    return wrap(angle + 4 * third + trunc(third, 6) + trunc(third, 14) + trunc(third, 22), 32)
+
+
 class CoarseEstimator:
     """Lag-T/2, lag-3T/2 and fourth-power lag-T averages of the FFE's centre pair."""
 
@@ -258,6 +271,7 @@ class CoarseEstimator:
         self.line = (0, 0)
         self.coarse = 0
         self.resolved = 0
+        self.r3_freq = 0
 
     def step(self, centre, mod, sincos, rotate, applied=0):
         """One job with the centre pair (x_m, x). Returns COARSE_FREQ.
@@ -272,9 +286,8 @@ class CoarseEstimator:
         self.r1 = leaky(self.r1, lag_pair(mid, self.previous, ontime, mid))
         self.r3 = leaky(self.r3, lag_pair(mid, self.previous2, ontime, self.previous_mid))
         self.line = leaky_round(self.line, fourth_term(ontime, self.previous, mod), FOURTH_SHIFT)
-        if mod in CROSS_MODS or near:
-            self.coarse, _ = cordic_vector(*self.r1)
-        else:
-            self.coarse = candidate
+        angle, _ = cordic_vector(*self.r1)
+        self.coarse = angle if mod in CROSS_MODS or near else candidate
+        self.r3_freq = r3_frequency(angle, self.r3)
         self.previous2, self.previous, self.previous_mid = self.previous, ontime, mid
         return self.coarse

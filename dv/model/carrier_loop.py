@@ -84,6 +84,7 @@ class CarrierLoop:
         self.estimator = CoarseEstimator()
         self.coarse = 0
         self.resolved = 0
+        self.r3_freq = 0
         self.symbols = 0
         self.active = 0
         self.sum = 0
@@ -98,6 +99,7 @@ class CarrierLoop:
 
         self.coarse = self.estimator.step(centre, cfg["mod"], sincos, rotate, self.applied)
         self.resolved = self.estimator.resolved
+        self.r3_freq = self.estimator.r3_freq
         return rotate(y, self.sine, self.cosine)
 
     def detector(self, gear, cfg):
@@ -181,5 +183,5 @@ class CarrierLoop:
             self.symbols = self.active = self.sum = self.sumsq = 0
         return {"err_ffe": err_ffe, "active": active, "det": det, "phase": self.phase,
                 "loop_freq": self.freq, "applied_freq": applied, "coarse_freq": self.coarse,
-                "resolved_freq": self.resolved, "alias": alias, "beyond": beyond,
-                "pinned": self.pin != 0, "stats": stats}
+                "resolved_freq": self.resolved, "r3_freq": self.r3_freq, "alias": alias,
+                "beyond": beyond, "pinned": self.pin != 0, "stats": stats}

@@ -11,6 +11,7 @@ rtl/carrier/sdm_carrier_coarse.sv
 rtl/carrier/sdm_carrier_cordic.sv
 rtl/carrier/sdm_carrier_coarse_fourth.sv
 rtl/carrier/sdm_carrier_cordic_fourth.sv
+rtl/carrier/sdm_carrier_coarse_r3.sv
 rtl/carrier/sdm_carrier_coarse_resolve.sv
 rtl/carrier/sdm_carrier_loop.sv
 rtl/carrier/sdm_carrier_stats.sv

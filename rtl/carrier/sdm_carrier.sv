@@ -54,6 +54,7 @@ module sdm_carrier
     output logic signed     [      PHASE_W-1:0] o_loop_freq,
     output logic signed     [      PHASE_W-1:0] o_coarse_freq,
     output logic signed     [      PHASE_W-1:0] o_resolved_freq,
+    output logic signed     [      PHASE_W-1:0] o_r3_freq,
     output logic                                o_alias,
     output logic                                o_beyond,
     output logic                                o_pinned,
@@ -357,6 +358,7 @@ module sdm_carrier
       .WR_OFFSET   (WR_COARSE),
       .READY_OFFSET(COARSE_READY),
       .OUT_OFFSET  (AGREE_OFFSET),
+      .R3_OFFSET   (STATUS_OFFSET),
       .MOD_OFFSET  (CTRL_OFFSET + 1)
   ) u_coarse_slice (
       .i_clk       (i_clk),
@@ -375,7 +377,8 @@ module sdm_carrier
       .i_x_mid_q   (i_x_mid_q),
       .o_freq      (coarse_agree),
       .o_resolved  (resolved_agree),
-      .o_agree_freq(agree_freq)
+      .o_agree_freq(agree_freq),
+      .o_r3_freq   (o_r3_freq)
   );
 
   assign coarse_par_bad = valid_at[RD_COARSE+2] && !reinit_r[RD_COARSE+2] && coarse_par_err;
@@ -563,6 +566,32 @@ module sdm_carrier
       !o_status_valid |-> !o_stats_valid && !o_starvation && !o_parity_err);
   starvation_at_window_end :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_starvation |-> o_stats_valid);
+
+  // On a cross constellation R3_FREQ is the candidate nearest COARSE_FREQ
+  localparam longint SIXTH = 64'd715827883;  // 2^32 / 6 rounded up
+  localparam longint ROUNDING = 20;
+
+  logic [$bits(mod_e)-1:0] status_mod_bits;
+
+  sdm_delay #(
+      .WIDTH($bits(mod_e)),
+      .DEPTH(STATUS_OFFSET - CTRL_OFFSET - 1)
+  ) u_status_mod_delay (
+      .i_clk (i_clk),
+      .i_data(det_set_r.modulation),
+      .o_data(status_mod_bits)
+  );
+
+  function automatic logic within_sixth(logic [PHASE_W-1:0] difference);
+    longint offset;
+    offset = longint'($signed(difference));
+    return offset >= -SIXTH - ROUNDING && offset <= SIXTH;
+  endfunction
+
+  r3_near_coarse :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_status_valid && cross_constellation(mod_e'(status_mod_bits)) |->
+      within_sixth(o_r3_freq - o_coarse_freq));
 
   // Spacing of the channel's jobs
   sdm_spacing_check #(

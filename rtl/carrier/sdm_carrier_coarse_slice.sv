@@ -8,6 +8,7 @@ module sdm_carrier_coarse_slice
     parameter int WR_OFFSET    = 21,
     parameter int READY_OFFSET = 20,
     parameter int OUT_OFFSET   = 39,
+    parameter int R3_OFFSET    = 42,
     parameter int MOD_OFFSET   = 5
 ) (
     input  logic                      i_clk,
@@ -31,7 +32,9 @@ module sdm_carrier_coarse_slice
     // estimates, at OUT_OFFSET
     output logic signed [PHASE_W-1:0] o_freq,        // COARSE_FREQ
     output logic signed [PHASE_W-1:0] o_resolved,
-    output logic signed [PHASE_W-1:0] o_agree_freq   // the reference of the frequency agreement
+    output logic signed [PHASE_W-1:0] o_agree_freq,  // the reference of the frequency agreement
+    // lag-3T/2 estimate, at R3_OFFSET
+    output logic signed [PHASE_W-1:0] o_r3_freq
 );
 
   localparam int CTX_OFFSET = RD_OFFSET + 2;
@@ -39,12 +42,16 @@ module sdm_carrier_coarse_slice
   localparam int CORDIC_READY = READY_OFFSET + CORDIC_LATENCY;
   localparam int FOURTH_READY = Y_OFFSET + FOURTH_LATENCY;
   localparam int RESOLVE_READY = CTX_OFFSET + RESOLVE_LATENCY;
+  localparam int R3_READY = READY_OFFSET + R3_LATENCY;
 
   if (WR_OFFSET < FOURTH_READY || WR_OFFSET < READY_OFFSET) begin : g_write_check
     $error("sdm_carrier_coarse_slice: context written before the averages are ready");
   end
   if (OUT_OFFSET < CORDIC_READY || OUT_OFFSET <= RESOLVE_READY) begin : g_out_check
     $error("sdm_carrier_coarse_slice: estimate output before it is ready");
+  end
+  if (R3_OFFSET < R3_READY) begin : g_r3_check
+    $error("sdm_carrier_coarse_slice: lag-3T/2 estimate output before it is ready");
   end
   if (CTX_OFFSET <= MOD_OFFSET) begin : g_mod_check
     $error("sdm_carrier_coarse_slice: modulation arrives after the context");
@@ -284,15 +291,30 @@ module sdm_carrier_coarse_slice
     agree_angle_r <= resolved_d[PHASE_W] && !cross_constellation(mod_out);
   end
 
-  // ANGLE OF THE NEW R1
+  // ANGLE OF THE NEW R1 AND THE LAG-3T/2 ESTIMATE
+  // The estimate leaves the pipeline only as an output, so the slice window
+  // does not wait for it.
   logic [PHASE_W-1:0] angle;
   logic [PHASE_W-1:0] angle_d;
+  logic signed [PHASE_W-1:0] r3_freq;
 
-  sdm_carrier_cordic u_cordic (
+  sdm_carrier_coarse_r3 u_angles (
       .i_clk  (i_clk),
-      .i_x    (corr_new_i),
-      .i_y    (corr_new_q),
-      .o_angle(angle)
+      .i_r1_i (corr_new_i),
+      .i_r1_q (corr_new_q),
+      .i_r3_i (corr3_new_i),
+      .i_r3_q (corr3_new_q),
+      .o_angle(angle),
+      .o_freq (r3_freq)
+  );
+
+  sdm_delay #(
+      .WIDTH(PHASE_W),
+      .DEPTH(R3_OFFSET - R3_READY)
+  ) u_r3_delay (
+      .i_clk (i_clk),
+      .i_data(r3_freq),
+      .o_data(o_r3_freq)
   );
 
   sdm_delay #(
@@ -309,5 +331,33 @@ module sdm_carrier_coarse_slice
   assign o_freq = keep_angle_r ? angle_d : resolved_r;
   assign o_resolved = resolved_r;
   assign o_agree_freq = agree_angle_r ? angle_d : resolved_r;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  // The datapath has no reset and no valid, so the check starts once the
+  // pipeline has filled and then holds in every cycle.
+  localparam longint SIXTH = 64'd715827883;  // 2^32 / 6 rounded up
+  localparam longint ROUNDING = 20;  // largest shortfall of R3_FREQ below its candidate
+
+  logic [PHASE_W-1:0] angle_r3;
+
+  sdm_delay #(
+      .WIDTH(PHASE_W),
+      .DEPTH(R3_OFFSET - CORDIC_READY)
+  ) u_angle_r3_delay (
+      .i_clk (i_clk),
+      .i_data(angle),
+      .o_data(angle_r3)
+  );
+
+  function automatic logic within_sixth(logic [PHASE_W-1:0] difference);
+    longint offset;
+    offset = longint'($signed(difference));
+    return offset >= -SIXTH - ROUNDING && offset <= SIXTH;
+  endfunction
+
+  a_r3_near_angle :
+  assert property (@(posedge i_clk) 1'b1 |-> ##(R3_OFFSET) within_sixth(o_r3_freq - angle_r3));
+`endif
 
 endmodule

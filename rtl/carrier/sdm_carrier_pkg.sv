@@ -54,6 +54,7 @@ package sdm_carrier_pkg;
   localparam int FOURTH_DATA_W = 12;  // u and its square after scaling
   localparam int FOURTH_STEPS = 10;  // CORDIC steps on the fourth-power line
   localparam int NEAR_STEPS = 10;  // CORDIC steps on R1 for the agreement check
+  localparam int R3_STEPS = 10;  // CORDIC steps on R3 for its frequency
   localparam int NORM_W = 14;  // top magnitude bit of the normalized correlations
   localparam int METRIC_W = 20;
   localparam int AGREE_LSB = 25;  // agreement band of the two estimates, Rs/128
@@ -91,6 +92,7 @@ package sdm_carrier_pkg;
   localparam int CORDIC_LATENCY = 17;
   localparam int FOURTH_LATENCY = 10;  // centre pair to the new line average
   localparam int RESOLVE_LATENCY = FOURTH_STEPS + 13;  // averages to the resolved estimate
+  localparam int R3_LATENCY = CORDIC_LATENCY + 3;  // new R1 and R3 to R3_FREQ
 
   // EXTERNAL LATENCY DEFAULTS, IN CYCLES
   localparam int Y_OFFSET_DEFAULT = 14;  // FFE outputs y and y_m after issue
