@@ -164,7 +164,8 @@ def pairs():
     ties, tie_count = tie_vectors(rng)
     print(f"{tie_count} changes of candidate bisected")
     groups = [("directed", directed_vectors()),
-              ("random", [tuple(random_part(rng) for _ in range(4)) for _ in range(RANDOM_VECTORS)]),
+              ("random", [tuple(random_part(rng) for _ in range(4))
+                          for _ in range(RANDOM_VECTORS)]),
               ("clean tone", [vector for _, vector in clean]),
               ("noisy tone", noisy),
               ("near ties", ties)]

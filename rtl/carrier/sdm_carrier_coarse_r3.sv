@@ -140,7 +140,7 @@ module sdm_carrier_coarse_r3
 `ifndef SYNTHESIS
   // The unit has no reset, so every check starts after the stages that it
   // reads have been loaded from earlier ones.
-  localparam longint TIE_SLACK = 57;  // largest shortfall of 3 R3_FREQ below 3 a + d
+  localparam longint SHORTFALL = 57;  // largest of 3 a + d - 3 R3_FREQ
 
   function automatic longint signed_word(word_t value);
     return longint'($signed(value));
@@ -157,8 +157,8 @@ module sdm_carrier_coarse_r3
   // R3_FREQ - a is d / 3 less at most 19 units, so it is the nearest candidate
   function automatic logic nearest(word_t freq, word_t angle_in, word_t offset);
     longint shortfall;
-    shortfall = 3 * signed_word(freq - angle_in) - signed_word(offset);
-    return shortfall >= -TIE_SLACK && shortfall <= 0;
+    shortfall = signed_word(offset) - 3 * signed_word(freq - angle_in);
+    return shortfall >= 0 && shortfall <= SHORTFALL;
   endfunction
 
   a_nearest :
