@@ -10,6 +10,7 @@ where the alias check qualifies a lock after DWELL in ACQ and in TRACK:
   R1 in      the angle of R1 of the FFE input, COARSE_FREQ of a cross
              constellation
   R3 in      the angle of R3 of the FFE input, resolved by the angle of R1
+  R3_FREQ    the same estimate as the carrier unit forms it, bit-accurate
   R1/R3      the angle of R3 where it lies more than Rs/16 from that of R1,
              else the angle of R1
   R1 out     the lag-T/2 angle of the FFE output, with the mid output
@@ -60,7 +61,8 @@ EQ_DIVERGE = 0x01004000
 LONG_SHIFT = 13
 NAMES = ("QPSK", "16", "32", "64", "128", "256", "512", "1024")
 OFFSETS_HZ = (-300e3, -120e3, 45e3, 300e3)
-MEASURES = ("R1 in", "R3 in", "R1/R3", "R1 out", "L in", "L long", "L out", "COARSE")
+MEASURES = ("R1 in", "R3 in", "R3_FREQ", "R1/R3", "R1 out", "L in", "L long", "L out",
+            "COARSE")
 DISAGREE = 1 / 16  # R1/R3 takes the angle of R3 when the two differ by more
 
 
@@ -182,6 +184,7 @@ def case(arguments):
             values = {
                 "R1 in": lag,
                 "R3 in": resolved_angle(lag, estimator.r3),
+                "R3_FREQ": estimator.r3_freq / TURN,
                 "R1/R3": select(lag, resolved_angle(lag, estimator.r3)),
                 "R1 out": np.angle(r1_out) / np.pi,
                 "L in": resolve(estimator.r1, estimator.r3, estimator.line, sincos, rotate)[0] / TURN,
