@@ -310,7 +310,13 @@ module sdm_recovery_decision
         if (fail_coarse) begin
           next.load = fail_resolved ? LOAD_RESOLVED : LOAD_COARSE;
         end else begin
-          next.load = next_window ? LOAD_KEEP : LOAD_STEP;
+          if (next_window) begin
+            next.load = LOAD_KEEP;
+          end else if (i_stage.cross_mod && i_stage.magnitude_zero) begin
+            next.load = LOAD_R3;
+          end else begin
+            next.load = LOAD_STEP;
+          end
           next.magnitude = (history.negative || i_stage.magnitude_zero) ? i_stage.magnitude_up :
               history.magnitude;
           next.negative = !(history.negative || i_stage.magnitude_zero);
@@ -401,7 +407,7 @@ module sdm_recovery_decision
   a_pinned_steps :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_valid && edge_pinned && events[EVT_ALIAS] && !i_stage.escalate |->
-      (state == ST_ACQ ? next_window : next.load == LOAD_STEP));
+      (state == ST_ACQ ? next_window : next.load inside {LOAD_STEP, LOAD_R3}));
   a_acq_bounded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_valid && state == ST_ACQ && i_stage.kept_overdue |-> next_state != ST_ACQ || next_window);
@@ -414,6 +420,10 @@ module sdm_recovery_decision
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_valid && fail && next.load == LOAD_RESOLVED |-> i_stage.cross_mod && events[EVT_ALIAS] &&
       state == ST_TRACK && !history.qualified);
+  a_r3_first_offset :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid && fail && next.load == LOAD_R3 |-> i_stage.cross_mod && i_stage.magnitude_zero &&
+      !fail_coarse && next.magnitude == i_stage.magnitude_up && !next.negative);
   a_settle_before_acq :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_valid && next_state == ST_ACQ && state != ST_ACQ |-> state == ST_SETTLE);

@@ -20,11 +20,12 @@ package sdm_recovery_pkg;
   localparam int CTRL_OFFSET = 4;
 
   // CENTRE LOAD AT THE NEXT ACQ ENTRY
-  typedef enum logic [1:0] {
-    LOAD_KEEP     = 2'd0,  // no load, the loop keeps its frequency
-    LOAD_STEP     = 2'd1,  // coarse estimate plus the search offset
-    LOAD_COARSE   = 2'd2,  // coarse estimate alone
-    LOAD_RESOLVED = 2'd3   // resolved frequency alone, cross constellations
+  typedef enum logic [2:0] {
+    LOAD_KEEP     = 3'd0,  // no load, the loop keeps its frequency
+    LOAD_STEP     = 3'd1,  // coarse estimate plus the search offset
+    LOAD_COARSE   = 3'd2,  // coarse estimate alone
+    LOAD_RESOLVED = 3'd3,  // resolved frequency alone, cross constellations
+    LOAD_R3       = 3'd4   // R3_FREQ alone, first search offset of a cross constellation
   } load_e;
 
   // EQUALIZER PHASE IN TRACK
@@ -116,7 +117,7 @@ package sdm_recovery_pkg;
     logic gap;
     logic qualified;
     state_e state;
-  } history_word_t;  // 278 bits
+  } history_word_t;  // 279 bits
 
   // JOB FIELDS CARRIED THROUGH THE PIPELINE
   typedef struct packed {
@@ -185,7 +186,7 @@ package sdm_recovery_pkg;
     logic car_starvation;
     logic signed [PHASE_W-1:0] loop_freq;
     logic signed [PHASE_W-1:0] coarse_freq;
-    logic signed [PHASE_W-1:0] centre_base;  // coarse estimate or resolved frequency
+    logic signed [PHASE_W-1:0] centre_base;  // coarse estimate, resolved frequency or R3_FREQ
     logic cross_mod;  // 32-, 128- or 512-QAM
     logic mer_ok;
     logic mer_loss;

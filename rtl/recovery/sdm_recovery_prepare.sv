@@ -27,6 +27,7 @@ module sdm_recovery_prepare
     input  logic signed   [PHASE_W-1:0] i_car_loop_freq,
     input  logic signed   [PHASE_W-1:0] i_car_coarse_freq,
     input  logic signed   [PHASE_W-1:0] i_car_resolved_freq,
+    input  logic signed   [PHASE_W-1:0] i_car_r3_freq,
     input  logic                        i_mon_parity_err,
     input  logic                        i_mon_mer_ok,
     input  logic                        i_mon_mer_loss,
@@ -99,6 +100,7 @@ module sdm_recovery_prepare
   logic signed   [   PHASE_W-1:0] loop_freq_r;
   logic signed   [   PHASE_W-1:0] coarse_freq_r;
   logic signed   [   PHASE_W-1:0] resolved_freq_r;
+  logic signed   [   PHASE_W-1:0] r3_freq_r;
   logic                           cross_mod_r;
   logic                           mon_parity_r;
   logic                           mer_ok_r;
@@ -136,6 +138,7 @@ module sdm_recovery_prepare
     loop_freq_r <= i_car_loop_freq;
     coarse_freq_r <= i_car_coarse_freq;
     resolved_freq_r <= i_car_resolved_freq;
+    r3_freq_r <= i_car_r3_freq;
     cross_mod_r <= i_cfg.modulation inside {MOD_QAM32, MOD_QAM128, MOD_QAM512};
     mon_parity_r <= i_mon_parity_err;
     mer_ok_r <= i_mon_mer_ok;
@@ -273,12 +276,15 @@ module sdm_recovery_prepare
     stage_r.magnitude_back <= magnitude_half;
     stage_r.merge_dec <= (history.merge == '0) ? '0 : history.merge - MERGE_W'(1);
 
-    // A missed window in ACQ loads the offset after the present one, with no SETTLE between
+    // A missed window in ACQ loads the offset after the present one, with no SETTLE between.
+    // On a cross constellation R3_FREQ takes the place of the first offset.
     stage_r.addend <= '0;
     stage_r.carry <= 1'b0;
     if (history.state == ST_ACQ) begin
-      if (history.negative || history.magnitude == '0) begin
-        stage_r.addend <= (history.magnitude == '0) ? freq_step_r : magnitude_double;
+      if (history.magnitude == '0) begin
+        stage_r.addend <= cross_mod_r ? '0 : freq_step_r;
+      end else if (history.negative) begin
+        stage_r.addend <= magnitude_double;
       end else begin
         stage_r.addend <= ~history.magnitude;
         stage_r.carry  <= 1'b1;
@@ -313,9 +319,13 @@ module sdm_recovery_prepare
     stage_r.loop_freq <= loop_freq_r;
     stage_r.coarse_freq <= coarse_freq_r;
     if (history.state == ST_ACQ) begin
-      stage_r.centre_base <= history.coarse;
+      stage_r.centre_base <= (cross_mod_r && history.magnitude == '0) ? r3_freq_r : history.coarse;
     end else begin
-      stage_r.centre_base <= (history.load == LOAD_RESOLVED) ? resolved_freq_r : coarse_freq_r;
+      case (history.load)
+        LOAD_RESOLVED: stage_r.centre_base <= resolved_freq_r;
+        LOAD_R3:       stage_r.centre_base <= r3_freq_r;
+        default:       stage_r.centre_base <= coarse_freq_r;
+      endcase
     end
     stage_r.cross_mod <= cross_mod_r;
     stage_r.mer_ok <= mer_ok_r;
