@@ -208,6 +208,7 @@ module sdm_symbol_path
   logic signed                        [PHASE_W-1:0] car_loop_freq_evt;
   logic signed                        [PHASE_W-1:0] car_coarse_freq_evt;
   logic signed                        [PHASE_W-1:0] car_resolved_freq_evt;
+  logic signed                        [PHASE_W-1:0] car_r3_freq_evt;
   logic                                             mon_mer_ok_evt;
   logic                                             mon_mer_low_evt;
   logic                                             mon_lock_pass_evt;
@@ -237,6 +238,7 @@ module sdm_symbol_path
       .i_car_loop_freq    (car_loop_freq_evt),
       .i_car_coarse_freq  (car_coarse_freq_evt),
       .i_car_resolved_freq(car_resolved_freq_evt),
+      .i_car_r3_freq      (car_r3_freq_evt),
       .i_mon_parity_err   (mon_events_evt[EVT_SYMBOL_PARITY]),
       .i_mon_mer_ok       (mon_mer_ok_evt),
       .i_mon_mer_loss     (mon_mer_low_evt),
@@ -328,6 +330,7 @@ module sdm_symbol_path
   logic signed                     [PHASE_W-1:0] car_loop_freq;
   logic signed                     [PHASE_W-1:0] car_coarse_freq;
   logic signed                     [PHASE_W-1:0] car_resolved_freq;
+  logic signed                     [PHASE_W-1:0] car_r3_freq;
   logic                                          car_alias;
   logic                                          car_beyond;
   logic                                          car_pinned;
@@ -399,6 +402,7 @@ module sdm_symbol_path
       .o_loop_freq    (car_loop_freq),
       .o_coarse_freq  (car_coarse_freq),
       .o_resolved_freq(car_resolved_freq),
+      .o_r3_freq      (car_r3_freq),
       .o_alias        (car_alias),
       .o_beyond       (car_beyond),
       .o_pinned       (car_pinned),
@@ -499,7 +503,7 @@ module sdm_symbol_path
   );
 
   sdm_delay #(
-      .WIDTH(5 + 3 * PHASE_W),
+      .WIDTH(5 + 4 * PHASE_W),
       .DEPTH(EVT_AT - CAR_AT)
   ) u_car_evt_delay (
       .i_clk(i_clk),
@@ -511,7 +515,8 @@ module sdm_symbol_path
         car_starvation,
         car_loop_freq,
         car_coarse_freq,
-        car_resolved_freq
+        car_resolved_freq,
+        car_r3_freq
       }),
       .o_data({
         car_parity_evt,
@@ -521,7 +526,8 @@ module sdm_symbol_path
         car_starvation_evt,
         car_loop_freq_evt,
         car_coarse_freq_evt,
-        car_resolved_freq_evt
+        car_resolved_freq_evt,
+        car_r3_freq_evt
       })
   );
 
