@@ -205,7 +205,8 @@ class Channel:
                   "cycle_slip": "CYCLE_SLIP" in found, "quad_jump": "QUAD_JUMP" in found,
                   "alias": loop["alias"], "pinned": loop["pinned"], "beyond": loop["beyond"],
                   "loop_freq": loop["loop_freq"],
-                  "coarse_freq": loop["coarse_freq"], "resolved_freq": loop["resolved_freq"]}
+                  "coarse_freq": loop["coarse_freq"], "resolved_freq": loop["resolved_freq"],
+                  "r3_freq": loop.get("r3_freq")}
         decision_out = self.recovery.decide(pair, inputs, s["recovery"], g["eq_phase"], s["mod"])
         command = decision_out["command"]
         if decision_out["request"] is not None:

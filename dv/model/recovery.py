@@ -22,7 +22,7 @@ CONTROL = {
     ST_RESTART: (GEAR_ACQ, EQ_FREEZE, True),
 }
 
-LOAD_KEEP, LOAD_STEP, LOAD_COARSE, LOAD_RESOLVED = 0, 1, 2, 3
+LOAD_KEEP, LOAD_STEP, LOAD_COARSE, LOAD_RESOLVED, LOAD_R3 = 0, 1, 2, 3, 4
 CROSS = (2, 4, 6)  # 32-, 128- and 512-QAM
 COUNT_MAX = 65535
 ATTEMPT_MAX = 255
@@ -77,6 +77,7 @@ class Recovery:
         self.relocks = 0
         self.restarts = 0
         self.added = False  # the present job is an add
+        self.cross_mod = False  # the present job's modulation is a cross constellation
         self.reset()
 
     def reset(self, keep_counters=False):
@@ -199,7 +200,8 @@ class Recovery:
 
         alias is the centre load that replaces the next offset (LOAD_COARSE or
         LOAD_RESOLVED), with the search kept in its place. direct takes a
-        window that missed the carrier straight to ACQ at the next offset.
+        window that missed the carrier straight to ACQ at the next offset. On a
+        cross constellation the first offset, +df, is replaced by R3_FREQ.
         """
         self.attempts = min(self.attempts + 1, ATTEMPT_MAX)
         doubled = self.doublings < cfg["max_doublings"]
@@ -217,6 +219,7 @@ class Recovery:
 
         # The magnitude doubles from one positive offset to the next
         self.position += 1
+        load = LOAD_R3 if self.cross_mod and not self.magnitude else LOAD_STEP
         if not self.magnitude:
             self.magnitude, self.negative = cfg["freq_step"], False
         elif self.negative:
@@ -226,9 +229,9 @@ class Recovery:
         if direct:
             # The equalizer and the coarse estimate have had their SETTLE
             self.entered = True
-            self.pending = LOAD_STEP
+            self.pending = load
             return ST_ACQ, None
-        return self.enter_settle(LOAD_STEP), None
+        return self.enter_settle(load), None
 
     def undo_failure(self, cfg):
         """Takes back the failed attempt of a loss of lock that a level step joins.
@@ -274,6 +277,7 @@ class Recovery:
             inputs = dict(inputs, symbol_parity=True)
 
         state = self.state
+        self.cross_mod = mod in CROSS
         self.entered = False
         self.failure = None
         merge = self.merge
@@ -472,8 +476,16 @@ class Recovery:
             self.timer = 0
             apart = wrap(self.coarse - inputs["loop_freq"], 32)
             stale = not -cfg["freq_step"] <= apart <= cfg["freq_step"]
+            r3_freq = inputs.get("r3_freq")
+            if self.pending == LOAD_R3 and r3_freq is None:
+                # A carrier without R3_FREQ leaves the first offset in place
+                self.pending = LOAD_STEP
             if self.pending != LOAD_KEEP or stale:
-                base = inputs["resolved_freq"] if self.pending == LOAD_RESOLVED else self.coarse
+                base = self.coarse
+                if self.pending == LOAD_RESOLVED:
+                    base = inputs["resolved_freq"]
+                elif self.pending == LOAD_R3:
+                    base = r3_freq
                 offset = 0
                 if self.pending == LOAD_STEP:
                     offset = -self.magnitude if self.negative else self.magnitude
