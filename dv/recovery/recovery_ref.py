@@ -6,7 +6,7 @@ GEAR_ACQ, GEAR_NARROW, GEAR_TRACK = range(3)
 EQ_FREEZE, EQ_CMA, EQ_DD, EQ_GATED, EQ_FINE = range(5)
 DD_GATED, DD_FULL, DD_FINE = range(3)  # equalizer phase in TRACK
 PHASE_OFF = 0xFFF
-LOAD_KEEP, LOAD_STEP, LOAD_COARSE, LOAD_RESOLVED = range(4)
+LOAD_KEEP, LOAD_STEP, LOAD_COARSE, LOAD_RESOLVED, LOAD_R3 = range(5)
 CROSS = (2, 4, 6)  # 32-, 128- and 512-QAM
 TRACK_ON, TRACK_OFF = 1, 2  # kinds of the sample-side tracking command
 REQ_RESTART, REQ_FULL, REQ_TRACK_ON, REQ_TRACK_OFF = range(4)  # kinds of a held command
@@ -125,6 +125,7 @@ class Channel:
         lock_lost = job["mer_loss"] or job["lock_fail"]
         expired = h["remaining"] == 1
         kept_overdue = (h["limit"] - h["remaining"]) & MASK32 >= (dwell << KEPT_ACQ_SHIFT) - 1
+        cross = cfg["modulation"] in CROSS
         escalate = cfg["max_failures"] != 0 and h["attempts"] + 1 >= cfg["max_failures"]
 
         events = [0] * NUM_EVT
@@ -203,7 +204,7 @@ class Channel:
                 # A cross constellation goes back to the resolved frequency
                 events[EVT_ALIAS] = 1
                 fail = fail_coarse = True
-                fail_resolved = cfg["modulation"] in CROSS
+                fail_resolved = cross
             else:
                 qualify = True
                 events[EVT_LOCK] = 1
@@ -318,8 +319,9 @@ class Channel:
                 if fail_coarse:
                     n["load"] = LOAD_RESOLVED if fail_resolved else LOAD_COARSE
                 else:
-                    # 0, +df, -df, +2df, -2df, +4df and so on
-                    n["load"] = LOAD_STEP
+                    # 0, +df, -df, +2df, -2df, +4df and so on, with R3_FREQ in place of +df on a
+                    # cross constellation
+                    n["load"] = LOAD_R3 if cross and h["magnitude"] == 0 else LOAD_STEP
                     if h["magnitude"] == 0:
                         n["magnitude"], n["negative"] = cfg["freq_step"], 0
                     elif h["negative"]:
@@ -353,14 +355,17 @@ class Channel:
         # A kept frequency that the coarse estimate has left behind is dropped
         centre_load = int(load_now and (h["load"] != LOAD_KEEP or stale) or next_window)
         centre = 0
-        if next_window:
+        if next_window and cross and h["magnitude"] == 0:
+            centre = job["r3_freq"] & MASK32
+        elif next_window:
             offset = -n["magnitude"] if n["negative"] else n["magnitude"]
             centre = (h["coarse"] + offset) & MASK32
         elif centre_load:
             offset = 0
             if h["load"] == LOAD_STEP:
                 offset = -h["magnitude"] if h["negative"] else h["magnitude"]
-            base = job["resolved_freq"] if h["load"] == LOAD_RESOLVED else job["coarse_freq"]
+            base = {LOAD_RESOLVED: job["resolved_freq"], LOAD_R3: job["r3_freq"]}.get(
+                h["load"], job["coarse_freq"])
             centre = (base + offset) & MASK32
         control_next = dict(state=nxt, qualified=n["qualified"], centre_load=centre_load,
                             centre=centre, tau_default=n["tau_default"], eq_kept=n["eq_kept"],

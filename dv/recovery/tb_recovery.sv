@@ -5,7 +5,7 @@ module tb_recovery;
 
   localparam int EVT_OFFSET = EVT_OFFSET_DEFAULT;
   localparam int EVT_SLOTS = EVT_OFFSET / 2;
-  localparam int FIELDS = 38;
+  localparam int FIELDS = 39;
 
   logic                           clk = 1'b0;
   logic                           rst_n = 1'b0;
@@ -26,6 +26,7 @@ module tb_recovery;
   logic signed      [PHASE_W-1:0] car_loop_freq;
   logic signed      [PHASE_W-1:0] car_coarse_freq;
   logic signed      [PHASE_W-1:0] car_resolved_freq;
+  logic signed      [PHASE_W-1:0] car_r3_freq;
   logic                           mon_parity_err;
   logic                           mon_mer_ok;
   logic                           mon_mer_loss;
@@ -75,6 +76,7 @@ module tb_recovery;
       .i_car_loop_freq    (car_loop_freq),
       .i_car_coarse_freq  (car_coarse_freq),
       .i_car_resolved_freq(car_resolved_freq),
+      .i_car_r3_freq      (car_r3_freq),
       .i_mon_parity_err   (mon_parity_err),
       .i_mon_mer_ok       (mon_mer_ok),
       .i_mon_mer_loss     (mon_mer_loss),
@@ -171,6 +173,7 @@ module tb_recovery;
     car_loop_freq = '0;
     car_coarse_freq = '0;
     car_resolved_freq = '0;
+    car_r3_freq = '0;
     if (slot >= 0 && slot < slots.size() && busy[slot]) begin
       cfg.settle = 16'(slots[slot][8]);
       cfg.dwell = 16'(slots[slot][9]);
@@ -201,6 +204,7 @@ module tb_recovery;
       car_beyond = slots[slot][35][0];
       car_pinned = slots[slot][36][0];
       car_resolved_freq = PHASE_W'(slots[slot][37]);
+      car_r3_freq = PHASE_W'(slots[slot][38]);
     end
   endtask
 

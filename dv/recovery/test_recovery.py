@@ -21,7 +21,7 @@ INJECT_SLOTS = 24  # one parity injection in flight at a time
 JOB_FIELDS = ("ch", "reinit", "restart", "sparity", "los", "gap", "icount", "inject")
 LATE_FIELDS = ("step",)  # after the event fields, in the same slot line
 EDGE_FIELDS = ("beyond", "pinned")  # the carrier's limit and window edge, after the phase fields
-RESOLVED_FIELDS = ("resolved_freq",)  # last
+RESOLVED_FIELDS = ("resolved_freq", "r3_freq")  # last
 PHASE_FIELDS = ("modulation", "eq_gated", "eq_dwell")  # from the configuration, last
 CFG_FIELDS = ("settle", "dwell", "timeout", "max_doublings", "max_failures", "freq_step")
 EVENT_FIELDS = ("eq_parity", "diverge", "car_parity", "alias", "starvation", "loop_freq",
@@ -70,6 +70,10 @@ class Driver:
         self.icount = rng.randrange(0, 256, 2)
         self.coarse = rng.randrange(1 << 32)
         self.resolved = rng.randrange(1 << 32)
+        # R3_FREQ draws from its own generator, so the other fields of a random stream do not
+        # depend on it
+        self.r3_rng = random.Random(self.coarse)
+        self.r3 = self.r3_rng.randrange(1 << 32)
         # The loop frequency agrees with the coarse estimate, so a kept frequency stays kept
         half = cfg["freq_step"] // 2
         self.freq = (self.coarse + rng.randint(-half, half)) & MASK32
@@ -79,7 +83,7 @@ class Driver:
                    inject=0,
                    cfg=dict(self.cfg), eq_parity=0, diverge=0, car_parity=0, alias=0,
                    beyond=0, pinned=0, starvation=0, loop_freq=self.freq, coarse_freq=self.coarse,
-                   resolved_freq=self.resolved, mon_parity=0,
+                   resolved_freq=self.resolved, r3_freq=self.r3, mon_parity=0,
                    mer_ok=1, mer_loss=0, false_lock=0, phase_hit=0, cycle_slip=0, quad_jump=0,
                    runaway=0, lock_pass=0, lock_fail=0)
         job.update(fields)
@@ -374,6 +378,8 @@ def random_events(drivers, rng, count, parity, runs=0.0, resets=1.0):
                 d.coarse = rng.randrange(1 << 32)
             if rng.random() < 0.05:
                 d.resolved = rng.randrange(1 << 32)
+            if d.r3_rng.random() < 0.05:
+                d.r3 = d.r3_rng.randrange(1 << 32)
             if rng.random() < 0.08:
                 d.freq = rng.randrange(1 << 32)
             jitter = rng.randrange(-(1 << 21), 1 << 21)
@@ -554,25 +560,31 @@ def scenario_search(rng, args):
         return (d.freq + (len(d.jobs) % 2 << 24)) & MASK32
 
     # Attempts that time out in NARROW, from offset 0 to +32 df, and with a step whose doublings
-    # saturate. Escalation is off.
+    # saturate, on 256-QAM and on 128-QAM, where R3_FREQ takes the place of +df. Escalation is
+    # off, and R3_FREQ moves on every job.
     plain = dict(CFG, settle=2, dwell=3, timeout=5, max_doublings=0, max_failures=0)
-    for ch, step, attempts in ((0, 123456789, 12), (1, 0x30000000, 10)):
-        d = Driver(ch, dict(plain, freq_step=step), rng)
+    for ch, step, attempts, modulation in ((0, 123456789, 12, 5), (1, 0x30000000, 10, 5),
+                                           (7, 123456789, 12, 4)):
+        d = Driver(ch, dict(plain, freq_step=step, modulation=modulation), rng)
         d.push(reinit=1)
         while d.model.history["attempts"] < attempts:
             d.coarse = (d.coarse + 1000) & MASK32
+            d.r3 = (d.r3 + 999) & MASK32
             d.push(mer_ok=0)
         drivers.append(d)
         runs[ch] = ("offsets", d, attempts)
 
-    # ACQ without diagonal lock for DWELL 3, 5 and 7, the timeout far off. The coarse estimate
-    # moves in ACQ, so the next windows must keep the estimate of the last SETTLE job.
-    for ch, dwell in ((2, 3), (3, 5), (4, 7)):
-        d = Driver(ch, dict(CFG, dwell=dwell, timeout=400, max_failures=0), rng)
+    # ACQ without diagonal lock for DWELL 3, 5 and 7, the timeout far off, and on 32- and
+    # 512-QAM. The coarse estimate and R3_FREQ move in ACQ, so the windows at -df and +2df must
+    # keep the estimate of the last SETTLE job, and the window at R3_FREQ takes it live.
+    for ch, dwell, modulation in ((2, 3, 5), (3, 5, 5), (4, 7, 5), (21, 3, 2), (22, 5, 6)):
+        d = Driver(ch, dict(CFG, dwell=dwell, timeout=400, max_failures=0,
+                            modulation=modulation), rng)
         d.push(reinit=1)
-        while d.model.history["attempts"] < 2:
+        while d.model.history["attempts"] < 3:
             if d.state == ACQ:
                 d.coarse = (d.coarse + 777) & MASK32
+                d.r3 = (d.r3 + 555) & MASK32
             d.push(mer_ok=0, loop_freq=wobble(d))
         d.until(ACQ)
         d.to_lock()
@@ -624,7 +636,11 @@ def scenario_search(rng, args):
         d.push(reinit=1)
         d.until(ACQ)
         while d.model.history["attempts"] == 0:
+            d.r3 = (d.r3 + 1234) & MASK32
             d.push(mer_ok=0, lock_pass=0)
+        while d.state != ACQ:
+            d.r3 = (d.r3 + 1234) & MASK32
+            d.push()
         d.until(TRACK)
         for _ in range(CFG["dwell"] - 1):
             d.resolved = (d.resolved + 4321) & MASK32
@@ -645,8 +661,8 @@ def scenario_search(rng, args):
         d, alias = alias_run(8 + modulation, modulation)
         runs[d.ch] = ("alias", d, alias)
 
-    # On a cross constellation beyond in qualified TRACK, a pinned integrator and a loss of
-    # lock still take the coarse estimate
+    # On a cross constellation beyond in qualified TRACK still takes the coarse estimate, and a
+    # pinned integrator and a loss of lock after lock take R3_FREQ for their first offset
     for ch, modulation, name in ((16, 4, "beyond"), (17, 2, "pinned"), (18, 6, "loss")):
         d = Driver(ch, dict(CFG, modulation=modulation, timeout=4 * ref.PIN_RUN), rng)
         d.push(reinit=1)
@@ -661,6 +677,9 @@ def scenario_search(rng, args):
         struck = len(d.jobs) - 1
         d.coarse = (d.coarse + (1 << 20)) & MASK32
         d.freq = d.coarse
+        while d.state != ACQ:
+            d.r3 = (d.r3 + 4321) & MASK32
+            d.push()
         d.to_lock()
         d.push()
         drivers.append(d)
@@ -686,8 +705,45 @@ def scenario_search(rng, args):
     drivers.append(d)
     runs[19] = ("undo", d, lost)
 
+    # On 128-QAM a loss of lock after lock taken back by a level step, which returns the search
+    # to offset 0, so the next failure loads R3_FREQ again
+    d = Driver(23, dict(CFG, modulation=4, timeout=40, max_failures=0), rng)
+    d.push(reinit=1)
+    d.to_lock()
+    for _ in range(4):
+        d.push()
+    lost = len(d.jobs)
+    d.push(mer_loss=1)
+    for _ in range(3):
+        d.push(mer_ok=0)
+    d.push(step=1)
+    while d.model.history["attempts"] == 0:
+        d.r3 = (d.r3 + 4321) & MASK32
+        d.push(mer_ok=0, lock_pass=0)
+    while d.state != ACQ:
+        d.r3 = (d.r3 + 4321) & MASK32
+        d.push()
+    d.to_lock()
+    d.push()
+    drivers.append(d)
+    runs[23] = ("r3_undo", d, lost)
+
     def centre_of(results, entry):
         return results[entry][0]["centre"] if results[entry][0]["centre_load"] else None
+
+    def search_centre(d, position, base, loading):
+        """Centre of a search position, with R3_FREQ of the loading job for +df when cross."""
+        if position == 1 and d.cfg["modulation"] in (2, 4, 6):
+            return d.jobs[loading]["r3_freq"]
+        return (base + offset_of(position, d.cfg["freq_step"])) & MASK32
+
+    def r3_live(d, loading, earlier):
+        """On a cross constellation R3_FREQ of the loading job differs from an earlier job's and
+        from the coarse estimate plus df, so the centre tells them apart."""
+        job = d.jobs[loading]
+        return d.cfg["modulation"] not in (2, 4, 6) or (
+            job["r3_freq"] != d.jobs[earlier]["r3_freq"] and
+            job["r3_freq"] != (job["coarse_freq"] + d.cfg["freq_step"]) & MASK32)
 
     def checks(rtl):
         for ch, (kind, d, value) in runs.items():
@@ -695,11 +751,11 @@ def scenario_search(rng, args):
             entries = acq_entries(results)
             where = f"{kind} (ch {ch})"
             if kind == "offsets":
-                step = d.cfg["freq_step"]
-                want = [(d.jobs[i - 1]["coarse_freq"] + offset_of(k, step)) & MASK32
+                want = [search_centre(d, k, d.jobs[i - 1]["coarse_freq"], i - 1)
                         for k, i in enumerate(entries)]
                 seen = [centre_of(results, i) for i in entries]
-                check(len(entries) == value and seen == want,
+                check(len(entries) == value and seen == want and r3_live(d, entries[1] - 1,
+                                                                         entries[1] - 2),
                       f"{where}: centres {[hex(c) for c in seen if c is not None]}, expected "
                       f"{[hex(c) for c in want]}")
 
@@ -710,13 +766,14 @@ def scenario_search(rng, args):
                 # Each window is 4 x DWELL ACQ jobs, or DWELL when pinned, and the next one
                 # loads its centre on the job after the failure, with no SETTLE or relock
                 length = value if kind == "pinned_acq" else 4 * value
+                windows = 3 if kind == "pinned_acq" else 4
                 first = entries[0]
-                starts = [first + k * length for k in range(3)]
-                loads = [i for i in range(first, starts[2] + 1) if results[i][0]["centre_load"]]
+                starts = [first + k * length for k in range(windows)]
+                loads = [i for i in range(first, starts[-1] + 1) if results[i][0]["centre_load"]]
                 check(loads == starts, f"{where}: centres loaded on jobs {loads}, expected {starts}")
                 event = EVENT_MASK["ALIAS"] if kind == "pinned_acq" else 0
                 relocks = results[first][1]["relocks"]
-                for attempt, start in enumerate(starts[:2]):
+                for attempt, start in enumerate(starts[:-1]):
                     end = start + length - 1
                     out = results[end][1]
                     check(all(results[i][0]["state"] == ACQ for i in range(start, end + 2)) and
@@ -727,10 +784,12 @@ def scenario_search(rng, args):
                           f"{where}: attempt {attempt} from job {start} ended with {out}, "
                           f"expected on job {end}")
                 base = d.jobs[first - 1]["coarse_freq"]
-                want = [(base + offset_of(k, d.cfg["freq_step"])) & MASK32 for k in range(3)]
+                want = [search_centre(d, k, base, start - 1) for k, start in enumerate(starts)]
                 seen = [centre_of(results, i) for i in starts]
-                check(seen == want and d.jobs[starts[1] - 1]["coarse_freq"] != base,
-                      f"{where}: centres {seen}, expected {want} from the last SETTLE job")
+                check(seen == want and d.jobs[starts[1] - 1]["coarse_freq"] != base and
+                      r3_live(d, starts[1] - 1, first - 1),
+                      f"{where}: centres {seen}, expected {want} from the last SETTLE job and "
+                      f"R3_FREQ of the job before the second window on a cross constellation")
             if kind == "late_lock":
                 states = [results[i][1]["state"] for i in range(value, value + 12)]
                 check(states == [ACQ] * 11 + [NARROW] and
@@ -744,6 +803,11 @@ def scenario_search(rng, args):
                 out = results[value][1]
                 check(out["events"] == EVENT_MASK["ALIAS"] and out["state"] == SETTLE and
                       out["attempts"] == 2, f"{where}: alias at qualification gave {out}")
+                second = [i for i in entries if i < value][1]
+                want = search_centre(d, 1, d.jobs[second - 1]["coarse_freq"], second - 1)
+                check(centre_of(results, second) == want and r3_live(d, second - 1, second - 2),
+                      f"{where}: modulation {d.cfg['modulation']}, second attempt centred on "
+                      f"{centre_of(results, second)}, expected {want}")
                 after = [i for i in entries if i > value]
                 cross = d.cfg["modulation"] in (2, 4, 6)
                 base = "resolved_freq" if cross else "coarse_freq"
@@ -770,10 +834,21 @@ def scenario_search(rng, args):
                 out = results[value][1]
                 check(out["state"] == SETTLE and out["attempts"] == 1, f"{where}: {out}")
                 entry = next(i for i in entries if i > value)
-                offset = 0 if kind == "beyond" else d.cfg["freq_step"]
-                check(centre_of(results, entry) == (d.jobs[entry - 1]["coarse_freq"] + offset)
-                      & MASK32, f"{where}: centre {centre_of(results, entry)} on a cross "
-                      f"constellation, coarse estimate plus {offset} expected")
+                want = search_centre(d, int(kind != "beyond"), d.jobs[entry - 1]["coarse_freq"],
+                                     entry - 1)
+                check(centre_of(results, entry) == want and r3_live(d, entry - 1, entry - 2),
+                      f"{where}: centre {centre_of(results, entry)} on a cross constellation, "
+                      f"expected {want}")
+            if kind == "r3_undo":
+                step = value + 4
+                later = [i for i in entries if i > step]
+                check(results[value][1]["attempts"] == 1 and results[step][1]["attempts"] == 0,
+                      f"{where}: attempts {results[value][1]['attempts']} after the loss of lock "
+                      f"and {results[step][1]['attempts']} after the step")
+                want = [None, d.jobs[later[1] - 1]["r3_freq"]]
+                seen = [centre_of(results, i) for i in later[:2]]
+                check(seen == want and r3_live(d, later[1] - 1, later[1] - 2),
+                      f"{where}: centres {seen} after the step, expected {want}")
     return drivers, checks
 
 
