@@ -345,6 +345,9 @@ that doubles every second step, with df = ``FREQ_STEP``.
   for odd p and negative for even p, so the offsets run 0, +df, -df,
   +2df, -2df, +4df, -4df, +8df, -8df, +16df and so on.
 
+On a cross constellation position 1 is centred on R3_FREQ instead (see
+Cross constellations).
+
 The magnitude saturates at 2^32 - 1. The centre is worked out with the
 ``COARSE_FREQ`` of the last SETTLE job, wraps modulo 2^32 and is loaded
 by the first ACQ job of the attempt. At the recommended settings (df = Rs/64, window
@@ -398,8 +401,9 @@ A missed window does not go through SETTLE, because the equalizer and the
 coarse estimate have had theirs and another would double the cost of
 every window the search tries. Its next state is ACQ, and the next job
 loads the next centre (the ``COARSE_FREQ`` of the last SETTLE job plus
-the next offset). The count, the steady reference and the attempt timer
-start over as at any ACQ entry. The attempt still counts as failed, so
+the next offset, or R3_FREQ at position 1 of a cross constellation). The
+count, the steady reference and the attempt timer start over as at any
+ACQ entry. The attempt still counts as failed, so
 the timeout doubles and the K-th one escalates, but ``RELOCKS`` does not
 count it. A pinned integrator judged at diagonal lock in ACQ (see Window
 edge and limit) moves on in the same way and raises ``ALIAS``. Every other
@@ -422,9 +426,54 @@ and the search keeps its place. The carrier loop holds its frequency
 through SETTLE, so that value is the resolved frequency of the lock that
 failed the check. On a square constellation the alias loads the coarse
 estimate (LOAD_COARSE). Beyond in qualified TRACK and a stale kept
-frequency take the coarse estimate on every constellation, and so does
-the first centre of every attempt that follows a failure of any other
-kind.
+frequency take the coarse estimate on every constellation, and a failure
+of any other kind takes it with the next search offset, except at
+position 1 below.
+
+The same echo can leave the first window, centred on the coarse
+estimate, so far from the carrier that the doubling offsets reach it
+only at +-8df. On these constellations position 1 is therefore centred on
+the carrier's lag-3T/2 estimate R3_FREQ (``i_car_r3_freq``) with no
+offset, in place of +df, because an echo at T/2 leaves R3_FREQ within
+0.032 Rs of the carrier (carrier datapath specification, Cross
+constellations behind an echo). The failed attempt that finds the search
+magnitude at 0 sets LOAD_R3 and moves the magnitude to df as usual, so
+position 2 and later keep their offsets about the coarse estimate. With
+``FREQ_STEP`` at 0 the magnitude stays 0, and every failed attempt that
+moves the search loads R3_FREQ. The offsets share one base so that their
+windows leave no gap, but the R3 window stands alone. It therefore takes
+R3_FREQ on the job that works out the centre (the last SETTLE job, or
+the ACQ job that ends a missed window), and the history word does not
+keep it. Square constellations keep +df at position 1.
+
+.. list-table:: Centre loads
+   :header-rows: 1
+   :widths: 18 40 42
+
+   * - Load
+     - Centre at the next ACQ entry
+     - Set by
+   * - LOAD_KEEP
+     - None, the loop keeps its frequency unless it is stale (see
+       Frequency search)
+     - The job that loads a centre, qualification and a merged level step
+   * - LOAD_STEP
+     - ``COARSE_FREQ`` of the last SETTLE job plus the search offset
+     - INIT, and a failed attempt that moves the search
+   * - LOAD_COARSE
+     - ``COARSE_FREQ`` of the last SETTLE job
+     - Beyond in qualified TRACK, an alias at qualification on a square
+       constellation
+   * - LOAD_RESOLVED
+     - The resolved frequency of the last SETTLE job
+     - An alias at qualification on a cross constellation
+   * - LOAD_R3
+     - R3_FREQ of the last SETTLE job
+     - A failed attempt that moves a cross constellation's search from
+       magnitude 0
+
+A missed window stores no load. Its last ACQ job loads the centre that
+LOAD_STEP or LOAD_R3 would give, with its own R3_FREQ.
 
 Events
 ~~~~~~
@@ -899,6 +948,11 @@ units that finish earlier must be delayed to ``E`` by the top level.
      - 32
      - E
      - The carrier's resolved frequency (``o_resolved_freq``) of the job.
+   * - ``i_car_r3_freq``
+     - in
+     - 32
+     - E
+     - The carrier's lag-3T/2 estimate R3_FREQ (``o_r3_freq``) of the job.
    * - ``i_mon_parity_err``
      - in
      - 1
@@ -1012,7 +1066,7 @@ parity of both writes. Every reset value is zero, which is INIT.
        run
      - E - 2
      - E + 3
-     - 278
+     - 279
 
 A job with ``reinit`` takes reset values for both words and ignores their
 parity. A word with bad parity is handled as described under Parity errors
@@ -1047,10 +1101,12 @@ at E + 1 on the history word as read.
 The next search magnitude is df for a magnitude of 0 and otherwise the
 magnitude doubled with saturation, so stage E + 1 forms it without an add.
 Stage E + 1 also selects the centre's base, the resolved frequency for
-LOAD_RESOLVED and the coarse estimate otherwise, and stage E + 2 adds the
-offset to that registered value. On an ACQ job the base is the stored
-coarse estimate of the last SETTLE job and the addend is the next offset,
-so a missed window's centre needs no second add.
+LOAD_RESOLVED, R3_FREQ for LOAD_R3 and the coarse estimate otherwise, and
+stage E + 2 adds the offset to that registered value. On an ACQ job the
+base is the stored coarse estimate of the last SETTLE job and the addend
+is the next offset, or on a cross constellation whose magnitude is 0 the
+base is R3_FREQ and the addend 0, so a missed window's centre needs no
+second add.
 Both words are written and every output is driven at E + 3, which is odd,
 so the control window is E + 3 cycles and must stay under the 48-cycle
 symbol spacing. Elaboration fails otherwise.
@@ -1128,27 +1184,35 @@ with assertions on.
        before qualification must leave the qualification to the alias
        flag.
    * - ``recovery_search``
-     - Window centres of 12 attempts from offset 0 to +32df, and of 10
+     - Window centres of 12 attempts from offset 0 to +32df, of 10
        attempts with df = 0x30000000, whose magnitude saturates at
-       +-8df and stays saturated, each after a NARROW timeout and a
-       SETTLE. ACQ attempts without diagonal lock for ``DWELL`` 3, 5 and
-       7, and two pinned ACQ attempts that reach diagonal lock after a
-       SETTLE of 512 jobs, must each fail on exactly their
-       4 x ``DWELL``-th (pinned, ``DWELL``-th) job with no relock, and
-       the next job alone must load the next offset from the estimate of
-       the last SETTLE job, although the estimate moves during ACQ.
-       Diagonal lock on the 12th ACQ job with ``DWELL`` 3 must go to
-       NARROW with no failure, and 60 ACQ jobs with the timeout off must
-       not fail. An
-       alias at qualification on each of the eight modulations in the
-       second attempt, with a resolved frequency that changes on every
-       job. The next centre must be the resolved frequency of the last
-       SETTLE job on 32-, 128- and 512-QAM and the coarse estimate on
-       the others, and the attempt after that must be at -df. Beyond,
-       a pinned integrator and a loss of lock on cross constellations
-       must load the coarse estimate, with +df after the last two. A loss
-       of lock at +4df that a level step takes back must leave no load,
-       and the next failure must return to +4df.
+       +-8df and stays saturated, and of 12 attempts on 128-QAM, whose
+       second is R3_FREQ of its last SETTLE job, each after a NARROW
+       timeout and a SETTLE. R3_FREQ changes on every job of these
+       runs. ACQ attempts without diagonal lock for ``DWELL`` 3, 5 and 7
+       on 256-QAM and for ``DWELL`` 3 and 5 on 32- and 512-QAM, and two
+       pinned ACQ attempts that reach diagonal lock after a SETTLE of 512
+       jobs, must each fail on exactly their 4 x ``DWELL``-th (pinned,
+       ``DWELL``-th) job with no relock, and the next job alone must load
+       the next offset from the estimate of the last SETTLE job, although
+       the estimate moves during ACQ. On 32- and 512-QAM the second
+       window must load R3_FREQ of the ACQ job that ends the first, which
+       moves during ACQ too. Diagonal lock on the 12th ACQ job with
+       ``DWELL`` 3 must go to NARROW with no failure, and 60 ACQ jobs with
+       the timeout off must not fail. An alias at qualification on each of
+       the eight modulations in the second attempt, with a resolved
+       frequency that changes on every job. The second attempt must be
+       centred on R3_FREQ of its last SETTLE job on 32-, 128- and 512-QAM
+       and on +df on the others. The next centre must be the resolved
+       frequency of the last SETTLE job on 32-, 128- and 512-QAM and the
+       coarse estimate on the others, and the attempt after that must be
+       at -df. On cross constellations beyond must load the coarse
+       estimate, and a pinned integrator and a loss of lock after lock
+       must load R3_FREQ of the last SETTLE job. A loss of lock at +4df
+       that a level step takes back must leave no load, and the next
+       failure must return to +4df. On 128-QAM a loss of lock after lock
+       that a level step takes back must leave no load, and the next
+       failure must load R3_FREQ again.
    * - ``recovery_parity``
      - Parity injections into the control word, the history word and both,
        on channels in TRACK with nonzero counters, in a sample-side RESTART
@@ -1230,6 +1294,21 @@ Limitations
   square constellation such an echo can still leave it beyond Rs/32 (see
   the carrier's limitations). After a phase hit on such a channel, the
   window can be moved from a right kept frequency to a wrong estimate.
+* The R3 window has run in the unit bench and in the model, not at the
+  top level. ``dv/recovery/r3_window_study.py`` runs the model on the 16
+  channels of ``toprec_echo_start_phases_32_128_40db`` with the
+  floating-point angle of R3 resolved by R1 as R3_FREQ, since the carrier
+  model gives none yet. It qualified a true lock on 11 of them within
+  50,000 symbols, and on 14 with the steady band of diagonal lock widened
+  to 2^23 in the model, as many as ``dv/carrier/cross_r3_study.py``,
+  which takes R3 on the last SETTLE job. Two 32-QAM channels behind a T/2
+  echo at -90 degrees then locked at 43,569 and 44,198 symbols against
+  18,784 and 19,182 there, because R3 read 0.027 Rs off at the end of the
+  first window (0.006 Rs at the end of SETTLE) and the R3 window missed.
+  Read every 1,024 jobs of that run, the error of R3 was 0.011 Rs RMS
+  and ranged from -0.027 to +0.022 Rs, so a read taken later in ACQ is
+  not a better one. The two 128-QAM channels with the 2T echo failed in
+  both studies.
 * Kept taps that miss diagonal lock are dropped after 4 x ``DWELL`` ACQ
   jobs (see Kept attempts), but kept taps that reach NARROW and then fail
   their lock windows are dropped only by the attempt's timeout (40,000
