@@ -277,9 +277,9 @@ is what the tiling rule compares.
      - 2,605
    * - Recovery history
      - one-port
-     - 32 x 247
-     - 6 ``fakeram_32x46``
-     - 919
+     - 32 x 280
+     - 7 ``fakeram_32x46``
+     - 1,072
    * - Detector statistics
      - one-port
      - 32 x 135
@@ -296,7 +296,7 @@ is what the tiling rule compares.
      - flops
      - 
 
-That is 164 macros in all. The coarse context holds x(n-1), x(n-2),
+That is 165 macros in all. The coarse context holds x(n-1), x(n-2),
 x_m(n-1), R1, R3 and the fourth-power line L (carrier datapath
 specification, Context). Its row, the monitor's and the recovery
 history's follow from the wrappers' rule and the macro's footprint, and
