@@ -262,7 +262,8 @@ module top_harness;
 
   // Record r of the channel is expected to carry about symbol r + symbols_ahead
   function automatic void new_check(int ch, longint symbols_ahead);
-    check[ch] = null;
+    check[ch]  = null;
+    judged[ch] = 1'b0;
     if (check_on[ch])
       check[ch] = new(
           ch,
@@ -383,6 +384,7 @@ module top_harness;
   longint first_valid[NUM_CH];
   bit check_on[NUM_CH];
   decision_check check[NUM_CH];
+  bit judged[NUM_CH];  // verdict given, later records stay out of the check
 
   // Decisions and validity of every record from the start of the run, kept
   // only for benches that set keep_decisions, and the valid streak of each
@@ -400,6 +402,7 @@ module top_harness;
       gap_out[c] = 0;
       first_valid[c] = -1;
       check_on[c] = 1'b1;
+      judged[c] = 1'b0;
       streak[c] = 0;
       last_state[c] = 3'd0;
       first_track[c] = -1;
@@ -429,7 +432,7 @@ module top_harness;
         record_dec_q[record.ch].push_back(record.dec_q);
         record_valid[record.ch].push_back(record.valid);
       end
-      if (check[record.ch] != null) check[record.ch].push(record);
+      if (check[record.ch] != null && !judged[record.ch]) check[record.ch].push(record);
       if (record_fd[record.ch] != 0) $fdisplay(record_fd[record.ch], "%0d %024h", cycle, m_tdata);
     end
   end
@@ -438,12 +441,15 @@ module top_harness;
   // that is not the sent symbol or its neighbour, on a run that fits no
   // single delay and rotation, and on more wrong valid decisions than the
   // programmed noise allows. With fixed_delay set, a new delay between runs
-  // also fails, because a record was lost or duplicated.
+  // also fails, because a record was lost or duplicated. Records that leave
+  // after the verdict, such as during the final status reads, are not fed
+  // to the check until a new one is made for the channel.
   function automatic void judge_decisions(int ch, bit fixed_delay);
     if (check[ch] == null) begin
       fail($sformatf("channel %0d has no decision check", ch));
       return;
     end
+    judged[ch] = 1'b1;
     check[ch].flush();
     if (check[ch].checked > 0)
       $display(
@@ -476,6 +482,18 @@ module top_harness;
            ch,
            check[ch].delay_changes
            ));
+  endfunction
+
+  // Sent symbol k of a channel, drawn by its decision check whether or not
+  // the channel has been judged. Nothing is counted or judged.
+  function automatic void sent_symbol(int ch, longint k, output int level_i, output int level_q);
+    level_i = 0;
+    level_q = 0;
+    if (check[ch] == null) begin
+      fail($sformatf("channel %0d has no decision check to give sent symbols", ch));
+      return;
+    end
+    check[ch].sent(k, level_i, level_q);
   endfunction
 
   // LOGS
