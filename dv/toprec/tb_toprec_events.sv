@@ -211,11 +211,6 @@ module tb_toprec_events;
   longint pause_records[NUM_CH];  // records out when the input stopped
   longint track_symbol[NUM_CH];  // symbols from the add when the valid run reached +track
 
-  // A step that turns the decisions of a tracking channel leaves every later
-  // valid record wrong, so its decision check is set aside once the window
-  // is watched and put back for the judgement
-  decision_check parked[NUM_CH];
-
   // Transmitter time of the channel in symbols, from its sample count
   function automatic real transmit_time(int ch);
     return real'(harness.source.generator[ch].sample_index) *
@@ -725,9 +720,7 @@ module tb_toprec_events;
   // Quarter turn that takes the sent symbol to the decision, or -1
   function automatic int record_rotation(int ch, longint index, longint delay);
     int level_i, level_q, want_i, want_q;
-    decision_check source;
-    source = harness.check[ch] != null ? harness.check[ch] : parked[ch];
-    source.sent(index + delay, level_i, level_q);
+    harness.sent_symbol(ch, index + delay, level_i, level_q);
     for (int r = 0; r < 4; r++) begin
       rotate(level_i, level_q, r, want_i, want_q);
       if (want_i == harness.record_dec_i[ch][index] && want_q == harness.record_dec_q[ch][index])
@@ -921,7 +914,7 @@ module tb_toprec_events;
   // Sent symbol of a record at the alignment of the lock before the echo
   function automatic bit record_wrong(int ch, longint index);
     int level_i, level_q, want_i, want_q;
-    harness.check[ch].sent(index + fault_delay[ch], level_i, level_q);
+    harness.sent_symbol(ch, index + fault_delay[ch], level_i, level_q);
     rotate(level_i, level_q, fault_quarters[ch], want_i, want_q);
     return want_i != harness.record_dec_i[ch][index] || want_q != harness.record_dec_q[ch][index];
   endfunction
@@ -1161,14 +1154,7 @@ module tb_toprec_events;
               phase[ch] = DONE;
             end
           end
-          WATCH:
-          if (watch_done(ch)) begin
-            phase[ch] = DONE;
-            if (scenario == "hit90") begin
-              parked[ch] = harness.check[ch];
-              harness.check[ch] = null;
-            end
-          end
+          WATCH: if (watch_done(ch)) phase[ch] = DONE;
           default: ;
         endcase
         if (phase[ch] != DONE) busy = 1'b1;
@@ -1182,11 +1168,7 @@ module tb_toprec_events;
     total_events = 0;
     for (int ch = 0; ch < channels; ch++) begin
       logic [31:0] sticky;
-      if (parked[ch] != null) harness.check[ch] = parked[ch];
       harness.judge_decisions(ch, 1'b0);
-
-      // Records that leave during the status reads below belong to no judged run
-      if (scenario == "hit90" && parked[ch] != null) harness.check[ch] = null;
       $display("channel %0d: %0d jobs, %0d records out", ch, jobs[ch],
                harness.record_valid[ch].size());
       if (jobs[ch] - harness.record_valid[ch].size() < HOLD_BACK ||
