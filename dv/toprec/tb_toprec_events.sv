@@ -210,6 +210,7 @@ module tb_toprec_events;
   longint restart_after[NUM_CH];  // records out once the copy had been made
   longint pause_records[NUM_CH];  // records out when the input stopped
   longint track_symbol[NUM_CH];  // symbols from the add when the valid run reached +track
+  longint judged_records[NUM_CH];  // records out at the harness's verdict
 
   // Transmitter time of the channel in symbols, from its sample count
   function automatic real transmit_time(int ch);
@@ -729,14 +730,14 @@ module tb_toprec_events;
     return -1;
   endfunction
 
-  // Delay and rotation of a new lock from its first valid records
-  function automatic void fit_lock(int ch, longint from, inout longint delay, inout int quarters);
+  // Delay and rotation of a new lock from its first valid records before size
+  function automatic void fit_lock(int ch, longint from, longint size, inout longint delay,
+                                   inout int quarters);
     longint indices[$];
     int hits, best_hits;
     longint best_delay;
     int best_quarters;
-    for (longint index = from; index < harness.record_valid[ch].size() &&
-         indices.size() < FIT_RECORDS; index++)
+    for (longint index = from; index < size && indices.size() < FIT_RECORDS; index++)
       if (harness.record_valid[ch][index]) indices.push_back(index);
     best_hits = -1;
     best_delay = delay;
@@ -776,14 +777,15 @@ module tb_toprec_events;
   // A new rotation counts once the next valid record shows it too, because
   // a wrong decision near the centre can look like a turned symbol. Every
   // lock of the channel is judged from its first valid record on, so the
-  // lock that takes the step is judged before it as well as after.
+  // lock that takes the step is judged before it as well as after. Records
+  // that left after the harness's verdict are not judged.
   task automatic judge_rotation(int ch);
     longint delay, size, last_valid, checked, wrong, wrong_after, allowed;
     int quarters, rotation, next_lock, silent, flagged_changes, locks;
     bit marked, new_lock;
     delay = fault_delay[ch];
     quarters = fault_quarters[ch];
-    size = harness.record_valid[ch].size();
+    size = judged_records[ch];
     if (record_flagged[ch].size() < size) size = record_flagged[ch].size();
     next_lock = find_event(ch, 0, NUM_EVT'(1) << EVT_LOCK);
     marked = 1'b0;
@@ -810,7 +812,7 @@ module tb_toprec_events;
         new_lock = 1'b1;
       end
       if (new_lock) begin
-        fit_lock(ch, index, delay, quarters);
+        fit_lock(ch, index, size, delay, quarters);
         locks++;
         new_lock = 1'b0;
         marked = 1'b0;
@@ -1169,6 +1171,7 @@ module tb_toprec_events;
     for (int ch = 0; ch < channels; ch++) begin
       logic [31:0] sticky;
       harness.judge_decisions(ch, 1'b0);
+      judged_records[ch] = harness.record_valid[ch].size();
       $display("channel %0d: %0d jobs, %0d records out", ch, jobs[ch],
                harness.record_valid[ch].size());
       if (jobs[ch] - harness.record_valid[ch].size() < HOLD_BACK ||
