@@ -1192,7 +1192,18 @@ module tb_toprec_events;
       if (jobs[ch] - harness.record_valid[ch].size() < HOLD_BACK ||
           jobs[ch] - harness.record_valid[ch].size() > 2 * HOLD_BACK)
         fail($sformatf("channel %0d: jobs and records do not line up", ch));
-      if (scenario == "echo_start_phases") report_acquisition(ch, stream[ch]);
+      if (scenario == "echo_start_phases") begin
+        report_acquisition(ch, stream[ch]);
+
+        // Every lock from the add on, with no valid record before the first,
+        // also on a channel that missed the lock bound. The harness check
+        // leaves short valid runs before its first alignment unchecked.
+        if (harness.check[ch] != null && harness.check[ch].aligned) begin
+          fault_delay[ch] = harness.check[ch].delay;
+          fault_quarters[ch] = harness.check[ch].quarters;
+          judge_rotation(ch);
+        end
+      end
       if (start_job[ch] < 0) begin
         channel_status_t status;
         harness.read_status(ch, status);
