@@ -673,22 +673,28 @@ model comparison (``dv/topmodel``) is described in its own README.
        degrees.
    * - ``toprec_echo_start_phases_40db``, ``toprec_echo_start_phases``,
        ``toprec_echo_start_phases_32_128_40db``,
-       ``toprec_echo_start_phases_256_40db``
-     - ci, ci, xfail, xfail
+       ``toprec_echo_start_phases_256_40db``,
+       ``toprec_echo_start_phases_16_512_40db``,
+       ``toprec_echo_start_phases_1024_40db``
+     - ci, ci, xfail, xfail, xfail, xfail
      - Channels at 7 Msym/s and 40 dB, at the reset values, each with one
        echo of 0.316 from the first sample. On the first eight the echo is
        T/2 late at +90 or -90 degrees, with carrier offsets of 0, 0, +30
        and -30 kHz. On eight more it is T/2 or 2T late at 0, 90, 180 and
        270 degrees, with offsets of +30 and -30 kHz. Each channel must have
        1,000 valid records in a row within 50,000 symbols of its add, and
-       its records are then watched for 2,000 more. Every valid decision is
-       checked against the allowance of the programmed Es/N0, and events
-       and the valid share are printed, as are the error of
-       ``COARSE_FREQ`` against the offset, the state and the first valid
-       record of every channel. The first two runs take QPSK and 64-QAM in
-       turn, the long run on all sixteen channels and the xfail run on the
-       first eight up to 16,000 symbols. The other two take all sixteen
-       channels, of 32- and 128-QAM in turn and of 256-QAM.
+       its records are then watched for 2,000 more. No record may be valid
+       before the channel's first ``LOCK``. Every lock is then judged as in
+       the phase step runs, with one rotation per lock that may change only
+       across a ``LOCK`` or a flagged record, and every valid decision is
+       checked against the allowance of the programmed Es/N0. Events and
+       the valid share are printed, as are the error of ``COARSE_FREQ``
+       against the offset, the state and the first valid record of every
+       channel. The first two runs take QPSK and 64-QAM in turn,
+       ``toprec_echo_start_phases_40db`` on the first eight channels up to
+       16,000 symbols and ``toprec_echo_start_phases`` on all sixteen. The
+       others take all sixteen channels, of 32- and 128-QAM in turn, of
+       256-QAM, of 16- and 512-QAM in turn and of 1024-QAM.
    * - ``topmodel_acq_long``
      - long
      - 32 channels of 150,000 samples with one channel compared at full
