@@ -287,7 +287,7 @@ The job stores the errors that symbol n+1 will use.
      - e_ffe
      - f
      - e
-     - g
+     - g, or ``max(g - v, 0)`` while k is not 0
    * - ``EQ_FINE``
      - e_ffe
      - ``min(f + r, 15)``
@@ -305,6 +305,14 @@ fine shift r comes from the ``FINE`` field of ``EQ_PHASE`` (bits 27:24,
 port ``i_eq_fine``). A value of 0 selects the modulation's default, 1 to
 14 are used as r, and 15 gives r = 0. Both are resolved per job from the
 fields sampled at issue.
+
+The job also stores the fast count k, the DD jobs left at the fast DFE
+step. A CMA or gated job sets the fast count to 4,095, a DD or fine job
+lowers it by one down to 0, and a FREEZE job keeps it. A DD job that
+reads k above 0 stores ``max(g - v, 0)`` as mu_d, with v from the table
+below, so the DFE adapts 2^v times faster over the first 4,095 DD jobs
+after CMA. The fine step does not use k. The reset value of k is 0 (see
+Fast DFE step).
 
 The gated error keeps each real component of e_ffe only where its sign
 bit equals the sign bit of the same component of e_cma, and is 0
@@ -356,44 +364,53 @@ Handoff on 1024-QAM). The other constellations have no fine step.
 
 .. list-table::
    :header-rows: 1
-   :widths: 31 23 23 23
+   :widths: 24 19 19 19 19
 
    * - Modulation
      - Default f
      - Default g
      - Default r
+     - Fast v
    * - QPSK
      - 2
      - 3
      - 0
+     - 2
    * - 16-QAM
      - 4
      - 5
      - 0
+     - 2
    * - 32-QAM
      - 5
      - 6
      - 0
+     - 2
    * - 64-QAM
      - 6
      - 7
      - 0
+     - 2
    * - 128-QAM
      - 7
      - 8
      - 0
+     - 2
    * - 256-QAM
      - 8
      - 9
      - 0
+     - 2
    * - 512-QAM
      - 9
      - 10
      - 0
+     - 2
    * - 1024-QAM
      - 7
      - 8
      - 3
+     - 0
 
 The errors and regressors are on the common grid, so the gradient, and
 with it the speed of every update, scales with the constellation's mean
@@ -938,8 +955,8 @@ Divergence is declared on a job when either of the following holds.
 
 The job raises ``o_diverge`` and stores a pending reset in RAM 6. The
 channel's next job then takes the reset taps in place of the FFE taps it
-reads, zero DFE taps, zero stored errors and a zero count. The delay lines
-are kept. Note that the reset taps are leaked once by that job's own
+reads, zero DFE taps, zero stored errors and zero divergence and fast
+counts. The delay lines are kept. Note that the reset taps are leaked once by that job's own
 update when leakage is on.
 
 Both checks suit either set of reset taps. The start taps' largest part
@@ -955,7 +972,7 @@ A job with ``reinit`` set takes reset values in place of all three reads
 and ignores their parity. Otherwise a read with bad parity is replaced by
 the reset values of that RAM alone, and the job raises ``o_parity_err``.
 The reset values are the reset taps, zero lines, zero DFE taps,
-zero stored errors, a zero count and no pending reset. A pending reset read
+zero stored errors, zero divergence and fast counts and no pending reset. A pending reset read
 from RAM 6 acts only when RAM 6 itself read good.
 
 While ``i_inject_arm`` is set, the next write of channel ``i_inject_ch``'s
@@ -984,9 +1001,10 @@ Each RAM is an ``sdm_ram_1p`` of 32 words. Field lists start at bit 0.
        DFE taps 0 to 15 (48 bits each), DFE line a(n-2) to a(n-17) (12 bits
        each, I low).
    * - 6
-     - 101
+     - 113
      - ``err_word_t``: s (32), mu_s (4), e_d (32), mu_d (4), newest decision
-       a(n-1) (12), divergence count (16), pending reset (1).
+       a(n-1) (12), divergence count (16), pending reset (1), fast count k
+       (12).
 
 RAM 5 carries the DFE taps and decision line because they are written
 early with the FFE delay line. RAM 6 carries the stored errors and the

@@ -1,6 +1,6 @@
 import numpy as np
 
-from eq_spec import CMA_GROWTH, DD_DEFAULTS, LEAK_GROWTH, START_TAPS
+from eq_spec import CMA_GROWTH, DD_DEFAULTS, DFE_FAST, FAST_JOBS, LEAK_GROWTH, START_TAPS
 
 NUM_TAPS = 16
 REF_TAP = 8
@@ -65,6 +65,7 @@ class Context:
         self.dfe_step = 0
         self.last_dec = np.zeros(2, dtype=np.int64)
         self.count = 0
+        self.fast = 0
         self.pending = False
 
 
@@ -194,6 +195,7 @@ class Equalizer:
                 ctx.ffe_step = 0
                 ctx.dfe_step = 0
                 ctx.count = 0
+                ctx.fast = 0
                 ctx.pending = False
                 ctx.last_dec = np.zeros(2, dtype=np.int64) if 6 in bad else last_dec
 
@@ -235,15 +237,22 @@ class Equalizer:
 
         # stored errors
         zero = np.zeros(2, dtype=np.int64)
+        fast = ctx.fast
         if mode == CMA:
             ffe_err, ffe_step, dfe_err, dfe_step = err_cma, cma_step, zero, 0
+            fast = FAST_JOBS
         elif mode == GATED:
             ffe_err, ffe_step, dfe_err, dfe_step = gate(err_ffe, err_cma), ffe_dd_step, zero, 0
+            fast = FAST_JOBS
         elif mode == DD:
+            if ctx.fast:
+                dfe_dd_step = max(dfe_dd_step - DFE_FAST[modulation], 0)
             ffe_err, ffe_step, dfe_err, dfe_step = err_ffe, ffe_dd_step, err, dfe_dd_step
+            fast = max(ctx.fast - 1, 0)
         elif mode == FINE:
             ffe_err, dfe_err = err_ffe, err
             ffe_step, dfe_step = min(ffe_dd_step + fine, 15), min(dfe_dd_step + fine, 15)
+            fast = max(ctx.fast - 1, 0)
         else:
             ffe_err, ffe_step, dfe_err, dfe_step = zero, 0, zero, 0
 
@@ -269,6 +278,7 @@ class Equalizer:
         ctx.dfe_step = dfe_step
         ctx.last_dec = dec.copy()
         ctx.count = count
+        ctx.fast = fast
         ctx.pending = diverge
         if inject_ram is not None:
             self.inject(ch, inject_ram)
@@ -294,5 +304,6 @@ class Equalizer:
                      | pack(ctx.dline.reshape(-1), 6) << 1280)
         err_word = (pack(ctx.ffe_err, 16) | ctx.ffe_step << 32
                     | pack(ctx.dfe_err, 16) << 36 | ctx.dfe_step << 68
-                    | pack(ctx.last_dec, 6) << 72 | ctx.count << 84 | int(ctx.pending) << 100)
+                    | pack(ctx.last_dec, 6) << 72 | ctx.count << 84 | int(ctx.pending) << 100
+                    | ctx.fast << 101)
         return ffe_word, line_word, err_word

@@ -56,12 +56,18 @@ def read_spec():
     if "``max(min(c + m_c, 15), 0)``" not in text or "``lk(w) = rnd(w, 6 + L + m_l)``" not in text:
         raise ValueError(f"{SPEC}: CMA step or leakage rule not found")
     dd_defaults = [None] * len(MODULATIONS)
-    for name, ffe, dfe, fine in table_with_header(
-            text, ["Modulation", "Default f", "Default g", "Default r"]):
+    dfe_fast = [None] * len(MODULATIONS)
+    for name, ffe, dfe, fine, fast in table_with_header(
+            text, ["Modulation", "Default f", "Default g", "Default r", "Fast v"]):
         dd_defaults[MODULATIONS.index(name)] = (int(ffe), int(dfe), int(fine))
+        dfe_fast[MODULATIONS.index(name)] = int(fast)
     if None in dd_defaults:
         raise ValueError(f"{SPEC}: DD default table misses a modulation")
-    return start_taps, cma_growth, leak_growth, dd_defaults
+    found = re.search(r"A CMA or gated job sets the fast count to ([0-9,]+)", text)
+    if found is None:
+        raise ValueError(f"{SPEC}: fast count rule not found")
+    fast_jobs = int(found.group(1).replace(",", ""))
+    return start_taps, cma_growth, leak_growth, dd_defaults, dfe_fast, fast_jobs
 
 
-START_TAPS, CMA_GROWTH, LEAK_GROWTH, DD_DEFAULTS = read_spec()
+START_TAPS, CMA_GROWTH, LEAK_GROWTH, DD_DEFAULTS, DFE_FAST, FAST_JOBS = read_spec()

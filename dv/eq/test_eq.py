@@ -292,6 +292,24 @@ def mode_plan(phases):
     return [mode for mode, count in phases for _ in range(count)]
 
 
+def fast_count(modes):
+    """The fast count that the last job of the plan reads, from the spec's rule."""
+    count = 0
+    for mode in modes[:-1]:
+        if mode in (eq_ref.CMA, eq_ref.GATED):
+            count = eq_spec.FAST_JOBS
+        elif mode in (eq_ref.DD, eq_ref.FINE):
+            count = max(count - 1, 0)
+    return count
+
+
+def dd_dfe_step(dfe, modulation, modes):
+    """The DFE step that a DD job stores at the end of the plan, g or the fast step."""
+    if fast_count(modes):
+        return max(dfe - eq_spec.DFE_FAST[modulation], 0)
+    return dfe
+
+
 def add_stream(scenario, ch, mid, ontime, modes, step, diverge=None, start_reinit=True,
                anchor=SPIKE, fine=0):
     diverge = eq_diverge() if diverge is None else diverge
@@ -670,7 +688,8 @@ def step_growth(rng):
     """The CMA step moved by the modulation, held within 0 to 15, checked in the stored RAM 6 steps.
 
     Each case ends in CMA or in DD, so the last stored steps are the CMA step or both DD steps,
-    which do not grow.
+    which do not grow. The DFE step of a DD job within the fast count of CMA is the fast one, and
+    channels 10 to 12 run long enough in DD to return to g.
     """
     scenario = Scenario()
     cases = {  # ch: (modulation, CMA, FFE DD, DFE DD, SNR, last mode)
@@ -684,12 +703,18 @@ def step_growth(rng):
         7: (QAM256, 15, 15, 15, 36.0, eq_ref.DD),
         8: (QPSK, 3, 8, 9, 25.0, eq_ref.CMA),
         9: (QAM16, 8, 8, 9, 30.0, eq_ref.CMA),
+        10: (QAM256, 8, 8, 9, 36.0, eq_ref.DD),
+        11: (QPSK, 3, 2, 3, 25.0, eq_ref.DD),
+        12: (QAM1024, 8, 7, 8, 40.0, eq_ref.DD),
     }
+    plans = {}
     for ch, (modulation, cma, ffe_dd, dfe_dd, snr, last) in cases.items():
-        phases = [(eq_ref.CMA, 600), (eq_ref.DD, 600)]
+        dd_symbols = eq_spec.FAST_JOBS + 50 if ch >= 10 else 600
+        phases = [(eq_ref.CMA, 600), (eq_ref.DD, dd_symbols)]
         if last == eq_ref.CMA:
             phases.append((eq_ref.CMA, 50))
         modes = mode_plan(phases)
+        plans[ch] = modes
         scenario.channel(ch, modulation)
         mid, ontime = channel_samples(rng, modulation, len(modes), snr)
         add_stream(scenario, ch, mid, ontime, modes, eq_step(cma, ffe_dd, dfe_dd, 12, 0x7000),
@@ -703,7 +728,7 @@ def step_growth(rng):
             if last == eq_ref.CMA:
                 want = (max(min(cma + eq_spec.CMA_GROWTH[modulation], 15), 0), 0)
             else:
-                want = (ffe_dd, dfe_dd)
+                want = (ffe_dd, dd_dfe_step(dfe_dd, modulation, plans[ch]))
             print(f"channel {ch}: modulation {modulation}, base {cma} {ffe_dd} {dfe_dd}, "
                   f"stored steps {ffe_step} {dfe_step}, expected {want[0]} {want[1]}")
             if (ffe_step, dfe_step) != want:
@@ -747,7 +772,7 @@ def phases(rng):
             return min(ffe + shift, 15), min(dfe + shift, 15)
         if last == eq_ref.GATED:
             return ffe, 0
-        return ffe, dfe
+        return ffe, dd_dfe_step(dfe, modulation, plans[ch])
 
     def check(records):
         errors = 0

@@ -27,6 +27,10 @@ DD_DFE_DEFAULT = (3, 5, 6, 7, 8, 9, 10, 8)
 FINE_DEFAULT = (0, 0, 0, 0, 0, 0, 0, 3)
 FINE_OFF = 15
 
+# Fast DFE step after a CMA or gated job: shifts below g by modulation, and the DD jobs it lasts
+DFE_FAST = (2, 2, 2, 2, 2, 2, 2, 0)
+FAST_JOBS = 4095
+
 START_ROLLOFF = 0.15
 
 
@@ -99,6 +103,11 @@ def fine_shift(eq_fine, mod):
     return field or FINE_DEFAULT[mod]
 
 
+def fast_dfe_step(dfe_step, mod):
+    """The DFE step of a DD job whose fast count is not 0."""
+    return max(dfe_step - DFE_FAST[mod], 0)
+
+
 def same_sign(dd, blind):
     """The DD error component where its sign bit equals the blind error's, else 0."""
     return dd if (dd < 0) == (blind < 0) else 0
@@ -140,6 +149,7 @@ class Equalizer:
         self.mu_d = 0
         self.newest = (0, 0)  # a(n-1)
         self.count = 0
+        self.fast = 0  # DD jobs left at the fast DFE step
         self.pending_reset = False
 
     def filter(self, mid, ontime, mode, eq_step, reinit=False, eq_anchor=0, mod=0, bad_parity=(),
@@ -166,6 +176,7 @@ class Equalizer:
             self.s = self.e_d = (0, 0)
             self.mu_s = self.mu_d = 0
             self.count = 0
+            self.fast = 0
             self.pending_reset = False
         self.mode = mode
         self.eq_step = eq_step
@@ -242,14 +253,21 @@ class Equalizer:
             self.s = e_cma
             self.mu_s = max(min((self.eq_step & 0xF) + CMA_STEP_ADD[mod], STEP_MAX), 0)
             self.e_d, self.mu_d = (0, 0), 0
+            self.fast = FAST_JOBS
         elif self.mode == EQ_GATED:
             self.s = (same_sign(err_ffe[0], e_cma[0]), same_sign(err_ffe[1], e_cma[1]))
             self.mu_s = mu_ffe
             self.e_d, self.mu_d = (0, 0), 0
-        elif self.mode in (EQ_DD, EQ_FINE):
-            extra = fine_shift(self.eq_fine, mod) if self.mode == EQ_FINE else 0
+            self.fast = FAST_JOBS
+        elif self.mode == EQ_DD:
+            self.s, self.mu_s = err_ffe, mu_ffe
+            self.e_d, self.mu_d = err, fast_dfe_step(mu_dfe, mod) if self.fast else mu_dfe
+            self.fast = max(self.fast - 1, 0)
+        elif self.mode == EQ_FINE:
+            extra = fine_shift(self.eq_fine, mod)
             self.s, self.mu_s = err_ffe, min(mu_ffe + extra, STEP_MAX)
             self.e_d, self.mu_d = err, min(mu_dfe + extra, STEP_MAX)
+            self.fast = max(self.fast - 1, 0)
         else:
             self.s = self.e_d = (0, 0)
             self.mu_s = self.mu_d = 0

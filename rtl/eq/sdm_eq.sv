@@ -67,10 +67,14 @@ module sdm_eq
     logic [STEP_W-1:0] fine;  // FINE field, from slot 1 the shift r
     logic [STEP_W-1:0] ffe_fine;  // from slot 1, f + r
     logic [STEP_W-1:0] dfe_fine;  // from slot 1, g + r
+    logic [STEP_W-1:0] dfe_fast;  // from slot 1, the fast g
     logic [SHIFT_W-1:0] leak;  // from slot 1, L + m_l
     eq_mode_e mode;  // from MODE_OFFSET on
     logic parity_err;  // from the clean stage on
     logic [15:0] count;
+    logic [FAST_W-1:0] fast;  // from slot 1
+    logic fast_on;  // from slot 2
+    logic [FAST_W-1:0] fast_next;  // from slot 2, the count a DD or FINE job leaves
     logic tap_bound;  // from TAP_WRITE_OFFSET + 1 on
   } job_ctl_t;
 
@@ -94,6 +98,7 @@ module sdm_eq
   logic tap_bound_job_r;
   logic parity_err_clean;
   logic [15:0] count_clean;
+  logic [FAST_W-1:0] fast_clean;
   logic errors_zero_2;
   logic [STEP_W-1:0] ffe_dd_1;  // DD shifts and fine shift resolved in slot 1
   logic [STEP_W-1:0] dfe_dd_1;
@@ -115,10 +120,14 @@ module sdm_eq
       ctl_r[0].fine <= i_eq_fine;
       ctl_r[0].ffe_fine <= '0;
       ctl_r[0].dfe_fine <= '0;
+      ctl_r[0].dfe_fast <= '0;
       ctl_r[0].leak <= '0;
       ctl_r[0].mode <= EQ_FREEZE;
       ctl_r[0].parity_err <= 1'b0;
       ctl_r[0].count <= '0;
+      ctl_r[0].fast <= '0;
+      ctl_r[0].fast_on <= 1'b0;
+      ctl_r[0].fast_next <= '0;
       ctl_r[0].tap_bound <= 1'b0;
     end
     for (int slot = 1; slot < NUM_SLOTS; slot++) begin
@@ -131,9 +140,15 @@ module sdm_eq
           ctl_r[slot].fine <= fine_1;
           ctl_r[slot].ffe_fine <= fine_step(ffe_dd_1, fine_1);
           ctl_r[slot].dfe_fine <= fine_step(dfe_dd_1, fine_1);
+          ctl_r[slot].dfe_fast <= fast_dfe_step(dfe_dd_1, ctl_r[0].modulation);
           ctl_r[slot].leak <= leak_shift(ctl_r[0].step.leak, ctl_r[0].modulation);
           ctl_r[slot].parity_err <= parity_err_clean;
           ctl_r[slot].count <= count_clean;
+          ctl_r[slot].fast <= fast_clean;
+        end
+        if (slot == 2) begin
+          ctl_r[slot].fast_on <= ctl_r[1].fast != '0;
+          ctl_r[slot].fast_next <= ctl_r[1].fast != '0 ? ctl_r[1].fast - 1'b1 : '0;
         end
         if (slot == MODE_OFFSET / 2) ctl_r[slot].mode <= i_eq_mode;
         if (slot == (TAP_WRITE_OFFSET + 1) / 2) ctl_r[slot].tap_bound <= tap_bound_job_r;
@@ -261,6 +276,7 @@ module sdm_eq
   assign parity_err_clean = !reinit_2 && (ffe_rpar_err || line_rpar_err || err_rpar_err);
   assign errors_zero_2 = err_reset_2 || pending_2;
   assign count_clean = errors_zero_2 ? '0 : err_rdata.count;
+  assign fast_clean = errors_zero_2 ? '0 : err_rdata.fast;
 
   always_ff @(posedge i_clk) begin
     if (valid[2]) begin
@@ -629,24 +645,29 @@ module sdm_eq
       EQ_CMA: begin
         store_r[1].ffe_err  <= cma_error_at_ffe;
         store_r[1].ffe_step <= ctl_r[STORE_SLOT].step.cma;
+        store_r[1].fast     <= FAST_JOBS;
       end
       EQ_GATED: begin
         store_r[1].ffe_err  <= gated(i_err_ffe, cma_error_at_ffe);
         store_r[1].ffe_step <= ctl_r[STORE_SLOT].step.ffe_dd;
+        store_r[1].fast     <= FAST_JOBS;
       end
       EQ_DD: begin
         store_r[1].ffe_err  <= i_err_ffe;
         store_r[1].ffe_step <= ctl_r[STORE_SLOT].step.ffe_dd;
         store_r[1].dfe_err  <= slice_at_ffe.err;
-        store_r[1].dfe_step <= ctl_r[STORE_SLOT].step.dfe_dd;
+        store_r[1].dfe_step <= ctl_r[STORE_SLOT].fast_on ? ctl_r[STORE_SLOT].dfe_fast :
+            ctl_r[STORE_SLOT].step.dfe_dd;
+        store_r[1].fast     <= ctl_r[STORE_SLOT].fast_next;
       end
       EQ_FINE: begin
         store_r[1].ffe_err  <= i_err_ffe;
         store_r[1].ffe_step <= ctl_r[STORE_SLOT].ffe_fine;
         store_r[1].dfe_err  <= slice_at_ffe.err;
         store_r[1].dfe_step <= ctl_r[STORE_SLOT].dfe_fine;
+        store_r[1].fast     <= ctl_r[STORE_SLOT].fast_next;
       end
-      default: ;
+      default: store_r[1].fast <= ctl_r[STORE_SLOT].fast;
     endcase
     for (int stage = 2; stage <= 6; stage++) store_r[stage] <= store_r[stage-1];
   end
@@ -770,6 +791,10 @@ module sdm_eq
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       valid[3] |-> ctl_r[1].step.ffe_dd != '0 && ctl_r[1].step.dfe_dd != '0
       && ctl_r[1].ffe_fine >= ctl_r[1].step.ffe_dd && ctl_r[1].dfe_fine >= ctl_r[1].step.dfe_dd);
+
+  a_fast_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      valid[3] |-> ctl_r[1].dfe_fast <= ctl_r[1].step.dfe_dd);
 
   a_reset_taps :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

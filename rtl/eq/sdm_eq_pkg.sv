@@ -13,6 +13,7 @@ package sdm_eq_pkg;
   localparam logic signed [TAP_ACC_W-1:0] TAP_ONE = 24'sd4194304;
   localparam int STEP_W = 4;
   localparam int SHIFT_W = 5;
+  localparam int FAST_W = 12;
 
   // ROUNDING OF THE FILTERS AND UPDATES
   localparam int FFE_PRODUCT_TRUNC = 6;
@@ -65,6 +66,7 @@ package sdm_eq_pkg;
   } line_word_t;  // RAM 5
 
   typedef struct packed {
+    logic [FAST_W-1:0] fast;  // DD jobs left at the fast DFE step
     logic reset_pending;
     logic [15:0] count;
     dec_t last_dec;
@@ -236,6 +238,17 @@ package sdm_eq_pkg;
     else if (field == FINE_OFF) shift = '0;
     else shift = field;
     return shift;
+  endfunction
+
+  // FAST DFE STEP AFTER CMA OR GATED JOBS
+  // The DFE starts from zero when DD follows CMA. At g alone it is still cancelling an echo
+  // beyond the FFE's span when the lock qualifies, so the first DD jobs take a larger step.
+  localparam logic [FAST_W-1:0] FAST_JOBS = 12'd4095;
+  localparam logic [STEP_W-1:0] DFE_FAST[8] = '{4'd2, 4'd2, 4'd2, 4'd2, 4'd2, 4'd2, 4'd2, 4'd0};
+
+  // g less the modulation's fast shifts, held at 0
+  function automatic logic [STEP_W-1:0] fast_dfe_step(logic [STEP_W-1:0] step, mod_e modulation);
+    return step > DFE_FAST[modulation] ? step - DFE_FAST[modulation] : '0;
   endfunction
 
   // f + r or g + r held at 15
