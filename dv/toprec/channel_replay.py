@@ -7,6 +7,7 @@ import numpy as np
 
 sys.path.insert(0, os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 
+from model import eq  # noqa: E402
 from model.channel import WORDS, Channel, hold_back, unpack_record  # noqa: E402
 from model.eq import EQ_CMA, EQ_DD, EQ_FINE, EQ_FREEZE, EQ_GATED  # noqa: E402
 from model.recovery import STATE_NAMES  # noqa: E402
@@ -140,7 +141,7 @@ def print_blocks(q, ref, log, first, last):
         phase = np.degrees(np.angle(np.vdot(ref[index], q[index])))
         entry = log[start]
         print(f"  records {start:6d} on, {STATE_NAMES[entry['state']]:6s} {MODE_NAMES[entry['mode']]:5s} "
-              f"fast {entry['fast']:4d}: MER {10 * np.log10(power / np.mean(abs(error) ** 2)):5.2f} dB, "
+              f"k {entry['fast']:4d}: MER {10 * np.log10(power / np.mean(abs(error) ** 2)):5.2f} dB, "
               f"{10 * np.log10(power / np.mean(abs(rest) ** 2)):5.2f} dB without ISI, "
               f"ISI {10 * np.log10(np.sum(abs(coef) ** 2)):6.1f} dB (largest at lags "
               + ", ".join(f"{lag:+d} {value:.3f}" for value, lag in largest)
@@ -160,11 +161,15 @@ def main():
                         help="records shown either side of each wrong valid decision")
     parser.add_argument("--skip", type=int,
                         help="samples sent before the add, found from the records when not given")
+    parser.add_argument("--no-fast", action="store_true",
+                        help="DFE at g alone, as the design was before its fast step")
     parser.add_argument("--global", dest="globals_", action="append", default=[],
                         help="register=value in place of its reset value, for example "
                         "eq_step=0x7000C708, which needs --skip")
     args = parser.parse_args()
 
+    if args.no_fast:
+        eq.DFE_FAST = (0,) * len(eq.DFE_FAST)
     samples, sent, design, words, offset = read_log(args.prefix, args.ch)
     rate = args.rate * 1e6
     globals_ = {key: int(value, 0) for key, value in (text.split("=") for text in args.globals_)}
