@@ -939,6 +939,99 @@ places the first window on the carrier. Doubling or halving the CMA step,
 removing the leakage or changing ``TIMING_LOOP`` moved the MER with an
 ideal carrier by less than 5 dB and did not change which runs tracked.
 
+Fast DFE step
+~~~~~~~~~~~~~
+
+CMA runs with the DFE off, so an echo present from the first sample
+reaches TRACK with the FFE near the echo's linear inverse and every DFE
+tap at zero. The FFE reaches 3.5 symbols behind the reference tap, so it
+can undo an echo c two symbols late only as 1 - c z^-2, which leaves c^2
+(0.1 for c = 0.316) four symbols late, with smaller terms further back.
+Only the DFE removes that part. At the energy-scaled g each DFE tap moves
+by about 16 E / 2^(g + 13) of its error per job, 6.5e-4 on 256-QAM,
+which is a time constant of about 1,500 jobs. The monitor qualifies the
+lock after ``DWELL`` (1,024) TRACK jobs at ``MER_LOCK`` (25 dB on
+256-QAM), so a 256-QAM lock could qualify with that tail still in its
+decisions.
+
+Channel 12 of ``toprec_echo_start_phases_256_40db`` (256-QAM at 7 Msym/s
+and 40 dB, a 2T echo at 0 degrees, +30 kHz) did so with g alone. We
+replayed its logged samples through the channel model
+(``dv/toprec/channel_replay.py --no-fast``), which agreed with the design
+on all 20,983 records. The channel entered TRACK on job 10,239 with its
+loop 0.1 kHz from the carrier and qualified on job 12,158 at a ``MER`` of
+29.3 dB. Over the 512 records from 11,775 on, the error against the sent
+symbols read 29.5 dB, and 35.5 dB once the part explained by symbols at
+other lags was removed. The largest terms lay 4 and 6 symbols back (0.018
+and 0.015 of the symbol), in the DFE's span. Record 12,243, 85 records
+after the first valid one, carried an outer level 15 that the slicer saw
+at 13.98, so it left valid with a wrong decision. The noise at 40 dB
+explains none. The carrier, the timing and the controller behaved as
+specified.
+
+A larger g is not the answer for the whole of TRACK. With g = 7 on every
+DD job the model lost 0.05 to 0.07 dB of tracking MER on 256-QAM at 35 dB
+(table below), where the target is already marginal. So the fast step
+lasts 4,095 DD jobs after CMA and then returns to g. 1024-QAM keeps v = 0,
+because its DD steps were measured with its gated phase (see Handoff on
+1024-QAM).
+
+We ran the model channel from reset at the reset values on the four 2T
+channels of ``toprec_echo_start_phases`` on 256-QAM (0.316 at 0, 90, 180
+and 270 degrees, +-30 kHz, 40 dB, 24,000 symbols, seeds 1 to 8) and on
+256-QAM without echo at 35 dB (5 and 6.952 Msym/s, seeds 1 and 2, 32,000
+symbols), with ``dv/eq/dfe_fast_study.py``. The MER is taken against the
+sent symbols.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 24 24 24
+
+   * - Measure
+     - g alone
+     - v = 1
+     - v = 2 (built)
+   * - 2T runs with a valid record
+     - 26 of 32
+     - 27 of 32
+     - 25 of 32
+   * - MER over the 256 records before the first valid one
+     - 28.80 to 31.93 dB
+     - 32.47 to 34.93 dB
+     - 34.83 to 36.94 dB
+   * - TRACK left before the first valid record
+     - 13 times
+     - 14 times
+     - 13 times
+   * - Wrong valid decisions
+     - 0
+     - 0
+     - 0
+   * - MER at 35 dB over records 1,200 to 21,200 of TRACK
+     - 33.46 to 33.96 dB
+     - not run
+     - 33.44 to 33.96 dB
+
+The same runs at 35 dB with g = 7 throughout read 33.39 to 33.91 dB. On
+the 2T runs the fast step left the handover from CMA as robust as
+before. Where a run lost TRACK or stayed without a valid record it did so
+with either step, on different runs, because the CMA state at TRACK entry
+was far off (in one run 57% of the decisions wrong and the constellation
+5 degrees turned). On two mismatched streams of the unit testbench,
+however, DD from such a state did worse with the fast step (see
+Verification).
+
+The wrong valid decision of the bench run is not reproduced by these
+runs with g alone, since each one has its own noise, but every such lock
+qualified at a MER about 5 dB lower than with the fast step. The bench
+run itself now qualifies on job 11,623 at 35.3 dB and sends no wrong
+valid decision.
+
+Note that the fast step does not bound the MER at qualification. A DD
+phase that takes longer than 4,095 jobs to find the constellation
+qualifies at g again, and the qualification rule itself asks only for
+``MER_LOCK``.
+
 Divergence
 ~~~~~~~~~~
 
@@ -1240,14 +1333,14 @@ a reinit job.
        MER over the last 1,000 symbols of at least 28 dB, and at most one
        of those decisions differs from the transmitted symbol (best delay
        and quadrant).
-     - Pass, 29.4 to 29.8 dB, no wrong decision
+     - Pass, 29.7 to 30.1 dB, no wrong decision
    * - ``eq_converge256``
      - 4 channels of 256-QAM at 36 dB SNR, 3,000 CMA then 4,000 DD symbols.
        MER of at least 34 dB, decisions checked as above.
-     - Pass, 35.6 to 35.8 dB, no wrong decision
+     - Pass, 35.4 to 35.7 dB, no wrong decision
    * - ``eq_converge256_start``
      - The same with ``SPIKE`` at 0 (the start taps) on the RRC stream.
-     - Known issue, 32.8 to 34.5 dB, no wrong decision
+     - Pass, 34.4 to 35.0 dB, no wrong decision
    * - ``eq_leakage``
      - 300 symbols of zero input after convergence, with the anchor off.
        The final FFE taps follow ``w = w - rnd(w, 6 + L + m_l)`` exactly
@@ -1303,9 +1396,11 @@ a reinit job.
    * - ``eq_step_growth``
      - 10 channels of QPSK, 16-, 256-, 512- and 1024-QAM, 600 CMA then 600
        DD symbols, some ending with 50 CMA symbols, with base steps that
-       grow past 15 or fall below 0.
+       grow past 15 or fall below 0, and 3 channels (QPSK, 256- and
+       1024-QAM) with 4,145 DD symbols.
        The steps stored in the last RAM 6 word equal ``max(min(c + m_c, 15), 0)``
-       after CMA and the unchanged DD fields after DD. 512-QAM is sliced
+       after CMA and the DD fields after DD, with the DFE step lowered by
+       v while the fast count read is above 0. 512-QAM is sliced
        as a square of 24 levels per axis.
      - Pass
    * - ``eq_start_taps``
@@ -1321,7 +1416,7 @@ a reinit job.
        error components (computed from the records), and the steps in
        the last RAM 6 word follow the tables. The 256-QAM channel at 36
        dB ends at 33 dB or more.
-     - Pass, 35.5 dB, gate keeps 49 to 74%
+     - Pass, 36.2 dB, gate keeps 49 to 73%
    * - ``eq_twin_1024``
      - The float twin on 1024-QAM at 38 dB (seeds 7 and 8) through CMA
        and the 1024-QAM phase defaults (Handoff on 1024-QAM). Symbols
@@ -1341,7 +1436,7 @@ a reinit job.
 
 The reference reads the start taps, m_c and m_l from the tables of this
 document (``dv/eq/eq_spec.py``), not from the RTL, and so does the DD
-default table. All but ``eq_echo_start`` run with
+default table with v and the fast count's start value. All but ``eq_echo_start`` run with
 ``python3 dv/run_tests.py --list dv/eq/tests.txt``, the three converge
 tests in about 60 s and the others in under 30 s each on an idle
 machine. Every other testbench test runs with ``SHIFT`` at 0, so the
@@ -1358,16 +1453,19 @@ minutes on two cores.
 The script's ``--start`` option clears ``SPIKE`` and ``--matched``
 selects the RRC stream. ``eq_converge256_start`` runs ``converge256`` with
 both, the reset value of ``SPIKE`` on the stream that the start taps
-match. It fails, a known issue, at 32.8, 34.2, 34.2 and 34.5 dB with no
-wrong decision (29.1, 34.0, 31.6 and 34.2 dB with 26 wrong decisions on
-channel 0 with the turn of every tap). The tap from which the unit's DD
-phase starts is the CMA state, which reads about 23.5 dB on 256-QAM and
-carries a rotation of 2 to 3 degrees that CMA leaves unfixed. The
-testbench's rotator has a fixed phase, so nothing but the slow anchor
-turn removes that rotation. The start taps on the raised-cosine stream
-(``--start`` alone) read 32.0, 29.0, 33.2 and 33.2 dB (23.5 to 23.7 dB
-before), and tap 8 alone on the RRC stream (``--matched`` alone) 31.7,
-23.5, 24.3 and 32.6 dB (31.5, 23.5, 24.1 and 32.5 dB before).
+match. It reads 35.0, 35.0, 34.6 and 34.4 dB with no wrong decision. With
+the DFE at g alone it read 32.8, 34.2, 34.2 and 34.5 dB and failed on
+channel 0. The tap from which the unit's DD phase starts is the CMA
+state, which reads about 23.5 dB on 256-QAM and carries a rotation of 2
+to 3 degrees that CMA leaves unfixed. The testbench's rotator has a fixed
+phase, so nothing but the slow anchor turn removes that rotation. The
+two mismatched runs do worse with the fast DFE step. The start taps on
+the raised-cosine stream (``--start`` alone) read 33.3, 24.0, 33.5 and
+33.1 dB (32.0, 29.0, 33.2 and 33.2 dB at g alone), and tap 8 alone on
+the RRC stream (``--matched`` alone) 23.5, 23.6, 24.6 and 32.4 dB (31.7,
+23.5, 24.3 and 32.6 dB). Where such a run reads about 24 dB, DD from a
+CMA state at about 23.5 dB has not found the constellation within the
+4,000 DD symbols, and the faster DFE follows the wrong decisions sooner.
 
 Cross constellations, latencies other than the defaults and the
 ``EQ_STEP`` fields changing while a job is in flight were not run.
