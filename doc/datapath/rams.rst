@@ -292,7 +292,7 @@ is what the tiling rule compares.
      - 12,452
    * - Equalizer error, carrier phase, recovery control
      - one-port
-     - 32 x 102, 14, 39
+     - 32 x 114, 14, 39
      - flops
      - 
 
@@ -329,8 +329,8 @@ reasons.
 * The hold-back is the only deep RAM. Three ``fakeram7_2048x39`` use 84 of
   117 columns and beat 24 ``fakeram7_256x32`` by 9 % in footprint and by 21
   macros.
-* The three arrays kept in flops hold about 5,000 bits together. As
-  32-word macros they would save about 600 um2 by the footprints per
+* The three arrays kept in flops hold about 5,300 bits together. As
+  32-word macros they would save about 700 um2 by the footprints per
   column above but add 5 macros of under 4,096 bits each, so the
   threshold stays.
 
