@@ -204,7 +204,7 @@ long-test figures on earlier states of the design.
 | False alarms, 32 channels of 256-QAM tracking for 100,000 symbols at 30 and 35 dB | no phase hit, loss of lock or false lock in TRACK | none at either level, measured before the FFE start taps; the decisions exceeded the allowance at both (known issue) | `toprec_false_alarm_30db`, `_35db` (`make targets`) |
 | Phase-hit false alarms at 30 dB, from the error distribution of `sdm_top` record logs, and hits missed within the hold-back | rare, and none missed | 0.023 per channel-hour, 4e-5 of hits missed within 59 symbols (closed-loop fit on 8 channels and one seed) | `monitor_hit_design_loop` (`make test`) |
 | Carrier phase steps of +-90 degrees on 8 tracking channels each, 40 dB, controls of 45 to 80 degrees | every step flagged, or the rotation unchanged, no wrong valid record, tracking again within 20,000 symbols | QPSK and 64-QAM, and 16-QAM: every step flagged within the hold-back, none wrong, every channel tracking again within the limit; 256-QAM: one 90 degree step missed and its records turned; 1024-QAM: three of four missed; 32- and 128-QAM: every step flagged, none wrong, one channel not tracking again within 20,000 records; 512-QAM: six of eight channels never reach their step (known issue) | `toprec_hit90_40db`, `toprec_hit90_16_40db` (`make test`), `toprec_hit90_256_40db`, `toprec_hit90_1024_40db` (xfail), `toprec_hit90_32_128_40db`, `toprec_hit90_512_40db` (long) |
-| A 0.3 echo at T/2 and 2T, switched in on 8 tracking channels, and 0.316 present from the start in all four phases, 40 dB | detected within the hold-back, no wrong valid record, tracking again within 20,000 records | switched-in echoes detected within 5 records, none wrong valid, 6 of 8 track again (known issue); from the start, every QPSK and 64-QAM channel tracks with no wrong valid decision, 16 of 16 256-QAM channels track with one wrong valid decision on channel 12 (known issue), and 4 of 16 32- and 128-QAM channels track (known issue) | `toprec_echo_40db` (xfail), `toprec_echo_start_phases`, `_40db` (`make test`), `toprec_echo_start_phases_256_40db`, `_32_128_40db` (xfail) |
+| A 0.3 echo at T/2 and 2T, switched in on 8 tracking channels, and 0.316 present from the start in all four phases, 40 dB | detected within the hold-back, no wrong valid record, tracking again within 20,000 records | switched-in echoes detected within 5 records, none wrong valid, 6 of 8 track again (known issue); from the start, every QPSK, 64- and 256-QAM channel tracks with no wrong valid decision, and 4 of 16 32- and 128-QAM channels track (known issue) | `toprec_echo_40db` (xfail), `toprec_echo_start_phases`, `_40db`, `_256_40db` (`make test`), `_32_128_40db` (xfail) |
 | Symbol error rate of the decision allowance against SciPy, every constellation | 1e-4 relative | within 1e-7 | `top_ser` (`make test`) |
 | Channels written with only `CFG`, `NCO_INC` and `LOS.POWER`, 256-QAM at 1, 3, 5 and 6.952 Msym/s, +-300 kHz, 40 dB | TRACK, no wrong valid record | 6 of 8 track within 1 Hz of the offset with no wrong decision; a 1 Msym/s channel at -300 kHz loses lock and stays in NARROW, and a 3 Msym/s channel sends one wrong valid decision in 153,749 (known issue) | `top_reset_rates` (long) |
 | QPSK at 6.952 Msym/s on the common grid | level 512 LSB, TRACK | 502.4 LSB, TRACK at symbol 7,174, 6,007 valid records, none wrong | `top_qpsk_grid` (long) |
@@ -298,8 +298,7 @@ long-test figures on earlier states of the design.
   degrees) of `toprec_echo_40db` (xfail) do not track again within 20,000
   records. With an echo of 0.316 present from the start, QPSK, 64- and
   256-QAM track with T/2 and 2T echoes in all four phases
-  (`toprec_echo_start_phases`, `_40db`, `_256_40db`, the last with one
-  wrong valid decision, below), but 32- and 128-QAM
+  (`toprec_echo_start_phases`, `_40db`, `_256_40db`), but 32- and 128-QAM
   do not (`toprec_echo_start_phases_32_128_40db` xfail: 12 of 16 channels
   stay in ACQ). Cross constellations keep the lag-T/2 angle as their coarse
   estimate, because their fourth-power line is too weak over one SETTLE,
@@ -326,16 +325,6 @@ long-test figures on earlier states of the design.
   within 0.032 Rs, raised the same run to 11 of 16.
   Whether the coarse resolver's carry-save stages meet 575 MHz has not been
   checked by synthesis.
-- With a 0.316 echo at 2T and 0 degrees present from the start, channel 12
-  of `toprec_echo_start_phases_256_40db` (xfail, 256-QAM at 40 dB, coarse
-  estimate 0.042 Rs off) sends one wrong valid decision 85 records after
-  its first valid record, where the noise explains none. This is data
-  corruption. A replay through the model points to the DFE, which starts
-  from zero at the hand-over from CMA and needs about 1,500 jobs to cancel
-  an echo beyond the FFE's span, so the lock qualifies with that echo still
-  at about -33 dB. A faster DFE step for the first DD jobs has been tried
-  in the model and the RTL but not measured at the top level, so it is not
-  taken.
 - A qualified lock whose carrier integrator starts to pin at the window
   edge is dropped only on the 512th job of the run, so up to 511 records
   can leave valid while the proportional path alone holds the carrier,
