@@ -951,30 +951,23 @@ Only the DFE removes that part. At the energy-scaled g each DFE tap moves
 by about 16 E / 2^(g + 13) of its error per job, 6.5e-4 on 256-QAM,
 which is a time constant of about 1,500 jobs. The monitor qualifies the
 lock after ``DWELL`` (1,024) TRACK jobs at ``MER_LOCK`` (25 dB on
-256-QAM), so a 256-QAM lock could qualify with that tail still in its
+256-QAM), so a 256-QAM lock can qualify with that tail still in its
 decisions.
 
-Channel 12 of ``toprec_echo_start_phases_256_40db`` (256-QAM at 7 Msym/s
-and 40 dB, a 2T echo at 0 degrees, +30 kHz) did so with g alone. We
-replayed its logged samples through the channel model
-(``dv/toprec/channel_replay.py --no-fast``), which agreed with the design
-on all 20,983 records. The channel entered TRACK on job 10,239 with its
-loop 0.1 kHz from the carrier and qualified on job 12,158 at a ``MER`` of
-29.3 dB. Over the 512 records from 11,775 on, the error against the sent
-symbols read 29.5 dB, and 35.5 dB once the part explained by symbols at
-other lags was removed. The largest terms lay 4 and 6 symbols back (0.018
-and 0.015 of the symbol), in the DFE's span. Record 12,243, 85 records
-after the first valid one, carried an outer level 15 that the slicer saw
-at 13.98, so it left valid with a wrong decision. The noise at 40 dB
-explains none. The carrier, the timing and the controller behaved as
-specified.
+We found this on channel 12 of ``toprec_echo_start_phases_256_40db``
+(256-QAM at 7 Msym/s and 40 dB, a 2T echo at 0 degrees, +30 kHz), when a
+lock window still had to lie wholly in NARROW or TRACK and the DFE ran at
+g alone. A replay of its logged samples through the channel model
+(``dv/toprec/channel_replay.py``) agreed with the design on every record.
+The lock qualified at a ``MER`` of 29.3 dB with terms 4 and 6 symbols back
+still at 0.018 and 0.015 of the symbol, and 85 records later an outer
+level 15 was sliced at 13.98 and left valid with a wrong decision. The
+carrier, the timing and the controller behaved as specified.
 
-A larger g is not the answer for the whole of TRACK. With g = 7 on every
-DD job the model lost 0.05 to 0.07 dB of tracking MER on 256-QAM at 35 dB
-(table below), where the target is already marginal. So the fast step
-lasts 4,095 DD jobs after CMA and then returns to g. 1024-QAM keeps v = 0,
-because its DD steps were measured with its gated phase (see Handoff on
-1024-QAM).
+The fast step lasts 4,095 DD jobs after CMA and then returns to g,
+because a larger g for the whole of TRACK costs tracking MER on 256-QAM,
+where the target is already marginal. 1024-QAM keeps v = 0, because its
+DD steps were measured with its gated phase (see Handoff on 1024-QAM).
 
 We ran the model channel from reset at the reset values on the four 2T
 channels of ``toprec_echo_start_phases`` on 256-QAM (0.316 at 0, 90, 180
@@ -992,39 +985,39 @@ sent symbols.
      - v = 1
      - v = 2 (built)
    * - 2T runs with a valid record
-     - 26 of 32
      - 27 of 32
-     - 25 of 32
+     - 26 of 32
+     - 29 of 32
    * - MER over the 256 records before the first valid one
-     - 28.80 to 31.93 dB
-     - 32.47 to 34.93 dB
-     - 34.83 to 36.94 dB
+     - 28.02 to 31.91 dB
+     - 31.38 to 34.71 dB
+     - 34.32 to 37.46 dB
    * - TRACK left before the first valid record
-     - 13 times
      - 14 times
+     - 17 times
      - 13 times
    * - Wrong valid decisions
-     - 0
+     - 1
      - 0
      - 0
    * - MER at 35 dB over records 1,200 to 21,200 of TRACK
-     - 33.46 to 33.96 dB
+     - 33.37 to 33.95 dB
      - not run
-     - 33.44 to 33.96 dB
+     - 33.36 to 33.94 dB
 
-The same runs at 35 dB with g = 7 throughout read 33.39 to 33.91 dB. On
-the 2T runs the fast step left the handover from CMA as robust as
-before. Where a run lost TRACK or stayed without a valid record it did so
-with either step, on different runs, because the CMA state at TRACK entry
-was far off (in one run 57% of the decisions wrong and the constellation
-5 degrees turned). On two mismatched streams of the unit testbench,
-however, DD from such a state did worse with the fast step (see
-Verification).
+The wrong valid decision with g alone came on channel 12 at seed 8,
+257 records after its first valid one. The same runs at 35 dB with
+g = 7 on every DD job read 33.30 to 33.89 dB, 0.05 to 0.07 dB below g
+alone. Runs without a valid record came with either step, and only one
+run had none with both. On two mismatched streams of the unit
+testbench, however, DD from a poor CMA state did worse with the fast step
+(see Verification).
 
-The wrong valid decision of the bench run is not reproduced by these
-runs with g alone, since each one has its own noise, but every such lock
-qualified at a MER about 5 dB lower than with the fast step. The bench
-run itself now qualifies on job 11,623 at 35.3 dB and sends no wrong
+The bench run no longer shows the fault with either step. Since the lock
+window starts at NARROW entry, channel 12 enters TRACK on job 9,360,
+leaves it on ``LOSS_OF_LOCK`` and acquires again. With the fast step it
+qualifies on job 29,611 at a ``MER`` of 35.5 dB, and with g alone (the
+replay's ``--no-fast``) on job 26,508 at 29.4 dB. Neither sends a wrong
 valid decision.
 
 Note that the fast step does not bound the MER at qualification. A DD
@@ -1433,10 +1426,16 @@ a reinit job.
        whose coarse estimate at ACQ entry lies within Rs/64 of its offset
        reaches TRACK within 16,000 symbols.
      - Pass, 54 runs of 64 judged
+   * - ``eq_dfe_fast``
+     - The model channel on the 2T channels of Fast DFE step, eight seeds
+       each, with the fast step and with g alone. No valid decision is
+       wrong with the fast step, and at least one run has a valid record.
+     - Pass, 29 of 32 runs valid, none wrong (one wrong with g alone)
 
 The reference reads the start taps, m_c and m_l from the tables of this
 document (``dv/eq/eq_spec.py``), not from the RTL, and so does the DD
-default table with v and the fast count's start value. All but ``eq_echo_start`` run with
+default table with v and the fast count's start value. All but the two
+long tests run with
 ``python3 dv/run_tests.py --list dv/eq/tests.txt``, the three converge
 tests in about 60 s and the others in under 30 s each on an idle
 machine. Every other testbench test runs with ``SHIFT`` at 0, so the
@@ -1447,8 +1446,8 @@ it), are caught: the leakage rounding, the DFE reset after divergence, the
 parity flag on reinit, the sign of the tap bound and the count held across
 FREEZE.
 
-``eq_echo_start`` is a long test (``--kind long``), which takes about 4
-minutes on two cores.
+``eq_echo_start`` and ``eq_dfe_fast`` are long tests (``--kind long``),
+which take about 4 and 11 minutes on two cores.
 
 The script's ``--start`` option clears ``SPIKE`` and ``--matched``
 selects the RRC stream. ``eq_converge256_start`` runs ``converge256`` with
