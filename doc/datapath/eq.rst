@@ -932,7 +932,7 @@ QPSK and 18.9 to 22.8 dB on 64-QAM with the echo T/2 late, and 11.5 to
 23.2 dB and 17.9 to 20.1 dB with the echo 2T late.
 
 That is enough for the ACQ loop. Every run whose coarse estimate at ACQ
-entry lay within Rs/64 of the offset reached NARROW 1,024 to 2,379 jobs
+entry lay within Rs/64 of the offset reached NARROW 1,024 to 2,480 jobs
 into ACQ and tracked, and no run raised ``DIVERGENCE`` or ``RUNAWAY``. A
 channel with such an echo therefore acquires when the coarse estimate
 places the first window on the carrier. Doubling or halving the CMA step,
@@ -1425,7 +1425,7 @@ a reinit job.
        four seeds each. No ``DIVERGENCE`` or ``RUNAWAY``, and every run
        whose coarse estimate at ACQ entry lies within Rs/64 of its offset
        reaches TRACK within 16,000 symbols.
-     - Pass, 54 runs of 64 judged
+     - Pass, 60 runs of 64 judged
    * - ``eq_dfe_fast``
      - The model channel on the 2T channels of Fast DFE step, eight seeds
        each, with the fast step and with g alone. No valid decision is
