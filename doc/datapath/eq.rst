@@ -287,7 +287,7 @@ The job stores the errors that symbol n+1 will use.
      - e_ffe
      - f
      - e
-     - g
+     - g, or ``max(g - v, 0)`` while k is not 0
    * - ``EQ_FINE``
      - e_ffe
      - ``min(f + r, 15)``
@@ -305,6 +305,14 @@ fine shift r comes from the ``FINE`` field of ``EQ_PHASE`` (bits 27:24,
 port ``i_eq_fine``). A value of 0 selects the modulation's default, 1 to
 14 are used as r, and 15 gives r = 0. Both are resolved per job from the
 fields sampled at issue.
+
+The job also stores the fast count k, the DD jobs left at the fast DFE
+step. A CMA or gated job sets the fast count to 4,095, a DD or fine job
+lowers it by one down to 0, and a FREEZE job keeps it. A DD job that
+reads k above 0 stores ``max(g - v, 0)`` as mu_d, with v from the table
+below, so the DFE adapts 2^v times faster over the first 4,095 DD jobs
+after CMA. The fine step does not use k. The reset value of k is 0 (see
+Fast DFE step).
 
 The gated error keeps each real component of e_ffe only where its sign
 bit equals the sign bit of the same component of e_cma, and is 0
@@ -356,44 +364,53 @@ Handoff on 1024-QAM). The other constellations have no fine step.
 
 .. list-table::
    :header-rows: 1
-   :widths: 31 23 23 23
+   :widths: 24 19 19 19 19
 
    * - Modulation
      - Default f
      - Default g
      - Default r
+     - Fast v
    * - QPSK
      - 2
      - 3
      - 0
+     - 2
    * - 16-QAM
      - 4
      - 5
      - 0
+     - 2
    * - 32-QAM
      - 5
      - 6
      - 0
+     - 2
    * - 64-QAM
      - 6
      - 7
      - 0
+     - 2
    * - 128-QAM
      - 7
      - 8
      - 0
+     - 2
    * - 256-QAM
      - 8
      - 9
      - 0
+     - 2
    * - 512-QAM
      - 9
      - 10
      - 0
+     - 2
    * - 1024-QAM
      - 7
      - 8
      - 3
+     - 0
 
 The errors and regressors are on the common grid, so the gradient, and
 with it the speed of every update, scales with the constellation's mean
@@ -915,12 +932,98 @@ QPSK and 18.9 to 22.8 dB on 64-QAM with the echo T/2 late, and 11.5 to
 23.2 dB and 17.9 to 20.1 dB with the echo 2T late.
 
 That is enough for the ACQ loop. Every run whose coarse estimate at ACQ
-entry lay within Rs/64 of the offset reached NARROW 1,024 to 2,379 jobs
+entry lay within Rs/64 of the offset reached NARROW 1,024 to 2,480 jobs
 into ACQ and tracked, and no run raised ``DIVERGENCE`` or ``RUNAWAY``. A
 channel with such an echo therefore acquires when the coarse estimate
 places the first window on the carrier. Doubling or halving the CMA step,
 removing the leakage or changing ``TIMING_LOOP`` moved the MER with an
 ideal carrier by less than 5 dB and did not change which runs tracked.
+
+Fast DFE step
+~~~~~~~~~~~~~
+
+CMA runs with the DFE off, so an echo present from the first sample
+reaches TRACK with the FFE near the echo's linear inverse and every DFE
+tap at zero. The FFE reaches 3.5 symbols behind the reference tap, so it
+can undo an echo c two symbols late only as 1 - c z^-2, which leaves c^2
+(0.1 for c = 0.316) four symbols late, with smaller terms further back.
+Only the DFE removes that part. At the energy-scaled g each DFE tap moves
+by about 16 E / 2^(g + 13) of its error per job, 6.5e-4 on 256-QAM,
+which is a time constant of about 1,500 jobs. The monitor qualifies the
+lock after ``DWELL`` (1,024) TRACK jobs at ``MER_LOCK`` (25 dB on
+256-QAM), so a 256-QAM lock can qualify with that tail still in its
+decisions.
+
+We found this on channel 12 of ``toprec_echo_start_phases_256_40db``
+(256-QAM at 7 Msym/s and 40 dB, a 2T echo at 0 degrees, +30 kHz), when a
+lock window still had to lie wholly in NARROW or TRACK and the DFE ran at
+g alone. A replay of its logged samples through the channel model
+(``dv/toprec/channel_replay.py``) agreed with the design on every record.
+The lock qualified at a ``MER`` of 29.3 dB with terms 4 and 6 symbols back
+still at 0.018 and 0.015 of the symbol, and 85 records later an outer
+level 15 was sliced at 13.98 and left valid with a wrong decision. The
+carrier, the timing and the controller behaved as specified.
+
+The fast step lasts 4,095 DD jobs after CMA and then returns to g,
+because a larger g for the whole of TRACK costs tracking MER on 256-QAM,
+where the target is already marginal. 1024-QAM keeps v = 0, because its
+DD steps were measured with its gated phase (see Handoff on 1024-QAM).
+
+We ran the model channel from reset at the reset values on the four 2T
+channels of ``toprec_echo_start_phases`` on 256-QAM (0.316 at 0, 90, 180
+and 270 degrees, +-30 kHz, 40 dB, 24,000 symbols, seeds 1 to 8) and on
+256-QAM without echo at 35 dB (5 and 6.952 Msym/s, seeds 1 and 2, 32,000
+symbols), with ``dv/eq/dfe_fast_study.py``. The MER is taken against the
+sent symbols.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 24 24 24
+
+   * - Measure
+     - g alone
+     - v = 1
+     - v = 2 (built)
+   * - 2T runs with a valid record
+     - 27 of 32
+     - 26 of 32
+     - 29 of 32
+   * - MER over the 256 records before the first valid one
+     - 28.02 to 31.91 dB
+     - 31.38 to 34.71 dB
+     - 34.32 to 37.46 dB
+   * - TRACK left before the first valid record
+     - 14 times
+     - 17 times
+     - 13 times
+   * - Wrong valid decisions
+     - 1
+     - 0
+     - 0
+   * - MER at 35 dB over records 1,200 to 21,200 of TRACK
+     - 33.37 to 33.95 dB
+     - not run
+     - 33.36 to 33.94 dB
+
+The wrong valid decision with g alone came on channel 12 at seed 8,
+257 records after its first valid one. The same runs at 35 dB with
+g = 7 on every DD job read 33.30 to 33.89 dB, 0.05 to 0.07 dB below g
+alone. Runs without a valid record came with either step, and only one
+run had none with both. On two mismatched streams of the unit
+testbench, however, DD from a poor CMA state did worse with the fast step
+(see Verification).
+
+The bench run no longer shows the fault with either step. Since the lock
+window starts at NARROW entry, channel 12 enters TRACK on job 9,360,
+leaves it on ``LOSS_OF_LOCK`` and acquires again. With the fast step it
+qualifies on job 29,611 at a ``MER`` of 35.5 dB, and with g alone (the
+replay's ``--no-fast``) on job 26,508 at 29.4 dB. Neither sends a wrong
+valid decision.
+
+Note that the fast step does not bound the MER at qualification. A DD
+phase that takes longer than 4,095 jobs to find the constellation
+qualifies at g again, and the qualification rule itself asks only for
+``MER_LOCK``.
 
 Divergence
 ~~~~~~~~~~
@@ -938,8 +1041,8 @@ Divergence is declared on a job when either of the following holds.
 
 The job raises ``o_diverge`` and stores a pending reset in RAM 6. The
 channel's next job then takes the reset taps in place of the FFE taps it
-reads, zero DFE taps, zero stored errors and a zero count. The delay lines
-are kept. Note that the reset taps are leaked once by that job's own
+reads, zero DFE taps, zero stored errors and zero divergence and fast
+counts. The delay lines are kept. Note that the reset taps are leaked once by that job's own
 update when leakage is on.
 
 Both checks suit either set of reset taps. The start taps' largest part
@@ -955,7 +1058,7 @@ A job with ``reinit`` set takes reset values in place of all three reads
 and ignores their parity. Otherwise a read with bad parity is replaced by
 the reset values of that RAM alone, and the job raises ``o_parity_err``.
 The reset values are the reset taps, zero lines, zero DFE taps,
-zero stored errors, a zero count and no pending reset. A pending reset read
+zero stored errors, zero divergence and fast counts and no pending reset. A pending reset read
 from RAM 6 acts only when RAM 6 itself read good.
 
 While ``i_inject_arm`` is set, the next write of channel ``i_inject_ch``'s
@@ -984,9 +1087,10 @@ Each RAM is an ``sdm_ram_1p`` of 32 words. Field lists start at bit 0.
        DFE taps 0 to 15 (48 bits each), DFE line a(n-2) to a(n-17) (12 bits
        each, I low).
    * - 6
-     - 101
+     - 113
      - ``err_word_t``: s (32), mu_s (4), e_d (32), mu_d (4), newest decision
-       a(n-1) (12), divergence count (16), pending reset (1).
+       a(n-1) (12), divergence count (16), pending reset (1), fast count k
+       (12).
 
 RAM 5 carries the DFE taps and decision line because they are written
 early with the FFE delay line. RAM 6 carries the stored errors and the
@@ -1222,14 +1326,14 @@ a reinit job.
        MER over the last 1,000 symbols of at least 28 dB, and at most one
        of those decisions differs from the transmitted symbol (best delay
        and quadrant).
-     - Pass, 29.4 to 29.8 dB, no wrong decision
+     - Pass, 29.7 to 30.1 dB, no wrong decision
    * - ``eq_converge256``
      - 4 channels of 256-QAM at 36 dB SNR, 3,000 CMA then 4,000 DD symbols.
        MER of at least 34 dB, decisions checked as above.
-     - Pass, 35.6 to 35.8 dB, no wrong decision
+     - Pass, 35.4 to 35.7 dB, no wrong decision
    * - ``eq_converge256_start``
      - The same with ``SPIKE`` at 0 (the start taps) on the RRC stream.
-     - Known issue, 32.8 to 34.5 dB, no wrong decision
+     - Pass, 34.4 to 35.0 dB, no wrong decision
    * - ``eq_leakage``
      - 300 symbols of zero input after convergence, with the anchor off.
        The final FFE taps follow ``w = w - rnd(w, 6 + L + m_l)`` exactly
@@ -1285,9 +1389,11 @@ a reinit job.
    * - ``eq_step_growth``
      - 10 channels of QPSK, 16-, 256-, 512- and 1024-QAM, 600 CMA then 600
        DD symbols, some ending with 50 CMA symbols, with base steps that
-       grow past 15 or fall below 0.
+       grow past 15 or fall below 0, and 3 channels (QPSK, 256- and
+       1024-QAM) with 4,145 DD symbols.
        The steps stored in the last RAM 6 word equal ``max(min(c + m_c, 15), 0)``
-       after CMA and the unchanged DD fields after DD. 512-QAM is sliced
+       after CMA and the DD fields after DD, with the DFE step lowered by
+       v while the fast count read is above 0. 512-QAM is sliced
        as a square of 24 levels per axis.
      - Pass
    * - ``eq_start_taps``
@@ -1303,7 +1409,7 @@ a reinit job.
        error components (computed from the records), and the steps in
        the last RAM 6 word follow the tables. The 256-QAM channel at 36
        dB ends at 33 dB or more.
-     - Pass, 35.5 dB, gate keeps 49 to 74%
+     - Pass, 36.2 dB, gate keeps 49 to 73%
    * - ``eq_twin_1024``
      - The float twin on 1024-QAM at 38 dB (seeds 7 and 8) through CMA
        and the 1024-QAM phase defaults (Handoff on 1024-QAM). Symbols
@@ -1319,11 +1425,17 @@ a reinit job.
        four seeds each. No ``DIVERGENCE`` or ``RUNAWAY``, and every run
        whose coarse estimate at ACQ entry lies within Rs/64 of its offset
        reaches TRACK within 16,000 symbols.
-     - Pass, 54 runs of 64 judged
+     - Pass, 60 runs of 64 judged
+   * - ``eq_dfe_fast``
+     - The model channel on the 2T channels of Fast DFE step, eight seeds
+       each, with the fast step and with g alone. No valid decision is
+       wrong with the fast step, and at least one run has a valid record.
+     - Pass, 29 of 32 runs valid, none wrong (one wrong with g alone)
 
 The reference reads the start taps, m_c and m_l from the tables of this
 document (``dv/eq/eq_spec.py``), not from the RTL, and so does the DD
-default table. All but ``eq_echo_start`` run with
+default table with v and the fast count's start value. All but the two
+long tests run with
 ``python3 dv/run_tests.py --list dv/eq/tests.txt``, the three converge
 tests in about 60 s and the others in under 30 s each on an idle
 machine. Every other testbench test runs with ``SHIFT`` at 0, so the
@@ -1334,22 +1446,25 @@ it), are caught: the leakage rounding, the DFE reset after divergence, the
 parity flag on reinit, the sign of the tap bound and the count held across
 FREEZE.
 
-``eq_echo_start`` is a long test (``--kind long``), which takes about 4
-minutes on two cores.
+``eq_echo_start`` and ``eq_dfe_fast`` are long tests (``--kind long``),
+which take about 4 and 11 minutes on two cores.
 
 The script's ``--start`` option clears ``SPIKE`` and ``--matched``
 selects the RRC stream. ``eq_converge256_start`` runs ``converge256`` with
 both, the reset value of ``SPIKE`` on the stream that the start taps
-match. It fails, a known issue, at 32.8, 34.2, 34.2 and 34.5 dB with no
-wrong decision (29.1, 34.0, 31.6 and 34.2 dB with 26 wrong decisions on
-channel 0 with the turn of every tap). The tap from which the unit's DD
-phase starts is the CMA state, which reads about 23.5 dB on 256-QAM and
-carries a rotation of 2 to 3 degrees that CMA leaves unfixed. The
-testbench's rotator has a fixed phase, so nothing but the slow anchor
-turn removes that rotation. The start taps on the raised-cosine stream
-(``--start`` alone) read 32.0, 29.0, 33.2 and 33.2 dB (23.5 to 23.7 dB
-before), and tap 8 alone on the RRC stream (``--matched`` alone) 31.7,
-23.5, 24.3 and 32.6 dB (31.5, 23.5, 24.1 and 32.5 dB before).
+match. It reads 35.0, 35.0, 34.6 and 34.4 dB with no wrong decision. With
+the DFE at g alone it read 32.8, 34.2, 34.2 and 34.5 dB and failed on
+channel 0. The tap from which the unit's DD phase starts is the CMA
+state, which reads about 23.5 dB on 256-QAM and carries a rotation of 2
+to 3 degrees that CMA leaves unfixed. The testbench's rotator has a fixed
+phase, so nothing but the slow anchor turn removes that rotation. The
+two mismatched runs do worse with the fast DFE step. The start taps on
+the raised-cosine stream (``--start`` alone) read 33.3, 24.0, 33.5 and
+33.1 dB (32.0, 29.0, 33.2 and 33.2 dB at g alone), and tap 8 alone on
+the RRC stream (``--matched`` alone) 23.5, 23.6, 24.6 and 32.4 dB (31.7,
+23.5, 24.3 and 32.6 dB). Where such a run reads about 24 dB, DD from a
+CMA state at about 23.5 dB has not found the constellation within the
+4,000 DD symbols, and the faster DFE follows the wrong decisions sooner.
 
 Cross constellations, latencies other than the defaults and the
 ``EQ_STEP`` fields changing while a job is in flight were not run.

@@ -210,11 +210,7 @@ module tb_toprec_events;
   longint restart_after[NUM_CH];  // records out once the copy had been made
   longint pause_records[NUM_CH];  // records out when the input stopped
   longint track_symbol[NUM_CH];  // symbols from the add when the valid run reached +track
-
-  // A step that turns the decisions of a tracking channel leaves every later
-  // valid record wrong, so its decision check is set aside once the window
-  // is watched and put back for the judgement
-  decision_check parked[NUM_CH];
+  longint judged_records[NUM_CH];  // records out at the harness's verdict
 
   // Transmitter time of the channel in symbols, from its sample count
   function automatic real transmit_time(int ch);
@@ -725,9 +721,7 @@ module tb_toprec_events;
   // Quarter turn that takes the sent symbol to the decision, or -1
   function automatic int record_rotation(int ch, longint index, longint delay);
     int level_i, level_q, want_i, want_q;
-    decision_check source;
-    source = harness.check[ch] != null ? harness.check[ch] : parked[ch];
-    source.sent(index + delay, level_i, level_q);
+    harness.sent_symbol(ch, index + delay, level_i, level_q);
     for (int r = 0; r < 4; r++) begin
       rotate(level_i, level_q, r, want_i, want_q);
       if (want_i == harness.record_dec_i[ch][index] && want_q == harness.record_dec_q[ch][index])
@@ -736,14 +730,14 @@ module tb_toprec_events;
     return -1;
   endfunction
 
-  // Delay and rotation of a new lock from its first valid records
-  function automatic void fit_lock(int ch, longint from, inout longint delay, inout int quarters);
+  // Delay and rotation of a new lock from its first valid records before size
+  function automatic void fit_lock(int ch, longint from, longint size, inout longint delay,
+                                   inout int quarters);
     longint indices[$];
     int hits, best_hits;
     longint best_delay;
     int best_quarters;
-    for (longint index = from; index < harness.record_valid[ch].size() &&
-         indices.size() < FIT_RECORDS; index++)
+    for (longint index = from; index < size && indices.size() < FIT_RECORDS; index++)
       if (harness.record_valid[ch][index]) indices.push_back(index);
     best_hits = -1;
     best_delay = delay;
@@ -783,14 +777,15 @@ module tb_toprec_events;
   // A new rotation counts once the next valid record shows it too, because
   // a wrong decision near the centre can look like a turned symbol. Every
   // lock of the channel is judged from its first valid record on, so the
-  // lock that takes the step is judged before it as well as after.
+  // lock that takes the step is judged before it as well as after. Records
+  // that left after the harness's verdict are not judged.
   task automatic judge_rotation(int ch);
     longint delay, size, last_valid, checked, wrong, wrong_after, allowed;
     int quarters, rotation, next_lock, silent, flagged_changes, locks;
     bit marked, new_lock;
     delay = fault_delay[ch];
     quarters = fault_quarters[ch];
-    size = harness.record_valid[ch].size();
+    size = judged_records[ch];
     if (record_flagged[ch].size() < size) size = record_flagged[ch].size();
     next_lock = find_event(ch, 0, NUM_EVT'(1) << EVT_LOCK);
     marked = 1'b0;
@@ -817,7 +812,7 @@ module tb_toprec_events;
         new_lock = 1'b1;
       end
       if (new_lock) begin
-        fit_lock(ch, index, delay, quarters);
+        fit_lock(ch, index, size, delay, quarters);
         locks++;
         new_lock = 1'b0;
         marked = 1'b0;
@@ -921,7 +916,7 @@ module tb_toprec_events;
   // Sent symbol of a record at the alignment of the lock before the echo
   function automatic bit record_wrong(int ch, longint index);
     int level_i, level_q, want_i, want_q;
-    harness.check[ch].sent(index + fault_delay[ch], level_i, level_q);
+    harness.sent_symbol(ch, index + fault_delay[ch], level_i, level_q);
     rotate(level_i, level_q, fault_quarters[ch], want_i, want_q);
     return want_i != harness.record_dec_i[ch][index] || want_q != harness.record_dec_q[ch][index];
   endfunction
@@ -1161,14 +1156,7 @@ module tb_toprec_events;
               phase[ch] = DONE;
             end
           end
-          WATCH:
-          if (watch_done(ch)) begin
-            phase[ch] = DONE;
-            if (scenario == "hit90") begin
-              parked[ch] = harness.check[ch];
-              harness.check[ch] = null;
-            end
-          end
+          WATCH: if (watch_done(ch)) phase[ch] = DONE;
           default: ;
         endcase
         if (phase[ch] != DONE) busy = 1'b1;
@@ -1182,17 +1170,25 @@ module tb_toprec_events;
     total_events = 0;
     for (int ch = 0; ch < channels; ch++) begin
       logic [31:0] sticky;
-      if (parked[ch] != null) harness.check[ch] = parked[ch];
       harness.judge_decisions(ch, 1'b0);
-
-      // Records that leave during the status reads below belong to no judged run
-      if (scenario == "hit90" && parked[ch] != null) harness.check[ch] = null;
+      judged_records[ch] = harness.record_valid[ch].size();
       $display("channel %0d: %0d jobs, %0d records out", ch, jobs[ch],
                harness.record_valid[ch].size());
       if (jobs[ch] - harness.record_valid[ch].size() < HOLD_BACK ||
           jobs[ch] - harness.record_valid[ch].size() > 2 * HOLD_BACK)
         fail($sformatf("channel %0d: jobs and records do not line up", ch));
-      if (scenario == "echo_start_phases") report_acquisition(ch, stream[ch]);
+      if (scenario == "echo_start_phases") begin
+        report_acquisition(ch, stream[ch]);
+
+        // Every lock from the add on, with no valid record before the first,
+        // also on a channel that missed the lock bound. The harness check
+        // leaves short valid runs before its first alignment unchecked.
+        if (harness.check[ch] != null && harness.check[ch].aligned) begin
+          fault_delay[ch] = harness.check[ch].delay;
+          fault_quarters[ch] = harness.check[ch].quarters;
+          judge_rotation(ch);
+        end
+      end
       if (start_job[ch] < 0) begin
         channel_status_t status;
         harness.read_status(ch, status);
