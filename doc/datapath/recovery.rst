@@ -618,6 +618,10 @@ takes them exactly as it takes a restart (see the sample scheduler).
 
 * A job whose state as read is not TRACK and whose next state is TRACK
   requests track on.
+* A job whose pair carries the restart flag and whose next state is TRACK
+  requests track on too, because the landing has cleared the sample
+  side's bit. A flagged pair finds the channel in TRACK only when the
+  sample side lands a restart late (see Restarts).
 * A job whose state as read is TRACK and whose next state is not TRACK
   requests track off, unless it requests a restart. A restart clears the
   sample side's bit when it lands, so it stands for both.

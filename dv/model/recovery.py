@@ -384,9 +384,12 @@ class Recovery:
             kept_retry = True
             nxt = self.enter_settle()
 
-        # A restart clears the sample side's tracking bit, so it stands for track off
+        # A restart clears the sample side's tracking bit, so it stands for track off, and a
+        # flagged pair that leaves the channel in TRACK has cleared it too
         if request is None and (before == ST_TRACK) != (nxt == ST_TRACK):
             request = HELD_TRACK_ON if nxt == ST_TRACK else HELD_TRACK_OFF
+        elif request is None and nxt == ST_TRACK and pair.get("restart"):
+            request = HELD_TRACK_ON
         command = self.space(pair, request, nxt)
 
         # Loss of lock that a level step may still join

@@ -255,7 +255,7 @@ class Channel:
         request = None
         if command:
             request = REQ_FULL if command_full else REQ_RESTART
-        elif state != TRACK and nxt == TRACK:
+        elif nxt == TRACK and (state != TRACK or flagged):
             request = REQ_TRACK_ON
         elif state == TRACK and nxt != TRACK:
             request = REQ_TRACK_OFF

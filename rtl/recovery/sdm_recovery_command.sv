@@ -21,8 +21,9 @@ module sdm_recovery_command
   // it always finds the sample side's slot empty. Until then the newest request is held,
   // and a held restart is never replaced by a tracking command. A flagged pair has just
   // restarted the sample side and cleared its tracking bit, so it drops a held restart, and
-  // a held track on unless the channel goes on in TRACK.
-  logic     track_enter;
+  // a held track on unless the channel goes on in TRACK. A channel that goes on in TRACK
+  // asks for track on again.
+  logic     track_on;  // track on, at TRACK entry or after a flagged pair in TRACK
   logic     track_change;  // the sample side's tracking bit follows the TRACK state
   logic     request;
   request_e request_kind;
@@ -30,8 +31,8 @@ module sdm_recovery_command
   logic     held_stale;  // a held track on that the flagged pair has overtaken
   logic     held_kept;
 
-  assign track_enter  = i_state != ST_TRACK && i_next_state == ST_TRACK;
-  assign track_change = track_enter || (i_state == ST_TRACK && i_next_state != ST_TRACK);
+  assign track_on     = i_next_state == ST_TRACK && (i_state != ST_TRACK || i_flagged);
+  assign track_change = track_on || (i_state == ST_TRACK && i_next_state != ST_TRACK);
   assign request      = i_command || track_change;
   assign held_restart = i_held_kind == REQ_RESTART || i_held_kind == REQ_FULL;
   assign held_stale   = i_held_kind == REQ_TRACK_ON && i_next_state != ST_TRACK;
@@ -39,7 +40,7 @@ module sdm_recovery_command
 
   always_comb begin
     if (i_command) request_kind = i_command_full ? REQ_FULL : REQ_RESTART;
-    else if (track_enter) request_kind = REQ_TRACK_ON;
+    else if (track_on) request_kind = REQ_TRACK_ON;
     else request_kind = REQ_TRACK_OFF;
   end
 
