@@ -1005,10 +1005,13 @@ order gated, full DD, fine, that a TRACK entry with ``kept`` set skips the
 gated phase, that a restart command
 is only sent in RESTART, that no command is sent on a job whose count lies
 before the job whose count is the previous command's L, and, in the
-directed tests, that the sample side's tracking bit, with each command
-landed at its count, agrees with a TRACK state that has lasted 24 jobs. A
-track off that a bad history word drops leaves the bit to the full restart,
-which lands up to 23 jobs after the channel left TRACK. Every run starts from random RAM and register contents
+scenarios other than ``random``, that the sample side's tracking bit agrees
+with a TRACK state that has lasted 24 jobs. The bench lands each command at
+its count. A flagged pair clears the bit and empties the slot, as a
+landing does in the sample scheduler, and the 24 jobs count from the last
+flagged pair as well as from the last change of state.
+A track off that a bad history word drops leaves the bit to the full
+restart, which lands up to 23 jobs after the channel left TRACK. Every run starts from random RAM and register contents
 with assertions on.
 
 .. list-table::
@@ -1074,8 +1077,10 @@ with assertions on.
        full by a symbol parity error, a full restart held behind a
        sample-side restart and dropped at its landing through INIT, a
        request on the clearing job itself, a track on held when a full
-       landing comes outside RESTART (dropped, nothing sent) and a bad
-       history word with a track off held. Checks that each command is sent on exactly the job
+       landing comes outside RESTART (dropped, nothing sent), a bad
+       history word with a track off held, and a late sample-side landing
+       in TRACK, which sends track on again, at once or after the track
+       on in flight. Checks that each command is sent on exactly the job
        whose count equals L with count = ``icount`` + 16 of that job, the
        kind and full flag sent, and the landing.
    * - ``recovery_level_step``
@@ -1105,13 +1110,14 @@ with assertions on.
        (``EQ_PHASE`` among them) and parity errors and injections. Each run
        must raise every event, visit every state and send every equalizer
        mode.
-   * - ``recovery_pinned``
+   * - ``recovery_pinned``, ``recovery_pinned_landing``
      - Random event streams on 8 channels (24,000 jobs) with runs of 256
        to 1,535 pinned flags, escalation off and a tenth of the resets.
        The reference must count at least three failures on a pinned
-       integrator.
+       integrator. The second seed has five flagged pairs that find the
+       channel in TRACK and leave it there.
 
-All eleven CI tests pass. ``recovery_random_long`` (32 channels) is listed
+All twelve CI tests pass. ``recovery_random_long`` (32 channels) is listed
 as a long test.
 
 Limitations

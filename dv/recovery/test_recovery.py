@@ -325,12 +325,14 @@ def tracking_bit(d, results):
             bit = int(pending[0] == "on")
             pending = None
         if job["restart"]:
-            bit = 0
+            bit, pending = 0, None
         kind = sent_kind(out)
         if kind is not None:
             pending = (kind, out["restart_count"])
         is_track = out["state"] == TRACK
-        steady = steady + 1 if is_track == was_track else 1
+        # A flagged pair clears the bit in any state, so the track on that restores it counts
+        # from there
+        steady = steady + 1 if is_track == was_track and not job["restart"] else 1
         was_track = is_track
         # A held track off dropped by a bad history word leaves the bit to the full restart,
         # which lands up to 23 jobs after the channel left TRACK
@@ -1418,6 +1420,15 @@ def scenario_commands(rng, args):
     run(d, e + 28, {e + 1: dict(phase_hit=1), e + 2: dict(inject=1),
                       e + 19: dict(restart=1, reinit=1)})
     marks["parity_reinit"] = (d, e, {0: "on", 11: "full"}, {3: RESTART, 19: SETTLE})
+
+    # A late sample-side landing in TRACK clears the tracking bit, so track on goes again,
+    # at once or behind the track on still in flight
+    d, e = entered(29)
+    run(d, e + 40, {e + 12: dict(restart=1)})
+    marks["landing_in_track"] = (d, e, {0: "on", 12: "on"}, {12: TRACK, 40: TRACK})
+    d, e = entered(30)
+    run(d, e + 40, {e + 4: dict(restart=1)})
+    marks["landing_behind_track_on"] = (d, e, {0: "on", 8: "on"}, {4: TRACK, 40: TRACK})
 
     def checks(rtl):
         for name, (d, e, want, states) in marks.items():
