@@ -1004,15 +1004,15 @@ from SETTLE, that HOLD and RESTART freeze the loops, that the DD modes are used 
 order gated, full DD, fine, that a TRACK entry with ``kept`` set skips the
 gated phase, that a restart command
 is only sent in RESTART, that no command is sent on a job whose count lies
-before the job whose count is the previous command's L, and, in the
-scenarios other than ``random``, that the sample side's tracking bit agrees
-with a TRACK state that has lasted 24 jobs. The bench lands each command at
-its count. A flagged pair clears the bit and empties the slot, as a
-landing does in the sample scheduler, and the 24 jobs count from the last
-flagged pair as well as from the last change of state.
-A track off that a bad history word drops leaves the bit to the full
-restart, which lands up to 23 jobs after the channel left TRACK. Every run starts from random RAM and register contents
-with assertions on.
+before the job whose count is the previous command's L, and that the
+sample side's tracking bit agrees with a TRACK state that has lasted 24
+jobs. The bench lands each command at its count. A flagged pair clears the
+bit and empties the slot, as a landing does in the sample scheduler, and
+the 24 jobs count from the last flagged pair as well as from the last
+change of state. A track off that a bad history word drops leaves the bit
+to the full restart, which lands up to 23 jobs after the channel left
+TRACK. Every run starts from random RAM and register contents with
+assertions on.
 
 .. list-table::
    :header-rows: 1

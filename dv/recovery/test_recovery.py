@@ -219,7 +219,7 @@ def compare(drivers, rtl):
     check(mismatches == 0, f"{mismatches} fields differ from the reference")
 
 
-def invariants(drivers, rtl, tracking):
+def invariants(drivers, rtl):
     """Rules of the specification, checked on the RTL alone."""
     for d in drivers:
         blocked = True
@@ -287,8 +287,7 @@ def invariants(drivers, rtl, tracking):
                       f"{where}: track off sent in {ref.STATE_NAMES[out['state']]}")
             previous_state = control["state"]
         spacing(d, rtl[d.ch])
-        if tracking:
-            tracking_bit(d, rtl[d.ch])
+        tracking_bit(d, rtl[d.ch])
 
 
 def sent_kind(out):
@@ -1470,7 +1469,7 @@ def main():
     rtl = simulate(f"{args.scenario}_{args.seed}", drivers, slots, args.seed)
     if rtl is not None:
         compare(drivers, rtl)
-        invariants(drivers, rtl, args.scenario != "random")
+        invariants(drivers, rtl)
         if checks is not None:
             checks(rtl)
     jobs = sum(len(d.jobs) for d in drivers)
