@@ -36,8 +36,10 @@ besides the interpolant FIFOs.
        (``o_cmd_full``). The landing job restarts the NCO, is marked
        ``restart`` and ``reinit`` and clears the tracking bit.
    * - ``CMD_TRACK_ON``
-     - Sent by the job that enters TRACK. The landing job and the jobs
-       after it carry ``track`` = 1.
+     - Sent by the job that enters TRACK, and by a job in TRACK whose pair
+       carries the restart flag, because that landing has cleared the
+       tracking bit. The landing job and the jobs after it carry
+       ``track`` = 1.
    * - ``CMD_TRACK_OFF``
      - Sent by the job that leaves TRACK for any reason other than a
        restart. The landing job and the jobs after it carry ``track`` = 0.
