@@ -254,13 +254,15 @@ set, which starts it in INIT. From there the normal sequence is as follows.
   the last one the next state is ACQ and the next job loads the carrier
   window centre from the coarse estimate (see Frequency search).
 * ACQ goes to NARROW on diagonal lock. We take diagonal lock to mean that
-  ``LOOP_FREQ`` has stayed steady for ``DWELL`` consecutive ACQ jobs.
-  A job is steady when d = wrap32(``LOOP_FREQ`` - ref) lies in
-  [-2^22, 2^22), which is Rs/1024. The first ACQ job, and every job that
-  is not steady, takes its own ``LOOP_FREQ`` as the new ref and counts as
-  one. An integrator held at the window edge is steady too, so diagonal
-  lock on a pinned integrator is a failed attempt instead (see Window
-  edge and limit).
+  the average of ``LOOP_FREQ`` has stayed steady for ``DWELL`` consecutive
+  ACQ jobs. The average a is set to ``LOOP_FREQ`` by the first ACQ job,
+  and every later ACQ job adds (``LOOP_FREQ`` - a) >> 6 to it, both
+  wrapped to 32 bits. A job is steady when d = wrap32(a - ref), with a as
+  the job finds it, lies in [-2^21, 2^21), which is Rs/2048. The first ACQ
+  job, and every job that is not steady, takes that a (the first job its
+  own ``LOOP_FREQ``) as the new ref and counts as one. An integrator held
+  at the window edge is steady too, so diagonal lock on a pinned
+  integrator is a failed attempt instead (see Window edge and limit).
 * NARROW goes to TRACK on a job that ends a lock window of the monitor's
   fourth-power lock detector with a pass verdict (``i_mon_lock_pass``). The
   first window starts at NARROW entry, so the channel spends at least one
@@ -938,12 +940,12 @@ parity of both writes. Every reset value is zero, which is INIT.
      - E + 3
      - 41
    * - History
-     - State, flags, counts, timeout, search position, steady reference,
-       counters, command fields, kept, merge count, doubled, equalizer phase,
-       phase count and pinned run
+     - State, flags, counts, timeout, search position, steady average and
+       reference, counters, command fields, kept, merge count, doubled,
+       equalizer phase, phase count and pinned run
      - E - 2
      - E + 3
-     - 246
+     - 278
 
 A job with ``reinit`` takes reset values for both words and ignores their
 parity. A word with bad parity is handled as described under Parity errors
@@ -965,11 +967,12 @@ reset values there on a reinit or a parity error, and decoded into
 along a small delay line to the decision. The history word is read at
 E - 2 and registered with the event inputs at E + 1. Stage E + 1 applies
 the reset values and forms every increment, compare and sum (counts,
-countdown, timeout doubling, search offset, steady drift, the distance of
+countdown, timeout doubling, search offset, steady drift and the step of
+its average, the distance of
 the coarse estimate from the loop frequency, centre addend,
 phase count and its compare with the phase length, pinned run and its
 compare with 511).
-Stage E + 2 takes the decision, adds the centre, merges and sends the commands
+Stage E + 2 takes the decision, adds the centre and the average, merges and sends the commands
 and assembles both words. The undo of a merged loss of lock is prepared at
 E + 1 beside the increments (attempt count less one, magnitude less df,
 doublings less one, limit halved), and stage E + 2 selects it. The landing compare of Command spacing is made

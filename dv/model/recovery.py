@@ -26,7 +26,8 @@ LOAD_KEEP, LOAD_STEP, LOAD_COARSE = 0, 1, 2
 COUNT_MAX = 65535
 ATTEMPT_MAX = 255
 TIMER_MAX = (1 << 32) - 1
-STEADY = 1 << 22  # Rs/1024
+STEADY = 1 << 21  # Rs/2048, on the average of LOOP_FREQ
+AVERAGE_SHIFT = 6  # the average moves 1/64 of the way to LOOP_FREQ a job
 RESTART_LEAD = 16
 MERGE_WINDOW = 64  # records before a level step whose loss of lock joins it
 KEPT_ACQ_SHIFT = 2  # kept taps get 4 x DWELL ACQ jobs to reach diagonal lock
@@ -92,6 +93,7 @@ class Recovery:
         # History word
         self.count = 0  # settle, steady or dwell count of the present state
         self.ref = 0
+        self.average = 0  # leaky average of LOOP_FREQ in ACQ
         self.coarse = 0  # COARSE_FREQ of the last SETTLE job
         self.timer = 0
         self.timeout = 0
@@ -285,11 +287,16 @@ class Recovery:
         if state == ST_SETTLE:
             self.count = min(self.count + 1, COUNT_MAX)
         elif state == ST_ACQ:
-            steady = -STEADY <= wrap(inputs["loop_freq"] - self.ref, 32) < STEADY
+            # Judged on the average before this job, which the first ACQ job starts
+            loop_freq = wrap(inputs["loop_freq"], 32)
+            base = self.average if self.count else loop_freq
+            move = wrap(loop_freq - self.average, 32) >> AVERAGE_SHIFT if self.count else 0
+            steady = -STEADY <= wrap(self.average - self.ref, 32) < STEADY
+            self.average = wrap(base + move, 32)
             if self.count and steady:
                 self.count = min(self.count + 1, COUNT_MAX)
             else:
-                self.ref = inputs["loop_freq"]
+                self.ref = base
                 self.count = 1
         elif state in (ST_NARROW, ST_TRACK):
             self.count = min(self.count + 1, COUNT_MAX) if mer_ok else 0

@@ -16,7 +16,8 @@ REQ_RESTART, REQ_FULL, REQ_TRACK_ON, REQ_TRACK_OFF = range(4)  # kinds of a held
 NUM_EVT = 16
 
 MASK32 = (1 << 32) - 1
-STEADY_BAND = 1 << 22
+STEADY_BAND = 1 << 21  # on the average of LOOP_FREQ
+AVERAGE_SHIFT = 6
 RESTART_LEAD = 16
 RESTART_TIMEOUT = 64
 MERGE_WINDOW = 64
@@ -31,8 +32,8 @@ CONTROL_RESET = dict(state=INIT, qualified=0, centre_load=0, centre=0, tau_defau
                      eq_phase=DD_GATED)
 HISTORY_FIELDS = ("state", "qualified", "gap", "full", "tau_default", "load", "count",
                   "remaining", "limit", "doublings", "attempts", "relocks", "restarts",
-                  "magnitude", "negative", "anchor", "sent", "landing", "held", "held_kind",
-                  "eq_kept", "merge", "doubled", "eq_phase", "phase_count", "pin_run")
+                  "magnitude", "negative", "average", "anchor", "sent", "landing", "held",
+                  "held_kind", "eq_kept", "merge", "doubled", "eq_phase", "phase_count", "pin_run")
 
 
 def signed32(value):
@@ -113,8 +114,10 @@ class Channel:
         dwell = max(cfg["dwell"], 1)
         settle = max(cfg["settle"], 1)
         count_inc = min(h["count"] + 1, 0xFFFF)
-        drift = signed32(job["loop_freq"] - h["anchor"])
+        drift = signed32(h["average"] - h["anchor"])
         steady = h["count"] != 0 and -STEADY_BAND <= drift < STEADY_BAND
+        base = h["average"] if h["count"] else job["loop_freq"] & MASK32
+        move = signed32(job["loop_freq"] - h["average"]) >> AVERAGE_SHIFT if h["count"] else 0
         apart = signed32(job["coarse_freq"] - job["loop_freq"])
         stale = not -cfg["freq_step"] <= apart <= cfg["freq_step"]
         acq_done = (h["count"] + 1 >= dwell) if steady else dwell == 1
@@ -244,8 +247,10 @@ class Channel:
             n["count"] = count_inc if steady else 1
         elif timed:
             n["count"] = count_inc if job["mer_ok"] else 0
+        if state == ACQ:
+            n["average"] = (base + move) & MASK32
         if state == ACQ and not steady:
-            n["anchor"] = job["loop_freq"] & MASK32
+            n["anchor"] = base
         if timed and h["remaining"] > 1:
             n["remaining"] = h["remaining"] - 1
         if load_now:

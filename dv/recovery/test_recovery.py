@@ -43,6 +43,7 @@ DD_RANK = {EQ_GATED: 0, EQ_DD: 1, EQ_FINE: 2}  # order of the equalizer phases i
 CFG = dict(settle=4, dwell=3, timeout=12, max_doublings=2, max_failures=5, freq_step=1000000,
            modulation=5, eq_gated=0, eq_dwell=0)
 NARROW_JOBS = 5  # the normal scenario's lock pass comes on the fifth NARROW job
+WOBBLE = 1 << 29  # square wave that moves the ACQ average about 2^22 a job, so no job is steady
 
 failures = []
 
@@ -475,6 +476,29 @@ def scenario_normal(rng, args):
     return drivers, checks
 
 
+def scenario_steady(rng, args):
+    # Each LOOP_FREQ moves the average by an exact step, so the jobs that judge it find it
+    # 2^21, -2^21, -2^21 - 1 and 2^21 - 1 from the reference. -2^21 and 2^21 - 1 keep the
+    # steady count, the other two start it again.
+    band = 1 << 21
+    offsets = [0, 64 * band, band, band - 64 * band, -64, -1, 64 * (band - 1) - 1, band - 2,
+               band - 2]
+    d = Driver(11, dict(CFG, dwell=4), rng)
+    d.push(reinit=1)
+    d.until(ACQ)
+    entry = len(d.jobs)
+    base = d.freq
+    for offset in offsets:
+        d.push(loop_freq=(base + offset) & MASK32)
+    d.push()
+
+    def checks(rtl):
+        states = [control["state"] for control, _ in rtl[d.ch]][entry:entry + len(offsets) + 1]
+        want = [ACQ] * len(offsets) + [NARROW]
+        check(states == want, f"states from ACQ entry {[ref.STATE_NAMES[s] for s in states]}")
+    return [d], checks
+
+
 def scenario_steps(rng, args):
     cfg = dict(CFG, settle=2, dwell=3, timeout=5, max_doublings=2, max_failures=6,
                freq_step=123456789)
@@ -554,7 +578,7 @@ def scenario_events(rng, args):
             for _ in range(3):
                 d.until(ACQ, mer_ok=0)
                 while d.state == ACQ:
-                    d.push(mer_ok=0, loop_freq=(d.freq + (len(d.jobs) % 2 << 24)) & MASK32)
+                    d.push(mer_ok=0, loop_freq=(d.freq + (len(d.jobs) % 2 * WOBBLE)) & MASK32)
         if name in ("runaway", "sample_parity", "symbol_parity"):
             for _ in range(8):
                 d.push()
@@ -639,7 +663,7 @@ def scenario_events(rng, args):
     d.push(reinit=1)
     d.until(ACQ)
     while d.state == ACQ:
-        d.push(pinned=1, loop_freq=(d.freq + (len(d.jobs) % 2 << 24)) & MASK32)
+        d.push(pinned=1, loop_freq=(d.freq + (len(d.jobs) % 2 * WOBBLE)) & MASK32)
     marks["pinned_overdue"] = (d, len(d.jobs) - 1)
     d.to_lock()
     d.push()
@@ -651,7 +675,7 @@ def scenario_events(rng, args):
     for attempt in range(2):
         d.until(ACQ)
         while d.state == ACQ:
-            d.push(pinned=1, loop_freq=(d.freq + (len(d.jobs) % 2 << 24)) & MASK32)
+            d.push(pinned=1, loop_freq=(d.freq + (len(d.jobs) % 2 * WOBBLE)) & MASK32)
     marks["pinned_twice"] = (d, len(d.jobs) - 1)
     d.to_lock()
     d.push()
@@ -663,7 +687,7 @@ def scenario_events(rng, args):
     d.push(reinit=1)
     d.until(ACQ)
     for _ in range(200):
-        d.push(pinned=1, loop_freq=(d.freq + (len(d.jobs) % 2 << 24)) & MASK32)
+        d.push(pinned=1, loop_freq=(d.freq + (len(d.jobs) % 2 * WOBBLE)) & MASK32)
     while d.state == ACQ:
         d.push(pinned=1)
     pullin = (d, len(d.jobs) - 1)
@@ -895,7 +919,7 @@ def scenario_level_step(rng, args):
     long_cfg = dict(CFG, timeout=400)
 
     def wobble(d):
-        return (d.freq + (len(d.jobs) % 2 << 24)) & MASK32
+        return (d.freq + (len(d.jobs) % 2 * WOBBLE)) & MASK32
 
     def locked(ch, cfg=CFG):
         d = Driver(ch, cfg, rng)
@@ -1438,6 +1462,7 @@ def scenario_commands(rng, args):
 
 
 SCENARIOS = dict(random=scenario_random, pinned=scenario_pinned, commands=scenario_commands, normal=scenario_normal, steps=scenario_steps,
+                 steady=scenario_steady,
                  events=scenario_events, parity=scenario_parity,
                  restart_timeout=scenario_restart_timeout, level_step=scenario_level_step,
                  eq_phase=scenario_eq_phase)

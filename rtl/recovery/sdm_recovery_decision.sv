@@ -235,8 +235,11 @@ module sdm_recovery_decision
       next.count = i_stage.mer_ok ? i_stage.count_inc : '0;
     end
 
+    if (state == ST_ACQ) begin
+      next.average = i_stage.average_base + i_stage.average_move;
+    end
     if (state == ST_ACQ && !i_stage.steady) begin
-      next.anchor = i_stage.loop_freq;
+      next.anchor = i_stage.average_base;
     end
 
     // The count holds at 1, so a timeout that loses to another event acts on the next job

@@ -10,7 +10,8 @@ package sdm_recovery_pkg;
   localparam int COUNTER_W = 16;  // relocks and restarts
   localparam int DOUBLING_W = 4;
   localparam int RESTART_LEAD = 16;  // interpolants between the pair in process and a restart
-  localparam int STEADY_SHIFT = 22;  // steady band is [-2^22, 2^22), Rs/1024
+  localparam int STEADY_SHIFT = 21;  // steady band of the average is [-2^21, 2^21), Rs/2048
+  localparam int AVERAGE_SHIFT = 6;  // the average moves 1/64 of the way to LOOP_FREQ a job
   localparam int RESTART_TIMEOUT = 64;  // jobs in RESTART before the command is sent again
   localparam int MERGE_WINDOW = 64;  // records after a loss of lock that a level step joins
   localparam int MERGE_W = 7;
@@ -94,7 +95,8 @@ package sdm_recovery_pkg;
     logic kept;
     logic [MERGE_W-1:0] merge;  // jobs left in which a level step joins the last loss of lock
     logic doubled;  // that loss of lock doubled the timeout
-    logic signed [PHASE_W-1:0] anchor;  // frequency the ACQ steady check compares with
+    logic signed [PHASE_W-1:0] average;  // leaky average of LOOP_FREQ in ACQ
+    logic signed [PHASE_W-1:0] anchor;  // average the ACQ steady check compares with
     logic negative;  // sign of the present search offset
     logic [PHASE_W-1:0] magnitude;  // search offset magnitude
     logic [COUNTER_W-1:0] restarts;
@@ -114,7 +116,7 @@ package sdm_recovery_pkg;
     logic gap;
     logic qualified;
     state_e state;
-  } history_word_t;  // 246 bits
+  } history_word_t;  // 278 bits
 
   // JOB FIELDS CARRIED THROUGH THE PIPELINE
   typedef struct packed {
@@ -181,7 +183,8 @@ package sdm_recovery_pkg;
     logic car_pinned;  // integrator held at the window edge for 2^PIN_RUN_W jobs
     logic [PIN_RUN_W-1:0] pin_run_inc;
     logic car_starvation;
-    logic signed [PHASE_W-1:0] loop_freq;
+    logic signed [PHASE_W-1:0] average_base;  // the average, or LOOP_FREQ on the first ACQ job
+    logic signed [PHASE_W-1:0] average_move;
     logic signed [PHASE_W-1:0] coarse_freq;
     logic mer_ok;
     logic mer_loss;

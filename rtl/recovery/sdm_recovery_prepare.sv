@@ -151,6 +151,8 @@ module sdm_recovery_prepare
   logic                        keep_counters;
   history_word_t               history;
   logic          [PHASE_W-1:0] drift;
+  logic signed   [PHASE_W-1:0] approach;  // LOOP_FREQ less the average
+  logic signed   [PHASE_W-1:0] approach_step;
   logic          [  PHASE_W:0] magnitude_sum;
 
   assign job1 = i_job;
@@ -180,7 +182,9 @@ module sdm_recovery_prepare
     end
   end
 
-  assign drift = loop_freq_r - history.anchor;
+  assign drift = history.average - history.anchor;
+  assign approach = loop_freq_r - history.average;
+  assign approach_step = approach >>> AVERAGE_SHIFT;
 
   // Distance of the coarse estimate from the loop frequency, compared with FREQ_STEP either side
   logic signed [PHASE_W-1:0] apart;
@@ -300,7 +304,8 @@ module sdm_recovery_prepare
           history.pin_run + PIN_RUN_W'(1);
     end
     stage_r.car_starvation <= car_starvation_r;
-    stage_r.loop_freq <= loop_freq_r;
+    stage_r.average_base <= (history.count == '0) ? loop_freq_r : history.average;
+    stage_r.average_move <= (history.count == '0) ? '0 : approach_step;
     stage_r.coarse_freq <= coarse_freq_r;
     stage_r.mer_ok <= mer_ok_r;
     stage_r.mer_loss <= mer_loss_r;
