@@ -277,7 +277,7 @@ is what the tiling rule compares.
      - 2,605
    * - Recovery history
      - one-port
-     - 32 x 280
+     - 32 x 312
      - 7 ``fakeram_32x46``
      - 1,072
    * - Detector statistics

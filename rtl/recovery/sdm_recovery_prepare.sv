@@ -159,6 +159,8 @@ module sdm_recovery_prepare
   logic                        keep_counters;
   history_word_t               history;
   logic          [PHASE_W-1:0] drift;
+  logic signed   [PHASE_W-1:0] approach;  // LOOP_FREQ less the average
+  logic signed   [PHASE_W-1:0] approach_step;
 
   assign job1 = i_job;
   assign add_job = job1.reinit & ~job1.restart;
@@ -187,7 +189,9 @@ module sdm_recovery_prepare
     end
   end
 
-  assign drift = loop_freq_r - history.anchor;
+  assign drift = history.average - history.anchor;
+  assign approach = loop_freq_r - history.average;
+  assign approach_step = approach >>> AVERAGE_SHIFT;
 
   // Distance of the coarse estimate from the loop frequency, compared with FREQ_STEP either side
   logic signed [PHASE_W-1:0] apart;
@@ -316,7 +320,8 @@ module sdm_recovery_prepare
           history.pin_run + PIN_RUN_W'(1);
     end
     stage_r.car_starvation <= car_starvation_r;
-    stage_r.loop_freq <= loop_freq_r;
+    stage_r.average_base <= (history.count == '0) ? loop_freq_r : history.average;
+    stage_r.average_move <= (history.count == '0) ? '0 : approach_step;
     stage_r.coarse_freq <= coarse_freq_r;
     if (history.state == ST_ACQ) begin
       stage_r.centre_base <= (cross_mod_r && history.magnitude == '0) ? r3_freq_r : history.coarse;
