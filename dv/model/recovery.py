@@ -63,11 +63,15 @@ def phase_lengths(eq_phase, mod):
     return gated, dwell
 
 
-def search_offset(position, step):
-    """Offset of attempt position p in the sequence 0, +df, -df, +2df, -2df, +4df, -4df."""
+def search_offset(position, step, linear=False):
+    """Offset of attempt position p in the sequence 0, +df, -df, +2df, -2df, +4df, -4df, or
+    with linear 0, +df, -df, +2df, -2df, +3df, -3df."""
     if position == 0:
         return 0
-    magnitude = min(step << ((position - 1) // 2), TIMER_MAX)
+    if linear:
+        magnitude = min(step * ((position + 1) // 2), TIMER_MAX)
+    else:
+        magnitude = min(step << ((position - 1) // 2), TIMER_MAX)
     return magnitude if position % 2 else -magnitude
 
 
@@ -203,7 +207,8 @@ class Recovery:
         alias is the centre load that replaces the next offset (LOAD_COARSE or
         LOAD_RESOLVED), with the search kept in its place. direct takes a
         window that missed the carrier straight to ACQ at the next offset. On a
-        cross constellation the first offset, +df, is replaced by R3_FREQ.
+        cross constellation the first offset, +df, is replaced by R3_FREQ, and
+        the magnitude grows by df instead of doubling.
         """
         self.attempts = min(self.attempts + 1, ATTEMPT_MAX)
         doubled = self.doublings < cfg["max_doublings"]
@@ -219,13 +224,14 @@ class Recovery:
         if alias:
             return self.enter_settle(alias), None
 
-        # The magnitude doubles from one positive offset to the next
+        # The magnitude grows from one positive offset to the next
         self.position += 1
         load = LOAD_R3 if self.cross_mod and not self.magnitude else LOAD_STEP
         if not self.magnitude:
             self.magnitude, self.negative = cfg["freq_step"], False
         elif self.negative:
-            self.magnitude, self.negative = min(2 * self.magnitude, TIMER_MAX), False
+            grown = self.magnitude + cfg["freq_step"] if self.cross_mod else 2 * self.magnitude
+            self.magnitude, self.negative = min(grown, TIMER_MAX), False
         else:
             self.negative = True
         if direct:
@@ -238,12 +244,16 @@ class Recovery:
     def undo_failure(self, cfg):
         """Takes back the failed attempt of a loss of lock that a level step joins.
 
-        A halved magnitude is exact unless the doubling saturated.
+        The magnitude goes back by df on a cross constellation and is halved on
+        the others, exact unless it saturated.
         """
         self.attempts = max(self.attempts - 1, 0)
         self.position = max(self.position - 1, 0)
         if self.negative:
             self.negative = False
+        elif self.cross_mod:
+            self.negative = True
+            self.magnitude = max(self.magnitude - cfg["freq_step"], 0)
         else:
             self.negative = True
             self.magnitude = 0 if self.magnitude == cfg["freq_step"] else self.magnitude >> 1
@@ -410,6 +420,9 @@ class Recovery:
             events.add("ALIAS")
             nxt, request = self.failed(pair, cfg, events, alias=not pinned and LOAD_COARSE,
                                        direct=pinned and state == ST_ACQ)
+        elif state == ST_NARROW and inputs["lock_fail"]:
+            # A diagonal lock off the carrier, which would otherwise wait for the timeout
+            nxt, request = self.failed(pair, cfg, events)
         elif state == ST_ACQ and self.count >= dwell:
             nxt = ST_NARROW
         elif state == ST_NARROW and inputs["lock_pass"]:

@@ -199,6 +199,8 @@ class Channel:
             fail, fail_coarse = True, not edge_pinned
             direct = state == ACQ
             self.pinned_failures += edge_pinned
+        elif state == NARROW and job["lock_fail"]:
+            fail = True
         elif state == ACQ and acq_done:
             nxt = NARROW
         elif state == NARROW and job["lock_pass"]:
@@ -245,6 +247,9 @@ class Channel:
             n["attempts"] = max(h["attempts"] - 1, 0)
             if h["negative"]:
                 n["negative"] = 0
+            elif cross:
+                n["negative"] = 1
+                n["magnitude"] = max(h["magnitude"] - cfg["freq_step"], 0)
             else:
                 n["negative"] = 1
                 n["magnitude"] = 0 if h["magnitude"] == cfg["freq_step"] else h["magnitude"] >> 1
@@ -325,11 +330,14 @@ class Channel:
                 if fail_coarse:
                     n["load"] = LOAD_RESOLVED if fail_resolved else LOAD_COARSE
                 else:
-                    # 0, +df, -df, +2df, -2df, +4df and so on, with R3_FREQ in place of +df on a
-                    # cross constellation
+                    # 0, +df, -df, +2df, -2df, +4df and so on, and on a cross constellation
+                    # 0, R3_FREQ, -df, +2df, -2df, +3df
                     n["load"] = LOAD_R3 if cross and h["magnitude"] == 0 else LOAD_STEP
                     if h["magnitude"] == 0:
                         n["magnitude"], n["negative"] = cfg["freq_step"], 0
+                    elif h["negative"] and cross:
+                        n["magnitude"] = min(h["magnitude"] + cfg["freq_step"], MASK32)
+                        n["negative"] = 0
                     elif h["negative"]:
                         n["magnitude"], n["negative"] = min(2 * h["magnitude"], MASK32), 0
                     else:

@@ -159,6 +159,9 @@ module sdm_recovery_decision
       fail = 1'b1;
       fail_coarse = !edge_pinned;
       direct = state == ST_ACQ;
+    end else if (state == ST_NARROW && i_stage.lock_fail) begin
+      // A diagonal lock off the carrier would otherwise wait here for the timeout
+      fail = 1'b1;
     end else if (state == ST_ACQ && acq_done) begin
       next_state = ST_NARROW;
     end else if (state == ST_NARROW && i_stage.lock_pass) begin
@@ -427,6 +430,9 @@ module sdm_recovery_decision
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_valid && fail && next.load == LOAD_R3 |-> i_stage.cross_mod && i_stage.magnitude_zero &&
       !fail_coarse && next.magnitude == i_stage.magnitude_up && !next.negative);
+  a_narrow_fail_ends :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid && state == ST_NARROW && i_stage.lock_fail |-> next_state != ST_NARROW);
   a_settle_before_acq :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_valid && next_state == ST_ACQ && state != ST_ACQ |-> state == ST_SETTLE);

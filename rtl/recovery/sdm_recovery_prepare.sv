@@ -112,6 +112,8 @@ module sdm_recovery_prepare
   logic                           cycle_slip_r;
   logic                           quad_jump_r;
   logic                           runaway_r;
+  logic          [     PHASE_W:0] magnitude_sum_r;  // carry out in the top bit
+  logic          [     PHASE_W:0] magnitude_less_r;  // borrow in the top bit
 
   always_ff @(posedge i_clk) begin
     history_r <= history_rdata;
@@ -150,6 +152,13 @@ module sdm_recovery_prepare
     cycle_slip_r <= i_mon_cycle_slip;
     quad_jump_r <= i_mon_quad_jump;
     runaway_r <= i_mon_runaway;
+  end
+
+  // Linear search magnitudes, added a cycle early on the word as read. A job that takes reset
+  // values neither fails nor undoes a failure, so it never uses them.
+  always_ff @(posedge i_clk) begin
+    magnitude_sum_r  <= {1'b0, history_rdata.magnitude} + {1'b0, i_cfg.freq_step};
+    magnitude_less_r <= {1'b0, history_rdata.magnitude} - {1'b0, i_cfg.freq_step};
   end
 
   // STAGE 1, RESET VALUES, COUNTS AND SUMS
@@ -202,13 +211,22 @@ module sdm_recovery_prepare
   assign apart_wide = {apart[PHASE_W-1], apart};
   assign step_wide = {1'b0, freq_step_r};
 
-  // Search offset magnitudes, doubled and halved
+  // Search offset magnitudes, doubled and halved, or on a cross constellation one step more
+  // and one step less
   logic [PHASE_W-1:0] magnitude_double;
   logic [PHASE_W-1:0] magnitude_half;
+  logic [PHASE_W-1:0] magnitude_grown;
+  logic [PHASE_W-1:0] magnitude_shrunk;
+  logic [PHASE_W-1:0] magnitude_next;  // next positive offset's magnitude
+  logic [PHASE_W-1:0] magnitude_prior;  // previous negative offset's magnitude
 
   assign magnitude_double = history.magnitude[PHASE_W-1] ? '1 :
       {history.magnitude[PHASE_W-2:0], 1'b0};
   assign magnitude_half = (history.magnitude == freq_step_r) ? '0 : history.magnitude >> 1;
+  assign magnitude_grown = magnitude_sum_r[PHASE_W] ? '1 : magnitude_sum_r[PHASE_W-1:0];
+  assign magnitude_shrunk = magnitude_less_r[PHASE_W] ? '0 : magnitude_less_r[PHASE_W-1:0];
+  assign magnitude_next = cross_mod_r ? magnitude_grown : magnitude_double;
+  assign magnitude_prior = cross_mod_r ? magnitude_shrunk : magnitude_half;
 
   decision_in_t            stage_r;
   logic         [CH_W-1:0] ch2_r;
@@ -262,7 +280,7 @@ module sdm_recovery_prepare
       stage_r.doublings_inc <= history.doublings;
     end
 
-    stage_r.magnitude_up <= (history.magnitude == '0) ? freq_step_r : magnitude_double;
+    stage_r.magnitude_up <= (history.magnitude == '0) ? freq_step_r : magnitude_next;
     stage_r.magnitude_zero <= history.magnitude == '0;
 
     stage_r.attempts_inc <= (history.attempts == '1) ? history.attempts :
@@ -277,7 +295,7 @@ module sdm_recovery_prepare
     stage_r.doublings_dec <= (history.doublings == '0) ? '0 : history.doublings - DOUBLING_W'(1);
     stage_r.limit_half <= history.limit >> 1;
     stage_r.can_double <= history.doublings < max_doublings_r;
-    stage_r.magnitude_back <= magnitude_half;
+    stage_r.magnitude_back <= magnitude_prior;
     stage_r.merge_dec <= (history.merge == '0) ? '0 : history.merge - MERGE_W'(1);
 
     // A missed window in ACQ loads the offset after the present one, with no SETTLE between.
@@ -288,7 +306,7 @@ module sdm_recovery_prepare
       if (history.magnitude == '0) begin
         stage_r.addend <= cross_mod_r ? '0 : freq_step_r;
       end else if (history.negative) begin
-        stage_r.addend <= magnitude_double;
+        stage_r.addend <= magnitude_next;
       end else begin
         stage_r.addend <= ~history.magnitude;
         stage_r.carry  <= 1'b1;
@@ -348,5 +366,14 @@ module sdm_recovery_prepare
   assign o_stage = stage_r;
   assign o_ch = ch2_r;
   assign o_add = add2_r;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_magnitude_sums :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid && keep_all |->
+      magnitude_sum_r == {1'b0, history.magnitude} + {1'b0, freq_step_r} &&
+      magnitude_less_r == {1'b0, history.magnitude} - {1'b0, freq_step_r});
+`endif
 
 endmodule
