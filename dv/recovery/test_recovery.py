@@ -45,6 +45,7 @@ CFG = dict(settle=4, dwell=3, timeout=12, max_doublings=2, max_failures=5, freq_
            modulation=5, eq_gated=0, eq_dwell=0)
 NARROW_JOBS = 5  # the normal scenario's lock pass comes on the fifth NARROW job
 WOBBLE = 1 << 29  # square wave that moves the ACQ average about 2^22 a job, so no job is steady
+MISSED_WINDOWS = 6  # windows of each missed-window run of the search scenario
 
 failures = []
 
@@ -562,11 +563,15 @@ def scenario_steps(rng, args):
     return [d], checks
 
 
-def offset_of(position, step):
-    """Search offset of an attempt position, written out from the specification."""
+def offset_of(position, step, linear=False):
+    """Search offset of an attempt position, written out from the specification. The magnitude
+    doubles every second position, or grows by the step when linear."""
     if position == 0:
         return 0
-    magnitude = min(step * 2 ** ((position - 1) // 2), MASK32)
+    if linear:
+        magnitude = min(step * ((position + 1) // 2), MASK32)
+    else:
+        magnitude = min(step * 2 ** ((position - 1) // 2), MASK32)
     return magnitude if position % 2 else -magnitude
 
 
@@ -576,8 +581,9 @@ def acq_entries(results):
 
 
 def scenario_search(rng, args):
-    """Doubling search offsets, the missed window after 4 x DWELL ACQ jobs, and the resolved
-    frequency after an alias at qualification on a cross constellation."""
+    """Doubling search offsets, and linear ones on a cross constellation, the missed window after
+    4 x DWELL ACQ jobs, a failed lock window in NARROW, and the resolved frequency after an alias
+    at qualification on a cross constellation."""
     drivers = []
     runs = {}
 
@@ -585,11 +591,12 @@ def scenario_search(rng, args):
         return (d.freq + (len(d.jobs) % 2 * WOBBLE)) & MASK32
 
     # Attempts that time out in NARROW, from offset 0 to +32 df, and with a step whose doublings
-    # saturate, on 256-QAM and on 128-QAM, where R3_FREQ takes the place of +df. Escalation is
-    # off, and R3_FREQ moves on every job.
+    # saturate, on 256-QAM, and on 128-QAM, where R3_FREQ takes the place of +df and the
+    # magnitude grows by df up to +6df, or saturates after 5 x 0x30000000. Escalation is off,
+    # and R3_FREQ moves on every job.
     plain = dict(CFG, settle=2, dwell=3, timeout=5, max_doublings=0, max_failures=0)
     for ch, step, attempts, modulation in ((0, 123456789, 12, 5), (1, 0x30000000, 10, 5),
-                                           (7, 123456789, 12, 4)):
+                                           (7, 123456789, 12, 4), (24, 0x30000000, 14, 4)):
         d = Driver(ch, dict(plain, freq_step=step, modulation=modulation), rng)
         d.push(reinit=1)
         while d.model.history["attempts"] < attempts:
@@ -600,13 +607,14 @@ def scenario_search(rng, args):
         runs[ch] = ("offsets", d, attempts)
 
     # ACQ without diagonal lock for DWELL 3, 5 and 7, the timeout far off, and on 32- and
-    # 512-QAM. The coarse estimate and R3_FREQ move in ACQ, so the windows at -df and +2df must
-    # keep the estimate of the last SETTLE job, and the window at R3_FREQ takes it live.
+    # 512-QAM. The coarse estimate and R3_FREQ move in ACQ, so the windows at -df, +2df and so
+    # on must keep the estimate of the last SETTLE job, and the window at R3_FREQ takes it live.
+    # Six windows on 256-QAM reach -4df and on the cross constellations +3df.
     for ch, dwell, modulation in ((2, 3, 5), (3, 5, 5), (4, 7, 5), (21, 3, 2), (22, 5, 6)):
         d = Driver(ch, dict(CFG, dwell=dwell, timeout=400, max_failures=0,
                             modulation=modulation), rng)
         d.push(reinit=1)
-        while d.model.history["attempts"] < 3:
+        while d.model.history["attempts"] < MISSED_WINDOWS - 1:
             if d.state == ACQ:
                 d.coarse = (d.coarse + 777) & MASK32
                 d.r3 = (d.r3 + 555) & MASK32
@@ -712,25 +720,50 @@ def scenario_search(rng, args):
         drivers.append(d)
         runs[ch] = (name, d, struck)
 
-    # A loss of lock at +4df taken back by a level step, which leaves the search at -2df, so the
-    # next failure returns to +4df
-    d = Driver(19, dict(CFG, timeout=40, max_failures=0), rng)
-    d.push(reinit=1)
-    d.until(ACQ)
-    while d.model.history["attempts"] < 4:
-        d.push(mer_ok=0, lock_pass=0)
-    d.until(TRACK, mer_ok=0)
-    lost = len(d.jobs)
-    d.push(mer_ok=0, mer_loss=1)
-    for _ in range(3):
-        d.push(mer_ok=0)
-    d.push(step=1)
-    while d.model.history["attempts"] == 4:
-        d.push(mer_ok=0, lock_pass=0)
-    d.to_lock()
-    d.push()
-    drivers.append(d)
-    runs[19] = ("undo", d, lost)
+    # A loss of lock that moves the search from -2df to +4df, or to +3df on 128-QAM, taken back
+    # by a level step, so the next failure returns to the same offset
+    for ch, modulation in ((19, 5), (25, 4)):
+        d = Driver(ch, dict(CFG, modulation=modulation, timeout=40, max_failures=0), rng)
+        d.push(reinit=1)
+        d.until(ACQ)
+        while d.model.history["attempts"] < 4:
+            d.push(mer_ok=0, lock_pass=0)
+        d.until(TRACK, mer_ok=0)
+        lost = len(d.jobs)
+        d.push(mer_ok=0, mer_loss=1)
+        for _ in range(3):
+            d.push(mer_ok=0)
+        d.push(step=1)
+        while d.model.history["attempts"] == 4:
+            d.push(mer_ok=0, lock_pass=0)
+        d.to_lock()
+        d.push()
+        drivers.append(d)
+        runs[ch] = ("undo", d, lost)
+
+    # A lock window that fails in NARROW ends the attempt through SETTLE with no event, on
+    # 256-QAM and 128-QAM in the first attempt, and on 64-QAM in a kept attempt after a phase
+    # hit, which then runs CMA
+    for ch, modulation, kept in ((26, 5, False), (27, 4, False), (28, 3, True)):
+        d = Driver(ch, dict(CFG, modulation=modulation, timeout=400, max_failures=0), rng)
+        d.push(reinit=1)
+        if kept:
+            d.to_lock()
+            for _ in range(4):
+                d.push()
+            d.push(phase_hit=1)
+        d.until(NARROW, lock_pass=0)
+        for _ in range(3):
+            d.push(lock_pass=0)
+        failed = len(d.jobs)
+        d.push(lock_fail=1)
+        while d.state != ACQ:
+            d.r3 = (d.r3 + 4321) & MASK32
+            d.push()
+        d.to_lock()
+        d.push()
+        drivers.append(d)
+        runs[ch] = ("narrow_kept" if kept else "narrow_fail", d, failed)
 
     # On 128-QAM a loss of lock after lock taken back by a level step, which returns the search
     # to offset 0, so the next failure loads R3_FREQ again
@@ -759,10 +792,12 @@ def scenario_search(rng, args):
         return results[entry][0]["centre"] if results[entry][0]["centre_load"] else None
 
     def search_centre(d, position, base, loading):
-        """Centre of a search position, with R3_FREQ of the loading job for +df when cross."""
-        if position == 1 and d.cfg["modulation"] in (2, 4, 6):
+        """Centre of a search position, with R3_FREQ of the loading job for +df and linear
+        offsets when cross."""
+        cross = d.cfg["modulation"] in (2, 4, 6)
+        if position == 1 and cross:
             return d.jobs[loading]["r3_freq"]
-        return (base + offset_of(position, d.cfg["freq_step"])) & MASK32
+        return (base + offset_of(position, d.cfg["freq_step"], cross)) & MASK32
 
     def r3_live(d, loading, earlier):
         """On a cross constellation R3_FREQ of the loading job differs from an earlier job's and
@@ -793,7 +828,7 @@ def scenario_search(rng, args):
                 # Each window is 4 x DWELL ACQ jobs, or DWELL when pinned, and the next one
                 # loads its centre on the job after the failure, with no SETTLE or relock
                 length = value if kind == "pinned_acq" else 4 * value
-                windows = 3 if kind == "pinned_acq" else 4
+                windows = 3 if kind == "pinned_acq" else MISSED_WINDOWS
                 first = entries[0]
                 starts = [first + k * length for k in range(windows)]
                 loads = [i for i in range(first, starts[-1] + 1) if results[i][0]["centre_load"]]
@@ -853,10 +888,29 @@ def scenario_search(rng, args):
                 check(results[value][1]["attempts"] == 5 and results[step][1]["attempts"] == 4,
                       f"{where}: attempts {results[value][1]['attempts']} after the loss of lock "
                       f"and {results[step][1]['attempts']} after the step")
-                want = [None, (d.jobs[later[1] - 1]["coarse_freq"] + 4 * d.cfg["freq_step"])
-                        & MASK32]
+                loading = later[1] - 1
+                want = [None, search_centre(d, 5, d.jobs[loading]["coarse_freq"], loading)]
                 seen = [centre_of(results, i) for i in later[:2]]
                 check(seen == want, f"{where}: centres {seen} after the step, expected {want}")
+            if kind in ("narrow_fail", "narrow_kept"):
+                out = results[value][1]
+                before = results[value - 1][1]
+                frozen = EQ_FREEZE if kind == "narrow_kept" else EQ_CMA
+                check(results[value][0]["state"] == NARROW and out["state"] == SETTLE and
+                      results[value][0]["eq_mode"] == frozen and
+                      out["attempts"] == 1 and out["events"] == 0 and
+                      out["relocks"] == before["relocks"] + 1 and
+                      all(results[i][1]["state"] == NARROW for i in range(value - 3, value)),
+                      f"{where}: failed lock window in NARROW gave {out}")
+                entry = next(i for i in entries if i > value)
+                settle = results[value + 1][0]
+                check(settle["state"] == SETTLE and settle["eq_mode"] == EQ_CMA and
+                      results[entry][0]["eq_mode"] == EQ_CMA,
+                      f"{where}: taps kept after the failure, {settle}")
+                want = search_centre(d, 1, d.jobs[entry - 1]["coarse_freq"], entry - 1)
+                check(centre_of(results, entry) == want and r3_live(d, entry - 1, entry - 2),
+                      f"{where}: centre {centre_of(results, entry)} after the failure, "
+                      f"expected {want}")
             if kind in ("beyond", "pinned", "loss"):
                 out = results[value][1]
                 check(out["state"] == SETTLE and out["attempts"] == 1, f"{where}: {out}")
