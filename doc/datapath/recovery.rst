@@ -130,6 +130,10 @@ a channel whose kept taps fail is then SETTLE (4,096), the kept ACQ
 requirement. A cross constellation, whose lock window is 8,192 symbols,
 comes to about 23,200 and does not fit this sum.
 
+Kept taps that reach NARROW and fail a lock window end the attempt on
+that window as a failed one (see Failed lock window). ``kept`` is then
+cleared, and the next attempt runs CMA at the next search offset.
+
 On 1024-QAM a kept attempt after a phase step can fail in TRACK although
 the taps are good, and the attempt that follows then runs CMA and the
 gated phase again. We traced one such run in the channel model
@@ -263,7 +267,9 @@ set, which starts it in INIT. From there the normal sequence is as follows.
   first window starts at NARROW entry, so the channel spends at least one
   full window (1,024 symbols, 8,192 for the cross constellations) in
   NARROW. The MER plays no part here, because the CMA equalizer of NARROW
-  leaves a correctly locked channel near the MER of random decisions.
+  leaves a correctly locked channel near the MER of random decisions. A
+  window that ends with a fail verdict (``i_mon_lock_fail``) ends the
+  attempt as a failed one (see Failed lock window).
 * In TRACK the count starts again. After ``DWELL`` consecutive jobs with
   MER at or above ``MER_LOCK`` the job checks the carrier's alias output.
   If the alias check passes, lock is qualified on that job. The record of
@@ -347,16 +353,16 @@ that doubles every second step, with df = ``FREQ_STEP``.
   for odd p and negative for even p, so the offsets run 0, +df, -df,
   +2df, -2df, +4df, -4df, +8df, -8df, +16df and so on.
 
-On a cross constellation position 1 is centred on R3_FREQ instead (see
-Cross constellations).
+On a cross constellation the magnitude grows linearly instead, and
+position 1 is centred on R3_FREQ (see Cross constellations).
 
 The magnitude saturates at 2^32 - 1. The centre is worked out with the
 ``COARSE_FREQ`` of the last SETTLE job, wraps modulo 2^32 and is loaded
 by the first ACQ job of the attempt. At the recommended settings (df = Rs/64, window
 half-width ``FREQ_WINDOW`` = Rs/32) the windows of offsets 0 to +-8df
 cover +-10df (+-0.156 Rs) with no gap, which takes in the coarse
-estimate's bias behind a strong echo (carrier datapath specification,
-Cross constellations behind an echo).
+estimate's bias behind a strong echo on a square constellation (carrier
+datapath specification, Cross constellations behind an echo).
 
 A failed attempt moves to the next offset and doubles the attempt
 timeout, at most ``TIMEOUT`` bits 27:24 times. The timeout starts at
@@ -380,8 +386,9 @@ frequency drift that the monitor flags as a phase hit is the usual case.
 After ``TIMEOUT`` bits 31:28 failed attempts in a row (K) the controller
 escalates to a full restart. K = 0 turns escalation off. The failed
 attempt count is the 8-bit saturating ``STATE`` bits 15:8. The
-recommended K of 9 tries every offset up to +-8df before the full
-restart takes a new coarse estimate. When every window misses, the first
+recommended K of 9 tries every offset up to +-8df (up to +-4df and
+R3_FREQ on a cross constellation) before the full restart takes a new
+coarse estimate. When every window misses, the first
 SETTLE is followed by nine windows of 4 x ``DWELL`` ACQ jobs with no
 SETTLE between them, so at the reset values the escalation comes about
 4,096 + 9 x 4,096 = 40,960 symbols after INIT.
@@ -416,6 +423,29 @@ the attempt timer. With the timeout off it never acts, and a timeout that
 expires on the same job takes precedence. The bound leaves more than
 twice the slowest acquisition measured (see Kept attempts).
 
+Failed lock window
+~~~~~~~~~~~~~~~~~~
+
+A loop can reach diagonal lock away from the carrier, while it still
+pulls in slowly or when it hardly moves at all. Its lock windows then
+fail, and the attempt would wait in NARROW for its timeout (40,000 symbols
+at reset). So a NARROW job that ends a lock window with a fail verdict
+ends the attempt as a failed one. It goes through SETTLE to the next
+search offset like a timeout, raises no event of its own and clears
+``kept``, as every failure before qualification does. A false verdict is
+also a fail verdict, and its ``FALSE_LOCK`` row comes first.
+
+The rule holds on every constellation. The monitor holds its lock
+detector to a failed window on a locked channel with a probability of at
+most 4e-8 at the Es/N0 floor (monitor datapath specification,
+Fourth-power lock detector), and the same verdict already ends a lock in
+TRACK as a loss of lock. A true lock in NARROW thus rarely loses its
+attempt to it. The channel model study of the 16 cross channels (see
+Cross constellations, seeds 1 to 3, steady band Rs/512 on the raw
+``LOOP_FREQ``, linear offsets) applied the rule to the cross
+constellations alone, and it gained one true lock in 48 runs at 40 dB and
+two at 35 dB.
+
 Cross constellations
 ~~~~~~~~~~~~~~~~~~~~
 
@@ -433,8 +463,9 @@ of any other kind takes it with the next search offset, except at
 position 1 below.
 
 The same echo can leave the first window, centred on the coarse
-estimate, so far from the carrier that the doubling offsets reach it
-only at +-8df. On these constellations position 1 is therefore centred on
+estimate, farther from the carrier than the search reaches before it
+escalates (0.12 to 0.15 Rs behind a T/2 echo at +-90 degrees). On these
+constellations position 1 is therefore centred on
 the carrier's lag-3T/2 estimate R3_FREQ (``i_car_r3_freq``) with no
 offset, in place of +df, because an echo at T/2 leaves R3_FREQ within
 0.032 Rs of the carrier (carrier datapath specification, Cross
@@ -447,6 +478,34 @@ windows leave no gap, but the R3 window stands alone. It therefore takes
 R3_FREQ on the job that works out the centre (the last SETTLE job, or
 the ACQ job that ends a missed window), and the history word does not
 keep it. Square constellations keep +df at position 1.
+
+Behind a 2T echo the coarse estimate of a cross constellation can lie
+about 3df from the carrier, between the doubling offsets of 2df and 4df.
+The nearest centres then leave the carrier 0.013 to 0.018 Rs away, and
+from there a 128-QAM loop needs about 4,000 jobs to pull in, more than
+the missed-window bound leaves before the ``DWELL`` steady jobs. On these
+constellations the magnitude therefore grows by df from one positive
+offset to the next, and it saturates at 2^32 - 1. Position p has the
+magnitude df x ceil(p / 2), so the windows are centred on the coarse
+estimate, R3_FREQ, then -df, +2df, -2df, +3df, -3df, +4df, -4df and so
+on about the coarse estimate. At the recommended settings the nine
+windows before the escalation cover +-6df (+-0.094 Rs) with no gap, and
+every carrier 1.5df to 4.5df from the estimate lies within df/2 of a
+centre. A larger bias is left to the R3 window.
+
+We compared the two searches in the channel model on the 16 cross
+channels of ``toprec_echo_start_phases_32_128_40db`` before the steady
+check took the average of ``LOOP_FREQ`` (seed 1, 40 dB, 50,000 symbols).
+With a steady band of Rs/1024 on the raw ``LOOP_FREQ`` the linear offsets
+qualified a true lock on 13 channels against 11 with the doubling ones,
+and with Rs/512 on 16 against 14. The two 128-QAM channels behind the 2T
+echo, whose estimate lay 3.1df from the carrier, then qualified at 36,936
+and 39,033 symbols. With the controller as built,
+``dv/recovery/search_study.py`` on these two channels (seeds 1 to 3)
+qualifies 5 of the 6 runs with the linear offsets and 3 with the doubling
+ones (``--doubling``). Both searches qualify both channels on seed 2 and
+channel 13 on seed 3. At the top level the linear offsets did worse on
+seed 1 (see Limitations).
 
 .. list-table:: Centre loads
    :header-rows: 1
@@ -551,6 +610,10 @@ including those whose action is overruled.
        next centre is the next search offset after a pinned integrator,
        and the coarse estimate with no offset after beyond (see Window
        edge and limit).
+   * - Lock fail
+     - NARROW
+     - A lock window ends with a fail verdict. Failed attempt (see Failed
+       lock window).
    * - Diagonal lock, lock pass
      - ACQ, NARROW
      - NARROW, TRACK.
@@ -613,7 +676,9 @@ follows, clears ``merge`` and does not count a relock.
   positive one of the same magnitude, and a positive offset of magnitude m
   becomes the negative one of magnitude m / 2 (a right shift, exact unless
   the doubling saturated), or offset 0 when m = df, which reads as a
-  negative offset of magnitude 0.
+  negative offset of magnitude 0. On a cross constellation the magnitude
+  becomes m - df instead, 0 when m <= df, exact unless the magnitude
+  saturated.
 * When ``doubled`` is set, the doublings go down by one and the timeout
   limit is halved (a right shift, exact unless the doubling saturated).
 * ``load`` becomes LOAD_KEEP, so the frequency is kept as for a step in
@@ -1101,12 +1166,18 @@ phase count and its compare with the phase length, pinned run and its
 compare with 511).
 Stage E + 2 takes the decision, adds the centre and the average, merges and sends the commands
 and assembles both words. The undo of a merged loss of lock is prepared at
-E + 1 beside the increments (attempt count less one, magnitude halved,
-doublings less one, limit halved), and stage E + 2 selects it. The landing compare of Command spacing is made
+E + 1 beside the increments (attempt count less one, magnitude halved or
+less df, doublings less one, limit halved), and stage E + 2 selects it. The landing compare of Command spacing is made
 at E + 1 on the history word as read.
 
 The next search magnitude is df for a magnitude of 0 and otherwise the
 magnitude doubled with saturation, so stage E + 1 forms it without an add.
+On a cross constellation it is the magnitude plus df, and the undo takes
+the magnitude less df. Both are added at E on the history word as read
+and on ``FREQ_STEP``, both straight from registers, and registered with
+them, so stage E + 1 only saturates and selects them. A job that takes
+the reset values never uses them, because it neither fails nor undoes a
+failure.
 Stage E + 1 also selects the centre's base, the resolved frequency for
 LOAD_RESOLVED, R3_FREQ for LOAD_R3 and the coarse estimate otherwise, and
 stage E + 2 adds the offset to that registered value. On an ACQ job the
@@ -1196,18 +1267,21 @@ assertions on.
    * - ``recovery_search``
      - Window centres of 12 attempts from offset 0 to +32df, of 10
        attempts with df = 0x30000000, whose magnitude saturates at
-       +-8df and stays saturated, and of 12 attempts on 128-QAM, whose
-       second is R3_FREQ of its last SETTLE job, each after a NARROW
-       timeout and a SETTLE. R3_FREQ changes on every job of these
-       runs. ACQ attempts without diagonal lock for ``DWELL`` 3, 5 and 7
-       on 256-QAM and for ``DWELL`` 3 and 5 on 32- and 512-QAM, and two
-       pinned ACQ attempts that reach diagonal lock after a SETTLE of 512
-       jobs, must each fail on exactly their 4 x ``DWELL``-th (pinned,
-       ``DWELL``-th) job with no relock, and the next job alone must load
-       the next offset from the estimate of the last SETTLE job, although
-       the estimate moves during ACQ. On 32- and 512-QAM the second
-       window must load R3_FREQ of the ACQ job that ends the first, which
-       moves during ACQ too. Diagonal lock on the 12th ACQ job with
+       +-8df and stays saturated, and on 128-QAM of 12 attempts from
+       offset 0 to +6df and of 14 attempts with df = 0x30000000, whose
+       magnitude saturates at +6df, each after a NARROW timeout and a
+       SETTLE. The second attempt on 128-QAM is R3_FREQ of its last
+       SETTLE job, and R3_FREQ changes on every job of these runs. Six
+       ACQ windows without diagonal lock for ``DWELL`` 3, 5 and 7 on
+       256-QAM (to -4df) and for ``DWELL`` 3 and 5 on 32- and 512-QAM (to
+       +3df), and two pinned ACQ attempts that reach diagonal lock after
+       a SETTLE of 512 jobs, must each fail on exactly their 4 x
+       ``DWELL``-th (pinned, ``DWELL``-th) job with no relock, and the
+       next job alone must load the next offset from the estimate of the
+       last SETTLE job, although the estimate moves during ACQ. On 32- and
+       512-QAM the second window must load R3_FREQ of the ACQ job that
+       ends the first, which moves during ACQ too. Diagonal lock on the
+       12th ACQ job with
        ``DWELL`` 3 must go to NARROW with no failure, and 60 ACQ jobs with
        the timeout off must not fail. An alias at qualification on each of
        the eight modulations in the second attempt, with a resolved
@@ -1218,11 +1292,22 @@ assertions on.
        coarse estimate on the others, and the attempt after that must be
        at -df. On cross constellations beyond must load the coarse
        estimate, and a pinned integrator and a loss of lock after lock
-       must load R3_FREQ of the last SETTLE job. A loss of lock at +4df
+       must load R3_FREQ of the last SETTLE job. A loss of lock that
+       moves the search from -2df to +4df, and on 128-QAM to +3df, taken
+       back by a level step must leave no load, and the next failure must
+       return to the same offset. On 128-QAM a loss of lock after lock
        that a level step takes back must leave no load, and the next
-       failure must return to +4df. On 128-QAM a loss of lock after lock
-       that a level step takes back must leave no load, and the next
-       failure must load R3_FREQ again.
+       failure must load R3_FREQ again. A lock window that fails on the
+       fourth NARROW job of the first attempt on 256- and 128-QAM, and of
+       a kept attempt after a phase hit on 64-QAM, must end the attempt on
+       that job with SETTLE next, no event, one relock and CMA from then
+       on, and the next attempt must load +df, or R3_FREQ on 128-QAM.
+   * - ``recovery_steady``
+     - ``LOOP_FREQ`` steps that put the average exactly 2^21, -2^21,
+       -2^21 - 1 and 2^21 - 1 from the steady reference on the jobs that
+       judge it, with ``DWELL`` 4. The two inside the band must keep the
+       steady count and the two outside start it again, so that diagonal
+       lock comes on the ninth ACQ job and on no earlier one.
    * - ``recovery_parity``
      - Parity injections into the control word, the history word and both,
        on channels in TRACK with nonzero counters, in a sample-side RESTART
@@ -1284,8 +1369,8 @@ assertions on.
        integrator. The second seed has five flagged pairs that find the
        channel in TRACK and leave it there.
 
-All twelve CI tests pass. ``recovery_random_long`` (32 channels) is listed
-as a long test.
+All fourteen CI tests pass, and so does ``recovery_random_long`` (32
+channels), which is listed as a long test.
 
 Limitations
 ~~~~~~~~~~~
@@ -1307,8 +1392,28 @@ Limitations
   square constellation such an echo can still leave it beyond Rs/32 (see
   the carrier's limitations). After a phase hit on such a channel, the
   window can be moved from a right kept frequency to a wrong estimate.
-* The R3 window has run in the unit bench and in the model, not at the
-  top level. ``dv/recovery/r3_window_study.py`` runs the model on the 16
+* At the top level (seed 1, 40 dB, recommended settings) the R3 window
+  gives a true lock to 9 of the 10 32- and 128-QAM channels behind a T/2
+  echo at +-90 degrees in ``toprec_echo_start_phases_32_128_40db``, valid
+  from records 18,634 to 21,468, and to only one of the six 512-QAM ones
+  in ``toprec_echo_start_phases_16_512_40db`` (from record 19,165). The
+  others miss every window and escalate. In the model, the R3 window of
+  one such 512-QAM channel lay 0.015 Rs from the carrier, from where the
+  loop did not reach diagonal lock within 4 x ``DWELL``. Neither run sent
+  a wrong valid decision.
+* The linear offsets cost two channels at the top level on seed 1. We ran
+  the two tests above once more with the linear offsets alone and once
+  with the failed lock window alone. With the
+  doubling offsets the 128-QAM channels behind the 2T echo (13 and 15) were
+  valid from records 37,388 and 40,854, and the 512-QAM channel 11 (T/2 at
+  270 degrees) from record 45,543 in its window at +8df. With the linear
+  ones channel 13 was valid from record 45,780, channel 15 reached TRACK in
+  its window at -3df, 0.004 Rs from the carrier, and lost lock there before
+  qualification, and channel 11 has no window near its carrier, so neither
+  of the last two tracks within 50,000 symbols. The failed lock window in
+  NARROW changed no result of these runs, nor of the square constellations
+  in ``toprec_echo_start_phases_256_40db`` and ``top_acq_batch_cpd``.
+* ``dv/recovery/r3_window_study.py`` runs the model on the 16
   channels of ``toprec_echo_start_phases_32_128_40db`` with the
   floating-point angle of R3 resolved by R1 as R3_FREQ, since the carrier
   model gives none yet. It qualified a true lock on 11 of them within
@@ -1322,10 +1427,6 @@ Limitations
   and ranged from -0.027 to +0.022 Rs, so a read taken later in ACQ is
   not a better one. The two 128-QAM channels with the 2T echo failed in
   both studies.
-* Kept taps that miss diagonal lock are dropped after 4 x ``DWELL`` ACQ
-  jobs (see Kept attempts), but kept taps that reach NARROW and then fail
-  their lock windows are dropped only by the attempt's timeout (40,000
-  symbols at reset).
 * In ``toprec_echo_40db`` (8 channels of 256-QAM at 40 dB, an echo of 0.3
   switched in), the channels with a 2T echo at 0 degrees now track again
   16,909 and 17,085 records after the fault, and those with a T/2 echo at

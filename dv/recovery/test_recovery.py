@@ -592,7 +592,7 @@ def scenario_search(rng, args):
 
     # Attempts that time out in NARROW, from offset 0 to +32 df, and with a step whose doublings
     # saturate, on 256-QAM, and on 128-QAM, where R3_FREQ takes the place of +df and the
-    # magnitude grows by df up to +6df, or saturates after 5 x 0x30000000. Escalation is off,
+    # magnitude grows by df up to +6df, or saturates at 6 x 0x30000000. Escalation is off,
     # and R3_FREQ moves on every job.
     plain = dict(CFG, settle=2, dwell=3, timeout=5, max_doublings=0, max_failures=0)
     for ch, step, attempts, modulation in ((0, 123456789, 12, 5), (1, 0x30000000, 10, 5),
