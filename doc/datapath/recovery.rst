@@ -279,6 +279,75 @@ set, which starts it in INIT. From there the normal sequence is as follows.
 
 A ``DWELL`` of 0 behaves like 1. Every count is 16 bits and saturates.
 
+We judge the average and not ``LOOP_FREQ`` itself because the detectors'
+self-noise makes the frequency of a locked loop wander within the loop
+bandwidth. With the PD on 512-QAM it moves by more than Rs/1024 within a
+dwell, so a band of Rs/1024 on ``LOOP_FREQ`` held five of the six 512-QAM
+runs below in ACQ for 13,000 to 17,500 jobs. A band of Rs/512 on
+``LOOP_FREQ`` lets these channels through, but it also passes loops that
+are still pulling in, the CPD at 1 Msym/s most of all, and windows that
+miss the carrier. An average of about 64 jobs removes enough of the wander
+for a narrower band, and the rule is the same for both detectors. The
+choice is a narrow one. On ACQ traces of the grid's cases, an average of
+32 jobs held a 512-QAM channel with the PD in ACQ, and one of 128 jobs
+passed a CPD pull-in on 256-QAM that Rs/1024 on ``LOOP_FREQ`` refuses.
+
+``dv/recovery/steady_study.py`` runs the channel model from the add at the
+recommended settings, with the rules below in place of the controller's
+(B:K in the script, K = 0 being the rule without an average, one job
+late). The grid is every constellation at 7 and 1 Msym/s, at 40 dB, 30 dB
+and the Es/N0 of a symbol error rate of 1e-6, at +30 kHz, with the PD
+(``PROFILE`` 0) and with the CPD (``PROFILE`` 1, ``ACQ_DET`` 1), 88 runs
+of up to 50,000 symbols. The miss runs move the coarse estimate that the
+controller takes by Rs/16 and by Rs/8 on every constellation, at 7 Msym/s
+and 40 dB, so that the first windows miss the carrier. The target runs are
+256-QAM at 5 Msym/s and 30 dB with offsets over +-300 kHz, 96 for each
+detector. A diagonal lock counts as false when ``LOOP_FREQ`` lies more
+than Rs/256 from the offset on the job that enters NARROW, or when a lock
+window of that NARROW fails.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 19 11 14 12 12 12 20
+
+   * - Rule (B:K)
+     - Grid runs with ``LOCK``
+     - ACQ jobs to NARROW, median, PD and CPD
+     - 512-QAM with the PD, median
+     - False diagonal locks, grid and target
+     - Missed windows that reached NARROW
+     - Target runs in TRACK, and the last entry, PD and CPD
+   * - Rs/1024 on ``LOOP_FREQ`` (22:0)
+     - 75 of 88
+     - 1,626 and 1,722
+     - 13,785
+     - 18 and 2
+     - 10 of 56
+     - 96 by symbol 10,507 and 96 by 13,262
+   * - Rs/512 on ``LOOP_FREQ`` (23:0)
+     - 66 of 88
+     - 1,255 and 1,059
+     - 2,362
+     - 32 and 7
+     - 23 of 55
+     - 96 by symbol 10,143 and 96 by 13,027
+   * - Rs/2048 on the average (21:6)
+     - 74 of 88
+     - 1,587 and 2,125
+     - 2,749
+     - 10 and 0
+     - 8 of 56
+     - 96 by symbol 10,527 and 96 by 13,524
+
+No rule gave a false diagonal lock with the PD in the target runs, and no
+missed window led to a qualified lock. Most false diagonal locks in the
+grid come from the CPD on 128- and 512-QAM (13 of 18, 19 of 32 and 9 of
+10), whose ``LOOP_FREQ`` can hold steady away from the carrier. With the
+band of Rs/512, 5 of the CPD's target runs did not qualify within 50,000
+symbols. Of the grid runs, the average costs the locks of 128-QAM at
+1 Msym/s and 1024-QAM at 7 Msym/s, both with the CPD at 40 dB, and gains
+that of 512-QAM with the PD at 30 dB, below its Es/N0 floor.
+
 A record is valid only when the job leaves the channel in TRACK with lock
 qualified and raises no event other than ``LOCK``. ``GAP`` is set on every
 record from an overflow or a loss of signal until lock is qualified again.
