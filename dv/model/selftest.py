@@ -1582,7 +1582,7 @@ def test_step_recovery():
     retry = R.Recovery()
     to_track(retry, cfg)
     recovery_job(retry, cfg, coarse_freq=500, loop_freq=500, phase_hit=True)
-    trace = [recovery_job(retry, cfg, coarse_freq=500, loop_freq=500 + (n % 2 << 24))
+    trace = [recovery_job(retry, cfg, coarse_freq=500, loop_freq=500 + (n % 2 << 29))
              for n in range(24)]
     states = [out["state"] for _, out in trace]
     modes = [ctl["eq_mode"] for ctl, _ in trace]
