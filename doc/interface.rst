@@ -679,12 +679,15 @@ under the recommended ``LOS.POWER`` at lower levels.
    * - ``TIMEOUT``
      - 0x92009C40
      - First timeout 40,000 symbols, at most 2 doublings, full restart
-       after 9 failed attempts in a row. The search then tries every
-       offset up to +-8 ``FREQ_STEP`` (+-0.156 Rs) before the coarse
-       estimate is taken again.
+       after 9 failed attempts in a row. On a square constellation the
+       search then tries every offset up to +-8 ``FREQ_STEP`` (+-0.156
+       Rs), and on a cross constellation a window centred on the
+       lag-3T/2 frequency estimate and the offsets up to +-4
+       ``FREQ_STEP``, before the coarse estimate is taken again.
    * - ``FREQ_STEP``
      - 0x04000000
-     - Rs/64, the first search offset. Later offsets double it.
+     - Rs/64, the first search offset. Later offsets double it on a
+       square constellation and grow by it on a cross constellation.
    * - ``FREQ_WINDOW``
      - 0x08000000
      - Rs/32 either side of the window centre.

@@ -1307,17 +1307,17 @@ def test_recovery():
 
     # A window that misses diagonal lock for 4 x DWELL ACQ jobs loads the next offset on the
     # next job, about the estimate of the last SETTLE job, with no SETTLE and no relock
-    cfg = R.recovery_cfg(settle=2, dwell=2, timeout=1000, freq_step=64)
+    cfg = R.recovery_cfg(settle=2, dwell=3, timeout=1000, freq_step=64)
     unit = R.Recovery()
     trace = []
-    for n in range(24):
+    for n in range(32):
         coarse = 300 if unit.state == R.ST_SETTLE else 900 + n
         trace.append(recovery_job(unit, cfg, reinit=n == 0, coarse_freq=coarse,
-                                  loop_freq=(n % 2) << 24))
+                                  loop_freq=(n % 2) << 29))
     loads = [(n, ctl["centre"]) for n, (ctl, _) in enumerate(trace) if ctl["centre_load"]]
-    check(loads == [(3, 300), (11, 364), (19, 236)], f"centres of missed windows {loads}")
+    check(loads == [(3, 300), (15, 364), (27, 236)], f"centres of missed windows {loads}")
     check(all(ctl["state"] == R.ST_ACQ for ctl, _ in trace[3:]), "a missed window went to SETTLE")
-    check([out["attempts"] for _, out in trace[9:12]] == [0, 1, 1] and trace[-1][1]["attempts"] == 2
+    check([out["attempts"] for _, out in trace[13:16]] == [0, 1, 1] and trace[-1][1]["attempts"] == 2
           and trace[-1][1]["relocks"] == 0, "missed windows counted wrongly")
 
     # A pending centre load survives a loss of signal during SETTLE
