@@ -446,9 +446,10 @@ to a bit clears it. A bit is set by its event whatever the enables say.
    * - 6
      - ``ALIAS``
      - The frequency the carrier loop applies (``LOOP_FREQ`` plus the mean
-       of its proportional step) disagrees with the coarse estimate by
-       more than Rs/8 at lock qualification or lies outside
-       ``FREQ_LIMIT``, or the loop integrator has been held at the edge
+       of its proportional step) disagrees by Rs/8 or more at lock
+       qualification with the coarse estimate, or on a cross constellation
+       with the frequency that the coarse resolver picks about the loop, or
+       lies outside ``FREQ_LIMIT``, or the loop integrator has been held at the edge
        of its search window for 512 symbols. Lock is refused, or a qualified lock is dropped and
        acquired again. The next window is centred on the coarse estimate,
        or after a held integrator on the next offset of the frequency
@@ -676,12 +677,17 @@ under the recommended ``LOS.POWER`` at lower levels.
      - 0x10000400
      - ``DWELL`` 1,024 symbols, ``SETTLE`` 4,096 symbols.
    * - ``TIMEOUT``
-     - 0x32009C40
+     - 0x92009C40
      - First timeout 40,000 symbols, at most 2 doublings, full restart
-       after 3 failed attempts in a row.
+       after 9 failed attempts in a row. On a square constellation the
+       search then tries every offset up to +-8 ``FREQ_STEP`` (+-0.156
+       Rs), and on a cross constellation a window centred on the
+       lag-3T/2 frequency estimate and the offsets up to +-4
+       ``FREQ_STEP``, before the coarse estimate is taken again.
    * - ``FREQ_STEP``
      - 0x04000000
-     - Rs/64 between attempts.
+     - Rs/64, the first search offset. Later offsets double it on a
+       square constellation and grow by it on a cross constellation.
    * - ``FREQ_WINDOW``
      - 0x08000000
      - Rs/32 either side of the window centre.

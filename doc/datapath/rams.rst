@@ -277,9 +277,9 @@ is what the tiling rule compares.
      - 2,605
    * - Recovery history
      - one-port
-     - 32 x 247
-     - 6 ``fakeram_32x46``
-     - 919
+     - 32 x 312
+     - 7 ``fakeram_32x46``
+     - 1,072
    * - Detector statistics
      - one-port
      - 32 x 135
@@ -290,13 +290,13 @@ is what the tiling rule compares.
      - 2048 x 84
      - 3 ``fakeram7_2048x39``
      - 12,452
-   * - Equalizer error, carrier phase, recovery control
+   * - Equalizer error, carrier rotator, recovery control
      - one-port
-     - 32 x 114, 14, 39
+     - 32 x 114, 44, 39
      - flops
      - 
 
-That is 164 macros in all. The coarse context holds x(n-1), x(n-2),
+That is 165 macros in all. The coarse context holds x(n-1), x(n-2),
 x_m(n-1), R1, R3 and the fourth-power line L (carrier datapath
 specification, Context). Its row, the monitor's and the recovery
 history's follow from the wrappers' rule and the macro's footprint, and
@@ -329,8 +329,8 @@ reasons.
 * The hold-back is the only deep RAM. Three ``fakeram7_2048x39`` use 84 of
   117 columns and beat 24 ``fakeram7_256x32`` by 9 % in footprint and by 21
   macros.
-* The three arrays kept in flops hold about 5,300 bits together. As
-  32-word macros they would save about 700 um2 by the footprints per
+* The three arrays kept in flops hold about 6,300 bits together. As
+  32-word macros they would save about 1,000 um2 by the footprints per
   column above but add 5 macros of under 4,096 bits each, so the
   threshold stays.
 

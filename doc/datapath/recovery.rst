@@ -107,20 +107,15 @@ Kept attempts
 
 Kept taps that no longer suit the stream (a strong echo switched in,
 for example) can hold the carrier loop off diagonal lock for the whole
-attempt, and the first timeout is 40,000 symbols at reset. So an ACQ job
-with ``kept`` set that completes 4 x ``DWELL`` jobs since ACQ entry
-(``KEPT_ACQ_SHIFT`` in ``sdm_recovery_pkg``) goes to SETTLE with ``kept``
-cleared. This is not a failed attempt. The failed attempt count, the
-search position, the doublings and ``limit`` are unchanged, ``load``
-stays LOAD_KEEP, and the next ACQ entry reloads the timeout from
-``limit``, as for a level step in ACQ. The attempt then runs CMA from
-SETTLE on. No event is raised, and ``RELOCKS`` counts the entry into
-SETTLE.
-
-The jobs since ACQ entry are ``limit`` - ``remaining``, so the rule needs
-the attempt timer. With the timeout off it never acts, and a timeout
-that expires on the same job takes precedence and counts a failed
-attempt.
+attempt. An attempt gets 4 x ``DWELL`` ACQ jobs to reach diagonal lock
+(see Missed window), and a kept attempt that runs out of them is given
+another chance with CMA rather than counted as failed. Its ACQ job that
+completes 4 x ``DWELL`` jobs since ACQ entry goes to SETTLE with
+``kept`` cleared. The failed attempt count, the search position, the
+doublings and ``limit`` are unchanged, ``load`` stays LOAD_KEEP, and the
+next ACQ entry reloads the timeout from ``limit``, as for a level step in
+ACQ. The attempt then runs CMA from SETTLE on. No event is raised, and
+``RELOCKS`` counts the entry into SETTLE.
 
 The bound follows from the acquisition times at the reset values
 (``DWELL`` 1,024, ``SETTLE`` 4,096). Diagonal lock needs ``DWELL``
@@ -134,6 +129,10 @@ a channel whose kept taps fail is then SETTLE (4,096), the kept ACQ
 (1,024), about 16,000 symbols in all, within the 20,000 of the
 requirement. A cross constellation, whose lock window is 8,192 symbols,
 comes to about 23,200 and does not fit this sum.
+
+Kept taps that reach NARROW and fail a lock window end the attempt on
+that window as a failed one (see Failed lock window). ``kept`` is then
+cleared, and the next attempt runs CMA at the next search offset.
 
 On 1024-QAM a kept attempt after a phase step can fail in TRACK although
 the taps are good, and the attempt that follows then runs CMA and the
@@ -254,19 +253,23 @@ set, which starts it in INIT. From there the normal sequence is as follows.
   the last one the next state is ACQ and the next job loads the carrier
   window centre from the coarse estimate (see Frequency search).
 * ACQ goes to NARROW on diagonal lock. We take diagonal lock to mean that
-  ``LOOP_FREQ`` has stayed steady for ``DWELL`` consecutive ACQ jobs.
-  A job is steady when d = wrap32(``LOOP_FREQ`` - ref) lies in
-  [-2^22, 2^22), which is Rs/1024. The first ACQ job, and every job that
-  is not steady, takes its own ``LOOP_FREQ`` as the new ref and counts as
-  one. An integrator held at the window edge is steady too, so diagonal
-  lock on a pinned integrator is a failed attempt instead (see Window
-  edge and limit).
+  the average of ``LOOP_FREQ`` has stayed steady for ``DWELL`` consecutive
+  ACQ jobs. The average a is set to ``LOOP_FREQ`` by the first ACQ job,
+  and every later ACQ job adds (``LOOP_FREQ`` - a) >> 6 to it, both
+  wrapped to 32 bits. A job is steady when d = wrap32(a - ref), with a as
+  the job finds it, lies in [-2^21, 2^21), which is Rs/2048. The first ACQ
+  job, and every job that is not steady, takes that a (the first job its
+  own ``LOOP_FREQ``) as the new ref and counts as one. An integrator held
+  at the window edge is steady too, so diagonal lock on a pinned
+  integrator is a failed attempt instead (see Window edge and limit).
 * NARROW goes to TRACK on a job that ends a lock window of the monitor's
   fourth-power lock detector with a pass verdict (``i_mon_lock_pass``). The
   first window starts at NARROW entry, so the channel spends at least one
   full window (1,024 symbols, 8,192 for the cross constellations) in
   NARROW. The MER plays no part here, because the CMA equalizer of NARROW
-  leaves a correctly locked channel near the MER of random decisions.
+  leaves a correctly locked channel near the MER of random decisions. A
+  window that ends with a fail verdict (``i_mon_lock_fail``) ends the
+  attempt as a failed one (see Failed lock window).
 * In TRACK the count starts again. After ``DWELL`` consecutive jobs with
   MER at or above ``MER_LOCK`` the job checks the carrier's alias output.
   If the alias check passes, lock is qualified on that job. The record of
@@ -276,6 +279,75 @@ set, which starts it in INIT. From there the normal sequence is as follows.
   before TRACK, so lock is never qualified on it.
 
 A ``DWELL`` of 0 behaves like 1. Every count is 16 bits and saturates.
+
+We judge the average and not ``LOOP_FREQ`` itself because the detectors'
+self-noise makes the frequency of a locked loop wander within the loop
+bandwidth. With the PD on 512-QAM it moves by more than Rs/1024 within a
+dwell, so a band of Rs/1024 on ``LOOP_FREQ`` held five of the six 512-QAM
+runs below in ACQ for 13,000 to 17,500 jobs. A band of Rs/512 on
+``LOOP_FREQ`` lets these channels through, but it also passes loops that
+are still pulling in, the CPD at 1 Msym/s most of all, and windows that
+miss the carrier. An average of about 64 jobs removes enough of the wander
+for a narrower band, and the rule is the same for both detectors. The
+choice is a narrow one. On ACQ traces of the grid's cases, an average of
+32 jobs held a 512-QAM channel with the PD in ACQ, and one of 128 jobs
+passed a CPD pull-in on 256-QAM that Rs/1024 on ``LOOP_FREQ`` refuses.
+
+``dv/recovery/steady_study.py`` runs the channel model from the add at the
+recommended settings, with the rules below in place of the controller's
+(B:K in the script, K = 0 being the rule without an average, one job
+late). The grid is every constellation at 7 and 1 Msym/s, at 40 dB, 30 dB
+and the Es/N0 of a symbol error rate of 1e-6, at +30 kHz, with the PD
+(``PROFILE`` 0) and with the CPD (``PROFILE`` 1, ``ACQ_DET`` 1), 88 runs
+of up to 50,000 symbols. The miss runs move the coarse estimate that the
+controller takes by Rs/16 and by Rs/8 on every constellation, at 7 Msym/s
+and 40 dB, so that the first windows miss the carrier. The target runs are
+256-QAM at 5 Msym/s and 30 dB with offsets over +-300 kHz, 96 for each
+detector. A diagonal lock counts as false when ``LOOP_FREQ`` lies more
+than Rs/256 from the offset on the job that enters NARROW, or when a lock
+window of that NARROW fails.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 19 11 14 12 12 12 20
+
+   * - Rule (B:K)
+     - Grid runs with ``LOCK``
+     - ACQ jobs to NARROW, median, PD and CPD
+     - 512-QAM with the PD, median
+     - False diagonal locks, grid and target
+     - Missed windows that reached NARROW
+     - Target runs in TRACK, and the last entry, PD and CPD
+   * - Rs/1024 on ``LOOP_FREQ`` (22:0)
+     - 75 of 88
+     - 1,626 and 1,722
+     - 13,785
+     - 18 and 2
+     - 10 of 56
+     - 96 by symbol 10,507 and 96 by 13,262
+   * - Rs/512 on ``LOOP_FREQ`` (23:0)
+     - 66 of 88
+     - 1,255 and 1,059
+     - 2,362
+     - 32 and 7
+     - 23 of 55
+     - 96 by symbol 10,143 and 96 by 13,027
+   * - Rs/2048 on the average (21:6)
+     - 74 of 88
+     - 1,587 and 2,125
+     - 2,749
+     - 10 and 0
+     - 8 of 56
+     - 96 by symbol 10,527 and 96 by 13,524
+
+No rule gave a false diagonal lock with the PD in the target runs, and no
+missed window led to a qualified lock. Most false diagonal locks in the
+grid come from the CPD on 128- and 512-QAM (13 of 18, 19 of 32 and 9 of
+10), whose ``LOOP_FREQ`` can hold steady away from the carrier. With the
+band of Rs/512, 5 of the CPD's target runs did not qualify within 50,000
+symbols. Of the grid runs, the average costs the locks of 128-QAM at
+1 Msym/s and 1024-QAM at 7 Msym/s, both with the CPD at 40 dB, and gains
+that of 512-QAM with the PD at 30 dB, below its Es/N0 floor.
 
 A record is valid only when the job leaves the channel in TRACK with lock
 qualified and raises no event other than ``LOCK``. ``GAP`` is set on every
@@ -287,8 +359,10 @@ reinit before it is accurate, and the first centre is taken at the end of
 the first SETTLE. A shorter ``SETTLE`` can place the first window away
 from the carrier. At a ``SETTLE`` of 256 symbols the estimate missed a
 window of Rs/32 in 11 of 128 cases without an echo, against none at
-4,096 (carrier datapath specification, Accuracy). The integrator then pins, and the attempt fails in ACQ
-or NARROW (see Window edge and limit). A short ``SETTLE`` thus costs
+4,096 (carrier datapath specification, Accuracy). The attempt then
+misses diagonal lock and ends after 4 x ``DWELL`` ACQ jobs, or its
+integrator pins and it fails at diagonal lock or in NARROW (see Missed
+window and Window edge and limit). A short ``SETTLE`` thus costs
 acquisition time and failed attempts, but it never gives a qualified lock
 on a pinned integrator.
 
@@ -315,26 +389,24 @@ during pull-in never ends an attempt, whatever ``DWELL`` is. NARROW
 lasts at least one lock window of 1,024 jobs, so an integrator held at
 the edge from NARROW entry on is caught before TRACK.
 
-* In ACQ a pinned integrator is judged on the job that reaches diagonal lock,
-  and on every job once 4 x ``DWELL`` jobs have passed since ACQ entry
-  (the bound of Kept attempts). Like that rule, the second case counts
-  the jobs with the attempt timer and never acts with the timeout off.
-  A loop whose window misses the carrier by more than it can pull in
-  slips and never reaches diagonal lock, but its integrator keeps
-  returning to the edge.
+* In ACQ a pinned integrator is judged on the job that reaches diagonal
+  lock. A loop whose window misses the carrier by more than it can pull
+  in slips and never reaches diagonal lock, and the attempt ends as a
+  missed window instead (see Missed window).
 * In NARROW and TRACK every job judges it, whether lock is qualified or
   not.
 * In qualified TRACK every job also judges beyond. Before qualification
   the alias check covers the limit.
 
 The job that finds either raises ``ALIAS`` and ends the attempt as a failed
-one. After a pinned integrator the next centre is the next offset of the
+one, and in ACQ the next window starts on the next job (see Missed
+window). After a pinned integrator the next centre is the next offset of the
 frequency search, like after any other failed attempt, because a window
 that missed the carrier would miss it again at the same centre. A coarse
 estimate that stays more than ``FREQ_WINDOW`` from the carrier is thus
 left behind by the search. After beyond in qualified TRACK the next
-centre is the coarse estimate with no offset, as for an alias at
-qualification, and the search keeps its place. When both are found on one
+centre is the coarse estimate with no offset, on every constellation, and
+the search keeps its place. When both are found on one
 job the pinned integrator decides. In qualified TRACK the equalizer taps
 are kept, as after a loss of lock.
 
@@ -342,11 +414,24 @@ Frequency search
 ~~~~~~~~~~~~~~~~
 
 An attempt runs from ACQ entry until lock is qualified. The window centre
-of attempt k is the coarse estimate plus the offset of the sequence 0,
-+df, -df, +2df, -2df and so on, with df = ``FREQ_STEP``. The centre is
-worked out with the ``COARSE_FREQ`` of the last SETTLE job, wraps modulo
-2^32 and is loaded by the first ACQ job. The offset magnitude saturates at
-2^32 - 1.
+of the attempt at search position p is the coarse estimate plus an offset
+that doubles every second step, with df = ``FREQ_STEP``.
+
+* Position 0 has offset 0.
+* Position p >= 1 has the magnitude df x 2^floor((p - 1) / 2), positive
+  for odd p and negative for even p, so the offsets run 0, +df, -df,
+  +2df, -2df, +4df, -4df, +8df, -8df, +16df and so on.
+
+On a cross constellation the magnitude grows linearly instead, and
+position 1 is centred on R3_FREQ (see Cross constellations).
+
+The magnitude saturates at 2^32 - 1. The centre is worked out with the
+``COARSE_FREQ`` of the last SETTLE job, wraps modulo 2^32 and is loaded
+by the first ACQ job of the attempt. At the recommended settings (df = Rs/64, window
+half-width ``FREQ_WINDOW`` = Rs/32) the windows of offsets 0 to +-8df
+cover +-10df (+-0.156 Rs) with no gap, which takes in the coarse
+estimate's bias behind a strong echo on a square constellation (carrier
+datapath specification, Cross constellations behind an echo).
 
 A failed attempt moves to the next offset and doubles the attempt
 timeout, at most ``TIMEOUT`` bits 27:24 times. The timeout starts at
@@ -369,7 +454,156 @@ frequency drift that the monitor flags as a phase hit is the usual case.
 
 After ``TIMEOUT`` bits 31:28 failed attempts in a row (K) the controller
 escalates to a full restart. K = 0 turns escalation off. The failed
-attempt count is the 8-bit saturating ``STATE`` bits 15:8.
+attempt count is the 8-bit saturating ``STATE`` bits 15:8. The
+recommended K of 9 tries every offset up to +-8df (up to +-4df and
+R3_FREQ on a cross constellation) before the full restart takes a new
+coarse estimate. When every window misses, the first
+SETTLE is followed by nine windows of 4 x ``DWELL`` ACQ jobs with no
+SETTLE between them, so at the reset values the escalation comes about
+4,096 + 9 x 4,096 = 40,960 symbols after INIT.
+
+Missed window
+~~~~~~~~~~~~~
+
+A window that misses the carrier by more than the loop can pull in never
+gives diagonal lock, and the attempt would otherwise run to its timeout.
+So an ACQ job of an attempt without ``kept`` that completes 4 x ``DWELL``
+jobs since ACQ entry (``KEPT_ACQ_SHIFT`` in ``sdm_recovery_pkg``) ends the
+attempt as a failed one, like a timeout. The next centre is the next
+search offset, and no event is raised. A job that reaches diagonal lock
+goes to NARROW instead, even when it is the one that completes the
+4 x ``DWELL`` jobs. An attempt with ``kept`` set takes the kept-attempt
+rule instead (see Kept attempts).
+
+A missed window does not go through SETTLE, because the equalizer and the
+coarse estimate have had theirs and another would double the cost of
+every window the search tries. Its next state is ACQ, and the next job
+loads the next centre (the ``COARSE_FREQ`` of the last SETTLE job plus
+the next offset, or R3_FREQ at position 1 of a cross constellation). The
+count, the steady average and reference and the attempt timer start over as at any
+ACQ entry. The attempt still counts as failed, so
+the timeout doubles and the K-th one escalates, but ``RELOCKS`` does not
+count it. A pinned integrator judged at diagonal lock in ACQ (see Window
+edge and limit) moves on in the same way and raises ``ALIAS``. Every other
+failure, and every failure in NARROW or TRACK, goes through SETTLE.
+
+The jobs since ACQ entry are ``limit`` - ``remaining``, so the rule needs
+the attempt timer. With the timeout off it never acts, and a timeout that
+expires on the same job takes precedence. The bound leaves more than
+twice the slowest acquisition measured (see Kept attempts).
+
+Failed lock window
+~~~~~~~~~~~~~~~~~~
+
+A loop can reach diagonal lock away from the carrier, while it still
+pulls in slowly or when it hardly moves at all. Its lock windows then
+fail, and the attempt would wait in NARROW for its timeout (40,000 symbols
+at reset). So a NARROW job that ends a lock window with a fail verdict
+ends the attempt as a failed one. It goes through SETTLE to the next
+search offset like a timeout, raises no event of its own and clears
+``kept``, as every failure before qualification does. A false verdict is
+also a fail verdict, and its ``FALSE_LOCK`` row comes first.
+
+The rule holds on every constellation. The monitor holds its lock
+detector to a failed window on a locked channel with a probability of at
+most 4e-8 at the Es/N0 floor (monitor datapath specification,
+Fourth-power lock detector), and the same verdict already ends a lock in
+TRACK as a loss of lock. A true lock in NARROW thus rarely loses its
+attempt to it. The channel model study of the 16 cross channels (see
+Cross constellations, seeds 1 to 3, steady band Rs/512 on the raw
+``LOOP_FREQ``, linear offsets) applied the rule to the cross
+constellations alone, and it gained one true lock in 48 runs at 40 dB and
+two at 35 dB.
+
+Cross constellations
+~~~~~~~~~~~~~~~~~~~~
+
+On 32-, 128- and 512-QAM an echo can bias the coarse estimate by up to
+0.15 Rs, so a centre taken from it again after an alias would miss the
+carrier again. After an alias at qualification on these constellations
+the load is LOAD_RESOLVED, whose centre is the carrier's resolved
+frequency (``i_car_resolved_freq``) of the last SETTLE job with no offset,
+and the search keeps its place. The carrier loop holds its frequency
+through SETTLE, so that value is the resolved frequency of the lock that
+failed the check. On a square constellation the alias loads the coarse
+estimate (LOAD_COARSE). Beyond in qualified TRACK and a stale kept
+frequency take the coarse estimate on every constellation, and a failure
+of any other kind takes it with the next search offset, except at
+position 1 below.
+
+The same echo can leave the first window, centred on the coarse
+estimate, farther from the carrier than the search reaches before it
+escalates (0.12 to 0.15 Rs behind a T/2 echo at +-90 degrees). On these
+constellations position 1 is therefore centred on
+the carrier's lag-3T/2 estimate R3_FREQ (``i_car_r3_freq``) with no
+offset, in place of +df, because an echo at T/2 leaves R3_FREQ within
+0.032 Rs of the carrier (carrier datapath specification, Cross
+constellations behind an echo). The failed attempt that finds the search
+magnitude at 0 sets LOAD_R3 and moves the magnitude to df as usual, so
+position 2 and later keep their offsets about the coarse estimate. With
+``FREQ_STEP`` at 0 the magnitude stays 0, and every failed attempt that
+moves the search loads R3_FREQ. The offsets share one base so that their
+windows leave no gap, but the R3 window stands alone. It therefore takes
+R3_FREQ on the job that works out the centre (the last SETTLE job, or
+the ACQ job that ends a missed window), and the history word does not
+keep it. Square constellations keep +df at position 1.
+
+Behind a 2T echo the coarse estimate of a cross constellation can lie
+about 3df from the carrier, between the doubling offsets of 2df and 4df.
+The nearest centres then leave the carrier 0.013 to 0.018 Rs away, and
+from there a 128-QAM loop needs about 4,000 jobs to pull in, more than
+the missed-window bound leaves before the ``DWELL`` steady jobs. On these
+constellations the magnitude therefore grows by df from one positive
+offset to the next, and it saturates at 2^32 - 1. Position p has the
+magnitude df x ceil(p / 2), so the windows are centred on the coarse
+estimate, R3_FREQ, then -df, +2df, -2df, +3df, -3df, +4df, -4df and so
+on about the coarse estimate. At the recommended settings the nine
+windows before the escalation cover +-6df (+-0.094 Rs) with no gap, and
+every carrier 1.5df to 4.5df from the estimate lies within df/2 of a
+centre. A larger bias is left to the R3 window.
+
+We compared the two searches in the channel model on the 16 cross
+channels of ``toprec_echo_start_phases_32_128_40db`` before the steady
+check took the average of ``LOOP_FREQ`` (seed 1, 40 dB, 50,000 symbols).
+With a steady band of Rs/1024 on the raw ``LOOP_FREQ`` the linear offsets
+qualified a true lock on 13 channels against 11 with the doubling ones,
+and with Rs/512 on 16 against 14. The two 128-QAM channels behind the 2T
+echo, whose estimate lay 3.1df from the carrier, then qualified at 36,936
+and 39,033 symbols. With the controller as built,
+``dv/recovery/search_study.py`` on these two channels (seeds 1 to 3)
+qualifies 5 of the 6 runs with the linear offsets and 3 with the doubling
+ones (``--doubling``). Both searches qualify both channels on seed 2 and
+channel 13 on seed 3. At the top level the linear offsets did worse on
+seed 1 (see Limitations).
+
+.. list-table:: Centre loads
+   :header-rows: 1
+   :widths: 18 40 42
+
+   * - Load
+     - Centre at the next ACQ entry
+     - Set by
+   * - LOAD_KEEP
+     - None, the loop keeps its frequency unless it is stale (see
+       Frequency search)
+     - The job that loads a centre, qualification and a merged level step
+   * - LOAD_STEP
+     - ``COARSE_FREQ`` of the last SETTLE job plus the search offset
+     - INIT, and a failed attempt that moves the search
+   * - LOAD_COARSE
+     - ``COARSE_FREQ`` of the last SETTLE job
+     - Beyond in qualified TRACK, an alias at qualification on a square
+       constellation
+   * - LOAD_RESOLVED
+     - The resolved frequency of the last SETTLE job
+     - An alias at qualification on a cross constellation
+   * - LOAD_R3
+     - R3_FREQ of the last SETTLE job
+     - A failed attempt that moves a cross constellation's search from
+       magnitude 0
+
+A missed window stores no load. Its last ACQ job loads the centre that
+LOAD_STEP or LOAD_R3 would give, with its own R3_FREQ.
 
 Events
 ~~~~~~
@@ -439,19 +673,24 @@ including those whose action is overruled.
      - Failed attempt. The MER is below ``MER_LOSS`` or a lock window
        fails (``i_mon_lock_fail``).
    * - Window edge, limit
-     - ACQ at diagonal lock or after 4 x ``DWELL`` jobs, NARROW, TRACK
+     - ACQ at diagonal lock, NARROW, TRACK
      - A pinned integrator (the flag on 512 jobs in a row), or beyond in
        qualified TRACK. Failed attempt whose
        next centre is the next search offset after a pinned integrator,
        and the coarse estimate with no offset after beyond (see Window
        edge and limit).
+   * - Lock fail
+     - NARROW
+     - A lock window ends with a fail verdict. Failed attempt (see Failed
+       lock window).
    * - Diagonal lock, lock pass
      - ACQ, NARROW
      - NARROW, TRACK.
    * - Qualification
      - TRACK
      - Lock qualified, or with the alias flag set a failed attempt whose
-       next centre is the coarse estimate with no offset. The search keeps
+       next centre is the resolved frequency on 32-, 128- and 512-QAM and
+       the coarse estimate on the others, with no offset. The search keeps
        its place.
    * - Timeout
      - ACQ, NARROW, TRACK before qualification
@@ -460,6 +699,10 @@ including those whose action is overruled.
      - ACQ with ``kept`` set
      - 4 x ``DWELL`` jobs since ACQ entry. SETTLE with ``kept`` cleared.
        Not a failed attempt (see Kept attempts).
+   * - Missed window
+     - ACQ without ``kept``
+     - 4 x ``DWELL`` jobs since ACQ entry. Failed attempt that stays in
+       ACQ at the next centre (see Missed window).
    * - Cycle slip, quadrant jump
      - TRACK
      - The record is invalid. No change of state.
@@ -500,8 +743,11 @@ follows, clears ``merge`` and does not count a relock.
 * The failed attempt count goes down by one.
 * The search moves back one position. A negative offset becomes the
   positive one of the same magnitude, and a positive offset of magnitude m
-  becomes the negative one of magnitude m - df (offset 0 when m = df,
-  which reads as a negative offset of magnitude 0).
+  becomes the negative one of magnitude m / 2 (a right shift, exact unless
+  the doubling saturated), or offset 0 when m = df, which reads as a
+  negative offset of magnitude 0. On a cross constellation the magnitude
+  becomes m - df instead, 0 when m <= df, exact unless the magnitude
+  saturated.
 * When ``doubled`` is set, the doublings go down by one and the timeout
   limit is halved (a right shift, exact unless the doubling saturated).
 * ``load`` becomes LOAD_KEEP, so the frequency is kept as for a step in
@@ -515,15 +761,17 @@ Failed attempts
 ~~~~~~~~~~~~~~~
 
 A failed attempt goes to SETTLE with the next frequency offset and the
-timeout doubled, or escalates when it is the K-th. A SETTLE entered again
+timeout doubled, or escalates when it is the K-th. A missed window goes
+straight to ACQ instead (see Missed window). A SETTLE entered again
 from SETTLE (overflow, divergence) starts its count over and keeps a
 pending centre load. A pending centre load also survives a SETTLE left for
 HOLD or for a sample-side RESTART before ACQ is reached. The frequency is
 kept by leaving the carrier's centre alone.
 
-Every re-acquisition passes through SETTLE. ``RELOCKS`` bits 15:0 count
-the entries into SETTLE from ACQ, NARROW, TRACK, HOLD or a sample-side
-RESTART, except the one of a merged level step. Bits 31:16 count
+Every re-acquisition but a missed window passes through SETTLE.
+``RELOCKS`` bits 15:0 count the entries into SETTLE from ACQ, NARROW,
+TRACK, HOLD or a sample-side RESTART, except the one of a merged level
+step. Bits 31:16 count
 escalations.
 
 Sticky events
@@ -835,6 +1083,16 @@ units that finish earlier must be delayed to ``E`` by the top level.
      - 32, 32
      - E
      - ``LOOP_FREQ`` and ``COARSE_FREQ`` after the job's update.
+   * - ``i_car_resolved_freq``
+     - in
+     - 32
+     - E
+     - The carrier's resolved frequency (``o_resolved_freq``) of the job.
+   * - ``i_car_r3_freq``
+     - in
+     - 32
+     - E
+     - The carrier's lag-3T/2 estimate R3_FREQ (``o_r3_freq``) of the job.
    * - ``i_mon_parity_err``
      - in
      - 1
@@ -942,12 +1200,13 @@ parity of both writes. Every reset value is zero, which is INIT.
      - E + 3
      - 41
    * - History
-     - State, flags, counts, timeout, search position, steady reference,
-       counters, command fields, kept, merge count, doubled, equalizer phase,
-       phase count and pinned run
+     - State, flags, counts, timeout, search position, steady average and
+       reference, coarse estimate of the last SETTLE job, counters, command
+       fields, kept, merge count, doubled, equalizer phase, phase count and
+       pinned run
      - E - 2
      - E + 3
-     - 246
+     - 311
 
 A job with ``reinit`` takes reset values for both words and ignores their
 parity. A word with bad parity is handled as described under Parity errors
@@ -969,21 +1228,32 @@ reset values there on a reinit or a parity error, and decoded into
 along a small delay line to the decision. The history word is read at
 E - 2 and registered with the event inputs at E + 1. Stage E + 1 applies
 the reset values and forms every increment, compare and sum (counts,
-countdown, timeout doubling, search offset, steady drift, the distance of
+countdown, timeout doubling, search offset, steady drift and the step of
+its average, the distance of
 the coarse estimate from the loop frequency, centre addend,
 phase count and its compare with the phase length, pinned run and its
 compare with 511).
-Stage E + 2 takes the decision, adds the centre, merges and sends the commands
+Stage E + 2 takes the decision, adds the centre and the average, merges and sends the commands
 and assembles both words. The undo of a merged loss of lock is prepared at
-E + 1 beside the increments (attempt count less one, magnitude less df,
-doublings less one, limit halved), and stage E + 2 selects it. The landing compare of Command spacing is made
+E + 1 beside the increments (attempt count less one, magnitude halved or
+less df, doublings less one, limit halved), and stage E + 2 selects it. The landing compare of Command spacing is made
 at E + 1 on the history word as read.
 
-The search offset magnitude is added to the step from the history word as
-read, and the step alone is selected after the add for a channel that
-starts from reset values. The sum is registered with its carry, and stage
-E + 2 saturates it as it reads it, so stage E + 1 holds one add and one 2:1
-select on this path.
+The next search magnitude is df for a magnitude of 0 and otherwise the
+magnitude doubled with saturation, so stage E + 1 forms it without an add.
+On a cross constellation it is the magnitude plus df, and the undo takes
+the magnitude less df. Both are added at E on the history word as read
+and on ``FREQ_STEP``, both straight from registers, and registered with
+them, so stage E + 1 only saturates and selects them. A job that takes
+the reset values never uses them, because it neither fails nor undoes a
+failure.
+Stage E + 1 also selects the centre's base, the resolved frequency for
+LOAD_RESOLVED, R3_FREQ for LOAD_R3 and the coarse estimate otherwise, and
+stage E + 2 adds the offset to that registered value. On an ACQ job the
+base is the stored coarse estimate of the last SETTLE job and the addend
+is the next offset, or on a cross constellation whose magnitude is 0 the
+base is R3_FREQ and the addend 0, so a missed window's centre needs no
+second add.
 Both words are written and every output is driven at E + 3, which is odd,
 so the control window is E + 3 cycles and must stay under the 48-cycle
 symbol spacing. Elaboration fails otherwise.
@@ -1033,9 +1303,11 @@ assertions on.
        the restart.
    * - ``recovery_events``
      - One channel per row of the event table, each struck after lock.
-       Checks the next state, the frequency kept or stepped (and the
-       doubled timeout for loss of lock and false lock, with the kept ACQ
-       of 4 x ``DWELL`` jobs before them), ``GAP`` up to
+       Checks the next state, the frequency kept or stepped (and, after
+       loss of lock and false lock, the kept ACQ of 4 x ``DWELL`` jobs
+       and two CMA attempts at +df and -df that miss diagonal lock and
+       fail after 4 x ``DWELL`` ACQ jobs, the second loaded on the job
+       after the first fails), ``GAP`` up to
        re-qualification, HOLD with frozen loops, the landing of sample-side
        and full restarts, the default tau after starvation, a parity
        injection, slips that invalidate one record only, and an add of a
@@ -1045,19 +1317,66 @@ assertions on.
        ``FREQ_STEP`` + 1 from the kept frequency, check that the first
        keeps it and the second loads the estimate. A run of 512 pinned
        flags in qualified TRACK after a run of 511 broken by one clear
-       job, in TRACK before qualification, in ACQ with ``DWELL`` 600
-       (acted on at diagonal lock, not on the 512th job) and in an ACQ
-       attempt that misses diagonal lock (acted on at the 512th job, after
-       4 x ``DWELL``), and beyond in
+       job, in TRACK before qualification and in ACQ with ``DWELL`` 600
+       (acted on at diagonal lock, not on the 512th job), and beyond in
        qualified TRACK, must each raise ``ALIAS`` alone with one failed
-       attempt, and no earlier job of the run may raise an event. The next ACQ entry must load the coarse estimate plus
-       ``FREQ_STEP`` after the pinned flag and the coarse estimate alone
-       after beyond. Two pinned failures in a row must load two different
-       centres, +df and -df from the estimate. A pull-in with ``DWELL``
-       3 that holds the flag for 200 unsteady ACQ jobs and through
-       diagonal lock must lock in its first attempt. Beyond
+       attempt, and no earlier job of the run may raise an event. An ACQ
+       attempt that holds the flag and misses diagonal lock must fail on
+       its 12th job (4 x ``DWELL``) with no event. The job after the
+       pinned failure in ACQ and after the missed window must be an ACQ
+       job that loads the estimate of the last SETTLE job plus
+       ``FREQ_STEP``. After the other pinned failures the next ACQ entry
+       must load the same, and after beyond the coarse estimate alone.
+       Two pinned failures in NARROW in a row must load two different
+       centres, +df and -df from the estimate. A pull-in with
+       ``DWELL`` 100 that holds the flag for 200 unsteady ACQ jobs and
+       through diagonal lock must lock in its first attempt. Beyond
        before qualification must leave the qualification to the alias
        flag.
+   * - ``recovery_search``
+     - Window centres of 12 attempts from offset 0 to +32df, of 10
+       attempts with df = 0x30000000, whose magnitude saturates at
+       +-8df and stays saturated, and on 128-QAM of 12 attempts from
+       offset 0 to +6df and of 14 attempts with df = 0x30000000, whose
+       magnitude saturates at +6df, each after a NARROW timeout and a
+       SETTLE. The second attempt on 128-QAM is R3_FREQ of its last
+       SETTLE job, and R3_FREQ changes on every job of these runs. Six
+       ACQ windows without diagonal lock for ``DWELL`` 3, 5 and 7 on
+       256-QAM (to -4df) and for ``DWELL`` 3 and 5 on 32- and 512-QAM (to
+       +3df), and two pinned ACQ attempts that reach diagonal lock after
+       a SETTLE of 512 jobs, must each fail on exactly their 4 x
+       ``DWELL``-th (pinned, ``DWELL``-th) job with no relock, and the
+       next job alone must load the next offset from the estimate of the
+       last SETTLE job, although the estimate moves during ACQ. On 32- and
+       512-QAM the second window must load R3_FREQ of the ACQ job that
+       ends the first, which moves during ACQ too. Diagonal lock on the
+       12th ACQ job with
+       ``DWELL`` 3 must go to NARROW with no failure, and 60 ACQ jobs with
+       the timeout off must not fail. An alias at qualification on each of
+       the eight modulations in the second attempt, with a resolved
+       frequency that changes on every job. The second attempt must be
+       centred on R3_FREQ of its last SETTLE job on 32-, 128- and 512-QAM
+       and on +df on the others. The next centre must be the resolved
+       frequency of the last SETTLE job on 32-, 128- and 512-QAM and the
+       coarse estimate on the others, and the attempt after that must be
+       at -df. On cross constellations beyond must load the coarse
+       estimate, and a pinned integrator and a loss of lock after lock
+       must load R3_FREQ of the last SETTLE job. A loss of lock that
+       moves the search from -2df to +4df, and on 128-QAM to +3df, taken
+       back by a level step must leave no load, and the next failure must
+       return to the same offset. On 128-QAM a loss of lock after lock
+       that a level step takes back must leave no load, and the next
+       failure must load R3_FREQ again. A lock window that fails on the
+       fourth NARROW job of the first attempt on 256- and 128-QAM, and of
+       a kept attempt after a phase hit on 64-QAM, must end the attempt on
+       that job with SETTLE next, no event, one relock and CMA from then
+       on, and the next attempt must load +df, or R3_FREQ on 128-QAM.
+   * - ``recovery_steady``
+     - ``LOOP_FREQ`` steps that put the average exactly 2^21, -2^21,
+       -2^21 - 1 and 2^21 - 1 from the steady reference on the jobs that
+       judge it, with ``DWELL`` 4. The two inside the band must keep the
+       steady count and the two outside start it again, so that diagonal
+       lock comes on the ninth ACQ job and on no earlier one.
    * - ``recovery_parity``
      - Parity injections into the control word, the history word and both,
        on channels in TRACK with nonzero counters, in a sample-side RESTART
@@ -1085,7 +1404,9 @@ assertions on.
        kind and full flag sent, and the landing.
    * - ``recovery_level_step``
      - Level steps on channels in TRACK, in SETTLE, in ACQ and in NARROW,
-       and steps 1 to 70 jobs after a loss of lock. Checks SETTLE with the
+       and steps 10, 64 and 65 jobs after a loss of lock (``DWELL`` 10 on
+       these channels and the one in ACQ, so that no attempt misses its
+       window first). Checks SETTLE with the
        count started over, the failed attempt count, search position,
        doublings and limit unchanged (or restored for a merge within 64
        jobs, and left for a merge after 64), the centre load of the next
@@ -1117,8 +1438,8 @@ assertions on.
        integrator. The second seed has five flagged pairs that find the
        channel in TRACK and leave it there.
 
-All twelve CI tests pass. ``recovery_random_long`` (32 channels) is listed
-as a long test.
+All fourteen CI tests pass, and so does ``recovery_random_long`` (32
+channels), which is listed as a long test.
 
 Limitations
 ~~~~~~~~~~~
@@ -1140,10 +1461,41 @@ Limitations
   square constellation such an echo can still leave it beyond Rs/32 (see
   the carrier's limitations). After a phase hit on such a channel, the
   window can be moved from a right kept frequency to a wrong estimate.
-* Kept taps that miss diagonal lock are dropped after 4 x ``DWELL`` ACQ
-  jobs (see Kept attempts), but kept taps that reach NARROW and then fail
-  their lock windows are dropped only by the attempt's timeout (40,000
-  symbols at reset).
+* At the top level (seed 1, 40 dB, recommended settings) the R3 window
+  gives a true lock to 9 of the 10 32- and 128-QAM channels behind a T/2
+  echo at +-90 degrees in ``toprec_echo_start_phases_32_128_40db``, valid
+  from records 18,634 to 21,468, and to only one of the six 512-QAM ones
+  in ``toprec_echo_start_phases_16_512_40db`` (from record 19,165). The
+  others miss every window and escalate. In the model, the R3 window of
+  one such 512-QAM channel lay 0.015 Rs from the carrier, from where the
+  loop did not reach diagonal lock within 4 x ``DWELL``. Neither run sent
+  a wrong valid decision.
+* The linear offsets cost two channels at the top level on seed 1. We ran
+  the two tests above once more with the linear offsets alone and once
+  with the failed lock window alone. With the
+  doubling offsets the 128-QAM channels behind the 2T echo (13 and 15) were
+  valid from records 37,388 and 40,854, and the 512-QAM channel 11 (T/2 at
+  270 degrees) from record 45,543 in its window at +8df. With the linear
+  ones channel 13 was valid from record 45,780, channel 15 reached TRACK in
+  its window at -3df, 0.004 Rs from the carrier, and lost lock there before
+  qualification, and channel 11 has no window near its carrier, so neither
+  of the last two tracks within 50,000 symbols. The failed lock window in
+  NARROW changed no result of these runs, nor of the square constellations
+  in ``toprec_echo_start_phases_256_40db`` and ``top_acq_batch_cpd``.
+* ``dv/recovery/r3_window_study.py`` runs the model on the 16
+  channels of ``toprec_echo_start_phases_32_128_40db`` with the
+  floating-point angle of R3 resolved by R1 as R3_FREQ, since the carrier
+  model gives none yet. It qualified a true lock on 11 of them within
+  50,000 symbols, and on 14 with the steady band of diagonal lock widened
+  to 2^23 in the model, as many as ``dv/carrier/cross_r3_study.py``,
+  which takes R3 on the last SETTLE job. Two 32-QAM channels behind a T/2
+  echo at -90 degrees then locked at 43,569 and 44,198 symbols against
+  18,784 and 19,182 there, because R3 read 0.027 Rs off at the end of the
+  first window (0.006 Rs at the end of SETTLE) and the R3 window missed.
+  Read every 1,024 jobs of that run, the error of R3 was 0.011 Rs RMS
+  and ranged from -0.027 to +0.022 Rs, so a read taken later in ACQ is
+  not a better one. The two 128-QAM channels with the 2T echo failed in
+  both studies.
 * In ``toprec_echo_40db`` (8 channels of 256-QAM at 40 dB, an echo of 0.3
   switched in), the channels with a 2T echo at 0 degrees now track again
   16,909 and 17,085 records after the fault, and those with a T/2 echo at

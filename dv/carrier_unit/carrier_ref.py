@@ -241,12 +241,14 @@ def root2(value):
     return value + (value >> 2) + (value >> 3) + (value >> 5) + (value >> 7)
 
 
-def resolved_freq(corr, corr3, line):
-    """Fourth-power frequency plus the multiple of Rs/4 that the two correlations favour."""
-    z, fold = cordic(line, LINE_STEPS)
-    turns = wrap(((z >> 1) | (z & 0x80000000)) ^ (fold << 31), 32)
-    fine = turns >> 2
-    phase1 = (turns >> 3) & 0xFFFFFFFF
+def resolved_freq(corr, corr3, line, fine=None):
+    """Fourth-power frequency, or the given fine frequency, plus the multiple of Rs/4 that the
+    two correlations favour."""
+    if fine is None:
+        z, fold = cordic(line, LINE_STEPS)
+        turns = wrap(((z >> 1) | (z & 0x80000000)) ^ (fold << 31), 32)
+        fine = turns >> 2
+    phase1 = (fine >> 1) & 0xFFFFFFFF
     magnitude = 0
     for part in corr + corr3:
         magnitude |= part if part >= 0 else ~part
@@ -266,6 +268,17 @@ def resolved_freq(corr, corr3, line):
     candidate = (fine + best[0] * 2 ** 30) & 0xFFFFFFFF
     lag = cordic(corr, 10)[0]
     return candidate, -2 ** 25 <= wrap(lag - candidate, 32) < 2 ** 25
+
+
+R3_STEPS = 10
+
+
+def r3_freq(corr, corr3):
+    """The candidate of the lag-3T/2 angle nearest the angle a of the lag-T/2 correlation."""
+    a = cordic_freq(corr)
+    d = wrap(cordic(corr3, R3_STEPS)[0] - 3 * a, 32)
+    h = (d >> 4) + (d >> 6) + (d >> 8) + (d >> 10)
+    return (a + 4 * h + (h >> 6) + (h >> 14) + (h >> 22)) & 0xFFFFFFFF
 
 
 # LOOP
@@ -320,6 +333,7 @@ class Channel:
 
     def reset(self):
         self.phase_top = 0  # rotator slice, phase bits 31:19
+        self.applied = 0  # and the applied frequency, of which bits 29:0 are kept
         self.prev = (0, 0)
         self.prev2 = (0, 0)
         self.prev_mid = (0, 0)
@@ -366,11 +380,13 @@ class CarrierModel:
 
         # coarse estimator
         x, mid = job["x"], job["ym"]
-        candidate, near = resolved_freq(channel.corr, channel.corr3, channel.line)
+        fine = wrap(channel.applied, 30) if mod in CROSS else None
+        candidate, near = resolved_freq(channel.corr, channel.corr3, channel.line, fine)
         channel.corr = average(channel.corr, lag_sample(mid, channel.prev, x, mid))
         channel.corr3 = average(channel.corr3, lag_sample(mid, channel.prev2, x, channel.prev_mid))
         channel.line = average(channel.line, line_sample(x, channel.prev, mod), LINE_SHIFT, True)
         coarse = cordic_freq(channel.corr) if mod in CROSS or near else candidate
+        r3 = r3_freq(channel.corr, channel.corr3)
         channel.prev2, channel.prev, channel.prev_mid = channel.prev, x, mid
 
         # detector
@@ -408,14 +424,16 @@ class CarrierModel:
             err, channel.phase, channel.dev, channel.centre, kp, ki, job["window"],
             job["freeze"], scurve, channel.mean, channel.pin)
         channel.phase_top = channel.phase >> 19
+        channel.applied = applied
 
         # statistics and agreement
         channel.stats, window = stats_update(channel.stats, err, active, self.stats_window)
-        diff = wrap(applied - coarse, 32)
+        diff = wrap(applied - (candidate if mod in CROSS else coarse), 32)
         agree = -(1 << 29) < diff < (1 << 29)
         within = abs(applied) <= job["limit"]
         return {"z": z, "err_ffe": err_ffe, "parity": int(bool(job.get("parity_hit")) and not job["reinit"]), "phase": channel.phase, "loop_freq": freq,
-                "coarse": wrap(coarse, 32), "alias": int(not (agree and within)),
+                "coarse": wrap(coarse, 32), "resolved": wrap(candidate, 32), "r3": wrap(r3, 32),
+                "alias": int(not (agree and within)),
                 "beyond": int(not within), "pinned": int(channel.pin != 0),
                 "det_active": int(active), "det_err": err,
                 "stats_valid": int(window is not None),

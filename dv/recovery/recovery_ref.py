@@ -6,7 +6,8 @@ GEAR_ACQ, GEAR_NARROW, GEAR_TRACK = range(3)
 EQ_FREEZE, EQ_CMA, EQ_DD, EQ_GATED, EQ_FINE = range(5)
 DD_GATED, DD_FULL, DD_FINE = range(3)  # equalizer phase in TRACK
 PHASE_OFF = 0xFFF
-LOAD_KEEP, LOAD_STEP, LOAD_COARSE = range(3)
+LOAD_KEEP, LOAD_STEP, LOAD_COARSE, LOAD_RESOLVED, LOAD_R3 = range(5)
+CROSS = (2, 4, 6)  # 32-, 128- and 512-QAM
 TRACK_ON, TRACK_OFF = 1, 2  # kinds of the sample-side tracking command
 REQ_RESTART, REQ_FULL, REQ_TRACK_ON, REQ_TRACK_OFF = range(4)  # kinds of a held command
 
@@ -16,7 +17,8 @@ REQ_RESTART, REQ_FULL, REQ_TRACK_ON, REQ_TRACK_OFF = range(4)  # kinds of a held
 NUM_EVT = 16
 
 MASK32 = (1 << 32) - 1
-STEADY_BAND = 1 << 22
+STEADY_BAND = 1 << 21  # on the average of LOOP_FREQ
+AVERAGE_SHIFT = 6
 RESTART_LEAD = 16
 RESTART_TIMEOUT = 64
 MERGE_WINDOW = 64
@@ -31,8 +33,9 @@ CONTROL_RESET = dict(state=INIT, qualified=0, centre_load=0, centre=0, tau_defau
                      eq_phase=DD_GATED)
 HISTORY_FIELDS = ("state", "qualified", "gap", "full", "tau_default", "load", "count",
                   "remaining", "limit", "doublings", "attempts", "relocks", "restarts",
-                  "magnitude", "negative", "anchor", "sent", "landing", "held", "held_kind",
-                  "eq_kept", "merge", "doubled", "eq_phase", "phase_count", "pin_run")
+                  "magnitude", "negative", "average", "anchor", "coarse", "sent", "landing",
+                  "held", "held_kind", "eq_kept", "merge", "doubled", "eq_phase", "phase_count",
+                  "pin_run")
 
 
 def signed32(value):
@@ -113,8 +116,10 @@ class Channel:
         dwell = max(cfg["dwell"], 1)
         settle = max(cfg["settle"], 1)
         count_inc = min(h["count"] + 1, 0xFFFF)
-        drift = signed32(job["loop_freq"] - h["anchor"])
+        drift = signed32(h["average"] - h["anchor"])
         steady = h["count"] != 0 and -STEADY_BAND <= drift < STEADY_BAND
+        base = h["average"] if h["count"] else job["loop_freq"] & MASK32
+        move = signed32(job["loop_freq"] - h["average"]) >> AVERAGE_SHIFT if h["count"] else 0
         apart = signed32(job["coarse_freq"] - job["loop_freq"])
         stale = not -cfg["freq_step"] <= apart <= cfg["freq_step"]
         acq_done = (h["count"] + 1 >= dwell) if steady else dwell == 1
@@ -124,6 +129,7 @@ class Channel:
         lock_lost = job["mer_loss"] or job["lock_fail"]
         expired = h["remaining"] == 1
         kept_overdue = (h["limit"] - h["remaining"]) & MASK32 >= (dwell << KEPT_ACQ_SHIFT) - 1
+        cross = cfg["modulation"] in CROSS
         escalate = cfg["max_failures"] != 0 and h["attempts"] + 1 >= cfg["max_failures"]
 
         events = [0] * NUM_EVT
@@ -144,13 +150,13 @@ class Channel:
             or (state in (NARROW, TRACK) and job["false_lock"]) \
             or (state == TRACK and lock_lost)
         pinned = job["pinned"] and h["pin_run"] == PIN_RUN - 1
-        edge_pinned = pinned and (state in (NARROW, TRACK) or
-                                  (state == ACQ and (acq_done or kept_overdue)))
+        edge_pinned = pinned and (state in (NARROW, TRACK) or (state == ACQ and acq_done))
         edge_fault = edge_pinned or (state == TRACK and h["qualified"] and job["beyond"])
 
         nxt = state
-        qualify = load_now = fail = fail_coarse = relock = reenter = level_step = False
-        kept_retry = False
+        qualify = load_now = fail = fail_coarse = fail_resolved = False
+        relock = reenter = level_step = False
+        kept_retry = direct = False
         command = command_full = False
 
         # Event table, first row that applies
@@ -191,15 +197,20 @@ class Channel:
             # A pinned window takes the next search offset, beyond the limit the coarse estimate
             events[EVT_ALIAS] = 1
             fail, fail_coarse = True, not edge_pinned
+            direct = state == ACQ
             self.pinned_failures += edge_pinned
+        elif state == NARROW and job["lock_fail"]:
+            fail = True
         elif state == ACQ and acq_done:
             nxt = NARROW
         elif state == NARROW and job["lock_pass"]:
             nxt = TRACK
         elif state == TRACK and not h["qualified"] and mer_done:
             if job["alias"]:
+                # A cross constellation goes back to the resolved frequency
                 events[EVT_ALIAS] = 1
                 fail = fail_coarse = True
+                fail_resolved = cross
             else:
                 qualify = True
                 events[EVT_LOCK] = 1
@@ -207,12 +218,19 @@ class Channel:
             fail = True
         elif state == ACQ and h["eq_kept"] and kept_overdue:
             nxt, relock, kept_retry = SETTLE, True, True
+        elif state == ACQ and kept_overdue:
+            # A window that missed the carrier
+            fail = direct = True
 
+        # A missed window goes straight to ACQ at the next offset, with no SETTLE and no relock
+        next_window = fail and direct and not escalate
         if fail:
-            relock = not escalate
+            relock = not escalate and not direct
             if escalate:
                 nxt, command, command_full = RESTART, True, True
                 events[EVT_RESTART] = 1
+            elif direct:
+                nxt, reenter = ACQ, True
             else:
                 nxt = SETTLE
 
@@ -229,9 +247,12 @@ class Channel:
             n["attempts"] = max(h["attempts"] - 1, 0)
             if h["negative"]:
                 n["negative"] = 0
-            else:
+            elif cross:
                 n["negative"] = 1
                 n["magnitude"] = max(h["magnitude"] - cfg["freq_step"], 0)
+            else:
+                n["negative"] = 1
+                n["magnitude"] = 0 if h["magnitude"] == cfg["freq_step"] else h["magnitude"] >> 1
             if h["doubled"]:
                 n["doublings"] = max(h["doublings"] - 1, 0)
                 n["limit"] = h["limit"] >> 1
@@ -244,8 +265,12 @@ class Channel:
             n["count"] = count_inc if steady else 1
         elif timed:
             n["count"] = count_inc if job["mer_ok"] else 0
+        if state == ACQ:
+            n["average"] = (base + move) & MASK32
         if state == ACQ and not steady:
-            n["anchor"] = job["loop_freq"] & MASK32
+            n["anchor"] = base
+        if state == SETTLE:
+            n["coarse"] = job["coarse_freq"] & MASK32
         if timed and h["remaining"] > 1:
             n["remaining"] = h["remaining"] - 1
         if load_now:
@@ -303,14 +328,23 @@ class Channel:
                     n["limit"] = min(h["limit"] * 2, MASK32)
                     n["doublings"] = h["doublings"] + 1
                 if fail_coarse:
-                    n["load"] = LOAD_COARSE
+                    n["load"] = LOAD_RESOLVED if fail_resolved else LOAD_COARSE
                 else:
-                    n["load"] = LOAD_STEP
-                    if h["negative"] or h["magnitude"] == 0:
+                    # 0, +df, -df, +2df, -2df, +4df and so on, and on a cross constellation
+                    # 0, R3_FREQ, -df, +2df, -2df, +3df
+                    n["load"] = LOAD_R3 if cross and h["magnitude"] == 0 else LOAD_STEP
+                    if h["magnitude"] == 0:
+                        n["magnitude"], n["negative"] = cfg["freq_step"], 0
+                    elif h["negative"] and cross:
                         n["magnitude"] = min(h["magnitude"] + cfg["freq_step"], MASK32)
                         n["negative"] = 0
+                    elif h["negative"]:
+                        n["magnitude"], n["negative"] = min(2 * h["magnitude"], MASK32), 0
                     else:
                         n["negative"] = 1
+                if next_window:
+                    n["remaining"] = n["limit"]
+                    n["load"] = LOAD_KEEP
         n["qualified"] = int(nxt == TRACK and (h["qualified"] or qualify))
         if qualify:
             n.update(attempts=0, limit=cfg["timeout"], doublings=0, magnitude=0, negative=0,
@@ -333,13 +367,20 @@ class Channel:
 
         # Next control word
         # A kept frequency that the coarse estimate has left behind is dropped
-        centre_load = int(load_now and (h["load"] != LOAD_KEEP or stale))
+        centre_load = int(load_now and (h["load"] != LOAD_KEEP or stale) or next_window)
         centre = 0
-        if centre_load:
+        if next_window and cross and h["magnitude"] == 0:
+            centre = job["r3_freq"] & MASK32
+        elif next_window:
+            offset = -n["magnitude"] if n["negative"] else n["magnitude"]
+            centre = (h["coarse"] + offset) & MASK32
+        elif centre_load:
             offset = 0
             if h["load"] == LOAD_STEP:
                 offset = -h["magnitude"] if h["negative"] else h["magnitude"]
-            centre = (job["coarse_freq"] + offset) & MASK32
+            base = {LOAD_RESOLVED: job["resolved_freq"], LOAD_R3: job["r3_freq"]}.get(
+                h["load"], job["coarse_freq"])
+            centre = (base + offset) & MASK32
         control_next = dict(state=nxt, qualified=n["qualified"], centre_load=centre_load,
                             centre=centre, tau_default=n["tau_default"], eq_kept=n["eq_kept"],
                             eq_phase=n["eq_phase"])

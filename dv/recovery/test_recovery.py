@@ -21,6 +21,7 @@ INJECT_SLOTS = 24  # one parity injection in flight at a time
 JOB_FIELDS = ("ch", "reinit", "restart", "sparity", "los", "gap", "icount", "inject")
 LATE_FIELDS = ("step",)  # after the event fields, in the same slot line
 EDGE_FIELDS = ("beyond", "pinned")  # the carrier's limit and window edge, after the phase fields
+RESOLVED_FIELDS = ("resolved_freq", "r3_freq")  # last
 PHASE_FIELDS = ("modulation", "eq_gated", "eq_dwell")  # from the configuration, last
 CFG_FIELDS = ("settle", "dwell", "timeout", "max_doublings", "max_failures", "freq_step")
 EVENT_FIELDS = ("eq_parity", "diverge", "car_parity", "alias", "starvation", "loop_freq",
@@ -43,6 +44,8 @@ DD_RANK = {EQ_GATED: 0, EQ_DD: 1, EQ_FINE: 2}  # order of the equalizer phases i
 CFG = dict(settle=4, dwell=3, timeout=12, max_doublings=2, max_failures=5, freq_step=1000000,
            modulation=5, eq_gated=0, eq_dwell=0)
 NARROW_JOBS = 5  # the normal scenario's lock pass comes on the fifth NARROW job
+WOBBLE = 1 << 29  # square wave that moves the ACQ average about 2^22 a job, so no job is steady
+MISSED_WINDOWS = 6  # windows of each missed-window run of the search scenario
 
 failures = []
 
@@ -68,6 +71,11 @@ class Driver:
         self.state = INIT
         self.icount = rng.randrange(0, 256, 2)
         self.coarse = rng.randrange(1 << 32)
+        self.resolved = rng.randrange(1 << 32)
+        # R3_FREQ draws from its own generator, so the other fields of a random stream do not
+        # depend on it
+        self.r3_rng = random.Random(self.coarse)
+        self.r3 = self.r3_rng.randrange(1 << 32)
         # The loop frequency agrees with the coarse estimate, so a kept frequency stays kept
         half = cfg["freq_step"] // 2
         self.freq = (self.coarse + rng.randint(-half, half)) & MASK32
@@ -76,7 +84,8 @@ class Driver:
         job = dict(reinit=0, restart=0, sparity=0, los=0, gap=0, step=0, icount=self.icount,
                    inject=0,
                    cfg=dict(self.cfg), eq_parity=0, diverge=0, car_parity=0, alias=0,
-                   beyond=0, pinned=0, starvation=0, loop_freq=self.freq, coarse_freq=self.coarse, mon_parity=0,
+                   beyond=0, pinned=0, starvation=0, loop_freq=self.freq, coarse_freq=self.coarse,
+                   resolved_freq=self.resolved, r3_freq=self.r3, mon_parity=0,
                    mer_ok=1, mer_loss=0, false_lock=0, phase_hit=0, cycle_slip=0, quad_jump=0,
                    runaway=0, lock_pass=0, lock_fail=0)
         job.update(fields)
@@ -161,6 +170,7 @@ def write_slots(path, drivers, slots):
             values += [job[name] for name in LATE_FIELDS]
             values += [job["cfg"][name] for name in PHASE_FIELDS]
             values += [int(job[name]) for name in EDGE_FIELDS]
+            values += [job[name] & MASK32 for name in RESOLVED_FIELDS]
             out.write("J " + " ".join(str(int(v)) for v in values) + "\n")
 
 
@@ -369,6 +379,10 @@ def random_events(drivers, rng, count, parity, runs=0.0, resets=1.0):
             pinned_left = max(pinned_left - 1, 0)
             if rng.random() < 0.05:
                 d.coarse = rng.randrange(1 << 32)
+            if rng.random() < 0.05:
+                d.resolved = rng.randrange(1 << 32)
+            if d.r3_rng.random() < 0.05:
+                d.r3 = d.r3_rng.randrange(1 << 32)
             if rng.random() < 0.08:
                 d.freq = rng.randrange(1 << 32)
             jitter = rng.randrange(-(1 << 21), 1 << 21)
@@ -476,6 +490,29 @@ def scenario_normal(rng, args):
     return drivers, checks
 
 
+def scenario_steady(rng, args):
+    # Each LOOP_FREQ moves the average by an exact step, so the jobs that judge it find it
+    # 2^21, -2^21, -2^21 - 1 and 2^21 - 1 from the reference. -2^21 and 2^21 - 1 keep the
+    # steady count, the other two start it again.
+    band = 1 << 21
+    offsets = [0, 64 * band, band, band - 64 * band, -64, -1, 64 * (band - 1) - 1, band - 2,
+               band - 2]
+    d = Driver(11, dict(CFG, dwell=4), rng)
+    d.push(reinit=1)
+    d.until(ACQ)
+    entry = len(d.jobs)
+    base = d.freq
+    for offset in offsets:
+        d.push(loop_freq=(base + offset) & MASK32)
+    d.push()
+
+    def checks(rtl):
+        states = [control["state"] for control, _ in rtl[d.ch]][entry:entry + len(offsets) + 1]
+        want = [ACQ] * len(offsets) + [NARROW]
+        check(states == want, f"states from ACQ entry {[ref.STATE_NAMES[s] for s in states]}")
+    return [d], checks
+
+
 def scenario_steps(rng, args):
     cfg = dict(CFG, settle=2, dwell=3, timeout=5, max_doublings=2, max_failures=6,
                freq_step=123456789)
@@ -526,6 +563,376 @@ def scenario_steps(rng, args):
     return [d], checks
 
 
+def offset_of(position, step, linear=False):
+    """Search offset of an attempt position, written out from the specification. The magnitude
+    doubles every second position, or grows by the step when linear."""
+    if position == 0:
+        return 0
+    if linear:
+        magnitude = min(step * ((position + 1) // 2), MASK32)
+    else:
+        magnitude = min(step * 2 ** ((position - 1) // 2), MASK32)
+    return magnitude if position % 2 else -magnitude
+
+
+def acq_entries(results):
+    return [i for i in range(1, len(results))
+            if results[i][0]["state"] == ACQ and results[i - 1][0]["state"] != ACQ]
+
+
+def scenario_search(rng, args):
+    """Doubling search offsets, and linear ones on a cross constellation, the missed window after
+    4 x DWELL ACQ jobs, a failed lock window in NARROW, and the resolved frequency after an alias
+    at qualification on a cross constellation."""
+    drivers = []
+    runs = {}
+
+    def wobble(d):
+        return (d.freq + (len(d.jobs) % 2 * WOBBLE)) & MASK32
+
+    # Attempts that time out in NARROW, from offset 0 to +32 df, and with a step whose doublings
+    # saturate, on 256-QAM, and on 128-QAM, where R3_FREQ takes the place of +df and the
+    # magnitude grows by df up to +6df, or saturates at 6 x 0x30000000. Escalation is off,
+    # and R3_FREQ moves on every job.
+    plain = dict(CFG, settle=2, dwell=3, timeout=5, max_doublings=0, max_failures=0)
+    for ch, step, attempts, modulation in ((0, 123456789, 12, 5), (1, 0x30000000, 10, 5),
+                                           (7, 123456789, 12, 4), (24, 0x30000000, 14, 4)):
+        d = Driver(ch, dict(plain, freq_step=step, modulation=modulation), rng)
+        d.push(reinit=1)
+        while d.model.history["attempts"] < attempts:
+            d.coarse = (d.coarse + 1000) & MASK32
+            d.r3 = (d.r3 + 999) & MASK32
+            d.push(mer_ok=0)
+        drivers.append(d)
+        runs[ch] = ("offsets", d, attempts)
+
+    # ACQ without diagonal lock for DWELL 3, 5 and 7, the timeout far off, and on 32- and
+    # 512-QAM. The coarse estimate and R3_FREQ move in ACQ, so the windows at -df, +2df and so
+    # on must keep the estimate of the last SETTLE job, and the window at R3_FREQ takes it live.
+    # Six windows on 256-QAM reach -4df and on the cross constellations +3df.
+    for ch, dwell, modulation in ((2, 3, 5), (3, 5, 5), (4, 7, 5), (21, 3, 2), (22, 5, 6)):
+        d = Driver(ch, dict(CFG, dwell=dwell, timeout=400, max_failures=0,
+                            modulation=modulation), rng)
+        d.push(reinit=1)
+        while d.model.history["attempts"] < MISSED_WINDOWS - 1:
+            if d.state == ACQ:
+                d.coarse = (d.coarse + 777) & MASK32
+                d.r3 = (d.r3 + 555) & MASK32
+            d.push(mer_ok=0, loop_freq=wobble(d))
+        d.until(ACQ)
+        d.to_lock()
+        d.push()
+        drivers.append(d)
+        runs[ch] = ("missed", d, dwell)
+
+    # Diagonal lock on the job that completes 4 x DWELL, and no bound with the timeout off
+    d = Driver(5, dict(CFG, dwell=3, timeout=400), rng)
+    d.push(reinit=1)
+    d.until(ACQ, lock_pass=0)
+    entry = len(d.jobs)
+    # LOOP_FREQ 2^28 either side of the average moves it by 2^22, so no job from the third on
+    # is steady until LOOP_FREQ rests on the average, and the 11th and 12th jobs are
+    for n in range(9):
+        d.push(mer_ok=0, loop_freq=(d.model.history["average"] + (n % 2 * 2 - 1 << 28)) & MASK32)
+    for _ in range(3):
+        d.push(mer_ok=0, loop_freq=d.model.history["average"])
+    d.to_lock()
+    d.push()
+    drivers.append(d)
+    runs[5] = ("late_lock", d, entry)
+
+    d = Driver(6, dict(CFG, dwell=3, timeout=0), rng)
+    d.push(reinit=1)
+    d.until(ACQ, lock_pass=0)
+    entry = len(d.jobs)
+    for _ in range(60):
+        d.push(mer_ok=0, loop_freq=wobble(d))
+    d.to_lock()
+    d.push()
+    drivers.append(d)
+    runs[6] = ("untimed", d, entry)
+
+    # A pinned integrator at diagonal lock in ACQ, twice, after a SETTLE long enough for the run
+    d = Driver(20, dict(CFG, settle=ref.PIN_RUN, timeout=4 * ref.PIN_RUN, max_failures=0), rng)
+    d.push(reinit=1)
+    d.until(ACQ, limit=2 * ref.PIN_RUN, pinned=1)
+    while d.model.history["attempts"] < 2:
+        d.coarse = (d.coarse + 777) & MASK32
+        d.push(pinned=1)
+    d.to_lock()
+    d.push()
+    drivers.append(d)
+    runs[20] = ("pinned_acq", d, 3)
+
+    # An alias at qualification on every modulation, in the second attempt, followed by a
+    # third attempt that times out. The resolved frequency moves on every job.
+    def alias_run(ch, modulation):
+        d = Driver(ch, dict(CFG, modulation=modulation, timeout=40, max_failures=0), rng)
+        d.push(reinit=1)
+        d.until(ACQ)
+        while d.model.history["attempts"] == 0:
+            d.r3 = (d.r3 + 1234) & MASK32
+            d.push(mer_ok=0, lock_pass=0)
+        while d.state != ACQ:
+            d.r3 = (d.r3 + 1234) & MASK32
+            d.push()
+        d.until(TRACK)
+        for _ in range(CFG["dwell"] - 1):
+            d.resolved = (d.resolved + 4321) & MASK32
+            d.push()
+        alias = len(d.jobs)
+        d.push(alias=1)
+        for _ in range(CFG["settle"]):
+            d.resolved = (d.resolved + 4321) & MASK32
+            d.push()
+        while d.model.history["attempts"] == 2:
+            d.push(mer_ok=0, lock_pass=0)
+        d.to_lock()
+        d.push()
+        drivers.append(d)
+        return d, alias
+
+    for modulation in range(8):
+        d, alias = alias_run(8 + modulation, modulation)
+        runs[d.ch] = ("alias", d, alias)
+
+    # On a cross constellation beyond in qualified TRACK still takes the coarse estimate, and a
+    # pinned integrator and a loss of lock after lock take R3_FREQ for their first offset
+    for ch, modulation, name in ((16, 4, "beyond"), (17, 2, "pinned"), (18, 6, "loss")):
+        d = Driver(ch, dict(CFG, modulation=modulation, timeout=4 * ref.PIN_RUN), rng)
+        d.push(reinit=1)
+        d.to_lock()
+        for _ in range(8):
+            d.push()
+        if name == "pinned":
+            while d.model.history["attempts"] == 0:
+                d.push(pinned=1)
+        else:
+            d.push(beyond=int(name == "beyond"), mer_loss=int(name == "loss"))
+        struck = len(d.jobs) - 1
+        d.coarse = (d.coarse + (1 << 20)) & MASK32
+        d.freq = d.coarse
+        while d.state != ACQ:
+            d.r3 = (d.r3 + 4321) & MASK32
+            d.push()
+        d.to_lock()
+        d.push()
+        drivers.append(d)
+        runs[ch] = (name, d, struck)
+
+    # A loss of lock that moves the search from -2df to +4df, or to +3df on 128-QAM, taken back
+    # by a level step, so the next failure returns to the same offset
+    for ch, modulation in ((19, 5), (25, 4)):
+        d = Driver(ch, dict(CFG, modulation=modulation, timeout=40, max_failures=0), rng)
+        d.push(reinit=1)
+        d.until(ACQ)
+        while d.model.history["attempts"] < 4:
+            d.push(mer_ok=0, lock_pass=0)
+        d.until(TRACK, mer_ok=0)
+        lost = len(d.jobs)
+        d.push(mer_ok=0, mer_loss=1)
+        for _ in range(3):
+            d.push(mer_ok=0)
+        d.push(step=1)
+        while d.model.history["attempts"] == 4:
+            d.push(mer_ok=0, lock_pass=0)
+        d.to_lock()
+        d.push()
+        drivers.append(d)
+        runs[ch] = ("undo", d, lost)
+
+    # A lock window that fails in NARROW ends the attempt through SETTLE with no event, on
+    # 256-QAM and 128-QAM in the first attempt, and on 64-QAM in a kept attempt after a phase
+    # hit, which then runs CMA
+    for ch, modulation, kept in ((26, 5, False), (27, 4, False), (28, 3, True)):
+        d = Driver(ch, dict(CFG, modulation=modulation, timeout=400, max_failures=0), rng)
+        d.push(reinit=1)
+        if kept:
+            d.to_lock()
+            for _ in range(4):
+                d.push()
+            d.push(phase_hit=1)
+        d.until(NARROW, lock_pass=0)
+        for _ in range(3):
+            d.push(lock_pass=0)
+        failed = len(d.jobs)
+        d.push(lock_fail=1)
+        while d.state != ACQ:
+            d.r3 = (d.r3 + 4321) & MASK32
+            d.push()
+        d.to_lock()
+        d.push()
+        drivers.append(d)
+        runs[ch] = ("narrow_kept" if kept else "narrow_fail", d, failed)
+
+    # On 128-QAM a loss of lock after lock taken back by a level step, which returns the search
+    # to offset 0, so the next failure loads R3_FREQ again
+    d = Driver(23, dict(CFG, modulation=4, timeout=40, max_failures=0), rng)
+    d.push(reinit=1)
+    d.to_lock()
+    for _ in range(4):
+        d.push()
+    lost = len(d.jobs)
+    d.push(mer_loss=1)
+    for _ in range(3):
+        d.push(mer_ok=0)
+    d.push(step=1)
+    while d.model.history["attempts"] == 0:
+        d.r3 = (d.r3 + 4321) & MASK32
+        d.push(mer_ok=0, lock_pass=0)
+    while d.state != ACQ:
+        d.r3 = (d.r3 + 4321) & MASK32
+        d.push()
+    d.to_lock()
+    d.push()
+    drivers.append(d)
+    runs[23] = ("r3_undo", d, lost)
+
+    def centre_of(results, entry):
+        return results[entry][0]["centre"] if results[entry][0]["centre_load"] else None
+
+    def search_centre(d, position, base, loading):
+        """Centre of a search position, with R3_FREQ of the loading job for +df and linear
+        offsets when cross."""
+        cross = d.cfg["modulation"] in (2, 4, 6)
+        if position == 1 and cross:
+            return d.jobs[loading]["r3_freq"]
+        return (base + offset_of(position, d.cfg["freq_step"], cross)) & MASK32
+
+    def r3_live(d, loading, earlier):
+        """On a cross constellation R3_FREQ of the loading job differs from an earlier job's and
+        from the coarse estimate plus df, so the centre tells them apart."""
+        job = d.jobs[loading]
+        return d.cfg["modulation"] not in (2, 4, 6) or (
+            job["r3_freq"] != d.jobs[earlier]["r3_freq"] and
+            job["r3_freq"] != (job["coarse_freq"] + d.cfg["freq_step"]) & MASK32)
+
+    def checks(rtl):
+        for ch, (kind, d, value) in runs.items():
+            results = rtl[ch]
+            entries = acq_entries(results)
+            where = f"{kind} (ch {ch})"
+            if kind == "offsets":
+                want = [search_centre(d, k, d.jobs[i - 1]["coarse_freq"], i - 1)
+                        for k, i in enumerate(entries)]
+                seen = [centre_of(results, i) for i in entries]
+                check(len(entries) == value and seen == want and r3_live(d, entries[1] - 1,
+                                                                         entries[1] - 2),
+                      f"{where}: centres {[hex(c) for c in seen if c is not None]}, expected "
+                      f"{[hex(c) for c in want]}")
+
+                # A failure in NARROW goes through SETTLE
+                check(all(results[i - 1][0]["state"] == SETTLE for i in entries),
+                      f"{where}: an attempt after a NARROW failure started without SETTLE")
+            if kind in ("missed", "pinned_acq"):
+                # Each window is 4 x DWELL ACQ jobs, or DWELL when pinned, and the next one
+                # loads its centre on the job after the failure, with no SETTLE or relock
+                length = value if kind == "pinned_acq" else 4 * value
+                windows = 3 if kind == "pinned_acq" else MISSED_WINDOWS
+                first = entries[0]
+                starts = [first + k * length for k in range(windows)]
+                loads = [i for i in range(first, starts[-1] + 1) if results[i][0]["centre_load"]]
+                check(loads == starts, f"{where}: centres loaded on jobs {loads}, expected {starts}")
+                event = EVENT_MASK["ALIAS"] if kind == "pinned_acq" else 0
+                relocks = results[first][1]["relocks"]
+                for attempt, start in enumerate(starts[:-1]):
+                    end = start + length - 1
+                    out = results[end][1]
+                    check(all(results[i][0]["state"] == ACQ for i in range(start, end + 2)) and
+                          out["state"] == ACQ and out["attempts"] == attempt + 1 and
+                          out["events"] == event and out["relocks"] == relocks and
+                          all(results[i][1]["attempts"] == attempt and
+                              results[i][1]["events"] == 0 for i in range(start, end)),
+                          f"{where}: attempt {attempt} from job {start} ended with {out}, "
+                          f"expected on job {end}")
+                base = d.jobs[first - 1]["coarse_freq"]
+                want = [search_centre(d, k, base, start - 1) for k, start in enumerate(starts)]
+                seen = [centre_of(results, i) for i in starts]
+                check(seen == want and d.jobs[starts[1] - 1]["coarse_freq"] != base and
+                      r3_live(d, starts[1] - 1, first - 1),
+                      f"{where}: centres {seen}, expected {want} from the last SETTLE job and "
+                      f"R3_FREQ of the job before the second window on a cross constellation")
+            if kind == "late_lock":
+                states = [results[i][1]["state"] for i in range(value, value + 12)]
+                check(states == [ACQ] * 11 + [NARROW] and
+                      all(results[i][1]["attempts"] == 0 for i in range(value, value + 12)),
+                      f"{where}: diagonal lock on the 12th ACQ job not taken: {states}")
+            if kind == "untimed":
+                check(all(results[i][1]["state"] == ACQ and results[i][1]["attempts"] == 0
+                          for i in range(value, value + 60)),
+                      f"{where}: an attempt without a timeout left ACQ")
+            if kind == "alias":
+                out = results[value][1]
+                check(out["events"] == EVENT_MASK["ALIAS"] and out["state"] == SETTLE and
+                      out["attempts"] == 2, f"{where}: alias at qualification gave {out}")
+                second = [i for i in entries if i < value][1]
+                want = search_centre(d, 1, d.jobs[second - 1]["coarse_freq"], second - 1)
+                check(centre_of(results, second) == want and r3_live(d, second - 1, second - 2),
+                      f"{where}: modulation {d.cfg['modulation']}, second attempt centred on "
+                      f"{centre_of(results, second)}, expected {want}")
+                after = [i for i in entries if i > value]
+                cross = d.cfg["modulation"] in (2, 4, 6)
+                base = "resolved_freq" if cross else "coarse_freq"
+                step = d.cfg["freq_step"]
+                want = [d.jobs[after[0] - 1][base],
+                        (d.jobs[after[1] - 1]["coarse_freq"] + offset_of(2, step)) & MASK32]
+                seen = [centre_of(results, i) for i in after[:2]]
+                check(seen == want and d.jobs[after[0] - 1]["resolved_freq"] !=
+                      d.jobs[after[0] - 2]["resolved_freq"] and
+                      d.jobs[after[0] - 1]["resolved_freq"] != d.jobs[after[0] - 1]["coarse_freq"],
+                      f"{where}: modulation {d.cfg['modulation']}, centres {seen} after the "
+                      f"alias, expected the {base} and then offset -df")
+            if kind == "undo":
+                step = value + 4
+                later = [i for i in entries if i > step]
+                check(results[value][1]["attempts"] == 5 and results[step][1]["attempts"] == 4,
+                      f"{where}: attempts {results[value][1]['attempts']} after the loss of lock "
+                      f"and {results[step][1]['attempts']} after the step")
+                loading = later[1] - 1
+                want = [None, search_centre(d, 5, d.jobs[loading]["coarse_freq"], loading)]
+                seen = [centre_of(results, i) for i in later[:2]]
+                check(seen == want, f"{where}: centres {seen} after the step, expected {want}")
+            if kind in ("narrow_fail", "narrow_kept"):
+                out = results[value][1]
+                before = results[value - 1][1]
+                frozen = EQ_FREEZE if kind == "narrow_kept" else EQ_CMA
+                check(results[value][0]["state"] == NARROW and out["state"] == SETTLE and
+                      results[value][0]["eq_mode"] == frozen and
+                      out["attempts"] == 1 and out["events"] == 0 and
+                      out["relocks"] == before["relocks"] + 1 and
+                      all(results[i][1]["state"] == NARROW for i in range(value - 3, value)),
+                      f"{where}: failed lock window in NARROW gave {out}")
+                entry = next(i for i in entries if i > value)
+                settle = results[value + 1][0]
+                check(settle["state"] == SETTLE and settle["eq_mode"] == EQ_CMA and
+                      results[entry][0]["eq_mode"] == EQ_CMA,
+                      f"{where}: taps kept after the failure, {settle}")
+                want = search_centre(d, 1, d.jobs[entry - 1]["coarse_freq"], entry - 1)
+                check(centre_of(results, entry) == want and r3_live(d, entry - 1, entry - 2),
+                      f"{where}: centre {centre_of(results, entry)} after the failure, "
+                      f"expected {want}")
+            if kind in ("beyond", "pinned", "loss"):
+                out = results[value][1]
+                check(out["state"] == SETTLE and out["attempts"] == 1, f"{where}: {out}")
+                entry = next(i for i in entries if i > value)
+                want = search_centre(d, int(kind != "beyond"), d.jobs[entry - 1]["coarse_freq"],
+                                     entry - 1)
+                check(centre_of(results, entry) == want and r3_live(d, entry - 1, entry - 2),
+                      f"{where}: centre {centre_of(results, entry)} on a cross constellation, "
+                      f"expected {want}")
+            if kind == "r3_undo":
+                step = value + 4
+                later = [i for i in entries if i > step]
+                check(results[value][1]["attempts"] == 1 and results[step][1]["attempts"] == 0,
+                      f"{where}: attempts {results[value][1]['attempts']} after the loss of lock "
+                      f"and {results[step][1]['attempts']} after the step")
+                want = [None, d.jobs[later[1] - 1]["r3_freq"]]
+                seen = [centre_of(results, i) for i in later[:2]]
+                check(seen == want and r3_live(d, later[1] - 1, later[1] - 2),
+                      f"{where}: centres {seen} after the step, expected {want}")
+    return drivers, checks
+
+
 def scenario_events(rng, args):
     drivers = []
     marks = {}
@@ -552,10 +959,12 @@ def scenario_events(rng, args):
         d.push(**fields)
         if name in ("loss_of_lock", "false_lock", "lock_fail"):
             # A kept retry, then the restarted first attempt and the second one
-            for _ in range(3):
-                d.until(ACQ, mer_ok=0)
-                while d.state == ACQ:
-                    d.push(mer_ok=0, loop_freq=(d.freq + (len(d.jobs) % 2 << 24)) & MASK32)
+            d.until(ACQ, mer_ok=0)
+            while d.state == ACQ:
+                d.push(mer_ok=0, loop_freq=(d.freq + (len(d.jobs) % 2 * WOBBLE)) & MASK32)
+            d.until(ACQ, mer_ok=0)
+            while d.model.history["attempts"] < 3:
+                d.push(mer_ok=0, loop_freq=(d.freq + (len(d.jobs) % 2 * WOBBLE)) & MASK32)
         if name in ("runaway", "sample_parity", "symbol_parity"):
             for _ in range(8):
                 d.push()
@@ -629,44 +1038,47 @@ def scenario_events(rng, args):
     d = Driver(21, dict(CFG, dwell=ref.PIN_RUN + 88, timeout=0), rng)
     d.push(reinit=1)
     d.until(ACQ)
-    while d.state == ACQ:
+    while d.model.history["attempts"] == 0:
         d.push(pinned=1)
     marks["pinned_acq"] = (d, len(d.jobs) - 1)
     d.to_lock(limit=4 * d.cfg["dwell"])
     d.push()
     drivers.append(d)
 
+    # Without diagonal lock the flag is not judged in ACQ, and the window is missed after
+    # 4 x DWELL jobs
     d = Driver(23, pin_cfg, rng)
     d.push(reinit=1)
     d.until(ACQ)
-    while d.state == ACQ:
-        d.push(pinned=1, loop_freq=(d.freq + (len(d.jobs) % 2 << 24)) & MASK32)
-    marks["pinned_overdue"] = (d, len(d.jobs) - 1)
+    while d.model.history["attempts"] == 0:
+        d.push(pinned=1, loop_freq=(d.freq + (len(d.jobs) % 2 * WOBBLE)) & MASK32)
+    marks["pinned_missed"] = (d, len(d.jobs) - 1)
     d.to_lock()
     d.push()
     drivers.append(d)
 
-    # Two pinned failures in a row take two steps of the search
+    # Two pinned failures in NARROW in a row take two steps of the search
     d = Driver(24, pin_cfg, rng)
     d.push(reinit=1)
     for attempt in range(2):
         d.until(ACQ)
-        while d.state == ACQ:
-            d.push(pinned=1, loop_freq=(d.freq + (len(d.jobs) % 2 << 24)) & MASK32)
+        while d.model.history["attempts"] == attempt:
+            d.push(pinned=1, lock_pass=0)
     marks["pinned_twice"] = (d, len(d.jobs) - 1)
     d.to_lock()
     d.push()
     drivers.append(d)
 
     # A pull-in that touches the edge and reaches diagonal lock within the flag's hold after
-    # the last clamp, with DWELL 3, is no failure
-    d = Driver(25, pin_cfg, rng)
+    # the last clamp, with DWELL 100, is no failure
+    d = Driver(25, dict(pin_cfg, dwell=100), rng)
     d.push(reinit=1)
     d.until(ACQ)
     for _ in range(200):
-        d.push(pinned=1, loop_freq=(d.freq + (len(d.jobs) % 2 << 24)) & MASK32)
+        d.push(pinned=1, loop_freq=(d.freq + (len(d.jobs) % 2 * WOBBLE)) & MASK32)
+    # LOOP_FREQ then rests on the average, which is steady at once
     while d.state == ACQ:
-        d.push(pinned=1)
+        d.push(pinned=1, loop_freq=d.model.history["average"])
     pullin = (d, len(d.jobs) - 1)
     for _ in range(40):
         d.push(pinned=1)
@@ -721,7 +1133,9 @@ def scenario_events(rng, args):
             following = results[at + 1][0] if at + 1 < len(results) else None
             where = f"{name} (ch {d.ch} job {at})"
             struck = results[at + 1][1] if name == "inject" else out
-            check(not struck["rec_valid"] and struck["invalidate"], f"{where}: record not invalid")
+            # A missed window raises no event, so nothing is invalidated
+            check(not struck["rec_valid"] and struck["invalidate"] != (name == "pinned_missed"),
+                  f"{where}: record not invalid, or invalidated without an event")
             entry = after_lock_acq_entry(results, at)
             if name in ("loss_of_lock", "false_lock", "lock_fail"):
                 check(out["state"] == SETTLE and out["attempts"] == 1, f"{where}: {out}")
@@ -743,17 +1157,21 @@ def scenario_events(rng, args):
                 check(results[entry][0]["centre_load"] == 0 and
                       results[entry][0]["eq_mode"] == EQ_CMA,
                       f"{where}: restarted attempt 1 moved the window or kept the taps")
-                for attempt, sign in ((1, 1), (2, -1)):
-                    if attempt == 2:
-                        want = (d.jobs[entry - 1]["coarse_freq"] + sign * CFG["freq_step"]) & MASK32
-                        check(results[entry][0]["centre"] == want,
-                              f"{where}: attempt {attempt} not at its frequency step")
-                    length = 0
-                    while results[entry + length][0]["state"] == ACQ:
-                        length += 1
-                    check(length == CFG["timeout"] << attempt,
-                          f"{where}: attempt {attempt} lasted {length} jobs")
-                    entry = after_lock_acq_entry(results, entry + length)
+                # Both CMA attempts miss diagonal lock and end after 4 x DWELL ACQ jobs, before
+                # their timeouts of 24 and 48 jobs. The second follows the first at once.
+                window = 4 * CFG["dwell"]
+                for attempt in (1, 2):
+                    start = entry + (attempt - 1) * window
+                    end = start + window - 1
+                    check(all(results[i][0]["state"] == ACQ for i in range(start, end + 2)) and
+                          results[end][1]["attempts"] == attempt + 1 and
+                          all(results[i][1]["attempts"] == attempt for i in range(start, end)),
+                          f"{where}: attempt {attempt} from job {start} did not end on job {end}"
+                          f" with {results[end][1]}")
+                want = (d.jobs[entry - 1]["coarse_freq"] - CFG["freq_step"]) & MASK32
+                check(results[entry + window][0]["centre_load"] and
+                      results[entry + window][0]["centre"] == want,
+                      f"{where}: attempt 2 not at its frequency step")
             if name in ("hit_step", "hit_stale"):
                 check(out["state"] == SETTLE and out["attempts"] == 0, f"{where}: {out}")
                 stale = name == "hit_stale"
@@ -831,17 +1249,23 @@ def scenario_events(rng, args):
                 check(control["state"] == TRACK and not control["qualified"],
                       f"{where}: acted on in {ref.STATE_NAMES[control['state']]}")
             if name in ("pinned_lock", "beyond_lock", "pinned_track", "pinned_acq",
-                        "pinned_overdue"):
-                check(out["events"] == EVENT_MASK["ALIAS"] and out["state"] == SETTLE and
+                        "pinned_missed"):
+                alias = 0 if name == "pinned_missed" else EVENT_MASK["ALIAS"]
+                # A window missed in ACQ goes straight to the next one, the others through SETTLE
+                direct = name in ("pinned_acq", "pinned_missed")
+                check(out["events"] == alias and out["state"] == (ACQ if direct else SETTLE) and
                       out["attempts"] == 1, f"{where}: {out}")
                 # A pinned window moves to the first search offset, a lock beyond the limit
                 # goes back to the coarse estimate
                 offset = 0 if name == "beyond_lock" else CFG["freq_step"]
+                if direct:
+                    entry = at + 1
                 if not check(entry is not None, f"{where}: no ACQ entry after the failure"):
                     continue
-                check(results[entry][0]["centre_load"] and
+                settled = max(i for i in range(entry) if results[i][0]["state"] == SETTLE)
+                check(results[entry][0]["state"] == ACQ and results[entry][0]["centre_load"] and
                       results[entry][0]["centre"] ==
-                      (d.jobs[entry - 1]["coarse_freq"] + offset) & MASK32,
+                      (d.jobs[settled]["coarse_freq"] + offset) & MASK32,
                       f"{where}: centre {results[entry][0]['centre']:#x} after the failure, "
                       f"{offset} from the coarse estimate expected")
             if name == "pinned_twice":
@@ -852,7 +1276,7 @@ def scenario_events(rng, args):
                 centres = [results[i][0]["centre"] for i in (first, entry)]
                 want = [(d.jobs[i - 1]["coarse_freq"] + sign * CFG["freq_step"]) & MASK32
                         for i, sign in ((first, 1), (entry, -1))]
-                failed = max(i for i in range(first) if results[i][0]["state"] == ACQ)
+                failed = max(i for i in range(first) if results[i][0]["state"] in (ACQ, NARROW))
                 check(results[failed][1]["events"] == EVENT_MASK["ALIAS"] and
                       results[failed][1]["attempts"] == 1, f"{where}: first pinned failure "
                       f"{results[failed][1]}")
@@ -862,9 +1286,9 @@ def scenario_events(rng, args):
                       centres == want and centres[0] != centres[1],
                       f"{where}: centres {[hex(c) for c in centres]} after two pinned failures, "
                       f"expected {[hex(c) for c in want]}")
-            if name in ("pinned_acq", "pinned_overdue"):
+            if name in ("pinned_acq", "pinned_missed"):
                 first = next(i for i in range(at, 0, -1) if results[i - 1][0]["state"] != ACQ)
-                want = d.cfg["dwell"] if name == "pinned_acq" else ref.PIN_RUN
+                want = d.cfg["dwell"] if name == "pinned_acq" else 4 * d.cfg["dwell"]
                 check(at - first + 1 == want and
                       all(results[i][1]["events"] == 0 for i in range(first, at)),
                       f"{where}: acted on before diagonal lock ({at - first + 1} ACQ jobs)")
@@ -893,10 +1317,11 @@ def scenario_level_step(rng, args):
     """Level steps in each state, merged with a loss of lock or not, and the equalizer kept."""
     drivers = []
     marks = {}
-    long_cfg = dict(CFG, timeout=400)
+    # The missed window of the kept attempt and of the one after it comes after the merge window
+    long_cfg = dict(CFG, timeout=400, dwell=10)
 
     def wobble(d):
-        return (d.freq + (len(d.jobs) % 2 << 24)) & MASK32
+        return (d.freq + (len(d.jobs) % 2 * WOBBLE)) & MASK32
 
     def locked(ch, cfg=CFG):
         d = Driver(ch, cfg, rng)
@@ -924,8 +1349,9 @@ def scenario_level_step(rng, args):
     d.to_lock()
     d.push()
 
-    # In ACQ of a second attempt, and in NARROW
-    d = Driver(3, CFG, rng)
+    # In ACQ of a second attempt, and in NARROW. A DWELL of 10 keeps the missed window (40 ACQ
+    # jobs) beyond the timeouts of 12 and 24 jobs.
+    d = Driver(3, dict(CFG, dwell=10), rng)
     drivers.append(d)
     d.push(reinit=1)
     d.until(ACQ)
@@ -991,7 +1417,7 @@ def scenario_level_step(rng, args):
     d.push()
 
     # A kept attempt that misses diagonal lock within 4 x DWELL ACQ jobs, with the timeout far off
-    d = locked(10, long_cfg)
+    d = locked(10, dict(CFG, timeout=400))
     d.push(phase_hit=1)
     d.until(ACQ, lock_pass=0)
     marks["kept_retry"] = (d, len(d.jobs))
@@ -1448,6 +1874,8 @@ def scenario_commands(rng, args):
 
 
 SCENARIOS = dict(random=scenario_random, pinned=scenario_pinned, commands=scenario_commands, normal=scenario_normal, steps=scenario_steps,
+                 search=scenario_search,
+                 steady=scenario_steady,
                  events=scenario_events, parity=scenario_parity,
                  restart_timeout=scenario_restart_timeout, level_step=scenario_level_step,
                  eq_phase=scenario_eq_phase)

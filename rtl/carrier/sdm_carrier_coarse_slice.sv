@@ -1,4 +1,4 @@
-// Coarse frequency slice of the carrier unit: lag correlations, fourth-power line and the estimate.
+// Coarse frequency slice of the carrier unit: lag correlations, fourth-power line and the estimates.
 module sdm_carrier_coarse_slice
   import sdm_pkg::*;
   import sdm_carrier_pkg::*;
@@ -8,6 +8,7 @@ module sdm_carrier_coarse_slice
     parameter int WR_OFFSET    = 21,
     parameter int READY_OFFSET = 20,
     parameter int OUT_OFFSET   = 39,
+    parameter int R3_OFFSET    = 42,
     parameter int MOD_OFFSET   = 5
 ) (
     input  logic                      i_clk,
@@ -19,6 +20,8 @@ module sdm_carrier_coarse_slice
     input  logic                      i_wr_flip,
     input  logic                      i_ctx_reinit,  // at RD_OFFSET + 2
     output logic                      o_par_err,     // at RD_OFFSET + 2
+    // low bits of the applied frequency after the channel's previous job, at RD_OFFSET + 2
+    input  logic signed [ FINE_W-1:0] i_applied,
     // modulation, at MOD_OFFSET
     input  mod_e                      i_mod,
     // FFE centre pair, at Y_OFFSET
@@ -26,8 +29,12 @@ module sdm_carrier_coarse_slice
     input  logic signed [ DATA_W-1:0] i_x_q,
     input  logic signed [ DATA_W-1:0] i_x_mid_i,
     input  logic signed [ DATA_W-1:0] i_x_mid_q,
-    // estimate, at OUT_OFFSET
-    output logic signed [PHASE_W-1:0] o_freq
+    // estimates, at OUT_OFFSET
+    output logic signed [PHASE_W-1:0] o_freq,        // COARSE_FREQ
+    output logic signed [PHASE_W-1:0] o_resolved,
+    output logic signed [PHASE_W-1:0] o_agree_freq,  // the reference of the frequency agreement
+    // lag-3T/2 estimate, at R3_OFFSET
+    output logic signed [PHASE_W-1:0] o_r3_freq
 );
 
   localparam int CTX_OFFSET = RD_OFFSET + 2;
@@ -35,6 +42,7 @@ module sdm_carrier_coarse_slice
   localparam int CORDIC_READY = READY_OFFSET + CORDIC_LATENCY;
   localparam int FOURTH_READY = Y_OFFSET + FOURTH_LATENCY;
   localparam int RESOLVE_READY = CTX_OFFSET + RESOLVE_LATENCY;
+  localparam int R3_READY = READY_OFFSET + R3_LATENCY;
 
   if (WR_OFFSET < FOURTH_READY || WR_OFFSET < READY_OFFSET) begin : g_write_check
     $error("sdm_carrier_coarse_slice: context written before the averages are ready");
@@ -42,8 +50,11 @@ module sdm_carrier_coarse_slice
   if (OUT_OFFSET < CORDIC_READY || OUT_OFFSET <= RESOLVE_READY) begin : g_out_check
     $error("sdm_carrier_coarse_slice: estimate output before it is ready");
   end
-  if (Y_OFFSET <= MOD_OFFSET) begin : g_mod_check
-    $error("sdm_carrier_coarse_slice: modulation arrives after the centre pair");
+  if (R3_OFFSET < R3_READY) begin : g_r3_check
+    $error("sdm_carrier_coarse_slice: lag-3T/2 estimate output before it is ready");
+  end
+  if (CTX_OFFSET <= MOD_OFFSET) begin : g_mod_check
+    $error("sdm_carrier_coarse_slice: modulation arrives after the context");
   end
 
   typedef struct packed {
@@ -93,18 +104,31 @@ module sdm_carrier_coarse_slice
   );
 
   // MODULATION
+  logic [$bits(mod_e)-1:0] mod_ctx_bits;
   logic [$bits(mod_e)-1:0] mod_y_bits;
   logic [$bits(mod_e)-1:0] mod_out_bits;
+  mod_e mod_ctx;
   mod_e mod_y;
   mod_e mod_out;
   logic [4:0] fourth_scale;
 
   sdm_delay #(
       .WIDTH($bits(mod_e)),
-      .DEPTH(Y_OFFSET - MOD_OFFSET)
-  ) u_mod_y_delay (
+      .DEPTH(CTX_OFFSET - MOD_OFFSET)
+  ) u_mod_ctx_delay (
       .i_clk (i_clk),
       .i_data(i_mod),
+      .o_data(mod_ctx_bits)
+  );
+
+  assign mod_ctx = mod_e'(mod_ctx_bits);
+
+  sdm_delay #(
+      .WIDTH($bits(mod_e)),
+      .DEPTH(Y_OFFSET - CTX_OFFSET)
+  ) u_mod_y_delay (
+      .i_clk (i_clk),
+      .i_data(mod_ctx_bits),
       .o_data(mod_y_bits)
   );
 
@@ -228,13 +252,15 @@ module sdm_carrier_coarse_slice
 
   assign ctx_new = ctx_wr;
 
-  // ESTIMATE OF A SQUARE CONSTELLATION
-  // It is taken from the averages as the channel's previous job left them.
+  // RESOLVED FREQUENCY
+  // It is taken from the averages as the channel's previous job left them. A
+  // cross constellation resolves about the applied frequency instead of the line.
   logic signed [PHASE_W-1:0] resolved;
   logic resolved_near;
   logic [PHASE_W:0] resolved_d;
   logic signed [PHASE_W-1:0] resolved_r;
   logic keep_angle_r;
+  logic agree_angle_r;
 
   sdm_carrier_coarse_resolve u_resolve (
       .i_clk   (i_clk),
@@ -244,6 +270,8 @@ module sdm_carrier_coarse_slice
       .i_r3_q  (ctx.corr3_q),
       .i_line_i(ctx.line_i),
       .i_line_q(ctx.line_q),
+      .i_about (cross_constellation(mod_ctx)),
+      .i_fine  (i_applied),
       .o_freq  (resolved),
       .o_near  (resolved_near)
   );
@@ -258,19 +286,35 @@ module sdm_carrier_coarse_slice
   );
 
   always_ff @(posedge i_clk) begin
-    resolved_r   <= resolved_d[PHASE_W-1:0];
-    keep_angle_r <= resolved_d[PHASE_W] || cross_constellation(mod_out);
+    resolved_r    <= resolved_d[PHASE_W-1:0];
+    keep_angle_r  <= resolved_d[PHASE_W] || cross_constellation(mod_out);
+    agree_angle_r <= resolved_d[PHASE_W] && !cross_constellation(mod_out);
   end
 
-  // ANGLE OF THE NEW R1
+  // ANGLE OF THE NEW R1 AND THE LAG-3T/2 ESTIMATE
+  // The estimate leaves the pipeline only as an output, so the slice window
+  // does not wait for it.
   logic [PHASE_W-1:0] angle;
   logic [PHASE_W-1:0] angle_d;
+  logic signed [PHASE_W-1:0] r3_freq;
 
-  sdm_carrier_cordic u_cordic (
+  sdm_carrier_coarse_r3 u_angles (
       .i_clk  (i_clk),
-      .i_x    (corr_new_i),
-      .i_y    (corr_new_q),
-      .o_angle(angle)
+      .i_r1_i (corr_new_i),
+      .i_r1_q (corr_new_q),
+      .i_r3_i (corr3_new_i),
+      .i_r3_q (corr3_new_q),
+      .o_angle(angle),
+      .o_freq (r3_freq)
+  );
+
+  sdm_delay #(
+      .WIDTH(PHASE_W),
+      .DEPTH(R3_OFFSET - R3_READY)
+  ) u_r3_delay (
+      .i_clk (i_clk),
+      .i_data(r3_freq),
+      .o_data(o_r3_freq)
   );
 
   sdm_delay #(
@@ -282,8 +326,38 @@ module sdm_carrier_coarse_slice
       .o_data(angle_d)
   );
 
-  // The choice follows the registers, because with Y_OFFSET 17 the angle of
+  // The choices follow the registers, because with Y_OFFSET 17 the angle of
   // the new R1 is ready only at OUT_OFFSET.
   assign o_freq = keep_angle_r ? angle_d : resolved_r;
+  assign o_resolved = resolved_r;
+  assign o_agree_freq = agree_angle_r ? angle_d : resolved_r;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  // The datapath has no reset and no valid, so the check starts once the
+  // pipeline has filled and then holds in every cycle.
+  localparam longint SIXTH = 64'd715827883;  // 2^32 / 6 rounded up
+  localparam longint ROUNDING = 20;  // largest shortfall of R3_FREQ below its candidate
+
+  logic [PHASE_W-1:0] angle_r3;
+
+  sdm_delay #(
+      .WIDTH(PHASE_W),
+      .DEPTH(R3_OFFSET - CORDIC_READY)
+  ) u_angle_r3_delay (
+      .i_clk (i_clk),
+      .i_data(angle),
+      .o_data(angle_r3)
+  );
+
+  function automatic logic within_sixth(logic [PHASE_W-1:0] difference);
+    longint offset;
+    offset = longint'($signed(difference));
+    return offset >= -SIXTH - ROUNDING && offset <= SIXTH;
+  endfunction
+
+  a_r3_near_angle :
+  assert property (@(posedge i_clk) 1'b1 |-> ##(R3_OFFSET) within_sixth(o_r3_freq - angle_r3));
+`endif
 
 endmodule

@@ -10,7 +10,8 @@ package sdm_recovery_pkg;
   localparam int COUNTER_W = 16;  // relocks and restarts
   localparam int DOUBLING_W = 4;
   localparam int RESTART_LEAD = 16;  // interpolants between the pair in process and a restart
-  localparam int STEADY_SHIFT = 22;  // steady band is [-2^22, 2^22), Rs/1024
+  localparam int STEADY_SHIFT = 21;  // steady band of the average is [-2^21, 2^21), Rs/2048
+  localparam int AVERAGE_SHIFT = 6;  // the average moves 1/64 of the way to LOOP_FREQ a job
   localparam int RESTART_TIMEOUT = 64;  // jobs in RESTART before the command is sent again
   localparam int MERGE_WINDOW = 64;  // records after a loss of lock that a level step joins
   localparam int MERGE_W = 7;
@@ -20,10 +21,12 @@ package sdm_recovery_pkg;
   localparam int CTRL_OFFSET = 4;
 
   // CENTRE LOAD AT THE NEXT ACQ ENTRY
-  typedef enum logic [1:0] {
-    LOAD_KEEP   = 2'd0,  // no load, the loop keeps its frequency
-    LOAD_STEP   = 2'd1,  // coarse estimate plus the search offset
-    LOAD_COARSE = 2'd2   // coarse estimate alone
+  typedef enum logic [2:0] {
+    LOAD_KEEP     = 3'd0,  // no load, the loop keeps its frequency
+    LOAD_STEP     = 3'd1,  // coarse estimate plus the search offset
+    LOAD_COARSE   = 3'd2,  // coarse estimate alone
+    LOAD_RESOLVED = 3'd3,  // resolved frequency alone, cross constellations
+    LOAD_R3       = 3'd4   // R3_FREQ alone, first search offset of a cross constellation
   } load_e;
 
   // EQUALIZER PHASE IN TRACK
@@ -94,7 +97,9 @@ package sdm_recovery_pkg;
     logic kept;
     logic [MERGE_W-1:0] merge;  // jobs left in which a level step joins the last loss of lock
     logic doubled;  // that loss of lock doubled the timeout
-    logic signed [PHASE_W-1:0] anchor;  // frequency the ACQ steady check compares with
+    logic signed [PHASE_W-1:0] average;  // leaky average of LOOP_FREQ in ACQ
+    logic signed [PHASE_W-1:0] anchor;  // average the ACQ steady check compares with
+    logic signed [PHASE_W-1:0] coarse;  // COARSE_FREQ of the last SETTLE job
     logic negative;  // sign of the present search offset
     logic [PHASE_W-1:0] magnitude;  // search offset magnitude
     logic [COUNTER_W-1:0] restarts;
@@ -114,7 +119,7 @@ package sdm_recovery_pkg;
     logic gap;
     logic qualified;
     state_e state;
-  } history_word_t;  // 246 bits
+  } history_word_t;  // 311 bits
 
   // JOB FIELDS CARRIED THROUGH THE PIPELINE
   typedef struct packed {
@@ -152,11 +157,11 @@ package sdm_recovery_pkg;
     logic steady;
     logic stale;  // coarse estimate more than FREQ_STEP from the loop frequency
     logic expired;
-    logic kept_overdue;  // 4 x DWELL jobs since ACQ entry, for kept taps and a pinned loop
+    logic kept_overdue;  // 4 x DWELL jobs since ACQ entry, the bound of an ACQ attempt
     logic [TIMER_W-1:0] remaining_dec;
     logic [TIMER_W-1:0] limit_double;
     logic [DOUBLING_W-1:0] doublings_inc;
-    logic [PHASE_W:0] magnitude_sum;  // carry out in the top bit
+    logic [PHASE_W-1:0] magnitude_up;  // next positive offset's magnitude
     logic magnitude_zero;
     logic [ATTEMPT_W-1:0] attempts_inc;
     logic escalate;
@@ -166,9 +171,9 @@ package sdm_recovery_pkg;
     logic [DOUBLING_W-1:0] doublings_dec;
     logic [TIMER_W-1:0] limit_half;
     logic can_double;
-    logic [PHASE_W:0] magnitude_back;  // borrow in the top bit
+    logic [PHASE_W-1:0] magnitude_back;  // previous negative offset's magnitude
     logic [MERGE_W-1:0] merge_dec;
-    logic [PHASE_W-1:0] addend;
+    logic [PHASE_W-1:0] addend;  // next offset in ACQ, pending offset elsewhere
     logic carry;
     logic [19:0] timeout;
     logic [COUNT_W-1:0] phase_count_inc;
@@ -181,8 +186,11 @@ package sdm_recovery_pkg;
     logic car_pinned;  // integrator held at the window edge for 2^PIN_RUN_W jobs
     logic [PIN_RUN_W-1:0] pin_run_inc;
     logic car_starvation;
-    logic signed [PHASE_W-1:0] loop_freq;
+    logic signed [PHASE_W-1:0] average_base;  // the average, or LOOP_FREQ on the first ACQ job
+    logic signed [PHASE_W-1:0] average_move;
     logic signed [PHASE_W-1:0] coarse_freq;
+    logic signed [PHASE_W-1:0] centre_base;  // coarse estimate, resolved frequency or R3_FREQ
+    logic cross_mod;  // 32-, 128- or 512-QAM
     logic mer_ok;
     logic mer_loss;
     logic lock_pass;

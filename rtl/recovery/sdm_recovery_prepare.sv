@@ -26,6 +26,8 @@ module sdm_recovery_prepare
     input  logic                        i_car_starvation,
     input  logic signed   [PHASE_W-1:0] i_car_loop_freq,
     input  logic signed   [PHASE_W-1:0] i_car_coarse_freq,
+    input  logic signed   [PHASE_W-1:0] i_car_resolved_freq,
+    input  logic signed   [PHASE_W-1:0] i_car_r3_freq,
     input  logic                        i_mon_parity_err,
     input  logic                        i_mon_mer_ok,
     input  logic                        i_mon_mer_loss,
@@ -97,6 +99,9 @@ module sdm_recovery_prepare
   logic                           car_starvation_r;
   logic signed   [   PHASE_W-1:0] loop_freq_r;
   logic signed   [   PHASE_W-1:0] coarse_freq_r;
+  logic signed   [   PHASE_W-1:0] resolved_freq_r;
+  logic signed   [   PHASE_W-1:0] r3_freq_r;
+  logic                           cross_mod_r;
   logic                           mon_parity_r;
   logic                           mer_ok_r;
   logic                           mer_loss_r;
@@ -107,6 +112,8 @@ module sdm_recovery_prepare
   logic                           cycle_slip_r;
   logic                           quad_jump_r;
   logic                           runaway_r;
+  logic          [     PHASE_W:0] magnitude_sum_r;  // carry out in the top bit
+  logic          [     PHASE_W:0] magnitude_less_r;  // borrow in the top bit
 
   always_ff @(posedge i_clk) begin
     history_r <= history_rdata;
@@ -132,6 +139,9 @@ module sdm_recovery_prepare
     car_starvation_r <= i_car_starvation;
     loop_freq_r <= i_car_loop_freq;
     coarse_freq_r <= i_car_coarse_freq;
+    resolved_freq_r <= i_car_resolved_freq;
+    r3_freq_r <= i_car_r3_freq;
+    cross_mod_r <= i_cfg.modulation inside {MOD_QAM32, MOD_QAM128, MOD_QAM512};
     mon_parity_r <= i_mon_parity_err;
     mer_ok_r <= i_mon_mer_ok;
     mer_loss_r <= i_mon_mer_loss;
@@ -144,6 +154,13 @@ module sdm_recovery_prepare
     runaway_r <= i_mon_runaway;
   end
 
+  // Linear search magnitudes, added a cycle early on the word as read. A job that takes reset
+  // values neither fails nor undoes a failure, so it never uses them.
+  always_ff @(posedge i_clk) begin
+    magnitude_sum_r  <= {1'b0, history_rdata.magnitude} + {1'b0, i_cfg.freq_step};
+    magnitude_less_r <= {1'b0, history_rdata.magnitude} - {1'b0, i_cfg.freq_step};
+  end
+
   // STAGE 1, RESET VALUES, COUNTS AND SUMS
   job_info_t                   job1;
   logic                        add_job;
@@ -151,7 +168,8 @@ module sdm_recovery_prepare
   logic                        keep_counters;
   history_word_t               history;
   logic          [PHASE_W-1:0] drift;
-  logic          [  PHASE_W:0] magnitude_sum;
+  logic signed   [PHASE_W-1:0] approach;  // LOOP_FREQ less the average
+  logic signed   [PHASE_W-1:0] approach_step;
 
   assign job1 = i_job;
   assign add_job = job1.reinit & ~job1.restart;
@@ -180,7 +198,9 @@ module sdm_recovery_prepare
     end
   end
 
-  assign drift = loop_freq_r - history.anchor;
+  assign drift = history.average - history.anchor;
+  assign approach = loop_freq_r - history.average;
+  assign approach_step = approach >>> AVERAGE_SHIFT;
 
   // Distance of the coarse estimate from the loop frequency, compared with FREQ_STEP either side
   logic signed [PHASE_W-1:0] apart;
@@ -190,17 +210,23 @@ module sdm_recovery_prepare
   assign apart = coarse_freq_r - loop_freq_r;
   assign apart_wide = {apart[PHASE_W-1], apart};
   assign step_wide = {1'b0, freq_step_r};
-  // The step is added to the raw history word and the reset value is
-  // selected after the add, to keep the select out of the carry path. The
-  // sum is saturated where stage 2 reads it, so this stage holds one add
-  // and one 2:1 select.
-  assign magnitude_sum = {1'b0, history_r.magnitude} + {1'b0, freq_step_r};
 
-  // Undo of a loss of lock that a level step joins. A channel that starts from reset values
-  // has a merge count of zero, so the raw history word can feed the subtract.
-  logic [PHASE_W:0] magnitude_back;
+  // Search offset magnitudes, doubled and halved, or on a cross constellation one step more
+  // and one step less
+  logic [PHASE_W-1:0] magnitude_double;
+  logic [PHASE_W-1:0] magnitude_half;
+  logic [PHASE_W-1:0] magnitude_grown;
+  logic [PHASE_W-1:0] magnitude_shrunk;
+  logic [PHASE_W-1:0] magnitude_next;  // next positive offset's magnitude
+  logic [PHASE_W-1:0] magnitude_prior;  // previous negative offset's magnitude
 
-  assign magnitude_back = {1'b0, history_r.magnitude} - {1'b0, freq_step_r};
+  assign magnitude_double = history.magnitude[PHASE_W-1] ? '1 :
+      {history.magnitude[PHASE_W-2:0], 1'b0};
+  assign magnitude_half = (history.magnitude == freq_step_r) ? '0 : history.magnitude >> 1;
+  assign magnitude_grown = magnitude_sum_r[PHASE_W] ? '1 : magnitude_sum_r[PHASE_W-1:0];
+  assign magnitude_shrunk = magnitude_less_r[PHASE_W] ? '0 : magnitude_less_r[PHASE_W-1:0];
+  assign magnitude_next = cross_mod_r ? magnitude_grown : magnitude_double;
+  assign magnitude_prior = cross_mod_r ? magnitude_shrunk : magnitude_half;
 
   decision_in_t            stage_r;
   logic         [CH_W-1:0] ch2_r;
@@ -254,7 +280,7 @@ module sdm_recovery_prepare
       stage_r.doublings_inc <= history.doublings;
     end
 
-    stage_r.magnitude_sum <= keep_all ? magnitude_sum : {1'b0, freq_step_r};
+    stage_r.magnitude_up <= (history.magnitude == '0) ? freq_step_r : magnitude_next;
     stage_r.magnitude_zero <= history.magnitude == '0;
 
     stage_r.attempts_inc <= (history.attempts == '1) ? history.attempts :
@@ -269,14 +295,26 @@ module sdm_recovery_prepare
     stage_r.doublings_dec <= (history.doublings == '0) ? '0 : history.doublings - DOUBLING_W'(1);
     stage_r.limit_half <= history.limit >> 1;
     stage_r.can_double <= history.doublings < max_doublings_r;
-    stage_r.magnitude_back <= magnitude_back;
+    stage_r.magnitude_back <= magnitude_prior;
     stage_r.merge_dec <= (history.merge == '0) ? '0 : history.merge - MERGE_W'(1);
 
+    // A missed window in ACQ loads the offset after the present one, with no SETTLE between.
+    // On a cross constellation R3_FREQ takes the place of the first offset.
     stage_r.addend <= '0;
-    if (history.load == LOAD_STEP) begin
+    stage_r.carry <= 1'b0;
+    if (history.state == ST_ACQ) begin
+      if (history.magnitude == '0) begin
+        stage_r.addend <= cross_mod_r ? '0 : freq_step_r;
+      end else if (history.negative) begin
+        stage_r.addend <= magnitude_next;
+      end else begin
+        stage_r.addend <= ~history.magnitude;
+        stage_r.carry  <= 1'b1;
+      end
+    end else if (history.load == LOAD_STEP) begin
       stage_r.addend <= history.negative ? ~history.magnitude : history.magnitude;
+      stage_r.carry  <= history.negative;
     end
-    stage_r.carry <= history.load == LOAD_STEP && history.negative;
 
     stage_r.timeout <= timeout_r;
 
@@ -300,8 +338,19 @@ module sdm_recovery_prepare
           history.pin_run + PIN_RUN_W'(1);
     end
     stage_r.car_starvation <= car_starvation_r;
-    stage_r.loop_freq <= loop_freq_r;
+    stage_r.average_base <= (history.count == '0) ? loop_freq_r : history.average;
+    stage_r.average_move <= (history.count == '0) ? '0 : approach_step;
     stage_r.coarse_freq <= coarse_freq_r;
+    if (history.state == ST_ACQ) begin
+      stage_r.centre_base <= (cross_mod_r && history.magnitude == '0) ? r3_freq_r : history.coarse;
+    end else begin
+      case (history.load)
+        LOAD_RESOLVED: stage_r.centre_base <= resolved_freq_r;
+        LOAD_R3:       stage_r.centre_base <= r3_freq_r;
+        default:       stage_r.centre_base <= coarse_freq_r;
+      endcase
+    end
+    stage_r.cross_mod <= cross_mod_r;
     stage_r.mer_ok <= mer_ok_r;
     stage_r.mer_loss <= mer_loss_r;
     stage_r.lock_pass <= lock_pass_r;
@@ -317,5 +366,14 @@ module sdm_recovery_prepare
   assign o_stage = stage_r;
   assign o_ch = ch2_r;
   assign o_add = add2_r;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_magnitude_sums :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid && keep_all |->
+      magnitude_sum_r == {1'b0, history.magnitude} + {1'b0, freq_step_r} &&
+      magnitude_less_r == {1'b0, history.magnitude} - {1'b0, freq_step_r});
+`endif
 
 endmodule

@@ -75,15 +75,15 @@ module sdm_symbol_path
   localparam logic [3:0] RAM_RECOVERY = 4'd9;
 
   // SCHEDULER
-  logic                       job_valid;
-  symbol_job_t                job;
-  logic        [  NUM_CH-1:0] sched_busy;
-  logic        [  NUM_CH-1:0] output_busy;
-  logic        [  FREE_W-1:0] fifo_free;
-  logic                       rec_out_valid;
-  logic        [    CH_W-1:0] rec_out_ch;
-  logic        [ NUM_EVT-1:0] rec_events;
-  logic                       rec_cmd_full;
+  logic                      job_valid;
+  symbol_job_t               job;
+  logic        [ NUM_CH-1:0] sched_busy;
+  logic        [ NUM_CH-1:0] output_busy;
+  logic        [ FREE_W-1:0] fifo_free;
+  logic                      rec_out_valid;
+  logic        [   CH_W-1:0] rec_out_ch;
+  logic        [NUM_EVT-1:0] rec_events;
+  logic                      rec_cmd_full;
 
   sdm_symbol_sched #(
       .OUT_OFFSET(RECORD_AT),
@@ -207,6 +207,8 @@ module sdm_symbol_path
   logic                                             car_starvation_evt;
   logic signed                        [PHASE_W-1:0] car_loop_freq_evt;
   logic signed                        [PHASE_W-1:0] car_coarse_freq_evt;
+  logic signed                        [PHASE_W-1:0] car_resolved_freq_evt;
+  logic signed                        [PHASE_W-1:0] car_r3_freq_evt;
   logic                                             mon_mer_ok_evt;
   logic                                             mon_mer_low_evt;
   logic                                             mon_lock_pass_evt;
@@ -217,48 +219,50 @@ module sdm_symbol_path
   sdm_recovery #(
       .EVT_OFFSET(EVT_AT)
   ) u_recovery (
-      .i_clk             (i_clk),
-      .i_rst_n           (i_rst_n),
-      .i_job_valid       (job_valid),
-      .i_job             (job),
-      .o_ctl_valid       (ctl_valid),
-      .o_ctl             (ctl),
-      .i_cfg             (rec_cfg_r),
-      .i_eq_gated        (i_eq_phase.gated),
-      .i_eq_dwell        (i_eq_phase.dwell),
-      .i_eq_parity_err   (eq_parity_evt),
-      .i_eq_diverge      (eq_diverge_evt),
-      .i_car_parity_err  (car_parity_evt),
-      .i_car_alias       (car_alias_evt),
-      .i_car_beyond      (car_beyond_evt),
-      .i_car_pinned      (car_pinned_evt),
-      .i_car_starvation  (car_starvation_evt),
-      .i_car_loop_freq   (car_loop_freq_evt),
-      .i_car_coarse_freq (car_coarse_freq_evt),
-      .i_mon_parity_err  (mon_events_evt[EVT_SYMBOL_PARITY]),
-      .i_mon_mer_ok      (mon_mer_ok_evt),
-      .i_mon_mer_loss    (mon_mer_low_evt),
-      .i_mon_lock_pass   (mon_lock_pass_evt),
-      .i_mon_lock_fail   (mon_lock_fail_evt),
-      .i_mon_false_lock  (mon_events_evt[EVT_FALSE_LOCK]),
-      .i_mon_phase_hit   (mon_events_evt[EVT_PHASE_HIT]),
-      .i_mon_cycle_slip  (mon_events_evt[EVT_CYCLE_SLIP]),
-      .i_mon_quad_jump   (mon_events_evt[EVT_QUAD_JUMP]),
-      .i_mon_runaway     (mon_events_evt[EVT_RUNAWAY]),
-      .i_inject_arm      (i_inject_arm && i_inject_ram == RAM_RECOVERY),
-      .i_inject_ch       (i_inject_ch),
-      .o_inject_done     (rec_inject_done),
-      .o_out_valid       (rec_out_valid),
-      .o_out_ch          (rec_out_ch),
-      .o_rec_valid       (rec_valid),
-      .o_rec_gap         (rec_gap),
-      .o_rec_carrier_lock(rec_carrier_lock),
-      .o_invalidate      (rec_invalidate),
-      .o_events          (rec_events),
-      .o_status          (rec_status),
-      .o_cmd_valid       (o_cmd_valid),
-      .o_cmd             (o_cmd),
-      .o_cmd_full        (rec_cmd_full)
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_job_valid        (job_valid),
+      .i_job              (job),
+      .o_ctl_valid        (ctl_valid),
+      .o_ctl              (ctl),
+      .i_cfg              (rec_cfg_r),
+      .i_eq_gated         (i_eq_phase.gated),
+      .i_eq_dwell         (i_eq_phase.dwell),
+      .i_eq_parity_err    (eq_parity_evt),
+      .i_eq_diverge       (eq_diverge_evt),
+      .i_car_parity_err   (car_parity_evt),
+      .i_car_alias        (car_alias_evt),
+      .i_car_beyond       (car_beyond_evt),
+      .i_car_pinned       (car_pinned_evt),
+      .i_car_starvation   (car_starvation_evt),
+      .i_car_loop_freq    (car_loop_freq_evt),
+      .i_car_coarse_freq  (car_coarse_freq_evt),
+      .i_car_resolved_freq(car_resolved_freq_evt),
+      .i_car_r3_freq      (car_r3_freq_evt),
+      .i_mon_parity_err   (mon_events_evt[EVT_SYMBOL_PARITY]),
+      .i_mon_mer_ok       (mon_mer_ok_evt),
+      .i_mon_mer_loss     (mon_mer_low_evt),
+      .i_mon_lock_pass    (mon_lock_pass_evt),
+      .i_mon_lock_fail    (mon_lock_fail_evt),
+      .i_mon_false_lock   (mon_events_evt[EVT_FALSE_LOCK]),
+      .i_mon_phase_hit    (mon_events_evt[EVT_PHASE_HIT]),
+      .i_mon_cycle_slip   (mon_events_evt[EVT_CYCLE_SLIP]),
+      .i_mon_quad_jump    (mon_events_evt[EVT_QUAD_JUMP]),
+      .i_mon_runaway      (mon_events_evt[EVT_RUNAWAY]),
+      .i_inject_arm       (i_inject_arm && i_inject_ram == RAM_RECOVERY),
+      .i_inject_ch        (i_inject_ch),
+      .o_inject_done      (rec_inject_done),
+      .o_out_valid        (rec_out_valid),
+      .o_out_ch           (rec_out_ch),
+      .o_rec_valid        (rec_valid),
+      .o_rec_gap          (rec_gap),
+      .o_rec_carrier_lock (rec_carrier_lock),
+      .o_invalidate       (rec_invalidate),
+      .o_events           (rec_events),
+      .o_status           (rec_status),
+      .o_cmd_valid        (o_cmd_valid),
+      .o_cmd              (o_cmd),
+      .o_cmd_full         (rec_cmd_full)
   );
 
   // EQUALIZER
@@ -325,6 +329,8 @@ module sdm_symbol_path
   logic                            [PHASE_W-1:0] car_phase;
   logic signed                     [PHASE_W-1:0] car_loop_freq;
   logic signed                     [PHASE_W-1:0] car_coarse_freq;
+  logic signed                     [PHASE_W-1:0] car_resolved_freq;
+  logic signed                     [PHASE_W-1:0] car_r3_freq;
   logic                                          car_alias;
   logic                                          car_beyond;
   logic                                          car_pinned;
@@ -360,49 +366,51 @@ module sdm_symbol_path
       .SLICER_LATENCY(SLICE_LATENCY),
       .CTRL_OFFSET   (CTRL_AT)
   ) u_carrier (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_job_valid   (job_valid),
-      .i_job_ch      (job.ch),
-      .i_job_reinit  (job.reinit),
-      .i_ctl         (car_ctl),
-      .i_cfg         (car_cfg),
-      .i_window      (car_window_r),
-      .i_profiles    (profiles),
-      .i_stats_window(i_stats_window),
-      .i_inject_arm  (i_inject_arm && i_inject_ram == RAM_CARRIER),
-      .i_inject_ch   (i_inject_ch),
-      .o_inject_done (car_inject_done),
-      .i_y_i         (y.i),
-      .i_y_q         (y.q),
-      .i_x_i         (x_centre.i),
-      .i_x_q         (x_centre.q),
-      .i_x_mid_i     (x_centre_mid.i),
-      .i_x_mid_q     (x_centre_mid.q),
-      .o_z_i         (z.i),
-      .o_z_q         (z.q),
-      .i_q_i         (q.i),
-      .i_q_q         (q.q),
-      .i_dec_i       (dec.i),
-      .i_dec_q       (dec.q),
-      .i_err_i       (err.i),
-      .i_err_q       (err.q),
-      .o_err_ffe_i   (err_ffe.i),
-      .o_err_ffe_q   (err_ffe.q),
-      .o_status_valid(car_status_valid),
-      .o_status_ch   (car_status_ch),
-      .o_parity_err  (car_parity),
-      .o_phase       (car_phase),
-      .o_loop_freq   (car_loop_freq),
-      .o_coarse_freq (car_coarse_freq),
-      .o_alias       (car_alias),
-      .o_beyond      (car_beyond),
-      .o_pinned      (car_pinned),
-      .o_det_active  (car_det_active),
-      .o_det_err     (car_det_err),
-      .o_stats_valid (car_stats_valid),
-      .o_stats       (car_stats),
-      .o_starvation  (car_starvation)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_job_valid    (job_valid),
+      .i_job_ch       (job.ch),
+      .i_job_reinit   (job.reinit),
+      .i_ctl          (car_ctl),
+      .i_cfg          (car_cfg),
+      .i_window       (car_window_r),
+      .i_profiles     (profiles),
+      .i_stats_window (i_stats_window),
+      .i_inject_arm   (i_inject_arm && i_inject_ram == RAM_CARRIER),
+      .i_inject_ch    (i_inject_ch),
+      .o_inject_done  (car_inject_done),
+      .i_y_i          (y.i),
+      .i_y_q          (y.q),
+      .i_x_i          (x_centre.i),
+      .i_x_q          (x_centre.q),
+      .i_x_mid_i      (x_centre_mid.i),
+      .i_x_mid_q      (x_centre_mid.q),
+      .o_z_i          (z.i),
+      .o_z_q          (z.q),
+      .i_q_i          (q.i),
+      .i_q_q          (q.q),
+      .i_dec_i        (dec.i),
+      .i_dec_q        (dec.q),
+      .i_err_i        (err.i),
+      .i_err_q        (err.q),
+      .o_err_ffe_i    (err_ffe.i),
+      .o_err_ffe_q    (err_ffe.q),
+      .o_status_valid (car_status_valid),
+      .o_status_ch    (car_status_ch),
+      .o_parity_err   (car_parity),
+      .o_phase        (car_phase),
+      .o_loop_freq    (car_loop_freq),
+      .o_coarse_freq  (car_coarse_freq),
+      .o_resolved_freq(car_resolved_freq),
+      .o_r3_freq      (car_r3_freq),
+      .o_alias        (car_alias),
+      .o_beyond       (car_beyond),
+      .o_pinned       (car_pinned),
+      .o_det_active   (car_det_active),
+      .o_det_err      (car_det_err),
+      .o_stats_valid  (car_stats_valid),
+      .o_stats        (car_stats),
+      .o_starvation   (car_starvation)
   );
 
   // SLICER
@@ -495,7 +503,7 @@ module sdm_symbol_path
   );
 
   sdm_delay #(
-      .WIDTH(5 + 2 * PHASE_W),
+      .WIDTH(5 + 4 * PHASE_W),
       .DEPTH(EVT_AT - CAR_AT)
   ) u_car_evt_delay (
       .i_clk(i_clk),
@@ -506,7 +514,9 @@ module sdm_symbol_path
         car_pinned,
         car_starvation,
         car_loop_freq,
-        car_coarse_freq
+        car_coarse_freq,
+        car_resolved_freq,
+        car_r3_freq
       }),
       .o_data({
         car_parity_evt,
@@ -515,7 +525,9 @@ module sdm_symbol_path
         car_pinned_evt,
         car_starvation_evt,
         car_loop_freq_evt,
-        car_coarse_freq_evt
+        car_coarse_freq_evt,
+        car_resolved_freq_evt,
+        car_r3_freq_evt
       })
   );
 
@@ -523,9 +535,11 @@ module sdm_symbol_path
       .WIDTH(4 + NUM_EVT),
       .DEPTH(EVT_AT - MON_AT)
   ) u_mon_evt_delay (
-      .i_clk (i_clk),
+      .i_clk(i_clk),
       .i_data({mon_mer_ok, mon_mer_low, mon_lock_pass, mon_lock_fail, mon_events}),
-      .o_data({mon_mer_ok_evt, mon_mer_low_evt, mon_lock_pass_evt, mon_lock_fail_evt, mon_events_evt})
+      .o_data({
+        mon_mer_ok_evt, mon_mer_low_evt, mon_lock_pass_evt, mon_lock_fail_evt, mon_events_evt
+      })
   );
 
   // RECORD AND MIRROR ENTRY
