@@ -203,8 +203,8 @@ long-test figures on earlier states of the design.
 | Parity error in the recovery controller's own words, and a lost restart command, 2 tracking channels each at 40 dB | full restart, RESTART resent after its timeout, tracking within 20,000 symbols, no wrong valid record | detected on the first job that reads the bad word; resent exactly 64 jobs after RESTART entry; tracking again after 8,134 to 8,330 records; none wrong | `toprec_controller_parity_40db`, `toprec_restart_timeout_40db` (`make test`) |
 | False alarms, 32 channels of 256-QAM tracking for 100,000 symbols at 30 and 35 dB | no phase hit, loss of lock or false lock in TRACK | none at either level, measured before the FFE start taps; the decisions exceeded the allowance at both (known issue) | `toprec_false_alarm_30db`, `_35db` (`make targets`) |
 | Phase-hit false alarms at 30 dB, from the error distribution of `sdm_top` record logs, and hits missed within the hold-back | rare, and none missed | 0.023 per channel-hour, 4e-5 of hits missed within 59 symbols (closed-loop fit on 8 channels and one seed) | `monitor_hit_design_loop` (`make test`) |
-| Carrier phase steps of +-90 degrees on 8 tracking channels each, 40 dB, controls of 45 to 80 degrees | every step flagged, or the rotation unchanged, no wrong valid record, tracking again within 20,000 symbols | QPSK and 64-QAM, and 16-QAM: every step flagged within the hold-back, none wrong, every channel tracking again within the limit; 256-QAM: one 90 degree step missed and its records turned; 1024-QAM: three of four missed; 32- and 128-QAM: every step flagged, none wrong, one channel not tracking again within 20,000 records; 512-QAM: six of eight channels never reach their step (known issue) | `toprec_hit90_40db`, `toprec_hit90_16_40db` (`make test`), `toprec_hit90_256_40db`, `toprec_hit90_1024_40db` (xfail), `toprec_hit90_32_128_40db`, `toprec_hit90_512_40db` (long) |
-| A 0.3 echo at T/2 and 2T, switched in on 8 tracking channels, and 0.316 present from the start in all four phases, 40 dB | detected within the hold-back, no wrong valid record, tracking again within 20,000 records | switched-in echoes detected within 5 records, none wrong valid, 6 of 8 track again (known issue); from the start, every QPSK, 64- and 256-QAM channel tracks with no wrong valid decision, and 4 of 16 32- and 128-QAM channels track (known issue) | `toprec_echo_40db` (xfail), `toprec_echo_start_phases`, `_40db`, `_256_40db` (`make test`), `_32_128_40db` (xfail) |
+| Carrier phase steps of +-90 degrees on 8 tracking channels each, 40 dB, controls of 45 to 80 degrees | every step flagged, or the rotation unchanged, no wrong valid record, tracking again within 20,000 symbols | QPSK and 64-QAM, and 16-QAM: every step flagged within the hold-back, none wrong, every channel tracking again within the limit; 256-QAM: one 90 degree step missed and its records turned; 1024-QAM: three of four missed; 32- and 128-QAM: every step flagged, none wrong, every channel tracking again within 14,765 records; 512-QAM: four of eight channels never reach their step and two steps are missed (known issue); the 32-, 128- and 512-QAM runs were made with the averaged diagonal lock before the cross search was merged | `toprec_hit90_40db`, `toprec_hit90_16_40db` (`make test`), `toprec_hit90_256_40db`, `toprec_hit90_1024_40db` (xfail), `toprec_hit90_32_128_40db`, `toprec_hit90_512_40db` (long) |
+| A 0.3 echo at T/2 and 2T, switched in on 8 tracking channels, and 0.316 present from the start in all four phases, 40 dB | detected within the hold-back, no wrong valid record, tracking again within 20,000 records | switched-in echoes detected within 5 records, none wrong valid, 6 of 8 track again (known issue); from the start, every QPSK, 16-, 64- and 256-QAM channel tracks with no wrong valid decision, 14 of 16 32- and 128-QAM channels and 1 of 8 512-QAM channels track with none, and 1024-QAM misses (known issue) | `toprec_echo_40db` (xfail), `toprec_echo_start_phases`, `_40db`, `_256_40db` (`make test`), `_32_128_40db`, `_16_512_40db`, `_1024_40db` (xfail) |
 | Symbol error rate of the decision allowance against SciPy, every constellation | 1e-4 relative | within 1e-7 | `top_ser` (`make test`) |
 | Channels written with only `CFG`, `NCO_INC` and `LOS.POWER`, 256-QAM at 1, 3, 5 and 6.952 Msym/s, +-300 kHz, 40 dB | TRACK, no wrong valid record | 6 of 8 track within 1 Hz of the offset with no wrong decision; a 1 Msym/s channel at -300 kHz loses lock and stays in NARROW, and a 3 Msym/s channel sends one wrong valid decision in 153,749 (known issue) | `top_reset_rates` (long) |
 | QPSK at 6.952 Msym/s on the common grid | level 512 LSB, TRACK | 502.4 LSB, TRACK at symbol 7,174, 6,007 valid records, none wrong | `top_qpsk_grid` (long) |
@@ -296,35 +296,31 @@ long-test figures on earlier states of the design.
   flagged within 5 records of its first affected record with no wrong
   valid record, but channel 0 (T/2 at 90 degrees) and channel 3 (2T at 0
   degrees) of `toprec_echo_40db` (xfail) do not track again within 20,000
-  records. With an echo of 0.316 present from the start, QPSK, 64- and
-  256-QAM track with T/2 and 2T echoes in all four phases
-  (`toprec_echo_start_phases`, `_40db`, `_256_40db`), but 32- and 128-QAM
-  do not (`toprec_echo_start_phases_32_128_40db` xfail: 12 of 16 channels
-  stay in ACQ). Cross constellations keep the lag-T/2 angle as their coarse
-  estimate, because their fourth-power line is too weak over one SETTLE,
-  and an echo at T/2 and +-90 degrees moves that angle by 0.12 to 0.15 Rs,
-  beyond the window and the Rs/8 agreement. On square constellations 9 of
-  640 echo cases of the model study (`dv/carrier/coarse_study.py`) still end
-  the recommended SETTLE beyond Rs/32, the largest 0.12 Rs with an echo at
-  2T and 0 degrees that nearly cancels the fourth-power line. The frequency
-  search steps by Rs/64 for three attempts before a full restart, which
-  re-estimates the same value, so a biased estimate is not searched out.
-  In the model, an alias check that runs the coarse resolver about the
-  applied loop frequency refused every Rs/4 alias of these channels, and a
-  next window centred on its result pulled in to the carrier, but a missed
-  first window runs 9,000 to 40,000 jobs before it ends, so only 4 of 16
-  channels qualified within 50,000 symbols (`carrier_cross_alias`, long).
-  That design is not built. Built with doubling search offsets up to +-8
-  steps and a rule that ends a window after 4 x `DWELL` ACQ jobs without
-  diagonal lock and moves straight to the next, it brought the 32- and
-  128-QAM echo run to 9 of 16 channels, but it is not taken, because the
-  rule also ends the right first window of a 128-QAM channel without an
-  echo, whose ACQ at 40 dB stays short of diagonal lock for more than
-  4,096 jobs, and that channel then never tracks. In the model a second
-  window centred on the angle of R3 resolved by R1, which a T/2 echo leaves
-  within 0.032 Rs, raised the same run to 11 of 16.
-  Whether the coarse resolver's carry-save stages meet 575 MHz has not been
-  checked by synthesis.
+  records. With an echo of 0.316 present from the start in all four
+  phases, QPSK, 16-, 64- and 256-QAM track with no wrong valid decision.
+  Cross constellations take the lag-T/2 angle as their coarse estimate,
+  which such an echo at +-90 degrees moves by 0.12 to 0.15 Rs. Their
+  search therefore centres its second window on the lag-3T/2 estimate,
+  which a T/2 echo does not bias, and then steps by `FREQ_STEP` on either
+  side. 14 of the 16 32- and 128-QAM channels now track with no wrong
+  valid decision (`toprec_echo_start_phases_32_128_40db` xfail). Channel 5
+  (128-QAM, T/2 at 90 degrees) ends in ACQ 0.012 Rs from its offset and
+  channel 15 (128-QAM, 2T at 270 degrees) in SETTLE after 7 failed
+  attempts. On 512-QAM only one of eight channels tracks
+  (`toprec_echo_start_phases_16_512_40db` xfail). Most of the others end
+  in ACQ after a full restart, two with the loop within 1 kHz of the
+  carrier but short of diagonal lock. On 1024-QAM nine of sixteen
+  channels miss the 50,000-symbol bound and four send 8 to 19 wrong
+  valid decisions where 3 are allowed (`toprec_echo_start_phases_1024_40db`
+  xfail, measured before the cross search and the averaged diagonal lock).
+  The lag-3T/2 estimate picks its branch within Rs/6 of the lag-T/2 angle,
+  so an echo that biases that angle by more than 0.167 Rs picks the wrong
+  branch (0.153 Rs is the largest seen at 0.316). The linear offsets on
+  cross constellations did better than doubling ones in the model (5 of 6
+  runs of the two 2T channels on three seeds, against 3) but worse in this
+  run (14 of 16 against 15, and one 512-QAM channel fewer). Whether the
+  coarse resolver's carry-save stages and the lag-3T/2 estimate meet 575
+  MHz has not been checked by synthesis.
 - A qualified lock whose carrier integrator starts to pin at the window
   edge is dropped only on the 512th job of the run, so up to 511 records
   can leave valid while the proportional path alone holds the carrier,
@@ -351,10 +347,12 @@ long-test figures on earlier states of the design.
   needs 7.2. The false-alarm
   rates (1.7e-3 and 1.1e-3 per channel-hour) rest on Gaussian errors, and
   the fit at the 1e-6 points (`monitor_burst_design_floor`, long, fails) gives
-  0.70 per channel-hour on QPSK at 13.8 dB. On 512-QAM at 40 dB six of
+  0.70 per channel-hour on QPSK at 13.8 dB. On 512-QAM at 40 dB four of
   the eight channels of `toprec_hit90_512_40db` (long) never have 150
-  valid records in a row within 50,000 symbols and end in ACQ or NARROW at
-  a MER of 25.8 to 27.9 dB, so their steps are not placed. The burst threshold is tied to
+  valid records in a row within 50,000 symbols, so their steps are not
+  placed, and the 90 degree steps of channels 0 and 3 are missed and turn
+  5 and 3 valid records (run with the averaged diagonal lock, before the
+  cross search was merged). The burst threshold is tied to
   the `HIT_DETECT` ratio, because the register block passes only bits 19:0
   of that register to the monitor.
 - Above 800 LSB rms the 12-bit input clips 256- and 1024-QAM peaks, and
