@@ -134,6 +134,14 @@ class Recovery:
                 "eq_mode": eq_mode, "freeze": freeze, "centre_load": self.load,
                 "centre": self.centre, "tau_default": self.tau_default}
 
+    def converged(self, eq_phase, mod):
+        """The equalizer of this TRACK job has kept taps or runs the last phase of its sequence."""
+        if self.kept:
+            return True
+        if self.eq_phase == DD_FINE:
+            return True
+        return self.eq_phase == DD_FULL and phase_lengths(eq_phase, mod)[1] == PHASE_OFF
+
     # NEXT-STATE HELPERS
 
     def enter_settle(self, load=None, relock=True):
@@ -353,7 +361,7 @@ class Recovery:
             nxt = self.enter_settle(relock=not merge)
         elif state == ST_SETTLE and self.count >= settle:
             nxt = ST_ACQ
-        elif state == ST_TRACK and self.qualified and inputs["phase_hit"]:
+        elif state == ST_TRACK and inputs["phase_hit"]:
             nxt = self.enter_settle()
         elif state in (ST_ACQ, ST_NARROW) and inputs["starvation"]:
             self.tau_default = True
@@ -371,7 +379,8 @@ class Recovery:
             nxt = ST_NARROW
         elif state == ST_NARROW and inputs["lock_pass"]:
             nxt = ST_TRACK
-        elif state == ST_TRACK and not self.qualified and self.count >= dwell:
+        elif state == ST_TRACK and not self.qualified and self.count >= dwell and \
+                self.converged(eq_phase, mod):
             if inputs["alias"]:
                 events.add("ALIAS")
                 nxt, request = self.failed(pair, cfg, events, alias=True)

@@ -119,6 +119,10 @@ class Channel:
         stale = not -cfg["freq_step"] <= apart <= cfg["freq_step"]
         acq_done = (h["count"] + 1 >= dwell) if steady else dwell == 1
         mer_done = job["mer_ok"] and h["count"] + 1 >= dwell
+        # Lock from CMA taps is qualified in the last equalizer phase only
+        phase_dwell = cfg["eq_dwell"] or DWELL_DEFAULT[cfg["modulation"]]
+        converged = h["eq_kept"] or h["eq_phase"] == DD_FINE or \
+            (h["eq_phase"] != DD_GATED and phase_dwell == PHASE_OFF)
         settle_done = h["count"] + 1 >= settle
         restart_due = h["count"] >= RESTART_TIMEOUT - 1
         lock_lost = job["mer_loss"] or job["lock_fail"]
@@ -196,7 +200,7 @@ class Channel:
             nxt = NARROW
         elif state == NARROW and job["lock_pass"]:
             nxt = TRACK
-        elif state == TRACK and not h["qualified"] and mer_done:
+        elif state == TRACK and not h["qualified"] and mer_done and converged:
             if job["alias"]:
                 events[EVT_ALIAS] = 1
                 fail = fail_coarse = True

@@ -1271,11 +1271,15 @@ def track_stints(results):
 
 
 def scenario_eq_phase(rng, args):
-    """Gated, full DD and fine phases in units of 16 TRACK jobs, set by EQ_PHASE."""
-    drivers, plans = [], {}
+    """Gated, full DD and fine phases in units of 16 TRACK jobs, set by EQ_PHASE.
+
+    Lock from CMA taps waits for the last phase, so the attempt timer is off here.
+    """
+    drivers, plans, locks = [], {}, {}
+    quiet = dict(CFG, timeout=0)
 
     # Fresh lock, kept re-acquisition after a phase hit, and a reset after divergence
-    d = Driver(5, dict(CFG, eq_gated=2, eq_dwell=3), rng)
+    d = Driver(5, dict(quiet, eq_gated=2, eq_dwell=3), rng)
     d.push(reinit=1)
     d.to_lock()
     for _ in range(100):
@@ -1291,30 +1295,34 @@ def scenario_eq_phase(rng, args):
     drivers.append(d)
     plans[d.ch] = [[(EQ_GATED, 32), (EQ_DD, 48), (EQ_FINE, None)],
                    [(EQ_DD, 48), (EQ_FINE, None)],
-                   [(EQ_GATED, 32), (EQ_DD, None)]]
+                   [(EQ_GATED, 32), (EQ_DD, 48), (EQ_FINE, None)]]
+    locks[d.ch] = [80, 2, 80]
 
     # Gated phase skipped, fine phase after 16 jobs
-    d = Driver(9, dict(CFG, eq_gated=PHASE_OFF, eq_dwell=1), rng)
+    d = Driver(9, dict(quiet, eq_gated=PHASE_OFF, eq_dwell=1), rng)
     d.push(reinit=1)
     d.to_lock()
     for _ in range(30):
         d.push()
     drivers.append(d)
     plans[d.ch] = [[(EQ_DD, 16), (EQ_FINE, None)]]
+    locks[d.ch] = [16]
 
     # No fine phase
-    d = Driver(21, dict(CFG, eq_gated=1, eq_dwell=PHASE_OFF), rng)
+    d = Driver(21, dict(quiet, eq_gated=1, eq_dwell=PHASE_OFF), rng)
     d.push(reinit=1)
     d.to_lock()
     for _ in range(90):
         d.push()
     drivers.append(d)
     plans[d.ch] = [[(EQ_GATED, 16), (EQ_DD, None)]]
+    locks[d.ch] = [16]
 
     # DWELL shortened below the count already reached, which moves on at the next job
-    d = Driver(26, dict(CFG, eq_gated=1, eq_dwell=4), rng)
+    d = Driver(26, dict(quiet, eq_gated=1, eq_dwell=4), rng)
     d.push(reinit=1)
-    d.to_lock()
+    d.until(TRACK)
+    d.push()
     while len(track_stints([(c, o) for c, o in d.expected])[-1][1]) < 16 + 20:
         d.push()
     d.cfg["eq_dwell"] = 1
@@ -1322,22 +1330,34 @@ def scenario_eq_phase(rng, args):
         d.push()
     drivers.append(d)
     plans[d.ch] = [[(EQ_GATED, 16), (EQ_DD, 21), (EQ_FINE, None)]]
+    locks[d.ch] = [37]
 
     # The modulation's defaults, 2,000 and 6,000 symbols on 1024-QAM and off below
-    d = Driver(30, dict(CFG, modulation=7), rng)
+    d = Driver(30, dict(quiet, modulation=7), rng)
     d.push(reinit=1)
-    d.to_lock()
-    for _ in range(2000 + 6000 + 20):
+    d.to_lock(limit=2000 + 6000 + 400)
+    for _ in range(20):
         d.push()
     drivers.append(d)
     plans[d.ch] = [[(EQ_GATED, 2000), (EQ_DD, 6000), (EQ_FINE, None)]]
-    d = Driver(31, dict(CFG, modulation=6), rng)
+    locks[d.ch] = [8000]
+    d = Driver(31, dict(quiet, modulation=6), rng)
     d.push(reinit=1)
     d.to_lock()
     for _ in range(60):
         d.push()
     drivers.append(d)
     plans[d.ch] = [[(EQ_DD, None)]]
+    locks[d.ch] = [2]
+
+    # The LOCK job of each TRACK run, counted from its first TRACK job, on the reference
+    for d in drivers:
+        found = []
+        for start, modes in track_stints(d.expected):
+            run = d.expected[start:start + len(modes)]
+            found.append(next((n for n, (_, out) in enumerate(run)
+                               if out["events"] & EVENT_MASK["LOCK"]), None))
+        check(found == locks[d.ch], f"ch {d.ch}: LOCK on TRACK jobs {found}, expected {locks[d.ch]}")
 
     def checks(rtl):
         for d in drivers:

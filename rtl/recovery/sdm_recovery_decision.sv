@@ -40,6 +40,7 @@ module sdm_recovery_decision
   logic                        failure_event;
   logic                        acq_done;
   logic                        mer_done;
+  logic                        converged;  // kept taps, or the last equalizer phase
   logic                        lock_lost;
   logic                        edge_pinned;  // integrator held at the window edge
   logic                        edge_fault;  // carrier outside the window or the limit
@@ -73,6 +74,12 @@ module sdm_recovery_decision
       state == ST_NARROW || state == ST_TRACK);
   assign edge_fault = edge_pinned || (state == ST_TRACK && history.qualified && i_stage.car_beyond);
   assign mer_done = i_stage.mer_ok && i_stage.dwell_done;
+
+  // A lock from CMA taps qualifies only in the last equalizer phase. On 1024-QAM the taps are
+  // still converging through the gated and full DD phases, and the decisions there are wrong
+  // more often than the noise explains.
+  assign converged = history.kept || history.eq_phase == DD_FINE ||
+      (history.eq_phase != DD_GATED && i_stage.dwell_never);
 
   // Raw events
   always_comb begin
@@ -164,7 +171,7 @@ module sdm_recovery_decision
       next_state = ST_NARROW;
     end else if (state == ST_NARROW && i_stage.lock_pass) begin
       next_state = ST_TRACK;
-    end else if (state == ST_TRACK && !history.qualified && mer_done) begin
+    end else if (state == ST_TRACK && !history.qualified && mer_done && converged) begin
       if (i_stage.car_alias) begin
         events[EVT_ALIAS] = 1'b1;
         fail = 1'b1;
@@ -359,6 +366,8 @@ module sdm_recovery_decision
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_valid && next_state == ST_TRACK && state != ST_TRACK && history.kept |->
       next.eq_phase == DD_FULL);
+  a_qualified_converged :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid && qualify |-> converged);
   a_kept_until_reset :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_valid && history.kept && next_state != ST_INIT && !i_stage.eq_diverge && !(fail && timed) &&
