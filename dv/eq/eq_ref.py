@@ -56,6 +56,7 @@ class Context:
 
     def reset(self, spike):
         self.ffe = reset_taps(spike)
+        self.bias = np.zeros(2, dtype=np.int64)  # Q16.8 on the FFE output
         self.xline = np.zeros((NUM_TAPS, 2), dtype=np.int64)
         self.dfe = np.zeros((NUM_TAPS, 2), dtype=np.int64)
         self.dline = np.zeros((NUM_TAPS, 2), dtype=np.int64)
@@ -66,6 +67,7 @@ class Context:
         self.last_dec = np.zeros(2, dtype=np.int64)
         self.count = 0
         self.fast = 0
+        self.bias_err = False  # ffe_err came from a DD or FINE job
         self.pending = False
 
 
@@ -182,6 +184,7 @@ class Equalizer:
             pending = ctx.pending and 6 not in bad
             if 4 in bad or pending:
                 ctx.ffe = reset_taps(spike)
+                ctx.bias[:] = 0
             if 5 in bad:
                 ctx.xline[:] = 0
                 ctx.dline[:] = 0
@@ -196,10 +199,14 @@ class Equalizer:
                 ctx.dfe_step = 0
                 ctx.count = 0
                 ctx.fast = 0
+                ctx.bias_err = False
                 ctx.pending = False
                 ctx.last_dec = np.zeros(2, dtype=np.int64) if 6 in bad else last_dec
 
         # tap updates
+        bias = ctx.bias.copy()
+        if mode != FREEZE and ctx.bias_err:
+            bias = sat(ctx.bias - ctx.ffe_err, 24)
         if mode == FREEZE:
             ffe = ctx.ffe.copy()
             dfe = ctx.dfe.copy()
@@ -220,7 +227,7 @@ class Equalizer:
         dec_new = np.vstack([ctx.last_dec, ctx.dline[:NUM_TAPS - 1]])
         coef = trunc(ffe, 8)
         real, imag = complex_mul_trunc(coef, x_new[:NUM_TAPS], 6)
-        y = sat(rnd(np.array([real.sum(), imag.sum()]), 8), 16)
+        y = sat(rnd(np.array([real.sum(), imag.sum()]) + bias, 8), 16)
         real, imag = complex_mul_trunc(trunc(dfe, 8), dec_new, 0)
         dfe_out = sat(rnd(np.array([real.sum(), imag.sum()]), 5), 16)
 
@@ -269,6 +276,8 @@ class Equalizer:
 
         # write back
         ctx.ffe = ffe
+        ctx.bias = bias
+        ctx.bias_err = mode in (DD, FINE)
         ctx.dfe = dfe
         ctx.xline = x_new[:NUM_TAPS].copy()
         ctx.dline = dec_new.copy()
@@ -298,12 +307,12 @@ class Equalizer:
                 word |= (int(value) & ((1 << width) - 1)) << (index * width)
             return word
 
-        ffe_word = pack(ctx.ffe.reshape(-1), 24)
+        ffe_word = pack(ctx.ffe.reshape(-1), 24) | pack(ctx.bias, 24) << 768
         line_word = (pack(ctx.xline.reshape(-1), 16)
                      | pack(ctx.dfe.reshape(-1), 24) << 512
                      | pack(ctx.dline.reshape(-1), 6) << 1280)
         err_word = (pack(ctx.ffe_err, 16) | ctx.ffe_step << 32
                     | pack(ctx.dfe_err, 16) << 36 | ctx.dfe_step << 68
                     | pack(ctx.last_dec, 6) << 72 | ctx.count << 84 | int(ctx.pending) << 100
-                    | ctx.fast << 101)
+                    | ctx.fast << 101 | int(ctx.bias_err) << 113)
         return ffe_word, line_word, err_word

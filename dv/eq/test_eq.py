@@ -551,18 +551,19 @@ def divergence(rng):
     add_stream(scenario, 1, mid, ontime, held, eq_step(2, 5, 5), eq_diverge(limit=1, symbols=5))
 
     # channel 2, negative tap bound: a strong QPSK stream first lowers the centre tap to 0.4,
-    # then lone mid impulses in DD pull the odd taps below -TAP_BOUND while the centre tap
-    # stays inside it
+    # then a stream carried mostly by the mid interpolant, at -0.5 of the strong level, pulls
+    # tap 9 below -TAP_BOUND while the centre tap stays inside it. Lone mid impulses did this
+    # before the output bias, which now holds a stream of zeros on one decision.
     scenario.channel(2, 0, phase=0.0)
     strong = 2000
     symbols = 2 * rng.integers(0, 2, (strong, 2)) - 1
     for n in range(strong):
         scenario.add(2, np.zeros(2), np.round(1280 * symbols[n]), eq_ref.DD,
                      eq_step(1, 1, 15, 0, bound=0x7000), eq_diverge(), reinit=int(n == 0))
-    for n in range(6400):
-        mid_sample = np.array([-300 if n % 8 == 0 else 0, 0])
-        scenario.add(2, mid_sample, np.zeros(2), eq_ref.DD, eq_step(1, 1, 15, 0, bound=0x2A00),
-                     eq_diverge())
+    weak = 2 * rng.integers(0, 2, (1000, 2)) - 1
+    for n in range(1000):
+        scenario.add(2, np.round(-640 * weak[n]), np.round(100 * weak[n]), eq_ref.DD,
+                     eq_step(1, 1, 15, 0, bound=0x2A00), eq_diverge())
 
     # channel 3: channel 0 with the start taps on the RRC stream they match, whose centre tap
     # reaches a lower bound from the start taps

@@ -11,6 +11,7 @@ COUNT_MAX = 65535
 
 EQ_FREEZE, EQ_CMA, EQ_DD, EQ_GATED, EQ_FINE = 0, 1, 2, 3, 4
 DD_MODES = (EQ_DD, EQ_GATED, EQ_FINE)  # modes that set the record's eq_dd flag
+BIAS_MODES = (EQ_DD, EQ_FINE)  # modes whose stored error steps the output bias
 
 ANCHOR_DEFAULT = (14, 14, 14, 14, 14, 14, 14, 14)  # turn shift s by modulation
 ANCHOR_OFF = 31
@@ -136,6 +137,7 @@ class Equalizer:
 
     def reset_taps(self, eq_anchor):
         self.ffe = reset_taps(eq_anchor)
+        self.bias = (0, 0)  # Q16.8 on the FFE output
 
     def reset_lines(self):
         self.line = [(0, 0)] * TAPS  # x[0] newest
@@ -150,6 +152,7 @@ class Equalizer:
         self.newest = (0, 0)  # a(n-1)
         self.count = 0
         self.fast = 0  # DD jobs left at the fast DFE step
+        self.bias_err = False  # s is a DD or FINE error
         self.pending_reset = False
 
     def filter(self, mid, ontime, mode, eq_step, reinit=False, eq_anchor=0, mod=0, bad_parity=(),
@@ -172,11 +175,13 @@ class Equalizer:
                 self.reset_errors()
         if self.pending_reset:
             self.ffe = reset_taps(eq_anchor)
+            self.bias = (0, 0)
             self.dfe = [(0, 0)] * TAPS
             self.s = self.e_d = (0, 0)
             self.mu_s = self.mu_d = 0
             self.count = 0
             self.fast = 0
+            self.bias_err = False
             self.pending_reset = False
         self.mode = mode
         self.eq_step = eq_step
@@ -199,6 +204,8 @@ class Equalizer:
                 t_r = -turn * rnd(w_i, shift) if turn and k in TURNED else 0
                 t_i = turn * rnd(w_r, shift) if turn and k in TURNED else 0
                 self.ffe[k] = (sat(w_r - l_r - d_r + t_r, 24), sat(w_i - l_i - d_i + t_i, 24))
+            if self.bias_err:
+                self.bias = (sat(self.bias[0] - s_r, 24), sat(self.bias[1] - s_i, 24))
         if mode in (EQ_CMA, EQ_GATED):
             self.dfe = [(0, 0)] * TAPS
         elif mode in (EQ_DD, EQ_FINE):
@@ -225,7 +232,7 @@ class Equalizer:
             x_r, x_i = d[k]
             y_r += trunc(w_r * x_r, 6) - trunc(w_i * x_i, 6)
             y_i += trunc(w_r * x_i, 6) + trunc(w_i * x_r, 6)
-        self.y = (sat(rnd(y_r, 8), 16), sat(rnd(y_i, 8), 16))
+        self.y = (sat(rnd(y_r + self.bias[0], 8), 16), sat(rnd(y_i + self.bias[1], 8), 16))
         return self.y, (d[REFERENCE + 1], d[REFERENCE])
 
     def dfe_output(self):
@@ -271,6 +278,7 @@ class Equalizer:
         else:
             self.s = self.e_d = (0, 0)
             self.mu_s = self.mu_d = 0
+        self.bias_err = self.mode in BIAS_MODES
         self.newest = decision
         return self.divergence(eq_diverge)
 

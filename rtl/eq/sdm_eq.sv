@@ -262,6 +262,7 @@ module sdm_eq
   cplx_t dfe_err_clean_r;
   logic [STEP_W-1:0] dfe_step_clean_r;
   dec_t last_dec_clean_r;
+  logic bias_err_clean_r;
   logic reinit_2;
   logic pending_2;
   logic ffe_reset_2;
@@ -288,6 +289,7 @@ module sdm_eq
       dfe_err_clean_r  <= errors_zero_2 ? '0 : err_rdata.dfe_err;
       dfe_step_clean_r <= errors_zero_2 ? '0 : err_rdata.dfe_step;
       last_dec_clean_r <= err_reset_2 ? '0 : err_rdata.last_dec;
+      bias_err_clean_r <= errors_zero_2 ? 1'b0 : err_rdata.bias_err;
     end
   end
 
@@ -454,6 +456,66 @@ module sdm_eq
       .o_coef_im   (dfe_coef_im)
   );
 
+  // OUTPUT BIAS
+  // b' = sat(b - e_ffe) on a job that updates its taps with an error stored by a DD or FINE job.
+  localparam int BIAS_NEW_OFFSET = UPDATE_OFFSET + 5;
+  localparam int BIAS_FIR_OFFSET = FILTER_OFFSET + 4;
+
+  tap_t bias_4_r;
+  tap_t bias_5_r;
+  tap_t bias_6_r;
+  cplx_t bias_err_4_r;
+  cplx_t bias_err_5_r;
+  logic bias_on_4_r;
+  logic bias_on_5_r;
+  cplx_t bias_step_6_r;
+  logic signed [TAP_ACC_W:0] bias_sum_re_7_r;
+  logic signed [TAP_ACC_W:0] bias_sum_im_7_r;
+  tap_t bias_new_8_r;
+  tap_t bias_at_write;
+  tap_t bias_at_fir;
+
+  function automatic logic signed [TAP_ACC_W-1:0] sat_bias(logic signed [TAP_ACC_W:0] value);
+    logic signed [TAP_ACC_W-1:0] limited;
+    if (value[TAP_ACC_W] != value[TAP_ACC_W-1])
+      limited = {value[TAP_ACC_W], {(TAP_ACC_W - 1) {!value[TAP_ACC_W]}}};
+    else limited = value[TAP_ACC_W-1:0];
+    return limited;
+  endfunction
+
+  always_ff @(posedge i_clk) begin
+    bias_4_r <= ffe_clean_r.bias;
+    bias_err_4_r <= ffe_err_clean_r;
+    bias_on_4_r <= bias_err_clean_r;
+    bias_5_r <= bias_4_r;
+    bias_err_5_r <= bias_err_4_r;
+    bias_on_5_r <= bias_on_4_r;
+    bias_6_r <= bias_5_r;
+    bias_step_6_r <= bias_on_5_r && !update_hold ? bias_err_5_r : '0;
+    bias_sum_re_7_r <= (TAP_ACC_W + 1)'(bias_6_r.re) - (TAP_ACC_W + 1)'(bias_step_6_r.i);
+    bias_sum_im_7_r <= (TAP_ACC_W + 1)'(bias_6_r.im) - (TAP_ACC_W + 1)'(bias_step_6_r.q);
+    bias_new_8_r.re <= sat_bias(bias_sum_re_7_r);
+    bias_new_8_r.im <= sat_bias(bias_sum_im_7_r);
+  end
+
+  sdm_delay #(
+      .WIDTH($bits(tap_t)),
+      .DEPTH(TAP_WRITE_OFFSET - BIAS_NEW_OFFSET)
+  ) u_bias_write_delay (
+      .i_clk (i_clk),
+      .i_data(bias_new_8_r),
+      .o_data(bias_at_write)
+  );
+
+  sdm_delay #(
+      .WIDTH($bits(tap_t)),
+      .DEPTH(BIAS_FIR_OFFSET - BIAS_NEW_OFFSET)
+  ) u_bias_fir_delay (
+      .i_clk (i_clk),
+      .i_data(bias_new_8_r),
+      .o_data(bias_at_fir)
+  );
+
   // TAP WRITE-BACK
   tap_t ffe_low_r [HALF_TAPS];
   tap_t dfe_low_r [HALF_TAPS];
@@ -472,6 +534,7 @@ module sdm_eq
   end
 
   always_comb begin
+    ffe_wdata.bias = bias_at_write;
     for (int tap = 0; tap < HALF_TAPS; tap++) begin
       ffe_wdata.taps[tap] = ffe_low_r[tap];
       ffe_wdata.taps[tap+HALF_TAPS] = ffe_high_r[tap];
@@ -537,6 +600,7 @@ module sdm_eq
       .i_ffe_coef_im (ffe_coef_im),
       .i_dfe_coef_re (dfe_coef_re),
       .i_dfe_coef_im (dfe_coef_im),
+      .i_ffe_bias    (bias_at_fir),
       .o_valid       (y_valid),
       .o_y           (y),
       .o_x           (x_centre),
@@ -653,6 +717,7 @@ module sdm_eq
         store_r[1].fast     <= FAST_JOBS;
       end
       EQ_DD: begin
+        store_r[1].bias_err <= 1'b1;
         store_r[1].ffe_err  <= i_err_ffe;
         store_r[1].ffe_step <= ctl_r[STORE_SLOT].step.ffe_dd;
         store_r[1].dfe_err  <= slice_at_ffe.err;
@@ -661,6 +726,7 @@ module sdm_eq
         store_r[1].fast     <= ctl_r[STORE_SLOT].fast_next;
       end
       EQ_FINE: begin
+        store_r[1].bias_err <= 1'b1;
         store_r[1].ffe_err  <= i_err_ffe;
         store_r[1].ffe_step <= ctl_r[STORE_SLOT].ffe_fine;
         store_r[1].dfe_err  <= slice_at_ffe.err;
@@ -819,6 +885,11 @@ module sdm_eq
   a_anchor_off :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       valid[UPDATE_OFFSET+2] && ctl_r[(UPDATE_OFFSET+1)/2].anchor == ANCHOR_OFF |-> !turn_r);
+
+  a_bias_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      valid[BIAS_NEW_OFFSET] && ctl_r[(BIAS_NEW_OFFSET-1)/2].mode == EQ_FREEZE |->
+      bias_new_8_r == $past(bias_6_r, 2));
 
   a_y_on_time :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) y_valid == valid[Y_OFFSET]);

@@ -16,6 +16,8 @@ module sdm_eq_filters
     input  logic signed [TAP_W-1:0] i_ffe_coef_im [HALF_TAPS],
     input  logic signed [TAP_W-1:0] i_dfe_coef_re [HALF_TAPS],
     input  logic signed [TAP_W-1:0] i_dfe_coef_im [HALF_TAPS],
+    // FILTER_OFFSET + 4
+    input  tap_t                    i_ffe_bias,
     // Y_OFFSET
     output logic                    o_valid,
     output cplx_t                   o_y,
@@ -85,6 +87,7 @@ module sdm_eq_filters
       .i_data_im     (ontime_data_im_r),
       .i_data_re_copy(ontime_data_re_copy_r),
       .i_data_im_copy(ontime_data_im_copy_r),
+      .i_offset      (i_ffe_bias),
       .o_valid       (y_valid),
       .o_out         (y)
   );
@@ -105,6 +108,7 @@ module sdm_eq_filters
       .i_data_im     (dec_data_im_r),
       .i_data_re_copy(dec_data_re_r),
       .i_data_im_copy(dec_data_im_r),
+      .i_offset      ('0),
       .o_valid       (dfe_valid),
       .o_out         (dfe_out)
   );

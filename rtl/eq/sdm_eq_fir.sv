@@ -19,6 +19,8 @@ module sdm_eq_fir
     input  logic signed [ DIN_W-1:0] i_data_im     [HALF_TAPS],  // to the im x im product
     input  logic signed [ DIN_W-1:0] i_data_re_copy[HALF_TAPS],  // to the im x re product
     input  logic signed [ DIN_W-1:0] i_data_im_copy[HALF_TAPS],  // to the re x im product
+    // cycle T + 4, added to the sum ahead of the output shift
+    input  tap_t                     i_offset,
     // cycle T + 8 after half 0
     output logic                     o_valid,
     output cplx_t                    o_out
@@ -132,7 +134,10 @@ module sdm_eq_fir
   end
 
   // HALVES AND OUTPUT
-  // The rounding half enters with the low part of half 0, so the last stage holds one add.
+  // The offset and the rounding half are summed a cycle ahead and enter with the low part of
+  // half 0, so the last stage holds one add.
+  sum_t  round_re_r;
+  sum_t  round_im_r;
   sum_t  first_re_r[2];
   sum_t  first_im_r[2];
   sum_t  total_re_r[2];
@@ -150,11 +155,13 @@ module sdm_eq_fir
   endfunction
 
   always_ff @(posedge i_clk) begin
+    round_re_r <= SUM_W'(i_offset.re) + SUM_W'(HALF_ROUND);
+    round_im_r <= SUM_W'(i_offset.im) + SUM_W'(HALF_ROUND);
     if (valid_r[LEVELS] && !half_r[LEVELS]) begin
       first_re_r[1] <= tree_re_r[LEVELS-1][0][1];
       first_im_r[1] <= tree_im_r[LEVELS-1][0][1];
-      first_re_r[0] <= tree_re_r[LEVELS-1][0][0] + SUM_W'(HALF_ROUND);
-      first_im_r[0] <= tree_im_r[LEVELS-1][0][0] + SUM_W'(HALF_ROUND);
+      first_re_r[0] <= tree_re_r[LEVELS-1][0][0] + round_re_r;
+      first_im_r[0] <= tree_im_r[LEVELS-1][0][0] + round_im_r;
     end
     for (int part = 0; part < 2; part++) begin
       total_re_r[part] <= first_re_r[part] + tree_re_r[LEVELS-1][0][part];

@@ -57,7 +57,10 @@ package sdm_eq_pkg;
   } coef_t;
 
   // CONTEXT WORDS
-  typedef struct packed {tap_t [NUM_TAPS-1:0] taps;} ffe_word_t;  // RAM 4
+  typedef struct packed {
+    tap_t bias;  // Q16.8 on the FFE output
+    tap_t [NUM_TAPS-1:0] taps;
+  } ffe_word_t;  // RAM 4
 
   typedef struct packed {
     dec_t [NUM_TAPS-1:0] dline;  // a(n-2) at index 0
@@ -66,6 +69,7 @@ package sdm_eq_pkg;
   } line_word_t;  // RAM 5
 
   typedef struct packed {
+    logic bias_err;  // ffe_err came from a DD or FINE job and steps the bias
     logic [FAST_W-1:0] fast;  // DD jobs left at the fast DFE step
     logic reset_pending;
     logic [15:0] count;
