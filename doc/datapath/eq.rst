@@ -13,10 +13,10 @@ each filter and each update works on taps 0 to 7 in one cycle and taps 8 to
 For symbol n the unit does the following.
 
 #. It reads its three context words at issue.
-#. It updates the FFE taps with the error stored by symbol n-1 and the FFE
-   delay line as symbol n-1 left it, and the DFE taps with the DFE error
-   stored by symbol n-1 and the decisions symbol n-1 used. This is ordinary
-   LMS with no added delay.
+#. It updates the FFE taps and the output bias with the error stored by
+   symbol n-1 and the FFE delay line as symbol n-1 left it, and the DFE
+   taps with the DFE error stored by symbol n-1 and the decisions symbol
+   n-1 used. This is ordinary LMS with no added delay.
 #. It shifts the new pair into the FFE delay line and the newest decision
    into the DFE delay line, filters, and writes the taps and delay lines
    back.
@@ -47,6 +47,9 @@ Formats
    * - Tap at the multipliers
      - Q2.14
      - ``trunc(w, 8)``, the top 16 bits of the stored tap.
+   * - Output bias
+     - Q16.8
+     - 24 bits per part, on the scale of y.
    * - Decision a
      - 6 bits
      - Signed odd level per axis.
@@ -67,7 +70,9 @@ When the pair of symbol n arrives the line becomes
 d = (on-time, mid, x[0], ..., x[14]), 17 values, of which the first 16 are
 stored. With the updated taps w (Q2.14 at the multipliers):
 
-* ``y = sat(rnd(sum over k of trunc(w[k]*d[k], 6), 8), 16)``
+* ``y = sat(rnd(sum over k of trunc(w[k]*d[k], 6) + c, 8), 16)``
+
+where c is the updated output bias (see Output bias).
 
 The reference tap is tap 8, which weights on-time(n-4), so the FFE output
 of symbol n is centred on the symbol of four symbols before.
@@ -258,6 +263,74 @@ while the taps stay anchored.
      - 14
    * - 1024-QAM
      - 14
+
+Output bias
+~~~~~~~~~~~
+
+The AGC removes the DC of its input with a blind estimate, whose error is
+a random walk that the age gear only slowly shrinks (AGC datapath
+specification). What is left reaches the FFE output as a constant, and
+after the rotator as a line at minus the carrier offset, which no tap can
+cancel. The FFE output therefore carries a bias c, a tap on a constant
+input, adapted by decision-directed LMS:
+
+* ``c = sat(c - s, 24)``
+
+on a job whose mode is not ``EQ_FREEZE`` and whose stored error s came
+from an ``EQ_DD`` or ``EQ_FINE`` job, which RAM 6 records in
+``bias_err``. Every other job holds c. One update moves y by s/256, a time
+constant of 256 symbols whatever the modulation, and the bias adds about
+-27 dB of the error power as noise of its own. The CMA error and the gated
+error of the gated phase do not step it, so the acquisition up to the
+full DD phase runs as without the bias. c is cleared wherever the FFE
+takes its reset taps.
+
+With no signal the decisions follow the sign of the bias, so on a stream
+of zeros in DD the bias walks to one decision (about 2 LSB per symbol)
+and stays there. This needs a stream without symbols for hundreds of
+symbols, which loses lock first.
+
+We traced the wrong valid decisions of ``top_mer`` on 1024-QAM at 38 dB
+(channel 2, 5 Msym/s, 143 wrong in its window where 19 are allowed, MER
+34.24 dB) to this term. After a full restart the channel's lock held a
+line at -20 kHz of -38 to -41 dB of the signal power for 30,000 records,
+while the channel at 6.952 Msym/s of the same run showed -45 to -50 dB.
+Replayed through the channel model from the bench's sample log, with the
+AGC's DC and I/Q estimates set to their ideal values from the first valid
+record, the MER of that lock rose from about 33.5 to 36.5 dB, against
+0.8 dB for the fine phase's step. With the bias and the qualification in
+the fine phase (recovery controller specification, Equalizer phases)
+the replays of the four channels of that run read the following over
+the 20,000 records from the first valid one.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - Channel
+     - Before
+     - Bias and fine-phase qualification
+     - Target
+   * - 256-QAM, 35 dB, 5 Msym/s
+     - 34.01 dB, 0 wrong
+     - 34.37 dB, 0 wrong
+     - 34 dB
+   * - 256-QAM, 35 dB, 6.952 Msym/s
+     - 33.42 dB, 0 wrong
+     - 34.15 dB, 0 wrong
+     - 34 dB
+   * - 1024-QAM, 38 dB, 5 Msym/s
+     - 34.24 dB, 143 wrong
+     - 37.18 dB, 9 wrong in all 32,023 valid records
+     - 37 dB, 19 allowed
+   * - 1024-QAM, 38 dB, 6.952 Msym/s
+     - 36.08 dB, 26 wrong
+     - 37.23 dB, 13 wrong in all 76,587 valid records
+     - 37 dB, 19 allowed
+
+The replay MER is over blocks of 512 records against the sent symbols at
+the lock's rotation. The image of an I/Q error remains, which the bias
+cannot take out.
 
 Stored errors
 ~~~~~~~~~~~~~
@@ -1041,8 +1114,8 @@ Divergence is declared on a job when either of the following holds.
 
 The job raises ``o_diverge`` and stores a pending reset in RAM 6. The
 channel's next job then takes the reset taps in place of the FFE taps it
-reads, zero DFE taps, zero stored errors and zero divergence and fast
-counts. The delay lines are kept. Note that the reset taps are leaked once by that job's own
+reads, a zero output bias, zero DFE taps, zero stored errors and zero
+divergence and fast counts. The delay lines are kept. Note that the reset taps are leaked once by that job's own
 update when leakage is on.
 
 Both checks suit either set of reset taps. The start taps' largest part
@@ -1057,8 +1130,9 @@ Reinit and parity
 A job with ``reinit`` set takes reset values in place of all three reads
 and ignores their parity. Otherwise a read with bad parity is replaced by
 the reset values of that RAM alone, and the job raises ``o_parity_err``.
-The reset values are the reset taps, zero lines, zero DFE taps,
-zero stored errors, zero divergence and fast counts and no pending reset. A pending reset read
+The reset values are the reset taps with a zero output bias, zero lines,
+zero DFE taps, zero stored errors, zero divergence and fast counts and no
+pending reset. A pending reset read
 from RAM 6 acts only when RAM 6 itself read good.
 
 While ``i_inject_arm`` is set, the next write of channel ``i_inject_ch``'s
@@ -1078,19 +1152,19 @@ Each RAM is an ``sdm_ram_1p`` of 32 words. Field lists start at bit 0.
      - Bits
      - Fields (``sdm_eq_pkg``)
    * - 4
-     - 768
+     - 816
      - ``ffe_word_t``: FFE taps 0 to 15, 48 bits each (real part in the low
-       24 bits).
+       24 bits), output bias c (48, real part low).
    * - 5
      - 1472
      - ``line_word_t``: FFE delay line x[0] to x[15] (32 bits each, I low),
        DFE taps 0 to 15 (48 bits each), DFE line a(n-2) to a(n-17) (12 bits
        each, I low).
    * - 6
-     - 113
+     - 114
      - ``err_word_t``: s (32), mu_s (4), e_d (32), mu_d (4), newest decision
        a(n-1) (12), divergence count (16), pending reset (1), fast count k
-       (12).
+       (12), ``bias_err`` (1).
 
 RAM 5 carries the DFE taps and decision line because they are written
 early with the FFE delay line. RAM 6 carries the stored errors and the
@@ -1281,6 +1355,11 @@ Pipeline notes
 * The CMA step and the leakage shift grow by the modulation's constants
   as the job's control moves into its second slot (cycle 2), a 5-bit add
   and a saturation on registered fields, long before they are used.
+* The output bias takes five cycles from the clean word (two operand
+  stages, the FREEZE and ``bias_err`` select, the add, the saturation) and
+  is ready at cycle 8. A delay line takes it to the write at offset 11 and
+  another to the on-time filter, which adds it to the rounding half a
+  cycle before the half sum, so that stage still holds one add.
 * The new delay lines (17 interpolants and 16 decisions) are held for four
   slots until the write at offset 11. This is about 2,900 flops and is the
   price of reading RAM 5 once per job.
@@ -1354,8 +1433,9 @@ a reinit job.
    * - ``eq_divergence``
      - A weak channel whose centre tap rises past ``TAP_BOUND``, a QPSK
        channel whose centre tap a strong stream first lowers to 0.4 and
-       whose odd taps lone mid impulses in DD then pull below
-       ``-TAP_BOUND`` (the centre tap stays inside it), and a DC step on a converged channel with a power
+       whose tap 9 a stream carried mostly by the mid interpolant, at -0.5
+       of the strong level, then pulls below ``-TAP_BOUND`` in DD (the
+       centre tap stays inside it), and a DC step on a converged channel with a power
        limit of 1 for 5 symbols and a 3-job FREEZE inside the step.
        Divergence is raised on each, the power one within 48 symbols of the
        step, and the next job filters with tap 8 alone and has no DFE

@@ -252,9 +252,9 @@ is what the tiling rule compares.
      - 791
    * - Equalizer FFE taps
      - one-port
-     - 32 x 769
-     - 17 ``fakeram_32x46``
-     - 2,605
+     - 32 x 817
+     - 18 ``fakeram_32x46``
+     - 2,758
    * - Equalizer delay lines
      - one-port
      - 32 x 1473
@@ -292,11 +292,11 @@ is what the tiling rule compares.
      - 12,452
    * - Equalizer error, carrier phase, recovery control
      - one-port
-     - 32 x 114, 14, 39
+     - 32 x 115, 14, 39
      - flops
      - 
 
-That is 164 macros in all. The coarse context holds x(n-1), x(n-2),
+That is 165 macros in all. The coarse context holds x(n-1), x(n-2),
 x_m(n-1), R1, R3 and the fourth-power line L (carrier datapath
 specification, Context). Its row, the monitor's and the recovery
 history's follow from the wrappers' rule and the macro's footprint, and

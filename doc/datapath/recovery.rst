@@ -133,7 +133,9 @@ a channel whose kept taps fail is then SETTLE (4,096), the kept ACQ
 (one lock window of 1,024 symbols when it passes) and ``DWELL`` in TRACK
 (1,024), about 16,000 symbols in all, within the 20,000 of the
 requirement. A cross constellation, whose lock window is 8,192 symbols,
-comes to about 23,200 and does not fit this sum.
+comes to about 23,200 and does not fit this sum, and neither does
+1024-QAM, whose lock from CMA taps qualifies only after 8,000 TRACK
+symbols (see Equalizer phases).
 
 On 1024-QAM a kept attempt after a phase step can fail in TRACK although
 the taps are good, and the attempt that follows then runs CMA and the
@@ -197,22 +199,35 @@ only then is ``kept`` clear at TRACK entry. Note that ``kept`` is set only
 by qualification, so an attempt that fails in TRACK before lock is
 qualified runs CMA and the gated phase again.
 
-On 1024-QAM a lock from CMA taps is qualified after ``DWELL`` in the
-gated phase, while the taps are still converging, and its first valid
-records carry wrong decisions that the noise does not explain. We ran the
-channel model on 1024-QAM at 40 dB and 7 Msym/s, at the recommended
-settings with +-10 kHz of offset (``dv/recovery/first_lock_study.py``,
-seeds 1, 3, 4 and 8). The runs sent 5, 1, 2 and 12 wrong valid
-decisions, where the noise explains fewer than 0.1. Every one came
-within 10,300 TRACK symbols of TRACK entry and all but one within 6,500,
-and the ``MER`` register read 34 to 37 dB over that time. With
-qualification held back to the fine phase the same runs sent 2, 0, 0 and
-0. We did not take that rule. The monitor qualifies its own lock after
-``DWELL`` and arms its phase-hit detectors on it, and with the rule the
-design raised ``PHASE_HIT`` in unqualified TRACK where the model raised
-none (``topmodel_track_seed17``, channels 21 and 28), which we have not
-traced. The 80 degree channel of ``toprec_hit90_1024_40db`` also still
-sent 4 wrong valid decisions, at a MER of 34.5 dB in the fine phase.
+Lock is qualified only on a job whose equalizer has converged. That is
+the case when ``kept`` is set, in the fine phase, and in full DD when
+``DWELL`` is 0xFFF, so a lock from CMA taps waits for the last phase of
+the sequence. Below 1024-QAM the defaults start TRACK in that phase, and
+only 1024-QAM waits, for G + D = 8,000 TRACK symbols at the defaults.
+The attempt timer runs on through that wait, which at the recommended
+first timeout of 40,000 symbols leaves more than 28,000 for the rest of
+the attempt.
+
+Taps from CMA converge slowly on 1024-QAM (equalizer datapath
+specification, Handoff on 1024-QAM), and a lock qualified after ``DWELL``
+in the gated phase sent wrong valid decisions that the noise does not
+explain. We ran the channel model on 1024-QAM at 40 dB and 7 Msym/s, at
+the recommended settings with +-10 kHz of offset
+(``dv/recovery/first_lock_study.py``, seeds 1, 3, 4 and 8). Qualified
+after ``DWELL`` the runs sent 5, 1, 2 and 12 wrong valid decisions, every
+one within 10,300 TRACK symbols of TRACK entry and all but one within
+6,500, where the noise explains fewer than 0.1. Qualified in the fine
+phase the same runs sent 2, 0, 0 and 0. On the channels of ``top_mer``
+the fine phase's smaller steps gained about 0.8 dB over full DD, but the
+larger part of the error came from the AGC's residual DC, which the
+equalizer's output bias now takes out (equalizer datapath
+specification, Output bias).
+
+The monitor qualifies its own lock after ``DWELL`` whatever the
+equalizer phase, so on 1024-QAM its phase-hit detectors are armed for
+most of the wait. A phase hit in TRACK sends the channel to SETTLE
+whether lock is qualified or not, and with ``kept`` clear the next
+attempt runs CMA again.
 
 The history word holds the phase (``eq_phase``, 0 gated, 1 full DD, 2
 fine) and the phase count (``phase_count``), and the control word holds
@@ -268,8 +283,9 @@ set, which starts it in INIT. From there the normal sequence is as follows.
   NARROW. The MER plays no part here, because the CMA equalizer of NARROW
   leaves a correctly locked channel near the MER of random decisions.
 * In TRACK the count starts again. After ``DWELL`` consecutive jobs with
-  MER at or above ``MER_LOCK`` the job checks the carrier's alias output.
-  If the alias check passes, lock is qualified on that job. The record of
+  MER at or above ``MER_LOCK`` the job checks the carrier's alias output,
+  provided that the equalizer has converged (see Equalizer phases). If
+  the alias check passes, lock is qualified on that job. The record of
   that job is the first valid one, ``LOCK`` is raised, and the failed
   attempt count, the attempt timeout and the frequency search start over.
   An integrator held at the window edge through NARROW ends the attempt
@@ -449,7 +465,7 @@ including those whose action is overruled.
      - ACQ, NARROW
      - NARROW, TRACK.
    * - Qualification
-     - TRACK
+     - TRACK, equalizer converged
      - Lock qualified, or with the alias flag set a failed attempt whose
        next centre is the coarse estimate with no offset. The search keeps
        its place.
