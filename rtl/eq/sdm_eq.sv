@@ -457,7 +457,7 @@ module sdm_eq
   );
 
   // OUTPUT BIAS
-  // b' = sat(b - e_ffe) on a job that updates its taps with an error stored by a DD or FINE job.
+  // c = sat(c - s) on a job that updates its taps with an error s stored by a DD or FINE job.
   localparam int BIAS_NEW_OFFSET = UPDATE_OFFSET + 5;
   localparam int BIAS_FIR_OFFSET = FILTER_OFFSET + 4;
 
