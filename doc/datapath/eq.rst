@@ -300,8 +300,9 @@ AGC's DC and I/Q estimates set to their ideal values from the first valid
 record, the MER of that lock rose from about 33.5 to 36.5 dB, against
 0.8 dB for the fine phase's step. With the bias and the qualification in
 the fine phase (recovery controller specification, Equalizer phases)
-the replays of the four channels of that run read the following over
-the 20,000 records from the first valid one.
+``top_mer`` reads the following over the 20,000 records from each
+channel's first valid one, and the design agrees with the channel model on
+every field of channel 2's 70,999 records.
 
 .. list-table::
    :header-rows: 1
@@ -313,24 +314,22 @@ the 20,000 records from the first valid one.
      - Target
    * - 256-QAM, 35 dB, 5 Msym/s
      - 34.01 dB, 0 wrong
-     - 34.37 dB, 0 wrong
+     - 34.35 dB, 0 wrong
      - 34 dB
    * - 256-QAM, 35 dB, 6.952 Msym/s
      - 33.42 dB, 0 wrong
-     - 34.15 dB, 0 wrong
+     - 34.13 dB, 0 wrong
      - 34 dB
    * - 1024-QAM, 38 dB, 5 Msym/s
      - 34.24 dB, 143 wrong
-     - 37.18 dB, 9 wrong in all 32,023 valid records
+     - 37.21 dB, 7 wrong
      - 37 dB, 19 allowed
    * - 1024-QAM, 38 dB, 6.952 Msym/s
      - 36.08 dB, 26 wrong
-     - 37.23 dB, 13 wrong in all 76,587 valid records
+     - 37.22 dB, 2 wrong
      - 37 dB, 19 allowed
 
-The replay MER is over blocks of 512 records against the sent symbols at
-the lock's rotation. The image of an I/Q error remains, which the bias
-cannot take out.
+The image of an I/Q error remains, which the bias cannot take out.
 
 Stored errors
 ~~~~~~~~~~~~~
