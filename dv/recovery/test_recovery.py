@@ -665,9 +665,12 @@ def scenario_search(rng, args):
     runs[20] = ("pinned_acq", d, 3)
 
     # An alias at qualification on every modulation, in the second attempt, followed by a
-    # third attempt that times out. The resolved frequency moves on every job.
+    # third attempt that times out. The resolved frequency moves on every job. The equalizer
+    # goes straight to full DD with no fine phase, so a lock from CMA taps qualifies after
+    # DWELL on 1024-QAM too.
     def alias_run(ch, modulation):
-        d = Driver(ch, dict(CFG, modulation=modulation, timeout=40, max_failures=0), rng)
+        d = Driver(ch, dict(CFG, modulation=modulation, timeout=40, max_failures=0,
+                            eq_gated=PHASE_OFF, eq_dwell=PHASE_OFF), rng)
         d.push(reinit=1)
         d.until(ACQ)
         while d.model.history["attempts"] == 0:
