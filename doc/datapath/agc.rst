@@ -635,8 +635,10 @@ seeds 3 and 1 of 256-QAM, -55.0 dB on 1024-QAM and -50.8 dB at 1 Msym/s,
 but only -45.1 dB on seed 2, and the terms at 10 with the loops left on
 their gear gave -31.7 dB there (MER 29.78 dB). We have not found the
 mechanism, so the steps need the same check on more seeds once the terms
-are built. The terms are not built, because they belong to the
-equalizer, and their widths, pipeline and reset rules are open there.
+are built. The bias b is now built in the equalizer (equalizer datapath
+specification, Output bias), with the DC and I/Q loops left on their
+TRACK shifts. The image term w conj(y) and holding the loops are not
+built.
 
 Level step
 ~~~~~~~~~~
