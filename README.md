@@ -58,7 +58,10 @@ wired into `sdm_top` (`rtl/top/`).
   0.15, generated table), and `EQ_ANCHOR.SPIKE` selects tap 8 alone
   instead. The CMA step and the leakage shift follow the constellation's
   mean energy, so every constellation adapts at about the speed of
-  256-QAM, and 512- and 1024-QAM take a smaller CMA step.
+  256-QAM, and 512- and 1024-QAM take a smaller CMA step. The DFE takes
+  a larger step for its first 4,095 DD jobs (not on 1024-QAM), and a
+  decision-directed bias on the FFE output removes the DC that the AGC's
+  blind estimate leaves.
 - Carrier recovery: sin/cos table, rotator, the three phase detectors
   (power-gated polarity decision, conditional polar decision with ring
   weights from a generated table, decision directed) selected per channel,
@@ -69,7 +72,10 @@ wired into `sdm_top` (`rtl/top/`).
   frequency-limit checks judged on the applied frequency (integrator plus
   the mean proportional step), a check that fails an attempt or drops a
   lock whose integrator stays pinned at the window edge for 512 jobs and
-  moves the search window on, S-curve mode and detector statistics.
+  moves the search window on, S-curve mode and detector statistics. On
+  cross constellations a lag-3T/2 frequency estimate centres the second
+  search window, and an Rs/4 alias is judged by the resolver run about the
+  applied frequency.
 - Slicer for every constellation, including the cross constellations.
 - Monitor: MER, a fourth-power lock detector whose window starts at NARROW
   entry, which moves NARROW to TRACK and
@@ -87,7 +93,11 @@ wired into `sdm_top` (`rtl/top/`).
   (SETTLE again, no failed attempt counted), and a loss of lock in the 64
   records before it joins it. Once lock has qualified, a re-acquisition
   that keeps the equalizer holds its taps frozen through SETTLE, ACQ and
-  NARROW.
+  NARROW. Diagonal lock is judged on a 64-job average of the loop
+  frequency, a window that misses the carrier ends after 4 x `DWELL` ACQ
+  jobs and the next starts at once, a failed lock window in NARROW ends
+  the attempt, and a lock from CMA taps qualifies only in the equalizer's
+  last phase.
 - Output: 64-record hold-back per channel with invalidation (also of the
   records of the old life when an `APPLY` with `RESTART` lands), output
   FIFO and AXI4-Stream master.
@@ -181,8 +191,8 @@ long-test figures on earlier states of the design.
 | The same, one batch of 32 | | 32 of 32, TRACK by symbol 8,201, but the run ends before the decision check has records to judge (known issue) | `top_acq_batch` (`make test`, xfail) |
 | The same with the CPD detector | 98% of 200 | 200 of 200, median 7,178 symbols, longest 16,392; 19 of the 224 channels entered TRACK and lost lock before their first valid record (known issue) | `make targets` (`top_acq_batch_cpd_1` to `_7`, `acq_count.py`) |
 | The same, one CPD batch of 32, with the decisions checked | wrong valid decisions within the noise allowance | 32 of 32, TRACK by symbol 11,232; 28 channels judged, worst 23 wrong where 34 are allowed | `top_acq_batch_cpd` (`make test`) |
-| Tracking MER over 20,000 symbols, 256-QAM at 35 dB, 5 and 6.952 Msym/s | 34 dB or more | 34.03 dB at 5 Msym/s, 33.44 dB at 6.952 Msym/s over the records from about 1,100 after TRACK entry; 34.39 and 34.19 dB over the records from 20,000 after it (known issue) | `make targets` (`top_mer`) |
-| Tracking MER, 1024-QAM at 38 dB, 5 and 6.952 Msym/s | 37 dB or more, and wrong valid decisions within the noise allowance | 36.63 and 36.06 dB, with 14 and 23 wrong decisions in the window where 19 are allowed; 37.01 and 36.60 dB over the records from 20,000 after TRACK entry (known issue) | `make targets` (`top_mer`) |
+| Tracking MER over 20,000 symbols, 256-QAM at 35 dB, 5 and 6.952 Msym/s | 34 dB or more | 34.35 dB at 5 Msym/s and 34.15 dB at 6.952 Msym/s over the 20,000 records from the first valid one, no wrong valid decision | `make targets` (`top_mer`) |
+| Tracking MER, 1024-QAM at 38 dB, 5 and 6.952 Msym/s | 37 dB or more, and wrong valid decisions within the noise allowance | 37.12 and 37.23 dB over the 20,000 records from the first valid one, with 3 and 2 wrong decisions where 19 are allowed | `make targets` (`top_mer`) |
 | One 256-QAM channel at 30 dB written with the reset values only, and one with the harness's settings | wrong valid decisions within the noise allowance | 19 wrong in 3,004 valid records (33 allowed, MER 28.81 dB), and 6 in 2,015 (25 allowed, MER 29.16 dB) | `top_corrupt_reset`, `top_acq` (`make test`) |
 | 32 channels at 7 Msym/s, 10% random FEC backpressure | no overflow | no overflow and no gap; high-water marks ingest 1 of 32, interpolant 3 of 8, output 3 of 64; scheduler load 77.9% mean | `top_throughput` (`make test`), `top_throughput_track` and `_drift` (`make targets`) |
 | Recovery after a 45 degree phase hit, 32 channels | tracking within 20,000 symbols | 31 of 32, mean 8,661, worst 11,139 symbols | `toprec_hit_long` (`python3 dv/run_tests.py --kind long`) |
@@ -224,18 +234,12 @@ long-test figures on earlier states of the design.
 
 - Valid records still carry more wrong decisions than the noise explains
   in some runs at the recommended settings, which is data corruption.
-  On 1024-QAM lock qualifies after `DWELL` in the equalizer's gated phase,
-  while the taps still converge, and the wrong decisions come in the first
-  10,000 records of the lock (5, 1, 2 and 12 on four model seeds at 40 dB,
-  `dv/recovery/first_lock_study.py`). Holding qualification to the fine
-  phase removed most of them in the model, but the monitor arms its
-  phase-hit detectors on its own lock, and the design then raised a phase
-  hit where the model did not (`topmodel_track_seed17`), so that rule is
-  not taken.
-  1024-QAM at 38 dB sends 14 and 23 wrong valid decisions in the 20,000
-  records of the MER window where 19 are allowed (`top_mer`, within the
-  allowance over the whole run), and 9 and 26 where 8 and 25 are allowed
-  in the 4,000 records of `top_mer_short`. 256-QAM at 1 Msym/s and 30 dB
+  A lock from CMA taps now qualifies only in the equalizer's last phase,
+  and a decision-directed bias on the FFE output removes the DC that the
+  AGC's blind estimate leaves, which brought `top_mer` within its
+  allowance on 1024-QAM. On 1024-QAM behind an echo from the start
+  channel 10 of `toprec_echo_start_phases_1024_40db` (xfail) still sends
+  7 wrong valid decisions where 3 are allowed. 256-QAM at 1 Msym/s and 30 dB
   with 0.2 to 0.3 Rs of offset sends 70, 119, 74 and 68 where 55, 63, 67
   and 57 are allowed (`top_alias` channels 1, 2, 4 and 5, MER 27.87 to
   28.40 dB against the sent symbols), because the FFE sits
@@ -250,16 +254,6 @@ long-test figures on earlier states of the design.
   Msym/s channel (`top_reset_rates`), and the 32-channel tracking runs at
   30 and 35 dB exceeded the allowance (`toprec_false_alarm_30db`,
   `_35db`); none of the three has been run again.
-- Tracking MER misses its target. Over the 20,000 records that start
-  about 1,100 to 1,400 records after TRACK entry, 256-QAM at 35 dB reads
-  34.03 dB at 5 Msym/s (target met) and 33.44 dB at 6.952 Msym/s, and
-  1024-QAM at 38 dB reads 36.63 and 36.06 dB against 37 dB (`top_mer`,
-  `make targets`). Over 20,000 records from 20,000 after TRACK entry the
-  same run reads 34.39, 34.19, 37.01 and 36.60 dB, because the DC and I/Q
-  loops are still settling on their age gear. The 1024-QAM channels leave
-  their first TRACK once or twice before they hold it. The budget
-  (`doc/datapath/budget.rst`, `budget_hold_others`, long) gives 33.84 and
-  35.62 dB in the model and splits the rest.
 - The AGC misses its TRACK allocation: -42.0 to -45.7 dB against -50 dB
   on 256-QAM at 35 dB, -41.2 dB against -53 dB on 1024-QAM at 38 dB and
   -38.1 dB at 1 Msym/s (`budget_agc_track` xfail, split in
@@ -310,9 +304,10 @@ long-test figures on earlier states of the design.
   (`toprec_echo_start_phases_16_512_40db` xfail). Most of the others end
   in ACQ after a full restart, two with the loop within 1 kHz of the
   carrier but short of diagonal lock. On 1024-QAM nine of sixteen
-  channels miss the 50,000-symbol bound and four send 8 to 19 wrong
-  valid decisions where 3 are allowed (`toprec_echo_start_phases_1024_40db`
-  xfail, measured before the cross search and the averaged diagonal lock).
+  channels miss the 50,000-symbol bound (`toprec_echo_start_phases_1024_40db`
+  xfail). Their coarse estimate lies within 0.03 Rs of the carrier, but
+  after 4 to 8 failed attempts the search has moved 0.03 to 0.13 Rs away,
+  and channel 10 sends 7 wrong valid decisions where 3 are allowed.
   The lag-3T/2 estimate picks its branch within Rs/6 of the lag-T/2 angle,
   so an echo that biases that angle by more than 0.167 Rs picks the wrong
   branch (0.153 Rs is the largest seen at 0.316). The linear offsets on
@@ -372,14 +367,8 @@ long-test figures on earlier states of the design.
   (`toprec_level_step_1024_40db`, long). Steps between about 2 and 5 dB
   have not been analysed.
 - A kept attempt that spends 4 x `DWELL` jobs in ACQ without diagonal lock
-  drops its taps and runs CMA, without counting a failed attempt. Kept taps
-  that reach NARROW and then fail their lock windows are still dropped only
-  by the attempt timeout, the rule does not act when the timeout is off,
-  and its bound does not fit the cross constellations, whose lock window is
-  8,192 symbols. After a 90 degree step on a 128-QAM channel of
-  `toprec_hit90_32_128_40db` (long) the kept ACQ missed diagonal lock
-  within the bound, and the CMA acquisition that followed took 6,487 ACQ
-  jobs, so the channel did not track again within 20,000 records. A SETTLE that ends with the kept frequency more than
+  drops its taps and runs CMA, without counting a failed attempt, and the
+  rule does not act when the timeout is off. A SETTLE that ends with the kept frequency more than
   `FREQ_STEP` from the coarse estimate loads the estimate, which an echo
   within 2T biases, so a re-acquisition on such a channel can leave a right
   kept frequency for a biased one. No test covers that case.
