@@ -187,9 +187,9 @@ long-test figures on earlier states of the design.
 
 | Figure | Target | Result | Measured by |
 |---|---|---|---|
-| Acquisitions of 256-QAM at 5 Msym/s, 30 dB, offsets over +-300 kHz, reaching TRACK within 50,000 symbols | 98% of 200 | 200 of 200, median 7,174 symbols, longest 10,246; the count takes the first TRACK read (known issue) | `make targets` (`top_acq_batch_1` to `_7`, `acq_count.py`) |
+| Acquisitions of 256-QAM at 5 Msym/s, 30 dB, offsets over +-300 kHz, reaching TRACK within 50,000 symbols | 98% of 200 | 200 of 200, median 7,174 symbols, longest 10,246; the count takes the first TRACK read (known issue); measured before the averaged diagonal lock, the search changes and the qualification in the equalizer's last phase, and not run again since | `make targets` (`top_acq_batch_1` to `_7`, `acq_count.py`) |
 | The same, one batch of 32 | | 32 of 32, TRACK by symbol 8,201, but the run ends before the decision check has records to judge (known issue) | `top_acq_batch` (`make test`, xfail) |
-| The same with the CPD detector | 98% of 200 | 200 of 200, median 7,178 symbols, longest 16,392; 19 of the 224 channels entered TRACK and lost lock before their first valid record (known issue) | `make targets` (`top_acq_batch_cpd_1` to `_7`, `acq_count.py`) |
+| The same with the CPD detector | 98% of 200 | 200 of 200, median 7,178 symbols, longest 16,392; 19 of the 224 channels entered TRACK and lost lock before their first valid record (known issue); measured before the same changes | `make targets` (`top_acq_batch_cpd_1` to `_7`, `acq_count.py`) |
 | The same, one CPD batch of 32, with the decisions checked | wrong valid decisions within the noise allowance | 32 of 32, TRACK by symbol 11,232; 28 channels judged, worst 23 wrong where 34 are allowed | `top_acq_batch_cpd` (`make test`) |
 | Tracking MER over 20,000 symbols, 256-QAM at 35 dB, 5 and 6.952 Msym/s | 34 dB or more | 34.35 dB at 5 Msym/s and 34.15 dB at 6.952 Msym/s over the 20,000 records from the first valid one, no wrong valid decision | `make targets` (`top_mer`) |
 | Tracking MER, 1024-QAM at 38 dB, 5 and 6.952 Msym/s | 37 dB or more, and wrong valid decisions within the noise allowance | 37.12 and 37.23 dB over the 20,000 records from the first valid one, with 3 and 2 wrong decisions where 19 are allowed | `make targets` (`top_mer`) |
