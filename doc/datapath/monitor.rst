@@ -238,7 +238,8 @@ shift. A pass is reported as ``o_lock_pass`` and a fail as ``o_lock_fail``,
 each on the window's last job. A false verdict raises ``FALSE_LOCK`` (the
 job is in NARROW or TRACK, as every job of a window is). The recovery
 controller moves from NARROW to TRACK on a pass, ends the attempt on a
-fail in NARROW, and treats a fail in TRACK as a loss of lock.
+fail in NARROW on a cross constellation, and treats a fail in TRACK as a
+loss of lock.
 
 We hold the detector to the following figures, computed by
 ``dv/monitor/lock_design.py`` with Gaussian noise at the Es/N0 below, where

@@ -132,8 +132,9 @@ comes to about 23,200 and does not fit this sum, and neither does
 1024-QAM, whose lock from CMA taps qualifies only after 8,000 TRACK
 symbols (see Equalizer phases).
 
-Kept taps that reach NARROW and fail a lock window end the attempt on
-that window as a failed one (see Failed lock window). ``kept`` is then
+Kept taps of a cross constellation that reach NARROW and fail a lock
+window end the attempt on that window as a failed one (see Failed lock
+window). ``kept`` is then
 cleared, and the next attempt runs CMA at the next search offset.
 
 On 1024-QAM a kept attempt after a phase step can fail in TRACK although
@@ -282,9 +283,10 @@ set, which starts it in INIT. From there the normal sequence is as follows.
   first window starts at NARROW entry, so the channel spends at least one
   full window (1,024 symbols, 8,192 for the cross constellations) in
   NARROW. The MER plays no part here, because the CMA equalizer of NARROW
-  leaves a correctly locked channel near the MER of random decisions. A
-  window that ends with a fail verdict (``i_mon_lock_fail``) ends the
-  attempt as a failed one (see Failed lock window).
+  leaves a correctly locked channel near the MER of random decisions. On
+  a cross constellation a window that ends with a fail verdict
+  (``i_mon_lock_fail``) ends the attempt as a failed one (see Failed lock
+  window).
 * In TRACK the count starts again. After ``DWELL`` consecutive jobs with
   MER at or above ``MER_LOCK`` the job checks the carrier's alias output,
   provided that the equalizer has converged (see Equalizer phases). If
@@ -514,13 +516,18 @@ Failed lock window
 A loop can reach diagonal lock away from the carrier, while it still
 pulls in slowly or when it hardly moves at all. Its lock windows then
 fail, and the attempt would wait in NARROW for its timeout (40,000 symbols
-at reset). So a NARROW job that ends a lock window with a fail verdict
-ends the attempt as a failed one. It goes through SETTLE to the next
+at reset). So on a cross constellation a NARROW job that ends a lock
+window with a fail verdict ends the attempt as a failed one. It goes through SETTLE to the next
 search offset like a timeout, raises no event of its own and clears
 ``kept``, as every failure before qualification does. A false verdict is
 also a fail verdict, and its ``FALSE_LOCK`` row comes first.
 
-The rule holds on every constellation. The monitor holds its lock
+Square constellations stay in NARROW on a fail verdict and wait for a
+window that passes. Applied to them, the rule failed
+``toprec_apply_restart_inflight_40db``. There a 64-QAM channel with a
+``SETTLE`` of 256 symbols entered NARROW before CMA had converged, failed
+its first lock window in every attempt and escalated to a full restart,
+so it did not track again within 20,000 records. The monitor holds its lock
 detector to a failed window on a locked channel with a probability of at
 most 4e-8 at the Es/N0 floor (monitor datapath specification,
 Fourth-power lock detector), and the same verdict already ends a lock in
@@ -697,8 +704,8 @@ including those whose action is overruled.
        edge and limit).
    * - Lock fail
      - NARROW
-     - A lock window ends with a fail verdict. Failed attempt (see Failed
-       lock window).
+     - A lock window ends with a fail verdict on a cross constellation.
+       Failed attempt (see Failed lock window).
    * - Diagonal lock, lock pass
      - ACQ, NARROW
      - NARROW, TRACK.
@@ -1383,10 +1390,11 @@ assertions on.
        return to the same offset. On 128-QAM a loss of lock after lock
        that a level step takes back must leave no load, and the next
        failure must load R3_FREQ again. A lock window that fails on the
-       fourth NARROW job of the first attempt on 256- and 128-QAM, and of
-       a kept attempt after a phase hit on 64-QAM, must end the attempt on
+       fourth NARROW job of the first attempt on 32- and 128-QAM, and of
+       a kept attempt after a phase hit on 32-QAM, must end the attempt on
        that job with SETTLE next, no event, one relock and CMA from then
-       on, and the next attempt must load +df, or R3_FREQ on 128-QAM.
+       on, and the next attempt must load R3_FREQ. On 256-QAM a failed
+       window must leave the channel in NARROW with no failed attempt.
    * - ``recovery_steady``
      - ``LOOP_FREQ`` steps that put the average exactly 2^21, -2^21,
        -2^21 - 1 and 2^21 - 1 from the steady reference on the jobs that
@@ -1496,8 +1504,7 @@ Limitations
   its window at -3df, 0.004 Rs from the carrier, and lost lock there before
   qualification, and channel 11 has no window near its carrier, so neither
   of the last two tracks within 50,000 symbols. The failed lock window in
-  NARROW changed no result of these runs, nor of the square constellations
-  in ``toprec_echo_start_phases_256_40db`` and ``top_acq_batch_cpd``.
+  NARROW changed no result of these runs.
 * ``dv/recovery/r3_window_study.py`` runs the model on the 16
   channels of ``toprec_echo_start_phases_32_128_40db`` with the
   floating-point angle of R3 resolved by R1 as R3_FREQ, since the carrier

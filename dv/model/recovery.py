@@ -428,7 +428,7 @@ class Recovery:
             events.add("ALIAS")
             nxt, request = self.failed(pair, cfg, events, alias=not pinned and LOAD_COARSE,
                                        direct=pinned and state == ST_ACQ)
-        elif state == ST_NARROW and inputs["lock_fail"]:
+        elif state == ST_NARROW and inputs["lock_fail"] and mod in CROSS:
             # A diagonal lock off the carrier, which would otherwise wait for the timeout
             nxt, request = self.failed(pair, cfg, events)
         elif state == ST_ACQ and self.count >= dwell:

@@ -203,7 +203,7 @@ class Channel:
             fail, fail_coarse = True, not edge_pinned
             direct = state == ACQ
             self.pinned_failures += edge_pinned
-        elif state == NARROW and job["lock_fail"]:
+        elif state == NARROW and job["lock_fail"] and cross:
             fail = True
         elif state == ACQ and acq_done:
             nxt = NARROW

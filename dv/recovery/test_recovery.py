@@ -744,10 +744,10 @@ def scenario_search(rng, args):
         drivers.append(d)
         runs[ch] = ("undo", d, lost)
 
-    # A lock window that fails in NARROW ends the attempt through SETTLE with no event, on
-    # 256-QAM and 128-QAM in the first attempt, and on 64-QAM in a kept attempt after a phase
-    # hit, which then runs CMA
-    for ch, modulation, kept in ((26, 5, False), (27, 4, False), (28, 3, True)):
+    # A lock window that fails in NARROW ends the attempt through SETTLE with no event on a
+    # cross constellation, on 32-QAM and 128-QAM in the first attempt, and on 32-QAM in a kept
+    # attempt after a phase hit, which then runs CMA
+    for ch, modulation, kept in ((26, 2, False), (27, 4, False), (28, 2, True)):
         d = Driver(ch, dict(CFG, modulation=modulation, timeout=400, max_failures=0), rng)
         d.push(reinit=1)
         if kept:
@@ -767,6 +767,19 @@ def scenario_search(rng, args):
         d.push()
         drivers.append(d)
         runs[ch] = ("narrow_kept" if kept else "narrow_fail", d, failed)
+
+    # On 256-QAM a failed lock window leaves the channel in NARROW with no failed attempt
+    d = Driver(29, dict(CFG, modulation=5, timeout=400, max_failures=0), rng)
+    d.push(reinit=1)
+    d.until(NARROW, lock_pass=0)
+    stay = len(d.jobs)
+    d.push(lock_fail=1)
+    for _ in range(3):
+        d.push(lock_pass=0)
+    d.to_lock()
+    d.push()
+    drivers.append(d)
+    runs[29] = ("narrow_stay", d, stay)
 
     # On 128-QAM a loss of lock after lock taken back by a level step, which returns the search
     # to offset 0, so the next failure loads R3_FREQ again
@@ -895,6 +908,11 @@ def scenario_search(rng, args):
                 want = [None, search_centre(d, 5, d.jobs[loading]["coarse_freq"], loading)]
                 seen = [centre_of(results, i) for i in later[:2]]
                 check(seen == want, f"{where}: centres {seen} after the step, expected {want}")
+            if kind == "narrow_stay":
+                check(all(results[i][0]["state"] == NARROW and results[i][1]["state"] == NARROW and
+                          results[i][1]["attempts"] == 0 for i in range(value, value + 4)),
+                      f"{where}: failed lock window on a square constellation gave "
+                      f"{results[value][1]}")
             if kind in ("narrow_fail", "narrow_kept"):
                 out = results[value][1]
                 before = results[value - 1][1]

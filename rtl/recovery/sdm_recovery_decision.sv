@@ -166,8 +166,9 @@ module sdm_recovery_decision
       fail = 1'b1;
       fail_coarse = !edge_pinned;
       direct = state == ST_ACQ;
-    end else if (state == ST_NARROW && i_stage.lock_fail) begin
-      // A diagonal lock off the carrier would otherwise wait here for the timeout
+    end else if (state == ST_NARROW && i_stage.lock_fail && i_stage.cross_mod) begin
+      // A diagonal lock off the carrier would otherwise wait here for the timeout. Square
+      // constellations stay, because after a short SETTLE their CMA taps need more windows.
       fail = 1'b1;
     end else if (state == ST_ACQ && acq_done) begin
       next_state = ST_NARROW;
@@ -441,7 +442,8 @@ module sdm_recovery_decision
       !fail_coarse && next.magnitude == i_stage.magnitude_up && !next.negative);
   a_narrow_fail_ends :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_valid && state == ST_NARROW && i_stage.lock_fail |-> next_state != ST_NARROW);
+      i_valid && state == ST_NARROW && i_stage.lock_fail && i_stage.cross_mod |->
+      next_state != ST_NARROW);
   a_settle_before_acq :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_valid && next_state == ST_ACQ && state != ST_ACQ |-> state == ST_SETTLE);

@@ -96,7 +96,7 @@ wired into `sdm_top` (`rtl/top/`).
   NARROW. Diagonal lock is judged on a 64-job average of the loop
   frequency, a window that misses the carrier ends after 4 x `DWELL` ACQ
   jobs and the next starts at once, a failed lock window in NARROW ends
-  the attempt, and a lock from CMA taps qualifies only in the equalizer's
+  the attempt on a cross constellation, and a lock from CMA taps qualifies only in the equalizer's
   last phase.
 - Output: 64-record hold-back per channel with invalidation (also of the
   records of the old life when an `APPLY` with `RESTART` lands), output
@@ -368,7 +368,9 @@ long-test figures on earlier states of the design.
   have not been analysed.
 - A kept attempt that spends 4 x `DWELL` jobs in ACQ without diagonal lock
   drops its taps and runs CMA, without counting a failed attempt, and the
-  rule does not act when the timeout is off. A SETTLE that ends with the kept frequency more than
+  rule does not act when the timeout is off. Kept taps of a square
+  constellation that reach NARROW and then fail their lock windows are
+  dropped only by the attempt timeout. A SETTLE that ends with the kept frequency more than
   `FREQ_STEP` from the coarse estimate loads the estimate, which an echo
   within 2T biases, so a re-acquisition on such a channel can leave a right
   kept frequency for a biased one. No test covers that case.
