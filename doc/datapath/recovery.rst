@@ -107,8 +107,9 @@ Kept attempts
 
 Kept taps that no longer suit the stream (a strong echo switched in,
 for example) can hold the carrier loop off diagonal lock for the whole
-attempt. An attempt gets 4 x ``DWELL`` ACQ jobs to reach diagonal lock
-(see Missed window), and a kept attempt that runs out of them is given
+attempt. A kept attempt gets 4 x ``DWELL`` ACQ jobs to reach diagonal
+lock, as an attempt of a cross constellation does (see Missed window),
+and a kept attempt that runs out of them is given
 another chance with CMA rather than counted as failed. Its ACQ job that
 completes 4 x ``DWELL`` jobs since ACQ entry goes to SETTLE with
 ``kept`` cleared. The failed attempt count, the search position, the
@@ -378,7 +379,8 @@ the first SETTLE. A shorter ``SETTLE`` can place the first window away
 from the carrier. At a ``SETTLE`` of 256 symbols the estimate missed a
 window of Rs/32 in 11 of 128 cases without an echo, against none at
 4,096 (carrier datapath specification, Accuracy). The attempt then
-misses diagonal lock and ends after 4 x ``DWELL`` ACQ jobs, or its
+misses diagonal lock and ends after 4 x ``DWELL`` ACQ jobs on a cross
+constellation or at its timeout on a square one, or its
 integrator pins and it fails at diagonal lock or in NARROW (see Missed
 window and Window edge and limit). A short ``SETTLE`` thus costs
 acquisition time and failed attempts, but it never gives a qualified lock
@@ -476,22 +478,30 @@ attempt count is the 8-bit saturating ``STATE`` bits 15:8. The
 recommended K of 9 tries every offset up to +-8df (up to +-4df and
 R3_FREQ on a cross constellation) before the full restart takes a new
 coarse estimate. When every window misses, the first
-SETTLE is followed by nine windows of 4 x ``DWELL`` ACQ jobs with no
-SETTLE between them, so at the reset values the escalation comes about
-4,096 + 9 x 4,096 = 40,960 symbols after INIT.
+SETTLE of a cross constellation is followed by nine windows of
+4 x ``DWELL`` ACQ jobs with no SETTLE between them, so at the reset values
+the escalation comes about 4,096 + 9 x 4,096 = 40,960 symbols after INIT.
 
 Missed window
 ~~~~~~~~~~~~~
 
 A window that misses the carrier by more than the loop can pull in never
 gives diagonal lock, and the attempt would otherwise run to its timeout.
-So an ACQ job of an attempt without ``kept`` that completes 4 x ``DWELL``
+So on a cross constellation an ACQ job of an attempt without ``kept``
+that completes 4 x ``DWELL``
 jobs since ACQ entry (``KEPT_ACQ_SHIFT`` in ``sdm_recovery_pkg``) ends the
 attempt as a failed one, like a timeout. The next centre is the next
 search offset, and no event is raised. A job that reaches diagonal lock
 goes to NARROW instead, even when it is the one that completes the
 4 x ``DWELL`` jobs. An attempt with ``kept`` set takes the kept-attempt
 rule instead (see Kept attempts).
+
+Square constellations, whose coarse estimate centres the first window
+within the loop's pull-in, keep such an attempt to its timeout. Applied
+to them, the rule failed ``toprec_apply_restart_inflight_40db``. There a
+64-QAM channel with ``DWELL`` and ``SETTLE`` of 256 symbols still ran CMA
+when its first window ended after 1,024 ACQ jobs, reached diagonal lock
+in the next window off the carrier and waited in NARROW.
 
 A missed window does not go through SETTLE, because the equalizer and the
 coarse estimate have had theirs and another would double the cost of
@@ -723,7 +733,7 @@ including those whose action is overruled.
      - 4 x ``DWELL`` jobs since ACQ entry. SETTLE with ``kept`` cleared.
        Not a failed attempt (see Kept attempts).
    * - Missed window
-     - ACQ without ``kept``
+     - ACQ without ``kept``, cross constellation
      - 4 x ``DWELL`` jobs since ACQ entry. Failed attempt that stays in
        ACQ at the next centre (see Missed window).
    * - Cycle slip, quadrant jump
@@ -1327,10 +1337,10 @@ assertions on.
    * - ``recovery_events``
      - One channel per row of the event table, each struck after lock.
        Checks the next state, the frequency kept or stepped (and, after
-       loss of lock and false lock, the kept ACQ of 4 x ``DWELL`` jobs
-       and two CMA attempts at +df and -df that miss diagonal lock and
-       fail after 4 x ``DWELL`` ACQ jobs, the second loaded on the job
-       after the first fails), ``GAP`` up to
+       loss of lock and false lock on 32-QAM, the kept ACQ of 4 x
+       ``DWELL`` jobs and two CMA attempts at R3_FREQ and -df that miss
+       diagonal lock and fail after 4 x ``DWELL`` ACQ jobs, the second
+       loaded on the job after the first fails), ``GAP`` up to
        re-qualification, HOLD with frozen loops, the landing of sample-side
        and full restarts, the default tau after starvation, a parity
        injection, slips that invalidate one record only, and an add of a

@@ -449,7 +449,7 @@ class Recovery:
             # Not a failed attempt, the same attempt starts again with CMA
             kept_retry = True
             nxt = self.enter_settle()
-        elif overdue:
+        elif overdue and mod in CROSS:
             # A window that missed the carrier, next search offset
             nxt, request = self.failed(pair, cfg, events, direct=True)
 

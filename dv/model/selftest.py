@@ -1169,7 +1169,7 @@ def restart_command(count, full):
     return {"kind": sched.CMD_RESTART, "count": count % 256, "full": full}
 
 
-def recovery_job(unit, cfg, icount=None, pair=None, reinit=False, **inputs):
+def recovery_job(unit, cfg, icount=None, pair=None, reinit=False, mod=0, **inputs):
     """One job. The pair count goes up by 2 per job unless the caller names it."""
     if icount is None:
         icount = getattr(unit, "next_icount", 0)
@@ -1177,7 +1177,7 @@ def recovery_job(unit, cfg, icount=None, pair=None, reinit=False, **inputs):
     flags = {"icount": icount, "gap": False, "los": False, "sparity": False, "restart": False}
     flags.update(pair or {})
     ctl = unit.control(reinit, flags["restart"])
-    out = unit.decide(flags, dict(QUIET, **inputs), cfg)
+    out = unit.decide(flags, dict(QUIET, **inputs), cfg, mod=mod)
     return ctl, out
 
 
@@ -1305,14 +1305,15 @@ def test_recovery():
     check(alias[:3] == [R.PIN_RUN - 1, R.PIN_RUN + 3, R.PIN_RUN + 5],
           f"pinned attempts failed on jobs {alias[:3]}")
 
-    # A window that misses diagonal lock for 4 x DWELL ACQ jobs loads the next offset on the
-    # next job, about the estimate of the last SETTLE job, with no SETTLE and no relock
+    # A window of a cross constellation that misses diagonal lock for 4 x DWELL ACQ jobs loads
+    # the next offset on the next job, about the estimate of the last SETTLE job, with no SETTLE
+    # and no relock. With no R3_FREQ given the first offset is +df.
     cfg = R.recovery_cfg(settle=2, dwell=3, timeout=1000, freq_step=64)
     unit = R.Recovery()
     trace = []
     for n in range(32):
         coarse = 300 if unit.state == R.ST_SETTLE else 900 + n
-        trace.append(recovery_job(unit, cfg, reinit=n == 0, coarse_freq=coarse,
+        trace.append(recovery_job(unit, cfg, reinit=n == 0, mod=2, coarse_freq=coarse,
                                   loop_freq=(n % 2) << 29))
     loads = [(n, ctl["centre"]) for n, (ctl, _) in enumerate(trace) if ctl["centre_load"]]
     check(loads == [(3, 300), (15, 364), (27, 236)], f"centres of missed windows {loads}")

@@ -222,7 +222,7 @@ class Channel:
             fail = True
         elif state == ACQ and h["eq_kept"] and kept_overdue:
             nxt, relock, kept_retry = SETTLE, True, True
-        elif state == ACQ and kept_overdue:
+        elif state == ACQ and kept_overdue and cross:
             # A window that missed the carrier
             fail = direct = True
 

@@ -606,11 +606,11 @@ def scenario_search(rng, args):
         drivers.append(d)
         runs[ch] = ("offsets", d, attempts)
 
-    # ACQ without diagonal lock for DWELL 3, 5 and 7, the timeout far off, and on 32- and
-    # 512-QAM. The coarse estimate and R3_FREQ move in ACQ, so the windows at -df, +2df and so
-    # on must keep the estimate of the last SETTLE job, and the window at R3_FREQ takes it live.
-    # Six windows on 256-QAM reach -4df and on the cross constellations +3df.
-    for ch, dwell, modulation in ((2, 3, 5), (3, 5, 5), (4, 7, 5), (21, 3, 2), (22, 5, 6)):
+    # ACQ without diagonal lock for DWELL 3, 5 and 7, the timeout far off, on the cross
+    # constellations, the only ones whose windows end on the bound. The coarse estimate and
+    # R3_FREQ move in ACQ, so the windows at -df, +2df and so on must keep the estimate of the
+    # last SETTLE job, and the window at R3_FREQ takes it live. Six windows reach +3df.
+    for ch, dwell, modulation in ((2, 3, 2), (3, 5, 4), (4, 7, 6), (21, 3, 2), (22, 5, 6)):
         d = Driver(ch, dict(CFG, dwell=dwell, timeout=400, max_failures=0,
                             modulation=modulation), rng)
         d.push(reinit=1)
@@ -625,8 +625,9 @@ def scenario_search(rng, args):
         drivers.append(d)
         runs[ch] = ("missed", d, dwell)
 
-    # Diagonal lock on the job that completes 4 x DWELL, and no bound with the timeout off
-    d = Driver(5, dict(CFG, dwell=3, timeout=400), rng)
+    # Diagonal lock on the job that completes 4 x DWELL on 32-QAM, and no bound with the
+    # timeout off
+    d = Driver(5, dict(CFG, dwell=3, timeout=400, modulation=2), rng)
     d.push(reinit=1)
     d.until(ACQ, lock_pass=0)
     entry = len(d.jobs)
@@ -976,7 +977,10 @@ def scenario_events(rng, args):
             ("overflow", dict(gap=1)), ("runaway", dict(runaway=1)),
             ("sample_parity", dict(sparity=1)), ("symbol_parity", dict(eq_parity=1)),
             ("cycle_slip", dict(cycle_slip=1)), ("quad_jump", dict(quad_jump=1))]):
-        d = new(ch, name)
+        # The CMA attempts after a lost lock miss their windows, which end on the bound on a
+        # cross constellation only
+        lost = name in ("loss_of_lock", "false_lock", "lock_fail")
+        d = new(ch, name, dict(CFG, modulation=2) if lost else CFG)
         d.push(**fields)
         if name in ("loss_of_lock", "false_lock", "lock_fail"):
             # A kept retry, then the restarted first attempt and the second one
@@ -1066,9 +1070,9 @@ def scenario_events(rng, args):
     d.push()
     drivers.append(d)
 
-    # Without diagonal lock the flag is not judged in ACQ, and the window is missed after
-    # 4 x DWELL jobs
-    d = Driver(23, pin_cfg, rng)
+    # Without diagonal lock the flag is not judged in ACQ, and the window of a cross
+    # constellation is missed after 4 x DWELL jobs
+    d = Driver(23, dict(pin_cfg, modulation=2), rng)
     d.push(reinit=1)
     d.until(ACQ)
     while d.model.history["attempts"] == 0:
@@ -1163,8 +1167,9 @@ def scenario_events(rng, args):
                 raised = "FALSE_LOCK" if name == "false_lock" else "LOSS_OF_LOCK"
                 check(out["events"] & EVENT_MASK[raised], f"{where}: {raised} not raised")
 
-                # The taps kept from the lock get 4 x DWELL ACQ jobs, then CMA restarts the attempt
-                want = (d.jobs[entry - 1]["coarse_freq"] + CFG["freq_step"]) & MASK32
+                # The taps kept from the lock get 4 x DWELL ACQ jobs, then CMA restarts the attempt.
+                # On 32-QAM the first offset is R3_FREQ.
+                want = d.jobs[entry - 1]["r3_freq"]
                 check(results[entry][0]["centre"] == want,
                       f"{where}: attempt 1 not at its frequency step")
                 length = 0
@@ -1284,9 +1289,12 @@ def scenario_events(rng, args):
                 if not check(entry is not None, f"{where}: no ACQ entry after the failure"):
                     continue
                 settled = max(i for i in range(entry) if results[i][0]["state"] == SETTLE)
+                expected = (d.jobs[settled]["coarse_freq"] + offset) & MASK32
+                if name == "pinned_missed":
+                    # On 32-QAM the first offset is R3_FREQ of the loading job
+                    expected = d.jobs[entry - 1]["r3_freq"]
                 check(results[entry][0]["state"] == ACQ and results[entry][0]["centre_load"] and
-                      results[entry][0]["centre"] ==
-                      (d.jobs[settled]["coarse_freq"] + offset) & MASK32,
+                      results[entry][0]["centre"] == expected,
                       f"{where}: centre {results[entry][0]['centre']:#x} after the failure, "
                       f"{offset} from the coarse estimate expected")
             if name == "pinned_twice":

@@ -94,8 +94,8 @@ wired into `sdm_top` (`rtl/top/`).
   records before it joins it. Once lock has qualified, a re-acquisition
   that keeps the equalizer holds its taps frozen through SETTLE, ACQ and
   NARROW. Diagonal lock is judged on a 64-job average of the loop
-  frequency, a window that misses the carrier ends after 4 x `DWELL` ACQ
-  jobs and the next starts at once, a failed lock window in NARROW ends
+  frequency, on a cross constellation a window that misses the carrier ends
+  after 4 x `DWELL` ACQ jobs and the next starts at once, a failed lock window in NARROW ends
   the attempt on a cross constellation, and a lock from CMA taps qualifies only in the equalizer's
   last phase.
 - Output: 64-record hold-back per channel with invalidation (also of the
