@@ -239,7 +239,7 @@ long-test figures on earlier states of the design.
   AGC's blind estimate leaves, which brought `top_mer` within its
   allowance on 1024-QAM. On 1024-QAM behind an echo from the start
   channel 10 of `toprec_echo_start_phases_1024_40db` (xfail) still sends
-  7 wrong valid decisions where 3 are allowed. 256-QAM at 1 Msym/s and 30 dB
+  6 wrong valid decisions where 3 are allowed. 256-QAM at 1 Msym/s and 30 dB
   with 0.2 to 0.3 Rs of offset sends 70, 119, 74 and 68 where 55, 63, 67
   and 57 are allowed (`top_alias` channels 1, 2, 4 and 5, MER 27.87 to
   28.40 dB against the sent symbols), because the FFE sits
@@ -306,8 +306,8 @@ long-test figures on earlier states of the design.
   carrier but short of diagonal lock. On 1024-QAM nine of sixteen
   channels miss the 50,000-symbol bound (`toprec_echo_start_phases_1024_40db`
   xfail). Their coarse estimate lies within 0.03 Rs of the carrier, but
-  after 4 to 8 failed attempts the search has moved 0.03 to 0.13 Rs away,
-  and channel 10 sends 7 wrong valid decisions where 3 are allowed.
+  their attempts fail and the search moves up to 0.052 Rs away, and
+  channel 10 sends 6 wrong valid decisions where 3 are allowed.
   The lag-3T/2 estimate picks its branch within Rs/6 of the lag-T/2 angle,
   so an echo that biases that angle by more than 0.167 Rs picks the wrong
   branch (0.153 Rs is the largest seen at 0.316). The linear offsets on
