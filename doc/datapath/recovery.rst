@@ -274,7 +274,14 @@ set, which starts it in INIT. From there the normal sequence is as follows.
   ACQ jobs. The average a is set to ``LOOP_FREQ`` by the first ACQ job,
   and every later ACQ job adds (``LOOP_FREQ`` - a) >> 6 to it, both
   wrapped to 32 bits. A job is steady when d = wrap32(a - ref), with a as
-  the job finds it, lies in [-2^21, 2^21), which is Rs/2048. The first ACQ
+  the job finds it, lies in [-2^21, 2^21), which is Rs/2048. On a square
+  constellation the shift is 0, so a is the previous job's ``LOOP_FREQ``,
+  and the band is [-2^22, 2^22), Rs/1024. The average was built for the
+  PD's self-noise on cross constellations, and on square ones it let a
+  64-QAM channel restarted with a ``SETTLE`` of 256 symbols reach
+  diagonal lock while CMA still converged, so that channel waited in
+  NARROW and did not track again within 20,000 records
+  (``toprec_apply_restart_40db``). The first ACQ
   job, and every job that is not steady, takes that a (the first job its
   own ``LOOP_FREQ``) as the new ref and counts as one. An integrator held
   at the window edge is steady too, so diagonal lock on a pinned

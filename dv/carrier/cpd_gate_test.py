@@ -10,7 +10,7 @@ import numpy as np
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."))
 from model.carrier_loop import DET_CPD, GEAR_ACQ, CarrierLoop  # noqa: E402
 from model.constellation import points  # noqa: E402
-from model.recovery import AVERAGE_SHIFT, STEADY  # noqa: E402
+from model.recovery import AVERAGE_SHIFT, CROSS, SQUARE_STEADY, STEADY  # noqa: E402
 
 PROFILE_CPD = 0x16440C81  # PROFILE1 reset value
 DWELL = 1024  # reset DWELL, jobs of steady LOOP_FREQ that end ACQ
@@ -40,21 +40,22 @@ def stream(rng, mod, esn0_db):
 
 
 def acquire(y_i, y_q, mod, tau):
-    """Jobs until the average of LOOP_FREQ first holds steady for DWELL jobs, and the loop frequencies."""
+    """Jobs until LOOP_FREQ first holds steady for DWELL jobs by the controller's rule, and the loop frequencies."""
     loop = CarrierLoop()
     cfg = {"mod": mod, "acq_det": DET_CPD, "scurve": 0, "scurve_det": 0, "scurve_phase": 0,
            "tau_acq": tau, "tau_narrow": tau, "ring_w": 0, "freq_window": WINDOW,
            "freq_limit": TURN - 1}
     ctl = {"gear": GEAR_ACQ, "freeze": 0, "centre_load": 0, "centre": 0}
     reference, average, count, steady_at = 0, 0, 0, None
+    shift, band = (AVERAGE_SHIFT, STEADY) if mod in CROSS else (0, SQUARE_STEADY)
     freqs = np.zeros(SYMBOLS)
     for n in range(SYMBOLS):
         z = loop.derotate((int(y_i[n]), int(y_q[n])), ((0, 0), (0, 0)), cfg)
         out = loop.update(z, (1, 1), (0, 0), ctl, cfg, PROFILE_CPD, 1 << 20)
         freqs[n] = out["loop_freq"]
         base = average if count else out["loop_freq"]
-        move = (out["loop_freq"] - average) >> AVERAGE_SHIFT if count else 0
-        steady = count and -STEADY <= average - reference < STEADY
+        move = (out["loop_freq"] - average) >> shift if count else 0
+        steady = count and -band <= average - reference < band
         average = base + move
         if steady:
             count += 1

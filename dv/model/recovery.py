@@ -29,6 +29,7 @@ ATTEMPT_MAX = 255
 TIMER_MAX = (1 << 32) - 1
 STEADY = 1 << 21  # Rs/2048, on the average of LOOP_FREQ
 AVERAGE_SHIFT = 6  # the average moves 1/64 of the way to LOOP_FREQ a job
+SQUARE_STEADY = 1 << 22  # Rs/1024, square constellations, whose average is the raw LOOP_FREQ
 RESTART_LEAD = 16
 MERGE_WINDOW = 64  # records before a level step whose loss of lock joins it
 KEPT_ACQ_SHIFT = 2  # kept taps get 4 x DWELL ACQ jobs to reach diagonal lock
@@ -343,8 +344,9 @@ class Recovery:
             # Judged on the average before this job, which the first ACQ job starts
             loop_freq = wrap(inputs["loop_freq"], 32)
             base = self.average if self.count else loop_freq
-            move = wrap(loop_freq - self.average, 32) >> AVERAGE_SHIFT if self.count else 0
-            steady = -STEADY <= wrap(self.average - self.ref, 32) < STEADY
+            shift, band = (AVERAGE_SHIFT, STEADY) if mod in CROSS else (0, SQUARE_STEADY)
+            move = wrap(loop_freq - self.average, 32) >> shift if self.count else 0
+            steady = -band <= wrap(self.average - self.ref, 32) < band
             self.average = wrap(base + move, 32)
             if self.count and steady:
                 self.count = min(self.count + 1, COUNT_MAX)

@@ -19,6 +19,7 @@ NUM_EVT = 16
 MASK32 = (1 << 32) - 1
 STEADY_BAND = 1 << 21  # on the average of LOOP_FREQ
 AVERAGE_SHIFT = 6
+SQUARE_STEADY_BAND = 1 << 22  # square constellations, whose average is the raw LOOP_FREQ
 RESTART_LEAD = 16
 RESTART_TIMEOUT = 64
 MERGE_WINDOW = 64
@@ -117,9 +118,12 @@ class Channel:
         settle = max(cfg["settle"], 1)
         count_inc = min(h["count"] + 1, 0xFFFF)
         drift = signed32(h["average"] - h["anchor"])
-        steady = h["count"] != 0 and -STEADY_BAND <= drift < STEADY_BAND
+        on_cross = cfg["modulation"] in CROSS
+        band = STEADY_BAND if on_cross else SQUARE_STEADY_BAND
+        steady = h["count"] != 0 and -band <= drift < band
         base = h["average"] if h["count"] else job["loop_freq"] & MASK32
-        move = signed32(job["loop_freq"] - h["average"]) >> AVERAGE_SHIFT if h["count"] else 0
+        shift = AVERAGE_SHIFT if on_cross else 0
+        move = signed32(job["loop_freq"] - h["average"]) >> shift if h["count"] else 0
         apart = signed32(job["coarse_freq"] - job["loop_freq"])
         stale = not -cfg["freq_step"] <= apart <= cfg["freq_step"]
         acq_done = (h["count"] + 1 >= dwell) if steady else dwell == 1

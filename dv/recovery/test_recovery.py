@@ -497,7 +497,7 @@ def scenario_steady(rng, args):
     band = 1 << 21
     offsets = [0, 64 * band, band, band - 64 * band, -64, -1, 64 * (band - 1) - 1, band - 2,
                band - 2]
-    d = Driver(11, dict(CFG, dwell=4), rng)
+    d = Driver(11, dict(CFG, modulation=2, dwell=4), rng)
     d.push(reinit=1)
     d.until(ACQ)
     entry = len(d.jobs)

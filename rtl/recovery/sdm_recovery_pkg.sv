@@ -12,6 +12,7 @@ package sdm_recovery_pkg;
   localparam int RESTART_LEAD = 16;  // interpolants between the pair in process and a restart
   localparam int STEADY_SHIFT = 21;  // steady band of the average is [-2^21, 2^21), Rs/2048
   localparam int AVERAGE_SHIFT = 6;  // the average moves 1/64 of the way to LOOP_FREQ a job
+  localparam int SQUARE_STEADY_SHIFT = 22;  // square constellations, raw LOOP_FREQ, Rs/1024
   localparam int RESTART_TIMEOUT = 64;  // jobs in RESTART before the command is sent again
   localparam int MERGE_WINDOW = 64;  // records after a loss of lock that a level step joins
   localparam int MERGE_W = 7;

@@ -200,7 +200,8 @@ module sdm_recovery_prepare
 
   assign drift = history.average - history.anchor;
   assign approach = loop_freq_r - history.average;
-  assign approach_step = approach >>> AVERAGE_SHIFT;
+  // Square constellations keep the raw LOOP_FREQ as their average and the wider band
+  assign approach_step = cross_mod_r ? approach >>> AVERAGE_SHIFT : approach;
 
   // Distance of the coarse estimate from the loop frequency, compared with FREQ_STEP either side
   logic signed [PHASE_W-1:0] apart;
@@ -260,11 +261,9 @@ module sdm_recovery_prepare
     stage_r.settle_done <= history.count >= settle_less_r;
     stage_r.restart_due <= history.count >= COUNT_W'(RESTART_TIMEOUT - 1);
     stage_r.landed <= keep_counters && history_r.sent && history_r.landing == job1.icount;
-    stage_r.steady <= (history.count != '0) && $signed(
-        drift
-    ) >= -(2 ** STEADY_SHIFT) && $signed(
-        drift
-    ) < 2 ** STEADY_SHIFT;
+    stage_r.steady <= (history.count != '0) && (cross_mod_r ?
+        ($signed(drift) >= -(2 ** STEADY_SHIFT) && $signed(drift) < 2 ** STEADY_SHIFT) :
+        ($signed(drift) >= -(2 ** SQUARE_STEADY_SHIFT) && $signed(drift) < 2 ** SQUARE_STEADY_SHIFT));
 
     stage_r.stale <= apart_wide > step_wide || apart_wide < step_below_r;
 

@@ -94,7 +94,7 @@ wired into `sdm_top` (`rtl/top/`).
   records before it joins it. Once lock has qualified, a re-acquisition
   that keeps the equalizer holds its taps frozen through SETTLE, ACQ and
   NARROW. Diagonal lock is judged on a 64-job average of the loop
-  frequency, on a cross constellation a window that misses the carrier ends
+  frequency on a cross constellation, on a cross constellation a window that misses the carrier ends
   after 4 x `DWELL` ACQ jobs and the next starts at once, a failed lock window in NARROW ends
   the attempt on a cross constellation, and a lock from CMA taps qualifies only in the equalizer's
   last phase.
