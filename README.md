@@ -163,14 +163,19 @@ SymbiYosys with Yices, GCC and Python 3 with NumPy, SciPy and docutils
 | `bash .ci/run` | installs what the checks use, starts the proofs in the background, then runs lint, elab, mutants, test (built with coverage) and coverage, and closes with one line per check and its time; the Verilator builds compile through ccache, so the mutant builds reuse every unchanged object |
 
 `python3 dv/run_tests.py --kind long` runs the longer seeds and the
-failing runs that CI leaves out. The last full `bash .ci/run` on a clean
-clone took 47 min 19 s on 8 cores, over the half hour CI aims at, with
-test 41 min 24 s on a machine that was also running other simulations.
-Lint, elab, 14 of 14 proofs, 76 mutant rows (72 killed, 3 proved
-equivalent, 1 waived), 203 tests and coverage
-(99.8% of lines, 98.8% of branches) passed. Of the known-issue runs,
-`toprec_level_step_settle_40db` and `top_acq_batch` passed in it and stay
-marked until they pass again.
+failing runs that CI leaves out. The last complete `bash .ci/run` on a
+clean clone took 44 min 12 s on 8 cores, over the half hour CI aims at,
+with test 37 min 49 s on a machine that was also running other
+simulations. It was run on the tree before the last three changes to the
+recovery controller (the missed-window bound, the failed NARROW window and
+the diagonal-lock average now act on cross constellations only). Lint,
+elab, 14 of 14 proofs and 80 mutant rows (75 killed, 3 proved
+equivalent, 2 waived) passed, and test gave 209 passed and 1 failed
+(`toprec_apply_restart_inflight_40db`), which those changes fix. After
+them the recovery, model and affected top-level tests were rerun alone
+and pass. Of the known-issue runs, `toprec_level_step_settle_40db`,
+`top_acq_batch` and `toprec_hit90_256_40db` passed in it and stay marked
+until they pass again.
 
 ## Measured results
 
@@ -190,7 +195,7 @@ long-test figures on earlier states of the design.
 | Acquisitions of 256-QAM at 5 Msym/s, 30 dB, offsets over +-300 kHz, reaching TRACK within 50,000 symbols | 98% of 200 | 200 of 200, median 7,174 symbols, longest 10,246; the count takes the first TRACK read (known issue); measured before the averaged diagonal lock, the search changes and the qualification in the equalizer's last phase, and not run again since | `make targets` (`top_acq_batch_1` to `_7`, `acq_count.py`) |
 | The same, one batch of 32 | | 32 of 32, TRACK by symbol 8,201, but the run ends before the decision check has records to judge (known issue) | `top_acq_batch` (`make test`, xfail) |
 | The same with the CPD detector | 98% of 200 | 200 of 200, median 7,178 symbols, longest 16,392; 19 of the 224 channels entered TRACK and lost lock before their first valid record (known issue); measured before the same changes | `make targets` (`top_acq_batch_cpd_1` to `_7`, `acq_count.py`) |
-| The same, one CPD batch of 32, with the decisions checked | wrong valid decisions within the noise allowance | 32 of 32, TRACK by symbol 11,232; 28 channels judged, worst 23 wrong where 34 are allowed | `top_acq_batch_cpd` (`make test`) |
+| The same, one CPD batch of 32, with the decisions checked | wrong valid decisions within the noise allowance | 32 of 32, TRACK by symbol 11,232; 28 channels judged, worst 15 wrong where 33 are allowed | `top_acq_batch_cpd` (`make test`) |
 | Tracking MER over 20,000 symbols, 256-QAM at 35 dB, 5 and 6.952 Msym/s | 34 dB or more | 34.35 dB at 5 Msym/s and 34.15 dB at 6.952 Msym/s over the 20,000 records from the first valid one, no wrong valid decision | `make targets` (`top_mer`) |
 | Tracking MER, 1024-QAM at 38 dB, 5 and 6.952 Msym/s | 37 dB or more, and wrong valid decisions within the noise allowance | 37.12 and 37.23 dB over the 20,000 records from the first valid one, with 3 and 2 wrong decisions where 19 are allowed | `make targets` (`top_mer`) |
 | One 256-QAM channel at 30 dB written with the reset values only, and one with the harness's settings | wrong valid decisions within the noise allowance | 19 wrong in 3,004 valid records (33 allowed, MER 28.81 dB), and 6 in 2,015 (25 allowed, MER 29.16 dB) | `top_corrupt_reset`, `top_acq` (`make test`) |
