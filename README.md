@@ -196,8 +196,8 @@ long-test figures on earlier states of the design.
 | The same, one batch of 32 | | 32 of 32, TRACK by symbol 8,201, but the run ends before the decision check has records to judge (known issue) | `top_acq_batch` (`make test`, xfail) |
 | The same with the CPD detector | 98% of 200 | 200 of 200, median 7,178 symbols, longest 16,392; 19 of the 224 channels entered TRACK and lost lock before their first valid record (known issue); measured before the same changes | `make targets` (`top_acq_batch_cpd_1` to `_7`, `acq_count.py`) |
 | The same, one CPD batch of 32, with the decisions checked | wrong valid decisions within the noise allowance | 32 of 32, TRACK by symbol 11,232; 28 channels judged, worst 15 wrong where 33 are allowed | `top_acq_batch_cpd` (`make test`) |
-| Tracking MER over 20,000 symbols, 256-QAM at 35 dB, 5 and 6.952 Msym/s | 34 dB or more | 34.35 dB at 5 Msym/s and 34.15 dB at 6.952 Msym/s over the 20,000 records from the first valid one, no wrong valid decision | `make targets` (`top_mer`) |
-| Tracking MER, 1024-QAM at 38 dB, 5 and 6.952 Msym/s | 37 dB or more, and wrong valid decisions within the noise allowance | 37.12 and 37.23 dB over the 20,000 records from the first valid one, with 3 and 2 wrong decisions where 19 are allowed | `make targets` (`top_mer`) |
+| Tracking MER over 20,000 symbols, 256-QAM at 35 dB, 5 and 6.952 Msym/s | 34 dB or more | 34.35 dB at 5 Msym/s and 34.14 dB at 6.952 Msym/s over the 20,000 records from the first valid one, no wrong valid decision | `make targets` (`top_mer`) |
+| Tracking MER, 1024-QAM at 38 dB, 5 and 6.952 Msym/s | 37 dB or more, and wrong valid decisions within the noise allowance | 37.18 and 37.23 dB over the 20,000 records from the first valid one, with 2 and 2 wrong decisions where 19 are allowed | `make targets` (`top_mer`) |
 | One 256-QAM channel at 30 dB written with the reset values only, and one with the harness's settings | wrong valid decisions within the noise allowance | 19 wrong in 3,004 valid records (33 allowed, MER 28.81 dB), and 6 in 2,015 (25 allowed, MER 29.16 dB) | `top_corrupt_reset`, `top_acq` (`make test`) |
 | 32 channels at 7 Msym/s, 10% random FEC backpressure | no overflow | no overflow and no gap; high-water marks ingest 1 of 32, interpolant 3 of 8, output 3 of 64; scheduler load 77.9% mean | `top_throughput` (`make test`), `top_throughput_track` and `_drift` (`make targets`) |
 | Recovery after a 45 degree phase hit, 32 channels | tracking within 20,000 symbols | 31 of 32, mean 8,661, worst 11,139 symbols | `toprec_hit_long` (`python3 dv/run_tests.py --kind long`) |
@@ -219,7 +219,7 @@ long-test figures on earlier states of the design.
 | False alarms, 32 channels of 256-QAM tracking for 100,000 symbols at 30 and 35 dB | no phase hit, loss of lock or false lock in TRACK | none at either level, measured before the FFE start taps; the decisions exceeded the allowance at both (known issue) | `toprec_false_alarm_30db`, `_35db` (`make targets`) |
 | Phase-hit false alarms at 30 dB, from the error distribution of `sdm_top` record logs, and hits missed within the hold-back | rare, and none missed | 0.023 per channel-hour, 4e-5 of hits missed within 59 symbols (closed-loop fit on 8 channels and one seed) | `monitor_hit_design_loop` (`make test`) |
 | Carrier phase steps of +-90 degrees on 8 tracking channels each, 40 dB, controls of 45 to 80 degrees | every step flagged, or the rotation unchanged, no wrong valid record, tracking again within 20,000 symbols | QPSK and 64-QAM, and 16-QAM: every step flagged within the hold-back, none wrong, every channel tracking again within the limit; 256-QAM: one 90 degree step missed and its records turned; 1024-QAM: three of four missed; 32- and 128-QAM: every step flagged, none wrong, every channel tracking again within 14,765 records; 512-QAM: four of eight channels never reach their step and three steps are missed (known issue) | `toprec_hit90_40db`, `toprec_hit90_16_40db` (`make test`), `toprec_hit90_256_40db`, `toprec_hit90_1024_40db` (xfail), `toprec_hit90_32_128_40db`, `toprec_hit90_512_40db` (long) |
-| A 0.3 echo at T/2 and 2T, switched in on 8 tracking channels, and 0.316 present from the start in all four phases, 40 dB | detected within the hold-back, no wrong valid record, tracking again within 20,000 records | switched-in echoes detected within 5 records, none wrong valid, 6 of 8 track again (known issue); from the start, every QPSK, 16-, 64- and 256-QAM channel tracks with no wrong valid decision, 14 of 16 32- and 128-QAM channels and 1 of 8 512-QAM channels track with none, and 1024-QAM misses (known issue) | `toprec_echo_40db` (xfail), `toprec_echo_start_phases`, `_40db`, `_256_40db` (`make test`), `_32_128_40db`, `_16_512_40db`, `_1024_40db` (xfail) |
+| A 0.3 echo at T/2 and 2T, switched in on 8 tracking channels, and 0.316 present from the start in all four phases, 40 dB | detected within the hold-back, no wrong valid record, tracking again within 20,000 records | switched-in echoes detected within 5 records, none wrong valid, 6 of 8 track again (known issue); from the start, every QPSK, 16-, 64- and 256-QAM channel tracks with no wrong valid decision, 14 of 16 32- and 128-QAM channels and 1 of 8 512-QAM channels track with none, and 9 of 16 1024-QAM channels track, one with 6 wrong where 3 are allowed (known issue) | `toprec_echo_40db` (xfail), `toprec_echo_start_phases`, `_40db`, `_256_40db` (`make test`), `_32_128_40db`, `_16_512_40db`, `_1024_40db` (xfail) |
 | Symbol error rate of the decision allowance against SciPy, every constellation | 1e-4 relative | within 1e-7 | `top_ser` (`make test`) |
 | Channels written with only `CFG`, `NCO_INC` and `LOS.POWER`, 256-QAM at 1, 3, 5 and 6.952 Msym/s, +-300 kHz, 40 dB | TRACK, no wrong valid record | 6 of 8 track within 1 Hz of the offset with no wrong decision; a 1 Msym/s channel at -300 kHz loses lock and stays in NARROW, and a 3 Msym/s channel sends one wrong valid decision in 153,749 (known issue) | `top_reset_rates` (long) |
 | QPSK at 6.952 Msym/s on the common grid | level 512 LSB, TRACK | 502.4 LSB, TRACK at symbol 7,174, 6,007 valid records, none wrong | `top_qpsk_grid` (long) |
@@ -308,10 +308,10 @@ long-test figures on earlier states of the design.
   attempts. On 512-QAM only one of eight channels tracks
   (`toprec_echo_start_phases_16_512_40db` xfail). Most of the others end
   in ACQ after a full restart, two with the loop within 1 kHz of the
-  carrier but short of diagonal lock. On 1024-QAM nine of sixteen
+  carrier but short of diagonal lock. On 1024-QAM seven of sixteen
   channels miss the 50,000-symbol bound (`toprec_echo_start_phases_1024_40db`
   xfail). Their coarse estimate lies within 0.03 Rs of the carrier, but
-  their attempts fail and the search moves up to 0.052 Rs away, and
+  their attempts fail and the search moves up to 0.039 Rs away, and
   channel 10 sends 6 wrong valid decisions where 3 are allowed.
   The lag-3T/2 estimate picks its branch within Rs/6 of the lag-T/2 angle,
   so an echo that biases that angle by more than 0.167 Rs picks the wrong
