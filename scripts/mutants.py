@@ -170,7 +170,15 @@ def proof_test(row):
 
 
 def run_one(row):
+    # Each copy builds its own simulator, so drop it once judged to bound the disk use
     tree = os.path.join(WORK, row["id"])
+    try:
+        return judge(row, tree)
+    finally:
+        shutil.rmtree(tree, ignore_errors=True)
+
+
+def judge(row, tree):
     shutil.rmtree(tree, ignore_errors=True)
     for folder in ("rtl", "dv", "scripts", "include", "formal", "doc"):
         shutil.copytree(os.path.join(ROOT, folder), os.path.join(tree, folder),
