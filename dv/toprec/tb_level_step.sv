@@ -147,7 +147,7 @@ module tb_level_step;
   // Sent symbol of a record at the alignment of the lock before the step
   function automatic bit record_wrong(int ch, longint index);
     int level_i, level_q, want_i, want_q;
-    harness.check[ch].sent(index + fault_delay[ch], level_i, level_q);
+    harness.sent_symbol(ch, index + fault_delay[ch], level_i, level_q);
     rotate(level_i, level_q, fault_quarters[ch], want_i, want_q);
     return want_i != harness.record_dec_i[ch][index] || want_q != harness.record_dec_q[ch][index];
   endfunction
