@@ -34,11 +34,41 @@ CHANNELS = [(0.0, 0)] + [(delay, degrees) for delay in (0.5, 2.0) for degrees in
 OFFSETS_HZ = (-300e3, -120e3, 45e3, 300e3)
 
 
-def case(arguments):
+def add_case_arguments(parser, mods):
+    """Options that choose the cases of study_cases."""
+    parser.add_argument("--mods", default=mods)
+    parser.add_argument("--rates", default="7e6,1e6")
+    parser.add_argument("--esn0", default="40,30")
+    parser.add_argument("--gain", type=float, default=0.316)
+    parser.add_argument("--seed", type=int, default=1)
+
+
+def study_cases(args, channels):
+    """Every constellation, rate, Es/N0, channel and offset, each with its own seed."""
+    cases = []
+    for mod in (int(m) for m in args.mods.split(",")):
+        for rate in (float(r) for r in args.rates.split(",")):
+            for esn0 in (float(e) for e in args.esn0.split(",")):
+                for delay, degrees in channels:
+                    for index, offset_hz in enumerate(OFFSETS_HZ):
+                        seed = args.seed + 1000 * mod + 100 * index + 10 * int(2 * delay) + degrees
+                        seed += 7 * int(esn0) + int(rate / 1e5)
+                        cases.append((mod, rate, esn0, args.gain, delay, degrees, offset_hz, seed))
+    return cases
+
+
+def case_stream(arguments, count):
+    """Offset in Rs and the on-time and mid samples of one case."""
     mod, rate, esn0, gain, delay, degrees, offset_hz, seed = arguments
     offset = offset_hz / rate
     echo = gain * np.exp(1j * np.radians(degrees)) if delay else 0.0
-    ontime, mid = stream(mod, RECOMMENDED + 2, offset, echo, delay or 0.5, esn0, seed)
+    ontime, mid = stream(mod, count, offset, echo, delay or 0.5, esn0, seed)
+    return offset, ontime, mid
+
+
+def case(arguments):
+    mod = arguments[0]
+    offset, ontime, mid = case_stream(arguments, RECOMMENDED + 2)
     estimator = CoarseEstimator()
     errors = {}
     for n in range(1, RECOMMENDED + 1):
@@ -55,29 +85,15 @@ def case(arguments):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
-    parser.add_argument("--mods", default="0,1,2,3,4,5,6,7")
-    parser.add_argument("--rates", default="7e6,1e6")
-    parser.add_argument("--esn0", default="40,30")
-    parser.add_argument("--gain", type=float, default=0.316)
-    parser.add_argument("--seed", type=int, default=1)
+    add_case_arguments(parser, "0,1,2,3,4,5,6,7")
     parser.add_argument("--agree", type=int, default=carrier.AGREE_RANGE,
                         help="agreement band of the two estimates, carrier units")
     parser.add_argument("--jobs", type=int, default=2)
     args = parser.parse_args()
     carrier.AGREE_RANGE = args.agree
 
-    cases = []
-    for mod in (int(m) for m in args.mods.split(",")):
-        for rate in (float(r) for r in args.rates.split(",")):
-            for esn0 in (float(e) for e in args.esn0.split(",")):
-                for delay, degrees in CHANNELS:
-                    for index, offset_hz in enumerate(OFFSETS_HZ):
-                        seed = args.seed + 1000 * mod + 100 * index + 10 * int(2 * delay) + degrees
-                        seed += 7 * int(esn0) + int(rate / 1e5)
-                        cases.append((mod, rate, esn0, args.gain, delay, degrees, offset_hz, seed))
-
     with multiprocessing.Pool(args.jobs) as pool:
-        results = pool.map(case, cases)
+        results = pool.map(case, study_cases(args, CHANNELS))
 
     rows = {}
     for (mod, rate, esn0, _, delay, degrees, _, _), errors in results:

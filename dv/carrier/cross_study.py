@@ -46,10 +46,10 @@ sys.path.insert(0, os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 from model.carrier import (CoarseEstimator, cordic_vector, fourth_term, leaky_round,  # noqa: E402
                            quarter_metrics, quarter_pick, resolve)
 from model.carrier_loop import rotate, sincos  # noqa: E402
-from model.constellation import points  # noqa: E402
 from model.eq import EQ_CMA, Equalizer  # noqa: E402
 from model.fixed import wrap  # noqa: E402
-from model.gen_case import rrc  # noqa: E402
+from coarse_echo import wrapped  # noqa: E402
+from coarse_study import OFFSETS_HZ, add_case_arguments, case_stream, study_cases  # noqa: E402
 
 TURN = 2**32
 WINDOW = 1 / 32
@@ -60,33 +60,9 @@ EQ_STEP = 0x7000C008  # global reset values
 EQ_DIVERGE = 0x01004000
 LONG_SHIFT = 13
 NAMES = ("QPSK", "16", "32", "64", "128", "256", "512", "1024")
-OFFSETS_HZ = (-300e3, -120e3, 45e3, 300e3)
 MEASURES = ("R1 in", "R3 in", "R3_FREQ", "R1/R3", "R1 out", "L in", "L long", "L out",
             "COARSE")
 DISAGREE = 1 / 16  # R1/R3 takes the angle of R3 when the two differ by more
-
-
-def stream(mod, count, offset, gain, delay, esn0, seed):
-    """On-time and mid samples on the common grid as in coarse_echo.py, the echo delay in symbols."""
-    rng = np.random.default_rng(seed)
-    grid = points(mod)
-    symbols = grid[rng.integers(len(grid), size=count)]
-    data = (symbols[:, 0] + 1j * symbols[:, 1]) * 512.0
-    upsampled = np.zeros(2 * count, dtype=complex)
-    upsampled[::2] = data
-    taps = np.arange(-32, 33) / 2
-    pulse = rrc(taps, 0.15) + gain * rrc(taps - delay, 0.15)
-    samples = np.convolve(upsampled, pulse, mode="same")
-    samples *= np.exp(1j * np.pi * offset * np.arange(2 * count))
-    sigma = np.sqrt(np.mean(np.abs(data) ** 2) / 10 ** (esn0 / 10) / 2)
-    samples += sigma * (rng.standard_normal(2 * count) + 1j * rng.standard_normal(2 * count))
-    grid_value = np.clip(np.floor(np.stack([samples.real, samples.imag]) + 0.5), -32768, 32767)
-    values = [(int(i), int(q)) for i, q in grid_value.T]
-    return values[2::2], values[1::2]
-
-
-def wrapped(value, period=1.0):
-    return (value + period / 2) % period - period / 2
 
 
 def metrics_at(r1, r3, fine):
@@ -148,10 +124,8 @@ def resolved_angle(lag, r3):
 
 
 def case(arguments):
-    mod, rate, esn0, gain, delay, degrees, offset_hz, seed = arguments
-    offset = offset_hz / rate
-    echo = gain * np.exp(1j * np.radians(degrees)) if delay else 0.0
-    ontime, mid = stream(mod, QUALIFY + 2, offset, echo, delay or 0.5, esn0, seed)
+    mod = arguments[0]
+    offset, ontime, mid = case_stream(arguments, QUALIFY + 2)
     estimator = CoarseEstimator()
     equalizer = Equalizer()
     history = [0j] * 18  # T/2 inputs, newest first
@@ -202,29 +176,15 @@ def case(arguments):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
-    parser.add_argument("--mods", default="2,4,6,3")
-    parser.add_argument("--rates", default="7e6,1e6")
-    parser.add_argument("--esn0", default="40,30")
-    parser.add_argument("--gain", type=float, default=0.316)
-    parser.add_argument("--seed", type=int, default=1)
+    add_case_arguments(parser, "2,4,6,3")
     parser.add_argument("--delays", default="0.5,2", help="echo delays in symbols")
     parser.add_argument("--jobs", type=int, default=2)
     args = parser.parse_args()
     channels = [(0.0, 0)] + [(float(delay), degrees) for delay in args.delays.split(",")
                              for degrees in (0, 90, 180, 270)]
 
-    cases = []
-    for mod in (int(m) for m in args.mods.split(",")):
-        for rate in (float(r) for r in args.rates.split(",")):
-            for esn0 in (float(e) for e in args.esn0.split(",")):
-                for delay, degrees in channels:
-                    for index, offset_hz in enumerate(OFFSETS_HZ):
-                        seed = args.seed + 1000 * mod + 100 * index + 10 * int(2 * delay) + degrees
-                        seed += 7 * int(esn0) + int(rate / 1e5)
-                        cases.append((mod, rate, esn0, args.gain, delay, degrees, offset_hz, seed))
-
     with multiprocessing.Pool(args.jobs) as pool:
-        results = pool.map(case, cases)
+        results = pool.map(case, study_cases(args, channels))
 
     rows = {}
     for (mod, rate, esn0, _, delay, degrees, _, _), readings in results:
