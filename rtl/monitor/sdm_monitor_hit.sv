@@ -114,30 +114,49 @@ module sdm_monitor_hit
     end_b_7_r <= end_b_6_r;
   end
 
-  // ADD THE POWER
-  // The threshold product is formed on each half of the long average in the
-  // input stage and summed a cycle later, because an 8 x 32 multiply and its
-  // 40-bit final add do not fit one stage.
+  // RATIO PRODUCTS
+  // Each product is formed on the two halves of its average in the input
+  // stage and summed a cycle later, because an 8 x 32 multiply and its 40-bit
+  // final add do not fit one stage.
+  localparam int PRODUCTS = 2;
+  localparam int LONG = 0;  // ratio x long average, for the window threshold
+  localparam int BURST = 1;  // ratio x burst reference, for the burst limit
   localparam int HALF_W = ACC_W / 2;
   localparam int PART_W = 8 + HALF_W;
+  logic [PRODUCTS-1:0][ACC_W-1:0] average;
+  logic [PRODUCTS-1:0][PART_W-1:0] part_low_r;  // ratio x average bits 15:0
+  logic [PRODUCTS-1:0][PART_W-1:0] part_high_r;  // ratio x average bits 31:16
+  logic [PRODUCTS-1:0][HIT_PRODUCT_W-1:0] product_r;
+
+  assign average[LONG]  = i_long_avg;
+  assign average[BURST] = i_burst_ref;
+
+  always_ff @(posedge i_clk) begin
+    for (int index = 0; index < PRODUCTS; index++) begin
+      part_low_r[index]  <= i_ratio * average[index][HALF_W-1:0];
+      part_high_r[index] <= i_ratio * average[index][ACC_W-1:HALF_W];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int index = 0; index < PRODUCTS; index++) begin
+      product_r[index] <= {part_high_r[index], HALF_W'(0)} + HIT_PRODUCT_W'(part_low_r[index]);
+    end
+  end
+
+  // ADD THE POWER
   logic [7:0] ratio_r;
-  logic [PART_W-1:0] product_low_r;  // ratio x long average, bits 15:0
-  logic [PART_W-1:0] product_high_r;  // ratio x long average, bits 31:16
   logic [7:0] ratio_4_r;
-  logic [HIT_PRODUCT_W-1:0] product_r;
   logic [HIT_SUM_W-1:0] sum_a_r;
   logic [HIT_SUM_W-1:0] sum_b_r;
   logic big_r;
 
   always_ff @(posedge i_clk) begin
     ratio_r <= i_ratio;
-    product_low_r <= i_ratio * i_long_avg[HALF_W-1:0];
-    product_high_r <= i_ratio * i_long_avg[ACC_W-1:HALF_W];
   end
 
   always_ff @(posedge i_clk) begin
     ratio_4_r <= ratio_r;
-    product_r <= {product_high_r, HALF_W'(0)} + HIT_PRODUCT_W'(product_low_r);
     sum_a_r <= sum_a_3_r + HIT_SUM_W'(i_power);
     sum_b_r <= sum_b_3_r + HIT_SUM_W'(i_power);
     big_r <= i_outer && i_power > i_square;
@@ -154,7 +173,7 @@ module sdm_monitor_hit
   logic [HIT_SUM_W-1:0] sum_b_5_r;
 
   // The product stays below 2^40, so the threshold fits the width of a window sum.
-  assign threshold = HIT_SUM_W'(product_r >> HIT_RATIO_SHIFT);
+  assign threshold = HIT_SUM_W'(product_r[LONG] >> HIT_RATIO_SHIFT);
 
   always_ff @(posedge i_clk) begin
     power_a_r <= ratio_4_r != '0 && sum_a_r > threshold;
@@ -212,7 +231,6 @@ module sdm_monitor_hit
   // BURST DETECTOR
   // A quarter turn leaves the fourth-power sum locked, so this test has no veto.
   localparam int BURST_SUM_W = POWER_W + 2;
-  localparam int BURST_PRODUCT_W = 8 + ACC_W;
   localparam logic [ACC_W-1:0] COPY_LIMIT = ACC_W'(2 ** (ACC_W - BURST_COPY_SHIFT));
   logic [  ACC_W-1:0] burst_keep_r;
   logic [  ACC_W-1:0] burst_clip_r;
@@ -220,8 +238,6 @@ module sdm_monitor_hit
   logic [  POWER_W:0] pair_r;
   logic [POWER_W-1:0] earlier_3_r;
   logic [POWER_W-1:0] previous_3_r;
-  logic [ PART_W-1:0] burst_low_r;  // ratio x reference, bits 15:0
-  logic [ PART_W-1:0] burst_high_r;  // ratio x reference, bits 31:16
 
   always_ff @(posedge i_clk) begin
     burst_keep_r <= i_burst_ref - (i_burst_ref >> BURST_SHIFT);
@@ -230,16 +246,13 @@ module sdm_monitor_hit
     pair_r <= {1'b0, i_previous_power} + {1'b0, i_earlier_power};
     earlier_3_r <= i_earlier_power;
     previous_3_r <= i_previous_power;
-    burst_low_r <= i_ratio * i_burst_ref[HALF_W-1:0];
-    burst_high_r <= i_ratio * i_burst_ref[ACC_W-1:HALF_W];
   end
 
-  // Window sum, leaving power and product
+  // Window sum and leaving power
   logic [ACC_W-1:0] leaving_r;
   logic [ACC_W-1:0] burst_keep_4_r;
   logic [ACC_W-1:0] burst_copy_4_r;
   logic [BURST_SUM_W-1:0] burst_sum_r;
-  logic [BURST_PRODUCT_W-1:0] burst_product_r;
   logic [POWER_W-1:0] power_4_r;
   logic [POWER_W-1:0] previous_4_r;
 
@@ -248,7 +261,6 @@ module sdm_monitor_hit
     burst_keep_4_r <= burst_keep_r;
     burst_copy_4_r <= burst_copy_r;
     burst_sum_r <= BURST_SUM_W'(pair_r) + BURST_SUM_W'(i_power);
-    burst_product_r <= {burst_high_r, HALF_W'(0)} + BURST_PRODUCT_W'(burst_low_r);
     power_4_r <= i_power;
     previous_4_r <= previous_3_r;
   end
@@ -266,8 +278,8 @@ module sdm_monitor_hit
   assign burst_track_sum = {1'b0, burst_keep_4_r} + {1'b0, leaving_r};
 
   always_ff @(posedge i_clk) begin
-    burst_limit_r <= ACC_W'(burst_product_r >> (BURST_LIMIT_SHIFT - 1)) +
-        ACC_W'(burst_product_r >> BURST_LIMIT_SHIFT);
+    burst_limit_r <= ACC_W'(product_r[BURST] >> (BURST_LIMIT_SHIFT - 1)) +
+        ACC_W'(product_r[BURST] >> BURST_LIMIT_SHIFT);
     burst_track_r <= burst_track_sum[ACC_W] ? '1 : burst_track_sum[ACC_W-1:0];
     burst_copy_5_r <= burst_copy_4_r;
     burst_sum_5_r <= burst_sum_r;
@@ -371,7 +383,7 @@ module sdm_monitor_hit
   ));
   burst_limit_no_wrap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) burst_limit_r >= ACC_W'($past(
-      burst_product_r
+      product_r[BURST]
   ) >> (BURST_LIMIT_SHIFT - 1)));
   burst_ref_no_wrap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) burst_track_r >= $past(burst_keep_4_r));
