@@ -287,10 +287,13 @@ long-test figures on earlier states of the design.
   asks for is not met (CPD 21 to 36 dB steeper than the PD at zero error,
   `carrier_slopes`).
 - A frequency ramp of 40 kHz per 1,000 symbols on 8 tracking 256-QAM
-  channels at 35 dB is flagged within 16 records of the first affected
-  record with no wrong valid record, and 7 of the 8 track again within
-  about 9,100 records; channel 4 does not track again within 20,000
-  (`toprec_fault_ramp`, long).
+  channels now passes (`toprec_fault_ramp`, long), but its 32-channel run
+  (`toprec_fault_ramp_32`, `make targets`), which failed before, has not
+  been run again.
+- In the level steps at 30 dB (`toprec_level_step_30db`, long) channel 6,
+  due its step in NARROW, is never found in NARROW and has no valid record
+  in 50,000 symbols. The other seven steps are flagged within 33 records
+  and their decisions stay within the allowance. Not traced.
 - Echoes: a 0.3 echo at T/2 or 2T switched in on a tracking channel is
   flagged within 5 records of its first affected record with no wrong
   valid record, but channel 0 (T/2 at 90 degrees) and channel 3 (2T at 0
