@@ -44,6 +44,7 @@ module tb_toprec_events;
   int window_records;  // records watched after it
   int points;
   int odd_points;  // constellation of the odd channels
+  string point_list;  // constellations the channels take in turn, such as 4,16,64,256
   mod_e modulation;
   mod_e channel_mod[NUM_CH];
   int lock_limit;  // symbols from the add to the first tracking run
@@ -51,6 +52,7 @@ module tb_toprec_events;
   int settle_symbols;
   bit los_timeout_off;
   real echo_gain;
+  bit echo_from_start;  // echo_start_phases or echo_start_random
   string echo_mode;  // start, switched or both, which alternate by channel
   real echo_delay_set;  // symbols, negative alternates T/2 and 2T
   real echo_degrees_set;  // negative alternates 90 and 0 degrees
@@ -201,6 +203,7 @@ module tb_toprec_events;
   bit sample_variant[NUM_CH];  // restart timeout of a sample-side restart, else of a full one
   real echo_delay[NUM_CH];
   real echo_degrees[NUM_CH];
+  real echo_amplitude[NUM_CH];
   bit echo_at_start[NUM_CH];
   longint hit_symbol[NUM_CH];
   real hit_degrees[NUM_CH];
@@ -344,15 +347,16 @@ module tb_toprec_events;
                  ch, harness.record_valid[ch].size(), hit_degrees[ch], hit_symbol[ch],
                  onset_record[ch], 90 * check.quarters);
       end
-      "echo", "echo_start_phases": begin
+      "echo", "echo_start_phases", "echo_start_random": begin
         fault_delay[ch] = check.delay;
         fault_quarters[ch] = check.quarters;
         if (!echo_at_start[ch]) begin
           onset_record[ch] = longint'($ceil(transmit_time(ch))) - check.delay;
-          add_echo(ch);
+          add_echo(ch, echo_amplitude[ch]);
         end
-        $display("channel %0d record %0d: echo of %0.2f at %0.1f symbols, %0.0f degrees, %s",
-                 ch, harness.record_valid[ch].size(), echo_gain, echo_delay[ch], echo_degrees[ch],
+        $display("channel %0d record %0d: echo of %0.3f at %0.1f symbols, %0.0f degrees, %s",
+                 ch, harness.record_valid[ch].size(), echo_amplitude[ch], echo_delay[ch],
+                 echo_degrees[ch],
                  echo_at_start[ch] ? string'("there from the start") : string'("switched in now"));
       end
       default: ;
@@ -388,7 +392,7 @@ module tb_toprec_events;
       "hit90":
       return size >= onset_record[ch] + window_records && (harness.streak[ch] >= RUN_AGAIN ||
           size > onset_record[ch] + RECOVERY_LIMIT + RUN_AGAIN + HOLD_BACK);
-      "echo", "echo_start_phases":
+      "echo", "echo_start_phases", "echo_start_random":
       return size >= start_job[ch] + window_records && (harness.streak[ch] >= RUN_AGAIN ||
           size > start_job[ch] + RECOVERY_LIMIT + RUN_AGAIN + HOLD_BACK);
       default: return size >= start_job[ch] + window_records;
@@ -982,8 +986,9 @@ module tb_toprec_events;
     harness.read_status(ch, status);
     rate = harness.active_cfg[ch].symbol_rate;
     coarse_hz = carrier_hz(status.word[STAT_COARSE_FREQ/4], rate);
-    $display("channel %0d: %0d-QAM, echo %0.1f symbols at %0.0f degrees, offset %0.1f kHz, COARSE_FREQ %0.1f kHz (error %0.1f kHz, %0.4f Rs), %s, first valid record %0d, %0d valid in a row by symbol %0d of the add",
-             ch, 1 << bits_per_symbol(channel_mod[ch]), echo_delay[ch], echo_degrees[ch],
+    $display("channel %0d: %0d-QAM, echo of %0.3f %0.1f symbols late at %0.0f degrees, offset %0.1f kHz, COARSE_FREQ %0.1f kHz (error %0.1f kHz, %0.4f Rs), %s, first valid record %0d, %0d valid in a row by symbol %0d of the add",
+             ch, 1 << bits_per_symbol(channel_mod[ch]), echo_amplitude[ch], echo_delay[ch],
+             echo_degrees[ch],
              stream.offset_hz / 1.0e3, coarse_hz / 1.0e3, (coarse_hz - stream.offset_hz) / 1.0e3,
              (coarse_hz - stream.offset_hz) / rate,
              state_name(status.word[STAT_STATE/4][2:0]), harness.first_valid[ch], track_records,
@@ -1012,6 +1017,7 @@ module tb_toprec_events;
     if (!$value$plusargs("echo_degrees=%f", echo_degrees_set)) echo_degrees_set = -1.0;
     if (!$value$plusargs("points=%d", points)) points = 256;
     if (!$value$plusargs("odd_points=%d", odd_points)) odd_points = points;
+    if (!$value$plusargs("point_list=%s", point_list)) point_list = "";
     if (!$value$plusargs("lock_limit=%d", lock_limit)) lock_limit = LOCK_LIMIT;
     if (!$value$plusargs("dwell=%d", dwell_symbols)) dwell_symbols = 0;
     if (!$value$plusargs("settle=%d", settle_symbols)) settle_symbols = 0;
@@ -1028,10 +1034,11 @@ module tb_toprec_events;
     if (scenario != "controller_parity" && scenario != "restart_timeout" && scenario != "echo" &&
         scenario != "echo_hit" && scenario != "false_alarm" && scenario != "apply_restart" &&
         scenario != "apply_restart_paused" && scenario != "hit90" &&
-        scenario != "echo_start_phases")
+        scenario != "echo_start_phases" && scenario != "echo_start_random")
       fail($sformatf(
-           "+scenario=%s is not controller_parity, restart_timeout, echo, echo_hit, false_alarm, apply_restart, apply_restart_paused, hit90 or echo_start_phases",
+           "+scenario=%s is not controller_parity, restart_timeout, echo, echo_hit, false_alarm, apply_restart, apply_restart_paused, hit90, echo_start_phases or echo_start_random",
            scenario));
+    echo_from_start = scenario == "echo_start_phases" || scenario == "echo_start_random";
     modulation = MOD_QAM256;
     for (int m = 0; m < 8; m++)
       if (1 << bits_per_symbol(mod_e'(m)) == points) modulation = mod_e'(m);
@@ -1045,6 +1052,24 @@ module tb_toprec_events;
     end
     if (1 << bits_per_symbol(channel_mod[1]) != odd_points)
       fail($sformatf("+odd_points=%0d is no constellation", odd_points));
+
+    // Constellations of +point_list in turn
+    if (point_list != "") begin
+      mod_e listed[$];
+      int start, value, found;
+      start = 0;
+      for (int n = 0; n <= point_list.len(); n++) begin
+        if (n < point_list.len() && point_list[n] != ",") continue;
+        value = point_list.substr(start, n - 1).atoi();
+        found = -1;
+        for (int m = 0; m < 8; m++) if (1 << bits_per_symbol(mod_e'(m)) == value) found = m;
+        if (found < 0) fail($sformatf("+point_list=%s holds %0d, no constellation", point_list, value));
+        else listed.push_back(mod_e'(found));
+        start = n + 1;
+      end
+      if (listed.size() != 0)
+        for (int ch = 0; ch < NUM_CH; ch++) channel_mod[ch] = listed[ch % listed.size()];
+    end
     if (channels < 1 || channels > NUM_CH) fail($sformatf("+channels=%0d out of range", channels));
     if (echo_mode != "start" && echo_mode != "switched" && echo_mode != "both")
       fail($sformatf("+echo_mode=%s is not start, switched or both", echo_mode));
@@ -1070,6 +1095,7 @@ module tb_toprec_events;
       echo_degrees[ch] = (echo_kind / 2) % 2 == 0 ? 90.0 : 0.0;
       if (echo_delay_set >= 0.0) echo_delay[ch] = echo_delay_set;
       if (echo_degrees_set >= 0.0) echo_degrees[ch] = echo_degrees_set;
+      echo_amplitude[ch] = echo_gain;
       echo_at_start[ch] = scenario == "echo_hit" ? echo_ramp == 0 :
           echo_mode == "start" || (echo_mode == "both" && ch % 2 == 0);
       hit_symbol[ch] = -1;
@@ -1118,13 +1144,31 @@ module tb_toprec_events;
           stream[ch].offset_hz = ch % 2 == 0 ? 30.0e3 : -30.0e3;
         end
       end
+
+      // Delay, phase, amplitude up to +echo_gain and offset drawn per
+      // channel from the run's seed, apart from the stream's own draws
+      if (scenario == "echo_start_random") begin
+        tb_rng draw;
+        draw = new((base_seed * 1000 + 64'(ch) + 1) ^ 64'hEC40_0000_0000_0003);
+        echo_at_start[ch] = 1'b1;
+        echo_delay[ch] = draw.below(2) == 0 ? 0.5 : 2.0;
+        echo_degrees[ch] = 360.0 * draw.uniform();
+        echo_amplitude[ch] = echo_gain * draw.uniform();
+        stream[ch].offset_hz = offset_span_hz * (2.0 * draw.uniform() - 1.0);
+        $display("channel %0d: %0d-QAM, seed %0d, echo of %0.3f %0.1f symbols late at %0.1f degrees, offset %0.1f kHz",
+                 ch, 1 << bits_per_symbol(channel_mod[ch]), base_seed, echo_amplitude[ch],
+                 echo_delay[ch], echo_degrees[ch], stream[ch].offset_hz / 1.0e3);
+      end
       harness.start_stream(ch, cfg[ch], stream[ch]);
-      if ((scenario == "echo" || scenario == "echo_hit" || scenario == "echo_start_phases") &&
-          echo_at_start[ch])
-        add_echo(ch);
+      if ((scenario == "echo" || scenario == "echo_hit" || echo_from_start) && echo_at_start[ch])
+        add_echo(ch, echo_amplitude[ch]);
     end
-    $display("scenario %s, %0d channels of %0d-QAM (odd channels %0d-QAM) at %0.3f Msym/s and %0.1f dB, reset values",
-             scenario, channels, points, odd_points, symbol_rate / 1.0e6, esn0_db);
+    if (point_list != "")
+      $display("scenario %s, %0d channels of %s-QAM in turn at %0.3f Msym/s and %0.1f dB, reset values",
+               scenario, channels, point_list, symbol_rate / 1.0e6, esn0_db);
+    else
+      $display("scenario %s, %0d channels of %0d-QAM (odd channels %0d-QAM) at %0.3f Msym/s and %0.1f dB, reset values",
+               scenario, channels, points, odd_points, symbol_rate / 1.0e6, esn0_db);
     repeat (500) @(posedge harness.clk);
     for (int ch = 0; ch < channels; ch++) add_at_reset_values(ch, cfg[ch]);
 
@@ -1177,7 +1221,7 @@ module tb_toprec_events;
       if (jobs[ch] - harness.record_valid[ch].size() < HOLD_BACK ||
           jobs[ch] - harness.record_valid[ch].size() > 2 * HOLD_BACK)
         fail($sformatf("channel %0d: jobs and records do not line up", ch));
-      if (scenario == "echo_start_phases") begin
+      if (echo_from_start) begin
         report_acquisition(ch, stream[ch]);
 
         // Every lock from the add on, with no valid record before the first,
@@ -1218,7 +1262,7 @@ module tb_toprec_events;
         end
       endcase
     end
-    if (scenario == "false_alarm" || scenario == "echo" || scenario == "echo_start_phases")
+    if (scenario == "false_alarm" || scenario == "echo" || echo_from_start)
       $display("%0d events in TRACK over %0d channels of %0d records at %0.1f dB", total_events,
                channels, window_records, esn0_db);
     if (latencies.size() != 0) begin
