@@ -698,6 +698,19 @@ model comparison (``dv/topmodel``) is described in its own README.
        16,000 symbols and ``toprec_echo_start_phases`` on all sixteen. The
        others take all sixteen channels, of 32- and 128-QAM in turn, of
        256-QAM, of 16- and 512-QAM in turn and of 1024-QAM.
+   * - ``toprec_echo_start_random_40db``,
+       ``toprec_echo_start_random_32_128_40db``,
+       ``toprec_echo_start_random_512_40db``,
+       ``toprec_echo_start_random_1024_40db``
+     - ci, xfail, xfail, xfail
+     - The runs above with the echo and the offset drawn per channel from
+       the run's seed. The echo is T/2 or 2T late, its phase is uniform
+       over 360 degrees and its amplitude uniform up to 0.316, and the
+       carrier offset is uniform over +-300 kHz. The draws are printed per
+       channel, and every channel is judged as in
+       ``toprec_echo_start_phases``. The first run takes QPSK, 16-, 64- and
+       256-QAM in turn, and the others take 32- and 128-QAM in turn,
+       512-QAM and 1024-QAM, each on sixteen channels.
    * - ``topmodel_acq_long``
      - long
      - 32 channels of 150,000 samples with one channel compared at full
