@@ -1097,6 +1097,191 @@ phase that takes longer than 4,095 jobs to find the constellation
 qualifies at g again, and the qualification rule itself asks only for
 ``MER_LOCK``.
 
+Tracking MER behind an echo
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Channel 10 of ``toprec_echo_start_phases_1024_40db`` (1024-QAM at 7
+Msym/s and 40 dB, an echo of 0.316 T/2 late at 180 degrees, +30 kHz)
+tracks from record 25,326 with one lock and no event, but sends 6 wrong
+valid decisions where 3 are allowed. Its MER against the sent symbols is
+37.2 dB. We logged the run (``+log``), replayed the channel through the
+model channel, which agrees with the design on every record, and split
+the gap between the programmed 40 dB and that MER with
+``dv/eq/track_mer_study.py``. Channels 5 (T/2 at 90 degrees, +30 kHz) and
+8 (T/2 at 0 degrees, +30 kHz) of the same run serve for comparison. Every
+valid record of the three lies in the fine phase.
+
+The script gives three least-squares bounds. The first is that of the
+16-tap T/2 FFE and the 16-tap DFE on the ideal channel, the RRC pulse with
+the echo in white noise at 40 dB (``--structure``). The other two fit the
+same structure, with the output bias, to the logged FFE input and the
+sent symbols over the TRACK records from 10,000 after TRACK entry on,
+fitted on the first half and judged on the second. One takes the
+rotator's phase as the loop ran it, the other a smooth fit of that phase.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 18 18 18
+
+   * - Measure
+     - Channel 10, 180 degrees
+     - Channel 5, 90 degrees
+     - Channel 8, 0 degrees
+   * - Bound on the ideal channel
+     - 38.08 dB
+     - 39.80 dB
+     - 41.46 dB
+   * - Bound on the logged input, smooth phase
+     - 37.56 dB
+     - 39.03 dB
+     - 41.00 dB
+   * - The same with the image terms conj(x) added
+     - 37.73 dB
+     - 39.40 dB
+     - 40.89 dB
+   * - The same, FFE alone
+     - 37.01 dB
+     - 37.79 dB
+     - 39.85 dB
+   * - Bound on the logged input, the loop's phase
+     - 37.45 dB
+     - 38.91 dB
+     - 40.89 dB
+   * - Design, valid records (fine phase)
+     - 37.22 dB
+     - 38.29 dB
+     - 40.58 dB
+   * - Design, gated and DD phases
+     - 35.53, 35.99 dB
+     - 30.02, 36.98 dB
+     - 35.76, 39.43 dB
+
+We find the following on channel 10.
+
+* The echo itself takes 1.92 dB. At T/2 and 180 degrees it leaves 0.68
+  of the signal at the band centre, and no FFE and DFE of this size can
+  do better than 38.08 dB at 40 dB (38.24 dB with 32 FFE taps). That
+  explains 0.7 wrong decisions in the 24,702 valid records.
+* The sample path takes 0.52 dB more. On a noiseless stream of the same
+  channel made by the script (``--case``), the bound on the FFE input is
+  46.04 dB against 69.11 dB on the ideal channel at 80 dB, and 48.60 dB
+  with the image terms. With the timing loop's in-lock shifts raised from
+  +1 and +2 to +3 and +5 (``TIMING_LOOP`` 0x0258B066) the design read
+  about 0.6 dB higher there over the same symbols, so the timing jitter
+  is part of that floor. At the 37.56 dB of the logged input 2.1 wrong
+  decisions are expected.
+* The carrier loop's jitter, 0.12 degrees rms about the smooth phase,
+  takes 0.11 dB.
+* The equalizer takes the last 0.23 dB (0.62 dB on channel 5 and 0.31 dB
+  on channel 8). Its taps at the end of the run lie -48.7 dB of the
+  signal from the least-squares taps. The modes of the regressor
+  correlation within 20 dB of the largest hold -53.3 dB of that, so the
+  step noise of the fine phase is small. The rest lies in modes more than
+  20 dB below the largest, which neither a longer DD phase nor any fine
+  step we ran moved within the run.
+
+The 37.22 dB explain 4.0 wrong decisions, so the 6 of the run are no
+slip and no failure of the lock. We ran the channel again from record
+17,000 (24,000 on channel 5, 30,000 on channel 8, each before TRACK
+entry) with one change each. The table gives the MER over the valid
+records and the wrong valid decisions.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 18 18 18
+
+   * - Change from TRACK on
+     - Channel 10
+     - Channel 5
+     - Channel 8
+   * - None
+     - 37.22 dB, 6
+     - 38.29 dB, 0
+     - 40.58 dB, 0
+   * - Fine shift r = 0 (DD 7, 8 throughout)
+     - 36.34 dB, 24
+     - not run
+     - not run
+   * - r = 2
+     - 37.12 dB, 6
+     - not run
+     - not run
+   * - r = 4
+     - 37.26 dB, 5
+     - 38.32 dB, 1
+     - 40.57 dB, 0
+   * - r = 5
+     - 37.25 dB, 6
+     - not run
+     - not run
+   * - ``DWELL`` 1,000 (16,000 DD jobs)
+     - 37.28 dB, 3
+     - 38.33 dB, 0
+     - not run
+   * - DD 6, 7 with r = 4
+     - no valid record
+     - no valid record
+     - not run
+   * - Leakage off (L = 0)
+     - 37.22 dB, 6
+     - 38.29 dB, 0
+     - 40.58 dB, 0
+   * - Anchor off (``SHIFT`` 31)
+     - 37.22 dB, 7
+     - 38.27 dB, 0
+     - no valid record
+   * - Sent symbols as decisions from the first valid record
+     - 37.22 dB
+     - not run
+     - not run
+   * - Leakage 2^-10 per DD job on FFE taps 10 to 15 (trial)
+     - 37.07 dB, 7
+     - 36.81 dB, 6
+     - not run
+   * - AGC DC and I/Q estimates held at their ideal values
+     - 37.48 dB, 4
+     - 38.69 dB, 0
+     - not run
+   * - The DC estimates alone
+     - 37.22 dB, 7
+     - not run
+     - not run
+   * - The I/Q estimates alone
+     - 37.48 dB, 4
+     - no valid record
+     - 40.60 dB, 0
+
+With ``DWELL`` at 1,000 the channels qualify 10,000 records later, and
+their MER over the same records as the design's fine phase is 0.02 to
+0.05 dB higher. The fine step is therefore at its best within 0.04 dB,
+and neither the leakage, the anchor nor the decisions cost anything we
+can measure. A larger DD step loses the constellation, and the trial
+leakage, which was meant to hand the FFE's late taps to the DFE, loses
+MER that the fine phase does not win back. We found no change of the
+equalizer's steps or phases that gains more than 0.04 dB, so none is
+made.
+
+The largest part that the design could win back is the AGC's I/Q
+estimate. Held at its ideal value in TRACK it gains 0.26 dB on channel 10
+and removes two of the six wrong decisions, while the DC estimate, which
+the output bias follows, costs nothing. Channel 5 gains 0.40 dB with both
+held and channel 8 gains 0.02 dB with the I/Q estimate held. Over channel 10's TRACK records
+the I/Q phase estimate stays near -0.34 degrees (a mean of -1.58e6 LSB
+with 0.23e6 rms about it), the leftover of acquisition that the geared
+loop removes only over about 10^5 symbols (AGC datapath specification,
+Tracking error). The decision-aided image term and the held I/Q loops
+proposed there would take it. They are not built. Even with them channel
+10 would read about 37.5 dB, which explains 2.4 wrong decisions, so the
+test stays marginal on this stream. Two runs of the table have no valid
+record for reasons we have not traced: channel 5 with the I/Q estimates
+alone held from TRACK entry, and channel 8 with the anchor off from
+record 30,000, which lies before its TRACK entry.
+
+The replays take about 4 minutes each, for example::
+
+    python3 dv/eq/track_mer_study.py PREFIX --ch 10 --from 17000 \
+        --global eq_phase=0x04000000 --global ideal_agc=3
+
 Divergence
 ~~~~~~~~~~
 

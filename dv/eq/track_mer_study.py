@@ -15,17 +15,18 @@ from echo_start_study import LEVEL_DBFS, channel_words, parse_case  # noqa: E402
 from model import channel as channel_module  # noqa: E402
 from model import gen_case  # noqa: E402
 from model.channel import Channel, hold_back  # noqa: E402
-from model.eq import EQ_DD, EQ_FINE, EQ_GATED, TAPS  # noqa: E402
-from model.recovery import STATE_NAMES  # noqa: E402
+from model.eq import EQ_CMA, EQ_DD, EQ_FINE, EQ_GATED, ONE, TAPS  # noqa: E402
 from model.fixed import rnd  # noqa: E402
+from model.recovery import STATE_NAMES  # noqa: E402
 from model.slicer import slice_point  # noqa: E402
 
 TRACK = STATE_NAMES.index("TRACK")
-MODE_NAMES = {EQ_GATED: "GATED", EQ_DD: "DD", EQ_FINE: "FINE"}
+MODE_NAMES = {EQ_CMA: "CMA", EQ_GATED: "GATED", EQ_DD: "DD", EQ_FINE: "FINE"}
 LEVEL = 512  # grid units per level
 DFE_TAPS = 16
 PHASE_WINDOW = 64  # records per phase estimate of the jitter split
 BLOCK = 2000  # records per line of the MER trace
+CASE_SYMBOLS = 40000  # length of a --case stream unless --symbols gives it
 
 
 class StudyChannel(Channel):
@@ -35,10 +36,17 @@ class StudyChannel(Channel):
         super().__init__(*args, **kwargs)
         self.log = []
         self.truth = truth  # aligned sent levels by record, for decisions from the truth
-
-    post_leak = None  # (shift, first tap) of the trial leakage of the late FFE taps in DD
+        self.post_leak = None  # (shift, first tap) of the trial leakage of the late FFE taps in DD
+        self.ideal_agc = 0  # estimates held ideal in TRACK, 1 DC and I/Q, 2 DC, 3 I/Q
 
     def job(self, mid, ontime):
+        agc = self.samplepath.agc
+        if self.ideal_agc and self.recovery.state == TRACK:
+            if self.ideal_agc in (1, 2):
+                agc.dc_i = agc.dc_q = 0
+            if self.ideal_agc in (1, 3):
+                agc.iq_phase = 0
+                agc.iq_gain = 1 << 27
         if self.post_leak is not None and self.equalizer.mode == EQ_DD:
             shift, first = self.post_leak
             self.equalizer.ffe[first:] = [(w_r - rnd(w_r, shift), w_i - rnd(w_i, shift))
@@ -59,9 +67,9 @@ class StudyChannel(Channel):
         super().job(mid, ontime)
         channel_module.slice_point = slice_point
         self.log.append({"state": self.trace[-1][1], "mode": self.equalizer.mode,
-                         "pair": (complex(mid["i"], mid["q"]), complex(ontime["i"], ontime["q"])),
                          "rotator": complex(self.carrier.cosine, self.carrier.sine) / 2**14,
                          "line": [complex(*x) for x in self.equalizer.line],
+                         "agc": (agc.dc_i, agc.dc_q, agc.iq_phase, agc.iq_gain - (1 << 27)),
                          "taps": [complex(*w) for w in self.equalizer.ffe + self.equalizer.dfe]
                          + [complex(*self.equalizer.bias) / 2**8]})
 
@@ -90,7 +98,7 @@ def ls_mer(columns, target, train, test):
 
 
 def smooth_phase(rotator, span):
-    """The rotator's phase over span with a straight line fitted, the loop's jitter removed."""
+    """A quadratic fitted to the rotator's phase over span, and the loop's jitter about it."""
     phase = np.unwrap(np.angle(rotator[span]))
     n = np.arange(len(phase))
     fit = np.polyval(np.polyfit(n, phase, 2), n)
@@ -102,7 +110,7 @@ def bounds(log, ref, span):
     lines = np.array([entry["line"] for entry in log])[span]  # FFE delay line after the shift
     rotator = np.array([entry["rotator"] for entry in log])
     smooth, jitter = smooth_phase(rotator, span)
-    target = ref[span] / 1.0
+    target = ref[span]
     past = np.stack([ref[np.asarray(span) - 1 - k] for k in range(DFE_TAPS)], axis=1)
     half = len(span) // 2
     train, test = np.arange(half), np.arange(half, len(span))
@@ -128,13 +136,13 @@ def modes(log, lines, turn, past, target, span):
     correlation = columns.conj().T @ columns / len(span)
     values, vectors = np.linalg.eigh(correlation)
     for at in (span[0], span[len(span) // 2], span[-1]):
-        taps = np.array(log[at]["taps"])
-        taps = np.concatenate([taps[:TAPS] / 2**22, [taps[-1]], taps[TAPS:TAPS + DFE_TAPS] / 2**22])
+        stored = np.array(log[at]["taps"])
+        taps = np.concatenate([stored[:TAPS] / ONE, stored[-1:], stored[TAPS:TAPS + DFE_TAPS] / ONE])
         error = vectors.conj().T @ (taps - optimum)
         excess = values * abs(error) ** 2 / LEVEL**2 / power
         order = np.argsort(values)
-        parts = ", ".join(f"{10 * np.log10(values[k] / values.max()):.0f} dB: {10 * np.log10(excess[k] + 1e-30):.1f}"
-                          for k in order[:6])
+        parts = ", ".join(f"{10 * np.log10(values[k] / values.max()):.0f} dB: "
+                          f"{10 * np.log10(excess[k] + 1e-30):.1f}" for k in order[:6])
         print(f"  taps at record {at}: excess {10 * np.log10(excess.sum()):.2f} dB of the signal, "
               f"six slowest modes (eigenvalue against the largest: excess) {parts}, "
               f"modes above -20 dB {10 * np.log10(excess[values > values.max() / 100].sum()):.2f} dB")
@@ -164,12 +172,35 @@ def split(q, ref, span):
     return {name: 10 * np.log10(value / power) for name, value in parts.items()}
 
 
+def structure_bound(echo, esn0, ffe_taps=TAPS, reference=8, dfe_taps=DFE_TAPS):
+    """MMSE of the T/2 FFE and the DFE on the RRC pulse of roll-off 0.15 with the echo in white noise.
+
+    Tap k takes the sample (reference - k) / 2 symbols from the symbol
+    decided, and the DFE cancels the dfe_taps symbols before it. Returns the
+    unbiased SNR in dB.
+    """
+    symbols = np.arange(-80, 81)
+    pulse = np.zeros((ffe_taps, len(symbols)), dtype=complex)
+    for k in range(ffe_taps):
+        t = (reference - k) / 2 - symbols
+        pulse[k] = gen_case.rrc(t, 0.15)
+        if echo is not None:
+            pulse[k] += echo[0] * gen_case.rrc(t - echo[1], 0.15)
+    kept = [n for n, m in enumerate(symbols) if not -dfe_taps <= m <= -1]
+    cursor = pulse[:, list(symbols).index(0)]
+    noise = 2 / 10 ** (esn0 / 10)
+    correlation = pulse[:, kept] @ pulse[:, kept].conj().T + noise * np.eye(ffe_taps)
+    mmse = 1 - np.real(cursor.conj() @ np.linalg.solve(correlation, cursor))
+    return 10 * np.log10((1 - mmse) / mmse)
+
+
 def synthesized(args):
     """Samples, sent symbols and channel words of a --case stream made here."""
     name, mod, offset, echo = parse_case(args.case)
     rate = args.rate * 1e6
     rng = np.random.default_rng(args.seed + 7919)
-    signal, symbols, _ = gen_case.synthesize(rate, mod, args.symbols + 2 * gen_case.SPAN + 4,
+    count = (args.symbols or CASE_SYMBOLS) + 2 * gen_case.SPAN + 4
+    signal, symbols, _ = gen_case.synthesize(rate, mod, count,
                                              offset=offset, phase=rng.uniform(0, 2 * np.pi),
                                              delay=rng.uniform(0, 1), esn0=args.esn0,
                                              seed=args.seed, echo=echo, level_dbfs=LEVEL_DBFS)
@@ -184,7 +215,7 @@ def run(args, globals_, truth_ref=None):
         channel = StudyChannel(0, words, globals_, truth=truth_ref)
         channel.run(samples)
         return channel, hold_back(channel.records, removed=False), sent, 0, None
-    samples, sent, design, words, offset = read_log(args.prefix, args.ch)
+    samples, sent, design, words, _ = read_log(args.prefix, args.ch)
     skip = args.skip
     if skip is None:
         skip = find_skip(samples, design, words, args.ch, 400)
@@ -221,20 +252,25 @@ def report(label, channel, model, sent, args, detail):
     checked = [n for n in valid if n < end]
     wrong = [n for n in checked if decisions[n] != ref[n]]
     print(f"{label}: TRACK from record {entry}, first valid {checked[0]}, {len(checked)} valid, "
-          f"{len(wrong)} wrong {wrong[:12]}, MER over the valid records {mer(q[checked], ref[checked]):.2f} dB, "
+          f"{len(wrong)} wrong {wrong[:12]}, "
+          f"MER over the valid records {mer(q[checked], ref[checked]):.2f} dB, "
           f"over TRACK {mer(q[span], ref[span]):.2f} dB")
-    modes = {}
+    phases = {}
     for n in span:
-        modes.setdefault(log[n]["mode"], []).append(n)
+        phases.setdefault(log[n]["mode"], []).append(n)
     print("  by phase: " + ", ".join(f"{MODE_NAMES.get(m, m)} {len(ns)} records {mer(q[ns], ref[ns]):.2f} dB"
-                                       for m, ns in sorted(modes.items(), key=lambda kv: kv[1][0])))
+                                       for m, ns in sorted(phases.items(), key=lambda kv: kv[1][0])))
     print("  blocks: " + " ".join(f"{n}:{mer(q[n:n + BLOCK], ref[n:n + BLOCK]):.2f}"
                                   for n in range(entry, end - BLOCK + 1, BLOCK)))
     if detail:
         late = [n for n in span if n >= span[0] + args.settle]
         for name, value in split(q, ref, late).items():
             print(f"  error part {name}: {value:.2f} dB")
-        for name, value in bounds(log, ref / 1.0 * LEVEL / LEVEL, late).items():
+        estimates = np.array([log[n]["agc"] for n in late], dtype=float)
+        names = ("DC I", "DC Q", "I/Q phase", "I/Q gain - 1")
+        print("  AGC estimates over the split (mean, rms about it, in their LSBs): " + ", ".join(
+            f"{name} {np.mean(column):.0f} {np.std(column):.0f}" for name, column in zip(names, estimates.T)))
+        for name, value in bounds(log, ref, late).items():
             print(f"  bound {name}: {value:.2f}")
     return {"ref": ref, "span": span, "valid": checked, "wrong": wrong}
 
@@ -249,20 +285,32 @@ def main():
                         "modulation:offset kHz:echo gain:delay symbols:degrees")
     parser.add_argument("--esn0", type=float, default=None, help="dB of the --case stream, none for no noise")
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--structure", help="comma separated cases whose least-squares bound on the "
+                        "ideal channel is printed, and nothing else")
     parser.add_argument("--rate", type=float, default=7.0, help="Msym/s")
     parser.add_argument("--skip", type=int, help="samples sent before the add")
     parser.add_argument("--symbols", type=int, default=0, help="stop after about this many symbols")
     parser.add_argument("--settle", type=int, default=10000,
                         help="TRACK records left out of the error split and the bounds")
     parser.add_argument("--global", dest="globals_", action="append", default=[],
-                        help="register=value in place of its reset value, one run per option, or "
-                        "post_leak=SHIFT:TAP for a trial leakage of FFE taps TAP to 15 in DD (with --from)")
+                        help="one run per option with register=value in place of the reset value, "
+                        "ideal_agc=1, 2 or 3 for the AGC's DC and I/Q, DC or I/Q estimates held ideal in "
+                        "TRACK, or post_leak=SHIFT:TAP for a trial leakage of FFE taps TAP to 15 in DD; "
+                        "several joined by commas")
     parser.add_argument("--from", dest="start", type=int, default=0,
-                        help="apply each --global from this record on, the run before shared")
+                        help="apply each --global from this record on, the records before it shared")
     parser.add_argument("--truth", action="store_true",
-                        help="also run with the sent symbols in place of the decisions from the first valid record on")
+                        help="also run with the sent symbols in place of the decisions "
+                        "from the first valid record on")
     args = parser.parse_args()
 
+    if args.structure:
+        for text in args.structure.split(","):
+            name, _, _, echo = parse_case(text)
+            print(f"{name}: 16-tap T/2 FFE and 16-tap DFE on the ideal channel at {args.esn0 or 40} dB, "
+                  f"{structure_bound(echo, args.esn0 or 40):.2f} dB, FFE alone "
+                  f"{structure_bound(echo, args.esn0 or 40, dfe_taps=0):.2f} dB")
+        return
     channel, model, sent, skip, same = run(args, {})
     args.skip = skip
     if args.case:
@@ -270,10 +318,15 @@ def main():
     else:
         print(f"channel {args.ch}: first sample {skip}, records equal to the design's: {same}")
     found = report("reset values", channel, model, sent, args, True)
-    if args.start and args.globals_ and not args.case:
-        samples, sent, _, words, _ = read_log(args.prefix, args.ch)
-        shared = StudyChannel(args.ch, words)
-        rows = iter(samples[skip:])
+    if args.globals_:
+        if args.case:
+            samples, sent, words = synthesized(args)
+            ch = 0
+        else:
+            samples, sent, _, words, _ = read_log(args.prefix, args.ch)
+            samples, ch = samples[skip:], args.ch
+        shared = StudyChannel(ch, words)
+        rows = iter(samples)
         while len(shared.records) < args.start:
             shared.push(*next(rows))
         rest = list(rows)
@@ -281,21 +334,15 @@ def main():
             channel = copy.deepcopy(shared)
             for part in text.split(","):
                 key, value = part.split("=")
-                if key == "post_leak":
+                if key == "ideal_agc":
+                    channel.ideal_agc = int(value)
+                elif key == "post_leak":
                     channel.post_leak = tuple(int(field) for field in value.split(":"))
                 else:
                     channel.globals[key] = int(value, 0)
             channel.run(rest)
-            report(text + f" from record {args.start}", channel,
+            report(f"{text} from record {args.start}", channel,
                    hold_back(channel.records, removed=False), sent, args, False)
-    else:
-        for text in args.globals_:
-            globals_ = {}
-            for part in text.split(","):
-                key, value = part.split("=")
-                globals_[key] = int(value, 0)
-            channel, model, sent, _, _ = run(args, globals_)
-            report(text, channel, model, sent, args, False)
     if args.truth and found is not None:
         ref = found["ref"]
         # The rotation is known from the first valid record on
