@@ -1250,6 +1250,14 @@ records and the wrong valid decisions.
      - 37.48 dB, 4
      - no valid record
      - 40.60 dB, 0
+   * - ``TIMING_LOOP`` 0x0258B066
+     - 37.32 dB, 6
+     - no valid record
+     - not run
+   * - The I/Q estimates held and ``TIMING_LOOP`` 0x0258B066
+     - 37.58 dB, 4
+     - not run
+     - not run
 
 With ``DWELL`` at 1,000 the channels qualify 10,000 records later, and
 their MER over the same records as the design's fine phase is 0.02 to
@@ -1271,11 +1279,15 @@ with 0.23e6 rms about it), the leftover of acquisition that the geared
 loop removes only over about 10^5 symbols (AGC datapath specification,
 Tracking error). The decision-aided image term and the held I/Q loops
 proposed there would take it. They are not built. Even with them channel
-10 would read about 37.5 dB, which explains 2.4 wrong decisions, so the
-test stays marginal on this stream. Two runs of the table have no valid
-record for reasons we have not traced: channel 5 with the I/Q estimates
-alone held from TRACK entry, and channel 8 with the anchor off from
-record 30,000, which lies before its TRACK entry.
+10 would read about 37.5 dB, which explains 2.4 wrong decisions, and the
+replay with the I/Q estimates held still sends 4. The slower timing loop
+in lock adds 0.10 dB on channel 10 but cost channel 5 its valid records,
+and with both channel 10 still sends 4. The test therefore stays marginal
+on this stream whatever the design does about these parts. Three runs of
+the table have no valid record for reasons we have not traced: channel 5
+with the I/Q estimates alone held from TRACK entry and with the slower
+timing loop, and channel 8 with the anchor off from record 30,000, which
+lies before its TRACK entry.
 
 The replays take about 4 minutes each, for example::
 

@@ -18,6 +18,7 @@ from model.channel import Channel, hold_back  # noqa: E402
 from model.eq import EQ_CMA, EQ_DD, EQ_FINE, EQ_GATED, ONE, TAPS  # noqa: E402
 from model.fixed import rnd  # noqa: E402
 from model.recovery import STATE_NAMES  # noqa: E402
+from model.samplepath import timing_fields  # noqa: E402
 from model.slicer import slice_point  # noqa: E402
 
 TRACK = STATE_NAMES.index("TRACK")
@@ -72,6 +73,14 @@ class StudyChannel(Channel):
                          "agc": (agc.dc_i, agc.dc_q, agc.iq_phase, agc.iq_gain - (1 << 27)),
                          "taps": [complex(*w) for w in self.equalizer.ffe + self.equalizer.dfe]
                          + [complex(*self.equalizer.bias) / 2**8]})
+
+
+def retune(samplepath, key, value):
+    """The sample path takes these registers when it is made, so a change later is copied in."""
+    if key == "timing_loop":
+        samplepath.kp, samplepath.ki, samplepath.runaway = timing_fields(value)
+    elif key in ("agc_loop", "agc_track", "level_step"):
+        setattr(samplepath, key, value)
 
 
 def aligned_reference(model, sent):
@@ -340,6 +349,7 @@ def main():
                     channel.post_leak = tuple(int(field) for field in value.split(":"))
                 else:
                     channel.globals[key] = int(value, 0)
+                    retune(channel.samplepath, key, int(value, 0))
             channel.run(rest)
             report(f"{text} from record {args.start}", channel,
                    hold_back(channel.records, removed=False), sent, args, False)
