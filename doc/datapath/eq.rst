@@ -1258,6 +1258,14 @@ records and the wrong valid decisions.
      - 37.58 dB, 4
      - not run
      - not run
+   * - Trial image term on y, kw = 8, AGC loops on their gear
+     - 37.47 dB, 3
+     - 38.61 dB, 1
+     - 40.60 dB, 0
+   * - The same, kw = 10
+     - 37.47 dB, 4
+     - 38.62 dB, 1
+     - not run
 
 With ``DWELL`` at 1,000 the channels qualify 10,000 records later, and
 their MER over the same records as the design's fine phase is 0.02 to
@@ -1277,10 +1285,20 @@ held and channel 8 gains 0.02 dB with the I/Q estimate held. Over channel 10's T
 the I/Q phase estimate stays near -0.34 degrees (a mean of -1.58e6 LSB
 with 0.23e6 rms about it), the leftover of acquisition that the geared
 loop removes only over about 10^5 symbols (AGC datapath specification,
-Tracking error). The decision-aided image term and the held I/Q loops
-proposed there would take it. They are not built. Even with them channel
-10 would read about 37.5 dB, which explains 2.4 wrong decisions, and the
-replay with the I/Q estimates held still sends 4. The slower timing loop
+Tracking error). The decision-aided image term proposed there takes it
+even with the AGC's loops left on their gear. We tried the term in
+floating point on the FFE output (``--global image=KW``), y + w conj(y)
+with w' = w - 2^-kw e_ffe y / T adapted on DD and FINE jobs, T being the
+AGC's target power. It gains 0.25 dB on channel 10 and 0.32 dB on channel
+5, close to the held estimates. The term helps without an echo too. On
+1024-QAM at 38 dB and +30 kHz with no echo (``--case
+clean=qam1024:30:0:0.5:0 --esn0 38``, seed 1) the valid records read
+36.86 dB with 8 wrong decisions, and 37.39 dB with none with the term at
+kw = 8. It is not built, because y leaves the equalizer at a fixed offset
+around which the symbol path's schedule is packed, and a split multiply
+and an add after y would move every later offset. Even with it channel 10
+reads about 37.5 dB, which explains 2.4 wrong decisions, and the replays
+send 3 or 4. The slower timing loop
 in lock adds 0.10 dB on channel 10 but cost channel 5 its valid records,
 and with both channel 10 still sends 4. The test therefore stays marginal
 on this stream whatever the design does about these parts. Three runs of

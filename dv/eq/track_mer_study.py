@@ -16,7 +16,8 @@ from model import channel as channel_module  # noqa: E402
 from model import gen_case  # noqa: E402
 from model.channel import Channel, hold_back  # noqa: E402
 from model.eq import EQ_CMA, EQ_DD, EQ_FINE, EQ_GATED, ONE, TAPS  # noqa: E402
-from model.fixed import rnd  # noqa: E402
+from model.agc import target  # noqa: E402
+from model.fixed import rnd, sat  # noqa: E402
 from model.recovery import STATE_NAMES  # noqa: E402
 from model.samplepath import timing_fields  # noqa: E402
 from model.slicer import slice_point  # noqa: E402
@@ -39,6 +40,60 @@ class StudyChannel(Channel):
         self.truth = truth  # aligned sent levels by record, for decisions from the truth
         self.post_leak = None  # (shift, first tap) of the trial leakage of the late FFE taps in DD
         self.ideal_agc = 0  # estimates held ideal in TRACK, 1 DC and I/Q, 2 DC, 3 I/Q
+        self.image_shift = None  # kw of the trial image term y + w conj(y), in floating point
+        self.image = 0j
+
+    def trial_image(self):
+        """Adds w conj(y) to the FFE output, w adapting in DD and FINE from e_ffe.
+
+        This is the image term of the AGC datapath specification (Tracking error).
+        """
+        equalizer = self.equalizer
+        filter_job, finish = equalizer.filter, equalizer.finish
+        power = target(self.settings["mod"])[0]
+
+        def image_filter(*args, **kwargs):
+            y, centre = filter_job(*args, **kwargs)
+            raw = complex(*y)
+            self.raw_y = raw
+            out = raw + self.image * raw.conjugate()
+            equalizer.y = (sat(round(out.real), 16), sat(round(out.imag), 16))
+            return equalizer.y, centre
+
+        def image_finish(decision, err, err_ffe, mod, eq_diverge):
+            if equalizer.mode in (EQ_DD, EQ_FINE):
+                self.image -= 2.0 ** -self.image_shift * complex(*err_ffe) * self.raw_y / power
+            return finish(decision, err, err_ffe, mod, eq_diverge)
+
+        equalizer.filter, equalizer.finish = image_filter, image_finish
+
+    def trial_input_image(self):
+        """Corrects each new interpolant as x + v conj(x) ahead of the FFE, v adapting in DD and FINE.
+
+        The gradient takes the FFE as a real filter turned by the phase of tap
+        8, rounded to its nearest quarter turn, so that it needs y alone.
+        """
+        equalizer = self.equalizer
+        filter_job, finish = equalizer.filter, equalizer.finish
+        power = target(self.settings["mod"])[0]
+
+        def corrected(sample):
+            x = complex(*sample)
+            x += self.image * x.conjugate()
+            return sat(round(x.real), 16), sat(round(x.imag), 16)
+
+        def image_filter(mid, ontime, *args, **kwargs):
+            return filter_job(corrected(mid), corrected(ontime), *args, **kwargs)
+
+        def image_finish(decision, err, err_ffe, mod, eq_diverge):
+            if equalizer.mode in (EQ_DD, EQ_FINE):
+                w_r, w_i = equalizer.ffe[8]
+                turn = 1 if abs(w_r) >= abs(w_i) else -1
+                self.image -= (turn * 2.0 ** -self.image_shift * complex(*err_ffe)
+                               * complex(*equalizer.y) / power)
+            return finish(decision, err, err_ffe, mod, eq_diverge)
+
+        equalizer.filter, equalizer.finish = image_filter, image_finish
 
     def job(self, mid, ontime):
         agc = self.samplepath.agc
@@ -304,7 +359,9 @@ def main():
     parser.add_argument("--global", dest="globals_", action="append", default=[],
                         help="one run per option with register=value in place of the reset value, "
                         "ideal_agc=1, 2 or 3 for the AGC's DC and I/Q, DC or I/Q estimates held ideal in "
-                        "TRACK, or post_leak=SHIFT:TAP for a trial leakage of FFE taps TAP to 15 in DD; "
+                        "TRACK, image=KW or input_image=KW for a trial image term on the FFE output or input "
+                        "with step 2^-KW, "
+                        "or post_leak=SHIFT:TAP for a trial leakage of FFE taps TAP to 15 in DD; "
                         "several joined by commas")
     parser.add_argument("--from", dest="start", type=int, default=0,
                         help="apply each --global from this record on, the records before it shared")
@@ -345,6 +402,12 @@ def main():
                 key, value = part.split("=")
                 if key == "ideal_agc":
                     channel.ideal_agc = int(value)
+                elif key == "image":
+                    channel.image_shift = int(value)
+                    channel.trial_image()
+                elif key == "input_image":
+                    channel.image_shift = int(value)
+                    channel.trial_input_image()
                 elif key == "post_leak":
                     channel.post_leak = tuple(int(field) for field in value.split(":"))
                 else:
