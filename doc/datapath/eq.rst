@@ -1190,7 +1190,7 @@ records and the wrong valid decisions.
    :header-rows: 1
    :widths: 46 18 18 18
 
-   * - Change from TRACK on
+   * - Change
      - Channel 10
      - Channel 5
      - Channel 8
@@ -1258,13 +1258,17 @@ records and the wrong valid decisions.
      - 37.58 dB, 4
      - not run
      - not run
-   * - Trial image term on y, kw = 8, AGC loops on their gear
+   * - Trial image term on y, k = 8, AGC loops on their gear
      - 37.47 dB, 3
      - 38.61 dB, 1
      - 40.60 dB, 0
-   * - The same, kw = 10
+   * - The same, k = 10
      - 37.47 dB, 4
      - 38.62 dB, 1
+     - not run
+   * - Trial image term on each new interpolant, k = 8
+     - 37.47 dB, 4
+     - 38.68 dB, 0
      - not run
 
 With ``DWELL`` at 1,000 the channels qualify 10,000 records later, and
@@ -1281,31 +1285,56 @@ The largest part that the design could win back is the AGC's I/Q
 estimate. Held at its ideal value in TRACK it gains 0.26 dB on channel 10
 and removes two of the six wrong decisions, while the DC estimate, which
 the output bias follows, costs nothing. Channel 5 gains 0.40 dB with both
-held and channel 8 gains 0.02 dB with the I/Q estimate held. Over channel 10's TRACK records
-the I/Q phase estimate stays near -0.34 degrees (a mean of -1.58e6 LSB
-with 0.23e6 rms about it), the leftover of acquisition that the geared
-loop removes only over about 10^5 symbols (AGC datapath specification,
-Tracking error). The decision-aided image term proposed there takes it
+held and channel 8 gains 0.02 dB with the I/Q estimate held. Over channel
+10's TRACK records the I/Q phase estimate stays near -0.34 degrees (a
+mean of -1.58e6 LSB with 0.23e6 rms about it), the leftover of
+acquisition that the geared loop removes only over about 10^5 symbols
+(AGC datapath specification, Tracking error). The decision-aided image term proposed there takes it
 even with the AGC's loops left on their gear. We tried the term in
-floating point on the FFE output (``--global image=KW``), y + w conj(y)
-with w' = w - 2^-kw e_ffe y / T adapted on DD and FINE jobs, T being the
+floating point on the FFE output (``--global image=K``), y + w conj(y)
+with w' = w - 2^-k e_ffe y / T adapted on DD and FINE jobs, T being the
 AGC's target power. It gains 0.25 dB on channel 10 and 0.32 dB on channel
-5, close to the held estimates. The term helps without an echo too. On
-1024-QAM at 38 dB and +30 kHz with no echo (``--case
-clean=qam1024:30:0:0.5:0 --esn0 38``, seed 1) the valid records read
-36.86 dB with 8 wrong decisions, and 37.39 dB with none with the term at
-kw = 8. It is not built, because y leaves the equalizer at a fixed offset
-around which the symbol path's schedule is packed, and a split multiply
-and an add after y would move every later offset. Even with it channel 10
-reads about 37.5 dB, which explains 2.4 wrong decisions, and the replays
-send 3 or 4. The slower timing loop
-in lock adds 0.10 dB on channel 10 but cost channel 5 its valid records,
-and with both channel 10 still sends 4. The test therefore stays marginal
-on this stream whatever the design does about these parts. Three runs of
-the table have no valid record for reasons we have not traced: channel 5
-with the I/Q estimates alone held from TRACK entry and with the slower
-timing loop, and channel 8 with the anchor off from record 30,000, which
-lies before its TRACK entry.
+5, close to the held estimates. A split multiply and an add after y
+would move every later offset of the symbol path, whose schedule is
+packed around the offset of y. The same term can sit on each new
+interpolant ahead of the FFE instead (``input_image=K``), as x + v
+conj(x), with v' = v - 2^-k d e_ffe y / T, where d is +1 when tap 8 lies
+nearer the real axis and -1 when nearer the imaginary one. That gradient
+takes the FFE as a real filter turned by the phase of tap 8, which the
+anchor keeps near a quarter turn, so it needs y alone. It gained as much
+as the term on y, also on channel 5, whose FFE is not a real filter.
+
+The term helps without an echo too. On streams made by the script at 7
+Msym/s and +30 kHz with no echo (seed 1), both placements at k = 8
+read as follows over the valid records.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 27 27
+
+   * - Case
+     - Design
+     - With the image term
+   * - 1024-QAM, 38 dB
+     - 36.86 dB, 8 wrong
+     - 37.39 dB, 0 wrong
+   * - 256-QAM, 35 dB
+     - 34.13 dB, 0 wrong
+     - 34.55 dB, 0 wrong
+
+Neither placement is built. Each needs a coefficient in a context word, a
+split complex multiply per interpolant or on y, the update from e_ffe and
+y at the end of the job, and the change of every record in DD, which
+the top-level comparisons with the model would have to take. Even with
+the term channel 10 reads about 37.5 dB, which explains 2.4 wrong
+decisions, and the replays send 3 or 4. The slower timing loop in lock
+adds 0.10 dB on channel 10 but cost channel 5 its valid records, and with
+both channel 10 still sends 4. The test therefore stays marginal on this
+stream whatever the design does about these parts. Three runs of the
+table have no valid record for reasons we have not traced: channel 5 with
+the I/Q estimates alone held from TRACK entry and with the slower timing
+loop, and channel 8 with the anchor off from record 30,000, which lies
+before its TRACK entry.
 
 The replays take about 4 minutes each, for example::
 

@@ -359,8 +359,8 @@ def main():
     parser.add_argument("--global", dest="globals_", action="append", default=[],
                         help="one run per option with register=value in place of the reset value, "
                         "ideal_agc=1, 2 or 3 for the AGC's DC and I/Q, DC or I/Q estimates held ideal in "
-                        "TRACK, image=KW or input_image=KW for a trial image term on the FFE output or input "
-                        "with step 2^-KW, "
+                        "TRACK, image=K or input_image=K for a trial image term on the FFE output or input "
+                        "with step 2^-K, "
                         "or post_leak=SHIFT:TAP for a trial leakage of FFE taps TAP to 15 in DD; "
                         "several joined by commas")
     parser.add_argument("--from", dest="start", type=int, default=0,
