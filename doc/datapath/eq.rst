@@ -1305,8 +1305,9 @@ anchor keeps near a quarter turn, so it needs y alone. It gained as much
 as the term on y, also on channel 5, whose FFE is not a real filter.
 
 The term helps without an echo too. On streams made by the script at 7
-Msym/s and +30 kHz with no echo (seed 1), both placements at k = 8
-read as follows over the valid records.
+Msym/s (``--case``), the term ahead of the FFE at k = 8 reads as follows
+over the valid records. The term on y read the same on the first and
+third rows.
 
 .. list-table::
    :header-rows: 1
@@ -1315,12 +1316,27 @@ read as follows over the valid records.
    * - Case
      - Design
      - With the image term
-   * - 1024-QAM, 38 dB
+   * - 1024-QAM, 38 dB, +30 kHz, no echo, seed 1
      - 36.86 dB, 8 wrong
      - 37.39 dB, 0 wrong
-   * - 256-QAM, 35 dB
+   * - 1024-QAM, 38 dB, -30 kHz, no echo, seed 2
+     - 37.22 dB, 6 wrong
+     - 37.33 dB, 1 wrong
+   * - 256-QAM, 35 dB, +30 kHz, no echo, seed 1
      - 34.13 dB, 0 wrong
      - 34.55 dB, 0 wrong
+   * - 256-QAM, 40 dB, +30 kHz, 0.316 2T late at 0 degrees, seed 1
+     - 37.51 dB, 0 wrong
+     - 38.17 dB, 0 wrong
+   * - 64-QAM, 30 dB, +30 kHz, no echo, seed 1
+     - 29.55 dB, 0 wrong
+     - 29.58 dB, 0 wrong
+   * - QPSK, 20 dB, +30 kHz, no echo, seed 1
+     - 19.87 dB, 0 wrong
+     - 19.86 dB, 0 wrong
+
+The 2T run with the term locked about 1,200 records later than without,
+so its valid records are not the same ones.
 
 Neither placement is built. Each needs a coefficient in a context word, a
 split complex multiply per interpolant or on y, the update from e_ffe and
