@@ -1,0 +1,361 @@
+#!/usr/bin/env python3
+import argparse
+import math
+import os
+import sys
+from multiprocessing import Pool
+
+import numpy as np
+
+sys.path.insert(0, os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+
+from model import eq as eq_model  # noqa: E402
+from model import gen_case  # noqa: E402
+from model.carrier_loop import rotate, rotate_back, sincos  # noqa: E402
+from model.channel import GLOBAL_RESET, mer_thresholds  # noqa: E402
+from model.monitor import ST_NARROW, ST_TRACK, Monitor  # noqa: E402
+from model.recovery import PHASE_OFF, phase_lengths  # noqa: E402
+from model.samplepath import SamplePath  # noqa: E402
+from model.sched import CMD_TRACK_ON  # noqa: E402
+from model.slicer import slice_point  # noqa: E402
+
+LEVEL_DBFS = 20 * math.log10(400 / 2048)  # as echo_start_study.py
+WINDOW = 1000  # jobs per reported window
+FIT = 256  # jobs per phase fit in CMA
+PLL_SHIFT = 8  # first-order loop gain 2^-8 per radian of error in TRACK
+LAGS = range(-12, 12)
+DESCRIPTION = ("The equalizer's phases behind an echo, with the carrier held on its offset, "
+               "or the model channel with its own carrier and controller.")
+
+# Echo channels of the 512- and 1024-QAM runs (offset kHz, gain, delay symbols, degrees)
+CASES = {"t2p90": (0, 0.316, 0.5, 90), "t2m90": (0, 0.316, 0.5, -90),
+         "t2p90o": (30, 0.316, 0.5, 90), "t2m90o": (-30, 0.316, 0.5, -90),
+         "t2_0": (30, 0.316, 0.5, 0), "t2_180": (30, 0.316, 0.5, 180),
+         "2t0": (30, 0.316, 2, 0), "2t90": (-30, 0.316, 2, 90),
+         "2t180": (30, 0.316, 2, 180), "2t270": (-30, 0.316, 2, 270), "none": (0, 0, 0, 0),
+         "noneo": (30, 0, 0, 0)}
+
+
+class GearedEqualizer(eq_model.Equalizer):
+    """Trial: CMA jobs take a step shift lower by delta until the stage's last CMA job.
+
+    gear holds (delta, last job) stages in order.
+    """
+
+    gear = ()
+
+    def reset_taps(self, eq_anchor):
+        super().reset_taps(eq_anchor)
+        self.cma_jobs = 0
+
+    def finish(self, decision, err, err_ffe, mod, eq_diverge):
+        diverged = super().finish(decision, err, err_ffe, mod, eq_diverge)
+        if self.mode == eq_model.EQ_CMA:
+            delta = next((delta for delta, last in self.gear if self.cma_jobs < last), 0)
+            self.mu_s = max(self.mu_s - delta, 0)
+            self.cma_jobs += 1
+        return diverged
+
+
+def synthesize(mod, offset_khz, gain, delay, degrees, esn0, seed, symbols, rs):
+    rng = np.random.default_rng(seed + 7919)
+    echo = None
+    if gain:
+        echo = (gain * complex(math.cos(math.radians(degrees)), math.sin(math.radians(degrees))),
+                delay)
+    signal, sent, _ = gen_case.synthesize(rs, mod, symbols + 2 * gen_case.SPAN + 4,
+                                          offset=offset_khz * 1e3,
+                                          phase=rng.uniform(0, 2 * math.pi),
+                                          delay=rng.uniform(0, 1), esn0=esn0, seed=seed,
+                                          echo=echo, level_dbfs=LEVEL_DBFS)
+    samples, _ = gen_case.quantize(signal)
+    return samples, sent[:, 0] + 1j * sent[:, 1]
+
+
+def schedule(mod, handover, eq_phase):
+    """Mode of job n: CMA before the hand-over, then the TRACK phases."""
+    gated, dwell = phase_lengths(eq_phase, mod)
+    gated_jobs = 0 if gated == PHASE_OFF else 16 * gated
+    fine_from = None if dwell == PHASE_OFF else handover + gated_jobs + 16 * dwell
+
+    def mode(n):
+        if n < handover:
+            return eq_model.EQ_CMA
+        if n < handover + gated_jobs:
+            return eq_model.EQ_GATED
+        if fine_from is not None and n >= fine_from:
+            return eq_model.EQ_FINE
+        return eq_model.EQ_DD
+    return mode
+
+
+def best_lag(values, sent, first, last):
+    def match(lag):
+        return abs(np.vdot(sent[first - lag:last - lag], values[first:last]))
+    return max((lag for lag in LAGS if first - lag >= 0 and last - lag <= len(sent)), key=match)
+
+
+def least_squares(lines, sent, lag, first, last, cycles, dfe):
+    """MER of the LS fit of the FFE (and DFE) to the sent symbols over jobs first to last."""
+    n = np.arange(first, last)
+    spin = np.exp(-2j * np.pi * cycles * n)
+    rows = lines[first:last] * spin[:, None]
+    target = sent[n - lag]
+    if dfe:
+        past = np.stack([sent[n - lag - k] for k in range(1, 17)], axis=1)
+        rows = np.concatenate([rows, past], axis=1)
+    weights = np.linalg.lstsq(rows, target, rcond=None)[0]
+    residual = np.mean(np.abs(rows @ weights - target) ** 2)
+    return 10 * math.log10(np.mean(np.abs(target) ** 2) / residual)
+
+
+def run(job):
+    """CMA up to the hand-over, then the TRACK phases of the EQ_PHASE defaults.
+
+    The rotator takes the true offset. Its phase is fitted to the sent symbols
+    in CMA and follows a first-order decision-directed loop from the hand-over.
+    """
+    name, mod, case, esn0, seed, symbols, handover, globals_, rs, gear, centre, pll = job
+    if centre != eq_model.REFERENCE:
+        # Trial: the reference tap, the turned taps and the start taps moved to tap centre
+        eq_model.REFERENCE = centre
+        eq_model.TURNED = (centre - 1, centre, centre + 1)
+        eq_model.START_TAPS = eq_model.start_taps()
+        eq_model.SPIKE_TAPS = tuple((eq_model.ONE, 0) if k == centre else (0, 0)
+                                    for k in range(eq_model.TAPS))
+    offset_khz, gain, delay, degrees = case
+    g = dict(GLOBAL_RESET, **globals_)
+    samples, sent = synthesize(mod, offset_khz, gain, delay, degrees, esn0, seed, symbols, rs)
+    sent = sent * 512
+    plan, inc = gen_case.rate_words(rs)
+    path = SamplePath(plan, inc, mod, g["agc_loop"], g["timing_loop"], 0, g["agc_track"],
+                      g["level_step"])
+    GearedEqualizer.gear = gear
+    equalizer = GearedEqualizer(g["eq_anchor"])
+    monitor = Monitor()
+    mer_lock, mer_loss = mer_thresholds(0, mod)
+    monitor_cfg = {"mod": mod, "mer_lock": mer_lock, "mer_loss": mer_loss, "dwell": 1024,
+                   "occ_radius": 0x10, "occ_thresh": 0}
+    mode_of = schedule(mod, handover, g["eq_phase"])
+    cycles = offset_khz * 1e3 / rs  # carrier turns per job
+
+    lines, ys, qs, decisions, mers, lows, fails = [], [], [], [], [], [], []
+    theta = 0.0
+    used = 0
+    outputs = path.outputs
+    for x_i, x_q in samples:
+        path.push(int(x_i), int(x_q))
+        while len(outputs) - used >= 2:
+            mid, ontime = outputs[used], outputs[used + 1]
+            used += 2
+            n = len(ys)
+            mode = mode_of(n)
+            if n == handover:
+                path.sched.request(CMD_TRACK_ON, mid["count"] + 16)
+            if mode == eq_model.EQ_CMA and n >= FIT and n % FIT == 0:
+                # Ideal phase of the last fit window
+                y = np.array(ys[n - FIT:n]) * np.exp(-2j * np.pi * cycles * np.arange(n - FIT, n))
+                lag = max((k for k in LAGS if n - FIT - k >= 0),
+                          key=lambda k: abs(np.vdot(sent[n - FIT - k:n - k], y)))
+                theta = float(np.angle(np.vdot(sent[n - FIT - lag:n - lag], y)))
+            y, _ = equalizer.filter((mid["i"], mid["q"]), (ontime["i"], ontime["q"]), mode,
+                                    g["eq_step"], n == 0, g["eq_anchor"], mod,
+                                    eq_fine=(g["eq_phase"] >> 24) & 0xF)
+            phase = 2 * np.pi * cycles * n + theta
+            word = int(round(phase / (2 * np.pi) * 2**32)) & 0xFFFFFFFF
+            sine, cosine = sincos(word)
+            z = rotate(y, sine, cosine)
+            q = equalizer.slicer_input(z)
+            decision, err = slice_point(q[0], q[1], mod)
+            err_ffe = rotate_back(err, sine, cosine)
+            equalizer.finish(decision, err, err_ffe, mod, g["eq_diverge"])
+            if mode != eq_model.EQ_CMA and pll:
+                a = complex(*decision)
+                theta += math.atan2((complex(*q) * a.conjugate()).imag,
+                                    (complex(*q) * a.conjugate()).real) / 2**pll
+            state = ST_TRACK if n >= handover else ST_NARROW
+            result = monitor.step(decision, err, state, monitor_cfg, g["hit_detect"])
+            lines.append([complex(*value) for value in equalizer.line])
+            ys.append(complex(*y))
+            qs.append(complex(*q))
+            decisions.append(complex(*decision) * 512)
+            mers.append(result["mer"] / 256)
+            lows.append(result["mer_low"])
+            fails.append(result["lock_fail"])
+    return name, mod, case, seed, handover, analyse(np.array(lines), np.array(ys), np.array(qs),
+                                                     np.array(decisions), np.array(mers),
+                                                     np.array(lows), np.array(fails), sent, cycles,
+                                                     handover)
+
+
+def analyse(lines, ys, qs, decisions, mers, lows, fails, sent, cycles, handover):
+    count = len(ys)
+    spin = np.exp(-2j * np.pi * cycles * np.arange(count))
+    late = max(count - 4000, count // 2)
+    lag = best_lag(qs, sent, late, count)
+    windows = []
+    for first in range(0, count - WINDOW + 1, WINDOW):
+        last = first + WINDOW
+        part = ys[first:last] * spin[first:last]
+        ref = sent[first - lag:last - lag] if first - lag >= 0 else None
+        if ref is None or len(ref) < WINDOW:
+            continue
+        gain = np.vdot(ref, part) / np.vdot(ref, ref).real
+        ffe = 10 * math.log10(np.mean(np.abs(gain * ref) ** 2)
+                              / np.mean(np.abs(part - gain * ref) ** 2))
+        q = qs[first:last]
+        rot = np.vdot(ref, q) / abs(np.vdot(ref, q))
+        slicer = 10 * math.log10(np.mean(np.abs(ref) ** 2) / np.mean(np.abs(q - rot * ref) ** 2))
+        quadrant = 1j ** round(np.angle(rot) / (np.pi / 2))
+        wrong = int(np.sum(np.abs(decisions[first:last] - quadrant * ref) > 1))
+        windows.append((first, ffe, slicer, float(np.mean(mers[first:last])),
+                        float(np.min(mers[first:last])), wrong))
+    end = min(handover, count) if handover > 6000 else count
+    stable = (max(end - 4000, 2000), end)
+    bound_lag = best_lag(ys * spin, sent, *stable)
+    bounds = {"ffe": least_squares(lines, sent, bound_lag, *stable, cycles, False),
+              "dfe": least_squares(lines, sent, bound_lag, *stable, cycles, True)}
+    centred = {}
+    for shift in (-2, -1, 1, 2):
+        centred[shift] = least_squares(lines, sent, bound_lag + shift, *stable, cycles, False)
+    lost = failed = None
+    if handover < count:
+        after = np.nonzero(lows[handover:])[0]
+        lost = int(after[0]) if len(after) else None
+        after = np.nonzero(fails[handover:])[0]
+        failed = int(after[0]) if len(after) else None
+    return {"windows": windows, "bounds": bounds, "centred": centred, "lost": lost,
+            "failed": failed}
+
+
+def closed(job):
+    """The model channel from reset at the recommended settings."""
+    import echo_start_study as study
+    from model.channel import Channel, hold_back
+    from model.recovery import STATE_NAMES
+
+    name, mod, case, esn0, seed, symbols, handover, globals_, rs, gear, centre, patient = job
+    offset_khz, gain, delay, degrees = case
+    GearedEqualizer.gear = gear
+    samples, sent = synthesize(mod, offset_khz, gain, delay, degrees, esn0, seed, symbols, rs)
+    channel = Channel(0, study.channel_words(mod, rs), globals_)
+    channel.equalizer = GearedEqualizer(channel.globals["eq_anchor"])
+    mers = []
+    step = channel.monitor.step
+
+    def traced(*args, **kwargs):
+        result = step(*args, **kwargs)
+        mers.append(result["mer"] / 256)
+        if patient and not channel.recovery.qualified:
+            # Trial: MER_LOSS does not act before the lock qualifies
+            result = dict(result, mer_low=False)
+        return result
+
+    channel.monitor.step = traced
+    outputs = []
+    filter_job = channel.equalizer.filter
+
+    def kept(*args, **kwargs):
+        y, centre = filter_job(*args, **kwargs)
+        outputs.append(complex(*y))
+        return y, centre
+
+    channel.equalizer.filter = kept
+    channel.run(samples)
+    spin = np.exp(-2j * np.pi * offset_khz * 1e3 / rs * np.arange(len(outputs)))
+    outputs = np.array(outputs) * spin
+    sent = sent * 512
+
+    def ideal(n):
+        """MER of the FFE output over the FIT jobs before job n, complex gain fitted."""
+        part = outputs[n - FIT:n]
+        lag = max((k for k in LAGS if n - FIT - k >= 0),
+                  key=lambda k: abs(np.vdot(sent[n - FIT - k:n - k], part)))
+        ref = sent[n - FIT - lag:n - lag]
+        gain = np.vdot(ref, part) / np.vdot(ref, ref).real
+        return 10 * math.log10(np.mean(np.abs(gain * ref) ** 2)
+                               / np.mean(np.abs(part - gain * ref) ** 2))
+
+    states = [entry[1] for entry in channel.trace]
+    track = STATE_NAMES.index("TRACK")
+    entries = []
+    for n, state in enumerate(states):
+        if state == track and (n == 0 or states[n - 1] != track):
+            end = next((m for m in range(n, len(states)) if states[m] != track), len(states))
+            ending = "run end" if end == len(states) else f"{STATE_NAMES[states[end]]}"
+            entries.append(f"{n}+{end - n} to {ending} (ideal {ideal(n):.1f}, "
+                           f"MER min {min(mers[n:end]):.1f})")
+    records = hold_back(channel.records)
+    decisions = np.array([r["dec_i"] + 1j * r["dec_q"] for r in records])
+    valid = np.nonzero([r["valid"] for r in records])[0]
+    wrong = None
+    if len(valid):
+        tail = valid[-min(len(valid), 500):]
+        _, lag, turn = max((np.mean(decisions[tail] * 1j ** turn * 512 == sent[tail - lag]), lag,
+                            turn) for lag in range(-64, 64) for turn in range(4)
+                           if tail[0] - lag >= 0 and tail[-1] - lag < len(sent))
+        wrong = int(np.sum(decisions[valid] * 1j ** turn * 512 != sent[valid - lag]))
+    return name, seed, entries, len(valid), (int(valid[0]) if len(valid) else None), wrong
+
+
+def main():
+    parser = argparse.ArgumentParser(description=DESCRIPTION)
+    parser.add_argument("cases", nargs="*", help=f"names of {', '.join(CASES)}")
+    parser.add_argument("--mod", default="qam1024")
+    parser.add_argument("--esn0", type=float, default=40.0)
+    parser.add_argument("--rs", type=float, default=7.0, help="Msym/s")
+    parser.add_argument("--seeds", default="1")
+    parser.add_argument("--symbols", type=int, default=24000)
+    parser.add_argument("--handover", type=int, default=14000, help="first TRACK job")
+    parser.add_argument("--global", dest="globals_", action="append", default=[],
+                        help="register=value in place of its reset value")
+    parser.add_argument("--gear", default="",
+                        help="DELTA:LAST,... a CMA step DELTA shifts larger up to CMA job LAST")
+    parser.add_argument("--centre", type=int, default=eq_model.REFERENCE,
+                        help="reference tap of the trial, tap 8 in the design")
+    parser.add_argument("--pll", type=int, default=PLL_SHIFT,
+                        help="loop gain shift of the phase loop in TRACK, 0 holds the phase")
+    parser.add_argument("--closed", action="store_true",
+                        help="the model channel with its own carrier and controller instead")
+    parser.add_argument("--patient", action="store_true",
+                        help="with --closed, MER_LOSS does not act before the lock qualifies")
+    parser.add_argument("--jobs", type=int, default=2)
+    args = parser.parse_args()
+
+    globals_ = {}
+    for text in args.globals_:
+        key, value = text.split("=")
+        globals_[key] = int(value, 0)
+    mod = gen_case.mod_code(args.mod)
+    jobs = [(name, mod, CASES[name], args.esn0, int(seed), args.symbols, args.handover, globals_,
+             args.rs * 1e6, tuple(tuple(int(part) for part in stage.split(":"))
+                                   for stage in filter(None, args.gear.split(","))), args.centre,
+             args.pll)
+            for name in args.cases or [name for name in CASES if name.startswith(("t2", "2t"))]
+            for seed in args.seeds.split(",")]
+    if args.closed:
+        jobs = [job[:-1] + (args.patient,) for job in jobs]
+        with Pool(args.jobs) as pool:
+            for name, seed, entries, count, first, wrong in pool.imap(closed, jobs):
+                print(f"{name} seed {seed}: {count} valid from record {first}, {wrong} wrong, "
+                      f"TRACK " + (", ".join(entries) or "never"), flush=True)
+        return
+    with Pool(args.jobs) as pool:
+        for name, mod, case, seed, handover, result in pool.imap(run, jobs):
+            bounds = result["bounds"]
+            centred = " ".join(f"{shift:+d} {value:.1f}" for shift, value in
+                               result["centred"].items())  # centre moved by whole symbols
+            lost = "MER held" if result["lost"] is None else f"MER_LOSS {result['lost']} jobs in"
+            lost += ", lock window held" if result["failed"] is None else \
+                f", lock window failed {result['failed']} jobs in"
+            print(f"{name} seed {seed}: LS FFE {bounds['ffe']:.2f} dB (centre moved {centred}), "
+                  f"FFE and DFE {bounds['dfe']:.2f} dB, hand-over at {handover} {lost}")
+            for first, ffe, slicer, mer, low, wrong in result["windows"]:
+                print(f"  {first:6d} FFE {ffe:5.2f} slicer {slicer:5.2f} monitor {mer:5.2f} "
+                      f"(min {low:5.2f}) wrong {wrong}")
+            sys.stdout.flush()
+
+
+if __name__ == "__main__":
+    main()
