@@ -1097,6 +1097,270 @@ phase that takes longer than 4,095 jobs to find the constellation
 qualifies at g again, and the qualification rule itself asks only for
 ``MER_LOCK``.
 
+Dense constellations behind an echo
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Behind an echo of 0.316 present from the first sample (7 Msym/s, 40 dB,
+the recommended settings), 1024-QAM does not acquire on the T/2 echo at
++-90 degrees without offset nor on any 2T echo, and 512-QAM does not
+acquire on the 2T echoes. The 1024-QAM channels reach TRACK and lose
+lock again. We ran the model's sample path and equalizer with
+``dv/eq/cma_echo_study.py``, which holds
+the rotator on the true offset (the phase is fitted to the sent symbols
+in CMA and follows a first-order decision-directed loop after the
+hand-over), runs CMA up to a chosen hand-over and then the TRACK phases
+of the ``EQ_PHASE`` defaults. It fits the FFE output to the sent symbols
+with a complex gain, and gives the least-squares (LS) bounds of the FFE
+alone and of the FFE with the DFE on the interpolants that the equalizer
+saw, over 4,000 jobs. With ``--closed`` it runs the model channel from
+reset with its own carrier and controller instead. The model cases are
+not the realisations of the bench runs, so they match by echo and offset
+only.
+
+The table gives 1024-QAM in CMA with the carrier held (seed 1, FFE MER
+per 1,000 jobs, the LS bounds with the reference tap on the symbol).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 12 12 12 12 12 12
+
+   * - Echo, offset
+     - LS FFE
+     - LS FFE and DFE
+     - CMA, job 5,000
+     - 10,000
+     - 20,000
+     - 29,000
+   * - T/2 at 90 degrees, 0 kHz
+     - 37.67 dB
+     - 38.95 dB
+     - 16.29 dB
+     - 19.06 dB
+     - 24.60 dB
+     - 26.91 dB
+   * - T/2 at -90 degrees, 0 kHz
+     - 37.93 dB
+     - 39.19 dB
+     - 16.73 dB
+     - 20.31 dB
+     - 24.87 dB
+     - 27.14 dB
+   * - T/2 at 90 degrees, +30 kHz
+     - 37.70 dB
+     - 38.97 dB
+     - 16.33 dB
+     - 19.05 dB
+     - 24.73 dB
+     - 27.18 dB
+   * - T/2 at -90 degrees, -30 kHz
+     - 37.28 dB
+     - 38.73 dB
+     - 16.71 dB
+     - 20.36 dB
+     - 24.97 dB
+     - 27.24 dB
+   * - T/2 at 0 degrees, +30 kHz
+     - 38.91 dB
+     - 39.80 dB
+     - 24.05 dB
+     - 25.42 dB
+     - 28.50 dB
+     - 28.82 dB
+   * - T/2 at 180 degrees, +30 kHz
+     - 36.74 dB
+     - 37.30 dB
+     - 21.07 dB
+     - 25.39 dB
+     - 30.13 dB
+     - 30.11 dB
+   * - 2T at 0 degrees, +30 kHz
+     - 29.21 dB
+     - 38.43 dB
+     - 13.69 dB
+     - 16.60 dB
+     - 21.03 dB
+     - 22.24 dB
+   * - 2T at 90 degrees, -30 kHz
+     - 29.37 dB
+     - 38.70 dB
+     - 13.71 dB
+     - 17.23 dB
+     - 22.10 dB
+     - 23.57 dB
+   * - 2T at 180 degrees, +30 kHz
+     - 30.21 dB
+     - 38.61 dB
+     - 13.40 dB
+     - 14.87 dB
+     - 18.14 dB
+     - 20.01 dB
+   * - 2T at 270 degrees, -30 kHz
+     - 29.18 dB
+     - 38.55 dB
+     - 14.01 dB
+     - 17.21 dB
+     - 21.81 dB
+     - 22.60 dB
+   * - None, 0 kHz
+     - 37.06 dB
+     - 37.62 dB
+     - 28.96 dB
+     - not run
+     - not run
+     - not run
+
+We find the following about CMA.
+
+* CMA is slow on 1024-QAM, not bounded. Behind a T/2 echo the FFE alone
+  could reach 37 to 39 dB, but CMA at the 1024-QAM step (12) gains about
+  0.5 dB per 1,000 jobs from job 5,000 on, and these channels enter
+  TRACK after 6,000 to 10,000 jobs. Without an echo the start taps are
+  close to the answer and CMA reads 29 dB from job 3,000 on.
+* A larger step is no cure. CMA's gradient noise on 1024-QAM sets a floor
+  of about 20 dB at step 8, 29 to 30 dB at step 12. A step lowered by 3, 2
+  and 1 over the first 3,000, 6,000 and 10,000 CMA jobs (``--gear
+  3:3000,2:6000,1:10000``) took the T/2 channel at 90 degrees to 27.5 dB
+  at job 9,000 (19.0 dB as built) and 2T at 90 degrees to 24.3 dB at job
+  10,000 (17.2 dB), but left the channel without echo at 23.3 dB at job
+  3,000 (29.2 dB). Stages of 1,024 jobs, which the 12-bit fast count
+  could hold, gained less in the closed model channel.
+* Behind a 2T echo the FFE reaches only 3.5 symbols behind the reference
+  tap, so its LS bound is 29 to 30 dB, 35 dB with the reference two
+  symbols earlier. Moving the reference, the turned taps and the start
+  taps to tap 6 or tap 4 (``--centre``) left CMA at 23 dB at job 20,000
+  and did not make the hand-over hold. On the T/2 echo, tap 4 lost the
+  hand-over that tap 8 keeps.
+* The leakage of 1024-QAM is 2^-22 of a tap per job, a time constant of
+  about 4 million jobs, so it plays no part here. We did not vary the CMA
+  modulus.
+
+The next table gives the hand-over with the carrier held. The CMA state is
+the FFE MER over the 1,000 jobs before it, and the result is the slicer
+MER 3,000 to 4,000 jobs after it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 14 14 32
+
+   * - Echo and trial, 1024-QAM
+     - CMA state
+     - After
+     - Result
+   * - T/2 at 90 degrees, hand-over at job 12,000
+     - 20.09 dB
+     - 36.85 dB
+     - Holds
+   * - The same at job 20,000
+     - 23.47 dB
+     - 36.18 dB
+     - Holds
+   * - 2T at 90 degrees, at job 12,000
+     - 17.99 dB
+     - 15.63 dB
+     - FFE lost
+   * - The same at job 20,000
+     - 22.17 dB
+     - 17.58 dB
+     - FFE lost
+   * - The same without the gated phase
+     - 22.17 dB
+     - 14.45 dB
+     - FFE lost
+   * - The same with the carrier phase held still
+     - 22.16 dB
+     - 17.24 dB
+     - FFE lost
+   * - The same with the reference on tap 6
+     - 23.56 dB
+     - 18.42 dB
+     - FFE lost
+   * - 2T at 90 degrees, CMA gear, at job 12,000
+     - 24.47 dB
+     - 17.66 dB
+     - FFE lost
+
+The gated phase takes the T/2 echo from a CMA state of 20 dB to the
+bound, so the T/2 hand-over is sound with an ideal carrier. Behind a 2T
+echo the gated phase, whose DFE is off, holds the FFE near its CMA state
+for its 2,000 jobs, and full DD then loses the FFE within a few thousand
+jobs. That also happens without the gated phase, with the phase held, and
+from the better CMA state of the gear. We expect that the DFE learns the
+echo from decisions that are mostly wrong at 22 to 24 dB while the FFE
+gives up the echo's inverse, but we did not trace the taps. CMA does not
+reach a better state behind a 2T echo within the 50,000-symbol run.
+
+In the closed model channel the T/2 channels at +-90 degrees without offset
+enter TRACK first with an ideal-carrier MER of 17 to 20 dB, and the
+channel without echo at 27 to 29 dB. Note that the 64-job ``MER`` of
+1024-QAM reads about 30 dB when the errors are uniform within the
+decision cells, so ``MER_LOSS`` (28 dB) is judged on its fluctuations
+while the decisions are still poor. Holding ``MER_LOSS`` off before the
+lock qualifies (``--patient``) did not help. Those attempts stayed in
+TRACK until a lock window failed, 1,024 to 9,216 jobs later. The table
+gives the first valid record of the closed model channel on 1024-QAM
+(50,000 symbols, one entry per seed, "none" where no record was valid,
+wrong valid decisions in parentheses).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 20 20 20
+
+   * - Echo, offset
+     - As built, seeds 1 to 4
+     - CMA step 11, seeds 1 to 4
+     - CMA gear, seeds 1 and 2
+     - ``MER_LOSS`` held off, seeds 1 and 2
+   * - T/2 at 90 degrees, 0 kHz
+     - none, none, none, 45,506
+     - none, 31,843, 30,121 (1), none
+     - 15,359 (2), 23,133
+     - none, none
+   * - T/2 at -90 degrees, 0 kHz
+     - 35,277, 45,910, 44,922, 49,721
+     - 28,342, 37,323 (1), 24,178, 31,838
+     - 28,057, none
+     - none, none
+   * - None, 0 kHz
+     - 43,164, 15,324, 14,614, 22,338
+     - 14,277, 15,293, 24,862, 14,145
+     - 22,935 (1), 15,173
+     - 39,246, 15,324
+   * - None, +30 kHz
+     - 26,319, none, none, 14,145
+     - 31,128, 15,640, 14,623 (1), 14,145
+     - 14,271, 31,491
+     - 26,848, 24,858
+   * - 2T at 0, 90 and 180 degrees
+     - none in 6 runs
+     - none in 2 runs at 90 degrees
+     - none in 4 runs at 0 and 90 degrees
+     - none in 4 runs at 0 and 90 degrees
+
+Neither CMA trial brings these channels to a hand-over that holds. The
+gear and step 11 (``EQ_STEP`` bits 3:0 at 7, m_c = 3 in effect) bring the
+T/2 channels and the channel without echo to a valid record in more runs
+and often sooner, but not on the 2T channels, whose hand-over fails in
+the DD phase, so neither is built. Either would also move every 1024-QAM
+result that the present CMA step was measured with (Handoff on 1024-QAM),
+and the gear needs a CMA job count longer than the 12-bit fast count.
+
+The trials also sent 1 or 2 wrong valid decisions in five runs, where the
+noise at 40 dB explains none. The three that we traced came 3,700 to
+14,200 records after the first valid record, with the 64-job ``MER`` at
+36.6 to 37.7 dB and the ideal-carrier MER of the FFE at 35.9 to 36.4 dB.
+At a MER of 37 dB about 2.4 decisions in 10,000 are wrong on 1024-QAM,
+so they belong to the tracking MER on these channels and not to the CMA
+step, like the 6 wrong decisions of the T/2 channel at 180 degrees in
+the 1024-QAM bench run (37.19 dB).
+
+512-QAM (CMA step 10, DD from the hand-over with no gated phase) shows
+the same split with the carrier held (seed 1). Behind the T/2 echo at 90
+degrees CMA reads 25.9 dB at job 12,000 and DD from job 14,000 reaches
+37.1 dB. Behind the 2T echo at 90 degrees CMA reads 22.5 dB (LS bound of
+the FFE 29.3 dB), and DD from job 14,000 leaves the slicer at 20 to 22
+dB, with the 64-job ``MER`` at 26.2 to 27.0 dB, above ``MER_LOSS`` (25 dB)
+and below ``MER_LOCK`` (28 dB), so the lock would not qualify.
+
 Divergence
 ~~~~~~~~~~
 

@@ -295,7 +295,10 @@ def closed(job):
         _, lag, turn = max((np.mean(decisions[tail] * 1j ** turn * 512 == sent[tail - lag]), lag,
                             turn) for lag in range(-64, 64) for turn in range(4)
                            if tail[0] - lag >= 0 and tail[-1] - lag < len(sent))
-        wrong = int(np.sum(decisions[valid] * 1j ** turn * 512 != sent[valid - lag]))
+        bad = valid[decisions[valid] * 1j ** turn * 512 != sent[valid - lag]]
+        wrong = len(bad)
+        for n in bad:
+            entries.append(f"wrong at record {n} (MER {mers[n]:.1f}, ideal {ideal(n):.1f})")
     return name, seed, entries, len(valid), (int(valid[0]) if len(valid) else None), wrong
 
 
