@@ -1274,6 +1274,10 @@ MER 3,000 to 4,000 jobs after it.
      - 23.56 dB
      - 18.42 dB
      - FFE lost
+   * - The same with DD shifts 10 and 11
+     - 22.17 dB
+     - 22.46 dB
+     - FFE held, DD does not converge
    * - 2T at 90 degrees, CMA gear, at job 12,000
      - 24.47 dB
      - 17.66 dB
@@ -1284,10 +1288,14 @@ bound, so the T/2 hand-over is sound with an ideal carrier. Behind a 2T
 echo the gated phase, whose DFE is off, holds the FFE near its CMA state
 for its 2,000 jobs, and full DD then loses the FFE within a few thousand
 jobs. That also happens without the gated phase, with the phase held, and
-from the better CMA state of the gear. We expect that the DFE learns the
-echo from decisions that are mostly wrong at 22 to 24 dB while the FFE
-gives up the echo's inverse, but we did not trace the taps. CMA does not
-reach a better state behind a 2T echo within the 50,000-symbol run.
+from the better CMA state of the gear. With DD shifts of 10 and 11 in
+place of 7 and 8 the FFE stays near 22 dB and the slicer falls from 22 to
+21 dB over 7,000 jobs, as on 512-QAM below. So DD does not find the
+constellation behind a 2T echo from a CMA state of 22 to 24 dB at any of
+these steps. We expect that the DFE learns the echo from decisions that
+are mostly wrong there while the FFE gives up the echo's inverse, but we
+did not trace the taps. CMA does not reach a better state behind a 2T
+echo within the 50,000-symbol run.
 
 In the closed model channel the T/2 channels at +-90 degrees without offset
 enter TRACK first with an ideal-carrier MER of 17 to 20 dB, and the
