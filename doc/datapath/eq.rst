@@ -1233,6 +1233,9 @@ We find the following about CMA.
 * The leakage of 1024-QAM is 2^-22 of a tap per job, a time constant of
   about 4 million jobs, so it plays no part here. We did not vary the CMA
   modulus.
+* The anchor turn plays no part either. With ``SHIFT`` at 31 CMA read
+  19.06 dB at job 10,000 on the T/2 echo at 90 degrees and 17.23 dB on
+  the 2T echo at 90 degrees, as built.
 
 The next table gives the hand-over with the carrier held. The CMA state is
 the FFE MER over the 1,000 jobs before it, and the result is the slicer
