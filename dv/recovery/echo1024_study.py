@@ -1,0 +1,491 @@
+#!/usr/bin/env python3
+"""Attempts of 1024-QAM channels behind an echo from the first sample, in the channel model.
+
+Runs the model channel from its add at the recommended settings on the
+channels of toprec_echo_start_phases_1024_40db and prints every attempt:
+the window centre, the ACQ jobs to diagonal lock, the lock windows of
+NARROW, the MER at each state change beside the MER of the FFE output
+against the sent symbols and the least-squares bounds of the FFE alone and
+of the FFE and DFE, the TRACK entry and equalizer phase, and what ended the
+attempt. --trial runs a changed controller or monitor in place of the
+model's, and --controls runs the square controls in place of the channels.
+"""
+import argparse
+import functools
+import math
+import os
+import sys
+from multiprocessing import Pool
+
+# One BLAS thread a process, since the runs go in parallel
+for name in ("OPENBLAS_NUM_THREADS", "OMP_NUM_THREADS", "MKL_NUM_THREADS"):
+    os.environ.setdefault(name, "1")
+
+import numpy as np  # noqa: E402
+
+DV = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+sys.path.insert(0, DV)
+
+from eq.echo_start_study import LEVEL_DBFS, PHASES, channel_words, parse_case  # noqa: E402
+import model.eq  # noqa: E402
+import model.monitor  # noqa: E402
+from model import gen_case  # noqa: E402
+from model.channel import Channel, hold_back, mer_thresholds  # noqa: E402
+from model.monitor import LOCK_THRESHOLD, LOCK_WINDOW, Monitor, lock_term  # noqa: E402
+from model.recovery import (DD_FINE, DD_FULL, DD_GATED, LOAD_RESOLVED, ST_ACQ,  # noqa: E402
+                            ST_NARROW, ST_TRACK, STATE_NAMES, Recovery)
+
+# The modulation's constants, worked out once instead of on every job
+model.eq.cma_constants = functools.lru_cache(maxsize=None)(model.eq.cma_constants)
+model.monitor.mer_reference = functools.lru_cache(maxsize=None)(model.monitor.mer_reference)
+
+NAMES = {0: "QPSK", 3: "64-QAM", 5: "256-QAM", 7: "1024-QAM"}
+PHASE_NAMES = {DD_GATED: "gated", DD_FULL: "full DD", DD_FINE: "fine"}
+FAILING = ("c1", "c2", "c3", "c12", "c13", "c14", "c15")
+CASES = [text.replace("qpsk", "qam1024").replace("qam64", "qam1024") for text in PHASES]
+FIT = 2048  # jobs of a least-squares fit
+WINDOW = 256  # jobs of a fit of the FFE output or slicer input
+LAGS = range(-40, 40)
+PROGRESS = 2048  # jobs between reports of the FFE output's MER
+AFTER_LOCK = 4000  # jobs run on after the first LOCK
+TAPS = 16
+
+
+# TRIALS
+
+class GatedLossRecovery(Recovery):
+    """TRACK before qualification ends on a lock window that fails, not on MER_LOSS.
+
+    The MER loss test then acts only once the monitor has qualified its own
+    lock, as its LOSS_OF_LOCK event does.
+    """
+
+    def __init__(self, monitor):
+        self.monitor = monitor
+        super().__init__()
+
+    def decide(self, pair, inputs, cfg, eq_phase=0, mod=0):
+        if self.state == ST_TRACK and not self.monitor.lock_before:
+            inputs = dict(inputs, mer_loss=False)
+        return super().decide(pair, inputs, cfg, eq_phase, mod)
+
+
+class PhaseLossRecovery(Recovery):
+    """TRACK before qualification ignores MER_LOSS until the equalizer runs full DD."""
+
+    def decide(self, pair, inputs, cfg, eq_phase=0, mod=0):
+        if self.state == ST_TRACK and not self.qualified and self.eq_phase == DD_GATED:
+            inputs = dict(inputs, mer_loss=False)
+        return super().decide(pair, inputs, cfg, eq_phase, mod)
+
+
+class TrackKeepRecovery(Recovery):
+    """An attempt that fails in TRACK before qualification after a gated start keeps its frequency.
+
+    The next window is centred on LOOP_FREQ of the failing job and the search
+    keeps its place, as after an alias at qualification.
+    """
+
+    gated_start = False
+    saved = None
+
+    def failed(self, pair, cfg, events, alias=False, direct=False):
+        if self.state == ST_TRACK and not self.qualified and self.gated_start and not alias:
+            self.saved = self.loop_freq
+            return super().failed(pair, cfg, events, alias=LOAD_RESOLVED)
+        return super().failed(pair, cfg, events, alias, direct)
+
+    def decide(self, pair, inputs, cfg, eq_phase=0, mod=0):
+        before = self.state
+        self.loop_freq = inputs["loop_freq"]
+        pending = self.pending
+        out = super().decide(pair, inputs, cfg, eq_phase, mod)
+        if self.state == ST_TRACK and before == ST_NARROW:
+            self.gated_start = self.eq_phase == DD_GATED
+        if self.state == ST_ACQ and before != ST_ACQ and self.load and pending == LOAD_RESOLVED \
+                and self.saved is not None:
+            self.centre = self.saved & 0xFFFFFFFF
+        if self.state == ST_ACQ and before != ST_ACQ:
+            self.saved = None
+        return out
+
+
+class BothRecovery(TrackKeepRecovery):
+    """track_keep with gated_loss."""
+
+    def __init__(self, monitor):
+        self.monitor = monitor
+        super().__init__()
+
+    def decide(self, pair, inputs, cfg, eq_phase=0, mod=0):
+        if self.state == ST_TRACK and not self.monitor.lock_before:
+            inputs = dict(inputs, mer_loss=False)
+        return super().decide(pair, inputs, cfg, eq_phase, mod)
+
+
+TRIALS = {"none": None, "gated_loss": GatedLossRecovery, "phase_loss": PhaseLossRecovery,
+          "track_keep": TrackKeepRecovery, "both": BothRecovery}
+MONITORED = (GatedLossRecovery, BothRecovery)  # trials that read the monitor's lock bit
+
+
+# TRACED UNITS
+
+class TracedMonitor(Monitor):
+    """Keeps the lock bit before each job and the sum each lock window ends on."""
+
+    lock_before = False
+    verdict_sum = None
+
+    def step(self, decision, err, state, cfg, hit_detect, runaway=False, reinit=False):
+        self.lock_before = self.lock and not reinit
+        before = self.lock_sum
+        term = lock_term(decision, err, cfg["mod"]) >> LOCK_WINDOW[cfg["mod"]]
+        out = super().step(decision, err, state, cfg, hit_detect, runaway, reinit)
+        self.verdict_sum = before + term if out["lock_pass"] or out["lock_fail"] else None
+        return out
+
+
+def ending(before, inputs, events, expired):
+    """What ended an attempt in ACQ, NARROW or TRACK, in the controller's row order."""
+    if inputs["diverge"]:
+        return "divergence"
+    if "FALSE_LOCK" in events:
+        return "false lock"
+    if before == ST_TRACK and inputs["mer_loss"]:
+        return "loss of lock, MER below MER_LOSS"
+    if before == ST_TRACK and inputs["lock_fail"]:
+        return "loss of lock, lock window failed"
+    if "ALIAS" in events:
+        return "alias, pinned integrator" if inputs["pinned"] else "alias at qualification"
+    if before == ST_NARROW and inputs["lock_fail"]:
+        return "failed lock window"
+    if "PHASE_HIT" in events:
+        return "phase hit"
+    if expired:
+        return "timeout"
+    return "kept ACQ overdue" if before == ST_ACQ else "other"
+
+
+class StudyChannel(Channel):
+    def __init__(self, words, trial, globals_):
+        super().__init__(0, words, globals_)
+        self.monitor = TracedMonitor()
+        if trial in MONITORED:
+            self.recovery = trial(self.monitor)
+        elif trial is not None:
+            self.recovery = trial()
+        self.log = []
+        self.pairs = []
+        self.ffe_out = []
+        self.slicer_in = []
+        self.lock_job = None
+        self.end = None
+
+    def job(self, mid, ontime):
+        recovery = self.recovery
+        before = recovery.state
+        timer, timeout = recovery.timer, recovery.timeout
+        qualified = recovery.qualified
+        captured = {}
+        decide = recovery.decide
+
+        def traced(pair, inputs, cfg, eq_phase=0, mod=0):
+            captured["inputs"] = inputs
+            return decide(pair, inputs, cfg, eq_phase, mod)
+
+        recovery.decide = traced
+        super().job(mid, ontime)
+        del recovery.decide
+        inputs = captured["inputs"]
+        _, after, events = self.trace[-1]
+        searching = before in (ST_ACQ, ST_NARROW) or (before == ST_TRACK and not qualified)
+        expired = searching and timeout and timer + 1 >= timeout
+        left = before in (ST_ACQ, ST_NARROW, ST_TRACK) and (
+            recovery.failure is not None or after not in (ST_ACQ, ST_NARROW, ST_TRACK))
+        reason = ending(before, inputs, events, expired) if left else None
+        self.pairs.append((complex(mid["i"], mid["q"]), complex(ontime["i"], ontime["q"])))
+        self.ffe_out.append(complex(*self.equalizer.y))
+        self.slicer_in.append(complex(self.records[-1]["eq_i"], self.records[-1]["eq_q"]))
+        self.log.append({"before": before, "state": after, "events": events,
+                         "mer": self.status["mer"] / 256, "loop": signed32(self.status["loop_freq"]),
+                         "coarse": signed32(self.status["coarse_freq"]),
+                         "centre": signed32(self.carrier.centre), "load": recovery.load,
+                         "window": self.monitor.verdict_sum, "phase": recovery.eq_phase,
+                         "phase_count": recovery.phase_count, "qualified": recovery.qualified,
+                         "kept": recovery.kept, "reason": reason, "timer": recovery.timer,
+                         "monitor_lock": self.monitor.lock})
+        if "LOCK" in events and self.lock_job is None:
+            self.lock_job = len(self.log) - 1
+        if self.lock_job is not None and len(self.log) - self.lock_job >= AFTER_LOCK:
+            raise Done
+
+
+class Done(Exception):
+    pass
+
+
+def signed32(value):
+    value &= 0xFFFFFFFF
+    return value - (1 << 32) if value >> 31 else value
+
+
+# FITS AGAINST THE SENT SYMBOLS
+
+def best_lag(values, sent, end, length):
+    def match(lag):
+        if end - length - lag < 0 or end - lag > len(sent):
+            return 0
+        return abs(np.vdot(sent[end - length - lag:end - lag], values[end - length:end]))
+    return max(LAGS, key=match)
+
+
+def fitted(values, sent, end, length=WINDOW):
+    """MER in dB and phase error in degrees (modulo 90) of values against the sent symbols."""
+    if end < length:
+        return None, None
+    lag = best_lag(values, sent, end, length)
+    ref = sent[end - length - lag:end - lag]
+    part = values[end - length:end]
+    gain = np.vdot(ref, part) / np.vdot(ref, ref).real
+    noise = max(np.mean(np.abs(part - gain * ref) ** 2), 1e-12)
+    mer = 10 * np.log10(abs(gain) ** 2 * np.mean(np.abs(ref) ** 2) / noise)
+    return mer, (math.degrees(np.angle(gain)) + 45) % 90 - 45
+
+
+def bounds(pairs, sent, cycles, end, ffe_lag):
+    """MER of the least-squares FFE and FFE plus DFE over the FIT jobs before end, in dB.
+
+    The input pairs are derotated by the true offset. The DFE takes the 16
+    sent symbols before the target as its decisions.
+    """
+    if end < FIT + TAPS:
+        return None, None
+    samples = np.empty(2 * end, dtype=complex)
+    samples[0::2] = [pair[0] for pair in pairs[:end]]
+    samples[1::2] = [pair[1] for pair in pairs[:end]]
+    times = np.arange(2 * end) / 2 - 0.5
+    samples *= np.exp(-2j * np.pi * cycles * times)
+    rows = np.arange(end - FIT, end)
+    ffe = np.stack([samples[2 * rows + 1 - k] for k in range(TAPS)], axis=1)
+    results = []
+    for lag in range(ffe_lag - 2, ffe_lag + 3):
+        if rows[0] - lag - TAPS < 0 or rows[-1] - lag >= len(sent):
+            continue
+        target = sent[rows - lag]
+        past = np.stack([sent[rows - lag - k] for k in range(1, TAPS + 1)], axis=1)
+        power = np.mean(np.abs(target) ** 2)
+        pair = []
+        for matrix in (ffe, np.hstack([ffe, past])):
+            gram = matrix.conj().T @ matrix
+            taps = np.linalg.solve(gram, matrix.conj().T @ target)
+            pair.append(10 * np.log10(power / np.mean(np.abs(matrix @ taps - target) ** 2)))
+        results.append(pair)
+    if not results:
+        return None, None
+    return max(r[0] for r in results), max(r[1] for r in results)
+
+
+# ONE RUN
+
+def run_case(case):
+    text, seed, symbols, trial, globals_ = case
+    name, mod, offset, echo = parse_case(text)
+    rs = 7.0e6
+    rng = np.random.default_rng(seed + 7919)
+    signal, sent, _ = gen_case.synthesize(rs, mod, symbols + 2 * gen_case.SPAN + 4, offset=offset,
+                                          phase=rng.uniform(0, 2 * math.pi),
+                                          delay=rng.uniform(0, 1), esn0=40.0, seed=seed,
+                                          echo=echo, level_dbfs=LEVEL_DBFS)
+    samples, _ = gen_case.quantize(signal)
+    words = channel_words(mod, rs)
+    channel = StudyChannel(words, TRIALS[trial], globals_)
+    try:
+        channel.run(samples)
+    except Done:
+        pass
+    sent = sent[:, 0] + 1j * sent[:, 1]
+    return text, seed, mod, offset / rs, words, analyse(channel, sent, offset / rs, mod, words)
+
+
+def analyse(channel, sent, cycles, mod, words):
+    log = channel.log
+    ffe_out = np.array(channel.ffe_out) * np.exp(-2j * np.pi * cycles * np.arange(len(log)))
+    slicer_in = np.array(channel.slicer_in)
+    ffe_lag = best_lag(ffe_out, sent, len(ffe_out), min(FIT, len(ffe_out)))
+
+    def marks(n):
+        ffe, _ = fitted(ffe_out, sent, n)
+        true, phase = fitted(slicer_in, sent, n)
+        ls_ffe, ls_dfe = bounds(channel.pairs, sent, cycles, n, ffe_lag)
+        return {"mer": log[n - 1]["mer"], "ffe": ffe, "true": true, "rot": phase,
+                "ls_ffe": ls_ffe, "ls_dfe": ls_dfe}
+
+    def turns(value):
+        return (value / 2**32 - cycles + 0.5) % 1 - 0.5
+
+    attempts = []
+    current = None
+    for n, entry in enumerate(log):
+        if entry["state"] == ST_ACQ and (entry["before"] != ST_ACQ or entry["reason"]):
+            current = {"start": n + 1, "centre": None, "coarse": turns(entry["coarse"]),
+                       "kept": entry["kept"], "acq": None, "narrow_loop": None, "windows": [],
+                       "narrow": None, "track": None, "end": None, "reason": None, "marks": {},
+                       "track_mer": [], "phase_end": None}
+            attempts.append(current)
+        if current is None:
+            continue
+        if entry["before"] == ST_ACQ and current["centre"] is None:
+            current["centre"] = turns(entry["centre"])
+            current["marks"]["ACQ"] = marks(n + 1)
+        if entry["before"] == ST_ACQ and entry["state"] == ST_NARROW:
+            current["acq"] = n + 1 - current["start"]
+            current["narrow_loop"] = turns(entry["loop"])
+            current["marks"]["NARROW"] = marks(n + 1)
+        if entry["before"] == ST_NARROW and entry["window"] is not None:
+            current["windows"].append(entry["window"] / -LOCK_THRESHOLD[mod])
+        if entry["before"] == ST_NARROW and entry["state"] == ST_TRACK:
+            current["track"] = n + 1
+            current["marks"]["TRACK"] = marks(n + 1)
+        if entry["before"] == ST_TRACK:
+            current["track_mer"].append(entry["mer"])
+        if entry["before"] == ST_TRACK and entry["state"] == ST_TRACK and entry["phase_count"] == 0 \
+                and log[n - 1]["phase"] != entry["phase"]:
+            current["marks"][PHASE_NAMES[entry["phase"]]] = marks(n + 1)
+        if "LOCK" in entry["events"]:
+            current["lock"] = n + 1
+            current["marks"]["LOCK"] = marks(n + 1)
+        if entry["reason"]:
+            current["end"] = n + 1
+            current["reason"] = entry["reason"]
+            current["phase_end"] = (PHASE_NAMES[log[n - 1]["phase"]], log[n - 1]["phase_count"]) \
+                if entry["before"] == ST_TRACK else None
+            current["marks"]["end"] = marks(n + 1)
+            current["loop_end"] = turns(entry["loop"])
+            current = None
+    wrong, valid = wrong_valid(channel, sent)
+    last = log[-1]
+    progress = [(n, STATE_NAMES[log[n - 1]["before"]], fitted(ffe_out, sent, n, FIT)[0])
+                for n in range(PROGRESS, len(log) + 1, PROGRESS)]
+    return {"attempts": attempts, "lock": channel.lock_job, "jobs": len(log),
+            "state": STATE_NAMES[last["state"]], "loop": turns(last["loop"]),
+            "wrong": wrong, "valid": valid, "progress": progress, "mer_thr": mer_thresholds(words["mer_thr"], mod)}
+
+
+def wrong_valid(channel, sent):
+    """Valid decisions that differ from the sent symbols, aligned on the last valid ones."""
+    records = hold_back(channel.records, removed=False)
+    valid = [n for n, r in enumerate(records) if r["valid"]]
+    if not valid:
+        return 0, 0
+    decisions = np.array([complex(r["dec_i"], r["dec_q"]) for r in records])
+    tail = np.array(valid[-min(500, len(valid)):])
+    best = None
+    for lag in LAGS:
+        if tail[0] - lag < 0 or tail[-1] - lag >= len(sent):
+            continue
+        for turn in range(4):
+            score = np.mean(decisions[tail] * 1j ** turn == sent[tail - lag])
+            if best is None or score > best[0]:
+                best = (score, lag, turn)
+    _, lag, turn = best
+    valid = np.array(valid)
+    inside = valid[valid - lag < len(sent)]
+    wrong = int(np.count_nonzero(decisions[inside] * 1j ** turn != sent[inside - lag]))
+    return wrong, len(inside)
+
+
+# REPORT
+
+def text_of(value, form="{:.1f}"):
+    return "-" if value is None else form.format(value)
+
+
+def report(text, seed, mod, result, verbose):
+    attempts = result["attempts"]
+    lock = result["lock"]
+    lock_text = f"LOCK at job {lock}" if lock is not None else "no LOCK"
+    print(f"{text} {NAMES[mod]} seed {seed}: {lock_text}, {len(attempts)} attempts, ends in "
+          f"{result['state']} loop {result['loop']:+.4f} Rs from the offset, "
+          f"{result['wrong']} wrong of {result['valid']} valid", flush=True)
+    if not verbose:
+        return
+    print("  FFE MER against the sent symbols, by job: " + ", ".join(
+        f"{n} {state} {text_of(mer)}" for n, state, mer in result["progress"]))
+    for k, attempt in enumerate(attempts):
+        windows = " ".join(f"{w:+.2f}" for w in attempt["windows"]) or "none"
+        track = attempt["track"]
+        mer = attempt["track_mer"]
+        track_text = (f"TRACK at {track} for {len(mer)} jobs, MER {min(mer):.1f} to {max(mer):.1f}"
+                      if track is not None and mer else "no TRACK")
+        phase = attempt["phase_end"]
+        phase_text = f", {phase[0]} job {phase[1]}" if phase else ""
+        print(f"  attempt {k + 1}{' kept' if attempt['kept'] else ''}: ACQ at {attempt['start']}, "
+              f"centre {text_of(attempt['centre'], '{:+.4f}')} Rs, coarse {attempt['coarse']:+.4f} Rs, "
+              f"diagonal lock after {text_of(attempt['acq'], '{}')} ACQ jobs at "
+              f"{text_of(attempt['narrow_loop'], '{:+.4f}')} Rs, lock windows (F/-H) {windows}, "
+              f"{track_text}; ends at {text_of(attempt['end'], '{}')} on "
+              f"{attempt['reason'] or 'run end'}{phase_text}")
+        for label, mark in attempt["marks"].items():
+            print(f"      {label:8s} MER {mark['mer']:5.1f}  FFE {text_of(mark['ffe']):>5s}  "
+                  f"slicer {text_of(mark['true']):>5s} at {text_of(mark['rot'], '{:+.1f}'):>5s} deg  "
+                  f"LS FFE {text_of(mark['ls_ffe']):>5s}  LS FFE+DFE {text_of(mark['ls_dfe']):>5s}")
+
+
+def controls():
+    """Square controls: the failing channels' echoes and offsets on QPSK, 64- and 256-QAM, and
+    every modulation without the echo."""
+    found = []
+    picked = [text for text in CASES if text.split("=")[0] in FAILING]
+    for modulation in ("qpsk", "qam64", "qam256"):
+        found += [text.replace("qam1024", modulation) for text in picked]
+    for modulation in ("qpsk", "qam64", "qam256", "qam1024"):
+        for text in picked:
+            name, spec = text.split("=")
+            parts = spec.split(":")
+            parts[0], parts[2] = modulation, "0"
+            found.append(f"{name}=" + ":".join(parts))
+    return found
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("cases", nargs="*", help="name=modulation:offset kHz:gain:delay:degrees")
+    parser.add_argument("--channels", default=",".join(FAILING),
+                        help="channels of the 1024-QAM run, comma separated, or all")
+    parser.add_argument("--controls", action="store_true", help="the square controls")
+    parser.add_argument("--seeds", default="1,2,3")
+    parser.add_argument("--symbols", type=int, default=50000)
+    parser.add_argument("--trial", choices=sorted(TRIALS), default="none")
+    parser.add_argument("--global", dest="globals_", action="append", default=[],
+                        help="register=value in place of its reset value, for example eq_step=0x7000C007")
+    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--brief", action="store_true", help="one line per run")
+    args = parser.parse_args()
+
+    if args.cases:
+        texts = args.cases
+    elif args.controls:
+        texts = controls()
+    else:
+        wanted = None if args.channels == "all" else set(args.channels.split(","))
+        texts = [text for text in CASES if wanted is None or text.split("=")[0] in wanted]
+    globals_ = {}
+    for item in args.globals_:
+        key, value = item.split("=")
+        globals_[key] = int(value, 0)
+    work = [(text, int(seed), args.symbols, args.trial, globals_) for seed in args.seeds.split(",")
+            for text in texts]
+    print(f"trial {args.trial}, {len(work)} runs of up to {args.symbols} symbols", flush=True)
+    locked = wrong = 0
+    with Pool(args.jobs) as pool:
+        for text, seed, mod, _, _, result in pool.imap(run_case, work):
+            report(text, seed, mod, result, not args.brief)
+            locked += result["lock"] is not None
+            wrong += result["wrong"]
+    print(f"trial {args.trial}: {locked} of {len(work)} runs qualified a lock, "
+          f"{wrong} wrong valid decisions")
+    return 1 if wrong else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
