@@ -30,10 +30,11 @@ from eq.echo_start_study import LEVEL_DBFS, PHASES, channel_words, parse_case  #
 import model.eq  # noqa: E402
 import model.monitor  # noqa: E402
 from model import gen_case  # noqa: E402
-from model.channel import Channel, hold_back, mer_thresholds  # noqa: E402
+from model.channel import Channel, hold_back  # noqa: E402
 from model.monitor import LOCK_THRESHOLD, LOCK_WINDOW, Monitor, lock_term  # noqa: E402
-from model.recovery import (DD_FINE, DD_FULL, DD_GATED, LOAD_RESOLVED, ST_ACQ,  # noqa: E402
-                            ST_NARROW, ST_TRACK, STATE_NAMES, Recovery)
+from model.recovery import (DD_FINE, DD_FULL, DD_GATED, LOAD_COARSE, LOAD_KEEP,  # noqa: E402
+                            LOAD_RESOLVED, ST_ACQ, ST_NARROW, ST_SETTLE, ST_TRACK, STATE_NAMES,
+                            Recovery)
 
 # The modulation's constants, worked out once instead of on every job
 model.eq.cma_constants = functools.lru_cache(maxsize=None)(model.eq.cma_constants)
@@ -41,7 +42,7 @@ model.monitor.mer_reference = functools.lru_cache(maxsize=None)(model.monitor.me
 
 NAMES = {0: "QPSK", 3: "64-QAM", 5: "256-QAM", 7: "1024-QAM"}
 PHASE_NAMES = {DD_GATED: "gated", DD_FULL: "full DD", DD_FINE: "fine"}
-FAILING = ("c1", "c2", "c3", "c12", "c13", "c14", "c15")
+FAILING = ("c1", "c2", "c12", "c13", "c14", "c15")  # c3 is c2 in the model
 CASES = [text.replace("qpsk", "qam1024").replace("qam64", "qam1024") for text in PHASES]
 FIT = 2048  # jobs of a least-squares fit
 WINDOW = 256  # jobs of a fit of the FFE output or slicer input
@@ -110,22 +111,37 @@ class TrackKeepRecovery(Recovery):
         return out
 
 
-class BothRecovery(TrackKeepRecovery):
-    """track_keep with gated_loss."""
+class TrackHoldRecovery(Recovery):
+    """track_keep with the carrier's own centre and frequency kept through SETTLE.
 
-    def __init__(self, monitor):
-        self.monitor = monitor
-        super().__init__()
+    The next ACQ entry loads no centre, whatever COARSE_FREQ says, so no
+    frequency needs storing.
+    """
+
+    gated_start = False
+    hold = False
+
+    def failed(self, pair, cfg, events, alias=False, direct=False):
+        if self.state == ST_TRACK and not self.qualified and self.gated_start and not alias:
+            nxt, request = super().failed(pair, cfg, events, alias=LOAD_COARSE)
+            if nxt == ST_SETTLE:
+                self.pending, self.hold = LOAD_KEEP, True
+            return nxt, request
+        return super().failed(pair, cfg, events, alias, direct)
 
     def decide(self, pair, inputs, cfg, eq_phase=0, mod=0):
-        if self.state == ST_TRACK and not self.monitor.lock_before:
-            inputs = dict(inputs, mer_loss=False)
-        return super().decide(pair, inputs, cfg, eq_phase, mod)
+        before = self.state
+        out = super().decide(pair, inputs, cfg, eq_phase, mod)
+        if self.state == ST_TRACK and before == ST_NARROW:
+            self.gated_start = self.eq_phase == DD_GATED
+        if self.state == ST_ACQ and before != ST_ACQ:
+            self.load = self.load and not self.hold
+            self.hold = False
+        return out
 
 
 TRIALS = {"none": None, "gated_loss": GatedLossRecovery, "phase_loss": PhaseLossRecovery,
-          "track_keep": TrackKeepRecovery, "both": BothRecovery}
-MONITORED = (GatedLossRecovery, BothRecovery)  # trials that read the monitor's lock bit
+          "track_keep": TrackKeepRecovery, "track_hold": TrackHoldRecovery}
 
 
 # TRACED UNITS
@@ -170,7 +186,7 @@ class StudyChannel(Channel):
     def __init__(self, words, trial, globals_):
         super().__init__(0, words, globals_)
         self.monitor = TracedMonitor()
-        if trial in MONITORED:
+        if trial is GatedLossRecovery:
             self.recovery = trial(self.monitor)
         elif trial is not None:
             self.recovery = trial()
@@ -326,49 +342,48 @@ def analyse(channel, sent, cycles, mod, words):
     attempts = []
     current = None
     for n, entry in enumerate(log):
+        if current is not None:
+            if entry["before"] == ST_ACQ and current["centre"] is None:
+                current["centre"] = turns(entry["centre"])
+                current["marks"]["ACQ"] = marks(n + 1)
+            if entry["before"] == ST_ACQ and entry["state"] == ST_NARROW:
+                current["acq"] = n + 1 - current["start"]
+                current["narrow_loop"] = turns(entry["loop"])
+                current["marks"]["NARROW"] = marks(n + 1)
+            if entry["before"] == ST_NARROW and entry["window"] is not None:
+                current["windows"].append(entry["window"] / -LOCK_THRESHOLD[mod])
+            if entry["before"] == ST_NARROW and entry["state"] == ST_TRACK:
+                current["track"] = n + 1
+                current["marks"]["TRACK"] = marks(n + 1)
+            if entry["before"] == ST_TRACK:
+                current["track_mer"].append(entry["mer"])
+            if entry["before"] == ST_TRACK and entry["state"] == ST_TRACK and entry["phase_count"] == 0 \
+                    and log[n - 1]["phase"] != entry["phase"]:
+                current["marks"][PHASE_NAMES[entry["phase"]]] = marks(n + 1)
+            if "LOCK" in entry["events"]:
+                current["lock"] = n + 1
+                current["marks"]["LOCK"] = marks(n + 1)
+            if entry["reason"]:
+                current["end"] = n + 1
+                current["reason"] = entry["reason"]
+                current["phase_end"] = (PHASE_NAMES[log[n - 1]["phase"]], log[n - 1]["phase_count"]) \
+                    if entry["before"] == ST_TRACK else None
+                current["marks"]["end"] = marks(n + 1)
+                current["loop_end"] = turns(entry["loop"])
+                current = None
         if entry["state"] == ST_ACQ and (entry["before"] != ST_ACQ or entry["reason"]):
             current = {"start": n + 1, "centre": None, "coarse": turns(entry["coarse"]),
                        "kept": entry["kept"], "acq": None, "narrow_loop": None, "windows": [],
                        "narrow": None, "track": None, "end": None, "reason": None, "marks": {},
                        "track_mer": [], "phase_end": None}
             attempts.append(current)
-        if current is None:
-            continue
-        if entry["before"] == ST_ACQ and current["centre"] is None:
-            current["centre"] = turns(entry["centre"])
-            current["marks"]["ACQ"] = marks(n + 1)
-        if entry["before"] == ST_ACQ and entry["state"] == ST_NARROW:
-            current["acq"] = n + 1 - current["start"]
-            current["narrow_loop"] = turns(entry["loop"])
-            current["marks"]["NARROW"] = marks(n + 1)
-        if entry["before"] == ST_NARROW and entry["window"] is not None:
-            current["windows"].append(entry["window"] / -LOCK_THRESHOLD[mod])
-        if entry["before"] == ST_NARROW and entry["state"] == ST_TRACK:
-            current["track"] = n + 1
-            current["marks"]["TRACK"] = marks(n + 1)
-        if entry["before"] == ST_TRACK:
-            current["track_mer"].append(entry["mer"])
-        if entry["before"] == ST_TRACK and entry["state"] == ST_TRACK and entry["phase_count"] == 0 \
-                and log[n - 1]["phase"] != entry["phase"]:
-            current["marks"][PHASE_NAMES[entry["phase"]]] = marks(n + 1)
-        if "LOCK" in entry["events"]:
-            current["lock"] = n + 1
-            current["marks"]["LOCK"] = marks(n + 1)
-        if entry["reason"]:
-            current["end"] = n + 1
-            current["reason"] = entry["reason"]
-            current["phase_end"] = (PHASE_NAMES[log[n - 1]["phase"]], log[n - 1]["phase_count"]) \
-                if entry["before"] == ST_TRACK else None
-            current["marks"]["end"] = marks(n + 1)
-            current["loop_end"] = turns(entry["loop"])
-            current = None
     wrong, valid = wrong_valid(channel, sent)
     last = log[-1]
     progress = [(n, STATE_NAMES[log[n - 1]["before"]], fitted(ffe_out, sent, n, FIT)[0])
                 for n in range(PROGRESS, len(log) + 1, PROGRESS)]
     return {"attempts": attempts, "lock": channel.lock_job, "jobs": len(log),
             "state": STATE_NAMES[last["state"]], "loop": turns(last["loop"]),
-            "wrong": wrong, "valid": valid, "progress": progress, "mer_thr": mer_thresholds(words["mer_thr"], mod)}
+            "wrong": wrong, "valid": valid, "progress": progress}
 
 
 def wrong_valid(channel, sent):
@@ -376,7 +391,7 @@ def wrong_valid(channel, sent):
     records = hold_back(channel.records, removed=False)
     valid = [n for n, r in enumerate(records) if r["valid"]]
     if not valid:
-        return 0, 0
+        return [], 0
     decisions = np.array([complex(r["dec_i"], r["dec_q"]) for r in records])
     tail = np.array(valid[-min(500, len(valid)):])
     best = None
@@ -390,8 +405,10 @@ def wrong_valid(channel, sent):
     _, lag, turn = best
     valid = np.array(valid)
     inside = valid[valid - lag < len(sent)]
-    wrong = int(np.count_nonzero(decisions[inside] * 1j ** turn != sent[inside - lag]))
-    return wrong, len(inside)
+    found = inside[decisions[inside] * 1j ** turn != sent[inside - lag]]
+    details = [(int(n), records[n]["eq_i"], records[n]["eq_q"],
+                complex(decisions[n] * 1j ** turn), complex(sent[n - lag])) for n in found]
+    return details, len(inside)
 
 
 # REPORT
@@ -406,7 +423,10 @@ def report(text, seed, mod, result, verbose):
     lock_text = f"LOCK at job {lock}" if lock is not None else "no LOCK"
     print(f"{text} {NAMES[mod]} seed {seed}: {lock_text}, {len(attempts)} attempts, ends in "
           f"{result['state']} loop {result['loop']:+.4f} Rs from the offset, "
-          f"{result['wrong']} wrong of {result['valid']} valid", flush=True)
+          f"{len(result['wrong'])} wrong of {result['valid']} valid", flush=True)
+    for n, eq_i, eq_q, seen, expected in result["wrong"]:
+        print(f"  wrong valid record {n}, {n - lock} after LOCK: slicer input {eq_i} {eq_q}, "
+              f"decision {seen.real:.0f} {seen.imag:.0f}, sent {expected.real:.0f} {expected.imag:.0f}")
     if not verbose:
         return
     print("  FFE MER against the sent symbols, by job: " + ", ".join(
@@ -433,17 +453,17 @@ def report(text, seed, mod, result, verbose):
 
 def controls():
     """Square controls: the failing channels' echoes and offsets on QPSK, 64- and 256-QAM, and
-    every modulation without the echo."""
+    the same offsets on every modulation without the echo."""
     found = []
     picked = [text for text in CASES if text.split("=")[0] in FAILING]
     for modulation in ("qpsk", "qam64", "qam256"):
         found += [text.replace("qam1024", modulation) for text in picked]
     for modulation in ("qpsk", "qam64", "qam256", "qam1024"):
-        for text in picked:
+        for text in (text for text in picked if text.split("=")[0] in ("c1", "c12", "c13")):
             name, spec = text.split("=")
             parts = spec.split(":")
             parts[0], parts[2] = modulation, "0"
-            found.append(f"{name}=" + ":".join(parts))
+            found.append(f"{name}=" + ":".join(parts))  # 0, +30 and -30 kHz
     return found
 
 
@@ -481,7 +501,7 @@ def main():
         for text, seed, mod, _, _, result in pool.imap(run_case, work):
             report(text, seed, mod, result, not args.brief)
             locked += result["lock"] is not None
-            wrong += result["wrong"]
+            wrong += len(result["wrong"])
     print(f"trial {args.trial}: {locked} of {len(work)} runs qualified a lock, "
           f"{wrong} wrong valid decisions")
     return 1 if wrong else 0
