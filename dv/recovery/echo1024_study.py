@@ -44,10 +44,12 @@ NAMES = {0: "QPSK", 3: "64-QAM", 5: "256-QAM", 7: "1024-QAM"}
 PHASE_NAMES = {DD_GATED: "gated", DD_FULL: "full DD", DD_FINE: "fine"}
 FAILING = ("c1", "c2", "c12", "c13", "c14", "c15")  # c3 is c2 in the model
 CASES = [text.replace("qpsk", "qam1024").replace("qam64", "qam1024") for text in PHASES]
+RS = 7.0e6
 FIT = 2048  # jobs of a least-squares fit
 WINDOW = 256  # jobs of a fit of the FFE output or slicer input
 LAGS = range(-40, 40)
 PROGRESS = 2048  # jobs between reports of the FFE output's MER
+SPELL = (256, 512, 768, 1024, 1536, 2048, 3072, 4096, 6144)  # TRACK jobs of the TRACK reports
 AFTER_LOCK = 4000  # jobs run on after the first LOCK
 TAPS = 16
 
@@ -89,9 +91,11 @@ class TrackKeepRecovery(Recovery):
 
     gated_start = False
     saved = None
+    acted = 0
 
     def failed(self, pair, cfg, events, alias=False, direct=False):
         if self.state == ST_TRACK and not self.qualified and self.gated_start and not alias:
+            self.acted += 1
             self.saved = self.loop_freq
             return super().failed(pair, cfg, events, alias=LOAD_RESOLVED)
         return super().failed(pair, cfg, events, alias, direct)
@@ -120,9 +124,11 @@ class TrackHoldRecovery(Recovery):
 
     gated_start = False
     hold = False
+    acted = 0
 
     def failed(self, pair, cfg, events, alias=False, direct=False):
         if self.state == ST_TRACK and not self.qualified and self.gated_start and not alias:
+            self.acted += 1
             nxt, request = super().failed(pair, cfg, events, alias=LOAD_COARSE)
             if nxt == ST_SETTLE:
                 self.pending, self.hold = LOAD_KEEP, True
@@ -140,8 +146,34 @@ class TrackHoldRecovery(Recovery):
         return out
 
 
+class TrackMeanRecovery(TrackHoldRecovery):
+    """track_hold, and TRACK entry after a gated start loads the mean LOOP_FREQ of its NARROW.
+
+    The NARROW integrator wanders by hundreds of Hz on 1024-QAM, and the DD
+    loop of TRACK does not pull that in while the decisions are poor.
+    """
+
+    narrow_sum = 0
+    narrow_jobs = 0
+
+    def decide(self, pair, inputs, cfg, eq_phase=0, mod=0):
+        before = self.state
+        if before != ST_NARROW:
+            self.narrow_sum = self.narrow_jobs = 0
+        else:
+            loop = inputs["loop_freq"] & 0xFFFFFFFF
+            self.narrow_sum += loop - (1 << 32) if loop >> 31 else loop
+            self.narrow_jobs += 1
+        out = super().decide(pair, inputs, cfg, eq_phase, mod)
+        if before == ST_NARROW and self.state == ST_TRACK and self.gated_start:
+            self.load = True
+            self.centre = (self.narrow_sum // self.narrow_jobs) & 0xFFFFFFFF
+        return out
+
+
 TRIALS = {"none": None, "gated_loss": GatedLossRecovery, "phase_loss": PhaseLossRecovery,
-          "track_keep": TrackKeepRecovery, "track_hold": TrackHoldRecovery}
+          "track_keep": TrackKeepRecovery, "track_hold": TrackHoldRecovery,
+          "track_mean": TrackMeanRecovery}
 
 
 # TRACED UNITS
@@ -304,9 +336,11 @@ def bounds(pairs, sent, cycles, end, ffe_lag):
 # ONE RUN
 
 def run_case(case):
-    text, seed, symbols, trial, globals_ = case
+    text, seed, symbols, trial, globals_, cma_add = case
+    if cma_add is not None:
+        model.eq.CMA_STEP_ADD = model.eq.CMA_STEP_ADD[:7] + (cma_add,)
     name, mod, offset, echo = parse_case(text)
-    rs = 7.0e6
+    rs = RS
     rng = np.random.default_rng(seed + 7919)
     signal, sent, _ = gen_case.synthesize(rs, mod, symbols + 2 * gen_case.SPAN + 4, offset=offset,
                                           phase=rng.uniform(0, 2 * math.pi),
@@ -354,6 +388,7 @@ def analyse(channel, sent, cycles, mod, words):
                 current["windows"].append(entry["window"] / -LOCK_THRESHOLD[mod])
             if entry["before"] == ST_NARROW and entry["state"] == ST_TRACK:
                 current["track"] = n + 1
+                current["track_loop"] = turns(entry["loop"])
                 current["marks"]["TRACK"] = marks(n + 1)
             if entry["before"] == ST_TRACK:
                 current["track_mer"].append(entry["mer"])
@@ -363,6 +398,11 @@ def analyse(channel, sent, cycles, mod, words):
             if "LOCK" in entry["events"]:
                 current["lock"] = n + 1
                 current["marks"]["LOCK"] = marks(n + 1)
+            if current["track"] is not None and n + 1 - current["track"] in SPELL:
+                ffe, _ = fitted(ffe_out, sent, n + 1)
+                true, phase = fitted(slicer_in, sent, n + 1)
+                current["spell"].append((n + 1 - current["track"], ffe, true, phase,
+                                         PHASE_NAMES[entry["phase"]]))
             if entry["reason"]:
                 current["end"] = n + 1
                 current["reason"] = entry["reason"]
@@ -375,7 +415,7 @@ def analyse(channel, sent, cycles, mod, words):
             current = {"start": n + 1, "centre": None, "coarse": turns(entry["coarse"]),
                        "kept": entry["kept"], "acq": None, "narrow_loop": None, "windows": [],
                        "narrow": None, "track": None, "end": None, "reason": None, "marks": {},
-                       "track_mer": [], "phase_end": None}
+                       "track_mer": [], "phase_end": None, "spell": []}
             attempts.append(current)
     wrong, valid = wrong_valid(channel, sent)
     last = log[-1]
@@ -383,7 +423,8 @@ def analyse(channel, sent, cycles, mod, words):
                 for n in range(PROGRESS, len(log) + 1, PROGRESS)]
     return {"attempts": attempts, "lock": channel.lock_job, "jobs": len(log),
             "state": STATE_NAMES[last["state"]], "loop": turns(last["loop"]),
-            "wrong": wrong, "valid": valid, "progress": progress}
+            "wrong": wrong, "valid": valid, "progress": progress,
+            "acted": getattr(channel.recovery, "acted", None)}
 
 
 def wrong_valid(channel, sent):
@@ -423,7 +464,8 @@ def report(text, seed, mod, result, verbose):
     lock_text = f"LOCK at job {lock}" if lock is not None else "no LOCK"
     print(f"{text} {NAMES[mod]} seed {seed}: {lock_text}, {len(attempts)} attempts, ends in "
           f"{result['state']} loop {result['loop']:+.4f} Rs from the offset, "
-          f"{len(result['wrong'])} wrong of {result['valid']} valid", flush=True)
+          f"{len(result['wrong'])} wrong of {result['valid']} valid"
+          + ("" if result["acted"] is None else f", trial acted {result['acted']} times"), flush=True)
     for n, eq_i, eq_q, seen, expected in result["wrong"]:
         print(f"  wrong valid record {n}, {n - lock} after LOCK: slicer input {eq_i} {eq_q}, "
               f"decision {seen.real:.0f} {seen.imag:.0f}, sent {expected.real:.0f} {expected.imag:.0f}")
@@ -445,6 +487,11 @@ def report(text, seed, mod, result, verbose):
               f"{text_of(attempt['narrow_loop'], '{:+.4f}')} Rs, lock windows (F/-H) {windows}, "
               f"{track_text}; ends at {text_of(attempt['end'], '{}')} on "
               f"{attempt['reason'] or 'run end'}{phase_text}")
+        if attempt["track"] is not None:
+            print(f"      LOOP_FREQ at TRACK entry {attempt['track_loop'] * RS:+.0f} Hz from the offset; "
+                  "TRACK job FFE/slicer/rotation: " + ", ".join(
+                      f"{k} {text_of(ffe)}/{text_of(true)}/{text_of(phase, '{:+.1f}')} {name}"
+                      for k, ffe, true, phase, name in attempt["spell"]))
         for label, mark in attempt["marks"].items():
             print(f"      {label:8s} MER {mark['mer']:5.1f}  FFE {text_of(mark['ffe']):>5s}  "
                   f"slicer {text_of(mark['true']):>5s} at {text_of(mark['rot'], '{:+.1f}'):>5s} deg  "
@@ -478,6 +525,8 @@ def main():
     parser.add_argument("--trial", choices=sorted(TRIALS), default="none")
     parser.add_argument("--global", dest="globals_", action="append", default=[],
                         help="register=value in place of its reset value, for example eq_step=0x7000C007")
+    parser.add_argument("--cma-add", type=int, default=None,
+                        help="growth of the CMA step shift on 1024-QAM in place of the model's 4")
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--brief", action="store_true", help="one line per run")
     args = parser.parse_args()
@@ -493,7 +542,7 @@ def main():
     for item in args.globals_:
         key, value = item.split("=")
         globals_[key] = int(value, 0)
-    work = [(text, int(seed), args.symbols, args.trial, globals_) for seed in args.seeds.split(",")
+    work = [(text, int(seed), args.symbols, args.trial, globals_, args.cma_add) for seed in args.seeds.split(",")
             for text in texts]
     print(f"trial {args.trial}, {len(work)} runs of up to {args.symbols} symbols", flush=True)
     locked = wrong = 0
