@@ -1,15 +1,5 @@
 #!/usr/bin/env python3
-"""Attempts of 1024-QAM channels behind an echo from the first sample, in the channel model.
-
-Runs the model channel from its add at the recommended settings on the
-channels of toprec_echo_start_phases_1024_40db and prints every attempt:
-the window centre, the ACQ jobs to diagonal lock, the lock windows of
-NARROW, the MER at each state change beside the MER of the FFE output
-against the sent symbols and the least-squares bounds of the FFE alone and
-of the FFE and DFE, the TRACK entry and equalizer phase, and what ended the
-attempt. --trial runs a changed controller or monitor in place of the
-model's, and --controls runs the square controls in place of the channels.
-"""
+"""Attempts of 1024-QAM channels behind an echo from the first sample, in the channel model."""
 import argparse
 import functools
 import math
@@ -40,7 +30,7 @@ from model.recovery import (DD_FINE, DD_FULL, DD_GATED, LOAD_COARSE, LOAD_KEEP, 
 model.eq.cma_constants = functools.lru_cache(maxsize=None)(model.eq.cma_constants)
 model.monitor.mer_reference = functools.lru_cache(maxsize=None)(model.monitor.mer_reference)
 
-NAMES = {0: "QPSK", 3: "64-QAM", 5: "256-QAM", 7: "1024-QAM"}
+NAMES = ("QPSK", "16-QAM", "32-QAM", "64-QAM", "128-QAM", "256-QAM", "512-QAM", "1024-QAM")
 PHASE_NAMES = {DD_GATED: "gated", DD_FULL: "full DD", DD_FINE: "fine"}
 FAILING = ("c1", "c2", "c12", "c13", "c14", "c15")  # c3 is c2 in the model
 CASES = [text.replace("qpsk", "qam1024").replace("qam64", "qam1024") for text in PHASES]
@@ -69,15 +59,6 @@ class GatedLossRecovery(Recovery):
 
     def decide(self, pair, inputs, cfg, eq_phase=0, mod=0):
         if self.state == ST_TRACK and not self.monitor.lock_before:
-            inputs = dict(inputs, mer_loss=False)
-        return super().decide(pair, inputs, cfg, eq_phase, mod)
-
-
-class PhaseLossRecovery(Recovery):
-    """TRACK before qualification ignores MER_LOSS until the equalizer runs full DD."""
-
-    def decide(self, pair, inputs, cfg, eq_phase=0, mod=0):
-        if self.state == ST_TRACK and not self.qualified and self.eq_phase == DD_GATED:
             inputs = dict(inputs, mer_loss=False)
         return super().decide(pair, inputs, cfg, eq_phase, mod)
 
@@ -171,7 +152,7 @@ class TrackMeanRecovery(TrackHoldRecovery):
         return out
 
 
-TRIALS = {"none": None, "gated_loss": GatedLossRecovery, "phase_loss": PhaseLossRecovery,
+TRIALS = {"none": None, "gated_loss": GatedLossRecovery,
           "track_keep": TrackKeepRecovery, "track_hold": TrackHoldRecovery,
           "track_mean": TrackMeanRecovery}
 
@@ -522,7 +503,8 @@ def main():
     parser.add_argument("--controls", action="store_true", help="the square controls")
     parser.add_argument("--seeds", default="1,2,3")
     parser.add_argument("--symbols", type=int, default=50000)
-    parser.add_argument("--trial", choices=sorted(TRIALS), default="none")
+    parser.add_argument("--trial", choices=sorted(TRIALS), default="none",
+                        help="controller in place of the model's, described in its class")
     parser.add_argument("--global", dest="globals_", action="append", default=[],
                         help="register=value in place of its reset value, for example eq_step=0x7000C007")
     parser.add_argument("--cma-add", type=int, default=None,
