@@ -67,7 +67,8 @@ class TrackKeepRecovery(Recovery):
     """An attempt that fails in TRACK before qualification after a gated start keeps its frequency.
 
     The next window is centred on LOOP_FREQ of the failing job and the search
-    keeps its place, as after an alias at qualification.
+    keeps its place, as after an alias at qualification. A pinned integrator
+    moves the search as now.
     """
 
     gated_start = False
@@ -75,7 +76,8 @@ class TrackKeepRecovery(Recovery):
     acted = 0
 
     def failed(self, pair, cfg, events, alias=False, direct=False):
-        if self.state == ST_TRACK and not self.qualified and self.gated_start and not alias:
+        if self.state == ST_TRACK and not self.qualified and self.gated_start and not alias \
+                and "ALIAS" not in events:
             self.acted += 1
             self.saved = self.loop_freq
             return super().failed(pair, cfg, events, alias=LOAD_RESOLVED)
@@ -108,7 +110,8 @@ class TrackHoldRecovery(Recovery):
     acted = 0
 
     def failed(self, pair, cfg, events, alias=False, direct=False):
-        if self.state == ST_TRACK and not self.qualified and self.gated_start and not alias:
+        if self.state == ST_TRACK and not self.qualified and self.gated_start and not alias \
+                and "ALIAS" not in events:
             self.acted += 1
             nxt, request = super().failed(pair, cfg, events, alias=LOAD_COARSE)
             if nxt == ST_SETTLE:
