@@ -211,7 +211,6 @@ class StudyChannel(Channel):
         self.ffe_out = []
         self.slicer_in = []
         self.lock_job = None
-        self.end = None
 
     def job(self, mid, ontime):
         recovery = self.recovery
@@ -241,11 +240,10 @@ class StudyChannel(Channel):
         self.log.append({"before": before, "state": after, "events": events,
                          "mer": self.status["mer"] / 256, "loop": signed32(self.status["loop_freq"]),
                          "coarse": signed32(self.status["coarse_freq"]),
-                         "centre": signed32(self.carrier.centre), "load": recovery.load,
+                         "centre": signed32(self.carrier.centre),
                          "window": self.monitor.verdict_sum, "phase": recovery.eq_phase,
-                         "phase_count": recovery.phase_count, "qualified": recovery.qualified,
-                         "kept": recovery.kept, "reason": reason, "timer": recovery.timer,
-                         "monitor_lock": self.monitor.lock})
+                         "phase_count": recovery.phase_count, "kept": recovery.kept,
+                         "reason": reason})
         if "LOCK" in events and self.lock_job is None:
             self.lock_job = len(self.log) - 1
         if self.lock_job is not None and len(self.log) - self.lock_job >= AFTER_LOCK:
@@ -393,12 +391,11 @@ def analyse(channel, sent, cycles, mod, words):
                 current["phase_end"] = (PHASE_NAMES[log[n - 1]["phase"]], log[n - 1]["phase_count"]) \
                     if entry["before"] == ST_TRACK else None
                 current["marks"]["end"] = marks(n + 1)
-                current["loop_end"] = turns(entry["loop"])
                 current = None
         if entry["state"] == ST_ACQ and (entry["before"] != ST_ACQ or entry["reason"]):
             current = {"start": n + 1, "centre": None, "coarse": turns(entry["coarse"]),
                        "kept": entry["kept"], "acq": None, "narrow_loop": None, "windows": [],
-                       "narrow": None, "track": None, "end": None, "reason": None, "marks": {},
+                       "track": None, "end": None, "reason": None, "marks": {},
                        "track_mer": [], "phase_end": None, "spell": []}
             attempts.append(current)
     wrong, valid = wrong_valid(channel, sent)
