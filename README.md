@@ -181,30 +181,31 @@ until they pass again.
 
 Every figure below is at the recommended settings of `doc/interface.rst`,
 which are the reset values where no symbol rate or input level enters. The
-`make test` figures are from the present design. The acquisition batches
-were run on the present carrier loop before the last merges of the other
-units, and `top_mer` on the merged design before the last changes to the
-monitor, the AGC's level-step arming and the recovery controller's kept
-attempts. `top_alias` was run before the burst detector, `top_qpsk_grid`
-with the start taps before the level-step detector, `toprec_level_step_32` and
-`top_reset_rates` before the start taps, and the other `make targets` and
-long-test figures on earlier states of the design.
+`make test` figures are from the present design. The acquisition
+batches, the 32-channel recovery runs, `top_alias`, `top_sweep`,
+`top_reset_rates`, `toprec_false_alarm_30db` and `_35db`,
+`toprec_level_step_32` and `toprec_fault_ramp_32` were run on the design
+of `top_mer`. `top_qpsk_grid` was run with the start taps before the
+level-step detector, and the other `make targets` and long-test figures
+on earlier states of the design.
 
 | Figure | Target | Result | Measured by |
 |---|---|---|---|
-| Acquisitions of 256-QAM at 5 Msym/s, 30 dB, offsets over +-300 kHz, reaching TRACK within 50,000 symbols | 98% of 200 | 200 of 200, median 7,174 symbols, longest 10,246; the count takes the first TRACK read (known issue); measured before the averaged diagonal lock, the search changes and the qualification in the equalizer's last phase, and not run again since | `make targets` (`top_acq_batch_1` to `_7`, `acq_count.py`) |
+| Acquisitions of 256-QAM at 5 Msym/s, 30 dB, offsets over +-300 kHz, reaching TRACK within 50,000 symbols | 98% of 200 | 200 of 200, median 6,431 symbols, longest 11,159; the count takes the first TRACK read (known issue) | `make targets` (`top_acq_batch_1` to `_7`, `acq_count.py`) |
 | The same, one batch of 32 | | 32 of 32, TRACK by symbol 8,201, but the run ends before the decision check has records to judge (known issue) | `top_acq_batch` (`make test`, xfail) |
-| The same with the CPD detector | 98% of 200 | 200 of 200, median 7,178 symbols, longest 16,392; 19 of the 224 channels entered TRACK and lost lock before their first valid record (known issue); measured before the same changes | `make targets` (`top_acq_batch_cpd_1` to `_7`, `acq_count.py`) |
+| The same with the CPD detector | 98% of 200 | 200 of 200, median 7,055 symbols, longest 14,028; the count takes the first TRACK read (known issue) | `make targets` (`top_acq_batch_cpd_1` to `_7`, `acq_count.py`) |
 | The same, one CPD batch of 32, with the decisions checked | wrong valid decisions within the noise allowance | 32 of 32, TRACK by symbol 11,232; 28 channels judged, worst 15 wrong where 33 are allowed | `top_acq_batch_cpd` (`make test`) |
 | Tracking MER over 20,000 symbols, 256-QAM at 35 dB, 5 and 6.952 Msym/s | 34 dB or more | 34.35 dB at 5 Msym/s and 34.14 dB at 6.952 Msym/s over the 20,000 records from the first valid one, no wrong valid decision | `make targets` (`top_mer`) |
 | Tracking MER, 1024-QAM at 38 dB, 5 and 6.952 Msym/s | 37 dB or more, and wrong valid decisions within the noise allowance | 37.18 and 37.23 dB over the 20,000 records from the first valid one, with 2 and 2 wrong decisions where 19 are allowed | `make targets` (`top_mer`) |
 | One 256-QAM channel at 30 dB written with the reset values only, and one with the harness's settings | wrong valid decisions within the noise allowance | 19 wrong in 3,004 valid records (33 allowed, MER 28.81 dB), and 6 in 2,015 (25 allowed, MER 29.16 dB) | `top_corrupt_reset`, `top_acq` (`make test`) |
 | 32 channels at 7 Msym/s, 10% random FEC backpressure | no overflow | no overflow and no gap; high-water marks ingest 1 of 32, interpolant 3 of 8, output 3 of 64; scheduler load 77.9% mean | `top_throughput` (`make test`), `top_throughput_track` and `_drift` (`make targets`) |
-| Recovery after a 45 degree phase hit, 32 channels | tracking within 20,000 symbols | 31 of 32, mean 8,661, worst 11,139 symbols | `toprec_hit_long` (`python3 dv/run_tests.py --kind long`) |
-| Recovery after a 200-symbol dropout to zero, 32 channels | the same | 32 of 32, mean 8,112, worst 15,765 | `toprec_dropout_zero_long` (long) |
-| Recovery after equalizer divergence, 32 channels | the same | 31 of 32, mean 8,084, worst 17,547 | `toprec_diverge_long` (long) |
+| Recovery after a 45 degree phase hit, 32 channels | tracking within 20,000 symbols | 32 of 32, mean 7,317, worst 7,971 symbols | `toprec_hit_long` (`python3 dv/run_tests.py --kind long`) |
+| Recovery after a 200-symbol dropout to zero, 32 channels | the same | 32 of 32, mean 7,168, worst 7,243 | `toprec_dropout_zero_long` (long) |
+| Recovery after a 200-symbol stop of the samples, 32 channels | the same | 32 of 32, mean 7,217, worst 7,382 | `toprec_dropout_stop_long` (long) |
+| Recovery after equalizer divergence, 32 channels | the same | 32 of 32, mean 7,226, worst 7,421 | `toprec_diverge_long` (long) |
+| Recovery after a false lock at 45 degrees, 32 channels | the same | 32 of 32, mean 6,978, worst 14,910 | `toprec_false_lock_long` (long) |
 | Recovery after divergence, and after full FEC backpressure, 4 channels each, at 40 dB | the same, and no wrong valid record | worst 8,269 and 8,716 symbols, none | `toprec_diverge_40db`, `toprec_backpressure_40db` (`make test`) |
-| Rs/4 alias at 1 and 2 Msym/s, offsets up to +-300 kHz | no alias qualified, no wrong valid record beyond the noise allowance | no alias qualified and every loop within 2 Hz of its offset, but channels 1, 2, 4 and 5 at 1 Msym/s exceed the 30 dB allowance (70, 119, 74 and 68 wrong where 55, 63, 67 and 57 are allowed, MER 27.87 to 28.40 dB, known issue) | `make targets` (`top_alias`) |
+| Rs/4 alias at 1 and 2 Msym/s, offsets up to +-300 kHz | no alias qualified, no wrong valid record beyond the noise allowance | no alias qualified and every loop within 1 Hz of its offset, but channel 2 (1 Msym/s, +300 kHz) exceeds the 30 dB allowance with 129 wrong where 116 are allowed (MER 28.51 dB, known issue); the other nine stay within it | `make targets` (`top_alias`) |
 | `sdm_top` against the bit-accurate model, 32 channels of mixed modulation and rate, with backpressure and events | bit for bit | bit for bit, every record, status word and sticky bit; channels alone equal to among 32 | `topmodel_*` (`make test`) |
 | The same through TRACK entry and exit, with tracking commands landing while 31 channels run | bit for bit | 3 channels through TRACK entry on seed 17, a tracking channel equal alone and among 32; on seed 8 one channel no longer reaches TRACK (known issue) | `topmodel_track_seed17` (`make test`), `topmodel_track` (xfail) |
 | Two commands of one channel requested 1, 7, 8 and 20 pairs apart while the other channels run | bit for bit, and the channels equal without the others | both before the FFE start taps; now the 1024-QAM channel does not reach TRACK in the run, so the gaps cannot be placed (known issue) | `topmodel_spacing` (xfail), gaps 2, 5, 9 and 13 in `topmodel_spacing_more` (long) |
@@ -213,15 +214,15 @@ long-test figures on earlier states of the design.
 | Every fault kind on 12 channels (hit, dropouts to zero and stopped, divergence, parity, starvation, reconfiguration) at 40 dB | no wrong valid record, tracking within 20,000 symbols | none, 10 recoveries, mean 8,041, worst 9,268 symbols | `toprec_mix_40db` (`make test`) |
 | The same at 30 dB | wrong valid decisions within the noise allowance | within the allowance on every channel (worst 102 where 134 are allowed, in the run before the last merges) | `toprec_mix` (`make test`) |
 | Level steps of +6 and -6 dB on 8 tracking channels at 40 dB | detected within the 64-record hold-back, no wrong valid record, tracking within 20,000 symbols | passes, detected 1 to 43 records after the first affected record | `toprec_fault_level_40db` (`make test`) |
-| Level steps of +6 and -6 dB on 8 channels in TRACK, ACQ and NARROW, 40 dB | the same, one relock per step and no failed attempt | passes; every step detected within 37 records, one relock each, no failed attempt, tracking again within about 8,100 records. Before the start taps one valid decision of a first lock was wrong, and on 32 channels two (known issue) | `toprec_level_step_40db` (`make test`), `toprec_level_step_32` (`make targets`) |
+| Level steps of +6 and -6 dB on 8 channels in TRACK, ACQ and NARROW, 40 dB | the same, one relock per step and no failed attempt | passes; every step detected within 37 records, one relock each, no failed attempt, tracking again within about 8,100 records. On 32 channels the same passes | `toprec_level_step_40db` (`make test`), `toprec_level_step_32` (`make targets`) |
 | AGC level-step detection, +6 and -6 dB at 1, 3.5 and 7 Msym/s, tracking bit clear and set | 48 symbols | 46.1 symbols worst, one flag per step and none over 20,000 symbols at 30 dB on QPSK, 256- and 1024-QAM | `agc_step` (`make test`) |
 | Parity error in the recovery controller's own words, and a lost restart command, 2 tracking channels each at 40 dB | full restart, RESTART resent after its timeout, tracking within 20,000 symbols, no wrong valid record | detected on the first job that reads the bad word; resent exactly 64 jobs after RESTART entry; tracking again after 8,134 to 8,330 records; none wrong | `toprec_controller_parity_40db`, `toprec_restart_timeout_40db` (`make test`) |
-| False alarms, 32 channels of 256-QAM tracking for 100,000 symbols at 30 and 35 dB | no phase hit, loss of lock or false lock in TRACK | none at either level, measured before the FFE start taps; the decisions exceeded the allowance at both (known issue) | `toprec_false_alarm_30db`, `_35db` (`make targets`) |
+| False alarms, 32 channels of 256-QAM tracking for 100,000 symbols at 30 and 35 dB | no phase hit, loss of lock or false lock in TRACK | none at either level, and every channel's decisions within the allowance (worst 265 wrong where 565 are allowed at 30 dB, 1 where 2 are allowed at 35 dB) | `toprec_false_alarm_30db`, `_35db` (`make targets`) |
 | Phase-hit false alarms at 30 dB, from the error distribution of `sdm_top` record logs, and hits missed within the hold-back | rare, and none missed | 0.023 per channel-hour, 4e-5 of hits missed within 59 symbols (closed-loop fit on 8 channels and one seed) | `monitor_hit_design_loop` (`make test`) |
 | Carrier phase steps of +-90 degrees on 8 tracking channels each, 40 dB, controls of 45 to 80 degrees | every step flagged, or the rotation unchanged, no wrong valid record, tracking again within 20,000 symbols | QPSK and 64-QAM, and 16-QAM: every step flagged within the hold-back, none wrong, every channel tracking again within the limit; 256-QAM: one 90 degree step missed and its records turned; 1024-QAM: three of four missed; 32- and 128-QAM: every step flagged, none wrong, every channel tracking again within 14,765 records; 512-QAM: four of eight channels never reach their step and three steps are missed (known issue) | `toprec_hit90_40db`, `toprec_hit90_16_40db` (`make test`), `toprec_hit90_256_40db`, `toprec_hit90_1024_40db` (xfail), `toprec_hit90_32_128_40db`, `toprec_hit90_512_40db` (long) |
 | A 0.3 echo at T/2 and 2T, switched in on 8 tracking channels, and 0.316 present from the start in all four phases, 40 dB | detected within the hold-back, no wrong valid record, tracking again within 20,000 records | switched-in echoes detected within 5 records, none wrong valid, 6 of 8 track again (known issue); from the start, every QPSK, 16-, 64- and 256-QAM channel tracks with no wrong valid decision, 14 of 16 32- and 128-QAM channels and 1 of 8 512-QAM channels track with none, and 9 of 16 1024-QAM channels track, one with 6 wrong where 3 are allowed (known issue) | `toprec_echo_40db` (xfail), `toprec_echo_start_phases`, `_40db`, `_256_40db` (`make test`), `_32_128_40db`, `_16_512_40db`, `_1024_40db` (xfail) |
 | Symbol error rate of the decision allowance against SciPy, every constellation | 1e-4 relative | within 1e-7 | `top_ser` (`make test`) |
-| Channels written with only `CFG`, `NCO_INC` and `LOS.POWER`, 256-QAM at 1, 3, 5 and 6.952 Msym/s, +-300 kHz, 40 dB | TRACK, no wrong valid record | 6 of 8 track within 1 Hz of the offset with no wrong decision; a 1 Msym/s channel at -300 kHz loses lock and stays in NARROW, and a 3 Msym/s channel sends one wrong valid decision in 153,749 (known issue) | `top_reset_rates` (long) |
+| Channels written with only `CFG`, `NCO_INC` and `LOS.POWER`, 256-QAM at 1, 3, 5 and 6.952 Msym/s, +-300 kHz, 40 dB | TRACK, no wrong valid record | passes, every channel valid with no wrong decision | `top_reset_rates` (long) |
 | QPSK at 6.952 Msym/s on the common grid | level 512 LSB, TRACK | 502.4 LSB, TRACK at symbol 7,174, 6,007 valid records, none wrong | `top_qpsk_grid` (long) |
 | Timing loop jitter in TRACK (lock gear held by the tracking bit), 256-QAM at 35 dB, 5 and 6.952 Msym/s, and 1024-QAM at 38 dB | -50 dB and -53 dB | -49.4 to -51.7, -56.3 and -53.5 dB (2 dB between runs) | `dv/budget/track_gears.py` (`budget_track_gears`, long) |
 | Front-end in-band error floor, 1 to 7 Msym/s, roll-off up to 0.25 (float twin) | -45 dB | -52.1 dB worst | `timing_floor_sweep` (`make test`) |
@@ -245,20 +246,15 @@ long-test figures on earlier states of the design.
   allowance on 1024-QAM. On 1024-QAM behind an echo from the start
   channel 10 of `toprec_echo_start_phases_1024_40db` (xfail) still sends
   6 wrong valid decisions where 3 are allowed. 256-QAM at 1 Msym/s and 30 dB
-  with 0.2 to 0.3 Rs of offset sends 70, 119, 74 and 68 where 55, 63, 67
-  and 57 are allowed (`top_alias` channels 1, 2, 4 and 5, MER 27.87 to
-  28.40 dB against the sent symbols), because the FFE sits
+  with 0.3 Rs of offset sends 129 where 116 are allowed (`top_alias`
+  channel 2, MER 28.51 dB against the sent symbols, and 28.51 to 28.80 dB
+  on the other 1 Msym/s channels), because the FFE sits
   ahead of the carrier rotator and starts from taps centred at zero
   frequency (about 1.3 dB in the float twin), and the DC and I/Q loops
   add about 0.7 dB there. A 45 degree hit on 1024-QAM while a 0.3 echo at
   2T grows in sends 77 wrong valid decisions (`toprec_echo_hit_40db`
   xfail), and 6 dB level steps on 1024-QAM at 40 dB send 15 and 6 where 5
-  and 3 are allowed (`toprec_level_step_1024_40db`, long). Runs made
-  before the start taps gave single wrong valid decisions at 40 dB in a
-  first lock (`toprec_level_step_32`) and in 153,749 records of a 3
-  Msym/s channel (`top_reset_rates`), and the 32-channel tracking runs at
-  30 and 35 dB exceeded the allowance (`toprec_false_alarm_30db`,
-  `_35db`); none of the three has been run again.
+  and 3 are allowed (`toprec_level_step_1024_40db`, long).
 - The AGC misses its TRACK allocation: -42.0 to -45.7 dB against -50 dB
   on 256-QAM at 35 dB, -41.2 dB against -53 dB on 1024-QAM at 38 dB and
   -38.1 dB at 1 Msym/s (`budget_agc_track` xfail, split in
@@ -286,10 +282,11 @@ long-test figures on earlier states of the design.
   (`carrier_cpd_gate_512` xfail). The slope parity that the architecture
   asks for is not met (CPD 21 to 36 dB steeper than the PD at zero error,
   `carrier_slopes`).
-- A frequency ramp of 40 kHz per 1,000 symbols on 8 tracking 256-QAM
-  channels now passes (`toprec_fault_ramp`, long), but its 32-channel run
-  (`toprec_fault_ramp_32`, `make targets`), which failed before, has not
-  been run again.
+- A frequency ramp of 40 kHz per 1,000 symbols is flagged on every
+  channel with no wrong valid record. On 8 channels all track again
+  (`toprec_fault_ramp`, long), and on 32 channels 31 do, but channel 20
+  has no 1,000 valid records in a row within 20,000 records of the fault
+  (`toprec_fault_ramp_32`, `make targets`). Not traced.
 - In the level steps at 30 dB (`toprec_level_step_30db`, long) channel 6,
   due its step in NARROW, is never found in NARROW and has no valid record
   in 50,000 symbols. The other seven steps are flagged within 33 records
@@ -389,12 +386,12 @@ long-test figures on earlier states of the design.
   valid record, the target is still met.
 - The constellation sweep (`top_sweep`, long: 32 channels, every
   constellation at 1, 3, 5 and 6.952 Msym/s, each at the Es/N0 of a 1e-6
-  symbol error rate, offsets over +-300 kHz) passes on 28 of 32 channels.
-  The 512-QAM channel at 1 Msym/s does not reach TRACK within 50,000
-  symbols, the 512-QAM channel at 5 Msym/s and the 1024-QAM channels at 1
-  and 3 Msym/s leave TRACK on loss of lock, and the 1024-QAM channel at 1
-  Msym/s sends 12 wrong valid decisions where 6 are allowed. 1024-QAM
-  reads 35.25 to 36.73 dB of MER at 39.3 dB. The full-length sweeps
+  symbol error rate, offsets over +-300 kHz) passes on 28 of 32 channels,
+  and no channel sends more wrong valid decisions than its allowance. The
+  512-QAM channel at 6.952 Msym/s and the 1024-QAM channels at 3 and 6.952
+  Msym/s leave TRACK on loss of lock after long valid runs, and the
+  1024-QAM channel at 1 Msym/s enters TRACK at symbol 6,213 but has no
+  valid record. Not traced. The full-length sweeps
   (`top_sweep_full`, `top_sweep_cpd_full`, `make targets`) have not been
   run.
 - With the start taps and the smaller CMA step of 1024-QAM, two
@@ -411,15 +408,9 @@ long-test figures on earlier states of the design.
 - `top_acq_batch` ends at the last channel's first TRACK entry, before
   most channels have valid records, so its decision check judges few or
   none. All 32 channels acquire (TRACK by symbol 8,201).
-- `top_reset_rates` (channels written with only `CFG`, `NCO_INC` and
-  `LOS.POWER`): a 1 Msym/s channel at -300 kHz loses lock after its first
-  TRACK entry and then stays in NARROW 4.5 kHz off its offset.
-- Some recoveries missed 20,000 symbols when last run: one channel in 32
-  after a phase hit, one after divergence, and one acquisition in 200 held
-  in NARROW 160 Hz from its offset. With a 0.3 echo at 2T, channels rarely
-  held 10,000 valid records in a row (`toprec_echo_long`). The long
-  recovery tests (`toprec_*_long`) and most `make targets` runs were last
-  run on earlier states of the design.
+- With a 0.3 echo at 2T, channels rarely held 10,000 valid records in a
+  row when `toprec_echo_long` was last run, on an earlier state of the
+  design.
 - The phase-hit and drift false-alarm rates (0.023 per channel-hour for
   phase hits at 30 dB, 0.36 and 0.32 for every test together at 30 and 35
   dB) are fitted to about 4,000 windows of one seed on 8 channels, and the
