@@ -380,10 +380,11 @@ on earlier states of the design.
   within 2T biases, so a re-acquisition on such a channel can leave a right
   kept frequency for a biased one. No test covers that case.
 - The acquisition batches count a channel as acquired at its first TRACK
-  read. 19 of the 224 CPD acquisitions and two PD acquisitions of batch 1
-  entered TRACK and lost lock before any valid record, and every CPD
-  channel had its first valid record by record 28,671. Judged at the first
-  valid record, the target is still met.
+  read. On an earlier state of the design, 19 of the 224 CPD acquisitions
+  and two PD acquisitions of batch 1 entered TRACK and lost lock before any
+  valid record, and every CPD channel had its first valid record by record
+  28,671, so the target was met judged at the first valid record too. The
+  present batches were not judged that way.
 - The constellation sweep (`top_sweep`, long: 32 channels, every
   constellation at 1, 3, 5 and 6.952 Msym/s, each at the Es/N0 of a 1e-6
   symbol error rate, offsets over +-300 kHz) passes on 28 of 32 channels,
