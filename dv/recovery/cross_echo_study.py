@@ -1,0 +1,262 @@
+#!/usr/bin/env python3
+"""Acquisition of cross constellations behind an echo from the start, with trial controller rules.
+
+Runs the model channel from reset, one line per case and seed, and counts the
+wrong decisions of the valid records against the sent symbols. The trials are
+made by subclassing the model's controller.
+"""
+import argparse
+import os
+import sys
+from multiprocessing import Pool
+
+import numpy as np
+
+DV = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+sys.path.insert(0, DV)
+
+from eq.echo_start_study import LEVEL_DBFS, channel_words, ideal_mer, parse_case  # noqa: E402
+from model import gen_case  # noqa: E402
+from model.channel import Channel  # noqa: E402
+from model.monitor import LOCK_THRESHOLD, Monitor  # noqa: E402
+import model.recovery  # noqa: E402
+from model.recovery import LOAD_RESOLVED, PHASE_OFF, STATE_NAMES, Recovery  # noqa: E402
+
+ST_ACQ, ST_NARROW, ST_TRACK = (STATE_NAMES.index(name) for name in ("ACQ", "NARROW", "TRACK"))
+
+# The channels of the echo-from-the-start runs, with QPSK and 64-QAM as in toprec_echo_start_phases
+PHASES = ["c0=qpsk:0:0.316:0.5:90", "c1=qam64:0:0.316:0.5:90", "c2=qpsk:0:0.316:0.5:-90",
+          "c3=qam64:0:0.316:0.5:-90", "c4=qpsk:30:0.316:0.5:90", "c5=qam64:30:0.316:0.5:90",
+          "c6=qpsk:-30:0.316:0.5:-90", "c7=qam64:-30:0.316:0.5:-90", "c8=qpsk:30:0.316:0.5:0",
+          "c9=qam64:-30:0.316:0.5:90", "c10=qpsk:30:0.316:0.5:180", "c11=qam64:-30:0.316:0.5:270",
+          "c12=qpsk:30:0.316:2:0", "c13=qam64:-30:0.316:2:90", "c14=qpsk:30:0.316:2:180",
+          "c15=qam64:-30:0.316:2:270"]
+SETS = {
+    "512": [text.replace("qam64", "qam512") for text in PHASES[1::2]],
+    "32_128": [text.replace("qpsk", "qam32").replace("qam64", "qam128") for text in PHASES],
+    "square": PHASES + [text.replace("qpsk", "qam256").replace("qam64", "qam256") for text in PHASES]
+    + [f"n{n}={mod}:{offset}:0:0.5:0" for n, (mod, offset) in enumerate(
+        (mod, offset) for mod in ("qpsk", "qam64", "qam256") for offset in (0, 30))],
+}
+
+TRIALS = {
+    "narrow_miss": "on a cross constellation without kept taps a failed lock window in NARROW "
+                   "ends the attempt as a missed window",
+    "track_resolved": "a cross constellation's failure in unqualified TRACK loads the resolved "
+                      "frequency and keeps the search in its place",
+    "track_patient": "on a cross constellation unqualified TRACK ignores MER_LOSS, so only a "
+                     "failed lock window is a loss of lock there",
+    "r3_both": "on a cross constellation R3_FREQ centres both windows of magnitude FREQ_STEP",
+    "gated": "512-QAM starts TRACK with 2,000 jobs of the gated phase",
+}
+
+
+def signed32(value):
+    value &= 0xFFFFFFFF
+    return value - (1 << 32) if value >> 31 else value
+
+
+class StudyMonitor(Monitor):
+    def step(self, decision, err, state, cfg, *args, **kwargs):
+        total = self.lock_sum
+        out = super().step(decision, err, state, cfg, *args, **kwargs)
+        self.verdict = None
+        if out["lock_pass"] or out["lock_fail"]:
+            self.verdict = total / LOCK_THRESHOLD[cfg["mod"]]
+        return out
+
+
+class TrialRecovery(Recovery):
+    def __init__(self, trials):
+        self.trials = trials
+        self.narrow_fail = False
+        self.resolved_fail = False
+        super().__init__()
+
+    def decide(self, pair, inputs, cfg, eq_phase=0, mod=0):
+        self.resolved_fail = False
+        self.narrow_fail = (self.state == ST_NARROW and inputs["lock_fail"] and not self.kept
+                            and mod in model.recovery.CROSS)
+        if ("track_patient" in self.trials and mod in model.recovery.CROSS
+                and self.state == ST_TRACK and not self.qualified):
+            inputs = dict(inputs, mer_loss=False)
+        out = super().decide(pair, inputs, cfg, eq_phase, mod)
+        if self.resolved_fail:
+            # The search keeps its place, so a level step has no failure to take back
+            self.merge = 0
+        return out
+
+    def failed(self, pair, cfg, events, alias=False, direct=False):
+        if self.narrow_fail and "narrow_miss" in self.trials:
+            direct = True
+        if ("track_resolved" in self.trials and self.cross_mod and self.state == ST_TRACK
+                and not self.qualified and not alias and "ALIAS" not in events):
+            alias = LOAD_RESOLVED
+            self.resolved_fail = True
+        both = ("r3_both" in self.trials and self.cross_mod and not alias
+                and self.magnitude == cfg["freq_step"] and not self.negative)
+        out = super().failed(pair, cfg, events, alias, direct)
+        if both and self.pending == model.recovery.LOAD_STEP:
+            self.pending = model.recovery.LOAD_R3
+        return out
+
+
+class StudyChannel(Channel):
+    def __init__(self, ch, words, trials):
+        super().__init__(ch, words)
+        self.monitor = StudyMonitor()
+        self.recovery = TrialRecovery(trials)
+        self.log = []
+
+    def job(self, mid, ontime):
+        super().job(mid, ontime)
+        carrier, recovery = self.carrier, self.recovery
+        self.log.append({"state": self.trace[-1][1], "events": self.trace[-1][2],
+                         "loop": signed32(self.status["loop_freq"]),
+                         "coarse": signed32(self.status["coarse_freq"]),
+                         "r3": signed32(carrier.r3_freq), "load": recovery.load,
+                         "centre": signed32(recovery.centre), "pinned": carrier.pin != 0,
+                         "verdict": self.monitor.verdict, "mer": self.status["mer"],
+                         "qualified": recovery.qualified, "y": self.equalizer.y})
+
+
+def run_case(case):
+    text, seed, symbols, trials = case
+    name, mod, offset, echo = parse_case(text)
+    model.recovery.GATED_DEFAULT[6] = 125 if "gated" in trials else PHASE_OFF
+    rs = 7.0e6
+    rng = np.random.default_rng(seed + 7919)
+    signal, sent, _ = gen_case.synthesize(rs, mod, symbols + 2 * gen_case.SPAN + 4, offset=offset,
+                                          phase=rng.uniform(0, 2 * np.pi), delay=rng.uniform(0, 1),
+                                          esn0=40.0, seed=seed, echo=echo, level_dbfs=LEVEL_DBFS)
+    samples, _ = gen_case.quantize(signal)
+    channel = StudyChannel(0, channel_words(mod, rs), trials)
+    channel.run(samples)
+    ideal_mer(channel.log, sent, offset / rs)
+    for entry in channel.log:
+        del entry["y"]
+    wrong = wrong_decisions(channel.records, sent)
+    return f"{text.split('=')[0]} {text.split('=')[1]} seed {seed}", rs, offset, channel.log, wrong
+
+
+def wrong_decisions(records, sent):
+    """(wrong, valid) decisions of the valid records, at the delay and rotation of the first ones."""
+    valid = [n for n, record in enumerate(records) if record["valid"]]
+    if not valid:
+        return 0, 0, []
+    decided = np.array([(records[n]["dec_i"], records[n]["dec_q"]) for n in valid])
+    sent = np.asarray(sent)
+    index = np.array(valid)
+    best = None
+    for lag in range(-40, 40):
+        ahead = index - lag
+        if ahead[0] < 0 or ahead[-1] >= len(sent):
+            continue
+        reference = sent[ahead]
+        for turn in range(4):
+            matched = np.all(decided[:500] == reference[:500], axis=1).sum()
+            if best is None or matched > best[0]:
+                best = (matched, lag, turn)
+            reference = np.stack((-reference[:, 1], reference[:, 0]), axis=1)
+    _, lag, turn = best
+    reference = sent[index - lag]
+    for _ in range(turn):
+        reference = np.stack((-reference[:, 1], reference[:, 0]), axis=1)
+    errors = index[np.any(decided != reference, axis=1)]
+    return len(errors), len(valid), [int(n) for n in errors[:4]]
+
+
+def error(value, rs, offset):
+    """Frequency in carrier units less the offset, in Rs."""
+    return ((value / 2**32 - offset / rs) + 0.5) % 1 - 0.5
+
+
+def trace(rs, offset, log, every=0):
+    verdicts = []
+    for n, entry in enumerate(log):
+        if entry["verdict"] is not None and n and log[n - 1]["state"] in (ST_NARROW, ST_TRACK):
+            verdicts.append(f"{entry['verdict']:+.2f}")
+        last = n == len(log) - 1
+        sample = every and n % every == 0
+        if not n or (entry["state"] == log[n - 1]["state"] and not entry["events"]
+                     and not entry["load"] and not last and not sample):
+            continue
+        text = (f"  {n:6d} {STATE_NAMES[log[n - 1]['state']]:>7s}>{STATE_NAMES[entry['state']]:7s}"
+                f" loop {error(entry['loop'], rs, offset):+.4f} coarse "
+                f"{error(entry['coarse'], rs, offset):+.4f} r3 {error(entry['r3'], rs, offset):+.4f}"
+                f" MER {entry['mer'] / 256:4.1f} ideal {entry.get('ideal', 0):4.1f}")
+        if entry["load"]:
+            text += f" load {error(entry['centre'], rs, offset):+.4f}"
+        if verdicts:
+            text += f" windows {' '.join(verdicts)}"
+            verdicts = []
+        if entry["events"]:
+            text += " " + " ".join(entry["events"])
+        print(text)
+
+
+def valid_from(log):
+    return next(n for n, entry in enumerate(log) if "LOCK" in entry["events"])
+
+
+def summary(name, rs, offset, log, wrong):
+    """One line for the case, and (qualified on the true lock, qualified on an alias, first LOCK)."""
+    locks = [n for n, entry in enumerate(log) if "LOCK" in entry["events"]]
+    last = log[-1]
+    loop_error = error(last["loop"], rs, offset)
+    on_alias = last["qualified"] and abs(loop_error) >= 1 / 8
+    attempts = sum(1 for n in range(1, len(log))
+                   if log[n]["state"] == ST_ACQ and log[n]["load"])
+    narrow = sum(1 for n in range(1, len(log))
+                 if log[n]["state"] == ST_NARROW and log[n - 1]["state"] != ST_NARROW)
+    print(f"{name}: coarse at 4096 {error(log[4095]['coarse'], rs, offset):+.3f} Rs, "
+          f"{f'LOCK at {locks[0]}' if locks else 'no LOCK'}, {attempts} windows, "
+          f"{narrow} NARROW, ends in {STATE_NAMES[last['state']]}"
+          f"{' qualified' if last['qualified'] else ''}, loop {loop_error:+.4f} Rs, "
+          f"{wrong[0]} wrong of {wrong[1]} valid"
+          f"{' from record ' + str(valid_from(log)) + ', at ' + ' '.join(map(str, wrong[2])) if wrong[0] else ''}")
+    return bool(locks) and last["qualified"] and not on_alias, on_alias, locks[0] if locks else None
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("cases", nargs="*", help="name=modulation:offset kHz:gain:delay:degrees")
+    parser.add_argument("--set", choices=sorted(SETS), default="512",
+                        help="cases run when none are given")
+    parser.add_argument("--seeds", default="1,2,3")
+    parser.add_argument("--symbols", type=int, default=50000)
+    parser.add_argument("--trials", default="",
+                        help="comma-separated trial changes: " + ", ".join(
+                            f"{name} ({text})" for name, text in TRIALS.items()))
+    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--trace", action="store_true", help="print every state change")
+    parser.add_argument("--every", type=int, default=0, help="with --trace, also every N jobs")
+    args = parser.parse_args()
+
+    trials = set(filter(None, args.trials.split(",")))
+    unknown = trials - set(TRIALS)
+    if unknown:
+        parser.error(f"unknown trials {', '.join(sorted(unknown))}")
+    cases = [(text, int(seed), args.symbols, trials)
+             for text in args.cases or SETS[args.set] for seed in args.seeds.split(",")]
+    qualified = aliased = wrong_total = 0
+    times = []
+    with Pool(args.jobs) as pool:
+        for name, rs, offset, log, wrong in pool.imap(run_case, cases):
+            if args.trace:
+                print(f"== {name}")
+                trace(rs, offset, log, args.every)
+            good, on_alias, first = summary(name, rs, offset, log, wrong)
+            wrong_total += wrong[0]
+            qualified += good
+            aliased += on_alias
+            if good:
+                times.append(first)
+    slowest = f", the slowest at {max(times)}" if times else ""
+    print(f"{qualified} of {len(cases)} qualified a true lock within {args.symbols} symbols"
+          f"{slowest}, {aliased} ended qualified on an alias, {wrong_total} wrong valid decisions")
+    return 1 if aliased or wrong_total else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
