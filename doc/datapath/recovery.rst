@@ -293,8 +293,8 @@ set, which starts it in INIT. From there the normal sequence is as follows.
   NARROW. The MER plays no part here, because the CMA equalizer of NARROW
   leaves a correctly locked channel near the MER of random decisions. On
   a cross constellation a window that ends with a fail verdict
-  (``i_mon_lock_fail``) ends the attempt as a failed one (see Failed lock
-  window).
+  (``i_mon_lock_fail``) ends the attempt as a failed one, normally as a
+  missed window (see Failed lock window).
 * In TRACK the count starts again. After ``DWELL`` consecutive jobs with
   MER at or above ``MER_LOCK`` the job checks the carrier's alias output,
   provided that the equalizer has converged (see Equalizer phases). If
@@ -450,7 +450,7 @@ that doubles every second step, with df = ``FREQ_STEP``.
   +2df, -2df, +4df, -4df, +8df, -8df, +16df and so on.
 
 On a cross constellation the magnitude grows linearly instead, and
-position 1 is centred on R3_FREQ (see Cross constellations).
+positions 1 and 2 are centred on R3_FREQ (see Cross constellations).
 
 The magnitude saturates at 2^32 - 1. The centre is worked out with the
 ``COARSE_FREQ`` of the last SETTLE job, wraps modulo 2^32 and is loaded
@@ -483,8 +483,8 @@ After ``TIMEOUT`` bits 31:28 failed attempts in a row (K) the controller
 escalates to a full restart. K = 0 turns escalation off. The failed
 attempt count is the 8-bit saturating ``STATE`` bits 15:8. The
 recommended K of 9 tries every offset up to +-8df (up to +-4df and
-R3_FREQ on a cross constellation) before the full restart takes a new
-coarse estimate. When every window misses, the first
+two R3 windows on a cross constellation) before the full restart takes a
+new coarse estimate. When every window misses, the first
 SETTLE of a cross constellation is followed by nine windows of
 4 x ``DWELL`` ACQ jobs with no SETTLE between them, so at the reset values
 the escalation comes about 4,096 + 9 x 4,096 = 40,960 symbols after INIT.
@@ -514,13 +514,15 @@ A missed window does not go through SETTLE, because the equalizer and the
 coarse estimate have had theirs and another would double the cost of
 every window the search tries. Its next state is ACQ, and the next job
 loads the next centre (the ``COARSE_FREQ`` of the last SETTLE job plus
-the next offset, or R3_FREQ at position 1 of a cross constellation). The
-count, the steady average and reference and the attempt timer start over as at any
-ACQ entry. The attempt still counts as failed, so
-the timeout doubles and the K-th one escalates, but ``RELOCKS`` does not
-count it. A pinned integrator judged at diagonal lock in ACQ (see Window
-edge and limit) moves on in the same way and raises ``ALIAS``. Every other
-failure, and every failure in NARROW or TRACK, goes through SETTLE.
+the next offset, or R3_FREQ at positions 1 and 2 of a cross
+constellation). The count, the steady average and reference and the
+attempt timer start over as at any ACQ entry. The attempt still counts as
+failed, so the timeout doubles and the K-th one escalates, but
+``RELOCKS`` does not count it. A pinned integrator judged at diagonal lock
+in ACQ (see Window edge and limit) moves on in the same way and raises
+``ALIAS``. A failed lock window in NARROW without ``kept`` on a cross
+constellation moves on in the same way too (see Failed lock window).
+Every other failure goes through SETTLE.
 
 The jobs since ACQ entry are ``limit`` - ``remaining``, so the rule needs
 the attempt timer. With the timeout off it never acts, and a timeout that
@@ -534,10 +536,20 @@ A loop can reach diagonal lock away from the carrier, while it still
 pulls in slowly or when it hardly moves at all. Its lock windows then
 fail, and the attempt would wait in NARROW for its timeout (40,000 symbols
 at reset). So on a cross constellation a NARROW job that ends a lock
-window with a fail verdict ends the attempt as a failed one. It goes through SETTLE to the next
-search offset like a timeout, raises no event of its own and clears
-``kept``, as every failure before qualification does. A false verdict is
-also a fail verdict, and its ``FALSE_LOCK`` row comes first.
+window with a fail verdict ends the attempt as a failed one. It raises no
+event of its own and clears ``kept``, as every failure before
+qualification does.
+
+* Without ``kept`` it is a missed window. The equalizer has had its
+  SETTLE and a whole lock window of CMA, so the next job starts ACQ at the
+  next centre with no SETTLE and no relock (see Missed window). This holds
+  whichever row ends the attempt on that job. A false verdict is also a
+  fail verdict and its ``FALSE_LOCK`` row comes first, and a false lock,
+  starvation or a pinned integrator on such a job moves on in the same
+  way.
+* With ``kept`` set the window ran on the taps of an earlier lock, and
+  the attempt goes through SETTLE to the next search offset like a
+  timeout, so the next attempt starts from CMA.
 
 Square constellations stay in NARROW on a fail verdict and wait for a
 window that passes. Applied to them, the rule failed
@@ -569,7 +581,19 @@ failed the check. On a square constellation the alias loads the coarse
 estimate (LOAD_COARSE). Beyond in qualified TRACK and a stale kept
 frequency take the coarse estimate on every constellation, and a failure
 of any other kind takes it with the next search offset, except at
-position 1 below.
+positions 1 and 2 below.
+
+Every other failure in TRACK before qualification on these
+constellations (loss of lock, false lock or the timeout) loads
+LOAD_RESOLVED too, and the search keeps its place. The lock it ends was
+judged on the carrier by a passed lock window, and behind an echo the
+failure is mostly the equalizer's DD hand-over at a MER near
+``MER_LOSS`` rather than a wrong frequency. Moving on to the next offset
+would put the carrier 0.1 Rs or more outside every later window before
+the escalation. A pinned integrator in that TRACK still moves the search
+(see Window edge and limit). Because the search keeps its place, such a
+loss of lock sets no ``merge`` count, and a level step after it takes
+nothing back (see Level step).
 
 The same echo can leave the first window, centred on the coarse
 estimate, farther from the carrier than the search reaches before it
@@ -578,14 +602,19 @@ constellations position 1 is therefore centred on
 the carrier's lag-3T/2 estimate R3_FREQ (``i_car_r3_freq``) with no
 offset, in place of +df, because an echo at T/2 leaves R3_FREQ within
 0.032 Rs of the carrier (carrier datapath specification, Cross
-constellations behind an echo). The failed attempt that finds the search
-magnitude at 0 sets LOAD_R3 and moves the magnitude to df as usual, so
-position 2 and later keep their offsets about the coarse estimate. With
-``FREQ_STEP`` at 0 the magnitude stays 0, and every failed attempt that
-moves the search loads R3_FREQ. The offsets share one base so that their
-windows leave no gap, but the R3 window stands alone. It therefore takes
-R3_FREQ on the job that works out the centre (the last SETTLE job, or
-the ACQ job that ends a missed window), and the history word does not
+constellations behind an echo). Position 2 is centred on R3_FREQ as well,
+in place of -df, because one R3 window is often not enough. R3_FREQ
+wanders by about 0.01 Rs RMS behind the echo, and a 512-QAM loop pulls in
+only about 0.005 Rs while CMA still converges. The second window takes a
+later reading, about one window after the first. The failed attempt that
+finds the search at magnitude 0, or at +df, sets LOAD_R3 and moves the
+magnitude and sign as usual, so position 3 and later keep their offsets
+about the coarse estimate. With ``FREQ_STEP`` at 0 the magnitude stays 0,
+and every failed attempt that moves the search loads R3_FREQ. The offsets
+share one base so that their windows leave no gap, but the R3 windows
+stand alone. Each therefore takes R3_FREQ on the job that works out the
+centre (the last SETTLE job, or the ACQ or NARROW job that ends a missed
+window), and the history word does not
 keep it. Square constellations keep +df at position 1.
 
 Behind a 2T echo the coarse estimate of a cross constellation can lie
@@ -596,11 +625,11 @@ the missed-window bound leaves before the ``DWELL`` steady jobs. On these
 constellations the magnitude therefore grows by df from one positive
 offset to the next, and it saturates at 2^32 - 1. Position p has the
 magnitude df x ceil(p / 2), so the windows are centred on the coarse
-estimate, R3_FREQ, then -df, +2df, -2df, +3df, -3df, +4df, -4df and so
+estimate, R3_FREQ twice, then +2df, -2df, +3df, -3df, +4df, -4df and so
 on about the coarse estimate. At the recommended settings the nine
 windows before the escalation cover +-6df (+-0.094 Rs) with no gap, and
 every carrier 1.5df to 4.5df from the estimate lies within df/2 of a
-centre. A larger bias is left to the R3 window.
+centre. A larger bias is left to the R3 windows.
 
 We compared the two searches in the channel model on the 16 cross
 channels of ``toprec_echo_start_phases_32_128_40db`` before the steady
@@ -636,14 +665,15 @@ seed 1 (see Limitations).
        constellation
    * - LOAD_RESOLVED
      - The resolved frequency of the last SETTLE job
-     - An alias at qualification on a cross constellation
+     - An alias at qualification on a cross constellation, and a loss of
+       lock, false lock or timeout in TRACK before qualification on one
    * - LOAD_R3
      - R3_FREQ of the last SETTLE job
      - A failed attempt that moves a cross constellation's search from
-       magnitude 0
+       magnitude 0 or from +df
 
-A missed window stores no load. Its last ACQ job loads the centre that
-LOAD_STEP or LOAD_R3 would give, with its own R3_FREQ.
+A missed window stores no load. Its last ACQ or NARROW job loads the
+centre that LOAD_STEP or LOAD_R3 would give, with its own R3_FREQ.
 
 Events
 ~~~~~~
@@ -707,11 +737,17 @@ including those whose action is overruled.
        through INIT again.
    * - False lock
      - NARROW, TRACK
-     - Failed attempt.
+     - Failed attempt. In TRACK before qualification on a cross
+       constellation the next centre is the resolved frequency and the
+       search keeps its place, and in NARROW on a failed lock window
+       without ``kept`` it is a missed window (see Cross constellations
+       and Failed lock window).
    * - Loss of lock
      - TRACK
      - Failed attempt. The MER is below ``MER_LOSS`` or a lock window
-       fails (``i_mon_lock_fail``).
+       fails (``i_mon_lock_fail``). Before qualification on a cross
+       constellation the next centre is the resolved frequency and the
+       search keeps its place.
    * - Window edge, limit
      - ACQ at diagonal lock, NARROW, TRACK
      - A pinned integrator (the flag on 512 jobs in a row), or beyond in
@@ -722,7 +758,8 @@ including those whose action is overruled.
    * - Lock fail
      - NARROW
      - A lock window ends with a fail verdict on a cross constellation.
-       Failed attempt (see Failed lock window).
+       Failed attempt, a missed window without ``kept`` (see Failed lock
+       window).
    * - Diagonal lock, lock pass
      - ACQ, NARROW
      - NARROW, TRACK.
@@ -734,7 +771,8 @@ including those whose action is overruled.
        its place.
    * - Timeout
      - ACQ, NARROW, TRACK before qualification
-     - Failed attempt.
+     - Failed attempt. In TRACK on a cross constellation the next centre
+       is the resolved frequency and the search keeps its place.
    * - Kept ACQ overdue
      - ACQ with ``kept`` set
      - 4 x ``DWELL`` jobs since ACQ entry. SETTLE with ``kept`` cleared.
@@ -772,8 +810,10 @@ other entry into SETTLE.
 
 A loss of lock that was declared within the 64 records before the step is
 merged with it into one re-acquisition. A failed attempt whose cause is
-loss of lock and that does not escalate sets the history's ``merge``
-count to 64 and ``doubled`` to whether it doubled the timeout. Its cause is
+loss of lock, that does not escalate and that moves the search sets the
+history's ``merge`` count to 64 and ``doubled`` to whether it doubled the
+timeout. A loss of lock before qualification on a cross constellation
+keeps the search in its place, so it leaves ``merge`` at 0. Its cause is
 loss of lock when the job raises ``LOSS_OF_LOCK``. Every
 other job of the channel counts ``merge`` down to 0, and any other failed
 attempt, a qualification and the reset values clear it. A job that acts
@@ -808,7 +848,8 @@ pending centre load. A pending centre load also survives a SETTLE left for
 HOLD or for a sample-side RESTART before ACQ is reached. The frequency is
 kept by leaving the carrier's centre alone.
 
-Every re-acquisition but a missed window passes through SETTLE.
+Every re-acquisition but a missed window, in ACQ or NARROW, passes
+through SETTLE.
 ``RELOCKS`` bits 15:0 count the entries into SETTLE from ACQ, NARROW,
 TRACK, HOLD or a sample-side RESTART, except the one of a merged level
 step. Bits 31:16 count
@@ -1291,9 +1332,11 @@ Stage E + 1 also selects the centre's base, the resolved frequency for
 LOAD_RESOLVED, R3_FREQ for LOAD_R3 and the coarse estimate otherwise, and
 stage E + 2 adds the offset to that registered value. On an ACQ job the
 base is the stored coarse estimate of the last SETTLE job and the addend
-is the next offset, or on a cross constellation whose magnitude is 0 the
-base is R3_FREQ and the addend 0, so a missed window's centre needs no
-second add.
+is the next offset, or on a cross constellation whose magnitude is 0 or
++df the base is R3_FREQ and the addend 0, so a missed window's centre
+needs no second add. A NARROW job, which can end a missed window too,
+forms the same base and addend. The compare of the magnitude with +df is
+made at E on the history word as read, beside the magnitude sums.
 Both words are written and every output is driven at E + 3, which is odd,
 so the control window is E + 3 cycles and must stay under the 48-cycle
 symbol spacing. Elaboration fails otherwise.
@@ -1310,7 +1353,8 @@ checks on the RTL alone that no record is valid outside qualified TRACK or
 with an event, that ``o_invalidate`` is raised exactly on the jobs with an
 event other than ``LOCK`` and on adds, that no record is valid between a
 blocking event or an add and the next ``LOCK``, that ACQ is only entered
-from SETTLE, that HOLD and RESTART freeze the loops, that the DD modes are used in TRACK only and in the
+from SETTLE or by a missed window from NARROW on a cross constellation
+with a centre load, that HOLD and RESTART freeze the loops, that the DD modes are used in TRACK only and in the
 order gated, full DD, fine, that a TRACK entry with ``kept`` set skips the
 gated phase, that a restart command
 is only sent in RESTART, that no command is sent on a job whose count lies
@@ -1345,7 +1389,7 @@ assertions on.
      - One channel per row of the event table, each struck after lock.
        Checks the next state, the frequency kept or stepped (and, after
        loss of lock and false lock on 32-QAM, the kept ACQ of 4 x
-       ``DWELL`` jobs and two CMA attempts at R3_FREQ and -df that miss
+       ``DWELL`` jobs and two CMA attempts, both at R3_FREQ, that miss
        diagonal lock and fail after 4 x ``DWELL`` ACQ jobs, the second
        loaded on the job after the first fails), ``GAP`` up to
        re-qualification, HOLD with frozen loops, the landing of sample-side
@@ -1379,8 +1423,9 @@ assertions on.
        +-8df and stays saturated, and on 128-QAM of 12 attempts from
        offset 0 to +6df and of 14 attempts with df = 0x30000000, whose
        magnitude saturates at +6df, each after a NARROW timeout and a
-       SETTLE. The second attempt on 128-QAM is R3_FREQ of its last
-       SETTLE job, and R3_FREQ changes on every job of these runs. Six
+       SETTLE. The second and third attempts on 128-QAM are at R3_FREQ of
+       their last SETTLE job, and R3_FREQ changes on every job of these
+       runs. Six
        ACQ windows without diagonal lock for ``DWELL`` 3, 5 and 7 on
        256-QAM (to -4df) and for ``DWELL`` 3 and 5 on 32- and 512-QAM (to
        +3df), and two pinned ACQ attempts that reach diagonal lock after
@@ -1388,8 +1433,8 @@ assertions on.
        ``DWELL``-th (pinned, ``DWELL``-th) job with no relock, and the
        next job alone must load the next offset from the estimate of the
        last SETTLE job, although the estimate moves during ACQ. On 32- and
-       512-QAM the second window must load R3_FREQ of the ACQ job that
-       ends the first, which moves during ACQ too. Diagonal lock on the
+       512-QAM the second and third windows must load R3_FREQ of the ACQ
+       job that ends the window before, which moves during ACQ too. Diagonal lock on the
        12th ACQ job with
        ``DWELL`` 3 must go to NARROW with no failure, and 60 ACQ jobs with
        the timeout off must not fail. An alias at qualification on each of
@@ -1399,19 +1444,27 @@ assertions on.
        and on +df on the others. The next centre must be the resolved
        frequency of the last SETTLE job on 32-, 128- and 512-QAM and the
        coarse estimate on the others, and the attempt after that must be
-       at -df. On cross constellations beyond must load the coarse
+       at position 2 (R3_FREQ, or -df on square constellations). On cross
+       constellations beyond must load the coarse
        estimate, and a pinned integrator and a loss of lock after lock
-       must load R3_FREQ of the last SETTLE job. A loss of lock that
-       moves the search from -2df to +4df, and on 128-QAM to +3df, taken
-       back by a level step must leave no load, and the next failure must
-       return to the same offset. On 128-QAM a loss of lock after lock
+       must load R3_FREQ of the last SETTLE job. On 256-QAM a loss of
+       lock before qualification that moves the search from -2df to +4df,
+       taken back by a level step, must leave no load, and the next failure
+       must return to the same offset. On 128-QAM the same loss of lock
+       must load the resolved frequency with the search kept at -2df, the
+       step must take nothing back, and the next failure must load +3df. A
+       timeout and a false lock in TRACK before qualification on 512- and
+       32-QAM must load the resolved frequency, and the next failure
+       R3_FREQ. On 128-QAM a loss of lock after lock
        that a level step takes back must leave no load, and the next
        failure must load R3_FREQ again. A lock window that fails on the
-       fourth NARROW job of the first attempt on 32- and 128-QAM, and of
-       a kept attempt after a phase hit on 32-QAM, must end the attempt on
-       that job with SETTLE next, no event, one relock and CMA from then
-       on, and the next attempt must load R3_FREQ. On 256-QAM a failed
-       window must leave the channel in NARROW with no failed attempt.
+       fourth NARROW job of the first attempt on 32- and 128-QAM must end
+       the attempt on that job with no event and no relock, and the next
+       job must start ACQ at R3_FREQ of the failing job with CMA. In a kept
+       attempt after a phase hit on 32-QAM it must go to SETTLE with one
+       relock and CMA from then on, and the next attempt must load
+       R3_FREQ. On 256-QAM a failed window must leave the channel in
+       NARROW with no failed attempt.
    * - ``recovery_steady``
      - ``LOOP_FREQ`` steps that put the average exactly 2^21, -2^21,
        -2^21 - 1 and 2^21 - 1 from the steady reference on the jobs that

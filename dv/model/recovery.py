@@ -84,6 +84,7 @@ class Recovery:
         self.restarts = 0
         self.added = False  # the present job is an add
         self.cross_mod = False  # the present job's modulation is a cross constellation
+        self.narrow_miss = False  # the present job fails a lock window in NARROW without kept taps
         self.reset()
 
     def reset(self, keep_counters=False):
@@ -216,16 +217,17 @@ class Recovery:
         alias is the centre load that replaces the next offset (LOAD_COARSE or
         LOAD_RESOLVED), with the search kept in its place. direct takes a
         window that missed the carrier straight to ACQ at the next offset. On a
-        cross constellation the first offset, +df, is replaced by R3_FREQ, and
-        the magnitude grows by df instead of doubling.
+        cross constellation both offsets of magnitude df are replaced by
+        R3_FREQ, and the magnitude grows by df instead of doubling.
         """
+        direct = direct or self.narrow_miss
         self.attempts = min(self.attempts + 1, ATTEMPT_MAX)
         doubled = self.doublings < cfg["max_doublings"]
         if doubled:
             self.timeout = min(2 * self.timeout, TIMER_MAX)
             self.doublings += 1
         escalate = bool(cfg["max_failures"]) and self.attempts >= cfg["max_failures"]
-        self.failure = (escalate, doubled)
+        self.failure = (escalate, doubled, bool(alias))
         if escalate:
             events.add("RESTART")
             self.restarts = min(self.restarts + 1, COUNT_MAX)
@@ -235,7 +237,8 @@ class Recovery:
 
         # The magnitude grows from one positive offset to the next
         self.position += 1
-        load = LOAD_R3 if self.cross_mod and not self.magnitude else LOAD_STEP
+        first = not self.magnitude or (self.magnitude == cfg["freq_step"] and not self.negative)
+        load = LOAD_R3 if self.cross_mod and first else LOAD_STEP
         if not self.magnitude:
             self.magnitude, self.negative = cfg["freq_step"], False
         elif self.negative:
@@ -310,6 +313,12 @@ class Recovery:
         settle = max(cfg["settle"], 1)
         mer_ok, mer_loss = inputs["mer_ok"], inputs["mer_loss"]
         unqualified_search = state in (ST_ACQ, ST_NARROW) or (state == ST_TRACK and not self.qualified)
+        # A cross constellation that fails in TRACK before qualification goes back to the
+        # resolved frequency of its lock, and the search keeps its place
+        resolved = mod in CROSS and state == ST_TRACK and not self.qualified and LOAD_RESOLVED
+        # A failed lock window in NARROW without kept taps ends its attempt as a missed window
+        self.narrow_miss = mod in CROSS and state == ST_NARROW and inputs["lock_fail"] and \
+            not self.kept
 
         # Events raised on the job, whatever decides the next state
         if inputs["symbol_parity"]:
@@ -421,9 +430,9 @@ class Recovery:
             self.tau_default = True
             nxt, request = self.failed(pair, cfg, events)
         elif state in (ST_NARROW, ST_TRACK) and inputs["false_lock"]:
-            nxt, request = self.failed(pair, cfg, events)
+            nxt, request = self.failed(pair, cfg, events, alias=resolved)
         elif state == ST_TRACK and lost:
-            nxt, request = self.failed(pair, cfg, events)
+            nxt, request = self.failed(pair, cfg, events, alias=resolved)
         elif edge:
             # A window that missed the carrier moves on, a lock beyond the limit goes back to the
             # coarse estimate
@@ -446,7 +455,7 @@ class Recovery:
             else:
                 qualify = True
         elif expired:
-            nxt, request = self.failed(pair, cfg, events)
+            nxt, request = self.failed(pair, cfg, events, alias=resolved)
         elif overdue and self.kept:
             # Not a failed attempt, the same attempt starts again with CMA
             kept_retry = True
@@ -463,10 +472,11 @@ class Recovery:
             request = HELD_TRACK_ON
         command = self.space(pair, request, nxt)
 
-        # Loss of lock that a level step may still join
+        # Loss of lock that a level step may still join, unless the search kept its place
         if self.failure is not None:
-            escalated, doubled = self.failure
-            self.merge = MERGE_WINDOW if not escalated and "LOSS_OF_LOCK" in events else 0
+            escalated, doubled, kept_place = self.failure
+            moved = not (escalated or kept_place)
+            self.merge = MERGE_WINDOW if moved and "LOSS_OF_LOCK" in events else 0
             self.doubled = doubled
 
         # The equalizer's DD taps are kept from a qualified lock until it resets itself, or

@@ -138,6 +138,13 @@ class Channel:
         expired = h["remaining"] == 1
         kept_overdue = (h["limit"] - h["remaining"]) & MASK32 >= (dwell << KEPT_ACQ_SHIFT) - 1
         cross = cfg["modulation"] in CROSS
+        # A cross constellation's failure in unqualified TRACK keeps the search in its place, and
+        # a failed lock window in NARROW without kept taps is a missed window
+        resolved = cross and state == TRACK and not h["qualified"]
+        narrow_miss = cross and state == NARROW and job["lock_fail"] and not h["eq_kept"]
+        # R3_FREQ centres both windows of magnitude df
+        r3_next = cross and (h["magnitude"] == 0 or
+                             (h["magnitude"] == cfg["freq_step"] and not h["negative"]))
         escalate = cfg["max_failures"] != 0 and h["attempts"] + 1 >= cfg["max_failures"]
 
         events = [0] * NUM_EVT
@@ -201,6 +208,7 @@ class Channel:
             nxt, relock = SETTLE, True
         elif failure_event:
             fail = True
+            fail_coarse = fail_resolved = resolved
         elif edge_fault:
             # A pinned window takes the next search offset, beyond the limit the coarse estimate
             events[EVT_ALIAS] = 1
@@ -224,6 +232,7 @@ class Channel:
                 events[EVT_LOCK] = 1
         elif timed and expired:
             fail = True
+            fail_coarse = fail_resolved = resolved
         elif state == ACQ and h["eq_kept"] and kept_overdue:
             nxt, relock, kept_retry = SETTLE, True, True
         elif state == ACQ and kept_overdue and cross:
@@ -231,6 +240,7 @@ class Channel:
             fail = direct = True
 
         # A missed window goes straight to ACQ at the next offset, with no SETTLE and no relock
+        direct = direct or narrow_miss
         next_window = fail and direct and not escalate
         if fail:
             relock = not escalate and not direct
@@ -324,7 +334,8 @@ class Channel:
         if relock:
             n["relocks"] = min(h["relocks"] + 1, 0xFFFF)
         if fail:
-            n["merge"] = MERGE_WINDOW if events[EVT_LOSS_OF_LOCK] and not escalate else 0
+            moved = not escalate and not fail_coarse
+            n["merge"] = MERGE_WINDOW if events[EVT_LOSS_OF_LOCK] and moved else 0
             n["doubled"] = int(h["doublings"] < cfg["max_doublings"])
             n["attempts"] = min(h["attempts"] + 1, 0xFF)
             if state != TRACK and job["starvation"]:
@@ -339,8 +350,8 @@ class Channel:
                     n["load"] = LOAD_RESOLVED if fail_resolved else LOAD_COARSE
                 else:
                     # 0, +df, -df, +2df, -2df, +4df and so on, and on a cross constellation
-                    # 0, R3_FREQ, -df, +2df, -2df, +3df
-                    n["load"] = LOAD_R3 if cross and h["magnitude"] == 0 else LOAD_STEP
+                    # 0, R3_FREQ, R3_FREQ, +2df, -2df, +3df
+                    n["load"] = LOAD_R3 if r3_next else LOAD_STEP
                     if h["magnitude"] == 0:
                         n["magnitude"], n["negative"] = cfg["freq_step"], 0
                     elif h["negative"] and cross:
@@ -377,7 +388,7 @@ class Channel:
         # A kept frequency that the coarse estimate has left behind is dropped
         centre_load = int(load_now and (h["load"] != LOAD_KEEP or stale) or next_window)
         centre = 0
-        if next_window and cross and h["magnitude"] == 0:
+        if next_window and r3_next:
             centre = job["r3_freq"] & MASK32
         elif next_window:
             offset = -n["magnitude"] if n["negative"] else n["magnitude"]

@@ -283,8 +283,11 @@ def invariants(drivers, rtl):
             if control["state"] in (HOLD, RESTART):
                 check(control["eq_mode"] == EQ_FREEZE and control["freeze"],
                       f"{where}: loops not frozen in {ref.STATE_NAMES[control['state']]}")
+            # A cross constellation's missed window in NARROW loads the next centre on entry
             if control["state"] == ACQ and previous_state not in (None, ACQ):
-                check(previous_state == SETTLE, f"{where}: ACQ entered from "
+                missed = previous_state == NARROW and control["centre_load"] and \
+                    d.jobs[index]["cfg"]["modulation"] in (2, 4, 6)
+                check(previous_state == SETTLE or missed, f"{where}: ACQ entered from "
                       f"{ref.STATE_NAMES[previous_state]}")
             check(not out["restart_valid"] or out["state"] == RESTART,
                   f"{where}: restart command outside RESTART")
@@ -583,7 +586,8 @@ def acq_entries(results):
 def scenario_search(rng, args):
     """Doubling search offsets, and linear ones on a cross constellation, the missed window after
     4 x DWELL ACQ jobs, a failed lock window in NARROW, and the resolved frequency after an alias
-    at qualification on a cross constellation."""
+    at qualification and after a failure in TRACK before qualification on a cross
+    constellation."""
     drivers = []
     runs = {}
 
@@ -591,7 +595,7 @@ def scenario_search(rng, args):
         return (d.freq + (len(d.jobs) % 2 * WOBBLE)) & MASK32
 
     # Attempts that time out in NARROW, from offset 0 to +32 df, and with a step whose doublings
-    # saturate, on 256-QAM, and on 128-QAM, where R3_FREQ takes the place of +df and the
+    # saturate, on 256-QAM, and on 128-QAM, where R3_FREQ takes the place of +df and -df and the
     # magnitude grows by df up to +6df, or saturates at 6 x 0x30000000. Escalation is off,
     # and R3_FREQ moves on every job.
     plain = dict(CFG, settle=2, dwell=3, timeout=5, max_doublings=0, max_failures=0)
@@ -724,8 +728,10 @@ def scenario_search(rng, args):
         drivers.append(d)
         runs[ch] = (name, d, struck)
 
-    # A loss of lock that moves the search from -2df to +4df, or to +3df on 128-QAM, taken back
-    # by a level step, so the next failure returns to the same offset
+    # A loss of lock before qualification at -2df. On 256-QAM it moves the search to +4df and a
+    # level step takes it back, so the next failure returns to the same offset. On 128-QAM it
+    # takes the resolved frequency and keeps the search at -2df, so the step has nothing to
+    # take back and the next failure moves on to +3df.
     for ch, modulation in ((19, 5), (25, 4)):
         d = Driver(ch, dict(CFG, modulation=modulation, timeout=40, max_failures=0), rng)
         d.push(reinit=1)
@@ -738,16 +744,44 @@ def scenario_search(rng, args):
         for _ in range(3):
             d.push(mer_ok=0)
         d.push(step=1)
-        while d.model.history["attempts"] == 4:
+        while d.state != ACQ:
+            d.resolved = (d.resolved + 4321) & MASK32
+            d.push(mer_ok=0)
+        while d.model.history["attempts"] == (4 if modulation == 5 else 5):
             d.push(mer_ok=0, lock_pass=0)
         d.to_lock()
         d.push()
         drivers.append(d)
-        runs[ch] = ("undo", d, lost)
+        runs[ch] = ("undo" if modulation == 5 else "resolved_step", d, lost)
 
-    # A lock window that fails in NARROW ends the attempt through SETTLE with no event on a
-    # cross constellation, on 32-QAM and 128-QAM in the first attempt, and on 32-QAM in a kept
-    # attempt after a phase hit, which then runs CMA
+    # A timeout and a false lock in TRACK before qualification on 512- and 32-QAM take the
+    # resolved frequency with the search kept at offset 0, so the next failure loads R3_FREQ
+    for ch, modulation, name in ((30, 6, "track_timeout"), (31, 2, "track_false_lock")):
+        d = Driver(ch, dict(CFG, modulation=modulation, timeout=40, max_failures=0), rng)
+        d.push(reinit=1)
+        d.until(TRACK, mer_ok=0)
+        if name == "track_false_lock":
+            d.push(mer_ok=0, false_lock=1)
+        while d.model.history["attempts"] == 0:
+            d.push(mer_ok=0)
+        struck = len(d.jobs) - 1
+        while d.state != ACQ:
+            d.resolved = (d.resolved + 4321) & MASK32
+            d.push()
+        while d.model.history["attempts"] == 1:
+            d.push(mer_ok=0, lock_pass=0)
+        while d.state != ACQ:
+            d.r3 = (d.r3 + 4321) & MASK32
+            d.push()
+        d.to_lock()
+        d.push()
+        drivers.append(d)
+        runs[ch] = (name, d, struck)
+
+    # A lock window that fails in NARROW ends the attempt with no event on a cross
+    # constellation. On 32-QAM and 128-QAM in the first attempt it is a missed window, and the
+    # next job starts ACQ at R3_FREQ. On 32-QAM in a kept attempt after a phase hit it goes
+    # through SETTLE, and the next attempt runs CMA.
     for ch, modulation, kept in ((26, 2, False), (27, 4, False), (28, 2, True)):
         d = Driver(ch, dict(CFG, modulation=modulation, timeout=400, max_failures=0), rng)
         d.push(reinit=1)
@@ -760,6 +794,7 @@ def scenario_search(rng, args):
         for _ in range(3):
             d.push(lock_pass=0)
         failed = len(d.jobs)
+        d.r3 = (d.r3 + 4321) & MASK32
         d.push(lock_fail=1)
         while d.state != ACQ:
             d.r3 = (d.r3 + 4321) & MASK32
@@ -809,10 +844,10 @@ def scenario_search(rng, args):
         return results[entry][0]["centre"] if results[entry][0]["centre_load"] else None
 
     def search_centre(d, position, base, loading):
-        """Centre of a search position, with R3_FREQ of the loading job for +df and linear
-        offsets when cross."""
+        """Centre of a search position, with R3_FREQ of the loading job for +df and -df and
+        linear offsets when cross."""
         cross = d.cfg["modulation"] in (2, 4, 6)
-        if position == 1 and cross:
+        if position in (1, 2) and cross:
             return d.jobs[loading]["r3_freq"]
         return (base + offset_of(position, d.cfg["freq_step"], cross)) & MASK32
 
@@ -892,13 +927,13 @@ def scenario_search(rng, args):
                 base = "resolved_freq" if cross else "coarse_freq"
                 step = d.cfg["freq_step"]
                 want = [d.jobs[after[0] - 1][base],
-                        (d.jobs[after[1] - 1]["coarse_freq"] + offset_of(2, step)) & MASK32]
+                        search_centre(d, 2, d.jobs[after[1] - 1]["coarse_freq"], after[1] - 1)]
                 seen = [centre_of(results, i) for i in after[:2]]
                 check(seen == want and d.jobs[after[0] - 1]["resolved_freq"] !=
                       d.jobs[after[0] - 2]["resolved_freq"] and
                       d.jobs[after[0] - 1]["resolved_freq"] != d.jobs[after[0] - 1]["coarse_freq"],
                       f"{where}: modulation {d.cfg['modulation']}, centres {seen} after the "
-                      f"alias, expected the {base} and then offset -df")
+                      f"alias, expected the {base} and then position 2")
             if kind == "undo":
                 step = value + 4
                 later = [i for i in entries if i > step]
@@ -917,18 +952,20 @@ def scenario_search(rng, args):
             if kind in ("narrow_fail", "narrow_kept"):
                 out = results[value][1]
                 before = results[value - 1][1]
-                frozen = EQ_FREEZE if kind == "narrow_kept" else EQ_CMA
-                check(results[value][0]["state"] == NARROW and out["state"] == SETTLE and
+                kept = kind == "narrow_kept"
+                frozen = EQ_FREEZE if kept else EQ_CMA
+                check(results[value][0]["state"] == NARROW and
+                      out["state"] == (SETTLE if kept else ACQ) and
                       results[value][0]["eq_mode"] == frozen and
                       out["attempts"] == 1 and out["events"] == 0 and
-                      out["relocks"] == before["relocks"] + 1 and
+                      out["relocks"] == before["relocks"] + int(kept) and
                       all(results[i][1]["state"] == NARROW for i in range(value - 3, value)),
                       f"{where}: failed lock window in NARROW gave {out}")
                 entry = next(i for i in entries if i > value)
-                settle = results[value + 1][0]
-                check(settle["state"] == SETTLE and settle["eq_mode"] == EQ_CMA and
-                      results[entry][0]["eq_mode"] == EQ_CMA,
-                      f"{where}: taps kept after the failure, {settle}")
+                after = results[value + 1][0]
+                check(after["state"] == (SETTLE if kept else ACQ) and after["eq_mode"] == EQ_CMA and
+                      results[entry][0]["eq_mode"] == EQ_CMA and (kept or entry == value + 1),
+                      f"{where}: taps kept or a SETTLE after the failure, {after}")
                 want = search_centre(d, 1, d.jobs[entry - 1]["coarse_freq"], entry - 1)
                 check(centre_of(results, entry) == want and r3_live(d, entry - 1, entry - 2),
                       f"{where}: centre {centre_of(results, entry)} after the failure, "
@@ -942,6 +979,37 @@ def scenario_search(rng, args):
                 check(centre_of(results, entry) == want and r3_live(d, entry - 1, entry - 2),
                       f"{where}: centre {centre_of(results, entry)} on a cross constellation, "
                       f"expected {want}")
+            if kind == "resolved_step":
+                step = value + 4
+                later = [i for i in entries if i > step]
+                out = results[value][1]
+                check(out["attempts"] == 5 and out["state"] == SETTLE and
+                      out["events"] == EVENT_MASK["LOSS_OF_LOCK"] and
+                      results[step][1]["attempts"] == 5,
+                      f"{where}: attempts {out['attempts']} after the loss of lock "
+                      f"and {results[step][1]['attempts']} after the step")
+                loading = [i - 1 for i in later[:2]]
+                want = [d.jobs[loading[0]]["resolved_freq"],
+                        search_centre(d, 5, d.jobs[loading[1]]["coarse_freq"], loading[1])]
+                seen = [centre_of(results, i) for i in later[:2]]
+                check(seen == want and d.jobs[loading[0]]["resolved_freq"] !=
+                      d.jobs[loading[0] - 1]["resolved_freq"],
+                      f"{where}: centres {seen} after the step, expected {want}")
+            if kind in ("track_timeout", "track_false_lock"):
+                out = results[value][1]
+                event = EVENT_MASK["FALSE_LOCK"] if kind == "track_false_lock" else 0
+                check(results[value][0]["state"] == TRACK and out["state"] == SETTLE and
+                      out["attempts"] == 1 and out["events"] == event,
+                      f"{where}: failure in TRACK before qualification gave {out}")
+                later = [i for i in entries if i > value]
+                loading = [i - 1 for i in later[:2]]
+                want = [d.jobs[loading[0]]["resolved_freq"],
+                        search_centre(d, 1, d.jobs[loading[1]]["coarse_freq"], loading[1])]
+                seen = [centre_of(results, i) for i in later[:2]]
+                check(seen == want and d.jobs[loading[0]]["resolved_freq"] !=
+                      d.jobs[loading[0] - 1]["resolved_freq"] and
+                      r3_live(d, loading[1], loading[1] - 1),
+                      f"{where}: centres {seen}, expected the resolved frequency and R3_FREQ")
             if kind == "r3_undo":
                 step = value + 4
                 later = [i for i in entries if i > step]
@@ -1184,7 +1252,8 @@ def scenario_events(rng, args):
                       results[entry][0]["eq_mode"] == EQ_CMA,
                       f"{where}: restarted attempt 1 moved the window or kept the taps")
                 # Both CMA attempts miss diagonal lock and end after 4 x DWELL ACQ jobs, before
-                # their timeouts of 24 and 48 jobs. The second follows the first at once.
+                # their timeouts of 24 and 48 jobs. The second follows the first at once, and
+                # R3_FREQ centres it too.
                 window = 4 * CFG["dwell"]
                 for attempt in (1, 2):
                     start = entry + (attempt - 1) * window
@@ -1194,8 +1263,9 @@ def scenario_events(rng, args):
                           all(results[i][1]["attempts"] == attempt for i in range(start, end)),
                           f"{where}: attempt {attempt} from job {start} did not end on job {end}"
                           f" with {results[end][1]}")
-                want = (d.jobs[entry - 1]["coarse_freq"] - CFG["freq_step"]) & MASK32
-                check(results[entry + window][0]["centre_load"] and
+                want = d.jobs[entry + window - 1]["r3_freq"]
+                check(want != (d.jobs[entry - 1]["coarse_freq"] - CFG["freq_step"]) & MASK32 and
+                      results[entry + window][0]["centre_load"] and
                       results[entry + window][0]["centre"] == want,
                       f"{where}: attempt 2 not at its frequency step")
             if name in ("hit_step", "hit_stale"):

@@ -37,6 +37,8 @@ module sdm_recovery_decision
   logic                        lock_lost;
   logic                        edge_pinned;  // integrator held at the window edge
   logic                        edge_fault;  // carrier outside the window or the limit
+  logic                        narrow_miss;  // failed lock window in NARROW without kept taps
+  logic                        resolved;  // a failure here keeps the search in its place
   history_word_t               next;
   state_e                      next_state;
   logic          [NUM_EVT-1:0] events;
@@ -70,6 +72,12 @@ module sdm_recovery_decision
       state == ST_NARROW || state == ST_TRACK);
   assign edge_fault = edge_pinned || (state == ST_TRACK && history.qualified && i_stage.car_beyond);
   assign mer_done = i_stage.mer_ok && i_stage.dwell_done;
+
+  // Cross constellations only. A lock window that fails in NARROW shows a window off the
+  // carrier, and a failure in TRACK before qualification came from a lock on it.
+  assign narrow_miss = i_stage.cross_mod && state == ST_NARROW && i_stage.lock_fail &&
+      !history.kept;
+  assign resolved = i_stage.cross_mod && state == ST_TRACK && !history.qualified;
 
   // A lock from CMA taps qualifies only in the last equalizer phase. On 1024-QAM the taps are
   // still converging through the gated and full DD phases, and the decisions there are wrong
@@ -160,6 +168,8 @@ module sdm_recovery_decision
       relock = 1'b1;
     end else if (failure_event) begin
       fail = 1'b1;
+      fail_coarse = resolved;
+      fail_resolved = resolved;
     end else if (edge_fault) begin
       // A window that missed the carrier moves on to the next search offset
       events[EVT_ALIAS] = 1'b1;
@@ -186,6 +196,8 @@ module sdm_recovery_decision
       end
     end else if (timed && i_stage.expired) begin
       fail = 1'b1;
+      fail_coarse = resolved;
+      fail_resolved = resolved;
     end else if (state == ST_ACQ && history.kept && i_stage.kept_overdue) begin
       next_state = ST_SETTLE;
       relock = 1'b1;
@@ -198,6 +210,9 @@ module sdm_recovery_decision
 
     // The equalizer and the coarse estimate have had their SETTLE, so a missed window
     // starts the next one at once
+    if (narrow_miss) begin
+      direct = 1'b1;
+    end
     if (fail) begin
       relock = !i_stage.escalate && !direct;
       if (i_stage.escalate) begin
@@ -310,7 +325,9 @@ module sdm_recovery_decision
     end
 
     if (fail) begin
-      next.merge = (events[EVT_LOSS_OF_LOCK] && !i_stage.escalate) ? MERGE_W'(MERGE_WINDOW) : '0;
+      // A failure that keeps the search in its place leaves a level step nothing to take back
+      next.merge = (events[EVT_LOSS_OF_LOCK] && !i_stage.escalate && !fail_coarse) ?
+          MERGE_W'(MERGE_WINDOW) : '0;
       next.doubled = i_stage.can_double;
       next.attempts = i_stage.attempts_inc;
       if (state != ST_TRACK && i_stage.car_starvation) begin
@@ -326,7 +343,7 @@ module sdm_recovery_decision
         end else begin
           if (next_window) begin
             next.load = LOAD_KEEP;
-          end else if (i_stage.cross_mod && i_stage.magnitude_zero) begin
+          end else if (i_stage.r3_next) begin
             next.load = LOAD_R3;
           end else begin
             next.load = LOAD_STEP;
@@ -423,7 +440,7 @@ module sdm_recovery_decision
   a_pinned_steps :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_valid && edge_pinned && events[EVT_ALIAS] && !i_stage.escalate |->
-      (state == ST_ACQ ? next_window : next.load inside {LOAD_STEP, LOAD_R3}));
+      (state == ST_ACQ || narrow_miss ? next_window : next.load inside {LOAD_STEP, LOAD_R3}));
   a_acq_bounded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_valid && state == ST_ACQ && i_stage.kept_overdue && i_stage.cross_mod |->
@@ -433,21 +450,32 @@ module sdm_recovery_decision
       i_valid && next_window |-> next_state == ST_ACQ && control_next.centre_load &&
       next.load == LOAD_KEEP && next.count == '0 && next.remaining == next.limit &&
       next.relocks == history.relocks);
-  a_resolved_after_alias :
+  a_resolved_before_qualification :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_valid && fail && next.load == LOAD_RESOLVED |-> i_stage.cross_mod && events[EVT_ALIAS] &&
-      state == ST_TRACK && !history.qualified);
-  a_r3_first_offset :
+      i_valid && fail && next.load == LOAD_RESOLVED |-> resolved && !edge_fault);
+  a_resolved_keeps_place :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_valid && fail && next.load == LOAD_R3 |-> i_stage.cross_mod && i_stage.magnitude_zero &&
-      !fail_coarse && next.magnitude == i_stage.magnitude_up && !next.negative);
+      i_valid && fail && fail_resolved && !i_stage.escalate |-> next.load == LOAD_RESOLVED &&
+      next.magnitude == history.magnitude && next.negative == history.negative &&
+      next.merge == '0);
+  a_r3_offsets :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid && fail && next.load == LOAD_R3 |-> i_stage.cross_mod && i_stage.r3_next &&
+      !fail_coarse && (i_stage.magnitude_zero ?
+      next.magnitude == i_stage.magnitude_up && !next.negative :
+      next.magnitude == history.magnitude && next.negative));
+  a_narrow_miss :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid && narrow_miss && fail && !i_stage.escalate |-> next_window &&
+      next.relocks == history.relocks);
   a_narrow_fail_ends :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_valid && state == ST_NARROW && i_stage.lock_fail && i_stage.cross_mod |->
       next_state != ST_NARROW);
   a_settle_before_acq :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_valid && next_state == ST_ACQ && state != ST_ACQ |-> state == ST_SETTLE);
+      i_valid && next_state == ST_ACQ && state != ST_ACQ |-> state == ST_SETTLE ||
+      (state == ST_NARROW && next_window));
 `endif
 
 endmodule

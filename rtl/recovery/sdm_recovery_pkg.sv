@@ -164,6 +164,7 @@ package sdm_recovery_pkg;
     logic [DOUBLING_W-1:0] doublings_inc;
     logic [PHASE_W-1:0] magnitude_up;  // next positive offset's magnitude
     logic magnitude_zero;
+    logic r3_next;  // the next window of a cross constellation is centred on R3_FREQ
     logic [ATTEMPT_W-1:0] attempts_inc;
     logic escalate;
     logic [COUNTER_W-1:0] relocks_inc;

@@ -114,6 +114,7 @@ module sdm_recovery_prepare
   logic                           runaway_r;
   logic          [     PHASE_W:0] magnitude_sum_r;  // carry out in the top bit
   logic          [     PHASE_W:0] magnitude_less_r;  // borrow in the top bit
+  logic                           magnitude_first_r;  // at +FREQ_STEP
 
   always_ff @(posedge i_clk) begin
     history_r <= history_rdata;
@@ -159,6 +160,7 @@ module sdm_recovery_prepare
   always_ff @(posedge i_clk) begin
     magnitude_sum_r  <= {1'b0, history_rdata.magnitude} + {1'b0, i_cfg.freq_step};
     magnitude_less_r <= {1'b0, history_rdata.magnitude} - {1'b0, i_cfg.freq_step};
+    magnitude_first_r <= history_rdata.magnitude == i_cfg.freq_step && !history_rdata.negative;
   end
 
   // STAGE 1, RESET VALUES, COUNTS AND SUMS
@@ -229,6 +231,12 @@ module sdm_recovery_prepare
   assign magnitude_next = cross_mod_r ? magnitude_grown : magnitude_double;
   assign magnitude_prior = cross_mod_r ? magnitude_shrunk : magnitude_half;
 
+  // R3_FREQ centres both windows of magnitude FREQ_STEP on a cross constellation. A word taken
+  // at reset values has magnitude 0, which the first term covers.
+  logic r3_next;
+
+  assign r3_next = cross_mod_r && (history.magnitude == '0 || magnitude_first_r);
+
   decision_in_t            stage_r;
   logic         [CH_W-1:0] ch2_r;
   logic                    add2_r;
@@ -281,6 +289,7 @@ module sdm_recovery_prepare
 
     stage_r.magnitude_up <= (history.magnitude == '0) ? freq_step_r : magnitude_next;
     stage_r.magnitude_zero <= history.magnitude == '0;
+    stage_r.r3_next <= r3_next;
 
     stage_r.attempts_inc <= (history.attempts == '1) ? history.attempts :
         history.attempts + ATTEMPT_W'(1);
@@ -297,13 +306,15 @@ module sdm_recovery_prepare
     stage_r.magnitude_back <= magnitude_prior;
     stage_r.merge_dec <= (history.merge == '0) ? '0 : history.merge - MERGE_W'(1);
 
-    // A missed window in ACQ loads the offset after the present one, with no SETTLE between.
-    // On a cross constellation R3_FREQ takes the place of the first offset.
+    // A missed window in ACQ or NARROW loads the offset after the present one, with no SETTLE
+    // between
     stage_r.addend <= '0;
     stage_r.carry <= 1'b0;
-    if (history.state == ST_ACQ) begin
-      if (history.magnitude == '0) begin
-        stage_r.addend <= cross_mod_r ? '0 : freq_step_r;
+    if (history.state == ST_ACQ || history.state == ST_NARROW) begin
+      if (r3_next) begin
+        stage_r.addend <= '0;
+      end else if (history.magnitude == '0) begin
+        stage_r.addend <= freq_step_r;
       end else if (history.negative) begin
         stage_r.addend <= magnitude_next;
       end else begin
@@ -340,8 +351,8 @@ module sdm_recovery_prepare
     stage_r.average_base <= (history.count == '0) ? loop_freq_r : history.average;
     stage_r.average_move <= (history.count == '0) ? '0 : approach_step;
     stage_r.coarse_freq <= coarse_freq_r;
-    if (history.state == ST_ACQ) begin
-      stage_r.centre_base <= (cross_mod_r && history.magnitude == '0) ? r3_freq_r : history.coarse;
+    if (history.state == ST_ACQ || history.state == ST_NARROW) begin
+      stage_r.centre_base <= r3_next ? r3_freq_r : history.coarse;
     end else begin
       case (history.load)
         LOAD_RESOLVED: stage_r.centre_base <= resolved_freq_r;
@@ -372,7 +383,8 @@ module sdm_recovery_prepare
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_valid && keep_all |->
       magnitude_sum_r == {1'b0, history.magnitude} + {1'b0, freq_step_r} &&
-      magnitude_less_r == {1'b0, history.magnitude} - {1'b0, freq_step_r});
+      magnitude_less_r == {1'b0, history.magnitude} - {1'b0, freq_step_r} &&
+      magnitude_first_r == (history.magnitude == freq_step_r && !history.negative));
 `endif
 
 endmodule
