@@ -40,15 +40,17 @@ SETS = {
 }
 
 TRIALS = {
-    "narrow_miss": "on a cross constellation without kept taps a failed lock window in NARROW "
-                   "ends the attempt as a missed window",
-    "track_resolved": "a cross constellation's failure in unqualified TRACK loads the resolved "
-                      "frequency and keeps the search in its place",
+    "no_narrow_miss": "a failed lock window in NARROW goes through SETTLE, as every other failure "
+                      "in NARROW",
+    "no_track_resolved": "a failure in TRACK before qualification moves the search on, and a "
+                         "level step may take it back",
+    "no_r3_both": "the second window of magnitude FREQ_STEP is centred on -FREQ_STEP about the "
+                  "coarse estimate",
     "track_patient": "on a cross constellation unqualified TRACK ignores MER_LOSS, so only a "
                      "failed lock window is a loss of lock there",
-    "r3_both": "on a cross constellation R3_FREQ centres both windows of magnitude FREQ_STEP",
     "gated": "512-QAM starts TRACK with 2,000 jobs of the gated phase",
 }
+BASELINE = "no_narrow_miss,no_track_resolved,no_r3_both"  # the controller before the three rules
 
 
 def signed32(value):
@@ -67,37 +69,28 @@ class StudyMonitor(Monitor):
 
 
 class TrialRecovery(Recovery):
+    """The model's controller, less the cross rules named in trials or with a trial rule added."""
+
     def __init__(self, trials):
         self.trials = trials
-        self.narrow_fail = False
-        self.resolved_fail = False
         super().__init__()
 
     def decide(self, pair, inputs, cfg, eq_phase=0, mod=0):
-        self.resolved_fail = False
-        self.narrow_fail = (self.state == ST_NARROW and inputs["lock_fail"] and not self.kept
-                            and mod in model.recovery.CROSS)
         if ("track_patient" in self.trials and mod in model.recovery.CROSS
                 and self.state == ST_TRACK and not self.qualified):
             inputs = dict(inputs, mer_loss=False)
-        out = super().decide(pair, inputs, cfg, eq_phase, mod)
-        if self.resolved_fail:
-            # The search keeps its place, so a level step has no failure to take back
-            self.merge = 0
-        return out
+        return super().decide(pair, inputs, cfg, eq_phase, mod)
 
     def failed(self, pair, cfg, events, alias=False, direct=False):
-        if self.narrow_fail and "narrow_miss" in self.trials:
-            direct = True
-        if ("track_resolved" in self.trials and self.cross_mod and self.state == ST_TRACK
-                and not self.qualified and not alias and "ALIAS" not in events):
-            alias = LOAD_RESOLVED
-            self.resolved_fail = True
-        both = ("r3_both" in self.trials and self.cross_mod and not alias
-                and self.magnitude == cfg["freq_step"] and not self.negative)
+        if "no_narrow_miss" in self.trials:
+            self.narrow_miss = False
+        if "no_track_resolved" in self.trials and alias == LOAD_RESOLVED and "ALIAS" not in events:
+            alias = False
+        second = (self.cross_mod and not alias and self.magnitude
+                  and self.magnitude == cfg["freq_step"] and not self.negative)
         out = super().failed(pair, cfg, events, alias, direct)
-        if both and self.pending == model.recovery.LOAD_STEP:
-            self.pending = model.recovery.LOAD_R3
+        if "no_r3_both" in self.trials and second and self.pending == model.recovery.LOAD_R3:
+            self.pending = model.recovery.LOAD_STEP
         return out
 
 
@@ -227,13 +220,14 @@ def main():
     parser.add_argument("--symbols", type=int, default=50000)
     parser.add_argument("--trials", default="",
                         help="comma-separated trial changes: " + ", ".join(
-                            f"{name} ({text})" for name, text in TRIALS.items()))
+                            f"{name} ({text})" for name, text in TRIALS.items())
+                        + f", or baseline for {BASELINE}")
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--trace", action="store_true", help="print every state change")
     parser.add_argument("--every", type=int, default=0, help="with --trace, also every N jobs")
     args = parser.parse_args()
 
-    trials = set(filter(None, args.trials.split(",")))
+    trials = set(filter(None, args.trials.replace("baseline", BASELINE).split(",")))
     unknown = trials - set(TRIALS)
     if unknown:
         parser.error(f"unknown trials {', '.join(sorted(unknown))}")
