@@ -84,7 +84,6 @@ class Recovery:
         self.restarts = 0
         self.added = False  # the present job is an add
         self.cross_mod = False  # the present job's modulation is a cross constellation
-        self.narrow_miss = False  # the present job fails a lock window in NARROW without kept taps
         self.reset()
 
     def reset(self, keep_counters=False):
@@ -220,7 +219,6 @@ class Recovery:
         cross constellation both offsets of magnitude df are replaced by
         R3_FREQ, and the magnitude grows by df instead of doubling.
         """
-        direct = direct or self.narrow_miss
         self.attempts = min(self.attempts + 1, ATTEMPT_MAX)
         doubled = self.doublings < cfg["max_doublings"]
         if doubled:
@@ -316,9 +314,6 @@ class Recovery:
         # A cross constellation that fails in TRACK before qualification goes back to the
         # resolved frequency of its lock, and the search keeps its place
         resolved = mod in CROSS and state == ST_TRACK and not self.qualified and LOAD_RESOLVED
-        # A failed lock window in NARROW without kept taps ends its attempt as a missed window
-        self.narrow_miss = mod in CROSS and state == ST_NARROW and inputs["lock_fail"] and \
-            not self.kept
 
         # Events raised on the job, whatever decides the next state
         if inputs["symbol_parity"]:

@@ -40,8 +40,6 @@ SETS = {
 }
 
 TRIALS = {
-    "no_narrow_miss": "a failed lock window in NARROW goes through SETTLE, as every other failure "
-                      "in NARROW",
     "no_track_resolved": "a failure in TRACK before qualification moves the search on, and a "
                          "level step may take it back",
     "no_r3_both": "the second window of magnitude FREQ_STEP is centred on -FREQ_STEP about the "
@@ -50,7 +48,7 @@ TRIALS = {
                      "failed lock window is a loss of lock there",
     "gated": "512-QAM starts TRACK with 2,000 jobs of the gated phase",
 }
-BASELINE = "no_narrow_miss,no_track_resolved,no_r3_both"  # the controller before the three rules
+BASELINE = "no_track_resolved,no_r3_both"  # the controller before the two rules
 
 
 def signed32(value):
@@ -82,8 +80,6 @@ class TrialRecovery(Recovery):
         return super().decide(pair, inputs, cfg, eq_phase, mod)
 
     def failed(self, pair, cfg, events, alias=False, direct=False):
-        if "no_narrow_miss" in self.trials:
-            self.narrow_miss = False
         if "no_track_resolved" in self.trials and alias == LOAD_RESOLVED and "ALIAS" not in events:
             alias = False
         second = (self.cross_mod and not alias and self.magnitude

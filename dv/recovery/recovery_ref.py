@@ -138,10 +138,8 @@ class Channel:
         expired = h["remaining"] == 1
         kept_overdue = (h["limit"] - h["remaining"]) & MASK32 >= (dwell << KEPT_ACQ_SHIFT) - 1
         cross = cfg["modulation"] in CROSS
-        # A cross constellation's failure in unqualified TRACK keeps the search in its place, and
-        # a failed lock window in NARROW without kept taps is a missed window
+        # A cross constellation's failure in unqualified TRACK keeps the search in its place
         resolved = cross and state == TRACK and not h["qualified"]
-        narrow_miss = cross and state == NARROW and job["lock_fail"] and not h["eq_kept"]
         # R3_FREQ centres both windows of magnitude df
         r3_next = cross and (h["magnitude"] == 0 or
                              (h["magnitude"] == cfg["freq_step"] and not h["negative"]))
@@ -240,7 +238,6 @@ class Channel:
             fail = direct = True
 
         # A missed window goes straight to ACQ at the next offset, with no SETTLE and no relock
-        direct = direct or narrow_miss
         next_window = fail and direct and not escalate
         if fail:
             relock = not escalate and not direct

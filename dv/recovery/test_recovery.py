@@ -283,11 +283,8 @@ def invariants(drivers, rtl):
             if control["state"] in (HOLD, RESTART):
                 check(control["eq_mode"] == EQ_FREEZE and control["freeze"],
                       f"{where}: loops not frozen in {ref.STATE_NAMES[control['state']]}")
-            # A cross constellation's missed window in NARROW loads the next centre on entry
             if control["state"] == ACQ and previous_state not in (None, ACQ):
-                missed = previous_state == NARROW and control["centre_load"] and \
-                    d.jobs[index]["cfg"]["modulation"] in (2, 4, 6)
-                check(previous_state == SETTLE or missed, f"{where}: ACQ entered from "
+                check(previous_state == SETTLE, f"{where}: ACQ entered from "
                       f"{ref.STATE_NAMES[previous_state]}")
             check(not out["restart_valid"] or out["state"] == RESTART,
                   f"{where}: restart command outside RESTART")
@@ -778,10 +775,9 @@ def scenario_search(rng, args):
         drivers.append(d)
         runs[ch] = (name, d, struck)
 
-    # A lock window that fails in NARROW ends the attempt with no event on a cross
-    # constellation. On 32-QAM and 128-QAM in the first attempt it is a missed window, and the
-    # next job starts ACQ at R3_FREQ. On 32-QAM in a kept attempt after a phase hit it goes
-    # through SETTLE, and the next attempt runs CMA.
+    # A lock window that fails in NARROW ends the attempt through SETTLE with no event on a
+    # cross constellation, on 32-QAM and 128-QAM in the first attempt, and on 32-QAM in a kept
+    # attempt after a phase hit, which then runs CMA
     for ch, modulation, kept in ((26, 2, False), (27, 4, False), (28, 2, True)):
         d = Driver(ch, dict(CFG, modulation=modulation, timeout=400, max_failures=0), rng)
         d.push(reinit=1)
@@ -794,7 +790,6 @@ def scenario_search(rng, args):
         for _ in range(3):
             d.push(lock_pass=0)
         failed = len(d.jobs)
-        d.r3 = (d.r3 + 4321) & MASK32
         d.push(lock_fail=1)
         while d.state != ACQ:
             d.r3 = (d.r3 + 4321) & MASK32
@@ -952,20 +947,18 @@ def scenario_search(rng, args):
             if kind in ("narrow_fail", "narrow_kept"):
                 out = results[value][1]
                 before = results[value - 1][1]
-                kept = kind == "narrow_kept"
-                frozen = EQ_FREEZE if kept else EQ_CMA
-                check(results[value][0]["state"] == NARROW and
-                      out["state"] == (SETTLE if kept else ACQ) and
+                frozen = EQ_FREEZE if kind == "narrow_kept" else EQ_CMA
+                check(results[value][0]["state"] == NARROW and out["state"] == SETTLE and
                       results[value][0]["eq_mode"] == frozen and
                       out["attempts"] == 1 and out["events"] == 0 and
-                      out["relocks"] == before["relocks"] + int(kept) and
+                      out["relocks"] == before["relocks"] + 1 and
                       all(results[i][1]["state"] == NARROW for i in range(value - 3, value)),
                       f"{where}: failed lock window in NARROW gave {out}")
                 entry = next(i for i in entries if i > value)
-                after = results[value + 1][0]
-                check(after["state"] == (SETTLE if kept else ACQ) and after["eq_mode"] == EQ_CMA and
-                      results[entry][0]["eq_mode"] == EQ_CMA and (kept or entry == value + 1),
-                      f"{where}: taps kept or a SETTLE after the failure, {after}")
+                settle = results[value + 1][0]
+                check(settle["state"] == SETTLE and settle["eq_mode"] == EQ_CMA and
+                      results[entry][0]["eq_mode"] == EQ_CMA,
+                      f"{where}: taps kept after the failure, {settle}")
                 want = search_centre(d, 1, d.jobs[entry - 1]["coarse_freq"], entry - 1)
                 check(centre_of(results, entry) == want and r3_live(d, entry - 1, entry - 2),
                       f"{where}: centre {centre_of(results, entry)} after the failure, "

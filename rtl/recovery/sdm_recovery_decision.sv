@@ -37,7 +37,6 @@ module sdm_recovery_decision
   logic                        lock_lost;
   logic                        edge_pinned;  // integrator held at the window edge
   logic                        edge_fault;  // carrier outside the window or the limit
-  logic                        narrow_miss;  // failed lock window in NARROW without kept taps
   logic                        resolved;  // a failure here keeps the search in its place
   history_word_t               next;
   state_e                      next_state;
@@ -73,10 +72,8 @@ module sdm_recovery_decision
   assign edge_fault = edge_pinned || (state == ST_TRACK && history.qualified && i_stage.car_beyond);
   assign mer_done = i_stage.mer_ok && i_stage.dwell_done;
 
-  // Cross constellations only. A lock window that fails in NARROW shows a window off the
-  // carrier, and a failure in TRACK before qualification came from a lock on it.
-  assign narrow_miss = i_stage.cross_mod && state == ST_NARROW && i_stage.lock_fail &&
-      !history.kept;
+  // A failure in TRACK before qualification on a cross constellation came from a lock that
+  // passed its window on the carrier
   assign resolved = i_stage.cross_mod && state == ST_TRACK && !history.qualified;
 
   // A lock from CMA taps qualifies only in the last equalizer phase. On 1024-QAM the taps are
@@ -210,9 +207,6 @@ module sdm_recovery_decision
 
     // The equalizer and the coarse estimate have had their SETTLE, so a missed window
     // starts the next one at once
-    if (narrow_miss) begin
-      direct = 1'b1;
-    end
     if (fail) begin
       relock = !i_stage.escalate && !direct;
       if (i_stage.escalate) begin
@@ -440,7 +434,7 @@ module sdm_recovery_decision
   a_pinned_steps :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_valid && edge_pinned && events[EVT_ALIAS] && !i_stage.escalate |->
-      (state == ST_ACQ || narrow_miss ? next_window : next.load inside {LOAD_STEP, LOAD_R3}));
+      (state == ST_ACQ ? next_window : next.load inside {LOAD_STEP, LOAD_R3}));
   a_acq_bounded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_valid && state == ST_ACQ && i_stage.kept_overdue && i_stage.cross_mod |->
@@ -464,18 +458,13 @@ module sdm_recovery_decision
       !fail_coarse && (i_stage.magnitude_zero ?
       next.magnitude == i_stage.magnitude_up && !next.negative :
       next.magnitude == history.magnitude && next.negative));
-  a_narrow_miss :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_valid && narrow_miss && fail && !i_stage.escalate |-> next_window &&
-      next.relocks == history.relocks);
   a_narrow_fail_ends :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_valid && state == ST_NARROW && i_stage.lock_fail && i_stage.cross_mod |->
       next_state != ST_NARROW);
   a_settle_before_acq :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_valid && next_state == ST_ACQ && state != ST_ACQ |-> state == ST_SETTLE ||
-      (state == ST_NARROW && next_window));
+      i_valid && next_state == ST_ACQ && state != ST_ACQ |-> state == ST_SETTLE);
 `endif
 
 endmodule

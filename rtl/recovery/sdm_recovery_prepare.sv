@@ -306,11 +306,10 @@ module sdm_recovery_prepare
     stage_r.magnitude_back <= magnitude_prior;
     stage_r.merge_dec <= (history.merge == '0) ? '0 : history.merge - MERGE_W'(1);
 
-    // A missed window in ACQ or NARROW loads the offset after the present one, with no SETTLE
-    // between
+    // A missed window in ACQ loads the offset after the present one, with no SETTLE between
     stage_r.addend <= '0;
     stage_r.carry <= 1'b0;
-    if (history.state == ST_ACQ || history.state == ST_NARROW) begin
+    if (history.state == ST_ACQ) begin
       if (r3_next) begin
         stage_r.addend <= '0;
       end else if (history.magnitude == '0) begin
@@ -351,7 +350,7 @@ module sdm_recovery_prepare
     stage_r.average_base <= (history.count == '0) ? loop_freq_r : history.average;
     stage_r.average_move <= (history.count == '0) ? '0 : approach_step;
     stage_r.coarse_freq <= coarse_freq_r;
-    if (history.state == ST_ACQ || history.state == ST_NARROW) begin
+    if (history.state == ST_ACQ) begin
       stage_r.centre_base <= r3_next ? r3_freq_r : history.coarse;
     end else begin
       case (history.load)
