@@ -293,8 +293,8 @@ set, which starts it in INIT. From there the normal sequence is as follows.
   NARROW. The MER plays no part here, because the CMA equalizer of NARROW
   leaves a correctly locked channel near the MER of random decisions. On
   a cross constellation a window that ends with a fail verdict
-  (``i_mon_lock_fail``) ends the attempt as a failed one, normally as a
-  missed window (see Failed lock window).
+  (``i_mon_lock_fail``) ends the attempt as a failed one (see Failed lock
+  window).
 * In TRACK the count starts again. After ``DWELL`` consecutive jobs with
   MER at or above ``MER_LOCK`` the job checks the carrier's alias output,
   provided that the equalizer has converged (see Equalizer phases). If
@@ -520,9 +520,8 @@ attempt timer start over as at any ACQ entry. The attempt still counts as
 failed, so the timeout doubles and the K-th one escalates, but
 ``RELOCKS`` does not count it. A pinned integrator judged at diagonal lock
 in ACQ (see Window edge and limit) moves on in the same way and raises
-``ALIAS``. A failed lock window in NARROW without ``kept`` on a cross
-constellation moves on in the same way too (see Failed lock window).
-Every other failure goes through SETTLE.
+``ALIAS``. Every other failure, and every failure in NARROW or TRACK,
+goes through SETTLE.
 
 The jobs since ACQ entry are ``limit`` - ``remaining``, so the rule needs
 the attempt timer. With the timeout off it never acts, and a timeout that
@@ -536,20 +535,11 @@ A loop can reach diagonal lock away from the carrier, while it still
 pulls in slowly or when it hardly moves at all. Its lock windows then
 fail, and the attempt would wait in NARROW for its timeout (40,000 symbols
 at reset). So on a cross constellation a NARROW job that ends a lock
-window with a fail verdict ends the attempt as a failed one. It raises no
-event of its own and clears ``kept``, as every failure before
-qualification does.
-
-* Without ``kept`` it is a missed window. The equalizer has had its
-  SETTLE and a whole lock window of CMA, so the next job starts ACQ at the
-  next centre with no SETTLE and no relock (see Missed window). This holds
-  whichever row ends the attempt on that job. A false verdict is also a
-  fail verdict and its ``FALSE_LOCK`` row comes first, and a false lock,
-  starvation or a pinned integrator on such a job moves on in the same
-  way.
-* With ``kept`` set the window ran on the taps of an earlier lock, and
-  the attempt goes through SETTLE to the next search offset like a
-  timeout, so the next attempt starts from CMA.
+window with a fail verdict ends the attempt as a failed one. It goes
+through SETTLE to the next search offset like a timeout, raises no event
+of its own and clears ``kept``, as every failure before qualification
+does. A false verdict is also a fail verdict, and its ``FALSE_LOCK`` row
+comes first.
 
 Square constellations stay in NARROW on a fail verdict and wait for a
 window that passes. Applied to them, the rule failed
@@ -604,17 +594,20 @@ offset, in place of +df, because an echo at T/2 leaves R3_FREQ within
 0.032 Rs of the carrier (carrier datapath specification, Cross
 constellations behind an echo). Position 2 is centred on R3_FREQ as well,
 in place of -df, because one R3 window is often not enough. R3_FREQ
-wanders by about 0.01 Rs RMS behind the echo, and a 512-QAM loop pulls in
-only about 0.005 Rs while CMA still converges. The second window takes a
-later reading, about one window after the first. The failed attempt that
+wanders by about 0.01 Rs RMS behind the echo (see Limitations), and a
+512-QAM loop pulls in slowly while CMA still converges. In the model run
+of 512-QAM channel 3 on seed 1 (see below) the first R3 window lay
+0.015 Rs from the carrier and the loop closed only to 0.010 Rs in
+4 x ``DWELL`` jobs, and the second window, one window later, lay
+0.0014 Rs from it and qualified. The failed attempt that
 finds the search at magnitude 0, or at +df, sets LOAD_R3 and moves the
 magnitude and sign as usual, so position 3 and later keep their offsets
 about the coarse estimate. With ``FREQ_STEP`` at 0 the magnitude stays 0,
 and every failed attempt that moves the search loads R3_FREQ. The offsets
 share one base so that their windows leave no gap, but the R3 windows
 stand alone. Each therefore takes R3_FREQ on the job that works out the
-centre (the last SETTLE job, or the ACQ or NARROW job that ends a missed
-window), and the history word does not
+centre (the last SETTLE job, or the ACQ job that ends a missed window),
+and the history word does not
 keep it. Square constellations keep +df at position 1.
 
 Behind a 2T echo the coarse estimate of a cross constellation can lie
@@ -640,10 +633,67 @@ and with Rs/512 on 16 against 14. The two 128-QAM channels behind the 2T
 echo, whose estimate lay 3.1df from the carrier, then qualified at 36,936
 and 39,033 symbols. With the controller as built,
 ``dv/recovery/search_study.py`` on these two channels (seeds 1 to 3)
-qualifies 5 of the 6 runs with the linear offsets and 3 with the doubling
-ones (``--doubling``). Both searches qualify both channels on seed 2 and
-channel 13 on seed 3. At the top level the linear offsets did worse on
+qualifies all 6 runs with the linear offsets and 4 with the doubling
+ones (``--doubling``). Both searches qualify both channels on seeds 2
+and 3. At the top level the linear offsets did worse on
 seed 1 (see Limitations).
+
+We measured the second R3 window and the resolved frequency after a
+failure in unqualified TRACK with ``dv/recovery/cross_echo_study.py``. It
+runs the channel model from the add behind an echo of 0.316 from the
+start at the recommended settings, 40 dB and 7 Msym/s, and checks every
+valid decision against the sent symbols. Its trials take the rules out
+again one at a time (``--trials baseline`` takes out both). The 512-QAM
+set is the eight 512-QAM channels of
+``toprec_echo_start_phases_16_512_40db`` and the 32/128 set the 16
+channels of ``toprec_echo_start_phases_32_128_40db``, both on seeds 1 to
+3 for 50,000 symbols. The square set is the QPSK and 64-QAM channels of
+``toprec_echo_start_phases``, the same 16 on 256-QAM, and QPSK, 64- and
+256-QAM without an echo at 0 and +30 kHz, on seed 1 for 20,000 symbols.
+The model cases are not the top-level ones (phases, delays and noise
+differ), so the channel numbers match by echo and offset only.
+
+.. list-table:: True locks qualified in the channel model
+   :header-rows: 1
+   :widths: 28 12 20 20 20
+
+   * - Set
+     - Runs
+     - Without the two rules
+     - With them
+     - Last ``LOCK`` with them
+   * - 512-QAM
+     - 24
+     - 4
+     - 10
+     - 49,611
+   * - 32/128
+     - 48
+     - 44
+     - 47
+     - 39,481
+   * - Square
+     - 38
+     - 35
+     - 35
+     - 19,412
+
+No run qualified on an alias or sent a wrong valid decision, and the
+square set gave the same line for every run with and without the rules.
+No run lost its lock to the rules. The second R3 window gained eight
+runs, seven of them behind the T/2 echo at -90 degrees, where the first
+R3 window can miss (channel 3 on seed 1 above). The resolved frequency
+gained one 512-QAM run (+30 kHz, +90 degrees, seed 3). It lost lock in
+TRACK on the carrier 561 jobs after entry with the MER at 24.5 dB, below
+``MER_LOSS``, and qualified at 32,670 symbols in the next window, centred
+on the resolved frequency. The last gain, 512-QAM behind the 2T echo at
+270 degrees on seed 1, qualified in its ninth window (-4df) at 49,611
+symbols. Its R3 windows lay 0.07 and 0.08 Rs from the carrier and missed
+it, as the -df window did without the rule. Without the rule the channel
+also entered NARROW once in nine windows but did not qualify, so that
+lock comes from a different equalizer state rather than from the window. A third rule, which took a failed lock window in NARROW straight
+to ACQ without SETTLE, was tried as well. No lock window failed in
+NARROW in these runs, so it changed nothing and was not built.
 
 .. list-table:: Centre loads
    :header-rows: 1
@@ -672,8 +722,8 @@ seed 1 (see Limitations).
      - A failed attempt that moves a cross constellation's search from
        magnitude 0 or from +df
 
-A missed window stores no load. Its last ACQ or NARROW job loads the
-centre that LOAD_STEP or LOAD_R3 would give, with its own R3_FREQ.
+A missed window stores no load. Its last ACQ job loads the centre that
+LOAD_STEP or LOAD_R3 would give, with its own R3_FREQ.
 
 Events
 ~~~~~~
@@ -739,9 +789,7 @@ including those whose action is overruled.
      - NARROW, TRACK
      - Failed attempt. In TRACK before qualification on a cross
        constellation the next centre is the resolved frequency and the
-       search keeps its place, and in NARROW on a failed lock window
-       without ``kept`` it is a missed window (see Cross constellations
-       and Failed lock window).
+       search keeps its place (see Cross constellations).
    * - Loss of lock
      - TRACK
      - Failed attempt. The MER is below ``MER_LOSS`` or a lock window
@@ -758,8 +806,7 @@ including those whose action is overruled.
    * - Lock fail
      - NARROW
      - A lock window ends with a fail verdict on a cross constellation.
-       Failed attempt, a missed window without ``kept`` (see Failed lock
-       window).
+       Failed attempt (see Failed lock window).
    * - Diagonal lock, lock pass
      - ACQ, NARROW
      - NARROW, TRACK.
@@ -848,8 +895,7 @@ pending centre load. A pending centre load also survives a SETTLE left for
 HOLD or for a sample-side RESTART before ACQ is reached. The frequency is
 kept by leaving the carrier's centre alone.
 
-Every re-acquisition but a missed window, in ACQ or NARROW, passes
-through SETTLE.
+Every re-acquisition but a missed window passes through SETTLE.
 ``RELOCKS`` bits 15:0 count the entries into SETTLE from ACQ, NARROW,
 TRACK, HOLD or a sample-side RESTART, except the one of a merged level
 step. Bits 31:16 count
@@ -1334,9 +1380,8 @@ stage E + 2 adds the offset to that registered value. On an ACQ job the
 base is the stored coarse estimate of the last SETTLE job and the addend
 is the next offset, or on a cross constellation whose magnitude is 0 or
 +df the base is R3_FREQ and the addend 0, so a missed window's centre
-needs no second add. A NARROW job, which can end a missed window too,
-forms the same base and addend. The compare of the magnitude with +df is
-made at E on the history word as read, beside the magnitude sums.
+needs no second add. The compare of the magnitude with +df is made at E
+on the history word as read, beside the magnitude sums.
 Both words are written and every output is driven at E + 3, which is odd,
 so the control window is E + 3 cycles and must stay under the 48-cycle
 symbol spacing. Elaboration fails otherwise.
@@ -1353,8 +1398,7 @@ checks on the RTL alone that no record is valid outside qualified TRACK or
 with an event, that ``o_invalidate`` is raised exactly on the jobs with an
 event other than ``LOCK`` and on adds, that no record is valid between a
 blocking event or an add and the next ``LOCK``, that ACQ is only entered
-from SETTLE or by a missed window from NARROW on a cross constellation
-with a centre load, that HOLD and RESTART freeze the loops, that the DD modes are used in TRACK only and in the
+from SETTLE, that HOLD and RESTART freeze the loops, that the DD modes are used in TRACK only and in the
 order gated, full DD, fine, that a TRACK entry with ``kept`` set skips the
 gated phase, that a restart command
 is only sent in RESTART, that no command is sent on a job whose count lies
@@ -1458,13 +1502,11 @@ assertions on.
        R3_FREQ. On 128-QAM a loss of lock after lock
        that a level step takes back must leave no load, and the next
        failure must load R3_FREQ again. A lock window that fails on the
-       fourth NARROW job of the first attempt on 32- and 128-QAM must end
-       the attempt on that job with no event and no relock, and the next
-       job must start ACQ at R3_FREQ of the failing job with CMA. In a kept
-       attempt after a phase hit on 32-QAM it must go to SETTLE with one
-       relock and CMA from then on, and the next attempt must load
-       R3_FREQ. On 256-QAM a failed window must leave the channel in
-       NARROW with no failed attempt.
+       fourth NARROW job of the first attempt on 32- and 128-QAM, and of
+       a kept attempt after a phase hit on 32-QAM, must end the attempt on
+       that job with SETTLE next, no event, one relock and CMA from then
+       on, and the next attempt must load R3_FREQ. On 256-QAM a failed
+       window must leave the channel in NARROW with no failed attempt.
    * - ``recovery_steady``
      - ``LOOP_FREQ`` steps that put the average exactly 2^21, -2^21,
        -2^21 - 1 and 2^21 - 1 from the steady reference on the jobs that
@@ -1555,15 +1597,32 @@ Limitations
   square constellation such an echo can still leave it beyond Rs/32 (see
   the carrier's limitations). After a phase hit on such a channel, the
   window can be moved from a right kept frequency to a wrong estimate.
-* At the top level (seed 1, 40 dB, recommended settings) the R3 window
-  gives a true lock to 9 of the 10 32- and 128-QAM channels behind a T/2
-  echo at +-90 degrees in ``toprec_echo_start_phases_32_128_40db``, valid
-  from records 18,634 to 21,468, and to only one of the six 512-QAM ones
-  in ``toprec_echo_start_phases_16_512_40db`` (from record 19,165). The
-  others miss every window and escalate. In the model, the R3 window of
-  one such 512-QAM channel lay 0.015 Rs from the carrier, from where the
-  loop did not reach diagonal lock within 4 x ``DWELL``. Neither run sent
-  a wrong valid decision.
+* At the top level (seed 1, 40 dB, recommended settings)
+  ``toprec_echo_start_phases_16_512_40db`` tracks two of the eight
+  512-QAM channels, channel 1 from record 19,166 and channel 11 (T/2 at
+  270 degrees) from record 23,382, where only channel 1 tracked before
+  the two rules of Cross constellations. In
+  ``toprec_echo_start_phases_32_128_40db`` 14 of the 16 channels track,
+  against 15 before. Channel 5 (128-QAM, T/2 at 90 degrees, +30 kHz)
+  fails with and without the rules, and channel 15 (128-QAM, 2T at 270
+  degrees), which tracked from record 43,376 before, now ends in SETTLE
+  after seven attempts. Neither run sent a wrong valid decision.
+* We replayed channel 15 from the testbench's samples in the channel
+  model. Both searches miss the carrier with their first six windows,
+  R3_FREQ lying 0.08 Rs from it behind the 2T echo, and reach TRACK in
+  the seventh window on the same job (38,635). Only the third window
+  differs (R3_FREQ against -df), and that changes the CMA taps, so the DD
+  hand-over, which runs at a MER near 21 dB there, holds without the rule
+  and fails with it. The loss of lock then loads the resolved frequency
+  as specified. The model runs of this channel qualified on all three
+  seeds with and without the rules.
+* On a T/2 echo a window on the carrier often ends without diagonal lock.
+  In the replay of channel 5 both R3 windows brought the loop within
+  0.0008 Rs of the carrier, and the longest run of steady jobs was 854 of
+  the 1,024 that ``DWELL`` asks for, because the average of ``LOOP_FREQ``
+  moved by more than Rs/2048 while CMA still converged. The 512-QAM model
+  runs at +90 degrees on seed 2 (channels 1, 5 and 9) fail the same way. The rules above
+  cannot help such a channel, because it never reaches NARROW.
 * The linear offsets cost two channels at the top level on seed 1. We ran
   the two tests above once more with the linear offsets alone and once
   with the failed lock window alone. With the
