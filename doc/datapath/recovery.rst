@@ -1605,8 +1605,10 @@ Limitations
   ``toprec_echo_start_phases_32_128_40db`` 14 of the 16 channels track,
   against 15 before. Channel 5 (128-QAM, T/2 at 90 degrees, +30 kHz)
   fails with and without the rules, and channel 15 (128-QAM, 2T at 270
-  degrees), which tracked from record 43,376 before, now ends in SETTLE
-  after seven attempts. Neither run sent a wrong valid decision.
+  degrees), which tracked from record 43,376 before in our build, now ends
+  in SETTLE after seven attempts. The test list records that same end for
+  channel 15 before the rules, so its outcome varies between runs of the
+  same design. Neither run sent a wrong valid decision.
 * We replayed channel 15 from the testbench's samples in the channel
   model. Both searches miss the carrier with their first six windows,
   R3_FREQ lying 0.08 Rs from it behind the 2T echo, and reach TRACK in
