@@ -450,7 +450,7 @@ that doubles every second step, with df = ``FREQ_STEP``.
   +2df, -2df, +4df, -4df, +8df, -8df, +16df and so on.
 
 On a cross constellation the magnitude grows linearly instead, and
-position 1 is centred on R3_FREQ (see Cross constellations).
+positions 1 and 2 are centred on R3_FREQ (see Cross constellations).
 
 The magnitude saturates at 2^32 - 1. The centre is worked out with the
 ``COARSE_FREQ`` of the last SETTLE job, wraps modulo 2^32 and is loaded
@@ -483,8 +483,8 @@ After ``TIMEOUT`` bits 31:28 failed attempts in a row (K) the controller
 escalates to a full restart. K = 0 turns escalation off. The failed
 attempt count is the 8-bit saturating ``STATE`` bits 15:8. The
 recommended K of 9 tries every offset up to +-8df (up to +-4df and
-R3_FREQ on a cross constellation) before the full restart takes a new
-coarse estimate. When every window misses, the first
+two R3 windows on a cross constellation) before the full restart takes a
+new coarse estimate. When every window misses, the first
 SETTLE of a cross constellation is followed by nine windows of
 4 x ``DWELL`` ACQ jobs with no SETTLE between them, so at the reset values
 the escalation comes about 4,096 + 9 x 4,096 = 40,960 symbols after INIT.
@@ -514,13 +514,14 @@ A missed window does not go through SETTLE, because the equalizer and the
 coarse estimate have had theirs and another would double the cost of
 every window the search tries. Its next state is ACQ, and the next job
 loads the next centre (the ``COARSE_FREQ`` of the last SETTLE job plus
-the next offset, or R3_FREQ at position 1 of a cross constellation). The
-count, the steady average and reference and the attempt timer start over as at any
-ACQ entry. The attempt still counts as failed, so
-the timeout doubles and the K-th one escalates, but ``RELOCKS`` does not
-count it. A pinned integrator judged at diagonal lock in ACQ (see Window
-edge and limit) moves on in the same way and raises ``ALIAS``. Every other
-failure, and every failure in NARROW or TRACK, goes through SETTLE.
+the next offset, or R3_FREQ at positions 1 and 2 of a cross
+constellation). The count, the steady average and reference and the
+attempt timer start over as at any ACQ entry. The attempt still counts as
+failed, so the timeout doubles and the K-th one escalates, but
+``RELOCKS`` does not count it. A pinned integrator judged at diagonal lock
+in ACQ (see Window edge and limit) moves on in the same way and raises
+``ALIAS``. Every other failure, and every failure in NARROW or TRACK,
+goes through SETTLE.
 
 The jobs since ACQ entry are ``limit`` - ``remaining``, so the rule needs
 the attempt timer. With the timeout off it never acts, and a timeout that
@@ -534,10 +535,11 @@ A loop can reach diagonal lock away from the carrier, while it still
 pulls in slowly or when it hardly moves at all. Its lock windows then
 fail, and the attempt would wait in NARROW for its timeout (40,000 symbols
 at reset). So on a cross constellation a NARROW job that ends a lock
-window with a fail verdict ends the attempt as a failed one. It goes through SETTLE to the next
-search offset like a timeout, raises no event of its own and clears
-``kept``, as every failure before qualification does. A false verdict is
-also a fail verdict, and its ``FALSE_LOCK`` row comes first.
+window with a fail verdict ends the attempt as a failed one. It goes
+through SETTLE to the next search offset like a timeout, raises no event
+of its own and clears ``kept``, as every failure before qualification
+does. A false verdict is also a fail verdict, and its ``FALSE_LOCK`` row
+comes first.
 
 Square constellations stay in NARROW on a fail verdict and wait for a
 window that passes. Applied to them, the rule failed
@@ -569,7 +571,19 @@ failed the check. On a square constellation the alias loads the coarse
 estimate (LOAD_COARSE). Beyond in qualified TRACK and a stale kept
 frequency take the coarse estimate on every constellation, and a failure
 of any other kind takes it with the next search offset, except at
-position 1 below.
+positions 1 and 2 below.
+
+Every other failure in TRACK before qualification on these
+constellations (loss of lock, false lock or the timeout) loads
+LOAD_RESOLVED too, and the search keeps its place. The lock it ends was
+judged on the carrier by a passed lock window, and behind an echo the
+failure is mostly the equalizer's DD hand-over at a MER near
+``MER_LOSS`` rather than a wrong frequency. Moving on to the next offset
+would put the carrier 0.1 Rs or more outside every later window before
+the escalation. A pinned integrator in that TRACK still moves the search
+(see Window edge and limit). Because the search keeps its place, such a
+loss of lock sets no ``merge`` count, and a level step after it takes
+nothing back (see Level step).
 
 The same echo can leave the first window, centred on the coarse
 estimate, farther from the carrier than the search reaches before it
@@ -578,14 +592,22 @@ constellations position 1 is therefore centred on
 the carrier's lag-3T/2 estimate R3_FREQ (``i_car_r3_freq``) with no
 offset, in place of +df, because an echo at T/2 leaves R3_FREQ within
 0.032 Rs of the carrier (carrier datapath specification, Cross
-constellations behind an echo). The failed attempt that finds the search
-magnitude at 0 sets LOAD_R3 and moves the magnitude to df as usual, so
-position 2 and later keep their offsets about the coarse estimate. With
-``FREQ_STEP`` at 0 the magnitude stays 0, and every failed attempt that
-moves the search loads R3_FREQ. The offsets share one base so that their
-windows leave no gap, but the R3 window stands alone. It therefore takes
-R3_FREQ on the job that works out the centre (the last SETTLE job, or
-the ACQ job that ends a missed window), and the history word does not
+constellations behind an echo). Position 2 is centred on R3_FREQ as well,
+in place of -df, because one R3 window is often not enough. R3_FREQ
+wanders by about 0.01 Rs RMS behind the echo (see Limitations), and a
+512-QAM loop pulls in slowly while CMA still converges. In the model run
+of 512-QAM channel 3 on seed 1 (see below) the first R3 window lay
+0.015 Rs from the carrier and the loop closed only to 0.010 Rs in
+4 x ``DWELL`` jobs, and the second window, one window later, lay
+0.0014 Rs from it and qualified. The failed attempt that
+finds the search at magnitude 0, or at +df, sets LOAD_R3 and moves the
+magnitude and sign as usual, so position 3 and later keep their offsets
+about the coarse estimate. With ``FREQ_STEP`` at 0 the magnitude stays 0,
+and every failed attempt that moves the search loads R3_FREQ. The offsets
+share one base so that their windows leave no gap, but the R3 windows
+stand alone. Each therefore takes R3_FREQ on the job that works out the
+centre (the last SETTLE job, or the ACQ job that ends a missed window),
+and the history word does not
 keep it. Square constellations keep +df at position 1.
 
 Behind a 2T echo the coarse estimate of a cross constellation can lie
@@ -596,11 +618,11 @@ the missed-window bound leaves before the ``DWELL`` steady jobs. On these
 constellations the magnitude therefore grows by df from one positive
 offset to the next, and it saturates at 2^32 - 1. Position p has the
 magnitude df x ceil(p / 2), so the windows are centred on the coarse
-estimate, R3_FREQ, then -df, +2df, -2df, +3df, -3df, +4df, -4df and so
+estimate, R3_FREQ twice, then +2df, -2df, +3df, -3df, +4df, -4df and so
 on about the coarse estimate. At the recommended settings the nine
 windows before the escalation cover +-6df (+-0.094 Rs) with no gap, and
 every carrier 1.5df to 4.5df from the estimate lies within df/2 of a
-centre. A larger bias is left to the R3 window.
+centre. A larger bias is left to the R3 windows.
 
 We compared the two searches in the channel model on the 16 cross
 channels of ``toprec_echo_start_phases_32_128_40db`` before the steady
@@ -611,10 +633,67 @@ and with Rs/512 on 16 against 14. The two 128-QAM channels behind the 2T
 echo, whose estimate lay 3.1df from the carrier, then qualified at 36,936
 and 39,033 symbols. With the controller as built,
 ``dv/recovery/search_study.py`` on these two channels (seeds 1 to 3)
-qualifies 5 of the 6 runs with the linear offsets and 3 with the doubling
-ones (``--doubling``). Both searches qualify both channels on seed 2 and
-channel 13 on seed 3. At the top level the linear offsets did worse on
+qualifies all 6 runs with the linear offsets and 4 with the doubling
+ones (``--doubling``). Both searches qualify both channels on seeds 2
+and 3. At the top level the linear offsets did worse on
 seed 1 (see Limitations).
+
+We measured the second R3 window and the resolved frequency after a
+failure in unqualified TRACK with ``dv/recovery/cross_echo_study.py``. It
+runs the channel model from the add behind an echo of 0.316 from the
+start at the recommended settings, 40 dB and 7 Msym/s, and checks every
+valid decision against the sent symbols. Its trials take the rules out
+again one at a time (``--trials baseline`` takes out both). The 512-QAM
+set is the eight 512-QAM channels of
+``toprec_echo_start_phases_16_512_40db`` and the 32/128 set the 16
+channels of ``toprec_echo_start_phases_32_128_40db``, both on seeds 1 to
+3 for 50,000 symbols. The square set is the QPSK and 64-QAM channels of
+``toprec_echo_start_phases``, the same 16 on 256-QAM, and QPSK, 64- and
+256-QAM without an echo at 0 and +30 kHz, on seed 1 for 20,000 symbols.
+The model cases are not the top-level ones (phases, delays and noise
+differ), so the channel numbers match by echo and offset only.
+
+.. list-table:: True locks qualified in the channel model
+   :header-rows: 1
+   :widths: 28 12 20 20 20
+
+   * - Set
+     - Runs
+     - Without the two rules
+     - With them
+     - Last ``LOCK`` with them
+   * - 512-QAM
+     - 24
+     - 4
+     - 10
+     - 49,611
+   * - 32/128
+     - 48
+     - 44
+     - 47
+     - 39,481
+   * - Square
+     - 38
+     - 35
+     - 35
+     - 19,412
+
+No run qualified on an alias or sent a wrong valid decision, and the
+square set gave the same line for every run with and without the rules.
+No run lost its lock to the rules. The second R3 window gained eight
+runs, seven of them behind the T/2 echo at -90 degrees, where the first
+R3 window can miss (channel 3 on seed 1 above). The resolved frequency
+gained one 512-QAM run (+30 kHz, +90 degrees, seed 3). It lost lock in
+TRACK on the carrier 561 jobs after entry with the MER at 24.5 dB, below
+``MER_LOSS``, and qualified at 32,670 symbols in the next window, centred
+on the resolved frequency. The last gain, 512-QAM behind the 2T echo at
+270 degrees on seed 1, qualified in its ninth window (-4df) at 49,611
+symbols. Its R3 windows lay 0.07 and 0.08 Rs from the carrier and missed
+it, as the -df window did without the rule. Without the rule the channel
+also entered NARROW once in nine windows but did not qualify, so that
+lock comes from a different equalizer state rather than from the window. A third rule, which took a failed lock window in NARROW straight
+to ACQ without SETTLE, was tried as well. No lock window failed in
+NARROW in these runs, so it changed nothing and was not built.
 
 .. list-table:: Centre loads
    :header-rows: 1
@@ -636,11 +715,12 @@ seed 1 (see Limitations).
        constellation
    * - LOAD_RESOLVED
      - The resolved frequency of the last SETTLE job
-     - An alias at qualification on a cross constellation
+     - An alias at qualification on a cross constellation, and a loss of
+       lock, false lock or timeout in TRACK before qualification on one
    * - LOAD_R3
      - R3_FREQ of the last SETTLE job
      - A failed attempt that moves a cross constellation's search from
-       magnitude 0
+       magnitude 0 or from +df
 
 A missed window stores no load. Its last ACQ job loads the centre that
 LOAD_STEP or LOAD_R3 would give, with its own R3_FREQ.
@@ -707,11 +787,15 @@ including those whose action is overruled.
        through INIT again.
    * - False lock
      - NARROW, TRACK
-     - Failed attempt.
+     - Failed attempt. In TRACK before qualification on a cross
+       constellation the next centre is the resolved frequency and the
+       search keeps its place (see Cross constellations).
    * - Loss of lock
      - TRACK
      - Failed attempt. The MER is below ``MER_LOSS`` or a lock window
-       fails (``i_mon_lock_fail``).
+       fails (``i_mon_lock_fail``). Before qualification on a cross
+       constellation the next centre is the resolved frequency and the
+       search keeps its place.
    * - Window edge, limit
      - ACQ at diagonal lock, NARROW, TRACK
      - A pinned integrator (the flag on 512 jobs in a row), or beyond in
@@ -734,7 +818,8 @@ including those whose action is overruled.
        its place.
    * - Timeout
      - ACQ, NARROW, TRACK before qualification
-     - Failed attempt.
+     - Failed attempt. In TRACK on a cross constellation the next centre
+       is the resolved frequency and the search keeps its place.
    * - Kept ACQ overdue
      - ACQ with ``kept`` set
      - 4 x ``DWELL`` jobs since ACQ entry. SETTLE with ``kept`` cleared.
@@ -772,8 +857,10 @@ other entry into SETTLE.
 
 A loss of lock that was declared within the 64 records before the step is
 merged with it into one re-acquisition. A failed attempt whose cause is
-loss of lock and that does not escalate sets the history's ``merge``
-count to 64 and ``doubled`` to whether it doubled the timeout. Its cause is
+loss of lock, that does not escalate and that moves the search sets the
+history's ``merge`` count to 64 and ``doubled`` to whether it doubled the
+timeout. A loss of lock before qualification on a cross constellation
+keeps the search in its place, so it leaves ``merge`` at 0. Its cause is
 loss of lock when the job raises ``LOSS_OF_LOCK``. Every
 other job of the channel counts ``merge`` down to 0, and any other failed
 attempt, a qualification and the reset values clear it. A job that acts
@@ -1291,9 +1378,10 @@ Stage E + 1 also selects the centre's base, the resolved frequency for
 LOAD_RESOLVED, R3_FREQ for LOAD_R3 and the coarse estimate otherwise, and
 stage E + 2 adds the offset to that registered value. On an ACQ job the
 base is the stored coarse estimate of the last SETTLE job and the addend
-is the next offset, or on a cross constellation whose magnitude is 0 the
-base is R3_FREQ and the addend 0, so a missed window's centre needs no
-second add.
+is the next offset, or on a cross constellation whose magnitude is 0 or
++df the base is R3_FREQ and the addend 0, so a missed window's centre
+needs no second add. The compare of the magnitude with +df is made at E
+on the history word as read, beside the magnitude sums.
 Both words are written and every output is driven at E + 3, which is odd,
 so the control window is E + 3 cycles and must stay under the 48-cycle
 symbol spacing. Elaboration fails otherwise.
@@ -1345,7 +1433,7 @@ assertions on.
      - One channel per row of the event table, each struck after lock.
        Checks the next state, the frequency kept or stepped (and, after
        loss of lock and false lock on 32-QAM, the kept ACQ of 4 x
-       ``DWELL`` jobs and two CMA attempts at R3_FREQ and -df that miss
+       ``DWELL`` jobs and two CMA attempts, both at R3_FREQ, that miss
        diagonal lock and fail after 4 x ``DWELL`` ACQ jobs, the second
        loaded on the job after the first fails), ``GAP`` up to
        re-qualification, HOLD with frozen loops, the landing of sample-side
@@ -1379,8 +1467,9 @@ assertions on.
        +-8df and stays saturated, and on 128-QAM of 12 attempts from
        offset 0 to +6df and of 14 attempts with df = 0x30000000, whose
        magnitude saturates at +6df, each after a NARROW timeout and a
-       SETTLE. The second attempt on 128-QAM is R3_FREQ of its last
-       SETTLE job, and R3_FREQ changes on every job of these runs. Six
+       SETTLE. The second and third attempts on 128-QAM are at R3_FREQ of
+       their last SETTLE job, and R3_FREQ changes on every job of these
+       runs. Six
        ACQ windows without diagonal lock for ``DWELL`` 3, 5 and 7 on
        256-QAM (to -4df) and for ``DWELL`` 3 and 5 on 32- and 512-QAM (to
        +3df), and two pinned ACQ attempts that reach diagonal lock after
@@ -1388,8 +1477,8 @@ assertions on.
        ``DWELL``-th (pinned, ``DWELL``-th) job with no relock, and the
        next job alone must load the next offset from the estimate of the
        last SETTLE job, although the estimate moves during ACQ. On 32- and
-       512-QAM the second window must load R3_FREQ of the ACQ job that
-       ends the first, which moves during ACQ too. Diagonal lock on the
+       512-QAM the second and third windows must load R3_FREQ of the ACQ
+       job that ends the window before, which moves during ACQ too. Diagonal lock on the
        12th ACQ job with
        ``DWELL`` 3 must go to NARROW with no failure, and 60 ACQ jobs with
        the timeout off must not fail. An alias at qualification on each of
@@ -1399,12 +1488,18 @@ assertions on.
        and on +df on the others. The next centre must be the resolved
        frequency of the last SETTLE job on 32-, 128- and 512-QAM and the
        coarse estimate on the others, and the attempt after that must be
-       at -df. On cross constellations beyond must load the coarse
+       at position 2 (R3_FREQ, or -df on square constellations). On cross
+       constellations beyond must load the coarse
        estimate, and a pinned integrator and a loss of lock after lock
-       must load R3_FREQ of the last SETTLE job. A loss of lock that
-       moves the search from -2df to +4df, and on 128-QAM to +3df, taken
-       back by a level step must leave no load, and the next failure must
-       return to the same offset. On 128-QAM a loss of lock after lock
+       must load R3_FREQ of the last SETTLE job. On 256-QAM a loss of
+       lock before qualification that moves the search from -2df to +4df,
+       taken back by a level step, must leave no load, and the next failure
+       must return to the same offset. On 128-QAM the same loss of lock
+       must load the resolved frequency with the search kept at -2df, the
+       step must take nothing back, and the next failure must load +3df. A
+       timeout and a false lock in TRACK before qualification on 512- and
+       32-QAM must load the resolved frequency, and the next failure
+       R3_FREQ. On 128-QAM a loss of lock after lock
        that a level step takes back must leave no load, and the next
        failure must load R3_FREQ again. A lock window that fails on the
        fourth NARROW job of the first attempt on 32- and 128-QAM, and of
@@ -1502,15 +1597,34 @@ Limitations
   square constellation such an echo can still leave it beyond Rs/32 (see
   the carrier's limitations). After a phase hit on such a channel, the
   window can be moved from a right kept frequency to a wrong estimate.
-* At the top level (seed 1, 40 dB, recommended settings) the R3 window
-  gives a true lock to 9 of the 10 32- and 128-QAM channels behind a T/2
-  echo at +-90 degrees in ``toprec_echo_start_phases_32_128_40db``, valid
-  from records 18,634 to 21,468, and to only one of the six 512-QAM ones
-  in ``toprec_echo_start_phases_16_512_40db`` (from record 19,165). The
-  others miss every window and escalate. In the model, the R3 window of
-  one such 512-QAM channel lay 0.015 Rs from the carrier, from where the
-  loop did not reach diagonal lock within 4 x ``DWELL``. Neither run sent
-  a wrong valid decision.
+* At the top level (seed 1, 40 dB, recommended settings)
+  ``toprec_echo_start_phases_16_512_40db`` tracks two of the eight
+  512-QAM channels, channel 1 from record 19,166 and channel 11 (T/2 at
+  270 degrees) from record 23,382, where only channel 1 tracked before
+  the two rules of Cross constellations. In
+  ``toprec_echo_start_phases_32_128_40db`` 14 of the 16 channels track,
+  against 15 before. Channel 5 (128-QAM, T/2 at 90 degrees, +30 kHz)
+  fails with and without the rules, and channel 15 (128-QAM, 2T at 270
+  degrees), which tracked from record 43,376 before in our build, now ends
+  in SETTLE after seven attempts. The test list records that same end for
+  channel 15 before the rules, so its outcome varies between runs of the
+  same design. Neither run sent a wrong valid decision.
+* We replayed channel 15 from the testbench's samples in the channel
+  model. Both searches miss the carrier with their first six windows,
+  R3_FREQ lying 0.08 Rs from it behind the 2T echo, and reach TRACK in
+  the seventh window on the same job (38,635). Only the third window
+  differs (R3_FREQ against -df), and that changes the CMA taps, so the DD
+  hand-over, which runs at a MER near 21 dB there, holds without the rule
+  and fails with it. The loss of lock then loads the resolved frequency
+  as specified. The model runs of this channel qualified on all three
+  seeds with and without the rules.
+* On a T/2 echo a window on the carrier often ends without diagonal lock.
+  In the replay of channel 5 both R3 windows brought the loop within
+  0.0008 Rs of the carrier, and the longest run of steady jobs was 854 of
+  the 1,024 that ``DWELL`` asks for, because the average of ``LOOP_FREQ``
+  moved by more than Rs/2048 while CMA still converged. The 512-QAM model
+  runs at +90 degrees on seed 2 (channels 1, 5 and 9) fail the same way. The rules above
+  cannot help such a channel, because it never reaches NARROW.
 * The linear offsets cost two channels at the top level on seed 1. We ran
   the two tests above once more with the linear offsets alone and once
   with the failed lock window alone. With the

@@ -37,6 +37,7 @@ module sdm_recovery_decision
   logic                        lock_lost;
   logic                        edge_pinned;  // integrator held at the window edge
   logic                        edge_fault;  // carrier outside the window or the limit
+  logic                        resolved;  // a failure here keeps the search in its place
   history_word_t               next;
   state_e                      next_state;
   logic          [NUM_EVT-1:0] events;
@@ -70,6 +71,10 @@ module sdm_recovery_decision
       state == ST_NARROW || state == ST_TRACK);
   assign edge_fault = edge_pinned || (state == ST_TRACK && history.qualified && i_stage.car_beyond);
   assign mer_done = i_stage.mer_ok && i_stage.dwell_done;
+
+  // A failure in TRACK before qualification on a cross constellation came from a lock that
+  // passed its window on the carrier
+  assign resolved = i_stage.cross_mod && state == ST_TRACK && !history.qualified;
 
   // A lock from CMA taps qualifies only in the last equalizer phase. On 1024-QAM the taps are
   // still converging through the gated and full DD phases, and the decisions there are wrong
@@ -160,6 +165,8 @@ module sdm_recovery_decision
       relock = 1'b1;
     end else if (failure_event) begin
       fail = 1'b1;
+      fail_coarse = resolved;
+      fail_resolved = resolved;
     end else if (edge_fault) begin
       // A window that missed the carrier moves on to the next search offset
       events[EVT_ALIAS] = 1'b1;
@@ -186,6 +193,8 @@ module sdm_recovery_decision
       end
     end else if (timed && i_stage.expired) begin
       fail = 1'b1;
+      fail_coarse = resolved;
+      fail_resolved = resolved;
     end else if (state == ST_ACQ && history.kept && i_stage.kept_overdue) begin
       next_state = ST_SETTLE;
       relock = 1'b1;
@@ -310,7 +319,9 @@ module sdm_recovery_decision
     end
 
     if (fail) begin
-      next.merge = (events[EVT_LOSS_OF_LOCK] && !i_stage.escalate) ? MERGE_W'(MERGE_WINDOW) : '0;
+      // A failure that keeps the search in its place leaves a level step nothing to take back
+      next.merge = (events[EVT_LOSS_OF_LOCK] && !i_stage.escalate && !fail_coarse) ?
+          MERGE_W'(MERGE_WINDOW) : '0;
       next.doubled = i_stage.can_double;
       next.attempts = i_stage.attempts_inc;
       if (state != ST_TRACK && i_stage.car_starvation) begin
@@ -326,7 +337,7 @@ module sdm_recovery_decision
         end else begin
           if (next_window) begin
             next.load = LOAD_KEEP;
-          end else if (i_stage.cross_mod && i_stage.magnitude_zero) begin
+          end else if (i_stage.r3_next) begin
             next.load = LOAD_R3;
           end else begin
             next.load = LOAD_STEP;
@@ -433,14 +444,20 @@ module sdm_recovery_decision
       i_valid && next_window |-> next_state == ST_ACQ && control_next.centre_load &&
       next.load == LOAD_KEEP && next.count == '0 && next.remaining == next.limit &&
       next.relocks == history.relocks);
-  a_resolved_after_alias :
+  a_resolved_before_qualification :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_valid && fail && next.load == LOAD_RESOLVED |-> i_stage.cross_mod && events[EVT_ALIAS] &&
-      state == ST_TRACK && !history.qualified);
-  a_r3_first_offset :
+      i_valid && fail && next.load == LOAD_RESOLVED |-> resolved && !edge_fault);
+  a_resolved_keeps_place :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_valid && fail && next.load == LOAD_R3 |-> i_stage.cross_mod && i_stage.magnitude_zero &&
-      !fail_coarse && next.magnitude == i_stage.magnitude_up && !next.negative);
+      i_valid && fail && fail_resolved && !i_stage.escalate |-> next.load == LOAD_RESOLVED &&
+      next.magnitude == history.magnitude && next.negative == history.negative &&
+      next.merge == '0);
+  a_r3_offsets :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid && fail && next.load == LOAD_R3 |-> i_stage.cross_mod && i_stage.r3_next &&
+      !fail_coarse && (i_stage.magnitude_zero ?
+      next.magnitude == i_stage.magnitude_up && !next.negative :
+      next.magnitude == history.magnitude && next.negative));
   a_narrow_fail_ends :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_valid && state == ST_NARROW && i_stage.lock_fail && i_stage.cross_mod |->
