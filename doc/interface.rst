@@ -681,8 +681,8 @@ under the recommended ``LOS.POWER`` at lower levels.
      - First timeout 40,000 symbols, at most 2 doublings, full restart
        after 9 failed attempts in a row. On a square constellation the
        search then tries every offset up to +-8 ``FREQ_STEP`` (+-0.156
-       Rs), and on a cross constellation a window centred on the
-       lag-3T/2 frequency estimate and the offsets up to +-4
+       Rs), and on a cross constellation two windows centred on the
+       lag-3T/2 frequency estimate and the offsets from +-2 up to +-4
        ``FREQ_STEP``, before the coarse estimate is taken again.
    * - ``FREQ_STEP``
      - 0x04000000
