@@ -173,19 +173,49 @@ the channel is added or restarted, or when its stream is started again.
 * Every wrong valid record is printed with its channel, record, symbol,
   expected and seen decision.
 
-The allowance comes from the channel's programmed Es/N0 and constellation
-only, never from the error measured in the run. We take the exact symbol
-error rate P of the constellation in AWGN with minimum-distance decisions
-at Es/N0 - 1 dB, which is the implementation loss the tracking target
-leaves. Over the N checked valid records the mean is N P, and the
-allowance is the Poisson quantile of that mean at 1e-6, the smallest k
-with P(X > k) <= 1e-6. On a cross constellation a removed corner cell is
-shared between its two neighbours along the diagonal, as the slicer
-decides. A channel sent without noise is allowed no wrong record.
-``symbol_error_rate`` and ``wrong_allowance`` in
-``dv/top/top_harness_pkg.sv`` are the one place this is computed, and
-``top_ser`` compares them with SciPy at three error rates per
-constellation and at six Poisson means.
+The allowance comes from the channel's programmed settings and
+constellation only, never from the error measured in the run. Its Es/N0 is
+the SNR of the ideal receiver of the programmed channel, the
+unconstrained-length MMSE decision feedback equalizer ::
+
+  SNR = exp(mean over one symbol-rate period of ln(1 + Es/N0 S(f))) - 1
+
+Here Es/N0 is the programmed value and S(f) is the folded spectrum of the
+source's root-raised-cosine pulse, at its roll-off, times the response of
+the programmed paths. For one echo of amplitude a, phase phi and delay D
+the response is |1 + a exp(j(phi - 2 pi f D))|^2. Without an echo the SNR
+equals the programmed Es/N0, and the harness then returns that value
+unchanged. The source sets the noise against the main path, so an echo
+moves the SNR. At roll-off 0.15 a 0.316 echo T/2 late gives +1.72 dB at 0
+degrees, +0.07 dB at 90 degrees and -1.72 dB at 180 degrees, and a 2T echo
+moves it by less than 0.001 dB at every phase. The allowance is therefore tighter than the
+programmed Es/N0 would give behind a constructive echo and looser behind
+a destructive one.
+
+We take the exact symbol error rate P of the constellation in AWGN with
+minimum-distance decisions at that Es/N0 - 1 dB, which is the
+implementation loss the tracking target leaves. The mean is the sum of P
+over the N checked valid records, and the allowance is the Poisson
+quantile of that mean at 1e-6, the smallest k with P(X > k) <= 1e-6. Each
+record takes the setting in force when its symbol was sent. The harness
+compares the source's paths, roll-off and noise with the last seen at every
+falling clock edge, and a change applies from the first symbol at or after
+the transmitter time of the next sample. An echo switched in or ramped up
+during a run is judged this way, record by record. On a cross
+constellation a removed corner cell is shared between its two neighbours
+along the diagonal, as the slicer decides. A channel sent without noise is
+allowed no wrong record. ``ideal_esn0_db``, ``symbol_error_rate`` and
+``wrong_allowance`` in ``dv/top/top_harness_pkg.sv`` are the one place this
+is computed. ``top_ser`` compares the error rate and quantile with SciPy at
+three error rates per constellation and at six Poisson means.
+``top_ideal_esn0`` compares the SNR with SciPy within 1e-4 dB for echoes
+T/2 and 2T late at 0 to 315 degrees in steps of 45, amplitudes of 0.1, 0.2
+and 0.316, roll-offs of 0.12, 0.15 and 0.25 and Es/N0 of 30 and 40 dB.
+SciPy sums the symbol-spaced autocorrelation of the raised-cosine pulse
+through the paths as a Fourier series and integrates the logarithm
+adaptively, while the harness folds the spectrum over 2,048 frequencies.
+The per-channel line prints the SNR used and, for comparison, the
+allowance at the programmed Es/N0.
 
 Tracking MER
 ~~~~~~~~~~~~
@@ -340,6 +370,11 @@ model comparison (``dv/topmodel``) is described in its own README.
      - The harness's symbol error rate, Poisson quantile and erfc against
        SciPy, the rate within a relative 1e-4. SciPy integrates each
        point's nearest-point cell, found from the points themselves.
+   * - ``top_ideal_esn0``
+     - ci
+     - The harness's ideal-receiver Es/N0 behind one echo against SciPy
+       within 1e-4 dB, and the programmed value unchanged without an echo
+       (Decisions against the transmitted symbols).
    * - ``top_smoke``
      - ci
      - Reset, first-cycle accesses, one channel's records in order under
@@ -662,7 +697,9 @@ model comparison (``dv/topmodel``) is described in its own README.
        rotation, or a record flagged with ``CYCLE_SLIP`` or ``QUAD_JUMP``
        between two valid records. Every valid record of the run is
        compared with its sent symbol, and the wrong ones must stay within
-       the allowance of the programmed Es/N0. A step that is not a multiple
+       the allowance. No record may be valid outside TRACK, before the
+       first ``LOCK``, or after any event but a slip until the next
+       ``LOCK``. A step that is not a multiple
        of 90 degrees must raise an event within the hold-back, with no
        valid record from the step to the next ``LOCK``. A 90 degree step
        may raise one in the same way, or be flagged as a slip within the
@@ -687,10 +724,12 @@ model comparison (``dv/topmodel``) is described in its own README.
        270 degrees, with offsets of +30 and -30 kHz. Each channel must have
        1,000 valid records in a row within 50,000 symbols of its add, and
        its records are then watched for 2,000 more. No record may be valid
-       before the channel's first ``LOCK``. Every lock is then judged as in
-       the phase step runs, with one rotation per lock that may change only
-       across a ``LOCK`` or a flagged record, and every valid decision is
-       checked against the allowance of the programmed Es/N0. Events and
+       outside TRACK, before the channel's first ``LOCK``, or after any
+       event but a slip until the next ``LOCK``. Every lock is then judged
+       as in the phase step runs, with one rotation per lock that may
+       change only across a ``LOCK`` or a flagged record, and every valid
+       decision is checked against the allowance, whose Es/N0 is that of
+       the ideal receiver behind the channel's echo. Events and
        the valid share are printed, as are the error of ``COARSE_FREQ``
        against the offset, the state and the first valid record of every
        channel. The first two runs take QPSK and 64-QAM in turn,

@@ -264,15 +264,69 @@ module top_harness;
   function automatic void new_check(int ch, longint symbols_ahead);
     check[ch]  = null;
     judged[ch] = 1'b0;
-    if (check_on[ch])
+    if (check_on[ch]) begin
       check[ch] = new(
           ch,
           source.generator[ch].modulation,
-          source.generator[ch].noise_on ? source.generator[ch].esn0_db : NOISE_FREE_DB,
+          programmed_esn0_db(ch),
           source.generator[ch].seed,
           symbols_ahead
       );
+      note_channel(ch, -longint'(1) << 62);
+    end
   endfunction
+
+  // CHANNEL AS SENT
+  // The paths, roll-off and noise of every checked channel are compared
+  // with the last seen at each falling edge. A change gives the check the
+  // ideal receiver's Es/N0 from the first symbol sent after it, so a record
+  // is judged at the echo in force when its symbol was sent.
+  real seen_delay[NUM_CH][$];
+  real seen_re[NUM_CH][$];
+  real seen_im[NUM_CH][$];
+  real seen_rolloff[NUM_CH];
+  real seen_esn0_db[NUM_CH];
+
+  function automatic real programmed_esn0_db(int ch);
+    return source.generator[ch].noise_on ? source.generator[ch].esn0_db : NOISE_FREE_DB;
+  endfunction
+
+  function automatic bit channel_changed(int ch);
+    if (source.generator[ch].rolloff != seen_rolloff[ch] ||
+        programmed_esn0_db(ch) != seen_esn0_db[ch] ||
+        source.generator[ch].path_delay.size() != seen_delay[ch].size())
+      return 1'b1;
+    foreach (seen_delay[ch][m])
+      if (source.generator[ch].path_delay[m] != seen_delay[ch][m] ||
+          source.generator[ch].path_re[m] != seen_re[ch][m] ||
+          source.generator[ch].path_im[m] != seen_im[ch][m])
+        return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic void note_channel(int ch, longint first_symbol);
+    seen_delay[ch]   = source.generator[ch].path_delay;
+    seen_re[ch]      = source.generator[ch].path_re;
+    seen_im[ch]      = source.generator[ch].path_im;
+    seen_rolloff[ch] = source.generator[ch].rolloff;
+    seen_esn0_db[ch] = programmed_esn0_db(ch);
+    check[ch].set_channel(first_symbol, seen_esn0_db[ch],
+                          ideal_esn0_db(seen_esn0_db[ch], seen_rolloff[ch], seen_delay[ch],
+                                        seen_re[ch], seen_im[ch]));
+  endfunction
+
+  // Transmitter time of the next sample, in symbols
+  function automatic longint next_symbol_sent(int ch);
+    return longint'($ceil(real'(source.generator[ch].sample_index) *
+                          source.generator[ch].symbol_rate *
+                          (1.0 + source.generator[ch].drift_ppm * 1.0e-6) / SAMPLE_RATE));
+  endfunction
+
+  always @(negedge clk) begin
+    for (int ch = 0; ch < NUM_CH; ch++)
+      if (check[ch] != null && !judged[ch] && channel_changed(ch))
+        note_channel(ch, next_symbol_sent(ch));
+  end
 
   function automatic real cycles_per_symbol(int ch);
     return real'(CLOCK_KHZ) * 1.0e3 / active_cfg[ch].symbol_rate;
@@ -453,10 +507,12 @@ module top_harness;
     check[ch].flush();
     if (check[ch].checked > 0)
       $display(
-          "%s, %0.1f wrong expected and %0.0f allowed at Es/N0 %0.1f dB, MER %0.2f dB against the sent symbols",
+          "%s, %0.1f wrong expected and %0.0f allowed at the ideal receiver's Es/N0 %s dB (%0.0f allowed at the programmed %0.1f dB), MER %0.2f dB against the sent symbols",
           check[ch].summary(),
           check[ch].wrong_expected(),
           check[ch].wrong_allowed(),
+          check[ch].ideal_text(),
+          check[ch].programmed_allowed(),
           check[ch].esn0_db,
           check[ch].checked_mer()
       );

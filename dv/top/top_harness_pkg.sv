@@ -360,6 +360,65 @@ package top_harness_pkg;
     return poisson_quantile(expected_wrong(modulation, esn0_db, checked), ALLOWANCE_TAIL);
   endfunction
 
+  // IDEAL RECEIVER OF THE SENT CHANNEL
+  // An echo changes the SNR that any receiver can reach, so the allowance
+  // takes the SNR of the unconstrained MMSE-DFE of the programmed paths. The
+  // folded spectrum is that of the source's root-raised-cosine pulse through
+  // the paths, with every path at its programmed delay and gain.
+  localparam int FOLD_STEPS = 2048;  // midpoint nodes over one symbol-rate period
+
+  // Raised-cosine power at f symbol rates, 1 in the passband
+  function automatic real pulse_power(real f, real rolloff);
+    real x, corner;
+    x = f < 0.0 ? -f : f;
+    corner = (1.0 - rolloff) / 2.0;
+    if (x <= corner) return 1.0;
+    if (x >= (1.0 + rolloff) / 2.0) return 0.0;
+    return 0.5 * (1.0 + $cos(PI / rolloff * (x - corner)));
+  endfunction
+
+  function automatic real path_power(real f, real delay[$], real gain_re[$], real gain_im[$]);
+    real sum_re, sum_im, angle;
+    sum_re = 0.0;
+    sum_im = 0.0;
+    foreach (delay[m]) begin
+      angle = -2.0 * PI * f * delay[m];
+      sum_re += gain_re[m] * $cos(angle) - gain_im[m] * $sin(angle);
+      sum_im += gain_re[m] * $sin(angle) + gain_im[m] * $cos(angle);
+    end
+    return sum_re * sum_re + sum_im * sum_im;
+  endfunction
+
+  // exp(mean of ln(1 + Es/N0 S(f)) over one period) - 1, in dB. A lone unit
+  // path returns the programmed value exactly, so a channel without an echo
+  // keeps its allowance to the last bit.
+  function automatic real ideal_esn0_db(real esn0_db, real rolloff, real delay[$], real gain_re[$],
+                                        real gain_im[$]);
+    real snr, f, fold, total;
+    int live, unit;
+    if (esn0_db >= NOISE_FREE_DB) return esn0_db;
+    live = 0;
+    unit = 0;
+    foreach (delay[m]) begin
+      if (gain_re[m] == 0.0 && gain_im[m] == 0.0) continue;
+      live++;
+      if (delay[m] == 0.0 && gain_re[m] == 1.0 && gain_im[m] == 0.0) unit++;
+    end
+    if (live == 1 && unit == 1) return esn0_db;
+
+    snr   = 10.0 ** (esn0_db / 10.0);
+    total = 0.0;
+    for (int n = 0; n < FOLD_STEPS; n++) begin
+      f = -0.5 + (real'(n) + 0.5) / real'(FOLD_STEPS);
+      fold = 0.0;
+      for (int image = -1; image <= 1; image++)
+        fold += pulse_power(f + real'(image), rolloff) *
+            path_power(f + real'(image), delay, gain_re, gain_im);
+      total += $ln(1.0 + snr * fold);
+    end
+    return 10.0 * $log10($exp(total / real'(FOLD_STEPS)) - 1.0);
+  endfunction
+
   // Error power and record counts over a window of a channel's records
   class record_window;
     longint first;  // -1 until the window is placed
@@ -455,6 +514,13 @@ package top_harness_pkg;
     record_window late;  // a second window, placed by the test
     real total_error;  // every checked record against its rotated symbol
 
+    // Channel as sent, from the first symbol sent under each setting
+    longint regime_symbol[$];
+    real regime_programmed_db[$];
+    real regime_ideal_db[$];
+    real regime_rate[$];  // symbol error rate at the ideal Es/N0 less the loss, -1 until needed
+    longint regime_checked[$];
+
     function new(int channel, mod_e channel_modulation, real channel_esn0_db, longint unsigned seed,
                  longint symbols_before_add);
       ch = channel;
@@ -481,6 +547,47 @@ package top_harness_pkg;
       window = new();
       late = new();
       total_error = 0.0;
+      set_channel(-longint'(1) << 62, channel_esn0_db, channel_esn0_db);
+    endfunction
+
+    // A setting that starts at or before the last one replaces it, as after
+    // a restart of the source
+    function void set_channel(longint first_symbol, real programmed_db, real ideal_db);
+      while (regime_symbol.size() > 0 && regime_symbol[$] >= first_symbol) begin
+        void'(regime_symbol.pop_back());
+        void'(regime_programmed_db.pop_back());
+        void'(regime_ideal_db.pop_back());
+        void'(regime_rate.pop_back());
+        void'(regime_checked.pop_back());
+      end
+      regime_symbol.push_back(first_symbol);
+      regime_programmed_db.push_back(programmed_db);
+      regime_ideal_db.push_back(ideal_db);
+      regime_rate.push_back(-1.0);
+      regime_checked.push_back(0);
+    endfunction
+
+    // Setting in force when symbol k was sent
+    function int regime_of(longint k);
+      int low, high, middle;
+      low  = 0;
+      high = regime_symbol.size() - 1;
+      while (low < high) begin
+        middle = (low + high + 1) / 2;
+        if (regime_symbol[middle] <= k) low = middle;
+        else high = middle - 1;
+      end
+      return low;
+    endfunction
+
+    // Symbol error rate that the ideal receiver less the tracking loss
+    // gives on symbol k
+    function real wrong_rate(longint k);
+      int n;
+      n = regime_of(k);
+      if (regime_rate[n] < 0.0)
+        regime_rate[n] = symbol_error_rate(modulation, regime_ideal_db[n] - IMPLEMENTATION_LOSS_DB);
+      return regime_rate[n];
     endfunction
 
     function void note(string text);
@@ -620,6 +727,7 @@ package top_harness_pkg;
         return;
       end
       checked++;
+      regime_checked[regime_of(index + delay)]++;
       if (in_window) window.checked++;
       if (in_late) late.checked++;
       sent(index + delay, level_i, level_q);
@@ -705,13 +813,46 @@ package top_harness_pkg;
       close_run();
     endfunction
 
-    // Wrong decisions that the programmed noise explains
+    // Wrong decisions that the noise explains behind the ideal receiver of
+    // the channel as sent, each record at the setting of its symbol
     function real wrong_expected();
-      return expected_wrong(modulation, esn0_db, checked);
+      real mean;
+      mean = 0.0;
+      foreach (regime_checked[n])
+        if (regime_checked[n] > 0) mean += real'(regime_checked[n]) * wrong_rate(regime_symbol[n]);
+      return mean;
     endfunction
 
     function real wrong_allowed();
-      return real'(wrong_allowance(modulation, esn0_db, checked));
+      return real'(poisson_quantile(wrong_expected(), ALLOWANCE_TAIL));
+    endfunction
+
+    // The same at the programmed Es/N0 of each setting, for comparison only
+    function real programmed_allowed();
+      real mean;
+      mean = 0.0;
+      foreach (regime_checked[n])
+        if (regime_checked[n] > 0)
+          mean += expected_wrong(modulation, regime_programmed_db[n], regime_checked[n]);
+      return real'(poisson_quantile(mean, ALLOWANCE_TAIL));
+    endfunction
+
+    // Ideal-receiver Es/N0 of the checked records, or its span over settings
+    function string ideal_text();
+      real low, high;
+      bit seen;
+      seen = 1'b0;
+      low  = 0.0;
+      high = 0.0;
+      foreach (regime_checked[n]) begin
+        if (regime_checked[n] == 0) continue;
+        if (!seen || regime_ideal_db[n] < low) low = regime_ideal_db[n];
+        if (!seen || regime_ideal_db[n] > high) high = regime_ideal_db[n];
+        seen = 1'b1;
+      end
+      if (!seen) return $sformatf("%0.2f", regime_ideal_db[$]);
+      if (high - low < 0.005) return $sformatf("%0.2f", low);
+      return $sformatf("%0.2f to %0.2f", low, high);
     endfunction
 
     function real checked_mer();

@@ -784,36 +784,67 @@ module tb_toprec_events;
   // lock that takes the step is judged before it as well as after. Records
   // that left after the harness's verdict are not judged.
   task automatic judge_rotation(int ch);
-    longint delay, size, last_valid, checked, wrong, wrong_after, allowed;
-    int quarters, rotation, next_lock, silent, flagged_changes, locks;
-    bit marked, new_lock;
+    longint delay, size, last_valid, checked, wrong, wrong_after, allowed, programmed_allowed;
+    longint dropped_on;
+    int quarters, rotation, next_event, silent, flagged_changes, locks, unqualified;
+    bit marked, new_lock, qualified;
+    logic [NUM_EVT-1:0] dropped_by;
+    real mean;
+    decision_check check;
+    check = harness.check[ch];
     delay = fault_delay[ch];
     quarters = fault_quarters[ch];
     size = judged_records[ch];
     if (record_flagged[ch].size() < size) size = record_flagged[ch].size();
-    next_lock = find_event(ch, 0, NUM_EVT'(1) << EVT_LOCK);
+    if (job_state[ch].size() < size) size = job_state[ch].size();
+    next_event = 0;
     marked = 1'b0;
     new_lock = 1'b0;
+    qualified = 1'b0;
+    dropped_on = -1;
+    dropped_by = '0;
     last_valid = -1;
     silent = 0;
     flagged_changes = 0;
     locks = 0;
+    unqualified = 0;
     checked = 0;
     wrong = 0;
     wrong_after = 0;
+    mean = 0.0;
     for (longint index = 0; index < size; index++) begin
       if (record_flagged[ch][index]) marked = 1'b1;
-      while (next_lock >= 0 && event_job[ch][next_lock] <= index) begin
-        new_lock = 1'b1;
-        next_lock = find_event(ch, event_job[ch][next_lock] + 1, NUM_EVT'(1) << EVT_LOCK);
+
+      // Every event but a slip drops the lock from its own record on, and
+      // a LOCK qualifies it again from its own record on
+      while (next_event < event_job[ch].size() && event_job[ch][next_event] <= index) begin
+        if ((event_bits[ch][next_event] & INVALIDATING & ~SLIPS) != 0) begin
+          qualified = 1'b0;
+          dropped_on = event_job[ch][next_event];
+          dropped_by = event_bits[ch][next_event];
+        end
+        if (event_bits[ch][next_event][EVT_LOCK]) begin
+          qualified = 1'b1;
+          new_lock = 1'b1;
+        end
+        next_event++;
       end
       if (!harness.record_valid[ch][index]) continue;
 
-      // VALID is set only after a qualified lock, whose job decides the
-      // first record that may be valid
-      if (locks == 0 && !new_lock) begin
-        fail($sformatf("channel %0d record %0d: valid before the first LOCK", ch, index));
-        new_lock = 1'b1;
+      // VALID is set only in TRACK after a qualified lock, whose job decides
+      // the first record that may be valid, and after an event only once a
+      // new LOCK has qualified the lock again
+      if (!qualified || job_state[ch][index] != 3'(ST_TRACK)) begin
+        unqualified++;
+        if (!qualified && dropped_on < 0)
+          fail($sformatf("channel %0d record %0d: valid before the first LOCK", ch, index));
+        else if (!qualified)
+          fail($sformatf("channel %0d record %0d: valid after %s on record %0d with no LOCK since",
+                         ch, index, event_names(dropped_by), dropped_on));
+        else
+          fail($sformatf("channel %0d record %0d: valid in %s", ch, index,
+                         state_name(job_state[ch][index])));
+        if (locks == 0) new_lock = 1'b1;
       end
       if (new_lock) begin
         fit_lock(ch, index, size, delay, quarters);
@@ -837,6 +868,7 @@ module tb_toprec_events;
         quarters = rotation;
       end
       checked++;
+      mean += check.wrong_rate(index + delay);
       if (rotation != quarters) begin
         wrong++;
         if (index >= onset_record[ch]) wrong_after++;
@@ -845,10 +877,13 @@ module tb_toprec_events;
       last_valid = index;
     end
 
-    // Every valid record of the run against the sent symbol
-    allowed = wrong_allowance(channel_mod[ch], esn0_db, checked);
-    $display("channel %0d: records 0 to %0d, %0d locks, %0d flagged and %0d silent changes of rotation, %0d valid decisions checked, %0d wrong (%0d from the step on), %0d allowed",
-             ch, size - 1, locks, flagged_changes, silent, checked, wrong, wrong_after, allowed);
+    // Every valid record of the run against the sent symbol, each at the
+    // ideal receiver's Es/N0 of the channel as its symbol was sent
+    allowed = poisson_quantile(mean, ALLOWANCE_TAIL);
+    programmed_allowed = wrong_allowance(channel_mod[ch], esn0_db, checked);
+    $display("channel %0d: records 0 to %0d, %0d locks, %0d valid outside a qualified lock in TRACK, %0d flagged and %0d silent changes of rotation, %0d valid decisions checked, %0d wrong (%0d from the step on), %0d allowed at the ideal receiver's Es/N0 %s dB (%0d at the programmed %0.1f dB)",
+             ch, size - 1, locks, unqualified, flagged_changes, silent, checked, wrong, wrong_after,
+             allowed, check.ideal_text(), programmed_allowed, esn0_db);
     if (locks == 0) fail($sformatf("channel %0d: no valid record to judge", ch));
     if (wrong > allowed)
       fail($sformatf("channel %0d: %0d wrong valid decisions, %0d of them from the step at record %0d on, at most %0d allowed by the noise",
