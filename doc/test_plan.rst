@@ -183,7 +183,7 @@ unconstrained-length MMSE decision feedback equalizer ::
 Here Es/N0 is the programmed value and S(f) is the folded spectrum of the
 source's root-raised-cosine pulse, at its roll-off, times the response of
 the programmed paths. For one echo of amplitude a, phase phi and delay D
-the response is |1 + a exp(j(phi - 2 pi f D))|^2. Without an echo the SNR
+the response is ``|1 + a exp(j(phi - 2 pi f D))|^2``. Without an echo the SNR
 equals the programmed Es/N0, and the harness then returns that value
 unchanged. The source sets the noise against the main path, so an echo
 moves the SNR. At roll-off 0.15 a 0.316 echo T/2 late gives +1.72 dB at 0
