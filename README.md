@@ -255,6 +255,13 @@ on earlier states of the design.
   2T grows in sends 77 wrong valid decisions (`toprec_echo_hit_40db`
   xfail), and 6 dB level steps on 1024-QAM at 40 dB send 15 and 6 where 5
   and 3 are allowed (`toprec_level_step_1024_40db`, long).
+- The DD-LMS budget run from least-squares taps (`budget_lms_steady`,
+  long) reads 36.58 dB on 1024-QAM at 38 dB against its 37 dB limit. Not
+  traced.
+- The decision judge of `tb_toprec` (scenario `echo`, `toprec_echo_long`
+  and `toprec_echo_32`) still takes its allowance at the programmed Es/N0,
+  not at the ideal receiver's Es/N0 behind the echo that the test plan
+  specifies and the shared harness uses.
 - The AGC misses its TRACK allocation: -42.0 to -45.7 dB against -50 dB
   on 256-QAM at 35 dB, -41.2 dB against -53 dB on 1024-QAM at 38 dB and
   -38.1 dB at 1 Msym/s (`budget_agc_track` xfail, split in
