@@ -22,7 +22,7 @@ CONTROL = {
     ST_RESTART: (GEAR_ACQ, EQ_FREEZE, True),
 }
 
-LOAD_KEEP, LOAD_STEP, LOAD_COARSE, LOAD_RESOLVED, LOAD_R3 = 0, 1, 2, 3, 4
+LOAD_KEEP, LOAD_STEP, LOAD_COARSE, LOAD_RESOLVED, LOAD_R3, LOAD_HOLD = 0, 1, 2, 3, 4, 5
 CROSS = (2, 4, 6)  # 32-, 128- and 512-QAM
 COUNT_MAX = 65535
 ATTEMPT_MAX = 255
@@ -213,9 +213,9 @@ class Recovery:
     def failed(self, pair, cfg, events, alias=False, direct=False):
         """A failed attempt: the next offset and a doubled timeout, or escalation.
 
-        alias is the centre load that replaces the next offset (LOAD_COARSE or
-        LOAD_RESOLVED), with the search kept in its place. direct takes a
-        window that missed the carrier straight to ACQ at the next offset. On a
+        alias is the centre load that replaces the next offset (LOAD_COARSE,
+        LOAD_RESOLVED or LOAD_HOLD), with the search kept in its place. direct
+        takes a window that missed the carrier straight to ACQ at the next offset. On a
         cross constellation both offsets of magnitude df are replaced by
         R3_FREQ, and the magnitude grows by df instead of doubling.
         """
@@ -313,7 +313,12 @@ class Recovery:
         unqualified_search = state in (ST_ACQ, ST_NARROW) or (state == ST_TRACK and not self.qualified)
         # A cross constellation that fails in TRACK before qualification goes back to the
         # resolved frequency of its lock, and the search keeps its place
-        resolved = mod in CROSS and state == ST_TRACK and not self.qualified and LOAD_RESOLVED
+        track_load = mod in CROSS and state == ST_TRACK and not self.qualified and LOAD_RESOLVED
+        # A square constellation whose TRACK began in the gated phase keeps the loop's own
+        # frequency after such a failure, and the search keeps its place
+        gated_start = not self.kept and phase_lengths(eq_phase, mod)[0] != PHASE_OFF
+        if mod not in CROSS and state == ST_TRACK and not self.qualified and gated_start:
+            track_load = LOAD_HOLD
 
         # Events raised on the job, whatever decides the next state
         if inputs["symbol_parity"]:
@@ -425,9 +430,9 @@ class Recovery:
             self.tau_default = True
             nxt, request = self.failed(pair, cfg, events)
         elif state in (ST_NARROW, ST_TRACK) and inputs["false_lock"]:
-            nxt, request = self.failed(pair, cfg, events, alias=resolved)
+            nxt, request = self.failed(pair, cfg, events, alias=track_load)
         elif state == ST_TRACK and lost:
-            nxt, request = self.failed(pair, cfg, events, alias=resolved)
+            nxt, request = self.failed(pair, cfg, events, alias=track_load)
         elif edge:
             # A window that missed the carrier moves on, a lock beyond the limit goes back to the
             # coarse estimate
@@ -450,7 +455,7 @@ class Recovery:
             else:
                 qualify = True
         elif expired:
-            nxt, request = self.failed(pair, cfg, events, alias=resolved)
+            nxt, request = self.failed(pair, cfg, events, alias=track_load)
         elif overdue and self.kept:
             # Not a failed attempt, the same attempt starts again with CMA
             kept_retry = True
@@ -519,7 +524,8 @@ class Recovery:
             if self.pending == LOAD_R3 and r3_freq is None:
                 # A carrier without R3_FREQ leaves the first offset in place
                 self.pending = LOAD_STEP
-            if self.pending != LOAD_KEEP or stale:
+            # A held frequency skips the stale check too
+            if self.pending != LOAD_HOLD and (self.pending != LOAD_KEEP or stale):
                 base = self.coarse
                 if self.pending == LOAD_RESOLVED:
                     base = inputs["resolved_freq"]

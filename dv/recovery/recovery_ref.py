@@ -6,7 +6,7 @@ GEAR_ACQ, GEAR_NARROW, GEAR_TRACK = range(3)
 EQ_FREEZE, EQ_CMA, EQ_DD, EQ_GATED, EQ_FINE = range(5)
 DD_GATED, DD_FULL, DD_FINE = range(3)  # equalizer phase in TRACK
 PHASE_OFF = 0xFFF
-LOAD_KEEP, LOAD_STEP, LOAD_COARSE, LOAD_RESOLVED, LOAD_R3 = range(5)
+LOAD_KEEP, LOAD_STEP, LOAD_COARSE, LOAD_RESOLVED, LOAD_R3, LOAD_HOLD = range(6)
 CROSS = (2, 4, 6)  # 32-, 128- and 512-QAM
 TRACK_ON, TRACK_OFF = 1, 2  # kinds of the sample-side tracking command
 REQ_RESTART, REQ_FULL, REQ_TRACK_ON, REQ_TRACK_OFF = range(4)  # kinds of a held command
@@ -140,6 +140,11 @@ class Channel:
         cross = cfg["modulation"] in CROSS
         # A cross constellation's failure in unqualified TRACK keeps the search in its place
         resolved = cross and state == TRACK and not h["qualified"]
+        # A square constellation's failure in a TRACK that began in the gated phase keeps the
+        # loop's frequency and the search's place
+        gated_on = (cfg["eq_gated"] or GATED_DEFAULT[cfg["modulation"]]) != PHASE_OFF
+        held = not cross and state == TRACK and not h["qualified"] and not h["eq_kept"] \
+            and gated_on
         # R3_FREQ centres both windows of magnitude df
         r3_next = cross and (h["magnitude"] == 0 or
                              (h["magnitude"] == cfg["freq_step"] and not h["negative"]))
@@ -167,7 +172,7 @@ class Channel:
         edge_fault = edge_pinned or (state == TRACK and h["qualified"] and job["beyond"])
 
         nxt = state
-        qualify = load_now = fail = fail_coarse = fail_resolved = False
+        qualify = load_now = fail = fail_coarse = fail_resolved = fail_held = False
         relock = reenter = level_step = False
         kept_retry = direct = False
         command = command_full = False
@@ -206,7 +211,8 @@ class Channel:
             nxt, relock = SETTLE, True
         elif failure_event:
             fail = True
-            fail_coarse = fail_resolved = resolved
+            fail_coarse = resolved or held
+            fail_resolved, fail_held = resolved, held
         elif edge_fault:
             # A pinned window takes the next search offset, beyond the limit the coarse estimate
             events[EVT_ALIAS] = 1
@@ -230,7 +236,8 @@ class Channel:
                 events[EVT_LOCK] = 1
         elif timed and expired:
             fail = True
-            fail_coarse = fail_resolved = resolved
+            fail_coarse = resolved or held
+            fail_resolved, fail_held = resolved, held
         elif state == ACQ and h["eq_kept"] and kept_overdue:
             nxt, relock, kept_retry = SETTLE, True, True
         elif state == ACQ and kept_overdue and cross:
@@ -343,7 +350,9 @@ class Channel:
                 if h["doublings"] < cfg["max_doublings"]:
                     n["limit"] = min(h["limit"] * 2, MASK32)
                     n["doublings"] = h["doublings"] + 1
-                if fail_coarse:
+                if fail_held:
+                    n["load"] = LOAD_HOLD
+                elif fail_coarse:
                     n["load"] = LOAD_RESOLVED if fail_resolved else LOAD_COARSE
                 else:
                     # 0, +df, -df, +2df, -2df, +4df and so on, and on a cross constellation
@@ -382,8 +391,9 @@ class Channel:
                 n["eq_phase"] = DD_FINE
 
         # Next control word
-        # A kept frequency that the coarse estimate has left behind is dropped
-        centre_load = int(load_now and (h["load"] != LOAD_KEEP or stale) or next_window)
+        # A kept frequency that the coarse estimate has left behind is dropped, unless it is held
+        centre_load = int(load_now and h["load"] != LOAD_HOLD and (h["load"] != LOAD_KEEP or stale)
+                          or next_window)
         centre = 0
         if next_window and r3_next:
             centre = job["r3_freq"] & MASK32

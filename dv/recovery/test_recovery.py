@@ -1869,6 +1869,63 @@ def scenario_eq_phase(rng, args):
     plans[d.ch] = [[(EQ_DD, None)]]
     locks[d.ch] = [2]
 
+    # A failure in TRACK before qualification after a gated start keeps the carrier. On 1024-QAM
+    # with a gated phase of 16 jobs the first attempt times out in NARROW (+df), the second loses
+    # lock in the gated phase and the third times out in full DD, both held with the coarse
+    # estimate stale. The fourth moves on to -df from the place kept, and the fifth escalates.
+    # The full restart starts the search again at offset 0.
+    holds, held_runs = [], {}
+    step = CFG["freq_step"]
+    d = Driver(0, dict(CFG, modulation=7, eq_gated=1, eq_dwell=PHASE_OFF, timeout=40,
+                       max_doublings=2, max_failures=5), rng)
+    d.push(reinit=1)
+    d.until(NARROW, lock_pass=0, mer_ok=0)
+    while d.model.history["attempts"] == 0:
+        d.push(mer_ok=0, lock_pass=0)
+    d.coarse = (d.freq + 5 * step) & MASK32
+    marks = []
+    d.until(TRACK, mer_ok=0)
+    for _ in range(3):
+        d.push(mer_ok=0)
+    marks.append(len(d.jobs))
+    d.push(mer_ok=0, mer_loss=1)
+    d.until(TRACK, mer_ok=0)
+    while d.model.history["attempts"] == 2:
+        d.push(mer_ok=0)
+    marks.append(len(d.jobs) - 1)
+    for attempts in (3, 4):
+        d.until(NARROW, lock_pass=0, mer_ok=0)
+        while d.model.history["attempts"] == attempts and d.state != RESTART:
+            d.push(mer_ok=0, lock_pass=0)
+        marks.append(len(d.jobs) - 1)
+    for _ in range(4):
+        d.push(mer_ok=0)
+    d.push(reinit=1, restart=1, mer_ok=0)
+    d.until(ACQ, mer_ok=0)
+    d.push(mer_ok=0)
+    holds.append(d)
+    held_runs[d.ch] = ("held", d, marks)
+
+    # The same loss of lock moves the search on 256-QAM, on 1024-QAM with the gated phase off,
+    # and on 1024-QAM in a kept attempt after a phase hit, whose TRACK starts in full DD
+    for ch, modulation, gated, kept in ((1, 5, 0, False), (2, 7, PHASE_OFF, False),
+                                        (3, 7, 1, True)):
+        d = Driver(ch, dict(CFG, modulation=modulation, eq_gated=gated, eq_dwell=PHASE_OFF,
+                            timeout=400, max_failures=0), rng)
+        d.push(reinit=1)
+        if kept:
+            d.to_lock(limit=16 + 400)
+            d.push()
+            d.push(phase_hit=1)
+        d.until(TRACK, mer_ok=0)
+        d.push(mer_ok=0)
+        lost = len(d.jobs)
+        d.push(mer_ok=0, mer_loss=1)
+        d.until(ACQ, mer_ok=0)
+        d.push(mer_ok=0)
+        holds.append(d)
+        held_runs[d.ch] = ("moved", d, lost)
+
     # The LOCK job of each TRACK run, counted from its first TRACK job, on the reference
     for d in drivers:
         found = []
@@ -1889,7 +1946,54 @@ def scenario_eq_phase(rng, args):
                 check(modes == want[:len(modes)] and len(want) == len(modes),
                       f"ch {d.ch} TRACK from job {start}: modes "
                       f"{[(m, sum(1 for _ in g)) for m, g in groupby(modes)]}")
-    return drivers, checks
+
+        for ch, (kind, d, value) in held_runs.items():
+            results = rtl[ch]
+            entries = acq_entries(results)
+            where = f"{kind} (ch {ch})"
+            step = d.cfg["freq_step"]
+
+            def centre(entry):
+                return results[entry][0]["centre"] if results[entry][0]["centre_load"] else None
+
+            def stale(entry):
+                job = d.jobs[entry - 1]
+                return abs(ref.signed32(job["coarse_freq"] - job["loop_freq"])) > step
+
+            if kind == "held":
+                gated_loss, track_timeout, narrow, escalation = value
+                after = [next(i for i in entries if i > mark) for mark in value[:3]]
+                fails = [results[mark] for mark in (gated_loss, track_timeout)]
+                check([control["eq_mode"] for control, _ in fails] == [EQ_GATED, EQ_DD] and
+                      [out["state"] for _, out in fails] == [SETTLE, SETTLE] and
+                      [out["attempts"] for _, out in fails] == [2, 3] and
+                      [out["events"] for _, out in fails] == [EVENT_MASK["LOSS_OF_LOCK"], 0] and
+                      not any(control["qualified"] for control, _ in fails),
+                      f"{where}: failures in TRACK gave {[out for _, out in fails]}")
+                check(centre(after[0]) is None and centre(after[1]) is None and
+                      stale(after[0]) and stale(after[1]),
+                      f"{where}: centres {centre(after[0])} and {centre(after[1])} loaded after "
+                      f"the failed gated TRACK, expected none with the estimate stale")
+                want = (d.jobs[after[2] - 1]["coarse_freq"] + offset_of(2, step)) & MASK32
+                check(results[narrow][1]["attempts"] == 4 and centre(after[2]) == want,
+                      f"{where}: centre {centre(after[2])} after the next failure, expected "
+                      f"-df at {want}")
+                out = results[escalation][1]
+                check(out["state"] == RESTART and out["events"] & EVENT_MASK["RESTART"] and
+                      out["restarts"] == 1, f"{where}: fifth failure gave {out}")
+                last = entries[-1]
+                check(last > escalation and centre(last) == d.jobs[last - 1]["coarse_freq"],
+                      f"{where}: centre {centre(last)} after the full restart, expected the "
+                      f"coarse estimate")
+            if kind == "moved":
+                out = results[value][1]
+                entry = next(i for i in entries if i > value)
+                want = (d.jobs[entry - 1]["coarse_freq"] + step) & MASK32
+                check(results[value][0]["state"] == TRACK and out["state"] == SETTLE and
+                      out["attempts"] == 1 and centre(entry) == want,
+                      f"{where}: loss of lock gave {out} and centre {centre(entry)}, expected "
+                      f"+df at {want}")
+    return drivers + holds, checks
 
 
 def scenario_commands(rng, args):

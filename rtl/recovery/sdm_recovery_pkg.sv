@@ -27,7 +27,8 @@ package sdm_recovery_pkg;
     LOAD_STEP     = 3'd1,  // coarse estimate plus the search offset
     LOAD_COARSE   = 3'd2,  // coarse estimate alone
     LOAD_RESOLVED = 3'd3,  // resolved frequency alone, cross constellations
-    LOAD_R3       = 3'd4   // R3_FREQ alone, first search offset of a cross constellation
+    LOAD_R3       = 3'd4,  // R3_FREQ alone, first search offset of a cross constellation
+    LOAD_HOLD     = 3'd5   // no load, not even a stale reload, after a failed gated TRACK
   } load_e;
 
   // EQUALIZER PHASE IN TRACK
