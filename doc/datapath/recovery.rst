@@ -471,7 +471,8 @@ TRACK, for example) acts on the next job instead of being lost.
 
 A SETTLE that ends with no centre load pending (after a phase hit, LOS,
 an overflow, divergence, a level step or a sample-side restart) normally
-keeps the loop frequency and its window. Its last job also compares the
+keeps the loop frequency and its window. A held frequency skips the
+check below (see Failed gated TRACK). Its last job also compares the
 estimate with the loop. When d = wrap32(``COARSE_FREQ`` - ``LOOP_FREQ``)
 lies outside [-``FREQ_STEP``, ``FREQ_STEP``], the first ACQ job loads the
 coarse estimate with no offset instead, and the search keeps its place.
@@ -556,6 +557,65 @@ Cross constellations, seeds 1 to 3, steady band Rs/512 on the raw
 ``LOOP_FREQ``, linear offsets) applied the rule to the cross
 constellations alone, and it gained one true lock in 48 runs at 40 dB and
 two at 35 dB.
+
+Failed gated TRACK
+~~~~~~~~~~~~~~~~~~
+
+On 1024-QAM TRACK starts in the gated phase with taps that CMA has not
+finished. Behind an echo the hand-over often fails there, although NARROW
+has just passed a lock window on the carrier. If such a failure moved the
+search, each one would take the next window a further offset away, and
+after three or four of them the windows would lie 0.03 to 0.05 Rs from a
+carrier that the channel had already found.
+
+A failure in TRACK before qualification whose TRACK began in the gated
+phase therefore keeps the carrier on a square constellation. The
+failures concerned are a loss of lock, a false lock and the timeout.
+
+* The job goes to SETTLE with ``load`` set to LOAD_HOLD. The next ACQ
+  entry loads no centre and skips the stale check, so the loop keeps its
+  own centre and frequency through SETTLE, whatever ``COARSE_FREQ`` says.
+* The search keeps its place, so such a loss of lock sets no ``merge``
+  count (see Level step).
+* The attempt counts as failed as usual. The failed attempt count goes
+  up, the timeout doubles, ``kept`` is cleared and the K-th failure
+  escalates.
+
+A pinned integrator in that TRACK still moves the search (see Window
+edge and limit), and an alias at qualification still loads the coarse
+estimate.
+
+TRACK began in the gated phase when it was entered without ``kept`` and
+with the gated phase on (``GATED`` of ``EQ_PHASE``, after the
+modulation's default, not 0xFFF). Unqualified TRACK keeps the ``kept``
+bit of its entry, so the failing job judges this from ``kept`` and the
+active ``EQ_PHASE`` and the history word needs no bit of its own. Note
+that an ``EQ_PHASE`` write during the TRACK is judged as it stands at the
+failure. The gated default is 0xFFF below 1024-QAM, so at the recommended
+settings the rule acts on 1024-QAM alone and every other constellation
+runs as it did without it. A cross constellation with a gated phase
+programmed takes LOAD_RESOLVED (see Cross constellations).
+
+The held frequency can be wrong, when NARROW passed a lock window on a
+diagonal lock off the carrier (a false lock). The next window then lies
+at the same frequency and fails again. A timeout in ACQ or NARROW moves
+the search as usual, and a failure in TRACK holds it once more. Every one of these
+failures counts and doubles the timeout, so after K failed attempts in a
+row the controller escalates to a full restart, and the search starts
+again from offset 0 on a new coarse estimate. A channel held off the
+carrier thus loses the search positions it would have tried before the
+escalation, but never more than K attempts.
+
+We measured the rule in the channel model with
+``dv/recovery/echo1024_study.py`` (trial ``track_hold``, which this rule
+builds, with the CMA step of 1024-QAM doubled) at the settings of
+``toprec_echo_start_phases_1024_40db``. It qualified all 12 runs behind
+the T/2 echoes (c1 and c2, seeds 1 to 6) against 10 of 12 with the CMA
+step alone, and all six 1024-QAM runs without an echo (seeds 1 and 2).
+No run behind a 2T echo qualified with or without it. QPSK, 64- and
+256-QAM behind the same echoes and without one (27 runs, seed 1)
+qualified with the trial never acting. The study runs on the model, which
+now holds the rule, so its baseline includes it.
 
 Cross constellations
 ~~~~~~~~~~~~~~~~~~~~
@@ -721,6 +781,11 @@ NARROW in these runs, so it changed nothing and was not built.
      - R3_FREQ of the last SETTLE job
      - A failed attempt that moves a cross constellation's search from
        magnitude 0 or from +df
+   * - LOAD_HOLD
+     - None, and no stale check, so the loop keeps its frequency
+     - A loss of lock, false lock or timeout in TRACK before
+       qualification on a square constellation whose TRACK began in the
+       gated phase
 
 A missed window stores no load. Its last ACQ job loads the centre that
 LOAD_STEP or LOAD_R3 would give, with its own R3_FREQ.
@@ -789,13 +854,14 @@ including those whose action is overruled.
      - NARROW, TRACK
      - Failed attempt. In TRACK before qualification on a cross
        constellation the next centre is the resolved frequency and the
-       search keeps its place (see Cross constellations).
+       search keeps its place (see Cross constellations). On a square
+       constellation whose TRACK began in the gated phase the frequency is
+       held and the search keeps its place (see Failed gated TRACK).
    * - Loss of lock
      - TRACK
      - Failed attempt. The MER is below ``MER_LOSS`` or a lock window
-       fails (``i_mon_lock_fail``). Before qualification on a cross
-       constellation the next centre is the resolved frequency and the
-       search keeps its place.
+       fails (``i_mon_lock_fail``). Before qualification the next centre
+       is as for a false lock.
    * - Window edge, limit
      - ACQ at diagonal lock, NARROW, TRACK
      - A pinned integrator (the flag on 512 jobs in a row), or beyond in
@@ -818,8 +884,7 @@ including those whose action is overruled.
        its place.
    * - Timeout
      - ACQ, NARROW, TRACK before qualification
-     - Failed attempt. In TRACK on a cross constellation the next centre
-       is the resolved frequency and the search keeps its place.
+     - Failed attempt. In TRACK the next centre is as for a false lock.
    * - Kept ACQ overdue
      - ACQ with ``kept`` set
      - 4 x ``DWELL`` jobs since ACQ entry. SETTLE with ``kept`` cleared.
@@ -859,8 +924,9 @@ A loss of lock that was declared within the 64 records before the step is
 merged with it into one re-acquisition. A failed attempt whose cause is
 loss of lock, that does not escalate and that moves the search sets the
 history's ``merge`` count to 64 and ``doubled`` to whether it doubled the
-timeout. A loss of lock before qualification on a cross constellation
-keeps the search in its place, so it leaves ``merge`` at 0. Its cause is
+timeout. A loss of lock before qualification on a cross constellation,
+or after a gated start on a square one, keeps the search in its place,
+so it leaves ``merge`` at 0. Its cause is
 loss of lock when the job raises ``LOSS_OF_LOCK``. Every
 other job of the channel counts ``merge`` down to 0, and any other failed
 attempt, a qualification and the reset values clear it. A job that acts
@@ -1560,7 +1626,15 @@ assertions on.
        after divergence (32 gated again), for ``GATED`` 0xFFF, for
        ``DWELL`` 0xFFF, for a ``DWELL`` lowered below the count already
        reached, and for the defaults of 512-QAM (full DD throughout) and
-       of 1024-QAM (2,000 gated, 6,000 full DD, then fine).
+       of 1024-QAM (2,000 gated, 6,000 full DD, then fine). On 1024-QAM
+       with ``GATED`` 1 an attempt that times out in NARROW (+df), a loss
+       of lock in the gated phase and a timeout in full DD, both with
+       the coarse estimate stale, then a failure in NARROW and one that
+       escalates. The two ACQ entries after the TRACK failures must load
+       no centre, the next one -df, and the entry after the full restart
+       the coarse estimate. A loss of lock in TRACK before qualification
+       must load +df on 256-QAM, on 1024-QAM with ``GATED`` 0xFFF and on
+       1024-QAM after a phase hit with ``kept`` set.
    * - ``recovery_random``, ``recovery_random_parity``
      - Random event streams on 8 and 12 channels (12,000 and 14,400 jobs)
        with reinits, flagged pairs, LOS bursts, configuration changes
