@@ -78,10 +78,9 @@ module sdm_recovery_decision
   // passed its window on the carrier
   assign resolved = i_stage.cross_mod && state == ST_TRACK && !history.qualified;
 
-  // A TRACK that began in the gated phase locked on the carrier, and on 1024-QAM it fails
-  // mostly because CMA left the taps short of the hand-over. Such a failure on a square
-  // constellation keeps the loop's frequency through SETTLE, so the search cannot walk the
-  // next windows off a carrier it has found. Unqualified TRACK keeps the kept bit of its entry.
+  // A failure in a TRACK that began in the gated phase keeps the loop's frequency on a square
+  // constellation, because its lock passed a window on the carrier and the taps, not the
+  // frequency, failed. An unqualified TRACK still holds the kept bit of its entry.
   assign held = !i_stage.cross_mod && state == ST_TRACK && !history.qualified && !history.kept &&
       !i_stage.gated_skip;
 
