@@ -38,7 +38,7 @@ module sdm_recovery_decision
   logic                        edge_pinned;  // integrator held at the window edge
   logic                        edge_fault;  // carrier outside the window or the limit
   logic                        resolved;  // a failure here keeps the search in its place
-  logic                        held;  // a failure here keeps the carrier's own frequency
+  logic                        holding;  // a failure here keeps the carrier's own frequency
   history_word_t               next;
   state_e                      next_state;
   logic          [NUM_EVT-1:0] events;
@@ -47,7 +47,7 @@ module sdm_recovery_decision
   logic                        fail;
   logic                        fail_coarse;
   logic                        fail_resolved;  // resolved frequency as the next centre
-  logic                        fail_held;  // no centre load at the next ACQ entry
+  logic                        fail_hold;  // no centre load at the next ACQ entry
   logic                        direct;  // a missed window goes straight to the next one
   logic                        next_window;  // and loads its centre on the next job
   logic                        relock;
@@ -81,8 +81,8 @@ module sdm_recovery_decision
   // A failure in a TRACK that began in the gated phase keeps the loop's frequency on a square
   // constellation, because its lock passed a window on the carrier and the taps, not the
   // frequency, failed. An unqualified TRACK still holds the kept bit of its entry.
-  assign held = !i_stage.cross_mod && state == ST_TRACK && !history.qualified && !history.kept &&
-      !i_stage.gated_skip;
+  assign holding = !i_stage.cross_mod && state == ST_TRACK && !history.qualified &&
+      !history.kept && !i_stage.gated_skip;
 
   // A lock from CMA taps qualifies only in the last equalizer phase. On 1024-QAM the taps are
   // still converging through the gated and full DD phases, and the decisions there are wrong
@@ -112,7 +112,7 @@ module sdm_recovery_decision
     fail = 1'b0;
     fail_coarse = 1'b0;
     fail_resolved = 1'b0;
-    fail_held = 1'b0;
+    fail_hold = 1'b0;
     direct = 1'b0;
     relock = 1'b0;
     reenter = 1'b0;
@@ -174,9 +174,9 @@ module sdm_recovery_decision
       relock = 1'b1;
     end else if (failure_event) begin
       fail = 1'b1;
-      fail_coarse = resolved || held;
+      fail_coarse = resolved || holding;
       fail_resolved = resolved;
-      fail_held = held;
+      fail_hold = holding;
     end else if (edge_fault) begin
       // A window that missed the carrier moves on to the next search offset
       events[EVT_ALIAS] = 1'b1;
@@ -203,9 +203,9 @@ module sdm_recovery_decision
       end
     end else if (timed && i_stage.expired) begin
       fail = 1'b1;
-      fail_coarse = resolved || held;
+      fail_coarse = resolved || holding;
       fail_resolved = resolved;
-      fail_held = held;
+      fail_hold = holding;
     end else if (state == ST_ACQ && history.kept && i_stage.kept_overdue) begin
       next_state = ST_SETTLE;
       relock = 1'b1;
@@ -343,7 +343,7 @@ module sdm_recovery_decision
       end else begin
         next.limit = i_stage.limit_double;
         next.doublings = i_stage.doublings_inc;
-        if (fail_held) begin
+        if (fail_hold) begin
           next.load = LOAD_HOLD;
         end else if (fail_coarse) begin
           next.load = fail_resolved ? LOAD_RESOLVED : LOAD_COARSE;
@@ -465,17 +465,17 @@ module sdm_recovery_decision
       i_valid && fail && fail_resolved && !i_stage.escalate |-> next.load == LOAD_RESOLVED &&
       next.magnitude == history.magnitude && next.negative == history.negative &&
       next.merge == '0);
-  a_held_gated_start :
+  a_hold_gated_start :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_valid && fail && !i_stage.escalate |->
-      (next.load == LOAD_HOLD) == (held && !events[EVT_ALIAS]));
-  a_held_keeps_place :
+      (next.load == LOAD_HOLD) == (holding && !events[EVT_ALIAS]));
+  a_hold_keeps_place :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_valid && fail && next.load == LOAD_HOLD |-> state == ST_TRACK && !history.qualified &&
       !history.kept && !i_stage.gated_skip && !i_stage.cross_mod && next_state == ST_SETTLE &&
       next.magnitude == history.magnitude && next.negative == history.negative &&
       next.merge == '0 && next.attempts == i_stage.attempts_inc && !next.kept);
-  a_held_no_load :
+  a_hold_no_load :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_valid && load_now && history.load == LOAD_HOLD |-> !control_next.centre_load);
   a_r3_offsets :
