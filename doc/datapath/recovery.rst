@@ -608,14 +608,21 @@ escalation, but never more than K attempts.
 
 We measured the rule in the channel model with
 ``dv/recovery/echo1024_study.py`` (trial ``track_hold``, which this rule
-builds, with the CMA step of 1024-QAM doubled) at the settings of
-``toprec_echo_start_phases_1024_40db``. It qualified all 12 runs behind
-the T/2 echoes (c1 and c2, seeds 1 to 6) against 10 of 12 with the CMA
-step alone, and all six 1024-QAM runs without an echo (seeds 1 and 2).
-No run behind a 2T echo qualified with or without it. QPSK, 64- and
-256-QAM behind the same echoes and without one (27 runs, seed 1)
+builds) at the settings of ``toprec_echo_start_phases_1024_40db``. On
+its own it qualified 4 of 18 runs behind the T/2 and 2T echoes against 3
+of 18 without it. With the CMA step of 1024-QAM doubled as well it
+qualified all 12 runs behind the T/2 echoes (c1 and c2, seeds 1 to 6),
+but that step cost locks without an echo at the top level, so the design
+keeps step 12. No run behind a 2T echo qualified in any trial. QPSK, 64-
+and 256-QAM behind the same echoes and without one (27 runs, seed 1)
 qualified with the trial never acting. The study runs on the model, which
 now holds the rule, so its baseline includes it.
+
+At the top level the rule brings the failing channels' loops onto their
+carriers. ``toprec_echo_start_phases_1024_40db`` tracks 8 of 16 channels
+with it and 9 without, and ``toprec_echo_start_random_1024_40db`` 12 of 16
+against 9. Two channels of the first run were in TRACK on their carrier at
+the end of the run but not yet qualified.
 
 Cross constellations
 ~~~~~~~~~~~~~~~~~~~~
