@@ -220,7 +220,8 @@ on earlier states of the design.
 | False alarms, 32 channels of 256-QAM tracking for 100,000 symbols at 30 and 35 dB | no phase hit, loss of lock or false lock in TRACK | none at either level, and every channel's decisions within the allowance (worst 265 wrong where 565 are allowed at 30 dB, 1 where 2 are allowed at 35 dB) | `toprec_false_alarm_30db`, `_35db` (`make targets`) |
 | Phase-hit false alarms at 30 dB, from the error distribution of `sdm_top` record logs, and hits missed within the hold-back | rare, and none missed | 0.023 per channel-hour, 4e-5 of hits missed within 59 symbols (closed-loop fit on 8 channels and one seed) | `monitor_hit_design_loop` (`make test`) |
 | Carrier phase steps of +-90 degrees on 8 tracking channels each, 40 dB, controls of 45 to 80 degrees | every step flagged, or the rotation unchanged, no wrong valid record, tracking again within 20,000 symbols | QPSK and 64-QAM, and 16-QAM: every step flagged within the hold-back, none wrong, every channel tracking again within the limit; 256-QAM: one 90 degree step missed and its records turned; 1024-QAM: three of four missed; 32- and 128-QAM: every step flagged, none wrong, every channel tracking again within 14,765 records; 512-QAM: four of eight channels never reach their step and three steps are missed (known issue) | `toprec_hit90_40db`, `toprec_hit90_16_40db` (`make test`), `toprec_hit90_256_40db`, `toprec_hit90_1024_40db` (xfail), `toprec_hit90_32_128_40db`, `toprec_hit90_512_40db` (long) |
-| A 0.3 echo at T/2 and 2T, switched in on 8 tracking channels, and 0.316 present from the start in all four phases, 40 dB | detected within the hold-back, no wrong valid record, tracking again within 20,000 records | switched-in echoes detected within 5 records, none wrong valid, 6 of 8 track again (known issue); from the start, every QPSK, 16-, 64- and 256-QAM channel tracks with no wrong valid decision, 14 of 16 32- and 128-QAM channels and 1 of 8 512-QAM channels track with none, and 9 of 16 1024-QAM channels track, one with 6 wrong where 3 are allowed (known issue) | `toprec_echo_40db` (xfail), `toprec_echo_start_phases`, `_40db`, `_256_40db` (`make test`), `_32_128_40db`, `_16_512_40db`, `_1024_40db` (xfail) |
+| A 0.3 echo at T/2 and 2T, switched in on 8 tracking channels, and 0.316 present from the start in all four phases, 40 dB | detected within the hold-back, no wrong valid record, tracking again within 20,000 records | switched-in echoes detected within 5 records, none wrong valid, 7 of 8 track again (known issue); from the start, every QPSK, 16-, 64- and 256-QAM channel tracks with no wrong valid decision, also at random delay, phase, strength and offset; of the denser constellations 14 of 16 32- and 128-QAM channels, 2 of 8 512-QAM channels and 8 of 16 1024-QAM channels track, and at random 15 of 16, 2 of 16 and 12 of 16, all within the allowance at the ideal receiver's Es/N0 (known issue) | `toprec_echo_40db` (xfail), `toprec_echo_start_phases`, `_40db`, `_256_40db`, `toprec_echo_start_random_40db` (`make test`), `_32_128_40db`, `_16_512_40db`, `_1024_40db`, `toprec_echo_start_random_32_128_40db`, `_512_40db`, `_1024_40db` (xfail) |
+| Allowance Es/N0 of the ideal receiver behind an echo, against SciPy | 1e-4 dB | within 1.5e-9 dB over 384 cases | `top_ideal_esn0` (`make test`) |
 | Symbol error rate of the decision allowance against SciPy, every constellation | 1e-4 relative | within 1e-7 | `top_ser` (`make test`) |
 | Channels written with only `CFG`, `NCO_INC` and `LOS.POWER`, 256-QAM at 1, 3, 5 and 6.952 Msym/s, +-300 kHz, 40 dB | TRACK, no wrong valid record | passes, every channel valid with no wrong decision | `top_reset_rates` (long) |
 | QPSK at 6.952 Msym/s on the common grid | level 512 LSB, TRACK | 502.4 LSB, TRACK at symbol 7,174, 6,007 valid records, none wrong | `top_qpsk_grid` (long) |
@@ -243,9 +244,7 @@ on earlier states of the design.
   A lock from CMA taps now qualifies only in the equalizer's last phase,
   and a decision-directed bias on the FFE output removes the DC that the
   AGC's blind estimate leaves, which brought `top_mer` within its
-  allowance on 1024-QAM. On 1024-QAM behind an echo from the start
-  channel 10 of `toprec_echo_start_phases_1024_40db` (xfail) still sends
-  6 wrong valid decisions where 3 are allowed. 256-QAM at 1 Msym/s and 30 dB
+  allowance on 1024-QAM. 256-QAM at 1 Msym/s and 30 dB
   with 0.3 Rs of offset sends 129 where 116 are allowed (`top_alias`
   channel 2, MER 28.51 dB against the sent symbols, and 28.51 to 28.80 dB
   on the other 1 Msym/s channels), because the FFE sits
@@ -300,34 +299,47 @@ on earlier states of the design.
   and their decisions stay within the allowance. Not traced.
 - Echoes: a 0.3 echo at T/2 or 2T switched in on a tracking channel is
   flagged within 5 records of its first affected record with no wrong
-  valid record, but channel 0 (T/2 at 90 degrees) and channel 3 (2T at 0
-  degrees) of `toprec_echo_40db` (xfail) do not track again within 20,000
-  records. With an echo of 0.316 present from the start in all four
-  phases, QPSK, 16-, 64- and 256-QAM track with no wrong valid decision.
+  valid record, but channel 5 (2T at 90 degrees) of `toprec_echo_40db`
+  (xfail) does not track again within 20,000 records. With an echo of
+  0.316 present from the start in all four phases, and with echoes of
+  random delay, phase, strength and offset, QPSK, 16-, 64- and 256-QAM
+  track with no wrong valid decision. The denser constellations still miss
+  the 50,000-symbol bound on some channels, with no wrong valid decision
+  beyond the allowance:
+
+  | Run (xfail) | Channels that track |
+  |---|---|
+  | `toprec_echo_start_phases_32_128_40db` | 14 of 16 |
+  | `toprec_echo_start_random_32_128_40db` | 15 of 16 |
+  | `toprec_echo_start_phases_16_512_40db` | 8 of 8 16-QAM, 2 of 8 512-QAM |
+  | `toprec_echo_start_random_512_40db` | 2 of 16 |
+  | `toprec_echo_start_phases_1024_40db` | 8 of 16 |
+  | `toprec_echo_start_random_1024_40db` | 12 of 16 |
+
   Cross constellations take the lag-T/2 angle as their coarse estimate,
   which such an echo at +-90 degrees moves by 0.12 to 0.15 Rs. Their
-  search therefore centres its second window on the lag-3T/2 estimate,
-  which a T/2 echo does not bias, and then steps by `FREQ_STEP` on either
-  side. 14 of the 16 32- and 128-QAM channels now track with no wrong
-  valid decision (`toprec_echo_start_phases_32_128_40db` xfail). Channel 5
-  (128-QAM, T/2 at 90 degrees) ends in ACQ 0.012 Rs from its offset and
-  channel 15 (128-QAM, 2T at 270 degrees) in SETTLE after 7 failed
-  attempts. On 512-QAM only one of eight channels tracks
-  (`toprec_echo_start_phases_16_512_40db` xfail). Most of the others end
-  in ACQ after a full restart, two with the loop within 1 kHz of the
-  carrier but short of diagonal lock. On 1024-QAM seven of sixteen
-  channels miss the 50,000-symbol bound (`toprec_echo_start_phases_1024_40db`
-  xfail). Their coarse estimate lies within 0.03 Rs of the carrier, but
-  their attempts fail and the search moves up to 0.039 Rs away, and
-  channel 10 sends 6 wrong valid decisions where 3 are allowed.
-  The lag-3T/2 estimate picks its branch within Rs/6 of the lag-T/2 angle,
-  so an echo that biases that angle by more than 0.167 Rs picks the wrong
-  branch (0.153 Rs is the largest seen at 0.316). The linear offsets on
-  cross constellations did better than doubling ones in the model (5 of 6
-  runs of the two 2T channels on three seeds, against 3) but worse in this
-  run (14 of 16 against 15, and one 512-QAM channel fewer). Whether the
-  coarse resolver's carry-save stages and the lag-3T/2 estimate meet 575
-  MHz has not been checked by synthesis.
+  search therefore centres its second and third windows on the lag-3T/2
+  estimate, which a T/2 echo does not bias, and a failure before
+  qualification returns to the resolved frequency. On 128-QAM the
+  failing channels end near their carrier short of diagonal lock or after
+  a failed hand-over. 512-QAM fails mostly after a full restart, and with
+  the same random offsets and no echo 13 of 16 channels failed the same
+  way, so 512-QAM acquisition at 7 Msym/s and 40 dB is weak with or
+  without an echo. On 1024-QAM a failed hand-over in the gated phase now
+  keeps the carrier's frequency, so every failing channel ends with its
+  loop within 0.5 kHz of the carrier. The failures there are the
+  equalizer's: behind a T/2 echo CMA converges slowly (about 1 dB per
+  2,000 jobs) and TRACK starts before it reaches the 27 to 29 dB from
+  which the hand-over holds, and behind a 2T echo CMA levels out at 22 to
+  25 dB, 10 dB below the least-squares bound of the same FFE, and DD from
+  there loses the constellation (studies in `doc/datapath/eq.rst`, Dense
+  constellations behind an echo). A CMA step of 11 on 1024-QAM was built
+  and measured and not taken: it tracked the same number of echo channels
+  and cost locks without an echo. The lag-3T/2 estimate picks its branch
+  within Rs/6 of the lag-T/2 angle, so an echo that biases that angle by
+  more than 0.167 Rs picks the wrong branch (0.153 Rs is the largest seen
+  at 0.316). Whether the coarse resolver's carry-save stages and the
+  lag-3T/2 estimate meet 575 MHz has not been checked by synthesis.
 - A qualified lock whose carrier integrator starts to pin at the window
   edge is dropped only on the 512th job of the run, so up to 511 records
   can leave valid while the proportional path alone holds the carrier,
