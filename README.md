@@ -118,9 +118,11 @@ wired into `sdm_top` (`rtl/top/`).
   `dv/toprec`, with the recovery controller's parity and RESTART timeout,
   echoes, false alarms and level steps) and the bit-for-bit comparison of `sdm_top` with the model
   (`dv/topmodel`). Every decision check of the top-level benches takes its
-  noise allowance from the programmed Es/N0 and constellation (the exact
-  symbol error rate at Es/N0 less 1 dB, plus a Poisson margin at 1e-6),
-  never from the error measured in the run (`doc/test_plan.rst`).
+  noise allowance from the programmed Es/N0, echo and constellation (the
+  exact symbol error rate at the ideal receiver's Es/N0 less 1 dB, plus a
+  Poisson margin at 1e-6), never from the error measured in the run
+  (`doc/test_plan.rst`). Without an echo the ideal receiver's Es/N0 is the
+  programmed one. `tb_toprec` is the exception (known issues).
 - Formal proofs with SymbiYosys (`formal/`, `doc/formal.rst`), line, branch
   and cover-point coverage (`dv/coverage`), the layout flow for the units
   (`syn/pnr.mk`, `doc/layout.rst`) and gate-level runs of a synthesized
