@@ -166,18 +166,15 @@ SymbiYosys with Yices, GCC and Python 3 with NumPy, SciPy and docutils
 
 `python3 dv/run_tests.py --kind long` runs the longer seeds and the
 failing runs that CI leaves out. The last complete `bash .ci/run` on a
-clean clone took 44 min 12 s on 8 cores, over the half hour CI aims at,
-with test 37 min 49 s on a machine that was also running other
-simulations. It was run on the tree before the last three changes to the
-recovery controller (the missed-window bound, the failed NARROW window and
-the diagonal-lock average now act on cross constellations only). Lint,
-elab, 14 of 14 proofs and 80 mutant rows (75 killed, 3 proved
-equivalent, 2 waived) passed, and test gave 209 passed and 1 failed
-(`toprec_apply_restart_inflight_40db`), which those changes fix. After
-them the recovery, model and affected top-level tests were rerun alone
-and pass. Of the known-issue runs, `toprec_level_step_settle_40db`,
-`top_acq_batch` and `toprec_hit90_256_40db` passed in it and stay marked
-until they pass again.
+clean clone took 48 min 8 s on 8 cores with nothing else running, over
+the half hour CI aims at, with test 42 min 20 s. It ran on the present
+design (the last commit after it changed only this README). Lint, elab,
+14 of 14 proofs and 85 mutant rows (80 killed, 3 proved equivalent, 2
+waived) passed, test gave 212 passed and 0 failed, and coverage read
+99.8% of lines and 98.7% of branches. Of the known-issue runs,
+`toprec_level_step_settle_40db`, `top_acq_batch` and
+`toprec_hit90_256_40db` passed in it and stay marked until they pass
+again.
 
 ## Measured results
 
