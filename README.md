@@ -168,7 +168,7 @@ SymbiYosys with Yices, GCC and Python 3 with NumPy, SciPy and docutils
 failing runs that CI leaves out. The last complete `bash .ci/run` on a
 clean clone took 48 min 8 s on 8 cores with nothing else running, over
 the half hour CI aims at, with test 42 min 20 s. It ran on the present
-design (the last commit after it changed only this README). Lint, elab,
+design (the commits after it changed only this README). Lint, elab,
 14 of 14 proofs and 85 mutant rows (80 killed, 3 proved equivalent, 2
 waived) passed, test gave 212 passed and 0 failed, and coverage read
 99.8% of lines and 98.7% of branches. Of the known-issue runs,
