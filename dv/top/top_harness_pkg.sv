@@ -515,11 +515,14 @@ package top_harness_pkg;
     real total_error;  // every checked record against its rotated symbol
 
     // Channel as sent, from the first symbol sent under each setting
-    longint regime_symbol[$];
-    real regime_programmed_db[$];
-    real regime_ideal_db[$];
-    real regime_rate[$];  // symbol error rate at the ideal Es/N0 less the loss, -1 until needed
-    longint regime_checked[$];
+    typedef struct {
+      longint symbol;
+      real programmed_db;
+      real ideal_db;
+      real rate;  // symbol error rate at the ideal Es/N0 less the loss, -1 until needed
+      longint checked;
+    } regime_t;
+    regime_t regime[$];
 
     function new(int channel, mod_e channel_modulation, real channel_esn0_db, longint unsigned seed,
                  longint symbols_before_add);
@@ -553,28 +556,24 @@ package top_harness_pkg;
     // A setting that starts at or before the last one replaces it, as after
     // a restart of the source
     function void set_channel(longint first_symbol, real programmed_db, real ideal_db);
-      while (regime_symbol.size() > 0 && regime_symbol[$] >= first_symbol) begin
-        void'(regime_symbol.pop_back());
-        void'(regime_programmed_db.pop_back());
-        void'(regime_ideal_db.pop_back());
-        void'(regime_rate.pop_back());
-        void'(regime_checked.pop_back());
-      end
-      regime_symbol.push_back(first_symbol);
-      regime_programmed_db.push_back(programmed_db);
-      regime_ideal_db.push_back(ideal_db);
-      regime_rate.push_back(-1.0);
-      regime_checked.push_back(0);
+      regime_t setting;
+      while (regime.size() > 0 && regime[$].symbol >= first_symbol) void'(regime.pop_back());
+      setting.symbol = first_symbol;
+      setting.programmed_db = programmed_db;
+      setting.ideal_db = ideal_db;
+      setting.rate = -1.0;
+      setting.checked = 0;
+      regime.push_back(setting);
     endfunction
 
     // Setting in force when symbol k was sent
     function int regime_of(longint k);
       int low, high, middle;
       low  = 0;
-      high = regime_symbol.size() - 1;
+      high = regime.size() - 1;
       while (low < high) begin
         middle = (low + high + 1) / 2;
-        if (regime_symbol[middle] <= k) low = middle;
+        if (regime[middle].symbol <= k) low = middle;
         else high = middle - 1;
       end
       return low;
@@ -585,9 +584,9 @@ package top_harness_pkg;
     function real wrong_rate(longint k);
       int n;
       n = regime_of(k);
-      if (regime_rate[n] < 0.0)
-        regime_rate[n] = symbol_error_rate(modulation, regime_ideal_db[n] - IMPLEMENTATION_LOSS_DB);
-      return regime_rate[n];
+      if (regime[n].rate < 0.0)
+        regime[n].rate = symbol_error_rate(modulation, regime[n].ideal_db - IMPLEMENTATION_LOSS_DB);
+      return regime[n].rate;
     endfunction
 
     function void note(string text);
@@ -727,7 +726,7 @@ package top_harness_pkg;
         return;
       end
       checked++;
-      regime_checked[regime_of(index + delay)]++;
+      regime[regime_of(index + delay)].checked++;
       if (in_window) window.checked++;
       if (in_late) late.checked++;
       sent(index + delay, level_i, level_q);
@@ -818,8 +817,8 @@ package top_harness_pkg;
     function real wrong_expected();
       real mean;
       mean = 0.0;
-      foreach (regime_checked[n])
-        if (regime_checked[n] > 0) mean += real'(regime_checked[n]) * wrong_rate(regime_symbol[n]);
+      foreach (regime[n])
+        if (regime[n].checked > 0) mean += real'(regime[n].checked) * wrong_rate(regime[n].symbol);
       return mean;
     endfunction
 
@@ -831,9 +830,9 @@ package top_harness_pkg;
     function real programmed_allowed();
       real mean;
       mean = 0.0;
-      foreach (regime_checked[n])
-        if (regime_checked[n] > 0)
-          mean += expected_wrong(modulation, regime_programmed_db[n], regime_checked[n]);
+      foreach (regime[n])
+        if (regime[n].checked > 0)
+          mean += expected_wrong(modulation, regime[n].programmed_db, regime[n].checked);
       return real'(poisson_quantile(mean, ALLOWANCE_TAIL));
     endfunction
 
@@ -844,13 +843,13 @@ package top_harness_pkg;
       seen = 1'b0;
       low  = 0.0;
       high = 0.0;
-      foreach (regime_checked[n]) begin
-        if (regime_checked[n] == 0) continue;
-        if (!seen || regime_ideal_db[n] < low) low = regime_ideal_db[n];
-        if (!seen || regime_ideal_db[n] > high) high = regime_ideal_db[n];
+      foreach (regime[n]) begin
+        if (regime[n].checked == 0) continue;
+        if (!seen || regime[n].ideal_db < low) low = regime[n].ideal_db;
+        if (!seen || regime[n].ideal_db > high) high = regime[n].ideal_db;
         seen = 1'b1;
       end
-      if (!seen) return $sformatf("%0.2f", regime_ideal_db[$]);
+      if (!seen) return $sformatf("%0.2f", regime[$].ideal_db);
       if (high - low < 0.005) return $sformatf("%0.2f", low);
       return $sformatf("%0.2f to %0.2f", low, high);
     endfunction
