@@ -96,6 +96,12 @@ class Driver:
         self.state = out["state"]
         return out
 
+    def push_moving(self, name, **fields):
+        """Push one job with the named frequency input moved, so a load that took a stale value
+        shows in the centre."""
+        setattr(self, name, (getattr(self, name) + 4321) & MASK32)
+        return self.push(**fields)
+
     def qualified(self):
         return self.state == TRACK and self.model.history["qualified"]
 
@@ -683,13 +689,11 @@ def scenario_search(rng, args):
             d.push()
         d.until(TRACK)
         for _ in range(CFG["dwell"] - 1):
-            d.resolved = (d.resolved + 4321) & MASK32
-            d.push()
+            d.push_moving("resolved")
         alias = len(d.jobs)
         d.push(alias=1)
         for _ in range(CFG["settle"]):
-            d.resolved = (d.resolved + 4321) & MASK32
-            d.push()
+            d.push_moving("resolved")
         while d.model.history["attempts"] == 2:
             d.push(mer_ok=0, lock_pass=0)
         d.to_lock()
@@ -718,8 +722,7 @@ def scenario_search(rng, args):
         d.coarse = (d.coarse + (1 << 20)) & MASK32
         d.freq = d.coarse
         while d.state != ACQ:
-            d.r3 = (d.r3 + 4321) & MASK32
-            d.push()
+            d.push_moving("r3")
         d.to_lock()
         d.push()
         drivers.append(d)
@@ -742,8 +745,7 @@ def scenario_search(rng, args):
             d.push(mer_ok=0)
         d.push(step=1)
         while d.state != ACQ:
-            d.resolved = (d.resolved + 4321) & MASK32
-            d.push(mer_ok=0)
+            d.push_moving("resolved", mer_ok=0)
         while d.model.history["attempts"] == (4 if modulation == 5 else 5):
             d.push(mer_ok=0, lock_pass=0)
         d.to_lock()
@@ -763,13 +765,11 @@ def scenario_search(rng, args):
             d.push(mer_ok=0)
         struck = len(d.jobs) - 1
         while d.state != ACQ:
-            d.resolved = (d.resolved + 4321) & MASK32
-            d.push()
+            d.push_moving("resolved")
         while d.model.history["attempts"] == 1:
             d.push(mer_ok=0, lock_pass=0)
         while d.state != ACQ:
-            d.r3 = (d.r3 + 4321) & MASK32
-            d.push()
+            d.push_moving("r3")
         d.to_lock()
         d.push()
         drivers.append(d)
@@ -792,8 +792,7 @@ def scenario_search(rng, args):
         failed = len(d.jobs)
         d.push(lock_fail=1)
         while d.state != ACQ:
-            d.r3 = (d.r3 + 4321) & MASK32
-            d.push()
+            d.push_moving("r3")
         d.to_lock()
         d.push()
         drivers.append(d)
@@ -825,11 +824,9 @@ def scenario_search(rng, args):
         d.push(mer_ok=0)
     d.push(step=1)
     while d.model.history["attempts"] == 0:
-        d.r3 = (d.r3 + 4321) & MASK32
-        d.push(mer_ok=0, lock_pass=0)
+        d.push_moving("r3", mer_ok=0, lock_pass=0)
     while d.state != ACQ:
-        d.r3 = (d.r3 + 4321) & MASK32
-        d.push()
+        d.push_moving("r3")
     d.to_lock()
     d.push()
     drivers.append(d)
