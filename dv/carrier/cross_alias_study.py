@@ -32,7 +32,7 @@ import numpy as np
 
 sys.path.insert(0, os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 
-from eq.echo_start_study import LEVEL_DBFS, channel_words, parse_case  # noqa: E402
+from eq.echo_start_study import LEVEL_DBFS, PHASES, channel_words, parse_case  # noqa: E402
 from model import gen_case  # noqa: E402
 from model.carrier import CROSS_MODS  # noqa: E402
 from model.carrier_loop import CarrierLoop  # noqa: E402
@@ -45,12 +45,6 @@ LOAD_RESOLVED = 3
 QUARTER = 2**30
 
 # The channels of toprec_echo_start_phases_32_128_40db, and 64-QAM controls
-PHASES = ["c0=qpsk:0:0.316:0.5:90", "c1=qam64:0:0.316:0.5:90", "c2=qpsk:0:0.316:0.5:-90",
-          "c3=qam64:0:0.316:0.5:-90", "c4=qpsk:30:0.316:0.5:90", "c5=qam64:30:0.316:0.5:90",
-          "c6=qpsk:-30:0.316:0.5:-90", "c7=qam64:-30:0.316:0.5:-90", "c8=qpsk:30:0.316:0.5:0",
-          "c9=qam64:-30:0.316:0.5:90", "c10=qpsk:30:0.316:0.5:180", "c11=qam64:-30:0.316:0.5:270",
-          "c12=qpsk:30:0.316:2:0", "c13=qam64:-30:0.316:2:90", "c14=qpsk:30:0.316:2:180",
-          "c15=qam64:-30:0.316:2:270"]
 CROSS = [text.replace("qpsk", "qam32").replace("qam64", "qam128") for text in PHASES]
 CONTROLS = [text.replace("qpsk", "qam64") for text in PHASES[::2]]
 

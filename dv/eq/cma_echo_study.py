@@ -19,6 +19,7 @@ from model.recovery import PHASE_OFF, phase_lengths  # noqa: E402
 from model.samplepath import SamplePath  # noqa: E402
 from model.sched import CMD_TRACK_ON  # noqa: E402
 from model.slicer import slice_point  # noqa: E402
+from echo_start_study import register_overrides  # noqa: E402
 
 LEVEL_DBFS = 20 * math.log10(400 / 2048)  # as echo_start_study.py
 WINDOW = 1000  # jobs per reported window
@@ -326,10 +327,7 @@ def main():
     parser.add_argument("--jobs", type=int, default=2)
     args = parser.parse_args()
 
-    globals_ = {}
-    for text in args.globals_:
-        key, value = text.split("=")
-        globals_[key] = int(value, 0)
+    globals_ = register_overrides(args.globals_)
     mod = gen_case.mod_code(args.mod)
     jobs = [(name, mod, CASES[name], args.esn0, int(seed), args.symbols, args.handover, globals_,
              args.rs * 1e6, tuple(tuple(int(part) for part in stage.split(":"))

@@ -32,6 +32,12 @@ PHASES = ["c0=qpsk:0:0.316:0.5:90", "c1=qam64:0:0.316:0.5:90", "c2=qpsk:0:0.316:
           "c15=qam64:-30:0.316:2:270"]
 
 
+
+def register_overrides(texts):
+    """The --global register=value pairs as integers by register name."""
+    return {key: int(value, 0) for key, value in (text.split("=") for text in texts)}
+
+
 class StudyChannel(Channel):
     """Keeps the loop states, the FFE output and the status of every job."""
 
@@ -233,10 +239,7 @@ def main():
     parser.add_argument("--jobs", type=int, default=2)
     args = parser.parse_args()
 
-    globals_ = {}
-    for text in args.globals_:
-        key, value = text.split("=")
-        globals_[key] = int(value, 0)
+    globals_ = register_overrides(args.globals_)
     runaway_limit = (dict(GLOBAL_RESET, **globals_)["timing_loop"] >> 16 & 0xFFFF) << 8
     texts = args.cases or PHASES
     if args.gardner:

@@ -15,7 +15,8 @@ import numpy as np
 DV = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 sys.path.insert(0, DV)
 
-from eq.echo_start_study import LEVEL_DBFS, channel_words, ideal_mer, parse_case  # noqa: E402
+from eq.echo_start_study import (LEVEL_DBFS, PHASES, channel_words, ideal_mer,  # noqa: E402
+                                  parse_case)
 from model import gen_case  # noqa: E402
 from model.channel import Channel  # noqa: E402
 from model.monitor import LOCK_THRESHOLD, Monitor  # noqa: E402
@@ -24,13 +25,8 @@ from model.recovery import LOAD_RESOLVED, PHASE_OFF, STATE_NAMES, Recovery  # no
 
 ST_ACQ, ST_NARROW, ST_TRACK = (STATE_NAMES.index(name) for name in ("ACQ", "NARROW", "TRACK"))
 
-# The channels of the echo-from-the-start runs, with QPSK and 64-QAM as in toprec_echo_start_phases
-PHASES = ["c0=qpsk:0:0.316:0.5:90", "c1=qam64:0:0.316:0.5:90", "c2=qpsk:0:0.316:0.5:-90",
-          "c3=qam64:0:0.316:0.5:-90", "c4=qpsk:30:0.316:0.5:90", "c5=qam64:30:0.316:0.5:90",
-          "c6=qpsk:-30:0.316:0.5:-90", "c7=qam64:-30:0.316:0.5:-90", "c8=qpsk:30:0.316:0.5:0",
-          "c9=qam64:-30:0.316:0.5:90", "c10=qpsk:30:0.316:0.5:180", "c11=qam64:-30:0.316:0.5:270",
-          "c12=qpsk:30:0.316:2:0", "c13=qam64:-30:0.316:2:90", "c14=qpsk:30:0.316:2:180",
-          "c15=qam64:-30:0.316:2:270"]
+# The cases of the echo-from-the-start runs, from the QPSK and 64-QAM channels of
+# toprec_echo_start_phases
 SETS = {
     "512": [text.replace("qam64", "qam512") for text in PHASES[1::2]],
     "32_128": [text.replace("qpsk", "qam32").replace("qam64", "qam128") for text in PHASES],

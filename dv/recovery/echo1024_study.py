@@ -16,7 +16,8 @@ import numpy as np  # noqa: E402
 DV = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 sys.path.insert(0, DV)
 
-from eq.echo_start_study import LEVEL_DBFS, PHASES, channel_words, parse_case  # noqa: E402
+from eq.echo_start_study import (LEVEL_DBFS, PHASES, channel_words, parse_case,  # noqa: E402
+                                 register_overrides)
 import model.eq  # noqa: E402
 import model.monitor  # noqa: E402
 from model import gen_case  # noqa: E402
@@ -520,10 +521,7 @@ def main():
     else:
         wanted = None if args.channels == "all" else set(args.channels.split(","))
         texts = [text for text in CASES if wanted is None or text.split("=")[0] in wanted]
-    globals_ = {}
-    for item in args.globals_:
-        key, value = item.split("=")
-        globals_[key] = int(value, 0)
+    globals_ = register_overrides(args.globals_)
     work = [(text, int(seed), args.symbols, args.trial, globals_, args.cma_add) for seed in args.seeds.split(",")
             for text in texts]
     print(f"trial {args.trial}, {len(work)} runs of up to {args.symbols} symbols", flush=True)
