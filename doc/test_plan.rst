@@ -153,7 +153,8 @@ Decisions against the transmitted symbols
 The harness draws each channel's symbols again from the stream seed and
 compares them with the valid records in the order they leave, up to the
 channel's verdict. Records that leave after it, during the final status
-reads for example, are neither judged nor counted. A new check starts when
+reads for example, are neither judged nor counted in the check, and the
+run closes with their number per channel. A new check starts when
 the channel is added or restarted, or when its stream is started again.
 
 * Record r carries symbol r + d. The delay d and the lock's quarter-turn

@@ -164,6 +164,10 @@ module top_harness;
 
   task automatic finish();
     if (diagnostic) fail("OCC differs from the recommended setting, so no target was measured");
+    foreach (judged[c])
+      if (judged[c] && records_out[c] > judged_out[c])
+        $display("channel %0d: %0d records (%0d valid) left after the verdict and were not judged", c,
+                 records_out[c] - judged_out[c], valid_out[c] - judged_valid[c]);
     close_logs();
     errors += apb.errors + source.errors + sink.errors;
     if (errors == 0) begin
@@ -439,6 +443,8 @@ module top_harness;
   bit check_on[NUM_CH];
   decision_check check[NUM_CH];
   bit judged[NUM_CH];  // verdict given, later records stay out of the check
+  int judged_out[NUM_CH];  // records out at the verdict
+  int judged_valid[NUM_CH];
 
   // Decisions and validity of every record from the start of the run, kept
   // only for benches that set keep_decisions, and the valid streak of each
@@ -457,6 +463,8 @@ module top_harness;
       first_valid[c] = -1;
       check_on[c] = 1'b1;
       judged[c] = 1'b0;
+      judged_out[c] = 0;
+      judged_valid[c] = 0;
       streak[c] = 0;
       last_state[c] = 3'd0;
       first_track[c] = -1;
@@ -494,16 +502,19 @@ module top_harness;
   // Prints the decision check of a channel and fails on a valid decision
   // that is not the sent symbol or its neighbour, on a run that fits no
   // single delay and rotation, and on more wrong valid decisions than the
-  // programmed noise allows. With fixed_delay set, a new delay between runs
-  // also fails, because a record was lost or duplicated. Records that leave
-  // after the verdict, such as during the final status reads, are not fed
-  // to the check until a new one is made for the channel.
+  // noise allows behind the ideal receiver. With fixed_delay set, a new
+  // delay between runs also fails, because a record was lost or duplicated.
+  // Records that leave after the verdict, such as during the final status
+  // reads, are not fed to the check until a new one is made for the
+  // channel, and finish prints how many left.
   function automatic void judge_decisions(int ch, bit fixed_delay);
     if (check[ch] == null) begin
       fail($sformatf("channel %0d has no decision check", ch));
       return;
     end
     judged[ch] = 1'b1;
+    judged_out[ch] = records_out[ch];
+    judged_valid[ch] = valid_out[ch];
     check[ch].flush();
     if (check[ch].checked > 0)
       $display(
