@@ -235,6 +235,60 @@ module tb_toprec;
     level_q = sent_q[ch][k];
   endfunction
 
+  // CHANNEL AS SENT
+  // Every change of a channel's paths starts a setting from the first symbol
+  // at or after the transmitter time of the next sample, and each checked
+  // record takes the ideal receiver's Es/N0 of the setting its symbol was
+  // sent under
+  longint setting_symbol[NUM_CH][$];
+  real setting_ideal_db[NUM_CH][$];
+  real setting_rate[NUM_CH][$];  // symbol error rate less the tracking loss, -1 until needed
+  longint setting_checked[NUM_CH][$];
+
+  function automatic void note_paths(int ch, longint first_symbol);
+    while (setting_symbol[ch].size() > 0 && setting_symbol[ch][$] >= first_symbol) begin
+      void'(setting_symbol[ch].pop_back());
+      void'(setting_ideal_db[ch].pop_back());
+      void'(setting_rate[ch].pop_back());
+      void'(setting_checked[ch].pop_back());
+    end
+    setting_symbol[ch].push_back(first_symbol);
+    setting_ideal_db[ch].push_back(ideal_esn0_db(
+                                   harness.programmed_esn0_db(ch),
+                                   harness.source.generator[ch].rolloff,
+                                   harness.source.generator[ch].path_delay,
+                                   harness.source.generator[ch].path_re,
+                                   harness.source.generator[ch].path_im
+                                   ));
+    setting_rate[ch].push_back(-1.0);
+    setting_checked[ch].push_back(0);
+  endfunction
+
+  function automatic int setting_of(int ch, longint symbol);
+    int found;
+    found = 0;
+    foreach (setting_symbol[ch][n]) if (setting_symbol[ch][n] <= symbol) found = n;
+    return found;
+  endfunction
+
+  // Ideal-receiver Es/N0 of the checked records, or its span over settings
+  function automatic string ideal_text(int ch);
+    real low, high;
+    bit seen;
+    seen = 1'b0;
+    low  = 0.0;
+    high = 0.0;
+    foreach (setting_checked[ch][n]) begin
+      if (setting_checked[ch][n] == 0) continue;
+      if (!seen || setting_ideal_db[ch][n] < low) low = setting_ideal_db[ch][n];
+      if (!seen || setting_ideal_db[ch][n] > high) high = setting_ideal_db[ch][n];
+      seen = 1'b1;
+    end
+    if (!seen) return $sformatf("%0.2f", setting_ideal_db[ch][$]);
+    if (high - low < 0.005) return $sformatf("%0.2f", low);
+    return $sformatf("%0.2f to %0.2f", low, high);
+  endfunction
+
   function automatic bit fits_symbol(int ch, int index, longint delay, int quarters);
     int level_i, level_q, want_i, want_q;
     record_t record;
@@ -290,6 +344,7 @@ module tb_toprec;
       harness.source.add_path(ch, echo_delay, echo_gain, 0.0);
     end
     harness.sink.set_modulation(ch, MOD_QAM256);
+    note_paths(ch, -longint'(1) << 62);
   endtask
 
   // Source enable and add at fixed cycles, so that a channel run alone sees
@@ -412,6 +467,7 @@ module tb_toprec;
         text = "echo 0.9 at 3T";
       end
     endcase
+    note_paths(ch, harness.next_symbol_sent(ch));
     $display("channel %2d: channel change, %s", ch, text);
   endtask
 
@@ -680,10 +736,10 @@ module tb_toprec;
   endfunction
 
   // Every valid record against its sent symbol, run by run, and the wrong
-  // ones of the channel against the programmed noise
+  // ones of the channel against the noise behind the ideal receiver
   task automatic check_decisions(int ch);
-    longint low, high, delay, channel_checked, channel_wrong, allowed;
-    int quarters, level_i, level_q, want_i, want_q, wrong, far, block_wrong, count;
+    longint low, high, delay, channel_checked, channel_wrong, allowed, programmed_allowed;
+    int quarters, level_i, level_q, want_i, want_q, wrong, far, block_wrong, count, setting;
     real error_power, mer_db, expected;
     record_t record;
     bit ok;
@@ -694,6 +750,7 @@ module tb_toprec;
     high = 640;
     channel_checked = 0;
     channel_wrong = 0;
+    foreach (setting_checked[ch][n]) setting_checked[ch][n] = 0;
     foreach (seg_first[s]) begin
       count = seg_last[s] - seg_first[s] + 1;
       ok = 1'b0;
@@ -727,6 +784,8 @@ module tb_toprec;
       error_power = 0.0;
       for (int n = seg_first[s]; n <= seg_last[s]; n++) begin
         record = harness.sink.records[ch][n];
+        setting = setting_of(ch, n + delay);
+        setting_checked[ch][setting]++;
         sent_symbol(ch, n + delay, level_i, level_q);
         rotate(level_i, level_q, quarters, want_i, want_q);
         error_power += real'(record.eq_i - want_i * LEVEL_STEP) ** 2 +
@@ -760,11 +819,22 @@ module tb_toprec;
       channel_wrong += wrong;
     end
 
-    // Noise errors at the programmed Es/N0
-    expected = expected_wrong(MOD_QAM256, esn0_db, channel_checked);
-    allowed  = wrong_allowance(MOD_QAM256, esn0_db, channel_checked);
-    $display("channel %2d: %0d valid records checked, %0d wrong, %0.1f expected and %0d allowed at Es/N0 %0.1f dB",
-             ch, channel_checked, channel_wrong, expected, allowed, esn0_db);
+    // Noise errors behind the ideal receiver, each record at the setting of
+    // its symbol, and at the programmed Es/N0 for comparison only
+    expected = 0.0;
+    foreach (setting_checked[ch][n]) begin
+      if (setting_checked[ch][n] == 0) continue;
+      if (setting_rate[ch][n] < 0.0)
+        setting_rate[ch][n] = symbol_error_rate(MOD_QAM256,
+                                                setting_ideal_db[ch][n] - IMPLEMENTATION_LOSS_DB);
+      expected += real'(setting_checked[ch][n]) * setting_rate[ch][n];
+    end
+    allowed = poisson_quantile(expected, ALLOWANCE_TAIL);
+    programmed_allowed = wrong_allowance(MOD_QAM256, harness.programmed_esn0_db(ch),
+                                         channel_checked);
+    $display("channel %2d: %0d valid records checked, %0d wrong, %0.1f expected and %0d allowed at the ideal receiver's Es/N0 %s dB (%0d allowed at the programmed %0.1f dB)",
+             ch, channel_checked, channel_wrong, expected, allowed, ideal_text(ch),
+             programmed_allowed, harness.programmed_esn0_db(ch));
     if (channel_wrong > allowed)
       fail($sformatf("channel %0d: %0d wrong valid decisions, at most %0d allowed by the noise", ch,
                      channel_wrong, allowed));
