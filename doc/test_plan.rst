@@ -694,14 +694,17 @@ model comparison (``dv/topmodel``) is described in its own README.
        channel fails. From the first valid record of every lock on, the
        rotation between each valid record's decision and its sent symbol
        must stay that of the lock. It may change only across the ``LOCK``
-       of a new lock, whose first valid records must fit one delay and
-       rotation, or a record flagged with ``CYCLE_SLIP`` or ``QUAD_JUMP``
-       between two valid records. Every valid record of the run is
-       compared with its sent symbol, and the wrong ones must stay within
-       the allowance. No record may be valid outside TRACK, before the
-       first ``LOCK``, or after any event but a slip until the next
-       ``LOCK``. A step that is not a multiple
-       of 90 degrees must raise an event within the hold-back, with no
+       of a new lock, whose own first valid records must fit one delay and
+       rotation, or by a quarter turn per record flagged with
+       ``CYCLE_SLIP`` or ``QUAD_JUMP`` between two valid records. A lock
+       with fewer than 64 valid records before its end or its first flag
+       keeps the delay of the lock before it. Every valid record of the
+       run is compared with its sent symbol, and the wrong ones must be
+       neighbours of it, never more than 8 in 16 valid records of a lock
+       in a row, and within the allowance. No record may be valid outside
+       TRACK, before the first ``LOCK``, or after any event but a slip
+       until the next ``LOCK``. A step that is not a multiple of 90
+       degrees must raise an event within the hold-back, with no
        valid record from the step to the next ``LOCK``. A 90 degree step
        may raise one in the same way, or be flagged as a slip within the
        hold-back with no valid record from the step to the flag. Every

@@ -21,6 +21,7 @@ module tb_toprec_events;
   localparam int PENDING_READS = 26;  // reads of APPLY_PENDING that cover the copy bound
   localparam int COPY_BOUND = 100;  // cycles from an APPLY request to its copy at the nominal rate
   localparam int FIT_RECORDS = 64;  // valid records that fix the alignment of a new lock
+  localparam int BURST_RECORDS = 16;  // valid records in a row that may hold half wrong
   localparam logic [NUM_EVT-1:0] INVALIDATING = ~(NUM_EVT'(1) << EVT_LOCK);
   localparam logic [NUM_EVT-1:0] SLIPS = (NUM_EVT'(1) << EVT_CYCLE_SLIP) |
       (NUM_EVT'(1) << EVT_QUAD_JUMP);
@@ -734,25 +735,42 @@ module tb_toprec_events;
     return -1;
   endfunction
 
-  // Delay and rotation of a new lock from its first valid records before size
-  function automatic void fit_lock(int ch, longint from, longint size, inout longint delay,
+  // First job after record from whose event ends the lock, or size
+  function automatic longint lock_end(int ch, longint from, longint size);
+    foreach (event_job[ch][n])
+      if (event_job[ch][n] > from && event_job[ch][n] < size &&
+          ((event_bits[ch][n] & INVALIDATING & ~SLIPS) != 0 || event_bits[ch][n][EVT_LOCK]))
+        return event_job[ch][n];
+    return size;
+  endfunction
+
+  // Delay and rotation of a new lock from its own first valid records, up
+  // to its end or its first flagged record. A lock with fewer than
+  // FIT_RECORDS of them keeps the delay before it and fits its rotation
+  // only, because a few records fit some wrong delay by chance. The delay
+  // before is tried first, so it also wins a tie.
+  function automatic void fit_lock(int ch, longint from, longint last, inout longint delay,
                                    inout int quarters);
     longint indices[$];
-    int hits, best_hits;
-    longint best_delay;
+    int hits, best_hits, span;
+    longint best_delay, try_delay;
     int best_quarters;
-    for (longint index = from; index < size && indices.size() < FIT_RECORDS; index++)
+    for (longint index = from; index < last && indices.size() < FIT_RECORDS; index++) begin
+      if (index > from && record_flagged[ch][index]) break;
       if (harness.record_valid[ch][index]) indices.push_back(index);
+    end
+    span = indices.size() < FIT_RECORDS ? 0 : 16;
     best_hits = -1;
     best_delay = delay;
     best_quarters = quarters;
-    for (longint d = delay - 16; d <= delay + 16; d++) begin
+    for (int step = 0; step <= 2 * span; step++) begin
+      try_delay = delay + (step % 2 == 1 ? (step + 1) / 2 : -(step / 2));
       for (int r = 0; r < 4; r++) begin
         hits = 0;
-        foreach (indices[n]) if (record_rotation(ch, indices[n], d) == r) hits++;
+        foreach (indices[n]) if (record_rotation(ch, indices[n], try_delay) == r) hits++;
         if (hits > best_hits) begin
           best_hits = hits;
-          best_delay = d;
+          best_delay = try_delay;
           best_quarters = r;
         end
       end
@@ -762,15 +780,15 @@ module tb_toprec_events;
                      ch, from, best_hits, indices.size()));
       return;
     end
-    $display("channel %0d: new lock from record %0d at delay %0d, rotation %0d degrees", ch, from,
-             best_delay, 90 * best_quarters);
+    $display("channel %0d: new lock from record %0d at delay %0d, rotation %0d degrees, fitted on %0d valid records",
+             ch, from, best_delay, 90 * best_quarters, indices.size());
     delay = best_delay;
     quarters = best_quarters;
   endfunction
 
-  // Rotation of the next valid record after index, or -1
-  function automatic int next_rotation(int ch, longint index, longint delay, longint size);
-    for (longint next = index + 1; next < size; next++)
+  // Rotation of the next valid record after index and before last, or -1
+  function automatic int next_rotation(int ch, longint index, longint delay, longint last);
+    for (longint next = index + 1; next < last; next++)
       if (harness.record_valid[ch][next]) return record_rotation(ch, next, delay);
     return -1;
   endfunction
@@ -778,16 +796,21 @@ module tb_toprec_events;
   // The rotation between the sent symbols and the decisions of valid
   // records is fixed for the lock. It may change only across a LOCK or a
   // record flagged with CYCLE_SLIP or QUAD_JUMP between two valid records.
-  // A new rotation counts once the next valid record shows it too, because
-  // a wrong decision near the centre can look like a turned symbol. Every
+  // A new rotation counts once the next valid record of the lock shows it
+  // too, because a wrong decision near the centre can look like a turned
+  // symbol, and it may differ by one quarter turn per flagged record. Every
   // lock of the channel is judged from its first valid record on, so the
-  // lock that takes the step is judged before it as well as after. Records
-  // that left after the harness's verdict are not judged.
+  // lock that takes the step is judged before it as well as after. A wrong
+  // decision must be a neighbour of the sent symbol, and no 16 valid
+  // records in a row of a lock may hold more than 8. Records that left
+  // after the harness's verdict are not judged.
   task automatic judge_rotation(int ch);
     longint delay, size, last_valid, checked, wrong, wrong_after, allowed, programmed_allowed;
-    longint dropped_on;
-    int quarters, rotation, next_event, silent, flagged_changes, locks, unqualified;
-    bit marked, new_lock, qualified;
+    longint dropped_on, last;
+    int quarters, rotation, next_event, silent, flagged_changes, locks, unqualified, marked, turn;
+    int level_i, level_q, want_i, want_q, far, burst;
+    bit new_lock, qualified, burst_failed;
+    bit recent[$];
     logic [NUM_EVT-1:0] dropped_by;
     real mean;
     decision_check check;
@@ -798,7 +821,11 @@ module tb_toprec_events;
     if (record_flagged[ch].size() < size) size = record_flagged[ch].size();
     if (job_state[ch].size() < size) size = job_state[ch].size();
     next_event = 0;
-    marked = 1'b0;
+    marked = 0;
+    far = 0;
+    burst = 0;
+    burst_failed = 1'b0;
+    last = size;
     new_lock = 1'b0;
     qualified = 1'b0;
     dropped_on = -1;
@@ -813,7 +840,7 @@ module tb_toprec_events;
     wrong_after = 0;
     mean = 0.0;
     for (longint index = 0; index < size; index++) begin
-      if (record_flagged[ch][index]) marked = 1'b1;
+      if (record_flagged[ch][index]) marked++;
 
       // Every event but a slip drops the lock from its own record on, and
       // a LOCK qualifies it again from its own record on
@@ -847,16 +874,22 @@ module tb_toprec_events;
         if (locks == 0) new_lock = 1'b1;
       end
       if (new_lock) begin
-        fit_lock(ch, index, size, delay, quarters);
+        last = lock_end(ch, index, size);
+        fit_lock(ch, index, last, delay, quarters);
         locks++;
         new_lock = 1'b0;
-        marked = 1'b0;
+        marked = 0;
+        recent.delete();
+        burst = 0;
+        burst_failed = 1'b0;
       end
 
       rotation = record_rotation(ch, index, delay);
+      turn = (rotation - quarters) & 3;
+      if (turn == 3) turn = 1;
       if (rotation >= 0 && rotation != quarters &&
-          next_rotation(ch, index, delay, size) == rotation) begin
-        if (marked) begin
+          next_rotation(ch, index, delay, last) == rotation) begin
+        if (marked >= turn) begin
           flagged_changes++;
           $display("channel %0d record %0d: rotation %0d degrees after a flagged record, %0d before",
                    ch, index, 90 * rotation, 90 * quarters);
@@ -869,11 +902,30 @@ module tb_toprec_events;
       end
       checked++;
       mean += check.wrong_rate(index + delay);
+      recent.push_back(rotation != quarters);
       if (rotation != quarters) begin
         wrong++;
+        burst++;
         if (index >= onset_record[ch]) wrong_after++;
+        harness.sent_symbol(ch, index + delay, level_i, level_q);
+        rotate(level_i, level_q, quarters, want_i, want_q);
+        if (!neighbour(want_i, want_q, harness.record_dec_i[ch][index],
+                       harness.record_dec_q[ch][index])) begin
+          far++;
+          fail($sformatf("channel %0d record %0d: decision %0d %0d, sent %0d %0d at the lock's rotation, not a neighbour",
+                         ch, index, harness.record_dec_i[ch][index],
+                         harness.record_dec_q[ch][index], want_i, want_q));
+        end
       end
-      marked = 1'b0;
+      if (recent.size() > BURST_RECORDS) begin
+        if (recent.pop_front()) burst--;
+      end
+      if (2 * burst > BURST_RECORDS && !burst_failed) begin
+        burst_failed = 1'b1;
+        fail($sformatf("channel %0d: %0d of the %0d valid records up to record %0d are wrong", ch,
+                       burst, BURST_RECORDS, index));
+      end
+      marked = 0;
       last_valid = index;
     end
 
@@ -881,9 +933,9 @@ module tb_toprec_events;
     // ideal receiver's Es/N0 of the channel as its symbol was sent
     allowed = poisson_quantile(mean, ALLOWANCE_TAIL);
     programmed_allowed = wrong_allowance(channel_mod[ch], esn0_db, checked);
-    $display("channel %0d: records 0 to %0d, %0d locks, %0d valid outside a qualified lock in TRACK, %0d flagged and %0d silent changes of rotation, %0d valid decisions checked, %0d wrong (%0d from the step on), %0d allowed at the ideal receiver's Es/N0 %s dB (%0d at the programmed %0.1f dB)",
+    $display("channel %0d: records 0 to %0d, %0d locks, %0d valid outside a qualified lock in TRACK, %0d flagged and %0d silent changes of rotation, %0d valid decisions checked, %0d wrong (%0d from the step on, %0d not neighbours), %0d allowed at the ideal receiver's Es/N0 %s dB (%0d at the programmed %0.1f dB)",
              ch, size - 1, locks, unqualified, flagged_changes, silent, checked, wrong, wrong_after,
-             allowed, check.ideal_text(), programmed_allowed, esn0_db);
+             far, allowed, check.ideal_text(), programmed_allowed, esn0_db);
     if (locks == 0) fail($sformatf("channel %0d: no valid record to judge", ch));
     if (wrong > allowed)
       fail($sformatf("channel %0d: %0d wrong valid decisions, %0d of them from the step at record %0d on, at most %0d allowed by the noise",
