@@ -1632,6 +1632,306 @@ the FFE 29.3 dB), and DD from job 14,000 leaves the slicer at 20 to 22
 dB, with the 64-job ``MER`` at 26.2 to 27.0 dB, above ``MER_LOSS`` (25 dB)
 and below ``MER_LOCK`` (28 dB), so the lock would not qualify.
 
+Schedules for the 2T hand-over
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+We looked for a schedule from blind start to a DD state that holds behind
+the 2T echo of 0.316, with the carrier held (``cma_echo_study.py``, its
+``--trial`` options, 1024-QAM at 40 dB, seed 1). The slicer MER below is
+that of q against the sent symbols in windows of 1,000 jobs, with the
+symbol lag fitted per window (``window_lag=1``). A run holds where the
+slicer reaches 36 dB or more and stays there to the end of the run. None
+of these schedules is built.
+
+The CMA state behind the echo is limited by residual intersymbol
+interference, not by its gradient noise. Fitted to the sent symbols
+(``response=4000``, 2T at 90 degrees), the response of y at two symbols
+back falls from 0.22 at job 4,000 to 0.11 at job 12,000 and 0.033 at job
+28,000, while the term four symbols back grows to 0.046 as the FFE builds
+1 - c z^-2. At job 28,000 the fitted terms from four symbols ahead to
+eight back sum to -23.9 dB of the signal, about the whole error of that
+window. On 1024-QAM a term of 0.05 of the symbol is about 0.9 level rms
+per axis, while the decision cell reaches one level either side of its
+point, so the DD error wraps and carries little of the term. This is why
+DD from such a state does not find the constellation.
+
+First we changed the gated phase alone, from the CMA state of the design
+(2T at 90 degrees, hand-over at job 14,000, CMA state 19.1 dB).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 16 16 16
+
+   * - Gated phase
+     - Best after the hand-over
+     - End of run
+     - Result
+   * - As built (DFE off, 2,000 jobs)
+     - 21.3 dB
+     - 8.4 dB
+     - Lost in DD
+   * - DFE on the slicer error (``gated_dfe=dd``)
+     - 21.0 dB
+     - 11.6 dB
+     - Lost in DD
+   * - DFE on the slicer error of the jobs whose FFE error kept both parts
+       (``gated_dfe=dd_job``)
+     - 22.7 dB
+     - 12.2 dB
+     - Lost in DD
+   * - 8,000 gated jobs (``EQ_PHASE`` 0x1F4), DFE off
+     - 23.2 dB
+     - 11.1 dB
+     - Lost in DD
+   * - The same, DFE on the slicer error
+     - 24.9 dB
+     - 13.8 dB
+     - Lost in DD
+   * - 8,000 jobs of the CMA error and the gated DD error at the CMA step
+       (``gated_ffe=concurrent``), DFE off
+     - 23.6 dB
+     - 11.5 dB
+     - Lost in DD
+   * - The same, DFE on the slicer error
+     - 24.2 dB
+     - 12.6 dB
+     - Lost in DD
+   * - Reduced constellation for 8,000 jobs: FFE and DFE on the error to
+       the centre of the decision's block of 2 x 2 points
+       (``gated_ffe=block``, ``gated_dfe=block``, ``block=2``)
+     - 11.9 dB
+     - 6.5 dB
+     - Lost in the gated phase
+   * - The same with blocks of 4 x 4 points
+     - 11.6 dB
+     - 1.2 dB
+     - Lost in the gated phase
+
+So the DFE must have the echo before the hand-over. We let it adapt on
+CMA jobs from job 4,000 on (``blind=4000``), with the decisions of the
+slicer as its regressors, on one of two errors. The first is the CMA
+error of q, formed like e_cma but from the slicer input. The second is
+the error to the centre of the decision's block of 4 x 4 points,
+e + 512 (a - c) per part with c the block centre, which needs one add
+per part. Its offset from the decision is independent of the past
+symbols, so it does not bias the DFE, and a block decision is right far
+more often than the decision itself at these MERs. The FFE stays on the
+CMA error of y.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 18 18 18
+
+   * - Blind DFE in CMA, 2T at 90 degrees unless given
+     - Job 13,000
+     - Later
+     - Without the DFE
+   * - CMA error of q, shift 12
+     - 21.6 dB
+     -
+     - 19.1 dB
+   * - CMA error of q, shift 10
+     - 26.5 dB
+     -
+     - 19.1 dB
+   * - The same, 0, 180 and 270 degrees
+     - 25.3, 22.3, 24.9 dB
+     -
+     -
+   * - CMA error of q, shift 8, 0 and 270 degrees
+     - 22.5, 23.3 dB
+     -
+     -
+   * - CMA error of q, shift 11, 0 degrees
+     - 23.9 dB (job 14,000)
+     - 25.7 dB (job 22,000)
+     -
+   * - CMA error of q, shift 10 and 12 from job 10,000, 0 degrees
+     - 24.6 dB (job 14,000)
+     - 24.6 dB (job 22,000)
+     -
+   * - Block error, shift 8, 0 degrees
+     - 20.8 dB
+     - 21.8 dB (job 23,000)
+     -
+   * - Block error, shift 10, 0 degrees
+     - 25.2 dB
+     - 26.2 dB (job 23,000)
+     -
+   * - CMA error of q on the DFE at shift 10 and, rotated back, on the FFE
+       (a trial with the ideal rotation), 0 and 270 degrees
+     - 25.5, 24.2 dB
+     - 26.5, 26.1 dB (job 18,000)
+     -
+
+The FFE is the same as without the DFE, because its CMA error comes from
+y. The blind DFE lifts the slicer MER at job 13,000 by 5.9 to 7.5 dB
+over the FFE's, but every variant levels out at 25 to 26.5 dB, also with
+the FFE on the error of q. Without an echo the block-error DFE read 32.5
+dB at job 12,000 (FFE 30.2 dB), and DD at 9 and 10 from job 16,000
+reached 38.9 dB.
+
+The hand-over from that state is where the schedules differ. The table
+gives the four 2T channels with the DFE kept through the gated phase
+(hand-over at job 14,000 for the CMA error of q and 16,000 for the block
+error, 2,000 gated jobs, 26,000 to 30,000 jobs in all).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 15 15 15 15
+
+   * - Blind DFE, gated phase, DD shifts f and g
+     - 0 degrees
+     - 90 degrees
+     - 180 degrees
+     - 270 degrees
+   * - CMA error of q, DFE cleared (as built), 7, 8
+     - not run
+     - lost
+     - not run
+     - not run
+   * - CMA error of q, DFE on the CMA error of q, 7, 8
+     - not run
+     - lost
+     - not run
+     - not run
+   * - CMA error of q, DFE on the slicer error, 7, 8
+     - lost
+     - 38.9 dB
+     - lost
+     - lost
+   * - CMA error of q, FFE on CMA, DFE on the slicer error, 7, 8
+     - lost
+     - not run
+     - not run
+     - lost
+   * - CMA error of q, FFE and DFE on the slicer error where both parts
+       agree in sign with the CMA error of q, 7, 8
+     - lost
+     - not run
+     - not run
+     - lost
+   * - The same gate per part in the slicer frame, rotated back (ideal
+       rotation)
+     - lost
+     - not run
+     - not run
+     - 38.6 dB
+   * - Block error, DFE on the block error at shift 10, 7, 8
+     - 38.0 dB
+     - lost
+     - lost
+     - lost
+   * - Block error, DFE on the slicer error, 7, 8
+     - lost
+     - not run
+     - not run
+     - lost
+   * - Block error, FFE on the slicer error within 256 of the decision,
+       DFE on the block error or the same gated error, 7, 8
+     - lost
+     - not run
+     - not run
+     - lost
+   * - Block error, FFE held, DFE on the block error or the slicer error,
+       7, 8
+     - lost
+     - not run
+     - not run
+     - lost
+   * - Block error, 8,000 concurrent jobs, DFE on the block error, 7, 8
+     - lost
+     - not run
+     - not run
+     - lost
+   * - Block error, DFE on the slicer error, 9, 10
+     - 38.0 dB
+     - 38.5 dB
+     - 37.8 dB
+     - lost
+   * - Block error, DFE on the slicer error, 10, 11
+     - 37.6 dB
+     - 38.3 dB
+     - 27.3 dB, rising
+     - 28.8 dB, rising
+
+From a state of 25 to 26.5 dB full DD at the 1024-QAM shifts of 7 and 8
+still loses the constellation on most channels, whatever the gated phase
+does. With the DFE on the block error in CMA and slower DD the runs hold
+more often. At 9 and 10 three of the four channels converge and one is
+lost. At 10 and 11 none is lost within the run, but two of them are still
+at 27 to 29 dB 10,000 jobs after the hand-over, slower than the 8,000
+TRACK jobs after which a 1024-QAM lock may qualify. These figures come
+from one seed with the carrier held, so they show a direction and not a
+schedule.
+
+In the closed model channel the blind DFE can start only once the
+carrier is locked, because it works in the slicer frame, so not before
+NARROW (``blind=narrow``). NARROW lasted one lock window (1,024 jobs) on
+every attempt of these runs, and the FFE entered it at an ideal-carrier
+MER of 14 to 25 dB behind the 2T echo, far short of the 12,000 blind jobs
+above. With the block-error DFE in NARROW at shift 10, the slicer-error
+DFE in the gated phase and DD at 10 and 11, the channels at 0 and 90
+degrees (seed 1, 50,000 symbols) had no valid record. Neither had they
+with the blind state carried into TRACK, as a gated phase of 10,000 jobs
+(``EQ_PHASE`` 0x271) with the FFE on the CMA error of y and the DFE on
+the block error at shift 10, followed by DD at 9 and 10 (``EQ_STEP``
+0x7000CA98). The attempts of these four runs entered TRACK four to six
+times, and every stay but one that lasted to the end of its run went back
+to SETTLE after 1 to 18,131 jobs. The lowest 64-job ``MER`` of each stay
+was 28.0 to 29.3 dB, close to ``MER_LOSS`` (28 dB).
+
+We then held ``MER_LOSS`` off until the lock qualifies (``--patient``),
+with the same schedule. The table gives the first valid record of each
+run (50,000 symbols, 1024-QAM unless given, no wrong valid decision in
+any run). The design's figures are those of the table above, where
+``MER_LOSS`` held off alone gave no valid record on 2T at 0 and 90
+degrees.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Echo, offset, seed
+     - Blind phase in TRACK, ``MER_LOSS`` held off
+     - Design, the same seed
+   * - 2T at 0 degrees, +30 kHz, seed 1
+     - 48,511
+     - none
+   * - 2T at 90 degrees, -30 kHz, seed 1
+     - 26,931
+     - none
+   * - 2T at 180 degrees, +30 kHz, seed 1
+     - none
+     - none
+   * - 2T at 270 degrees, -30 kHz, seed 1
+     - 27,848
+     - not run
+   * - 2T at 0 and 90 degrees, seed 2
+     - none, none
+     - none, none (``MER_LOSS`` held off)
+   * - T/2 at 90 and -90 degrees, 0 kHz, seed 1
+     - none, 25,688
+     - none, 35,277
+   * - None, 0 and +30 kHz, seed 1
+     - 22,277, 22,276
+     - 43,164, 26,319
+   * - 512-QAM, 2T at 90 and 0 degrees, seed 1
+     - none, none (no TRACK at 0 degrees)
+     - not run
+
+The blind phase brings some 2T channels to a lock that holds, which no
+earlier schedule did, but three of the six 2T runs still have no valid
+record, T/2 at 90 degrees stays without one, and 512-QAM does not gain.
+Without an echo the lock waits for the 10,000 gated jobs and comes
+later than the design's best runs (14,145 to 15,324 symbols on other
+seeds). Holding ``MER_LOSS`` off also leaves an attempt whose
+constellation is lost in TRACK until its lock windows fail. We therefore
+leave the design as it is. A schedule that holds would need a blind
+phase whose state reaches 27 dB or more before DD on every 2T channel,
+which none of these trials did on one seed, and it would have to be
+measured on the no-echo tracking MER (``top_mer``) as well.
+
 Divergence
 ~~~~~~~~~~
 

@@ -16,9 +16,11 @@ from model.carrier_loop import rotate, rotate_back, sincos  # noqa: E402
 from model.channel import GLOBAL_RESET, mer_thresholds  # noqa: E402
 from model.monitor import ST_NARROW, ST_TRACK, Monitor  # noqa: E402
 from model.recovery import PHASE_OFF, phase_lengths  # noqa: E402
+from model.recovery import ST_NARROW as ST_NARROW_RECOVERY  # noqa: E402
 from model.samplepath import SamplePath  # noqa: E402
 from model.sched import CMD_TRACK_ON  # noqa: E402
 from model.slicer import slice_point  # noqa: E402
+from model.fixed import rnd, sat  # noqa: E402
 from echo_start_study import register_overrides  # noqa: E402
 
 LEVEL_DBFS = 20 * math.log10(400 / 2048)  # as echo_start_study.py
@@ -57,6 +59,138 @@ class GearedEqualizer(eq_model.Equalizer):
             self.mu_s = max(self.mu_s - delta, 0)
             self.cma_jobs += 1
         return diverged
+
+
+class TrialEqualizer(GearedEqualizer):
+    """Trials of the DFE in late CMA and of the gated phase, set by --trial (TRIAL).
+
+    blind=JOB (or narrow with --closed) lets the DFE adapt on CMA jobs from
+    job JOB on, on blind_error cma (the CMA error of q) or block, at
+    blind_shift. gated_ffe and gated_dfe choose the errors of the gated
+    phase, dfe_shift and ffe_shift their steps.
+    """
+
+    rot = None  # (sine, cosine) of the job, set by run()
+    jobs = 0
+
+    def rotation(self):
+        carrier = getattr(self, "carrier", None)
+        return (carrier.sine, carrier.cosine) if carrier is not None else self.rot
+
+    def blind(self, mode):
+        """The DFE adapts on this CMA job."""
+        if mode != eq_model.EQ_CMA or "blind" not in TRIAL:
+            return False
+        if TRIAL["blind"] == "narrow":
+            return self.recovery.state == ST_NARROW_RECOVERY
+        return self.jobs >= TRIAL["blind"]
+
+    def filter(self, mid, ontime, mode, *args, **kwargs):
+        self.jobs += 1
+        dfe_on = self.blind(mode) or (mode == eq_model.EQ_GATED
+                                      and TRIAL.get("gated_dfe", "off") != "off")
+        if dfe_on:
+            # The update of a DD job, so the DFE adapts on the error stored for it
+            result = super().filter(mid, ontime, eq_model.EQ_DD, *args, **kwargs)
+            self.mode = mode
+            return result
+        return super().filter(mid, ontime, mode, *args, **kwargs)
+
+    def finish(self, decision, err, err_ffe, mod, eq_diverge):
+        mode = self.mode
+        y = self.y
+        diverged = super().finish(decision, err, err_ffe, mod, eq_diverge)
+        mu_ffe, mu_dfe = eq_model.dd_steps(self.eq_step, mod)
+        mu_cma = max(min((self.eq_step & 0xF) + eq_model.CMA_STEP_ADD[mod], 15), 0)
+        q = (err[0] + 512 * decision[0], err[1] + 512 * decision[1])
+        e_q = cma_error(q, mod)
+        sine, cosine = self.rotation()
+        block = TRIAL.get("block", 4)
+        if self.blind(mode):
+            self.e_d = e_q if TRIAL.get("blind_error", "cma") == "cma" else \
+                block_error(decision, err, block)
+            self.mu_d = TRIAL.get("blind_shift", 10)
+            if "blind_switch" in TRIAL and self.jobs >= TRIAL["blind_switch"]:
+                self.mu_d = TRIAL["blind_late"]
+            if TRIAL.get("ffe_q"):
+                # The FFE on the CMA error of q, rotated back as the carrier rotates e
+                self.s = rotate_back(e_q, sine, cosine)
+            return diverged
+        if mode != eq_model.EQ_GATED:
+            return diverged
+
+        # FFE error of the gated phase
+        ffe = TRIAL.get("gated_ffe", "built")
+        gate = tuple(err)
+        if ffe == "concurrent":
+            # CMA of y and the gated DD error in one error at the CMA step
+            gain = 1 << max(mu_cma - mu_ffe, 0)
+            self.s = tuple(sat(c + gain * d, 16) for c, d in zip(cma_error(y, mod), self.s))
+            self.mu_s = mu_cma
+        elif ffe == "cma":
+            self.s, self.mu_s = cma_error(y, mod), mu_cma
+        elif ffe == "held":
+            self.s, self.mu_s = (0, 0), 0
+        elif ffe == "block":
+            self.s = rotate_back(block_error(decision, err, block), sine, cosine)
+        elif ffe == "sag_q_job":
+            # Stop-and-go on the CMA error of q, the whole error kept or dropped
+            keep = tuple(eq_model.same_sign(d, b) for d, b in zip(err, e_q)) == tuple(err)
+            gate = tuple(err) if keep else (0, 0)
+            self.s = tuple(err_ffe) if keep else (0, 0)
+        elif ffe == "sag_q":
+            # The same per component in the slicer frame, rotated back
+            gate = tuple(eq_model.same_sign(d, b) for d, b in zip(err, e_q))
+            self.s = rotate_back(gate, sine, cosine)
+        elif ffe == "box":
+            # DD only where the slicer input lies within BOX of its decision
+            box = TRIAL.get("box", 256)
+            keep = abs(err[0]) < box and abs(err[1]) < box
+            gate = tuple(err) if keep else (0, 0)
+            self.s = tuple(err_ffe) if keep else (0, 0)
+        elif ffe != "built":
+            raise ValueError(ffe)
+        if ffe in ("block", "sag_q_job", "sag_q", "box"):
+            self.mu_s = TRIAL.get("ffe_shift", mu_ffe)
+
+        # DFE error of the gated phase
+        dfe = TRIAL.get("gated_dfe", "off")
+        if dfe == "off":
+            return diverged
+        if dfe == "dd":
+            self.e_d = tuple(err)
+        elif dfe == "dd_job":
+            # The slicer error on jobs whose FFE error kept both components
+            self.e_d = tuple(err) if self.s == tuple(err_ffe) else (0, 0)
+        elif dfe == "block":
+            self.e_d = block_error(decision, err, block)
+        elif dfe == "blind":
+            self.e_d = e_q
+        elif dfe == "gate":
+            self.e_d = gate
+        else:
+            raise ValueError(dfe)
+        self.mu_d = TRIAL.get("dfe_shift", TRIAL.get("blind_shift", 10) if dfe == "blind"
+                              else mu_dfe)
+        return diverged
+
+
+def cma_error(value, mod):
+    """The equalizer's CMA error of a complex value on the common grid."""
+    modulus, shift = eq_model.cma_constants(mod)
+    v_r, v_i = value
+    u = sat(rnd(v_r * v_r + v_i * v_i - modulus, shift), 16)
+    return sat(rnd(v_r * u, 15), 16), sat(rnd(v_i * u, 15), 16)
+
+
+def block_error(decision, err, size):
+    """The slicer input less the centre of the decision's block of size x size points."""
+    span = 2 * size
+    delta = [a - (span * (a // span) + span // 2) for a in decision]
+    return sat(err[0] + 512 * delta[0], 16), sat(err[1] + 512 * delta[1], 16)
+
+
+TRIAL = {}
 
 
 def synthesize(mod, offset_khz, gain, delay, degrees, esn0, seed, symbols, rs):
@@ -133,7 +267,7 @@ def run(job):
     path = SamplePath(plan, inc, mod, g["agc_loop"], g["timing_loop"], 0, g["agc_track"],
                       g["level_step"])
     GearedEqualizer.gear = gear
-    equalizer = GearedEqualizer(g["eq_anchor"])
+    equalizer = TrialEqualizer(g["eq_anchor"])
     monitor = Monitor()
     mer_lock, mer_loss = mer_thresholds(0, mod)
     monitor_cfg = {"mod": mod, "mer_lock": mer_lock, "mer_loss": mer_loss, "dwell": 1024,
@@ -170,6 +304,7 @@ def run(job):
             q = equalizer.slicer_input(z)
             decision, err = slice_point(q[0], q[1], mod)
             err_ffe = rotate_back(err, sine, cosine)
+            equalizer.rot = (sine, cosine)
             equalizer.finish(decision, err, err_ffe, mod, g["eq_diverge"])
             if mode != eq_model.EQ_CMA and pll:
                 a = complex(*decision)
@@ -199,6 +334,8 @@ def analyse(lines, ys, qs, decisions, mers, lows, fails, sent, cycles, handover)
     for first in range(0, count - WINDOW + 1, WINDOW):
         last = first + WINDOW
         part = ys[first:last] * spin[first:last]
+        if TRIAL.get("window_lag"):
+            lag = best_lag(ys * spin, sent, max(first, max(LAGS)), last)
         ref = sent[first - lag:last - lag] if first - lag >= 0 else None
         if ref is None or len(ref) < WINDOW:
             continue
@@ -210,6 +347,15 @@ def analyse(lines, ys, qs, decisions, mers, lows, fails, sent, cycles, handover)
         slicer = 10 * math.log10(np.mean(np.abs(ref) ** 2) / np.mean(np.abs(q - rot * ref) ** 2))
         quadrant = 1j ** round(np.angle(rot) / (np.pi / 2))
         wrong = int(np.sum(np.abs(decisions[first:last] - quadrant * ref) > 1))
+        if TRIAL.get("response") and first % TRIAL["response"] == 0 and first >= 2000:
+            # Magnitude of the response of y and of q to the sent symbol k symbols back
+            ks = range(-4, 9)
+            for name, values in (("y", part), ("q", q)):
+                rows = np.stack([sent[first - lag - k:last - lag - k] for k in ks], axis=1)
+                coef = np.linalg.lstsq(rows, values, rcond=None)[0]
+                coef = coef / coef[4]
+                print(f"  response {name} at {first}: " + " ".join(
+                    f"{k}:{abs(c):.3f}" for k, c in zip(ks, coef) if k != 0), flush=True)
         windows.append((first, ffe, slicer, float(np.mean(mers[first:last])),
                         float(np.min(mers[first:last])), wrong))
     end = min(handover, count) if handover > 6000 else count
@@ -241,7 +387,9 @@ def closed(job):
     GearedEqualizer.gear = gear
     samples, sent = synthesize(mod, offset_khz, gain, delay, degrees, esn0, seed, symbols, rs)
     channel = Channel(0, study.channel_words(mod, rs), globals_)
-    channel.equalizer = GearedEqualizer(channel.globals["eq_anchor"])
+    channel.equalizer = TrialEqualizer(channel.globals["eq_anchor"])
+    channel.equalizer.carrier = channel.carrier
+    channel.equalizer.recovery = channel.recovery
     mers = []
     step = channel.monitor.step
 
@@ -281,6 +429,11 @@ def closed(job):
     states = [entry[1] for entry in channel.trace]
     track = STATE_NAMES.index("TRACK")
     entries = []
+    narrow = STATE_NAMES.index("NARROW")
+    for n, state in enumerate(states):
+        if state == narrow and (n == 0 or states[n - 1] != narrow):
+            end = next((m for m in range(n, len(states)) if states[m] != narrow), len(states))
+            entries.append(f"NARROW {n}+{end - n} (ideal {ideal(n):.1f})")
     for n, state in enumerate(states):
         if state == track and (n == 0 or states[n - 1] != track):
             end = next((m for m in range(n, len(states)) if states[m] != track), len(states))
@@ -324,8 +477,17 @@ def main():
                         help="the model channel with its own carrier and controller instead")
     parser.add_argument("--patient", action="store_true",
                         help="with --closed, MER_LOSS does not act before the lock qualifies")
+    parser.add_argument("--trial", default="",
+                        help="KEY=VALUE,... trials of TrialEqualizer (blind, blind_error, "
+                        "blind_shift, blind_switch, blind_late, ffe_q, gated_ffe, gated_dfe, "
+                        "ffe_shift, dfe_shift, block, box), and window_lag (the symbol lag "
+                        "fitted per window) and response=N (the response of y and q every N "
+                        "jobs)")
     parser.add_argument("--jobs", type=int, default=2)
     args = parser.parse_args()
+    for text in filter(None, args.trial.split(",")):
+        key, value = text.split("=")
+        TRIAL[key] = int(value, 0) if value.lstrip("-").isdigit() else value
 
     globals_ = register_overrides(args.globals_)
     mod = gen_case.mod_code(args.mod)
