@@ -1637,11 +1637,11 @@ Schedules for the 2T hand-over
 
 We looked for a schedule from blind start to a DD state that holds behind
 the 2T echo of 0.316, with the carrier held (``cma_echo_study.py``, its
-``--trial`` options, 1024-QAM at 40 dB, seed 1). The slicer MER below is
-that of q against the sent symbols in windows of 1,000 jobs, with the
-symbol lag fitted per window (``window_lag=1``). A run holds where the
-slicer reaches 36 dB or more and stays there to the end of the run. None
-of these schedules is built.
+``--trial`` options, 1024-QAM at 40 dB, seed 1 unless given). The
+slicer MER below is that of q against the sent symbols in windows of
+1,000 jobs, with the symbol lag fitted per window (``window_lag=1``). A
+run holds where the slicer reaches 36 dB or more and stays there to the
+end of the run. None of these schedules is built.
 
 The CMA state behind the echo is limited by residual intersymbol
 interference, not by its gradient noise. Fitted to the sent symbols
@@ -1854,16 +1854,27 @@ error, 2,000 gated jobs, 26,000 to 30,000 jobs in all).
      - 38.3 dB
      - 27.3 dB, rising
      - 28.8 dB, rising
+   * - The same, seed 2
+     - 38.6 dB
+     - 38.5 dB
+     - 24.3 dB, level
+     - 37.2 dB
 
 From a state of 25 to 26.5 dB full DD at the 1024-QAM shifts of 7 and 8
 still loses the constellation on most channels, whatever the gated phase
 does. With the DFE on the block error in CMA and slower DD the runs hold
 more often. At 9 and 10 three of the four channels converge and one is
-lost. At 10 and 11 none is lost within the run, but two of them are still
-at 27 to 29 dB 10,000 jobs after the hand-over, slower than the 8,000
-TRACK jobs after which a 1024-QAM lock may qualify. These figures come
-from one seed with the carrier held, so they show a direction and not a
-schedule.
+lost. At 10 and 11 none is lost within the run on seeds 1 and 2, and
+six of the eight runs converge, but 2T at 180 degrees stays at 24 to 27
+dB on both seeds 10,000 jobs after the hand-over, and 2T at 270 degrees
+on seed 1 at 29 dB. That is slower than the 8,000 TRACK jobs after which
+a 1024-QAM lock may qualify. These figures come from two seeds with the
+carrier held, so they show a direction and not a schedule. The last rows
+were run as::
+
+    python3 dv/eq/cma_echo_study.py 2t0 2t90 2t180 2t270 --seeds 1 --symbols 28000 \
+        --handover 16000 --global eq_step=0x7000CBA8 \
+        --trial blind=4000,blind_error=block,blind_shift=10,gated_dfe=dd,window_lag=1
 
 In the closed model channel the blind DFE can start only once the
 carrier is locked, because it works in the slicer frame, so not before
@@ -1882,7 +1893,13 @@ to SETTLE after 1 to 18,131 jobs. The lowest 64-job ``MER`` of each stay
 was 28.0 to 29.3 dB, close to ``MER_LOSS`` (28 dB).
 
 We then held ``MER_LOSS`` off until the lock qualifies (``--patient``),
-with the same schedule. The table gives the first valid record of each
+with the same schedule::
+
+    python3 dv/eq/cma_echo_study.py 2t0 2t90 --closed --patient --seeds 1 --symbols 50000 \
+        --global eq_step=0x7000CA98 --global eq_phase=0x00000271 \
+        --trial blind=narrow,blind_error=block,blind_shift=10,gated_ffe=cma,gated_dfe=block,dfe_shift=10
+
+The table gives the first valid record of each
 run (50,000 symbols, 1024-QAM unless given, no wrong valid decision in
 any run). The design's figures are those of the table above, where
 ``MER_LOSS`` held off alone gave no valid record on 2T at 0 and 90
