@@ -1869,8 +1869,8 @@ six of the eight runs converge, but 2T at 180 degrees stays at 24 to 27
 dB on both seeds 10,000 jobs after the hand-over, and 2T at 270 degrees
 on seed 1 at 29 dB. That is slower than the 8,000 TRACK jobs after which
 a 1024-QAM lock may qualify. These figures come from two seeds with the
-carrier held, so they show a direction and not a schedule. The last rows
-were run as::
+carrier held, so they show a direction and not a schedule. The rows at
+10 and 11 were run as follows (with ``--seeds 2`` for the second)::
 
     python3 dv/eq/cma_echo_study.py 2t0 2t90 2t180 2t270 --seeds 1 --symbols 28000 \
         --handover 16000 --global eq_step=0x7000CBA8 \
@@ -1899,11 +1899,10 @@ with the same schedule::
         --global eq_step=0x7000CA98 --global eq_phase=0x00000271 \
         --trial blind=narrow,blind_error=block,blind_shift=10,gated_ffe=cma,gated_dfe=block,dfe_shift=10
 
-The table gives the first valid record of each
-run (50,000 symbols, 1024-QAM unless given, no wrong valid decision in
-any run). The design's figures are those of the table above, where
-``MER_LOSS`` held off alone gave no valid record on 2T at 0 and 90
-degrees.
+The table gives the first valid record of each run (50,000 symbols,
+1024-QAM unless given, no wrong valid decision in any run). The design's
+figures are those of the table above, where ``MER_LOSS`` held off alone
+gave no valid record on 2T at 0 and 90 degrees.
 
 .. list-table::
    :header-rows: 1
@@ -1944,10 +1943,12 @@ Without an echo the lock waits for the 10,000 gated jobs and comes
 later than the design's best runs (14,145 to 15,324 symbols on other
 seeds). Holding ``MER_LOSS`` off also leaves an attempt whose
 constellation is lost in TRACK until its lock windows fail. We therefore
-leave the design as it is. A schedule that holds would need a blind
-phase whose state reaches 27 dB or more before DD on every 2T channel,
-which none of these trials did on one seed, and it would have to be
-measured on the no-echo tracking MER (``top_mer``) as well.
+leave the design as it is. With the carrier held, the runs that held and
+those that were lost started DD from the same range of blind states,
+about 24 to 26.5 dB, so the hand-over stays a matter of chance until the
+blind state is higher, and we found no blind phase that gets there. Any
+such schedule would also have to be measured on the tracking MER
+without an echo (``top_mer``), because it changes the 1024-QAM DD steps.
 
 Divergence
 ~~~~~~~~~~
