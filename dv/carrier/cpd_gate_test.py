@@ -21,8 +21,8 @@ OFFSET = 0.005  # Rs from the window centre, 25 kHz at 5 Msym/s
 TURN = 2 ** 32
 # (MOD, Es/N0 in dB). In ACQ the CMA equalizer leaves 256-QAM about 20 dB of MER.
 CASES = [(5, 20), (5, 25), (5, 30), (1, 20), (3, 25), (4, 25), (7, 25)]
-# Behind the ACQ gate the noiseless 512-QAM characteristic has rising zeros near +-30,
-# +-39 and +-42 degrees besides the one at zero, for every set of ring weights
+# 512-QAM holds LOOP_FREQ steady off the offset at 25 dB, although its noiseless gated
+# characteristic has one rising zero
 CASES_512 = [(6, 25)]
 NAMES = ("QPSK", "16-QAM", "32-QAM", "64-QAM", "128-QAM", "256-QAM", "512-QAM", "1024-QAM")
 

@@ -16,7 +16,7 @@ SYMBOLS = 32768
 REFERENCE_SYMBOLS = 65536
 SIGMAS = 5.0
 NAMES = list(theory.MODULATIONS)
-DEFAULT_TAU_ACQ = [1024, 3791, 5596, 8304, 12024, 17194, 23927, 34604]  # raw, by mod code
+DEFAULT_TAU_ACQ = [1024, 3791, 5596, 8304, 12024, 17194, 25040, 34604]  # raw, by mod code
 
 # Slopes at zero phase error in doc/datapath/carrier.rst, 1.0 per rad: PD, CPD, DD
 SPEC_SLOPES = {
@@ -26,7 +26,7 @@ SPEC_SLOPES = {
     "qam64": (0.170, 8.48, 0.962),
     "qam128": (0.0983, 6.03, 0.975),
     "qam256": (0.133, 5.10, 0.941),
-    "qam512": (0.111, 1.33, 0.720),
+    "qam512": (0.0701, 1.33, 0.720),
     "qam1024": (0.127, 1.38, 0.290),
 }
 

@@ -20,6 +20,7 @@ from eq.echo_start_study import (LEVEL_DBFS, PHASES, channel_words, ideal_mer,  
 from model import gen_case  # noqa: E402
 from model.channel import Channel  # noqa: E402
 from model.monitor import LOCK_THRESHOLD, Monitor  # noqa: E402
+import model.carrier_loop  # noqa: E402
 import model.recovery  # noqa: E402
 from model.recovery import LOAD_RESOLVED, PHASE_OFF, STATE_NAMES, Recovery  # noqa: E402
 
@@ -29,6 +30,8 @@ ST_ACQ, ST_NARROW, ST_TRACK = (STATE_NAMES.index(name) for name in ("ACQ", "NARR
 # toprec_echo_start_phases
 SETS = {
     "512": [text.replace("qam64", "qam512") for text in PHASES[1::2]],
+    "512_none": [f"n{n}=qam512:{offset}:0:0.5:0"
+                 for n, offset in enumerate((-280, -150, -30, 0, 30, 100, 210, 290))],
     "32_128": [text.replace("qpsk", "qam32").replace("qam64", "qam128") for text in PHASES],
     "square": PHASES + [text.replace("qpsk", "qam256").replace("qam64", "qam256") for text in PHASES]
     + [f"n{n}={mod}:{offset}:0:0.5:0" for n, (mod, offset) in enumerate(
@@ -106,9 +109,13 @@ class StudyChannel(Channel):
 
 
 def run_case(case):
-    text, seed, symbols, trials = case
+    text, seed, symbols, trials, tau = case
     name, mod, offset, echo = parse_case(text)
     model.recovery.GATED_DEFAULT[6] = 125 if "gated" in trials else PHASE_OFF
+    if tau:
+        taus = list(model.carrier_loop.TAU_DEFAULT)
+        taus[6] = (tau, taus[6][1])
+        model.carrier_loop.TAU_DEFAULT = tuple(taus)
     rs = 7.0e6
     rng = np.random.default_rng(seed + 7919)
     signal, sent, _ = gen_case.synthesize(rs, mod, symbols + 2 * gen_case.SPAN + 4, offset=offset,
@@ -214,6 +221,8 @@ def main():
                         help="comma-separated trial changes: " + ", ".join(
                             f"{name} ({text})" for name, text in TRIALS.items())
                         + f", or baseline for {BASELINE}")
+    parser.add_argument("--tau512", type=lambda text: int(text, 0), default=0,
+                        help="default ACQ gate radius of 512-QAM, raw UQ6.10 (23927 for 23.366)")
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--trace", action="store_true", help="print every state change")
     parser.add_argument("--every", type=int, default=0, help="with --trace, also every N jobs")
@@ -223,7 +232,7 @@ def main():
     unknown = trials - set(TRIALS)
     if unknown:
         parser.error(f"unknown trials {', '.join(sorted(unknown))}")
-    cases = [(text, int(seed), args.symbols, trials)
+    cases = [(text, int(seed), args.symbols, trials, args.tau512)
              for text in args.cases or SETS[args.set] for seed in args.seeds.split(",")]
     qualified = aliased = wrong_total = 0
     times = []

@@ -176,7 +176,7 @@ package sdm_carrier_pkg;
       16'd8304,
       16'd12024,
       16'd17194,
-      16'd23927,
+      16'd25040,
       16'd34604
   };
   localparam logic [TAU_W-1:0] DEFAULT_TAU_NARROW[8] = '{
