@@ -46,7 +46,10 @@ TRIALS = {
     "track_patient": "on a cross constellation unqualified TRACK ignores MER_LOSS, so only a "
                      "failed lock window is a loss of lock there",
     "gated": "512-QAM starts TRACK with 2,000 jobs of the gated phase",
+    "track_mean": "TRACK entry on 512-QAM loads the mean LOOP_FREQ of its NARROW as the centre",
+    "track_average": "as track_mean with a leaky average of LOOP_FREQ over NARROW, 1/1024 a job",
 }
+TRACK_AVERAGE_SHIFT = 10
 BASELINE = "no_track_resolved,no_r3_both"  # the controller before the two rules
 
 
@@ -72,11 +75,32 @@ class TrialRecovery(Recovery):
         self.trials = trials
         super().__init__()
 
+    narrow_sum = 0
+    narrow_jobs = 0
+    narrow_average = 0
+
     def decide(self, pair, inputs, cfg, eq_phase=0, mod=0):
         if ("track_patient" in self.trials and mod in model.recovery.CROSS
                 and self.state == ST_TRACK and not self.qualified):
             inputs = dict(inputs, mer_loss=False)
-        return super().decide(pair, inputs, cfg, eq_phase, mod)
+        before = self.state
+        if before != ST_NARROW:
+            self.narrow_sum = self.narrow_jobs = 0
+        else:
+            loop = signed32(inputs["loop_freq"])
+            self.narrow_average = loop if not self.narrow_jobs else (
+                self.narrow_average + ((loop - self.narrow_average) >> TRACK_AVERAGE_SHIFT))
+            self.narrow_sum += loop
+            self.narrow_jobs += 1
+        out = super().decide(pair, inputs, cfg, eq_phase, mod)
+        if mod == 6 and before == ST_NARROW and self.state == ST_TRACK:
+            if "track_mean" in self.trials:
+                self.load = True
+                self.centre = (self.narrow_sum // self.narrow_jobs) & 0xFFFFFFFF
+            elif "track_average" in self.trials:
+                self.load = True
+                self.centre = self.narrow_average & 0xFFFFFFFF
+        return out
 
     def failed(self, pair, cfg, events, alias=False, direct=False):
         if "no_track_resolved" in self.trials and alias == LOAD_RESOLVED and "ALIAS" not in events:

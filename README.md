@@ -218,8 +218,8 @@ on earlier states of the design.
 | Parity error in the recovery controller's own words, and a lost restart command, 2 tracking channels each at 40 dB | full restart, RESTART resent after its timeout, tracking within 20,000 symbols, no wrong valid record | detected on the first job that reads the bad word; resent exactly 64 jobs after RESTART entry; tracking again after 8,134 to 8,330 records; none wrong | `toprec_controller_parity_40db`, `toprec_restart_timeout_40db` (`make test`) |
 | False alarms, 32 channels of 256-QAM tracking for 100,000 symbols at 30 and 35 dB | no phase hit, loss of lock or false lock in TRACK | none at either level, and every channel's decisions within the allowance (worst 265 wrong where 565 are allowed at 30 dB, 1 where 2 are allowed at 35 dB) | `toprec_false_alarm_30db`, `_35db` (`make targets`) |
 | Phase-hit false alarms at 30 dB, from the error distribution of `sdm_top` record logs, and hits missed within the hold-back | rare, and none missed | 0.023 per channel-hour, 4e-5 of hits missed within 59 symbols (closed-loop fit on 8 channels and one seed) | `monitor_hit_design_loop` (`make test`) |
-| Carrier phase steps of +-90 degrees on 8 tracking channels each, 40 dB, controls of 45 to 80 degrees | every step flagged, or the rotation unchanged, no wrong valid record, tracking again within 20,000 symbols | QPSK and 64-QAM, and 16-QAM: every step flagged within the hold-back, none wrong, every channel tracking again within the limit; 256-QAM: one 90 degree step missed and its records turned; 1024-QAM: three of four missed; 32- and 128-QAM: every step flagged, none wrong, every channel tracking again within 14,765 records; 512-QAM: four of eight channels never reach their step and three steps are missed (known issue) | `toprec_hit90_40db`, `toprec_hit90_16_40db` (`make test`), `toprec_hit90_256_40db`, `toprec_hit90_1024_40db` (xfail), `toprec_hit90_32_128_40db`, `toprec_hit90_512_40db` (long) |
-| A 0.3 echo at T/2 and 2T, switched in on 8 tracking channels, and 0.316 present from the start in all four phases, 40 dB | detected within the hold-back, no wrong valid record, tracking again within 20,000 records | switched-in echoes detected within 5 records, none wrong valid, 7 of 8 track again (known issue); from the start, every QPSK, 16-, 64- and 256-QAM channel tracks with no wrong valid decision, also at random delay, phase, strength and offset; of the denser constellations 14 of 16 32- and 128-QAM channels, 2 of 8 512-QAM channels and 8 of 16 1024-QAM channels track, and at random 15 of 16, 2 of 16 and 12 of 16, all within the allowance at the ideal receiver's Es/N0 (known issue) | `toprec_echo_40db` (xfail), `toprec_echo_start_phases`, `_40db`, `_256_40db`, `toprec_echo_start_random_40db` (`make test`), `_32_128_40db`, `_16_512_40db`, `_1024_40db`, `toprec_echo_start_random_32_128_40db`, `_512_40db`, `_1024_40db` (xfail) |
+| Carrier phase steps of +-90 degrees on 8 tracking channels each, 40 dB, controls of 45 to 80 degrees | every step flagged, or the rotation unchanged, no wrong valid record, tracking again within 20,000 symbols | QPSK and 64-QAM, and 16-QAM: every step flagged within the hold-back, none wrong, every channel tracking again within the limit; 256-QAM: one 90 degree step missed and its records turned; 1024-QAM: three of four missed; 32- and 128-QAM: every step flagged, none wrong, every channel tracking again within 14,765 records; 512-QAM: every step flagged, none wrong, 6 of 8 channels tracking again within the limit (known issue) | `toprec_hit90_40db`, `toprec_hit90_16_40db` (`make test`), `toprec_hit90_256_40db`, `toprec_hit90_1024_40db` (xfail), `toprec_hit90_32_128_40db`, `toprec_hit90_512_40db` (long) |
+| A 0.3 echo at T/2 and 2T, switched in on 8 tracking channels, and 0.316 present from the start in all four phases, 40 dB | detected within the hold-back, no wrong valid record, tracking again within 20,000 records | switched-in echoes detected within 5 records, none wrong valid, 7 of 8 track again (known issue); from the start, every QPSK, 16-, 64- and 256-QAM channel tracks with no wrong valid decision, also at random delay, phase, strength and offset; of the denser constellations 14 of 16 32- and 128-QAM channels, 3 of 8 512-QAM channels and 8 of 16 1024-QAM channels track, and at random 15 of 16, 7 of 16 and 12 of 16 (15 of 16 512-QAM channels with the same draws and no echo), all within the allowance at the ideal receiver's Es/N0 (known issue) | `toprec_echo_40db` (xfail), `toprec_echo_start_phases`, `_40db`, `_256_40db`, `toprec_echo_start_random_40db` (`make test`), `_32_128_40db`, `_16_512_40db`, `_1024_40db`, `toprec_echo_start_random_32_128_40db`, `_512_40db`, `_512_none_40db`, `_1024_40db` (xfail) |
 | Allowance Es/N0 of the ideal receiver behind an echo, against SciPy | 1e-4 dB | within 1.5e-9 dB over 384 cases | `top_ideal_esn0` (`make test`) |
 | Symbol error rate of the decision allowance against SciPy, every constellation | 1e-4 relative | within 1e-7 | `top_ser` (`make test`) |
 | Channels written with only `CFG`, `NCO_INC` and `LOS.POWER`, 256-QAM at 1, 3, 5 and 6.952 Msym/s, +-300 kHz, 40 dB | TRACK, no wrong valid record | passes, every channel valid with no wrong decision | `top_reset_rates` (long) |
@@ -282,9 +282,9 @@ on earlier states of the design.
 - The CPD now acquires at the recommended settings, gated by the PD's
   power gate, but two characteristics remain open. From a window at zero
   it pulls in +0.02 Rs but not -0.035 Rs (`carrier_pullin_cpd_blind`
-  xfail), so it relies on the coarse estimate, and on 512-QAM the gated
-  characteristic has false rising zeros near +-30 to +-42 degrees
-  (`carrier_cpd_gate_512` xfail). The slope parity that the architecture
+  xfail), so it relies on the coarse estimate, and on 512-QAM at 25 dB
+  with an ideal equalizer its loop holds steady 6.9 Rs/1024 off the
+  offset (`carrier_cpd_gate_512` xfail). The slope parity that the architecture
   asks for is not met (CPD 21 to 36 dB steeper than the PD at zero error,
   `carrier_slopes`).
 - A frequency ramp of 40 kHz per 1,000 symbols is flagged on every
@@ -310,8 +310,9 @@ on earlier states of the design.
   |---|---|
   | `toprec_echo_start_phases_32_128_40db` | 14 of 16 |
   | `toprec_echo_start_random_32_128_40db` | 15 of 16 |
-  | `toprec_echo_start_phases_16_512_40db` | 8 of 8 16-QAM, 2 of 8 512-QAM |
-  | `toprec_echo_start_random_512_40db` | 2 of 16 |
+  | `toprec_echo_start_phases_16_512_40db` | 8 of 8 16-QAM, 3 of 8 512-QAM |
+  | `toprec_echo_start_random_512_40db` | 7 of 16 |
+  | `toprec_echo_start_random_512_none_40db` (no echo) | 15 of 16 |
   | `toprec_echo_start_phases_1024_40db` | 8 of 16 |
   | `toprec_echo_start_random_1024_40db` | 12 of 16 |
 
@@ -321,10 +322,15 @@ on earlier states of the design.
   estimate, which a T/2 echo does not bias, and a failure before
   qualification returns to the resolved frequency. On 128-QAM the
   failing channels end near their carrier short of diagonal lock or after
-  a failed hand-over. 512-QAM fails mostly after a full restart, and with
-  the same random offsets and no echo 13 of 16 channels failed the same
-  way, so 512-QAM acquisition at 7 Msym/s and 40 dB is weak with or
-  without an echo. On 1024-QAM a failed hand-over in the gated phase now
+  a failed hand-over. The failing 512-QAM echo channels end in ACQ after
+  a full restart. Without an echo, 512-QAM now acquires behind its NARROW
+  gate radius in ACQ too (carrier specification, ACQ gate of 512-QAM),
+  and with the same draws and no echo 15 of 16 channels track. The one
+  that fails, and 6 of 24 no-echo channels in the model, fail an attempt
+  after NARROW. The two we traced lost lock within 270 jobs of TRACK
+  entry, with the `LOOP_FREQ` that NARROW handed over 0.4 to 0.65 kHz off.
+  Loading a NARROW average of `LOOP_FREQ` at TRACK entry qualified all 24
+  model channels (study trials, not built). On 1024-QAM a failed hand-over in the gated phase now
   keeps the carrier's frequency, so every failing channel ends with its
   loop within 0.5 kHz of the carrier. The failures there are the
   equalizer's: behind a T/2 echo CMA converges slowly (about 1 dB per
@@ -365,11 +371,10 @@ on earlier states of the design.
   needs 7.2. The false-alarm
   rates (1.7e-3 and 1.1e-3 per channel-hour) rest on Gaussian errors, and
   the fit at the 1e-6 points (`monitor_burst_design_floor`, long, fails) gives
-  0.70 per channel-hour on QPSK at 13.8 dB. On 512-QAM at 40 dB four of
-  the eight channels of `toprec_hit90_512_40db` (long) never have 150
-  valid records in a row within 50,000 symbols, so their steps are not
-  placed, and the 90 degree steps of channels 0, 2 and 3 are missed and
-  their valid records turn. The burst threshold is tied to
+  0.70 per channel-hour on QPSK at 13.8 dB. On 512-QAM at 40 dB every step of
+  `toprec_hit90_512_40db` (long) is flagged with no wrong valid record,
+  but channels 3 and 6 lose lock again soon after TRACK entry and do not
+  track again within 20,000 records. The burst threshold is tied to
   the `HIT_DETECT` ratio, because the register block passes only bits 19:0
   of that register to the monitor.
 - Above 800 LSB rms the 12-bit input clips 256- and 1024-QAM peaks, and
@@ -377,7 +382,8 @@ on earlier states of the design.
   Msym/s, LOS by power at the recommended `LOS.POWER` bounds 32-QAM and
   larger at about 300 LSB rms. 32- and 128-QAM reached TRACK in 5 of 8
   model runs at every level and 512-QAM in none within 24,000 symbols
-  (`dv/agc/levels.py`).
+  (`dv/agc/levels.py`, run before 512-QAM took its NARROW gate radius in
+  ACQ).
 - The AGC's level-step detector now arms after four blocks near the
   target from 4,096 samples (median 4,480 to 5,824 samples at -30 to -6
   dBFS, `agc_arming`, long), and at 16,384 samples at the latest. At input
