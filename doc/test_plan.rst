@@ -55,6 +55,10 @@ Unit tests
        against the Korean paper's equations (8) and (9), linear range of
        +-36 degrees at tau = 17.9, DD linear over +-3.5 degrees, zero mean
        at zero phase error for every modulation, a tau that selects nothing.
+       On 512-QAM the default ACQ gate must keep the PD's characteristic
+       rising to 20 degrees, and in the model's loop it must reach
+       diagonal lock on more streams and slip less than a quarter as often
+       as a gate of 23.366 (``carrier_pd_gate_512``).
      - ``dv/carrier``
    * - Carrier loop
      - Rotator and sin/cos accuracy, loop filter and integrator saturation
@@ -750,6 +754,11 @@ model comparison (``dv/topmodel``) is described in its own README.
        ``toprec_echo_start_phases``. The first run takes QPSK, 16-, 64- and
        256-QAM in turn, and the others take 32- and 128-QAM in turn,
        512-QAM and 1024-QAM, each on sixteen channels.
+   * - ``toprec_echo_start_random_512_none_40db``
+     - xfail
+     - The 512-QAM run above with the same draws and an echo amplitude of
+       zero, as its control without an echo. Every channel must track
+       within 50,000 symbols with right valid decisions.
    * - ``topmodel_acq_long``
      - long
      - 32 channels of 150,000 samples with one channel compared at full
