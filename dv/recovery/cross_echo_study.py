@@ -73,11 +73,8 @@ class TrialRecovery(Recovery):
 
     def __init__(self, trials):
         self.trials = trials
+        self.narrow_sum = self.narrow_jobs = self.narrow_average = 0
         super().__init__()
-
-    narrow_sum = 0
-    narrow_jobs = 0
-    narrow_average = 0
 
     def decide(self, pair, inputs, cfg, eq_phase=0, mod=0):
         if ("track_patient" in self.trials and mod in model.recovery.CROSS
