@@ -373,7 +373,10 @@ grid come from the CPD on 128- and 512-QAM (13 of 18, 19 of 32 and 9 of
 band of Rs/512, 5 of the CPD's target runs did not qualify within 50,000
 symbols. Of the grid runs, the average costs the locks of 128-QAM at
 1 Msym/s and 1024-QAM at 7 Msym/s, both with the CPD at 40 dB, and gains
-that of 512-QAM with the PD at 30 dB, below its Es/N0 floor.
+that of 512-QAM with the PD at 30 dB, below its Es/N0 floor. The 512-QAM
+figures of this study were measured behind an ACQ gate of 23.366, before
+512-QAM took its NARROW radius in ACQ (carrier datapath specification,
+ACQ gate of 512-QAM).
 
 A record is valid only when the job leaves the channel in TRACK with lock
 qualified and raises no event other than ``LOCK``. ``GAP`` is set on every
