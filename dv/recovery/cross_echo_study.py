@@ -20,6 +20,7 @@ from eq.echo_start_study import (LEVEL_DBFS, PHASES, channel_words, ideal_mer,  
 from model import gen_case  # noqa: E402
 from model.channel import Channel  # noqa: E402
 from model.monitor import LOCK_THRESHOLD, Monitor  # noqa: E402
+import model.carrier_loop  # noqa: E402
 import model.recovery  # noqa: E402
 from model.recovery import LOAD_RESOLVED, PHASE_OFF, STATE_NAMES, Recovery  # noqa: E402
 
@@ -29,6 +30,8 @@ ST_ACQ, ST_NARROW, ST_TRACK = (STATE_NAMES.index(name) for name in ("ACQ", "NARR
 # toprec_echo_start_phases
 SETS = {
     "512": [text.replace("qam64", "qam512") for text in PHASES[1::2]],
+    "512_none": [f"n{n}=qam512:{offset}:0:0.5:0"
+                 for n, offset in enumerate((-280, -150, -30, 0, 30, 100, 210, 290))],
     "32_128": [text.replace("qpsk", "qam32").replace("qam64", "qam128") for text in PHASES],
     "square": PHASES + [text.replace("qpsk", "qam256").replace("qam64", "qam256") for text in PHASES]
     + [f"n{n}={mod}:{offset}:0:0.5:0" for n, (mod, offset) in enumerate(
@@ -43,7 +46,10 @@ TRIALS = {
     "track_patient": "on a cross constellation unqualified TRACK ignores MER_LOSS, so only a "
                      "failed lock window is a loss of lock there",
     "gated": "512-QAM starts TRACK with 2,000 jobs of the gated phase",
+    "track_mean": "TRACK entry on 512-QAM loads the mean LOOP_FREQ of its NARROW as the centre",
+    "track_average": "as track_mean with a leaky average of LOOP_FREQ over NARROW, 1/1024 a job",
 }
+TRACK_AVERAGE_SHIFT = 10
 BASELINE = "no_track_resolved,no_r3_both"  # the controller before the two rules
 
 
@@ -67,13 +73,31 @@ class TrialRecovery(Recovery):
 
     def __init__(self, trials):
         self.trials = trials
+        self.narrow_sum = self.narrow_jobs = self.narrow_average = 0
         super().__init__()
 
     def decide(self, pair, inputs, cfg, eq_phase=0, mod=0):
         if ("track_patient" in self.trials and mod in model.recovery.CROSS
                 and self.state == ST_TRACK and not self.qualified):
             inputs = dict(inputs, mer_loss=False)
-        return super().decide(pair, inputs, cfg, eq_phase, mod)
+        before = self.state
+        if before != ST_NARROW:
+            self.narrow_sum = self.narrow_jobs = 0
+        else:
+            loop = signed32(inputs["loop_freq"])
+            self.narrow_average = loop if not self.narrow_jobs else (
+                self.narrow_average + ((loop - self.narrow_average) >> TRACK_AVERAGE_SHIFT))
+            self.narrow_sum += loop
+            self.narrow_jobs += 1
+        out = super().decide(pair, inputs, cfg, eq_phase, mod)
+        if mod == 6 and before == ST_NARROW and self.state == ST_TRACK:
+            if "track_mean" in self.trials:
+                self.load = True
+                self.centre = (self.narrow_sum // self.narrow_jobs) & 0xFFFFFFFF
+            elif "track_average" in self.trials:
+                self.load = True
+                self.centre = self.narrow_average & 0xFFFFFFFF
+        return out
 
     def failed(self, pair, cfg, events, alias=False, direct=False):
         if "no_track_resolved" in self.trials and alias == LOAD_RESOLVED and "ALIAS" not in events:
@@ -106,9 +130,13 @@ class StudyChannel(Channel):
 
 
 def run_case(case):
-    text, seed, symbols, trials = case
+    text, seed, symbols, trials, tau = case
     name, mod, offset, echo = parse_case(text)
     model.recovery.GATED_DEFAULT[6] = 125 if "gated" in trials else PHASE_OFF
+    if tau:
+        taus = list(model.carrier_loop.TAU_DEFAULT)
+        taus[6] = (tau, taus[6][1])
+        model.carrier_loop.TAU_DEFAULT = tuple(taus)
     rs = 7.0e6
     rng = np.random.default_rng(seed + 7919)
     signal, sent, _ = gen_case.synthesize(rs, mod, symbols + 2 * gen_case.SPAN + 4, offset=offset,
@@ -214,6 +242,8 @@ def main():
                         help="comma-separated trial changes: " + ", ".join(
                             f"{name} ({text})" for name, text in TRIALS.items())
                         + f", or baseline for {BASELINE}")
+    parser.add_argument("--tau512", type=lambda text: int(text, 0), default=0,
+                        help="default ACQ gate radius of 512-QAM, raw UQ6.10 (23927 for 23.366)")
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--trace", action="store_true", help="print every state change")
     parser.add_argument("--every", type=int, default=0, help="with --trace, also every N jobs")
@@ -223,7 +253,7 @@ def main():
     unknown = trials - set(TRIALS)
     if unknown:
         parser.error(f"unknown trials {', '.join(sorted(unknown))}")
-    cases = [(text, int(seed), args.symbols, trials)
+    cases = [(text, int(seed), args.symbols, trials, args.tau512)
              for text in args.cases or SETS[args.set] for seed in args.seeds.split(",")]
     qualified = aliased = wrong_total = 0
     times = []
