@@ -122,7 +122,7 @@ wired into `sdm_top` (`rtl/top/`).
   exact symbol error rate at the ideal receiver's Es/N0 less 1 dB, plus a
   Poisson margin at 1e-6), never from the error measured in the run
   (`doc/test_plan.rst`). Without an echo the ideal receiver's Es/N0 is the
-  programmed one. `tb_toprec` is the exception (known issues).
+  programmed one.
 - Formal proofs with SymbiYosys (`formal/`, `doc/formal.rst`), line, branch
   and cover-point coverage (`dv/coverage`), the layout flow for the units
   (`syn/pnr.mk`, `doc/layout.rst`) and gate-level runs of a synthesized
@@ -256,10 +256,6 @@ on earlier states of the design.
 - The DD-LMS budget run from least-squares taps (`budget_lms_steady`,
   long) reads 36.58 dB on 1024-QAM at 38 dB against its 37 dB limit. Not
   traced.
-- The decision judge of `tb_toprec` (scenario `echo`, `toprec_echo_long`
-  and `toprec_echo_32`) still takes its allowance at the programmed Es/N0,
-  not at the ideal receiver's Es/N0 behind the echo that the test plan
-  specifies and the shared harness uses.
 - The AGC misses its TRACK allocation: -42.0 to -45.7 dB against -50 dB
   on 256-QAM at 35 dB, -41.2 dB against -53 dB on 1024-QAM at 38 dB and
   -38.1 dB at 1 Msym/s (`budget_agc_track` xfail, split in
@@ -340,7 +336,16 @@ on earlier states of the design.
   there loses the constellation (studies in `doc/datapath/eq.rst`, Dense
   constellations behind an echo). A CMA step of 11 on 1024-QAM was built
   and measured and not taken: it tracked the same number of echo channels
-  and cost locks without an echo. The lag-3T/2 estimate picks its branch
+  and cost locks without an echo. A DFE that adapts in late CMA, on the
+  CMA error or on the error to the centre of a 4 x 4 block of decisions,
+  lifts the CMA state behind a 2T echo by 6 to 7.5 dB with the carrier
+  held, but it levels out at 25 to 26.5 dB, and full DD from there still
+  loses most 2T channels (six of eight converge with DD shifts of 10 and
+  11). In the closed model channel, with a 10,000-job blind phase in TRACK
+  and `MER_LOSS` held off until qualification, 3 of 6 2T runs locked, the
+  T/2 channels at 90 degrees and 512-QAM did not, and the lock without an
+  echo came later (Schedules for the 2T hand-over). That schedule is not
+  built. The lag-3T/2 estimate picks its branch
   within Rs/6 of the lag-T/2 angle, so an echo that biases that angle by
   more than 0.167 Rs picks the wrong branch (0.153 Rs is the largest seen
   at 0.316). Whether the coarse resolver's carry-save stages and the
@@ -433,9 +438,12 @@ on earlier states of the design.
 - `top_acq_batch` ends at the last channel's first TRACK entry, before
   most channels have valid records, so its decision check judges few or
   none. All 32 channels acquire (TRACK by symbol 8,201).
-- With a 0.3 echo at 2T, channels rarely held 10,000 valid records in a
-  row when `toprec_echo_long` was last run, on an earlier state of the
-  design.
+- With a 0.3 echo at 2T on 32 channels (`toprec_echo_long`, long) every
+  channel's valid decisions stay within the allowance at the ideal
+  receiver's Es/N0 (30.00 dB), but the run fails on recovery times.
+  Channel 11 has no valid record in 75,696 records, channel 14 does not
+  track again after its dropout, and channels 15 and 24 take 24,257 and
+  36,059 symbols to track again after theirs. Not traced.
 - The phase-hit and drift false-alarm rates (0.023 per channel-hour for
   phase hits at 30 dB, 0.36 and 0.32 for every test together at 30 and 35
   dB) are fitted to about 4,000 windows of one seed on 8 channels, and the
