@@ -45,6 +45,7 @@ PHASE_MODE = {DD_GATED: EQ_GATED, DD_FULL: EQ_DD, DD_FINE: EQ_FINE}
 PHASE_OFF = 0xFFF  # an EQ_PHASE field that turns its phase off
 GATED_DEFAULT = [PHASE_OFF] * 7 + [125]  # units of 16 TRACK jobs, by modulation
 DWELL_DEFAULT = [PHASE_OFF] * 7 + [375]
+GATED_LIMIT_SHIFT = 3  # the gated phase lasts at most 2^3 times its length
 
 # Held command kinds of the history word
 HELD_RESTART, HELD_FULL, HELD_TRACK_ON, HELD_TRACK_OFF = range(4)
@@ -335,7 +336,10 @@ class Recovery:
             events.add("STARVATION")
         if inputs["diverge"]:
             events.add("DIVERGENCE")
-        lost = mer_loss or inputs["lock_fail"]
+        # Random decisions on a dense constellation read a MER close to MER_LOSS, so the gated
+        # phase leaves the loss of lock to the lock detector
+        gated_job = state == ST_TRACK and self.eq_phase == DD_GATED
+        lost = (mer_loss and not gated_job) or inputs["lock_fail"]
         if state == ST_TRACK and lost:
             events.add("LOSS_OF_LOCK")
         if state in (ST_NARROW, ST_TRACK) and inputs["false_lock"]:
@@ -501,14 +505,19 @@ class Recovery:
             self.position = 0
             self.negative, self.magnitude = False, 0
 
-        # Equalizer phase of the next job, which the TRACK entry takes from the kept bit
+        # Equalizer phase of the next job, which the TRACK entry takes from the kept bit. The
+        # gated phase runs on past its length until the decisions are right.
+        dwell_jobs = dwell
         gated, dwell = phase_lengths(eq_phase, mod)
         if nxt == ST_TRACK and before != ST_TRACK:
             self.eq_phase = DD_FULL if self.kept or gated == PHASE_OFF else DD_GATED
             self.phase_count = 0
         elif nxt == ST_TRACK:
-            self.phase_count = min(self.phase_count + 1, COUNT_MAX)
-            if self.eq_phase == DD_GATED and self.phase_count >= 16 * gated:
+            counted = self.phase_count + 1
+            self.phase_count = min(counted, COUNT_MAX)
+            right = mer_ok and waited + 1 >= dwell_jobs
+            if self.eq_phase == DD_GATED and self.phase_count >= 16 * gated and (
+                    right or counted >= (16 * gated) << GATED_LIMIT_SHIFT):
                 self.eq_phase, self.phase_count = DD_FULL, 0
             elif self.eq_phase == DD_FULL and dwell != PHASE_OFF and \
                     self.phase_count >= 16 * dwell:

@@ -19,7 +19,10 @@ sys.path.insert(0, DV)
 from eq.echo_start_study import (LEVEL_DBFS, PHASES, channel_words, parse_case,  # noqa: E402
                                  register_overrides)
 import model.eq  # noqa: E402
+import model.carrier_loop  # noqa: E402
+from model.carrier_loop import GEAR_NARROW  # noqa: E402
 import model.monitor  # noqa: E402
+import model.recovery  # noqa: E402
 from model import gen_case  # noqa: E402
 from model.channel import Channel, hold_back  # noqa: E402
 from model.monitor import LOCK_THRESHOLD, LOCK_WINDOW, Monitor, lock_term  # noqa: E402
@@ -156,7 +159,62 @@ class TrackMeanRecovery(TrackHoldRecovery):
         return out
 
 
-TRIALS = {"none": None, "gated_loss": GatedLossRecovery,
+class GatedNarrowRecovery(Recovery):
+    """TRACK jobs of the gated phase run the carrier in the NARROW gear (PD, NARROW gains)."""
+
+    def control(self, reinit=False, restart_flag=False, parity=False):
+        ctl = super().control(reinit, restart_flag, parity)
+        if ctl["state"] == ST_TRACK and self.eq_phase == DD_GATED:
+            ctl = dict(ctl, gear=GEAR_NARROW)
+        return ctl
+
+
+GATED_SLOW = 3  # Kp shift added by gated_slow, and twice that on Ki
+
+
+class GatedSlowRecovery(Recovery):
+    """TRACK jobs of the gated phase run the DD carrier loop with narrower TRACK gains.
+
+    Kp grows by GATED_SLOW and Ki by twice that, which keeps the damping.
+    """
+
+    def control(self, reinit=False, restart_flag=False, parity=False):
+        ctl = super().control(reinit, restart_flag, parity)
+        if ctl["state"] == ST_TRACK and self.eq_phase == DD_GATED:
+            ctl = dict(ctl, slow=GATED_SLOW)
+        return ctl
+
+
+class SlowCarrier(model.carrier_loop.CarrierLoop):
+    def update(self, q, decision, err, ctl, cfg, profile_word, stats_window):
+        slow = ctl.get("slow", 0)
+        if slow:
+            kp = min(((profile_word >> 20) & 0x1F) + slow, 31)
+            ki = min(((profile_word >> 25) & 0x1F) + 2 * slow, 31)
+            profile_word = (profile_word & ~(0x3FF << 20)) | (kp << 20) | (ki << 25)
+        return super().update(q, decision, err, ctl, cfg, profile_word, stats_window)
+
+
+class GatedFixedRecovery(Recovery):
+    """The gated phase as it was: exactly its length, and ended by MER_LOSS like full DD.
+
+    A MER_LOSS job of the gated phase is passed on as a failed lock window, which takes the
+    same row.
+    """
+
+    def decide(self, pair, inputs, cfg, eq_phase=0, mod=0):
+        if self.state == ST_TRACK and self.eq_phase == DD_GATED and inputs["mer_loss"]:
+            inputs = dict(inputs, lock_fail=True)
+        shift = model.recovery.GATED_LIMIT_SHIFT
+        model.recovery.GATED_LIMIT_SHIFT = 0
+        try:
+            return super().decide(pair, inputs, cfg, eq_phase, mod)
+        finally:
+            model.recovery.GATED_LIMIT_SHIFT = shift
+
+
+TRIALS = {"none": None, "gated_fixed": GatedFixedRecovery, "gated_loss": GatedLossRecovery,
+          "gated_narrow": GatedNarrowRecovery, "gated_slow": GatedSlowRecovery,
           "track_keep": TrackKeepRecovery, "track_hold": TrackHoldRecovery,
           "track_mean": TrackMeanRecovery}
 
@@ -203,6 +261,8 @@ class StudyChannel(Channel):
     def __init__(self, words, trial, globals_):
         super().__init__(0, words, globals_)
         self.monitor = TracedMonitor()
+        if trial is GatedSlowRecovery:
+            self.carrier = SlowCarrier()
         if trial is GatedLossRecovery:
             self.recovery = trial(self.monitor)
         elif trial is not None:

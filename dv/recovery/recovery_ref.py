@@ -25,6 +25,7 @@ RESTART_TIMEOUT = 64
 MERGE_WINDOW = 64
 KEPT_ACQ_SHIFT = 2  # kept taps get 4 x DWELL ACQ jobs
 PIN_RUN = 512  # the pinned flag is acted on from its 512th job in a row
+GATED_LIMIT_SHIFT = 3  # the gated phase lasts at most 8 times its length
 
 # EQ_PHASE defaults by modulation, units of 16 symbols
 GATED_DEFAULT = [PHASE_OFF] * 7 + [125]
@@ -134,7 +135,9 @@ class Channel:
             (h["eq_phase"] != DD_GATED and phase_dwell == PHASE_OFF)
         settle_done = h["count"] + 1 >= settle
         restart_due = h["count"] >= RESTART_TIMEOUT - 1
-        lock_lost = job["mer_loss"] or job["lock_fail"]
+        # The gated phase leaves the loss of lock to the lock detector
+        gated_job = state == TRACK and h["eq_phase"] == DD_GATED
+        lock_lost = (job["mer_loss"] and not gated_job) or job["lock_fail"]
         expired = h["remaining"] == 1
         kept_overdue = (h["limit"] - h["remaining"]) & MASK32 >= (dwell << KEPT_ACQ_SHIFT) - 1
         cross = cfg["modulation"] in CROSS
@@ -384,7 +387,9 @@ class Channel:
         elif nxt == TRACK:
             n["phase_count"] = min(h["phase_count"] + 1, 0xFFFF)
             if h["eq_phase"] == DD_GATED:
-                if n["phase_count"] >= 16 * gated:
+                # Past its length the gated phase waits for MER_LOCK over DWELL jobs
+                over = h["phase_count"] + 1 >= (16 * gated) << GATED_LIMIT_SHIFT
+                if n["phase_count"] >= 16 * gated and (mer_done or over):
                     n["eq_phase"], n["phase_count"] = DD_FULL, 0
             elif h["eq_phase"] != DD_FINE and dwell != PHASE_OFF \
                     and n["phase_count"] >= 16 * dwell:

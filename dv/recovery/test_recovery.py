@@ -1834,6 +1834,28 @@ def scenario_eq_phase(rng, args):
     plans[d.ch] = [[(EQ_GATED, 16), (EQ_DD, None)]]
     locks[d.ch] = [16]
 
+    # A gated phase past its length, ended by DWELL jobs at MER_LOCK and by its limit of 8 x 16
+    # jobs. MER_LOSS on every job of the first 40 ends neither the phase nor the attempt.
+    d = Driver(10, dict(quiet, modulation=7, eq_gated=1, eq_dwell=1), rng)
+    d.push(reinit=1)
+    d.until(TRACK)
+    for _ in range(40):
+        d.push(mer_ok=0, mer_loss=1)
+    d.to_lock()
+    for _ in range(10):
+        d.push()
+    drivers.append(d)
+    plans[d.ch] = [[(EQ_GATED, 43), (EQ_DD, 16), (EQ_FINE, None)]]
+    locks[d.ch] = [59]
+    d = Driver(11, dict(quiet, modulation=7, eq_gated=1, eq_dwell=1), rng)
+    d.push(reinit=1)
+    d.until(TRACK)
+    for _ in range(170):
+        d.push(mer_ok=0)
+    drivers.append(d)
+    plans[d.ch] = [[(EQ_GATED, 128), (EQ_DD, 16), (EQ_FINE, None)]]
+    locks[d.ch] = [None]
+
     # DWELL shortened below the count already reached, which moves on at the next job
     d = Driver(26, dict(quiet, eq_gated=1, eq_dwell=4), rng)
     d.push(reinit=1)
@@ -1868,9 +1890,10 @@ def scenario_eq_phase(rng, args):
 
     # A failure in TRACK before qualification after a gated start keeps the carrier. On 1024-QAM
     # with a gated phase of 16 jobs the first attempt times out in NARROW (+df), the second loses
-    # lock in the gated phase and the third times out in full DD, both held with the coarse
-    # estimate stale. The fourth moves on to -df from the place kept, and the fifth escalates.
-    # The full restart starts the search again at offset 0.
+    # lock on a failed lock window in the gated phase, after a job with MER_LOSS that it rides
+    # out, and the third times out in full DD after the gated phase's limit of 128 jobs, both
+    # held with the coarse estimate stale. The fourth moves on to -df from the place kept, and
+    # the fifth escalates. The full restart starts the search again at offset 0.
     holds, held_runs = [], {}
     step = CFG["freq_step"]
     d = Driver(0, dict(CFG, modulation=7, eq_gated=1, eq_dwell=PHASE_OFF, timeout=40,
@@ -1884,8 +1907,9 @@ def scenario_eq_phase(rng, args):
     d.until(TRACK, mer_ok=0)
     for _ in range(3):
         d.push(mer_ok=0)
-    marks.append(len(d.jobs))
     d.push(mer_ok=0, mer_loss=1)
+    marks.append(len(d.jobs))
+    d.push(mer_ok=0, lock_fail=1)
     d.until(TRACK, mer_ok=0)
     while d.model.history["attempts"] == 2:
         d.push(mer_ok=0)
@@ -1967,6 +1991,15 @@ def scenario_eq_phase(rng, args):
                       [out["events"] for _, out in fails] == [EVENT_MASK["LOSS_OF_LOCK"], 0] and
                       not any(control["qualified"] for control, _ in fails),
                       f"{where}: failures in TRACK gave {[out for _, out in fails]}")
+                ridden_control, ridden = results[gated_loss - 1]
+                check(ridden_control["eq_mode"] == EQ_GATED and ridden["state"] == TRACK and
+                      ridden["events"] == 0 and ridden["attempts"] == 1,
+                      f"{where}: MER_LOSS in the gated phase gave {ridden}")
+                timed_out = next(modes for start, modes in track_stints(results)
+                                 if start <= track_timeout < start + len(modes))
+                check(timed_out.count(EQ_GATED) == 128 and timed_out[:128] == [EQ_GATED] * 128,
+                      f"{where}: {timed_out.count(EQ_GATED)} gated jobs before the timeout in "
+                      f"full DD, expected the limit of 128")
                 check(centre(after[0]) is None and centre(after[1]) is None and
                       stale(after[0]) and stale(after[1]),
                       f"{where}: centres {centre(after[0])} and {centre(after[1])} loaded after "

@@ -35,6 +35,8 @@ module sdm_recovery_decision
   logic                        mer_done;
   logic                        converged;  // kept taps, or the last equalizer phase
   logic                        lock_lost;
+  logic                        gated_job;  // TRACK in the gated equalizer phase
+  logic                        gated_end;  // the gated phase ends on this job
   logic                        edge_pinned;  // integrator held at the window edge
   logic                        edge_fault;  // carrier outside the window or the limit
   logic                        resolved;  // a failure here keeps the search in its place
@@ -64,7 +66,10 @@ module sdm_recovery_decision
   assign in_loop = state == ST_ACQ || state == ST_NARROW || state == ST_TRACK;
   assign timed = in_loop && !history.qualified;
   assign centre_sum = i_stage.centre_base + i_stage.addend + PHASE_W'(i_stage.carry);
-  assign lock_lost = i_stage.mer_loss || i_stage.lock_fail;
+  // Random decisions on a dense constellation read a MER close to MER_LOSS, so the gated
+  // phase leaves the loss of lock to the lock detector
+  assign gated_job = state == ST_TRACK && history.eq_phase == DD_GATED;
+  assign lock_lost = (i_stage.mer_loss && !gated_job) || i_stage.lock_fail;
   assign failure_event = ((state == ST_ACQ || state == ST_NARROW) && i_stage.car_starvation) ||
       ((state == ST_NARROW || state == ST_TRACK) && i_stage.false_lock) ||
       (state == ST_TRACK && lock_lost);
@@ -73,6 +78,9 @@ module sdm_recovery_decision
       state == ST_NARROW || state == ST_TRACK);
   assign edge_fault = edge_pinned || (state == ST_TRACK && history.qualified && i_stage.car_beyond);
   assign mer_done = i_stage.mer_ok && i_stage.dwell_done;
+
+  // The gated phase runs on past its length until the decisions are right, up to its limit
+  assign gated_end = i_stage.phase_done && (mer_done || i_stage.gated_over);
 
   // A failure in TRACK before qualification on a cross constellation came from a lock that
   // passed its window on the carrier
@@ -383,7 +391,7 @@ module sdm_recovery_decision
       next.phase_count = '0;
     end else if (next_state == ST_TRACK) begin
       next.phase_count = i_stage.phase_count_inc;
-      if (history.eq_phase == DD_GATED && i_stage.phase_done) begin
+      if (history.eq_phase == DD_GATED && gated_end) begin
         next.eq_phase = DD_FULL;
         next.phase_count = '0;
       end else if (history.eq_phase != DD_GATED && history.eq_phase != DD_FINE && i_stage.phase_done &&
@@ -488,6 +496,13 @@ module sdm_recovery_decision
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_valid && state == ST_NARROW && i_stage.lock_fail && i_stage.cross_mod |->
       next_state != ST_NARROW);
+  a_gated_mer_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid && gated_job && !i_stage.lock_fail |-> !events[EVT_LOSS_OF_LOCK]);
+  a_gated_ends_right :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid && gated_job && next_state == ST_TRACK && next.eq_phase == DD_FULL |->
+      i_stage.phase_done && (mer_done || i_stage.gated_over));
   a_settle_before_acq :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_valid && next_state == ST_ACQ && state != ST_ACQ |-> state == ST_SETTLE);

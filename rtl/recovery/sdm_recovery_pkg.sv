@@ -17,6 +17,8 @@ package sdm_recovery_pkg;
   localparam int MERGE_WINDOW = 64;  // records after a loss of lock that a level step joins
   localparam int MERGE_W = 7;
   localparam int KEPT_ACQ_SHIFT = 2;  // kept taps get 4 x DWELL ACQ jobs
+  localparam int GATED_LIMIT_SHIFT = 3;  // the gated phase lasts at most 8 times its length
+  localparam int GATED_LIMIT_W = 12 + 4 + GATED_LIMIT_SHIFT;  // jobs of that limit, less one
   localparam int PIN_RUN_W = 9;  // pinned flag acted on from its 512th job in a row
   localparam int EVT_OFFSET_DEFAULT = 42;
   localparam int CTRL_OFFSET = 4;
@@ -181,6 +183,7 @@ package sdm_recovery_pkg;
     logic [19:0] timeout;
     logic [COUNT_W-1:0] phase_count_inc;
     logic phase_done;  // phase count + 1 reaches the present phase's length
+    logic gated_over;  // phase count + 1 reaches the gated phase's limit
     logic gated_skip;
     logic dwell_never;
     logic eq_diverge;

@@ -88,6 +88,7 @@ module sdm_recovery_prepare
   logic          [DOUBLING_W-1:0] failures_less_r;
   logic          [   COUNT_W-1:0] gated_less_r;  // 16 x EQ_PHASE.GATED - 1
   logic          [   COUNT_W-1:0] phase_less_r;  // 16 x EQ_PHASE.DWELL - 1
+  logic          [GATED_LIMIT_W-1:0] gated_limit_r;  // 2^GATED_LIMIT_SHIFT x 16 x GATED - 1
   logic                           gated_skip_r;
   logic                           dwell_never_r;
   logic                           eq_parity_r;
@@ -129,6 +130,7 @@ module sdm_recovery_prepare
     failures_less_r <= i_cfg.max_failures - DOUBLING_W'(1);
     gated_less_r <= {gated - 12'd1, 4'hF};
     phase_less_r <= {dwell - 12'd1, 4'hF};
+    gated_limit_r <= {gated - 12'd1, {(GATED_LIMIT_SHIFT + 4) {1'b1}}};
     gated_skip_r <= gated == PHASE_OFF;
     dwell_never_r <= dwell == PHASE_OFF;
     eq_parity_r <= i_eq_parity_err;
@@ -331,6 +333,7 @@ module sdm_recovery_prepare
         history.phase_count + COUNT_W'(1);
     stage_r.phase_done <= history.phase_count >=
         ((history.eq_phase == DD_GATED) ? gated_less_r : phase_less_r);
+    stage_r.gated_over <= GATED_LIMIT_W'(history.phase_count) >= gated_limit_r;
     stage_r.gated_skip <= gated_skip_r;
     stage_r.dwell_never <= dwell_never_r;
 
