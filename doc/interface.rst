@@ -425,8 +425,9 @@ to a bit clears it. A bit is set by its event whatever the enables say.
      - Lock is qualified and records become valid.
    * - 1
      - ``LOSS_OF_LOCK``
-     - MER falls below ``MER_LOSS`` in TRACK, or a lock window of the
-       fourth-power lock detector fails in TRACK.
+     - MER falls below ``MER_LOSS`` in TRACK outside the equalizer's
+       gated phase, or a lock window of the fourth-power lock detector
+       fails in TRACK.
    * - 2
      - ``FALSE_LOCK``
      - The lock detector or the ring occupancy shows a 45 degree false

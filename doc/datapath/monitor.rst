@@ -312,10 +312,11 @@ a qualified lock is kept, so the two thresholds act as a hysteresis. A
 event. The rule matches the recovery controller's qualification apart from
 its alias check and its wait for the equalizer's last phase, and the raw
 ok and low flags are given as ``o_mer_ok`` and ``o_mer_low``. On a lock
-from CMA taps of 1024-QAM the monitor's lock therefore comes up to 7,000
-symbols before the controller's (recovery controller specification,
-Equalizer phases), and the detectors armed on it can raise a phase hit in
-TRACK before the records are valid.
+from CMA taps of 1024-QAM the monitor's lock therefore comes 7,000 to
+21,000 symbols before the controller's (recovery controller
+specification, Equalizer phases), and the detectors armed on it can raise
+a phase hit in TRACK before the records are valid. The controller ignores
+``o_mer_low`` in the equalizer's gated phase, for the reason given below.
 
 Gating ``LOSS_OF_LOCK`` with the lock bit keeps a channel that has just
 entered TRACK, with the DD equalizer still converging, from losing lock

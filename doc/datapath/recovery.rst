@@ -184,13 +184,23 @@ modulation's default below.
   or ``GATED`` is 0xFFF, in which case it starts full DD. Its phase count
   starts at 0.
 * Every later job that stays in TRACK adds one to the phase count (16
-  bits, saturating). In the gated phase, a job whose count reaches G
-  starts full DD for the next job and sets the count to 0. In full DD, a
-  job whose count reaches D starts the fine phase for the next job, unless
-  ``DWELL`` is 0xFFF. The fine phase lasts until TRACK is left.
+  bits, saturating). In the gated phase, a job whose count has reached G
+  starts full DD for the next job and sets the count to 0, provided that
+  it also completes ``DWELL`` jobs in a row with the MER at or above
+  ``MER_LOCK`` (the TRACK count of Normal operation) or that its count
+  reaches 8 G. In full DD, a job whose count reaches D starts the fine
+  phase for the next job, unless ``DWELL`` is 0xFFF. The fine phase lasts
+  until TRACK is left.
+* A MER below ``MER_LOSS`` in the gated phase is not a loss of lock. A
+  lock window that fails still is (see Gated phase behind an echo).
 
-So the first G TRACK jobs after a CMA start run ``EQ_GATED``, the next D
-run ``EQ_DD``, and every later one runs ``EQ_FINE``. A re-acquisition
+So the first G to 8 G TRACK jobs after a CMA start run ``EQ_GATED``, the
+next D run ``EQ_DD``, and every later one runs ``EQ_FINE``. With the
+decisions right by the end of G jobs, as on a channel without an echo,
+the gated phase lasts exactly G jobs. The limit of 8 G is a fixed shift
+(``GATED_LIMIT_SHIFT`` in ``sdm_recovery_pkg``). A phase count that
+saturates below it (``GATED`` above 511) leaves the end to the MER alone.
+A re-acquisition
 that keeps the equalizer (the FREEZE cases above) has already left the
 gated phase, and it runs D jobs of full DD from TRACK entry before the
 fine phase. The phases start from the gated phase again only after the
@@ -204,10 +214,10 @@ Lock is qualified only on a job whose equalizer has converged. That is
 the case when ``kept`` is set, in the fine phase, and in full DD when
 ``DWELL`` is 0xFFF, so a lock from CMA taps waits for the last phase of
 the sequence. Below 1024-QAM the defaults start TRACK in that phase, and
-only 1024-QAM waits, for G + D = 8,000 TRACK symbols at the defaults.
-The attempt timer runs on through that wait, which at the recommended
-first timeout of 40,000 symbols leaves more than 28,000 for the rest of
-the attempt.
+only 1024-QAM waits, for 8,000 to 22,000 TRACK symbols at the defaults
+(G + D to 8 G + D). The attempt timer runs on through that wait. At the
+recommended first timeout of 40,000 symbols it leaves more than 17,000
+for the rest of the attempt when the gated phase runs to its limit.
 
 Taps from CMA converge slowly on 1024-QAM (equalizer datapath
 specification, Handoff on 1024-QAM), and a lock qualified after ``DWELL``
@@ -258,6 +268,104 @@ measurements on 1024-QAM (equalizer datapath specification, Handoff on
 the gated phase avoids it. The other constellations need no gated phase,
 and their own DD steps already meet the equalizer's allocation, so TRACK
 runs full DD throughout. 512-QAM has not been measured.
+
+Gated phase behind an echo
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Behind an echo of 0.316 at T/2 and +-90 degrees, CMA leaves 1024-QAM at
+an FFE MER of 17 to 25 dB when NARROW passes its first lock window on the
+carrier. The 64-job ``MER`` against the decisions then reads 28 to 30 dB
+whatever the taps, because the errors are close to uniform within the
+decision cells, so ``MER_LOSS`` (28 dB) judges only its fluctuations.
+
+We traced these channels attempt by attempt in the channel model with
+``dv/recovery/echo1024_study.py`` (channels c1 and c2, seeds 1 to 4,
+40 dB, recommended settings). Its trial ``gated_fixed`` gives the
+earlier rule, a gated phase of exactly G jobs that ``MER_LOSS`` ends, and
+reproduces those runs exactly.
+
+* Under that rule 5 of the 8 runs qualified. All 28 failed attempts ended
+  on a MER below ``MER_LOSS``, 25 of them in the gated phase (from its
+  first job to job 1,849) and 3 in full DD. ``LOOP_FREQ`` had entered
+  TRACK within 313 Hz of the carrier, and at the failing job the FFE read
+  16.7 to 27.0 dB with the constellation turned by -7.2 to +10.1 degrees.
+  No timeout, lock window or pinned integrator ended an attempt.
+* With ``MER_LOSS`` held off until qualification (trial ``gated_loss``)
+  the attempts passed the gated phase, which left the FFE at 21 to 28 dB.
+  Full DD then lost the FFE, down to 12 to 18 dB, until a lock window
+  failed, and 1 of the 8 runs qualified.
+* With the carrier held on the offset (``dv/eq/cma_echo_study.py``, T/2
+  at 90 degrees, hand-over at job 12,000) the gated phase took the FFE
+  from 21.7 to 35 dB in its 2,000 jobs. In the closed loop it gained 0 to
+  5 dB in the same time. While most decisions are wrong, the DD loop of
+  the TRACK gear holds the constellation 2 to 3 degrees off for hundreds
+  of jobs, and its integrator wanders by tens of Hz even when the exact
+  frequency is loaded at TRACK entry (a trial in the model alone). The
+  held run with a phase loop as wide as the TRACK gear (``--pll 4``)
+  stalled in the same way.
+* The gated phase gets there in the closed loop too, only later, and it
+  never lost the FFE in these runs. With a gated phase of 32,768 jobs and
+  ``MER_LOSS`` off in it, channel c1 on seed 4 entered TRACK at an FFE of
+  17.8 dB and 131 Hz off. The FFE stood at 25 dB after 6,100 gated jobs
+  and at 35 dB after 7,200, with the turn at zero and the frequency
+  within 15 Hz.
+
+So the gated phase is left to run until the decisions are right, judged
+by the count of ``DWELL`` jobs at ``MER_LOCK`` that also qualifies lock,
+and ``MER_LOSS`` does not end it. A failed lock window still ends a gated
+TRACK whose carrier phase is lost, and the attempt timer bounds it. The
+limit of 8 G hands over to full DD on channels whose FFE alone cannot
+reach ``MER_LOCK``. Behind a 2T echo the least-squares bound of the FFE
+is 29 to 30 dB (equalizer datapath specification, Dense constellations
+behind an echo), and such a channel reaches full DD after 16,000 gated
+jobs.
+
+We also tried the carrier in the NARROW gear (PD) through the gated phase
+(trial ``gated_narrow``) and the TRACK gear with Kp 3 and Ki 6 shifts
+narrower (``gated_slow``), both with the fixed gated phase. They qualified
+3 of the 8 runs each. The PD left the slicer 1 to 5 dB below the FFE, and
+the narrow DD loop could not pull the entry frequency error in, so the
+turn grew to 4 to 8 degrees.
+
+.. list-table:: Channel model runs of 1024-QAM, 50,000 symbols
+   :header-rows: 1
+   :widths: 34 10 18 18 20
+
+   * - Set
+     - Runs
+     - Qualified, fixed gated phase
+     - Qualified, as built
+     - Wrong valid decisions, fixed and as built
+   * - T/2 at +-90 degrees, 0 kHz (c1, c2), seeds 1 to 4
+     - 8
+     - 5
+     - 8
+     - 1 and 0
+   * - Every T/2 case (c1, c2, c4, c6, c8, c9, c10), seeds 1 and 2
+     - 14
+     - 12
+     - 14
+     - 4 and 3
+   * - 2T (c12 to c15), seeds 1 and 2
+     - 8
+     - GATED2T
+     - 0
+     - 0 and 0
+   * - No echo at 0 and +-30 kHz, seeds 1 to 4
+     - 12
+     - NOECHO_FIXED
+     - NOECHO_NEW
+     - NOECHO_WRONG
+
+The model's cases c11 and c6 are the same echo and offset, so c11 is left
+out. As built, the T/2 runs qualified from symbol 17,427 to 47,039, and
+all but c9 on seed 2 within two attempts. The three wrong valid
+decisions as built came from c10 (T/2 at 180 degrees), 1,600 to 3,600
+records after ``LOCK``. With the fixed gated phase c1, c6 and c10 sent
+them, 500 to 3,500 records after ``LOCK``. At a tracking MER of 37 dB
+about 2.4 decisions in 10,000 are wrong on 1024-QAM (equalizer datapath
+specification, Dense constellations behind an echo), so they belong to
+the tracking MER of these channels and not to the hand-over.
 
 Normal operation
 ~~~~~~~~~~~~~~~~
@@ -618,8 +726,9 @@ and 256-QAM behind the same echoes and without one (27 runs, seed 1)
 qualified with the trial never acting. The study runs on the model, which
 now holds the rule, so its baseline includes it.
 
-At the top level the rule brings the failing channels' loops onto their
-carriers. ``toprec_echo_start_phases_1024_40db`` tracks 8 of 16 channels
+These figures were measured with the gated phase of fixed length that
+``MER_LOSS`` could end (see Gated phase behind an echo). At the top level
+the rule brings the failing channels' loops onto their carriers. ``toprec_echo_start_phases_1024_40db`` tracks 8 of 16 channels
 with it and 9 without, and ``toprec_echo_start_random_1024_40db`` 12 of 16
 against 9. Two channels of the first run were in TRACK on their carrier at
 the end of the run but not yet qualified.
@@ -866,9 +975,9 @@ including those whose action is overruled.
        held and the search keeps its place (see Failed gated TRACK).
    * - Loss of lock
      - TRACK
-     - Failed attempt. The MER is below ``MER_LOSS`` or a lock window
-       fails (``i_mon_lock_fail``). Before qualification the next centre
-       is as for a false lock.
+     - Failed attempt. The MER is below ``MER_LOSS`` outside the gated
+       phase, or a lock window fails (``i_mon_lock_fail``). Before
+       qualification the next centre is as for a false lock.
    * - Window edge, limit
      - ACQ at diagonal lock, NARROW, TRACK
      - A pinned integrator (the flag on 512 jobs in a row), or beyond in
@@ -986,8 +1095,8 @@ Sticky events
    * - ``LOCK``
      - Lock is qualified.
    * - ``LOSS_OF_LOCK``
-     - State TRACK and the monitor's MER is below ``MER_LOSS`` or its lock
-       window fails.
+     - State TRACK and the monitor's MER is below ``MER_LOSS`` outside the
+       gated phase, or its lock window fails.
    * - ``FALSE_LOCK``
      - State NARROW or TRACK and the monitor reports false lock.
    * - ``PHASE_HIT``
@@ -1634,10 +1743,14 @@ assertions on.
        ``DWELL`` 0xFFF, for a ``DWELL`` lowered below the count already
        reached, and for the defaults of 512-QAM (full DD throughout) and
        of 1024-QAM (2,000 gated, 6,000 full DD, then fine). On 1024-QAM
-       with ``GATED`` 1 an attempt that times out in NARROW (+df), a loss
-       of lock in the gated phase and a timeout in full DD, both with
-       the coarse estimate stale, then a failure in NARROW and one that
-       escalates. The two ACQ entries after the TRACK failures must load
+       with ``GATED`` 1 and ``DWELL`` 1, a gated phase with ``MER_LOSS``
+       and no ``MER_LOCK`` on its first 40 jobs must stay in TRACK and
+       last 43 jobs, and one with no ``MER_LOCK`` at all 128 jobs. On
+       1024-QAM with ``GATED`` 1 an attempt that times out in NARROW
+       (+df), a failed lock window in the gated phase after a job with
+       ``MER_LOSS`` that must leave it in TRACK with no event, and a
+       timeout in full DD after 128 gated jobs, both with the coarse
+       estimate stale, then a failure in NARROW and one that escalates. The two ACQ entries after the TRACK failures must load
        no centre, the next one -df, and the entry after the full restart
        the coarse estimate. A loss of lock in TRACK before qualification
        must load +df on 256-QAM, on 1024-QAM with ``GATED`` 0xFFF and on
