@@ -348,14 +348,14 @@ turn grew to 4 to 8 degrees.
      - 4 and 3
    * - 2T (c12 to c15), seeds 1 and 2
      - 8
-     - GATED2T
+     - 0
      - 0
      - 0 and 0
    * - No echo at 0 and +-30 kHz, seeds 1 to 4
      - 12
-     - NOECHO_FIXED
-     - NOECHO_NEW
-     - NOECHO_WRONG
+     - 12
+     - 12
+     - 1 and 0
 
 The model's cases c11 and c6 are the same echo and offset, so c11 is left
 out. As built, the T/2 runs qualified from symbol 17,427 to 47,039, and
@@ -366,6 +366,21 @@ them, 500 to 3,500 records after ``LOCK``. At a tracking MER of 37 dB
 about 2.4 decisions in 10,000 are wrong on 1024-QAM (equalizer datapath
 specification, Dense constellations behind an echo), so they belong to
 the tracking MER of these channels and not to the hand-over.
+
+Without an echo the rule changes little. The 12 runs qualified at a
+median of 20,100 symbols against 21,200 with the fixed gated phase, the
+last at 39,432 against 35,167. Behind the 2T echo no run qualified either
+way, and the runs as built end after 2 or 3 attempts against 5 to 7.
+
+At the top level (seed 1, recommended settings) the twelve T/2 channels
+of ``toprec_echo_start_phases_1024_40db`` are valid from records 18,081
+to 32,879 on, where 8 of them were before, and only the four 2T channels
+fail. ``toprec_echo_start_random_1024_40db`` tracks the same 12 of 16
+channels as before, the last from record 28,256 against 38,406. In
+``top_mer`` the 1024-QAM channel at 5 Msym/s ran its gated phase past G
+and qualified 13,059 records after its TRACK entry against about 8,060,
+and read 37.13 dB against its target of 37 dB, where the fixed gated
+phase gave 37.21 dB in its own window.
 
 Normal operation
 ~~~~~~~~~~~~~~~~
