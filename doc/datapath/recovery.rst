@@ -377,10 +377,13 @@ of ``toprec_echo_start_phases_1024_40db`` are valid from records 18,081
 to 32,879 on, where 8 of them were before, and only the four 2T channels
 fail. ``toprec_echo_start_random_1024_40db`` tracks the same 12 of 16
 channels as before, the last from record 28,256 against 38,406. In
-``top_mer`` the 1024-QAM channel at 5 Msym/s ran its gated phase past G
-and qualified 13,059 records after its TRACK entry against about 8,060,
-and read 37.13 dB against its target of 37 dB, where the fixed gated
-phase gave 37.21 dB in its own window.
+``top_mer`` (no echo) the 1024-QAM channel at 5 Msym/s ran its gated
+phase past G and qualified in its first TRACK, from record 19,276 on.
+With the fixed gated phase its first TRACK had failed, and it qualified
+from record 21,229 on in the second. It read 37.13 dB in the judged
+window against 37.18 dB then, and 37.17 dB against 37.26 dB in the window
+from 20,000 records after its TRACK entry, where the target is 37 dB. The
+channel at 6.952 Msym/s gave the same figures both ways.
 
 Normal operation
 ~~~~~~~~~~~~~~~~
