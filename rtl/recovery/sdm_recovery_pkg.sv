@@ -18,7 +18,7 @@ package sdm_recovery_pkg;
   localparam int MERGE_W = 7;
   localparam int KEPT_ACQ_SHIFT = 2;  // kept taps get 4 x DWELL ACQ jobs
   localparam int GATED_LIMIT_SHIFT = 3;  // the gated phase lasts at most 8 times its length
-  localparam int GATED_LIMIT_W = 12 + 4 + GATED_LIMIT_SHIFT;  // jobs of that limit, less one
+  localparam int GATED_LIMIT_W = 12 + 4 + GATED_LIMIT_SHIFT;
   localparam int PIN_RUN_W = 9;  // pinned flag acted on from its 512th job in a row
   localparam int EVT_OFFSET_DEFAULT = 42;
   localparam int CTRL_OFFSET = 4;
@@ -41,6 +41,8 @@ package sdm_recovery_pkg;
   } dd_phase_e;
 
   localparam logic [11:0] PHASE_OFF = 12'hFFF;  // an EQ_PHASE field that turns its phase off
+
+  typedef logic [GATED_LIMIT_W-1:0] gated_limit_t;  // TRACK jobs of the gated phase's limit
 
   // SAMPLE-SIDE COMMAND HELD UNTIL THE PREVIOUS ONE HAS LANDED
   typedef enum logic [1:0] {

@@ -88,7 +88,7 @@ module sdm_recovery_prepare
   logic          [DOUBLING_W-1:0] failures_less_r;
   logic          [   COUNT_W-1:0] gated_less_r;  // 16 x EQ_PHASE.GATED - 1
   logic          [   COUNT_W-1:0] phase_less_r;  // 16 x EQ_PHASE.DWELL - 1
-  logic          [GATED_LIMIT_W-1:0] gated_limit_r;  // 2^GATED_LIMIT_SHIFT x 16 x GATED - 1
+  gated_limit_t                   gated_limit_r;  // 2^GATED_LIMIT_SHIFT x 16 x GATED - 1
   logic                           gated_skip_r;
   logic                           dwell_never_r;
   logic                           eq_parity_r;
@@ -333,7 +333,7 @@ module sdm_recovery_prepare
         history.phase_count + COUNT_W'(1);
     stage_r.phase_done <= history.phase_count >=
         ((history.eq_phase == DD_GATED) ? gated_less_r : phase_less_r);
-    stage_r.gated_over <= GATED_LIMIT_W'(history.phase_count) >= gated_limit_r;
+    stage_r.gated_over <= gated_limit_t'(history.phase_count) >= gated_limit_r;
     stage_r.gated_skip <= gated_skip_r;
     stage_r.dwell_never <= dwell_never_r;
 
