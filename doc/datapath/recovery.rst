@@ -130,8 +130,8 @@ a channel whose kept taps fail is then SETTLE (4,096), the kept ACQ
 (1,024), about 16,000 symbols in all, within the 20,000 of the
 requirement. A cross constellation, whose lock window is 8,192 symbols,
 comes to about 23,200 and does not fit this sum, and neither does
-1024-QAM, whose lock from CMA taps qualifies only after 8,000 TRACK
-symbols (see Equalizer phases).
+1024-QAM, whose lock from CMA taps qualifies only after 8,000 to 22,000
+TRACK symbols (see Equalizer phases).
 
 Kept taps of a cross constellation that reach NARROW and fail a lock
 window end the attempt on that window as a failed one (see Failed lock
@@ -291,9 +291,10 @@ reproduces those runs exactly.
   16.7 to 27.0 dB with the constellation turned by -7.2 to +10.1 degrees.
   No timeout, lock window or pinned integrator ended an attempt.
 * With ``MER_LOSS`` held off until qualification (trial ``gated_loss``)
-  the attempts passed the gated phase, which left the FFE at 21 to 28 dB.
-  Full DD then lost the FFE, down to 12 to 18 dB, until a lock window
-  failed, and 1 of the 8 runs qualified.
+  the attempts passed the gated phase, which left the FFE at 21 to 28 dB
+  in all but the one that qualified. Full DD then lost the FFE (12.7 to
+  21.7 dB at the end) until a lock window failed, and 1 of the 8 runs
+  qualified. One attempt failed a lock window in the gated phase.
 * With the carrier held on the offset (``dv/eq/cma_echo_study.py``, T/2
   at 90 degrees, hand-over at job 12,000) the gated phase took the FFE
   from 21.7 to 35 dB in its 2,000 jobs. In the closed loop it gained 0 to
@@ -305,8 +306,8 @@ reproduces those runs exactly.
   stalled in the same way.
 * The gated phase gets there in the closed loop too, only later, and it
   never lost the FFE in these runs. With a gated phase of 32,768 jobs and
-  ``MER_LOSS`` off in it, channel c1 on seed 4 entered TRACK at an FFE of
-  17.8 dB and 131 Hz off. The FFE stood at 25 dB after 6,100 gated jobs
+  ``MER_LOSS`` off in it, channel c1 on seed 4 stood at an FFE of 19.0 dB
+  with the loop 131 Hz off after 512 gated jobs, at 25 dB after 6,100
   and at 35 dB after 7,200, with the turn at zero and the frequency
   within 15 Hz.
 
@@ -317,13 +318,13 @@ TRACK whose carrier phase is lost, and the attempt timer bounds it. The
 limit of 8 G hands over to full DD on channels whose FFE alone cannot
 reach ``MER_LOCK``. Behind a 2T echo the least-squares bound of the FFE
 is 29 to 30 dB (equalizer datapath specification, Dense constellations
-behind an echo), and such a channel reaches full DD after 16,000 gated
-jobs.
+behind an echo), and such a channel reaches full DD after at most
+16,000 gated jobs.
 
 We also tried the carrier in the NARROW gear (PD) through the gated phase
 (trial ``gated_narrow``) and the TRACK gear with Kp 3 and Ki 6 shifts
 narrower (``gated_slow``), both with the fixed gated phase. They qualified
-3 of the 8 runs each. The PD left the slicer 1 to 5 dB below the FFE, and
+3 of the 8 runs each. The PD left the slicer 1 to 6 dB below the FFE, and
 the narrow DD loop could not pull the entry frequency error in, so the
 turn grew to 4 to 8 degrees.
 
