@@ -195,7 +195,7 @@ on earlier states of the design.
 | The same with the CPD detector | 98% of 200 | 200 of 200, median 7,055 symbols, longest 14,028; the count takes the first TRACK read (known issue) | `make targets` (`top_acq_batch_cpd_1` to `_7`, `acq_count.py`) |
 | The same, one CPD batch of 32, with the decisions checked | wrong valid decisions within the noise allowance | 32 of 32, TRACK by symbol 11,232; 28 channels judged, worst 15 wrong where 33 are allowed | `top_acq_batch_cpd` (`make test`) |
 | Tracking MER over 20,000 symbols, 256-QAM at 35 dB, 5 and 6.952 Msym/s | 34 dB or more | 34.35 dB at 5 Msym/s and 34.14 dB at 6.952 Msym/s over the 20,000 records from the first valid one, no wrong valid decision | `make targets` (`top_mer`) |
-| Tracking MER, 1024-QAM at 38 dB, 5 and 6.952 Msym/s | 37 dB or more, and wrong valid decisions within the noise allowance | 37.18 and 37.23 dB over the 20,000 records from the first valid one, with 2 and 2 wrong decisions where 19 are allowed | `make targets` (`top_mer`) |
+| Tracking MER, 1024-QAM at 38 dB, 5 and 6.952 Msym/s | 37 dB or more, and wrong valid decisions within the noise allowance | 37.13 and 37.23 dB over the 20,000 records from the first valid one, with 2 and 2 wrong decisions where 19 are allowed | `make targets` (`top_mer`) |
 | One 256-QAM channel at 30 dB written with the reset values only, and one with the harness's settings | wrong valid decisions within the noise allowance | 19 wrong in 3,004 valid records (33 allowed, MER 28.81 dB), and 6 in 2,015 (25 allowed, MER 29.16 dB) | `top_corrupt_reset`, `top_acq` (`make test`) |
 | 32 channels at 7 Msym/s, 10% random FEC backpressure | no overflow | no overflow and no gap; high-water marks ingest 1 of 32, interpolant 3 of 8, output 3 of 64; scheduler load 77.9% mean | `top_throughput` (`make test`), `top_throughput_track` and `_drift` (`make targets`) |
 | Recovery after a 45 degree phase hit, 32 channels | tracking within 20,000 symbols | 32 of 32, mean 7,317, worst 7,971 symbols | `toprec_hit_long` (`python3 dv/run_tests.py --kind long`) |
@@ -219,7 +219,7 @@ on earlier states of the design.
 | False alarms, 32 channels of 256-QAM tracking for 100,000 symbols at 30 and 35 dB | no phase hit, loss of lock or false lock in TRACK | none at either level, and every channel's decisions within the allowance (worst 265 wrong where 565 are allowed at 30 dB, 1 where 2 are allowed at 35 dB) | `toprec_false_alarm_30db`, `_35db` (`make targets`) |
 | Phase-hit false alarms at 30 dB, from the error distribution of `sdm_top` record logs, and hits missed within the hold-back | rare, and none missed | 0.023 per channel-hour, 4e-5 of hits missed within 59 symbols (closed-loop fit on 8 channels and one seed) | `monitor_hit_design_loop` (`make test`) |
 | Carrier phase steps of +-90 degrees on 8 tracking channels each, 40 dB, controls of 45 to 80 degrees | every step flagged, or the rotation unchanged, no wrong valid record, tracking again within 20,000 symbols | QPSK and 64-QAM, and 16-QAM: every step flagged within the hold-back, none wrong, every channel tracking again within the limit; 256-QAM: one 90 degree step missed and its records turned; 1024-QAM: three of four missed; 32- and 128-QAM: every step flagged, none wrong, every channel tracking again within 14,765 records; 512-QAM: every step flagged, none wrong, 6 of 8 channels tracking again within the limit (known issue) | `toprec_hit90_40db`, `toprec_hit90_16_40db` (`make test`), `toprec_hit90_256_40db`, `toprec_hit90_1024_40db` (xfail), `toprec_hit90_32_128_40db`, `toprec_hit90_512_40db` (long) |
-| A 0.3 echo at T/2 and 2T, switched in on 8 tracking channels, and 0.316 present from the start in all four phases, 40 dB | detected within the hold-back, no wrong valid record, tracking again within 20,000 records | switched-in echoes detected within 5 records, none wrong valid, 7 of 8 track again (known issue); from the start, every QPSK, 16-, 64- and 256-QAM channel tracks with no wrong valid decision, also at random delay, phase, strength and offset; of the denser constellations 14 of 16 32- and 128-QAM channels, 3 of 8 512-QAM channels and 8 of 16 1024-QAM channels track, and at random 15 of 16, 7 of 16 and 12 of 16 (15 of 16 512-QAM channels with the same draws and no echo), all within the allowance at the ideal receiver's Es/N0 (known issue) | `toprec_echo_40db` (xfail), `toprec_echo_start_phases`, `_40db`, `_256_40db`, `toprec_echo_start_random_40db` (`make test`), `_32_128_40db`, `_16_512_40db`, `_1024_40db`, `toprec_echo_start_random_32_128_40db`, `_512_40db`, `_512_none_40db`, `_1024_40db` (xfail) |
+| A 0.3 echo at T/2 and 2T, switched in on 8 tracking channels, and 0.316 present from the start in all four phases, 40 dB | detected within the hold-back, no wrong valid record, tracking again within 20,000 records | switched-in echoes detected within 5 records, none wrong valid, 7 of 8 track again (known issue); from the start, every QPSK, 16-, 64- and 256-QAM channel tracks with no wrong valid decision, also at random delay, phase, strength and offset; of the denser constellations 14 of 16 32- and 128-QAM channels, 3 of 8 512-QAM channels and 12 of 16 1024-QAM channels track, and at random 15 of 16, 7 of 16 and 12 of 16 (15 of 16 512-QAM channels with the same draws and no echo), all within the allowance at the ideal receiver's Es/N0 (known issue) | `toprec_echo_40db` (xfail), `toprec_echo_start_phases`, `_40db`, `_256_40db`, `toprec_echo_start_random_40db` (`make test`), `_32_128_40db`, `_16_512_40db`, `_1024_40db`, `toprec_echo_start_random_32_128_40db`, `_512_40db`, `_512_none_40db`, `_1024_40db` (xfail) |
 | Allowance Es/N0 of the ideal receiver behind an echo, against SciPy | 1e-4 dB | within 1.5e-9 dB over 384 cases | `top_ideal_esn0` (`make test`) |
 | Symbol error rate of the decision allowance against SciPy, every constellation | 1e-4 relative | within 1e-7 | `top_ser` (`make test`) |
 | Channels written with only `CFG`, `NCO_INC` and `LOS.POWER`, 256-QAM at 1, 3, 5 and 6.952 Msym/s, +-300 kHz, 40 dB | TRACK, no wrong valid record | passes, every channel valid with no wrong decision | `top_reset_rates` (long) |
@@ -309,7 +309,7 @@ on earlier states of the design.
   | `toprec_echo_start_phases_16_512_40db` | 8 of 8 16-QAM, 3 of 8 512-QAM |
   | `toprec_echo_start_random_512_40db` | 7 of 16 |
   | `toprec_echo_start_random_512_none_40db` (no echo) | 15 of 16 |
-  | `toprec_echo_start_phases_1024_40db` | 8 of 16 |
+  | `toprec_echo_start_phases_1024_40db` | 12 of 16 |
   | `toprec_echo_start_random_1024_40db` | 12 of 16 |
 
   Cross constellations take the lag-T/2 angle as their coarse estimate,
@@ -326,12 +326,11 @@ on earlier states of the design.
   after NARROW. The two we traced lost lock within 270 jobs of TRACK
   entry, with the `LOOP_FREQ` that NARROW handed over 0.4 to 0.65 kHz off.
   Loading a NARROW average of `LOOP_FREQ` at TRACK entry qualified all 24
-  model channels (study trials, not built). On 1024-QAM a failed hand-over in the gated phase now
-  keeps the carrier's frequency, so every failing channel ends with its
-  loop within 0.5 kHz of the carrier. The failures there are the
-  equalizer's: behind a T/2 echo CMA converges slowly (about 1 dB per
-  2,000 jobs) and TRACK starts before it reaches the 27 to 29 dB from
-  which the hand-over holds, and behind a 2T echo CMA levels out at 22 to
+  model channels (study trials, not built). On 1024-QAM a failed hand-over in the gated phase
+  keeps the carrier's frequency, and the gated phase runs until DWELL
+  jobs at `MER_LOCK` (at most 8 times its length) with `MER_LOSS` left
+  out of it, so every T/2 channel tracks. The failures left there are the
+  equalizer's, behind a 2T echo. CMA levels out at 22 to
   25 dB, 10 dB below the least-squares bound of the same FFE, and DD from
   there loses the constellation (studies in `doc/datapath/eq.rst`, Dense
   constellations behind an echo). A CMA step of 11 on 1024-QAM was built
