@@ -23,7 +23,9 @@ CONTROL = {
 }
 
 LOAD_KEEP, LOAD_STEP, LOAD_COARSE, LOAD_RESOLVED, LOAD_R3, LOAD_HOLD = 0, 1, 2, 3, 4, 5
+LOAD_LOOP = 6  # a missed first R3 window, taken on its own job and never stored
 CROSS = (2, 4, 6)  # 32-, 128- and 512-QAM
+LOOP_SECOND = (2, 4)  # cross constellations whose second R3 window starts on the loop
 COUNT_MAX = 65535
 ATTEMPT_MAX = 255
 TIMER_MAX = (1 << 32) - 1
@@ -84,6 +86,7 @@ class Recovery:
         self.restarts = 0
         self.added = False  # the present job is an add
         self.cross_mod = False  # the present job's modulation is a cross constellation
+        self.loop_second = False  # and one whose second R3 window can start on the loop
         self.reset()
 
     def reset(self, keep_counters=False):
@@ -217,7 +220,8 @@ class Recovery:
         LOAD_RESOLVED or LOAD_HOLD), with the search kept in its place. direct
         takes a window that missed the carrier straight to ACQ at the next offset. On a
         cross constellation both offsets of magnitude df are replaced by
-        R3_FREQ, and the magnitude grows by df instead of doubling.
+        R3_FREQ, and the magnitude grows by df instead of doubling, except that a missed
+        window at +df on 32- and 128-QAM centres the next one on LOOP_FREQ.
         """
         self.attempts = min(self.attempts + 1, ATTEMPT_MAX)
         doubled = self.doublings < cfg["max_doublings"]
@@ -237,6 +241,10 @@ class Recovery:
         self.position += 1
         first = not self.magnitude or (self.magnitude == cfg["freq_step"] and not self.negative)
         load = LOAD_R3 if self.cross_mod and first else LOAD_STEP
+        # A missed first R3 window on 32- or 128-QAM leaves the loop pulling in, so the second
+        # starts where it is
+        if direct and load == LOAD_R3 and self.magnitude and self.loop_second:
+            load = LOAD_LOOP
         if not self.magnitude:
             self.magnitude, self.negative = cfg["freq_step"], False
         elif self.negative:
@@ -300,6 +308,7 @@ class Recovery:
 
         state = self.state
         self.cross_mod = mod in CROSS
+        self.loop_second = mod in LOOP_SECOND
         self.entered = False
         self.failure = None
         merge = self.merge
@@ -521,8 +530,8 @@ class Recovery:
             apart = wrap(self.coarse - inputs["loop_freq"], 32)
             stale = not -cfg["freq_step"] <= apart <= cfg["freq_step"]
             r3_freq = inputs.get("r3_freq")
-            if self.pending == LOAD_R3 and r3_freq is None:
-                # A carrier without R3_FREQ leaves the first offset in place
+            if self.pending in (LOAD_R3, LOAD_LOOP) and r3_freq is None:
+                # A carrier without R3_FREQ leaves the first offsets in place
                 self.pending = LOAD_STEP
             # A held frequency skips the stale check too
             if self.pending != LOAD_HOLD and (self.pending != LOAD_KEEP or stale):
@@ -531,6 +540,8 @@ class Recovery:
                     base = inputs["resolved_freq"]
                 elif self.pending == LOAD_R3:
                     base = r3_freq
+                elif self.pending == LOAD_LOOP:
+                    base = inputs["loop_freq"]
                 offset = 0
                 if self.pending == LOAD_STEP:
                     offset = -self.magnitude if self.negative else self.magnitude

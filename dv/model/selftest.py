@@ -1321,6 +1321,20 @@ def test_recovery():
     check([out["attempts"] for _, out in trace[13:16]] == [0, 1, 1] and trace[-1][1]["attempts"] == 2
           and trace[-1][1]["relocks"] == 0, "missed windows counted wrongly")
 
+    # With R3_FREQ the first two windows after the estimate take R3_FREQ of the job that ends the
+    # window before, except that on 32- and 128-QAM the second takes LOOP_FREQ of that job
+    for mod, second in ((2, "loop"), (4, "loop"), (6, "r3")):
+        unit = R.Recovery()
+        trace = []
+        for n in range(32):
+            coarse = 300 if unit.state == R.ST_SETTLE else 900 + n
+            trace.append(recovery_job(unit, cfg, reinit=n == 0, mod=mod, coarse_freq=coarse,
+                                      r3_freq=5000 + n, loop_freq=7000 + 2 * n + ((n % 2) << 29)))
+        loads = [(n, ctl["centre"]) for n, (ctl, _) in enumerate(trace) if ctl["centre_load"]]
+        want = 7000 + 2 * 26 if second == "loop" else 5000 + 26
+        check(loads == [(3, 300), (15, 5014), (27, want)],
+              f"centres of missed windows with R3_FREQ on modulation {mod}: {loads}")
+
     # A pending centre load survives a loss of signal during SETTLE
     cfg = R.recovery_cfg(settle=4, dwell=100, timeout=0)
     unit = R.Recovery()

@@ -18,10 +18,11 @@ sys.path.insert(0, DV)
 from eq.echo_start_study import (LEVEL_DBFS, PHASES, channel_words, ideal_mer,  # noqa: E402
                                   parse_case)
 from model import gen_case  # noqa: E402
-from model.channel import Channel  # noqa: E402
+from model.channel import WORDS, Channel, hold_back  # noqa: E402
 from model.monitor import LOCK_THRESHOLD, Monitor  # noqa: E402
 import model.recovery  # noqa: E402
 from model.recovery import LOAD_RESOLVED, PHASE_OFF, STATE_NAMES, Recovery  # noqa: E402
+from toprec.channel_replay import find_skip, first_difference, read_log  # noqa: E402
 
 ST_ACQ, ST_NARROW, ST_TRACK = (STATE_NAMES.index(name) for name in ("ACQ", "NARROW", "TRACK"))
 
@@ -43,6 +44,10 @@ TRIALS = {
     "track_patient": "on a cross constellation unqualified TRACK ignores MER_LOSS, so only a "
                      "failed lock window is a loss of lock there",
     "gated": "512-QAM starts TRACK with 2,000 jobs of the gated phase",
+    "r3_second": "a missed first R3 window is followed by a second one centred on R3_FREQ, not "
+                 "on LOOP_FREQ",
+    "long_window": "a missed window of a cross constellation ends after 8 x DWELL ACQ jobs",
+    "steady_wide": "the steady band of a cross constellation is Rs/1024 on the average",
 }
 BASELINE = "no_track_resolved,no_r3_both"  # the controller before the two rules
 
@@ -73,6 +78,9 @@ class TrialRecovery(Recovery):
         if ("track_patient" in self.trials and mod in model.recovery.CROSS
                 and self.state == ST_TRACK and not self.qualified):
             inputs = dict(inputs, mer_loss=False)
+        cross = mod in model.recovery.CROSS
+        model.recovery.KEPT_ACQ_SHIFT = 3 if "long_window" in self.trials and cross else 2
+        model.recovery.STEADY = 1 << (22 if "steady_wide" in self.trials else 21)
         return super().decide(pair, inputs, cfg, eq_phase, mod)
 
     def failed(self, pair, cfg, events, alias=False, direct=False):
@@ -81,8 +89,11 @@ class TrialRecovery(Recovery):
         second = (self.cross_mod and not alias and self.magnitude
                   and self.magnitude == cfg["freq_step"] and not self.negative)
         out = super().failed(pair, cfg, events, alias, direct)
-        if "no_r3_both" in self.trials and second and self.pending == model.recovery.LOAD_R3:
+        second_load = (model.recovery.LOAD_R3, model.recovery.LOAD_LOOP)
+        if "no_r3_both" in self.trials and second and self.pending in second_load:
             self.pending = model.recovery.LOAD_STEP
+        elif "r3_second" in self.trials and second and self.pending == model.recovery.LOAD_LOOP:
+            self.pending = model.recovery.LOAD_R3
         return out
 
 
@@ -122,6 +133,37 @@ def run_case(case):
         del entry["y"]
     wrong = wrong_decisions(channel.records, sent)
     return f"{text.split('=')[0]} {text.split('=')[1]} seed {seed}", rs, offset, channel.log, wrong
+
+
+def run_source(case):
+    """One channel of a top-level log (+log=PREFIX), with the words the bench leaves at reset.
+
+    The bench writes CFG, NCO_INC, FREQ_LIMIT and LOS only, so the other words
+    are the reset values, whatever the log's header says of them.
+    """
+    prefix, ch, symbols, trials = case
+    samples, sent, design, header, offset = read_log(prefix, ch)
+    mod = header["cfg"] >> 1 & 7
+    rs = 7.0e6
+    words = dict(channel_words(mod, rs), **{name: header[name] for name in
+                                             ("cfg", "nco_inc", "freq_limit", "los")})
+    words = {name: words[name] for name in WORDS}
+    skip = find_skip(samples, design, words, ch, 400)
+    if skip is None:
+        sys.exit(f"FAIL: channel {ch}: no first sample gives the design's first records")
+    channel = StudyChannel(ch, words, trials)
+    channel.run(samples[skip:skip + 2 * symbols + 64])
+    if not trials:
+        found = first_difference(hold_back(channel.records, removed=False), design)
+        if found is not None:
+            print("channel {}: first difference from the design at record {}, {} model {} "
+                  "design {}".format(ch, *found))
+    sent = np.stack((sent.real, sent.imag), axis=1).astype(np.int64)
+    ideal_mer(channel.log, sent, offset / rs)
+    for entry in channel.log:
+        del entry["y"]
+    wrong = wrong_decisions(channel.records, sent)
+    return f"{os.path.basename(prefix)} channel {ch}", rs, offset, channel.log, wrong
 
 
 def wrong_decisions(records, sent):
@@ -214,6 +256,8 @@ def main():
                         help="comma-separated trial changes: " + ", ".join(
                             f"{name} ({text})" for name, text in TRIALS.items())
                         + f", or baseline for {BASELINE}")
+    parser.add_argument("--source", action="append", default=[], metavar="PREFIX:CH",
+                        help="replay channel CH of a top-level log (+log=PREFIX) in place of the cases")
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--trace", action="store_true", help="print every state change")
     parser.add_argument("--every", type=int, default=0, help="with --trace, also every N jobs")
@@ -225,10 +269,15 @@ def main():
         parser.error(f"unknown trials {', '.join(sorted(unknown))}")
     cases = [(text, int(seed), args.symbols, trials)
              for text in args.cases or SETS[args.set] for seed in args.seeds.split(",")]
+    runner = run_case
+    if args.source:
+        cases = [(text.rsplit(":", 1)[0], int(text.rsplit(":", 1)[1]), args.symbols, trials)
+                 for text in args.source]
+        runner = run_source
     qualified = aliased = wrong_total = 0
     times = []
     with Pool(args.jobs) as pool:
-        for name, rs, offset, log, wrong in pool.imap(run_case, cases):
+        for name, rs, offset, log, wrong in pool.imap(runner, cases):
             if args.trace:
                 print(f"== {name}")
                 trace(rs, offset, log, args.every)

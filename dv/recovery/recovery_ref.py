@@ -395,7 +395,11 @@ class Channel:
         centre_load = int(load_now and h["load"] != LOAD_HOLD and (h["load"] != LOAD_KEEP or stale)
                           or next_window)
         centre = 0
-        if next_window and r3_next:
+        if next_window and r3_next and h["magnitude"] != 0 and cfg["modulation"] in (2, 4):
+            # A missed first R3 window on 32- or 128-QAM starts the second on the loop, which is
+            # still pulling in
+            centre = job["loop_freq"] & MASK32
+        elif next_window and r3_next:
             centre = job["r3_freq"] & MASK32
         elif next_window:
             offset = -n["magnitude"] if n["negative"] else n["magnitude"]

@@ -616,7 +616,9 @@ def scenario_search(rng, args):
     # ACQ without diagonal lock for DWELL 3, 5 and 7, the timeout far off, on the cross
     # constellations, the only ones whose windows end on the bound. The coarse estimate and
     # R3_FREQ move in ACQ, so the windows at -df, +2df and so on must keep the estimate of the
-    # last SETTLE job, and the window at R3_FREQ takes it live. Six windows reach +3df.
+    # last SETTLE job, the window at +df takes R3_FREQ live and the one after it LOOP_FREQ of
+    # the job that ends the +df window on 32- and 128-QAM and R3_FREQ live on 512-QAM. Six
+    # windows reach +3df.
     for ch, dwell, modulation in ((2, 3, 2), (3, 5, 4), (4, 7, 6), (21, 3, 2), (22, 5, 6)):
         d = Driver(ch, dict(CFG, dwell=dwell, timeout=400, max_failures=0,
                             modulation=modulation), rng)
@@ -835,10 +837,13 @@ def scenario_search(rng, args):
     def centre_of(results, entry):
         return results[entry][0]["centre"] if results[entry][0]["centre_load"] else None
 
-    def search_centre(d, position, base, loading):
+    def search_centre(d, position, base, loading, missed=False):
         """Centre of a search position, with R3_FREQ of the loading job for +df and -df and
-        linear offsets when cross."""
+        linear offsets when cross. A missed window at +df on 32- and 128-QAM gives -df LOOP_FREQ
+        of the loading job instead."""
         cross = d.cfg["modulation"] in (2, 4, 6)
+        if position == 2 and d.cfg["modulation"] in (2, 4) and missed:
+            return d.jobs[loading]["loop_freq"]
         if position in (1, 2) and cross:
             return d.jobs[loading]["r3_freq"]
         return (base + offset_of(position, d.cfg["freq_step"], cross)) & MASK32
@@ -890,7 +895,8 @@ def scenario_search(rng, args):
                           f"{where}: attempt {attempt} from job {start} ended with {out}, "
                           f"expected on job {end}")
                 base = d.jobs[first - 1]["coarse_freq"]
-                want = [search_centre(d, k, base, start - 1) for k, start in enumerate(starts)]
+                want = [search_centre(d, k, base, start - 1, kind == "missed")
+                        for k, start in enumerate(starts)]
                 seen = [centre_of(results, i) for i in starts]
                 check(seen == want and d.jobs[starts[1] - 1]["coarse_freq"] != base and
                       r3_live(d, starts[1] - 1, first - 1),
@@ -1243,7 +1249,7 @@ def scenario_events(rng, args):
                       f"{where}: restarted attempt 1 moved the window or kept the taps")
                 # Both CMA attempts miss diagonal lock and end after 4 x DWELL ACQ jobs, before
                 # their timeouts of 24 and 48 jobs. The second follows the first at once, and
-                # R3_FREQ centres it too.
+                # LOOP_FREQ of the job that ends the first centres it.
                 window = 4 * CFG["dwell"]
                 for attempt in (1, 2):
                     start = entry + (attempt - 1) * window
@@ -1253,8 +1259,10 @@ def scenario_events(rng, args):
                           all(results[i][1]["attempts"] == attempt for i in range(start, end)),
                           f"{where}: attempt {attempt} from job {start} did not end on job {end}"
                           f" with {results[end][1]}")
-                want = d.jobs[entry + window - 1]["r3_freq"]
+                loading = d.jobs[entry + window - 1]
+                want = loading["loop_freq"]
                 check(want != (d.jobs[entry - 1]["coarse_freq"] - CFG["freq_step"]) & MASK32 and
+                      want != loading["r3_freq"] and
                       results[entry + window][0]["centre_load"] and
                       results[entry + window][0]["centre"] == want,
                       f"{where}: attempt 2 not at its frequency step")

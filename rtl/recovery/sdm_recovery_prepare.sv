@@ -102,6 +102,7 @@ module sdm_recovery_prepare
   logic signed   [   PHASE_W-1:0] resolved_freq_r;
   logic signed   [   PHASE_W-1:0] r3_freq_r;
   logic                           cross_mod_r;
+  logic                           loop_second_r;  // 32- and 128-QAM
   logic                           mon_parity_r;
   logic                           mer_ok_r;
   logic                           mer_loss_r;
@@ -143,6 +144,7 @@ module sdm_recovery_prepare
     resolved_freq_r <= i_car_resolved_freq;
     r3_freq_r <= i_car_r3_freq;
     cross_mod_r <= i_cfg.modulation inside {MOD_QAM32, MOD_QAM128, MOD_QAM512};
+    loop_second_r <= i_cfg.modulation inside {MOD_QAM32, MOD_QAM128};
     mon_parity_r <= i_mon_parity_err;
     mer_ok_r <= i_mon_mer_ok;
     mer_loss_r <= i_mon_mer_loss;
@@ -350,8 +352,16 @@ module sdm_recovery_prepare
     stage_r.average_base <= (history.count == '0) ? loop_freq_r : history.average;
     stage_r.average_move <= (history.count == '0) ? '0 : approach_step;
     stage_r.coarse_freq <= coarse_freq_r;
+    // A missed first R3 window on 32- or 128-QAM leaves its loop still pulling in, so the
+    // second starts there. On 512-QAM the loop wanders more than R3_FREQ does.
     if (history.state == ST_ACQ) begin
-      stage_r.centre_base <= r3_next ? r3_freq_r : history.coarse;
+      if (loop_second_r && magnitude_first_r && history.magnitude != '0) begin
+        stage_r.centre_base <= loop_freq_r;
+      end else if (r3_next) begin
+        stage_r.centre_base <= r3_freq_r;
+      end else begin
+        stage_r.centre_base <= history.coarse;
+      end
     end else begin
       case (history.load)
         LOAD_RESOLVED: stage_r.centre_base <= resolved_freq_r;
