@@ -682,8 +682,9 @@ under the recommended ``LOS.POWER`` at lower levels.
        after 9 failed attempts in a row. On a square constellation the
        search then tries every offset up to +-8 ``FREQ_STEP`` (+-0.156
        Rs), and on a cross constellation two windows centred on the
-       lag-3T/2 frequency estimate and the offsets from +-2 up to +-4
-       ``FREQ_STEP``, before the coarse estimate is taken again.
+       lag-3T/2 frequency estimate (the second on the loop frequency when
+       the first misses on 32- or 128-QAM) and the offsets from +-2 up to
+       +-4 ``FREQ_STEP``, before the coarse estimate is taken again.
    * - ``FREQ_STEP``
      - 0x04000000
      - Rs/64, the first search offset. Later offsets double it on a

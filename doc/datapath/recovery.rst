@@ -450,7 +450,9 @@ that doubles every second step, with df = ``FREQ_STEP``.
   +2df, -2df, +4df, -4df, +8df, -8df, +16df and so on.
 
 On a cross constellation the magnitude grows linearly instead, and
-positions 1 and 2 are centred on R3_FREQ (see Cross constellations).
+positions 1 and 2 are centred on R3_FREQ, or position 2 on the loop
+frequency after a missed window on 32- and 128-QAM (see Cross
+constellations).
 
 The magnitude saturates at 2^32 - 1. The centre is worked out with the
 ``COARSE_FREQ`` of the last SETTLE job, wraps modulo 2^32 and is loaded
@@ -484,7 +486,7 @@ After ``TIMEOUT`` bits 31:28 failed attempts in a row (K) the controller
 escalates to a full restart. K = 0 turns escalation off. The failed
 attempt count is the 8-bit saturating ``STATE`` bits 15:8. The
 recommended K of 9 tries every offset up to +-8df (up to +-4df and
-two R3 windows on a cross constellation) before the full restart takes a
+the two windows of positions 1 and 2 on a cross constellation) before the full restart takes a
 new coarse estimate. When every window misses, the first
 SETTLE of a cross constellation is followed by nine windows of
 4 x ``DWELL`` ACQ jobs with no SETTLE between them, so at the reset values
@@ -515,8 +517,8 @@ A missed window does not go through SETTLE, because the equalizer and the
 coarse estimate have had theirs and another would double the cost of
 every window the search tries. Its next state is ACQ, and the next job
 loads the next centre (the ``COARSE_FREQ`` of the last SETTLE job plus
-the next offset, or R3_FREQ at positions 1 and 2 of a cross
-constellation). The count, the steady average and reference and the
+the next offset, or at positions 1 and 2 of a cross constellation
+R3_FREQ or the loop frequency, see Cross constellations). The count, the steady average and reference and the
 attempt timer start over as at any ACQ entry. The attempt still counts as
 failed, so the timeout doubles and the K-th one escalates, but
 ``RELOCKS`` does not count it. A pinned integrator judged at diagonal lock
@@ -677,6 +679,26 @@ centre (the last SETTLE job, or the ACQ job that ends a missed window),
 and the history word does not
 keep it. Square constellations keep +df at position 1.
 
+On 32- and 128-QAM a window at position 1 that ends as a missed window
+centres position 2 on the loop frequency instead, the ``LOOP_FREQ`` of
+the ACQ job that ends it (``i_car_loop_freq``). The loop keeps its
+frequency across the load, because the integrator restarts at the new
+centre, so the second window carries on the pull-in of the first. A
+128-QAM ACQ loop behind an echo pulls in at 0.002 to 0.005 Rs per
+1,000 jobs from 0.007 to 0.02 Rs away, at the 20 to 21 dB of MER that
+CMA leaves there, so it often reaches the carrier only near the end of
+the 4 x ``DWELL`` jobs. A second window on R3_FREQ then puts it 0.006 Rs
+or more away again and leaves too few jobs for ``DWELL`` steady ones.
+Position 2 after any other failure at position 1 (a failed lock window,
+a timeout, starvation or a pinned integrator in NARROW, all through
+SETTLE) still takes R3_FREQ, because the loop there held a lock or a
+window edge that failed. 512-QAM keeps R3_FREQ at position 2 in every
+case. Its loop wanders farther within a window than R3_FREQ does, and on
+the 512-QAM model set below the loop frequency qualified 5 of the 24
+runs against 10 with R3_FREQ and gained none. The RTL takes the loop frequency when the history word
+holds magnitude df, positive, and df is not 0, so with ``FREQ_STEP`` at 0
+every missed window still loads R3_FREQ.
+
 Behind a 2T echo the coarse estimate of a cross constellation can lie
 about 3df from the carrier, between the doubling offsets of 2df and 4df.
 The nearest centres then leave the carrier 0.013 to 0.018 Rs away, and
@@ -762,6 +784,41 @@ lock comes from a different equalizer state rather than from the window. A third
 to ACQ without SETTLE, was tried as well. No lock window failed in
 NARROW in these runs, so it changed nothing and was not built.
 
+We measured the loop frequency at position 2 on the testbench's own
+samples. ``cross_echo_study.py --source`` replays a channel of a
+top-level log in the channel model with the words the testbench leaves
+at their reset values, and the replays of the failing channels gave the
+design's records exactly. We replayed the 48 channels of
+``toprec_echo_start_phases_32_128_40db`` (seed 1) and
+``toprec_echo_start_random_32_128_40db`` (seeds 2 and 1).
+
+.. list-table:: Channels with a qualified lock within 50,000 symbols
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Position 2 after a missed window
+     - Phases, seed 1
+     - Random, seed 2
+     - Random, seed 1
+   * - R3_FREQ (top-level runs)
+     - 14 of 16
+     - 15 of 16
+     - 15 of 16
+   * - ``LOOP_FREQ`` (replays)
+     - 15 of 16
+     - 16 of 16
+     - 15 of 16
+   * - Missed windows of 8 x ``DWELL`` jobs (replays)
+     - 14 of 16
+     - 16 of 16
+     - 15 of 16
+
+The loop frequency qualified channel 5 of the phases run at 22,794
+symbols and channel 15 of seed 2 at 25,394, and no replayed channel lost
+its lock. The failures left are channel 15 of the phases run (DD
+hand-over) and channel 3 of seed 1 (see Limitations). No replay sent a
+wrong valid decision. The longer windows were a trial of the study only.
+
 .. list-table:: Centre loads
    :header-rows: 1
    :widths: 18 40 42
@@ -795,7 +852,8 @@ NARROW in these runs, so it changed nothing and was not built.
        gated phase
 
 A missed window stores no load. Its last ACQ job loads the centre that
-LOAD_STEP or LOAD_R3 would give, with its own R3_FREQ.
+LOAD_STEP or LOAD_R3 would give, with its own R3_FREQ, or on 32- and
+128-QAM at +df its own ``LOOP_FREQ``.
 
 Events
 ~~~~~~
@@ -1452,8 +1510,8 @@ LOAD_RESOLVED, R3_FREQ for LOAD_R3 and the coarse estimate otherwise, and
 stage E + 2 adds the offset to that registered value. On an ACQ job the
 base is the stored coarse estimate of the last SETTLE job and the addend
 is the next offset, or on a cross constellation whose magnitude is 0 or
-+df the base is R3_FREQ and the addend 0, so a missed window's centre
-needs no second add. The compare of the magnitude with +df is made at E
++df the base is R3_FREQ (``LOOP_FREQ`` at +df on 32- and 128-QAM) and
+the addend 0, so a missed window's centre needs no second add. The compare of the magnitude with +df is made at E
 on the history word as read, beside the magnitude sums.
 Both words are written and every output is driven at E + 3, which is odd,
 so the control window is E + 3 cycles and must stay under the 48-cycle
@@ -1506,8 +1564,9 @@ assertions on.
      - One channel per row of the event table, each struck after lock.
        Checks the next state, the frequency kept or stepped (and, after
        loss of lock and false lock on 32-QAM, the kept ACQ of 4 x
-       ``DWELL`` jobs and two CMA attempts, both at R3_FREQ, that miss
-       diagonal lock and fail after 4 x ``DWELL`` ACQ jobs, the second
+       ``DWELL`` jobs and two CMA attempts, the first at R3_FREQ and the
+       second at the ``LOOP_FREQ`` of the job that ends the first, that
+       miss diagonal lock and fail after 4 x ``DWELL`` ACQ jobs, the second
        loaded on the job after the first fails), ``GAP`` up to
        re-qualification, HOLD with frozen loops, the landing of sample-side
        and full restarts, the default tau after starvation, a parity
@@ -1549,9 +1608,11 @@ assertions on.
        a SETTLE of 512 jobs, must each fail on exactly their 4 x
        ``DWELL``-th (pinned, ``DWELL``-th) job with no relock, and the
        next job alone must load the next offset from the estimate of the
-       last SETTLE job, although the estimate moves during ACQ. On 32- and
-       512-QAM the second and third windows must load R3_FREQ of the ACQ
-       job that ends the window before, which moves during ACQ too. Diagonal lock on the
+       last SETTLE job, although the estimate moves during ACQ. On the cross
+       constellations the second window must load R3_FREQ of the ACQ job
+       that ends the window before, which moves during ACQ too, and the
+       third the ``LOOP_FREQ`` of that job on 32- and 128-QAM and its
+       R3_FREQ on 512-QAM. Diagonal lock on the
        12th ACQ job with
        ``DWELL`` 3 must go to NARROW with no failure, and 60 ACQ jobs with
        the timeout off must not fail. An alias at qualification on each of
@@ -1683,29 +1744,48 @@ Limitations
   512-QAM channels, channel 1 from record 19,166 and channel 11 (T/2 at
   270 degrees) from record 23,382, where only channel 1 tracked before
   the two rules of Cross constellations. In
-  ``toprec_echo_start_phases_32_128_40db`` 14 of the 16 channels track,
-  against 15 before. Channel 5 (128-QAM, T/2 at 90 degrees, +30 kHz)
-  fails with and without the rules, and channel 15 (128-QAM, 2T at 270
-  degrees), which tracked from record 43,376 before in our build, now ends
-  in SETTLE after seven attempts. The test list records that same end for
-  channel 15 before the rules, so its outcome varies between runs of the
-  same design. Neither run sent a wrong valid decision.
+  ``toprec_echo_start_phases_32_128_40db`` 15 of the 16 channels track.
+  Channel 5 (128-QAM, T/2 at 90 degrees, +30 kHz) tracks from record
+  22,794 since position 2 takes the loop frequency. Channel 15 (128-QAM,
+  2T at 270 degrees) ends in SETTLE after seven attempts, and its
+  outcome has varied between runs of the same design. Neither run sent
+  a wrong valid decision.
 * We replayed channel 15 from the testbench's samples in the channel
-  model. Both searches miss the carrier with their first six windows,
-  R3_FREQ lying 0.08 Rs from it behind the 2T echo, and reach TRACK in
-  the seventh window on the same job (38,635). Only the third window
-  differs (R3_FREQ against -df), and that changes the CMA taps, so the DD
-  hand-over, which runs at a MER near 21 dB there, holds without the rule
-  and fails with it. The loss of lock then loads the resolved frequency
-  as specified. The model runs of this channel qualified on all three
-  seeds with and without the rules.
+  model (``cross_echo_study.py --source``). Its coarse estimate lies
+  0.055 Rs and R3_FREQ 0.077 to 0.085 Rs from the carrier behind the 2T
+  echo, so the windows of positions 0 to 6 miss it, and the seventh
+  (-3df, 0.008 Rs away) reaches NARROW at 30,443 symbols and TRACK at
+  38,635. In TRACK the MER against the decisions stays near 21 dB, below
+  ``MER_LOCK``, the MER of the FFE output at the true carrier falls from
+  25.5 to 17.8 dB, and the lock window fails 8,192 jobs after entry. The
+  DD hand-over of the equalizer behind the 2T echo thus ends the
+  attempt, not the search. The loss of lock loads the resolved frequency
+  as specified, and the SETTLE, ACQ and NARROW of the next attempt do not
+  fit in the run.
 * On a T/2 echo a window on the carrier often ends without diagonal lock.
-  In the replay of channel 5 both R3 windows brought the loop within
-  0.0008 Rs of the carrier, and the longest run of steady jobs was 854 of
-  the 1,024 that ``DWELL`` asks for, because the average of ``LOOP_FREQ``
-  moved by more than Rs/2048 while CMA still converged. The 512-QAM model
-  runs at +90 degrees on seed 2 (channels 1, 5 and 9) fail the same way. The rules above
-  cannot help such a channel, because it never reaches NARROW.
+  In the replay of channel 5 before the loop frequency was taken, both
+  R3 windows brought the loop within 0.0008 Rs of the carrier, the first
+  only on its last jobs, and the longest run of steady jobs in the second
+  reached 1,010 but not the 1,024 that ``DWELL`` asks for, because the average of
+  ``LOOP_FREQ`` moved by more than Rs/2048 while CMA still converged.
+  The 512-QAM model runs at +90 degrees on seed 2 (channels 1, 5 and 9)
+  fail the same way.
+* In ``toprec_echo_start_random_32_128_40db`` at seed 1 channel 3
+  (128-QAM, 2T at 335 degrees, 0.104, +280.3 kHz) ends in ACQ after a
+  full restart, with and without the loop frequency at position 2. Its
+  coarse estimate lies 0.020 Rs off, and the replay shows the first
+  window bringing the loop onto the carrier on its last jobs (-0.0001 Rs
+  at symbol 8,192) and the R3 window that follows, centred 0.022 Rs off,
+  leaving it 0.018 Rs off. Without the rule the second R3 window (R3_FREQ
+  0.008 Rs off) ends with the loop on the carrier again and no diagonal
+  lock. With it the second window starts from 0.018 Rs and ends 0.012 Rs
+  off. A window after position 0 that followed the loop frequency would
+  catch this channel, but we did not build or measure that. Missed windows of 8 x ``DWELL`` jobs (trial
+  ``long_window`` of the study) qualified channel 3 at 18,464 symbols,
+  but on the 48 channels of the three runs they lost 128-QAM channel 13
+  of the phases run and channel 15 of seed 1 (behind 2T echoes, whose
+  searches need the later windows) and pushed three late locks past
+  48,000 symbols, so they are not taken.
 * The linear offsets cost two channels at the top level on seed 1. We ran
   the two tests above once more with the linear offsets alone and once
   with the failed lock window alone. With the
