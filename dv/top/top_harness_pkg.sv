@@ -132,7 +132,7 @@ package top_harness_pkg;
     cfg.settle         = 4096;
     cfg.timeout        = 40000;
     cfg.doublings      = 2;
-    cfg.attempts       = 3;
+    cfg.attempts       = 9;
     cfg.freq_step_hz   = symbol_rate / 64.0;
     cfg.freq_window_hz = symbol_rate / 32.0;
     cfg.freq_limit_hz  = 350.0e3;
