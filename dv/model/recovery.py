@@ -29,6 +29,8 @@ ATTEMPT_MAX = 255
 TIMER_MAX = (1 << 32) - 1
 STEADY = 1 << 21  # Rs/2048, on the average of LOOP_FREQ
 AVERAGE_SHIFT = 6  # the average moves 1/64 of the way to LOOP_FREQ a job
+NARROW_SHIFT = 10  # and 1/1024 in NARROW
+TRACK_CENTRE = (6,)  # 512-QAM enters TRACK on the NARROW average
 SQUARE_STEADY = 1 << 22  # Rs/1024, square constellations, whose average is the raw LOOP_FREQ
 RESTART_LEAD = 16
 MERGE_WINDOW = 64  # records before a level step whose loss of lock joins it
@@ -102,7 +104,7 @@ class Recovery:
         # History word
         self.count = 0  # settle, steady or dwell count of the present state
         self.ref = 0
-        self.average = 0  # leaky average of LOOP_FREQ in ACQ
+        self.average = 0  # leaky average of LOOP_FREQ in ACQ and NARROW
         self.coarse = 0  # COARSE_FREQ of the last SETTLE job
         self.timer = 0
         self.timeout = 0
@@ -364,6 +366,9 @@ class Recovery:
                 self.count = 1
         elif state in (ST_NARROW, ST_TRACK):
             self.count = min(self.count + 1, COUNT_MAX) if mer_ok else 0
+        if state == ST_NARROW:
+            move = wrap(inputs["loop_freq"] - self.average, 32) >> NARROW_SHIFT
+            self.average = wrap(self.average + move, 32)
         elif state == ST_RESTART:
             self.count = min(self.count + 1, COUNT_MAX)
         expired = False
@@ -537,6 +542,9 @@ class Recovery:
                 self.load = True
                 self.centre = wrap(base + offset, 32)
             self.pending = LOAD_KEEP
+        if nxt == ST_TRACK and before == ST_NARROW and mod in TRACK_CENTRE:
+            self.load = True
+            self.centre = self.average
         if nxt != ST_TRACK:
             self.qualified = False
         if nxt == ST_INIT:

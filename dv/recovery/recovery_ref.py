@@ -19,6 +19,8 @@ NUM_EVT = 16
 MASK32 = (1 << 32) - 1
 STEADY_BAND = 1 << 21  # on the average of LOOP_FREQ
 AVERAGE_SHIFT = 6
+NARROW_SHIFT = 10  # the average of LOOP_FREQ in NARROW
+TRACK_CENTRE = (6,)  # 512-QAM enters TRACK on that average
 SQUARE_STEADY_BAND = 1 << 22  # square constellations, whose average is the raw LOOP_FREQ
 RESTART_LEAD = 16
 RESTART_TIMEOUT = 64
@@ -121,9 +123,10 @@ class Channel:
         on_cross = cfg["modulation"] in CROSS
         band = STEADY_BAND if on_cross else SQUARE_STEADY_BAND
         steady = h["count"] != 0 and -band <= drift < band
-        base = h["average"] if h["count"] else job["loop_freq"] & MASK32
-        shift = AVERAGE_SHIFT if on_cross else 0
-        move = signed32(job["loop_freq"] - h["average"]) >> shift if h["count"] else 0
+        start = h["count"] == 0 and state != NARROW  # the first ACQ job
+        base = job["loop_freq"] & MASK32 if start else h["average"]
+        shift = NARROW_SHIFT if state == NARROW else AVERAGE_SHIFT if on_cross else 0
+        move = 0 if start else signed32(job["loop_freq"] - h["average"]) >> shift
         apart = signed32(job["coarse_freq"] - job["loop_freq"])
         stale = not -cfg["freq_step"] <= apart <= cfg["freq_step"]
         acq_done = (h["count"] + 1 >= dwell) if steady else dwell == 1
@@ -287,7 +290,7 @@ class Channel:
             n["count"] = count_inc if steady else 1
         elif timed:
             n["count"] = count_inc if job["mer_ok"] else 0
-        if state == ACQ:
+        if state in (ACQ, NARROW):
             n["average"] = (base + move) & MASK32
         if state == ACQ and not steady:
             n["anchor"] = base
@@ -407,6 +410,8 @@ class Channel:
             base = {LOAD_RESOLVED: job["resolved_freq"], LOAD_R3: job["r3_freq"]}.get(
                 h["load"], job["coarse_freq"])
             centre = (base + offset) & MASK32
+        if state == NARROW and nxt == TRACK and cfg["modulation"] in TRACK_CENTRE:
+            centre_load, centre = 1, n["average"]
         control_next = dict(state=nxt, qualified=n["qualified"], centre_load=centre_load,
                             centre=centre, tau_default=n["tau_default"], eq_kept=n["eq_kept"],
                             eq_phase=n["eq_phase"])

@@ -496,6 +496,55 @@ def scenario_normal(rng, args):
     return drivers, checks
 
 
+def scenario_track_centre(rng, args):
+    # ACQ holds LOOP_FREQ still, so the average enters NARROW at exactly that value. NARROW then
+    # moves LOOP_FREQ about it, across the wrap on channel 7, and the first TRACK job of 512-QAM
+    # must load the average of 1/1024 a job. 128- and 256-QAM must load nothing there.
+    cases = [(7, 6, 0x7FFF0000), (12, 6, -0x23456789), (20, 4, 0x01000000), (25, 5, 0x01000000)]
+    spread = 1 << 24
+    drivers = []
+    for ch, modulation, start in cases:
+        d = Driver(ch, dict(CFG, modulation=modulation, settle=2, dwell=3, timeout=1000), rng)
+        d.coarse = start & MASK32
+        d.freq = start & MASK32
+        d.push(reinit=1)
+        d.until(NARROW, lock_pass=0)
+        d.entry = len(d.jobs)
+        for _ in range(40):
+            d.freq = (start + rng.randint(-spread, spread)) & MASK32
+            d.push(lock_pass=0, mer_ok=rng.random() < 0.7)
+        d.freq = (start + spread) & MASK32
+        d.push(lock_pass=1)
+        for _ in range(4):
+            d.push()
+        drivers.append(d)
+
+    def checks(rtl):
+        for (ch, modulation, start), d in zip(cases, drivers):
+            results = rtl[d.ch]
+            states = [control["state"] for control, _ in results]
+            entry = next((i for i in range(d.entry, len(states))
+                          if states[i] == TRACK and states[i - 1] == NARROW), None)
+            if not check(entry is not None and states[d.entry] == NARROW and
+                         states[d.entry - 1] == ACQ, f"ch {ch}: no NARROW from job {d.entry}"):
+                continue
+            average = start
+            for job in d.jobs[d.entry:entry]:
+                move = ref.signed32(job["loop_freq"] - average) >> 10
+                average = ref.signed32(average + move)
+            control = results[entry][0]
+            if modulation == 6:
+                check(control["centre_load"] == 1 and control["centre"] == average & MASK32,
+                      f"ch {ch}: TRACK entry centre {control['centre']:#x} load "
+                      f"{control['centre_load']}, expected {average & MASK32:#x}")
+            else:
+                check(control["centre_load"] == 0, f"ch {ch}: centre loaded at TRACK entry")
+            check(all(c["centre_load"] == 0 for c, _ in results[d.entry:entry]) and
+                  all(c["centre_load"] == 0 for c, _ in results[entry + 1:]),
+                  f"ch {ch}: centre loaded in NARROW or later in TRACK")
+    return drivers, checks
+
+
 def scenario_steady(rng, args):
     # Each LOOP_FREQ moves the average by an exact step, so the jobs that judge it find it
     # 2^21, -2^21, -2^21 - 1 and 2^21 - 1 from the reference. -2^21 and 2^21 - 1 keep the
@@ -2088,7 +2137,7 @@ def scenario_commands(rng, args):
 
 SCENARIOS = dict(random=scenario_random, pinned=scenario_pinned, commands=scenario_commands, normal=scenario_normal, steps=scenario_steps,
                  search=scenario_search,
-                 steady=scenario_steady,
+                 steady=scenario_steady, track_centre=scenario_track_centre,
                  events=scenario_events, parity=scenario_parity,
                  restart_timeout=scenario_restart_timeout, level_step=scenario_level_step,
                  eq_phase=scenario_eq_phase)

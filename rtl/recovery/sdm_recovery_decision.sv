@@ -54,6 +54,7 @@ module sdm_recovery_decision
   logic                        reenter;  // count starts over
   logic                        level_step;  // the job acts on a level step
   logic                        kept_retry;  // a kept attempt restarts with CMA
+  logic                        track_entry;  // NARROW to TRACK with a centre load
   logic                        merging;  // and undoes the loss of lock before it
   logic                        command;
   logic                        command_full;
@@ -277,7 +278,7 @@ module sdm_recovery_decision
       next.count = i_stage.mer_ok ? i_stage.count_inc : '0;
     end
 
-    if (state == ST_ACQ) begin
+    if (state == ST_ACQ || state == ST_NARROW) begin
       next.average = i_stage.average_base + i_stage.average_move;
     end
     if (state == ST_ACQ && !i_stage.steady) begin
@@ -393,13 +394,21 @@ module sdm_recovery_decision
     end
   end
 
+  // 512-QAM enters TRACK on the NARROW average, because its NARROW integrator wanders several
+  // hundred Hz about the carrier and DD does not pull that back in
+  assign track_entry = state == ST_NARROW && next_state == ST_TRACK && i_stage.track_centre;
+
   // Next control word
   always_comb begin
     control_next.state = next_state;
     control_next.qualified = next.qualified;
     control_next.centre_load = (load_now && history.load != LOAD_HOLD &&
-        (history.load != LOAD_KEEP || i_stage.stale)) || next_window;
-    control_next.centre = control_next.centre_load ? centre_sum : '0;
+        (history.load != LOAD_KEEP || i_stage.stale)) || next_window || track_entry;
+    if (track_entry) begin
+      control_next.centre = next.average;
+    end else begin
+      control_next.centre = control_next.centre_load ? centre_sum : '0;
+    end
     control_next.tau_default = next.tau_default;
     control_next.kept = next.kept;
     control_next.eq_phase = next.eq_phase;
@@ -488,6 +497,11 @@ module sdm_recovery_decision
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_valid && state == ST_NARROW && i_stage.lock_fail && i_stage.cross_mod |->
       next_state != ST_NARROW);
+  a_track_entry_load :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid && state == ST_NARROW && next_state == ST_TRACK |->
+      control_next.centre_load == i_stage.track_centre &&
+      (!i_stage.track_centre || control_next.centre == next.average));
   a_settle_before_acq :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_valid && next_state == ST_ACQ && state != ST_ACQ |-> state == ST_SETTLE);

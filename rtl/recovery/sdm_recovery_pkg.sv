@@ -12,6 +12,7 @@ package sdm_recovery_pkg;
   localparam int RESTART_LEAD = 16;  // interpolants between the pair in process and a restart
   localparam int STEADY_SHIFT = 21;  // steady band of the average is [-2^21, 2^21), Rs/2048
   localparam int AVERAGE_SHIFT = 6;  // the average moves 1/64 of the way to LOOP_FREQ a job
+  localparam int NARROW_SHIFT = 10;  // and 1/1024 in NARROW
   localparam int SQUARE_STEADY_SHIFT = 22;  // square constellations, raw LOOP_FREQ, Rs/1024
   localparam int RESTART_TIMEOUT = 64;  // jobs in RESTART before the command is sent again
   localparam int MERGE_WINDOW = 64;  // records after a loss of lock that a level step joins
@@ -99,7 +100,7 @@ package sdm_recovery_pkg;
     logic kept;
     logic [MERGE_W-1:0] merge;  // jobs left in which a level step joins the last loss of lock
     logic doubled;  // that loss of lock doubled the timeout
-    logic signed [PHASE_W-1:0] average;  // leaky average of LOOP_FREQ in ACQ
+    logic signed [PHASE_W-1:0] average;  // leaky average of LOOP_FREQ in ACQ and NARROW
     logic signed [PHASE_W-1:0] anchor;  // average the ACQ steady check compares with
     logic signed [PHASE_W-1:0] coarse;  // COARSE_FREQ of the last SETTLE job
     logic negative;  // sign of the present search offset
@@ -194,6 +195,7 @@ package sdm_recovery_pkg;
     logic signed [PHASE_W-1:0] coarse_freq;
     logic signed [PHASE_W-1:0] centre_base;  // coarse estimate, resolved frequency or R3_FREQ
     logic cross_mod;  // 32-, 128- or 512-QAM
+    logic track_centre;  // 512-QAM, TRACK entry loads the NARROW average
     logic mer_ok;
     logic mer_loss;
     logic lock_pass;

@@ -102,6 +102,7 @@ module sdm_recovery_prepare
   logic signed   [   PHASE_W-1:0] resolved_freq_r;
   logic signed   [   PHASE_W-1:0] r3_freq_r;
   logic                           cross_mod_r;
+  logic                           track_centre_r;
   logic                           mon_parity_r;
   logic                           mer_ok_r;
   logic                           mer_loss_r;
@@ -143,6 +144,7 @@ module sdm_recovery_prepare
     resolved_freq_r <= i_car_resolved_freq;
     r3_freq_r <= i_car_r3_freq;
     cross_mod_r <= i_cfg.modulation inside {MOD_QAM32, MOD_QAM128, MOD_QAM512};
+    track_centre_r <= i_cfg.modulation == MOD_QAM512;
     mon_parity_r <= i_mon_parity_err;
     mer_ok_r <= i_mon_mer_ok;
     mer_loss_r <= i_mon_mer_loss;
@@ -172,6 +174,8 @@ module sdm_recovery_prepare
   logic          [PHASE_W-1:0] drift;
   logic signed   [PHASE_W-1:0] approach;  // LOOP_FREQ less the average
   logic signed   [PHASE_W-1:0] approach_step;
+  logic                        narrow;
+  logic                        average_start;  // first ACQ job
 
   assign job1 = i_job;
   assign add_job = job1.reinit & ~job1.restart;
@@ -202,8 +206,18 @@ module sdm_recovery_prepare
 
   assign drift = history.average - history.anchor;
   assign approach = loop_freq_r - history.average;
-  // Square constellations keep the raw LOOP_FREQ as their average and the wider band
-  assign approach_step = cross_mod_r ? approach >>> AVERAGE_SHIFT : approach;
+  assign narrow = history.state == ST_NARROW;
+  assign average_start = history.count == '0 && !narrow;
+  // Square constellations keep the raw LOOP_FREQ as their average and the wider band in ACQ
+  always_comb begin
+    if (narrow) begin
+      approach_step = approach >>> NARROW_SHIFT;
+    end else if (cross_mod_r) begin
+      approach_step = approach >>> AVERAGE_SHIFT;
+    end else begin
+      approach_step = approach;
+    end
+  end
 
   // Distance of the coarse estimate from the loop frequency, compared with FREQ_STEP either side
   logic signed [PHASE_W-1:0] apart;
@@ -347,8 +361,8 @@ module sdm_recovery_prepare
           history.pin_run + PIN_RUN_W'(1);
     end
     stage_r.car_starvation <= car_starvation_r;
-    stage_r.average_base <= (history.count == '0) ? loop_freq_r : history.average;
-    stage_r.average_move <= (history.count == '0) ? '0 : approach_step;
+    stage_r.average_base <= average_start ? loop_freq_r : history.average;
+    stage_r.average_move <= average_start ? '0 : approach_step;
     stage_r.coarse_freq <= coarse_freq_r;
     if (history.state == ST_ACQ) begin
       stage_r.centre_base <= r3_next ? r3_freq_r : history.coarse;
@@ -360,6 +374,7 @@ module sdm_recovery_prepare
       endcase
     end
     stage_r.cross_mod <= cross_mod_r;
+    stage_r.track_centre <= track_centre_r;
     stage_r.mer_ok <= mer_ok_r;
     stage_r.mer_loss <= mer_loss_r;
     stage_r.lock_pass <= lock_pass_r;
