@@ -759,7 +759,7 @@ model comparison (``dv/topmodel``) is described in its own README.
        256-QAM in turn, and the others take 32- and 128-QAM in turn,
        512-QAM and 1024-QAM, each on sixteen channels.
    * - ``toprec_echo_start_random_512_none_40db``
-     - xfail
+     - ci
      - The 512-QAM run above with the same draws and an echo amplitude of
        zero, as its control without an echo. Every channel must track
        within 50,000 symbols with right valid decisions.

@@ -295,6 +295,11 @@ set, which starts it in INIT. From there the normal sequence is as follows.
   a cross constellation a window that ends with a fail verdict
   (``i_mon_lock_fail``) ends the attempt as a failed one (see Failed lock
   window).
+* The average a goes on through NARROW on every constellation, and
+  every NARROW job adds (``LOOP_FREQ`` - a) >> 10 to it, wrapped to 32
+  bits. On 512-QAM the job that goes from NARROW to TRACK loads the a it
+  leaves as the carrier window centre, so the first TRACK job starts the
+  loop there (see TRACK entry of 512-QAM).
 * In TRACK the count starts again. After ``DWELL`` consecutive jobs with
   MER at or above ``MER_LOCK`` the job checks the carrier's alias output,
   provided that the equalizer has converged (see Equalizer phases). If
@@ -305,6 +310,26 @@ set, which starts it in INIT. From there the normal sequence is as follows.
   before TRACK, so lock is never qualified on it.
 
 A ``DWELL`` of 0 behaves like 1. Every count is 16 bits and saturates.
+
+TRACK entry of 512-QAM
+~~~~~~~~~~~~~~~~~~~~~~
+
+On 512-QAM the PD's integrator wanders 360 to 620 Hz about its mean in
+NARROW at 7 Msym/s, while that mean lies within 100 Hz of the carrier
+(carrier datapath specification, ACQ gate of 512-QAM). A channel that
+enters TRACK with the integrator 400 Hz or more off the carrier can lose
+lock before DD pulls it in, so TRACK entry loads the NARROW average
+instead. The load goes through the control word's centre load like an
+ACQ entry's, so the carrier sets its centre to the average and clears
+dev, the mean proportional step and the pin count.
+
+The average is the ACQ average of the steady check, which NARROW keeps
+moving with a shift of 10 in place of 6 (0 on a square constellation).
+NARROW lasts at least one lock window of 8,192 jobs on 512-QAM, so the
+value that ACQ leaves weighs less than 4e-4 at TRACK entry. The field
+``average`` of the history word holds it, and no context word grows. The
+other constellations keep their loop's frequency at TRACK entry, because
+the rule was measured on 512-QAM alone.
 
 We judge the average and not ``LOOP_FREQ`` itself because the detectors'
 self-noise makes the frequency of a locked loop wander within the loop
@@ -1403,8 +1428,8 @@ parity of both writes. Every reset value is zero, which is INIT.
      - E + 3
      - 41
    * - History
-     - State, flags, counts, timeout, search position, steady average and
-       reference, coarse estimate of the last SETTLE job, counters, command
+     - State, flags, counts, timeout, search position, average of
+       ``LOOP_FREQ`` and steady reference, coarse estimate of the last SETTLE job, counters, command
        fields, kept, merge count, doubled, equalizer phase, phase count and
        pinned run
      - E - 2
@@ -1437,7 +1462,8 @@ the coarse estimate from the loop frequency, centre addend,
 phase count and its compare with the phase length, pinned run and its
 compare with 511).
 Stage E + 2 takes the decision, adds the centre and the average, merges and sends the commands
-and assembles both words. The undo of a merged loss of lock is prepared at
+and assembles both words. The centre of a 512-QAM TRACK entry is that sum of the average, so it
+needs no add of its own. The undo of a merged loss of lock is prepared at
 E + 1 beside the increments (attempt count less one, magnitude halved or
 less df, doublings less one, limit halved), and stage E + 2 selects it. The landing compare of Command spacing is made
 at E + 1 on the history word as read.
@@ -1583,6 +1609,13 @@ assertions on.
        that job with SETTLE next, no event, one relock and CMA from then
        on, and the next attempt must load R3_FREQ. On 256-QAM a failed
        window must leave the channel in NARROW with no failed attempt.
+   * - ``recovery_track_centre``
+     - ``LOOP_FREQ`` held in ACQ and moved at random by up to 2^24 about
+       it in NARROW, on two 512-QAM channels (one across the wrap at
+       2^31), a 128-QAM and a 256-QAM channel, with ``MER_OK`` dropped
+       now and then. The first TRACK job of 512-QAM must load the leaky
+       average of 1/1024 a job, worked out by the test, and the others
+       must load nothing. No NARROW or later TRACK job may load a centre.
    * - ``recovery_steady``
      - ``LOOP_FREQ`` steps that put the average exactly 2^21, -2^21,
        -2^21 - 1 and 2^21 - 1 from the steady reference on the jobs that

@@ -47,9 +47,9 @@ TRIALS = {
                      "failed lock window is a loss of lock there",
     "gated": "512-QAM starts TRACK with 2,000 jobs of the gated phase",
     "track_mean": "TRACK entry on 512-QAM loads the mean LOOP_FREQ of its NARROW as the centre",
-    "track_average": "as track_mean with a leaky average of LOOP_FREQ over NARROW, 1/1024 a job",
+    "no_track_average": "TRACK entry on 512-QAM keeps the loop's frequency, with no load of the "
+                        "NARROW average",
 }
-TRACK_AVERAGE_SHIFT = 10
 BASELINE = "no_track_resolved,no_r3_both"  # the controller before the two rules
 
 
@@ -73,7 +73,7 @@ class TrialRecovery(Recovery):
 
     def __init__(self, trials):
         self.trials = trials
-        self.narrow_sum = self.narrow_jobs = self.narrow_average = 0
+        self.narrow_sum = self.narrow_jobs = 0
         super().__init__()
 
     def decide(self, pair, inputs, cfg, eq_phase=0, mod=0):
@@ -84,19 +84,15 @@ class TrialRecovery(Recovery):
         if before != ST_NARROW:
             self.narrow_sum = self.narrow_jobs = 0
         else:
-            loop = signed32(inputs["loop_freq"])
-            self.narrow_average = loop if not self.narrow_jobs else (
-                self.narrow_average + ((loop - self.narrow_average) >> TRACK_AVERAGE_SHIFT))
-            self.narrow_sum += loop
+            self.narrow_sum += signed32(inputs["loop_freq"])
             self.narrow_jobs += 1
         out = super().decide(pair, inputs, cfg, eq_phase, mod)
         if mod == 6 and before == ST_NARROW and self.state == ST_TRACK:
             if "track_mean" in self.trials:
                 self.load = True
                 self.centre = (self.narrow_sum // self.narrow_jobs) & 0xFFFFFFFF
-            elif "track_average" in self.trials:
-                self.load = True
-                self.centre = self.narrow_average & 0xFFFFFFFF
+            elif "no_track_average" in self.trials:
+                self.load = False
         return out
 
     def failed(self, pair, cfg, events, alias=False, direct=False):
