@@ -324,7 +324,8 @@ ACQ entry's, so the carrier sets its centre to the average and clears
 dev, the mean proportional step and the pin count.
 
 The average is the ACQ average of the steady check, which NARROW keeps
-moving with a shift of 10 in place of 6 (0 on a square constellation).
+moving with a shift of 10 on every constellation in place of the ACQ
+shift.
 NARROW lasts at least one lock window of 8,192 jobs on 512-QAM, so the
 value that ACQ leaves weighs less than 4e-4 at TRACK entry. The field
 ``average`` of the history word holds it, and no context word grows. The
