@@ -75,7 +75,7 @@ wired into `sdm_top` (`rtl/top/`).
   moves the search window on, S-curve mode and detector statistics. On
   cross constellations a lag-3T/2 frequency estimate centres the second
   search window, and an Rs/4 alias is judged by the resolver run about the
-  applied frequency.
+  applied frequency. 512-QAM acquires behind its NARROW gate radius.
 - Slicer for every constellation, including the cross constellations.
 - Monitor: MER, a fourth-power lock detector whose window starts at NARROW
   entry, which moves NARROW to TRACK and
@@ -93,11 +93,14 @@ wired into `sdm_top` (`rtl/top/`).
   (SETTLE again, no failed attempt counted), and a loss of lock in the 64
   records before it joins it. Once lock has qualified, a re-acquisition
   that keeps the equalizer holds its taps frozen through SETTLE, ACQ and
-  NARROW. Diagonal lock is judged on a 64-job average of the loop
-  frequency on a cross constellation, on a cross constellation a window that misses the carrier ends
-  after 4 x `DWELL` ACQ jobs and the next starts at once, a failed lock window in NARROW ends
-  the attempt on a cross constellation, and a lock from CMA taps qualifies only in the equalizer's
-  last phase.
+  NARROW. On a cross constellation diagonal lock is judged on a 64-job
+  average of the loop frequency, a window that misses the carrier ends
+  after 4 x `DWELL` ACQ jobs and the next starts at once (on 32- and
+  128-QAM the second is centred on the loop frequency), and 512-QAM
+  enters TRACK on a leaky NARROW average of the loop frequency. A lock
+  from CMA taps qualifies only in the equalizer's last phase. The gated
+  equalizer phase runs until `DWELL` jobs at `MER_LOCK` (at most 8 times
+  its length), and `MER_LOSS` does not end it.
 - Output: 64-record hold-back per channel with invalidation (also of the
   records of the old life when an `APPLY` with `RESTART` lands), output
   FIFO and AXI4-Stream master.
