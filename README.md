@@ -297,8 +297,18 @@ on earlier states of the design.
   and their decisions stay within the allowance. Not traced.
 - Echoes: a 0.3 echo at T/2 or 2T switched in on a tracking channel is
   flagged within 5 records of its first affected record with no wrong
-  valid record, but channel 5 (2T at 90 degrees) of `toprec_echo_40db`
-  (xfail) does not track again within 20,000 records. With an echo of
+  valid record, but channel 5 (256-QAM, 2T at 90 degrees) of
+  `toprec_echo_40db` (xfail) does not track again within 20,000 records.
+  Its kept attempt spends 4,096 SETTLE and 4,096 ACQ jobs on frozen taps
+  that leave the echo in place (MER 17.5 to 20.6 dB) without diagonal
+  lock, the CMA attempt after it enters TRACK 250 Hz off the carrier and
+  loses lock after 1,375 jobs, and the next window, about 186 kHz from the
+  carrier, no longer holds it. A rule that restarts a kept ACQ with CMA
+  from its first job's frequency when no job has reached `MER_LOCK` after
+  `DWELL` jobs brought channel 5 back, but channel 3 (2T at 0 degrees)
+  then missed the bound and a channel of `toprec_mix_40db` took 17,114
+  symbols, so it was not taken. With the echoes present from the start
+  every channel of `toprec_echo_start_40db` (long) tracks. With an echo of
   0.316 present from the start in all four phases, and with echoes of
   random delay, phase, strength and offset, QPSK, 16-, 64- and 256-QAM
   track with no wrong valid decision. The denser constellations still miss
