@@ -1361,10 +1361,13 @@ Dense constellations behind an echo
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Behind an echo of 0.316 present from the first sample (7 Msym/s, 40 dB,
-the recommended settings), 1024-QAM does not acquire on the T/2 echo at
-+-90 degrees without offset nor on any 2T echo, and 512-QAM does not
-acquire on the 2T echoes. The 1024-QAM channels reach TRACK and lose
-lock again. We ran the model's sample path and equalizer with
+the recommended settings), 1024-QAM and 512-QAM do not acquire on the 2T
+echoes. The 1024-QAM channels reach TRACK and lose lock again. The
+studies below also covered the T/2 echo at +-90 degrees, which 1024-QAM
+acquired only after the gated phase was made to run until the decisions
+are right (recovery specification, Gated phase behind an echo), so their
+closed-loop figures for the T/2 channels describe the fixed gated phase
+that came before. We ran the model's sample path and equalizer with
 ``dv/eq/cma_echo_study.py``, which holds
 the rotator on the true offset (the phase is fitted to the sent symbols
 in CMA and follows a first-order decision-directed loop after the
