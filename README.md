@@ -183,13 +183,16 @@ again.
 
 Every figure below is at the recommended settings of `doc/interface.rst`,
 which are the reset values where no symbol rate or input level enters. The
-`make test` figures are from the present design. The acquisition
-batches, the 32-channel recovery runs, `top_alias`, `top_sweep`,
-`top_reset_rates`, `toprec_false_alarm_30db` and `_35db`,
-`toprec_level_step_32` and `toprec_fault_ramp_32` were run on the design
-of `top_mer`. `top_qpsk_grid` was run with the start taps before the
-level-step detector, and the other `make targets` and long-test figures
-on earlier states of the design.
+`make test` figures, `top_mer`, the 32-channel recovery runs and the
+echo runs are from the present design. The acquisition batches,
+`top_alias`, `top_reset_rates`, `toprec_false_alarm_30db` and `_35db`,
+`toprec_level_step_32` and `toprec_fault_ramp_32` were run before the
+rules for 512-QAM, for the second window of 32- and 128-QAM and for the
+gated phase, none of which acts on their 256-QAM channels, and before the
+harness wrote the recommended 9 failed attempts in `TIMEOUT` (it wrote
+3). `top_qpsk_grid` was run with the start taps before the level-step
+detector, and the other `make targets` and long-test figures on earlier
+states of the design.
 
 | Figure | Target | Result | Measured by |
 |---|---|---|---|
