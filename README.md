@@ -183,8 +183,8 @@ again.
 
 Every figure below is at the recommended settings of `doc/interface.rst`,
 which are the reset values where no symbol rate or input level enters. The
-`make test` figures, `top_mer`, the 32-channel recovery runs and the
-echo runs are from the present design. The acquisition batches,
+`make test` figures, `top_mer`, `top_sweep`, the 32-channel recovery
+runs and the echo runs are from the present design. The acquisition batches,
 `top_alias`, `top_reset_rates`, `toprec_false_alarm_30db` and `_35db`,
 `toprec_level_step_32` and `toprec_fault_ramp_32` were run before the
 rules for 512-QAM, for the second window of 32- and 128-QAM and for the
@@ -433,12 +433,14 @@ states of the design.
   present batches were not judged that way.
 - The constellation sweep (`top_sweep`, long: 32 channels, every
   constellation at 1, 3, 5 and 6.952 Msym/s, each at the Es/N0 of a 1e-6
-  symbol error rate, offsets over +-300 kHz) passes on 28 of 32 channels,
+  symbol error rate, offsets over +-300 kHz) passes on 30 of 32 channels,
   and no channel sends more wrong valid decisions than its allowance. The
-  512-QAM channel at 6.952 Msym/s and the 1024-QAM channels at 3 and 6.952
-  Msym/s leave TRACK on loss of lock after long valid runs, and the
-  1024-QAM channel at 1 Msym/s enters TRACK at symbol 6,213 but has no
-  valid record. Not traced. The full-length sweeps
+  1024-QAM channel at 6.952 Msym/s leaves TRACK on loss of lock after a
+  long valid run. The 512-QAM channel at 1 Msym/s (36.2 dB, +164.5 kHz),
+  which held its first TRACK before 512-QAM took its new ACQ gate radius
+  and NARROW average, now loses lock 263 and 7 symbols after its first
+  two TRACK entries and holds from the third, valid from record 47,242
+  with no wrong decision. Not traced. The full-length sweeps
   (`top_sweep_full`, `top_sweep_cpd_full`, `make targets`) have not been
   run.
 - With the start taps and the smaller CMA step of 1024-QAM, two
