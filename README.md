@@ -440,7 +440,10 @@ states of the design.
   which held its first TRACK before 512-QAM took its new ACQ gate radius
   and NARROW average, now loses lock 263 and 7 symbols after its first
   two TRACK entries and holds from the third, valid from record 47,242
-  with no wrong decision. Not traced. The full-length sweeps
+  with no wrong decision. A sweep of the design with the new ACQ gate
+  radius alone lost that channel's first two TRACK entries in the same
+  way, and it had no valid record within 50,000 symbols, so the gate
+  radius starts it. Not traced further. The full-length sweeps
   (`top_sweep_full`, `top_sweep_cpd_full`, `make targets`) have not been
   run.
 - With the start taps and the smaller CMA step of 1024-QAM, two
