@@ -8,16 +8,11 @@ import numpy as np
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."))
 from model.carrier import pd_detector  # noqa: E402
-from model.carrier_loop import DET_PD, GEAR_ACQ, TAU_DEFAULT, CarrierLoop  # noqa: E402
+from carrier.gate_loop import OFFSET, acquire, stream  # noqa: E402
+from model.carrier_loop import DET_PD, TAU_DEFAULT  # noqa: E402
 from model.constellation import points  # noqa: E402
-from model.recovery import AVERAGE_SHIFT, STEADY  # noqa: E402
 
 PROFILE_PD = 0x16430861  # PROFILE0 reset value
-DWELL = 1024  # reset DWELL, jobs of steady LOOP_FREQ that end ACQ
-WINDOW = 1 << 27  # reset FREQ_WINDOW, Rs/32
-SYMBOLS = 16000
-OFFSET = 0.005  # Rs from the window centre
-TURN = 2 ** 32
 MOD = 6
 WIDE_TAU = 23927  # 23.366, the radius that passes 16% of the points
 LINEAR_DEGREES = 20  # the default's characteristic must rise up to here
@@ -39,47 +34,6 @@ def characteristic(tau, degrees):
         values.append(np.mean([pd_detector(int(np.floor(x.real + 0.5)), int(np.floor(x.imag + 0.5)),
                                            tau, MOD)[1] for x in turned]) / 8192)
     return np.array(values)
-
-
-def stream(rng, esn0_db):
-    """Slicer inputs on the common grid, and the carrier phase of each symbol in radians."""
-    grid = points(MOD).astype(float)
-    energy = np.mean(np.sum(grid ** 2, axis=1))
-    symbols = grid[rng.integers(len(grid), size=SYMBOLS)]
-    noise = rng.normal(0, math.sqrt(energy / 10 ** (esn0_db / 10) / 2), (SYMBOLS, 2))
-    turn = rng.uniform(0, 2 * math.pi) + 2 * math.pi * OFFSET * np.arange(SYMBOLS)
-    value = (symbols[:, 0] + 1j * symbols[:, 1] + noise[:, 0] + 1j * noise[:, 1]) * np.exp(1j * turn)
-    value *= 512
-    return (np.clip(np.floor(value.real + 0.5), -32768, 32767).astype(int),
-            np.clip(np.floor(value.imag + 0.5), -32768, 32767).astype(int), turn)
-
-
-def acquire(y_i, y_q, turn, tau):
-    """First job of DWELL steady jobs by the controller's cross rule, LOOP_FREQ and phase error."""
-    loop = CarrierLoop()
-    cfg = {"mod": MOD, "acq_det": DET_PD, "scurve": 0, "scurve_det": 0, "scurve_phase": 0,
-           "tau_acq": tau, "tau_narrow": tau, "ring_w": 0, "freq_window": WINDOW,
-           "freq_limit": TURN - 1}
-    ctl = {"gear": GEAR_ACQ, "freeze": 0, "centre_load": 0, "centre": 0}
-    reference, average, count, steady_at = 0, 0, 0, None
-    freqs = np.zeros(SYMBOLS)
-    errors = np.zeros(SYMBOLS)
-    for n in range(SYMBOLS):
-        errors[n] = turn[n] - 2 * math.pi * loop.phase / TURN
-        z = loop.derotate((int(y_i[n]), int(y_q[n])), ((0, 0), (0, 0)), cfg)
-        out = loop.update(z, (1, 1), (0, 0), ctl, cfg, PROFILE_PD, 1 << 20)
-        freqs[n] = out["loop_freq"]
-        base = average if count else out["loop_freq"]
-        move = (out["loop_freq"] - average) >> AVERAGE_SHIFT if count else 0
-        steady = count and -STEADY <= average - reference < STEADY
-        average = base + move
-        if steady:
-            count += 1
-        else:
-            reference, count = base, 1
-        if count >= DWELL and steady_at is None:
-            steady_at = n + 1
-    return steady_at, freqs / TURN, errors
 
 
 def slips(errors):
@@ -127,9 +81,9 @@ def main():
     slipped = {label: 0 for label in taus}
     for esn0_db in ESN0_DB:
         for count in range(STREAMS):
-            y_i, y_q, turn = stream(rng, esn0_db)
+            y_i, y_q, turn = stream(rng, MOD, esn0_db)
             for label, tau in taus.items():
-                steady_at, freqs, phase = acquire(y_i, y_q, turn, tau)
+                steady_at, freqs, phase = acquire(y_i, y_q, turn, MOD, tau, DET_PD, PROFILE_PD)
                 found = steady_at is not None and steady_at <= STEADY_BY
                 miss = abs(freqs[steady_at - 1] - OFFSET) if found else None
                 locked = found and miss <= TRUE_LOCK

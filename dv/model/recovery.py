@@ -521,20 +521,19 @@ class Recovery:
 
         # Equalizer phase of the next job, which the TRACK entry takes from the kept bit. The
         # gated phase runs on past its length until the decisions are right.
-        dwell_jobs = dwell
-        gated, dwell = phase_lengths(eq_phase, mod)
+        gated, phase_dwell = phase_lengths(eq_phase, mod)
         if nxt == ST_TRACK and before != ST_TRACK:
             self.eq_phase = DD_FULL if self.kept or gated == PHASE_OFF else DD_GATED
             self.phase_count = 0
         elif nxt == ST_TRACK:
             counted = self.phase_count + 1
             self.phase_count = min(counted, COUNT_MAX)
-            right = mer_ok and waited + 1 >= dwell_jobs
+            right = mer_ok and waited + 1 >= dwell
             if self.eq_phase == DD_GATED and self.phase_count >= 16 * gated and (
                     right or counted >= (16 * gated) << GATED_LIMIT_SHIFT):
                 self.eq_phase, self.phase_count = DD_FULL, 0
-            elif self.eq_phase == DD_FULL and dwell != PHASE_OFF and \
-                    self.phase_count >= 16 * dwell:
+            elif self.eq_phase == DD_FULL and phase_dwell != PHASE_OFF and \
+                    self.phase_count >= 16 * phase_dwell:
                 self.eq_phase = DD_FINE
 
         # Control of the next job
