@@ -70,6 +70,10 @@ Ports
      - out
      - 32
      - The channel's FIFO holds a word.
+   * - ``o_backlog``
+     - out
+     - 32
+     - The channel's FIFO holds two words or more.
    * - ``i_pop_valid``
      - in
      - 1
@@ -136,9 +140,10 @@ Pop path
 
 A pop in cycle t reads the word at the channel's read pointer. The word
 leaves on ``o_word`` in cycle t+3 with ``o_word_valid`` high, and
-``o_nonempty`` shows the new count from cycle t+1. The RAM parity check
-of the word is passed on as ``o_word_par_err``. Nothing writes the ingest
-RAM with inverted parity, so this flag shows a real upset only.
+``o_nonempty`` and ``o_backlog`` show the new count from cycle t+1. The
+RAM parity check of the word is passed on as ``o_word_par_err``. Nothing
+writes the ingest RAM with inverted parity, so this flag shows a real
+upset only.
 
 LOS by power
 ~~~~~~~~~~~~
@@ -257,9 +262,9 @@ Verification
 ``dv/ingest/tb_ingest.sv`` holds a cycle model of the rules above, with a
 queue of expected words per channel. The testbench compares every output
 in every cycle: each popped word and its parity flag, ``o_nonempty``,
-``o_overflow_evt``, ``o_los_status``, ``o_los_evt`` and TREADY. The pop
-side is a round-robin popper that keeps 20 cycles between pops of one
-channel and stalls for up to 1,500 cycles at random. Flushes come with
+``o_backlog``, ``o_overflow_evt``, ``o_los_status``, ``o_los_evt`` and
+TREADY. The pop side is a round-robin popper that keeps 20 cycles between
+pops of one channel and stalls for up to 1,500 cycles at random. Flushes come with
 ``i_active`` changes in the same cycle, one cycle before and one cycle
 after, and alone. Every LOS by timeout whose ``LOS.TIMEOUT`` did not change
 while the channel was idle is also checked against the bound given above.

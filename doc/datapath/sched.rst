@@ -24,11 +24,41 @@ A channel requests a job in a cycle when all of the following hold:
 * the loop output of its job k - 3 has arrived, where k is the job to be
   issued and job k - 3 produced an on-time T/2 sample.
 
-A channel that owes a repeat job gets one before its next pop. The
-arbiter is round-robin over the 32 requests, starting after the channel
-issued last. It is built from two parallel-prefix ORs (the requests above
-the last grant, and all requests), so it takes five OR levels rather than
-a 32-step chain.
+A channel that owes a repeat job gets one before its next pop.
+
+A request is urgent when either of the following holds:
+
+* the channel is behind, that is, it has work for two jobs or more (two
+  words in its ingest FIFO, or one word and a repeat job owed),
+* its busy timer has run out (``o_busy`` low), so it has not issued for
+  ``BUSY_CYCLES`` cycles.
+
+Urgent requests win over the others. Within each class the arbiter is
+round-robin, and both classes start after the channel issued last. The
+arbiter is built from two parallel-prefix ORs per class (the requests above
+the last grant, and all requests) and a select on any urgent request, so it
+takes five OR levels and two multiplexers rather than a 32-step chain.
+
+The priority lets a channel that has fallen behind catch up at full load
+whatever the order in which the samples of the channels arrive. A behind
+channel issues every ``SAMPLE_SPACING`` cycles when its other conditions
+allow and no other urgent request stands, which is about twice its input
+rate at 7 Msym/s. With one round robin over all requests, the channels
+whose samples arrived since its last issue would come first. At full load
+in the channelizer's frame order that gives it one job per input frame,
+which is only its input rate, so its backlog would never drain.
+
+The busy timer term bounds the wait of a request that is not behind. Such
+a request can start ``SAMPLE_SPACING`` cycles after the channel's previous
+issue and is urgent ``BUSY_CYCLES`` cycles after it. An urgent request is
+refused in at most 31 cycles, because every grant moves the pointer
+towards it and past each other channel at most once. No request is
+refused in more than ``BUSY_CYCLES`` - ``SAMPLE_SPACING`` + 31 cycles in a
+row, which is 75 cycles with the default ``BUSY_CYCLES`` and 80 cycles in
+the sample path.
+``a_progress_urgent`` and ``a_progress`` check the two bounds in every
+simulation, and ``a_urgent_first`` checks that an urgent request is never
+passed over for one that is not.
 
 We call the cycle in which the arbiter grants a channel the issue cycle
 (cycle 0). The rest of the job follows at fixed offsets.
@@ -328,6 +358,10 @@ Ports
      - in
      - 32
      - The ingest FIFO has a word.
+   * - ``i_backlog``
+     - in
+     - 32
+     - The ingest FIFO has two words or more.
    * - ``o_pop_valid``, ``o_pop_ch``
      - out
      - 1, 5
@@ -517,7 +551,16 @@ exactly the named count.
    * - ``sched_ceiling``
      - One channel with a full ingest FIFO, alone and among 31 channels
        at 14 Msample/s.
-     - 28.75 Msample/s alone, 27.4 Msample/s under load.
+     - 28.75 Msample/s alone, 28.63 Msample/s under load.
+   * - ``sched_catchup``
+     - 32 channels at 7 Msym/s in the channelizer's frame order. Channels
+       5, 18 and 31 in turn, and then channels 2, 10, 18 and 26 together,
+       are held for 20 frames and released. Each must get at least 24 jobs
+       (23 in the group of four) in the 500 cycles after the release, and
+       its ingest FIFO must be back below two words within 1.25 times the
+       20 frames, so it drains at 0.8 of its input rate or better.
+     - Pass. 25 jobs in 500 cycles for every channel, drained in 685 to
+       844 cycles against a limit of 1,026.
    * - ``sched_overflow``
      - A held channel receives 37 samples, so 5 are dropped, and exactly
        one word carries the gap mark.
@@ -559,13 +602,12 @@ exactly the named count.
        shifts of every job (TRACK shifts or the geared ones of the age,
        ``GEAR`` 3) and the timing loop's shifts (``KP`` 10 + 2, ``KI``
        18 + 3) against the lock bit as read and the tracking bit.
-     - Pass. 40 landings, 6,107 AGC jobs at TRACK shifts, 1,200 on-time
+     - Pass. 40 landings, 6,108 AGC jobs at TRACK shifts, 1,200 on-time
        loop updates narrowed by the bit alone.
 
-Under load the round robin sometimes delays a channel that is catching up
-by a cycle or two, so the 28 Msample/s of one job every 20 cycles is met
-alone but not among 31 loaded channels. The channel still catches up at
-almost twice its input rate.
+Under load another urgent channel sometimes delays a channel that is
+catching up by a cycle, so its ceiling among 31 loaded channels is a little
+below the 28.75 Msample/s of one job every 20 cycles.
 
 ``sched_random``, ``sched_late_loop``, ``sched_track`` and
 ``sched_track_gears`` send overlapping commands on purpose, to exercise the

@@ -22,6 +22,7 @@ module tb_ingest;
   logic         [NUM_CH-1:0][15:0] los_power;
   logic         [NUM_CH-1:0][15:0] los_timeout;
   logic         [NUM_CH-1:0]       nonempty;
+  logic         [NUM_CH-1:0]       backlog;
   logic                            pop_valid;
   logic         [  CH_W-1:0]       pop_ch;
   logic                            word_valid;
@@ -45,6 +46,7 @@ module tb_ingest;
       .i_los_power    (los_power),
       .i_los_timeout  (los_timeout),
       .o_nonempty     (nonempty),
+      .o_backlog      (backlog),
       .i_pop_valid    (pop_valid),
       .i_pop_ch       (pop_ch),
       .o_word_valid   (word_valid),
@@ -324,10 +326,17 @@ module tb_ingest;
   // Compare the outputs of the current cycle
   function automatic void check_outputs();
     logic [NUM_CH-1:0] expect_nonempty;
-    for (int ch = 0; ch < NUM_CH; ch++) expect_nonempty[ch] = model_fifo[ch].size() > 0;
+    logic [NUM_CH-1:0] expect_backlog;
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      expect_nonempty[ch] = model_fifo[ch].size() > 0;
+      expect_backlog[ch]  = model_fifo[ch].size() > 1;
+    end
     if (tready !== rst_n) fail($sformatf("TREADY %b with reset %b", tready, rst_n));
     if (nonempty !== expect_nonempty) begin
       fail($sformatf("nonempty %h, expected %h", nonempty, expect_nonempty));
+    end
+    if (backlog !== expect_backlog) begin
+      fail($sformatf("backlog %h, expected %h", backlog, expect_backlog));
     end
     if (overflow_evt !== expect_overflow) begin
       fail($sformatf("overflow %h, expected %h", overflow_evt, expect_overflow));

@@ -35,6 +35,7 @@ module tb_sched;
   logic         [      TNCO_W-1:0] nco_inc              [NUM_CH];
   logic         [      NUM_CH-1:0] busy;
   logic         [      NUM_CH-1:0] nonempty;
+  logic         [      NUM_CH-1:0] backlog;
   logic                            axis_valid = 1'b0;
   logic                            axis_ready;
   logic         [            31:0] axis_data = '0;
@@ -77,6 +78,7 @@ module tb_sched;
       .i_los_power    ('0),
       .i_los_timeout  ('0),
       .o_nonempty     (nonempty),
+      .o_backlog      (backlog),
       .i_pop_valid    (pop_valid),
       .i_pop_ch       (pop_ch),
       .o_word_valid   (word_valid),
@@ -97,6 +99,7 @@ module tb_sched;
       .i_hold         (hold),
       .o_busy         (busy),
       .i_nonempty     (nonempty),
+      .i_backlog      (backlog),
       .o_pop_valid    (pop_valid),
       .o_pop_ch       (pop_ch),
       .o_job_valid    (job_valid),
@@ -657,8 +660,19 @@ module tb_sched;
   int burst_percent;
   bit source_on = 1;
 
+  // In frame order every sending channel gets one sample per frame, in channel order, as the
+  // channelizer sends them: sample k of channel c in cycle t0 + c + k x 575 / 14.
+  bit frame_order = 0;
+  real frame_phase = 0.0;
+
   task automatic source_step();
-    if (source_on) begin
+    if (source_on && frame_order) begin
+      frame_phase += 14.0 / CLOCK_MHZ;
+      if (frame_phase >= 1.0) begin
+        frame_phase -= 1.0;
+        for (int ch = 0; ch < NUM_CH; ch++) if (rate_per_cycle[ch] > 0.0) arrivals.push_back(ch);
+      end
+    end else if (source_on) begin
       for (int ch = 0; ch < NUM_CH; ch++) begin
         if (rate_per_cycle[ch] <= 0.0) continue;
         phase[ch] += rate_per_cycle[ch];
@@ -865,6 +879,89 @@ module tb_sched;
     start_source(ch);
     drain();
     for (int other = 0; other < NUM_CH; other++) check_drained(other);
+  endtask
+
+  // Channels that fall behind at full load in frame order must catch up at one job per
+  // SAMPLE_SPACING, whatever their place in the frame
+  localparam int BEHIND_FRAMES = 20;
+  localparam int CATCHUP_WINDOW = 500;
+  // The backlog must drain at 0.8 of the input rate or better, so within 1.25 times the
+  // cycles it took to build up
+  localparam longint DRAIN_LIMIT = longint'(1.25 * BEHIND_FRAMES * CLOCK_MHZ / 14.0);
+
+  task automatic fall_behind(input bit [NUM_CH-1:0] channels, output int jobs[NUM_CH],
+                             output longint drained[NUM_CH]);
+    longint release_cycle;
+    int start_jobs[NUM_CH];
+    bit [NUM_CH-1:0] waiting;
+    test_hold |= channels;
+    wait_cycles(longint'(BEHIND_FRAMES * CLOCK_MHZ / 14.0) + 1);
+    test_hold &= ~channels;
+    release_cycle = cycle;
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      start_jobs[ch] = jobs_seen[ch];
+      drained[ch] = -1;
+    end
+    waiting = channels;
+    while (waiting != 0) begin
+      @(posedge clk);
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        if (cycle - release_cycle == CATCHUP_WINDOW) jobs[ch] = jobs_seen[ch] - start_jobs[ch];
+        if (waiting[ch] && cycle - release_cycle > 10 && !backlog[ch]) begin
+          waiting[ch] = 1'b0;
+          drained[ch] = cycle - release_cycle;
+        end
+      end
+      if (cycle - release_cycle > 20 * CATCHUP_WINDOW) begin
+        fail($sformatf("backlog of channels %h not drained", waiting));
+        break;
+      end
+    end
+    if (cycle - release_cycle < CATCHUP_WINDOW) wait_cycles(CATCHUP_WINDOW);
+  endtask
+
+  task automatic scenario_catchup();
+    int jobs[NUM_CH];
+    longint drained[NUM_CH];
+    bit [NUM_CH-1:0] group;
+    pop_spacing   = 4;
+    pause_percent = 0;
+    burst_percent = 0;
+    frame_order   = 1;
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      add_channel(ch, 7.0);
+      start_source(ch);
+    end
+    wait_cycles(3000);
+
+    // One channel behind, then four at once, spread over the frame
+    for (int ch = 5; ch < NUM_CH; ch += 13) begin
+      fall_behind(NUM_CH'(1) << ch, jobs, drained);
+      $display("channel %0d alone behind: %0d jobs in %0d cycles, drained in %0d cycles", ch,
+               jobs[ch], CATCHUP_WINDOW, drained[ch]);
+      if (jobs[ch] < CATCHUP_WINDOW / SAMPLE_SPACING - 1)
+        fail($sformatf(
+             "channel %0d caught up at %0d jobs in %0d cycles", ch, jobs[ch], CATCHUP_WINDOW));
+      if (drained[ch] < 0 || drained[ch] > DRAIN_LIMIT)
+        fail($sformatf("channel %0d backlog drained in %0d cycles", ch, drained[ch]));
+      wait_cycles(2000);
+    end
+    group = '0;
+    for (int ch = 2; ch < NUM_CH; ch += 8) group[ch] = 1'b1;
+    fall_behind(group, jobs, drained);
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      if (!group[ch]) continue;
+      $display("channel %0d of four behind: %0d jobs in %0d cycles, drained in %0d cycles", ch,
+               jobs[ch], CATCHUP_WINDOW, drained[ch]);
+      if (jobs[ch] < CATCHUP_WINDOW / SAMPLE_SPACING - 2)
+        fail($sformatf(
+             "channel %0d caught up at %0d jobs in %0d cycles", ch, jobs[ch], CATCHUP_WINDOW));
+      if (drained[ch] < 0 || drained[ch] > DRAIN_LIMIT)
+        fail($sformatf("channel %0d backlog drained in %0d cycles", ch, drained[ch]));
+    end
+    wait_cycles(2000);
+    drain();
+    for (int ch = 0; ch < NUM_CH; ch++) check_drained(ch);
   endtask
 
   // A held channel fills its FIFO. The 33rd sample is dropped and the next
@@ -1109,6 +1206,7 @@ module tb_sched;
     case (scenario)
       "random":       scenario_random();
       "ceiling":      scenario_ceiling();
+      "catchup":      scenario_catchup();
       "overflow":     scenario_overflow();
       "nco":          scenario_nco();
       "track":        scenario_track();

@@ -23,6 +23,7 @@ module sdm_ingest
 
     // POP SIDE
     output logic         [NUM_CH-1:0] o_nonempty,
+    output logic         [NUM_CH-1:0] o_backlog,
     input  logic                      i_pop_valid,
     input  logic         [  CH_W-1:0] i_pop_ch,
     output logic                      o_word_valid,
@@ -364,6 +365,7 @@ module sdm_ingest
   always_comb begin
     for (int unsigned ch = 0; ch < NUM_CH_U; ch++) begin
       o_nonempty[ch] = count_r[ch] != '0;
+      o_backlog[ch]  = count_r[ch] > COUNT_W'(1);
     end
   end
 

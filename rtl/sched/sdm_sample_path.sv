@@ -74,6 +74,7 @@ module sdm_sample_path
 
   // INGEST
   logic         [NUM_CH-1:0] nonempty;
+  logic         [NUM_CH-1:0] backlog;
   logic                      pop_valid;
   logic         [  CH_W-1:0] pop_ch;
   logic                      word_valid;
@@ -92,6 +93,7 @@ module sdm_sample_path
       .i_los_power    (los_power),
       .i_los_timeout  (los_timeout),
       .o_nonempty     (nonempty),
+      .o_backlog      (backlog),
       .i_pop_valid    (pop_valid),
       .i_pop_ch       (pop_ch),
       .o_word_valid   (word_valid),
@@ -124,6 +126,7 @@ module sdm_sample_path
       .i_hold      (i_hold),
       .o_busy      (o_busy),
       .i_nonempty  (nonempty),
+      .i_backlog   (backlog),
       .o_pop_valid (pop_valid),
       .o_pop_ch    (pop_ch),
       .o_job_valid (job_valid),

@@ -1,4 +1,4 @@
-// Sample scheduler: round-robin issue of sample jobs with the timing NCO stepped at issue.
+// Sample scheduler: two-class round-robin issue of sample jobs with the timing NCO stepped at issue.
 module sdm_sample_sched
   import sdm_pkg::*;
   import sdm_sched_pkg::*;
@@ -16,6 +16,7 @@ module sdm_sample_sched
     output logic         [      NUM_CH-1:0] o_busy,
     // ingest FIFOs
     input  logic         [      NUM_CH-1:0] i_nonempty,
+    input  logic         [      NUM_CH-1:0] i_backlog,
     output logic                            o_pop_valid,
     output logic         [        CH_W-1:0] o_pop_ch,
     // jobs
@@ -62,8 +63,9 @@ module sdm_sample_sched
   logic [SEQ_W-1:0] since_r[NUM_CH];  // jobs since a restart, saturating
   logic [NUM_SEQ-1:0] loop_due_r[NUM_CH];  // loop output owed, by seq
 
-  // ROUND-ROBIN ARBITER
+  // ARBITER
   logic [NUM_CH-1:0] req;
+  logic [NUM_CH-1:0] urgent;
   logic [NUM_CH-1:0] grant;
   logic              issue;
   logic              issue_repeat;
@@ -72,18 +74,46 @@ module sdm_sample_sched
     for (int ch = 0; ch < NUM_CH; ch++) begin
       req[ch] = i_active[ch] && !i_hold[ch] && !i_add[ch] && (i_nonempty[ch] || owe_r[ch]) &&
           timer_r[ch] <= TIMER_SPACED && room_r[ch] && !loop_due_r[ch][seq_r[ch]+SEQ_W'(1)];
+      urgent[ch] = i_backlog[ch] || (i_nonempty[ch] && owe_r[ch]) || timer_r[ch] == '0;
     end
   end
 
-  sdm_rr_arbiter #(
-      .N(NUM_CH)
-  ) u_arbiter (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_req  (req),
-      .o_grant(grant),
-      .o_any  (issue)
-  );
+  // Requests above the last grant and all requests, per class, each through a
+  // parallel-prefix OR
+  function automatic logic [NUM_CH-1:0] prefix_or(input logic [NUM_CH-1:0] bits);
+    logic [NUM_CH-1:0] result;
+    result = bits;
+    for (int step = 1; step < NUM_CH; step = step * 2) result = result | (result << step);
+    return result;
+  endfunction
+
+  logic [NUM_CH-1:0] above_r;  // channels above the last grant
+  logic [NUM_CH-1:0] prefix_urgent_above;
+  logic [NUM_CH-1:0] prefix_urgent_all;
+  logic [NUM_CH-1:0] prefix_above;
+  logic [NUM_CH-1:0] prefix_all;
+  logic [NUM_CH-1:0] prefix_urgent;
+  logic [NUM_CH-1:0] prefix_normal;
+  logic [NUM_CH-1:0] prefix_sel;
+
+  assign prefix_urgent_above = prefix_or(req & urgent & above_r);
+  assign prefix_urgent_all = prefix_or(req & urgent);
+  assign prefix_above = prefix_or(req & above_r);
+  assign prefix_all = prefix_or(req);
+
+  assign prefix_urgent = prefix_urgent_above[NUM_CH-1] ? prefix_urgent_above : prefix_urgent_all;
+  assign prefix_normal = prefix_above[NUM_CH-1] ? prefix_above : prefix_all;
+  assign prefix_sel = prefix_urgent_all[NUM_CH-1] ? prefix_urgent : prefix_normal;
+  assign grant = prefix_sel & ~(prefix_sel << 1);
+  assign issue = prefix_all[NUM_CH-1];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      above_r <= '0;
+    end else if (issue) begin
+      above_r <= prefix_sel << 1;
+    end
+  end
 
   assign issue_repeat = |(grant & owe_r);
 
@@ -516,6 +546,12 @@ module sdm_sample_sched
   a_grant_requested :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) issue |-> (grant & req) == grant);
 
+  a_issue_on_request :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue == |req && issue == |grant);
+
+  a_urgent_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) |(req & urgent) |-> |(grant & urgent));
+
   a_pop_nonempty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       s1_valid_r && !s1_repeat_r |-> |(s1_grant_r & i_nonempty));
@@ -625,13 +661,19 @@ module sdm_sample_sched
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       ((pend_r | track_r) & ~active_prev_r) == '0);
 
-  // Progress, cycles a standing request has waited without a grant
-  logic [CH_W:0] wait_cycles[NUM_CH];
+  // Progress, cycles a standing request has been refused, in all and while urgent
+  localparam int WAIT_MAX = BUSY_CYCLES - SAMPLE_SPACING + NUM_CH - 1;
+
+  int unsigned wait_cycles[NUM_CH];
+  int unsigned urgent_wait_cycles[NUM_CH];
 
   always_ff @(posedge i_clk) begin
     for (int ch = 0; ch < NUM_CH; ch++) begin
-      if (!i_rst_n || !req[ch] || grant[ch]) wait_cycles[ch] <= '0;
-      else if (wait_cycles[ch] != '1) wait_cycles[ch] <= wait_cycles[ch] + 1'b1;
+      if (!i_rst_n || !req[ch] || grant[ch]) wait_cycles[ch] <= 0;
+      else if (wait_cycles[ch] <= WAIT_MAX) wait_cycles[ch] <= wait_cycles[ch] + 1;
+      if (!i_rst_n || !req[ch] || !urgent[ch] || grant[ch]) urgent_wait_cycles[ch] <= 0;
+      else if (urgent_wait_cycles[ch] < NUM_CH)
+        urgent_wait_cycles[ch] <= urgent_wait_cycles[ch] + 1;
     end
   end
 
@@ -677,8 +719,10 @@ module sdm_sample_sched
 
   for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_channel_checks
     a_progress :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        wait_cycles[ch] < (CH_W + 1)'(NUM_CH));
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) wait_cycles[ch] <= WAIT_MAX);
+
+    a_progress_urgent :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) urgent_wait_cycles[ch] < NUM_CH);
 
     a_restart_lands_at_count :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
