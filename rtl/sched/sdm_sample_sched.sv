@@ -70,6 +70,9 @@ module sdm_sample_sched
   logic              issue;
   logic              issue_repeat;
 
+  // Urgent requests win, so a channel with two jobs of work is not held to its input rate by
+  // the channels whose samples arrive after it. A run-out busy timer makes any request urgent,
+  // which bounds every wait.
   always_comb begin
     for (int ch = 0; ch < NUM_CH; ch++) begin
       req[ch] = i_active[ch] && !i_hold[ch] && !i_add[ch] && (i_nonempty[ch] || owe_r[ch]) &&
