@@ -240,7 +240,7 @@ module tb_top_throughput;
   // Read-only views of the design's FIFO counts and the symbol scheduler's
   // issue strobe
   int ingest_peak[NUM_CH];
-  longint ingest_full[NUM_CH];  // first cycle at the ingest FIFO depth
+  longint ingest_drop[NUM_CH];  // first sample that met a full ingest FIFO
   int interp_peak[NUM_CH];
   int output_peak = 0;
   longint jobs = 0;
@@ -252,7 +252,7 @@ module tb_top_throughput;
   initial begin
     foreach (ingest_peak[c]) begin
       ingest_peak[c] = 0;
-      ingest_full[c] = -1;
+      ingest_drop[c] = -1;
       fed[c] = 0;
       interp_peak[c] = 0;
     end
@@ -264,7 +264,9 @@ module tb_top_throughput;
         int fill;
         fill = int'(harness.dut.u_sample_path.u_ingest.count_r[ch]);
         if (fill > ingest_peak[ch]) ingest_peak[ch] = fill;
-        if (fill >= INGEST_DEPTH && ingest_full[ch] < 0) ingest_full[ch] = harness.cycle;
+        if (fill >= INGEST_DEPTH && harness.poke && int'(harness.poke_ch) == ch &&
+            ingest_drop[ch] < 0)
+          ingest_drop[ch] = harness.cycle;
         if (stall_peak.size() > 0 && fill > stall_peak[$]) begin
           stall_peak[$] = fill;
           stall_peak_channel[$] = ch;
@@ -330,8 +332,6 @@ module tb_top_throughput;
   // Runs the selected pattern behind the random step and a ready tail
   task automatic run_pattern();
     longint warm_cycles;
-    int feed_delay;
-    if (!$value$plusargs("feed_delay=%d", feed_delay)) feed_delay = 0;
     if (!$value$plusargs("warm=%d", warm_cycles)) warm_cycles = pattern == "single" ? 0 : 100000;
     if (!$value$plusargs("stall_cycles=%d", stall_cycles)) stall_cycles = 120000;
     case (pattern)
@@ -347,7 +347,6 @@ module tb_top_throughput;
     harness.set_watchdog(warm_cycles + step_length(after_random) + TAIL_CYCLES + 400000);
     ready_rng = new(64'd9000 + 64'(stimulus_seed));
     harness.sink.set_always_ready();
-    repeat (feed_delay) @(negedge harness.clk);
     feeding   = 1'b1;
     measuring = 1'b1;
     if (warm_cycles > 0) next_step(STEP_RANDOM, warm_cycles);
@@ -497,8 +496,12 @@ module tb_top_throughput;
         fail($sformatf(
              "channel %0d: OVERFLOW sticky bit set%s",
              ch,
-             ingest_full[ch] < 0 ? "" : $sformatf(
-                 ", ingest FIFO full at cycle %0d, %s", ingest_full[ch], stall_text(ingest_full[ch])
+             ingest_drop[ch] < 0 ? "" : $sformatf(
+                 ", first sample at a full ingest FIFO in cycle %0d, %s",
+                 ingest_drop[ch],
+                 stall_text(
+                     ingest_drop[ch]
+                 )
              )
              ));
       if (harness.gap_out[ch] != 0)
