@@ -27,7 +27,8 @@ module tb_top_throughput;
   // random (TREADY low on 10% of cycles at random), long (random, then
   // stalls of up to 1,400 cycles), short (random, then stalls of 1 to 300
   // cycles) or single (single stalls of 800 to 1,400 cycles between 30,000
-  // ready cycles). Without it the source feeds its own slot schedule.
+  // ready cycles). +seed draws the modulations, offsets and stalls. Without
+  // +pattern the source feeds its own slot schedule.
   typedef enum int {
     STEP_RANDOM,
     STEP_LONG,
@@ -111,6 +112,8 @@ module tb_top_throughput;
     bit low;
     case (step)
       STEP_RANDOM: low = ready_rng.uniform() < 0.1;
+      // A long stall may start only once the ready time after the previous
+      // one has reached nine times its length
       STEP_LONG: begin
         if (stall_left == 0 && ready_since >= longint'(LONG_READY_RATIO) * previous_stall &&
             ready_rng.uniform() < LONG_STALL_START) begin
@@ -408,6 +411,8 @@ module tb_top_throughput;
       low_min[n] = 0.0;
       low_max[n] = 0.0;
     end
+    // A step whose TREADY low share lands outside these bounds fails, since
+    // it no longer stands for the 10% load of its pattern
     low_min[STEP_LONG]  = 0.098;
     low_max[STEP_LONG]  = 0.104;
     low_min[STEP_SHORT] = 0.092;
