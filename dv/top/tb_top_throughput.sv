@@ -27,7 +27,8 @@ module tb_top_throughput;
   // random (TREADY low on 10% of cycles at random), long (random, then
   // stalls of up to 1,400 cycles), short (random, then stalls of 1 to 300
   // cycles) or single (single stalls of 800 to 1,400 cycles between 30,000
-  // ready cycles). Without it the source feeds its own slot schedule.
+  // ready cycles). +seed draws the modulations, offsets and stalls. Without
+  // +pattern the source feeds its own slot schedule.
   typedef enum int {
     STEP_RANDOM,
     STEP_LONG,
@@ -111,6 +112,8 @@ module tb_top_throughput;
     bit low;
     case (step)
       STEP_RANDOM: low = ready_rng.uniform() < 0.1;
+      // A long stall may start only once the ready time after the previous
+      // one has reached nine times its length
       STEP_LONG: begin
         if (stall_left == 0 && ready_since >= longint'(LONG_READY_RATIO) * previous_stall &&
             ready_rng.uniform() < LONG_STALL_START) begin
@@ -240,7 +243,7 @@ module tb_top_throughput;
   // Read-only views of the design's FIFO counts and the symbol scheduler's
   // issue strobe
   int ingest_peak[NUM_CH];
-  longint ingest_full[NUM_CH];  // first cycle at the ingest FIFO depth
+  longint ingest_drop[NUM_CH];  // first sample that met a full ingest FIFO
   int interp_peak[NUM_CH];
   int output_peak = 0;
   longint jobs = 0;
@@ -252,7 +255,7 @@ module tb_top_throughput;
   initial begin
     foreach (ingest_peak[c]) begin
       ingest_peak[c] = 0;
-      ingest_full[c] = -1;
+      ingest_drop[c] = -1;
       fed[c] = 0;
       interp_peak[c] = 0;
     end
@@ -264,7 +267,9 @@ module tb_top_throughput;
         int fill;
         fill = int'(harness.dut.u_sample_path.u_ingest.count_r[ch]);
         if (fill > ingest_peak[ch]) ingest_peak[ch] = fill;
-        if (fill >= INGEST_DEPTH && ingest_full[ch] < 0) ingest_full[ch] = harness.cycle;
+        if (fill >= INGEST_DEPTH && harness.poke && int'(harness.poke_ch) == ch &&
+            ingest_drop[ch] < 0)
+          ingest_drop[ch] = harness.cycle;
         if (stall_peak.size() > 0 && fill > stall_peak[$]) begin
           stall_peak[$] = fill;
           stall_peak_channel[$] = ch;
@@ -330,8 +335,6 @@ module tb_top_throughput;
   // Runs the selected pattern behind the random step and a ready tail
   task automatic run_pattern();
     longint warm_cycles;
-    int feed_delay;
-    if (!$value$plusargs("feed_delay=%d", feed_delay)) feed_delay = 0;
     if (!$value$plusargs("warm=%d", warm_cycles)) warm_cycles = pattern == "single" ? 0 : 100000;
     if (!$value$plusargs("stall_cycles=%d", stall_cycles)) stall_cycles = 120000;
     case (pattern)
@@ -347,7 +350,6 @@ module tb_top_throughput;
     harness.set_watchdog(warm_cycles + step_length(after_random) + TAIL_CYCLES + 400000);
     ready_rng = new(64'd9000 + 64'(stimulus_seed));
     harness.sink.set_always_ready();
-    repeat (feed_delay) @(negedge harness.clk);
     feeding   = 1'b1;
     measuring = 1'b1;
     if (warm_cycles > 0) next_step(STEP_RANDOM, warm_cycles);
@@ -409,6 +411,8 @@ module tb_top_throughput;
       low_min[n] = 0.0;
       low_max[n] = 0.0;
     end
+    // A step whose TREADY low share lands outside these bounds fails, since
+    // it no longer stands for the 10% load of its pattern
     low_min[STEP_LONG]  = 0.098;
     low_max[STEP_LONG]  = 0.104;
     low_min[STEP_SHORT] = 0.092;
@@ -497,8 +501,12 @@ module tb_top_throughput;
         fail($sformatf(
              "channel %0d: OVERFLOW sticky bit set%s",
              ch,
-             ingest_full[ch] < 0 ? "" : $sformatf(
-                 ", ingest FIFO full at cycle %0d, %s", ingest_full[ch], stall_text(ingest_full[ch])
+             ingest_drop[ch] < 0 ? "" : $sformatf(
+                 ", first sample at a full ingest FIFO in cycle %0d, %s",
+                 ingest_drop[ch],
+                 stall_text(
+                     ingest_drop[ch]
+                 )
              )
              ));
       if (harness.gap_out[ch] != 0)
