@@ -13,6 +13,7 @@ module sdm_sample_sched_formal
     input logic        [     NUM_CH-1:0] i_add,
     input logic        [     NUM_CH-1:0] i_hold,
     input logic        [     NUM_CH-1:0] i_nonempty,
+    input logic        [     NUM_CH-1:0] i_backlog,
     input logic                          i_loop_valid,
     input timing_loop_t                  i_loop,
     input logic                          i_cmd_valid,
@@ -38,6 +39,7 @@ module sdm_sample_sched_formal
       .i_hold         (i_hold),
       .o_busy         (busy),
       .i_nonempty     (i_nonempty),
+      .i_backlog      (i_backlog),
       .o_pop_valid    (pop_valid),
       .o_pop_ch       (pop_ch),
       .o_job_valid    (job_valid),
@@ -67,6 +69,7 @@ module sdm_sample_sched_formal
   always_comb begin
     assume (i_rst_n == started_r);
     assume ((i_add & busy) == '0);
+    assume ((i_backlog & ~i_nonempty) == '0);
     if (started_r) assume (((i_active ^ active_r) & busy) == '0);
   end
 
