@@ -51,10 +51,12 @@ depending on the ``kept`` bit and, in TRACK, on the equalizer phase.
      - 0
      - Diagonal lock reached, PD with the NARROW gear.
    * - TRACK
-     - TRACK
-     - GATED, DD or FINE
+     - TRACK, or HANDOVER
+     - GATED, DD or FINE, or as in NARROW
      - 0
-     - Decision-directed tracking, records valid once qualified.
+     - Decision-directed tracking, records valid once qualified. The
+       first 1,024 TRACK jobs of 512-QAM are a hand-over with the HANDOVER
+       gear and the equalizer of NARROW.
    * - HOLD
      - ACQ
      - FREEZE
@@ -193,6 +195,8 @@ modulation's default below.
   until TRACK is left.
 * A MER below ``MER_LOSS`` in the gated phase is not a loss of lock. A
   lock window that fails still is (see Gated phase behind an echo).
+* On 512-QAM the phases start after the hand-over of TRACK entry (see
+  TRACK entry of 512-QAM).
 
 So the first G to 8 G TRACK jobs after a CMA start run ``EQ_GATED``, the
 next D run ``EQ_DD``, and every later one runs ``EQ_FINE``. With the
@@ -210,10 +214,10 @@ only then is ``kept`` clear at TRACK entry. Note that ``kept`` is set only
 by qualification, so an attempt that fails in TRACK before lock is
 qualified runs CMA and the gated phase again.
 
-Lock is qualified only on a job whose equalizer has converged. That is
-the case when ``kept`` is set, in the fine phase, and in full DD when
-``DWELL`` is 0xFFF, so a lock from CMA taps waits for the last phase of
-the sequence. Below 1024-QAM the defaults start TRACK in that phase, and
+Lock is qualified only on a job whose equalizer has converged. Outside
+the hand-over of 512-QAM that is the case when ``kept`` is set, in the
+fine phase, and in full DD when ``DWELL`` is 0xFFF, so a lock from CMA
+taps waits for the last phase of the sequence. Below 1024-QAM the defaults start TRACK in that phase, and
 only 1024-QAM waits, for 8,000 to 22,000 TRACK symbols at the defaults
 (G + D to 8 G + D). The attempt timer runs on through that wait. At the
 recommended first timeout of 40,000 symbols it leaves more than 17,000
@@ -241,11 +245,11 @@ whether lock is qualified or not, and with ``kept`` clear the next
 attempt runs CMA again.
 
 The history word holds the phase (``eq_phase``, 0 gated, 1 full DD, 2
-fine) and the phase count (``phase_count``), and the control word holds
-the phase of the next job. The phase count is separate from the TRACK count of
-Normal operation, which starts over whenever the MER falls below
-``MER_LOCK``. ``EQ_PHASE`` is global, so a change takes effect on each
-channel's next job. The control decodes phase code 3 as full DD.
+fine, 3 the hand-over of 512-QAM) and the phase count (``phase_count``),
+and the control word holds the phase of the next job. The phase count is
+separate from the TRACK count of Normal operation, which starts over
+whenever the MER falls below ``MER_LOCK``. ``EQ_PHASE`` is global, so a
+change takes effect on each channel's next job.
 
 .. list-table::
    :header-rows: 1
@@ -458,6 +462,34 @@ value that ACQ leaves weighs less than 4e-4 at TRACK entry. The field
 ``average`` of the history word holds it, and no context word grows. The
 other constellations keep their loop's frequency at TRACK entry, because
 the rule was measured on 512-QAM alone.
+
+The first 1,024 TRACK jobs of 512-QAM (``HANDOVER_JOBS`` in
+``sdm_recovery_pkg``) are a hand-over. Its control gives the HANDOVER
+gear, which runs the NARROW detector at the TRACK gains (carrier datapath
+specification, Gears and detector selection), and the equalizer mode of
+NARROW, CMA or FREEZE when ``kept`` is set. The history word marks it
+with equalizer phase code 3.
+
+* The job that enters TRACK from NARROW on 512-QAM starts the hand-over
+  with a phase count of 0, whatever ``kept`` and ``GATED``.
+* A job of the hand-over whose phase count reaches 1,024 starts the phase
+  that TRACK entry starts on the other constellations (full DD when
+  ``kept`` is set or ``GATED`` is 0xFFF, else the gated phase), and sets
+  both the phase count and the TRACK count to 0. DD therefore qualifies
+  lock on ``DWELL`` jobs of its own at ``MER_LOCK``, not on a MER that
+  the NARROW detector reached.
+* A MER below ``MER_LOSS`` in the hand-over is not a loss of lock, as in
+  the gated phase. A lock window that fails still is, and the attempt
+  timer runs on.
+* Lock is never qualified in the hand-over, even with ``kept`` set.
+
+The hand-over is there because DD does not pull in a phase error of much
+more than 4 degrees on 512-QAM, and the PD's NARROW loop wanders about
+5 degrees rms, so TRACK entry at the end of a lock window found the
+constellation off by a random turn. At the TRACK gains the same detector
+wanders less than half as much, and the NARROW average of the centre load
+leaves it no frequency to pull in (carrier datapath specification,
+Hand-over of 512-QAM).
 
 We judge the average and not ``LOOP_FREQ`` itself because the detectors'
 self-noise makes the frequency of a locked loop wander within the loop
@@ -1775,7 +1807,9 @@ assertions on.
        ``DWELL`` 3 must go to NARROW with no failure, and 60 ACQ jobs with
        the timeout off must not fail. An alias at qualification on each of
        the eight modulations in the second attempt, with a resolved
-       frequency that changes on every job. The second attempt must be
+       frequency that changes on every job (on 512-QAM after the
+       hand-over, with a timeout 1,024 jobs longer for it, as for the
+       timeout in TRACK below). The second attempt must be
        centred on R3_FREQ of its last SETTLE job on 32-, 128- and 512-QAM
        and on +df on the others. The next centre must be the resolved
        frequency of the last SETTLE job on 32-, 128- and 512-QAM and the
@@ -1806,6 +1840,10 @@ assertions on.
        now and then. The first TRACK job of 512-QAM must load the leaky
        average of 1/1024 a job, worked out by the test, and the others
        must load nothing. No NARROW or later TRACK job may load a centre.
+       The 512-QAM channels then run exactly 1,024 hand-over jobs in the
+       HANDOVER gear with CMA, through ``MER_LOSS`` on every seventh job
+       and on the last, and a ``MER_LOSS`` on the second DD job must end
+       TRACK with a loss of lock.
    * - ``recovery_steady``
      - ``LOOP_FREQ`` steps that put the average exactly 2^21, -2^21,
        -2^21 - 1 and 2^21 - 1 from the steady reference on the jobs that
@@ -1858,8 +1896,8 @@ assertions on.
        re-acquisition after a phase hit (48 full DD, then fine) and one
        after divergence (32 gated again), for ``GATED`` 0xFFF, for
        ``DWELL`` 0xFFF, for a ``DWELL`` lowered below the count already
-       reached, and for the defaults of 512-QAM (full DD throughout) and
-       of 1024-QAM (2,000 gated, 6,000 full DD, then fine). On 1024-QAM
+       reached, and for the defaults of 512-QAM (1,024 hand-over jobs in
+       CMA, then full DD, lock on the third DD job) and of 1024-QAM (2,000 gated, 6,000 full DD, then fine). On 1024-QAM
        with ``GATED`` 1 and ``DWELL`` 1, a gated phase with ``MER_LOSS``
        and no ``MER_LOCK`` on its first 40 jobs must stay in TRACK and
        last 43 jobs, and one with no ``MER_LOCK`` at all 128 jobs. On

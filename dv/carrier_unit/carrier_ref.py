@@ -8,7 +8,7 @@ MODULATIONS = {0: (1, None), 1: (3, None), 2: (5, 3), 3: (7, None),
                4: (11, 7), 5: (15, None), 6: (23, 15), 7: (31, None)}
 DEFAULT_TAU = {0: (1024, 1024), 1: (3791, 3791), 2: (5596, 5596), 3: (8304, 9473),
                4: (12024, 12024), 5: (17194, 18369), 6: (25040, 25040), 7: (34604, 36492)}
-GEAR_ACQ, GEAR_NARROW, GEAR_TRACK = 0, 1, 2
+GEAR_ACQ, GEAR_NARROW, GEAR_TRACK, GEAR_HANDOVER = 0, 1, 2, 3
 DET_PD, DET_CPD, DET_DD = 0, 1, 2
 
 
@@ -390,7 +390,7 @@ class CarrierModel:
         channel.prev2, channel.prev, channel.prev_mid = channel.prev, x, mid
 
         # detector
-        narrow = not scurve and gear in (GEAR_NARROW, GEAR_TRACK)
+        narrow = not scurve and gear != GEAR_ACQ
         tau = job["tau_narrow"] if narrow else job["tau_acq"]
         if tau == 0:
             tau = DEFAULT_TAU[mod][1 if narrow else 0]
@@ -398,7 +398,7 @@ class CarrierModel:
             detector = job["scurve_det"]
         elif gear == GEAR_TRACK:
             detector = DET_DD
-        elif gear == GEAR_NARROW:
+        elif gear in (GEAR_NARROW, GEAR_HANDOVER):
             detector = DET_CPD if job["acq_det"] == DET_CPD else DET_PD
         else:
             detector = job["acq_det"]
@@ -414,7 +414,8 @@ class CarrierModel:
 
         # loop
         profile = self.profiles[job["profile"]]
-        kp, ki = profile["track" if gear == GEAR_TRACK else "narrow" if gear == GEAR_NARROW else "acq"]
+        kp, ki = profile["track" if gear in (GEAR_TRACK, GEAR_HANDOVER) else
+                         "narrow" if gear == GEAR_NARROW else "acq"]
         if job["centre_load"]:
             channel.centre = job["centre"]
             channel.dev = 0

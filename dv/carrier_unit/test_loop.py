@@ -45,7 +45,7 @@ def scenarios(rng):
     streams[3] = [dict(mod=0, y=y[n], ym=ym[n], gear=0, acq_det=2, window=(1 << 32) - 1,
                        freeze=int(600 <= n < 800), profile=2) for n in range(LENGTH)]
 
-    # 4: 1024-QAM negative phase step, reinit at 1000, gear 3 treated as ACQ
+    # 4: 1024-QAM negative phase step, reinit at 1000, the hand-over gear first
     y, ym = signals.rotated_stream(rng, 7, LENGTH, phase0=-0.3, snr_db=40)
     streams[4] = [dict(mod=7, y=y[n], ym=ym[n], gear=3 if n < 200 else 1 if n < 500 else 2,
                        reinit=int(n == 1000), tau_narrow=round(40.5 * 1024), profile=3)

@@ -5,6 +5,7 @@ from model.carrier import (CROSS_MODS, DD_FLOOR, CoarseEstimator, cpd_detector, 
 from model.fixed import rnd, sat, trunc, wrap
 
 GEAR_ACQ, GEAR_NARROW, GEAR_TRACK = 0, 1, 2
+GEAR_HANDOVER = 3  # first TRACK jobs of 512-QAM, NARROW detector and tau at TRACK gains
 DET_PD, DET_CPD, DET_DD = 0, 1, 2
 
 # Default tau by MOD, ACQ and NARROW, UQ6.10
@@ -63,7 +64,7 @@ def cordic_angle(r_i, r_q):
 
 
 def profile_gains(profile_word, gear):
-    shift = {GEAR_ACQ: 0, GEAR_NARROW: 10, GEAR_TRACK: 20}[gear]
+    shift = {GEAR_ACQ: 0, GEAR_NARROW: 10, GEAR_TRACK: 20, GEAR_HANDOVER: 20}[gear]
     return (profile_word >> shift) & 0x1F, (profile_word >> (shift + 5)) & 0x1F
 
 
@@ -107,13 +108,13 @@ class CarrierLoop:
             choice = cfg["scurve_det"]
         elif gear == GEAR_TRACK:
             choice = DET_DD
-        elif gear == GEAR_NARROW:
+        elif gear in (GEAR_NARROW, GEAR_HANDOVER):
             choice = DET_CPD if cfg["acq_det"] == DET_CPD else DET_PD
         else:
             choice = cfg["acq_det"]
         if choice not in (DET_CPD, DET_DD):
             choice = DET_PD
-        narrow = gear == GEAR_NARROW and not cfg["scurve"]
+        narrow = gear in (GEAR_NARROW, GEAR_HANDOVER) and not cfg["scurve"]
         tau = cfg["tau_narrow"] if narrow else cfg["tau_acq"]
         if tau == 0:
             tau = TAU_DEFAULT[cfg["mod"]][1 if narrow else 0]
@@ -122,8 +123,6 @@ class CarrierLoop:
     def update(self, q, decision, err, ctl, cfg, profile_word, stats_window):
         """Detector, loop, agreement and statistics. Returns a dict of the job's outputs."""
         gear = ctl["gear"]
-        if gear == 3:
-            gear = GEAR_ACQ
         choice, tau = self.detector(gear, cfg)
         if choice == DET_DD:
             active, det = True, dd_detector(q[0], q[1], decision[0], decision[1],

@@ -1,4 +1,4 @@
-from model.carrier_loop import GEAR_ACQ, GEAR_NARROW, GEAR_TRACK
+from model.carrier_loop import GEAR_ACQ, GEAR_HANDOVER, GEAR_NARROW, GEAR_TRACK
 from model.eq import EQ_CMA, EQ_DD, EQ_FREEZE
 from model.fixed import wrap
 from model.sched import CMD_RESTART, CMD_TRACK_OFF, CMD_TRACK_ON
@@ -32,7 +32,8 @@ TIMER_MAX = (1 << 32) - 1
 STEADY = 1 << 21  # Rs/2048, on the average of LOOP_FREQ
 AVERAGE_SHIFT = 6  # the average moves 1/64 of the way to LOOP_FREQ a job
 NARROW_SHIFT = 10  # and 1/1024 in NARROW
-TRACK_CENTRE = (6,)  # 512-QAM enters TRACK on the NARROW average
+TRACK_CENTRE = (6,)  # 512-QAM enters TRACK on the NARROW average, through a hand-over
+HANDOVER_JOBS = 1024  # first TRACK jobs of 512-QAM, NARROW detector at TRACK gains
 SQUARE_STEADY = 1 << 22  # Rs/1024, square constellations, whose average is the raw LOOP_FREQ
 RESTART_LEAD = 16
 MERGE_WINDOW = 64  # records before a level step whose loss of lock joins it
@@ -44,7 +45,7 @@ ICOUNT_MOD = 256
 
 # Equalizer phases in TRACK, and the modes they send
 EQ_GATED, EQ_FINE = 3, 4
-DD_GATED, DD_FULL, DD_FINE = range(3)
+DD_GATED, DD_FULL, DD_FINE, DD_HANDOVER = range(4)
 PHASE_MODE = {DD_GATED: EQ_GATED, DD_FULL: EQ_DD, DD_FINE: EQ_FINE}
 PHASE_OFF = 0xFFF  # an EQ_PHASE field that turns its phase off
 GATED_DEFAULT = [PHASE_OFF] * 7 + [125]  # units of 16 TRACK jobs, by modulation
@@ -147,7 +148,11 @@ class Recovery:
         gear, eq_mode, freeze = CONTROL[self.state]
         if self.kept and self.state in KEPT_FREEZE:
             eq_mode = EQ_FREEZE
-        if self.state == ST_TRACK:
+        if self.state == ST_TRACK and self.eq_phase == DD_HANDOVER:
+            # The equalizer goes on as in NARROW
+            gear = GEAR_HANDOVER
+            eq_mode = EQ_FREEZE if self.kept else EQ_CMA
+        elif self.state == ST_TRACK:
             eq_mode = PHASE_MODE[self.eq_phase]
         return {"state": self.state, "qualified": self.qualified, "gear": gear,
                 "eq_mode": eq_mode, "freeze": freeze, "centre_load": self.load,
@@ -155,6 +160,8 @@ class Recovery:
 
     def converged(self, eq_phase, mod):
         """The equalizer of this TRACK job has kept taps or runs the last phase of its sequence."""
+        if self.eq_phase == DD_HANDOVER:
+            return False
         if self.kept:
             return True
         if self.eq_phase == DD_FINE:
@@ -349,7 +356,7 @@ class Recovery:
             events.add("DIVERGENCE")
         # Random decisions on a dense constellation read a MER close to MER_LOSS, so the gated
         # phase leaves the loss of lock to the lock detector
-        gated_job = state == ST_TRACK and self.eq_phase == DD_GATED
+        gated_job = state == ST_TRACK and self.eq_phase in (DD_GATED, DD_HANDOVER)
         lost = (mer_loss and not gated_job) or inputs["lock_fail"]
         if state == ST_TRACK and lost:
             events.add("LOSS_OF_LOCK")
@@ -522,14 +529,18 @@ class Recovery:
         # Equalizer phase of the next job, which the TRACK entry takes from the kept bit. The
         # gated phase runs on past its length until the decisions are right.
         gated, phase_dwell = phase_lengths(eq_phase, mod)
+        first_phase = DD_FULL if self.kept or gated == PHASE_OFF else DD_GATED
         if nxt == ST_TRACK and before != ST_TRACK:
-            self.eq_phase = DD_FULL if self.kept or gated == PHASE_OFF else DD_GATED
+            self.eq_phase = DD_HANDOVER if mod in TRACK_CENTRE else first_phase
             self.phase_count = 0
         elif nxt == ST_TRACK:
             counted = self.phase_count + 1
             self.phase_count = min(counted, COUNT_MAX)
             right = mer_ok and waited + 1 >= dwell
-            if self.eq_phase == DD_GATED and self.phase_count >= 16 * gated and (
+            if self.eq_phase == DD_HANDOVER and self.phase_count >= HANDOVER_JOBS:
+                # DD qualifies on its own MER, not on that of the NARROW detector before it
+                self.eq_phase, self.phase_count, self.count = first_phase, 0, 0
+            elif self.eq_phase == DD_GATED and self.phase_count >= 16 * gated and (
                     right or counted >= (16 * gated) << GATED_LIMIT_SHIFT):
                 self.eq_phase, self.phase_count = DD_FULL, 0
             elif self.eq_phase == DD_FULL and phase_dwell != PHASE_OFF and \

@@ -2,9 +2,9 @@
 
 INIT, SETTLE, ACQ, NARROW, TRACK, HOLD, RESTART = range(7)
 STATE_NAMES = ["INIT", "SETTLE", "ACQ", "NARROW", "TRACK", "HOLD", "RESTART"]
-GEAR_ACQ, GEAR_NARROW, GEAR_TRACK = range(3)
+GEAR_ACQ, GEAR_NARROW, GEAR_TRACK, GEAR_HANDOVER = range(4)
 EQ_FREEZE, EQ_CMA, EQ_DD, EQ_GATED, EQ_FINE = range(5)
-DD_GATED, DD_FULL, DD_FINE = range(3)  # equalizer phase in TRACK
+DD_GATED, DD_FULL, DD_FINE, DD_HANDOVER = range(4)  # equalizer phase in TRACK
 PHASE_OFF = 0xFFF
 LOAD_KEEP, LOAD_STEP, LOAD_COARSE, LOAD_RESOLVED, LOAD_R3, LOAD_HOLD = range(6)
 CROSS = (2, 4, 6)  # 32-, 128- and 512-QAM
@@ -20,7 +20,8 @@ MASK32 = (1 << 32) - 1
 STEADY_BAND = 1 << 21  # on the average of LOOP_FREQ
 AVERAGE_SHIFT = 6
 NARROW_SHIFT = 10  # the average of LOOP_FREQ in NARROW
-TRACK_CENTRE = (6,)  # 512-QAM enters TRACK on that average
+TRACK_CENTRE = (6,)  # 512-QAM enters TRACK on that average, through the hand-over
+HANDOVER_JOBS = 1024
 SQUARE_STEADY_BAND = 1 << 22  # square constellations, whose average is the raw LOOP_FREQ
 RESTART_LEAD = 16
 RESTART_TIMEOUT = 64
@@ -60,6 +61,9 @@ def control_of(word):
         HOLD: (GEAR_ACQ, EQ_FREEZE, 1),
         RESTART: (GEAR_ACQ, EQ_FREEZE, 1),
     }.get(state, (GEAR_ACQ, EQ_CMA, 1))
+    # The hand-over keeps the equalizer of NARROW
+    if state == TRACK and word["eq_phase"] == DD_HANDOVER:
+        gear, eq_mode = GEAR_HANDOVER, blind
     return dict(state=state, qualified=word["qualified"], gear=gear, eq_mode=eq_mode,
                 freeze=freeze, centre_load=word["centre_load"], centre=word["centre"] & MASK32,
                 tau_default=word["tau_default"])
@@ -134,12 +138,13 @@ class Channel:
         mer_done = job["mer_ok"] and h["count"] + 1 >= dwell
         # Lock from CMA taps is qualified in the last equalizer phase only
         phase_dwell = cfg["eq_dwell"] or DWELL_DEFAULT[cfg["modulation"]]
-        converged = h["eq_kept"] or h["eq_phase"] == DD_FINE or \
-            (h["eq_phase"] != DD_GATED and phase_dwell == PHASE_OFF)
+        converged = h["eq_phase"] != DD_HANDOVER and (
+            h["eq_kept"] or h["eq_phase"] == DD_FINE or
+            (h["eq_phase"] != DD_GATED and phase_dwell == PHASE_OFF))
         settle_done = h["count"] + 1 >= settle
         restart_due = h["count"] >= RESTART_TIMEOUT - 1
-        # The gated phase leaves the loss of lock to the lock detector
-        gated_job = state == TRACK and h["eq_phase"] == DD_GATED
+        # The gated phase and the hand-over leave the loss of lock to the lock detector
+        gated_job = state == TRACK and h["eq_phase"] in (DD_GATED, DD_HANDOVER)
         lock_lost = (job["mer_loss"] and not gated_job) or job["lock_fail"]
         expired = h["remaining"] == 1
         kept_overdue = (h["limit"] - h["remaining"]) & MASK32 >= (dwell << KEPT_ACQ_SHIFT) - 1
@@ -384,12 +389,16 @@ class Channel:
         # Equalizer phase, lengths in TRACK jobs
         gated = cfg["eq_gated"] or GATED_DEFAULT[cfg["modulation"]]
         dwell = cfg["eq_dwell"] or DWELL_DEFAULT[cfg["modulation"]]
+        first_phase = DD_FULL if h["eq_kept"] or gated == PHASE_OFF else DD_GATED
         if nxt == TRACK and state != TRACK:
-            n["eq_phase"] = DD_FULL if h["eq_kept"] or gated == PHASE_OFF else DD_GATED
+            n["eq_phase"] = DD_HANDOVER if cfg["modulation"] in TRACK_CENTRE else first_phase
             n["phase_count"] = 0
         elif nxt == TRACK:
             n["phase_count"] = min(h["phase_count"] + 1, 0xFFFF)
-            if h["eq_phase"] == DD_GATED:
+            if h["eq_phase"] == DD_HANDOVER:
+                if n["phase_count"] >= HANDOVER_JOBS:
+                    n["eq_phase"], n["phase_count"], n["count"] = first_phase, 0, 0
+            elif h["eq_phase"] == DD_GATED:
                 # Past its length the gated phase waits for MER_LOCK over DWELL jobs
                 over = h["phase_count"] + 1 >= (16 * gated) << GATED_LIMIT_SHIFT
                 if n["phase_count"] >= 16 * gated and (mer_done or over):

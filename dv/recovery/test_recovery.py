@@ -40,6 +40,7 @@ EVENT_MASK = {name: 1 << bit for bit, name in enumerate(
 BLOCKING = sum(mask for name, mask in EVENT_MASK.items()
                if name not in ("LOCK", "STARVATION", "CYCLE_SLIP", "QUAD_JUMP"))
 DD_RANK = {EQ_GATED: 0, EQ_DD: 1, EQ_FINE: 2}  # order of the equalizer phases in TRACK
+HANDOVER_RANK = -1  # the hand-over of 512-QAM comes first
 
 CFG = dict(settle=4, dwell=3, timeout=12, max_doublings=2, max_failures=5, freq_step=1000000,
            modulation=5, eq_gated=0, eq_dwell=0)
@@ -107,6 +108,9 @@ class Driver:
 
     def to_lock(self, limit=400, **fields):
         fields.setdefault("lock_pass", 1)
+        # 512-QAM qualifies only after its hand-over
+        if self.cfg["modulation"] in ref.TRACK_CENTRE:
+            limit += ref.HANDOVER_JOBS
         for _ in range(limit):
             if self.qualified():
                 return
@@ -242,6 +246,7 @@ def invariants(drivers, rtl):
         previous_state = None
         kept = False  # lock has been qualified since the equalizer was last reset
         previous_mode = None
+        previous_rank = HANDOVER_RANK
         attempts = 0
         for index, (control, out) in enumerate(rtl[d.ch]):
             where = f"ch {d.ch} job {index}"
@@ -277,15 +282,22 @@ def invariants(drivers, rtl):
                 check(not out["gap"], f"{where}: valid with GAP set")
             check(out["invalidate"] == int(out["events"] & ~EVENT_MASK["LOCK"] != 0 or added),
                   f"{where}: invalidate does not follow the events and adds")
-            check((control["eq_mode"] in DD_RANK) == (control["state"] == TRACK),
-                  f"{where}: DD outside TRACK")
+            handover = control["state"] == TRACK and control["gear"] == ref.GEAR_HANDOVER
+            check((control["eq_mode"] in DD_RANK) == (control["state"] == TRACK and not handover),
+                  f"{where}: DD outside TRACK, or in the hand-over")
+            if handover:
+                check(d.cfg["modulation"] in ref.TRACK_CENTRE and
+                      control["eq_mode"] == (EQ_FREEZE if kept_at_issue else EQ_CMA),
+                      f"{where}: hand-over with equalizer mode {control['eq_mode']}")
+            rank = HANDOVER_RANK if handover else DD_RANK.get(control["eq_mode"])
             if control["state"] == TRACK and previous_state == TRACK:
-                check(DD_RANK[control["eq_mode"]] >= DD_RANK.get(previous_mode, 0),
+                check(rank >= previous_rank,
                       f"{where}: equalizer phase {previous_mode} -> {control['eq_mode']}")
             elif control["state"] == TRACK and kept_at_issue:
                 check(control["eq_mode"] != EQ_GATED, f"{where}: gated phase with the equalizer "
                       f"kept")
             previous_mode = control["eq_mode"]
+            previous_rank = rank
             if control["state"] in (HOLD, RESTART):
                 check(control["eq_mode"] == EQ_FREEZE and control["freeze"],
                       f"{where}: loops not frozen in {ref.STATE_NAMES[control['state']]}")
@@ -500,11 +512,13 @@ def scenario_track_centre(rng, args):
     # ACQ holds LOOP_FREQ still, so the average enters NARROW at exactly that value. NARROW then
     # moves LOOP_FREQ about it, across the wrap on channel 7, and the first TRACK job of 512-QAM
     # must load the average of 1/1024 a job. 128- and 256-QAM must load nothing there.
+    # 512-QAM then runs its hand-over, in which MER_LOSS must not end TRACK, and the first
+    # MER_LOSS after it must.
     cases = [(7, 6, 0x7FFF0000), (12, 6, -0x23456789), (20, 4, 0x01000000), (25, 5, 0x01000000)]
     spread = 1 << 24
     drivers = []
     for ch, modulation, start in cases:
-        d = Driver(ch, dict(CFG, modulation=modulation, settle=2, dwell=3, timeout=1000), rng)
+        d = Driver(ch, dict(CFG, modulation=modulation, settle=2, dwell=3, timeout=4000), rng)
         d.coarse = start & MASK32
         d.freq = start & MASK32
         d.push(reinit=1)
@@ -515,6 +529,11 @@ def scenario_track_centre(rng, args):
             d.push(lock_pass=0, mer_ok=rng.random() < 0.7)
         d.freq = (start + spread) & MASK32
         d.push(lock_pass=1)
+        if modulation in ref.TRACK_CENTRE:
+            for n in range(ref.HANDOVER_JOBS):
+                d.push(mer_ok=0, mer_loss=int(n % 7 == 3 or n == ref.HANDOVER_JOBS - 1))
+            d.push(mer_ok=0)
+            d.push(mer_ok=0, mer_loss=1)
         for _ in range(4):
             d.push()
         drivers.append(d)
@@ -539,9 +558,26 @@ def scenario_track_centre(rng, args):
                       f"{control['centre_load']}, expected {average & MASK32:#x}")
             else:
                 check(control["centre_load"] == 0, f"ch {ch}: centre loaded at TRACK entry")
+            track_end = next((i for i in range(entry, len(states)) if states[i] != TRACK),
+                             len(states))
             check(all(c["centre_load"] == 0 for c, _ in results[d.entry:entry]) and
-                  all(c["centre_load"] == 0 for c, _ in results[entry + 1:]),
+                  all(c["centre_load"] == 0 for c, _ in results[entry + 1:track_end]),
                   f"ch {ch}: centre loaded in NARROW or later in TRACK")
+            if modulation not in ref.TRACK_CENTRE:
+                check(results[entry][0]["gear"] == ref.GEAR_TRACK, f"ch {ch}: hand-over")
+                continue
+            after = entry + ref.HANDOVER_JOBS
+            gears = [c["gear"] for c, _ in results[entry:after + 2]]
+            check(gears == [ref.GEAR_HANDOVER] * ref.HANDOVER_JOBS + [ref.GEAR_TRACK] * 2 and
+                  all(c["eq_mode"] == EQ_CMA for c, _ in results[entry:after]) and
+                  results[after][0]["eq_mode"] == EQ_DD,
+                  f"ch {ch}: hand-over of {gears.count(ref.GEAR_HANDOVER)} jobs")
+            check(all(not out["events"] & EVENT_MASK["LOSS_OF_LOCK"] and out["state"] == TRACK
+                      for _, out in results[entry:after + 1]),
+                  f"ch {ch}: MER_LOSS ended the hand-over")
+            check(results[after + 1][1]["events"] & EVENT_MASK["LOSS_OF_LOCK"] and
+                  results[after + 1][1]["state"] == SETTLE,
+                  f"ch {ch}: MER_LOSS after the hand-over kept TRACK")
     return drivers, checks
 
 
@@ -726,9 +762,10 @@ def scenario_search(rng, args):
     # An alias at qualification on every modulation, in the second attempt, followed by a
     # third attempt that times out. The resolved frequency moves on every job. The equalizer
     # goes straight to full DD with no fine phase, so a lock from CMA taps qualifies after
-    # DWELL on 1024-QAM too.
+    # DWELL on 1024-QAM too. 512-QAM qualifies after its hand-over, so its timeout outlasts it.
     def alias_run(ch, modulation):
-        d = Driver(ch, dict(CFG, modulation=modulation, timeout=40, max_failures=0,
+        timeout = 40 if modulation not in ref.TRACK_CENTRE else ref.HANDOVER_JOBS + 40
+        d = Driver(ch, dict(CFG, modulation=modulation, timeout=timeout, max_failures=0,
                             eq_gated=PHASE_OFF, eq_dwell=PHASE_OFF), rng)
         d.push(reinit=1)
         d.until(ACQ)
@@ -739,6 +776,8 @@ def scenario_search(rng, args):
             d.r3 = (d.r3 + 1234) & MASK32
             d.push()
         d.until(TRACK)
+        while d.model.history["eq_phase"] == ref.DD_HANDOVER:
+            d.push_moving("resolved")
         for _ in range(CFG["dwell"] - 1):
             d.push_moving("resolved")
         alias = len(d.jobs)
@@ -807,7 +846,8 @@ def scenario_search(rng, args):
     # A timeout and a false lock in TRACK before qualification on 512- and 32-QAM take the
     # resolved frequency with the search kept at offset 0, so the next failure loads R3_FREQ
     for ch, modulation, name in ((30, 6, "track_timeout"), (31, 2, "track_false_lock")):
-        d = Driver(ch, dict(CFG, modulation=modulation, timeout=40, max_failures=0), rng)
+        timeout = 40 if modulation not in ref.TRACK_CENTRE else ref.HANDOVER_JOBS + 40
+        d = Driver(ch, dict(CFG, modulation=modulation, timeout=timeout, max_failures=0), rng)
         d.push(reinit=1)
         d.until(TRACK, mer_ok=0)
         if name == "track_false_lock":
@@ -1936,14 +1976,15 @@ def scenario_eq_phase(rng, args):
     drivers.append(d)
     plans[d.ch] = [[(EQ_GATED, 2000), (EQ_DD, 6000), (EQ_FINE, None)]]
     locks[d.ch] = [8000]
+    # 512-QAM starts with its hand-over, the equalizer as in NARROW
     d = Driver(31, dict(quiet, modulation=6), rng)
     d.push(reinit=1)
     d.to_lock()
     for _ in range(60):
         d.push()
     drivers.append(d)
-    plans[d.ch] = [[(EQ_DD, None)]]
-    locks[d.ch] = [2]
+    plans[d.ch] = [[(EQ_CMA, ref.HANDOVER_JOBS), (EQ_DD, None)]]
+    locks[d.ch] = [ref.HANDOVER_JOBS + 2]
 
     # A failure in TRACK before qualification after a gated start keeps the carrier. On 1024-QAM
     # with a gated phase of 16 jobs the first attempt times out in NARROW (+df), the second loses

@@ -158,15 +158,16 @@ module sdm_carrier
 
   // S-curve mode forces any detector. TRACK runs the DD, and ACQ and NARROW
   // run the channel's own pick, except that a DD pick leaves NARROW on the PD.
+  // The hand-over runs the NARROW detector at the TRACK gains.
   always_comb begin
     profile = i_profiles[i_cfg.profile];
-    use_narrow_tau = !i_cfg.scurve && (i_ctl.gear == GEAR_NARROW || i_ctl.gear == GEAR_TRACK);
+    use_narrow_tau = !i_cfg.scurve && i_ctl.gear != GEAR_ACQ;
     tau_given = use_narrow_tau ? i_cfg.tau_narrow : i_cfg.tau_acq;
     if (i_cfg.scurve) begin
       detector = i_cfg.scurve_det;
     end else if (i_ctl.gear == GEAR_TRACK) begin
       detector = DET_DD;
-    end else if (i_ctl.gear == GEAR_NARROW && i_cfg.acq_det == DET_DD) begin
+    end else if (i_ctl.gear != GEAR_ACQ && i_cfg.acq_det == DET_DD) begin
       detector = DET_PD;
     end else begin
       detector = i_cfg.acq_det;
@@ -187,7 +188,7 @@ module sdm_carrier
     loop_set_r.freeze <= i_ctl.freeze;
     loop_set_r.hold <= i_cfg.scurve;
     case (i_ctl.gear)
-      GEAR_TRACK: begin
+      GEAR_TRACK, GEAR_HANDOVER: begin
         loop_set_r.kp <= profile.track_kp;
         loop_set_r.ki <= profile.track_ki;
       end

@@ -69,9 +69,10 @@ package sdm_pkg;
   } state_e;
 
   typedef enum logic [1:0] {
-    GEAR_ACQ    = 2'd0,
-    GEAR_NARROW = 2'd1,
-    GEAR_TRACK  = 2'd2
+    GEAR_ACQ      = 2'd0,
+    GEAR_NARROW   = 2'd1,
+    GEAR_TRACK    = 2'd2,
+    GEAR_HANDOVER = 2'd3   // NARROW detector at TRACK gains
   } gear_e;
 
   typedef enum logic [2:0] {

@@ -34,8 +34,9 @@ module sdm_recovery_decision
   logic                        acq_done;
   logic                        mer_done;
   logic                        converged;  // kept taps, or the last equalizer phase
+  dd_phase_e                   first_phase;  // equalizer phase that starts full DD or the gated one
   logic                        lock_lost;
-  logic                        gated_job;  // TRACK in the gated equalizer phase
+  logic                        gated_job;  // TRACK in the gated equalizer phase or the hand-over
   logic                        gated_end;  // the gated phase ends on this job
   logic                        edge_pinned;  // integrator held at the window edge
   logic                        edge_fault;  // carrier outside the window or the limit
@@ -68,8 +69,8 @@ module sdm_recovery_decision
   assign timed = in_loop && !history.qualified;
   assign centre_sum = i_stage.centre_base + i_stage.addend + PHASE_W'(i_stage.carry);
   // Random decisions on a dense constellation read a MER close to MER_LOSS, so the gated
-  // phase leaves the loss of lock to the lock detector
-  assign gated_job = state == ST_TRACK && history.eq_phase == DD_GATED;
+  // phase and the hand-over leave the loss of lock to the lock detector
+  assign gated_job = state == ST_TRACK && history.eq_phase inside {DD_GATED, DD_HANDOVER};
   assign lock_lost = (i_stage.mer_loss && !gated_job) || i_stage.lock_fail;
   assign failure_event = ((state == ST_ACQ || state == ST_NARROW) && i_stage.car_starvation) ||
       ((state == ST_NARROW || state == ST_TRACK) && i_stage.false_lock) ||
@@ -96,8 +97,10 @@ module sdm_recovery_decision
   // A lock from CMA taps qualifies only in the last equalizer phase. On 1024-QAM the taps are
   // still converging through the gated and full DD phases, and the decisions there are wrong
   // more often than the noise explains.
-  assign converged = history.kept || history.eq_phase == DD_FINE ||
-      (history.eq_phase != DD_GATED && i_stage.dwell_never);
+  assign converged = history.eq_phase != DD_HANDOVER && (history.kept ||
+      history.eq_phase == DD_FINE || (history.eq_phase != DD_GATED && i_stage.dwell_never));
+
+  assign first_phase = (history.kept || i_stage.gated_skip) ? DD_FULL : DD_GATED;
 
   // Raw events
   always_comb begin
@@ -388,22 +391,32 @@ module sdm_recovery_decision
 
     // Equalizer phase
     if (next_state == ST_TRACK && state != ST_TRACK) begin
-      next.eq_phase = (history.kept || i_stage.gated_skip) ? DD_FULL : DD_GATED;
+      next.eq_phase = i_stage.track_centre ? DD_HANDOVER : first_phase;
       next.phase_count = '0;
     end else if (next_state == ST_TRACK) begin
       next.phase_count = i_stage.phase_count_inc;
-      if (history.eq_phase == DD_GATED && gated_end) begin
-        next.eq_phase = DD_FULL;
-        next.phase_count = '0;
-      end else if (history.eq_phase != DD_GATED && history.eq_phase != DD_FINE && i_stage.phase_done &&
-                   !i_stage.dwell_never) begin
-        next.eq_phase = DD_FINE;
-      end
+      case (history.eq_phase)
+        // DD qualifies on its own MER, not on that of the NARROW detector before it
+        DD_HANDOVER:
+        if (i_stage.phase_done) begin
+          next.eq_phase = first_phase;
+          next.phase_count = '0;
+          next.count = '0;
+        end
+        DD_GATED:
+        if (gated_end) begin
+          next.eq_phase = DD_FULL;
+          next.phase_count = '0;
+        end
+        DD_FULL: if (i_stage.phase_done && !i_stage.dwell_never) next.eq_phase = DD_FINE;
+        default: ;
+      endcase
     end
   end
 
   // 512-QAM enters TRACK on the NARROW average, because its NARROW integrator wanders several
-  // hundred Hz about the carrier and DD does not pull that back in
+  // hundred Hz about the carrier and DD does not pull that back in. The hand-over that follows
+  // narrows the phase wander of the NARROW detector before DD takes over.
   assign track_entry = state == ST_NARROW && next_state == ST_TRACK && i_stage.track_centre;
 
   // Next control word
@@ -439,7 +452,7 @@ module sdm_recovery_decision
   a_gated_only_fresh :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_valid && next_state == ST_TRACK && state != ST_TRACK && history.kept |->
-      next.eq_phase == DD_FULL);
+      next.eq_phase == (i_stage.track_centre ? DD_HANDOVER : DD_FULL));
   a_qualified_converged :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid && qualify |-> converged);
   a_kept_until_reset :
@@ -510,8 +523,18 @@ module sdm_recovery_decision
       i_valid && gated_job && !i_stage.lock_fail |-> !events[EVT_LOSS_OF_LOCK]);
   a_gated_ends_right :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_valid && gated_job && next_state == ST_TRACK && next.eq_phase == DD_FULL |->
-      i_stage.phase_done && (mer_done || i_stage.gated_over));
+      i_valid && gated_job && history.eq_phase == DD_GATED && next_state == ST_TRACK &&
+      next.eq_phase == DD_FULL |-> i_stage.phase_done && (mer_done || i_stage.gated_over));
+  a_handover_length :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid && state == ST_TRACK && history.eq_phase == DD_HANDOVER && next_state == ST_TRACK |->
+      (next.eq_phase == DD_HANDOVER) == (history.phase_count < COUNT_W'(HANDOVER_JOBS - 1)));
+  a_handover_unqualified :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid && state == ST_TRACK && history.eq_phase == DD_HANDOVER |-> !qualify);
+  a_handover_only_512 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid && next_state == ST_TRACK && next.eq_phase == DD_HANDOVER |-> i_stage.track_centre);
   a_track_entry_load :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_valid && state == ST_NARROW && next_state == ST_TRACK |->

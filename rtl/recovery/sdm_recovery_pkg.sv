@@ -21,6 +21,7 @@ package sdm_recovery_pkg;
   localparam int GATED_LIMIT_SHIFT = 3;  // the gated phase lasts at most 8 times its length
   localparam int GATED_LIMIT_W = 12 + 4 + GATED_LIMIT_SHIFT;
   localparam int PIN_RUN_W = 9;  // pinned flag acted on from its 512th job in a row
+  localparam int HANDOVER_JOBS = 1024;  // first TRACK jobs of 512-QAM
   localparam int EVT_OFFSET_DEFAULT = 42;
   localparam int CTRL_OFFSET = 4;
 
@@ -36,9 +37,10 @@ package sdm_recovery_pkg;
 
   // EQUALIZER PHASE IN TRACK
   typedef enum logic [1:0] {
-    DD_GATED = 2'd0,  // EQ_GATED
-    DD_FULL  = 2'd1,  // EQ_DD, also taken for code 3
-    DD_FINE  = 2'd2   // EQ_FINE
+    DD_GATED    = 2'd0,  // EQ_GATED
+    DD_FULL     = 2'd1,  // EQ_DD
+    DD_FINE     = 2'd2,  // EQ_FINE
+    DD_HANDOVER = 2'd3   // equalizer as in NARROW, carrier in GEAR_HANDOVER
   } dd_phase_e;
 
   localparam logic [11:0] PHASE_OFF = 12'hFFF;  // an EQ_PHASE field that turns its phase off
@@ -256,11 +258,12 @@ package sdm_recovery_pkg;
         ctl.freeze = 1'b1;
       end
       ST_TRACK: begin
-        ctl.gear = GEAR_TRACK;
+        ctl.gear = word.eq_phase == DD_HANDOVER ? GEAR_HANDOVER : GEAR_TRACK;
         case (word.eq_phase)
           DD_GATED: ctl.eq_mode = EQ_GATED;
-          DD_FINE:  ctl.eq_mode = EQ_FINE;
-          default:  ctl.eq_mode = EQ_DD;
+          DD_FINE: ctl.eq_mode = EQ_FINE;
+          DD_HANDOVER: ctl.eq_mode = word.kept ? EQ_FREEZE : EQ_CMA;
+          default: ctl.eq_mode = EQ_DD;
         endcase
         ctl.freeze = 1'b0;
       end

@@ -347,8 +347,11 @@ module sdm_recovery_prepare
 
     stage_r.phase_count_inc <= (history.phase_count == '1) ? history.phase_count :
         history.phase_count + COUNT_W'(1);
-    stage_r.phase_done <= history.phase_count >=
-        ((history.eq_phase == DD_GATED) ? gated_less_r : phase_less_r);
+    case (history.eq_phase)
+      DD_GATED: stage_r.phase_done <= history.phase_count >= gated_less_r;
+      DD_HANDOVER: stage_r.phase_done <= history.phase_count >= COUNT_W'(HANDOVER_JOBS - 1);
+      default: stage_r.phase_done <= history.phase_count >= phase_less_r;
+    endcase
     stage_r.gated_over <= gated_limit_t'(history.phase_count) >= gated_limit_r;
     stage_r.gated_skip <= gated_skip_r;
     stage_r.dwell_never <= dwell_never_r;
