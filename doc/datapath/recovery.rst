@@ -607,8 +607,8 @@ that doubles every second step, with df = ``FREQ_STEP``.
 
 On a cross constellation the magnitude grows linearly instead, and
 positions 1 and 2 are centred on R3_FREQ, or position 2 on the loop
-frequency after a missed window on 32- and 128-QAM (see Cross
-constellations).
+frequency after a missed window on 32- and 128-QAM. On 512-QAM the
+offset is one df short of the magnitude (see Cross constellations).
 
 The magnitude saturates at 2^32 - 1. The centre is worked out with the
 ``COARSE_FREQ`` of the last SETTLE job, wraps modulo 2^32 and is loaded
@@ -641,9 +641,10 @@ frequency drift that the monitor flags as a phase hit is the usual case.
 After ``TIMEOUT`` bits 31:28 failed attempts in a row (K) the controller
 escalates to a full restart. K = 0 turns escalation off. The failed
 attempt count is the 8-bit saturating ``STATE`` bits 15:8. The
-recommended K of 9 tries every offset up to +-8df (up to +-4df and
-the two windows of positions 1 and 2 on a cross constellation) before the full restart takes a
-new coarse estimate. When every window misses, the first
+recommended K of 9 tries every offset up to +-8df (up to +-4df and the
+two windows of positions 1 and 2 on a cross constellation, +-3df on
+512-QAM) before the full restart takes a new coarse estimate. When every
+window misses, the first
 SETTLE of a cross constellation is followed by nine windows of
 4 x ``DWELL`` ACQ jobs with no SETTLE between them, so at the reset values
 the escalation comes about 4,096 + 9 x 4,096 = 40,960 symbols after INIT.
@@ -870,6 +871,17 @@ windows before the escalation cover +-6df (+-0.094 Rs) with no gap, and
 every carrier 1.5df to 4.5df from the estimate lies within df/2 of a
 centre. A larger bias is left to the R3 windows.
 
+On 512-QAM every offset about the coarse estimate is one df short of
+its magnitude, max(m - df, 0) for the magnitude m, which saturates as
+above before df is taken off. The windows therefore run the coarse
+estimate, R3_FREQ twice, then +df, -df, +2df, -2df, +3df, -3df and so on,
+so the offsets of magnitude df that the R3 windows replace follow them.
+The position, magnitude and sign of the history word are unchanged, and
+so are the level step that takes a failure back and the missed window
+that loads the next offset itself. At the recommended settings the nine
+windows before the escalation reach +-3df about the coarse estimate (see
+Search of 512-QAM behind an echo for the reason).
+
 We compared the two searches in the channel model on the 16 cross
 channels of ``toprec_echo_start_phases_32_128_40db`` before the steady
 check took the average of ``LOOP_FREQ`` (seed 1, 40 dB, 50,000 symbols).
@@ -1011,6 +1023,143 @@ wrong valid decision. The longer windows were a trial of the study only.
 A missed window stores no load. Its last ACQ job loads the centre that
 LOAD_STEP or LOAD_R3 would give, with its own R3_FREQ, or on 32- and
 128-QAM at +df its own ``LOOP_FREQ``.
+
+Search of 512-QAM behind an echo
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+We traced the 512-QAM channels of ``toprec_echo_start_random_512_40db``
+(seed 3) that had no valid record within 50,000 symbols, replaying each
+from the testbench's samples in the channel model
+(``cross_echo_study.py --source``), which gave the design's records
+exactly. Apart from channel 4 (below), no attempt reached NARROW. Every
+one ended as a missed window after 4 x ``DWELL`` ACQ jobs, nine in a row,
+so the escalation came on symbol 40,960. The full restart resets the
+equalizer and the coarse estimate, and the two windows left before
+symbol 50,000 started again from the start taps, at an FFE MER of 18.3
+to 26.5 dB. None of them reached NARROW either.
+
+The ACQ loop of 512-QAM pulls in over a small range only. We take the
+FFE MER as that of the FFE output against the sent symbols on the true
+carrier. At the start of the first window CMA leaves it at 18 to 21 dB
+behind the echoes of 0.209 to 0.280 and at 25 to 26 dB behind those of
+0.101 to 0.130, against 28 dB without an echo (channel 1), and it reaches
+25 to 31 dB by symbol 20,000. A probe of the replays (a study change, not
+built) started a window at a chosen distance from the carrier on a
+chosen job.
+
+.. list-table:: ACQ jobs from the window start to NARROW, 4,096 at most
+   :header-rows: 1
+   :widths: 22 14 16 16 16 16
+
+   * - Channel, job, FFE MER
+     - On the carrier
+     - 0.002 Rs
+     - 0.004 Rs
+     - 0.008 Rs
+     - -0.002 and -0.004 Rs
+   * - 6 (2T), 4,200, 20.4 dB
+     - 1,023
+     - 2,550
+     - 3,622
+     - 3,714
+     - not run
+   * - 6 (2T), 12,300, 25.3 dB
+     - 1,023
+     - 1,507
+     - 2,201
+     - none
+     - not run
+   * - 6 (2T), 20,500, 28.6 dB
+     - 1,666
+     - 3,257
+     - 3,254
+     - 3,266
+     - not run
+   * - 13 (T/2), 12,300, 25.9 dB
+     - 1,023
+     - 1,378
+     - 2,252
+     - not run
+     - 1,232 and 1,821
+   * - 9 (T/2), 12,300, 26.8 dB
+     - 1,356
+     - 1,694
+     - 1,691
+     - not run
+     - none, both held 0.003 to 0.007 Rs below the carrier
+
+So a window reaches diagonal lock within its 4 x ``DWELL`` jobs when it
+starts within about 0.004 Rs (df/4) of the carrier (17 of 19 probes),
+and only now and then from 0.008 Rs, although its half-width is Rs/32.
+Farther off the loop stays near the centre, or holds 0.005 to 0.01 Rs
+from the carrier, for the whole window. The cases are as follows.
+
+* 2T echoes of 0.101 to 0.246 (channels 2, 5, 6, 11, 12 and 14). The
+  coarse estimate of the last SETTLE job lay 0.0126 to 0.0205 Rs (0.8 to
+  1.3 df) from the carrier, so the first window missed it. Channel 2 held
+  0.006 to 0.012 Rs off from job 4,700 on, with a longest steady run of
+  697 jobs, and channel 6 drifted from 0.013 to 0.022 Rs off. R3_FREQ,
+  which the 2T echo biases, lay 0.028 to 0.092 Rs off in both R3
+  windows, and the offsets from +-2df on left every later centre 0.011 Rs
+  or more from the carrier. The centre at +df or -df would have been 0.002 to
+  0.005 Rs from it, within reach, but the R3 windows take the place of
+  both.
+* T/2 echoes of 0.265 to 0.280 (channels 9, 13 and 15). The coarse
+  estimate lay 0.13 Rs off, and R3_FREQ 0.001 to 0.019 Rs off in the two
+  R3 windows, the only windows near the carrier. Channel 9's second R3
+  window, 0.0023 Rs below the carrier, and both of channel 13's, 0.007 Rs
+  either side of it, held the loop 0.003 to 0.009 Rs off. Channel 15's
+  first R3 window put the loop within 0.0008 Rs of the carrier for all
+  but one slip, but its average moved by more than the steady band of
+  Rs/2048 every few hundred jobs, and the longest steady run was 779 of
+  the 1,024 jobs of ``DWELL``.
+* Channel 4 (2T, 0.294 at 150 degrees) reached NARROW in its window at
+  +2df and TRACK on symbol 28,500 on the carrier, with an FFE MER of 22
+  to 25 dB. The MER against the decisions stayed near 26 dB, below
+  ``MER_LOCK`` (28 dB), and TRACK ended on a loss of lock 8,192 jobs
+  later. Its failure is the equalizer's DD hand-over behind a 2T
+  echo, as on 1024-QAM (equalizer datapath specification, Dense
+  constellations behind an echo).
+
+The search on 512-QAM therefore keeps the windows at +-df about the
+coarse estimate and tries them after the two R3 windows (see Cross
+constellations). Behind a 2T echo the coarse estimate errs by about df,
+and the R3 windows come first because a T/2 echo leaves nothing else
+near the carrier. We also tried a steady band of Rs/1024 on the average
+for 512-QAM (trial ``steady_512`` of the study). It qualified channel
+15, but it let the loops of channels 2, 4, 6, 9, 12 and 13 reach diagonal
+lock 0.006 to 0.13 Rs off the carrier, and each such lock cost a lock
+window of 8,192 jobs and a SETTLE.
+
+.. list-table:: Replays of the ten failing channels and four tracking ones (0, 3, 7, 8)
+   :header-rows: 1
+   :widths: 34 22 44
+
+   * - Search of 512-QAM
+     - Failing channels that qualify
+     - Tracking channels
+   * - Whole magnitudes (``no_offset_behind``)
+     - none
+     - 4 of 4, by symbol 29,007
+   * - Offsets one df short, as built
+     - 6 of 10, at 26,915 to 32,337
+     - 4 of 4, channel 0 at 35,667 in its window at +2df
+   * - As built with ``steady_512``
+     - 6 of 10, channel 15 gained and channel 2 lost
+     - not run
+
+No replay sent a wrong valid decision. The channels left are the T/2
+channels 9, 13 and 15, whose R3 windows miss by more than the loop pulls
+in or fail the steady check on the carrier, and channel 4.
+
+The design gives the same figures at the top level. In
+``toprec_echo_start_random_512_40db`` 12 of the 16 channels are valid
+with no wrong valid decision, where 6 were before. Channels 2, 5, 6, 11,
+12 and 14 are valid from records 28,134, 32,337, 26,999, 28,721, 28,470
+and 26,915 on, all in their window at +df or -df, and channel 0 from
+record 35,667 against 29,007 before. The other tracking channels and all
+16 of ``toprec_echo_start_random_512_none_40db`` are valid from the same
+records as before.
 
 Events
 ~~~~~~
