@@ -33,6 +33,7 @@ STEADY = 1 << 21  # Rs/2048, on the average of LOOP_FREQ
 AVERAGE_SHIFT = 6  # the average moves 1/64 of the way to LOOP_FREQ a job
 NARROW_SHIFT = 10  # and 1/1024 in NARROW
 TRACK_CENTRE = (6,)  # 512-QAM enters TRACK on the NARROW average
+OFFSET_BEHIND = (6,)  # 512-QAM, whose offsets are one FREQ_STEP short of their magnitude
 SQUARE_STEADY = 1 << 22  # Rs/1024, square constellations, whose average is the raw LOOP_FREQ
 RESTART_LEAD = 16
 MERGE_WINDOW = 64  # records before a level step whose loss of lock joins it
@@ -557,7 +558,11 @@ class Recovery:
                     base = inputs["loop_freq"]
                 offset = 0
                 if self.pending == LOAD_STEP:
-                    offset = -self.magnitude if self.negative else self.magnitude
+                    magnitude = self.magnitude
+                    if mod in OFFSET_BEHIND:
+                        # The windows at +-df follow the R3 windows
+                        magnitude = max(magnitude - cfg["freq_step"], 0)
+                    offset = -magnitude if self.negative else magnitude
                 self.load = True
                 self.centre = wrap(base + offset, 32)
             self.pending = LOAD_KEEP

@@ -54,6 +54,9 @@ TRIALS = {
                  "on LOOP_FREQ",
     "long_window": "a missed window of a cross constellation ends after 8 x DWELL ACQ jobs",
     "steady_wide": "the steady band of a cross constellation is Rs/1024 on the average",
+    "steady_512": "the steady band of 512-QAM is Rs/1024 on the average",
+    "no_offset_behind": "512-QAM offsets take their whole magnitude, so the search leaves out "
+                        "+-FREQ_STEP about the coarse estimate",
 }
 BASELINE = "no_track_resolved,no_r3_both"  # the controller before the two rules
 
@@ -87,7 +90,9 @@ class TrialRecovery(Recovery):
             inputs = dict(inputs, mer_loss=False)
         cross = mod in model.recovery.CROSS
         model.recovery.KEPT_ACQ_SHIFT = 3 if "long_window" in self.trials and cross else 2
-        model.recovery.STEADY = 1 << (22 if "steady_wide" in self.trials else 21)
+        wide = "steady_wide" in self.trials or ("steady_512" in self.trials and mod == 6)
+        model.recovery.STEADY = 1 << (22 if wide else 21)
+        model.recovery.OFFSET_BEHIND = () if "no_offset_behind" in self.trials else (6,)
         before = self.state
         if before != ST_NARROW:
             self.narrow_sum = self.narrow_jobs = 0

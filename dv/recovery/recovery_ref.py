@@ -21,6 +21,7 @@ STEADY_BAND = 1 << 21  # on the average of LOOP_FREQ
 AVERAGE_SHIFT = 6
 NARROW_SHIFT = 10  # the average of LOOP_FREQ in NARROW
 TRACK_CENTRE = (6,)  # 512-QAM enters TRACK on that average
+OFFSET_BEHIND = (6,)  # 512-QAM offsets are one FREQ_STEP short of the magnitude
 SQUARE_STEADY_BAND = 1 << 22  # square constellations, whose average is the raw LOOP_FREQ
 RESTART_LEAD = 16
 RESTART_TIMEOUT = 64
@@ -45,6 +46,15 @@ HISTORY_FIELDS = ("state", "qualified", "gap", "full", "tau_default", "load", "c
 def signed32(value):
     value &= MASK32
     return value - (1 << 32) if value >> 31 else value
+
+
+def signed_offset(word, cfg):
+    """Search offset of a word's magnitude and sign. On 512-QAM it falls one FREQ_STEP short of
+    the magnitude, so the windows at +-df come after the two R3 windows."""
+    magnitude = word["magnitude"]
+    if cfg["modulation"] in OFFSET_BEHIND:
+        magnitude = max(magnitude - cfg["freq_step"], 0)
+    return -magnitude if word["negative"] else magnitude
 
 
 def control_of(word):
@@ -410,12 +420,12 @@ class Channel:
         elif next_window and r3_next:
             centre = job["r3_freq"] & MASK32
         elif next_window:
-            offset = -n["magnitude"] if n["negative"] else n["magnitude"]
+            offset = signed_offset(n, cfg)
             centre = (h["coarse"] + offset) & MASK32
         elif centre_load:
             offset = 0
             if h["load"] == LOAD_STEP:
-                offset = -h["magnitude"] if h["negative"] else h["magnitude"]
+                offset = signed_offset(h, cfg)
             base = {LOAD_RESOLVED: job["resolved_freq"], LOAD_R3: job["r3_freq"]}.get(
                 h["load"], job["coarse_freq"])
             centre = (base + offset) & MASK32

@@ -618,15 +618,18 @@ def scenario_steps(rng, args):
     return [d], checks
 
 
-def offset_of(position, step, linear=False):
+def offset_of(position, step, linear=False, behind=False):
     """Search offset of an attempt position, written out from the specification. The magnitude
-    doubles every second position, or grows by the step when linear."""
+    doubles every second position, or grows by the step when linear, and with behind the offset
+    is one step short of it."""
     if position == 0:
         return 0
     if linear:
         magnitude = min(step * ((position + 1) // 2), MASK32)
     else:
         magnitude = min(step * 2 ** ((position - 1) // 2), MASK32)
+    if behind:
+        magnitude = max(magnitude - step, 0)
     return magnitude if position % 2 else -magnitude
 
 
@@ -667,10 +670,12 @@ def scenario_search(rng, args):
     # R3_FREQ move in ACQ, so the windows at -df, +2df and so on must keep the estimate of the
     # last SETTLE job, the window at +df takes R3_FREQ live and the one after it LOOP_FREQ of
     # the job that ends the +df window on 32- and 128-QAM and R3_FREQ live on 512-QAM. Six
-    # windows reach +3df.
+    # windows reach +3df, or +2df on 512-QAM, whose offsets fall one step short. On channel 22
+    # a step of 0x60000000 saturates the magnitude in the sixth window.
     for ch, dwell, modulation in ((2, 3, 2), (3, 5, 4), (4, 7, 6), (21, 3, 2), (22, 5, 6)):
+        step = 0x60000000 if ch == 22 else CFG["freq_step"]
         d = Driver(ch, dict(CFG, dwell=dwell, timeout=400, max_failures=0,
-                            modulation=modulation), rng)
+                            modulation=modulation, freq_step=step), rng)
         d.push(reinit=1)
         while d.model.history["attempts"] < MISSED_WINDOWS - 1:
             if d.state == ACQ:
@@ -895,7 +900,8 @@ def scenario_search(rng, args):
             return d.jobs[loading]["loop_freq"]
         if position in (1, 2) and cross:
             return d.jobs[loading]["r3_freq"]
-        return (base + offset_of(position, d.cfg["freq_step"], cross)) & MASK32
+        behind = d.cfg["modulation"] == 6
+        return (base + offset_of(position, d.cfg["freq_step"], cross, behind)) & MASK32
 
     def r3_live(d, loading, earlier):
         """On a cross constellation R3_FREQ of the loading job differs from an earlier job's and

@@ -105,6 +105,7 @@ module sdm_recovery_prepare
   logic                           cross_mod_r;
   logic                           loop_second_r;  // 32- and 128-QAM
   logic                           track_centre_r;
+  logic                           offset_behind_r;  // 512-QAM, offsets one FREQ_STEP short
   logic                           mon_parity_r;
   logic                           mer_ok_r;
   logic                           mer_loss_r;
@@ -149,6 +150,7 @@ module sdm_recovery_prepare
     cross_mod_r <= i_cfg.modulation inside {MOD_QAM32, MOD_QAM128, MOD_QAM512};
     loop_second_r <= i_cfg.modulation inside {MOD_QAM32, MOD_QAM128};
     track_centre_r <= i_cfg.modulation == MOD_QAM512;
+    offset_behind_r <= i_cfg.modulation == MOD_QAM512;
     mon_parity_r <= i_mon_parity_err;
     mer_ok_r <= i_mon_mer_ok;
     mer_loss_r <= i_mon_mer_loss;
@@ -324,7 +326,10 @@ module sdm_recovery_prepare
     stage_r.magnitude_back <= magnitude_prior;
     stage_r.merge_dec <= (history.merge == '0) ? '0 : history.merge - MERGE_W'(1);
 
-    // A missed window in ACQ loads the offset after the present one, with no SETTLE between
+    // A missed window in ACQ loads the offset after the present one, with no SETTLE between.
+    // On 512-QAM every offset is one FREQ_STEP short of its magnitude, so the windows at +-df
+    // that the R3 windows take the place of follow them. The step short of a grown magnitude
+    // is the magnitude before it, or all ones less FREQ_STEP where the growth saturates.
     stage_r.addend <= '0;
     stage_r.carry <= 1'b0;
     if (history.state == ST_ACQ) begin
@@ -332,12 +337,20 @@ module sdm_recovery_prepare
         stage_r.addend <= '0;
       end else if (history.magnitude == '0) begin
         stage_r.addend <= freq_step_r;
+      end else if (history.negative && offset_behind_r) begin
+        stage_r.addend <= magnitude_sum_r[PHASE_W] ? ~freq_step_r : history.magnitude;
       end else if (history.negative) begin
         stage_r.addend <= magnitude_next;
+      end else if (offset_behind_r) begin
+        stage_r.addend <= ~magnitude_shrunk;
+        stage_r.carry  <= 1'b1;
       end else begin
         stage_r.addend <= ~history.magnitude;
         stage_r.carry  <= 1'b1;
       end
+    end else if (history.load == LOAD_STEP && offset_behind_r) begin
+      stage_r.addend <= history.negative ? ~magnitude_shrunk : magnitude_shrunk;
+      stage_r.carry  <= history.negative;
     end else if (history.load == LOAD_STEP) begin
       stage_r.addend <= history.negative ? ~history.magnitude : history.magnitude;
       stage_r.carry  <= history.negative;
