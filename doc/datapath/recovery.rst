@@ -1119,7 +1119,10 @@ from the carrier, for the whole window. The cases are as follows.
   ``MER_LOCK`` (28 dB), and TRACK ended on a loss of lock 8,192 jobs
   later. Its failure is the equalizer's DD hand-over behind a 2T
   echo, as on 1024-QAM (equalizer datapath specification, Dense
-  constellations behind an echo).
+  constellations behind an echo). With the search below its window at
+  +2df comes on symbol 24,576 instead of 16,384, the loop did not pull in
+  from the same 0.0049 Rs, and the channel ends in ACQ after the full
+  restart.
 
 The search on 512-QAM therefore keeps the windows at +-df about the
 coarse estimate and tries them after the two R3 windows (see Cross
@@ -1159,7 +1162,11 @@ with no wrong valid decision, where 6 were before. Channels 2, 5, 6, 11,
 and 26,915 on, all in their window at +df or -df, and channel 0 from
 record 35,667 against 29,007 before. The other tracking channels and all
 16 of ``toprec_echo_start_random_512_none_40db`` are valid from the same
-records as before.
+records as before. ``toprec_echo_start_phases_16_512_40db`` tracks the
+same four 512-QAM channels from the same records. Its 2T channels 13 and
+15, whose coarse estimates lie 3.5 and 2.7 df off, are beyond the
+windows at +-df and reach +-3df only in the eighth and ninth window, and
+neither tracks (see Limitations).
 
 Events
 ~~~~~~
@@ -2058,10 +2065,13 @@ Limitations
   the carrier's limitations). After a phase hit on such a channel, the
   window can be moved from a right kept frequency to a wrong estimate.
 * At the top level (seed 1, 40 dB, recommended settings)
-  ``toprec_echo_start_phases_16_512_40db`` tracks two of the eight
-  512-QAM channels, channel 1 from record 19,166 and channel 11 (T/2 at
-  270 degrees) from record 23,382, where only channel 1 tracked before
-  the two rules of Cross constellations. In
+  ``toprec_echo_start_phases_16_512_40db`` tracks four of the eight
+  512-QAM channels, the T/2 channels 3, 5, 9 and 11 from records 33,015,
+  25,014, 19,845 and 19,485 on. Channels 1 and 7 (T/2 at +-90 degrees)
+  and the 2T channels 13 and 15, whose coarse estimates lie 0.054 and
+  0.043 Rs (3.5 and 2.7 df) off, end in ACQ after a full restart. With
+  the search of 512-QAM before its offsets fell one df short, channel 15
+  ended in TRACK unqualified instead. The 2T channels were not traced. In
   ``toprec_echo_start_phases_32_128_40db`` 15 of the 16 channels track.
   Channel 5 (128-QAM, T/2 at 90 degrees, +30 kHz) tracks from record
   22,794 since position 2 takes the loop frequency. Channel 15 (128-QAM,

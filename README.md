@@ -225,7 +225,7 @@ states of the design.
 | False alarms, 32 channels of 256-QAM tracking for 100,000 symbols at 30 and 35 dB | no phase hit, loss of lock or false lock in TRACK | none at either level, and every channel's decisions within the allowance (worst 265 wrong where 565 are allowed at 30 dB, 1 where 2 are allowed at 35 dB) | `toprec_false_alarm_30db`, `_35db` (`make targets`) |
 | Phase-hit false alarms at 30 dB, from the error distribution of `sdm_top` record logs, and hits missed within the hold-back | rare, and none missed | 0.023 per channel-hour, 4e-5 of hits missed within 59 symbols (closed-loop fit on 8 channels and one seed) | `monitor_hit_design_loop` (`make test`) |
 | Carrier phase steps of +-90 degrees on 8 tracking channels each, 40 dB, controls of 45 to 80 degrees | every step flagged, or the rotation unchanged, no wrong valid record, tracking again within 20,000 symbols | QPSK and 64-QAM, and 16-QAM: every step flagged within the hold-back, none wrong, every channel tracking again within the limit; 256-QAM: one 90 degree step missed and its records turned; 1024-QAM: three of four missed; 32- and 128-QAM: every step flagged, none wrong, every channel tracking again within 14,765 records; 512-QAM: every step flagged, none wrong, 6 of 8 channels tracking again within the limit (known issue) | `toprec_hit90_40db`, `toprec_hit90_16_40db` (`make test`), `toprec_hit90_256_40db`, `toprec_hit90_1024_40db` (xfail), `toprec_hit90_32_128_40db`, `toprec_hit90_512_40db` (long) |
-| A 0.3 echo at T/2 and 2T, switched in on 8 tracking channels, and 0.316 present from the start in all four phases, 40 dB | detected within the hold-back, no wrong valid record, tracking again within 20,000 records | switched-in echoes detected within 5 records, none wrong valid, 7 of 8 track again (known issue); from the start, every QPSK, 16-, 64- and 256-QAM channel tracks with no wrong valid decision, also at random delay, phase, strength and offset; of the denser constellations 15 of 16 32- and 128-QAM channels, 4 of 8 512-QAM channels and 12 of 16 1024-QAM channels track, and at random 16 of 16, 6 of 16 and 12 of 16 (16 of 16 512-QAM channels with the same draws and no echo), all within the allowance at the ideal receiver's Es/N0 (known issue) | `toprec_echo_40db` (xfail), `toprec_echo_start_phases`, `_40db`, `_256_40db`, `toprec_echo_start_random_40db`, `_32_128_40db`, `_512_none_40db` (`make test`), `toprec_echo_start_phases_32_128_40db`, `_16_512_40db`, `_1024_40db`, `toprec_echo_start_random_512_40db`, `_1024_40db` (xfail) |
+| A 0.3 echo at T/2 and 2T, switched in on 8 tracking channels, and 0.316 present from the start in all four phases, 40 dB | detected within the hold-back, no wrong valid record, tracking again within 20,000 records | switched-in echoes detected within 5 records, none wrong valid, 7 of 8 track again (known issue); from the start, every QPSK, 16-, 64- and 256-QAM channel tracks with no wrong valid decision, also at random delay, phase, strength and offset; of the denser constellations 15 of 16 32- and 128-QAM channels, 4 of 8 512-QAM channels and 12 of 16 1024-QAM channels track, and at random 16 of 16, 12 of 16 and 12 of 16 (16 of 16 512-QAM channels with the same draws and no echo), all within the allowance at the ideal receiver's Es/N0 (known issue) | `toprec_echo_40db` (xfail), `toprec_echo_start_phases`, `_40db`, `_256_40db`, `toprec_echo_start_random_40db`, `_32_128_40db`, `_512_none_40db` (`make test`), `toprec_echo_start_phases_32_128_40db`, `_16_512_40db`, `_1024_40db`, `toprec_echo_start_random_512_40db`, `_1024_40db` (xfail) |
 | Allowance Es/N0 of the ideal receiver behind an echo, against SciPy | 1e-4 dB | within 1.5e-9 dB over 384 cases | `top_ideal_esn0` (`make test`) |
 | Symbol error rate of the decision allowance against SciPy, every constellation | 1e-4 relative | within 1e-7 | `top_ser` (`make test`) |
 | Channels written with only `CFG`, `NCO_INC` and `LOS.POWER`, 256-QAM at 1, 3, 5 and 6.952 Msym/s, +-300 kHz, 40 dB | TRACK, no wrong valid record | passes, every channel valid with no wrong decision | `top_reset_rates` (long) |
@@ -322,7 +322,7 @@ states of the design.
   |---|---|
   | `toprec_echo_start_phases_32_128_40db` | 15 of 16 |
   | `toprec_echo_start_phases_16_512_40db` | 8 of 8 16-QAM, 4 of 8 512-QAM |
-  | `toprec_echo_start_random_512_40db` | 6 of 16 |
+  | `toprec_echo_start_random_512_40db` | 12 of 16 |
   | `toprec_echo_start_phases_1024_40db` | 12 of 16 |
   | `toprec_echo_start_random_1024_40db` | 12 of 16 |
 
@@ -341,10 +341,20 @@ states of the design.
   ACQ too (carrier specification, ACQ gate of 512-QAM) and enters TRACK
   on a leaky NARROW average of `LOOP_FREQ`, so with the same draws and no
   echo all 16 channels track (`toprec_echo_start_random_512_none_40db`).
-  Most failing 512-QAM echo channels end in ACQ after a full restart.
-  Channel 4 of the random run (2T, 0.294 at 150 degrees), which tracked
-  before the NARROW average, now ends in NARROW after 4 failed attempts.
-  Not traced. On 1024-QAM a failed hand-over in the gated phase
+  Behind an echo the 512-QAM ACQ loop pulls in only from about 0.004 Rs
+  (df/4), so a window must start that close to the carrier. A 2T echo
+  leaves the coarse estimate about df off, so on 512-QAM the search
+  offsets fall one df short of their magnitude and the windows at +-df
+  follow the R3 windows, which tracks six more channels of the random
+  run. Most failing 512-QAM channels end in ACQ after a full restart.
+  Behind the T/2 echoes the R3 windows start 0.002 to 0.019 Rs from the
+  carrier, and their loops either stay off it or miss the steady check on
+  it. Channel 4 of the random run (2T, 0.294 at 150 degrees) failed its DD
+  hand-over in TRACK on the carrier before the change and misses its
+  window at +2df after it (recovery specification, Search of 512-QAM
+  behind an echo). The 2T channels of the phases run, whose estimate
+  ends 2.7 and 3.5 df off, were not traced. On 1024-QAM a failed
+  hand-over in the gated phase
   keeps the carrier's frequency, and the gated phase runs until DWELL
   jobs at `MER_LOCK` (at most 8 times its length) with `MER_LOSS` left
   out of it, so every T/2 channel tracks. The failures left there are the
