@@ -1041,8 +1041,9 @@ to 26.5 dB. None of them reached NARROW either.
 The ACQ loop of 512-QAM pulls in over a small range only. We take the
 FFE MER as that of the FFE output against the sent symbols on the true
 carrier. At the start of the first window CMA leaves it at 18 to 21 dB
-behind the echoes of 0.209 to 0.280 and at 25 to 26 dB behind those of
-0.101 to 0.130, against 28 dB without an echo (channel 1), and it reaches
+behind the echoes of 0.209 to 0.280 (15.5 dB behind channel 4's 0.294)
+and at 25 to 26 dB behind those of 0.101 to 0.130, against 28 dB without
+an echo (channel 1), and it reaches
 25 to 31 dB by symbol 20,000. A probe of the replays (a study change, not
 built) started a window at a chosen distance from the carrier on a
 chosen job.
@@ -1143,7 +1144,7 @@ window of 8,192 jobs and a SETTLE.
      - Tracking channels
    * - Whole magnitudes (``no_offset_behind``)
      - none
-     - 4 of 4, by symbol 29,007
+     - 4 of 4, by record 29,007
    * - Offsets one df short, as built
      - 6 of 10, at 26,915 to 32,337
      - 4 of 4, channel 0 at 35,667 in its window at +2df
