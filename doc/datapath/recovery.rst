@@ -1156,6 +1156,28 @@ No replay sent a wrong valid decision. The channels left are the T/2
 channels 9, 13 and 15, whose R3 windows miss by more than the loop pulls
 in or fail the steady check on the carrier, and channel 4.
 
+Behind a T/2 echo R3 has no bias, so its scatter is noise. Over 1,024
+symbols ``R3_FREQ`` scatters by 0.0066 to 0.0085 Rs RMS on these
+channels from symbol 4,096 to 40,960, against a pull-in of about
+0.004 Rs, and a further average over 4,096 symbols of the logged values
+left 0.0035 to 0.0043 Rs. We built the longer average into the carrier
+as a trial, R3 of 512-QAM following trunc(r - R, 12) in place of
+trunc(r - R, 10) (``r3_long`` of the study), and ran it at the top level.
+``toprec_echo_start_random_512_40db`` then tracked 14 of 16 channels
+with no wrong valid decision, channels 9 and 13 from records 20,535 and
+24,160 on. But channel 9 of ``toprec_echo_start_random_512_none_40db``
+had no valid record. Its loop reached the carrier in each of its first
+four windows (the coarse estimate, both R3 windows and +df, which started
+0.0109, 0.0067, 0.0048 and 0.0047 Rs off) and stayed within 0.0004 Rs of
+it, but each time the average left the steady band before 1,024 steady
+jobs, at 362, 860, 830 and 1,022. It ended in NARROW after a full
+restart. With R3 over 1,024
+symbols its R3 windows lie elsewhere and it qualifies, so the outcome
+rests on where a window starts within the loop's small pull-in, and on a
+steady check that a 512-QAM loop on the carrier can miss for a whole
+window even without an echo. The longer average is not built, and the
+study keeps it as a trial.
+
 The design gives the same figures at the top level. In
 ``toprec_echo_start_random_512_40db`` 12 of the 16 channels are valid
 with no wrong valid decision, where 6 were before. Channels 2, 5, 6, 11,

@@ -135,6 +135,7 @@ FOURTH_STEPS = 10
 FOURTH_SCALE = (9, 11, 12, 13, 14, 15, 16, 17)  # u to v by MOD
 FOURTH_SHIFT = 11  # leaky average of the fourth-power line
 CROSS_MODS = (2, 4, 6)
+R3_SHIFT = {}  # R3 averaging shift by MOD where it is not 10, set by the echo studies' trials
 CORR_W = 31
 FOURTH_W = 25
 NORM_W = 14  # largest magnitude bit of the normalized correlations
@@ -284,7 +285,8 @@ class CoarseEstimator:
         candidate, near = resolve(self.r1, self.r3, self.line, sincos, rotate, fine)
         self.resolved = candidate
         self.r1 = leaky(self.r1, lag_pair(mid, self.previous, ontime, mid))
-        self.r3 = leaky(self.r3, lag_pair(mid, self.previous2, ontime, self.previous_mid))
+        self.r3 = leaky(self.r3, lag_pair(mid, self.previous2, ontime, self.previous_mid),
+                        R3_SHIFT.get(mod, 10))
         self.line = leaky_round(self.line, fourth_term(ontime, self.previous, mod), FOURTH_SHIFT)
         angle, _ = cordic_vector(*self.r1)
         self.coarse = angle if mod in CROSS_MODS or near else candidate

@@ -20,6 +20,7 @@ from eq.echo_start_study import (LEVEL_DBFS, PHASES, channel_words, ideal_mer,  
 from model import gen_case  # noqa: E402
 from model.channel import WORDS, Channel, hold_back  # noqa: E402
 from model.monitor import LOCK_THRESHOLD, Monitor  # noqa: E402
+import model.carrier  # noqa: E402
 import model.carrier_loop  # noqa: E402
 import model.recovery  # noqa: E402
 from model.recovery import LOAD_RESOLVED, PHASE_OFF, STATE_NAMES, Recovery  # noqa: E402
@@ -57,7 +58,11 @@ TRIALS = {
     "steady_512": "the steady band of 512-QAM is Rs/1024 on the average",
     "no_offset_behind": "512-QAM offsets take their whole magnitude, so the search leaves out "
                         "+-FREQ_STEP about the coarse estimate",
+    "r3_slow": "the R3 windows of 512-QAM are centred on a leaky average of R3_FREQ with a time "
+               "constant of 4,096 jobs, started on the first ACQ job",
+    "r3_long": "512-QAM averages R3 over 4,096 symbols in the carrier, in place of 1,024",
 }
+R3_SLOW_SHIFT = 12
 BASELINE = "no_track_resolved,no_r3_both"  # the controller before the two rules
 
 
@@ -82,6 +87,7 @@ class TrialRecovery(Recovery):
     def __init__(self, trials):
         self.trials = trials
         self.narrow_sum = self.narrow_jobs = 0
+        self.r3_average = None
         super().__init__()
 
     def decide(self, pair, inputs, cfg, eq_phase=0, mod=0):
@@ -93,6 +99,8 @@ class TrialRecovery(Recovery):
         wide = "steady_wide" in self.trials or ("steady_512" in self.trials and mod == 6)
         model.recovery.STEADY = 1 << (22 if wide else 21)
         model.recovery.OFFSET_BEHIND = () if "no_offset_behind" in self.trials else (6,)
+        if "r3_slow" in self.trials and mod == 6:
+            inputs = self.slow_r3(inputs)
         before = self.state
         if before != ST_NARROW:
             self.narrow_sum = self.narrow_jobs = 0
@@ -107,6 +115,17 @@ class TrialRecovery(Recovery):
             elif "no_track_average" in self.trials:
                 self.load = False
         return out
+
+    def slow_r3(self, inputs):
+        """R3_FREQ averaged from the first ACQ job on, in place of the carrier's."""
+        r3 = inputs["r3_freq"] & 0xFFFFFFFF
+        if self.r3_average is None:
+            if self.state != ST_ACQ:
+                return inputs
+            self.r3_average = r3
+        step = signed32(r3 - self.r3_average) >> R3_SLOW_SHIFT
+        self.r3_average = (self.r3_average + step) & 0xFFFFFFFF
+        return dict(inputs, r3_freq=self.r3_average)
 
     def failed(self, pair, cfg, events, alias=False, direct=False):
         if "no_track_resolved" in self.trials and alias == LOAD_RESOLVED and "ALIAS" not in events:
@@ -145,6 +164,7 @@ def run_case(case):
     text, seed, symbols, trials, tau = case
     name, mod, offset, echo = parse_case(text)
     model.recovery.GATED_DEFAULT[6] = 125 if "gated" in trials else PHASE_OFF
+    model.carrier.R3_SHIFT = {6: 12} if "r3_long" in trials else {}
     if tau:
         taus = list(model.carrier_loop.TAU_DEFAULT)
         taus[6] = (tau, taus[6][1])
@@ -171,6 +191,7 @@ def run_source(case):
     are the reset values, whatever the log's header says of them.
     """
     prefix, ch, symbols, trials, _ = case
+    model.carrier.R3_SHIFT = {6: 12} if "r3_long" in trials else {}
     samples, sent, design, header, offset = read_log(prefix, ch)
     mod = header["cfg"] >> 1 & 7
     rs = 7.0e6
