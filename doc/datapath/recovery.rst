@@ -1176,7 +1176,12 @@ symbols its R3 windows lie elsewhere and it qualifies, so the outcome
 rests on where a window starts within the loop's small pull-in, and on a
 steady check that a 512-QAM loop on the carrier can miss for a whole
 window even without an echo. The longer average is not built, and the
-study keeps it as a trial.
+study keeps it as a trial. A second trial (``r3_slow``) centred the R3
+windows on a leaky average of ``R3_FREQ`` over 4,096 jobs, started on the
+first ACQ job, and qualified channels 9, 13 and 15 on the replays at
+19,460 to 20,506 symbols, with channels 3 and 8 still qualified. It needs
+32 more bits in the history word and was not run at the top level, so
+whether it keeps the channel without an echo is open.
 
 The design gives the same figures at the top level. In
 ``toprec_echo_start_random_512_40db`` 12 of the 16 channels are valid
