@@ -97,7 +97,9 @@ wired into `sdm_top` (`rtl/top/`).
   average of the loop frequency, a window that misses the carrier ends
   after 4 x `DWELL` ACQ jobs and the next starts at once (on 32- and
   128-QAM the second is centred on the loop frequency), and 512-QAM
-  enters TRACK on a leaky NARROW average of the loop frequency. A lock
+  enters TRACK on a leaky NARROW average of the loop frequency and takes
+  its search offsets one `FREQ_STEP` short, so the windows at
+  +-`FREQ_STEP` follow its R3 windows. A lock
   from CMA taps qualifies only in the equalizer's last phase. The gated
   equalizer phase runs until `DWELL` jobs at `MER_LOCK` (at most 8 times
   its length), and `MER_LOSS` does not end it.
