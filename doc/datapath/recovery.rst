@@ -1178,10 +1178,14 @@ steady check that a 512-QAM loop on the carrier can miss for a whole
 window even without an echo. The longer average is not built, and the
 study keeps it as a trial. A second trial (``r3_slow``) centred the R3
 windows on a leaky average of ``R3_FREQ`` over 4,096 jobs, started on the
-first ACQ job, and qualified channels 9, 13 and 15 on the replays at
-19,460 to 20,506 symbols, with channels 3 and 8 still qualified. It needs
-32 more bits in the history word and was not run at the top level, so
-whether it keeps the channel without an echo is open.
+first ACQ job. On the replays of all 16 channels of both runs it
+qualified 15 of the 16 echo channels (all but channel 4), channels 9, 13
+and 15 at 19,460 to 20,506 symbols, and all 16 channels without an echo,
+channel 9 at 19,840, with no wrong valid decision and no lock on an
+alias. It moved two locks later, channel 7 of the echo run to 39,251
+symbols and channel 11 without an echo to 32,510. It needs 32 more bits
+in the history word, one more macro for that RAM, and was not built or
+run at the top level.
 
 The design gives the same figures at the top level. In
 ``toprec_echo_start_random_512_40db`` 12 of the 16 channels are valid
