@@ -390,13 +390,14 @@ the mean error power).
 ::
 
    otherwise:         A = min(64 T, 2^32 - 1)      T after this job
-   TRACK and locked:  A = min(A - (A >> 12) + min(x, A >> 10), 2^32 - 1)
+   TRACK and locked:  A = min(A - (A >> (5 + g)) + (min(x, A >> 10) << (7 - g)), 2^32 - 1)
 
-Here locked is the lock bit from before the job. So A restarts from the
-MER average when the lock is qualified and then follows the error power
-with a time constant of 4096 symbols. Its input is clipped at 4 times its
-mean, so a hit raises it by about 2.5% before the window that must catch
-it ends.
+Here locked is the lock bit from before the job and g is the reference
+gear (see Reference gear). So A restarts from the MER average when the lock
+is qualified and then follows the error power with a time constant that
+starts at 32 symbols and reaches 4096 symbols (g = 7) within 8,128 jobs.
+Its input is clipped at 4 times its mean, so a hit raises a settled A by
+about 2.5% before the window that must catch it ends.
 
 A does not start on the entry to TRACK, because the DD equalizer is still
 converging then and would leave A several times above the tracking error
@@ -528,8 +529,11 @@ detectors. The reference is then updated.
 
 ::
 
-   TRACK and locked:  R = min(R - (R >> 8) + min(x2, R >> 6), 2^32 - 1)
+   TRACK and locked:  R = min(R - (R >> s) + (min(x2, R >> 6) << (8 - s)), 2^32 - 1)
    otherwise:         R = min(4 T, 2^32 - 1)      T before this job
+
+with s = min(5 + g, 8), so R follows the error power with a time constant of
+32 jobs right after qualification and of 256 jobs from g = 3 on.
 
 The level word keeps x and x1 for the next job in every state. R takes in
 only the power that leaves the window, so the reference never holds a power
@@ -556,6 +560,38 @@ The product q R is formed on the two halves of R in one stage and summed
 in the next, as for the window threshold, the two shifts of the limit are
 added in a third stage and the comparison takes a fourth. The new R is
 chosen on the job state in the last stage.
+
+Reference gear
+^^^^^^^^^^^^^^
+
+The error power falls quickly after a lock is qualified, most of all after
+a short ``DWELL``, because the DD equalizer and the carrier loop are still
+settling. References that restart from the MER average and then follow
+with their full time constants stand several times above the error power
+for hundreds of symbols, and a turn in that time stays below every limit.
+Both references therefore start with a short time constant that doubles in
+steps up to its nominal value.
+
+The level word keeps a gear g (0 to 7) per channel.
+
+* A job that is not TRACK with the lock bit set before it writes g = 0.
+* A TRACK job with the lock bit set uses the g it read. It writes g + 1
+  when g is below 7 and bits 5 + g down to 0 of its job count (modulo 8192)
+  are all ones, and g otherwise.
+
+Gear g therefore lasts at most 2^(6 + g) jobs, about twice its time
+constant, and g reaches 7 at most 8,128 jobs after qualification. With g
+= 7 both updates are the nominal ones above. The scale of both references
+stays fixed (4096 and 256 times the mean error power), so every limit
+reads them as before.
+
+A short time constant lets a reference wander more, by about
+1 / sqrt(2 x 32) = 12.5% at g = 0 against 4.4% at the nominal 256 jobs of
+R. At the burst limit of 39 mean powers a reference 3 standard deviations
+low puts the limit at 24 mean powers, which Gaussian errors pass with
+probability 1e-8 per job. The short gears last only some hundreds of jobs
+per lock, so they add nothing measurable to the false alarms per
+channel-hour.
 
 Limit
 ^^^^^
@@ -1445,7 +1481,7 @@ offset and written at an odd one.
      - Write
      - Bits
    * - Level
-     - T, A, dwell count, lock bit, job count modulo 8192, S, G, big
+     - T, A, reference gear g, dwell count, lock bit, job count modulo 8192, S, G, big
        error count, C, E and the outer bit of both windows, the lag averages
        M and N, the burst reference R, the last two error powers and the
        single-symbol pair bit, lock
@@ -1453,7 +1489,7 @@ offset and written at an odd one.
        last occupancy
      - 24
      - 39
-     - 509
+     - 512
    * - Slip
      - Previous phase, frequency and TRACK bit, armed bit, ref, f_r,
        quadrant, settled quadrant, slip direction, settle count, slip and
