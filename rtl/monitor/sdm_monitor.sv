@@ -190,34 +190,51 @@ module sdm_monitor
       .o_data(level_ctx)
   );
 
-  // JOB COUNT, LOCK BIT AND DWELL
+  // JOB COUNT, LOCK BIT, DWELL AND GEAR
+  // The gear steps up on the last job of a span of 2^(6 + g) jobs of the count.
+  function automatic logic gear_step(logic [JOB_COUNT_W-1:0] count, logic [GEAR_W-1:0] gear);
+    logic [JOB_COUNT_W-1:0] span;
+    span = ~({JOB_COUNT_W{1'b1}} << (GEAR_BASE_SHIFT + 1 + int'(gear)));
+    return gear != GEAR_W'(GEAR_TOP) && (count & span) == span;
+  endfunction
+
+  logic track_locked_2;
   logic [JOB_COUNT_W-1:0] job_count_r;
   logic locked_3_r;
   logic [DWELL_W-1:0] dwell_3_r;
+  logic [GEAR_W-1:0] gear_r;
   logic [JOB_COUNT_W-1:0] job_count_8;
   logic locked_8;
   logic [DWELL_W-1:0] dwell_8;
+  logic [GEAR_W-1:0] gear_8;
+
+  assign track_locked_2 = set_at[2].state == ST_TRACK && level_ctx.locked;
 
   always_ff @(posedge i_clk) begin
     job_count_r <= level_ctx.job_count + 1'b1;
     locked_3_r  <= level_ctx.locked;
     dwell_3_r   <= level_ctx.dwell;
+    if (!track_locked_2) begin
+      gear_r <= '0;
+    end else begin
+      gear_r <= level_ctx.gear + GEAR_W'(gear_step(level_ctx.job_count, level_ctx.gear));
+    end
   end
 
   sdm_delay #(
-      .WIDTH(JOB_COUNT_W + 1 + DWELL_W),
+      .WIDTH(JOB_COUNT_W + 1 + DWELL_W + GEAR_W),
       .DEPTH(5)
   ) u_count_delay (
       .i_clk (i_clk),
-      .i_data({job_count_r, locked_3_r, dwell_3_r}),
-      .o_data({job_count_8, locked_8, dwell_8})
+      .i_data({job_count_r, locked_3_r, dwell_3_r, gear_r}),
+      .o_data({job_count_8, locked_8, dwell_8, gear_8})
   );
 
   // ERROR POWER, AVERAGES AND MER
   logic [POWER_W-1:0] power_r;
   logic outer_3_r;
-  logic [ACC_W-1:0] mer_avg_6;
-  logic [ACC_W-1:0] long_avg_6;
+  logic [ACC_W-1:0] mer_avg_7;
+  logic [ACC_W-1:0] long_avg_7;
   logic [MER_W-1:0] mer;
 
   sdm_monitor_average u_average (
@@ -231,11 +248,12 @@ module sdm_monitor
       .i_mer_avg   (level_ctx.mer_avg),
       .i_long_avg  (level_ctx.long_avg),
       .i_locked    (level_ctx.locked),
-      .i_state     (set_at[5].state),
+      .i_gear      (level_ctx.gear),
+      .i_state     (set_at[6].state),
       .o_power     (power_r),
       .o_outer     (outer_3_r),
-      .o_mer_avg   (mer_avg_6),
-      .o_long_avg  (long_avg_6),
+      .o_mer_avg   (mer_avg_7),
+      .o_long_avg  (long_avg_7),
       .o_mer       (mer)
   );
 
@@ -271,13 +289,18 @@ module sdm_monitor
   logic [OCC_COUNT_W-1:0] occ_within_8;
 
   sdm_delay #(
-      .WIDTH(2 * ACC_W + 8 + 2 * OCC_COUNT_W),
+      .WIDTH(8 + 2 * OCC_COUNT_W),
       .DEPTH(2)
   ) u_window_delay (
       .i_clk (i_clk),
-      .i_data({mer_avg_6, long_avg_6, occupancy_6, occ_outer_6, occ_within_6}),
-      .o_data({mer_avg_8, long_avg_8, occupancy_8, occ_outer_8, occ_within_8})
+      .i_data({occupancy_6, occ_outer_6, occ_within_6}),
+      .o_data({occupancy_8, occ_outer_8, occ_within_8})
   );
+
+  always_ff @(posedge i_clk) begin
+    mer_avg_8  <= mer_avg_7;
+    long_avg_8 <= long_avg_7;
+  end
 
   // FOURTH-POWER LOCK DETECTOR
   logic signed [2*QUAD_W-1:0] quad_6;
@@ -335,6 +358,7 @@ module sdm_monitor
       .i_quad_b        (level_ctx.quad_b),
       .i_mer_avg       (level_ctx.mer_avg),
       .i_burst_ref     (level_ctx.burst_ref),
+      .i_gear          (level_ctx.gear),
       .i_previous_power(level_ctx.previous_power),
       .i_earlier_power (level_ctx.earlier_power),
       .i_loud_last     (level_ctx.loud_last),
@@ -444,6 +468,7 @@ module sdm_monitor
           job_count: job_count_8,
           locked: locked_8,
           dwell: dwell_8,
+          gear: gear_8,
           long_avg: long_avg_8,
           mer_avg: mer_avg_8
       };
@@ -733,6 +758,22 @@ module sdm_monitor
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_lock_pass && o_lock_fail));
   occupancy_with_job :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_occ_update |-> o_valid);
+  logic track_locked_3_r;
+  logic [GEAR_W-1:0] gear_read_3_r;
+
+  always_ff @(posedge i_clk) begin
+    track_locked_3_r <= track_locked_2;
+    gear_read_3_r <= level_ctx.gear;
+  end
+
+  gear_cleared :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !track_locked_3_r |-> gear_r == '0);
+  gear_one_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) track_locked_3_r |->
+      gear_r == gear_read_3_r || {1'b0, gear_r} == {1'b0, gear_read_3_r} + 1'b1);
+  gear_holds_top :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      track_locked_3_r && gear_read_3_r == GEAR_W'(GEAR_TOP) |-> gear_r == GEAR_W'(GEAR_TOP));
   outputs_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> !$isunknown(
       {o_mer, o_qualified, o_occupancy, o_events, o_slips, o_quad_jumps}

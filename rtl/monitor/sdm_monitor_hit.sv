@@ -17,6 +17,7 @@ module sdm_monitor_hit
     input  logic signed [ QUAD_SUM_W-1:0] i_quad_b,
     input  logic        [      ACC_W-1:0] i_mer_avg,
     input  logic        [      ACC_W-1:0] i_burst_ref,
+    input  logic        [     GEAR_W-1:0] i_gear,
     input  logic        [    POWER_W-1:0] i_previous_power,
     input  logic        [    POWER_W-1:0] i_earlier_power,
     input  logic                          i_loud_last,
@@ -232,19 +233,27 @@ module sdm_monitor_hit
   // A quarter turn leaves the fourth-power sum locked, so this test has no veto.
   localparam int BURST_SUM_W = POWER_W + 2;
   localparam logic [ACC_W-1:0] COPY_LIMIT = ACC_W'(2 ** (ACC_W - BURST_COPY_SHIFT));
-  logic [  ACC_W-1:0] burst_keep_r;
+  logic [  ACC_W-1:0] burst_ref_3_r;
+  logic [  ACC_W-1:0] burst_drop_r;
   logic [  ACC_W-1:0] burst_clip_r;
   logic [  ACC_W-1:0] burst_copy_r;
   logic [  POWER_W:0] pair_r;
-  logic [POWER_W-1:0] earlier_3_r;
+  logic [  ACC_W-1:0] earlier_up_r;
   logic [POWER_W-1:0] previous_3_r;
+  logic [        3:0] burst_shift;
+
+  // The reference shift is min(5 + g, 8). Both operands of the clip take the input's gear
+  // shift here, which leaves no variable shift ahead of the compare or the add.
+  assign burst_shift = i_gear < GEAR_W'(BURST_SHIFT - GEAR_BASE_SHIFT) ?
+      4'(GEAR_BASE_SHIFT) + 4'(i_gear) : 4'(BURST_SHIFT);
 
   always_ff @(posedge i_clk) begin
-    burst_keep_r <= i_burst_ref - (i_burst_ref >> BURST_SHIFT);
-    burst_clip_r <= i_burst_ref >> BURST_CLIP_SHIFT;
+    burst_ref_3_r <= i_burst_ref;
+    burst_drop_r <= i_burst_ref >> burst_shift;
+    burst_clip_r <= (i_burst_ref >> BURST_CLIP_SHIFT) << (4'(BURST_SHIFT) - burst_shift);
     burst_copy_r <= i_mer_avg >= COPY_LIMIT ? '1 : i_mer_avg << BURST_COPY_SHIFT;
     pair_r <= {1'b0, i_previous_power} + {1'b0, i_earlier_power};
-    earlier_3_r <= i_earlier_power;
+    earlier_up_r <= ACC_W'(i_earlier_power) << (4'(BURST_SHIFT) - burst_shift);
     previous_3_r <= i_previous_power;
   end
 
@@ -257,8 +266,8 @@ module sdm_monitor_hit
   logic [POWER_W-1:0] previous_4_r;
 
   always_ff @(posedge i_clk) begin
-    leaving_r <= ACC_W'(earlier_3_r) < burst_clip_r ? ACC_W'(earlier_3_r) : burst_clip_r;
-    burst_keep_4_r <= burst_keep_r;
+    leaving_r <= earlier_up_r < burst_clip_r ? earlier_up_r : burst_clip_r;
+    burst_keep_4_r <= burst_ref_3_r - burst_drop_r;
     burst_copy_4_r <= burst_copy_r;
     burst_sum_r <= BURST_SUM_W'(pair_r) + BURST_SUM_W'(i_power);
     power_4_r <= i_power;

@@ -11,6 +11,11 @@ package sdm_monitor_pkg;
   localparam int CLIP_SHIFT = LONG_SHIFT - 2;  // clip input of the long average at 4x its mean
   localparam int LONG_COPY_SHIFT = LONG_SHIFT - MER_SHIFT;  // MER scale to long scale
 
+  // REFERENCE GEAR
+  localparam int GEAR_W = 3;
+  localparam int GEAR_TOP = 7;  // both references at their nominal time constants
+  localparam int GEAR_BASE_SHIFT = LONG_SHIFT - GEAR_TOP;  // time constant at gear 0
+
   // FAST DETECTORS
   localparam int HIT_WINDOW = 32;  // symbols per window, two windows half a window apart
   localparam int HIT_PHASE_W = 5;  // low bits of the job count
@@ -127,9 +132,10 @@ package sdm_monitor_pkg;
     logic [JOB_COUNT_W-1:0] job_count;
     logic locked;
     logic [DWELL_W-1:0] dwell;
+    logic [GEAR_W-1:0] gear;
     logic [ACC_W-1:0] long_avg;
     logic [ACC_W-1:0] mer_avg;
-  } level_ctx_t;  // 509 bits
+  } level_ctx_t;  // 512 bits
 
   typedef struct packed {
     logic [SLIP_COUNT_W-1:0] jumps;
