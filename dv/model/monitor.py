@@ -39,6 +39,10 @@ BURST_LIMIT_SHIFT = 10  # the limit is 12 x ratio x mean, (3 q R) / 2^10 as two 
 SINGLE_SHIFT = 7  # one error power above 32 times the mean
 PAIR_SHIFT = 8  # two in a row above 16 times the mean
 
+# Reference gear: time constants of A and R start at 2^GEAR_SHIFT jobs after qualification
+GEAR_SHIFT = 5
+GEAR_TOP = 7
+
 
 def round_half_up(value):
     return math.floor(value + 0.5)
@@ -90,6 +94,7 @@ class Monitor:
         # Level word
         self.average = 0  # T
         self.long_term = 0  # A
+        self.gear = 0  # g
         self.dwell = 0
         self.lock = False
         self.jobs = 0  # modulo JOB_COUNT
@@ -222,9 +227,12 @@ class Monitor:
         burst_sum = x + self.recent[0] + self.recent[1]
         product = ratio * self.burst_ref
         burst = ratio != 0 and burst_sum > (product >> (BURST_LIMIT_SHIFT - 1)) + (product >> BURST_LIMIT_SHIFT)
+        gear = self.gear
         if track and lock_before:
+            shift = min(GEAR_SHIFT + gear, BURST_SHIFT)
             leaving = min(self.recent[1], self.burst_ref >> BURST_CLIP_SHIFT)
-            self.burst_ref = min(self.burst_ref - (self.burst_ref >> BURST_SHIFT) + leaving, U32)
+            self.burst_ref = min(self.burst_ref - (self.burst_ref >> shift)
+                                 + (leaving << (BURST_SHIFT - shift)), U32)
         else:
             self.burst_ref = min(average_before << (BURST_SHIFT - 6), U32)
         self.recent = [x, self.recent[0]]
@@ -237,10 +245,14 @@ class Monitor:
         if (hit or burst or single or drift or lag) and track and lock_before:
             events.add("PHASE_HIT")
         if track and lock_before:
-            self.long_term = min(self.long_term - (self.long_term >> 12)
-                                 + min(x, self.long_term >> 10), U32)
+            self.long_term = min(self.long_term - (self.long_term >> (GEAR_SHIFT + gear))
+                                 + (min(x, self.long_term >> 10) << (GEAR_TOP - gear)), U32)
+            span = (1 << (GEAR_SHIFT + 1 + gear)) - 1
+            if gear < GEAR_TOP and self.jobs & span == span:
+                self.gear = gear + 1
         else:
             self.long_term = min(64 * self.average, U32)
+            self.gear = 0
         self.jobs = (self.jobs + 1) % JOB_COUNT
 
         if runaway:

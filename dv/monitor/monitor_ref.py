@@ -39,6 +39,10 @@ BURST_SHIFT = 8
 BURST_CLIP_SHIFT = BURST_SHIFT - 2
 BURST_LIMIT_SHIFT = 10
 
+# Reference gear: A and R start on a time constant of 2^GEAR_SHIFT jobs after qualification
+GEAR_SHIFT = 5
+GEAR_TOP = 7
+
 # Single-symbol test against the long-term average
 SINGLE_SHIFT = 7  # one error power above 32 times the mean
 PAIR_SHIFT = 8  # two in a row above 16 times the mean
@@ -143,6 +147,7 @@ def mer_db(power, modulation):
 class Level:
     mer_avg: int = 0
     long_avg: int = 0
+    gear: int = 0
     dwell: int = 0
     locked: int = 0
     job_count: int = 0
@@ -255,12 +260,17 @@ class MonitorRef:
         mer = mer_db(max(new_level.mer_avg - 32, 0), cfg.modulation)
 
         # long-term average
+        gear = level.gear
         if track and level.locked:
             clipped = min(power, level.long_avg >> (LONG_SHIFT - 2))
-            new_level.long_avg = min(level.long_avg - (level.long_avg >> LONG_SHIFT) + clipped,
-                                     MASK32)
+            new_level.long_avg = min(level.long_avg - (level.long_avg >> (GEAR_SHIFT + gear))
+                                     + (clipped << (GEAR_TOP - gear)), MASK32)
+            span = (1 << (GEAR_SHIFT + 1 + gear)) - 1
+            stepped = gear < GEAR_TOP and level.job_count & span == span
+            new_level.gear = gear + 1 if stepped else gear
         else:
             new_level.long_avg = min(new_level.mer_avg << (LONG_SHIFT - MER_SHIFT), MASK32)
+            new_level.gear = 0
 
         # fast detector windows
         end_a = level.job_count % HIT_WINDOW == HIT_WINDOW - 1
@@ -294,9 +304,10 @@ class MonitorRef:
         if track and level.locked and hit.ratio != 0 and burst_sum > limit:
             events |= 1 << EVT_PHASE_HIT
         if track and level.locked:
+            shift = min(GEAR_SHIFT + gear, BURST_SHIFT)
             leaving = min(level.earlier_power, level.burst_ref >> BURST_CLIP_SHIFT)
-            new_level.burst_ref = min(level.burst_ref - (level.burst_ref >> BURST_SHIFT) + leaving,
-                                      MASK32)
+            new_level.burst_ref = min(level.burst_ref - (level.burst_ref >> shift)
+                                      + (leaving << (BURST_SHIFT - shift)), MASK32)
         else:
             new_level.burst_ref = min(level.mer_avg << (BURST_SHIFT - MER_SHIFT), MASK32)
         new_level.previous_power = power
