@@ -397,7 +397,9 @@ gear (see Reference gear). So A restarts from the MER average when the lock
 is qualified and then follows the error power with a time constant that
 starts at 32 symbols and reaches 4096 symbols (g = 7) within 8,128 jobs.
 Its input is clipped at 4 times its mean, so a hit raises a settled A by
-about 2.5% before the window that must catch it ends.
+about 2.5% before the window that must catch it ends. The shift of A by the
+gear and the shift of the clipped input each take a stage of their own
+ahead of the subtract and the add.
 
 A does not start on the entry to TRACK, because the DD equalizer is still
 converging then and would leave A several times above the tracking error
@@ -540,26 +542,31 @@ only the power that leaves the window, so the reference never holds a power
 of the sum it is compared with, and its input is clipped at 4 times its
 mean, as that of A is.
 
-The burst test does not use A, because A is a poor reference soon after
-the lock is qualified. It restarts from the MER average at qualification,
-while the DD equalizer is still converging, and then falls with a time
-constant of 4096 jobs. In ``toprec_hit90_40db``, with a dwell of 256
-symbols, a QPSK channel qualified with A at 1,835 LSB^2 and took a -90
-degree step 400 symbols later with A still at 1,702 LSB^2, against an error
-power of about 170 LSB^2. Against A the largest error power of the
-transient was only 26 times the mean and its largest three-job sum 40
-times, while against the error power they were 260 and 400 times. The 80
-degree control on 64-QAM showed the same, with A 10 times the error power.
-R starts from the same MER average but falls 16 times faster, so at that
-step it would have been about 3 times the error power rather than 10. With
-the burst detector every step of that test, +-90 degrees and the 60 and 80
-degree controls on QPSK and 64-QAM, raised ``PHASE_HIT`` on or before the
-first affected record.
+The burst test has a reference of its own because A, at its nominal time
+constant of 4096 jobs, follows the error power too slowly after the lock is
+qualified. Both references restart from the MER average at qualification,
+while the DD equalizer is still converging. Before the reference gear, in
+``toprec_hit90_40db`` with a dwell of 256 symbols, a QPSK channel qualified
+with A at 1,835 LSB^2 and took a -90 degree step 400 symbols later with A
+still at 1,702 LSB^2, against an error power of about 170 LSB^2. Against A
+the largest error power of the transient was only 26 times the mean and its
+largest three-job sum 40 times, while against the error power they were 260
+and 400 times. The 80 degree control on 64-QAM showed the same, with A 10
+times the error power. R at its nominal 256 jobs would have stood about 3
+times above the error power at that step. With the gear both references
+follow the error power within a few hundred jobs (see Reference gear and
+Single-symbol test). Every step of that test, +-90 degrees and the 60 and
+80 degree controls on QPSK and 64-QAM, raises ``PHASE_HIT`` on or before
+the first affected record, as it did before the gear.
 
 The product q R is formed on the two halves of R in one stage and summed
 in the next, as for the window threshold, the two shifts of the limit are
 added in a third stage and the comparison takes a fourth. The new R is
-chosen on the job state in the last stage.
+chosen on the job state in the last stage. The first stage also registers
+R >> s and both operands of the clip shifted up by 8 - s, so the clip
+compares x2 << (8 - s) with (R >> 6) << (8 - s). That picks the same value
+as clipping first, since neither shift loses a bit, and leaves no variable
+shift ahead of a compare or an add.
 
 Reference gear
 ^^^^^^^^^^^^^^
@@ -875,10 +882,11 @@ at seed 5 and eight of the model at 5 and 7 Msym/s) A at qualification
 was 0.91 to 1.38 times the mean error power of the next 256 jobs, so the
 limits started at most 38% above their nominal values. A short ``DWELL``
 qualifies while the error power is still falling. In ``toprec_hit90_40db``
-(``DWELL`` 256) A stood about 10 times above it on QPSK, and from there A
-needs 4096 ln 9, about 9,000 jobs, to come within twice the error power,
-against about 560 for R. A turn in that time is left to the burst
-detector.
+(``DWELL`` 256) A stood about 10 times above it on QPSK. At its nominal
+time constant A would need 4096 ln 9, about 9,000 jobs, to come within
+twice the error power from there, and R about 560. With the reference gear
+both come within twice a steady error power 80 to 254 jobs after the
+qualification, depending on the job count at that time.
 
 Drift detector
 ~~~~~~~~~~~~~~

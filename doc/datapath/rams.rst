@@ -272,7 +272,7 @@ is what the tiling rule compares.
      - 919
    * - Monitor level and slip contexts
      - one-port
-     - 32 x 510, 32 x 191
+     - 32 x 513, 32 x 191
      - 17 ``fakeram_32x46``
      - 2,605
    * - Recovery history
