@@ -758,6 +758,8 @@ module sdm_monitor
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_lock_pass && o_lock_fail));
   occupancy_with_job :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_occ_update |-> o_valid);
+
+  // Gear against the word read
   logic track_locked_3_r;
   logic [GEAR_W-1:0] gear_read_3_r;
 
@@ -774,6 +776,7 @@ module sdm_monitor
   gear_holds_top :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       track_locked_3_r && gear_read_3_r == GEAR_W'(GEAR_TOP) |-> gear_r == GEAR_W'(GEAR_TOP));
+
   outputs_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> !$isunknown(
       {o_mer, o_qualified, o_occupancy, o_events, o_slips, o_quad_jumps}
