@@ -25,6 +25,10 @@ module tb_toprec_events;
   localparam logic [NUM_EVT-1:0] INVALIDATING = ~(NUM_EVT'(1) << EVT_LOCK);
   localparam logic [NUM_EVT-1:0] SLIPS = (NUM_EVT'(1) << EVT_CYCLE_SLIP) |
       (NUM_EVT'(1) << EVT_QUAD_JUMP);
+  localparam logic [NUM_EVT-1:0] KEPT = SLIPS | (NUM_EVT'(1) << EVT_PHASE_HIT);  // judged as sticky
+  localparam logic [NUM_EVT-1:0] RESTARTS = (NUM_EVT'(1) << EVT_RESTART) |
+      (NUM_EVT'(1) << EVT_RUNAWAY) | (NUM_EVT'(1) << EVT_SAMPLE_PARITY) |
+      (NUM_EVT'(1) << EVT_SYMBOL_PARITY);
 
   typedef enum int {
     WAIT_TRACK,
@@ -60,6 +64,9 @@ module tb_toprec_events;
   int echo_ramp;  // symbols over which an echo_hit echo grows from 0, 0 for an echo from the start
   int poll_cycles;
   real control_degrees;  // phase step beside 80 degrees that no rotation explains
+  string step_list;  // hit90 step of each channel in degrees, such as 90,90,-90,-90
+  bit los_set;  // +los replaces the whole LOS word
+  logic [31:0] los_word;
   int apply_delay;  // cycles from a job to the APPLY write, negative for none
   longint unsigned base_seed;
 
@@ -165,7 +172,8 @@ module tb_toprec_events;
   // CHANNEL AT THE RESET VALUES
   // Software writes CFG, NCO_INC, FREQ_LIMIT and LOS.POWER only, the last
   // over the reset value of LOS.TIMEOUT. +dwell and +settle also write
-  // DWELL, and a paused restart turns the LOS timeout off.
+  // DWELL, a paused restart turns the LOS timeout off, and +los writes the
+  // whole LOS word.
   task automatic add_at_reset_values(int ch, channel_cfg_t cfg);
     logic [31:0] words[13];
     logic [31:0] los;
@@ -174,7 +182,8 @@ module tb_toprec_events;
     if (los_timeout_off) los[31:16] = '0;
     harness.write_word(harness.cfg_addr(ch, CFG_NCO_INC), words[CFG_NCO_INC/4]);
     harness.write_word(harness.cfg_addr(ch, CFG_FREQ_LIMIT), words[CFG_FREQ_LIMIT/4]);
-    harness.write_word(harness.cfg_addr(ch, CFG_LOS), {los[31:16], words[CFG_LOS/4][15:0]});
+    if (los_set) harness.write_word(harness.cfg_addr(ch, CFG_LOS), los_word);
+    else harness.write_word(harness.cfg_addr(ch, CFG_LOS), {los[31:16], words[CFG_LOS/4][15:0]});
     if (dwell_symbols > 0) harness.write_word(harness.cfg_addr(ch, CFG_DWELL), words[CFG_DWELL/4]);
     harness.write_word(harness.cfg_addr(ch, CFG_CFG), words[CFG_CFG/4]);
     harness.pending_cfg[ch] = cfg;
@@ -947,8 +956,10 @@ module tb_toprec_events;
   // the hold-back, with no valid record from it to the next LOCK. A 90
   // degree step may be detected in the same way, or flagged as a slip, which
   // keeps the lock but must clear VALID from the step to the flagged record.
-  // Either way the channel must track again within the recovery limit of
-  // the step.
+  // A 90 degree step that raises no event at all fails here, and one
+  // detected too late fails in the rotation judge on its turned valid
+  // records. Either way the channel must track again within the recovery
+  // limit of the step.
   task automatic judge_hit(int ch);
     int found;
     bit control, slip;
@@ -997,11 +1008,50 @@ module tb_toprec_events;
       $display("channel %0d: first event %s on record %0d, beyond the hold-back of the step at record %0d",
                ch, event_names(event_bits[ch][found]), event_job[ch][found], onset_record[ch]);
     end else begin
-      $display("channel %0d: no event after the step at record %0d", ch, onset_record[ch]);
+      fail($sformatf("channel %0d: the %0.0f degree step at record %0d raised no event, so no slip flag or count either",
+                     ch, hit_degrees[ch], onset_record[ch]));
     end
 
     judge_again(ch, onset_record[ch], "step", "");
     judge_rotation(ch);
+  endtask
+
+  // The bench clears no sticky bit, so every phase hit and slip seen at the
+  // recovery controller's outputs must be sticky, and SLIPS must count at
+  // least the slips since the last restart. Events from the jobs after the
+  // first read are left out, because the reads may sample before them.
+  task automatic judge_counts(int ch);
+    channel_status_t status;
+    logic [NUM_EVT-1:0] seen;
+    longint unread;
+    int cycle_slips, quad_jumps, counted_slips, counted_jumps;
+    unread = jobs[ch];
+    harness.read_status(ch, status);
+    seen = '0;
+    cycle_slips = 0;
+    quad_jumps = 0;
+    foreach (event_job[ch][n]) begin
+      if (event_job[ch][n] >= unread) break;
+      seen |= event_bits[ch][n] & KEPT;
+      if ((event_bits[ch][n] & RESTARTS) != 0) begin
+        cycle_slips = 0;
+        quad_jumps  = 0;
+      end
+      if (event_bits[ch][n][EVT_CYCLE_SLIP]) cycle_slips++;
+      if (event_bits[ch][n][EVT_QUAD_JUMP]) quad_jumps++;
+    end
+    counted_slips = int'(status.word[STAT_SLIPS/4][15:0]);
+    counted_jumps = int'(status.word[STAT_SLIPS/4][31:16]);
+    $display("%s", harness.status_text(ch, status));
+    $display("channel %0d: %0d cycle slips and %0d quadrant jumps raised since the last restart, SLIPS counts %0d and %0d",
+             ch, cycle_slips, quad_jumps, counted_slips, counted_jumps);
+    if ((status.sticky[NUM_EVT-1:0] & seen) != seen)
+      fail($sformatf("channel %0d: %s raised but not sticky", ch,
+                     event_names(seen & ~status.sticky[NUM_EVT-1:0])));
+    if (counted_slips < (cycle_slips > 65535 ? 65535 : cycle_slips) ||
+        counted_jumps < (quad_jumps > 65535 ? 65535 : quad_jumps))
+      fail($sformatf("channel %0d: SLIPS counts %0d cycle slips and %0d quadrant jumps, %0d and %0d raised",
+                     ch, counted_slips, counted_jumps, cycle_slips, quad_jumps));
   endtask
 
   // Sent symbol of a record at the alignment of the lock before the echo
@@ -1090,6 +1140,7 @@ module tb_toprec_events;
     int echo_kind;
     int tracking_events, total_events;
     longint watchdog;
+    real steps[$];
 
     if (!$value$plusargs("scenario=%s", scenario)) scenario = "";
     if (!$value$plusargs("channels=%d", channels)) channels = 8;
@@ -1111,6 +1162,8 @@ module tb_toprec_events;
     if (!$value$plusargs("echo_ramp=%d", echo_ramp)) echo_ramp = 0;
     if (!$value$plusargs("poll=%d", poll_cycles)) poll_cycles = 2000;
     if (!$value$plusargs("control=%f", control_degrees)) control_degrees = 60.0;
+    if (!$value$plusargs("steps=%s", step_list)) step_list = "";
+    los_set = $value$plusargs("los=%h", los_word);
     if (!$value$plusargs("apply_delay=%d", apply_delay)) apply_delay = -1;
     if (!$value$plusargs("seed=%d", base_seed)) base_seed = 1;
     los_timeout_off = scenario == "apply_restart_paused";
@@ -1157,6 +1210,17 @@ module tb_toprec_events;
       if (listed.size() != 0)
         for (int ch = 0; ch < NUM_CH; ch++) channel_mod[ch] = listed[ch % listed.size()];
     end
+
+    // Steps of +steps by channel, in turn
+    if (step_list != "") begin
+      int start;
+      start = 0;
+      for (int n = 0; n <= step_list.len(); n++) begin
+        if (n < step_list.len() && step_list[n] != ",") continue;
+        steps.push_back(step_list.substr(start, n - 1).atoreal());
+        start = n + 1;
+      end
+    end
     if (channels < 1 || channels > NUM_CH) fail($sformatf("+channels=%0d out of range", channels));
     if (echo_mode != "start" && echo_mode != "switched" && echo_mode != "both")
       fail($sformatf("+echo_mode=%s is not start, switched or both", echo_mode));
@@ -1202,6 +1266,8 @@ module tb_toprec_events;
         4: hit_degrees[ch] = -control_degrees;
         default: hit_degrees[ch] = -80.0;
       endcase
+
+      if (steps.size() != 0) hit_degrees[ch] = steps[ch % steps.size()];
 
       phase[ch] = ch < channels ? WAIT_TRACK : DONE;
       if (ch >= channels) continue;
@@ -1339,7 +1405,10 @@ module tb_toprec_events;
         end
         "echo_hit": judge_echo_hit(ch);
         "apply_restart", "apply_restart_paused": judge_restart(ch);
-        "hit90": judge_hit(ch);
+        "hit90": begin
+          judge_hit(ch);
+          judge_counts(ch);
+        end
         default: begin
           judge_window(ch, tracking_events);
           total_events += tracking_events;
