@@ -65,6 +65,7 @@ module tb_toprec_events;
   int poll_cycles;
   real control_degrees;  // phase step beside 80 degrees that no rotation explains
   string step_list;  // hit90 step of each channel in degrees, such as 90,90,-90,-90
+  bit step_early;  // hit90 step at +track valid records, before the decision check aligns
   bit los_set;  // +los replaces the whole LOS word
   logic [31:0] los_word;
   int apply_delay;  // cycles from a job to the APPLY write, negative for none
@@ -223,6 +224,8 @@ module tb_toprec_events;
   longint restart_after[NUM_CH];  // records out once the copy had been made
   longint pause_records[NUM_CH];  // records out when the input stopped
   longint track_symbol[NUM_CH];  // symbols from the add when the valid run reached +track
+  longint run_delay[NUM_CH];  // fitted by the bench on the valid run before an early step
+  int run_quarters[NUM_CH];
   longint judged_records[NUM_CH];  // records out at the harness's verdict
 
   // Transmitter time of the channel in symbols, from its sample count
@@ -347,15 +350,15 @@ module tb_toprec_events;
       end
       "apply_restart", "apply_restart_paused": apply_restart(ch);
       "hit90": begin
-        fault_delay[ch] = check.delay;
-        fault_quarters[ch] = check.quarters;
+        fault_delay[ch] = step_early ? run_delay[ch] : check.delay;
+        fault_quarters[ch] = step_early ? run_quarters[ch] : check.quarters;
         hit_symbol[ch] = longint'($ceil(transmit_time(ch))) + HIT_AHEAD;
-        onset_record[ch] = hit_symbol[ch] - check.delay;
+        onset_record[ch] = hit_symbol[ch] - fault_delay[ch];
         step_from[ch] = harness.record_valid[ch].size();
         harness.source.add_phase_hit(ch, int'(hit_symbol[ch]), hit_degrees[ch]);
         $display("channel %0d record %0d: %0.0f degree phase step at symbol %0d (record %0d), lock at rotation %0d degrees",
                  ch, harness.record_valid[ch].size(), hit_degrees[ch], hit_symbol[ch],
-                 onset_record[ch], 90 * check.quarters);
+                 onset_record[ch], 90 * fault_quarters[ch]);
       end
       "echo", "echo_start_phases", "echo_start_random": begin
         fault_delay[ch] = check.delay;
@@ -373,6 +376,50 @@ module tb_toprec_events;
     endcase
     phase[ch] = WATCH;
   endtask
+
+  // EARLY STEP
+  // The decision check fixes its alignment on 256 valid records, which is
+  // later than +track when +step_early places the step. So the bench fits
+  // the delay and rotation itself on the present valid run, over the
+  // check's delay range, with the check's test for a clear fit.
+  function automatic bit fit_run(int ch);
+    longint last, first, best_delay;
+    int counts[4], best_hits, second_hits, best_quarters, rotation;
+    real chance, limit;
+    decision_check check;
+    check = harness.check[ch];
+    last = harness.record_valid[ch].size();
+    first = last - harness.streak[ch];
+    best_hits = -1;
+    second_hits = -1;
+    best_delay = 0;
+    best_quarters = 0;
+    for (longint delay = check.delay_low; delay <= check.delay_high; delay++) begin
+      foreach (counts[r]) counts[r] = 0;
+      for (longint index = first; index < last; index++) begin
+        rotation = record_rotation(ch, index, delay);
+        if (rotation >= 0) counts[rotation]++;
+      end
+      foreach (counts[r])
+        if (counts[r] > best_hits) begin
+          second_hits = best_hits;
+          best_hits = counts[r];
+          best_delay = delay;
+          best_quarters = r;
+        end else if (counts[r] > second_hits) begin
+          second_hits = counts[r];
+        end
+    end
+    chance = real'(last - first) / real'(1 << bits_per_symbol(channel_mod[ch]));
+    limit = chance + 8.0 * $sqrt(chance);
+    if (limit < real'(last - first) / 10.0) limit = real'(last - first) / 10.0;
+    if (2 * best_hits < last - first || real'(second_hits) > limit) return 1'b0;
+    run_delay[ch] = best_delay;
+    run_quarters[ch] = best_quarters;
+    $display("channel %0d record %0d: delay %0d and rotation %0d degrees fit %0d of the %0d valid records from record %0d (next best %0d)",
+             ch, last, best_delay, 90 * best_quarters, best_hits, last - first, first, second_hits);
+    return 1'b1;
+  endfunction
 
   // First record of a run of RUN_AGAIN valid records from record from on, or -1
   function automatic longint tracking_again(int ch, longint from);
@@ -1163,6 +1210,7 @@ module tb_toprec_events;
     if (!$value$plusargs("poll=%d", poll_cycles)) poll_cycles = 2000;
     if (!$value$plusargs("control=%f", control_degrees)) control_degrees = 60.0;
     if (!$value$plusargs("steps=%s", step_list)) step_list = "";
+    step_early = $test$plusargs("step_early");
     los_set = $value$plusargs("los=%h", los_word);
     if (!$value$plusargs("apply_delay=%d", apply_delay)) apply_delay = -1;
     if (!$value$plusargs("seed=%d", base_seed)) base_seed = 1;
@@ -1332,7 +1380,8 @@ module tb_toprec_events;
       for (int ch = 0; ch < channels; ch++) begin
         case (phase[ch])
           WAIT_TRACK: begin
-            if (harness.streak[ch] >= track_records && harness.check[ch].aligned) begin
+            if (harness.streak[ch] >= track_records &&
+                (step_early ? fit_run(ch) : harness.check[ch].aligned)) begin
               track_symbol[ch] = harness.symbols_since_add(ch);
               if (scenario == "echo_hit" && !echo_at_start[ch]) start_ramp(ch);
               else start_fault(ch);
