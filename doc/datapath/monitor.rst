@@ -839,6 +839,15 @@ alarms per channel-hour needs on Gaussian errors. Such a turn is a true
 miss at the false-alarm rate the limits were set for, and the limits
 were kept.
 
+These misses no longer occur on the present design. The same bench at
+seeds 5 and 7 raises ``PHASE_HIT`` on or before the first affected record
+of every step, with the reference gear and without it, and seed 6 passes
+with it (not run without). At seed 5 with the gear, the job of channel 0
+that raises ``PHASE_HIT`` carries 81 mean error powers over three jobs and
+61 in one (``hit_replay.py``), far above both limits. The table above
+stands for the design it was measured on, and we have not traced which
+change moved the transient.
+
 Single-symbol test
 ~~~~~~~~~~~~~~~~~~
 
@@ -1411,9 +1420,14 @@ does not depend on the noise.
 An earlier fit on 16 channels at 30 dB with 20,000 records each (31,520
 windows, ``monitor_false_alarm_top_30``), run before the long-term average
 started at the lock qualification, gave a lag dependence of 4.1 and 0.33
-false alarms per channel-hour for all tests but the fast ratio test. Neither
-``monitor_false_alarm_top_30`` nor ``monitor_false_alarm_top_35`` has been
-run again since.
+false alarms per channel-hour for all tests but the fast ratio test.
+``monitor_false_alarm_top_30`` has not been run again since.
+``monitor_false_alarm_top_35`` was run with the reference gear and raised
+no event in TRACK over 16 channels of 10,000 records. On its 26,717 windows
+``drift_trace.py`` fitted 0.315 false alarms per channel-hour for all tests
+and 0.076 for the fast ratio test behind the veto. The script replays A
+at its nominal time constant from the start of each run of valid records,
+so it does not model the gear.
 
 
 Cycle slips and quadrant jumps
@@ -1771,9 +1785,9 @@ values) passed when last run, and ``monitor_phase_hit_long`` (4,096 hits at the 
      - ``sdm_top``, 8 channels of 256-QAM at 40 dB and 7 Msym/s, carrier
        steps of +-90 degrees and 45 and 80 degree controls once a channel
        has 150 valid records in a row (expected failure)
-     - Seed 5 misses the 90 degree step of channel 0, seed 7 those of
-       channels 0 and 2 (see Turns early in the lock), seed 6 passes.
-       Every control step flagged within 3 records
+     - Seeds 5, 6 and 7 flag every step from 3 records before to 1
+       record after its first affected record. Seeds 5 and 7 also pass
+       without the reference gear (see Turns early in the lock)
 
 Limitations
 ~~~~~~~~~~~
@@ -1811,8 +1825,10 @@ Limitations
   constellation has a bound. At 40 dB the detectors caught every one of
   192 turns on QPSK, 16-QAM and 64-QAM, 167 of 192 on 256-QAM and 7 of 88
   on 1024-QAM. On 256-QAM at 7 Msym/s they missed 6 of 40 turns in the
-  first 2,000 jobs of a lock, and ``toprec_hit90_256_40db`` fails for
-  that reason. At the Es/N0 of a symbol error rate of 1e-6 the transient
+  first 2,000 jobs of a lock of the model, measured before the reference
+  gear. ``toprec_hit90_256_40db``
+  failed for that reason and now flags every step at seeds 5 to 7. At the
+  Es/N0 of a symbol error rate of 1e-6 the transient
   is as large as the noise, and they caught none on QPSK and 16-QAM and
   6% to 9% of the turns on 64-QAM and 256-QAM. The burst detector's
   false-alarm rates are extrapolated from 18,000 to 99,000 jobs per case
