@@ -848,6 +848,27 @@ that raises ``PHASE_HIT`` carries 81 mean error powers over three jobs and
 stands for the design it was measured on, and we have not traced which
 change moved the transient.
 
+A short ``DWELL`` brings the turns closer to the qualification.
+``toprec_hit90_early_40db`` and ``toprec_hit90_early_seeds`` run QPSK and
+64-QAM at 7 Msym/s and 40 dB with ``DWELL`` 256 and step each channel once
+it has 150 valid records in a row, about 300 jobs after qualification.
+Without the gear the +90 degree step of channel 1 (64-QAM) and the -90
+degree step of channel 2 (QPSK) at seed 1 raised no event. With the gear
+every step of seeds 1, 2, 4, 5 and 6 raises ``PHASE_HIT`` from 3 records
+before to 1 record after its first affected record. At seed 1 the step of
+channel 1 met R / 256 at 4,320 LSB^2 and A / 4096 at 4,526 LSB^2, and its
+largest three-job sum reached 46 mean error powers against the limit of
+39.
+
+The -90 degree step of channel 3 (64-QAM) at seed 3 is still missed. Its
+lock was qualified with both references near 19,900 LSB^2, and 300 jobs
+later, when the step came, they had fallen to 6,390 (R / 256) and 6,308
+(A / 4096), 1.23 and 1.22 times the mean error power of the 256 jobs
+before the step. The transient reached 30.6 mean error powers over three
+jobs and 15.5 in one, and never two in a row above 16. The references
+were current, so this is a miss at the limits, like those of the table
+above.
+
 Single-symbol test
 ~~~~~~~~~~~~~~~~~~
 
@@ -1788,6 +1809,19 @@ values) passed when last run, and ``monitor_phase_hit_long`` (4,096 hits at the 
      - Seeds 5, 6 and 7 flag every step from 3 records before to 1
        record after its first affected record. Seeds 5 and 7 also pass
        without the reference gear (see Turns early in the lock)
+   * - ``toprec_hit90_early_40db``
+     - ``sdm_top``, 4 channels of QPSK and 4 of 64-QAM at 40 dB and 7
+       Msym/s, ``DWELL`` 256, ``LOS`` 0, steps of +-90 degrees and 60 and
+       80 degree controls once a channel has 150 valid records in a row
+       (expected failure)
+     - Every step flagged from 2 records before to its first affected
+       record, no wrong valid decision. Without the reference gear the
+       steps of channels 1 and 2 raise no event
+   * - ``toprec_hit90_early_seeds`` (long)
+     - The same at seeds 2 to 6
+     - Fails at seed 3, where the -90 degree step of channel 3 raises no
+       event (see Turns early in the lock). Every other step flagged from
+       3 records before to 1 record after its first affected record
 
 Limitations
 ~~~~~~~~~~~
