@@ -542,22 +542,23 @@ only the power that leaves the window, so the reference never holds a power
 of the sum it is compared with, and its input is clipped at 4 times its
 mean, as that of A is.
 
-The burst test has a reference of its own because A, at its nominal time
-constant of 4096 jobs, follows the error power too slowly after the lock is
-qualified. Both references restart from the MER average at qualification,
-while the DD equalizer is still converging. Before the reference gear, in
-``toprec_hit90_40db`` with a dwell of 256 symbols, a QPSK channel qualified
-with A at 1,835 LSB^2 and took a -90 degree step 400 symbols later with A
-still at 1,702 LSB^2, against an error power of about 170 LSB^2. Against A
-the largest error power of the transient was only 26 times the mean and its
-largest three-job sum 40 times, while against the error power they were 260
-and 400 times. The 80 degree control on 64-QAM showed the same, with A 10
-times the error power. R at its nominal 256 jobs would have stood about 3
-times above the error power at that step. With the gear both references
-follow the error power within a few hundred jobs (see Reference gear and
-Single-symbol test). Every step of that test, +-90 degrees and the 60 and
-80 degree controls on QPSK and 64-QAM, raises ``PHASE_HIT`` on or before
-the first affected record, as it did before the gear.
+The burst test was given a reference of its own because A, at its nominal
+time constant of 4096 jobs, followed the error power too slowly after the
+lock was qualified. Both references restart from the MER average at
+qualification, while the DD equalizer is still converging. Before the
+reference gear, in ``toprec_hit90_40db`` with a dwell of 256 symbols, a
+QPSK channel qualified with A at 1,835 LSB^2 and took a -90 degree step 400
+symbols later with A still at 1,702 LSB^2, against an error power of about
+170 LSB^2. Against A the largest error power of the transient was only 26
+times the mean and its largest three-job sum 40 times, while against the
+error power they were 260 and 400 times. The 80 degree control on 64-QAM
+showed the same, with A 10 times the error power. R at its nominal 256 jobs
+would have stood about 3 times above the error power at that step. With the
+gear both references follow the error power within a few hundred jobs (see
+Reference gear and Single-symbol test). Every step of that test, +-90
+degrees and the 60 and 80 degree controls on QPSK and 64-QAM, raises
+``PHASE_HIT`` on or before the first affected record, as it did before the
+gear.
 
 The product q R is formed on the two halves of R in one stage and summed
 in the next, as for the window threshold, the two shifts of the limit are
