@@ -601,6 +601,16 @@ probability 1e-8 per job. The short gears last only some hundreds of jobs
 per lock, so they add nothing measurable to the false alarms per
 channel-hour.
 
+A short time constant also lets a hit raise the references quickly. With
+its input clipped at 4 times the mean, a job of a hit raises A by up to 3 /
+2^(5 + g) of itself, so A doubles within about 15 jobs at g = 1 and 30 jobs
+at g = 2, before the whole window after the hit has ended. The hits of
+``monitor_phase_hit_long`` come 50 to 400 jobs after qualification. With
+the gear 2 of its 4,096 45 degree hits were missed and 2 were flagged 60
+and 61 symbols after their first symbol, against the limit of 59, all 116
+to 267 jobs after qualification in gears 1 and 2. Without the gear the same
+hits were all flagged within 43 symbols.
+
 Limit
 ^^^^^
 
@@ -1353,7 +1363,8 @@ from its first symbol.
      - 30 dB, per channel-hour
      - 35 dB, per channel-hour
    * - Fast detectors, ratio of 3.25 behind the veto
-     - 45 degree hits at 30 dB: 13.4 jobs on average, 47 at most, limit
+     - 45 degree hits at 30 dB: 7.8 jobs on average, 61 at most and 2 of
+       4,096 missed with the reference gear (7.3 and 43 without it), limit
        59. In ``sdm_top`` 5 to 26 records, seven by ``PHASE_HIT`` and one
        by ``LOSS_OF_LOCK``
      - ``monitor_phase_hit_long`` (4,096 hits), ``toprec_hit_long``
@@ -1677,8 +1688,11 @@ channels from random RAM contents, compares every output of every job and
 every injection with the reference, and then checks its own property from
 the stimulus. Each test fails a hang with a cycle watchdog. Of the long
 tests, ``monitor_random_long`` (160,000 jobs, random ``HIT_DETECT``
-values) passed when last run, and ``monitor_phase_hit_long`` (4,096 hits at the ratio of
-3.25) passes with no miss, latency 13.4 jobs on average and 47 at most.
+values) passes with the reference gear. ``monitor_phase_hit_long`` (4,096
+hits at the ratio of 3.25) fails with it, with 2 hits missed and 2 flagged
+60 and 61 symbols after their first symbol (see Reference gear). Without
+the gear it passes with no miss, latency 7.3 jobs on average and 43 at
+most.
 
 .. list-table::
    :header-rows: 1
@@ -1709,10 +1723,10 @@ values) passed when last run, and ``monitor_phase_hit_long`` (4,096 hits at the 
      - 1,024 hits of 45 degrees on 256-QAM at 30 dB, then quiet tracking at
        a lowered ratio of 1.625 where false alarms are frequent enough to
        compare with the prediction
-     - No miss, latency 13.6 symbols on average and 43 at most (limit 59),
-       no false alarm at the reset value, 18 false alarms against 22.4 predicted at
-       the lowered ratio, where the prediction counts only the windows that
-       the fourth-power sum leaves open
+     - No miss, latency 8.0 symbols on average and 57 at most (limit 59),
+       no false alarm at the reset value, 17 false alarms against 23.2
+       predicted at the lowered ratio, where the prediction counts only the
+       windows that the fourth-power sum leaves open
    * - ``monitor_slip``
      - Steady tracks, slips up and down, half turns, excursions to 35 and
        65 degrees and back, a slip outside TRACK, over 1 to 300 symbols
@@ -1856,6 +1870,10 @@ Limitations
 * Level steps between about 2 and 5 dB down have not been analysed. The
   outer test of 32-QAM assumes uniformly distributed symbols, as the
   energy bounds do.
+* In gears 1 and 2, some hundreds of jobs after qualification, a 45
+  degree hit raises A and R fast enough to be missed or flagged after the
+  hold-back. ``monitor_phase_hit_long`` fails for that reason (see
+  Reference gear).
 * A 90 degree phase hit is caught only on its transient, and no
   constellation has a bound. At 40 dB the detectors caught every one of
   192 turns on QPSK, 16-QAM and 64-QAM, 167 of 192 on 256-QAM and 7 of 88
