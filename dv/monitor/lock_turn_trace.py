@@ -245,7 +245,7 @@ def run_quiet(item):
 
 def channel_words(mod, rs, args):
     words = recommended_words(mod, rs)
-    if args.dwell:
+    if args.dwell != "recommended":
         dwell, settle = map(int, args.dwell.split(","))
         words["dwell"] = (settle << 16) | dwell
     return words
@@ -273,16 +273,17 @@ def quiet_summary(results):
 QUIET_JOBS = [10000]
 
 
-def summary(results, degrees_list):
+def summary(results, degrees_list, after_list):
     lines = []
     for (mod, esn0, gear), turns in sorted(results.items()):
-        for angle in degrees_list:
-            chosen = [turn for turn in turns if turn.get("degrees") == angle]
+        for after, angle in ((after, angle) for after in after_list for angle in degrees_list):
+            chosen = [turn for turn in turns
+                      if turn.get("degrees") == angle and turn.get("after") == after]
             if not chosen:
                 continue
             caught = {name: sum(turn[name] for turn in chosen) for name in DETECTORS}
             line = (f"{MOD_NAMES.get(mod, mod)} {esn0:g} dB gear {'on' if gear else 'off'} "
-                    f"{angle:+g} deg: {len(chosen)} turns, caught "
+                    f"{angle:+g} deg {after} symbols after the lock: {len(chosen)} turns, caught "
                     + ", ".join(f"{name} {caught[name]}" for name in DETECTORS)
                     + f", any detector {sum(turn['any'] for turn in chosen)}, records invalidated "
                     f"{sum(turn['invalidated'] for turn in chosen)}, burst limit passed on the "
@@ -316,11 +317,10 @@ def main():
     parser.add_argument("--after", default="200", help="symbols after the lock of each turn")
     parser.add_argument("--jitter", type=float, default=30.0, help="random symbols added")
     parser.add_argument("--degrees", default="90,-90,-80")
-    parser.add_argument("--dwell", default="256,256", help="DWELL,SETTLE or empty for the "
-                        "recommended words")
+    parser.add_argument("--dwell", default="256,256", help="DWELL,SETTLE or recommended")
     parser.add_argument("--gear", default="on,off", help="runs with the gear on, off or both")
     parser.add_argument("--rs", type=float, default=7.0, help="Msym/s")
-    parser.add_argument("--offset", type=float, default=5e3, help="largest carrier offset, Hz")
+    parser.add_argument("--offset", type=float, default=10e3, help="largest carrier offset, Hz")
     parser.add_argument("--drift", type=float, default=20.0, help="ppm")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--jobs", type=int, default=2)
@@ -360,7 +360,8 @@ def main():
                           "peak x/(A/4096) {x_long:.1f}".format(
                               names=" ".join(name for name in DETECTORS if turn[name]) or "none",
                               **turn))
-    print(summary(results, [float(value) for value in args.degrees.split(",")]))
+    print(summary(results, [float(value) for value in args.degrees.split(",")],
+                  [int(value) for value in args.after.split(",")]))
 
 
 if __name__ == "__main__":
