@@ -227,6 +227,7 @@ def run_quiet(item):
         if counted and start is None:
             start = n
             locks.append({"start": n, "jobs": 0, "peak_ref": 0.0, "peak_long": 0.0,
+                          "power": [], "ref": [], "long": [],
                           **{name: [] for name in DETECTORS}})
         elif not counted:
             start = None
@@ -237,9 +238,20 @@ def run_quiet(item):
         lock["peak_ref"] = max(lock["peak_ref"],
                                row["sum3"] / max(row["ref"] / 2 ** BURST_SHIFT, 1.0))
         lock["peak_long"] = max(lock["peak_long"], row["x"] / max(row["long"] / LONG_SCALE, 1.0))
+        lock["power"].append(row["x"])
+        lock["ref"].append(row["ref"] / 2 ** BURST_SHIFT)
+        lock["long"].append(row["long"] / LONG_SCALE)
         for name in DETECTORS:
             if row[name]:
                 lock[name].append(n - start)
+    for lock in locks:
+        lock["profile"] = []
+        for first, last in zip(PROFILE_EDGES[:-1], PROFILE_EDGES[1:]):
+            if lock["jobs"] >= last:
+                power = np.mean(lock["power"][first:last])
+                lock["profile"].append((power, np.mean(lock["ref"][first:last]) / power,
+                                        np.mean(lock["long"][first:last]) / power))
+        del lock["power"], lock["ref"], lock["long"]
     return mod, esn0, ch, gear, locks
 
 
@@ -267,10 +279,17 @@ def quiet_summary(results):
             + ", ".join(f"{name} {counts[name]} ({early[name]} in the first 512)"
                         for name in DETECTORS)
             + f", largest U/(R/256) {peak_ref:.1f}, largest x/(A/4096) {peak_long:.1f}")
+        for k, (first, last) in enumerate(zip(PROFILE_EDGES[:-1], PROFILE_EDGES[1:])):
+            spans = [lock["profile"][k] for lock in locks if len(lock["profile"]) > k]
+            if spans:
+                power, ref, long = np.median(np.array(spans), axis=0)
+                lines.append(f"    jobs {first} to {last - 1} of {len(spans)} locks: median error "
+                             f"power P {power:.0f} LSB^2, R/256/P {ref:.2f}, A/4096/P {long:.2f}")
     return "\n".join(lines)
 
 
 QUIET_JOBS = [10000]
+PROFILE_EDGES = (0, 32, 64, 128, 256, 512, 1024, 2048, 4096, 8192)  # jobs after the lock
 
 
 def summary(results, degrees_list, after_list):
