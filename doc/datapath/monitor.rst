@@ -593,6 +593,163 @@ probability 1e-8 per job. The short gears last only some hundreds of jobs
 per lock, so they add nothing measurable to the false alarms per
 channel-hour.
 
+We measured the gear on the bit-accurate model with
+``dv/monitor/lock_turn_trace.py``. QPSK and 64-QAM channels at 7 Msym/s and
+40 dB, with carrier offsets within +-10 kHz and ``DWELL`` and ``SETTLE`` of
+256 symbols, run until their lock is qualified. A copy of each channel then
+takes a carrier phase step 200 to 230 symbols later and runs beside a copy
+without it. A step is caught when a detector flags a locked TRACK job within
+63 records of the first record that differs. P is the mean error power of
+the copy without the step over the 64 jobs from the step on, and the last
+count is of the steps whose largest three-job sum exceeds 39 P, which a
+burst reference equal to P would catch. The runs without the gear hold g at
+7 (``--gear off``). Of the 64 channels of 64-QAM, 16 qualified no lock within
+12,000 symbols.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 10 16 16 14 14 14
+
+   * - ``MOD``, step
+     - Steps
+     - Caught without the gear
+     - Caught with the gear
+     - Sum above 39 P
+     - Median R / 256 over P, without and with
+     - Median A / 4096 over P, without and with
+   * - QPSK, +90
+     - 64
+     - 50
+     - 55
+     - 62
+     - 2.71, 1.64
+     - 4.04, 1.62
+   * - QPSK, -90
+     - 64
+     - 51
+     - 57
+     - 63
+     - 2.71, 1.65
+     - 4.04, 1.62
+   * - QPSK, -80
+     - 64
+     - 59
+     - 62
+     - 63
+     - 2.71, 1.65
+     - 4.04, 1.62
+   * - 64-QAM, +90
+     - 48
+     - 40
+     - 44
+     - 45
+     - 2.41, 1.47
+     - 3.84, 1.45
+   * - 64-QAM, -90
+     - 48
+     - 39
+     - 44
+     - 45
+     - 2.41, 1.47
+     - 3.84, 1.45
+   * - 64-QAM, -80
+     - 48
+     - 48
+     - 48
+     - 48
+     - 2.41, 1.47
+     - 3.84, 1.45
+
+The gear brings both references from 2.4 to 4 times the error power down
+to about 1.5 times, but it does not catch every step, because the error
+power of these locks is still falling. On QPSK its median is 781 LSB^2 over
+the first 32 jobs of the lock, 397 over jobs 128 to 255, 196 over jobs 256
+to 511 and 102 to 108 from job 512 to job 4,095 (the quiet runs below). A
+reference that averages the past stays 1.3 to 1.7 times above it for the
+first 1,024 jobs in spite of the short gears, so the burst limit stands
+near 64 P. The three-job sum of a tenth of the QPSK steps of 90 degrees
+peaks below that, and 9 and 7 of the 64 steps are missed. Against P itself
+only 1 or 2 of each 64 QPSK steps and 3 of each 48 64-QAM steps of 90
+degrees stay below the limit. With the step 400 symbols after the
+qualification the gear still missed 4 of 32 QPSK steps of each sign, and
+every step 800 or 1,600 symbols after it was caught with and without the
+gear (``--channels 32 --after 100,200,400,800,1600 --degrees 90,-90``).
+Without the gear, A stays 5 to 9 times above the QPSK error power from job
+256 to job 8,191.
+
+Channels without a step (``--quiet 10000``) raised no flag of any detector
+in the first 10,000 jobs of any lock, with or without the gear. The gear
+raises the largest single-symbol ratio x / (A / 4096) of those jobs and
+leaves the largest burst ratio U / (R / 256) within 0.5 of its value
+without the gear. The limits are 32 and 39. In the runs at a ``DWELL`` of
+256 symbols, 13, 8 and 10 of the 16 channels of 64-QAM, 256-QAM at 40 dB
+and 256-QAM at 30 dB qualified a lock within 14,000 symbols.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 18 16 16 16 16
+
+   * - ``MOD``, Es/N0
+     - ``DWELL``, ``SETTLE``
+     - Locked TRACK jobs
+     - Burst and single-symbol alarms
+     - Largest U / (R / 256), without and with
+     - Largest x / (A / 4096), without and with
+   * - QPSK, 40 dB
+     - 256, 256
+     - 160,000
+     - 0
+     - 16.4, 16.4
+     - 7.9, 10.3
+   * - 64-QAM, 40 dB
+     - 256, 256
+     - 113,635
+     - 0
+     - 15.9, 15.9
+     - 7.1, 10.9
+   * - 256-QAM, 40 dB
+     - 256, 256
+     - 75,685
+     - 0
+     - 16.8, 17.0
+     - 8.2, 13.4
+   * - 256-QAM, 30 dB
+     - 256, 256
+     - 88,015
+     - 0
+     - 16.3, 16.3
+     - 8.3, 9.2
+   * - QPSK, 40 dB
+     - 1,024, 4,096
+     - 160,000
+     - 0
+     - 17.6, 17.6
+     - 11.3, 12.0
+   * - 64-QAM, 40 dB
+     - 1,024, 4,096
+     - 160,000
+     - 0
+     - 18.6, 18.6
+     - 11.1, 11.1
+   * - 256-QAM, 40 dB
+     - 1,024, 4,096
+     - 152,806
+     - 0
+     - 17.1, 17.1
+     - 13.5, 13.6
+   * - 256-QAM, 30 dB
+     - 1,024, 4,096
+     - 145,587
+     - 0
+     - 17.1, 17.6
+     - 10.7, 11.6
+
+The steps were measured with ``python3 dv/monitor/lock_turn_trace.py
+--cases 0:40,3:40 --channels 64 --jobs 2`` and the quiet channels with
+``--cases 0:40,3:40,5:40,5:30 --channels 16 --quiet 10000 --jobs 2`` and
+``--symbols 14000`` at a ``DWELL`` of 256 or ``--dwell recommended
+--symbols 18000``.
+
 Limit
 ^^^^^
 
