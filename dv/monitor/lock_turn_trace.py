@@ -227,6 +227,7 @@ def run_quiet(item):
         if counted and start is None:
             start = n
             locks.append({"start": n, "jobs": 0, "peak_ref": 0.0, "peak_long": 0.0,
+                          "power": [], "ref": [], "long": [],
                           **{name: [] for name in DETECTORS}})
         elif not counted:
             start = None
@@ -237,15 +238,26 @@ def run_quiet(item):
         lock["peak_ref"] = max(lock["peak_ref"],
                                row["sum3"] / max(row["ref"] / 2 ** BURST_SHIFT, 1.0))
         lock["peak_long"] = max(lock["peak_long"], row["x"] / max(row["long"] / LONG_SCALE, 1.0))
+        lock["power"].append(row["x"])
+        lock["ref"].append(row["ref"] / 2 ** BURST_SHIFT)
+        lock["long"].append(row["long"] / LONG_SCALE)
         for name in DETECTORS:
             if row[name]:
                 lock[name].append(n - start)
+    for lock in locks:
+        lock["profile"] = []
+        for first, last in zip(PROFILE_EDGES[:-1], PROFILE_EDGES[1:]):
+            if lock["jobs"] >= last:
+                power = np.mean(lock["power"][first:last])
+                lock["profile"].append((power, np.mean(lock["ref"][first:last]) / power,
+                                        np.mean(lock["long"][first:last]) / power))
+        del lock["power"], lock["ref"], lock["long"]
     return mod, esn0, ch, gear, locks
 
 
 def channel_words(mod, rs, args):
     words = recommended_words(mod, rs)
-    if args.dwell:
+    if args.dwell != "recommended":
         dwell, settle = map(int, args.dwell.split(","))
         words["dwell"] = (settle << 16) | dwell
     return words
@@ -267,22 +279,30 @@ def quiet_summary(results):
             + ", ".join(f"{name} {counts[name]} ({early[name]} in the first 512)"
                         for name in DETECTORS)
             + f", largest U/(R/256) {peak_ref:.1f}, largest x/(A/4096) {peak_long:.1f}")
+        for k, (first, last) in enumerate(zip(PROFILE_EDGES[:-1], PROFILE_EDGES[1:])):
+            spans = [lock["profile"][k] for lock in locks if len(lock["profile"]) > k]
+            if spans:
+                power, ref, long = np.median(np.array(spans), axis=0)
+                lines.append(f"    jobs {first} to {last - 1} of {len(spans)} locks: median error "
+                             f"power P {power:.0f} LSB^2, R/256/P {ref:.2f}, A/4096/P {long:.2f}")
     return "\n".join(lines)
 
 
 QUIET_JOBS = [10000]
+PROFILE_EDGES = (0, 32, 64, 128, 256, 512, 1024, 2048, 4096, 8192)  # jobs after the lock
 
 
-def summary(results, degrees_list):
+def summary(results, degrees_list, after_list):
     lines = []
     for (mod, esn0, gear), turns in sorted(results.items()):
-        for angle in degrees_list:
-            chosen = [turn for turn in turns if turn.get("degrees") == angle]
+        for after, angle in ((after, angle) for after in after_list for angle in degrees_list):
+            chosen = [turn for turn in turns
+                      if turn.get("degrees") == angle and turn.get("after") == after]
             if not chosen:
                 continue
             caught = {name: sum(turn[name] for turn in chosen) for name in DETECTORS}
             line = (f"{MOD_NAMES.get(mod, mod)} {esn0:g} dB gear {'on' if gear else 'off'} "
-                    f"{angle:+g} deg: {len(chosen)} turns, caught "
+                    f"{angle:+g} deg {after} symbols after the lock: {len(chosen)} turns, caught "
                     + ", ".join(f"{name} {caught[name]}" for name in DETECTORS)
                     + f", any detector {sum(turn['any'] for turn in chosen)}, records invalidated "
                     f"{sum(turn['invalidated'] for turn in chosen)}, burst limit passed on the "
@@ -316,11 +336,10 @@ def main():
     parser.add_argument("--after", default="200", help="symbols after the lock of each turn")
     parser.add_argument("--jitter", type=float, default=30.0, help="random symbols added")
     parser.add_argument("--degrees", default="90,-90,-80")
-    parser.add_argument("--dwell", default="256,256", help="DWELL,SETTLE or empty for the "
-                        "recommended words")
+    parser.add_argument("--dwell", default="256,256", help="DWELL,SETTLE or recommended")
     parser.add_argument("--gear", default="on,off", help="runs with the gear on, off or both")
     parser.add_argument("--rs", type=float, default=7.0, help="Msym/s")
-    parser.add_argument("--offset", type=float, default=5e3, help="largest carrier offset, Hz")
+    parser.add_argument("--offset", type=float, default=10e3, help="largest carrier offset, Hz")
     parser.add_argument("--drift", type=float, default=20.0, help="ppm")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--jobs", type=int, default=2)
@@ -360,7 +379,8 @@ def main():
                           "peak x/(A/4096) {x_long:.1f}".format(
                               names=" ".join(name for name in DETECTORS if turn[name]) or "none",
                               **turn))
-    print(summary(results, [float(value) for value in args.degrees.split(",")]))
+    print(summary(results, [float(value) for value in args.degrees.split(",")],
+                  [int(value) for value in args.after.split(",")]))
 
 
 if __name__ == "__main__":
