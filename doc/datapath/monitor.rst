@@ -390,16 +390,15 @@ the mean error power).
 ::
 
    otherwise:         A = min(64 T, 2^32 - 1)      T after this job
-   TRACK and locked:  A = min(A - (A >> (5 + g)) + (min(x, A >> 10) << (7 - g)), 2^32 - 1)
+   TRACK and locked:  A = min(A - (A >> 12) + min(x, A >> 10), 2^32 - 1)
 
-Here locked is the lock bit from before the job and g is the reference
-gear (see Reference gear). So A restarts from the MER average when the lock
-is qualified and then follows the error power with a time constant that
-starts at 32 symbols and reaches 4096 symbols (g = 7) within 8,128 jobs.
-Its input is clipped at 4 times its mean, so a hit raises a settled A by
-about 2.5% before the window that must catch it ends. The shift of A by the
-gear and the shift of the clipped input each take a stage of their own
-ahead of the subtract and the add.
+Here locked is the lock bit from before the job. So A restarts from the
+MER average when the lock is qualified and then follows the error power
+with a time constant of 4096 symbols. Its input is clipped at 4 times its
+mean, so a hit raises it by about 2.5% before the window that must catch
+it ends. A keeps its full time constant from the qualification on, because
+a shorter one lets a 45 degree hit raise A before the windows after the
+hit have ended (see Reference gear).
 
 A does not start on the entry to TRACK, because the DD equalizer is still
 converging then and would leave A several times above the tracking error
@@ -522,10 +521,13 @@ mean error power), the job flags a burst when
 ::
 
    P = q R
-   q != 0 and U > (P >> 9) + (P >> 10)
+   g >= 5:            q != 0 and U > (P >> 9) + (P >> 10)
+   g < 5:             q != 0 and U > (P >> 9)
 
 which is U above 12 q / 16 times the mean error power, 39 times at the
-reset ratio of 3.25. ``PHASE_HIT`` is raised when a job flags a burst, its
+reset ratio of 3.25, and 8 q / 16 times (26 times) in the first gears of a
+lock, with g the reference gear as read for the job (see Reference
+gear). ``PHASE_HIT`` is raised when a job flags a burst, its
 state is TRACK and the lock bit was set before it, as for the other
 detectors. The reference is then updated.
 
@@ -574,11 +576,12 @@ Reference gear
 
 The error power falls quickly after a lock is qualified, most of all after
 a short ``DWELL``, because the DD equalizer and the carrier loop are still
-settling. References that restart from the MER average and then follow
-with their full time constants stand several times above the error power
-for hundreds of symbols, and a turn in that time stays below every limit.
-Both references therefore start with a short time constant that doubles in
-steps up to its nominal value.
+settling. A burst reference that restarts from the MER average and then
+follows with its full time constant stands several times above the error
+power for hundreds of symbols, and a turn in that time stays below the
+limit. R therefore starts with a short time constant that doubles in steps
+up to its nominal value, and the burst limit is lower while the gear is
+low. A keeps its full time constant (see Fast detectors).
 
 The level word keeps a gear g (0 to 7) per channel.
 
@@ -588,10 +591,18 @@ The level word keeps a gear g (0 to 7) per channel.
   are all ones, and g otherwise.
 
 Gear g therefore lasts at most 2^(6 + g) jobs, about twice its time
-constant, and g reaches 7 at most 8,128 jobs after qualification. With g
-= 7 both updates are the nominal ones above. The scale of both references
-stays fixed (4096 and 256 times the mean error power), so every limit
-reads them as before.
+constant. R reaches its nominal time constant at g = 3, at most 448 jobs
+after qualification, and the burst limit its nominal 12 q / 16 at g = 5,
+at most 1,984 jobs after it. The gear goes on to 7 and stays there. The
+scale of R stays fixed at 256 times the mean error power, so the limit
+reads it as before.
+
+Even with a current reference a turn early in the lock can stay below 39
+mean powers, because its transient is set by the constellation while the
+error power is still several times its settled value. The lower limit of
+the first gears covers that span. A false alarm there costs the channel a
+re-acquisition, not a wrong record, and the gears below 5 last at most
+1,984 jobs per lock.
 
 A short time constant lets a reference wander more, by about
 1 / sqrt(2 x 32) = 12.5% at g = 0 against 4.4% at the nominal 256 jobs of
