@@ -39,9 +39,10 @@ BURST_LIMIT_SHIFT = 10  # the limit is 12 x ratio x mean, (3 q R) / 2^10 as two 
 SINGLE_SHIFT = 7  # one error power above 32 times the mean
 PAIR_SHIFT = 8  # two in a row above 16 times the mean
 
-# Reference gear: time constants of A and R start at 2^GEAR_SHIFT jobs after qualification
+# Reference gear: the time constant of R starts at 2^GEAR_SHIFT jobs after qualification
 GEAR_SHIFT = 5
 GEAR_TOP = 7
+GEAR_FULL_LIMIT = 5  # below this gear the burst limit is 8 x ratio x mean, (q R) / 2^9
 
 
 def round_half_up(value):
@@ -226,8 +227,11 @@ class Monitor:
         # Burst detector
         burst_sum = x + self.recent[0] + self.recent[1]
         product = ratio * self.burst_ref
-        burst = ratio != 0 and burst_sum > (product >> (BURST_LIMIT_SHIFT - 1)) + (product >> BURST_LIMIT_SHIFT)
         gear = self.gear
+        limit = product >> (BURST_LIMIT_SHIFT - 1)
+        if gear >= GEAR_FULL_LIMIT:
+            limit += product >> BURST_LIMIT_SHIFT
+        burst = ratio != 0 and burst_sum > limit
         if track and lock_before:
             shift = min(GEAR_SHIFT + gear, BURST_SHIFT)
             leaving = min(self.recent[1], self.burst_ref >> BURST_CLIP_SHIFT)
@@ -245,8 +249,8 @@ class Monitor:
         if (hit or burst or single or drift or lag) and track and lock_before:
             events.add("PHASE_HIT")
         if track and lock_before:
-            self.long_term = min(self.long_term - (self.long_term >> (GEAR_SHIFT + gear))
-                                 + (min(x, self.long_term >> 10) << (GEAR_TOP - gear)), U32)
+            self.long_term = min(self.long_term - (self.long_term >> 12)
+                                 + min(x, self.long_term >> 10), U32)
             span = (1 << (GEAR_SHIFT + 1 + gear)) - 1
             if gear < GEAR_TOP and self.jobs & span == span:
                 self.gear = gear + 1

@@ -39,9 +39,10 @@ BURST_SHIFT = 8
 BURST_CLIP_SHIFT = BURST_SHIFT - 2
 BURST_LIMIT_SHIFT = 10
 
-# Reference gear: A and R start on a time constant of 2^GEAR_SHIFT jobs after qualification
+# Reference gear: R starts on a time constant of 2^GEAR_SHIFT jobs after qualification
 GEAR_SHIFT = 5
 GEAR_TOP = 7
+GEAR_FULL_LIMIT = 5  # the burst limit drops its (q R) >> 10 term below this gear
 
 # Single-symbol test against the long-term average
 SINGLE_SHIFT = 7  # one error power above 32 times the mean
@@ -259,12 +260,12 @@ class MonitorRef:
         new_level.mer_avg = level.mer_avg - (level.mer_avg >> MER_SHIFT) + power
         mer = mer_db(max(new_level.mer_avg - 32, 0), cfg.modulation)
 
-        # long-term average
+        # long-term average and reference gear
         gear = level.gear
         if track and level.locked:
             clipped = min(power, level.long_avg >> (LONG_SHIFT - 2))
-            new_level.long_avg = min(level.long_avg - (level.long_avg >> (GEAR_SHIFT + gear))
-                                     + (clipped << (GEAR_TOP - gear)), MASK32)
+            new_level.long_avg = min(level.long_avg - (level.long_avg >> LONG_SHIFT) + clipped,
+                                     MASK32)
             span = (1 << (GEAR_SHIFT + 1 + gear)) - 1
             stepped = gear < GEAR_TOP and level.job_count & span == span
             new_level.gear = gear + 1 if stepped else gear
@@ -300,7 +301,9 @@ class MonitorRef:
         # burst detector, which a quarter turn does not hide behind the veto
         burst_sum = power + level.previous_power + level.earlier_power
         product = hit.ratio * level.burst_ref
-        limit = (product >> (BURST_LIMIT_SHIFT - 1)) + (product >> BURST_LIMIT_SHIFT)
+        limit = product >> (BURST_LIMIT_SHIFT - 1)
+        if gear >= GEAR_FULL_LIMIT:
+            limit += product >> BURST_LIMIT_SHIFT
         if track and level.locked and hit.ratio != 0 and burst_sum > limit:
             events |= 1 << EVT_PHASE_HIT
         if track and level.locked:
