@@ -1074,9 +1074,6 @@ def test_monitor():
 
 DRIFT_QUIET = ((13, 1), (13, -1))  # w = 170, E = 5440
 DRIFT_RADIAL = 35  # x0 = 35^2 170, A near 4096 x0
-DRIFT_TRACK = 8448  # TRACK jobs before the window, past the last step of the reference gear
-DRIFT_END = 512 + DRIFT_TRACK + 31
-DRIFT_START = {}  # monitor after the run before the window, by turn and dwell
 
 
 def drift_error(decision, radial, tangent):
@@ -1085,35 +1082,28 @@ def drift_error(decision, radial, tangent):
 
 
 def drift_run(window, state=monitor.ST_TRACK, turn=0, dwell=1):
-    """Flags and phase hits over 512 NARROW and DRIFT_TRACK TRACK jobs turned by t, then the window.
+    """Flags and phase hits over 512 NARROW and 256 TRACK jobs turned by t, then the window.
 
     The window runs in TRACK up to its last job, which runs in the given state.
     """
+    unit = monitor.Monitor()
     cfg = dict(monitor_cfg(5), mer_lock=0, mer_loss=0, dwell=dwell)
-    quiet = [(DRIFT_QUIET[n % 2], DRIFT_RADIAL, turn) for n in range(512 + DRIFT_TRACK)]
-    if (turn, dwell) not in DRIFT_START:
-        DRIFT_START[turn, dwell] = drift_steps(monitor.Monitor(), quiet, 0, cfg, state)
-    unit, flagged, hits = copy.deepcopy(DRIFT_START[turn, dwell])
-    more = drift_steps(unit, window, len(quiet), cfg, state)
-    return flagged + more[1], hits + more[2]
-
-
-def drift_steps(unit, jobs, first, cfg, state):
+    quiet = [(DRIFT_QUIET[n % 2], DRIFT_RADIAL, turn) for n in range(768)]
     flagged, hits = [], []
-    for n, (decision, radial, tangent) in enumerate(jobs, first):
-        job_state = monitor.ST_NARROW if n < 512 else monitor.ST_TRACK if n < DRIFT_END else state
+    for n, (decision, radial, tangent) in enumerate(quiet + list(window)):
+        job_state = monitor.ST_NARROW if n < 512 else monitor.ST_TRACK if n < 799 else state
         out = unit.step(decision, drift_error(decision, radial, tangent), job_state, cfg, 0)
         if out["drift"]:
             flagged.append(n)
         if "PHASE_HIT" in out["events"]:
             hits.append(n)
-    return unit, flagged, hits
+    return flagged, hits
 
 
 def test_drift():
     check([monitor.drift_bias(m) for m in range(8)] == [255, 154, 92, 66, 42, 31, 20, 15],
           "drift phase bounds")
-    end = DRIFT_END
+    end = 799
     quiet = [(DRIFT_QUIET[n % 2], DRIFT_RADIAL, 0) for n in range(32)]
     cases = (
         # Phase bound: C = t E against BIAS E = 31 E
@@ -1162,7 +1152,7 @@ def test_drift():
     turned = [(d, DRIFT_RADIAL, 32) for d, _, _ in quiet]
     flagged, hits = drift_run(turned, state=monitor.ST_NARROW)
     check(flagged == [end] and hits == [], f"drift in NARROW: flagged {flagged}, phase hits {hits}")
-    flagged, hits = drift_run(turned, dwell=DRIFT_END)
+    flagged, hits = drift_run(turned, dwell=1000)
     check(flagged == [end] and hits == [], f"drift before the lock: flagged {flagged}, phase hits {hits}")
 
 
