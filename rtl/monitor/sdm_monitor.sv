@@ -233,8 +233,8 @@ module sdm_monitor
   // ERROR POWER, AVERAGES AND MER
   logic [POWER_W-1:0] power_r;
   logic outer_3_r;
-  logic [ACC_W-1:0] mer_avg_7;
-  logic [ACC_W-1:0] long_avg_7;
+  logic [ACC_W-1:0] mer_avg_6;
+  logic [ACC_W-1:0] long_avg_6;
   logic [MER_W-1:0] mer;
 
   sdm_monitor_average u_average (
@@ -248,12 +248,11 @@ module sdm_monitor
       .i_mer_avg   (level_ctx.mer_avg),
       .i_long_avg  (level_ctx.long_avg),
       .i_locked    (level_ctx.locked),
-      .i_gear      (level_ctx.gear),
-      .i_state     (set_at[6].state),
+      .i_state     (set_at[5].state),
       .o_power     (power_r),
       .o_outer     (outer_3_r),
-      .o_mer_avg   (mer_avg_7),
-      .o_long_avg  (long_avg_7),
+      .o_mer_avg   (mer_avg_6),
+      .o_long_avg  (long_avg_6),
       .o_mer       (mer)
   );
 
@@ -289,18 +288,13 @@ module sdm_monitor
   logic [OCC_COUNT_W-1:0] occ_within_8;
 
   sdm_delay #(
-      .WIDTH(8 + 2 * OCC_COUNT_W),
+      .WIDTH(2 * ACC_W + 8 + 2 * OCC_COUNT_W),
       .DEPTH(2)
   ) u_window_delay (
       .i_clk (i_clk),
-      .i_data({occupancy_6, occ_outer_6, occ_within_6}),
-      .o_data({occupancy_8, occ_outer_8, occ_within_8})
+      .i_data({mer_avg_6, long_avg_6, occupancy_6, occ_outer_6, occ_within_6}),
+      .o_data({mer_avg_8, long_avg_8, occupancy_8, occ_outer_8, occ_within_8})
   );
-
-  always_ff @(posedge i_clk) begin
-    mer_avg_8  <= mer_avg_7;
-    long_avg_8 <= long_avg_7;
-  end
 
   // FOURTH-POWER LOCK DETECTOR
   logic signed [2*QUAD_W-1:0] quad_6;

@@ -15,13 +15,12 @@ module sdm_monitor_average
     input  logic        [  ACC_W-1:0] i_mer_avg,
     input  logic        [  ACC_W-1:0] i_long_avg,
     input  logic                      i_locked,
-    input  logic        [ GEAR_W-1:0] i_gear,
-    // job state, at A + 6
+    // job state, at A + 5
     input  state_e                    i_state,
     // error power and outer decision, at A + 3
     output logic        [POWER_W-1:0] o_power,
     output logic                      o_outer,
-    // new averages, at A + 7
+    // new averages, at A + 6
     output logic        [  ACC_W-1:0] o_mer_avg,
     output logic        [  ACC_W-1:0] o_long_avg,
     // MER, at A + 10
@@ -128,82 +127,61 @@ module sdm_monitor_average
   );
 
   // DECAY
-  // The gear shifts are registered ahead of the subtract and the add they feed.
-  logic [ ACC_W-1:0] mer_keep_r;
-  logic [ ACC_W-1:0] long_3_r;
-  logic [ ACC_W-1:0] long_drop_r;
-  logic [ ACC_W-1:0] clip_r;
-  logic [GEAR_W-1:0] gear_3_r;
+  logic [ACC_W-1:0] mer_keep_r;
+  logic [ACC_W-1:0] long_keep_r;
+  logic [ACC_W-1:0] clip_r;
 
   always_ff @(posedge i_clk) begin
     mer_keep_r <= i_mer_avg - (i_mer_avg >> MER_SHIFT);
-    long_3_r <= i_long_avg;
-    long_drop_r <= i_long_avg >> (GEAR_BASE_SHIFT + int'(i_gear));
+    long_keep_r <= i_long_avg - (i_long_avg >> LONG_SHIFT);
     clip_r <= i_long_avg >> CLIP_SHIFT;
-    gear_3_r <= i_gear;
   end
 
   // ADD THE POWER
-  logic [ ACC_W-1:0] mer_new_r;
-  logic [ ACC_W-1:0] clipped_r;
-  logic [ ACC_W-1:0] long_keep_r;
-  logic [GEAR_W-1:0] gear_4_r;
+  logic [ACC_W-1:0] mer_new_r;
+  logic [ACC_W-1:0] clipped_r;
+  logic [ACC_W-1:0] long_keep_4_r;
 
   always_ff @(posedge i_clk) begin
     mer_new_r <= mer_keep_r + ACC_W'(o_power);
     clipped_r <= ACC_W'(o_power) < clip_r ? ACC_W'(o_power) : clip_r;
-    long_keep_r <= long_3_r - long_drop_r;
-    gear_4_r <= gear_3_r;
+    long_keep_4_r <= long_keep_r;
   end
 
   // BIAS, SATURATE AND COPY
   localparam logic [ACC_W-1:0] MER_BIAS = ACC_W'(2 ** (MER_SHIFT - 1));
   localparam logic [ACC_W-1:0] COPY_LIMIT = ACC_W'(2 ** (ACC_W - LONG_COPY_SHIFT));
+  logic [  ACC_W:0] long_sum;
   logic [ACC_W-1:0] power_avg_r;
-  logic [ACC_W-1:0] long_input_r;
-  logic [ACC_W-1:0] long_keep_5_r;
+  logic [ACC_W-1:0] long_track_r;
   logic [ACC_W-1:0] long_copy_r;
   logic [ACC_W-1:0] mer_avg_5_r;
 
-  always_ff @(posedge i_clk) begin
-    power_avg_r   <= mer_new_r > MER_BIAS ? mer_new_r - MER_BIAS : '0;
-    long_input_r  <= clipped_r << (GEAR_TOP - int'(gear_4_r));
-    long_keep_5_r <= long_keep_r;
-    long_copy_r   <= mer_new_r >= COPY_LIMIT ? '1 : mer_new_r << LONG_COPY_SHIFT;
-    mer_avg_5_r   <= mer_new_r;
-  end
-
-  // Long update
-  logic [  ACC_W:0] long_sum;
-  logic [ACC_W-1:0] long_track_r;
-  logic [ACC_W-1:0] long_copy_6_r;
-  logic [ACC_W-1:0] mer_avg_6_r;
-
-  assign long_sum = {1'b0, long_keep_5_r} + {1'b0, long_input_r};
+  assign long_sum = {1'b0, long_keep_4_r} + {1'b0, clipped_r};
 
   always_ff @(posedge i_clk) begin
-    long_track_r  <= long_sum[ACC_W] ? '1 : long_sum[ACC_W-1:0];
-    long_copy_6_r <= long_copy_r;
-    mer_avg_6_r   <= mer_avg_5_r;
+    power_avg_r  <= mer_new_r > MER_BIAS ? mer_new_r - MER_BIAS : '0;
+    long_track_r <= long_sum[ACC_W] ? '1 : long_sum[ACC_W-1:0];
+    long_copy_r  <= mer_new_r >= COPY_LIMIT ? '1 : mer_new_r << LONG_COPY_SHIFT;
+    mer_avg_5_r  <= mer_new_r;
   end
 
   // LONG AVERAGE OF THE JOB STATE
   // The long average restarts from the MER average until the lock is qualified, because the
   // equalizer is still converging when TRACK is entered and would leave it several times high.
-  logic locked_6;
-
-  sdm_delay #(
-      .WIDTH(1),
-      .DEPTH(4)
-  ) u_locked_delay (
-      .i_clk (i_clk),
-      .i_data(i_locked),
-      .o_data(locked_6)
-  );
+  logic locked_3_r;
+  logic locked_4_r;
+  logic locked_5_r;
 
   always_ff @(posedge i_clk) begin
-    o_mer_avg  <= mer_avg_6_r;
-    o_long_avg <= i_state == ST_TRACK && locked_6 ? long_track_r : long_copy_6_r;
+    locked_3_r <= i_locked;
+    locked_4_r <= locked_3_r;
+    locked_5_r <= locked_4_r;
+  end
+
+  always_ff @(posedge i_clk) begin
+    o_mer_avg  <= mer_avg_5_r;
+    o_long_avg <= i_state == ST_TRACK && locked_5_r ? long_track_r : long_copy_r;
   end
 
   // MER
@@ -235,19 +213,6 @@ module sdm_monitor_average
   // The decay leaves room for a full-scale power, so the sum never wraps.
   mer_no_wrap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) mer_new_r >= $past(mer_keep_r));
-
-  // The clipped input stays below 2^(ACC_W - 10), so its gear shift never wraps.
-  logic [ ACC_W-1:0] clipped_5_r;
-  logic [GEAR_W-1:0] gear_5_r;
-
-  always_ff @(posedge i_clk) begin
-    clipped_5_r <= clipped_r;
-    gear_5_r <= gear_4_r;
-  end
-
-  long_input_no_wrap :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      long_input_r >> (GEAR_TOP - int'(gear_5_r)) == clipped_5_r);
 `endif
 
 endmodule

@@ -240,6 +240,7 @@ module sdm_monitor_hit
   logic [  POWER_W:0] pair_r;
   logic [  ACC_W-1:0] earlier_up_r;
   logic [POWER_W-1:0] previous_3_r;
+  logic               low_gear_3_r;
   logic [        3:0] burst_shift;
 
   // The reference shift is min(5 + g, 8). Both operands of the clip take the input's gear
@@ -255,15 +256,17 @@ module sdm_monitor_hit
     pair_r <= {1'b0, i_previous_power} + {1'b0, i_earlier_power};
     earlier_up_r <= ACC_W'(i_earlier_power) << (4'(BURST_SHIFT) - burst_shift);
     previous_3_r <= i_previous_power;
+    low_gear_3_r <= i_gear < GEAR_W'(BURST_LIMIT_GEAR);
   end
 
   // Window sum and leaving power
-  logic [ACC_W-1:0] leaving_r;
-  logic [ACC_W-1:0] burst_keep_4_r;
-  logic [ACC_W-1:0] burst_copy_4_r;
+  logic [      ACC_W-1:0] leaving_r;
+  logic [      ACC_W-1:0] burst_keep_4_r;
+  logic [      ACC_W-1:0] burst_copy_4_r;
   logic [BURST_SUM_W-1:0] burst_sum_r;
-  logic [POWER_W-1:0] power_4_r;
-  logic [POWER_W-1:0] previous_4_r;
+  logic [    POWER_W-1:0] power_4_r;
+  logic [    POWER_W-1:0] previous_4_r;
+  logic                   low_gear_4_r;
 
   always_ff @(posedge i_clk) begin
     leaving_r <= earlier_up_r < burst_clip_r ? earlier_up_r : burst_clip_r;
@@ -272,23 +275,25 @@ module sdm_monitor_hit
     burst_sum_r <= BURST_SUM_W'(pair_r) + BURST_SUM_W'(i_power);
     power_4_r <= i_power;
     previous_4_r <= previous_3_r;
+    low_gear_4_r <= low_gear_3_r;
   end
 
   // Limit and new reference
-  // The limit is 1.5 x ratio x reference / 2^9, which is 12 times the ratio times the mean
-  // error power, formed as two shifts of the product.
+  // The limit is (P >> 9) + (P >> 10) for the product P of ratio and reference, and the second
+  // term is masked below BURST_LIMIT_GEAR. Masking the addend keeps the select ahead of the add.
   logic [ACC_W:0] burst_track_sum;
+  logic [ACC_W-1:0] burst_limit_half;
   logic [ACC_W-1:0] burst_limit_r;
   logic [ACC_W-1:0] burst_track_r;
   logic [ACC_W-1:0] burst_copy_5_r;
   logic [BURST_SUM_W-1:0] burst_sum_5_r;
   logic ratio_5_r;
 
-  assign burst_track_sum = {1'b0, burst_keep_4_r} + {1'b0, leaving_r};
+  assign burst_track_sum  = {1'b0, burst_keep_4_r} + {1'b0, leaving_r};
+  assign burst_limit_half = low_gear_4_r ? '0 : ACC_W'(product_r[BURST] >> BURST_LIMIT_SHIFT);
 
   always_ff @(posedge i_clk) begin
-    burst_limit_r <= ACC_W'(product_r[BURST] >> (BURST_LIMIT_SHIFT - 1)) +
-        ACC_W'(product_r[BURST] >> BURST_LIMIT_SHIFT);
+    burst_limit_r <= ACC_W'(product_r[BURST] >> (BURST_LIMIT_SHIFT - 1)) + burst_limit_half;
     burst_track_r <= burst_track_sum[ACC_W] ? '1 : burst_track_sum[ACC_W-1:0];
     burst_copy_5_r <= burst_copy_4_r;
     burst_sum_5_r <= burst_sum_r;
@@ -390,10 +395,6 @@ module sdm_monitor_hit
   assert property (@(posedge i_clk) disable iff (!i_rst_n) burst_6_r |-> $past(
       track_5 && locked_5 && ratio_5_r
   ));
-  burst_limit_no_wrap :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) burst_limit_r >= ACC_W'($past(
-      product_r[BURST]
-  ) >> (BURST_LIMIT_SHIFT - 1)));
   burst_ref_no_wrap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) burst_track_r >= $past(burst_keep_4_r));
   single_in_lock :
@@ -406,6 +407,28 @@ module sdm_monitor_hit
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_phase_hit |-> $past(
       end_a_7_r || end_b_7_r
   ));
+
+  // Limit against the gear read for the job
+  logic [GEAR_W-1:0] gear_3_r;
+  logic [GEAR_W-1:0] gear_4_r;
+  logic [GEAR_W-1:0] gear_5_r;
+  logic [ ACC_W-1:0] limit_single_5_r;
+  logic [ ACC_W-1:0] limit_half_5_r;
+
+  always_ff @(posedge i_clk) begin
+    gear_3_r <= i_gear;
+    gear_4_r <= gear_3_r;
+    gear_5_r <= gear_4_r;
+    limit_single_5_r <= ACC_W'(product_r[BURST] >> (BURST_LIMIT_SHIFT - 1));
+    limit_half_5_r <= ACC_W'(product_r[BURST] >> BURST_LIMIT_SHIFT);
+  end
+
+  burst_limit_low_gear :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      gear_5_r < GEAR_W'(BURST_LIMIT_GEAR) |-> burst_limit_r == limit_single_5_r);
+  burst_limit_two_terms :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) gear_5_r >= GEAR_W'(BURST_LIMIT_GEAR)
+      |-> {1'b0, burst_limit_r} == {1'b0, limit_single_5_r} + {1'b0, limit_half_5_r});
 `endif
 
 endmodule

@@ -13,8 +13,9 @@ package sdm_monitor_pkg;
 
   // REFERENCE GEAR
   localparam int GEAR_W = 3;
-  localparam int GEAR_TOP = 7;  // both references at their nominal time constants
-  localparam int GEAR_BASE_SHIFT = LONG_SHIFT - GEAR_TOP;  // time constant at gear 0
+  localparam int GEAR_TOP = 7;  // last gear, held until the lock is lost
+  localparam int GEAR_BASE_SHIFT = 5;  // burst reference time constant at gear 0
+  localparam int BURST_LIMIT_GEAR = 5;  // first gear of the two-term burst limit
 
   // FAST DETECTORS
   localparam int HIT_WINDOW = 32;  // symbols per window, two windows half a window apart
@@ -28,7 +29,7 @@ package sdm_monitor_pkg;
   localparam int BURST_SHIFT = 8;  // time constant of the burst reference, jobs as a power of two
   localparam int BURST_CLIP_SHIFT = BURST_SHIFT - 2;  // clip input of the reference at 4x its mean
   localparam int BURST_COPY_SHIFT = BURST_SHIFT - MER_SHIFT;  // MER scale to reference scale
-  localparam int BURST_LIMIT_SHIFT = 10;  // limit is (3 x ratio x reference) / 2^10
+  localparam int BURST_LIMIT_SHIFT = 10;  // top-gear limit, (3 x ratio x reference) / 2^10
 
   // SINGLE-SYMBOL TEST
   localparam int SINGLE_SHIFT = 7;  // one error power above 32 times the long-term mean
