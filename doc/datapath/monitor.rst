@@ -548,23 +548,25 @@ The burst test was given a reference of its own because A, at its nominal
 time constant of 4096 jobs, followed the error power too slowly after the
 lock was qualified. Both references restart from the MER average at
 qualification, while the DD equalizer is still converging. Before the
-reference gear, in ``toprec_hit90_40db`` with a dwell of 256 symbols, a
-QPSK channel qualified with A at 1,835 LSB^2 and took a -90 degree step 400
+reference gear, in ``toprec_hit90_40db`` with a dwell of 256 symbols, a QPSK
+channel qualified with A at 1,835 LSB^2 and took a -90 degree step 400
 symbols later with A still at 1,702 LSB^2, against an error power of about
 170 LSB^2. Against A the largest error power of the transient was only 26
 times the mean and its largest three-job sum 40 times, while against the
 error power they were 260 and 400 times. The 80 degree control on 64-QAM
 showed the same, with A 10 times the error power. R at its nominal 256 jobs
 would have stood about 3 times above the error power at that step. With the
-gear both references follow the error power within a few hundred jobs (see
-Reference gear and Single-symbol test). Every step of that test, +-90
-degrees and the 60 and 80 degree controls on QPSK and 64-QAM, raises
-``PHASE_HIT`` on or before the first affected record, as it did before the
-gear.
+gear R follows the error power within a few hundred jobs, while A keeps its
+time constant (see Reference gear and Single-symbol test). Every step of
+that test, +-90 degrees and the 60 and 80 degree controls on QPSK and
+64-QAM, raises ``PHASE_HIT`` on or before the first affected record, as it
+did before the gear.
 
 The product q R is formed on the two halves of R in one stage and summed
 in the next, as for the window threshold, the two shifts of the limit are
-added in a third stage and the comparison takes a fourth. The new R is
+added in a third stage and the comparison takes a fourth. Below g = 5 the
+second shift is forced to zero ahead of that add, so the select needs no
+stage of its own. The new R is
 chosen on the job state in the last stage. The first stage also registers
 R >> s and both operands of the clip shifted up by 8 - s, so the clip
 compares x2 << (8 - s) with (R >> 6) << (8 - s). That picks the same value
@@ -604,16 +606,21 @@ the first gears covers that span. A false alarm there costs the channel a
 re-acquisition, not a wrong record, and the gears below 5 last at most
 1,984 jobs per lock.
 
-A short time constant lets a reference wander more, by about
-1 / sqrt(2 x 32) = 12.5% at g = 0 against 4.4% at the nominal 256 jobs of
-R. At the burst limit of 39 mean powers a reference 3 standard deviations
-low puts the limit at 24 mean powers, which Gaussian errors pass with
-probability 1e-8 per job. The short gears last only some hundreds of jobs
-per lock, so they add nothing measurable to the false alarms per
+A short time constant lets R wander more, by about 1 / sqrt(2 x 32) =
+12.5% at g = 0 against 4.4% at its nominal 256 jobs. At the limit of 26
+mean powers of the first gears a reference 3 standard deviations low puts
+the limit at 16 mean powers, which Gaussian errors pass with probability
+1.3e-5 per job. Averaged over the wander and over the longest span of each
+gear, Gaussian errors give about 2.5e-5 burst alarms per lock in gears 0 to
+4, half of them in gear 0. A lock is qualified once per acquisition, so
+the first gears add nothing measurable to the false alarms per
 channel-hour.
 
-We measured the gear on the bit-accurate model with
-``dv/monitor/lock_turn_trace.py``. QPSK and 64-QAM channels at 7 Msym/s and
+We measured an earlier form of the gear on the bit-accurate model with
+``dv/monitor/lock_turn_trace.py``. It also set the time constant of A, as
+2^(5 + g) jobs with its input scaled up to match, and kept the burst limit
+at 39 mean powers in every gear. The runs below have not been repeated with
+the present gear. QPSK and 64-QAM channels at 7 Msym/s and
 40 dB, with carrier offsets within +-10 kHz and ``DWELL`` and ``SETTLE`` of
 256 symbols, run until their lock is qualified. A copy of each channel then
 takes a carrier phase step 200 to 230 symbols later and runs beside a copy
@@ -679,27 +686,27 @@ burst reference equal to P would catch. The runs without the gear hold g at
      - 2.41, 1.47
      - 3.84, 1.45
 
-The gear brings both references from 2.4 to 4 times the error power down
-to about 1.5 times, but it does not catch every step, because the error
+The earlier gear brought both references from 2.4 to 4 times the error power
+down to about 1.5 times, but it did not catch every step, because the error
 power of these locks is still falling. On QPSK its median is 781 LSB^2 over
 the first 32 jobs of the lock, 397 over jobs 128 to 255, 196 over jobs 256
 to 511 and 102 to 108 from job 512 to job 4,095 (the quiet runs below). A
 reference that averages the past stays 1.3 to 1.7 times above it for the
-first 1,024 jobs in spite of the short gears, so the burst limit stands
-near 64 P. The three-job sum of a tenth of the QPSK steps of 90 degrees
-peaks below that, and 9 and 7 of the 64 steps are missed. Against P itself
-only 1 or 2 of each 64 QPSK steps and 3 of each 48 64-QAM steps of 90
-degrees stay below the limit. With the step 400 symbols after the
-qualification the gear still missed 4 of 32 QPSK steps of each sign, and
-every step 800 or 1,600 symbols after it was caught with and without the
-gear (``--channels 32 --after 100,200,400,800,1600 --degrees 90,-90``).
-Without the gear, A stays 5 to 9 times above the QPSK error power from job
-256 to job 8,191.
+first 1,024 jobs in spite of the short gears, so the burst limit stands near
+64 P. The three-job sum of a tenth of the QPSK steps of 90 degrees peaked
+below that, and 9 and 7 of the 64 steps were missed. Against P itself only 1
+or 2 of each 64 QPSK steps and 3 of each 48 64-QAM steps of 90 degrees stay
+below the limit. With the step 400 symbols after the qualification the
+earlier gear still missed 4 of 32 QPSK steps of each sign, and every step
+800 or 1,600 symbols after it was caught with and without the gear
+(``--channels 32 --after 100,200,400,800,1600 --degrees 90,-90``). Without
+the gear, A stayed 5 to 9 times above the QPSK error power from job 256 to
+job 8,191, as it does now that A keeps its full time constant.
 
 Channels without a step (``--quiet 10000``) raised no flag of any detector
-in the first 10,000 jobs of any lock, with or without the gear. The gear
-raises the largest single-symbol ratio x / (A / 4096) of those jobs and
-leaves the largest burst ratio U / (R / 256) within 0.5 of its value
+in the first 10,000 jobs of any lock, with or without the earlier gear. That
+gear raised the largest single-symbol ratio x / (A / 4096) of those jobs and
+left the largest burst ratio U / (R / 256) within 0.5 of its value
 without the gear. The limits are 32 and 39. In the runs at a ``DWELL`` of
 256 symbols, 13, 8 and 10 of the 16 channels of 64-QAM, 256-QAM at 40 dB
 and 256-QAM at 30 dB qualified a lock within 14,000 symbols.
@@ -769,15 +776,18 @@ The steps were measured with ``python3 dv/monitor/lock_turn_trace.py
 ``--symbols 14000`` at a ``DWELL`` of 256 or ``--dwell recommended
 --symbols 18000``.
 
-A short time constant also lets a hit raise the references quickly. With
-its input clipped at 4 times the mean, a job of a hit raises A by up to 3 /
-2^(5 + g) of itself, so A doubles within about 15 jobs at g = 1 and 30 jobs
-at g = 2, before the whole window after the hit has ended. The hits of
-``monitor_phase_hit_long`` come 50 to 400 jobs after qualification. With
-the gear 2 of its 4,096 45 degree hits were missed and 2 were flagged 60
-and 61 symbols after their first symbol, against the limit of 59, all 116
-to 267 jobs after qualification in gears 1 and 2. Without the gear the same
-hits were all flagged within 43 symbols.
+A short time constant also lets a hit raise an average quickly. With its
+input clipped at 4 times the mean, a job of a hit raises a geared average
+by up to 3 / 2^(5 + g) of itself, so it doubles within about 15 jobs at g =
+1 and 30 jobs at g = 2, before the whole window after the hit has ended.
+The window tests compare against A, so A keeps its full time constant. The
+hits of ``monitor_phase_hit_long`` come 50 to 400 jobs after
+qualification. With the earlier gear on A, 2 of its 4,096 45 degree hits
+were missed and 2 were flagged 60 and 61 symbols after their first symbol,
+against the limit of 59, all 116 to 267 jobs after qualification in gears 1
+and 2. With A at its full time constant and the present gear on R, every
+one of those hits is flagged, 5.7 symbols after its first symbol on average
+and 37 at most.
 
 Limit
 ^^^^^
@@ -1018,35 +1028,43 @@ alarms per channel-hour needs on Gaussian errors. Such a turn is a true
 miss at the false-alarm rate the limits were set for, and the limits
 were kept.
 
-These misses no longer occur on the present design. The same bench at
-seeds 5 and 7 raises ``PHASE_HIT`` on or before the first affected record
-of every step, with the reference gear and without it, and seed 6 passes
-with it (not run without). At seed 5 with the gear, the job of channel 0
-that raises ``PHASE_HIT`` carries 81 mean error powers over three jobs and
-61 in one (``hit_replay.py``), far above both limits. The table above
-stands for the design it was measured on, and we have not traced which
-change moved the transient.
+These misses no longer occur on the present design. The same bench at seeds
+5, 6 and 7 raises ``PHASE_HIT`` on or before the first affected record of
+every step. Seeds 5 and 7 also passed without the reference gear (seed 6 was
+not run without it). At seed 5 with the earlier gear, the job of channel 0
+that raises ``PHASE_HIT`` carried 81 mean error powers over three jobs and
+61 in one (``hit_replay.py``), far above both limits. The table above stands
+for the design it was measured on, and we have not traced which change moved
+the transient.
 
 A short ``DWELL`` brings the turns closer to the qualification.
 ``toprec_hit90_early_40db`` and ``toprec_hit90_early_seeds`` run QPSK and
 64-QAM at 7 Msym/s and 40 dB with ``DWELL`` 256 and step each channel once
 it has 150 valid records in a row, about 300 jobs after qualification.
 Without the gear the +90 degree step of channel 1 (64-QAM) and the -90
-degree step of channel 2 (QPSK) at seed 1 raised no event. With the gear
-every step of seeds 1, 2, 4, 5 and 6 raises ``PHASE_HIT`` from 3 records
-before to 1 record after its first affected record. At seed 1 the step of
-channel 1 met R / 256 at 4,320 LSB^2 and A / 4096 at 4,526 LSB^2, and its
-largest three-job sum reached 46 mean error powers against the limit of
-39.
+degree step of channel 2 (QPSK) at seed 1 raised no event. With the earlier
+gear on both references and the limit of 39 in every gear, every step of
+seeds 1, 2, 4, 5 and 6 raised ``PHASE_HIT`` from 3 records before to 1
+record after its first affected record. At seed 1 the step of channel 1
+met R / 256 at 4,320 LSB^2 and A / 4096 at 4,526 LSB^2, and its largest
+three-job sum reached 46 mean error powers against the limit of 39.
 
-The -90 degree step of channel 3 (64-QAM) at seed 3 is still missed. Its
+The -90 degree step of channel 3 (64-QAM) at seed 3 was missed then. Its
 lock was qualified with both references near 19,900 LSB^2, and 300 jobs
 later, when the step came, they had fallen to 6,390 (R / 256) and 6,308
 (A / 4096), 1.23 and 1.22 times the mean error power of the 256 jobs
 before the step. The transient reached 30.6 mean error powers over three
 jobs and 15.5 in one, and never two in a row above 16. The references
-were current, so this is a miss at the limits, like those of the table
-above.
+were current, so this was a miss at the limits, like those of the table
+above, and it set the lower limit of the first gears.
+
+With the present gear the same step meets R / 256 at 6,466 LSB^2 in gear
+3, while A / 4096 stays at 18,716 LSB^2. Its three-job sum reaches 30.6
+times R / 256, above the limit of 26, and ``PHASE_HIT`` is raised one
+record after the first affected record (``hit_replay.py`` on the bench's
+log of seed 3). Every step of seeds 1 to 6 now raises ``PHASE_HIT`` from 3
+records before to 1 record after its first affected record, and no valid
+decision is wrong.
 
 Single-symbol test
 ~~~~~~~~~~~~~~~~~~
@@ -1091,11 +1109,14 @@ at seed 5 and eight of the model at 5 and 7 Msym/s) A at qualification
 was 0.91 to 1.38 times the mean error power of the next 256 jobs, so the
 limits started at most 38% above their nominal values. A short ``DWELL``
 qualifies while the error power is still falling. In ``toprec_hit90_40db``
-(``DWELL`` 256) A stood about 10 times above it on QPSK. At its nominal
-time constant A would need 4096 ln 9, about 9,000 jobs, to come within
-twice the error power from there, and R about 560. With the reference gear
-both come within twice a steady error power 80 to 254 jobs after the
-qualification, depending on the job count at that time.
+(``DWELL`` 256) A stood about 10 times above it on QPSK. A keeps its
+nominal time constant, so it needs 4096 ln 9, about 9,000 jobs, to come
+within twice the error power from there, and the single-symbol limits stay
+high for that time. R at its nominal time constant would need about 560
+jobs, and with the reference gear it comes within twice a steady error
+power 80 to 254 jobs after the qualification, depending on the job count
+at that time. Turns in that span are left to the burst detector and its
+lower limit of the first gears (see Reference gear).
 
 Drift detector
 ~~~~~~~~~~~~~~
@@ -1531,10 +1552,9 @@ from its first symbol.
      - 30 dB, per channel-hour
      - 35 dB, per channel-hour
    * - Fast detectors, ratio of 3.25 behind the veto
-     - 45 degree hits at 30 dB: 7.8 jobs on average, 61 at most and 2 of
-       4,096 missed with the reference gear (7.3 and 43 without it), limit
-       59. In ``sdm_top`` 5 to 26 records, seven by ``PHASE_HIT`` and one
-       by ``LOSS_OF_LOCK``
+     - 45 degree hits at 30 dB: 5.7 jobs on average and 37 at most, none
+       of 4,096 missed, limit 59. In ``sdm_top`` 5 to 26 records, seven by
+       ``PHASE_HIT`` and one by ``LOSS_OF_LOCK``
      - ``monitor_phase_hit_long`` (4,096 hits), ``toprec_hit_long``
        shortened to ``+channels=8`` (8 hits)
      - 0.046
@@ -1544,7 +1564,8 @@ from its first symbol.
      - ``monitor_phase_hit``
      - no window flagged, 0.004 in the closed-loop model
      - no window flagged
-   * - Burst, three error powers above 39 times the mean
+   * - Burst, three error powers above 39 times the mean, 26 times below
+       gear 5
      - 90 degree hits on QPSK, 16-QAM and 64-QAM at 40 dB: 7 records at
        most, no bound on the others (see Burst detector)
      - ``monitor_burst_design`` (model logs of 256-QAM for the rates),
@@ -1623,12 +1644,13 @@ windows, ``monitor_false_alarm_top_30``), run before the long-term average
 started at the lock qualification, gave a lag dependence of 4.1 and 0.33
 false alarms per channel-hour for all tests but the fast ratio test.
 ``monitor_false_alarm_top_30`` has not been run again since.
-``monitor_false_alarm_top_35`` was run with the reference gear and raised
-no event in TRACK over 16 channels of 10,000 records. On its 26,717 windows
-``drift_trace.py`` fitted 0.315 false alarms per channel-hour for all tests
-and 0.076 for the fast ratio test behind the veto. The script replays A
-at its nominal time constant from the start of each run of valid records,
-so it does not model the gear.
+``monitor_false_alarm_top_35`` raises no event in TRACK over 16 channels
+of 10,000 records, and every channel keeps the one lock it qualified. On
+its 26,717 windows ``drift_trace.py`` fits 0.315 false alarms per
+channel-hour for all tests and 0.076 for the fast ratio test behind the
+veto. The script replays A at its nominal time constant from the start of
+each run of valid records, as the design keeps it. It does not replay the
+burst detector or the single-symbol test.
 
 
 Cycle slips and quadrant jumps
@@ -1856,11 +1878,9 @@ channels from random RAM contents, compares every output of every job and
 every injection with the reference, and then checks its own property from
 the stimulus. Each test fails a hang with a cycle watchdog. Of the long
 tests, ``monitor_random_long`` (160,000 jobs, random ``HIT_DETECT``
-values) passes with the reference gear. ``monitor_phase_hit_long`` (4,096
-hits at the ratio of 3.25) fails with it, with 2 hits missed and 2 flagged
-60 and 61 symbols after their first symbol (see Reference gear). Without
-the gear it passes with no miss, latency 7.3 jobs on average and 43 at
-most.
+values) passes bit exact. ``monitor_phase_hit_long`` (4,096 hits at the
+ratio of 3.25) passes with no miss, latency 5.7 symbols on average and 37
+at most, and 13 false alarms against 22.8 predicted at the lowered ratio.
 
 .. list-table::
    :header-rows: 1
@@ -1891,8 +1911,8 @@ most.
      - 1,024 hits of 45 degrees on 256-QAM at 30 dB, then quiet tracking at
        a lowered ratio of 1.625 where false alarms are frequent enough to
        compare with the prediction
-     - No miss, latency 8.0 symbols on average and 57 at most (limit 59),
-       no false alarm at the reset value, 17 false alarms against 23.2
+     - No miss, latency 6.1 symbols on average and 42 at most (limit 59),
+       no false alarm at the reset value, 18 false alarms against 23.2
        predicted at the lowered ratio, where the prediction counts only the
        windows that the fourth-power sum leaves open
    * - ``monitor_slip``
@@ -1989,22 +2009,23 @@ most.
      - ``sdm_top``, 8 channels of 256-QAM at 40 dB and 7 Msym/s, carrier
        steps of +-90 degrees and 45 and 80 degree controls once a channel
        has 150 valid records in a row (expected failure)
-     - Seeds 5, 6 and 7 flag every step from 3 records before to 1
-       record after its first affected record. Seeds 5 and 7 also pass
-       without the reference gear (see Turns early in the lock)
+     - Seeds 5, 6 and 7 flag every step from 3 records before to its
+       first affected record, no wrong valid decision. Seeds 5 and 7 also
+       passed without the reference gear (see Turns early in the lock)
    * - ``toprec_hit90_early_40db``
      - ``sdm_top``, 4 channels of QPSK and 4 of 64-QAM at 40 dB and 7
        Msym/s, ``DWELL`` 256, ``LOS`` 0, steps of +-90 degrees and 60 and
        80 degree controls once a channel has 150 valid records in a row
        (expected failure)
-     - Every step flagged from 2 records before to its first affected
+     - Every step flagged from 3 records before to its first affected
        record, no wrong valid decision. Without the reference gear the
        steps of channels 1 and 2 raise no event
    * - ``toprec_hit90_early_seeds`` (long)
      - The same at seeds 2 to 6
-     - Fails at seed 3, where the -90 degree step of channel 3 raises no
-       event (see Turns early in the lock). Every other step flagged from
-       3 records before to 1 record after its first affected record
+     - Every step flagged from 3 records before to 1 record after its
+       first affected record, no wrong valid decision. The step of channel
+       3 at seed 3 is flagged by the lower burst limit of the first gears
+       (see Turns early in the lock)
 
 Limitations
 ~~~~~~~~~~~
@@ -2038,10 +2059,10 @@ Limitations
 * Level steps between about 2 and 5 dB down have not been analysed. The
   outer test of 32-QAM assumes uniformly distributed symbols, as the
   energy bounds do.
-* In gears 1 and 2, some hundreds of jobs after qualification, a 45
-  degree hit raises A and R fast enough to be missed or flagged after the
-  hold-back. ``monitor_phase_hit_long`` fails for that reason (see
-  Reference gear).
+* The burst limit of the first gears was set on one step at one seed, and
+  its false-alarm rate of about 2.5e-5 per lock is a Gaussian estimate.
+  Quiet locks were measured only with the earlier gear, whose limit was 39
+  in every gear (see Reference gear).
 * A 90 degree phase hit is caught only on its transient, and no
   constellation has a bound. At 40 dB the detectors caught every one of
   192 turns on QPSK, 16-QAM and 64-QAM, 167 of 192 on 256-QAM and 7 of 88
