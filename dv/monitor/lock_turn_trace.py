@@ -12,13 +12,14 @@ sys.path.insert(0, os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 from drift_model_trace import NOMINAL_DBFS, recommended_words  # noqa: E402
 from model import gen_case, monitor as monitor_model  # noqa: E402
 from model.channel import HOLD_DEPTH, Channel  # noqa: E402
-from model.monitor import (BURST_SHIFT, LOCK_THRESHOLD, ST_TRACK, X_MAX, Monitor,  # noqa: E402
-                           lock_term)
+from model.monitor import (BURST_SHIFT, GEAR_FULL_LIMIT, LOCK_THRESHOLD, ST_TRACK,  # noqa: E402
+                           X_MAX, Monitor, lock_term)
 from model.constellation import outer_level  # noqa: E402
 
 DETECTORS = ("burst", "single", "window", "drift", "lag")
 LONG_SCALE = 4096  # A is 4096 times the mean error power
 BURST_LIMIT = 39  # mean error powers over three jobs at the reset ratio of 3.25
+EARLY_LIMIT = 26  # the same below gear GEAR_FULL_LIMIT
 AFTER = 112  # symbols run after a turn
 POWER_JOBS = 64  # jobs of the copy without the turn that give the error power at the turn
 MOD_NAMES = {0: "QPSK", 1: "16-QAM", 3: "64-QAM", 5: "256-QAM", 7: "1024-QAM"}
@@ -26,8 +27,8 @@ STEP = Monitor.step
 
 
 def geared(enabled):
-    """Runs the monitor with the reference gear, or pinned at its top, where A and R take
-    their nominal time constants from the qualification on."""
+    """Runs the monitor with the reference gear, or pinned at its top, where R takes its
+    nominal time constant and the burst limit its nominal value from the qualification on."""
     if enabled:
         Monitor.step = STEP
         return
@@ -52,12 +53,13 @@ class Tap:
         def traced(decision, err, state, cfg, hit_detect, **kwargs):
             x = min(err[0] ** 2 + err[1] ** 2, X_MAX)
             before = {"lock": monitor.lock, "long": monitor.long_term, "ref": monitor.burst_ref,
+                      "gear": monitor.gear,
                       "x1": monitor.recent[0], "x2": monitor.recent[1], "jobs": monitor.jobs,
                       "sum": list(monitor.window_sum), "big": list(monitor.window_big),
                       "fourth": list(monitor.window_fourth)}
             result = step(decision, err, state, cfg, hit_detect, **kwargs)
             row = {"decision": decision, "err": err, "state": state, "lock": before["lock"],
-                   "long": before["long"], "ref": before["ref"], "x": x,
+                   "long": before["long"], "ref": before["ref"], "gear": before["gear"], "x": x,
                    "sum3": x + before["x1"] + before["x2"],
                    "hit": "PHASE_HIT" in result["events"],
                    "window": window_flag(before, decision, err, x, cfg["mod"], hit_detect)}
@@ -125,13 +127,13 @@ def judge(rows, plain, first):
     if differ is None:
         return None
     span = range(differ, min(differ + HOLD_DEPTH, count))
+    at = rows[differ]
     flagged = {name: any(rows[n][name] and rows[n]["state"] == ST_TRACK and rows[n]["lock"]
                          for n in span) for name in DETECTORS}
     power = np.mean([row["x"] for row in plain[:POWER_JOBS]])
     peak_sum = max(rows[n]["sum3"] for n in span)
     peak_x = max(rows[n]["x"] for n in span)
-    at = rows[differ]
-    return {"differ": differ + first, **flagged,
+    return {"differ": differ + first, **flagged, "gear": at["gear"],
             "any": any(flagged.values()),
             "power": power,
             "ref_ratio": at["ref"] / 2 ** BURST_SHIFT / power,
@@ -226,7 +228,8 @@ def run_quiet(item):
         counted = row["state"] == ST_TRACK and row["lock"]
         if counted and start is None:
             start = n
-            locks.append({"start": n, "jobs": 0, "peak_ref": 0.0, "peak_long": 0.0,
+            locks.append({"start": n, "jobs": 0, "early_jobs": 0, "peak_ref": 0.0,
+                          "peak_ref_early": 0.0, "peak_long": 0.0,
                           "power": [], "ref": [], "long": [],
                           **{name: [] for name in DETECTORS}})
         elif not counted:
@@ -235,8 +238,12 @@ def run_quiet(item):
             continue
         lock = locks[-1]
         lock["jobs"] += 1
-        lock["peak_ref"] = max(lock["peak_ref"],
-                               row["sum3"] / max(row["ref"] / 2 ** BURST_SHIFT, 1.0))
+        burst_ratio = row["sum3"] / max(row["ref"] / 2 ** BURST_SHIFT, 1.0)
+        if row["gear"] < GEAR_FULL_LIMIT:
+            lock["early_jobs"] += 1
+            lock["peak_ref_early"] = max(lock["peak_ref_early"], burst_ratio)
+        else:
+            lock["peak_ref"] = max(lock["peak_ref"], burst_ratio)
         lock["peak_long"] = max(lock["peak_long"], row["x"] / max(row["long"] / LONG_SCALE, 1.0))
         lock["power"].append(row["x"])
         lock["ref"].append(row["ref"] / 2 ** BURST_SHIFT)
@@ -271,14 +278,18 @@ def quiet_summary(results):
         counts = {name: sum(len(lock[name]) for lock in locks) for name in DETECTORS}
         early = {name: sum(sum(1 for job in lock[name] if job < 512) for lock in locks)
                  for name in DETECTORS}
+        early_jobs = sum(lock["early_jobs"] for lock in locks)
         peak_ref = max((lock["peak_ref"] for lock in locks), default=0.0)
+        peak_early = max((lock["peak_ref_early"] for lock in locks), default=0.0)
         peak_long = max((lock["peak_long"] for lock in locks), default=0.0)
         lines.append(
             f"{MOD_NAMES.get(mod, mod)} {esn0:g} dB gear {'on' if gear else 'off'}: {len(locks)} "
             f"locks ({full} of {QUIET_JOBS[0]} jobs), {jobs} locked TRACK jobs, flagged jobs "
             + ", ".join(f"{name} {counts[name]} ({early[name]} in the first 512)"
                         for name in DETECTORS)
-            + f", largest U/(R/256) {peak_ref:.1f}, largest x/(A/4096) {peak_long:.1f}")
+            + f", largest U/(R/256) {peak_early:.1f} over {early_jobs} jobs below gear "
+            f"{GEAR_FULL_LIMIT} (limit {EARLY_LIMIT}) and {peak_ref:.1f} from it on (limit "
+            f"{BURST_LIMIT}), largest x/(A/4096) {peak_long:.1f}")
         for k, (first, last) in enumerate(zip(PROFILE_EDGES[:-1], PROFILE_EDGES[1:])):
             spans = [lock["profile"][k] for lock in locks if len(lock["profile"]) > k]
             if spans:
@@ -305,8 +316,11 @@ def summary(results, degrees_list, after_list):
                     f"{angle:+g} deg {after} symbols after the lock: {len(chosen)} turns, caught "
                     + ", ".join(f"{name} {caught[name]}" for name in DETECTORS)
                     + f", any detector {sum(turn['any'] for turn in chosen)}, records invalidated "
-                    f"{sum(turn['invalidated'] for turn in chosen)}, burst limit passed on the "
-                    f"error power {sum(turn['sum_power'] > BURST_LIMIT for turn in chosen)}")
+                    f"{sum(turn['invalidated'] for turn in chosen)}, peak U above {EARLY_LIMIT} P "
+                    f"{sum(turn['sum_power'] > EARLY_LIMIT for turn in chosen)} and above "
+                    f"{BURST_LIMIT} P {sum(turn['sum_power'] > BURST_LIMIT for turn in chosen)}, "
+                    f"below gear {GEAR_FULL_LIMIT} at the first differing record "
+                    f"{sum(turn['gear'] < GEAR_FULL_LIMIT for turn in chosen)}")
             medians = {key: np.median([turn[key] for turn in chosen])
                        for key in ("ref_ratio", "long_ratio", "sum_power", "x_power", "sum_ref",
                                    "x_long", "power", "lag_records")}
@@ -373,7 +387,7 @@ def main():
                   "before the turn", flush=True)
             for turn in turns:
                 if args.turns and not turn.get("lost"):
-                    print("    {degrees:+g} deg at record {differ}: caught by {names}, R/256/P "
+                    print("    {degrees:+g} deg at record {differ}, gear {gear}: caught by {names}, R/256/P "
                           "{ref_ratio:.2f}, A/4096/P {long_ratio:.2f}, P {power:.0f}, peak U/P "
                           "{sum_power:.1f}, peak x/P {x_power:.1f}, peak U/(R/256) {sum_ref:.1f}, "
                           "peak x/(A/4096) {x_long:.1f}".format(
