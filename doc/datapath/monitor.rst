@@ -619,165 +619,229 @@ We measured the gear on the bit-accurate model with
 takes a carrier phase step 200 to 230 symbols later and runs beside a copy
 without it. A step is caught when a detector flags a locked TRACK job within
 63 records of the first record that differs. P is the mean error power of
-the copy without the step over the 64 jobs from the step on, and the last
-count is of the steps whose largest three-job sum exceeds 39 P, which a
-burst reference equal to P would catch. The runs without the gear hold g at
-7 (``--gear off``). Of the 64 channels of 64-QAM, 16 qualified no lock within
-12,000 symbols.
+the copy without the step over the 64 jobs from the step on, and the counts
+of sums are of the steps whose largest three-job sum exceeds 26 P and 39 P,
+which a burst reference equal to P would catch at the early and the nominal
+limit. The runs without the gear hold g at 7 (``--gear off``). The first
+gear column is the earlier version, in which A took the gear as well and
+the limit stayed at 39 mean powers, run with the same commands and seeds.
+Of the 64 channels of 64-QAM, 16 qualified no lock within 12,000 symbols.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 10 16 16 14 14 14
+   :widths: 16 10 14 14 14 16 16
 
    * - ``MOD``, step
      - Steps
      - Caught without the gear
+     - Caught with the first gear
      - Caught with the gear
-     - Sum above 39 P
+     - Sum above 26 P and above 39 P
      - Median R / 256 over P, without and with
-     - Median A / 4096 over P, without and with
    * - QPSK, +90
      - 64
      - 50
      - 55
-     - 62
+     - 61
+     - 63, 62
      - 2.71, 1.64
-     - 4.04, 1.62
    * - QPSK, -90
      - 64
      - 51
      - 57
-     - 63
+     - 61
+     - 63, 63
      - 2.71, 1.65
-     - 4.04, 1.62
    * - QPSK, -80
      - 64
      - 59
      - 62
-     - 63
+     - 64
+     - 64, 63
      - 2.71, 1.65
-     - 4.04, 1.62
    * - 64-QAM, +90
      - 48
      - 40
      - 44
      - 45
+     - 45, 45
      - 2.41, 1.47
-     - 3.84, 1.45
    * - 64-QAM, -90
      - 48
      - 39
      - 44
      - 45
+     - 46, 45
      - 2.41, 1.47
-     - 3.84, 1.45
    * - 64-QAM, -80
      - 48
      - 48
      - 48
      - 48
+     - 48, 48
      - 2.41, 1.47
-     - 3.84, 1.45
 
-The gear brings both references from 2.4 to 4 times the error power down
-to about 1.5 times, but it does not catch every step, because the error
+Every step came in a gear below 5, so the limit of 26 mean powers applied.
+The gear brings R from 2.4 to 2.7 times the error power down to about 1.5
+times, and the lower limit catches 6 and 4 more QPSK steps of 90 degrees
+than the first gear did, and 1 more 64-QAM step of each sign. Of the 12 steps of 90 degrees that are still
+missed, 7 peak below 26 P, so no reference would catch them at that limit.
+The other 5 met a reference 1.2 to 3.3 times above P, because the error
 power of these locks is still falling. On QPSK its median is 781 LSB^2 over
 the first 32 jobs of the lock, 397 over jobs 128 to 255, 196 over jobs 256
-to 511 and 102 to 108 from job 512 to job 4,095 (the quiet runs below). A
-reference that averages the past stays 1.3 to 1.7 times above it for the
-first 1,024 jobs in spite of the short gears, so the burst limit stands
-near 64 P. The three-job sum of a tenth of the QPSK steps of 90 degrees
-peaks below that, and 9 and 7 of the 64 steps are missed. Against P itself
-only 1 or 2 of each 64 QPSK steps and 3 of each 48 64-QAM steps of 90
-degrees stay below the limit. With the step 400 symbols after the
-qualification the gear still missed 4 of 32 QPSK steps of each sign, and
-every step 800 or 1,600 symbols after it was caught with and without the
-gear (``--channels 32 --after 100,200,400,800,1600 --degrees 90,-90``).
-Without the gear, A stays 5 to 9 times above the QPSK error power from job
-256 to job 8,191.
+to 511 and 102 to 108 from job 512 to job 4,095, while R stays 1.3 to 1.7
+times above it up to job 1,023 and within 3% of it after that. A keeps its
+full time constant and stands 4.0 (QPSK) and 3.8 (64-QAM) times above P at
+the steps, against 1.6 and 1.5 times with the first gear, and 5 to 9 times
+above the QPSK error power from job 256 to job 8,191.
 
-Channels without a step (``--quiet 10000``) raised no flag of any detector
-in the first 10,000 jobs of any lock, with or without the gear. The gear
-raises the largest single-symbol ratio x / (A / 4096) of those jobs and
-leaves the largest burst ratio U / (R / 256) within 0.5 of its value
-without the gear. The limits are 32 and 39. In the runs at a ``DWELL`` of
-256 symbols, 13, 8 and 10 of the 16 channels of 64-QAM, 256-QAM at 40 dB
-and 256-QAM at 30 dB qualified a lock within 14,000 symbols.
+The same channels took steps of +-90 degrees at several times after the
+qualification (``--channels 32 --after 100,200,400,800,1600 --degrees
+90,-90``). Each entry gives the steps caught of +90 and of -90 degrees, of
+32 QPSK and 23 64-QAM steps each. At 1,600 symbols, 5 of the QPSK and 9 of
+the 64-QAM steps still came in a gear below 5.
 
 .. list-table::
    :header-rows: 1
-   :widths: 18 18 16 16 16 16
+   :widths: 16 14 14 14 14 14 14
+
+   * - Symbols after the lock
+     - QPSK without the gear
+     - QPSK, first gear
+     - QPSK with the gear
+     - 64-QAM without the gear
+     - 64-QAM, first gear
+     - 64-QAM with the gear
+   * - 100
+     - 25, 27
+     - 29, 29
+     - 32, 31
+     - 15, 17
+     - 22, 21
+     - 22, 22
+   * - 200
+     - 27, 27
+     - 29, 29
+     - 30, 30
+     - 20, 20
+     - 23, 22
+     - 23, 23
+   * - 400
+     - 27, 26
+     - 28, 28
+     - 30, 29
+     - 23, 23
+     - 23, 23
+     - 23, 23
+   * - 800
+     - 32, 32
+     - 32, 32
+     - 32, 32
+     - 23, 23
+     - 23, 23
+     - 23, 23
+   * - 1,600
+     - 32, 32
+     - 32, 32
+     - 32, 32
+     - 23, 23
+     - 23, 23
+     - 23, 23
+
+Channels without a step (``--quiet 10000``) raised no flag of any detector
+in the first 10,000 jobs of any lock. In the gears below 5 the largest
+burst ratio U / (R / 256) was 17.6, against the limit of 26, and from gear
+5 on it was 18.6, against 39. The largest single-symbol ratio x / (A /
+4096) is that of the runs without the gear, since A no longer takes it, and
+its limit is 32. These runs hold some 11,000 to 28,000 jobs below gear 5
+per case, which shows the margin of the early limit but not its rate. In
+the runs at a ``DWELL`` of 256 symbols, 13, 8 and 10 of the 16 channels of
+64-QAM, 256-QAM at 40 dB and 256-QAM at 30 dB qualified a lock within
+14,000 symbols.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 14 14 14 12 16 14
 
    * - ``MOD``, Es/N0
      - ``DWELL``, ``SETTLE``
      - Locked TRACK jobs
-     - Burst and single-symbol alarms
-     - Largest U / (R / 256), without and with
-     - Largest x / (A / 4096), without and with
+     - Jobs below gear 5
+     - Alarms
+     - Largest U / (R / 256), below gear 5 and from it on
+     - Largest x / (A / 4096)
    * - QPSK, 40 dB
      - 256, 256
      - 160,000
+     - 20,850
      - 0
-     - 16.4, 16.4
-     - 7.9, 10.3
+     - 14.2, 16.4
+     - 7.9
    * - 64-QAM, 40 dB
      - 256, 256
      - 113,635
+     - 18,041
      - 0
-     - 15.9, 15.9
-     - 7.1, 10.9
+     - 14.7, 15.9
+     - 7.1
    * - 256-QAM, 40 dB
      - 256, 256
      - 75,685
+     - 11,202
      - 0
-     - 16.8, 17.0
-     - 8.2, 13.4
+     - 17.0, 16.8
+     - 8.2
    * - 256-QAM, 30 dB
      - 256, 256
      - 88,015
+     - 14,102
      - 0
-     - 16.3, 16.3
-     - 8.3, 9.2
+     - 13.9, 16.3
+     - 8.3
    * - QPSK, 40 dB
      - 1,024, 4,096
      - 160,000
+     - 24,444
      - 0
-     - 17.6, 17.6
-     - 11.3, 12.0
+     - 17.0, 17.6
+     - 11.3
    * - 64-QAM, 40 dB
      - 1,024, 4,096
      - 160,000
+     - 27,992
      - 0
-     - 18.6, 18.6
-     - 11.1, 11.1
+     - 15.5, 18.6
+     - 11.1
    * - 256-QAM, 40 dB
      - 1,024, 4,096
      - 152,806
+     - 24,984
      - 0
-     - 17.1, 17.1
-     - 13.5, 13.6
+     - 15.0, 17.1
+     - 13.5
    * - 256-QAM, 30 dB
      - 1,024, 4,096
      - 145,587
+     - 26,442
      - 0
-     - 17.1, 17.6
-     - 10.7, 11.6
+     - 17.6, 14.7
+     - 10.7
 
 The steps were measured with ``python3 dv/monitor/lock_turn_trace.py
 --cases 0:40,3:40 --channels 64 --jobs 2`` and the quiet channels with
-``--cases 0:40,3:40,5:40,5:30 --channels 16 --quiet 10000 --jobs 2`` and
-``--symbols 14000`` at a ``DWELL`` of 256 or ``--dwell recommended
+``--cases 0:40,3:40,5:40,5:30 --channels 16 --quiet 10000 --gear on --jobs
+2`` and ``--symbols 14000`` at a ``DWELL`` of 256 or ``--dwell recommended
 --symbols 18000``.
 
-A short time constant also lets a hit raise the references quickly. With
-its input clipped at 4 times the mean, a job of a hit raises A by up to 3 /
-2^(5 + g) of itself, so A doubles within about 15 jobs at g = 1 and 30 jobs
-at g = 2, before the whole window after the hit has ended. The hits of
-``monitor_phase_hit_long`` come 50 to 400 jobs after qualification. With
-the gear 2 of its 4,096 45 degree hits were missed and 2 were flagged 60
-and 61 symbols after their first symbol, against the limit of 59, all 116
-to 267 jobs after qualification in gears 1 and 2. Without the gear the same
-hits were all flagged within 43 symbols.
+A short time constant also lets a hit raise a reference quickly. With its
+input clipped at 4 times the mean, a job of a hit raised A by up to 3 /
+2^(5 + g) of itself when A took the gear, so A doubled within about 15 jobs
+at g = 1 and 30 jobs at g = 2, before the whole window after the hit had
+ended. The hits of ``monitor_phase_hit_long`` come 50 to 400 jobs after
+qualification. With A in the gear, 2 of its 4,096 45 degree hits were
+missed and 2 were flagged 60 and 61 symbols after their first symbol,
+against the limit of 59, all 116 to 267 jobs after qualification in gears 1
+and 2. Without the gear the same hits were all flagged within 43 symbols.
 
 Limit
 ^^^^^
