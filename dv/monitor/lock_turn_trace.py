@@ -387,10 +387,10 @@ def main():
                   "before the turn", flush=True)
             for turn in turns:
                 if args.turns and not turn.get("lost"):
-                    print("    {degrees:+g} deg at record {differ}, gear {gear}: caught by {names}, R/256/P "
-                          "{ref_ratio:.2f}, A/4096/P {long_ratio:.2f}, P {power:.0f}, peak U/P "
-                          "{sum_power:.1f}, peak x/P {x_power:.1f}, peak U/(R/256) {sum_ref:.1f}, "
-                          "peak x/(A/4096) {x_long:.1f}".format(
+                    print("    {degrees:+g} deg at record {differ}, gear {gear}: caught by "
+                          "{names}, R/256/P {ref_ratio:.2f}, A/4096/P {long_ratio:.2f}, "
+                          "P {power:.0f}, peak U/P {sum_power:.1f}, peak x/P {x_power:.1f}, "
+                          "peak U/(R/256) {sum_ref:.1f}, peak x/(A/4096) {x_long:.1f}".format(
                               names=" ".join(name for name in DETECTORS if turn[name]) or "none",
                               **turn))
     print(summary(results, [float(value) for value in args.degrees.split(",")],
