@@ -396,7 +396,9 @@ Here locked is the lock bit from before the job. So A restarts from the
 MER average when the lock is qualified and then follows the error power
 with a time constant of 4096 symbols. Its input is clipped at 4 times its
 mean, so a hit raises it by about 2.5% before the window that must catch
-it ends.
+it ends. A keeps its full time constant from the qualification on, because
+a shorter one lets a 45 degree hit raise A before the windows after the
+hit have ended (see Reference gear).
 
 A does not start on the entry to TRACK, because the DD equalizer is still
 converging then and would leave A several times above the tracking error
@@ -519,43 +521,334 @@ mean error power), the job flags a burst when
 ::
 
    P = q R
-   q != 0 and U > (P >> 9) + (P >> 10)
+   g >= 5:            q != 0 and U > (P >> 9) + (P >> 10)
+   g < 5:             q != 0 and U > (P >> 9)
 
 which is U above 12 q / 16 times the mean error power, 39 times at the
-reset ratio of 3.25. ``PHASE_HIT`` is raised when a job flags a burst, its
+reset ratio of 3.25, and 8 q / 16 times (26 times) in the first gears of a
+lock, with g the reference gear as read for the job (see Reference
+gear). ``PHASE_HIT`` is raised when a job flags a burst, its
 state is TRACK and the lock bit was set before it, as for the other
 detectors. The reference is then updated.
 
 ::
 
-   TRACK and locked:  R = min(R - (R >> 8) + min(x2, R >> 6), 2^32 - 1)
+   TRACK and locked:  R = min(R - (R >> s) + (min(x2, R >> 6) << (8 - s)), 2^32 - 1)
    otherwise:         R = min(4 T, 2^32 - 1)      T before this job
+
+with s = min(5 + g, 8), so R follows the error power with a time constant of
+32 jobs right after qualification and of 256 jobs from g = 3 on.
 
 The level word keeps x and x1 for the next job in every state. R takes in
 only the power that leaves the window, so the reference never holds a power
 of the sum it is compared with, and its input is clipped at 4 times its
 mean, as that of A is.
 
-The burst test does not use A, because A is a poor reference soon after
-the lock is qualified. It restarts from the MER average at qualification,
-while the DD equalizer is still converging, and then falls with a time
-constant of 4096 jobs. In ``toprec_hit90_40db``, with a dwell of 256
-symbols, a QPSK channel qualified with A at 1,835 LSB^2 and took a -90
-degree step 400 symbols later with A still at 1,702 LSB^2, against an error
-power of about 170 LSB^2. Against A the largest error power of the
-transient was only 26 times the mean and its largest three-job sum 40
-times, while against the error power they were 260 and 400 times. The 80
-degree control on 64-QAM showed the same, with A 10 times the error power.
-R starts from the same MER average but falls 16 times faster, so at that
-step it would have been about 3 times the error power rather than 10. With
-the burst detector every step of that test, +-90 degrees and the 60 and 80
-degree controls on QPSK and 64-QAM, raised ``PHASE_HIT`` on or before the
-first affected record.
+The burst test was given a reference of its own because A, at its nominal
+time constant of 4096 jobs, followed the error power too slowly after the
+lock was qualified. Both references restart from the MER average at
+qualification, while the DD equalizer is still converging. Before the
+reference gear, in ``toprec_hit90_40db`` with a dwell of 256 symbols, a QPSK
+channel qualified with A at 1,835 LSB^2 and took a -90 degree step 400
+symbols later with A still at 1,702 LSB^2, against an error power of about
+170 LSB^2. Against A the largest error power of the transient was only 26
+times the mean and its largest three-job sum 40 times, while against the
+error power they were 260 and 400 times. The 80 degree control on 64-QAM
+showed the same, with A 10 times the error power. R at its nominal 256 jobs
+would have stood about 3 times above the error power at that step. With the
+gear R follows the error power within a few hundred jobs, while A keeps its
+time constant (see Reference gear and Single-symbol test). Every step of
+that test, +-90 degrees and the 60 and 80 degree controls on QPSK and
+64-QAM, raises ``PHASE_HIT`` on or before the first affected record, as it
+did before the gear.
 
 The product q R is formed on the two halves of R in one stage and summed
 in the next, as for the window threshold, the two shifts of the limit are
-added in a third stage and the comparison takes a fourth. The new R is
-chosen on the job state in the last stage.
+added in a third stage and the comparison takes a fourth. Below g = 5 the
+second shift is forced to zero ahead of that add, so the select needs no
+stage of its own. The new R is
+chosen on the job state in the last stage. The first stage also registers
+R >> s and both operands of the clip shifted up by 8 - s, so the clip
+compares x2 << (8 - s) with (R >> 6) << (8 - s). That picks the same value
+as clipping first, since neither shift loses a bit, and leaves no variable
+shift ahead of a compare or an add.
+
+Reference gear
+^^^^^^^^^^^^^^
+
+The error power falls quickly after a lock is qualified, most of all after
+a short ``DWELL``, because the DD equalizer and the carrier loop are still
+settling. A burst reference that restarts from the MER average and then
+follows with its full time constant stands several times above the error
+power for hundreds of symbols, and a turn in that time stays below the
+limit. R therefore starts with a short time constant that doubles in steps
+up to its nominal value, and the burst limit is lower while the gear is
+low. A keeps its full time constant (see Fast detectors).
+
+The level word keeps a gear g (0 to 7) per channel.
+
+* A job that is not TRACK with the lock bit set before it writes g = 0.
+* A TRACK job with the lock bit set uses the g it read. It writes g + 1
+  when g is below 7 and bits 5 + g down to 0 of its job count (modulo 8192)
+  are all ones, and g otherwise.
+
+Gear g therefore lasts at most 2^(6 + g) jobs, about twice its time
+constant. R reaches its nominal time constant at g = 3, at most 448 jobs
+after qualification, and the burst limit its nominal 12 q / 16 at g = 5,
+at most 1,984 jobs after it. The gear goes on to 7 and stays there. The
+scale of R stays fixed at 256 times the mean error power, so the limit
+reads it as before.
+
+Even with a current reference a turn early in the lock can stay below 39
+mean powers, because its transient is set by the constellation while the
+error power is still several times its settled value. The lower limit of
+the first gears covers that span. A false alarm there costs the channel a
+re-acquisition, not a wrong record, and the gears below 5 last at most
+1,984 jobs per lock.
+
+A short time constant lets R wander more, by about 1 / sqrt(2 x 32) =
+12.5% at g = 0 against 4.4% at its nominal 256 jobs. At the limit of 26
+mean powers of the first gears a reference 3 standard deviations low puts
+the limit at 16 mean powers, which Gaussian errors pass with probability
+1.3e-5 per job. Averaged over the wander and over the longest span of each
+gear, Gaussian errors give about 2.5e-5 burst alarms per lock in gears 0 to
+4, half of them in gear 0. A lock is qualified once per acquisition, so
+the first gears add nothing measurable to the false alarms per
+channel-hour.
+
+We measured the gear on the bit-accurate model with
+``dv/monitor/lock_turn_trace.py``. QPSK and 64-QAM channels at 7 Msym/s and
+40 dB, with carrier offsets within +-10 kHz and ``DWELL`` and ``SETTLE`` of
+256 symbols, run until their lock is qualified. A copy of each channel then
+takes a carrier phase step 200 to 230 symbols later and runs beside a copy
+without it. A step is caught when a detector flags a locked TRACK job within
+63 records of the first record that differs. P is the mean error power of
+the copy without the step over the 64 jobs from the step on, and the counts
+of sums are of the steps whose largest three-job sum exceeds 26 P and 39 P,
+which a burst reference equal to P would catch at the early and the nominal
+limit. The runs without the gear hold g at 7 (``--gear off``). The first
+gear column is the earlier version, in which A took the gear as well and
+the limit stayed at 39 mean powers, run with the same commands and seeds.
+Of the 64 channels of 64-QAM, 16 qualified no lock within 12,000 symbols.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 10 14 14 14 16 16
+
+   * - ``MOD``, step
+     - Steps
+     - Caught without the gear
+     - Caught with the first gear
+     - Caught with the gear
+     - Sum above 26 P and above 39 P
+     - Median R / 256 over P, without and with
+   * - QPSK, +90
+     - 64
+     - 50
+     - 55
+     - 61
+     - 63, 62
+     - 2.71, 1.64
+   * - QPSK, -90
+     - 64
+     - 51
+     - 57
+     - 61
+     - 63, 63
+     - 2.71, 1.65
+   * - QPSK, -80
+     - 64
+     - 59
+     - 62
+     - 64
+     - 64, 63
+     - 2.71, 1.65
+   * - 64-QAM, +90
+     - 48
+     - 40
+     - 44
+     - 45
+     - 45, 45
+     - 2.41, 1.47
+   * - 64-QAM, -90
+     - 48
+     - 39
+     - 44
+     - 45
+     - 46, 45
+     - 2.41, 1.47
+   * - 64-QAM, -80
+     - 48
+     - 48
+     - 48
+     - 48
+     - 48, 48
+     - 2.41, 1.47
+
+Every step came in a gear below 5, so the limit of 26 mean powers applied.
+The gear brings R from 2.4 to 2.7 times the error power down to about 1.5
+times, and the lower limit catches 6 and 4 more QPSK steps of 90 degrees
+than the first gear did, and 1 more 64-QAM step of each sign. Of the 12
+steps of 90 degrees that are still missed, 7 peak below 26 P, so no
+reference would catch them at that limit. The other 5 met a reference 1.2 to
+3.3 times above P, because the error power of these locks is still falling.
+On QPSK its median is 781 LSB^2 over the first 32 jobs of the lock, 397 over
+jobs 128 to 255, 196 over jobs 256 to 511 and 102 to 108 from job 512 to job
+4,095, while R stays 1.3 to 1.7 times above it up to job 1,023 and within 3%
+of it after that. A keeps its full time constant and stands 4.0 (QPSK) and
+3.8 (64-QAM) times above P at the steps, against 1.6 and 1.5 times with the
+first gear, and 5 to 9 times above the QPSK error power from job 256 to job
+8,191.
+
+The same channels took steps of +-90 degrees at several times after the
+qualification (``--channels 32 --after 100,200,400,800,1600 --degrees
+90,-90``). Each entry gives the steps caught of +90 and of -90 degrees, of
+32 QPSK and 23 64-QAM steps each. At 1,600 symbols, 5 of the QPSK and 9 of
+the 64-QAM steps still came in a gear below 5.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 14 14 14 14 14 14
+
+   * - Symbols after the lock
+     - QPSK without the gear
+     - QPSK, first gear
+     - QPSK with the gear
+     - 64-QAM without the gear
+     - 64-QAM, first gear
+     - 64-QAM with the gear
+   * - 100
+     - 25, 27
+     - 29, 29
+     - 32, 31
+     - 15, 17
+     - 22, 21
+     - 22, 22
+   * - 200
+     - 27, 27
+     - 29, 29
+     - 30, 30
+     - 20, 20
+     - 23, 22
+     - 23, 23
+   * - 400
+     - 27, 26
+     - 28, 28
+     - 30, 29
+     - 23, 23
+     - 23, 23
+     - 23, 23
+   * - 800
+     - 32, 32
+     - 32, 32
+     - 32, 32
+     - 23, 23
+     - 23, 23
+     - 23, 23
+   * - 1,600
+     - 32, 32
+     - 32, 32
+     - 32, 32
+     - 23, 23
+     - 23, 23
+     - 23, 23
+
+Channels without a step (``--quiet 10000``) raised no flag of any detector
+in the first 10,000 jobs of any lock. In the gears below 5 the largest
+burst ratio U / (R / 256) was 17.6, against the limit of 26, and from gear
+5 on it was 18.6, against 39. The largest single-symbol ratio x / (A /
+4096) is that of the runs without the gear, since A no longer takes it, and
+its limit is 32. These runs hold some 11,000 to 28,000 jobs below gear 5
+per case, which shows the margin of the early limit but not its rate. In
+the runs at a ``DWELL`` of 256 symbols, 13, 8 and 10 of the 16 channels of
+64-QAM, 256-QAM at 40 dB and 256-QAM at 30 dB qualified a lock within
+14,000 symbols.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 14 14 14 12 16 14
+
+   * - ``MOD``, Es/N0
+     - ``DWELL``, ``SETTLE``
+     - Locked TRACK jobs
+     - Jobs below gear 5
+     - Alarms
+     - Largest U / (R / 256), below gear 5 and from it on
+     - Largest x / (A / 4096)
+   * - QPSK, 40 dB
+     - 256, 256
+     - 160,000
+     - 20,850
+     - 0
+     - 14.2, 16.4
+     - 7.9
+   * - 64-QAM, 40 dB
+     - 256, 256
+     - 113,635
+     - 18,041
+     - 0
+     - 14.7, 15.9
+     - 7.1
+   * - 256-QAM, 40 dB
+     - 256, 256
+     - 75,685
+     - 11,202
+     - 0
+     - 17.0, 16.8
+     - 8.2
+   * - 256-QAM, 30 dB
+     - 256, 256
+     - 88,015
+     - 14,102
+     - 0
+     - 13.9, 16.3
+     - 8.3
+   * - QPSK, 40 dB
+     - 1,024, 4,096
+     - 160,000
+     - 24,444
+     - 0
+     - 17.0, 17.6
+     - 11.3
+   * - 64-QAM, 40 dB
+     - 1,024, 4,096
+     - 160,000
+     - 27,992
+     - 0
+     - 15.5, 18.6
+     - 11.1
+   * - 256-QAM, 40 dB
+     - 1,024, 4,096
+     - 152,806
+     - 24,984
+     - 0
+     - 15.0, 17.1
+     - 13.5
+   * - 256-QAM, 30 dB
+     - 1,024, 4,096
+     - 145,587
+     - 26,442
+     - 0
+     - 17.6, 14.7
+     - 10.7
+
+The steps were measured with ``python3 dv/monitor/lock_turn_trace.py
+--cases 0:40,3:40 --channels 64 --jobs 2`` and the quiet channels with
+``--cases 0:40,3:40,5:40,5:30 --channels 16 --quiet 10000 --gear on --jobs
+2`` and ``--symbols 14000`` at a ``DWELL`` of 256 or ``--dwell recommended
+--symbols 18000``.
+
+A short time constant also lets a hit raise a reference quickly. With its
+input clipped at 4 times the mean, a job of a hit raised A by up to 3 /
+2^(5 + g) of itself when A took the gear, so A doubled within about 15 jobs
+at g = 1 and 30 jobs at g = 2, before the whole window after the hit had
+ended. The hits of ``monitor_phase_hit_long`` come 50 to 400 jobs after
+qualification. With A in the gear, 2 of its 4,096 45 degree hits were
+missed and 2 were flagged 60 and 61 symbols after their first symbol,
+against the limit of 59, all 116 to 267 jobs after qualification in gears 1
+and 2. Without the gear the same hits were all flagged within 43 symbols,
+and so they are now that A keeps its full time constant, 5.7 symbols after
+their first symbol on average and 37 at most.
 
 Limit
 ^^^^^
@@ -576,8 +869,8 @@ than four.
 
 The limit follows the ratio field because ``HIT_DETECT`` has no spare bit
 that reaches the monitor. A ratio lowered for the window tests lowers the
-burst limit with it, and at a ratio of 1.625 the limit of 19.5 gives about
-3e4 false alarms per channel-hour on Gaussian errors.
+burst limit with it, and at a ratio of 1.625 the nominal limit of 19.5 gives
+about 3e4 false alarms per channel-hour on Gaussian errors.
 
 Measured turns and false alarms
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -796,6 +1089,44 @@ alarms per channel-hour needs on Gaussian errors. Such a turn is a true
 miss at the false-alarm rate the limits were set for, and the limits
 were kept.
 
+These misses no longer occur on the present design. The same bench at seeds
+5, 6 and 7 raises ``PHASE_HIT`` on or before the first affected record of
+every step. Seeds 5 and 7 also passed without the reference gear (seed 6 was
+not run without it). At seed 5 with the earlier gear, the job of channel 0
+that raises ``PHASE_HIT`` carried 81 mean error powers over three jobs and
+61 in one (``hit_replay.py``), far above both limits. The table above stands
+for the design it was measured on, and we have not traced which change moved
+the transient.
+
+A short ``DWELL`` brings the turns closer to the qualification.
+``toprec_hit90_early_40db`` and ``toprec_hit90_early_seeds`` run QPSK and
+64-QAM at 7 Msym/s and 40 dB with ``DWELL`` 256 and step each channel once
+it has 150 valid records in a row, about 300 jobs after qualification.
+Without the gear the +90 degree step of channel 1 (64-QAM) and the -90
+degree step of channel 2 (QPSK) at seed 1 raised no event. With the earlier
+gear on both references and the limit of 39 in every gear, every step of
+seeds 1, 2, 4, 5 and 6 raised ``PHASE_HIT`` from 3 records before to 1
+record after its first affected record. At seed 1 the step of channel 1
+met R / 256 at 4,320 LSB^2 and A / 4096 at 4,526 LSB^2, and its largest
+three-job sum reached 46 mean error powers against the limit of 39.
+
+The -90 degree step of channel 3 (64-QAM) at seed 3 was missed then. Its
+lock was qualified with both references near 19,900 LSB^2, and 300 jobs
+later, when the step came, they had fallen to 6,390 (R / 256) and 6,308
+(A / 4096), 1.23 and 1.22 times the mean error power of the 256 jobs
+before the step. The transient reached 30.6 mean error powers over three
+jobs and 15.5 in one, and never two in a row above 16. The references
+were current, so this was a miss at the limits, like those of the table
+above, and it set the lower limit of the first gears.
+
+With the present gear the same step meets R / 256 at 6,466 LSB^2 in gear
+3, while A / 4096 stays at 18,716 LSB^2. Its three-job sum reaches 30.6
+times R / 256, above the limit of 26, and ``PHASE_HIT`` is raised one
+record after the first affected record (``hit_replay.py`` on the bench's
+log of seed 3). Every step of seeds 1 to 6 now raises ``PHASE_HIT`` from 3
+records before to 1 record after its first affected record, and no valid
+decision is wrong.
+
 Single-symbol test
 ~~~~~~~~~~~~~~~~~~
 
@@ -839,10 +1170,14 @@ at seed 5 and eight of the model at 5 and 7 Msym/s) A at qualification
 was 0.91 to 1.38 times the mean error power of the next 256 jobs, so the
 limits started at most 38% above their nominal values. A short ``DWELL``
 qualifies while the error power is still falling. In ``toprec_hit90_40db``
-(``DWELL`` 256) A stood about 10 times above it on QPSK, and from there A
-needs 4096 ln 9, about 9,000 jobs, to come within twice the error power,
-against about 560 for R. A turn in that time is left to the burst
-detector.
+(``DWELL`` 256) A stood about 10 times above it on QPSK. A keeps its
+nominal time constant, so it needs 4096 ln 9, about 9,000 jobs, to come
+within twice the error power from there, and the single-symbol limits stay
+high for that time. R at its nominal time constant would need about 560
+jobs, and with the reference gear it comes within twice a steady error
+power 80 to 254 jobs after the qualification, depending on the job count
+at that time. Turns in that span are left to the burst detector and its
+lower limit of the first gears (see Reference gear).
 
 Drift detector
 ~~~~~~~~~~~~~~
@@ -1278,9 +1613,9 @@ from its first symbol.
      - 30 dB, per channel-hour
      - 35 dB, per channel-hour
    * - Fast detectors, ratio of 3.25 behind the veto
-     - 45 degree hits at 30 dB: 13.4 jobs on average, 47 at most, limit
-       59. In ``sdm_top`` 5 to 26 records, seven by ``PHASE_HIT`` and one
-       by ``LOSS_OF_LOCK``
+     - 45 degree hits at 30 dB: 5.7 jobs on average and 37 at most, none
+       of 4,096 missed, limit 59. In ``sdm_top`` 5 to 26 records, seven by
+       ``PHASE_HIT`` and one by ``LOSS_OF_LOCK``
      - ``monitor_phase_hit_long`` (4,096 hits), ``toprec_hit_long``
        shortened to ``+channels=8`` (8 hits)
      - 0.046
@@ -1290,7 +1625,8 @@ from its first symbol.
      - ``monitor_phase_hit``
      - no window flagged, 0.004 in the closed-loop model
      - no window flagged
-   * - Burst, three error powers above 39 times the mean
+   * - Burst, three error powers above 39 times the mean, 26 times below
+       gear 5
      - 90 degree hits on QPSK, 16-QAM and 64-QAM at 40 dB: 7 records at
        most, no bound on the others (see Burst detector)
      - ``monitor_burst_design`` (model logs of 256-QAM for the rates),
@@ -1367,9 +1703,15 @@ does not depend on the noise.
 An earlier fit on 16 channels at 30 dB with 20,000 records each (31,520
 windows, ``monitor_false_alarm_top_30``), run before the long-term average
 started at the lock qualification, gave a lag dependence of 4.1 and 0.33
-false alarms per channel-hour for all tests but the fast ratio test. Neither
-``monitor_false_alarm_top_30`` nor ``monitor_false_alarm_top_35`` has been
-run again since.
+false alarms per channel-hour for all tests but the fast ratio test.
+``monitor_false_alarm_top_30`` has not been run again since.
+``monitor_false_alarm_top_35`` raises no event in TRACK over 16 channels
+of 10,000 records, and every channel keeps the one lock it qualified. On
+its 26,717 windows ``drift_trace.py`` fits 0.315 false alarms per
+channel-hour for all tests and 0.076 for the fast ratio test behind the
+veto. The script replays A at its nominal time constant from the start of
+each run of valid records, as the design keeps it. It does not replay the
+burst detector or the single-symbol test.
 
 
 Cycle slips and quadrant jumps
@@ -1445,7 +1787,7 @@ offset and written at an odd one.
      - Write
      - Bits
    * - Level
-     - T, A, dwell count, lock bit, job count modulo 8192, S, G, big
+     - T, A, reference gear g, dwell count, lock bit, job count modulo 8192, S, G, big
        error count, C, E and the outer bit of both windows, the lag averages
        M and N, the burst reference R, the last two error powers and the
        single-symbol pair bit, lock
@@ -1453,7 +1795,7 @@ offset and written at an odd one.
        last occupancy
      - 24
      - 39
-     - 509
+     - 512
    * - Slip
      - Previous phase, frequency and TRACK bit, armed bit, ref, f_r,
        quadrant, settled quadrant, slip direction, settle count, slip and
@@ -1597,8 +1939,9 @@ channels from random RAM contents, compares every output of every job and
 every injection with the reference, and then checks its own property from
 the stimulus. Each test fails a hang with a cycle watchdog. Of the long
 tests, ``monitor_random_long`` (160,000 jobs, random ``HIT_DETECT``
-values) passed when last run, and ``monitor_phase_hit_long`` (4,096 hits at the ratio of
-3.25) passes with no miss, latency 13.4 jobs on average and 47 at most.
+values) passes bit exact. ``monitor_phase_hit_long`` (4,096 hits at the
+ratio of 3.25) passes with no miss, latency 5.7 symbols on average and 37
+at most, and 13 false alarms against 22.8 predicted at the lowered ratio.
 
 .. list-table::
    :header-rows: 1
@@ -1629,10 +1972,10 @@ values) passed when last run, and ``monitor_phase_hit_long`` (4,096 hits at the 
      - 1,024 hits of 45 degrees on 256-QAM at 30 dB, then quiet tracking at
        a lowered ratio of 1.625 where false alarms are frequent enough to
        compare with the prediction
-     - No miss, latency 13.6 symbols on average and 43 at most (limit 59),
-       no false alarm at the reset value, 18 false alarms against 22.4 predicted at
-       the lowered ratio, where the prediction counts only the windows that
-       the fourth-power sum leaves open
+     - No miss, latency 6.1 symbols on average and 42 at most (limit 59),
+       no false alarm at the reset value, 18 false alarms against 23.2
+       predicted at the lowered ratio, where the prediction counts only the
+       windows that the fourth-power sum leaves open
    * - ``monitor_slip``
      - Steady tracks, slips up and down, half turns, excursions to 35 and
        65 degrees and back, a slip outside TRACK, over 1 to 300 symbols
@@ -1727,9 +2070,23 @@ values) passed when last run, and ``monitor_phase_hit_long`` (4,096 hits at the 
      - ``sdm_top``, 8 channels of 256-QAM at 40 dB and 7 Msym/s, carrier
        steps of +-90 degrees and 45 and 80 degree controls once a channel
        has 150 valid records in a row (expected failure)
-     - Seed 5 misses the 90 degree step of channel 0, seed 7 those of
-       channels 0 and 2 (see Turns early in the lock), seed 6 passes.
-       Every control step flagged within 3 records
+     - Seeds 5, 6 and 7 flag every step from 3 records before to its
+       first affected record, no wrong valid decision. Seeds 5 and 7 also
+       passed without the reference gear (see Turns early in the lock)
+   * - ``toprec_hit90_early_40db``
+     - ``sdm_top``, 4 channels of QPSK and 4 of 64-QAM at 40 dB and 7
+       Msym/s, ``DWELL`` 256, ``LOS`` 0, steps of +-90 degrees and 60 and
+       80 degree controls once a channel has 150 valid records in a row
+       (expected failure)
+     - Every step flagged from 3 records before to its first affected
+       record, no wrong valid decision. Without the reference gear the
+       steps of channels 1 and 2 raise no event
+   * - ``toprec_hit90_early_seeds`` (long)
+     - The same at seeds 2 to 6
+     - Every step flagged from 3 records before to 1 record after its
+       first affected record, no wrong valid decision. The step of channel
+       3 at seed 3 is flagged by the lower burst limit of the first gears
+       (see Turns early in the lock)
 
 Limitations
 ~~~~~~~~~~~
@@ -1763,12 +2120,18 @@ Limitations
 * Level steps between about 2 and 5 dB down have not been analysed. The
   outer test of 32-QAM assumes uniformly distributed symbols, as the
   energy bounds do.
+* The burst limit of the first gears was set on one step at one seed, and
+  its false-alarm rate of about 2.5e-5 per lock is a Gaussian estimate.
+  The quiet locks of the model show its margin but hold too few jobs below
+  gear 5 to measure its rate (see Reference gear).
 * A 90 degree phase hit is caught only on its transient, and no
   constellation has a bound. At 40 dB the detectors caught every one of
   192 turns on QPSK, 16-QAM and 64-QAM, 167 of 192 on 256-QAM and 7 of 88
   on 1024-QAM. On 256-QAM at 7 Msym/s they missed 6 of 40 turns in the
-  first 2,000 jobs of a lock, and ``toprec_hit90_256_40db`` fails for
-  that reason. At the Es/N0 of a symbol error rate of 1e-6 the transient
+  first 2,000 jobs of a lock of the model, measured before the reference
+  gear. ``toprec_hit90_256_40db``
+  failed for that reason and now flags every step at seeds 5 to 7. At the
+  Es/N0 of a symbol error rate of 1e-6 the transient
   is as large as the noise, and they caught none on QPSK and 16-QAM and
   6% to 9% of the turns on 64-QAM and 256-QAM. The burst detector's
   false-alarm rates are extrapolated from 18,000 to 99,000 jobs per case

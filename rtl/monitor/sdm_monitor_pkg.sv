@@ -11,6 +11,12 @@ package sdm_monitor_pkg;
   localparam int CLIP_SHIFT = LONG_SHIFT - 2;  // clip input of the long average at 4x its mean
   localparam int LONG_COPY_SHIFT = LONG_SHIFT - MER_SHIFT;  // MER scale to long scale
 
+  // REFERENCE GEAR
+  localparam int GEAR_W = 3;
+  localparam int GEAR_TOP = 7;  // last gear, held until the lock is lost
+  localparam int GEAR_BASE_SHIFT = 5;  // burst reference time constant at gear 0
+  localparam int BURST_LIMIT_GEAR = 5;  // first gear of the two-term burst limit
+
   // FAST DETECTORS
   localparam int HIT_WINDOW = 32;  // symbols per window, two windows half a window apart
   localparam int HIT_PHASE_W = 5;  // low bits of the job count
@@ -23,7 +29,7 @@ package sdm_monitor_pkg;
   localparam int BURST_SHIFT = 8;  // time constant of the burst reference, jobs as a power of two
   localparam int BURST_CLIP_SHIFT = BURST_SHIFT - 2;  // clip input of the reference at 4x its mean
   localparam int BURST_COPY_SHIFT = BURST_SHIFT - MER_SHIFT;  // MER scale to reference scale
-  localparam int BURST_LIMIT_SHIFT = 10;  // limit is (3 x ratio x reference) / 2^10
+  localparam int BURST_LIMIT_SHIFT = 10;  // top-gear limit, (3 x ratio x reference) / 2^10
 
   // SINGLE-SYMBOL TEST
   localparam int SINGLE_SHIFT = 7;  // one error power above 32 times the long-term mean
@@ -127,9 +133,10 @@ package sdm_monitor_pkg;
     logic [JOB_COUNT_W-1:0] job_count;
     logic locked;
     logic [DWELL_W-1:0] dwell;
+    logic [GEAR_W-1:0] gear;
     logic [ACC_W-1:0] long_avg;
     logic [ACC_W-1:0] mer_avg;
-  } level_ctx_t;  // 509 bits
+  } level_ctx_t;  // 512 bits
 
   typedef struct packed {
     logic [SLIP_COUNT_W-1:0] jumps;
