@@ -960,6 +960,18 @@ module tb_sched;
         fail($sformatf("channel %0d backlog drained in %0d cycles", ch, drained[ch]));
     end
     wait_cycles(2000);
+
+    // Every channel behind at once. Each must keep at least its input rate while the
+    // backlogs drain, so no place in the frame or the pointer is starved.
+    fall_behind('1, jobs, drained);
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      if (jobs[ch] < int'(CATCHUP_WINDOW * 14.0 / CLOCK_MHZ))
+        fail($sformatf("channel %0d of 32 behind got %0d jobs in %0d cycles", ch, jobs[ch],
+                       CATCHUP_WINDOW));
+    end
+    $display("all 32 behind: %0d to %0d jobs in %0d cycles, drained in %0d to %0d cycles",
+             jobs.min()[0], jobs.max()[0], CATCHUP_WINDOW, drained.min()[0], drained.max()[0]);
+    wait_cycles(2000);
     drain();
     for (int ch = 0; ch < NUM_CH; ch++) check_drained(ch);
   endtask
