@@ -558,9 +558,12 @@ exactly the named count.
        are held for 20 frames and released. Each must get at least 24 jobs
        (23 in the group of four) in the 500 cycles after the release, and
        its ingest FIFO must be back below two words within 1.25 times the
-       20 frames, so it drains at 0.8 of its input rate or better.
+       20 frames, so it drains at 0.8 of its input rate or better. Then all
+       32 channels are held for 20 frames together, and each must get at
+       least its input rate (12 jobs) in the 500 cycles after the release.
      - Pass. 25 jobs in 500 cycles for every channel, drained in 685 to
-       844 cycles against a limit of 1,026.
+       844 cycles against a limit of 1,026. With all 32 behind, 15 to 16
+       jobs each, drained in 2,614 to 3,021 cycles.
    * - ``sched_overflow``
      - A held channel receives 37 samples, so 5 are dropped, and exactly
        one word carries the gap mark.
