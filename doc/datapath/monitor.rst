@@ -850,6 +850,49 @@ and 2. Without the gear the same hits were all flagged within 43 symbols,
 and so they are now that A keeps its full time constant, 5.7 symbols after
 their first symbol on average and 37 at most.
 
+The steps still missed come where the error power is still falling, so we
+also studied in the model qualification rules that wait for it to settle
+(``dv/monitor/settle_trace.py``, applied to both the monitor's lock bit and
+the recovery controller's qualification). QPSK and 64-QAM at 7 Msym/s and
+40 dB, ``DWELL`` and ``SETTLE`` 256, 64 channels per case at seeds 1 and 2,
+steps of +90, -90 and -80 degrees at 150 valid records in a row and 200 to
+230 symbols after qualification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 14 14 14 14 14
+
+   * - Qualification rule
+     - QPSK +-90
+     - QPSK -80
+     - 64-QAM +-90
+     - 64-QAM -80
+     - TRACK to qualification, QPSK median
+   * - Present (``DWELL``)
+     - 476 of 512
+     - 254 of 256
+     - 376 of 376
+     - 188 of 188
+     - 255 jobs
+   * - Dwell of at least 1,024
+     - 512 of 512
+     - 256 of 256
+     - 376 of 376
+     - 188 of 188
+     - 1,023 jobs
+   * - MER rising less than 2 dB per 256 jobs
+     - 512 of 512
+     - 256 of 256
+     - 376 of 376
+     - 188 of 188
+     - 1,026 to 1,068 jobs
+
+Both rules caught every step and kept no channel from qualifying. The
+floor costs 768 symbols at a ``DWELL`` of 256 and nothing at the
+recommended 1,024. The MER rule left the first valid record of 256-QAM at
+30 dB and 1024-QAM at 38 dB (recommended settings, 16 channels each) where
+it is now. Neither rule is built, and the runs were in the model only.
+
 Limit
 ^^^^^
 

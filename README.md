@@ -31,8 +31,12 @@ wired into `sdm_top` (`rtl/top/`).
   with gap marking, LOS by block power (in-band) and by timeout (status flop
   and event), and the gap mark on the first sample after a stop of the
   channel's samples.
-- Sample scheduler: round-robin issue of one job per cycle with a 20-cycle
-  spacing per channel, the timing NCO stepped at issue, repeat jobs,
+- Sample scheduler: issue of one job per cycle with a 20-cycle spacing
+  per channel, round robin in two classes, where a channel that has fallen
+  behind (two ingest words, or a word and an owed repeat job) or has not
+  issued for 64 cycles wins over the others, so it catches up at full load
+  whatever the order of the channels' samples. The timing NCO is stepped
+  at issue, with repeat jobs,
   interpolant FIFOs, and the symbol side's commands (restart, track on,
   track off) landing at a named interpolant count through one pending slot
   per channel, which an inactive channel holds empty.
@@ -84,7 +88,10 @@ wired into `sdm_top` (`rtl/top/`).
   level steps of 6 dB, a burst detector that sums the error power of three
   symbols against its own 256-symbol reference and so catches 90 degree
   phase hits on their transient at high Es/N0, cycle slip and quadrant
-  jump.
+  jump. The burst reference starts each lock on a 32-symbol time constant
+  that doubles in steps to 256, and the burst limit is 26 instead of 39
+  mean error powers in the first 1,984 jobs at most, so a phase step
+  early in a lock is caught while the error power is still falling.
 - Recovery controller: the per-channel state machine with frequency steps,
   timeout doubling, escalation, a RESTART timeout and the sample-side
   restart and tracking commands, spaced so that no two commands of a
@@ -99,7 +106,9 @@ wired into `sdm_top` (`rtl/top/`).
   128-QAM the second is centred on the loop frequency), and 512-QAM
   enters TRACK on a leaky NARROW average of the loop frequency and takes
   its search offsets one `FREQ_STEP` short, so the windows at
-  +-`FREQ_STEP` follow its R3 windows. A lock
+  +-`FREQ_STEP` follow its R3 windows. Its first 1,024 TRACK jobs run the
+  NARROW detector at the TRACK gains with the equalizer as in NARROW, and
+  DD qualifies on its own MER after that hand-over. A lock
   from CMA taps qualifies only in the equalizer's last phase. The gated
   equalizer phase runs until `DWELL` jobs at `MER_LOCK` (at most 8 times
   its length), and `MER_LOSS` does not end it.
@@ -206,6 +215,7 @@ states of the design.
 | Tracking MER, 1024-QAM at 38 dB, 5 and 6.952 Msym/s | 37 dB or more, and wrong valid decisions within the noise allowance | 37.13 and 37.23 dB over the 20,000 records from the first valid one, with 2 and 2 wrong decisions where 19 are allowed | `make targets` (`top_mer`) |
 | One 256-QAM channel at 30 dB written with the reset values only, and one with the harness's settings | wrong valid decisions within the noise allowance | 19 wrong in 3,004 valid records (33 allowed, MER 28.81 dB), and 6 in 2,015 (25 allowed, MER 29.16 dB) | `top_corrupt_reset`, `top_acq` (`make test`) |
 | 32 channels at 7 Msym/s, 10% random FEC backpressure | no overflow | no overflow and no gap; high-water marks ingest 1 of 32, interpolant 3 of 8, output 3 of 64; scheduler load 77.9% mean | `top_throughput` (`make test`), `top_throughput_track` and `_drift` (`make targets`) |
+| The same in the channelizer's frame order, with stalls of 1 to 1,400 cycles each followed by nine times its length of ready cycles, with single stalls of 800 to 1,400 cycles, and with random stalls of 1 to 300 cycles, 10% low | no overflow | no overflow on 7 seeds of long stalls, 3 of single and 2 of short stalls; ingest peaks 26 to 29 of 32 on the long and single stalls | `top_throughput_stall`, `top_throughput_single_31` (`make test`), `top_throughput_long_*`, `_single_*`, `_short_*` (long) |
 | Recovery after a 45 degree phase hit, 32 channels | tracking within 20,000 symbols | 32 of 32, mean 7,317, worst 7,971 symbols | `toprec_hit_long` (`python3 dv/run_tests.py --kind long`) |
 | Recovery after a 200-symbol dropout to zero, 32 channels | the same | 32 of 32, mean 7,168, worst 7,243 | `toprec_dropout_zero_long` (long) |
 | Recovery after a 200-symbol stop of the samples, 32 channels | the same | 32 of 32, mean 7,217, worst 7,382 | `toprec_dropout_stop_long` (long) |
@@ -226,7 +236,7 @@ states of the design.
 | Parity error in the recovery controller's own words, and a lost restart command, 2 tracking channels each at 40 dB | full restart, RESTART resent after its timeout, tracking within 20,000 symbols, no wrong valid record | detected on the first job that reads the bad word; resent exactly 64 jobs after RESTART entry; tracking again after 8,134 to 8,330 records; none wrong | `toprec_controller_parity_40db`, `toprec_restart_timeout_40db` (`make test`) |
 | False alarms, 32 channels of 256-QAM tracking for 100,000 symbols at 30 and 35 dB | no phase hit, loss of lock or false lock in TRACK | none at either level, and every channel's decisions within the allowance (worst 265 wrong where 565 are allowed at 30 dB, 1 where 2 are allowed at 35 dB) | `toprec_false_alarm_30db`, `_35db` (`make targets`) |
 | Phase-hit false alarms at 30 dB, from the error distribution of `sdm_top` record logs, and hits missed within the hold-back | rare, and none missed | 0.023 per channel-hour, 4e-5 of hits missed within 59 symbols (closed-loop fit on 8 channels and one seed) | `monitor_hit_design_loop` (`make test`) |
-| Carrier phase steps of +-90 degrees on 8 tracking channels each, 40 dB, controls of 45 to 80 degrees | every step flagged, or the rotation unchanged, no wrong valid record, tracking again within 20,000 symbols | QPSK and 64-QAM, and 16-QAM: every step flagged within the hold-back, none wrong, every channel tracking again within the limit; 256-QAM: one 90 degree step missed and its records turned; 1024-QAM: three of four missed; 32- and 128-QAM: every step flagged, none wrong, every channel tracking again within 14,765 records; 512-QAM: every step flagged, none wrong, 6 of 8 channels tracking again within the limit (known issue) | `toprec_hit90_40db`, `toprec_hit90_16_40db` (`make test`), `toprec_hit90_256_40db`, `toprec_hit90_1024_40db` (xfail), `toprec_hit90_32_128_40db`, `toprec_hit90_512_40db` (long) |
+| Carrier phase steps of +-90 degrees on 8 tracking channels each, 40 dB, controls of 45 to 80 degrees | every step flagged, or the rotation unchanged, no wrong valid record, tracking again within 20,000 symbols | QPSK and 64-QAM, 16-QAM and 256-QAM: every step flagged within the hold-back, none wrong, every channel tracking again within the limit; the same on QPSK and 64-QAM with `DWELL` 256 and each step about 290 records after the lock, at 6 seeds; 1024-QAM: three of four missed (known issue); 32- and 128-QAM: every step flagged, none wrong, every channel tracking again within 14,765 records; 512-QAM: every step flagged, none wrong, every channel tracking again within 17,496 records | `toprec_hit90_40db`, `_16_40db`, `_256_40db`, `_early_40db` (`make test`), `toprec_hit90_early_seeds`, `_32_128_40db`, `_512_40db` (long), `toprec_hit90_1024_40db` (xfail) |
 | A 0.3 echo at T/2 and 2T, switched in on 8 tracking channels, and 0.316 present from the start in all four phases, 40 dB | detected within the hold-back, no wrong valid record, tracking again within 20,000 records | switched-in echoes detected within 5 records, none wrong valid, 7 of 8 track again (known issue); from the start, every QPSK, 16-, 64- and 256-QAM channel tracks with no wrong valid decision, also at random delay, phase, strength and offset; of the denser constellations 15 of 16 32- and 128-QAM channels, 4 of 8 512-QAM channels and 12 of 16 1024-QAM channels track, and at random 16 of 16, 12 of 16 and 12 of 16 (16 of 16 512-QAM channels with the same draws and no echo), all within the allowance at the ideal receiver's Es/N0 (known issue) | `toprec_echo_40db` (xfail), `toprec_echo_start_phases`, `_40db`, `_256_40db`, `toprec_echo_start_random_40db`, `_32_128_40db`, `_512_none_40db` (`make test`), `toprec_echo_start_phases_32_128_40db`, `_16_512_40db`, `_1024_40db`, `toprec_echo_start_random_512_40db`, `_1024_40db` (xfail) |
 | Allowance Es/N0 of the ideal receiver behind an echo, against SciPy | 1e-4 dB | within 1.5e-9 dB over 384 cases | `top_ideal_esn0` (`make test`) |
 | Symbol error rate of the decision allowance against SciPy, every constellation | 1e-4 relative | within 1e-7 | `top_ser` (`make test`) |
@@ -387,30 +397,39 @@ states of the design.
   off, a loop that never reaches diagonal lock and never pins stays in ACQ.
 - A 90 degree carrier phase hit maps a square constellation onto itself,
   so only its transient can be seen. The burst detector (three error
-  powers against a 256-symbol reference) and the single-symbol test (one
-  error power against the long-term mean) catch it on QPSK, 16- and
-  64-QAM at 40 dB (`toprec_hit90_40db`, `toprec_hit90_16_40db`). In the
-  model study with every detector it caught 167 of 192 hits on 256-QAM and
-  7 of 88 on 1024-QAM at 40 dB, and almost none at each constellation's
-  1e-6 symbol error rate, where the transient is the size of the noise. A
-  missed hit turns the valid records that follow by 90 degrees with no
-  flag, which is data corruption: one step of `toprec_hit90_256_40db` at
-  seed 5 and two at seed 7, each about 400 records after qualification,
-  and three of four steps of `toprec_hit90_1024_40db` (both xfail). The
-  256-QAM misses are true misses. Both detectors were armed on current
-  references, and the transient peaked at 24.5 mean error powers over
-  three jobs against the burst limit of 39 (`dv/monitor/hit_replay.py`).
-  A detector matched to the transient's shape would see it at about 6.6
-  standard deviations, where the false-alarm rate the limits were set for
-  needs 7.2. The false-alarm
-  rates (1.7e-3 and 1.1e-3 per channel-hour) rest on Gaussian errors, and
-  the fit at the 1e-6 points (`monitor_burst_design_floor`, long, fails) gives
-  0.70 per channel-hour on QPSK at 13.8 dB. On 512-QAM at 40 dB every step of
-  `toprec_hit90_512_40db` (long) is flagged with no wrong valid record,
-  but channels 3 and 6 lose lock again soon after TRACK entry and do not
-  track again within 20,000 records. The burst threshold is tied to
-  the `HIT_DETECT` ratio, because the register block passes only bits 19:0
-  of that register to the monitor.
+  powers against its own reference) and the single-symbol test (one error
+  power against the long-term mean) catch every step of the top-level
+  runs on QPSK, 16-, 32-, 64-, 128-, 256- and 512-QAM at 40 dB, also with
+  `DWELL` 256 and the step about 290 records after the lock. Two limits
+  remain, and a missed step turns the valid records that follow by 90
+  degrees with no flag, which is data corruption.
+  - 1024-QAM at 40 dB: three of four steps of `toprec_hit90_1024_40db`
+    (xfail) raise no event. In the model study with every detector 7 of 88
+    hits on 1024-QAM were caught and 167 of 192 on 256-QAM, and almost
+    none at each constellation's 1e-6 symbol error rate, where the
+    transient is the size of the noise. A detector matched to the
+    transient's shape saw a traced 256-QAM miss at about 6.6 standard
+    deviations, where the false-alarm rate the limits were set for needs
+    7.2 (monitor specification, Turns early in the lock).
+  - Early in a lock after a short `DWELL` the error power is still
+    falling, and the transient is small against it. With the burst
+    reference's gear and the early limit of 26 mean error powers the model
+    catches 61 of 64 QPSK steps of +90 and of -90 degrees and 45 of 48
+    64-QAM steps 200 to 230 symbols after a lock at `DWELL` 256 (50, 51,
+    40 and 39 without the gear), and every step from 800 symbols on. Of
+    the 12 steps still missed, 7 peak below 26 times the actual error
+    power (monitor specification, Reference gear). A qualification that
+    waits for the error power to settle has been studied in the model only.
+  The false-alarm rates (1.7e-3 and 1.1e-3 per channel-hour) rest on
+  Gaussian errors. The fit at the 1e-6 points (`monitor_burst_design_floor`,
+  long, fails) gives 0.70 per channel-hour on QPSK at 13.8 dB, and the
+  fit of `monitor_burst_design` (long) at 40 dB now fails too, at 1.4e-2,
+  3.8e-2 and 0.45 per channel-hour on 16-, 64- and 1024-QAM against 0.01,
+  with the gear and without it, where the table of the monitor
+  specification was measured on an earlier design. Not traced. The early
+  limit adds about 1e-5 alarms per lock on Gaussian errors. The burst
+  threshold is tied to the `HIT_DETECT` ratio, because the register block
+  passes only bits 19:0 of that register to the monitor.
 - Above 800 LSB rms the 12-bit input clips 256- and 1024-QAM peaks, and
   clipped samples can turn decisions or raise false phase hits. Below 1.75
   Msym/s, LOS by power at the recommended `LOS.POWER` bounds 32-QAM and
@@ -445,19 +464,15 @@ states of the design.
   present batches were not judged that way.
 - The constellation sweep (`top_sweep`, long: 32 channels, every
   constellation at 1, 3, 5 and 6.952 Msym/s, each at the Es/N0 of a 1e-6
-  symbol error rate, offsets over +-300 kHz) passes on 30 of 32 channels,
+  symbol error rate, offsets over +-300 kHz) passes on 31 of 32 channels,
   and no channel sends more wrong valid decisions than its allowance. The
   1024-QAM channel at 6.952 Msym/s leaves TRACK on loss of lock after a
-  long valid run. The 512-QAM channel at 1 Msym/s (36.2 dB, +164.5 kHz),
-  which held its first TRACK before 512-QAM took its new ACQ gate radius
-  and NARROW average, now loses lock 263 and 7 symbols after its first
-  two TRACK entries and holds from the third, valid from record 47,242
-  with no wrong decision. A sweep of the design with the new ACQ gate
-  radius alone lost that channel's first two TRACK entries in the same
-  way, and it had no valid record within 50,000 symbols, so the gate
-  radius starts it. Not traced further. The full-length sweeps
-  (`top_sweep_full`, `top_sweep_cpd_full`, `make targets`) have not been
-  run.
+  long valid run. The 512-QAM channel at 1 Msym/s (36.2 dB, +164.5 kHz)
+  holds its first TRACK since the hand-over of 512-QAM and is valid from
+  record 19,830, with 2 wrong decisions where 3 are allowed. The hand-over
+  costs the 512-QAM channels that held before about 900 symbols to their
+  first valid record. The full-length sweeps (`top_sweep_full`,
+  `top_sweep_cpd_full`, `make targets`) have not been run.
 - With the start taps and the smaller CMA step of 1024-QAM, two
   comparison runs no longer reach the states they compare: channel 12 of
   `topmodel_track` and `topmodel_level_step` (seed 8, with the
@@ -544,7 +559,7 @@ states of the design.
   channels at full rate once the timing loop returns at cycle 67, below the
   28 Msample/s the architecture aims at and above the 21 it needs. The
   scheduler's unit bench returns its stand-in loop at cycle 55, so
-  `sched_ceiling` reports 28.75 and 27.38.
+  `sched_ceiling` reports 28.75 and 28.63.
 - The unit references of the AGC, timing, equalizer, carrier, monitor,
   recovery and ingest testbenches were written alongside the RTL, not
   independently of it. The independent reference model agrees with
