@@ -186,7 +186,8 @@ design (the commit after it changed only this README). Lint, elab,
 14 of 14 proofs and 92 mutant rows (87 killed, 3 proved equivalent, 2
 waived) passed, test gave 221 passed and 0 failed with 21 known-issue
 runs outside the count, and coverage read 99.8% of lines and 98.8% of
-branches.
+branches. Of the known-issue runs, `toprec_level_step_settle_40db` and
+`top_acq_batch` passed in it and stay marked until they pass again.
 
 ## Measured results
 
