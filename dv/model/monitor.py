@@ -11,6 +11,7 @@ WIDE_SLIP = 0x30000000  # 67.5 degrees
 SETTLED = 1 << 27
 SETTLE_JOBS = 63
 JOB_COUNT = 8192
+QUALIFY_FLOOR = 1024  # least TRACK dwell of a lock, whatever DWELL
 
 # Fourth-power lock detector by MOD: term shift K, window 2^W, threshold H
 LOCK_SHIFT = (5, 8, 9, 10, 11, 12, 13, 14)
@@ -169,8 +170,8 @@ class Monitor:
         if track and self.lock and (low or lock_fail):
             events.add("LOSS_OF_LOCK")
         lock_before = self.lock
-        self.lock = track and ((self.lock and not low and not lock_fail)
-                               or (ok and not lock_fail and self.dwell >= max(cfg["dwell"], 1)))
+        qualify = ok and not lock_fail and self.dwell >= max(cfg["dwell"], QUALIFY_FLOOR)
+        self.lock = track and ((self.lock and not low and not lock_fail) or qualify)
 
         # Ring occupancy
         outer = abs(decision[0]) == level or abs(decision[1]) == level

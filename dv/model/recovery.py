@@ -34,6 +34,7 @@ AVERAGE_SHIFT = 6  # the average moves 1/64 of the way to LOOP_FREQ a job
 NARROW_SHIFT = 10  # and 1/1024 in NARROW
 TRACK_CENTRE = (6,)  # 512-QAM enters TRACK on the NARROW average, through a hand-over
 HANDOVER_JOBS = 1024  # first TRACK jobs of 512-QAM, NARROW detector at TRACK gains
+QUALIFY_FLOOR = 1024  # least TRACK dwell of a lock, whatever DWELL
 OFFSET_BEHIND = (6,)  # 512-QAM, whose offsets are one FREQ_STEP short of their magnitude
 SQUARE_STEADY = 1 << 22  # Rs/1024, square constellations, whose average is the raw LOOP_FREQ
 RESTART_LEAD = 16
@@ -328,6 +329,7 @@ class Recovery:
         events = set()
         before = state
         dwell = max(cfg["dwell"], 1)
+        qualify_dwell = max(dwell, QUALIFY_FLOOR)
         settle = max(cfg["settle"], 1)
         mer_ok, mer_loss = inputs["mer_ok"], inputs["mer_loss"]
         unqualified_search = state in (ST_ACQ, ST_NARROW) or (state == ST_TRACK and not self.qualified)
@@ -472,7 +474,7 @@ class Recovery:
             nxt = ST_NARROW
         elif state == ST_NARROW and inputs["lock_pass"]:
             nxt = ST_TRACK
-        elif state == ST_TRACK and not self.qualified and self.count >= dwell and \
+        elif state == ST_TRACK and not self.qualified and self.count >= qualify_dwell and \
                 self.converged(eq_phase, mod):
             if inputs["alias"]:
                 events.add("ALIAS")

@@ -9,6 +9,7 @@ LONG_SHIFT = 12
 HIT_WINDOW = 32
 OCC_WINDOW = 32
 JOB_COUNT = 8192
+QUALIFY_FLOOR = 1024  # least TRACK dwell of a lock
 HIT_QUAD_SHIFT = 5
 
 # Fourth-power lock detector per MOD code: right shift K, log2 window W, threshold H
@@ -234,8 +235,9 @@ class Channel:
 
 
 class MonitorRef:
-    def __init__(self, channels=32):
+    def __init__(self, channels=32, floor=QUALIFY_FLOOR):
         self.channels = [Channel() for _ in range(channels)]
+        self.floor = floor
 
     def job(self, ch, reinit, runaway, state, cfg, hit, dec_i, dec_q, err_i, err_q,
             phase, loop_freq, inject=False):
@@ -390,7 +392,7 @@ class MonitorRef:
         below = mer < cfg.mer_loss
         ok = track and above and not lock_fail
         new_level.dwell = min(level.dwell + 1, 65535) if ok else 0
-        qualify = ok and new_level.dwell >= cfg.dwell
+        qualify = ok and new_level.dwell >= max(cfg.dwell, self.floor)
         if track and level.locked and (below or lock_fail):
             events |= 1 << EVT_LOSS_OF_LOCK
         new_level.locked = int(track and ((level.locked and not below and not lock_fail)

@@ -5,10 +5,14 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
-from monitor_ref import Config, HitDetect, MonitorRef
+from monitor_ref import QUALIFY_FLOOR, Config, HitDetect, MonitorRef
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 BUILD = os.path.join(ROOT, "build", "tests", "monitor")
+UNIT_FLOOR = 1  # QUALIFY_FLOOR of the bench that dv/monitor/tb.f builds
+# File list and build folder of the bench for each qualification floor
+BENCHES = {UNIT_FLOOR: ("dv/monitor/tb.f", BUILD),
+           QUALIFY_FLOOR: ("dv/monitor/tb_floor.f", BUILD + "_floor")}
 OUT_OFFSET = 39  # A_OFFSET + 14
 WRITE_OFFSET = 39  # level slice write, where an armed injection is taken
 SPACING = 48
@@ -75,21 +79,26 @@ def write_jobs(path, jobs):
             out.write(" ".join(f"{word:x}" for word in words) + "\n")
 
 
-def simulate(name, jobs, seed=1):
+def simulate(name, jobs, seed=1, floor=UNIT_FLOOR):
     """Runs the testbench and returns the result lines and the injection cycles."""
-    os.makedirs(BUILD, exist_ok=True)
-    jobs_path = os.path.join(BUILD, name + ".jobs")
-    log_path = os.path.join(BUILD, name + ".log")
+    file_list, build = BENCHES[floor]
+    os.makedirs(build, exist_ok=True)
+    jobs_path = os.path.join(build, name + ".jobs")
+    log_path = os.path.join(build, name + ".log")
     write_jobs(jobs_path, jobs)
     last = jobs[-1].cycle if jobs else 0
     env = dict(os.environ, SEED=str(seed))
     result = subprocess.run(
-        [os.path.join(ROOT, "dv", "vsim"), "tb_monitor", "dv/monitor/tb.f", BUILD,
+        [os.path.join(ROOT, "dv", "vsim"), "tb_monitor", file_list, build,
          f"+jobs={jobs_path}", f"+log={log_path}", f"+max_cycles={last + 1000}"],
         cwd=ROOT, env=env, capture_output=True, text=True)
     if result.returncode != 0 or "FAIL" in result.stdout or "Assertion failed" in result.stdout:
         print(result.stdout[-3000:], result.stderr[-3000:])
         print("FAIL: simulation")
+        sys.exit(1)
+    if f"QUALIFY_FLOOR {floor}\n" not in result.stdout:
+        print(result.stdout[-3000:])
+        print(f"FAIL: the bench was not built with QUALIFY_FLOOR {floor}")
         sys.exit(1)
     print(result.stdout.strip().splitlines()[-1])
     results = []
@@ -104,8 +113,8 @@ def simulate(name, jobs, seed=1):
     return np.array(results, dtype=np.int64).reshape(-1, len(FIELDS)), injections
 
 
-def run_model(jobs, channels=32):
-    model = MonitorRef(channels)
+def run_model(jobs, channels=32, floor=UNIT_FLOOR):
+    model = MonitorRef(channels, floor)
     expected = []
     for job in jobs:
         out = model.job(job.ch, job.reinit, job.runaway, job.state, job.cfg, job.hit,
@@ -121,9 +130,9 @@ FIELDS = ["cycle", "ch", "mer", "qualified", "occupancy", "occ_update", "events"
           "jumps", "mer_ok", "mer_low", "lock_pass", "lock_fail"]
 
 
-def compare(jobs, got, injections):
+def compare(jobs, got, injections, floor=UNIT_FLOOR):
     """Counts the mismatches between the RTL log and the model, printing the first few."""
-    want = run_model(jobs)
+    want = run_model(jobs, floor=floor)
     failures = 0
     if len(got) != len(want):
         print(f"{len(got)} results, expected {len(want)}")

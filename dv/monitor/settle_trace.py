@@ -16,7 +16,8 @@ from model.monitor import ST_TRACK, U32, X_MAX, decibels, mer_reference  # noqa:
 # STUDY RULES
 RULE = {"name": "none", "floor": 1024, "fraction": 2, "span": 8, "rise": 1.0, "where": "both"}
 RULE_HELP = (
-    "none, floor[:FLOOR], ratio[:F] or rise[:N:X]. With floor a DWELL below FLOOR acts as "
+    "none, floor[:FLOOR], ratio[:F] or rise[:N:X]. Every rule but floor runs without the "
+    "qualification floor that the model has. With floor a DWELL below FLOOR acts as "
     "FLOOR for qualification. With ratio R runs from TRACK entry with its nominal time "
     "constant, and qualification also needs T / 64 >= (1 - 2^-F) R / 256. With rise the MER "
     "is sampled every 2^N jobs in TRACK, and qualification also needs the last sample to be "
@@ -24,11 +25,10 @@ RULE_HELP = (
 
 ORIGINAL_STEP = monitor_model.Monitor.step
 ORIGINAL_DECIDE = recovery_model.Recovery.decide
-QUALIFY_LINE = ("elif state == ST_TRACK and not self.qualified and self.count >= dwell and \\\n"
-                "                self.converged(eq_phase, mod):")
-QUALIFY_STUDY = ("elif state == ST_TRACK and not self.qualified and "
-                 "self.count >= max(dwell, QUALIFY_FLOOR[0]) and \\\n"
-                 "                self.converged(eq_phase, mod) and inputs.get(\"settled\", True):")
+QUALIFY_LINE = ("elif state == ST_TRACK and not self.qualified and self.count >= qualify_dwell and "
+                "\\\n                self.converged(eq_phase, mod):")
+QUALIFY_STUDY = ("elif state == ST_TRACK and not self.qualified and self.count >= qualify_dwell and "
+                 "\\\n                self.converged(eq_phase, mod) and inputs.get(\"settled\", True):")
 
 
 def study_decide():
@@ -40,11 +40,10 @@ def study_decide():
     space = {"__name__": "model.recovery_study"}
     code = compile(source.replace(QUALIFY_LINE, QUALIFY_STUDY), recovery_model.__file__, "exec")
     exec(code, space)
-    space["QUALIFY_FLOOR"] = [1]
-    return space["Recovery"].decide, space["QUALIFY_FLOOR"]
+    return space["Recovery"].decide, space
 
 
-STUDY_DECIDE, QUALIFY_FLOOR = study_decide()
+STUDY_DECIDE, STUDY_SPACE = study_decide()
 
 
 def decide(self, pair, inputs, cfg, eq_phase, mod):
@@ -128,7 +127,9 @@ def set_rule(text, where="both"):
         RULE["fraction"] = int(parts[1])
     if parts[0] == "rise" and len(parts) > 1:
         RULE["span"], RULE["rise"] = int(parts[1]), float(parts[2])
-    QUALIFY_FLOOR[0] = RULE["floor"] if parts[0] == "floor" else 1
+    floor = RULE["floor"] if parts[0] == "floor" else 1
+    STUDY_SPACE["QUALIFY_FLOOR"] = floor
+    monitor_model.QUALIFY_FLOOR = 1 if where == "controller" else floor
 
 
 def stream(mod, esn0, ch, args):

@@ -1,5 +1,7 @@
 // Testbench of the monitor, driven by a job file and logging every result.
-module tb_monitor;
+module tb_monitor #(
+    parameter int QUALIFY_FLOOR = sdm_monitor_pkg::QUALIFY_FLOOR_DEFAULT
+);
   import sdm_pkg::*;
   import sdm_monitor_pkg::*;
 
@@ -43,9 +45,10 @@ module tb_monitor;
   always #1 clk = ~clk;
 
   sdm_monitor #(
-      .CTRL_OFFSET (CTRL_OFFSET),
-      .A_OFFSET    (A_OFFSET),
-      .PHASE_OFFSET(PHASE_OFFSET)
+      .CTRL_OFFSET  (CTRL_OFFSET),
+      .A_OFFSET     (A_OFFSET),
+      .PHASE_OFFSET (PHASE_OFFSET),
+      .QUALIFY_FLOOR(QUALIFY_FLOOR)
   ) u_dut (
       .i_clk        (clk),
       .i_rst_n      (rst_n),
@@ -124,6 +127,7 @@ module tb_monitor;
       $fatal(1);
     end
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 10_000_000;
+    $display("tb_monitor: QUALIFY_FLOOR %0d", QUALIFY_FLOOR);
     jobs_file = $fopen(jobs_path, "r");
     log_file  = $fopen(log_path, "w");
     if (jobs_file == 0 || log_file == 0) begin

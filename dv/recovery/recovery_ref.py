@@ -22,6 +22,7 @@ AVERAGE_SHIFT = 6
 NARROW_SHIFT = 10  # the average of LOOP_FREQ in NARROW
 TRACK_CENTRE = (6,)  # 512-QAM enters TRACK on that average, through the hand-over
 HANDOVER_JOBS = 1024
+QUALIFY_FLOOR = 1024  # least TRACK dwell of a lock
 OFFSET_BEHIND = (6,)  # 512-QAM offsets are one FREQ_STEP short of the magnitude
 SQUARE_STEADY_BAND = 1 << 22  # square constellations, whose average is the raw LOOP_FREQ
 RESTART_LEAD = 16
@@ -92,7 +93,8 @@ def init_history(cfg, kept=None):
 class Channel:
     """Both context words of one channel, with the parity state of each."""
 
-    def __init__(self):
+    def __init__(self, floor=QUALIFY_FLOOR):
+        self.floor = floor
         self.control = None  # never written, random in the RAM
         self.history = None
         self.control_bad = True
@@ -146,6 +148,7 @@ class Channel:
         stale = not -cfg["freq_step"] <= apart <= cfg["freq_step"]
         acq_done = (h["count"] + 1 >= dwell) if steady else dwell == 1
         mer_done = job["mer_ok"] and h["count"] + 1 >= dwell
+        qualify_due = job["mer_ok"] and h["count"] + 1 >= max(dwell, self.floor)
         # Lock from CMA taps is qualified in the last equalizer phase only
         phase_dwell = cfg["eq_dwell"] or DWELL_DEFAULT[cfg["modulation"]]
         converged = h["eq_phase"] != DD_HANDOVER and (
@@ -246,7 +249,7 @@ class Channel:
             nxt = NARROW
         elif state == NARROW and job["lock_pass"]:
             nxt = TRACK
-        elif state == TRACK and not h["qualified"] and mer_done and converged:
+        elif state == TRACK and not h["qualified"] and qualify_due and converged:
             if job["alias"]:
                 # A cross constellation goes back to the resolved frequency
                 events[EVT_ALIAS] = 1

@@ -1,5 +1,7 @@
 // Testbench that replays a slot file through the recovery controller and logs every output.
-module tb_recovery;
+module tb_recovery #(
+    parameter int QUALIFY_FLOOR = sdm_recovery_pkg::QUALIFY_FLOOR_DEFAULT
+);
   import sdm_pkg::*;
   import sdm_recovery_pkg::*;
 
@@ -55,7 +57,8 @@ module tb_recovery;
   always #1 clk = !clk;
 
   sdm_recovery #(
-      .EVT_OFFSET(EVT_OFFSET)
+      .EVT_OFFSET   (EVT_OFFSET),
+      .QUALIFY_FLOOR(QUALIFY_FLOOR)
   ) dut (
       .i_clk              (clk),
       .i_rst_n            (rst_n),
@@ -221,6 +224,7 @@ module tb_recovery;
   initial begin
     if (!$value$plusargs("in=%s", in_path)) in_path = "slots.txt";
     if (!$value$plusargs("out=%s", out_path)) out_path = "outputs.txt";
+    $display("tb_recovery: QUALIFY_FLOOR %0d", QUALIFY_FLOOR);
     load_slots(in_path);
     foreach (busy[k]) jobs_in += int'(busy[k]);
     max_cycles = 2 * slots.size() + 4 * EVT_OFFSET + 200;

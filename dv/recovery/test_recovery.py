@@ -15,6 +15,10 @@ from recovery_ref import (INIT, SETTLE, ACQ, NARROW, TRACK, HOLD, RESTART,  # no
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 BUILD = os.path.join(ROOT, "build", "tests", "recovery")
+UNIT_FLOOR = 1  # QUALIFY_FLOOR of the bench that dv/recovery/tb.f builds
+# File list and build folder of the bench for each qualification floor
+BENCHES = {UNIT_FLOOR: ("dv/recovery/tb.f", BUILD),
+           ref.QUALIFY_FLOOR: ("dv/recovery/tb_floor.f", BUILD + "_floor")}
 SPACING_SLOTS = 24  # 48 cycles between jobs of a channel
 INJECT_SLOTS = 24  # one parity injection in flight at a time
 
@@ -49,6 +53,7 @@ WOBBLE = 1 << 29  # square wave that moves the ACQ average about 2^22 a job, so 
 MISSED_WINDOWS = 6  # windows of each missed-window run of the search scenario
 
 failures = []
+bench = {"floor": UNIT_FLOOR}
 
 
 def check(condition, message):
@@ -66,7 +71,7 @@ class Driver:
         self.ch = ch
         self.cfg = dict(cfg)
         self.rng = rng
-        self.model = ref.Channel()
+        self.model = ref.Channel(bench["floor"])
         self.jobs = []
         self.expected = []
         self.state = INIT
@@ -185,20 +190,24 @@ def write_slots(path, drivers, slots):
 
 
 def simulate(name, drivers, slots, seed):
-    os.makedirs(BUILD, exist_ok=True)
-    slot_path = os.path.join(BUILD, f"{name}_slots.txt")
-    out_path = os.path.join(BUILD, f"{name}_out.txt")
+    file_list, build = BENCHES[bench["floor"]]
+    os.makedirs(build, exist_ok=True)
+    slot_path = os.path.join(build, f"{name}_slots.txt")
+    out_path = os.path.join(build, f"{name}_out.txt")
     write_slots(slot_path, drivers, slots)
     if os.path.exists(out_path):
         os.remove(out_path)
     result = subprocess.run(
-        ["dv/vsim", "tb_recovery", "dv/recovery/tb.f", BUILD, f"+in={slot_path}",
+        ["dv/vsim", "tb_recovery", file_list, build, f"+in={slot_path}",
          f"+out={out_path}"], cwd=ROOT, env=dict(os.environ, SEED=str(seed)),
         capture_output=True, text=True)
     print(result.stdout.strip())
     if result.returncode != 0 or "FAIL" in result.stdout or "DONE" not in result.stdout:
         print(result.stderr.strip())
         check(False, "simulation failed")
+        return None
+    if not check(f"QUALIFY_FLOOR {bench['floor']}\n" in result.stdout,
+                 f"the bench was not built with QUALIFY_FLOOR {bench['floor']}"):
         return None
     controls, outs = [], []
     with open(out_path) as handle:
@@ -2223,12 +2232,105 @@ def scenario_commands(rng, args):
     return drivers, checks
 
 
+def scenario_floor(rng, args):
+    """TRACK qualification at max(DWELL, QUALIFY_FLOOR) on the bench that keeps the floor, while
+    the ACQ dwell, the gated phase's DWELL check and the kept ACQ bound stay with DWELL."""
+    floor = ref.QUALIFY_FLOOR
+    quiet = dict(CFG, timeout=0, max_failures=0)
+    limit = 2 * floor + ref.HANDOVER_JOBS + 400
+    drivers, plans, locks, acq = [], {}, {}, {}
+
+    def locked(ch, cfg, plan, lock, before=()):
+        d = Driver(ch, cfg, rng)
+        d.push(reinit=1)
+        d.until(TRACK, limit=limit)
+        for fields in before:
+            d.push(**fields)
+        d.to_lock(limit=limit)
+        for _ in range(20):
+            d.push()
+        drivers.append(d)
+        plans[ch], locks[ch] = [plan], [lock]
+        return d
+
+    # DWELL below, at and above the floor on 256-QAM, and DWELL 0, which acts as 1
+    for ch, dwell in ((1, 3), (2, 0), (3, floor - 1), (4, floor), (8, floor + 1), (12, 1500)):
+        locked(ch, dict(quiet, dwell=dwell), [(EQ_DD, None)], max(dwell, floor) - 1)
+        acq[ch] = max(dwell, 1)
+
+    # A job below MER_LOCK at TRACK job 700 starts the count again
+    locked(13, dict(quiet, dwell=256), [(EQ_DD, None)], 700 + floor,
+           before=[{}] * 700 + [dict(mer_ok=0)])
+
+    # The gated phase of 1024-QAM ends on DWELL jobs at MER_LOCK, after 16 jobs at DWELL 3 and
+    # after 70 at DWELL 40 with the first 30 below MER_LOCK, and the lock waits for the floor
+    locked(14, dict(quiet, modulation=7, eq_gated=1, eq_dwell=1),
+           [(EQ_GATED, 16), (EQ_DD, 16), (EQ_FINE, None)], floor - 1)
+    locked(15, dict(quiet, modulation=7, dwell=40, eq_gated=1, eq_dwell=1),
+           [(EQ_GATED, 70), (EQ_DD, 16), (EQ_FINE, None)], 30 + floor - 1,
+           before=[dict(mer_ok=0)] * 30)
+
+    # 512-QAM counts from the end of its hand-over
+    locked(16, dict(quiet, modulation=6), [(EQ_CMA, ref.HANDOVER_JOBS), (EQ_DD, None)],
+           ref.HANDOVER_JOBS + floor - 1)
+
+    # A phase hit after the lock, then the kept taps get 4 x DWELL ACQ jobs without diagonal
+    # lock and CMA starts again. The bound runs on the attempt timer, so the timeout is on and
+    # longer than the floor. The lock after that waits for the floor too.
+    d = locked(17, dict(quiet, dwell=3, timeout=4 * floor), [(EQ_DD, None)], floor - 1)
+    d.push(phase_hit=1)
+    d.until(ACQ)
+    kept = len(d.jobs)
+    for _ in range(40):
+        if d.state != ACQ:
+            break
+        d.push(loop_freq=(d.freq + (len(d.jobs) % 2 * WOBBLE)) & MASK32)
+    d.to_lock(limit=limit)
+    for _ in range(20):
+        d.push()
+    plans[17].append([(EQ_DD, None)])
+    locks[17].append(floor - 1)
+
+    def checks(rtl):
+        for d in drivers:
+            results = rtl[d.ch]
+            stints = track_stints(results)
+            check(len(stints) == len(plans[d.ch]), f"ch {d.ch}: {len(stints)} TRACK runs")
+            for (start, modes), plan, lock in zip(stints, plans[d.ch], locks[d.ch]):
+                want = []
+                for mode, length in plan:
+                    want += [mode] * (length if length is not None else len(modes) - len(want))
+                check(modes == want[:len(modes)] and len(want) == len(modes),
+                      f"ch {d.ch} TRACK from job {start}: modes "
+                      f"{[(m, sum(1 for _ in g)) for m, g in groupby(modes)]}")
+                run = results[start:start + len(modes)]
+                found = [n for n, (_, out) in enumerate(run) if out["events"] & EVENT_MASK["LOCK"]]
+                check(found == [lock], f"ch {d.ch}: LOCK on TRACK jobs {found}, expected {lock}")
+                valid = [n for n, (_, out) in enumerate(run) if out["rec_valid"]]
+                quiet_after = [n for n in range(lock, len(run))
+                               if run[n][1]["events"] & ~EVENT_MASK["LOCK"] == 0]
+                check(valid == quiet_after,
+                      f"ch {d.ch}: valid from TRACK job {valid[:1]}, expected {lock}")
+        for ch, dwell in acq.items():
+            states = [control["state"] for control, _ in rtl[ch]]
+            entry = states.index(ACQ)
+            length = states[entry:].index(NARROW)
+            check(length == dwell, f"ch {ch}: {length} ACQ jobs at DWELL {dwell}")
+        states = [control["state"] for control, _ in rtl[17]]
+        length = states[kept:].index(SETTLE)
+        retry = rtl[17][kept + length - 1][1]
+        check(states[kept - 1] != ACQ and length == 4 * 3 and retry["events"] == 0,
+              f"ch 17: kept ACQ lasted {length} jobs and ended with {retry}")
+    return drivers, checks
+
+
 SCENARIOS = dict(random=scenario_random, pinned=scenario_pinned, commands=scenario_commands, normal=scenario_normal, steps=scenario_steps,
                  search=scenario_search,
                  steady=scenario_steady, track_centre=scenario_track_centre,
                  events=scenario_events, parity=scenario_parity,
                  restart_timeout=scenario_restart_timeout, level_step=scenario_level_step,
-                 eq_phase=scenario_eq_phase)
+                 eq_phase=scenario_eq_phase, floor=scenario_floor)
+PRODUCT_FLOOR = ("floor",)  # scenarios run on the bench that keeps the floor
 
 
 def main():
@@ -2241,6 +2343,8 @@ def main():
     parser.add_argument("--idle", type=float, default=0.2)
     args = parser.parse_args()
     rng = random.Random(args.seed)
+    if args.scenario in PRODUCT_FLOOR:
+        bench["floor"] = ref.QUALIFY_FLOOR
 
     drivers, checks = SCENARIOS[args.scenario](rng, args)
     slots = schedule(drivers, rng, args.idle)

@@ -3,9 +3,10 @@ module sdm_monitor
   import sdm_pkg::*;
   import sdm_monitor_pkg::*;
 #(
-    parameter int CTRL_OFFSET  = CTRL_OFFSET_DEFAULT,
-    parameter int A_OFFSET     = A_OFFSET_DEFAULT,
-    parameter int PHASE_OFFSET = PHASE_OFFSET_DEFAULT
+    parameter int CTRL_OFFSET   = CTRL_OFFSET_DEFAULT,
+    parameter int A_OFFSET      = A_OFFSET_DEFAULT,
+    parameter int PHASE_OFFSET  = PHASE_OFFSET_DEFAULT,
+    parameter int QUALIFY_FLOOR = QUALIFY_FLOOR_DEFAULT
 ) (
     input  logic                            i_clk,
     input  logic                            i_rst_n,
@@ -72,6 +73,9 @@ module sdm_monitor
   if (RD_LEVEL < 0 || A_OFFSET < 3) begin : g_offset_check
     $error("sdm_monitor: slicer offset too small");
   end
+  if (QUALIFY_FLOOR < 1 || QUALIFY_FLOOR >= 2 ** DWELL_W) begin : g_floor_check
+    $error("sdm_monitor: QUALIFY_FLOOR outside the dwell count");
+  end
 
   // JOB PIPELINE
   // Stage k holds the job issued k cycles ago.
@@ -105,7 +109,7 @@ module sdm_monitor
   typedef struct packed {
     logic [RADIUS_SQ_W-1:0] occ_square;
     logic [RADIUS_SQ_W-1:0] hit_square;
-    logic [DWELL_W-1:0] dwell_less;  // max(DWELL, 1) - 1
+    logic [DWELL_W-1:0] qualify_less;  // max(DWELL, QUALIFY_FLOOR) - 1
     hit_detect_t hit;
     monitor_cfg_t cfg;
     state_e state;
@@ -128,7 +132,8 @@ module sdm_monitor
     hit_r <= i_hit_detect;
     set_r.occ_square <= RADIUS_SQ_W'(occ_radius_lsb * occ_radius_lsb);
     set_r.hit_square <= RADIUS_SQ_W'(hit_radius_lsb * hit_radius_lsb);
-    set_r.dwell_less <= cfg_r.dwell == '0 ? '0 : cfg_r.dwell - 1'b1;
+    set_r.qualify_less <= cfg_r.dwell < DWELL_W'(QUALIFY_FLOOR) ? DWELL_W'(QUALIFY_FLOOR - 1) :
+        cfg_r.dwell - 1'b1;
     set_r.hit <= hit_r;
     set_r.cfg <= cfg_r;
     set_r.state <= state_r;
@@ -508,7 +513,7 @@ module sdm_monitor
 
   assign track_11 = set_at[11].state == ST_TRACK;
   assign qualify = track_11 && above_r && !lock_fail_11 &&
-      level_11_r.dwell >= set_at[11].dwell_less;
+      level_11_r.dwell >= set_at[11].qualify_less;
 
   logic lock_pass_12_r;
   logic lock_fail_12_r;

@@ -3,7 +3,8 @@ module sdm_recovery
   import sdm_pkg::*;
   import sdm_recovery_pkg::*;
 #(
-    parameter int EVT_OFFSET = EVT_OFFSET_DEFAULT
+    parameter int EVT_OFFSET    = EVT_OFFSET_DEFAULT,
+    parameter int QUALIFY_FLOOR = QUALIFY_FLOOR_DEFAULT
 ) (
     input  logic                           i_clk,
     input  logic                           i_rst_n,
@@ -120,7 +121,9 @@ module sdm_recovery
   logic         [CH_W-1:0] ch2;
   logic                    add_job;
 
-  sdm_recovery_prepare u_prepare (
+  sdm_recovery_prepare #(
+      .QUALIFY_FLOOR(QUALIFY_FLOOR)
+  ) u_prepare (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
       .i_read             (valid_r[READ_HISTORY]),
@@ -242,6 +245,9 @@ module sdm_recovery
 `ifndef SYNTHESIS
   if (EVT_OFFSET % 2 != 0 || EVT_OFFSET < 8 || WRITE_OFFSET >= SYMBOL_SPACING) begin : g_offset_check
     $error("EVT_OFFSET must be even, at least 8 and leave the write inside the symbol spacing");
+  end
+  if (QUALIFY_FLOOR < 1 || QUALIFY_FLOOR >= 2 ** COUNT_W) begin : g_floor_check
+    $error("QUALIFY_FLOOR must lie between 1 and the saturated count");
   end
 
   a_slot :

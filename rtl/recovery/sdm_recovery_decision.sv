@@ -33,6 +33,7 @@ module sdm_recovery_decision
   logic                        failure_event;
   logic                        acq_done;
   logic                        mer_done;
+  logic                        qualify_due;  // MER and dwell count of a TRACK qualification
   logic                        converged;  // kept taps, or the last equalizer phase
   dd_phase_e                   first_phase;  // equalizer phase that starts full DD or the gated one
   logic                        lock_lost;
@@ -80,6 +81,7 @@ module sdm_recovery_decision
       state == ST_NARROW || state == ST_TRACK);
   assign edge_fault = edge_pinned || (state == ST_TRACK && history.qualified && i_stage.car_beyond);
   assign mer_done = i_stage.mer_ok && i_stage.dwell_done;
+  assign qualify_due = i_stage.mer_ok && i_stage.qualify_done;
 
   // The gated phase runs on past its length until the decisions are right, up to its limit
   assign gated_end = i_stage.phase_done && (mer_done || i_stage.gated_over);
@@ -203,7 +205,7 @@ module sdm_recovery_decision
       next_state = ST_NARROW;
     end else if (state == ST_NARROW && i_stage.lock_pass) begin
       next_state = ST_TRACK;
-    end else if (state == ST_TRACK && !history.qualified && mer_done && converged) begin
+    end else if (state == ST_TRACK && !history.qualified && qualify_due && converged) begin
       if (i_stage.car_alias) begin
         events[EVT_ALIAS] = 1'b1;
         fail = 1'b1;

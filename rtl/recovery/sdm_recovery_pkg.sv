@@ -22,6 +22,7 @@ package sdm_recovery_pkg;
   localparam int GATED_LIMIT_W = 12 + 4 + GATED_LIMIT_SHIFT;
   localparam int PIN_RUN_W = 9;  // pinned flag acted on from its 512th job in a row
   localparam int HANDOVER_JOBS = 1024;  // first TRACK jobs of 512-QAM
+  localparam int QUALIFY_FLOOR_DEFAULT = 1024;  // least TRACK dwell of a lock, whatever DWELL
   localparam int EVT_OFFSET_DEFAULT = 42;
   localparam int CTRL_OFFSET = 4;
 
@@ -160,6 +161,7 @@ package sdm_recovery_pkg;
     logic [COUNT_W-1:0] count_inc;
     logic dwell_done;  // count + 1 reaches DWELL
     logic dwell_one;
+    logic qualify_done;  // count + 1 reaches max(DWELL, QUALIFY_FLOOR)
     logic settle_done;
     logic restart_due;  // the RESTART wait reaches its timeout
     logic landed;  // the pair named by the last command sent

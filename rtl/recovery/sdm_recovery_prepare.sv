@@ -2,7 +2,9 @@
 module sdm_recovery_prepare
   import sdm_pkg::*;
   import sdm_recovery_pkg::*;
-(
+#(
+    parameter int QUALIFY_FLOOR = QUALIFY_FLOOR_DEFAULT
+) (
     input  logic                        i_clk,
     input  logic                        i_rst_n,
     // history read, at EVT_OFFSET - 2
@@ -84,6 +86,7 @@ module sdm_recovery_prepare
   logic          [DOUBLING_W-1:0] max_doublings_r;
   logic          [DOUBLING_W-1:0] max_failures_r;
   logic          [   COUNT_W-1:0] dwell_less_r;
+  logic          [   COUNT_W-1:0] qualify_less_r;
   logic          [   COUNT_W-1:0] settle_less_r;
   logic          [DOUBLING_W-1:0] failures_less_r;
   logic          [   COUNT_W-1:0] gated_less_r;  // 16 x EQ_PHASE.GATED - 1
@@ -129,6 +132,8 @@ module sdm_recovery_prepare
     max_doublings_r <= i_cfg.max_doublings;
     max_failures_r <= i_cfg.max_failures;
     dwell_less_r <= (i_cfg.dwell == '0) ? '0 : i_cfg.dwell - COUNT_W'(1);
+    qualify_less_r <= (i_cfg.dwell < COUNT_W'(QUALIFY_FLOOR)) ? COUNT_W'(QUALIFY_FLOOR - 1) :
+        i_cfg.dwell - COUNT_W'(1);
     settle_less_r <= (i_cfg.settle == '0) ? '0 : i_cfg.settle - COUNT_W'(1);
     failures_less_r <= i_cfg.max_failures - DOUBLING_W'(1);
     gated_less_r <= {gated - 12'd1, 4'hF};
@@ -286,6 +291,7 @@ module sdm_recovery_prepare
     stage_r.count_inc <= (history.count == '1) ? history.count : history.count + COUNT_W'(1);
     stage_r.dwell_done <= history.count >= dwell_less_r;
     stage_r.dwell_one <= dwell_less_r == '0;
+    stage_r.qualify_done <= history.count >= qualify_less_r;
     stage_r.settle_done <= history.count >= settle_less_r;
     stage_r.restart_due <= history.count >= COUNT_W'(RESTART_TIMEOUT - 1);
     stage_r.landed <= keep_counters && history_r.sent && history_r.landing == job1.icount;
