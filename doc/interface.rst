@@ -537,7 +537,12 @@ pending copy at any time. It has no effect until it is applied.
    * - 0x14
      - ``DWELL``
      - Bits 15:0 ``DWELL``, symbols at or above ``MER_LOCK`` to qualify
-       lock.
+       lock. In TRACK lock is qualified only after max(``DWELL``, 1,024)
+       such symbols in a row, because the DD equalizer is still converging
+       before that and a 90 degree carrier step there can go unflagged. A
+       value below 1,024 therefore sets only the steady ACQ symbols of
+       diagonal lock, the ACQ bound of 4 x ``DWELL``, and the MER check
+       that ends the gated equalizer phase (1024-QAM at the defaults).
        Bits 31:16 ``SETTLE``, symbols in SETTLE. The first window is
        centred on the coarse estimate at the end of the first SETTLE, and
        the estimate needs about 4,096 symbols to settle. Below that the

@@ -304,12 +304,15 @@ update.
 * ``LOSS_OF_LOCK`` is raised when track holds, the lock bit was set and
   low or fail holds.
 * The new lock bit is track and ((lock and not low and not fail) or (ok and
-  not fail and count >= ``DWELL``)), with the new count.
+  not fail and count >= max(``DWELL``, 1,024))), with the new count.
 
 ``o_qualified`` is the new lock bit. Between ``MER_LOSS`` and ``MER_LOCK``
-a qualified lock is kept, so the two thresholds act as a hysteresis. A
-``DWELL`` of 0 behaves like 1. Leaving TRACK drops the lock without an
-event. The rule matches the recovery controller's qualification apart from
+a qualified lock is kept, so the two thresholds act as a hysteresis. The
+floor of 1,024 (parameter ``QUALIFY_FLOOR``) keeps a short ``DWELL`` from
+qualifying while the error power is still falling (see Reference
+gear), and the unit registers max(``DWELL``, 1,024) - 1 with the
+job's other settings, so the compare is no deeper than before. Leaving
+TRACK drops the lock without an event. The rule matches the recovery controller's qualification apart from
 its alias check and its wait for the equalizer's last phase, and the raw
 ok and low flags are given as ``o_mer_ok`` and ``o_mer_low``. On a lock
 from CMA taps of 1024-QAM the monitor's lock therefore comes 7,000 to
@@ -868,7 +871,7 @@ steps of +90, -90 and -80 degrees at 150 valid records in a row and 200 to
      - 64-QAM +-90
      - 64-QAM -80
      - TRACK to qualification, QPSK median
-   * - Present (``DWELL``)
+   * - ``DWELL`` alone
      - 476 of 512
      - 254 of 256
      - 376 of 376
@@ -891,7 +894,9 @@ Both rules caught every step and kept no channel from qualifying. The
 floor costs 768 symbols at a ``DWELL`` of 256 and nothing at the
 recommended 1,024. The MER rule left the first valid record of 256-QAM at
 30 dB and 1024-QAM at 38 dB (recommended settings, 16 channels each) where
-it is now. Neither rule is built, and the runs were in the model only.
+it was. The runs were in the model only. We built the floor, in the
+monitor's lock bit and in the controller's qualification alike (see Lock
+qualification).
 
 Limit
 ^^^^^
@@ -1980,7 +1985,11 @@ Verification
 section. Every test below drives ``tb_monitor`` with a job file on 32
 channels from random RAM contents, compares every output of every job and
 every injection with the reference, and then checks its own property from
-the stimulus. Each test fails a hang with a cycle watchdog. Of the long
+the stimulus. Each test fails a hang with a cycle watchdog. The bench is
+built with ``QUALIFY_FLOOR`` 1 from ``dv/monitor/tb.f``, so that the short
+``DWELL`` values of the stimuli qualify lock on their own, and with the
+product floor from ``tb_floor.f`` for ``monitor_lock_floor``. The
+reference takes the floor of the bench it is compared with. Of the long
 tests, ``monitor_random_long`` (160,000 jobs, random ``HIT_DETECT``
 values) passes bit exact. ``monitor_phase_hit_long`` (4,096 hits at the
 ratio of 3.25) passes with no miss, latency 5.7 symbols on average and 37
@@ -2007,6 +2016,12 @@ at most, and 13 false alarms against 22.8 predicted at the lowered ratio.
      - Qualification after ``DWELL`` TRACK jobs for eight dwell values,
        hysteresis, one loss of lock, none outside TRACK
      - Loss 7 symbols after a step from 32 to 18 dB
+   * - ``monitor_lock_floor``
+     - The same on 128-QAM with the product floor, good TRACK phases 1,300
+       jobs longer and ``DWELL`` values from 0 to 1,200, so the first lock
+       comes on TRACK job max(``DWELL``, 1,024) - 1. The lock window of
+       8,192 jobs ends no run of NARROW and TRACK jobs
+     - 171,200 jobs bit exact, loss 6 symbols after a step from 32 to 18 dB
    * - ``monitor_occupancy``
      - Window ends, values and ``FALSE_LOCK`` against a count from the
        stream, correct and 45 degree rotated 256-QAM at 30 dB

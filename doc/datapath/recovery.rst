@@ -189,7 +189,8 @@ modulation's default below.
   bits, saturating). In the gated phase, a job whose count has reached G
   starts full DD for the next job and sets the count to 0, provided that
   it also completes ``DWELL`` jobs in a row with the MER at or above
-  ``MER_LOCK`` (the TRACK count of Normal operation) or that its count
+  ``MER_LOCK`` (the TRACK count of Normal operation, without the
+  qualification floor) or that its count
   reaches 8 G. In full DD, a job whose count reaches D starts the fine
   phase for the next job, unless ``DWELL`` is 0xFFF. The fine phase lasts
   until TRACK is left.
@@ -238,8 +239,8 @@ larger part of the error came from the AGC's residual DC, which the
 equalizer's output bias now takes out (equalizer datapath
 specification, Output bias).
 
-The monitor qualifies its own lock after ``DWELL`` whatever the
-equalizer phase, so on 1024-QAM its phase-hit detectors are armed for
+The monitor qualifies its own lock after max(``DWELL``, 1,024) jobs
+whatever the equalizer phase, so on 1024-QAM its phase-hit detectors are armed for
 most of the wait. A phase hit in TRACK sends the channel to SETTLE
 whether lock is qualified or not, and with ``kept`` clear the next
 attempt runs CMA again.
@@ -316,8 +317,8 @@ reproduces those runs exactly.
   within 15 Hz.
 
 So the gated phase is left to run until the decisions are right, judged
-by the count of ``DWELL`` jobs at ``MER_LOCK`` that also qualifies lock,
-and ``MER_LOSS`` does not end it. A failed lock window still ends a gated
+by the count of ``DWELL`` jobs at ``MER_LOCK`` that also counts towards
+qualification, and ``MER_LOSS`` does not end it. A failed lock window still ends a gated
 TRACK whose carrier phase is lost, and the attempt timer bounds it. The
 limit of 8 G hands over to full DD on channels whose FFE alone cannot
 reach ``MER_LOCK``. Behind a 2T echo the least-squares bound of the FFE
@@ -431,9 +432,10 @@ set, which starts it in INIT. From there the normal sequence is as follows.
   bits. On 512-QAM the job that goes from NARROW to TRACK loads the a it
   leaves as the carrier window centre, so the first TRACK job starts the
   loop there (see TRACK entry of 512-QAM).
-* In TRACK the count starts again. After ``DWELL`` consecutive jobs with
-  MER at or above ``MER_LOCK`` the job checks the carrier's alias output,
-  provided that the equalizer has converged (see Equalizer phases). If
+* In TRACK the count starts again. After max(``DWELL``, 1,024)
+  consecutive jobs with MER at or above ``MER_LOCK`` the job checks the
+  carrier's alias output, provided that the equalizer has converged (see
+  Equalizer phases). If
   the alias check passes, lock is qualified on that job. The record of
   that job is the first valid one, ``LOCK`` is raised, and the failed
   attempt count, the attempt timeout and the frequency search start over.
@@ -441,6 +443,18 @@ set, which starts it in INIT. From there the normal sequence is as follows.
   before TRACK, so lock is never qualified on it.
 
 A ``DWELL`` of 0 behaves like 1. Every count is 16 bits and saturates.
+
+The floor of 1,024 TRACK jobs (parameter ``QUALIFY_FLOOR``) applies to
+every qualification, the first of a lock and every one after it, and to
+the monitor's lock bit as well (monitor datapath specification, Lock
+qualification). A short ``DWELL`` qualified QPSK and 64-QAM while the DD
+equalizer was still converging, where a carrier step of 90 degrees could
+stay under every phase-hit limit and turn the valid records with no flag.
+ACQ, the gated phase's MER check and the ACQ bound of 4 x ``DWELL`` keep
+``DWELL`` itself. Stage 1 compares the count with the value
+max(``DWELL``, 1,024) - 1, which is registered beside ``DWELL`` - 1 as the
+job's configuration arrives, and hands the result to the decision as a
+bit of its own.
 
 TRACK entry of 512-QAM
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -476,8 +490,8 @@ with equalizer phase code 3.
   that TRACK entry starts on the other constellations (full DD when
   ``kept`` is set or ``GATED`` is 0xFFF, else the gated phase), and sets
   both the phase count and the TRACK count to 0. DD therefore qualifies
-  lock on ``DWELL`` jobs of its own at ``MER_LOCK``, not on a MER that
-  the NARROW detector reached.
+  lock on max(``DWELL``, 1,024) jobs of its own at ``MER_LOCK``, not on a
+  MER that the NARROW detector reached.
 * A MER below ``MER_LOSS`` in the hand-over is not a loss of lock, as in
   the gated phase. A lock window that fails still is, and the attempt
   timer runs on.
@@ -1919,7 +1933,11 @@ the 24 jobs count from the last flagged pair as well as from the last
 change of state. A track off that a bad history word drops leaves the bit
 to the full restart, which lands up to 23 jobs after the channel left
 TRACK. Every run starts from random RAM and register contents with
-assertions on.
+assertions on. ``tb_recovery`` is built with ``QUALIFY_FLOOR`` 1 from
+``dv/recovery/tb.f``, so that the scenarios' ``DWELL`` of a few jobs
+qualifies lock on its own, and with the product floor from
+``tb_floor.f`` for ``recovery_floor``. The reference takes the floor of
+the bench it is compared with.
 
 .. list-table::
    :header-rows: 1
@@ -1931,6 +1949,17 @@ assertions on.
      - The exact state sequence from INIT to qualified lock for three
        settings, the first valid record and ``LOCK`` on the qualifying
        job, and the single centre load at ACQ entry.
+   * - ``recovery_floor``
+     - With the product floor, ``LOCK`` and the first valid record on TRACK
+       job max(``DWELL``, 1,024) - 1 for ``DWELL`` 0, 3, 1,023, 1,024,
+       1,025 and 1,500 on 256-QAM, with ``DWELL`` ACQ jobs before NARROW. A
+       job below ``MER_LOCK`` at TRACK job 700 moves the lock to job 1,724.
+       On 1024-QAM with phases of 16 jobs the gated phase ends after 16
+       jobs at ``DWELL`` 3 and after 70 at ``DWELL`` 40 with its first 30
+       jobs below ``MER_LOCK``, and lock waits for the floor. On 512-QAM
+       lock comes 1,023 jobs after the hand-over. After a phase hit the
+       kept ACQ ends after 4 x ``DWELL`` jobs with no event, and the next
+       lock waits for the floor again.
    * - ``recovery_steps``
      - Window centres of five attempts at offsets 0, +df, -df, +2df and
        -2df from the coarse estimate of the last SETTLE job, attempt
