@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
 import argparse
+import contextlib
 import copy
 import importlib.util
 import math
@@ -31,6 +32,25 @@ def check(condition, text):
         failures.append(text)
         if len(failures) <= 10:
             print("mismatch:", text)
+
+
+@contextlib.contextmanager
+def qualify_floor(jobs):
+    """The monitor and the controller with the given qualification floor."""
+    saved = monitor.QUALIFY_FLOOR, recovery.QUALIFY_FLOOR
+    monitor.QUALIFY_FLOOR = recovery.QUALIFY_FLOOR = jobs
+    try:
+        yield
+    finally:
+        monitor.QUALIFY_FLOOR, recovery.QUALIFY_FLOOR = saved
+
+
+def dwell_alone(test):
+    """Runs a test whose stimuli qualify lock after a DWELL of a few jobs without the floor."""
+    def run():
+        with qualify_floor(1):
+            test()
+    return run
 
 
 # FIXED-POINT HELPERS
@@ -964,6 +984,7 @@ def run_phase_track(offsets):
     return unit.slips, unit.jumps
 
 
+@dwell_alone
 def test_monitor():
     rng = np.random.default_rng(41)
     expected = [19266, 21055, 21826, 22651, 23395, 24205, 24943, 25750]
@@ -1100,6 +1121,7 @@ def drift_run(window, state=monitor.ST_TRACK, turn=0, dwell=1):
     return flagged, hits
 
 
+@dwell_alone
 def test_drift():
     check([monitor.drift_bias(m) for m in range(8)] == [255, 154, 92, 66, 42, 31, 20, 15],
           "drift phase bounds")
@@ -1181,6 +1203,7 @@ def recovery_job(unit, cfg, icount=None, pair=None, reinit=False, mod=0, **input
     return ctl, out
 
 
+@dwell_alone
 def test_recovery():
     R = recovery
 
@@ -1564,6 +1587,7 @@ def step_inputs(n, events):
     return {name: n in jobs for name, jobs in events.items()}
 
 
+@dwell_alone
 def test_step_recovery():
     R = recovery
     S, A, N, T = R.ST_SETTLE, R.ST_ACQ, R.ST_NARROW, R.ST_TRACK
@@ -2063,6 +2087,68 @@ def test_output():
             check(out[n]["valid"] == want, f"hold-back trial {trial}, record {n}")
 
 
+# QUALIFICATION FLOOR
+
+def test_floor():
+    floor = monitor.QUALIFY_FLOOR
+    check(floor == recovery.QUALIFY_FLOOR == 1024, "qualification floors of the units")
+
+    # The monitor's lock bit on TRACK job max(DWELL, 1,024) - 1, kept up to the loss. 128-QAM
+    # ends no lock window within the run.
+    for dwell in (0, 100, floor - 1, floor, floor + 1, 1500):
+        unit = monitor.Monitor()
+        cfg = dict(monitor_cfg(4), dwell=dwell)
+        qualified = []
+        for n in range(2000):
+            err = (20, 20) if n < 1600 else (900, 900)
+            qualified.append(unit.step((1, 1), err, monitor.ST_TRACK, cfg, 0)["qualified"])
+        first = qualified.index(True) if True in qualified else None
+        check(first == max(dwell, floor) - 1 and all(qualified[first:1600]),
+              f"monitor lock from job {first} at DWELL {dwell}")
+
+    # The controller's normal sequence keeps DWELL ACQ jobs and waits for the floor in TRACK
+    R = recovery
+    S, A, N, T = R.ST_SETTLE, R.ST_ACQ, R.ST_NARROW, R.ST_TRACK
+    for dwell in (3, 1500):
+        cfg = R.recovery_cfg(settle=5, dwell=dwell, timeout=0)
+        unit = R.Recovery()
+        states, valid, lock = [], [], []
+        narrow = 0
+        for n in range(5 + dwell + 3 + 1600):
+            narrow += unit.state == N
+            ctl, out = recovery_job(unit, cfg, reinit=n == 0, coarse_freq=1000, loop_freq=5,
+                                    lock_pass=narrow == 3)
+            states.append(out["state"])
+            valid.append(out["valid"])
+            lock.append("LOCK" in out["events"])
+        entry = 5 + dwell + 3 + 1  # first TRACK job
+        want = [S] * 5 + [A] * dwell + [N] * 3
+        check(states[:len(want)] == want and all(state == T for state in states[len(want):]),
+              f"normal sequence at DWELL {dwell}: {states[:len(want) + 1]}")
+        at = entry + max(dwell, floor) - 1
+        check(lock.index(True) == at and sum(lock) == 1 and valid == [False] * at +
+              [True] * (len(valid) - at), f"lock on job {lock.index(True)} at DWELL {dwell}, "
+              f"expected {at}")
+
+    # A job below MER_LOCK starts the count again, and 512-QAM counts from its hand-over
+    for mod, miss in ((5, 700), (6, None)):
+        cfg = R.recovery_cfg(settle=5, dwell=3, timeout=0)
+        unit = R.Recovery()
+        lock, track = [], None
+        narrow = 0
+        for n in range(3000):
+            narrow += unit.state == N
+            if track is None and unit.state == T:
+                track = n
+            inputs = dict(mer_ok=track is None or n - track != miss)
+            ctl, out = recovery_job(unit, cfg, reinit=n == 0, coarse_freq=1000, loop_freq=5,
+                                    mod=mod, lock_pass=narrow == 3, **inputs)
+            lock.append("LOCK" in out["events"])
+        wait = miss + floor if miss is not None else R.HANDOVER_JOBS + floor - 1
+        found = lock.index(True) - track if True in lock else None
+        check(found == wait, f"lock {found} TRACK jobs after entry on mod {mod}, expected {wait}")
+
+
 TESTS = {"fixed": test_fixed, "nco": test_nco, "gen_case": test_gen_case,
          "detectors": test_detectors, "cpd": test_cpd, "slicer": test_slicer, "eq": test_eq,
          "anchor": test_anchor, "eq_start": test_eq_start, "eq_start_table": test_eq_start_table,
@@ -2071,7 +2157,7 @@ TESTS = {"fixed": test_fixed, "nco": test_nco, "gen_case": test_gen_case,
          "tracking": test_tracking, "spacing": test_spacing,
          "mer_thr": test_mer_thr, "freq_limit": test_freq_limit,
          "level_step": test_level_step, "step_recovery": test_step_recovery,
-         "recovery": test_recovery, "output": test_output}
+         "recovery": test_recovery, "output": test_output, "floor": test_floor}
 
 
 def main():
