@@ -1175,6 +1175,12 @@ log of seed 3). Every step of seeds 1 to 6 now raises ``PHASE_HIT`` from 3
 records before to 1 record after its first affected record, and no valid
 decision is wrong.
 
+With the qualification floor a ``DWELL`` of 256 qualifies after 1,024
+TRACK jobs, as the recommended value does, and the steps of these runs
+come about 300 jobs after that. Every step of seeds 1 to 6 then raised
+``PHASE_HIT`` from 3 records before to its first affected record, and no
+valid decision was wrong.
+
 Single-symbol test
 ~~~~~~~~~~~~~~~~~~
 
