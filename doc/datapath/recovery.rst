@@ -240,8 +240,8 @@ equalizer's output bias now takes out (equalizer datapath
 specification, Output bias).
 
 The monitor qualifies its own lock after max(``DWELL``, 1,024) jobs
-whatever the equalizer phase, so on 1024-QAM its phase-hit detectors are armed for
-most of the wait. A phase hit in TRACK sends the channel to SETTLE
+whatever the equalizer phase, so on 1024-QAM its phase-hit detectors are
+armed for most of the wait. A phase hit in TRACK sends the channel to SETTLE
 whether lock is qualified or not, and with ``kept`` clear the next
 attempt runs CMA again.
 
@@ -318,9 +318,9 @@ reproduces those runs exactly.
 
 So the gated phase is left to run until the decisions are right, judged
 by the count of ``DWELL`` jobs at ``MER_LOCK`` that also counts towards
-qualification, and ``MER_LOSS`` does not end it. A failed lock window still ends a gated
-TRACK whose carrier phase is lost, and the attempt timer bounds it. The
-limit of 8 G hands over to full DD on channels whose FFE alone cannot
+qualification, and ``MER_LOSS`` does not end it. A failed lock window still
+ends a gated TRACK whose carrier phase is lost, and the attempt timer
+bounds it. The limit of 8 G hands over to full DD on channels whose FFE alone cannot
 reach ``MER_LOCK``. Behind a 2T echo the least-squares bound of the FFE
 is 29 to 30 dB (equalizer datapath specification, Dense constellations
 behind an echo), and such a channel reaches full DD after at most
