@@ -21,6 +21,7 @@ module tb_toprec_events;
   localparam int PENDING_READS = 26;  // reads of APPLY_PENDING that cover the copy bound
   localparam int COPY_BOUND = 100;  // cycles from an APPLY request to its copy at the nominal rate
   localparam int FIT_RECORDS = 64;  // valid records that fix the alignment of a new lock
+  localparam int TRACK_FIT = 256;  // TRACK records that fix the alignment of a short valid run
   localparam int BURST_RECORDS = 16;  // valid records in a row that may hold half wrong
   localparam logic [NUM_EVT-1:0] INVALIDATING = ~(NUM_EVT'(1) << EVT_LOCK);
   localparam logic [NUM_EVT-1:0] SLIPS = (NUM_EVT'(1) << EVT_CYCLE_SLIP) |
@@ -350,15 +351,19 @@ module tb_toprec_events;
       end
       "apply_restart", "apply_restart_paused": apply_restart(ch);
       "hit90": begin
+        longint lock_record;
         fault_delay[ch] = step_early ? run_delay[ch] : check.delay;
         fault_quarters[ch] = step_early ? run_quarters[ch] : check.quarters;
         hit_symbol[ch] = longint'($ceil(transmit_time(ch))) + HIT_AHEAD;
         onset_record[ch] = hit_symbol[ch] - fault_delay[ch];
         step_from[ch] = harness.record_valid[ch].size();
+        lock_record = -1;
+        foreach (event_job[ch][n]) if (event_bits[ch][n][EVT_LOCK]) lock_record = event_job[ch][n];
         harness.source.add_phase_hit(ch, int'(hit_symbol[ch]), hit_degrees[ch]);
-        $display("channel %0d record %0d: %0.0f degree phase step at symbol %0d (record %0d), lock at rotation %0d degrees",
+        $display("channel %0d record %0d: %0.0f degree phase step at symbol %0d (record %0d, %0d records after LOCK on record %0d), lock at rotation %0d degrees",
                  ch, harness.record_valid[ch].size(), hit_degrees[ch], hit_symbol[ch],
-                 onset_record[ch], 90 * fault_quarters[ch]);
+                 onset_record[ch], onset_record[ch] - lock_record, lock_record,
+                 90 * fault_quarters[ch]);
       end
       "echo", "echo_start_phases", "echo_start_random": begin
         fault_delay[ch] = check.delay;
@@ -381,15 +386,26 @@ module tb_toprec_events;
   // The decision check fixes its alignment on 256 valid records, which is
   // later than +track when +step_early places the step. So the bench fits
   // the delay and rotation itself on the present valid run, over the
-  // check's delay range, with the check's test for a clear fit.
+  // check's delay range, with the check's test for a clear fit. A run
+  // shorter than FIT_RECORDS, down to the first valid record of a lock,
+  // fits many delays by chance. It is therefore fitted together with the
+  // TRACK records before it, whose decisions are kept although they are not
+  // valid. The fit only places the step, and the rotation judge fits the
+  // rotation of every lock again on its own valid records.
   function automatic bit fit_run(int ch);
-    longint last, first, best_delay;
+    longint last, first, valid_first, best_delay;
     int counts[4], best_hits, second_hits, best_quarters, rotation;
     real chance, limit;
     decision_check check;
     check = harness.check[ch];
     last = harness.record_valid[ch].size();
     first = last - harness.streak[ch];
+    valid_first = first;
+    if (last - first < FIT_RECORDS) begin
+      while (first > 0 && last - first < TRACK_FIT && job_state[ch][first-1] == 3'(ST_TRACK)) begin
+        first--;
+      end
+    end
     best_hits = -1;
     second_hits = -1;
     best_delay = 0;
@@ -416,8 +432,9 @@ module tb_toprec_events;
     if (2 * best_hits < last - first || real'(second_hits) > limit) return 1'b0;
     run_delay[ch] = best_delay;
     run_quarters[ch] = best_quarters;
-    $display("channel %0d record %0d: delay %0d and rotation %0d degrees fit %0d of the %0d valid records from record %0d (next best %0d)",
-             ch, last, best_delay, 90 * best_quarters, best_hits, last - first, first, second_hits);
+    $display("channel %0d record %0d: delay %0d and rotation %0d degrees fit %0d of the %0d records from record %0d, valid from record %0d (next best %0d)",
+             ch, last, best_delay, 90 * best_quarters, best_hits, last - first, first, valid_first,
+             second_hits);
     return 1'b1;
   endfunction
 
