@@ -783,6 +783,17 @@ module tb_toprec_events;
     return text;
   endfunction
 
+  // First job of the channel's last 16 state changes
+  function automatic longint recent_states(int ch);
+    int changes;
+    changes = 0;
+    for (longint job = job_state[ch].size() - 1; job > 0; job--) begin
+      if (job_state[ch][job] != job_state[ch][job-1]) changes++;
+      if (changes == 16) return job;
+    end
+    return 0;
+  endfunction
+
   function automatic string event_path(int ch, longint from);
     string text;
     int shown;
@@ -1456,6 +1467,13 @@ module tb_toprec_events;
         channel_status_t status;
         harness.read_status(ch, status);
         $display("%s", harness.status_text(ch, status));
+        if (scenario == "hit90") begin
+          longint from;
+          from = recent_states(ch);
+          $display("channel %0d: no step placed, states from job %0d on:%s", ch, from,
+                   state_path(ch, from));
+          $display("channel %0d: events from job %0d on:%s", ch, from, event_path(ch, from));
+        end
         continue;
       end
       harness.read_word(harness.sticky_addr(ch), sticky);
