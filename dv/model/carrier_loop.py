@@ -5,7 +5,7 @@ from model.carrier import (CROSS_MODS, DD_FLOOR, CoarseEstimator, cpd_detector, 
 from model.fixed import rnd, sat, trunc, wrap
 
 GEAR_ACQ, GEAR_NARROW, GEAR_TRACK = 0, 1, 2
-GEAR_HANDOVER = 3  # first TRACK jobs of 512-QAM, NARROW detector and tau at TRACK gains
+GEAR_HANDOVER = 3  # first TRACK jobs of 128- and 512-QAM, NARROW detector and tau at TRACK gains
 DET_PD, DET_CPD, DET_DD = 0, 1, 2
 
 # Default tau by MOD, ACQ and NARROW, UQ6.10

@@ -61,6 +61,7 @@ TRIALS = {
     "r3_slow": "the R3 windows of 512-QAM are centred on a leaky average of R3_FREQ with a time "
                "constant of 4,096 jobs, started on the first ACQ job",
     "r3_long": "512-QAM averages R3 over 4,096 symbols in the carrier, in place of 1,024",
+    "no_handover_128": "128-QAM enters TRACK with the loop's own frequency and no hand-over",
 }
 R3_SLOW_SHIFT = 12
 BASELINE = "no_track_resolved,no_r3_both"  # the controller before the two rules
@@ -160,8 +161,14 @@ class StudyChannel(Channel):
                          "qualified": recovery.qualified, "y": self.equalizer.y})
 
 
+def model_trials(trials):
+    """Module settings of the trials that take a built rule out again."""
+    model.recovery.TRACK_CENTRE = (6,) if "no_handover_128" in trials else (4, 6)
+
+
 def run_case(case):
     text, seed, symbols, trials, tau = case
+    model_trials(trials)
     name, mod, offset, echo = parse_case(text)
     model.recovery.GATED_DEFAULT[6] = 125 if "gated" in trials else PHASE_OFF
     model.carrier.R3_SHIFT = {6: 12} if "r3_long" in trials else {}
@@ -191,6 +198,7 @@ def run_source(case):
     are the reset values, whatever the log's header says of them.
     """
     prefix, ch, symbols, trials, _ = case
+    model_trials(trials)
     model.carrier.R3_SHIFT = {6: 12} if "r3_long" in trials else {}
     samples, sent, design, header, offset = read_log(prefix, ch)
     mod = header["cfg"] >> 1 & 7

@@ -40,7 +40,7 @@ EVENT_MASK = {name: 1 << bit for bit, name in enumerate(
 BLOCKING = sum(mask for name, mask in EVENT_MASK.items()
                if name not in ("LOCK", "STARVATION", "CYCLE_SLIP", "QUAD_JUMP"))
 DD_RANK = {EQ_GATED: 0, EQ_DD: 1, EQ_FINE: 2}  # order of the equalizer phases in TRACK
-HANDOVER_RANK = -1  # the hand-over of 512-QAM comes first
+HANDOVER_RANK = -1  # the hand-over of 128- and 512-QAM comes first
 
 CFG = dict(settle=4, dwell=3, timeout=12, max_doublings=2, max_failures=5, freq_step=1000000,
            modulation=5, eq_gated=0, eq_dwell=0)
@@ -108,7 +108,7 @@ class Driver:
 
     def to_lock(self, limit=400, **fields):
         fields.setdefault("lock_pass", 1)
-        # 512-QAM qualifies only after its hand-over
+        # 128- and 512-QAM qualify only after their hand-over
         if self.cfg["modulation"] in ref.TRACK_CENTRE:
             limit += ref.HANDOVER_JOBS
         for _ in range(limit):
@@ -510,10 +510,10 @@ def scenario_normal(rng, args):
 
 def scenario_track_centre(rng, args):
     # ACQ holds LOOP_FREQ still, so the average enters NARROW at exactly that value. NARROW then
-    # moves LOOP_FREQ about it, across the wrap on channel 7, and the first TRACK job of 512-QAM
-    # must load the average of 1/1024 a job. 128- and 256-QAM must load nothing there.
-    # 512-QAM then runs its hand-over, in which MER_LOSS must not end TRACK, and the first
-    # MER_LOSS after it must.
+    # moves LOOP_FREQ about it, across the wrap on channel 7, and the first TRACK job
+    # of 128- and 512-QAM must load the average of 1/1024 a job. 256-QAM must load nothing
+    # there. 128- and 512-QAM then run their hand-over, in which MER_LOSS must not end TRACK,
+    # and the first MER_LOSS after it must.
     cases = [(7, 6, 0x7FFF0000), (12, 6, -0x23456789), (20, 4, 0x01000000), (25, 5, 0x01000000)]
     spread = 1 << 24
     drivers = []
@@ -552,7 +552,7 @@ def scenario_track_centre(rng, args):
                 move = ref.signed32(job["loop_freq"] - average) >> 10
                 average = ref.signed32(average + move)
             control = results[entry][0]
-            if modulation == 6:
+            if modulation in ref.TRACK_CENTRE:
                 check(control["centre_load"] == 1 and control["centre"] == average & MASK32,
                       f"ch {ch}: TRACK entry centre {control['centre']:#x} load "
                       f"{control['centre_load']}, expected {average & MASK32:#x}")

@@ -414,9 +414,9 @@ module sdm_recovery_decision
     end
   end
 
-  // 512-QAM enters TRACK on the NARROW average, because its NARROW integrator wanders several
-  // hundred Hz about the carrier and DD does not pull that back in. The hand-over that follows
-  // narrows the phase wander of the NARROW detector before DD takes over.
+  // 128- and 512-QAM enter TRACK on the NARROW average, because their NARROW integrator wanders
+  // several hundred Hz about the carrier and DD does not pull that back in. The hand-over that
+  // follows narrows the phase wander of the NARROW detector before DD takes over.
   assign track_entry = state == ST_NARROW && next_state == ST_TRACK && i_stage.track_centre;
 
   // Next control word
@@ -532,7 +532,7 @@ module sdm_recovery_decision
   a_handover_unqualified :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_valid && state == ST_TRACK && history.eq_phase == DD_HANDOVER |-> !qualify);
-  a_handover_only_512 :
+  a_handover_track_centre :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_valid && next_state == ST_TRACK && next.eq_phase == DD_HANDOVER |-> i_stage.track_centre);
   a_track_entry_load :

@@ -21,7 +21,7 @@ package sdm_recovery_pkg;
   localparam int GATED_LIMIT_SHIFT = 3;  // the gated phase lasts at most 8 times its length
   localparam int GATED_LIMIT_W = 12 + 4 + GATED_LIMIT_SHIFT;
   localparam int PIN_RUN_W = 9;  // pinned flag acted on from its 512th job in a row
-  localparam int HANDOVER_JOBS = 1024;  // first TRACK jobs of 512-QAM
+  localparam int HANDOVER_JOBS = 1024;  // first TRACK jobs of 128- and 512-QAM
   localparam int EVT_OFFSET_DEFAULT = 42;
   localparam int CTRL_OFFSET = 4;
 
@@ -202,7 +202,7 @@ package sdm_recovery_pkg;
     logic signed [PHASE_W-1:0] coarse_freq;
     logic signed [PHASE_W-1:0] centre_base;  // coarse estimate, resolved frequency or R3_FREQ
     logic cross_mod;  // 32-, 128- or 512-QAM
-    logic track_centre;  // 512-QAM, TRACK entry loads the NARROW average
+    logic track_centre;  // 128- or 512-QAM, TRACK entry loads the NARROW average
     logic mer_ok;
     logic mer_loss;
     logic lock_pass;

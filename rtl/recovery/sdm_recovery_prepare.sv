@@ -149,7 +149,7 @@ module sdm_recovery_prepare
     r3_freq_r <= i_car_r3_freq;
     cross_mod_r <= i_cfg.modulation inside {MOD_QAM32, MOD_QAM128, MOD_QAM512};
     loop_second_r <= i_cfg.modulation inside {MOD_QAM32, MOD_QAM128};
-    track_centre_r <= i_cfg.modulation == MOD_QAM512;
+    track_centre_r <= i_cfg.modulation inside {MOD_QAM128, MOD_QAM512};
     offset_behind_r <= i_cfg.modulation == MOD_QAM512;
     mon_parity_r <= i_mon_parity_err;
     mer_ok_r <= i_mon_mer_ok;
