@@ -55,8 +55,8 @@ depending on the ``kept`` bit and, in TRACK, on the equalizer phase.
      - GATED, DD or FINE, or as in NARROW
      - 0
      - Decision-directed tracking, records valid once qualified. The
-       first 1,024 TRACK jobs of 512-QAM are a hand-over with the HANDOVER
-       gear and the equalizer of NARROW.
+       first 1,024 TRACK jobs of 128- and 512-QAM are a hand-over with the
+       HANDOVER gear and the equalizer of NARROW.
    * - HOLD
      - ACQ
      - FREEZE
@@ -195,8 +195,8 @@ modulation's default below.
   until TRACK is left.
 * A MER below ``MER_LOSS`` in the gated phase is not a loss of lock. A
   lock window that fails still is (see Gated phase behind an echo).
-* On 512-QAM the phases start after the hand-over of TRACK entry (see
-  TRACK entry of 512-QAM).
+* On 128- and 512-QAM the phases start after the hand-over of TRACK
+  entry (see TRACK entry of 512-QAM).
 
 So the first G to 8 G TRACK jobs after a CMA start run ``EQ_GATED``, the
 next D run ``EQ_DD``, and every later one runs ``EQ_FINE``. With the
@@ -215,8 +215,8 @@ by qualification, so an attempt that fails in TRACK before lock is
 qualified runs CMA and the gated phase again.
 
 Lock is qualified only on a job whose equalizer has converged. Outside
-the hand-over of 512-QAM that is the case when ``kept`` is set, in the
-fine phase, and in full DD when ``DWELL`` is 0xFFF, so a lock from CMA
+the hand-over of 128- and 512-QAM that is the case when ``kept`` is set,
+in the fine phase, and in full DD when ``DWELL`` is 0xFFF, so a lock from CMA
 taps waits for the last phase of the sequence. Below 1024-QAM the defaults start TRACK in that phase, and
 only 1024-QAM waits, for 8,000 to 22,000 TRACK symbols at the defaults
 (G + D to 8 G + D). The attempt timer runs on through that wait. At the
@@ -245,7 +245,7 @@ whether lock is qualified or not, and with ``kept`` clear the next
 attempt runs CMA again.
 
 The history word holds the phase (``eq_phase``, 0 gated, 1 full DD, 2
-fine, 3 the hand-over of 512-QAM) and the phase count (``phase_count``),
+fine, 3 the hand-over) and the phase count (``phase_count``),
 and the control word holds the phase of the next job. The phase count is
 separate from the TRACK count of Normal operation, which starts over
 whenever the MER falls below ``MER_LOCK``. ``EQ_PHASE`` is global, so a
@@ -428,9 +428,9 @@ set, which starts it in INIT. From there the normal sequence is as follows.
   window).
 * The average a goes on through NARROW on every constellation, and
   every NARROW job adds (``LOOP_FREQ`` - a) >> 10 to it, wrapped to 32
-  bits. On 512-QAM the job that goes from NARROW to TRACK loads the a it
-  leaves as the carrier window centre, so the first TRACK job starts the
-  loop there (see TRACK entry of 512-QAM).
+  bits. On 128- and 512-QAM the job that goes from NARROW to TRACK loads
+  the a it leaves as the carrier window centre, so the first TRACK job
+  starts the loop there (see TRACK entry of 512-QAM).
 * In TRACK the count starts again. After ``DWELL`` consecutive jobs with
   MER at or above ``MER_LOCK`` the job checks the carrier's alias output,
   provided that the equalizer has converged (see Equalizer phases). If
@@ -459,19 +459,23 @@ moving with a shift of 10 on every constellation in place of the ACQ
 shift.
 NARROW lasts at least one lock window of 8,192 jobs on 512-QAM, so the
 value that ACQ leaves weighs less than 4e-4 at TRACK entry. The field
-``average`` of the history word holds it, and no context word grows. The
-other constellations keep their loop's frequency at TRACK entry, because
-the rule was measured on 512-QAM alone.
+``average`` of the history word holds it, and no context word grows.
 
-The first 1,024 TRACK jobs of 512-QAM (``HANDOVER_JOBS`` in
+128-QAM, whose lock window is as long, enters TRACK in the same way,
+because behind a 2T echo its NARROW integrator wanders as far and DD
+does not pull it in either (see TRACK entry of 128-QAM behind an echo).
+The other constellations keep their loop's frequency at TRACK entry,
+because the rule was measured on these two alone.
+
+The first 1,024 TRACK jobs of 128- and 512-QAM (``HANDOVER_JOBS`` in
 ``sdm_recovery_pkg``) are a hand-over. Its control gives the HANDOVER
 gear, which runs the NARROW detector at the TRACK gains (carrier datapath
 specification, Gears and detector selection), and the equalizer mode of
 NARROW, CMA or FREEZE when ``kept`` is set. The history word marks it
 with equalizer phase code 3.
 
-* The job that enters TRACK from NARROW on 512-QAM starts the hand-over
-  with a phase count of 0, whatever ``kept`` and ``GATED``.
+* The job that enters TRACK from NARROW on 128- or 512-QAM starts the
+  hand-over with a phase count of 0, whatever ``kept`` and ``GATED``.
 * A job of the hand-over whose phase count reaches 1,024 starts the phase
   that TRACK entry starts on the other constellations (full DD when
   ``kept`` is set or ``GATED`` is 0xFFF, else the gated phase), and sets
@@ -1231,6 +1235,130 @@ same four 512-QAM channels from the same records. Its 2T channels 13 and
 15, whose coarse estimates lie 3.5 and 2.7 df off, are beyond the
 windows at +-df and reach +-3df only in the eighth and ninth window, and
 neither tracks (see Limitations).
+
+TRACK entry of 128-QAM behind an echo
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+We traced channel 15 of ``toprec_echo_start_phases_32_128_40db``
+(128-QAM, 2T at 270 degrees, -30 kHz, seed 1) from the testbench's
+samples in the channel model (``cross_echo_study.py --source``), which
+gave all 49,956 of the design's records. Its coarse estimate lies 0.055
+Rs and R3_FREQ 0.063 to 0.088 Rs from the carrier, so the windows of
+positions 0 to 6 miss it. The seventh (-3df, centred 0.008 Rs off)
+reached NARROW on job 30,443 and passed its lock window on job 38,635.
+
+* Through NARROW the integrator wandered with a deviation of 408 Hz
+  (from -1,284 to +1,168 Hz) about a mean 25 Hz below the carrier, and
+  the NARROW average stood 19 Hz below it at the end. ``LOOP_FREQ`` was
+  838 Hz below the carrier on the job that entered TRACK.
+* In TRACK the DD loop held the integrator 600 to 830 Hz off, with the
+  slicer input at 14 to 20 dB against the sent symbols, so most
+  decisions were wrong and gave the loop no frequency error to act on.
+  The constellation turned by about 18 degrees every 512 jobs, full DD
+  pulled the FFE MER at the true carrier down from 25.5 to 17.8 dB, and
+  the ``MER`` against the decisions stayed at 20 to 22 dB, mostly below
+  ``MER_LOCK`` (22 dB). The lock window failed 8,192 jobs after entry.
+
+So the equalizer did not lose this channel first; the frequency handed
+from NARROW to TRACK did, as on 512-QAM. ``cross128_study.py`` runs
+trial rules from a copy of the replayed channel at job 38,000, late in
+NARROW, so every trial meets the same channel state.
+
+.. list-table:: Channel 15 from job 38,000 on, channel model, 50,000 symbols
+   :header-rows: 1
+   :widths: 52 24 24
+
+   * - Trial
+     - First valid record
+     - Wrong valid decisions
+   * - TRACK entry as before
+     - none
+     - 0
+   * - NARROW average loaded at TRACK entry, no hand-over
+     - 39,776
+     - 0
+   * - Hand-over of 1,024 jobs, no centre load
+     - 40,745
+     - 0
+   * - Both, the rule of 512-QAM (``handover``)
+     - 40,683
+     - 0
+   * - Gated phase of 2,000 jobs
+     - 41,691
+     - 0
+   * - No fast DFE step after CMA
+     - 41,841
+     - 0
+   * - DD shifts 9 and 10, or 10 and 11
+     - none
+     - 0
+
+With the centre load alone TRACK started 71 Hz from the carrier and DD
+held it. The hand-over alone pulled the integrator from 651 to 354 Hz
+below the carrier in its 1,024 jobs with the constellation within 7
+degrees. The gated phase and the run without the fast step qualified
+only once the integrator had come to within about 500 Hz of the carrier
+on its own, some 2,000 jobs after entry, so they rest on where the turn
+stood. The slower DD steps let the ``MER`` fall below ``MER_LOSS``
+(19 dB) within 512 jobs of entry, which ended TRACK.
+
+128-QAM therefore takes the TRACK entry of 512-QAM whole, the centre
+load and the hand-over (see TRACK entry of 512-QAM), so the controller
+keeps one rule for both. The centre load alone qualified this channel
+about 900 symbols sooner, but it was not measured on other channels.
+The hand-over costs every 128-QAM lock 1,024 symbols before DD starts.
+32-QAM keeps its loop's frequency. Its channels behind the same echoes
+track, and the rule was not tried on them.
+
+At the top level (seed 1, recommended settings) the results are as
+follows, with no wrong valid decision in any run. Every 32-QAM channel
+is valid from the same record as before, and every 128-QAM channel that
+tracked before is valid from 988 to 1,024 records later.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 27 27
+
+   * - Run (7 Msym/s, 40 dB)
+     - 128-QAM channels that track, before
+     - With the hand-over
+   * - ``toprec_echo_start_phases_32_128_40db``
+     - 7 of 8
+     - 8 of 8, channel 15 from record 40,683
+   * - ``toprec_echo_start_random_32_128_40db`` (seed 2)
+     - 8 of 8
+     - 8 of 8, valid from records 16,357 to 33,300
+   * - ``toprec_echo_start_random_32_128_seed1_40db``
+     - 7 of 8
+     - 7 of 8, channel 3 fails as before
+
+Channel 3 of the random run at seed 1 (128-QAM, 2T of 0.104 at 335
+degrees, +280.3 kHz) never reaches NARROW, so the hand-over does not
+touch it. Its replay gave the design's records as well.
+
+* The coarse estimate of the last SETTLE job lay 0.0201 Rs from the
+  carrier. In the first window the loop pulled in from 0.0191 Rs
+  (+134 kHz) on job 4,224 and reached the carrier only on job 8,064
+  (0.4 kHz below it). On job 8,192, where the window ends as a missed
+  one after 4 x ``DWELL`` ACQ jobs, its average was still 2.4 kHz off and
+  the steady count stood at 131.
+* The R3 window that follows was centred 0.0223 Rs off, because the 2T
+  echo biases R3_FREQ, and it left the loop 0.0177 Rs off. The third
+  window, on that ``LOOP_FREQ``, ended 0.0124 Rs off, and the windows at
+  +-2df to +-4df about the coarse estimate started 0.011 to 0.082 Rs
+  away. All nine windows missed, the escalation came on job 40,960, and
+  the two windows after the full restart missed as well.
+* The FFE MER at the true carrier stayed at 25 to 30 dB throughout, so
+  the equalizer was not the cause.
+
+A trial of the model that let a missed window of 32- or 128-QAM run on
+past its bound for as long as its steady run lasted ended the first
+window 33 jobs later, on job 8,225, where the run broke. The channel
+then qualified at symbol 27,253 in its third window, because the later
+windows started elsewhere, but channel 15 of the phases run lost its
+lock (nine windows, in NARROW at symbol 50,000), so the trial was not
+taken. A second window centred on the loop frequency after position 0
+would start on the carrier here. LOOPFIRST
 
 Events
 ~~~~~~
@@ -1995,7 +2123,7 @@ assertions on.
        ``DWELL`` 3 must go to NARROW with no failure, and 60 ACQ jobs with
        the timeout off must not fail. An alias at qualification on each of
        the eight modulations in the second attempt, with a resolved
-       frequency that changes on every job (on 512-QAM after the
+       frequency that changes on every job (on 128- and 512-QAM after the
        hand-over, with a timeout 1,024 jobs longer for it, as for the
        timeout in TRACK below). The second attempt must be
        centred on R3_FREQ of its last SETTLE job on 32-, 128- and 512-QAM
@@ -2025,11 +2153,11 @@ assertions on.
      - ``LOOP_FREQ`` held in ACQ and moved at random by up to 2^24 about
        it in NARROW, on two 512-QAM channels (one across the wrap at
        2^31), a 128-QAM and a 256-QAM channel, with ``MER_OK`` dropped
-       now and then. The first TRACK job of 512-QAM must load the leaky
-       average of 1/1024 a job, worked out by the test, and the others
-       must load nothing. No NARROW or later TRACK job may load a centre.
-       The 512-QAM channels then run exactly 1,024 hand-over jobs in the
-       HANDOVER gear with CMA, through ``MER_LOSS`` on every seventh job
+       now and then. The first TRACK job of 128- and 512-QAM must load
+       the leaky average of 1/1024 a job, worked out by the test, and that
+       of 256-QAM must load nothing. No NARROW or later TRACK job may load
+       a centre. The 128- and 512-QAM channels then run exactly 1,024
+       hand-over jobs in the HANDOVER gear with CMA, through ``MER_LOSS`` on every seventh job
        and on the last, and a ``MER_LOSS`` on the second DD job must end
        TRACK with a loss of lock.
    * - ``recovery_steady``

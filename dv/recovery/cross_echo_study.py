@@ -62,6 +62,8 @@ TRIALS = {
                "constant of 4,096 jobs, started on the first ACQ job",
     "r3_long": "512-QAM averages R3 over 4,096 symbols in the carrier, in place of 1,024",
     "no_handover_128": "128-QAM enters TRACK with the loop's own frequency and no hand-over",
+    "loop_first": "a missed first window of 32- or 128-QAM whose loop ends more than FREQ_STEP "
+                  "from the coarse estimate centres the next on LOOP_FREQ, not on R3_FREQ",
 }
 R3_SLOW_SHIFT = 12
 BASELINE = "no_track_resolved,no_r3_both"  # the controller before the two rules
@@ -102,6 +104,7 @@ class TrialRecovery(Recovery):
         model.recovery.OFFSET_BEHIND = () if "no_offset_behind" in self.trials else (6,)
         if "r3_slow" in self.trials and mod == 6:
             inputs = self.slow_r3(inputs)
+        self.inputs = inputs
         before = self.state
         if before != ST_NARROW:
             self.narrow_sum = self.narrow_jobs = 0
@@ -133,7 +136,12 @@ class TrialRecovery(Recovery):
             alias = False
         second = (self.cross_mod and not alias and self.magnitude
                   and self.magnitude == cfg["freq_step"] and not self.negative)
+        first = self.loop_second and not alias and direct and not self.magnitude
         out = super().failed(pair, cfg, events, alias, direct)
+        apart = signed32(self.coarse - self.inputs["loop_freq"])
+        if ("loop_first" in self.trials and first and self.pending == model.recovery.LOAD_R3
+                and abs(apart) > cfg["freq_step"]):
+            self.pending = model.recovery.LOAD_LOOP
         second_load = (model.recovery.LOAD_R3, model.recovery.LOAD_LOOP)
         if "no_r3_both" in self.trials and second and self.pending in second_load:
             self.pending = model.recovery.LOAD_STEP

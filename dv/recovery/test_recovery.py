@@ -826,14 +826,18 @@ def scenario_search(rng, args):
     # A loss of lock before qualification at -2df. On 256-QAM it moves the search to +4df and a
     # level step takes it back, so the next failure returns to the same offset. On 128-QAM it
     # takes the resolved frequency and keeps the search at -2df, so the step has nothing to
-    # take back and the next failure moves on to +3df.
+    # take back and the next failure moves on to +3df. The loss of lock of 128-QAM comes after
+    # its hand-over, which MER_LOSS does not end.
     for ch, modulation in ((19, 5), (25, 4)):
-        d = Driver(ch, dict(CFG, modulation=modulation, timeout=40, max_failures=0), rng)
+        timeout = 40 if modulation not in ref.TRACK_CENTRE else ref.HANDOVER_JOBS + 40
+        d = Driver(ch, dict(CFG, modulation=modulation, timeout=timeout, max_failures=0), rng)
         d.push(reinit=1)
         d.until(ACQ)
         while d.model.history["attempts"] < 4:
             d.push(mer_ok=0, lock_pass=0)
         d.until(TRACK, mer_ok=0)
+        while d.model.history["eq_phase"] == ref.DD_HANDOVER:
+            d.push(mer_ok=0)
         lost = len(d.jobs)
         d.push(mer_ok=0, mer_loss=1)
         for _ in range(3):
@@ -875,7 +879,8 @@ def scenario_search(rng, args):
     # cross constellation, on 32-QAM and 128-QAM in the first attempt, and on 32-QAM in a kept
     # attempt after a phase hit, which then runs CMA
     for ch, modulation, kept in ((26, 2, False), (27, 4, False), (28, 2, True)):
-        d = Driver(ch, dict(CFG, modulation=modulation, timeout=400, max_failures=0), rng)
+        timeout = 400 if modulation not in ref.TRACK_CENTRE else ref.HANDOVER_JOBS + 400
+        d = Driver(ch, dict(CFG, modulation=modulation, timeout=timeout, max_failures=0), rng)
         d.push(reinit=1)
         if kept:
             d.to_lock()
@@ -908,8 +913,8 @@ def scenario_search(rng, args):
     runs[29] = ("narrow_stay", d, stay)
 
     # On 128-QAM a loss of lock after lock taken back by a level step, which returns the search
-    # to offset 0, so the next failure loads R3_FREQ again
-    d = Driver(23, dict(CFG, modulation=4, timeout=40, max_failures=0), rng)
+    # to offset 0, so the next failure loads R3_FREQ again. Its timeout outlasts the hand-over.
+    d = Driver(23, dict(CFG, modulation=4, timeout=ref.HANDOVER_JOBS + 40, max_failures=0), rng)
     d.push(reinit=1)
     d.to_lock()
     for _ in range(4):
