@@ -724,7 +724,7 @@ model comparison (``dv/topmodel``) is described in its own README.
        ``toprec_echo_start_phases_256_40db``,
        ``toprec_echo_start_phases_16_512_40db``,
        ``toprec_echo_start_phases_1024_40db``
-     - ci, ci, xfail, xfail, xfail, xfail
+     - ci, ci, ci, xfail, xfail, xfail
      - Channels at 7 Msym/s and 40 dB, at the reset values, each with one
        echo of 0.316 from the first sample. On the first eight the echo is
        T/2 late at +90 or -90 degrees, with carrier offsets of 0, 0, +30
@@ -747,17 +747,19 @@ model comparison (``dv/topmodel``) is described in its own README.
        256-QAM, of 16- and 512-QAM in turn and of 1024-QAM.
    * - ``toprec_echo_start_random_40db``,
        ``toprec_echo_start_random_32_128_40db``,
+       ``toprec_echo_start_random_32_128_seed1_40db``,
        ``toprec_echo_start_random_512_40db``,
        ``toprec_echo_start_random_1024_40db``
-     - ci, ci, xfail, xfail
+     - ci, ci, xfail, xfail, xfail
      - The runs above with the echo and the offset drawn per channel from
        the run's seed. The echo is T/2 or 2T late, its phase is uniform
        over 360 degrees and its amplitude uniform up to 0.316, and the
        carrier offset is uniform over +-300 kHz. The draws are printed per
        channel, and every channel is judged as in
        ``toprec_echo_start_phases``. The first run takes QPSK, 16-, 64- and
-       256-QAM in turn, and the others take 32- and 128-QAM in turn,
-       512-QAM and 1024-QAM, each on sixteen channels.
+       256-QAM in turn, the next two 32- and 128-QAM in turn at seeds 2
+       and 1, and the last two 512-QAM and 1024-QAM, each on sixteen
+       channels.
    * - ``toprec_echo_start_random_512_none_40db``
      - ci
      - The 512-QAM run above with the same draws and an echo amplitude of
