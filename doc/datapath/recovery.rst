@@ -1020,9 +1020,10 @@ design's records exactly. We replayed the 48 channels of
 
 The loop frequency qualified channel 5 of the phases run at 22,794
 symbols and channel 15 of seed 2 at 25,394, and no replayed channel lost
-its lock. The failures left are channel 15 of the phases run (DD
-hand-over) and channel 3 of seed 1 (see Limitations). No replay sent a
-wrong valid decision. The longer windows were a trial of the study only.
+its lock. The failures left were channel 15 of the phases run, which
+tracks since 128-QAM enters TRACK on its NARROW average (see TRACK entry
+of 128-QAM behind an echo), and channel 3 of seed 1 (see Limitations).
+No replay sent a wrong valid decision. The longer windows were a trial of the study only.
 
 .. list-table:: Centre loads
    :header-rows: 1
@@ -1358,7 +1359,9 @@ then qualified at symbol 27,253 in its third window, because the later
 windows started elsewhere, but channel 15 of the phases run lost its
 lock (nine windows, in NARROW at symbol 50,000), so the trial was not
 taken. A second window centred on the loop frequency after position 0
-would start on the carrier here. LOOPFIRST
+would start on the carrier here, but it would take one of the two R3
+windows from the T/2 channels at +-90 degrees, whose coarse estimate lies
+0.12 to 0.15 Rs off. We did not try it.
 
 Events
 ~~~~~~
@@ -2269,25 +2272,15 @@ Limitations
   and the 2T channels 13 and 15, whose coarse estimates lie 0.054 and
   0.043 Rs (3.5 and 2.7 df) off, end in ACQ after a full restart. With
   the search of 512-QAM before its offsets fell one df short, channel 15
-  ended in TRACK unqualified instead. The 2T channels were not traced. In
-  ``toprec_echo_start_phases_32_128_40db`` 15 of the 16 channels track.
-  Channel 5 (128-QAM, T/2 at 90 degrees, +30 kHz) tracks from record
-  22,794 since position 2 takes the loop frequency. Channel 15 (128-QAM,
-  2T at 270 degrees) ends in SETTLE after seven attempts, and its
-  outcome has varied between runs of the same design. Neither run sent
-  a wrong valid decision.
-* We replayed channel 15 from the testbench's samples in the channel
-  model (``cross_echo_study.py --source``). Its coarse estimate lies
-  0.055 Rs and R3_FREQ 0.077 to 0.085 Rs from the carrier behind the 2T
-  echo, so the windows of positions 0 to 6 miss it, and the seventh
-  (-3df, 0.008 Rs away) reaches NARROW at 30,443 symbols and TRACK at
-  38,635. In TRACK the MER against the decisions stays near 21 dB, below
-  ``MER_LOCK``, the MER of the FFE output at the true carrier falls from
-  25.5 to 17.8 dB, and the lock window fails 8,192 jobs after entry. The
-  DD hand-over of the equalizer behind the 2T echo thus ends the
-  attempt, not the search. The loss of lock loads the resolved frequency
-  as specified, and the SETTLE, ACQ and NARROW of the next attempt do not
-  fit in the run.
+  ended in TRACK unqualified instead. The 2T channels were not traced.
+* Channel 15 of ``toprec_echo_start_phases_32_128_40db`` (128-QAM, 2T at
+  270 degrees) tracks only from record 40,683, in the seventh of its
+  nine windows before the escalation, because its coarse estimate lies
+  0.055 Rs and R3_FREQ 0.063 to 0.088 Rs from the carrier. Channel 13
+  (2T at 90 degrees) is valid only from record 46,803 and has 1,000
+  valid records in a row by symbol 47,869 of its add, about 2,100 symbols
+  inside the 50,000 of the requirement. The hand-over of 128-QAM moved
+  its lock 1,024 records later.
 * On a T/2 echo a window on the carrier often ends without diagonal lock.
   In the replay of channel 5 before the loop frequency was taken, both
   R3 windows brought the loop within 0.0008 Rs of the carrier, the first
@@ -2305,8 +2298,10 @@ Limitations
   leaving it 0.018 Rs off. Without the rule the second R3 window (R3_FREQ
   0.008 Rs off) ends with the loop on the carrier again and no diagonal
   lock. With it the second window starts from 0.018 Rs and ends 0.012 Rs
-  off. A window after position 0 that followed the loop frequency would
-  catch this channel, but we did not build or measure that. Missed windows of 8 x ``DWELL`` jobs (trial
+  off. The hand-over of 128-QAM does not touch it, because it never
+  reaches NARROW (see TRACK entry of 128-QAM behind an echo), and the
+  test keeps it as ``toprec_echo_start_random_32_128_seed1_40db``.
+  Missed windows of 8 x ``DWELL`` jobs (trial
   ``long_window`` of the study) qualified channel 3 at 18,464 symbols,
   but on the 48 channels of the three runs they lost 128-QAM channel 13
   of the phases run and channel 15 of seed 1 (behind 2T echoes, whose
