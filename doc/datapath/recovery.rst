@@ -1260,8 +1260,8 @@ reached NARROW on job 30,443 and passed its lock window on job 38,635.
   the ``MER`` against the decisions stayed at 20 to 22 dB, mostly below
   ``MER_LOCK`` (22 dB). The lock window failed 8,192 jobs after entry.
 
-So the equalizer did not lose this channel first; the frequency handed
-from NARROW to TRACK did, as on 512-QAM. ``cross128_study.py`` runs
+So the frequency that NARROW handed to TRACK lost this channel, as on
+512-QAM, and the equalizer followed. ``cross128_study.py`` runs
 trial rules from a copy of the replayed channel at job 38,000, late in
 NARROW, so every trial meets the same channel state.
 
@@ -1298,10 +1298,10 @@ With the centre load alone TRACK started 71 Hz from the carrier and DD
 held it. The hand-over alone pulled the integrator from 651 to 354 Hz
 below the carrier in its 1,024 jobs with the constellation within 7
 degrees. The gated phase and the run without the fast step qualified
-only once the integrator had come to within about 500 Hz of the carrier
-on its own, some 2,000 jobs after entry, so they rest on where the turn
-stood. The slower DD steps let the ``MER`` fall below ``MER_LOSS``
-(19 dB) within 512 jobs of entry, which ended TRACK.
+only after the turn had come to rest by chance about 2,000 jobs after
+entry, with the integrator still 670 to 830 Hz off, so they rest on
+where the turn stood. The slower DD steps let the ``MER`` fall below
+``MER_LOSS`` (19 dB) within 512 jobs of entry, which ended TRACK.
 
 128-QAM therefore takes the TRACK entry of 512-QAM whole, the centre
 load and the hand-over (see TRACK entry of 512-QAM), so the controller
@@ -1314,7 +1314,8 @@ track, and the rule was not tried on them.
 At the top level (seed 1, recommended settings) the results are as
 follows, with no wrong valid decision in any run. Every 32-QAM channel
 is valid from the same record as before, and every 128-QAM channel that
-tracked before is valid from 988 to 1,024 records later.
+tracked before is valid about 1,000 records later (988 to 1,050 records
+in the phases run and at seed 1).
 
 .. list-table::
    :header-rows: 1
