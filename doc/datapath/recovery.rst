@@ -1261,9 +1261,11 @@ reached NARROW on job 30,443 and passed its lock window on job 38,635.
   ``MER_LOCK`` (22 dB). The lock window failed 8,192 jobs after entry.
 
 So the frequency that NARROW handed to TRACK lost this channel, as on
-512-QAM, and the equalizer followed. ``cross128_study.py`` runs
-trial rules from a copy of the replayed channel at job 38,000, late in
-NARROW, so every trial meets the same channel state.
+512-QAM, and the equalizer followed. ``cross128_study.py`` replays the
+channel up to job 38,000, late in NARROW, and runs trial rules from
+there, so every trial meets the same channel state. Its trials other than
+``built``, ``centre_only`` and ``handover_only`` take the hand-over of
+128-QAM out again.
 
 .. list-table:: Channel 15 from job 38,000 on, channel model, 50,000 symbols
    :header-rows: 1
@@ -1272,25 +1274,26 @@ NARROW, so every trial meets the same channel state.
    * - Trial
      - First valid record
      - Wrong valid decisions
-   * - TRACK entry as before
+   * - TRACK entry as before (``no_handover``)
      - none
      - 0
    * - NARROW average loaded at TRACK entry, no hand-over
+       (``centre_only``)
      - 39,776
      - 0
-   * - Hand-over of 1,024 jobs, no centre load
+   * - Hand-over of 1,024 jobs, no centre load (``handover_only``)
      - 40,745
      - 0
-   * - Both, the rule of 512-QAM (``handover``)
+   * - Both, the rule of 512-QAM (``built``)
      - 40,683
      - 0
-   * - Gated phase of 2,000 jobs
+   * - Gated phase of 2,000 jobs (``gated``)
      - 41,691
      - 0
-   * - No fast DFE step after CMA
+   * - No fast DFE step after CMA (``no_fast``)
      - 41,841
      - 0
-   * - DD shifts 9 and 10, or 10 and 11
+   * - DD shifts 9 and 10, or 10 and 11 (``dd_slow``, ``dd_slower``)
      - none
      - 0
 

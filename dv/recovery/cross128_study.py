@@ -1,13 +1,12 @@
 #!/usr/bin/env python3
 """Replays one channel of a top-level log up to a chosen job, then runs trial rules from there.
 
-Each trial starts from a copy of the same channel state, so the runs differ
-only by the rules they change. Blocks of jobs give the controller's state,
+Each trial replays the channel with the model's rules up to that job, so the
+runs differ only from there on. Blocks of jobs give the controller's state,
 the loop frequency against the carrier, the MER, the FFE MER with an ideal
 carrier and the slicer MER against the sent symbols.
 """
 import argparse
-import copy
 import os
 import sys
 from multiprocessing import Pool
@@ -30,16 +29,20 @@ MODE_NAMES = {EQ_FREEZE: "FREEZE", EQ_CMA: "CMA", EQ_DD: "DD", EQ_GATED: "GATED"
 RS = 7.0e6
 
 # Trial rules, each a change of the model's controller or equalizer settings
+# Every trial but the first three takes the hand-over of 128-QAM out again, so that it changes
+# the TRACK entry that the channel had before
 TRIALS = {
-    "built": "the model as it stands",
-    "handover": "128-QAM enters TRACK on its NARROW average through the hand-over of 512-QAM",
-    "handover_only": "the hand-over of 512-QAM on 128-QAM, with no centre load at TRACK entry",
+    "built": "the model as it stands, 128-QAM entering TRACK on its NARROW average through the "
+             "hand-over",
+    "handover_only": "the hand-over on 128-QAM, with no centre load at TRACK entry",
+    "centre_only": "128-QAM loads its NARROW average as the centre at TRACK entry, with no hand-over",
+    "no_handover": "128-QAM enters TRACK with the loop's own frequency and no hand-over",
     "gated": "128-QAM starts TRACK with 2,000 jobs of the gated phase",
     "dd_slow": "DD steps 9 and 10 (EQ_STEP 0x7000CA98)",
     "dd_slower": "DD steps 10 and 11 (EQ_STEP 0x7000CBA8)",
     "no_fast": "no fast DFE step after CMA",
-    "centre_only": "128-QAM loads its NARROW average as the centre at TRACK entry, with no hand-over",
 }
+WITH_HANDOVER = ("built", "handover_only", "centre_only")
 
 
 class ModeChannel(StudyChannel):
@@ -49,8 +52,8 @@ class ModeChannel(StudyChannel):
 
 
 def apply_trial(name, channel):
-    if name in ("handover", "handover_only"):
-        model.recovery.TRACK_CENTRE = (4, 6)
+    if name not in WITH_HANDOVER:
+        model.recovery.TRACK_CENTRE = (6,)
     if name == "handover_only":
         recovery = channel.recovery
         decide = recovery.decide
@@ -64,7 +67,6 @@ def apply_trial(name, channel):
 
         recovery.decide = unloaded
     if name == "centre_only":
-        model.recovery.TRACK_CENTRE = (4, 6)
         model.recovery.HANDOVER_JOBS = 0
     if name == "gated":
         model.recovery.GATED_DEFAULT[4] = 125
@@ -148,10 +150,8 @@ def run_trial(case):
                      f"{' '.join(events)}")
     locks = [k for k, entry in enumerate(channel.log) if "LOCK" in entry["events"]]
     wrong = wrong_decisions(hold_back(channel.records, removed=False), sent2)
-    same = ""
-    if trial == "built":
-        found = first_difference(hold_back(channel.records, removed=False), design)
-        same = ", the design's records" if found is None else f", differs from the design at {found}"
+    found = first_difference(hold_back(channel.records, removed=False), design)
+    same = ", the design's records" if found is None else f", differs from the design at {found[0]}"
     head = (f"{os.path.basename(prefix)} channel {ch}, {trial}: "
             f"{'LOCK at ' + str(locks[0]) if locks else 'no LOCK'}, ends in "
             f"{STATE_NAMES[channel.log[-1]['state']]}, {wrong[0]} wrong of {wrong[1]} valid{same}")
