@@ -1362,10 +1362,28 @@ window 33 jobs later, on job 8,225, where the run broke. The channel
 then qualified at symbol 27,253 in its third window, because the later
 windows started elsewhere, but channel 15 of the phases run lost its
 lock (nine windows, in NARROW at symbol 50,000), so the trial was not
-taken. A second window centred on the loop frequency after position 0
-would start on the carrier here, but it would take one of the two R3
-windows from the T/2 channels at +-90 degrees, whose coarse estimate lies
-0.12 to 0.15 Rs off. We did not try it.
+taken.
+
+A second window centred on the loop frequency after position 0 starts
+on the carrier here. The study's trial ``loop_first`` takes
+``LOOP_FREQ`` for position 1 when the first window ends as a missed one
+with the loop more than ``FREQ_STEP`` from the coarse estimate, on 32-
+and 128-QAM. We ran it on the replays of the 48 channels of the three
+runs (the seed 2 run's log ends at about 36,400 symbols, where that run
+ended).
+
+* Channel 3 of seed 1 reached NARROW 1,024 jobs into that window and
+  qualified at symbol 19,526 with no wrong valid decision. Two other
+  channels qualified sooner, channel 10 of the phases run at 18,508
+  against 18,866 and 32-QAM channel 14 of seed 2 at 18,432 against
+  28,047.
+* Channel 4 of the phases run (32-QAM, T/2 at 90 degrees, +30 kHz,
+  coarse estimate 0.137 Rs off) had no lock in 50,000 symbols, because
+  both R3 windows went to the loop frequency, and 128-QAM channel 3 of
+  seed 2 had none within its log. Channel 1 of seed 1 qualified at
+  41,554 against 19,809.
+
+So the trial trades one channel for two and is not built.
 
 Events
 ~~~~~~
