@@ -44,7 +44,7 @@ EVENT_MASK = {name: 1 << bit for bit, name in enumerate(
 BLOCKING = sum(mask for name, mask in EVENT_MASK.items()
                if name not in ("LOCK", "STARVATION", "CYCLE_SLIP", "QUAD_JUMP"))
 DD_RANK = {EQ_GATED: 0, EQ_DD: 1, EQ_FINE: 2}  # order of the equalizer phases in TRACK
-HANDOVER_RANK = -1  # the hand-over of 512-QAM comes first
+HANDOVER_RANK = -1  # the hand-over of 128- and 512-QAM comes first
 
 CFG = dict(settle=4, dwell=3, timeout=12, max_doublings=2, max_failures=5, freq_step=1000000,
            modulation=5, eq_gated=0, eq_dwell=0)
@@ -113,7 +113,7 @@ class Driver:
 
     def to_lock(self, limit=400, **fields):
         fields.setdefault("lock_pass", 1)
-        # 512-QAM qualifies only after its hand-over
+        # 128- and 512-QAM qualify only after their hand-over
         if self.cfg["modulation"] in ref.TRACK_CENTRE:
             limit += ref.HANDOVER_JOBS
         for _ in range(limit):
@@ -519,10 +519,10 @@ def scenario_normal(rng, args):
 
 def scenario_track_centre(rng, args):
     # ACQ holds LOOP_FREQ still, so the average enters NARROW at exactly that value. NARROW then
-    # moves LOOP_FREQ about it, across the wrap on channel 7, and the first TRACK job of 512-QAM
-    # must load the average of 1/1024 a job. 128- and 256-QAM must load nothing there.
-    # 512-QAM then runs its hand-over, in which MER_LOSS must not end TRACK, and the first
-    # MER_LOSS after it must.
+    # moves LOOP_FREQ about it, across the wrap on channel 7, and the first TRACK job
+    # of 128- and 512-QAM must load the average of 1/1024 a job. 256-QAM must load nothing
+    # there. 128- and 512-QAM then run their hand-over, in which MER_LOSS must not end TRACK,
+    # and the first MER_LOSS after it must.
     cases = [(7, 6, 0x7FFF0000), (12, 6, -0x23456789), (20, 4, 0x01000000), (25, 5, 0x01000000)]
     spread = 1 << 24
     drivers = []
@@ -561,7 +561,7 @@ def scenario_track_centre(rng, args):
                 move = ref.signed32(job["loop_freq"] - average) >> 10
                 average = ref.signed32(average + move)
             control = results[entry][0]
-            if modulation == 6:
+            if modulation in ref.TRACK_CENTRE:
                 check(control["centre_load"] == 1 and control["centre"] == average & MASK32,
                       f"ch {ch}: TRACK entry centre {control['centre']:#x} load "
                       f"{control['centre_load']}, expected {average & MASK32:#x}")
@@ -835,14 +835,18 @@ def scenario_search(rng, args):
     # A loss of lock before qualification at -2df. On 256-QAM it moves the search to +4df and a
     # level step takes it back, so the next failure returns to the same offset. On 128-QAM it
     # takes the resolved frequency and keeps the search at -2df, so the step has nothing to
-    # take back and the next failure moves on to +3df.
+    # take back and the next failure moves on to +3df. The loss of lock of 128-QAM comes after
+    # its hand-over, which MER_LOSS does not end.
     for ch, modulation in ((19, 5), (25, 4)):
-        d = Driver(ch, dict(CFG, modulation=modulation, timeout=40, max_failures=0), rng)
+        timeout = 40 if modulation not in ref.TRACK_CENTRE else ref.HANDOVER_JOBS + 40
+        d = Driver(ch, dict(CFG, modulation=modulation, timeout=timeout, max_failures=0), rng)
         d.push(reinit=1)
         d.until(ACQ)
         while d.model.history["attempts"] < 4:
             d.push(mer_ok=0, lock_pass=0)
         d.until(TRACK, mer_ok=0)
+        while d.model.history["eq_phase"] == ref.DD_HANDOVER:
+            d.push(mer_ok=0)
         lost = len(d.jobs)
         d.push(mer_ok=0, mer_loss=1)
         for _ in range(3):
@@ -884,7 +888,8 @@ def scenario_search(rng, args):
     # cross constellation, on 32-QAM and 128-QAM in the first attempt, and on 32-QAM in a kept
     # attempt after a phase hit, which then runs CMA
     for ch, modulation, kept in ((26, 2, False), (27, 4, False), (28, 2, True)):
-        d = Driver(ch, dict(CFG, modulation=modulation, timeout=400, max_failures=0), rng)
+        timeout = 400 if modulation not in ref.TRACK_CENTRE else ref.HANDOVER_JOBS + 400
+        d = Driver(ch, dict(CFG, modulation=modulation, timeout=timeout, max_failures=0), rng)
         d.push(reinit=1)
         if kept:
             d.to_lock()
@@ -917,8 +922,8 @@ def scenario_search(rng, args):
     runs[29] = ("narrow_stay", d, stay)
 
     # On 128-QAM a loss of lock after lock taken back by a level step, which returns the search
-    # to offset 0, so the next failure loads R3_FREQ again
-    d = Driver(23, dict(CFG, modulation=4, timeout=40, max_failures=0), rng)
+    # to offset 0, so the next failure loads R3_FREQ again. Its timeout outlasts the hand-over.
+    d = Driver(23, dict(CFG, modulation=4, timeout=ref.HANDOVER_JOBS + 40, max_failures=0), rng)
     d.push(reinit=1)
     d.to_lock()
     for _ in range(4):
