@@ -6,8 +6,8 @@ import sys
 sys.path.insert(0, os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 
 from model.channel import WORDS, Channel, hold_back, unpack_record  # noqa: E402
-from model.monitor import (BURST_LIMIT_SHIFT, BURST_SHIFT, PAIR_SHIFT, SINGLE_SHIFT,  # noqa: E402
-                           X_MAX)
+from model.monitor import (BURST_LIMIT_SHIFT, BURST_SHIFT, GEAR_FULL_LIMIT,  # noqa: E402
+                           PAIR_SHIFT, SINGLE_SHIFT, X_MAX)
 
 FIELDS = ("eq_i", "eq_q", "dec_i", "dec_q", "err_i", "err_q", "valid", "carrier_lock", "eq_dd",
           "gap", "cycle_slip", "quad_jump")
@@ -58,7 +58,7 @@ def replay(words, samples, ch):
 
     def traced(decision, err, state, cfg, hit_detect, **kwargs):
         before = {"lock": monitor.lock, "long": monitor.long_term, "ref": monitor.burst_ref,
-                  "x1": monitor.recent[0], "x2": monitor.recent[1]}
+                  "gear": monitor.gear, "x1": monitor.recent[0], "x2": monitor.recent[1]}
         result = step(decision, err, state, cfg, hit_detect, **kwargs)
         before.update(state=state, ratio=hit_detect & 0xFF, x=min(err[0] ** 2 + err[1] ** 2, X_MAX),
                       hit="PHASE_HIT" in result["events"], burst=result["burst"],
@@ -72,10 +72,13 @@ def replay(words, samples, ch):
 
 
 def figures(job):
-    """Burst sum, the three limits and the two ratios of a job, in LSB^2 and mean powers."""
+    """Burst sum, the three limits and the two ratios of a job, in LSB^2 and mean powers. The
+    burst limit drops its second term below gear GEAR_FULL_LIMIT."""
     total = job["x"] + job["x1"] + job["x2"]
     product = job["ratio"] * job["ref"]
-    burst_limit = (product >> (BURST_LIMIT_SHIFT - 1)) + (product >> BURST_LIMIT_SHIFT)
+    burst_limit = product >> (BURST_LIMIT_SHIFT - 1)
+    if job["gear"] >= GEAR_FULL_LIMIT:
+        burst_limit += product >> BURST_LIMIT_SHIFT
     ref_mean = max(job["ref"] / 2 ** BURST_SHIFT, 1.0)
     long_mean = max(job["long"] / LONG_SCALE, 1.0)
     return {"total": total, "burst_limit": burst_limit, "single_limit": job["long"] >> SINGLE_SHIFT,
@@ -111,25 +114,32 @@ def main():
         sys.exit(f"FAIL: the model differs from the log from record {differ[0]} on")
 
     # Job n makes record n
-    print("  job state lock        x       x1       x2        U    R/256  burst_limit  U/(R/256)"
-          "   A/4096  single_limit  pair_limit  x/(A/4096)  burst single PHASE_HIT")
+    print("  job state lock gear        x       x1       x2        U    R/256  burst_limit"
+          "  U/(R/256)   A/4096  single_limit  pair_limit  x/(A/4096)  burst single PHASE_HIT")
     span = range(args.first, min(args.last + 1, len(jobs)))
     for n in span:
         job = jobs[n]
         value = figures(job)
-        print(f"{n:5d} {job['state']:5d} {int(job['lock']):4d} {job['x']:8d} {job['x1']:8d} "
-              f"{job['x2']:8d} {value['total']:8d} {value['ref_mean']:8.0f} "
+        print(f"{n:5d} {job['state']:5d} {int(job['lock']):4d} {job['gear']:4d} {job['x']:8d} "
+              f"{job['x1']:8d} {job['x2']:8d} {value['total']:8d} {value['ref_mean']:8.0f} "
               f"{value['burst_limit']:12d} {value['burst_ratio']:10.1f} {value['long_mean']:8.0f} "
               f"{value['single_limit']:13d} {value['pair_limit']:11d} "
               f"{value['single_ratio']:11.1f} {int(job['burst']):6d} {int(job['single']):6d} "
               f"{int(job['hit']):9d}")
     if len(span):
-        burst = max(figures(jobs[n])["burst_ratio"] for n in span)
+        # The largest burst ratio of each limit that applied, 8 q / 16 below the full gear
+        for full in (False, True):
+            geared = [n for n in span if (jobs[n]["gear"] >= GEAR_FULL_LIMIT) == full]
+            if geared:
+                burst = max(figures(jobs[n])["burst_ratio"] for n in geared)
+                burst_limit = (12 if full else 8) * jobs[geared[0]]["ratio"] / 16
+                print(f"largest U/(R/256) {burst:.1f} against {burst_limit:g} over "
+                      f"{len(geared)} jobs " + ("from" if full else "below")
+                      + f" gear {GEAR_FULL_LIMIT}")
         single = max(figures(jobs[n])["single_ratio"] for n in span)
-        burst_limit = 12 * jobs[span[0]]["ratio"] / 16
         single_limit = LONG_SCALE >> SINGLE_SHIFT
-        print(f"largest U/(R/256) {burst:.1f} against {burst_limit:g}, largest x/(A/4096) "
-              f"{single:.1f} against {single_limit}, {sum(jobs[n]['hit'] for n in span)} PHASE_HIT")
+        print(f"largest x/(A/4096) {single:.1f} against {single_limit}, "
+              f"{sum(jobs[n]['hit'] for n in span)} PHASE_HIT")
 
 
 if __name__ == "__main__":
