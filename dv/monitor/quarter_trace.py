@@ -21,7 +21,8 @@ AFTER = 112  # jobs run after a hit
 class Tap:
     """Keeps the monitor's inputs and the context it reads, job by job: decision, error,
     state, lock bit and long-term average before the job, job count, PHASE_HIT, the burst
-    reference before the job and the burst detector's own flag."""
+    reference before the job, the burst detector's own flag and the reference gear before the
+    job."""
 
     def __init__(self, channel):
         self.rows = []
@@ -29,11 +30,12 @@ class Tap:
         step = monitor.step
 
         def traced(decision, err, state, cfg, hit_detect, **kwargs):
-            before = (monitor.lock, monitor.long_term, monitor.jobs, monitor.burst_ref)
+            before = (monitor.lock, monitor.long_term, monitor.jobs, monitor.burst_ref,
+                      monitor.gear)
             result = step(decision, err, state, cfg, hit_detect, **kwargs)
             self.rows.append((decision[0], decision[1], err[0], err[1], state, int(before[0]),
                               before[1], before[2], int("PHASE_HIT" in result["events"]),
-                              before[3], int(result["burst"])))
+                              before[3], int(result["burst"]), before[4]))
             return result
 
         monitor.step = traced
