@@ -904,11 +904,16 @@ windows of neighbouring jobs overlap, so counting every job as a trial
 overstates the rate. At the limit of 39 the rate is 1.7e-3 per
 channel-hour, and 0.01 would allow a limit of 36.9. The limits that give
 0.01 per channel-hour over 2, 3 and 4 jobs are 33.7, 36.9 and 39.8 mean
-powers. At those limits three jobs caught as many turns as four on QPSK,
-16-QAM and 64-QAM at 40 dB, while four caught 1% more on 256-QAM and 3 more
-of 123 on 1024-QAM, and two jobs caught as many on QPSK and fewer on the
-others. We took three, which keeps one error power less in the level word
-than four.
+powers. At those limits three jobs caught at least as many turns as two or
+four on QPSK, 16-QAM, 64-QAM and 256-QAM at 40 dB, while on 1024-QAM four
+caught 52 of 192 and three 30. We took three, which keeps one error power
+less in the level word than four.
+
+The rate rests mostly on how far R can stand below the error power of the
+job. A steady Gaussian error power lets R wander by 4.4%, which gives the
+1.7e-3 above. A wander of 6% would give 4.8e-3 at the same limit, and one of
+7.5% would give 1.8e-2. The error power of a tracking channel is not steady
+(see Measured turns and false alarms).
 
 The limit follows the ratio field because ``HIT_DETECT`` has no spare bit
 that reaches the monitor. A ratio lowered for the window tests lowers the
@@ -944,123 +949,187 @@ at the lower Es/N0, each case seeded on its own).
   leaves out the turns that another detector flagged first. The latency
   counts records from that first record. The peak is the largest U / (R /
   256) of the turn before its first event.
-* The false alarms come from the locked TRACK jobs of the channels without
-  a turn, leaving out the first 500 of each lock. They are counted at the
-  limit of 39, and the tail of U / (R / 256) is also fitted beyond its
-  99.9th percentile with an exponential and scaled to a channel-hour.
+* The false alarms come from every locked TRACK job of the channels
+  without a turn, counted at the limit of the job's gear. Their rate is
+  estimated for Gaussian errors of each job's own power, against the level
+  at which R stood. That level is R / 256 over the mean error power of the
+  256 jobs after the job, which is independent of both R and the burst sum.
+  The mean of 256 error powers scatters by 6.25% itself, so this spread
+  (that of a Gamma variable of shape 256) is taken out of the log mean and
+  variance of the levels, while their deviations keep the shape that was
+  measured. The jobs from gear 5 on give a rate per channel-hour, and those
+  below it a rate per lock at the limit of 26.
+
+On logs of Gaussian errors of a steady power with the same number of jobs
+(``burst_design.py`` runs 20 of them first) the estimate falls between
+1.1e-3 and 2.2e-3 per channel-hour, around the 1.7e-3 of the design. The
+fit that this table used before, an exponential through the burst ratios
+beyond their 99.9th percentile carried out to 39, gives 9e-6 to 1.5 on the
+same logs and exceeds 0.01 on half of them, because about 100 overlapping
+sums near 11 mean powers set its slope. The failures of that fit at 40 dB
+(1.4e-2, 3.8e-2 and 0.45 per channel-hour on 16-, 64- and 1024-QAM) and its
+lower figures on the design measured before both came from that scatter.
+At seed 2 the same fit gave 0.81 on 16-QAM.
 
 .. list-table::
    :header-rows: 1
-   :widths: 12 9 14 10 14 12 15 14
+   :widths: 11 8 13 9 12 11 12 11 13
 
    * - ``MOD``
      - Es/N0
      - Turns caught, burst and all
      - Latency
      - Peak, median and 10th percentile
-     - Quiet jobs
+     - Quiet jobs from gear 5
      - Largest quiet ratio, alarms counted
-     - Fitted alarms per channel-hour
+     - Log deviation of the level
+     - Alarms per channel-hour
    * - QPSK
      - 40 dB
-     - 191, 192 of 192
+     - 190, 192 of 192
      - 5 records
-     - 76.5, 44.5
-     - 98,737
-     - 15.2, 0
-     - 6.7e-6
+     - 74.5, 42.4
+     - 97,665
+     - 15.5, 0
+     - 0.051
+     - 1.6e-3
    * - QPSK
      - 13.8 dB
      - 0, 0 of 192
      -
-     - 9.4, 6.7
-     - 96,688
+     - 9.4, 6.8
+     - 96,640
      - 25.5, 0
-     - 0.70
+     - 0.046
+     - 1.8e-3
    * - 16-QAM
      - 40 dB
-     - 188, 192 of 192
-     - 6 records
-     - 83.4, 44.9
-     - 98,737
-     - 16.1, 0
-     - 7.5e-4
+     - 189, 192 of 192
+     - 7 records
+     - 75.6, 41.9
+     - 96,641
+     - 17.2, 0
+     - 0.059
+     - 3.1e-3
    * - 16-QAM
      - 20.9 dB
      - 0, 0 of 192
      -
-     - 13.1, 7.8
-     - 98,738
-     - 16.8, 0
-     - 2.1e-3
+     - 13.3, 7.9
+     - 96,642
+     - 16.2, 0
+     - 0.041
+     - 1.4e-3
    * - 64-QAM
      - 40 dB
-     - 187, 192 of 192
-     - 6 records
-     - 78.0, 43.7
-     - 98,737
-     - 16.9, 0
-     - 2.9e-4
+     - 190, 192 of 192
+     - 7 records
+     - 80.8, 42.5
+     - 97,665
+     - 21.1, 0
+     - 0.071
+     - 1.4e-2
    * - 64-QAM
      - 27.2 dB
-     - 11, 11 of 192
-     - 8 records
-     - 21.0, 11.8
-     - 98,737
-     - 14.9, 0
-     - 9.6e-6
+     - 16, 17 of 192
+     - 7 records
+     - 21.9, 12.6
+     - 96,641
+     - 14.8, 0
+     - 0.043
+     - 1.5e-3
    * - 256-QAM
      - 40 dB
-     - 164, 167 of 192
-     - 12 records
-     - 45.7, 36.2
-     - 98,698
-     - 16.6, 0
-     - 6.3e-4
+     - 183, 189 of 192
+     - 8 records
+     - 51.7, 40.3
+     - 96,640
+     - 19.0, 0
+     - 0.064
+     - 4.8e-3
    * - 256-QAM
      - 33.3 dB
-     - 16, 17 of 180
-     - 12 records
-     - 24.0, 14.4
-     - 88,313
-     - 15.6, 0
-     - 8.0e-4
+     - 24, 26 of 192
+     - 29 records
+     - 27.4, 17.2
+     - 96,640
+     - 17.5, 0
+     - 0.042
+     - 1.4e-3
    * - 1024-QAM
      - 40 dB
-     - 7, 7 of 88
-     - 7 records
-     - 17.7, 10.6
-     - 39,814
-     - 14.3, 0
-     - 9.7e-5
+     - 29, 29 of 192
+     - 8 records
+     - 27.1, 18.6
+     - 84,353
+     - 20.7, 0
+     - 0.076
+     - 1.6e-2
    * - 1024-QAM
      - 39.3 dB
-     - 2, 2 of 47
-     - 6 records
-     - 20.2, 12.7
-     - 18,356
-     - 17.8, 0
-     - 0.017
+     - 14, 14 of 163
+     - 8 records
+     - 20.2, 13.0
+     - 70,016
+     - 19.6, 0
+     - 0.067
+     - 1.0e-2
 
 The lower Es/N0 of each constellation gives a symbol error rate of 1e-6.
-Of the 1024-QAM channels, all four at 40 dB and two at 39.3 dB qualified a
-lock within the run, three at 40 dB and one at 39.3 dB well after symbol
-14,000, so those cases rest on fewer turns and quiet jobs. No case raised
-a burst alarm without a turn. The fitted rates of QPSK at 13.8 dB and
-1024-QAM at 39.3 dB exceed 0.01 per channel-hour because a few quiet sums
-reached 18 to 25 times the mean, well above the Gaussian tail, and the
-exponential fit carries them to the limit.
+Two of the 1024-QAM channels at 39.3 dB qualified their lock after symbol
+14,000 (at jobs 16,184 and 23,180), so that case rests on fewer turns and
+quiet jobs. No case raised a burst alarm without a turn, and no quiet sum
+came within 13 mean powers of the limit.
 
-On QPSK, 16-QAM and 64-QAM at 40 dB every turn was caught within 6
-records, 1 to 5 of the 192 by another detector before the burst
-detector. On 256-QAM at 40 dB 13% of the turns stay below the limit. At
-the operating points of all five constellations and on 1024-QAM at 40 dB
-the peak of a tenth of the turns lies below the largest quiet sum, so a
-limit that caught those turns would raise a false alarm in every 100,000
-or so quiet jobs, thousands of times per channel-hour. A turn that no
-detector catches changes the rotation of the valid records with no event,
-because nothing after the transient tells the new rotation from the old
-one.
+The single error powers are exponential within their statistical error in
+every case. Against the mean of the 2,048 jobs after them, their tail
+beyond the 99th percentile has a scale of 0.94 to 1.05 mean powers, against
+1 for Gaussian errors and a standard error of about 0.034. Two error powers
+above that percentile one or two jobs apart came 0.5 to 2 times as often as
+chance, and 1.2 times over all cases, as the surges below would give.
+
+What sets the rate is the level of the reference. At the Es/N0 of a symbol
+error rate of 1e-6 the noise dominates the error power, the log deviation
+of the level is 0.041 to 0.046 on QPSK to 256-QAM, and the rate is that of
+the design. At 40 dB the error power that the loops
+of the channel add is a larger part, and it surges. In the deepest surges
+of 64-QAM and 1024-QAM the mean error power of the next 256 jobs stood 28%
+to 57% above R, with both its radial and its tangential part raised, while
+R follows only with its time constant of 256 jobs. A job in such a surge
+meets a limit of 25 to 30 of its own mean powers. One job in 1,000 met a
+level below 0.745 on 64-QAM and 1024-QAM at 40 dB, whose log deviations of
+0.071 and 0.076 put the rates at 1.4e-2 and 1.6e-2 per channel-hour, above
+the 0.01 the limit was set for. ``monitor_burst_design`` therefore fails on
+those two cases, and ``monitor_burst_design_floor`` on 1024-QAM at 39.3 dB,
+where the level deviates by 0.067 and the rate is 1.0e-2. We have not
+traced which loop makes the surges.
+
+Those figures depend on the span of the mean. With the mean of 64, 128 or
+512 jobs in place of 256 the rate of 64-QAM at 40 dB moves between 8.5e-3
+and 1.6e-2, that of 1024-QAM between 1.1e-2 and 5.5e-2, and the others stay
+within a factor 1.7. A log-normal level with the same deviation gives
+6.4e-3 and 9.0e-3 for the two, since the measured levels have the longer
+low tail. At seed 2 (16-, 64- and 1024-QAM at 40 dB) the rates were
+4.1e-3, 2.5e-2 and 6.0e-3. The counts of quiet ratios above 10 and 13 mean
+powers are within 0.9 to 1.35 times the prediction in every case at 40 dB,
+while 1024-QAM had 9 ratios above 16 against 2.8 predicted, from 5 bursts,
+so its tail may be heavier still.
+
+Below gear 5 the quiet locks held 4,900 to 7,700 jobs per case, the
+largest ratio was 16.5 against the early limit of 26, and the estimate gives
+2e-6 to 3.4e-5 false alarms per lock. The level deviates by 0.039 to 0.11
+there, and on 1024-QAM, whose error power is still falling, R stands about
+8% high.
+
+On QPSK, 16-QAM and 64-QAM at 40 dB every turn was caught within 7
+records, 2 or 3 of the 192 by another detector before the burst detector.
+On 256-QAM at 40 dB no detector caught 3 of the 192 turns. At the
+operating points of all five constellations and on 1024-QAM at 40 dB the
+peak of a tenth of the turns lies below the largest quiet sum, so a limit
+that caught those turns would raise a false alarm in every 100,000 or so
+quiet jobs, thousands of times per channel-hour. A turn that no detector
+catches changes the rotation of the valid records with no event, because
+nothing after the transient tells the new rotation from the old one.
 
 The table was measured with every detector of the model, the
 single-symbol test included.
@@ -1074,8 +1143,8 @@ Msym/s and 40 dB once each has 150 valid records in a row, which is about
 twelve steps of +-90 degrees raised no event, and the valid records after
 each turned by 90 degrees. ``dv/monitor/hit_replay.py`` runs one channel of
 the bench's sample log through the model, checks every record against the
-record log and prints the lock bit, x, x1, x2, U, R, A and the limits job
-by job. The model matched every record of the three channels.
+record log and prints the lock bit, the gear, x, x1, x2, U, R, A and the
+limits job by job. The model matched every record of the three channels.
 
 .. list-table::
    :header-rows: 1
@@ -1675,7 +1744,7 @@ from its first symbol.
      - ``monitor_burst_design`` (model logs of 256-QAM for the rates),
        ``monitor_false_alarm_top_30`` and ``toprec_false_alarm_35db``
      - no event in 320,000 records of ``sdm_top``
-     - no event in 3.2 million records of ``sdm_top``, 5.0e-4 fitted at
+     - no event in 3.2 million records of ``sdm_top``, 1.4e-3 estimated at
        33.3 dB in the model
    * - Single-symbol, error power above 32 times the mean, or twice in a
        row above 16 times
@@ -2042,16 +2111,17 @@ at most, and 13 false alarms against 22.8 predicted at the lowered ratio.
    * - ``monitor_hit_design_loop``
      - The same with the closed-loop statistics of ``sdm_top``
      - 0.023 false alarms per channel-hour, 4e-5 of hits missed
-   * - ``monitor_burst_design`` (long)
+   * - ``monitor_burst_design`` (long, known issue)
      - Turns of +-90 degrees and quiet tracking on the model, QPSK, 16-,
        64-, 256- and 1024-QAM at 40 dB (see Burst detector). The Gaussian
-       rate and every case at most 0.01 false alarms per channel-hour,
-       every turn on QPSK, 16-QAM and 64-QAM caught
-     - See the burst detector table
-   * - ``monitor_burst_design_floor`` (known issue)
+       rate and every case at most 0.01 false alarms per channel-hour, the
+       estimate within a factor 2 of the Gaussian rate on logs of Gaussian
+       errors, every turn on QPSK, 16-QAM and 64-QAM caught
+     - Fails, 1.4e-2 and 1.6e-2 false alarms per channel-hour on 64-QAM
+       and 1024-QAM (see the burst detector table)
+   * - ``monitor_burst_design_floor`` (long, known issue)
      - The same at the Es/N0 of a symbol error rate of 1e-6
-     - Fails, the fitted rates of QPSK at 13.8 dB and 1024-QAM at 39.3 dB
-       are 0.70 and 0.017 per channel-hour
+     - Fails, 1.0e-2 false alarms per channel-hour on 1024-QAM at 39.3 dB
    * - ``monitor_drift``
      - Phase ramps on 256-QAM at 35 dB, steps of +-6 dB on every
        constellation but QPSK, and quiet tracking of QPSK to
@@ -2163,22 +2233,26 @@ Limitations
 * Level steps between about 2 and 5 dB down have not been analysed. The
   outer test of 32-QAM assumes uniformly distributed symbols, as the
   energy bounds do.
-* The burst limit of the first gears was set on one step at one seed, and
-  its false-alarm rate of about 2.5e-5 per lock is a Gaussian estimate.
-  The quiet locks of the model show its margin but hold too few jobs below
-  gear 5 to measure its rate (see Reference gear).
+* The burst limit of the first gears was set on one step at one seed. Its
+  false-alarm rate of 2e-6 to 3.4e-5 per lock in the model (about 2.5e-5
+  on Gaussian errors) rests on four locks per case (see Measured turns and
+  false alarms).
 * A 90 degree phase hit is caught only on its transient, and no
   constellation has a bound. At 40 dB the detectors caught every one of
-  192 turns on QPSK, 16-QAM and 64-QAM, 167 of 192 on 256-QAM and 7 of 88
-  on 1024-QAM. On 256-QAM at 7 Msym/s they missed 6 of 40 turns in the
+  192 turns on QPSK, 16-QAM and 64-QAM, 189 of 192 on 256-QAM and 29 of
+  192 on 1024-QAM. On 256-QAM at 7 Msym/s they missed 6 of 40 turns in the
   first 2,000 jobs of a lock of the model, measured before the reference
   gear. ``toprec_hit90_256_40db``
   failed for that reason and now flags every step at seeds 5 to 7. At the
   Es/N0 of a symbol error rate of 1e-6 the transient
   is as large as the noise, and they caught none on QPSK and 16-QAM and
-  6% to 9% of the turns on 64-QAM and 256-QAM. The burst detector's
-  false-alarm rates are extrapolated from 18,000 to 99,000 jobs per case
-  at one seed, and its limit moves with the ratio field.
+  9% to 14% of the turns on 64-QAM and 256-QAM. The burst detector's
+  false-alarm rates come from 70,000 to 98,000 quiet jobs per case at one
+  seed, with three cases at a second. They assume Gaussian errors of each
+  job's own power and change by up to a factor 3.4 with the span of the
+  mean that measures the reference's level. On 64-QAM and 1024-QAM at 40
+  dB they exceed 0.01 per channel-hour. Its limit moves with the ratio
+  field.
 * The lag detector's figures come from one ramp rate and one echo size on
   256-QAM. Its false-alarm rates after the change of the long-term average
   come from about 4,000 windows per level.
