@@ -1110,7 +1110,9 @@ and 1.6e-2, that of 1024-QAM between 1.1e-2 and 5.5e-2, and the others stay
 within a factor 1.7. A log-normal level with the same deviation gives
 6.4e-3 and 9.0e-3 for the two, since the measured levels have the longer
 low tail. At seed 2 (16-, 64- and 1024-QAM at 40 dB) the rates were
-4.1e-3, 2.5e-2 and 6.0e-3. The counts of quiet ratios above 10 and 13 mean
+4.1e-3, 2.5e-2 and 6.0e-3. The model on which the earlier table was
+measured gives 2.3e-3, 6.8e-3 and 5.0e-3 for the same three at seed 1, with
+log deviations of 0.057, 0.066 and 0.070, so the surges are not new. The counts of quiet ratios above 10 and 13 mean
 powers are within 0.9 to 1.35 times the prediction in every case at 40 dB,
 while 1024-QAM had 9 ratios above 16 against 2.8 predicted, from 5 bursts,
 so its tail may be heavier still.
