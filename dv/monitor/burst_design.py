@@ -280,6 +280,8 @@ def main():
                           for level in predicted))
         if rate > args.alarms:
             failures.append(f"{case}: {rate:.1e} false alarms per channel-hour")
+        if flags.any():
+            failures.append(f"{case}: {int(flags.sum())} burst alarms without a turn")
 
         # A sum above the level counts up to WINDOW times, which widens the count's spread
         expected = predicted[CHECK_LEVEL]
@@ -297,6 +299,9 @@ def main():
                   f"{np.median(levels):.3f} times the error power, log deviation {deviation:.3f}, "
                   f"0.1% below {np.quantile(levels, 0.001):.3f}; {per_lock:.1e} false alarms per "
                   "lock")
+            if flags.any():
+                failures.append(f"{case}: {int(flags.sum())} burst alarms without a turn below "
+                                f"gear {GEAR_FULL_LIMIT}")
     for text in failures:
         print("FAIL:", text)
     if failures:
