@@ -2118,7 +2118,9 @@ at most, and 13 false alarms against 22.8 predicted at the lowered ratio.
        64-, 256- and 1024-QAM at 40 dB (see Burst detector). The Gaussian
        rate and every case at most 0.01 false alarms per channel-hour, the
        estimate within a factor 2 of the Gaussian rate on logs of Gaussian
-       errors, every turn on QPSK, 16-QAM and 64-QAM caught
+       errors, no burst alarm without a turn, no more quiet ratios above 10
+       than the estimate explains, every turn on QPSK, 16-QAM and 64-QAM
+       caught
      - Fails, 1.4e-2 and 1.6e-2 false alarms per channel-hour on 64-QAM
        and 1024-QAM (see the burst detector table)
    * - ``monitor_burst_design_floor`` (long, known issue)
