@@ -35,6 +35,8 @@ NARROW_SHIFT = 10  # and 1/1024 in NARROW
 TRACK_CENTRE = (6,)  # 512-QAM enters TRACK on the NARROW average, through a hand-over
 HANDOVER_JOBS = 1024  # first TRACK jobs of 512-QAM, NARROW detector at TRACK gains
 OFFSET_BEHIND = (6,)  # 512-QAM, whose offsets are one FREQ_STEP short of their magnitude
+R3_AVERAGE = (6,)  # 512-QAM, whose R3 windows are centred on the average of R3_FREQ
+R3_AVERAGE_SHIFT = 12  # that average moves 1/4096 of the way to R3_FREQ a job
 SQUARE_STEADY = 1 << 22  # Rs/1024, square constellations, whose average is the raw LOOP_FREQ
 RESTART_LEAD = 16
 MERGE_WINDOW = 64  # records before a level step whose loss of lock joins it
@@ -112,6 +114,8 @@ class Recovery:
         self.ref = 0
         self.average = 0  # leaky average of LOOP_FREQ in ACQ and NARROW
         self.coarse = 0  # COARSE_FREQ of the last SETTLE job
+        self.r3_average = 0  # leaky average of R3_FREQ
+        self.r3_running = False  # from the first ACQ job on, before it the average is R3_FREQ
         self.timer = 0
         self.timeout = 0
         self.doublings = 0
@@ -399,6 +403,19 @@ class Recovery:
         if state == ST_SETTLE:
             self.coarse = inputs["coarse_freq"]
 
+        # R3 windows of 512-QAM take the average as this job read it
+        r3_freq = inputs.get("r3_freq")
+        r3_centre = r3_freq
+        if r3_freq is not None:
+            if mod in R3_AVERAGE and self.r3_running:
+                r3_centre = self.r3_average
+            if self.r3_running:
+                move = wrap(r3_freq - self.r3_average, 32) >> R3_AVERAGE_SHIFT
+                self.r3_average = wrap(self.r3_average + move, 32)
+            else:
+                self.r3_average = wrap(r3_freq, 32)
+                self.r3_running = state == ST_ACQ
+
         # The carrier's integrator held at its window edge for PIN_RUN jobs, judged in ACQ at
         # diagonal lock, in NARROW and TRACK, and the applied frequency beyond the limit in
         # qualified TRACK. One clamp sets the flag for 255 jobs.
@@ -554,7 +571,6 @@ class Recovery:
             self.timer = 0
             apart = wrap(self.coarse - inputs["loop_freq"], 32)
             stale = not -cfg["freq_step"] <= apart <= cfg["freq_step"]
-            r3_freq = inputs.get("r3_freq")
             if self.pending in (LOAD_R3, LOAD_LOOP) and r3_freq is None:
                 # A carrier without R3_FREQ leaves the first offsets in place
                 self.pending = LOAD_STEP
@@ -564,7 +580,7 @@ class Recovery:
                 if self.pending == LOAD_RESOLVED:
                     base = inputs["resolved_freq"]
                 elif self.pending == LOAD_R3:
-                    base = r3_freq
+                    base = r3_centre
                 elif self.pending == LOAD_LOOP:
                     base = inputs["loop_freq"]
                 offset = 0

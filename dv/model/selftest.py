@@ -1323,7 +1323,7 @@ def test_recovery():
 
     # With R3_FREQ the first two windows after the estimate take R3_FREQ of the job that ends the
     # window before, except that on 32- and 128-QAM the second takes LOOP_FREQ of that job
-    for mod, second in ((2, "loop"), (4, "loop"), (6, "r3")):
+    for mod in (2, 4):
         unit = R.Recovery()
         trace = []
         for n in range(32):
@@ -1331,9 +1331,24 @@ def test_recovery():
             trace.append(recovery_job(unit, cfg, reinit=n == 0, mod=mod, coarse_freq=coarse,
                                       r3_freq=5000 + n, loop_freq=7000 + 2 * n + ((n % 2) << 29)))
         loads = [(n, ctl["centre"]) for n, (ctl, _) in enumerate(trace) if ctl["centre_load"]]
-        want = 7000 + 2 * 26 if second == "loop" else 5000 + 26
-        check(loads == [(3, 300), (15, 5014), (27, want)],
+        check(loads == [(3, 300), (15, 5014), (27, 7000 + 2 * 26)],
               f"centres of missed windows with R3_FREQ on modulation {mod}: {loads}")
+
+    # On 512-QAM both take the average of R3_FREQ as that job reads it. The average is R3_FREQ
+    # up to the first ACQ job (job 3) and then moves 1/4096 of the way a job, rounded down.
+    unit = R.Recovery()
+    trace = []
+    average = {}
+    for n in range(32):
+        r3 = 5000 + (n << 20)
+        average[n] = r3 if n <= 3 else average[n - 1] + ((r3 - average[n - 1]) >> 12)
+        coarse = 300 if unit.state == R.ST_SETTLE else 900 + n
+        trace.append(recovery_job(unit, cfg, reinit=n == 0, mod=6, coarse_freq=coarse,
+                                  r3_freq=r3, loop_freq=7000 + 2 * n + ((n % 2) << 29)))
+    loads = [(n, ctl["centre"]) for n, (ctl, _) in enumerate(trace) if ctl["centre_load"]]
+    check(loads == [(3, 300), (15, average[13]), (27, average[25])] and
+          average[13] != 5000 + (13 << 20) and average[25] != average[13],
+          f"centres of missed windows on 512-QAM: {loads}")
 
     # A pending centre load survives a loss of signal during SETTLE
     cfg = R.recovery_cfg(settle=4, dwell=100, timeout=0)

@@ -58,11 +58,9 @@ TRIALS = {
     "steady_512": "the steady band of 512-QAM is Rs/1024 on the average",
     "no_offset_behind": "512-QAM offsets take their whole magnitude, so the search leaves out "
                         "+-FREQ_STEP about the coarse estimate",
-    "r3_slow": "the R3 windows of 512-QAM are centred on a leaky average of R3_FREQ with a time "
-               "constant of 4,096 jobs, started on the first ACQ job",
+    "r3_raw": "the R3 windows of 512-QAM are centred on R3_FREQ itself, not on its average",
     "r3_long": "512-QAM averages R3 over 4,096 symbols in the carrier, in place of 1,024",
 }
-R3_SLOW_SHIFT = 12
 BASELINE = "no_track_resolved,no_r3_both"  # the controller before the two rules
 
 
@@ -87,7 +85,6 @@ class TrialRecovery(Recovery):
     def __init__(self, trials):
         self.trials = trials
         self.narrow_sum = self.narrow_jobs = 0
-        self.r3_average = None
         super().__init__()
 
     def decide(self, pair, inputs, cfg, eq_phase=0, mod=0):
@@ -99,8 +96,7 @@ class TrialRecovery(Recovery):
         wide = "steady_wide" in self.trials or ("steady_512" in self.trials and mod == 6)
         model.recovery.STEADY = 1 << (22 if wide else 21)
         model.recovery.OFFSET_BEHIND = () if "no_offset_behind" in self.trials else (6,)
-        if "r3_slow" in self.trials and mod == 6:
-            inputs = self.slow_r3(inputs)
+        model.recovery.R3_AVERAGE = () if "r3_raw" in self.trials else (6,)
         before = self.state
         if before != ST_NARROW:
             self.narrow_sum = self.narrow_jobs = 0
@@ -115,17 +111,6 @@ class TrialRecovery(Recovery):
             elif "no_track_average" in self.trials:
                 self.load = False
         return out
-
-    def slow_r3(self, inputs):
-        """R3_FREQ averaged from the first ACQ job on, in place of the carrier's."""
-        r3 = inputs["r3_freq"] & 0xFFFFFFFF
-        if self.r3_average is None:
-            if self.state != ST_ACQ:
-                return inputs
-            self.r3_average = r3
-        step = signed32(r3 - self.r3_average) >> R3_SLOW_SHIFT
-        self.r3_average = (self.r3_average + step) & 0xFFFFFFFF
-        return dict(inputs, r3_freq=self.r3_average)
 
     def failed(self, pair, cfg, events, alias=False, direct=False):
         if "no_track_resolved" in self.trials and alias == LOAD_RESOLVED and "ALIAS" not in events:
@@ -161,8 +146,9 @@ class StudyChannel(Channel):
 
 
 def run_case(case):
-    text, seed, symbols, trials, tau = case
+    text, seed, symbols, trials, tau, r3_shift = case
     name, mod, offset, echo = parse_case(text)
+    model.recovery.R3_AVERAGE_SHIFT = r3_shift
     model.recovery.GATED_DEFAULT[6] = 125 if "gated" in trials else PHASE_OFF
     model.carrier.R3_SHIFT = {6: 12} if "r3_long" in trials else {}
     if tau:
@@ -190,7 +176,8 @@ def run_source(case):
     The bench writes CFG, NCO_INC, FREQ_LIMIT and LOS only, so the other words
     are the reset values, whatever the log's header says of them.
     """
-    prefix, ch, symbols, trials, _ = case
+    prefix, ch, symbols, trials, _, r3_shift = case
+    model.recovery.R3_AVERAGE_SHIFT = r3_shift
     model.carrier.R3_SHIFT = {6: 12} if "r3_long" in trials else {}
     samples, sent, design, header, offset = read_log(prefix, ch)
     mod = header["cfg"] >> 1 & 7
@@ -308,6 +295,8 @@ def main():
                         + f", or baseline for {BASELINE}")
     parser.add_argument("--tau512", type=lambda text: int(text, 0), default=0,
                         help="default ACQ gate radius of 512-QAM, raw UQ6.10 (23927 for 23.366)")
+    parser.add_argument("--r3-shift", type=int, default=model.recovery.R3_AVERAGE_SHIFT,
+                        help="time constant of the R3 average of 512-QAM, log2 of the jobs")
     parser.add_argument("--source", action="append", default=[], metavar="PREFIX:CH",
                         help="replay channel CH of a top-level log (+log=PREFIX) in place of the cases")
     parser.add_argument("--jobs", type=int, default=2)
@@ -319,12 +308,12 @@ def main():
     unknown = trials - set(TRIALS)
     if unknown:
         parser.error(f"unknown trials {', '.join(sorted(unknown))}")
-    cases = [(text, int(seed), args.symbols, trials, args.tau512)
+    cases = [(text, int(seed), args.symbols, trials, args.tau512, args.r3_shift)
              for text in args.cases or SETS[args.set] for seed in args.seeds.split(",")]
     runner = run_case
     if args.source:
         cases = [(text.rsplit(":", 1)[0], int(text.rsplit(":", 1)[1]), args.symbols, trials,
-                  args.tau512) for text in args.source]
+                  args.tau512, args.r3_shift) for text in args.source]
         runner = run_source
     qualified = aliased = wrong_total = 0
     times = []

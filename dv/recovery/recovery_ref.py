@@ -23,6 +23,8 @@ NARROW_SHIFT = 10  # the average of LOOP_FREQ in NARROW
 TRACK_CENTRE = (6,)  # 512-QAM enters TRACK on that average, through the hand-over
 HANDOVER_JOBS = 1024
 OFFSET_BEHIND = (6,)  # 512-QAM offsets are one FREQ_STEP short of the magnitude
+R3_AVERAGE = (6,)  # 512-QAM centres its R3 windows on the average of R3_FREQ
+R3_AVERAGE_SHIFT = 12
 SQUARE_STEADY_BAND = 1 << 22  # square constellations, whose average is the raw LOOP_FREQ
 RESTART_LEAD = 16
 RESTART_TIMEOUT = 64
@@ -41,7 +43,7 @@ HISTORY_FIELDS = ("state", "qualified", "gap", "full", "tau_default", "load", "c
                   "remaining", "limit", "doublings", "attempts", "relocks", "restarts",
                   "magnitude", "negative", "average", "anchor", "coarse", "sent", "landing",
                   "held", "held_kind", "eq_kept", "merge", "doubled", "eq_phase", "phase_count",
-                  "pin_run")
+                  "pin_run", "r3_average", "r3_running")
 
 
 def signed32(value):
@@ -143,6 +145,15 @@ class Channel:
         shift = NARROW_SHIFT if state == NARROW else AVERAGE_SHIFT if on_cross else 0
         move = 0 if start else signed32(job["loop_freq"] - h["average"]) >> shift
         apart = signed32(job["coarse_freq"] - job["loop_freq"])
+        # The R3 average follows R3_FREQ up to the first ACQ job and then moves 1/4096 of the way
+        r3_centre = job["r3_freq"] & MASK32
+        if h["r3_running"]:
+            r3_move = signed32(job["r3_freq"] - h["r3_average"]) >> R3_AVERAGE_SHIFT
+            r3_average = (h["r3_average"] + r3_move) & MASK32
+            if cfg["modulation"] in R3_AVERAGE:
+                r3_centre = h["r3_average"]
+        else:
+            r3_average = job["r3_freq"] & MASK32
         stale = not -cfg["freq_step"] <= apart <= cfg["freq_step"]
         acq_done = (h["count"] + 1 >= dwell) if steady else dwell == 1
         mer_done = job["mer_ok"] and h["count"] + 1 >= dwell
@@ -314,6 +325,8 @@ class Channel:
             n["anchor"] = base
         if state == SETTLE:
             n["coarse"] = job["coarse_freq"] & MASK32
+        n["r3_average"] = r3_average
+        n["r3_running"] = int(h["r3_running"] or state == ACQ)
         if timed and h["remaining"] > 1:
             n["remaining"] = h["remaining"] - 1
         if load_now:
@@ -427,7 +440,7 @@ class Channel:
             # still pulling in
             centre = job["loop_freq"] & MASK32
         elif next_window and r3_next:
-            centre = job["r3_freq"] & MASK32
+            centre = r3_centre
         elif next_window:
             offset = signed_offset(n, cfg)
             centre = (h["coarse"] + offset) & MASK32
@@ -435,7 +448,7 @@ class Channel:
             offset = 0
             if h["load"] == LOAD_STEP:
                 offset = signed_offset(h, cfg)
-            base = {LOAD_RESOLVED: job["resolved_freq"], LOAD_R3: job["r3_freq"]}.get(
+            base = {LOAD_RESOLVED: job["resolved_freq"], LOAD_R3: r3_centre}.get(
                 h["load"], job["coarse_freq"])
             centre = (base + offset) & MASK32
         if state == NARROW and nxt == TRACK and cfg["modulation"] in TRACK_CENTRE:

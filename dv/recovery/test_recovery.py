@@ -669,6 +669,22 @@ def offset_of(position, step, linear=False, behind=False):
     return magnitude if position % 2 else -magnitude
 
 
+def r3_average(d, upto):
+    """The average of R3_FREQ that job upto of a driver reads, written out from the
+    specification. It is R3_FREQ itself on every job from INIT up to the first ACQ job, and from
+    there it moves 1/4096 of the way to R3_FREQ a job, rounded down."""
+    average, running = 0, False
+    for job, (control, _) in zip(d.jobs[:upto], d.expected[:upto]):
+        if control["state"] == INIT:
+            running = False
+        if running:
+            average = (average + (ref.signed32(job["r3_freq"] - average) >> 12)) & MASK32
+        else:
+            average = job["r3_freq"] & MASK32
+            running = control["state"] == ACQ
+    return average
+
+
 def acq_entries(results):
     return [i for i in range(1, len(results))
             if results[i][0]["state"] == ACQ and results[i - 1][0]["state"] != ACQ]
@@ -705,9 +721,10 @@ def scenario_search(rng, args):
     # constellations, the only ones whose windows end on the bound. The coarse estimate and
     # R3_FREQ move in ACQ, so the windows at -df, +2df and so on must keep the estimate of the
     # last SETTLE job, the window at +df takes R3_FREQ live and the one after it LOOP_FREQ of
-    # the job that ends the +df window on 32- and 128-QAM and R3_FREQ live on 512-QAM. Six
-    # windows reach +3df, or +2df on 512-QAM, whose offsets fall one step short. On channel 22
-    # a step of 0x60000000 saturates the magnitude in the sixth window.
+    # the job that ends the +df window on 32- and 128-QAM. On 512-QAM both take the average of
+    # R3_FREQ, whose steps there are large enough to move it. Six windows reach +3df, or +2df
+    # on 512-QAM, whose offsets fall one step short. On channel 22 a step of 0x60000000
+    # saturates the magnitude in the sixth window.
     for ch, dwell, modulation in ((2, 3, 2), (3, 5, 4), (4, 7, 6), (21, 3, 2), (22, 5, 6)):
         step = 0x60000000 if ch == 22 else CFG["freq_step"]
         d = Driver(ch, dict(CFG, dwell=dwell, timeout=400, max_failures=0,
@@ -716,7 +733,7 @@ def scenario_search(rng, args):
         while d.model.history["attempts"] < MISSED_WINDOWS - 1:
             if d.state == ACQ:
                 d.coarse = (d.coarse + 777) & MASK32
-                d.r3 = (d.r3 + 555) & MASK32
+                d.r3 = (d.r3 + (0x2468ACE if modulation == 6 else 555)) & MASK32
             d.push(mer_ok=0, loop_freq=wobble(d))
         d.until(ACQ)
         d.to_lock()
@@ -932,12 +949,14 @@ def scenario_search(rng, args):
         return results[entry][0]["centre"] if results[entry][0]["centre_load"] else None
 
     def search_centre(d, position, base, loading, missed=False):
-        """Centre of a search position, with R3_FREQ of the loading job for +df and -df and
-        linear offsets when cross. A missed window at +df on 32- and 128-QAM gives -df LOOP_FREQ
-        of the loading job instead."""
+        """Centre of a search position, with R3_FREQ of the loading job for +df and -df, or on
+        512-QAM the average of R3_FREQ that it reads, and linear offsets when cross. A missed
+        window at +df on 32- and 128-QAM gives -df LOOP_FREQ of the loading job instead."""
         cross = d.cfg["modulation"] in (2, 4, 6)
         if position == 2 and d.cfg["modulation"] in (2, 4) and missed:
             return d.jobs[loading]["loop_freq"]
+        if position in (1, 2) and d.cfg["modulation"] == 6:
+            return r3_average(d, loading)
         if position in (1, 2) and cross:
             return d.jobs[loading]["r3_freq"]
         behind = d.cfg["modulation"] == 6
@@ -945,8 +964,14 @@ def scenario_search(rng, args):
 
     def r3_live(d, loading, earlier):
         """On a cross constellation R3_FREQ of the loading job differs from an earlier job's and
-        from the coarse estimate plus df, so the centre tells them apart."""
+        from the coarse estimate plus df, so the centre tells them apart. On 512-QAM the average
+        that the loading job reads differs from both that job's R3_FREQ and the coarse estimate
+        plus df."""
         job = d.jobs[loading]
+        if d.cfg["modulation"] == 6:
+            average = r3_average(d, loading)
+            return average != job["r3_freq"] and \
+                average != (job["coarse_freq"] + d.cfg["freq_step"]) & MASK32
         return d.cfg["modulation"] not in (2, 4, 6) or (
             job["r3_freq"] != d.jobs[earlier]["r3_freq"] and
             job["r3_freq"] != (job["coarse_freq"] + d.cfg["freq_step"]) & MASK32)

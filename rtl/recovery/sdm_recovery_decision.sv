@@ -300,6 +300,9 @@ module sdm_recovery_decision
       next.coarse = i_stage.coarse_freq;
     end
 
+    next.r3_average = i_stage.r3_average_base + i_stage.r3_average_move;
+    next.r3_running = history.r3_running || state == ST_ACQ;
+
     // The count holds at 1, so a timeout that loses to another event acts on the next job
     if (timed && history.remaining > TIMER_W'(1)) begin
       next.remaining = i_stage.remaining_dec;

@@ -13,6 +13,7 @@ package sdm_recovery_pkg;
   localparam int STEADY_SHIFT = 21;  // steady band of the average is [-2^21, 2^21), Rs/2048
   localparam int AVERAGE_SHIFT = 6;  // the average moves 1/64 of the way to LOOP_FREQ a job
   localparam int NARROW_SHIFT = 10;  // and 1/1024 in NARROW
+  localparam int R3_AVERAGE_SHIFT = 12;  // the R3 average moves 1/4096 of the way a job
   localparam int SQUARE_STEADY_SHIFT = 22;  // square constellations, raw LOOP_FREQ, Rs/1024
   localparam int RESTART_TIMEOUT = 64;  // jobs in RESTART before the command is sent again
   localparam int MERGE_WINDOW = 64;  // records after a loss of lock that a level step joins
@@ -100,6 +101,8 @@ package sdm_recovery_pkg;
 
   // CONTEXT WORD READ NEAR THE DECISION
   typedef struct packed {
+    logic signed [PHASE_W-1:0] r3_average;  // leaky average of R3_FREQ
+    logic r3_running;  // the average runs, from the first ACQ job on
     dd_phase_e eq_phase;
     logic [COUNT_W-1:0] phase_count;  // TRACK jobs in the present equalizer phase
     logic [PIN_RUN_W-1:0] pin_run;  // jobs in a row with the carrier's pinned flag, saturating
@@ -128,7 +131,7 @@ package sdm_recovery_pkg;
     logic gap;
     logic qualified;
     state_e state;
-  } history_word_t;  // 311 bits
+  } history_word_t;  // 344 bits
 
   // JOB FIELDS CARRIED THROUGH THE PIPELINE
   typedef struct packed {
@@ -201,6 +204,8 @@ package sdm_recovery_pkg;
     logic signed [PHASE_W-1:0] average_move;
     logic signed [PHASE_W-1:0] coarse_freq;
     logic signed [PHASE_W-1:0] centre_base;  // coarse estimate, resolved frequency or R3_FREQ
+    logic signed [PHASE_W-1:0] r3_average_base;  // the R3 average, or R3_FREQ before it runs
+    logic signed [PHASE_W-1:0] r3_average_move;
     logic cross_mod;  // 32-, 128- or 512-QAM
     logic track_centre;  // 512-QAM, TRACK entry loads the NARROW average
     logic mer_ok;

@@ -106,6 +106,7 @@ module sdm_recovery_prepare
   logic                           loop_second_r;  // 32- and 128-QAM
   logic                           track_centre_r;
   logic                           offset_behind_r;  // 512-QAM, offsets one FREQ_STEP short
+  logic                           r3_smooth_r;  // 512-QAM, R3 windows on the R3 average
   logic                           mon_parity_r;
   logic                           mer_ok_r;
   logic                           mer_loss_r;
@@ -151,6 +152,7 @@ module sdm_recovery_prepare
     loop_second_r <= i_cfg.modulation inside {MOD_QAM32, MOD_QAM128};
     track_centre_r <= i_cfg.modulation == MOD_QAM512;
     offset_behind_r <= i_cfg.modulation == MOD_QAM512;
+    r3_smooth_r <= i_cfg.modulation == MOD_QAM512;
     mon_parity_r <= i_mon_parity_err;
     mer_ok_r <= i_mon_mer_ok;
     mer_loss_r <= i_mon_mer_loss;
@@ -224,6 +226,15 @@ module sdm_recovery_prepare
       approach_step = approach;
     end
   end
+
+  // R3 average, which follows R3_FREQ itself up to the first ACQ job
+  logic signed [PHASE_W-1:0] r3_approach;  // R3_FREQ less the average
+  logic signed [PHASE_W-1:0] r3_step;
+  logic signed [PHASE_W-1:0] r3_centre;  // what the R3 windows are centred on
+
+  assign r3_approach = r3_freq_r - history.r3_average;
+  assign r3_step = r3_approach >>> R3_AVERAGE_SHIFT;
+  assign r3_centre = (r3_smooth_r && history.r3_running) ? history.r3_average : r3_freq_r;
 
   // Distance of the coarse estimate from the loop frequency, compared with FREQ_STEP either side
   logic signed [PHASE_W-1:0] apart;
@@ -384,21 +395,25 @@ module sdm_recovery_prepare
     stage_r.car_starvation <= car_starvation_r;
     stage_r.average_base <= average_start ? loop_freq_r : history.average;
     stage_r.average_move <= average_start ? '0 : approach_step;
+    stage_r.r3_average_base <= history.r3_running ? history.r3_average : r3_freq_r;
+    stage_r.r3_average_move <= history.r3_running ? r3_step : '0;
     stage_r.coarse_freq <= coarse_freq_r;
     // A missed first R3 window on 32- or 128-QAM leaves its loop still pulling in, so the
-    // second starts there. On 512-QAM the loop wanders more than R3_FREQ does.
+    // second starts there. On 512-QAM the loop wanders more than R3_FREQ does, and both R3
+    // windows take the average, because behind a T/2 echo R3_FREQ scatters by more than the
+    // loop pulls in.
     if (history.state == ST_ACQ) begin
       if (loop_second_r && magnitude_first_r && history.magnitude != '0) begin
         stage_r.centre_base <= loop_freq_r;
       end else if (r3_next) begin
-        stage_r.centre_base <= r3_freq_r;
+        stage_r.centre_base <= r3_centre;
       end else begin
         stage_r.centre_base <= history.coarse;
       end
     end else begin
       case (history.load)
         LOAD_RESOLVED: stage_r.centre_base <= resolved_freq_r;
-        LOAD_R3:       stage_r.centre_base <= r3_freq_r;
+        LOAD_R3:       stage_r.centre_base <= r3_centre;
         default:       stage_r.centre_base <= coarse_freq_r;
       endcase
     end
