@@ -277,9 +277,9 @@ is what the tiling rule compares.
      - 2,605
    * - Recovery history
      - one-port
-     - 32 x 312
-     - 7 ``fakeram_32x46``
-     - 1,072
+     - 32 x 345
+     - 8 ``fakeram_32x46``
+     - 1,226
    * - Detector statistics
      - one-port
      - 32 x 135
@@ -296,11 +296,14 @@ is what the tiling rule compares.
      - flops
      - 
 
-That is 166 macros in all. The coarse context holds x(n-1), x(n-2),
+That is 167 macros in all. The coarse context holds x(n-1), x(n-2),
 x_m(n-1), R1, R3 and the fourth-power line L (carrier datapath
 specification, Context). Its row, the monitor's and the recovery
 history's follow from the wrappers' rule and the macro's footprint, and
-they were not taken from a synthesis run. We compared each RAM against every macro of its
+they were not taken from a synthesis run. The recovery history took its
+eighth macro for the average of R3_FREQ (recovery datapath
+specification, Search of 512-QAM behind an echo), whose 33 bits did not
+fit in the 10 columns the seventh left free. We compared each RAM against every macro of its
 kind and against flops, and we keep the present rule for the following
 reasons.
 

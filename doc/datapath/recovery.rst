@@ -852,7 +852,9 @@ the carrier's lag-3T/2 estimate R3_FREQ (``i_car_r3_freq``) with no
 offset, in place of +df, because an echo at T/2 leaves R3_FREQ within
 0.032 Rs of the carrier (carrier datapath specification, Cross
 constellations behind an echo). Position 2 is centred on R3_FREQ as well,
-in place of -df, because one R3 window is often not enough. R3_FREQ
+in place of -df, because one R3 window is often not enough. On 512-QAM
+both take a slow average of R3_FREQ in its place (see Search of 512-QAM
+behind an echo). R3_FREQ
 wanders by about 0.01 Rs RMS behind the echo (see Limitations), and a
 512-QAM loop pulls in slowly while CMA still converges. In the model run
 of 512-QAM channel 3 on seed 1 (see below) the first R3 window lay
@@ -1043,7 +1045,8 @@ wrong valid decision. The longer windows were a trial of the study only.
      - An alias at qualification on a cross constellation, and a loss of
        lock, false lock or timeout in TRACK before qualification on one
    * - LOAD_R3
-     - R3_FREQ of the last SETTLE job
+     - R3_FREQ of the last SETTLE job, or on 512-QAM the R3 average that
+       job reads
      - A failed attempt that moves a cross constellation's search from
        magnitude 0 or from +df
    * - LOAD_HOLD
@@ -1053,8 +1056,8 @@ wrong valid decision. The longer windows were a trial of the study only.
        gated phase
 
 A missed window stores no load. Its last ACQ job loads the centre that
-LOAD_STEP or LOAD_R3 would give, with its own R3_FREQ, or on 32- and
-128-QAM at +df its own ``LOOP_FREQ``.
+LOAD_STEP or LOAD_R3 would give, with its own R3_FREQ (on 512-QAM the R3
+average it reads), or on 32- and 128-QAM at +df its own ``LOOP_FREQ``.
 
 Search of 512-QAM behind an echo
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1215,9 +1218,8 @@ qualified 15 of the 16 echo channels (all but channel 4), channels 9, 13
 and 15 at 19,460 to 20,506 symbols, and all 16 channels without an echo,
 channel 9 at 19,840, with no wrong valid decision and no lock on an
 alias. It moved two locks later, channel 7 of the echo run to 39,251
-symbols and channel 11 without an echo to 32,510. It needs 32 more bits
-in the history word, one more macro for that RAM, and was not built or
-run at the top level.
+symbols and channel 11 without an echo to 32,510. It is now built (see R3
+average of 512-QAM).
 
 The design gives the same figures at the top level. In
 ``toprec_echo_start_random_512_40db`` 12 of the 16 channels are valid
@@ -1231,6 +1233,34 @@ same four 512-QAM channels from the same records. Its 2T channels 13 and
 15, whose coarse estimates lie 3.5 and 2.7 df off, are beyond the
 windows at +-df and reach +-3df only in the eighth and ninth window, and
 neither tracks (see Limitations).
+
+R3 average of 512-QAM
+~~~~~~~~~~~~~~~~~~~~~
+
+The two R3 windows of 512-QAM are centred on a leaky average A of
+R3_FREQ, kept in the history word, in place of one read of R3_FREQ. Behind
+a T/2 echo a single read scatters by more than the 512-QAM ACQ loop pulls
+in (see Search of 512-QAM behind an echo), and the average takes most of
+that scatter out.
+
+* A job that starts from the reset values of the history word (INIT, an
+  add, the landing of a full restart or a bad history word) finds the
+  running bit clear.
+* While the bit is clear, a job sets A to its own R3_FREQ, and a job in
+  ACQ sets the bit. The average thus starts on the first ACQ job of the
+  channel's life, when the first SETTLE has given R3 its time.
+* While the bit is set, every job, whatever its state, sets A to
+  A + (wrap32(R3_FREQ - A) >> 12), modulo 2^32, with an arithmetic shift.
+  The time constant is 4,096 jobs.
+* On 512-QAM a centre at position 1 or 2 (LOAD_R3, or the last ACQ job of
+  a missed window) is A as the job that works out the centre reads it,
+  before its own step, or that job's R3_FREQ while the bit is clear. The
+  other constellations keep the average and do not use it.
+
+The difference and its shift are formed at E + 1 and the add at E + 2,
+as for the average of ``LOOP_FREQ``. The average and its bit take the
+history word from 311 to 344 bits and its RAM from seven macros to eight
+(RAM datapath specification, Organisation of the context RAMs).
 
 Events
 ~~~~~~
@@ -1837,11 +1867,11 @@ parity of both writes. Every reset value is zero, which is INIT.
    * - History
      - State, flags, counts, timeout, search position, average of
        ``LOOP_FREQ`` and steady reference, coarse estimate of the last SETTLE job, counters, command
-       fields, kept, merge count, doubled, equalizer phase, phase count and
-       pinned run
+       fields, kept, merge count, doubled, equalizer phase, phase count,
+       pinned run, and the R3 average with its running bit
      - E - 2
      - E + 3
-     - 311
+     - 344
 
 A job with ``reinit`` takes reset values for both words and ignores their
 parity. A word with bad parity is handled as described under Parity errors
@@ -1864,12 +1894,13 @@ along a small delay line to the decision. The history word is read at
 E - 2 and registered with the event inputs at E + 1. Stage E + 1 applies
 the reset values and forms every increment, compare and sum (counts,
 countdown, timeout doubling, search offset, steady drift and the step of
-its average, the distance of
+its average, the difference of R3_FREQ from the R3 average and its
+shift, the distance of
 the coarse estimate from the loop frequency, centre addend,
 phase count and its compare with the phase length, pinned run and its
 compare with 511).
-Stage E + 2 takes the decision, adds the centre and the average, merges and sends the commands
-and assembles both words. The centre of a 512-QAM TRACK entry is that sum of the average, so it
+Stage E + 2 takes the decision, adds the centre, the average and the R3
+average, merges and sends the commands and assembles both words. The centre of a 512-QAM TRACK entry is that sum of the average, so it
 needs no add of its own. The undo of a merged loss of lock is prepared at
 E + 1 beside the increments (attempt count less one, magnitude halved or
 less df, doublings less one, limit halved), and stage E + 2 selects it. The landing compare of Command spacing is made
@@ -1884,7 +1915,8 @@ them, so stage E + 1 only saturates and selects them. A job that takes
 the reset values never uses them, because it neither fails nor undoes a
 failure.
 Stage E + 1 also selects the centre's base, the resolved frequency for
-LOAD_RESOLVED, R3_FREQ for LOAD_R3 and the coarse estimate otherwise, and
+LOAD_RESOLVED, R3_FREQ for LOAD_R3 (on 512-QAM the R3 average as read,
+once it runs) and the coarse estimate otherwise, and
 stage E + 2 adds the offset to that registered value. On an ACQ job the
 base is the stored coarse estimate of the last SETTLE job and the addend
 is the next offset, or on a cross constellation whose magnitude is 0 or
@@ -1989,8 +2021,10 @@ assertions on.
        last SETTLE job, although the estimate moves during ACQ. On the cross
        constellations the second window must load R3_FREQ of the ACQ job
        that ends the window before, which moves during ACQ too, and the
-       third the ``LOOP_FREQ`` of that job on 32- and 128-QAM and its
-       R3_FREQ on 512-QAM. Diagonal lock on the
+       third the ``LOOP_FREQ`` of that job on 32- and 128-QAM. On 512-QAM,
+       whose R3_FREQ moves by 0x2468ACE a job in ACQ, both must load the
+       R3 average that the job reads, worked out by the test. Diagonal
+       lock on the
        12th ACQ job with
        ``DWELL`` 3 must go to NARROW with no failure, and 60 ACQ jobs with
        the timeout off must not fail. An alias at qualification on each of
@@ -1998,14 +2032,15 @@ assertions on.
        frequency that changes on every job (on 512-QAM after the
        hand-over, with a timeout 1,024 jobs longer for it, as for the
        timeout in TRACK below). The second attempt must be
-       centred on R3_FREQ of its last SETTLE job on 32-, 128- and 512-QAM
-       and on +df on the others. The next centre must be the resolved
+       centred on R3_FREQ of its last SETTLE job on 32- and 128-QAM, on
+       the R3 average that job reads on 512-QAM, and on +df on the others. The next centre must be the resolved
        frequency of the last SETTLE job on 32-, 128- and 512-QAM and the
        coarse estimate on the others, and the attempt after that must be
        at position 2 (R3_FREQ, or -df on square constellations). On cross
        constellations beyond must load the coarse
-       estimate, and a pinned integrator and a loss of lock after lock
-       must load R3_FREQ of the last SETTLE job. On 256-QAM a loss of
+       estimate, and a pinned integrator (32-QAM) and a loss of lock after
+       lock (512-QAM) must load R3_FREQ of the last SETTLE job, or the R3
+       average that job reads on 512-QAM. On 256-QAM a loss of
        lock before qualification that moves the search from -2df to +4df,
        taken back by a level step, must leave no load, and the next failure
        must return to the same offset. On 128-QAM the same loss of lock
@@ -2013,7 +2048,7 @@ assertions on.
        step must take nothing back, and the next failure must load +3df. A
        timeout and a false lock in TRACK before qualification on 512- and
        32-QAM must load the resolved frequency, and the next failure
-       R3_FREQ. On 128-QAM a loss of lock after lock
+       R3_FREQ (the R3 average on 512-QAM). On 128-QAM a loss of lock after lock
        that a level step takes back must leave no load, and the next
        failure must load R3_FREQ again. A lock window that fails on the
        fourth NARROW job of the first attempt on 32- and 128-QAM, and of
