@@ -60,6 +60,8 @@ TRIALS = {
                         "+-FREQ_STEP about the coarse estimate",
     "r3_raw": "the R3 windows of 512-QAM are centred on R3_FREQ itself, not on its average",
     "r3_long": "512-QAM averages R3 over 4,096 symbols in the carrier, in place of 1,024",
+    "r3_gear": "the R3 average starts as a running mean, its shift floor(log2(n)) on its n-th "
+               "job up to the limit",
 }
 BASELINE = "no_track_resolved,no_r3_both"  # the controller before the two rules
 
@@ -85,6 +87,8 @@ class TrialRecovery(Recovery):
     def __init__(self, trials):
         self.trials = trials
         self.narrow_sum = self.narrow_jobs = 0
+        self.r3_age = 0
+        self.r3_limit = model.recovery.R3_AVERAGE_SHIFT
         super().__init__()
 
     def decide(self, pair, inputs, cfg, eq_phase=0, mod=0):
@@ -97,6 +101,11 @@ class TrialRecovery(Recovery):
         model.recovery.STEADY = 1 << (22 if wide else 21)
         model.recovery.OFFSET_BEHIND = () if "no_offset_behind" in self.trials else (6,)
         model.recovery.R3_AVERAGE = () if "r3_raw" in self.trials else (6,)
+        if "r3_gear" in self.trials:
+            # Jobs since the average started, this one included
+            self.r3_age = self.r3_age + 1 if self.r3_running else 0
+            shift = (self.r3_age + 1).bit_length() - 1
+            model.recovery.R3_AVERAGE_SHIFT = min(shift, self.r3_limit)
         before = self.state
         if before != ST_NARROW:
             self.narrow_sum = self.narrow_jobs = 0
