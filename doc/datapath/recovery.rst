@@ -1260,7 +1260,105 @@ that scatter out.
 The difference and its shift are formed at E + 1 and the add at E + 2,
 as for the average of ``LOOP_FREQ``. The average and its bit take the
 history word from 311 to 344 bits and its RAM from seven macros to eight
-(RAM datapath specification, Organisation of the context RAMs).
+(RAM datapath specification, Organisation of the context RAMs). The RAM
+has 10 free columns without it, too few for any average that keeps the
+carrier's resolution, so a narrower average would save no macro. A
+shorter time constant would cost the same.
+
+We ran ``cross_echo_study.py`` on the 512-QAM set (see Cross
+constellations, 24 runs) and on the same offsets without an echo
+(``--set 512_none``, eight offsets from -280 to +290 kHz on seeds 1 to
+3). The trial before the build (``r3_slow``) read the average after the
+job's own step and kept it through a full restart. The rule as built
+qualified the same 21 runs of the 512-QAM set, three of them 1 to 551
+symbols earlier.
+
+.. list-table:: True locks qualified in the channel model, 50,000 symbols
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - R3 windows of 512-QAM
+     - 512-QAM set
+     - Without an echo
+     - Wrong valid decisions
+   * - On R3_FREQ (``r3_raw``)
+     - 17 of 24
+     - not run
+     - 0
+   * - On the R3 average
+     - 21 of 24
+     - 24 of 24, the slowest at 21,548
+     - 0
+
+The average gains the T/2 echoes at -90 degrees on seed 2 and at -90
+and 270 degrees on seed 3, which missed both R3 windows on R3_FREQ, and
+the 2T echo at 270 degrees on seed 1 (at 49,289 symbols). It qualifies
+no T/2 run later than 23,810 symbols, against 26,341 on R3_FREQ. The
+three runs left are the 2T echoes at 90 degrees (seed 3) and 270 degrees
+(seeds 2 and 3). The square set was not run again, because the average
+centres no window of a square constellation.
+
+.. list-table:: Channels valid within 50,000 symbols at the top level
+   :header-rows: 1
+   :widths: 46 18 18 18
+
+   * - Run
+     - Before
+     - On the R3 average
+     - Wrong valid
+   * - ``toprec_echo_start_random_512_40db`` (seed 3)
+     - 12 of 16
+     - 15 of 16
+     - 0
+   * - ``toprec_echo_start_random_512_none_40db``
+     - 16 of 16
+     - 16 of 16
+     - 0
+   * - ``toprec_echo_start_phases_16_512_40db``, 512-QAM
+     - 4 of 8
+     - 5 of 8
+     - 0
+
+In the random run the T/2 channels 9, 13 and 15 are valid from records
+20,823, 21,040 and 21,476 on, and channel 4 (2T, 0.294 at 150 degrees)
+still has no valid record. Without an echo the channels are valid from
+records 15,449 to 20,877 on, channel 9 from 20,877 against 24,168 before.
+In the phases run channels 1 and 7 (T/2 at +-90 degrees) are valid from
+records 24,306 and 25,136 on, and channels 5, 9 and 11 from 26,562,
+24,056 and 21,744, a little later than before. The replays of channels
+1, 3, 13 and 15 in the channel model gave the design's records exactly.
+
+* Channel 3 (T/2 at -90 degrees, 0 kHz) tracked from record 20,457 with
+  the R3 windows on R3_FREQ and no longer tracks. The average starts on
+  the first ACQ job from one read of R3_FREQ, 0.0153 Rs off, and after
+  the 4,096 jobs of the first window it still carries about a third of
+  that read. The first R3 window therefore starts 0.0105 Rs from the
+  carrier, where R3_FREQ itself read 0.0055 Rs, and misses. The second
+  starts 0.0005 Rs off and ends on the missed-window bound with the loop
+  0.0016 Rs from the carrier and no diagonal lock (see Limitations). The
+  later windows lie 0.075 Rs or more away.
+* The 2T channels 13 and 15 (90 and 270 degrees, -30 kHz) have a coarse
+  estimate 3.5 df from the carrier at their first SETTLE (0.054 and
+  0.055 Rs), and R3_FREQ, which the 2T echo biases, lies 0.08 to 0.09 Rs
+  off. The offsets are whole multiples of df about that estimate, so
+  the nearest windows, at +3df (position 7) and -3df (position 8), start
+  0.0070 and 0.0085 Rs off. On channel 13 the loop reaches the carrier
+  on the last jobs of its window and the window ends on the missed-window
+  bound, and on channel 15 it moves 0.018 Rs away. Both escalate on
+  symbol 40,960, and the windows after the full restart start about
+  0.04 Rs or more off. ``COARSE_FREQ`` itself moves between 0.037 and
+  0.055 Rs from the carrier over the run on channel 15 (2.7 df at its
+  end), so the search depends on which job's estimate it takes.
+
+A running mean at the start (trial ``r3_gear``, the shift
+floor(log2(n)) on the n-th job of the average, up to 12) takes the weight
+of the first read out. On the replays of the six T/2 channels of the
+phases run it qualified all six, channel 3 at 24,482 symbols, and on
+the replays of the random run the same 15 of 16 as the built rule. But on
+the 512-QAM set it qualified 20 of the 24 runs, losing the T/2 echo at
+-90 degrees on seed 2, and without an echo all 24, the slowest at 20,863.
+It would need a job count of the average (12 bits, within the eighth
+macro) and a variable shift, and it was not built.
 
 Events
 ~~~~~~
@@ -2170,13 +2268,10 @@ Limitations
   the carrier's limitations). After a phase hit on such a channel, the
   window can be moved from a right kept frequency to a wrong estimate.
 * At the top level (seed 1, 40 dB, recommended settings)
-  ``toprec_echo_start_phases_16_512_40db`` tracks four of the eight
-  512-QAM channels, the T/2 channels 3, 5, 9 and 11 from records 33,015,
-  25,014, 19,845 and 19,485 on. Channels 1 and 7 (T/2 at +-90 degrees)
-  and the 2T channels 13 and 15, whose coarse estimates lie 0.054 and
-  0.043 Rs (3.5 and 2.7 df) off, end in ACQ after a full restart. With
-  the search of 512-QAM before its offsets fell one df short, channel 15
-  ended in TRACK unqualified instead. The 2T channels were not traced. In
+  ``toprec_echo_start_phases_16_512_40db`` tracks five of the eight
+  512-QAM channels, the T/2 channels 1, 5, 7, 9 and 11 (see R3 average
+  of 512-QAM). Channel 3 (T/2 at -90 degrees) and the 2T channels 13
+  and 15 end in ACQ after a full restart. In
   ``toprec_echo_start_phases_32_128_40db`` 15 of the 16 channels track.
   Channel 5 (128-QAM, T/2 at 90 degrees, +30 kHz) tracks from record
   22,794 since position 2 takes the loop frequency. Channel 15 (128-QAM,
