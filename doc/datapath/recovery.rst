@@ -1295,8 +1295,9 @@ and 270 degrees on seed 3, which missed both R3 windows on R3_FREQ, and
 the 2T echo at 270 degrees on seed 1 (at 49,289 symbols). It qualifies
 no T/2 run later than 23,810 symbols, against 26,341 on R3_FREQ. The
 three runs left are the 2T echoes at 90 degrees (seed 3) and 270 degrees
-(seeds 2 and 3). The square set was not run again, because the average
-centres no window of a square constellation.
+(seeds 2 and 3). The square set gave 35 of 38 true locks, the slowest
+at 19,412 symbols, as in the table of Cross constellations, because the
+average centres no window of a square constellation.
 
 .. list-table:: Channels valid within 50,000 symbols at the top level
    :header-rows: 1
