@@ -870,7 +870,9 @@ the carrier's lag-3T/2 estimate R3_FREQ (``i_car_r3_freq``) with no
 offset, in place of +df, because an echo at T/2 leaves R3_FREQ within
 0.032 Rs of the carrier (carrier datapath specification, Cross
 constellations behind an echo). Position 2 is centred on R3_FREQ as well,
-in place of -df, because one R3 window is often not enough. R3_FREQ
+in place of -df, because one R3 window is often not enough. On 512-QAM
+both take a slow average of R3_FREQ in its place (see Search of 512-QAM
+behind an echo). R3_FREQ
 wanders by about 0.01 Rs RMS behind the echo (see Limitations), and a
 512-QAM loop pulls in slowly while CMA still converges. In the model run
 of 512-QAM channel 3 on seed 1 (see below) the first R3 window lay
@@ -1062,7 +1064,8 @@ No replay sent a wrong valid decision. The longer windows were a trial of the st
      - An alias at qualification on a cross constellation, and a loss of
        lock, false lock or timeout in TRACK before qualification on one
    * - LOAD_R3
-     - R3_FREQ of the last SETTLE job
+     - R3_FREQ of the last SETTLE job, or on 512-QAM the R3 average that
+       job reads
      - A failed attempt that moves a cross constellation's search from
        magnitude 0 or from +df
    * - LOAD_HOLD
@@ -1072,8 +1075,8 @@ No replay sent a wrong valid decision. The longer windows were a trial of the st
        gated phase
 
 A missed window stores no load. Its last ACQ job loads the centre that
-LOAD_STEP or LOAD_R3 would give, with its own R3_FREQ, or on 32- and
-128-QAM at +df its own ``LOOP_FREQ``.
+LOAD_STEP or LOAD_R3 would give, with its own R3_FREQ (on 512-QAM the R3
+average it reads), or on 32- and 128-QAM at +df its own ``LOOP_FREQ``.
 
 Search of 512-QAM behind an echo
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1234,9 +1237,8 @@ qualified 15 of the 16 echo channels (all but channel 4), channels 9, 13
 and 15 at 19,460 to 20,506 symbols, and all 16 channels without an echo,
 channel 9 at 19,840, with no wrong valid decision and no lock on an
 alias. It moved two locks later, channel 7 of the echo run to 39,251
-symbols and channel 11 without an echo to 32,510. It needs 32 more bits
-in the history word, one more macro for that RAM, and was not built or
-run at the top level.
+symbols and channel 11 without an echo to 32,510. It is now built (see R3
+average of 512-QAM).
 
 The design gives the same figures at the top level. In
 ``toprec_echo_start_random_512_40db`` 12 of the 16 channels are valid
@@ -1398,6 +1400,133 @@ ended).
   41,554 against 19,809.
 
 So the trial trades one channel for two and is not built.
+
+R3 average of 512-QAM
+~~~~~~~~~~~~~~~~~~~~~
+
+The two R3 windows of 512-QAM are centred on a leaky average A of
+R3_FREQ, kept in the history word, in place of one read of R3_FREQ. Behind
+a T/2 echo a single read scatters by more than the 512-QAM ACQ loop pulls
+in (see Search of 512-QAM behind an echo), and the average takes most of
+that scatter out.
+
+* A job that starts from the reset values of the history word (INIT, an
+  add, the landing of a full restart or a bad history word) finds the
+  running bit clear.
+* While the bit is clear, a job sets A to its own R3_FREQ, and a job in
+  ACQ sets the bit. The average thus starts on the first ACQ job of the
+  channel's life, when the first SETTLE has given R3 its time.
+* While the bit is set, every job, whatever its state, sets A to
+  A + (wrap32(R3_FREQ - A) >> 12), modulo 2^32, with an arithmetic shift.
+  The time constant is 4,096 jobs.
+* On 512-QAM a centre at position 1 or 2 (LOAD_R3, or the last ACQ job of
+  a missed window) is A as the job that works out the centre reads it,
+  before its own step, or that job's R3_FREQ while the bit is clear. The
+  other constellations keep the average and do not use it.
+
+The difference and its shift are formed at E + 1 and the add at E + 2,
+as for the average of ``LOOP_FREQ``. The average and its bit take the
+history word from 311 to 344 bits and its RAM from seven macros to eight
+(RAM datapath specification, Organisation of the context RAMs). The RAM
+has 10 free columns without it, too few for any average that keeps the
+carrier's resolution, so a narrower average would save no macro. A
+shorter time constant would cost the same.
+
+We ran ``cross_echo_study.py`` on the 512-QAM set (see Cross
+constellations, 24 runs) and on the same offsets without an echo
+(``--set 512_none``, eight offsets from -280 to +290 kHz on seeds 1 to
+3). The trial before the build (``r3_slow``) read the average after the
+job's own step and kept it through a full restart. The rule as built
+qualified the same 21 runs of the 512-QAM set, three of them 1 to 551
+symbols earlier.
+
+.. list-table:: True locks qualified in the channel model, 50,000 symbols
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - R3 windows of 512-QAM
+     - 512-QAM set
+     - Without an echo
+     - Wrong valid decisions
+   * - On R3_FREQ (``r3_raw``)
+     - 17 of 24
+     - not run
+     - 0
+   * - On the R3 average
+     - 21 of 24
+     - 24 of 24, the slowest at 21,548
+     - 0
+
+The average gains the T/2 echoes at -90 degrees on seed 2 and at -90
+and 270 degrees on seed 3, which missed both R3 windows on R3_FREQ, and
+the 2T echo at 270 degrees on seed 1 (at 49,289 symbols). It qualifies
+no T/2 run later than 23,810 symbols, against 26,341 on R3_FREQ. The
+three runs left are the 2T echoes at 90 degrees (seed 3) and 270 degrees
+(seeds 2 and 3). The square set gave 35 of 38 true locks, the slowest
+at 19,412 symbols, as in the table of Cross constellations, because the
+average centres no window of a square constellation.
+
+.. list-table:: Channels valid within 50,000 symbols at the top level
+   :header-rows: 1
+   :widths: 46 18 18 18
+
+   * - Run
+     - Before
+     - On the R3 average
+     - Wrong valid
+   * - ``toprec_echo_start_random_512_40db`` (seed 3)
+     - 12 of 16
+     - 15 of 16
+     - 0
+   * - ``toprec_echo_start_random_512_none_40db``
+     - 16 of 16
+     - 16 of 16
+     - 0
+   * - ``toprec_echo_start_phases_16_512_40db``, 512-QAM
+     - 4 of 8
+     - 5 of 8
+     - 0
+
+In the random run the T/2 channels 9, 13 and 15 are valid from records
+20,823, 21,040 and 21,476 on, and channel 4 (2T, 0.294 at 150 degrees)
+still has no valid record. Without an echo the channels are valid from
+records 15,449 to 20,877 on, channel 9 from 20,877 against 24,168 before.
+In the phases run channels 1 and 7 (T/2 at +-90 degrees) are valid from
+records 24,306 and 25,136 on, and channels 5, 9 and 11 from 26,562,
+24,056 and 21,744, a little later than before. The replays of channels
+1, 3, 13 and 15 in the channel model gave the design's records exactly.
+
+* Channel 3 (T/2 at -90 degrees, 0 kHz) tracked from record 20,457 with
+  the R3 windows on R3_FREQ and no longer tracks. The average starts on
+  the first ACQ job from one read of R3_FREQ, 0.0153 Rs off, and after
+  the 4,096 jobs of the first window it still carries about a third of
+  that read. The first R3 window therefore starts 0.0105 Rs from the
+  carrier, where R3_FREQ itself read 0.0055 Rs, and misses. The second
+  starts 0.0005 Rs off and ends on the missed-window bound with the loop
+  0.0016 Rs from the carrier and no diagonal lock (see Limitations). The
+  later windows lie 0.075 Rs or more away.
+* The 2T channels 13 and 15 (90 and 270 degrees, -30 kHz) have a coarse
+  estimate 3.5 df from the carrier at their first SETTLE (0.054 and
+  0.055 Rs), and R3_FREQ, which the 2T echo biases, lies 0.08 to 0.09 Rs
+  off. The offsets are whole multiples of df about that estimate, so
+  the nearest windows, at +3df (position 7) and -3df (position 8), start
+  0.0070 and 0.0085 Rs off. On channel 13 the loop reaches the carrier
+  on the last jobs of its window and the window ends on the missed-window
+  bound, and on channel 15 it moves 0.018 Rs away. Both escalate on
+  symbol 40,960, and the windows after the full restart start about
+  0.04 Rs or more off. ``COARSE_FREQ`` itself moves between 0.037 and
+  0.055 Rs from the carrier over the run on channel 15 (2.7 df at its
+  end), so the search depends on which job's estimate it takes.
+
+A running mean at the start (trial ``r3_gear``, the shift
+floor(log2(n)) on the n-th job of the average, up to 12) takes the weight
+of the first read out. On the replays of the six T/2 channels of the
+phases run it qualified all six, channel 3 at 24,482 symbols, and on
+the replays of the random run the same 15 of 16 as the built rule. But on
+the 512-QAM set it qualified 20 of the 24 runs, losing the T/2 echo at
+-90 degrees on seed 2, and without an echo all 24, the slowest at 20,863.
+It would need a job count of the average (12 bits, within the eighth
+macro) and a variable shift, and it was not built.
 
 Events
 ~~~~~~
@@ -2004,11 +2133,11 @@ parity of both writes. Every reset value is zero, which is INIT.
    * - History
      - State, flags, counts, timeout, search position, average of
        ``LOOP_FREQ`` and steady reference, coarse estimate of the last SETTLE job, counters, command
-       fields, kept, merge count, doubled, equalizer phase, phase count and
-       pinned run
+       fields, kept, merge count, doubled, equalizer phase, phase count,
+       pinned run, and the R3 average with its running bit
      - E - 2
      - E + 3
-     - 311
+     - 344
 
 A job with ``reinit`` takes reset values for both words and ignores their
 parity. A word with bad parity is handled as described under Parity errors
@@ -2031,12 +2160,13 @@ along a small delay line to the decision. The history word is read at
 E - 2 and registered with the event inputs at E + 1. Stage E + 1 applies
 the reset values and forms every increment, compare and sum (counts,
 countdown, timeout doubling, search offset, steady drift and the step of
-its average, the distance of
+its average, the difference of R3_FREQ from the R3 average and its
+shift, the distance of
 the coarse estimate from the loop frequency, centre addend,
 phase count and its compare with the phase length, pinned run and its
 compare with 511).
-Stage E + 2 takes the decision, adds the centre and the average, merges and sends the commands
-and assembles both words. The centre of a 512-QAM TRACK entry is that sum of the average, so it
+Stage E + 2 takes the decision, adds the centre, the average and the R3
+average, merges and sends the commands and assembles both words. The centre of a 512-QAM TRACK entry is that sum of the average, so it
 needs no add of its own. The undo of a merged loss of lock is prepared at
 E + 1 beside the increments (attempt count less one, magnitude halved or
 less df, doublings less one, limit halved), and stage E + 2 selects it. The landing compare of Command spacing is made
@@ -2051,7 +2181,8 @@ them, so stage E + 1 only saturates and selects them. A job that takes
 the reset values never uses them, because it neither fails nor undoes a
 failure.
 Stage E + 1 also selects the centre's base, the resolved frequency for
-LOAD_RESOLVED, R3_FREQ for LOAD_R3 and the coarse estimate otherwise, and
+LOAD_RESOLVED, R3_FREQ for LOAD_R3 (on 512-QAM the R3 average as read,
+once it runs) and the coarse estimate otherwise, and
 stage E + 2 adds the offset to that registered value. On an ACQ job the
 base is the stored coarse estimate of the last SETTLE job and the addend
 is the next offset, or on a cross constellation whose magnitude is 0 or
@@ -2171,8 +2302,10 @@ the bench it is compared with.
        last SETTLE job, although the estimate moves during ACQ. On the cross
        constellations the second window must load R3_FREQ of the ACQ job
        that ends the window before, which moves during ACQ too, and the
-       third the ``LOOP_FREQ`` of that job on 32- and 128-QAM and its
-       R3_FREQ on 512-QAM. Diagonal lock on the
+       third the ``LOOP_FREQ`` of that job on 32- and 128-QAM. On 512-QAM,
+       whose R3_FREQ moves by 0x2468ACE a job in ACQ, both must load the
+       R3 average that the job reads, worked out by the test. Diagonal
+       lock on the
        12th ACQ job with
        ``DWELL`` 3 must go to NARROW with no failure, and 60 ACQ jobs with
        the timeout off must not fail. An alias at qualification on each of
@@ -2180,14 +2313,15 @@ the bench it is compared with.
        frequency that changes on every job (on 128- and 512-QAM after the
        hand-over, with a timeout 1,024 jobs longer for it, as for the
        timeout in TRACK below). The second attempt must be
-       centred on R3_FREQ of its last SETTLE job on 32-, 128- and 512-QAM
-       and on +df on the others. The next centre must be the resolved
+       centred on R3_FREQ of its last SETTLE job on 32- and 128-QAM, on
+       the R3 average that job reads on 512-QAM, and on +df on the others. The next centre must be the resolved
        frequency of the last SETTLE job on 32-, 128- and 512-QAM and the
        coarse estimate on the others, and the attempt after that must be
        at position 2 (R3_FREQ, or -df on square constellations). On cross
        constellations beyond must load the coarse
-       estimate, and a pinned integrator and a loss of lock after lock
-       must load R3_FREQ of the last SETTLE job. On 256-QAM a loss of
+       estimate, and a pinned integrator (32-QAM) and a loss of lock after
+       lock (512-QAM) must load R3_FREQ of the last SETTLE job, or the R3
+       average that job reads on 512-QAM. On 256-QAM a loss of
        lock before qualification that moves the search from -2df to +4df,
        taken back by a level step, must leave no load, and the next failure
        must return to the same offset. On 128-QAM the same loss of lock
@@ -2195,7 +2329,7 @@ the bench it is compared with.
        step must take nothing back, and the next failure must load +3df. A
        timeout and a false lock in TRACK before qualification on 512- and
        32-QAM must load the resolved frequency, and the next failure
-       R3_FREQ. On 128-QAM a loss of lock after lock
+       R3_FREQ (the R3 average on 512-QAM). On 128-QAM a loss of lock after lock
        that a level step takes back must leave no load, and the next
        failure must load R3_FREQ again. A lock window that fails on the
        fourth NARROW job of the first attempt on 32- and 128-QAM, and of
@@ -2332,6 +2466,29 @@ Limitations
   valid records in a row by symbol 47,869 of its add, about 2,100 symbols
   inside the 50,000 of the requirement. The hand-over of 128-QAM moved
   its lock 1,024 records later.
+
+  ``toprec_echo_start_phases_16_512_40db`` tracks five of the eight
+  512-QAM channels, the T/2 channels 1, 5, 7, 9 and 11 (see R3 average
+  of 512-QAM). Channel 3 (T/2 at -90 degrees) and the 2T channels 13
+  and 15 end in ACQ after a full restart. In
+  ``toprec_echo_start_phases_32_128_40db`` 15 of the 16 channels track.
+  Channel 5 (128-QAM, T/2 at 90 degrees, +30 kHz) tracks from record
+  22,794 since position 2 takes the loop frequency. Channel 15 (128-QAM,
+  2T at 270 degrees) ends in SETTLE after seven attempts, and its
+  outcome has varied between runs of the same design. Neither run sent
+  a wrong valid decision.
+* We replayed channel 15 from the testbench's samples in the channel
+  model (``cross_echo_study.py --source``). Its coarse estimate lies
+  0.055 Rs and R3_FREQ 0.077 to 0.085 Rs from the carrier behind the 2T
+  echo, so the windows of positions 0 to 6 miss it, and the seventh
+  (-3df, 0.008 Rs away) reaches NARROW at 30,443 symbols and TRACK at
+  38,635. In TRACK the MER against the decisions stays near 21 dB, below
+  ``MER_LOCK``, the MER of the FFE output at the true carrier falls from
+  25.5 to 17.8 dB, and the lock window fails 8,192 jobs after entry. The
+  DD hand-over of the equalizer behind the 2T echo thus ends the
+  attempt, not the search. The loss of lock loads the resolved frequency
+  as specified, and the SETTLE, ACQ and NARROW of the next attempt do not
+  fit in the run.
 * On a T/2 echo a window on the carrier often ends without diagonal lock.
   In the replay of channel 5 before the loop frequency was taken, both
   R3 windows brought the loop within 0.0008 Rs of the carrier, the first
