@@ -73,9 +73,9 @@ def plan_channel(ch, args, rng):
         mer_loss = mer_lock - rng.uniform(2, 8)
         if ch % 3 == 0 and args.loss_above_lock:
             mer_loss = mer_lock + 2.0
+    first_timeout = 0 if ch in args.untimed_channels else timeout
     # A lock window must fit wholly in NARROW before TRACK, so these channels settle long
     # enough for the coarse estimate and run without a timeout
-    first_timeout = timeout
     if ch in args.track_channels:
         settle, dwell, first_timeout = args.track_settle, args.track_dwell, 0
     acq_det = 2 if ch % 5 == 4 else 0
@@ -384,6 +384,27 @@ def compare_model(cases, models, records, status, sticky, delivered):
     return errors
 
 
+def valid_compared(cases, models, records):
+    """Valid records that match the model, up to each channel's first difference."""
+    count = 0
+    for case in cases:
+        for want, have in zip(models[case["ch"]]["records"], records.get(case["ch"], [])):
+            if want != have:
+                break
+            count += (want >> 81) & 1
+    return count
+
+
+def check_valid(cases, models, records, least):
+    """The run must compare at least the number of valid records that its purpose needs."""
+    count = valid_compared(cases, models, records)
+    if count < least:
+        print(f"    {count} valid records compared, fewer than the {least} required")
+        return 1
+    print(f"{count} valid records compared, at least {least} required")
+    return 0
+
+
 def tracking_channels(models):
     return sorted(ch for ch, model in models.items()
                   if any(state == ST_TRACK for _, state in model["path"]))
@@ -456,6 +477,9 @@ def main():
     parser.add_argument("--starve-channels", default="13")
     parser.add_argument("--track-channels", default="",
                         help="channels with the attempt timeout off, so that they can reach TRACK")
+    parser.add_argument("--untimed-channels", default="",
+                        help="channels with the attempt timeout off and their own SETTLE and DWELL, "
+                             "so that a lock can stay in TRACK until it qualifies")
     parser.add_argument("--track-settle", type=int, default=1024,
                         help="SETTLE of the tracking channels, 4,096 recommended")
     parser.add_argument("--track-dwell", type=int, default=64,
@@ -474,6 +498,8 @@ def main():
                         help="input level steps as ch:sample:dB, for example 12:10500:-6,3:6000:6")
     parser.add_argument("--expect-track", default="",
                         help="channels that must enter TRACK in the model and be compared in full")
+    parser.add_argument("--min-valid", type=int, default=0,
+                        help="least number of valid records that must match the model")
     parser.add_argument("--ready-low", type=float, default=0.0, help="share of cycles with TREADY low")
     parser.add_argument("--stats-window", type=int, default=256)
     parser.add_argument("--eq-diverge", type=lambda text: int(text, 0), default=None,
@@ -508,6 +534,7 @@ def main():
     args.expect_track = channel_list(args.expect_track)
     args.cpd_channels = channel_list(args.cpd_channels)
     args.track_channels = channel_list(args.track_channels)
+    args.untimed_channels = channel_list(args.untimed_channels)
     args.mer_default = channel_list(args.mer_default)
     args.ring_w = {int(ch): int(word, 0) for ch, word in
                    (item.split(":") for item in filter(None, args.ring_w.split(",")))}
@@ -565,6 +592,7 @@ def main():
             finish(process, title)
             logs[title] = read_logs(log, sink_log)
         errors = compare_model(compared, models, *logs["32 channels"])
+        records = logs["32 channels"][0]
         if args.alone:
             alone_records, _, _, _ = logs["alone"]
             errors += compare_alone(args.alone, logs["32 channels"][0], alone_records)
@@ -572,6 +600,7 @@ def main():
     errors += check_tracking(args.expect_track, models)
     errors += check_gaps(compared, models)
     errors += check_level_steps(compared, models)
+    errors += check_valid(compared, models, records, args.min_valid)
     print(f"wall time {time.time() - start:.0f} s")
     if errors:
         fail(f"{errors} differences")
