@@ -1953,6 +1953,257 @@ blind state is higher, and we found no blind phase that gets there. Any
 such schedule would also have to be measured on the tracking MER
 without an echo (``top_mer``), because it changes the 1024-QAM DD steps.
 
+We then tried three schedules that are standard for a blind start on
+dense QAM behind intersymbol interference, each as a ``--trial`` of the
+same script. The first two are DD phases that should be less sensitive
+to wrong decisions, the third a blind error with less gradient noise than
+CMA.
+
+* A DD phase on a reduced constellation (``stages``). The FFE and the DFE
+  adapt on the error to the centre of the decision's block of 4 x 4
+  points, then of 2 x 2 points, each stage with its own slow shifts, and
+  full DD follows.
+* Stop-and-go with the Sato error (``gated_ffe=sato``, ``gated_dfe=gate``),
+  after Picchi and Prati. Each part of the slicer error is kept where its
+  sign agrees with that of the Sato error of q, the part less gamma times
+  its sign, with gamma the mean of a^2 over the mean of the magnitude of
+  a (21.31 levels on 1024-QAM). The gate works in the slicer frame, and
+  the FFE takes the gated error rotated back.
+* A multimodulus (MMA) blind error (``blind_error=mma``, ``ffe_q=1``),
+  formed per part from q in the slicer frame, e_r = q_r (q_r^2 - R_1)
+  with the rounding and shifts of the CMA error and R_1 =
+  round(2^18 E a_r^4 / E a_r^2) = 160694272 on 1024-QAM. The DFE adapts
+  on it at shift 10 and the FFE on it rotated back at the CMA step, from
+  job 4,000 on CMA jobs. Unlike CMA it also sees the phase of q, so it
+  can run only in the slicer frame, once the carrier is locked.
+
+The reduced constellation and the Sato gate lose the constellation on
+all four channels, from the CMA state (hand-over at job 14,000) and from
+the blind DFE state of the block error (hand-over at job 16,000). The
+table gives the slicer MER of the window before the hand-over, 4,000
+jobs after it and at the end of the run (seed 1, 30,000 to 32,000 jobs).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 15 15 15 15
+
+   * - Schedule, before, after 4,000 jobs, end
+     - 0 degrees
+     - 90 degrees
+     - 180 degrees
+     - 270 degrees
+   * - CMA to job 14,000, 4 x 4 blocks for 8,000 jobs (FFE shift 11,
+       DFE shift 10), 2 x 2 blocks for 4,000 jobs, DD 7, 8
+     - 18.6, 20.8, 16.1 dB
+     - 19.1, 21.0, 11.1 dB
+     - 16.1, 18.0, 11.0 dB
+     - 19.0, 20.4, 10.1 dB
+   * - Block-error DFE from job 4,000, then the same blocks for 6,000
+       and 4,000 jobs, DD 7, 8
+     - 25.1, 21.5, 12.6 dB
+     - 27.8, 23.2, 12.6 dB
+     - 24.3, 22.1, 13.3 dB
+     - 25.3, 23.3, 14.4 dB
+   * - Block-error DFE from job 4,000, then the Sato gate for 8,000 jobs
+       at the DD shifts 7 and 8, DD 7, 8
+     - 25.1, 18.9, 14.3 dB
+     - 27.8, 19.3, 10.1 dB
+     - 24.3, 18.5, 11.5 dB
+     - 25.3, 19.6, 11.2 dB
+
+A block decision is no more reliable than we expected from its size. The
+outer points of a block lie one level from its boundary, as every point
+lies from its own decision boundary, so a block decision is wrong about a
+quarter as often as the decision itself, and its error wraps in the same
+way. On 2T at 90 degrees 324 of the 1,000 symbols before the hand-over from
+CMA had their decision in the wrong block of 4 x 4 points (875 wrong
+decisions), and 64 to 163 did from the blind DFE state
+(``block_wrong=4``). The Sato gate keeps the parts of the error that point
+away from gamma, which at these states still come from wrong decisions
+more often than not.
+
+The multimodulus error is the first blind error that gets the state past
+the 25 to 26.5 dB of the blind DFE above. Taken per part on a square
+constellation, it has the same pull on an echo term as the CMA error
+(within 4% on 1024-QAM) and 3.3 dB less gradient noise, from the moments
+of the constellation. The table gives the slicer MER with the carrier held
+(seed 1, no hand-over).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 18 18 18 18
+
+   * - MMA error of q from job 4,000, window
+     - 0 degrees
+     - 90 degrees
+     - 180 degrees
+     - 270 degrees
+   * - 12,000
+     - 23.72 dB
+     - 25.00 dB
+     - 21.21 dB
+     - 23.84 dB
+   * - 16,000
+     - 26.95 dB
+     - 29.65 dB
+     - 25.85 dB
+     - 26.99 dB
+   * - 20,000
+     - 29.13 dB
+     - 28.85 dB
+     - 28.09 dB
+     - 28.49 dB
+   * - 28,000
+     - 29.84 dB
+     - 30.37 dB
+     - 29.49 dB
+     - 29.76 dB
+
+With the CMA error of q in its place the same channels read 25.5 and
+24.2 dB at job 13,000 and 26.5 and 26.1 dB at job 18,000 (0 and 270
+degrees, above), against 24.9 and 24.9 dB and 28.7 and 27.9 dB with the
+MMA error. From that state the hand-over holds on all four channels. We
+ran MMA to job 24,000 and then the TRACK phases of the ``EQ_PHASE``
+defaults, with the DFE on the slicer error in the gated phase
+(``gated_dfe=dd``), and give the slicer MER of the last window before
+the hand-over, 2,000 jobs after it and at the end of the run (34,000
+jobs).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 18 18 18 18
+
+   * - DD shifts f and g
+     - 0 degrees
+     - 90 degrees
+     - 180 degrees
+     - 270 degrees
+   * - 7, 8 (reset)
+     - 29.4, 37.1, 38.3 dB
+     - 29.4, 37.4, 39.1 dB
+     - 28.4, 37.0, 38.5 dB
+     - 29.0, 37.2, 38.9 dB
+   * - 9, 10
+     - 29.4, 37.5, 38.3 dB
+     - 29.4, 38.0, 39.1 dB
+     - 28.4, 37.6, 38.4 dB
+     - 29.0, 37.8, 38.9 dB
+
+The runs were made as follows (the second row with ``--global
+eq_step=0x7000CA98``)::
+
+    python3 dv/eq/cma_echo_study.py 2t0 2t90 2t180 2t270 --seeds 1 --symbols 34000 \
+        --handover 24000 \
+        --trial blind=4000,blind_error=mma,blind_shift=10,ffe_q=1,gated_dfe=dd,window_lag=1
+
+In the closed model channel the multimodulus error can start only in
+TRACK, because it works in the slicer frame. We ran it as the first
+16,000 jobs of the gated phase (``mma_jobs=16000``, ``EQ_PHASE`` 0x465,
+a gated phase of 18,000 jobs), followed by the gated error as built with
+the DFE on the slicer error and the DD and fine phases of the defaults.
+The error is rotated back by the loop's own phase. The table gives the
+first valid record of each run (50,000 symbols, seeds 1 to 3, "none"
+where no record was valid, wrong valid decisions in parentheses) against
+the design on the same streams::
+
+    python3 dv/eq/cma_echo_study.py 2t0 2t90 2t180 2t270 t2p90 t2m90 t2p90o t2m90o \
+        t2_0 t2_180 none noneo --closed --seeds 1,2,3 --symbols 50000 \
+        --global eq_phase=0x00000465 --trial mma_jobs=16000,blind_shift=10,gated_dfe=dd
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 36 36
+
+   * - Echo, offset
+     - Multimodulus phase, seeds 1 to 3
+     - Design, seeds 1 to 3
+   * - 2T at 0 degrees, +30 kHz
+     - 31,802, 48,689, 40,143
+     - not run, not run, none
+   * - 2T at 90 degrees, -30 kHz
+     - 34,931, 37,492 (1), none
+     - not run, not run, none
+   * - 2T at 180 degrees, +30 kHz
+     - 49,935 (4 records), none, 33,562
+     - not run, not run, none
+   * - 2T at 270 degrees, -30 kHz
+     - 35,848, 41,414, 30,605
+     - not run, not run, none
+   * - T/2 at 90 degrees, 0 kHz
+     - none, 31,170, 32,507
+     - 31,672, 26,273, 26,959 (1)
+   * - T/2 at -90 degrees, 0 kHz
+     - 33,688, 31,103, none
+     - 26,904, 19,428, 25,401 (1)
+   * - T/2 at 90 degrees, +30 kHz
+     - none, 31,679, 41,316
+     - 23,996, 20,606, 42,457
+   * - T/2 at -90 degrees, -30 kHz
+     - 34,089, none, 31,250
+     - 29,857, 20,291 (2), 30,650 (1)
+   * - T/2 at 0 degrees, +30 kHz
+     - 30,276, 31,215, 38,736
+     - not run, not run, 30,598
+   * - T/2 at 180 degrees, +30 kHz
+     - 31,294 (2), 30,888 (3), 39,946 (1)
+     - not run, not run, 32,507 (1)
+   * - None, 0 kHz
+     - 30,277, 31,324, 30,614
+     - 34,135, 15,324, 14,614
+   * - None, +30 kHz
+     - 30,276, 30,901, 30,462
+     - 39,432, 25,437, 20,863
+
+We find the following.
+
+* Ten of the twelve 2T runs have a valid record, nine of them by record
+  48,689, where the design had none in any run here or above. The one
+  wrong valid decision came at record 47,576 with the 64-job ``MER`` at
+  38.3 dB. The design sends one at the same record of the seed 2 stream
+  behind the T/2 echo at -90 degrees, so we take it to belong to the
+  stream and not to the schedule. Over their valid records the nine 2T
+  runs read 38.40 to 39.10 dB against the sent symbols. The 64-job
+  ``MER`` at the end of the 16,000 blind jobs was 29.5 to 32.0 dB, on the
+  two 2T runs without a valid record as well (29.8 and 29.5 dB).
+* Four of the twelve T/2 runs at +-90 degrees lose their valid record,
+  which every design run has. Each of the four stays about 36,000 jobs
+  in TRACK without a lock that qualifies and goes back to SETTLE. We did
+  not trace them. Where they hold, the T/2 runs lock later than the
+  design on seven of the eight streams.
+* Without an echo the first TRACK attempt held in every run, where the
+  design lost its first attempt in three of the six. The lock waits for
+  the 16,000 blind jobs, so it comes at records 30,276 to 31,324 against
+  14,614 to 39,432.
+* T/2 at 180 degrees sends 1 to 3 wrong valid decisions, as the design
+  does on seed 3 and on channel 10 of the bench run (see Tracking MER
+  behind an echo).
+
+An end of the blind phase on the monitor's count, once the ``MER``
+stays at ``MER_LOCK`` for ``DWELL`` jobs (``mma_right=1024``, gated
+phase of the defaults, so DD follows at once), does not help. Without an
+echo seeds 1 and 2 were valid from records 19,349 and 29,324, and the
+four 2T channels on seed 1 from records 29,802, 32,931, 47,935 and
+33,848. But three of the four T/2 runs we made lost their valid record
+(90 degrees at 0 kHz, seeds 1 and 2, and -90 degrees at -30 kHz, seed 1),
+which the design has on all four. Their blind phases ended with the
+64-job ``MER`` at 30.2 to 30.9 dB while the FFE output, fitted to the
+sent symbols without the DFE's share, read 23.0 to 25.3 dB. The ``MER``
+of 1024-QAM reads about 30 dB while the errors are still spread over the
+decision cells, so it cannot tell when the blind state is ready. 2T at 0
+degrees also sent three wrong valid decisions in a row at records 46,534
+to 46,536, the records at which the same stream left TRACK with the
+fixed-length phase.
+
+The multimodulus phase is therefore not built. It is the only schedule
+we found that brings most 2T channels to a lock, but as run here it costs
+the T/2 channels at +-90 degrees a third of their locks and delays the
+lock without an echo by up to 16,000 symbols. A design would also need
+the multimodulus error on q in the equalizer, its rotation back in the
+carrier unit in place of e, a new equalizer mode and a phase of the
+controller ahead of the gated phase. The next step is a rule that ends
+the blind phase on the state of the equalizer rather than on the
+``MER``, and a trace of the four T/2 runs that do not qualify.
+
 Divergence
 ~~~~~~~~~~
 

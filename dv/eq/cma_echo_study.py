@@ -20,6 +20,7 @@ from model.recovery import ST_NARROW as ST_NARROW_RECOVERY  # noqa: E402
 from model.samplepath import SamplePath  # noqa: E402
 from model.sched import CMD_TRACK_ON  # noqa: E402
 from model.slicer import slice_point  # noqa: E402
+from model.constellation import points  # noqa: E402
 from model.fixed import rnd, sat  # noqa: E402
 from echo_start_study import register_overrides  # noqa: E402
 
@@ -65,13 +66,24 @@ class TrialEqualizer(GearedEqualizer):
     """Trials of the DFE in late CMA and of the gated phase, set by --trial (TRIAL).
 
     blind=JOB (or narrow with --closed) lets the DFE adapt on CMA jobs from
-    job JOB on, on blind_error cma (the CMA error of q) or block, at
-    blind_shift. gated_ffe and gated_dfe choose the errors of the gated
-    phase, dfe_shift and ffe_shift their steps.
+    job JOB on, on blind_error cma (the CMA error of q), mma (the
+    multimodulus error of q) or block, at blind_shift. gated_ffe and
+    gated_dfe choose the errors of the gated phase, dfe_shift and ffe_shift
+    their steps. mma_jobs=N runs the first N gated jobs on the multimodulus
+    error of q, the DFE at blind_shift and the FFE at the CMA step, or with
+    --closed and mma_right=M until the monitor's qualification count reaches M, and
+    stages=SIZE:JOBS:FFE:DFE/... runs the gated phase on the error to the
+    centre of the decision's block in stages of their own shifts.
     """
 
     rot = None  # (sine, cosine) of the job, set by run()
     jobs = 0
+    gated_jobs = 0  # gated jobs since the last job of another mode
+
+    def __init__(self, *args, **kwargs):
+        super().__init__(*args, **kwargs)
+        self.handovers = []  # last job of each blind phase
+        self.mma_over = False  # the multimodulus phase of this gated phase has ended
 
     def rotation(self):
         carrier = getattr(self, "carrier", None)
@@ -85,10 +97,30 @@ class TrialEqualizer(GearedEqualizer):
             return self.recovery.state == ST_NARROW_RECOVERY
         return self.jobs >= TRIAL["blind"]
 
+    def stage(self):
+        """Block size and FFE and DFE shifts of the reduced-constellation stage of this job."""
+        first = 0
+        for size, jobs, ffe, dfe in STAGES:
+            first += jobs
+            if self.gated_jobs <= first:
+                return size, ffe, dfe
+        return STAGES[-1][0], STAGES[-1][2], STAGES[-1][3]
+
+    def mma(self):
+        """This gated job belongs to the multimodulus phase."""
+        return 0 < self.gated_jobs <= TRIAL.get("mma_jobs", 0) and not self.mma_over
+
     def filter(self, mid, ontime, mode, *args, **kwargs):
         self.jobs += 1
+        if mode != eq_model.EQ_GATED and self.mma():
+            # The controller ended the gated phase within the multimodulus phase
+            self.handovers.append(self.jobs - 2)
+        self.gated_jobs = self.gated_jobs + 1 if mode == eq_model.EQ_GATED else 0
+        if self.gated_jobs <= 1:
+            self.mma_over = False
         dfe_on = self.blind(mode) or (mode == eq_model.EQ_GATED
-                                      and TRIAL.get("gated_dfe", "off") != "off")
+                                      and (TRIAL.get("gated_dfe", "off") != "off" or STAGES
+                                           or self.mma()))
         if dfe_on:
             # The update of a DD job, so the DFE adapts on the error stored for it
             result = super().filter(mid, ontime, eq_model.EQ_DD, *args, **kwargs)
@@ -103,11 +135,11 @@ class TrialEqualizer(GearedEqualizer):
         mu_ffe, mu_dfe = eq_model.dd_steps(self.eq_step, mod)
         mu_cma = max(min((self.eq_step & 0xF) + eq_model.CMA_STEP_ADD[mod], 15), 0)
         q = (err[0] + 512 * decision[0], err[1] + 512 * decision[1])
-        e_q = cma_error(q, mod)
+        e_q = mma_error(q, mod) if TRIAL.get("blind_error") == "mma" else cma_error(q, mod)
         sine, cosine = self.rotation()
         block = TRIAL.get("block", 4)
         if self.blind(mode):
-            self.e_d = e_q if TRIAL.get("blind_error", "cma") == "cma" else \
+            self.e_d = e_q if TRIAL.get("blind_error", "cma") in ("cma", "mma") else \
                 block_error(decision, err, block)
             self.mu_d = TRIAL.get("blind_shift", 10)
             if "blind_switch" in TRIAL and self.jobs >= TRIAL["blind_switch"]:
@@ -117,6 +149,25 @@ class TrialEqualizer(GearedEqualizer):
                 self.s = rotate_back(e_q, sine, cosine)
             return diverged
         if mode != eq_model.EQ_GATED:
+            return diverged
+
+        if self.mma():
+            # Blind phase ahead of the gated phase: FFE and DFE on the multimodulus error of q
+            right = "mma_right" in TRIAL and self.monitor.dwell >= TRIAL["mma_right"]
+            if self.gated_jobs == TRIAL["mma_jobs"] or right:
+                self.handovers.append(self.jobs - 1)
+                self.mma_over = True
+            e_mma = mma_error(q, mod)
+            self.s, self.mu_s = rotate_back(e_mma, sine, cosine), mu_cma
+            self.e_d, self.mu_d = e_mma, TRIAL.get("blind_shift", 10)
+            return diverged
+
+        if STAGES:
+            # Reduced constellation: FFE and DFE on the error to the centre of the decision's block
+            size, ffe_shift, dfe_shift = self.stage()
+            self.e_d = block_error(decision, err, size)
+            self.s = rotate_back(self.e_d, sine, cosine)
+            self.mu_s, self.mu_d = ffe_shift, dfe_shift
             return diverged
 
         # FFE error of the gated phase
@@ -142,6 +193,10 @@ class TrialEqualizer(GearedEqualizer):
             # The same per component in the slicer frame, rotated back
             gate = tuple(eq_model.same_sign(d, b) for d, b in zip(err, e_q))
             self.s = rotate_back(gate, sine, cosine)
+        elif ffe == "sato":
+            # Stop-and-go per component in the slicer frame, the blind error that of Sato
+            gate = tuple(eq_model.same_sign(d, b) for d, b in zip(err, sato_error(q, mod)))
+            self.s = rotate_back(gate, sine, cosine)
         elif ffe == "box":
             # DD only where the slicer input lies within BOX of its decision
             box = TRIAL.get("box", 256)
@@ -150,7 +205,7 @@ class TrialEqualizer(GearedEqualizer):
             self.s = tuple(err_ffe) if keep else (0, 0)
         elif ffe != "built":
             raise ValueError(ffe)
-        if ffe in ("block", "sag_q_job", "sag_q", "box"):
+        if ffe in ("block", "sag_q_job", "sag_q", "box", "sato"):
             self.mu_s = TRIAL.get("ffe_shift", mu_ffe)
 
         # DFE error of the gated phase
@@ -183,6 +238,55 @@ def cma_error(value, mod):
     return sat(rnd(v_r * u, 15), 16), sat(rnd(v_i * u, 15), 16)
 
 
+def axis_levels(mod):
+    """Levels of one axis of a square constellation in level units."""
+    return np.unique(points(mod)[:, 0]).astype(float)
+
+
+def mma_error(value, mod):
+    """Multimodulus error per component, on the scale of the CMA error."""
+    levels = axis_levels(mod)
+    modulus = round(2**18 * (levels ** 4).mean() / (levels ** 2).mean())
+    _, shift = eq_model.cma_constants(mod)
+    return tuple(sat(rnd(v * sat(rnd(v * v - modulus, shift), 16), 15), 16) for v in value)
+
+
+def sato_error(value, mod):
+    """Sato error per component, the value less gamma times its sign, gamma = E a^2 / E |a|."""
+    levels = axis_levels(mod)
+    gamma = round(512 * (levels ** 2).mean() / np.abs(levels).mean())
+    return tuple(v - gamma if v >= 0 else v + gamma for v in value)
+
+
+def blind_moments(mod, count=2_000_000, seed=1):
+    """Pull on an echo term and gradient noise of the CMA and MMA errors, in level units.
+
+    The pull is the mean error times the echo's symbol per unit of a small
+    echo, and the noise the error power times the symbol power without one.
+    Their ratio noise / pull^2 sets the tap noise at a given speed.
+    """
+    rng = np.random.default_rng(seed)
+    levels = axis_levels(mod)
+    symbols = [rng.choice(levels, count) + 1j * rng.choice(levels, count) for _ in range(2)]
+    a, b = symbols
+    power = np.mean(np.abs(a) ** 2)
+    modulus = np.mean(np.abs(a) ** 4) / power
+    axis = (levels ** 4).mean() / (levels ** 2).mean()
+
+    def cma(y):
+        return y * (np.abs(y) ** 2 - modulus)
+
+    def mma(y):
+        return y.real * (y.real ** 2 - axis) + 1j * y.imag * (y.imag ** 2 - axis)
+
+    echo = 0.01
+    for name, error in (("CMA", cma), ("MMA", mma)):
+        pull = (np.mean(error(a + echo * b) * np.conj(b)) / echo).real
+        noise = np.mean(np.abs(error(a)) ** 2) * power
+        print(f"{name}: pull {pull:.4g}, noise {noise:.4g}, "
+              f"noise / pull^2 {10 * math.log10(noise / pull ** 2):.2f} dB")
+
+
 def block_error(decision, err, size):
     """The slicer input less the centre of the decision's block of size x size points."""
     span = 2 * size
@@ -191,6 +295,7 @@ def block_error(decision, err, size):
 
 
 TRIAL = {}
+STAGES = []  # (block size, jobs, FFE shift, DFE shift) of the reduced-constellation stages
 
 
 def synthesize(mod, offset_khz, gain, delay, degrees, esn0, seed, symbols, rs):
@@ -347,6 +452,14 @@ def analyse(lines, ys, qs, decisions, mers, lows, fails, sent, cycles, handover)
         slicer = 10 * math.log10(np.mean(np.abs(ref) ** 2) / np.mean(np.abs(q - rot * ref) ** 2))
         quadrant = 1j ** round(np.angle(rot) / (np.pi / 2))
         wrong = int(np.sum(np.abs(decisions[first:last] - quadrant * ref) > 1))
+        if TRIAL.get("block_wrong"):
+            # Decisions in another block of block_wrong x block_wrong points than the sent symbol
+            span = 1024 * TRIAL["block_wrong"]
+            sent_turned = quadrant * ref
+            wrong = (wrong, int(np.sum(
+                (np.floor(decisions[first:last].real / span) != np.floor(sent_turned.real / span))
+                | (np.floor(decisions[first:last].imag / span)
+                   != np.floor(sent_turned.imag / span)))))
         if TRIAL.get("response") and first % TRIAL["response"] == 0 and first >= 2000:
             # Magnitude of the response of y and of q to the sent symbol k symbols back
             ks = range(-4, 9)
@@ -390,6 +503,7 @@ def closed(job):
     channel.equalizer = TrialEqualizer(channel.globals["eq_anchor"])
     channel.equalizer.carrier = channel.carrier
     channel.equalizer.recovery = channel.recovery
+    channel.equalizer.monitor = channel.monitor
     mers = []
     step = channel.monitor.step
 
@@ -428,7 +542,8 @@ def closed(job):
 
     states = [entry[1] for entry in channel.trace]
     track = STATE_NAMES.index("TRACK")
-    entries = []
+    entries = [f"blind phase ends at job {n} (MER {mers[n]:.1f}, ideal {ideal(n):.1f})"
+               for n in channel.equalizer.handovers]
     narrow = STATE_NAMES.index("NARROW")
     for n, state in enumerate(states):
         if state == narrow and (n == 0 or states[n - 1] != narrow):
@@ -451,6 +566,13 @@ def closed(job):
                            if tail[0] - lag >= 0 and tail[-1] - lag < len(sent))
         bad = valid[decisions[valid] * 1j ** turn * 512 != sent[valid - lag]]
         wrong = len(bad)
+        q = np.array([r["eq_i"] + 1j * r["eq_q"] for r in records])
+        sent_valid = sent[valid - lag]
+        mer_valid = 10 * math.log10(np.mean(np.abs(sent_valid) ** 2)
+                                    / np.mean(np.abs(q[valid] * 1j ** turn - sent_valid) ** 2))
+        flags = np.array([r["valid"] for r in records], dtype=int)
+        locks = int(np.sum(np.diff(np.concatenate([[0], flags])) == 1))
+        entries.insert(0, f"{locks} valid spans, MER {mer_valid:.2f} dB over the valid records")
         for n in bad:
             entries.append(f"wrong at record {n} (MER {mers[n]:.1f}, ideal {ideal(n):.1f})")
     return name, seed, entries, len(valid), (int(valid[0]) if len(valid) else None), wrong
@@ -480,14 +602,23 @@ def main():
     parser.add_argument("--trial", default="",
                         help="KEY=VALUE,... trials of TrialEqualizer (blind, blind_error, "
                         "blind_shift, blind_switch, blind_late, ffe_q, gated_ffe, gated_dfe, "
-                        "ffe_shift, dfe_shift, block, box), and window_lag (the symbol lag "
-                        "fitted per window) and response=N (the response of y and q every N "
-                        "jobs)")
+                        "ffe_shift, dfe_shift, block, box, mma_jobs, mma_right, stages), and "
+                        "window_lag (the symbol lag fitted per window), response=N (the response "
+                        "of y and q every N jobs) and block_wrong=N (decisions in the wrong "
+                        "block of N x N points)")
     parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--moments", action="store_true",
+                        help="the pull and gradient noise of the CMA and MMA errors on --mod")
     args = parser.parse_args()
+    if args.moments:
+        blind_moments(gen_case.mod_code(args.mod))
+        return
     for text in filter(None, args.trial.split(",")):
         key, value = text.split("=")
         TRIAL[key] = int(value, 0) if value.lstrip("-").isdigit() else value
+    if "stages" in TRIAL:
+        STAGES.extend(tuple(int(part) for part in stage.split(":"))
+                      for stage in str(TRIAL["stages"]).split("/"))
 
     globals_ = register_overrides(args.globals_)
     mod = gen_case.mod_code(args.mod)
