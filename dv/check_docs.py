@@ -9,7 +9,10 @@ import docutils.core
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 failed = False
-for path in sorted(glob.glob(os.path.join(ROOT, "doc", "*.rst"))):
+paths = sorted(glob.glob(os.path.join(ROOT, "doc", "*.rst")))
+paths += sorted(glob.glob(os.path.join(ROOT, "doc", "datapath", "*.rst")))
+paths += sorted(glob.glob(os.path.join(ROOT, "dv", "**", "*.rst"), recursive=True))
+for path in paths:
     messages = io.StringIO()
     with open(path) as handle:
         docutils.core.publish_doctree(handle.read(), source_path=path,
