@@ -237,9 +237,9 @@ K keeps the largest point of each constellation below 2^15 after the
 shift. A pass is reported as ``o_lock_pass`` and a fail as ``o_lock_fail``,
 each on the window's last job. A false verdict raises ``FALSE_LOCK`` (the
 job is in NARROW or TRACK, as every job of a window is). The recovery
-controller moves from NARROW to TRACK on a pass, ends the attempt on a
-fail in NARROW on a cross constellation, and treats a fail in TRACK as a
-loss of lock.
+controller moves from NARROW to TRACK on a pass, ends the attempt on the
+first fail in NARROW on a cross constellation and on the fourth in a row
+on a square one, and treats a fail in TRACK as a loss of lock.
 
 We hold the detector to the following figures, computed by
 ``dv/monitor/lock_design.py`` with Gaussian noise at the Es/N0 below, where

@@ -135,9 +135,9 @@ comes to about 23,200 and does not fit this sum, and neither does
 1024-QAM, whose lock from CMA taps qualifies only after 8,000 to 22,000
 TRACK symbols (see Equalizer phases).
 
-Kept taps of a cross constellation that reach NARROW and fail a lock
-window end the attempt on that window as a failed one (see Failed lock
-window). ``kept`` is then
+Kept taps that reach NARROW and fail a lock window end the attempt as a
+failed one, on the first such window on a cross constellation and on the
+fourth on a square one (see Failed lock window). ``kept`` is then
 cleared, and the next attempt runs CMA at the next search offset.
 
 On 1024-QAM a kept attempt after a phase step can fail in TRACK although
@@ -425,8 +425,9 @@ set, which starts it in INIT. From there the normal sequence is as follows.
   NARROW. The MER plays no part here, because the CMA equalizer of NARROW
   leaves a correctly locked channel near the MER of random decisions. On
   a cross constellation a window that ends with a fail verdict
-  (``i_mon_lock_fail``) ends the attempt as a failed one (see Failed lock
-  window).
+  (``i_mon_lock_fail``) ends the attempt as a failed one, and on a square
+  constellation the fourth such window does (see Failed lock window). In
+  NARROW the count counts every job from 0 at NARROW entry.
 * The average a goes on through NARROW on every constellation, and
   every NARROW job adds (``LOOP_FREQ`` - a) >> 10 to it, wrapped to 32
   bits. On 512-QAM the job that goes from NARROW to TRACK loads the a it
@@ -747,12 +748,47 @@ of its own and clears ``kept``, as every failure before qualification
 does. A false verdict is also a fail verdict, and its ``FALSE_LOCK`` row
 comes first.
 
-Square constellations stay in NARROW on a fail verdict and wait for a
-window that passes. Applied to them, the rule failed
-``toprec_apply_restart_inflight_40db``. There a 64-QAM channel with a
-``SETTLE`` of 256 symbols entered NARROW before CMA had converged, failed
-its first lock window in every attempt and escalated to a full restart,
-so it did not track again within 20,000 records. The monitor holds its lock
+A square constellation gets four windows. Its NARROW job that ends a
+lock window with a fail verdict ends the attempt in the same way when it
+completes 4,096 NARROW jobs or more (``NARROW_JOBS`` in
+``sdm_recovery_pkg``). The windows and the count both start at NARROW
+entry, so that job ends the fourth window. Stage 1 compares the count
+with 4,095 and hands the result to the decision as a bit of its own. The
+rule acts with the timeout off as well, so a channel never stays in
+NARROW for ever. Applied to square constellations on the first window,
+the rule failed ``toprec_apply_restart_inflight_40db``. There a 64-QAM
+channel with a ``SETTLE`` of 256 symbols entered NARROW before CMA had
+converged, failed its first lock window in every attempt and escalated
+to a full restart, so it did not track again within 20,000 records.
+
+Before the bound a square constellation waited in NARROW for its
+timeout, which ``toprec_apply_restart_40db`` showed after the
+qualification floor had moved its APPLY 755 records later. The 64-QAM
+channel (+10 kHz at 7 Msym/s, 40 dB, ``SETTLE`` and ``DWELL`` 256) took
+a coarse estimate of +476.7 kHz at the end of its SETTLE, so its first
+window (Rs/32, 218.75 kHz, either side) missed the carrier by 248 kHz.
+The loop found nothing to pull towards and hardly moved, so ACQ reached
+diagonal lock at +472.9 kHz after 1,432 jobs. The integrator stayed 3 to
+12 kHz from the centre and never pinned, and the 0.066 Rs between loop
+and coarse estimate lies inside the band of the alias check. Every
+window failed with F between -0.12 H and +0.31 H, where a lock gives
+about -2 H, and the timeout of 40,000 symbols lay beyond the 20,000
+records in which the channel must track again.
+
+We replayed that channel in the channel model, whose records equal the
+design's, from 100 start samples of the testbench's own stream 120
+symbols apart, as restarts at other places. In 77 of them the first
+diagonal lock lay on the carrier and passed its first window, with F
+between -2.16 H and -1.73 H. Eight left a diagonal lock off the carrier
+on a pinned integrator within a window. Nine held a diagonal lock 0.012
+to 0.082 Rs off the carrier in NARROW with every window failing, with F
+between -0.31 H and +0.25 H. With the bound each of these, and the
+traced channel, left NARROW on the fourth window, and the next attempt
+at +df reached TRACK on the carrier. The traced channel qualified 9,160
+jobs after the restart. The other six starts had no diagonal lock within
+12,000 ACQ jobs (see Limitations).
+
+The monitor holds its lock
 detector to a failed window on a locked channel with a probability of at
 most 4e-8 at the Es/N0 floor (monitor datapath specification,
 Fourth-power lock detector), and the same verdict already ends a lock in
@@ -2048,8 +2084,11 @@ the bench it is compared with.
        fourth NARROW job of the first attempt on 32- and 128-QAM, and of
        a kept attempt after a phase hit on 32-QAM, must end the attempt on
        that job with SETTLE next, no event, one relock and CMA from then
-       on, and the next attempt must load R3_FREQ. On 256-QAM a failed
-       window must leave the channel in NARROW with no failed attempt.
+       on, and the next attempt must load R3_FREQ. On 256-QAM with the
+       timeout off, failed windows on NARROW jobs 1,024, 2,048 and 3,072
+       must leave the channel in NARROW with no failed attempt, and the one
+       on job 4,096 must end the attempt through SETTLE with no event and
+       one relock.
    * - ``recovery_track_centre``
      - ``LOOP_FREQ`` held in ACQ and moved at random by up to 2^24 about
        it in NARROW, on two 512-QAM channels (one across the wrap at
@@ -2153,6 +2192,14 @@ Limitations
   has only run the single-channel acquisition and bring-up benches.
 * The random streams rarely hold a RESTART for 64 jobs, so the timeout is
   covered by ``recovery_restart_timeout`` alone.
+* A window that misses the carrier on a square constellation and never
+  gives diagonal lock is ended only by the attempt timeout, and never with
+  the timeout off. In the replay of the 64-QAM channel of
+  ``toprec_apply_restart_40db`` at 100 start samples (see Failed lock
+  window) six starts had no diagonal lock within 12,000 ACQ jobs after a
+  ``SETTLE`` of 256 symbols. The bound of a missed window (see Missed
+  window) is no remedy at that ``DWELL``, because true acquisitions of the
+  same replay took up to 5,546 ACQ jobs.
 * A qualified lock whose integrator starts to pin is dropped only on the
   512th job of the run, so up to 511 more records can leave valid while
   the proportional path alone holds the carrier. Only the monitor's slip,

@@ -40,6 +40,7 @@ SQUARE_STEADY = 1 << 22  # Rs/1024, square constellations, whose average is the 
 RESTART_LEAD = 16
 MERGE_WINDOW = 64  # records before a level step whose loss of lock joins it
 KEPT_ACQ_SHIFT = 2  # kept taps get 4 x DWELL ACQ jobs to reach diagonal lock
+NARROW_JOBS = 4096  # four lock windows of a square constellation without a pass end the attempt
 PIN_RUN = 512  # the carrier's pinned flag is acted on from its 512th job in a row
 KEPT_FREEZE = (ST_SETTLE, ST_ACQ, ST_NARROW)  # states that hold the kept taps
 RESTART_WAIT = 63  # count that sends the command again
@@ -387,7 +388,9 @@ class Recovery:
             else:
                 self.ref = base
                 self.count = 1
-        elif state in (ST_NARROW, ST_TRACK):
+        elif state == ST_NARROW:
+            self.count = min(self.count + 1, COUNT_MAX)
+        elif state == ST_TRACK:
             self.count = min(self.count + 1, COUNT_MAX) if mer_ok else 0
         if state == ST_NARROW:
             move = wrap(inputs["loop_freq"] - self.average, 32) >> NARROW_SHIFT
@@ -467,8 +470,10 @@ class Recovery:
             events.add("ALIAS")
             nxt, request = self.failed(pair, cfg, events, alias=not pinned and LOAD_COARSE,
                                        direct=pinned and state == ST_ACQ)
-        elif state == ST_NARROW and inputs["lock_fail"] and mod in CROSS:
-            # A diagonal lock off the carrier, which would otherwise wait for the timeout
+        elif state == ST_NARROW and inputs["lock_fail"] and (mod in CROSS or
+                                                             self.count >= NARROW_JOBS):
+            # A diagonal lock off the carrier, which would otherwise wait for the timeout. A
+            # square constellation gets four windows.
             nxt, request = self.failed(pair, cfg, events)
         elif state == ST_ACQ and self.count >= dwell:
             nxt = ST_NARROW

@@ -29,6 +29,7 @@ RESTART_LEAD = 16
 RESTART_TIMEOUT = 64
 MERGE_WINDOW = 64
 KEPT_ACQ_SHIFT = 2  # kept taps get 4 x DWELL ACQ jobs
+NARROW_JOBS = 4096  # a square constellation's fourth failed lock window ends the attempt
 PIN_RUN = 512  # the pinned flag is acted on from its 512th job in a row
 GATED_LIMIT_SHIFT = 3  # the gated phase lasts at most 8 times its length
 
@@ -155,6 +156,7 @@ class Channel:
             h["eq_kept"] or h["eq_phase"] == DD_FINE or
             (h["eq_phase"] != DD_GATED and phase_dwell == PHASE_OFF))
         settle_done = h["count"] + 1 >= settle
+        narrow_over = h["count"] + 1 >= NARROW_JOBS
         restart_due = h["count"] >= RESTART_TIMEOUT - 1
         # The gated phase and the hand-over leave the loss of lock to the lock detector
         gated_job = state == TRACK and h["eq_phase"] in (DD_GATED, DD_HANDOVER)
@@ -243,7 +245,7 @@ class Channel:
             fail, fail_coarse = True, not edge_pinned
             direct = state == ACQ
             self.pinned_failures += edge_pinned
-        elif state == NARROW and job["lock_fail"] and cross:
+        elif state == NARROW and job["lock_fail"] and (cross or narrow_over):
             fail = True
         elif state == ACQ and acq_done:
             nxt = NARROW
@@ -309,6 +311,8 @@ class Channel:
             n["count"] = count_inc
         elif state == ACQ:
             n["count"] = count_inc if steady else 1
+        elif state == NARROW:
+            n["count"] = count_inc
         elif timed:
             n["count"] = count_inc if job["mer_ok"] else 0
         if state in (ACQ, NARROW):

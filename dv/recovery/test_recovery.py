@@ -903,18 +903,18 @@ def scenario_search(rng, args):
         drivers.append(d)
         runs[ch] = ("narrow_kept" if kept else "narrow_fail", d, failed)
 
-    # On 256-QAM a failed lock window leaves the channel in NARROW with no failed attempt
-    d = Driver(29, dict(CFG, modulation=5, timeout=400, max_failures=0), rng)
+    # On 256-QAM the first three failed lock windows leave the channel in NARROW with no failed
+    # attempt, and the fourth ends the attempt, with the timeout off
+    d = Driver(29, dict(CFG, modulation=5, timeout=0, max_failures=0), rng)
     d.push(reinit=1)
     d.until(NARROW, lock_pass=0)
-    stay = len(d.jobs)
-    d.push(lock_fail=1)
-    for _ in range(3):
-        d.push(lock_pass=0)
+    entry = len(d.jobs)
+    for n in range(ref.NARROW_JOBS):
+        d.push(lock_fail=int(n % 1024 == 1023))
     d.to_lock()
     d.push()
     drivers.append(d)
-    runs[29] = ("narrow_stay", d, stay)
+    runs[29] = ("narrow_stay", d, entry)
 
     # On 128-QAM a loss of lock after lock taken back by a level step, which returns the search
     # to offset 0, so the next failure loads R3_FREQ again
@@ -1047,10 +1047,16 @@ def scenario_search(rng, args):
                 seen = [centre_of(results, i) for i in later[:2]]
                 check(seen == want, f"{where}: centres {seen} after the step, expected {want}")
             if kind == "narrow_stay":
+                last = value + ref.NARROW_JOBS - 1
                 check(all(results[i][0]["state"] == NARROW and results[i][1]["state"] == NARROW and
-                          results[i][1]["attempts"] == 0 for i in range(value, value + 4)),
-                      f"{where}: failed lock window on a square constellation gave "
-                      f"{results[value][1]}")
+                          results[i][1]["attempts"] == 0 for i in range(value, last)),
+                      f"{where}: failed lock window on a square constellation left NARROW before "
+                      f"the fourth")
+                out = results[last][1]
+                check(results[last][0]["state"] == NARROW and out["state"] == SETTLE and
+                      out["attempts"] == 1 and out["events"] == 0 and
+                      out["relocks"] == results[last - 1][1]["relocks"] + 1,
+                      f"{where}: fourth failed lock window on a square constellation gave {out}")
             if kind in ("narrow_fail", "narrow_kept"):
                 out = results[value][1]
                 before = results[value - 1][1]

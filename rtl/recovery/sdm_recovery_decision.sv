@@ -197,9 +197,10 @@ module sdm_recovery_decision
       fail = 1'b1;
       fail_coarse = !edge_pinned;
       direct = state == ST_ACQ;
-    end else if (state == ST_NARROW && i_stage.lock_fail && i_stage.cross_mod) begin
-      // A diagonal lock off the carrier would otherwise wait here for the timeout. Square
-      // constellations stay, because after a short SETTLE their CMA taps need more windows.
+    end else if (state == ST_NARROW && i_stage.lock_fail &&
+                 (i_stage.cross_mod || i_stage.narrow_over)) begin
+      // A diagonal lock off the carrier would otherwise wait here for the timeout. A square
+      // constellation gets four windows, as its CMA taps can still converge after a short SETTLE.
       fail = 1'b1;
     end else if (state == ST_ACQ && acq_done) begin
       next_state = ST_NARROW;
@@ -287,6 +288,8 @@ module sdm_recovery_decision
       next.count = i_stage.count_inc;
     end else if (state == ST_ACQ) begin
       next.count = i_stage.steady ? i_stage.count_inc : COUNT_W'(1);
+    end else if (state == ST_NARROW) begin
+      next.count = i_stage.count_inc;
     end else if (timed) begin
       next.count = i_stage.mer_ok ? i_stage.count_inc : '0;
     end
@@ -518,8 +521,11 @@ module sdm_recovery_decision
       next.magnitude == history.magnitude && next.negative));
   a_narrow_fail_ends :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_valid && state == ST_NARROW && i_stage.lock_fail && i_stage.cross_mod |->
-      next_state != ST_NARROW);
+      i_valid && state == ST_NARROW && i_stage.lock_fail &&
+      (i_stage.cross_mod || i_stage.narrow_over) |-> next_state != ST_NARROW);
+  a_narrow_counts_jobs :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid && state == ST_NARROW && next_state == ST_NARROW |-> next.count == i_stage.count_inc);
   a_gated_mer_kept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_valid && gated_job && !i_stage.lock_fail |-> !events[EVT_LOSS_OF_LOCK]);

@@ -18,6 +18,7 @@ package sdm_recovery_pkg;
   localparam int MERGE_WINDOW = 64;  // records after a loss of lock that a level step joins
   localparam int MERGE_W = 7;
   localparam int KEPT_ACQ_SHIFT = 2;  // kept taps get 4 x DWELL ACQ jobs
+  localparam int NARROW_JOBS = 4096;  // four lock windows of a square constellation
   localparam int GATED_LIMIT_SHIFT = 3;  // the gated phase lasts at most 8 times its length
   localparam int GATED_LIMIT_W = 12 + 4 + GATED_LIMIT_SHIFT;
   localparam int PIN_RUN_W = 9;  // pinned flag acted on from its 512th job in a row
@@ -169,6 +170,7 @@ package sdm_recovery_pkg;
     logic stale;  // coarse estimate more than FREQ_STEP from the loop frequency
     logic expired;
     logic kept_overdue;  // 4 x DWELL jobs since ACQ entry, the bound of an ACQ attempt
+    logic narrow_over;  // count + 1 reaches NARROW_JOBS
     logic [TIMER_W-1:0] remaining_dec;
     logic [TIMER_W-1:0] limit_double;
     logic [DOUBLING_W-1:0] doublings_inc;

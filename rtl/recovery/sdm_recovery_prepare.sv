@@ -293,6 +293,7 @@ module sdm_recovery_prepare
     stage_r.dwell_one <= dwell_less_r == '0;
     stage_r.qualify_done <= history.count >= qualify_less_r;
     stage_r.settle_done <= history.count >= settle_less_r;
+    stage_r.narrow_over <= history.count >= COUNT_W'(NARROW_JOBS - 1);
     stage_r.restart_due <= history.count >= COUNT_W'(RESTART_TIMEOUT - 1);
     stage_r.landed <= keep_counters && history_r.sent && history_r.landing == job1.icount;
     stage_r.steady <= (history.count != '0) && (cross_mod_r ?

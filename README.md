@@ -451,7 +451,7 @@ states of the design.
   drops its taps and runs CMA, without counting a failed attempt, and the
   rule does not act when the timeout is off. Kept taps of a square
   constellation that reach NARROW and then fail their lock windows are
-  dropped only by the attempt timeout. A SETTLE that ends with the kept frequency more than
+  dropped on the fourth failed window. A SETTLE that ends with the kept frequency more than
   `FREQ_STEP` from the coarse estimate loads the estimate, which an echo
   within 2T biases, so a re-acquisition on such a channel can leave a right
   kept frequency for a biased one. No test covers that case.
