@@ -780,13 +780,15 @@ design's, from 100 start samples of the testbench's own stream 120
 symbols apart, as restarts at other places. In 77 of them the first
 diagonal lock lay on the carrier and passed its first window, with F
 between -2.16 H and -1.73 H. Eight left a diagonal lock off the carrier
-on a pinned integrator within a window. Nine held a diagonal lock 0.012
+on a pinned integrator (``ALIAS``) within a window. Nine held a diagonal lock 0.012
 to 0.082 Rs off the carrier in NARROW with every window failing, with F
 between -0.31 H and +0.25 H. With the bound each of these, and the
 traced channel, left NARROW on the fourth window, and the next attempt
-at +df reached TRACK on the carrier. The traced channel qualified 9,160
-jobs after the restart. The other six starts had no diagonal lock within
-12,000 ACQ jobs (see Limitations).
+at +df reached diagonal lock on the carrier. Seven of the ten qualified
+before the stream ran out, the traced channel 9,160 jobs after the
+restart, and the other three were in NARROW or TRACK on the carrier. The
+remaining six starts reached no NARROW within 12,000 jobs (see
+Limitations).
 
 The monitor holds its lock
 detector to a failed window on a locked channel with a probability of at
@@ -2196,8 +2198,9 @@ Limitations
   gives diagonal lock is ended only by the attempt timeout, and never with
   the timeout off. In the replay of the 64-QAM channel of
   ``toprec_apply_restart_40db`` at 100 start samples (see Failed lock
-  window) six starts had no diagonal lock within 12,000 ACQ jobs after a
-  ``SETTLE`` of 256 symbols. The bound of a missed window (see Missed
+  window) six starts reached no NARROW within 12,000 jobs after a
+  ``SETTLE`` of 256 symbols, two of them after a pinned diagonal lock had
+  moved them to the next window. The bound of a missed window (see Missed
   window) is no remedy at that ``DWELL``, because true acquisitions of the
   same replay took up to 5,546 ACQ jobs.
 * A qualified lock whose integrator starts to pin is dropped only on the
