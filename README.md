@@ -90,8 +90,7 @@ wired into `sdm_top` (`rtl/top/`).
   phase hits on their transient at high Es/N0, cycle slip and quadrant
   jump. The burst reference starts each lock on a 32-symbol time constant
   that doubles in steps to 256, and the burst limit is 26 instead of 39
-  mean error powers in the first 1,984 jobs at most, so a phase step
-  early in a lock is caught while the error power is still falling.
+  mean error powers in the first 1,984 jobs at most.
 - Recovery controller: the per-channel state machine with frequency steps,
   timeout doubling, escalation, a RESTART timeout and the sample-side
   restart and tracking commands, spaced so that no two commands of a
@@ -103,15 +102,19 @@ wired into `sdm_top` (`rtl/top/`).
   NARROW. On a cross constellation diagonal lock is judged on a 64-job
   average of the loop frequency, a window that misses the carrier ends
   after 4 x `DWELL` ACQ jobs and the next starts at once (on 32- and
-  128-QAM the second is centred on the loop frequency), and 512-QAM
-  enters TRACK on a leaky NARROW average of the loop frequency and takes
-  its search offsets one `FREQ_STEP` short, so the windows at
-  +-`FREQ_STEP` follow its R3 windows. Its first 1,024 TRACK jobs run the
-  NARROW detector at the TRACK gains with the equalizer as in NARROW, and
-  DD qualifies on its own MER after that hand-over. A lock
-  from CMA taps qualifies only in the equalizer's last phase. The gated
-  equalizer phase runs until `DWELL` jobs at `MER_LOCK` (at most 8 times
-  its length), and `MER_LOSS` does not end it.
+  128-QAM the second is centred on the loop frequency). 128- and 512-QAM
+  enter TRACK on a leaky NARROW average of the loop frequency, and their
+  first 1,024 TRACK jobs run the NARROW detector at the TRACK gains with
+  the equalizer as in NARROW, after which DD qualifies on its own MER.
+  512-QAM centres its R3 windows on a 4,096-job leaky average of the
+  lag-3T/2 estimate and takes its search offsets one `FREQ_STEP` short, so
+  the windows at +-`FREQ_STEP` follow its R3 windows. On a square
+  constellation the fourth failed lock window in NARROW ends the attempt.
+  In TRACK a lock qualifies only after max(`DWELL`, 1,024) jobs at
+  `MER_LOCK`, so that the DD equalizer has settled before any record is
+  valid. A lock from CMA taps qualifies only in the equalizer's last
+  phase. The gated equalizer phase runs until `DWELL` jobs at `MER_LOCK`
+  (at most 8 times its length), and `MER_LOSS` does not end it.
 - Output: 64-record hold-back per channel with invalidation (also of the
   records of the old life when an `APPLY` with `RESTART` lands), output
   FIFO and AXI4-Stream master.
@@ -235,8 +238,8 @@ states of the design.
 | Parity error in the recovery controller's own words, and a lost restart command, 2 tracking channels each at 40 dB | full restart, RESTART resent after its timeout, tracking within 20,000 symbols, no wrong valid record | detected on the first job that reads the bad word; resent exactly 64 jobs after RESTART entry; tracking again after 8,134 to 8,330 records; none wrong | `toprec_controller_parity_40db`, `toprec_restart_timeout_40db` (`make test`) |
 | False alarms, 32 channels of 256-QAM tracking for 100,000 symbols at 30 and 35 dB | no phase hit, loss of lock or false lock in TRACK | none at either level, and every channel's decisions within the allowance (worst 265 wrong where 565 are allowed at 30 dB, 1 where 2 are allowed at 35 dB) | `toprec_false_alarm_30db`, `_35db` (`make targets`) |
 | Phase-hit false alarms at 30 dB, from the error distribution of `sdm_top` record logs, and hits missed within the hold-back | rare, and none missed | 0.023 per channel-hour, 4e-5 of hits missed within 59 symbols (closed-loop fit on 8 channels and one seed) | `monitor_hit_design_loop` (`make test`) |
-| Carrier phase steps of +-90 degrees on 8 tracking channels each, 40 dB, controls of 45 to 80 degrees | every step flagged, or the rotation unchanged, no wrong valid record, tracking again within 20,000 symbols | QPSK and 64-QAM, 16-QAM and 256-QAM: every step flagged within the hold-back, none wrong, every channel tracking again within the limit; the same on QPSK and 64-QAM with `DWELL` 256 and each step about 290 records after the lock, at 6 seeds; 1024-QAM: three of four missed (known issue); 32- and 128-QAM: every step flagged, none wrong, every channel tracking again within 14,765 records; 512-QAM: every step flagged, none wrong, every channel tracking again within 17,496 records | `toprec_hit90_40db`, `_16_40db`, `_256_40db`, `_early_40db` (`make test`), `toprec_hit90_early_seeds`, `_32_128_40db`, `_512_40db` (long), `toprec_hit90_1024_40db` (xfail) |
-| A 0.3 echo at T/2 and 2T, switched in on 8 tracking channels, and 0.316 present from the start in all four phases, 40 dB | detected within the hold-back, no wrong valid record, tracking again within 20,000 records | switched-in echoes detected within 5 records, none wrong valid, 7 of 8 track again (known issue); from the start, every QPSK, 16-, 64- and 256-QAM channel tracks with no wrong valid decision, also at random delay, phase, strength and offset; of the denser constellations 15 of 16 32- and 128-QAM channels, 4 of 8 512-QAM channels and 12 of 16 1024-QAM channels track, and at random 16 of 16, 12 of 16 and 12 of 16 (16 of 16 512-QAM channels with the same draws and no echo), all within the allowance at the ideal receiver's Es/N0 (known issue) | `toprec_echo_40db` (xfail), `toprec_echo_start_phases`, `_40db`, `_256_40db`, `toprec_echo_start_random_40db`, `_32_128_40db`, `_512_none_40db` (`make test`), `toprec_echo_start_phases_32_128_40db`, `_16_512_40db`, `_1024_40db`, `toprec_echo_start_random_512_40db`, `_1024_40db` (xfail) |
+| Carrier phase steps of +-90 degrees on 8 tracking channels each, 40 dB, controls of 45 to 80 degrees | every step flagged, or the rotation unchanged, no wrong valid record, tracking again within 20,000 symbols | QPSK and 64-QAM, 16-QAM and 256-QAM: every step flagged within the hold-back, none wrong, every channel tracking again within the limit; the same on QPSK and 64-QAM with `DWELL` 256 and each step about 290 records after the lock, at 6 seeds, and on QPSK, 16-, 64- and 256-QAM with `DWELL` 256 and 64 and each step placed from the first valid record (139 records after the lock, the earliest the hold-back allows); 1024-QAM: four of four missed (known issue); 32- and 128-QAM: every step flagged, none wrong, every channel tracking again within 14,765 records; 512-QAM: every step flagged, none wrong, every channel tracking again within 17,496 records | `toprec_hit90_40db`, `_16_40db`, `_256_40db`, `_early_40db`, `_first_40db`, `_first_16_256_40db` (`make test`), `toprec_hit90_early_seeds`, `_track20_40db`, `_track20_16_256_40db`, `_32_128_40db`, `_512_40db` (long), `toprec_hit90_1024_40db` and the four `_dwell64` runs (xfail, known issue) |
+| A 0.3 echo at T/2 and 2T, switched in on 8 tracking channels, and 0.316 present from the start in all four phases, 40 dB | detected within the hold-back, no wrong valid record, tracking again within 20,000 records | switched-in echoes detected within 5 records, none wrong valid, 7 of 8 track again (known issue); from the start, every QPSK, 16-, 64- and 256-QAM channel tracks with no wrong valid decision, also at random delay, phase, strength and offset; of the denser constellations 16 of 16 32- and 128-QAM channels, 5 of 8 512-QAM channels and 12 of 16 1024-QAM channels track, and at random 16 of 16 (15 of 16 at seed 1), 15 of 16 and 12 of 16 (16 of 16 512-QAM channels with the same draws and no echo), all within the allowance at the ideal receiver's Es/N0 (known issue) | `toprec_echo_40db` (xfail), `toprec_echo_start_phases`, `_40db`, `_256_40db`, `toprec_echo_start_phases_32_128_40db`, `toprec_echo_start_random_40db`, `_32_128_40db`, `_512_none_40db` (`make test`), `toprec_echo_start_phases_16_512_40db`, `_1024_40db`, `toprec_echo_start_random_32_128_seed1_40db`, `_512_40db`, `_1024_40db` (xfail) |
 | Allowance Es/N0 of the ideal receiver behind an echo, against SciPy | 1e-4 dB | within 1.5e-9 dB over 384 cases | `top_ideal_esn0` (`make test`) |
 | Symbol error rate of the decision allowance against SciPy, every constellation | 1e-4 relative | within 1e-7 | `top_ser` (`make test`) |
 | Channels written with only `CFG`, `NCO_INC` and `LOS.POWER`, 256-QAM at 1, 3, 5 and 6.952 Msym/s, +-300 kHz, 40 dB | TRACK, no wrong valid record | passes, every channel valid with no wrong decision | `top_reset_rates` (long) |
@@ -398,37 +401,38 @@ states of the design.
   so only its transient can be seen. The burst detector (three error
   powers against its own reference) and the single-symbol test (one error
   power against the long-term mean) catch every step of the top-level
-  runs on QPSK, 16-, 32-, 64-, 128-, 256- and 512-QAM at 40 dB, also with
-  `DWELL` 256 and the step about 290 records after the lock. Two limits
-  remain, and a missed step turns the valid records that follow by 90
-  degrees with no flag, which is data corruption.
-  - 1024-QAM at 40 dB: three of four steps of `toprec_hit90_1024_40db`
-    (xfail) raise no event. In the model study with every detector 7 of 88
-    hits on 1024-QAM were caught and 167 of 192 on 256-QAM, and almost
-    none at each constellation's 1e-6 symbol error rate, where the
-    transient is the size of the noise. A detector matched to the
-    transient's shape saw a traced 256-QAM miss at about 6.6 standard
-    deviations, where the false-alarm rate the limits were set for needs
-    7.2 (monitor specification, Turns early in the lock).
-  - Early in a lock after a short `DWELL` the error power is still
-    falling, and the transient is small against it. With the burst
-    reference's gear and the early limit of 26 mean error powers the model
-    catches 61 of 64 QPSK steps of +90 and of -90 degrees and 45 of 48
-    64-QAM steps 200 to 230 symbols after a lock at `DWELL` 256 (50, 51,
-    40 and 39 without the gear), and every step from 800 symbols on. Of
-    the 12 steps still missed, 7 peak below 26 times the actual error
-    power (monitor specification, Reference gear). A qualification that
-    waits for the error power to settle has been studied in the model only.
-  The false-alarm rates (1.7e-3 and 1.1e-3 per channel-hour) rest on
-  Gaussian errors. The fit at the 1e-6 points (`monitor_burst_design_floor`,
-  long, fails) gives 0.70 per channel-hour on QPSK at 13.8 dB, and the
-  fit of `monitor_burst_design` (long) at 40 dB now fails too, at 1.4e-2,
-  3.8e-2 and 0.45 per channel-hour on 16-, 64- and 1024-QAM against 0.01,
-  with the gear and without it, where the table of the monitor
-  specification was measured on an earlier design. Not traced. The early
-  limit adds about 1e-5 alarms per lock on Gaussian errors. The burst
-  threshold is tied to the `HIT_DETECT` ratio, because the register block
-  passes only bits 19:0 of that register to the monitor.
+  runs on QPSK, 16-, 32-, 64-, 128-, 256- and 512-QAM at 40 dB. With the
+  qualification floor this holds from the first valid record of a lock,
+  also at `DWELL` 256 and 64, where the floor delays the first valid record
+  by up to 960 symbols. Two limits remain, and a missed step turns the
+  valid records that follow by 90 degrees with no flag, which is data
+  corruption.
+  - 1024-QAM at 40 dB: all four 90 degree steps of
+    `toprec_hit90_1024_40db` (xfail) raise no event, and channels 1 to 3
+    also send 5, 6 and 6 wrong valid decisions where 3 are allowed. In the
+    model study with every detector 7 of 88 hits on 1024-QAM were caught
+    and 167 of 192 on 256-QAM, and almost none at each constellation's
+    1e-6 symbol error rate, where the transient is the size of the noise.
+    A detector matched to the transient's shape saw a traced 256-QAM miss
+    at about 6.6 standard deviations, where the false-alarm rate the limits
+    were set for needs 7.2 (monitor specification, Turns early in the
+    lock).
+  - In the model at seed 2, 2 of 192 turns on 64-QAM at 40 dB were caught
+    by no detector (`monitor_burst_design` runs seed 1, where all 192 are
+    caught). Not traced.
+  The burst detector's false alarms, estimated from the level of its
+  reference against the error power that follows it on the bit-accurate
+  model of tracking channels, are 1.6e-3 to 4.8e-3 per channel-hour on
+  QPSK, 16- and 256-QAM at 40 dB, and 1.4e-2 and 1.6e-2 on 64- and
+  1024-QAM, against the 0.01 that the monitor specification allots to it
+  (`monitor_burst_design`, long, fails). On 1024-QAM at 39.3 dB it is
+  1.0e-2 (`monitor_burst_design_floor`, long, fails). The excess comes
+  from surges of the error power, 28% to 57% above the reference over 256
+  jobs, whose source is not traced. The requirement of one false alarm
+  per channel-hour for every test together is not at risk from it. The
+  early limit adds 2e-6 to 3.4e-5 alarms per lock. The burst threshold is
+  tied to the `HIT_DETECT` ratio, because the register block passes only
+  bits 19:0 of that register to the monitor.
 - Above 800 LSB rms the 12-bit input clips 256- and 1024-QAM peaks, and
   clipped samples can turn decisions or raise false phase hits. Below 1.75
   Msym/s, LOS by power at the recommended `LOS.POWER` bounds 32-QAM and
