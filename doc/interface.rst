@@ -547,7 +547,7 @@ pending copy at any time. It has no effect until it is applied.
        centred on the coarse estimate at the end of the first SETTLE, and
        the estimate needs about 4,096 symbols to settle. Below that the
        first window can miss the carrier, which costs failed attempts
-       (``ALIAS``) and acquisition time but qualifies no lock.
+       and acquisition time but qualifies no lock.
    * - 0x18
      - ``TIMEOUT``
      - Bits 19:0 first attempt timeout in symbols. Bits 27:24 the most
