@@ -1106,8 +1106,9 @@ level below 0.745 on 64-QAM and 1024-QAM at 40 dB, whose log deviations of
 0.071 and 0.076 put the rates at 1.4e-2 and 1.6e-2 per channel-hour, above
 the 0.01 the limit was set for. ``monitor_burst_design`` therefore fails on
 those two cases, and ``monitor_burst_design_floor`` on 1024-QAM at 39.3 dB,
-where the level deviates by 0.067 and the rate is 1.0e-2. We have not
-traced which loop makes the surges.
+where the level deviates by 0.067 and the rate is 1.0e-2. The surges
+come from the proportional path of the timing loop (see Loop jitter in
+TRACK in the timing notes).
 
 Those figures depend on the span of the mean. With the mean of 64, 128 or
 512 jobs in place of 256 the rate of 64-QAM at 40 dB moves between 8.5e-3

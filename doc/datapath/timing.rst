@@ -258,6 +258,112 @@ that ``RUNAWAY`` = 0 holds the integrator at zero and flags runaway on
 every on-time sample, so software must program a limit before it enables a
 channel.
 
+Loop jitter in TRACK
+^^^^^^^^^^^^^^^^^^^^
+
+At 40 dB the error power of a tracking channel surges by 25% to 57% over
+a few hundred jobs, which raises the monitor's burst false alarms above
+their design rate (see Measured turns and false alarms in the monitor's
+notes). We traced the surges to the proportional path of this loop at the
+reset value of ``TIMING_LOOP``.
+
+``dv/monitor/surge_trace.py`` reruns the quiet channels of
+``monitor_burst_design`` (four per case at 5 Msym/s, the same seeds) and
+logs the state of every loop after each job. It can hold one loop from
+the first locked TRACK job on. A held timing loop keeps its integrator and
+drops the proportional term, a held carrier loop keeps its integrator, and
+a held AGC, FFE or DFE keeps all its terms. ``dv/monitor/surge_design.py``
+takes the locked TRACK jobs from burst gear 5 on and finds the surges,
+where the mean error power of the next 256 jobs stands 25% or more above
+R / 256. It gives the burst false-alarm estimate of ``burst_design.py``,
+and it fits the error of every 256 jobs to the decisions of the job and of
+its neighbours at lags -3 to 3.
+
+* The surges are ISI at lags -1 and +1. At the peak of a surge these two
+  lags hold 10.4% of the mean error power on 64-QAM and 7.9% on 1024-QAM,
+  against 2.5% and 1.8% on average. The common gain and phase errors stay
+  at 0.1% to 0.3%.
+* No other state moves with them. Over the 256 jobs of a surge against
+  the 256 before it, the AGC gain moves by less than 0.1%, the carrier
+  frequency by less than 1 Hz and the FFE main tap by less than 0.2%, in
+  42 of the 43 surges that lie 2,100 jobs or more inside a lock. The 43rd
+  is too near the end of its log for the 4,097-job mean that these moves
+  are measured from.
+* The mean sampling phase moves by at most 0.002 symbols between those
+  spans. Over blocks of 32 jobs the error power correlates with the
+  squared deviation of the sampling phase from its 512-job mean by only
+  0.09, at a lag of 0, so the trace does not show which state moves
+  first. We therefore judged the loops by holding them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - Run
+     - 64-QAM, 40 dB
+     - 1024-QAM, 40 dB
+     - MER, 64- and 1024-QAM
+   * - Reset value 0x02585026
+     - 1.5e-2, 0.071
+     - 1.6e-2, 0.076
+     - 38.38, 38.40 dB
+   * - Timing loop held
+     - 1.4e-3, 0.045
+     - 2.3e-3, 0.056
+     - 38.39, 38.54 dB
+   * - Carrier integrator held
+     - 1.3e-2, 0.071
+     - 1.6e-2, 0.075
+     - 38.38, 38.38 dB
+   * - AGC held
+     - 6.4e-3, 0.062
+     - 1.1e-2, 0.072
+     - 37.41, 38.46 dB
+   * - DFE held
+     - 1.7e-2, 0.072
+     - 9.0e-3, 0.070
+     - 38.31, 37.56 dB
+   * - FFE held
+     - 24, 0.151
+     - 2.6, 0.132
+     - 36.64, 35.32 dB
+   * - ``KP_TRACK`` 2, ``KI_TRACK`` 2 (0x02585046)
+     - 1.7e-3, 0.050
+     - 3.0e-3, 0.062
+     - 38.53, 38.49 dB
+   * - ``KP_TRACK`` 1, ``KI_TRACK`` 4 (0x02589026)
+     - 9.8e-3, 0.068
+     - 1.3e-2, 0.077
+     - 38.39, 38.40 dB
+   * - ``KP_TRACK`` 2, ``KI_TRACK`` 4 (0x02589046)
+     - 1.5e-3, 0.047
+     - 2.8e-3, 0.062
+     - 38.58, 38.53 dB
+   * - ``KP_TRACK`` 3, ``KI_TRACK`` 6 (0x0258D066)
+     - 1.3e-3, 0.046
+     - 3.0e-3, 0.060
+     - 38.58, 38.55 dB
+
+Each entry gives the burst false alarms per channel-hour and the log
+deviation of the reference level. On Gaussian errors of a steady power the
+design gives 1.7e-3 and 0.044. Only a quieter timing loop brings the rate
+back to the design, and one more shift on the proportional path is enough
+while one more on the integrator alone changes little. The AGC held for
+the rest of the run costs 1 dB of MER on 64-QAM, and the DFE held costs
+0.8 dB on 1024-QAM, so their lower rates come with a worse error power.
+
+One more shift on both paths (``KP_TRACK`` 2 and ``KI_TRACK`` 4, the same
+damping) also leaves the other cases at the design rate. 256-QAM at 30 dB
+reads 1.0e-3 against 1.2e-3 at the reset value, and 1024-QAM at 38 dB
+2.7e-3 against 4.4e-3, with MER of 29.65 and 36.70 dB against 29.61 and
+36.54 dB. We have not changed the reset value. The narrow set is in use
+from timing lock on, well before TRACK, and in these runs the first
+locked TRACK job of two 256-QAM channels at 30 dB came 2,600 and 4,300
+jobs later than at the reset value, while other channels came earlier.
+Four channels per case cannot tell whether acquisition is slower, so the
+acquisition and pull-in tests must decide it first. Shifts of 3 and 6
+delayed one 1024-QAM channel at 40 dB from job 13,124 to job 26,147.
+
 Timing lock
 ~~~~~~~~~~~
 
