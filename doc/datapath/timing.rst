@@ -285,7 +285,7 @@ its neighbours at lags -3 to 3.
   at 0.1% to 0.3%.
 * No other state moves with them. Over the 256 jobs of a surge against
   the 256 before it, the AGC gain moves by less than 0.1%, the carrier
-  frequency by less than 1 Hz and the FFE main tap by less than 0.2%, in
+  frequency by 1 Hz or less and the FFE main tap by less than 0.2%, in
   42 of the 43 surges that lie 2,100 jobs or more inside a lock. The 43rd
   is too near the end of its log for the 4,097-job mean that these moves
   are measured from.
@@ -356,7 +356,10 @@ One more shift on both paths (``KP_TRACK`` 2 and ``KI_TRACK`` 4, the same
 damping) also leaves the other cases at the design rate. 256-QAM at 30 dB
 reads 1.0e-3 against 1.2e-3 at the reset value, and 1024-QAM at 38 dB
 2.7e-3 against 4.4e-3, with MER of 29.65 and 36.70 dB against 29.61 and
-36.54 dB. We have not changed the reset value. The narrow set is in use
+36.54 dB. At 40 dB QPSK, 16-QAM and 256-QAM read 1.6e-3, 1.7e-3 and
+1.9e-3 against 1.6e-3, 3.0e-3 and 4.9e-3, with MER of 38.92, 38.44 and
+38.41 dB against 38.86, 38.28 and 38.25 dB. We have not changed the reset
+value. The narrow set is in use
 from timing lock on, well before TRACK, and in these runs the first
 locked TRACK job of two 256-QAM channels at 30 dB came 2,600 and 4,300
 jobs later than at the reset value, while other channels came earlier.
