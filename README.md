@@ -428,7 +428,9 @@ states of the design.
   (`monitor_burst_design`, long, fails). On 1024-QAM at 39.3 dB it is
   1.0e-2 (`monitor_burst_design_floor`, long, fails). The excess comes
   from surges of the error power, 28% to 57% above the reference over 256
-  jobs, whose source is not traced. The requirement of one false alarm
+  jobs, which the model traces to the timing loop's proportional path in
+  its lock gear (ISI at lags -1 and +1 up to 10% of the error power,
+  timing specification, Loop jitter in TRACK). The requirement of one false alarm
   per channel-hour for every test together is not at risk from it. The
   early limit adds 2e-6 to 3.4e-5 alarms per lock. The burst threshold is
   tied to the `HIT_DETECT` ratio, because the register block passes only
