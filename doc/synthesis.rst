@@ -1147,6 +1147,129 @@ to ``i_cos_high_r``), against +214.0 ps in the run above with the rotator
 unchanged, which is mapping noise of the kind described under the second run.
 The full design has not been run on this change.
 
+Scheduler, monitor and recovery changes
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Three units changed after their last runs. The sample scheduler now
+arbitrates in two classes, urgent requests first, each class through two
+parallel-prefix ORs and a select. The monitor has the reference gear of
+its long-term average and burst reference, and the qualification floor.
+The recovery controller has the 512-QAM hand-over, the qualification
+floor and the leaky R3 average, whose 32-bit add sits in the decision
+stage, and its history word now takes 8 macros. We ran the three builds
+with ``make synth SYNTH_TOP=<top>`` on commit d0ddd32, one at a time with
+``NUM_CORES=2`` on a machine shared with other jobs (load average 3 to
+15). Every slack below is after ``repair_design``, which changed no
+figure in these runs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 12 12 9 15 17 15
+
+   * - Build
+     - Cells
+     - Area (um2)
+     - Macros
+     - WNS and TNS
+     - Failing endpoints
+     - Run time
+   * - ``sdm_recovery``
+     - 19,073
+     - 3,619.9
+     - 8
+     - +176.5 ps, 0 ps
+     - 0
+     - 1 min
+   * - ``sdm_monitor``
+     - 41,559
+     - 9,282.4
+     - 17
+     - +100.6 ps, 0 ps
+     - 0
+     - 2 min
+   * - ``sdm_sample_path``
+     - 219,563
+     - 40,332.0
+     - 66
+     - -42.3 ps, -438.2 ps
+     - 26 bits of one register
+     - 12 min
+
+Against the last runs of the same builds, the recovery controller went
+from 12,827 cells and +646.1 ps to 19,073 cells and +176.5 ps, the
+monitor from 33,550 cells and +247.1 ps to 41,559 cells and +100.6 ps,
+and the sample path build from 174,961 cells and -66.2 ps (first run) and
+-147.9 ps (second run) to 219,563 cells and -42.3 ps. Hold WNS is +2.6 ps
+in all three.
+
+The slack of the changed logic was read from the repaired netlists, one
+path per endpoint, worst endpoint of each register group.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 44 22
+
+   * - Logic
+     - Registers
+     - Slack
+   * - Arbiter, credit count
+     - ``u_sched.inflight_r``
+     - -42.3 ps
+   * - Arbiter, repeat flag
+     - ``u_sched.s1_repeat_r``
+     - +46.7 ps
+   * - Arbiter, busy timers
+     - ``u_sched.timer_r``
+     - +103.2 ps
+   * - Arbiter, grant and last grant
+     - ``u_sched.s1_grant_r``, ``above_r``
+     - +168.5 ps
+   * - Monitor, burst reference and limit
+     - ``u_hit.burst_keep_4_r``, ``burst_track_r``, ``burst_sum_r``,
+       ``burst_limit_r``
+     - +517.6 ps
+   * - Monitor, qualification
+     - ``set_r``, ``level_12_r``
+     - +877.9 ps
+   * - Monitor, gear
+     - ``gear_r``
+     - +1,304.9 ps
+   * - Recovery, qualification floor
+     - ``u_prepare.qualify_less_r``
+     - +685.1 ps
+   * - Recovery, decision with the R3 average add
+     - ``history_wdata_r``, ``control_wdata_r``
+     - +730.5 ps
+   * - Recovery, history macros
+     - write data, address, read data and parity
+     - +1,041.8 ps
+
+Every arbiter endpoint above is reached from the ``i_cfg`` port, by the
+enable bit that gates each channel's request. The worst path has 30
+cells. Three cells form a channel's request, and a chain of 15 cells,
+most of them OR2 and OR3, reduces the requests of all 32 channels, where
+a tree of OR4 cells would need three levels. The class selects, the grant
+and the credit update follow. ABC mapped this reduction as a chain, which
+takes about 690 ps of the path. From a flop inside the build the same
+logic has +287.8 ps (``u_ingest.count_r``, the input FIFO count behind a
+request, to ``inflight_r``). Inside ``sdm_top`` the enable bit comes
+straight from the register unit's ``active_r`` flops, so the 521.7 ps
+input budget of the unit run does not apply there, as for the ``i_add``
+path of the first run.
+
+In the recovery controller the bits of the R3 average have +735.7 ps or
+more at the history word register, so its add is far from critical. The
+worst path of the unit runs from the ``i_cfg`` port into
+``u_prepare.step_below_r``, the negation of ``freq_step``, at +176.5 ps.
+It has 19 cells, most of them a chain of OR3 cells. The magnitude stage
+from the same port has +305.0 ps. The worst path of ``sdm_monitor`` is
+again the drift detector's term product from the ``i_err_i`` port
+(``u_drift.cross_iq_r``, +100.6 ps), which was not changed. The sample
+path build's other units pass (AGC +61.0 ps, timing +74.8 ps, ingest
++109.1 ps). The AGC and timing units had -120.4 ps and -147.9 ps in the
+build's second run, before their multiplies were split.
+The full design has not been run on these changes.
+
 Gate-level simulation
 ---------------------
 
