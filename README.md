@@ -523,7 +523,12 @@ states of the design.
   estimator, which no full run has seen. In the carrier's unit run the DD
   term register fails from the unit's decision port (-230.8 ps), a path
   that passes inside `sdm_top`, and the error rotator's part products
-  reach only +174.5 ps of the 200 ps that split stages aim at. Hold is not
+  reach only +174.5 ps of the 200 ps that split stages aim at. Unit runs
+  of the later changes pass on `sdm_recovery` (+176.5 ps) and `sdm_monitor`
+  (+100.6 ps). `sdm_sample_path` misses by 42.3 ps from its configuration
+  input port through the two-class arbiter's 32-channel request OR to the
+  in-flight count, a path that starts at a register inside `sdm_top`
+  (+287.8 ps from a flop within the unit). Hold is not
   checked before clock tree synthesis, and the AGC's cycle 10 add has a
   constant third operand beside its saturation and the repeat job's
   select, which a carry-save stage or one more AGC cycle would remove.
