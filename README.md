@@ -249,7 +249,7 @@ states of the design.
 | 256-QAM points selected at tau 20.5, 19.2, 17.9, 16.8, 15.4 | 4, 12, 24, 40, 60 | 4, 12, 24, 40, 68 (known issue) | `carrier_pd_tau_counts` (`make test`) |
 | CPD S-curve against Hoffmann's characteristic, largest difference, 16-, 64- and 256-QAM | 0.15 of the peak | 0.062, 0.078, 0.109 | `carrier_cpd_scurve` (`make test`) |
 | Synthesis of `sdm_top`, slow corner, before placement, after `repair_design` | 575 MHz | third run, with the AGC, timing, equalizer, rotator, DD and monitor error power splits: 784,437 cells, 141,112.7 um2, 154 macros, WNS -128.1 ps, TNS -809.8 ps, 16 failing endpoints, all in timing recovery and the AGC; second run -158.8 ps, first run -123.3 ps (known issue) | `make synth` |
-| Synthesis of the units with two-stage multiplies, slack after repair | 575 MHz, and 200 ps on every split stage | `sdm_eq` +155.2 ps (split stages +208.1 ps or more), `sdm_agc` +381.8 ps, `sdm_timing` +248.8 ps, `sdm_monitor` +247.1 ps (split stages +319.6 ps or more). `sdm_carrier` was run on three partial states: with the PD split alone +185.7 ps (PD stages +256.2 ps or more); with the rotator, DD, statistics and lock splits -101.2 ps, failing only on the DD term register from the unit's decision input port, with one rotator part product at +174.4 ps (+214.0 ps in an earlier run of the same logic). The merged carrier before the coarse estimator's split: -230.8 ps, again only on the DD term register from the decision port (the other term +18.4 ps), with the rotator part product at +174.5 ps, under the 200 ps the split stages aim at (known issue) | `make synth SYNTH_TOP=<top>` |
+| Synthesis of the units with two-stage multiplies, slack after repair | 575 MHz, and 200 ps on every split stage | on the present scheduler, monitor and recovery: `sdm_recovery` +176.5 ps, `sdm_monitor` +100.6 ps, `sdm_sample_path` -42.3 ps from its configuration port (known issue); earlier: `sdm_eq` +155.2 ps (split stages +208.1 ps or more), `sdm_agc` +381.8 ps, `sdm_timing` +248.8 ps, `sdm_monitor` +247.1 ps (split stages +319.6 ps or more). `sdm_carrier` was run on three partial states: with the PD split alone +185.7 ps (PD stages +256.2 ps or more); with the rotator, DD, statistics and lock splits -101.2 ps, failing only on the DD term register from the unit's decision input port, with one rotator part product at +174.4 ps (+214.0 ps in an earlier run of the same logic). The merged carrier before the coarse estimator's split: -230.8 ps, again only on the DD term register from the decision port (the other term +18.4 ps), with the rotator part product at +174.5 ps, under the 200 ps the split stages aim at (known issue) | `make synth SYNTH_TOP=<top>` |
 | Layout of `sdm_slicer` and `sdm_symbol_sched`, WC and BC, with the earlier port delays | routed, no DRC violation, no negative slack | both routed with 0 DRC violations; setup +783.6 and +488.7 ps, hold +8.5 and +4.3 ps at WC | `make pnr PNR_TOP=<top>` |
 | Proofs of the RAM wrappers, both schedulers' spacing and progress, the configuration apply, the ingest, interpolant and output FIFOs, the output hold-back and the command landings | pass | 14 of 14: 9 proved (6 by PDR, 3 by k-induction), 5 bounded at 10 to 28 cycles (output hold-back 24, output FIFO 28, at 2 channels) | `make formal` |
 | Gate-level runs of the `sdm_output` netlist | reset from X with every control output known, the unit bench passes | known from the second reset edge, 40 cycles (Icarus, ASAP7 cell models); `tb_output` 74,866 records as expected (Verilator) | `make gates GATES_TOP=sdm_output` |
