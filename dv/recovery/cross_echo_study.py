@@ -63,6 +63,13 @@ TRIALS = {
     "no_handover_128": "128-QAM enters TRACK with the loop's own frequency and no hand-over",
     "loop_first": "a missed first window of 32- or 128-QAM whose loop ends more than FREQ_STEP "
                   "from the coarse estimate centres the next on LOOP_FREQ, not on R3_FREQ",
+    "missed_steady": "a missed window of 512-QAM ends on the first job past 4 x DWELL that "
+                     "breaks its steady run",
+    "half_offset": "512-QAM offsets about the coarse estimate are half their size",
+    "fresh_coarse": "512-QAM offsets are taken about the COARSE_FREQ of the job that loads "
+                    "the centre",
+    "mirror": "each pair of 512-QAM offsets starts on the side of the coarse estimate away "
+              "from the R3 average when the two lie more than 2 x FREQ_STEP apart",
     "r3_gear": "the R3 average starts as a running mean, its shift floor(log2(n)) on its n-th "
                "job up to the limit",
 }
@@ -104,6 +111,8 @@ class TrialRecovery(Recovery):
         model.recovery.STEADY = 1 << (22 if wide else 21)
         model.recovery.OFFSET_BEHIND = () if "no_offset_behind" in self.trials else (6,)
         model.recovery.R3_AVERAGE = () if "r3_raw" in self.trials else (6,)
+        model.recovery.KEPT_ACQ_SHIFT = 16 if self.steady_run(mod) else \
+            model.recovery.KEPT_ACQ_SHIFT
         if "r3_gear" in self.trials:
             # Jobs since the average started, this one included
             self.r3_age = self.r3_age + 1 if self.r3_running else 0
@@ -116,7 +125,10 @@ class TrialRecovery(Recovery):
         else:
             self.narrow_sum += signed32(inputs["loop_freq"])
             self.narrow_jobs += 1
+        self.step_pending = self.pending
         out = super().decide(pair, inputs, cfg, eq_phase, mod)
+        if mod == 6 and self.load and self.step_pending == model.recovery.LOAD_STEP:
+            self.move_centre(inputs, cfg)
         if mod == 6 and before == ST_NARROW and self.state == ST_TRACK:
             if "track_mean" in self.trials:
                 self.load = True
@@ -124,6 +136,28 @@ class TrialRecovery(Recovery):
             elif "no_track_average" in self.trials:
                 self.load = False
         return out
+
+    def steady_run(self, mod):
+        """This ACQ job of 512-QAM carries on a steady run (trial missed_steady)."""
+        if "missed_steady" not in self.trials or mod != 6 or self.state != ST_ACQ or self.kept:
+            return False
+        if not self.count:
+            return False
+        band = model.recovery.STEADY
+        return -band <= signed32(self.average - self.ref) < band
+
+    def move_centre(self, inputs, cfg):
+        """The offset trials, on a centre loaded at a search offset from the coarse estimate."""
+        offset = signed32(self.centre - self.coarse)
+        base = self.coarse
+        if "fresh_coarse" in self.trials:
+            base = inputs["coarse_freq"]
+        if "half_offset" in self.trials:
+            offset = -(-offset >> 1) if offset < 0 else offset >> 1
+        apart = signed32(self.r3_average - self.coarse)
+        if "mirror" in self.trials and apart > 2 * cfg["freq_step"]:
+            offset = -offset
+        self.centre = (base + offset) & 0xFFFFFFFF
 
     def failed(self, pair, cfg, events, alias=False, direct=False):
         if "no_track_resolved" in self.trials and alias == LOAD_RESOLVED and "ALIAS" not in events:
@@ -141,6 +175,7 @@ class TrialRecovery(Recovery):
             self.pending = model.recovery.LOAD_STEP
         elif "r3_second" in self.trials and second and self.pending == model.recovery.LOAD_LOOP:
             self.pending = model.recovery.LOAD_R3
+        self.step_pending = self.pending
         return out
 
 
