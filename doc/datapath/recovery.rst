@@ -1528,6 +1528,125 @@ the 512-QAM set it qualified 20 of the 24 runs, losing the T/2 echo at
 It would need a job count of the average (12 bits, within the eighth
 macro) and a variable shift, and it was not built.
 
+We traced the channels left in replays of the testbench's samples
+(``cross_echo_study.py --source``), which gave the design's records
+exactly.
+
+* Channel 3 of the phases run depends on its second R3 window alone. That
+  window starts 0.0005 Rs from the carrier on symbol 12,288 and ends on
+  symbol 16,384 with the loop 0.0016 Rs off. The next six windows lie
+  0.075 Rs or more from the carrier, and after the full restart the first
+  R3 window starts 0.0017 Rs off on symbol 49,160, too late.
+* Channel 13 has its coarse estimate 0.054 Rs below the carrier at the
+  first SETTLE and R3_FREQ 0.080 to 0.092 Rs below it. Its window at +3df
+  (position 7) starts 0.0070 Rs below the carrier on symbol 32,768, and
+  the loop reaches the carrier only on the last jobs of the window.
+* Channel 15 has its coarse estimate 0.055 Rs above the carrier and
+  R3_FREQ 0.063 to 0.092 Rs above it. Its window at -3df (position 8)
+  starts 0.0085 Rs above the carrier on symbol 36,864 and ends with the
+  loop 0.0176 Rs above it.
+* Channel 4 of the random run (coarse estimate 0.010 to 0.036 Rs and
+  R3_FREQ 0.018 to 0.032 Rs below the carrier) no longer reaches NARROW.
+  Its window at +2df (position 5) starts 0.0049 Rs above the carrier on
+  symbol 24,576 and ends 0.0095 Rs above it.
+
+A 512-QAM window that finds the carrier still needs a lock window of
+8,192 jobs in NARROW, then the hand-over and ``DWELL`` in TRACK. In the
+512-QAM set as built the locks behind the 2T echo came 12,200 to 13,700 symbols
+after the start of that window, so a window must start by about symbol
+37,000 to qualify within 50,000. Position p starts on symbol
+4,096 x (p + 1) when every window before it misses, so position 8 is the
+last that can qualify, and only just. Behind the 2T echoes we traced
+(the 2T channels of both runs and of the model set) the coarse estimate
+lay 0.8 to 3.5 df from the carrier. A search that starts every such
+carrier within the pull-in of about df/4 needs windows df/2 apart out to
++-3.5df, 14 of them, where nine come before the escalation and two of
+these are the R3 windows. In these traces R3_FREQ erred in the same
+direction as the coarse estimate and by more, so the carrier lay on the
+side of the estimate away from R3_FREQ. The exception was channel 12 of
+the random run, whose coarse estimate changed sign between reads. The
+trials below use this only to order the offsets.
+
+We tried four search rules of 512-QAM in the study. They act in the
+study alone, and the model's controller is unchanged.
+
+* ``missed_steady`` lets a missed window run on past 4 x ``DWELL`` ACQ
+  jobs while its steady run lasts, so a loop that reaches the carrier
+  late in a window can still complete ``DWELL`` steady jobs. A window
+  then lasts at most 5 x ``DWELL`` jobs.
+* ``mirror`` starts each pair of offsets on the side of the coarse
+  estimate away from the R3 average when the two lie more than 2df apart.
+* ``half_offset`` halves every offset about the coarse estimate, so the
+  windows after the R3 windows run +-df/2, +-df and +-1.5df.
+* ``fresh_coarse`` takes the offsets about the ``COARSE_FREQ`` of the job
+  that loads the centre, in place of that of the last SETTLE job.
+
+.. list-table:: True locks qualified, 50,000 symbols
+   :header-rows: 1
+   :widths: 28 18 18 18 18
+
+   * - Search of 512-QAM
+     - 2T runs of the 512-QAM set
+     - 512-QAM set
+     - Replays of the phases run, 512-QAM
+     - Replays of the random run
+   * - As built
+     - 3 of 6
+     - 21 of 24
+     - 5 of 8
+     - 15 of 16
+   * - ``missed_steady``
+     - 4 of 6
+     - 22 of 24
+     - 4 of channels 1 to 11, channel 11 lost
+     - 14 of 15, channel 14 lost
+   * - ``mirror``
+     - 4 of 6
+     - not run
+     - not run
+     - not run
+   * - ``missed_steady`` and ``mirror``
+     - 5 of 6
+     - 23 of 24
+     - channel 3 gained, 13 and 15 not
+     - channel 4 not gained
+   * - ``half_offset``
+     - 0 of 6
+     - not run
+     - not run
+     - not run
+   * - ``fresh_coarse``
+     - 2 of 6
+     - not run
+     - not run
+     - not run
+
+We replayed channels 3, 13 and 15 of the phases run and channel 4 of
+the random run with both rules, and the other channels of both runs with
+``missed_steady`` alone. ``mirror`` moves no window of channel 3 before
+its lock, and it left channel 15 as built, because there the R3 average
+lay less than 2df above the coarse estimate (the R3 windows were centred
+0.017 and 0.024 Rs above it). No run sent a wrong
+valid decision or qualified on an alias. Without an echo
+(``--set 512_none``) the two rules together qualified all 24 runs, the
+slowest at 20,814 symbols. Every lock gained behind the 2T echo came at
+44,058 to 47,318 symbols, in a window at +-2df or +-3df.
+
+In the replays the gains and losses follow from where each window starts
+rather than from the rules themselves. Channel 3 qualified at 24,906
+symbols because its second R3 window started 39 jobs later and reached
+diagonal lock after 2,298 jobs, within the bound. Channel 11 of the
+phases run lost its lock because its R3 windows, now 168 and 317 jobs
+later, brought the loop within 0.0008 Rs of the carrier and ended without
+diagonal lock, the second after 4,667 jobs. With both rules channels 13,
+15 and 4 reached NARROW on the carrier on symbols 37,011, 41,223 and
+26,996, and none qualified by symbol 50,000. Channels 13 and 15 entered
+TRACK on symbols 45,203 and 49,415, too late. Channel 4 stayed in TRACK
+from symbol 35,188 on with the MER near 27 dB, below ``MER_LOCK``, which
+is the DD hand-over behind the echo seen before (see Search of 512-QAM
+behind an echo). So no rule was built, and the trials stay in the
+study.
+
 Events
 ~~~~~~
 
@@ -2457,7 +2576,8 @@ Limitations
   and the 2T channels 13 and 15, whose coarse estimates lie 0.054 and
   0.043 Rs (3.5 and 2.7 df) off, end in ACQ after a full restart. With
   the search of 512-QAM before its offsets fell one df short, channel 15
-  ended in TRACK unqualified instead. The 2T channels were not traced.
+  ended in TRACK unqualified instead. The 2T channels were traced later
+  (see R3 average of 512-QAM).
 * Channel 15 of ``toprec_echo_start_phases_32_128_40db`` (128-QAM, 2T at
   270 degrees) tracks only from record 40,683, in the seventh of its
   nine windows before the escalation, because its coarse estimate lies
@@ -2470,7 +2590,12 @@ Limitations
   ``toprec_echo_start_phases_16_512_40db`` tracks five of the eight
   512-QAM channels, the T/2 channels 1, 5, 7, 9 and 11 (see R3 average
   of 512-QAM). Channel 3 (T/2 at -90 degrees) and the 2T channels 13
-  and 15 end in ACQ after a full restart. In
+  and 15 end in ACQ after a full restart. Behind the 2T echo a 512-QAM
+  window that finds the carrier must start by about symbol 37,000 to
+  qualify within 50,000, and nine windows about a coarse estimate up to
+  3.5df off cannot all start within the loop's pull-in. None of the four
+  search rules tried in the study gains these channels without losing
+  another. In
   ``toprec_echo_start_phases_32_128_40db`` 15 of the 16 channels track.
   Channel 5 (128-QAM, T/2 at 90 degrees, +30 kHz) tracks from record
   22,794 since position 2 takes the loop frequency. Channel 15 (128-QAM,
