@@ -328,69 +328,63 @@ states of the design.
   every channel of `toprec_echo_start_40db` (long) tracks. With an echo of
   0.316 present from the start in all four phases, and with echoes of
   random delay, phase, strength and offset, QPSK, 16-, 64- and 256-QAM
-  track with no wrong valid decision. The denser constellations still miss
-  the 50,000-symbol bound on some channels, with no wrong valid decision
+  track with no wrong valid decision, and so do all 16 32- and 128-QAM
+  channels of the four phases. The denser constellations still miss the
+  50,000-symbol bound on some channels, with no wrong valid decision
   beyond the allowance:
 
   | Run (xfail) | Channels that track |
   |---|---|
-  | `toprec_echo_start_phases_32_128_40db` | 15 of 16 |
-  | `toprec_echo_start_phases_16_512_40db` | 8 of 8 16-QAM, 4 of 8 512-QAM |
-  | `toprec_echo_start_random_512_40db` | 12 of 16 |
+  | `toprec_echo_start_random_32_128_seed1_40db` | 15 of 16 |
+  | `toprec_echo_start_phases_16_512_40db` | 8 of 8 16-QAM, 5 of 8 512-QAM |
+  | `toprec_echo_start_random_512_40db` | 15 of 16 |
   | `toprec_echo_start_phases_1024_40db` | 12 of 16 |
   | `toprec_echo_start_random_1024_40db` | 12 of 16 |
 
   Cross constellations take the lag-T/2 angle as their coarse estimate,
   which such an echo at +-90 degrees moves by 0.12 to 0.15 Rs. Their
   search therefore centres its second and third windows on the lag-3T/2
-  estimate, which a T/2 echo does not bias, and a failure before
-  qualification returns to the resolved frequency. On 32- and 128-QAM
-  a missed first R3 window centres the second on the loop frequency,
-  because the ACQ loop pulls in at 0.002 to 0.005 Rs per 1,000 jobs and
-  often reaches the carrier only as the window ends. Channel 15 of
-  `toprec_echo_start_phases_32_128_40db` (2T, 270 degrees) fails its DD
-  hand-over in TRACK on the carrier, and at seed 1 of the random run
-  channel 3 misses diagonal lock in a first window that ends as its loop
-  reaches the carrier. 512-QAM acquires behind its NARROW gate radius in
-  ACQ too (carrier specification, ACQ gate of 512-QAM) and enters TRACK
-  on a leaky NARROW average of `LOOP_FREQ`, so with the same draws and no
-  echo all 16 channels track (`toprec_echo_start_random_512_none_40db`).
-  Behind an echo the 512-QAM ACQ loop pulls in only from about 0.004 Rs
-  (df/4), so a window must start that close to the carrier. A 2T echo
-  leaves the coarse estimate about df off, so on 512-QAM the search
-  offsets fall one df short of their magnitude and the windows at +-df
-  follow the R3 windows, which tracks six more channels of the random
-  run. Most failing 512-QAM channels end in ACQ after a full restart.
-  Behind the T/2 echoes the R3 windows start 0.002 to 0.019 Rs from the
-  carrier, and their loops either stay off it or miss the steady check on
-  it. Channel 4 of the random run (2T, 0.294 at 150 degrees) failed its DD
-  hand-over in TRACK on the carrier before the change and misses its
-  window at +2df after it (recovery specification, Search of 512-QAM
-  behind an echo). The 2T channels of the phases run, whose estimate
-  ends 2.7 and 3.5 df off, were not traced. On 1024-QAM a failed
-  hand-over in the gated phase
-  keeps the carrier's frequency, and the gated phase runs until DWELL
-  jobs at `MER_LOCK` (at most 8 times its length) with `MER_LOSS` left
-  out of it, so every T/2 channel tracks. The failures left there are the
-  equalizer's, behind a 2T echo. CMA levels out at 22 to
-  25 dB, 10 dB below the least-squares bound of the same FFE, and DD from
-  there loses the constellation (studies in `doc/datapath/eq.rst`, Dense
-  constellations behind an echo). A CMA step of 11 on 1024-QAM was built
-  and measured and not taken: it tracked the same number of echo channels
-  and cost locks without an echo. A DFE that adapts in late CMA, on the
-  CMA error or on the error to the centre of a 4 x 4 block of decisions,
-  lifts the CMA state behind a 2T echo by 6 to 7.5 dB with the carrier
-  held, but it levels out at 25 to 26.5 dB, and full DD from there still
-  loses most 2T channels (six of eight converge with DD shifts of 10 and
-  11). In the closed model channel, with a 10,000-job blind phase in TRACK
-  and `MER_LOSS` held off until qualification, 3 of 6 2T runs locked, the
-  T/2 channels at 90 degrees and 512-QAM did not, and the lock without an
-  echo came later (Schedules for the 2T hand-over). That schedule is not
-  built. The lag-3T/2 estimate picks its branch
-  within Rs/6 of the lag-T/2 angle, so an echo that biases that angle by
-  more than 0.167 Rs picks the wrong branch (0.153 Rs is the largest seen
-  at 0.316). Whether the coarse resolver's carry-save stages and the
-  lag-3T/2 estimate meet 575 MHz has not been checked by synthesis.
+  estimate (R3), which a T/2 echo does not bias, on 512-QAM on a 4,096-job
+  average of it, and a failure before qualification returns to the
+  resolved frequency. 128- and 512-QAM enter TRACK on the NARROW average
+  of the loop frequency through a 1,024-job hand-over, which tracks the
+  128-QAM channel behind a 2T echo at 270 degrees. At seed 1 of the random
+  32/128-QAM run channel 3 (2T, 0.104 at 335 degrees) misses diagonal lock
+  in a first window that ends as its loop reaches the carrier, and its
+  later windows start 0.011 to 0.083 Rs from it. A second window on the
+  loop frequency after such a miss tracks it in the model but loses two
+  other channels, so it is not built. Behind an echo the 512-QAM ACQ loop
+  pulls in only from about 0.004 Rs (df/4), so a window must start that
+  close to the carrier, and a window that finds it needs 12,200 to 13,700
+  symbols to qualify, so only the first nine windows can qualify within
+  the bound. The 2T channels 13 and 15 of the phases run have an estimate
+  3.5 df off and R3 biased further the same way, so their nearest windows
+  start 0.007 and 0.0085 Rs off and miss, and channel 4 of the random run
+  (2T, 0.294) misses its window at +2df. Channel 3 of the phases run (T/2
+  at -90 degrees) tracked with the R3 windows on one read of R3 and no
+  longer does, because the average still carries a third of its first
+  read at the first R3 window. Four search rules for these channels were
+  measured in the model and not taken (recovery specification, R3 average
+  of 512-QAM). With the same draws and no echo all 16 512-QAM channels
+  track (`toprec_echo_start_random_512_none_40db`). On 1024-QAM a failed
+  hand-over in the gated phase keeps the carrier's frequency, and the
+  gated phase runs until DWELL jobs at `MER_LOCK` (at most 8 times its
+  length) with `MER_LOSS` left out of it, so every T/2 channel tracks.
+  The failures left there are the equalizer's, behind a 2T echo. CMA
+  levels out at 22 to 25 dB, 10 dB below the least-squares bound of the
+  same FFE, and DD from there loses the constellation (studies in
+  `doc/datapath/eq.rst`, Dense constellations behind an echo, and
+  Schedules for the 2T hand-over). Of the schedules measured in the model,
+  a blind phase on a multimodulus error reaches 29.5 to 30.4 dB and tracks
+  10 of 12 2T runs, but it tracks only 8 of 12 T/2 runs at +-90 degrees
+  against 12 and delays the lock without an echo by up to 16,000 symbols,
+  so it is not built. A CMA step of 11, a DFE that adapts in late CMA,
+  reduced-constellation DD and a stop-and-go DD gate did not track the 2T
+  channels. The lag-3T/2 estimate picks its branch within Rs/6 of the
+  lag-T/2 angle, so an echo that biases that angle by more than 0.167 Rs
+  picks the wrong branch (0.153 Rs is the largest seen at 0.316). Whether
+  the coarse resolver's carry-save stages and the lag-3T/2 estimate meet
+  575 MHz has not been checked by synthesis.
 - A qualified lock whose carrier integrator starts to pin at the window
   edge is dropped only on the 512th job of the run, so up to 511 records
   can leave valid while the proportional path alone holds the carrier,
