@@ -2598,3 +2598,43 @@ Limitations
   within 20,000 records of the fault. Their states were not traced after
   this change, so whether the coarse estimate or the CMA acquisition is to
   blame is open. The test stays a known issue.
+* A ``DWELL`` below 256 lets a square constellation reach diagonal lock
+  off the carrier after a short ``SETTLE``. At 7 Msym/s and 40 dB with
+  ``SETTLE`` 256 and ``DWELL`` 64, the 64-QAM channels 1, 3 and 7 of
+  ``toprec_hit90_first_dwell64_40db`` and the 256-QAM channels 5 and 7 of
+  ``toprec_hit90_first_16_256_dwell64_40db`` have no valid record within
+  50,000 symbols. We replayed channels 1 and 3 of the first run and
+  channel 5 of the second in the channel model, whose records equal the
+  design's (``dv/toprec/attempt_trace.py``). CMA has not converged when
+  ACQ starts, and the loop hardly moves from its window centre, so
+  ``LOOP_FREQ`` stays within Rs/1024 for 64 jobs. Every attempt reached
+  diagonal lock 64 to 394 ACQ jobs after entry, with the loop 47 to 943
+  kHz (0.007 to 0.13 Rs) from the carrier, and every lock window failed,
+  with F between about -0.3 H and +0.4 H. The fourth window ended the
+  attempt, and the next one started at the next search offset about a new
+  coarse estimate, so the windows moved away from the carrier. The first
+  coarse estimates lay +68, -89 and -416 kHz from the carrier, the last
+  outside its window. The full restart after nine failed attempts took
+  estimates of +726, -886 and -154 kHz at the end of its 256 SETTLE jobs,
+  and the search started over from there.
+* Replayed with ``DWELL`` 256 (``--dwell`` of the same script), the same
+  samples qualified all five channels. Diagonal lock came after 644 to
+  1,177 ACQ jobs within 2.3 kHz of the carrier, and ``LOCK`` by job 3,548,
+  except on the 256-QAM channel 5, which first spent 2,469 ACQ jobs and
+  four lock windows in its missed first window and qualified on job
+  10,007. With ``DWELL`` 128 the 64-QAM channels qualified, channel 7 only
+  in its third attempt, and neither 256-QAM channel did within 25,000
+  jobs.
+
+  Diagonal lock after max(``DWELL``, 256) steady jobs, with the ACQ bound
+  of 4 x ``DWELL`` and the pinned check taking the same value, would leave
+  every ``DWELL`` of 256 and more as it is. These runs would then acquire
+  as at ``DWELL`` 256 (``toprec_hit90_first_40db`` and
+  ``toprec_hit90_first_16_256_40db``), because the monitor and TRACK
+  already take max(``DWELL``, 1,024) and the gated phase is off below
+  1024-QAM. We tried it in the model alone on the short comparison runs of
+  ``dv/topmodel`` (model only), which program a ``DWELL`` of 4 to 64.
+  ``topmodel_bitexact`` then had 1,825 valid records against the 2,000 it
+  asks for (3,238 without the floor), and channel 5 of
+  ``topmodel_track_seed17`` (``DWELL`` 64) no longer reached TRACK. So the
+  floor is not built.
