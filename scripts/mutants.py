@@ -186,11 +186,14 @@ def judge(row, tree):
     path = os.path.join(tree, row["file"])
     with open(path) as handle:
         lines = handle.read().split("\n")
-    # Edits above the line move it, so take the nearest line with the same text
+    # Edits above the line move it, so take the nearest line with the same text. A text that
+    # occurs more than once must sit on its recorded line, or the row could move to a twin.
     recorded = int(row["line"]) - 1
     matches = [index for index, text in enumerate(lines) if text.strip() == row["old"]]
     if not matches:
         return row, "line gone", ""
+    if len(matches) > 1 and recorded not in matches:
+        return row, "repeated line moved, renumber the row", ""
     number = min(matches, key=lambda index: abs(index - recorded))
     indent = lines[number][: len(lines[number]) - len(lines[number].lstrip())]
     lines[number] = indent + row["new"]
