@@ -447,6 +447,17 @@ states of the design.
   four of eight channels do not track again within 20,000 records
   (`toprec_level_step_1024_40db`, long). Steps between about 2 and 5 dB
   have not been analysed.
+- Below the recommended `DWELL` diagonal lock can be false. At `DWELL` 64
+  (`toprec_hit90_first_dwell64_40db` and its three twins, xfail) three of
+  four 64-QAM channels and two of four 256-QAM channels have no valid
+  record in 50,000 symbols. CMA is still unconverged when ACQ starts, the
+  loop stays within a few kHz of its window centre, so its frequency is
+  steady for 64 jobs, and every attempt reaches diagonal lock 47 to 943 kHz
+  from the carrier, fails its four lock windows in NARROW and moves on. On
+  the same samples at `DWELL` 256 every one of these channels qualifies. A
+  floor of 256 steady jobs for diagonal lock was tried in the model and
+  not built, because the short comparison runs, which program `DWELL` 4 to
+  64, then lose their TRACK entries.
 - A kept attempt that spends 4 x `DWELL` jobs in ACQ without diagonal lock
   drops its taps and runs CMA, without counting a failed attempt, and the
   rule does not act when the timeout is off. Kept taps of a square
