@@ -719,12 +719,24 @@ model comparison (``dv/topmodel``) is described in its own README.
      - The same steps and checks on 32- and 128-QAM in turn and on
        512-QAM, at the recommended settings with controls of 45 and 80
        degrees.
+   * - ``toprec_hit90_early_40db``, ``toprec_hit90_early_seeds``,
+       ``toprec_hit90_first_40db``, ``toprec_hit90_first_16_256_40db``,
+       ``toprec_hit90_track20_40db``, ``toprec_hit90_track20_16_256_40db``,
+       and the four ``_dwell64`` runs
+     - ci, long, ci, ci, long, long, xfail
+     - The same checks with ``DWELL`` and ``SETTLE`` of 256 (64 in the
+       ``_dwell64`` runs) and ``LOS`` 0, on QPSK and 64-QAM or 16- and
+       256-QAM in turn, with steps of +90, -90, +90 or +60, and -80
+       degrees. The step is placed once a channel has 150 valid records in
+       a row (``early``), 20, or one, the earliest the 64-record hold-back
+       allows (``first``). Every step must be flagged from the first valid
+       record of a lock on.
    * - ``toprec_echo_start_phases_40db``, ``toprec_echo_start_phases``,
        ``toprec_echo_start_phases_32_128_40db``,
        ``toprec_echo_start_phases_256_40db``,
        ``toprec_echo_start_phases_16_512_40db``,
        ``toprec_echo_start_phases_1024_40db``
-     - ci, ci, ci, xfail, xfail, xfail
+     - ci, ci, ci, ci, xfail, xfail
      - Channels at 7 Msym/s and 40 dB, at the reset values, each with one
        echo of 0.316 from the first sample. On the first eight the echo is
        T/2 late at +90 or -90 degrees, with carrier offsets of 0, 0, +30
