@@ -424,7 +424,13 @@ states of the design.
   from surges of the error power, 28% to 57% above the reference over 256
   jobs, which the model traces to the timing loop's proportional path in
   its lock gear (ISI at lags -1 and +1 up to 10% of the error power,
-  timing specification, Loop jitter in TRACK). The requirement of one false alarm
+  timing specification, Loop jitter in TRACK). A `TIMING_LOOP` reset of
+  0x02589046 (two shifts narrower on the proportional path, four on the
+  integrator) removes them in the model and gave 34.40, 34.17, 37.35 and
+  37.31 dB in `top_mer`, but in `top_sweep` the 256- and 1024-QAM
+  channels at 1 Msym/s then lost their first TRACK attempts before
+  qualification and `top_mer`'s 1024-QAM channel at 5 Msym/s was valid
+  10,674 records later, on one seed each, so it is not taken. The requirement of one false alarm
   per channel-hour for every test together is not at risk from it. The
   early limit adds 2e-6 to 3.4e-5 alarms per lock. The burst threshold is
   tied to the `HIT_DETECT` ratio, because the register block passes only
