@@ -367,6 +367,21 @@ Four channels per case cannot tell whether acquisition is slower, so the
 acquisition and pull-in tests must decide it first. Shifts of 3 and 6
 delayed one 1024-QAM channel at 40 dB from job 13,124 to job 26,147.
 
+We then ran ``sdm_top`` with the reset value at 0x02589046 on the same
+seeds as the present reset value. ``timing_pull_in``, the register,
+model and comparison tests, ``toprec_false_alarm`` and
+``toprec_hit90_40db`` passed. The seven PD batches gave a median of 6,385
+symbols to TRACK and a longest of 11,702 (6,431 and 11,159 now), the
+seven CPD batches 7,137 and 14,509 (7,055 and 14,028), and ``top_mer``
+34.40, 34.17, 37.35 and 37.31 dB (34.35, 34.14, 37.13 and 37.23). But the
+1024-QAM channel of ``top_mer`` at 5 Msym/s lost its first TRACK attempt
+in the gated phase and was valid from record 29,950 against 19,276, and in
+``top_sweep`` the 256- and 1024-QAM channels at 1 Msym/s lost first
+attempts before qualification and left TRACK, while the 1024-QAM channel
+at 6.952 Msym/s, which fails now, held. These are single seeds, so we
+have kept the reset value until first attempts of the dense
+constellations have been counted over many seeds.
+
 Timing lock
 ~~~~~~~~~~~
 
