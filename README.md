@@ -255,7 +255,7 @@ states of the design.
 | Proofs of the RAM wrappers, both schedulers' spacing and progress, the configuration apply, the ingest, interpolant and output FIFOs, the output hold-back and the command landings | pass | 14 of 14: 9 proved (6 by PDR, 3 by k-induction), 5 bounded at 10 to 28 cycles (output hold-back 24, output FIFO 28, at 2 channels) | `make formal` |
 | Gate-level runs of the `sdm_output` netlist | reset from X with every control output known, the unit bench passes | known from the second reset edge, 40 cycles (Icarus, ASAP7 cell models); `tb_output` 74,866 records as expected (Verilator) | `make gates GATES_TOP=sdm_output` |
 | Reset from X of the `sdm_top` netlist of the second synthesis run | every control output known | known from the second reset edge, 45 cycles, ID read back (Icarus, ASAP7 cell models) | `make gates` |
-| Line and branch coverage of the RTL over the `ci` tests, and the test plan's cover points | 90% per unit and in total, every point hit | lines 99.5% or more per unit (99.8% in total), branches 96.8% or more (98.7% in total), 99 of 99 cover points hit, with no exclusion but one assertion-only function | `make coverage` after `SDM_COVERAGE=1 make test` |
+| Line and branch coverage of the RTL over the `ci` tests, and the test plan's cover points | 90% per unit and in total, every point hit | lines 99.5% or more per unit (99.8% in total), branches 97.1% or more (98.9% in total), 100 of 100 cover points hit, with no exclusion but one assertion-only function | `make coverage` after `SDM_COVERAGE=1 make test` |
 
 ## Known issues
 
