@@ -1,6 +1,6 @@
 // Testbench of the monitor, driven by a job file and logging every result.
 module tb_monitor #(
-    parameter int QUALIFY_FLOOR = sdm_monitor_pkg::QUALIFY_FLOOR_DEFAULT
+    parameter int QUALIFY_FLOOR = sdm_pkg::QUALIFY_FLOOR_DEFAULT
 );
   import sdm_pkg::*;
   import sdm_monitor_pkg::*;

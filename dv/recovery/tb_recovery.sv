@@ -1,6 +1,6 @@
 // Testbench that replays a slot file through the recovery controller and logs every output.
 module tb_recovery #(
-    parameter int QUALIFY_FLOOR = sdm_recovery_pkg::QUALIFY_FLOOR_DEFAULT
+    parameter int QUALIFY_FLOOR = sdm_pkg::QUALIFY_FLOOR_DEFAULT
 );
   import sdm_pkg::*;
   import sdm_recovery_pkg::*;

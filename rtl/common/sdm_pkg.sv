@@ -30,6 +30,9 @@ package sdm_pkg;
   localparam int HOLD_DEPTH = 64;
   localparam int OUT_FIFO_DEPTH = 64;
 
+  // LOCK QUALIFICATION
+  localparam int QUALIFY_FLOOR_DEFAULT = 1024;  // least TRACK dwell of a lock, whatever DWELL
+
   // SCHEDULER SPACING
   localparam int SAMPLE_SPACING = 20;  // cycles between jobs of one channel
   localparam int SYMBOL_SPACING = 48;

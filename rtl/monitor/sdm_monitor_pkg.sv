@@ -72,7 +72,6 @@ package sdm_monitor_pkg;
 
   // QUALIFICATION
   localparam int DWELL_W = 16;
-  localparam int QUALIFY_FLOOR_DEFAULT = 1024;  // least TRACK dwell of a lock, whatever DWELL
 
   // SLIP TRACKER
   localparam int REF_FRAC_W = 16;  // fraction bits of the reference frequency

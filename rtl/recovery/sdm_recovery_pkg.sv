@@ -24,7 +24,6 @@ package sdm_recovery_pkg;
   localparam int GATED_LIMIT_W = 12 + 4 + GATED_LIMIT_SHIFT;
   localparam int PIN_RUN_W = 9;  // pinned flag acted on from its 512th job in a row
   localparam int HANDOVER_JOBS = 1024;  // first TRACK jobs of 128- and 512-QAM
-  localparam int QUALIFY_FLOOR_DEFAULT = 1024;  // least TRACK dwell of a lock, whatever DWELL
   localparam int EVT_OFFSET_DEFAULT = 42;
   localparam int CTRL_OFFSET = 4;
 
