@@ -1934,6 +1934,16 @@ def track_stints(results):
     return stints
 
 
+def check_modes(ch, start, modes, plan):
+    """A TRACK run's equalizer modes against a plan of (mode, jobs), None for the rest."""
+    want = []
+    for mode, length in plan:
+        want += [mode] * (length if length is not None else len(modes) - len(want))
+    check(modes == want[:len(modes)] and len(want) == len(modes),
+          f"ch {ch} TRACK from job {start}: modes "
+          f"{[(m, sum(1 for _ in g)) for m, g in groupby(modes)]}")
+
+
 def scenario_eq_phase(rng, args):
     """Gated, full DD and fine phases in units of 16 TRACK jobs, set by EQ_PHASE.
 
@@ -2110,12 +2120,7 @@ def scenario_eq_phase(rng, args):
             stints = track_stints(rtl[d.ch])
             check(len(stints) == len(plans[d.ch]), f"ch {d.ch}: {len(stints)} TRACK runs")
             for (start, modes), plan in zip(stints, plans[d.ch]):
-                want = []
-                for mode, length in plan:
-                    want += [mode] * (length if length is not None else len(modes) - len(want))
-                check(modes == want[:len(modes)] and len(want) == len(modes),
-                      f"ch {d.ch} TRACK from job {start}: modes "
-                      f"{[(m, sum(1 for _ in g)) for m, g in groupby(modes)]}")
+                check_modes(d.ch, start, modes, plan)
 
         for ch, (kind, d, value) in held_runs.items():
             results = rtl[ch]
@@ -2333,12 +2338,7 @@ def scenario_floor(rng, args):
             stints = track_stints(results)
             check(len(stints) == len(plans[d.ch]), f"ch {d.ch}: {len(stints)} TRACK runs")
             for (start, modes), plan, lock in zip(stints, plans[d.ch], locks[d.ch]):
-                want = []
-                for mode, length in plan:
-                    want += [mode] * (length if length is not None else len(modes) - len(want))
-                check(modes == want[:len(modes)] and len(want) == len(modes),
-                      f"ch {d.ch} TRACK from job {start}: modes "
-                      f"{[(m, sum(1 for _ in g)) for m, g in groupby(modes)]}")
+                check_modes(d.ch, start, modes, plan)
                 run = results[start:start + len(modes)]
                 found = [n for n, (_, out) in enumerate(run) if out["events"] & EVENT_MASK["LOCK"]]
                 check(found == [lock], f"ch {d.ch}: LOCK on TRACK jobs {found}, expected {lock}")
