@@ -57,8 +57,8 @@ def quarter(samples, sign):
     return np.clip(turned, -top - 1, top)
 
 
-def run_case(item):
-    mod, esn0, ch, args = item
+def case_samples(mod, esn0, ch, args):
+    """Quantized input of one quiet channel, drawn from the case's own seed."""
     rng = np.random.default_rng([args.seed, mod, int(esn0 * 10), ch])
     rs = args.rs * 1e6
     total = args.settle + args.hits * args.spacing + AFTER + 64
@@ -68,6 +68,12 @@ def run_case(item):
                                        esn0=esn0, level_dbfs=NOMINAL_DBFS, delay=rng.random(),
                                        seed=int(rng.integers(1 << 30)))
     samples, _ = gen_case.quantize(signal[:int(total * gen_case.FS / rs)])
+    return samples, rs
+
+
+def run_case(item):
+    mod, esn0, ch, args = item
+    samples, rs = case_samples(mod, esn0, ch, args)
     per_symbol = gen_case.FS / rs
     channel = Channel(ch, recommended_words(mod, rs))
     tap = Tap(channel)

@@ -8,12 +8,11 @@ import numpy as np
 
 sys.path.insert(0, os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 
-from drift_model_trace import NOMINAL_DBFS, recommended_words  # noqa: E402
-from model import gen_case  # noqa: E402
+from drift_model_trace import recommended_words  # noqa: E402
 from model.channel import Channel  # noqa: E402
 from model.eq import REFERENCE, at_multiplier  # noqa: E402
 from model.monitor import ST_TRACK  # noqa: E402
-from quarter_trace import AFTER  # noqa: E402
+from quarter_trace import case_samples  # noqa: E402
 
 # COLUMNS OF A JOB
 FIELDS = ("err_i", "err_q", "dec_i", "dec_q", "state", "lock", "burst_ref", "gear",
@@ -118,15 +117,7 @@ class Probe:
 def run_case(item):
     """The quiet channel of quarter_trace.py at the same seed, without the turned copies."""
     mod, esn0, ch, args = item
-    rng = np.random.default_rng([args.seed, mod, int(esn0 * 10), ch])
-    rs = args.rs * 1e6
-    total = args.settle + args.hits * args.spacing + AFTER + 64
-    signal, _, _ = gen_case.synthesize(rs, mod, total + 2 * gen_case.SPAN + 4,
-                                       offset=rng.uniform(-args.offset, args.offset),
-                                       phase=rng.uniform(0, 6.28), drift_ppm=args.drift,
-                                       esn0=esn0, level_dbfs=NOMINAL_DBFS, delay=rng.random(),
-                                       seed=int(rng.integers(1 << 30)))
-    samples, _ = gen_case.quantize(signal[:int(total * gen_case.FS / rs)])
+    samples, rs = case_samples(mod, esn0, ch, args)
     globals_ = {"timing_loop": int(args.timing_loop, 0)} if args.timing_loop else None
     channel = Channel(ch, recommended_words(mod, rs), globals_)
     probe = Probe(channel, [name for name in args.freeze.split(",") if name])
