@@ -16,14 +16,15 @@ import numpy as np
 DV = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 sys.path.insert(0, DV)
 
-from eq.echo_start_study import channel_words, ideal_mer  # noqa: E402
-from model.channel import WORDS, hold_back  # noqa: E402
+from eq.echo_start_study import ideal_mer  # noqa: E402
+from model.channel import hold_back  # noqa: E402
 from model.eq import EQ_CMA, EQ_DD, EQ_FINE, EQ_FREEZE, EQ_GATED  # noqa: E402
 import model.eq  # noqa: E402
 import model.recovery  # noqa: E402
 from model.recovery import STATE_NAMES  # noqa: E402
-from recovery.cross_echo_study import StudyChannel, error, wrong_decisions  # noqa: E402
-from toprec.channel_replay import find_skip, first_difference, read_log  # noqa: E402
+from recovery.cross_echo_study import (StudyChannel, error, load_source,  # noqa: E402
+                                       wrong_decisions)
+from toprec.channel_replay import first_difference  # noqa: E402
 
 MODE_NAMES = {EQ_FREEZE: "FREEZE", EQ_CMA: "CMA", EQ_DD: "DD", EQ_GATED: "GATED", EQ_FINE: "FINE"}
 RS = 7.0e6
@@ -78,18 +79,6 @@ def apply_trial(name, channel):
         model.eq.DFE_FAST = (0,) * 8
 
 
-def load(prefix, ch):
-    samples, sent, design, header, offset = read_log(prefix, ch)
-    mod = header["cfg"] >> 1 & 7
-    words = dict(channel_words(mod, RS), **{name: header[name] for name in
-                                             ("cfg", "nco_inc", "freq_limit", "los")})
-    words = {name: words[name] for name in WORDS}
-    skip = find_skip(samples, design, words, ch, 400)
-    if skip is None:
-        sys.exit(f"FAIL: channel {ch}: no first sample gives the design's first records")
-    return samples[skip:], sent, design, words, offset
-
-
 def run_to(channel, samples, start, jobs):
     """Pushes samples from start until the channel has run the given number of jobs."""
     n = start
@@ -126,7 +115,7 @@ def slicer_mer(records, sent, first, last, window):
 
 def run_trial(case):
     prefix, ch, snap_job, trial, symbols, window = case
-    samples, sent, design, words, offset = load(prefix, ch)
+    samples, sent, design, words, offset = load_source(prefix, ch)
     channel = ModeChannel(ch, words, set())
     n = run_to(channel, samples, 0, snap_job)
     apply_trial(trial, channel)

@@ -229,27 +229,36 @@ def run_case(case):
     return f"{text.split('=')[0]} {text.split('=')[1]} seed {seed}", rs, offset, channel.log, wrong
 
 
-def run_source(case):
-    """One channel of a top-level log (+log=PREFIX), with the words the bench leaves at reset.
+SOURCE_RS = 7.0e6  # symbol rate of the logged top-level runs
+
+
+def load_source(prefix, ch):
+    """One channel of a top-level log (+log=PREFIX) from the sample that gives its first records.
 
     The bench writes CFG, NCO_INC, FREQ_LIMIT and LOS only, so the other words
     are the reset values, whatever the log's header says of them.
     """
-    prefix, ch, symbols, trials, _, r3_shift = case
-    model_trials(trials)
-    model.recovery.R3_AVERAGE_SHIFT = r3_shift
-    model.carrier.R3_SHIFT = {6: 12} if "r3_long" in trials else {}
     samples, sent, design, header, offset = read_log(prefix, ch)
     mod = header["cfg"] >> 1 & 7
-    rs = 7.0e6
-    words = dict(channel_words(mod, rs), **{name: header[name] for name in
-                                             ("cfg", "nco_inc", "freq_limit", "los")})
+    words = dict(channel_words(mod, SOURCE_RS), **{name: header[name] for name in
+                                                    ("cfg", "nco_inc", "freq_limit", "los")})
     words = {name: words[name] for name in WORDS}
     skip = find_skip(samples, design, words, ch, 400)
     if skip is None:
         sys.exit(f"FAIL: channel {ch}: no first sample gives the design's first records")
+    return samples[skip:], sent, design, words, offset
+
+
+def run_source(case):
+    """One channel of a top-level log, run through the study's controller."""
+    prefix, ch, symbols, trials, _, r3_shift = case
+    model_trials(trials)
+    model.recovery.R3_AVERAGE_SHIFT = r3_shift
+    model.carrier.R3_SHIFT = {6: 12} if "r3_long" in trials else {}
+    samples, sent, design, words, offset = load_source(prefix, ch)
+    rs = SOURCE_RS
     channel = StudyChannel(ch, words, trials)
-    channel.run(samples[skip:skip + 2 * symbols + 64])
+    channel.run(samples[:2 * symbols + 64])
     if not trials:
         found = first_difference(hold_back(channel.records, removed=False), design)
         if found is not None:
