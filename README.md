@@ -183,9 +183,9 @@ SymbiYosys with Yices, GCC and Python 3 with NumPy, SciPy and docutils
 
 `python3 dv/run_tests.py --kind long` runs the longer seeds and the
 failing runs that CI leaves out. The last complete `bash .ci/run` on a
-clean clone took 57 min 55 s on 8 cores with nothing else running, over
-the half hour CI aims at, with test 51 min 9 s. It ran on the present
-design (the commits after it changed only this README). Lint, elab, 14 of 14 proofs and 100 mutant rows (94 killed,
+clean clone took 61 min 45 s on 8 cores with nothing else running, over
+the half hour CI aims at, with test 54 min 54 s. It ran on the present
+design (the commit after it changed only this README). Lint, elab, 14 of 14 proofs and 100 mutant rows (94 killed,
 4 proved equivalent, 2 waived) passed, test gave 228 passed and 0 failed
 with 25 known-issue runs outside the count, and coverage read 99.8% of
 lines and 98.9% of branches. Of the known-issue runs,
