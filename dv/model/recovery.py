@@ -42,6 +42,8 @@ SQUARE_STEADY = 1 << 22  # Rs/1024, square constellations, whose average is the 
 RESTART_LEAD = 16
 MERGE_WINDOW = 64  # records before a level step whose loss of lock joins it
 KEPT_ACQ_SHIFT = 2  # kept taps get 4 x DWELL ACQ jobs to reach diagonal lock
+CLOSING_STEADY = 64  # steady jobs of a first window whose loop is closing on a frequency
+CLOSING_EXTEND_SHIFT = 1  # and such a window of 32- or 128-QAM runs on for 2 x DWELL jobs
 NARROW_JOBS = 4096  # four lock windows of a square constellation without a pass end the attempt
 PIN_RUN = 512  # the carrier's pinned flag is acted on from its 512th job in a row
 KEPT_FREEZE = (ST_SETTLE, ST_ACQ, ST_NARROW)  # states that hold the kept taps
@@ -428,6 +430,18 @@ class Recovery:
         held = flagged and self.pin_run == PIN_RUN - 1
         self.pin_run = min(self.pin_run + 1, PIN_RUN - 1) if flagged else 0
         overdue = state == ST_ACQ and self.timer >= dwell << KEPT_ACQ_SHIFT
+        # A first window of 32- or 128-QAM whose loop has left the coarse estimate by more than
+        # FREQ_STEP and holds steady, clear of the window edge, can have reached the carrier on
+        # its last jobs, so it runs on. Only such a window is still in ACQ past the bound.
+        closing = False
+        if overdue and mod in LOOP_SECOND and not self.magnitude:
+            bound = dwell << KEPT_ACQ_SHIFT
+            if self.timer > bound:
+                closing = self.timer < bound + (dwell << CLOSING_EXTEND_SHIFT)
+            else:
+                apart = wrap(self.coarse - inputs["loop_freq"], 32)
+                far = not -cfg["freq_step"] <= apart <= cfg["freq_step"]
+                closing = far and waited >= CLOSING_STEADY and not flagged
         pinned = held and (
             state in (ST_NARROW, ST_TRACK) or (state == ST_ACQ and self.count >= dwell))
         edge = pinned or (state == ST_TRACK and self.qualified and inputs.get("beyond", False))
@@ -510,7 +524,7 @@ class Recovery:
             # Not a failed attempt, the same attempt starts again with CMA
             kept_retry = True
             nxt = self.enter_settle()
-        elif overdue and mod in CROSS:
+        elif overdue and mod in CROSS and not closing:
             # A window that missed the carrier, next search offset
             nxt, request = self.failed(pair, cfg, events, direct=True)
 

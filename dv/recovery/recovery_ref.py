@@ -31,6 +31,8 @@ RESTART_LEAD = 16
 RESTART_TIMEOUT = 64
 MERGE_WINDOW = 64
 KEPT_ACQ_SHIFT = 2  # kept taps get 4 x DWELL ACQ jobs
+CLOSING_STEADY = 64  # steady jobs of a first window of 32- or 128-QAM whose loop is closing
+CLOSING_EXTEND_SHIFT = 1  # and it runs on past the bound for 2 x DWELL jobs
 NARROW_JOBS = 4096  # a square constellation's fourth failed lock window ends the attempt
 PIN_RUN = 512  # the pinned flag is acted on from its 512th job in a row
 GATED_LIMIT_SHIFT = 3  # the gated phase lasts at most 8 times its length
@@ -173,7 +175,17 @@ class Channel:
         gated_job = state == TRACK and h["eq_phase"] in (DD_GATED, DD_HANDOVER)
         lock_lost = (job["mer_loss"] and not gated_job) or job["lock_fail"]
         expired = h["remaining"] == 1
-        kept_overdue = (h["limit"] - h["remaining"]) & MASK32 >= (dwell << KEPT_ACQ_SHIFT) - 1
+        elapsed = (h["limit"] - h["remaining"]) & MASK32
+        kept_overdue = elapsed >= (dwell << KEPT_ACQ_SHIFT) - 1
+        # A first window of 32- or 128-QAM whose loop holds steady more than FREQ_STEP from the
+        # coarse estimate, clear of the window edge, runs on past the bound
+        closing_apart = signed32(h["coarse"] - job["loop_freq"])
+        closing_far = not -cfg["freq_step"] <= closing_apart <= cfg["freq_step"]
+        if elapsed >= dwell << KEPT_ACQ_SHIFT:
+            closing_on = elapsed < (dwell << KEPT_ACQ_SHIFT) + (dwell << CLOSING_EXTEND_SHIFT) - 1
+        else:
+            closing_on = closing_far and h["count"] >= CLOSING_STEADY and not job["pinned"]
+        closing = cfg["modulation"] in (2, 4) and h["magnitude"] == 0 and closing_on
         cross = cfg["modulation"] in CROSS
         # A cross constellation's failure in unqualified TRACK keeps the search in its place
         resolved = cross and state == TRACK and not h["qualified"]
@@ -277,7 +289,7 @@ class Channel:
             fail_resolved, fail_held = resolved, held
         elif state == ACQ and h["eq_kept"] and kept_overdue:
             nxt, relock, kept_retry = SETTLE, True, True
-        elif state == ACQ and kept_overdue and cross:
+        elif state == ACQ and kept_overdue and cross and not closing:
             # A window that missed the carrier
             fail = direct = True
 

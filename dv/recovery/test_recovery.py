@@ -2360,8 +2360,104 @@ def scenario_floor(rng, args):
     return drivers, checks
 
 
+def scenario_closing(rng, args):
+    """A first window of 32- or 128-QAM whose loop holds steady more than FREQ_STEP from the
+    coarse estimate of the last SETTLE job, clear of the window edge, runs on for 2 x DWELL
+    jobs past its bound. Every other window ends on the bound."""
+    dwell = 80
+    bound = 4 * dwell
+    step = CFG["freq_step"]
+    cfg = dict(CFG, settle=4, dwell=dwell, timeout=4000, max_doublings=0, max_failures=0)
+    runs = {}
+
+    def window(d, found, apart, pinned=0, settle_in=False, limit=8 * dwell):
+        """One ACQ window from its first job. LOOP_FREQ rests on the average, with a break every
+        40 jobs so that no DWELL of steady jobs passes, and a last break that leaves the job
+        completing the bound to find the steady count found. That job's LOOP_FREQ lies apart
+        from the coarse estimate of the last SETTLE job. Past the bound the breaks go on, or
+        stop for diagonal lock when settle_in. COARSE_FREQ moves on every ACQ job, so a rule
+        that took the live estimate would judge otherwise."""
+        coarse = d.model.history["coarse"]
+        start = len(d.jobs)
+        last = bound - found - 2
+        breaks = set(range(last % 40, last + 1, 40))
+        if not settle_in:
+            breaks |= set(range(bound, limit, 40))
+        sign = 1
+        for k in range(limit):
+            d.coarse = (d.coarse + 7777) & MASK32
+            average = d.model.history["average"]
+            if k == bound - 1:
+                check(d.model.history["count"] == found,
+                      f"ch {d.ch}: the bound found count {d.model.history['count']}, not {found}")
+                out = d.push(mer_ok=0, pinned=pinned, loop_freq=(coarse + apart) & MASK32)
+            elif k in breaks:
+                out = d.push(mer_ok=0, loop_freq=(average + sign * (1 << 28)) & MASK32)
+                sign = -sign
+            else:
+                out = d.push(mer_ok=0, loop_freq=average)
+            # The window ends on leaving ACQ or as a missed one, which loads the next centre
+            if out["state"] != ACQ or d.model.control["centre_load"]:
+                break
+        return start
+
+    cases = ((0, 4, 64, step + 1, 0, False, bound + 2 * dwell),
+             (1, 4, 63, 3 * step, 0, False, bound),
+             (2, 2, 70, -step - 1, 0, True, None),
+             (3, 4, 70, step, 0, False, bound),
+             (4, 4, 70, 3 * step, 1, False, bound),
+             (5, 6, 70, 3 * step, 0, False, bound),
+             (8, 2, 70, -step, 0, False, bound))
+    drivers = []
+    for ch, modulation, found, apart, pinned, settle_in, length in cases:
+        d = Driver(ch, dict(cfg, modulation=modulation), rng)
+        d.push(reinit=1)
+        d.until(ACQ, lock_pass=0)
+        start = window(d, found, apart, pinned, settle_in)
+        d.push(mer_ok=0)
+        drivers.append(d)
+        runs[ch] = (d, start, length, None)
+
+    # The R3 window that follows a first window ending on its bound ends on its own bound, with
+    # the same loop
+    d = Driver(6, dict(cfg, modulation=4), rng)
+    d.push(reinit=1)
+    d.until(ACQ, lock_pass=0)
+    first = window(d, 10, 3 * step)
+    second = window(d, 70, 3 * step)
+    d.push(mer_ok=0)
+    drivers.append(d)
+    runs[6] = (d, second, bound, first)
+
+    def checks(rtl):
+        for ch, (d, start, length, first) in runs.items():
+            results = rtl[ch]
+            ended = next(i for i in range(start, len(results))
+                         if results[i][1]["state"] != ACQ or results[i + 1][0]["centre_load"])
+            where = f"ch {ch} ({ref.STATE_NAMES[ACQ]} from job {start})"
+            if length is None:
+                # Diagonal lock in the extension, with no failure
+                check(results[ended][1]["state"] == NARROW and bound <= ended - start + 1 <
+                      bound + 2 * dwell and results[ended][1]["attempts"] == 0,
+                      f"{where}: left ACQ after {ended - start + 1} jobs with {results[ended][1]}")
+                continue
+            out = results[ended][1]
+            # A window that ends as a missed one loads R3_FREQ of its last job at position 1,
+            # or LOOP_FREQ after an R3 window
+            want = d.jobs[ended]["loop_freq"] if first is not None else d.jobs[ended]["r3_freq"]
+            if d.cfg["modulation"] == 6:
+                want = results[ended + 1][0]["centre"]
+            check(ended - start + 1 == length and out["state"] == ACQ and out["events"] == 0 and
+                  out["attempts"] == (2 if first is not None else 1) and
+                  out["relocks"] == results[start][1]["relocks"] and
+                  results[ended + 1][0]["centre"] == want,
+                  f"{where}: window of {ended - start + 1} jobs, expected {length}, ended with "
+                  f"{out}")
+    return drivers, checks
+
+
 SCENARIOS = dict(random=scenario_random, pinned=scenario_pinned, commands=scenario_commands, normal=scenario_normal, steps=scenario_steps,
-                 search=scenario_search,
+                 search=scenario_search, closing=scenario_closing,
                  steady=scenario_steady, track_centre=scenario_track_centre,
                  events=scenario_events, parity=scenario_parity,
                  restart_timeout=scenario_restart_timeout, level_step=scenario_level_step,

@@ -225,7 +225,8 @@ module sdm_recovery_decision
       next_state = ST_SETTLE;
       relock = 1'b1;
       kept_retry = 1'b1;
-    end else if (state == ST_ACQ && i_stage.kept_overdue && i_stage.cross_mod) begin
+    end else if (state == ST_ACQ && i_stage.kept_overdue && i_stage.cross_mod &&
+                 !i_stage.closing) begin
       // A window that missed the carrier moves on to the next search offset
       fail = 1'b1;
       direct = 1'b1;
@@ -467,6 +468,9 @@ module sdm_recovery_decision
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_valid && history.kept && next_state != ST_INIT && !i_stage.eq_diverge && !(fail && timed) &&
       !kept_retry |-> next.kept);
+  a_closing_first_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid && i_stage.closing |-> i_stage.cross_mod && i_stage.magnitude_zero);
   a_kept_retry_not_failed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_valid && kept_retry |-> !next.kept && next.attempts == history.attempts &&
@@ -488,8 +492,8 @@ module sdm_recovery_decision
       (state == ST_ACQ ? next_window : next.load inside {LOAD_STEP, LOAD_R3}));
   a_acq_bounded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_valid && state == ST_ACQ && i_stage.kept_overdue && i_stage.cross_mod |->
-      next_state != ST_ACQ || next_window);
+      i_valid && state == ST_ACQ && i_stage.kept_overdue && i_stage.cross_mod &&
+      !i_stage.closing |-> next_state != ST_ACQ || next_window);
   a_next_window :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_valid && next_window |-> next_state == ST_ACQ && control_next.centre_load &&

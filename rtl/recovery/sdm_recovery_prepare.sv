@@ -88,6 +88,7 @@ module sdm_recovery_prepare
   logic          [   COUNT_W-1:0] dwell_less_r;
   logic          [   COUNT_W-1:0] qualify_less_r;
   logic          [   COUNT_W-1:0] settle_less_r;
+  logic          [   COUNT_W+2:0] closing_less_r;  // 4 x DWELL + 2 x DWELL - 1
   logic          [DOUBLING_W-1:0] failures_less_r;
   logic          [   COUNT_W-1:0] gated_less_r;  // 16 x EQ_PHASE.GATED - 1
   logic          [   COUNT_W-1:0] phase_less_r;  // 16 x EQ_PHASE.DWELL - 1
@@ -124,6 +125,10 @@ module sdm_recovery_prepare
   logic          [     PHASE_W:0] magnitude_less_r;  // borrow in the top bit
   logic                           magnitude_first_r;  // at +FREQ_STEP
 
+  logic          [   COUNT_W-1:0] dwell_floor;  // DWELL, a zero acting as one
+
+  assign dwell_floor = (i_cfg.dwell == '0) ? COUNT_W'(1) : i_cfg.dwell;
+
   always_ff @(posedge i_clk) begin
     history_r <= history_rdata;
     history_par_r <= history_rpar_err;
@@ -136,6 +141,8 @@ module sdm_recovery_prepare
     qualify_less_r <= (i_cfg.dwell < COUNT_W'(QUALIFY_FLOOR)) ? COUNT_W'(QUALIFY_FLOOR - 1) :
         i_cfg.dwell - COUNT_W'(1);
     settle_less_r <= (i_cfg.settle == '0) ? '0 : i_cfg.settle - COUNT_W'(1);
+    closing_less_r <= ((COUNT_W + 3)'(dwell_floor) << KEPT_ACQ_SHIFT) +
+        ((COUNT_W + 3)'(dwell_floor) << CLOSING_EXTEND_SHIFT) - (COUNT_W + 3)'(1);
     failures_less_r <= i_cfg.max_failures - DOUBLING_W'(1);
     gated_less_r <= {gated - 12'd1, 4'hF};
     phase_less_r <= {dwell - 12'd1, 4'hF};
@@ -176,6 +183,16 @@ module sdm_recovery_prepare
     magnitude_sum_r  <= {1'b0, history_rdata.magnitude} + {1'b0, i_cfg.freq_step};
     magnitude_less_r <= {1'b0, history_rdata.magnitude} - {1'b0, i_cfg.freq_step};
     magnitude_first_r <= history_rdata.magnitude == i_cfg.freq_step && !history_rdata.negative;
+  end
+
+  // Jobs since ACQ entry and the coarse estimate less the loop frequency, formed a cycle early
+  // on the word as read like the magnitude sums
+  logic [TIMER_W-1:0] elapsed_r;
+  logic [PHASE_W-1:0] closing_apart_r;
+
+  always_ff @(posedge i_clk) begin
+    elapsed_r <= history_rdata.limit - history_rdata.remaining;
+    closing_apart_r <= history_rdata.coarse - i_car_loop_freq;
   end
 
   // STAGE 1, RESET VALUES, COUNTS AND SUMS
@@ -273,6 +290,24 @@ module sdm_recovery_prepare
 
   assign r3_next = cross_mod_r && (history.magnitude == '0 || magnitude_first_r);
 
+  // A first window of 32- or 128-QAM whose loop holds steady more than FREQ_STEP from the
+  // coarse estimate, clear of the window edge, runs on past its bound. Only such a window is
+  // still in ACQ past the bound, so the job needs no mark of it.
+  logic signed [PHASE_W:0] closing_apart;
+  logic                    closing_far;
+  logic                    closing_on;
+
+  assign closing_apart = {closing_apart_r[PHASE_W-1], closing_apart_r};
+  assign closing_far   = closing_apart > step_wide || closing_apart < step_below_r;
+
+  always_comb begin
+    if (elapsed_r > TIMER_W'({dwell_less_r, {KEPT_ACQ_SHIFT{1'b1}}})) begin
+      closing_on = elapsed_r < TIMER_W'(closing_less_r);
+    end else begin
+      closing_on = closing_far && history.count >= COUNT_W'(CLOSING_STEADY) && !car_pinned_r;
+    end
+  end
+
   decision_in_t            stage_r;
   logic         [CH_W-1:0] ch2_r;
   logic                    add2_r;
@@ -316,6 +351,7 @@ module sdm_recovery_prepare
     stage_r.expired <= history.remaining == TIMER_W'(1);
     stage_r.kept_overdue <= history.limit - history.remaining >=
         TIMER_W'({dwell_less_r, {KEPT_ACQ_SHIFT{1'b1}}});
+    stage_r.closing <= loop_second_r && history.magnitude == '0 && closing_on;
     stage_r.remaining_dec <= history.remaining - TIMER_W'(1);
     if (history.doublings < max_doublings_r) begin
       stage_r.limit_double  <= history.limit[TIMER_W-1] ? '1 : {history.limit[TIMER_W-2:0], 1'b0};
@@ -450,6 +486,12 @@ module sdm_recovery_prepare
       magnitude_sum_r == {1'b0, history.magnitude} + {1'b0, freq_step_r} &&
       magnitude_less_r == {1'b0, history.magnitude} - {1'b0, freq_step_r} &&
       magnitude_first_r == (history.magnitude == freq_step_r && !history.negative));
+
+  a_closing_early :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid && keep_all |->
+      elapsed_r == history.limit - history.remaining &&
+      closing_apart_r == history.coarse - loop_freq_r);
 `endif
 
 endmodule
