@@ -698,7 +698,9 @@ two windows of positions 1 and 2 on a cross constellation, +-3df on
 window misses, the first
 SETTLE of a cross constellation is followed by nine windows of
 4 x ``DWELL`` ACQ jobs with no SETTLE between them, so at the reset values
-the escalation comes about 4,096 + 9 x 4,096 = 40,960 symbols after INIT.
+the escalation comes about 4,096 + 9 x 4,096 = 40,960 symbols after INIT,
+or 2,048 symbols later when the first window of 32- or 128-QAM runs on
+(see Closing first window).
 
 Missed window
 ~~~~~~~~~~~~~
@@ -738,6 +740,129 @@ The jobs since ACQ entry are ``limit`` - ``remaining``, so the rule needs
 the attempt timer. With the timeout off it never acts, and a timeout that
 expires on the same job takes precedence. The bound leaves more than
 twice the slowest acquisition measured (see Kept attempts).
+
+Closing first window
+~~~~~~~~~~~~~~~~~~~~
+
+Behind a 2T echo the coarse estimate of 32- and 128-QAM can lie 1 to 2 df
+from the carrier, inside the first window but farther than its loop pulls
+in quickly. A 128-QAM loop there closes at about 0.005 Rs per 1,000 jobs
+(see Cross constellations), so it can reach the carrier on the last jobs
+of the 4 x ``DWELL``. The window then ends as a missed one, and the R3
+windows that follow, which the echo biases, take the loop away again. So
+on 32- and 128-QAM a first window whose loop has come to rest away from
+the estimate runs on.
+
+* The ACQ job that completes 4 x ``DWELL`` jobs since ACQ entry, in an
+  attempt without ``kept`` at search magnitude 0, does not end the window
+  when d = wrap32(coarse - ``LOOP_FREQ``), with the coarse estimate of the
+  last SETTLE job, lies outside [-``FREQ_STEP``, ``FREQ_STEP``], the job
+  finds a steady count of 64 or more (``CLOSING_STEADY`` in
+  ``sdm_recovery_pkg``) and the carrier's pinned flag is clear on it.
+* Such a window ends as a missed window on the job that completes
+  6 x ``DWELL`` jobs (``CLOSING_EXTEND_SHIFT``), unless diagonal lock, the
+  timeout or an event ends it first. Position 1 then takes R3_FREQ of that
+  job, as after the bound.
+
+The three terms say that the loop has left the middle of the window, has
+stopped moving, and is not held at the window edge. 64 jobs are one time
+constant of the steady average. Only a window that runs on is still in ACQ
+after 4 x ``DWELL`` jobs, so every later job of it ends the window on
+6 x ``DWELL`` alone and the history word needs no bit for it. The R3
+windows, every later position, kept attempts and 512-QAM end on the bound
+as before, and with the timeout off the rule never acts.
+
+We traced the first windows of the logged top-level runs in the channel
+model with ``dv/recovery/loop_window_study.py --windows``, which adds a
+window trace and trial rules to ``cross_echo_study.py``. These were the 47
+channels of ``toprec_echo_start_phases_32_128_40db`` (seed 1, channel 9
+left no log) and of ``toprec_echo_start_random_32_128_40db`` at seeds 2
+and 1, replayed with the design's records. Of the 31 first windows that
+ended as missed ones, the following is true.
+
+* Four ended with the loop on the carrier. These were channel 3 of seed 1
+  (131 steady jobs, the loop 1.29 df from the estimate), channels 13 and
+  14 of seed 2 (608 and 792 steady jobs, 0.64 and 1.17 df) and channel 10
+  of the phases run (768 steady jobs, 1.76 df).
+* Five ended off the carrier more than df from the estimate, with 8 to 75
+  steady jobs. One of them (channel 12 of seed 1) stood at the window
+  edge.
+* The other 22 ended within df of the estimate, with up to 420 steady
+  jobs.
+
+Running on whenever the loop lay more than df away, with no steady jobs
+asked for, lost channel 3 of seed 2, whose first R3 window then started
+0.014 Rs from the carrier instead of 0.001 Rs. Centring position 1 on
+the loop frequency after such a window (``loop_first``, see TRACK entry of
+128-QAM behind an echo) lost it too. Every missed window of 8 x ``DWELL``
+jobs (trial ``long_window``) qualified channel 3 at 18,464 symbols, but it
+lost 128-QAM channel 13 of the phases run and channel 15 of seed 1, whose
+searches behind 2T echoes need the later windows.
+
+With 64 steady jobs asked for, the rule acts on channel 3 of seed 1,
+channel 14 of seed 2 and channels 10 and 13 of the phases run. Channel 13
+ended 0.036 Rs from the carrier after 75 steady jobs, so its run-on
+missed, but its later windows then came earlier.
+
+.. list-table:: True locks qualified in the channel model, closing first window
+   :header-rows: 1
+   :widths: 30 10 14 14 32
+
+   * - Set
+     - Runs
+     - Without the rule
+     - With it
+     - Runs whose first ``LOCK`` moved
+   * - Replays of the three top-level runs
+     - 47
+     - 46
+     - 47
+     - Channel 3 of seed 1 at 19,505 symbols, channel 14 of seed 2 at
+       17,639 (28,047), phases channels 10 and 13 at 17,663 and 38,287
+       (18,866 and 46,803)
+   * - 32/128 set of ``cross_echo_study.py``, seeds 1 to 3
+     - 48
+     - 48
+     - 48
+     - c13 (128-QAM, 2T at 90 degrees) on seed 3 at 39,003 (37,203)
+   * - The 32- and 128-QAM channels of ``top_sweep``, no echo, at the
+       Es/N0 of the sweep, seed 1
+     - 8
+     - 8
+     - 8
+     - None
+   * - 32- and 128-QAM without an echo at -280 to +290 kHz, seeds 1 and 2
+     - 32
+     - 32
+     - 32
+     - None
+
+A run in which no window reaches its bound with the three terms gives the
+same records with and without the rule, so the set was run without it
+only where the rule acted. In c13 on seed 3 the first window ended 0.034 Rs
+from the carrier with 101 steady jobs, and the windows that followed came
+2,048 jobs later, so its ``LOCK`` came 1,800 symbols later. No window of
+the runs without an echo ran on. Three first windows of 128-QAM missed
+there (the sweep's channel at 5 Msym/s, and -150 and +30 kHz on seed 2),
+all with the loop within df of the estimate. No run qualified on an alias
+or sent a wrong valid decision, except one wrong valid decision of the
+sweep's 32-QAM channel at 5 Msym/s and 24.0 dB, 248 records after its
+``LOCK``, which the rule does not touch.
+
+At the top level (recommended settings, 7 Msym/s, 40 dB) all 16 channels
+of each run are valid with no wrong valid decision.
+``toprec_echo_start_random_32_128_seed1_40db`` is valid on channel 3 from
+record 19,505 and has 1,000 valid records in a row by symbol 20,579 of
+its add. In ``toprec_echo_start_random_32_128_40db`` (seed 2) channel 14
+is valid from record 17,639 against 28,047 before. In
+``toprec_echo_start_phases_32_128_40db`` channel 10 is valid from record
+17,663 against 18,866, and channel 13 from record 38,287 against 46,803,
+with 1,000 valid records in a row by symbol 39,371 against 47,869. Every
+other channel is valid from the same record as before. The replays of
+channels 3, 14, 10 and 13 and of phases channel 9 give the design's
+records exactly. 512-QAM does not take the rule.
+``toprec_echo_start_random_512_40db`` still fails on channel 4 alone, and
+its other channels are valid from the records listed for the test.
 
 Failed lock window
 ~~~~~~~~~~~~~~~~~~
@@ -1437,7 +1562,9 @@ ended).
   seed 2 had none within its log. Channel 1 of seed 1 qualified at
   41,554 against 19,809.
 
-So the trial trades one channel for two and is not built.
+So the trial trades one channel for two and is not built. Channel 3 is
+valid from record 19,505 since its first window runs on past the bound
+(see Closing first window).
 
 R3 average of 512-QAM
 ~~~~~~~~~~~~~~~~~~~~~
@@ -2336,7 +2463,10 @@ the magnitude less df. Both are added at E on the history word as read
 and on ``FREQ_STEP``, both straight from registers, and registered with
 them, so stage E + 1 only saturates and selects them. A job that takes
 the reset values never uses them, because it neither fails nor undoes a
-failure.
+failure. The jobs since ACQ entry (``limit`` - ``remaining``) and the
+stored coarse estimate less ``LOOP_FREQ``, which the closing first window
+judges, are formed at E in the same way and compared at E + 1, where a
+job with reset values is in INIT and ignores them.
 Stage E + 1 also selects the centre's base, the resolved frequency for
 LOAD_RESOLVED, R3_FREQ for LOAD_R3 (on 512-QAM the R3 average as read,
 once it runs) and the coarse estimate otherwise, and
@@ -2497,6 +2627,18 @@ the bench it is compared with.
        must leave the channel in NARROW with no failed attempt, and the one
        on job 4,096 must end the attempt through SETTLE with no event and
        one relock.
+   * - ``recovery_closing``
+     - First windows of 32- and 128-QAM with ``DWELL`` 80, in which
+       ``LOOP_FREQ`` rests on the steady average between breaks, while
+       ``COARSE_FREQ`` moves by 7,777 a job in ACQ. The job that completes
+       4 x ``DWELL`` must end the window when it finds 63 steady jobs, a
+       loop exactly ``FREQ_STEP`` either side of the stored estimate or the
+       pinned flag, and on 512-QAM and in the R3 window that follows a first
+       window. With 64 steady jobs and the loop ``FREQ_STEP`` + 1 away the
+       window must run to exactly 6 x ``DWELL`` jobs and end as a missed one
+       with no event or relock and R3_FREQ of its last job as the next
+       centre, and with 70 steady jobs and the breaks stopped it must reach
+       NARROW inside the extension with no failed attempt.
    * - ``recovery_track_centre``
      - ``LOOP_FREQ`` held in ACQ and moved at random by up to 2^24 about
        it in NARROW, on two 512-QAM channels (one across the wrap at
@@ -2587,7 +2729,7 @@ the bench it is compared with.
        integrator. The second seed has five flagged pairs that find the
        channel in TRACK and leave it there.
 
-All fourteen CI tests pass, and so does ``recovery_random_long`` (32
+All seventeen CI tests pass, and so does ``recovery_random_long`` (32
 channels), which is listed as a long test.
 
 Limitations
@@ -2632,10 +2774,11 @@ Limitations
   270 degrees) tracks only from record 40,683, in the seventh of its
   nine windows before the escalation, because its coarse estimate lies
   0.055 Rs and R3_FREQ 0.063 to 0.088 Rs from the carrier. Channel 13
-  (2T at 90 degrees) is valid only from record 46,803 and has 1,000
-  valid records in a row by symbol 47,869 of its add, about 2,100 symbols
-  inside the 50,000 of the requirement. The hand-over of 128-QAM moved
-  its lock 1,024 records later.
+  (2T at 90 degrees) is valid from record 38,287, in its sixth window,
+  and has 1,000 valid records in a row by symbol 39,371 of its add. Its
+  first window runs on past the bound and misses (see Closing first
+  window), so the later windows come earlier than the 46,803 of before.
+  The hand-over of 128-QAM moved both locks 1,024 records later.
 
   ``toprec_echo_start_phases_16_512_40db`` tracks five of the eight
   512-QAM channels, the T/2 channels 1, 5, 7, 9 and 11 (see R3 average
@@ -2672,24 +2815,6 @@ Limitations
   ``LOOP_FREQ`` moved by more than Rs/2048 while CMA still converged.
   The 512-QAM model runs at +90 degrees on seed 2 (channels 1, 5 and 9)
   fail the same way.
-* In ``toprec_echo_start_random_32_128_40db`` at seed 1 channel 3
-  (128-QAM, 2T at 335 degrees, 0.104, +280.3 kHz) ends in ACQ after a
-  full restart, with and without the loop frequency at position 2. Its
-  coarse estimate lies 0.020 Rs off, and the replay shows the first
-  window bringing the loop onto the carrier on its last jobs (-0.0001 Rs
-  at symbol 8,192) and the R3 window that follows, centred 0.022 Rs off,
-  leaving it 0.018 Rs off. Without the rule the second R3 window (R3_FREQ
-  0.008 Rs off) ends with the loop on the carrier again and no diagonal
-  lock. With it the second window starts from 0.018 Rs and ends 0.012 Rs
-  off. The hand-over of 128-QAM does not touch it, because it never
-  reaches NARROW (see TRACK entry of 128-QAM behind an echo), and the
-  test keeps it as ``toprec_echo_start_random_32_128_seed1_40db``.
-  Missed windows of 8 x ``DWELL`` jobs (trial
-  ``long_window`` of the study) qualified channel 3 at 18,464 symbols,
-  but on the 48 channels of the three runs they lost 128-QAM channel 13
-  of the phases run and channel 15 of seed 1 (behind 2T echoes, whose
-  searches need the later windows) and pushed three late locks past
-  48,000 symbols, so they are not taken.
 * The linear offsets cost two channels at the top level on seed 1. We ran
   the two tests above once more with the linear offsets alone and once
   with the failed lock window alone. With the
