@@ -46,6 +46,7 @@ module tb_toprec_events;
   real esn0_db;
   real symbol_rate;
   real offset_span_hz;
+  real phases_offset_hz;  // offset of the echo_start_phases channels away from 0 kHz
   int track_records;  // valid records in a row before the fault or the window
   int window_records;  // records watched after it
   int points;
@@ -1222,6 +1223,7 @@ module tb_toprec_events;
     if (!$value$plusargs("esn0=%f", esn0_db)) esn0_db = 40.0;
     if (!$value$plusargs("rate=%f", symbol_rate)) symbol_rate = 5.0e6;
     if (!$value$plusargs("offset_span=%f", offset_span_hz)) offset_span_hz = 50.0e3;
+    if (!$value$plusargs("phases_offset=%f", phases_offset_hz)) phases_offset_hz = 30.0e3;
     if (!$value$plusargs("track=%d", track_records)) track_records = 1000;
     if (!$value$plusargs("window=%d", window_records)) window_records = 10000;
     if (!$value$plusargs("echo_gain=%f", echo_gain)) echo_gain = 0.3;
@@ -1356,7 +1358,8 @@ module tb_toprec_events;
           offset_span_hz * (2.0 * real'(ch) / real'(channels - 1) - 1.0);
 
       // Echoes of 90 and -90 degrees at T/2 on both constellations at 0, 0,
-      // +30 and -30 kHz, then T/2 and 2T echoes in all four phases
+      // +f and -f, then T/2 and 2T echoes in all four phases at +-f, with f
+      // from +phases_offset (30 kHz unless given)
       if (scenario == "echo_start_phases") begin
         echo_at_start[ch] = 1'b1;
         if (ch < 8) begin
@@ -1364,13 +1367,13 @@ module tb_toprec_events;
           echo_degrees[ch] = (ch / 2) % 2 == 0 ? 90.0 : -90.0;
           case ((ch / 2) % 4)
             0, 1: stream[ch].offset_hz = 0.0;
-            2: stream[ch].offset_hz = 30.0e3;
-            default: stream[ch].offset_hz = -30.0e3;
+            2: stream[ch].offset_hz = phases_offset_hz;
+            default: stream[ch].offset_hz = -phases_offset_hz;
           endcase
         end else begin
           echo_delay[ch] = ch % 8 < 4 ? 0.5 : 2.0;
           echo_degrees[ch] = 90.0 * real'(ch % 4);
-          stream[ch].offset_hz = ch % 2 == 0 ? 30.0e3 : -30.0e3;
+          stream[ch].offset_hz = ch % 2 == 0 ? phases_offset_hz : -phases_offset_hz;
         end
       end
 
