@@ -1477,6 +1477,15 @@ module tb_toprec_events;
                    state_path(ch, from));
           $display("channel %0d: events from job %0d on:%s", ch, from, event_path(ch, from));
         end
+
+        // First and last state changes of a channel that never tracked
+        if (echo_from_start) begin
+          longint from;
+          from = recent_states(ch);
+          $display("channel %0d: no tracking run, states from job 0 on:%s", ch, state_path(ch, 0));
+          $display("channel %0d: states from job %0d on:%s", ch, from, state_path(ch, from));
+          $display("channel %0d: events from job 0 on:%s", ch, event_path(ch, 0));
+        end
         continue;
       end
       harness.read_word(harness.sticky_addr(ch), sticky);
