@@ -777,6 +777,27 @@ model comparison (``dv/topmodel``) is described in its own README.
      - The 512-QAM run above with the same draws and an echo amplitude of
        zero, as its control without an echo. Every channel must track
        within 50,000 symbols with right valid decisions.
+   * - ``toprec_echo_start_phases_R_40db``,
+       ``toprec_echo_start_phases_16_256_R_40db``,
+       ``toprec_echo_start_random_R_40db``, for R of ``1msym``,
+       ``2msym``, ``3p5msym`` and ``5msym``
+     - long
+     - The runs above at 1, 2, 3.5 and 5 Msym/s, on sixteen channels and
+       judged in the same way. The phases runs take QPSK and 64-QAM or 16-
+       and 256-QAM in turn, and their channels away from 0 kHz sit at +300
+       and -300 kHz (``+phases_offset``), the edges of the acquisition
+       range. The random runs draw as above at seed 1, on QPSK, 16-, 64-
+       and 256-QAM in turn with offsets over +-300 kHz. At 1 Msym/s a run
+       costs seven times the simulation of the same symbols at 7 Msym/s.
+   * - ``toprec_echo_start_phases_1msym_short_40db``
+     - ci
+     - The first eight channels of ``toprec_echo_start_phases_1msym_40db``
+       up to 16,000 symbols.
+   * - ``toprec_echo_start_phases_32_128_R_40db``,
+       ``toprec_echo_start_random_32_128_R_40db``, for R as above
+     - long, except xfail for ``toprec_echo_start_random_32_128_3p5msym_40db``
+       and ``toprec_echo_start_random_32_128_5msym_40db``
+     - The same on 32- and 128-QAM in turn, the random runs at seed 2.
    * - ``topmodel_acq_long``
      - long
      - 32 channels of 150,000 samples with one channel compared at full
