@@ -2204,6 +2204,333 @@ controller ahead of the gated phase. The next step is a rule that ends
 the blind phase on the state of the equalizer rather than on the
 ``MER``, and a trace of the four T/2 runs that do not qualify.
 
+We then looked for a flag that runs the multimodulus phase only where
+the echo needs it, judged once at TRACK entry from the FFE taps that CMA
+left. With ``--closed`` the script prints the taps at the multipliers at
+every TRACK entry, and ``--trial mma_flag=S`` runs the multimodulus phase
+only on an entry whose flag is set. Such an entry gets a gated phase longer
+by ``mma_jobs``, with the DFE on the slicer error as above. An entry
+without the flag runs the gated phase as built, so a run whose entries
+are never flagged is the design's run, record for record.
+
+The magnitude of the taps two symbols from the reference does not tell
+the echoes apart. A flag set where the sum of ``|re| + |im|`` of taps 4
+and 12 exceeds that of tap 8 shifted right by 3 is set at the first TRACK
+entry of all twelve T/2 runs at +-90 degrees (0.127 to 0.161 of tap 8),
+and at later entries of two of the six runs without an echo and of one
+T/2 run at 0 degrees. The start taps already hold 0.036 of tap 8 at taps
+4 and 12, CMA behind a T/2 echo moves taps 10 to 12 as well, and a 2T
+echo at 0 degrees first cancels the real start tap 12 before it grows, so
+tap 12 alone read 0.086 to 0.118 at the first entries of those runs.
+
+The flag we propose compares each tap with its start tap instead. The taps w
+are those at the multipliers (Q2.14), read by the first job of TRACK
+entry before its update, and s are the start taps turned into the
+quadrant of tap 8 (multiplied by 1, j, -1 or -j as tap 8 lies nearest to
+0, 90, 180 or 270 degrees). With ``d(k) = |Re(w[k] - s[k])| + |Im(w[k] -
+s[k])|`` and ``m = |Re w[8]| + |Im w[8]|``, the flag is set when both of
+the following hold.
+
+* ``d(12) > m >> 4``
+* ``d(12) > 2 d(10)``
+
+A 2T echo builds a turned copy of the matched filter about tap 12 and
+leaves tap 10 near its start value. The inverse of a T/2 echo falls by the
+echo's gain per T/2 from tap 9 on, so tap 10 moves more than tap 12.
+Without an echo both stay near the start taps. Tap 8 lay nearest to 0
+degrees at every entry we measured. The flag needs taps 8, 10 and 12, a
+constant subtracted per part, two compares and no multiply.
+
+The table gives the flag at every TRACK entry of the design's runs of the
+study set (seeds 1 to 3), and of the runs with the flag of 24 echoes drawn
+as the bench draws them for ``echo_start_random`` (T/2 or 2T late, phase
+uniform, gain up to 0.316, offset within +-300 kHz, ``--random 24:1``,
+seed 1) and of four echoes of 0.316 at other delays. d(12) is given as a
+fraction of m.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 12 16 16 16
+
+   * - Echo
+     - Entries
+     - d(12)
+     - d(12) / d(10)
+     - Flag set
+   * - 2T, 0.316, study set
+     - 29
+     - 0.122 to 0.454
+     - 4.5 to 46
+     - 29
+   * - 2T, 0.134 to 0.283, random
+     - 13
+     - 0.091 to 0.317
+     - 4.5 to 25
+     - 13
+   * - 2T, 0.002 and 0.060, random
+     - 2
+     - 0.009 to 0.049
+     - 0.60 to 5.8
+     - 0
+   * - T/2 at +-90 degrees, 0.316, study set
+     - 20
+     - 0.042 to 0.131
+     - 0.31 to 0.55
+     - 0
+   * - T/2 at 0 and 180 degrees, 0.316, study set
+     - 10
+     - 0.003 to 0.044
+     - 0.03 to 0.64
+     - 0
+   * - T/2, 0.008 to 0.310, random
+     - 16
+     - 0.002 to 0.074
+     - 0.04 to 1.03
+     - 0
+   * - None, study set
+     - 11
+     - 0.009 to 0.040
+     - 0.27 to 1.50
+     - 0
+   * - 1T at 0 and 90 degrees, 0.316
+     - 4
+     - 0.020 to 0.131
+     - 0.13 to 0.39
+     - 0
+   * - 1.5T at 90 degrees, 0.316
+     - 3
+     - 0.101 to 0.199
+     - 0.94 to 1.25
+     - 0
+   * - 3T at 90 degrees, 0.316
+     - 3
+     - 0.017 to 0.060
+     - 0.97 to 1.84
+     - 0
+
+An entry must pass both bounds to be flagged. Without an echo the
+entries reach a ratio of 1.50 against 2, but d(12) stays at or below
+0.040 against 0.0625. Behind a T/2 echo of 0.316, d(12) reaches 0.131,
+but the ratio stays at or below 0.64. The 2T entries of 0.316 read 0.122
+or more, with a ratio of 4.5 or more.
+
+The table gives the first valid record of the closed model channel with
+the flag and the multimodulus phase of 16,000, 12,000 and 8,000 jobs,
+against the design (50,000 symbols, seeds 1 to 3, "none" where no record
+was valid, wrong valid decisions in parentheses). No T/2 or no-echo entry
+was flagged, so those streams read as the design with every length. Every
+2T entry was flagged, so the column of 16,000 jobs is the one of the
+trial above (``mma_jobs=16000``). We ran 2T at 0 and 90 degrees again
+with the flag and found the same records.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 20 20 20
+
+   * - Echo, offset
+     - Design
+     - Flag, 16,000 jobs
+     - Flag, 12,000 jobs
+     - Flag, 8,000 jobs
+   * - 2T at 0 degrees, +30 kHz
+     - none, none, none
+     - 31,802, 48,689, 40,143
+     - none, 44,689, 36,143
+     - none, 46,985, none
+   * - 2T at 90 degrees, -30 kHz
+     - none, none, none
+     - 34,931, 37,492 (1), none
+     - none, 33,492 (1), 28,075
+     - none, none, 35,449
+   * - 2T at 180 degrees, +30 kHz
+     - none, none, none
+     - 49,935 (4 records), none, 33,562
+     - 45,935, none, none
+     - none, none, none
+   * - 2T at 270 degrees, -30 kHz
+     - none, none, none
+     - 35,848, 41,414, 30,605
+     - none, 37,414, none
+     - 41,087, none, none
+   * - T/2 at 90 degrees, 0 kHz
+     - 31,672, 26,273, 26,959 (1)
+     - as the design
+     - as the design
+     - as the design
+   * - T/2 at -90 degrees, 0 kHz
+     - 26,904, 19,428, 25,401 (1)
+     - as the design
+     - as the design
+     - as the design
+   * - T/2 at 90 degrees, +30 kHz
+     - 23,996, 20,606, 42,457
+     - as the design
+     - as the design
+     - as the design
+   * - T/2 at -90 degrees, -30 kHz
+     - 29,857, 20,291 (2), 30,650 (1)
+     - as the design
+     - as the design
+     - as the design
+   * - T/2 at 0 degrees, +30 kHz
+     - 17,715, 20,799, 30,598
+     - as the design
+     - as the design
+     - as the design
+   * - T/2 at 180 degrees, +30 kHz
+     - 17,427 (7), 35,196 (2), 32,507 (1)
+     - as the design
+     - as the design
+     - as the design
+   * - None, 0 kHz
+     - 34,135, 15,324, 14,614
+     - as the design
+     - as the design
+     - as the design
+   * - None, +30 kHz
+     - 39,432, 25,437, 20,863
+     - as the design
+     - as the design
+     - as the design
+
+We find the following.
+
+* With 16,000 jobs ten of the twelve 2T runs are valid and every other
+  run keeps the design's figures, so the flag removes the cost to the
+  T/2 channels and to the channel without an echo. With 12,000 jobs six
+  of the twelve 2T runs are valid, and with 8,000 jobs three. A flagged
+  lock qualifies only in the fine phase, so a shorter phase would lock
+  sooner, but the hand-over after it fails more often.
+* The 2T runs that fail leave their last multimodulus phase with the
+  slicer at 24 to 28 dB and 10 to 70% of the decisions right, and the
+  gated phase does not bring the decisions right from there. The 64-job
+  ``MER`` at the end of that phase reads 28.5 to 30.5 dB on these runs
+  and 29.6 to 31.4 dB on those that lock, so it does not tell them
+  apart. On 2T at 90 degrees, seed 3, with 16,000 jobs, the phase started
+  from a CMA state of 15.2 dB and left the slicer at 28.3 dB with 69% of
+  the decisions right at job 22,000. The gated phase from job 23,380 had
+  20% right by job 24,000 and 3% by job 39,000, and the attempt ended in
+  SETTLE.
+* The one wrong decision on 2T at 90 degrees, seed 2, comes at record
+  47,576 with either length, and the design sends one at the same record
+  of the stream behind the T/2 echo at -90 degrees and -30 kHz, which
+  has the same symbols and noise. We take it to belong to the stream.
+* The wrong decisions behind the T/2 echo at 180 degrees are the
+  design's (see Tracking MER behind an echo).
+
+The table gives the random echoes that were flagged, with the design on
+the same streams (seed 1). The other fifteen random echoes were never
+flagged and read as the design, which had a valid record on all of them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - 2T echo, phase, offset
+     - d(12) at the entries
+     - Design
+     - Flag, 16,000 jobs
+   * - 0.134, 112 degrees, +197 kHz
+     - 0.097
+     - 21,732
+     - 30,328
+   * - 0.163, 349 degrees, -231 kHz
+     - 0.115, 0.174
+     - 22,758 (1)
+     - 38,604
+   * - 0.167, 14 degrees, -24 kHz
+     - 0.091
+     - 24,502 (1)
+     - 30,425
+   * - 0.203, 22 degrees, +212 kHz
+     - 0.155
+     - none
+     - 32,014 (2)
+   * - 0.238, 184 degrees, -211 kHz
+     - 0.167, 0.237, 0.317
+     - none
+     - none
+   * - 0.243, 88 degrees, -173 kHz
+     - 0.167
+     - none
+     - 32,517
+   * - 0.249, 246 degrees, -185 kHz
+     - 0.205
+     - none
+     - none
+   * - 0.254, 230 degrees, +278 kHz
+     - 0.191
+     - none
+     - 34,810
+   * - 0.283, 174 degrees, -46 kHz
+     - 0.162, 0.246
+     - none
+     - none
+
+The design tracks 2T echoes up to about 0.17 by itself, and the flagged
+phase brings the same streams to a lock 5,900 to 15,800 records later,
+within the run and with no wrong decision. From about 0.2 up the design
+has no valid record and the flag brings three of six to a lock. The flag
+value depends on how long CMA ran before the entry as much as on the
+echo (0.115 and 0.174 at two entries of the echo of 0.163, 0.122 at an
+entry of 0.316), so no bound leaves the weak 2T echoes to the design
+with any margin, and we keep ``m >> 4``. The two wrong decisions of the
+echo of 0.203 come at records 46,534 and 46,535 with the 64-job ``MER``
+at 37.4 and 38.0 dB. The ``mma_right`` trial above sent three at records
+46,534 to 46,536 on the seed 1 stream of 2T at 0 degrees, which has the
+same symbols and noise. We did not trace them.
+
+The far echoes are not covered. An echo 1.5T or 3T late moves tap 11 or
+tap 14 most, so tap 12 does not flag it, and the design has no valid
+record on either (seed 1). The multimodulus phase run on every entry
+(``EQ_PHASE`` 0x465) brought the 1.5T echo to a valid record at 39,080
+and left the 3T echo without one. Over taps 11 to 14 the sum of d
+against d(10) reads up to 3.4 behind T/2 echoes and 3.7 to 4.1 behind
+the 1.5T echo, so we found no flag as cheap as this one for it. The
+echoes of the requirement and of the bench's random draws are T/2 and 2T
+late. A 1T echo is not flagged, and the design tracks it (valid from
+38,710 and 20,965 at 0 and 90 degrees).
+
+A multimodulus phase on a T/2 channel is not safe as run. We traced two
+of the four T/2 runs that lost their valid record in the trial above
+(T/2 at 90 degrees, seed 1, and at -90 degrees, seed 3).
+
+* The phase is slow there. On seed 3 it took the FFE from 18.7 to 22.9
+  dB over its 16,000 jobs, where the design's gated phase had 86% of the
+  decisions right 11,000 jobs after the same TRACK entry and was valid
+  from record 25,401. On seed 1 the FFE went from 22.6 to 25.9 dB, and
+  the carrier held the constellation between -6.6 and +5.2 degrees off
+  while most decisions were wrong.
+* The hand-over loses the state. Both phases ended at a slicer MER of
+  about 28 dB with 65 to 70% of the decisions right, and the gated phase
+  with the DFE on the slicer error took that to 22 to 26 dB with 10 to
+  52% right for the next 16,000 to 21,000 jobs. That gated phase is 18,000 jobs long
+  and may run to 8 times that, so it never handed over to DD.
+* With the gated phase as built after the multimodulus phase, so with
+  the DFE off, the two T/2 runs are valid from 42,621 and 33,766, later
+  than the design (31,672 and 25,401), while 2T at 90 degrees, seed 1,
+  loses its valid record (34,931 with the DFE on). So the 2T channels
+  need the DFE in that gated phase, and the T/2 channels lose their lock
+  through it, which the flag resolves by giving each its own gated
+  phase.
+
+The runs were made as follows, the first with ``--seeds 1,2,3`` and the
+cases of the study set for the design, and the second with
+``mma_jobs=12000`` and ``mma_jobs=8000`` for the other lengths::
+
+    python3 dv/eq/cma_echo_study.py 2t0 2t90 2t180 2t270 t2p90 t2m90 t2p90o t2m90o \
+        t2_0 t2_180 none noneo --closed --seeds 1,2,3 --symbols 50000 --trace 1000
+    python3 dv/eq/cma_echo_study.py 2t0 2t90 2t180 2t270 --closed --seeds 1,2,3 \
+        --symbols 50000 --trial mma_jobs=16000,blind_shift=10,gated_dfe=dd,mma_flag=4
+    python3 dv/eq/cma_echo_study.py --random 24:1 --closed --seeds 1 --symbols 50000 \
+        --trial mma_jobs=16000,blind_shift=10,gated_dfe=dd,mma_flag=4
+
+The flag of the other settings is chosen with ``flag_start``,
+``flag_taps``, ``flag_below`` and ``flag_ratio`` (``flag_start=0``,
+``flag_taps=4:12``, ``flag_below=none`` and ``mma_flag=3`` for the sum
+of taps 4 and 12 above). Each run of 50,000 symbols takes 1.5 to 4
+minutes.
+
 Divergence
 ~~~~~~~~~~
 

@@ -15,13 +15,13 @@ from model import gen_case  # noqa: E402
 from model.carrier_loop import rotate, rotate_back, sincos  # noqa: E402
 from model.channel import GLOBAL_RESET, mer_thresholds  # noqa: E402
 from model.monitor import ST_NARROW, ST_TRACK, Monitor  # noqa: E402
-from model.recovery import PHASE_OFF, phase_lengths  # noqa: E402
+from model.recovery import GATED_DEFAULT, PHASE_OFF, phase_lengths  # noqa: E402
 from model.recovery import ST_NARROW as ST_NARROW_RECOVERY  # noqa: E402
 from model.samplepath import SamplePath  # noqa: E402
 from model.sched import CMD_TRACK_ON  # noqa: E402
 from model.slicer import slice_point  # noqa: E402
 from model.constellation import points  # noqa: E402
-from model.fixed import rnd, sat  # noqa: E402
+from model.fixed import rnd, sat, trunc  # noqa: E402
 from echo_start_study import register_overrides  # noqa: E402
 
 LEVEL_DBFS = 20 * math.log10(400 / 2048)  # as echo_start_study.py
@@ -39,6 +39,26 @@ CASES = {"t2p90": (0, 0.316, 0.5, 90), "t2m90": (0, 0.316, 0.5, -90),
          "2t0": (30, 0.316, 2, 0), "2t90": (-30, 0.316, 2, 90),
          "2t180": (30, 0.316, 2, 180), "2t270": (-30, 0.316, 2, 270), "none": (0, 0, 0, 0),
          "noneo": (30, 0, 0, 0)}
+
+
+def case_of(name):
+    """A named case, or echo:DELAY:GAIN:DEGREES:KHZ for any echo and offset."""
+    if name in CASES:
+        return CASES[name]
+    _, delay, gain, degrees, offset_khz = name.split(":")
+    return float(offset_khz), float(gain), float(delay), float(degrees)
+
+
+def random_cases(count, seed):
+    """Echoes drawn as the bench's echo_start_random draws them, T/2 or 2T late, any phase,
+    up to 0.316 strong, offset within +-300 kHz."""
+    rng = np.random.default_rng(seed)
+    cases = []
+    for _ in range(count):
+        delay = 0.5 if rng.integers(2) == 0 else 2
+        degrees, gain, offset = rng.uniform(0, 360), 0.316 * rng.uniform(), rng.uniform(-300, 300)
+        cases.append(f"echo:{delay:g}:{gain:.3f}:{degrees:.1f}:{offset:.1f}")
+    return cases
 
 
 class GearedEqualizer(eq_model.Equalizer):
@@ -74,9 +94,20 @@ class TrialEqualizer(GearedEqualizer):
     --closed and mma_right=M until the monitor's qualification count reaches M, and
     stages=SIZE:JOBS:FFE:DFE/... runs the gated phase on the error to the
     centre of the decision's block in stages of their own shifts.
+
+    With --closed, mma_flag=S runs the multimodulus phase only on a TRACK
+    entry whose flag is set, lengthens the gated phase by mma_jobs on that
+    entry alone, and leaves an entry without the flag to the gated phase as
+    built. The flag is judged on the FFE taps at the multipliers, each taken
+    less its start tap turned into the quadrant of tap 8 (flag_start=1) or
+    as it is (flag_start=0), in |re| + |im|. It is set when the sum over
+    flag_taps exceeds tap 8's |re| + |im| shifted right by S and also the
+    sum over flag_below (none for no such bound) shifted left by flag_ratio.
+    FLAG_DEFAULT gives the settings that no key names.
     """
 
     rot = None  # (sine, cosine) of the job, set by run()
+    flagged = True  # the gated phase of this TRACK entry takes the trial's errors
     jobs = 0
     gated_jobs = 0  # gated jobs since the last job of another mode
 
@@ -84,6 +115,10 @@ class TrialEqualizer(GearedEqualizer):
         super().__init__(*args, **kwargs)
         self.handovers = []  # last job of each blind phase
         self.mma_over = False  # the multimodulus phase of this gated phase has ended
+        self.shapes = []  # (job, flag, FFE taps) at each TRACK entry
+        self.globals = None  # the channel's registers, set with --closed
+        self.eq_phase = None  # EQ_PHASE as programmed
+        self.mod = None  # modulation code, set with --closed
 
     def rotation(self):
         carrier = getattr(self, "carrier", None)
@@ -118,7 +153,9 @@ class TrialEqualizer(GearedEqualizer):
         self.gated_jobs = self.gated_jobs + 1 if mode == eq_model.EQ_GATED else 0
         if self.gated_jobs <= 1:
             self.mma_over = False
-        dfe_on = self.blind(mode) or (mode == eq_model.EQ_GATED
+        if self.gated_jobs == 1:
+            self.enter_track()
+        dfe_on = self.blind(mode) or (mode == eq_model.EQ_GATED and self.flagged
                                       and (TRIAL.get("gated_dfe", "off") != "off" or STAGES
                                            or self.mma()))
         if dfe_on:
@@ -127,6 +164,23 @@ class TrialEqualizer(GearedEqualizer):
             self.mode = mode
             return result
         return super().filter(mid, ontime, mode, *args, **kwargs)
+
+    def enter_track(self):
+        """Tap shape of the taps that CMA left, and the multimodulus flag of this TRACK entry."""
+        taps = [eq_model.at_multiplier(tap) for tap in self.ffe]
+        flag = tap_flag(taps)
+        self.shapes.append((self.jobs - 1, flag, taps))
+        if "mma_flag" not in TRIAL or self.globals is None:
+            return
+        if self.eq_phase is None:
+            self.eq_phase = self.globals["eq_phase"]
+        flagged = flag[0]
+        self.mma_over = not flagged
+        self.flagged = flagged
+        gated = self.eq_phase & 0xFFF or GATED_DEFAULT[self.mod]
+        if flagged:
+            gated += TRIAL["mma_jobs"] // 16
+        self.globals["eq_phase"] = (self.eq_phase & ~0xFFF) | gated
 
     def finish(self, decision, err, err_ffe, mod, eq_diverge):
         mode = self.mode
@@ -148,7 +202,7 @@ class TrialEqualizer(GearedEqualizer):
                 # The FFE on the CMA error of q, rotated back as the carrier rotates e
                 self.s = rotate_back(e_q, sine, cosine)
             return diverged
-        if mode != eq_model.EQ_GATED:
+        if mode != eq_model.EQ_GATED or not self.flagged:
             return diverged
 
         if self.mma():
@@ -230,6 +284,44 @@ class TrialEqualizer(GearedEqualizer):
         return diverged
 
 
+def start_deviation(taps):
+    """|re| + |im| of each tap less its start tap turned into the quadrant of tap 8, and of
+    tap 8 itself."""
+    w_r, w_i = taps[eq_model.REFERENCE]
+    quadrant = (0 if abs(w_r) >= abs(w_i) and w_r >= 0 else 2 if abs(w_r) >= abs(w_i)
+                else 1 if w_i > 0 else 3)
+    shape = []
+    for k, ((t_r, t_i), (s_r, _)) in enumerate(zip(taps, eq_model.START_TAPS)):
+        s_r = trunc(s_r, 8)
+        turned = ((s_r, 0), (0, s_r), (-s_r, 0), (0, -s_r))[quadrant]
+        if k == eq_model.REFERENCE:
+            turned = (0, 0)
+        shape.append(abs(t_r - turned[0]) + abs(t_i - turned[1]))
+    return shape
+
+
+def flag_setting(key):
+    return TRIAL.get(key, FLAG_DEFAULT[key])
+
+
+def tap_sum(shape, key):
+    """Sum of shape over the taps that the setting key lists, 0 for none."""
+    taps = str(flag_setting(key))
+    return 0 if taps == "none" else sum(shape[int(k)] for k in taps.split(":"))
+
+
+def tap_flag(taps):
+    """Multimodulus flag of the FFE taps at the multipliers, with the sum it judges and the two
+    bounds that the sum must exceed."""
+    shape = [abs(w_r) + abs(w_i) for w_r, w_i in taps]
+    if flag_setting("flag_start"):
+        shape = start_deviation(taps)
+    value = tap_sum(shape, "flag_taps")
+    floor = shape[eq_model.REFERENCE] >> flag_setting("mma_flag")
+    below = tap_sum(shape, "flag_below") << flag_setting("flag_ratio")
+    return value > floor and value > below, value, floor, below
+
+
 def cma_error(value, mod):
     """The equalizer's CMA error of a complex value on the common grid."""
     modulus, shift = eq_model.cma_constants(mod)
@@ -295,6 +387,9 @@ def block_error(decision, err, size):
 
 
 TRIAL = {}
+# The flag that selects the multimodulus phase, as --trial keys
+FLAG_DEFAULT = {"mma_flag": 4, "flag_start": 1, "flag_taps": "12", "flag_below": "10",
+                "flag_ratio": 1}
 STAGES = []  # (block size, jobs, FFE shift, DFE shift) of the reduced-constellation stages
 
 
@@ -495,7 +590,8 @@ def closed(job):
     from model.channel import Channel, hold_back
     from model.recovery import STATE_NAMES
 
-    name, mod, case, esn0, seed, symbols, handover, globals_, rs, gear, centre, patient = job
+    (name, mod, case, esn0, seed, symbols, handover, globals_, rs, gear, centre, patient,
+     every) = job
     offset_khz, gain, delay, degrees = case
     GearedEqualizer.gear = gear
     samples, sent = synthesize(mod, offset_khz, gain, delay, degrees, esn0, seed, symbols, rs)
@@ -504,6 +600,8 @@ def closed(job):
     channel.equalizer.carrier = channel.carrier
     channel.equalizer.recovery = channel.recovery
     channel.equalizer.monitor = channel.monitor
+    channel.equalizer.globals = channel.globals
+    channel.equalizer.mod = mod
     mers = []
     step = channel.monitor.step
 
@@ -516,12 +614,13 @@ def closed(job):
         return result
 
     channel.monitor.step = traced
-    outputs = []
+    outputs, modes = [], []
     filter_job = channel.equalizer.filter
 
     def kept(*args, **kwargs):
         y, centre = filter_job(*args, **kwargs)
         outputs.append(complex(*y))
+        modes.append(args[2])
         return y, centre
 
     channel.equalizer.filter = kept
@@ -575,7 +674,50 @@ def closed(job):
         entries.insert(0, f"{locks} valid spans, MER {mer_valid:.2f} dB over the valid records")
         for n in bad:
             entries.append(f"wrong at record {n} (MER {mers[n]:.1f}, ideal {ideal(n):.1f})")
+    for n, flag, taps in channel.equalizer.shapes:
+        entries.append(f"taps at job {n}: flag {'on' if flag[0] else 'off'}, sum {flag[1]} "
+                       f"against {flag[2]} and {flag[3]}, taps "
+                       + " ".join(f"{w_r}{w_i:+d}j" for w_r, w_i in taps))
+    if every:
+        q = np.array([r["eq_i"] + 1j * r["eq_q"] for r in channel.records])
+        decided = np.array([r["dec_i"] + 1j * r["dec_q"] for r in channel.records]) * 512
+        entries.extend(trace(outputs, q, decided, sent, states, modes, mers, every))
     return name, seed, entries, len(valid), (int(valid[0]) if len(valid) else None), wrong
+
+
+def trace(outputs, q, decided, sent, states, modes, mers, every):
+    """Per window of every jobs in TRACK: the FFE and the slicer against the sent symbols."""
+    from model.recovery import STATE_NAMES
+
+    lines = []
+    track = STATE_NAMES.index("TRACK")
+    mode_names = {eq_model.EQ_FREEZE: "freeze", eq_model.EQ_CMA: "cma", eq_model.EQ_DD: "dd",
+                  eq_model.EQ_GATED: "gated", eq_model.EQ_FINE: "fine"}
+    for first in range(every, len(outputs) - every + 1, every):
+        last = first + every
+        if not any(state == track for state in states[first:last]):
+            continue
+        part = outputs[first:last]
+        lag = max((k for k in LAGS if first - k >= 0),
+                  key=lambda k: abs(np.vdot(sent[first - k:last - k], part)))
+        ref = sent[first - lag:last - lag]
+        gain = np.vdot(ref, part) / np.vdot(ref, ref).real
+        ffe = 10 * math.log10(np.mean(np.abs(gain * ref) ** 2)
+                              / np.mean(np.abs(part - gain * ref) ** 2))
+        slice_part = q[first:last]
+        lag_q = max((k for k in range(-64, 64) if first - k >= 0 and last - k <= len(sent)),
+                    key=lambda k: abs(np.vdot(sent[first - k:last - k], slice_part)))
+        ref = sent[first - lag_q:last - lag_q]
+        gain = np.vdot(ref, slice_part) / np.vdot(ref, ref).real
+        slicer = 10 * math.log10(np.mean(np.abs(ref) ** 2)
+                                 / np.mean(np.abs(slice_part / gain * abs(gain) - ref) ** 2))
+        turn = 1j ** round(np.angle(gain) / (np.pi / 2))
+        right = np.mean(decided[first:last] == turn * ref)
+        names = sorted({mode_names[m] for m in modes[first:last]})
+        lines.append(f"window {first}: {'/'.join(names)}, FFE {ffe:.1f}, slicer {slicer:.1f}, "
+                     f"turn {math.degrees(np.angle(gain / turn)):+.2f} deg, gain {abs(gain):.3f}, "
+                     f"right {right:.3f}, MER {np.mean(mers[first:last]):.1f}")
+    return lines
 
 
 def main():
@@ -599,10 +741,16 @@ def main():
                         help="the model channel with its own carrier and controller instead")
     parser.add_argument("--patient", action="store_true",
                         help="with --closed, MER_LOSS does not act before the lock qualifies")
+    parser.add_argument("--random", default="",
+                        help="COUNT:SEED echoes drawn as in the bench's random echo start, "
+                        "in place of the cases")
+    parser.add_argument("--trace", type=int, default=0,
+                        help="with --closed, the FFE and slicer per window of N TRACK jobs")
     parser.add_argument("--trial", default="",
                         help="KEY=VALUE,... trials of TrialEqualizer (blind, blind_error, "
                         "blind_shift, blind_switch, blind_late, ffe_q, gated_ffe, gated_dfe, "
-                        "ffe_shift, dfe_shift, block, box, mma_jobs, mma_right, stages), and "
+                        "ffe_shift, dfe_shift, block, box, mma_jobs, mma_right, stages, mma_flag, "
+                        "flag_start, flag_taps, flag_below, flag_ratio), and "
                         "window_lag (the symbol lag fitted per window), response=N (the response "
                         "of y and q every N jobs) and block_wrong=N (decisions in the wrong "
                         "block of N x N points)")
@@ -622,14 +770,17 @@ def main():
 
     globals_ = register_overrides(args.globals_)
     mod = gen_case.mod_code(args.mod)
-    jobs = [(name, mod, CASES[name], args.esn0, int(seed), args.symbols, args.handover, globals_,
+    names = args.cases or [name for name in CASES if name.startswith(("t2", "2t"))]
+    if args.random:
+        names = random_cases(*map(int, args.random.split(":")))
+    jobs = [(name, mod, case_of(name), args.esn0, int(seed), args.symbols, args.handover, globals_,
              args.rs * 1e6, tuple(tuple(int(part) for part in stage.split(":"))
                                    for stage in filter(None, args.gear.split(","))), args.centre,
              args.pll)
-            for name in args.cases or [name for name in CASES if name.startswith(("t2", "2t"))]
+            for name in names
             for seed in args.seeds.split(",")]
     if args.closed:
-        jobs = [job[:-1] + (args.patient,) for job in jobs]
+        jobs = [job[:-1] + (args.patient, args.trace) for job in jobs]
         with Pool(args.jobs) as pool:
             for name, seed, entries, count, first, wrong in pool.imap(closed, jobs):
                 print(f"{name} seed {seed}: {count} valid from record {first}, {wrong} wrong, "
