@@ -2211,7 +2211,9 @@ every TRACK entry, and ``--trial mma_flag=S`` runs the multimodulus phase
 only on an entry whose flag is set. Such an entry gets a gated phase longer
 by ``mma_jobs``, with the DFE on the slicer error as above. An entry
 without the flag runs the gated phase as built, so a run whose entries
-are never flagged is the design's run, record for record.
+are never flagged is the design's run, record for record. On T/2 at 90
+degrees and without an echo (0 kHz, seeds 1 and 2) the trial printed the
+same valid records and the same trace as the design.
 
 The magnitude of the taps two symbols from the reference does not tell
 the echoes apart. A flag set where the sum of ``|re| + |im|`` of taps 4
@@ -2418,59 +2420,79 @@ We find the following.
 * The wrong decisions behind the T/2 echo at 180 degrees are the
   design's (see Tracking MER behind an echo).
 
+A slower DFE step in the gated phase after the multimodulus phase helps
+the hand-over. With the DFE on the slicer error at shift 10, the shift of
+the multimodulus phase, in place of g (``dfe_shift=10``), eleven of the
+twelve 2T runs are valid. 2T at 90 degrees, seed 3, locks from record
+34,355, and every other run keeps its record of the column of 16,000
+jobs.
+
 The table gives the random echoes that were flagged, with the design on
 the same streams (seed 1). The other fifteen random echoes were never
 flagged and read as the design, which had a valid record on all of them.
 
 .. list-table::
    :header-rows: 1
-   :widths: 34 22 22 22
+   :widths: 28 18 18 18 18
 
    * - 2T echo, phase, offset
      - d(12) at the entries
      - Design
      - Flag, 16,000 jobs
+     - The same, DFE shift 10
    * - 0.134, 112 degrees, +197 kHz
      - 0.097
      - 21,732
+     - 30,328
      - 30,328
    * - 0.163, 349 degrees, -231 kHz
      - 0.115, 0.174
      - 22,758 (1)
      - 38,604
+     - 46,686
    * - 0.167, 14 degrees, -24 kHz
      - 0.091
      - 24,502 (1)
+     - 30,425
      - 30,425
    * - 0.203, 22 degrees, +212 kHz
      - 0.155
      - none
      - 32,014 (2)
+     - 32,014 (2)
    * - 0.238, 184 degrees, -211 kHz
      - 0.167, 0.237, 0.317
+     - none
      - none
      - none
    * - 0.243, 88 degrees, -173 kHz
      - 0.167
      - none
      - 32,517
+     - 32,517
    * - 0.249, 246 degrees, -185 kHz
      - 0.205
      - none
      - none
+     - 35,548
    * - 0.254, 230 degrees, +278 kHz
      - 0.191
      - none
      - 34,810
+     - 39,915
    * - 0.283, 174 degrees, -46 kHz
      - 0.162, 0.246
      - none
      - none
+     - 46,495
 
 The design tracks 2T echoes up to about 0.17 by itself, and the flagged
 phase brings the same streams to a lock 5,900 to 15,800 records later,
-within the run and with no wrong decision. From about 0.2 up the design
-has no valid record and the flag brings three of six to a lock. The flag
+within the run and with no wrong decision (at g). From about 0.2 up the
+design has no valid record and the flag brings three of six to a lock at
+g and five at shift 10. Shift 10 also delays two locks, that of the echo
+of 0.163, whose first TRACK attempt then failed, to record 46,686, and
+that of the echo of 0.254 to record 39,915. The flag
 value depends on how long CMA ran before the entry as much as on the
 echo (0.115 and 0.174 at two entries of the echo of 0.163, 0.122 at an
 entry of 0.316), so no bound leaves the weak 2T echoes to the design
@@ -2514,9 +2536,16 @@ of the four T/2 runs that lost their valid record in the trial above
   through it, which the flag resolves by giving each its own gated
   phase.
 
-The runs were made as follows, the first with ``--seeds 1,2,3`` and the
-cases of the study set for the design, and the second with
-``mma_jobs=12000`` and ``mma_jobs=8000`` for the other lengths::
+So the flag with a multimodulus phase of 16,000 jobs and the gated DFE
+at shift 10 brings 19 of the 21 flagged 2T runs here to a lock, where the
+design locks on 3 of them, and leaves every run that was not flagged as
+the design has it. Not every flagged run locks, so the requirement is
+still not met on every 2T stream (2T at 180 degrees, seed 2, and the
+random echo of 0.238 stay without a valid record).
+
+The runs were made as follows, the second also with ``mma_jobs=12000``,
+``mma_jobs=8000`` and ``dfe_shift=10``, and the third also with
+``dfe_shift=10``::
 
     python3 dv/eq/cma_echo_study.py 2t0 2t90 2t180 2t270 t2p90 t2m90 t2p90o t2m90o \
         t2_0 t2_180 none noneo --closed --seeds 1,2,3 --symbols 50000 --trace 1000
