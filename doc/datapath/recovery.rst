@@ -272,7 +272,17 @@ measurements on 1024-QAM (equalizer datapath specification, Handoff on
 1024-QAM), where full DD straight from CMA can lose the constellation and
 the gated phase avoids it. The other constellations need no gated phase,
 and their own DD steps already meet the equalizer's allocation, so TRACK
-runs full DD throughout. 512-QAM has not been measured.
+runs full DD throughout.
+
+On 512-QAM a gated phase with the default of 1024-QAM (125) after the
+hand-over was tried in the channel model (``cross_echo_study.py --trials
+gated``, the 512-QAM set of Cross constellations, 24 runs). It qualified
+18 of the 24 runs against 21 without it, every T/2 run 441 to 977
+symbols later, and none of the 2T runs, because the three 2T locks
+without it came at 44,995 to 49,289 symbols and the gated phase pushed
+them past 50,000. No run sent a wrong valid decision. 512-QAM therefore
+keeps full DD from the end of its hand-over (see Pull-in and lock window
+of 512-QAM for the hand-over behind a 2T echo).
 
 Gated phase behind an echo
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1684,6 +1694,115 @@ from symbol 35,188 on with the MER near 27 dB, below ``MER_LOCK``, which
 is the DD hand-over behind the echo seen before (see Search of 512-QAM
 behind an echo). So no rule was built, and the trials stay in the
 study.
+
+Pull-in and lock window of 512-QAM
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Behind a 2T echo the search of 512-QAM is set by two quantities, the
+distance from the carrier at which a window can start and still reach
+diagonal lock, and the time that a window which finds the carrier takes
+to qualify. We measured both in the channel model with
+``dv/recovery/pullin_study.py``. It runs a case from reset up to a probe
+job in one ACQ window that never ends, so the equalizer has had the CMA
+of the normal search by then, and it starts a window at a set distance
+from the carrier on copies of that state. Each trial sets the ACQ gains
+of ``PROFILE`` 0, ``TAU_ACQ`` or the steady band. The cases are 512-QAM at
+7 Msym/s and 40 dB on seed 1 behind 2T echoes of 0.316 at 90 and 270
+degrees (-30 kHz) and of 0.294 at 150 degrees (+30 kHz, the echo of
+channel 4 of the random run), behind a T/2 echo of 0.316 at -90 degrees,
+and without an echo at 0 and -150 kHz. The probes start on jobs 8,200
+and 20,500, on either side of the carrier.
+
+.. list-table:: Windows that reach diagonal lock on the carrier within 4 x ``DWELL`` jobs
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - ACQ trial
+     - Echo, at 0.004, 0.008 and 0.012 Rs (16 each)
+     - No echo, at the same (8 each)
+   * - As built (Kp 1, Ki 3, tau 24.453, band Rs/2048)
+     - 13, 5, 1
+     - 6, 3, 0
+   * - Ki 2
+     - 6, 5, 3
+     - 4, 2, 0
+   * - Ki 4
+     - 11, 1, 0, and 6 locks off the carrier
+     - 6, 1, 0, and 3 off
+   * - Kp 0
+     - 10, 2, 1
+     - 8, 6, 2
+   * - Kp 2
+     - 6, 4, 0
+     - 4, 2, 0, and 1 off
+   * - tau 23.366
+     - 6, 0, 0
+     - 0, 0, 0
+   * - tau 25.391
+     - 9, 2, 1
+     - 8, 2, 0
+   * - Steady band Rs/1024
+     - 15, 5, 1, and 2 off
+     - 6, 3, 0, and 1 off
+
+A lock off the carrier is a diagonal lock 0.002 Rs or more from it. The
+loop pulls in from about df/4 with or without the echo, so the echo is
+not what limits it, and the half-width of Rs/32 only bounds the
+integrator. No trial widens the pull-in behind the echo. Kp 0 widens it
+without an echo and narrows it behind one, and the wider band gains
+probes only with locks off the carrier. A window that misses does not
+stay at its centre. ``LOOP_FREQ`` wanders by 0.001 to 0.003 Rs rms
+within it, and windows started at different distances on the same state
+often join one path and end on the same frequency, 0.013 to 0.023 Rs
+from the carrier.
+
+The range follows from the pull-in time of the second-order loop. With
+Kp 1, Ki 3 and the PD's slope of 0.0701 per rad, the loop has a natural
+frequency of 0.021 rad per symbol and a damping of 0.66. Its
+characteristic repeats every 90 degrees, so it locks without a slip only
+within about 0.001 Rs, and from farther off it pulls in on the beat in a
+time that grows with the square of the offset, about 850 jobs from 0.004
+Rs, 3,400 from 0.008 Rs and 7,700 from 0.012 Rs without noise. A window
+leaves about 3,000 jobs for this ahead of its ``DWELL`` steady jobs, so
+the noiseless limit is about df/2, and the detector's noise behind the
+CMA taps takes it to about df/4. Doubling Kp or Ki would widen the
+noiseless limit by a factor of 1.4 only, and the table shows the noise
+taking more than that back.
+
+The lock window was judged on the 47 NARROW windows of the probes with
+``--narrow`` (the built gains and Ki 4, at distances 0, 0.004, -0.008
+and +-0.012 Rs). The table gives the lock sum F over H for the first and
+the second 4,096 jobs, each summed as a window of 4,096 jobs (term
+shifted by 12) would sum it.
+
+.. list-table:: Lock sums of 512-QAM NARROW windows, F / H
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - Windows
+     - First 4,096 jobs
+     - Second 4,096 jobs
+     - 8,192 jobs as built
+   * - 41 on the carrier
+     - -1.59 to -2.04, and one at 0.00
+     - -1.53 to -2.18
+     - -1.74 to -2.03, and one at -0.77
+   * - 6 off the carrier, 0.0023 to 0.0142 Rs
+     - -0.10 to +0.12
+     - -0.78 to +0.06
+     - -0.41 to +0.03
+
+The window at 0.00 started on the carrier but passed diagonal lock 0.001
+Rs off and failed on 8,192 jobs as well. A window of 4,096 jobs on
+512-QAM would therefore have given every one of these verdicts, with at
+least 0.59 H to spare, and would take 4,096 symbols from a window that
+finds the carrier, which then qualifies 8,100 to 9,600 symbols after its
+start. The window length is the monitor's, shared by the three cross
+constellations (monitor datapath specification), and it is not changed.
+On its own it gains none of the channels left. The nearest windows of
+channels 13 and 15 start beyond the pull-in, and channel 4 reaches no
+NARROW. The hand-over and the floor of 1,024 TRACK jobs are the rest of
+the cost and stay as they are.
 
 Events
 ~~~~~~
