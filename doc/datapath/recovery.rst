@@ -2764,7 +2764,9 @@ Limitations
   qualify within 50,000, and nine windows about a coarse estimate up to
   3.5df off cannot all start within the loop's pull-in. None of the four
   search rules tried in the study gains these channels without losing
-  another. In
+  another, and no ACQ gain, gate or steady band widens that pull-in,
+  which the loop's pull-in time sets (see Pull-in and lock window of
+  512-QAM). In
   ``toprec_echo_start_phases_32_128_40db`` 15 of the 16 channels track.
   Channel 5 (128-QAM, T/2 at 90 degrees, +30 kHz) tracks from record
   22,794 since position 2 takes the loop frequency. Channel 15 (128-QAM,

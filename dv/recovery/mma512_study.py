@@ -7,7 +7,8 @@ R1 is taken over the cross constellation's own distribution of one part,
 E a_r^4 / E a_r^2 over its 512 points, in place of the mean over its distinct
 axis levels. --moments gives the pull and gradient noise of both errors on the
 cross constellation itself. --source PREFIX:CH replays channel CH of a top-level
-log (+log=PREFIX) in the closed mode as the case "source".
+log (+log=PREFIX) in the closed mode as the case "source", and --search TRIALS
+runs the closed mode under the controller trials of cross_echo_study.py.
 """
 import math
 import os
@@ -68,6 +69,17 @@ def moments(mod, count=2_000_000, seed=1):
               f"{10 * math.log10(noise / pull ** 2):.2f} dB, mean error along a {bias:.4g}")
 
 
+def use_search(text):
+    """The closed mode's channels take the study controller with these trials."""
+    import model.channel
+    from recovery.cross_echo_study import TRIALS, TrialRecovery
+    trials = set(filter(None, text.split(",")))
+    unknown = trials - set(TRIALS)
+    if unknown:
+        sys.exit(f"unknown trials {', '.join(sorted(unknown))}")
+    model.channel.Recovery = lambda: TrialRecovery(trials)
+
+
 def use_source(text):
     """Takes the case "source" from a top-level log, from the sample that gives its first records."""
     from recovery.cross_echo_study import load_source
@@ -82,6 +94,10 @@ if __name__ == "__main__":
     if "--source" in sys.argv:
         where = sys.argv.index("--source")
         use_source(sys.argv[where + 1])
+        del sys.argv[where:where + 2]
+    if "--search" in sys.argv:
+        where = sys.argv.index("--search")
+        use_search(sys.argv[where + 1])
         del sys.argv[where:where + 2]
     if "--marginal" in sys.argv:
         sys.argv.remove("--marginal")
