@@ -1804,6 +1804,41 @@ channels 13 and 15 start beyond the pull-in, and channel 4 reaches no
 NARROW. The hand-over and the floor of 1,024 TRACK jobs are the rest of
 the cost and stay as they are.
 
+Behind a 2T echo the DD hand-over is a third limit. With the carrier
+held on its offset (seed 1), full DD from the CMA taps of job 20,000
+reached a slicer MER of 38 dB on the 2T echoes at 0, 90 and 270 degrees
+(FFE at 23.3 to 24.7 dB) and lost the constellation at 180 degrees and
+behind channel 4's echo (FFE at 21.0 and 21.5 dB). We ran the multimodulus
+blind phase of the equalizer's study on 512-QAM
+(``dv/recovery/mma512_study.py``, gated jobs on the multimodulus error
+after the hand-over, R1 from the axis levels) on the 2T echoes at 0, 90,
+180 and 270 degrees and behind channel 4's echo, seeds 1 to 3. The
+table gives the model runs that qualified within 50,000 symbols.
+
+.. list-table:: Multimodulus phase on 512-QAM, channel model
+   :header-rows: 1
+   :widths: 28 24 48
+
+   * - Equalizer after the hand-over
+     - 2T runs (15)
+     - T/2 and no-echo locks
+   * - Full DD, as built
+     - 5
+     - as built
+   * - 4,000 multimodulus jobs
+     - 8, two late locks lost
+     - about 4,000 symbols later (4 runs)
+   * - 2,000 multimodulus jobs
+     - 9, one late lock lost
+     - 1,179 to 2,155 symbols later (9 runs)
+
+No run sent a wrong valid decision. In the replay of channel 4 under the
+search trials ``missed_steady`` and ``mirror``, which bring it to TRACK
+on symbol 35,188, the phase of 2,000 jobs made it valid from record
+40,179, where TRACK otherwise stays near a MER of 27 dB. The phase is
+not built. It needs a new equalizer mode, and at the top level the
+channels left fail in the search before any hand-over.
+
 Events
 ~~~~~~
 
