@@ -1705,8 +1705,8 @@ to qualify. We measured both in the channel model with
 ``dv/recovery/pullin_study.py``. It runs a case from reset up to a probe
 job in one ACQ window that never ends, so the equalizer has had the CMA
 of the normal search by then, and it starts a window at a set distance
-from the carrier on copies of that state. Each trial sets the ACQ gains
-of ``PROFILE`` 0, ``TAU_ACQ`` or the steady band. The cases are 512-QAM at
+from the carrier on copies of that state. Each trial sets the ACQ gain
+shifts of ``PROFILE`` 0 (Kp and Ki), ``TAU_ACQ`` or the steady band. The cases are 512-QAM at
 7 Msym/s and 40 dB on seed 1 behind 2T echoes of 0.316 at 90 and 270
 degrees (-30 kHz) and of 0.294 at 150 degrees (+30 kHz, the echo of
 channel 4 of the random run), behind a T/2 echo of 0.316 at -90 degrees,
@@ -1753,7 +1753,7 @@ without an echo and narrows it behind one, and the wider band gains
 probes only with locks off the carrier. A window that misses does not
 stay at its centre. ``LOOP_FREQ`` wanders by 0.001 to 0.003 Rs rms
 within it, and windows started at different distances on the same state
-often join one path and end on the same frequency, 0.013 to 0.023 Rs
+often join one path and end on the same frequency, 0.010 to 0.023 Rs
 from the carrier.
 
 The range follows from the pull-in time of the second-order loop. With
@@ -1765,8 +1765,8 @@ time that grows with the square of the offset, about 850 jobs from 0.004
 Rs, 3,400 from 0.008 Rs and 7,700 from 0.012 Rs without noise. A window
 leaves about 3,000 jobs for this ahead of its ``DWELL`` steady jobs, so
 the noiseless limit is about df/2, and the detector's noise behind the
-CMA taps takes it to about df/4. Doubling Kp or Ki would widen the
-noiseless limit by a factor of 1.4 only, and the table shows the noise
+CMA taps takes it to about df/4. Doubling either gain (a shift one
+lower) would widen the noiseless limit by a factor of 1.4 only, and the table shows the noise
 taking more than that back.
 
 The lock window was judged on the 47 NARROW windows of the probes with
@@ -1794,8 +1794,8 @@ shifted by 12) would sum it.
 
 The window at 0.00 started on the carrier but passed diagonal lock 0.001
 Rs off and failed on 8,192 jobs as well. A window of 4,096 jobs on
-512-QAM would therefore have given every one of these verdicts, with at
-least 0.59 H to spare, and would take 4,096 symbols from a window that
+512-QAM would therefore have given the same first verdict in all 47, with
+at least 0.59 H to spare, and would take 4,096 symbols from a window that
 finds the carrier, which then qualifies 8,100 to 9,600 symbols after its
 start. The window length is the monitor's, shared by the three cross
 constellations (monitor datapath specification), and it is not changed.

@@ -22,6 +22,7 @@ from model.channel import WORDS, Channel, hold_back  # noqa: E402
 from model.monitor import LOCK_THRESHOLD, Monitor  # noqa: E402
 import model.carrier  # noqa: E402
 import model.carrier_loop  # noqa: E402
+import model.monitor  # noqa: E402
 import model.recovery  # noqa: E402
 from model.recovery import LOAD_RESOLVED, PHASE_OFF, STATE_NAMES, Recovery  # noqa: E402
 from toprec.channel_replay import find_skip, first_difference, read_log  # noqa: E402
@@ -72,6 +73,7 @@ TRIALS = {
               "from the R3 average when the two lie more than 2 x FREQ_STEP apart",
     "r3_gear": "the R3 average starts as a running mean, its shift floor(log2(n)) on its n-th "
                "job up to the limit",
+    "window_512": "the monitor's lock window of 512-QAM is 4,096 jobs, its threshold unchanged",
 }
 BASELINE = "no_track_resolved,no_r3_both"  # the controller before the two rules
 
@@ -201,6 +203,9 @@ class StudyChannel(Channel):
 def model_trials(trials):
     """Module settings of the trials that take a built rule out again."""
     model.recovery.TRACK_CENTRE = (6,) if "no_handover_128" in trials else (4, 6)
+    windows = list(model.monitor.LOCK_WINDOW)
+    windows[6] = 12 if "window_512" in trials else 13
+    model.monitor.LOCK_WINDOW = tuple(windows)
 
 
 def run_case(case):
