@@ -1797,12 +1797,26 @@ Rs off and failed on 8,192 jobs as well. A window of 4,096 jobs on
 512-QAM would therefore have given the same first verdict in all 47, with
 at least 0.59 H to spare, and would take 4,096 symbols from a window that
 finds the carrier, which then qualifies 8,100 to 9,600 symbols after its
-start. The window length is the monitor's, shared by the three cross
-constellations (monitor datapath specification), and it is not changed.
-On its own it gains none of the channels left. The nearest windows of
-channels 13 and 15 start beyond the pull-in, and channel 4 reaches no
-NARROW. The hand-over and the floor of 1,024 TRACK jobs are the rest of
-the cost and stay as they are.
+start. The trial ``window_512`` of ``cross_echo_study.py`` sets the
+monitor's lock window of 512-QAM to 4,096 jobs (W of 12, H unchanged).
+On the 512-QAM set it qualified 23 of the 24 runs against 21, with no
+wrong valid decision and no lock on an alias. Every T/2 lock came 3,740
+to 4,416 symbols earlier, and the 2T locks at 40,596 to 47,711 symbols,
+among them two gained (2T at 90 degrees on seed 3 and at 270 degrees on
+seed 2). The 2T echo at 270 degrees on seed 3 still misses every window.
+Without an echo (``--set 512_none``) it qualified all 24 runs, the
+slowest at 17,398 symbols. On the replays of the testbench's samples it
+qualified the same 15 of 16 channels of
+``toprec_echo_start_random_512_40db`` (seed 3) and the same 5 of the 8
+512-QAM channels of ``toprec_echo_start_phases_16_512_40db``, each 3,221
+to 4,600 symbols before the design's first valid record, with no wrong
+valid decision. Channels 3, 13 and 15 of the phases run and channel 4 of
+the random run reach no NARROW, so a shorter window cannot gain them.
+The window length is the monitor's, shared by the three cross
+constellations and judged there against noise in TRACK as well (monitor
+datapath specification), so it is not changed here. The hand-over and
+the floor of 1,024 TRACK jobs are the rest of the cost and stay as they
+are.
 
 Behind a 2T echo the DD hand-over is a third limit. With the carrier
 held on its offset (seed 1), full DD from the CMA taps of job 20,000
