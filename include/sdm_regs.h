@@ -82,6 +82,7 @@
 #define SDM_EQ_PHASE_GATED_LSB  0
 #define SDM_EQ_PHASE_DWELL_LSB  12
 #define SDM_EQ_PHASE_FINE_LSB   24
+#define SDM_EQ_PHASE_MMA_LSB    28
 
 /* Sticky event bits */
 #define SDM_EVT_LOCK            0

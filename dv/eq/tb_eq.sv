@@ -35,11 +35,13 @@ module tb_eq;
   cplx_t q;
   dec_t dec;
   cplx_t err;
+  cplx_t err_back;
   cplx_t err_ffe;
   logic status_valid;
   logic eq_dd;
   logic parity_err;
   logic diverge;
+  logic mma_select;
   logic inject_arm;
   logic [3:0] inject_ram;
   logic [CH_W-1:0] inject_ch;
@@ -70,11 +72,13 @@ module tb_eq;
       .o_q           (q),
       .i_dec         (dec),
       .i_err         (err),
+      .o_err_back    (err_back),
       .i_err_ffe     (err_ffe),
       .o_status_valid(status_valid),
       .o_eq_dd       (eq_dd),
       .o_parity_err  (parity_err),
       .o_diverge     (diverge),
+      .o_mma_select  (mma_select),
       .i_inject_arm  (inject_arm),
       .i_inject_ram  (inject_ram),
       .i_inject_ch   (inject_ch),
@@ -133,7 +137,7 @@ module tb_eq;
     int level;
     ch_y = int'(ch_at[Y_OFFSET]);
     ch_q = int'(ch_at[Y_OFFSET+ROT_LAT+1]);
-    ch_e = int'(ch_at[Y_OFFSET+ROT_LAT+1+SLICE_LAT]);
+    ch_e = int'(ch_at[Y_OFFSET+ROT_LAT+1+BACK_FROM_Q]);
     z_now.i = sat16(rnd14(longint'(y.i) * rot_cos[ch_y] - longint'(y.q) * rot_sin[ch_y]));
     z_now.q = sat16(rnd14(longint'(y.i) * rot_sin[ch_y] + longint'(y.q) * rot_cos[ch_y]));
     top = levels[ch_q] - 1;
@@ -147,8 +151,10 @@ module tb_eq;
     if (level < -top) level = -top;
     dec_now.q = 6'(level);
     err_now.q = sat16(longint'(q.q) - 512 * level);
-    err_ffe_now.i = sat16(rnd14(longint'(err.i) * rot_cos[ch_e] + longint'(err.q) * rot_sin[ch_e]));
-    err_ffe_now.q = sat16(rnd14(longint'(err.q) * rot_cos[ch_e] - longint'(err.i) * rot_sin[ch_e]));
+    err_ffe_now.i =
+        sat16(rnd14(longint'(err_back.i) * rot_cos[ch_e] + longint'(err_back.q) * rot_sin[ch_e]));
+    err_ffe_now.q =
+        sat16(rnd14(longint'(err_back.q) * rot_cos[ch_e] - longint'(err_back.i) * rot_sin[ch_e]));
   end
 
   always_ff @(posedge clk) begin

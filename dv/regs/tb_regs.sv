@@ -230,7 +230,7 @@ module tb_regs;
       W_AGC_TRACK:    return 32'h1F1F_1F1F;
       W_EQ_ANCHOR:    return 32'h0000_011F;
       W_LEVEL_STEP:   return 32'h000F_FFFF;
-      W_EQ_PHASE:     return 32'h0FFF_FFFF;
+      W_EQ_PHASE:     return 32'hFFFF_FFFF;
       default:        return 32'h0;
     endcase
   endfunction

@@ -6,6 +6,7 @@ module sdm_carrier
     parameter int Y_OFFSET       = Y_OFFSET_DEFAULT,
     parameter int DFE_LATENCY    = DFE_LATENCY_DEFAULT,
     parameter int SLICER_LATENCY = SLICER_LATENCY_DEFAULT,
+    parameter int BACK_DELAY     = 0,  // decision to the equalizer's back error
     parameter int CTRL_OFFSET    = CTRL_OFFSET_DEFAULT
 ) (
     input  logic                                i_clk,
@@ -38,12 +39,12 @@ module sdm_carrier
     // slicer input, at Q_OFFSET
     input  logic signed     [       DATA_W-1:0] i_q_i,
     input  logic signed     [       DATA_W-1:0] i_q_q,
-    // decision and error, at A_OFFSET
+    // decision at A_OFFSET, the equalizer's back error at B_OFFSET
     input  logic signed     [        DEC_W-1:0] i_dec_i,
     input  logic signed     [        DEC_W-1:0] i_dec_q,
     input  logic signed     [        ERR_W-1:0] i_err_i,
     input  logic signed     [        ERR_W-1:0] i_err_q,
-    // error in the FFE frame, at A_OFFSET + 4
+    // back error in the FFE frame, at B_OFFSET + 4
     output logic signed     [        ERR_W-1:0] o_err_ffe_i,
     output logic signed     [        ERR_W-1:0] o_err_ffe_q,
     // status, at STATUS_OFFSET
@@ -72,6 +73,7 @@ module sdm_carrier
   localparam int Z_OFFSET = Y_OFFSET + CMUL_LATENCY;
   localparam int Q_OFFSET = Z_OFFSET + DFE_LATENCY;
   localparam int A_OFFSET = Q_OFFSET + SLICER_LATENCY;
+  localparam int B_OFFSET = A_OFFSET + BACK_DELAY;
   localparam int DET_OFFSET = A_OFFSET + DETECTOR_LATENCY;
   localparam int ERR_OFFSET = DET_OFFSET + 1;
   localparam int LOOP_OFFSET = ERR_OFFSET + LOOP_LATENCY;
@@ -313,7 +315,7 @@ module sdm_carrier
 
   sdm_delay #(
       .WIDTH(2 * TRIG_W),
-      .DEPTH(A_OFFSET - Y_OFFSET)
+      .DEPTH(B_OFFSET - Y_OFFSET)
   ) u_trig_e_delay (
       .i_clk (i_clk),
       .i_data({sin_y, cos_y}),

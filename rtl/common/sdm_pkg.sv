@@ -79,15 +79,18 @@ package sdm_pkg;
   } gear_e;
 
   typedef enum logic [2:0] {
-    EQ_FREEZE = 3'd0,
-    EQ_CMA    = 3'd1,
-    EQ_DD     = 3'd2,  // full DD, DFE on
-    EQ_GATED  = 3'd3,  // DD where the blind error agrees in sign, DFE off
-    EQ_FINE   = 3'd4   // full DD, DD steps shifted down by the fine shift
+    EQ_FREEZE    = 3'd0,
+    EQ_CMA       = 3'd1,
+    EQ_DD        = 3'd2,  // full DD, DFE on
+    EQ_GATED     = 3'd3,  // DD where the blind error agrees in sign, DFE off
+    EQ_FINE      = 3'd4,  // full DD, DD steps shifted down by the fine shift
+    EQ_MMA       = 3'd5,  // multimodulus error of q on the FFE and the DFE
+    EQ_GATED_DFE = 3'd6   // EQ_GATED with the DFE on the slicer error
   } eq_mode_e;
 
   // EQUALIZER PHASES, THE EQ_PHASE REGISTER
   typedef struct packed {
+    logic [3:0]  mma;    // units of 2,000 symbols of EQ_MMA on 1024-QAM, 15 never
     logic [3:0]  fine;   // extra DD step shift in EQ_FINE, 15 adds none
     logic [11:0] dwell;  // units of 16 symbols from EQ_DD to EQ_FINE, 0xFFF never
     logic [11:0] gated;  // units of 16 symbols of EQ_GATED at TRACK entry, 0xFFF skips it

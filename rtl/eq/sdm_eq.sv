@@ -1,11 +1,11 @@
-// Equalizer unit: T/2 FFE ahead of the rotator, DFE after it, CMA and DD-LMS.
+// Equalizer unit: T/2 FFE ahead of the rotator, DFE after it, CMA, MMA and DD-LMS.
 module sdm_eq
   import sdm_pkg::*;
   import sdm_eq_pkg::*;
 #(
     parameter int ROT_LAT   = 6,  // y to z
     parameter int SLICE_LAT = 3,  // q to decision and error
-    parameter int BACK_LAT  = 6   // error to error in the FFE frame
+    parameter int BACK_LAT  = 6   // back error to the same in the FFE frame
 ) (
     input  logic                      i_clk,
     input  logic                      i_rst_n,
@@ -31,12 +31,14 @@ module sdm_eq
     output cplx_t                     o_q,
     input  dec_t                      i_dec,
     input  cplx_t                     i_err,
+    output cplx_t                     o_err_back,
     input  cplx_t                     i_err_ffe,
-    // record flags and event
+    // record flags and events
     output logic                      o_status_valid,
     output logic                      o_eq_dd,
     output logic                      o_parity_err,
     output logic                      o_diverge,
+    output logic                      o_mma_select,
     // parity injection
     input  logic                      i_inject_arm,
     input  logic        [        3:0] i_inject_ram,
@@ -48,7 +50,10 @@ module sdm_eq
   localparam int Z_OFFSET = Y_OFFSET + ROT_LAT;
   localparam int Q_OFFSET = Z_OFFSET + 1;
   localparam int DEC_OFFSET = Q_OFFSET + SLICE_LAT;
-  localparam int FFE_ERR_OFFSET = DEC_OFFSET + BACK_LAT;
+  localparam int MMA_OFFSET = Q_OFFSET + MMA_LATENCY;
+  localparam int BACK_OFFSET = Q_OFFSET + BACK_FROM_Q;
+  localparam int FFE_ERR_OFFSET = BACK_OFFSET + BACK_LAT;
+  localparam int SELECT_OFFSET = TAP_WRITE_OFFSET + 4;
   localparam int CMA_OFFSET = Y_OFFSET + 8;
   localparam int POWER_END = FFE_ERR_OFFSET + 7;
   localparam int ERR_WRITE_OFFSET = POWER_END + ((POWER_END % 2 == 0) ? 1 : 0);
@@ -76,6 +81,7 @@ module sdm_eq
     logic fast_on;  // from slot 2
     logic [FAST_W-1:0] fast_next;  // from slot 2, the count a DD or FINE job leaves
     logic tap_bound;  // from TAP_WRITE_OFFSET + 1 on
+    logic mma_select;  // from SELECT_OFFSET + 1 on
   } job_ctl_t;
 
   // The pair count is used by the recovery controller only
@@ -96,6 +102,7 @@ module sdm_eq
   // A job in cycle c of its life finds its state in ctl_r[(c - 1) / 2].
   job_ctl_t ctl_r[NUM_SLOTS];
   logic tap_bound_job_r;
+  logic select_r;  // valid in cycle SELECT_OFFSET
   logic parity_err_clean;
   logic [15:0] count_clean;
   logic [FAST_W-1:0] fast_clean;
@@ -129,6 +136,7 @@ module sdm_eq
       ctl_r[0].fast_on <= 1'b0;
       ctl_r[0].fast_next <= '0;
       ctl_r[0].tap_bound <= 1'b0;
+      ctl_r[0].mma_select <= 1'b0;
     end
     for (int slot = 1; slot < NUM_SLOTS; slot++) begin
       if (valid[2*slot]) begin
@@ -152,6 +160,7 @@ module sdm_eq
         end
         if (slot == MODE_OFFSET / 2) ctl_r[slot].mode <= i_eq_mode;
         if (slot == (TAP_WRITE_OFFSET + 1) / 2) ctl_r[slot].tap_bound <= tap_bound_job_r;
+        if (slot == (SELECT_OFFSET + 1) / 2) ctl_r[slot].mma_select <= select_r;
       end
     end
   end
@@ -581,6 +590,37 @@ module sdm_eq
     if (valid[FILTER_OFFSET+2]) tap_bound_job_r <= bound_first_r | bound_half_r;
   end
 
+  // SELECTION FLAG
+  // |w4| + |w12| > |w8| >> 3 with |w| = |re| + |im| of the written taps at the multipliers
+  typedef logic [TAP_W:0] magnitude_t;
+  typedef logic [TAP_W+1:0] tap_sum_t;
+
+  function automatic magnitude_t magnitude(logic signed [TAP_W-1:0] part);
+    return part[TAP_W-1] ? magnitude_t'(-(TAP_W + 1)'(part)) : magnitude_t'(part);
+  endfunction
+
+  tap_t select_taps[3];  // taps 4, 8 and 12
+  magnitude_t select_re_r[3];
+  magnitude_t select_im_r[3];
+  tap_sum_t select_tap_r[3];
+  logic [TAP_W+2:0] select_outer_r;
+  tap_sum_t select_ref_r;
+
+  assign select_taps[0] = ffe_low_r[REF_TAP-SELECT_SPAN];
+  assign select_taps[1] = ffe_high_r[REF_TAP-HALF_TAPS];
+  assign select_taps[2] = ffe_high_r[REF_TAP+SELECT_SPAN-HALF_TAPS];
+
+  always_ff @(posedge i_clk) begin
+    for (int tap = 0; tap < 3; tap++) begin
+      select_re_r[tap]  <= magnitude(select_taps[tap].re[TAP_ACC_W-1-:TAP_W]);
+      select_im_r[tap]  <= magnitude(select_taps[tap].im[TAP_ACC_W-1-:TAP_W]);
+      select_tap_r[tap] <= tap_sum_t'(select_re_r[tap]) + tap_sum_t'(select_im_r[tap]);
+    end
+    select_outer_r <= (TAP_W + 3)'(select_tap_r[0]) + (TAP_W + 3)'(select_tap_r[2]);
+    select_ref_r <= select_tap_r[1] >> SELECT_SHIFT;
+    select_r <= select_outer_r > (TAP_W + 3)'(select_ref_r);
+  end
+
   // FILTERS
   logic  y_valid;
   cplx_t y;
@@ -645,6 +685,23 @@ module sdm_eq
   assign o_q = q_r;
   assign o_q_valid = valid[Q_OFFSET];
 
+  // MMA ERROR
+  // The squares take their own copy of q, so the slicer's operand gains no load.
+  cplx_t q_mma_r;
+  cplx_t mma_error;
+
+  (* keep *)
+  always_ff @(posedge i_clk) begin
+    q_mma_r.i <= sat_diff(i_z.i, dfe_at_z.i);
+    q_mma_r.q <= sat_diff(i_z.q, dfe_at_z.q);
+  end
+
+  sdm_eq_mma u_mma (
+      .i_clk  (i_clk),
+      .i_q    (q_mma_r),
+      .o_error(mma_error)
+  );
+
   // CMA ERROR
   cplx_t cma_error;
   cplx_t cma_error_at_ffe;
@@ -672,6 +729,7 @@ module sdm_eq
   } slice_t;
 
   slice_t slice_r;
+  slice_t slice_at_mma;
   slice_t slice_at_ffe;
 
   always_ff @(posedge i_clk) begin
@@ -681,11 +739,40 @@ module sdm_eq
 
   sdm_delay #(
       .WIDTH($bits(slice_t)),
-      .DEPTH(BACK_LAT - 1)
+      .DEPTH(MMA_OFFSET - DEC_OFFSET - 1)
   ) u_slice_delay (
       .i_clk (i_clk),
       .i_data(slice_r),
+      .o_data(slice_at_mma)
+  );
+
+  sdm_delay #(
+      .WIDTH($bits(slice_t)),
+      .DEPTH(FFE_ERR_OFFSET - MMA_OFFSET)
+  ) u_slice_ffe_delay (
+      .i_clk (i_clk),
+      .i_data(slice_at_mma),
       .o_data(slice_at_ffe)
+  );
+
+  // BACK ERROR
+  // The carrier rotates b into the FFE frame as it rotated e before the MMA phase.
+  cplx_t err_back_r;
+  cplx_t mma_at_ffe;
+
+  always_ff @(posedge i_clk) begin
+    err_back_r <= ctl_r[(MMA_OFFSET-1)/2].mode == EQ_MMA ? mma_error : slice_at_mma.err;
+  end
+
+  assign o_err_back = err_back_r;
+
+  sdm_delay #(
+      .WIDTH($bits(cplx_t)),
+      .DEPTH(BACK_LAT)
+  ) u_back_delay (
+      .i_clk (i_clk),
+      .i_data(err_back_r),
+      .o_data(mma_at_ffe)
   );
 
   // STORED ERRORS
@@ -732,6 +819,20 @@ module sdm_eq
         store_r[1].dfe_err  <= slice_at_ffe.err;
         store_r[1].dfe_step <= ctl_r[STORE_SLOT].dfe_fine;
         store_r[1].fast     <= ctl_r[STORE_SLOT].fast_next;
+      end
+      EQ_MMA: begin
+        store_r[1].ffe_err  <= i_err_ffe;
+        store_r[1].ffe_step <= ctl_r[STORE_SLOT].step.cma;
+        store_r[1].dfe_err  <= mma_at_ffe;
+        store_r[1].dfe_step <= MMA_DFE_STEP;
+        store_r[1].fast     <= FAST_JOBS;
+      end
+      EQ_GATED_DFE: begin
+        store_r[1].ffe_err  <= gated(i_err_ffe, cma_error_at_ffe);
+        store_r[1].ffe_step <= ctl_r[STORE_SLOT].step.ffe_dd;
+        store_r[1].dfe_err  <= slice_at_ffe.err;
+        store_r[1].dfe_step <= ctl_r[STORE_SLOT].step.dfe_dd;
+        store_r[1].fast     <= FAST_JOBS;
       end
       default: store_r[1].fast <= ctl_r[STORE_SLOT].fast;
     endcase
@@ -802,7 +903,7 @@ module sdm_eq
     always_ff @(posedge i_clk) begin
       err_wdata_r <= err_word_6;
       diverge_r <= err_word_6.reset_pending;
-      eq_dd_r <= ctl_r[STATUS_SLOT].mode inside {EQ_GATED, EQ_DD, EQ_FINE};
+      eq_dd_r <= ctl_r[STATUS_SLOT].mode inside {EQ_GATED, EQ_DD, EQ_FINE, EQ_MMA, EQ_GATED_DFE};
     end
   end else begin : g_err_word_late
     err_word_t err_word_7_r;
@@ -810,7 +911,7 @@ module sdm_eq
 
     always_ff @(posedge i_clk) begin
       err_word_7_r <= err_word_6;
-      eq_dd_7_r <= ctl_r[STATUS_SLOT].mode inside {EQ_GATED, EQ_DD, EQ_FINE};
+      eq_dd_7_r <= ctl_r[STATUS_SLOT].mode inside {EQ_GATED, EQ_DD, EQ_FINE, EQ_MMA, EQ_GATED_DFE};
       err_wdata_r <= err_word_7_r;
       diverge_r <= err_word_7_r.reset_pending;
       eq_dd_r <= eq_dd_7_r;
@@ -821,6 +922,7 @@ module sdm_eq
   assign o_eq_dd = eq_dd_r;
   assign o_parity_err = ctl_r[(ERR_WRITE_OFFSET-1)/2].parity_err;
   assign o_diverge = diverge_r & valid[ERR_WRITE_OFFSET];
+  assign o_mma_select = ctl_r[(ERR_WRITE_OFFSET-1)/2].mma_select;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -830,6 +932,10 @@ module sdm_eq
 
   if (FFE_ERR_OFFSET < CMA_OFFSET || BACK_LAT < 1) begin : g_latency_check
     $error("sdm_eq: the error returns before the CMA error is ready");
+  end
+
+  if (SLICE_LAT > MMA_LATENCY - 1) begin : g_slice_check
+    $error("sdm_eq: the slicer error arrives after the MMA error");
   end
 
   sdm_spacing_check #(
@@ -851,7 +957,8 @@ module sdm_eq
 
   a_mode_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      valid[MODE_OFFSET] |-> i_eq_mode inside {EQ_FREEZE, EQ_CMA, EQ_DD, EQ_GATED, EQ_FINE});
+      valid[MODE_OFFSET] |-> i_eq_mode inside {EQ_FREEZE, EQ_CMA, EQ_DD, EQ_GATED, EQ_FINE, EQ_MMA,
+                                                EQ_GATED_DFE});
 
   a_dd_steps_resolved :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -893,6 +1000,13 @@ module sdm_eq
 
   a_y_on_time :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) y_valid == valid[Y_OFFSET]);
+
+  a_back_is_slicer_error :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      valid[BACK_OFFSET] && ctl_r[(BACK_OFFSET-1)/2].mode != EQ_MMA |->
+      err_back_r == $past(
+      slice_r.err, BACK_OFFSET - DEC_OFFSET - 1
+  ));
 
 
   a_inject_one_ram :

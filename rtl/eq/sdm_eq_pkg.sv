@@ -145,6 +145,19 @@ package sdm_eq_pkg;
     return 4'd6 + {1'b0, modulation} + (modulation != MOD_QPSK ? 4'd2 : 4'd0);
   endfunction
 
+  // MULTIMODULUS ERROR OF 1024-QAM
+  // R1 = round(2^18 E a^4 / E a^2) over the levels of one axis, less the rounding half of u
+  localparam logic [31:0] MMA_MODULUS = 32'd160694272;
+  localparam int MMA_SHIFT = 15;
+  localparam logic [31:0] MMA_MODULUS_ROUNDED = MMA_MODULUS - 32'(2 ** (MMA_SHIFT - 1));
+  localparam logic [STEP_W-1:0] MMA_DFE_STEP = 4'd10;
+  localparam int MMA_LATENCY = 7;  // q to the MMA error
+  localparam int BACK_FROM_Q = MMA_LATENCY + 1;  // q to the back error b
+
+  // SELECTION FLAG, TAPS 4 AND 12 AGAINST TAP 8
+  localparam int SELECT_SPAN = 4;  // taps from the reference, two symbols
+  localparam int SELECT_SHIFT = 3;
+
   // ANCHOR TURN SHIFT
   localparam logic [SHIFT_W-1:0] ANCHOR_OFF = 5'd31;
 

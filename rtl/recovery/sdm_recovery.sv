@@ -18,8 +18,10 @@ module sdm_recovery
     input  recovery_cfg_t                  i_cfg,
     input  logic             [       11:0] i_eq_gated,           // EQ_PHASE fields
     input  logic             [       11:0] i_eq_dwell,
+    input  logic             [        3:0] i_eq_mma,
     input  logic                           i_eq_parity_err,
     input  logic                           i_eq_diverge,
+    input  logic                           i_eq_select,
     input  logic                           i_car_parity_err,
     input  logic                           i_car_alias,
     input  logic                           i_car_beyond,
@@ -135,8 +137,10 @@ module sdm_recovery
       .i_cfg              (i_cfg),
       .i_eq_gated         (i_eq_gated),
       .i_eq_dwell         (i_eq_dwell),
+      .i_eq_mma           (i_eq_mma),
       .i_eq_parity_err    (i_eq_parity_err),
       .i_eq_diverge       (i_eq_diverge),
+      .i_eq_select        (i_eq_select),
       .i_car_parity_err   (i_car_parity_err),
       .i_car_alias        (i_car_alias),
       .i_car_beyond       (i_car_beyond),
@@ -268,7 +272,8 @@ module sdm_recovery
       && o_status.state != ST_RESTART && !o_cmd_full);
   a_dd_in_track :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_ctl_valid && o_ctl.eq_mode inside {EQ_GATED, EQ_DD, EQ_FINE} |-> o_ctl.state == ST_TRACK);
+      o_ctl_valid && o_ctl.eq_mode inside {EQ_GATED, EQ_DD, EQ_FINE, EQ_MMA, EQ_GATED_DFE} |->
+      o_ctl.state == ST_TRACK);
 
   // Command spacing, rebuilt from the commands as they leave
   logic                out_add_r;

@@ -70,8 +70,9 @@ module sdm_recovery_decision
   assign timed = in_loop && !history.qualified;
   assign centre_sum = i_stage.centre_base + i_stage.addend + PHASE_W'(i_stage.carry);
   // Random decisions on a dense constellation read a MER close to MER_LOSS, so the gated
-  // phase and the hand-over leave the loss of lock to the lock detector
-  assign gated_job = state == ST_TRACK && history.eq_phase inside {DD_GATED, DD_HANDOVER};
+  // and multimodulus phases and the hand-over leave the loss of lock to the lock detector
+  assign gated_job = state == ST_TRACK &&
+      history.eq_phase inside {DD_GATED, DD_GATED_DFE, DD_MMA, DD_HANDOVER};
   assign lock_lost = (i_stage.mer_loss && !gated_job) || i_stage.lock_fail;
   assign failure_event = ((state == ST_ACQ || state == ST_NARROW) && i_stage.car_starvation) ||
       ((state == ST_NARROW || state == ST_TRACK) && i_stage.false_lock) ||
@@ -100,9 +101,14 @@ module sdm_recovery_decision
   // still converging through the gated and full DD phases, and the decisions there are wrong
   // more often than the noise explains.
   assign converged = history.eq_phase != DD_HANDOVER && (history.kept ||
-      history.eq_phase == DD_FINE || (history.eq_phase != DD_GATED && i_stage.dwell_never));
+      history.eq_phase == DD_FINE || (history.eq_phase == DD_FULL && i_stage.dwell_never));
 
-  assign first_phase = (history.kept || i_stage.gated_skip) ? DD_FULL : DD_GATED;
+  // The multimodulus phase is chosen from the equalizer's flag of the job that enters TRACK
+  always_comb begin
+    if (history.kept || i_stage.gated_skip) first_phase = DD_FULL;
+    else if (i_stage.mma_start) first_phase = DD_MMA;
+    else first_phase = DD_GATED;
+  end
 
   // Raw events
   always_comb begin
@@ -411,9 +417,14 @@ module sdm_recovery_decision
           next.phase_count = '0;
           next.count = '0;
         end
-        DD_GATED:
+        DD_GATED, DD_GATED_DFE:
         if (gated_end) begin
           next.eq_phase = DD_FULL;
+          next.phase_count = '0;
+        end
+        DD_MMA:
+        if (i_stage.phase_done) begin
+          next.eq_phase = DD_GATED_DFE;
           next.phase_count = '0;
         end
         DD_FULL: if (i_stage.phase_done && !i_stage.dwell_never) next.eq_phase = DD_FINE;
@@ -534,8 +545,21 @@ module sdm_recovery_decision
       i_valid && gated_job && !i_stage.lock_fail |-> !events[EVT_LOSS_OF_LOCK]);
   a_gated_ends_right :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_valid && gated_job && history.eq_phase == DD_GATED && next_state == ST_TRACK &&
-      next.eq_phase == DD_FULL |-> i_stage.phase_done && (mer_done || i_stage.gated_over));
+      i_valid && gated_job && history.eq_phase inside {DD_GATED, DD_GATED_DFE} &&
+      next_state == ST_TRACK && next.eq_phase == DD_FULL |->
+      i_stage.phase_done && (mer_done || i_stage.gated_over));
+  a_mma_length :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid && state == ST_TRACK && history.eq_phase == DD_MMA && next_state == ST_TRACK |->
+      next.eq_phase == (i_stage.phase_done ? DD_GATED_DFE : DD_MMA));
+  a_mma_at_entry_only :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid && next_state == ST_TRACK && next.eq_phase == DD_MMA |->
+      (state == ST_TRACK && history.eq_phase == DD_MMA) ||
+      (state != ST_TRACK && i_stage.mma_start && !history.kept));
+  a_mma_unqualified :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid && state == ST_TRACK && history.eq_phase inside {DD_MMA, DD_GATED_DFE} |-> !qualify);
   a_handover_length :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_valid && state == ST_TRACK && history.eq_phase == DD_HANDOVER && next_state == ST_TRACK |->

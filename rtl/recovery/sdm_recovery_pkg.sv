@@ -38,14 +38,19 @@ package sdm_recovery_pkg;
   } load_e;
 
   // EQUALIZER PHASE IN TRACK
-  typedef enum logic [1:0] {
-    DD_GATED    = 2'd0,  // EQ_GATED
-    DD_FULL     = 2'd1,  // EQ_DD
-    DD_FINE     = 2'd2,  // EQ_FINE
-    DD_HANDOVER = 2'd3   // equalizer as in NARROW, carrier in GEAR_HANDOVER
+  typedef enum logic [2:0] {
+    DD_GATED     = 3'd0,  // EQ_GATED
+    DD_FULL      = 3'd1,  // EQ_DD
+    DD_FINE      = 3'd2,  // EQ_FINE
+    DD_HANDOVER  = 3'd3,  // equalizer as in NARROW, carrier in GEAR_HANDOVER
+    DD_MMA       = 3'd4,  // EQ_MMA
+    DD_GATED_DFE = 3'd5   // EQ_GATED_DFE
   } dd_phase_e;
 
   localparam logic [11:0] PHASE_OFF = 12'hFFF;  // an EQ_PHASE field that turns its phase off
+  localparam logic [3:0] MMA_OFF = 4'hF;
+  localparam logic [3:0] MMA_DEFAULT = 4'd8;  // 16,000 jobs on 1024-QAM
+  localparam int MMA_UNIT = 2000;  // TRACK jobs per unit of EQ_PHASE.MMA
 
   typedef logic [GATED_LIMIT_W-1:0] gated_limit_t;  // TRACK jobs of the gated phase's limit
 
@@ -98,7 +103,7 @@ package sdm_recovery_pkg;
     logic centre_load;
     logic qualified;
     state_e state;
-  } control_word_t;  // 41 bits
+  } control_word_t;  // 42 bits
 
   // CONTEXT WORD READ NEAR THE DECISION
   typedef struct packed {
@@ -132,7 +137,7 @@ package sdm_recovery_pkg;
     logic gap;
     logic qualified;
     state_e state;
-  } history_word_t;  // 344 bits
+  } history_word_t;  // 345 bits
 
   // JOB FIELDS CARRIED THROUGH THE PIPELINE
   typedef struct packed {
@@ -197,6 +202,7 @@ package sdm_recovery_pkg;
     logic gated_over;  // phase count + 1 reaches the gated phase's limit
     logic gated_skip;
     logic dwell_never;
+    logic mma_start;  // a gated start on this job begins with the multimodulus phase
     logic eq_diverge;
     logic car_alias;
     logic car_beyond;  // applied frequency outside FREQ_LIMIT
@@ -237,6 +243,12 @@ package sdm_recovery_pkg;
     endcase
   endfunction
 
+  // The multimodulus phase runs on 1024-QAM only
+  function automatic logic [3:0] mma_length(input mod_e modulation, input logic [3:0] field);
+    if (modulation != MOD_QAM1024) return MMA_OFF;
+    return field == '0 ? MMA_DEFAULT : field;
+  endfunction
+
   // STATE CODE 7 IS TAKEN AS INIT
   function automatic state_e decode_state(input state_e state);
     return (state == ST_INIT || state > ST_RESTART) ? ST_INIT : state;
@@ -270,6 +282,8 @@ package sdm_recovery_pkg;
         case (word.eq_phase)
           DD_GATED: ctl.eq_mode = EQ_GATED;
           DD_FINE: ctl.eq_mode = EQ_FINE;
+          DD_MMA: ctl.eq_mode = EQ_MMA;
+          DD_GATED_DFE: ctl.eq_mode = EQ_GATED_DFE;
           DD_HANDOVER: ctl.eq_mode = word.kept ? EQ_FREEZE : EQ_CMA;
           default: ctl.eq_mode = EQ_DD;
         endcase

@@ -19,8 +19,10 @@ module sdm_recovery_prepare
     input  recovery_cfg_t               i_cfg,
     input  logic          [       11:0] i_eq_gated,
     input  logic          [       11:0] i_eq_dwell,
+    input  logic          [        3:0] i_eq_mma,
     input  logic                        i_eq_parity_err,
     input  logic                        i_eq_diverge,
+    input  logic                        i_eq_select,
     input  logic                        i_car_parity_err,
     input  logic                        i_car_alias,
     input  logic                        i_car_beyond,
@@ -71,9 +73,11 @@ module sdm_recovery_prepare
   // EQUALIZER PHASE LENGTHS
   logic [11:0] gated;
   logic [11:0] dwell;
+  logic [3:0] mma;
 
   assign gated = (i_eq_gated == '0) ? gated_default(i_cfg.modulation) : i_eq_gated;
   assign dwell = (i_eq_dwell == '0) ? dwell_default(i_cfg.modulation) : i_eq_dwell;
+  assign mma = mma_length(i_cfg.modulation, i_eq_mma);
 
   // EVENT INPUTS
   // Both thresholds are taken down by one here, so stage 1 compares the
@@ -91,6 +95,8 @@ module sdm_recovery_prepare
   logic          [DOUBLING_W-1:0] failures_less_r;
   logic          [   COUNT_W-1:0] gated_less_r;  // 16 x EQ_PHASE.GATED - 1
   logic          [   COUNT_W-1:0] phase_less_r;  // 16 x EQ_PHASE.DWELL - 1
+  logic          [   COUNT_W-1:0] mma_less_r;  // 2,000 x EQ_PHASE.MMA - 1
+  logic                           mma_start_r;
   gated_limit_t                   gated_limit_r;  // 2^GATED_LIMIT_SHIFT x 16 x GATED - 1
   logic                           gated_skip_r;
   logic                           dwell_never_r;
@@ -142,6 +148,8 @@ module sdm_recovery_prepare
     gated_limit_r <= {gated - 12'd1, {(GATED_LIMIT_SHIFT + 4) {1'b1}}};
     gated_skip_r <= gated == PHASE_OFF;
     dwell_never_r <= dwell == PHASE_OFF;
+    mma_less_r <= COUNT_W'(mma) * COUNT_W'(MMA_UNIT) - COUNT_W'(1);
+    mma_start_r <= mma != MMA_OFF && i_eq_select;
     eq_parity_r <= i_eq_parity_err;
     eq_diverge_r <= i_eq_diverge;
     car_parity_r <= i_car_parity_err;
@@ -379,13 +387,15 @@ module sdm_recovery_prepare
     stage_r.phase_count_inc <= (history.phase_count == '1) ? history.phase_count :
         history.phase_count + COUNT_W'(1);
     case (history.eq_phase)
-      DD_GATED: stage_r.phase_done <= history.phase_count >= gated_less_r;
+      DD_GATED, DD_GATED_DFE: stage_r.phase_done <= history.phase_count >= gated_less_r;
+      DD_MMA: stage_r.phase_done <= history.phase_count >= mma_less_r;
       DD_HANDOVER: stage_r.phase_done <= history.phase_count >= COUNT_W'(HANDOVER_JOBS - 1);
       default: stage_r.phase_done <= history.phase_count >= phase_less_r;
     endcase
     stage_r.gated_over <= gated_limit_t'(history.phase_count) >= gated_limit_r;
     stage_r.gated_skip <= gated_skip_r;
     stage_r.dwell_never <= dwell_never_r;
+    stage_r.mma_start <= mma_start_r;
 
     stage_r.eq_diverge <= eq_diverge_r;
     stage_r.car_alias <= car_alias_r;

@@ -392,7 +392,7 @@ module sdm_regs
       REG_AGC_TRACK:     global_word = track_word(agc_track_r);
       REG_EQ_ANCHOR:     global_word = anchor_word;
       REG_LEVEL_STEP:    global_word = {12'd0, level_step_r};
-      REG_EQ_PHASE:      global_word = {4'd0, eq_phase_r};
+      REG_EQ_PHASE:      global_word = eq_phase_r;
       default: begin
         if (addr >= REG_PROFILE0 && addr < REG_PROFILE0 + 14'h010) begin
           global_word = {2'd0, profile_r[addr[3:2]]};
@@ -490,7 +490,7 @@ module sdm_regs
       eq_anchor_r <= EQ_ANCHOR_RESET[EQ_ANCHOR_SHIFT_LSB+:5];
       eq_spike_r <= EQ_ANCHOR_RESET[EQ_ANCHOR_SPIKE_BIT];
       level_step_r <= LEVEL_STEP_RESET[19:0];
-      eq_phase_r <= EQ_PHASE_RESET[$bits(eq_phase_t)-1:0];
+      eq_phase_r <= EQ_PHASE_RESET;
     end else begin
       if (i_inject_done || mirror_flip && i_mirror_we) inject_arm_r <= 1'b0;
       if (write_global) begin
@@ -529,7 +529,7 @@ module sdm_regs
             level_step_r <= merge({12'd0, level_step_r}, i_apb_pwdata, byte_mask)[19:0];
           end
           REG_EQ_PHASE: begin
-            eq_phase_r <= merge({4'd0, eq_phase_r}, i_apb_pwdata, byte_mask)[$bits(eq_phase_t)-1:0];
+            eq_phase_r <= merge(eq_phase_r, i_apb_pwdata, byte_mask);
           end
           default: begin
             if (addr >= REG_PROFILE0 && addr < REG_PROFILE0 + 14'h010) begin

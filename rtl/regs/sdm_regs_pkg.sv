@@ -78,6 +78,7 @@ package sdm_regs_pkg;
   localparam int EQ_PHASE_GATED_LSB = 0;
   localparam int EQ_PHASE_DWELL_LSB = 12;
   localparam int EQ_PHASE_FINE_LSB = 24;
+  localparam int EQ_PHASE_MMA_LSB = 28;
 
   // RESET VALUES
   localparam logic [31:0] ID_VALUE = 32'h5D4D_0100;

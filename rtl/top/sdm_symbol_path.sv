@@ -55,11 +55,12 @@ module sdm_symbol_path
   localparam int ROT_LATENCY = 4;  // y to z in the carrier
   localparam int DFE_LATENCY = 1;  // z to q in the equalizer
   localparam int SLICE_LATENCY = 3;
-  localparam int BACK_LATENCY = 4;  // error to error in the FFE frame
+  localparam int BACK_LATENCY = 4;  // back error to the same in the FFE frame
   localparam int Q_AT = Y_AT + ROT_LATENCY + DFE_LATENCY;  // 22
   localparam int A_AT = Q_AT + SLICE_LATENCY;  // 25
+  localparam int B_AT = Q_AT + sdm_eq_pkg::BACK_FROM_Q;  // 30, the equalizer's back error
   localparam int WINDOW_AT = A_AT + 7;
-  localparam int EQ_STATUS_AT = 37;
+  localparam int EQ_STATUS_AT = 41;
   localparam int MON_AT = A_AT + 14;  // 39
   localparam int CAR_AT = 43;
   localparam int EVT_AT = 44;
@@ -200,6 +201,7 @@ module sdm_symbol_path
   // events at EVT_AT
   logic                                             eq_parity_evt;
   logic                                             eq_diverge_evt;
+  logic                                             eq_select_evt;
   logic                                             car_parity_evt;
   logic                                             car_alias_evt;
   logic                                             car_beyond_evt;
@@ -228,8 +230,10 @@ module sdm_symbol_path
       .i_cfg              (rec_cfg_r),
       .i_eq_gated         (i_eq_phase.gated),
       .i_eq_dwell         (i_eq_phase.dwell),
+      .i_eq_mma           (i_eq_phase.mma),
       .i_eq_parity_err    (eq_parity_evt),
       .i_eq_diverge       (eq_diverge_evt),
+      .i_eq_select        (eq_select_evt),
       .i_car_parity_err   (car_parity_evt),
       .i_car_alias        (car_alias_evt),
       .i_car_beyond       (car_beyond_evt),
@@ -275,11 +279,13 @@ module sdm_symbol_path
   sdm_eq_pkg::cplx_t q;
   sdm_eq_pkg::dec_t  dec;
   sdm_eq_pkg::cplx_t err;
+  sdm_eq_pkg::cplx_t err_back;
   sdm_eq_pkg::cplx_t err_ffe;
   logic              eq_status_valid;
   logic              eq_dd;
   logic              eq_parity;
   logic              eq_diverge;
+  logic              eq_select;
   logic              eq_inject_done;
 
   sdm_eq #(
@@ -307,11 +313,13 @@ module sdm_symbol_path
       .o_q           (q),
       .i_dec         (dec),
       .i_err         (err),
+      .o_err_back    (err_back),
       .i_err_ffe     (err_ffe),
       .o_status_valid(eq_status_valid),
       .o_eq_dd       (eq_dd),
       .o_parity_err  (eq_parity),
       .o_diverge     (eq_diverge),
+      .o_mma_select  (eq_select),
       .i_inject_arm  (i_inject_arm && i_inject_ram >= RAM_FFE && i_inject_ram <= RAM_ERR),
       .i_inject_ram  (i_inject_ram),
       .i_inject_ch   (i_inject_ch),
@@ -364,6 +372,7 @@ module sdm_symbol_path
       .Y_OFFSET      (Y_AT),
       .DFE_LATENCY   (DFE_LATENCY),
       .SLICER_LATENCY(SLICE_LATENCY),
+      .BACK_DELAY    (B_AT - A_AT),
       .CTRL_OFFSET   (CTRL_AT)
   ) u_carrier (
       .i_clk          (i_clk),
@@ -391,8 +400,8 @@ module sdm_symbol_path
       .i_q_q          (q.q),
       .i_dec_i        (dec.i),
       .i_dec_q        (dec.q),
-      .i_err_i        (err.i),
-      .i_err_q        (err.q),
+      .i_err_i        (err_back.i),
+      .i_err_q        (err_back.q),
       .o_err_ffe_i    (err_ffe.i),
       .o_err_ffe_q    (err_ffe.q),
       .o_status_valid (car_status_valid),
@@ -494,12 +503,12 @@ module sdm_symbol_path
 
   // EVENT ALIGNMENT TO EVT_AT
   sdm_delay #(
-      .WIDTH(2),
+      .WIDTH(3),
       .DEPTH(EVT_AT - EQ_STATUS_AT)
   ) u_eq_evt_delay (
       .i_clk (i_clk),
-      .i_data({eq_parity, eq_diverge}),
-      .o_data({eq_parity_evt, eq_diverge_evt})
+      .i_data({eq_parity, eq_diverge, eq_select}),
+      .o_data({eq_parity_evt, eq_diverge_evt, eq_select_evt})
   );
 
   sdm_delay #(
