@@ -102,7 +102,7 @@ module sdm_eq
   // A job in cycle c of its life finds its state in ctl_r[(c - 1) / 2].
   job_ctl_t ctl_r[NUM_SLOTS];
   logic tap_bound_job_r;
-  logic select_r;  // valid in cycle SELECT_OFFSET
+  logic select_r;  // from SELECT_OFFSET until the next job replaces it
   logic parity_err_clean;
   logic [15:0] count_clean;
   logic [FAST_W-1:0] fast_clean;
@@ -618,7 +618,7 @@ module sdm_eq
     end
     select_outer_r <= (TAP_W + 3)'(select_tap_r[0]) + (TAP_W + 3)'(select_tap_r[2]);
     select_ref_r <= select_tap_r[1] >> SELECT_SHIFT;
-    select_r <= select_outer_r > (TAP_W + 3)'(select_ref_r);
+    if (valid[SELECT_OFFSET-1]) select_r <= select_outer_r > (TAP_W + 3)'(select_ref_r);
   end
 
   // FILTERS
