@@ -2603,6 +2603,19 @@ the bench it is compared with.
        the coarse estimate. A loss of lock in TRACK before qualification
        must load +df on 256-QAM, on 1024-QAM with ``GATED`` 0xFFF and on
        1024-QAM after a phase hit with ``kept`` set.
+   * - ``recovery_mma_phase``
+     - The equalizer mode of every TRACK job on 1024-QAM with ``GATED`` 1,
+       ``DWELL`` 1 and ``MMA`` 1 and the selection flag set throughout
+       (2,000 multimodulus, 16 gated with the DFE, 16 full DD, then fine),
+       with ``MER_LOSS`` on the first 50 multimodulus jobs, which must
+       leave TRACK and its 2,000 jobs unchanged, a kept re-acquisition
+       after a phase hit (full DD) and a restart of the sequence after
+       divergence. The flag clear on the entry job and set after it must
+       give the gated phase, and the reverse the multimodulus phase. With
+       ``MMA`` 15, on 256-QAM and with ``GATED`` 0xFFF the phase must not
+       start. Without ``MER_LOCK`` the gated phase with the DFE must run
+       to its limit of 128 jobs, and the defaults of 1024-QAM must give
+       16,000, 2,000 and 6,000 jobs and lock on the 24,000th TRACK job.
    * - ``recovery_random``, ``recovery_random_parity``
      - Random event streams on 8 and 12 channels (12,000 and 14,400 jobs)
        with reinits, flagged pairs, LOS bursts, configuration changes

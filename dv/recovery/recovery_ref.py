@@ -3,9 +3,12 @@
 INIT, SETTLE, ACQ, NARROW, TRACK, HOLD, RESTART = range(7)
 STATE_NAMES = ["INIT", "SETTLE", "ACQ", "NARROW", "TRACK", "HOLD", "RESTART"]
 GEAR_ACQ, GEAR_NARROW, GEAR_TRACK, GEAR_HANDOVER = range(4)
-EQ_FREEZE, EQ_CMA, EQ_DD, EQ_GATED, EQ_FINE = range(5)
-DD_GATED, DD_FULL, DD_FINE, DD_HANDOVER = range(4)  # equalizer phase in TRACK
+EQ_FREEZE, EQ_CMA, EQ_DD, EQ_GATED, EQ_FINE, EQ_MMA, EQ_GATED_DFE = range(7)
+DD_GATED, DD_FULL, DD_FINE, DD_HANDOVER, DD_MMA, DD_GATED_DFE = range(6)  # equalizer phase in TRACK
 PHASE_OFF = 0xFFF
+MMA_OFF = 15
+MMA_DEFAULT = 8  # EQ_PHASE.MMA of 1024-QAM, the only modulation that runs the phase
+MMA_UNIT = 2000  # TRACK jobs per unit of EQ_PHASE.MMA
 LOAD_KEEP, LOAD_STEP, LOAD_COARSE, LOAD_RESOLVED, LOAD_R3, LOAD_HOLD = range(6)
 CROSS = (2, 4, 6)  # 32-, 128- and 512-QAM
 TRACK_ON, TRACK_OFF = 1, 2  # kinds of the sample-side tracking command
@@ -71,7 +74,8 @@ def control_of(word):
         SETTLE: (GEAR_ACQ, blind, 1),
         ACQ: (GEAR_ACQ, blind, 0),
         NARROW: (GEAR_NARROW, blind, 0),
-        TRACK: (GEAR_TRACK, {DD_GATED: EQ_GATED, DD_FINE: EQ_FINE}.get(word["eq_phase"], EQ_DD), 0),
+        TRACK: (GEAR_TRACK, {DD_GATED: EQ_GATED, DD_FINE: EQ_FINE, DD_MMA: EQ_MMA,
+                             DD_GATED_DFE: EQ_GATED_DFE}.get(word["eq_phase"], EQ_DD), 0),
         HOLD: (GEAR_ACQ, EQ_FREEZE, 1),
         RESTART: (GEAR_ACQ, EQ_FREEZE, 1),
     }.get(state, (GEAR_ACQ, EQ_CMA, 1))
@@ -165,12 +169,14 @@ class Channel:
         phase_dwell = cfg["eq_dwell"] or DWELL_DEFAULT[cfg["modulation"]]
         converged = h["eq_phase"] != DD_HANDOVER and (
             h["eq_kept"] or h["eq_phase"] == DD_FINE or
-            (h["eq_phase"] != DD_GATED and phase_dwell == PHASE_OFF))
+            (h["eq_phase"] == DD_FULL and phase_dwell == PHASE_OFF))
         settle_done = h["count"] + 1 >= settle
         narrow_over = h["count"] + 1 >= NARROW_JOBS
         restart_due = h["count"] >= RESTART_TIMEOUT - 1
-        # The gated phase and the hand-over leave the loss of lock to the lock detector
-        gated_job = state == TRACK and h["eq_phase"] in (DD_GATED, DD_HANDOVER)
+        # The gated and multimodulus phases and the hand-over leave the loss of lock to the lock
+        # detector
+        gated_job = state == TRACK and h["eq_phase"] in (DD_GATED, DD_GATED_DFE, DD_MMA,
+                                                         DD_HANDOVER)
         lock_lost = (job["mer_loss"] and not gated_job) or job["lock_fail"]
         expired = h["remaining"] == 1
         kept_overdue = (h["limit"] - h["remaining"]) & MASK32 >= (dwell << KEPT_ACQ_SHIFT) - 1
@@ -419,7 +425,13 @@ class Channel:
         # Equalizer phase, lengths in TRACK jobs
         gated = cfg["eq_gated"] or GATED_DEFAULT[cfg["modulation"]]
         dwell = cfg["eq_dwell"] or DWELL_DEFAULT[cfg["modulation"]]
-        first_phase = DD_FULL if h["eq_kept"] or gated == PHASE_OFF else DD_GATED
+        mma = MMA_OFF if cfg["modulation"] != 7 else cfg.get("eq_mma", 0) or MMA_DEFAULT
+        if h["eq_kept"] or gated == PHASE_OFF:
+            first_phase = DD_FULL
+        elif mma != MMA_OFF and job.get("eq_select", 0):
+            first_phase = DD_MMA
+        else:
+            first_phase = DD_GATED
         if nxt == TRACK and state != TRACK:
             n["eq_phase"] = DD_HANDOVER if cfg["modulation"] in TRACK_CENTRE else first_phase
             n["phase_count"] = 0
@@ -428,7 +440,10 @@ class Channel:
             if h["eq_phase"] == DD_HANDOVER:
                 if n["phase_count"] >= HANDOVER_JOBS:
                     n["eq_phase"], n["phase_count"], n["count"] = first_phase, 0, 0
-            elif h["eq_phase"] == DD_GATED:
+            elif h["eq_phase"] == DD_MMA:
+                if n["phase_count"] >= MMA_UNIT * mma:
+                    n["eq_phase"], n["phase_count"] = DD_GATED_DFE, 0
+            elif h["eq_phase"] in (DD_GATED, DD_GATED_DFE):
                 # Past its length the gated phase waits for MER_LOCK over DWELL jobs
                 over = h["phase_count"] + 1 >= (16 * gated) << GATED_LIMIT_SHIFT
                 if n["phase_count"] >= 16 * gated and (mer_done or over):

@@ -7,7 +7,7 @@ module tb_recovery #(
 
   localparam int EVT_OFFSET = EVT_OFFSET_DEFAULT;
   localparam int EVT_SLOTS = EVT_OFFSET / 2;
-  localparam int FIELDS = 39;
+  localparam int FIELDS = 41;
 
   logic                           clk = 1'b0;
   logic                           rst_n = 1'b0;
@@ -18,6 +18,8 @@ module tb_recovery #(
   recovery_cfg_t                  cfg;
   logic             [       11:0] eq_gated;
   logic             [       11:0] eq_dwell;
+  logic             [        3:0] eq_mma;
+  logic                           eq_select;
   logic                           eq_parity_err;
   logic                           eq_diverge;
   logic                           car_parity_err;
@@ -69,10 +71,10 @@ module tb_recovery #(
       .i_cfg              (cfg),
       .i_eq_gated         (eq_gated),
       .i_eq_dwell         (eq_dwell),
-      .i_eq_mma           (4'd0),
+      .i_eq_mma           (eq_mma),
       .i_eq_parity_err    (eq_parity_err),
       .i_eq_diverge       (eq_diverge),
-      .i_eq_select        (1'b0),
+      .i_eq_select        (eq_select),
       .i_car_parity_err   (car_parity_err),
       .i_car_alias        (car_alias),
       .i_car_beyond       (car_beyond),
@@ -171,6 +173,8 @@ module tb_recovery #(
     cfg = '0;
     eq_gated = '0;
     eq_dwell = '0;
+    eq_mma = '0;
+    eq_select = 1'b0;
     {eq_parity_err, eq_diverge, car_parity_err, car_alias, car_starvation} = '0;
     {car_beyond, car_pinned} = '0;
     {mon_parity_err, mon_mer_ok, mon_mer_loss, mon_false_lock, mon_phase_hit} = '0;
@@ -210,6 +214,8 @@ module tb_recovery #(
       car_pinned = slots[slot][36][0];
       car_resolved_freq = PHASE_W'(slots[slot][37]);
       car_r3_freq = PHASE_W'(slots[slot][38]);
+      eq_mma = 4'(slots[slot][39]);
+      eq_select = slots[slot][40][0];
     end
   endtask
 

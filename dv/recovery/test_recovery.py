@@ -25,7 +25,9 @@ INJECT_SLOTS = 24  # one parity injection in flight at a time
 JOB_FIELDS = ("ch", "reinit", "restart", "sparity", "los", "gap", "icount", "inject")
 LATE_FIELDS = ("step",)  # after the event fields, in the same slot line
 EDGE_FIELDS = ("beyond", "pinned")  # the carrier's limit and window edge, after the phase fields
-RESOLVED_FIELDS = ("resolved_freq", "r3_freq")  # last
+RESOLVED_FIELDS = ("resolved_freq", "r3_freq")
+MMA_FIELDS = ("eq_mma",)  # EQ_PHASE.MMA, after the resolved frequencies
+SELECT_FIELDS = ("eq_select",)  # the equalizer's selection flag, last
 PHASE_FIELDS = ("modulation", "eq_gated", "eq_dwell")  # from the configuration, last
 CFG_FIELDS = ("settle", "dwell", "timeout", "max_doublings", "max_failures", "freq_step")
 EVENT_FIELDS = ("eq_parity", "diverge", "car_parity", "alias", "starvation", "loop_freq",
@@ -43,11 +45,12 @@ EVENT_MASK = {name: 1 << bit for bit, name in enumerate(
 # events after which no record may be valid until the next LOCK
 BLOCKING = sum(mask for name, mask in EVENT_MASK.items()
                if name not in ("LOCK", "STARVATION", "CYCLE_SLIP", "QUAD_JUMP"))
-DD_RANK = {EQ_GATED: 0, EQ_DD: 1, EQ_FINE: 2}  # order of the equalizer phases in TRACK
+# order of the equalizer phases in TRACK
+DD_RANK = {ref.EQ_MMA: 0, EQ_GATED: 1, ref.EQ_GATED_DFE: 1, EQ_DD: 2, EQ_FINE: 3}
 HANDOVER_RANK = -1  # the hand-over of 128- and 512-QAM comes first
 
 CFG = dict(settle=4, dwell=3, timeout=12, max_doublings=2, max_failures=5, freq_step=1000000,
-           modulation=5, eq_gated=0, eq_dwell=0)
+           modulation=5, eq_gated=0, eq_dwell=0, eq_mma=0)
 NARROW_JOBS = 5  # the normal scenario's lock pass comes on the fifth NARROW job
 WOBBLE = 1 << 29  # square wave that moves the ACQ average about 2^22 a job, so no job is steady
 MISSED_WINDOWS = 6  # windows of each missed-window run of the search scenario
@@ -93,7 +96,7 @@ class Driver:
                    beyond=0, pinned=0, starvation=0, loop_freq=self.freq, coarse_freq=self.coarse,
                    resolved_freq=self.resolved, r3_freq=self.r3, mon_parity=0,
                    mer_ok=1, mer_loss=0, false_lock=0, phase_hit=0, cycle_slip=0, quad_jump=0,
-                   runaway=0, lock_pass=0, lock_fail=0)
+                   runaway=0, lock_pass=0, lock_fail=0, eq_select=0)
         job.update(fields)
         self.icount = (self.icount + 2) & 0xFF
         control, out = self.model.job(job)
@@ -186,6 +189,8 @@ def write_slots(path, drivers, slots):
             values += [job["cfg"][name] for name in PHASE_FIELDS]
             values += [int(job[name]) for name in EDGE_FIELDS]
             values += [job[name] & MASK32 for name in RESOLVED_FIELDS]
+            values += [job["cfg"].get(name, 0) for name in MMA_FIELDS]
+            values += [int(job[name]) for name in SELECT_FIELDS]
             out.write("J " + " ".join(str(int(v)) for v in values) + "\n")
 
 
@@ -303,8 +308,8 @@ def invariants(drivers, rtl):
                 check(rank >= previous_rank,
                       f"{where}: equalizer phase {previous_mode} -> {control['eq_mode']}")
             elif control["state"] == TRACK and kept_at_issue:
-                check(control["eq_mode"] != EQ_GATED, f"{where}: gated phase with the equalizer "
-                      f"kept")
+                check(control["eq_mode"] not in (EQ_GATED, ref.EQ_MMA), f"{where}: gated or "
+                      f"multimodulus phase with the equalizer kept")
             previous_mode = control["eq_mode"]
             previous_rank = rank
             if control["state"] in (HOLD, RESTART):
@@ -2360,12 +2365,117 @@ def scenario_floor(rng, args):
     return drivers, checks
 
 
+def scenario_mma_phase(rng, args):
+    """The multimodulus phase, chosen by the equalizer's flag on the job that enters TRACK.
+
+    The attempt timer is off, and the lengths are short multiples of 2,000 and 16 jobs except
+    on the channel at the defaults.
+    """
+    drivers, plans, locks = [], {}, {}
+    quiet = dict(CFG, timeout=0, modulation=7)
+    mma, gated_dfe = ref.EQ_MMA, ref.EQ_GATED_DFE
+
+    # Flag set throughout, MER_LOSS on the first 50 multimodulus jobs, then a phase hit, whose
+    # kept re-acquisition starts in full DD, and a divergence, after which the phase runs again
+    d = Driver(4, dict(quiet, eq_gated=1, eq_dwell=1, eq_mma=1), rng)
+    d.push(reinit=1, eq_select=1)
+    d.until(TRACK, eq_select=1)
+    for _ in range(50):
+        d.push(eq_select=1, mer_ok=0, mer_loss=1)
+    d.to_lock(limit=2100, eq_select=1)
+    for _ in range(30):
+        d.push(eq_select=1)
+    d.push(phase_hit=1, eq_select=1)
+    d.to_lock(eq_select=1)
+    for _ in range(30):
+        d.push(eq_select=1)
+    d.push(diverge=1, eq_select=1)
+    d.to_lock(limit=2100, eq_select=1)
+    for _ in range(10):
+        d.push(eq_select=1)
+    drivers.append(d)
+    plans[d.ch] = [[(mma, 2000), (gated_dfe, 16), (EQ_DD, 16), (EQ_FINE, None)],
+                   [(EQ_DD, 16), (EQ_FINE, None)],
+                   [(mma, 2000), (gated_dfe, 16), (EQ_DD, 16), (EQ_FINE, None)]]
+    locks[d.ch] = [2032, 2, 2032]
+
+    # The flag of the entry job decides: clear there and set after, or set there and clear after
+    for ch, entry, later in ((6, 0, 1), (7, 1, 0)):
+        d = Driver(ch, dict(quiet, eq_gated=1, eq_dwell=1, eq_mma=1), rng)
+        d.push(reinit=1)
+        d.until(TRACK, eq_select=entry)
+        d.to_lock(limit=2100, eq_select=later)
+        for _ in range(10):
+            d.push(eq_select=later)
+        drivers.append(d)
+        first = [(EQ_GATED, 16)] if not entry else [(mma, 2000), (gated_dfe, 16)]
+        plans[d.ch] = [first + [(EQ_DD, 16), (EQ_FINE, None)]]
+        locks[d.ch] = [32 if not entry else 2032]
+
+    # MMA 15, 256-QAM and a skipped gated phase never start it
+    for ch, cfg, plan, lock in (
+            (8, dict(quiet, eq_gated=1, eq_dwell=1, eq_mma=15), [(EQ_GATED, 16), (EQ_DD, 16),
+                                                                 (EQ_FINE, None)], 32),
+            (12, dict(quiet, modulation=5, eq_mma=1), [(EQ_DD, None)], 2),
+            (13, dict(quiet, eq_gated=PHASE_OFF, eq_dwell=1, eq_mma=1), [(EQ_DD, 16),
+                                                                          (EQ_FINE, None)], 16)):
+        d = Driver(ch, cfg, rng)
+        d.push(reinit=1, eq_select=1)
+        d.to_lock(eq_select=1)
+        for _ in range(20):
+            d.push(eq_select=1)
+        drivers.append(d)
+        plans[d.ch] = [plan]
+        locks[d.ch] = [lock]
+
+    # The gated phase with the DFE runs past its length without MER_LOCK, to its limit of 8 x 16
+    d = Driver(14, dict(quiet, eq_gated=1, eq_dwell=1, eq_mma=1), rng)
+    d.push(reinit=1)
+    d.until(TRACK, eq_select=1)
+    for _ in range(2000 + 128 + 16 + 10):
+        d.push(mer_ok=0)
+    drivers.append(d)
+    plans[d.ch] = [[(mma, 2000), (gated_dfe, 128), (EQ_DD, 16), (EQ_FINE, None)]]
+    locks[d.ch] = [None]
+
+    # The defaults of 1024-QAM: 16,000 multimodulus, 2,000 gated and 6,000 full DD jobs
+    d = Driver(20, quiet, rng)
+    d.push(reinit=1)
+    d.until(TRACK, eq_select=1)
+    d.to_lock(limit=16000 + 2000 + 6000 + 400)
+    for _ in range(10):
+        d.push()
+    drivers.append(d)
+    plans[d.ch] = [[(mma, 16000), (gated_dfe, 2000), (EQ_DD, 6000), (EQ_FINE, None)]]
+    locks[d.ch] = [24000]
+
+    for d in drivers:
+        found = []
+        for start, modes in track_stints(d.expected):
+            run = d.expected[start:start + len(modes)]
+            found.append(next((n for n, (_, out) in enumerate(run)
+                               if out["events"] & EVENT_MASK["LOCK"]), None))
+        check(found == locks[d.ch], f"ch {d.ch}: LOCK on TRACK jobs {found}, expected {locks[d.ch]}")
+
+    def checks(rtl):
+        for d in drivers:
+            stints = track_stints(rtl[d.ch])
+            check(len(stints) == len(plans[d.ch]), f"ch {d.ch}: {len(stints)} TRACK runs")
+            for (start, modes), plan in zip(stints, plans[d.ch]):
+                check_modes(d.ch, start, modes, plan)
+        blind = [out for control, out in rtl[4] if control["eq_mode"] == mma]
+        check(len(blind) == 4000 and all(out["state"] == TRACK and not out["events"] & EVENT_MASK[
+            "LOSS_OF_LOCK"] for out in blind), "ch 4: MER_LOSS in the multimodulus phase ended TRACK")
+    return drivers, checks
+
+
 SCENARIOS = dict(random=scenario_random, pinned=scenario_pinned, commands=scenario_commands, normal=scenario_normal, steps=scenario_steps,
                  search=scenario_search,
                  steady=scenario_steady, track_centre=scenario_track_centre,
                  events=scenario_events, parity=scenario_parity,
                  restart_timeout=scenario_restart_timeout, level_step=scenario_level_step,
-                 eq_phase=scenario_eq_phase, floor=scenario_floor)
+                 eq_phase=scenario_eq_phase, mma_phase=scenario_mma_phase,
+                 floor=scenario_floor)
 PRODUCT_FLOOR = ("floor",)  # scenarios run on the bench that keeps the floor
 
 
