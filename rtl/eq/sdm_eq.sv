@@ -591,34 +591,125 @@ module sdm_eq
   end
 
   // SELECTION FLAG
-  // |w4| + |w12| > |w8| >> 3 with |w| = |re| + |im| of the written taps at the multipliers
-  typedef logic [TAP_W:0] magnitude_t;
-  typedef logic [TAP_W+1:0] tap_sum_t;
+  // Taps 10 and 12 are compared with the start taps turned into the quadrant of tap 8. A late 2T
+  // echo moves tap 12 far more than tap 10, and a T/2 echo the reverse.
+  localparam int DEV_W = TAP_W + 2;  // |w - s| of one part
+  localparam int SUM_W = DEV_W + 1;
 
-  function automatic magnitude_t magnitude(logic signed [TAP_W-1:0] part);
-    return part[TAP_W-1] ? magnitude_t'(-(TAP_W + 1)'(part)) : magnitude_t'(part);
+  typedef logic signed [TAP_W:0] offset_t;
+  typedef logic [DEV_W-1:0] dev_t;
+  typedef logic [SUM_W-1:0] sum_t;
+
+  function automatic dev_t absolute(offset_t value);
+    return value[TAP_W] ? dev_t'(-(TAP_W + 2)'(value)) : dev_t'(value);
   endfunction
 
-  tap_t select_taps[3];  // taps 4, 8 and 12
-  magnitude_t select_re_r[3];
-  magnitude_t select_im_r[3];
-  tap_sum_t select_tap_r[3];
-  logic [TAP_W+2:0] select_outer_r;
-  tap_sum_t select_ref_r;
+  // The four turned start values of a part differ only in sign and axis, so each part keeps
+  // its own value, its value less s and its value plus s, and the quadrant picks among them.
+  typedef struct packed {
+    offset_t part;
+    offset_t less;
+    offset_t plus;
+  } candidates_t;
 
-  assign select_taps[0] = ffe_low_r[REF_TAP-SELECT_SPAN];
-  assign select_taps[1] = ffe_high_r[REF_TAP-HALF_TAPS];
-  assign select_taps[2] = ffe_high_r[REF_TAP+SELECT_SPAN-HALF_TAPS];
+  function automatic candidates_t candidates(logic signed [TAP_W-1:0] part,
+                                             logic signed [TAP_W-1:0] start);
+    candidates_t value;
+    value.part = offset_t'(part);
+    value.less = offset_t'(part) - offset_t'(start);
+    value.plus = offset_t'(part) + offset_t'(start);
+    return value;
+  endfunction
+
+  tap_t select_ref;
+  tap_t select_near;
+  tap_t select_far;
+  logic signed [TAP_W-1:0] ref_re;
+  logic signed [TAP_W-1:0] ref_im;
+
+  assign select_ref = ffe_high_r[REF_TAP-HALF_TAPS];
+  assign select_near = ffe_high_r[SELECT_NEAR-HALF_TAPS];
+  assign select_far = ffe_high_r[SELECT_FAR-HALF_TAPS];
+  assign ref_re = select_ref.re[TAP_ACC_W-1-:TAP_W];
+  assign ref_im = select_ref.im[TAP_ACC_W-1-:TAP_W];
+
+  // stage 1, magnitudes of tap 8 and the candidates of taps 10 and 12
+  dev_t ref_re_abs_r;
+  dev_t ref_im_abs_r;
+  logic ref_re_neg_r;
+  logic ref_im_pos_r;
+  candidates_t near_re_r;
+  candidates_t near_im_r;
+  candidates_t far_re_r;
+  candidates_t far_im_r;
 
   always_ff @(posedge i_clk) begin
-    for (int tap = 0; tap < 3; tap++) begin
-      select_re_r[tap]  <= magnitude(select_taps[tap].re[TAP_ACC_W-1-:TAP_W]);
-      select_im_r[tap]  <= magnitude(select_taps[tap].im[TAP_ACC_W-1-:TAP_W]);
-      select_tap_r[tap] <= tap_sum_t'(select_re_r[tap]) + tap_sum_t'(select_im_r[tap]);
-    end
-    select_outer_r <= (TAP_W + 3)'(select_tap_r[0]) + (TAP_W + 3)'(select_tap_r[2]);
-    select_ref_r <= select_tap_r[1] >> SELECT_SHIFT;
-    if (valid[SELECT_OFFSET-1]) select_r <= select_outer_r > (TAP_W + 3)'(select_ref_r);
+    ref_re_abs_r <= absolute(offset_t'(ref_re));
+    ref_im_abs_r <= absolute(offset_t'(ref_im));
+    ref_re_neg_r <= ref_re[TAP_W-1];
+    ref_im_pos_r <= !ref_im[TAP_W-1] && ref_im != '0;
+    near_re_r <= candidates(select_near.re[TAP_ACC_W-1-:TAP_W], SELECT_START_NEAR);
+    near_im_r <= candidates(select_near.im[TAP_ACC_W-1-:TAP_W], SELECT_START_NEAR);
+    far_re_r <= candidates(select_far.re[TAP_ACC_W-1-:TAP_W], SELECT_START_FAR);
+    far_im_r <= candidates(select_far.im[TAP_ACC_W-1-:TAP_W], SELECT_START_FAR);
+  end
+
+  // stage 2, quadrant of tap 8, its magnitude and the candidate magnitudes
+  typedef struct packed {
+    dev_t part;
+    dev_t less;
+    dev_t plus;
+  } magnitudes_t;
+
+  function automatic magnitudes_t magnitudes(candidates_t value);
+    magnitudes_t result;
+    result.part = absolute(value.part);
+    result.less = absolute(value.less);
+    result.plus = absolute(value.plus);
+    return result;
+  endfunction
+
+  logic [1:0] quadrant_r;
+  sum_t ref_sum_2_r;
+  magnitudes_t near_re_2_r;
+  magnitudes_t near_im_2_r;
+  magnitudes_t far_re_2_r;
+  magnitudes_t far_im_2_r;
+
+  always_ff @(posedge i_clk) begin
+    if (ref_re_abs_r >= ref_im_abs_r) quadrant_r <= ref_re_neg_r ? 2'd2 : 2'd0;
+    else quadrant_r <= ref_im_pos_r ? 2'd1 : 2'd3;
+    ref_sum_2_r <= sum_t'(ref_re_abs_r) + sum_t'(ref_im_abs_r);
+    near_re_2_r <= magnitudes(near_re_r);
+    near_im_2_r <= magnitudes(near_im_r);
+    far_re_2_r  <= magnitudes(far_re_r);
+    far_im_2_r  <= magnitudes(far_im_r);
+  end
+
+  // stage 3, deviations from the turned start taps
+  function automatic sum_t deviation(magnitudes_t re, magnitudes_t im, logic [1:0] quadrant);
+    case (quadrant)
+      2'd0: return sum_t'(re.less) + sum_t'(im.part);
+      2'd1: return sum_t'(re.part) + sum_t'(im.less);
+      2'd2: return sum_t'(re.plus) + sum_t'(im.part);
+      default: return sum_t'(re.part) + sum_t'(im.plus);
+    endcase
+  endfunction
+
+  sum_t near_dev_r;
+  sum_t far_dev_r;
+  sum_t ref_scaled_r;
+
+  always_ff @(posedge i_clk) begin
+    near_dev_r <= deviation(near_re_2_r, near_im_2_r, quadrant_r);
+    far_dev_r <= deviation(far_re_2_r, far_im_2_r, quadrant_r);
+    ref_scaled_r <= ref_sum_2_r >> SELECT_REF_SHIFT;
+  end
+
+  // stage 4, the flag, held for the job's control slot
+  always_ff @(posedge i_clk) begin
+    if (valid[SELECT_OFFSET-1])
+      select_r <= far_dev_r > ref_scaled_r && (SUM_W + 1)'(far_dev_r) > {near_dev_r, 1'b0};
   end
 
   // FILTERS

@@ -154,9 +154,12 @@ package sdm_eq_pkg;
   localparam int MMA_LATENCY = 7;  // q to the MMA error
   localparam int BACK_FROM_Q = MMA_LATENCY + 1;  // q to the back error b
 
-  // SELECTION FLAG, TAPS 4 AND 12 AGAINST TAP 8
-  localparam int SELECT_SPAN = 4;  // taps from the reference, two symbols
-  localparam int SELECT_SHIFT = 3;
+  // SELECTION FLAG, TAPS 10 AND 12 AGAINST THE START TAPS
+  localparam int SELECT_NEAR = 10;  // one symbol after the reference tap
+  localparam int SELECT_FAR = 12;  // two symbols after it
+  localparam int SELECT_REF_SHIFT = 4;  // tap 12 must move by more than 1/16 of tap 8
+  localparam logic signed [TAP_W-1:0] SELECT_START_NEAR = TAP_W'(START_TAP[SELECT_NEAR] >>> 8);
+  localparam logic signed [TAP_W-1:0] SELECT_START_FAR = TAP_W'(START_TAP[SELECT_FAR] >>> 8);
 
   // ANCHOR TURN SHIFT
   localparam logic [SHIFT_W-1:0] ANCHOR_OFF = 5'd31;
