@@ -2567,6 +2567,12 @@ Pipeline notes
   12 less and plus its start value, then the quadrant beside the
   magnitudes of those candidates, then the deviations, then both
   compares) and travels with the job's control to W6.
+* ``make synth SYNTH_TOP=sdm_eq`` with the multimodulus phase gave 301,606
+  cells, 46,233.6 um2 and 51 macros. WNS is -679.9 ps as synthesized, all
+  of it on the RAM 4 and RAM 5 address paths from ``valid_r``, and
+  +128.8 ps after ``repair_design``. The 306 endpoints under 200 ps after
+  repair are all address pins of those macros, so no stage of the MMA
+  error, the back error or the selection flag is among them.
 * Every multiply whose full product is wider than 24 bits (the on-time
   filter, the FFE update, both CMA and both MMA products and the error power) is split
   at the middle of one operand, the sample, the error or the scale. The
