@@ -955,6 +955,48 @@ recovery controller reads the flag on the job that enters TRACK and on no
 other, so the taps judged are those that the first TRACK job reads unless
 a divergence or a parity error replaces them.
 
+Results
+^^^^^^^
+
+The rule and the length of 16,000 jobs come from the model study (see
+Schedules for the 2T hand-over). At the top level, at the recommended
+settings, the runs read as follows. A trace of the controller in the
+phases run showed the flag set at every TRACK entry of the four 2T
+channels and at none of the twelve T/2 channels, whose first valid
+records span 18,081 to 32,879 as before. The other runs were not traced.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 33 33
+
+   * - Run
+     - Before
+     - With the multimodulus phase
+   * - ``toprec_echo_start_phases_1024_40db``
+     - 12 of 16 valid, the four 2T channels none
+     - 15 of 16 valid. 2T channels 13, 14 and 15 from records 35,899,
+       43,825 and 35,756 with 0, 2 and 0 wrong valid decisions (3, 2 and
+       3 allowed). Channel 12 none. The T/2 channels unchanged.
+   * - ``toprec_echo_start_random_1024_40db``
+     - 12 of 16 valid, 2T channels 1, 2, 8 and 9 none
+     - 16 of 16 valid, from records 14,626 to 48,684, with one wrong
+       valid decision on channels 4 and 9 (4 and 3 allowed)
+   * - ``top_mer``
+     - 37.13 and 37.23 dB on 1024-QAM, 2 and 2 wrong in the window
+     - The same figures, first valid records and wrong decisions
+
+Channel 12 of the phases run (2T at 0 degrees, +30 kHz) is lost to the
+attempt timer. Its ACQ took 19,078 jobs, so it entered TRACK on job
+24,198, 20,102 jobs into the attempt. The multimodulus phase ended on
+job 40,198, and the gated phase with the DFE ended on the MER at exactly
+G jobs, but the first timeout of 40,000 symbols from ACQ entry ended the
+attempt in full DD on job 44,096, before the fine phase could qualify
+the lock on job 48,198. At the defaults a flagged attempt needs M + G + D
+= 24,000 TRACK jobs before it can qualify, so its ACQ and NARROW must
+take less than about 16,000 jobs to qualify within the first timeout. The
+study found 12,000 and 8,000 jobs of the phase worse than 16,000 in the
+model (6 and 3 of 12 2T runs valid against 10).
+
 Start taps
 ~~~~~~~~~~
 
