@@ -133,7 +133,8 @@ a channel whose kept taps fail is then SETTLE (4,096), the kept ACQ
 requirement. A cross constellation, whose lock window is 8,192 symbols,
 comes to about 23,200 and does not fit this sum, and neither does
 1024-QAM, whose lock from CMA taps qualifies only after 8,000 to 22,000
-TRACK symbols (see Equalizer phases).
+TRACK symbols, or 24,000 to 38,000 through the multimodulus phase (see
+Equalizer phases).
 
 Kept taps that reach NARROW and fail a lock window end the attempt as a
 failed one, on the first such window on a cross constellation and on the
