@@ -377,7 +377,7 @@ The job stores the errors that symbol n+1 will use.
      - gated e_ffe
      - f
      - e
-     - g
+     - 10
    * - ``EQ_FREEZE``
      - 0
      - 0
@@ -873,7 +873,7 @@ phase (recovery controller specification, Equalizer phases).
      - e_mma in the slicer frame, at shift 10
    * - ``EQ_GATED_DFE``
      - The gated error, at f, as in ``EQ_GATED``
-     - The slicer error e, at g
+     - The slicer error e, at shift 10
 
 MMA error
 ^^^^^^^^^
@@ -905,8 +905,10 @@ job therefore stores e_mma rotated back as s, at the CMA step
 ``max(min(c + m_c, 15), 0)``, and e_mma itself as e_d at shift 10.
 
 An ``EQ_GATED_DFE`` job stores the gated error as an ``EQ_GATED`` job
-does, at f, and e at g as e_d. The DD shift g is the resolved ``EQ_STEP``
-field, without the fast step.
+does, at f, and e as e_d at shift 10, the DFE shift of the ``EQ_MMA``
+jobs before it, whatever ``EQ_STEP`` says. In the model study the DD
+shift g (8) in its place locked 16 of 21 flagged 2T runs against 19 of
+21 (see Schedules for the 2T hand-over).
 
 Apart from their stored errors, both modes act as the other TRACK modes.
 

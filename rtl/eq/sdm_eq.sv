@@ -922,7 +922,7 @@ module sdm_eq
         store_r[1].ffe_err  <= gated(i_err_ffe, cma_error_at_ffe);
         store_r[1].ffe_step <= ctl_r[STORE_SLOT].step.ffe_dd;
         store_r[1].dfe_err  <= slice_at_ffe.err;
-        store_r[1].dfe_step <= ctl_r[STORE_SLOT].step.dfe_dd;
+        store_r[1].dfe_step <= MMA_DFE_STEP;
         store_r[1].fast     <= FAST_JOBS;
       end
       default: store_r[1].fast <= ctl_r[STORE_SLOT].fast;

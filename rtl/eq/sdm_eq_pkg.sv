@@ -150,7 +150,7 @@ package sdm_eq_pkg;
   localparam logic [31:0] MMA_MODULUS = 32'd160694272;
   localparam int MMA_SHIFT = 15;
   localparam logic [31:0] MMA_MODULUS_ROUNDED = MMA_MODULUS - 32'(2 ** (MMA_SHIFT - 1));
-  localparam logic [STEP_W-1:0] MMA_DFE_STEP = 4'd10;
+  localparam logic [STEP_W-1:0] MMA_DFE_STEP = 4'd10;  // DFE shift of both modes of the phase
   localparam int MMA_LATENCY = 7;  // q to the MMA error
   localparam int BACK_FROM_Q = MMA_LATENCY + 1;  // q to the back error b
 
