@@ -960,44 +960,60 @@ a divergence or a parity error replaces them.
 Results
 ^^^^^^^
 
-The rule and the length of 16,000 jobs come from the model study (see
-Schedules for the 2T hand-over). At the top level, at the recommended
-settings, the runs read as follows. A trace of the controller in the
-phases run showed the flag set at every TRACK entry of the four 2T
-channels and at none of the twelve T/2 channels, whose first valid
-records span 18,081 to 32,879 as before. The other runs were not traced.
+The rule, the length of 16,000 jobs and the DFE shift of 10 in
+``EQ_GATED_DFE`` come from the model study (see Schedules for the 2T
+hand-over). At the top level, at the recommended settings, the runs read
+as follows. A trace of the controller in the phases run showed the flag
+set at every TRACK entry of the four 2T channels and at none of the
+twelve T/2 channels, whose first valid records span 18,081 to 32,879 as
+before. The other runs were not traced. The middle column is the design
+with the DFE of ``EQ_GATED_DFE`` at the DD shift g (8) instead of 10.
 
 .. list-table::
    :header-rows: 1
-   :widths: 34 33 33
+   :widths: 25 25 25 25
 
    * - Run
      - Before
-     - With the multimodulus phase
+     - Gated DFE at g
+     - Gated DFE at 10 (built)
    * - ``toprec_echo_start_phases_1024_40db``
      - 12 of 16 valid, the four 2T channels none
-     - 15 of 16 valid. 2T channels 13, 14 and 15 from records 35,899,
-       43,825 and 35,756 with 0, 2 and 0 wrong valid decisions (3, 2 and
-       3 allowed). Channel 12 none. The T/2 channels unchanged.
+     - 15 of 16. 2T channels 13, 14 and 15 from records 35,899, 43,825
+       and 35,756, channel 12 none
+     - 15 of 16. 2T channels 13, 14 and 15 from records 36,741, 43,074
+       and 38,138 with 0, 2 and 0 wrong valid decisions (3, 3 and 3
+       allowed), channel 12 none
    * - ``toprec_echo_start_random_1024_40db``
      - 12 of 16 valid, 2T channels 1, 2, 8 and 9 none
-     - 16 of 16 valid, from records 14,626 to 48,684, with one wrong
-       valid decision on channels 4 and 9 (4 and 3 allowed)
+     - 16 of 16, channel 2 (2T, 0.211) from record 48,684
+     - 15 of 16. 2T channels 1, 8 and 9 from records 34,566, 31,377 and
+       30,336, channel 2 none, one wrong valid decision on channels 4 and
+       9 (4 and 3 allowed)
    * - ``top_mer``
      - 37.13 and 37.23 dB on 1024-QAM, 2 and 2 wrong in the window
      - The same figures, first valid records and wrong decisions
+     - Not rerun. No channel ran the multimodulus phase with g (the
+       first valid records are those before), and the shift acts only
+       after it.
+
+Over the 21 flagged 2T runs of the model study the shift of 10 locked 19
+and g locked 16, while on these two top-level runs g locked one channel
+more, channel 2 of the random run 1,316 records before the end. We take
+the shift of 10 on the larger count.
 
 Channel 12 of the phases run (2T at 0 degrees, +30 kHz) is lost to the
-attempt timer. Its ACQ took 19,078 jobs, so it entered TRACK on job
-24,198, 20,102 jobs into the attempt. The multimodulus phase ended on
-job 40,198, and the gated phase with the DFE ended on the MER at exactly
-G jobs, but the first timeout of 40,000 symbols from ACQ entry ended the
-attempt in full DD on job 44,096, before the fine phase could qualify
-the lock on job 48,198. At the defaults a flagged attempt needs M + G + D
-= 24,000 TRACK jobs before it can qualify, so its ACQ and NARROW must
-take less than about 16,000 jobs to qualify within the first timeout. The
-study found 12,000 and 8,000 jobs of the phase worse than 16,000 in the
-model (6 and 3 of 12 2T runs valid against 10).
+attempt timer with either shift. Its ACQ took 19,078 jobs, so it entered
+TRACK on job 24,198, 20,102 jobs into the attempt. With g the
+multimodulus phase ended on job 40,198, and the gated phase with the DFE
+ended on the MER at exactly G jobs, but the first timeout of 40,000
+symbols from ACQ entry ended the attempt in full DD on job 44,096, before
+the fine phase could qualify the lock on job 48,198. At the defaults a
+flagged attempt needs M + G + D = 24,000 TRACK jobs before it can
+qualify, so its ACQ and NARROW must take less than about 16,000 jobs to
+qualify within the first timeout. The study found 12,000 and 8,000 jobs
+of the phase worse than 16,000 in the model (6 and 3 of 12 2T runs valid
+against 10).
 
 Start taps
 ~~~~~~~~~~
