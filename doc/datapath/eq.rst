@@ -141,7 +141,7 @@ The new taps depend on the job's mode (``i_eq_mode``).
    * - ``EQ_CMA``, ``EQ_GATED``
      - ``w = sat(w - lk(w) - dw + t, 24)``
      - 0
-   * - ``EQ_DD``, ``EQ_FINE``
+   * - ``EQ_DD``, ``EQ_FINE``, ``EQ_MMA``, ``EQ_GATED_DFE``
      - ``w = sat(w - lk(w) - dw + t, 24)``
      - ``b = sat(b - lk(b) + db, 24)``
    * - ``EQ_FREEZE``
@@ -151,8 +151,11 @@ The new taps depend on the job's mode (``i_eq_mode``).
 The DFE is off in CMA and GATED. Its taps are cleared and written back as
 zero on every such job, so taps from an earlier DD phase never come back
 after a CMA phase. In FREEZE the DFE keeps whatever taps it has, which are
-zero if the previous mode was CMA or GATED. The mode codes are those of
-``sdm_pkg::eq_mode_e``, and a job with any other code must not be issued.
+zero if the previous mode was CMA or GATED. ``EQ_MMA`` and
+``EQ_GATED_DFE`` are the two modes of the multimodulus phase (see
+Multimodulus phase), and their DFE runs as in DD. The mode codes are those
+of ``sdm_pkg::eq_mode_e`` (FREEZE 0, CMA 1, DD 2, GATED 3, FINE 4, MMA 5,
+GATED_DFE 6), and a job with code 7 must not be issued.
 
 The turn t anchors the phase of the FFE. Turning every FFE tap by an angle
 and the carrier phase by its negative leaves the output unchanged, so
@@ -365,6 +368,16 @@ The job stores the errors that symbol n+1 will use.
      - ``min(f + r, 15)``
      - e
      - ``min(g + r, 15)``
+   * - ``EQ_MMA``
+     - e_ffe (from e_mma)
+     - ``max(min(c + m_c, 15), 0)``
+     - e_mma
+     - 10
+   * - ``EQ_GATED_DFE``
+     - gated e_ffe
+     - f
+     - e
+     - 10
    * - ``EQ_FREEZE``
      - 0
      - 0
@@ -379,8 +392,9 @@ port ``i_eq_fine``). A value of 0 selects the modulation's default, 1 to
 fields sampled at issue.
 
 The job also stores the fast count k, the DD jobs left at the fast DFE
-step. A CMA or gated job sets the fast count to 4,095, a DD or fine job
-lowers it by one down to 0, and a FREEZE job keeps it. A DD job that
+step. A CMA or gated job sets the fast count to 4,095, and so does a job
+in either mode of the multimodulus phase. A DD or fine job lowers it by
+one down to 0, and a FREEZE job keeps it. A DD job that
 reads k above 0 stores ``max(g - v, 0)`` as mu_d, with v from the table
 below, so the DFE adapts 2^v times faster over the first 4,095 DD jobs
 after CMA. The fine step does not use k. The reset value of k is 0 (see
@@ -514,8 +528,10 @@ MMSE start taps for 40 dB and the turn of tap 8 alone, m_l = 4 gained
 0.38 to 0.40 dB over m_l = 0 at the 1024-QAM defaults (seeds 1 to 4,
 symbols 24,000 to 28,000).
 
-Here e = q - 512 a is the slicer error and e_ffe is e rotated back into
-the FFE frame by the carrier unit. The CMA error is computed in the
+Here e = q - 512 a is the slicer error and e_ffe is the job's back error
+rotated back into the FFE frame by the carrier unit. The back error is
+e_mma on an ``EQ_MMA`` job and e on every other job (see Multimodulus
+phase). The CMA error is computed in the
 equalizer from y, with R and S from the table below for the channel's
 modulation (``sdm_pkg::mod_e``).
 
@@ -573,6 +589,8 @@ taps in FREEZE and resumes in full DD.
   wrong moves the taps less often. The DFE stays off because its
   regressors are those decisions.
 * The fine phase lowers the gradient noise of the DD steps by the shift r.
+* On 1024-QAM behind a far echo, TRACK starts with the multimodulus phase
+  instead of the gated phase (see Multimodulus phase).
 
 Handoff on 1024-QAM
 ^^^^^^^^^^^^^^^^^^^
@@ -830,6 +848,172 @@ the least-squares bound there is 37.94 dB. ``eq_twin_noiseless`` (seeds 1
 and 2) and ``eq_twin_1024`` (seeds 7 and 8) run these commands in the
 test list. In the closed loop the present design keeps 1024-QAM in
 TRACK where the design before lost it (see Tap updates).
+
+Multimodulus phase
+~~~~~~~~~~~~~~~~~~
+
+Behind an echo two symbols late, CMA leaves 1024-QAM at 22 to 25 dB, and
+full DD from there loses the constellation (see Dense constellations
+behind an echo). Such a channel starts TRACK with a blind phase on the
+multimodulus (MMA) error of the slicer input q, with the DFE on. The
+gated phase follows with the DFE on the slicer error, and then full DD
+and the fine phase as usual. The recovery controller chooses this start
+at TRACK entry from a flag of the FFE taps, and counts the length of each
+phase (recovery controller specification, Equalizer phases).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Mode
+     - FFE
+     - DFE
+   * - ``EQ_MMA``
+     - e_mma rotated back into the FFE frame, at the CMA step
+     - e_mma in the slicer frame, at shift 10
+   * - ``EQ_GATED_DFE``
+     - The gated error, at f, as in ``EQ_GATED``
+     - The slicer error e, at shift 10
+
+MMA error
+^^^^^^^^^
+
+The error is formed from q per part. For each part v of q (qr and qi
+alone, without the other part):
+
+* ``u = sat(rnd(v^2 - R1, 15), 16)``
+* ``e_mma = sat(rnd(v * u, 15), 16)``
+
+with R1 = 160694272. R1 is round(2^18 E a^4 / E a^2) over the 32 levels a
+of one axis of 1024-QAM in level units, the modulus of one axis on the
+common grid, and the shift 15 is the CMA shift S of 1024-QAM. Both are
+constants of the unit whatever the job's modulation, because the
+controller issues ``EQ_MMA`` on 1024-QAM only. Since ``|v|`` is at most
+32768, u lies between -4904 and 27864, so its saturation never acts.
+
+Taken per part on a square constellation, this error has about the pull
+of the CMA error on an echo term and 3.3 dB less gradient noise (see
+Schedules for the 2T hand-over). Unlike the CMA error it depends on the
+phase of q, so it is formed after the rotator and works only once the
+carrier is locked.
+
+The unit sends the carrier a back error b for every job, e_mma on an
+``EQ_MMA`` job and e on every other job. The carrier rotates b back into
+the FFE frame with the job's own phase, exactly as it rotated e before
+(carrier datapath specification), and returns it as e_ffe. An ``EQ_MMA``
+job therefore stores e_mma rotated back as s, at the CMA step
+``max(min(c + m_c, 15), 0)``, and e_mma itself as e_d at shift 10.
+
+An ``EQ_GATED_DFE`` job stores the gated error as an ``EQ_GATED`` job
+does, at f, and e as e_d at shift 10, the DFE shift of the ``EQ_MMA``
+jobs before it, whatever ``EQ_STEP`` says. In the model study the DD
+shift g (8) in its place locked 16 of 21 flagged 2T runs against 19 of
+21 (see Schedules for the 2T hand-over).
+
+Apart from their stored errors, both modes act as the other TRACK modes.
+
+* The update is that of DD. Both filters adapt, the DFE output is
+  subtracted from z, and the leakage and the anchor turn apply.
+* Their stored errors never step the output bias, because neither mode
+  is ``EQ_DD`` or ``EQ_FINE``, so both store ``bias_err`` clear. A job in
+  either mode still applies the step of an error that a DD or fine job
+  stored before it, by the rule of Output bias.
+* The fast count is set to 4,095, as after a CMA or gated job.
+* The divergence checks run as in every mode, the power check on the
+  stored s.
+* The ``EQ_DD`` record flag is set.
+
+Selection flag
+^^^^^^^^^^^^^^
+
+On every job the unit judges whether the FFE holds a late echo two
+symbols out, from the taps that the job writes back to RAM 4 (after its
+update, the held taps on a FREEZE job). These are the taps that the
+channel's next job reads. All values are the parts at the multipliers
+(Q2.14, ``trunc(w, 8)``), so wr[k] and wi[k] below are 16-bit integers.
+
+#. The quadrant of tap 8 is 0 when ``|wr[8]| >= |wi[8]|`` and wr[8] >= 0,
+   2 when ``|wr[8]| >= |wi[8]|`` and wr[8] < 0, 1 when
+   ``|wr[8]| < |wi[8]|`` and wi[8] > 0, and 3 otherwise.
+#. The start taps at the multipliers, s[10] = -330 and s[12] = 308, are
+   turned into that quadrant. The turned value of tap k is (s[k], 0),
+   (0, s[k]), (-s[k], 0) or (0, -s[k]) for quadrants 0 to 3, as
+   (real, imaginary).
+#. For k = 10 and 12 the deviation is
+   ``d[k] = |wr[k] - tr[k]| + |wi[k] - ti[k]|`` with (tr[k], ti[k]) the
+   turned value, and ``m8 = |wr[8]| + |wi[8]|``.
+#. ``o_mma_select`` is raised when ``d[12] > trunc(m8, 4)`` and
+   ``d[12] > 2 d[10]``.
+
+The constants are those of the start taps whatever ``SPIKE`` says. Tap 8
+is the reference tap, and taps 10 and 12 weight the interpolants one and
+two symbols older. The linear inverse of an echo c two symbols late,
+1 - c z^-2, adds a copy of the reference around tap 12, turned by the
+echo's phase, and leaves tap 10 near its start value. The inverse of an
+echo half a symbol late decays by c per tap from tap 9, so it moves tap
+10 more than tap 12, and without an echo both stay near the start taps.
+The start taps give d[10] = d[12] = 0, so the flag is clear on them. The
+recovery controller reads the flag on the job that enters TRACK and on no
+other, so the taps judged are those that the first TRACK job reads unless
+a divergence or a parity error replaces them.
+
+Results
+^^^^^^^
+
+The rule, the length of 16,000 jobs and the DFE shift of 10 in
+``EQ_GATED_DFE`` come from the model study (see Schedules for the 2T
+hand-over). At the top level, at the recommended settings, the runs read
+as follows. A trace of the controller in the phases run showed the flag
+set at every TRACK entry of the four 2T channels and at none of the
+twelve T/2 channels, whose first valid records span 18,081 to 32,879 as
+before. The other runs were not traced. The middle column is the design
+with the DFE of ``EQ_GATED_DFE`` at the DD shift g (8) instead of 10.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 25 25 25
+
+   * - Run
+     - Before
+     - Gated DFE at g
+     - Gated DFE at 10 (built)
+   * - ``toprec_echo_start_phases_1024_40db``
+     - 12 of 16 valid, the four 2T channels none
+     - 15 of 16. 2T channels 13, 14 and 15 from records 35,899, 43,825
+       and 35,756, channel 12 none
+     - 15 of 16. 2T channels 13, 14 and 15 from records 36,741, 43,074
+       and 38,138 with 0, 2 and 0 wrong valid decisions (3, 3 and 3
+       allowed), channel 12 none
+   * - ``toprec_echo_start_random_1024_40db``
+     - 12 of 16 valid, 2T channels 1, 2, 8 and 9 none
+     - 16 of 16, channel 2 (2T, 0.211) from record 48,684
+     - 15 of 16. 2T channels 1, 8 and 9 from records 34,566, 31,377 and
+       30,336, channel 2 none, one wrong valid decision on channels 4 and
+       9 (4 and 3 allowed)
+   * - ``top_mer``
+     - 37.13 and 37.23 dB on 1024-QAM, 2 and 2 wrong in the window
+     - The same figures, first valid records and wrong decisions
+     - Not rerun. No channel ran the multimodulus phase with g (the
+       first valid records are those before), and the shift acts only
+       after it.
+
+Over the 21 flagged 2T runs of the model study the shift of 10 locked 19
+and g locked 16, while on these two top-level runs g locked one channel
+more, channel 2 of the random run 1,316 records before the end. We take
+the shift of 10 on the larger count.
+
+Channel 12 of the phases run (2T at 0 degrees, +30 kHz) is lost to the
+attempt timer with either shift. Its ACQ took 19,078 jobs, so it entered
+TRACK on job 24,198, 20,102 jobs into the attempt. With g the
+multimodulus phase ended on job 40,198, and the gated phase with the DFE
+ended on the MER at exactly G jobs, but the first timeout of 40,000
+symbols from ACQ entry ended the attempt in full DD on job 44,096, before
+the fine phase could qualify the lock on job 48,198. At the defaults a
+flagged attempt needs M + G + D = 24,000 TRACK jobs before it can
+qualify, so its ACQ and NARROW must take less than about 16,000 jobs to
+qualify within the first timeout. The study found 12,000 and 8,000 jobs
+of the phase worse than 16,000 in the model (6 and 3 of 12 2T runs valid
+against 10).
 
 Start taps
 ~~~~~~~~~~
@@ -2641,7 +2825,7 @@ given, and an output is driven from a register in that cycle. Jobs must
 issue at least two cycles apart, and jobs of one channel at least 48
 cycles apart. Both rules are asserted. The default
 parameters are ``ROT_LAT`` = 6 (y to z), ``SLICE_LAT`` = 3 (q to a and e)
-and ``BACK_LAT`` = 6 (e to e_ffe).
+and ``BACK_LAT`` = 6 (back error b to e_ffe).
 
 .. list-table::
    :header-rows: 1
@@ -2713,18 +2897,26 @@ and ``BACK_LAT`` = 6 (e to e_ffe).
      - 12, 32
      - Q + ``SLICE_LAT``
      - Decision and slicer error (Q is the offset of ``o_q``).
+   * - ``o_err_back``
+     - out
+     - 32
+     - Q + 8
+     - The back error b to the carrier's back-rotation, e_mma on an
+       ``EQ_MMA`` job and e otherwise.
    * - ``i_err_ffe``
      - in
      - 32
-     - E + ``BACK_LAT``
-     - The error in the FFE frame (E is the offset of ``i_err``).
-   * - ``o_status_valid``, ``o_eq_dd``, ``o_parity_err``, ``o_diverge``
+     - B + ``BACK_LAT``
+     - b in the FFE frame (B is the offset of ``o_err_back``).
+   * - ``o_status_valid``, ``o_eq_dd``, ``o_parity_err``, ``o_diverge``,
+       ``o_mma_select``
      - out
      - 1 each
      - W6
-     - ``EQ_DD`` record flag (the job's mode is ``EQ_GATED``, ``EQ_DD`` or
-       ``EQ_FINE``), parity error
-       on one of the job's reads, divergence event.
+     - ``EQ_DD`` record flag (the job's mode is ``EQ_GATED``, ``EQ_DD``,
+       ``EQ_FINE``, ``EQ_MMA`` or ``EQ_GATED_DFE``), parity error
+       on one of the job's reads, divergence event, selection flag of the
+       job's taps (see Multimodulus phase).
    * - ``i_inject_arm``, ``i_inject_ram``, ``i_inject_ch``
      - in
      - 1, 4, 5
@@ -2758,14 +2950,17 @@ plus one more when that sum is even.
    * - 6
      - 0
      - W6
-     - 41 cycles (W6 = 41)
+     - 45 cycles (W6 = 45)
 
-Every read is at an even offset and every write at an odd one. The RAM 6
+Every read is at an even offset and every write at an odd one. W6 is 33 +
+``ROT_LAT`` + ``BACK_LAT``, plus one when that is even, so the RAM 6
 window stays within the 48-cycle symbol spacing as long as
-``ROT_LAT + SLICE_LAT + BACK_LAT`` is at most 22. The CMA error is ready
-in time when that sum is at least 7 and ``BACK_LAT`` is at least 1.
-Elaboration fails outside these limits. In ``sdm_top`` the sum is 11, so
-RAM 6 is written at 37.
+``ROT_LAT + BACK_LAT`` is at most 14. The slicer's results must arrive
+by the cycle before the MMA error is ready, so ``SLICE_LAT`` is at most
+6, and ``BACK_LAT`` must be at least 1. Elaboration fails outside these
+limits. In ``sdm_top`` ``ROT_LAT`` and ``BACK_LAT`` are 4, so b leaves at
+30, e_ffe returns at 34 and RAM 6 is written at 41 (37 before the
+multimodulus phase, whose error moved b from e's offset of 25).
 
 Pipeline notes
 ~~~~~~~~~~~~~~
@@ -2775,8 +2970,27 @@ Pipeline notes
   filters take eight (partial products, four adder levels, half sum,
   output). The CMA error takes eight cycles from y, and the error power
   takes seven from ``i_err_ffe`` to the divergence decision.
+* The MMA error takes seven cycles from q (square parts, square, distance
+  from R1 with the rounding half of u, scale u, product parts, product,
+  rounding and saturation), and b is selected in the eighth. Its
+  multipliers take their own copy of q, registered beside ``o_q`` from
+  the same subtraction, so the slicer's operand gains no load. The
+  squares and products are split like those of the CMA error. The
+  slicer's error waits for b in a delay line, and e_mma waits beside the
+  back-rotation for the store.
+* The selection flag takes four cycles from the write-back register of
+  taps 8 to 15 (the magnitudes of tap 8 beside each part of taps 10 and
+  12 less and plus its start value, then the quadrant beside the
+  magnitudes of those candidates, then the deviations, then both
+  compares) and travels with the job's control to W6.
+* ``make synth SYNTH_TOP=sdm_eq`` with the multimodulus phase gave 301,606
+  cells, 46,233.6 um2 and 51 macros. WNS is -679.9 ps as synthesized, all
+  of it on the RAM 4 and RAM 5 address paths from ``valid_r``, and
+  +128.8 ps after ``repair_design``. The 306 endpoints under 200 ps after
+  repair are all address pins of those macros, so no stage of the MMA
+  error, the back error or the selection flag is among them.
 * Every multiply whose full product is wider than 24 bits (the on-time
-  filter, the FFE update, both CMA products and the error power) is split
+  filter, the FFE update, both CMA and both MMA products and the error power) is split
   at the middle of one operand, the sample, the error or the scale. The
   two partial products, one with the upper half and one with the unsigned
   lower half, are registered and summed with a shift in the next stage. A

@@ -1,11 +1,11 @@
-// Equalizer unit: T/2 FFE ahead of the rotator, DFE after it, CMA and DD-LMS.
+// Equalizer unit: T/2 FFE ahead of the rotator, DFE after it, CMA, MMA and DD-LMS.
 module sdm_eq
   import sdm_pkg::*;
   import sdm_eq_pkg::*;
 #(
     parameter int ROT_LAT   = 6,  // y to z
     parameter int SLICE_LAT = 3,  // q to decision and error
-    parameter int BACK_LAT  = 6   // error to error in the FFE frame
+    parameter int BACK_LAT  = 6   // back error to the same in the FFE frame
 ) (
     input  logic                      i_clk,
     input  logic                      i_rst_n,
@@ -31,12 +31,14 @@ module sdm_eq
     output cplx_t                     o_q,
     input  dec_t                      i_dec,
     input  cplx_t                     i_err,
+    output cplx_t                     o_err_back,
     input  cplx_t                     i_err_ffe,
-    // record flags and event
+    // record flags and events
     output logic                      o_status_valid,
     output logic                      o_eq_dd,
     output logic                      o_parity_err,
     output logic                      o_diverge,
+    output logic                      o_mma_select,
     // parity injection
     input  logic                      i_inject_arm,
     input  logic        [        3:0] i_inject_ram,
@@ -48,7 +50,10 @@ module sdm_eq
   localparam int Z_OFFSET = Y_OFFSET + ROT_LAT;
   localparam int Q_OFFSET = Z_OFFSET + 1;
   localparam int DEC_OFFSET = Q_OFFSET + SLICE_LAT;
-  localparam int FFE_ERR_OFFSET = DEC_OFFSET + BACK_LAT;
+  localparam int MMA_OFFSET = Q_OFFSET + MMA_LATENCY;
+  localparam int BACK_OFFSET = Q_OFFSET + BACK_FROM_Q;
+  localparam int FFE_ERR_OFFSET = BACK_OFFSET + BACK_LAT;
+  localparam int SELECT_OFFSET = TAP_WRITE_OFFSET + 4;
   localparam int CMA_OFFSET = Y_OFFSET + 8;
   localparam int POWER_END = FFE_ERR_OFFSET + 7;
   localparam int ERR_WRITE_OFFSET = POWER_END + ((POWER_END % 2 == 0) ? 1 : 0);
@@ -76,6 +81,7 @@ module sdm_eq
     logic fast_on;  // from slot 2
     logic [FAST_W-1:0] fast_next;  // from slot 2, the count a DD or FINE job leaves
     logic tap_bound;  // from TAP_WRITE_OFFSET + 1 on
+    logic mma_select;  // from SELECT_OFFSET + 1 on
   } job_ctl_t;
 
   // The pair count is used by the recovery controller only
@@ -96,6 +102,7 @@ module sdm_eq
   // A job in cycle c of its life finds its state in ctl_r[(c - 1) / 2].
   job_ctl_t ctl_r[NUM_SLOTS];
   logic tap_bound_job_r;
+  logic select_r;  // from SELECT_OFFSET until the next job replaces it
   logic parity_err_clean;
   logic [15:0] count_clean;
   logic [FAST_W-1:0] fast_clean;
@@ -129,6 +136,7 @@ module sdm_eq
       ctl_r[0].fast_on <= 1'b0;
       ctl_r[0].fast_next <= '0;
       ctl_r[0].tap_bound <= 1'b0;
+      ctl_r[0].mma_select <= 1'b0;
     end
     for (int slot = 1; slot < NUM_SLOTS; slot++) begin
       if (valid[2*slot]) begin
@@ -152,6 +160,7 @@ module sdm_eq
         end
         if (slot == MODE_OFFSET / 2) ctl_r[slot].mode <= i_eq_mode;
         if (slot == (TAP_WRITE_OFFSET + 1) / 2) ctl_r[slot].tap_bound <= tap_bound_job_r;
+        if (slot == (SELECT_OFFSET + 1) / 2) ctl_r[slot].mma_select <= select_r;
       end
     end
   end
@@ -581,6 +590,128 @@ module sdm_eq
     if (valid[FILTER_OFFSET+2]) tap_bound_job_r <= bound_first_r | bound_half_r;
   end
 
+  // SELECTION FLAG
+  // Taps 10 and 12 are compared with the start taps turned into the quadrant of tap 8. A late 2T
+  // echo moves tap 12 far more than tap 10, and a T/2 echo the reverse.
+  localparam int DEV_W = TAP_W + 2;  // |w - s| of one part
+  localparam int SUM_W = DEV_W + 1;
+
+  typedef logic signed [TAP_W:0] offset_t;
+  typedef logic [DEV_W-1:0] dev_t;
+  typedef logic [SUM_W-1:0] sum_t;
+
+  function automatic dev_t absolute(offset_t value);
+    return value[TAP_W] ? dev_t'(-(TAP_W + 2)'(value)) : dev_t'(value);
+  endfunction
+
+  // The four turned start values of a part differ only in sign and axis, so each part keeps
+  // its own value, its value less s and its value plus s, and the quadrant picks among them.
+  typedef struct packed {
+    offset_t part;
+    offset_t less;
+    offset_t plus;
+  } candidates_t;
+
+  function automatic candidates_t candidates(logic signed [TAP_W-1:0] part,
+                                             logic signed [TAP_W-1:0] start);
+    candidates_t value;
+    value.part = offset_t'(part);
+    value.less = offset_t'(part) - offset_t'(start);
+    value.plus = offset_t'(part) + offset_t'(start);
+    return value;
+  endfunction
+
+  tap_t select_ref;
+  tap_t select_near;
+  tap_t select_far;
+  logic signed [TAP_W-1:0] ref_re;
+  logic signed [TAP_W-1:0] ref_im;
+
+  assign select_ref = ffe_high_r[REF_TAP-HALF_TAPS];
+  assign select_near = ffe_high_r[SELECT_NEAR-HALF_TAPS];
+  assign select_far = ffe_high_r[SELECT_FAR-HALF_TAPS];
+  assign ref_re = select_ref.re[TAP_ACC_W-1-:TAP_W];
+  assign ref_im = select_ref.im[TAP_ACC_W-1-:TAP_W];
+
+  // stage 1, magnitudes of tap 8 and the candidates of taps 10 and 12
+  dev_t ref_re_abs_r;
+  dev_t ref_im_abs_r;
+  logic ref_re_neg_r;
+  logic ref_im_pos_r;
+  candidates_t near_re_r;
+  candidates_t near_im_r;
+  candidates_t far_re_r;
+  candidates_t far_im_r;
+
+  always_ff @(posedge i_clk) begin
+    ref_re_abs_r <= absolute(offset_t'(ref_re));
+    ref_im_abs_r <= absolute(offset_t'(ref_im));
+    ref_re_neg_r <= ref_re[TAP_W-1];
+    ref_im_pos_r <= !ref_im[TAP_W-1] && ref_im != '0;
+    near_re_r <= candidates(select_near.re[TAP_ACC_W-1-:TAP_W], SELECT_START_NEAR);
+    near_im_r <= candidates(select_near.im[TAP_ACC_W-1-:TAP_W], SELECT_START_NEAR);
+    far_re_r <= candidates(select_far.re[TAP_ACC_W-1-:TAP_W], SELECT_START_FAR);
+    far_im_r <= candidates(select_far.im[TAP_ACC_W-1-:TAP_W], SELECT_START_FAR);
+  end
+
+  // stage 2, quadrant of tap 8, its magnitude and the candidate magnitudes
+  typedef struct packed {
+    dev_t part;
+    dev_t less;
+    dev_t plus;
+  } magnitudes_t;
+
+  function automatic magnitudes_t magnitudes(candidates_t value);
+    magnitudes_t result;
+    result.part = absolute(value.part);
+    result.less = absolute(value.less);
+    result.plus = absolute(value.plus);
+    return result;
+  endfunction
+
+  logic [1:0] quadrant_r;
+  sum_t ref_sum_2_r;
+  magnitudes_t near_re_2_r;
+  magnitudes_t near_im_2_r;
+  magnitudes_t far_re_2_r;
+  magnitudes_t far_im_2_r;
+
+  always_ff @(posedge i_clk) begin
+    if (ref_re_abs_r >= ref_im_abs_r) quadrant_r <= ref_re_neg_r ? 2'd2 : 2'd0;
+    else quadrant_r <= ref_im_pos_r ? 2'd1 : 2'd3;
+    ref_sum_2_r <= sum_t'(ref_re_abs_r) + sum_t'(ref_im_abs_r);
+    near_re_2_r <= magnitudes(near_re_r);
+    near_im_2_r <= magnitudes(near_im_r);
+    far_re_2_r  <= magnitudes(far_re_r);
+    far_im_2_r  <= magnitudes(far_im_r);
+  end
+
+  // stage 3, deviations from the turned start taps
+  function automatic sum_t deviation(magnitudes_t re, magnitudes_t im, logic [1:0] quadrant);
+    case (quadrant)
+      2'd0: return sum_t'(re.less) + sum_t'(im.part);
+      2'd1: return sum_t'(re.part) + sum_t'(im.less);
+      2'd2: return sum_t'(re.plus) + sum_t'(im.part);
+      default: return sum_t'(re.part) + sum_t'(im.plus);
+    endcase
+  endfunction
+
+  sum_t near_dev_r;
+  sum_t far_dev_r;
+  sum_t ref_scaled_r;
+
+  always_ff @(posedge i_clk) begin
+    near_dev_r <= deviation(near_re_2_r, near_im_2_r, quadrant_r);
+    far_dev_r <= deviation(far_re_2_r, far_im_2_r, quadrant_r);
+    ref_scaled_r <= ref_sum_2_r >> SELECT_REF_SHIFT;
+  end
+
+  // stage 4, the flag, held for the job's control slot
+  always_ff @(posedge i_clk) begin
+    if (valid[SELECT_OFFSET-1])
+      select_r <= far_dev_r > ref_scaled_r && (SUM_W + 1)'(far_dev_r) > {near_dev_r, 1'b0};
+  end
+
   // FILTERS
   logic  y_valid;
   cplx_t y;
@@ -645,6 +776,23 @@ module sdm_eq
   assign o_q = q_r;
   assign o_q_valid = valid[Q_OFFSET];
 
+  // MMA ERROR
+  // The squares take their own copy of q, so the slicer's operand gains no load.
+  cplx_t q_mma_r;
+  cplx_t mma_error;
+
+  (* keep *)
+  always_ff @(posedge i_clk) begin
+    q_mma_r.i <= sat_diff(i_z.i, dfe_at_z.i);
+    q_mma_r.q <= sat_diff(i_z.q, dfe_at_z.q);
+  end
+
+  sdm_eq_mma u_mma (
+      .i_clk  (i_clk),
+      .i_q    (q_mma_r),
+      .o_error(mma_error)
+  );
+
   // CMA ERROR
   cplx_t cma_error;
   cplx_t cma_error_at_ffe;
@@ -672,6 +820,7 @@ module sdm_eq
   } slice_t;
 
   slice_t slice_r;
+  slice_t slice_at_mma;
   slice_t slice_at_ffe;
 
   always_ff @(posedge i_clk) begin
@@ -681,11 +830,40 @@ module sdm_eq
 
   sdm_delay #(
       .WIDTH($bits(slice_t)),
-      .DEPTH(BACK_LAT - 1)
+      .DEPTH(MMA_OFFSET - DEC_OFFSET - 1)
   ) u_slice_delay (
       .i_clk (i_clk),
       .i_data(slice_r),
+      .o_data(slice_at_mma)
+  );
+
+  sdm_delay #(
+      .WIDTH($bits(slice_t)),
+      .DEPTH(FFE_ERR_OFFSET - MMA_OFFSET)
+  ) u_slice_ffe_delay (
+      .i_clk (i_clk),
+      .i_data(slice_at_mma),
       .o_data(slice_at_ffe)
+  );
+
+  // BACK ERROR
+  // The carrier rotates b into the FFE frame as it rotated e before the MMA phase.
+  cplx_t err_back_r;
+  cplx_t mma_at_ffe;
+
+  always_ff @(posedge i_clk) begin
+    err_back_r <= ctl_r[(MMA_OFFSET-1)/2].mode == EQ_MMA ? mma_error : slice_at_mma.err;
+  end
+
+  assign o_err_back = err_back_r;
+
+  sdm_delay #(
+      .WIDTH($bits(cplx_t)),
+      .DEPTH(BACK_LAT)
+  ) u_back_delay (
+      .i_clk (i_clk),
+      .i_data(err_back_r),
+      .o_data(mma_at_ffe)
   );
 
   // STORED ERRORS
@@ -732,6 +910,20 @@ module sdm_eq
         store_r[1].dfe_err  <= slice_at_ffe.err;
         store_r[1].dfe_step <= ctl_r[STORE_SLOT].dfe_fine;
         store_r[1].fast     <= ctl_r[STORE_SLOT].fast_next;
+      end
+      EQ_MMA: begin
+        store_r[1].ffe_err  <= i_err_ffe;
+        store_r[1].ffe_step <= ctl_r[STORE_SLOT].step.cma;
+        store_r[1].dfe_err  <= mma_at_ffe;
+        store_r[1].dfe_step <= MMA_DFE_STEP;
+        store_r[1].fast     <= FAST_JOBS;
+      end
+      EQ_GATED_DFE: begin
+        store_r[1].ffe_err  <= gated(i_err_ffe, cma_error_at_ffe);
+        store_r[1].ffe_step <= ctl_r[STORE_SLOT].step.ffe_dd;
+        store_r[1].dfe_err  <= slice_at_ffe.err;
+        store_r[1].dfe_step <= MMA_DFE_STEP;
+        store_r[1].fast     <= FAST_JOBS;
       end
       default: store_r[1].fast <= ctl_r[STORE_SLOT].fast;
     endcase
@@ -802,7 +994,7 @@ module sdm_eq
     always_ff @(posedge i_clk) begin
       err_wdata_r <= err_word_6;
       diverge_r <= err_word_6.reset_pending;
-      eq_dd_r <= ctl_r[STATUS_SLOT].mode inside {EQ_GATED, EQ_DD, EQ_FINE};
+      eq_dd_r <= ctl_r[STATUS_SLOT].mode inside {EQ_GATED, EQ_DD, EQ_FINE, EQ_MMA, EQ_GATED_DFE};
     end
   end else begin : g_err_word_late
     err_word_t err_word_7_r;
@@ -810,7 +1002,7 @@ module sdm_eq
 
     always_ff @(posedge i_clk) begin
       err_word_7_r <= err_word_6;
-      eq_dd_7_r <= ctl_r[STATUS_SLOT].mode inside {EQ_GATED, EQ_DD, EQ_FINE};
+      eq_dd_7_r <= ctl_r[STATUS_SLOT].mode inside {EQ_GATED, EQ_DD, EQ_FINE, EQ_MMA, EQ_GATED_DFE};
       err_wdata_r <= err_word_7_r;
       diverge_r <= err_word_7_r.reset_pending;
       eq_dd_r <= eq_dd_7_r;
@@ -821,6 +1013,7 @@ module sdm_eq
   assign o_eq_dd = eq_dd_r;
   assign o_parity_err = ctl_r[(ERR_WRITE_OFFSET-1)/2].parity_err;
   assign o_diverge = diverge_r & valid[ERR_WRITE_OFFSET];
+  assign o_mma_select = ctl_r[(ERR_WRITE_OFFSET-1)/2].mma_select;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -830,6 +1023,10 @@ module sdm_eq
 
   if (FFE_ERR_OFFSET < CMA_OFFSET || BACK_LAT < 1) begin : g_latency_check
     $error("sdm_eq: the error returns before the CMA error is ready");
+  end
+
+  if (SLICE_LAT > MMA_LATENCY - 1) begin : g_slice_check
+    $error("sdm_eq: the slicer error arrives after the MMA error");
   end
 
   sdm_spacing_check #(
@@ -851,7 +1048,8 @@ module sdm_eq
 
   a_mode_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      valid[MODE_OFFSET] |-> i_eq_mode inside {EQ_FREEZE, EQ_CMA, EQ_DD, EQ_GATED, EQ_FINE});
+      valid[MODE_OFFSET] |-> i_eq_mode inside {EQ_FREEZE, EQ_CMA, EQ_DD, EQ_GATED, EQ_FINE, EQ_MMA,
+                                                EQ_GATED_DFE});
 
   a_dd_steps_resolved :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -893,6 +1091,13 @@ module sdm_eq
 
   a_y_on_time :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) y_valid == valid[Y_OFFSET]);
+
+  a_back_is_slicer_error :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      valid[BACK_OFFSET] && ctl_r[(BACK_OFFSET-1)/2].mode != EQ_MMA |->
+      err_back_r == $past(
+      slice_r.err, BACK_OFFSET - DEC_OFFSET - 1
+  ));
 
 
   a_inject_one_ram :

@@ -145,6 +145,22 @@ package sdm_eq_pkg;
     return 4'd6 + {1'b0, modulation} + (modulation != MOD_QPSK ? 4'd2 : 4'd0);
   endfunction
 
+  // MULTIMODULUS ERROR OF 1024-QAM
+  // R1 = round(2^18 E a^4 / E a^2) over the levels of one axis, less the rounding half of u
+  localparam logic [31:0] MMA_MODULUS = 32'd160694272;
+  localparam int MMA_SHIFT = 15;
+  localparam logic [31:0] MMA_MODULUS_ROUNDED = MMA_MODULUS - 32'(2 ** (MMA_SHIFT - 1));
+  localparam logic [STEP_W-1:0] MMA_DFE_STEP = 4'd10;  // DFE shift of both modes of the phase
+  localparam int MMA_LATENCY = 7;  // q to the MMA error
+  localparam int BACK_FROM_Q = MMA_LATENCY + 1;  // q to the back error b
+
+  // SELECTION FLAG, TAPS 10 AND 12 AGAINST THE START TAPS
+  localparam int SELECT_NEAR = 10;  // one symbol after the reference tap
+  localparam int SELECT_FAR = 12;  // two symbols after it
+  localparam int SELECT_REF_SHIFT = 4;  // tap 12 must move by more than 1/16 of tap 8
+  localparam logic signed [TAP_W-1:0] SELECT_START_NEAR = TAP_W'(START_TAP[SELECT_NEAR] >>> 8);
+  localparam logic signed [TAP_W-1:0] SELECT_START_FAR = TAP_W'(START_TAP[SELECT_FAR] >>> 8);
+
   // ANCHOR TURN SHIFT
   localparam logic [SHIFT_W-1:0] ANCHOR_OFF = 5'd31;
 
