@@ -215,7 +215,8 @@ The record is 96 bits.
        interpolant).
    * - 84
      - ``EQ_DD``
-     - The equalizer adapted by DD-LMS on this symbol (0 is CMA or frozen).
+     - The equalizer ran one of its TRACK modes on this symbol (gated,
+       multimodulus, DD or fine). 0 is CMA or frozen.
    * - 85
      - ``GAP``
      - Set from a discontinuity or LOS until the channel has re-acquired.
@@ -396,12 +397,16 @@ Global registers
      - ``EQ_PHASE``
      - RW
      - The equalizer's DD phases after TRACK entry. Bits 11:0 ``GATED``
-       and bits 23:12 ``DWELL``, both in units of 16 symbols, and bits
-       27:24 ``FINE``, the extra right shift of both DD steps in the fine
-       phase. A field of 0 selects the modulation's default. All ones turns
-       the phase off: ``GATED`` 0xFFF skips the gated phase, ``DWELL``
-       0xFFF never steps down to the fine phase and ``FINE`` 15 adds no
-       shift. Reset 0.
+       and bits 23:12 ``DWELL``, both in units of 16 symbols, bits 27:24
+       ``FINE``, the extra right shift of both DD steps in the fine
+       phase, and bits 31:28 ``MMA``, the length of the multimodulus
+       phase of 1024-QAM in units of 2,000 symbols. A field of 0 selects
+       the modulation's default. All ones turns the phase off: ``GATED``
+       0xFFF skips the gated phase (and the multimodulus phase with it),
+       ``DWELL`` 0xFFF never steps down to the fine phase, ``FINE`` 15
+       adds no shift and ``MMA`` 15 never starts the multimodulus phase.
+       The multimodulus phase runs on 1024-QAM only, for 16,000 symbols
+       at the default. Reset 0.
 
 Reset values of the global registers not given above are listed in the
 register header ``include/sdm_regs.h`` and the register package
@@ -797,7 +802,7 @@ comes from such a table directly.
    * - ``EQ_ANCHOR.SHIFT``
      - 0 is resolved by the equalizer at issue (``sdm_eq_pkg``), 14 for
        every modulation today.
-   * - ``EQ_PHASE.GATED`` and ``EQ_PHASE.DWELL``
+   * - ``EQ_PHASE.GATED``, ``EQ_PHASE.DWELL`` and ``EQ_PHASE.MMA``
      - A field of 0 is resolved by the recovery controller for every job
        (``sdm_recovery_pkg``, table in the datapath specification).
    * - ``EQ_PHASE.FINE``

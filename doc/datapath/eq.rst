@@ -141,7 +141,7 @@ The new taps depend on the job's mode (``i_eq_mode``).
    * - ``EQ_CMA``, ``EQ_GATED``
      - ``w = sat(w - lk(w) - dw + t, 24)``
      - 0
-   * - ``EQ_DD``, ``EQ_FINE``
+   * - ``EQ_DD``, ``EQ_FINE``, ``EQ_MMA``, ``EQ_GATED_DFE``
      - ``w = sat(w - lk(w) - dw + t, 24)``
      - ``b = sat(b - lk(b) + db, 24)``
    * - ``EQ_FREEZE``
@@ -151,8 +151,11 @@ The new taps depend on the job's mode (``i_eq_mode``).
 The DFE is off in CMA and GATED. Its taps are cleared and written back as
 zero on every such job, so taps from an earlier DD phase never come back
 after a CMA phase. In FREEZE the DFE keeps whatever taps it has, which are
-zero if the previous mode was CMA or GATED. The mode codes are those of
-``sdm_pkg::eq_mode_e``, and a job with any other code must not be issued.
+zero if the previous mode was CMA or GATED. ``EQ_MMA`` and
+``EQ_GATED_DFE`` are the two modes of the multimodulus phase (see
+Multimodulus phase), and their DFE runs as in DD. The mode codes are those
+of ``sdm_pkg::eq_mode_e`` (FREEZE 0, CMA 1, DD 2, GATED 3, FINE 4, MMA 5,
+GATED_DFE 6), and a job with code 7 must not be issued.
 
 The turn t anchors the phase of the FFE. Turning every FFE tap by an angle
 and the carrier phase by its negative leaves the output unchanged, so
@@ -365,6 +368,16 @@ The job stores the errors that symbol n+1 will use.
      - ``min(f + r, 15)``
      - e
      - ``min(g + r, 15)``
+   * - ``EQ_MMA``
+     - e_ffe (from e_mma)
+     - ``max(min(c + m_c, 15), 0)``
+     - e_mma
+     - 10
+   * - ``EQ_GATED_DFE``
+     - gated e_ffe
+     - f
+     - e
+     - g
    * - ``EQ_FREEZE``
      - 0
      - 0
@@ -379,7 +392,7 @@ port ``i_eq_fine``). A value of 0 selects the modulation's default, 1 to
 fields sampled at issue.
 
 The job also stores the fast count k, the DD jobs left at the fast DFE
-step. A CMA or gated job sets the fast count to 4,095, a DD or fine job
+step. A CMA, GATED, MMA or GATED_DFE job sets the fast count to 4,095, a DD or fine job
 lowers it by one down to 0, and a FREEZE job keeps it. A DD job that
 reads k above 0 stores ``max(g - v, 0)`` as mu_d, with v from the table
 below, so the DFE adapts 2^v times faster over the first 4,095 DD jobs
@@ -514,8 +527,10 @@ MMSE start taps for 40 dB and the turn of tap 8 alone, m_l = 4 gained
 0.38 to 0.40 dB over m_l = 0 at the 1024-QAM defaults (seeds 1 to 4,
 symbols 24,000 to 28,000).
 
-Here e = q - 512 a is the slicer error and e_ffe is e rotated back into
-the FFE frame by the carrier unit. The CMA error is computed in the
+Here e = q - 512 a is the slicer error and e_ffe is the job's back error
+rotated back into the FFE frame by the carrier unit. The back error is
+e_mma on an ``EQ_MMA`` job and e on every other job (see Multimodulus
+phase). The CMA error is computed in the
 equalizer from y, with R and S from the table below for the channel's
 modulation (``sdm_pkg::mod_e``).
 
@@ -573,6 +588,8 @@ taps in FREEZE and resumes in full DD.
   wrong moves the taps less often. The DFE stays off because its
   regressors are those decisions.
 * The fine phase lowers the gradient noise of the DD steps by the shift r.
+* On 1024-QAM behind a far echo, TRACK starts with the multimodulus phase
+  instead of the gated phase (see Multimodulus phase).
 
 Handoff on 1024-QAM
 ^^^^^^^^^^^^^^^^^^^
@@ -830,6 +847,98 @@ the least-squares bound there is 37.94 dB. ``eq_twin_noiseless`` (seeds 1
 and 2) and ``eq_twin_1024`` (seeds 7 and 8) run these commands in the
 test list. In the closed loop the present design keeps 1024-QAM in
 TRACK where the design before lost it (see Tap updates).
+
+Multimodulus phase
+~~~~~~~~~~~~~~~~~~
+
+Behind an echo two symbols late, CMA leaves 1024-QAM at 22 to 25 dB, and
+full DD from there loses the constellation (see Dense constellations
+behind an echo). Such a channel starts TRACK with a blind phase on the
+multimodulus (MMA) error of the slicer input q, with the DFE on. The
+gated phase follows with the DFE on the slicer error, and then full DD
+and the fine phase as usual. The recovery controller chooses this start
+at TRACK entry from a flag of the FFE taps, and counts the length of each
+phase (recovery controller specification, Equalizer phases).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Mode
+     - FFE
+     - DFE
+   * - ``EQ_MMA``
+     - e_mma rotated back into the FFE frame, at the CMA step
+     - e_mma in the slicer frame, at shift 10
+   * - ``EQ_GATED_DFE``
+     - The gated error, at f, as in ``EQ_GATED``
+     - The slicer error e, at g
+
+MMA error
+^^^^^^^^^
+
+The error is formed from q per part. For each part v of q (qr and qi
+alone, without the other part):
+
+* ``u = sat(rnd(v^2 - R1, 15), 16)``
+* ``e_mma = sat(rnd(v * u, 15), 16)``
+
+with R1 = 160694272. R1 is round(2^18 E a^4 / E a^2) over the 32 levels a
+of one axis of 1024-QAM in level units, the modulus of one axis on the
+common grid, and the shift 15 is the CMA shift S of 1024-QAM. Both are
+constants of the unit whatever the job's modulation, because the
+controller issues ``EQ_MMA`` on 1024-QAM only. Since ``|v|`` is at most
+32768, u lies between -4904 and 27864, so its saturation never acts.
+
+Taken per part on a square constellation, this error has about the pull
+of the CMA error on an echo term and 3.3 dB less gradient noise (see
+Schedules for the 2T hand-over). Unlike the CMA error it depends on the
+phase of q, so it is formed after the rotator and works only once the
+carrier is locked.
+
+The unit sends the carrier a back error b for every job, e_mma on an
+``EQ_MMA`` job and e on every other job. The carrier rotates b back into
+the FFE frame with the job's own phase, exactly as it rotated e before
+(carrier datapath specification), and returns it as e_ffe. An ``EQ_MMA``
+job therefore stores e_mma rotated back as s, at the CMA step
+``max(min(c + m_c, 15), 0)``, and e_mma itself as e_d at shift 10.
+
+An ``EQ_GATED_DFE`` job stores the gated error as an ``EQ_GATED`` job
+does, at f, and e at g as e_d. The DD shift g is the resolved ``EQ_STEP``
+field, without the fast step.
+
+Apart from their stored errors, both modes act as the other TRACK modes.
+
+* The update is that of DD. Both filters adapt, the DFE output is
+  subtracted from z, and the leakage and the anchor turn apply.
+* The output bias is held, because neither mode is ``EQ_DD`` or
+  ``EQ_FINE`` and ``bias_err`` stays clear.
+* The fast count is set to 4,095, as after a CMA or gated job.
+* The divergence checks run as in every mode, the power check on the
+  stored s.
+* The ``EQ_DD`` record flag is set.
+
+Selection flag
+^^^^^^^^^^^^^^
+
+On every job the unit judges whether the FFE holds a far echo, from the
+taps that the job writes back to RAM 4 (after its update, the held taps
+on a FREEZE job). For taps k = 4, 8 and 12 it forms
+
+* ``m[k] = |trunc(wr[k], 8)| + |trunc(wi[k], 8)|``
+
+from the parts at the multipliers (Q2.14), and raises ``o_mma_select``
+when
+
+* ``m[4] + m[12] > trunc(m[8], 3)``.
+
+Tap 8 is the reference tap, and taps 4 and 12 weight the interpolants two
+symbols after and before it. The linear inverse of an echo c two symbols
+late, 1 - c z^-2, puts -c times the reference on tap 12, and that of an
+echo two symbols early on tap 4. The start taps give ``m[4] + m[12]`` = 616 against
+``trunc(8551, 3)`` = 1068, so the flag is clear on the reset taps, and
+also with tap 8 alone. The recovery controller reads the flag on the job
+that enters TRACK and on no other.
 
 Start taps
 ~~~~~~~~~~
@@ -2285,7 +2394,7 @@ given, and an output is driven from a register in that cycle. Jobs must
 issue at least two cycles apart, and jobs of one channel at least 48
 cycles apart. Both rules are asserted. The default
 parameters are ``ROT_LAT`` = 6 (y to z), ``SLICE_LAT`` = 3 (q to a and e)
-and ``BACK_LAT`` = 6 (e to e_ffe).
+and ``BACK_LAT`` = 6 (back error b to e_ffe).
 
 .. list-table::
    :header-rows: 1
@@ -2357,18 +2466,26 @@ and ``BACK_LAT`` = 6 (e to e_ffe).
      - 12, 32
      - Q + ``SLICE_LAT``
      - Decision and slicer error (Q is the offset of ``o_q``).
+   * - ``o_err_back``
+     - out
+     - 32
+     - Q + 8
+     - The back error b to the carrier's back-rotation, e_mma on an
+       ``EQ_MMA`` job and e otherwise.
    * - ``i_err_ffe``
      - in
      - 32
-     - E + ``BACK_LAT``
-     - The error in the FFE frame (E is the offset of ``i_err``).
-   * - ``o_status_valid``, ``o_eq_dd``, ``o_parity_err``, ``o_diverge``
+     - B + ``BACK_LAT``
+     - b in the FFE frame (B is the offset of ``o_err_back``).
+   * - ``o_status_valid``, ``o_eq_dd``, ``o_parity_err``, ``o_diverge``,
+       ``o_mma_select``
      - out
      - 1 each
      - W6
-     - ``EQ_DD`` record flag (the job's mode is ``EQ_GATED``, ``EQ_DD`` or
-       ``EQ_FINE``), parity error
-       on one of the job's reads, divergence event.
+     - ``EQ_DD`` record flag (the job's mode is ``EQ_GATED``, ``EQ_DD``,
+       ``EQ_FINE``, ``EQ_MMA`` or ``EQ_GATED_DFE``), parity error
+       on one of the job's reads, divergence event, selection flag of the
+       job's taps (see Multimodulus phase).
    * - ``i_inject_arm``, ``i_inject_ram``, ``i_inject_ch``
      - in
      - 1, 4, 5
@@ -2402,14 +2519,17 @@ plus one more when that sum is even.
    * - 6
      - 0
      - W6
-     - 41 cycles (W6 = 41)
+     - 45 cycles (W6 = 45)
 
-Every read is at an even offset and every write at an odd one. The RAM 6
+Every read is at an even offset and every write at an odd one. W6 is 33 +
+``ROT_LAT`` + ``BACK_LAT``, plus one when that is even, so the RAM 6
 window stays within the 48-cycle symbol spacing as long as
-``ROT_LAT + SLICE_LAT + BACK_LAT`` is at most 22. The CMA error is ready
-in time when that sum is at least 7 and ``BACK_LAT`` is at least 1.
-Elaboration fails outside these limits. In ``sdm_top`` the sum is 11, so
-RAM 6 is written at 37.
+``ROT_LAT + BACK_LAT`` is at most 14. The slicer's results must arrive
+by the cycle before the MMA error is ready, so ``SLICE_LAT`` is at most
+6, and ``BACK_LAT`` must be at least 1. Elaboration fails outside these
+limits. In ``sdm_top`` ``ROT_LAT`` and ``BACK_LAT`` are 4, so b leaves at
+30, e_ffe returns at 34 and RAM 6 is written at 41 (37 before the
+multimodulus phase, whose error moved b from e's offset of 25).
 
 Pipeline notes
 ~~~~~~~~~~~~~~
@@ -2419,8 +2539,19 @@ Pipeline notes
   filters take eight (partial products, four adder levels, half sum,
   output). The CMA error takes eight cycles from y, and the error power
   takes seven from ``i_err_ffe`` to the divergence decision.
+* The MMA error takes seven cycles from q (square parts, square, distance
+  from R1 with the rounding half of u, scale u, product parts, product,
+  rounding and saturation), and b is selected in the eighth. Its
+  multipliers take their own copy of q, registered beside ``o_q`` from
+  the same subtraction, so the slicer's operand gains no load. The
+  squares and products are split like those of the CMA error. The
+  slicer's error waits for b in a delay line, and e_mma waits beside the
+  back-rotation for the store.
+* The selection flag takes four cycles from the tap write-back registers
+  (part magnitudes, tap sums, the sum of taps 4 and 12 beside the shift of
+  tap 8, compare) and travels with the job's control to W6.
 * Every multiply whose full product is wider than 24 bits (the on-time
-  filter, the FFE update, both CMA products and the error power) is split
+  filter, the FFE update, both CMA and both MMA products and the error power) is split
   at the middle of one operand, the sample, the error or the scale. The
   two partial products, one with the upper half and one with the unsigned
   lower half, are registered and summed with a shift in the next stage. A

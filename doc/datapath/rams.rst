@@ -277,7 +277,7 @@ is what the tiling rule compares.
      - 2,605
    * - Recovery history
      - one-port
-     - 32 x 345
+     - 32 x 346
      - 8 ``fakeram_32x46``
      - 1,226
    * - Detector statistics

@@ -178,13 +178,24 @@ both DD steps down by ``EQ_PHASE.FINE`` to lower the misadjustment once
 the taps have settled. The equalizer datapath specification gives the
 update of each mode.
 
-The phases are counted in TRACK jobs with G = 16 x ``EQ_PHASE.GATED`` and
-D = 16 x ``EQ_PHASE.DWELL``, after a field of 0 has been replaced by the
-modulation's default below.
+On 1024-QAM behind a far echo the gated phase is replaced by two phases.
+The multimodulus phase (``EQ_MMA``) adapts both filters blind on the
+multimodulus error of the slicer input, and the gated phase with the DFE
+(``EQ_GATED_DFE``) follows, which gates the FFE as ``EQ_GATED`` does and
+adapts the DFE on the slicer error. Full DD and the fine phase then follow
+as usual. The equalizer raises a selection flag from its FFE taps on every
+job (equalizer datapath specification, Multimodulus phase), and the
+controller reads it on the job that enters TRACK.
 
-* The job that enters TRACK starts the gated phase, unless ``kept`` is set
-  or ``GATED`` is 0xFFF, in which case it starts full DD. Its phase count
-  starts at 0.
+The phases are counted in TRACK jobs with G = 16 x ``EQ_PHASE.GATED``,
+D = 16 x ``EQ_PHASE.DWELL`` and M = 2,000 x ``EQ_PHASE.MMA``, after a
+field of 0 has been replaced by the modulation's default below.
+
+* The job that enters TRACK starts full DD when ``kept`` is set or
+  ``GATED`` is 0xFFF. Otherwise it starts the multimodulus phase when the
+  channel is 1024-QAM, ``MMA`` is not 15 and the equalizer's selection
+  flag of that same job is set, and the gated phase when not. Its phase
+  count starts at 0.
 * Every later job that stays in TRACK adds one to the phase count (16
   bits, saturating). In the gated phase, a job whose count has reached G
   starts full DD for the next job and sets the count to 0, provided that
@@ -194,8 +205,13 @@ modulation's default below.
   reaches 8 G. In full DD, a job whose count reaches D starts the fine
   phase for the next job, unless ``DWELL`` is 0xFFF. The fine phase lasts
   until TRACK is left.
-* A MER below ``MER_LOSS`` in the gated phase is not a loss of lock. A
-  lock window that fails still is (see Gated phase behind an echo).
+* In the multimodulus phase, a job whose count reaches M starts the gated
+  phase with the DFE for the next job and sets the count to 0, so the
+  multimodulus phase lasts exactly M jobs. The gated phase with the DFE
+  ends exactly as the gated phase does, on G and the MER or on 8 G.
+* A MER below ``MER_LOSS`` in the multimodulus phase or in either gated
+  phase is not a loss of lock. A lock window that fails still is (see
+  Gated phase behind an echo).
 * On 128- and 512-QAM the phases start after the hand-over of TRACK
   entry (see TRACK entry of 512-QAM).
 
@@ -205,11 +221,13 @@ decisions right by the end of G jobs, as on a channel without an echo,
 the gated phase lasts exactly G jobs. The limit of 8 G is a fixed shift
 (``GATED_LIMIT_SHIFT`` in ``sdm_recovery_pkg``). A phase count that
 saturates below it (``GATED`` above 511) leaves the end to the MER alone.
+A channel whose flag was set at TRACK entry runs M jobs of ``EQ_MMA``
+first, then G to 8 G of ``EQ_GATED_DFE``, and then D of ``EQ_DD``.
 A re-acquisition
 that keeps the equalizer (the FREEZE cases above) has already left the
 gated phase, and it runs D jobs of full DD from TRACK entry before the
-fine phase. The phases start from the gated phase again only after the
-equalizer was reset (an add, a full restart, divergence or a symbol-side
+fine phase. The phases start from the gated or the multimodulus phase
+again only after the equalizer was reset (an add, a full restart, divergence or a symbol-side
 parity error) or after an attempt failed before qualification, because
 only then is ``kept`` clear at TRACK entry. Note that ``kept`` is set only
 by qualification, so an attempt that fails in TRACK before lock is
@@ -218,11 +236,15 @@ qualified runs CMA and the gated phase again.
 Lock is qualified only on a job whose equalizer has converged. Outside
 the hand-over of 128- and 512-QAM that is the case when ``kept`` is set,
 in the fine phase, and in full DD when ``DWELL`` is 0xFFF, so a lock from CMA
-taps waits for the last phase of the sequence. Below 1024-QAM the defaults start TRACK in that phase, and
+taps waits for the last phase of the sequence. Lock is never qualified
+in the multimodulus phase or in either gated phase. Below 1024-QAM the defaults start TRACK in the last phase, and
 only 1024-QAM waits, for 8,000 to 22,000 TRACK symbols at the defaults
 (G + D to 8 G + D). The attempt timer runs on through that wait. At the
 recommended first timeout of 40,000 symbols it leaves more than 17,000
 for the rest of the attempt when the gated phase runs to its limit.
+After the multimodulus phase the wait is M + G + D to M + 8 G + D, 24,000
+to 38,000 TRACK symbols at the defaults, so an attempt whose gated phase
+with the DFE runs long can reach the timeout before it qualifies.
 
 Taps from CMA converge slowly on 1024-QAM (equalizer datapath
 specification, Handoff on 1024-QAM), and a lock qualified after ``DWELL``
@@ -245,8 +267,9 @@ armed for most of the wait. A phase hit in TRACK sends the channel to SETTLE
 whether lock is qualified or not, and with ``kept`` clear the next
 attempt runs CMA again.
 
-The history word holds the phase (``eq_phase``, 0 gated, 1 full DD, 2
-fine, 3 the hand-over) and the phase count (``phase_count``),
+The history word holds the phase (``eq_phase``, 3 bits, 0 gated, 1 full
+DD, 2 fine, 3 the hand-over, 4 multimodulus, 5 gated with the DFE) and
+the phase count (``phase_count``),
 and the control word holds the phase of the next job. The phase count is
 separate from the TRACK count of Normal operation, which starts over
 whenever the MER falls below ``MER_LOCK``. ``EQ_PHASE`` is global, so a
@@ -254,20 +277,24 @@ change takes effect on each channel's next job.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 35 35
+   :widths: 25 25 25 25
 
    * - Modulation
      - ``GATED`` default
      - ``DWELL`` default
+     - ``MMA``
    * - QPSK to 512-QAM
      - 0xFFF (skipped)
      - 0xFFF (no fine phase)
+     - Never runs
    * - 1024-QAM
      - 125 (2,000 symbols)
      - 375 (6,000 symbols)
+     - 8 (16,000 symbols) for 0, 2,000 x ``MMA`` for 1 to 14, off for 15
 
 The defaults are the tables ``GATED_DEFAULT`` and ``DWELL_DEFAULT`` of
-``sdm_recovery_pkg``. The values come from the equalizer's handoff
+``sdm_recovery_pkg``, and ``MMA_DEFAULT`` there gives the multimodulus
+length. The values come from the equalizer's handoff
 measurements on 1024-QAM (equalizer datapath specification, Handoff on
 1024-QAM), where full DD straight from CMA can lose the constellation and
 the gated phase avoids it. The other constellations need no gated phase,
@@ -816,7 +843,8 @@ after three or four of them the windows would lie 0.03 to 0.05 Rs from a
 carrier that the channel had already found.
 
 A failure in TRACK before qualification whose TRACK began in the gated
-phase therefore keeps the carrier on a square constellation. The
+or the multimodulus phase therefore keeps the carrier on a square
+constellation. The
 failures concerned are a loss of lock, a false lock and the timeout.
 
 * The job goes to SETTLE with ``load`` set to LOAD_HOLD. The next ACQ
@@ -2146,16 +2174,17 @@ units that finish earlier must be delayed to ``E`` by the top level.
      - E
      - The job channel's active ``SETTLE``, ``DWELL``, ``TIMEOUT`` fields,
        ``FREQ_STEP`` and ``MOD``.
-   * - ``i_eq_gated``, ``i_eq_dwell``
+   * - ``i_eq_gated``, ``i_eq_dwell``, ``i_eq_mma``
      - in
-     - 12, 12
+     - 12, 12, 4
      - E
-     - ``EQ_PHASE.GATED`` and ``EQ_PHASE.DWELL`` as written.
-   * - ``i_eq_parity_err``, ``i_eq_diverge``
+     - ``EQ_PHASE.GATED``, ``EQ_PHASE.DWELL`` and ``EQ_PHASE.MMA`` as
+       written.
+   * - ``i_eq_parity_err``, ``i_eq_diverge``, ``i_eq_select``
      - in
-     - 1, 1
+     - 1, 1, 1
      - E
-     - Equalizer parity error and divergence of the job.
+     - Equalizer parity error, divergence and selection flag of the job.
    * - ``i_car_parity_err``, ``i_car_alias``, ``i_car_starvation``
      - in
      - 1, 1, 1
@@ -2286,7 +2315,7 @@ parity of both writes. Every reset value is zero, which is INIT.
        phase
      - 0
      - E + 3
-     - 41
+     - 42
    * - History
      - State, flags, counts, timeout, search position, average of
        ``LOOP_FREQ`` and steady reference, coarse estimate of the last SETTLE job, counters, command
@@ -2294,7 +2323,7 @@ parity of both writes. Every reset value is zero, which is INIT.
        pinned run, and the R3 average with its running bit
      - E - 2
      - E + 3
-     - 344
+     - 345
 
 A job with ``reinit`` takes reset values for both words and ignores their
 parity. A word with bad parity is handled as described under Parity errors

@@ -137,8 +137,8 @@ Ports
    * - ``o_eq_phase``
      - out
      - ``eq_phase_t``
-     - ``EQ_PHASE`` bits 27:0 as written. The recovery controller takes
-       ``GATED`` and ``DWELL`` and the equalizer takes ``FINE``, and each
+     - ``EQ_PHASE`` as written. The recovery controller takes ``GATED``,
+       ``DWELL`` and ``MMA`` and the equalizer takes ``FINE``, and each
        resolves a field of 0 itself.
    * - ``o_hold``
      - out

@@ -84,7 +84,7 @@ follows.
      - ``ROT_LAT`` 4, ``SLICE_LAT`` 3, ``BACK_LAT`` 4
    * - ``sdm_carrier``
      - ``Y_OFFSET`` 17, ``DFE_LATENCY`` 1, ``SLICER_LATENCY`` 3,
-       ``CTRL_OFFSET`` 4
+       ``BACK_DELAY`` 5, ``CTRL_OFFSET`` 4
    * - ``sdm_monitor``
      - ``CTRL_OFFSET`` 4, ``A_OFFSET`` 25, ``PHASE_OFFSET`` 43
    * - ``sdm_recovery``
@@ -119,15 +119,18 @@ latencies.
      - Equalizer to slicer and carrier
    * - 25
      - Decision and error
-     - Slicer to equalizer, carrier and monitor
-   * - 29
-     - Error in the FFE frame
+     - Slicer to equalizer and monitor, decision to carrier
+   * - 30
+     - Back error b (the error or the multimodulus error)
+     - Equalizer to carrier
+   * - 34
+     - b in the FFE frame
      - Carrier to equalizer
    * - 32
      - ``FREQ_WINDOW``, ``FREQ_LIMIT``
      - Configuration to carrier
-   * - 37
-     - ``EQ_DD``, equalizer parity and divergence
+   * - 41
+     - ``EQ_DD``, equalizer parity, divergence and selection flag
      - Equalizer
    * - 39
      - MER, events, slip counts, occupancy
@@ -148,10 +151,10 @@ latencies.
      - Hold-back write of the record
      - Output unit, the job's last write
 
-The recovery events are aligned to 44 with delay registers: 7 cycles for
+The recovery events are aligned to 44 with delay registers: 3 cycles for
 the equalizer's flags, 5 for the monitor's and 1 for the carrier's. The
 record and mirror fields are aligned to 48: q by 26 cycles, the decision
-and error by 23, ``EQ_DD`` by 11, the monitor fields by 9, the
+and error by 23, ``EQ_DD`` by 7, the monitor fields by 9, the
 frequencies by 5 and the recovery outputs by 1. The on-time
 interpolant's timing lock flag and the job's reinit are carried from
 issue. The delay lines hold about 3,200 flops, 1,800 of them for q, the
@@ -197,8 +200,8 @@ Context windows
      -
    * - RAM 6, stored errors
      - 0
-     - 37
-     - 37
+     - 41
+     - 41
      -
    * - RAM 7, rotator
      - 8
