@@ -1,10 +1,12 @@
 import numpy as np
 
-from eq_spec import CMA_GROWTH, DD_DEFAULTS, DFE_FAST, FAST_JOBS, LEAK_GROWTH, START_TAPS
+from eq_spec import CMA_GROWTH, DD_DEFAULTS, DFE_FAST, FAST_JOBS, LEAK_GROWTH, MMA, START_TAPS
 
 NUM_TAPS = 16
 REF_TAP = 8
-FREEZE, CMA, DD, GATED, FINE = 0, 1, 2, 3, 4
+FREEZE, CMA, DD, GATED, FINE, MMA_MODE, GATED_DFE = range(7)
+BLANK_DFE = (CMA, GATED)  # modes that clear the DFE
+TRACK_MODES = (GATED, DD, FINE, MMA_MODE, GATED_DFE)  # modes of the EQ_DD flag
 FINE_OFF = 15
 
 CMA_MODULUS = [524288, 3460301, 6868173, 15204352, 28861415, 62180557, 116833609, 250085376]
@@ -144,6 +146,18 @@ def anchor_turn(taps, anchor, modulation):
     return turn
 
 
+def mma_error(q):
+    """The multimodulus error of each part of q alone, with the CMA shift of 1024-QAM."""
+    scale = sat(rnd(q * q - MMA["modulus"], CMA_SHIFT[7]), 16)
+    return sat(rnd(q * scale, 15), 16)
+
+
+def selection(taps):
+    """The far-echo flag from |re| + |im| of the taps at the multipliers."""
+    size = np.abs(trunc(taps, 8)).sum(axis=1)
+    return bool(size[list(MMA["outer"])].sum() > trunc(size[MMA["reference"]], MMA["shift"]))
+
+
 def bound_hit(taps, bound):
     return bool(np.any(np.abs(trunc(taps, 8)) > bound))
 
@@ -215,7 +229,7 @@ class Equalizer:
             step = sat(rnd(gradient, 2 + ctx.ffe_step), 24)
             turn = anchor_turn(ctx.ffe, anchor, modulation)
             ffe = sat(ctx.ffe - leakage(ctx.ffe, leak) - step + turn, 24)
-            if mode in (CMA, GATED):
+            if mode in BLANK_DFE:
                 dfe = np.zeros_like(ctx.dfe)
             else:
                 gradient = 16 * conj_mul_trunc(ctx.dline, ctx.dfe_err, 0)
@@ -235,7 +249,8 @@ class Equalizer:
         z = loop.rotate(y)
         q = sat(z - dfe_out, 16)
         dec, err = loop.slice(q)
-        err_ffe = loop.rotate_back(err)
+        err_mma = mma_error(q)
+        err_ffe = loop.rotate_back(err_mma if mode == MMA_MODE else err)
 
         # cma error
         power = int(y[0]) ** 2 + int(y[1]) ** 2
@@ -250,6 +265,13 @@ class Equalizer:
             fast = FAST_JOBS
         elif mode == GATED:
             ffe_err, ffe_step, dfe_err, dfe_step = gate(err_ffe, err_cma), ffe_dd_step, zero, 0
+            fast = FAST_JOBS
+        elif mode == MMA_MODE:
+            ffe_err, ffe_step, dfe_err, dfe_step = err_ffe, cma_step, err_mma, MMA["dfe_step"]
+            fast = FAST_JOBS
+        elif mode == GATED_DFE:
+            ffe_err, ffe_step = gate(err_ffe, err_cma), ffe_dd_step
+            dfe_err, dfe_step = err, dfe_dd_step
             fast = FAST_JOBS
         elif mode == DD:
             if ctx.fast:
@@ -294,7 +316,9 @@ class Equalizer:
 
         return {
             "y": y, "x": x_new[REF_TAP].copy(), "x_mid": x_new[REF_TAP + 1].copy(), "q": q, "dec": dec, "err": err,
-            "eq_dd": int(mode in (GATED, DD, FINE)), "parity": int(parity_err), "diverge": int(diverge),
+            "eq_dd": int(mode in TRACK_MODES), "parity": int(parity_err), "diverge": int(diverge),
+            "select": int(selection(ffe)), "err_back": loop.rotate_back(err_mma) if mode == MMA_MODE
+            else err_ffe, "err_mma": err_mma,
         }
 
     def words(self, ch):

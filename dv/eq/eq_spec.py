@@ -63,11 +63,32 @@ def read_spec():
         dfe_fast[MODULATIONS.index(name)] = int(fast)
     if None in dd_defaults:
         raise ValueError(f"{SPEC}: DD default table misses a modulation")
-    found = re.search(r"A CMA or gated job sets the fast count to ([0-9,]+)", text)
+    found = re.search(r"A CMA, GATED, MMA or GATED_DFE job sets the fast count to ([0-9,]+)", text)
     if found is None:
         raise ValueError(f"{SPEC}: fast count rule not found")
     fast_jobs = int(found.group(1).replace(",", ""))
-    return start_taps, cma_growth, leak_growth, dd_defaults, dfe_fast, fast_jobs
+    return start_taps, cma_growth, leak_growth, dd_defaults, dfe_fast, fast_jobs, read_mma(text)
 
 
-START_TAPS, CMA_GROWTH, LEAK_GROWTH, DD_DEFAULTS, DFE_FAST, FAST_JOBS = read_spec()
+def read_mma(text):
+    """R1, the DFE shift of EQ_MMA and the taps and shift of the selection flag."""
+    found = re.search(r"with R1 = ([0-9]+)", text)
+    if found is None:
+        raise ValueError(f"{SPEC}: R1 of the multimodulus error not found")
+    modulus = int(found.group(1))
+    if "``u = sat(rnd(v^2 - R1, 15), 16)``" not in text or \
+            "``e_mma = sat(rnd(v * u, 15), 16)``" not in text:
+        raise ValueError(f"{SPEC}: multimodulus error rule not found")
+    rows = table_with_header(text, ["Mode", "s", "mu_s", "e_d", "mu_d"])
+    mma = [row for row in rows if row[0] == "``EQ_MMA``"]
+    if len(mma) != 1 or mma[0][3] != "e_mma":
+        raise ValueError(f"{SPEC}: stored errors of EQ_MMA not found")
+    found = re.search(r"``m\[(\d+)\] \+ m\[(\d+)\] > trunc\(m\[(\d+)\], (\d+)\)``", text)
+    if found is None:
+        raise ValueError(f"{SPEC}: selection flag rule not found")
+    outer = (int(found.group(1)), int(found.group(2)))
+    return {"modulus": modulus, "dfe_step": int(mma[0][4]), "outer": outer,
+            "reference": int(found.group(3)), "shift": int(found.group(4))}
+
+
+START_TAPS, CMA_GROWTH, LEAK_GROWTH, DD_DEFAULTS, DFE_FAST, FAST_JOBS, MMA = read_spec()

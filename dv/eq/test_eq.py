@@ -220,6 +220,8 @@ def compare(reference, model, records, words):
             want_row = [*want["y"], *want["x"], *want["x_mid"], *want["q"], *want["dec"],
                         *want["err"],
                         want["eq_dd"], want["parity"], want["diverge"]]
+            if len(row) > len(want_row):
+                want_row.append(want["select"])
             if [int(value) for value in want_row] != row:
                 print(f"FAIL: channel {ch} record {index}: rtl {row} model {want_row}")
                 errors += 1
@@ -250,6 +252,8 @@ def as_records(rows):
     for row in rows:
         record = {key: np.array(row[index:index + 2], dtype=np.int64) for key, index in keys}
         record.update(eq_dd=row[12], parity=row[13], diverge=row[14])
+        if len(row) > 15:
+            record["select"] = row[15]
         records.append(record)
     return records
 
@@ -848,6 +852,289 @@ def interleave(rng):
     return scenario, check
 
 
+# MULTIMODULUS PHASE
+
+def flag_logged(records, channels):
+    """The bench logs the selection flag on every record of the channels."""
+    missing = [ch for ch in channels if any(len(row) < 16 for row in records[ch])]
+    if missing:
+        print(f"FAIL: the bench does not log the selection flag (channels {missing})")
+        return 1
+    return 0
+
+
+def mma_error(rng):
+    """The multimodulus error at the ends of its range and around the sign change of u.
+
+    Full-scale random input drives q to both ends of the 16-bit range. Short CMA bursts clear
+    the DFE, so the first EQ_MMA job after each burst has q = z, and a lone on-time sample
+    four jobs earlier, scaled by the reference's own tap 8 and rotator phase at that point,
+    puts q at 0 or next to sqrt(R1), where u changes sign. The check needs every corner in an
+    EQ_MMA job of the reference, and the bit-for-bit comparison of the records and the final
+    words then covers the error there. The FFE steps are small enough on channels 1 and 3 that
+    one LSB of e_mma reaches the stored taps.
+    """
+    scenario = Scenario()
+    cases = {  # ch: (modulation, rotator phase, CMA field of EQ_STEP)
+        0: (QAM1024, 0.0, 11), 1: (QAM1024, 0.0, 4), 2: (QAM1024, 0.7, 11),
+        3: (QAM1024, -2.1, 2), 4: (QAM256, 0.3, 8)}
+    plan = [(eq_ref.CMA, 6), (eq_ref.MMA_MODE, 40)] * 30 + [(eq_ref.MMA_MODE, 300),
+                                                          (eq_ref.DD, 20), (eq_ref.MMA_MODE, 20)]
+    modes = mode_plan(plan)
+    count = len(modes)
+    starts = [n for n in range(1, count) if modes[n] == eq_ref.MMA_MODE
+              and modes[n - 1] == eq_ref.CMA]
+    corners = [0, 12676, -12677, 12670, -12683, 12683, -12670]
+    for ch, (modulation, phase, cma) in cases.items():
+        scenario.channel(ch, modulation, phase=phase)
+        ontime = rng.integers(-32768, 32768, (count, 2))
+        mid = rng.integers(-4000, 4000, (count, 2))
+        for n in starts:
+            ontime[n - 8:n + 1] = 0
+            mid[n - 8:n + 1] = 0
+        step = eq_step(cma, 0, 0, 12, 0xFFFF)
+        add_stream(scenario, ch, mid, ontime, modes, step)
+
+        # Aim the lone samples with the taps the reference holds when they enter
+        model = eq_ref.Equalizer(NUM_CH)
+        loop = eq_ref.Loop(*scenario.loops[ch])
+        cos_value, sin_value, _ = scenario.loops[ch]
+        aims = {n - 4: index for index, n in enumerate(starts)}
+        for n in range(count):
+            if n in aims:
+                tap = model.ctx[ch].ffe[eq_ref.REF_TAP] >> 8
+                gain = complex(*tap) / 2**14 * complex(cos_value, sin_value) / 2**14
+                index = aims[n]
+                want = 0 if index % 4 == 0 else complex(corners[index % len(corners)],
+                                                         corners[(index + 3) % len(corners)])
+                value = want / gain
+                ontime[n] = np.clip([round(value.real), round(value.imag)], -32768, 32767)
+                scenario.jobs[ch][n] = scenario.jobs[ch][n][:10] + (int(ontime[n][0]),
+                                                                     int(ontime[n][1]))
+            job = scenario.jobs[ch][n]
+            model.job(ch, np.array(job[8:10]), np.array(job[10:12]), job[0], job[1], job[2],
+                      job[3], job[4], loop, None, job[5], job[6])
+
+    def check(records):
+        errors = 0
+        _, reference = scenario.reference()
+        bins = {"-32768": 0, "32767": 0, "0": 0, "u <= 0 near sqrt(R1)": 0,
+                "u > 0 near sqrt(R1)": 0, "32000 to 32766": 0, "-32767 to -32000": 0}
+        for ch in cases:
+            for mode, row in zip(modes, reference[ch]):
+                if mode != eq_ref.MMA_MODE:
+                    continue
+                for v in (int(row["q"][0]), int(row["q"][1])):
+                    bins["-32768"] += v == -32768
+                    bins["32767"] += v == 32767
+                    bins["0"] += v == 0
+                    bins["u <= 0 near sqrt(R1)"] += 12670 <= abs(v) <= 12676
+                    bins["u > 0 near sqrt(R1)"] += 12677 <= abs(v) <= 12683
+                    bins["32000 to 32766"] += 32000 <= v <= 32766
+                    bins["-32767 to -32000"] += -32767 <= v <= -32000
+        print("parts of q in EQ_MMA jobs: " + ", ".join(f"{name} {n}" for name, n in bins.items()))
+        empty = [name for name, n in bins.items() if n < 5]
+        if empty:
+            print(f"FAIL: fewer than 5 EQ_MMA jobs with q at {', '.join(empty)}")
+            errors += 1
+        for ch, (modulation, _, cma) in cases.items():
+            word = records["words"][ch][2]
+            steps = ((word >> 32) & 0xF, (word >> 68) & 0xF, (word >> 101) & 0xFFF)
+            want = (max(min(cma + eq_spec.CMA_GROWTH[modulation], 15), 0),
+                    eq_spec.MMA["dfe_step"], eq_spec.FAST_JOBS)
+            print(f"channel {ch}: steps and fast count after EQ_MMA {steps}, expected {want}")
+            if steps != want:
+                print(f"FAIL: channel {ch} stores {steps} after EQ_MMA")
+                errors += 1
+        return errors
+
+    return scenario, check
+
+
+def mma_select(rng):
+    """The selection flag across its threshold as CMA builds the inverse of a 2T echo.
+
+    A fast CMA step builds the echo's inverse until the margin m4 + m12 - trunc(m8, 3) of the
+    written taps comes within 300 of zero in the reference, and slower ones from 30 below zero
+    then take it across, by about one LSB per job, so the flag is compared exactly at its
+    threshold. Channel 3 has the echo two symbols early (tap 4), channel 4 alternates FREEZE
+    and CMA windows after the first switch, and channels 5 and 6 run without an echo from tap
+    8 alone and from the start taps, at the middle step throughout.
+    """
+    scenario = Scenario()
+    stages = ((-300, 6), (-30, 8), (None, 10))  # (margin that ends the stage, CMA field)
+    cases = {  # ch: (echo at T/2 delays, SPIKE)
+        0: ({0: 1.0, 4: 0.3j}, SPIKE),
+        1: ({0: 1.0, 4: -0.25}, SPIKE),
+        2: ({0: 1.0, 4: 0.15 + 0.15j}, 0),
+        3: ({0: 0.22, 4: 1.0}, SPIKE),
+        4: ({0: 1.0, 4: 0.3 * np.exp(1j)}, SPIKE),
+        5: ({0: 1.0}, SPIKE),
+        6: ({0: 1.0}, 0),
+    }
+    count = 6000
+    plans = {}
+    for ch, (echo, spike) in cases.items():
+        scenario.channel(ch, QAM16)
+        mid, ontime = channel_samples(rng, QAM16, count, 30.0, echo=echo, matched=not spike)
+        model = eq_ref.Equalizer(NUM_CH)
+        loop = eq_ref.Loop(*scenario.loops[ch])
+        stage = 1 if ch in (5, 6) else 0
+        plans[ch] = []
+        for n in range(count):
+            mode = eq_ref.CMA
+            if ch == 4 and stage and (n // 40) % 5 == 0:
+                mode = eq_ref.FREEZE
+            step = eq_step(stages[stage][1], 0, 0, 12)
+            scenario.add(ch, mid[n], ontime[n], mode, step, eq_diverge(), reinit=int(n == 0),
+                         anchor=spike)
+            plans[ch].append(mode)
+            model.job(ch, mid[n], ontime[n], int(n == 0), mode, QAM16, step, eq_diverge(), loop,
+                      None, spike, 0)
+            size = np.abs(model.ctx[ch].ffe >> 8).sum(axis=1)
+            end = stages[stage][0]
+            if ch not in (5, 6) and end is not None and size[4] + size[12] - (size[8] >> 3) >= end:
+                stage += 1
+
+    def check(records):
+        errors = flag_logged(records, cases)
+        _, reference = scenario.reference()
+        margins = {}
+        for ch in cases:
+            taps = replay_taps(scenario, ch)
+            size = np.abs(taps >> 8).sum(axis=2)
+            margin = size[:, 4] + size[:, 12] - (size[:, 8] >> 3)
+            margins[ch] = margin
+            flags = np.array([row["select"] for row in reference[ch]])
+            if not np.array_equal(flags, margin > 0):
+                print(f"FAIL: channel {ch} reference flag does not follow the margin")
+                errors += 1
+            crossings = int(np.sum(np.diff(flags) != 0))
+            print(f"channel {ch}: margin from {margin.min()} to {margin.max()}, "
+                  f"{crossings} flag changes, margin -1, 0, 1 on "
+                  f"{[int(np.sum(margin == value)) for value in (-1, 0, 1)]} jobs")
+        still = [ch for ch in (0, 1, 2, 3, 4)
+                 if np.all(margins[ch] > 0) or np.all(margins[ch] <= 0)]
+        if still:
+            print(f"FAIL: channels {still} never cross the threshold")
+            errors += 1
+        at = [int(sum(np.sum(margins[ch] == value) for ch in range(5))) for value in (-1, 0, 1)]
+        if min(at) < 5 or not (np.any(margins[3] == 0) and np.any(margins[3] == 1)):
+            print(f"FAIL: too few jobs at the threshold ({at} at -1, 0 and 1, channel 3 "
+                  "must reach 0 and 1)")
+            errors += 1
+        for ch in (5, 6):
+            if np.any(margins[ch] > 0):
+                print(f"FAIL: channel {ch} raises the flag without an echo")
+                errors += 1
+        frozen = [n for n, mode in enumerate(plans[4]) if mode == eq_ref.FREEZE]
+        held = [n for n in frozen if margins[4][n] != margins[4][n - 1]]
+        if held:
+            print(f"FAIL: channel 4 margin moves on FREEZE job {held[0]}")
+            errors += 1
+        print(f"channel 4: margin held on all {len(frozen)} FREEZE jobs")
+        return errors
+
+    return scenario, check
+
+
+def replay_taps(scenario, ch):
+    """The FFE taps that each job of a channel writes, from the reference."""
+    model = eq_ref.Equalizer(NUM_CH)
+    loop = eq_ref.Loop(*scenario.loops[ch])
+    taps = []
+    for reinit, mode, modulation, step, diverge, anchor, fine, inject, *pair in scenario.jobs[ch]:
+        model.job(ch, np.array(pair[:2]), np.array(pair[2:]), reinit, mode, modulation, step,
+                  diverge, loop, inject if inject else None, anchor, fine)
+        taps.append(model.ctx[ch].ffe.copy())
+    return np.array(taps)
+
+
+def mma_modes(rng):
+    """Mode changes into and out of EQ_MMA and EQ_GATED_DFE, directed and at random."""
+    scenario = Scenario()
+    M, GD = eq_ref.MMA_MODE, eq_ref.GATED_DFE
+    C, D, G, F, Z = eq_ref.CMA, eq_ref.DD, eq_ref.GATED, eq_ref.FINE, eq_ref.FREEZE
+    cases = {  # ch: (modulation, SNR, EQ_STEP, FINE, phases)
+        0: (QAM1024, 40.0, eq_step(8, 0, 0, 12, 0x7000), 0,
+            [(C, 1500), (M, 1500), (GD, 400), (D, 300), (F, 300)]),
+        1: (QAM1024, 40.0, eq_step(8, 0, 0, 12, 0x7000), 0,
+            [(C, 1200), (M, 300), (C, 50), (M, 200), (Z, 30), (M, 100), (D, 200)]),
+        2: (QAM1024, 40.0, eq_step(8, 8, 9, 12, 0x7000), 3,
+            [(C, 1200), (D, 300), (M, 200), (G, 100), (GD, 100), (G, 50), (F, 100), (M, 50)]),
+        3: (QAM256, 36.0, eq_step(6, 0, 0, 12, 0x7000), 0,
+            [(C, 1500), (M, 300), (GD, 200), (D, 200), (GD, 60)]),
+        4: (QAM256, 36.0, eq_step(6, 0, 0, 12, 0x7000), 0, [(C, 1500), (D, 10), (GD, 100)]),
+        5: (QAM1024, 40.0, eq_step(8, 0, 0, 12, 0x7000), 0, [(C, 1500), (GD, 200), (M, 100)]),
+    }
+    plans = {ch: mode_plan(plan) for ch, (_, _, _, _, plan) in cases.items()}
+    # Channels 6 and 7 change mode at random among all seven, in runs of 1 to 60 jobs
+    for ch, modulation, snr in ((6, QAM1024, 40.0), (7, QPSK, 22.0)):
+        plan = [(C, 800)]
+        while sum(length for _, length in plan) < 3000:
+            plan.append((int(rng.integers(0, 7)), int(rng.integers(1, 61))))
+        cases[ch] = (modulation, snr, eq_step(8 if modulation else 3, 0, 0, 12, 0x7000), 0, plan)
+        plans[ch] = mode_plan(plan)
+    for ch, (modulation, snr, step, fine, _) in cases.items():
+        scenario.channel(ch, modulation, phase=-0.35 + 0.2 * ch)
+        echo = {0: 1.0, 4: 0.2 * np.exp(0.5j * ch)} if ch in (0, 1, 6) else ECHO
+        mid, ontime = channel_samples(rng, modulation, len(plans[ch]), snr, echo=echo)
+        add_stream(scenario, ch, mid, ontime, plans[ch], step, fine=fine)
+
+    def stored_steps(ch):
+        modulation, _, step, fine, _ = cases[ch]
+        ffe_default, dfe_default, fine_default = eq_spec.DD_DEFAULTS[modulation]
+        ffe, dfe = (step >> 4) & 0xF or ffe_default, (step >> 8) & 0xF or dfe_default
+        last = plans[ch][-1]
+        if last == M:
+            return max(min((step & 0xF) + eq_spec.CMA_GROWTH[modulation], 15), 0), \
+                eq_spec.MMA["dfe_step"]
+        if last == GD:
+            return ffe, dfe
+        return None
+
+    def check(records):
+        errors = 0
+        for ch in cases:
+            rows = as_records(records[ch])
+            modes = plans[ch]
+            loop = eq_ref.Loop(*scenario.loops[ch])
+            flags = [row["eq_dd"] for row in rows]
+            want = [int(mode in eq_ref.TRACK_MODES) for mode in modes]
+            if flags != want:
+                first = next(n for n in range(len(rows)) if flags[n] != want[n])
+                print(f"FAIL: channel {ch} EQ_DD flag {flags[first]} on job {first}, mode {modes[first]}")
+                errors += 1
+            with_dfe = [n for n, row in enumerate(rows)
+                        if list(row["q"]) != list(loop.rotate(row["y"]))]
+            cleared = [n for n in with_dfe if n and modes[n - 1] in eq_ref.BLANK_DFE]
+            if cleared:
+                print(f"FAIL: channel {ch} job {cleared[0]} has a DFE output after mode "
+                      f"{modes[cleared[0] - 1]}")
+                errors += 1
+            adapting = [n for n in with_dfe if modes[n] in (M, GD)]
+            print(f"channel {ch}: {len(adapting)} EQ_MMA and EQ_GATED_DFE jobs with a DFE output "
+                  f"of {sum(mode in (M, GD) for mode in modes)}, MER over the last 300 jobs "
+                  f"{mer_db(rows, 300):.2f} dB")
+            if ch < 6 and not adapting:
+                print(f"FAIL: channel {ch} DFE never acts in the new modes")
+                errors += 1
+            word = records["words"][ch][2]
+            seen = ((word >> 32) & 0xF, (word >> 68) & 0xF)
+            want_steps = stored_steps(ch)
+            fast = (word >> 101) & 0xFFF
+            if want_steps is not None and (seen != want_steps or fast != eq_spec.FAST_JOBS):
+                print(f"FAIL: channel {ch} stores steps {seen} and fast count {fast}, "
+                      f"expected {want_steps} and {eq_spec.FAST_JOBS}")
+                errors += 1
+            if (word >> 113) & 1 != int(plans[ch][-1] in (D, F)):
+                print(f"FAIL: channel {ch} bias_err bit after mode {plans[ch][-1]}")
+                errors += 1
+        return errors
+
+    return scenario, check
+
+
 SCENARIOS = {
     "converge16": lambda rng, **options: converge(rng, QAM16, 30.0, 3000, 3000, eq_step(2, 5, 5),
                                                   28.0, **options),
@@ -861,6 +1148,9 @@ SCENARIOS = {
     "step_growth": step_growth,
     "interleave": interleave,
     "phases": phases,
+    "mma_error": mma_error,
+    "mma_select": mma_select,
+    "mma_modes": mma_modes,
 }
 
 

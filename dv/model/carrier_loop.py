@@ -103,6 +103,10 @@ class CarrierLoop:
         self.r3_freq = self.estimator.r3_freq
         return rotate(y, self.sine, self.cosine)
 
+    def back(self, error):
+        """Another error of the job rotated back into the FFE frame, with the job's phase."""
+        return rotate_back(error, self.sine, self.cosine)
+
     def detector(self, gear, cfg):
         if cfg["scurve"]:
             choice = cfg["scurve_det"]

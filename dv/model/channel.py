@@ -186,6 +186,9 @@ class Channel:
         decision, err = slice_point(q[0], q[1], s["mod"])
         loop = self.carrier.update(q, decision, err, ctl, carrier_cfg,
                                    g["profiles"][s["profile"]], g["stats_window"])
+        back = self.equalizer.back_error(q, err)
+        if back is not err:
+            loop["err_ffe"] = self.carrier.back(back)
         diverge = self.equalizer.finish(decision, err, loop["err_ffe"], s["mod"], g["eq_diverge"])
         if loop["stats"] is not None:
             self.stats = loop["stats"]
@@ -199,7 +202,8 @@ class Channel:
         # Recovery
         inputs = {"symbol_parity": False, "runaway": "RUNAWAY" in found,
                   "starvation": bool(loop["stats"] and loop["stats"]["starvation"]),
-                  "diverge": diverge, "mer_ok": monitor["mer_ok"], "mer_loss": monitor["mer_low"],
+                  "diverge": diverge, "mma_select": self.equalizer.select,
+                  "mer_ok": monitor["mer_ok"], "mer_loss": monitor["mer_low"],
                   "lock_pass": monitor["lock_pass"], "lock_fail": monitor["lock_fail"],
                   "false_lock": "FALSE_LOCK" in found, "phase_hit": "PHASE_HIT" in found,
                   "cycle_slip": "CYCLE_SLIP" in found, "quad_jump": "QUAD_JUMP" in found,

@@ -9,9 +9,12 @@ TURNED = (7, 8, 9)  # taps that the anchor turns
 ONE = 1 << 22  # Q2.22
 COUNT_MAX = 65535
 
-EQ_FREEZE, EQ_CMA, EQ_DD, EQ_GATED, EQ_FINE = 0, 1, 2, 3, 4
-DD_MODES = (EQ_DD, EQ_GATED, EQ_FINE)  # modes that set the record's eq_dd flag
+EQ_FREEZE, EQ_CMA, EQ_DD, EQ_GATED, EQ_FINE, EQ_MMA, EQ_GATED_DFE = range(7)
+DD_MODES = (EQ_DD, EQ_GATED, EQ_FINE, EQ_MMA, EQ_GATED_DFE)  # modes of the record's eq_dd flag
 BIAS_MODES = (EQ_DD, EQ_FINE)  # modes whose stored error steps the output bias
+DFE_MODES = (EQ_DD, EQ_FINE, EQ_MMA, EQ_GATED_DFE)  # modes whose DFE adapts
+BLANK_DFE_MODES = (EQ_CMA, EQ_GATED)  # modes that clear the DFE
+FAST_MODES = (EQ_CMA, EQ_GATED, EQ_MMA, EQ_GATED_DFE)  # modes that set the fast count
 
 ANCHOR_DEFAULT = (14, 14, 14, 14, 14, 14, 14, 14)  # turn shift s by modulation
 ANCHOR_OFF = 31
@@ -33,6 +36,15 @@ DFE_FAST = (2, 2, 2, 2, 2, 2, 2, 0)
 FAST_JOBS = 4095
 
 START_ROLLOFF = 0.15
+
+# Multimodulus error of 1024-QAM, the only modulation that runs EQ_MMA
+MMA_MODULUS = 160694272  # R1, the modulus of one axis on the common grid
+MMA_SHIFT = 15
+MMA_DFE_STEP = 10
+
+# Selection flag of the multimodulus phase, taps +-2T around the reference
+SELECT_TAPS = (4, 12)
+SELECT_SHIFT = 3
 
 
 def rrc(t, rolloff):
@@ -70,6 +82,27 @@ def cma_constants(mod):
 
 def at_multiplier(tap):
     return trunc(tap[0], 8), trunc(tap[1], 8)
+
+
+def mma_error(q):
+    """Multimodulus error of the slicer input, each part on its own."""
+    error = []
+    for v in q:
+        u = sat(rnd(v * v - MMA_MODULUS, MMA_SHIFT), 16)
+        error.append(sat(rnd(v * u, 15), 16))
+    return tuple(error)
+
+
+def tap_magnitude(tap):
+    """|re| + |im| of a tap at the multipliers."""
+    w_r, w_i = at_multiplier(tap)
+    return abs(w_r) + abs(w_i)
+
+
+def far_echo(taps):
+    """Selection flag of the multimodulus phase from the FFE taps."""
+    outer = sum(tap_magnitude(taps[k]) for k in SELECT_TAPS)
+    return outer > trunc(tap_magnitude(taps[REFERENCE]), SELECT_SHIFT)
 
 
 def anchor_shift(eq_anchor, mod):
@@ -154,6 +187,7 @@ class Equalizer:
         self.fast = 0  # DD jobs left at the fast DFE step
         self.bias_err = False  # s is a DD or FINE error
         self.pending_reset = False
+        self.select = False  # selection flag of the taps written back
 
     def filter(self, mid, ontime, mode, eq_step, reinit=False, eq_anchor=0, mod=0, bad_parity=(),
                eq_fine=0):
@@ -206,9 +240,9 @@ class Equalizer:
                 self.ffe[k] = (sat(w_r - l_r - d_r + t_r, 24), sat(w_i - l_i - d_i + t_i, 24))
             if self.bias_err:
                 self.bias = (sat(self.bias[0] - s_r, 24), sat(self.bias[1] - s_i, 24))
-        if mode in (EQ_CMA, EQ_GATED):
+        if mode in BLANK_DFE_MODES:
             self.dfe = [(0, 0)] * TAPS
-        elif mode in (EQ_DD, EQ_FINE):
+        elif mode in DFE_MODES:
             e_r, e_i = self.e_d
             for k in range(TAPS):
                 a_r, a_i = self.decisions[k]
@@ -218,6 +252,8 @@ class Equalizer:
                 b_r, b_i = self.dfe[k]
                 self.dfe[k] = (sat(b_r - l_r + sat(rnd(h_r, self.mu_d), 24), 24),
                                sat(b_i - l_i + sat(rnd(h_i, self.mu_d), 24), 24))
+
+        self.select = far_echo(self.ffe)
 
         # Shift in the pair and the newest decision
         d = [ontime, mid] + self.line[:15]
@@ -248,10 +284,15 @@ class Equalizer:
         dfe = self.dfe_output()
         return sat(z[0] - dfe[0], 16), sat(z[1] - dfe[1], 16)
 
+    def back_error(self, q, err):
+        """The error that the carrier rotates back into the FFE frame for this job."""
+        self.e_mma = mma_error(q) if self.mode == EQ_MMA else None
+        return self.e_mma if self.mode == EQ_MMA else err
+
     def finish(self, decision, err, err_ffe, mod, eq_diverge):
         """Stores the errors for the next symbol. Returns True on divergence."""
         mu_ffe, mu_dfe = dd_steps(self.eq_step, mod)
-        if self.mode in (EQ_CMA, EQ_GATED):
+        if self.mode in (EQ_CMA, EQ_GATED, EQ_GATED_DFE):
             modulus, shift = cma_constants(mod)
             y_r, y_i = self.y
             u = sat(rnd(y_r * y_r + y_i * y_i - modulus, shift), 16)
@@ -265,6 +306,16 @@ class Equalizer:
             self.s = (same_sign(err_ffe[0], e_cma[0]), same_sign(err_ffe[1], e_cma[1]))
             self.mu_s = mu_ffe
             self.e_d, self.mu_d = (0, 0), 0
+            self.fast = FAST_JOBS
+        elif self.mode == EQ_MMA:
+            self.s = err_ffe
+            self.mu_s = max(min((self.eq_step & 0xF) + CMA_STEP_ADD[mod], STEP_MAX), 0)
+            self.e_d, self.mu_d = self.e_mma, MMA_DFE_STEP
+            self.fast = FAST_JOBS
+        elif self.mode == EQ_GATED_DFE:
+            self.s = (same_sign(err_ffe[0], e_cma[0]), same_sign(err_ffe[1], e_cma[1]))
+            self.mu_s = mu_ffe
+            self.e_d, self.mu_d = err, mu_dfe
             self.fast = FAST_JOBS
         elif self.mode == EQ_DD:
             self.s, self.mu_s = err_ffe, mu_ffe

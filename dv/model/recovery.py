@@ -1,5 +1,5 @@
 from model.carrier_loop import GEAR_ACQ, GEAR_HANDOVER, GEAR_NARROW, GEAR_TRACK
-from model.eq import EQ_CMA, EQ_DD, EQ_FREEZE
+from model.eq import EQ_CMA, EQ_DD, EQ_FREEZE, EQ_GATED_DFE, EQ_MMA
 from model.fixed import wrap
 from model.sched import CMD_RESTART, CMD_TRACK_OFF, CMD_TRACK_ON
 
@@ -50,12 +50,18 @@ ICOUNT_MOD = 256
 
 # Equalizer phases in TRACK, and the modes they send
 EQ_GATED, EQ_FINE = 3, 4
-DD_GATED, DD_FULL, DD_FINE, DD_HANDOVER = range(4)
-PHASE_MODE = {DD_GATED: EQ_GATED, DD_FULL: EQ_DD, DD_FINE: EQ_FINE}
+DD_GATED, DD_FULL, DD_FINE, DD_HANDOVER, DD_MMA, DD_GATED_DFE = range(6)
+PHASE_MODE = {DD_GATED: EQ_GATED, DD_FULL: EQ_DD, DD_FINE: EQ_FINE, DD_MMA: EQ_MMA,
+              DD_GATED_DFE: EQ_GATED_DFE}
+GATED_PHASES = (DD_GATED, DD_GATED_DFE)  # phases that end on G and the MER or on 8 G
 PHASE_OFF = 0xFFF  # an EQ_PHASE field that turns its phase off
 GATED_DEFAULT = [PHASE_OFF] * 7 + [125]  # units of 16 TRACK jobs, by modulation
 DWELL_DEFAULT = [PHASE_OFF] * 7 + [375]
 GATED_LIMIT_SHIFT = 3  # the gated phase lasts at most 2^3 times its length
+MMA_DEFAULT = 8  # multimodulus phase in units of MMA_UNIT TRACK jobs
+MMA_UNIT = 2000
+MMA_OFF = 15
+MMA_MOD = 7  # 1024-QAM, the one modulation with a multimodulus phase
 
 # Held command kinds of the history word
 HELD_RESTART, HELD_FULL, HELD_TRACK_ON, HELD_TRACK_OFF = range(4)
@@ -66,6 +72,14 @@ def recovery_cfg(settle=0, dwell=0, timeout=0, freq_step=0):
     return {"settle": settle & 0xFFFF, "dwell": dwell & 0xFFFF,
             "first_timeout": timeout & 0xFFFFF, "max_doublings": (timeout >> 24) & 0xF,
             "max_failures": (timeout >> 28) & 0xF, "freq_step": freq_step & 0xFFFFFFFF}
+
+
+def mma_jobs(eq_phase, mod):
+    """Length M of the multimodulus phase in TRACK jobs, None where it never runs."""
+    field = (eq_phase >> 28) & 0xF
+    if mod != MMA_MOD or field == MMA_OFF:
+        return None
+    return MMA_UNIT * (field or MMA_DEFAULT)
 
 
 def phase_lengths(eq_phase, mod):
@@ -364,7 +378,8 @@ class Recovery:
             events.add("DIVERGENCE")
         # Random decisions on a dense constellation read a MER close to MER_LOSS, so the gated
         # phase leaves the loss of lock to the lock detector
-        gated_job = state == ST_TRACK and self.eq_phase in (DD_GATED, DD_HANDOVER)
+        gated_job = state == ST_TRACK and self.eq_phase in (DD_GATED, DD_HANDOVER, DD_MMA,
+                                                           DD_GATED_DFE)
         lost = (mer_loss and not gated_job) or inputs["lock_fail"]
         if state == ST_TRACK and lost:
             events.add("LOSS_OF_LOCK")
@@ -555,8 +570,11 @@ class Recovery:
         # gated phase runs on past its length until the decisions are right.
         gated, phase_dwell = phase_lengths(eq_phase, mod)
         first_phase = DD_FULL if self.kept or gated == PHASE_OFF else DD_GATED
+        multimodulus = mma_jobs(eq_phase, mod)
         if nxt == ST_TRACK and before != ST_TRACK:
             self.eq_phase = DD_HANDOVER if mod in TRACK_CENTRE else first_phase
+            if self.eq_phase == DD_GATED and multimodulus and inputs.get("mma_select"):
+                self.eq_phase = DD_MMA
             self.phase_count = 0
         elif nxt == ST_TRACK:
             counted = self.phase_count + 1
@@ -565,7 +583,9 @@ class Recovery:
             if self.eq_phase == DD_HANDOVER and self.phase_count >= HANDOVER_JOBS:
                 # DD qualifies on its own MER, not on that of the NARROW detector before it
                 self.eq_phase, self.phase_count, self.count = first_phase, 0, 0
-            elif self.eq_phase == DD_GATED and self.phase_count >= 16 * gated and (
+            elif self.eq_phase == DD_MMA and self.phase_count >= multimodulus:
+                self.eq_phase, self.phase_count = DD_GATED_DFE, 0
+            elif self.eq_phase in GATED_PHASES and self.phase_count >= 16 * gated and (
                     right or counted >= (16 * gated) << GATED_LIMIT_SHIFT):
                 self.eq_phase, self.phase_count = DD_FULL, 0
             elif self.eq_phase == DD_FULL and phase_dwell != PHASE_OFF and \

@@ -2164,6 +2164,278 @@ def test_floor():
         check(found == wait, f"lock {found} TRACK jobs after entry on mod {mod}, expected {wait}")
 
 
+# MULTIMODULUS PHASE
+
+def mma_reference(v):
+    """e_mma of one part, u and the product each rounded half up by 15 bits, as written."""
+    u = (v * v - 160694272 + 2**14) >> 15
+    u = max(min(u, 32767), -32768)
+    e = (v * u + 2**14) >> 15
+    return max(min(e, 32767), -32768)
+
+
+def taps_with(rng, magnitudes):
+    """Stored FFE taps whose |re| + |im| at the multipliers are the given values by tap."""
+    taps = [(0, 0)] * eq.TAPS
+    for k, magnitude in magnitudes.items():
+        real = int(rng.integers(0, magnitude + 1))
+        parts = []
+        for part in (real, magnitude - real):
+            # A negative part n at the multipliers is any stored value from -256 n to -256 n + 255
+            if rng.integers(2):
+                low = int(rng.integers(0, 256))
+                parts.append(-256 * part + low if part else low)
+            else:
+                parts.append(256 * part + int(rng.integers(0, 256)))
+        taps[k] = tuple(parts)
+    return taps
+
+
+def test_mma():
+    rng = np.random.default_rng(46)
+
+    # R1 from one axis of 1024-QAM, and the CMA shift of 1024-QAM
+    levels = np.arange(-31, 32, 2, dtype=float)
+    check(eq.MMA_MODULUS == round(2**18 * (levels ** 4).mean() / (levels ** 2).mean())
+          == 160694272, f"R1 {eq.MMA_MODULUS}")
+    check(eq.MMA_SHIFT == eq.cma_constants(7)[1] == 15, f"MMA shift {eq.MMA_SHIFT}")
+
+    # The error per part at its corners and at random, against the float product
+    corners = [-32768, -32767, -32766, 32767, 32766, 0, 1, -1, 12676, -12676, 12677, 12675,
+               16384, -16384, 15872, -15872, 16383, 511, 512, -512, 513, 2**15 - 512]
+    values = corners + [int(v) for v in rng.integers(-32768, 32768, size=20000)]
+    for v_r, v_i in zip(values, values[1:] + values[:1]):
+        e = eq.mma_error((v_r, v_i))
+        check(e == (mma_reference(v_r), mma_reference(v_i)), f"e_mma of ({v_r}, {v_i}) is {e}")
+        for v, part in ((v_r, e[0]), (v_i, e[1])):
+            ideal = v * (v * v - 160694272) / 2**30
+            check(abs(part - ideal) <= 1 + abs(v) / 2**16,
+                  f"e_mma {part} of {v}, ideal {ideal:.2f}")
+    check(eq.mma_error((0, -32768)) == (0, -27864)
+          and eq.mma_error((-32768, 32767)) == (-27864, 27861), "e_mma at the ends of the range")
+    scales = [(v * v - 160694272 + 2**14) >> 15 for v in (0, -32768, 32767)]
+    check(scales == [-4904, 27864, 27862], f"u at 0 and the ends {scales}")
+
+    # Both modes update the taps as a DD job does and keep the DFE, whatever bias_err reads
+    for trial in range(300):
+        unit = eq.Equalizer()
+        mod = 7
+        unit.ffe = [tuple(int(v) for v in rng.integers(-2**21, 2**21, size=2)) for _ in range(16)]
+        unit.dfe = [tuple(int(v) for v in rng.integers(-2**18, 2**18, size=2)) for _ in range(16)]
+        unit.line = [tuple(int(v) for v in rng.integers(-8000, 8000, size=2)) for _ in range(16)]
+        unit.decisions = [tuple(int(v) for v in 2 * rng.integers(-16, 16, size=2) + 1)
+                          for _ in range(16)]
+        unit.newest = (1, -3)
+        unit.s = tuple(int(v) for v in rng.integers(-3000, 3000, size=2))
+        unit.e_d = tuple(int(v) for v in rng.integers(-3000, 3000, size=2))
+        unit.mu_s, unit.mu_d = int(rng.integers(4, 12)), int(rng.integers(4, 12))
+        unit.bias = tuple(int(v) for v in rng.integers(-2000, 2000, size=2))
+        unit.bias_err = bool(trial % 2)
+        unit.fast = int(rng.integers(0, 4096))
+        eq_step = int(rng.integers(0, 2**16)) | 0x7000 << 16
+        anchor = (0, 31, 9)[trial % 3]
+        mid = tuple(int(v) for v in rng.integers(-8000, 8000, size=2))
+        ontime = tuple(int(v) for v in rng.integers(-8000, 8000, size=2))
+        reference = copy.deepcopy(unit)
+        y_dd, _ = reference.filter(mid, ontime, eq.EQ_DD, eq_step, eq_anchor=anchor, mod=mod)
+        mode = (eq.EQ_MMA, eq.EQ_GATED_DFE)[trial % 2 == 0]
+        y, _ = unit.filter(mid, ontime, mode, eq_step, eq_anchor=anchor, mod=mod)
+        check(y == y_dd and unit.ffe == reference.ffe and unit.dfe == reference.dfe
+              and unit.bias == reference.bias, f"mode {mode} updates unlike DD")
+        check(unit.dfe_output() == reference.dfe_output(), f"mode {mode} DFE output unlike DD")
+
+        # Stored errors and steps
+        q = tuple(int(v) for v in rng.integers(-20000, 20000, size=2))
+        decision, err = slice_point(q[0], q[1], mod)
+        back = unit.back_error(q, err)
+        want_back = (mma_reference(q[0]), mma_reference(q[1])) if mode == eq.EQ_MMA else err
+        check(back == want_back, f"back error {back} of mode {mode}, expected {want_back}")
+        err_ffe = tuple(int(v) for v in rng.integers(-4000, 4000, size=2))
+        unit.finish(decision, err, err_ffe, mod, 0)
+        c, f, g = eq_step & 15, (eq_step >> 4) & 15 or 7, (eq_step >> 8) & 15 or 8
+        if mode == eq.EQ_MMA:
+            want = (err_ffe, max(min(c + 4, 15), 0), want_back, 10)
+        else:
+            power = y[0] ** 2 + y[1] ** 2
+            u = max(min((power - 250085376 + 2**14) >> 15, 32767), -32768)
+            blind = [max(min((part * u + 2**14) >> 15, 32767), -32768) for part in y]
+            gated = tuple(dd if (dd < 0) == (b < 0) else 0 for dd, b in zip(err_ffe, blind))
+            want = (gated, f, err, g)
+        seen = (unit.s, unit.mu_s, unit.e_d, unit.mu_d)
+        check(seen == want, f"mode {mode} stores {seen}, expected {want}")
+        check(unit.fast == 4095 and not unit.bias_err, f"mode {mode} fast count {unit.fast}, "
+              f"bias_err {unit.bias_err}")
+        check(unit.mode in eq.DD_MODES, f"mode {mode} without the EQ_DD flag")
+
+    # A DD job after either mode takes the fast DFE step, v being 0 on 1024-QAM
+    for mode in (eq.EQ_MMA, eq.EQ_GATED_DFE):
+        unit = eq.Equalizer()
+        for job_mode in (mode, eq.EQ_DD):
+            unit.filter((300, 100), (-200, 50), job_mode, 0x70000068, mod=7)
+            unit.back_error((9000, -4000), (-216, 96))
+            unit.finish((17, -7), (-216, 96), (10, 20), 7, 0)
+        check((unit.mu_d, unit.fast) == (8 - eq.DFE_FAST[7], 4094), f"DD after mode {mode}: "
+              f"step {unit.mu_d}, fast count {unit.fast}")
+
+    # Selection flag at its threshold, from the taps the job writes back
+    for trial in range(2000):
+        reference_magnitude = int(rng.integers(0, 2**15))
+        threshold = reference_magnitude >> 3
+        outer = threshold + int(trial % 2)
+        split = int(rng.integers(0, outer + 1))
+        magnitudes = {8: reference_magnitude, 4: split, 12: outer - split}
+        for k in (0, 3, 5, 7, 9, 11, 13, 15):
+            magnitudes[k] = int(rng.integers(0, 2**15))
+        unit = eq.Equalizer()
+        unit.ffe = taps_with(rng, magnitudes)
+        unit.filter((1000, 0), (0, 1000), eq.EQ_FREEZE, 0x7000C008, mod=7)
+        check(unit.select == bool(trial % 2), f"flag {unit.select} with m8 {reference_magnitude}, "
+              f"m4 + m12 {outer}")
+    unit = eq.Equalizer(eq.SPIKE)
+    unit.filter((0, 0), (0, 0), eq.EQ_FREEZE, 0x7000C008, mod=7)
+    check(not unit.select, "flag set with tap 8 alone")
+    unit = eq.Equalizer(0)
+    unit.filter((0, 0), (0, 0), eq.EQ_FREEZE, 0x7000C008, mod=7)
+    start = [abs(eq.at_multiplier(unit.ffe[k])[0]) for k in (4, 8, 12)]
+    check(not unit.select and start == [308, 8551, 308], f"flag on the start taps, {start}")
+
+    # The leakage of a CMA job takes both sums across the threshold, so the flag follows the
+    # written taps and not the taps read
+    unit = eq.Equalizer()
+    unit.ffe = [(0, 0)] * eq.TAPS
+    unit.ffe[8] = (800 * 256 + 255, 0)
+    unit.ffe[4] = (101 * 256, 0)
+    before = eq.far_echo(unit.ffe)
+    unit.filter((0, 0), (0, 0), eq.EQ_CMA, 1 << 12, eq_anchor=31, mod=7)
+    check(before and not unit.select and eq.at_multiplier(unit.ffe[4])[0] == 100
+          and eq.at_multiplier(unit.ffe[8])[0] == 800, f"flag after leakage {unit.select}, "
+          f"taps {unit.ffe[4]} {unit.ffe[8]}")
+
+    # The carrier rotates e_mma back with the job's phase, and the record keeps the slicer error
+    path = symbolpath_module().SymbolPath(7)
+    ctl = {"gear": carrier_loop.GEAR_TRACK, "freeze": False, "centre_load": False, "centre": 0}
+    stream = rng.integers(-12000, 12000, size=(400, 2))
+    for n in range(200):
+        mode = eq.EQ_CMA if n < 100 else eq.EQ_MMA
+        path.carrier.phase = int(rng.integers(0, 2**32)) - 2**31
+        out = path.step(tuple(map(int, stream[2 * n])), tuple(map(int, stream[2 * n + 1])),
+                        dict(ctl, eq_mode=mode), reinit=n == 0)
+        sine, cosine = path.carrier.sine, path.carrier.cosine
+        error = eq.mma_error(out["q"]) if mode == eq.EQ_MMA else out["err"]
+        want = (sat(rnd(error[0] * cosine - error[1] * sine, 14), 16),
+                sat(rnd(error[1] * cosine + error[0] * sine, 14), 16))
+        check(out["err_ffe"] == want, f"e_ffe {out['err_ffe']} of mode {mode}, expected {want}")
+        check(out["err"] == slice_point(*out["q"], 7)[1], f"record error of mode {mode}")
+        if mode == eq.EQ_MMA:
+            check(path.eq.s == want and path.eq.e_d == error, f"stored errors of job {n}")
+
+
+def symbolpath_module():
+    from model import symbolpath
+    return symbolpath
+
+
+def phase_run(mod, eq_phase, select, jobs, kept_entry=False, mer_low=()):
+    """Controller jobs through TRACK: modes, phases, valid bits and next states by TRACK job.
+
+    select gives the selection flag of each job. The channel reaches NARROW and passes its
+    lock window on the job given by its NARROW count, and mer_low names TRACK jobs whose
+    MER lies below MER_LOSS.
+    """
+    R = recovery
+    cfg = R.recovery_cfg(settle=2, dwell=2, timeout=0)
+    unit = R.Recovery()
+    if kept_entry:
+        unit.kept = True
+    narrow, track = 0, 0
+    modes, phases, valid, states, entry = [], [], [], [], None
+    for n in range(jobs):
+        narrow = narrow + 1 if unit.state == R.ST_NARROW else 0
+        ctl = unit.control(n == 0)
+        if n == 0 and kept_entry:
+            unit.kept = True
+        in_track = ctl["state"] == R.ST_TRACK
+        inputs = dict(QUIET, lock_pass=narrow == 2, mma_select=select(n),
+                      mer_loss=in_track and track in mer_low,
+                      mer_ok=not (in_track and track in mer_low))
+        pair = {"icount": 2 * n % 256, "gap": False, "los": False, "sparity": False,
+                "restart": False}
+        out = unit.decide(pair, inputs, cfg, eq_phase, mod)
+        if in_track:
+            modes.append(ctl["eq_mode"])
+            phases.append(unit.eq_phase)
+            valid.append(out["valid"])
+            states.append(out["state"])
+            track += 1
+        elif out["state"] == R.ST_TRACK and entry is None:
+            entry = n
+    return {"modes": modes, "valid": valid, "states": states, "entry": entry, "phases": phases}
+
+
+def runs(modes):
+    """(mode, length) of each run of one mode."""
+    out = []
+    for mode in modes:
+        if out and out[-1][0] == mode:
+            out[-1][1] += 1
+        else:
+            out.append([mode, 1])
+    return [tuple(run) for run in out]
+
+
+@dwell_alone
+def test_mma_phases():
+    R = recovery
+    M, G, D = 2000, 16, 16
+    short = (1 << 28) | (1 << 12) | 1  # MMA 1, DWELL 1, GATED 1
+
+    # The flag of the entry job alone chooses the multimodulus phase, of exactly M jobs
+    entry = phase_run(7, short, lambda n: False, 20)["entry"]
+    flagged = phase_run(7, short, lambda n: n == entry, 2200)
+    check(entry is not None and flagged["entry"] == entry, f"TRACK entry on job {entry}")
+    check(runs(flagged["modes"])[:4] == [(eq.EQ_MMA, M), (eq.EQ_GATED_DFE, G), (eq.EQ_DD, D),
+                                         (eq.EQ_FINE, len(flagged["modes"]) - M - G - D)],
+          f"phases after a flagged entry {runs(flagged['modes'])}")
+    first_valid = flagged["valid"].index(True) if True in flagged["valid"] else None
+    check(first_valid is not None and first_valid >= M + G + D,
+          f"first valid TRACK job {first_valid}")
+    clear = phase_run(7, short, lambda n: n != entry, 600)
+    check(runs(clear["modes"])[:3] == [(eq.EQ_GATED, G), (eq.EQ_DD, D),
+                                       (eq.EQ_FINE, len(clear["modes"]) - G - D)],
+          f"phases after an entry without the flag {runs(clear['modes'])[:3]}")
+
+    # Length from the MMA field, off at 15, 1024-QAM only, never with GATED 0xFFF or kept taps
+    for field, want in ((0, 16000), (3, 6000), (14, 28000)):
+        run = phase_run(7, (field << 28) | (1 << 12) | 1, lambda n: True, want + 60)
+        check(runs(run["modes"])[0] == (eq.EQ_MMA, want), f"MMA {field}: {runs(run['modes'])[:2]}")
+        check(run["phases"][want - 1] == R.DD_GATED_DFE and run["phases"][want - 2] == R.DD_MMA,
+              f"MMA {field}: phase code at the end of the phase")
+    always = lambda n: True  # noqa: E731
+    check(runs(phase_run(7, (15 << 28) | 0x1001, always, 200)["modes"])[0] == (eq.EQ_GATED, G),
+          "MMA 15 does not turn the phase off")
+    check(runs(phase_run(7, (1 << 28) | 0x1FFF, always, 200)["modes"])[0][0] == eq.EQ_DD,
+          "GATED 0xFFF does not skip the multimodulus phase")
+    for mod in range(7):
+        # 128- and 512-QAM run their hand-over first
+        skip = R.HANDOVER_JOBS if mod in R.TRACK_CENTRE else 0
+        first = runs(phase_run(mod, short, always, 1300)["modes"][skip:])[0]
+        check(first == (eq.EQ_GATED, G), f"modulation {mod} starts TRACK in {first}")
+        first = runs(phase_run(mod, 0, always, 1300)["modes"][skip:])[0][0]
+        check(first == eq.EQ_DD, f"modulation {mod} at the defaults starts TRACK in {first}")
+    check(runs(phase_run(7, short, always, 200, kept_entry=True)["modes"])[0][0] == eq.EQ_DD,
+          "kept taps start the multimodulus phase")
+
+    # A MER below MER_LOSS loses lock in full DD but not in the multimodulus phase or either
+    # gated phase, and lock never qualifies before full DD ends
+    held = phase_run(7, short, always, 2200, mer_low=(5, 1000, 1999, M + 3))
+    check(runs(held["modes"])[:3] == [(eq.EQ_MMA, M), (eq.EQ_GATED_DFE, G), (eq.EQ_DD, D)],
+          f"MER_LOSS in the blind and gated phases {runs(held['modes'])[:3]}")
+    lost = phase_run(7, short, always, 2200, mer_low=(M + G + 5,))
+    check(lost["states"].index(R.ST_SETTLE) == M + G + 5,
+          f"MER_LOSS in full DD after the multimodulus phase, {runs(lost['states'])[:3]}")
+    check(not any(held["valid"][:M + G + D]), "a record valid before the fine phase")
+
+
 TESTS = {"fixed": test_fixed, "nco": test_nco, "gen_case": test_gen_case,
          "detectors": test_detectors, "cpd": test_cpd, "slicer": test_slicer, "eq": test_eq,
          "anchor": test_anchor, "eq_start": test_eq_start, "eq_start_table": test_eq_start_table,
@@ -2172,7 +2444,8 @@ TESTS = {"fixed": test_fixed, "nco": test_nco, "gen_case": test_gen_case,
          "tracking": test_tracking, "spacing": test_spacing,
          "mer_thr": test_mer_thr, "freq_limit": test_freq_limit,
          "level_step": test_level_step, "step_recovery": test_step_recovery,
-         "recovery": test_recovery, "output": test_output, "floor": test_floor}
+         "recovery": test_recovery, "output": test_output, "floor": test_floor, "mma": test_mma,
+         "mma_phases": test_mma_phases}
 
 
 def main():

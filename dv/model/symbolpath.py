@@ -49,6 +49,9 @@ class SymbolPath:
         decision, err = slice_point(q[0], q[1], self.mod)
         out = self.carrier.update(q, decision, err, ctl, self.cfg, self.profile,
                                   self.stats_window)
+        back = self.eq.back_error(q, err)
+        if back is not err:
+            out["err_ffe"] = self.carrier.back(back)
         out["diverge"] = self.eq.finish(decision, err, out["err_ffe"], self.mod, self.eq_diverge)
         out.update({"y": y, "centre": centre, "z": z, "q": q, "decision": decision, "err": err})
         return out

@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
 import argparse
+import math
 import multiprocessing
 import os
 import random
@@ -18,6 +19,11 @@ from model.recovery import (EVENTS, HELD_FULL, HELD_TRACK_OFF, HELD_TRACK_ON, ST
 from model.sched import CMD_RESTART, CMD_TRACK_OFF, CMD_TRACK_ON  # noqa: E402
 
 CPD_PROFILE = 0x16440C81  # recommended for a CPD channel, the PROFILE1 reset value
+NOMINAL_DBFS = 20 * math.log10(400 / 2048)  # the harness's nominal input level
+# Per-channel words at their reset values, the recommended settings
+RECOMMENDED = {"tau": 0, "ring_w": 0, "mer_thr": 0, "dwell": 0x10000400, "timeout": 0x92009C40,
+               "freq_step": 0x04000000, "freq_window": 0x08000000, "freq_limit": FREQ_LIMIT_RESET,
+               "scurve_phase": 0, "los": 0x00100000, "occ": 0x00000010}
 RATES = (1.0, 1.75, 2.5, 3.6, 5.0, 6.952, 7.0, 4.2)  # Msym/s
 TB_LIST = os.path.join("dv", "topmodel", "tb.f")
 STATUS_NAMES = ("STATE", "MER", "COARSE_FREQ", "LOOP_FREQ", "DET_SYMBOLS", "DET_ACTIVE",
@@ -46,15 +52,27 @@ def plan_channel(ch, args, rng):
     """
     rs = RATES[ch % len(RATES)] * 1e6
     mod = (ch + ch // 8) % 8
-    plan, inc = gen_case.rate_words(rs)
     los = ch in args.los_channels
-    symbols = int(args.samples * rs / gen_case.FS) + 2 * gen_case.SPAN + 4
     rolloff, offset = rng.choice((0.12, 0.15, 0.2)), rng.uniform(-0.02, 0.02) * rs
     phase, drift, esn0 = rng.uniform(0, 6.28), rng.uniform(-100, 100), rng.uniform(24, 40)
+    level, delay = rng.uniform(-15, -10), rng.random()
+    echo = None
+    if ch in args.echo_start:
+        # The echo-from-the-start case at the recommended settings, with the phase and timing
+        # offset of the draws above
+        delay_symbols, gain, degrees, offset_khz = args.echo_start[ch]
+        rs, mod, esn0 = args.echo_rate * 1e6, args.echo_mod, args.echo_esn0
+        rolloff, offset, drift, level = 0.15, offset_khz * 1e3, 0.0, NOMINAL_DBFS
+        if gain:
+            echo = (gain * complex(math.cos(math.radians(degrees)),
+                                   math.sin(math.radians(degrees))), delay_symbols)
+    plan, inc = gen_case.rate_words(rs)
+    symbols = int(args.samples * rs / gen_case.FS) + 2 * gen_case.SPAN + 4
     signal, _, _ = gen_case.synthesize(
         rs, mod, symbols, rolloff=rolloff, offset=offset, phase=phase, drift_ppm=drift, esn0=esn0,
-        level_dbfs=rng.uniform(-15, -10), delay=rng.random(), seed=args.seed * 1000 + ch,
-        dropout=(args.samples // 2, 600) if los else None, level_steps=args.level_steps.get(ch, ()))
+        level_dbfs=level, delay=delay, seed=args.seed * 1000 + ch,
+        dropout=(args.samples // 2, 600) if los else None, level_steps=args.level_steps.get(ch, ()),
+        echo=echo)
     samples, _ = gen_case.quantize(signal[:args.samples])
 
     if args.long:
@@ -100,6 +118,8 @@ def plan_channel(ch, args, rng):
         "los": 16 if los else 0,
         "occ": (rng.choice((0, 48, 128)) << 8) | rng.choice((10, 16)),
     }
+    if ch in args.echo_start:
+        words = dict(RECOMMENDED, cfg=1 | (mod << 1) | (plan << 4), nco_inc=inc)
     return {"ch": ch, "words": words, "samples": samples, "rs": rs, "mod": mod, "esn0": esn0,
             "offset": offset, "level_steps": args.level_steps.get(ch, ())}
 
@@ -107,7 +127,8 @@ def plan_channel(ch, args, rng):
 def plan_cases(args, folder):
     rng = random.Random(args.seed)
     globals_ = dict(GLOBAL_RESET)
-    globals_["stats_window"] = args.stats_window
+    if not args.recommended:
+        globals_["stats_window"] = args.stats_window
     if args.eq_diverge is not None:
         globals_["eq_diverge"] = args.eq_diverge
     if args.agc_track is not None:
@@ -118,7 +139,8 @@ def plan_cases(args, folder):
         globals_["eq_anchor"] = args.eq_anchor
     if args.eq_phase is not None:
         globals_["eq_phase"] = args.eq_phase
-    globals_["profiles"] = (0x12330861, 0x12330820, 0x1A4520C3, 0x12330861)
+    if not args.recommended:
+        globals_["profiles"] = (0x12330861, 0x12330820, 0x1A4520C3, 0x12330861)
     if args.cpd_channels:
         globals_["profiles"] = globals_["profiles"][:3] + (CPD_PROFILE,)
     cases = [plan_channel(ch, args, rng) for ch in args.channels]
@@ -512,6 +534,15 @@ def main():
                         help="EQ_ANCHOR, the reset value by default")
     parser.add_argument("--eq-phase", type=lambda text: int(text, 0), default=None,
                         help="EQ_PHASE, the reset value by default")
+    parser.add_argument("--echo-start", default="",
+                        help="channels of the echo-from-the-start case at the recommended "
+                             "settings, as ch:delay:gain:degrees:offset with the delay in "
+                             "symbols and the offset in kHz, for example 3:2:0.316:90:-30")
+    parser.add_argument("--echo-mod", default="qam1024", help="modulation of --echo-start")
+    parser.add_argument("--echo-rate", type=float, default=7.0, help="Msym/s of --echo-start")
+    parser.add_argument("--echo-esn0", type=float, default=40.0, help="Es/N0 of --echo-start")
+    parser.add_argument("--recommended", action="store_true",
+                        help="every global register at its reset value")
     parser.add_argument("--loss-above-lock", action="store_true",
                         help="MER_LOSS 2 dB above MER_LOCK on every third channel, for loss of lock")
     parser.add_argument("--long", action="store_true", help="acquisition settings of the long run")
@@ -544,6 +575,11 @@ def main():
         ch, first, step_db = item.split(":")
         level_steps.setdefault(int(ch), []).append((int(first), float(step_db)))
     args.level_steps = level_steps
+    args.echo_start = {int(ch): tuple(float(value) for value in rest) for ch, *rest in
+                       (item.split(":") for item in filter(None, args.echo_start.split(",")))}
+    if any(len(case) != 4 for case in args.echo_start.values()):
+        parser.error("--echo-start takes ch:delay:gain:degrees:offset")
+    args.echo_mod = gen_case.mod_code(args.echo_mod)
     args.gaps = {int(ch): (int(k), action) for ch, k, action in
                  (item.split(":") for item in filter(None, args.gaps.split(",")))}
     for ch, (k, action) in args.gaps.items():
