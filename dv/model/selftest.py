@@ -2267,6 +2267,17 @@ def test_mma():
               f"bias_err {unit.bias_err}")
         check(unit.mode in eq.DD_MODES, f"mode {mode} without the EQ_DD flag")
 
+    # EQ_GATED_DFE stores g itself while the fast count runs, where v is 2 (256-QAM)
+    unit = eq.Equalizer()
+    for job_mode in (eq.EQ_CMA, eq.EQ_DD, eq.EQ_GATED_DFE):
+        unit.filter((300, 100), (-200, 50), job_mode, 0x70000068, mod=5)
+        unit.back_error((9000, -4000), (-216, 96))
+        unit.finish((17, -7), (-216, 96), (10, 20), 5, 0)
+        if job_mode == eq.EQ_DD:
+            check(unit.mu_d == 9 - eq.DFE_FAST[5] == 7, f"fast DFE step of DD {unit.mu_d}")
+    check((unit.mu_s, unit.mu_d, unit.fast) == (6, 9, 4095),
+          f"EQ_GATED_DFE after DD stores {(unit.mu_s, unit.mu_d, unit.fast)}")
+
     # A DD job after either mode takes the fast DFE step, v being 0 on 1024-QAM
     for mode in (eq.EQ_MMA, eq.EQ_GATED_DFE):
         unit = eq.Equalizer()
@@ -2328,6 +2339,43 @@ def test_mma():
         check(out["err"] == slice_point(*out["q"], 7)[1], f"record error of mode {mode}")
         if mode == eq.EQ_MMA:
             check(path.eq.s == want and path.eq.e_d == error, f"stored errors of job {n}")
+
+    # The same in the channel model, on EQ_MMA jobs in TRACK
+    stored = channel_mma_run(rng)
+    check(len(stored) >= 300, f"{len(stored)} channel jobs")
+    for sine, cosine, e_mma, s, e_d, err in stored:
+        want = (sat(rnd(e_mma[0] * cosine - e_mma[1] * sine, 14), 16),
+                sat(rnd(e_mma[1] * cosine + e_mma[0] * sine, 14), 16))
+        check(s == want and e_d == e_mma, f"channel stores s {s} and e_d {e_d}, expected {want}")
+    check(any(e_mma != err for *_, e_mma, _, _, err in stored), "e_mma never differs from e")
+
+
+def channel_mma_run(rng):
+    """A channel model whose controller holds TRACK in EQ_MMA, the stored s of every job."""
+    words = {"cfg": 1 | (7 << 1), "nco_inc": gen_case.rate_words(7e6)[1], "tau": 0, "ring_w": 0,
+             "mer_thr": 0, "dwell": 0x10000400, "timeout": 0, "freq_step": 0x04000000,
+             "freq_window": 0x08000000, "freq_limit": FREQ_LIMIT_RESET, "scurve_phase": 0,
+             "los": 0, "occ": 0x10}
+    unit = Channel(0, words)
+    control = unit.recovery.control
+
+    def held(*args, **kwargs):
+        ctl = control(*args, **kwargs)
+        return dict(ctl, gear=carrier_loop.GEAR_TRACK, freeze=False, eq_mode=eq.EQ_MMA)
+
+    unit.recovery.control = held
+    finish = unit.equalizer.finish
+    stored = []
+
+    def kept(decision, err, err_ffe, mod, eq_diverge):
+        out = finish(decision, err, err_ffe, mod, eq_diverge)
+        stored.append((unit.carrier.sine, unit.carrier.cosine, unit.equalizer.e_mma,
+                       unit.equalizer.s, unit.equalizer.e_d, err))
+        return out
+
+    unit.equalizer.finish = kept
+    unit.run(rng.integers(-600, 600, size=(800, 2)))
+    return stored
 
 
 def symbolpath_module():
