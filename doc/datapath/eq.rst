@@ -392,8 +392,9 @@ port ``i_eq_fine``). A value of 0 selects the modulation's default, 1 to
 fields sampled at issue.
 
 The job also stores the fast count k, the DD jobs left at the fast DFE
-step. A CMA, GATED, MMA or GATED_DFE job sets the fast count to 4,095, a DD or fine job
-lowers it by one down to 0, and a FREEZE job keeps it. A DD job that
+step. A CMA or gated job sets the fast count to 4,095, and so does a job
+in either mode of the multimodulus phase. A DD or fine job lowers it by
+one down to 0, and a FREEZE job keeps it. A DD job that
 reads k above 0 stores ``max(g - v, 0)`` as mu_d, with v from the table
 below, so the DFE adapts 2^v times faster over the first 4,095 DD jobs
 after CMA. The fine step does not use k. The reset value of k is 0 (see

@@ -63,7 +63,7 @@ def read_spec():
         dfe_fast[MODULATIONS.index(name)] = int(fast)
     if None in dd_defaults:
         raise ValueError(f"{SPEC}: DD default table misses a modulation")
-    found = re.search(r"A CMA, GATED, MMA or GATED_DFE job sets the fast count to ([0-9,]+)", text)
+    found = re.search(r"A CMA or gated job sets the fast count to ([0-9,]+)", text)
     if found is None:
         raise ValueError(f"{SPEC}: fast count rule not found")
     fast_jobs = int(found.group(1).replace(",", ""))
