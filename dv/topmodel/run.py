@@ -12,6 +12,7 @@ ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__)
 sys.path.insert(0, os.path.join(ROOT, "dv"))
 
 from model import gen_case  # noqa: E402
+from model.eq import EQ_GATED, EQ_GATED_DFE, EQ_MMA  # noqa: E402
 from model.channel import (FREQ_LIMIT_RESET, GLOBAL_RESET, WORDS, Channel, hold_back,  # noqa: E402
                            pack_record, unpack_record)
 from model.recovery import (EVENTS, HELD_FULL, HELD_TRACK_OFF, HELD_TRACK_ON, ST_ACQ,  # noqa: E402
@@ -313,6 +314,15 @@ def model_channel(item):
     case, globals_ = item
     start = time.time()
     channel = Channel(case["ch"], case["words"], globals_)
+    modes = {}
+    control = channel.recovery.control
+
+    def counted(*args, **kwargs):
+        ctl = control(*args, **kwargs)
+        modes[ctl["eq_mode"]] = modes.get(ctl["eq_mode"], 0) + 1
+        return ctl
+
+    channel.recovery.control = counted
     channel.run(case["samples"])
     records = hold_back(channel.records)
     path, last = [], None
@@ -324,7 +334,7 @@ def model_channel(item):
             "raw_valid": sum(r["valid"] for r in channel.records),
             "status": channel.status, "sticky": channel.sticky, "path": path,
             "commands": channel.commands, "requests": channel.requests,
-            "collision": channel.collision,
+            "collision": channel.collision, "modes": modes,
             "seconds": time.time() - start}
 
 
@@ -354,6 +364,12 @@ def path_text(path, upto=None):
     return " ".join(steps[-8:])
 
 
+def mode_text(modes):
+    """Jobs of the multimodulus phase, where there are any."""
+    jobs = [modes.get(EQ_MMA, 0), modes.get(EQ_GATED_DFE, 0)]
+    return f", {jobs[0]} EQ_MMA and {jobs[1]} EQ_GATED_DFE jobs" if any(jobs) else ""
+
+
 def command_text(commands):
     kinds = [command["kind"] for _, command in commands]
     return ", ".join(f"{kinds.count(kind)} {name}" for kind, name in
@@ -372,7 +388,8 @@ def compare_model(cases, models, records, status, sticky, delivered):
               f"Es/N0 {case['esn0']:.1f} dB, offset {case['offset'] / 1e3:.1f} kHz, "
               f"{delivered.get(ch, 0)} samples, {len(seen)} records ({len(expected)} expected, "
               f"{valid} valid out, {model['raw_valid']} valid before the hold-back), "
-              f"commands {command_text(model['commands'])}, states {path_text(model['path'])}")
+              f"commands {command_text(model['commands'])}, states {path_text(model['path'])}"
+              + mode_text(model["modes"]))
         if delivered.get(ch) != len(case["samples"]):
             print(f"    channel {ch}: {delivered.get(ch)} samples delivered, "
                   f"{len(case['samples'])} in the case")
@@ -462,6 +479,22 @@ def compare_alone(channels, records, alone_records):
     return errors
 
 
+def check_phases(mma, gated, models):
+    """The channels named run the multimodulus phase, or enter TRACK in the gated phase alone."""
+    errors = 0
+    for ch in mma:
+        if not models[ch]["modes"].get(EQ_MMA):
+            print(f"    channel {ch} runs no EQ_MMA job in the model")
+            errors += 1
+    for ch in gated:
+        modes = models[ch]["modes"]
+        if modes.get(EQ_MMA) or not modes.get(EQ_GATED):
+            print(f"    channel {ch} runs {modes.get(EQ_MMA, 0)} EQ_MMA and "
+                  f"{modes.get(EQ_GATED, 0)} EQ_GATED jobs in the model")
+            errors += 1
+    return errors
+
+
 def check_tracking(channels, models):
     """The channels named must reach TRACK with every record comparable."""
     errors = 0
@@ -520,6 +553,11 @@ def main():
                         help="input level steps as ch:sample:dB, for example 12:10500:-6,3:6000:6")
     parser.add_argument("--expect-track", default="",
                         help="channels that must enter TRACK in the model and be compared in full")
+    parser.add_argument("--expect-mma", default="",
+                        help="channels that must run the multimodulus phase in the model")
+    parser.add_argument("--expect-gated", default="",
+                        help="channels that must enter TRACK in the gated phase and run no "
+                             "multimodulus phase in the model")
     parser.add_argument("--min-valid", type=int, default=0,
                         help="least number of valid records that must match the model")
     parser.add_argument("--ready-low", type=float, default=0.0, help="share of cycles with TREADY low")
@@ -563,6 +601,8 @@ def main():
     args.starve_channels = channel_list(args.starve_channels)
     args.alone = channel_list(args.alone)
     args.expect_track = channel_list(args.expect_track)
+    args.expect_mma = channel_list(args.expect_mma)
+    args.expect_gated = channel_list(args.expect_gated)
     args.cpd_channels = channel_list(args.cpd_channels)
     args.track_channels = channel_list(args.track_channels)
     args.untimed_channels = channel_list(args.untimed_channels)
@@ -634,6 +674,7 @@ def main():
             errors += compare_alone(args.alone, logs["32 channels"][0], alone_records)
     print(event_summary(models))
     errors += check_tracking(args.expect_track, models)
+    errors += check_phases(args.expect_mma, args.expect_gated, models)
     errors += check_gaps(compared, models)
     errors += check_level_steps(compared, models)
     errors += check_valid(compared, models, records, args.min_valid)
