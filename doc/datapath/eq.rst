@@ -912,8 +912,10 @@ Apart from their stored errors, both modes act as the other TRACK modes.
 
 * The update is that of DD. Both filters adapt, the DFE output is
   subtracted from z, and the leakage and the anchor turn apply.
-* The output bias is held, because neither mode is ``EQ_DD`` or
-  ``EQ_FINE`` and ``bias_err`` stays clear.
+* Their stored errors never step the output bias, because neither mode
+  is ``EQ_DD`` or ``EQ_FINE``, so both store ``bias_err`` clear. A job in
+  either mode still applies the step of an error that a DD or fine job
+  stored before it, by the rule of Output bias.
 * The fast count is set to 4,095, as after a CMA or gated job.
 * The divergence checks run as in every mode, the power check on the
   stored s.

@@ -265,7 +265,7 @@ module tb_eq;
           first  = err_queue.pop_front();
           second = err_queue.pop_front();
           $fwrite(out_fd, " %0d %0d", first, second);
-          $fdisplay(out_fd, " %0d %0d %0d", eq_dd, parity_err, diverge);
+          $fdisplay(out_fd, " %0d %0d %0d %0d", eq_dd, parity_err, diverge, mma_select);
         end
         records++;
       end
