@@ -120,7 +120,8 @@ def plan_channel(ch, args, rng):
         "occ": (rng.choice((0, 48, 128)) << 8) | rng.choice((10, 16)),
     }
     if ch in args.echo_start:
-        words = dict(RECOMMENDED, cfg=1 | (mod << 1) | (plan << 4), nco_inc=inc)
+        # LOS by timeout shows in status only, after the last sample, so it is off as elsewhere
+        words = dict(RECOMMENDED, cfg=1 | (mod << 1) | (plan << 4), nco_inc=inc, los=0)
     return {"ch": ch, "words": words, "samples": samples, "rs": rs, "mod": mod, "esn0": esn0,
             "offset": offset, "level_steps": args.level_steps.get(ch, ())}
 
