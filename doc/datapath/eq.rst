@@ -924,24 +924,36 @@ Apart from their stored errors, both modes act as the other TRACK modes.
 Selection flag
 ^^^^^^^^^^^^^^
 
-On every job the unit judges whether the FFE holds a far echo, from the
-taps that the job writes back to RAM 4 (after its update, the held taps
-on a FREEZE job). For taps k = 4, 8 and 12 it forms
+On every job the unit judges whether the FFE holds a late echo two
+symbols out, from the taps that the job writes back to RAM 4 (after its
+update, the held taps on a FREEZE job). These are the taps that the
+channel's next job reads. All values are the parts at the multipliers
+(Q2.14, ``trunc(w, 8)``), so wr[k] and wi[k] below are 16-bit integers.
 
-* ``m[k] = |trunc(wr[k], 8)| + |trunc(wi[k], 8)|``
+#. The quadrant of tap 8 is 0 when ``|wr[8]| >= |wi[8]|`` and wr[8] >= 0,
+   2 when ``|wr[8]| >= |wi[8]|`` and wr[8] < 0, 1 when
+   ``|wr[8]| < |wi[8]|`` and wi[8] > 0, and 3 otherwise.
+#. The start taps at the multipliers, s[10] = -330 and s[12] = 308, are
+   turned into that quadrant. The turned value of tap k is (s[k], 0),
+   (0, s[k]), (-s[k], 0) or (0, -s[k]) for quadrants 0 to 3, as
+   (real, imaginary).
+#. For k = 10 and 12 the deviation is
+   ``d[k] = |wr[k] - tr[k]| + |wi[k] - ti[k]|`` with (tr[k], ti[k]) the
+   turned value, and ``m8 = |wr[8]| + |wi[8]|``.
+#. ``o_mma_select`` is raised when ``d[12] > trunc(m8, 4)`` and
+   ``d[12] > 2 d[10]``.
 
-from the parts at the multipliers (Q2.14), and raises ``o_mma_select``
-when
-
-* ``m[4] + m[12] > trunc(m[8], 3)``.
-
-Tap 8 is the reference tap, and taps 4 and 12 weight the interpolants two
-symbols after and before it. The linear inverse of an echo c two symbols
-late, 1 - c z^-2, puts -c times the reference on tap 12, and that of an
-echo two symbols early on tap 4. The start taps give ``m[4] + m[12]`` = 616 against
-``trunc(8551, 3)`` = 1068, so the flag is clear on the reset taps, and
-also with tap 8 alone. The recovery controller reads the flag on the job
-that enters TRACK and on no other.
+The constants are those of the start taps whatever ``SPIKE`` says. Tap 8
+is the reference tap, and taps 10 and 12 weight the interpolants one and
+two symbols older. The linear inverse of an echo c two symbols late,
+1 - c z^-2, adds a copy of the reference around tap 12, turned by the
+echo's phase, and leaves tap 10 near its start value. The inverse of an
+echo half a symbol late decays by c per tap from tap 9, so it moves tap
+10 more than tap 12, and without an echo both stay near the start taps.
+The start taps give d[10] = d[12] = 0, so the flag is clear on them. The
+recovery controller reads the flag on the job that enters TRACK and on no
+other, so the taps judged are those that the first TRACK job reads unless
+a divergence or a parity error replaces them.
 
 Start taps
 ~~~~~~~~~~
@@ -2550,9 +2562,11 @@ Pipeline notes
   squares and products are split like those of the CMA error. The
   slicer's error waits for b in a delay line, and e_mma waits beside the
   back-rotation for the store.
-* The selection flag takes four cycles from the tap write-back registers
-  (part magnitudes, tap sums, the sum of taps 4 and 12 beside the shift of
-  tap 8, compare) and travels with the job's control to W6.
+* The selection flag takes four cycles from the write-back register of
+  taps 8 to 15 (the magnitudes of tap 8 beside each part of taps 10 and
+  12 less and plus its start value, then the quadrant beside the
+  magnitudes of those candidates, then the deviations, then both
+  compares) and travels with the job's control to W6.
 * Every multiply whose full product is wider than 24 bits (the on-time
   filter, the FFE update, both CMA and both MMA products and the error power) is split
   at the middle of one operand, the sample, the error or the scale. The

@@ -153,9 +153,19 @@ def mma_error(q):
 
 
 def selection(taps):
-    """The far-echo flag from |re| + |im| of the taps at the multipliers."""
-    size = np.abs(trunc(taps, 8)).sum(axis=1)
-    return bool(size[list(MMA["outer"])].sum() > trunc(size[MMA["reference"]], MMA["shift"]))
+    """The far-echo flag: taps 10 and 12 against the start taps turned to tap 8's quadrant."""
+    parts = trunc(taps, 8)
+    wr, wi = int(parts[REF_TAP, 0]), int(parts[REF_TAP, 1])
+    if abs(wr) >= abs(wi):
+        turn = (1, 0) if wr >= 0 else (-1, 0)
+    else:
+        turn = (0, 1) if wi > 0 else (0, -1)
+    deviation = {}
+    for k, start in MMA["start"].items():
+        target = np.array([start * turn[0], start * turn[1]])
+        deviation[k] = int(np.abs(parts[k] - target).sum())
+    return deviation[12] > trunc(abs(wr) + abs(wi), MMA["shift"]) and \
+        deviation[12] > 2 * deviation[10]
 
 
 def bound_hit(taps, bound):

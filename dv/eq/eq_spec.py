@@ -83,12 +83,14 @@ def read_mma(text):
     mma = [row for row in rows if row[0] == "``EQ_MMA``"]
     if len(mma) != 1 or mma[0][3] != "e_mma":
         raise ValueError(f"{SPEC}: stored errors of EQ_MMA not found")
-    found = re.search(r"``m\[(\d+)\] \+ m\[(\d+)\] > trunc\(m\[(\d+)\], (\d+)\)``", text)
-    if found is None:
+    found = re.search(r"s\[10\] = (-?[0-9]+) and s\[12\] = (-?[0-9]+)", text)
+    rule = re.search(r"``d\[12\] > trunc\(m8, ([0-9]+)\)`` and\s+``d\[12\] > 2 d\[10\]``",
+                     text)
+    if found is None or rule is None:
         raise ValueError(f"{SPEC}: selection flag rule not found")
-    outer = (int(found.group(1)), int(found.group(2)))
-    return {"modulus": modulus, "dfe_step": int(mma[0][4]), "outer": outer,
-            "reference": int(found.group(3)), "shift": int(found.group(4))}
+    return {"modulus": modulus, "dfe_step": int(mma[0][4]),
+            "start": {10: int(found.group(1)), 12: int(found.group(2))},
+            "shift": int(rule.group(1))}
 
 
 START_TAPS, CMA_GROWTH, LEAK_GROWTH, DD_DEFAULTS, DFE_FAST, FAST_JOBS, MMA = read_spec()

@@ -951,88 +951,137 @@ def mma_error(rng):
     return scenario, check
 
 
-def mma_select(rng):
-    """The selection flag across its threshold as CMA builds the inverse of a 2T echo.
+def select_margins(taps):
+    """Margins d12 - trunc(m8, 4) and d12 - 2 d10 of the selection flag, from the spec's rule."""
+    parts = taps >> 8
+    wr, wi = parts[..., 8, 0], parts[..., 8, 1]
+    real_axis = np.abs(wr) >= np.abs(wi)
+    turn_r = np.where(real_axis, np.where(wr >= 0, 1, -1), 0)
+    turn_i = np.where(real_axis, 0, np.where(wi > 0, 1, -1))
+    deviation = {}
+    for k, start in eq_spec.MMA["start"].items():
+        deviation[k] = (np.abs(parts[..., k, 0] - start * turn_r)
+                        + np.abs(parts[..., k, 1] - start * turn_i))
+    magnitude = np.abs(wr) + np.abs(wi)
+    return (deviation[12] - (magnitude >> eq_spec.MMA["shift"]),
+            deviation[12] - 2 * deviation[10])
 
-    A fast CMA step builds the echo's inverse until the margin m4 + m12 - trunc(m8, 3) of the
-    written taps comes within 300 of zero in the reference, and slower ones from 30 below zero
-    then take it across, by about one LSB per job, so the flag is compared exactly at its
-    threshold. Channel 3 has the echo two symbols early (tap 4), channel 4 alternates FREEZE
-    and CMA windows after the first switch, and channels 5 and 6 run without an echo from tap
-    8 alone and from the start taps, at the middle step throughout.
+
+def rotated(mid, ontime, angles):
+    """Both interpolants of each job turned by that job's angle."""
+    out = []
+    for line in (mid, ontime):
+        turned = (line[:, 0] + 1j * line[:, 1]) * np.exp(1j * angles)
+        out.append(np.stack([np.round(turned.real), np.round(turned.imag)], axis=-1)
+                   .astype(np.int64))
+    return out
+
+
+def mma_select(rng):
+    """The selection flag across both of its thresholds, with tap 8 in each quadrant.
+
+    Each channel starts from the start taps on the RRC stream they match. DD follows a slow turn
+    of the input, which walks every tap to the wanted angle of tap 8, and CMA then builds the
+    inverse of an echo on the turned stream with the anchor off. Behind a 2T echo a fast CMA
+    step runs until the smaller of the flag's two margins comes within 300 of zero in the
+    reference, and slower ones from 30 and 8 below zero take it across by about one LSB per job,
+    so
+    the flag is compared exactly at its threshold, where either d12 against trunc(m8, 4) or d12
+    against 2 d10 decides it. Channel 2 alternates FREEZE and CMA windows after its first
+    switch, channel 7 builds the inverse from tap 8 alone, and an echo one symbol late beside
+    the 2T echo holds d12 near 2 d10 on channel 8. Channels 4, 5 and 6 (T/2 and 2T echoes
+    together, a T/2 echo alone, no echo) must keep the flag clear.
     """
     scenario = Scenario()
-    stages = ((-300, 6), (-30, 8), (None, 10))  # (margin that ends the stage, CMA field)
-    cases = {  # ch: (echo at T/2 delays, SPIKE)
-        0: ({0: 1.0, 4: 0.3j}, SPIKE),
-        1: ({0: 1.0, 4: -0.25}, SPIKE),
-        2: ({0: 1.0, 4: 0.15 + 0.15j}, 0),
-        3: ({0: 0.22, 4: 1.0}, SPIKE),
-        4: ({0: 1.0, 4: 0.3 * np.exp(1j)}, SPIKE),
-        5: ({0: 1.0}, SPIKE),
-        6: ({0: 1.0}, 0),
+    walk, hold, count = 1500, 500, 6000
+    stages = ((-300, 6), (-30, 8), (-8, 10), (None, 11))  # (margin that ends the stage, CMA field)
+    cases = {  # ch: (angle of tap 8 in degrees, echo at T/2 delays, flag crosses, SPIKE)
+        0: (10, {0: 1.0, 4: 0.3j}, True, 0),
+        1: (100, {0: 1.0, 4: -0.25}, True, 0),
+        2: (190, {0: 1.0, 4: 0.3 * np.exp(1j)}, True, 0),
+        3: (280, {0: 1.0, 4: 0.25}, True, 0),
+        4: (-20, {0: 1.0, 1: 0.2, 4: 0.3}, False, 0),
+        5: (100, {0: 1.0, 1: 0.316j}, False, 0),
+        6: (280, {0: 1.0}, False, 0),
+        7: (0, {0: 1.0, 4: 0.3j}, True, SPIKE),
+        8: (-20, {0: 1.0, 2: 0.1, 4: 0.35}, True, 0),
     }
-    count = 6000
     plans = {}
-    for ch, (echo, spike) in cases.items():
-        scenario.channel(ch, QAM16)
-        mid, ontime = channel_samples(rng, QAM16, count, 30.0, echo=echo, matched=not spike)
+    for ch, (angle, echo, tested, spike) in cases.items():
+        scenario.channel(ch, QAM16, phase=0.0)
+        turn = -np.deg2rad(angle)
+        ramp = turn * np.concatenate([np.zeros(100), np.linspace(0.0, 1.0, walk), np.ones(hold)])
+        mid, ontime = channel_samples(rng, QAM16, len(ramp), 30.0, echo={0: 1.0}, matched=True)
+        mid, ontime = rotated(mid, ontime, ramp)
+        echo_mid, echo_ontime = channel_samples(rng, QAM16, count, 30.0, echo=echo, matched=True)
+        echo_mid, echo_ontime = rotated(echo_mid, echo_ontime, np.full(count, turn))
+        mid, ontime = np.vstack([mid, echo_mid]), np.vstack([ontime, echo_ontime])
         model = eq_ref.Equalizer(NUM_CH)
         loop = eq_ref.Loop(*scenario.loops[ch])
-        stage = 1 if ch in (5, 6) else 0
+        stage = 0 if tested else 1
         plans[ch] = []
-        for n in range(count):
-            mode = eq_ref.CMA
-            if ch == 4 and stage and (n // 40) % 5 == 0:
-                mode = eq_ref.FREEZE
-            step = eq_step(stages[stage][1], 0, 0, 12)
+        for n in range(len(mid)):
+            anchor = eq_ref.ANCHOR_OFF | spike
+            if n < len(ramp) and not spike:
+                mode, step = eq_ref.DD, eq_step(2, 2, 5)
+            else:
+                mode = eq_ref.CMA
+                if ch == 2 and stage and (n // 40) % 5 == 0:
+                    mode = eq_ref.FREEZE
+                step = eq_step(stages[stage][1], 0, 0, 12)
             scenario.add(ch, mid[n], ontime[n], mode, step, eq_diverge(), reinit=int(n == 0),
-                         anchor=spike)
+                         anchor=anchor)
             plans[ch].append(mode)
             model.job(ch, mid[n], ontime[n], int(n == 0), mode, QAM16, step, eq_diverge(), loop,
-                      None, spike, 0)
-            size = np.abs(model.ctx[ch].ffe >> 8).sum(axis=1)
+                      None, anchor, 0)
             end = stages[stage][0]
-            if ch not in (5, 6) and end is not None and size[4] + size[12] - (size[8] >> 3) >= end:
+            if mode != eq_ref.DD and tested and end is not None and \
+                    min(select_margins(model.ctx[ch].ffe)) >= end:
                 stage += 1
 
     def check(records):
         errors = flag_logged(records, cases)
         _, reference = scenario.reference()
         margins = {}
-        for ch in cases:
+        exact = [0, 0]  # jobs with d12 - trunc(m8, 4), and with d12 - 2 d10, at 0 or 1 and deciding
+        for ch, (angle, echo, tested, spike) in cases.items():
             taps = replay_taps(scenario, ch)
-            size = np.abs(taps >> 8).sum(axis=2)
-            margin = size[:, 4] + size[:, 12] - (size[:, 8] >> 3)
-            margins[ch] = margin
+            first, second = select_margins(taps)
+            margins[ch] = (first, second)
             flags = np.array([row["select"] for row in reference[ch]])
-            if not np.array_equal(flags, margin > 0):
-                print(f"FAIL: channel {ch} reference flag does not follow the margin")
+            if not np.array_equal(flags, (first > 0) & (second > 0)):
+                print(f"FAIL: channel {ch} reference flag does not follow the margins")
                 errors += 1
-            crossings = int(np.sum(np.diff(flags) != 0))
-            print(f"channel {ch}: margin from {margin.min()} to {margin.max()}, "
-                  f"{crossings} flag changes, margin -1, 0, 1 on "
-                  f"{[int(np.sum(margin == value)) for value in (-1, 0, 1)]} jobs")
-        still = [ch for ch in (0, 1, 2, 3, 4)
-                 if np.all(margins[ch] > 0) or np.all(margins[ch] <= 0)]
-        if still:
-            print(f"FAIL: channels {still} never cross the threshold")
-            errors += 1
-        at = [int(sum(np.sum(margins[ch] == value) for ch in range(5))) for value in (-1, 0, 1)]
-        if min(at) < 5 or not (np.any(margins[3] == 0) and np.any(margins[3] == 1)):
-            print(f"FAIL: too few jobs at the threshold ({at} at -1, 0 and 1, channel 3 "
-                  "must reach 0 and 1)")
-            errors += 1
-        for ch in (5, 6):
-            if np.any(margins[ch] > 0):
-                print(f"FAIL: channel {ch} raises the flag without an echo")
+            least = np.minimum(first, second)
+            at = [int(np.sum(least == value)) for value in (-1, 0, 1)]
+            exact[0] += int(np.sum(((first == 0) | (first == 1)) & (second > 0)))
+            exact[1] += int(np.sum(((second == 0) | (second == 1)) & (first > 0)))
+            final = taps[-1, 8] >> 8
+            print(f"channel {ch}: tap 8 at {np.degrees(np.angle(complex(*final))):.1f} degrees at "
+                  f"the end, {int(flags.sum())} jobs flagged, {int(np.sum(np.diff(flags) != 0))} "
+                  f"changes, smaller margin at -1, 0, 1 on {at} jobs")
+            if tested and min(at) == 0:
+                print(f"FAIL: channel {ch} does not reach the threshold exactly")
                 errors += 1
-        frozen = [n for n, mode in enumerate(plans[4]) if mode == eq_ref.FREEZE]
-        held = [n for n in frozen if margins[4][n] != margins[4][n - 1]]
-        if held:
-            print(f"FAIL: channel 4 margin moves on FREEZE job {held[0]}")
+            elif not tested and flags.any():
+                print(f"FAIL: channel {ch} raises the flag")
+                errors += 1
+            quadrant = int((angle % 360 + 45) // 90) % 4
+            real_axis = abs(final[0]) >= abs(final[1])
+            seen = (0 if final[0] >= 0 else 2) if real_axis else (1 if final[1] > 0 else 3)
+            if seen != quadrant:
+                print(f"FAIL: channel {ch} tap 8 ends in quadrant {seen}, wanted {quadrant}")
+                errors += 1
+        print(f"jobs deciding the flag at 0 or 1: d12 - trunc(m8, 4) {exact[0]}, "
+              f"d12 - 2 d10 {exact[1]}")
+        if min(exact) < 10:
+            print("FAIL: a threshold of the flag is not reached exactly")
             errors += 1
-        print(f"channel 4: margin held on all {len(frozen)} FREEZE jobs")
+        frozen = [n for n, mode in enumerate(plans[2]) if mode == eq_ref.FREEZE]
+        moved = [n for n in frozen if margins[2][0][n] != margins[2][0][n - 1]]
+        if moved or not frozen:
+            print(f"FAIL: channel 2 margin moves on FREEZE job {moved[:1]} of {len(frozen)}")
+            errors += 1
         return errors
 
     return scenario, check

@@ -42,9 +42,10 @@ MMA_MODULUS = 160694272  # R1, the modulus of one axis on the common grid
 MMA_SHIFT = 15
 MMA_DFE_STEP = 10
 
-# Selection flag of the multimodulus phase, taps +-2T around the reference
-SELECT_TAPS = (4, 12)
-SELECT_SHIFT = 3
+# Selection flag of the multimodulus phase: the start taps 10 and 12 at the multipliers, which
+# the flag turns into the quadrant of tap 8, and the shift of tap 8's magnitude
+SELECT_START = {10: -330, 12: 308}
+SELECT_SHIFT = 4
 
 
 def rrc(t, rolloff):
@@ -93,16 +94,25 @@ def mma_error(q):
     return tuple(error)
 
 
-def tap_magnitude(tap):
-    """|re| + |im| of a tap at the multipliers."""
+def quadrant(tap):
+    """Quadrant 0 to 3 of a tap at the multipliers, the real axis when both parts are equal."""
     w_r, w_i = at_multiplier(tap)
-    return abs(w_r) + abs(w_i)
+    if abs(w_r) >= abs(w_i):
+        return 0 if w_r >= 0 else 2
+    return 1 if w_i > 0 else 3
 
 
 def far_echo(taps):
     """Selection flag of the multimodulus phase from the FFE taps."""
-    outer = sum(tap_magnitude(taps[k]) for k in SELECT_TAPS)
-    return outer > trunc(tap_magnitude(taps[REFERENCE]), SELECT_SHIFT)
+    turn = quadrant(taps[REFERENCE])
+    deviation = {}
+    for k, start in SELECT_START.items():
+        t_r, t_i = ((start, 0), (0, start), (-start, 0), (0, -start))[turn]
+        w_r, w_i = at_multiplier(taps[k])
+        deviation[k] = abs(w_r - t_r) + abs(w_i - t_i)
+    w_r, w_i = at_multiplier(taps[REFERENCE])
+    return (deviation[12] > trunc(abs(w_r) + abs(w_i), SELECT_SHIFT)
+            and deviation[12] > 2 * deviation[10])
 
 
 def anchor_shift(eq_anchor, mod):

@@ -2174,21 +2174,44 @@ def mma_reference(v):
     return max(min(e, 32767), -32768)
 
 
-def taps_with(rng, magnitudes):
-    """Stored FFE taps whose |re| + |im| at the multipliers are the given values by tap."""
-    taps = [(0, 0)] * eq.TAPS
-    for k, magnitude in magnitudes.items():
-        real = int(rng.integers(0, magnitude + 1))
-        parts = []
-        for part in (real, magnitude - real):
-            # A negative part n at the multipliers is any stored value from -256 n to -256 n + 255
-            if rng.integers(2):
-                low = int(rng.integers(0, 256))
-                parts.append(-256 * part + low if part else low)
-            else:
-                parts.append(256 * part + int(rng.integers(0, 256)))
-        taps[k] = tuple(parts)
+def stored_part(rng, value):
+    """A stored tap part whose value at the multipliers is value, with random low bits."""
+    return 256 * value + int(rng.integers(0, 256))
+
+
+def deviated(rng, target, size):
+    """A tap at the multipliers whose |re| + |im| distance from target is size."""
+    real = int(rng.integers(0, size + 1))
+    signs = rng.choice([-1, 1], size=2)
+    return target[0] + int(signs[0]) * real, target[1] + int(signs[1]) * (size - real)
+
+
+def flag_case(rng, turn, size_12, size_10, reference):
+    """Stored FFE taps with tap 8 at reference and taps 10 and 12 at the given deviations from
+    the start taps turned by turn quarter turns."""
+    taps = [(stored_part(rng, int(v)), stored_part(rng, int(v)))
+            for v in rng.integers(-2000, 2000, size=eq.TAPS)]
+    taps[8] = tuple(stored_part(rng, v) for v in reference)
+    for k, size in ((10, size_10), (12, size_12)):
+        start = {10: -330, 12: 308}[k]
+        target = ((start, 0), (0, start), (-start, 0), (0, -start))[turn]
+        taps[k] = tuple(stored_part(rng, v) for v in deviated(rng, target, size))
     return taps
+
+
+def reference_in(rng, turn):
+    """Tap 8 at the multipliers in quadrant turn, the real axis taking |re| = |im|."""
+    big = int(rng.integers(1, 2**15 - 1))
+    small = int(rng.integers(0, big + 1))
+    if turn in (1, 3):
+        small = min(small, big - 1)
+    kind = rng.integers(4)
+    if kind == 0 and turn in (0, 2):
+        small = big  # on the diagonal, which belongs to the real axis
+    elif kind == 1:
+        small = 0
+    small *= int(rng.choice([-1, 1]))
+    return {0: (big, small), 1: (small, big), 2: (-big, small), 3: (small, -big)}[turn]
 
 
 def test_mma():
@@ -2288,39 +2311,66 @@ def test_mma():
         check((unit.mu_d, unit.fast) == (8 - eq.DFE_FAST[7], 4094), f"DD after mode {mode}: "
               f"step {unit.mu_d}, fast count {unit.fast}")
 
-    # Selection flag at its threshold, from the taps the job writes back
-    for trial in range(2000):
-        reference_magnitude = int(rng.integers(0, 2**15))
-        threshold = reference_magnitude >> 3
-        outer = threshold + int(trial % 2)
-        split = int(rng.integers(0, outer + 1))
-        magnitudes = {8: reference_magnitude, 4: split, 12: outer - split}
-        for k in (0, 3, 5, 7, 9, 11, 13, 15):
-            magnitudes[k] = int(rng.integers(0, 2**15))
+    # Selection flag at each of its two thresholds in every quadrant of tap 8, from the taps
+    # the job writes back
+    check([eq.START_TAPS[k][0] >> 8 for k in (10, 12)] == [-330, 308], "start taps 10 and 12")
+    for trial in range(4000):
+        turn = trial % 4
+        reference = reference_in(rng, turn)
+        threshold = (abs(reference[0]) + abs(reference[1])) >> 4
+        above = trial // 4 % 2
+        if trial // 8 % 2:
+            # d12 against trunc(m8, 4), with d10 well below half of d12
+            size_12 = threshold + above
+            size_10 = int(rng.integers(0, size_12 // 2)) if size_12 > 1 else 0
+        else:
+            # d12 against 2 d10, with d12 above trunc(m8, 4)
+            size_10 = int(rng.integers(threshold // 2 + 1, threshold + 2000))
+            size_12 = 2 * size_10 + above
         unit = eq.Equalizer()
-        unit.ffe = taps_with(rng, magnitudes)
+        unit.ffe = flag_case(rng, turn, size_12, size_10, reference)
         unit.filter((1000, 0), (0, 1000), eq.EQ_FREEZE, 0x7000C008, mod=7)
-        check(unit.select == bool(trial % 2), f"flag {unit.select} with m8 {reference_magnitude}, "
-              f"m4 + m12 {outer}")
-    unit = eq.Equalizer(eq.SPIKE)
-    unit.filter((0, 0), (0, 0), eq.EQ_FREEZE, 0x7000C008, mod=7)
-    check(not unit.select, "flag set with tap 8 alone")
-    unit = eq.Equalizer(0)
-    unit.filter((0, 0), (0, 0), eq.EQ_FREEZE, 0x7000C008, mod=7)
-    start = [abs(eq.at_multiplier(unit.ffe[k])[0]) for k in (4, 8, 12)]
-    check(not unit.select and start == [308, 8551, 308], f"flag on the start taps, {start}")
+        want = bool(above) and size_12 > 0
+        check(unit.select == want, f"flag {unit.select} with tap 8 {reference}, d12 {size_12}, "
+              f"d10 {size_10}, quadrant {turn}")
+    for spike in (eq.SPIKE, 0):
+        unit = eq.Equalizer(spike)
+        unit.filter((0, 0), (0, 0), eq.EQ_FREEZE, 0x7000C008, mod=7)
+        check(not unit.select, f"flag set on the reset taps of SPIKE {spike}")
 
-    # The leakage of a CMA job takes both sums across the threshold, so the flag follows the
-    # written taps and not the taps read
+    # A wrong quadrant moves both deviations by twice the start taps: tap 8 on the imaginary axis
+    # with taps 10 and 12 turned with it is clear, the same taps read unturned are set
     unit = eq.Equalizer()
     unit.ffe = [(0, 0)] * eq.TAPS
-    unit.ffe[8] = (800 * 256 + 255, 0)
-    unit.ffe[4] = (101 * 256, 0)
+    unit.ffe[8] = (0, stored_part(rng, 8000))
+    unit.ffe[10] = (0, stored_part(rng, -330))
+    unit.ffe[12] = (stored_part(rng, 800), stored_part(rng, 308))
+    unit.filter((0, 0), (0, 0), eq.EQ_FREEZE, 0, mod=7)
+    check(unit.select, "flag clear on tap 12 turned by 90 degrees with tap 8")
+    unit.ffe[12] = (0, stored_part(rng, 308 + 400))
+    unit.filter((0, 0), (0, 0), eq.EQ_FREEZE, 0, mod=7)
+    check(not unit.select, "flag set on tap 12 at 400 from its turned start value")
+
+    # Tap 8 at zero is in quadrant 0, so taps 10 and 12 are judged against the start taps as
+    # they are
+    unit.ffe[8] = (int(rng.integers(0, 256)), int(rng.integers(0, 256)))
+    unit.ffe[10] = (stored_part(rng, -330), stored_part(rng, 0))
+    unit.ffe[12] = (stored_part(rng, 313), stored_part(rng, 0))
+    unit.filter((0, 0), (0, 0), eq.EQ_FREEZE, 0, mod=7)
+    check(unit.select, "flag clear with tap 8 at zero and tap 12 five above its start value")
+
+    # The leakage of a CMA job takes d12 across trunc(m8, 4), so the flag follows the written
+    # taps and not the taps read
+    unit = eq.Equalizer()
+    unit.ffe = [(0, 0)] * eq.TAPS
+    unit.ffe[8] = (1600 * 256 + 255, 0)
+    unit.ffe[10] = (-330 * 256, 0)
+    unit.ffe[12] = ((308 + 101) * 256, 0)
     before = eq.far_echo(unit.ffe)
     unit.filter((0, 0), (0, 0), eq.EQ_CMA, 1 << 12, eq_anchor=31, mod=7)
-    check(before and not unit.select and eq.at_multiplier(unit.ffe[4])[0] == 100
-          and eq.at_multiplier(unit.ffe[8])[0] == 800, f"flag after leakage {unit.select}, "
-          f"taps {unit.ffe[4]} {unit.ffe[8]}")
+    check(before and not unit.select and eq.at_multiplier(unit.ffe[12])[0] == 308 + 100
+          and eq.at_multiplier(unit.ffe[8])[0] == 1600, f"flag after leakage {unit.select}, "
+          f"taps {unit.ffe[10]} {unit.ffe[12]} {unit.ffe[8]}")
 
     # The carrier rotates e_mma back with the job's phase, and the record keeps the slicer error
     path = symbolpath_module().SymbolPath(7)
