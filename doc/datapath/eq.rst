@@ -2630,7 +2630,8 @@ s = round(2^14 sin θ).
 * Slicer: each axis takes the odd level ``2 trunc(q, 10) + 1`` clamped to
   the outer level of the modulation, and ``e = sat(q - 512 a, 16)``. Only
   square constellations are modelled.
-* Back-rotation: ``e_ffe = sat(rnd(e * (c - js), 14), 16)``.
+* Back-rotation: ``e_ffe = sat(rnd(b * (c - js), 14), 16)`` of the
+  unit's back error b (``o_err_back``).
 
 The latencies are the parameter defaults. The test script builds T/2
 streams of random symbols through a raised-cosine pulse (roll-off 0.25,
@@ -2642,7 +2643,7 @@ alone) unless a test says otherwise. The channels that run with ``SPIKE``
 at 0 take a root-raised-cosine pulse instead (roll-off 0.15, cut 16
 symbols either side, centred in the same place), the shape the start taps
 match. Every test compares every record (y, x_c, x_c,m, q, decision,
-error and the three flags) bit for bit with the reference run of each channel alone,
+error, the three status flags and the selection flag) bit for bit with the reference run of each channel alone,
 and then compares the last context words that each channel wrote to RAM 4,
 5 and 6. The RAMs start from random contents and every channel starts with
 a reinit job.
@@ -2765,6 +2766,41 @@ a reinit job.
        each, with the fast step and with g alone. No valid decision is
        wrong with the fast step, and at least one run has a valid record.
      - Pass, 29 of 32 runs valid, none wrong (one wrong with g alone)
+   * - ``eq_mma_error``
+     - 4 channels of 1024-QAM and one of 256-QAM with full-scale random
+       input, bursts of 6 CMA and 40 ``EQ_MMA`` jobs, then 300 ``EQ_MMA``,
+       20 DD and 20 ``EQ_MMA`` jobs. The first job after each burst has
+       no DFE output, and a lone input sample aimed with the reference's
+       own tap 8 puts q at 0 or next to sqrt(R1). At least 5 parts of q
+       in ``EQ_MMA`` jobs must lie at each of -32768, 32767 and 0, in
+       each of ``|q|`` 12,670 to 12,676 and 12,677 to 12,683 (u at most 0
+       and above 0), and within 768 of each end. The last RAM 6 word holds the CMA step,
+       shift 10 and the fast count 4,095.
+     - Pass, 8,600 records, with 49, 32, 75, 34 and 30 parts in the first
+       five bins
+   * - ``eq_mma_select``
+     - 9 channels of 16-QAM on the RRC stream from the start taps (one from
+       tap 8 alone). DD follows a slow turn of the input, which takes tap
+       8 to 10, 100, 190 or 280 degrees, and CMA with the anchor off then
+       builds the inverse of the channel's echo on the turned stream, at a
+       step that slows as the smaller margin of the flag nears 0 in the
+       reference. The flag must change at margin 0 and 1 on every 2T
+       channel, d12 - trunc(m8, 4) and d12 - 2 d10 must each decide it at
+       0 or 1 on at least 10 jobs, tap 8 must end in the wanted quadrant,
+       a FREEZE window must hold it, and channels behind a T/2 echo, T/2
+       and 2T echoes together and no echo must keep it clear.
+     - Pass, 72,900 records, 78 and 83 jobs at the two thresholds
+   * - ``eq_mma_modes``
+     - 8 channels through directed sequences (CMA, ``EQ_MMA``,
+       ``EQ_GATED_DFE``, DD and FINE, with CMA, FREEZE, DD, GATED and
+       FINE before and after either new mode, on 1024- and 256-QAM) and
+       two channels (1024-QAM and QPSK) that change mode at random among
+       all seven in runs of 1 to 60 jobs. The ``EQ_DD`` flag follows the
+       mode, a job after CMA or GATED has no DFE output, the DFE acts in
+       the new modes, and the last RAM 6 word holds the steps of the last
+       mode (g, not the fast step, after ``EQ_GATED_DFE`` on 256-QAM), the
+       fast count and ``bias_err``. Channel 6 is run again alone.
+     - Pass, 19,868 records, channel 6 alone identical
 
 The reference reads the start taps, m_c and m_l from the tables of this
 document (``dv/eq/eq_spec.py``), not from the RTL, and so does the DD
