@@ -67,7 +67,30 @@ def read_spec():
     if found is None:
         raise ValueError(f"{SPEC}: fast count rule not found")
     fast_jobs = int(found.group(1).replace(",", ""))
-    return start_taps, cma_growth, leak_growth, dd_defaults, dfe_fast, fast_jobs
+    return start_taps, cma_growth, leak_growth, dd_defaults, dfe_fast, fast_jobs, read_mma(text)
 
 
-START_TAPS, CMA_GROWTH, LEAK_GROWTH, DD_DEFAULTS, DFE_FAST, FAST_JOBS = read_spec()
+def read_mma(text):
+    """R1, the DFE shift of EQ_MMA and the taps and shift of the selection flag."""
+    found = re.search(r"with R1 = ([0-9]+)", text)
+    if found is None:
+        raise ValueError(f"{SPEC}: R1 of the multimodulus error not found")
+    modulus = int(found.group(1))
+    if "``u = sat(rnd(v^2 - R1, 15), 16)``" not in text or \
+            "``e_mma = sat(rnd(v * u, 15), 16)``" not in text:
+        raise ValueError(f"{SPEC}: multimodulus error rule not found")
+    rows = table_with_header(text, ["Mode", "s", "mu_s", "e_d", "mu_d"])
+    mma = [row for row in rows if row[0] == "``EQ_MMA``"]
+    if len(mma) != 1 or mma[0][3] != "e_mma":
+        raise ValueError(f"{SPEC}: stored errors of EQ_MMA not found")
+    found = re.search(r"s\[10\] = (-?[0-9]+) and s\[12\] = (-?[0-9]+)", text)
+    rule = re.search(r"``d\[12\] > trunc\(m8, ([0-9]+)\)`` and\s+``d\[12\] > 2 d\[10\]``",
+                     text)
+    if found is None or rule is None:
+        raise ValueError(f"{SPEC}: selection flag rule not found")
+    return {"modulus": modulus, "dfe_step": int(mma[0][4]),
+            "start": {10: int(found.group(1)), 12: int(found.group(2))},
+            "shift": int(rule.group(1))}
+
+
+START_TAPS, CMA_GROWTH, LEAK_GROWTH, DD_DEFAULTS, DFE_FAST, FAST_JOBS, MMA = read_spec()

@@ -2164,6 +2164,376 @@ def test_floor():
         check(found == wait, f"lock {found} TRACK jobs after entry on mod {mod}, expected {wait}")
 
 
+# MULTIMODULUS PHASE
+
+def mma_reference(v):
+    """e_mma of one part, u and the product each rounded half up by 15 bits, as written."""
+    u = (v * v - 160694272 + 2**14) >> 15
+    u = max(min(u, 32767), -32768)
+    e = (v * u + 2**14) >> 15
+    return max(min(e, 32767), -32768)
+
+
+def stored_part(rng, value):
+    """A stored tap part whose value at the multipliers is value, with random low bits."""
+    return 256 * value + int(rng.integers(0, 256))
+
+
+def deviated(rng, target, size):
+    """A tap at the multipliers whose |re| + |im| distance from target is size."""
+    real = int(rng.integers(0, size + 1))
+    signs = rng.choice([-1, 1], size=2)
+    return target[0] + int(signs[0]) * real, target[1] + int(signs[1]) * (size - real)
+
+
+def flag_case(rng, turn, size_12, size_10, reference):
+    """Stored FFE taps with tap 8 at reference and taps 10 and 12 at the given deviations from
+    the start taps turned by turn quarter turns."""
+    taps = [(stored_part(rng, int(v)), stored_part(rng, int(v)))
+            for v in rng.integers(-2000, 2000, size=eq.TAPS)]
+    taps[8] = tuple(stored_part(rng, v) for v in reference)
+    for k, size in ((10, size_10), (12, size_12)):
+        start = {10: -330, 12: 308}[k]
+        target = ((start, 0), (0, start), (-start, 0), (0, -start))[turn]
+        taps[k] = tuple(stored_part(rng, v) for v in deviated(rng, target, size))
+    return taps
+
+
+def reference_in(rng, turn):
+    """Tap 8 at the multipliers in quadrant turn, the real axis taking |re| = |im|."""
+    big = int(rng.integers(1, 2**15 - 1))
+    small = int(rng.integers(0, big + 1))
+    if turn in (1, 3):
+        small = min(small, big - 1)
+    kind = rng.integers(4)
+    if kind == 0 and turn in (0, 2):
+        small = big  # on the diagonal, which belongs to the real axis
+    elif kind == 1:
+        small = 0
+    small *= int(rng.choice([-1, 1]))
+    return {0: (big, small), 1: (small, big), 2: (-big, small), 3: (small, -big)}[turn]
+
+
+def test_mma():
+    rng = np.random.default_rng(46)
+
+    # R1 from one axis of 1024-QAM, and the CMA shift of 1024-QAM
+    levels = np.arange(-31, 32, 2, dtype=float)
+    check(eq.MMA_MODULUS == round(2**18 * (levels ** 4).mean() / (levels ** 2).mean())
+          == 160694272, f"R1 {eq.MMA_MODULUS}")
+    check(eq.MMA_SHIFT == eq.cma_constants(7)[1] == 15, f"MMA shift {eq.MMA_SHIFT}")
+
+    # The error per part at its corners and at random, against the float product
+    corners = [-32768, -32767, -32766, 32767, 32766, 0, 1, -1, 12676, -12676, 12677, 12675,
+               16384, -16384, 15872, -15872, 16383, 511, 512, -512, 513, 2**15 - 512]
+    values = corners + [int(v) for v in rng.integers(-32768, 32768, size=20000)]
+    for v_r, v_i in zip(values, values[1:] + values[:1]):
+        e = eq.mma_error((v_r, v_i))
+        check(e == (mma_reference(v_r), mma_reference(v_i)), f"e_mma of ({v_r}, {v_i}) is {e}")
+        for v, part in ((v_r, e[0]), (v_i, e[1])):
+            ideal = v * (v * v - 160694272) / 2**30
+            check(abs(part - ideal) <= 1 + abs(v) / 2**16,
+                  f"e_mma {part} of {v}, ideal {ideal:.2f}")
+    check(eq.mma_error((0, -32768)) == (0, -27864)
+          and eq.mma_error((-32768, 32767)) == (-27864, 27861), "e_mma at the ends of the range")
+    scales = [(v * v - 160694272 + 2**14) >> 15 for v in (0, -32768, 32767)]
+    check(scales == [-4904, 27864, 27862], f"u at 0 and the ends {scales}")
+
+    # Both modes update the taps as a DD job does and keep the DFE, whatever bias_err reads
+    for trial in range(300):
+        unit = eq.Equalizer()
+        mod = 7
+        unit.ffe = [tuple(int(v) for v in rng.integers(-2**21, 2**21, size=2)) for _ in range(16)]
+        unit.dfe = [tuple(int(v) for v in rng.integers(-2**18, 2**18, size=2)) for _ in range(16)]
+        unit.line = [tuple(int(v) for v in rng.integers(-8000, 8000, size=2)) for _ in range(16)]
+        unit.decisions = [tuple(int(v) for v in 2 * rng.integers(-16, 16, size=2) + 1)
+                          for _ in range(16)]
+        unit.newest = (1, -3)
+        unit.s = tuple(int(v) for v in rng.integers(-3000, 3000, size=2))
+        unit.e_d = tuple(int(v) for v in rng.integers(-3000, 3000, size=2))
+        unit.mu_s, unit.mu_d = int(rng.integers(4, 12)), int(rng.integers(4, 12))
+        unit.bias = tuple(int(v) for v in rng.integers(-2000, 2000, size=2))
+        unit.bias_err = bool(trial % 2)
+        unit.fast = int(rng.integers(0, 4096))
+        eq_step = int(rng.integers(0, 2**16)) | 0x7000 << 16
+        anchor = (0, 31, 9)[trial % 3]
+        mid = tuple(int(v) for v in rng.integers(-8000, 8000, size=2))
+        ontime = tuple(int(v) for v in rng.integers(-8000, 8000, size=2))
+        reference = copy.deepcopy(unit)
+        y_dd, _ = reference.filter(mid, ontime, eq.EQ_DD, eq_step, eq_anchor=anchor, mod=mod)
+        mode = (eq.EQ_MMA, eq.EQ_GATED_DFE)[trial % 2 == 0]
+        y, _ = unit.filter(mid, ontime, mode, eq_step, eq_anchor=anchor, mod=mod)
+        check(y == y_dd and unit.ffe == reference.ffe and unit.dfe == reference.dfe
+              and unit.bias == reference.bias, f"mode {mode} updates unlike DD")
+        check(unit.dfe_output() == reference.dfe_output(), f"mode {mode} DFE output unlike DD")
+
+        # Stored errors and steps
+        q = tuple(int(v) for v in rng.integers(-20000, 20000, size=2))
+        decision, err = slice_point(q[0], q[1], mod)
+        back = unit.back_error(q, err)
+        want_back = (mma_reference(q[0]), mma_reference(q[1])) if mode == eq.EQ_MMA else err
+        check(back == want_back, f"back error {back} of mode {mode}, expected {want_back}")
+        err_ffe = tuple(int(v) for v in rng.integers(-4000, 4000, size=2))
+        unit.finish(decision, err, err_ffe, mod, 0)
+        c, f, g = eq_step & 15, (eq_step >> 4) & 15 or 7, (eq_step >> 8) & 15 or 8
+        if mode == eq.EQ_MMA:
+            want = (err_ffe, max(min(c + 4, 15), 0), want_back, 10)
+        else:
+            power = y[0] ** 2 + y[1] ** 2
+            u = max(min((power - 250085376 + 2**14) >> 15, 32767), -32768)
+            blind = [max(min((part * u + 2**14) >> 15, 32767), -32768) for part in y]
+            gated = tuple(dd if (dd < 0) == (b < 0) else 0 for dd, b in zip(err_ffe, blind))
+            want = (gated, f, err, 10)
+        seen = (unit.s, unit.mu_s, unit.e_d, unit.mu_d)
+        check(seen == want, f"mode {mode} stores {seen}, expected {want}")
+        check(unit.fast == 4095 and not unit.bias_err, f"mode {mode} fast count {unit.fast}, "
+              f"bias_err {unit.bias_err}")
+        check(unit.mode in eq.DD_MODES, f"mode {mode} without the EQ_DD flag")
+
+    # EQ_GATED_DFE stores shift 10 while the fast count runs, where v is 2 (256-QAM)
+    unit = eq.Equalizer()
+    for job_mode in (eq.EQ_CMA, eq.EQ_DD, eq.EQ_GATED_DFE):
+        unit.filter((300, 100), (-200, 50), job_mode, 0x70000068, mod=5)
+        unit.back_error((9000, -4000), (-216, 96))
+        unit.finish((17, -7), (-216, 96), (10, 20), 5, 0)
+        if job_mode == eq.EQ_DD:
+            check(unit.mu_d == 9 - eq.DFE_FAST[5] == 7, f"fast DFE step of DD {unit.mu_d}")
+    check((unit.mu_s, unit.mu_d, unit.fast) == (6, 10, 4095),
+          f"EQ_GATED_DFE after DD stores {(unit.mu_s, unit.mu_d, unit.fast)}")
+
+    # A DD job after either mode takes the fast DFE step, v being 0 on 1024-QAM
+    for mode in (eq.EQ_MMA, eq.EQ_GATED_DFE):
+        unit = eq.Equalizer()
+        for job_mode in (mode, eq.EQ_DD):
+            unit.filter((300, 100), (-200, 50), job_mode, 0x70000068, mod=7)
+            unit.back_error((9000, -4000), (-216, 96))
+            unit.finish((17, -7), (-216, 96), (10, 20), 7, 0)
+        check((unit.mu_d, unit.fast) == (8 - eq.DFE_FAST[7], 4094), f"DD after mode {mode}: "
+              f"step {unit.mu_d}, fast count {unit.fast}")
+
+    # Selection flag at each of its two thresholds in every quadrant of tap 8, from the taps
+    # the job writes back
+    check([eq.START_TAPS[k][0] >> 8 for k in (10, 12)] == [-330, 308], "start taps 10 and 12")
+    for trial in range(4000):
+        turn = trial % 4
+        reference = reference_in(rng, turn)
+        threshold = (abs(reference[0]) + abs(reference[1])) >> 4
+        above = trial // 4 % 2
+        if trial // 8 % 2:
+            # d12 against trunc(m8, 4), with d10 well below half of d12
+            size_12 = threshold + above
+            size_10 = int(rng.integers(0, size_12 // 2)) if size_12 > 1 else 0
+        else:
+            # d12 against 2 d10, with d12 above trunc(m8, 4)
+            size_10 = int(rng.integers(threshold // 2 + 1, threshold + 2000))
+            size_12 = 2 * size_10 + above
+        unit = eq.Equalizer()
+        unit.ffe = flag_case(rng, turn, size_12, size_10, reference)
+        unit.filter((1000, 0), (0, 1000), eq.EQ_FREEZE, 0x7000C008, mod=7)
+        want = bool(above) and size_12 > 0
+        check(unit.select == want, f"flag {unit.select} with tap 8 {reference}, d12 {size_12}, "
+              f"d10 {size_10}, quadrant {turn}")
+    for spike in (eq.SPIKE, 0):
+        unit = eq.Equalizer(spike)
+        unit.filter((0, 0), (0, 0), eq.EQ_FREEZE, 0x7000C008, mod=7)
+        check(not unit.select, f"flag set on the reset taps of SPIKE {spike}")
+
+    # A wrong quadrant moves both deviations by twice the start taps: tap 8 on the imaginary axis
+    # with taps 10 and 12 turned with it is clear, the same taps read unturned are set
+    unit = eq.Equalizer()
+    unit.ffe = [(0, 0)] * eq.TAPS
+    unit.ffe[8] = (0, stored_part(rng, 8000))
+    unit.ffe[10] = (0, stored_part(rng, -330))
+    unit.ffe[12] = (stored_part(rng, 800), stored_part(rng, 308))
+    unit.filter((0, 0), (0, 0), eq.EQ_FREEZE, 0, mod=7)
+    check(unit.select, "flag clear on tap 12 turned by 90 degrees with tap 8")
+    unit.ffe[12] = (0, stored_part(rng, 308 + 400))
+    unit.filter((0, 0), (0, 0), eq.EQ_FREEZE, 0, mod=7)
+    check(not unit.select, "flag set on tap 12 at 400 from its turned start value")
+
+    # Tap 8 at zero is in quadrant 0, so taps 10 and 12 are judged against the start taps as
+    # they are
+    unit.ffe[8] = (int(rng.integers(0, 256)), int(rng.integers(0, 256)))
+    unit.ffe[10] = (stored_part(rng, -330), stored_part(rng, 0))
+    unit.ffe[12] = (stored_part(rng, 313), stored_part(rng, 0))
+    unit.filter((0, 0), (0, 0), eq.EQ_FREEZE, 0, mod=7)
+    check(unit.select, "flag clear with tap 8 at zero and tap 12 five above its start value")
+
+    # The leakage of a CMA job takes d12 across trunc(m8, 4), so the flag follows the written
+    # taps and not the taps read
+    unit = eq.Equalizer()
+    unit.ffe = [(0, 0)] * eq.TAPS
+    unit.ffe[8] = (1600 * 256 + 255, 0)
+    unit.ffe[10] = (-330 * 256, 0)
+    unit.ffe[12] = ((308 + 101) * 256, 0)
+    before = eq.far_echo(unit.ffe)
+    unit.filter((0, 0), (0, 0), eq.EQ_CMA, 1 << 12, eq_anchor=31, mod=7)
+    check(before and not unit.select and eq.at_multiplier(unit.ffe[12])[0] == 308 + 100
+          and eq.at_multiplier(unit.ffe[8])[0] == 1600, f"flag after leakage {unit.select}, "
+          f"taps {unit.ffe[10]} {unit.ffe[12]} {unit.ffe[8]}")
+
+    # The carrier rotates e_mma back with the job's phase, and the record keeps the slicer error
+    path = symbolpath_module().SymbolPath(7)
+    ctl = {"gear": carrier_loop.GEAR_TRACK, "freeze": False, "centre_load": False, "centre": 0}
+    stream = rng.integers(-12000, 12000, size=(400, 2))
+    for n in range(200):
+        mode = eq.EQ_CMA if n < 100 else eq.EQ_MMA
+        path.carrier.phase = int(rng.integers(0, 2**32)) - 2**31
+        out = path.step(tuple(map(int, stream[2 * n])), tuple(map(int, stream[2 * n + 1])),
+                        dict(ctl, eq_mode=mode), reinit=n == 0)
+        sine, cosine = path.carrier.sine, path.carrier.cosine
+        error = eq.mma_error(out["q"]) if mode == eq.EQ_MMA else out["err"]
+        want = (sat(rnd(error[0] * cosine - error[1] * sine, 14), 16),
+                sat(rnd(error[1] * cosine + error[0] * sine, 14), 16))
+        check(out["err_ffe"] == want, f"e_ffe {out['err_ffe']} of mode {mode}, expected {want}")
+        check(out["err"] == slice_point(*out["q"], 7)[1], f"record error of mode {mode}")
+        if mode == eq.EQ_MMA:
+            check(path.eq.s == want and path.eq.e_d == error, f"stored errors of job {n}")
+
+    # The same in the channel model, on EQ_MMA jobs in TRACK
+    stored = channel_mma_run(rng)
+    check(len(stored) >= 300, f"{len(stored)} channel jobs")
+    for sine, cosine, e_mma, s, e_d, err in stored:
+        want = (sat(rnd(e_mma[0] * cosine - e_mma[1] * sine, 14), 16),
+                sat(rnd(e_mma[1] * cosine + e_mma[0] * sine, 14), 16))
+        check(s == want and e_d == e_mma, f"channel stores s {s} and e_d {e_d}, expected {want}")
+    check(any(e_mma != err for *_, e_mma, _, _, err in stored), "e_mma never differs from e")
+
+
+def channel_mma_run(rng):
+    """A channel model whose controller holds TRACK in EQ_MMA, the stored s of every job."""
+    words = {"cfg": 1 | (7 << 1), "nco_inc": gen_case.rate_words(7e6)[1], "tau": 0, "ring_w": 0,
+             "mer_thr": 0, "dwell": 0x10000400, "timeout": 0, "freq_step": 0x04000000,
+             "freq_window": 0x08000000, "freq_limit": FREQ_LIMIT_RESET, "scurve_phase": 0,
+             "los": 0, "occ": 0x10}
+    unit = Channel(0, words)
+    control = unit.recovery.control
+
+    def held(*args, **kwargs):
+        ctl = control(*args, **kwargs)
+        return dict(ctl, gear=carrier_loop.GEAR_TRACK, freeze=False, eq_mode=eq.EQ_MMA)
+
+    unit.recovery.control = held
+    finish = unit.equalizer.finish
+    stored = []
+
+    def kept(decision, err, err_ffe, mod, eq_diverge):
+        out = finish(decision, err, err_ffe, mod, eq_diverge)
+        stored.append((unit.carrier.sine, unit.carrier.cosine, unit.equalizer.e_mma,
+                       unit.equalizer.s, unit.equalizer.e_d, err))
+        return out
+
+    unit.equalizer.finish = kept
+    unit.run(rng.integers(-600, 600, size=(800, 2)))
+    return stored
+
+
+def symbolpath_module():
+    from model import symbolpath
+    return symbolpath
+
+
+def phase_run(mod, eq_phase, select, jobs, kept_entry=False, mer_low=()):
+    """Controller jobs through TRACK: modes, phases, valid bits and next states by TRACK job.
+
+    select gives the selection flag of each job. The channel reaches NARROW and passes its
+    lock window on the job given by its NARROW count, and mer_low names TRACK jobs whose
+    MER lies below MER_LOSS.
+    """
+    R = recovery
+    cfg = R.recovery_cfg(settle=2, dwell=2, timeout=0)
+    unit = R.Recovery()
+    if kept_entry:
+        unit.kept = True
+    narrow, track = 0, 0
+    modes, phases, valid, states, entry = [], [], [], [], None
+    for n in range(jobs):
+        narrow = narrow + 1 if unit.state == R.ST_NARROW else 0
+        ctl = unit.control(n == 0)
+        if n == 0 and kept_entry:
+            unit.kept = True
+        in_track = ctl["state"] == R.ST_TRACK
+        inputs = dict(QUIET, lock_pass=narrow == 2, mma_select=select(n),
+                      mer_loss=in_track and track in mer_low,
+                      mer_ok=not (in_track and track in mer_low))
+        pair = {"icount": 2 * n % 256, "gap": False, "los": False, "sparity": False,
+                "restart": False}
+        out = unit.decide(pair, inputs, cfg, eq_phase, mod)
+        if in_track:
+            modes.append(ctl["eq_mode"])
+            phases.append(unit.eq_phase)
+            valid.append(out["valid"])
+            states.append(out["state"])
+            track += 1
+        elif out["state"] == R.ST_TRACK and entry is None:
+            entry = n
+    return {"modes": modes, "valid": valid, "states": states, "entry": entry, "phases": phases}
+
+
+def runs(modes):
+    """(mode, length) of each run of one mode."""
+    out = []
+    for mode in modes:
+        if out and out[-1][0] == mode:
+            out[-1][1] += 1
+        else:
+            out.append([mode, 1])
+    return [tuple(run) for run in out]
+
+
+@dwell_alone
+def test_mma_phases():
+    R = recovery
+    M, G, D = 2000, 16, 16
+    short = (1 << 28) | (1 << 12) | 1  # MMA 1, DWELL 1, GATED 1
+
+    # The flag of the entry job alone chooses the multimodulus phase, of exactly M jobs
+    entry = phase_run(7, short, lambda n: False, 20)["entry"]
+    flagged = phase_run(7, short, lambda n: n == entry, 2200)
+    check(entry is not None and flagged["entry"] == entry, f"TRACK entry on job {entry}")
+    check(runs(flagged["modes"])[:4] == [(eq.EQ_MMA, M), (eq.EQ_GATED_DFE, G), (eq.EQ_DD, D),
+                                         (eq.EQ_FINE, len(flagged["modes"]) - M - G - D)],
+          f"phases after a flagged entry {runs(flagged['modes'])}")
+    first_valid = flagged["valid"].index(True) if True in flagged["valid"] else None
+    check(first_valid is not None and first_valid >= M + G + D,
+          f"first valid TRACK job {first_valid}")
+    clear = phase_run(7, short, lambda n: n != entry, 600)
+    check(runs(clear["modes"])[:3] == [(eq.EQ_GATED, G), (eq.EQ_DD, D),
+                                       (eq.EQ_FINE, len(clear["modes"]) - G - D)],
+          f"phases after an entry without the flag {runs(clear['modes'])[:3]}")
+
+    # Length from the MMA field, off at 15, 1024-QAM only, never with GATED 0xFFF or kept taps
+    for field, want in ((0, 16000), (3, 6000), (14, 28000)):
+        run = phase_run(7, (field << 28) | (1 << 12) | 1, lambda n: True, want + 60)
+        check(runs(run["modes"])[0] == (eq.EQ_MMA, want), f"MMA {field}: {runs(run['modes'])[:2]}")
+        check(run["phases"][want - 1] == R.DD_GATED_DFE and run["phases"][want - 2] == R.DD_MMA,
+              f"MMA {field}: phase code at the end of the phase")
+    always = lambda n: True  # noqa: E731
+    check(runs(phase_run(7, (15 << 28) | 0x1001, always, 200)["modes"])[0] == (eq.EQ_GATED, G),
+          "MMA 15 does not turn the phase off")
+    check(runs(phase_run(7, (1 << 28) | 0x1FFF, always, 200)["modes"])[0][0] == eq.EQ_DD,
+          "GATED 0xFFF does not skip the multimodulus phase")
+    for mod in range(7):
+        # 128- and 512-QAM run their hand-over first
+        skip = R.HANDOVER_JOBS if mod in R.TRACK_CENTRE else 0
+        first = runs(phase_run(mod, short, always, 1300)["modes"][skip:])[0]
+        check(first == (eq.EQ_GATED, G), f"modulation {mod} starts TRACK in {first}")
+        first = runs(phase_run(mod, 0, always, 1300)["modes"][skip:])[0][0]
+        check(first == eq.EQ_DD, f"modulation {mod} at the defaults starts TRACK in {first}")
+    check(runs(phase_run(7, short, always, 200, kept_entry=True)["modes"])[0][0] == eq.EQ_DD,
+          "kept taps start the multimodulus phase")
+
+    # A MER below MER_LOSS loses lock in full DD but not in the multimodulus phase or either
+    # gated phase, and lock never qualifies before full DD ends
+    held = phase_run(7, short, always, 2200, mer_low=(5, 1000, 1999, M + 3))
+    check(runs(held["modes"])[:3] == [(eq.EQ_MMA, M), (eq.EQ_GATED_DFE, G), (eq.EQ_DD, D)],
+          f"MER_LOSS in the blind and gated phases {runs(held['modes'])[:3]}")
+    lost = phase_run(7, short, always, 2200, mer_low=(M + G + 5,))
+    check(lost["states"].index(R.ST_SETTLE) == M + G + 5,
+          f"MER_LOSS in full DD after the multimodulus phase, {runs(lost['states'])[:3]}")
+    check(not any(held["valid"][:M + G + D]), "a record valid before the fine phase")
+
+
 TESTS = {"fixed": test_fixed, "nco": test_nco, "gen_case": test_gen_case,
          "detectors": test_detectors, "cpd": test_cpd, "slicer": test_slicer, "eq": test_eq,
          "anchor": test_anchor, "eq_start": test_eq_start, "eq_start_table": test_eq_start_table,
@@ -2172,7 +2542,8 @@ TESTS = {"fixed": test_fixed, "nco": test_nco, "gen_case": test_gen_case,
          "tracking": test_tracking, "spacing": test_spacing,
          "mer_thr": test_mer_thr, "freq_limit": test_freq_limit,
          "level_step": test_level_step, "step_recovery": test_step_recovery,
-         "recovery": test_recovery, "output": test_output, "floor": test_floor}
+         "recovery": test_recovery, "output": test_output, "floor": test_floor, "mma": test_mma,
+         "mma_phases": test_mma_phases}
 
 
 def main():

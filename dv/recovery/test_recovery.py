@@ -2458,6 +2458,9 @@ def scenario_closing(rng, args):
                   results[ended + 1][0]["centre"] == want,
                   f"{where}: window of {ended - start + 1} jobs, expected {length}, ended with "
                   f"{out}")
+    return drivers, checks
+
+
 def scenario_mma_phase(rng, args):
     """The multimodulus phase, chosen by the equalizer's flag on the job that enters TRACK.
 

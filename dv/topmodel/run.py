@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
 import argparse
+import math
 import multiprocessing
 import os
 import random
@@ -11,6 +12,7 @@ ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__)
 sys.path.insert(0, os.path.join(ROOT, "dv"))
 
 from model import gen_case  # noqa: E402
+from model.eq import EQ_GATED, EQ_GATED_DFE, EQ_MMA  # noqa: E402
 from model.channel import (FREQ_LIMIT_RESET, GLOBAL_RESET, WORDS, Channel, hold_back,  # noqa: E402
                            pack_record, unpack_record)
 from model.recovery import (EVENTS, HELD_FULL, HELD_TRACK_OFF, HELD_TRACK_ON, ST_ACQ,  # noqa: E402
@@ -18,6 +20,11 @@ from model.recovery import (EVENTS, HELD_FULL, HELD_TRACK_OFF, HELD_TRACK_ON, ST
 from model.sched import CMD_RESTART, CMD_TRACK_OFF, CMD_TRACK_ON  # noqa: E402
 
 CPD_PROFILE = 0x16440C81  # recommended for a CPD channel, the PROFILE1 reset value
+NOMINAL_DBFS = 20 * math.log10(400 / 2048)  # the harness's nominal input level
+# Per-channel words at their reset values, the recommended settings
+RECOMMENDED = {"tau": 0, "ring_w": 0, "mer_thr": 0, "dwell": 0x10000400, "timeout": 0x92009C40,
+               "freq_step": 0x04000000, "freq_window": 0x08000000, "freq_limit": FREQ_LIMIT_RESET,
+               "scurve_phase": 0, "los": 0x00100000, "occ": 0x00000010}
 RATES = (1.0, 1.75, 2.5, 3.6, 5.0, 6.952, 7.0, 4.2)  # Msym/s
 TB_LIST = os.path.join("dv", "topmodel", "tb.f")
 STATUS_NAMES = ("STATE", "MER", "COARSE_FREQ", "LOOP_FREQ", "DET_SYMBOLS", "DET_ACTIVE",
@@ -46,15 +53,27 @@ def plan_channel(ch, args, rng):
     """
     rs = RATES[ch % len(RATES)] * 1e6
     mod = (ch + ch // 8) % 8
-    plan, inc = gen_case.rate_words(rs)
     los = ch in args.los_channels
-    symbols = int(args.samples * rs / gen_case.FS) + 2 * gen_case.SPAN + 4
     rolloff, offset = rng.choice((0.12, 0.15, 0.2)), rng.uniform(-0.02, 0.02) * rs
     phase, drift, esn0 = rng.uniform(0, 6.28), rng.uniform(-100, 100), rng.uniform(24, 40)
+    level, delay = rng.uniform(-15, -10), rng.random()
+    echo = None
+    if ch in args.echo_start:
+        # The echo-from-the-start case at the recommended settings, with the phase and timing
+        # offset of the draws above
+        delay_symbols, gain, degrees, offset_khz = args.echo_start[ch]
+        rs, mod, esn0 = args.echo_rate * 1e6, args.echo_mod, args.echo_esn0
+        rolloff, offset, drift, level = 0.15, offset_khz * 1e3, 0.0, NOMINAL_DBFS
+        if gain:
+            echo = (gain * complex(math.cos(math.radians(degrees)),
+                                   math.sin(math.radians(degrees))), delay_symbols)
+    plan, inc = gen_case.rate_words(rs)
+    symbols = int(args.samples * rs / gen_case.FS) + 2 * gen_case.SPAN + 4
     signal, _, _ = gen_case.synthesize(
         rs, mod, symbols, rolloff=rolloff, offset=offset, phase=phase, drift_ppm=drift, esn0=esn0,
-        level_dbfs=rng.uniform(-15, -10), delay=rng.random(), seed=args.seed * 1000 + ch,
-        dropout=(args.samples // 2, 600) if los else None, level_steps=args.level_steps.get(ch, ()))
+        level_dbfs=level, delay=delay, seed=args.seed * 1000 + ch,
+        dropout=(args.samples // 2, 600) if los else None, level_steps=args.level_steps.get(ch, ()),
+        echo=echo)
     samples, _ = gen_case.quantize(signal[:args.samples])
 
     if args.long:
@@ -100,6 +119,9 @@ def plan_channel(ch, args, rng):
         "los": 16 if los else 0,
         "occ": (rng.choice((0, 48, 128)) << 8) | rng.choice((10, 16)),
     }
+    if ch in args.echo_start:
+        # LOS by timeout shows in status only, after the last sample, so it is off as elsewhere
+        words = dict(RECOMMENDED, cfg=1 | (mod << 1) | (plan << 4), nco_inc=inc, los=0)
     return {"ch": ch, "words": words, "samples": samples, "rs": rs, "mod": mod, "esn0": esn0,
             "offset": offset, "level_steps": args.level_steps.get(ch, ())}
 
@@ -107,7 +129,8 @@ def plan_channel(ch, args, rng):
 def plan_cases(args, folder):
     rng = random.Random(args.seed)
     globals_ = dict(GLOBAL_RESET)
-    globals_["stats_window"] = args.stats_window
+    if not args.recommended:
+        globals_["stats_window"] = args.stats_window
     if args.eq_diverge is not None:
         globals_["eq_diverge"] = args.eq_diverge
     if args.agc_track is not None:
@@ -118,7 +141,8 @@ def plan_cases(args, folder):
         globals_["eq_anchor"] = args.eq_anchor
     if args.eq_phase is not None:
         globals_["eq_phase"] = args.eq_phase
-    globals_["profiles"] = (0x12330861, 0x12330820, 0x1A4520C3, 0x12330861)
+    if not args.recommended:
+        globals_["profiles"] = (0x12330861, 0x12330820, 0x1A4520C3, 0x12330861)
     if args.cpd_channels:
         globals_["profiles"] = globals_["profiles"][:3] + (CPD_PROFILE,)
     cases = [plan_channel(ch, args, rng) for ch in args.channels]
@@ -291,6 +315,15 @@ def model_channel(item):
     case, globals_ = item
     start = time.time()
     channel = Channel(case["ch"], case["words"], globals_)
+    modes = {}
+    control = channel.recovery.control
+
+    def counted(*args, **kwargs):
+        ctl = control(*args, **kwargs)
+        modes[ctl["eq_mode"]] = modes.get(ctl["eq_mode"], 0) + 1
+        return ctl
+
+    channel.recovery.control = counted
     channel.run(case["samples"])
     records = hold_back(channel.records)
     path, last = [], None
@@ -302,7 +335,7 @@ def model_channel(item):
             "raw_valid": sum(r["valid"] for r in channel.records),
             "status": channel.status, "sticky": channel.sticky, "path": path,
             "commands": channel.commands, "requests": channel.requests,
-            "collision": channel.collision,
+            "collision": channel.collision, "modes": modes,
             "seconds": time.time() - start}
 
 
@@ -332,6 +365,12 @@ def path_text(path, upto=None):
     return " ".join(steps[-8:])
 
 
+def mode_text(modes):
+    """Jobs of the multimodulus phase, where there are any."""
+    jobs = [modes.get(EQ_MMA, 0), modes.get(EQ_GATED_DFE, 0)]
+    return f", {jobs[0]} EQ_MMA and {jobs[1]} EQ_GATED_DFE jobs" if any(jobs) else ""
+
+
 def command_text(commands):
     kinds = [command["kind"] for _, command in commands]
     return ", ".join(f"{kinds.count(kind)} {name}" for kind, name in
@@ -350,7 +389,8 @@ def compare_model(cases, models, records, status, sticky, delivered):
               f"Es/N0 {case['esn0']:.1f} dB, offset {case['offset'] / 1e3:.1f} kHz, "
               f"{delivered.get(ch, 0)} samples, {len(seen)} records ({len(expected)} expected, "
               f"{valid} valid out, {model['raw_valid']} valid before the hold-back), "
-              f"commands {command_text(model['commands'])}, states {path_text(model['path'])}")
+              f"commands {command_text(model['commands'])}, states {path_text(model['path'])}"
+              + mode_text(model["modes"]))
         if delivered.get(ch) != len(case["samples"]):
             print(f"    channel {ch}: {delivered.get(ch)} samples delivered, "
                   f"{len(case['samples'])} in the case")
@@ -440,6 +480,22 @@ def compare_alone(channels, records, alone_records):
     return errors
 
 
+def check_phases(mma, gated, models):
+    """The channels named run the multimodulus phase, or enter TRACK in the gated phase alone."""
+    errors = 0
+    for ch in mma:
+        if not models[ch]["modes"].get(EQ_MMA):
+            print(f"    channel {ch} runs no EQ_MMA job in the model")
+            errors += 1
+    for ch in gated:
+        modes = models[ch]["modes"]
+        if modes.get(EQ_MMA) or not modes.get(EQ_GATED):
+            print(f"    channel {ch} runs {modes.get(EQ_MMA, 0)} EQ_MMA and "
+                  f"{modes.get(EQ_GATED, 0)} EQ_GATED jobs in the model")
+            errors += 1
+    return errors
+
+
 def check_tracking(channels, models):
     """The channels named must reach TRACK with every record comparable."""
     errors = 0
@@ -498,6 +554,11 @@ def main():
                         help="input level steps as ch:sample:dB, for example 12:10500:-6,3:6000:6")
     parser.add_argument("--expect-track", default="",
                         help="channels that must enter TRACK in the model and be compared in full")
+    parser.add_argument("--expect-mma", default="",
+                        help="channels that must run the multimodulus phase in the model")
+    parser.add_argument("--expect-gated", default="",
+                        help="channels that must enter TRACK in the gated phase and run no "
+                             "multimodulus phase in the model")
     parser.add_argument("--min-valid", type=int, default=0,
                         help="least number of valid records that must match the model")
     parser.add_argument("--ready-low", type=float, default=0.0, help="share of cycles with TREADY low")
@@ -512,6 +573,15 @@ def main():
                         help="EQ_ANCHOR, the reset value by default")
     parser.add_argument("--eq-phase", type=lambda text: int(text, 0), default=None,
                         help="EQ_PHASE, the reset value by default")
+    parser.add_argument("--echo-start", default="",
+                        help="channels of the echo-from-the-start case at the recommended "
+                             "settings, as ch:delay:gain:degrees:offset with the delay in "
+                             "symbols and the offset in kHz, for example 3:2:0.316:90:-30")
+    parser.add_argument("--echo-mod", default="qam1024", help="modulation of --echo-start")
+    parser.add_argument("--echo-rate", type=float, default=7.0, help="Msym/s of --echo-start")
+    parser.add_argument("--echo-esn0", type=float, default=40.0, help="Es/N0 of --echo-start")
+    parser.add_argument("--recommended", action="store_true",
+                        help="every global register at its reset value")
     parser.add_argument("--loss-above-lock", action="store_true",
                         help="MER_LOSS 2 dB above MER_LOCK on every third channel, for loss of lock")
     parser.add_argument("--long", action="store_true", help="acquisition settings of the long run")
@@ -532,6 +602,8 @@ def main():
     args.starve_channels = channel_list(args.starve_channels)
     args.alone = channel_list(args.alone)
     args.expect_track = channel_list(args.expect_track)
+    args.expect_mma = channel_list(args.expect_mma)
+    args.expect_gated = channel_list(args.expect_gated)
     args.cpd_channels = channel_list(args.cpd_channels)
     args.track_channels = channel_list(args.track_channels)
     args.untimed_channels = channel_list(args.untimed_channels)
@@ -544,6 +616,11 @@ def main():
         ch, first, step_db = item.split(":")
         level_steps.setdefault(int(ch), []).append((int(first), float(step_db)))
     args.level_steps = level_steps
+    args.echo_start = {int(ch): tuple(float(value) for value in rest) for ch, *rest in
+                       (item.split(":") for item in filter(None, args.echo_start.split(",")))}
+    if any(len(case) != 4 for case in args.echo_start.values()):
+        parser.error("--echo-start takes ch:delay:gain:degrees:offset")
+    args.echo_mod = gen_case.mod_code(args.echo_mod)
     args.gaps = {int(ch): (int(k), action) for ch, k, action in
                  (item.split(":") for item in filter(None, args.gaps.split(",")))}
     for ch, (k, action) in args.gaps.items():
@@ -598,6 +675,7 @@ def main():
             errors += compare_alone(args.alone, logs["32 channels"][0], alone_records)
     print(event_summary(models))
     errors += check_tracking(args.expect_track, models)
+    errors += check_phases(args.expect_mma, args.expect_gated, models)
     errors += check_gaps(compared, models)
     errors += check_level_steps(compared, models)
     errors += check_valid(compared, models, records, args.min_valid)
