@@ -1133,13 +1133,13 @@ def mma_modes(rng):
     def stored_steps(ch):
         modulation, _, step, fine, _ = cases[ch]
         ffe_default, dfe_default, fine_default = eq_spec.DD_DEFAULTS[modulation]
-        ffe, dfe = (step >> 4) & 0xF or ffe_default, (step >> 8) & 0xF or dfe_default
+        ffe = (step >> 4) & 0xF or ffe_default
         last = plans[ch][-1]
         if last == M:
             return max(min((step & 0xF) + eq_spec.CMA_GROWTH[modulation], 15), 0), \
                 eq_spec.MMA["dfe_step"]
         if last == GD:
-            return ffe, dfe
+            return ffe, eq_spec.MMA["dfe_step"]
         return None
 
     def check(records):
