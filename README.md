@@ -241,7 +241,7 @@ states of the design.
 | False alarms, 32 channels of 256-QAM tracking for 100,000 symbols at 30 and 35 dB | no phase hit, loss of lock or false lock in TRACK | none at either level, and every channel's decisions within the allowance (worst 265 wrong where 565 are allowed at 30 dB, 1 where 2 are allowed at 35 dB) | `toprec_false_alarm_30db`, `_35db` (`make targets`) |
 | Phase-hit false alarms at 30 dB, from the error distribution of `sdm_top` record logs, and hits missed within the hold-back | rare, and none missed | 0.023 per channel-hour, 4e-5 of hits missed within 59 symbols (closed-loop fit on 8 channels and one seed) | `monitor_hit_design_loop` (`make test`) |
 | Carrier phase steps of +-90 degrees on 8 tracking channels each, 40 dB, controls of 45 to 80 degrees | every step flagged, or the rotation unchanged, no wrong valid record, tracking again within 20,000 symbols | QPSK and 64-QAM, 16-QAM and 256-QAM: every step flagged within the hold-back, none wrong, every channel tracking again within the limit; the same on QPSK and 64-QAM with `DWELL` 256 and each step about 290 records after the lock, at 6 seeds, and on QPSK, 16-, 64- and 256-QAM with `DWELL` 256 and 64 and each step placed from the first valid record (139 records after the lock, the earliest the hold-back allows); 1024-QAM: four of four missed (known issue); 32- and 128-QAM: every step flagged, none wrong, every channel tracking again within 14,765 records; 512-QAM: every step flagged, none wrong, every channel tracking again within 17,496 records | `toprec_hit90_40db`, `_16_40db`, `_256_40db`, `_early_40db`, `_first_40db`, `_first_16_256_40db` (`make test`), `toprec_hit90_early_seeds`, `_track20_40db`, `_track20_16_256_40db`, `_32_128_40db`, `_512_40db` (long), `toprec_hit90_1024_40db` and the four `_dwell64` runs (xfail, known issue) |
-| A 0.3 echo at T/2 and 2T, switched in on 8 tracking channels, and 0.316 present from the start in all four phases, 40 dB | detected within the hold-back, no wrong valid record, tracking again within 20,000 records | switched-in echoes detected within 5 records, none wrong valid, 7 of 8 track again (known issue); from the start, every QPSK, 16-, 64- and 256-QAM channel tracks with no wrong valid decision, also at random delay, phase, strength and offset; of the denser constellations 16 of 16 32- and 128-QAM channels, 5 of 8 512-QAM channels and 15 of 16 1024-QAM channels track, and at random 16 of 16 (15 of 16 at seed 1), 15 of 16 and 15 of 16 (16 of 16 512-QAM channels with the same draws and no echo), all within the allowance at the ideal receiver's Es/N0 (known issue) | `toprec_echo_40db` (xfail), `toprec_echo_start_phases`, `_40db`, `_256_40db`, `toprec_echo_start_phases_32_128_40db`, `toprec_echo_start_random_40db`, `_32_128_40db`, `_512_none_40db` (`make test`), `toprec_echo_start_phases_16_512_40db`, `_1024_40db`, `toprec_echo_start_random_32_128_seed1_40db`, `_512_40db`, `_1024_40db` (xfail) |
+| A 0.3 echo at T/2 and 2T, switched in on 8 tracking channels, and 0.316 present from the start in all four phases, 40 dB | detected within the hold-back, no wrong valid record, tracking again within 20,000 records | switched-in echoes detected within 5 records, none wrong valid, 7 of 8 track again (known issue); from the start, every QPSK, 16-, 64- and 256-QAM channel tracks with no wrong valid decision, also at random delay, phase, strength and offset; of the denser constellations 16 of 16 32- and 128-QAM channels, 5 of 8 512-QAM channels and 15 of 16 1024-QAM channels track, and at random 16 of 16 at both seeds, 15 of 16 and 15 of 16 (16 of 16 512-QAM channels with the same draws and no echo), all within the allowance at the ideal receiver's Es/N0 (known issue) | `toprec_echo_40db` (xfail), `toprec_echo_start_phases`, `_40db`, `_256_40db`, `toprec_echo_start_phases_32_128_40db`, `toprec_echo_start_random_40db`, `_32_128_40db`, `_32_128_seed1_40db`, `_512_none_40db` (`make test`), `toprec_echo_start_phases_16_512_40db`, `_1024_40db`, `toprec_echo_start_random_512_40db`, `_1024_40db` (xfail) |
 | Allowance Es/N0 of the ideal receiver behind an echo, against SciPy | 1e-4 dB | within 1.5e-9 dB over 384 cases | `top_ideal_esn0` (`make test`) |
 | Symbol error rate of the decision allowance against SciPy, every constellation | 1e-4 relative | within 1e-7 | `top_ser` (`make test`) |
 | Channels written with only `CFG`, `NCO_INC` and `LOS.POWER`, 256-QAM at 1, 3, 5 and 6.952 Msym/s, +-300 kHz, 40 dB | TRACK, no wrong valid record | passes, every channel valid with no wrong decision | `top_reset_rates` (long) |
@@ -330,14 +330,13 @@ states of the design.
   every channel of `toprec_echo_start_40db` (long) tracks. With an echo of
   0.316 present from the start in all four phases, and with echoes of
   random delay, phase, strength and offset, QPSK, 16-, 64- and 256-QAM
-  track with no wrong valid decision, and so do all 16 32- and 128-QAM
-  channels of the four phases. The denser constellations still miss the
-  50,000-symbol bound on some channels, with no wrong valid decision
-  beyond the allowance:
+  track with no wrong valid decision, and so do all 32- and 128-QAM
+  channels of the four phases and of both random runs. The denser
+  constellations still miss the 50,000-symbol bound on some channels,
+  with no wrong valid decision beyond the allowance:
 
   | Run (xfail) | Channels that track |
   |---|---|
-  | `toprec_echo_start_random_32_128_seed1_40db` | 15 of 16 |
   | `toprec_echo_start_phases_16_512_40db` | 8 of 8 16-QAM, 5 of 8 512-QAM |
   | `toprec_echo_start_random_512_40db` | 15 of 16 |
   | `toprec_echo_start_phases_1024_40db` | 15 of 16 |
@@ -350,16 +349,22 @@ states of the design.
   average of it, and a failure before qualification returns to the
   resolved frequency. 128- and 512-QAM enter TRACK on the NARROW average
   of the loop frequency through a 1,024-job hand-over, which tracks the
-  128-QAM channel behind a 2T echo at 270 degrees. At seed 1 of the random
-  32/128-QAM run channel 3 (2T, 0.104 at 335 degrees) misses diagonal lock
-  in a first window that ends as its loop reaches the carrier, and its
-  later windows start 0.011 to 0.083 Rs from it. A second window on the
-  loop frequency after such a miss tracks it in the model but loses two
-  other channels, so it is not built. Behind an echo the 512-QAM ACQ loop
-  pulls in only from about 0.004 Rs (df/4), so a window must start that
-  close to the carrier, and a window that finds it needs 12,200 to 13,700
-  symbols to qualify, so only the first nine windows can qualify within
-  the bound. The 2T channels 13 and 15 of the phases run have an estimate
+  128-QAM channel behind a 2T echo at 270 degrees. A first window of 32-
+  or 128-QAM whose loop holds steady more than `FREQ_STEP` from the
+  coarse estimate when it reaches its bound runs on for 2 x `DWELL` jobs
+  (recovery specification, Closing first window), which tracks channel 3
+  of the random run at seed 1 (2T, 0.104 at 335 degrees), whose loop
+  reached the carrier 128 jobs before the bound. Behind an echo the
+  512-QAM ACQ loop pulls in only from about 0.004 Rs (df/4), with or
+  without an echo and at any ACQ gear or gate radius we measured, because
+  the pull-in time grows with the square of the offset, so a window must
+  start that close to the carrier. A window that finds it needs 12,200 to
+  13,700 symbols to qualify, so only the first nine windows can qualify
+  within the bound. A lock window of 4,096 jobs in NARROW on 512-QAM
+  qualified 23 of 24 runs of the model's 512-QAM set against 21, but
+  gained no channel of the top-level runs, and its effect on loss of lock
+  at low Es/N0 is not known, so it is not built (recovery specification,
+  Pull-in and lock window of 512-QAM). The 2T channels 13 and 15 of the phases run have an estimate
   3.5 df off and R3 biased further the same way, so their nearest windows
   start 0.007 and 0.0085 Rs off and miss, and channel 4 of the random run
   (2T, 0.294) misses its window at +2df. Channel 3 of the phases run (T/2
