@@ -244,8 +244,31 @@ only 1024-QAM waits, for 8,000 to 22,000 TRACK symbols at the defaults
 recommended first timeout of 40,000 symbols it leaves more than 17,000
 for the rest of the attempt when the gated phase runs to its limit.
 After the multimodulus phase the wait is M + G + D to M + 8 G + D, 24,000
-to 38,000 TRACK symbols at the defaults, so an attempt whose gated phase
-with the DFE runs long can reach the timeout before it qualifies.
+to 38,000 TRACK symbols at the defaults.
+
+The attempt timer holds on the M jobs of the multimodulus phase, so an
+attempt that runs the phase has the same timeout for its ACQ, NARROW and
+later phases as one that does not.
+
+* A TRACK job whose phase is the multimodulus one leaves ``remaining``
+  as it is. Its TRACK entry job and the first job of the gated phase with
+  the DFE count as usual, so the timeout of such an attempt ends exactly M
+  jobs later than it would without the hold.
+* A timer that has already expired still acts on such a job, so a timeout
+  that lost to TRACK entry ends the attempt on the first multimodulus job.
+* A failed lock window or a false lock in the phase ends the attempt as
+  at any other time.
+
+Without the hold, a 2T channel of 1024-QAM whose ACQ runs long reaches
+the first timeout in full DD. In ``toprec_echo_start_phases_1024_40db``
+channel 12 (2T at 0 degrees, +30 kHz) spent 19,078 jobs in ACQ, entered
+TRACK 20,102 jobs into its attempt and ended the multimodulus phase on
+job 40,198. The timeout then ended the attempt in full DD on job 44,096,
+before the fine phase could qualify the lock from job 48,198 on. With
+the hold the timeout falls on job 60,096. A shorter M is no remedy,
+because 12,000 jobs of the phase locked 6 of the 12 2T runs of the model
+study against 10 at 16,000 (equalizer datapath specification,
+Multimodulus phase).
 
 Taps from CMA converge slowly on 1024-QAM (equalizer datapath
 specification, Handoff on 1024-QAM), and a lock qualified after ``DWELL``
@@ -711,7 +734,8 @@ A failed attempt moves to the next offset and doubles the attempt
 timeout, at most ``TIMEOUT`` bits 27:24 times. The timeout starts at
 ``TIMEOUT`` bits 19:0 symbols and saturates at 2^32 - 1. A first timeout
 of 0 turns the timeout off. The timer runs in ACQ, NARROW and TRACK before
-qualification, and expires on the job that completes the timeout. It then
+qualification, except on the jobs of the multimodulus phase (see
+Equalizer phases), and expires on the job that completes the timeout. It then
 stays expired until a failed attempt or the next ACQ entry, so a timeout
 whose job is taken by an event of higher priority (a move from NARROW to
 TRACK, for example) acts on the next job instead of being lost.

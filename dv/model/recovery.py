@@ -418,9 +418,11 @@ class Recovery:
             self.average = wrap(self.average + move, 32)
         elif state == ST_RESTART:
             self.count = min(self.count + 1, COUNT_MAX)
+        # A multimodulus job leaves the timer as it is, but a timer already run out still acts
         expired = False
         if unqualified_search and self.timeout:
-            self.timer = min(self.timer + 1, TIMER_MAX)
+            if not (state == ST_TRACK and self.eq_phase == DD_MMA):
+                self.timer = min(self.timer + 1, TIMER_MAX)
             expired = self.timer >= self.timeout
         if state == ST_SETTLE:
             self.coarse = inputs["coarse_freq"]

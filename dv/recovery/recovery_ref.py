@@ -352,7 +352,8 @@ class Channel:
             n["coarse"] = job["coarse_freq"] & MASK32
         n["r3_average"] = r3_average
         n["r3_running"] = int(h["r3_running"] or state == ACQ)
-        if timed and h["remaining"] > 1:
+        # The multimodulus phase does not count
+        if timed and h["remaining"] > 1 and not (state == TRACK and h["eq_phase"] == DD_MMA):
             n["remaining"] = h["remaining"] - 1
         if load_now:
             n["remaining"] = h["limit"]

@@ -2464,8 +2464,8 @@ def scenario_closing(rng, args):
 def scenario_mma_phase(rng, args):
     """The multimodulus phase, chosen by the equalizer's flag on the job that enters TRACK.
 
-    The attempt timer is off, and the lengths are short multiples of 2,000 and 16 jobs except
-    on the channel at the defaults.
+    The attempt timer is off except on the channels of the timer, and the lengths are short
+    multiples of 2,000 and 16 jobs except on the channel at the defaults.
     """
     drivers, plans, locks = [], {}, {}
     quiet = dict(CFG, timeout=0, modulation=7)
@@ -2534,6 +2534,41 @@ def scenario_mma_phase(rng, args):
     plans[d.ch] = [[(mma, 2000), (gated_dfe, 128), (EQ_DD, 16), (EQ_FINE, None)]]
     locks[d.ch] = [None]
 
+    # Attempt timer on. A timeout of 60 jobs qualifies after the 2,000 multimodulus jobs, and
+    # one of 100 with the MER low ends the attempt in the gated phase with the DFE.
+    timers = {}
+    for ch, timeout, mer_ok in ((22, 60, 1), (23, 100, 0)):
+        d = Driver(ch, dict(quiet, eq_gated=1, eq_dwell=1, eq_mma=1, timeout=timeout,
+                            max_failures=0), rng)
+        d.push(reinit=1)
+        d.until(TRACK, eq_select=1)
+        if mer_ok:
+            d.to_lock(limit=2100)
+        else:
+            for _ in range(2000 + timeout):
+                d.push(mer_ok=0)
+        for _ in range(10):
+            d.push()
+        drivers.append(d)
+        timers[d.ch] = timeout, mer_ok
+    plans[22] = [[(mma, 2000), (gated_dfe, 16), (EQ_DD, 16), (EQ_FINE, None)]]
+    locks[22] = [2032]
+    plans[23] = [[(mma, 2000), (gated_dfe, None)]]
+    locks[23] = [None]
+
+    # A timeout that loses to TRACK entry still ends the attempt on the first multimodulus job
+    d = Driver(24, dict(quiet, eq_gated=1, eq_dwell=1, eq_mma=1, timeout=6, max_failures=0), rng)
+    d.push(reinit=1)
+    d.until(NARROW, lock_pass=0)
+    while d.model.history["remaining"] > 1:
+        d.push(lock_pass=0)
+    d.push(lock_pass=1, eq_select=1)
+    for _ in range(10):
+        d.push(lock_pass=0)
+    drivers.append(d)
+    plans[24] = [[(mma, 1)]]
+    locks[24] = [None]
+
     # The defaults of 1024-QAM: 16,000 multimodulus, 2,000 gated and 6,000 full DD jobs
     d = Driver(20, quiet, rng)
     d.push(reinit=1)
@@ -2559,6 +2594,32 @@ def scenario_mma_phase(rng, args):
             check(len(stints) == len(plans[d.ch]), f"ch {d.ch}: {len(stints)} TRACK runs")
             for (start, modes), plan in zip(stints, plans[d.ch]):
                 check_modes(d.ch, start, modes, plan)
+        # The timeout falls on the job that completes it, the multimodulus jobs not counted
+        for ch, (timeout, mer_ok) in timers.items():
+            counted, ended = 0, None
+            for index, (control, out) in enumerate(rtl[ch]):
+                if control["state"] in (ACQ, NARROW, TRACK) and not control["qualified"] and not (
+                        control["state"] == TRACK and control["eq_mode"] == mma):
+                    counted += 1
+                if out["attempts"]:
+                    ended = index
+                    break
+            if mer_ok:
+                check(ended is None and any(out["events"] & EVENT_MASK["LOCK"] for _, out in
+                                            rtl[ch]),
+                      f"ch {ch}: attempt failed on job {ended} with a timeout of {timeout}")
+                continue
+            control, out = rtl[ch][ended] if ended is not None else (None, None)
+            check(ended is not None and counted == timeout and out["state"] == SETTLE and
+                  control["eq_mode"] == gated_dfe and not out["events"],
+                  f"ch {ch}: attempt ended on job {ended} after {counted} timed jobs, "
+                  f"expected {timeout}, with {control} {out}")
+        entry = rtl[24]
+        first = next(index for index, (control, _) in enumerate(entry) if control["state"] == TRACK)
+        check(entry[first][0]["eq_mode"] == mma and entry[first][1]["state"] == SETTLE and
+              entry[first][1]["attempts"] == 1 and entry[first - 1][1]["attempts"] == 0,
+              f"ch 24: first multimodulus job gave {entry[first]}")
+
         blind = [out for control, out in rtl[4] if control["eq_mode"] == mma]
         check(len(blind) == 4000 and all(out["state"] == TRACK and not out["events"] & EVENT_MASK[
             "LOSS_OF_LOCK"] for out in blind), "ch 4: MER_LOSS in the multimodulus phase ended TRACK")

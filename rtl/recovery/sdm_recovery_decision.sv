@@ -280,6 +280,11 @@ module sdm_recovery_decision
 
   assign merging = level_step && history.merge != '0;
 
+  // Multimodulus jobs leave the attempt timer as it is
+  logic timer_held;
+
+  assign timer_held = state == ST_TRACK && history.eq_phase == DD_MMA;
+
   // Next history word
   always_comb begin
     next = history;
@@ -315,8 +320,10 @@ module sdm_recovery_decision
     next.r3_average = i_stage.r3_average_base + i_stage.r3_average_move;
     next.r3_running = history.r3_running || state == ST_ACQ;
 
-    // The count holds at 1, so a timeout that loses to another event acts on the next job
-    if (timed && history.remaining > TIMER_W'(1)) begin
+    // The count holds at 1, so a timeout that loses to another event acts on the next job.
+    // The multimodulus phase never qualifies and always runs M jobs, so its jobs leave the
+    // count as it is.
+    if (timed && !timer_held && history.remaining > TIMER_W'(1)) begin
       next.remaining = i_stage.remaining_dec;
     end
 
@@ -561,6 +568,9 @@ module sdm_recovery_decision
       i_valid && next_state == ST_TRACK && next.eq_phase == DD_MMA |->
       (state == ST_TRACK && history.eq_phase == DD_MMA) ||
       (state != ST_TRACK && i_stage.mma_start && !history.kept));
+  a_mma_timer_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid && timer_held |-> next.remaining == history.remaining);
   a_mma_unqualified :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_valid && state == ST_TRACK && history.eq_phase inside {DD_MMA, DD_GATED_DFE} |-> !qualify);
