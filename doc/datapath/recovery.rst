@@ -265,10 +265,11 @@ channel 12 (2T at 0 degrees, +30 kHz) spent 19,078 jobs in ACQ, entered
 TRACK 20,102 jobs into its attempt and ended the multimodulus phase on
 job 40,198. The timeout then ended the attempt in full DD on job 44,096,
 before the fine phase could qualify the lock from job 48,198 on. With
-the hold the timeout falls on job 60,096. A shorter M is no remedy,
-because 12,000 jobs of the phase locked 6 of the 12 2T runs of the model
-study against 10 at 16,000 (equalizer datapath specification,
-Multimodulus phase).
+the hold its first timeout falls on job 60,096, and it is valid from
+record 48,199 on with no wrong valid decision, so all 16 channels of the
+run track. A shorter M is no remedy, because 12,000 jobs of the phase
+locked 6 of the 12 2T runs of the model study against 10 at 16,000
+(equalizer datapath specification, Multimodulus phase).
 
 Taps from CMA converge slowly on 1024-QAM (equalizer datapath
 specification, Handoff on 1024-QAM), and a lock qualified after ``DWELL``
@@ -2951,6 +2952,12 @@ the bench it is compared with.
        start. Without ``MER_LOCK`` the gated phase with the DFE must run
        to its limit of 128 jobs, and the defaults of 1024-QAM must give
        16,000, 2,000 and 6,000 jobs and lock on the 24,000th TRACK job.
+       With the attempt timer on, a timeout of 60 jobs must let the lock
+       qualify after the 2,000 multimodulus jobs, a timeout of 100 with
+       the MER low must end the attempt in the gated phase with the DFE on
+       exactly its 100th job outside the multimodulus phase, and a timeout
+       that expires on the TRACK entry job must end the attempt on the
+       first multimodulus job.
    * - ``recovery_random``, ``recovery_random_parity``
      - Random event streams on 8 and 12 channels (12,000 and 14,400 jobs)
        with reinits, flagged pairs, LOS bursts, configuration changes
