@@ -736,7 +736,7 @@ model comparison (``dv/topmodel``) is described in its own README.
        ``toprec_echo_start_phases_256_40db``,
        ``toprec_echo_start_phases_16_512_40db``,
        ``toprec_echo_start_phases_1024_40db``
-     - ci, ci, ci, ci, xfail, xfail
+     - ci, ci, ci, ci, xfail, ci
      - Channels at 7 Msym/s and 40 dB, at the reset values, each with one
        echo of 0.316 from the first sample. On the first eight the echo is
        T/2 late at +90 or -90 degrees, with carrier offsets of 0, 0, +30

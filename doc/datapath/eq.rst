@@ -983,7 +983,8 @@ with the DFE of ``EQ_GATED_DFE`` at the DD shift g (8) instead of 10.
        and 35,756, channel 12 none
      - 15 of 16. 2T channels 13, 14 and 15 from records 36,741, 43,074
        and 38,138 with 0, 2 and 0 wrong valid decisions (3, 3 and 3
-       allowed), channel 12 none
+       allowed), channel 12 none. 16 of 16 with the attempt timer held on
+       the multimodulus jobs, channel 12 from record 48,199
    * - ``toprec_echo_start_random_1024_40db``
      - 12 of 16 valid, 2T channels 1, 2, 8 and 9 none
      - 16 of 16, channel 2 (2T, 0.211) from record 48,684
@@ -1002,8 +1003,10 @@ and g locked 16, while on these two top-level runs g locked one channel
 more, channel 2 of the random run 1,316 records before the end. We take
 the shift of 10 on the larger count.
 
-Channel 12 of the phases run (2T at 0 degrees, +30 kHz) is lost to the
-attempt timer with either shift. Its ACQ took 19,078 jobs, so it entered
+Channel 12 of the phases run (2T at 0 degrees, +30 kHz) was lost to the
+attempt timer with either shift, before the timer was held on the
+multimodulus jobs (recovery controller specification, Equalizer phases).
+Its ACQ took 19,078 jobs, so it entered
 TRACK on job 24,198, 20,102 jobs into the attempt. With g the
 multimodulus phase ended on job 40,198, and the gated phase with the DFE
 ended on the MER at exactly G jobs, but the first timeout of 40,000
@@ -1013,7 +1016,8 @@ flagged attempt needs M + G + D = 24,000 TRACK jobs before it can
 qualify, so its ACQ and NARROW must take less than about 16,000 jobs to
 qualify within the first timeout. The study found 12,000 and 8,000 jobs
 of the phase worse than 16,000 in the model (6 and 3 of 12 2T runs valid
-against 10).
+against 10), so the timer holds instead, and the channel is valid from
+record 48,199 with no wrong valid decision.
 
 Start taps
 ~~~~~~~~~~

@@ -241,7 +241,7 @@ states of the design.
 | False alarms, 32 channels of 256-QAM tracking for 100,000 symbols at 30 and 35 dB | no phase hit, loss of lock or false lock in TRACK | none at either level, and every channel's decisions within the allowance (worst 265 wrong where 565 are allowed at 30 dB, 1 where 2 are allowed at 35 dB) | `toprec_false_alarm_30db`, `_35db` (`make targets`) |
 | Phase-hit false alarms at 30 dB, from the error distribution of `sdm_top` record logs, and hits missed within the hold-back | rare, and none missed | 0.023 per channel-hour, 4e-5 of hits missed within 59 symbols (closed-loop fit on 8 channels and one seed) | `monitor_hit_design_loop` (`make test`) |
 | Carrier phase steps of +-90 degrees on 8 tracking channels each, 40 dB, controls of 45 to 80 degrees | every step flagged, or the rotation unchanged, no wrong valid record, tracking again within 20,000 symbols | QPSK and 64-QAM, 16-QAM and 256-QAM: every step flagged within the hold-back, none wrong, every channel tracking again within the limit; the same on QPSK and 64-QAM with `DWELL` 256 and each step about 290 records after the lock, at 6 seeds, and on QPSK, 16-, 64- and 256-QAM with `DWELL` 256 and 64 and each step placed from the first valid record (139 records after the lock, the earliest the hold-back allows); 1024-QAM: four of four missed (known issue); 32- and 128-QAM: every step flagged, none wrong, every channel tracking again within 14,765 records; 512-QAM: every step flagged, none wrong, every channel tracking again within 17,496 records | `toprec_hit90_40db`, `_16_40db`, `_256_40db`, `_early_40db`, `_first_40db`, `_first_16_256_40db` (`make test`), `toprec_hit90_early_seeds`, `_track20_40db`, `_track20_16_256_40db`, `_32_128_40db`, `_512_40db` (long), `toprec_hit90_1024_40db` and the four `_dwell64` runs (xfail, known issue) |
-| A 0.3 echo at T/2 and 2T, switched in on 8 tracking channels, and 0.316 present from the start in all four phases, 40 dB | detected within the hold-back, no wrong valid record, tracking again within 20,000 records | switched-in echoes detected within 5 records, none wrong valid, 7 of 8 track again (known issue); from the start, every QPSK, 16-, 64- and 256-QAM channel tracks with no wrong valid decision, also at random delay, phase, strength and offset; of the denser constellations 16 of 16 32- and 128-QAM channels, 5 of 8 512-QAM channels and 15 of 16 1024-QAM channels track, and at random 16 of 16 at both seeds, 15 of 16 and 15 of 16 (16 of 16 512-QAM channels with the same draws and no echo), all within the allowance at the ideal receiver's Es/N0 (known issue) | `toprec_echo_40db` (xfail), `toprec_echo_start_phases`, `_40db`, `_256_40db`, `toprec_echo_start_phases_32_128_40db`, `toprec_echo_start_random_40db`, `_32_128_40db`, `_32_128_seed1_40db`, `_512_none_40db` (`make test`), `toprec_echo_start_phases_16_512_40db`, `_1024_40db`, `toprec_echo_start_random_512_40db`, `_1024_40db` (xfail) |
+| A 0.3 echo at T/2 and 2T, switched in on 8 tracking channels, and 0.316 present from the start in all four phases, 40 dB | detected within the hold-back, no wrong valid record, tracking again within 20,000 records | switched-in echoes detected within 5 records, none wrong valid, 7 of 8 track again (known issue); from the start, every QPSK, 16-, 64- and 256-QAM channel tracks with no wrong valid decision, also at random delay, phase, strength and offset; of the denser constellations 16 of 16 32- and 128-QAM channels, 5 of 8 512-QAM channels and 16 of 16 1024-QAM channels track, and at random 16 of 16 at both seeds, 15 of 16 and 15 of 16 (16 of 16 512-QAM channels with the same draws and no echo), all within the allowance at the ideal receiver's Es/N0 (known issue) | `toprec_echo_40db` (xfail), `toprec_echo_start_phases`, `_40db`, `_256_40db`, `toprec_echo_start_phases_32_128_40db`, `_1024_40db`, `toprec_echo_start_random_40db`, `_32_128_40db`, `_32_128_seed1_40db`, `_512_none_40db` (`make test`), `toprec_echo_start_phases_16_512_40db`, `toprec_echo_start_random_512_40db`, `_1024_40db` (xfail) |
 | Allowance Es/N0 of the ideal receiver behind an echo, against SciPy | 1e-4 dB | within 1.5e-9 dB over 384 cases | `top_ideal_esn0` (`make test`) |
 | Symbol error rate of the decision allowance against SciPy, every constellation | 1e-4 relative | within 1e-7 | `top_ser` (`make test`) |
 | Channels written with only `CFG`, `NCO_INC` and `LOS.POWER`, 256-QAM at 1, 3, 5 and 6.952 Msym/s, +-300 kHz, 40 dB | TRACK, no wrong valid record | passes, every channel valid with no wrong decision | `top_reset_rates` (long) |
@@ -339,7 +339,6 @@ states of the design.
   |---|---|
   | `toprec_echo_start_phases_16_512_40db` | 8 of 8 16-QAM, 5 of 8 512-QAM |
   | `toprec_echo_start_random_512_40db` | 15 of 16 |
-  | `toprec_echo_start_phases_1024_40db` | 15 of 16 |
   | `toprec_echo_start_random_1024_40db` | 15 of 16 |
 
   Cross constellations take the lag-T/2 angle as their coarse estimate,
@@ -383,14 +382,18 @@ states of the design.
   behind an echo, and Schedules for the 2T hand-over). A flag from FFE
   taps 10 and 12 at TRACK entry therefore starts such a channel with
   16,000 jobs of a multimodulus blind phase and a gated phase with the
-  DFE on (Multimodulus phase), which tracks three of the four 2T channels
-  of each run. Channel 12 of the phases run (2T at 0 degrees) spends
-  19,078 jobs in ACQ, and the first attempt timeout ends its TRACK before
-  the fine phase, where a flagged attempt can qualify after 24,000 TRACK
-  jobs. Channel 2 of the random run (2T, 0.211) is valid from record
-  48,684 with the gated phase's DFE at the DD shift and has no valid
-  record at the shift 10 that the model study chose. A CMA step of 11,
-  a DFE that adapts in late CMA,
+  DFE on (Multimodulus phase), and the attempt timer holds on the jobs of
+  the multimodulus phase. All 16 channels of the phases run track
+  (`toprec_echo_start_phases_1024_40db`, `make test`), channel 12 (2T at
+  0 degrees, 19,078 jobs in ACQ) from record 48,199, close to the bound.
+  In the random run channel 2 (2T, 0.211) is valid from record 48,684
+  with the gated phase's DFE at the DD shift and has no valid record at
+  the shift 10 that the model study chose on its larger count (19 of 21
+  flagged 2T runs against 16). In the model 2T at 180 degrees on seed 2
+  still fails. The flag reads one side of the reference tap, so it
+  judges late echoes only, and an echo 1.5T or 3T late is not flagged,
+  which the design does not track either (model study, not at the top
+  level). A CMA step of 11, a DFE that adapts in late CMA,
   reduced-constellation DD and a stop-and-go DD gate did not track the 2T
   channels. The lag-3T/2 estimate picks its branch within Rs/6 of the
   lag-T/2 angle, so an echo that biases that angle by more than 0.167 Rs
