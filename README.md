@@ -400,6 +400,21 @@ states of the design.
   picks the wrong branch (0.153 Rs is the largest seen at 0.316). Whether
   the coarse resolver's carry-save stages and the lag-3T/2 estimate meet
   575 MHz has not been checked by synthesis.
+- Echoes of up to 0.316 present from the start at 1, 2, 3.5 and 5 Msym/s
+  (16 channels, 40 dB, offsets over +-300 kHz): the phases runs of QPSK,
+  16-, 64- and 256-QAM track at every rate, and so do the random draws of
+  QPSK to 256-QAM from 2 Msym/s up and the phases runs of 32- and 128-QAM
+  from 2 Msym/s up, with no wrong valid decision. Seven runs miss the
+  bound on some channels, none with a wrong valid decision. At 1 Msym/s
+  channel 3 of `toprec_echo_start_random_1msym_40db` (256-QAM, 2T of
+  0.104, +280.3 kHz, `COARSE_FREQ` 0.0066 Rs off) stays in ACQ without
+  diagonal lock until its first timeout, with its loop on the carrier.
+  In `toprec_echo_start_phases_32_128_1msym_40db` channels 4, 11 and 15,
+  and in the random 32/128-QAM draws channel 5 at 1 Msym/s, channels 7
+  and 15 at 2 and 5 Msym/s and channel 7 at 3.5 Msym/s, no window reaches
+  NARROW before the full restart (`toprec_echo_start_random_32_128_1msym_40db`,
+  `_2msym_40db` long, `_3p5msym_40db`, `_5msym_40db` xfail). At 7 Msym/s
+  the same draws track. Not traced.
 - A qualified lock whose carrier integrator starts to pin at the window
   edge is dropped only on the 512th job of the run, so up to 511 records
   can leave valid while the proportional path alone holds the carrier,
