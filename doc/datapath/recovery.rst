@@ -1812,6 +1812,136 @@ is the DD hand-over behind the echo seen before (see Search of 512-QAM
 behind an echo). So no rule was built, and the trials stay in the
 study.
 
+Echoes at low symbol rates
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The echo-from-the-start runs draw the same channels in kHz at every
+symbol rate, so at 1 Msym/s a channel near the edge of the acquisition
+range sits 0.3 Rs from zero, against 0.043 Rs at 7 Msym/s. Everything
+else that the controller sees is counted in symbols. The rate therefore
+enters through the normalized offset, which the FFE must learn, and
+through the rate-plan filters.
+
+We replayed channel 3 of ``toprec_echo_start_random_1msym_40db`` (256-QAM,
+2T of 0.104 at 335 degrees, +280.3 kHz) from the testbench's samples in
+the channel model (``dv/toprec/channel_replay.py``), which gave all 49,938
+of the design's records, and traced it with
+``dv/recovery/low_rate_study.py --source``.
+
+* CMA had not converged when SETTLE ended. The FFE output read 1.8 dB
+  against the sent symbols at the true carrier on the last SETTLE job, 15
+  dB by job 8,000 and 26 dB by job 14,000. Read every 1,000 jobs of SETTLE,
+  ``COARSE_FREQ`` lay -0.11, -0.09, +0.11 and -0.07 Rs from the carrier,
+  while the timing integrator moved to -18,000 and, early in ACQ, to
+  -98,000 (64% of the ``RUNAWAY`` limit). From job 8,000 on the same reads
+  lay within 0.016 Rs.
+* The first window was centred on the estimate of the last SETTLE job,
+  0.068 Rs below the carrier. With ``FREQ_WINDOW`` at Rs/32 its upper edge
+  lay 0.037 Rs below the carrier, and the loop stayed 0.037 to 0.083 Rs
+  off, pressed against that edge from about job 36,000 on. The longest run
+  of steady jobs was 522, so the window never reached diagonal lock, and a
+  square constellation has no bound short of the attempt timeout. The
+  channel stayed in ACQ from job 4,096 to job 44,096.
+* After the timeout and a second SETTLE the next window was centred 0.017
+  Rs above the carrier (+df about the new estimate). The loop came within
+  0.6 kHz of the carrier by job 49,250 and had 758 steady jobs when the run
+  stopped.
+
+So neither the steady band nor the MER or lock-window criteria hold this
+channel, since no window that held the carrier had time to reach diagonal
+lock, and the AGC was not traced. What moved the estimate at the end of
+SETTLE was not isolated. The coarse estimator takes the FFE input, so
+CMA does not enter it directly. On the same draw synthesized for 12
+seeds, the FFE output at the end of SETTLE read 16.3 to 18.6 dB at
+1 Msym/s (5.1 and 11.5 dB on two seeds) and 23.5 to 26.6 dB at 7 Msym/s,
+while the largest timing integrator in SETTLE was about the same at both
+rates (8,000 to 95,000 and 9,000 to 77,000). One of the 12 estimates at
+1 Msym/s lay outside the first window (+0.033 Rs) and none at 7 Msym/s.
+So CMA is markedly slower at 0.28 Rs, and a wrong first centre is rare
+but not confined to the testbench's draw.
+
+We tried two changes in the model.
+
+* Re-centring (``--recentre``). A window of a square constellation that
+  has run 4 x ``DWELL`` ACQ jobs without diagonal lock, and whose centre
+  lies more than ``FREQ_WINDOW`` from the present ``COARSE_FREQ``, starts
+  again on that estimate. The search keeps its place and no attempt is
+  counted. The replayed channel 3 was re-centred on job 8,192, 0.0002 Rs
+  from the carrier, reached NARROW on job 9,216 and qualified on job
+  13,797.
+* A Gardner detector whose samples are turned back by the carrier
+  frequency (``--gardner offset`` or ``coarse``), which takes out the
+  detector's quadrature term sin(pi f T). It lowered the timing
+  integrator's deviation on 256-QAM at +280 kHz with no echo from 9,669
+  to 3,490, but did not change the estimate at the end of SETTLE by much
+  (12 seeds). The replayed channel qualified with it at 12,072 and 15,741,
+  because its estimate at ACQ entry then read -0.021 and -0.027 Rs,
+  inside the first window. It moves the sample path's state with a
+  carrier frequency and is not proposed.
+
+.. list-table:: 256-QAM, 2T of 0.104 at 335 degrees, +280.3 kHz, 1 Msym/s, 40 dB, channel model
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Set
+     - As built
+     - Re-centring
+   * - Replay of channel 3
+     - No valid record in 50,000 symbols
+     - ``LOCK`` at 13,797
+   * - Synthesized, seeds 1 to 12, 25,000 symbols
+     - 11 qualified, the slowest at 22,030
+     - 12, the slowest at 22,030 (seed 6 at 11,917)
+
+No synthesized run sent a wrong valid decision, and the rule acted on
+seed 6 alone. On the 16 QPSK and 64-QAM channels of
+``toprec_echo_start_phases`` moved to 1 Msym/s and +-300 kHz (seed 1,
+16,000 symbols) it never acted, and every channel qualified at the same
+job with and without it. The rule was not run at 7 Msym/s, at a short
+``DWELL`` or at the top level, so it is not built. Note that it reads
+``COARSE_FREQ`` on one job, which behind an echo at the start of ACQ can
+itself be far off.
+
+We also replayed channels 4, 11 and 15 of
+``toprec_echo_start_phases_32_128_1msym_40db`` in the same way, and every
+record of each equalled the design's. Each
+stays in ACQ through nine windows to the full restart at job 40,960, for
+a reason of its own.
+
+* Channel 4 (32-QAM, T/2 at 90 degrees, +300 kHz). Its estimate lies 0.13
+  Rs high. The two R3 windows were centred 0.0043 and 0.0068 Rs below the
+  carrier, and the loop stayed within 0.011 Rs of it, but CMA had not
+  converged. The FFE output read 8.2 dB at the true carrier on job 8,192
+  and fell to -3.0 dB by job 14,000 while the timing integrator went to
+  -58,600, so the longest steady run was 304 jobs. The FFE reached 20.7
+  dB only by job 24,576, when the linear offsets had taken the windows
+  0.069 to 0.19 Rs away.
+* Channel 11 (128-QAM, T/2 at 270 degrees, -300 kHz). CMA had converged
+  by job 8,000 (28 dB). The R3 windows were centred 0.0093 and 0.0101 Rs
+  above the carrier, and in both the loop moved away from it, to +0.0086
+  and +0.019 Rs. No steady run of the search reached 500 jobs. The other
+  windows lay 0.06 to 0.19 Rs off.
+* Channel 15 (128-QAM, 2T at 270 degrees, -300 kHz). The estimate lies
+  0.056 Rs and R3_FREQ about 0.08 Rs high, as at 7 Msym/s (see TRACK
+  entry of 128-QAM behind an echo). The windows at job 28,672 and 36,864
+  were centred 0.0096 and 0.0060 Rs from the carrier, and the loop came
+  within 0.0006 Rs of it by job 40,960, but both ended on the bound of 4 x
+  ``DWELL`` without diagonal lock. No steady run of the search reached 600
+  jobs.
+
+After the restart the R3 windows of channels 4 and 11 start on job
+49,160, 0.0002 and 0.0113 Rs from the carrier, too late. Channel 4 is the
+slow CMA at 0.3 Rs of channel 3 again, here on a cross constellation,
+where it costs the two windows centred on the carrier. Start taps moved
+to the offset (see the equalizer's Start taps) would attack
+it, but they were not tried. For channels 11 and 15 we found no rule and
+tried none. The synthesized draws of channel 5 of
+``toprec_echo_start_random_32_128_1msym_40db`` (128-QAM, T/2 of 0.175 at
+220 degrees, +30.8 kHz, seeds 1 to 3) qualified at 19,793 to 22,282
+symbols at 1 Msym/s and at 19,785 to 22,305 at 7 Msym/s with no wrong
+valid decision, so the failure needs the testbench's own draw, which was
+not logged or replayed.
+
 Events
 ~~~~~~
 
