@@ -407,14 +407,23 @@ states of the design.
   from 2 Msym/s up, with no wrong valid decision. Seven runs miss the
   bound on some channels, none with a wrong valid decision. At 1 Msym/s
   channel 3 of `toprec_echo_start_random_1msym_40db` (256-QAM, 2T of
-  0.104, +280.3 kHz, `COARSE_FREQ` 0.0066 Rs off) stays in ACQ without
-  diagonal lock until its first timeout, with its loop on the carrier.
-  In `toprec_echo_start_phases_32_128_1msym_40db` channels 4, 11 and 15,
-  and in the random 32/128-QAM draws channel 5 at 1 Msym/s, channels 7
-  and 15 at 2 and 5 Msym/s and channel 7 at 3.5 Msym/s, no window reaches
-  NARROW before the full restart (`toprec_echo_start_random_32_128_1msym_40db`,
-  `_2msym_40db` long, `_3p5msym_40db`, `_5msym_40db` xfail). At 7 Msym/s
-  the same draws track. Not traced.
+  0.104, +280.3 kHz) ends its SETTLE with CMA far from converged (FFE 1.8
+  dB against the sent symbols), so its first window is centred 0.068 Rs
+  below the carrier, and a square constellation's window waits for its
+  40,000-symbol timeout. Its next window reaches the carrier too late. A
+  rule that restarts such a window on the present `COARSE_FREQ` qualified
+  the replay at job 13,797 and acted on no other model run tried, but it
+  was not run at 7 Msym/s, at a short `DWELL` or at the top level, so it
+  is not built. In `toprec_echo_start_phases_32_128_1msym_40db` channel 4
+  (32-QAM) has unconverged CMA while its R3 windows hold the loop near the
+  carrier, and the loops of channels 11 and 15 (128-QAM) drift away from
+  or miss the carrier in windows that start within 0.01 Rs of it. In the
+  random 32/128-QAM draws channel 5 at 1 Msym/s, channels 7 and 15 at 2
+  and 5 Msym/s and channel 7 at 3.5 Msym/s reach no NARROW before the
+  full restart (`toprec_echo_start_random_32_128_1msym_40db`,
+  `_2msym_40db` long, `_3p5msym_40db`, `_5msym_40db` xfail), which was not
+  traced. At 7 Msym/s the same draws track (recovery specification,
+  Echoes at low symbol rates).
 - A qualified lock whose carrier integrator starts to pin at the window
   edge is dropped only on the 512th job of the run, so up to 511 records
   can leave valid while the proportional path alone holds the carrier,
