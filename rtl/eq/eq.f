@@ -2,6 +2,7 @@ rtl/eq/sdm_eq_start_pkg.sv
 rtl/eq/sdm_eq_pkg.sv
 rtl/eq/sdm_eq_update.sv
 rtl/eq/sdm_eq_fir.sv
+rtl/eq/sdm_eq_error_product.sv
 rtl/eq/sdm_eq_cma.sv
 rtl/eq/sdm_eq_mma.sv
 rtl/eq/sdm_eq_filters.sv

@@ -105,36 +105,17 @@ module sdm_eq_cma
     scale_r <= sat_data(diff_round_r >>> shift_4_r);
   end
 
-  // ERROR PARTS
-  high_t error_re_high_r;
-  low_t  error_re_low_r;
-  high_t error_im_high_r;
-  low_t  error_im_low_r;
+  // ERROR
+  cplx_t scale;
 
-  always_ff @(posedge i_clk) begin
-    error_re_high_r <= high(y_r[4].i, scale_r[DATA_W-1:CUT]);
-    error_re_low_r  <= low(y_r[4].i, scale_r[CUT-1:0]);
-    error_im_high_r <= high(y_r[4].q, scale_r[DATA_W-1:CUT]);
-    error_im_low_r  <= low(y_r[4].q, scale_r[CUT-1:0]);
-  end
+  assign scale.i = scale_r;
+  assign scale.q = scale_r;
 
-  // ERROR PRODUCTS
-  diff_t error_re_r;
-  diff_t error_im_r;
-
-  always_ff @(posedge i_clk) begin
-    error_re_r <= (DIFF_W'(error_re_high_r) <<< CUT) + DIFF_W'(error_re_low_r);
-    error_im_r <= (DIFF_W'(error_im_high_r) <<< CUT) + DIFF_W'(error_im_low_r);
-  end
-
-  // ROUND AND SATURATE
-  cplx_t error_r;
-
-  always_ff @(posedge i_clk) begin
-    error_r.i <= sat_data((error_re_r + (DIFF_W'(1) <<< (CMA_OUT_SHIFT - 1))) >>> CMA_OUT_SHIFT);
-    error_r.q <= sat_data((error_im_r + (DIFF_W'(1) <<< (CMA_OUT_SHIFT - 1))) >>> CMA_OUT_SHIFT);
-  end
-
-  assign o_error = error_r;
+  sdm_eq_error_product u_product (
+      .i_clk  (i_clk),
+      .i_value(y_r[4]),
+      .i_scale(scale),
+      .o_error(o_error)
+  );
 
 endmodule

@@ -84,36 +84,17 @@ module sdm_eq_mma
     scale_im_r <= sat_data(diff_im_r >>> MMA_SHIFT);
   end
 
-  // ERROR PARTS
-  high_t error_re_high_r;
-  low_t  error_re_low_r;
-  high_t error_im_high_r;
-  low_t  error_im_low_r;
+  // ERROR
+  cplx_t scale;
 
-  always_ff @(posedge i_clk) begin
-    error_re_high_r <= high(q_r[3].i, scale_re_r[DATA_W-1:CUT]);
-    error_re_low_r  <= low(q_r[3].i, scale_re_r[CUT-1:0]);
-    error_im_high_r <= high(q_r[3].q, scale_im_r[DATA_W-1:CUT]);
-    error_im_low_r  <= low(q_r[3].q, scale_im_r[CUT-1:0]);
-  end
+  assign scale.i = scale_re_r;
+  assign scale.q = scale_im_r;
 
-  // ERROR PRODUCTS
-  wide_t error_re_r;
-  wide_t error_im_r;
-
-  always_ff @(posedge i_clk) begin
-    error_re_r <= (SQUARE_W'(error_re_high_r) <<< CUT) + SQUARE_W'(error_re_low_r);
-    error_im_r <= (SQUARE_W'(error_im_high_r) <<< CUT) + SQUARE_W'(error_im_low_r);
-  end
-
-  // ROUND AND SATURATE
-  cplx_t error_r;
-
-  always_ff @(posedge i_clk) begin
-    error_r.i <= sat_data((error_re_r + (SQUARE_W'(1) <<< (CMA_OUT_SHIFT - 1))) >>> CMA_OUT_SHIFT);
-    error_r.q <= sat_data((error_im_r + (SQUARE_W'(1) <<< (CMA_OUT_SHIFT - 1))) >>> CMA_OUT_SHIFT);
-  end
-
-  assign o_error = error_r;
+  sdm_eq_error_product u_product (
+      .i_clk  (i_clk),
+      .i_value(q_r[3]),
+      .i_scale(scale),
+      .o_error(o_error)
+  );
 
 endmodule
