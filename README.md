@@ -185,12 +185,13 @@ SymbiYosys with Yices, GCC and Python 3 with NumPy, SciPy and docutils
 
 `python3 dv/run_tests.py --kind long` runs the longer seeds and the
 failing runs that CI leaves out. The last complete `bash .ci/run` on a
-clean clone took 61 min 45 s on 8 cores with nothing else running, over
-the half hour CI aims at, with test 54 min 54 s. It ran on the present
-design (the commit after it changed only this README). Lint, elab, 14 of 14 proofs and 100 mutant rows (94 killed,
-4 proved equivalent, 2 waived) passed, test gave 228 passed and 0 failed
-with 25 known-issue runs outside the count, and coverage read 99.8% of
-lines and 98.9% of branches. Of the known-issue runs,
+clean clone took 61 min 56 s on 8 cores with nothing else running, over
+the half hour CI aims at, with test 56 min 02 s. It ran on the present
+design (the commit after it changed only this README). Lint, elab, 14 of
+14 proofs and 103 mutant rows (97 killed, 4 proved equivalent, 2 waived)
+passed, test gave 239 passed and 0 failed with 25 known-issue runs
+outside the count, and coverage read 99.7% of lines and 98.8% of
+branches, with 100 of 100 cover points hit. Of the known-issue runs,
 `toprec_level_step_settle_40db` and `top_acq_batch` passed in it and stay
 marked until they pass again.
 
