@@ -931,28 +931,19 @@ module sdm_eq
   end
 
   // ERROR POWER AND DIVERGENCE COUNT
-  // Each square is split at the middle of one operand, e * e_high and e * e_low.
-  localparam int CUT = DATA_W / 2;
-  localparam int HIGH_W = 2 * DATA_W - CUT;
-  localparam int LOW_W = DATA_W + CUT + 1;
-  localparam int SQUARE_W = 2 * DATA_W + 2;
   localparam int POWER_SLOT = (FFE_ERR_OFFSET + 3) / 2;  // cycle FFE_ERR_OFFSET + 4
   localparam int COUNT_SLOT = (FFE_ERR_OFFSET + 4) / 2;
 
-  function automatic logic signed [HIGH_W-1:0] square_high(logic signed [DATA_W-1:0] value);
-    return HIGH_W'(value) * HIGH_W'($signed(value[DATA_W-1:CUT]));
-  endfunction
+  cplx_t power_err;
 
-  function automatic logic signed [LOW_W-1:0] square_low(logic signed [DATA_W-1:0] value);
-    return LOW_W'(value) * LOW_W'($signed({1'b0, value[CUT-1:0]}));
-  endfunction
+  assign power_err = store_r[1].ffe_err;
 
-  logic signed [HIGH_W-1:0] square_re_high_r;
-  logic signed [LOW_W-1:0] square_re_low_r;
-  logic signed [HIGH_W-1:0] square_im_high_r;
-  logic signed [LOW_W-1:0] square_im_low_r;
-  logic signed [SQUARE_W-1:0] power_high_r;
-  logic signed [SQUARE_W-1:0] power_low_r;
+  data_high_t square_re_high_r;
+  data_low_t square_re_low_r;
+  data_high_t square_im_high_r;
+  data_low_t square_im_low_r;
+  data_wide_t power_high_r;
+  data_wide_t power_low_r;
   logic [15:0] power_r;
   logic above_r;
   logic [16:0] count_inc_r;
@@ -960,13 +951,13 @@ module sdm_eq
   logic reached_r;
 
   always_ff @(posedge i_clk) begin
-    square_re_high_r <= square_high(store_r[1].ffe_err.i);
-    square_re_low_r <= square_low(store_r[1].ffe_err.i);
-    square_im_high_r <= square_high(store_r[1].ffe_err.q);
-    square_im_low_r <= square_low(store_r[1].ffe_err.q);
-    power_high_r <= SQUARE_W'(square_re_high_r) + SQUARE_W'(square_im_high_r);
-    power_low_r <= SQUARE_W'(square_re_low_r) + SQUARE_W'(square_im_low_r);
-    power_r <= 16'(((power_high_r <<< CUT) + power_low_r) >>> POWER_SHIFT);
+    square_re_high_r <= split_high(power_err.i, power_err.i[DATA_W-1:DATA_CUT]);
+    square_re_low_r <= split_low(power_err.i, power_err.i[DATA_CUT-1:0]);
+    square_im_high_r <= split_high(power_err.q, power_err.q[DATA_W-1:DATA_CUT]);
+    square_im_low_r <= split_low(power_err.q, power_err.q[DATA_CUT-1:0]);
+    power_high_r <= DATA_WIDE_W'(square_re_high_r) + DATA_WIDE_W'(square_im_high_r);
+    power_low_r <= DATA_WIDE_W'(square_re_low_r) + DATA_WIDE_W'(square_im_low_r);
+    power_r <= 16'(((power_high_r <<< DATA_CUT) + power_low_r) >>> POWER_SHIFT);
     above_r <= power_r > ctl_r[POWER_SLOT].diverge.limit;
     count_inc_r <= (ctl_r[POWER_SLOT].count == 16'hffff) ? 17'h0ffff : 17'(ctl_r[POWER_SLOT].count) + 17'd1;
     if (ctl_r[COUNT_SLOT].mode == EQ_FREEZE) begin

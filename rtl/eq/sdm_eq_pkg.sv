@@ -26,6 +26,36 @@ package sdm_eq_pkg;
   localparam int CMA_OUT_SHIFT = 15;
   localparam int POWER_SHIFT = 16;
 
+  // SPLIT DATA PRODUCTS
+  // A product of two data words is formed from two partial products, with one operand split
+  // at its middle, so that each multiply fits a stage of its own.
+  localparam int DATA_CUT = DATA_W / 2;
+  localparam int DATA_HIGH_W = 2 * DATA_W - DATA_CUT;
+  localparam int DATA_LOW_W = DATA_W + DATA_CUT + 1;
+  localparam int DATA_WIDE_W = 2 * DATA_W + 2;  // a product or the sum of two
+
+  typedef logic signed [DATA_HIGH_W-1:0] data_high_t;
+  typedef logic signed [DATA_LOW_W-1:0] data_low_t;
+  typedef logic signed [DATA_WIDE_W-1:0] data_wide_t;
+
+  function automatic data_high_t split_high(logic signed [DATA_W-1:0] left,
+                                            logic signed [DATA_W-DATA_CUT-1:0] right_high);
+    return DATA_HIGH_W'(left) * DATA_HIGH_W'(right_high);
+  endfunction
+
+  function automatic data_low_t split_low(logic signed [DATA_W-1:0] left,
+                                          logic [DATA_CUT-1:0] right_low);
+    return DATA_LOW_W'(left) * DATA_LOW_W'($signed({1'b0, right_low}));
+  endfunction
+
+  function automatic logic signed [DATA_W-1:0] sat_wide(data_wide_t value);
+    logic signed [DATA_W-1:0] limited;
+    if (value > DATA_WIDE_W'((2 ** (DATA_W - 1)) - 1)) limited = {1'b0, {(DATA_W - 1) {1'b1}}};
+    else if (value < -DATA_WIDE_W'(2 ** (DATA_W - 1))) limited = {1'b1, {(DATA_W - 1) {1'b0}}};
+    else limited = value[DATA_W-1:0];
+    return limited;
+  endfunction
+
   // STAGE OFFSETS FROM ISSUE
   localparam int MODE_OFFSET = 4;
   localparam int UPDATE_OFFSET = 3;  // half 0 leaves the clean word
