@@ -22,9 +22,8 @@ from model.sched import CMD_TRACK_ON  # noqa: E402
 from model.slicer import slice_point  # noqa: E402
 from model.constellation import points  # noqa: E402
 from model.fixed import rnd, sat, trunc  # noqa: E402
-from echo_start_study import register_overrides  # noqa: E402
+from echo_start_study import case_samples, register_overrides  # noqa: E402
 
-LEVEL_DBFS = 20 * math.log10(400 / 2048)  # as echo_start_study.py
 WINDOW = 1000  # jobs per reported window
 FIT = 256  # jobs per phase fit in CMA
 PLL_SHIFT = 8  # first-order loop gain 2^-8 per radian of error in TRACK
@@ -394,17 +393,11 @@ STAGES = []  # (block size, jobs, FFE shift, DFE shift) of the reduced-constella
 
 
 def synthesize(mod, offset_khz, gain, delay, degrees, esn0, seed, symbols, rs):
-    rng = np.random.default_rng(seed + 7919)
     echo = None
     if gain:
         echo = (gain * complex(math.cos(math.radians(degrees)), math.sin(math.radians(degrees))),
                 delay)
-    signal, sent, _ = gen_case.synthesize(rs, mod, symbols + 2 * gen_case.SPAN + 4,
-                                          offset=offset_khz * 1e3,
-                                          phase=rng.uniform(0, 2 * math.pi),
-                                          delay=rng.uniform(0, 1), esn0=esn0, seed=seed,
-                                          echo=echo, level_dbfs=LEVEL_DBFS)
-    samples, _ = gen_case.quantize(signal)
+    samples, sent = case_samples(rs, mod, offset_khz * 1e3, echo, esn0, seed, symbols)
     return samples, sent[:, 0] + 1j * sent[:, 1]
 
 

@@ -93,14 +93,20 @@ def ideal_mer(log, sent, cycles):
             entry["ideal"] = mer
 
 
-def run_case(case):
-    name, mod, rs, offset, echo, esn0, seed, symbols, globals_ = case
+def case_samples(rs, mod, offset, echo, esn0, seed, symbols):
+    """Quantized samples of a channel case and its sent symbols, as every echo study draws them."""
     rng = np.random.default_rng(seed + 7919)
     signal, sent, _ = gen_case.synthesize(rs, mod, symbols + 2 * gen_case.SPAN + 4, offset=offset,
                                           phase=rng.uniform(0, 2 * math.pi),
                                           delay=rng.uniform(0, 1), esn0=esn0, seed=seed,
                                           echo=echo, level_dbfs=LEVEL_DBFS)
     samples, _ = gen_case.quantize(signal)
+    return samples, sent
+
+
+def run_case(case):
+    name, mod, rs, offset, echo, esn0, seed, symbols, globals_ = case
+    samples, sent = case_samples(rs, mod, offset, echo, esn0, seed, symbols)
     channel = StudyChannel(0, channel_words(mod, rs), globals_)
     channel.run(samples)
     ideal_mer(channel.log, sent, offset / rs)

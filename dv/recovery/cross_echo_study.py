@@ -15,7 +15,7 @@ import numpy as np
 DV = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 sys.path.insert(0, DV)
 
-from eq.echo_start_study import (LEVEL_DBFS, PHASES, channel_words, ideal_mer,  # noqa: E402
+from eq.echo_start_study import (LEVEL_DBFS, PHASES, case_samples, channel_words, ideal_mer,  # noqa: E402
                                   parse_case)
 from model import gen_case  # noqa: E402
 from model.channel import WORDS, Channel, hold_back  # noqa: E402
@@ -220,11 +220,7 @@ def run_case(case):
         taus[6] = (tau, taus[6][1])
         model.carrier_loop.TAU_DEFAULT = tuple(taus)
     rs = 7.0e6
-    rng = np.random.default_rng(seed + 7919)
-    signal, sent, _ = gen_case.synthesize(rs, mod, symbols + 2 * gen_case.SPAN + 4, offset=offset,
-                                          phase=rng.uniform(0, 2 * np.pi), delay=rng.uniform(0, 1),
-                                          esn0=40.0, seed=seed, echo=echo, level_dbfs=LEVEL_DBFS)
-    samples, _ = gen_case.quantize(signal)
+    samples, sent = case_samples(rs, mod, offset, echo, 40.0, seed, symbols)
     channel = StudyChannel(0, channel_words(mod, rs), trials)
     channel.run(samples)
     ideal_mer(channel.log, sent, offset / rs)

@@ -12,9 +12,7 @@ import sys
 DV = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 sys.path.insert(0, DV)
 
-import numpy as np  # noqa: E402
 
-from model import gen_case  # noqa: E402
 import model.recovery  # noqa: E402
 from model.recovery import LOAD_LOOP, LOAD_R3, STATE_NAMES  # noqa: E402
 import recovery.cross_echo_study as study  # noqa: E402
@@ -189,12 +187,7 @@ def run_case(case):
     study.model_trials(trials)
     name, mod, offset, echo = study.parse_case(text)
     model.recovery.R3_AVERAGE_SHIFT = r3_shift
-    rng = np.random.default_rng(seed + 7919)
-    signal, sent, _ = gen_case.synthesize(rs, mod, symbols + 2 * gen_case.SPAN + 4, offset=offset,
-                                          phase=rng.uniform(0, 2 * np.pi), delay=rng.uniform(0, 1),
-                                          esn0=esn0, seed=seed, echo=echo,
-                                          level_dbfs=study.LEVEL_DBFS)
-    samples, _ = gen_case.quantize(signal)
+    samples, sent = study.case_samples(rs, mod, offset, echo, esn0, seed, symbols)
     channel = study.StudyChannel(0, study.channel_words(mod, rs), trials)
     channel.run(samples)
     study.ideal_mer(channel.log, sent, offset / rs)

@@ -16,7 +16,8 @@ import numpy as np
 DV = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 sys.path.insert(0, DV)
 
-from eq.echo_start_study import LEVEL_DBFS, channel_words, ideal_mer, parse_case  # noqa: E402
+from eq.echo_start_study import (case_samples, channel_words, ideal_mer,  # noqa: E402
+                                  parse_case)
 from model import gen_case  # noqa: E402
 from model.channel import Channel  # noqa: E402
 import model.recovery  # noqa: E402
@@ -181,11 +182,7 @@ def describe(name, rs, offset, log, band, every=0, wrong=(0, 0, [])):
 def run_case(case):
     text, rs, seed, symbols, esn0, globals_, every, gardner, recentre = case
     name, mod, offset, echo = parse_case(text)
-    rng = np.random.default_rng(seed + 7919)
-    signal, sent, _ = gen_case.synthesize(rs, mod, symbols + 2 * gen_case.SPAN + 4, offset=offset,
-                                          phase=rng.uniform(0, 2 * math.pi), delay=rng.uniform(0, 1),
-                                          esn0=esn0, seed=seed, echo=echo, level_dbfs=LEVEL_DBFS)
-    samples, _ = gen_case.quantize(signal)
+    samples, sent = case_samples(rs, mod, offset, echo, esn0, seed, symbols)
     channel = StudyChannel(0, channel_words(mod, rs), globals_, gardner, offset / rs, recentre)
     channel.run(samples)
     ideal_mer(channel.log, sent, offset / rs)

@@ -19,8 +19,7 @@ import numpy as np
 DV = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 sys.path.insert(0, DV)
 
-from eq.echo_start_study import LEVEL_DBFS, channel_words, parse_case  # noqa: E402
-from model import gen_case  # noqa: E402
+from eq.echo_start_study import case_samples, channel_words, parse_case  # noqa: E402
 from model.channel import Channel  # noqa: E402
 from model.monitor import LOCK_THRESHOLD, lock_term  # noqa: E402
 import model.recovery  # noqa: E402
@@ -54,11 +53,7 @@ def prepare(case, seed, probe, symbols):
     """The channel at the probe job and the samples left, with the true carrier in carrier units."""
     name, mod, offset, echo = parse_case(f"{case}={CASES[case]}")
     rs = 7.0e6
-    rng = np.random.default_rng(seed + 7919)
-    signal, sent, _ = gen_case.synthesize(rs, mod, symbols + 2 * gen_case.SPAN + 4, offset=offset,
-                                          phase=rng.uniform(0, 2 * np.pi), delay=rng.uniform(0, 1),
-                                          esn0=40.0, seed=seed, echo=echo, level_dbfs=LEVEL_DBFS)
-    samples, _ = gen_case.quantize(signal)
+    samples, sent = case_samples(rs, mod, offset, echo, 40.0, seed, symbols)
     words = dict(channel_words(mod, rs))
     words["dwell"] = (words["dwell"] & 0xFFFF0000) | LONG_DWELL
     channel = Channel(0, words)
