@@ -185,8 +185,8 @@ SymbiYosys with Yices, GCC and Python 3 with NumPy, SciPy and docutils
 
 `python3 dv/run_tests.py --kind long` runs the longer seeds and the
 failing runs that CI leaves out. The last complete `bash .ci/run` on a
-clean clone took 61 min 56 s on 8 cores with nothing else running, over
-the half hour CI aims at, with test 56 min 02 s. It ran on the present
+clean clone took 53 min 53 s on 8 cores with nothing else running, over
+the half hour CI aims at, with test 48 min 58 s. It ran on the present
 design (the commit after it changed only this README). Lint, elab, 14 of
 14 proofs and 103 mutant rows (97 killed, 4 proved equivalent, 2 waived)
 passed, test gave 239 passed and 0 failed with 25 known-issue runs
