@@ -721,7 +721,8 @@ that doubles every second step, with df = ``FREQ_STEP``.
 On a cross constellation the magnitude grows linearly instead, and
 positions 1 and 2 are centred on R3_FREQ, or position 2 on the loop
 frequency after a missed window on 32- and 128-QAM. On 512-QAM the
-offset is one df short of the magnitude (see Cross constellations).
+offset is one df short of the magnitude, and on 32- and 128-QAM the
+offset of magnitude 2df is df (see Cross constellations).
 
 The magnitude saturates at 2^32 - 1. The centre is worked out with the
 ``COARSE_FREQ`` of the last SETTLE job, wraps modulo 2^32 and is loaded
@@ -755,9 +756,10 @@ frequency drift that the monitor flags as a phase hit is the usual case.
 After ``TIMEOUT`` bits 31:28 failed attempts in a row (K) the controller
 escalates to a full restart. K = 0 turns escalation off. The failed
 attempt count is the 8-bit saturating ``STATE`` bits 15:8. The
-recommended K of 9 tries every offset up to +-8df (up to +-4df and the
-two windows of positions 1 and 2 on a cross constellation, +-3df on
-512-QAM) before the full restart takes a new coarse estimate. When every
+recommended K of 9 tries every offset up to +-8df (on a cross
+constellation the two windows of positions 1 and 2 and then +-df, +-3df
+and +-4df on 32- and 128-QAM, up to +-3df on 512-QAM) before the full
+restart takes a new coarse estimate. When every
 window misses, the first
 SETTLE of a cross constellation is followed by nine windows of
 4 x ``DWELL`` ACQ jobs with no SETTLE between them, so at the reset values
@@ -1146,9 +1148,30 @@ offset to the next, and it saturates at 2^32 - 1. Position p has the
 magnitude df x ceil(p / 2), so the windows are centred on the coarse
 estimate, R3_FREQ twice, then +2df, -2df, +3df, -3df, +4df, -4df and so
 on about the coarse estimate. At the recommended settings the nine
-windows before the escalation cover +-6df (+-0.094 Rs) with no gap, and
-every carrier 1.5df to 4.5df from the estimate lies within df/2 of a
-centre. A larger bias is left to the R3 windows.
+windows before the escalation cover +-6df (+-0.094 Rs) with no gap. A
+larger bias is left to the R3 windows.
+
+On 32- and 128-QAM the pair of windows of magnitude 2df is centred at
++df and -df about the coarse estimate instead. The offset of a magnitude
+m is df when m is exactly 2 x df, and m itself otherwise, so the windows
+run the coarse estimate, R3_FREQ, R3_FREQ or the loop frequency, then
++df, -df, +3df, -3df, +4df, -4df and so on. A magnitude that saturates
+is never exactly 2 x df, and with ``FREQ_STEP`` at 0 every window is an
+R3 window as before. The offset is taken in the same way by the failed
+attempt that loads it through SETTLE and by the missed window that loads
+it itself. The position, magnitude and sign of the history word are
+unchanged, and so is the level step that takes a failure back.
+
+Behind a weak 2T echo the coarse estimate of 128-QAM can lie 0.5df to
+1.5df from the carrier, farther than its ACQ loop reliably pulls in
+within 4 x ``DWELL`` jobs, while the echo takes R3_FREQ 1.2df to 2.2df
+to the other side of the estimate, so both R3 windows miss as well. The
+pair at +-2df then leaves the carrier 0.5df to 1.5df from its nearer
+centre again, and every later window lies farther off. With the pair at
++-df every carrier up to 1.5df and from 2.5df to 4.5df from the
+estimate lies within df/2 of a centre, and one 1.5df to 2.5df away lies
+within df of two centres (df and 3df on its side). The channels and the
+measurements are given in Echoes at low symbol rates.
 
 On 512-QAM every offset about the coarse estimate is one df short of
 its magnitude, max(m - df, 0) for the magnitude m, which saturates as
@@ -2159,12 +2182,122 @@ slow CMA at 0.3 Rs of channel 3 again, here on a cross constellation,
 where it costs the two windows centred on the carrier. Start taps moved
 to the offset (see the equalizer's Start taps) would attack
 it, but they were not tried. For channels 11 and 15 we found no rule and
-tried none. The synthesized draws of channel 5 of
-``toprec_echo_start_random_32_128_1msym_40db`` (128-QAM, T/2 of 0.175 at
-220 degrees, +30.8 kHz, seeds 1 to 3) qualified at 19,793 to 22,282
-symbols at 1 Msym/s and at 19,785 to 22,305 at 7 Msym/s with no wrong
-valid decision, so the failure needs the testbench's own draw, which was
-not logged or replayed.
+tried none.
+
+The random draws (seed 2) fail on channels 7 and 15 at 2 Msym/s, 7 at
+3.5 Msym/s, 7 and 15 at 5 Msym/s and 5 at 1 Msym/s. We logged these runs
+and replayed every failing channel from the testbench's samples with
+``dv/recovery/cross_low_study.py``, which gave all of the design's
+records and lists each ACQ window with its centre, the loop's path
+against the true carrier and the longest steady run. The figures below
+are in Rs from the carrier, read on the last SETTLE job.
+
+.. list-table:: Failing channels of the random draws, channel model replays
+   :header-rows: 1
+   :widths: 22 18 16 16 28
+
+   * - Channel
+     - Rates (Msym/s)
+     - Coarse estimate
+     - R3_FREQ
+     - First window
+   * - 7: 128-QAM, 2T of 0.109 at 52 degrees, -56.5 kHz
+     - 2, 3.5, 5
+     - -0.0139 to -0.0148
+     - -0.034 to -0.036
+     - Loop 0.008 to 0.018 Rs off throughout
+   * - 15: 128-QAM, 2T of 0.095 at 317 degrees, -51.4 kHz
+     - 2, 5
+     - +0.0089 to +0.0091
+     - +0.039 to +0.041
+     - On the carrier for 2,748 jobs at 5 Msym/s, longest steady run 842.
+       At 2 Msym/s the loop moved away to +0.018.
+   * - 5: 128-QAM, T/2 of 0.175 at 220 degrees, +30.8 kHz
+     - 1
+     - -0.0726
+     - +0.0019
+     - Loop 0.069 Rs off throughout
+
+Channels 7 and 15 share a weak 2T echo on 128-QAM, which leaves the
+coarse estimate 0.57df to 0.95df from the carrier and takes R3_FREQ
+1.2df to 2.0df beyond the estimate on the other side. The first window
+started 0.009 to 0.015 Rs from the carrier, the R3 window 0.026 to
+0.043 Rs, the third window (on the loop frequency) 0.017 to 0.035 Rs and
+the nearer of the pair at +-2df 0.017 to 0.022 Rs. Of these later
+windows only the +2df window of channel 7 at 5 Msym/s reached the
+carrier, on its last 350 jobs. The same draws track at
+7 Msym/s, where channel 7's first loop pulled in from 0.0134 Rs within
+600 jobs and channel 15's third window from 0.018 Rs, and at
+1 Msym/s. Synthesized draws of channel 7 (``low_rate_study.py``, seeds 1
+and 2) locked in the first window on seed 1 and missed it on seed 2, at
+5 and at 7 Msym/s alike, so we found no trend with the rate. The
+pull-in of the 128-QAM ACQ loop from about 0.01 Rs is simply uncertain
+within 4 x ``DWELL`` jobs, and the search gives these channels no
+second window closer than that.
+
+Channel 5 at 1 Msym/s has the windows it needs. Its first R3 window
+started 0.0084 Rs off and missed, and the third, on the loop frequency,
+reached the carrier on job 13,736 and stayed within 0.002 Rs of it for
+2,649 jobs, with a longest steady run of 865. The +4df window (position
+7) did the same, 2,565 jobs on the carrier with a run of 755. On the
+carrier the average of ``LOOP_FREQ`` wanders by about +-0.0003 Rs, and
+the band of diagonal lock is +-0.00049 Rs about a reference taken from
+that wander, so the run breaks. Channel 15 at 5 Msym/s broke its runs in
+the first window in the same way. A steady band of Rs/1024 on 32- and
+128-QAM (trial ``steady_wide``) qualified channel 15 at 5 Msym/s from
+record 16,900, but it gave channel 7 there a diagonal lock 0.0077 Rs off
+the carrier, whose lock window failed after 8,192 NARROW jobs, so it is
+not built. We found no rule for channel 5.
+
+Centring the pair of magnitude 2df at +-df (see Cross constellations,
+trial ``inner_pair``) puts a window 0.001 to 0.007 Rs from the carrier
+of channels 7 and 15 at positions 3 and 4, and every one of them
+qualified. It changes nothing before position 3, so a channel that
+qualifies from an earlier window gives the same records, and we replayed
+only the channels that reach position 3.
+
+.. list-table:: Channels that reach position 3, channel model replays, first valid record
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Run and channel
+     - As built
+     - ``inner_pair``
+     - Wrong valid decisions
+   * - Random, 2 Msym/s, channels 7 and 15
+     - none, none
+     - 28,203 and 33,308
+     - 0
+   * - Random, 3.5 Msym/s, channel 7
+     - none
+     - 27,789
+     - 0
+   * - Random, 5 Msym/s, channels 7 and 15
+     - none, none
+     - 28,683 and 33,290
+     - 0
+   * - Random, channel 1 (128-QAM, 2T of 0.183 at 307 degrees), at 1, 2,
+       3.5, 5 and 7 Msym/s
+     - 34,197, 33,791, 34,445, 33,067 and 33,300
+     - 33,369, 32,239, 32,245, 33,180 and 32,240
+     - 0
+   * - Random, 1 Msym/s, channel 5
+     - none
+     - none
+     - 0
+   * - Phases, 7 Msym/s, channels 13 and 15
+     - 38,287 and 40,683
+     - 38,288 and 40,683
+     - 0
+   * - Phases, 5 Msym/s, channels 13 and 15
+     - 47,097 and 41,752
+     - 47,097 and 41,752
+     - 0
+
+Channel 1 lies 1.4df from its estimate and qualified in the -2df window
+as built, and in the -df window with the rule. The phases channels 13
+and 15 lie about 3.5df from theirs and qualify in the same +3df, -3df
+or +4df window either way.
 
 Events
 ~~~~~~
