@@ -12,6 +12,10 @@ input sequence.
 * The equiv engine runs the equiv passes of Yosys in one process. It is used
   for units whose eqy partitions run to thousands (sdm_regs), because eqy
   starts a solver per partition.
+
+With --prune the equiv engine first drops, in both designs, the register bits
+that reach no output. A fault in a bit that is never read then leaves the two
+designs alike, where a match by name would compare the dead bit and fail.
 """
 import argparse
 import os
@@ -50,10 +54,18 @@ def sources(design):
     return None
 
 
-def read_script(files, top):
-    return (f"read_slang -D SYNTHESIS {' '.join(files)} --top {top}\n"
-            f"prep -top {top}\n"
-            "memory_map\nopt_clean\n")
+def read_script(files, top, prune=False):
+    script = (f"read_slang -D SYNTHESIS {' '.join(files)} --top {top}\n"
+              f"prep -top {top}\n"
+              "memory_map\nopt_clean\n")
+    if prune:
+        # Drop the register bits that reach no output, one bit at a time, and tie the wire bits
+        # they leave undriven to 0, so that a dead bit cannot fail the match by name. The bits
+        # lose their enables too, because equiv_simple does not follow single-bit enable
+        # flip-flops back in time.
+        script += ("opt -keepdc\nsimplemap t:$*ff* t:$*dff*\ndffunmap\n"
+                   "setundef -zero -undriven\nopt_clean\n")
+    return script
 
 
 def run_eqy(folder, files, gate, top):
@@ -68,10 +80,10 @@ def run_eqy(folder, files, gate, top):
     return run.returncode == 0 and any("DONE (PASS" in line for line in tail)
 
 
-def run_equiv(folder, files, gate, top):
+def run_equiv(folder, files, gate, top, prune):
     script = ""
     for name, sources in (("gold", files), ("gate", gate)):
-        script += "design -reset\n" + read_script(sources, top)
+        script += "design -reset\n" + read_script(sources, top, prune)
         script += f"rename {top} {name}\ndesign -stash {name}\n"
     script += ("design -reset\ndesign -copy-from gold -as gold gold\n"
                "design -copy-from gate -as gate gate\n"
@@ -88,7 +100,7 @@ def run_equiv(folder, files, gate, top):
     return run.returncode == 0
 
 
-def prove(row, engine_name):
+def prove(row, engine_name, prune):
     design = row[3]
     folder = os.path.join(WORK, row[0])
     shutil.rmtree(folder, ignore_errors=True)
@@ -112,8 +124,11 @@ def prove(row, engine_name):
     with open(mutant, "w") as handle:
         handle.write("\n".join(lines))
     gate = [mutant if path == os.path.join(ROOT, design) else path for path in files]
-    engine = run_equiv if engine_name == "equiv" else run_eqy
-    if engine(folder, files, gate, modules[0]):
+    if engine_name == "equiv":
+        proved = run_equiv(folder, files, gate, modules[0], prune)
+    else:
+        proved = run_eqy(folder, files, gate, modules[0])
+    if proved:
         return None
     return f"row {row[0]}: not proved by {engine_name}"
 
@@ -121,8 +136,12 @@ def prove(row, engine_name):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--engine", choices=("eqy", "equiv"), default="eqy")
+    parser.add_argument("--prune", action="store_true",
+                        help="drop the register bits that reach no output before the match")
     parser.add_argument("ids", nargs="+")
     args = parser.parse_args()
+    if args.prune and args.engine != "equiv":
+        parser.error("--prune applies to the equiv engine only")
     ids = args.ids
     found = rows(ids)
     missing = [number for number in ids if number not in found]
@@ -131,7 +150,7 @@ def main():
         sys.exit(1)
     problems = []
     for number in ids:
-        outcome = prove(found[number], args.engine)
+        outcome = prove(found[number], args.engine, args.prune)
         print(f"row {number}: {found[number][5]} -> {found[number][6]}: "
               f"{'proved equivalent' if outcome is None else outcome}")
         if outcome is not None:
