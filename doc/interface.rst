@@ -548,6 +548,8 @@ pending copy at any time. It has no effect until it is applied.
        value below 1,024 therefore sets only the steady ACQ symbols of
        diagonal lock, the ACQ bound of 4 x ``DWELL``, and the MER check
        that ends the gated equalizer phase (1024-QAM at the defaults).
+       A ``DWELL`` below 256 is not supported, because diagonal lock can
+       then be false and the channel need not acquire.
        Bits 31:16 ``SETTLE``, symbols in SETTLE. The first window is
        centred on the coarse estimate at the end of the first SETTLE, and
        the estimate needs about 4,096 symbols to settle. Below that the
@@ -899,7 +901,7 @@ added reads as the reset values (all zero, ``STATE`` INIT).
      - ``STATE``
      - Bits 2:0 state (0 INIT, 1 SETTLE, 2 ACQ, 3 NARROW, 4 TRACK, 5 HOLD,
        6 RESTART). Bit 3 carrier lock. Bit 4 timing lock. Bit 5 equalizer
-       in DD. Bit 6 records valid. Bit 7 LOS. Bits 15:8 failed attempts
+       in a TRACK mode (the record's ``EQ_DD``). Bit 6 records valid. Bit 7 LOS. Bits 15:8 failed attempts
        since the last lock. Bits 2:0 and 15:8 are the state and count that
        the symbol's job decides, which the channel's next job starts from.
        Bits 3 to 7 are the flags of that symbol's own record (bit 6 before
@@ -1069,13 +1071,12 @@ datapath specification (lock and quality monitor, Detector figures).
        hold-back. Re-acquire with the equalizer kept.
    * - Phase hit of 90 degrees
      - 30 symbols
-     - For the hits that the monitor catches on their transient. At 40 dB
-       Es/N0 the burst detector caught 192 of 192 hits on each of QPSK,
-       16-QAM and 64-QAM within 7 records in the bit-accurate model, 166
-       of 192 on 256-QAM and 11 of 123 on 1024-QAM. At the Es/N0 of a
-       symbol error rate of 1e-6 the transient is as large as the noise
-       and few hits are caught (datapath specification, lock and quality
-       monitor, Burst detector). Raised as a phase hit, with the same
+     - For the hits that the monitor catches on their transient. Which
+       share of them it catches depends on the constellation and the
+       Es/N0, and is given in the datapath specification (lock and
+       quality monitor, Measured turns and false alarms). At the Es/N0 of
+       a symbol error rate of 1e-6 the transient is as large as the noise
+       and few hits are caught. Raised as a phase hit, with the same
        action. A missed hit is a defect (README, known issues).
    * - Level step (AGC)
      - 48 symbols

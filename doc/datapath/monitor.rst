@@ -2264,15 +2264,10 @@ Limitations
   on Gaussian errors) rests on four locks per case (see Measured turns and
   false alarms).
 * A 90 degree phase hit is caught only on its transient, and no
-  constellation has a bound. At 40 dB the detectors caught every one of
-  192 turns on QPSK, 16-QAM and 64-QAM, 189 of 192 on 256-QAM and 29 of
-  192 on 1024-QAM. On 256-QAM at 7 Msym/s they missed 6 of 40 turns in the
-  first 2,000 jobs of a lock of the model, measured before the reference
-  gear. ``toprec_hit90_256_40db``
-  failed for that reason and now flags every step at seeds 5 to 7. At the
-  Es/N0 of a symbol error rate of 1e-6 the transient
-  is as large as the noise, and they caught none on QPSK and 16-QAM and
-  9% to 14% of the turns on 64-QAM and 256-QAM. The burst detector's
+  constellation has a bound. The share of turns caught is given in the
+  table of Measured turns and false alarms. At the top level
+  ``toprec_hit90_256_seeds`` (long) flags 39 of 40 steps of +-90 degrees
+  on 256-QAM at 40 dB, and misses one 409 records after its lock. The burst detector's
   false-alarm rates come from 70,000 to 98,000 quiet jobs per case at one
   seed, with three cases at a second. They assume Gaussian errors of each
   job's own power and change by up to a factor 3.4 with the span of the

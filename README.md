@@ -241,7 +241,7 @@ states of the design.
 | Parity error in the recovery controller's own words, and a lost restart command, 2 tracking channels each at 40 dB | full restart, RESTART resent after its timeout, tracking within 20,000 symbols, no wrong valid record | detected on the first job that reads the bad word; resent exactly 64 jobs after RESTART entry; tracking again after 8,134 to 8,330 records; none wrong | `toprec_controller_parity_40db`, `toprec_restart_timeout_40db` (`make test`) |
 | False alarms, 32 channels of 256-QAM tracking for 100,000 symbols at 30 and 35 dB | no phase hit, loss of lock or false lock in TRACK | none at either level, and every channel's decisions within the allowance (worst 265 wrong where 565 are allowed at 30 dB, 1 where 2 are allowed at 35 dB) | `toprec_false_alarm_30db`, `_35db` (`make targets`) |
 | Phase-hit false alarms at 30 dB, from the error distribution of `sdm_top` record logs, and hits missed within the hold-back | rare, and none missed | 0.023 per channel-hour, 4e-5 of hits missed within 59 symbols (closed-loop fit on 8 channels and one seed) | `monitor_hit_design_loop` (`make test`) |
-| Carrier phase steps of +-90 degrees on 8 tracking channels each, 40 dB, controls of 45 to 80 degrees | every step flagged, or the rotation unchanged, no wrong valid record, tracking again within 20,000 symbols | QPSK and 64-QAM, 16-QAM and 256-QAM: every step flagged within the hold-back, none wrong, every channel tracking again within the limit; the same on QPSK and 64-QAM with `DWELL` 256 and each step about 290 records after the lock, at 6 seeds, and on QPSK, 16-, 64- and 256-QAM with `DWELL` 256 and 64 and each step placed from the first valid record (139 records after the lock, the earliest the hold-back allows); 1024-QAM: four of four missed (known issue); 32- and 128-QAM: every step flagged, none wrong, every channel tracking again within 14,765 records; 512-QAM: every step flagged, none wrong, every channel tracking again within 17,496 records | `toprec_hit90_40db`, `_16_40db`, `_256_40db`, `_early_40db`, `_first_40db`, `_first_16_256_40db` (`make test`), `toprec_hit90_early_seeds`, `_track20_40db`, `_track20_16_256_40db`, `_32_128_40db`, `_512_40db` (long), `toprec_hit90_1024_40db` and the four `_dwell64` runs (xfail, known issue) |
+| Carrier phase steps of +-90 degrees on 8 tracking channels each, 40 dB, controls of 45 to 80 degrees | every step flagged, or the rotation unchanged, no wrong valid record, tracking again within 20,000 symbols | QPSK and 64-QAM, 16-QAM and 256-QAM: every step flagged within the hold-back, none wrong, every channel tracking again within the limit; the same on QPSK and 64-QAM with `DWELL` 256 and each step about 290 records after the lock, at 6 seeds, and on QPSK, 16-, 64- and 256-QAM with `DWELL` 256 and 64 and each step placed from the first valid record (139 records after the lock, the earliest the hold-back allows); 256-QAM at seeds 1 to 8: 39 of 40 steps flagged, one missed (known issue); 1024-QAM: four of four missed (known issue); 32- and 128-QAM: every step flagged, none wrong, every channel tracking again within 14,765 records; 512-QAM: every step flagged, none wrong, every channel tracking again within 17,496 records | `toprec_hit90_40db`, `_16_40db`, `_256_40db`, `_early_40db`, `_first_40db`, `_first_16_256_40db` (`make test`), `toprec_hit90_early_seeds`, `_256_seeds`, `_track20_40db`, `_track20_16_256_40db`, `_32_128_40db`, `_512_40db` (long), `toprec_hit90_1024_40db` and the four `_dwell64` runs (xfail, known issue) |
 | A 0.3 echo at T/2 and 2T, switched in on 8 tracking channels, and 0.316 present from the start in all four phases, 40 dB | detected within the hold-back, no wrong valid record, tracking again within 20,000 records | switched-in echoes detected within 5 records, none wrong valid, 7 of 8 track again (known issue); from the start, every QPSK, 16-, 64- and 256-QAM channel tracks with no wrong valid decision, also at random delay, phase, strength and offset; of the denser constellations 16 of 16 32- and 128-QAM channels, 5 of 8 512-QAM channels and 16 of 16 1024-QAM channels track, and at random 16 of 16 at both seeds, 15 of 16 and 15 of 16 (16 of 16 512-QAM channels with the same draws and no echo), all within the allowance at the ideal receiver's Es/N0 (known issue) | `toprec_echo_40db` (xfail), `toprec_echo_start_phases`, `_40db`, `_256_40db`, `toprec_echo_start_phases_32_128_40db`, `_1024_40db`, `toprec_echo_start_random_40db`, `_32_128_40db`, `_32_128_seed1_40db`, `_512_none_40db` (`make test`), `toprec_echo_start_phases_16_512_40db`, `toprec_echo_start_random_512_40db`, `_1024_40db` (xfail) |
 | Allowance Es/N0 of the ideal receiver behind an echo, against SciPy | 1e-4 dB | within 1.5e-9 dB over 384 cases | `top_ideal_esn0` (`make test`) |
 | Symbol error rate of the decision allowance against SciPy, every constellation | 1e-4 relative | within 1e-7 | `top_ser` (`make test`) |
@@ -432,25 +432,27 @@ states of the design.
   This has not been measured at the top level. With the attempt timeout
   off, a loop that never reaches diagonal lock and never pins stays in ACQ.
 - A 90 degree carrier phase hit maps a square constellation onto itself,
-  so only its transient can be seen. The burst detector (three error
-  powers against its own reference) and the single-symbol test (one error
-  power against the long-term mean) catch every step of the top-level
-  runs on QPSK, 16-, 32-, 64-, 128-, 256- and 512-QAM at 40 dB. With the
-  qualification floor this holds from the first valid record of a lock,
-  also at `DWELL` 256 and 64, where the floor delays the first valid record
-  by up to 960 symbols. Two limits remain, and a missed step turns the
-  valid records that follow by 90 degrees with no flag, which is data
-  corruption.
+  so only its transient can be seen, and a missed step turns the valid
+  records that follow by 90 degrees with no flag, which is data
+  corruption. The burst detector (three error powers against its own
+  reference) and the single-symbol test (one error power against the
+  long-term mean) catch every step of the top-level runs on QPSK, 16-,
+  32-, 64-, 128- and 512-QAM at 40 dB. With the qualification floor this
+  holds from the first valid record of a lock, also at `DWELL` 256 and
+  64, where the floor delays the first valid record by up to 960 symbols.
+  The share of steps caught in the bit-accurate model is given in the
+  monitor specification (Measured turns and false alarms). Three limits
+  remain.
+  - 256-QAM at 40 dB: `toprec_hit90_256_seeds` (long) flags 39 of 40
+    steps of +-90 degrees. At seed 2 the -90 degree step of channel 5,
+    409 records after its lock, raises no event, and the records after it
+    leave valid turned by 90 degrees. A detector matched to the
+    transient's shape saw a traced 256-QAM miss of the model at about 6.6
+    standard deviations, where the false-alarm rate the limits were set
+    for needs 7.2 (monitor specification, Turns early in the lock).
   - 1024-QAM at 40 dB: all four 90 degree steps of
     `toprec_hit90_1024_40db` (xfail) raise no event, and channels 1 to 3
-    also send 5, 6 and 6 wrong valid decisions where 3 are allowed. In the
-    model study with every detector 7 of 88 hits on 1024-QAM were caught
-    and 167 of 192 on 256-QAM, and almost none at each constellation's
-    1e-6 symbol error rate, where the transient is the size of the noise.
-    A detector matched to the transient's shape saw a traced 256-QAM miss
-    at about 6.6 standard deviations, where the false-alarm rate the limits
-    were set for needs 7.2 (monitor specification, Turns early in the
-    lock).
+    also send 5, 6 and 6 wrong valid decisions where 3 are allowed.
   - In the model at seed 2, 2 of 192 turns on 64-QAM at 40 dB were caught
     by no detector (`monitor_burst_design` runs seed 1, where all 192 are
     caught). Not traced.
@@ -493,10 +495,10 @@ states of the design.
   four of eight channels do not track again within 20,000 records
   (`toprec_level_step_1024_40db`, long). Steps between about 2 and 5 dB
   have not been analysed.
-- Below the recommended `DWELL` diagonal lock can be false. At `DWELL` 64
-  (`toprec_hit90_first_dwell64_40db` and its three twins, xfail) three of
-  four 64-QAM channels and two of four 256-QAM channels have no valid
-  record in 50,000 symbols. CMA is still unconverged when ACQ starts, the
+- A `DWELL` below 256 is not supported (interface specification, `DWELL`
+  row). At `DWELL` 64 (`toprec_hit90_first_dwell64_40db` and its three
+  twins, xfail) three of four 64-QAM channels and two of four 256-QAM
+  channels have no valid record in 50,000 symbols. CMA is still unconverged when ACQ starts, the
   loop stays within a few kHz of its window centre, so its frequency is
   steady for 64 jobs, and every attempt reaches diagonal lock 47 to 943 kHz
   from the carrier, fails its four lock windows in NARROW and moves on. On
