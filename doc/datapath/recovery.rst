@@ -3066,8 +3066,8 @@ the bench it is compared with.
        offset 0 to +6df and of 14 attempts with df = 0x30000000, whose
        magnitude saturates at +6df, each after a NARROW timeout and a
        SETTLE. The second and third attempts on 128-QAM are at R3_FREQ of
-       their last SETTLE job, the fourth and fifth at +df and -df, and
-       R3_FREQ changes on every job of these runs. Six
+       their last SETTLE job, and R3_FREQ changes on every job of these
+       runs. Six
        ACQ windows without diagonal lock for ``DWELL`` 3, 5 and 7 on
        256-QAM (to -4df) and for ``DWELL`` 3 and 5 on 32- and 512-QAM (to
        +3df), and two pinned ACQ attempts that reach diagonal lock after
@@ -3127,15 +3127,6 @@ the bench it is compared with.
        with no event or relock and R3_FREQ of its last job as the next
        centre, and with 70 steady jobs and the breaks stopped it must reach
        NARROW inside the extension with no failed attempt.
-   * - ``recovery_pair``
-     - Seven failed attempts on 32-, 128-, 512- and 256-QAM, through
-       SETTLE after a NARROW timeout and as missed windows of ``DWELL``
-       3 in ACQ, with ``COARSE_FREQ`` and R3_FREQ moving. The centres of
-       positions 3 to 6 must be +df, -df, +3df and -3df about the estimate
-       of the last SETTLE job on 32- and 128-QAM, +df, -df, +2df and -2df
-       on 512-QAM and +-2df and +-4df on 256-QAM. With ``FREQ_STEP``
-       0x90000000 on 32- and 128-QAM, whose magnitude saturates at the
-       pair, they must be +-(2^32 - 1).
    * - ``recovery_track_centre``
      - ``LOOP_FREQ`` held in ACQ and moved at random by up to 2^24 about
        it in NARROW, on two 512-QAM channels (one across the wrap at

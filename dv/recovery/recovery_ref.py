@@ -27,7 +27,6 @@ TRACK_CENTRE = (4, 6)  # 128- and 512-QAM enter TRACK on that average, through t
 HANDOVER_JOBS = 1024
 QUALIFY_FLOOR = 1024  # least TRACK dwell of a lock
 OFFSET_BEHIND = (6,)  # 512-QAM offsets are one FREQ_STEP short of the magnitude
-INNER_PAIR = (2, 4)  # 32- and 128-QAM centre the pair of magnitude 2 x FREQ_STEP at +-FREQ_STEP
 R3_AVERAGE = (6,)  # 512-QAM centres its R3 windows on the average of R3_FREQ
 R3_AVERAGE_SHIFT = 12
 SQUARE_STEADY_BAND = 1 << 22  # square constellations, whose average is the raw LOOP_FREQ
@@ -61,13 +60,10 @@ def signed32(value):
 
 def signed_offset(word, cfg):
     """Search offset of a word's magnitude and sign. On 512-QAM it falls one FREQ_STEP short of
-    the magnitude, so the windows at +-df come after the two R3 windows. On 32- and 128-QAM the
-    magnitude 2df gives +-df, so those windows come after the R3 windows too."""
+    the magnitude, so the windows at +-df come after the two R3 windows."""
     magnitude = word["magnitude"]
     if cfg["modulation"] in OFFSET_BEHIND:
         magnitude = max(magnitude - cfg["freq_step"], 0)
-    elif cfg["modulation"] in INNER_PAIR and magnitude == 2 * cfg["freq_step"]:
-        magnitude = cfg["freq_step"]
     return -magnitude if word["negative"] else magnitude
 
 

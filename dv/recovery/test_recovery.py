@@ -668,10 +668,10 @@ def scenario_steps(rng, args):
     return [d], checks
 
 
-def offset_of(position, step, linear=False, behind=False, pair=False):
+def offset_of(position, step, linear=False, behind=False):
     """Search offset of an attempt position, written out from the specification. The magnitude
-    doubles every second position, or grows by the step when linear, with behind the offset is
-    one step short of it, and with pair a magnitude of exactly two steps gives one step."""
+    doubles every second position, or grows by the step when linear, and with behind the offset
+    is one step short of it."""
     if position == 0:
         return 0
     if linear:
@@ -680,8 +680,6 @@ def offset_of(position, step, linear=False, behind=False, pair=False):
         magnitude = min(step * 2 ** ((position - 1) // 2), MASK32)
     if behind:
         magnitude = max(magnitude - step, 0)
-    elif pair and magnitude == 2 * step:
-        magnitude = step
     return magnitude if position % 2 else -magnitude
 
 
@@ -719,8 +717,8 @@ def scenario_search(rng, args):
 
     # Attempts that time out in NARROW, from offset 0 to +32 df, and with a step whose doublings
     # saturate, on 256-QAM, and on 128-QAM, where R3_FREQ takes the place of +df and -df and the
-    # magnitude grows by df up to +6df, or saturates at 6 x 0x30000000, and the pair of
-    # magnitude 2df is centred at +-df. Escalation is off, and R3_FREQ moves on every job.
+    # magnitude grows by df up to +6df, or saturates at 6 x 0x30000000. Escalation is off,
+    # and R3_FREQ moves on every job.
     plain = dict(CFG, settle=2, dwell=3, timeout=5, max_doublings=0, max_failures=0)
     for ch, step, attempts, modulation in ((0, 123456789, 12, 5), (1, 0x30000000, 10, 5),
                                            (7, 123456789, 12, 4), (24, 0x30000000, 14, 4)):
@@ -739,8 +737,7 @@ def scenario_search(rng, args):
     # last SETTLE job, the window at +df takes R3_FREQ live and the one after it LOOP_FREQ of
     # the job that ends the +df window on 32- and 128-QAM. On 512-QAM both take the average of
     # R3_FREQ, whose steps there are large enough to move it. Six windows reach +3df, or +2df
-    # on 512-QAM, whose offsets fall one step short. The fourth and fifth windows of 32- and
-    # 128-QAM are at +-df, as their magnitude is 2df. On channel 22 a step of 0x60000000
+    # on 512-QAM, whose offsets fall one step short. On channel 22 a step of 0x60000000
     # saturates the magnitude in the sixth window.
     for ch, dwell, modulation in ((2, 3, 2), (3, 5, 4), (4, 7, 6), (21, 3, 2), (22, 5, 6)):
         step = 0x60000000 if ch == 22 else CFG["freq_step"]
@@ -982,8 +979,7 @@ def scenario_search(rng, args):
         if position in (1, 2) and cross:
             return d.jobs[loading]["r3_freq"]
         behind = d.cfg["modulation"] == 6
-        pair = d.cfg["modulation"] in (2, 4)
-        return (base + offset_of(position, d.cfg["freq_step"], cross, behind, pair)) & MASK32
+        return (base + offset_of(position, d.cfg["freq_step"], cross, behind)) & MASK32
 
     def r3_live(d, loading, earlier):
         """On a cross constellation R3_FREQ of the loading job differs from an earlier job's and
@@ -1165,73 +1161,6 @@ def scenario_search(rng, args):
                 seen = [centre_of(results, i) for i in later[:2]]
                 check(seen == want and r3_live(d, later[1] - 1, later[1] - 2),
                       f"{where}: centres {seen} after the step, expected {want}")
-    return drivers, checks
-
-
-def scenario_pair(rng, args):
-    """The pair of magnitude 2df at +-df on 32- and 128-QAM, loaded through SETTLE after a
-    NARROW timeout and by the ACQ job that ends a missed window, beside 512- and 256-QAM, whose
-    offsets keep their own rules. A step of 0x90000000 saturates the magnitude of the pair,
-    which is then taken at its magnitude."""
-    drivers, runs = [], {}
-    plain = dict(CFG, settle=2, dwell=3, timeout=5, max_doublings=0, max_failures=0)
-    for ch, step, modulation in ((0, 123456789, 2), (1, 0x90000000, 4), (2, 123456789, 6),
-                                 (3, 123456789, 5)):
-        d = Driver(ch, dict(plain, freq_step=step, modulation=modulation), rng)
-        d.push(reinit=1)
-        while d.model.history["attempts"] < 7:
-            d.coarse = (d.coarse + 1000) & MASK32
-            d.r3 = (d.r3 + 999) & MASK32
-            d.push(mer_ok=0)
-        drivers.append(d)
-        runs[ch] = ("settle", d)
-
-    for ch, step, modulation in ((4, CFG["freq_step"], 4), (5, 0x90000000, 2),
-                                 (6, CFG["freq_step"], 6), (7, CFG["freq_step"], 2)):
-        d = Driver(ch, dict(CFG, dwell=3, timeout=400, max_failures=0, modulation=modulation,
-                            freq_step=step), rng)
-        d.push(reinit=1)
-        while d.model.history["attempts"] < 7:
-            if d.state == ACQ:
-                d.coarse = (d.coarse + 777) & MASK32
-                d.r3 = (d.r3 + 555) & MASK32
-            d.push(mer_ok=0, loop_freq=(d.freq + len(d.jobs) % 2 * WOBBLE) & MASK32)
-        d.until(ACQ)
-        d.to_lock()
-        d.push()
-        drivers.append(d)
-        runs[ch] = ("acq", d)
-
-    # Offsets of positions 3 to 6, written out from the specification
-    def offsets(modulation, step):
-        if modulation == 6:
-            magnitudes = [step, step, 2 * step, 2 * step]
-        elif modulation in (2, 4):
-            magnitudes = [step if 2 * step <= MASK32 else MASK32] * 2 + [min(3 * step, MASK32)] * 2
-        else:
-            magnitudes = [2 * step, 2 * step, 4 * step, 4 * step]
-        return [m if n % 2 == 0 else -m for n, m in enumerate(magnitudes)]
-
-    def checks(rtl):
-        for ch, (kind, d) in runs.items():
-            results = rtl[ch]
-            if kind == "settle":
-                loads = acq_entries(results)
-                bases = [d.jobs[i - 1]["coarse_freq"] for i in loads]
-            else:
-                first = acq_entries(results)[0]
-                loads = [i for i in range(first, len(results)) if results[i][0]["centre_load"] and
-                         results[i][0]["state"] == ACQ and results[i - 1][0]["state"] == ACQ]
-                loads = [first] + loads
-                bases = [d.jobs[first - 1]["coarse_freq"]] * len(loads)
-            want = [(base + offset) & MASK32 for base, offset in
-                    zip(bases[3:7], offsets(d.cfg["modulation"], d.cfg["freq_step"]))]
-            seen = [results[i][0]["centre"] for i in loads[3:7]]
-            check(len(loads) >= 7 and seen == want and
-                  all(results[i][0]["centre_load"] for i in loads[3:7]),
-                  f"{kind} (ch {ch}): centres of positions 3 to 6 {[hex(c) for c in seen]}, "
-                  f"expected {[hex(c) for c in want]}")
-
     return drivers, checks
 
 
@@ -2703,7 +2632,7 @@ SCENARIOS = dict(random=scenario_random, pinned=scenario_pinned, commands=scenar
                  events=scenario_events, parity=scenario_parity,
                  restart_timeout=scenario_restart_timeout, level_step=scenario_level_step,
                  eq_phase=scenario_eq_phase, mma_phase=scenario_mma_phase,
-                 floor=scenario_floor, pair=scenario_pair)
+                 floor=scenario_floor)
 PRODUCT_FLOOR = ("floor",)  # scenarios run on the bench that keeps the floor
 
 

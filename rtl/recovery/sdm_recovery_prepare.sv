@@ -130,8 +130,6 @@ module sdm_recovery_prepare
   logic          [     PHASE_W:0] magnitude_sum_r;  // carry out in the top bit
   logic          [     PHASE_W:0] magnitude_less_r;  // borrow in the top bit
   logic                           magnitude_first_r;  // at +FREQ_STEP
-  logic                           magnitude_one_r;  // at FREQ_STEP, either sign
-  logic                           magnitude_two_r;  // at 2 x FREQ_STEP, either sign
 
   logic          [   COUNT_W-1:0] dwell_floor;  // DWELL, a zero acting as one
 
@@ -193,8 +191,6 @@ module sdm_recovery_prepare
     magnitude_sum_r  <= {1'b0, history_rdata.magnitude} + {1'b0, i_cfg.freq_step};
     magnitude_less_r <= {1'b0, history_rdata.magnitude} - {1'b0, i_cfg.freq_step};
     magnitude_first_r <= history_rdata.magnitude == i_cfg.freq_step && !history_rdata.negative;
-    magnitude_one_r <= history_rdata.magnitude == i_cfg.freq_step;
-    magnitude_two_r <= {1'b0, history_rdata.magnitude} == {i_cfg.freq_step, 1'b0};
   end
 
   // Jobs since ACQ entry and the coarse estimate less the loop frequency, formed a cycle early
@@ -302,17 +298,6 @@ module sdm_recovery_prepare
 
   assign r3_next = cross_mod_r && (history.magnitude == '0 || magnitude_first_r);
 
-  // On 32- and 128-QAM the pair of magnitude 2 x FREQ_STEP is centred at +-FREQ_STEP. In ACQ
-  // the pair is the next offset, from -FREQ_STEP with no carry out of the growth, or from
-  // +2 x FREQ_STEP. A job with reset values never loads a centre, but the flags are gated all
-  // the same because they come from the word as read.
-  logic pair_next;  // the missed window loads +-FREQ_STEP in place of +-2 x FREQ_STEP
-  logic pair_now;  // the pending offset is one of the pair
-
-  assign pair_next = loop_second_r && keep_all && (history.negative ?
-      magnitude_one_r && !magnitude_sum_r[PHASE_W] : magnitude_two_r);
-  assign pair_now = loop_second_r && keep_all && magnitude_two_r;
-
   // A first window of 32- or 128-QAM whose loop holds steady more than FREQ_STEP from the
   // coarse estimate, clear of the window edge, runs on past its bound. Only such a window is
   // still in ACQ past the bound, so the job needs no mark of it.
@@ -414,9 +399,6 @@ module sdm_recovery_prepare
         stage_r.addend <= '0;
       end else if (history.magnitude == '0) begin
         stage_r.addend <= freq_step_r;
-      end else if (pair_next) begin
-        stage_r.addend <= history.negative ? freq_step_r : ~freq_step_r;
-        stage_r.carry  <= !history.negative;
       end else if (history.negative && offset_behind_r) begin
         stage_r.addend <= magnitude_sum_r[PHASE_W] ? ~freq_step_r : history.magnitude;
       end else if (history.negative) begin
@@ -428,9 +410,6 @@ module sdm_recovery_prepare
         stage_r.addend <= ~history.magnitude;
         stage_r.carry  <= 1'b1;
       end
-    end else if (history.load == LOAD_STEP && pair_now) begin
-      stage_r.addend <= history.negative ? ~freq_step_r : freq_step_r;
-      stage_r.carry  <= history.negative;
     end else if (history.load == LOAD_STEP && offset_behind_r) begin
       stage_r.addend <= history.negative ? ~magnitude_shrunk : magnitude_shrunk;
       stage_r.carry  <= history.negative;
@@ -516,9 +495,7 @@ module sdm_recovery_prepare
       i_valid && keep_all |->
       magnitude_sum_r == {1'b0, history.magnitude} + {1'b0, freq_step_r} &&
       magnitude_less_r == {1'b0, history.magnitude} - {1'b0, freq_step_r} &&
-      magnitude_first_r == (history.magnitude == freq_step_r && !history.negative) &&
-      magnitude_one_r == (history.magnitude == freq_step_r) &&
-      magnitude_two_r == ({1'b0, history.magnitude} == {freq_step_r, 1'b0}));
+      magnitude_first_r == (history.magnitude == freq_step_r && !history.negative));
 
   a_closing_early :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
