@@ -2036,6 +2036,93 @@ datapath specification, Multimodulus phase) has the modulus and the flag
 of 1024-QAM only, and at the top level the 512-QAM channels left fail in
 the search before any hand-over.
 
+Fourth-power line of 512-QAM
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The lag-16 fourth-power line gives the carrier of 512-QAM modulo Rs/64
+to within about df/4 from 8,192 symbols on, behind an echo as without
+one (carrier datapath specification, Accuracy). At the recommended
+settings Rs/64 is ``FREQ_STEP``, so the line tells where the carrier
+lies within df of each search centre, though not which centre holds
+it. We tried it in the channel model with
+``dv/recovery/r512_grid_study.py``. It patches the model's estimator to
+keep the lag-16 average in floating point, leaky over 16,384 symbols,
+and runs the search of ``cross_echo_study.py`` with these trials.
+
+* ``grid`` moves each 512-QAM window at an offset about the coarse
+  estimate (position 3 on) by less than df/2, onto the carrier modulo
+  df that the line gives. A carrier within df/2 of the window's nominal
+  centre then lies within the line's error of its start.
+* ``grid_short`` also ends such a window as a missed one after
+  3 x ``DWELL`` ACQ jobs, so that positions 7 and 8 start 4,096 and
+  5,120 symbols sooner.
+
+Taken from the FFE output, the line's error in the 24 runs of the
+512-QAM set was 0.0016 to 0.0023 Rs RMS from 8,192 to 32,768 symbols,
+and 0.0039 Rs at most. Taken from the FFE input, where the coarse
+estimator reads, it was 0.0055 Rs RMS behind the 2T echoes at 8,192
+symbols (0.0077 Rs at most) and 0.0029 Rs RMS at 24,576. The trials
+take the FFE output.
+
+.. list-table:: True locks qualified, 50,000 symbols
+   :header-rows: 1
+   :widths: 28 24 24 24
+
+   * - Search of 512-QAM
+     - 2T runs of the 512-QAM set
+     - Replays of the phases run, 512-QAM
+     - Replays of the random run
+   * - As built
+     - 3 of 6
+     - 5 of 8
+     - 15 of 16
+   * - ``grid``
+     - 3 of 6
+     - 6 of 8
+     - 16 of 16
+   * - ``grid`` and ``grid_short``
+     - 6 of 6
+     - 5 of 8
+     - channel 4 gained, channel 0 lost, 11, 12 and 14 not run
+
+The trials act from position 3 on, so the 18 T/2 runs of the set and
+the channels that qualify in one of their first three windows keep the
+records of the search as built. These are channels 1, 5, 7, 9 and 11 of
+the phases run and channels 1, 3, 7, 8, 9, 10, 13 and 15 of the random
+run. No trial sent a wrong valid decision or qualified on an alias.
+
+* With ``grid`` channel 13 of the phases run qualified at 44,944 symbols
+  in its window at +3df (position 7), and channel 4 of the random run at
+  36,826 in its window at +2df (position 5). Channel 4 then passed the
+  DD hand-over. The random channels 0, 2, 5, 6, 11, 12 and 14, whose
+  search reached position 3, qualified from 1,276 symbols earlier to 920
+  later than in the design.
+* Channel 13 lies 3.46 df above its coarse estimate, so it was gained
+  with 0.04 df to spare. A line error of 0.0006 Rs upwards would have
+  put its window at +3df a whole df below the carrier. Channel 15 lies
+  3.52 df below its estimate, nearest the grid point at -4df, which no
+  window reaches before the escalation. Channel 3 (T/2) depends on its
+  R3 windows, which the trials leave.
+* In the model set ``grid`` moved the three 2T locks by -307 to +184
+  symbols and gained none, because the windows at +-3df, near which
+  these carriers lie, start too late. ``grid_short`` brought all six in,
+  at 40,397 to 45,614 symbols, but in the replays it lost channel 0 of
+  the random run, none of whose windows then reached NARROW, and it did
+  not gain channel 13 of the phases run.
+
+The line could take the lag-T path of the coarse estimator, which cross
+constellations do not use. The first products would form the square of
+the sample in place of the lag-T product, the first square its fourth
+power, and a fourth 12 x 12 product would multiply that by the conjugate
+of the fourth power of 16 jobs before. This needs a delay of 16 jobs per
+channel (32 x 16 x 24 bits, 12,288 bits, which a RAM of its own holds in
+macros, see RAM datapath specification), an average of L over 16,384
+symbols on 512-QAM, the FFE output at the estimator and a port of 26
+bits to the controller, whose centre load takes one more add. The rule
+is not built. In the replays it gains two channels and loses none, but
+one of the two rests on a margin of 0.04 df, and the 2T runs of the
+model set gain nothing from it.
+
 Echoes at low symbol rates
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -3164,7 +3251,10 @@ Limitations
   search rules tried in the study gains these channels without losing
   another, and no ACQ gain, gate or steady band widens that pull-in,
   which the loop's pull-in time sets (see Pull-in and lock window of
-  512-QAM). In
+  512-QAM). Windows moved onto the grid of the lag-16 fourth-power line
+  gained channel 13 in the replays, with 0.04 df to spare, and channel 4
+  of ``toprec_echo_start_random_512_40db``, but that line is not built
+  (see Fourth-power line of 512-QAM). In
   ``toprec_echo_start_phases_32_128_40db`` 15 of the 16 channels track.
   Channel 5 (128-QAM, T/2 at 90 degrees, +30 kHz) tracks from record
   22,794 since position 2 takes the loop frequency. Channel 15 (128-QAM,
