@@ -2089,12 +2089,18 @@ The trials act from position 3 on, so the 18 T/2 runs of the set and
 the channels that qualify in one of their first three windows keep the
 records of the search as built. These are channels 1, 5, 7, 9 and 11 of
 the phases run and channels 1, 3, 7, 8, 9, 10, 13 and 15 of the random
-run. No trial sent a wrong valid decision or qualified on an alias.
+run. Without an echo (``--set 512_none``, seeds 1 to 3) every run
+qualified in one of its first two windows, so ``grid`` left all 24 as
+built, the slowest at 21,548 symbols, with the line 0.0019 Rs RMS off
+and 0.0029 Rs at most. No trial sent a wrong valid decision or
+qualified on an alias. The 512-QAM channels of ``top_sweep`` and the
+replays of ``toprec_echo_start_random_512_none_40db`` were not run.
 
 * With ``grid`` channel 13 of the phases run qualified at 44,944 symbols
   in its window at +3df (position 7), and channel 4 of the random run at
   36,826 in its window at +2df (position 5). Channel 4 then passed the
-  DD hand-over. The random channels 0, 2, 5, 6, 11, 12 and 14, whose
+  DD hand-over. With the line of the FFE input they qualified at 44,785
+  and 39,676 symbols. The random channels 0, 2, 5, 6, 11, 12 and 14, whose
   search reached position 3, qualified from 1,276 symbols earlier to 920
   later than in the design.
 * Channel 13 lies 3.46 df above its coarse estimate, so it was gained
@@ -2117,11 +2123,11 @@ power, and a fourth 12 x 12 product would multiply that by the conjugate
 of the fourth power of 16 jobs before. This needs a delay of 16 jobs per
 channel (32 x 16 x 24 bits, 12,288 bits, which a RAM of its own holds in
 macros, see RAM datapath specification), an average of L over 16,384
-symbols on 512-QAM, the FFE output at the estimator and a port of 26
-bits to the controller, whose centre load takes one more add. The rule
-is not built. In the replays it gains two channels and loses none, but
-one of the two rests on a margin of 0.04 df, and the 2T runs of the
-model set gain nothing from it.
+symbols on 512-QAM and a port of 26 bits to the controller, whose centre
+load takes a subtraction and an add more. The rule is not built. In the
+replays it gains two channels and loses none, but one of the two rests
+on a margin of 0.04 df, and the 2T runs of the model set gain nothing
+from it.
 
 Echoes at low symbol rates
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
