@@ -166,8 +166,7 @@ def main():
     else:
         cases = [("case", text, int(seed), args.symbols, trials)
                  for text in args.cases or study.SETS[args.set] for seed in args.seeds.split(",")]
-    qualified = aliased = wrong_total = 0
-    times = []
+    outcomes = []
     with Pool(args.jobs) as pool:
         for name, rs, offset, log, wrong, (moved, grid_error) in pool.imap(run, cases):
             if args.trace:
@@ -179,15 +178,12 @@ def main():
             for source in ("input", "ffe"):
                 print(f"    {source} line error, every {PROBE_EVERY}: "
                       + " ".join(f"{entry[source]:+.4f}" for entry in grid_error), flush=True)
-            wrong_total += wrong[0]
-            qualified += good
-            aliased += on_alias
-            times += [first] if good else []
-    slowest = f", the slowest at {max(times)}" if times else ""
-    print(f"{qualified} of {len(cases)} qualified a true lock within {args.symbols} symbols"
-          f"{slowest}, {aliased} ended qualified on an alias, {wrong_total} wrong valid decisions")
-    return 1 if aliased or wrong_total else 0
-
+            outcomes.append((good, on_alias, first if good else 0, wrong[0]))
+    good, aliased, firsts, wrong = (list(column) for column in zip(*outcomes))
+    print(f"{sum(good)} of {len(cases)} qualified a true lock within {args.symbols} symbols, "
+          f"the slowest at {max(firsts)}, {sum(aliased)} ended qualified on an alias, "
+          f"{sum(wrong)} wrong valid decisions")
+    return 1 if sum(aliased) or sum(wrong) else 0
 
 if __name__ == "__main__":
     sys.exit(main())
