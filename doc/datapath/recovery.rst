@@ -1790,7 +1790,8 @@ last that can qualify, and only just. Behind the 2T echoes we traced
 lay 0.8 to 3.5 df from the carrier. A search that starts every such
 carrier within the pull-in of about df/4 needs windows df/2 apart out to
 +-3.5df, 14 of them, where nine come before the escalation and two of
-these are the R3 windows. In these traces R3_FREQ erred in the same
+these are the R3 windows. A measure of the carrier modulo df would
+halve that (see Fourth-power line of 512-QAM). In these traces R3_FREQ erred in the same
 direction as the coarse estimate and by more, so the carrier lay on the
 side of the estimate away from R3_FREQ. The exception was channel 12 of
 the random run, whose coarse estimate changed sign between reads. The
