@@ -721,8 +721,7 @@ that doubles every second step, with df = ``FREQ_STEP``.
 On a cross constellation the magnitude grows linearly instead, and
 positions 1 and 2 are centred on R3_FREQ, or position 2 on the loop
 frequency after a missed window on 32- and 128-QAM. On 512-QAM the
-offset is one df short of the magnitude, and on 32- and 128-QAM the
-offset of magnitude 2df is df (see Cross constellations).
+offset is one df short of the magnitude (see Cross constellations).
 
 The magnitude saturates at 2^32 - 1. The centre is worked out with the
 ``COARSE_FREQ`` of the last SETTLE job, wraps modulo 2^32 and is loaded
@@ -756,10 +755,9 @@ frequency drift that the monitor flags as a phase hit is the usual case.
 After ``TIMEOUT`` bits 31:28 failed attempts in a row (K) the controller
 escalates to a full restart. K = 0 turns escalation off. The failed
 attempt count is the 8-bit saturating ``STATE`` bits 15:8. The
-recommended K of 9 tries every offset up to +-8df (on a cross
-constellation the two windows of positions 1 and 2 and then +-df, +-3df
-and +-4df on 32- and 128-QAM, up to +-3df on 512-QAM) before the full
-restart takes a new coarse estimate. When every
+recommended K of 9 tries every offset up to +-8df (up to +-4df and the
+two windows of positions 1 and 2 on a cross constellation, +-3df on
+512-QAM) before the full restart takes a new coarse estimate. When every
 window misses, the first
 SETTLE of a cross constellation is followed by nine windows of
 4 x ``DWELL`` ACQ jobs with no SETTLE between them, so at the reset values
@@ -1148,30 +1146,9 @@ offset to the next, and it saturates at 2^32 - 1. Position p has the
 magnitude df x ceil(p / 2), so the windows are centred on the coarse
 estimate, R3_FREQ twice, then +2df, -2df, +3df, -3df, +4df, -4df and so
 on about the coarse estimate. At the recommended settings the nine
-windows before the escalation cover +-6df (+-0.094 Rs) with no gap. A
-larger bias is left to the R3 windows.
-
-On 32- and 128-QAM the pair of windows of magnitude 2df is centred at
-+df and -df about the coarse estimate instead. The offset of a magnitude
-m is df when m is exactly 2 x df, and m itself otherwise, so the windows
-run the coarse estimate, R3_FREQ, R3_FREQ or the loop frequency, then
-+df, -df, +3df, -3df, +4df, -4df and so on. A magnitude that saturates
-is never exactly 2 x df, and with ``FREQ_STEP`` at 0 every window is an
-R3 window as before. The offset is taken in the same way by the failed
-attempt that loads it through SETTLE and by the missed window that loads
-it itself. The position, magnitude and sign of the history word are
-unchanged, and so is the level step that takes a failure back.
-
-Behind a weak 2T echo the coarse estimate of 128-QAM can lie 0.5df to
-1.5df from the carrier, farther than its ACQ loop reliably pulls in
-within 4 x ``DWELL`` jobs, while the echo takes R3_FREQ 1.2df to 2.2df
-to the other side of the estimate, so both R3 windows miss as well. The
-pair at +-2df then leaves the carrier 0.5df to 1.5df from its nearer
-centre again, and every later window lies farther off. With the pair at
-+-df every carrier up to 1.5df and from 2.5df to 4.5df from the
-estimate lies within df/2 of a centre, and one 1.5df to 2.5df away lies
-within df of two centres (df and 3df on its side). The channels and the
-measurements are given in Echoes at low symbol rates.
+windows before the escalation cover +-6df (+-0.094 Rs) with no gap, and
+every carrier 1.5df to 4.5df from the estimate lies within df/2 of a
+centre. A larger bias is left to the R3 windows.
 
 On 512-QAM every offset about the coarse estimate is one df short of
 its magnitude, max(m - df, 0) for the magnitude m, which saturates as
@@ -2275,16 +2252,19 @@ After the restart the R3 windows of channels 4 and 11 start on job
 slow CMA at 0.3 Rs of channel 3 again, here on a cross constellation,
 where it costs the two windows centred on the carrier. Start taps moved
 to the offset (see the equalizer's Start taps) would attack
-it, but they were not tried. For channels 11 and 15 we found no rule and
-tried none.
+it, but they were not tried. Channels 11 and 15 fail as the random
+draws below do, on windows that start 0.006 to 0.010 Rs from the carrier
+and give no diagonal lock within 4 x ``DWELL`` jobs.
 
-The random draws (seed 2) fail on channels 7 and 15 at 2 Msym/s, 7 at
-3.5 Msym/s, 7 and 15 at 5 Msym/s and 5 at 1 Msym/s. We logged these runs
-and replayed every failing channel from the testbench's samples with
-``dv/recovery/cross_low_study.py``, which gave all of the design's
-records and lists each ACQ window with its centre, the loop's path
-against the true carrier and the longest steady run. The figures below
-are in Rs from the carrier, read on the last SETTLE job.
+The random draws (seed 2) fail on channels 7 and 15 at 2 Msym/s, on 7 at
+3.5 Msym/s, on 7 and 15 at 5 Msym/s and on 5 at 1 Msym/s. We logged
+these runs and replayed every failing channel from the testbench's
+samples with ``dv/recovery/cross_low_study.py``, which lists each ACQ
+window with its centre, the loop's path against the true carrier and the
+longest steady run. Every replay gave all of the design's records, and so
+did those of channels 11 and 15 of the phases run above, whose windows
+were as described there. The figures below are in Rs from the carrier,
+read on the last SETTLE job.
 
 .. list-table:: Failing channels of the random draws, channel model replays
    :header-rows: 1
@@ -2319,15 +2299,15 @@ started 0.009 to 0.015 Rs from the carrier, the R3 window 0.026 to
 0.043 Rs, the third window (on the loop frequency) 0.017 to 0.035 Rs and
 the nearer of the pair at +-2df 0.017 to 0.022 Rs. Of these later
 windows only the +2df window of channel 7 at 5 Msym/s reached the
-carrier, on its last 350 jobs. The same draws track at
-7 Msym/s, where channel 7's first loop pulled in from 0.0134 Rs within
-600 jobs and channel 15's third window from 0.018 Rs, and at
-1 Msym/s. Synthesized draws of channel 7 (``low_rate_study.py``, seeds 1
-and 2) locked in the first window on seed 1 and missed it on seed 2, at
-5 and at 7 Msym/s alike, so we found no trend with the rate. The
-pull-in of the 128-QAM ACQ loop from about 0.01 Rs is simply uncertain
-within 4 x ``DWELL`` jobs, and the search gives these channels no
-second window closer than that.
+carrier, on its last 350 jobs. The same draws track at 7 Msym/s, where
+channel 7's first loop pulled in from 0.0134 Rs within 600 jobs and
+channel 15's third window from 0.018 Rs, and at 1 Msym/s. Synthesized
+draws of channel 7 (``low_rate_study.py``, seeds 1 and 2) locked in the
+first window on seed 1 and missed it on seed 2, at 5 and at 7 Msym/s
+alike, so we found no trend with the rate. The pull-in of the 128-QAM
+ACQ loop from about 0.01 Rs is simply uncertain within 4 x ``DWELL``
+jobs, and the search gives these channels no second window closer than
+that.
 
 Channel 5 at 1 Msym/s has the windows it needs. Its first R3 window
 started 0.0084 Rs off and missed, and the third, on the loop frequency,
@@ -2337,20 +2317,50 @@ reached the carrier on job 13,736 and stayed within 0.002 Rs of it for
 carrier the average of ``LOOP_FREQ`` wanders by about +-0.0003 Rs, and
 the band of diagonal lock is +-0.00049 Rs about a reference taken from
 that wander, so the run breaks. Channel 15 at 5 Msym/s broke its runs in
-the first window in the same way. A steady band of Rs/1024 on 32- and
-128-QAM (trial ``steady_wide``) qualified channel 15 at 5 Msym/s from
-record 16,900, but it gave channel 7 there a diagonal lock 0.0077 Rs off
-the carrier, whose lock window failed after 8,192 NARROW jobs, so it is
-not built. We found no rule for channel 5.
+the first window in the same way.
 
-Centring the pair of magnitude 2df at +-df (see Cross constellations,
-trial ``inner_pair``) puts a window 0.001 to 0.007 Rs from the carrier
-of channels 7 and 15 at positions 3 and 4, and every one of them
-qualified. It changes nothing before position 3, so a channel that
-qualifies from an earlier window gives the same records, and we replayed
-only the channels that reach position 3.
+So every failing 128-QAM channel at the low rates had windows that
+started 0.006 to 0.015 Rs from the carrier, and in each its ACQ loop
+either did not pull in within 4 x ``DWELL`` jobs or reached the carrier
+and broke its steady runs. In the trials below every window that led to
+a lock started 0.0002 to 0.0099 Rs off, against a df of 0.0156 Rs at the
+recommended settings, while at 7 Msym/s two loops of the same draws
+pulled in from 0.0134 and 0.018 Rs.
 
-.. list-table:: Channels that reach position 3, channel model replays, first valid record
+We tried four rules in the model with the study's trials on the logged
+runs at 1 to 7 Msym/s (the phases run at 2 Msym/s was not logged). The
+first two change the search from position 3 on and give the same records
+up to there, so only channels that reach position 3 were replayed with
+them. The other two were run on failing channels alone. No rule is
+built.
+
+* ``inner_pair`` centres the pair of magnitude 2df at +-df, so the
+  windows run the coarse estimate, the two R3 windows, +df, -df, +3df,
+  -3df, +4df and -4df. It qualified the five failing channels of the 2T
+  draws (table below), but it leaves a carrier 1.5df to 2.5df from the
+  estimate 0.5df to 1df from its nearest centre. We built it, and at the
+  top level ``toprec_echo_start_random_32_128_seed1_40db`` failed on
+  channel 11 (128-QAM, 2T of 0.148 at 268 degrees, estimate 1.86df above
+  the carrier), which qualifies from record 32,435 in the -2df window
+  without the rule. Channel 8 of that run (32-QAM, 2T of 0.219) was valid
+  from record 39,175 against 31,724, and in the phases run at 1 Msym/s
+  channel 13 qualified at 38,549 against 30,504 (replay). The rule was
+  therefore taken back.
+* ``offset_behind`` takes the offsets of 512-QAM, +-df, +-2df and +-3df
+  after the R3 windows. It qualified the four failing channels at 2 and
+  5 Msym/s, the ones we ran it on, but channel 15 of
+  ``toprec_echo_start_phases_32_128_40db`` (estimate 3.5df off) met its
+  -3df window at position 8 instead of 6 and entered NARROW on job
+  39,502, too late for 1,000 valid records within 50,000 symbols.
+* ``closing_half`` lets a first window run on with the loop df/2 from
+  the estimate instead of df. It qualified channel 15 at 5 Msym/s from
+  record 19,141, but not channels 7 and 15 at 2 Msym/s.
+* ``steady_wide``, a steady band of Rs/1024 on 32- and 128-QAM,
+  qualified channel 15 at 5 Msym/s from record 16,900, but it gave
+  channel 7 there a diagonal lock 0.0077 Rs off the carrier, whose lock
+  window failed after 8,192 NARROW jobs.
+
+.. list-table:: Trial ``inner_pair``, channels that reach position 3, first valid record
    :header-rows: 1
    :widths: 40 20 20 20
 
@@ -2379,19 +2389,38 @@ only the channels that reach position 3.
      - none
      - none
      - 0
+   * - Random, seed 1, 7 Msym/s, channels 8 and 11
+     - 31,724 and 32,435
+     - 39,175 and none
+     - 0
    * - Phases, 7 Msym/s, channels 13 and 15
      - 38,287 and 40,683
      - 38,288 and 40,683
      - 0
-   * - Phases, 5 Msym/s, channels 13 and 15
-     - 47,097 and 41,752
-     - 47,097 and 41,752
+   * - Phases, 5 and 3.5 Msym/s, channels 13 and 15
+     - 47,097 and 41,752, 37,546 and 41,771
+     - the same
+     - 0
+   * - Phases, 1 Msym/s, channels 12, 13, 11 and 15
+     - 28,207, 30,504, none and none
+     - 26,988, 38,549, none and none
      - 0
 
-Channel 1 lies 1.4df from its estimate and qualified in the -2df window
-as built, and in the -df window with the rule. The phases channels 13
-and 15 lie about 3.5df from theirs and qualify in the same +3df, -3df
-or +4df window either way.
+The seed 1 figures with the rule are the design's at the top level,
+those without it a replay. At the top level the rule gave the same first
+valid records as the replays in the phases run and the seed 2 run at
+7 Msym/s, and in the seed 2 run at 5 Msym/s, which passed with channels 7
+and 15 valid from records 28,683 and 33,290.
+
+With nine windows before the escalation, two of them on R3_FREQ, the
+offsets cannot put every carrier from 0.5df to 4.5df within df/2 of a
+centre, and the traced carriers lie 0.57df to 3.6df from their estimates.
+In every 2T channel we traced except channel 12 of the phases run at
+1 Msym/s (2T at 0 degrees) R3_FREQ lay beyond the estimate on the side
+away from the carrier, as on 512-QAM (see R3 average of 512-QAM). A
+search that tries that side first would reach these carriers
+in fewer windows, but it needs the side kept in the history word, and it
+was not tried.
 
 Events
 ~~~~~~
