@@ -1172,9 +1172,159 @@ is the start and not the offset itself::
         --window 2000 --symbols 14000 --esn0 30 --schedule cma:0,dd:6000 \
         --steps 8,0,0,12 --offset 0.3 --start shifted
 
-Moved start taps need the offset when the taps are reset, a complex turn
-of each start tap, and a new rule for the coarse estimator, which must
-not see taps that depend on its own estimate. They are not built.
+Start taps at large offsets
+^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+At 1 Msym/s the acquisition range of +-300 kHz reaches 0.3 Rs, and CMA
+ends SETTLE far below its 7 Msym/s figure. We measured where the time
+goes with ``dv/eq/offset_start_study.py``, which runs the model channel
+from reset with a chosen start and fits the FFE output to the sent
+symbols at the true carrier, as the echo studies do. The case is the
+draw of channel 3 of ``toprec_echo_start_random_1msym_40db`` (256-QAM,
+2T of 0.104 at 335 degrees, +280.3 kHz, 40 dB), synthesized for seeds 1
+to 12 and run for 20,000 symbols::
+
+    python3 dv/eq/offset_start_study.py c3=qam256:280.3:0.104:2:335 --rates 1 \
+        --seeds 1,2,3,4,5,6,7,8,9,10,11,12 --symbols 20000 --variants \
+        matched,true,spike,est@1024:0.0625:32,spikecoarse@1024:0.0625,gear@4096:7,gear@4096:6,matched+gardner
+    python3 dv/eq/offset_start_study.py c3=qam256:280.3:0.104:2:335 --rates 7 \
+        --seeds 1,2,3,4,5,6,7,8,9,10,11,12 --symbols 20000 --variants matched,spike
+
+The start taps are the main cause on these seeds. On a noiseless stream
+at the best sampling phase they read 29.5 dB at zero offset, 25.2 dB at
+0.043 Rs, 16.8 dB at 0.1 Rs and 5.6 dB at 0.3 Rs (``--response``), while
+tap 8 alone reads 19.6 dB at any offset. Moved to the true offset, they
+lift the FFE at the end of SETTLE from 16.4 to 18.5 dB to 21.3 to 25.6
+dB on ten seeds, against 23.6 to 26.4 dB at 7 Msym/s.
+
+The other suspects were measured as follows.
+
+* The AGC gain lies within 0.27 dB of its value at job 14,000 from job
+  1,024 on, at both rates (seeds 1 to 6, ``--reads``, 14,100 symbols).
+* The timing integrator peaks in SETTLE at 8,352 to 94,163 at 1 Msym/s
+  and 8,871 to 76,611 at 7 Msym/s. Neither it nor ``COARSE_FREQ``
+  depends on the taps, and both read the same with every start.
+* Turning the Gardner detector's samples back by the true offset, which
+  removes its quadrature term, raises the FFE at the end of SETTLE by 0.2
+  to 1.4 dB on the ten seeds.
+* One CMA shift less in SETTLE (c = 7) gives 21.6 to 24.7 dB there, and
+  two less (c = 6) 19.3 to 23.4 dB.
+
+Seeds 6 and 8 differ. Seed 6 reads below 2 dB on jobs 1,024 and 2,048
+with every start, taps moved to the true offset included, and none of
+the equalizer's options brings it to LOCK in 20,000 symbols. Only the
+turned Gardner detector does (LOCK at 11,338), so the timing loop holds
+it and not the taps. Seed 8 reaches LOCK with every start but the
+matched filter.
+
+The two testbench channels behave like seed 6. We logged the first
+17,783 and 21,036 records of both runs (``+log``), which
+``dv/toprec/channel_replay.py`` matched on every field, and replayed
+them with each option (``source:PREFIX:CH`` in place of a case). Channel
+3 of ``toprec_echo_start_random_1msym_40db`` reads below 3.5 dB on jobs
+2,048, 3,072 and 4,095 with every start, while its timing integrator
+stays within 18,351 of zero in SETTLE, and ``COARSE_FREQ`` ends SETTLE
+0.068 Rs below the carrier whatever the taps, so no start can move its
+first window. Channel 4 of ``toprec_echo_start_phases_32_128_1msym_40db``
+reads below 2.3 dB on the same jobs with every start, with the timing
+integrator within 1,886 of zero. Neither reaches LOCK in the replayed
+records with any option of the equalizer. With the turned Gardner
+detector both do, at 15,741 and 19,937. The slow CMA on these channels
+therefore comes from the timing loop at 0.28 to 0.3 Rs, and no start of
+the FFE removes it.
+
+The table gives each option on the synthesized seeds at 1 Msym/s (the
+ten seeds, then seeds 6 and 8 in parentheses), on the replayed channels,
+and on the channels of ``toprec_echo_start_phases`` at 7 Msym/s with
+the modulations of its runs. A moved start is on a grid of Rs/32 and is
+taken on job 1,024 where the estimate lies at least Rs/16 from zero,
+from ``COARSE_FREQ`` on a square constellation and from ``R3_FREQ`` on a
+cross constellation (``est@1024:0.0625:32``). The same draw at 7 Msym/s
+reads 23.6 to 26.4 dB at the end of SETTLE as built, and every seed
+reaches LOCK by job 8,472.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 20 14 16 26
+
+   * - Option
+     - FFE at the end of SETTLE
+     - Seeds with LOCK in 20,000 symbols, slowest
+     - Testbench channels 3 and 4
+     - Echo sets at 7 Msym/s
+   * - As built
+     - 16.4 to 18.5 dB (4.2, 11.6)
+     - 10, 16,370
+     - no LOCK
+     - 44 of 48 with LOCK in 24,000 symbols (seed 1)
+   * - Start taps moved to the true offset at reset (a bound)
+     - 21.3 to 25.6 dB (5.1, 16.5)
+     - 11, 18,040
+     - no LOCK
+     - not run
+   * - Tap 8 alone at reset
+     - 19.6 to 23.9 dB (6.0, 16.4)
+     - 11, 16,261
+     - not run
+     - not run
+   * - Start taps moved to the estimate on job 1,024
+     - 22.2 to 25.6 dB (4.9, 18.4)
+     - 11, 8,969
+     - no LOCK
+     - taken on none of 96 square runs and on 5 of 32 cross runs (seeds 1 and 2)
+   * - Tap 8 alone on job 1,024
+     - 20.1 to 23.9 dB (5.7, 18.1)
+     - 11, 17,432
+     - not run
+     - not run
+   * - CMA shift c = 7 in SETTLE
+     - 21.6 to 24.7 dB (9.6, 17.8)
+     - 11, 18,049
+     - no LOCK
+     - 42 of 48 against 44 of 48
+   * - Gardner samples turned back by the true offset (a trial)
+     - 17.2 to 19.1 dB (7.7, 14.0)
+     - 12, 16,370
+     - LOCK at 15,741 and 19,937
+     - not run
+
+On channel 3's draw at 7 Msym/s tap 8 alone at reset leaves 30.0 to
+32.8 dB at job 14,000 against 32.6 to 35.2 dB from the start taps, the
+slow roll-off band modes again. On the echo sets the moved start is
+taken only behind 2T echoes on 32- and 128-QAM, whose ``R3_FREQ`` lies
+0.06 to 0.09 Rs off on job 1,024. Run for 40,000 symbols, those five end
+SETTLE 1.9 to 4.1 dB lower, and one of them (128-QAM, 2T at 270
+degrees, -30 kHz, seed 2) loses the LOCK that it reaches at 33,473 as
+built. The CMA gear ran on seed 1 of the 48 QPSK to 256-QAM and 32- and
+128-QAM channels for 24,000 symbols. It reached LOCK sooner on nine of
+them, but three that reach LOCK as built did not (256-QAM, 2T at 90
+degrees, -30 kHz, and twice 128-QAM, T/2 at 270 degrees, -30 kHz, which
+reaches it at 23,868 as built), and one that does not did. The random
+draws at 7 Msym/s and the rates of 2 to 5 Msym/s were not run.
+
+Two more cases bear on the moved start. On the draw of channel 4 (six
+seeds, 30,000 symbols) it reaches LOCK on every seed against five as
+built, at about the same jobs, with ``R3_FREQ`` within 0.024 Rs on job
+1,024. ``COARSE_FREQ`` lies 0.12 to 0.14 Rs off there, and moved to it
+the taps lose 2.8 to 5.0 dB at job 14,000 on five seeds. On 256-QAM at
+30 dB with no echo at +300 kHz (four seeds, 24,000 symbols) it raises
+the FFE over symbols 21,760 to 22,016 by 0.6 to 2.5 dB on three seeds,
+but on seed 1 the channel no longer reaches LOCK, against 16,972 as
+built, after a timing excursion that both starts go through.
+
+None of these is built. The moved start is the best start and costs
+little in hardware. On a grid of Rs/32 its taps are constants, a table
+of 32 entries indexed by the estimate rounded to its top five bits, of
+which 17 are distinct because an entry for -f is the conjugate of that
+for f. Forming ``e^(j pi f (k - 8))`` instead takes eight multiples of
+one angle, eight sine and cosine look-ups and 30 products of a start tap
+with a sine or cosine per reload. But the estimate and the SETTLE job on
+which to take it come from the carrier and the recovery controller, it
+acts on 2T cross channels at 7 Msym/s with a wrong frequency and loses a
+lock there, it loses a lock that the present design reaches at 30 dB,
+and it does not touch the failure of either testbench channel. The CMA
+gear loses locks at 7 Msym/s. What holds both channels is the timing
+loop's start at 0.3 Rs.
 
 Acquisition with an echo
 ~~~~~~~~~~~~~~~~~~~~~~~~
