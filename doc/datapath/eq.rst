@@ -1217,21 +1217,26 @@ turned Gardner detector does (LOCK at 11,338), so the timing loop holds
 it and not the taps. Seed 8 reaches LOCK with every start but the
 matched filter.
 
-The two testbench channels behave like seed 6. We logged the first
-17,783 and 21,036 records of both runs (``+log``), which
-``dv/toprec/channel_replay.py`` matched on every field, and replayed
-them with each option (``source:PREFIX:CH`` in place of a case). Channel
-3 of ``toprec_echo_start_random_1msym_40db`` reads below 3.5 dB on jobs
-2,048, 3,072 and 4,095 with every start, while its timing integrator
-stays within 18,351 of zero in SETTLE, and ``COARSE_FREQ`` ends SETTLE
-0.068 Rs below the carrier whatever the taps, so no start can move its
-first window. Channel 4 of ``toprec_echo_start_phases_32_128_1msym_40db``
-reads below 2.3 dB on the same jobs with every start, with the timing
-integrator within 1,886 of zero. Neither reaches LOCK in the replayed
-records with any option of the equalizer. With the turned Gardner
-detector both do, at 15,741 and 19,937. The slow CMA on these channels
-therefore comes from the timing loop at 0.28 to 0.3 Rs, and no start of
-the FFE removes it.
+The two testbench channels behave like seed 6. We ran both tests with
+``+log`` and stopped them after 17,783 records of channel 3 and 21,036
+of channel 4, which ``dv/toprec/channel_replay.py`` matched on every
+field. We then replayed the channels with the options that the table
+gives for them (``source:PREFIX:CH`` in place of a case).
+
+* Channel 3 of ``toprec_echo_start_random_1msym_40db`` reads below 3.5
+  dB on jobs 2,048, 3,072 and 4,095 with each start, while its timing
+  integrator stays within 18,351 of zero in SETTLE. ``COARSE_FREQ`` ends
+  SETTLE 0.068 Rs below the carrier whatever the taps, so no start can
+  move its first window.
+* Channel 4 of ``toprec_echo_start_phases_32_128_1msym_40db`` reads
+  below 2.3 dB on the same jobs with each start, with its timing
+  integrator within 1,886 of zero in SETTLE.
+
+Neither reaches LOCK in the replayed records with any option of the
+equalizer, and with the turned Gardner detector both do, at 15,741 and
+19,937. The slow CMA on these channels therefore comes from the timing
+loop at 0.28 to 0.3 Rs, and no start of the FFE that we tried removes
+it.
 
 The table gives each option on the synthesized seeds at 1 Msym/s (the
 ten seeds, then seeds 6 and 8 in parentheses), on the replayed channels,
@@ -1289,7 +1294,7 @@ reaches LOCK by job 8,472.
      - not run
 
 On channel 3's draw at 7 Msym/s tap 8 alone at reset leaves 30.0 to
-32.8 dB at job 14,000 against 32.6 to 35.2 dB from the start taps, the
+32.8 dB at job 14,000 against 32.5 to 35.2 dB from the start taps, the
 slow roll-off band modes again. On the echo sets the moved start is
 taken only behind 2T echoes on 32- and 128-QAM, whose ``R3_FREQ`` lies
 0.06 to 0.09 Rs off on job 1,024. Run for 40,000 symbols, those five end
