@@ -1309,8 +1309,8 @@ draws at 7 Msym/s and the rates of 2 to 5 Msym/s were not run.
 
 Two more cases bear on the moved start. On the draw of channel 4 (six
 seeds, 30,000 symbols) it reaches LOCK on every seed against five as
-built, at about the same jobs, with ``R3_FREQ`` within 0.024 Rs on job
-1,024. ``COARSE_FREQ`` lies 0.12 to 0.14 Rs off there, and moved to it
+built, within 300 jobs of the same job on four seeds and 3,347 jobs
+sooner on one, with ``R3_FREQ`` within 0.024 Rs on job 1,024. ``COARSE_FREQ`` lies 0.12 to 0.14 Rs off there, and moved to it
 the taps lose 2.8 to 5.0 dB at job 14,000 on five seeds. On 256-QAM at
 30 dB with no echo at +300 kHz (four seeds, 24,000 symbols) it raises
 the FFE over symbols 21,760 to 22,016 by 0.6 to 2.5 dB on three seeds,
