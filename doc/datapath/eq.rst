@@ -1307,15 +1307,25 @@ degrees, -30 kHz, and twice 128-QAM, T/2 at 270 degrees, -30 kHz, which
 reaches it at 23,868 as built), and one that does not did. The random
 draws at 7 Msym/s and the rates of 2 to 5 Msym/s were not run.
 
-Two more cases bear on the moved start. On the draw of channel 4 (six
-seeds, 30,000 symbols) it reaches LOCK on every seed against five as
-built, within 300 jobs of the same job on four seeds and 3,347 jobs
-sooner on one, with ``R3_FREQ`` within 0.024 Rs on job 1,024. ``COARSE_FREQ`` lies 0.12 to 0.14 Rs off there, and moved to it
-the taps lose 2.8 to 5.0 dB at job 14,000 on five seeds. On 256-QAM at
-30 dB with no echo at +300 kHz (four seeds, 24,000 symbols) it raises
-the FFE over symbols 21,760 to 22,016 by 0.6 to 2.5 dB on three seeds,
-but on seed 1 the channel no longer reaches LOCK, against 16,972 as
-built, after a timing excursion that both starts go through.
+Three more cases bear on the moved start.
+
+* On the 16 channels of ``toprec_echo_start_phases_32_128_1msym_40db``,
+  synthesized for seed 1 and run for 32,000 symbols, it lifts the FFE at
+  the end of SETTLE by 0.5 to 7.5 dB on the twelve channels at +-300
+  kHz. Twelve channels reach LOCK with it as without it, but it gains
+  one (32-QAM, T/2 at 270 degrees, -300 kHz) and loses one (128-QAM, 2T
+  at 90 degrees, -300 kHz, with ``R3_FREQ`` 0.069 Rs off on job 1,024).
+  The CMA gear gains two and loses two there.
+* On the draw of channel 4 (six seeds, 30,000 symbols) it reaches LOCK
+  on every seed against five as built, within 300 jobs of the same job
+  on four seeds and 3,347 jobs sooner on one, with ``R3_FREQ`` within
+  0.024 Rs on job 1,024. ``COARSE_FREQ`` lies 0.12 to 0.14 Rs off there,
+  and taps moved to it lose 2.8 to 5.0 dB at job 14,000 on five seeds.
+* On 256-QAM at 30 dB with no echo at +300 kHz (four seeds, 24,000
+  symbols) it raises the FFE over symbols 21,760 to 22,016 by 0.6 to 2.5
+  dB on three seeds, but on seed 1 the channel no longer reaches LOCK,
+  against 16,972 as built, after a timing excursion that both starts go
+  through.
 
 None of these is built. The moved start is the best start and costs
 little in hardware. On a grid of Rs/32 its taps are constants, a table
@@ -1324,12 +1334,13 @@ which 17 are distinct because an entry for -f is the conjugate of that
 for f. Forming ``e^(j pi f (k - 8))`` instead takes eight multiples of
 one angle, eight sine and cosine look-ups and 30 products of a start tap
 with a sine or cosine per reload. But the estimate and the SETTLE job on
-which to take it come from the carrier and the recovery controller, it
-acts on 2T cross channels at 7 Msym/s with a wrong frequency and loses a
-lock there, it loses a lock that the present design reaches at 30 dB,
-and it does not touch the failure of either testbench channel. The CMA
-gear loses locks at 7 Msym/s. What holds both channels is the timing
-loop's start at 0.3 Rs.
+which to take it come from the carrier and the recovery controller. It
+takes a wrong frequency behind 2T echoes on cross constellations and
+loses a lock there at 1 and at 7 Msym/s, it loses a lock that the
+present design reaches at 30 dB without echo, and it does not touch the
+failure of either testbench channel. The CMA gear loses locks at 1 and 7
+Msym/s. What holds both testbench channels is the timing loop's start at
+0.3 Rs.
 
 Acquisition with an echo
 ~~~~~~~~~~~~~~~~~~~~~~~~
