@@ -2252,13 +2252,175 @@ After the restart the R3 windows of channels 4 and 11 start on job
 slow CMA at 0.3 Rs of channel 3 again, here on a cross constellation,
 where it costs the two windows centred on the carrier. Start taps moved
 to the offset (see the equalizer's Start taps) would attack
-it, but they were not tried. For channels 11 and 15 we found no rule and
-tried none. The synthesized draws of channel 5 of
-``toprec_echo_start_random_32_128_1msym_40db`` (128-QAM, T/2 of 0.175 at
-220 degrees, +30.8 kHz, seeds 1 to 3) qualified at 19,793 to 22,282
-symbols at 1 Msym/s and at 19,785 to 22,305 at 7 Msym/s with no wrong
-valid decision, so the failure needs the testbench's own draw, which was
-not logged or replayed.
+it, but they were not tried. Channels 11 and 15 fail as the random
+draws below do, on windows that start 0.006 to 0.010 Rs from the carrier
+and give no diagonal lock within 4 x ``DWELL`` jobs.
+
+The random draws (seed 2) fail on channels 7 and 15 at 2 Msym/s, on 7 at
+3.5 Msym/s, on 7 and 15 at 5 Msym/s and on 5 at 1 Msym/s. We logged
+these runs and replayed every failing channel from the testbench's
+samples with ``dv/recovery/cross_low_study.py``, which lists each ACQ
+window with its centre, the loop's path against the true carrier and the
+longest steady run. Every replay gave all of the design's records, and so
+did those of channels 11 and 15 of the phases run above, whose windows
+were as described there. The figures below are in Rs from the carrier,
+read on the last SETTLE job.
+
+.. list-table:: Failing channels of the random draws, channel model replays
+   :header-rows: 1
+   :widths: 22 18 16 16 28
+
+   * - Channel
+     - Rates (Msym/s)
+     - Coarse estimate
+     - R3_FREQ
+     - First window
+   * - 7: 128-QAM, 2T of 0.109 at 52 degrees, -56.5 kHz
+     - 2, 3.5, 5
+     - -0.0139 to -0.0148
+     - -0.034 to -0.036
+     - Loop 0.008 to 0.018 Rs off throughout
+   * - 15: 128-QAM, 2T of 0.095 at 317 degrees, -51.4 kHz
+     - 2, 5
+     - +0.0089 to +0.0091
+     - +0.039 to +0.041
+     - On the carrier for 2,748 jobs at 5 Msym/s, longest steady run 842.
+       At 2 Msym/s the loop moved away to +0.018.
+   * - 5: 128-QAM, T/2 of 0.175 at 220 degrees, +30.8 kHz
+     - 1
+     - -0.0726
+     - +0.0019
+     - Loop 0.069 Rs off throughout
+
+Channels 7 and 15 share a weak 2T echo on 128-QAM, which leaves the
+coarse estimate 0.57df to 0.95df from the carrier and takes R3_FREQ
+1.2df to 2.0df beyond the estimate on the other side. The first window
+started 0.009 to 0.015 Rs from the carrier, the R3 window 0.026 to
+0.043 Rs, the third window (on the loop frequency) 0.017 to 0.035 Rs and
+the nearer of the pair at +-2df 0.017 to 0.022 Rs. Of these later
+windows only the +2df window of channel 7 at 5 Msym/s reached the
+carrier, on its last 350 jobs. The same draws track at 7 Msym/s, where
+channel 7's first loop pulled in from 0.0134 Rs within 600 jobs and
+channel 15's third window from 0.018 Rs, and at 1 Msym/s. Synthesized
+draws of channel 7 (``low_rate_study.py``, seeds 1 and 2) locked in the
+first window on seed 1 and missed it on seed 2, at 5 and at 7 Msym/s
+alike, so we found no trend with the rate. The pull-in of the 128-QAM
+ACQ loop from about 0.01 Rs is simply uncertain within 4 x ``DWELL``
+jobs, and the search gives these channels no second window closer than
+that.
+
+Channel 5 at 1 Msym/s has the windows it needs. Its first R3 window
+started 0.0084 Rs off and missed, and the third, on the loop frequency,
+reached the carrier on job 13,736 and stayed within 0.002 Rs of it for
+2,649 jobs, with a longest steady run of 865. The +4df window (position
+7) did the same, 2,565 jobs on the carrier with a run of 755. On the
+carrier the average of ``LOOP_FREQ`` wanders by about +-0.0003 Rs, and
+the band of diagonal lock is +-0.00049 Rs about a reference taken from
+that wander, so the run breaks. Channel 15 at 5 Msym/s broke its runs in
+the first window in the same way.
+
+So every failing 128-QAM channel at the low rates had windows that
+started 0.006 to 0.015 Rs from the carrier, and in each its ACQ loop
+either did not pull in within 4 x ``DWELL`` jobs or reached the carrier
+and broke its steady runs. In the trials below every window that led to
+a lock started 0.0002 to 0.0099 Rs off, against a df of 0.0156 Rs at the
+recommended settings, while at 7 Msym/s two loops of the same draws
+pulled in from 0.0134 and 0.018 Rs.
+
+We tried four rules in the model with the study's trials on the logged
+runs at 1 to 7 Msym/s (the phases run at 2 Msym/s was not logged). The
+first two change the search from position 3 on and give the same records
+up to there, so only channels that reach position 3 were replayed with
+them. The other two were run on failing channels alone. No rule is
+built.
+
+* ``inner_pair`` centres the pair of magnitude 2df at +-df, so the
+  windows run the coarse estimate, the two R3 windows, +df, -df, +3df,
+  -3df, +4df and -4df. It qualified the five failing channels of the 2T
+  draws (table below), but it leaves a carrier 1.5df to 2.5df from the
+  estimate 0.5df to 1df from its nearest centre. We built it, and at the
+  top level ``toprec_echo_start_random_32_128_seed1_40db`` failed on
+  channel 11 (128-QAM, 2T of 0.148 at 268 degrees, estimate 1.86df above
+  the carrier), which qualifies from record 32,435 in the -2df window
+  without the rule. Channel 8 of that run (32-QAM, 2T of 0.219) was valid
+  from record 39,175 against 31,724, and in the phases run at 1 Msym/s
+  channel 13 qualified at 38,549 against 30,504 (replay). The rule was
+  therefore taken back.
+* ``offset_behind`` takes the offsets of 512-QAM, +-df, +-2df and +-3df
+  after the R3 windows. It qualified the four failing channels at 2 and
+  5 Msym/s, the ones we ran it on, but channel 15 of
+  ``toprec_echo_start_phases_32_128_40db`` (estimate 3.5df off) met its
+  -3df window at position 8 instead of 6 and entered NARROW on job
+  39,502, too late for 1,000 valid records within 50,000 symbols.
+* ``closing_half`` lets a first window run on with the loop df/2 from
+  the estimate instead of df. It qualified channel 15 at 5 Msym/s from
+  record 19,141, but not channels 7 and 15 at 2 Msym/s.
+* ``steady_wide``, a steady band of Rs/1024 on 32- and 128-QAM,
+  qualified channel 15 at 5 Msym/s from record 16,900, but it gave
+  channel 7 there a diagonal lock 0.0077 Rs off the carrier, whose lock
+  window failed after 8,192 NARROW jobs.
+
+.. list-table:: Trial ``inner_pair``, channels that reach position 3, first valid record
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Run and channel
+     - As built
+     - ``inner_pair``
+     - Wrong valid decisions
+   * - Random, 2 Msym/s, channels 7 and 15
+     - none, none
+     - 28,203 and 33,308
+     - 0
+   * - Random, 3.5 Msym/s, channel 7
+     - none
+     - 27,789
+     - 0
+   * - Random, 5 Msym/s, channels 7 and 15
+     - none, none
+     - 28,683 and 33,290
+     - 0
+   * - Random, channel 1 (128-QAM, 2T of 0.183 at 307 degrees), at 1, 2,
+       3.5, 5 and 7 Msym/s
+     - 34,197, 33,791, 34,445, 33,067 and 33,300
+     - 33,369, 32,239, 32,245, 33,180 and 32,240
+     - 0
+   * - Random, 1 Msym/s, channel 5
+     - none
+     - none
+     - 0
+   * - Random, seed 1, 7 Msym/s, channels 8 and 11
+     - 31,724 and 32,435
+     - 39,175 and none
+     - 0
+   * - Phases, 7 Msym/s, channels 13 and 15
+     - 38,287 and 40,683
+     - 38,288 and 40,683
+     - 0
+   * - Phases, 5 and 3.5 Msym/s, channels 13 and 15
+     - 47,097 and 41,752, 37,546 and 41,771
+     - the same
+     - 0
+   * - Phases, 1 Msym/s, channels 12, 13, 11 and 15
+     - 28,207, 30,504, none and none
+     - 26,988, 38,549, none and none
+     - 0
+
+The seed 1 figures with the rule are the design's at the top level,
+those without it a replay. At the top level the rule gave the same first
+valid records as the replays in the phases run and the seed 2 run at
+7 Msym/s, and in the seed 2 run at 5 Msym/s, which passed with channels 7
+and 15 valid from records 28,683 and 33,290.
+
+With nine windows before the escalation, two of them on R3_FREQ, the
+offsets cannot put every carrier from 0.5df to 4.5df within df/2 of a
+centre, and the traced carriers lie 0.57df to 3.6df from their estimates.
+In every 2T channel we traced except channel 12 of the phases run at
+1 Msym/s (2T at 0 degrees) R3_FREQ lay beyond the estimate on the side
+away from the carrier, as on 512-QAM (see R3 average of 512-QAM). A
+search that tries that side first would reach these carriers
+in fewer windows, but it needs the side kept in the history word, and it
+was not tried.
 
 Events
 ~~~~~~
