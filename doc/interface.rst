@@ -552,7 +552,10 @@ pending copy at any time. It has no effect until it is applied.
        centred on the coarse estimate at the end of the first SETTLE, and
        the estimate needs about 4,096 symbols to settle. Below that the
        first window can miss the carrier, which costs failed attempts
-       and acquisition time but qualifies no lock.
+       and acquisition time but qualifies no lock. On a square
+       constellation a first window that has run max(4 x ``DWELL``,
+       4,096) ACQ symbols is centred again on the estimate once, when the
+       estimate has moved by more than ``FREQ_STEP``.
    * - 0x18
      - ``TIMEOUT``
      - Bits 19:0 first attempt timeout in symbols. Bits 27:24 the most

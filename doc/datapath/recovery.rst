@@ -724,8 +724,9 @@ frequency after a missed window on 32- and 128-QAM. On 512-QAM the
 offset is one df short of the magnitude (see Cross constellations).
 
 The magnitude saturates at 2^32 - 1. The centre is worked out with the
-``COARSE_FREQ`` of the last SETTLE job, wraps modulo 2^32 and is loaded
-by the first ACQ job of the attempt. At the recommended settings (df = Rs/64, window
+``COARSE_FREQ`` of the last SETTLE job, or with the estimate that
+re-centred the first window (see Re-centred first window), wraps modulo
+2^32 and is loaded by the first ACQ job of the attempt. At the recommended settings (df = Rs/64, window
 half-width ``FREQ_WINDOW`` = Rs/32) the windows of offsets 0 to +-8df
 cover +-10df (+-0.156 Rs) with no gap, which takes in the coarse
 estimate's bias behind a strong echo on a square constellation (carrier
@@ -780,7 +781,8 @@ goes to NARROW instead, even when it is the one that completes the
 rule instead (see Kept attempts).
 
 Square constellations, whose coarse estimate centres the first window
-within the loop's pull-in, keep such an attempt to its timeout. Applied
+within the loop's pull-in, keep such an attempt to its timeout, unless
+the estimate has moved (see Re-centred first window). Applied
 to them, the rule failed ``toprec_apply_restart_inflight_40db``. There a
 64-QAM channel with ``DWELL`` and ``SETTLE`` of 256 symbols still ran CMA
 when its first window ended after 1,024 ACQ jobs, reached diagonal lock
@@ -926,6 +928,59 @@ channels 3, 14, 10 and 13 and of phases channel 9 give the design's
 records exactly. 512-QAM does not take the rule.
 ``toprec_echo_start_random_512_40db`` still fails on channel 4 alone, and
 its other channels are valid from the records listed for the test.
+
+Re-centred first window
+~~~~~~~~~~~~~~~~~~~~~~~
+
+At low symbol rates the FFE converges slowly at a large normalized
+offset, and the coarse estimate of the last SETTLE job can then lie more
+than the window half-width from the carrier. A square constellation's
+window ends only on its timeout, so such a first window would hold the
+channel away from the carrier for 40,000 symbols. A first window of a
+square constellation is therefore started again on the estimate when the
+estimate has moved, once it has had time to settle.
+
+* The ACQ job that completes exactly max(4 x ``DWELL``, 4,096) jobs since
+  ACQ entry (``RECENTRE_FLOOR`` in ``sdm_recovery_pkg``), on QPSK, 16-,
+  64-, 256- or 1024-QAM, in an attempt without ``kept`` at search
+  magnitude 0, re-centres the window when d = wrap32(``COARSE_FREQ`` -
+  coarse), with the ``COARSE_FREQ`` of that job and the coarse estimate
+  of the last SETTLE job, lies outside [-``FREQ_STEP``, ``FREQ_STEP``].
+* Its next state is ACQ, and the next job loads the ``COARSE_FREQ`` of the
+  re-centring job as the window centre, with no offset. The same value
+  replaces the coarse estimate of the last SETTLE job in the history
+  word, so a window that follows in the attempt without a SETTLE (after a
+  pinned integrator at diagonal lock, see Window edge and limit) is
+  worked out from it.
+* The count and the steady average and reference start over, as at an
+  ACQ entry. The attempt timer runs on, so the jobs since ACQ entry still
+  count from the entry and the rule acts at most once per ACQ entry.
+* The attempt is not counted as failed. The failed attempt count, the
+  timeout, the search position, ``load`` and ``kept`` are unchanged, no
+  event is raised and ``RELOCKS`` does not count the job.
+
+Every other row of the event table comes first, so a job that reaches
+diagonal lock, whose timeout expires or that raises an event does not
+re-centre. The jobs since ACQ entry are ``limit`` - ``remaining``, so
+with the timeout off the rule never acts, and neither does it when the
+timeout is shorter than the job count above. A cross constellation ends
+its window on the bound of 4 x ``DWELL`` as a missed one (see Missed
+window) and does not take the rule, and neither does a window at a later
+search position. The band of ``FREQ_STEP`` is that of the stale check at
+ACQ entry (see Frequency search). Stage 1 compares the jobs since ACQ
+entry with max(4 x ``DWELL``, 4,096) - 1, which is registered beside
+``DWELL`` - 1 as the job's configuration arrives, and the difference d is
+formed from the history word as read, a cycle before stage 1, as for the
+closing first window.
+
+The floor of 4,096 jobs keeps the read away from the start of ACQ, where
+the estimate has had no more than ``SETTLE`` and a few ``DWELL`` to
+settle. In the channel model (``dv/recovery/recentre_study.py``) with
+``SETTLE`` 256 and ``DWELL`` 64, a read on the bound of 4 x ``DWELL``
+re-centred the draw of channel 15 of ``toprec_echo_start_random_40db``
+(256-QAM, T/2 of 0.189, -272.9 kHz) from 0.090 Rs below the carrier to
+0.047 Rs above it, and the channel did not qualify within 50,000 symbols,
+against 7,440 without the read.
 
 Failed lock window
 ~~~~~~~~~~~~~~~~~~
@@ -2049,8 +2104,8 @@ through the rate-plan filters.
 We replayed channel 3 of ``toprec_echo_start_random_1msym_40db`` (256-QAM,
 2T of 0.104 at 335 degrees, +280.3 kHz) from the testbench's samples in
 the channel model (``dv/toprec/channel_replay.py``), which gave all 49,938
-of the design's records, and traced it with
-``dv/recovery/low_rate_study.py --source``.
+of the design's records before the first window was re-centred, and
+traced it with ``dv/recovery/low_rate_study.py --source``.
 
 * CMA had not converged when SETTLE ended. The FFE output read 1.8 dB
   against the sent symbols at the true carrier on the last SETTLE job, 15
@@ -2086,13 +2141,10 @@ but not confined to the testbench's draw.
 
 We tried two changes in the model.
 
-* Re-centring (``--recentre``). A window of a square constellation that
-  has run 4 x ``DWELL`` ACQ jobs without diagonal lock, and whose centre
-  lies more than ``FREQ_WINDOW`` from the present ``COARSE_FREQ``, starts
-  again on that estimate. The search keeps its place and no attempt is
-  counted. The replayed channel 3 was re-centred on job 8,192, 0.0002 Rs
-  from the carrier, reached NARROW on job 9,216 and qualified on job
-  13,797.
+* Re-centring the first window on the present estimate (``--recentre``),
+  which the controller now does (see Re-centred first window). The
+  replayed channel 3 was re-centred on job 8,192, 0.0002 Rs from the
+  carrier, reached NARROW on job 9,216 and qualified on job 13,797.
 * A Gardner detector whose samples are turned back by the carrier
   frequency (``--gardner offset`` or ``coarse``), which takes out the
   detector's quadrature term sin(pi f T). It lowered the timing
@@ -2102,29 +2154,6 @@ We tried two changes in the model.
   because its estimate at ACQ entry then read -0.021 and -0.027 Rs,
   inside the first window. It moves the sample path's state with a
   carrier frequency and is not proposed.
-
-.. list-table:: 256-QAM, 2T of 0.104 at 335 degrees, +280.3 kHz, 1 Msym/s, 40 dB, channel model
-   :header-rows: 1
-   :widths: 40 30 30
-
-   * - Set
-     - As built
-     - Re-centring
-   * - Replay of channel 3
-     - No valid record in 50,000 symbols
-     - ``LOCK`` at 13,797
-   * - Synthesized, seeds 1 to 12, 25,000 symbols
-     - 11 qualified, the slowest at 22,030
-     - 12, the slowest at 22,030 (seed 6 at 11,917)
-
-No synthesized run sent a wrong valid decision, and the rule acted on
-seed 6 alone. On the 16 QPSK and 64-QAM channels of
-``toprec_echo_start_phases`` moved to 1 Msym/s and +-300 kHz (seed 1,
-16,000 symbols) it never acted, and every channel qualified at the same
-job with and without it. The rule was not run at 7 Msym/s, at a short
-``DWELL`` or at the top level, so it is not built. Note that it reads
-``COARSE_FREQ`` on one job, which behind an echo at the start of ACQ can
-itself be far off.
 
 We also replayed channels 4, 11 and 15 of
 ``toprec_echo_start_phases_32_128_1msym_40db`` in the same way, and every
@@ -2269,6 +2298,12 @@ including those whose action is overruled.
      - ACQ without ``kept``, cross constellation
      - 4 x ``DWELL`` jobs since ACQ entry. Failed attempt that stays in
        ACQ at the next centre (see Missed window).
+   * - Moved estimate
+     - ACQ without ``kept``, square constellation, search magnitude 0
+     - Exactly max(4 x ``DWELL``, 4,096) jobs since ACQ entry, with
+       ``COARSE_FREQ`` more than ``FREQ_STEP`` from the estimate of the
+       last SETTLE job. ACQ on that ``COARSE_FREQ``. Not a failed attempt
+       (see Re-centred first window).
    * - Cycle slip, quadrant jump
      - TRACK
      - The record is invalid. No change of state.
