@@ -34,6 +34,7 @@ RESTART_LEAD = 16
 RESTART_TIMEOUT = 64
 MERGE_WINDOW = 64
 KEPT_ACQ_SHIFT = 2  # kept taps get 4 x DWELL ACQ jobs
+RECENTRE_FLOOR = 4096  # least ACQ jobs before a first square window is re-centred
 CLOSING_STEADY = 64  # steady jobs of a first window of 32- or 128-QAM whose loop is closing
 CLOSING_EXTEND_SHIFT = 1  # and it runs on past the bound for 2 x DWELL jobs
 NARROW_JOBS = 4096  # a square constellation's fourth failed lock window ends the attempt
@@ -192,6 +193,13 @@ class Channel:
         else:
             closing_on = closing_far and h["count"] >= CLOSING_STEADY and not job["pinned"]
         closing = cfg["modulation"] in (2, 4) and h["magnitude"] == 0 and closing_on
+        # A first window of a square constellation whose coarse estimate has moved by more than
+        # FREQ_STEP since SETTLE starts again on it, once, on the job that completes
+        # max(4 x DWELL, RECENTRE_FLOOR) jobs
+        moved = signed32(job["coarse_freq"] - h["coarse"])
+        recentre_due = cfg["modulation"] not in CROSS and h["magnitude"] == 0 and \
+            elapsed == max(dwell << KEPT_ACQ_SHIFT, RECENTRE_FLOOR) - 1 and \
+            not -cfg["freq_step"] <= moved <= cfg["freq_step"]
         cross = cfg["modulation"] in CROSS
         # A cross constellation's failure in unqualified TRACK keeps the search in its place
         resolved = cross and state == TRACK and not h["qualified"]
@@ -229,7 +237,7 @@ class Channel:
         nxt = state
         qualify = load_now = fail = fail_coarse = fail_resolved = fail_held = False
         relock = reenter = level_step = False
-        kept_retry = direct = False
+        kept_retry = direct = recentre = False
         command = command_full = False
 
         # Event table, first row that applies
@@ -298,6 +306,8 @@ class Channel:
         elif state == ACQ and kept_overdue and cross and not closing:
             # A window that missed the carrier
             fail = direct = True
+        elif state == ACQ and not h["eq_kept"] and recentre_due:
+            recentre = reenter = True
 
         # A missed window goes straight to ACQ at the next offset, with no SETTLE and no relock
         next_window = fail and direct and not escalate
@@ -348,7 +358,7 @@ class Channel:
             n["average"] = (base + move) & MASK32
         if state == ACQ and not steady:
             n["anchor"] = base
-        if state == SETTLE:
+        if state == SETTLE or recentre:
             n["coarse"] = job["coarse_freq"] & MASK32
         n["r3_average"] = r3_average
         n["r3_running"] = int(h["r3_running"] or state == ACQ)
@@ -468,9 +478,11 @@ class Channel:
         # Next control word
         # A kept frequency that the coarse estimate has left behind is dropped, unless it is held
         centre_load = int(load_now and h["load"] != LOAD_HOLD and (h["load"] != LOAD_KEEP or stale)
-                          or next_window)
+                          or next_window or recentre)
         centre = 0
-        if next_window and r3_next and h["magnitude"] != 0 and cfg["modulation"] in (2, 4):
+        if recentre:
+            centre = job["coarse_freq"] & MASK32
+        elif next_window and r3_next and h["magnitude"] != 0 and cfg["modulation"] in (2, 4):
             # A missed first R3 window on 32- or 128-QAM starts the second on the loop, which is
             # still pulling in
             centre = job["loop_freq"] & MASK32

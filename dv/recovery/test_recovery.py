@@ -2461,6 +2461,103 @@ def scenario_closing(rng, args):
     return drivers, checks
 
 
+def scenario_recentre(rng, args):
+    """A first window of a square constellation whose coarse estimate has moved by more than
+    FREQ_STEP from that of the last SETTLE job starts again on the estimate, on the job that
+    completes max(4 x DWELL, RECENTRE_FLOOR) jobs since ACQ entry and on no other. Nothing
+    counts, and the timer runs on."""
+    step = CFG["freq_step"]
+    cfg = dict(CFG, settle=4, dwell=20, timeout=9000, max_doublings=0, max_failures=0)
+    runs = {}
+
+    def due(dwell):
+        return max(4 * max(dwell, 1), ref.RECENTRE_FLOOR)
+
+    def wobble(d, count):
+        """ACQ jobs whose LOOP_FREQ swings so far that none is steady."""
+        for k in range(count):
+            d.push(mer_ok=0, loop_freq=(d.freq + (WOBBLE if k % 2 else -WOBBLE)) & MASK32)
+            if d.state != ACQ:
+                return
+
+    def first_window(d, moved, starve=False):
+        """From INIT to the first ACQ job, with COARSE_FREQ then moved from the stored estimate."""
+        d.push(reinit=1)
+        d.until(ACQ, lock_pass=0)
+        if starve:
+            # A failed attempt, so the next window lies at +df
+            d.push(mer_ok=0, starvation=1)
+            d.until(ACQ, lock_pass=0)
+        d.coarse = (d.model.history["coarse"] + moved) & MASK32
+        return len(d.jobs)
+
+    # ch: modulation, DWELL, TIMEOUT, move of the estimate, window kind, whether it re-centres
+    cases = ((0, 5, 20, 9000, step + 1, "first", True),
+             (1, 0, 1100, 9000, -step - 1, "first", True),
+             (2, 7, 20, 9000, step, "first", False),
+             (3, 1, 20, 9000, -step, "first", False),
+             (4, 3, 20, 9000, 8 * step, "second", False),
+             (5, 6, 20, 9000, 8 * step, "cross", False),
+             (6, 5, 20, due(20), 8 * step, "timeout", False),
+             (7, 5, 1024, 9000, -3 * step, "first", True))
+    drivers = []
+    for ch, modulation, dwell, timeout, moved, kind, acts in cases:
+        d = Driver(ch, dict(cfg, modulation=modulation, dwell=dwell, timeout=timeout), rng)
+        start = first_window(d, moved, starve=kind == "second")
+        wobble(d, due(dwell))
+        if acts:
+            # Moved again after the re-centring, which acts once per ACQ entry
+            d.coarse = (d.coarse + 5 * step) & MASK32
+        wobble(d, 200)
+        d.push(mer_ok=0)
+        drivers.append(d)
+        runs[ch] = (d, start, kind, acts)
+
+    # Kept taps take the kept-attempt bound of 4 x DWELL instead
+    d = Driver(8, dict(cfg, modulation=5), rng)
+    d.push(reinit=1)
+    d.to_lock()
+    d.push(phase_hit=1)
+    d.until(ACQ, lock_pass=0)
+    start = len(d.jobs)
+    d.coarse = (d.model.history["coarse"] + 4 * step) & MASK32
+    wobble(d, 200)
+    d.push(mer_ok=0)
+    drivers.append(d)
+    runs[8] = (d, start, "kept", False)
+
+    def checks(rtl):
+        for ch, (d, start, kind, acts) in runs.items():
+            results = rtl[ch]
+            where = f"ch {ch} ({kind}, ACQ from job {start})"
+            bound = 4 * max(d.cfg["dwell"], 1)
+            at = start + (bound if kind in ("cross", "kept") else due(d.cfg["dwell"])) - 1
+            end = min(at + (50 if kind == "cross" else 150), len(results) - 1)
+            loads = [i for i in range(start + 1, end) if results[i][0]["centre_load"]]
+            control, out = results[at + 1][0], results[at][1]
+            if acts:
+                check(loads == [at + 1] and out["state"] == ACQ and out["events"] == 0 and
+                      out["attempts"] == 0 and out["relocks"] == results[start][1]["relocks"] and
+                      control["centre"] == d.jobs[at]["coarse_freq"] and
+                      all(results[i][1]["state"] == ACQ for i in range(start, end)),
+                      f"{where}: centre loads on jobs {loads}, expected {at + 1} only, with "
+                      f"{out} and centre {control['centre']}")
+            elif kind == "kept":
+                check(out["state"] == SETTLE and not loads,
+                      f"{where}: kept bound went to {ref.STATE_NAMES[out['state']]}, loads {loads}")
+            elif kind == "timeout":
+                check(out["state"] == SETTLE and out["attempts"] == 1 and not loads,
+                      f"{where}: the timeout on the re-centring job gave {out}, loads {loads}")
+            elif kind == "cross":
+                check(out["state"] == ACQ and out["attempts"] == 1 and loads == [at + 1],
+                      f"{where}: a missed window was expected at the bound, got {out}, "
+                      f"loads {loads}")
+            else:
+                check(not loads and all(results[i][1]["state"] == ACQ for i in range(start, end)),
+                      f"{where}: centre loads on jobs {loads} with no re-centring due")
+    return drivers, checks
+
+
 def scenario_mma_phase(rng, args):
     """The multimodulus phase, chosen by the equalizer's flag on the job that enters TRACK.
 
@@ -2627,7 +2724,7 @@ def scenario_mma_phase(rng, args):
 
 
 SCENARIOS = dict(random=scenario_random, pinned=scenario_pinned, commands=scenario_commands, normal=scenario_normal, steps=scenario_steps,
-                 search=scenario_search, closing=scenario_closing,
+                 search=scenario_search, closing=scenario_closing, recentre=scenario_recentre,
                  steady=scenario_steady, track_centre=scenario_track_centre,
                  events=scenario_events, parity=scenario_parity,
                  restart_timeout=scenario_restart_timeout, level_step=scenario_level_step,

@@ -58,6 +58,7 @@ module sdm_recovery_decision
   logic                        reenter;  // count starts over
   logic                        level_step;  // the job acts on a level step
   logic                        kept_retry;  // a kept attempt restarts with CMA
+  logic                        recentre;  // a first window starts again on the coarse estimate
   logic                        track_entry;  // NARROW to TRACK with a centre load
   logic                        merging;  // and undoes the loss of lock before it
   logic                        command;
@@ -138,6 +139,7 @@ module sdm_recovery_decision
     reenter = 1'b0;
     level_step = 1'b0;
     kept_retry = 1'b0;
+    recentre = 1'b0;
     command = 1'b0;
     command_full = 1'b0;
 
@@ -236,6 +238,11 @@ module sdm_recovery_decision
       // A window that missed the carrier moves on to the next search offset
       fail = 1'b1;
       direct = 1'b1;
+    end else if (state == ST_ACQ && !history.kept && i_stage.recentre) begin
+      // The estimate of the last SETTLE job came from an equalizer still converging. The
+      // attempt and the search go on, so nothing counts.
+      recentre = 1'b1;
+      reenter  = 1'b1;
     end
 
     // The equalizer and the coarse estimate have had their SETTLE, so a missed window
@@ -313,7 +320,7 @@ module sdm_recovery_decision
       next.anchor = i_stage.average_base;
     end
 
-    if (state == ST_SETTLE) begin
+    if (state == ST_SETTLE || recentre) begin
       next.coarse = i_stage.coarse_freq;
     end
 
@@ -451,9 +458,11 @@ module sdm_recovery_decision
     control_next.state = next_state;
     control_next.qualified = next.qualified;
     control_next.centre_load = (load_now && history.load != LOAD_HOLD &&
-        (history.load != LOAD_KEEP || i_stage.stale)) || next_window || track_entry;
+        (history.load != LOAD_KEEP || i_stage.stale)) || next_window || track_entry || recentre;
     if (track_entry) begin
       control_next.centre = next.average;
+    end else if (recentre) begin
+      control_next.centre = i_stage.coarse_freq;
     end else begin
       control_next.centre = control_next.centre_load ? centre_sum : '0;
     end
@@ -508,6 +517,14 @@ module sdm_recovery_decision
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_valid && edge_pinned && events[EVT_ALIAS] && !i_stage.escalate |->
       (state == ST_ACQ ? next_window : next.load inside {LOAD_STEP, LOAD_R3}));
+  a_recentre_not_failed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid && recentre |-> !i_stage.cross_mod && next_state == ST_ACQ && events == '0 &&
+      control_next.centre_load && control_next.centre == i_stage.coarse_freq &&
+      next.coarse == i_stage.coarse_freq && next.count == '0 && next.load == history.load &&
+      next.attempts == history.attempts && next.limit == history.limit &&
+      next.magnitude == history.magnitude && next.relocks == history.relocks &&
+      next.remaining == i_stage.remaining_dec);
   a_acq_bounded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_valid && state == ST_ACQ && i_stage.kept_overdue && i_stage.cross_mod &&

@@ -21,6 +21,7 @@ package sdm_recovery_pkg;
   localparam int KEPT_ACQ_SHIFT = 2;  // kept taps get 4 x DWELL ACQ jobs
   localparam int CLOSING_STEADY = 64;  // steady jobs of a first window whose loop is closing
   localparam int CLOSING_EXTEND_SHIFT = 1;  // and it runs on for 2 x DWELL jobs
+  localparam int RECENTRE_FLOOR = 4096;  // least ACQ jobs before a first window is re-centred
   localparam int NARROW_JOBS = 4096;  // four lock windows of a square constellation
   localparam int GATED_LIMIT_SHIFT = 3;  // the gated phase lasts at most 8 times its length
   localparam int GATED_LIMIT_W = 12 + 4 + GATED_LIMIT_SHIFT;
@@ -180,6 +181,7 @@ package sdm_recovery_pkg;
     logic expired;
     logic kept_overdue;  // 4 x DWELL jobs since ACQ entry, the bound of an ACQ attempt
     logic closing;  // a first window of 32- or 128-QAM runs on past that bound
+    logic recentre;  // a first square window at max(4 x DWELL, RECENTRE_FLOOR), estimate moved
     logic narrow_over;  // count + 1 reaches NARROW_JOBS
     logic [TIMER_W-1:0] remaining_dec;
     logic [TIMER_W-1:0] limit_double;

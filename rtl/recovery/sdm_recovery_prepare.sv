@@ -93,6 +93,7 @@ module sdm_recovery_prepare
   logic          [   COUNT_W-1:0] qualify_less_r;
   logic          [   COUNT_W-1:0] settle_less_r;
   logic          [   COUNT_W+2:0] closing_less_r;  // 4 x DWELL + 2 x DWELL - 1
+  logic          [   COUNT_W+1:0] recentre_less_r;  // max(4 x DWELL, RECENTRE_FLOOR) - 1
   logic          [DOUBLING_W-1:0] failures_less_r;
   logic          [   COUNT_W-1:0] gated_less_r;  // 16 x EQ_PHASE.GATED - 1
   logic          [   COUNT_W-1:0] phase_less_r;  // 16 x EQ_PHASE.DWELL - 1
@@ -149,6 +150,8 @@ module sdm_recovery_prepare
     settle_less_r <= (i_cfg.settle == '0) ? '0 : i_cfg.settle - COUNT_W'(1);
     closing_less_r <= ((COUNT_W + 3)'(dwell_floor) << KEPT_ACQ_SHIFT) +
         ((COUNT_W + 3)'(dwell_floor) << CLOSING_EXTEND_SHIFT) - (COUNT_W + 3)'(1);
+    recentre_less_r <= (dwell_floor < COUNT_W'(RECENTRE_FLOOR >> KEPT_ACQ_SHIFT)) ?
+        (COUNT_W + 2)'(RECENTRE_FLOOR - 1) : {dwell_floor - COUNT_W'(1), {KEPT_ACQ_SHIFT{1'b1}}};
     failures_less_r <= i_cfg.max_failures - DOUBLING_W'(1);
     gated_less_r <= {gated - 12'd1, 4'hF};
     phase_less_r <= {dwell - 12'd1, 4'hF};
@@ -193,14 +196,16 @@ module sdm_recovery_prepare
     magnitude_first_r <= history_rdata.magnitude == i_cfg.freq_step && !history_rdata.negative;
   end
 
-  // Jobs since ACQ entry and the coarse estimate less the loop frequency, formed a cycle early
-  // on the word as read like the magnitude sums
+  // Jobs since ACQ entry, the coarse estimate less the loop frequency and the coarse estimate's
+  // move since SETTLE, formed a cycle early on the word as read like the magnitude sums
   logic [TIMER_W-1:0] elapsed_r;
   logic [PHASE_W-1:0] closing_apart_r;
+  logic [PHASE_W-1:0] moved_r;
 
   always_ff @(posedge i_clk) begin
     elapsed_r <= history_rdata.limit - history_rdata.remaining;
     closing_apart_r <= history_rdata.coarse - i_car_loop_freq;
+    moved_r <= i_car_coarse_freq - history_rdata.coarse;
   end
 
   // STAGE 1, RESET VALUES, COUNTS AND SUMS
@@ -316,6 +321,18 @@ module sdm_recovery_prepare
     end
   end
 
+  // A first window of a square constellation whose coarse estimate has moved by more than
+  // FREQ_STEP since SETTLE starts again on the estimate. The estimate is read no earlier than
+  // RECENTRE_FLOOR jobs into ACQ, as it needs thousands of symbols to settle. The timer runs on,
+  // so that job comes once per ACQ entry.
+  logic signed [PHASE_W:0] moved;
+  logic                    moved_far;
+  logic                    at_bound;
+
+  assign moved = {moved_r[PHASE_W-1], moved_r};
+  assign moved_far = moved > step_wide || moved < step_below_r;
+  assign at_bound = elapsed_r == TIMER_W'(recentre_less_r);
+
   decision_in_t            stage_r;
   logic         [CH_W-1:0] ch2_r;
   logic                    add2_r;
@@ -360,6 +377,7 @@ module sdm_recovery_prepare
     stage_r.kept_overdue <= history.limit - history.remaining >=
         TIMER_W'({dwell_less_r, {KEPT_ACQ_SHIFT{1'b1}}});
     stage_r.closing <= loop_second_r && history.magnitude == '0 && closing_on;
+    stage_r.recentre <= !cross_mod_r && history.magnitude == '0 && at_bound && moved_far;
     stage_r.remaining_dec <= history.remaining - TIMER_W'(1);
     if (history.doublings < max_doublings_r) begin
       stage_r.limit_double  <= history.limit[TIMER_W-1] ? '1 : {history.limit[TIMER_W-2:0], 1'b0};
@@ -501,7 +519,7 @@ module sdm_recovery_prepare
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_valid && keep_all |->
       elapsed_r == history.limit - history.remaining &&
-      closing_apart_r == history.coarse - loop_freq_r);
+      closing_apart_r == history.coarse - loop_freq_r && moved_r == coarse_freq_r - history.coarse);
 `endif
 
 endmodule
