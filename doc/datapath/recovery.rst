@@ -942,10 +942,15 @@ estimate has moved, once it has had time to settle.
 
 * The ACQ job that completes exactly max(4 x ``DWELL``, 4,096) jobs since
   ACQ entry (``RECENTRE_FLOOR`` in ``sdm_recovery_pkg``), on QPSK, 16-,
-  64-, 256- or 1024-QAM, in an attempt without ``kept`` at search
-  magnitude 0, re-centres the window when d = wrap32(``COARSE_FREQ`` -
-  coarse), with the ``COARSE_FREQ`` of that job and the coarse estimate
-  of the last SETTLE job, lies outside [-``FREQ_STEP``, ``FREQ_STEP``].
+  64-, 256- or 1024-QAM, with ``kept`` clear and the search at magnitude
+  0, re-centres the window when d = wrap32(``COARSE_FREQ`` - coarse), with
+  the ``COARSE_FREQ`` of that job and the coarse estimate of the last
+  SETTLE job, lies outside [-``FREQ_STEP``, ``FREQ_STEP``].
+* Every ACQ entry at magnitude 0 counts, not only the one that starts an
+  attempt. A window that a SETTLE with the frequency kept (a level step,
+  for example) or a failure that keeps the search in its place (an alias
+  at qualification, a failed gated TRACK) starts again at magnitude 0 is
+  judged in the same way, from its own ACQ entry.
 * Its next state is ACQ, and the next job loads the ``COARSE_FREQ`` of the
   re-centring job as the window centre, with no offset. The same value
   replaces the coarse estimate of the last SETTLE job in the history
