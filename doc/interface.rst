@@ -555,7 +555,7 @@ pending copy at any time. It has no effect until it is applied.
        and acquisition time but qualifies no lock. On a square
        constellation a first window that has run max(4 x ``DWELL``,
        4,096) ACQ symbols is centred again on the estimate once, when the
-       estimate has moved by more than ``FREQ_STEP``.
+       estimate has moved by more than 2 x ``FREQ_STEP``.
    * - 0x18
      - ``TIMEOUT``
      - Bits 19:0 first attempt timeout in symbols. Bits 27:24 the most

@@ -945,7 +945,7 @@ estimate has moved, once it has had time to settle.
   64-, 256- or 1024-QAM, with ``kept`` clear and the search at magnitude
   0, re-centres the window when d = wrap32(``COARSE_FREQ`` - coarse), with
   the ``COARSE_FREQ`` of that job and the coarse estimate of the last
-  SETTLE job, lies outside [-``FREQ_STEP``, ``FREQ_STEP``].
+  SETTLE job, lies outside [-2 x ``FREQ_STEP``, 2 x ``FREQ_STEP``].
 * Every ACQ entry at magnitude 0 counts, not only the one that starts an
   attempt. A window that a SETTLE with the frequency kept (a level step,
   for example) or a failure that keeps the search in its place (an alias
@@ -971,8 +971,9 @@ with the timeout off the rule never acts, and neither does it when the
 timeout is shorter than the job count above. A cross constellation ends
 its window on the bound of 4 x ``DWELL`` as a missed one (see Missed
 window) and does not take the rule, and neither does a window at a later
-search position. The band of ``FREQ_STEP`` is that of the stale check at
-ACQ entry (see Frequency search). Stage 1 compares the jobs since ACQ
+search position. At the recommended settings 2 x ``FREQ_STEP`` is the
+window half-width ``FREQ_WINDOW``, so the rule acts when the present
+estimate lies outside the window. Stage 1 compares the jobs since ACQ
 entry with max(4 x ``DWELL``, 4,096) - 1, which is registered beside
 ``DWELL`` - 1 as the job's configuration arrives, and the difference d is
 formed from the history word as read, a cycle before stage 1, as for the
@@ -2306,9 +2307,9 @@ including those whose action is overruled.
    * - Moved estimate
      - ACQ without ``kept``, square constellation, search magnitude 0
      - Exactly max(4 x ``DWELL``, 4,096) jobs since ACQ entry, with
-       ``COARSE_FREQ`` more than ``FREQ_STEP`` from the estimate of the
-       last SETTLE job. ACQ on that ``COARSE_FREQ``. Not a failed attempt
-       (see Re-centred first window).
+       ``COARSE_FREQ`` more than 2 x ``FREQ_STEP`` from the estimate of
+       the last SETTLE job. ACQ on that ``COARSE_FREQ``. Not a failed
+       attempt (see Re-centred first window).
    * - Cycle slip, quadrant jump
      - TRACK
      - The record is invalid. No change of state.
