@@ -194,12 +194,12 @@ class Channel:
             closing_on = closing_far and h["count"] >= CLOSING_STEADY and not job["pinned"]
         closing = cfg["modulation"] in (2, 4) and h["magnitude"] == 0 and closing_on
         # A first window of a square constellation whose coarse estimate has moved by more than
-        # FREQ_STEP since SETTLE starts again on it, once, on the job that completes
+        # 2 x FREQ_STEP since SETTLE starts again on it, once, on the job that completes
         # max(4 x DWELL, RECENTRE_FLOOR) jobs
         moved = signed32(job["coarse_freq"] - h["coarse"])
         recentre_due = cfg["modulation"] not in CROSS and h["magnitude"] == 0 and \
             elapsed == max(dwell << KEPT_ACQ_SHIFT, RECENTRE_FLOOR) - 1 and \
-            not -cfg["freq_step"] <= moved <= cfg["freq_step"]
+            not -2 * cfg["freq_step"] <= moved <= 2 * cfg["freq_step"]
         cross = cfg["modulation"] in CROSS
         # A cross constellation's failure in unqualified TRACK keeps the search in its place
         resolved = cross and state == TRACK and not h["qualified"]

@@ -2463,7 +2463,7 @@ def scenario_closing(rng, args):
 
 def scenario_recentre(rng, args):
     """A first window of a square constellation whose coarse estimate has moved by more than
-    FREQ_STEP from that of the last SETTLE job starts again on the estimate, on the job that
+    2 x FREQ_STEP from that of the last SETTLE job starts again on the estimate, on the job that
     completes max(4 x DWELL, RECENTRE_FLOOR) jobs since ACQ entry and on no other. Nothing
     counts, and the timer runs on."""
     step = CFG["freq_step"]
@@ -2473,10 +2473,11 @@ def scenario_recentre(rng, args):
     def due(dwell):
         return max(4 * max(dwell, 1), ref.RECENTRE_FLOOR)
 
-    def wobble(d, count):
+    def wobble(d, count, **fields):
         """ACQ jobs whose LOOP_FREQ swings so far that none is steady."""
         for k in range(count):
-            d.push(mer_ok=0, loop_freq=(d.freq + (WOBBLE if k % 2 else -WOBBLE)) & MASK32)
+            d.push(mer_ok=0, loop_freq=(d.freq + (WOBBLE if k % 2 else -WOBBLE)) & MASK32,
+                   **fields)
             if d.state != ACQ:
                 return
 
@@ -2492,14 +2493,15 @@ def scenario_recentre(rng, args):
         return len(d.jobs)
 
     # ch: modulation, DWELL, TIMEOUT, move of the estimate, window kind, whether it re-centres
-    cases = ((0, 5, 20, 9000, step + 1, "first", True),
-             (1, 0, 1100, 9000, -step - 1, "first", True),
-             (2, 7, 20, 9000, step, "first", False),
-             (3, 1, 20, 9000, -step, "first", False),
+    cases = ((0, 5, 20, 9000, 2 * step + 1, "first", True),
+             (1, 0, 1100, 9000, -2 * step - 1, "first", True),
+             (2, 7, 20, 9000, 2 * step, "first", False),
+             (3, 1, 20, 9000, -2 * step, "first", False),
              (4, 3, 20, 9000, 8 * step, "second", False),
              (5, 6, 20, 9000, 8 * step, "cross", False),
              (6, 5, 20, due(20), 8 * step, "timeout", False),
-             (7, 5, 1024, 9000, -3 * step, "first", True))
+             (7, 5, 1024, 9000, -3 * step, "first", True),
+             (10, 3, 20, 9000, step + 1, "first", False))
     drivers = []
     for ch, modulation, dwell, timeout, moved, kind, acts in cases:
         d = Driver(ch, dict(cfg, modulation=modulation, dwell=dwell, timeout=timeout), rng)
@@ -2512,6 +2514,32 @@ def scenario_recentre(rng, args):
         d.push(mer_ok=0)
         drivers.append(d)
         runs[ch] = (d, start, kind, acts)
+
+    # A first window of 128-QAM that runs on past 4 x DWELL as a closing one is not re-centred.
+    # Its loop holds steady 3 df from the stored estimate for the last 600 jobs before the bound.
+    d = Driver(11, dict(cfg, modulation=4, dwell=1024), rng)
+    start = first_window(d, 3 * step)
+    stored = d.model.history["coarse"]
+    wobble(d, due(1024) - 600)
+    for _ in range(750):
+        d.push(mer_ok=0, loop_freq=(stored + 3 * step) & MASK32)
+    d.push(mer_ok=0)
+    drivers.append(d)
+    runs[11] = (d, start, "closing", False)
+
+    # A pinned integrator at diagonal lock after the re-centring moves to +df about the estimate
+    # that re-centred the window
+    d = Driver(9, dict(cfg, modulation=3), rng)
+    start = first_window(d, 2 * step + 1)
+    wobble(d, due(cfg["dwell"]))
+    wobble(d, 520, pinned=1)
+    for _ in range(cfg["dwell"] + 5):
+        d.push(mer_ok=0, pinned=1)
+        if d.model.control["centre_load"]:
+            break
+    d.push(mer_ok=0)
+    drivers.append(d)
+    pinned_run = (d, start)
 
     # Kept taps take the kept-attempt bound of 4 x DWELL instead
     d = Driver(8, dict(cfg, modulation=5), rng)
@@ -2527,6 +2555,15 @@ def scenario_recentre(rng, args):
     runs[8] = (d, start, "kept", False)
 
     def checks(rtl):
+        d, start = pinned_run
+        results = rtl[d.ch]
+        at = start + due(d.cfg["dwell"]) - 1
+        loads = [i for i in range(start + 1, len(results)) if results[i][0]["centre_load"]]
+        check(len(loads) == 2 and loads[0] == at + 1 and
+              results[loads[1] - 1][1]["events"] == EVENT_MASK["ALIAS"] and
+              results[loads[1]][0]["centre"] == (d.jobs[at]["coarse_freq"] + step) & MASK32,
+              f"ch {d.ch}: loads on jobs {loads}, the second expected at +df about the "
+              f"estimate of job {at}")
         for ch, (d, start, kind, acts) in runs.items():
             results = rtl[ch]
             where = f"ch {ch} ({kind}, ACQ from job {start})"

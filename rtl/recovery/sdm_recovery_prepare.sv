@@ -86,6 +86,7 @@ module sdm_recovery_prepare
   logic                           history_par_r;
   logic          [   PHASE_W-1:0] freq_step_r;
   logic signed   [     PHASE_W:0] step_below_r;  // -FREQ_STEP
+  logic signed   [   PHASE_W+1:0] twice_below_r;  // -2 x FREQ_STEP
   logic          [          19:0] timeout_r;
   logic          [DOUBLING_W-1:0] max_doublings_r;
   logic          [DOUBLING_W-1:0] max_failures_r;
@@ -141,6 +142,7 @@ module sdm_recovery_prepare
     history_par_r <= history_rpar_err;
     freq_step_r <= i_cfg.freq_step;
     step_below_r <= -$signed({1'b0, i_cfg.freq_step});
+    twice_below_r <= -$signed({1'b0, i_cfg.freq_step, 1'b0});
     timeout_r <= i_cfg.timeout;
     max_doublings_r <= i_cfg.max_doublings;
     max_failures_r <= i_cfg.max_failures;
@@ -322,15 +324,17 @@ module sdm_recovery_prepare
   end
 
   // A first window of a square constellation whose coarse estimate has moved by more than
-  // FREQ_STEP since SETTLE starts again on the estimate. The estimate is read no earlier than
+  // 2 x FREQ_STEP since SETTLE starts again on the estimate. The estimate is read no earlier than
   // RECENTRE_FLOOR jobs into ACQ, as it needs thousands of symbols to settle. The timer runs on,
   // so that job comes once per ACQ entry.
-  logic signed [PHASE_W:0] moved;
-  logic                    moved_far;
-  logic                    at_bound;
+  logic signed [PHASE_W+1:0] moved;
+  logic signed [PHASE_W+1:0] twice_wide;
+  logic                      moved_far;
+  logic                      at_bound;
 
-  assign moved = {moved_r[PHASE_W-1], moved_r};
-  assign moved_far = moved > step_wide || moved < step_below_r;
+  assign moved = {{2{moved_r[PHASE_W-1]}}, moved_r};
+  assign twice_wide = {1'b0, freq_step_r, 1'b0};
+  assign moved_far = moved > twice_wide || moved < twice_below_r;
   assign at_bound = elapsed_r == TIMER_W'(recentre_less_r);
 
   decision_in_t            stage_r;
