@@ -988,6 +988,80 @@ re-centred the draw of channel 15 of ``toprec_echo_start_random_40db``
 0.047 Rs above it, and the channel did not qualify within 50,000 symbols,
 against 7,440 without the read.
 
+The study draws the channels of the echo-from-the-start runs as the
+testbench draws them, at 40 dB with noise seed 1 unless given, and runs
+each for up to 50,000 symbols. A run in which the rule never acts gives
+the same records as without it. The sets below run at the recommended
+settings unless the ``SETTLE`` and ``DWELL`` are given.
+
+.. list-table:: Channels with ``LOCK`` in the channel model, re-centred first window
+   :header-rows: 1
+   :widths: 40 10 12 12 26
+
+   * - Set
+     - Runs
+     - Without the rule
+     - With it
+     - Runs the rule acted on
+   * - Draws of ``toprec_echo_start_random_1msym_40db``, noise seeds 1
+       to 4
+     - 64
+     - 64
+     - 64
+     - None
+   * - Channel 3 of those draws, noise seeds 2 to 24
+     - 23
+     - 23
+     - 23
+     - Seed 6, ``LOCK`` at 12,021 instead of 32,891
+   * - Phases draws of QPSK and 64-QAM at 1 Msym/s, +-300 kHz
+     - 16
+     - 16
+     - 16
+     - None
+   * - Phases draws of 16- and 256-QAM at 1 Msym/s, +-300 kHz
+     - 16
+     - 13
+     - 16
+     - 256-QAM channels 3, 7 and 11 at 11,942, 11,653 and 11,653 (7 and
+       11 are the same draw)
+   * - Random draws at 2, 3.5 and 5 Msym/s
+     - 48
+     - 48
+     - 48
+     - None
+   * - Random and phases draws of QPSK to 256-QAM at 7 Msym/s (four sets)
+     - 64
+     - 64
+     - 64
+     - None
+   * - Phases draws of 1024-QAM at 7 Msym/s
+     - 16
+     - 16
+     - 16
+     - None
+   * - Random and phases draws at 7 Msym/s, ``SETTLE`` 256, ``DWELL``
+       256
+     - 32
+     - 32
+     - 32
+     - 11, at 6,656 to 7,506 instead of 14,106 to 34,706
+   * - The four 7 Msym/s sets, ``SETTLE`` 256, ``DWELL`` 64
+     - 64
+     - 54
+     - 54
+     - None
+
+No run sent a wrong valid decision, except that channel 10 of the
+1024-QAM phases draws sent one of 2,000 with and without the rule, which
+did not act there. A band of ``FREQ_STEP`` acted on two more runs at the
+recommended settings. It brought channel 12 of the 256-QAM phases draws
+at 7 Msym/s (2T at 0 degrees, +30 kHz) from 42,655 to 11,668, but it
+re-centred channel 13 of the 1024-QAM phases draws (2T at 90 degrees,
+-30 kHz), whose loop sat on the carrier, on an estimate 0.014 Rs below
+it, and that channel qualified at 40,442 instead of 34,931. Every move
+that the rule acted on above was 0.033 Rs or more.
+
 Failed lock window
 ~~~~~~~~~~~~~~~~~~
 
