@@ -973,7 +973,9 @@ its window on the bound of 4 x ``DWELL`` as a missed one (see Missed
 window) and does not take the rule, and neither does a window at a later
 search position. At the recommended settings 2 x ``FREQ_STEP`` is the
 window half-width ``FREQ_WINDOW``, so the rule acts when the present
-estimate lies outside the window. Stage 1 compares the jobs since ACQ
+estimate lies outside the window. The bound 2 x ``FREQ_STEP`` is formed
+in 34 bits with no wrap, so a ``FREQ_STEP`` of 2^30 or more never
+re-centres. Stage 1 compares the jobs since ACQ
 entry with max(4 x ``DWELL``, 4,096) - 1, which is registered beside
 ``DWELL`` - 1 as the job's configuration arrives, and the difference d is
 formed from the history word as read, a cycle before stage 1, as for the
@@ -1061,6 +1063,18 @@ re-centred channel 13 of the 1024-QAM phases draws (2T at 90 degrees,
 -30 kHz), whose loop sat on the carrier, on an estimate 0.014 Rs below
 it, and that channel qualified at 40,442 instead of 34,931. Every move
 that the rule acted on above was 0.033 Rs or more.
+
+At the top level (recommended settings, 40 dB) every channel of
+``toprec_echo_start_random_1msym_40db`` is valid with no wrong valid
+decision. Channel 3 is valid from record 13,797, with 1,000 valid records
+in a row by symbol 14,863 of its add, where it had no valid record within
+50,000 symbols before. In ``toprec_echo_start_phases_256_40db`` the rule
+acts on channel 12 (2T at 0 degrees, +30 kHz), which is valid from record
+13,079 against 20,240. Every other channel of these two runs and of
+``toprec_echo_start_phases``, ``toprec_echo_start_phases_40db``,
+``toprec_echo_start_random_40db`` and
+``toprec_echo_start_phases_1msym_short_40db`` is valid from the same
+record as before.
 
 Failed lock window
 ~~~~~~~~~~~~~~~~~~
@@ -2224,7 +2238,8 @@ We tried two changes in the model.
 * Re-centring the first window on the present estimate (``--recentre``),
   which the controller now does (see Re-centred first window). The
   replayed channel 3 was re-centred on job 8,192, 0.0002 Rs from the
-  carrier, reached NARROW on job 9,216 and qualified on job 13,797.
+  carrier, reached NARROW on job 9,216 and qualified on job 13,797, the
+  record from which the top-level run is now valid.
 * A Gardner detector whose samples are turned back by the carrier
   frequency (``--gardner offset`` or ``coarse``), which takes out the
   detector's quadrature term sin(pi f T). It lowered the timing
