@@ -2235,8 +2235,8 @@ but not confined to the testbench's draw.
 
 We tried two changes in the model.
 
-* Re-centring the first window on the present estimate (``--recentre``),
-  which the controller now does (see Re-centred first window). The
+* Re-centring the window on the present estimate (``--recentre``, a
+  trial form of the rule now built, see Re-centred first window). The
   replayed channel 3 was re-centred on job 8,192, 0.0002 Rs from the
   carrier, reached NARROW on job 9,216 and qualified on job 13,797, the
   record from which the top-level run is now valid.

@@ -115,7 +115,8 @@ class Bound(Recovery):
     against the one the window was worked out from, with 2 x FREQ_STEP or FREQ_STEP, and the
     timer runs on, so the rule acts at most once per ACQ entry. floor, floor1: as first and
     first1 on the job that completes max(4 x DWELL, FLOOR) jobs, so that the estimate has had
-    that long to settle.
+    that long to settle. The controller builds floor, so a model that holds it runs it in the
+    baseline as well.
     """
 
     def __init__(self, rule, freq_window):
