@@ -975,11 +975,11 @@ search position. At the recommended settings 2 x ``FREQ_STEP`` is the
 window half-width ``FREQ_WINDOW``, so the rule acts when the present
 estimate lies outside the window. The bound 2 x ``FREQ_STEP`` is formed
 in 34 bits with no wrap, so a ``FREQ_STEP`` of 2^30 or more never
-re-centres. Stage 1 compares the jobs since ACQ
-entry with max(4 x ``DWELL``, 4,096) - 1, which is registered beside
-``DWELL`` - 1 as the job's configuration arrives, and the difference d is
-formed from the history word as read, a cycle before stage 1, as for the
-closing first window.
+re-centres. Stage 1 compares the jobs since ACQ entry with
+max(4 x ``DWELL``, 4,096) - 1, which is registered beside ``DWELL`` - 1
+as the job's configuration arrives, and the difference d is formed from
+the history word as read, a cycle before stage 1, as for the closing
+first window.
 
 The floor of 4,096 jobs keeps the read away from the start of ACQ, where
 the estimate has had no more than ``SETTLE`` and a few ``DWELL`` to
