@@ -375,7 +375,7 @@ The job stores the errors that symbol n+1 will use.
      - 10
    * - ``EQ_GATED_DFE``
      - gated e_ffe
-     - f
+     - ``max(min(c + m_c, 15), 0)``
      - e
      - 10
    * - ``EQ_FREEZE``
@@ -872,7 +872,7 @@ phase (recovery controller specification, Equalizer phases).
      - e_mma rotated back into the FFE frame, at the CMA step
      - e_mma in the slicer frame, at shift 10
    * - ``EQ_GATED_DFE``
-     - The gated error, at f, as in ``EQ_GATED``
+     - The gated error of ``EQ_GATED``, at the CMA step
      - The slicer error e, at shift 10
 
 MMA error
@@ -904,11 +904,13 @@ the FFE frame with the job's own phase, exactly as it rotated e before
 job therefore stores e_mma rotated back as s, at the CMA step
 ``max(min(c + m_c, 15), 0)``, and e_mma itself as e_d at shift 10.
 
-An ``EQ_GATED_DFE`` job stores the gated error as an ``EQ_GATED`` job
-does, at f, and e as e_d at shift 10, the DFE shift of the ``EQ_MMA``
-jobs before it, whatever ``EQ_STEP`` says. In the model study the DD
-shift g (8) in its place locked 16 of 21 flagged 2T runs against 19 of
-21 (see Schedules for the 2T hand-over).
+An ``EQ_GATED_DFE`` job stores the gated error of an ``EQ_GATED`` job as
+s, but at the CMA step ``max(min(c + m_c, 15), 0)`` of the ``EQ_MMA``
+jobs before it in place of f. It stores e as e_d at shift 10, the DFE
+shift of those jobs. Neither step depends on the DD fields of
+``EQ_STEP``. At f the gated error undid the state that the multimodulus
+phase had reached, and the phase then ran to its limit of 8 G jobs with
+most decisions wrong (see Schedules for the 2T hand-over).
 
 Apart from their stored errors, both modes act as the other TRACK modes.
 
