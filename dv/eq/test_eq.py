@@ -1131,15 +1131,11 @@ def mma_modes(rng):
         add_stream(scenario, ch, mid, ontime, plans[ch], step, fine=fine)
 
     def stored_steps(ch):
-        modulation, _, step, fine, _ = cases[ch]
-        ffe_default, dfe_default, fine_default = eq_spec.DD_DEFAULTS[modulation]
-        ffe = (step >> 4) & 0xF or ffe_default
+        modulation, _, step, _, _ = cases[ch]
         last = plans[ch][-1]
-        if last == M:
+        if last in (M, GD):
             return max(min((step & 0xF) + eq_spec.CMA_GROWTH[modulation], 15), 0), \
                 eq_spec.MMA["dfe_step"]
-        if last == GD:
-            return ffe, eq_spec.MMA["dfe_step"]
         return None
 
     def check(records):

@@ -920,7 +920,7 @@ module sdm_eq
       end
       EQ_GATED_DFE: begin
         store_r[1].ffe_err  <= gated(i_err_ffe, cma_error_at_ffe);
-        store_r[1].ffe_step <= ctl_r[STORE_SLOT].step.ffe_dd;
+        store_r[1].ffe_step <= ctl_r[STORE_SLOT].step.cma;
         store_r[1].dfe_err  <= slice_at_ffe.err;
         store_r[1].dfe_step <= MMA_DFE_STEP;
         store_r[1].fast     <= FAST_JOBS;
