@@ -962,48 +962,50 @@ a divergence or a parity error replaces them.
 Results
 ^^^^^^^
 
-The rule, the length of 16,000 jobs and the DFE shift of 10 in
-``EQ_GATED_DFE`` come from the model study (see Schedules for the 2T
-hand-over). At the top level, at the recommended settings, the runs read
-as follows. A trace of the controller in the phases run showed the flag
-set at every TRACK entry of the four 2T channels and at none of the
-twelve T/2 channels, whose first valid records span 18,081 to 32,879 as
-before. The other runs were not traced. The middle column is the design
-with the DFE of ``EQ_GATED_DFE`` at the DD shift g (8) instead of 10.
+The rule, the length of 16,000 jobs and the steps of ``EQ_GATED_DFE``
+come from the model study (see Schedules for the 2T hand-over). At the
+top level, at the recommended settings, the runs read as follows. A trace
+of the controller in the phases run showed the flag set at every TRACK
+entry of the four 2T channels and at none of the twelve T/2 channels,
+whose first valid records span 18,081 to 32,879 in every column. The
+other runs were not traced. The middle column is the design with the FFE
+of ``EQ_GATED_DFE`` at f, the attempt timer held on the multimodulus
+jobs.
 
 .. list-table::
    :header-rows: 1
    :widths: 25 25 25 25
 
    * - Run
-     - Before
-     - Gated DFE at g
-     - Gated DFE at 10 (built)
+     - Before the phase
+     - FFE at f
+     - FFE at the CMA step (built)
    * - ``toprec_echo_start_phases_1024_40db``
      - 12 of 16 valid, the four 2T channels none
-     - 15 of 16. 2T channels 13, 14 and 15 from records 35,899, 43,825
-       and 35,756, channel 12 none
-     - 15 of 16. 2T channels 13, 14 and 15 from records 36,741, 43,074
-       and 38,138 with 0, 2 and 0 wrong valid decisions (3, 3 and 3
-       allowed), channel 12 none. 16 of 16 with the attempt timer held on
-       the multimodulus jobs, channel 12 from record 48,199
+     - 16 of 16. 2T channels 12 to 15 from records 48,199, 36,741, 43,074
+       and 38,138 with 0, 0, 2 and 0 wrong valid decisions (2, 3, 3 and 3
+       allowed)
+     - 16 of 16. 2T channels 12 to 15 from records 48,199, 35,740, 38,683
+       and 35,756 with 0, 0, 2 and 0 wrong valid decisions (2, 3, 3 and 3
+       allowed)
    * - ``toprec_echo_start_random_1024_40db``
      - 12 of 16 valid, 2T channels 1, 2, 8 and 9 none
-     - 16 of 16, channel 2 (2T, 0.211) from record 48,684
      - 15 of 16. 2T channels 1, 8 and 9 from records 34,566, 31,377 and
        30,336, channel 2 none, one wrong valid decision on channels 4 and
        9 (4 and 3 allowed)
+     - 16 of 16. Channel 2 (2T, 0.211) from record 48,684 with no wrong
+       valid decision (2 allowed), every other channel as at f
    * - ``top_mer``
      - 37.13 and 37.23 dB on 1024-QAM, 2 and 2 wrong in the window
      - The same figures, first valid records and wrong decisions
-     - Not rerun. No channel ran the multimodulus phase with g (the
-       first valid records are those before), and the shift acts only
-       after it.
+     - Not rerun. No channel of the run starts the multimodulus phase, and
+       the step acts only after it.
 
-Over the 21 flagged 2T runs of the model study the shift of 10 locked 19
-and g locked 16, while on these two top-level runs g locked one channel
-more, channel 2 of the random run 1,316 records before the end. We take
-the shift of 10 on the larger count.
+The DFE shift of 10 in ``EQ_GATED_DFE`` was chosen over g while the FFE
+took f, on 19 against 16 of the 21 flagged model runs, although on the
+random run g locked channel 2 from record 48,684 and 10 did not. With the
+FFE at the CMA step, shift 10 locks all 21 model runs and channel 2 from
+the same record. The CMA step with g was not run.
 
 Channel 12 of the phases run (2T at 0 degrees, +30 kHz) was lost to the
 attempt timer with either shift, before the timer was held on the
@@ -2727,11 +2729,10 @@ of the four T/2 runs that lost their valid record in the trial above
   phase.
 
 So the flag with a multimodulus phase of 16,000 jobs and the gated DFE
-at shift 10 brings 19 of the 21 flagged 2T runs here to a lock, where the
-design locks on 3 of them, and leaves every run that was not flagged as
-the design has it. Not every flagged run locks, so the requirement is
-still not met on every 2T stream (2T at 180 degrees, seed 2, and the
-random echo of 0.238 stay without a valid record).
+at shift 10 brought 19 of the 21 flagged 2T runs here to a lock, where the
+design without the phase locks on 3 of them, and left every run that was
+not flagged as the design has it. 2T at 180 degrees, seed 2, and the
+random echo of 0.238 stayed without a valid record.
 
 The runs were made as follows, the second also with ``mma_jobs=12000``,
 ``mma_jobs=8000`` and ``dfe_shift=10``, and the third also with
@@ -2749,6 +2750,120 @@ The flag of the other settings is chosen with ``flag_start``,
 ``flag_taps=4:12``, ``flag_below=none`` and ``mma_flag=3`` for the sum
 of taps 4 and 12 above). Each run of 50,000 symbols takes 1.5 to 4
 minutes.
+
+Those two runs, and several of the late ones, lost the multimodulus
+state in the gated phase with the DFE, whose FFE step was then f. We ran
+the 21 flagged runs again from their first flagged TRACK entry, with the
+schedule of the flagged attempt changed from that job on
+(``mma1024_schedule_study.py``, which copies the model channel at that
+entry, so every trial shares the path up to it). On 2T at 180 degrees,
+seed 2, the multimodulus phase left the slicer at 27.4 dB with 63% of
+the decisions right. With the gated error at f the next 16,000 jobs read
+21 to 26 dB with 12 to 42% right, the phase ran to its limit of 8 G jobs
+and full DD then lost the constellation. At the CMA step the gated phase
+ended on the MER after 3,700 jobs. On channel 2 of the random run below,
+whose multimodulus phase ended with 86% right, the gated phase at f held
+6 to 36% right, and at the CMA step 97% from 300 jobs into it and all
+from 1,300 jobs on. A shift of 10, the FFE held and the FFE on e_mma
+rotated back each gave a first valid record between 32,270 and 33,739
+on that stream. The design takes the CMA step, which needs no new field.
+
+The table gives the first valid record of each flagged run (50,000
+symbols, "none" where no record was valid, wrong valid decisions in
+parentheses). The last two rows are the model's replays of two channels
+of the top-level runs from the bench's own samples.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 24 24 24
+
+   * - Echo, offset, seeds
+     - FFE at f
+     - FFE at the CMA step (built)
+     - The same, 2,000 DD jobs
+   * - 2T at 0 degrees, +30 kHz, 1 to 3
+     - 31,802, 48,689, 40,143
+     - 31,802, 48,689, 40,143
+     - 27,802, 44,689, 36,143
+   * - 2T at 90 degrees, -30 kHz, 1 to 3
+     - 34,931, 37,492 (1), 34,355
+     - 34,931, 37,492 (1), 31,662
+     - 30,931, 33,492 (1), 27,662
+   * - 2T at 180 degrees, +30 kHz, 1 to 3
+     - 49,935, none, 33,562
+     - 49,935, 32,395, 33,854
+     - 45,935, 28,395, 29,854
+   * - 2T at 270 degrees, -30 kHz, 1 to 3
+     - 35,848, 41,414, 30,605
+     - 35,848, 41,414, 30,605
+     - 31,848, 37,414, 26,605
+   * - Random 2T, 0.134, 0.163, 0.167, seed 1
+     - 30,328, 46,686, 30,425
+     - 30,328, 38,604, 30,425
+     - 26,328, 34,604, 26,425
+   * - Random 2T, 0.203, 0.238, 0.243, seed 1
+     - 32,014 (2), none, 32,517
+     - 32,014 (2), 42,496, 32,517
+     - 28,014 (2), 38,496, 28,517
+   * - Random 2T, 0.249, 0.254, 0.283, seed 1
+     - 35,548, 39,915, 46,495
+     - 32,907, 34,274, 40,004
+     - 28,907, 30,274, 36,004
+   * - Channel 12 of ``toprec_echo_start_phases_1024_40db``
+     - 48,199
+     - 48,199
+     - 44,199
+   * - Channel 2 of ``toprec_echo_start_random_1024_40db``
+     - none
+     - 48,684
+     - 44,684
+
+We find the following.
+
+* The CMA step locks all 21 runs. No run locks more than 292 records
+  later than at f (2T at 180 degrees, seed 3), five lock 2,600 to 8,100
+  records sooner, and no run sends a wrong valid decision that it did
+  not send at f. 2T at 180 degrees, seed 1, still has only 4 valid
+  records by the end of the run.
+* Channel 12 of the phases run gains nothing, because its gated phase
+  already ended on the MER after exactly G jobs. Its time goes to an ACQ
+  of 19,078 jobs before its TRACK entry on job 24,198, after which a
+  flagged lock waits M + G + D = 24,000 TRACK jobs.
+* Channel 2 of the random run (2T, 0.211 at 150 degrees) lost its first
+  two TRACK attempts on a failed lock window 2,048 and 3,072 jobs into
+  the multimodulus phase, with the constellation turned by up to 28
+  degrees. With the SETTLE, ACQ and NARROW after each they took 17,408
+  jobs. 2T at 0 degrees, seed 2, also loses its first two attempts 3,072
+  and 2,048 jobs into the multimodulus phase (not traced). With a
+  failed lock window left out of the multimodulus phase
+  (``mma_window=0``) the first attempt of channel 2 held through the
+  turn and was valid from record 31,276. That rule changes the
+  controller's loss of lock, and we have not run it on the other streams
+  or on a stream whose carrier is wrong at TRACK entry.
+* Full DD of 2,000 jobs in place of D after the gated phase with the DFE
+  moves every lock 4,000 records sooner with the same wrong decisions,
+  and brings channel 12 to record 44,199. It needs a DD phase of its own
+  in the controller, so it is not built. With the fine phase straight
+  after the gated phase (``dwell=16``, run on the 2T runs at 270 degrees
+  of seeds 2 and 3 and on the random echoes) the locks came about 6,000
+  records sooner, but the echo of 0.167 sent a wrong valid decision at
+  record 29,522 and the MER over the valid records, which start sooner,
+  fell by 0.2 to 0.8 dB.
+* A multimodulus phase of 12,000 jobs, with the CMA step, locked nine of
+  the first ten runs of the table (2T at 0 to 180 degrees and 270
+  degrees, seed 1) 1,200 to 4,000 records sooner, but 2T at 180 degrees,
+  seed 3, 2,800 records later. With 8,000 jobs the three runs at 180
+  degrees had no valid record. We keep 16,000.
+
+The runs were made as follows, with ``2t0@2`` and so on for the other
+seeds and ``random:24:1:0.1`` for the flagged random echoes, and with the
+trials ``gffe_err:mma``, ``gffe_err:hold``, ``gffe:10``, ``dwell:16``,
+``mma:12000``, ``mma:8000`` and ``mma_window:0`` in the same way. Each
+trial adds 1 to 2 minutes per run. The top-level channels are replayed
+with ``replay:PREFIX:CH`` from a run with ``+log=PREFIX``::
+
+    python3 dv/eq/mma1024_schedule_study.py 2t0@1 2t90@1 2t180@1 2t270@1 --trace 1000 \
+        --trial "cma=gffe:cma" --trial "cma_d2=gffe:cma;dwell:2000"
 
 Divergence
 ~~~~~~~~~~
