@@ -1007,6 +1007,13 @@ random run g locked channel 2 from record 48,684 and 10 did not. With the
 FFE at the CMA step, shift 10 locks all 21 model runs and channel 2 from
 the same record. The CMA step with g was not run.
 
+Both runs pass with little margin. Channel 2 of the random run has its
+1,000 valid records in a row by symbol 49,772 and channel 12 of the
+phases run by symbol 49,281, against the bound of 50,000. A full DD of
+2,000 jobs after the gated phase with the DFE, or a lock window left out
+of the multimodulus phase, would bring them sooner (see Schedules for the
+2T hand-over). Both change the controller, and neither is built.
+
 Channel 12 of the phases run (2T at 0 degrees, +30 kHz) was lost to the
 attempt timer with either shift, before the timer was held on the
 multimodulus jobs (recovery controller specification, Equalizer phases).
@@ -2858,8 +2865,9 @@ We find the following.
 The runs were made as follows, with ``2t0@2`` and so on for the other
 seeds and ``random:24:1:0.1`` for the flagged random echoes, and with the
 trials ``gffe_err:mma``, ``gffe_err:hold``, ``gffe:10``, ``dwell:16``,
-``mma:12000``, ``mma:8000`` and ``mma_window:0`` in the same way. Each
-trial adds 1 to 2 minutes per run. The top-level channels are replayed
+``mma:12000``, ``mma:8000`` and ``mma_window:0`` in the same way. The
+column at f was the model's own schedule then, and is ``gffe:7`` on the
+model as built. Each trial adds 1 to 2 minutes per run. The top-level channels are replayed
 with ``replay:PREFIX:CH`` from a run with ``+log=PREFIX``::
 
     python3 dv/eq/mma1024_schedule_study.py 2t0@1 2t90@1 2t180@1 2t270@1 --trace 1000 \
