@@ -2843,10 +2843,16 @@ We find the following.
   jobs. 2T at 0 degrees, seed 2, also loses its first two attempts 3,072
   and 2,048 jobs into the multimodulus phase (not traced). With a
   failed lock window left out of the multimodulus phase
-  (``mma_window=0``) the first attempt of channel 2 held through the
-  turn and was valid from record 31,276. That rule changes the
-  controller's loss of lock, and we have not run it on the other streams
-  or on a stream whose carrier is wrong at TRACK entry.
+  (``mma_window:0``, with the CMA step) the first attempt of channel 2
+  held through the turn and was valid from record 31,276. On the 21
+  runs the same rule brought six locks 5,300 to 17,400 records sooner
+  (2T at 0 degrees, seeds 2 and 3, at 180 degrees, seed 1, at 270
+  degrees, seed 2, and the random echoes of 0.238 and 0.283), one 2,048
+  records later (0.163), and left the other fourteen as they were, with
+  no new wrong valid decision. It is not built. It changes the
+  controller's loss of lock, and an attempt on a wrong carrier would
+  then stay in TRACK for the whole multimodulus phase with its attempt
+  timer held, which we have not measured.
 * Full DD of 2,000 jobs in place of D after the gated phase with the DFE
   moves every lock 4,000 records sooner with the same wrong decisions,
   and brings channel 12 to record 44,199. It needs a DD phase of its own
@@ -2856,9 +2862,9 @@ We find the following.
   records sooner, but the echo of 0.167 sent a wrong valid decision at
   record 29,522 and the MER over the valid records, which start sooner,
   fell by 0.2 to 0.8 dB.
-* A multimodulus phase of 12,000 jobs, with the CMA step, locked nine of
-  the first ten runs of the table (2T at 0 to 180 degrees and 270
-  degrees, seed 1) 1,200 to 4,000 records sooner, but 2T at 180 degrees,
+* A multimodulus phase of 12,000 jobs, with the CMA step, was run on the
+  2T runs at 0, 90 and 180 degrees and at 270 degrees, seed 1. It locked
+  nine of the ten 1,200 to 4,000 records sooner, but 2T at 180 degrees,
   seed 3, 2,800 records later. With 8,000 jobs the three runs at 180
   degrees had no valid record. We keep 16,000.
 
@@ -2867,8 +2873,9 @@ seeds and ``random:24:1:0.1`` for the flagged random echoes, and with the
 trials ``gffe_err:mma``, ``gffe_err:hold``, ``gffe:10``, ``dwell:16``,
 ``mma:12000``, ``mma:8000`` and ``mma_window:0`` in the same way. The
 column at f was the model's own schedule then, and is ``gffe:7`` on the
-model as built. Each trial adds 1 to 2 minutes per run. The top-level channels are replayed
-with ``replay:PREFIX:CH`` from a run with ``+log=PREFIX``::
+model as built. Each trial adds 1 to 2 minutes per run. The top-level
+channels are replayed with ``replay:PREFIX:CH`` from a run with
+``+log=PREFIX``::
 
     python3 dv/eq/mma1024_schedule_study.py 2t0@1 2t90@1 2t180@1 2t270@1 --trace 1000 \
         --trial "cma=gffe:cma" --trial "cma_d2=gffe:cma;dwell:2000"

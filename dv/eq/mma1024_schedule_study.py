@@ -164,14 +164,21 @@ def case_of_seeded(spec):
     return offset_khz, gain, delay, degrees, int(seed)
 
 
+def fitted(values, sent, first, last, lags):
+    """The sent symbols at the best lag over jobs first to last, and the complex gain from them
+    to values."""
+    part = values[first:last]
+    lag = max((k for k in lags if first - k >= 0 and last - k <= len(sent)),
+              key=lambda k: abs(np.vdot(sent[first - k:last - k], part)))
+    ref = sent[first - lag:last - lag]
+    return ref, np.vdot(ref, part) / np.vdot(ref, ref).real
+
+
 def ideal(outputs, sent, n):
     """MER of the FFE output over the FIT jobs before job n with a complex gain fitted."""
-    part = outputs[n - FIT:n]
-    lag = max((k for k in LAGS if n - FIT - k >= 0),
-              key=lambda k: abs(np.vdot(sent[n - FIT - k:n - k], part)))
-    ref = sent[n - FIT - lag:n - lag]
-    gain = np.vdot(ref, part) / np.vdot(ref, ref).real
-    return 10 * math.log10(np.mean(np.abs(gain * ref) ** 2) / np.mean(np.abs(part - gain * ref) ** 2))
+    ref, gain = fitted(outputs, sent, n - FIT, n, LAGS)
+    error = outputs[n - FIT:n] - gain * ref
+    return 10 * math.log10(np.mean(np.abs(gain * ref) ** 2) / np.mean(np.abs(error) ** 2))
 
 
 def summary(channel, sent, every):
@@ -226,13 +233,9 @@ def trace(channel, records, sent, every):
         last = first + every
         if not any(entry[0] == TRACK for entry in log[first:last]):
             continue
-        part = q[first:last]
-        lag = max((k for k in range(-64, 64) if first - k >= 0 and last - k <= len(sent)),
-                  key=lambda k: abs(np.vdot(sent[first - k:last - k], part)))
-        ref = sent[first - lag:last - lag]
-        gain = np.vdot(ref, part) / np.vdot(ref, ref).real
-        slicer = 10 * math.log10(np.mean(np.abs(ref) ** 2)
-                                 / np.mean(np.abs(part / gain * abs(gain) - ref) ** 2))
+        ref, gain = fitted(q, sent, first, last, range(-64, 64))
+        error = q[first:last] / gain * abs(gain) - ref
+        slicer = 10 * math.log10(np.mean(np.abs(ref) ** 2) / np.mean(np.abs(error) ** 2))
         turn = 1j ** round(np.angle(gain) / (np.pi / 2))
         right = np.mean(decided[first:last] == turn * ref)
         modes = sorted({MODE_NAMES[entry[1]] for entry in log[first:last]})
