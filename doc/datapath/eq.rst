@@ -998,7 +998,8 @@ jobs.
    * - ``top_mer``
      - 37.13 and 37.23 dB on 1024-QAM, 2 and 2 wrong in the window
      - The same figures, first valid records and wrong decisions
-     - Not rerun. No channel of the run starts the multimodulus phase, and
+     - The same figures, with the first valid records at 19,276 and
+       14,308. No channel of the run starts the multimodulus phase, and
        the step acts only after it.
 
 The DFE shift of 10 in ``EQ_GATED_DFE`` was chosen over g while the FFE
