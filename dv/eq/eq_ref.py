@@ -280,7 +280,7 @@ class Equalizer:
             ffe_err, ffe_step, dfe_err, dfe_step = err_ffe, cma_step, err_mma, MMA["dfe_step"]
             fast = FAST_JOBS
         elif mode == GATED_DFE:
-            ffe_err, ffe_step = gate(err_ffe, err_cma), ffe_dd_step
+            ffe_err, ffe_step = gate(err_ffe, err_cma), cma_step
             dfe_err, dfe_step = err, MMA["dfe_step"]
             fast = FAST_JOBS
         elif mode == DD:
