@@ -61,8 +61,8 @@ def plan_channel(ch, args, rng):
     if ch in args.echo_start:
         # The echo-from-the-start case at the recommended settings, with the phase and timing
         # offset of the draws above
-        delay_symbols, gain, degrees, offset_khz = args.echo_start[ch]
-        rs, mod, esn0 = args.echo_rate * 1e6, args.echo_mod, args.echo_esn0
+        delay_symbols, gain, degrees, offset_khz, rate, mod = args.echo_start[ch]
+        rs, esn0 = rate * 1e6, args.echo_esn0
         rolloff, offset, drift, level = 0.15, offset_khz * 1e3, 0.0, NOMINAL_DBFS
         if gain:
             echo = (gain * complex(math.cos(math.radians(degrees)),
@@ -122,6 +122,8 @@ def plan_channel(ch, args, rng):
     if ch in args.echo_start:
         # LOS by timeout shows in status only, after the last sample, so it is off as elsewhere
         words = dict(RECOMMENDED, cfg=1 | (mod << 1) | (plan << 4), nco_inc=inc, los=0)
+        if ch in args.echo_dwell:
+            words["dwell"] = (args.echo_dwell[ch][0] << 16) | args.echo_dwell[ch][1]
     return {"ch": ch, "words": words, "samples": samples, "rs": rs, "mod": mod, "esn0": esn0,
             "offset": offset, "level_steps": args.level_steps.get(ch, ())}
 
@@ -576,9 +578,16 @@ def main():
     parser.add_argument("--echo-start", default="",
                         help="channels of the echo-from-the-start case at the recommended "
                              "settings, as ch:delay:gain:degrees:offset with the delay in "
-                             "symbols and the offset in kHz, for example 3:2:0.316:90:-30")
-    parser.add_argument("--echo-mod", default="qam1024", help="modulation of --echo-start")
-    parser.add_argument("--echo-rate", type=float, default=7.0, help="Msym/s of --echo-start")
+                             "symbols and the offset in kHz, for example 3:2:0.316:90:-30; a "
+                             "channel may add its own rate and modulation, as in "
+                             "3:2:0.316:90:-300:1:qam64")
+    parser.add_argument("--echo-mod", default="qam1024",
+                        help="modulation of --echo-start where a channel names none")
+    parser.add_argument("--echo-rate", type=float, default=7.0,
+                        help="Msym/s of --echo-start where a channel names none")
+    parser.add_argument("--echo-dwell", default="",
+                        help="SETTLE and DWELL of named --echo-start channels in place of the "
+                             "reset value, as ch:settle:dwell, for example 3:1024:64")
     parser.add_argument("--echo-esn0", type=float, default=40.0, help="Es/N0 of --echo-start")
     parser.add_argument("--recommended", action="store_true",
                         help="every global register at its reset value")
@@ -616,11 +625,18 @@ def main():
         ch, first, step_db = item.split(":")
         level_steps.setdefault(int(ch), []).append((int(first), float(step_db)))
     args.level_steps = level_steps
-    args.echo_start = {int(ch): tuple(float(value) for value in rest) for ch, *rest in
-                       (item.split(":") for item in filter(None, args.echo_start.split(",")))}
-    if any(len(case) != 4 for case in args.echo_start.values()):
-        parser.error("--echo-start takes ch:delay:gain:degrees:offset")
-    args.echo_mod = gen_case.mod_code(args.echo_mod)
+    echo_start = {}
+    for item in filter(None, args.echo_start.split(",")):
+        ch, *rest = item.split(":")
+        if not 4 <= len(rest) <= 6:
+            parser.error("--echo-start takes ch:delay:gain:degrees:offset[:rate[:mod]]")
+        rest += [args.echo_rate, args.echo_mod][len(rest) - 4:]
+        echo_start[int(ch)] = (*(float(value) for value in rest[:5]), gen_case.mod_code(rest[5]))
+    args.echo_start = echo_start
+    args.echo_dwell = {int(ch): (int(settle), int(dwell)) for ch, settle, dwell in
+                       (item.split(":") for item in filter(None, args.echo_dwell.split(",")))}
+    if not set(args.echo_dwell) <= set(echo_start):
+        parser.error("--echo-dwell names a channel that --echo-start does not")
     args.gaps = {int(ch): (int(k), action) for ch, k, action in
                  (item.split(":") for item in filter(None, args.gaps.split(",")))}
     for ch, (k, action) in args.gaps.items():
