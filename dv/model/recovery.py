@@ -45,6 +45,7 @@ KEPT_ACQ_SHIFT = 2  # kept taps get 4 x DWELL ACQ jobs to reach diagonal lock
 CLOSING_STEADY = 64  # steady jobs of a first window whose loop is closing on a frequency
 CLOSING_EXTEND_SHIFT = 1  # and such a window of 32- or 128-QAM runs on for 2 x DWELL jobs
 NARROW_JOBS = 4096  # four lock windows of a square constellation without a pass end the attempt
+RECENTRE_FLOOR = 4096  # least ACQ jobs before a square constellation's first window re-centres
 PIN_RUN = 512  # the carrier's pinned flag is acted on from its 512th job in a row
 KEPT_FREEZE = (ST_SETTLE, ST_ACQ, ST_NARROW)  # states that hold the kept taps
 RESTART_WAIT = 63  # count that sends the command again
@@ -463,10 +464,18 @@ class Recovery:
             state in (ST_NARROW, ST_TRACK) or (state == ST_ACQ and self.count >= dwell))
         edge = pinned or (state == ST_TRACK and self.qualified and inputs.get("beyond", False))
 
+        # A first window of a square constellation whose estimate has moved since SETTLE
+        moved = wrap(inputs["coarse_freq"] - self.coarse, 32)
+        recentre_due = (state == ST_ACQ and mod not in CROSS and not self.kept and
+                        not self.magnitude and self.timeout and
+                        self.timer == max(dwell << KEPT_ACQ_SHIFT, RECENTRE_FLOOR) and
+                        not -2 * cfg["freq_step"] <= moved <= 2 * cfg["freq_step"])
+
         # Next state, first applicable row
         request = None
         qualify = False
         kept_retry = False
+        recentre = False
         nxt = state
         if inputs["symbol_parity"]:
             if not (state == ST_RESTART and self.full):
@@ -544,6 +553,9 @@ class Recovery:
         elif overdue and mod in CROSS and not closing:
             # A window that missed the carrier, next search offset
             nxt, request = self.failed(pair, cfg, events, direct=True)
+        elif recentre_due:
+            # Not a failed attempt, the timer runs on
+            recentre = True
 
         # A restart clears the sample side's tracking bit, so it stands for track off, and a
         # flagged pair that leaves the channel in TRACK has cleared it too
@@ -639,11 +651,15 @@ class Recovery:
         if nxt == ST_TRACK and before == ST_NARROW and mod in TRACK_CENTRE:
             self.load = True
             self.centre = self.average
+        if recentre:
+            self.coarse = inputs["coarse_freq"]
+            self.load = True
+            self.centre = wrap(self.coarse, 32)
         if nxt != ST_TRACK:
             self.qualified = False
         if nxt == ST_INIT:
             self.reset(keep_counters=True)
-        elif nxt != before or self.entered:
+        elif nxt != before or self.entered or recentre:
             self.count = 0
         self.state = nxt
 

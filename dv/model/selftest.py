@@ -2534,6 +2534,110 @@ def test_mma_phases():
     check(not any(held["valid"][:M + G + D]), "a record valid before the fine phase")
 
 
+def acq_run(cfg, jobs, mod=5, coarse=lambda n: 777, loop=lambda n: (n * 2**23) % 2**31):
+    """States, centre loads and events of a channel added on job 0, ACQ jobs counted from 1.
+
+    ACQ jobs are counted over the whole run, through any SETTLE between attempts. coarse and
+    loop give COARSE_FREQ and LOOP_FREQ by that count, 0 before ACQ. The default
+    loop moves by more than the steady band on every job, so no diagonal lock is reached.
+    """
+    unit = recovery.Recovery()
+    acq, states, loads, events, attempts = 0, [], [], [], []
+    for n in range(jobs):
+        acq = acq + 1 if unit.state == recovery.ST_ACQ else acq
+        ctl, out = recovery_job(unit, cfg, reinit=n == 0, mod=mod, coarse_freq=coarse(acq),
+                                loop_freq=loop(acq))
+        if ctl["centre_load"]:
+            loads.append((acq, ctl["centre"]))
+        states.append((acq, out["state"]))
+        events += [(acq, name) for name in sorted(out["events"])]
+        attempts.append(out["attempts"])
+    return {"states": states, "loads": loads, "events": events, "attempts": attempts,
+            "relocks": unit.relocks}
+
+
+def test_recentre():
+    R = recovery
+    step = 1000
+    timeout = (9 << 28) | (2 << 24) | 40000
+    moved = lambda n: 777 if n == 0 else 5000  # noqa: E731
+    wrap_half = recovery.wrap(777 + 2**31, 32)
+
+    # A square constellation's first window starts again on the estimate of the job that
+    # completes 4,096 ACQ jobs, once, with nothing counted as failed
+    cfg = R.recovery_cfg(settle=2, dwell=3, timeout=timeout, freq_step=step)
+    run = acq_run(cfg, 2 + 3 * 4096, coarse=moved)
+    check(run["loads"] == [(1, 777), (4097, 5000)], f"re-centred loads {run['loads']}")
+    check(all(state == R.ST_ACQ for acq, state in run["states"] if acq),
+          "the re-centred window left ACQ")
+    check(not run["events"] and not any(run["attempts"]) and run["relocks"] == 0,
+          f"events {run['events'][:4]}, attempts {max(run['attempts'])}, relocks {run['relocks']}")
+
+    # Every square constellation, and a DWELL whose 4 x DWELL passes the floor
+    for mod in (0, 1, 3, 7):
+        run = acq_run(cfg, 2 + 4100, mod=mod, coarse=moved)
+        check(run["loads"] == [(1, 777), (4097, 5000)], f"mod {mod} loads {run['loads']}")
+    long_dwell = R.recovery_cfg(settle=2, dwell=2000, timeout=timeout, freq_step=step)
+    run = acq_run(long_dwell, 2 + 8100, coarse=moved)
+    check(run["loads"] == [(1, 777), (8001, 5000)], f"DWELL 2,000 loads {run['loads']}")
+
+    # The band is 2 x FREQ_STEP either side, both ends inside
+    for estimate, loads in ((777 + 2 * step, [(1, 777)]), (777 - 2 * step, [(1, 777)]),
+                            (778 + 2 * step, [(1, 777), (4097, 778 + 2 * step)]),
+                            (776 - 2 * step, [(1, 777), (4097, 776 - 2 * step)]),
+                            (777 + 2**31, [(1, 777), (4097, recovery.wrap(777 + 2**31, 32))])):
+        run = acq_run(cfg, 2 + 4100, coarse=lambda n: 777 if n == 0 else estimate)
+        check(run["loads"] == loads, f"estimate {estimate}: loads {run['loads']}")
+
+    # The band is formed without wrap, so a FREQ_STEP of 2^30 takes in half a turn and one
+    # LSB less does not
+    half = lambda n: 777 if n == 0 else 777 + 2**31  # noqa: E731
+    for freq_step, loads in ((2**30, [(1, 777)]), (2**30 - 1, [(1, 777), (4097, wrap_half)])):
+        wide = R.recovery_cfg(settle=2, dwell=3, timeout=timeout, freq_step=freq_step)
+        run = acq_run(wide, 2 + 4100, coarse=half)
+        check(run["loads"] == loads, f"FREQ_STEP 0x{freq_step:x}: loads {run['loads']}")
+
+    # Cross constellations end the window as a missed one and take the next offset, which on
+    # 512-QAM is one FREQ_STEP short
+    for mod, centre in ((2, 777 + step), (4, 777 + step), (6, 777)):
+        run = acq_run(long_dwell, 2 + 8100, mod=mod, coarse=moved)
+        check(run["loads"][1:] == [(8001, centre)] and run["attempts"][-1] == 1,
+              f"mod {mod} loads {run['loads']}, attempts {run['attempts'][-1]}")
+
+    # No timeout, or one that expires on the job, leaves the rule out
+    untimed = R.recovery_cfg(settle=2, dwell=3, timeout=0, freq_step=step)
+    run = acq_run(untimed, 2 + 4100, coarse=moved)
+    check(run["loads"] == [(1, 777)], f"loads with the timeout off {run['loads']}")
+    short = R.recovery_cfg(settle=2, dwell=3, timeout=(2 << 24) | 4096, freq_step=step)
+    run = acq_run(short, 2 + 4100, coarse=moved)
+    check(run["attempts"][-1] == 1 and run["loads"] == [(1, 777), (4097, 5000 + step)],
+          f"timeout on the job: loads {run['loads']}, attempts {run['attempts'][-1]}")
+
+    # Only the window at search magnitude 0: after a timeout the next attempt at +df, its
+    # centre worked out from the SETTLE estimate, is kept to its own timeout
+    doubling = R.recovery_cfg(settle=2, dwell=3, timeout=(2 << 24) | 5000, freq_step=step)
+    run = acq_run(doubling, 2 + 5000 + 3 + 4100,
+                  coarse=lambda n: 777 if n == 0 else 5000 if n <= 5000 else 9000)
+    check(run["loads"] == [(1, 777), (4097, 5000), (5001, 5000 + step)],
+          f"loads around the timeout {run['loads']}")
+
+    # Diagonal lock on the job comes first: a loop steady from ACQ job 4,093 locks on 4,096
+    run = acq_run(cfg, 2 + 4100, coarse=moved,
+                  loop=lambda n: 12345 if n >= 4093 else (n * 2**23) % 2**31)
+    narrow = [acq for acq, state in run["states"] if state == R.ST_NARROW]
+    check(narrow[:1] == [4096] and run["loads"] == [(1, 777)],
+          f"diagonal lock on the job: NARROW from {narrow[:1]}, loads {run['loads']}")
+
+    # The steady count starts over, so a loop steady from job 4,000 with DWELL 200 reaches
+    # diagonal lock 200 jobs after the re-centring instead of on job 4,201
+    dwell200 = R.recovery_cfg(settle=2, dwell=200, timeout=timeout, freq_step=step)
+    run = acq_run(dwell200, 2 + 4400, coarse=moved,
+                  loop=lambda n: 12345 if n >= 4000 else (n * 2**23) % 2**31)
+    narrow = [acq for acq, state in run["states"] if state == R.ST_NARROW]
+    check(narrow[:1] == [4296] and run["loads"] == [(1, 777), (4097, 5000)],
+          f"steady count after the re-centring: NARROW from {narrow[:1]}, loads {run['loads']}")
+
+
 TESTS = {"fixed": test_fixed, "nco": test_nco, "gen_case": test_gen_case,
          "detectors": test_detectors, "cpd": test_cpd, "slicer": test_slicer, "eq": test_eq,
          "anchor": test_anchor, "eq_start": test_eq_start, "eq_start_table": test_eq_start_table,
@@ -2543,7 +2647,7 @@ TESTS = {"fixed": test_fixed, "nco": test_nco, "gen_case": test_gen_case,
          "mer_thr": test_mer_thr, "freq_limit": test_freq_limit,
          "level_step": test_level_step, "step_recovery": test_step_recovery,
          "recovery": test_recovery, "output": test_output, "floor": test_floor, "mma": test_mma,
-         "mma_phases": test_mma_phases}
+         "mma_phases": test_mma_phases, "recentre": test_recentre}
 
 
 def main():
