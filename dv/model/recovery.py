@@ -670,7 +670,7 @@ class Recovery:
                 "invalidate": bool(blocking) or self.added, "events": events, "command": command,
                 "request": request,
                 "state": nxt, "attempts": self.attempts, "relocks": self.relocks,
-                "restarts": self.restarts, "los": bool(pair["los"])}
+                "restarts": self.restarts, "los": bool(pair["los"]), "recentre": recentre}
 
 
 def sample_command(kind, pair, full=False):

@@ -326,6 +326,16 @@ def model_channel(item):
         return ctl
 
     channel.recovery.control = counted
+    decide = channel.recovery.decide
+    recentred = []
+
+    def noted(*args, **kwargs):
+        out = decide(*args, **kwargs)
+        if out["recentre"]:
+            recentred.append(len(channel.trace))
+        return out
+
+    channel.recovery.decide = noted
     channel.run(case["samples"])
     records = hold_back(channel.records)
     path, last = [], None
@@ -337,7 +347,7 @@ def model_channel(item):
             "raw_valid": sum(r["valid"] for r in channel.records),
             "status": channel.status, "sticky": channel.sticky, "path": path,
             "commands": channel.commands, "requests": channel.requests,
-            "collision": channel.collision, "modes": modes,
+            "collision": channel.collision, "modes": modes, "recentred": recentred,
             "seconds": time.time() - start}
 
 
@@ -498,6 +508,19 @@ def check_phases(mma, gated, models):
     return errors
 
 
+def check_recentred(channels, models):
+    """The channels named must re-centre a first window in the model."""
+    errors = 0
+    for ch in channels:
+        jobs = models[ch]["recentred"]
+        if not jobs:
+            print(f"    channel {ch} re-centres no window in the model")
+            errors += 1
+        else:
+            print(f"channel {ch:2d} re-centres its window on records {', '.join(map(str, jobs))}")
+    return errors
+
+
 def check_tracking(channels, models):
     """The channels named must reach TRACK with every record comparable."""
     errors = 0
@@ -561,6 +584,9 @@ def main():
     parser.add_argument("--expect-gated", default="",
                         help="channels that must enter TRACK in the gated phase and run no "
                              "multimodulus phase in the model")
+    parser.add_argument("--expect-recentre", default="",
+                        help="channels that must re-centre a square constellation's first "
+                             "window in the model")
     parser.add_argument("--min-valid", type=int, default=0,
                         help="least number of valid records that must match the model")
     parser.add_argument("--ready-low", type=float, default=0.0, help="share of cycles with TREADY low")
@@ -613,6 +639,7 @@ def main():
     args.expect_track = channel_list(args.expect_track)
     args.expect_mma = channel_list(args.expect_mma)
     args.expect_gated = channel_list(args.expect_gated)
+    args.expect_recentre = channel_list(args.expect_recentre)
     args.cpd_channels = channel_list(args.cpd_channels)
     args.track_channels = channel_list(args.track_channels)
     args.untimed_channels = channel_list(args.untimed_channels)
@@ -692,6 +719,7 @@ def main():
     print(event_summary(models))
     errors += check_tracking(args.expect_track, models)
     errors += check_phases(args.expect_mma, args.expect_gated, models)
+    errors += check_recentred(args.expect_recentre, models)
     errors += check_gaps(compared, models)
     errors += check_level_steps(compared, models)
     errors += check_valid(compared, models, records, args.min_valid)
