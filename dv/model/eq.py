@@ -324,7 +324,7 @@ class Equalizer:
             self.fast = FAST_JOBS
         elif self.mode == EQ_GATED_DFE:
             self.s = (same_sign(err_ffe[0], e_cma[0]), same_sign(err_ffe[1], e_cma[1]))
-            self.mu_s = mu_ffe
+            self.mu_s = max(min((self.eq_step & 0xF) + CMA_STEP_ADD[mod], STEP_MAX), 0)
             self.e_d, self.mu_d = err, MMA_DFE_STEP
             self.fast = FAST_JOBS
         elif self.mode == EQ_DD:

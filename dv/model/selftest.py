@@ -2283,14 +2283,15 @@ def test_mma():
             u = max(min((power - 250085376 + 2**14) >> 15, 32767), -32768)
             blind = [max(min((part * u + 2**14) >> 15, 32767), -32768) for part in y]
             gated = tuple(dd if (dd < 0) == (b < 0) else 0 for dd, b in zip(err_ffe, blind))
-            want = (gated, f, err, 10)
+            want = (gated, max(min(c + 4, 15), 0), err, 10)
         seen = (unit.s, unit.mu_s, unit.e_d, unit.mu_d)
         check(seen == want, f"mode {mode} stores {seen}, expected {want}")
         check(unit.fast == 4095 and not unit.bias_err, f"mode {mode} fast count {unit.fast}, "
               f"bias_err {unit.bias_err}")
         check(unit.mode in eq.DD_MODES, f"mode {mode} without the EQ_DD flag")
 
-    # EQ_GATED_DFE stores shift 10 while the fast count runs, where v is 2 (256-QAM)
+    # EQ_GATED_DFE stores the CMA step for the FFE, c + m_c = 8 + 0 on 256-QAM, and shift 10
+    # for the DFE while the fast count runs, where v is 2
     unit = eq.Equalizer()
     for job_mode in (eq.EQ_CMA, eq.EQ_DD, eq.EQ_GATED_DFE):
         unit.filter((300, 100), (-200, 50), job_mode, 0x70000068, mod=5)
@@ -2298,8 +2299,18 @@ def test_mma():
         unit.finish((17, -7), (-216, 96), (10, 20), 5, 0)
         if job_mode == eq.EQ_DD:
             check(unit.mu_d == 9 - eq.DFE_FAST[5] == 7, f"fast DFE step of DD {unit.mu_d}")
-    check((unit.mu_s, unit.mu_d, unit.fast) == (6, 10, 4095),
+    check((unit.mu_s, unit.mu_d, unit.fast) == (8, 10, 4095),
           f"EQ_GATED_DFE after DD stores {(unit.mu_s, unit.mu_d, unit.fast)}")
+
+    # The CMA step of EQ_GATED_DFE at both limits and whatever the DD shift f reads
+    for mod, eq_step, want in ((0, 0x70000002, 0), (7, 0x700000FF, 15), (7, 0x70000013, 7),
+                               (6, 0x700000F5, 7)):
+        unit = eq.Equalizer()
+        unit.filter((300, 100), (-200, 50), eq.EQ_GATED_DFE, eq_step, mod=mod)
+        unit.back_error((9000, -4000), (-216, 96))
+        unit.finish((17, -7), (-216, 96), (10, 20), mod, 0)
+        check(unit.mu_s == want, f"EQ_GATED_DFE step {unit.mu_s} on mod {mod} with EQ_STEP "
+              f"0x{eq_step:08x}, expected {want}")
 
     # A DD job after either mode takes the fast DFE step, v being 0 on 1024-QAM
     for mode in (eq.EQ_MMA, eq.EQ_GATED_DFE):
