@@ -762,7 +762,7 @@ model comparison (``dv/topmodel``) is described in its own README.
        ``toprec_echo_start_random_32_128_seed1_40db``,
        ``toprec_echo_start_random_512_40db``,
        ``toprec_echo_start_random_1024_40db``
-     - ci, ci, ci, xfail, xfail
+     - ci, ci, ci, xfail, ci
      - The runs above with the echo and the offset drawn per channel from
        the run's seed. The echo is T/2 or 2T late, its phase is uniform
        over 360 degrees and its amplitude uniform up to 0.316, and the

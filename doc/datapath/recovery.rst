@@ -2375,8 +2375,9 @@ After the restart the R3 windows of channels 4 and 11 start on job
 49,160, 0.0002 and 0.0113 Rs from the carrier, too late. Channel 4 is the
 slow CMA at 0.3 Rs of channel 3 again, here on a cross constellation,
 where it costs the two windows centred on the carrier. Start taps moved
-to the offset (see the equalizer's Start taps) would attack
-it, but they were not tried. Channels 11 and 15 fail as the random
+to the offset did not bring it in, because its timing loop barely moves
+at the start (equalizer datapath specification, Start taps at large
+offsets). Channels 11 and 15 fail as the random
 draws below do, on windows that start 0.006 to 0.010 Rs from the carrier
 and give no diagonal lock within 4 x ``DWELL`` jobs.
 

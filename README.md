@@ -242,7 +242,7 @@ states of the design.
 | False alarms, 32 channels of 256-QAM tracking for 100,000 symbols at 30 and 35 dB | no phase hit, loss of lock or false lock in TRACK | none at either level, and every channel's decisions within the allowance (worst 265 wrong where 565 are allowed at 30 dB, 1 where 2 are allowed at 35 dB) | `toprec_false_alarm_30db`, `_35db` (`make targets`) |
 | Phase-hit false alarms at 30 dB, from the error distribution of `sdm_top` record logs, and hits missed within the hold-back | rare, and none missed | 0.023 per channel-hour, 4e-5 of hits missed within 59 symbols (closed-loop fit on 8 channels and one seed) | `monitor_hit_design_loop` (`make test`) |
 | Carrier phase steps of +-90 degrees on 8 tracking channels each, 40 dB, controls of 45 to 80 degrees | every step flagged, or the rotation unchanged, no wrong valid record, tracking again within 20,000 symbols | QPSK and 64-QAM, 16-QAM and 256-QAM: every step flagged within the hold-back, none wrong, every channel tracking again within the limit; the same on QPSK and 64-QAM with `DWELL` 256 and each step about 290 records after the lock, at 6 seeds, and on QPSK, 16-, 64- and 256-QAM with `DWELL` 256 and 64 and each step placed from the first valid record (139 records after the lock, the earliest the hold-back allows); 256-QAM at seeds 1 to 8: 39 of 40 steps flagged, one missed (known issue); 1024-QAM: four of four missed (known issue); 32- and 128-QAM: every step flagged, none wrong, every channel tracking again within 14,765 records; 512-QAM: every step flagged, none wrong, every channel tracking again within 17,496 records | `toprec_hit90_40db`, `_16_40db`, `_256_40db`, `_early_40db`, `_first_40db`, `_first_16_256_40db` (`make test`), `toprec_hit90_early_seeds`, `_256_seeds`, `_track20_40db`, `_track20_16_256_40db`, `_32_128_40db`, `_512_40db` (long), `toprec_hit90_1024_40db` and the four `_dwell64` runs (xfail, known issue) |
-| A 0.3 echo at T/2 and 2T, switched in on 8 tracking channels, and 0.316 present from the start in all four phases, 40 dB | detected within the hold-back, no wrong valid record, tracking again within 20,000 records | switched-in echoes detected within 5 records, none wrong valid, 7 of 8 track again (known issue); from the start, every QPSK, 16-, 64- and 256-QAM channel tracks with no wrong valid decision, also at random delay, phase, strength and offset; of the denser constellations 16 of 16 32- and 128-QAM channels, 5 of 8 512-QAM channels and 16 of 16 1024-QAM channels track, and at random 16 of 16 at both seeds, 15 of 16 and 15 of 16 (16 of 16 512-QAM channels with the same draws and no echo), all within the allowance at the ideal receiver's Es/N0 (known issue) | `toprec_echo_40db` (xfail), `toprec_echo_start_phases`, `_40db`, `_256_40db`, `toprec_echo_start_phases_32_128_40db`, `_1024_40db`, `toprec_echo_start_random_40db`, `_32_128_40db`, `_32_128_seed1_40db`, `_512_none_40db` (`make test`), `toprec_echo_start_phases_16_512_40db`, `toprec_echo_start_random_512_40db`, `_1024_40db` (xfail) |
+| A 0.3 echo at T/2 and 2T, switched in on 8 tracking channels, and 0.316 present from the start in all four phases, 40 dB | detected within the hold-back, no wrong valid record, tracking again within 20,000 records | switched-in echoes detected within 5 records, none wrong valid, 7 of 8 track again (known issue); from the start, every QPSK, 16-, 64- and 256-QAM channel tracks with no wrong valid decision, also at random delay, phase, strength and offset; of the denser constellations 16 of 16 32- and 128-QAM channels, 5 of 8 512-QAM channels and 16 of 16 1024-QAM channels track, and at random 16 of 16 at both seeds, 15 of 16 and 16 of 16 (16 of 16 512-QAM channels with the same draws and no echo), all within the allowance at the ideal receiver's Es/N0 (known issue) | `toprec_echo_40db` (xfail), `toprec_echo_start_phases`, `_40db`, `_256_40db`, `toprec_echo_start_phases_32_128_40db`, `_1024_40db`, `toprec_echo_start_random_40db`, `_32_128_40db`, `_32_128_seed1_40db`, `_512_none_40db`, `_1024_40db` (`make test`), `toprec_echo_start_phases_16_512_40db`, `toprec_echo_start_random_512_40db` (xfail) |
 | Allowance Es/N0 of the ideal receiver behind an echo, against SciPy | 1e-4 dB | within 1.5e-9 dB over 384 cases | `top_ideal_esn0` (`make test`) |
 | Symbol error rate of the decision allowance against SciPy, every constellation | 1e-4 relative | within 1e-7 | `top_ser` (`make test`) |
 | Channels written with only `CFG`, `NCO_INC` and `LOS.POWER`, 256-QAM at 1, 3, 5 and 6.952 Msym/s, +-300 kHz, 40 dB | TRACK, no wrong valid record | passes, every channel valid with no wrong decision | `top_reset_rates` (long) |
@@ -328,103 +328,76 @@ states of the design.
   `DWELL` jobs brought channel 5 back, but channel 3 (2T at 0 degrees)
   then missed the bound and a channel of `toprec_mix_40db` took 17,114
   symbols, so it was not taken. With the echoes present from the start
-  every channel of `toprec_echo_start_40db` (long) tracks. With an echo of
-  0.316 present from the start in all four phases, and with echoes of
-  random delay, phase, strength and offset, QPSK, 16-, 64- and 256-QAM
-  track with no wrong valid decision, and so do all 32- and 128-QAM
-  channels of the four phases and of both random runs. The denser
-  constellations still miss the 50,000-symbol bound on some channels,
-  with no wrong valid decision beyond the allowance:
+  every channel of `toprec_echo_start_40db` (long) tracks.
+- Echoes of up to 0.316 present from the start, in all four phases and at
+  random delay, phase, strength and offset, 40 dB: at 7 Msym/s every
+  QPSK, 16-, 32-, 64-, 128-, 256- and 1024-QAM channel of the runs tracks,
+  with no wrong valid decision beyond the allowance. 512-QAM misses the
+  50,000-symbol bound on four channels, also with no wrong valid decision.
 
-  | Run (xfail) | Channels that track |
+  | Run | Channels that track |
   |---|---|
-  | `toprec_echo_start_phases_16_512_40db` | 8 of 8 16-QAM, 5 of 8 512-QAM |
-  | `toprec_echo_start_random_512_40db` | 15 of 16 |
-  | `toprec_echo_start_random_1024_40db` | 15 of 16 |
+  | `toprec_echo_start_phases_16_512_40db` (xfail) | 8 of 8 16-QAM, 5 of 8 512-QAM |
+  | `toprec_echo_start_random_512_40db` (xfail) | 15 of 16 |
 
-  Cross constellations take the lag-T/2 angle as their coarse estimate,
-  which such an echo at +-90 degrees moves by 0.12 to 0.15 Rs. Their
-  search therefore centres its second and third windows on the lag-3T/2
-  estimate (R3), which a T/2 echo does not bias, on 512-QAM on a 4,096-job
-  average of it, and a failure before qualification returns to the
-  resolved frequency. 128- and 512-QAM enter TRACK on the NARROW average
-  of the loop frequency through a 1,024-job hand-over, which tracks the
-  128-QAM channel behind a 2T echo at 270 degrees. A first window of 32-
-  or 128-QAM whose loop holds steady more than `FREQ_STEP` from the
-  coarse estimate when it reaches its bound runs on for 2 x `DWELL` jobs
-  (recovery specification, Closing first window), which tracks channel 3
-  of the random run at seed 1 (2T, 0.104 at 335 degrees), whose loop
-  reached the carrier 128 jobs before the bound. Behind an echo the
-  512-QAM ACQ loop pulls in only from about 0.004 Rs (df/4), with or
-  without an echo and at any ACQ gear or gate radius we measured, because
-  the pull-in time grows with the square of the offset, so a window must
-  start that close to the carrier. A window that finds it needs 12,200 to
-  13,700 symbols to qualify, so only the first nine windows can qualify
-  within the bound. A lock window of 4,096 jobs in NARROW on 512-QAM
-  qualified 23 of 24 runs of the model's 512-QAM set against 21, but
-  gained no channel of the top-level runs, and its effect on loss of lock
-  at low Es/N0 is not known, so it is not built (recovery specification,
-  Pull-in and lock window of 512-QAM). The 2T channels 13 and 15 of the phases run have an estimate
-  3.5 df off and R3 biased further the same way, so their nearest windows
-  start 0.007 and 0.0085 Rs off and miss, and channel 4 of the random run
-  (2T, 0.294) misses its window at +2df. Channel 3 of the phases run (T/2
-  at -90 degrees) tracked with the R3 windows on one read of R3 and no
-  longer does, because the average still carries a third of its first
-  read at the first R3 window. Four search rules for these channels were
-  measured in the model and not taken (recovery specification, R3 average
-  of 512-QAM). With the same draws and no echo all 16 512-QAM channels
-  track (`toprec_echo_start_random_512_none_40db`). On 1024-QAM a failed
-  hand-over in the gated phase keeps the carrier's frequency, and the
-  gated phase runs until DWELL jobs at `MER_LOCK` (at most 8 times its
-  length) with `MER_LOSS` left out of it, so every T/2 channel tracks.
-  Behind a 2T echo CMA levels out at 22 to 25 dB, 10 dB below the
-  least-squares bound of the same FFE, and DD from there loses the
-  constellation (studies in `doc/datapath/eq.rst`, Dense constellations
-  behind an echo, and Schedules for the 2T hand-over). A flag from FFE
-  taps 10 and 12 at TRACK entry therefore starts such a channel with
-  16,000 jobs of a multimodulus blind phase and a gated phase with the
-  DFE on (Multimodulus phase), and the attempt timer holds on the jobs of
-  the multimodulus phase. All 16 channels of the phases run track
-  (`toprec_echo_start_phases_1024_40db`, `make test`), channel 12 (2T at
-  0 degrees, 19,078 jobs in ACQ) from record 48,199, close to the bound.
-  In the random run channel 2 (2T, 0.211) is valid from record 48,684
-  with the gated phase's DFE at the DD shift and has no valid record at
-  the shift 10 that the model study chose on its larger count (19 of 21
-  flagged 2T runs against 16). In the model 2T at 180 degrees on seed 2
-  still fails. The flag reads one side of the reference tap, so it
-  judges late echoes only, and an echo 1.5T or 3T late is not flagged,
-  which the design does not track either (model study, not at the top
-  level). A CMA step of 11, a DFE that adapts in late CMA,
-  reduced-constellation DD and a stop-and-go DD gate did not track the 2T
-  channels. The lag-3T/2 estimate picks its branch within Rs/6 of the
-  lag-T/2 angle, so an echo that biases that angle by more than 0.167 Rs
-  picks the wrong branch (0.153 Rs is the largest seen at 0.316). Whether
-  the coarse resolver's carry-save stages and the lag-3T/2 estimate meet
-  575 MHz has not been checked by synthesis.
-- Echoes of up to 0.316 present from the start at 1, 2, 3.5 and 5 Msym/s
-  (16 channels, 40 dB, offsets over +-300 kHz): the phases runs of QPSK,
-  16-, 64- and 256-QAM track at every rate, and so do the random draws of
-  QPSK to 256-QAM from 2 Msym/s up and the phases runs of 32- and 128-QAM
-  from 2 Msym/s up, with no wrong valid decision. Seven runs miss the
-  bound on some channels, none with a wrong valid decision. At 1 Msym/s
-  channel 3 of `toprec_echo_start_random_1msym_40db` (256-QAM, 2T of
-  0.104, +280.3 kHz) ends its SETTLE with CMA far from converged (FFE 1.8
-  dB against the sent symbols), so its first window is centred 0.068 Rs
-  below the carrier, and a square constellation's window waits for its
-  40,000-symbol timeout. Its next window reaches the carrier too late. A
-  rule that restarts such a window on the present `COARSE_FREQ` qualified
-  the replay at job 13,797 and acted on no other model run tried, but it
-  was not run at 7 Msym/s, at a short `DWELL` or at the top level, so it
-  is not built. In `toprec_echo_start_phases_32_128_1msym_40db` channel 4
-  (32-QAM) has unconverged CMA while its R3 windows hold the loop near the
-  carrier, and the loops of channels 11 and 15 (128-QAM) drift away from
-  or miss the carrier in windows that start within 0.01 Rs of it. In the
-  random 32/128-QAM draws channel 5 at 1 Msym/s, channels 7 and 15 at 2
-  and 5 Msym/s and channel 7 at 3.5 Msym/s reach no NARROW before the
-  full restart (`toprec_echo_start_random_32_128_1msym_40db`,
-  `_2msym_40db` long, `_3p5msym_40db`, `_5msym_40db` xfail), which was not
-  traced. At 7 Msym/s the same draws track (recovery specification,
-  Echoes at low symbol rates).
+  The 512-QAM ACQ loop pulls in only from about 0.004 Rs (df/4), with or
+  without an echo, so a window must start that close to the carrier. On
+  the 2T channels 13 and 15 of the phases run the coarse estimate lies
+  about 3.5 df off and R3 is biased further the same way, channel 4 of
+  the random run (2T, 0.294) misses its window at +2df, and channel 3 of
+  the phases run (T/2 at -90 degrees) misses its R3 windows. The best
+  figure measured is a trial not built: windows moved onto the Rs/64 grid
+  of a lag-16 fourth-power line qualified channel 13 at 44,944 symbols
+  (with 0.04 df to spare) and channel 4 at 36,826 in replays of the
+  testbench's samples, and lost no channel. It needs a 12,288-bit delay
+  RAM in the coarse estimator (recovery specification, Fourth-power line
+  of 512-QAM, where the earlier search rules are listed too).
+  The 1024-QAM channels behind a 2T echo track with 228 and 719 symbols to
+  spare: channel 2 of `toprec_echo_start_random_1024_40db` has its 1,000
+  valid records in a row by symbol 49,772, and channel 12 of
+  `toprec_echo_start_phases_1024_40db` by 49,281. A DD phase of 2,000
+  jobs before the fine phase would bring both 4,000 symbols sooner in the
+  model and is not built (equalizer specification, Schedules for the 2T
+  hand-over). The multimodulus flag reads one side of the reference tap,
+  so it judges late echoes only, and an echo 1.5T or 3T late is not
+  flagged, which the design does not track either (model study, not at
+  the top level). The lag-3T/2 estimate picks its branch within Rs/6 of
+  the lag-T/2 angle, so an echo that biases that angle by more than 0.167
+  Rs picks the wrong branch (0.153 Rs is the largest seen at 0.316).
+  Whether the coarse resolver's carry-save stages and the lag-3T/2
+  estimate meet 575 MHz has not been checked by synthesis.
+- The same echoes at 1, 2, 3.5 and 5 Msym/s (16 channels, offsets over
+  +-300 kHz): every QPSK, 16-, 64- and 256-QAM channel of the phases and
+  random runs tracks, and so do the 32- and 128-QAM phases runs from 2
+  Msym/s up, with no wrong valid decision. A first window that an
+  unconverged FFE left off the carrier is re-centred on the settled
+  estimate (recovery specification, Re-centred first window). Five runs
+  of 32- and 128-QAM miss the bound on some channels, with no wrong valid
+  decision: `toprec_echo_start_phases_32_128_1msym_40db` (channels 4, 11
+  and 15), `toprec_echo_start_random_32_128_1msym_40db` (channel 5),
+  `_2msym_40db` (7 and 15), both long, and `_3p5msym_40db` (7) and
+  `_5msym_40db` (7 and 15), both xfail. On the 2T draws the coarse
+  estimate lies 0.57 to 0.95 df from the carrier and R3 1.2 to 2.0 df
+  beyond it on the other side, so every window after the first starts
+  0.017 Rs or more away, from where the 128-QAM ACQ loop does not
+  reliably pull in within 4 x `DWELL`. Channel 5 holds the carrier but its
+  steady runs end at 865 and 755 of 1,024 jobs. Channel 4's timing loop
+  barely moves at the start at 0.3 Rs. The best figures are trials not
+  built: a pair of windows of magnitude 2df at +-df qualified all five 2T
+  channels but lost channel 11 of `toprec_echo_start_random_32_128_seed1_40db`
+  at the top level, and a Gardner detector on samples turned back by the
+  carrier frequency brought channel 4 to lock at 19,937 symbols in the
+  model (recovery specification, Echoes at low symbol rates, and equalizer
+  specification, Start taps at large offsets).
+- Two `make targets` runs fail on the design before the rules of this
+  version, where they were last run. `toprec_echo_32` (a 0.3 echo at T/2
+  or 2T switched in on 32 tracking channels) has no valid record on
+  channel 26 in 50,000 symbols, and channels 19 and 31 do not track again
+  within 20,000 records of the echo. `toprec_echo_hit_32` (1024-QAM, a 45
+  degree hit while a 2T echo grows in, 32 channels) sends more wrong valid
+  decisions than the allowance on channels 0 to 3 and more (14, 6, 14 and
+  5 where 4, 4, 4 and 3 are allowed), which is data corruption, as in
+  `toprec_echo_hit_40db`. Not traced.
 - A qualified lock whose carrier integrator starts to pin at the window
   edge is dropped only on the 512th job of the run, so up to 511 records
   can leave valid while the proportional path alone holds the carrier,
