@@ -389,15 +389,14 @@ states of the design.
   carrier frequency brought channel 4 to lock at 19,937 symbols in the
   model (recovery specification, Echoes at low symbol rates, and equalizer
   specification, Start taps at large offsets).
-- Two `make targets` runs fail on the design before the rules of this
-  version, where they were last run. `toprec_echo_32` (a 0.3 echo at T/2
-  or 2T switched in on 32 tracking channels) has no valid record on
-  channel 26 in 50,000 symbols, and channels 19 and 31 do not track again
-  within 20,000 records of the echo. `toprec_echo_hit_32` (1024-QAM, a 45
-  degree hit while a 2T echo grows in, 32 channels) sends more wrong valid
-  decisions than the allowance on channels 0 to 3 and more (14, 6, 14 and
-  5 where 4, 4, 4 and 3 are allowed), which is data corruption, as in
-  `toprec_echo_hit_40db`. Not traced.
+- Two `make targets` runs of echoes switched in on 32 channels at 40 dB
+  fail. In `toprec_echo_32` (0.3 at T/2 or 2T on tracking channels)
+  channels 19 and 31 do not track again within 20,000 records of the
+  echo. In `toprec_echo_hit_32` (1024-QAM, a 45 degree hit while a 2T
+  echo grows in) 16 channels send more wrong valid decisions than the
+  allowance (4 to 23 where 3 or 4 are allowed), which is data corruption,
+  as in `toprec_echo_hit_40db`, and 9 channels do not track again within
+  20,000 records. Not traced.
 - A qualified lock whose carrier integrator starts to pin at the window
   edge is dropped only on the 512th job of the run, so up to 511 records
   can leave valid while the proportional path alone holds the carrier,
