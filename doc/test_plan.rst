@@ -687,7 +687,7 @@ model comparison (``dv/topmodel``) is described in its own README.
        of the channel, so that the next job is in flight at the write.
    * - ``toprec_hit90_40db``, ``toprec_hit90_16_40db``,
        ``toprec_hit90_256_40db``, ``toprec_hit90_1024_40db``
-     - ci, ci, xfail, xfail
+     - ci, ci, ci, xfail
      - Eight channels at 7 Msym/s and 40 dB take a carrier phase step
        between two samples once each has 150 valid records in a row: +90
        and -90 degrees and two controls. ``toprec_hit90_40db`` runs QPSK
@@ -719,6 +719,10 @@ model comparison (``dv/topmodel``) is described in its own README.
      - The same steps and checks on 32- and 128-QAM in turn and on
        512-QAM, at the recommended settings with controls of 45 and 80
        degrees.
+   * - ``toprec_hit90_256_seeds``
+     - long
+     - The same checks on 256-QAM at seeds 1 to 8, with steps of +90,
+       -90, +90, -80, +90, -90, +60 and -80 degrees on the eight channels.
    * - ``toprec_hit90_early_40db``, ``toprec_hit90_early_seeds``,
        ``toprec_hit90_first_40db``, ``toprec_hit90_first_16_256_40db``,
        ``toprec_hit90_track20_40db``, ``toprec_hit90_track20_16_256_40db``,
