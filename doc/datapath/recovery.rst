@@ -2541,10 +2541,133 @@ offsets cannot put every carrier from 0.5df to 4.5df within df/2 of a
 centre, and the traced carriers lie 0.57df to 3.6df from their estimates.
 In every 2T channel we traced except channel 12 of the phases run at
 1 Msym/s (2T at 0 degrees) R3_FREQ lay beyond the estimate on the side
-away from the carrier, as on 512-QAM (see R3 average of 512-QAM). A
-search that tries that side first would reach these carriers
-in fewer windows, but it needs the side kept in the history word, and it
-was not tried.
+away from the carrier, as on 512-QAM (see R3 average of 512-QAM).
+
+We therefore tried three orders that search the side of the coarse
+estimate away from R3_FREQ first (trials ``away_first``, ``away_inner``
+and ``away_only`` of ``cross_low_study.py``). The side is read from
+R3_FREQ against the coarse estimate on the job that loads an R3 window,
+and the windows up to position 2 are those built, so only the channels
+whose design records show no NARROW before job 16,385 were replayed. The offsets from position 3 on are
+given below in multiples of df, with the side away from R3_FREQ
+positive.
+
+.. list-table:: Side-away trials, offsets about the coarse estimate
+   :header-rows: 1
+   :widths: 28 12 12 12 12 12 12
+
+   * - Trial
+     - 3
+     - 4
+     - 5
+     - 6
+     - 7
+     - 8
+   * - ``away_first``
+     - +2
+     - -2
+     - +3
+     - -3
+     - +4
+     - -4
+   * - ``away_inner``
+     - +1
+     - +2
+     - -2
+     - +3
+     - -3
+     - +4
+   * - ``away_only``
+     - +1
+     - +2
+     - +3
+     - +4
+     - -2
+     - -3
+
+.. list-table:: Side-away trials, first valid record of the replays
+   :header-rows: 1
+   :widths: 28 18 18 18 18
+
+   * - Run and channel
+     - As built
+     - ``away_first``
+     - ``away_inner``
+     - ``away_only``
+   * - Random, 2 Msym/s, channels 7 and 15
+     - none, none
+     - none, none
+     - 28,203 and 29,529
+     - 28,203 and 29,529
+   * - Random, 3.5 Msym/s, channel 7
+     - none
+     - none
+     - 27,789
+     - 27,789
+   * - Random, 5 Msym/s, channels 7 and 15
+     - none, none
+     - none, none
+     - 28,683 and none
+     - 28,683 and none
+   * - Random, seed 1, 7 Msym/s, channels 8 and 11
+     - 31,724 and 32,435
+     - 27,348 and none
+     - 31,724 and 30,467
+     - 31,724 and 30,467
+   * - Phases, 7 Msym/s, channels 13 and 15
+     - 38,287 and 40,683
+     - not run and none
+     - 42,475 and 40,681
+     - 38,292 and 40,488
+   * - Phases, 5 Msym/s, channels 13 and 15
+     - 47,097 and 41,752
+     - not run
+     - 42,106 and 41,757
+     - 42,140 and 42,346
+   * - Phases, 3.5 Msym/s, channels 13 and 15
+     - 37,546 and 41,771
+     - not run
+     - 40,308 and 41,771
+     - none and 42,349
+   * - Phases, 1 Msym/s, channels 12, 13 and 15
+     - 28,207, 30,504 and none
+     - 28,207, not run and not run
+     - 26,988, 40,275 and none
+     - 26,988, 38,547 and 37,067
+   * - Random, channel 1, at 1, 2, 3.5, 5 and 7 Msym/s
+     - 34,197, 33,791, 34,445, 33,067 and 33,300
+     - not run
+     - 29,014, 33,791, 29,031, 33,057 and 28,300
+     - the same as ``away_inner``
+
+No replay gave a wrong valid decision. Channel 5 of the random run at
+1 Msym/s and channels 4 and 11 of the phases run at 1 Msym/s stayed
+without a valid record in every trial that was run on them
+(``away_inner`` and ``away_only``).
+
+No order is built. ``away_first`` lost channel 11 of the seed 1 run and
+channel 15 of the phases run at 7 Msym/s, both in CI runs, and
+``away_only`` lost channel 13 of the phases run at 3.5 Msym/s.
+``away_inner`` lost no channel and qualified four of the five failing
+2T channels, but channel 13 of the phases runs at 1, 3.5 and 7 Msym/s
+became valid 2,762 to 9,771 records later, and channel 15 at 5 Msym/s
+still failed.
+
+The order mostly decides which window happens to lock. In the lost
+channels a window reached the carrier and missed on the steady count.
+The window of ``away_first`` at position 3 on channel 11 of the seed 1
+run started 0.0022 Rs off and stayed within 0.002 Rs of the carrier for
+4,067 jobs with a longest steady run of 963. On channel 15 of the phases
+run at 7 Msym/s its window at position 5 held the carrier for 3,071 jobs
+with a run of 431. With ``away_only`` channel 13 of the phases run at
+3.5 Msym/s held it for 2,548 jobs at position 6 with a run of 960. With
+``away_inner`` channel 15 at 5 Msym/s started its position 3 window
+0.0065 Rs off, on the centre with which ``inner_pair`` qualified it one
+window later, and reached the carrier only 598 jobs before the window
+ended. Whether a 128-QAM window behind a 2T echo that starts within about
+0.01 Rs of the carrier locks within 4 x ``DWELL`` jobs therefore does not
+follow from its place in the order, and the runs of steady jobs on the
+carrier remain the limit at these rates.
 
 Events
 ~~~~~~

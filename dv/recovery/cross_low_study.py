@@ -23,7 +23,8 @@ from eq.echo_start_study import ideal_mer  # noqa: E402
 from model import gen_case  # noqa: E402
 from model.channel import Channel, hold_back  # noqa: E402
 import model.recovery  # noqa: E402
-from model.recovery import STATE_NAMES, Recovery  # noqa: E402
+from model.fixed import wrap  # noqa: E402
+from model.recovery import LOOP_SECOND, STATE_NAMES, Recovery  # noqa: E402
 from recovery.cross_echo_study import wrong_decisions  # noqa: E402
 from toprec.channel_replay import find_skip, first_difference, read_log  # noqa: E402
 
@@ -59,6 +60,32 @@ TRIALS = {
 }
 NEAR_STEPS = 4
 
+# Search orders from position 3 on, as (multiple of FREQ_STEP, +1 away from R3_FREQ or -1 towards it)
+SIDE_ORDERS = {
+    "away_first": {3: (2, 1), 4: (2, -1), 5: (3, 1), 6: (3, -1), 7: (4, 1), 8: (4, -1)},
+    "away_inner": {3: (1, 1), 4: (2, 1), 5: (2, -1), 6: (3, 1), 7: (3, -1), 8: (4, 1)},
+    "away_only": {3: (1, 1), 4: (2, 1), 5: (3, 1), 6: (4, 1), 7: (2, -1), 8: (3, -1)},
+}
+SIDE_EDITS = {"                base = r3_centre\n":
+              "                base = r3_centre\n"
+              "                self.r3_above = wrap(r3_centre - self.coarse, 32) >= 0\n",
+              "offset = -magnitude if self.negative else magnitude":
+              "offset = side_offset(self, magnitude, cfg, mod)"}
+for order in SIDE_ORDERS:
+    TRIALS[order] = (SIDE_EDITS, f"32- and 128-QAM take the order {order} from position 3, with the side "
+                     "away from R3_FREQ read against the coarse estimate on the last R3 load")
+
+
+def side_offset(recovery, magnitude, cfg, mod, trial):
+    """Offset of a search window under a side trial, the controller's own before position 3."""
+    if mod not in LOOP_SECOND or recovery.position < 3:
+        return -magnitude if recovery.negative else magnitude
+    away = -1 if getattr(recovery, "r3_above", False) else 1
+    if recovery.position in SIDE_ORDERS[trial]:
+        steps, side = SIDE_ORDERS[trial][recovery.position]
+        return away * side * steps * cfg["freq_step"]
+    return away * (-magnitude if recovery.negative else magnitude)
+
 
 def trial_recovery(trial, near):
     """A Recovery whose decide() carries the trial's line edits."""
@@ -67,7 +94,8 @@ def trial_recovery(trial, near):
         if source.count(old) != 1:
             sys.exit(f"FAIL: trial {trial}: '{old}' is not one line of decide()")
         source = source.replace(old, new)
-    space = dict(vars(model.recovery), NEAR_STEPS=near)
+    space = dict(vars(model.recovery), NEAR_STEPS=near,
+                 side_offset=lambda *args: side_offset(*args, trial))
     exec(source, space)
     return type(f"Trial_{trial}", (Recovery,), {"decide": space["decide"]})()
 
