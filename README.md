@@ -385,7 +385,11 @@ states of the design.
   barely moves at the start at 0.3 Rs. The best figures are trials not
   built: a pair of windows of magnitude 2df at +-df qualified all five 2T
   channels but lost channel 11 of `toprec_echo_start_random_32_128_seed1_40db`
-  at the top level, and a Gardner detector on samples turned back by the
+  at the top level, a search that starts on the side away from R3
+  qualified four of them in replays and lost none but made other channels
+  valid up to 9,771 symbols later, which shows that the windows that hold
+  the carrier fail on their steady runs, not on their order, and a
+  Gardner detector on samples turned back by the
   carrier frequency brought channel 4 to lock at 19,937 symbols in the
   model (recovery specification, Echoes at low symbol rates, and equalizer
   specification, Start taps at large offsets).
