@@ -111,7 +111,11 @@ wired into `sdm_top` (`rtl/top/`).
   512-QAM centres its R3 windows on a 4,096-job leaky average of the
   lag-3T/2 estimate and takes its search offsets one `FREQ_STEP` short, so
   the windows at +-`FREQ_STEP` follow its R3 windows. On a square
-  constellation the fourth failed lock window in NARROW ends the attempt.
+  constellation the fourth failed lock window in NARROW ends the attempt,
+  and a first window is centred again, once, on the coarse estimate when
+  that has moved by more than 2 x `FREQ_STEP` after max(4 x `DWELL`,
+  4,096) ACQ jobs, so that an estimate read while CMA was still
+  converging does not hold the channel off the carrier to its timeout.
   In TRACK a lock qualifies only after max(`DWELL`, 1,024) jobs at
   `MER_LOCK`, so that the DD equalizer has settled before any record is
   valid. A lock from CMA taps qualifies only in the equalizer's last
