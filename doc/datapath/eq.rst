@@ -856,8 +856,9 @@ Behind an echo two symbols late, CMA leaves 1024-QAM at 22 to 25 dB, and
 full DD from there loses the constellation (see Dense constellations
 behind an echo). Such a channel starts TRACK with a blind phase on the
 multimodulus (MMA) error of the slicer input q, with the DFE on. The
-gated phase follows with the DFE on the slicer error, and then full DD
-and the fine phase as usual. The recovery controller chooses this start
+gated phase follows with the DFE on the slicer error, then a short phase
+of full DD (2,000 jobs at the defaults) and the fine phase. The recovery
+controller chooses this start
 at TRACK entry from a flag of the FFE taps, and counts the length of each
 phase (recovery controller specification, Equalizer phases).
 
@@ -1008,12 +1009,14 @@ random run g locked channel 2 from record 48,684 and 10 did not. With the
 FFE at the CMA step, shift 10 locks all 21 model runs and channel 2 from
 the same record. The CMA step with g was not run.
 
-Both runs pass with little margin. Channel 2 of the random run has its
-1,000 valid records in a row by symbol 49,772 and channel 12 of the
-phases run by symbol 49,281, against the bound of 50,000. A full DD of
-2,000 jobs after the gated phase with the DFE, or a lock window left out
-of the multimodulus phase, would bring them sooner (see Schedules for the
-2T hand-over). Both change the controller, and neither is built.
+With D jobs of full DD after the gated phase with the DFE both runs
+passed with little margin. Channel 2 of the random run had its 1,000
+valid records in a row by symbol 49,772 and channel 12 of the phases run
+by symbol 49,281, against the bound of 50,000. The controller therefore
+runs a short DD phase of 2,000 jobs in place of D after the gated phase
+with the DFE (recovery controller specification, Equalizer phases). A
+lock window left out of the multimodulus phase would also bring them
+sooner (see Schedules for the 2T hand-over), and it is not built.
 
 Channel 12 of the phases run (2T at 0 degrees, +30 kHz) was lost to the
 attempt timer with either shift, before the timer was held on the
@@ -1024,9 +1027,10 @@ multimodulus phase ended on job 40,198, and the gated phase with the DFE
 ended on the MER at exactly G jobs, but the first timeout of 40,000
 symbols from ACQ entry ended the attempt in full DD on job 44,096, before
 the fine phase could qualify the lock on job 48,198. At the defaults a
-flagged attempt needs M + G + D = 24,000 TRACK jobs before it can
-qualify, so its ACQ and NARROW must take less than about 16,000 jobs to
-qualify within the first timeout. The study found 12,000 and 8,000 jobs
+flagged attempt then needed M + G + D = 24,000 TRACK jobs before it could
+qualify, so its ACQ and NARROW had to take less than about 16,000 jobs
+to qualify within the first timeout (M + G + 2,000 = 20,000 with the
+short DD phase). The study found 12,000 and 8,000 jobs
 of the phase worse than 16,000 in the model (6 and 3 of 12 2T runs valid
 against 10), so the timer holds instead, and the channel is valid from
 record 48,199 with no wrong valid decision.
@@ -2953,8 +2957,8 @@ of the top-level runs from the bench's own samples.
 
    * - Echo, offset, seeds
      - FFE at f
-     - FFE at the CMA step (built)
-     - The same, 2,000 DD jobs
+     - FFE at the CMA step
+     - The same, 2,000 DD jobs (built)
    * - 2T at 0 degrees, +30 kHz, 1 to 3
      - 31,802, 48,689, 40,143
      - 31,802, 48,689, 40,143
@@ -3022,8 +3026,8 @@ We find the following.
   timer held, which we have not measured.
 * Full DD of 2,000 jobs in place of D after the gated phase with the DFE
   moves every lock 4,000 records sooner with the same wrong decisions,
-  and brings channel 12 to record 44,199. It needs a DD phase of its own
-  in the controller, so it is not built. With the fine phase straight
+  and brings channel 12 to record 44,199. It is built as the short DD
+  phase of the controller. With the fine phase straight
   after the gated phase (``dwell=16``, run on the 2T runs at 270 degrees
   of seeds 2 and 3 and on the random echoes) the locks came about 6,000
   records sooner, but the echo of 0.167 sent a wrong valid decision at

@@ -183,14 +183,16 @@ On 1024-QAM behind a far echo the gated phase is replaced by two phases.
 The multimodulus phase (``EQ_MMA``) adapts both filters blind on the
 multimodulus error of the slicer input, and the gated phase with the DFE
 (``EQ_GATED_DFE``) follows, which gates the FFE as ``EQ_GATED`` does and
-adapts the DFE on the slicer error. Full DD and the fine phase then follow
-as usual. The equalizer raises a selection flag from its FFE taps on every
-job (equalizer datapath specification, Multimodulus phase), and the
+adapts the DFE on the slicer error. A short phase of full DD (``EQ_DD``,
+2,000 jobs at the defaults) and the fine phase then follow. The
+equalizer raises a selection flag from its FFE taps on every job
+(equalizer datapath specification, Multimodulus phase), and the
 controller reads it on the job that enters TRACK.
 
 The phases are counted in TRACK jobs with G = 16 x ``EQ_PHASE.GATED``,
-D = 16 x ``EQ_PHASE.DWELL`` and M = 2,000 x ``EQ_PHASE.MMA``, after a
-field of 0 has been replaced by the modulation's default below.
+D = 16 x ``EQ_PHASE.DWELL``, M = 2,000 x ``EQ_PHASE.MMA`` and
+S = min(D, 2,000), after a field of 0 has been replaced by the
+modulation's default below.
 
 * The job that enters TRACK starts full DD when ``kept`` is set or
   ``GATED`` is 0xFFF. Otherwise it starts the multimodulus phase when the
@@ -209,7 +211,14 @@ field of 0 has been replaced by the modulation's default below.
 * In the multimodulus phase, a job whose count reaches M starts the gated
   phase with the DFE for the next job and sets the count to 0, so the
   multimodulus phase lasts exactly M jobs. The gated phase with the DFE
-  ends exactly as the gated phase does, on G and the MER or on 8 G.
+  ends exactly as the gated phase does, on G and the MER or on 8 G, but
+  its last job starts the short DD phase for the next job in place of
+  full DD, and sets the count to 0.
+* The short DD phase is full DD with S in place of D. A job in it whose
+  count reaches S starts the fine phase for the next job, unless
+  ``DWELL`` is 0xFFF. Every other rule of full DD holds for it as well:
+  a MER below ``MER_LOSS`` is a loss of lock, and with ``DWELL`` at 0xFFF
+  it never ends and lock can be qualified in it.
 * A MER below ``MER_LOSS`` in the multimodulus phase or in either gated
   phase is not a loss of lock. A lock window that fails still is (see
   Gated phase behind an echo).
@@ -223,7 +232,14 @@ the gated phase lasts exactly G jobs. The limit of 8 G is a fixed shift
 (``GATED_LIMIT_SHIFT`` in ``sdm_recovery_pkg``). A phase count that
 saturates below it (``GATED`` above 511) leaves the end to the MER alone.
 A channel whose flag was set at TRACK entry runs M jobs of ``EQ_MMA``
-first, then G to 8 G of ``EQ_GATED_DFE``, and then D of ``EQ_DD``.
+first, then G to 8 G of ``EQ_GATED_DFE``, and then S of ``EQ_DD`` (2,000
+at the defaults) before the fine phase. The limit of 2,000 is the
+constant ``SHORT_DD_JOBS`` of ``sdm_recovery_pkg``, and an
+``EQ_PHASE.DWELL`` below 125 gives the short DD phase D jobs, as many as
+full DD. In the model study of the 2T hand-over, 2,000 jobs of full DD in
+place of D brought every flagged lock 4,000 records sooner with the same
+wrong valid decisions (equalizer datapath specification, Schedules for
+the 2T hand-over).
 A re-acquisition
 that keeps the equalizer (the FREEZE cases above) has already left the
 gated phase, and it runs D jobs of full DD from TRACK entry before the
@@ -236,15 +252,17 @@ qualified runs CMA and the gated phase again.
 
 Lock is qualified only on a job whose equalizer has converged. Outside
 the hand-over of 128- and 512-QAM that is the case when ``kept`` is set,
-in the fine phase, and in full DD when ``DWELL`` is 0xFFF, so a lock from CMA
+in the fine phase, and in full DD or the short DD phase when ``DWELL`` is
+0xFFF, so a lock from CMA
 taps waits for the last phase of the sequence. Lock is never qualified
-in the multimodulus phase or in either gated phase. Below 1024-QAM the defaults start TRACK in the last phase, and
+in the multimodulus phase or in either gated phase. Below 1024-QAM the
+defaults start TRACK in the last phase, and
 only 1024-QAM waits, for 8,000 to 22,000 TRACK symbols at the defaults
 (G + D to 8 G + D). The attempt timer runs on through that wait. At the
 recommended first timeout of 40,000 symbols it leaves more than 17,000
 for the rest of the attempt when the gated phase runs to its limit.
-After the multimodulus phase the wait is M + G + D to M + 8 G + D, 24,000
-to 38,000 TRACK symbols at the defaults.
+After the multimodulus phase the wait is M + G + S to M + 8 G + S,
+20,000 to 34,000 TRACK symbols at the defaults.
 
 The attempt timer holds on the M jobs of the multimodulus phase, so an
 attempt that runs the phase has the same timeout for its ACQ, NARROW and
@@ -293,7 +311,8 @@ whether lock is qualified or not, and with ``kept`` clear the next
 attempt runs CMA again.
 
 The history word holds the phase (``eq_phase``, 3 bits, 0 gated, 1 full
-DD, 2 fine, 3 the hand-over, 4 multimodulus, 5 gated with the DFE) and
+DD, 2 fine, 3 the hand-over, 4 multimodulus, 5 gated with the DFE, 6
+short DD) and
 the phase count (``phase_count``),
 and the control word holds the phase of the next job. The phase count is
 separate from the TRACK count of Normal operation, which starts over
