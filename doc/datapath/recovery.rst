@@ -133,7 +133,7 @@ a channel whose kept taps fail is then SETTLE (4,096), the kept ACQ
 requirement. A cross constellation, whose lock window is 8,192 symbols,
 comes to about 23,200 and does not fit this sum, and neither does
 1024-QAM, whose lock from CMA taps qualifies only after 8,000 to 22,000
-TRACK symbols, or 24,000 to 38,000 through the multimodulus phase (see
+TRACK symbols, or 20,000 to 34,000 through the multimodulus phase (see
 Equalizer phases).
 
 Kept taps that reach NARROW and fail a lock window end the attempt as a
@@ -3488,7 +3488,13 @@ the bench it is compared with.
        ``MMA`` 15, on 256-QAM and with ``GATED`` 0xFFF the phase must not
        start. Without ``MER_LOCK`` the gated phase with the DFE must run
        to its limit of 128 jobs, and the defaults of 1024-QAM must give
-       16,000, 2,000 and 6,000 jobs and lock on the 24,000th TRACK job.
+       16,000, 2,000 and 2,000 jobs and lock on the 20,000th TRACK job.
+       With ``DWELL`` 200 the short DD phase must last 2,000 jobs, while
+       full DD after the gated phase and after the kept re-acquisition
+       that follows a phase hit must last 3,200. With ``DWELL`` 100 it
+       must last 1,600 jobs, and with ``DWELL`` 0xFFF it must never end
+       and the lock must qualify on its first job. ``MER_LOSS`` in it
+       must be a loss of lock.
        With the attempt timer on, a timeout of 60 jobs must let the lock
        qualify after the 2,000 multimodulus jobs, a timeout of 100 with
        the MER low must end the attempt in the gated phase with the DFE on

@@ -4,11 +4,12 @@ INIT, SETTLE, ACQ, NARROW, TRACK, HOLD, RESTART = range(7)
 STATE_NAMES = ["INIT", "SETTLE", "ACQ", "NARROW", "TRACK", "HOLD", "RESTART"]
 GEAR_ACQ, GEAR_NARROW, GEAR_TRACK, GEAR_HANDOVER = range(4)
 EQ_FREEZE, EQ_CMA, EQ_DD, EQ_GATED, EQ_FINE, EQ_MMA, EQ_GATED_DFE = range(7)
-DD_GATED, DD_FULL, DD_FINE, DD_HANDOVER, DD_MMA, DD_GATED_DFE = range(6)  # equalizer phase in TRACK
+DD_GATED, DD_FULL, DD_FINE, DD_HANDOVER, DD_MMA, DD_GATED_DFE, DD_SHORT = range(7)  # TRACK phase
 PHASE_OFF = 0xFFF
 MMA_OFF = 15
 MMA_DEFAULT = 8  # EQ_PHASE.MMA of 1024-QAM, the only modulation that runs the phase
 MMA_UNIT = 2000  # TRACK jobs per unit of EQ_PHASE.MMA
+SHORT_DD_JOBS = 2000  # most jobs of full DD after the gated phase with the DFE
 LOAD_KEEP, LOAD_STEP, LOAD_COARSE, LOAD_RESOLVED, LOAD_R3, LOAD_HOLD = range(6)
 CROSS = (2, 4, 6)  # 32-, 128- and 512-QAM
 TRACK_ON, TRACK_OFF = 1, 2  # kinds of the sample-side tracking command
@@ -172,7 +173,7 @@ class Channel:
         phase_dwell = cfg["eq_dwell"] or DWELL_DEFAULT[cfg["modulation"]]
         converged = h["eq_phase"] != DD_HANDOVER and (
             h["eq_kept"] or h["eq_phase"] == DD_FINE or
-            (h["eq_phase"] == DD_FULL and phase_dwell == PHASE_OFF))
+            (h["eq_phase"] in (DD_FULL, DD_SHORT) and phase_dwell == PHASE_OFF))
         settle_done = h["count"] + 1 >= settle
         narrow_over = h["count"] + 1 >= NARROW_JOBS
         restart_due = h["count"] >= RESTART_TIMEOUT - 1
@@ -470,7 +471,11 @@ class Channel:
                 # Past its length the gated phase waits for MER_LOCK over DWELL jobs
                 over = h["phase_count"] + 1 >= (16 * gated) << GATED_LIMIT_SHIFT
                 if n["phase_count"] >= 16 * gated and (mer_done or over):
-                    n["eq_phase"], n["phase_count"] = DD_FULL, 0
+                    n["eq_phase"] = DD_SHORT if h["eq_phase"] == DD_GATED_DFE else DD_FULL
+                    n["phase_count"] = 0
+            elif h["eq_phase"] == DD_SHORT:
+                if dwell != PHASE_OFF and n["phase_count"] >= min(16 * dwell, SHORT_DD_JOBS):
+                    n["eq_phase"] = DD_FINE
             elif h["eq_phase"] != DD_FINE and dwell != PHASE_OFF \
                     and n["phase_count"] >= 16 * dwell:
                 n["eq_phase"] = DD_FINE

@@ -2703,16 +2703,62 @@ def scenario_mma_phase(rng, args):
     plans[24] = [[(mma, 1)]]
     locks[24] = [None]
 
-    # The defaults of 1024-QAM: 16,000 multimodulus, 2,000 gated and 6,000 full DD jobs
+    # The defaults of 1024-QAM: 16,000 multimodulus, 2,000 gated and 2,000 short DD jobs
     d = Driver(20, quiet, rng)
     d.push(reinit=1)
     d.until(TRACK, eq_select=1)
-    d.to_lock(limit=16000 + 2000 + 6000 + 400)
+    d.to_lock(limit=16000 + 2000 + 2000 + 400)
     for _ in range(10):
         d.push()
     drivers.append(d)
-    plans[d.ch] = [[(mma, 16000), (gated_dfe, 2000), (EQ_DD, 6000), (EQ_FINE, None)]]
-    locks[d.ch] = [24000]
+    plans[d.ch] = [[(mma, 16000), (gated_dfe, 2000), (EQ_DD, 2000), (EQ_FINE, None)]]
+    locks[d.ch] = [20000]
+
+    # Short DD phase with DWELL 200 (3,200 jobs): 2,000 jobs after the gated phase with the DFE,
+    # D after the gated phase and in the kept re-acquisition after a phase hit
+    for ch, select in ((16, 1), (17, 0)):
+        d = Driver(ch, dict(quiet, eq_gated=1, eq_dwell=200, eq_mma=1), rng)
+        d.push(reinit=1)
+        d.until(TRACK, eq_select=select)
+        d.to_lock(limit=5300)
+        for _ in range(30):
+            d.push()
+        d.push(phase_hit=1)
+        d.to_lock()
+        for _ in range(3210):
+            d.push()
+        drivers.append(d)
+        first = [(mma, 2000), (gated_dfe, 16), (EQ_DD, 2000)] if select else \
+            [(EQ_GATED, 16), (EQ_DD, 3200)]
+        plans[d.ch] = [first + [(EQ_FINE, None)], [(EQ_DD, 3200), (EQ_FINE, None)]]
+        locks[d.ch] = [4016 if select else 3216, 2]
+
+    # DWELL 100 gives the short DD phase D = 1,600 jobs, and DWELL 0xFFF keeps it to the end
+    # with the lock qualified in it
+    for ch, dwell, plan, lock in ((18, 100, [(EQ_DD, 1600), (EQ_FINE, None)], 3616),
+                                  (19, PHASE_OFF, [(EQ_DD, None)], 2016)):
+        d = Driver(ch, dict(quiet, eq_gated=1, eq_dwell=dwell, eq_mma=1), rng)
+        d.push(reinit=1)
+        d.until(TRACK, eq_select=1)
+        d.to_lock(limit=4000)
+        for _ in range(2010):
+            d.push()
+        drivers.append(d)
+        plans[d.ch] = [[(mma, 2000), (gated_dfe, 16)] + plan]
+        locks[d.ch] = [lock]
+
+    # MER_LOSS in the short DD phase is a loss of lock, as in full DD
+    d = Driver(21, dict(quiet, eq_gated=1, eq_dwell=200, eq_mma=1), rng)
+    d.push(reinit=1)
+    d.until(TRACK, eq_select=1)
+    for _ in range(2000 + 16 + 5):
+        d.push()
+    d.push(mer_ok=0, mer_loss=1)
+    for _ in range(20):
+        d.push()
+    drivers.append(d)
+    plans[d.ch] = [[(mma, 2000), (gated_dfe, 16), (EQ_DD, 6)]]
+    locks[d.ch] = [None]
 
     for d in drivers:
         found = []
@@ -2753,6 +2799,10 @@ def scenario_mma_phase(rng, args):
         check(entry[first][0]["eq_mode"] == mma and entry[first][1]["state"] == SETTLE and
               entry[first][1]["attempts"] == 1 and entry[first - 1][1]["attempts"] == 0,
               f"ch 24: first multimodulus job gave {entry[first]}")
+
+        lost = [control["eq_mode"] for control, out in rtl[21]
+                if out["events"] & EVENT_MASK["LOSS_OF_LOCK"]]
+        check(lost == [EQ_DD], f"ch 21: loss of lock in the modes {lost}")
 
         blind = [out for control, out in rtl[4] if control["eq_mode"] == mma]
         check(len(blind) == 4000 and all(out["state"] == TRACK and not out["events"] & EVENT_MASK[

@@ -102,7 +102,8 @@ module sdm_recovery_decision
   // still converging through the gated and full DD phases, and the decisions there are wrong
   // more often than the noise explains.
   assign converged = history.eq_phase != DD_HANDOVER && (history.kept ||
-      history.eq_phase == DD_FINE || (history.eq_phase == DD_FULL && i_stage.dwell_never));
+      history.eq_phase == DD_FINE ||
+      (history.eq_phase inside {DD_FULL, DD_SHORT} && i_stage.dwell_never));
 
   // The multimodulus phase is chosen from the equalizer's flag of the job that enters TRACK
   always_comb begin
@@ -432,9 +433,14 @@ module sdm_recovery_decision
           next.phase_count = '0;
           next.count = '0;
         end
-        DD_GATED, DD_GATED_DFE:
+        DD_GATED:
         if (gated_end) begin
           next.eq_phase = DD_FULL;
+          next.phase_count = '0;
+        end
+        DD_GATED_DFE:
+        if (gated_end) begin
+          next.eq_phase = DD_SHORT;
           next.phase_count = '0;
         end
         DD_MMA:
@@ -443,6 +449,7 @@ module sdm_recovery_decision
           next.phase_count = '0;
         end
         DD_FULL: if (i_stage.phase_done && !i_stage.dwell_never) next.eq_phase = DD_FINE;
+        DD_SHORT: if (i_stage.phase_done && !i_stage.dwell_never) next.eq_phase = DD_FINE;
         default: ;
       endcase
     end
@@ -574,8 +581,16 @@ module sdm_recovery_decision
   a_gated_ends_right :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_valid && gated_job && history.eq_phase inside {DD_GATED, DD_GATED_DFE} &&
-      next_state == ST_TRACK && next.eq_phase == DD_FULL |->
+      next_state == ST_TRACK && next.eq_phase inside {DD_FULL, DD_SHORT} |->
       i_stage.phase_done && (mer_done || i_stage.gated_over));
+  a_short_after_gated_dfe :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid && next_state == ST_TRACK && next.eq_phase == DD_SHORT |->
+      state == ST_TRACK && history.eq_phase inside {DD_GATED_DFE, DD_SHORT});
+  a_short_length :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid && state == ST_TRACK && history.eq_phase == DD_SHORT && next_state == ST_TRACK |->
+      next.eq_phase == ((i_stage.phase_done && !i_stage.dwell_never) ? DD_FINE : DD_SHORT));
   a_mma_length :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_valid && state == ST_TRACK && history.eq_phase == DD_MMA && next_state == ST_TRACK |->

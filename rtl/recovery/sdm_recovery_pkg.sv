@@ -47,13 +47,15 @@ package sdm_recovery_pkg;
     DD_FINE      = 3'd2,  // EQ_FINE
     DD_HANDOVER  = 3'd3,  // equalizer as in NARROW, carrier in GEAR_HANDOVER
     DD_MMA       = 3'd4,  // EQ_MMA
-    DD_GATED_DFE = 3'd5   // EQ_GATED_DFE
+    DD_GATED_DFE = 3'd5,  // EQ_GATED_DFE
+    DD_SHORT     = 3'd6   // EQ_DD after EQ_GATED_DFE, at most SHORT_DD_JOBS
   } dd_phase_e;
 
   localparam logic [11:0] PHASE_OFF = 12'hFFF;  // an EQ_PHASE field that turns its phase off
   localparam logic [3:0] MMA_OFF = 4'hF;
   localparam logic [3:0] MMA_DEFAULT = 4'd8;  // 16,000 jobs on 1024-QAM
   localparam int MMA_UNIT = 2000;  // TRACK jobs per unit of EQ_PHASE.MMA
+  localparam int SHORT_DD_JOBS = 2000;  // a multiple of 16
 
   typedef logic [GATED_LIMIT_W-1:0] gated_limit_t;  // TRACK jobs of the gated phase's limit
 

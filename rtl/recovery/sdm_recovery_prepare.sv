@@ -98,6 +98,7 @@ module sdm_recovery_prepare
   logic          [DOUBLING_W-1:0] failures_less_r;
   logic          [   COUNT_W-1:0] gated_less_r;  // 16 x EQ_PHASE.GATED - 1
   logic          [   COUNT_W-1:0] phase_less_r;  // 16 x EQ_PHASE.DWELL - 1
+  logic          [   COUNT_W-1:0] short_less_r;  // min(16 x EQ_PHASE.DWELL, SHORT_DD_JOBS) - 1
   logic          [   COUNT_W-1:0] mma_less_r;  // 2,000 x EQ_PHASE.MMA - 1
   logic                           mma_start_r;
   gated_limit_t                   gated_limit_r;  // 2^GATED_LIMIT_SHIFT x 16 x GATED - 1
@@ -157,6 +158,8 @@ module sdm_recovery_prepare
     failures_less_r <= i_cfg.max_failures - DOUBLING_W'(1);
     gated_less_r <= {gated - 12'd1, 4'hF};
     phase_less_r <= {dwell - 12'd1, 4'hF};
+    short_less_r <= (dwell < 12'(SHORT_DD_JOBS / 16)) ? {dwell - 12'd1, 4'hF} :
+        COUNT_W'(SHORT_DD_JOBS - 1);
     gated_limit_r <= {gated - 12'd1, {(GATED_LIMIT_SHIFT + 4) {1'b1}}};
     gated_skip_r <= gated == PHASE_OFF;
     dwell_never_r <= dwell == PHASE_OFF;
@@ -447,6 +450,7 @@ module sdm_recovery_prepare
     case (history.eq_phase)
       DD_GATED, DD_GATED_DFE: stage_r.phase_done <= history.phase_count >= gated_less_r;
       DD_MMA: stage_r.phase_done <= history.phase_count >= mma_less_r;
+      DD_SHORT: stage_r.phase_done <= history.phase_count >= short_less_r;
       DD_HANDOVER: stage_r.phase_done <= history.phase_count >= COUNT_W'(HANDOVER_JOBS - 1);
       default: stage_r.phase_done <= history.phase_count >= phase_less_r;
     endcase
