@@ -980,7 +980,7 @@ jobs.
    * - Run
      - Before the phase
      - FFE at f
-     - FFE at the CMA step (built)
+     - FFE at the CMA step
    * - ``toprec_echo_start_phases_1024_40db``
      - 12 of 16 valid, the four 2T channels none
      - 16 of 16. 2T channels 12 to 15 from records 48,199, 36,741, 43,074
@@ -1017,6 +1017,47 @@ runs a short DD phase of 2,000 jobs in place of D after the gated phase
 with the DFE (recovery controller specification, Equalizer phases). A
 lock window left out of the multimodulus phase would also bring them
 sooner (see Schedules for the 2T hand-over), and it is not built.
+
+We ran both runs at the recommended settings with the short DD phase and
+with D jobs of full DD. Both designs have the re-centred first window of
+the recovery controller, which moved channel 12 of the phases run to
+record 43,066 before the short DD phase. Every flagged 2T channel of
+both runs locks exactly 4,000 records sooner, and every other channel
+locks on the same record. Both runs pass.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 36 36
+
+   * - Run, channels
+     - D jobs of full DD
+     - Short DD phase (built)
+   * - ``toprec_echo_start_phases_1024_40db``, 2T channels 12 to 15
+     - From records 43,066, 35,740, 38,683 and 35,756. Channel 12 has
+       1,000 valid records in a row by symbol 44,144.
+     - From records 39,066, 31,740, 34,683 and 31,756. Channel 12 has
+       1,000 valid records in a row by symbol 40,151.
+   * - ``toprec_echo_start_random_1024_40db``, 2T channels 1, 2, 3, 5,
+       6, 8, 9 and 14
+     - From records 34,566, 48,684, 40,446, 33,399, 32,016, 31,377,
+       30,336 and 40,087. Channel 2 has 1,000 in a row by symbol 49,772.
+     - Each 4,000 records sooner. Channel 2 has 1,000 in a row by symbol
+       45,755.
+
+The runs end when every channel has passed its window of 2,000 records,
+so with the short DD phase they end sooner (42,163 and 47,760 records
+against 46,156 and 51,777) and judge fewer records. Up to the end of the
+shorter runs the wrong valid decisions are the same with one exception
+each way. Channel 12 of the phases run sends one at record 39,161, 95
+records after its first valid record, on a neighbour point, where the
+noise explains 0.0 and the bench allows 2. Channel 9 of the random run
+no longer sends the one it sent at record 40,117. The model replays
+channel 12 from the bench's samples with the same first valid record and
+the same wrong decision (``mma1024_schedule_study.py`` with
+``replay:PREFIX:12`` and the trial ``dwell:2000``). With 3,000 and 4,000
+jobs of full DD in its place the replay is valid from records 40,058 and
+41,066 with no wrong valid decision. Because 2,000 jobs sent the same
+wrong decisions as D on all 21 flagged model runs, we keep 2,000.
 
 Channel 12 of the phases run (2T at 0 degrees, +30 kHz) was lost to the
 attempt timer with either shift, before the timer was held on the

@@ -229,8 +229,11 @@ So the first G to 8 G TRACK jobs after a CMA start run ``EQ_GATED``, the
 next D run ``EQ_DD``, and every later one runs ``EQ_FINE``. With the
 decisions right by the end of G jobs, as on a channel without an echo,
 the gated phase lasts exactly G jobs. The limit of 8 G is a fixed shift
-(``GATED_LIMIT_SHIFT`` in ``sdm_recovery_pkg``). A phase count that
-saturates below it (``GATED`` above 511) leaves the end to the MER alone.
+(``GATED_LIMIT_SHIFT`` in ``sdm_recovery_pkg``). The limit is checked as
+c + 1 >= 8 G, where c is the job's phase count before its increment and
+the sum does not saturate, so with ``GATED`` 512 the phase still ends
+after 65,536 jobs. ``GATED`` above 512 gives a limit that the count
+never reaches and leaves the end to the MER alone.
 A channel whose flag was set at TRACK entry runs M jobs of ``EQ_MMA``
 first, then G to 8 G of ``EQ_GATED_DFE``, and then S of ``EQ_DD`` (2,000
 at the defaults) before the fine phase. The limit of 2,000 is the
@@ -3466,7 +3469,9 @@ the bench it is compared with.
        CMA, then full DD, lock on the third DD job) and of 1024-QAM (2,000 gated, 6,000 full DD, then fine). On 1024-QAM
        with ``GATED`` 1 and ``DWELL`` 1, a gated phase with ``MER_LOSS``
        and no ``MER_LOCK`` on its first 40 jobs must stay in TRACK and
-       last 43 jobs, and one with no ``MER_LOCK`` at all 128 jobs. On
+       last 43 jobs, and one with no ``MER_LOCK`` at all 128 jobs, or
+       65,536 with ``GATED`` 512, while with ``GATED`` 513 it must not
+       end. On
        1024-QAM with ``GATED`` 1 an attempt that times out in NARROW
        (+df), a failed lock window in the gated phase after a job with
        ``MER_LOSS`` that must leave it in TRACK with no event, and a

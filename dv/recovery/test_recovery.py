@@ -2019,6 +2019,20 @@ def scenario_eq_phase(rng, args):
     plans[d.ch] = [[(EQ_GATED, 128), (EQ_DD, 16), (EQ_FINE, None)]]
     locks[d.ch] = [None]
 
+    # The limit compares the phase count before its increment, so GATED 512 still ends on it
+    # after 65,536 jobs, while GATED 513 (65,664) leaves the end to the MER alone
+    for ch, gated, jobs, plan in ((12, 512, 65536 + 16 + 10, [(EQ_GATED, 65536), (EQ_DD, 16),
+                                                               (EQ_FINE, None)]),
+                                  (13, 513, 65664 + 20, [(EQ_GATED, None)])):
+        d = Driver(ch, dict(quiet, modulation=7, eq_gated=gated, eq_dwell=1), rng)
+        d.push(reinit=1)
+        d.until(TRACK)
+        for _ in range(jobs):
+            d.push(mer_ok=0)
+        drivers.append(d)
+        plans[d.ch] = [plan]
+        locks[d.ch] = [None]
+
     # DWELL shortened below the count already reached, which moves on at the next job
     d = Driver(26, dict(quiet, eq_gated=1, eq_dwell=4), rng)
     d.push(reinit=1)
