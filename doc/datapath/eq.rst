@@ -856,8 +856,9 @@ Behind an echo two symbols late, CMA leaves 1024-QAM at 22 to 25 dB, and
 full DD from there loses the constellation (see Dense constellations
 behind an echo). Such a channel starts TRACK with a blind phase on the
 multimodulus (MMA) error of the slicer input q, with the DFE on. The
-gated phase follows with the DFE on the slicer error, and then full DD
-and the fine phase as usual. The recovery controller chooses this start
+gated phase follows with the DFE on the slicer error, then a short phase
+of full DD (2,000 jobs at the defaults) and the fine phase. The recovery
+controller chooses this start
 at TRACK entry from a flag of the FFE taps, and counts the length of each
 phase (recovery controller specification, Equalizer phases).
 
@@ -979,7 +980,7 @@ jobs.
    * - Run
      - Before the phase
      - FFE at f
-     - FFE at the CMA step (built)
+     - FFE at the CMA step
    * - ``toprec_echo_start_phases_1024_40db``
      - 12 of 16 valid, the four 2T channels none
      - 16 of 16. 2T channels 12 to 15 from records 48,199, 36,741, 43,074
@@ -1008,12 +1009,55 @@ random run g locked channel 2 from record 48,684 and 10 did not. With the
 FFE at the CMA step, shift 10 locks all 21 model runs and channel 2 from
 the same record. The CMA step with g was not run.
 
-Both runs pass with little margin. Channel 2 of the random run has its
-1,000 valid records in a row by symbol 49,772 and channel 12 of the
-phases run by symbol 49,281, against the bound of 50,000. A full DD of
-2,000 jobs after the gated phase with the DFE, or a lock window left out
-of the multimodulus phase, would bring them sooner (see Schedules for the
-2T hand-over). Both change the controller, and neither is built.
+With D jobs of full DD after the gated phase with the DFE both runs
+passed with little margin. Channel 2 of the random run had its 1,000
+valid records in a row by symbol 49,772 and channel 12 of the phases run
+by symbol 49,281, against the bound of 50,000. The controller therefore
+runs a short DD phase of 2,000 jobs in place of D after the gated phase
+with the DFE (recovery controller specification, Equalizer phases). A
+lock window left out of the multimodulus phase would also bring them
+sooner (see Schedules for the 2T hand-over), and it is not built.
+
+We ran both runs at the recommended settings with the short DD phase and
+with D jobs of full DD. Both designs have the re-centred first window of
+the recovery controller, which moved channel 12 of the phases run to
+record 43,066 before the short DD phase. Every flagged 2T channel of
+both runs locks exactly 4,000 records sooner, and every other channel
+locks on the same record. Both runs pass.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 36 36
+
+   * - Run, channels
+     - D jobs of full DD
+     - Short DD phase (built)
+   * - ``toprec_echo_start_phases_1024_40db``, 2T channels 12 to 15
+     - From records 43,066, 35,740, 38,683 and 35,756. Channel 12 has
+       1,000 valid records in a row by symbol 44,144.
+     - From records 39,066, 31,740, 34,683 and 31,756. Channel 12 has
+       1,000 valid records in a row by symbol 40,151.
+   * - ``toprec_echo_start_random_1024_40db``, 2T channels 1, 2, 3, 5,
+       6, 8, 9 and 14
+     - From records 34,566, 48,684, 40,446, 33,399, 32,016, 31,377,
+       30,336 and 40,087. Channel 2 has 1,000 in a row by symbol 49,772.
+     - Each 4,000 records sooner. Channel 2 has 1,000 in a row by symbol
+       45,755.
+
+The runs end when every channel has passed its window of 2,000 records,
+so with the short DD phase they end sooner (42,163 and 47,760 records
+against 46,156 and 51,777) and judge fewer records. Up to the end of the
+shorter runs the wrong valid decisions are the same with one exception
+each way. Channel 12 of the phases run sends one at record 39,161, 95
+records after its first valid record, on a neighbour point, where the
+noise explains 0.0 and the bench allows 2. Channel 9 of the random run
+no longer sends the one it sent at record 40,117. The model replays
+channel 12 from the bench's samples with the same first valid record and
+the same wrong decision (``mma1024_schedule_study.py`` with
+``replay:PREFIX:12`` and the trial ``dwell:2000``). With 3,000 and 4,000
+jobs of full DD in its place the replay is valid from records 40,058 and
+41,066 with no wrong valid decision. Because 2,000 jobs sent the same
+wrong decisions as D on all 21 flagged model runs, we keep 2,000.
 
 Channel 12 of the phases run (2T at 0 degrees, +30 kHz) was lost to the
 attempt timer with either shift, before the timer was held on the
@@ -1024,9 +1068,10 @@ multimodulus phase ended on job 40,198, and the gated phase with the DFE
 ended on the MER at exactly G jobs, but the first timeout of 40,000
 symbols from ACQ entry ended the attempt in full DD on job 44,096, before
 the fine phase could qualify the lock on job 48,198. At the defaults a
-flagged attempt needs M + G + D = 24,000 TRACK jobs before it can
-qualify, so its ACQ and NARROW must take less than about 16,000 jobs to
-qualify within the first timeout. The study found 12,000 and 8,000 jobs
+flagged attempt then needed M + G + D = 24,000 TRACK jobs before it could
+qualify, so its ACQ and NARROW had to take less than about 16,000 jobs
+to qualify within the first timeout (M + G + 2,000 = 20,000 with the
+short DD phase). The study found 12,000 and 8,000 jobs
 of the phase worse than 16,000 in the model (6 and 3 of 12 2T runs valid
 against 10), so the timer holds instead, and the channel is valid from
 record 48,199 with no wrong valid decision.
@@ -2953,8 +2998,8 @@ of the top-level runs from the bench's own samples.
 
    * - Echo, offset, seeds
      - FFE at f
-     - FFE at the CMA step (built)
-     - The same, 2,000 DD jobs
+     - FFE at the CMA step
+     - The same, 2,000 DD jobs (built)
    * - 2T at 0 degrees, +30 kHz, 1 to 3
      - 31,802, 48,689, 40,143
      - 31,802, 48,689, 40,143
@@ -3022,8 +3067,8 @@ We find the following.
   timer held, which we have not measured.
 * Full DD of 2,000 jobs in place of D after the gated phase with the DFE
   moves every lock 4,000 records sooner with the same wrong decisions,
-  and brings channel 12 to record 44,199. It needs a DD phase of its own
-  in the controller, so it is not built. With the fine phase straight
+  and brings channel 12 to record 44,199. It is built as the short DD
+  phase of the controller. With the fine phase straight
   after the gated phase (``dwell=16``, run on the 2T runs at 270 degrees
   of seeds 2 and 3 and on the random echoes) the locks came about 6,000
   records sooner, but the echo of 0.167 sent a wrong valid decision at

@@ -133,7 +133,7 @@ a channel whose kept taps fail is then SETTLE (4,096), the kept ACQ
 requirement. A cross constellation, whose lock window is 8,192 symbols,
 comes to about 23,200 and does not fit this sum, and neither does
 1024-QAM, whose lock from CMA taps qualifies only after 8,000 to 22,000
-TRACK symbols, or 24,000 to 38,000 through the multimodulus phase (see
+TRACK symbols, or 20,000 to 34,000 through the multimodulus phase (see
 Equalizer phases).
 
 Kept taps that reach NARROW and fail a lock window end the attempt as a
@@ -183,14 +183,16 @@ On 1024-QAM behind a far echo the gated phase is replaced by two phases.
 The multimodulus phase (``EQ_MMA``) adapts both filters blind on the
 multimodulus error of the slicer input, and the gated phase with the DFE
 (``EQ_GATED_DFE``) follows, which gates the FFE as ``EQ_GATED`` does and
-adapts the DFE on the slicer error. Full DD and the fine phase then follow
-as usual. The equalizer raises a selection flag from its FFE taps on every
-job (equalizer datapath specification, Multimodulus phase), and the
+adapts the DFE on the slicer error. A short phase of full DD (``EQ_DD``,
+2,000 jobs at the defaults) and the fine phase then follow. The
+equalizer raises a selection flag from its FFE taps on every job
+(equalizer datapath specification, Multimodulus phase), and the
 controller reads it on the job that enters TRACK.
 
 The phases are counted in TRACK jobs with G = 16 x ``EQ_PHASE.GATED``,
-D = 16 x ``EQ_PHASE.DWELL`` and M = 2,000 x ``EQ_PHASE.MMA``, after a
-field of 0 has been replaced by the modulation's default below.
+D = 16 x ``EQ_PHASE.DWELL``, M = 2,000 x ``EQ_PHASE.MMA`` and
+S = min(D, 2,000), after a field of 0 has been replaced by the
+modulation's default below.
 
 * The job that enters TRACK starts full DD when ``kept`` is set or
   ``GATED`` is 0xFFF. Otherwise it starts the multimodulus phase when the
@@ -209,7 +211,14 @@ field of 0 has been replaced by the modulation's default below.
 * In the multimodulus phase, a job whose count reaches M starts the gated
   phase with the DFE for the next job and sets the count to 0, so the
   multimodulus phase lasts exactly M jobs. The gated phase with the DFE
-  ends exactly as the gated phase does, on G and the MER or on 8 G.
+  ends exactly as the gated phase does, on G and the MER or on 8 G, but
+  its last job starts the short DD phase for the next job in place of
+  full DD, and sets the count to 0.
+* The short DD phase is full DD with S in place of D. A job in it whose
+  count reaches S starts the fine phase for the next job, unless
+  ``DWELL`` is 0xFFF. Every other rule of full DD holds for it as well:
+  a MER below ``MER_LOSS`` is a loss of lock, and with ``DWELL`` at 0xFFF
+  it never ends and lock can be qualified in it.
 * A MER below ``MER_LOSS`` in the multimodulus phase or in either gated
   phase is not a loss of lock. A lock window that fails still is (see
   Gated phase behind an echo).
@@ -220,10 +229,20 @@ So the first G to 8 G TRACK jobs after a CMA start run ``EQ_GATED``, the
 next D run ``EQ_DD``, and every later one runs ``EQ_FINE``. With the
 decisions right by the end of G jobs, as on a channel without an echo,
 the gated phase lasts exactly G jobs. The limit of 8 G is a fixed shift
-(``GATED_LIMIT_SHIFT`` in ``sdm_recovery_pkg``). A phase count that
-saturates below it (``GATED`` above 511) leaves the end to the MER alone.
+(``GATED_LIMIT_SHIFT`` in ``sdm_recovery_pkg``). The limit is checked as
+c + 1 >= 8 G, where c is the job's phase count before its increment and
+the sum does not saturate, so with ``GATED`` 512 the phase still ends
+after 65,536 jobs. ``GATED`` above 512 gives a limit that the count
+never reaches and leaves the end to the MER alone.
 A channel whose flag was set at TRACK entry runs M jobs of ``EQ_MMA``
-first, then G to 8 G of ``EQ_GATED_DFE``, and then D of ``EQ_DD``.
+first, then G to 8 G of ``EQ_GATED_DFE``, and then S of ``EQ_DD`` (2,000
+at the defaults) before the fine phase. The limit of 2,000 is the
+constant ``SHORT_DD_JOBS`` of ``sdm_recovery_pkg``, and an
+``EQ_PHASE.DWELL`` below 125 gives the short DD phase D jobs, as many as
+full DD. In the model study of the 2T hand-over, 2,000 jobs of full DD in
+place of D brought every flagged lock 4,000 records sooner with the same
+wrong valid decisions (equalizer datapath specification, Schedules for
+the 2T hand-over).
 A re-acquisition
 that keeps the equalizer (the FREEZE cases above) has already left the
 gated phase, and it runs D jobs of full DD from TRACK entry before the
@@ -236,15 +255,17 @@ qualified runs CMA and the gated phase again.
 
 Lock is qualified only on a job whose equalizer has converged. Outside
 the hand-over of 128- and 512-QAM that is the case when ``kept`` is set,
-in the fine phase, and in full DD when ``DWELL`` is 0xFFF, so a lock from CMA
+in the fine phase, and in full DD or the short DD phase when ``DWELL`` is
+0xFFF, so a lock from CMA
 taps waits for the last phase of the sequence. Lock is never qualified
-in the multimodulus phase or in either gated phase. Below 1024-QAM the defaults start TRACK in the last phase, and
+in the multimodulus phase or in either gated phase. Below 1024-QAM the
+defaults start TRACK in the last phase, and
 only 1024-QAM waits, for 8,000 to 22,000 TRACK symbols at the defaults
 (G + D to 8 G + D). The attempt timer runs on through that wait. At the
 recommended first timeout of 40,000 symbols it leaves more than 17,000
 for the rest of the attempt when the gated phase runs to its limit.
-After the multimodulus phase the wait is M + G + D to M + 8 G + D, 24,000
-to 38,000 TRACK symbols at the defaults.
+After the multimodulus phase the wait is M + G + S to M + 8 G + S,
+20,000 to 34,000 TRACK symbols at the defaults.
 
 The attempt timer holds on the M jobs of the multimodulus phase, so an
 attempt that runs the phase has the same timeout for its ACQ, NARROW and
@@ -293,7 +314,8 @@ whether lock is qualified or not, and with ``kept`` clear the next
 attempt runs CMA again.
 
 The history word holds the phase (``eq_phase``, 3 bits, 0 gated, 1 full
-DD, 2 fine, 3 the hand-over, 4 multimodulus, 5 gated with the DFE) and
+DD, 2 fine, 3 the hand-over, 4 multimodulus, 5 gated with the DFE, 6
+short DD) and
 the phase count (``phase_count``),
 and the control word holds the phase of the next job. The phase count is
 separate from the TRACK count of Normal operation, which starts over
@@ -3571,7 +3593,9 @@ the bench it is compared with.
        CMA, then full DD, lock on the third DD job) and of 1024-QAM (2,000 gated, 6,000 full DD, then fine). On 1024-QAM
        with ``GATED`` 1 and ``DWELL`` 1, a gated phase with ``MER_LOSS``
        and no ``MER_LOCK`` on its first 40 jobs must stay in TRACK and
-       last 43 jobs, and one with no ``MER_LOCK`` at all 128 jobs. On
+       last 43 jobs, and one with no ``MER_LOCK`` at all 128 jobs, or
+       65,536 with ``GATED`` 512, while with ``GATED`` 513 it must not
+       end. On
        1024-QAM with ``GATED`` 1 an attempt that times out in NARROW
        (+df), a failed lock window in the gated phase after a job with
        ``MER_LOSS`` that must leave it in TRACK with no event, and a
@@ -3593,7 +3617,13 @@ the bench it is compared with.
        ``MMA`` 15, on 256-QAM and with ``GATED`` 0xFFF the phase must not
        start. Without ``MER_LOCK`` the gated phase with the DFE must run
        to its limit of 128 jobs, and the defaults of 1024-QAM must give
-       16,000, 2,000 and 6,000 jobs and lock on the 24,000th TRACK job.
+       16,000, 2,000 and 2,000 jobs and lock on the 20,000th TRACK job.
+       With ``DWELL`` 200 the short DD phase must last 2,000 jobs, while
+       full DD after the gated phase and after the kept re-acquisition
+       that follows a phase hit must last 3,200. With ``DWELL`` 100 it
+       must last 1,600 jobs, and with ``DWELL`` 0xFFF it must never end
+       and the lock must qualify on its first job. ``MER_LOSS`` in it
+       must be a loss of lock.
        With the attempt timer on, a timeout of 60 jobs must let the lock
        qualify after the 2,000 multimodulus jobs, a timeout of 100 with
        the MER low must end the attempt in the gated phase with the DFE on
