@@ -53,9 +53,10 @@ ICOUNT_MOD = 256
 
 # Equalizer phases in TRACK, and the modes they send
 EQ_GATED, EQ_FINE = 3, 4
-DD_GATED, DD_FULL, DD_FINE, DD_HANDOVER, DD_MMA, DD_GATED_DFE = range(6)
+DD_GATED, DD_FULL, DD_FINE, DD_HANDOVER, DD_MMA, DD_GATED_DFE, DD_SHORT = range(7)
 PHASE_MODE = {DD_GATED: EQ_GATED, DD_FULL: EQ_DD, DD_FINE: EQ_FINE, DD_MMA: EQ_MMA,
-              DD_GATED_DFE: EQ_GATED_DFE}
+              DD_GATED_DFE: EQ_GATED_DFE, DD_SHORT: EQ_DD}
+DD_PHASES = (DD_FULL, DD_SHORT)  # full DD, of D jobs or of S after the gated phase with the DFE
 GATED_PHASES = (DD_GATED, DD_GATED_DFE)  # phases that end on G and the MER or on 8 G
 PHASE_OFF = 0xFFF  # an EQ_PHASE field that turns its phase off
 GATED_DEFAULT = [PHASE_OFF] * 7 + [125]  # units of 16 TRACK jobs, by modulation
@@ -65,6 +66,7 @@ MMA_DEFAULT = 8  # multimodulus phase in units of MMA_UNIT TRACK jobs
 MMA_UNIT = 2000
 MMA_OFF = 15
 MMA_MOD = 7  # 1024-QAM, the one modulation with a multimodulus phase
+SHORT_DD_JOBS = 2000  # the short DD phase lasts min(D, SHORT_DD_JOBS) jobs
 
 # Held command kinds of the history word
 HELD_RESTART, HELD_FULL, HELD_TRACK_ON, HELD_TRACK_OFF = range(4)
@@ -190,7 +192,7 @@ class Recovery:
             return True
         if self.eq_phase == DD_FINE:
             return True
-        return self.eq_phase == DD_FULL and phase_lengths(eq_phase, mod)[1] == PHASE_OFF
+        return self.eq_phase in DD_PHASES and phase_lengths(eq_phase, mod)[1] == PHASE_OFF
 
     # NEXT-STATE HELPERS
 
@@ -615,10 +617,14 @@ class Recovery:
                 self.eq_phase, self.phase_count = DD_GATED_DFE, 0
             elif self.eq_phase in GATED_PHASES and self.phase_count >= 16 * gated and (
                     right or counted >= (16 * gated) << GATED_LIMIT_SHIFT):
-                self.eq_phase, self.phase_count = DD_FULL, 0
-            elif self.eq_phase == DD_FULL and phase_dwell != PHASE_OFF and \
-                    self.phase_count >= 16 * phase_dwell:
-                self.eq_phase = DD_FINE
+                after = DD_SHORT if self.eq_phase == DD_GATED_DFE else DD_FULL
+                self.eq_phase, self.phase_count = after, 0
+            elif self.eq_phase in DD_PHASES and phase_dwell != PHASE_OFF:
+                length = 16 * phase_dwell
+                if self.eq_phase == DD_SHORT:
+                    length = min(length, SHORT_DD_JOBS)
+                if self.phase_count >= length:
+                    self.eq_phase = DD_FINE
 
         # Control of the next job
         self.load = False

@@ -2444,7 +2444,7 @@ def symbolpath_module():
     return symbolpath
 
 
-def phase_run(mod, eq_phase, select, jobs, kept_entry=False, mer_low=()):
+def phase_run(mod, eq_phase, select, jobs, kept_entry=False, mer_low=(), timeout=0):
     """Controller jobs through TRACK: modes, phases, valid bits and next states by TRACK job.
 
     select gives the selection flag of each job. The channel reaches NARROW and passes its
@@ -2452,7 +2452,7 @@ def phase_run(mod, eq_phase, select, jobs, kept_entry=False, mer_low=()):
     MER lies below MER_LOSS.
     """
     R = recovery
-    cfg = R.recovery_cfg(settle=2, dwell=2, timeout=0)
+    cfg = R.recovery_cfg(settle=2, dwell=2, timeout=timeout)
     unit = R.Recovery()
     if kept_entry:
         unit.kept = True
@@ -2543,6 +2543,83 @@ def test_mma_phases():
     check(lost["states"].index(R.ST_SETTLE) == M + G + 5,
           f"MER_LOSS in full DD after the multimodulus phase, {runs(lost['states'])[:3]}")
     check(not any(held["valid"][:M + G + D]), "a record valid before the fine phase")
+
+
+@dwell_alone
+def test_short_dd():
+    R = recovery
+    M, G = 2000, 16
+    always = lambda n: True  # noqa: E731
+
+    # At the defaults a flagged entry runs M, G, then S = 2,000 of full DD as phase 6, and
+    # an entry without the flag keeps D = 6,000
+    check(R.DD_SHORT == 6 and R.PHASE_MODE[R.DD_SHORT] == eq.EQ_DD, "phase code of short DD")
+    flagged = phase_run(7, 0, always, 20300)
+    check(runs(flagged["modes"])[:3] == [(eq.EQ_MMA, 16000), (eq.EQ_GATED_DFE, 2000),
+                                         (eq.EQ_DD, 2000)] and
+          runs(flagged["modes"])[3][0] == eq.EQ_FINE,
+          f"defaults, flagged entry {runs(flagged['modes'])[:4]}")
+    check(runs(flagged["phases"])[:3] == [(R.DD_MMA, 15999), (R.DD_GATED_DFE, 2000),
+                                          (R.DD_SHORT, 2000)],
+          f"defaults, phase codes {runs(flagged['phases'])[:3]}")
+    first_valid = flagged["valid"].index(True) if True in flagged["valid"] else None
+    check(first_valid == 20000, f"defaults, first valid TRACK job {first_valid}")
+    clear = phase_run(7, 0, lambda n: False, 8300)
+    check(runs(clear["modes"])[:2] == [(eq.EQ_GATED, 2000), (eq.EQ_DD, 6000)] and
+          runs(clear["modes"])[2][0] == eq.EQ_FINE,
+          f"defaults, entry without the flag {runs(clear['modes'])[:3]}")
+    check(R.DD_SHORT not in clear["phases"], "short DD after the gated phase")
+
+    # S = min(D, 2,000) from the DWELL field
+    for dwell, want in ((1, 16), (100, 1600), (125, 2000), (126, 2000), (3000, 2000)):
+        word = (1 << 28) | (dwell << 12) | 1
+        run = phase_run(7, word, always, M + G + want + 50)
+        check(runs(run["modes"])[2] == (eq.EQ_DD, want) and runs(run["modes"])[3][0] == eq.EQ_FINE,
+              f"DWELL {dwell}: {runs(run['modes'])[:4]}")
+        plain = phase_run(7, word, lambda n: False, G + 16 * dwell + 50)
+        check(runs(plain["modes"])[1] == (eq.EQ_DD, 16 * dwell),
+              f"DWELL {dwell} without the flag: {runs(plain['modes'])[:3]}")
+
+    # A gated phase with the DFE that ends on 8 G also hands over to short DD
+    word = (1 << 28) | (300 << 12) | 1
+    limit = phase_run(7, word, always, M + 8 * G + 2100, mer_low=range(M, M + 8 * G))
+    check(runs(limit["modes"])[1:3] == [(eq.EQ_GATED_DFE, 8 * G), (eq.EQ_DD, 2000)] and
+          runs(limit["modes"])[3][0] == eq.EQ_FINE,
+          f"gated phase with the DFE to its limit {runs(limit['modes'])[:4]}")
+
+    # DWELL 0xFFF keeps short DD to the end, and lock qualifies in it
+    word = (1 << 28) | (0xFFF << 12) | 1
+    held = phase_run(7, word, always, M + G + 3000)
+    check(runs(held["modes"])[1] == (eq.EQ_GATED_DFE, G) and runs(held["modes"])[2:][0][0] == eq.EQ_DD
+          and len(runs(held["modes"])) == 3,
+          f"DWELL 0xFFF {runs(held['modes'])}")
+    first_valid = held["valid"].index(True) if True in held["valid"] else None
+    check(first_valid == M + G and held["phases"][first_valid - 1] == R.DD_SHORT,
+          f"DWELL 0xFFF, first valid TRACK job {first_valid}")
+
+    # A MER below MER_LOSS in short DD loses lock, before qualification
+    word = (1 << 28) | (300 << 12) | 1
+    lost = phase_run(7, word, always, M + G + 600, mer_low=(M + G + 500,))
+    check(R.ST_SETTLE in lost["states"] and lost["states"].index(R.ST_SETTLE) == M + G + 500 and
+          lost["phases"][M + G + 499] == R.DD_SHORT,
+          f"MER_LOSS in short DD, {runs(lost['states'])[:3]}")
+    check(not any(lost["valid"]), "a record valid in short DD before it ends")
+
+    # The attempt timer runs in short DD, so a timeout falls exactly M jobs later than without
+    # the flag
+    plain = phase_run(7, word, lambda n: False, 1200, timeout=1000)["states"]
+    timed = phase_run(7, word, always, M + 1200, timeout=1000)["states"]
+    end = plain.index(R.ST_SETTLE) if R.ST_SETTLE in plain else None
+    check(end is not None and G < end < G + 2000 and R.ST_SETTLE in timed and
+          timed.index(R.ST_SETTLE) == end + M,
+          f"timeout in full DD on TRACK job {end}, with the flag "
+          f"{timed.index(R.ST_SETTLE) if R.ST_SETTLE in timed else None}")
+
+    # Kept taps start full DD of D jobs, flag or not
+    for select in (always, lambda n: False):
+        kept = phase_run(7, word, select, 4900, kept_entry=True)
+        check(runs(kept["modes"])[0] == (eq.EQ_DD, 4800) and runs(kept["modes"])[1][0] == eq.EQ_FINE,
+              f"kept entry {runs(kept['modes'])[:2]}")
 
 
 def acq_run(cfg, jobs, mod=5, coarse=lambda n: 777, loop=lambda n: (n * 2**23) % 2**31):
@@ -2658,7 +2735,7 @@ TESTS = {"fixed": test_fixed, "nco": test_nco, "gen_case": test_gen_case,
          "mer_thr": test_mer_thr, "freq_limit": test_freq_limit,
          "level_step": test_level_step, "step_recovery": test_step_recovery,
          "recovery": test_recovery, "output": test_output, "floor": test_floor, "mma": test_mma,
-         "mma_phases": test_mma_phases, "recentre": test_recentre}
+         "mma_phases": test_mma_phases, "short_dd": test_short_dd, "recentre": test_recentre}
 
 
 def main():
