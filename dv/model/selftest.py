@@ -819,6 +819,8 @@ def spec_start_taps(path):
     with open(path) as handle:
         text = handle.read()
     part = text.split("\nStart taps\n", 1)[-1].split("\nDivergence\n", 1)[0]
+    # The table comes before the section's first subsection
+    part = re.split(r"\n[^\n]+\n\^{3,}\n", part, 1)[0]
     cells = [line.strip().lstrip("*").strip()[1:].strip() for line in part.splitlines()
              if line.strip().startswith(("* -", "- "))]
     rows = [cells[n:n + 3] for n in range(0, len(cells), 3)]
