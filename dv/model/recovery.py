@@ -607,7 +607,8 @@ class Recovery:
                 self.eq_phase = DD_MMA
             self.phase_count = 0
         elif nxt == ST_TRACK:
-            self.phase_count = min(self.phase_count + 1, COUNT_MAX)
+            counted = self.phase_count + 1
+            self.phase_count = min(counted, COUNT_MAX)
             right = mer_ok and waited + 1 >= dwell
             if self.eq_phase == DD_HANDOVER and self.phase_count >= HANDOVER_JOBS:
                 # DD qualifies on its own MER, not on that of the NARROW detector before it
@@ -615,7 +616,7 @@ class Recovery:
             elif self.eq_phase == DD_MMA and self.phase_count >= multimodulus:
                 self.eq_phase, self.phase_count = DD_GATED_DFE, 0
             elif self.eq_phase in GATED_PHASES and self.phase_count >= 16 * gated and (
-                    right or self.phase_count >= (16 * gated) << GATED_LIMIT_SHIFT):
+                    right or counted >= (16 * gated) << GATED_LIMIT_SHIFT):
                 after = DD_SHORT if self.eq_phase == DD_GATED_DFE else DD_FULL
                 self.eq_phase, self.phase_count = after, 0
             elif self.eq_phase in DD_PHASES and phase_dwell != PHASE_OFF:

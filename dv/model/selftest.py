@@ -2546,13 +2546,14 @@ def test_mma_phases():
           f"MER_LOSS in full DD after the multimodulus phase, {runs(lost['states'])[:3]}")
     check(not any(held["valid"][:M + G + D]), "a record valid before the fine phase")
 
-    # The gated phase ends on 8 G, which the saturating phase count never reaches above GATED 511
-    limited = phase_run(7, (300 << 12) | 511, lambda n: False, 65500, mer_low=range(70000))
-    check(runs(limited["modes"])[:2] == [(eq.EQ_GATED, 65408), (eq.EQ_DD, 1)],
-          f"GATED 511: {runs(limited['modes'])[:2]}")
-    unlimited = phase_run(7, (300 << 12) | 512, lambda n: False, 65700, mer_low=range(70000))
-    check(len(unlimited["modes"]) > 65536 and set(unlimited["modes"]) == {eq.EQ_GATED},
-          f"GATED 512: {runs(unlimited['modes'])[:2]}")
+    # The limit is checked on the phase count before its increment, plus one and without
+    # saturation, so GATED 512 still ends and 513 never does
+    limited = phase_run(7, (300 << 12) | 512, lambda n: False, 65700, mer_low=range(70000))
+    check(runs(limited["modes"])[:2] == [(eq.EQ_GATED, 65536), (eq.EQ_DD, 1)],
+          f"GATED 512: {runs(limited['modes'])[:2]}")
+    unlimited = phase_run(7, (300 << 12) | 513, lambda n: False, 65800, mer_low=range(70000))
+    check(len(unlimited["modes"]) > 65664 and set(unlimited["modes"]) == {eq.EQ_GATED},
+          f"GATED 513: {runs(unlimited['modes'])[:2]}")
 
 
 @dwell_alone
