@@ -67,7 +67,9 @@ wired into `sdm_top` (`rtl/top/`).
   decision-directed bias on the FFE output removes the DC that the AGC's
   blind estimate leaves. On 1024-QAM behind a late 2T echo, flagged from
   the FFE taps at TRACK entry, both filters first adapt blind on a
-  multimodulus error of the slicer input (`EQ_PHASE.MMA`).
+  multimodulus error of the slicer input (`EQ_PHASE.MMA`), then run a
+  gated phase with the DFE on and the FFE at the CMA step, and 2,000 DD
+  jobs before the fine phase.
 - Carrier recovery: sin/cos table, rotator, the three phase detectors
   (power-gated polarity decision, conditional polar decision with ring
   weights from a generated table, decision directed) selected per channel,
@@ -356,13 +358,11 @@ states of the design.
   testbench's samples, and lost no channel. It needs a 12,288-bit delay
   RAM in the coarse estimator (recovery specification, Fourth-power line
   of 512-QAM, where the earlier search rules are listed too).
-  The 1024-QAM channels behind a 2T echo track with 228 and 719 symbols to
-  spare: channel 2 of `toprec_echo_start_random_1024_40db` has its 1,000
-  valid records in a row by symbol 49,772, and channel 12 of
-  `toprec_echo_start_phases_1024_40db` by 49,281. A DD phase of 2,000
-  jobs before the fine phase would bring both 4,000 symbols sooner in the
-  model and is not built (equalizer specification, Schedules for the 2T
-  hand-over). The multimodulus flag reads one side of the reference tap,
+  The 1024-QAM channels behind a 2T echo are the slowest to track:
+  channel 2 of `toprec_echo_start_random_1024_40db` has its 1,000 valid
+  records in a row by symbol 45,755, and channel 12 of
+  `toprec_echo_start_phases_1024_40db` is valid from record 39,066, with
+  one wrong valid decision where 2 are allowed. The multimodulus flag reads one side of the reference tap,
   so it judges late echoes only, and an echo 1.5T or 3T late is not
   flagged, which the design does not track either (model study, not at
   the top level). The lag-3T/2 estimate picks its branch within Rs/6 of
