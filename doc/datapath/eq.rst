@@ -858,9 +858,9 @@ behind an echo). Such a channel starts TRACK with a blind phase on the
 multimodulus (MMA) error of the slicer input q, with the DFE on. The
 gated phase follows with the DFE on the slicer error, then a short phase
 of full DD (2,000 jobs at the defaults) and the fine phase. The recovery
-controller chooses this start
-at TRACK entry from a flag of the FFE taps, and counts the length of each
-phase (recovery controller specification, Equalizer phases).
+controller chooses this start at TRACK entry from a flag of the FFE taps,
+and counts the length of each phase (recovery controller specification,
+Equalizer phases).
 
 .. list-table::
    :header-rows: 1

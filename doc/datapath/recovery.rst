@@ -256,10 +256,9 @@ qualified runs CMA and the gated phase again.
 Lock is qualified only on a job whose equalizer has converged. Outside
 the hand-over of 128- and 512-QAM that is the case when ``kept`` is set,
 in the fine phase, and in full DD or the short DD phase when ``DWELL`` is
-0xFFF, so a lock from CMA
-taps waits for the last phase of the sequence. Lock is never qualified
-in the multimodulus phase or in either gated phase. Below 1024-QAM the
-defaults start TRACK in the last phase, and
+0xFFF, so a lock from CMA taps waits for the last phase of the sequence.
+Lock is never qualified in the multimodulus phase or in either gated
+phase. Below 1024-QAM the defaults start TRACK in the last phase, and
 only 1024-QAM waits, for 8,000 to 22,000 TRACK symbols at the defaults
 (G + D to 8 G + D). The attempt timer runs on through that wait. At the
 recommended first timeout of 40,000 symbols it leaves more than 17,000
@@ -315,9 +314,8 @@ attempt runs CMA again.
 
 The history word holds the phase (``eq_phase``, 3 bits, 0 gated, 1 full
 DD, 2 fine, 3 the hand-over, 4 multimodulus, 5 gated with the DFE, 6
-short DD) and
-the phase count (``phase_count``),
-and the control word holds the phase of the next job. The phase count is
+short DD) and the phase count (``phase_count``), and the control word
+holds the phase of the next job. The phase count is
 separate from the TRACK count of Normal operation, which starts over
 whenever the MER falls below ``MER_LOCK``. ``EQ_PHASE`` is global, so a
 change takes effect on each channel's next job.
