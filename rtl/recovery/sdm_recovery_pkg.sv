@@ -55,7 +55,7 @@ package sdm_recovery_pkg;
   localparam logic [3:0] MMA_OFF = 4'hF;
   localparam logic [3:0] MMA_DEFAULT = 4'd8;  // 16,000 jobs on 1024-QAM
   localparam int MMA_UNIT = 2000;  // TRACK jobs per unit of EQ_PHASE.MMA
-  localparam int SHORT_DD_JOBS = 2000;  // a multiple of 16
+  localparam int SHORT_DD_JOBS = 2000;  // a multiple of 16, compared in units of EQ_PHASE.DWELL
 
   typedef logic [GATED_LIMIT_W-1:0] gated_limit_t;  // TRACK jobs of the gated phase's limit
 
