@@ -191,22 +191,24 @@ SymbiYosys with Yices, GCC and Python 3 with NumPy, SciPy and docutils
 
 `python3 dv/run_tests.py --kind long` runs the longer seeds and the
 failing runs that CI leaves out. The last complete `bash .ci/run` on a
-clean clone took 53 min 53 s on 8 cores with nothing else running, over
-the half hour CI aims at, with test 48 min 58 s. It ran on the present
-design (the commit after it changed only this README). Lint, elab, 14 of
-14 proofs and 103 mutant rows (97 killed, 4 proved equivalent, 2 waived)
-passed, test gave 239 passed and 0 failed with 25 known-issue runs
-outside the count, and coverage read 99.7% of lines and 98.8% of
-branches, with 100 of 100 cover points hit. Of the known-issue runs,
-`toprec_level_step_settle_40db` and `top_acq_batch` passed in it and stay
-marked until they pass again.
+clean clone took 62 min 9 s on 8 cores, for its first 10 minutes beside
+one other simulation, over the half hour CI aims at, with test 54 min 14
+s. It ran on the present design (the commits after it changed only this
+README and the long comparison runs). Lint, elab, 14 of 14 proofs and 112
+mutant rows (104 killed, 6 proved equivalent, 2 waived) passed, test gave
+247 passed and 0 failed with 24 known-issue runs outside the count, and
+coverage read 99.7% of lines and 98.9% of branches, with 100 of 100 cover
+points hit. Of the known-issue runs, `toprec_level_step_settle_40db` and
+`top_acq_batch` passed in it and stay marked until they pass again.
 
 ## Measured results
 
 Every figure below is at the recommended settings of `doc/interface.rst`,
 which are the reset values where no symbol rate or input level enters. The
-`make test` figures, `top_mer`, `top_sweep`, the 32-channel recovery
-runs and the echo runs are from the present design. The acquisition batches,
+`make test` figures, `top_mer`, the echo runs, `toprec_echo_32` and
+`toprec_echo_hit_32` are from the present design. `top_sweep` and the
+32-channel recovery runs were run before the re-centred first window and
+the short DD phase of 1024-QAM. The acquisition batches,
 `top_alias`, `top_reset_rates`, `toprec_false_alarm_30db` and `_35db`,
 `toprec_level_step_32` and `toprec_fault_ramp_32` were run before the
 rules for 512-QAM, for the second window of 32- and 128-QAM and for the
