@@ -580,7 +580,8 @@ states of the design.
   output FIFO proofs are bounded (12, 10, 16, 24 and 28 cycles).
 - No mutant rows have been drawn from the splits of the PD detector,
   statistics, lock detector and coarse estimator, the CPD's power gate or
-  the equalizer's gated and fine phases, nor from the level-step
+  the equalizer's gated and fine phases, the controller's short DD
+  phase after the multimodulus phase, nor from the level-step
   handling's rule that no failed attempt is counted, which no one-line
   fault changes alone.
 - The AGC's context word grew from 211 to 233 bits with the level-step
