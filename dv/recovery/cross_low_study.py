@@ -100,11 +100,6 @@ def trial_recovery(trial, near):
     return type(f"Trial_{trial}", (Recovery,), {"decide": space["decide"]})()
 
 
-def signed32(value):
-    value &= 0xFFFFFFFF
-    return value - TURN if value >> 31 else value
-
-
 def error(value, rs, offset):
     """Carrier-unit frequency less the offset, in Rs."""
     return ((value / TURN - offset / rs) + 0.5) % 1 - 0.5
@@ -131,12 +126,12 @@ class StudyChannel(Channel):
         super().job(mid, ontime)
         recovery, out = self.recovery, self.carrier_out
         self.log.append({"state": self.trace[-1][0], "next": self.trace[-1][1],
-                         "events": self.trace[-1][2], "loop": signed32(out["loop_freq"]),
-                         "coarse": signed32(out["coarse_freq"]),
-                         "r3": signed32(out.get("r3_freq") or 0), "count": recovery.count,
-                         "average": signed32(recovery.average), "mer": self.status["mer"],
+                         "events": self.trace[-1][2], "loop": wrap(out["loop_freq"], 32),
+                         "coarse": wrap(out["coarse_freq"], 32),
+                         "r3": wrap(out.get("r3_freq") or 0, 32), "count": recovery.count,
+                         "average": wrap(recovery.average, 32), "mer": self.status["mer"],
                          "pinned": bool(out["pinned"]), "load": recovery.load,
-                         "centre": signed32(recovery.centre), "position": recovery.position,
+                         "centre": wrap(recovery.centre, 32), "position": recovery.position,
                          "attempts": recovery.attempts, "timing": self.samplepath.timing.integrator,
                          "y": self.equalizer.y})
 

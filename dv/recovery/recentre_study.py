@@ -101,11 +101,6 @@ SETS = {
 }
 
 
-def signed32(value):
-    value &= 0xFFFFFFFF
-    return value - TURN if value >> 31 else value
-
-
 class Bound(Recovery):
     """Notes the bound of every ACQ entry of a square constellation without kept, and applies
     the rule named by rule there.
@@ -154,12 +149,12 @@ class Bound(Recovery):
 def acts(rule, seen, freq_step, freq_window):
     _, magnitude, centre, coarse, present, _, at_bound, at_floor = seen
     if rule == "trial":
-        return at_bound and abs(signed32(present - centre)) > freq_window
+        return at_bound and abs(wrap(present - centre, 32)) > freq_window
     if rule not in ("first", "first1", "floor", "floor1"):
         return False
     limit = freq_step * (1 if rule.endswith("1") else 2)
     when = at_bound if rule.startswith("first") else at_floor
-    return when and not magnitude and abs(signed32(present - coarse)) > limit
+    return when and not magnitude and abs(wrap(present - coarse, 32)) > limit
 
 
 def would_act(rule, seen, freq_step, freq_window):
@@ -203,7 +198,7 @@ def run_one(job):
 
 
 def error(value, rs, offset):
-    return ((signed32(value) / TURN - offset / rs) + 0.5) % 1 - 0.5
+    return ((wrap(value, 32) / TURN - offset / rs) + 0.5) % 1 - 0.5
 
 
 def describe(result, rs, offset):
